@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/common/lr_spram.v
+rtl/common/lr_rst_sync.v
+rtl/arb/lr_arb.v
+rtl/csr/lr_csr.v
+rtl/rpt/lr_rpt.v
+rtl/asg/lr_asg.v
+rtl/bpl/lr_bpl.v
+rtl/map/lr_map.v
+rtl/top/lr_top.v

@@ -1,0 +1,423 @@
+// Linarite-DBA top level
+module lr_top #(
+    parameter integer NPORT  = 4,
+    parameter integer NALLOC = 1024,
+    parameter integer NONU   = 256,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256
+) (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    frame_start,
+    cutoff,
+    status_valid,
+    status_ready,
+    status_data,
+    grant_valid,
+    grant_ready,
+    grant_data,
+    timeline_valid,
+    timeline_ready,
+    timeline_data,
+    irq
+);
+
+`include "lr_defs.vh"
+`include "lr_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [LR_PADDR_W-1:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // per-port strobes
+  input wire [NPORT-1:0] frame_start;
+  input wire [NPORT-1:0] cutoff;
+
+  // per-port status streams
+  input wire [NPORT-1:0] status_valid;
+  output wire [NPORT-1:0] status_ready;
+  input wire [NPORT*LR_ST_W-1:0] status_data;
+
+  // per-port grant descriptor streams
+  output wire [NPORT-1:0] grant_valid;
+  input wire [NPORT-1:0] grant_ready;
+  output wire [NPORT*LR_GD_W-1:0] grant_data;
+
+  // per-port timeline streams
+  output wire [NPORT-1:0] timeline_valid;
+  input wire [NPORT-1:0] timeline_ready;
+  output wire [NPORT*LR_TL_W-1:0] timeline_data;
+
+  // per-port interrupts
+  output wire [NPORT-1:0] irq;
+
+  // reset and strobes
+  wire rst_sync_n;
+  reg [NPORT-1:0] fs_q;
+  reg [NPORT-1:0] co_q;
+
+  // initialization
+  wire init_done;
+  wire csr_init_done;
+  wire rpt_init_done;
+  wire asg_init_done;
+
+  // frame state and configuration
+  wire [NPORT-1:0] csr_bank;
+  wire [NPORT-1:0] csr_flip;
+  wire [NPORT*LR_FNUM_W-1:0] csr_frame_num;
+  wire [NPORT*LR_DTAG_W-1:0] csr_dba_tag;
+  wire [NPORT-1:0] csr_dba_first;
+  wire [NPORT-1:0] csr_fbj_req;
+  wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  wire [NPORT*NONU-1:0] csr_onu_en;
+  wire [NPORT-1:0] csr_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] csr_ev_data;
+
+  // jobs
+  wire job_start;
+  wire [LR_PORT_W-1:0] job_port;
+  wire job_kind;
+  wire job_bank;
+  wire [LR_FNUM_W-1:0] job_frame;
+  wire [LR_DTAG_W-1:0] job_dba_tag;
+  wire job_dba_first;
+  wire job_abort;
+  wire [NPORT-1:0] arb_fs_release;
+  wire [2*NPORT-1:0] arb_bank_use;
+
+  // slice arbitration
+  wire [NPORT*LR_CFG_NREQ-1:0] cfg_req;
+  wire [NPORT*LR_CFG_NREQ-1:0] cfg_gnt;
+  wire [NPORT*LR_RPT_NREQ-1:0] rpt_req;
+  wire [NPORT*LR_RPT_NREQ-1:0] rpt_gnt;
+
+  // engine
+  wire asg_busy;
+  wire [2:0] asg_pass;
+  wire asg_pass1_done;
+  wire asg_job_done;
+  wire asg_p1_rd;
+  wire [LR_PORT_W-1:0] asg_p1_port;
+  wire asg_p1_bank;
+  wire [LR_ALLOC_W-1:0] asg_p1_index;
+  wire [LR_CFG_W-1:0] csr_p1_cfg;
+  wire [LR_OCC_W-1:0] rpt_p1_demand;
+  wire [LR_OCC_W-1:0] tme_p1_demand;
+
+  // planner
+  wire asg_plan_start;
+  wire [LR_PORT_W-1:0] asg_plan_port;
+  wire asg_plan_kind;
+  wire asg_plan_bank;
+  wire [LR_FNUM_W-1:0] asg_plan_frame;
+  wire asg_gr_valid;
+  wire [LR_GR_W-1:0] asg_gr_data;
+  wire asg_plan_end;
+  wire bpl_busy;
+  wire bpl_wr_en;
+  wire [LR_PORT_W-1:0] bpl_wr_port;
+  wire bpl_wr_kind;
+  wire [LR_GIDX_W-1:0] bpl_wr_addr;
+  wire [LR_ME_W-1:0] bpl_wr_data;
+  wire bpl_done;
+  wire [LR_PORT_W-1:0] bpl_done_port;
+  wire bpl_done_kind;
+  wire [LR_GCNT_W-1:0] bpl_done_len;
+  wire bpl_done_ok;
+
+  // map regions and replay
+  wire [NPORT-1:0] map_rp_valid;
+  wire [NPORT-1:0] map_rp_ready;
+  wire [NPORT*LR_RP_W-1:0] map_rp_data;
+  wire [NPORT-1:0] map_replay_busy;
+  wire [NPORT-1:0] map_co_valid;
+  wire [NPORT-1:0] map_co_used;
+  wire [NPORT-1:0] map_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] map_ev_data;
+
+  // report ingest
+  wire [NPORT-1:0] rpt_fs_ready;
+  wire [NPORT-1:0] rpt_rp_ready;
+  wire [NPORT-1:0] rpt_burst_valid;
+  wire [NPORT*LR_ST_W-1:0] rpt_burst_data;
+  wire [NPORT-1:0] rpt_used_valid;
+  wire [NPORT*(LR_ALLOC_W+LR_WORD_W)-1:0] rpt_used_data;
+
+  // synchronize reset release
+  lr_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  // register the port strobes
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fs_q <= {NPORT{1'b0}};
+      co_q <= {NPORT{1'b0}};
+    end else begin
+      fs_q <= frame_start;
+      co_q <= cutoff;
+    end
+  end
+
+  assign init_done = csr_init_done & rpt_init_done & asg_init_done;
+
+  // traffic monitoring is not present, so non-reporting demand is zero
+  assign tme_p1_demand = {LR_OCC_W{1'b0}};
+
+  // the replay has one consumer until lr_tme, lr_mon and lr_tln join
+  assign map_rp_ready = rpt_rp_ready;
+
+  // timeline and event queue are not present
+  assign timeline_valid = {NPORT{1'b0}};
+  assign timeline_data = {NPORT * LR_TL_W{1'b0}};
+  assign irq = {NPORT{1'b0}};
+
+  lr_arb #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .fs(fs_q),
+      .co(co_q),
+      .csr_bank(csr_bank),
+      .csr_frame_num(csr_frame_num),
+      .csr_dba_tag(csr_dba_tag),
+      .csr_dba_first(csr_dba_first),
+      .csr_fbj_req(csr_fbj_req),
+      .rpt_fs_ready(rpt_fs_ready),
+      .map_replay_busy(map_replay_busy),
+      .bpl_busy(bpl_busy),
+      .asg_busy(asg_busy),
+      .asg_pass(asg_pass),
+      .asg_pass1_done(asg_pass1_done),
+      .asg_job_done(asg_job_done),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_kind(job_kind),
+      .job_bank(job_bank),
+      .job_frame(job_frame),
+      .job_dba_tag(job_dba_tag),
+      .job_dba_first(job_dba_first),
+      .job_abort(job_abort),
+      .arb_fs_release(arb_fs_release),
+      .arb_bank_use(arb_bank_use),
+      .cfg_req(cfg_req),
+      .cfg_gnt(cfg_gnt),
+      .rpt_req(rpt_req),
+      .rpt_gnt(rpt_gnt)
+  );
+
+  lr_csr #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .csr_init_done(csr_init_done),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .fs(fs_q),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_bank(asg_p1_bank),
+      .asg_p1_index(asg_p1_index),
+      .csr_p1_cfg(csr_p1_cfg),
+      .cfg_req(cfg_req),
+      .cfg_gnt(cfg_gnt),
+      .arb_bank_use(arb_bank_use),
+      .bpl_done(bpl_done),
+      .bpl_done_port(bpl_done_port),
+      .bpl_done_kind(bpl_done_kind),
+      .bpl_done_ok(bpl_done_ok),
+      .csr_fbj_req(csr_fbj_req),
+      .csr_bank(csr_bank),
+      .csr_flip(csr_flip),
+      .csr_frame_num(csr_frame_num),
+      .csr_dba_tag(csr_dba_tag),
+      .csr_dba_first(csr_dba_first),
+      .csr_pcfg(csr_pcfg),
+      .csr_onu_en(csr_onu_en),
+      .csr_ev_valid(csr_ev_valid),
+      .csr_ev_data(csr_ev_data)
+  );
+
+  lr_rpt #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_rpt (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .rpt_init_done(rpt_init_done),
+      .fs(fs_q),
+      .co(co_q),
+      .st_valid(status_valid),
+      .st_ready(status_ready),
+      .st_data(status_data),
+      .rpt_fs_ready(rpt_fs_ready),
+      .arb_fs_release(arb_fs_release),
+      .map_rp_valid(map_rp_valid),
+      .rpt_rp_ready(rpt_rp_ready),
+      .map_rp_data(map_rp_data),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_index(asg_p1_index),
+      .rpt_p1_demand(rpt_p1_demand),
+      .rpt_req(rpt_req),
+      .rpt_gnt(rpt_gnt),
+      .csr_pcfg(csr_pcfg),
+      .csr_bank(csr_bank),
+      .csr_frame_num(csr_frame_num),
+      .rpt_burst_valid(rpt_burst_valid),
+      .rpt_burst_data(rpt_burst_data),
+      .rpt_used_valid(rpt_used_valid),
+      .rpt_used_data(rpt_used_data)
+  );
+
+  lr_asg #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
+  ) u_asg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .asg_init_done(asg_init_done),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_kind(job_kind),
+      .job_bank(job_bank),
+      .job_frame(job_frame),
+      .job_dba_tag(job_dba_tag),
+      .job_dba_first(job_dba_first),
+      .job_abort(job_abort),
+      .asg_busy(asg_busy),
+      .asg_pass(asg_pass),
+      .asg_pass1_done(asg_pass1_done),
+      .asg_job_done(asg_job_done),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_bank(asg_p1_bank),
+      .asg_p1_index(asg_p1_index),
+      .csr_p1_cfg(csr_p1_cfg),
+      .rpt_p1_demand(rpt_p1_demand),
+      .tme_p1_demand(tme_p1_demand),
+      .csr_pcfg(csr_pcfg),
+      .map_co_valid(map_co_valid),
+      .map_co_used(map_co_used),
+      .bpl_busy(bpl_busy),
+      .asg_plan_start(asg_plan_start),
+      .asg_plan_port(asg_plan_port),
+      .asg_plan_kind(asg_plan_kind),
+      .asg_plan_bank(asg_plan_bank),
+      .asg_plan_frame(asg_plan_frame),
+      .asg_gr_valid(asg_gr_valid),
+      .asg_gr_data(asg_gr_data),
+      .asg_plan_end(asg_plan_end)
+  );
+
+  lr_bpl #(
+      .NPORT (NPORT),
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
+  ) u_bpl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .co(co_q),
+      .asg_plan_start(asg_plan_start),
+      .asg_plan_port(asg_plan_port),
+      .asg_plan_kind(asg_plan_kind),
+      .asg_plan_bank(asg_plan_bank),
+      .asg_plan_frame(asg_plan_frame),
+      .asg_gr_valid(asg_gr_valid),
+      .asg_gr_data(asg_gr_data),
+      .asg_plan_end(asg_plan_end),
+      .csr_pcfg(csr_pcfg),
+      .bpl_busy(bpl_busy),
+      .bpl_wr_en(bpl_wr_en),
+      .bpl_wr_port(bpl_wr_port),
+      .bpl_wr_kind(bpl_wr_kind),
+      .bpl_wr_addr(bpl_wr_addr),
+      .bpl_wr_data(bpl_wr_data),
+      .bpl_done(bpl_done),
+      .bpl_done_port(bpl_done_port),
+      .bpl_done_kind(bpl_done_kind),
+      .bpl_done_len(bpl_done_len),
+      .bpl_done_ok(bpl_done_ok)
+  );
+
+  lr_map #(
+      .NPORT (NPORT),
+      .NONU  (NONU),
+      .NGRANT(NGRANT)
+  ) u_map (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .fs(fs_q),
+      .co(co_q),
+      .bpl_wr_en(bpl_wr_en),
+      .bpl_wr_port(bpl_wr_port),
+      .bpl_wr_kind(bpl_wr_kind),
+      .bpl_wr_addr(bpl_wr_addr),
+      .bpl_wr_data(bpl_wr_data),
+      .bpl_done(bpl_done),
+      .bpl_done_port(bpl_done_port),
+      .bpl_done_kind(bpl_done_kind),
+      .bpl_done_len(bpl_done_len),
+      .bpl_done_ok(bpl_done_ok),
+      .csr_flip(csr_flip),
+      .csr_onu_en(csr_onu_en),
+      .csr_frame_num(csr_frame_num),
+      .gd_valid(grant_valid),
+      .gd_ready(grant_ready),
+      .gd_data(grant_data),
+      .map_rp_valid(map_rp_valid),
+      .map_rp_ready(map_rp_ready),
+      .map_rp_data(map_rp_data),
+      .map_replay_busy(map_replay_busy),
+      .map_co_valid(map_co_valid),
+      .map_co_used(map_co_used),
+      .map_ev_valid(map_ev_valid),
+      .map_ev_data(map_ev_data)
+  );
+
+endmodule
