@@ -129,17 +129,17 @@ localparam integer LR_RP_W = 59;
 localparam integer LR_RP_FTAG_LSB = 54;
 localparam integer LR_RP_LAST = 58;
 
-// grant record from lr_asg to lr_bpl
-localparam integer LR_GR_W = 42;
+// grant record from lr_asg to lr_bpl, regular and anchored words of one allocation
+localparam integer LR_GR_W = 57;
 localparam integer LR_GR_ALLOC_LSB = 0;
 localparam integer LR_GR_ONU_LSB = 10;
 localparam integer LR_GR_PROF_LSB = 18;
 localparam integer LR_GR_SIZE_LSB = 20;
-localparam integer LR_GR_SPREAD_LSB = 36;
-localparam integer LR_GR_RREQ = 38;
-localparam integer LR_GR_PLOAM = 39;
-localparam integer LR_GR_WINDOW = 40;
-localparam integer LR_GR_FIXED = 41;
+localparam integer LR_GR_ANCHOR_LSB = 36;
+localparam integer LR_GR_SPREAD_LSB = 52;
+localparam integer LR_GR_RREQ = 54;
+localparam integer LR_GR_PLOAM = 55;
+localparam integer LR_GR_WINDOW = 56;
 
 // job kinds
 localparam [0:0] LR_JOB_MAP = 1'b0;
