@@ -1,0 +1,39 @@
+# Linarite-DBA build targets
+
+PYTHON ?= python3
+TESTS ?=
+UNIT ?=
+JOBS ?= $(shell nproc)
+
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test mutants formal synth pnr clean
+
+all: lint elab test
+
+ci:
+	bash .ci/run
+
+lint:
+	bash scripts/lint.sh
+
+elab:
+	bash scripts/elab.sh
+
+test:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)')
+
+mutants:
+	$(PYTHON) scripts/mutants_run.py --jobs $(JOBS)
+
+formal:
+	$(PYTHON) scripts/run_formal.py --jobs $(JOBS)
+
+synth:
+	bash scripts/synth.sh synth
+
+pnr:
+	bash scripts/synth.sh pnr
+
+clean:
+	rm -rf build

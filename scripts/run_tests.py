@@ -1,0 +1,367 @@
+#!/usr/bin/env python3
+"""Run the registered tests"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+COLUMNS = ["name", "sim", "top", "filelist", "args", "timeout", "status"]
+SIMULATORS = ("verilator", "icarus")
+STATUSES = ("ok", "known")
+VERILATOR_SEED = 7
+COMPILE_TIMEOUT = 1200
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "--x-initial",
+    "unique",
+    "--x-assign",
+    "unique",
+    "-O2",
+]
+
+FAIL_PREFIXES = ("ERROR", "TEST FAILED", "%Error", "%Fatal")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+class TableError(Exception):
+    pass
+
+
+class FileListError(Exception):
+    pass
+
+
+class Test:
+    def __init__(self, table, line, fields):
+        self.table = table
+        self.line = line
+        (
+            self.name,
+            self.sim,
+            self.top,
+            self.filelist,
+            args,
+            timeout,
+            self.status,
+        ) = fields
+        self.args = [] if args == "-" else args.split()
+        where = f"{table}:{line}"
+        if not re.fullmatch(r"[A-Za-z0-9_.-]+", self.name):
+            raise TableError(f"{where}: bad test name '{self.name}'")
+        if self.sim not in SIMULATORS:
+            raise TableError(f"{where}: unknown simulator '{self.sim}'")
+        if self.status not in STATUSES:
+            raise TableError(f"{where}: unknown status '{self.status}'")
+        try:
+            self.timeout = float(timeout)
+        except ValueError:
+            raise TableError(f"{where}: bad timeout '{timeout}'") from None
+        if self.timeout <= 0:
+            raise TableError(f"{where}: timeout must be positive")
+
+    @property
+    def known(self):
+        return self.status == "known"
+
+    @property
+    def unit(self):
+        return os.path.basename(os.path.dirname(self.table))
+
+
+def read_table(path):
+    tests = []
+    rel = os.path.relpath(path, ROOT)
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("\t")]
+            if len(fields) != len(COLUMNS):
+                raise TableError(
+                    f"{rel}:{number}: expected {len(COLUMNS)} tab-separated "
+                    f"columns, found {len(fields)}"
+                )
+            tests.append(Test(rel, number, fields))
+    return tests
+
+
+def discover(root):
+    tables = sorted(glob.glob(os.path.join(root, "dv", "**", "tests.tsv"), recursive=True))
+    tests = []
+    for table in tables:
+        tests.extend(read_table(table))
+    names = {}
+    for test in tests:
+        if test.name in names:
+            raise TableError(
+                f"{test.table}:{test.line}: test name '{test.name}' already "
+                f"used at {names[test.name]}"
+            )
+        names[test.name] = f"{test.table}:{test.line}"
+    return tests
+
+
+def flatten_filelist(path, root, seen=None):
+    """Return include dirs, defines and source files of a .f file, nested lists expanded."""
+    seen = set() if seen is None else seen
+    full = os.path.join(root, path)
+    if full in seen:
+        raise FileListError(f"file list {path} includes itself")
+    seen.add(full)
+    if not os.path.isfile(full):
+        raise FileListError(f"file list {path} not found")
+    incdirs, defines, files = [], [], []
+    with open(full, encoding="utf-8") as handle:
+        tokens = []
+        for raw in handle:
+            text = raw.split("//")[0].strip()
+            if text and not text.startswith("#"):
+                tokens.extend(text.split())
+    position = 0
+    while position < len(tokens):
+        token = tokens[position]
+        position += 1
+        if token.startswith("+incdir+"):
+            incdirs.extend(item for item in token[8:].split("+") if item)
+        elif token.startswith("+define+"):
+            defines.extend(item for item in token[8:].split("+") if item)
+        elif token.startswith("-f"):
+            nested = token[2:]
+            if not nested:
+                if position == len(tokens):
+                    raise FileListError(f"-f without a file in {path}")
+                nested = tokens[position]
+                position += 1
+            sub_incdirs, sub_defines, sub_files = flatten_filelist(nested, root, seen)
+            incdirs.extend(sub_incdirs)
+            defines.extend(sub_defines)
+            files.extend(sub_files)
+        elif token.startswith(("-", "+")):
+            raise FileListError(f"unsupported option {token} in {path}")
+        else:
+            files.append(token)
+    for item in incdirs:
+        if not os.path.isdir(os.path.join(root, item)):
+            raise FileListError(f"include directory {item} (in {path}) not found")
+    for item in files:
+        if not os.path.isfile(os.path.join(root, item)):
+            raise FileListError(f"source file {item} (in {path}) not found")
+    return incdirs, defines, files
+
+
+def unique(items):
+    result = []
+    for item in items:
+        if item not in result:
+            result.append(item)
+    return result
+
+
+def sva_files(root):
+    return sorted(
+        os.path.relpath(path, root) for path in glob.glob(os.path.join(root, "dv", "sva", "*.sv"))
+    )
+
+
+def compile_command(test, root, workdir, build_jobs):
+    incdirs, defines, files = flatten_filelist(test.filelist, root)
+    incdirs = unique(incdirs)
+    defines = unique(defines)
+    if test.sim == "verilator":
+        files = unique(files + sva_files(root))
+        command = ["verilator"] + VERILATOR_FLAGS
+        command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
+        command += ["--top-module", test.top, "-o", "sim"]
+        command += [f"+incdir+{os.path.join(root, item)}" for item in incdirs]
+        command += [f"+define+{item}" for item in defines]
+        command += [os.path.join(root, item) for item in files]
+        run = [os.path.join(workdir, "obj", "sim")]
+        run += [f"+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"]
+    else:
+        # Icarus has no concurrent assertions, so bound checkers are left out
+        files = [item for item in unique(files) if not item.startswith("dv/sva/")]
+        image = os.path.join(workdir, "sim.vvp")
+        command = ["iverilog", "-g2012", "-o", image, "-s", test.top]
+        command += [f"-I{os.path.join(root, item)}" for item in incdirs]
+        command += [f"-D{item}" for item in defines]
+        command += [os.path.join(root, item) for item in files]
+        run = ["vvp", "-n", image]
+    return command, run + test.args
+
+
+def run_logged(command, log_path, timeout, cwd):
+    """Run a command into a log; return exit code (None on time-out) and seconds."""
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(
+                command,
+                cwd=cwd,
+                stdin=subprocess.DEVNULL,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                start_new_session=True,
+            )
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            return 127, time.monotonic() - start
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            log.write(f"\nkilled after {timeout:.0f} s\n")
+            return None, time.monotonic() - start
+    return code, time.monotonic() - start
+
+
+def judge(log_path, code):
+    """Apply the pass rule to a finished simulation."""
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        lines = log.read().splitlines()[1:]
+    passed_line = any(line.startswith("TEST PASSED") for line in lines)
+    failed_line = next((line for line in lines if line.startswith(FAIL_PREFIXES)), None)
+    if code is None:
+        return False, "time-out"
+    if failed_line:
+        return False, failed_line.strip()[:120]
+    if code != 0:
+        return False, f"exit code {code}"
+    if not passed_line:
+        return False, "no TEST PASSED line"
+    return True, "passed"
+
+
+def run_test(test, root, build_root, build_jobs):
+    workdir = os.path.join(build_root, test.name)
+    shutil.rmtree(workdir, ignore_errors=True)
+    os.makedirs(workdir)
+    start = time.monotonic()
+    try:
+        command, run = compile_command(test, root, workdir, build_jobs)
+    except FileListError as error:
+        return False, f"file list: {error}", time.monotonic() - start
+    compile_log = os.path.join(workdir, "compile.log")
+    code, _ = run_logged(command, compile_log, COMPILE_TIMEOUT, workdir)
+    if code != 0:
+        reason = "compile time-out" if code is None else "compile error"
+        return False, f"{reason}, see {os.path.relpath(compile_log, root)}", time.monotonic() - start
+    run_log = os.path.join(workdir, "run.log")
+    code, _ = run_logged(run, run_log, test.timeout, workdir)
+    passed, reason = judge(run_log, code)
+    if not passed:
+        reason += f", see {os.path.relpath(run_log, root)}"
+    return passed, reason, time.monotonic() - start
+
+
+def select(tests, patterns, unit):
+    chosen = tests
+    if patterns:
+        globs = patterns.split(",")
+        chosen = [test for test in chosen if any(fnmatch.fnmatchcase(test.name, item) for item in globs)]
+    if unit:
+        unit = unit.strip("/")
+        chosen = [
+            test
+            for test in chosen
+            if test.unit == unit or os.path.dirname(test.table) in (unit, f"dv/{unit}")
+        ]
+    return chosen
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="name glob(s), comma separated")
+    parser.add_argument("--unit", default=os.environ.get("UNIT", ""), help="dv folder of one unit")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--root", default=ROOT, help="tree whose rtl/ and dv/ are used")
+    parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    options = parser.parse_args()
+
+    root = os.path.abspath(options.root)
+    try:
+        tests = discover(root)
+    except (TableError, OSError) as error:
+        say(f"ERROR: {error}")
+        say("0 passed, 1 failed")
+        return 1
+    tests = select(tests, options.tests, options.unit)
+    if options.list:
+        for test in tests:
+            say(f"{test.name}\t{test.sim}\t{test.status}\t{test.table}")
+        return 0
+    if not tests:
+        say("ERROR: no test selected")
+        say("0 passed, 0 failed")
+        return 1
+
+    jobs = max(1, min(options.jobs, len(tests)))
+    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    os.makedirs(options.build, exist_ok=True)
+    say(f"running {len(tests)} tests, {jobs} at a time")
+
+    results = {}
+    finished = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {
+            pool.submit(run_test, test, root, os.path.abspath(options.build), build_jobs): test
+            for test in tests
+        }
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                passed, reason, seconds = future.result()
+            except Exception as error:  # a runner fault fails the test
+                passed, reason, seconds = False, f"runner error: {error!r}", 0.0
+            results[test.name] = (test, passed)
+            finished += 1
+            verdict = "PASS" if passed else "FAIL"
+            tag = " (known issue)" if test.known else ""
+            detail = "" if passed else f": {reason}"
+            say(f"[{finished}/{len(tests)}] {verdict} {test.name}{tag} {seconds:.1f} s{detail}")
+
+    counted = [item for item in results.values() if not item[0].known]
+    known = [item for item in results.values() if item[0].known]
+    passed = sum(1 for _, ok in counted if ok)
+    failed = len(counted) - passed
+    for test, ok in sorted(known, key=lambda item: item[0].name):
+        say(f"known issue: {test.name} {'passed' if ok else 'failed'}")
+    if known:
+        known_failed = sum(1 for _, ok in known if not ok)
+        say(f"{known_failed} known issues failed, {len(known) - known_failed} known issues passed")
+    for test, ok in sorted(counted, key=lambda item: item[0].name):
+        if not ok:
+            say(f"failed: {test.name}")
+    if not counted:
+        say("ERROR: no test outside the known-issue list ran")
+    say(f"{passed} passed, {failed} failed")
+    if not counted:
+        return 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
