@@ -1,0 +1,435 @@
+Configuration and commit
+========================
+
+lr_csr is the APB4 slave of Linarite-DBA. It holds the global and per-port registers, the allocation tables of every port in two banks, the ONU enables and the frame counters of each port. You write a new configuration into the shadow bank of a port, then request a commit. lr_csr checks the shadow configuration against the admission rules, has the fallback map of the new configuration built, flips the banks at a DBA-cycle boundary and copies the new active configuration back into the shadow bank, so that your next edit starts from what is in force.
+
+APB interface
+-------------
+
+The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are ignored and PPROT is accepted and ignored. Every access takes a setup cycle followed by at least one access cycle.
+
+Register accesses (the global and per-port blocks) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
+
+Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
+
+An access that completes with PSLVERR changes nothing. Errored accesses complete in the first access cycle, and the read data of an errored read is zero.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Byte address
+     - Content
+   * - Global registers
+     - 0x00000 to 0x00FFF
+     - identification, status and scratch
+   * - Port registers
+     - 0x01000 + p x 0x100
+     - one block per port p
+   * - Shadow tables
+     - 0x10000 + p x 0x4000 + i x 16 + c x 4
+     - allocation i of port p, column c, read and write
+   * - Active tables
+     - 0x20000 + p x 0x4000 + i x 16 + c x 4
+     - allocation i of port p, column c, read only
+   * - Counters
+     - 0x30000 to 0x3FFFF
+     - granted and used word counters
+
+This release does not contain the counter unit or the event-queue unit, so every access to the counter window and to the event-queue registers completes with PSLVERR. The quiet-window and PLOAM request unit is also absent, so writes to QW_PUSH and PLOAM_PUSH complete with PSLVERR.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C524442
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - release 1.0
+   * - 0x008
+     - PARAMS
+     - RO
+     - see fields
+     - 3:0 ports, 15:4 allocations per port, 24:16 ONUs per port
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 0 INIT_DONE, 4+p commit pending on port p, 8+p active bank of port p
+   * - 0x010
+     - SCRATCH
+     - RW
+     - 0
+     - 31:0 free for software
+
+STATUS.INIT_DONE is set when the initialization of every table in the block has finished. Other global offsets are unmapped.
+
+Port registers
+--------------
+
+The first twelve registers are shadowed. You write and read the shadow copy, and the values take effect with the next commit. The other registers act directly. Fields not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CAPACITY
+     - RW shadow
+     - 0
+     - 15:0 words per frame available for grants, at most 38,880
+   * - 0x04
+     - DBA_CYCLE
+     - RW shadow
+     - 1
+     - 3:0 DBA cycle length in frames, 1 to 8
+   * - 0x08 to 0x14
+     - PROFILE0 to PROFILE3
+     - RW shadow
+     - 0
+     - 7:0 guard, 15:8 preamble, 23:16 delimiter, in words
+   * - 0x18
+     - AGING
+     - RW shadow
+     - 0
+     - 15:0 report aging limit in frames
+   * - 0x1C
+     - HOLDOVER
+     - RW shadow
+     - 0
+     - 7:0 holdover limit for corrupted reports
+   * - 0x20
+     - ALARM
+     - RW shadow
+     - 0
+     - 7:0 consecutive-miss alarm threshold
+   * - 0x24
+     - EVENT_EN
+     - RW shadow
+     - 0
+     - 15:0 event enables, bit n for event code n
+   * - 0x28
+     - TM_PROBE
+     - RW shadow
+     - 0
+     - 15:0 probe size in words, 19:16 probe period
+   * - 0x2C
+     - TM_HIGH
+     - RW shadow
+     - 0
+     - 7:0 high-utilisation threshold
+   * - 0x40
+     - COMMIT
+     - WO
+     - 0
+     - 0 write 1 to request a commit (reads zero)
+   * - 0x44
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - 0 PENDING, 3:1 PHASE, 5:4 RESULT
+   * - 0x48
+     - COMMIT_DETAIL
+     - RO
+     - 0
+     - 3:0 RULE, 13:4 INDEX, 31:16 TOTAL
+   * - 0x4C
+     - FRAME
+     - RO
+     - 0
+     - 15:0 frame number, 19:16 DBA cycle tag, 22:20 frame index in the DBA cycle
+   * - 0x50
+     - BANK
+     - RO
+     - 0
+     - 0 active bank
+   * - 0x54 to 0x60
+     - CLUSTER01 to CLUSTER67
+     - RO
+     - 0
+     - 15:0 anchor cluster length of eighth 2k, 31:16 of eighth 2k+1, active bank
+   * - 0x68
+     - QW_START
+     - RW
+     - 0
+     - 15:0 quiet-window start word
+   * - 0x6C
+     - QW_LENGTH
+     - RW
+     - 0
+     - 15:0 quiet-window length in words
+   * - 0x70
+     - QW_PUSH
+     - WO
+     - 0
+     - reads zero, a write completes with PSLVERR in this release
+   * - 0x74
+     - PLOAM_PUSH
+     - WO
+     - 0
+     - reads zero, a write completes with PSLVERR in this release
+   * - 0x78
+     - REQ_STATUS
+     - RO
+     - 0
+     - reads zero in this release
+   * - 0xA0 to 0xBC
+     - ONU_EN0 to ONU_EN7
+     - RW
+     - 0
+     - bit b of ONU_ENw enables ONU 32w+b
+
+The meaning of AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE and TM_HIGH is given with the unit that uses them. Register blocks of ports that the build does not have, and unlisted offsets of a block (the event-queue registers 0x80 to 0x88 and MAP_STATUS at 0x8C included), are unmapped.
+
+ONU enables act on the next map emission as the interface specification describes. After reset every ONU is disabled. Bits of ONUs above the build's ONU count read as zero.
+
+While the post-commit copy of a port runs, reads of its shadowed registers return the active values, which the copy also writes into the shadow copy.
+
+Allocation table
+----------------
+
+Each entry takes 16 bytes in a window. Column 3 (offset 0xC) reads zero without waiting, and a write to it completes with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Offset
+     - Bits
+     - Field
+   * - CTRL
+     - 0x0
+     - 0
+     - valid
+   * -
+     -
+     - 2:1
+     - class (0 fixed, 1 assured, 2 non-assured, 3 best-effort)
+   * -
+     -
+     - 3
+     - traffic-monitored (no reports)
+   * -
+     -
+     - 11:4
+     - ONU
+   * -
+     -
+     - 13:12
+     - burst profile
+   * -
+     -
+     - 15:14
+     - spread of the fixed grant (0 none, 1 two, 2 four, 3 eight)
+   * -
+     -
+     - 23:16
+     - weight
+   * -
+     -
+     - 31:24
+     - report polling interval
+   * - RATES
+     - 0x4
+     - 15:0
+     - fixed rate in words per frame
+   * -
+     -
+     - 31:16
+     - assured rate in words per frame
+   * - MAX
+     - 0x8
+     - 15:0
+     - maximum rate in words per frame
+   * -
+     -
+     - 31:16
+     - reserved, reads zero
+
+Every table entry of both banks is zero after initialization, so every allocation starts invalid. Table writes must set all four PSTRB bits. Each column is a separate word, so you can write one column of an entry without touching the other two.
+
+PSLVERR cases
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Condition
+   * - any
+     - unmapped offset, a port the build does not have, or an allocation index beyond the build's table
+   * - any
+     - the counter window, the event-queue registers and MAP_STATUS
+   * - write
+     - a read-only register, QW_PUSH or PLOAM_PUSH, the active window, or column 3 of an entry
+   * - write
+     - a table write whose PSTRB is not 4'b1111
+   * - write
+     - a shadowed register or the shadow window of a port whose commit was pending in the setup cycle
+   * - write
+     - COMMIT with bit 0 set while the port's commit is pending
+   * - write
+     - CAPACITY above 38,880, DBA_CYCLE outside 1 to 8, or a profile whose guard, preamble and delimiter add up to more than 255 words
+
+A COMMIT write with bit 0 clear, or with PSTRB bit 0 clear, does nothing and completes without error.
+
+Commit
+------
+
+Writing 1 to COMMIT makes the port's commit pending. The commit stays pending until the new configuration is in force and copied back into the shadow bank, or until it is rejected. COMMIT_STATUS.PHASE shows where it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PHASE
+     - Name
+     - Meaning
+   * - 0
+     - IDLE
+     - no commit pending
+   * - 1
+     - QUEUED
+     - waiting for the admission scan, which serves one port at a time, lowest port first
+   * - 2
+     - SCAN
+     - the admission scan reads the shadow slice
+   * - 3
+     - BUILD
+     - the fallback map of the new configuration is being built
+   * - 4
+     - FLIP
+     - waiting for the next DBA-cycle boundary
+   * - 5
+     - COPY
+     - flipped, copying the new active bank into the new shadow bank
+
+COMMIT_STATUS.RESULT is 0 before the first scan result, 1 when the last scan admitted the configuration and 2 when it rejected it. It is cleared when a new commit is accepted. COMMIT_DETAIL holds the rule and index of a rejection and the admission total of the last scan, which is the left side of the capacity rule below, saturated at 65,535.
+
+The scan always reads the whole slice, one entry per slice grant, and a scan result comes a few cycles after the last entry has been read. An admitted commit writes the anchor cluster lengths into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
+
+Admission rules
+---------------
+
+Only valid entries take part. In the rules below, the overhead of a profile is its guard plus preamble plus delimiter, the maximum overhead H is the largest overhead of the port's four shadow profiles, and a spread allocation is one whose spread code is not 0, with a spread count S of 2, 4 or 8.
+
+The entry rules are checked on every valid entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RULE
+     - Name
+     - The entry fails when
+   * - 1
+     - RATE
+     - its fixed rate or its assured rate exceeds its maximum rate
+   * - 2
+     - CLASS
+     - it has the fixed class and a non-zero assured rate
+   * - 3
+     - SPREAD
+     - it is a spread allocation and its fixed rate is below S
+   * - 4
+     - PROFILE
+     - an earlier valid entry of the same ONU names a different burst profile
+   * - 5
+     - ONU
+     - its ONU is not below the build's ONU count
+
+The scan then forms the guaranteed load of the frame from the valid entries:
+
+* W, the sum of fixed and assured rates;
+* the regular ONUs, which are the ONUs with at least one non-spread allocation of non-zero fixed rate;
+* O, the overheads of the regular ONUs, one each, plus S overheads for every spread allocation;
+* G, one grant per non-spread allocation of non-zero fixed rate plus S per spread allocation;
+* B, the number of regular ONUs plus S per spread allocation.
+
+A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
+
+The aggregate rules are then checked in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RULE
+     - Name
+     - The commit fails when
+   * - 6
+     - CAPACITY
+     - W + O + C x (H + 1) exceeds CAPACITY
+   * - 7
+     - EIGHTH
+     - L(e) exceeds 4,860 words for some eighth e
+   * - 8
+     - GRANTS
+     - G + C exceeds 512
+   * - 9
+     - BURSTS
+     - B + C exceeds 256
+
+The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
+
+A rejection reports the first failure. When any entry fails an entry rule, INDEX is the lowest such entry and RULE the lowest rule that entry fails. Otherwise RULE is the first aggregate rule that fails in the order above, and INDEX is the lowest failing eighth for EIGHTH and zero for the others. An admitted commit reports RULE 0 and INDEX 0.
+
+Flip
+----
+
+When an admitted commit's fallback-build job has been planned, lr_bpl reports the end of a fallback-kind plan of the port. If the plan did not finish correctly, lr_csr requests the fallback build again. Otherwise the commit enters FLIP in the next cycle, and the banks flip at the first DBA-cycle boundary that arrives while it is in FLIP. A DBA-cycle boundary is a frame-start strobe (FS) at which the port's frame index in its DBA cycle wraps to 0. The exact cycle rules are these:
+
+* an FS in the same cycle as the plan's end does not flip, and the flip takes the next boundary;
+* a COMMIT write that completes in the cycle of a boundary FS is accepted normally, and its flip comes at a later boundary, after its scan and fallback build;
+* the job started by the flip FS already uses the new configuration, and the new DBA cycle length counts from that FS.
+
+The frame state of a port changes at every FS. In the cycle after the FS, the frame number is one higher (the first FS after reset begins frame 1), the frame index is 0 at a boundary and one higher otherwise, and the DBA cycle tag (the DBA cycle count modulo 16) is one higher at a boundary. The first FS after reset is always a boundary. The frame index uses the DBA cycle length of the active configuration, which is 1 after reset.
+
+The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after the flip FS. A rejection raises LR_EV_COMMIT_REJECT in the cycle that COMMIT_STATUS shows the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event field
+     - COMMIT_DONE
+     - COMMIT_REJECT
+   * - frame tag
+     - frame number modulo 16 after the flip
+     - frame number modulo 16
+   * - index
+     - 0
+     - INDEX
+   * - aux
+     - new active bank
+     - RULE
+
+Post-commit copy
+----------------
+
+After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1, then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts. The commit stays pending, in phase COPY, until the last entry has been written.
+
+While the copy phase lasts, shadow-window reads of the port wait and shadow writes complete with PSLVERR. A shadow read granted between the flip and the start of the table copy returns the active value, which is the value the copy will write. Active-window reads of the port are served during the copy.
+
+Initialization and reset
+------------------------
+
+After reset, lr_csr clears every entry of both banks of every port in parallel, which takes one cycle per allocation. Table accesses wait until initialization has finished, and a commit requested earlier waits in QUEUED. Register accesses are served from the first cycle after reset.
+
+Reset returns every register to its reset value, both banks to bank 0 active, every frame counter to frame 0 and every pending commit to IDLE.
