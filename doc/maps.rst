@@ -1,0 +1,273 @@
+Map regions, emission and job arbitration
+=========================================
+
+Every port owns four map regions in lr_map. Two of them alternate between
+building and emitting the per-frame map, and two hold the fallback map, one
+active and one standby. Each region is a 512-entry single-port RAM of map
+entries (``LR_ME_W`` bits: the descriptor fields and the ONU). lr_bpl writes a
+map into a region, lr_map sends it to the downstream framer on the grant
+descriptor stream and, after the port's cut-off, replays the map that was used
+to the units that account for it.
+
+lr_arb sits in front of the shared engine. It queues the map and fallback-build
+jobs of all ports, starts them one at a time in lr_asg, releases the frame-start
+barriers of the status ingest, and arbitrates the per-port configuration and
+report slices.
+
+All cycle numbers below are counted at the internal strobes ``fs[p]`` and
+``co[p]``, which are the ``frame_start`` and ``cutoff`` pins registered once in
+lr_top. A strobe seen at a pin in cycle *c* is seen inside in cycle *c* + 1.
+The frame and cut-off strobes of a port must alternate (FS(n), CO(n), FS(n+1)
+and so on), with at least two cycles between them.
+
+Map regions
+-----------
+
+The regions of a port are numbered as follows.
+
+========  ==============================================================
+Region    Use
+========  ==============================================================
+0, 1      Build and emit regions, used in turn by the port's map jobs
+2, 3      Fallback regions, one active and one standby
+========  ==============================================================
+
+Every region has a length register (0 to 512 entries). The length registers
+are reset to zero, so every region holds a valid empty map after reset and no
+RAM needs clearing. The fallback regions start with region 2 active.
+
+When lr_bpl writes a map, lr_map picks the region from the plan's kind
+(``bpl_wr_kind``):
+
+* A map-kind plan writes the build region of its port. The build region is the
+  one of regions 0 and 1 that does not hold the port's last accepted map. When
+  the plan ends with ``bpl_done_ok`` set, the length is stored, the map becomes
+  the port's pending map and the other region becomes the build region.
+* A fallback-kind plan writes the standby fallback region. Its length is stored
+  when the plan ends. A fallback-kind plan always ends with ``bpl_done_ok``
+  set.
+
+lr_map registers the write port and ``bpl_done`` once, so a region is written
+one cycle after ``bpl_wr_en`` and its map is complete one cycle after
+``bpl_done``. A map-kind plan that ends with ``bpl_done_ok`` clear, or that
+ends outside the window from ``fs[p]`` to ``co[p]`` of its port, is discarded.
+The build region keeps its role, so the next plan overwrites the discarded
+entries.
+
+At a configuration flip (``csr_flip[p]``) the active and standby fallback
+regions swap. The region just built by the fallback-build job becomes active in
+the same cycle as the configuration bank it was built from.
+
+Emission
+--------
+
+A built map is sent as soon as it is complete and the previous emission of the
+port has ended. An emission ends when its end-of-map descriptor is accepted, or
+at the port's cut-off. The emission reads the region in address order and
+presents one descriptor per cycle while ``gd_ready`` is high. A presented
+descriptor and its ``gd_valid`` are held until accepted, with one exception at
+cut-off, described below. The first descriptor is presented four cycles after
+the emission starts at the earliest.
+
+The descriptor is the map entry without its ONU field, plus the end-of-map
+flag. The end-of-map flag is set on the last descriptor sent and on no other.
+
+Cut-off
+-------
+
+A map is used for frame n+1 only if its end-of-map descriptor was accepted at a
+clock edge before the edge at which the port's ``cutoff`` pin is sampled high.
+An end-of-map descriptor accepted at that same edge is too late, and the map is
+discarded. In internal terms, the end-of-map transfer must take place at least
+two cycles before the cycle in which ``co[p]`` is high.
+
+The downstream framer must apply the same rule at its own cut-off. It uses a
+map whose end-of-map it accepted before the edge at which it samples cut-off
+high, and discards every other map, including one whose end-of-map it accepts at
+that edge.
+
+In the cycle in which ``co[p]`` is high, lr_map does the following:
+
+* It forces ``gd_valid`` low and stops any emission in progress, whichever map
+  it is. No descriptor of a stopped emission is presented again.
+* It takes the verdict. ``map_co_valid[p]`` pulses in the next cycle, with
+  ``map_co_used[p]`` set when the pending map is used.
+* When the map is not used, the emission of the active fallback region starts
+  in the next cycle, and ``map_ev_valid[p]`` pulses in that cycle with an
+  ``LR_EV_FALLBACK`` event.
+* It clears the pending map and starts the replay in the next cycle.
+
+A map is not used, and the fallback is sent, in each of these cases:
+
+* no map-kind plan of the port completed between ``fs[p]`` and ``co[p]``, for
+  example because the job was dropped, aborted or not finished;
+* the map was complete but its emission had not started, because the previous
+  emission was still running;
+* the map was in emission and its end-of-map had not been accepted in time.
+
+The fallback event carries the following fields.
+
+=================  ============================================================
+Field              Value
+=================  ============================================================
+code               ``LR_EV_FALLBACK``
+frame tag          frame number n+1, modulo 16
+index              0
+aux                0 when no map was complete, 1 when a complete map was late
+=================  ============================================================
+
+A fallback emission that has not ended at the next cut-off is stopped there
+like any other emission.
+
+ONU filter
+----------
+
+Emission drops every descriptor whose ONU is disabled in the ONU enable vector
+(``csr_onu_en``). The vector is sampled once per emission, in the cycle in
+which the emission starts, which is four or more cycles before the map's first
+descriptor is presented. For the fallback map this is the cycle after
+``co[p]``. A change of an enable after that cycle does not affect the map.
+
+The filter looks one entry ahead, so a descriptor is presented only when the
+next kept entry has been read or the end of the region has been reached. The
+end-of-map flag therefore always marks the last descriptor sent. A map left
+with no descriptor, because it was empty or because every entry was dropped, is
+sent as one end-of-map descriptor of size zero with allocation, start word and
+profile zero and both flags clear.
+
+Replay
+------
+
+After every cut-off lr_map replays the map used for frame n+1 on
+``map_rp_valid``, ``map_rp_ready`` and ``map_rp_data``. The used map is the
+pending map when ``map_co_used`` is set and the active fallback region
+otherwise. The replay reads the region in address order and drops the same
+entries as the emission did, with the same sampled enable vector. When the
+fallback is replayed, the vector is sampled in the same cycle as for the
+fallback emission.
+
+A replay record is the map entry, including its ONU, with the frame tag and a
+last flag.
+
+=================  ============================================================
+Field              Value
+=================  ============================================================
+entry              the map entry as written by lr_bpl
+frame tag          frame number n+1, modulo 16
+last               set on the last record of the replay
+=================  ============================================================
+
+Every replay has at least one record. A map with no kept entry replays one
+record of size zero, with every entry field zero and last set.
+
+``map_replay_busy[p]`` is high from the cycle in which ``co[p]`` is high until
+the cycle in which the last replay record is accepted. The replay of a
+cut-off must end before the next cut-off of its port. If it has not, the next
+replay is queued behind it, and a third cut-off in that state is not
+supported.
+
+The emission and the replay of the fallback read one region. The emission has
+priority for the RAM, and the replay uses the cycles that the emission leaves
+free.
+
+Region ownership
+----------------
+
+A region in emission or in replay is never written. Map regions rely on the
+order of jobs: the job that builds the next map starts only after the previous
+replay has ended, and it writes the region that holds neither the pending nor
+the last used map. The standby fallback region may still be in emission or in
+replay just after a flip, so lr_map drives ``map_standby_busy[p]`` while the
+standby region of port p is being emitted or replayed or has a replay queued,
+and lr_arb does not start a fallback-build job of that port until it is low.
+
+Ports added to lr_map and lr_arb
+--------------------------------
+
+==================  =====  =====  ===========================================
+Signal              From   To     Meaning
+==================  =====  =====  ===========================================
+map_standby_busy    lr_map lr_arb Standby fallback region of port p in use
+==================  =====  =====  ===========================================
+
+Job queue
+---------
+
+lr_arb holds one map-job slot and one fallback-build-job slot per port. Jobs
+are kept in arrival order. Jobs that arrive in the same cycle are ordered by
+port, lowest first, with the map jobs ahead of the fallback-build jobs.
+
+* A map job of port p is queued in the cycle after ``fs[p]``, and it latches
+  ``csr_bank``, ``csr_frame_num``, ``csr_dba_tag`` and ``csr_dba_first`` of its
+  port in that cycle.
+* A fallback-build job of port p is queued on ``csr_fbj_req[p]``. It runs on
+  the shadow bank (``~csr_bank[p]`` when it starts). A request while the slot is
+  full is ignored.
+
+In every cycle in which the engine is idle (``asg_busy`` low and no job
+running), the oldest job whose start conditions hold is started with a
+one-cycle ``job_start``. The conditions are these:
+
+==================  ===========================================================
+Kind                Start conditions
+==================  ===========================================================
+Map job             ``rpt_fs_ready[p]`` high, ``map_replay_busy[p]`` low and
+                    the port cool-down expired
+Fallback-build job  ``bpl_busy`` low, ``map_standby_busy[p]`` low and the port
+                    cool-down expired
+==================  ===========================================================
+
+No job starts before ``init_done``. The cool-down of port p expires
+``NREQ`` − 1 cycles after the last cycle in which a job of port p was in pass 1
+(``NREQ`` is the number of requesters of a slice, 3 for both slices). It costs
+a job at most two cycles and guarantees the slice requesters of that port
+``NREQ`` free cycles between two pass 1 runs.
+
+Drop, abort and barrier release
+-------------------------------
+
+A map job that is still queued when ``co[p]`` is high is dropped. A map job of
+port p that is running when ``co[p]`` is high is aborted with a one-cycle
+``job_abort`` in the same cycle, unless it is in pass 4. A job in pass 4
+finishes and its map is discarded by the cut-off rule. A fallback-build job is
+never dropped or aborted.
+
+Every ``fs[p]`` sets one barrier in the port's status ingest, and lr_arb pulses
+``arb_fs_release[p]`` exactly once for it, one cycle after the first of these
+events:
+
+* ``asg_pass1_done`` of the port's map job;
+* the drop of the job;
+* the abort of the job before its pass 1 has finished.
+
+A job aborted after pass 1 has finished released its barrier already. When an
+``fs[p]`` arrives while the port's map slot is still full, which the strobe
+order rules out, the older job is dropped and released, so the counts stay
+balanced.
+
+``arb_bank_use[p*2+b]`` is high while a job of port p that uses bank b is
+queued, or running and not past pass 1.
+
+Slice arbitration
+-----------------
+
+Each port has a configuration slice and a report slice, each with three
+requesters. lr_arb grants a slice to at most one requester per cycle, round
+robin, starting after the requester granted last. It grants neither slice of
+port p while the running job of port p is in pass 1 (``asg_pass`` equal to
+``LR_PASS_1``), because the job's reads use the slices then. Grants do not wait
+for ``init_done``. The owner of a slice does not request it while it clears the
+slice after reset.
+
+A requester that holds its request is granted within a bounded wait. Let P1 be
+the longest run of cycles in which one job holds ``asg_pass`` at ``LR_PASS_1``,
+which is ``NALLOC`` plus the pipeline fill F of pass 1. The number of cycles in
+which a request is high and not granted is at most
+
+   P1 + NREQ − 1 = NALLOC + F + NREQ − 1.
+
+The bound holds because a request waits for at most the rest of one pass 1, and
+the cool-down then leaves at least NREQ cycles in which the round robin reaches
+every requester. With F = 4 and NREQ = 3 it is 1,030 cycles at 1,024
+allocations. The formal proof (``make formal``) checks the bound at two ports
+and eight allocations with F = 4.
