@@ -1,0 +1,225 @@
+Status ingest and report table
+==============================
+
+lr_rpt takes the status stream of every port into an ingest FIFO, applies the
+allocation records to the port's report table in order, applies the grant
+updates of the replayed map, and serves the demand of each allocation to
+lr_asg in pass 1. Frame-start (FS) and cut-off (CO) barriers in the FIFO keep
+the ordering contract of the interface specification. Each port has its own
+FIFO, its own report table slice and its own read-modify-write (RMW)
+pipeline. Both the FIFO and the table are single-port SRAM behind the
+project's RAM wrapper.
+
+All cycle numbers below are counted at the internal strobes ``fs[p]`` and
+``co[p]``, which lr_top registers once from the ``frame_start`` and ``cutoff``
+pins.
+
+Report table
+------------
+
+The report table holds one entry per allocation and port (1,024 entries of
+133 bits per port). Every entry is zero after initialization.
+
+============  =====  ============================================================
+Field         Bits   Meaning
+============  =====  ============================================================
+occupancy     24     reported occupancy in words, less the grants applied since
+stamp         16     frame number of the last report taken
+holdover      8      corrupted reports since the last good one, saturating at 255
+stale         1      set by the aging sweep, cleared by a report
+history       4x21   granted words of the four newest used frames (see below)
+============  =====  ============================================================
+
+A history slot holds a valid bit, a 4-bit frame tag and 16 bits of granted
+words. The slot of frame tag t is slot t mod 4, so the four slots always
+belong to four different frames.
+
+Each port also keeps the tag of its newest used frame, v. It is set by every
+replay record that is accepted, and it has no value until the first replay
+of the port after reset.
+
+Status ingest
+-------------
+
+Records are taken from the port's ``st_valid``, ``st_ready`` and ``st_data``
+and are delayed by one register, so that they line up with the strobes,
+which lr_top also delays by one register. A record transferred at the same
+rising edge at which a ``frame_start`` pin is sampled high, or later, is
+placed behind the barrier of that FS. The same holds for ``cutoff`` and the
+CO barrier. The record, the FS barrier and the CO barrier seen in one cycle
+form one FIFO entry (76 bits with the record), and they are applied in the
+order CO, FS, record. The interface specification does not allow both
+strobes of a port in one cycle.
+
+The FIFO holds 2,048 entries per port in SRAM, plus a few entries in flops
+ahead of and behind the SRAM. A frame carries at most 1,280 records (1,024
+allocation records and 256 burst records), so a full frame of records fits
+behind an FS barrier that is held for the longest job backlog (about 30,000
+cycles) with room to spare.
+
+The FIFO SRAM has one port, which writes and reads take in turn, so the
+ingest accepts at most one record every second cycle: ``st_ready`` is low in
+the cycle after every transfer. It is also low while fewer than 8 entries of
+the FIFO are free, during reset, and until ``init_done`` is high. Barriers are
+never refused. The 8 free entries hold the strobes that arrive while
+``st_ready`` is low, which is more than the strobe spacing of the interface
+specification allows in the time that the FIFO needs to drain.
+
+The sustained rate is 0.5 records per cycle, or 25,000 records per
+50,000-cycle frame, against at most 1,280 needed.
+
+Order of application
+--------------------
+
+The FIFO entries of a port are handled strictly in order, one step per cycle.
+
+CO barrier
+  The replay of the cut-off is accepted (``rpt_rp_ready[p]`` high) only while
+  the CO barrier is at the head of the FIFO, after every entry ahead of it.
+  Every replay record sets v to its frame tag and, when its size is not zero,
+  becomes a grant update of its allocation. The barrier is removed when the
+  record with the last flag is accepted. Replay records are accepted at most
+  one per cycle, and fewer while the RMW pipeline is full.
+
+FS barrier
+  ``rpt_fs_ready[p]`` is high while the oldest FS barrier is at the head, no
+  report or grant update of the port is still in the RMW pipeline, and no
+  release is pending for that barrier. The barrier is removed in the cycle
+  after ``arb_fs_release[p]`` when it is at the head. lr_arb may release a
+  barrier that has not reached the head yet (a dropped job), so releases are
+  counted per port and each one removes the next FS barrier to reach the
+  head. ``rpt_fs_ready[p]`` may stay high for the cycle of the release
+  itself. Removing an FS barrier advances the port's ingest frame number by
+  one. It is 0 after reset, so it equals the frame number of lr_csr at the
+  time the records behind the barrier were transferred.
+
+Allocation record
+  The record's used words go out on ``rpt_used_valid`` and ``rpt_used_data``
+  in the cycle it leaves the FIFO. When report-present is set, the record then
+  becomes a report update of its allocation, which waits for room in the RMW
+  pipeline. A record without report-present changes no report state.
+
+Burst record
+  The record goes out unchanged on ``rpt_burst_valid`` and
+  ``rpt_burst_data`` in the cycle it leaves the FIFO.
+
+lr_tme and lr_mon are the consumers of the used words and burst records. The
+outputs have no backpressure, so a consumer must take one of each per cycle.
+
+========================  ======  ============================================
+Output                    Bits    Content
+========================  ======  ============================================
+``rpt_used_data``         9:0     allocation index
+                          25:10   used words
+``rpt_burst_data``        56:0    the status record as received
+========================  ======  ============================================
+
+Updates
+-------
+
+Every update reads one entry, computes the new value and writes it back. The
+result of each update depends only on the entry as left by the updates
+before it in FIFO order (and the sweep, which changes no result).
+
+Report
+  Let f be the record's frame tag and d = (v - f) mod 16, or d = 0 while the
+  port has no v. When the corrupted flag is set, or when d is 4 or more, the
+  report is corrupted. Otherwise the new occupancy is the record's occupancy
+  less the sum of the granted words of every valid history slot whose tag t
+  satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
+  v. The stamp is set to the ingest frame number, the holdover count and the
+  stale flag are cleared, and the history is kept.
+
+Corrupted report
+  The occupancy, stamp, stale flag and history are kept, and the holdover
+  count is incremented unless it is 255.
+
+Grant update
+  A replay record of size s > 0 and frame tag u lowers the occupancy by s,
+  clamped at zero. When history slot u mod 4 is valid with tag u, s is added
+  to its words, saturating at 65,535. Otherwise the slot is set to tag u and
+  words s. The stamp, holdover count and stale flag are kept.
+
+Example: a map used for frame 6 grants 300 words to allocation 5, and its
+replay lowers the occupancy from 1,000 to 700 and fills slot 2 with
+(6, 300). A report of 900 words tagged frame 5 then arrives. With v = 6 and
+f = 5, d = 1, so the 300 words of frame 6 are subtracted and the occupancy
+becomes 600. The same report tagged frame 6 would set 900, because the ONU
+had already sent those words when it reported.
+
+Demand in pass 1
+----------------
+
+When ``asg_p1_rd`` is high, lr_rpt reads entry ``asg_p1_index`` of port
+``asg_p1_port``, and ``rpt_p1_demand`` carries the result exactly
+``LR_P1_LAT`` (3) cycles later. Reads can follow each other in every cycle.
+
+The demand is zero when any of these holds, and the occupancy otherwise:
+
+* the stale flag is set;
+* the age, (n - stamp) mod 65,536, is above the aging limit or is 32,768 or
+  more, where n is the port's current frame number (``csr_frame_num[p]``);
+* the holdover count is above the holdover limit.
+
+Both limits come from the port configuration of the active bank
+(``csr_bank[p]``): the aging limit from the ``LR_PCFG_AGING`` field (16 bits)
+and the holdover limit from ``LR_PCFG_HOLD`` (8 bits). An aging limit of
+32,768 or more therefore acts as 32,767. With a holdover limit of 0 the first
+corrupted report zeroes the demand, and the next good report restores it.
+
+An entry that was never reported has occupancy zero, so its demand is zero.
+
+Aging sweep
+-----------
+
+A background sweep visits one entry of each port every 32 cycles, in index
+order, when the port's RMW pipeline has nothing else to start. It sets the
+stale flag of an entry whose age is 32,768 or more, so that the 16-bit stamp
+can wrap without a stale entry looking fresh, and it clears every history
+slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
+taken for a frame 16 frames later. Neither change alters a result of the
+rules above. The sweep writes an entry only when it changes it.
+
+A round of the sweep takes 32,768 cycles when the port is otherwise idle, and
+the status and replay traffic of a frame delays it by less than 10,000
+cycles, so every entry is visited at least once in two frames. The rules
+above hold as long as every entry is visited within 12 frames.
+
+RMW pipeline and slice access
+-----------------------------
+
+Each port has one RMW pipeline for reports, grant updates and the sweep. It
+holds up to four updates. Every read and every write of an update is one
+access to the report slice, requested on ``rpt_req`` with the requester of the
+update (``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``)
+and made in the cycle of its grant. A port raises at most one request at a
+time and holds it until it is granted. Writes go first, in order, and reads
+fill the other cycles, so a port completes at most one update every two
+cycles.
+
+An update reads its entry before the updates ahead of it have written theirs.
+The pipeline therefore forwards: when an update computes its result, that
+result replaces the entry held by every younger update of the same entry, and
+an update that receives its entry from the SRAM takes the result of the
+newest older update of the same entry that is still in the pipeline instead.
+Back-to-back updates on one entry thus give the same result as updates made
+one after the other.
+
+lr_arb grants no access of port p while a job of port p is in pass 1, and
+``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
+in flight when its map job starts. Only a sweep update may be waiting to
+write during pass 1, and a sweep changes no demand.
+
+Reset and initialization
+------------------------
+
+Reset empties every FIFO and pipeline, clears the pending release counts and
+the ingest frame numbers, and forgets v. The SRAM is not reset. After reset
+lr_rpt writes zero to every report table entry of every port in parallel,
+one entry per cycle, and then raises ``rpt_init_done``, 1,025 cycles after
+the block leaves reset. No report slice access is requested before that.
+
+Strobes are taken into the FIFO from the first cycle after reset, because
+lr_arb releases every FS barrier and lr_map replays after every cut-off,
+also during initialization. They wait in the FIFO until ``rpt_init_done``.
+No status record is accepted before ``init_done``.
