@@ -227,8 +227,9 @@ Each port receives a frame-start strobe FS(n) and a cut-off strobe CO(n)
 in every frame, in that order. The block starts the job that builds map
 M(n+1) from FS(n), sends the map to the downstream framer as soon as it
 is complete, and the map is used for frame n+1 when its end-of-map
-descriptor was transferred at or before the rising edge that samples
-``cutoff`` for CO(n). A map that is used is sent once, and nothing else is
+descriptor was transferred at a rising edge before the one that samples
+``cutoff`` for CO(n). An end-of-map transferred at that same edge is too
+late. A map that is used is sent once, and nothing else is
 sent on the port's grant stream until the next map.
 
 After CO(n) the block replays the map used for frame n+1 internally. The
@@ -240,18 +241,21 @@ trace in any of them.
 Cut-off and fallback
 --------------------
 
-When the end-of-map descriptor of M(n+1) has not been transferred by the
-edge that samples CO(n), the block discards M(n+1). In the cycle of CO(n)
-``grant_valid`` is low, even when a descriptor of M(n+1) was on offer. The
-block then sends the port's fallback map, which is used for frame n+1, and
-queues a fallback event. The fallback map holds the fixed grants of the
+When the end-of-map descriptor of M(n+1) has not been transferred before
+the edge that samples CO(n), the block discards M(n+1). In the cycle of
+CO(n) ``grant_valid`` is low, even when a descriptor of M(n+1) was on
+offer. The block then sends the port's fallback map, which is used for
+frame n+1, and queues a fallback event. The same happens when M(n+1) was
+complete but still waiting for the previous emission to end. The fallback map holds the fixed grants of the
 committed configuration only and is built whenever a commit passes
 admission (Assignment). Before the first commit it is empty.
 
-The downstream framer must treat the descriptors that it accepted after
-the edge that samples ``cutoff`` as the fallback map of the same frame, up
-to and including the next end-of-map. It must discard, at its cut-off, a
-map whose end-of-map it has not accepted.
+The downstream framer must apply the same rule. It uses a map whose
+end-of-map it accepted before the edge at which it samples ``cutoff``
+high, and discards every other map. When it discards one, the descriptors
+that it accepts after that edge, up to and including the next end-of-map,
+are the fallback map of the same frame. A fallback map that is still
+being sent at the next cut-off is stopped there like any other map.
 
 A cut-off that arrives before the first ``frame_start`` after reset is
 CO(0). No job has built a map for frame 1, so the fallback map is sent
@@ -282,7 +286,8 @@ Ordering contract
 The block and the reference model follow these four rules. A status
 transfer or APB write is "before FS(n)" when it completes at a rising
 edge no later than the one that samples ``frame_start`` for FS(n), and "at
-or after FS(n)" otherwise. The same holds for CO(n).
+or after FS(n)" otherwise. The same holds for CO(n). Note that the grant
+stream is judged differently, as `Per-port frame sequence`_ states.
 
 1. The job started by FS(n) sees the committed configuration in force at
    FS(n), a flip at FS(n) included, every status record accepted before
@@ -304,8 +309,10 @@ or after FS(n)" otherwise. The same holds for CO(n).
 4. Emission removes the descriptors of ONUs disabled in the cycle in which
    the map's emission starts. That vector applies to the whole map, to
    its replay, to the timeline, to the expected bursts and to the
-   counters. Emission of a map starts at most 4 cycles before its first
-   descriptor is offered.
+   counters. Emission of M(n+1) starts once the map is complete and the
+   previous emission has ended, and at least 4 cycles before its first
+   descriptor is offered. Emission of a fallback map starts in the cycle
+   after CO(n).
 
 The grant descriptor stream never waits for the status stream inside the
 block, and the framers must not make one wait for the other either.
@@ -324,6 +331,9 @@ following:
   for the map to be ready in time (`Performance`_). A shorter distance is
   allowed and produces fallback maps.
 * The phases of the four ports are arbitrary.
+* The receiver wrapper accepts the timeline events of the map used for
+  frame n+1 before ``cutoff`` (n+1). The replay of a cut-off can then
+  always finish before the next one.
 * After a cut-off that discards a map, the downstream framer keeps
   ``grant_ready`` high until it has accepted the fallback map's
   end-of-map, so that the fallback map (at most 512 descriptors at up to
@@ -526,14 +536,14 @@ record is 32 bits wide.
    * - 1
      - COMMIT_REJECT
      - the admission check rejects a commit
-     - failing allocation, 0 for a port check
-     - AUX is the reason, coded as in the commit detail register. FTAG is
-       the current frame
+     - INDEX of COMMIT_DETAIL
+     - AUX is RULE of COMMIT_DETAIL. FTAG is the current frame
    * - 2
      - FALLBACK
      - a fallback map is sent
      - 0
-     - AUX is 0. FTAG is the frame the fallback map is used for
+     - AUX is 1 when a complete map was late and 0 when no map was
+       complete. FTAG is the frame the fallback map is used for
    * - 3
      - QW_REJECT
      - a job rejects a quiet-window request
@@ -634,9 +644,10 @@ or resource, with the outcome or the statement that the order is free.
        read completes as usual.
    * - APB shadow access after a flip, while the post-commit copy of that
        port runs
-     - ``pready`` stays low until the copy has finished. The copy waits
-       for any job still reading the old bank and then takes 1,024 slice
-       cycles.
+     - The commit is still pending, so a write completes with ``pslverr``
+       high. A read waits with ``pready`` low until the copy has finished.
+       The copy waits for any job still reading the old bank and then
+       takes one slice grant per allocation.
    * - APB table access while a job of the same port reads that table
      - ``pready`` stays low until the slice is granted. The slice is
        granted within one pass plus the number of requesters, so the
@@ -654,12 +665,10 @@ or resource, with the outcome or the statement that the order is free.
        for the grants of frames after its own tag (rule 2). The result
        does not depend on the cycles in which they are applied.
    * - Commit requested in the cycle of a DBA-cycle boundary
-     - The commit cannot flip at that boundary. It flips at the first
-       boundary after its admission check and fallback build have
-       finished. A commit requested a full frame (50,000 cycles) or more
-       before a boundary, with strobes that meet the framer
-       requirements, flips at that boundary. The COMMIT_DONE event tells
-       you which boundary was taken.
+     - The commit does not flip at that boundary. It flips at the first
+       boundary that arrives after its admission scan and fallback build,
+       while it waits in phase FLIP (Flip). The COMMIT_DONE event and the
+       BANK register show which boundary was taken.
    * - Second commit request for a port while one is pending
      - The write completes with ``pslverr`` high and changes nothing.
    * - ONU disabled or enabled while a map is built
@@ -668,10 +677,12 @@ or resource, with the outcome or the statement that the order is free.
    * - ONU disabled or enabled while a map is emitted
      - The vector latched when emission started applies to the whole map
        and its replay. The change applies from the next map.
-   * - ONU enable write completing in the 4 cycles before a map's first
-       descriptor is offered
-     - The order is free. Whichever vector was latched applies to the
-       whole map, its replay, timeline, expected bursts and counters.
+   * - ONU enable write completing after FS(n) and before the first
+       descriptor of M(n+1) is offered, or after CO(n) and before the
+       first descriptor of a fallback map is offered
+     - The order is free, because the start of emission is not visible at
+       the pins. Whichever vector was latched applies to the whole map,
+       its replay, timeline, expected bursts and counters.
    * - Cut-off while the job is queued
      - The job is dropped, its frame-start barrier is released, the
        fallback map is sent and a FALLBACK event is queued.
@@ -690,10 +701,9 @@ or resource, with the outcome or the statement that the order is free.
      - Emission stops at once. No further descriptor of the map is
        transferred after the edge that samples the cut-off, and the
        fallback map follows as above.
-   * - Cut-off in the cycle in which the end-of-map descriptor is
-       transferred
-     - The map is used, because its end-of-map was transferred at the
-       edge that samples the cut-off.
+   * - End-of-map transferred at the edge that samples the cut-off
+     - The transfer is too late. The map is discarded and the fallback map
+       follows as above.
    * - Cut-off of one port while the engine runs another port's job
      - No effect on the other port.
    * - Cut-off while a fallback build for the same port runs
@@ -736,7 +746,19 @@ strobes spaced as `Requirements on the framers`_ asks and ``grant_ready``
 held high, no fallback map is then expected. The test plan lists these
 targets with the make targets that measure them.
 
+Release contents
+================
+
+The units lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq are not yet part of
+the block. Until they are, ``timeline_valid`` and ``irq`` stay low,
+traffic-monitored allocations have zero demand, burst records and used
+words are accepted and ignored, events are not queued, and the
+quiet-window, PLOAM, counter and event-queue registers behave as the
+register description says.
+
 Registers
 =========
+
+The register map, the commit sequence and the admission rules follow.
 
 .. include:: configuration.rst
