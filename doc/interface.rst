@@ -285,9 +285,10 @@ Ordering contract
 
 The block and the reference model follow these four rules. A status
 transfer or APB write is "before FS(n)" when it completes at a rising
-edge no later than the one that samples ``frame_start`` for FS(n), and "at
-or after FS(n)" otherwise. The same holds for CO(n). Note that the grant
-stream is judged differently, as `Per-port frame sequence`_ states.
+edge before the one that samples ``frame_start`` for FS(n), and "at or
+after FS(n)" when it completes at that edge or later. The same holds for
+CO(n), and for the end-of-map descriptor as `Per-port frame sequence`_
+states.
 
 1. The job started by FS(n) sees the committed configuration in force at
    FS(n), a flip at FS(n) included, every status record accepted before
