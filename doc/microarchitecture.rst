@@ -1,0 +1,694 @@
+=================
+Microarchitecture
+=================
+
+Linarite-DBA is one engine shared in time by four ports. For every frame
+of a port, lr_arb starts a map job in lr_asg, which reads each of the
+port's 1,024 allocations once per pass in four passes and sends grant
+records to lr_bpl. lr_bpl plans the bursts of the map while lr_asg runs
+the next job, and writes the map into one of the port's regions in
+lr_map. lr_map sends the map to the downstream framer, decides at the
+cut-off whether it was used, and replays the used map to the units that
+account for it. Every per-allocation word lives in single-port SRAM, split
+into one slice per port, so that a port's job only contends with that
+port's own background traffic.
+
+This document is written for the designers of the units. What the block
+does at its pins is given in the interface specification, and each unit
+document gives the rules of its unit.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 25 15
+
+   * - Unit
+     - Job
+     - Main storage
+     - State
+   * - lr_csr
+     - APB4 slave, register file, shadow and commit, post-commit copy,
+       admission check, ONU enables, frame counters
+     - configuration banks A and B
+     - present
+   * - lr_rpt
+     - status ingest FIFO with barriers, report table with one RMW
+       pipeline and forwarding, grant history, aging sweep, holdover
+     - ingest FIFO, report table
+     - present
+   * - lr_asg
+     - four passes at one allocation per cycle, divisions, two-phase
+       state, grant records
+     - state table, scratch tables X and Y
+     - present
+   * - lr_bpl
+     - grant lists per ONU and per eighth, anchor clusters, regular
+       bursts around obstacles, descriptor writes
+     - grant-list RAM
+     - present
+   * - lr_map
+     - four map regions per port, early emission, cut-off verdict,
+       fallback selection, ONU filter, replay
+     - map regions
+     - present
+   * - lr_arb
+     - job queue and start conditions, barrier releases, slice arbiters
+     - none
+     - present
+   * - lr_tme
+     - traffic-monitor averages, demand estimate, probe grants
+     - TM table
+     - not built yet
+   * - lr_qwn
+     - quiet-window and PLOAM request queues, window checks, poll-due
+       decision
+     - small flop queues
+     - not built yet
+   * - lr_tln
+     - burst reset and enable events from the replay
+     - timeline FIFOs
+     - not built yet
+   * - lr_mon
+     - expected bursts, verdicts, miss alarms, rogue events, granted and
+       used counters
+     - expected-burst FIFOs, counter tables, miss counts
+     - not built yet
+   * - lr_evq
+     - event queue per port, enables, overflow, interrupt
+     - event queues
+     - not built yet
+
+lr_top registers ``frame_start`` and ``cutoff`` once into ``fs`` and
+``co``, synchronizes the reset release through ``lr_rst_sync``, and
+connects the units by name. Until a unit is built its inputs are tied in
+lr_top: ``tme_p1_demand`` is zero, the replay is consumed by lr_rpt alone,
+and the timeline and interrupt outputs are low.
+
+Tables and SRAM slices
+======================
+
+Every RAM is an ``lr_spram`` instance, whose read data are valid in the
+cycle after the read and undefined after a write. Arrays above 4,096 bits
+map onto ASAP7 macros in synthesis. Every per-allocation table is split
+into one slice per port, and a slice serves one access per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 26 24 24
+
+   * - Table
+     - Owner
+     - Entry per port
+     - Written by
+     - Read by
+   * - configuration bank A and B
+     - lr_csr
+     - 1,024 x 96 bits, as three 32-bit column RAMs per bank
+     - APB (shadow bank), post-commit copy
+     - pass 1 (active bank), admission scan, APB
+   * - report
+     - lr_rpt
+     - 1,024 x 133 bits
+     - report, grant update and sweep RMW
+     - pass 1 through lr_rpt
+   * - ingest FIFO
+     - lr_rpt
+     - 2,048 x 76 bits
+     - status stream and strobes
+     - report and grant RMW, burst and used outputs
+   * - asg state
+     - lr_asg
+     - 1,024 entries, base and pending copy
+     - pass 4
+     - pass 1
+   * - scratch X and Y
+     - lr_asg
+     - 1,024 entries, one port at a time
+     - passes 1 and 3 (X), pass 2 (Y)
+     - passes 2 and 4 (X), pass 3 (Y)
+   * - grant list
+     - lr_bpl
+     - 1,024 records, one plan at a time
+     - grant records in pass 4 or the fallback pass
+     - the list walk
+   * - map regions
+     - lr_map
+     - 4 x 512 x 54 bits
+     - lr_bpl
+     - emission, replay
+   * - TM table
+     - lr_tme
+     - 1,024 entries
+     - used-word and grant RMW
+     - pass 1 through lr_tme
+   * - counters
+     - lr_mon
+     - 1,024 x 2 x 48 bits
+     - replay (granted), ingest (used)
+     - APB with a high-half snapshot
+   * - expected bursts, timeline
+     - lr_mon, lr_tln
+     - FIFOs of two frames
+     - replay
+     - burst matching, timeline stream
+
+Per-ONU state (enables, the ONU flags of lr_asg, the list heads and seen
+flags of lr_bpl) is held in flops. No per-allocation state is held in
+flops. The per-ONU miss counts of lr_mon are in a small SRAM.
+
+Passes and divisions
+====================
+
+A map job makes four passes, each over the port's 1,024 allocations at
+one per cycle. Passes read one table and write another, so no single-port
+slice is read and written in the same pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 22 46
+
+   * - Pass
+     - Reads
+     - Writes
+     - Work
+   * - 1
+     - configuration, report or TM view, asg state
+     - scratch X
+     - fixed words, demand, cycle budget, overhead charges, assured want
+   * - 2
+     - scratch X
+     - scratch Y
+     - assured words, PLOAM and poll grants, capped prediction
+   * - 3
+     - scratch Y
+     - scratch X
+     - non-assured share
+   * - 4
+     - scratch X
+     - asg state, grant records
+     - best-effort share, new state, one record per granted allocation
+
+Passes 2, 3 and 4 start at their port's resume index. A divider that
+yields one quotient bit per cycle runs between passes 2 and 3 and between
+passes 3 and 4, and the weight times quantum product is a two-stage
+multiply. Pass 1 holds both slices of its port, so lr_arb grants them to
+no one else while ``asg_pass`` is ``LR_PASS_1``. A fallback-build job runs
+pass 1 alone on the shadow bank, with fixed grants only, and sends its
+records during that pass. The rules of every pass are in Assignment.
+
+Job queue and start conditions
+==============================
+
+lr_arb keeps one map-job slot and one fallback-build slot per port, in
+arrival order, and starts the oldest job whose conditions hold whenever
+the engine is idle. A map job is queued at ``fs[p]`` and latches the frame
+state of its port in the next cycle. A fallback-build job is queued on
+``csr_fbj_req[p]`` and runs on the shadow bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Job
+     - Starts when
+   * - map job of port p
+     - ``init_done``, the engine idle, ``rpt_fs_ready[p]`` high,
+       ``map_replay_busy[p]`` low and the port cool-down expired
+   * - fallback-build job of port p
+     - ``init_done``, the engine idle, ``bpl_busy`` low,
+       ``map_standby_busy[p]`` low and the port cool-down expired
+
+A map job still queued at ``co[p]`` is dropped. A running map job is
+aborted at ``co[p]`` unless it is in pass 4, which finishes its state
+writes while its map is discarded. A fallback-build job is never dropped
+or aborted. The pass 4 of a map job waits for ``bpl_busy`` to fall before
+it sends ``asg_plan_start``, so lr_bpl plans one job while lr_asg runs the
+passes 1 to 3 of the next. The queue order and the cool-down are given in
+Maps, section "Job queue".
+
+Barriers
+========
+
+Every ``fs[p]`` and ``co[p]`` enters the port's ingest FIFO as a barrier,
+ahead of a status record transferred in the same cycle.
+
+FS barrier
+  The records behind it wait until lr_arb pulses ``arb_fs_release[p]``.
+  That happens at ``asg_pass1_done`` of the port's map job, or at once
+  when the job is dropped or aborted before its pass 1 has finished. A map
+  job starts only when its FS barrier is at the head and nothing ahead of
+  it is in the RMW pipeline (``rpt_fs_ready[p]``). The job therefore reads
+  every record accepted before its FS and none after it.
+
+CO barrier
+  The replay of a cut-off is accepted only while its CO barrier is at the
+  head. Every record ahead of it is applied before the grant updates of
+  the used map, and every record behind it after them. The replay must
+  finish before the next map job of the port starts.
+
+A dropped job releases its barrier at once, so a cut-off never leaves
+records stranded behind a barrier that no pass 1 will release. The
+release counting and the order inside one FIFO entry are in Reports.
+
+Two-phase state
+===============
+
+A map's effect on the engine state must vanish when the map is
+discarded. Pass 4 therefore writes, for every entry, a base copy (the
+state the job started from) and a pending copy (after the job's grants),
+and the port state (resume indexes, service period, quanta and division
+remainders) is kept the same way in flops. lr_asg learns at every
+cut-off, from ``map_co_valid`` and ``map_co_used``, whether the map of the
+job that last wrote state was used. The next job starts from the pending
+copies when it was and from the base copies otherwise. A job in pass 4 at
+the cut-off completes its writes, so every entry of the port always
+carries the same job.
+
+The map regions follow the same idea. A discarded map leaves its region
+as the build region of the next job. The grant updates, counters,
+timeline and expected bursts come only from the replay of the used map,
+and the quiet-window and PLOAM requests are removed only when the map
+that carried them was used.
+
+Internal interfaces
+===================
+
+The widths use ``NPORT`` ports and ``NONU`` ONUs per port. Per-port buses
+are packed with port ``p`` at ``[p*W +: W]``. A pulse is high for one cycle.
+
+Strobes and frame state
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``fs``, ``co``
+     - ``NPORT``
+     - lr_top
+     - ``frame_start`` and ``cutoff`` registered once, the same cycle in
+       every unit
+   * - ``csr_frame_num``
+     - ``NPORT`` x 16
+     - lr_csr
+     - frame n from the cycle after ``fs[p]``, 0 before the first FS
+   * - ``csr_dba_first``
+     - ``NPORT``
+     - lr_csr
+     - frame n is the first of its DBA cycle
+   * - ``csr_dba_tag``
+     - ``NPORT`` x 4
+     - lr_csr
+     - DBA cycle count modulo 16
+   * - ``csr_bank``
+     - ``NPORT``
+     - lr_csr
+     - active bank, after any flip at this FS
+   * - ``csr_flip``
+     - ``NPORT``
+     - lr_csr
+     - pulse in the cycle after ``fs[p]`` when the banks flipped
+   * - ``csr_pcfg``
+     - ``NPORT`` x 2 x 320
+     - lr_csr
+     - port configuration of port p and bank b at
+       ``[(p*2+b)*LR_PCFG_W +: LR_PCFG_W]``
+   * - ``csr_onu_en``
+     - ``NPORT`` x ``NONU``
+     - lr_csr
+     - ONU enable, bit ``p*NONU + onu``, acting directly
+   * - ``csr_fbj_req``
+     - ``NPORT``
+     - lr_csr
+     - pulse, queue a fallback-build job
+   * - ``init_done``
+     - 1
+     - lr_top
+     - AND of ``csr_init_done``, ``rpt_init_done`` and ``asg_init_done``
+
+Jobs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``job_start``
+     - 1
+     - lr_arb
+     - pulse, starts a job with the fields below valid in that cycle
+   * - ``job_port``
+     - 2
+     - lr_arb
+     - port of the job
+   * - ``job_kind``
+     - 1
+     - lr_arb
+     - ``LR_JOB_MAP`` or ``LR_JOB_FALLBACK``
+   * - ``job_bank``
+     - 1
+     - lr_arb
+     - bank latched for a map job, the shadow bank for a fallback build
+   * - ``job_frame``
+     - 16
+     - lr_arb
+     - frame number latched in the cycle after ``fs[p]``
+   * - ``job_dba_tag``
+     - 4
+     - lr_arb
+     - DBA cycle tag latched with the frame
+   * - ``job_dba_first``
+     - 1
+     - lr_arb
+     - first frame of a DBA cycle, latched with the frame
+   * - ``job_abort``
+     - 1
+     - lr_arb
+     - pulse, aborts the running job while it is in pass 1, 2 or 3
+   * - ``asg_busy``
+     - 1
+     - lr_asg
+     - from the cycle after ``job_start`` until the job has finished
+   * - ``asg_pass``
+     - 3
+     - lr_asg
+     - ``LR_PASS_*`` code of the pass in progress
+   * - ``asg_pass1_done``
+     - 1
+     - lr_asg
+     - pulse when pass 1 has received its last table read
+   * - ``asg_job_done``
+     - 1
+     - lr_asg
+     - pulse when the job has finished, also after an abort
+   * - ``arb_fs_release``
+     - ``NPORT``
+     - lr_arb
+     - pulse, once per FS barrier
+   * - ``arb_bank_use``
+     - 2 x ``NPORT``
+     - lr_arb
+     - bit ``p*2+b``, a job of port p that latched bank b has not finished
+       pass 1
+
+Start conditions
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``rpt_fs_ready``
+     - ``NPORT``
+     - lr_rpt
+     - oldest FS barrier at the head and nothing ahead of it in the RMW
+       pipeline
+   * - ``map_replay_busy``
+     - ``NPORT``
+     - lr_map
+     - from ``co[p]`` until the last replay record is accepted
+   * - ``map_standby_busy``
+     - ``NPORT``
+     - lr_map
+     - the standby fallback region of port p is emitted, replayed or has a
+       replay queued
+   * - ``bpl_busy``
+     - 1
+     - lr_bpl
+     - from the cycle after ``asg_plan_start`` up to ``bpl_done``
+
+Slice arbitration
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``cfg_req``
+     - ``NPORT`` x 3
+     - lr_csr
+     - bit ``p*LR_CFG_NREQ + r``, requester r (APB, scan, copy) wants the
+       configuration slice of port p and holds the request until granted
+   * - ``cfg_gnt``
+     - ``NPORT`` x 3
+     - lr_arb
+     - combinational grant, at most one per slice, the access happens in
+       this cycle
+   * - ``rpt_req``
+     - ``NPORT`` x 3
+     - lr_rpt
+     - as ``cfg_req`` for the report slice (ingest, grant, sweep)
+   * - ``rpt_gnt``
+     - ``NPORT`` x 3
+     - lr_arb
+     - as ``cfg_gnt``
+
+Pass 1 reads
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``asg_p1_rd``
+     - 1
+     - lr_asg
+     - read entry ``asg_p1_index`` of port ``asg_p1_port``, one per cycle
+   * - ``asg_p1_port``
+     - 2
+     - lr_asg
+     - port of the read
+   * - ``asg_p1_bank``
+     - 1
+     - lr_asg
+     - configuration bank of the read
+   * - ``asg_p1_index``
+     - 10
+     - lr_asg
+     - allocation index
+   * - ``csr_p1_cfg``
+     - 96
+     - lr_csr
+     - configuration entry, exactly ``LR_P1_LAT`` (3) cycles after the read
+   * - ``rpt_p1_demand``
+     - 24
+     - lr_rpt
+     - report demand, exactly ``LR_P1_LAT`` cycles after the read
+   * - ``tme_p1_demand``
+     - 24
+     - lr_tme
+     - traffic-monitor demand, zero until lr_tme is built
+
+Plan and map writes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``asg_plan_start``
+     - 1
+     - lr_asg
+     - pulse, opens a plan, never while ``bpl_busy`` is high
+   * - ``asg_plan_port``, ``asg_plan_kind``, ``asg_plan_bank``
+     - 2, 1, 1
+     - lr_asg
+     - port, kind and bank of the plan, with ``asg_plan_start``
+   * - ``asg_plan_frame``
+     - 16
+     - lr_asg
+     - frame number of the job
+   * - ``asg_gr_valid``
+     - 1
+     - lr_asg
+     - one grant record per cycle at most, no backpressure
+   * - ``asg_gr_data``
+     - 57
+     - lr_asg
+     - grant record (``LR_GR_*``)
+   * - ``asg_plan_end``
+     - 1
+     - lr_asg
+     - pulse after the last record
+   * - ``bpl_wr_en``
+     - 1
+     - lr_bpl
+     - write one map entry
+   * - ``bpl_wr_port``, ``bpl_wr_kind``
+     - 2, 1
+     - lr_bpl
+     - region selection, lr_map maps (port, kind) to a region
+   * - ``bpl_wr_addr``
+     - 9
+     - lr_bpl
+     - entry address, start-word order from 0
+   * - ``bpl_wr_data``
+     - 54
+     - lr_bpl
+     - map entry (``LR_ME_*``)
+   * - ``bpl_done``
+     - 1
+     - lr_bpl
+     - pulse at the end of a plan
+   * - ``bpl_done_port``, ``bpl_done_kind``
+     - 2, 1
+     - lr_bpl
+     - port and kind of the plan
+   * - ``bpl_done_len``
+     - 10
+     - lr_bpl
+     - number of entries, 0 to 512
+   * - ``bpl_done_ok``
+     - 1
+     - lr_bpl
+     - 0 when a map-kind plan was aborted at ``co[p]``
+
+Cut-off, replay and ingest outputs
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 10 52
+
+   * - Signal
+     - Width
+     - Source
+     - Meaning
+   * - ``map_co_valid``
+     - ``NPORT``
+     - lr_map
+     - pulse once per ``co[p]``
+   * - ``map_co_used``
+     - ``NPORT``
+     - lr_map
+     - with ``map_co_valid``, the map of the preceding FS was used
+   * - ``map_rp_valid``, ``map_rp_ready``
+     - ``NPORT`` each
+     - lr_map, consumers
+     - replay handshake, taken by lr_rpt and later by lr_tme, lr_tln and
+       lr_mon together
+   * - ``map_rp_data``
+     - ``NPORT`` x 59
+     - lr_map
+     - map entry, frame tag of the frame the map is used for, last flag
+       (``LR_RP_*``)
+   * - ``rpt_burst_valid``, ``rpt_burst_data``
+     - ``NPORT``, ``NPORT`` x 57
+     - lr_rpt
+     - burst record as received, in FIFO order, no backpressure
+   * - ``rpt_used_valid``, ``rpt_used_data``
+     - ``NPORT``, ``NPORT`` x 26
+     - lr_rpt
+     - allocation index (9:0) and used words (25:10), no backpressure
+   * - ``*_ev_valid``, ``*_ev_data``
+     - ``NPORT``, ``NPORT`` x 32
+     - lr_csr, lr_map, later units
+     - pulse with one event record (``LR_EV_*``)
+
+Internal formats
+----------------
+
+The formats below are defined in the shared include file by their
+``LR_*`` names. Bit 0 is the least significant bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Format
+     - Fields, from bit 0
+   * - grant record (57)
+     - ALLOC 9:0, ONU 17:10, PROF 19:18, SIZE 35:20, ANCHOR 51:36,
+       SPREAD 53:52, RREQ 54, PLOAM 55, WINDOW 56
+   * - map entry (54)
+     - ALLOC 9:0, START 25:10, SIZE 41:26, PROF 43:42, RREQ 44, PLOAM 45,
+       ONU 53:46
+   * - replay record (59)
+     - map entry 53:0, FTAG 57:54, LAST 58
+   * - configuration entry (96)
+     - VALID 0, CLASS 2:1, TM 3, ONU 11:4, PROF 13:12, SPREAD 15:14,
+       WEIGHT 23:16, POLL 31:24, FIXED 47:32, ASSURED 63:48, MAX 79:64,
+       reserved 95:80
+   * - port configuration (320)
+     - CAPACITY 15:0, DBA cycle 19:16, profiles 0 to 3 at 20 + 24k (guard
+       7:0, preamble 15:8, delimiter 23:16), AGING 131:116, HOLDOVER
+       139:132, ALARM 147:140, EVENT_EN 163:148, TM probe size 179:164, TM
+       probe period 183:180, TM high 191:184, anchor cluster lengths of
+       eighths 0 to 7 at 192 + 16e
+
+Reset and initialization
+========================
+
+Every control flop is reset through the synchronized ``rst_n``. After
+reset lr_csr, lr_rpt and lr_asg each clear their tables in parallel, one
+entry per cycle, and raise their init-done outputs. lr_map needs no sweep
+because its region lengths reset to zero. No job starts and no status
+record is accepted before ``init_done``. The strobes are taken into the
+ingest FIFOs, barriers are released and empty maps are replayed during
+the sweep, so the barrier counts stay balanced.
+
+Budgets
+=======
+
+The budgets below are design targets. Each names the make target that
+measures it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Budget
+     - Plan
+     - Make target
+     - Result
+   * - map written within 40,000 cycles of FS, all ports loaded,
+       arbitrary phases
+     - A map job takes about 4 x 1,024 cycles plus pipeline fill and two
+       divisions, near 4,200 cycles. With every frame start in the same
+       cycle, four map jobs, four fallback builds, their waits for lr_bpl,
+       the last plan and the barrier backlog take about 29,000 cycles.
+     - ``make test``
+     - not yet measured
+   * - single-port slices
+     - Every pass uses each slice at most once per cycle. The report slice
+       of a port sees about 3,100 other accesses per frame, and every
+       requester is granted within one pass plus the number of requesters.
+     - ``make test``, ``make formal``
+     - not yet measured
+   * - 120,000 standard cells without macros
+     - No per-allocation flops. Per-ONU flops (enables, lr_asg and lr_bpl
+       job flags and list heads) come to about 5,000.
+     - ``make synth``
+     - not yet measured
+   * - 400 MHz at the slow corner
+     - SRAM outputs are registered, the weight times quantum product takes
+       two stages, the capacity and count guard is the only loop closed in
+       one pass cycle, and lr_bpl may take two cycles per descriptor.
+     - ``make synth``, ``make pnr``
+     - not yet measured
