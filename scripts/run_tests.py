@@ -13,6 +13,8 @@ import sys
 import threading
 import time
 
+from filelist import FileListError, flatten_filelist
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COLUMNS = ["name", "sim", "top", "filelist", "args", "timeout", "status"]
 SIMULATORS = ("verilator", "icarus")
@@ -45,9 +47,6 @@ def say(text):
 class TableError(Exception):
     pass
 
-
-class FileListError(Exception):
-    pass
 
 
 class Test:
@@ -120,53 +119,6 @@ def discover(root):
         names[test.name] = f"{test.table}:{test.line}"
     return tests
 
-
-def flatten_filelist(path, root, seen=None):
-    """Return include dirs, defines and source files of a .f file, nested lists expanded."""
-    seen = set() if seen is None else seen
-    full = os.path.join(root, path)
-    if full in seen:
-        raise FileListError(f"file list {path} includes itself")
-    seen.add(full)
-    if not os.path.isfile(full):
-        raise FileListError(f"file list {path} not found")
-    incdirs, defines, files = [], [], []
-    with open(full, encoding="utf-8") as handle:
-        tokens = []
-        for raw in handle:
-            text = raw.split("//")[0].strip()
-            if text and not text.startswith("#"):
-                tokens.extend(text.split())
-    position = 0
-    while position < len(tokens):
-        token = tokens[position]
-        position += 1
-        if token.startswith("+incdir+"):
-            incdirs.extend(item for item in token[8:].split("+") if item)
-        elif token.startswith("+define+"):
-            defines.extend(item for item in token[8:].split("+") if item)
-        elif token.startswith("-f"):
-            nested = token[2:]
-            if not nested:
-                if position == len(tokens):
-                    raise FileListError(f"-f without a file in {path}")
-                nested = tokens[position]
-                position += 1
-            sub_incdirs, sub_defines, sub_files = flatten_filelist(nested, root, seen)
-            incdirs.extend(sub_incdirs)
-            defines.extend(sub_defines)
-            files.extend(sub_files)
-        elif token.startswith(("-", "+")):
-            raise FileListError(f"unsupported option {token} in {path}")
-        else:
-            files.append(token)
-    for item in incdirs:
-        if not os.path.isdir(os.path.join(root, item)):
-            raise FileListError(f"include directory {item} (in {path}) not found")
-    for item in files:
-        if not os.path.isfile(os.path.join(root, item)):
-            raise FileListError(f"source file {item} (in {path}) not found")
-    return incdirs, defines, files
 
 
 def unique(items):

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Standard cell count of a synthesis report"""
+
+import argparse
+import re
+import sys
+
+CELL_LIMIT = 120000
+MACRO_PATTERN = re.compile(r"^fakeram")
+IGNORED_TYPES = ("$scopeinfo",)
+
+
+def parse_section(lines):
+    """Return the total cell count and the count per cell type of one stat section."""
+    total = None
+    types = {}
+    for line in lines:
+        match = re.match(r"^\s*(\d+)\s+(?:[\d.]+\s+|-\s+)?cells$", line)
+        if match:
+            total = int(match.group(1))
+            continue
+        match = re.match(r"^\s*(\d+)\s+(?:[\d.]+|-)\s+(\S+)$", line)
+        if match and total is not None and not line.rstrip().endswith(("wires", "bits", "ports")):
+            types[match.group(2)] = types.get(match.group(2), 0) + int(match.group(1))
+    return total, types
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("report", help="Yosys stat report")
+    parser.add_argument("--top", default="lr_top")
+    parser.add_argument("--limit", type=int, default=CELL_LIMIT)
+    options = parser.parse_args()
+
+    try:
+        with open(options.report, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        print(f"ERROR: cannot read the synthesis report: {error}")
+        return 1
+
+    # pick the design hierarchy section, else the top module
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        match = re.match(r"^=== (.+) ===$", line.strip())
+        if match:
+            name = match.group(1).strip("\\")
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    key = "design hierarchy" if "design hierarchy" in sections else options.top
+    if key not in sections:
+        print(f"ERROR: no section for {options.top} in {options.report}")
+        return 1
+    total, types = parse_section(sections[key])
+    if total is None or not types:
+        print(f"ERROR: no cell count line in {options.report}")
+        return 1
+    if sum(types.values()) != total:
+        print(f"ERROR: cell types add up to {sum(types.values())}, report says {total}")
+        return 1
+
+    # count macros apart
+    macros = sum(count for cell, count in types.items() if MACRO_PATTERN.match(cell))
+    ignored = sum(count for cell, count in types.items() if cell in IGNORED_TYPES)
+    standard = total - macros - ignored
+    unmapped = sorted(cell for cell in types if cell.startswith("$") and cell not in IGNORED_TYPES)
+    for cell in sorted(types):
+        if MACRO_PATTERN.match(cell):
+            print(f"macro {cell}: {types[cell]}")
+    if unmapped:
+        print(f"ERROR: unmapped cells left: {', '.join(unmapped)}")
+        return 1
+    verdict = "within" if standard <= options.limit else "OVER"
+    print(f"standard cells: {standard} ({verdict} the limit of {options.limit}), macros: {macros}")
+    return 0 if standard <= options.limit else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

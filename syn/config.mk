@@ -1,0 +1,38 @@
+# Linarite-DBA on ASAP7
+
+LR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = lr_top
+export DESIGN_NICKNAME = lr_top
+export PLATFORM = asap7
+
+# sources from the RTL file list
+export VERILOG_FILES := $(shell python3 $(LR_ROOT)/scripts/filelist.py rtl/lr_top.f --root $(LR_ROOT) --absolute)
+export VERILOG_INCLUDE_DIRS := $(shell python3 $(LR_ROOT)/scripts/filelist.py rtl/lr_top.f --root $(LR_ROOT) --part incdirs --absolute)
+export SDC_FILE = $(LR_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# SRAM macros, one Liberty view for both corners
+LR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22
+export ADDITIONAL_LEFS = $(foreach macro,$(LR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES := $(shell nproc)
