@@ -276,7 +276,9 @@ when its allocation belongs to another ONU than the previous descriptor's
 allocation, or when its start word is not the end of the previous
 descriptor. A burst window starts with the overhead of the burst's
 profile (guard, preamble and delimiter words), and its first grant begins
-right after the overhead. No burst window overlaps another, crosses the
+right after the overhead. Bursts can be told apart this way only when
+their overhead is at least one word, so every profile that a valid
+allocation names must have a non-zero overhead. No burst window overlaps another, crosses the
 frame end or enters a quiet window. The word counts, the burst placement
 and the order rules are given in Assignment and Planning.
 

@@ -1,0 +1,228 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work began. The reviewers
+worked concrete cases through the plan, recomputed its budgets and
+reported only faults that they could show with a failing case. Every
+finding below was fixed in the plan or, where a row says so, is still
+open. A second review of the fixed plan found rows 10 to 14, and rows 15
+to 19 were found while the specification was written.
+
+A row names the test or run that covers it. Its status is "planned" while
+that test does not exist yet, "not built yet" while the unit that carries
+the fix is missing, and "open" while the fix itself is not yet in the
+unit documents. The test plan lists every test with its unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 1
+     - A map finished early in the frame but was only sent after the
+       cut-off, so no map ever reached the framer complete before its
+       cut-off.
+     - critical
+     - Each map is sent as soon as it is built and is used only if its
+       end-of-map was accepted before the cut-off. Otherwise emission
+       stops and the fallback map follows with an event. The framer
+       discards an unterminated map. A replay of the used map after the
+       cut-off is the only source of timeline, expected bursts, grant
+       updates and counts.
+     - ``top_early_cutoff``
+     - planned
+   * - 2
+     - An early cut-off dropped a job that was still queued. Its
+       frame-start barrier waited for a pass 1 that never ran, the next
+       job waited behind it, and the port fell back in every later frame
+       with a full ingest FIFO.
+     - critical
+     - A job that is dropped, or aborted before its pass 1 has finished,
+       releases its barrier at once.
+     - ``top_barrier_release``
+     - planned
+   * - 3
+     - A fallback build started right after another port's pass 4 and
+       sent records to lr_bpl while it was still walking the other
+       port's lists, overwriting shared list heads.
+     - high
+     - A fallback-build job starts only when lr_bpl has finished its
+       previous plan.
+     - ``top_fallback_order``
+     - planned
+   * - 4
+     - A quiet window over the start of an eighth pushed a spread-8
+       anchor cluster past the frame end, a window could overlap a cluster
+       that started before it, and the window check ignored the window's
+       own reserve.
+     - high
+     - A cluster whose span a window overlaps is placed right before the
+       window when it fits and right after it otherwise. lr_qwn checks each
+       window, when a job takes it, against the space and the cluster
+       positions with its own reserve, and rejects it with an event.
+     - ``bpl_window_placement``
+     - not built yet (lr_qwn)
+   * - 5
+     - With 1,024 saturated best-effort allocations of equal weight and
+       about 500 grants per frame, moving the start index by one per frame
+       left the last allocations unserved for hundreds of frames, and
+       banked credit wrapped the 16-bit deficit.
+     - high
+     - Passes 2 to 4 resume at the first allocation cut by a count or
+       capacity limit in the last used map, kept in the two-phase state.
+       Deficits saturate at the bound given in Assignment.
+     - ``asg_resume_fairness``
+     - planned
+   * - 6
+     - With a class weight sum far above the class words, rounding the
+       quantum down to 1/256 word lost several percent of the share in
+       every frame, or served no one at all.
+     - high
+     - Each class carries its division remainder per port into the next
+       frame's division.
+     - ``asg_remainder_carry``
+     - planned
+   * - 7
+     - A storm of missing-burst events, masked but still queued, filled
+       the event queue. A source that waited for room stopped lr_mon, then
+       the ingest FIFO and the job start, and every frame fell back.
+     - high
+     - lr_evq never stalls a source. A disabled code is not queued, and
+       an event that finds the queue full is dropped and sets a sticky
+       overflow flag, which raises the interrupt.
+     - ``top_evq_storm``
+     - not built yet (lr_evq, lr_mon)
+   * - 8
+     - When the only ONU of a fallback map was disabled, every descriptor
+       was filtered and no end-of-map was sent. An ONU disabled during
+       emission had its dropped grants counted, and the model could not
+       tell which grants were dropped.
+     - medium
+     - The filter uses the enables latched when emission starts, an
+       emptied map is sent as one end-of-map of size zero, and the
+       replay, counters and timeline use the same vector.
+     - ``top_onu_disable``
+     - planned
+   * - 9
+     - The per-ONU flops were budgeted at 2,000 but come to about 8,000
+       with the miss counts and list heads, near 25,000 cells with their
+       multiplexers.
+     - medium
+     - The miss counts moved to SRAM and the budget was corrected.
+     - synth cell count by ``make synth``
+     - planned
+   * - 10
+     - With unequal weights and a full table, the 512-grant limit cuts
+       the sharing passes at irregular points, so the service after a cut
+       is irregular and the 0.5% share target over 64 DBA cycles is
+       missed.
+     - high
+     - Each port has a power-of-two service period, and a sharing
+       allocation is due in the frames whose low bits match its index, as
+       Assignment, section "Service period", states. The cases in which
+       the scheme can still miss the share are listed there.
+     - ``asg_resume_fairness``
+     - planned
+   * - 11
+     - A report accepted after the cut-off overwrote the occupancy from
+       which the grants of the used but not yet sent map had been
+       deducted, so those words were granted twice.
+     - high
+     - Allocation records carry the frame tag of their burst, and the
+       report is corrected by the grants of the used maps of the later
+       frames. A record more than three frames behind is treated as
+       corrupted.
+     - ``rpt_frame_tag_subtract``
+     - planned
+   * - 12
+     - Burst records carried no frame number, so after one lost burst
+       each record took the verdict of the next frame's expected burst.
+     - high
+     - Burst records and expected-burst entries carry the frame tag, and
+       records are matched on frame, ONU and start word.
+     - ``mon_frame_tag_match``
+     - not built yet (lr_mon)
+   * - 13
+     - A quiet-window or PLOAM request taken by a job whose map was then
+       discarded had no defined outcome.
+     - medium
+     - The request is held until the cut-off and removed only when the
+       map that carried it was used. Otherwise the next job takes it
+       again.
+     - ``qwn_discarded_request``
+     - not built yet (lr_qwn)
+   * - 14
+     - With two quiet windows in one frame, a cluster moved in front of
+       the second window could land inside the first.
+     - high
+     - The space before a window is measured from the nearest earlier
+       obstacle, windows included, and lr_qwn checks a request together
+       with the windows already accepted for the frame (Planning, section
+       "Quiet windows").
+     - ``bpl_two_windows``
+     - not built yet (lr_qwn)
+   * - 15
+     - Just after a flip, the old active fallback region becomes standby
+       while it can still be emitted to a slow framer or replayed behind a
+       stalled timeline. A fallback build for the next commit then writes
+       into it.
+     - medium
+     - lr_map drives ``map_standby_busy`` while the standby region is in
+       emission or replay, and a fallback-build job of that port waits
+       for it (Maps, section "Region ownership").
+     - ``top_standby_busy``
+     - planned
+   * - 16
+     - The ordering contract promised that a job sees the ONU enables at
+       its frame start. Jobs start up to a frame later and no engine unit
+       receives the enables, so the block could not keep the promise
+       without a snapshot of 1,024 flops, and the model could not predict
+       the grants.
+     - medium
+     - The job ignores the enables, and disabled ONUs are removed only at
+       emission (interface specification, "Ordering contract", rules 1
+       and 4). The grants of a disabled ONU still take capacity until
+       software removes its allocations with a commit, which is accepted
+       because disabling is a short-term measure.
+     - ``top_onu_disable``
+     - planned
+   * - 17
+     - A status record transferred at the same edge that samples a strobe
+       had no defined side of the barrier, so the model and the block
+       could apply it to different jobs.
+     - low
+     - A transfer at the edge that samples the strobe counts as after the
+       strobe, for status records, APB writes and the end-of-map
+       descriptor alike (interface specification, "Ordering contract").
+     - ``top_strobe_edge``
+     - planned
+   * - 18
+     - A spread-8 allocation with assured words reports in its first grant
+       of frame f, and its seven later anchored grants of frame f drain
+       words that the report still counts. The correction subtracts only
+       the frames after f, so the next job grants those words again. A
+       regular grant split at an obstacle has the same effect.
+     - medium
+     - Proposed: lr_bpl sets the report-request flag on the allocation's
+       last descriptor of the frame in start-word order, so that the
+       report describes the queue after every grant of frame f. Planning
+       still places it on the first descriptor.
+     - ``rpt_frame_tag_subtract``
+     - open
+   * - 19
+     - A burst profile with zero overhead lets two bursts of one ONU touch,
+       so the framer, the timeline and the expected bursts cannot tell
+       them apart from the descriptors, and the burst counts of the model
+       and the block disagree.
+     - low
+     - Proposed: the admission check rejects a valid entry whose profile
+       has zero overhead. Until then the interface specification requires
+       every profile in use to have an overhead of at least one word.
+     - ``top_zero_overhead``
+     - open
