@@ -229,8 +229,8 @@ M(n+1) from FS(n), sends the map to the downstream framer as soon as it
 is complete, and the map is used for frame n+1 when its end-of-map
 descriptor was transferred at a rising edge before the one that samples
 ``cutoff`` for CO(n). An end-of-map transferred at that same edge is too
-late. A map that is used is sent once, and nothing else is
-sent on the port's grant stream until the next map.
+late. A map that is used is sent once, and nothing else is sent on the
+port's grant stream until the next map.
 
 After CO(n) the block replays the map used for frame n+1 internally. The
 replay is the one source of the timeline events, of the expected bursts
@@ -246,9 +246,10 @@ the edge that samples CO(n), the block discards M(n+1). In the cycle of
 CO(n) ``grant_valid`` is low, even when a descriptor of M(n+1) was on
 offer. The block then sends the port's fallback map, which is used for
 frame n+1, and queues a fallback event. The same happens when M(n+1) was
-complete but still waiting for the previous emission to end. The fallback map holds the fixed grants of the
-committed configuration only and is built whenever a commit passes
-admission (Assignment). Before the first commit it is empty.
+complete but still waiting for the previous emission to end. The fallback
+map holds the fixed grants of the committed configuration only and is
+built whenever a commit passes admission (Assignment). Before the first
+commit it is empty.
 
 The downstream framer must apply the same rule. It uses a map whose
 end-of-map it accepted before the edge at which it samples ``cutoff``
@@ -278,9 +279,10 @@ descriptor. A burst window starts with the overhead of the burst's
 profile (guard, preamble and delimiter words), and its first grant begins
 right after the overhead. Bursts can be told apart this way only when
 their overhead is at least one word, so every profile that a valid
-allocation names must have a non-zero overhead. No burst window overlaps another, crosses the
-frame end or enters a quiet window. The word counts, the burst placement
-and the order rules are given in Assignment and Planning.
+allocation names must have a non-zero overhead. No burst window overlaps
+another, crosses the frame end or enters a quiet window. The word counts,
+the burst placement and the order rules are given in Assignment and
+Planning.
 
 Ordering contract
 =================
@@ -326,9 +328,10 @@ Requirements on the framers
 The block relies on the framers and on the receiver wrapper for the
 following:
 
-* The strobes of a port alternate, beginning with ``frame_start``, and
-  never occur in the same cycle. No strobe is sent in the first 8 cycles
-  after ``rst_n`` is deasserted, because the block may or may not see it.
+* The strobes of a port alternate and never occur in the same cycle. The
+  first strobe after reset may be either. No strobe is sent in the first
+  8 cycles after ``rst_n`` is deasserted, because the block may or may
+  not see it.
 * ``frame_start`` (n+1) follows ``cutoff`` (n) by at least 1,000 cycles.
 * ``cutoff`` (n) follows ``frame_start`` (n) by at least 41,000 cycles
   for the map to be ready in time (`Performance`_). A shorter distance is
@@ -454,12 +457,13 @@ selects the kind and bits 56:53 hold the frame tag in both.
      - FTAG
      - frame tag of the frame in which the burst was received
 
-A burst record is matched to the expected burst with the same frame tag,
-ONU and start word. Every expected burst receives exactly one verdict,
-the record's own or missing when no record has come by the time given in
-`Requirements on the framers`_. A record that matches no expected burst,
-or a second record for one, raises a protocol event. Every record with
-verdict 2 raises a rogue event, whether or not it matches.
+A burst record with verdict 0 or 1 is matched to the expected burst with
+the same frame tag, ONU and start word. Every expected burst receives
+exactly one verdict, the record's own or missing when no record has come
+by the time given in `Requirements on the framers`_. A record that
+matches no expected burst, or a second record for one, raises a protocol
+event. A record with verdict 2 reports energy where no burst was
+expected. It is not matched and raises a rogue event only.
 
 Timeline events
 ---------------
@@ -601,7 +605,7 @@ Reset and initialization
 The block has one clock and one reset. ``rst_n`` is asserted
 asynchronously and released through a two-stage synchronizer, so the
 block leaves reset on the second rising edge of ``clk`` after ``rst_n``
-rises. While ``rst_n`` is low, ``grant_valid``, ``timeline_valid``,
+rises. While the block is in reset, ``grant_valid``, ``timeline_valid``,
 ``status_ready``, ``irq`` and ``pready`` are low.
 
 Reset returns every register to its reset value, empties every queue and
@@ -674,6 +678,11 @@ or resource, with the outcome or the statement that the order is free.
        BANK register show which boundary was taken.
    * - Second commit request for a port while one is pending
      - The write completes with ``pslverr`` high and changes nothing.
+   * - Commit requests of several ports pending at once
+     - The admission scan serves one port at a time, lowest port first
+       (Commit). Each commit still flips at a boundary of its own port.
+   * - Report and aging sweep on one allocation
+     - The sweep changes no result, so the order is free (Reports).
    * - ONU disabled or enabled while a map is built
      - The job ignores the enables. The enables in force when emission
        starts decide which descriptors are sent (rule 4).
