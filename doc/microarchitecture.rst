@@ -110,7 +110,8 @@ into one slice per port, and a slice serves one access per cycle.
      - pass 1 (active bank), admission scan, APB
    * - report
      - lr_rpt
-     - 1,024 x 133 bits
+     - 1,024 x 133 bits, with the granted words of the four newest used
+       frames
      - report, grant update and sweep RMW
      - pass 1 through lr_rpt
    * - ingest FIFO
