@@ -7,7 +7,7 @@ worked concrete cases through the plan, recomputed its budgets and
 reported only faults that they could show with a failing case. Every
 finding below was fixed in the plan or, where a row says so, is still
 open. A second review of the fixed plan found rows 10 to 14, and rows 15
-to 19 were found while the specification was written.
+to 21 were found while the specification was written.
 
 A row names the test or run that covers it. Its status is "planned" while
 that test does not exist yet, "not built yet" while the unit that carries
@@ -226,3 +226,27 @@ unit documents. The test plan lists every test with its unit.
        every profile in use to have an overhead of at least one word.
      - ``top_zero_overhead``
      - open
+   * - 20
+     - A burst record of frame f accepted just before FS(f+2) waits behind
+       that frame-start barrier until the port's pass 1 has run, up to
+       most of a frame when all ports start together. A lr_mon that closed
+       frame f at ``fs`` would give the burst a missing verdict and then
+       raise a protocol event for its record.
+     - high
+     - Proposed: lr_rpt pulses a per-port signal when an FS barrier leaves
+       the ingest FIFO, and lr_mon closes the expected bursts of frame f
+       when the barrier of FS(f+2) leaves, so that verdicts follow the
+       pin-level rule of the interface specification.
+     - ``mon_frame_tag_match``
+     - open, not built yet (lr_mon)
+   * - 21
+     - Jobs run one frame ahead of the maps they build, so a checker that
+       groups maps into DBA cycles by their frame of use sees the block's
+       cycles shifted by one and reports a maximum-rate excess that the
+       block never made.
+     - low
+     - The interface specification states that a DBA cycle beginning with
+       frame n covers the maps used for frames n+1 to n+L ("Frame
+       numbering").
+     - ``top_max_rate_cycle``
+     - planned

@@ -218,7 +218,11 @@ Frame 1 is the first frame of a DBA cycle. A DBA cycle lasts the number
 of frames set in the port's DBA cycle register of the configuration in
 force at its first frame, and the ``frame_start`` that ends it is a
 DBA-cycle boundary. With a one-frame DBA cycle every ``frame_start`` is a
-boundary.
+boundary. Note that maps are built one frame ahead of their use. A DBA
+cycle of L frames that begins with frame n holds the jobs of frames n to
+n+L-1, so it covers the maps used for frames n+1 to n+L. The maximum rate
+of an allocation is kept over these maps, and a configuration that flips
+at FS(n) is first used by the map for frame n+1.
 
 Per-port frame sequence
 =======================

@@ -253,6 +253,13 @@ A dropped job releases its barrier at once, so a cut-off never leaves
 records stranded behind a barrier that no pass 1 will release. The
 release counting and the order inside one FIFO entry are in Reports.
 
+Records can wait behind an FS barrier for most of a frame. A unit that
+times anything by the status records must therefore count frames by the
+barriers as they leave the FIFO, not by ``fs``. lr_mon gives the missing
+verdicts of frame f when the barrier of FS(f+2) leaves, which needs a
+per-port pulse from lr_rpt that the port lists do not have yet (design
+review, row 20).
+
 Two-phase state
 ===============
 

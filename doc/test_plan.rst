@@ -183,6 +183,18 @@ Every row of the design review has a test or run.
      - ``top_zero_overhead``
      - lr_csr, top
      - planned
+   * - 20
+     - burst records of frame f accepted just before FS(f+2) while the
+       frame-start barrier is held by a long job backlog
+     - ``mon_frame_tag_match``
+     - lr_mon, lr_rpt
+     - not built yet (lr_mon)
+   * - 21
+     - maximum rate over DBA cycles of 1, 3 and 8 frames, across a flip
+       that changes the cycle length
+     - ``top_max_rate_cycle``
+     - lr_asg, top
+     - planned
 
 Targets
 =======
