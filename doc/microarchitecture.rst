@@ -32,31 +32,31 @@ Units
      - APB4 slave, register file, shadow and commit, post-commit copy,
        admission check, ONU enables, frame counters
      - configuration banks A and B
-     - present
+     - in the release
    * - lr_rpt
      - status ingest FIFO with barriers, report table with one RMW
        pipeline and forwarding, grant history, aging sweep, holdover
      - ingest FIFO, report table
-     - present
+     - in the release
    * - lr_asg
      - four passes at one allocation per cycle, divisions, two-phase
        state, grant records
      - state table, scratch tables X and Y
-     - present
+     - in the release
    * - lr_bpl
      - grant lists per ONU and per eighth, anchor clusters, regular
        bursts around obstacles, descriptor writes
      - grant-list RAM
-     - present
+     - in the release
    * - lr_map
      - four map regions per port, early emission, cut-off verdict,
        fallback selection, ONU filter, replay
      - map regions
-     - present
+     - in the release
    * - lr_arb
      - job queue and start conditions, barrier releases, slice arbiters
      - none
-     - present
+     - in the release
    * - lr_tme
      - traffic-monitor averages, demand estimate, probe grants
      - TM table

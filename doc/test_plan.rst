@@ -2,9 +2,9 @@
 Test plan
 =========
 
-Linarite-DBA is verified against one transaction-level reference model,
-written from the interface specification and the unit documents without
-reference to the RTL. The top-level tests drive the block with the APB,
+The verification of Linarite-DBA rests on one transaction-level
+reference model, written from the interface specification and the unit
+documents without reference to the RTL. The top-level tests drive the block with the APB,
 upstream framer, downstream framer and receiver-wrapper bus-functional
 models, and compare every map with the model's prediction descriptor by
 descriptor. The hardest units also have testbenches of their own. Every
