@@ -7,7 +7,7 @@ worked concrete cases through the plan, recomputed its budgets and
 reported only faults that they could show with a failing case. Every
 finding below was fixed in the plan or, where a row says so, is still
 open. A second review of the fixed plan found rows 10 to 14, and rows 15
-to 21 were found while the specification was written.
+to 22 were found while the specification was written.
 
 A row names the test or run that covers it. Its status is "planned" while
 that test does not exist yet, "not built yet" while the unit that carries
@@ -250,3 +250,17 @@ unit documents. The test plan lists every test with its unit.
        numbering").
      - ``top_max_rate_cycle``
      - planned
+   * - 22
+     - A quiet-window grant has no overhead, and the map entry and replay
+       record cannot tell it from a PLOAM grant inside a regular burst.
+       lr_tln would stamp its reset event before the window, inside the
+       previous burst, and lr_mon would expect a response at one exact
+       word of a window in which it can arrive anywhere.
+     - medium
+     - Proposed: the map entry and the replay record carry the WINDOW bit
+       of the grant record. A window gets a reset and an enable event at
+       its first word and no expected burst, and the upstream framer sends
+       no burst record for it (interface specification, "Timeline
+       events"). The shared formats do not have the bit yet.
+     - ``bpl_two_windows``
+     - open, not built yet (lr_qwn, lr_tln, lr_mon)

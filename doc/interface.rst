@@ -284,9 +284,10 @@ profile (guard, preamble and delimiter words), and its first grant begins
 right after the overhead. Bursts can be told apart this way only when
 their overhead is at least one word, so every profile that a valid
 allocation names must have a non-zero overhead. No burst window overlaps
-another, crosses the frame end or enters a quiet window. The word counts,
-the burst placement and the order rules are given in Assignment and
-Planning.
+another, crosses the frame end or enters a quiet window. A quiet window
+holds one grant of its own, with the PLOAM flag, which starts at the
+window's first word without an overhead. The word counts, the burst
+placement and the order rules are given in Assignment and Planning.
 
 Ordering contract
 =================
@@ -475,8 +476,11 @@ Timeline events
 After CO(n) the block sends two timeline events for every burst of the
 map used for frame n+1, in start-word order: a reset event at the start
 of the burst window and an enable event at the start of its preamble. A
-map with no grant produces no timeline event. The timeline queue holds
-the events of two frames.
+map with no grant produces no timeline event. A quiet window gets a
+reset event and an enable event both stamped with its first word, and no
+expected burst, because the response can arrive anywhere in the window.
+The upstream framer sends no burst record for it. The timeline queue
+holds the events of two frames.
 
 .. list-table::
    :header-rows: 1

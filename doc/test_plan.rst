@@ -195,6 +195,11 @@ Every row of the design review has a test or run.
      - ``top_max_rate_cycle``
      - lr_asg, top
      - planned
+   * - 22
+     - the map entry, replay record and timeline events of a quiet window
+     - ``bpl_two_windows``
+     - lr_bpl, lr_tln
+     - not built yet (lr_qwn, lr_tln)
 
 Targets
 =======
