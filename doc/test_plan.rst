@@ -438,6 +438,16 @@ testbench, and ``make coverage`` reports every one that was not hit.
      - the timeline FIFO is full and the replay waits
      - lr_tln
      - not built yet
+   * - ``cp_reset_traffic``
+     - reset asserted while a descriptor is on offer and a status record
+       is waiting
+     - top
+     - planned
+   * - ``cp_reset_first_access``
+     - an APB access and a status record offered in the first cycle after
+       reset ends
+     - top
+     - planned
    * - ``cp_evq_overflow``
      - an event is dropped on a full queue and the overflow flag is set
      - lr_evq
