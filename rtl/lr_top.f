@@ -5,6 +5,8 @@ rtl/arb/lr_arb.v
 rtl/csr/lr_csr.v
 rtl/rpt/lr_rpt.v
 rtl/asg/lr_asg.v
+rtl/bpl/lr_bpl_ingest.v
+rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
 rtl/map/lr_map.v
 rtl/top/lr_top.v

@@ -30,7 +30,8 @@ module lr_bpl #(
     bpl_done_ok
 );
 
-`include "lr_defs.vh"
+  `include "lr_defs.vh"
+  `include "lr_bpl_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -59,5 +60,233 @@ module lr_bpl #(
   output wire bpl_done_kind;
   output wire [LR_GCNT_W-1:0] bpl_done_len;
   output wire bpl_done_ok;
+
+  localparam integer GL_DEPTH = 1 << $clog2(NGRANT + NONU);
+  localparam integer LINK_W = $clog2(GL_DEPTH);
+  localparam integer GL_W = LR_BPL_REC_W + LINK_W + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer ORDER_W = $clog2(NONU + 1);
+  localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
+  localparam integer OH_W = LR_BPL_OH_W;
+  localparam integer LEN_W = LR_BPL_LEN_W;
+
+  // plan states
+  localparam [1:0] T_IDLE = 2'd0;
+  localparam [1:0] T_INGEST = 2'd1;
+  localparam [1:0] T_DRAIN = 2'd2;
+  localparam [1:0] T_WALK = 2'd3;
+
+  integer i;
+
+  reg [1:0] st_q;
+  reg [LR_PORT_W-1:0] plan_port_q;
+  reg plan_kind_q;
+  reg [LR_NPROF*OH_W-1:0] oh_table_q;
+  reg skip_q;
+  reg done_q;
+  reg [LR_GCNT_W-1:0] done_len_q;
+  reg done_ok_q;
+
+  wire ing_ram_we;
+  wire [LINK_W-1:0] ing_ram_addr;
+  wire [GL_W-1:0] ing_ram_wdata;
+  wire ing_idle;
+  wire [LINK_W:0] ing_free;
+  wire [8*LEN_W-1:0] ing_len;
+  wire [8*LR_GCNT_W-1:0] ing_cnt;
+  wire [LR_BPL_NLIST*LINK_W-1:0] ing_anc_tail;
+  wire [LR_BPL_NLIST-1:0] ing_anc_tail_valid;
+  wire [ORDER_W-1:0] ing_order_cnt;
+  wire [LR_ONU_W-1:0] walk_onu;
+  wire [LINK_W-1:0] ing_onu_tail;
+  wire [ONU_IDX_W-1:0] walk_order_index;
+  wire [LINK_W-1:0] ing_order_head;
+  wire [LR_PROF_W-1:0] ing_order_prof;
+  wire walk_ram_rd;
+  wire [LINK_W-1:0] walk_ram_addr;
+  wire [GL_W-1:0] ram_rdata;
+  wire walk_wr_en;
+  wire [LR_GIDX_W-1:0] walk_wr_addr;
+  wire [LR_ME_W-1:0] walk_wr_data;
+  wire walk_wr_first;
+  wire [OH_W-1:0] walk_wr_oh;
+  wire walk_done;
+  wire [LR_GCNT_W-1:0] walk_len;
+
+  // cut-off of the plan's port
+  reg co_hit;
+  always @(*) begin
+    co_hit = 1'b0;
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (plan_port_q == i[LR_PORT_W-1:0]) begin
+        co_hit = co[i];
+      end
+    end
+  end
+
+  wire plan_open = asg_plan_start && (st_q == T_IDLE);
+  wire abort = (st_q != T_IDLE) && (plan_kind_q == LR_JOB_MAP) && co_hit;
+  wire ing_valid = asg_gr_valid && (st_q == T_INGEST);
+  wire walk_start = (st_q == T_DRAIN) && ing_idle && !abort;
+
+  // overheads of the plan's profiles
+  wire [LR_PCFG_W-1:0] plan_pcfg = csr_pcfg[(asg_plan_port*2+asg_plan_bank)*LR_PCFG_W+:LR_PCFG_W];
+  reg [LR_NPROF*OH_W-1:0] plan_oh;
+  always @(*) begin
+    for (i = 0; i < LR_NPROF; i = i + 1) begin
+      plan_oh[i*OH_W+:OH_W] =
+          {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]}
+          + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]}
+          + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+    end
+  end
+
+  // plan control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= T_IDLE;
+      plan_port_q <= {LR_PORT_W{1'b0}};
+      plan_kind_q <= LR_JOB_MAP;
+      skip_q <= 1'b0;
+      done_q <= 1'b0;
+      done_len_q <= {LR_GCNT_W{1'b0}};
+      done_ok_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (asg_plan_end || asg_plan_start) begin
+        skip_q <= 1'b0;
+      end
+      if (abort) begin
+        st_q <= T_IDLE;
+        skip_q <= (st_q == T_INGEST) && !asg_plan_end;
+        done_q <= 1'b1;
+        done_len_q <= {LR_GCNT_W{1'b0}};
+        done_ok_q <= 1'b0;
+      end else begin
+        case (st_q)
+          T_IDLE: begin
+            if (plan_open) begin
+              st_q <= T_INGEST;
+              plan_port_q <= asg_plan_port;
+              plan_kind_q <= asg_plan_kind;
+            end
+          end
+          T_INGEST: begin
+            if (asg_plan_end) begin
+              st_q <= T_DRAIN;
+            end
+          end
+          T_DRAIN: begin
+            if (walk_start) begin
+              st_q <= T_WALK;
+            end
+          end
+          default: begin
+            if (walk_done) begin
+              st_q <= T_IDLE;
+              done_q <= 1'b1;
+              done_len_q <= walk_len;
+              done_ok_q <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // profile overheads, held for the plan
+  always @(posedge clk) begin
+    if (plan_open) begin
+      oh_table_q <= plan_oh;
+    end
+  end
+
+  // grant-list RAM, written while records arrive and read by the walk
+  lr_spram #(
+      .DEPTH(GL_DEPTH),
+      .WIDTH(GL_W)
+  ) u_list (
+      .clk(clk),
+      .ram_ce(ing_ram_we || walk_ram_rd),
+      .ram_we(ing_ram_we),
+      .ram_addr(ing_ram_we ? ing_ram_addr : walk_ram_addr),
+      .ram_wdata(ing_ram_wdata),
+      .ram_rdata(ram_rdata)
+  );
+
+  lr_bpl_ingest #(
+      .NONU  (NONU),
+      .LINK_W(LINK_W)
+  ) u_ingest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_clear(plan_open),
+      .ing_valid(ing_valid),
+      .ing_data(asg_gr_data),
+      .ing_oh_table(oh_table_q),
+      .ing_ram_we(ing_ram_we),
+      .ing_ram_addr(ing_ram_addr),
+      .ing_ram_wdata(ing_ram_wdata),
+      .ing_idle(ing_idle),
+      .ing_free(ing_free),
+      .ing_len(ing_len),
+      .ing_cnt(ing_cnt),
+      .ing_anc_tail(ing_anc_tail),
+      .ing_anc_tail_valid(ing_anc_tail_valid),
+      .ing_order_cnt(ing_order_cnt),
+      .walk_onu(walk_onu),
+      .ing_onu_tail(ing_onu_tail),
+      .walk_order_index(walk_order_index),
+      .ing_order_head(ing_order_head),
+      .ing_order_prof(ing_order_prof)
+  );
+
+  lr_bpl_walk #(
+      .NONU  (NONU),
+      .LINK_W(LINK_W)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_clear(abort),
+      .walk_start(walk_start),
+      .walk_oh_table(oh_table_q),
+      .ing_len(ing_len),
+      .ing_cnt(ing_cnt),
+      .ing_anc_tail(ing_anc_tail),
+      .ing_order_cnt(ing_order_cnt),
+      .walk_onu(walk_onu),
+      .ing_onu_tail(ing_onu_tail),
+      .walk_order_index(walk_order_index),
+      .ing_order_head(ing_order_head),
+      .ing_order_prof(ing_order_prof),
+      .walk_ram_rd(walk_ram_rd),
+      .walk_ram_addr(walk_ram_addr),
+      .ram_rdata(ram_rdata),
+      .walk_wr_en(walk_wr_en),
+      .walk_wr_addr(walk_wr_addr),
+      .walk_wr_data(walk_wr_data),
+      .walk_wr_first(walk_wr_first),
+      .walk_wr_oh(walk_wr_oh),
+      .walk_done(walk_done),
+      .walk_len(walk_len)
+  );
+
+  // Keep the checker-only signals and the frame number out of lint. NBURST
+  // sizes only the bound checker.
+  localparam integer BURST_LIMIT = NBURST;
+  wire unused_bpl = ^{
+    asg_plan_frame, ing_anc_tail_valid, walk_wr_first, walk_wr_oh, ing_free, skip_q, BURST_LIMIT[LR_GCNT_W-1:0]
+  };
+
+  assign bpl_busy = (st_q != T_IDLE) || done_q;
+  assign bpl_wr_en = walk_wr_en;
+  assign bpl_wr_port = plan_port_q;
+  assign bpl_wr_kind = plan_kind_q;
+  assign bpl_wr_addr = walk_wr_addr;
+  assign bpl_wr_data = walk_wr_data;
+  assign bpl_done = done_q;
+  assign bpl_done_port = plan_port_q;
+  assign bpl_done_kind = plan_kind_q;
+  assign bpl_done_len = done_len_q;
+  assign bpl_done_ok = done_ok_q;
 
 endmodule

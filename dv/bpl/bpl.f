@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+dv/include
+rtl/common/lr_spram.v
+rtl/bpl/lr_bpl_ingest.v
+rtl/bpl/lr_bpl_walk.v
+rtl/bpl/lr_bpl.v
+dv/bpl/lr_bpl_tb.sv

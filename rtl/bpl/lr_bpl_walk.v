@@ -1,0 +1,495 @@
+// Burst planner list walk
+module lr_bpl_walk #(
+    parameter integer NONU   = 256,
+    parameter integer LINK_W = 10
+) (
+    clk,
+    rst_n,
+    walk_clear,
+    walk_start,
+    walk_oh_table,
+    ing_len,
+    ing_cnt,
+    ing_anc_tail,
+    ing_order_cnt,
+    walk_onu,
+    ing_onu_tail,
+    walk_order_index,
+    ing_order_head,
+    ing_order_prof,
+    walk_ram_rd,
+    walk_ram_addr,
+    ram_rdata,
+    walk_wr_en,
+    walk_wr_addr,
+    walk_wr_data,
+    walk_wr_first,
+    walk_wr_oh,
+    walk_done,
+    walk_len
+);
+
+  `include "lr_defs.vh"
+  `include "lr_bpl_defs.vh"
+
+  localparam integer ORDER_W = $clog2(NONU + 1);
+  localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
+  localparam integer GL_NEXT_LSB = LR_BPL_REC_W;
+  localparam integer GL_PREV_LSB = GL_NEXT_LSB + LINK_W;
+  localparam integer GL_W = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer OH_W = LR_BPL_OH_W;
+  localparam integer LEN_W = LR_BPL_LEN_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire walk_clear;
+  input wire walk_start;
+  input wire [LR_NPROF*OH_W-1:0] walk_oh_table;
+
+  // lists built by the ingest
+  input wire [8*LEN_W-1:0] ing_len;
+  input wire [8*LR_GCNT_W-1:0] ing_cnt;
+  input wire [LR_BPL_NLIST*LINK_W-1:0] ing_anc_tail;
+  input wire [ORDER_W-1:0] ing_order_cnt;
+  output wire [LR_ONU_W-1:0] walk_onu;
+  input wire [LINK_W-1:0] ing_onu_tail;
+  output wire [ONU_IDX_W-1:0] walk_order_index;
+  input wire [LINK_W-1:0] ing_order_head;
+  input wire [LR_PROF_W-1:0] ing_order_prof;
+
+  // grant-list reads
+  output reg walk_ram_rd;
+  output reg [LINK_W-1:0] walk_ram_addr;
+  input wire [GL_W-1:0] ram_rdata;
+
+  // descriptor writes
+  output reg walk_wr_en;
+  output reg [LR_GIDX_W-1:0] walk_wr_addr;
+  output reg [LR_ME_W-1:0] walk_wr_data;
+  output reg walk_wr_first;
+  output reg [OH_W-1:0] walk_wr_oh;
+  output reg walk_done;
+  output reg [LR_GCNT_W-1:0] walk_len;
+
+  // walk states
+  localparam [3:0] W_IDLE = 4'd0;
+  localparam [3:0] W_LAY_A = 4'd1;
+  localparam [3:0] W_LAY_B = 4'd2;
+  localparam [3:0] W_BEGIN = 4'd3;
+  localparam [3:0] W_REC = 4'd4;
+  localparam [3:0] W_OPEN = 4'd5;
+  localparam [3:0] W_PLACE = 4'd6;
+  localparam [3:0] W_XSTART = 4'd7;
+  localparam [3:0] W_XREC = 4'd8;
+  localparam [3:0] W_XPLACE = 4'd9;
+  localparam [3:0] W_XDONE = 4'd10;
+  localparam [3:0] W_TAIL = 4'd11;
+  localparam [3:0] W_FIN = 4'd12;
+
+  reg [3:0] st_q;
+  reg ret_tail_q;
+
+  // cluster layout
+  reg [2:0] lay_eighth_q;
+  reg [LEN_W-1:0] lay_start_q;
+  reg [LEN_W-1:0] prev_end_q;
+  reg [LEN_W-1:0] obs_start_q[0:7];
+  reg [LEN_W-1:0] obs_end_q[0:7];
+  reg [2:0] obs_eighth_q[0:7];
+  reg [3:0] nobs_q;
+  reg [3:0] obs_index_q;
+
+  // regular packing
+  reg [LEN_W-1:0] cur_q;
+  reg [LEN_W-1:0] avail_q;
+  reg [ORDER_W-1:0] order_index_q;
+  reg [OH_W-1:0] oh_q;
+  reg [LINK_W-1:0] tail_q;
+  reg rec_first_q;
+  reg piece_first_q;
+  reg [LR_ALLOC_W-1:0] rec_alloc_q;
+  reg [LR_ONU_W-1:0] rec_onu_q;
+  reg [LR_PROF_W-1:0] rec_prof_q;
+  reg [LINK_W-1:0] rec_next_q;
+  reg [LR_WORD_W-1:0] rem_q;
+  reg [1:0] flags_q;
+  reg [LR_GCNT_W-1:0] count_q;
+
+  // cluster walk
+  reg [2:0] x_eighth_q;
+  reg [1:0] x_list_q;
+  reg [LEN_W-1:0] x_end_q;
+  reg [LR_GCNT_W-1:0] x_addr_q;
+  reg [LR_WORD_W-1:0] share_q;
+  reg [OH_W-1:0] x_oh_q;
+  reg [LR_ALLOC_W-1:0] x_alloc_q;
+  reg [LR_ONU_W-1:0] x_onu_q;
+  reg [LR_PROF_W-1:0] x_prof_q;
+  reg [1:0] x_flags_q;
+  reg x_prev_valid_q;
+  reg [LINK_W-1:0] x_prev_q;
+
+  // per-eighth views
+  wire [LEN_W-1:0] len_of[0:7];
+  wire [LR_GCNT_W-1:0] cnt_of[0:7];
+  wire [LEN_W-1:0] eighth_start[0:7];
+  genvar e;
+  generate
+    for (e = 0; e < 8; e = e + 1) begin : g_eighth
+      assign len_of[e] = ing_len[e*LEN_W+:LEN_W];
+      assign cnt_of[e] = ing_cnt[e*LR_GCNT_W+:LR_GCNT_W];
+      localparam integer START = e * LR_EIGHTH_WORDS;
+      assign eighth_start[e] = START[LEN_W-1:0];
+    end
+  endgenerate
+
+  function [OH_W-1:0] overhead;
+    input [LR_PROF_W-1:0] prof;
+    begin
+      overhead = walk_oh_table[prof*OH_W+:OH_W];
+    end
+  endfunction
+
+  // list of eighth e: 0 when odd, 1 for eighths 2 and 6, 2 for 0 and 4
+  function [1:0] list_of;
+    input [1:0] eighth;
+    begin
+      list_of = eighth[0] ? 2'd0 : (eighth[1] ? 2'd1 : 2'd2);
+    end
+  endfunction
+
+  // grant-list entry fields
+  wire [LR_ALLOC_W-1:0] rd_alloc = ram_rdata[LR_GR_ALLOC_LSB+:LR_ALLOC_W];
+  wire [LR_ONU_W-1:0] rd_onu = ram_rdata[LR_GR_ONU_LSB+:LR_ONU_W];
+  wire [LR_PROF_W-1:0] rd_prof = ram_rdata[LR_GR_PROF_LSB+:LR_PROF_W];
+  wire [LR_WORD_W-1:0] rd_size = ram_rdata[LR_GR_SIZE_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] rd_anchor = ram_rdata[LR_GR_ANCHOR_LSB+:LR_WORD_W];
+  wire [LR_SPREAD_W-1:0] rd_spread = ram_rdata[LR_GR_SPREAD_LSB+:LR_SPREAD_W];
+  wire [1:0] rd_flags = {ram_rdata[LR_GR_PLOAM], ram_rdata[LR_GR_RREQ]};
+  wire [LINK_W-1:0] rd_next = ram_rdata[GL_NEXT_LSB+:LINK_W];
+  wire [LINK_W:0] rd_prev = ram_rdata[GL_PREV_LSB+x_list_q*(LINK_W+1)+:LINK_W+1];
+
+  // anchored share of the eighth being walked
+  wire [LR_WORD_W-1:0] rd_base = rd_anchor >> rd_spread;
+  wire [2:0] rd_rem = rd_anchor[2:0] & ~(3'b111 << rd_spread);
+  wire [2:0] rd_index = (rd_spread == LR_SPREAD_8) ? x_eighth_q :
+      (rd_spread == LR_SPREAD_4) ? {1'b0, x_eighth_q[2:1]} : {2'b00, x_eighth_q[2]};
+  wire [LR_WORD_W-1:0] rd_share = rd_base + {{(LR_WORD_W - 1) {1'b0}}, rd_index < rd_rem};
+
+  // placement decisions
+  wire have_obs = obs_index_q < nobs_q;
+  wire [2:0] obs_slot = obs_index_q[2:0];
+  wire [2:0] obs_next_slot = obs_slot + 1'b1;
+  wire move_past = have_obs && (avail_q <= {{(LEN_W - OH_W) {1'b0}}, oh_q});
+  wire place_whole = !have_obs || ({{(LEN_W - LR_WORD_W) {1'b0}}, rem_q} <= avail_q);
+  wire burst_end = rec_next_q == tail_q;
+  wire more_bursts = order_index_q != ing_order_cnt;
+  wire [LEN_W-1:0] rem_long = {{(LEN_W - LR_WORD_W) {1'b0}}, rem_q};
+  wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, oh_q};
+  wire [LEN_W-1:0] share_long = {{(LEN_W - LR_WORD_W) {1'b0}}, share_q};
+  wire [LEN_W-1:0] x_oh_long = {{(LEN_W - OH_W) {1'b0}}, x_oh_q};
+  wire [2:0] x_eighth_next = obs_eighth_q[obs_slot];
+  wire [1:0] x_list_next = list_of(x_eighth_next[1:0]);
+
+  assign walk_onu = rd_onu;
+  assign walk_order_index = order_index_q[ONU_IDX_W-1:0];
+
+  // list reads
+  always @(*) begin
+    walk_ram_rd   = 1'b0;
+    walk_ram_addr = ing_order_head;
+    case (st_q)
+      W_BEGIN: begin
+        walk_ram_rd = more_bursts;
+      end
+      W_PLACE: begin
+        if (place_whole && !burst_end) begin
+          walk_ram_rd   = 1'b1;
+          walk_ram_addr = rec_next_q;
+        end else if (place_whole) begin
+          walk_ram_rd = more_bursts;
+        end
+      end
+      W_XSTART: begin
+        walk_ram_rd   = 1'b1;
+        walk_ram_addr = ing_anc_tail[x_list_next*LINK_W+:LINK_W];
+      end
+      W_XPLACE: begin
+        walk_ram_rd   = x_prev_valid_q;
+        walk_ram_addr = x_prev_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // walk control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= W_IDLE;
+      ret_tail_q <= 1'b0;
+      lay_eighth_q <= 3'd0;
+      nobs_q <= 4'd0;
+      obs_index_q <= 4'd0;
+      order_index_q <= {ORDER_W{1'b0}};
+      count_q <= {LR_GCNT_W{1'b0}};
+      rec_first_q <= 1'b0;
+      piece_first_q <= 1'b0;
+      x_prev_valid_q <= 1'b0;
+      walk_wr_en <= 1'b0;
+      walk_done <= 1'b0;
+    end else if (walk_clear) begin
+      st_q <= W_IDLE;
+      walk_wr_en <= 1'b0;
+      walk_done <= 1'b0;
+    end else begin
+      walk_wr_en <= 1'b0;
+      walk_done  <= 1'b0;
+      case (st_q)
+        W_IDLE: begin
+          if (walk_start) begin
+            st_q <= W_LAY_A;
+            lay_eighth_q <= 3'd0;
+            nobs_q <= 4'd0;
+            obs_index_q <= 4'd0;
+            order_index_q <= {ORDER_W{1'b0}};
+            count_q <= {LR_GCNT_W{1'b0}};
+          end
+        end
+
+        // place the clusters in eighth order
+        W_LAY_A: begin
+          if (cnt_of[lay_eighth_q] != {LR_GCNT_W{1'b0}}) begin
+            st_q <= W_LAY_B;
+          end else if (lay_eighth_q == 3'd7) begin
+            st_q <= W_BEGIN;
+          end else begin
+            lay_eighth_q <= lay_eighth_q + 1'b1;
+          end
+        end
+        W_LAY_B: begin
+          nobs_q <= nobs_q + 1'b1;
+          if (lay_eighth_q == 3'd7) begin
+            st_q <= W_BEGIN;
+          end else begin
+            st_q <= W_LAY_A;
+            lay_eighth_q <= lay_eighth_q + 1'b1;
+          end
+        end
+
+        // open the first burst
+        W_BEGIN: begin
+          if (more_bursts) begin
+            st_q <= W_REC;
+            rec_first_q <= 1'b1;
+            order_index_q <= order_index_q + 1'b1;
+          end else begin
+            st_q <= W_TAIL;
+          end
+        end
+
+        // take a record, opening its burst when it is the first
+        W_REC: begin
+          rec_first_q <= 1'b0;
+          if (rec_first_q && move_past) begin
+            st_q <= W_XSTART;
+            ret_tail_q <= 1'b0;
+          end else begin
+            st_q <= W_PLACE;
+            if (rec_first_q) begin
+              piece_first_q <= 1'b1;
+            end
+          end
+        end
+        W_OPEN: begin
+          if (move_past) begin
+            st_q <= W_XSTART;
+            ret_tail_q <= 1'b0;
+          end else begin
+            st_q <= W_PLACE;
+            piece_first_q <= 1'b1;
+          end
+        end
+
+        // place a grant or the part that fits before the obstacle
+        W_PLACE: begin
+          if (place_whole) begin
+            walk_wr_en <= 1'b1;
+            count_q <= count_q + 1'b1;
+            piece_first_q <= 1'b0;
+            if (!burst_end) begin
+              st_q <= W_REC;
+            end else if (more_bursts) begin
+              st_q <= W_REC;
+              rec_first_q <= 1'b1;
+              order_index_q <= order_index_q + 1'b1;
+            end else begin
+              st_q <= W_TAIL;
+            end
+          end else begin
+            st_q <= W_XSTART;
+            ret_tail_q <= 1'b0;
+            if (avail_q != {LEN_W{1'b0}}) begin
+              walk_wr_en <= 1'b1;
+              count_q <= count_q + 1'b1;
+              piece_first_q <= 1'b0;
+            end
+          end
+        end
+
+        // walk the cluster list from its tail
+        W_XSTART: begin
+          st_q <= W_XREC;
+        end
+        W_XREC: begin
+          st_q <= W_XPLACE;
+          x_prev_valid_q <= rd_prev[LINK_W];
+        end
+        W_XPLACE: begin
+          if (share_q != {LR_WORD_W{1'b0}}) begin
+            walk_wr_en <= 1'b1;
+          end
+          st_q <= x_prev_valid_q ? W_XREC : W_XDONE;
+        end
+        W_XDONE: begin
+          count_q <= count_q + cnt_of[x_eighth_q];
+          obs_index_q <= obs_index_q + 1'b1;
+          st_q <= ret_tail_q ? W_TAIL : W_OPEN;
+        end
+
+        // write the clusters after the last burst
+        W_TAIL: begin
+          if (have_obs) begin
+            st_q <= W_XSTART;
+            ret_tail_q <= 1'b1;
+          end else begin
+            st_q <= W_FIN;
+          end
+        end
+        W_FIN: begin
+          st_q <= W_IDLE;
+          walk_done <= 1'b1;
+        end
+        default: begin
+          st_q <= W_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // walk datapath
+  always @(posedge clk) begin
+    case (st_q)
+      W_IDLE: begin
+        prev_end_q <= {LEN_W{1'b0}};
+      end
+      W_LAY_A: begin
+        lay_start_q <= (prev_end_q > eighth_start[lay_eighth_q]) ? prev_end_q :
+            eighth_start[lay_eighth_q];
+      end
+      W_LAY_B: begin
+        obs_start_q[nobs_q[2:0]] <= lay_start_q;
+        obs_end_q[nobs_q[2:0]] <= lay_start_q + len_of[lay_eighth_q];
+        obs_eighth_q[nobs_q[2:0]] <= lay_eighth_q;
+        prev_end_q <= lay_start_q + len_of[lay_eighth_q];
+      end
+      W_BEGIN: begin
+        cur_q <= {LEN_W{1'b0}};
+        avail_q <= obs_start_q[0];
+        oh_q <= overhead(ing_order_prof);
+      end
+      W_REC: begin
+        rec_alloc_q <= rd_alloc;
+        rec_onu_q <= rd_onu;
+        rec_prof_q <= rd_prof;
+        rec_next_q <= rd_next;
+        rem_q <= rd_size;
+        flags_q <= rd_flags;
+        if (rec_first_q) begin
+          tail_q <= ing_onu_tail;
+        end
+        if (rec_first_q && !move_past) begin
+          cur_q   <= cur_q + oh_long;
+          avail_q <= avail_q - oh_long;
+        end
+      end
+      W_OPEN: begin
+        if (!move_past) begin
+          cur_q   <= cur_q + oh_long;
+          avail_q <= avail_q - oh_long;
+        end
+      end
+      W_PLACE: begin
+        if (place_whole) begin
+          cur_q   <= cur_q + rem_long;
+          avail_q <= avail_q - rem_long;
+          if (burst_end && more_bursts) begin
+            oh_q <= overhead(ing_order_prof);
+          end
+        end else begin
+          rem_q   <= rem_q - avail_q[LR_WORD_W-1:0];
+          flags_q <= (avail_q != {LEN_W{1'b0}}) ? 2'b00 : flags_q;
+        end
+      end
+      W_XSTART: begin
+        x_eighth_q <= x_eighth_next;
+        x_list_q <= x_list_next;
+        x_end_q <= obs_end_q[obs_slot];
+        x_addr_q <= count_q + cnt_of[x_eighth_next] - 1'b1;
+      end
+      W_XREC: begin
+        share_q <= rd_share;
+        x_oh_q <= overhead(rd_prof);
+        x_alloc_q <= rd_alloc;
+        x_onu_q <= rd_onu;
+        x_prof_q <= rd_prof;
+        x_flags_q <= (x_eighth_q == 3'd0 && rd_size == {LR_WORD_W{1'b0}}) ? rd_flags : 2'b00;
+        x_prev_q <= rd_prev[LINK_W-1:0];
+      end
+      W_XPLACE: begin
+        if (share_q != {LR_WORD_W{1'b0}}) begin
+          x_end_q  <= x_end_q - share_long - x_oh_long;
+          x_addr_q <= x_addr_q - 1'b1;
+        end
+      end
+      W_XDONE: begin
+        cur_q   <= obs_end_q[obs_slot];
+        avail_q <= obs_start_q[obs_next_slot] - obs_end_q[obs_slot];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // descriptor fields
+  always @(posedge clk) begin
+    walk_wr_data <= {LR_ME_W{1'b0}};
+    if (st_q == W_PLACE) begin
+      walk_wr_addr <= count_q[LR_GIDX_W-1:0];
+      walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= rec_alloc_q;
+      walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= cur_q[LR_WORD_W-1:0];
+      walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= place_whole ? rem_q : avail_q[LR_WORD_W-1:0];
+      walk_wr_data[LR_ME_PROF_LSB+:LR_PROF_W] <= rec_prof_q;
+      walk_wr_data[LR_ME_RREQ] <= flags_q[0];
+      walk_wr_data[LR_ME_PLOAM] <= flags_q[1];
+      walk_wr_data[LR_ME_ONU_LSB+:LR_ONU_W] <= rec_onu_q;
+      walk_wr_first <= piece_first_q;
+      walk_wr_oh <= oh_q;
+    end else begin
+      walk_wr_addr <= x_addr_q[LR_GIDX_W-1:0];
+      walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= x_alloc_q;
+      walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= x_end_q[LR_WORD_W-1:0] - share_q;
+      walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= share_q;
+      walk_wr_data[LR_ME_PROF_LSB+:LR_PROF_W] <= x_prof_q;
+      walk_wr_data[LR_ME_RREQ] <= x_flags_q[0];
+      walk_wr_data[LR_ME_PLOAM] <= x_flags_q[1];
+      walk_wr_data[LR_ME_ONU_LSB+:LR_ONU_W] <= x_onu_q;
+      walk_wr_first <= 1'b1;
+      walk_wr_oh <= x_oh_q;
+    end
+    if (st_q == W_FIN) begin
+      walk_len <= count_q;
+    end
+  end
+
+endmodule
