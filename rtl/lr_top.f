@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/lr_spram.v
 rtl/common/lr_rst_sync.v
+rtl/arb/lr_arb_rr.v
 rtl/arb/lr_arb.v
 rtl/csr/lr_csr.v
 rtl/rpt/lr_rpt.v

@@ -16,6 +16,7 @@ module lr_arb #(
     rpt_fs_ready,
     map_replay_busy,
     bpl_busy,
+    map_standby_busy,
     asg_busy,
     asg_pass,
     asg_pass1_done,
@@ -36,7 +37,7 @@ module lr_arb #(
     rpt_gnt
 );
 
-`include "lr_defs.vh"
+  `include "lr_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +58,7 @@ module lr_arb #(
   input wire [NPORT-1:0] rpt_fs_ready;
   input wire [NPORT-1:0] map_replay_busy;
   input wire bpl_busy;
+  input wire [NPORT-1:0] map_standby_busy;
 
   // engine status
   input wire asg_busy;
@@ -83,5 +85,278 @@ module lr_arb #(
   output wire [NPORT*LR_CFG_NREQ-1:0] cfg_gnt;
   input wire [NPORT*LR_RPT_NREQ-1:0] rpt_req;
   output wire [NPORT*LR_RPT_NREQ-1:0] rpt_gnt;
+
+  localparam integer NSLOT = 2 * NPORT;
+  localparam integer NREQ_MAX = (LR_CFG_NREQ > LR_RPT_NREQ) ? LR_CFG_NREQ : LR_RPT_NREQ;
+  localparam integer COOL_W = 2;
+  localparam [COOL_W-1:0] COOL_LOAD = NREQ_MAX[COOL_W-1:0] - 1'b1;
+  localparam integer REL_W = 3;
+
+  // job slots, map slots first, then fallback-build slots
+  reg [NSLOT-1:0] arb_slot_valid_q;
+  reg [NSLOT*NSLOT-1:0] arb_older_q;
+  reg [NPORT-1:0] arb_map_bank_q;
+  reg [NPORT*LR_FNUM_W-1:0] arb_map_frame_q;
+  reg [NPORT*LR_DTAG_W-1:0] arb_map_dtag_q;
+  reg [NPORT-1:0] arb_map_dfirst_q;
+  reg [NPORT-1:0] arb_fs_d_q;
+
+  // running job
+  reg arb_running_q;
+  reg [LR_PORT_W-1:0] arb_run_port_q;
+  reg arb_run_kind_q;
+  reg arb_run_bank_q;
+  reg arb_run_p1done_q;
+  reg arb_run_aborted_q;
+
+  // per-port cool-down and release counters
+  reg [NPORT*COOL_W-1:0] arb_cool_q;
+  reg [NPORT*REL_W-1:0] arb_rel_cnt_q;
+
+  reg [NPORT-1:0] arb_run_onehot;
+  reg [NPORT-1:0] arb_in_p1;
+  reg [NPORT-1:0] arb_cool_ok;
+  reg [NSLOT-1:0] arb_slot_ready;
+  reg [NSLOT-1:0] arb_slot_sel;
+  reg [NSLOT-1:0] arb_slot_ins;
+  reg [NSLOT-1:0] arb_slot_drop;
+  reg [NSLOT-1:0] arb_slot_older;
+  reg [NPORT*REL_W-1:0] arb_rel_events;
+  wire arb_idle;
+  wire arb_abort;
+  reg [LR_PORT_W-1:0] arb_sel_port;
+  reg arb_sel_kind;
+  reg arb_sel_bank;
+  reg [LR_FNUM_W-1:0] arb_sel_frame;
+  reg [LR_DTAG_W-1:0] arb_sel_dtag;
+  reg arb_sel_dfirst;
+  reg [2*NPORT-1:0] arb_bank_use_c;
+  integer port;
+  integer slot;
+  integer other;
+
+  // pass 1 of each port and the cool-down after it
+  always @(*) begin
+    for (port = 0; port < NPORT; port = port + 1) begin
+      arb_run_onehot[port] = arb_running_q && (arb_run_port_q == port[LR_PORT_W-1:0]);
+      arb_in_p1[port] = arb_run_onehot[port] && (asg_pass == LR_PASS_1);
+      arb_cool_ok[port] = (arb_cool_q[port*COOL_W+:COOL_W] == {COOL_W{1'b0}}) && !arb_in_p1[port];
+    end
+  end
+
+  assign arb_idle = init_done && !arb_running_q && !asg_busy;
+
+  // start conditions of each slot
+  always @(*) begin
+    for (port = 0; port < NPORT; port = port + 1) begin
+      arb_slot_ready[port] = arb_slot_valid_q[port] && rpt_fs_ready[port] &&
+          !map_replay_busy[port] && !co[port] && arb_cool_ok[port];
+      arb_slot_ready[NPORT+port] = arb_slot_valid_q[NPORT+port] && !bpl_busy &&
+          !map_standby_busy[port] && arb_cool_ok[port];
+    end
+  end
+
+  // pick the oldest ready slot
+  always @(*) begin
+    for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+      arb_slot_older[slot] = 1'b0;
+      for (other = 0; other < NSLOT; other = other + 1) begin
+        if (other != slot && arb_slot_ready[other] && arb_older_q[other*NSLOT+slot]) begin
+          arb_slot_older[slot] = 1'b1;
+        end
+      end
+      arb_slot_sel[slot] = arb_idle && arb_slot_ready[slot] && !arb_slot_older[slot];
+    end
+  end
+
+  // fields of the selected job
+  always @(*) begin
+    arb_sel_port   = {LR_PORT_W{1'b0}};
+    arb_sel_kind   = LR_JOB_MAP;
+    arb_sel_bank   = 1'b0;
+    arb_sel_frame  = {LR_FNUM_W{1'b0}};
+    arb_sel_dtag   = {LR_DTAG_W{1'b0}};
+    arb_sel_dfirst = 1'b0;
+    for (port = 0; port < NPORT; port = port + 1) begin
+      if (arb_slot_sel[port]) begin
+        arb_sel_port   = port[LR_PORT_W-1:0];
+        arb_sel_kind   = LR_JOB_MAP;
+        arb_sel_bank   = arb_map_bank_q[port];
+        arb_sel_frame  = arb_map_frame_q[port*LR_FNUM_W+:LR_FNUM_W];
+        arb_sel_dtag   = arb_map_dtag_q[port*LR_DTAG_W+:LR_DTAG_W];
+        arb_sel_dfirst = arb_map_dfirst_q[port];
+      end
+      if (arb_slot_sel[NPORT+port]) begin
+        arb_sel_port   = port[LR_PORT_W-1:0];
+        arb_sel_kind   = LR_JOB_FALLBACK;
+        arb_sel_bank   = ~csr_bank[port];
+        arb_sel_frame  = csr_frame_num[port*LR_FNUM_W+:LR_FNUM_W];
+        arb_sel_dtag   = csr_dba_tag[port*LR_DTAG_W+:LR_DTAG_W];
+        arb_sel_dfirst = csr_dba_first[port];
+      end
+    end
+  end
+
+  assign job_start = |arb_slot_sel;
+  assign job_port = arb_sel_port;
+  assign job_kind = arb_sel_kind;
+  assign job_bank = arb_sel_bank;
+  assign job_frame = arb_sel_frame;
+  assign job_dba_tag = arb_sel_dtag;
+  assign job_dba_first = arb_sel_dfirst;
+
+  // abort a running map job at its cut-off unless it is in pass 4
+  assign arb_abort = arb_running_q && (arb_run_kind_q == LR_JOB_MAP) && |(co & arb_run_onehot) &&
+      (asg_pass != LR_PASS_4) && !asg_job_done && !arb_run_aborted_q;
+  assign job_abort = arb_abort;
+
+  // queue, drop and barrier events
+  always @(*) begin
+    arb_rel_events = {NPORT * REL_W{1'b0}};
+    for (port = 0; port < NPORT; port = port + 1) begin
+      arb_slot_ins[port] = arb_fs_d_q[port] && !co[port];
+      arb_slot_drop[port] = arb_slot_valid_q[port] && !arb_slot_sel[port] &&
+          (co[port] || arb_fs_d_q[port]);
+      arb_slot_ins[NPORT+port] = csr_fbj_req[port] && !arb_slot_valid_q[NPORT+port];
+      arb_slot_drop[NPORT+port] = 1'b0;
+      arb_rel_events[port*REL_W+:REL_W] = {2'b00, arb_slot_drop[port]} +
+          {2'b00, arb_fs_d_q[port] && co[port]};
+      if (arb_running_q && (arb_run_kind_q == LR_JOB_MAP) && (arb_run_port_q == port[LR_PORT_W-1:0]) &&
+          !arb_run_p1done_q && !arb_run_aborted_q && (asg_pass1_done || arb_abort)) begin
+        arb_rel_events[port*REL_W+:REL_W] = arb_rel_events[port*REL_W+:REL_W] + 1'b1;
+      end
+    end
+  end
+
+  // update the slots and their age order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_slot_valid_q <= {NSLOT{1'b0}};
+      arb_older_q <= {NSLOT * NSLOT{1'b0}};
+      arb_fs_d_q <= {NPORT{1'b0}};
+    end else begin
+      arb_fs_d_q <= fs;
+      arb_slot_valid_q <= (arb_slot_valid_q & ~arb_slot_sel & ~arb_slot_drop) | arb_slot_ins;
+      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+        for (other = 0; other < NSLOT; other = other + 1) begin
+          if (arb_slot_ins[slot] && arb_slot_ins[other]) begin
+            arb_older_q[slot*NSLOT+other] <= (slot < other);
+          end else if (arb_slot_ins[slot]) begin
+            arb_older_q[slot*NSLOT+other] <= 1'b0;
+          end else if (arb_slot_ins[other]) begin
+            arb_older_q[slot*NSLOT+other] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // latch the frame state of a new map job
+  always @(posedge clk) begin
+    for (port = 0; port < NPORT; port = port + 1) begin
+      if (arb_slot_ins[port]) begin
+        arb_map_bank_q[port] <= csr_bank[port];
+        arb_map_frame_q[port*LR_FNUM_W+:LR_FNUM_W] <= csr_frame_num[port*LR_FNUM_W+:LR_FNUM_W];
+        arb_map_dtag_q[port*LR_DTAG_W+:LR_DTAG_W] <= csr_dba_tag[port*LR_DTAG_W+:LR_DTAG_W];
+        arb_map_dfirst_q[port] <= csr_dba_first[port];
+      end
+    end
+  end
+
+  // track the running job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_running_q <= 1'b0;
+      arb_run_port_q <= {LR_PORT_W{1'b0}};
+      arb_run_kind_q <= LR_JOB_MAP;
+      arb_run_bank_q <= 1'b0;
+      arb_run_p1done_q <= 1'b0;
+      arb_run_aborted_q <= 1'b0;
+    end else if (job_start) begin
+      arb_running_q <= 1'b1;
+      arb_run_port_q <= arb_sel_port;
+      arb_run_kind_q <= arb_sel_kind;
+      arb_run_bank_q <= arb_sel_bank;
+      arb_run_p1done_q <= 1'b0;
+      arb_run_aborted_q <= 1'b0;
+    end else if (arb_running_q) begin
+      if (asg_job_done) begin
+        arb_running_q <= 1'b0;
+      end
+      if (asg_pass1_done) begin
+        arb_run_p1done_q <= 1'b1;
+      end
+      if (arb_abort) begin
+        arb_run_aborted_q <= 1'b1;
+      end
+    end
+  end
+
+  // count down after pass 1 and pulse the releases
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_cool_q <= {NPORT * COOL_W{1'b0}};
+      arb_rel_cnt_q <= {NPORT * REL_W{1'b0}};
+    end else begin
+      for (port = 0; port < NPORT; port = port + 1) begin
+        if (arb_in_p1[port]) begin
+          arb_cool_q[port*COOL_W+:COOL_W] <= COOL_LOAD;
+        end else if (arb_cool_q[port*COOL_W+:COOL_W] != {COOL_W{1'b0}}) begin
+          arb_cool_q[port*COOL_W+:COOL_W] <= arb_cool_q[port*COOL_W+:COOL_W] - 1'b1;
+        end
+        arb_rel_cnt_q[port*REL_W+:REL_W] <= arb_rel_cnt_q[port*REL_W+:REL_W] -
+            {{(REL_W - 1) {1'b0}}, arb_fs_release[port]} + arb_rel_events[port*REL_W+:REL_W];
+      end
+    end
+  end
+
+  genvar gport;
+  generate
+    for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_port
+      assign arb_fs_release[gport] = arb_rel_cnt_q[gport*REL_W+:REL_W] != {REL_W{1'b0}};
+
+      lr_arb_rr #(
+          .NREQ(LR_CFG_NREQ)
+      ) u_cfg_rr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(arb_in_p1[gport]),
+          .rr_req(cfg_req[gport*LR_CFG_NREQ+:LR_CFG_NREQ]),
+          .rr_gnt(cfg_gnt[gport*LR_CFG_NREQ+:LR_CFG_NREQ])
+      );
+
+      lr_arb_rr #(
+          .NREQ(LR_RPT_NREQ)
+      ) u_rpt_rr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(arb_in_p1[gport]),
+          .rr_req(rpt_req[gport*LR_RPT_NREQ+:LR_RPT_NREQ]),
+          .rr_gnt(rpt_gnt[gport*LR_RPT_NREQ+:LR_RPT_NREQ])
+      );
+    end
+  endgenerate
+
+  // banks held by queued jobs and by running jobs before pass 1 ends
+  always @(*) begin
+    for (port = 0; port < NPORT; port = port + 1) begin
+      arb_bank_use_c[port*2]   = 1'b0;
+      arb_bank_use_c[port*2+1] = 1'b0;
+      if (arb_slot_valid_q[port]) begin
+        arb_bank_use_c[port*2+arb_map_bank_q[port]] = 1'b1;
+      end
+      if (arb_slot_valid_q[NPORT+port]) begin
+        arb_bank_use_c[port*2+1-csr_bank[port]] = 1'b1;
+      end
+      if (arb_fs_d_q[port]) begin
+        arb_bank_use_c[port*2+csr_bank[port]] = 1'b1;
+      end
+      if (arb_running_q && (arb_run_port_q == port[LR_PORT_W-1:0]) && !arb_run_p1done_q) begin
+        arb_bank_use_c[port*2+arb_run_bank_q] = 1'b1;
+      end
+    end
+  end
+
+  assign arb_bank_use = arb_bank_use_c;
 
 endmodule
