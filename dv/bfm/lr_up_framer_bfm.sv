@@ -1,0 +1,264 @@
+// Upstream framer with ONU queue models
+module lr_up_framer_bfm #(
+    parameter integer PORT = 0,
+    parameter integer NALLOC = 1024,
+    parameter integer FRAME_CYCLES = 50000,
+    parameter integer DEPTH = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire frame_start,
+    output reg status_valid,
+    input wire status_ready,
+    output reg [56:0] status_data
+);
+
+`include "lr_defs.vh"
+
+  localparam integer MAXD = 520;
+  localparam integer OCC_MAX = (1 << LR_OCC_W) - 1;
+
+  // traffic of each allocation
+  integer traffic_mode[0:NALLOC-1];
+  integer traffic_rate[0:NALLOC-1];
+  reg traffic_on[0:NALLOC-1];
+  integer queue_words[0:NALLOC-1];
+  integer on_permille;
+  integer off_permille;
+  integer corrupt_permille;
+  integer missing_permille;
+  integer report_delay;
+  reg send_burst_records;
+  reg [31:0] rng;
+
+  // maps of the next two frames, by frame parity
+  reg [LR_GD_W-1:0] map_desc[0:2*MAXD-1];
+  integer map_onu[0:2*MAXD-1];
+  integer map_count[0:1];
+  integer map_frame[0:1];
+
+  // records waiting for their time, in order
+  reg [LR_ST_W-1:0] pend_data[0:DEPTH-1];
+  integer pend_due[0:DEPTH-1];
+  integer pend_head;
+  integer pend_tail;
+  integer frame_number;
+  integer cycle;
+  integer records_sent;
+  integer records_dropped;
+  integer overflow;
+  integer index;
+
+  localparam integer MODE_IDLE = 0;
+  localparam integer MODE_SATURATED = 1;
+  localparam integer MODE_ON_OFF = 2;
+
+  initial begin
+    status_valid = 1'b0;
+    status_data = {LR_ST_W{1'b0}};
+    on_permille = 200;
+    off_permille = 200;
+    corrupt_permille = 0;
+    missing_permille = 0;
+    report_delay = 2000;
+    send_burst_records = 1'b1;
+    rng = 32'h1234_5678 ^ (PORT * 32'h0badcafe);
+    pend_head = 0;
+    pend_tail = 0;
+    frame_number = 0;
+    cycle = 0;
+    records_sent = 0;
+    records_dropped = 0;
+    overflow = 0;
+    map_count[0] = -1;
+    map_count[1] = -1;
+    map_frame[0] = -1;
+    map_frame[1] = -1;
+    for (index = 0; index < NALLOC; index = index + 1) begin
+      traffic_mode[index] = MODE_IDLE;
+      traffic_rate[index] = 0;
+      traffic_on[index] = 1'b0;
+      queue_words[index] = 0;
+    end
+  end
+
+  // draw a number below a bound
+  function automatic integer draw(input integer bound);
+    begin
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 17);
+      rng = rng ^ (rng << 5);
+      draw = (bound <= 1) ? 0 : (rng % bound);
+    end
+  endfunction
+
+  task automatic set_seed(input integer seed);
+    begin
+      rng = 32'h1234_5678 ^ seed ^ (PORT * 32'h0badcafe);
+      if (rng == 0) rng = 1;
+    end
+  endtask
+
+  task automatic set_traffic(input integer alloc, input integer mode, input integer rate);
+    begin
+      traffic_mode[alloc] = mode;
+      traffic_rate[alloc] = rate;
+      traffic_on[alloc] = (mode == MODE_SATURATED);
+    end
+  endtask
+
+  // load the map used for a frame, one descriptor at a time
+  task automatic begin_map(input integer frame);
+    begin
+      map_frame[frame % 2] = frame;
+      map_count[frame % 2] = 0;
+    end
+  endtask
+
+  task automatic add_grant(input integer frame, input [LR_GD_W-1:0] descriptor, input integer onu);
+    integer slot;
+    begin
+      slot = frame % 2;
+      if (map_count[slot] < MAXD) begin
+        map_desc[slot*MAXD+map_count[slot]] = descriptor;
+        map_onu[slot*MAXD+map_count[slot]] = onu;
+        map_count[slot] = map_count[slot] + 1;
+      end
+    end
+  endtask
+
+  // queue one record for a cycle
+  task automatic push_record(input [LR_ST_W-1:0] record, input integer due);
+    begin
+      if (pend_tail - pend_head >= DEPTH) overflow = overflow + 1;
+      else begin
+        pend_data[pend_tail%DEPTH] = record;
+        pend_due[pend_tail%DEPTH] = due;
+        pend_tail = pend_tail + 1;
+      end
+    end
+  endtask
+
+  // fill the queues for one frame
+  task automatic arrivals;
+    integer alloc;
+    begin
+      for (alloc = 0; alloc < NALLOC; alloc = alloc + 1) begin
+        if (traffic_mode[alloc] == MODE_ON_OFF) begin
+          if (traffic_on[alloc] && draw(1000) < off_permille) traffic_on[alloc] = 1'b0;
+          else if (!traffic_on[alloc] && draw(1000) < on_permille) traffic_on[alloc] = 1'b1;
+        end
+        if (traffic_mode[alloc] != MODE_IDLE && traffic_on[alloc])
+          queue_words[alloc] = (queue_words[alloc] + traffic_rate[alloc] > OCC_MAX) ? OCC_MAX :
+              queue_words[alloc] + traffic_rate[alloc];
+      end
+    end
+  endtask
+
+  // drain the queues by the map of a frame and schedule its records
+  task automatic play_map(input integer frame, input integer fs_cycle);
+    integer slot;
+    integer item;
+    integer alloc;
+    integer start;
+    integer size;
+    integer used;
+    integer due;
+    integer previous_end;
+    integer previous_onu;
+    reg [LR_GD_W-1:0] descriptor;
+    reg [LR_ST_W-1:0] record;
+    reg missing;
+    begin
+      slot = frame % 2;
+      if (map_frame[slot] == frame && map_count[slot] > 0) begin
+        previous_end = -1;
+        previous_onu = -1;
+        missing = 1'b0;
+        for (item = 0; item < map_count[slot]; item = item + 1) begin
+          descriptor = map_desc[slot*MAXD+item];
+          alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
+          start = descriptor[LR_GD_START_LSB+:LR_WORD_W];
+          size = descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
+          if (size != 0) begin
+            due = fs_cycle + ((start + size) * FRAME_CYCLES) / LR_FRAME_WORDS + report_delay;
+
+            // burst record on the first grant of a burst
+            if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
+              missing = (missing_permille > 0) && (draw(1000) < missing_permille);
+              if (send_burst_records && !missing) begin
+                record = {LR_ST_W{1'b0}};
+                record[LR_ST_KIND] = LR_ST_KIND_BURST;
+                record[LR_ST_ONU_LSB+:LR_ONU_W] = map_onu[slot*MAXD+item];
+                record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
+                record[LR_ST_VERDICT_LSB+:2] = LR_VERDICT_RECEIVED;
+                record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
+                push_record(record, due);
+              end
+            end
+            previous_end = start + size;
+            previous_onu = map_onu[slot*MAXD+item];
+
+            // allocation record, its report after the burst
+            used = (queue_words[alloc] < size) ? queue_words[alloc] : size;
+            if (missing) used = 0;
+            queue_words[alloc] = queue_words[alloc] - used;
+            if (!missing) begin
+              record = {LR_ST_W{1'b0}};
+              record[LR_ST_KIND] = LR_ST_KIND_ALLOC;
+              record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = alloc;
+              record[LR_ST_USED_LSB+:LR_WORD_W] = used;
+              record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
+              if (descriptor[LR_GD_RREQ]) begin
+                record[LR_ST_RPRES] = 1'b1;
+                record[LR_ST_OCC_LSB+:LR_OCC_W] = queue_words[alloc];
+                if (corrupt_permille > 0 && draw(1000) < corrupt_permille) begin
+                  record[LR_ST_CORRUPT] = 1'b1;
+                  record[LR_ST_OCC_LSB+:LR_OCC_W] = draw(OCC_MAX);
+                end
+              end
+              push_record(record, due);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // drop everything in flight after a block reset
+  task automatic flush;
+    begin
+      pend_head = pend_tail;
+      frame_number = 0;
+      map_frame[0] = -1;
+      map_frame[1] = -1;
+    end
+  endtask
+
+  // frames, records and the stream
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      flush;
+      status_valid <= 1'b0;
+    end else begin
+      if (status_valid && status_ready) begin
+        pend_head = pend_head + 1;
+        records_sent = records_sent + 1;
+      end
+      if (frame_start) begin
+        frame_number = frame_number + 1;
+        arrivals;
+        play_map(frame_number, cycle);
+      end
+      if (pend_head != pend_tail && pend_due[pend_head%DEPTH] <= cycle) begin
+        status_valid <= 1'b1;
+        status_data <= pend_data[pend_head%DEPTH];
+      end else begin
+        status_valid <= 1'b0;
+        status_data <= {LR_ST_W{1'b0}};
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,946 @@
+// Transaction-level model of the DBA cycle
+module lr_model #(
+    parameter integer NPORT = 4,
+    parameter integer NALLOC = 1024,
+    parameter integer NONU = 256,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire psel,
+    input wire penable,
+    input wire pwrite,
+    input wire [17:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [3:0] pstrb,
+    input wire [31:0] prdata,
+    input wire pready,
+    input wire pslverr,
+    input wire [NPORT-1:0] frame_start,
+    input wire [NPORT-1:0] cutoff,
+    input wire [NPORT-1:0] status_valid,
+    input wire [NPORT-1:0] status_ready,
+    input wire [NPORT*57-1:0] status_data,
+    input wire [NPORT-1:0] grant_valid,
+    input wire [NPORT-1:0] grant_ready,
+    input wire [NPORT*47-1:0] grant_data
+);
+
+`include "lr_defs.vh"
+`include "lr_regs.vh"
+
+  localparam integer MDL_NALLOC = NALLOC;
+  localparam integer MDL_NONU = NONU;
+  localparam integer MDL_NGRANT = NGRANT;
+  localparam integer MDL_NBURST = NBURST;
+  localparam integer NREG = 12;
+  localparam integer MAPD = 600;
+  localparam integer RING = 8;
+  localparam integer LOGN = 8;
+  localparam integer FLIP_SURE = 50000;
+
+`include "lr_model_asg.svh"
+`include "lr_model_bpl.svh"
+`include "lr_model_adm.svh"
+
+  // results
+  integer checks;
+  integer errors;
+  integer printed;
+  integer cycle;
+  reg unit_edge_rule;
+  reg quiet;
+
+  // configuration, shadow and active
+  reg [LR_CFG_W-1:0] cfg_shadow[0:NPORT*NALLOC-1];
+  reg [LR_CFG_W-1:0] cfg_active[0:NPORT*NALLOC-1];
+  reg [31:0] reg_shadow[0:NPORT*NREG-1];
+  reg [31:0] reg_active[0:NPORT*NREG-1];
+  integer cluster_shadow[0:NPORT*8-1];
+  integer cluster_active[0:NPORT*8-1];
+  reg [31:0] scratch;
+  reg [31:0] qw_start[0:NPORT-1];
+  reg [31:0] qw_length[0:NPORT-1];
+  integer active_bank[0:NPORT-1];
+
+  // ONU enables with a short change log
+  reg [255:0] onu_now[0:NPORT-1];
+  reg [255:0] log_vec[0:NPORT*LOGN-1];
+  integer log_cycle[0:NPORT*LOGN-1];
+  integer log_count[0:NPORT-1];
+
+  // commit
+  reg wait_flip[0:NPORT-1];
+  integer commit_cycle[0:NPORT-1];
+  integer commit_count[0:NPORT-1];
+  integer exp_result[0:NPORT-1];
+  integer exp_rule[0:NPORT-1];
+  integer exp_index[0:NPORT-1];
+  integer exp_total[0:NPORT-1];
+  reg flip_query[0:NPORT-1];
+  integer flip_query_cycle[0:NPORT-1];
+  integer flips[0:NPORT-1];
+  integer last_flip_frame[0:NPORT-1];
+
+  // fallback maps, active and standby
+  reg [LR_ME_W-1:0] fb_active[0:NPORT*MAPD-1];
+  integer fb_active_len[0:NPORT-1];
+  reg [LR_ME_W-1:0] fb_standby[0:NPORT*MAPD-1];
+  integer fb_standby_len[0:NPORT-1];
+
+  // frame state
+  integer frame_num[0:NPORT-1];
+  integer dba_index[0:NPORT-1];
+  integer dba_tag[0:NPORT-1];
+  integer dba_count[0:NPORT-1];
+  integer last_fs_cycle[0:NPORT-1];
+  integer last_co_cycle[0:NPORT-1];
+
+  // report table, frames counted absolutely
+  integer rt_occ[0:NPORT*NALLOC-1];
+  integer rt_stamp[0:NPORT*NALLOC-1];
+  integer rt_hold[0:NPORT*NALLOC-1];
+  reg rt_hvalid[0:4*NPORT*NALLOC-1];
+  integer rt_hframe[0:4*NPORT*NALLOC-1];
+  integer rt_hwords[0:4*NPORT*NALLOC-1];
+  integer rt_v[0:NPORT-1];
+  reg rt_v_valid[0:NPORT-1];
+
+  // snapshot of the report table at each frame start
+  integer snap_occ[0:NPORT*NALLOC-1];
+  integer snap_stamp[0:NPORT*NALLOC-1];
+  integer snap_hold[0:NPORT*NALLOC-1];
+
+  // engine state per port
+  integer st_def[0:2*NPORT*NALLOC-1];
+  integer st_acc[0:2*NPORT*NALLOC-1];
+  integer st_acc_tag[0:2*NPORT*NALLOC-1];
+  integer st_age[0:2*NPORT*NALLOC-1];
+  reg st_owed[0:2*NPORT*NALLOC-1];
+  integer st_port[0:NPORT*16-1];
+  reg st_apply[0:NPORT-1];
+
+  // job of the latest frame start
+  reg job_pending[0:NPORT-1];
+  reg job_ready[0:NPORT-1];
+  integer job_frame[0:NPORT-1];
+  integer job_tag[0:NPORT-1];
+  reg [LR_ME_W-1:0] job_map[0:NPORT*MAPD-1];
+  integer job_len[0:NPORT-1];
+  reg [LR_GR_W-1:0] job_rec[0:NPORT*NALLOC-1];
+  integer job_rec_count[0:NPORT-1];
+
+  // emission as seen at the grant stream
+  reg in_emission[0:NPORT-1];
+  integer offer_cycle[0:NPORT-1];
+  reg map_complete[0:NPORT-1];
+  reg await_fallback[0:NPORT-1];
+  integer fallback_frame[0:NPORT-1];
+  integer fallback_co_cycle[0:NPORT-1];
+  reg [LR_GD_W-1:0] cap_desc[0:NPORT*MAPD-1];
+  integer cap_count[0:NPORT-1];
+
+  // used maps, for the tests
+  integer used_maps[0:NPORT-1];
+  integer fallback_maps[0:NPORT-1];
+  integer compared_maps[0:NPORT-1];
+  integer mismatched_maps[0:NPORT-1];
+  integer used_frame_last[0:NPORT-1];
+  reg used_fallback_last[0:NPORT-1];
+  integer used_words[0:NPORT*NALLOC-1];
+  integer eom_latency_worst[0:NPORT-1];
+  integer eom_latency_last[0:NPORT-1];
+  integer eom_latency_count[0:NPORT-1];
+  integer map_words_last[0:NPORT*NALLOC-1];
+  reg eom_offered[0:NPORT-1];
+  reg [255:0] used_vector[0:NPORT-1];
+  integer used_cycle_id[0:NPORT-1];
+  integer job_cycle_id[0:NPORT-1];
+
+  integer port_index;
+  integer alloc_index;
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    printed = 0;
+    cycle = 0;
+    unit_edge_rule = 1'b0;
+    quiet = 1'b0;
+    if ($test$plusargs("edge_rule_unit")) unit_edge_rule = 1'b1;
+    model_reset;
+  end
+
+  // count a check and print the first failures
+  task automatic model_check(input bit condition, input string message);
+    begin
+      checks = checks + 1;
+      if (!condition) begin
+        errors = errors + 1;
+        if (printed < 40) $display("ERROR %0t: model: %s", $time, message);
+        printed = printed + 1;
+      end
+    end
+  endtask
+
+  // return every state to its value after reset and initialization
+  task automatic model_reset;
+    integer p;
+    integer i;
+    integer k;
+    begin
+      scratch = 32'd0;
+      for (p = 0; p < NPORT; p = p + 1) begin
+        for (k = 0; k < NREG; k = k + 1) begin
+          reg_shadow[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
+          reg_active[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
+        end
+        for (k = 0; k < 8; k = k + 1) begin
+          cluster_shadow[p*8+k] = 0;
+          cluster_active[p*8+k] = 0;
+        end
+        qw_start[p] = 0;
+        qw_length[p] = 0;
+        active_bank[p] = 0;
+        onu_now[p] = 256'd0;
+        log_count[p] = 1;
+        log_vec[p*LOGN] = 256'd0;
+        log_cycle[p*LOGN] = cycle;
+        wait_flip[p] = 1'b0;
+        commit_cycle[p] = 0;
+        exp_result[p] = 0;
+        flip_query[p] = 1'b0;
+        fb_active_len[p] = 0;
+        fb_standby_len[p] = 0;
+        frame_num[p] = 0;
+        dba_index[p] = 0;
+        dba_tag[p] = 0;
+        dba_count[p] = 0;
+        last_fs_cycle[p] = -100000;
+        last_co_cycle[p] = -100000;
+        rt_v[p] = 0;
+        rt_v_valid[p] = 1'b0;
+        for (k = 0; k < 16; k = k + 1) st_port[p*16+k] = 0;
+        st_apply[p] = 1'b0;
+        job_pending[p] = 1'b0;
+        job_ready[p] = 1'b0;
+        job_frame[p] = -1;
+        in_emission[p] = 1'b0;
+        map_complete[p] = 1'b0;
+        await_fallback[p] = 1'b0;
+        cap_count[p] = 0;
+        eom_offered[p] = 1'b0;
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          cfg_shadow[p*NALLOC+i] = {LR_CFG_W{1'b0}};
+          cfg_active[p*NALLOC+i] = {LR_CFG_W{1'b0}};
+          rt_occ[p*NALLOC+i] = 0;
+          rt_stamp[p*NALLOC+i] = 0;
+          rt_hold[p*NALLOC+i] = 0;
+          for (k = 0; k < 4; k = k + 1) rt_hvalid[(p*NALLOC+i)*4+k] = 1'b0;
+          for (k = 0; k < 2; k = k + 1) begin
+            st_def[(k*NPORT+p)*NALLOC+i] = 0;
+            st_acc[(k*NPORT+p)*NALLOC+i] = 0;
+            st_acc_tag[(k*NPORT+p)*NALLOC+i] = 0;
+            st_age[(k*NPORT+p)*NALLOC+i] = 0;
+            st_owed[(k*NPORT+p)*NALLOC+i] = 1'b0;
+          end
+        end
+      end
+    end
+  endtask
+
+  // clear the statistics that tests read
+  task automatic clear_statistics;
+    integer p;
+    integer i;
+    begin
+      for (p = 0; p < NPORT; p = p + 1) begin
+        used_maps[p] = 0;
+        fallback_maps[p] = 0;
+        compared_maps[p] = 0;
+        mismatched_maps[p] = 0;
+        eom_latency_worst[p] = 0;
+        eom_latency_count[p] = 0;
+        commit_count[p] = 0;
+        flips[p] = 0;
+        for (i = 0; i < NALLOC; i = i + 1) used_words[p*NALLOC+i] = 0;
+      end
+    end
+  endtask
+
+  initial clear_statistics;
+
+  // port configuration vector of a register set and cluster lengths
+  function automatic [LR_PCFG_W-1:0] make_pcfg(input integer p, input bit active);
+    reg [LR_PCFG_W-1:0] pcfg;
+    integer k;
+    integer base;
+    begin
+      base = p * NREG;
+      pcfg = {LR_PCFG_W{1'b0}};
+      if (active) begin
+        pcfg[LR_PCFG_CAP_LSB+:16] = reg_active[base+0][15:0];
+        pcfg[LR_PCFG_DBA_LSB+:4] = reg_active[base+1][3:0];
+        for (k = 0; k < 4; k = k + 1)
+          pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+:24] = reg_active[base+2+k][23:0];
+        pcfg[LR_PCFG_AGING_LSB+:16] = reg_active[base+6][15:0];
+        pcfg[LR_PCFG_HOLD_LSB+:8] = reg_active[base+7][7:0];
+        for (k = 0; k < 8; k = k + 1) pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16] = cluster_active[p*8+k];
+      end else begin
+        pcfg[LR_PCFG_CAP_LSB+:16] = reg_shadow[base+0][15:0];
+        pcfg[LR_PCFG_DBA_LSB+:4] = reg_shadow[base+1][3:0];
+        for (k = 0; k < 4; k = k + 1)
+          pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+:24] = reg_shadow[base+2+k][23:0];
+        pcfg[LR_PCFG_AGING_LSB+:16] = reg_shadow[base+6][15:0];
+        pcfg[LR_PCFG_HOLD_LSB+:8] = reg_shadow[base+7][7:0];
+        for (k = 0; k < 8; k = k + 1) pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16] = cluster_shadow[p*8+k];
+      end
+      make_pcfg = pcfg;
+    end
+  endfunction
+
+  // overhead of a profile in the active configuration
+  function automatic integer active_overhead(input integer p, input integer prof);
+    reg [31:0] value;
+    begin
+      value = reg_active[p*NREG+2+prof];
+      active_overhead = value[7:0] + value[15:8] + value[23:16];
+    end
+  endfunction
+
+  // ONU enable vector in force at a cycle
+  function automatic [255:0] onu_at(input integer p, input integer when);
+    integer k;
+    reg [255:0] vector;
+    begin
+      vector = log_vec[p*LOGN];
+      for (k = 0; k < log_count[p]; k = k + 1) if (log_cycle[p*LOGN+k] <= when) vector = log_vec[p*LOGN+k];
+      onu_at = vector;
+    end
+  endfunction
+
+  task automatic log_onu(input integer p);
+    integer k;
+    begin
+      if (log_count[p] == LOGN) begin
+        for (k = 1; k < LOGN; k = k + 1) begin
+          log_vec[p*LOGN+k-1] = log_vec[p*LOGN+k];
+          log_cycle[p*LOGN+k-1] = log_cycle[p*LOGN+k];
+        end
+        log_count[p] = LOGN - 1;
+      end
+      log_vec[p*LOGN+log_count[p]] = onu_now[p];
+      log_cycle[p*LOGN+log_count[p]] = cycle;
+      log_count[p] = log_count[p] + 1;
+    end
+  endtask
+
+  // merge write data under the byte strobes
+  function automatic [31:0] merge(input [31:0] old, input [31:0] data, input [3:0] strobe);
+    integer k;
+    begin
+      merge = old;
+      for (k = 0; k < 4; k = k + 1) if (strobe[k]) merge[k*8+:8] = data[k*8+:8];
+    end
+  endfunction
+
+  // field mask of a shadowed register
+  function automatic [31:0] reg_mask(input integer k);
+    case (k)
+      0: reg_mask = 32'h0000_FFFF;
+      1: reg_mask = 32'h0000_000F;
+      2, 3, 4, 5: reg_mask = 32'h00FF_FFFF;
+      6: reg_mask = 32'h0000_FFFF;
+      7, 8: reg_mask = 32'h0000_00FF;
+      9: reg_mask = 32'h0000_FFFF;
+      10: reg_mask = 32'h000F_FFFF;
+      default: reg_mask = 32'h0000_00FF;
+    endcase
+  endfunction
+
+  // an APB transfer completed at this edge
+  task automatic apb_done(input bit write, input [17:0] address, input [31:0] data,
+                          input [3:0] strobe, input [31:0] read_data, input bit error);
+    integer p;
+    integer offset;
+    integer i;
+    integer column;
+    integer k;
+    reg [31:0] value;
+    reg [31:0] expected;
+    reg known;
+    reg expect_error;
+    begin
+      known = 1'b0;
+      expect_error = 1'b0;
+      expected = 32'd0;
+      if (address >= 18'h30000) expect_error = 1'b1;
+
+      // global registers
+      if (address < 18'h01000) begin
+        case (address & 18'h3FFFC)
+          18'h00000: begin
+            known = 1'b1;
+            expected = LR_ID_VALUE;
+            expect_error = write;
+          end
+          18'h00004: begin
+            known = 1'b1;
+            expected = LR_VERSION_VALUE;
+            expect_error = write;
+          end
+          18'h00008: begin
+            known = 1'b1;
+            expected = NPORT | (NALLOC << 4) | (NONU << 16);
+            expect_error = write;
+          end
+          18'h00010: begin
+            known = 1'b1;
+            expected = scratch;
+            if (write && !error) scratch = merge(scratch, data, strobe);
+          end
+          default: ;
+        endcase
+      end
+
+      // port registers
+      if (address >= 18'h01000 && address < 18'h01000 + NPORT * 256) begin
+        p = (address - 18'h01000) / 256;
+        offset = address & 18'h000FC;
+        if (offset < 8'h30) begin
+          k = offset / 4;
+          known = 1'b1;
+          expected = reg_shadow[p*NREG+k];
+          if (write && !error) reg_shadow[p*NREG+k] = merge(reg_shadow[p*NREG+k], data, strobe) & reg_mask(k);
+        end else if (offset == 8'h40) begin
+          if (write && !error && strobe[0] && data[0]) commit_start(p);
+          if (!write) begin
+            known = 1'b1;
+            expected = 0;
+          end
+        end else if (offset == 8'h4C && !write && cycle - last_fs_cycle[p] > 4) begin
+          known = 1'b1;
+          expected = (frame_num[p] % 65536) | (dba_tag[p] << 16) | (dba_index[p] << 20);
+        end else if (offset == 8'h50 && !write && cycle - last_fs_cycle[p] > 4) begin
+          known = 1'b1;
+          expected = active_bank[p];
+        end else if (offset >= 8'h54 && offset <= 8'h60 && !write && cycle - last_fs_cycle[p] > 4) begin
+          known = 1'b1;
+          k = (offset - 8'h54) / 4;
+          expected = cluster_active[p*8+2*k] | (cluster_active[p*8+2*k+1] << 16);
+        end else if (offset == 8'h68) begin
+          known = 1'b1;
+          expected = qw_start[p];
+          if (write && !error) qw_start[p] = merge(qw_start[p], data, strobe) & 32'hFFFF;
+        end else if (offset == 8'h6C) begin
+          known = 1'b1;
+          expected = qw_length[p];
+          if (write && !error) qw_length[p] = merge(qw_length[p], data, strobe) & 32'hFFFF;
+        end else if (offset == 8'h70 || offset == 8'h74) begin
+          expect_error = write;
+          known = !write;
+          expected = 0;
+        end else if (offset >= 8'h80 && offset <= 8'h8C) begin
+          expect_error = 1'b1;
+        end else if (offset >= 8'hA0 && offset <= 8'hBC) begin
+          k = (offset - 8'hA0) / 4;
+          known = 1'b1;
+          expected = (k * 32 < NONU) ? onu_now[p][k*32+:32] : 32'd0;
+          if (write && !error && k * 32 < NONU) begin
+            value = merge(onu_now[p][k*32+:32], data, strobe);
+            for (i = 0; i < 32; i = i + 1) if (k * 32 + i >= NONU) value[i] = 1'b0;
+            if (value != onu_now[p][k*32+:32]) begin
+              onu_now[p][k*32+:32] = value;
+              log_onu(p);
+            end
+          end
+        end
+      end
+
+      // table windows
+      if (address >= 18'h10000 && address < 18'h30000) begin
+        p = (address & 18'h0FFFF) / 16384;
+        i = ((address & 18'h03FFF) / 16);
+        column = (address & 18'h0000C) / 4;
+        if (p < NPORT && i < NALLOC) begin
+          if (column == 3) begin
+            expect_error = write;
+            known = !write;
+            expected = 0;
+          end else if (address < 18'h20000) begin
+            known = 1'b1;
+            expected = cfg_shadow[p*NALLOC+i][column*32+:32];
+            if (write && !error) cfg_shadow[p*NALLOC+i][column*32+:32] = data;
+          end else begin
+            expect_error = write;
+            known = !write && (cycle - last_fs_cycle[p] > 2000);
+            expected = cfg_active[p*NALLOC+i][column*32+:32];
+          end
+        end else begin
+          expect_error = 1'b1;
+        end
+      end
+
+      // compare what the model knows
+      if (expect_error) model_check(error, $sformatf("APB %s at %h completed without PSLVERR",
+                                                     write ? "write" : "read", address));
+      else if (known && !write && !error)
+        model_check(read_data == expected, $sformatf("APB read at %h returned %h, model %h",
+                                                     address, read_data, expected));
+    end
+  endtask
+
+  // commit request accepted on a port
+  task automatic commit_start(input integer p);
+    integer i;
+    integer k;
+    begin
+      commit_count[p] = commit_count[p] + 1;
+      for (i = 0; i < NALLOC; i = i + 1) mc_cfg[i] = cfg_shadow[p*NALLOC+i];
+      mc_pcfg = make_pcfg(p, 1'b0);
+      mc_check;
+      exp_rule[p] = mc_rule;
+      exp_index[p] = mc_index;
+      exp_total[p] = mc_total;
+      exp_result[p] = (mc_rule == 0) ? 1 : 2;
+      if (mc_rule == 0) begin
+        for (k = 0; k < 8; k = k + 1) cluster_shadow[p*8+k] = mc_cluster[k];
+
+        // build the fallback map of the new configuration
+        for (i = 0; i < NALLOC; i = i + 1) ma_cfg[i] = cfg_shadow[p*NALLOC+i];
+        ma_fallback_job;
+        for (i = 0; i < ma_gr_count; i = i + 1) mp_rec[i] = ma_gr[i];
+        mp_rec_count = ma_gr_count;
+        mp_pcfg = make_pcfg(p, 1'b0);
+        mp_plan;
+        model_check(mp_len <= NGRANT, $sformatf("port %0d: model fallback map has %0d descriptors", p, mp_len));
+        fb_standby_len[p] = (mp_len > MAPD) ? MAPD : mp_len;
+        for (i = 0; i < fb_standby_len[p]; i = i + 1) fb_standby[p*MAPD+i] = mp_entry[i];
+        wait_flip[p] = 1'b1;
+        commit_cycle[p] = cycle;
+      end
+      if (!quiet)
+        $display("model: port %0d commit at cycle %0d, rule %0d index %0d total %0d", p, cycle,
+                 mc_rule, mc_index, mc_total);
+    end
+  endtask
+
+  // put the committed configuration in force
+  task automatic do_flip(input integer p);
+    integer i;
+    integer k;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) cfg_active[p*NALLOC+i] = cfg_shadow[p*NALLOC+i];
+      for (k = 0; k < NREG; k = k + 1) reg_active[p*NREG+k] = reg_shadow[p*NREG+k];
+      for (k = 0; k < 8; k = k + 1) cluster_active[p*8+k] = cluster_shadow[p*8+k];
+      for (i = 0; i < fb_standby_len[p]; i = i + 1) fb_active[p*MAPD+i] = fb_standby[p*MAPD+i];
+      fb_active_len[p] = fb_standby_len[p];
+      active_bank[p] = 1 - active_bank[p];
+      wait_flip[p] = 1'b0;
+      flips[p] = flips[p] + 1;
+      last_flip_frame[p] = frame_num[p];
+      if (!quiet) $display("model: port %0d flips at frame %0d", p, frame_num[p]);
+    end
+  endtask
+
+  // answer to a flip query, from the active bank read after the frame start
+  task automatic flip_answer(input integer p, input integer bank);
+    begin
+      if (flip_query[p]) begin
+        flip_query[p] = 1'b0;
+        if (bank != active_bank[p]) do_flip(p);
+        run_job(p);
+      end
+    end
+  endtask
+
+  // demand of one entry in pass 1
+  function automatic integer snap_demand(input integer p, input integer i);
+    integer age;
+    integer aging;
+    integer hold;
+    begin
+      aging = reg_active[p*NREG+6][15:0];
+      hold = reg_active[p*NREG+7][7:0];
+      age = frame_num[p] - snap_stamp[p*NALLOC+i];
+      if (age > aging || age >= 32768 || snap_hold[p*NALLOC+i] > hold) snap_demand = 0;
+      else snap_demand = snap_occ[p*NALLOC+i];
+    end
+  endfunction
+
+  // run the map job of the latest frame start
+  task automatic run_job(input integer p);
+    integer i;
+    integer k;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        ma_cfg[i] = cfg_active[p*NALLOC+i];
+        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? 0 : snap_demand(p, i);
+        for (k = 0; k < 2; k = k + 1) begin
+          ma_def[k*NALLOC+i] = st_def[(k*NPORT+p)*NALLOC+i];
+          ma_acc[k*NALLOC+i] = st_acc[(k*NPORT+p)*NALLOC+i];
+          ma_acc_tag[k*NALLOC+i] = st_acc_tag[(k*NPORT+p)*NALLOC+i];
+          ma_age[k*NALLOC+i] = st_age[(k*NPORT+p)*NALLOC+i];
+          ma_owed[k*NALLOC+i] = st_owed[(k*NPORT+p)*NALLOC+i];
+        end
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        ma_r2[k] = st_port[p*16+k*8+0];
+        ma_r3[k] = st_port[p*16+k*8+1];
+        ma_r4[k] = st_port[p*16+k*8+2];
+        ma_e[k] = st_port[p*16+k*8+3];
+        ma_qn[k] = st_port[p*16+k*8+4];
+        ma_qb[k] = st_port[p*16+k*8+5];
+        ma_mn[k] = st_port[p*16+k*8+6];
+        ma_mb[k] = st_port[p*16+k*8+7];
+      end
+      ma_pcfg = make_pcfg(p, 1'b1);
+      ma_frame = frame_num[p] % 65536;
+      ma_tag = dba_tag[p];
+      ma_apply = st_apply[p];
+      ma_map_job;
+
+      // keep the state written by pass 4
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        for (k = 0; k < 2; k = k + 1) begin
+          st_def[(k*NPORT+p)*NALLOC+i] = ma_def[k*NALLOC+i];
+          st_acc[(k*NPORT+p)*NALLOC+i] = ma_acc[k*NALLOC+i];
+          st_acc_tag[(k*NPORT+p)*NALLOC+i] = ma_acc_tag[k*NALLOC+i];
+          st_age[(k*NPORT+p)*NALLOC+i] = ma_age[k*NALLOC+i];
+          st_owed[(k*NPORT+p)*NALLOC+i] = ma_owed[k*NALLOC+i];
+        end
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        st_port[p*16+k*8+0] = ma_r2[k];
+        st_port[p*16+k*8+1] = ma_r3[k];
+        st_port[p*16+k*8+2] = ma_r4[k];
+        st_port[p*16+k*8+3] = ma_e[k];
+        st_port[p*16+k*8+4] = ma_qn[k];
+        st_port[p*16+k*8+5] = ma_qb[k];
+        st_port[p*16+k*8+6] = ma_mn[k];
+        st_port[p*16+k*8+7] = ma_mb[k];
+      end
+      for (i = 0; i < ma_gr_count; i = i + 1) begin
+        mp_rec[i] = ma_gr[i];
+        job_rec[p*NALLOC+i] = ma_gr[i];
+      end
+      job_rec_count[p] = ma_gr_count;
+      mp_rec_count = ma_gr_count;
+      mp_pcfg = ma_pcfg;
+      mp_plan;
+      model_check(mp_len <= NGRANT && mp_bursts <= NBURST,
+                  $sformatf("port %0d frame %0d: model map has %0d descriptors in %0d bursts", p,
+                            frame_num[p], mp_len, mp_bursts));
+      job_len[p] = (mp_len > MAPD) ? MAPD : mp_len;
+      for (i = 0; i < job_len[p]; i = i + 1) job_map[p*MAPD+i] = mp_entry[i];
+      job_ready[p] = 1'b1;
+      job_pending[p] = 1'b0;
+      job_frame[p] = frame_num[p];
+      job_tag[p] = dba_tag[p];
+      job_cycle_id[p] = dba_count[p];
+    end
+  endtask
+
+  // frame start of a port
+  task automatic frame_started(input integer p);
+    integer i;
+    reg boundary;
+    begin
+      frame_num[p] = frame_num[p] + 1;
+      last_fs_cycle[p] = cycle;
+      if (frame_num[p] == 1) begin
+        dba_index[p] = 0;
+        boundary = 1'b1;
+      end else begin
+        dba_index[p] = (dba_index[p] + 1 >= reg_active[p*NREG+1][3:0]) ? 0 : dba_index[p] + 1;
+        boundary = (dba_index[p] == 0);
+      end
+      if (boundary) begin
+        dba_tag[p] = (dba_tag[p] + 1) % 16;
+        dba_count[p] = dba_count[p] + 1;
+      end
+      if (job_pending[p]) model_check(1'b0, $sformatf("port %0d: flip of frame %0d never resolved", p, frame_num[p] - 1));
+      if (await_fallback[p])
+        model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
+                                    fallback_frame[p]));
+
+      // snapshot what the job reads
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        snap_occ[p*NALLOC+i] = rt_occ[p*NALLOC+i];
+        snap_stamp[p*NALLOC+i] = rt_stamp[p*NALLOC+i];
+        snap_hold[p*NALLOC+i] = rt_hold[p*NALLOC+i];
+      end
+
+      // flip now, never, or as observed
+      job_ready[p] = 1'b0;
+      if (boundary && wait_flip[p] && cycle > commit_cycle[p]) begin
+        if (cycle - commit_cycle[p] >= FLIP_SURE) begin
+          do_flip(p);
+          run_job(p);
+        end else begin
+          flip_query[p] = 1'b1;
+          flip_query_cycle[p] = cycle;
+          job_pending[p] = 1'b1;
+        end
+      end else begin
+        run_job(p);
+      end
+    end
+  endtask
+
+  // descriptors of a map after the ONU filter
+  task automatic filter_map(input integer p, input bit fallback, input [255:0] vector,
+                            output integer count);
+    integer i;
+    integer length;
+    reg [LR_ME_W-1:0] entry;
+    begin
+      count = 0;
+      length = fallback ? fb_active_len[p] : job_len[p];
+      for (i = 0; i < length; i = i + 1) begin
+        entry = fallback ? fb_active[p*MAPD+i] : job_map[p*MAPD+i];
+        if (vector[entry[LR_ME_ONU_LSB+:LR_ONU_W]]) begin
+          mp_entry[count] = entry;
+          count = count + 1;
+        end
+      end
+    end
+  endtask
+
+  function automatic [LR_GD_W-1:0] to_descriptor(input [LR_ME_W-1:0] entry, input bit last);
+    reg [LR_GD_W-1:0] descriptor;
+    begin
+      descriptor = entry[LR_GD_W-2:0];
+      descriptor[LR_GD_EOM] = last;
+      to_descriptor = descriptor;
+    end
+  endfunction
+
+  // compare the captured map with one filter vector
+  function automatic integer map_differs(input integer p, input integer count);
+    integer k;
+    reg [LR_GD_W-1:0] expected;
+    begin
+      map_differs = -1;
+      if (count == 0) begin
+        if (cap_count[p] != 1 || cap_desc[p*MAPD] != (47'd1 << LR_GD_EOM)) map_differs = 0;
+      end else begin
+        for (k = 0; k < count && k < MAPD; k = k + 1) begin
+          expected = to_descriptor(mp_entry[k], k == count - 1);
+          if (map_differs < 0 && (k >= cap_count[p] || cap_desc[p*MAPD+k] != expected)) map_differs = k;
+        end
+        if (map_differs < 0 && cap_count[p] != count) map_differs = count;
+      end
+    end
+  endfunction
+
+  // a used map takes effect: compare it, then apply its grants
+  task automatic map_used(input integer p, input integer frame, input bit fallback,
+                          input [255:0] primary, input [255:0] alternative);
+    integer count;
+    integer first_bad;
+    integer k;
+    integer alloc;
+    integer size;
+    reg [LR_GD_W-1:0] expected;
+    reg [LR_GD_W-1:0] got;
+    begin
+      filter_map(p, fallback, primary, count);
+      first_bad = map_differs(p, count);
+      used_vector[p] = primary;
+      if (first_bad >= 0 && alternative != primary) begin
+        filter_map(p, fallback, alternative, count);
+        first_bad = map_differs(p, count);
+        used_vector[p] = alternative;
+        if (first_bad >= 0) begin
+          filter_map(p, fallback, primary, count);
+          used_vector[p] = primary;
+        end
+      end
+      used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
+      compared_maps[p] = compared_maps[p] + 1;
+      if (first_bad >= 0) begin
+        mismatched_maps[p] = mismatched_maps[p] + 1;
+        expected = (first_bad < count) ? to_descriptor(mp_entry[first_bad], first_bad == count - 1) :
+            ((count == 0 && first_bad == 0) ? (47'd1 << LR_GD_EOM) : 47'd0);
+        got = (first_bad < cap_count[p]) ? cap_desc[p*MAPD+first_bad] : 47'd0;
+        model_check(1'b0, $sformatf(
+                    "port %0d frame %0d %s map, descriptor %0d of %0d (got %0d): expected alloc %0d start %0d size %0d prof %0d rreq %0d eom %0d, got alloc %0d start %0d size %0d prof %0d rreq %0d eom %0d",
+                    p, frame, fallback ? "fallback" : "regular", first_bad, count, cap_count[p],
+                    expected[9:0], expected[25:10], expected[41:26], expected[43:42], expected[44], expected[46],
+                    got[9:0], got[25:10], got[41:26], got[43:42], got[44], got[46]));
+      end else begin
+        model_check(1'b1, "map");
+      end
+
+      // grants of the map as the model predicts it
+      for (alloc = 0; alloc < NALLOC; alloc = alloc + 1) map_words_last[p*NALLOC+alloc] = 0;
+      for (k = 0; k < count; k = k + 1) begin
+        alloc = mp_entry[k][LR_ME_ALLOC_LSB+:LR_ALLOC_W];
+        size = mp_entry[k][LR_ME_SIZE_LSB+:LR_WORD_W];
+        grant_update(p, alloc, size, frame);
+        used_words[p*NALLOC+alloc] = used_words[p*NALLOC+alloc] + size;
+        map_words_last[p*NALLOC+alloc] = map_words_last[p*NALLOC+alloc] + size;
+      end
+      rt_v[p] = frame;
+      rt_v_valid[p] = 1'b1;
+      used_maps[p] = used_maps[p] + 1;
+      used_frame_last[p] = frame;
+      used_fallback_last[p] = fallback;
+    end
+  endtask
+
+  // report table updates
+  task automatic grant_update(input integer p, input integer i, input integer size, input integer frame);
+    integer slot;
+    integer base;
+    begin
+      if (size > 0) begin
+        base = p * NALLOC + i;
+        rt_occ[base] = (rt_occ[base] > size) ? rt_occ[base] - size : 0;
+        slot = base * 4 + frame % 4;
+        if (rt_hvalid[slot] && rt_hframe[slot] == frame)
+          rt_hwords[slot] = (rt_hwords[slot] + size > 65535) ? 65535 : rt_hwords[slot] + size;
+        else begin
+          rt_hvalid[slot] = 1'b1;
+          rt_hframe[slot] = frame;
+          rt_hwords[slot] = size;
+        end
+      end
+    end
+  endtask
+
+  task automatic status_record(input integer p, input [LR_ST_W-1:0] record);
+    integer i;
+    integer base;
+    integer tag;
+    integer distance;
+    integer subtract;
+    integer k;
+    integer occupancy;
+    begin
+      if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC && record[LR_ST_RPRES]) begin
+        i = record[LR_ST_ALLOC_LSB+:LR_ALLOC_W];
+        base = p * NALLOC + i;
+        tag = record[LR_ST_FTAG_LSB+:LR_FTAG_W];
+        distance = rt_v_valid[p] ? ((rt_v[p] % 16) - tag + 16) % 16 : 0;
+        if (i < NALLOC) begin
+          if (record[LR_ST_CORRUPT] || distance >= 4) begin
+            if (rt_hold[base] < 255) rt_hold[base] = rt_hold[base] + 1;
+          end else begin
+            subtract = 0;
+            for (k = 0; k < 4; k = k + 1)
+            if (rt_hvalid[base*4+k] && rt_v[p] - rt_hframe[base*4+k] < distance &&
+                rt_v[p] >= rt_hframe[base*4+k])
+              subtract = subtract + rt_hwords[base*4+k];
+            occupancy = record[LR_ST_OCC_LSB+:LR_OCC_W];
+            rt_occ[base] = (occupancy > subtract) ? occupancy - subtract : 0;
+            rt_stamp[base] = frame_num[p];
+            rt_hold[base] = 0;
+          end
+        end
+      end
+    end
+  endtask
+
+  // cut-off of a port
+  task automatic cut_off(input integer p, input bit complete);
+    integer frame;
+    begin
+      frame = frame_num[p] + 1;
+      last_co_cycle[p] = cycle;
+      if (await_fallback[p])
+        model_check(1'b0, $sformatf("port %0d: cut-off before the fallback map of frame %0d ended", p,
+                                    fallback_frame[p]));
+      if (complete) begin
+        if (!job_ready[p] || job_frame[p] != frame_num[p]) begin
+          model_check(1'b0, $sformatf("port %0d frame %0d: a map was used but the model has no job for it", p, frame));
+        end else begin
+          map_used(p, frame, 1'b0, onu_at(p, offer_cycle[p] - 5), onu_at(p, offer_cycle[p]));
+          st_apply[p] = 1'b1;
+        end
+      end else begin
+        st_apply[p] = 1'b0;
+        await_fallback[p] = 1'b1;
+        fallback_frame[p] = frame;
+        fallback_co_cycle[p] = cycle;
+        fallback_maps[p] = fallback_maps[p] + 1;
+      end
+      job_ready[p] = 1'b0;
+      map_complete[p] = 1'b0;
+      in_emission[p] = 1'b0;
+      cap_count[p] = 0;
+      eom_offered[p] = 1'b0;
+    end
+  endtask
+
+  // sample the pins at every edge
+  always @(posedge clk) begin : sample
+    integer p;
+    reg [LR_GD_W-1:0] descriptor;
+    reg [LR_ST_W-1:0] record;
+    reg [LR_MAX_PORTS-1:0] eom_now;
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      model_reset;
+    end else begin
+
+      // APB transfers
+      if (psel && penable && pready) apb_done(pwrite, paddr, pwdata, pstrb, prdata, pslverr);
+
+      // barriers ahead of records under the unit reading
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (unit_edge_rule && frame_start[p]) frame_started(p);
+      end
+
+      // status records
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (status_valid[p] && status_ready[p]) begin
+          record = status_data[p*LR_ST_W+:LR_ST_W];
+          status_record(p, record);
+        end
+      end
+
+      // grant stream
+      for (p = 0; p < NPORT; p = p + 1) begin
+        eom_now[p] = 1'b0;
+        if (grant_valid[p] && !in_emission[p]) begin
+          in_emission[p] = 1'b1;
+          offer_cycle[p] = cycle;
+        end
+        descriptor = grant_data[p*LR_GD_W+:LR_GD_W];
+        if (grant_valid[p] && descriptor[LR_GD_EOM] && !eom_offered[p] && !await_fallback[p]) begin
+          eom_offered[p] = 1'b1;
+          eom_latency_last[p] = cycle - last_fs_cycle[p];
+          if (eom_latency_last[p] > eom_latency_worst[p]) eom_latency_worst[p] = eom_latency_last[p];
+          eom_latency_count[p] = eom_latency_count[p] + 1;
+        end
+        if (grant_valid[p] && grant_ready[p]) begin
+          if (map_complete[p]) model_check(1'b0, $sformatf("port %0d: descriptor after a complete map", p));
+          if (cap_count[p] < MAPD) cap_desc[p*MAPD+cap_count[p]] = descriptor;
+          cap_count[p] = cap_count[p] + 1;
+          if (descriptor[LR_GD_EOM]) begin
+            in_emission[p] = 1'b0;
+            if (await_fallback[p]) begin
+              map_used(p, fallback_frame[p], 1'b1, onu_at(p, fallback_co_cycle[p] + 1),
+                       onu_at(p, fallback_co_cycle[p] + 1));
+              await_fallback[p] = 1'b0;
+              cap_count[p] = 0;
+            end else begin
+              eom_now[p] = 1'b1;
+              map_complete[p] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // cut-off, then frame start under the interface reading
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (cutoff[p]) cut_off(p, map_complete[p] && !(unit_edge_rule && eom_now[p]));
+        if (!unit_edge_rule && frame_start[p]) frame_started(p);
+      end
+    end
+  end
+
+endmodule

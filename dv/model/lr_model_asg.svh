@@ -1,0 +1,489 @@
+// Assignment engine model
+//
+// Included inside a module body after lr_defs.vh. The including module
+// defines MDL_NALLOC, MDL_NONU, MDL_NGRANT and MDL_NBURST.
+
+// job inputs
+reg [LR_CFG_W-1:0] ma_cfg[0:MDL_NALLOC-1];
+reg [LR_PCFG_W-1:0] ma_pcfg;
+integer ma_demand[0:MDL_NALLOC-1];
+integer ma_frame;
+integer ma_tag;
+reg ma_apply;
+
+// entry state, copy 0 base and copy 1 pending
+integer ma_def[0:2*MDL_NALLOC-1];
+integer ma_acc[0:2*MDL_NALLOC-1];
+integer ma_acc_tag[0:2*MDL_NALLOC-1];
+integer ma_age[0:2*MDL_NALLOC-1];
+reg ma_owed[0:2*MDL_NALLOC-1];
+
+// port state, copy 0 base and copy 1 pending
+integer ma_r2[0:1];
+integer ma_r3[0:1];
+integer ma_r4[0:1];
+integer ma_e[0:1];
+integer ma_qn[0:1];
+integer ma_qb[0:1];
+integer ma_mn[0:1];
+integer ma_mb[0:1];
+
+// job outputs
+reg [LR_GR_W-1:0] ma_gr[0:MDL_NALLOC-1];
+integer ma_gr_count;
+integer ma_reg[0:MDL_NALLOC-1];
+integer ma_anc[0:MDL_NALLOC-1];
+
+// working values of one job
+integer ma_cl;
+integer ma_gl;
+integer ma_bl;
+reg ma_open[0:MDL_NONU-1];
+reg ma_rsv[0:MDL_NONU-1];
+integer ma_dl[0:MDL_NALLOC-1];
+integer ma_aw[0:MDL_NALLOC-1];
+integer ma_xr[0:MDL_NALLOC-1];
+integer ma_acc0[0:MDL_NALLOC-1];
+integer ma_exg[0:MDL_NALLOC-1];
+integer ma_limit[0:MDL_NALLOC-1];
+reg ma_el[0:MDL_NALLOC-1];
+reg ma_capd[0:MDL_NALLOC-1];
+integer ma_d2[0:MDL_NALLOC-1];
+reg ma_owed2[0:MDL_NALLOC-1];
+integer ma_oh[0:LR_NPROF-1];
+integer ma_h;
+integer ma_nobs;
+
+// configuration fields
+function automatic integer ma_f_valid(input integer i);
+  ma_f_valid = ma_cfg[i][LR_CFG_VALID];
+endfunction
+
+function automatic integer ma_f_class(input integer i);
+  ma_f_class = ma_cfg[i][LR_CFG_CLASS_LSB+:LR_CLASS_W];
+endfunction
+
+function automatic integer ma_f_tm(input integer i);
+  ma_f_tm = ma_cfg[i][LR_CFG_TM];
+endfunction
+
+function automatic integer ma_f_onu(input integer i);
+  ma_f_onu = ma_cfg[i][LR_CFG_ONU_LSB+:LR_ONU_W];
+endfunction
+
+function automatic integer ma_f_prof(input integer i);
+  ma_f_prof = ma_cfg[i][LR_CFG_PROF_LSB+:LR_PROF_W];
+endfunction
+
+function automatic integer ma_f_spread(input integer i);
+  ma_f_spread = ma_cfg[i][LR_CFG_SPREAD_LSB+:LR_SPREAD_W];
+endfunction
+
+function automatic integer ma_f_weight(input integer i);
+  ma_f_weight = ma_cfg[i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+endfunction
+
+function automatic integer ma_f_poll(input integer i);
+  ma_f_poll = ma_cfg[i][LR_CFG_POLL_LSB+:LR_POLL_W];
+endfunction
+
+function automatic integer ma_f_fixed(input integer i);
+  ma_f_fixed = ma_cfg[i][LR_CFG_FIXED_LSB+:LR_WORD_W];
+endfunction
+
+function automatic integer ma_f_assured(input integer i);
+  ma_f_assured = ma_cfg[i][LR_CFG_ASSURED_LSB+:LR_WORD_W];
+endfunction
+
+function automatic integer ma_f_max(input integer i);
+  ma_f_max = ma_cfg[i][LR_CFG_MAX_LSB+:LR_WORD_W];
+endfunction
+
+function automatic integer ma_min(input integer a, input integer b);
+  ma_min = (a < b) ? a : b;
+endfunction
+
+function automatic integer ma_max(input integer a, input integer b);
+  ma_max = (a > b) ? a : b;
+endfunction
+
+// clear every state copy, as after reset
+task automatic ma_reset_state;
+  integer i;
+  begin
+    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) begin
+      ma_def[i] = 0;
+      ma_acc[i] = 0;
+      ma_acc_tag[i] = 0;
+      ma_age[i] = 0;
+      ma_owed[i] = 1'b0;
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      ma_r2[i] = 0;
+      ma_r3[i] = 0;
+      ma_r4[i] = 0;
+      ma_e[i] = 0;
+      ma_qn[i] = 0;
+      ma_qb[i] = 0;
+      ma_mn[i] = 0;
+      ma_mb[i] = 0;
+    end
+    ma_apply = 1'b0;
+  end
+endtask
+
+// decode the port configuration
+task automatic ma_port_terms;
+  integer k;
+  begin
+    ma_h = 0;
+    for (k = 0; k < LR_NPROF; k = k + 1) begin
+      ma_oh[k] = ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] +
+          ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] +
+          ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8];
+      if (ma_oh[k] > ma_h) ma_h = ma_oh[k];
+    end
+    ma_nobs = 0;
+    for (k = 0; k < 8; k = k + 1)
+    if (ma_pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16] != 0) ma_nobs = ma_nobs + 1;
+  end
+endtask
+
+// grant through the capacity and count guard
+task automatic ma_guard(input integer i, input integer want, output integer granted,
+                        output bit cut);
+  integer onu;
+  integer nd;
+  integer nb;
+  integer ohc;
+  integer room;
+  begin
+    granted = 0;
+    if (want > 0) begin
+      onu = ma_f_onu(i);
+      nd = (ma_reg[i] == 0) ? 1 : 0;
+      nb = ma_open[onu] ? 0 : 1;
+      ohc = nb ? ma_oh[ma_f_prof(i)] : 0;
+      room = (ma_gl < nd || ma_bl < nb) ? 0 : ma_max(ma_cl - ohc, 0);
+      granted = ma_min(want, room);
+      if (granted > 0) begin
+        ma_cl = ma_cl - granted - ohc;
+        ma_gl = ma_gl - nd;
+        ma_bl = ma_bl - nb;
+        ma_open[onu] = 1'b1;
+        ma_reg[i] = ma_reg[i] + granted;
+      end
+    end
+    cut = (granted < want);
+  end
+endtask
+
+// share one class quantum in pass 3 or 4
+task automatic ma_share(input integer i, input integer src, input integer quantum, output bit cut);
+  reg [63:0] d1;
+  integer want;
+  integer granted;
+  begin
+    d1 = ma_def[src*MDL_NALLOC+i] + ma_f_weight(i) * quantum;
+    if (d1 > 16777215) d1 = 16777215;
+    if (!ma_el[i]) want = 0;
+    else if (ma_capd[i]) want = ma_limit[i];
+    else want = ma_min(d1 / 256, ma_limit[i]);
+    ma_guard(i, want, granted, cut);
+    if (granted == ma_limit[i]) ma_d2[i] = d1 % 256;
+    else ma_d2[i] = ma_max(d1 - 256 * granted, 0);
+    ma_owed2[i] = ma_el[i] && cut;
+    ma_exg[i] = ma_exg[i] + granted;
+  end
+endtask
+
+// one map job: four passes, new state and grant records
+task automatic ma_map_job;
+  integer src;
+  integer i;
+  integer j;
+  integer onu;
+  integer class_code;
+  integer fixed;
+  integer assured;
+  integer maximum;
+  integer spread_count;
+  integer demand;
+  integer ncycle;
+  integer want;
+  integer granted;
+  integer poll_want;
+  integer period;
+  integer quantum;
+  integer nsh;
+  integer w_na;
+  integer w_be;
+  integer lc_na;
+  integer lc_be;
+  integer rn;
+  integer rb;
+  integer new_r2;
+  integer new_r3;
+  integer new_r4;
+  integer new_e;
+  integer new_qn;
+  integer new_qb;
+  integer new_mn;
+  integer new_mb;
+  integer sc;
+  integer e;
+  reg [63:0] numerator;
+  reg [63:0] product;
+  reg due;
+  reg poll_due;
+  bit cut;
+  reg [LR_GR_W-1:0] record;
+  begin
+    src = ma_apply ? 1 : 0;
+    ma_port_terms;
+    ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+
+    // budget
+    ma_cl = ma_pcfg[LR_PCFG_CAP_LSB+:16] - ma_nobs * (ma_h + 1);
+    ma_gl = MDL_NGRANT - ma_nobs;
+    ma_bl = MDL_NBURST - ma_nobs;
+    for (i = 0; i < MDL_NONU; i = i + 1) begin
+      ma_open[i] = 1'b0;
+      ma_rsv[i] = 1'b0;
+    end
+
+    // pass 1, guaranteed
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      ma_reg[i] = 0;
+      ma_anc[i] = 0;
+      ma_exg[i] = 0;
+      ma_limit[i] = 0;
+      ma_el[i] = 1'b0;
+      ma_capd[i] = 1'b0;
+      ma_d2[i] = 0;
+      ma_owed2[i] = 1'b0;
+      ma_dl[i] = 0;
+      ma_aw[i] = 0;
+      ma_xr[i] = 0;
+      ma_acc0[i] = 0;
+      if (ma_f_valid(i)) begin
+        onu = ma_f_onu(i);
+        fixed = ma_f_fixed(i);
+        assured = ma_f_assured(i);
+        maximum = ma_f_max(i);
+        demand = ma_min(ma_demand[i], 65535);
+        if (fixed > 0 && ma_f_spread(i) != 0) begin
+          spread_count = 1 << ma_f_spread(i);
+          ma_anc[i] = fixed;
+          ma_cl = ma_cl - fixed - spread_count * ma_oh[ma_f_prof(i)];
+          ma_gl = ma_gl - spread_count;
+          ma_bl = ma_bl - spread_count;
+        end else if (fixed > 0) begin
+          ma_reg[i] = fixed;
+          ma_gl = ma_gl - 1;
+          if (!ma_open[onu]) begin
+            ma_open[onu] = 1'b1;
+            ma_bl = ma_bl - 1;
+            ma_cl = ma_cl - ma_oh[ma_f_prof(i)];
+          end
+          ma_cl = ma_cl - fixed;
+        end
+        ma_dl[i] = ma_max(demand - fixed, 0);
+        ma_aw[i] = ma_min(ma_min(ma_dl[i], assured), ma_max(maximum - fixed, 0));
+        ma_acc0[i] = (ma_acc_tag[src*MDL_NALLOC+i] == ma_tag) ? ma_acc[src*MDL_NALLOC+i] : 0;
+        ma_xr[i] = ma_min(ma_max(ma_max(maximum - fixed - assured, 0) * ncycle - ma_acc0[i], 0),
+                          65535);
+      end
+    end
+
+    // pass 2, assured and poll grants, sharing prediction
+    for (i = 0; i < MDL_NONU; i = i + 1) ma_rsv[i] = 1'b0;
+    nsh = 0;
+    w_na = 0;
+    w_be = 0;
+    lc_na = 0;
+    lc_be = 0;
+    rn = 0;
+    new_r2 = -1;
+    period = 1 << ma_e[src];
+    for (j = 0; j < MDL_NALLOC; j = j + 1) begin
+      i = (ma_r2[src] + j) % MDL_NALLOC;
+      if (ma_f_valid(i)) begin
+        onu = ma_f_onu(i);
+        class_code = ma_f_class(i);
+        poll_due = !ma_f_tm(i) && ma_f_poll(i) != 0 && (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
+        poll_want = (poll_due && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 && ma_xr[i] >= 1) ? 1 : 0;
+        ma_guard(i, ma_aw[i] + poll_want, granted, cut);
+        if (cut && new_r2 < 0) new_r2 = i;
+        ma_dl[i] = ma_max(ma_dl[i] - granted, 0);
+        if (poll_want) begin
+          ma_xr[i] = ma_xr[i] - granted;
+          ma_exg[i] = granted;
+        end
+        ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
+            ma_min(ma_dl[i], ma_xr[i]) : 0;
+
+        // predict the sharing of both classes
+        quantum = (class_code == 2) ? ma_qn[src] : ma_qb[src];
+        due = ((i % period) == (ma_frame % period));
+        ma_el[i] = (due || ma_owed[src*MDL_NALLOC+i]) && ma_limit[i] > 0;
+        product = ma_f_weight(i) * quantum;
+        product = product * period;
+        ma_capd[i] = ({32'd0, ma_limit[i]} * 256 < product);
+        if (ma_limit[i] > 0) begin
+          nsh = nsh + 1;
+          if (!ma_capd[i]) begin
+            if (class_code == 2) w_na = w_na + ma_f_weight(i);
+            else w_be = w_be + ma_f_weight(i);
+          end else if (ma_el[i]) begin
+            if (class_code == 2) lc_na = lc_na + ma_limit[i];
+            else lc_be = lc_be + ma_limit[i];
+          end
+        end
+        if (class_code == 2 && ma_el[i] && !ma_open[onu] && !ma_rsv[onu]) begin
+          ma_rsv[onu] = 1'b1;
+          rn = rn + ma_oh[ma_f_prof(i)];
+        end
+      end
+    end
+    if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
+    new_e = 6;
+    for (e = 6; e >= 0; e = e - 1) if (nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
+
+    // non-assured quantum
+    sc = ma_max(ma_cl - rn - lc_na, 0);
+    if (w_na == 0) begin
+      new_qn = 0;
+      new_mn = 0;
+    end else begin
+      numerator = sc * 256 + ma_mn[src];
+      new_qn = numerator / w_na;
+      new_mn = numerator - new_qn * w_na;
+    end
+
+    // pass 3, non-assured sharing
+    for (i = 0; i < MDL_NONU; i = i + 1) ma_rsv[i] = 1'b0;
+    rb = 0;
+    new_r3 = -1;
+    for (j = 0; j < MDL_NALLOC; j = j + 1) begin
+      i = (ma_r3[src] + j) % MDL_NALLOC;
+      if (ma_f_valid(i) && ma_f_weight(i) != 0) begin
+        if (ma_f_class(i) == 2) begin
+          ma_share(i, src, new_qn, cut);
+          if (ma_el[i] && cut && new_r3 < 0) new_r3 = i;
+        end else if (ma_f_class(i) == 3 && ma_el[i] && !ma_open[ma_f_onu(i)] && !ma_rsv[ma_f_onu(i)]) begin
+          ma_rsv[ma_f_onu(i)] = 1'b1;
+          rb = rb + ma_oh[ma_f_prof(i)];
+        end
+      end
+    end
+    if (new_r3 < 0) new_r3 = (ma_r3[src] + 1) % MDL_NALLOC;
+
+    // best-effort quantum
+    sc = ma_max(ma_cl - rb - lc_be, 0);
+    if (w_be == 0) begin
+      new_qb = 0;
+      new_mb = 0;
+    end else begin
+      numerator = sc * 256 + ma_mb[src];
+      new_qb = numerator / w_be;
+      new_mb = numerator - new_qb * w_be;
+    end
+
+    // pass 4, best-effort sharing, state and records
+    new_r4 = -1;
+    ma_gr_count = 0;
+    for (j = 0; j < MDL_NALLOC; j = j + 1) begin
+      i = (ma_r4[src] + j) % MDL_NALLOC;
+      if (ma_f_valid(i) && ma_f_weight(i) != 0 && ma_f_class(i) == 3) begin
+        ma_share(i, src, new_qb, cut);
+        if (ma_el[i] && cut && new_r4 < 0) new_r4 = i;
+      end
+
+      // base keeps the state read, pending takes the new state
+      ma_def[i] = ma_def[src*MDL_NALLOC+i];
+      ma_acc[i] = ma_acc[src*MDL_NALLOC+i];
+      ma_acc_tag[i] = ma_acc_tag[src*MDL_NALLOC+i];
+      ma_age[i] = ma_age[src*MDL_NALLOC+i];
+      ma_owed[i] = ma_owed[src*MDL_NALLOC+i];
+      if (!ma_f_valid(i)) begin
+        ma_def[MDL_NALLOC+i] = 0;
+        ma_acc[MDL_NALLOC+i] = 0;
+        ma_age[MDL_NALLOC+i] = 0;
+        ma_owed[MDL_NALLOC+i] = 1'b0;
+      end else begin
+        class_code = ma_f_class(i);
+        if (class_code >= 2 && ma_f_weight(i) != 0) begin
+          ma_def[MDL_NALLOC+i] = ma_d2[i];
+          ma_owed[MDL_NALLOC+i] = ma_owed2[i];
+        end else begin
+          ma_def[MDL_NALLOC+i] = 0;
+          ma_owed[MDL_NALLOC+i] = 1'b0;
+        end
+        ma_acc[MDL_NALLOC+i] = ma_acc0[i] + ma_exg[i];
+        if (ma_f_tm(i) || ma_reg[i] > 0 || ma_anc[i] > 0) ma_age[MDL_NALLOC+i] = 0;
+        else ma_age[MDL_NALLOC+i] = ma_min(ma_age[i] + 1, 255);
+      end
+      ma_acc_tag[MDL_NALLOC+i] = ma_tag % 16;
+
+      // grant record
+      if (ma_f_valid(i) && (ma_reg[i] > 0 || ma_anc[i] > 0)) begin
+        record = {LR_GR_W{1'b0}};
+        record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = i;
+        record[LR_GR_ONU_LSB+:LR_ONU_W] = ma_f_onu(i);
+        record[LR_GR_PROF_LSB+:LR_PROF_W] = ma_f_prof(i);
+        record[LR_GR_SIZE_LSB+:LR_WORD_W] = ma_reg[i];
+        record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = ma_anc[i];
+        record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = (ma_anc[i] > 0) ? ma_f_spread(i) : 0;
+        record[LR_GR_RREQ] = !ma_f_tm(i);
+        ma_gr[ma_gr_count] = record;
+        ma_gr_count = ma_gr_count + 1;
+      end
+    end
+    if (new_r4 < 0) new_r4 = (ma_r4[src] + 1) % MDL_NALLOC;
+
+    // port state
+    ma_r2[0] = ma_r2[src];
+    ma_r3[0] = ma_r3[src];
+    ma_r4[0] = ma_r4[src];
+    ma_e[0] = ma_e[src];
+    ma_qn[0] = ma_qn[src];
+    ma_qb[0] = ma_qb[src];
+    ma_mn[0] = ma_mn[src];
+    ma_mb[0] = ma_mb[src];
+    ma_r2[1] = new_r2;
+    ma_r3[1] = new_r3;
+    ma_r4[1] = new_r4;
+    ma_e[1] = new_e;
+    ma_qn[1] = new_qn;
+    ma_qb[1] = new_qb;
+    ma_mn[1] = new_mn;
+    ma_mb[1] = new_mb;
+  end
+endtask
+
+// fallback-build job: fixed grants only, no state
+task automatic ma_fallback_job;
+  integer i;
+  reg [LR_GR_W-1:0] record;
+  begin
+    ma_gr_count = 0;
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      if (ma_f_valid(i) && ma_f_fixed(i) > 0) begin
+        record = {LR_GR_W{1'b0}};
+        record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = i;
+        record[LR_GR_ONU_LSB+:LR_ONU_W] = ma_f_onu(i);
+        record[LR_GR_PROF_LSB+:LR_PROF_W] = ma_f_prof(i);
+        if (ma_f_spread(i) != 0) begin
+          record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = ma_f_fixed(i);
+          record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = ma_f_spread(i);
+        end else begin
+          record[LR_GR_SIZE_LSB+:LR_WORD_W] = ma_f_fixed(i);
+        end
+        record[LR_GR_RREQ] = !ma_f_tm(i);
+        ma_gr[ma_gr_count] = record;
+        ma_gr_count = ma_gr_count + 1;
+      end
+    end
+  end
+endtask

@@ -1,0 +1,253 @@
+// Reference model self-check
+module lr_model_tb;
+
+`include "lr_defs.vh"
+`include "lr_tb_check.svh"
+
+`ifdef LR_TB_SMALL
+  localparam integer MDL_NALLOC = 64;
+  localparam integer MDL_NONU = 16;
+  localparam integer MDL_NGRANT = 64;
+  localparam integer MDL_NBURST = 32;
+`else
+  localparam integer MDL_NALLOC = 1024;
+  localparam integer MDL_NONU = 256;
+  localparam integer MDL_NGRANT = 512;
+  localparam integer MDL_NBURST = 256;
+`endif
+  localparam integer MAXD = 520;
+
+`include "lr_model_asg.svh"
+`include "lr_model_bpl.svh"
+`include "lr_model_adm.svh"
+
+  reg clk;
+  reg [31:0] rng;
+  integer trials;
+  integer frames;
+  integer admitted;
+  integer rejected;
+  integer maps;
+  integer cut_maps;
+  integer busy_maps;
+  integer discarded;
+
+  lr_dn_framer_bfm #(
+      .PORT(0),
+      .NALLOC(MDL_NALLOC),
+      .NONU(MDL_NONU),
+      .NGRANT(MDL_NGRANT),
+      .NBURST(MDL_NBURST)
+  ) u_check (
+      .clk(clk),
+      .rst_n(1'b0),
+      .frame_start(1'b0),
+      .cutoff(1'b0),
+      .grant_valid(1'b0),
+      .grant_ready(),
+      .grant_data(47'd0)
+  );
+
+  function automatic integer draw(input integer bound);
+    begin
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 17);
+      rng = rng ^ (rng << 5);
+      draw = (bound <= 1) ? 0 : (rng % bound);
+    end
+  endfunction
+
+  // random port configuration
+  task automatic random_port;
+    integer k;
+    integer guard;
+    integer preamble;
+    integer delimiter;
+    begin
+      mc_pcfg = {LR_PCFG_W{1'b0}};
+      mc_pcfg[LR_PCFG_CAP_LSB+:16] = 20000 + draw(18881);
+      mc_pcfg[LR_PCFG_DBA_LSB+:4] = 1 + draw(8);
+      for (k = 0; k < 4; k = k + 1) begin
+        guard = draw(4) == 0 ? 0 : draw(16);
+        preamble = draw(40);
+        delimiter = draw(8);
+        mc_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] = guard;
+        mc_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] = preamble;
+        mc_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8] = delimiter;
+      end
+      mc_pcfg[LR_PCFG_AGING_LSB+:16] = 16;
+      mc_pcfg[LR_PCFG_HOLD_LSB+:8] = 2;
+    end
+  endtask
+
+  // random allocation table
+  task automatic random_table;
+    integer i;
+    integer onus;
+    integer onu;
+    integer class_code;
+    integer fixed;
+    integer assured;
+    integer maximum;
+    integer spread;
+    integer density;
+    reg [LR_CFG_W-1:0] entry;
+    begin
+      onus = 1 + draw(MDL_NONU);
+      density = 20 + draw(81);
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        entry = {LR_CFG_W{1'b0}};
+        if (draw(100) < density) begin
+          onu = draw(onus);
+          class_code = draw(4);
+          spread = 0;
+          fixed = 0;
+          assured = 0;
+          if (class_code == 0 || draw(8) == 0) fixed = draw(8) == 0 ? 8 + draw(200) : 1 + draw(40);
+          if (class_code == 0 && draw(10) == 0) spread = 1 + draw(3);
+          if (spread != 0 && fixed < (1 << spread)) fixed = 1 << spread;
+          if (class_code == 1) assured = draw(120);
+          maximum = fixed + assured + ((class_code >= 2) ? draw(3000) : draw(50));
+          entry[LR_CFG_VALID] = 1'b1;
+          entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] = class_code;
+          entry[LR_CFG_TM] = (draw(10) == 0);
+          entry[LR_CFG_ONU_LSB+:LR_ONU_W] = onu;
+          entry[LR_CFG_PROF_LSB+:LR_PROF_W] = onu % 4;
+          entry[LR_CFG_SPREAD_LSB+:LR_SPREAD_W] = spread;
+          entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = (draw(10) == 0) ? 0 : 1 + draw(255);
+          entry[LR_CFG_POLL_LSB+:LR_POLL_W] = draw(3) == 0 ? draw(8) : 0;
+          entry[LR_CFG_FIXED_LSB+:LR_WORD_W] = fixed;
+          entry[LR_CFG_ASSURED_LSB+:LR_WORD_W] = assured;
+          entry[LR_CFG_MAX_LSB+:LR_WORD_W] = maximum;
+        end
+        mc_cfg[i] = entry;
+      end
+    end
+  endtask
+
+  // load the checker context and check one plan
+  task automatic check_plan(input bit fallback, input integer frame, input integer cycle_id);
+    integer i;
+    integer k;
+    reg [LR_GD_W-1:0] descriptor;
+    begin
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        u_check.ctx_valid[i] = ma_cfg[i][LR_CFG_VALID];
+        u_check.ctx_onu[i] = ma_cfg[i][LR_CFG_ONU_LSB+:LR_ONU_W];
+        u_check.ctx_prof[i] = ma_cfg[i][LR_CFG_PROF_LSB+:LR_PROF_W];
+        u_check.ctx_fixed[i] = ma_cfg[i][LR_CFG_FIXED_LSB+:LR_WORD_W];
+        u_check.ctx_max[i] = ma_cfg[i][LR_CFG_MAX_LSB+:LR_WORD_W];
+      end
+      for (k = 0; k < MDL_NONU; k = k + 1) u_check.ctx_onu_on[k] = 1'b1;
+      for (k = 0; k < 4; k = k + 1) u_check.ctx_overhead[k] = ma_oh[k];
+      u_check.ctx_capacity = ma_pcfg[LR_PCFG_CAP_LSB+:16];
+      u_check.ctx_dba_len = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+      u_check.ctx_cycle_id = cycle_id;
+      u_check.used_frame[0] = frame;
+      u_check.used_fallback[0] = fallback;
+      if (mp_len == 0) begin
+        u_check.used_desc[0] = 47'd1 << LR_GD_EOM;
+        u_check.used_count[0] = 1;
+      end else begin
+        for (k = 0; k < mp_len && k < MAXD; k = k + 1) begin
+          descriptor = mp_entry[k][LR_GD_W-2:0];
+          descriptor[LR_GD_EOM] = (k == mp_len - 1);
+          u_check.used_desc[k] = descriptor;
+        end
+        u_check.used_count[0] = mp_len;
+      end
+      k = u_check.check_errors;
+      u_check.check_map(0);
+      tb_check(u_check.check_errors == k, $sformatf("plan invariants, trial %0d frame %0d", trials, frame));
+    end
+  endtask
+
+  initial begin
+    integer seed;
+    integer ntrials;
+    integer i;
+    integer e;
+    integer frame;
+    integer cycle_id;
+    integer dba_index;
+    integer dba_len;
+    integer used;
+    integer total_limit;
+    clk = 1'b0;
+    #1;
+    seed = 1;
+    ntrials = 40;
+    frames = 12;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    if ($value$plusargs("trials=%d", ntrials)) $display("trials %0d", ntrials);
+    rng = 32'h2545_F491 ^ seed;
+    admitted = 0;
+    rejected = 0;
+    maps = 0;
+    cut_maps = 0;
+    busy_maps = 0;
+    discarded = 0;
+
+    for (trials = 0; trials < ntrials; trials = trials + 1) begin
+
+      // draw configurations until one is admitted
+      random_port;
+      random_table;
+      mc_check;
+      while (mc_rule != 0) begin
+        rejected = rejected + 1;
+        random_port;
+        random_table;
+        mc_check;
+      end
+      admitted = admitted + 1;
+      for (i = 0; i < MDL_NALLOC; i = i + 1) ma_cfg[i] = mc_cfg[i];
+      ma_pcfg = mc_pcfg;
+      for (e = 0; e < 8; e = e + 1) ma_pcfg[LR_PCFG_CLUSTER_LSB+e*16+:16] = mc_cluster[e];
+      ma_port_terms;
+
+      // fallback map of the configuration
+      ma_fallback_job;
+      for (i = 0; i < ma_gr_count; i = i + 1) mp_rec[i] = ma_gr[i];
+      mp_rec_count = ma_gr_count;
+      mp_pcfg = ma_pcfg;
+      mp_plan;
+      check_plan(1'b1, 0, -1);
+
+      // map jobs under random demand, some maps discarded
+      ma_reset_state;
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        u_check.rate_cycle[i] = -1;
+        u_check.rate_words[i] = 0;
+      end
+      dba_len = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+      dba_index = 0;
+      cycle_id = 1;
+      for (frame = 1; frame <= frames; frame = frame + 1) begin
+        if (frame > 1) begin
+          dba_index = (dba_index + 1 >= dba_len) ? 0 : dba_index + 1;
+          if (dba_index == 0) cycle_id = cycle_id + 1;
+        end
+        for (i = 0; i < MDL_NALLOC; i = i + 1)
+          ma_demand[i] = (draw(4) == 0) ? 0 : ((draw(3) == 0) ? draw(16777216) : draw(800));
+        ma_frame = frame;
+        ma_tag = cycle_id % 16;
+        ma_map_job;
+        mp_rec_count = ma_gr_count;
+        for (i = 0; i < ma_gr_count; i = i + 1) mp_rec[i] = ma_gr[i];
+        mp_pcfg = ma_pcfg;
+        mp_plan;
+        maps = maps + 1;
+        if (ma_gl <= 0 || ma_bl <= 0) busy_maps = busy_maps + 1;
+        used = (draw(6) != 0);
+        if (used) check_plan(1'b0, frame, cycle_id);
+        else discarded = discarded + 1;
+        ma_apply = used;
+      end
+    end
+    $display("model self-check: %0d configurations admitted, %0d rejected, %0d maps, %0d at a count limit, %0d discarded",
+             admitted, rejected, maps, busy_maps, discarded);
+    tb_finish;
+  end
+
+endmodule
