@@ -146,7 +146,7 @@ module lr_spram_tb;
 
   `include "lr_tb_check.svh"
 
-  localparam integer NCONFIG = 7;
+  localparam integer NCONFIG = 8;
 
   reg clk = 1'b0;
   wire [NCONFIG-1:0] done;
@@ -244,6 +244,20 @@ module lr_spram_tb;
       .errors(errors[6])
   );
 
+  // short array on a deeper macro, upper macro rows unused
+  lr_spram_check #(
+      .DEPTH(30),
+      .WIDTH(150),
+      .SEED(8),
+      .MACRO_DEPTH(64),
+      .MACRO_WIDTH(256)
+  ) u_30x150 (
+      .clk(clk),
+      .done(done[7]),
+      .compares(compares[7]),
+      .errors(errors[7])
+  );
+
   initial begin
     wait (&done);
 
@@ -270,6 +284,10 @@ module lr_spram_tb;
         u_4096x60.u_ram.g_macro.TILES_D == 2 && u_4096x60.u_ram.g_macro.TILES_W == 2 &&
              u_4096x60.u_ram.g_macro.MACRO_WIDTH == 39,
         "4096x60 on 2x2 2048x39 macros");
+    tb_check(
+        u_30x150.u_ram.g_macro.MACRO_DEPTH == 64 &&
+             u_30x150.u_ram.g_macro.MACRO_WIDTH == 256 && u_30x150.u_ram.g_macro.TILES_D == 1,
+        "30x150 on one 64x256 macro");
     tb_check(u_256x16.u_ram.USE_MACRO == 0, "256x16 stays in flops");
     tb_check(u_32x12.u_ram.USE_MACRO == 0, "32x12 stays in flops");
 `else

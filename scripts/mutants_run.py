@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Run every mutant of the table against its test"""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+
+import mutants_lib
+import run_tests
+from mutants_lib import ROOT
+
+BUILD = os.path.join(ROOT, "build", "mutants")
+
+# lines that show a test failed by its own checks
+CHECK_FAILURES = ("TEST FAILED", "ERROR")
+ASSERTION_MARKERS = ("Assertion failed", "%Fatal")
+
+
+def make_tree(name, row=None):
+    """Copy rtl/ into the build folder, apply a mutant, link dv/ beside it."""
+    tree = os.path.join(BUILD, name, "tree")
+    shutil.rmtree(os.path.join(BUILD, name), ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"))
+    os.symlink(os.path.join(ROOT, "dv"), os.path.join(tree, "dv"))
+    if row is None:
+        return tree, None
+    target = os.path.join(tree, row["file"])
+    if not os.path.isfile(target):
+        return tree, f"file {row['file']} is gone"
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    number = row["line"]
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return tree, f"line {row['file']}:{number} no longer reads '{row['old']}'"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return tree, None
+
+
+def failed_by_checks(log_path):
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        lines = log.read().splitlines()[1:]
+    for line in lines:
+        if line.startswith(CHECK_FAILURES):
+            return line.strip()
+        if line.startswith("%Error") and "Assertion failed" in line:
+            return line.strip()
+        if line.startswith("%Fatal"):
+            return line.strip()
+    return None
+
+
+def run_one(test, name, row):
+    """Return (outcome, detail): killed, survived, or an error that is no kill."""
+    tree, problem = make_tree(name, row)
+    if problem:
+        return "line gone", problem
+    workdir = os.path.join(BUILD, name, "test")
+    os.makedirs(workdir)
+    try:
+        command, run = run_tests.compile_command(test, tree, workdir, 1)
+    except run_tests.FileListError as error:
+        return "build error", str(error)
+    compile_log = os.path.join(workdir, "compile.log")
+    code, _ = run_tests.run_logged(command, compile_log, run_tests.COMPILE_TIMEOUT, workdir)
+    if code != 0:
+        return "build error", os.path.relpath(compile_log, ROOT)
+    run_log = os.path.join(workdir, "run.log")
+    code, _ = run_tests.run_logged(run, run_log, test.timeout, workdir)
+    if code is None:
+        return "time-out", os.path.relpath(run_log, ROOT)
+    reason = failed_by_checks(run_log)
+    if reason:
+        return "killed", reason[:100]
+    passed, detail = run_tests.judge(run_log, code)
+    if passed:
+        return "survived", os.path.relpath(run_log, ROOT)
+    return "no check failed", f"{detail}, {os.path.relpath(run_log, ROOT)}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--ids", default="", help="comma separated ids, all rows by default")
+    options = parser.parse_args()
+
+    try:
+        rows = mutants_lib.read_table()
+        waivers = mutants_lib.read_waivers()
+        tests = {test.name: test for test in run_tests.discover(ROOT)}
+    except (ValueError, OSError, run_tests.TableError) as error:
+        print(f"ERROR: {error}")
+        return 1
+    if options.ids:
+        wanted = options.ids.split(",")
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("no unit has drawn mutant rows yet")
+        print("0 passed, 0 failed")
+        return 1
+    if len(waivers) > mutants_lib.MAX_WAIVERS:
+        print(f"ERROR: {len(waivers)} waivers, at most {mutants_lib.MAX_WAIVERS} are allowed")
+        return 1
+    missing = sorted({row["test"] for row in rows if row["test"] not in tests})
+    if missing:
+        print(f"ERROR: tests not in any tests.tsv: {', '.join(missing)}")
+        return 1
+
+    # run the unmutated tests first, a kill means nothing if they fail already
+    names = sorted({row["test"] for row in rows})
+    print(f"{len(rows)} mutants, {len(names)} tests, {options.jobs} at a time")
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        baseline = {pool.submit(run_one, tests[name], f"baseline_{name}", None): name for name in names}
+        broken = set()
+        for future in concurrent.futures.as_completed(baseline):
+            name = baseline[future]
+            outcome, detail = future.result()
+            if outcome != "survived":
+                broken.add(name)
+                print(f"baseline {name}: FAILS without a mutant ({outcome}: {detail})")
+            else:
+                print(f"baseline {name}: passes")
+
+        futures = {}
+        for row in rows:
+            if row["test"] in broken:
+                outcomes[row["id"]] = ("not run", f"test {row['test']} fails without a mutant")
+                continue
+            futures[pool.submit(run_one, tests[row["test"]], row["id"], row)] = row
+        done = 0
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                outcomes[row["id"]] = future.result()
+            except Exception as error:  # a runner fault is no kill
+                outcomes[row["id"]] = ("runner error", repr(error))
+            done += 1
+            outcome, detail = outcomes[row["id"]]
+            print(
+                f"[{done}/{len(futures)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                f"{row['class']}: {outcome.upper()} ({detail})"
+            )
+
+    # summarize
+    killed = [row for row in rows if outcomes[row["id"]][0] == "killed"]
+    waived = [row for row in rows if row not in killed and row["id"] in waivers]
+    failed = [row for row in rows if row not in killed and row not in waived]
+    for row in waived:
+        print(f"waived: {row['id']} {outcomes[row['id']][0]}, {waivers[row['id']]}")
+    for row in failed:
+        outcome, detail = outcomes[row["id"]]
+        print(f"not killed: {row['id']} {row['file']}:{row['line']} {outcome} ({detail})")
+    for kind in ("control", "data"):
+        count = sum(1 for row in rows if row["class"] == kind)
+        print(f"{kind}: {count} rows")
+    print(f"{len(waived)} waived survivors")
+    print(f"{len(killed)} passed, {len(failed) + len(waived)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
