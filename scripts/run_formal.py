@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Run every SymbiYosys proof"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TIMEOUT = 3600
+
+
+def run_proof(path, build):
+    """Run one .sby file; return its verdict and a detail line per task."""
+    name = os.path.splitext(os.path.basename(path))[0]
+    prefix = os.path.join(build, name)
+    for old in glob.glob(prefix) + glob.glob(prefix + "_*"):
+        shutil.rmtree(old, ignore_errors=True)
+    log_path = prefix + ".log"
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(log_path, "w", encoding="utf-8") as log:
+        try:
+            code = subprocess.run(
+                ["sby", "-f", "--prefix", prefix, os.path.basename(path)],
+                cwd=os.path.dirname(path),
+                stdin=subprocess.DEVNULL,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                env=env,
+                timeout=TIMEOUT,
+            ).returncode
+        except subprocess.TimeoutExpired:
+            return False, [f"time-out after {TIMEOUT} s"]
+
+    # read the status of every task
+    details = []
+    statuses = sorted(glob.glob(os.path.join(prefix, "status")) + glob.glob(prefix + "_*/status"))
+    for status_path in statuses:
+        with open(status_path, encoding="utf-8") as handle:
+            words = handle.read().split()
+        verdict = words[0] if words else "EMPTY"
+        details.append(f"{os.path.basename(os.path.dirname(status_path))}: {verdict}")
+    passed = code == 0 and bool(statuses) and all(item.endswith(": PASS") for item in details)
+    if not statuses:
+        details.append(f"no status file, sby exit code {code}, see {os.path.relpath(log_path, ROOT)}")
+    elif code != 0:
+        details.append(f"sby exit code {code}, see {os.path.relpath(log_path, ROOT)}")
+    return passed, details
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--root", default=ROOT)
+    options = parser.parse_args()
+
+    proofs = sorted(glob.glob(os.path.join(options.root, "dv", "formal", "*.sby")))
+    build = os.path.join(options.root, "build", "formal")
+    os.makedirs(build, exist_ok=True)
+    if not proofs:
+        print("ERROR: no dv/formal/*.sby file, nothing was proved")
+        print("0 passed, 0 failed")
+        return 1
+
+    print(f"running {len(proofs)} proofs, {options.jobs} at a time")
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = {pool.submit(run_proof, path, build): path for path in proofs}
+        for future in concurrent.futures.as_completed(futures):
+            name = os.path.basename(futures[future])
+            try:
+                ok, details = future.result()
+            except Exception as error:  # a runner fault fails the proof
+                ok, details = False, [repr(error)]
+            passed += ok
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL'} {name}: {'; '.join(details)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
