@@ -54,9 +54,15 @@ for build in "${builds[@]}"; do
   yosys -q -l "$log" -s "$script" >/dev/null 2>&1
   code=$?
 
-  # a problem before clean-up fails the build too, as does a missing report
-  if ! grep -q '^Found and reported 0 problems' "$out/${name}_check_raw.txt" 2>/dev/null; then
+  # An undriven net before clean-up fails the build too, because clean-up
+  # drops undriven unit outputs that nothing reads yet. Loop variables shared
+  # by two always blocks show as multiply driven only before clean-up, so
+  # driver conflicts count after it.
+  raw=$out/${name}_check_raw.txt
+  if ! grep -q '^Found and reported [0-9]* problems' "$raw" 2>/dev/null; then
     [ $code -eq 0 ] && code=2
+  elif grep -q 'is used but has no driver' "$raw"; then
+    [ $code -eq 0 ] && code=3
   fi
   if [ $code -ne 0 ]; then
     status=1
@@ -75,13 +81,13 @@ for build in "${builds[@]}"; do
         sort | uniq -c | sort -rn | head -40 | sed 's/^/    /'
       echo "    full list in $out/${name}_check.txt"
     fi
-    if [ -f "$out/${name}_check_raw.txt" ]; then
-      problems=$(grep -c '^Warning' "$out/${name}_check_raw.txt")
-      echo "  check before clean-up found $problems problems:"
-      grep -E '^Warning' "$out/${name}_check_raw.txt" |
+    if [ -f "$raw" ]; then
+      problems=$(grep -c 'is used but has no driver' "$raw")
+      echo "  check before clean-up found $problems undriven bits:"
+      grep -E '^Warning: .*is used but has no driver' "$raw" |
         sed -E 's/^Warning: //; s/ \[[0-9]+\]//; s/\.$//' |
         sort | uniq -c | sort -rn | head -60 | sed 's/^/    /'
-      echo "    full list in $out/${name}_check_raw.txt"
+      echo "    full list in $raw"
     else
       echo "  no check report before clean-up"
     fi
