@@ -13,7 +13,6 @@ module lr_spram #(
 
   // macro candidates
   localparam integer NMACRO = 15;
-  localparam integer FLOP_MAX_BITS = 4096;
   localparam integer TILE_COST_BITS = 8192;
 
   function integer macro_depth;
@@ -85,6 +84,7 @@ module lr_spram #(
   localparam integer ADDR_W = $clog2(DEPTH);
 
 `ifdef SYNTHESIS
+  localparam integer FLOP_MAX_BITS = 4096;
   localparam integer USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
