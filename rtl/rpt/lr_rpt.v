@@ -32,7 +32,8 @@ module lr_rpt #(
     rpt_used_data
 );
 
-`include "lr_defs.vh"
+  `include "lr_defs.vh"
+  `include "lr_rpt_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -76,5 +77,142 @@ module lr_rpt #(
   output wire [NPORT*LR_ST_W-1:0] rpt_burst_data;
   output wire [NPORT-1:0] rpt_used_valid;
   output wire [NPORT*(LR_ALLOC_W+LR_WORD_W)-1:0] rpt_used_data;
+
+  localparam integer ADDR_W = $clog2(NALLOC);
+  localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
+
+  reg init_active_q;
+  reg init_done_q;
+  reg [ADDR_W-1:0] init_addr_q;
+
+  wire [NPORT*LR_RPT_E_W-1:0] table_rdata;
+
+  reg p1_valid_s1;
+  reg [LR_PORT_W-1:0] p1_port_s1;
+  reg p1_valid_s2;
+  reg [LR_RPT_E_W-1:0] p1_entry_s2;
+  reg [LR_FNUM_W-1:0] p1_frame_s2;
+  reg [LR_FNUM_W-1:0] p1_aging_s2;
+  reg [LR_RPT_E_HOLD_W-1:0] p1_hold_s2;
+  reg [LR_OCC_W-1:0] p1_demand_s3;
+
+  reg [LR_RPT_E_W-1:0] p1_entry_sel;
+  reg [LR_FNUM_W-1:0] p1_frame_sel;
+  reg [LR_FNUM_W-1:0] p1_aging_sel;
+  reg [LR_RPT_E_HOLD_W-1:0] p1_hold_sel;
+  wire [LR_FNUM_W-1:0] p1_age;
+  wire p1_zero;
+
+  // Reduced builds use only the low bits of the pass 1 index.
+  wire unused_p1_index = ^asg_p1_index;
+
+  genvar p;
+  integer q;
+
+  // clear the report table after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_done_q   <= 1'b0;
+      init_addr_q   <= {ADDR_W{1'b0}};
+    end else if (init_active_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == NALLOC[ADDR_W-1:0] - 1'b1) begin
+        init_active_q <= 1'b0;
+        init_done_q   <= 1'b1;
+      end
+    end
+  end
+
+  assign rpt_init_done = init_done_q;
+
+  generate
+    for (p = 0; p < NPORT; p = p + 1) begin : g_port
+      lr_rpt_port #(
+          .NALLOC(NALLOC)
+      ) u_port (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rec_en(init_done && init_done_q),
+          .run_en(init_done_q),
+          .init_wr(init_active_q),
+          .init_addr(init_addr_q),
+          .fs(fs[p]),
+          .co(co[p]),
+          .st_valid(st_valid[p]),
+          .st_ready(st_ready[p]),
+          .st_data(st_data[p*LR_ST_W+:LR_ST_W]),
+          .fs_ready(rpt_fs_ready[p]),
+          .fs_release(arb_fs_release[p]),
+          .rp_valid(map_rp_valid[p]),
+          .rp_ready(rpt_rp_ready[p]),
+          .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
+          .cur_frame(csr_frame_num[p*LR_FNUM_W+:LR_FNUM_W]),
+          .port_req(rpt_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]),
+          .port_gnt(rpt_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ]),
+          .p1_rd(asg_p1_rd && (asg_p1_port == p)),
+          .p1_index(asg_p1_index[ADDR_W-1:0]),
+          .table_rdata(table_rdata[p*LR_RPT_E_W+:LR_RPT_E_W]),
+          .burst_valid(rpt_burst_valid[p]),
+          .burst_data(rpt_burst_data[p*LR_ST_W+:LR_ST_W]),
+          .used_valid(rpt_used_valid[p]),
+          .used_data(rpt_used_data[p*USED_W+:USED_W])
+      );
+    end
+  endgenerate
+
+  // pass 1 read: take the entry and the port limits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_s1 <= 1'b0;
+      p1_valid_s2 <= 1'b0;
+    end else begin
+      p1_valid_s1 <= asg_p1_rd;
+      p1_valid_s2 <= p1_valid_s1;
+    end
+  end
+
+  always @(*) begin
+    p1_entry_sel = table_rdata[LR_RPT_E_W-1:0];
+    p1_frame_sel = csr_frame_num[LR_FNUM_W-1:0];
+    p1_aging_sel = csr_pcfg[LR_PCFG_AGING_LSB+:LR_FNUM_W];
+    p1_hold_sel  = csr_pcfg[LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
+    for (q = 0; q < NPORT; q = q + 1) begin
+      if (p1_port_s1 == q[LR_PORT_W-1:0]) begin
+        p1_entry_sel = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
+        p1_frame_sel = csr_frame_num[q*LR_FNUM_W+:LR_FNUM_W];
+        if (csr_bank[q]) begin
+          p1_aging_sel = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_AGING_LSB+:LR_FNUM_W];
+          p1_hold_sel  = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
+        end else begin
+          p1_aging_sel = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_AGING_LSB+:LR_FNUM_W];
+          p1_hold_sel  = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_port_s1  <= asg_p1_port;
+    p1_entry_s2 <= p1_entry_sel;
+    p1_frame_s2 <= p1_frame_sel;
+    p1_aging_s2 <= p1_aging_sel;
+    p1_hold_s2  <= p1_hold_sel;
+  end
+
+  // zero the demand of stale or held-over entries
+  assign p1_age = p1_frame_s2 - p1_entry_s2[LR_RPT_E_STAMP_LSB+:LR_FNUM_W];
+  assign p1_zero = p1_entry_s2[LR_RPT_E_STALE] || p1_age[LR_FNUM_W-1] || (p1_age > p1_aging_s2) ||
+      (p1_entry_s2[LR_RPT_E_HOLD_LSB+:LR_RPT_E_HOLD_W] > p1_hold_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_demand_s3 <= {LR_OCC_W{1'b0}};
+    end else if (p1_valid_s2) begin
+      p1_demand_s3 <= p1_zero ? {LR_OCC_W{1'b0}} : p1_entry_s2[LR_RPT_E_OCC_LSB+:LR_OCC_W];
+    end
+  end
+
+  assign rpt_p1_demand = p1_demand_s3;
 
 endmodule

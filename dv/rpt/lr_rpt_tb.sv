@@ -1,0 +1,1157 @@
+// lr_rpt unit testbench
+
+module lr_rpt_tb #(
+    parameter int NPORT  = 2,
+    parameter int NALLOC = 8
+);
+
+  `include "lr_defs.vh"
+  `include "lr_rpt_defs.vh"
+  `include "lr_tb_check.svh"
+
+  localparam int USED_W = LR_ALLOC_W + LR_WORD_W;
+  localparam int HIST = 8;
+  localparam int SPAN = 16;
+
+  // test knobs
+  string test_name;
+  int unsigned seed;
+  int cycles;
+  int gnt_pct;
+  int rec_pct;
+  int hot_allocs;
+  int corrupt_pct;
+  int lag_pct;
+  int fs_to_co;
+  int co_to_fs;
+  int phase_jitter;
+  int max_replay;
+  int zero_size_pct;
+  int big_size_pct;
+  int start_delay_max;
+  int mid_resets;
+  bit strobes_auto;
+  bit records_auto;
+  bit jobs_enabled;
+  int aging_limit[2];
+  int hold_limit[2];
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // pins and the internal strobes, registered as lr_top does
+  logic [NPORT-1:0] fs_pin;
+  logic [NPORT-1:0] co_pin;
+  logic [NPORT-1:0] fs_q;
+  logic [NPORT-1:0] co_q;
+  logic [NPORT*LR_FNUM_W-1:0] frame_num;
+  logic [NPORT-1:0] csr_bank;
+  logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+
+  logic [NPORT-1:0] st_valid;
+  logic [NPORT-1:0] st_ready;
+  logic [NPORT*LR_ST_W-1:0] st_data;
+  logic [NPORT-1:0] rpt_fs_ready;
+  logic [NPORT-1:0] arb_fs_release;
+  logic [NPORT-1:0] map_rp_valid;
+  logic [NPORT-1:0] rpt_rp_ready;
+  logic [NPORT*LR_RP_W-1:0] map_rp_data;
+  logic asg_p1_rd;
+  logic [LR_PORT_W-1:0] asg_p1_port;
+  logic [LR_ALLOC_W-1:0] asg_p1_index;
+  logic [LR_OCC_W-1:0] rpt_p1_demand;
+  logic [NPORT*LR_RPT_NREQ-1:0] rpt_req;
+  logic [NPORT*LR_RPT_NREQ-1:0] rpt_gnt;
+  logic [NPORT-1:0] rpt_burst_valid;
+  logic [NPORT*LR_ST_W-1:0] rpt_burst_data;
+  logic [NPORT-1:0] rpt_used_valid;
+  logic [NPORT*USED_W-1:0] rpt_used_data;
+  logic rpt_init_done;
+
+  logic [NPORT-1:0] gnt_allow;
+  logic [NPORT-1:0] pass1_block;
+
+  // The testbench decides its drives with blocking assignments at each
+  // rising edge; these copies change after the edge, so the design samples
+  // them one edge later without a race.
+  logic [NPORT-1:0] fs_pin_d;
+  logic [NPORT-1:0] st_valid_d;
+  logic [NPORT*LR_ST_W-1:0] st_data_d;
+  logic [NPORT-1:0] arb_fs_release_d;
+  logic [NPORT-1:0] map_rp_valid_d;
+  logic [NPORT*LR_RP_W-1:0] map_rp_data_d;
+  logic asg_p1_rd_d;
+  logic [LR_PORT_W-1:0] asg_p1_port_d;
+  logic [LR_ALLOC_W-1:0] asg_p1_index_d;
+  logic [NPORT-1:0] gnt_allow_d;
+  logic [NPORT-1:0] pass1_block_d;
+  logic [NPORT-1:0] csr_bank_d;
+  logic [NPORT-1:0] co_pin_d;
+
+  always @(posedge clk) begin
+    fs_pin_d <= fs_pin;
+    co_pin_d <= co_pin;
+    st_valid_d <= st_valid;
+    st_data_d <= st_data;
+    arb_fs_release_d <= arb_fs_release;
+    map_rp_valid_d <= map_rp_valid;
+    map_rp_data_d <= map_rp_data;
+    asg_p1_rd_d <= asg_p1_rd;
+    asg_p1_port_d <= asg_p1_port;
+    asg_p1_index_d <= asg_p1_index;
+    gnt_allow_d <= gnt_allow;
+    pass1_block_d <= pass1_block;
+    csr_bank_d <= csr_bank;
+  end
+
+  lr_rpt #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(rpt_init_done),
+      .rpt_init_done(rpt_init_done),
+      .fs(fs_q),
+      .co(co_q),
+      .st_valid(st_valid_d),
+      .st_ready(st_ready),
+      .st_data(st_data_d),
+      .rpt_fs_ready(rpt_fs_ready),
+      .arb_fs_release(arb_fs_release_d),
+      .map_rp_valid(map_rp_valid_d),
+      .rpt_rp_ready(rpt_rp_ready),
+      .map_rp_data(map_rp_data_d),
+      .asg_p1_rd(asg_p1_rd_d),
+      .asg_p1_port(asg_p1_port_d),
+      .asg_p1_index(asg_p1_index_d),
+      .rpt_p1_demand(rpt_p1_demand),
+      .rpt_req(rpt_req),
+      .rpt_gnt(rpt_gnt),
+      .csr_pcfg(csr_pcfg),
+      .csr_bank(csr_bank_d),
+      .csr_frame_num(frame_num),
+      .rpt_burst_valid(rpt_burst_valid),
+      .rpt_burst_data(rpt_burst_data),
+      .rpt_used_valid(rpt_used_valid),
+      .rpt_used_data(rpt_used_data)
+  );
+
+  // slice grants with random delays, none during pass 1 of the port
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      rpt_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ] = rpt_req[p*LR_RPT_NREQ+:LR_RPT_NREQ] &
+          {LR_RPT_NREQ{gnt_allow_d[p] & ~pass1_block_d[p]}};
+    end
+  end
+
+  // port configuration of both banks
+  always_comb begin
+    csr_pcfg = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int b = 0; b < 2; b++) begin
+        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_AGING_LSB+:16] = aging_limit[b][15:0];
+        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_HOLD_LSB+:8]   = hold_limit[b][7:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // random numbers
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_below(int limit);
+    return (limit <= 1) ? 0 : int'(rnd() % limit);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd_below(100) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // reference model of the report state, applied in pin order
+  typedef struct {
+    int kind;  // 0 record, 1 FS, 2 CO
+    logic [LR_ST_W-1:0] rec;
+    int stamp;
+    int count;
+  } event_t;
+
+  event_t events[NPORT][$];
+  logic [LR_RP_W-1:0] model_replay[NPORT][$];
+
+  longint m_occ[NPORT][NALLOC];
+  int m_stamp[NPORT][NALLOC];
+  int m_hold[NPORT][NALLOC];
+  int m_granted[NPORT][HIST][NALLOC];
+  int m_used_frames[NPORT];
+  bit m_used_valid[NPORT];
+  int m_used_tag[NPORT];
+  int m_fs_applied[NPORT];
+
+  // pin-level counts
+  int fs_count[NPORT];
+  int co_count[NPORT];
+
+  task automatic model_reset();
+    for (int p = 0; p < NPORT; p++) begin
+      events[p].delete();
+      model_replay[p].delete();
+      for (int a = 0; a < NALLOC; a++) begin
+        m_occ[p][a]   = 0;
+        m_stamp[p][a] = 0;
+        m_hold[p][a]  = 0;
+        for (int h = 0; h < HIST; h++) m_granted[p][h][a] = 0;
+      end
+      m_used_frames[p] = 0;
+      m_used_valid[p] = 0;
+      m_used_tag[p] = 0;
+      m_fs_applied[p] = 0;
+      fs_count[p] = 0;
+      co_count[p] = 0;
+    end
+  endtask
+
+  // sum of the grants of the newest lag used frames, each saturated
+  function automatic longint model_recent_grants(int p, int a, int lag);
+    longint sum = 0;
+    for (int j = 0; j < lag; j++) begin
+      int frame = m_used_frames[p] - 1 - j;
+      int words;
+      if (frame < 0) continue;
+      words = m_granted[p][frame%HIST][a];
+      sum += (words > 65535) ? 65535 : words;
+    end
+    return sum;
+  endfunction
+
+  task automatic model_apply_record(int p, logic [LR_ST_W-1:0] rec, int stamp);
+    int a;
+    int lag;
+    longint occ;
+    if (rec[LR_ST_KIND] != LR_ST_KIND_ALLOC || !rec[LR_ST_RPRES]) return;
+    a   = int'(rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]);
+    lag = m_used_valid[p] ? ((m_used_tag[p] - int'(rec[LR_ST_FTAG_LSB+:4])) & 15) : 0;
+    if (rec[LR_ST_CORRUPT] || lag >= 4) begin
+      if (m_hold[p][a] < 255) m_hold[p][a]++;
+      return;
+    end
+    occ = longint'(rec[LR_ST_OCC_LSB+:LR_OCC_W]) - model_recent_grants(p, a, lag);
+    m_occ[p][a] = (occ < 0) ? 0 : occ;
+    m_stamp[p][a] = stamp;
+    m_hold[p][a] = 0;
+  endtask
+
+  task automatic model_apply_co(int p, int count);
+    for (int i = 0; i < count; i++) begin
+      logic [LR_RP_W-1:0] r = model_replay[p].pop_front();
+      int a = int'(r[LR_ME_ALLOC_LSB+:LR_ALLOC_W]);
+      int size = int'(r[LR_ME_SIZE_LSB+:LR_WORD_W]);
+      if (i == 0) begin
+        m_used_frames[p]++;
+        for (int b = 0; b < NALLOC; b++) m_granted[p][(m_used_frames[p]-1)%HIST][b] = 0;
+      end
+      m_used_valid[p] = 1;
+      m_used_tag[p]   = int'(r[LR_RP_FTAG_LSB+:4]);
+      if (size > 0) begin
+        m_occ[p][a] = (m_occ[p][a] > size) ? m_occ[p][a] - size : 0;
+        m_granted[p][(m_used_frames[p]-1)%HIST][a] += size;
+      end
+    end
+  endtask
+
+  // apply every event up to and including the next FS barrier
+  task automatic model_apply_to_fs(int p);
+    while (events[p].size() != 0) begin
+      event_t e = events[p].pop_front();
+      if (e.kind == 0) model_apply_record(p, e.rec, e.stamp);
+      else if (e.kind == 2) model_apply_co(p, e.count);
+      else begin
+        m_fs_applied[p]++;
+        return;
+      end
+    end
+    tb_error($sformatf("port %0d: no FS barrier in the model queue", p));
+  endtask
+
+  function automatic longint model_demand(int p, int a, int frame, int bank);
+    longint age = longint'(frame) - longint'(m_stamp[p][a]);
+    if (age > aging_limit[bank] || age >= 32768) return 0;
+    if (m_hold[p][a] > hold_limit[bank]) return 0;
+    return m_occ[p][a];
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // strobes and frame numbers
+  int strobe_timer[NPORT];
+  bit next_is_fs[NPORT];
+  bit fs_request[NPORT];
+  bit co_request[NPORT];
+  int quiet_cycles;
+  bit flip_pending[NPORT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_q <= '0;
+      co_q <= '0;
+      frame_num <= '0;
+    end else begin
+      fs_q <= fs_pin_d;
+      co_q <= co_pin_d;
+      for (int p = 0; p < NPORT; p++) begin
+        if (fs_q[p]) frame_num[p*LR_FNUM_W+:LR_FNUM_W] <= frame_num[p*LR_FNUM_W+:LR_FNUM_W] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // status records
+  logic [LR_ST_W-1:0] directed_records[NPORT][$];
+  logic [USED_W-1:0] exp_used[NPORT][$];
+  logic [LR_ST_W-1:0] exp_burst[NPORT][$];
+  int accepted[NPORT];
+  bit last_xfer[NPORT];
+
+  function automatic logic [LR_ST_W-1:0] random_record(int p);
+    logic [LR_ST_W-1:0] rec = '0;
+    int tag = int'(frame_num[p*LR_FNUM_W+:LR_FNUM_W]);
+    int lag = 0;
+    if (chance(85)) begin
+      rec[LR_ST_KIND] = LR_ST_KIND_ALLOC;
+      rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(rnd_below(hot_allocs));
+      rec[LR_ST_USED_LSB+:LR_WORD_W] = LR_WORD_W'(rnd());
+      rec[LR_ST_RPRES] = chance(80);
+      rec[LR_ST_OCC_LSB+:LR_OCC_W] = chance(5) ? LR_OCC_W'(rnd()) : LR_OCC_W'(rnd_below(6000));
+      rec[LR_ST_CORRUPT] = chance(corrupt_pct);
+      if (chance(lag_pct)) lag = 1 + rnd_below(6);
+      rec[LR_ST_FTAG_LSB+:4] = 4'(tag - lag);
+    end else begin
+      rec[LR_ST_KIND] = LR_ST_KIND_BURST;
+      rec[LR_ST_ONU_LSB+:LR_ONU_W] = LR_ONU_W'(rnd());
+      rec[LR_ST_BSTART_LSB+:LR_WORD_W] = LR_WORD_W'(rnd());
+      rec[LR_ST_VERDICT_LSB+:2] = 2'(rnd_below(3));
+      rec[LR_ST_FTAG_LSB+:4] = 4'(tag);
+    end
+    return rec;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // replay driver
+  logic [LR_RP_W-1:0] replay_queue[NPORT][$];
+  logic [LR_RP_W-1:0] directed_replay[NPORT][$];
+  int replay_sizes[NPORT][$];
+  int replays_started[NPORT];
+  int replays_done[NPORT];
+  int replay_left[NPORT];
+
+  function automatic bit replay_busy(int p);
+    return replays_started[p] != replays_done[p];
+  endfunction
+
+  function automatic logic [LR_RP_W-1:0] replay_record(int p, int tag, bit last);
+    logic [LR_RP_W-1:0] r = '0;
+    int size = 0;
+    if (!chance(zero_size_pct))
+      size = chance(big_size_pct) ? rnd_below(65536) : 1 + rnd_below(1500);
+    r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(rnd_below(hot_allocs));
+    r[LR_ME_START_LSB+:LR_WORD_W] = LR_WORD_W'(rnd());
+    r[LR_ME_SIZE_LSB+:LR_WORD_W] = LR_WORD_W'(size);
+    r[LR_ME_ONU_LSB+:LR_ONU_W] = LR_ONU_W'(rnd());
+    r[LR_RP_FTAG_LSB+:4] = 4'(tag);
+    r[LR_RP_LAST] = last;
+    return r;
+  endfunction
+
+  // build the replay of one cut-off for the model and the driver
+  task automatic make_replay(int p);
+    int count = 1 + rnd_below(max_replay);
+    int tag = (fs_count[p] + 1) & 15;
+    event_t e;
+    if (directed_replay[p].size() != 0) count = directed_replay[p].size();
+    for (int i = 0; i < count; i++) begin
+      logic [LR_RP_W-1:0] r = replay_record(p, tag, i == count - 1);
+      if (directed_replay[p].size() != 0) begin
+        r = directed_replay[p].pop_front();
+        r[LR_RP_FTAG_LSB+:4] = 4'(tag);
+        r[LR_RP_LAST] = (i == count - 1);
+      end else if (count == 1 && chance(30)) begin
+        r[LR_ME_SIZE_LSB+:LR_WORD_W]   = '0;
+        r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = '0;
+      end
+      model_replay[p].push_back(r);
+      replay_queue[p].push_back(r);
+    end
+    replay_sizes[p].push_back(count);
+    e.kind  = 2;
+    e.rec   = '0;
+    e.stamp = 0;
+    e.count = count;
+    events[p].push_back(e);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // job engine standing in for lr_arb and lr_asg pass 1
+  bit job_pending[NPORT];
+  int job_wait[NPORT];
+  bit engine_busy;
+  int engine_port;
+  int engine_index;
+  int engine_tail;
+  longint engine_expect[NALLOC];
+  bit release_next[NPORT];
+  int jobs_run[NPORT];
+  int jobs_dropped[NPORT];
+  int jobs_aborted[NPORT];
+  int early_releases;
+  bit pipe_valid[3];
+  longint pipe_expect[3];
+  int pipe_port[3];
+  int pipe_index[3];
+  int demand_checks;
+  int nonzero_demands;
+
+  // ---------------------------------------------------------------------
+  // forwarding coverage from the RMW pipelines
+  int pair_count[4][4];
+
+  // ---------------------------------------------------------------------
+  // main cycle process
+  task automatic tb_reset_state();
+    model_reset();
+    for (int p = 0; p < NPORT; p++) begin
+      directed_records[p].delete();
+      directed_replay[p].delete();
+      exp_used[p].delete();
+      exp_burst[p].delete();
+      replay_queue[p].delete();
+      replay_sizes[p].delete();
+      replays_started[p] = 0;
+      replays_done[p] = 0;
+      replay_left[p] = 0;
+      job_pending[p] = 0;
+      job_wait[p] = 0;
+      release_next[p] = 0;
+      strobe_timer[p] = 10 + rnd_below(phase_jitter + 1);
+      next_is_fs[p] = 1;
+      fs_request[p] = 0;
+      co_request[p] = 0;
+      last_xfer[p] = 0;
+      flip_pending[p] = 0;
+    end
+    engine_busy = 0;
+    for (int s = 0; s < 3; s++) pipe_valid[s] = 0;
+    fs_pin = '0;
+    co_pin = '0;
+    st_valid = '0;
+    st_data = '0;
+    map_rp_valid = '0;
+    map_rp_data = '0;
+    arb_fs_release = '0;
+    asg_p1_rd = 1'b0;
+    asg_p1_port = '0;
+    asg_p1_index = '0;
+    pass1_block = '0;
+    gnt_allow = '0;
+    csr_bank = '0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) cycle_step();
+  end
+
+  task automatic cycle_step();
+    // check pass 1 demand, LR_P1_LAT cycles after each read
+    if (pipe_valid[2]) begin
+      tb_check(rpt_p1_demand == LR_OCC_W'(pipe_expect[2]), $sformatf(
+               "port %0d entry %0d: demand %0d, model %0d",
+               pipe_port[2],
+               pipe_index[2],
+               rpt_p1_demand,
+               pipe_expect[2]
+               ));
+      demand_checks++;
+      if (pipe_expect[2] != 0) nonzero_demands++;
+    end
+    pipe_valid[2]  = pipe_valid[1];
+    pipe_expect[2] = pipe_expect[1];
+    pipe_port[2]   = pipe_port[1];
+    pipe_index[2]  = pipe_index[1];
+    pipe_valid[1]  = pipe_valid[0];
+    pipe_expect[1] = pipe_expect[0];
+    pipe_port[1]   = pipe_port[0];
+    pipe_index[1]  = pipe_index[0];
+    pipe_valid[0]  = asg_p1_rd;
+    pipe_port[0]   = int'(asg_p1_port);
+    pipe_index[0]  = int'(asg_p1_index);
+    pipe_expect[0] = asg_p1_rd ? engine_expect[asg_p1_index] : 0;
+
+    for (int p = 0; p < NPORT; p++) begin
+      // register the pin strobes in the model, CO before FS
+      if (co_pin[p]) begin
+        co_count[p]++;
+        make_replay(p);
+      end
+      if (fs_pin[p]) begin
+        event_t e;
+        fs_count[p]++;
+        e.kind  = 1;
+        e.rec   = '0;
+        e.stamp = 0;
+        e.count = 0;
+        events[p].push_back(e);
+      end
+
+      // take a transferred record
+      if (st_valid[p] && st_ready[p]) begin
+        event_t e;
+        logic [LR_ST_W-1:0] rec = st_data[p*LR_ST_W+:LR_ST_W];
+        e.kind  = 0;
+        e.rec   = rec;
+        e.stamp = fs_count[p];
+        e.count = 0;
+        events[p].push_back(e);
+        if (rec[LR_ST_KIND] == LR_ST_KIND_ALLOC) begin
+          exp_used[p].push_back({rec[LR_ST_USED_LSB+:LR_WORD_W], rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]});
+        end else begin
+          exp_burst[p].push_back(rec);
+        end
+        accepted[p]++;
+      end
+      if (last_xfer[p]) tb_check(!st_ready[p], "st_ready high in the cycle after a transfer");
+      last_xfer[p] = st_valid[p] && st_ready[p];
+      if (!rpt_init_done) tb_check(!st_ready[p], "st_ready high before initialization");
+
+      // compare the used-word and burst outputs
+      if (rpt_used_valid[p]) begin
+        if (exp_used[p].size() == 0) tb_error($sformatf("port %0d: unexpected used words", p));
+        else begin
+          logic [USED_W-1:0] want = exp_used[p].pop_front();
+          tb_check(rpt_used_data[p*USED_W+:USED_W] == want, $sformatf(
+                   "port %0d: used data %h, expected %h", p, rpt_used_data[p*USED_W+:USED_W], want
+                   ));
+        end
+      end
+      if (rpt_burst_valid[p]) begin
+        if (exp_burst[p].size() == 0) tb_error($sformatf("port %0d: unexpected burst record", p));
+        else begin
+          logic [LR_ST_W-1:0] want = exp_burst[p].pop_front();
+          tb_check(
+              rpt_burst_data[p*LR_ST_W+:LR_ST_W] == want, $sformatf(
+              "port %0d: burst data %h, expected %h", p, rpt_burst_data[p*LR_ST_W+:LR_ST_W], want));
+        end
+      end
+
+      // replay handshake
+      if (map_rp_valid[p] && rpt_rp_ready[p]) begin
+        logic [LR_RP_W-1:0] r = replay_queue[p].pop_front();
+        tb_check(map_rp_data[p*LR_RP_W+:LR_RP_W] == r, "replay record order");
+        replay_left[p]--;
+        if (r[LR_RP_LAST]) begin
+          replays_done[p]++;
+          void'(replay_sizes[p].pop_front());
+        end
+        map_rp_valid[p] = 1'b0;
+      end
+      if (co_q[p]) begin
+        tb_check(replays_started[p] - replays_done[p] <= 1,
+                 "replay of the cut-off before last finished (test traffic within limits)");
+        replays_started[p]++;
+      end
+    end
+
+    drive_jobs();
+    drive_pins();
+  endtask
+
+  // present records, strobes and replay records for the next cycle
+  task automatic drive_pins();
+    for (int p = 0; p < NPORT; p++) begin
+      // strobes
+      fs_pin[p] = 1'b0;
+      co_pin[p] = 1'b0;
+      if (strobes_auto && quiet_cycles == 0) begin
+        if (strobe_timer[p] > 0) strobe_timer[p]--;
+        else if (next_is_fs[p]) begin
+          fs_pin[p] = 1'b1;
+          next_is_fs[p] = 0;
+          strobe_timer[p] = fs_to_co + rnd_below(phase_jitter + 1);
+        end else begin
+          co_pin[p] = 1'b1;
+          next_is_fs[p] = 1;
+          strobe_timer[p] = co_to_fs + rnd_below(phase_jitter + 1);
+        end
+      end
+      if (fs_request[p]) begin
+        fs_pin[p] = 1'b1;
+        fs_request[p] = 0;
+      end
+      if (co_request[p]) begin
+        co_pin[p] = 1'b1;
+        co_request[p] = 0;
+      end
+
+      // bank flips at FS, with other limits in the other bank
+      if (fs_q[p] && flip_pending[p]) begin
+        csr_bank[p] = ~csr_bank[p];
+        flip_pending[p] = 0;
+      end
+
+      // status records, held until taken
+      if (st_valid[p] && st_ready[p]) st_valid[p] = 1'b0;
+      if (!st_valid[p]) begin
+        if (directed_records[p].size() != 0) begin
+          st_valid[p] = 1'b1;
+          st_data[p*LR_ST_W+:LR_ST_W] = directed_records[p].pop_front();
+        end else if (records_auto && chance(rec_pct)) begin
+          st_valid[p] = 1'b1;
+          st_data[p*LR_ST_W+:LR_ST_W] = random_record(p);
+        end
+      end
+
+      // replay records of cut-offs already seen inside
+      if (!map_rp_valid[p] && replay_busy(p) && replay_queue[p].size() != 0 && chance(70)) begin
+        map_rp_valid[p] = 1'b1;
+        map_rp_data[p*LR_RP_W+:LR_RP_W] = replay_queue[p][0];
+      end
+
+      gnt_allow[p] = chance(gnt_pct);
+    end
+    if (quiet_cycles > 0) quiet_cycles--;
+  endtask
+
+  // run pass 1 jobs one at a time, drop a queued job at its cut-off
+  task automatic drive_jobs();
+    for (int p = 0; p < NPORT; p++) begin
+      arb_fs_release[p] = 1'b0;
+      if (release_next[p]) begin
+        arb_fs_release[p] = 1'b1;
+        release_next[p]   = 0;
+      end
+    end
+    for (int p = 0; p < NPORT; p++) begin
+      if (co_q[p]) begin
+        if (engine_busy && engine_port == p && engine_index < NALLOC) begin
+          engine_index = NALLOC;
+          engine_tail  = 0;
+          jobs_aborted[p]++;
+        end else if (job_pending[p]) begin
+          job_pending[p]  = 0;
+          release_next[p] = 1;
+          jobs_dropped[p]++;
+          if (!rpt_fs_ready[p]) early_releases++;
+          // the dropped job's records still apply to the next job
+        end
+      end
+      if (fs_q[p]) begin
+        if (job_pending[p]) tb_error($sformatf("port %0d: FS while a job is queued", p));
+        job_pending[p] = 1;
+        job_wait[p] = rnd_below(start_delay_max + 1);
+      end
+    end
+
+    asg_p1_rd = 1'b0;
+    if (engine_busy) begin
+      if (engine_index < NALLOC) begin
+        asg_p1_rd = 1'b1;
+        asg_p1_port = LR_PORT_W'(engine_port);
+        asg_p1_index = LR_ALLOC_W'(engine_index);
+        engine_index++;
+      end else if (engine_tail > 0) begin
+        engine_tail--;
+      end else begin
+        engine_busy = 0;
+        pass1_block[engine_port] = 1'b0;
+        release_next[engine_port] = 1;
+      end
+    end else if (jobs_enabled) begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (!engine_busy && job_pending[p]) begin
+          if (job_wait[p] > 0) job_wait[p]--;
+          else if (rpt_fs_ready[p] && !replay_busy(p) && !fs_q[p]) begin
+            start_job(p);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic start_job(int p);
+    int frame = int'(frame_num[p*LR_FNUM_W+:LR_FNUM_W]);
+    int bank = int'(csr_bank[p]);
+    // barriers of dropped jobs are passed on the way
+    for (
+        int guard = 0;
+        guard < 70000 && events[p].size() != 0 && (m_fs_applied[p] % 65536) != frame;
+        guard++
+    ) begin
+      model_apply_to_fs(p);
+    end
+    tb_check((m_fs_applied[p] % 65536) == frame, $sformatf(
+             "port %0d: job of frame %0d at FS barrier %0d", p, frame, m_fs_applied[p]));
+    for (int a = 0; a < NALLOC; a++) engine_expect[a] = model_demand(p, a, m_fs_applied[p], bank);
+    job_pending[p] = 0;
+    engine_busy = 1;
+    engine_port = p;
+    engine_index = 0;
+    engine_tail = LR_P1_LAT;
+    pass1_block[p] = 1'b1;
+    jobs_run[p]++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // scenarios
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int low_cycles);
+    rst_n = 1'b0;
+    tb_reset_state();
+    wait_cycles(low_cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int n = 0;
+    while (!rpt_init_done) begin
+      @(posedge clk);
+      n++;
+      if (n > NALLOC + 50) begin
+        tb_error("rpt_init_done did not rise");
+        tb_finish();
+      end
+    end
+  endtask
+
+  // send one FS and its CO later, with the job run in between
+  task automatic frame_manual(int gap);
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(gap);
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(gap);
+  endtask
+
+  // let the pipelines, replays and jobs finish
+  task automatic drain(int limit);
+    int n = 0;
+    bit busy = 1;
+    while (busy && n < limit) begin
+      @(posedge clk);
+      n++;
+      busy = engine_busy;
+      for (int p = 0; p < NPORT; p++) begin
+        if (job_pending[p]) busy = 1;
+        if (replay_busy(p) || st_valid[p] || exp_used[p].size() != 0 || exp_burst[p].size() != 0)
+          busy = 1;
+        if (directed_records[p].size() != 0) busy = 1;
+      end
+    end
+    tb_check(!busy, "traffic drained");
+    if (busy) begin
+      for (int p = 0; p < NPORT; p++) begin
+        $display(
+            "port %0d: job %0d, replay %0d/%0d, st_valid %0d, used %0d, burst %0d, fs_ready %0d",
+            p, job_pending[p], replays_started[p], replays_done[p], st_valid[p],
+            exp_used[p].size(), exp_burst[p].size(), rpt_fs_ready[p]);
+      end
+    end
+  endtask
+
+  // one final frame whose job checks every entry
+  task automatic final_check();
+    int jobs_before = 0;
+    strobes_auto = 0;
+    records_auto = 0;
+    wait_cycles(200);
+    for (int p = 0; p < NPORT; p++) begin
+      if (!next_is_fs[p]) begin
+        co_request[p] = 1;
+        next_is_fs[p] = 1;
+      end
+    end
+    wait_cycles(200);
+    drain(200000);
+    start_delay_max = 10;
+    for (int p = 0; p < NPORT; p++) jobs_before += jobs_run[p];
+    frame_manual(NPORT * (NALLOC + 60) + 200);
+    drain(200000);
+    begin
+      int jobs_after = 0;
+      for (int p = 0; p < NPORT; p++) jobs_after += jobs_run[p];
+      tb_check(jobs_after == jobs_before + NPORT, $sformatf(
+               "final jobs ran (%0d of %0d)", jobs_after - jobs_before, NPORT));
+    end
+  endtask
+
+  task automatic print_summary();
+    for (int p = 0; p < NPORT; p++) begin
+      $display("port %0d: %0d records, %0d FS, %0d jobs, %0d dropped, %0d aborted", p, accepted[p],
+               fs_count[p], jobs_run[p], jobs_dropped[p], jobs_aborted[p]);
+    end
+    $display("demand checks %0d (%0d nonzero), early releases %0d", demand_checks, nonzero_demands,
+             early_releases);
+  endtask
+
+  task automatic default_knobs();
+    gnt_pct = 60;
+    rec_pct = 40;
+    hot_allocs = NALLOC;
+    corrupt_pct = 10;
+    lag_pct = 20;
+    fs_to_co = 400 + NPORT * (NALLOC + 60);
+    co_to_fs = 300;
+    phase_jitter = 100;
+    max_replay = 12;
+    zero_size_pct = 15;
+    big_size_pct = 3;
+    start_delay_max = 40;
+    mid_resets = 0;
+    strobes_auto = 1;
+    records_auto = 1;
+    jobs_enabled = 1;
+    aging_limit[0] = 3;
+    aging_limit[1] = 40000;
+    hold_limit[0] = 2;
+    hold_limit[1] = 0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
+    rng_state = seed * 2654435761 + 12345;
+    if (rng_state == 0) rng_state = 1;
+    default_knobs();
+    if (!$value$plusargs("gnt=%d", gnt_pct)) gnt_pct = gnt_pct;
+    if (!$value$plusargs("resets=%d", mid_resets)) mid_resets = mid_resets;
+    for (int p = 0; p < NPORT; p++) begin
+      accepted[p] = 0;
+      jobs_run[p] = 0;
+      jobs_dropped[p] = 0;
+      jobs_aborted[p] = 0;
+    end
+    early_releases = 0;
+    demand_checks = 0;
+    nonzero_demands = 0;
+    quiet_cycles = 0;
+    for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pair_count[i][j] = 0;
+    $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
+             NALLOC);
+    apply_reset(5);
+    case (test_name)
+      "random": run_random();
+      "b2b": run_b2b();
+      "full": run_full();
+      "drop": run_drop();
+      "wrap": run_wrap();
+      "hold": run_hold();
+      "tag": run_tag();
+      "first": run_first();
+      default: tb_error({"unknown test ", test_name});
+    endcase
+    print_summary();
+    tb_finish();
+  end
+
+  // random traffic, with resets in mid-traffic when asked
+  task automatic run_random();
+    int slice = cycles / (mid_resets + 1);
+    wait_init();
+    for (int r = 0; r <= mid_resets; r++) begin
+      $display("random: segment %0d of %0d", r + 1, mid_resets + 1);
+      for (int c = 0; c < slice; c += 1000) begin
+        wait_cycles(1000);
+        if (chance(20)) for (int p = 0; p < NPORT; p++) flip_pending[p] = 1;
+      end
+      if (r < mid_resets) begin
+        $display("random: reset in mid-traffic at %0t", $time);
+        apply_reset(1 + rnd_below(4));
+        wait_init();
+      end
+    end
+    final_check();
+    tb_check(demand_checks > 0 && nonzero_demands > 0, "demand reads made");
+  endtask
+
+  // heavy traffic on two entries, every order of updates back to back
+  task automatic run_b2b();
+    hot_allocs = 2;
+    rec_pct = 35;
+    gnt_pct = 80;
+    max_replay = 20;
+    lag_pct = 40;
+    corrupt_pct = 25;
+    wait_init();
+    for (int c = 0; c < cycles; c += 1000) wait_cycles(1000);
+    final_check();
+    $display("forwarding pairs (older, younger): report/report %0d, report/grant %0d",
+             pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_REPORT],
+             pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_GRANT]);
+    $display("  grant/report %0d, corrupt/report %0d, sweep/report %0d, grant/grant %0d",
+             pair_count[LR_RPT_OP_GRANT][LR_RPT_OP_REPORT],
+             pair_count[LR_RPT_OP_CORRUPT][LR_RPT_OP_REPORT],
+             pair_count[LR_RPT_OP_SWEEP][LR_RPT_OP_REPORT],
+             pair_count[LR_RPT_OP_GRANT][LR_RPT_OP_GRANT]);
+    tb_check(pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_REPORT] > 0, "report after report seen");
+    tb_check(pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_GRANT] > 0, "grant after report seen");
+    tb_check(pair_count[LR_RPT_OP_GRANT][LR_RPT_OP_REPORT] > 0, "report after grant seen");
+    tb_check(pair_count[LR_RPT_OP_CORRUPT][LR_RPT_OP_REPORT] > 0, "report after corrupt seen");
+    tb_check(pair_count[LR_RPT_OP_SWEEP][LR_RPT_OP_REPORT] > 0, "report after sweep seen");
+  endtask
+
+  // hold the FS barrier until the FIFO is full, then release it
+  task automatic run_full();
+    int taken_before;
+    int refused = 0;
+    strobes_auto = 0;
+    records_auto = 0;
+    wait_init();
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    jobs_enabled = 0;
+    records_auto = 1;
+    rec_pct = 100;
+    wait_cycles(20);
+    taken_before = accepted[0];
+    for (int c = 0; c < 6000; c++) begin
+      @(posedge clk);
+      if (st_valid[0] && !st_ready[0] && !last_xfer[0]) refused++;
+    end
+    $display("full: %0d records taken behind the barrier, %0d cycles refused",
+             accepted[0] - taken_before, refused);
+    tb_check(accepted[0] - taken_before >= 2000 && accepted[0] - taken_before <= 2048,
+             "FIFO takes about its depth behind a held barrier");
+    tb_check(refused > 1000, "st_ready stays low while the FIFO is full");
+    // a strobe while full must still be taken
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(400);
+    records_auto = 0;
+    jobs_enabled = 1;
+    drain(100000);
+    final_check();
+  endtask
+
+  // backlog ahead of the FS barrier, so the drop releases it early
+  task automatic run_drop();
+    fs_to_co = 100;
+    phase_jitter = 200;
+    co_to_fs = 1500;
+    max_replay = 4;
+    start_delay_max = 400;
+    wait_init();
+    for (int c = 0; c < cycles; c += 1000) begin
+      rec_pct = 100;
+      wait_cycles(600);
+      rec_pct = 5;
+      wait_cycles(400);
+    end
+    gnt_pct = 60;
+    start_delay_max = 10;
+    final_check();
+    tb_check(early_releases > 0, "a release came before its barrier reached the head");
+    for (int p = 0; p < NPORT; p++) tb_check(jobs_dropped[p] > 0, "jobs were dropped");
+  endtask
+
+  // short frames until the 16-bit stamp wraps
+  task automatic run_wrap();
+    bit refreshed = 0;
+    fs_to_co = 24;
+    zero_size_pct = 100;
+    co_to_fs = 24;
+    phase_jitter = 0;
+    max_replay = 2;
+    rec_pct = 0;
+    start_delay_max = 0;
+    aging_limit[0] = 65535;
+    aging_limit[1] = 65535;
+    hold_limit[0] = 255;
+    hold_limit[1] = 255;
+    records_auto = 0;
+    strobes_auto = 1;
+    wait_init();
+    wait_cycles(200);
+    for (int p = 0; p < NPORT; p++) begin
+      for (int a = 0; a < NALLOC; a++) begin
+        logic [LR_ST_W-1:0] rec = '0;
+        rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(a);
+        rec[LR_ST_RPRES] = 1'b1;
+        rec[LR_ST_OCC_LSB+:LR_OCC_W] = LR_OCC_W'(100000 + a);
+        rec[LR_ST_FTAG_LSB+:4] = 4'(frame_num[p*LR_FNUM_W+:LR_FNUM_W]);
+        directed_records[p].push_back(rec);
+      end
+    end
+    while (fs_count[0] < 65536 + 300) begin
+      wait_cycles(5000);
+      if (!refreshed && fs_count[0] >= 32000) begin
+        // refresh one entry so that both sides of the limit are seen later
+        logic [LR_ST_W-1:0] rec = '0;
+        refreshed = 1;
+        rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(1);
+        rec[LR_ST_RPRES] = 1'b1;
+        rec[LR_ST_OCC_LSB+:LR_OCC_W] = LR_OCC_W'(777);
+        rec[LR_ST_FTAG_LSB+:4] = 4'(frame_num[LR_FNUM_W-1:0]);
+        directed_records[0].push_back(rec);
+      end
+      if (fs_count[0] % 8192 < 110) $display("wrap: frame %0d", fs_count[0]);
+    end
+    wait_cycles(40000);
+    $display("wrap: port 0 at frame %0d", frame_num[LR_FNUM_W-1:0]);
+    tb_check(fs_count[0] > 65536, "the stamp range wrapped");
+    final_check();
+  endtask
+
+  function automatic logic [LR_ST_W-1:0] report(int a, int occ, int tag, bit corrupt);
+    logic [LR_ST_W-1:0] rec = '0;
+    rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(a);
+    rec[LR_ST_USED_LSB+:LR_WORD_W] = LR_WORD_W'(occ / 2);
+    rec[LR_ST_RPRES] = 1'b1;
+    rec[LR_ST_OCC_LSB+:LR_OCC_W] = LR_OCC_W'(occ);
+    rec[LR_ST_CORRUPT] = corrupt;
+    rec[LR_ST_FTAG_LSB+:4] = 4'(tag);
+    return rec;
+  endfunction
+
+  // demand expected by the model for port 0 after the next FS
+  task automatic frame_and_check(int a, longint hand_value, string what);
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(3 * NALLOC + 100);
+    tb_check(pipe_valid[0] == 0 && !engine_busy, "job finished");
+    begin
+      longint m = model_demand(0, a, m_fs_applied[0], int'(csr_bank[0]));
+      tb_check(m == hand_value, $sformatf(
+               "%s: model demand %0d, worked example %0d", what, m, hand_value));
+    end
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(100);
+  endtask
+
+  // holdover count against its limit
+  task automatic run_hold();
+    strobes_auto   = 0;
+    records_auto   = 0;
+    hold_limit[0]  = 2;
+    aging_limit[0] = 100;
+    zero_size_pct  = 100;
+    wait_init();
+    directed_records[0].push_back(report(3, 100, 0, 0));
+    wait_cycles(50);
+    frame_and_check(3, 100, "good report");
+    for (int i = 0; i < 3; i++) begin
+      directed_records[0].push_back(report(3, 999, 1 + i, 1));
+      wait_cycles(50);
+      frame_and_check(3, (i < 2) ? 100 : 0, $sformatf("corrupted report %0d", i + 1));
+    end
+    directed_records[0].push_back(report(3, 50, 4, 0));
+    wait_cycles(50);
+    frame_and_check(3, 50, "good report after holdover");
+    final_check();
+  endtask
+
+  // grants of the cut-off before a late report are not given back
+  task automatic run_tag();
+    logic [LR_RP_W-1:0] r = '0;
+    strobes_auto = 0;
+    records_auto = 0;
+    max_replay = 1;
+    zero_size_pct = 100;
+    aging_limit[0] = 1000;
+    hold_limit[0] = 10;
+    wait_init();
+    directed_records[0].push_back(report(5, 1000, 0, 0));
+    wait_cycles(50);
+    frame_and_check(5, 1000, "first report");
+    // the map used for frame 3 grants 300 words to allocation 5
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(3 * NALLOC + 100);
+    r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 5;
+    r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 300;
+    directed_replay[0].push_back(r);
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(100);
+    // a report of frame 2 that arrives after that cut-off
+    directed_records[0].push_back(report(5, 900, 2, 0));
+    wait_cycles(50);
+    frame_and_check(5, 600, "report one frame behind");
+    directed_records[0].push_back(report(5, 900, 4, 0));
+    wait_cycles(50);
+    frame_and_check(5, 900, "report of the newest used frame");
+    directed_records[0].push_back(report(5, 400, 1, 0));
+    wait_cycles(50);
+    frame_and_check(5, 900, "report four frames behind counts as corrupted");
+    final_check();
+  endtask
+
+  // a record offered from the first cycle after reset
+  task automatic run_first();
+    int waited = 0;
+    strobes_auto = 0;
+    records_auto = 0;
+    for (int r = 0; r < 2; r++) begin
+      if (r == 1) apply_reset(3);
+      directed_records[0].push_back(report(2, 4321, 0, 0));
+      waited = 0;
+      while (!rpt_init_done) begin
+        @(negedge clk);
+        waited++;
+        tb_check(!(st_valid[0] && st_ready[0]), "no transfer before initialization");
+      end
+      $display("first: rpt_init_done after %0d cycles", waited);
+      tb_check(waited == NALLOC, $sformatf(
+               "rpt_init_done after %0d cycles, expected %0d", waited, NALLOC));
+      wait_cycles(50);
+      frame_and_check(2, 4321, "record offered at reset");
+    end
+    final_check();
+  endtask
+
+  // observe update pairs that meet in an RMW pipeline
+  typedef struct {
+    int kind;
+    int addr;
+  } flight_t;
+  flight_t flight[NPORT][$];
+
+  generate
+    for (genvar gp = 0; gp < NPORT; gp++) begin : g_watch
+      always @(posedge clk) begin
+        if (!rst_n) flight[gp].delete();
+        else begin
+          if (dut.g_port[gp].u_port.u_rmw.do_read) begin
+            int kind;
+            int addr;
+            flight_t f;
+            kind = int'(dut.g_port[gp].u_port.u_rmw.req_kind);
+            addr = int'(dut.g_port[gp].u_port.u_rmw.ram_addr);
+            foreach (flight[gp][i])
+            if (flight[gp][i].addr == addr) pair_count[flight[gp][i].kind][kind]++;
+            f.kind = kind;
+            f.addr = addr;
+            flight[gp].push_back(f);
+          end
+          if (dut.g_port[gp].u_port.u_rmw.do_write || dut.g_port[gp].u_port.u_rmw.free_retire) begin
+            if (flight[gp].size() != 0) void'(flight[gp].pop_front());
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // stop a hung test
+  initial begin
+    int limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 20000000;
+    repeat (limit) @(posedge clk);
+    tb_error($sformatf("watchdog: %0d cycles", limit));
+    tb_finish();
+  end
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+dv/include
+rtl/common/lr_spram.v
+rtl/rpt/lr_rpt.v
+rtl/rpt/lr_rpt_port.v
+rtl/rpt/lr_rpt_fifo.v
+rtl/rpt/lr_rpt_rmw.v
+rtl/rpt/lr_rpt_update.v
+dv/rpt/lr_rpt_tb.sv

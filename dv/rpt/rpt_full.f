@@ -1,0 +1,2 @@
+-f dv/rpt/rpt.f
+dv/rpt/lr_rpt_full_tb.sv

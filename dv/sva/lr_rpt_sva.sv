@@ -1,0 +1,236 @@
+// lr_rpt bound checkers
+
+// ingest FIFO of one port
+module lr_rpt_fifo_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic fifo_rec_en,
+    input logic st_valid,
+    input logic st_ready,
+    input logic slot_valid,
+    input logic ram_write,
+    input logic ram_read,
+    input logic [2:0] stage_count_q,
+    input logic [11:0] ram_count_q,
+    input logic [1:0] head_count_q,
+    input logic ram_rd_pending_q,
+    input logic fifo_head_valid,
+    input logic fifo_head_pop
+);
+
+  // staging never overflows, the SRAM never over- or underflows
+  a_stage_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot_valid && !ram_write && stage_count_q == 3'd4));
+  a_ram_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_count_q == 12'd2048));
+  a_ram_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_count_q == 12'd0));
+  a_ram_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count_q <= 12'd2048);
+  a_head_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_rd_pending_q && !fifo_head_pop && head_count_q == 2'd2));
+  a_head_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_head_pop |-> fifo_head_valid);
+
+  // records are refused before initialization and after every transfer
+  a_ready_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_rec_en |-> ##1 !st_ready);
+  a_ready_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) st_valid && st_ready |=> !st_ready);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && ram_count_q > 12'd2000);
+
+endmodule
+
+// barriers of one port
+module lr_rpt_port_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic fs,
+    input logic fs_ready,
+    input logic fs_release,
+    input logic fs_pop,
+    input logic step_co,
+    input logic step_fs,
+    input logic rp_ready,
+    input logic rmw_busy,
+    input logic [3:0] release_count_q,
+    input logic head_pop,
+    input logic head_valid
+);
+
+  int barriers_in;
+  int barriers_out;
+
+  // count FS barriers taken in and removed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barriers_in  <= 0;
+      barriers_out <= 0;
+    end else begin
+      barriers_in  <= barriers_in + int'(fs);
+      barriers_out <= barriers_out + int'(fs_pop);
+    end
+  end
+
+  // every release belongs to exactly one barrier still in the FIFO
+  a_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(release_count_q) <= barriers_in - barriers_out);
+  a_release_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fs_release && !fs_pop && release_count_q == 4'hF));
+  a_pop_released :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_pop |-> release_count_q != 4'd0);
+  a_released_pops :
+  assert property (@(posedge clk) disable iff (!rst_n) step_fs && release_count_q != 4'd0 |-> fs_pop);
+
+  // a barrier is ready only at the head with nothing ahead in flight
+  a_fs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> step_fs && !rmw_busy);
+  a_rp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> step_co);
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  c_early_release :
+  cover property (@(posedge clk) disable iff (!rst_n) fs_release && !step_fs);
+
+endmodule
+
+// RMW pipeline and report slice of one port
+module lr_rpt_rmw_sva #(
+    parameter int NALLOC = 1024,
+    parameter int E_W = 133
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_wr,
+    input logic [$clog2(NALLOC)-1:0] init_addr,
+    input logic p1_rd,
+    input logic [2:0] rmw_req,
+    input logic [2:0] rmw_gnt,
+    input logic req_write,
+    input logic [2:0] buf_head_q,
+    input logic [2:0] buf_cp_q,
+    input logic [2:0] buf_rd_q,
+    input logic [2:0] buf_tail_q,
+    input logic compute,
+    input logic [$clog2(NALLOC)-1:0] compute_addr,
+    input logic [E_W-1:0] compute_entry,
+    input logic [E_W-1:0] compute_result
+);
+
+  logic [E_W-1:0] shadow[NALLOC];
+  logic [NALLOC-1:0] shadow_valid;
+  logic forward_ok;
+
+  // one request line at a time, held until granted
+  a_req_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req));
+  a_gnt_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_gnt & rmw_req));
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|rmw_req) && !(|(rmw_gnt & rmw_req)) |=> rmw_req == $past(
+      rmw_req
+  ) && req_write == $past(
+      req_write
+  ));
+
+  // no background access during a pass 1 read or initialization
+  a_pass1_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_rd |-> !(|(rmw_gnt & rmw_req)));
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) init_wr |-> !p1_rd && !(|rmw_req));
+
+  // pointer order: head, computed, read, tail
+  a_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(buf_cp_q - buf_head_q) <= 3'(buf_rd_q - buf_head_q) &&
+      3'(buf_rd_q - buf_head_q) <= 3'(buf_tail_q - buf_head_q) &&
+      3'(buf_tail_q - buf_head_q) <= 3'd4);
+
+  // Every update must start from the result of the previous update of its
+  // entry, whether or not that result has reached the SRAM.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+    end else begin
+      if (init_wr) begin
+        shadow[init_addr] <= '0;
+        shadow_valid[init_addr] <= 1'b1;
+      end
+      if (compute) begin
+        shadow[compute_addr] <= compute_result;
+      end
+    end
+  end
+
+  assign forward_ok = !compute || !shadow_valid[compute_addr] ||
+      (compute_entry == shadow[compute_addr]);
+
+  a_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_ok);
+
+  c_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) compute && 3'(buf_rd_q - buf_cp_q) > 3'd1);
+
+endmodule
+
+bind lr_rpt_fifo lr_rpt_fifo_sva u_lr_rpt_fifo_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fifo_rec_en(fifo_rec_en),
+    .st_valid(st_valid),
+    .st_ready(st_ready),
+    .slot_valid(slot_valid),
+    .ram_write(ram_write),
+    .ram_read(ram_read),
+    .stage_count_q(stage_count_q),
+    .ram_count_q(ram_count_q),
+    .head_count_q(head_count_q),
+    .ram_rd_pending_q(ram_rd_pending_q),
+    .fifo_head_valid(fifo_head_valid),
+    .fifo_head_pop(fifo_head_pop)
+);
+
+bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fs(fs),
+    .fs_ready(fs_ready),
+    .fs_release(fs_release),
+    .fs_pop(fs_pop),
+    .step_co(step_co),
+    .step_fs(step_fs),
+    .rp_ready(rp_ready),
+    .rmw_busy(rmw_busy),
+    .release_count_q(release_count_q),
+    .head_pop(head_pop),
+    .head_valid(head_valid)
+);
+
+bind lr_rpt_rmw lr_rpt_rmw_sva #(
+    .NALLOC(NALLOC)
+) u_lr_rpt_rmw_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_wr(init_wr),
+    .init_addr(init_addr),
+    .p1_rd(p1_rd),
+    .rmw_req(rmw_req),
+    .rmw_gnt(rmw_gnt),
+    .req_write(req_write),
+    .buf_head_q(buf_head_q),
+    .buf_cp_q(buf_cp_q),
+    .buf_rd_q(buf_rd_q),
+    .buf_tail_q(buf_tail_q),
+    .compute(compute),
+    .compute_addr(buf_addr_q[cp_idx]),
+    .compute_entry(buf_entry_q[cp_idx]),
+    .compute_result(compute_result)
+);

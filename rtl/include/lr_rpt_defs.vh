@@ -1,0 +1,44 @@
+// lr_rpt local formats
+
+// report table entry
+localparam integer LR_RPT_E_W = 133;
+localparam integer LR_RPT_E_OCC_LSB = 0;
+localparam integer LR_RPT_E_STAMP_LSB = 24;
+localparam integer LR_RPT_E_HOLD_LSB = 40;
+localparam integer LR_RPT_E_HOLD_W = 8;
+localparam integer LR_RPT_E_STALE = 48;
+localparam integer LR_RPT_E_SLOT_LSB = 49;
+localparam integer LR_RPT_NSLOT = 4;
+
+// history slot inside the entry
+localparam integer LR_RPT_SLOT_W = 21;
+localparam integer LR_RPT_SLOT_VALID = 0;
+localparam integer LR_RPT_SLOT_TAG_LSB = 1;
+localparam integer LR_RPT_SLOT_WORDS_LSB = 5;
+
+// ingest FIFO entry: one record and the barriers seen in its cycle
+localparam integer LR_RPT_FE_W = 60;
+localparam integer LR_RPT_FE_REC_LSB = 0;
+localparam integer LR_RPT_FE_RV = 57;
+localparam integer LR_RPT_FE_FS = 58;
+localparam integer LR_RPT_FE_CO = 59;
+localparam integer LR_RPT_FIFO_DEPTH = 2048;
+localparam integer LR_RPT_FIFO_SPARE = 8;
+
+// update kinds in the RMW pipeline
+localparam [1:0] LR_RPT_OP_REPORT = 2'd0;
+localparam [1:0] LR_RPT_OP_CORRUPT = 2'd1;
+localparam [1:0] LR_RPT_OP_GRANT = 2'd2;
+localparam [1:0] LR_RPT_OP_SWEEP = 2'd3;
+
+// update payload: report fields, or grant size and tag at the same bits
+localparam integer LR_RPT_PL_W = 60;
+localparam integer LR_RPT_PL_OCC_LSB = 0;
+localparam integer LR_RPT_PL_STAMP_LSB = 24;
+localparam integer LR_RPT_PL_WANT_LSB = 40;
+localparam integer LR_RPT_PL_EXP_LSB = 44;
+localparam integer LR_RPT_PL_SIZE_LSB = 0;
+localparam integer LR_RPT_PL_TAG_LSB = 24;
+
+// sweep pacing in cycles
+localparam integer LR_RPT_SWEEP_GAP = 32;

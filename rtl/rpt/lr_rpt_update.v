@@ -1,0 +1,126 @@
+// Report table entry update
+module lr_rpt_update (
+    upd_entry,
+    upd_kind,
+    upd_payload,
+    upd_frame,
+    upd_used_tag,
+    upd_used_tag_valid,
+    upd_result,
+    upd_changes
+);
+
+  `include "lr_defs.vh"
+  `include "lr_rpt_defs.vh"
+
+  input wire [LR_RPT_E_W-1:0] upd_entry;
+  input wire [1:0] upd_kind;
+  input wire [LR_RPT_PL_W-1:0] upd_payload;
+  input wire [LR_FNUM_W-1:0] upd_frame;
+  input wire [LR_FTAG_W-1:0] upd_used_tag;
+  input wire upd_used_tag_valid;
+  output reg [LR_RPT_E_W-1:0] upd_result;
+  output reg upd_changes;
+
+  wire [LR_OCC_W-1:0] occupancy;
+  wire [LR_FNUM_W-1:0] stamp;
+  wire [LR_RPT_E_HOLD_W-1:0] holdover;
+  wire stale;
+  wire [LR_OCC_W-1:0] report_occ;
+  wire [LR_WORD_W-1:0] grant_size;
+  wire [LR_FTAG_W-1:0] grant_tag;
+  wire [1:0] grant_slot;
+  wire [LR_FNUM_W-1:0] age;
+
+  reg [LR_WORD_W+1:0] report_sub;
+  reg [LR_OCC_W:0] report_diff;
+  reg [LR_OCC_W:0] grant_diff;
+  reg [LR_WORD_W:0] grant_sum;
+  reg [LR_RPT_SLOT_W-1:0] slot_word;
+  reg [LR_FTAG_W-1:0] slot_age;
+  integer k;
+
+  assign occupancy = upd_entry[LR_RPT_E_OCC_LSB+:LR_OCC_W];
+  assign stamp = upd_entry[LR_RPT_E_STAMP_LSB+:LR_FNUM_W];
+  assign holdover = upd_entry[LR_RPT_E_HOLD_LSB+:LR_RPT_E_HOLD_W];
+  assign stale = upd_entry[LR_RPT_E_STALE];
+  assign report_occ = upd_payload[LR_RPT_PL_OCC_LSB+:LR_OCC_W];
+  assign grant_size = upd_payload[LR_RPT_PL_SIZE_LSB+:LR_WORD_W];
+  assign grant_tag = upd_payload[LR_RPT_PL_TAG_LSB+:LR_FTAG_W];
+  assign grant_slot = grant_tag[1:0];
+  assign age = upd_frame - stamp;
+
+  always @(*) begin
+    upd_result = upd_entry;
+    upd_changes = 1'b0;
+    report_sub = {(LR_WORD_W + 2) {1'b0}};
+    report_diff = {(LR_OCC_W + 1) {1'b0}};
+    grant_diff = {(LR_OCC_W + 1) {1'b0}};
+    grant_sum = {(LR_WORD_W + 1) {1'b0}};
+    slot_word = {LR_RPT_SLOT_W{1'b0}};
+    slot_age = {LR_FTAG_W{1'b0}};
+    case (upd_kind)
+
+      // take a good report, less the grants of the frames after its tag
+      LR_RPT_OP_REPORT: begin
+        for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+          slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+          if (upd_payload[LR_RPT_PL_WANT_LSB+k] && slot_word[LR_RPT_SLOT_VALID] &&
+              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] ==
+               upd_payload[LR_RPT_PL_EXP_LSB+k*LR_FTAG_W+:LR_FTAG_W])) begin
+            report_sub = report_sub + {2'b00, slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W]};
+          end
+        end
+        report_diff = {1'b0, report_occ} - {{(LR_OCC_W - LR_WORD_W - 1) {1'b0}}, report_sub};
+        upd_result[LR_RPT_E_OCC_LSB+:LR_OCC_W] = report_diff[LR_OCC_W] ? {LR_OCC_W{1'b0}} :
+            report_diff[LR_OCC_W-1:0];
+        upd_result[LR_RPT_E_STAMP_LSB+:LR_FNUM_W] = upd_payload[LR_RPT_PL_STAMP_LSB+:LR_FNUM_W];
+        upd_result[LR_RPT_E_HOLD_LSB+:LR_RPT_E_HOLD_W] = {LR_RPT_E_HOLD_W{1'b0}};
+        upd_result[LR_RPT_E_STALE] = 1'b0;
+      end
+
+      // count a corrupted report
+      LR_RPT_OP_CORRUPT: begin
+        if (holdover != {LR_RPT_E_HOLD_W{1'b1}}) begin
+          upd_result[LR_RPT_E_HOLD_LSB+:LR_RPT_E_HOLD_W] = holdover + 1'b1;
+        end
+      end
+
+      // take a replayed grant off the occupancy and record it
+      LR_RPT_OP_GRANT: begin
+        grant_diff = {1'b0, occupancy} - {{(LR_OCC_W - LR_WORD_W + 1) {1'b0}}, grant_size};
+        upd_result[LR_RPT_E_OCC_LSB+:LR_OCC_W] = grant_diff[LR_OCC_W] ? {LR_OCC_W{1'b0}} :
+            grant_diff[LR_OCC_W-1:0];
+        slot_word = upd_entry[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+        if (slot_word[LR_RPT_SLOT_VALID] &&
+            (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == grant_tag)) begin
+          grant_sum = {1'b0, slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W]} + {1'b0, grant_size};
+          slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_sum[LR_WORD_W] ?
+              {LR_WORD_W{1'b1}} : grant_sum[LR_WORD_W-1:0];
+        end else begin
+          slot_word[LR_RPT_SLOT_VALID] = 1'b1;
+          slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] = grant_tag;
+          slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_size;
+        end
+        upd_result[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = slot_word;
+      end
+
+      // mark old entries stale and drop history older than four frames
+      default: begin
+        if (age[LR_FNUM_W-1] && !stale) begin
+          upd_result[LR_RPT_E_STALE] = 1'b1;
+          upd_changes = 1'b1;
+        end
+        for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+          slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+          slot_age  = upd_used_tag - slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W];
+          if (upd_used_tag_valid && slot_word[LR_RPT_SLOT_VALID] && (slot_age > 4'd3)) begin
+            upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_VALID] = 1'b0;
+            upd_changes = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+endmodule
