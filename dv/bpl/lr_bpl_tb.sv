@@ -113,7 +113,7 @@ module lr_bpl_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (bpl_wr_en) begin
+    if (rst_n && bpl_wr_en) begin
       last_write_cycle = cycle;
       if (bpl_wr_port != plan_port[LR_PORT_W-1:0] || bpl_wr_kind != plan_kind[0]) begin
         stray_writes = stray_writes + 1;
@@ -121,13 +121,14 @@ module lr_bpl_tb;
       map_entry[bpl_wr_addr]  = bpl_wr_data;
       map_writes[bpl_wr_addr] = map_writes[bpl_wr_addr] + 1;
     end
-    if (bpl_done) begin
+    if (rst_n && bpl_done) begin
       done_count = done_count + 1;
       done_cycle = cycle;
       done_len = bpl_done_len;
       done_ok = bpl_done_ok;
       done_port = bpl_done_port;
       done_kind = bpl_done_kind;
+      if (!bpl_done_ok) $display("plan of port %0d aborted at cycle %0d", bpl_done_port, cycle);
     end
   end
 

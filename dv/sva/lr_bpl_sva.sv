@@ -1,0 +1,285 @@
+// Burst planner checks
+module lr_bpl_sva #(
+    parameter integer NPORT = 4,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256,
+    parameter integer GL_DEPTH = 1024,
+    parameter integer LINK_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NPORT-1:0] co,
+    input logic asg_plan_start,
+    input logic [1:0] asg_plan_port,
+    input logic asg_plan_kind,
+    input logic asg_gr_valid,
+    input logic [56:0] asg_gr_data,
+    input logic asg_plan_end,
+    input logic bpl_busy,
+    input logic bpl_wr_en,
+    input logic [8:0] bpl_wr_addr,
+    input logic [53:0] bpl_wr_data,
+    input logic bpl_done,
+    input logic bpl_done_kind,
+    input logic [9:0] bpl_done_len,
+    input logic bpl_done_ok,
+    input logic [1:0] plan_state,
+    input logic [1:0] plan_port,
+    input logic plan_kind,
+    input logic skip,
+    input logic ram_write,
+    input logic ram_read,
+    input logic [LINK_W:0] free_entries,
+    input logic write_first,
+    input logic [9:0] write_overhead,
+    input logic [3:0] walk_state,
+    input logic [9:0] walk_count,
+    input logic move_past,
+    input logic place_whole,
+    input logic [16:0] room,
+    input logic [16:0] layout_end,
+    input logic [16:0] layout_eighth_start
+);
+
+  localparam integer FRAME_WORDS = 38880;
+  localparam [1:0] T_IDLE = 2'd0;
+  localparam [1:0] T_INGEST = 2'd1;
+  localparam [3:0] W_REC = 4'd4;
+  localparam [3:0] W_OPEN = 4'd5;
+  localparam [3:0] W_PLACE = 4'd6;
+  localparam [3:0] W_LAY_A = 4'd1;
+
+  // descriptor fields
+  logic [15:0] write_start;
+  logic [15:0] write_size;
+  assign write_start = bpl_wr_data[25:10];
+  assign write_size  = bpl_wr_data[41:26];
+
+  // cut-off of the plan's port
+  logic co_plan;
+  assign co_plan = co[plan_port];
+
+  // input protocol
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> !bpl_busy)
+  else $error("asg_plan_start while bpl_busy");
+  a_record_in_plan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    asg_gr_valid |-> (plan_state == T_INGEST) || skip)
+  else $error("grant record outside a plan");
+  a_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> !asg_gr_data[56])
+  else $error("window grant record, not planned in this release");
+  a_anchor_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    asg_gr_valid && asg_gr_data[53:52] == 2'd0 |-> asg_gr_data[51:36] == 16'd0)
+  else $error("anchored words without a spread");
+
+  // plan end
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bpl_done |=> !bpl_done)
+  else $error("bpl_done longer than one cycle");
+  a_busy_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) bpl_busy ##1 !bpl_busy |-> $past(bpl_done))
+  else $error("bpl_busy fell without bpl_done");
+  a_abort_length :
+  assert property (@(posedge clk) disable iff (!rst_n) bpl_done && !bpl_done_ok |-> bpl_done_len == 0)
+  else $error("aborted plan with a length");
+  a_fallback_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) bpl_done && bpl_done_kind |-> bpl_done_ok)
+  else $error("fallback-kind plan aborted");
+  a_abort_at_co :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_state != T_IDLE && plan_kind == 1'b0 && co_plan |=> bpl_done && !bpl_done_ok)
+  else $error("map-kind plan not aborted at co");
+  a_no_write_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) bpl_wr_en |-> plan_state != T_IDLE)
+  else $error("descriptor write outside a plan");
+
+  // limits, asserted rather than trimmed
+  a_grant_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(walk_count) <= NGRANT && 32'(bpl_done_len) <= NGRANT)
+  else $error("more than %0d descriptors", NGRANT);
+  a_list_space :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_entries) <= GL_DEPTH)
+  else $error("grant list overflow");
+  a_list_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_read))
+  else $error("grant list written and read in one cycle");
+  a_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpl_wr_en |-> 32'(write_start) + 32'(write_size) <= FRAME_WORDS && write_size != 0)
+  else $error("descriptor at %0d size %0d crosses the frame end", write_start, write_size);
+  a_overhead_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpl_wr_en && write_first |-> write_start >= 16'(write_overhead))
+  else $error("burst overhead before word 0");
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bpl_busy, bpl_wr_en, bpl_done}))
+  else $error("planner control unknown");
+
+  // windows of the whole map, checked at the end of the plan
+  logic [15:0] map_start[NGRANT];
+  logic [15:0] map_size[NGRANT];
+  logic map_first[NGRANT];
+  logic [9:0] map_overhead[NGRANT];
+  logic map_checked;
+  logic map_order_ok;
+  logic map_window_ok;
+  integer map_bursts;
+  integer map_failed_index;
+
+  always_ff @(posedge clk) begin
+    if (bpl_wr_en) begin
+      map_start[bpl_wr_addr] <= write_start;
+      map_size[bpl_wr_addr] <= write_size;
+      map_first[bpl_wr_addr] <= write_first;
+      map_overhead[bpl_wr_addr] <= write_overhead;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_checked <= 1'b0;
+      map_order_ok <= 1'b1;
+      map_window_ok <= 1'b1;
+      map_bursts <= 0;
+      map_failed_index <= -1;
+    end else begin
+      map_checked <= 1'b0;
+      if (bpl_done && bpl_done_ok) begin
+        automatic integer prev_end = 0;
+        automatic integer bursts = 0;
+        automatic logic   order_ok = 1'b1;
+        automatic logic   window_ok = 1'b1;
+        automatic integer failed = -1;
+        for (int i = 0; i < NGRANT; i++) begin
+          if (i < bpl_done_len) begin
+            if (i > 0 && map_start[i] <= map_start[i-1]) begin
+              order_ok = 1'b0;
+              if (failed < 0) failed = i;
+            end
+            if (map_first[i]) begin
+              bursts++;
+              if (32'(map_start[i]) < prev_end + 32'(map_overhead[i])) begin
+                window_ok = 1'b0;
+                if (failed < 0) failed = i;
+              end
+            end else if (i == 0 || 32'(map_start[i]) != prev_end) begin
+              window_ok = 1'b0;
+              if (failed < 0) failed = i;
+            end
+            prev_end = 32'(map_start[i]) + 32'(map_size[i]);
+          end
+        end
+        map_checked <= 1'b1;
+        map_order_ok <= order_ok;
+        map_window_ok <= window_ok;
+        map_bursts <= bursts;
+        map_failed_index <= failed;
+      end
+    end
+  end
+
+  a_map_order :
+  assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_order_ok)
+  else $error("start words not strictly increasing at entry %0d", map_failed_index);
+  a_map_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_window_ok)
+  else $error("burst windows overlap at entry %0d", map_failed_index);
+  a_burst_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_bursts <= NBURST)
+  else $error("%0d burst windows, more than %0d", map_bursts, NBURST);
+
+  // cover points, counted and reported at the end of the run
+  integer n_split = 0;
+  integer n_split_at_edge = 0;
+  integer n_move_past = 0;
+  integer n_collision = 0;
+  integer n_abort = 0;
+  integer n_empty = 0;
+  integer n_full_grants = 0;
+  integer n_full_bursts = 0;
+
+  c_split :
+  cover property (@(posedge clk) walk_state == W_PLACE && !place_whole && room != 0);
+  c_split_at_edge :
+  cover property (@(posedge clk) walk_state == W_PLACE && !place_whole && room == 0);
+  c_move_past :
+  cover property (@(posedge clk) (walk_state == W_REC || walk_state == W_OPEN) && move_past && room != 0);
+  c_cluster_collision :
+  cover property (@(posedge clk) walk_state == W_LAY_A && layout_end > layout_eighth_start);
+  c_abort :
+  cover property (@(posedge clk) bpl_done && !bpl_done_ok);
+  c_empty :
+  cover property (@(posedge clk) bpl_done && bpl_done_ok && bpl_done_len == 0);
+  c_full_grants :
+  cover property (@(posedge clk) bpl_done && 32'(bpl_done_len) == NGRANT);
+  c_full_bursts :
+  cover property (@(posedge clk) map_checked && map_bursts == NBURST);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (walk_state == W_PLACE && !place_whole && room != 0) n_split <= n_split + 1;
+      if (walk_state == W_PLACE && !place_whole && room == 0)
+        n_split_at_edge <= n_split_at_edge + 1;
+      if ((walk_state == W_REC || walk_state == W_OPEN) && move_past && room != 0)
+        n_move_past <= n_move_past + 1;
+      if (walk_state == W_LAY_A && layout_end > layout_eighth_start) n_collision <= n_collision + 1;
+      if (bpl_done && !bpl_done_ok) n_abort <= n_abort + 1;
+      if (bpl_done && bpl_done_ok && bpl_done_len == 0) n_empty <= n_empty + 1;
+      if (bpl_done && 32'(bpl_done_len) == NGRANT) n_full_grants <= n_full_grants + 1;
+      if (map_checked && map_bursts == NBURST) n_full_bursts <= n_full_bursts + 1;
+    end
+  end
+
+  final begin
+    $display(
+        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d",
+        n_split, n_split_at_edge, n_move_past, n_collision, n_abort, n_empty, n_full_grants,
+        n_full_bursts);
+  end
+
+endmodule
+
+bind lr_bpl lr_bpl_sva #(
+    .NPORT(NPORT),
+    .NGRANT(NGRANT),
+    .NBURST(NBURST),
+    .GL_DEPTH(GL_DEPTH),
+    .LINK_W(LINK_W)
+) u_bpl_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .co(co),
+    .asg_plan_start(asg_plan_start),
+    .asg_plan_port(asg_plan_port),
+    .asg_plan_kind(asg_plan_kind),
+    .asg_gr_valid(asg_gr_valid),
+    .asg_gr_data(asg_gr_data),
+    .asg_plan_end(asg_plan_end),
+    .bpl_busy(bpl_busy),
+    .bpl_wr_en(bpl_wr_en),
+    .bpl_wr_addr(bpl_wr_addr),
+    .bpl_wr_data(bpl_wr_data),
+    .bpl_done(bpl_done),
+    .bpl_done_kind(bpl_done_kind),
+    .bpl_done_len(bpl_done_len),
+    .bpl_done_ok(bpl_done_ok),
+    .plan_state(st_q),
+    .plan_port(plan_port_q),
+    .plan_kind(plan_kind_q),
+    .skip(skip_q),
+    .ram_write(ing_ram_we),
+    .ram_read(walk_ram_rd),
+    .free_entries(ing_free),
+    .write_first(walk_wr_first),
+    .write_overhead(walk_wr_oh),
+    .walk_state(u_walk.st_q),
+    .walk_count(u_walk.count_q),
+    .move_past(u_walk.move_past),
+    .place_whole(u_walk.place_whole),
+    .room(u_walk.avail_q),
+    .layout_end(u_walk.prev_end_q),
+    .layout_eighth_start(u_walk.eighth_start[u_walk.lay_eighth_q])
+);
