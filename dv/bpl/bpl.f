@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/include
++incdir+dv/model
 rtl/common/lr_spram.v
 rtl/bpl/lr_bpl_ingest.v
 rtl/bpl/lr_bpl_walk.v

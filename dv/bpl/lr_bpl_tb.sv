@@ -5,6 +5,13 @@ module lr_bpl_tb;
   `include "lr_defs.vh"
   `include "lr_tb_check.svh"
 
+  // reference model of the planner
+  localparam integer MDL_NALLOC = 1024;
+  localparam integer MDL_NONU = 256;
+  localparam integer MDL_NGRANT = 512;
+  localparam integer MDL_NBURST = 256;
+  `include "lr_model_bpl.svh"
+
   localparam integer NPORT = 4;
   localparam integer NONU = 256;
   localparam integer NGRANT = 512;
@@ -96,6 +103,7 @@ module lr_bpl_tb;
   integer stray_writes;
   integer plan_port;
   integer plan_kind;
+  integer plan_bank;
 
   // plan end observed
   integer cycle = 0;
@@ -245,6 +253,7 @@ module lr_bpl_tb;
       stray_writes = 0;
       plan_port = port;
       plan_kind = kind;
+      plan_bank = bank;
       done_before = done_count;
       last_write_cycle = -1;
 
@@ -370,6 +379,33 @@ module lr_bpl_tb;
       if (tb_errors == errors_before) begin
         $display("%s: %0d descriptors match, %0d cycles after asg_plan_end", name, nexp,
                  plan_cycles);
+      end
+      check_model(name, plan_port, plan_bank);
+    end
+  endtask
+
+  // compare the map with the reference model's plan of the same records
+  integer model_plans = 0;
+  task automatic check_model(input string name, input integer port, input integer bank);
+    integer index;
+    integer errors_before;
+    begin
+      errors_before = tb_errors;
+      for (index = 0; index < nrec; index++) begin
+        mp_rec[index] = pack_rec(index);
+      end
+      mp_rec_count = nrec;
+      mp_pcfg = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
+      mp_plan();
+      tb_check(done_ok == 1 && done_len == mp_len, $sformatf(
+               "%s: length %0d, model %0d", name, done_len, mp_len));
+      for (index = 0; index < mp_len && index < NGRANT; index++) begin
+        tb_check(map_entry[index] == mp_entry[index], $sformatf(
+                 "%s: entry %0d is %h, model %h", name, index, map_entry[index], mp_entry[index]));
+      end
+      model_plans++;
+      if (tb_errors == errors_before) begin
+        $display("%s: %0d descriptors match the model, %0d burst windows", name, mp_len, mp_bursts);
       end
     end
   endtask
@@ -930,9 +966,11 @@ module lr_bpl_tb;
       make_random(port, bank, style);
       drive_plan(port, kind, bank, ($urandom_range(0, 2) == 0) ? 3 : 0, 0, -1);
       check_invariants($sformatf("random plan %0d style %0d", plan, style), port, bank);
+      check_model($sformatf("random plan %0d style %0d", plan, style), port, bank);
     end
     $display("longest plan %0d cycles after asg_plan_end, largest %0d descriptors",
              max_plan_cycles, max_plan_len);
+    $display("%0d plans compared with the reference model", model_plans);
     tb_finish();
   end
 
