@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import hashlib
 import os
 import re
 import shutil
@@ -206,22 +207,53 @@ def judge(log_path, code):
     return True, "passed"
 
 
-def run_test(test, root, build_root, build_jobs):
-    workdir = os.path.join(build_root, test.name)
+class Compiles:
+    """Share one compiled image among tests with the same simulator, top and sources."""
+
+    def __init__(self, build_root):
+        self.build_root = build_root
+        self.lock = threading.Lock()
+        self.entries = {}
+
+    def key(self, test, root):
+        incdirs, defines, files = flatten_filelist(test.filelist, root)
+        text = "\n".join([test.sim, test.top] + incdirs + defines + files)
+        return f"{test.top}_{test.sim}_{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+    def build(self, test, root, build_jobs):
+        """Compile once per key; return the run command, or an error text."""
+        key = self.key(test, root)
+        with self.lock:
+            entry = self.entries.setdefault(key, {"lock": threading.Lock(), "result": None})
+        with entry["lock"]:
+            if entry["result"] is None:
+                workdir = os.path.join(self.build_root, "_compile", key)
+                shutil.rmtree(workdir, ignore_errors=True)
+                os.makedirs(workdir)
+                command, run = compile_command(test, root, workdir, build_jobs)
+                log = os.path.join(workdir, "compile.log")
+                code, _ = run_logged(command, log, COMPILE_TIMEOUT, workdir)
+                if code != 0:
+                    reason = "compile time-out" if code is None else "compile error"
+                    entry["result"] = (None, f"{reason}, see {os.path.relpath(log, root)}")
+                else:
+                    entry["result"] = (run[: len(run) - len(test.args)], None)
+        return entry["result"]
+
+
+def run_test(test, root, compiles, build_jobs):
+    workdir = os.path.join(compiles.build_root, test.name)
     shutil.rmtree(workdir, ignore_errors=True)
     os.makedirs(workdir)
     start = time.monotonic()
     try:
-        command, run = compile_command(test, root, workdir, build_jobs)
+        run, problem = compiles.build(test, root, build_jobs)
     except FileListError as error:
         return False, f"file list: {error}", time.monotonic() - start
-    compile_log = os.path.join(workdir, "compile.log")
-    code, _ = run_logged(command, compile_log, COMPILE_TIMEOUT, workdir)
-    if code != 0:
-        reason = "compile time-out" if code is None else "compile error"
-        return False, f"{reason}, see {os.path.relpath(compile_log, root)}", time.monotonic() - start
+    if problem:
+        return False, problem, time.monotonic() - start
     run_log = os.path.join(workdir, "run.log")
-    code, _ = run_logged(run, run_log, test.timeout, workdir)
+    code, _ = run_logged(run + test.args, run_log, test.timeout, workdir)
     passed, reason = judge(run_log, code)
     if not passed:
         reason += f", see {os.path.relpath(run_log, root)}"
@@ -271,16 +303,32 @@ def main():
         return 1
 
     jobs = max(1, min(options.jobs, len(tests)))
-    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
-    os.makedirs(options.build, exist_ok=True)
-    say(f"running {len(tests)} tests, {jobs} at a time")
+    build_root = os.path.abspath(options.build)
+    compiles = Compiles(build_root)
+    try:
+        images = len({compiles.key(test, root) for test in tests})
+    except FileListError:
+        images = len(tests)
+    build_jobs = max(1, (os.cpu_count() or 1) // min(jobs, images))
+    os.makedirs(build_root, exist_ok=True)
+    say(f"running {len(tests)} tests from {images} compiled images, {jobs} at a time")
 
     results = {}
     finished = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # queue the first test of every image ahead of the rest, so that
+        # workers compile different images instead of waiting on one
+        firsts, repeats, keys = [], [], set()
+        for test in tests:
+            try:
+                key = compiles.key(test, root)
+            except FileListError:
+                key = test.name
+            (repeats if key in keys else firsts).append(test)
+            keys.add(key)
         futures = {
-            pool.submit(run_test, test, root, os.path.abspath(options.build), build_jobs): test
-            for test in tests
+            pool.submit(run_test, test, root, compiles, build_jobs): test
+            for test in firsts + repeats
         }
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
