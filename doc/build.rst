@@ -1,0 +1,204 @@
+Build and verification flow
+===========================
+
+Every check of the block is a make target that calls the standard tools:
+Verilator and slang for lint, Yosys with ``read_slang`` for elaboration,
+Verilator and Icarus Verilog for simulation, SymbiYosys for proofs and the
+OpenROAD flow for synthesis and layout. Build output goes under ``build/``
+only, in one folder per target. You run the CI set with ``bash .ci/run``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - In CI
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang on lr_top at full size, at
+       ``NPORT=2 NALLOC=8``, and at full size with ``SYNTHESIS`` defined
+     - yes
+   * - ``make elab``
+     - Yosys reads the design with ``SYNTHESIS`` defined, at full size and
+       at 2x8, and checks for latches, undriven and multiply driven nets
+       and combinational loops
+     - yes
+   * - ``make test``
+     - compiles and runs every registered test, in parallel
+     - yes
+   * - ``make mutants``
+     - runs every row of the mutant table against its test
+     - once the table has rows
+   * - ``make formal``
+     - runs every proof in ``dv/formal``
+     - not yet
+   * - ``make synth``
+     - OpenROAD flow synthesis of lr_top on ASAP7, with the standard cell
+       count checked against the limit of 120,000
+     - no
+   * - ``make pnr``
+     - the whole OpenROAD flow of lr_top, then the router and timing checks
+     - no
+
+Tools
+-----
+
+The flow expects Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with
+``read_slang``, slang, SymbiYosys and the OpenROAD flow with the asap7
+platform at ``$FLOW_HOME``. The CI script puts ``/usr/local/bin`` ahead of
+the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
+tool from Debian where one is packaged, and fails when a tool that cannot be
+installed (slang, a Yosys with ``read_slang``) is missing. Scripts set
+``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
+path.
+
+Tests
+-----
+
+A test is registered by one row in a ``tests.tsv`` table anywhere under
+``dv/``. Columns are tab separated and a line starting with ``#`` is a
+comment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - name
+     - unique test name, used for its folder in ``build/test``
+   * - sim
+     - ``verilator`` or ``icarus``
+   * - top
+     - top module of the testbench
+   * - file list
+     - ``.f`` file, relative to the repository root
+   * - args
+     - plusargs for the run, or ``-``
+   * - timeout
+     - wall-clock limit of the run in seconds
+   * - status
+     - ``ok``, or ``known`` for a test on the known-issue list
+
+A file list holds ``+incdir+DIR``, ``+define+NAME``, ``-f FILE`` and source
+paths, all relative to the repository root. Nested lists are expanded.
+
+Verilator builds with ``--binary --timing --assert -Wno-fatal --x-initial
+unique --x-assign unique -O2`` and adds every bound checker in ``dv/sva``.
+The run gets ``+verilator+rand+reset+2`` and a fixed seed, so every test
+starts from the same random initial state. Icarus builds with ``iverilog
+-g2012`` and runs under ``vvp``. Icarus has no concurrent assertions, so
+the files under ``dv/sva`` are left out of Icarus builds and the bound
+checkers run only in Verilator tests. Tests that share the simulator, top
+and sources share one compiled image.
+
+A test passes when its output has a line starting ``TEST PASSED``, no line
+starting ``ERROR``, ``TEST FAILED``, ``%Error`` or ``%Fatal``, it exits
+with status 0, and it finishes within its timeout. A compile error, a
+missing file, a crash or a time-out is a failure. A compile is given 20
+minutes on its own.
+
+The runner prints a line as each test finishes and closes with
+``N passed, N failed``. Tests marked ``known`` run and are reported on
+their own lines, and their result does not fail the target. The target
+fails when any other test fails or when no test outside the known-issue
+list ran. You select tests by name pattern or by ``dv`` folder::
+
+    make test TESTS='bpl_*'
+    make test UNIT=arb
+
+Logs are in ``build/test/<name>/run.log`` and
+``build/test/_compile/<image>/compile.log``.
+
+Lint and elaboration
+--------------------
+
+Lint fails on any Verilator warning that is not waived and on any slang
+warning. Waivers live only in ``rtl/lint/verilator.vlt``, each with its
+reason. The synthesis build lints the macro branch of the RAM wrapper with
+the macro simulation models from ``dv/macros`` in place of the macros.
+
+Elaboration reads the fakeram Liberty files of the platform as blackboxes,
+so the macro branch of the RAM wrapper is elaborated. It fails on a latch
+after ``proc``, on an undriven net that is read anywhere in the design, and
+on anything that ``check -assert`` reports after flattening (undriven or
+multiply driven nets and combinational loops). Driver conflicts are counted
+after clean-up only, because a loop variable shared by two always blocks
+shows as multiply driven before it. The report groups the problems by net,
+and the full lists are in ``build/elab``.
+
+RAM macros
+----------
+
+Under ``SYNTHESIS``, lr_spram maps an array of more than 4,096 bits onto
+ASAP7 fakeram macros and keeps smaller arrays in flops. A constant function
+of ``DEPTH`` and ``WIDTH`` picks the macro with the fewest bits, counting
+each tile as 8,192 bits more so that a few large macros win over many small
+ones. Macros are placed side by side for width, with unused columns tied
+low, and stacked for depth, with the address decoded into the chip enables
+and the read data selected by the row registered at the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Macros
+   * - 1024x32
+     - four fakeram7_256x32
+   * - 1024x64
+     - four fakeram_256x64
+   * - 512x54
+     - two fakeram_256x64
+   * - 2048x64
+     - two fakeram7_2048x39 side by side
+   * - 4096x60
+     - four fakeram7_2048x39, two by two
+   * - 4,096 bits or less
+     - flops
+
+The platform ships no simulation models of the macros, so ``dv/macros``
+holds models with a registered read, as the Liberty files describe. The
+wrapper tests (``spram_*``) run one random sequence on the behavioural and
+on the macro branch for each size above and compare both, cycle by cycle,
+with a reference array in the testbench.
+
+Synthesis and layout
+--------------------
+
+``syn/config.mk`` and ``syn/constraint.sdc`` drive the stock OpenROAD flow
+on asap7 at 400 MHz (2,500 ps), with the slang front end, ``-noabc``, the
+slow and fast corners (WC and BC) and the fakeram macros as additional
+LEF and Liberty files. Input and output delays have separate minimum and
+maximum values on every port. The sources come from ``rtl/lr_top.f``.
+
+``make synth`` runs the flow up to synthesis in ``build/synth`` and prints
+the standard cell count, without macros, against the limit of 120,000 from
+the report. It fails when the flow fails, the count is over the limit, the
+report has no cell count or cells are left unmapped.
+
+``make pnr`` runs the whole flow in ``build/pnr`` and then requires no
+router DRC violation and no negative setup or hold slack in the finishing
+metrics. Every missing metric fails the target.
+
+Proofs
+------
+
+``make formal`` runs each ``dv/formal/*.sby`` file with SymbiYosys in
+``build/formal`` and passes only when every task of every file ends in
+PASS. A failed, undecided or unknown result, a missing status file or an
+empty ``dv/formal`` folder fails the target.
+
+Mutants
+-------
+
+The mutant table and its scripts are described in the Mutants guide next
+to the table in ``dv/mutants``. ``make mutants`` closes with
+``N passed, N failed``, where passed means killed, and fails on a survivor
+that is not waived.
+
+CI
+--
+
+``bash .ci/run`` works from a fresh clone with an empty ``HOME`` and no
+input. It checks the tools, then runs ``make lint``, ``make elab`` and
+``make test``, and ``make mutants`` once the mutant table has rows. Every
+target runs even when an earlier one fails, and the script fails at the end
+when any of them failed.
