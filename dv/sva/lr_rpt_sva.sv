@@ -118,6 +118,7 @@ module lr_rpt_rmw_sva #(
     input logic [2:0] buf_cp_q,
     input logic [2:0] buf_rd_q,
     input logic [2:0] buf_tail_q,
+    input logic capture_q,
     input logic compute,
     input logic [$clog2(NALLOC)-1:0] compute_addr,
     input logic [E_W-1:0] compute_entry,
@@ -153,6 +154,13 @@ module lr_rpt_rmw_sva #(
       3'(buf_cp_q - buf_head_q) <= 3'(buf_rd_q - buf_head_q) &&
       3'(buf_rd_q - buf_head_q) <= 3'(buf_tail_q - buf_head_q) &&
       3'(buf_tail_q - buf_head_q) <= 3'd4);
+
+  // Forwarding is done at the capture only, which relies on every update
+  // computing in the cycle after its capture.
+  a_compute_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q |=> compute);
+  a_capture_before_compute :
+  assert property (@(posedge clk) disable iff (!rst_n) compute |-> $past(capture_q));
 
   // Every update must start from the result of the previous update of its
   // entry, whether or not that result has reached the SRAM.
@@ -229,6 +237,7 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .buf_cp_q(buf_cp_q),
     .buf_rd_q(buf_rd_q),
     .buf_tail_q(buf_tail_q),
+    .capture_q(capture_q),
     .compute(compute),
     .compute_addr(buf_addr_q[cp_idx]),
     .compute_entry(buf_entry_q[cp_idx]),

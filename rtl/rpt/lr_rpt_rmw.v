@@ -103,7 +103,6 @@ module lr_rpt_rmw #(
   wire [ADDR_W-1:0] ram_addr;
   wire [LR_RPT_E_W-1:0] ram_wdata;
 
-  integer i;
   integer rel;
   integer slot;
 
@@ -220,19 +219,14 @@ module lr_rpt_rmw #(
     end
   end
 
-  // Pass each result on to the younger updates of the same entry that
-  // already hold their data.
+  // Every update computes in the cycle after its entry is captured, so no
+  // update holds an entry while an older one is still to compute. Forwarding
+  // at the capture is therefore enough.
   always @(posedge clk) begin
     if (enqueue) begin
       buf_kind_q[tail_idx] <= enq_kind;
       buf_addr_q[tail_idx] <= enq_addr;
       buf_payload_q[tail_idx] <= op_payload;
-    end
-    for (i = 0; i < NBUF; i = i + 1) begin
-      if (compute && buf_got_q[head_idx+i[1:0]] && (i[2:0] > (buf_cp_q - buf_head_q)) &&
-          (i[2:0] < buf_count) && (buf_addr_q[head_idx+i[1:0]] == buf_addr_q[cp_idx])) begin
-        buf_entry_q[head_idx+i[1:0]] <= compute_result;
-      end
     end
     if (compute) begin
       buf_entry_q[cp_idx] <= compute_result;
