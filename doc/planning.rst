@@ -21,7 +21,9 @@ Plan interface
 --------------
 
 lr_asg opens a plan with ``asg_plan_start``, sends any number of records, one
-per cycle at most, and closes the plan with ``asg_plan_end`` in a later cycle.
+per cycle at most, and closes the plan with ``asg_plan_end``. The first record
+can come in the cycle of ``asg_plan_start``, and ``asg_plan_end`` can come
+with the last record, or with ``asg_plan_start`` when the plan has no record.
 lr_bpl accepts every record without backpressure. lr_asg must not open a plan
 while ``bpl_busy`` is high.
 
@@ -268,8 +270,29 @@ of list are kept:
   flops while the records arrive.
 
 After ``asg_plan_end`` and the drain of the record pipeline, the cluster starts
-are computed in two cycles per eighth. The walk then follows the ONU order. A
-regular grant takes two cycles, one read of the list and one placement. When
-the walk passes an obstacle, the cluster's list is walked from its tail, with
-start words computed back from the cluster end, at two cycles per anchored
-grant.
+are computed, in one cycle for an empty eighth and two for an eighth with a
+cluster. The walk then follows the ONU order. A regular grant takes two
+cycles, one read of the list and one placement. When the walk passes an
+obstacle, the cluster's list is walked from its tail, with start words
+computed back from the cluster end, at two cycles per anchored grant.
+
+Plan time
+---------
+
+The time from ``asg_plan_end`` to ``bpl_done`` is about 14 cycles, plus one
+cycle per anchor cluster, two cycles per descriptor and two to three cycles
+per obstacle that the walk passes. The unit tests (``make test``, tests
+``bpl_seed1_vl`` and ``bpl_seed2_vl``) print it for every plan.
+
+=======================================================  =================
+Plan                                                     Cycles after end
+=======================================================  =================
+empty                                                    14
+one ONU with 200 allocations                             414
+23 descriptors, 8 clusters, one split and two moves      92
+512 grants in 256 bursts                                 1,038
+=======================================================  =================
+
+The grant-list RAM holds one entry per record with words plus one reserved
+entry per ONU with a regular burst, at most 768 entries within the grant and
+burst limits. The bound checker asserts that it never overflows.

@@ -104,6 +104,7 @@ module lr_bpl_tb;
   integer plan_port;
   integer plan_kind;
   integer plan_bank;
+  bit tight = 0;
 
   // plan end observed
   integer cycle = 0;
@@ -265,23 +266,41 @@ module lr_bpl_tb;
       asg_plan_bank = bank[0];
       asg_plan_frame = asg_plan_frame + 1'b1;
       start_cycle = cycle;
+
+      // A tight plan sends its first record and, when it has none, its end
+      // in the start cycle, and its end with its last record.
+      if (tight && nrec > 0) begin
+        asg_gr_valid = 1'b1;
+        asg_gr_data  = pack_rec(0);
+        asg_plan_end = nrec == 1;
+      end else if (tight) begin
+        asg_plan_end = 1'b1;
+      end
+      end_cycle = cycle;
       @(posedge clk);
       #1;
       asg_plan_start = 1'b0;
       asg_plan_port  = $urandom;
       asg_plan_bank  = $urandom;
+      asg_gr_valid   = 1'b0;
+      asg_plan_end   = 1'b0;
 
       // send the records, one per cycle at most
       fork
         begin
-          for (index = 0; index < nrec; index++) begin
+          for (index = tight ? 1 : 0; index < nrec; index++) begin
             asg_gr_valid = 1'b1;
             asg_gr_data  = pack_rec(index);
+            if (tight && index == nrec - 1) begin
+              asg_plan_end = 1'b1;
+              end_cycle = cycle;
+            end
             @(posedge clk);
             #1;
             asg_gr_valid = 1'b0;
+            asg_plan_end = 1'b0;
             asg_gr_data  = $urandom;
-            if (gaps != 0) begin
+            if (gaps != 0 && index < nrec - 1) begin
               idle = $urandom_range(0, gaps);
               repeat (idle) begin
                 @(posedge clk);
@@ -289,11 +308,13 @@ module lr_bpl_tb;
               end
             end
           end
-          asg_plan_end = 1'b1;
-          end_cycle = cycle;
-          @(posedge clk);
-          #1;
-          asg_plan_end = 1'b0;
+          if (!tight) begin
+            asg_plan_end = 1'b1;
+            end_cycle = cycle;
+            @(posedge clk);
+            #1;
+            asg_plan_end = 1'b0;
+          end
         end
         begin
           if (abort_at >= 0) begin
@@ -897,6 +918,10 @@ module lr_bpl_tb;
       clear_plan();
       drive_plan(1, LR_JOB_MAP, 0, 0, 0, -1);
       check_exact("empty plan");
+      tight = 1;
+      drive_plan(3, LR_JOB_MAP, 1, 0, 0, -1);
+      check_exact("empty plan, end with start");
+      tight = 0;
       add_rec(3, 3, 0, 0, 0, 0, 1, 1);
       add_rec(4, 4, 0, 0, 0, LR_SPREAD_4, 0, 0);
       drive_plan(2, LR_JOB_FALLBACK, 1, 2, 0, -1);
@@ -950,6 +975,9 @@ module lr_bpl_tb;
     case_simple();
     case_anchors(0, LR_JOB_MAP, 0, 0, 0, -1, "anchors, split and move");
     case_anchors(3, LR_JOB_MAP, 1, 3, 0, -1, "anchors with record gaps");
+    tight = 1;
+    case_anchors(2, LR_JOB_MAP, 0, 0, 0, -1, "anchors, records from the start cycle");
+    tight = 0;
     case_collide();
     case_one_onu();
     case_limits();
@@ -964,10 +992,12 @@ module lr_bpl_tb;
       kind  = ($urandom_range(0, 4) == 0) ? LR_JOB_FALLBACK : LR_JOB_MAP;
       scramble_profiles();
       make_random(port, bank, style);
+      tight = $urandom_range(0, 3) == 0;
       drive_plan(port, kind, bank, ($urandom_range(0, 2) == 0) ? 3 : 0, 0, -1);
       check_invariants($sformatf("random plan %0d style %0d", plan, style), port, bank);
       check_model($sformatf("random plan %0d style %0d", plan, style), port, bank);
     end
+    tight = 0;
     $display("longest plan %0d cycles after asg_plan_end, largest %0d descriptors",
              max_plan_cycles, max_plan_len);
     $display("%0d plans compared with the reference model", model_plans);

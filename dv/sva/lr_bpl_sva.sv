@@ -65,7 +65,7 @@ module lr_bpl_sva #(
   else $error("asg_plan_start while bpl_busy");
   a_record_in_plan :
   assert property (@(posedge clk) disable iff (!rst_n)
-    asg_gr_valid |-> (plan_state == T_INGEST) || skip)
+    asg_gr_valid |-> (plan_state == T_INGEST) || skip || asg_plan_start)
   else $error("grant record outside a plan");
   a_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> !asg_gr_data[56])

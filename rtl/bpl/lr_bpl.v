@@ -125,7 +125,7 @@ module lr_bpl #(
 
   wire plan_open = asg_plan_start && (st_q == T_IDLE);
   wire abort = (st_q != T_IDLE) && (plan_kind_q == LR_JOB_MAP) && co_hit;
-  wire ing_valid = asg_gr_valid && (st_q == T_INGEST);
+  wire ing_valid = asg_gr_valid && ((st_q == T_INGEST) || plan_open);
   wire walk_start = (st_q == T_DRAIN) && ing_idle && !abort;
 
   // overheads of the plan's profiles
@@ -165,7 +165,7 @@ module lr_bpl #(
         case (st_q)
           T_IDLE: begin
             if (plan_open) begin
-              st_q <= T_INGEST;
+              st_q <= asg_plan_end ? T_DRAIN : T_INGEST;
               plan_port_q <= asg_plan_port;
               plan_kind_q <= asg_plan_kind;
             end

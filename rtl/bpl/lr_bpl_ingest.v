@@ -176,7 +176,7 @@ module lr_bpl_ingest #(
         cnt_q[i] <= {LR_GCNT_W{1'b0}};
       end
     end else if (ing_clear) begin
-      s0_valid_q <= 1'b0;
+      s0_valid_q <= ing_valid;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
