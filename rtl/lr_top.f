@@ -13,5 +13,7 @@ rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v
 rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
+rtl/map/lr_map_reader.v
+rtl/map/lr_map_port.v
 rtl/map/lr_map.v
 rtl/top/lr_top.v

@@ -1,0 +1,805 @@
+// lr_map unit testbench
+`timescale 1ns / 1ps
+
+module lr_map_tb;
+
+  localparam integer NPORT = 2;
+  localparam integer NONU = 16;
+  localparam integer NGRANT = 512;
+
+  `include "lr_defs.vh"
+  `include "lr_tb_check.svh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  logic [NPORT-1:0] fs = '0;
+  logic [NPORT-1:0] co = '0;
+  logic bpl_wr_en = 1'b0;
+  logic [LR_PORT_W-1:0] bpl_wr_port = '0;
+  logic bpl_wr_kind = 1'b0;
+  logic [LR_GIDX_W-1:0] bpl_wr_addr = '0;
+  logic [LR_ME_W-1:0] bpl_wr_data = '0;
+  logic bpl_done = 1'b0;
+  logic [LR_PORT_W-1:0] bpl_done_port = '0;
+  logic bpl_done_kind = 1'b0;
+  logic [LR_GCNT_W-1:0] bpl_done_len = '0;
+  logic bpl_done_ok = 1'b0;
+  logic [NPORT-1:0] csr_flip = '0;
+  logic [NPORT*NONU-1:0] csr_onu_en = '1;
+  logic [NPORT*LR_FNUM_W-1:0] csr_frame_num = '0;
+  logic [NPORT-1:0] gd_ready_drv = '0;
+  wire [NPORT-1:0] gd_ready;
+  logic [NPORT-1:0] map_rp_ready = '0;
+
+  wire [NPORT-1:0] gd_valid;
+  wire [NPORT*LR_GD_W-1:0] gd_data;
+  wire [NPORT-1:0] map_rp_valid;
+  wire [NPORT*LR_RP_W-1:0] map_rp_data;
+  wire [NPORT-1:0] map_replay_busy;
+  wire [NPORT-1:0] map_co_valid;
+  wire [NPORT-1:0] map_co_used;
+  wire [NPORT-1:0] map_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] map_ev_data;
+  wire [NPORT-1:0] map_standby_busy;
+
+  lr_map #(
+      .NPORT (NPORT),
+      .NONU  (NONU),
+      .NGRANT(NGRANT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fs(fs),
+      .co(co),
+      .bpl_wr_en(bpl_wr_en),
+      .bpl_wr_port(bpl_wr_port),
+      .bpl_wr_kind(bpl_wr_kind),
+      .bpl_wr_addr(bpl_wr_addr),
+      .bpl_wr_data(bpl_wr_data),
+      .bpl_done(bpl_done),
+      .bpl_done_port(bpl_done_port),
+      .bpl_done_kind(bpl_done_kind),
+      .bpl_done_len(bpl_done_len),
+      .bpl_done_ok(bpl_done_ok),
+      .csr_flip(csr_flip),
+      .csr_onu_en(csr_onu_en),
+      .csr_frame_num(csr_frame_num),
+      .gd_valid(gd_valid),
+      .gd_ready(gd_ready),
+      .gd_data(gd_data),
+      .map_rp_valid(map_rp_valid),
+      .map_rp_ready(map_rp_ready),
+      .map_rp_data(map_rp_data),
+      .map_replay_busy(map_replay_busy),
+      .map_co_valid(map_co_valid),
+      .map_co_used(map_co_used),
+      .map_ev_valid(map_ev_valid),
+      .map_ev_data(map_ev_data),
+      .map_standby_busy(map_standby_busy)
+  );
+
+  integer cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // in a race, port 0 holds the end-of-map until a chosen cycle
+  logic race_on = 1'b0;
+  integer race_hold = 0;
+  integer race_offset = 0;
+  integer race_accept = -1;
+  integer race_co = -1;
+  wire race_ready = !(gd_valid[0] && gd_data[LR_GD_EOM]) || (cycle == race_accept);
+  assign gd_ready = {gd_ready_drv[NPORT-1:1], race_on ? race_ready : gd_ready_drv[0]};
+
+  typedef logic [LR_ME_W-1:0] entry_t;
+
+  // ---------------------------------------------------------------------
+  // Planner model: one plan at a time, one entry per cycle with gaps
+
+  typedef struct {
+    integer port;
+    logic   kind;
+    integer frame;
+    integer not_before;
+    entry_t content[$];
+  } plan_t;
+
+  plan_t plan_queue[$];
+  plan_t plan_now;
+  logic plan_active = 1'b0;
+  integer plan_addr = 0;
+  integer plan_gap_pct = 20;
+  logic plan_abort = 1'b0;
+  logic [NPORT-1:0] flip_due = '0;
+  logic fb_plan_open[NPORT];
+
+  // random map entry of a given ONU
+  function automatic entry_t make_entry(input integer onu, input integer index);
+    entry_t entry;
+    entry = '0;
+    entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = $urandom_range(0, 1023);
+    entry[LR_ME_START_LSB+:LR_WORD_W] = index * 64 + $urandom_range(0, 31);
+    entry[LR_ME_SIZE_LSB+:LR_WORD_W] = $urandom_range(1, 2000);
+    entry[LR_ME_PROF_LSB+:LR_PROF_W] = $urandom_range(0, 3);
+    entry[LR_ME_RREQ] = $urandom_range(0, 1);
+    entry[LR_ME_PLOAM] = $urandom_range(0, 1);
+    entry[LR_ME_ONU_LSB+:LR_ONU_W] = onu;
+    return entry;
+  endfunction
+
+  // queue a plan of a given length and ONU mask
+  task automatic queue_plan(input integer p, input logic kind, input integer length,
+                            input logic [NONU-1:0] onus, input integer delay);
+    plan_t  plan;
+    integer onu;
+    plan.port = p;
+    plan.kind = kind;
+    plan.frame = frame_count[p];
+    plan.not_before = cycle + delay;
+    plan.content = {};
+    for (int i = 0; i < length; i++) begin
+      do onu = $urandom_range(0, NONU - 1); while (!onus[onu]);
+      plan.content.push_back(make_entry(onu, i));
+    end
+    plan_queue.push_back(plan);
+  endtask
+
+  // run the planner, called once per clock edge
+  task automatic planner_step;
+    bpl_wr_en <= 1'b0;
+    bpl_done  <= 1'b0;
+    if (!plan_active) begin
+      for (int i = 0; i < plan_queue.size(); i++) begin
+        plan_t plan;
+        plan = plan_queue[i];
+        if (!plan_active && plan.not_before <= cycle &&
+            (plan.kind == LR_JOB_MAP ? !map_replay_busy[plan.port] : !map_standby_busy[plan.port])) begin
+          plan_now = plan;
+          plan_queue.delete(i);
+          plan_active = 1'b1;
+          plan_addr   = 0;
+          plan_abort  = 1'b0;
+          break;
+        end
+      end
+    end
+    if (plan_active) begin
+      if (plan_now.kind == LR_JOB_MAP && co[plan_now.port]) plan_abort = 1'b1;
+      if (plan_abort || plan_addr == plan_now.content.size()) begin
+        bpl_done <= 1'b1;
+        bpl_done_port <= plan_now.port[LR_PORT_W-1:0];
+        bpl_done_kind <= plan_now.kind;
+        bpl_done_len <= plan_now.content.size();
+        bpl_done_ok <= !plan_abort;
+        plan_active = 1'b0;
+        plan_done(plan_now, !plan_abort);
+      end else if ($urandom_range(0, 99) >= plan_gap_pct) begin
+        bpl_wr_en   <= 1'b1;
+        bpl_wr_port <= plan_now.port[LR_PORT_W-1:0];
+        bpl_wr_kind <= plan_now.kind;
+        bpl_wr_addr <= plan_addr[LR_GIDX_W-1:0];
+        bpl_wr_data <= plan_now.content[plan_addr];
+        plan_addr++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scoreboard state per port
+
+  entry_t fb_active[NPORT][$];
+  entry_t fb_standby[NPORT][$];
+  integer frame_count[NPORT];
+  logic armed[NPORT];
+
+  // plan finished in the last cycle, checked against the cut-off next cycle
+  logic done_stage[NPORT];
+  logic done_seen[NPORT];
+  logic done_seen_ok[NPORT];
+  logic done_seen_kind[NPORT];
+  entry_t done_content[NPORT][$];
+
+  // pending map of the frame
+  logic pend[NPORT];
+  integer pend_ready[NPORT];
+  logic pend_started[NPORT];
+  entry_t pend_content[NPORT][$];
+  logic [NONU-1:0] pend_filter[NPORT];
+  integer eom_cycle[NPORT];
+
+  // expected emission in progress
+  logic emit_active[NPORT];
+  logic emit_fallback[NPORT];
+  entry_t emit_expect[NPORT][$];
+  integer emit_index[NPORT];
+  logic fb_start_due[NPORT];
+  logic [LR_GD_W-1:0] held_data[NPORT];
+  logic held_valid[NPORT];
+
+  // verdict, event and replays
+  logic verdict_due[NPORT];
+  logic verdict_used[NPORT];
+  logic event_due[NPORT];
+  logic event_late[NPORT];
+  integer event_tag[NPORT];
+  logic replay_due[NPORT];
+  logic replay_used[NPORT];
+  entry_t replay_map[NPORT][$];
+  logic [NONU-1:0] replay_filter_used[NPORT];
+  integer replay_tag[NPORT];
+  entry_t replay_expect[NPORT][$];
+  integer replay_last_count[NPORT][$];
+  integer replay_tags[NPORT][$];
+  integer replay_index[NPORT];
+
+  // statistics
+  integer stat_used = 0;
+  integer stat_fallback = 0;
+  integer stat_desc = 0;
+  integer stat_replay = 0;
+  integer stat_empty = 0;
+  integer stat_tie = 0;
+
+  initial begin
+    for (int p = 0; p < NPORT; p++) begin
+      frame_count[p] = 0;
+      armed[p] = 1'b0;
+      done_seen[p] = 1'b0;
+      done_stage[p] = 1'b0;
+      fb_plan_open[p] = 1'b0;
+      pend[p] = 1'b0;
+      pend_started[p] = 1'b0;
+      eom_cycle[p] = -100;
+      emit_active[p] = 1'b0;
+      fb_start_due[p] = 1'b0;
+      held_valid[p] = 1'b0;
+      verdict_due[p] = 1'b0;
+      event_due[p] = 1'b0;
+      replay_due[p] = 1'b0;
+      replay_index[p] = 0;
+    end
+  end
+
+  function automatic logic [NONU-1:0] enables(input integer p);
+    return csr_onu_en[p*NONU+:NONU];
+  endfunction
+
+  // kept entries of a map, or the single empty descriptor
+  function automatic void filter_map(input entry_t content[$], input logic [NONU-1:0] filter,
+                                     output entry_t kept[$]);
+    kept = {};
+    foreach (content[i]) begin
+      if (filter[content[i][LR_ME_ONU_LSB+:LR_ONU_W]]) kept.push_back(content[i]);
+    end
+  endfunction
+
+  // a plan has ended, seen by lr_map in the next cycle
+  task automatic plan_done(input plan_t plan, input logic ok);
+    done_stage[plan.port] = 1'b1;
+    done_seen_ok[plan.port] = ok;
+    done_seen_kind[plan.port] = plan.kind;
+    done_content[plan.port] = plan.content;
+  endtask
+
+  // start an expected emission
+  task automatic start_emission(input integer p, input logic fallback, input entry_t content[$]);
+    entry_t kept[$];
+    filter_map(content, enables(p), kept);
+    emit_active[p] = 1'b1;
+    emit_fallback[p] = fallback;
+    emit_expect[p] = kept;
+    emit_index[p] = 0;
+    if (kept.size() == 0) stat_empty++;
+  endtask
+
+  // queue an expected replay
+  task automatic queue_replay(input integer p, input entry_t content[$],
+                              input logic [NONU-1:0] filter, input integer tag);
+    entry_t kept[$];
+    filter_map(content, filter, kept);
+    if (kept.size() == 0) kept.push_back('0);
+    foreach (kept[i]) replay_expect[p].push_back(kept[i]);
+    replay_last_count[p].push_back(kept.size());
+    replay_tags[p].push_back(tag);
+  endtask
+
+  // check one port in one cycle, before the clock edge
+  task automatic check_port(input integer p);
+    logic [LR_GD_W-1:0] data;
+    logic [LR_RP_W-1:0] record;
+    logic expect_busy;
+
+    data = gd_data[p*LR_GD_W+:LR_GD_W];
+
+    // delayed expectations from the previous cycle
+    tb_check(map_co_valid[p] == verdict_due[p], $sformatf(
+             "port %0d map_co_valid %0b", p, map_co_valid[p]));
+    if (verdict_due[p] && map_co_valid[p]) begin
+      tb_check(map_co_used[p] == verdict_used[p], $sformatf(
+               "port %0d map_co_used %0b, expected %0b", p, map_co_used[p], verdict_used[p]));
+    end
+    tb_check(map_ev_valid[p] == event_due[p], $sformatf(
+             "port %0d map_ev_valid %0b", p, map_ev_valid[p]));
+    if (event_due[p] && map_ev_valid[p]) begin
+      logic [LR_EV_W-1:0] event_data;
+      event_data = map_ev_data[p*LR_EV_W+:LR_EV_W];
+      tb_check(
+          event_data[LR_EV_CODE_LSB+:4] == LR_EV_FALLBACK && event_data[LR_EV_FTAG_LSB+:4] == event_tag[p][3:0] &&
+                   event_data[LR_EV_INDEX_LSB+:LR_ALLOC_W] == 0 && event_data[LR_EV_AUX_LSB+:14] == {13'd0, event_late[p]},
+          $sformatf("port %0d fallback event %h", p, event_data));
+    end
+    verdict_due[p] = 1'b0;
+    event_due[p]   = 1'b0;
+
+    // the fallback emission and a fallback replay sample the enables now
+    if (fb_start_due[p]) begin
+      start_emission(p, 1'b1, fb_active[p]);
+      fb_start_due[p] = 1'b0;
+    end
+    if (replay_due[p]) begin
+      queue_replay(p, replay_map[p], replay_used[p] ? replay_filter_used[p] : enables(p),
+                   replay_tag[p]);
+      replay_due[p] = 1'b0;
+    end
+
+    // a built map is complete in the cycle after bpl_done unless it meets the cut-off
+    if (done_seen[p]) begin
+      if (done_seen_kind[p] == LR_JOB_FALLBACK) begin
+        tb_check(done_seen_ok[p], "fallback plans never end aborted");
+        fb_standby[p] = done_content[p];
+        flip_due[p] = 1'b1;
+        fb_plan_open[p] = 1'b0;
+      end else if (done_seen_ok[p] && armed[p] && !co[p]) begin
+        pend[p] = 1'b1;
+        pend_ready[p] = cycle + 1;
+        pend_started[p] = 1'b0;
+        pend_content[p] = done_content[p];
+        eom_cycle[p] = -100;
+        armed[p] = 1'b0;
+      end
+      done_seen[p] = 1'b0;
+    end
+    if (done_stage[p]) begin
+      done_seen[p]  = 1'b1;
+      done_stage[p] = 1'b0;
+    end
+
+    // no descriptor in the cut-off cycle
+    if (co[p])
+      tb_check(!gd_valid[p], $sformatf("port %0d descriptor offered in the cut-off cycle", p));
+
+    // a held descriptor stays until accepted
+    if (held_valid[p] && !co[p]) begin
+      tb_check(gd_valid[p] && data == held_data[p], $sformatf(
+               "port %0d descriptor changed before it was accepted", p));
+    end
+
+    // start a built map when the emitter is free
+    if (!co[p] && !emit_active[p] && pend[p] && !pend_started[p] && pend_ready[p] <= cycle) begin
+      start_emission(p, 1'b0, pend_content[p]);
+      pend_started[p] = 1'b1;
+      pend_filter[p]  = enables(p);
+    end
+
+    // compare every accepted descriptor
+    if (gd_valid[p] && gd_ready[p]) begin
+      if (!emit_active[p]) begin
+        tb_error($sformatf("port %0d unexpected descriptor %h", p, data));
+      end else begin
+        entry_t want;
+        logic   want_last;
+        want_last = (emit_index[p] + 1 >= emit_expect[p].size());
+        want = (emit_expect[p].size() == 0) ? '0 : emit_expect[p][emit_index[p]];
+        tb_check(data == {want_last, want[LR_GD_EOM-1:0]}, $sformatf(
+                 "port %0d descriptor %0d is %h, expected %h",
+                 p,
+                 emit_index[p],
+                 data,
+                 {
+                   want_last, want[LR_GD_EOM-1:0]
+                 }
+                 ));
+        stat_desc++;
+        emit_index[p]++;
+        if (want_last) begin
+          emit_active[p] = 1'b0;
+          if (!emit_fallback[p]) eom_cycle[p] = cycle;
+        end
+      end
+    end
+    held_valid[p] = gd_valid[p] && !gd_ready[p];
+    held_data[p] = data;
+
+    // replay records in order, with the frame tag and one last flag
+    record = map_rp_data[p*LR_RP_W+:LR_RP_W];
+    if (map_rp_valid[p] && map_rp_ready[p]) begin
+      if (replay_expect[p].size() == 0) begin
+        tb_error($sformatf("port %0d unexpected replay record %h", p, record));
+      end else begin
+        logic want_last;
+        want_last = (replay_index[p] + 1 == replay_last_count[p][0]);
+        tb_check(
+            record[LR_ME_W-1:0] == replay_expect[p][0] && record[LR_RP_LAST] == want_last &&
+                     record[LR_RP_FTAG_LSB+:LR_FTAG_W] == replay_tags[p][0][3:0],
+            $sformatf(
+            "port %0d replay record %0d is %h, expected %h last %0b tag %0d",
+            p,
+            replay_index[p],
+            record,
+            replay_expect[p][0],
+            want_last,
+            replay_tags[p][0]
+            ));
+        void'(replay_expect[p].pop_front());
+        stat_replay++;
+        replay_index[p]++;
+        if (want_last) begin
+          replay_index[p] = 0;
+          void'(replay_last_count[p].pop_front());
+          void'(replay_tags[p].pop_front());
+        end
+      end
+    end
+
+    // replay busy from the cut-off until the last record is accepted
+    expect_busy = co[p] || replay_due[p] || replay_expect[p].size() != 0 ||
+        (map_rp_valid[p] && map_rp_ready[p] && record[LR_RP_LAST]);
+    tb_check(map_replay_busy[p] == expect_busy, $sformatf(
+             "port %0d map_replay_busy %0b, expected %0b", p, map_replay_busy[p], expect_busy));
+
+    // frame start opens the window for the next map
+    if (fs[p]) begin
+      armed[p] = 1'b1;
+    end
+
+    // cut-off verdict, from the observed end-of-map
+    if (co[p]) begin
+      logic used;
+      used = pend[p] && pend_started[p] && eom_cycle[p] >= 0 && eom_cycle[p] <= cycle - 2;
+      if (pend[p] && eom_cycle[p] == cycle - 1) stat_tie++;
+      verdict_due[p] = 1'b1;
+      verdict_used[p] = used;
+      event_due[p] = !used;
+      event_late[p] = pend[p];
+      event_tag[p] = frame_count[p] + 1;
+      emit_active[p] = 1'b0;
+      held_valid[p] = 1'b0;
+      fb_start_due[p] = !used;
+      replay_due[p] = 1'b1;
+      replay_used[p] = used;
+      replay_tag[p] = frame_count[p] + 1;
+      replay_map[p] = used ? pend_content[p] : fb_active[p];
+      replay_filter_used[p] = pend_filter[p];
+      if (used) stat_used++;
+      else stat_fallback++;
+      pend[p]  = 1'b0;
+      armed[p] = 1'b0;
+      for (int i = plan_queue.size() - 1; i >= 0; i--) begin
+        if (plan_queue[i].port == p && plan_queue[i].kind == LR_JOB_MAP) plan_queue.delete(i);
+      end
+    end
+  endtask
+
+  // drive frame state and the flip in the cycle after FS
+  task automatic frame_step;
+    for (int p = 0; p < NPORT; p++) begin
+      csr_flip[p] <= 1'b0;
+      if (fs[p]) begin
+        frame_count[p]++;
+        csr_frame_num[p*LR_FNUM_W+:LR_FNUM_W] <= frame_count[p][LR_FNUM_W-1:0];
+        if (flip_due[p]) begin
+          entry_t swap[$];
+          csr_flip[p] <= 1'b1;
+          swap = fb_active[p];
+          fb_active[p] = fb_standby[p];
+          fb_standby[p] = swap;
+          flip_due[p] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // framer and replay consumer backpressure
+  integer ready_pct = 70;
+  integer rp_ready_pct = 70;
+  task automatic ready_step;
+    for (int p = 0; p < NPORT; p++) begin
+      gd_ready_drv[p] <= $urandom_range(0, 99) < ready_pct;
+      map_rp_ready[p] <= $urandom_range(0, 99) < rp_ready_pct;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NPORT; p++) check_port(p);
+      if (race_on) begin
+        if (race_accept < 0 && gd_valid[0] && gd_data[LR_GD_EOM] && emit_active[0] && !emit_fallback[0]) begin
+          race_accept = cycle + 3 + race_hold;
+          race_co = race_accept + race_offset;
+        end
+        co[0] <= (cycle + 1 == race_co);
+      end
+      frame_step();
+      planner_step();
+      ready_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus
+
+  task automatic step(input integer count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic pulse_fs(input integer p);
+    @(posedge clk);
+    fs[p] <= 1'b1;
+    @(posedge clk);
+    fs[p] <= 1'b0;
+  endtask
+
+  task automatic pulse_co(input integer p);
+    @(posedge clk);
+    co[p] <= 1'b1;
+    @(posedge clk);
+    co[p] <= 1'b0;
+  endtask
+
+  task automatic set_enable(input integer p, input integer onu, input logic value);
+    @(posedge clk);
+    csr_onu_en[p*NONU+onu] <= value;
+  endtask
+
+  // wait until the pending map has been sent
+  task automatic wait_sent(input integer p);
+    integer guard;
+    guard = 0;
+    while (!(pend[p] && eom_cycle[p] >= 0) && guard < 20000) begin
+      step(1);
+      guard++;
+    end
+    tb_check(guard < 20000, $sformatf("port %0d map was never sent", p));
+  endtask
+
+  // wait for the replay and the emission to drain
+  task automatic wait_quiet(input integer p);
+    integer guard;
+    guard = 0;
+    while ((map_replay_busy[p] || emit_active[p] || plan_active || plan_queue.size() != 0) && guard < 20000) begin
+      step(1);
+      guard++;
+    end
+    tb_check(guard < 20000, $sformatf("port %0d did not go quiet", p));
+    step(3);
+  endtask
+
+  // one frame: FS, a map plan, CO after the map went out
+  task automatic normal_frame(input integer p, input integer length);
+    pulse_fs(p);
+    queue_plan(p, LR_JOB_MAP, length, '1, 2);
+    wait_sent(p);
+    step($urandom_range(2, 20));
+    pulse_co(p);
+    wait_quiet(p);
+  endtask
+
+  // build a new fallback map and flip to it at the next FS
+  task automatic new_fallback(input integer p, input integer length, input logic [NONU-1:0] onus);
+    fb_plan_open[p] = 1'b1;
+    queue_plan(p, LR_JOB_FALLBACK, length, onus, 0);
+    while (plan_queue.size() != 0 || plan_active) step(1);
+    step(2);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed scenarios
+
+  task automatic run_directed;
+    integer count_before;
+
+    $display("normal frames with backpressure");
+    for (int i = 0; i < 4; i++) normal_frame(0, $urandom_range(1, 40));
+    normal_frame(1, 12);
+
+    $display("empty map");
+    normal_frame(0, 0);
+
+    $display("full 512-entry map");
+    ready_pct = 100;
+    normal_frame(1, 512);
+    ready_pct = 70;
+
+    $display("fallback after a map that was never built");
+    count_before = stat_fallback;
+    pulse_fs(0);
+    step(30);
+    pulse_co(0);
+    wait_quiet(0);
+    tb_check(stat_fallback == count_before + 1, "missing map gives the fallback");
+    normal_frame(0, 10);
+
+    $display("new fallback map and flip");
+    new_fallback(0, 6, '1);
+    normal_frame(0, 8);
+    count_before = stat_fallback;
+    pulse_fs(0);
+    step(5);
+    pulse_co(0);
+    wait_quiet(0);
+    tb_check(stat_fallback == count_before + 1, "the new fallback map is sent");
+
+    $display("early cut-off before the map is complete");
+    pulse_fs(1);
+    queue_plan(1, LR_JOB_MAP, 60, '1, 2);
+    while (!(plan_active && plan_addr > 10)) step(1);
+    pulse_co(1);
+    wait_quiet(1);
+    normal_frame(1, 9);
+    normal_frame(1, 3);
+
+    $display("early cut-off while the map is in emission");
+    ready_pct = 20;
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 40, '1, 2);
+    while (!(emit_active[0] && !emit_fallback[0] && emit_index[0] > 3)) step(1);
+    pulse_co(0);
+    ready_pct = 70;
+    wait_quiet(0);
+    normal_frame(0, 7);
+    normal_frame(0, 15);
+
+    $display("ONU disabled before emission of a built map");
+    pulse_fs(1);
+    queue_plan(1, LR_JOB_MAP, 30, '1, 40);
+    set_enable(1, 3, 1'b0);
+    set_enable(1, 7, 1'b0);
+    wait_sent(1);
+    pulse_co(1);
+    wait_quiet(1);
+    set_enable(1, 3, 1'b1);
+    set_enable(1, 7, 1'b1);
+
+    $display("ONU disabled while a map is in emission");
+    ready_pct = 20;
+    pulse_fs(1);
+    queue_plan(1, LR_JOB_MAP, 40, '1, 2);
+    while (!(emit_active[1] && emit_index[1] > 2)) step(1);
+    set_enable(1, 5, 1'b0);
+    ready_pct = 70;
+    wait_sent(1);
+    pulse_co(1);
+    wait_quiet(1);
+    normal_frame(1, 20);
+    set_enable(1, 5, 1'b1);
+
+    $display("only ONU of the fallback map disabled");
+    new_fallback(1, 5, 16'h0100);
+    normal_frame(1, 4);
+    set_enable(1, 8, 1'b0);
+    count_before = stat_empty;
+    pulse_fs(1);
+    step(3);
+    pulse_co(1);
+    wait_quiet(1);
+    tb_check(stat_empty == count_before + 1,
+             "emptied fallback map is sent as one empty descriptor");
+    set_enable(1, 8, 1'b1);
+    normal_frame(1, 6);
+  endtask
+
+  // cut-off at every offset around the accepted end-of-map
+  task automatic run_race;
+    $display("cut-off race around the end-of-map");
+    for (int offset = -2; offset <= 3; offset++) begin
+      for (int hold = 0; hold <= 2; hold++) begin
+        integer used_count;
+        integer guard;
+        used_count = stat_used;
+        race_hold = hold;
+        race_offset = offset;
+        race_accept = -1;
+        race_co = -1;
+        race_on <= 1'b1;
+        pulse_fs(0);
+        queue_plan(0, LR_JOB_MAP, $urandom_range(1, 6), '1, 2);
+        guard = 0;
+        while (!(race_co >= 0 && cycle > race_co + 2) && guard < 5000) begin
+          step(1);
+          guard++;
+        end
+        tb_check(guard < 5000, "race did not complete");
+        race_on <= 1'b0;
+        tb_check((stat_used == used_count + 1) == (offset >= 2), $sformatf(
+                 "cut-off %0d cycles after the end-of-map gives used %0b",
+                 offset,
+                 stat_used != used_count
+                 ));
+        wait_quiet(0);
+      end
+    end
+  endtask
+
+  // random frames on both ports
+  task automatic run_random(input integer frames);
+    integer next_fs[NPORT];
+    integer next_co[NPORT];
+    integer done_frames;
+    for (int p = 0; p < NPORT; p++) begin
+      next_fs[p] = cycle + $urandom_range(5, 200);
+      next_co[p] = -1;
+    end
+    done_frames = 0;
+    while (done_frames < frames) begin
+      @(posedge clk);
+      for (int p = 0; p < NPORT; p++) begin
+        fs[p] <= 1'b0;
+        co[p] <= 1'b0;
+        if (next_co[p] < 0 && cycle >= next_fs[p]) begin
+          fs[p] <= 1'b1;
+          case ($urandom_range(
+              0, 3
+          ))
+            0: next_co[p] = cycle + $urandom_range(3, 150);
+            default: next_co[p] = cycle + $urandom_range(150, 600);
+          endcase
+          queue_plan(p, LR_JOB_MAP, ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 60), '1,
+                     $urandom_range(1, 40));
+        end else if (next_co[p] >= 0 && cycle >= next_co[p]) begin
+          co[p] <= 1'b1;
+          next_co[p] = -1;
+          next_fs[p] = cycle + $urandom_range(3, 200);
+          done_frames++;
+        end
+        if ($urandom_range(0, 199) == 0)
+          csr_onu_en[p*NONU+$urandom_range(0, NONU-1)] <= $urandom_range(0, 3) != 0;
+        if ($urandom_range(0, 1999) == 0 && !flip_due[p] && !fb_plan_open[p]) begin
+          logic [NONU-1:0] onus;
+          onus = $urandom_range(1, 16'hffff);
+          fb_plan_open[p] = 1'b1;
+          queue_plan(p, LR_JOB_FALLBACK, $urandom_range(0, 12), onus, 0);
+        end
+      end
+      ready_pct = $urandom_range(0, 9) == 0 ? 10 : 75;
+    end
+    @(posedge clk);
+    fs <= '0;
+    co <= '0;
+    for (int p = 0; p < NPORT; p++) wait_quiet(p);
+  endtask
+
+  initial begin
+    string  test_name;
+    integer seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("lr_map_tb: test %s, seed %0d", test_name, seed);
+
+    step(3);
+    rst_n <= 1'b1;
+    step(3);
+
+    case (test_name)
+      "directed": run_directed();
+      "race": run_race();
+      "random": run_random(300);
+      default: tb_error($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display(
+        "used %0d, fallback %0d, descriptors %0d, replay records %0d, empty maps %0d, ties %0d",
+        stat_used, stat_fallback, stat_desc, stat_replay, stat_empty, stat_tie);
+    tb_check(stat_used > 0 && stat_replay > 0, "maps were used and replayed");
+    tb_finish();
+  end
+
+  // cycle watchdog
+  initial begin
+    #(2.5 * 2000000);
+    tb_error("watchdog expired");
+    tb_finish();
+  end
+
+endmodule

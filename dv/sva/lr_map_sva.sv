@@ -1,0 +1,138 @@
+// Map region, emission and replay checks
+module lr_map_sva #(
+    parameter integer GD_W   = 47,
+    parameter integer RP_W   = 59,
+    parameter integer ADDR_W = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic co,
+    input logic gd_valid,
+    input logic gd_ready,
+    input logic [GD_W-1:0] gd_data,
+    input logic rp_valid,
+    input logic rp_ready,
+    input logic [RP_W-1:0] rp_data,
+    input logic wr_en,
+    input logic [1:0] wr_region,
+    input logic emit_start,
+    input logic emit_busy,
+    input logic [1:0] emit_region,
+    input logic rp_start,
+    input logic rp_busy,
+    input logic [1:0] rp_region,
+    input logic rp_ram_req,
+    input logic rp_ram_gnt,
+    input logic [ADDR_W-1:0] rp_ram_addr,
+    input logic co_valid
+);
+
+  logic gd_eom;
+  logic rp_last;
+  assign gd_eom  = gd_data[GD_W-1];
+  assign rp_last = rp_data[RP_W-1];
+
+  // track one emission from its start to its end-of-map or cut-off
+  logic emitting_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) emitting_q <= 1'b0;
+    else if (co) emitting_q <= 1'b0;
+    else if (emit_start) emitting_q <= 1'b1;
+    else if (gd_valid && gd_ready && gd_eom) emitting_q <= 1'b0;
+  end
+
+  // track the replay read order
+  logic replaying_q;
+  logic first_read_q;
+  logic [ADDR_W-1:0] last_addr_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replaying_q  <= 1'b0;
+      first_read_q <= 1'b0;
+      last_addr_q  <= '0;
+    end else begin
+      if (rp_start) begin
+        replaying_q  <= 1'b1;
+        first_read_q <= 1'b1;
+      end else if (rp_valid && rp_ready && rp_last) begin
+        replaying_q <= 1'b0;
+      end
+      if (rp_ram_req && rp_ram_gnt) begin
+        first_read_q <= 1'b0;
+        last_addr_q  <= rp_ram_addr;
+      end
+    end
+  end
+
+  // descriptors and replay records hold until accepted; a cut-off may drop a descriptor
+  a_gd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gd_valid && !gd_ready |=> co || (gd_valid && $stable(
+      gd_data
+  )));
+  a_rp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_valid && !rp_ready |=> rp_valid && $stable(
+      rp_data
+  ));
+  a_gd_co :
+  assert property (@(posedge clk) disable iff (!rst_n) co |-> !gd_valid);
+
+  // one end-of-map per emitted map and nothing outside an emission
+  a_gd_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_valid |-> emitting_q);
+  a_emit_start :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_start |-> !emitting_q);
+  a_emit_end :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_valid && gd_ready && gd_eom |=> !emitting_q);
+
+  // no write to a region in emission or in replay
+  a_write_emit :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !(emit_busy && wr_region == emit_region));
+  a_write_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !(rp_busy && wr_region == rp_region));
+
+  // replay records in region order, one last record per replay
+  a_rp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_ram_req && rp_ram_gnt |-> (first_read_q ? rp_ram_addr == '0 : rp_ram_addr == last_addr_q + 1'b1));
+  a_rp_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_valid |-> replaying_q);
+  a_rp_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_start |-> !replaying_q);
+
+  // one verdict per cut-off
+  a_co_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) co |=> co_valid);
+  a_co_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) co_valid |-> $past(co));
+
+endmodule
+
+bind lr_map_port lr_map_sva #(
+    .GD_W  (LR_GD_W),
+    .RP_W  (LR_RP_W),
+    .ADDR_W(ADDR_W)
+) u_lr_map_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .co(co),
+    .gd_valid(gd_valid),
+    .gd_ready(gd_ready),
+    .gd_data(gd_data),
+    .rp_valid(rp_valid),
+    .rp_ready(rp_ready),
+    .rp_data(rp_data),
+    .wr_en(wr_en),
+    .wr_region(map_wr_region),
+    .emit_start(emit_start),
+    .emit_busy(emit_busy),
+    .emit_region(emit_region),
+    .rp_start(rp_start),
+    .rp_busy(rp_busy),
+    .rp_region(rp_region),
+    .rp_ram_req(rp_ram_req),
+    .rp_ram_gnt(rp_ram_gnt),
+    .rp_ram_addr(rp_ram_addr),
+    .co_valid(co_valid)
+);
