@@ -63,11 +63,19 @@ Emission
 
 A built map is sent as soon as it is complete and the previous emission of the
 port has ended. An emission ends when its end-of-map descriptor is accepted, or
-at the port's cut-off. The emission reads the region in address order and
-presents one descriptor per cycle while ``gd_ready`` is high. A presented
-descriptor and its ``gd_valid`` are held until accepted, with one exception at
-cut-off, described below. The first descriptor is presented four cycles after
-the emission starts at the earliest.
+at the port's cut-off. The emission of a built map starts in the first cycle
+that meets all of these conditions:
+
+* it is at least two cycles after the ``bpl_done`` of the map;
+* it is after the cycle in which the previous emission's last descriptor was
+  accepted;
+* ``co[p]`` is low.
+
+The emission reads the region in address order, one entry per cycle from the
+cycle after it starts, and presents one descriptor per cycle while
+``gd_ready`` is high. A descriptor is presented two or three cycles after its
+entry is read. A presented descriptor and its ``gd_valid`` are held until
+accepted, with one exception at cut-off, described below.
 
 The descriptor is the map entry without its ONU field, plus the end-of-map
 flag. The end-of-map flag is set on the last descriptor sent and on no other.
@@ -124,9 +132,9 @@ ONU filter
 
 Emission drops every descriptor whose ONU is disabled in the ONU enable vector
 (``csr_onu_en``). The vector is sampled once per emission, in the cycle in
-which the emission starts, which is four or more cycles before the map's first
-descriptor is presented. For the fallback map this is the cycle after
-``co[p]``. A change of an enable after that cycle does not affect the map.
+which the emission starts, which comes before the map's first descriptor is
+presented. For the fallback map this is the cycle after ``co[p]``. A change of
+an enable after that cycle does not affect the map.
 
 The filter looks one entry ahead, so a descriptor is presented only when the
 next kept entry has been read or the end of the region has been reached. The
@@ -139,7 +147,8 @@ Replay
 ------
 
 After every cut-off lr_map replays the map used for frame n+1 on
-``map_rp_valid``, ``map_rp_ready`` and ``map_rp_data``. The used map is the
+``map_rp_valid``, ``map_rp_ready`` and ``map_rp_data``, starting in the cycle
+after ``co[p]``. The used map is the
 pending map when ``map_co_used`` is set and the active fallback region
 otherwise. The replay reads the region in address order and drops the same
 entries as the emission did, with the same sampled enable vector. When the
