@@ -47,7 +47,7 @@ which lr_top also delays by one register. A record transferred at the same
 rising edge at which a ``frame_start`` pin is sampled high, or later, is
 placed behind the barrier of that FS. The same holds for ``cutoff`` and the
 CO barrier. The record, the FS barrier and the CO barrier seen in one cycle
-form one FIFO entry (76 bits with the record), and they are applied in the
+form one FIFO entry (60 bits with the record), and they are applied in the
 order CO, FS, record. The interface specification does not allow both
 strobes of a port in one cycle.
 
@@ -87,8 +87,8 @@ FS barrier
   release is pending for that barrier. The barrier is removed in the cycle
   after ``arb_fs_release[p]`` when it is at the head. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
-  counted per port and each one removes the next FS barrier to reach the
-  head. ``rpt_fs_ready[p]`` may stay high for the cycle of the release
+  counted per port (up to 15 pending) and each one removes the next FS
+  barrier to reach the head. ``rpt_fs_ready[p]`` may stay high for the cycle of the release
   itself. Removing an FS barrier advances the port's ingest frame number by
   one. It is 0 after reset, so it equals the frame number of lr_csr at the
   time the records behind the barrier were transferred.
@@ -198,12 +198,14 @@ fill the other cycles, so a port completes at most one update every two
 cycles.
 
 An update reads its entry before the updates ahead of it have written theirs.
-The pipeline therefore forwards: when an update computes its result, that
-result replaces the entry held by every younger update of the same entry, and
-an update that receives its entry from the SRAM takes the result of the
-newest older update of the same entry that is still in the pipeline instead.
-Back-to-back updates on one entry thus give the same result as updates made
-one after the other.
+The pipeline therefore forwards. An update captures its entry in the cycle
+after its read and computes its result in the next cycle, in order. At the
+capture it takes, instead of the SRAM data, the result being computed in that
+cycle when it is for the same entry, or else the result of the newest older
+update of the same entry that is still in the pipeline. Because every update
+computes exactly one cycle after its capture, no older update can compute
+later, so this covers every case. Back-to-back updates on one entry thus give
+the same result as updates made one after the other.
 
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
@@ -216,10 +218,57 @@ Reset and initialization
 Reset empties every FIFO and pipeline, clears the pending release counts and
 the ingest frame numbers, and forgets v. The SRAM is not reset. After reset
 lr_rpt writes zero to every report table entry of every port in parallel,
-one entry per cycle, and then raises ``rpt_init_done``, 1,025 cycles after
-the block leaves reset. No report slice access is requested before that.
+one entry per cycle, and raises ``rpt_init_done`` at the 1,024th rising edge
+after reset (``NALLOC`` edges in reduced builds). No report slice access is requested before that.
 
 Strobes are taken into the FIFO from the first cycle after reset, because
 lr_arb releases every FS barrier and lr_map replays after every cut-off,
 also during initialization. They wait in the FIFO until ``rpt_init_done``.
 No status record is accepted before ``init_done``.
+
+Verification
+------------
+
+The unit testbench (``dv/rpt``) drives lr_rpt alone. It stands in for lr_arb
+and lr_asg with a job engine that runs one pass 1 at a time, drops a job that
+is still queued at its cut-off and aborts one that is in pass 1, and grants
+the report slice with a random delay and never during the port's pass 1. It
+stands in for lr_map with a replay driver. A reference model in the
+testbench applies records, barriers and replays in pin order with the rules
+above, using true frame numbers instead of the 16-bit stamp and four-slot
+history, and predicts the demand of every entry at every pass 1 read and the
+used-word and burst streams. Traffic is random on fixed seeds. The bound
+checkers in ``dv/sva/lr_rpt_sva.sv`` run in every Verilator test. The tests
+are run with ``make test UNIT=rpt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it covers
+   * - rpt_random_s1
+     - random records, strobes, replays and grant delays, 2 ports and 8 allocations
+   * - rpt_random_s2_resets
+     - the same with three resets in mid-traffic and bank flips
+   * - rpt_b2b
+     - traffic on two entries, with a check that each order of updates met back to back in the pipeline (report after report, grant, corrupted report and sweep, grant after report)
+   * - rpt_fifo_full
+     - an FS barrier held until the FIFO is full, a cut-off taken while full, the drop and the release
+   * - rpt_drop
+     - bursts of records ahead of FS barriers, so that dropped jobs release barriers that have not reached the head
+   * - rpt_wrap
+     - about 66,700 frames of 48 cycles, so that the stamp wraps, with aging on both sides of the 32,768 limit
+   * - rpt_hold
+     - the holdover count against its limit, and its clearing
+   * - rpt_tag
+     - the frame-tag correction of the worked example, and a record four frames behind
+   * - rpt_alias
+     - a history slot 16 frames old that must not count for the newest frame
+   * - rpt_first
+     - a record offered from the first cycle after each of two resets, and the ``rpt_init_done`` timing
+   * - rpt_full_size
+     - random traffic with 4 ports and 1,024 allocations, and a reset in mid-traffic
+
+The testbench runs under Verilator only. It was not run under Icarus.
+

@@ -857,6 +857,7 @@ module lr_rpt_tb #(
       "hold": run_hold();
       "tag": run_tag();
       "first": run_first();
+      "alias": run_alias();
       default: tb_error({"unknown test ", test_name});
     endcase
     print_summary();
@@ -1087,6 +1088,30 @@ module lr_rpt_tb #(
     directed_records[0].push_back(report(5, 400, 1, 0));
     wait_cycles(50);
     frame_and_check(5, 900, "report four frames behind counts as corrupted");
+    final_check();
+  endtask
+
+  // a history slot 16 frames old must not count for a new frame of its tag
+  task automatic run_alias();
+    logic [LR_RP_W-1:0] r = '0;
+    strobes_auto = 0;
+    records_auto = 0;
+    max_replay = 1;
+    zero_size_pct = 100;
+    aging_limit[0] = 1000;
+    hold_limit[0] = 10;
+    wait_init();
+    directed_records[0].push_back(report(6, 1000, 0, 0));
+    wait_cycles(50);
+    r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 6;
+    r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 500;
+    directed_replay[0].push_back(r);
+    frame_and_check(6, 1000, "report before the grant");
+    for (int f = 0; f < 16; f++) frame_manual(3 * NALLOC + 100);
+    // v is now frame 18, which has the tag of the granted frame 2
+    directed_records[0].push_back(report(6, 900, 1, 0));
+    wait_cycles(50);
+    frame_and_check(6, 900, "report one frame behind a frame without grants");
     final_check();
   endtask
 
