@@ -179,7 +179,7 @@ module lr_rpt_tb #(
 
   // ---------------------------------------------------------------------
   // reference model of the report state, applied in pin order
-  typedef struct {
+  typedef struct packed {
     int kind;  // 0 record, 1 FS, 2 CO
     logic [LR_ST_W-1:0] rec;
     int stamp;
@@ -800,6 +800,9 @@ module lr_rpt_tb #(
     end
     $display("demand checks %0d (%0d nonzero), early releases %0d", demand_checks, nonzero_demands,
              early_releases);
+    $display("longest sweep round %0d cycles", sweep_gap_max);
+    // the sweep must revisit every entry within two 50,000-cycle frames
+    tb_check(sweep_gap_max < 100000, "sweep round within two frames");
   endtask
 
   task automatic default_knobs();
@@ -841,6 +844,8 @@ module lr_rpt_tb #(
       jobs_aborted[p] = 0;
     end
     early_releases = 0;
+    sweep_gap_max = 0;
+    cycle_count = 0;
     demand_checks = 0;
     nonzero_demands = 0;
     quiet_cycles = 0;
@@ -1139,24 +1144,38 @@ module lr_rpt_tb #(
   endtask
 
   // observe update pairs that meet in an RMW pipeline
-  typedef struct {
+  typedef struct packed {
     int kind;
     int addr;
   } flight_t;
   flight_t flight[NPORT][$];
+  longint sweep_last[NPORT];
+  longint sweep_gap_max;
+  longint cycle_count;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   generate
     for (genvar gp = 0; gp < NPORT; gp++) begin : g_watch
       always @(posedge clk) begin
-        if (!rst_n) flight[gp].delete();
-        else begin
+        if (!rst_n) begin
+          flight[gp].delete();
+          sweep_last[gp] = cycle_count;
+        end else begin
+          if (dut.g_port[gp].u_port.u_rmw.sweep_insert &&
+              dut.g_port[gp].u_port.u_rmw.sweep_addr_q == '0) begin
+            if (cycle_count - sweep_last[gp] > sweep_gap_max) begin
+              sweep_gap_max = cycle_count - sweep_last[gp];
+            end
+            sweep_last[gp] = cycle_count;
+          end
           if (dut.g_port[gp].u_port.u_rmw.do_read) begin
             int kind;
             int addr;
             flight_t f;
             kind = int'(dut.g_port[gp].u_port.u_rmw.req_kind);
             addr = int'(dut.g_port[gp].u_port.u_rmw.ram_addr);
-            foreach (flight[gp][i])
+            for (int i = 0; i < flight[gp].size(); i++)
             if (flight[gp][i].addr == addr) pair_count[flight[gp][i].kind][kind]++;
             f.kind = kind;
             f.addr = addr;
