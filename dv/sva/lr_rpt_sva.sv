@@ -118,8 +118,8 @@ module lr_rpt_rmw_sva #(
     input logic [2:0] buf_cp_q,
     input logic [2:0] buf_rd_q,
     input logic [2:0] buf_tail_q,
-    input logic capture_q,
     input logic compute,
+    input logic [1:0] compute_idx_q,
     input logic [$clog2(NALLOC)-1:0] compute_addr,
     input logic [E_W-1:0] compute_entry,
     input logic [E_W-1:0] compute_result
@@ -155,12 +155,10 @@ module lr_rpt_rmw_sva #(
       3'(buf_rd_q - buf_head_q) <= 3'(buf_tail_q - buf_head_q) &&
       3'(buf_tail_q - buf_head_q) <= 3'd4);
 
-  // Forwarding is done at the capture only, which relies on every update
-  // computing in the cycle after its capture.
-  a_compute_after_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_q |=> compute);
-  a_capture_before_compute :
-  assert property (@(posedge clk) disable iff (!rst_n) compute |-> $past(capture_q));
+  // Forwarding is done at the capture only, which relies on the updates
+  // computing in order.
+  a_compute_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) compute |-> buf_cp_q[1:0] == compute_idx_q);
 
   // Every update must start from the result of the previous update of its
   // entry, whether or not that result has reached the SRAM.
@@ -237,9 +235,9 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .buf_cp_q(buf_cp_q),
     .buf_rd_q(buf_rd_q),
     .buf_tail_q(buf_tail_q),
-    .capture_q(capture_q),
     .compute(compute),
-    .compute_addr(buf_addr_q[cp_idx]),
-    .compute_entry(buf_entry_q[cp_idx]),
+    .compute_idx_q(compute_idx_q),
+    .compute_addr(compute_addr_q),
+    .compute_entry(compute_entry_q),
     .compute_result(compute_result)
 );

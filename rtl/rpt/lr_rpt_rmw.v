@@ -57,7 +57,6 @@ module lr_rpt_rmw #(
   reg [ADDR_W-1:0] buf_addr_q[0:NBUF-1];
   reg [LR_RPT_PL_W-1:0] buf_payload_q[0:NBUF-1];
   reg [LR_RPT_E_W-1:0] buf_entry_q[0:NBUF-1];
-  reg [NBUF-1:0] buf_got_q;
   reg [NBUF-1:0] buf_write_q;
 
   // pointers count modulo 2*NBUF so that full and empty differ
@@ -67,6 +66,14 @@ module lr_rpt_rmw #(
   reg [2:0] buf_tail_q;
   reg capture_q;
   reg [1:0] capture_idx_q;
+
+  // the update being computed, loaded at its capture
+  reg compute_q;
+  reg [1:0] compute_idx_q;
+  reg [1:0] compute_kind_q;
+  reg [ADDR_W-1:0] compute_addr_q;
+  reg [LR_RPT_PL_W-1:0] compute_payload_q;
+  reg [LR_RPT_E_W-1:0] compute_entry_q;
   reg pend_q;
   reg pend_write_q;
 
@@ -75,7 +82,6 @@ module lr_rpt_rmw #(
   reg [ADDR_W-1:0] sweep_addr_q;
 
   wire [1:0] head_idx;
-  wire [1:0] cp_idx;
   wire [1:0] rd_idx;
   wire [1:0] tail_idx;
   wire [2:0] buf_count;
@@ -107,7 +113,6 @@ module lr_rpt_rmw #(
   integer slot;
 
   assign head_idx = buf_head_q[1:0];
-  assign cp_idx = buf_cp_q[1:0];
   assign rd_idx = buf_rd_q[1:0];
   assign tail_idx = buf_tail_q[1:0];
   assign buf_count = buf_tail_q - buf_head_q;
@@ -190,13 +195,13 @@ module lr_rpt_rmw #(
       .ram_rdata(table_rdata)
   );
 
-  // compute the oldest update that holds its entry
-  assign compute = (buf_cp_q != buf_rd_q) && buf_got_q[cp_idx];
+  // compute every update in the cycle after its capture, in order
+  assign compute = compute_q;
 
   lr_rpt_update u_update (
-      .upd_entry(buf_entry_q[cp_idx]),
-      .upd_kind(buf_kind_q[cp_idx]),
-      .upd_payload(buf_payload_q[cp_idx]),
+      .upd_entry(compute_entry_q),
+      .upd_kind(compute_kind_q),
+      .upd_payload(compute_payload_q),
       .upd_frame(cur_frame),
       .upd_used_tag(used_tag),
       .upd_used_tag_valid(used_tag_valid),
@@ -214,7 +219,7 @@ module lr_rpt_rmw #(
         capture_entry = buf_entry_q[head_idx+rel[1:0]];
       end
     end
-    if (compute && (buf_addr_q[cp_idx] == buf_addr_q[capture_idx_q])) begin
+    if (compute && (compute_addr_q == buf_addr_q[capture_idx_q])) begin
       capture_entry = compute_result;
     end
   end
@@ -229,11 +234,15 @@ module lr_rpt_rmw #(
       buf_payload_q[tail_idx] <= op_payload;
     end
     if (compute) begin
-      buf_entry_q[cp_idx] <= compute_result;
-      buf_write_q[cp_idx] <= (buf_kind_q[cp_idx] != LR_RPT_OP_SWEEP) || compute_changes;
+      buf_entry_q[compute_idx_q] <= compute_result;
+      buf_write_q[compute_idx_q] <= (compute_kind_q != LR_RPT_OP_SWEEP) || compute_changes;
     end
     if (capture_q) begin
-      buf_entry_q[capture_idx_q] <= capture_entry;
+      compute_idx_q <= capture_idx_q;
+      compute_kind_q <= buf_kind_q[capture_idx_q];
+      compute_addr_q <= buf_addr_q[capture_idx_q];
+      compute_payload_q <= buf_payload_q[capture_idx_q];
+      compute_entry_q <= capture_entry;
     end
   end
 
@@ -244,22 +253,19 @@ module lr_rpt_rmw #(
       buf_cp_q <= 3'd0;
       buf_rd_q <= 3'd0;
       buf_tail_q <= 3'd0;
-      buf_got_q <= {NBUF{1'b0}};
       capture_q <= 1'b0;
       capture_idx_q <= 2'd0;
+      compute_q <= 1'b0;
     end else begin
       if (enqueue) begin
         buf_tail_q <= buf_tail_q + 3'd1;
-        buf_got_q[tail_idx] <= 1'b0;
       end
       if (do_read) begin
         buf_rd_q <= buf_rd_q + 3'd1;
         capture_idx_q <= rd_idx;
       end
       capture_q <= do_read;
-      if (capture_q) begin
-        buf_got_q[capture_idx_q] <= 1'b1;
-      end
+      compute_q <= capture_q;
       if (compute) begin
         buf_cp_q <= buf_cp_q + 3'd1;
       end

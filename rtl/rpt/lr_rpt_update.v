@@ -32,7 +32,7 @@ module lr_rpt_update (
   wire [1:0] grant_slot;
   wire [LR_FNUM_W-1:0] age;
 
-  reg [LR_WORD_W+1:0] report_sub;
+  reg [LR_RPT_NSLOT*LR_WORD_W-1:0] report_words;
   reg [LR_OCC_W:0] report_diff;
   reg [LR_OCC_W:0] grant_diff;
   reg [LR_WORD_W:0] grant_sum;
@@ -53,7 +53,7 @@ module lr_rpt_update (
   always @(*) begin
     upd_result = upd_entry;
     upd_changes = 1'b0;
-    report_sub = {(LR_WORD_W + 2) {1'b0}};
+    report_words = {(LR_RPT_NSLOT * LR_WORD_W) {1'b0}};
     report_diff = {(LR_OCC_W + 1) {1'b0}};
     grant_diff = {(LR_OCC_W + 1) {1'b0}};
     grant_sum = {(LR_WORD_W + 1) {1'b0}};
@@ -68,10 +68,15 @@ module lr_rpt_update (
           if (upd_payload[LR_RPT_PL_WANT_LSB+k] && slot_word[LR_RPT_SLOT_VALID] &&
               (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] ==
                upd_payload[LR_RPT_PL_EXP_LSB+k*LR_FTAG_W+:LR_FTAG_W])) begin
-            report_sub = report_sub + {2'b00, slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W]};
+            report_words[k*LR_WORD_W+:LR_WORD_W] = slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
           end
         end
-        report_diff = {1'b0, report_occ} - {{(LR_OCC_W - LR_WORD_W - 1) {1'b0}}, report_sub};
+
+        // one multi-operand subtraction, so that synthesis builds a carry-save tree
+        report_diff = {1'b0, report_occ} - {9'd0, report_words[0+:LR_WORD_W]} -
+            {9'd0, report_words[LR_WORD_W+:LR_WORD_W]} -
+            {9'd0, report_words[2*LR_WORD_W+:LR_WORD_W]} -
+            {9'd0, report_words[3*LR_WORD_W+:LR_WORD_W]};
         upd_result[LR_RPT_E_OCC_LSB+:LR_OCC_W] = report_diff[LR_OCC_W] ? {LR_OCC_W{1'b0}} :
             report_diff[LR_OCC_W-1:0];
         upd_result[LR_RPT_E_STAMP_LSB+:LR_FNUM_W] = upd_payload[LR_RPT_PL_STAMP_LSB+:LR_FNUM_W];
