@@ -254,14 +254,17 @@ either check is rejected with an event and takes no part in the map.
 Implementation
 --------------
 
-Records go into a 1,024-entry grant-list RAM with one write each. Three kinds
-of list are kept:
+Records go into a 1,024-entry grant-list RAM with one write each. The planner
+keeps the following lists and sums:
 
-* One regular list per ONU, linked forward. The first record of an ONU takes a
-  free entry and reserves the following entry for its successor. Each later
-  record of the ONU is written into the reserved entry and reserves a new one.
-  Per-ONU flops hold the reserved entry and a seen flag, and a table in flops
-  holds the first entry and profile of every ONU in order of first appearance.
+* One regular list per ONU, linked forward. Each later record of an ONU is
+  written into the entry that the ONU's previous record reserved, and reserves
+  a new one. Per-ONU flops hold the reserved entry and a seen flag.
+* One chain of burst heads in order of first appearance. The first record of
+  an ONU is written into the entry that the previous burst head reserved, and
+  reserves the entry of the next burst head. A small flop table keeps the
+  profile of every burst in that order, so that the walk knows the overhead of
+  a burst before its first record is read.
 * Three anchor lists, linked backward: the records of spread 8, of spread 4 or
   8, and of any spread. Eighth e walks the first list when e is odd, the second
   when e is 2 or 6 and the third when e is 0 or 4. Each anchored record stores
@@ -289,10 +292,11 @@ Plan                                                     Cycles after end
 =======================================================  =================
 empty                                                    14
 one ONU with 200 allocations                             414
-23 descriptors, 8 clusters, one split and two moves      92
+23 descriptors in 8 clusters, with splits and moves     92
 512 grants in 256 bursts                                 1,038
 =======================================================  =================
 
-The grant-list RAM holds one entry per record with words plus one reserved
-entry per ONU with a regular burst, at most 768 entries within the grant and
-burst limits. The bound checker asserts that it never overflows.
+The grant-list RAM holds one entry per record with words, one reserved entry
+per ONU with a regular burst and one reserved burst head, at most 769 entries
+within the grant and burst limits. The bound checker asserts that it never
+overflows.

@@ -63,7 +63,7 @@ module lr_bpl #(
 
   localparam integer GL_DEPTH = 1 << $clog2(NGRANT + NONU);
   localparam integer LINK_W = $clog2(GL_DEPTH);
-  localparam integer GL_W = LR_BPL_REC_W + LINK_W + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer GL_W = LR_BPL_REC_W + 2 * LINK_W + LR_BPL_NLIST * (LINK_W + 1);
   localparam integer ORDER_W = $clog2(NONU + 1);
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
   localparam integer OH_W = LR_BPL_OH_W;
@@ -99,7 +99,6 @@ module lr_bpl #(
   wire [LR_ONU_W-1:0] walk_onu;
   wire [LINK_W-1:0] ing_onu_tail;
   wire [ONU_IDX_W-1:0] walk_order_index;
-  wire [LINK_W-1:0] ing_order_head;
   wire [LR_PROF_W-1:0] ing_order_prof;
   wire walk_ram_rd;
   wire [LINK_W-1:0] walk_ram_addr;
@@ -236,7 +235,6 @@ module lr_bpl #(
       .walk_onu(walk_onu),
       .ing_onu_tail(ing_onu_tail),
       .walk_order_index(walk_order_index),
-      .ing_order_head(ing_order_head),
       .ing_order_prof(ing_order_prof)
   );
 
@@ -256,7 +254,6 @@ module lr_bpl #(
       .walk_onu(walk_onu),
       .ing_onu_tail(ing_onu_tail),
       .walk_order_index(walk_order_index),
-      .ing_order_head(ing_order_head),
       .ing_order_prof(ing_order_prof),
       .walk_ram_rd(walk_ram_rd),
       .walk_ram_addr(walk_ram_addr),

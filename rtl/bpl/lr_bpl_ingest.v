@@ -22,7 +22,6 @@ module lr_bpl_ingest #(
     walk_onu,
     ing_onu_tail,
     walk_order_index,
-    ing_order_head,
     ing_order_prof
 );
 
@@ -32,7 +31,8 @@ module lr_bpl_ingest #(
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
   localparam integer ORDER_W = $clog2(NONU + 1);
   localparam integer GL_NEXT_LSB = LR_BPL_REC_W;
-  localparam integer GL_PREV_LSB = GL_NEXT_LSB + LINK_W;
+  localparam integer GL_HEAD_LSB = GL_NEXT_LSB + LINK_W;
+  localparam integer GL_PREV_LSB = GL_HEAD_LSB + LINK_W;
   localparam integer GL_W = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
@@ -62,7 +62,6 @@ module lr_bpl_ingest #(
   input wire [LR_ONU_W-1:0] walk_onu;
   output wire [LINK_W-1:0] ing_onu_tail;
   input wire [ONU_IDX_W-1:0] walk_order_index;
-  output wire [LINK_W-1:0] ing_order_head;
   output wire [LR_PROF_W-1:0] ing_order_prof;
 
   integer i;
@@ -70,7 +69,7 @@ module lr_bpl_ingest #(
   // per-ONU and per-plan state
   reg [NONU-1:0] onu_seen_q;
   reg [LINK_W-1:0] onu_tail_q[0:NONU-1];
-  reg [LINK_W-1:0] order_head_q[0:NONU-1];
+  reg [LINK_W-1:0] head_slot_q;
   reg [LR_PROF_W-1:0] order_prof_q[0:NONU-1];
   reg [ORDER_W-1:0] order_cnt_q;
   reg [LINK_W:0] free_q;
@@ -103,23 +102,32 @@ module lr_bpl_ingest #(
   wire s0_anchored = (s0_spread != LR_SPREAD_NONE) && (s0_anchor != {LR_WORD_W{1'b0}});
   wire s0_keep = s0_valid_q && (s0_regular || s0_anchored);
   wire s0_seen = onu_seen_q[s0_onu_index];
-  wire [LINK_W-1:0] s0_tail = onu_tail_q[s0_onu_index];
+  // The walk reads the tails only while no record is in flight, so both
+  // share one read port.
+  wire [ONU_IDX_W-1:0] tail_index = s0_valid_q ? s0_onu_index : walk_onu[ONU_IDX_W-1:0];
+  wire [LINK_W-1:0] tail_read = onu_tail_q[tail_index];
+  wire [LINK_W-1:0] s0_tail = tail_read;
   wire [LINK_W-1:0] free_entry = free_q[LINK_W-1:0];
   wire [LINK_W-1:0] free_after = free_entry + 1'b1;
 
-  // choose the entry and the reserved successor
+  // Choose the entry and the reserved successor. The first record of an ONU
+  // goes into the entry reserved for the next burst head and reserves two.
   reg [LINK_W-1:0] s0_slot;
   reg [LINK_W-1:0] s0_next;
+  reg [LINK_W-1:0] s0_head_next;
   reg [1:0] s0_take;
   always @(*) begin
     s0_slot = free_entry;
     s0_next = {LINK_W{1'b0}};
+    s0_head_next = {LINK_W{1'b0}};
     s0_take = 2'd1;
     if (s0_regular && s0_seen) begin
       s0_slot = s0_tail;
       s0_next = free_entry;
     end else if (s0_regular) begin
-      s0_next = free_after;
+      s0_slot = head_slot_q;
+      s0_next = free_entry;
+      s0_head_next = free_after;
       s0_take = 2'd2;
     end
   end
@@ -138,7 +146,7 @@ module lr_bpl_ingest #(
 
   assign ing_ram_we = s0_keep;
   assign ing_ram_addr = s0_slot;
-  assign ing_ram_wdata = {s0_prev, s0_next, s0_rec_q};
+  assign ing_ram_wdata = {s0_prev, s0_head_next, s0_next, s0_rec_q};
 
   // The window flag is not planned in this release.
   wire unused_window = ing_data[LR_GR_WINDOW];
@@ -169,7 +177,8 @@ module lr_bpl_ingest #(
       s3_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
       order_cnt_q <= {ORDER_W{1'b0}};
-      free_q <= {(LINK_W + 1) {1'b0}};
+      free_q <= {{LINK_W{1'b0}}, 1'b1};
+      head_slot_q <= {LINK_W{1'b0}};
       anc_tail_valid_q <= {LR_BPL_NLIST{1'b0}};
       for (i = 0; i < 8; i = i + 1) begin
         len_q[i] <= {LEN_W{1'b0}};
@@ -181,7 +190,8 @@ module lr_bpl_ingest #(
       s3_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
       order_cnt_q <= {ORDER_W{1'b0}};
-      free_q <= {(LINK_W + 1) {1'b0}};
+      free_q <= {{LINK_W{1'b0}}, 1'b1};
+      head_slot_q <= {LINK_W{1'b0}};
       anc_tail_valid_q <= {LR_BPL_NLIST{1'b0}};
       for (i = 0; i < 8; i = i + 1) begin
         len_q[i] <= {LEN_W{1'b0}};
@@ -200,6 +210,7 @@ module lr_bpl_ingest #(
         end
         if (s0_regular && !s0_seen) begin
           order_cnt_q <= order_cnt_q + 1'b1;
+          head_slot_q <= free_after;
         end
         for (i = 0; i < LR_BPL_NLIST; i = i + 1) begin
           if (s0_lists[i]) begin
@@ -230,7 +241,6 @@ module lr_bpl_ingest #(
         onu_tail_q[s0_onu_index] <= s0_next;
       end
       if (s0_regular && !s0_seen) begin
-        order_head_q[order_cnt_q[ONU_IDX_W-1:0]] <= free_entry;
         order_prof_q[order_cnt_q[ONU_IDX_W-1:0]] <= s0_prof;
       end
       for (i = 0; i < LR_BPL_NLIST; i = i + 1) begin
@@ -269,8 +279,7 @@ module lr_bpl_ingest #(
   assign ing_order_cnt = order_cnt_q;
   assign ing_idle = !s0_valid_q && !s2_valid_q && !s3_valid_q;
   assign ing_free = free_q;
-  assign ing_onu_tail = onu_tail_q[walk_onu[ONU_IDX_W-1:0]];
-  assign ing_order_head = order_head_q[walk_order_index];
+  assign ing_onu_tail = tail_read;
   assign ing_order_prof = order_prof_q[walk_order_index];
 
 endmodule

@@ -15,7 +15,6 @@ module lr_bpl_walk #(
     walk_onu,
     ing_onu_tail,
     walk_order_index,
-    ing_order_head,
     ing_order_prof,
     walk_ram_rd,
     walk_ram_addr,
@@ -35,7 +34,8 @@ module lr_bpl_walk #(
   localparam integer ORDER_W = $clog2(NONU + 1);
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
   localparam integer GL_NEXT_LSB = LR_BPL_REC_W;
-  localparam integer GL_PREV_LSB = GL_NEXT_LSB + LINK_W;
+  localparam integer GL_HEAD_LSB = GL_NEXT_LSB + LINK_W;
+  localparam integer GL_PREV_LSB = GL_HEAD_LSB + LINK_W;
   localparam integer GL_W = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
@@ -54,7 +54,6 @@ module lr_bpl_walk #(
   output wire [LR_ONU_W-1:0] walk_onu;
   input wire [LINK_W-1:0] ing_onu_tail;
   output wire [ONU_IDX_W-1:0] walk_order_index;
-  input wire [LINK_W-1:0] ing_order_head;
   input wire [LR_PROF_W-1:0] ing_order_prof;
 
   // grant-list reads
@@ -105,6 +104,7 @@ module lr_bpl_walk #(
   reg [ORDER_W-1:0] order_index_q;
   reg [OH_W-1:0] oh_q;
   reg [LINK_W-1:0] tail_q;
+  reg [LINK_W-1:0] next_head_q;
   reg rec_first_q;
   reg piece_first_q;
   reg [LR_ALLOC_W-1:0] rec_alloc_q;
@@ -167,6 +167,7 @@ module lr_bpl_walk #(
   wire [LR_SPREAD_W-1:0] rd_spread = ram_rdata[LR_GR_SPREAD_LSB+:LR_SPREAD_W];
   wire [1:0] rd_flags = {ram_rdata[LR_GR_PLOAM], ram_rdata[LR_GR_RREQ]};
   wire [LINK_W-1:0] rd_next = ram_rdata[GL_NEXT_LSB+:LINK_W];
+  wire [LINK_W-1:0] rd_head = ram_rdata[GL_HEAD_LSB+:LINK_W];
   wire [LINK_W:0] rd_prev = ram_rdata[GL_PREV_LSB+x_list_q*(LINK_W+1)+:LINK_W+1];
 
   // anchored share of the eighth being walked
@@ -197,10 +198,11 @@ module lr_bpl_walk #(
   // list reads
   always @(*) begin
     walk_ram_rd   = 1'b0;
-    walk_ram_addr = ing_order_head;
+    walk_ram_addr = next_head_q;
     case (st_q)
       W_BEGIN: begin
-        walk_ram_rd = more_bursts;
+        walk_ram_rd   = more_bursts;
+        walk_ram_addr = {LINK_W{1'b0}};
       end
       W_PLACE: begin
         if (place_whole && !burst_end) begin
@@ -407,6 +409,7 @@ module lr_bpl_walk #(
         flags_q <= rd_flags;
         if (rec_first_q) begin
           tail_q <= ing_onu_tail;
+          next_head_q <= rd_head;
         end
         if (rec_first_q && !move_past) begin
           cur_q   <= cur_q + oh_long;
