@@ -292,7 +292,7 @@ Plan                                                     Cycles after end
 =======================================================  =================
 empty                                                    14
 one ONU with 200 allocations                             414
-23 descriptors in 8 clusters, with splits and moves     92
+23 descriptors in 8 clusters, with splits and moves      92
 512 grants in 256 bursts                                 1,038
 =======================================================  =================
 
