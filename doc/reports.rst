@@ -180,10 +180,12 @@ slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
 taken for a frame 16 frames later. Neither change alters a result of the
 rules above. The sweep writes an entry only when it changes it.
 
-A round of the sweep takes 32,768 cycles when the port is otherwise idle, and
-the status and replay traffic of a frame delays it by less than 10,000
-cycles, so every entry is visited at least once in two frames. The rules
-above hold as long as every entry is visited within 12 frames.
+A round of the sweep takes 32,768 cycles when the port is otherwise idle and
+grows with the status and replay traffic. The rules above hold as long as
+every entry is visited within 12 frames. The longest round seen in the
+full-size unit test (``make test UNIT=rpt``, test rpt_full_size), with far
+more records per cycle than the specification allows, was 41,440 cycles,
+and the test fails a round longer than two frames (100,000 cycles).
 
 RMW pipeline and slice access
 -----------------------------
