@@ -107,7 +107,13 @@ module lr_arb_tb;
   always @(posedge clk) begin
     asg_pass1_done <= 1'b0;
     asg_job_done   <= 1'b0;
-    if (job_start) begin
+    if (!rst_n) begin
+      asg_busy <= 1'b0;
+      asg_pass <= LR_PASS_IDLE;
+      eng_draining <= 1'b0;
+      eng_left <= 0;
+      plan_open <= 1'b0;
+    end else if (job_start) begin
       asg_busy <= 1'b1;
       asg_pass <= LR_PASS_1;
       eng_kind <= job_kind;
@@ -182,6 +188,13 @@ module lr_arb_tb;
   initial rpt_fs_ready = '0;
 
   task automatic update_barriers;
+    if (!rst_n) begin
+      for (int p = 0; p < NPORT; p++) begin
+        barrier_ready[p].delete();
+        rpt_fs_ready[p] <= 1'b0;
+      end
+      return;
+    end
     for (int p = 0; p < NPORT; p++) begin
       if (rst_n && arb_fs_release[p]) begin
         if (barrier_ready[p].size() == 0)
@@ -200,7 +213,10 @@ module lr_arb_tb;
   initial for (int p = 0; p < NPORT; p++) replay_left[p] = 0;
   always @(posedge clk) begin
     for (int p = 0; p < NPORT; p++) begin
-      if (co[p]) begin
+      if (!rst_n) begin
+        replay_left[p] <= 0;
+        replay_q[p] <= 1'b0;
+      end else if (co[p]) begin
         replay_left[p] <= $urandom_range(0, replay_max);
         replay_q[p] <= 1'b1;
       end else if (replay_left[p] > 0) begin
@@ -232,8 +248,13 @@ module lr_arb_tb;
   logic   saturate = 1'b0;
   always @(posedge clk) begin
     for (int i = 0; i < NPORT * NREQ; i++) begin
-      if (cfg_gnt[i] || !cfg_req[i]) cfg_req[i] <= saturate || ($urandom_range(0, 99) < req_rate);
-      if (rpt_gnt[i] || !rpt_req[i]) rpt_req[i] <= saturate || ($urandom_range(0, 99) < req_rate);
+      if (!rst_n) begin
+        cfg_req[i] <= 1'b0;
+        rpt_req[i] <= 1'b0;
+      end else if (cfg_gnt[i] || !cfg_req[i])
+        cfg_req[i] <= saturate || ($urandom_range(0, 99) < req_rate);
+      if (rst_n && (rpt_gnt[i] || !rpt_req[i]))
+        rpt_req[i] <= saturate || ($urandom_range(0, 99) < req_rate);
     end
   end
 
@@ -491,8 +512,25 @@ module lr_arb_tb;
         end
       end
     end
+    if (!rst_n) reset_reference();
     update_barriers();
   end
+
+  // clear the reference model with the design
+  task automatic reset_reference;
+    ref_queue.delete();
+    ref_running = 1'b0;
+    ref_run_p1done = 1'b0;
+    ref_run_aborted = 1'b0;
+    ref_fs_d = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      ref_last_p1[p] = -100;
+      ref_release_due[p] = 0;
+      ref_ptr_cfg[p] = 0;
+      ref_ptr_rpt[p] = 0;
+    end
+    for (int i = 0; i < NSRC; i++) wait_cycles[i] = 0;
+  endtask
 
   // ---------------------------------------------------------------------
   // Stimulus tasks
@@ -660,18 +698,21 @@ module lr_arb_tb;
   // ---------------------------------------------------------------------
   // Random frames on all ports
 
-  task automatic run_random(input integer frames, input integer early_pct);
+  task automatic run_random(input integer frames, input integer early_pct,
+                            input integer max_cycles = 0);
     integer next_fs[NPORT];
     integer next_co[NPORT];
     integer frame_len;
     integer done_frames;
+    integer stop_cycle;
     frame_len = 4 * NPORT * (NALLOC + 10) + 400;
     for (int p = 0; p < NPORT; p++) begin
       next_fs[p] = cycle + $urandom_range(1, frame_len);
       next_co[p] = -1;
     end
     done_frames = 0;
-    while (done_frames < frames * NPORT) begin
+    stop_cycle  = (max_cycles > 0) ? cycle + max_cycles : -1;
+    while (done_frames < frames * NPORT && (stop_cycle < 0 || cycle < stop_cycle)) begin
       logic [NPORT-1:0] fs_now, co_now, fbj_now;
       @(posedge clk);
       fs_now  = '0;
@@ -701,7 +742,35 @@ module lr_arb_tb;
     co <= '0;
     csr_fbj_req <= '0;
     map_standby_busy <= '0;
-    wait_idle();
+    if (max_cycles == 0) wait_idle();
+  endtask
+
+  // reset in mid-traffic, then a frame start and requests in the first cycle after it
+  task automatic run_resets(input integer rounds);
+    integer t0;
+    for (int round = 0; round < rounds; round++) begin
+      run_random(1000, 25, $urandom_range(300, 3000));
+      $display("reset %0d in mid-traffic at cycle %0d", round, cycle);
+      rst_n <= 1'b0;
+      init_done <= 1'b0;
+      step($urandom_range(1, 4));
+      rst_n <= 1'b1;
+      init_done <= 1'b1;
+      fs <= 4'b0101;
+      csr_fbj_req <= 4'b0010;
+      step(1);
+      fs <= '0;
+      csr_fbj_req <= '0;
+      t0 = cycle;
+      step(500);
+      tb_check(start_after(t0 - 2, 0, LR_JOB_MAP) >= 0 && start_after(t0 - 2, 2, LR_JOB_MAP
+               ) >= 0 && start_after(t0 - 2, 1, LR_JOB_FALLBACK) >= 0,
+               "jobs queued in the first cycle after reset run");
+      co <= 4'b0101;
+      step(1);
+      co <= '0;
+    end
+    run_random(10, 25);
   endtask
 
   // ---------------------------------------------------------------------
@@ -728,6 +797,7 @@ module lr_arb_tb;
       "random": begin
         run_random(40, 25);
       end
+      "reset": run_resets(4);
       "saturate": begin
         saturate <= 1'b1;
         ready_delay_max = 0;

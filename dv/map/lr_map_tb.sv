@@ -510,8 +510,44 @@ module lr_map_tb;
     end
   endtask
 
+  // clear the planner and the scoreboard with the design
+  task automatic reset_scoreboard;
+    bpl_wr_en <= 1'b0;
+    bpl_done <= 1'b0;
+    csr_flip <= '0;
+    csr_frame_num <= '0;
+    plan_queue.delete();
+    plan_active = 1'b0;
+    flip_due = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      fb_active[p].delete();
+      fb_standby[p].delete();
+      frame_count[p] = 0;
+      armed[p] = 1'b0;
+      done_stage[p] = 1'b0;
+      done_seen[p] = 1'b0;
+      fb_plan_open[p] = 1'b0;
+      pend[p] = 1'b0;
+      pend_started[p] = 1'b0;
+      eom_cycle[p] = -100;
+      emit_active[p] = 1'b0;
+      emit_expect[p].delete();
+      fb_start_due[p] = 1'b0;
+      held_valid[p] = 1'b0;
+      verdict_due[p] = 1'b0;
+      event_due[p] = 1'b0;
+      replay_due[p] = 1'b0;
+      replay_expect[p].delete();
+      replay_last_count[p].delete();
+      replay_tags[p].delete();
+      replay_index[p] = 0;
+    end
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      reset_scoreboard();
+    end else begin
       for (int p = 0; p < NPORT; p++) check_port(p);
       if (race_on) begin
         if (race_accept < 0 && gd_valid[0] && gd_data[LR_GD_EOM] && emit_active[0] && !emit_fallback[0]) begin
@@ -722,16 +758,18 @@ module lr_map_tb;
   endtask
 
   // random frames on both ports
-  task automatic run_random(input integer frames);
+  task automatic run_random(input integer frames, input integer max_cycles = 0);
     integer next_fs[NPORT];
     integer next_co[NPORT];
     integer done_frames;
+    integer stop_cycle;
     for (int p = 0; p < NPORT; p++) begin
       next_fs[p] = cycle + $urandom_range(5, 200);
       next_co[p] = -1;
     end
     done_frames = 0;
-    while (done_frames < frames) begin
+    stop_cycle  = (max_cycles > 0) ? cycle + max_cycles : -1;
+    while (done_frames < frames && (stop_cycle < 0 || cycle < stop_cycle)) begin
       @(posedge clk);
       for (int p = 0; p < NPORT; p++) begin
         fs[p] <= 1'b0;
@@ -766,7 +804,33 @@ module lr_map_tb;
     @(posedge clk);
     fs <= '0;
     co <= '0;
-    for (int p = 0; p < NPORT; p++) wait_quiet(p);
+    if (max_cycles == 0) for (int p = 0; p < NPORT; p++) wait_quiet(p);
+  endtask
+
+  // reset in mid-traffic, then a frame start and plans in the first cycle after it
+  task automatic run_resets(input integer rounds);
+    integer used_count;
+    for (int round = 0; round < rounds; round++) begin
+      run_random(1000, $urandom_range(300, 3000));
+      $display("reset %0d in mid-traffic at cycle %0d", round, cycle);
+      rst_n <= 1'b0;
+      step($urandom_range(1, 4));
+      rst_n <= 1'b1;
+      fs <= '1;
+      step(1);
+      fs <= '0;
+      used_count = stat_used;
+      queue_plan(0, LR_JOB_MAP, $urandom_range(1, 20), '1, 0);
+      queue_plan(1, LR_JOB_FALLBACK, $urandom_range(1, 8), '1, 0);
+      fb_plan_open[1] = 1'b1;
+      wait_sent(0);
+      pulse_co(0);
+      pulse_co(1);
+      wait_quiet(0);
+      wait_quiet(1);
+      tb_check(stat_used == used_count + 1, "map built right after reset is used");
+    end
+    run_random(50);
   endtask
 
   initial begin
@@ -785,6 +849,7 @@ module lr_map_tb;
       "directed": run_directed();
       "race": run_race();
       "random": run_random(300);
+      "reset": run_resets(4);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 
