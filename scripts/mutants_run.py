@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import sys
 
@@ -13,9 +14,11 @@ from mutants_lib import ROOT
 
 BUILD = os.path.join(ROOT, "build", "mutants")
 
-# lines that show a test failed by its own checks
+# lines that show a test failed by its own checks: its verdict, an ERROR
+# line, a failed assertion or $error, or a $fatal (Verilator prefixes the
+# last two with the simulation time in brackets)
 CHECK_FAILURES = ("TEST FAILED", "ERROR")
-ASSERTION_MARKERS = ("Assertion failed", "%Fatal")
+ASSERTION = re.compile(r"^(\[[^\]]*\]\s*)?(%Error: .*Assertion failed|%Fatal:)")
 
 
 def make_tree(name, row=None):
@@ -45,11 +48,7 @@ def failed_by_checks(log_path):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = log.read().splitlines()[1:]
     for line in lines:
-        if line.startswith(CHECK_FAILURES):
-            return line.strip()
-        if line.startswith("%Error") and "Assertion failed" in line:
-            return line.strip()
-        if line.startswith("%Fatal"):
+        if line.startswith(CHECK_FAILURES) or ASSERTION.match(line):
             return line.strip()
     return None
 

@@ -35,7 +35,8 @@ VERILATOR_FLAGS = [
     "-O2",
 ]
 
-FAIL_PREFIXES = ("ERROR", "TEST FAILED", "%Error", "%Fatal")
+FAIL_PREFIXES = ("ERROR", "TEST FAILED")
+SIMULATOR_ERROR = re.compile(r"^(\[[^\]]*\]\s*)?%(Error|Fatal)")
 
 print_lock = threading.Lock()
 
@@ -195,7 +196,10 @@ def judge(log_path, code):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = log.read().splitlines()[1:]
     passed_line = any(line.startswith("TEST PASSED") for line in lines)
-    failed_line = next((line for line in lines if line.startswith(FAIL_PREFIXES)), None)
+    failed_line = next(
+        (line for line in lines if line.startswith(FAIL_PREFIXES) or SIMULATOR_ERROR.match(line)),
+        None,
+    )
     if code is None:
         return False, "time-out"
     if failed_line:
