@@ -39,7 +39,7 @@ for build in "${builds[@]}"; do
     printf '\n'
     echo "hierarchy -check -top lr_top"
     echo "proc"
-    echo "tee -o $out/${name}_latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr"
+    echo "tee -q -o $out/${name}_latches.txt dump t:\$dlatch t:\$adlatch t:\$dlatchsr"
     echo "tee -o $out/${name}_check_raw.txt check"
     echo "flatten"
     echo "opt_clean"
@@ -53,24 +53,34 @@ for build in "${builds[@]}"; do
   echo "elab $name"
   yosys -q -l "$log" -s "$script" >/dev/null 2>&1
   code=$?
+  reasons=()
+  [ $code -ne 0 ] && reasons+=("yosys exit code $code")
 
-  # An undriven net before clean-up fails the build too, because clean-up
-  # drops undriven unit outputs that nothing reads yet. Loop variables shared
-  # by two always blocks show as multiply driven only before clean-up, so
-  # driver conflicts count after it.
+  # A latch right after proc fails, even one that clean-up would drop
+  # because nothing reads it. An undriven net before clean-up fails too,
+  # because clean-up drops undriven unit outputs that nothing reads yet.
+  # Loop variables shared by two always blocks show as multiply driven only
+  # before clean-up, so driver conflicts count after it.
   raw=$out/${name}_check_raw.txt
-  if ! grep -q '^Found and reported [0-9]* problems' "$raw" 2>/dev/null; then
-    [ $code -eq 0 ] && code=2
-  elif grep -q 'is used but has no driver' "$raw"; then
-    [ $code -eq 0 ] && code=3
+  latches=$out/${name}_latches.txt
+  if [ ! -f "$latches" ]; then
+    reasons+=("no latch report")
+  elif grep -q '^  cell ' "$latches"; then
+    reasons+=("latches after proc")
   fi
-  if [ $code -ne 0 ]; then
+  if ! grep -q '^Found and reported [0-9]* problems' "$raw" 2>/dev/null; then
+    reasons+=("no check report before clean-up")
+  elif grep -q 'is used but has no driver' "$raw"; then
+    reasons+=("undriven nets before clean-up")
+  fi
+  if [ ${#reasons[@]} -ne 0 ]; then
     status=1
-    echo "  FAIL: yosys exit code $code"
+    echo "  FAIL: $(IFS=,; echo "${reasons[*]}" | sed 's/,/, /g')"
     grep -E '^ERROR' "$log" | head -5 | sed 's/^/  /'
-    if [ -s "$out/${name}_latches.txt" ]; then
-      echo "  latches:"
-      sed 's/^/    /' "$out/${name}_latches.txt" | head -20
+    if grep -q '^  cell ' "$latches" 2>/dev/null; then
+      echo "  latches, by source line and latched signal:"
+      awk '/^  attribute \\src/ { src = $3 } /connect \\Q / { print src, $3 }' \
+        "$latches" | sort | uniq -c | head -20 | sed 's/^/    /'
     fi
     if [ -f "$out/${name}_check.txt" ]; then
       problems=$(grep -c '^Warning' "$out/${name}_check.txt")
