@@ -194,7 +194,8 @@ module lr_rpt_port #(
   // and each has its own history slot, so the slot match is an equality.
   always @(*) begin
     op_payload = {LR_RPT_PL_W{1'b0}};
-    back_tag   = {LR_FTAG_W{1'b0}};
+    back_tag = {LR_FTAG_W{1'b0}};
+    j = 0;
     if (step_co) begin
       op_payload[LR_RPT_PL_SIZE_LSB+:LR_WORD_W] = rp_size;
       op_payload[LR_RPT_PL_TAG_LSB+:LR_FTAG_W]  = rp_tag;

@@ -59,6 +59,7 @@ module lr_rpt_update (
     grant_sum = {(LR_WORD_W + 1) {1'b0}};
     slot_word = {LR_RPT_SLOT_W{1'b0}};
     slot_age = {LR_FTAG_W{1'b0}};
+    k = 0;
     case (upd_kind)
 
       // take a good report, less the grants of the frames after its tag
