@@ -61,12 +61,13 @@ The FIFO SRAM has one port, which writes and reads take in turn, so the
 ingest accepts at most one record every second cycle: ``st_ready`` is low in
 the cycle after every transfer. It is also low while fewer than 8 entries of
 the FIFO are free, during reset, and until ``init_done`` is high. Barriers are
-never refused. The 8 free entries hold the strobes that arrive while
-``st_ready`` is low, which is more than the strobe spacing of the interface
-specification allows in the time that the FIFO needs to drain.
+never refused, and the 8 spare entries take the strobes that arrive while
+the FIFO is full. With the strobe spacing of the interface specification,
+no more than two strobes can arrive before a full FIFO starts to drain.
 
-The sustained rate is 0.5 records per cycle, or 25,000 records per
-50,000-cycle frame, against at most 1,280 needed.
+The ingest accepts up to 0.5 records per cycle, or 25,000 records per
+50,000-cycle frame, against at most 1,280 needed. The RMW pipeline applies
+one report every two cycles of the report slice.
 
 Order of application
 --------------------
@@ -88,8 +89,8 @@ FS barrier
   after ``arb_fs_release[p]`` when it is at the head. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
   counted per port (up to 15 pending) and each one removes the next FS
-  barrier to reach the head. ``rpt_fs_ready[p]`` may stay high for the cycle of the release
-  itself. Removing an FS barrier advances the port's ingest frame number by
+  barrier to reach the head. ``rpt_fs_ready[p]`` may stay high in the cycle of
+  the release itself. Removing an FS barrier advances the port's ingest frame number by
   one. It is 0 after reset, so it equals the frame number of lr_csr at the
   time the records behind the barrier were transferred.
 
@@ -127,7 +128,8 @@ Report
   report is corrupted. Otherwise the new occupancy is the record's occupancy
   less the sum of the granted words of every valid history slot whose tag t
   satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
-  v. The stamp is set to the ingest frame number, the holdover count and the
+  v. Because the sweep clears older slots, the sum equals the words granted
+  to the allocation in the d newest used frames. The stamp is set to the ingest frame number, the holdover count and the
   stale flag are cleared, and the history is kept.
 
 Corrupted report
@@ -166,6 +168,11 @@ Both limits come from the port configuration of the active bank
 and the holdover limit from ``LR_PCFG_HOLD`` (8 bits). An aging limit of
 32,768 or more therefore acts as 32,767. With a holdover limit of 0 the first
 corrupted report zeroes the demand, and the next good report restores it.
+
+The sweep sets the stale flag only at an age of 32,768 or more, so the first
+two conditions together are the same as a true age (n - stamp, counted
+without the modulo) above the smaller of the aging limit and 32,767. This is
+the form the reference model uses.
 
 An entry that was never reported has occupancy zero, so its demand is zero.
 
