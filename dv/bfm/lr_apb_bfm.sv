@@ -17,7 +17,22 @@ module lr_apb_bfm #(
     input wire pslverr
 );
 
+  localparam integer IDLE = 0;
+  localparam integer SETUP = 1;
+  localparam integer ACCESS = 2;
+
+  // one request at a time, served by the bus process
   reg busy;
+  reg request;
+  reg request_write;
+  reg [ADDR_W-1:0] request_address;
+  reg [31:0] request_data;
+  reg done;
+  reg completed;
+  reg [31:0] response_data;
+  reg response_error;
+  integer state;
+  integer waited;
   integer transfers;
   integer wait_cycles;
   integer timeouts;
@@ -31,47 +46,84 @@ module lr_apb_bfm #(
     pstrb = 4'd0;
     pprot = 3'd0;
     busy = 1'b0;
+    request = 1'b0;
+    done = 1'b0;
+    completed = 1'b0;
+    state = IDLE;
+    waited = 0;
     transfers = 0;
     wait_cycles = 0;
     timeouts = 0;
   end
 
-  // one transfer, setup phase in the next cycle
+  // drive the bus between edges, so a request made at an edge has its setup phase in the next cycle
+  always @(negedge clk) begin
+    case (state)
+      IDLE: begin
+        if (request) begin
+          psel = 1'b1;
+          penable = 1'b0;
+          pwrite = request_write;
+          paddr = request_address;
+          pwdata = request_write ? request_data : 32'd0;
+          pstrb = request_write ? 4'hF : 4'h0;
+          state = SETUP;
+        end
+      end
+      SETUP: begin
+        penable = 1'b1;
+        waited = 0;
+        state = ACCESS;
+      end
+      default: begin
+        if (completed || waited >= WAIT_LIMIT) begin
+          if (!completed) begin
+            timeouts = timeouts + 1;
+            response_data = 32'd0;
+            response_error = 1'b1;
+            done = 1'b1;
+            request = 1'b0;
+          end
+          completed = 1'b0;
+          psel = 1'b0;
+          penable = 1'b0;
+          pwrite = 1'b0;
+          pstrb = 4'h0;
+          state = IDLE;
+        end else begin
+          waited = waited + 1;
+        end
+      end
+    endcase
+  end
+
+  // sample the end of the access phase at the edge
+  always @(posedge clk) begin
+    if (state == ACCESS && psel && penable && pready && !completed) begin
+      response_data = prdata;
+      response_error = pslverr;
+      completed = 1'b1;
+      done = 1'b1;
+      request = 1'b0;
+      transfers = transfers + 1;
+      wait_cycles = wait_cycles + waited;
+    end
+  end
+
+  // one transfer, returns after its completing edge
   task automatic apb_transfer(input bit write, input [ADDR_W-1:0] address, input [31:0] data,
                               output [31:0] read_data, output bit error);
-    integer waited;
     begin
       while (busy) @(posedge clk);
       busy = 1'b1;
-
-      // setup phase
-      psel <= 1'b1;
-      penable <= 1'b0;
-      pwrite <= write;
-      paddr <= address;
-      pwdata <= write ? data : 32'd0;
-      pstrb <= write ? 4'hF : 4'h0;
-      pprot <= 3'd0;
-      @(posedge clk);
-
-      // access phase, sampled at each edge until pready
-      penable <= 1'b1;
-      waited = 0;
-      @(posedge clk);
-      while (!pready && waited < WAIT_LIMIT) begin
-        waited = waited + 1;
-        @(posedge clk);
-      end
-      if (!pready) timeouts = timeouts + 1;
-      read_data = prdata;
-      error = pslverr || !pready;
-      wait_cycles = wait_cycles + waited;
-      transfers = transfers + 1;
-
-      // idle
-      psel <= 1'b0;
-      penable <= 1'b0;
-      pwrite <= 1'b0;
+      request_write = write;
+      request_address = address;
+      request_data = data;
+      done = 1'b0;
+      request = 1'b1;
+      while (!done) @(posedge clk);
+      read_data = response_data;
+      error = response_error;
       busy = 1'b0;
     end
   endtask

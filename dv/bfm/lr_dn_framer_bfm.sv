@@ -121,7 +121,7 @@ module lr_dn_framer_bfm #(
   task automatic protocol_error(input string message);
     begin
       protocol_errors = protocol_errors + 1;
-      $display("ERROR %0t: framer port %0d: %s", $time, PORT, message);
+      $display("ERROR cycle %0d: framer port %0d: %s", cycle, PORT, message);
     end
   endtask
 
@@ -250,14 +250,14 @@ module lr_dn_framer_bfm #(
 
       // limits and end-of-map marking
       if (count < 1 || count > NGRANT) begin
-        $display("ERROR %0t: port %0d frame %0d: map of %0d descriptors", $time, PORT,
+        $display("ERROR cycle %0d: port %0d frame %0d: map of %0d descriptors", cycle, PORT,
                  used_frame[slot], count);
         fault = 1'b1;
       end
       for (item = 0; item < count; item = item + 1) begin
         descriptor = used_desc[slot*MAXD+item];
         if (descriptor[LR_GD_EOM] != (item == count - 1)) begin
-          $display("ERROR %0t: port %0d frame %0d: end-of-map flag wrong on descriptor %0d", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: end-of-map flag wrong on descriptor %0d", cycle,
                    PORT, used_frame[slot], item);
           fault = 1'b1;
         end
@@ -267,7 +267,7 @@ module lr_dn_framer_bfm #(
       descriptor = used_desc[slot*MAXD];
       if (count == 1 && descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] == 0) begin
         if (descriptor != (47'd1 << LR_GD_EOM)) begin
-          $display("ERROR %0t: port %0d frame %0d: empty map descriptor %h not all zero", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: empty map descriptor %h not all zero", cycle,
                    PORT, used_frame[slot], descriptor);
           fault = 1'b1;
         end
@@ -289,26 +289,26 @@ module lr_dn_framer_bfm #(
         profile = descriptor[LR_GD_PROF_LSB+:LR_PROF_W];
         onu = ctx_onu[alloc];
         if (alloc >= NALLOC || !ctx_valid[alloc]) begin
-          $display("ERROR %0t: port %0d frame %0d: grant to invalid allocation %0d", $time, PORT,
+          $display("ERROR cycle %0d: port %0d frame %0d: grant to invalid allocation %0d", cycle, PORT,
                    used_frame[slot], alloc);
           fault = 1'b1;
         end else if (!ctx_onu_on[onu]) begin
-          $display("ERROR %0t: port %0d frame %0d: grant to allocation %0d of disabled ONU %0d",
-                   $time, PORT, used_frame[slot], alloc, onu);
+          $display("ERROR cycle %0d: port %0d frame %0d: grant to allocation %0d of disabled ONU %0d",
+                   cycle, PORT, used_frame[slot], alloc, onu);
           fault = 1'b1;
         end
         if (size == 0) begin
-          $display("ERROR %0t: port %0d frame %0d: zero-size grant at descriptor %0d", $time, PORT,
+          $display("ERROR cycle %0d: port %0d frame %0d: zero-size grant at descriptor %0d", cycle, PORT,
                    used_frame[slot], item);
           fault = 1'b1;
         end
         if (profile != ctx_prof[alloc]) begin
-          $display("ERROR %0t: port %0d frame %0d: allocation %0d sent with profile %0d", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: allocation %0d sent with profile %0d", cycle,
                    PORT, used_frame[slot], alloc, profile);
           fault = 1'b1;
         end
         if (item > 0 && start < last_end) begin
-          $display("ERROR %0t: port %0d frame %0d: descriptor %0d starts at %0d before %0d", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: descriptor %0d starts at %0d before %0d", cycle,
                    PORT, used_frame[slot], item, start, last_end);
           fault = 1'b1;
         end
@@ -319,7 +319,7 @@ module lr_dn_framer_bfm #(
           window_start = start - ctx_overhead[profile];
           overhead_words = overhead_words + ctx_overhead[profile];
           if (window_start < 0 || (item > 0 && window_start < burst_end)) begin
-            $display("ERROR %0t: port %0d frame %0d: burst window at %0d overlaps word %0d", $time,
+            $display("ERROR cycle %0d: port %0d frame %0d: burst window at %0d overlaps word %0d", cycle,
                      PORT, used_frame[slot], window_start, burst_end);
             fault = 1'b1;
           end
@@ -327,7 +327,7 @@ module lr_dn_framer_bfm #(
           if (window_start < ctx_qw_start[window] + ctx_qw_length[window] &&
               start + size > ctx_qw_start[window] &&
               !(descriptor[LR_GD_PLOAM] && start == ctx_qw_start[window])) begin
-            $display("ERROR %0t: port %0d frame %0d: burst at %0d enters quiet window %0d", $time,
+            $display("ERROR cycle %0d: port %0d frame %0d: burst at %0d enters quiet window %0d", cycle,
                      PORT, used_frame[slot], window_start, window);
             fault = 1'b1;
           end
@@ -338,35 +338,35 @@ module lr_dn_framer_bfm #(
         total_words = total_words + size;
         if (alloc < NALLOC) map_words[alloc] = map_words[alloc] + size;
         if (last_end > LR_FRAME_WORDS) begin
-          $display("ERROR %0t: port %0d frame %0d: grant ends at word %0d past the frame", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: grant ends at word %0d past the frame", cycle,
                    PORT, used_frame[slot], last_end);
           fault = 1'b1;
         end
       end
       if (burst_count > NBURST) begin
-        $display("ERROR %0t: port %0d frame %0d: %0d bursts", $time, PORT, used_frame[slot],
+        $display("ERROR cycle %0d: port %0d frame %0d: %0d bursts", cycle, PORT, used_frame[slot],
                  burst_count);
         fault = 1'b1;
       end
 
       // capacity
       if (total_words + overhead_words > ctx_capacity) begin
-        $display("ERROR %0t: port %0d frame %0d: %0d words and %0d overhead words over capacity %0d",
-                 $time, PORT, used_frame[slot], total_words, overhead_words, ctx_capacity);
+        $display("ERROR cycle %0d: port %0d frame %0d: %0d words and %0d overhead words over capacity %0d",
+                 cycle, PORT, used_frame[slot], total_words, overhead_words, ctx_capacity);
         fault = 1'b1;
       end
 
       // fixed words every frame, maximum rate over the DBA cycle
       for (alloc = 0; alloc < NALLOC; alloc = alloc + 1) begin
         if (ctx_valid[alloc] && ctx_onu_on[ctx_onu[alloc]] && map_words[alloc] < ctx_fixed[alloc]) begin
-          $display("ERROR %0t: port %0d frame %0d: allocation %0d got %0d of %0d fixed words", $time,
+          $display("ERROR cycle %0d: port %0d frame %0d: allocation %0d got %0d of %0d fixed words", cycle,
                    PORT, used_frame[slot], alloc, map_words[alloc], ctx_fixed[alloc]);
           fault = 1'b1;
         end
         if (used_fallback[slot] && ctx_valid[alloc] && ctx_onu_on[ctx_onu[alloc]] &&
             map_words[alloc] != ctx_fixed[alloc]) begin
-          $display("ERROR %0t: port %0d frame %0d: fallback map gives allocation %0d %0d words, fixed %0d",
-                   $time, PORT, used_frame[slot], alloc, map_words[alloc], ctx_fixed[alloc]);
+          $display("ERROR cycle %0d: port %0d frame %0d: fallback map gives allocation %0d %0d words, fixed %0d",
+                   cycle, PORT, used_frame[slot], alloc, map_words[alloc], ctx_fixed[alloc]);
           fault = 1'b1;
         end
         if (rate_cycle[alloc] != ctx_cycle_id) begin
@@ -378,8 +378,8 @@ module lr_dn_framer_bfm #(
           rate_words[alloc] = rate_words[alloc] + map_words[alloc] - cycle_fixed;
         allowance = (ctx_max[alloc] > ctx_fixed[alloc]) ? (ctx_max[alloc] - ctx_fixed[alloc]) * ctx_dba_len : 0;
         if (ctx_valid[alloc] && rate_words[alloc] > allowance) begin
-          $display("ERROR %0t: port %0d frame %0d: allocation %0d took %0d non-fixed words in its DBA cycle, limit %0d",
-                   $time, PORT, used_frame[slot], alloc, rate_words[alloc], allowance);
+          $display("ERROR cycle %0d: port %0d frame %0d: allocation %0d took %0d non-fixed words in its DBA cycle, limit %0d",
+                   cycle, PORT, used_frame[slot], alloc, rate_words[alloc], allowance);
           fault = 1'b1;
           rate_words[alloc] = allowance;
         end

@@ -21,6 +21,7 @@ module lr_strobe_bfm #(
   integer fs_count[0:NPORT-1];
   integer co_count[0:NPORT-1];
   integer seed;
+  integer frame_length;
   integer port_index;
 
   initial begin
@@ -28,6 +29,7 @@ module lr_strobe_bfm #(
     cutoff = {NPORT{1'b0}};
     cycle = 0;
     seed = 1;
+    frame_length = FRAME_CYCLES;
     for (port_index = 0; port_index < NPORT; port_index = port_index + 1) begin
       running[port_index] = 1'b0;
       next_fs[port_index] = -1;
@@ -76,7 +78,7 @@ module lr_strobe_bfm #(
     integer spread;
     begin
       spread = 2 * jitter[port] + 1;
-      frame_period = FRAME_CYCLES + drift[port];
+      frame_period = frame_length + drift[port];
       if (jitter[port] > 0) frame_period = frame_period + ($urandom % spread) - jitter[port];
     end
   endfunction

@@ -28,6 +28,7 @@ module lr_up_framer_bfm #(
   integer corrupt_permille;
   integer missing_permille;
   integer report_delay;
+  integer frame_cycles;
   reg send_burst_records;
   reg [31:0] rng;
 
@@ -61,6 +62,7 @@ module lr_up_framer_bfm #(
     corrupt_permille = 0;
     missing_permille = 0;
     report_delay = 2000;
+    frame_cycles = FRAME_CYCLES;
     send_burst_records = 1'b1;
     rng = 32'h1234_5678 ^ (PORT * 32'h0badcafe);
     pend_head = 0;
@@ -139,6 +141,20 @@ module lr_up_framer_bfm #(
     end
   endtask
 
+  // send a report now, outside any burst
+  task automatic inject_report(input integer alloc, input integer occupancy, input integer tag);
+    reg [LR_ST_W-1:0] record;
+    begin
+      record = {LR_ST_W{1'b0}};
+      record[LR_ST_KIND] = LR_ST_KIND_ALLOC;
+      record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = alloc;
+      record[LR_ST_RPRES] = 1'b1;
+      record[LR_ST_OCC_LSB+:LR_OCC_W] = occupancy;
+      record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
+      push_record(record, cycle);
+    end
+  endtask
+
   // fill the queues for one frame
   task automatic arrivals;
     integer alloc;
@@ -181,7 +197,7 @@ module lr_up_framer_bfm #(
           start = descriptor[LR_GD_START_LSB+:LR_WORD_W];
           size = descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
           if (size != 0) begin
-            due = fs_cycle + ((start + size) * FRAME_CYCLES) / LR_FRAME_WORDS + report_delay;
+            due = fs_cycle + ((start + size) * frame_cycles) / LR_FRAME_WORDS + report_delay;
 
             // burst record on the first grant of a burst
             if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin

@@ -160,6 +160,15 @@ module lr_model #(
 
   integer port_index;
   integer alloc_index;
+  integer nport_count = NPORT;
+  reg job_due[0:NPORT-1];
+  reg use_due[0:NPORT-1];
+  reg use_fallback[0:NPORT-1];
+  integer use_frame[0:NPORT-1];
+  reg [255:0] use_primary[0:NPORT-1];
+  reg [255:0] use_alternative[0:NPORT-1];
+  integer flip_bank[0:NPORT-1];
+  reg flip_resolved[0:NPORT-1];
 
   initial begin
     checks = 0;
@@ -178,7 +187,7 @@ module lr_model #(
       checks = checks + 1;
       if (!condition) begin
         errors = errors + 1;
-        if (printed < 40) $display("ERROR %0t: model: %s", $time, message);
+        if (printed < 40) $display("ERROR cycle %0d: model: %s", cycle, message);
         printed = printed + 1;
       end
     end
@@ -191,7 +200,7 @@ module lr_model #(
     integer k;
     begin
       scratch = 32'd0;
-      for (p = 0; p < NPORT; p = p + 1) begin
+      for (p = 0; p < nport_count; p = p + 1) begin
         for (k = 0; k < NREG; k = k + 1) begin
           reg_shadow[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
           reg_active[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
@@ -255,7 +264,7 @@ module lr_model #(
     integer p;
     integer i;
     begin
-      for (p = 0; p < NPORT; p = p + 1) begin
+      for (p = 0; p < nport_count; p = p + 1) begin
         used_maps[p] = 0;
         fallback_maps[p] = 0;
         compared_maps[p] = 0;
@@ -548,9 +557,8 @@ module lr_model #(
   task automatic flip_answer(input integer p, input integer bank);
     begin
       if (flip_query[p]) begin
-        flip_query[p] = 1'b0;
-        if (bank != active_bank[p]) do_flip(p);
-        run_job(p);
+        flip_bank[p] = bank;
+        flip_resolved[p] = 1'b1;
       end
     end
   endtask
@@ -677,14 +685,15 @@ module lr_model #(
       if (boundary && wait_flip[p] && cycle > commit_cycle[p]) begin
         if (cycle - commit_cycle[p] >= FLIP_SURE) begin
           do_flip(p);
-          run_job(p);
+          job_due[p] = 1'b1;
         end else begin
           flip_query[p] = 1'b1;
+          flip_resolved[p] = 1'b0;
           flip_query_cycle[p] = cycle;
           job_pending[p] = 1'b1;
         end
       end else begin
-        run_job(p);
+        job_due[p] = 1'b1;
       end
     end
   endtask
@@ -857,7 +866,11 @@ module lr_model #(
         if (!job_ready[p] || job_frame[p] != frame_num[p]) begin
           model_check(1'b0, $sformatf("port %0d frame %0d: a map was used but the model has no job for it", p, frame));
         end else begin
-          map_used(p, frame, 1'b0, onu_at(p, offer_cycle[p] - 5), onu_at(p, offer_cycle[p]));
+          use_due[p] = 1'b1;
+          use_fallback[p] = 1'b0;
+          use_frame[p] = frame;
+          use_primary[p] = onu_at(p, offer_cycle[p] - 5);
+          use_alternative[p] = onu_at(p, offer_cycle[p]);
           st_apply[p] = 1'b1;
         end
       end else begin
@@ -870,7 +883,6 @@ module lr_model #(
       job_ready[p] = 1'b0;
       map_complete[p] = 1'b0;
       in_emission[p] = 1'b0;
-      cap_count[p] = 0;
       eom_offered[p] = 1'b0;
     end
   endtask
@@ -880,7 +892,8 @@ module lr_model #(
     integer p;
     reg [LR_GD_W-1:0] descriptor;
     reg [LR_ST_W-1:0] record;
-    reg [LR_MAX_PORTS-1:0] eom_now;
+    reg eom_now;
+    reg records_first;
     cycle = cycle + 1;
     if (!rst_n) begin
       model_reset;
@@ -889,22 +902,23 @@ module lr_model #(
       // APB transfers
       if (psel && penable && pready) apb_done(pwrite, paddr, pwdata, pstrb, prdata, pslverr);
 
-      // barriers ahead of records under the unit reading
-      for (p = 0; p < NPORT; p = p + 1) begin
-        if (unit_edge_rule && frame_start[p]) frame_started(p);
-      end
+      for (p = 0; p < nport_count; p = p + 1) begin
 
-      // status records
-      for (p = 0; p < NPORT; p = p + 1) begin
-        if (status_valid[p] && status_ready[p]) begin
-          record = status_data[p*LR_ST_W+:LR_ST_W];
-          status_record(p, record);
+        // flips resolved by the testbench
+        if (flip_resolved[p] && flip_query[p]) begin
+          flip_query[p] = 1'b0;
+          flip_resolved[p] = 1'b0;
+          if (flip_bank[p] != active_bank[p]) do_flip(p);
+          job_due[p] = 1'b1;
         end
-      end
 
-      // grant stream
-      for (p = 0; p < NPORT; p = p + 1) begin
-        eom_now[p] = 1'b0;
+        // status records, behind a frame start of this edge under the unit reading
+        records_first = !(unit_edge_rule && frame_start[p]);
+        record = status_data[p*LR_ST_W+:LR_ST_W];
+        if (records_first && status_valid[p] && status_ready[p]) status_record(p, record);
+
+        // grant stream
+        eom_now = 1'b0;
         if (grant_valid[p] && !in_emission[p]) begin
           in_emission[p] = 1'b1;
           offer_cycle[p] = cycle;
@@ -923,22 +937,33 @@ module lr_model #(
           if (descriptor[LR_GD_EOM]) begin
             in_emission[p] = 1'b0;
             if (await_fallback[p]) begin
-              map_used(p, fallback_frame[p], 1'b1, onu_at(p, fallback_co_cycle[p] + 1),
-                       onu_at(p, fallback_co_cycle[p] + 1));
+              use_due[p] = 1'b1;
+              use_fallback[p] = 1'b1;
+              use_frame[p] = fallback_frame[p];
+              use_primary[p] = onu_at(p, fallback_co_cycle[p] + 1);
+              use_alternative[p] = use_primary[p];
               await_fallback[p] = 1'b0;
-              cap_count[p] = 0;
             end else begin
-              eom_now[p] = 1'b1;
+              eom_now = 1'b1;
               map_complete[p] = 1'b1;
             end
           end
         end
-      end
 
-      // cut-off, then frame start under the interface reading
-      for (p = 0; p < NPORT; p = p + 1) begin
-        if (cutoff[p]) cut_off(p, map_complete[p] && !(unit_edge_rule && eom_now[p]));
-        if (!unit_edge_rule && frame_start[p]) frame_started(p);
+        // cut-off, the used map, then the frame start and the job
+        if (cutoff[p]) cut_off(p, map_complete[p] && !(unit_edge_rule && eom_now));
+        if (use_due[p]) begin
+          map_used(p, use_frame[p], use_fallback[p], use_primary[p], use_alternative[p]);
+          use_due[p] = 1'b0;
+          cap_count[p] = 0;
+        end
+        if (cutoff[p]) cap_count[p] = 0;
+        if (frame_start[p]) frame_started(p);
+        if (!records_first && status_valid[p] && status_ready[p]) status_record(p, record);
+        if (job_due[p]) begin
+          run_job(p);
+          job_due[p] = 1'b0;
+        end
       end
     end
   end

@@ -1,0 +1,368 @@
+// Top-level testbench
+`timescale 1ns / 1ps
+
+module lr_top_tb;
+
+`ifdef LR_TB_SMALL
+  localparam integer NPORT = 2;
+  localparam integer NALLOC = 64;
+  localparam integer NONU = 16;
+  localparam integer NGRANT = 64;
+  localparam integer NBURST = 32;
+`else
+  localparam integer NPORT = 4;
+  localparam integer NALLOC = 1024;
+  localparam integer NONU = 256;
+  localparam integer NGRANT = 512;
+  localparam integer NBURST = 256;
+`endif
+
+`include "lr_defs.vh"
+`include "lr_regs.vh"
+`include "lr_tb_check.svh"
+
+  localparam integer TARGET_CYCLES = 40000;
+  localparam integer MODE_IDLE = 0;
+  localparam integer MODE_SATURATED = 1;
+  localparam integer MODE_ON_OFF = 2;
+
+  // clock and reset
+  reg clk;
+  reg rst_n;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // block pins
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [LR_PADDR_W-1:0] paddr;
+  wire [31:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire [NPORT-1:0] frame_start;
+  wire [NPORT-1:0] cutoff;
+  wire [NPORT-1:0] status_valid;
+  wire [NPORT-1:0] status_ready;
+  wire [NPORT*LR_ST_W-1:0] status_data;
+  wire [NPORT-1:0] grant_valid;
+  wire [NPORT-1:0] grant_ready;
+  wire [NPORT*LR_GD_W-1:0] grant_data;
+  wire [NPORT-1:0] timeline_valid;
+  wire [NPORT-1:0] timeline_ready;
+  wire [NPORT*LR_TL_W-1:0] timeline_data;
+  wire [NPORT-1:0] irq;
+
+  assign timeline_ready = {NPORT{1'b1}};
+
+  // loop bounds held in variables, so that loops around large tasks are not unrolled
+  integer nports = NPORT;
+  integer nonus = NONU;
+  integer word_bits = 32;
+  integer nprofiles = LR_NPROF;
+
+  // options
+  string test_name;
+  integer seed;
+  integer frames;
+  integer frame_cycles;
+  integer co_offset;
+  reg [31:0] rng;
+
+  // per-port controls read by the port processes
+  integer ready_percent[0:NPORT-1];
+  integer traffic_mode[0:NPORT*NALLOC-1];
+  integer traffic_rate[0:NPORT*NALLOC-1];
+  integer corrupt_permille[0:NPORT-1];
+  integer traffic_epoch;
+  reg measure;
+  reg flip_follow_enable;
+
+  // per-port results written by the port processes
+  integer framer_maps[0:NPORT-1];
+  integer framer_faults[0:NPORT-1];
+  integer framer_fallbacks[0:NPORT-1];
+  integer observed_words[0:NPORT*NALLOC-1];
+  integer observed_maps[0:NPORT-1];
+  integer framer_fs[0:NPORT-1];
+
+  lr_top #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .frame_start(frame_start),
+      .cutoff(cutoff),
+      .status_valid(status_valid),
+      .status_ready(status_ready),
+      .status_data(status_data),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant_data(grant_data),
+      .timeline_valid(timeline_valid),
+      .timeline_ready(timeline_ready),
+      .timeline_data(timeline_data),
+      .irq(irq)
+  );
+
+  lr_apb_bfm u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  lr_strobe_bfm #(
+      .NPORT(NPORT)
+  ) u_strobe (
+      .clk(clk),
+      .frame_start(frame_start),
+      .cutoff(cutoff)
+  );
+
+  lr_model #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
+  ) u_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .frame_start(frame_start),
+      .cutoff(cutoff),
+      .status_valid(status_valid),
+      .status_ready(status_ready),
+      .status_data(status_data),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant_data(grant_data)
+  );
+
+  // watchdog on block activity
+  wire progress = (|(grant_valid & grant_ready)) || (psel && penable && pready) ||
+      (|(status_valid & status_ready));
+  reg watchdog_enable;
+  wire watchdog_expired;
+
+  lr_watchdog #(
+      .LIMIT(200000)
+  ) u_watchdog (
+      .clk(clk),
+      .enable(watchdog_enable),
+      .progress(progress),
+      .expired(watchdog_expired)
+  );
+
+  always @(posedge clk) begin
+    if (watchdog_expired) begin
+      tb_error($sformatf("watchdog: no transfer for %0d cycles, test %s, seed %0d", u_watchdog.limit,
+                         test_name, seed));
+      finish_test;
+    end
+  end
+
+  // framers of each port
+  genvar gi;
+  generate
+    for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_port
+      lr_dn_framer_bfm #(
+          .PORT  (gi),
+          .NALLOC(NALLOC),
+          .NONU  (NONU),
+          .NGRANT(NGRANT),
+          .NBURST(NBURST)
+      ) u_dn (
+          .clk(clk),
+          .rst_n(rst_n),
+          .frame_start(frame_start[gi]),
+          .cutoff(cutoff[gi]),
+          .grant_valid(grant_valid[gi]),
+          .grant_ready(grant_ready[gi]),
+          .grant_data(grant_data[gi*LR_GD_W+:LR_GD_W])
+      );
+
+      lr_up_framer_bfm #(
+          .PORT  (gi),
+          .NALLOC(NALLOC)
+      ) u_up (
+          .clk(clk),
+          .rst_n(rst_n),
+          .frame_start(frame_start[gi]),
+          .status_valid(status_valid[gi]),
+          .status_ready(status_ready[gi]),
+          .status_data(status_data[gi*LR_ST_W+:LR_ST_W])
+      );
+
+      integer maps_done;
+      integer epoch_seen;
+      initial begin
+        maps_done = 0;
+        epoch_seen = -1;
+        framer_maps[gi] = 0;
+        framer_faults[gi] = 0;
+        framer_fallbacks[gi] = 0;
+        observed_maps[gi] = 0;
+      end
+
+      // check each used map, then hand it to the upstream framer
+      always @(negedge clk) begin : follow
+        integer slot;
+        integer i;
+        integer k;
+        integer alloc;
+        integer size;
+        integer faults;
+        reg [LR_GD_W-1:0] descriptor;
+        u_dn.ready_percent = ready_percent[gi];
+        u_up.frame_cycles = frame_cycles;
+        if (epoch_seen != traffic_epoch) begin
+          for (i = 0; i < NALLOC; i = i + 1)
+            u_up.set_traffic(i, traffic_mode[gi*NALLOC+i], traffic_rate[gi*NALLOC+i]);
+          u_up.corrupt_permille = corrupt_permille[gi];
+          u_up.set_seed(seed * 4 + gi);
+          epoch_seen = traffic_epoch;
+        end
+        while (maps_done < u_dn.used_total) begin
+          slot = maps_done % u_dn.RING;
+          for (i = 0; i < NALLOC; i = i + 1) begin
+            u_dn.ctx_valid[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_VALID];
+            u_dn.ctx_onu[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_ONU_LSB+:LR_ONU_W];
+            u_dn.ctx_prof[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_PROF_LSB+:LR_PROF_W];
+            u_dn.ctx_fixed[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_FIXED_LSB+:LR_WORD_W];
+            u_dn.ctx_max[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_MAX_LSB+:LR_WORD_W];
+          end
+          for (i = 0; i < NONU; i = i + 1) u_dn.ctx_onu_on[i] = u_model.used_vector[gi][i];
+          for (k = 0; k < nprofiles; k = k + 1) u_dn.ctx_overhead[k] = u_model.active_overhead(gi, k);
+          u_dn.ctx_capacity = u_model.reg_active[gi*12][15:0];
+          u_dn.ctx_dba_len = u_model.reg_active[gi*12+1][3:0];
+          u_dn.ctx_cycle_id = u_model.used_cycle_id[gi];
+          faults = u_dn.check_errors;
+          u_dn.check_map(slot);
+          framer_maps[gi] = framer_maps[gi] + 1;
+          if (u_dn.check_errors != faults) framer_faults[gi] = framer_faults[gi] + 1;
+          if (u_dn.used_fallback[slot]) framer_fallbacks[gi] = framer_fallbacks[gi] + 1;
+
+          // grants for the upstream side and the share measurement
+          u_up.begin_map(u_dn.used_frame[slot]);
+          for (k = 0; k < u_dn.used_count[slot]; k = k + 1) begin
+            descriptor = u_dn.used_desc[slot*u_dn.MAXD+k];
+            alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
+            size = descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
+            if (size > 0 && alloc < NALLOC) begin
+              u_up.add_grant(u_dn.used_frame[slot], descriptor, u_dn.ctx_onu[alloc]);
+              if (measure) observed_words[gi*NALLOC+alloc] = observed_words[gi*NALLOC+alloc] + size;
+            end
+          end
+          if (measure) observed_maps[gi] = observed_maps[gi] + 1;
+          maps_done = maps_done + 1;
+        end
+      end
+    end
+  endgenerate
+
+  // resolve flips that the model cannot decide alone
+  initial begin : flip_follow
+    integer p;
+    reg [31:0] value;
+    bit error;
+    forever begin
+      @(negedge clk);
+      for (p = 0; p < nports; p = p + 1) begin
+        if (flip_follow_enable && rst_n && u_model.flip_query[p] &&
+            u_model.cycle - u_model.flip_query_cycle[p] >= 8) begin
+          u_apb.apb_read(LR_REG_STATUS, value, error);
+          @(negedge clk);
+          if (u_model.flip_query[p]) begin
+            $display("flip of port %0d at frame %0d read back as bank %0d", p, u_model.frame_num[p],
+                     value[8+p]);
+            u_model.flip_answer(p, value[8+p]);
+          end
+        end
+      end
+    end
+  end
+
+`include "lr_top_tb_tasks.svh"
+`include "lr_top_tb_tests.svh"
+
+  // run the selected test
+  initial begin
+    integer p;
+    integer i;
+    rst_n = 1'b0;
+    watchdog_enable = 1'b0;
+    measure = 1'b0;
+    flip_follow_enable = 1'b1;
+    traffic_epoch = 0;
+    test_name = "smoke";
+    seed = 1;
+    frames = 0;
+    frame_cycles = 50000;
+    co_offset = 46000;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("frame_cycles=%d", frame_cycles));
+    void'($value$plusargs("co_offset=%d", co_offset));
+    rng = 32'h6A09_E667 ^ seed;
+    for (p = 0; p < nports; p = p + 1) begin
+      ready_percent[p] = 100;
+      corrupt_permille[p] = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        traffic_mode[p*NALLOC+i] = MODE_IDLE;
+        traffic_rate[p*NALLOC+i] = 0;
+        observed_words[p*NALLOC+i] = 0;
+      end
+    end
+    $display("test %s, seed %0d, %0d ports, %0d allocations, %0d ONUs", test_name, seed, NPORT, NALLOC,
+             NONU);
+    if (test_name == "smoke") test_smoke;
+    else if (test_name == "build_time") test_loaded(1'b1);
+    else if (test_name == "no_fallback") test_loaded(1'b0);
+    else if (test_name == "commit_traffic") test_commit_traffic;
+    else if (test_name == "commit_boundary") test_commit_boundary;
+    else if (test_name == "report_during_pass1") test_report_during_pass1;
+    else if (test_name == "early_cutoff") test_early_cutoff;
+    else if (test_name == "onu_disable") test_onu_disable;
+    else if (test_name == "reset_traffic") test_reset_traffic;
+    else if (test_name == "fair_share") test_fair_share;
+    else tb_error($sformatf("unknown test %s", test_name));
+    finish_test;
+  end
+
+endmodule
