@@ -212,7 +212,8 @@ task automatic commit_wait(input integer p);
       reg_read(port_reg(p, LR_P_COMMIT_STATUS), status);
       polls = polls + 1;
     end
-    tb_check(!status[0], $sformatf("port %0d: commit still pending after %0d polls", p, polls));
+    tb_check(!status[0], $sformatf("port %0d: commit still pending after %0d polls of 200 cycles, phase %0d, result %0d",
+                                   p, polls, status[3:1], status[5:4]));
     reg_read(port_reg(p, LR_P_COMMIT_DETAIL), detail);
     tb_check(status[5:4] == u_model.exp_result[p],
              $sformatf("port %0d: commit result %0d, model %0d", p, status[5:4], u_model.exp_result[p]));
@@ -221,7 +222,7 @@ task automatic commit_wait(input integer p);
              $sformatf("port %0d: commit detail rule %0d index %0d total %0d, model %0d %0d %0d", p,
                        detail[3:0], detail[13:4], detail[31:16], u_model.exp_rule[p],
                        u_model.exp_index[p], u_model.exp_total[p]));
-    $display("port %0d: commit done, result %0d, active bank %0d", p, status[5:4], u_model.active_bank[p]);
+    if (!status[0]) $display("port %0d: commit done, result %0d, model active bank %0d", p, status[5:4], u_model.active_bank[p]);
   end
 endtask
 
