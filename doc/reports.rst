@@ -279,5 +279,7 @@ are run with ``make test UNIT=rpt``.
    * - rpt_full_size
      - random traffic with 4 ports and 1,024 allocations, and a reset in mid-traffic
 
-The testbench runs under Verilator only. It was not run under Icarus.
+Every test except rpt_wrap and rpt_full_size also runs under Icarus, with
+shorter random runs and without the bound checkers, which Icarus cannot run
+(tests ending in ``_iv``).
 

@@ -1,5 +1,36 @@
 // lr_rpt unit testbench
 
+// Per-port FIFOs of the testbench as fixed ring buffers, because Icarus has
+// no arrays of queues.
+`define LR_RPT_TB_RING(NAME, TYPE, DEPTH) \
+  TYPE NAME``_data[NPORT][DEPTH]; \
+  int NAME``_head[NPORT]; \
+  int NAME``_count[NPORT]; \
+  function automatic int NAME``_size(int p); \
+    return NAME``_count[p]; \
+  endfunction \
+  task automatic NAME``_clear(int p); \
+    NAME``_head[p] = 0; \
+    NAME``_count[p] = 0; \
+  endtask \
+  task automatic NAME``_push(int p, TYPE value); \
+    if (NAME``_count[p] == DEPTH) tb_error("testbench ring overflow"); \
+    else begin \
+      NAME``_data[p][(NAME``_head[p]+NAME``_count[p])%DEPTH] = value; \
+      NAME``_count[p] = NAME``_count[p] + 1; \
+    end \
+  endtask \
+  function automatic TYPE NAME``_front(int p); \
+    return NAME``_data[p][NAME``_head[p]]; \
+  endfunction \
+  function automatic TYPE NAME``_pop(int p); \
+    TYPE value; \
+    value = NAME``_data[p][NAME``_head[p]]; \
+    NAME``_head[p] = (NAME``_head[p] + 1) % DEPTH; \
+    NAME``_count[p] = NAME``_count[p] - 1; \
+    return value; \
+  endfunction
+
 module lr_rpt_tb #(
     parameter int NPORT  = 2,
     parameter int NALLOC = 8
@@ -90,21 +121,6 @@ module lr_rpt_tb #(
   logic [NPORT-1:0] csr_bank_d;
   logic [NPORT-1:0] co_pin_d;
 
-  always @(posedge clk) begin
-    fs_pin_d <= fs_pin;
-    co_pin_d <= co_pin;
-    st_valid_d <= st_valid;
-    st_data_d <= st_data;
-    arb_fs_release_d <= arb_fs_release;
-    map_rp_valid_d <= map_rp_valid;
-    map_rp_data_d <= map_rp_data;
-    asg_p1_rd_d <= asg_p1_rd;
-    asg_p1_port_d <= asg_p1_port;
-    asg_p1_index_d <= asg_p1_index;
-    gnt_allow_d <= gnt_allow;
-    pass1_block_d <= pass1_block;
-    csr_bank_d <= csr_bank;
-  end
 
   lr_rpt #(
       .NPORT (NPORT),
@@ -186,8 +202,8 @@ module lr_rpt_tb #(
     int count;
   } event_t;
 
-  event_t events[NPORT][$];
-  logic [LR_RP_W-1:0] model_replay[NPORT][$];
+  `LR_RPT_TB_RING(events, event_t, 65536)
+  `LR_RPT_TB_RING(model_replay, logic [LR_RP_W-1:0], 8192)
 
   longint m_occ[NPORT][NALLOC];
   int m_stamp[NPORT][NALLOC];
@@ -204,8 +220,8 @@ module lr_rpt_tb #(
 
   task automatic model_reset();
     for (int p = 0; p < NPORT; p++) begin
-      events[p].delete();
-      model_replay[p].delete();
+      events_clear(p);
+      model_replay_clear(p);
       for (int a = 0; a < NALLOC; a++) begin
         m_occ[p][a]   = 0;
         m_stamp[p][a] = 0;
@@ -253,7 +269,7 @@ module lr_rpt_tb #(
 
   task automatic model_apply_co(int p, int count);
     for (int i = 0; i < count; i++) begin
-      logic [LR_RP_W-1:0] r = model_replay[p].pop_front();
+      logic [LR_RP_W-1:0] r = model_replay_pop(p);
       int a = int'(r[LR_ME_ALLOC_LSB+:LR_ALLOC_W]);
       int size = int'(r[LR_ME_SIZE_LSB+:LR_WORD_W]);
       if (i == 0) begin
@@ -271,8 +287,10 @@ module lr_rpt_tb #(
 
   // apply every event up to and including the next FS barrier
   task automatic model_apply_to_fs(int p);
-    while (events[p].size() != 0) begin
-      event_t e = events[p].pop_front();
+    while (events_size(
+        p
+    ) != 0) begin
+      event_t e = events_pop(p);
       if (e.kind == 0) model_apply_record(p, e.rec, e.stamp);
       else if (e.kind == 2) model_apply_co(p, e.count);
       else begin
@@ -315,10 +333,10 @@ module lr_rpt_tb #(
 
   // ---------------------------------------------------------------------
   // status records
-  logic [LR_ST_W-1:0] directed_records[NPORT][$];
-  logic [USED_W-1:0] exp_used[NPORT][$];
-  logic [LR_ST_W-1:0] exp_burst[NPORT][$];
-  int accepted[NPORT];
+  `LR_RPT_TB_RING(directed_records, logic [LR_ST_W-1:0], 1024)
+  `LR_RPT_TB_RING(exp_used, logic [USED_W-1:0], 8192)
+  `LR_RPT_TB_RING(exp_burst, logic [LR_ST_W-1:0], 8192)
+  int accepted [NPORT];
   bit last_xfer[NPORT];
 
   function automatic logic [LR_ST_W-1:0] random_record(int p);
@@ -346,9 +364,8 @@ module lr_rpt_tb #(
 
   // ---------------------------------------------------------------------
   // replay driver
-  logic [LR_RP_W-1:0] replay_queue[NPORT][$];
-  logic [LR_RP_W-1:0] directed_replay[NPORT][$];
-  int replay_sizes[NPORT][$];
+  `LR_RPT_TB_RING(replay_queue, logic [LR_RP_W-1:0], 8192)
+  `LR_RPT_TB_RING(directed_replay, logic [LR_RP_W-1:0], 64)
   int replays_started[NPORT];
   int replays_done[NPORT];
   int replay_left[NPORT];
@@ -376,26 +393,25 @@ module lr_rpt_tb #(
     int count = 1 + rnd_below(max_replay);
     int tag = (fs_count[p] + 1) & 15;
     event_t e;
-    if (directed_replay[p].size() != 0) count = directed_replay[p].size();
+    if (directed_replay_size(p) != 0) count = directed_replay_size(p);
     for (int i = 0; i < count; i++) begin
       logic [LR_RP_W-1:0] r = replay_record(p, tag, i == count - 1);
-      if (directed_replay[p].size() != 0) begin
-        r = directed_replay[p].pop_front();
+      if (directed_replay_size(p) != 0) begin
+        r = directed_replay_pop(p);
         r[LR_RP_FTAG_LSB+:4] = 4'(tag);
         r[LR_RP_LAST] = (i == count - 1);
       end else if (count == 1 && chance(30)) begin
         r[LR_ME_SIZE_LSB+:LR_WORD_W]   = '0;
         r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = '0;
       end
-      model_replay[p].push_back(r);
-      replay_queue[p].push_back(r);
+      model_replay_push(p, r);
+      replay_queue_push(p, r);
     end
-    replay_sizes[p].push_back(count);
     e.kind  = 2;
     e.rec   = '0;
     e.stamp = 0;
     e.count = count;
-    events[p].push_back(e);
+    events_push(p, e);
   endtask
 
   // ---------------------------------------------------------------------
@@ -422,18 +438,27 @@ module lr_rpt_tb #(
   // ---------------------------------------------------------------------
   // forwarding coverage from the RMW pipelines
   int pair_count[4][4];
+  typedef struct packed {
+    int kind;
+    int addr;
+  } flight_t;
+  `LR_RPT_TB_RING(flight, flight_t, 16)
+  longint sweep_last[NPORT];
+  longint sweep_gap_max;
+  longint cycle_count;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   // ---------------------------------------------------------------------
   // main cycle process
   task automatic tb_reset_state();
     model_reset();
     for (int p = 0; p < NPORT; p++) begin
-      directed_records[p].delete();
-      directed_replay[p].delete();
-      exp_used[p].delete();
-      exp_burst[p].delete();
-      replay_queue[p].delete();
-      replay_sizes[p].delete();
+      directed_records_clear(p);
+      directed_replay_clear(p);
+      exp_used_clear(p);
+      exp_burst_clear(p);
+      replay_queue_clear(p);
       replays_started[p] = 0;
       replays_done[p] = 0;
       replay_left[p] = 0;
@@ -464,9 +489,28 @@ module lr_rpt_tb #(
     csr_bank = '0;
   endtask
 
+  // Copy the drives in the same process as the cycle step, after it, so that
+  // the order of the two never depends on the simulator.
   always @(posedge clk) begin
     if (rst_n) cycle_step();
+    drive_copies();
   end
+
+  task automatic drive_copies();
+    fs_pin_d <= fs_pin;
+    co_pin_d <= co_pin;
+    st_valid_d <= st_valid;
+    st_data_d <= st_data;
+    arb_fs_release_d <= arb_fs_release;
+    map_rp_valid_d <= map_rp_valid;
+    map_rp_data_d <= map_rp_data;
+    asg_p1_rd_d <= asg_p1_rd;
+    asg_p1_port_d <= asg_p1_port;
+    asg_p1_index_d <= asg_p1_index;
+    gnt_allow_d <= gnt_allow;
+    pass1_block_d <= pass1_block;
+    csr_bank_d <= csr_bank;
+  endtask
 
   task automatic cycle_step();
     // check pass 1 demand, LR_P1_LAT cycles after each read
@@ -507,7 +551,7 @@ module lr_rpt_tb #(
         e.rec   = '0;
         e.stamp = 0;
         e.count = 0;
-        events[p].push_back(e);
+        events_push(p, e);
       end
 
       // take a transferred record
@@ -518,11 +562,11 @@ module lr_rpt_tb #(
         e.rec   = rec;
         e.stamp = fs_count[p];
         e.count = 0;
-        events[p].push_back(e);
+        events_push(p, e);
         if (rec[LR_ST_KIND] == LR_ST_KIND_ALLOC) begin
-          exp_used[p].push_back({rec[LR_ST_USED_LSB+:LR_WORD_W], rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]});
+          exp_used_push(p, {rec[LR_ST_USED_LSB+:LR_WORD_W], rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]});
         end else begin
-          exp_burst[p].push_back(rec);
+          exp_burst_push(p, rec);
         end
         accepted[p]++;
       end
@@ -532,18 +576,18 @@ module lr_rpt_tb #(
 
       // compare the used-word and burst outputs
       if (rpt_used_valid[p]) begin
-        if (exp_used[p].size() == 0) tb_error($sformatf("port %0d: unexpected used words", p));
+        if (exp_used_size(p) == 0) tb_error($sformatf("port %0d: unexpected used words", p));
         else begin
-          logic [USED_W-1:0] want = exp_used[p].pop_front();
+          logic [USED_W-1:0] want = exp_used_pop(p);
           tb_check(rpt_used_data[p*USED_W+:USED_W] == want, $sformatf(
                    "port %0d: used data %h, expected %h", p, rpt_used_data[p*USED_W+:USED_W], want
                    ));
         end
       end
       if (rpt_burst_valid[p]) begin
-        if (exp_burst[p].size() == 0) tb_error($sformatf("port %0d: unexpected burst record", p));
+        if (exp_burst_size(p) == 0) tb_error($sformatf("port %0d: unexpected burst record", p));
         else begin
-          logic [LR_ST_W-1:0] want = exp_burst[p].pop_front();
+          logic [LR_ST_W-1:0] want = exp_burst_pop(p);
           tb_check(
               rpt_burst_data[p*LR_ST_W+:LR_ST_W] == want, $sformatf(
               "port %0d: burst data %h, expected %h", p, rpt_burst_data[p*LR_ST_W+:LR_ST_W], want));
@@ -552,12 +596,11 @@ module lr_rpt_tb #(
 
       // replay handshake
       if (map_rp_valid[p] && rpt_rp_ready[p]) begin
-        logic [LR_RP_W-1:0] r = replay_queue[p].pop_front();
+        logic [LR_RP_W-1:0] r = replay_queue_pop(p);
         tb_check(map_rp_data[p*LR_RP_W+:LR_RP_W] == r, "replay record order");
         replay_left[p]--;
         if (r[LR_RP_LAST]) begin
           replays_done[p]++;
-          void'(replay_sizes[p].pop_front());
         end
         map_rp_valid[p] = 1'b0;
       end
@@ -608,9 +651,9 @@ module lr_rpt_tb #(
       // status records, held until taken
       if (st_valid[p] && st_ready[p]) st_valid[p] = 1'b0;
       if (!st_valid[p]) begin
-        if (directed_records[p].size() != 0) begin
+        if (directed_records_size(p) != 0) begin
           st_valid[p] = 1'b1;
-          st_data[p*LR_ST_W+:LR_ST_W] = directed_records[p].pop_front();
+          st_data[p*LR_ST_W+:LR_ST_W] = directed_records_pop(p);
         end else if (records_auto && chance(rec_pct)) begin
           st_valid[p] = 1'b1;
           st_data[p*LR_ST_W+:LR_ST_W] = random_record(p);
@@ -618,9 +661,9 @@ module lr_rpt_tb #(
       end
 
       // replay records of cut-offs already seen inside
-      if (!map_rp_valid[p] && replay_busy(p) && replay_queue[p].size() != 0 && chance(70)) begin
+      if (!map_rp_valid[p] && replay_busy(p) && replay_queue_size(p) != 0 && chance(70)) begin
         map_rp_valid[p] = 1'b1;
-        map_rp_data[p*LR_RP_W+:LR_RP_W] = replay_queue[p][0];
+        map_rp_data[p*LR_RP_W+:LR_RP_W] = replay_queue_front(p);
       end
 
       gnt_allow[p] = chance(gnt_pct);
@@ -690,7 +733,7 @@ module lr_rpt_tb #(
     // barriers of dropped jobs are passed on the way
     for (
         int guard = 0;
-        guard < 70000 && events[p].size() != 0 && (m_fs_applied[p] % 65536) != frame;
+        guard < 70000 && events_size(p) != 0 && (m_fs_applied[p] % 65536) != frame;
         guard++
     ) begin
       model_apply_to_fs(p);
@@ -709,11 +752,14 @@ module lr_rpt_tb #(
 
   // ---------------------------------------------------------------------
   // scenarios
+  // Scenario steps run at falling edges, away from the cycle step, because
+  // Icarus may interleave a task call with other processes of the same edge.
   task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
+    repeat (n) @(negedge clk);
   endtask
 
   task automatic apply_reset(int low_cycles);
+    @(negedge clk);
     rst_n = 1'b0;
     tb_reset_state();
     wait_cycles(low_cycles);
@@ -724,7 +770,7 @@ module lr_rpt_tb #(
   task automatic wait_init();
     int n = 0;
     while (!rpt_init_done) begin
-      @(posedge clk);
+      @(negedge clk);
       n++;
       if (n > NALLOC + 50) begin
         tb_error("rpt_init_done did not rise");
@@ -746,14 +792,14 @@ module lr_rpt_tb #(
     int n = 0;
     bit busy = 1;
     while (busy && n < limit) begin
-      @(posedge clk);
+      @(negedge clk);
       n++;
       busy = engine_busy;
       for (int p = 0; p < NPORT; p++) begin
         if (job_pending[p]) busy = 1;
-        if (replay_busy(p) || st_valid[p] || exp_used[p].size() != 0 || exp_burst[p].size() != 0)
+        if (replay_busy(p) || st_valid[p] || exp_used_size(p) != 0 || exp_burst_size(p) != 0)
           busy = 1;
-        if (directed_records[p].size() != 0) busy = 1;
+        if (directed_records_size(p) != 0) busy = 1;
       end
     end
     tb_check(!busy, "traffic drained");
@@ -761,8 +807,8 @@ module lr_rpt_tb #(
       for (int p = 0; p < NPORT; p++) begin
         $display(
             "port %0d: job %0d, replay %0d/%0d, st_valid %0d, used %0d, burst %0d, fs_ready %0d",
-            p, job_pending[p], replays_started[p], replays_done[p], st_valid[p],
-            exp_used[p].size(), exp_burst[p].size(), rpt_fs_ready[p]);
+            p, job_pending[p], replays_started[p], replays_done[p], st_valid[p], exp_used_size(p),
+            exp_burst_size(p), rpt_fs_ready[p]);
       end
     end
   endtask
@@ -853,18 +899,16 @@ module lr_rpt_tb #(
     $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
              NALLOC);
     apply_reset(5);
-    case (test_name)
-      "random": run_random();
-      "b2b": run_b2b();
-      "full": run_full();
-      "drop": run_drop();
-      "wrap": run_wrap();
-      "hold": run_hold();
-      "tag": run_tag();
-      "first": run_first();
-      "alias": run_alias();
-      default: tb_error({"unknown test ", test_name});
-    endcase
+    if (test_name == "random") run_random();
+    else if (test_name == "b2b") run_b2b();
+    else if (test_name == "full") run_full();
+    else if (test_name == "drop") run_drop();
+    else if (test_name == "wrap") run_wrap();
+    else if (test_name == "hold") run_hold();
+    else if (test_name == "tag") run_tag();
+    else if (test_name == "first") run_first();
+    else if (test_name == "alias") run_alias();
+    else tb_error({"unknown test ", test_name});
     print_summary();
     tb_finish();
   end
@@ -929,7 +973,7 @@ module lr_rpt_tb #(
     wait_cycles(20);
     taken_before = accepted[0];
     for (int c = 0; c < 6000; c++) begin
-      @(posedge clk);
+      @(negedge clk);
       if (st_valid[0] && !st_ready[0] && !last_xfer[0]) refused++;
     end
     $display("full: %0d records taken behind the barrier, %0d cycles refused",
@@ -992,7 +1036,7 @@ module lr_rpt_tb #(
         rec[LR_ST_RPRES] = 1'b1;
         rec[LR_ST_OCC_LSB+:LR_OCC_W] = LR_OCC_W'(100000 + a);
         rec[LR_ST_FTAG_LSB+:4] = 4'(frame_num[p*LR_FNUM_W+:LR_FNUM_W]);
-        directed_records[p].push_back(rec);
+        directed_records_push(p, rec);
       end
     end
     while (fs_count[0] < 65536 + 300) begin
@@ -1005,7 +1049,7 @@ module lr_rpt_tb #(
         rec[LR_ST_RPRES] = 1'b1;
         rec[LR_ST_OCC_LSB+:LR_OCC_W] = LR_OCC_W'(777);
         rec[LR_ST_FTAG_LSB+:4] = 4'(frame_num[LR_FNUM_W-1:0]);
-        directed_records[0].push_back(rec);
+        directed_records_push(0, rec);
       end
       if (fs_count[0] % 8192 < 110) $display("wrap: frame %0d", fs_count[0]);
     end
@@ -1048,15 +1092,15 @@ module lr_rpt_tb #(
     aging_limit[0] = 100;
     zero_size_pct  = 100;
     wait_init();
-    directed_records[0].push_back(report(3, 100, 0, 0));
+    directed_records_push(0, report(3, 100, 0, 0));
     wait_cycles(50);
     frame_and_check(3, 100, "good report");
     for (int i = 0; i < 3; i++) begin
-      directed_records[0].push_back(report(3, 999, 1 + i, 1));
+      directed_records_push(0, report(3, 999, 1 + i, 1));
       wait_cycles(50);
       frame_and_check(3, (i < 2) ? 100 : 0, $sformatf("corrupted report %0d", i + 1));
     end
-    directed_records[0].push_back(report(3, 50, 4, 0));
+    directed_records_push(0, report(3, 50, 4, 0));
     wait_cycles(50);
     frame_and_check(3, 50, "good report after holdover");
     final_check();
@@ -1072,7 +1116,7 @@ module lr_rpt_tb #(
     aging_limit[0] = 1000;
     hold_limit[0] = 10;
     wait_init();
-    directed_records[0].push_back(report(5, 1000, 0, 0));
+    directed_records_push(0, report(5, 1000, 0, 0));
     wait_cycles(50);
     frame_and_check(5, 1000, "first report");
     // the map used for frame 3 grants 300 words to allocation 5
@@ -1080,17 +1124,17 @@ module lr_rpt_tb #(
     wait_cycles(3 * NALLOC + 100);
     r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 5;
     r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 300;
-    directed_replay[0].push_back(r);
+    directed_replay_push(0, r);
     for (int p = 0; p < NPORT; p++) co_request[p] = 1;
     wait_cycles(100);
     // a report of frame 2 that arrives after that cut-off
-    directed_records[0].push_back(report(5, 900, 2, 0));
+    directed_records_push(0, report(5, 900, 2, 0));
     wait_cycles(50);
     frame_and_check(5, 600, "report one frame behind");
-    directed_records[0].push_back(report(5, 900, 4, 0));
+    directed_records_push(0, report(5, 900, 4, 0));
     wait_cycles(50);
     frame_and_check(5, 900, "report of the newest used frame");
-    directed_records[0].push_back(report(5, 400, 1, 0));
+    directed_records_push(0, report(5, 400, 1, 0));
     wait_cycles(50);
     frame_and_check(5, 900, "report four frames behind counts as corrupted");
     final_check();
@@ -1106,15 +1150,15 @@ module lr_rpt_tb #(
     aging_limit[0] = 1000;
     hold_limit[0] = 10;
     wait_init();
-    directed_records[0].push_back(report(6, 1000, 0, 0));
+    directed_records_push(0, report(6, 1000, 0, 0));
     wait_cycles(50);
     r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 6;
     r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 500;
-    directed_replay[0].push_back(r);
+    directed_replay_push(0, r);
     frame_and_check(6, 1000, "report before the grant");
     for (int f = 0; f < 16; f++) frame_manual(3 * NALLOC + 100);
     // v is now frame 18, which has the tag of the granted frame 2
-    directed_records[0].push_back(report(6, 900, 1, 0));
+    directed_records_push(0, report(6, 900, 1, 0));
     wait_cycles(50);
     frame_and_check(6, 900, "report one frame behind a frame without grants");
     final_check();
@@ -1127,7 +1171,7 @@ module lr_rpt_tb #(
     records_auto = 0;
     for (int r = 0; r < 2; r++) begin
       if (r == 1) apply_reset(3);
-      directed_records[0].push_back(report(2, 4321, 0, 0));
+      directed_records_push(0, report(2, 4321, 0, 0));
       waited = 0;
       while (!rpt_init_done) begin
         @(negedge clk);
@@ -1144,22 +1188,12 @@ module lr_rpt_tb #(
   endtask
 
   // observe update pairs that meet in an RMW pipeline
-  typedef struct packed {
-    int kind;
-    int addr;
-  } flight_t;
-  flight_t flight[NPORT][$];
-  longint sweep_last[NPORT];
-  longint sweep_gap_max;
-  longint cycle_count;
-
-  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   generate
     for (genvar gp = 0; gp < NPORT; gp++) begin : g_watch
       always @(posedge clk) begin
         if (!rst_n) begin
-          flight[gp].delete();
+          flight_clear(gp);
           sweep_last[gp] = cycle_count;
         end else begin
           if (dut.g_port[gp].u_port.u_rmw.sweep_insert &&
@@ -1175,14 +1209,17 @@ module lr_rpt_tb #(
             flight_t f;
             kind = int'(dut.g_port[gp].u_port.u_rmw.req_kind);
             addr = int'(dut.g_port[gp].u_port.u_rmw.ram_addr);
-            for (int i = 0; i < flight[gp].size(); i++)
-            if (flight[gp][i].addr == addr) pair_count[flight[gp][i].kind][kind]++;
+            for (int i = 0; i < flight_size(gp); i++) begin
+              flight_t older;
+              older = flight_data[gp][(flight_head[gp]+i)%16];
+              if (older.addr == addr) pair_count[older.kind][kind]++;
+            end
             f.kind = kind;
             f.addr = addr;
-            flight[gp].push_back(f);
+            flight_push(gp, f);
           end
           if (dut.g_port[gp].u_port.u_rmw.do_write || dut.g_port[gp].u_port.u_rmw.free_retire) begin
-            if (flight[gp].size() != 0) void'(flight[gp].pop_front());
+            if (flight_size(gp) != 0) void'(flight_pop(gp));
           end
         end
       end
