@@ -4,6 +4,7 @@ PYTHON ?= python3
 TESTS ?=
 UNIT ?=
 JOBS ?= $(shell nproc)
+TEST_BUILD ?= build/test
 
 export TMPDIR := /tmp
 
@@ -21,7 +22,7 @@ elab:
 	bash scripts/elab.sh
 
 test:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)')
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)')
 
 mutants:
 	$(PYTHON) scripts/mutants_run.py --jobs $(JOBS)

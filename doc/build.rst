@@ -106,7 +106,8 @@ list ran. You select tests by name pattern or by ``dv`` folder::
     make test UNIT=arb
 
 Logs are in ``build/test/<name>/run.log`` and
-``build/test/_compile/<image>/compile.log``.
+``build/test/_compile/<image>/compile.log``. Set ``TEST_BUILD`` to use
+another folder, for example when two people run tests in one tree.
 
 Lint and elaboration
 --------------------
