@@ -105,6 +105,7 @@ module lr_bpl_tb;
   integer plan_kind;
   integer plan_bank;
   bit tight = 0;
+  bit start_now = 0;
 
   // plan end observed
   integer cycle = 0;
@@ -258,8 +259,14 @@ module lr_bpl_tb;
       done_before = done_count;
       last_write_cycle = -1;
 
-      @(posedge clk);
-      #1;
+      // A plan that follows a reset starts in the first cycle after it.
+      if (start_now) begin
+        rst_n = 1'b1;
+        start_now = 0;
+      end else begin
+        @(posedge clk);
+        #1;
+      end
       asg_plan_start = 1'b1;
       asg_plan_port = port[LR_PORT_W-1:0];
       asg_plan_kind = kind[0];
@@ -757,6 +764,57 @@ module lr_bpl_tb;
     end
   endtask
 
+  // reset in mid-plan, then a plan from the first cycle after the reset
+  task automatic case_reset(input integer reset_at, input string name);
+    integer onu;
+    integer index;
+    integer step;
+    begin
+      scramble_profiles();
+      set_profile(2, 0, 0, 4, 8, 2);
+      clear_plan();
+      for (onu = 0; onu < 250; onu++) begin
+        add_rec(onu, onu, 0, 70, 0, 0, 0, 0);
+        add_rec(512 + onu, onu, 0, 3, 0, 0, 1, 0);
+      end
+      add_rec(1000, 9, 0, 0, 800, LR_SPREAD_2, 0, 0);
+
+      // drive the records cycle by cycle until the reset
+      @(posedge clk);
+      #1;
+      asg_plan_start = 1'b1;
+      asg_plan_port = 2;
+      asg_plan_kind = LR_JOB_MAP;
+      asg_plan_bank = 0;
+      index = 0;
+      for (step = 0; step < reset_at; step++) begin
+        @(posedge clk);
+        #1;
+        asg_plan_start = 1'b0;
+        asg_gr_valid = index < nrec;
+        asg_gr_data = (index < nrec) ? pack_rec(index) : '0;
+        asg_plan_end = index == nrec;
+        index++;
+      end
+      tb_check(bpl_busy, $sformatf("%s: the plan runs when the reset comes", name));
+      rst_n = 1'b0;
+      asg_gr_valid = 1'b0;
+      asg_plan_end = 1'b0;
+      repeat (3) begin
+        @(posedge clk);
+        #1;
+        tb_check(!bpl_busy && !bpl_wr_en && !bpl_done, $sformatf("%s: outputs idle in reset", name
+                 ));
+      end
+      $display("%s: reset %0d cycles after the plan start, %0d records sent", name, reset_at,
+               index > nrec ? nrec : index);
+
+      // a clean plan right after the reset
+      start_now = 1;
+      case_simple();
+    end
+  endtask
+
   // three spreads, a split, a grant ending on an obstacle, and moves
   task automatic case_anchors(input integer port, input integer kind, input integer bank,
                               input integer gaps, input integer abort_port, input integer abort_at,
@@ -983,6 +1041,9 @@ module lr_bpl_tb;
     case_limits();
     case_full_frame();
     case_abort();
+    case_reset(200, "reset in ingest");
+    case_reset(800, "reset in walk");
+    case_reset(502, "reset at plan end");
 
     $display("random plans");
     for (plan = 0; plan < plans; plan++) begin
