@@ -65,7 +65,9 @@ def run_one(test, name, row):
     except run_tests.FileListError as error:
         return "build error", str(error)
     compile_log = os.path.join(workdir, "compile.log")
-    code, _ = run_tests.run_logged(command, compile_log, run_tests.COMPILE_TIMEOUT, workdir)
+    code, _ = run_tests.run_logged(
+        command, compile_log, run_tests.COMPILE_TIMEOUT, tree, run_tests.compile_environment()
+    )
     if code != 0:
         return "build error", os.path.relpath(compile_log, ROOT)
     run_log = os.path.join(workdir, "run.log")

@@ -146,9 +146,9 @@ def compile_command(test, root, workdir, build_jobs):
         command = ["verilator"] + VERILATOR_FLAGS
         command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
         command += ["--top-module", test.top, "-o", "sim"]
-        command += [f"+incdir+{os.path.join(root, item)}" for item in incdirs]
+        command += [f"+incdir+{item}" for item in incdirs]
         command += [f"+define+{item}" for item in defines]
-        command += [os.path.join(root, item) for item in files]
+        command += files
         run = [os.path.join(workdir, "obj", "sim")]
         run += [f"+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"]
     else:
@@ -163,7 +163,17 @@ def compile_command(test, root, workdir, build_jobs):
     return command, run + test.args
 
 
-def run_logged(command, log_path, timeout, cwd):
+def compile_environment():
+    """Use ccache for the C++ of Verilator images when it is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        env["CCACHE_NOHASHDIR"] = "1"
+    return env
+
+
+def run_logged(command, log_path, timeout, cwd, env=None):
     """Run a command into a log; return exit code (None on time-out) and seconds."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -173,6 +183,7 @@ def run_logged(command, log_path, timeout, cwd):
             process = subprocess.Popen(
                 command,
                 cwd=cwd,
+                env=env,
                 stdin=subprocess.DEVNULL,
                 stdout=log,
                 stderr=subprocess.STDOUT,
@@ -236,7 +247,9 @@ class Compiles:
                 os.makedirs(workdir)
                 command, run = compile_command(test, root, workdir, build_jobs)
                 log = os.path.join(workdir, "compile.log")
-                code, _ = run_logged(command, log, COMPILE_TIMEOUT, workdir)
+                # Verilator runs from the tree root with relative source paths,
+                # so that copies of the tree generate the same C++ for ccache.
+                code, _ = run_logged(command, log, COMPILE_TIMEOUT, root, compile_environment())
                 if code != 0:
                     reason = "compile time-out" if code is None else "compile error"
                     entry["result"] = (None, f"{reason}, see {os.path.relpath(log, root)}")
