@@ -37,7 +37,7 @@ asg_plan_bank      in     configuration bank whose burst profiles apply
 asg_plan_frame     in     frame number of the job, not used by the plan
 asg_gr_valid       in     one grant record in ``asg_gr_data``
 asg_gr_data        in     grant record (``LR_GR_*`` fields)
-asg_plan_end       in     closes the plan, one-cycle pulse after the last record
+asg_plan_end       in     closes the plan, one-cycle pulse
 co                 in     cut-off strobes of the ports
 csr_pcfg           in     port configuration of every port and bank
 bpl_busy           out    high from the cycle after ``asg_plan_start`` up to
@@ -213,6 +213,15 @@ pulse. lr_bpl stops writing at once, pulses ``bpl_done`` in the next cycle with
 plan's records and its ``asg_plan_end``. A ``co`` of another port has no
 effect. When ``co[p]`` is high in the cycle of ``bpl_done``, the plan completes
 normally, and lr_map applies its own cut-off rule.
+
+Reset
+-----
+
+``rst_n`` returns lr_bpl to idle at once. A plan in progress is dropped
+without ``bpl_done``, ``bpl_busy`` and ``bpl_wr_en`` are low while ``rst_n``
+is low, and a plan can open in the first cycle after the reset ends. The
+grant-list RAM is not cleared, because every plan writes an entry before it
+reads it.
 
 Quiet windows
 -------------
