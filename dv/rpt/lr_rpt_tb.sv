@@ -336,7 +336,9 @@ module lr_rpt_tb #(
   `LR_RPT_TB_RING(directed_records, logic [LR_ST_W-1:0], 1024)
   `LR_RPT_TB_RING(exp_used, logic [USED_W-1:0], 8192)
   `LR_RPT_TB_RING(exp_burst, logic [LR_ST_W-1:0], 8192)
-  int accepted [NPORT];
+  int accepted[NPORT];
+  int same_edge_fs;
+  int same_edge_co;
   bit last_xfer[NPORT];
 
   function automatic logic [LR_ST_W-1:0] random_record(int p);
@@ -569,6 +571,8 @@ module lr_rpt_tb #(
           exp_burst_push(p, rec);
         end
         accepted[p]++;
+        if (fs_pin[p]) same_edge_fs++;
+        if (co_pin[p]) same_edge_co++;
       end
       if (last_xfer[p]) tb_check(!st_ready[p], "st_ready high in the cycle after a transfer");
       last_xfer[p] = st_valid[p] && st_ready[p];
@@ -890,6 +894,8 @@ module lr_rpt_tb #(
       jobs_aborted[p] = 0;
     end
     early_releases = 0;
+    same_edge_fs = 0;
+    same_edge_co = 0;
     sweep_gap_max = 0;
     cycle_count = 0;
     demand_checks = 0;
@@ -931,6 +937,8 @@ module lr_rpt_tb #(
     end
     final_check();
     tb_check(demand_checks > 0 && nonzero_demands > 0, "demand reads made");
+    $display("records at the edge of a strobe: %0d FS, %0d CO", same_edge_fs, same_edge_co);
+    tb_check(same_edge_fs > 0 && same_edge_co > 0, "records transferred at strobe edges");
   endtask
 
   // heavy traffic on two entries, every order of updates back to back
