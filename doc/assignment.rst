@@ -207,24 +207,28 @@ A poll grant is one word. It counts as an excess word. ``L`` is the limit of a
 sharing allocation for the frame.
 
 Pass 2 then predicts the sharing of both classes. With the quantum ``Q`` of the
-allocation's class from the port state (``QN`` or ``QB``) and ``P = 2^E``:
+allocation's class from the port state (``QN`` or ``QB``):
 
 .. code-block:: none
 
-   DUE = (i[E-1:0] == f[E-1:0])
-   EL  = (DUE or st.OWED) and L > 0
-   CAPD = (L x 256 < (WT x Q) x P)
+   DUE  = (i[E-1:0] == f[E-1:0])
+   EL   = (DUE or st.OWED) and L > 0
+   CR   = DUE and L > 0
+   CAPD = (L x 256 < WT x Q)
    if L > 0:
      NSH = NSH + 1
-     if not CAPD: W(class) = W(class) + WT
-     else if EL:  LC(class) = LC(class) + L
+     if CR and not CAPD: W(class) = W(class) + WT
+   if EL and CAPD:     LC(class) = LC(class) + L
+   if EL and not CAPD: BK(class) = BK(class) + min(st.DEF, L x 256)
    if CLASS == 2 and EL and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RN = RN + OH(PROF)
 
-``EL`` marks an allocation that may be served in this frame and ``CAPD`` one
-that is predicted capped. ``OPEN`` is read after the allocation's own pass 2
-grant. ``W`` is the weight of the allocations predicted uncapped, ``LC`` the
-limits of the eligible allocations predicted capped, ``NSH`` the number of
+``EL`` marks an allocation that may be served in this frame, ``CR`` one that is
+credited with a quantum in this frame, and ``CAPD`` one that is predicted
+capped. ``OPEN`` is read after the allocation's own pass 2 grant. ``W`` is the
+weight of the credited allocations predicted uncapped, ``LC`` the limits of the
+eligible allocations predicted capped, ``BK`` the credit already banked by the
+eligible allocations predicted uncapped (in 1/256 word), ``NSH`` the number of
 sharing allocations with a limit, and ``RN`` the overhead of the bursts that
 pass 3 may open.
 
@@ -232,7 +236,7 @@ The first entry in visiting order with ``cut`` set becomes the new ``R2``. When
 no entry is cut, the new ``R2`` is ``(R2 + 1) mod 1024``.
 
 After pass 2 the new service period exponent is the smallest ``e`` from 0 to 6
-with ``NSH <= max(GL, 0) x 2^e``, or 6 when there is none.
+with ``2 x NSH <= max(GL, 0) x 2^e``, or 6 when there is none.
 
 Quanta
 ------
@@ -245,7 +249,7 @@ iterative restoring divider.
    SC  = max(CL - RSVD - LC(class), 0)
    if W(class) == 0: Qn = 0 ; Mn = 0
    else:
-     N  = SC x 256 + Mprev
+     N  = max(SC x 256 + Mprev - BK(class), 0)
      Qn = floor(N / W(class))
      Mn = N - Qn x W(class)
 
@@ -254,8 +258,11 @@ For the non-assured class ``CL`` is taken after pass 2, ``RSVD`` is ``RN`` and
 ``RSVD`` is ``RB`` and ``Mprev`` is ``MB``. ``Qn`` and ``Mn`` become the new
 ``QN`` and ``MN`` (or ``QB`` and ``MB``). Because the remainder is carried into
 the next frame's division, rounding the quantum down to 1/256 word loses no
-share over time, even when the class weight far exceeds its words. ``N`` is
-below 2^24, so ``Qn`` fits 24 bits and ``Mn`` is below ``W`` and fits 18 bits.
+share over time, even when the class weight far exceeds its words. Because the
+banked credit is taken off first, the credit that the eligible allocations can
+claim in a frame exceeds the class words by less than ``Mprev / 256`` words.
+CAPACITY is at most 38,880, so ``N`` is below 2^24, ``Qn`` fits 24 bits and
+``Mn`` is below ``W`` and fits 18 bits.
 
 Whatever the non-assured pass leaves is shared by the best-effort pass.
 
@@ -268,7 +275,7 @@ pass's class with ``WT`` not zero:
 
 .. code-block:: none
 
-   D1  = min(st.DEF + WT x Q, 16777215)
+   D1  = min(st.DEF + (WT x Q if CR else 0), 16777215)
    w   = 0 if not EL else (L if CAPD else min(floor(D1 / 256), L))
    g   = guard(w)
    if g == L: D2 = D1 mod 256
@@ -276,8 +283,8 @@ pass's class with ``WT`` not zero:
    OWED2 = EL and cut
    EXG = EXG + g
 
-The deficit grows by ``WT x Q`` in every frame, whether the allocation is due
-or not, and saturates at 16,777,215 (65,535 255/256 words). The grant is
+The deficit grows by ``WT x Q`` in each frame in which the allocation is
+credited, and saturates at 16,777,215 (65,535 255/256 words). The grant is
 ``floor(D1)`` words at most. When the grant equals the limit, because the
 demand or the maximum rate limited it or because the allocation has no demand,
 the deficit is cut back to its fractional part, so idle allocations bank no
@@ -295,36 +302,48 @@ Service period
 --------------
 
 At the grant limit not every sharing allocation can be served in every frame.
-A sharing allocation is therefore due once per service period ``P = 2^E``,
-in the frames whose low ``E`` bits equal the low ``E`` bits of its index, and
-its credit accrues in every frame. ``E`` is chosen from the last used map so
-that the sharing allocations with a limit, divided by ``P``, fit the
-descriptors that passes 1 and 2 left. An allocation that a capacity or count
-limit cut is owed and is served in the next frame whether due or not, and the
-resume index puts it first in the visiting order.
+A sharing allocation is therefore due once per service period ``P = 2^E``, in
+the frames whose low ``E`` bits equal the low ``E`` bits of its index. Only the
+due allocations are credited, and the words of the class are shared among them
+by weight. ``E`` is chosen from the last used map so that the sharing
+allocations with a limit, divided by ``P``, take at most half of the
+descriptors that passes 1 and 2 left. The other half absorbs uneven phase
+groups and allocations that are owed. An allocation that a capacity or count
+limit cut is owed and is served in the next frame whether due or not, the
+resume index puts it first in the visiting order, and its banked credit is
+taken off the class words before the quantum is formed.
 
-In steady state every saturated allocation is served on each of its due frames
-with all the credit of the last ``P`` frames. Over any 64 frames it is served
-exactly ``64 / P`` times and receives its weighted share of the class words to
-within one word, the fraction carried in its deficit. Allocations with equal
-weight therefore receive equal words, and unequal weights receive words in
-proportion.
+When the phase groups have equal weight sums, every saturated allocation is
+served on each of its due frames and nothing is cut. Over any 64 frames it is
+then served exactly ``64 / P`` times and receives its weighted share of the
+class words to within one word, the fraction carried in its deficit. The
+testbench measures this with 1,024 saturated best-effort allocations, weights
+10 and 1, at the grant limit.
 
 The scheme can still miss the share in these cases:
 
-* The phase groups (equal low index bits) have unequal weight sums. A heavy
-  group takes more than the frame holds and is cut, a light group leaves words
-  unused, and the banked credit of the cut allocations can reach the
-  saturation bound.
+* The phase groups (equal low index bits) have unequal weight sums. Each
+  group shares the words of its own frames, so an allocation in a light group
+  receives more than its share and one in a heavy group less.
 * The burst limit binds. ``E`` is sized on descriptors only, so allocations of
-  many ONUs can still be cut by ``BL``.
-* ``E`` changes. Allocations whose phase moves can wait up to the old plus the
-  new period.
-* Fewer than 16 descriptors are left after pass 2, so even ``P = 64`` does not
+  many ONUs can still be cut by ``BL``, and a cut allocation is served late.
+* ``E`` changes, or the table changes. Allocations whose phase moves can wait
+  up to the old plus the new period, and owed allocations are served late
+  until the backlog has drained.
+* Fewer than 32 descriptors are left after pass 2, so even ``P = 64`` does not
   fit.
+* The carried remainder lets the credit exceed the class words by less than
+  ``W / 256`` words, and the last allocation visited is then cut by that much.
 * The demand changes faster than one frame of quantum prediction. An
   allocation wrongly predicted capped or uncapped takes more or less than its
   share until the next frame corrects the quantum.
+
+Taking the banked credit off before the division keeps the service regular,
+but the credit fractions of the eligible allocations (less than one word each)
+and the carried remainder stay reserved and are not granted in the frame. With
+many allocations and few words, such as 400 allocations of weight 255 sharing
+390 words, this leaves about half of the class words unused, although every
+allocation is still served and equal weights still receive equal words.
 
 New state
 ---------
@@ -361,10 +380,10 @@ Value                           Bits   Note
 ``ACC``, ``ACC0 + EXG``         19
 ``W``                           18
 ``LC``                          26
+``BK``                          34
 ``RN``, ``RB``                  17
 ``NSH``                         11
 ``WT x Q``                      32
-``(WT x Q) x P``                38
 ``N``, ``Qn``                   24
 ``D1``, ``D2``                  24
 ==============================  =====  ==================================
@@ -443,12 +462,13 @@ Job interface
      - out
      - high once the state tables have been cleared after reset
 
-asg_pass is LR_PASS_1 from the cycle after job_start until asg_pass1_done, so
-that lr_arb grants no other access to the port's configuration and report
-slices while pass 1 reads them. It then shows each later pass from the cycle
-the pass starts until the next one starts, including the division between
-them. Pass 4 starts in the cycle of asg_plan_start, which waits while bpl_busy
-is high.
+asg_pass is LR_PASS_1 from the cycle after job_start through the cycle of
+asg_pass1_done, so that lr_arb grants no other access to the port's
+configuration and report slices while pass 1 reads them. A map job then shows
+LR_PASS_2 until pass 3 starts reading, LR_PASS_3 until asg_plan_start, which
+waits while bpl_busy is high, and LR_PASS_4 from asg_plan_start until the job
+ends. A fallback-build job shows LR_PASS_1 until it ends. asg_pass is
+LR_PASS_IDLE in the cycle of asg_job_done.
 
 An aborted job stops issuing reads, drops the data still in flight, writes no
 state and pulses asg_job_done. A map job has sent no record before pass 4, so

@@ -43,7 +43,8 @@ module lr_asg #(
     asg_plan_end
 );
 
-`include "lr_defs.vh"
+  `include "lr_defs.vh"
+  `include "lr_asg_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -88,5 +89,652 @@ module lr_asg #(
   output wire asg_gr_valid;
   output wire [LR_GR_W-1:0] asg_gr_data;
   output wire asg_plan_end;
+
+  localparam integer IW = $clog2(NALLOC);
+  localparam integer OH_W = 10;
+  localparam integer PI = (NPORT > 1) ? $clog2(NPORT) : 1;
+  localparam integer PS_W = LR_PS_W;
+  localparam integer Q_W = LR_AS_Q_W;
+  localparam integer REM_W = LR_AS_REM_W;
+  localparam integer CL_W = LR_AS_CL_W;
+  localparam integer CNT_W = LR_AS_CNT_W;
+  localparam [IW-1:0] LAST_INDEX = {IW{1'b1}};
+
+  // sequencer states
+  localparam [3:0] ST_INIT = 4'd0;
+  localparam [3:0] ST_IDLE = 4'd1;
+  localparam [3:0] ST_SETUP = 4'd2;
+  localparam [3:0] ST_FBWAIT = 4'd3;
+  localparam [3:0] ST_P1 = 4'd4;
+  localparam [3:0] ST_P1END = 4'd5;
+  localparam [3:0] ST_P2 = 4'd6;
+  localparam [3:0] ST_P2END = 4'd7;
+  localparam [3:0] ST_DIVN = 4'd8;
+  localparam [3:0] ST_P3 = 4'd9;
+  localparam [3:0] ST_P3END = 4'd10;
+  localparam [3:0] ST_DIVB = 4'd11;
+  localparam [3:0] ST_P4WAIT = 4'd12;
+  localparam [3:0] ST_P4 = 4'd13;
+  localparam [3:0] ST_P4END = 4'd14;
+  localparam [3:0] ST_DONE = 4'd15;
+
+  reg     [           3:0] asg_state_q;
+  reg     [          IW:0] asg_count_q;
+  reg                      asg_init_q;
+  reg                      asg_p1_seen_q;
+  reg                      asg_plan_open_q;
+  reg                      asg_plan_start_q;
+  reg                      asg_plan_end_q;
+  reg                      asg_job_done_q;
+  reg                      asg_aborted_q;
+
+  // job context
+  reg     [ LR_PORT_W-1:0] job_port_q;
+  reg                      job_kind_q;
+  reg                      job_bank_q;
+  reg     [ LR_FNUM_W-1:0] job_frame_q;
+  reg     [ LR_DTAG_W-1:0] job_tag_q;
+  reg                      job_apply_q;
+  reg     [ LR_WORD_W-1:0] job_cap_q;
+  reg     [  LR_DBA_W-1:0] job_cycle_q;
+  reg     [    4*OH_W-1:0] job_overhead_q;
+  reg     [           7:0] job_cluster_q;
+  reg     [      PS_W-1:0] job_cur_q;
+
+  // new port state
+  reg     [        IW-1:0] new_r2_q;
+  reg     [        IW-1:0] new_r3_q;
+  reg     [        IW-1:0] new_r4_q;
+  reg     [           2:0] new_period_q;
+  reg     [       Q_W-1:0] new_qn_q;
+  reg     [       Q_W-1:0] new_qb_q;
+  reg     [     REM_W-1:0] new_mn_q;
+  reg     [     REM_W-1:0] new_mb_q;
+
+  // port state copies and map-use flags
+  reg     [NPORT*PS_W-1:0] port_base_q;
+  reg     [NPORT*PS_W-1:0] port_pend_q;
+  reg     [     NPORT-1:0] port_apply_q;
+  reg     [     NPORT-1:0] port_wrote_q;
+
+  wire                     job_go = job_start && init_done && (asg_state_q == ST_IDLE);
+  wire                     job_map = job_kind_q == LR_JOB_MAP;
+
+  // ---------------------------------------------------------------------
+  // Job context
+  // ---------------------------------------------------------------------
+
+  wire    [ LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
+  reg     [    4*OH_W-1:0] start_overhead;
+  reg     [           7:0] start_cluster;
+  integer                  k;
+  always @(*) begin
+    for (k = 0; k < LR_NPROF; k = k + 1) begin
+      start_overhead[k*OH_W+:OH_W] =
+          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]} +
+          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]} +
+          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+    end
+    for (k = 0; k < 8; k = k + 1) begin
+      start_cluster[k] = |start_pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16];
+    end
+  end
+
+  wire [  PI-1:0] start_port = job_port[PI-1:0];
+  wire [PS_W-1:0] start_base = port_base_q[job_port*PS_W+:PS_W];
+  wire [PS_W-1:0] start_pend = port_pend_q[job_port*PS_W+:PS_W];
+
+  // latch the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_port_q <= {LR_PORT_W{1'b0}};
+      job_kind_q <= LR_JOB_MAP;
+      job_bank_q <= 1'b0;
+      job_frame_q <= {LR_FNUM_W{1'b0}};
+      job_tag_q <= {LR_DTAG_W{1'b0}};
+      job_apply_q <= 1'b0;
+      job_cap_q <= {LR_WORD_W{1'b0}};
+      job_cycle_q <= {LR_DBA_W{1'b0}};
+      job_overhead_q <= {4 * OH_W{1'b0}};
+      job_cluster_q <= 8'd0;
+      job_cur_q <= {PS_W{1'b0}};
+    end else if (job_go) begin
+      job_port_q <= job_port;
+      job_kind_q <= job_kind;
+      job_bank_q <= job_bank;
+      job_frame_q <= job_frame;
+      job_tag_q <= job_dba_tag;
+      job_apply_q <= port_apply_q[start_port];
+      job_cap_q <= start_pcfg[LR_PCFG_CAP_LSB+:LR_WORD_W];
+      job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
+      job_overhead_q <= start_overhead;
+      job_cluster_q <= start_cluster;
+      job_cur_q <= port_apply_q[start_port] ? start_pend : start_base;
+    end
+  end
+
+  // form the frame budget and limits
+  reg [OH_W-1:0] setup_hmax;
+  reg [3:0] setup_obstacles;
+  always @(*) begin
+    setup_hmax = {OH_W{1'b0}};
+    setup_obstacles = 4'd0;
+    for (k = 0; k < LR_NPROF; k = k + 1) begin
+      if (job_overhead_q[k*OH_W+:OH_W] > setup_hmax) begin
+        setup_hmax = job_overhead_q[k*OH_W+:OH_W];
+      end
+    end
+    for (k = 0; k < 8; k = k + 1) begin
+      setup_obstacles = setup_obstacles + {3'd0, job_cluster_q[k]};
+    end
+  end
+  wire [CL_W-1:0] setup_reserve = setup_obstacles * ({{(CL_W - OH_W) {1'b0}}, setup_hmax} + 1'b1);
+  wire [CL_W-1:0] setup_cl = {{(CL_W - LR_WORD_W) {1'b0}}, job_cap_q} - setup_reserve;
+  wire [CNT_W-1:0] setup_gl = NGRANT[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
+  wire [CNT_W-1:0] setup_bl = NBURST[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
+
+  wire [IW-1:0] cur_r2 = job_cur_q[LR_PS_R2_LSB+:IW];
+  wire [IW-1:0] cur_r3 = job_cur_q[LR_PS_R3_LSB+:IW];
+  wire [IW-1:0] cur_r4 = job_cur_q[LR_PS_R4_LSB+:IW];
+  wire [2:0] cur_period = job_cur_q[LR_PS_E_LSB+:3];
+  wire [Q_W-1:0] cur_qn = job_cur_q[LR_PS_QN_LSB+:Q_W];
+  wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
+  wire [REM_W-1:0] cur_mn = job_cur_q[LR_PS_MN_LSB+:REM_W];
+  wire [REM_W-1:0] cur_mb = job_cur_q[LR_PS_MB_LSB+:REM_W];
+
+  // ---------------------------------------------------------------------
+  // Pipeline and divider
+  // ---------------------------------------------------------------------
+
+  wire pipe_idle;
+  wire [CL_W-1:0] pipe_cl;
+  wire [CNT_W-1:0] pipe_gl;
+  wire [LR_AS_WSUM_W-1:0] pipe_wsum_n;
+  wire [LR_AS_WSUM_W-1:0] pipe_wsum_b;
+  wire [LR_AS_LSUM_W-1:0] pipe_lsum_n;
+  wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
+  wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
+  wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum_n;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum_b;
+  wire [LR_AS_NSH_W-1:0] pipe_nshare;
+  wire pipe_cut_found;
+  wire [IW-1:0] pipe_cut_index;
+  wire wr_valid;
+  wire [IW-1:0] wr_index;
+  wire [LR_SC_W-1:0] wr_scratch;
+  wire [LR_AST_W-1:0] wr_state;
+  wire [LR_SC_W-1:0] x_rdata;
+  wire [LR_SC_W-1:0] y_rdata;
+  wire [NPORT*LR_AST_W-1:0] state_rdata;
+
+  reg [2:0] pipe_pass;
+  wire abort_go;
+  wire pass_init;
+  wire job_init = asg_state_q == ST_SETUP;
+
+  // pass 1 read delay line
+  reg [3:1] p1_valid_q;
+  reg [IW-1:0] p1_index1_q;
+  reg [IW-1:0] p1_index2_q;
+  reg [IW-1:0] p1_index3_q;
+
+  // scratch read delay
+  reg rd_valid_q;
+  reg [IW-1:0] rd_index_q;
+
+  lr_asg_pipe #(
+      .NALLOC(NALLOC),
+      .NONU  (NONU)
+  ) u_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_pass(pipe_pass),
+      .pipe_kind(job_kind_q),
+      .pipe_apply(job_apply_q),
+      .pipe_frame(job_frame_q[6:0]),
+      .pipe_tag(job_tag_q),
+      .pipe_period(cur_period),
+      .pipe_cycle(job_cycle_q),
+      .pipe_overhead(job_overhead_q),
+      .pipe_qn_prev(cur_qn),
+      .pipe_qb_prev(cur_qb),
+      .pipe_qn_new(new_qn_q),
+      .pipe_qb_new(new_qb_q),
+      .pipe_job_init(job_init),
+      .pipe_cl_init(setup_cl),
+      .pipe_gl_init(setup_gl),
+      .pipe_bl_init(setup_bl),
+      .pipe_pass_init(pass_init),
+      .pipe_flush(abort_go),
+      .p1_valid(p1_valid_q[3]),
+      .p1_index(p1_index3_q),
+      .p1_cfg(csr_p1_cfg),
+      .p1_rpt_demand(rpt_p1_demand),
+      .p1_tme_demand(tme_p1_demand),
+      .p1_state(state_rdata[job_port_q*LR_AST_W+:LR_AST_W]),
+      .sc_valid(rd_valid_q),
+      .sc_index(rd_index_q),
+      .sc_rdata(pipe_pass == LR_PASS_3 ? y_rdata : x_rdata),
+      .wr_valid(wr_valid),
+      .wr_index(wr_index),
+      .wr_scratch(wr_scratch),
+      .wr_state(wr_state),
+      .gr_valid(asg_gr_valid),
+      .gr_data(asg_gr_data),
+      .pipe_idle(pipe_idle),
+      .pipe_cl(pipe_cl),
+      .pipe_gl(pipe_gl),
+      .pipe_wsum_n(pipe_wsum_n),
+      .pipe_wsum_b(pipe_wsum_b),
+      .pipe_lsum_n(pipe_lsum_n),
+      .pipe_lsum_b(pipe_lsum_b),
+      .pipe_bsum_n(pipe_bsum_n),
+      .pipe_bsum_b(pipe_bsum_b),
+      .pipe_rsum_n(pipe_rsum_n),
+      .pipe_rsum_b(pipe_rsum_b),
+      .pipe_nshare(pipe_nshare),
+      .pipe_cut_found(pipe_cut_found),
+      .pipe_cut_index(pipe_cut_index)
+  );
+
+  wire issuing = (asg_state_q == ST_P1) || (asg_state_q == ST_P2) || (asg_state_q == ST_P3) ||
+      (asg_state_q == ST_P4);
+  wire last_issue = asg_count_q[IW-1:0] == LAST_INDEX;
+  wire drained = pipe_idle && !rd_valid_q && (p1_valid_q == 3'd0);
+
+  // class words left for sharing
+  wire best_pass = asg_state_q == ST_P3END;
+  wire signed [CL_W+1:0] share_words = $signed(
+      {pipe_cl[CL_W-1], pipe_cl[CL_W-1], pipe_cl}
+  ) - $signed(
+      {{(CL_W + 2 - LR_AS_RSUM_W) {1'b0}}, best_pass ? pipe_rsum_b : pipe_rsum_n}
+  ) - $signed(
+      {{(CL_W + 2 - LR_AS_LSUM_W) {1'b0}}, best_pass ? pipe_lsum_b : pipe_lsum_n}
+  );
+  wire [LR_WORD_W-1:0] share_clip = (share_words <= 0) ? {LR_WORD_W{1'b0}} :
+      (|share_words[CL_W:LR_WORD_W]) ? {LR_WORD_W{1'b1}} : share_words[LR_WORD_W-1:0];
+  wire signed [LR_AS_BSUM_W+1:0] share_num = $signed(
+      {{(LR_AS_BSUM_W + 2 - Q_W) {1'b0}}, share_clip, 8'd0}
+  ) + $signed(
+      {{(LR_AS_BSUM_W + 2 - REM_W) {1'b0}}, best_pass ? cur_mb : cur_mn}
+  ) - $signed(
+      {2'b00, best_pass ? pipe_bsum_b : pipe_bsum_n}
+  );
+  wire [Q_W-1:0] div_num = (share_num <= 0) ? {Q_W{1'b0}} : share_num[Q_W-1:0];
+  wire [LR_AS_WSUM_W-1:0] div_den = best_pass ? pipe_wsum_b : pipe_wsum_n;
+  wire div_skip = div_den == {LR_AS_WSUM_W{1'b0}};
+  wire div_start = ((asg_state_q == ST_P2END) || (asg_state_q == ST_P3END)) && drained && !div_skip;
+  wire div_done;
+  wire div_busy;
+  wire [Q_W-1:0] div_quot;
+  wire [REM_W-1:0] div_rem;
+
+  lr_asg_div #(
+      .NUM_W(Q_W),
+      .DEN_W(REM_W)
+  ) u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .div_start(div_start),
+      .div_num(div_num),
+      .div_den(div_den),
+      .div_busy(div_busy),
+      .div_done(div_done),
+      .div_quot(div_quot),
+      .div_rem(div_rem)
+  );
+
+  // service period for the next job
+  wire [CNT_W-2:0] slots = pipe_gl[CNT_W-1] ? {(CNT_W - 1) {1'b0}} : pipe_gl[CNT_W-2:0];
+  reg [2:0] period_next;
+  integer e;
+  always @(*) begin
+    period_next = 3'd6;
+    for (e = 6; e >= 0; e = e - 1) begin
+      if ({{(CNT_W + 5 - LR_AS_NSH_W) {1'b0}}, pipe_nshare, 1'b0} <= ({7'd0, slots} << e)) begin
+        period_next = e[2:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------
+
+  wire abortable = (asg_state_q != ST_INIT) && (asg_state_q != ST_IDLE) &&
+      (asg_state_q != ST_P4) && (asg_state_q != ST_P4END) && (asg_state_q != ST_DONE);
+  assign abort_go = job_abort && abortable;
+  wire p4_go = (asg_state_q == ST_P4WAIT) && !bpl_busy && !abort_go;
+  wire fb_go = (asg_state_q == ST_FBWAIT) && !bpl_busy && !abort_go;
+  assign pass_init = ((asg_state_q == ST_P1END) && drained && job_map) ||
+      ((asg_state_q == ST_P2END) && drained && div_skip) || ((asg_state_q == ST_DIVN) && div_done) ||
+      p4_go;
+
+  // current pass index
+  reg [IW-1:0] issue_index;
+  always @(*) begin
+    case (asg_state_q)
+      ST_P2:   issue_index = cur_r2 + asg_count_q[IW-1:0];
+      ST_P3:   issue_index = cur_r3 + asg_count_q[IW-1:0];
+      ST_P4:   issue_index = cur_r4 + asg_count_q[IW-1:0];
+      default: issue_index = asg_count_q[IW-1:0];
+    endcase
+  end
+
+  // step the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asg_state_q <= ST_INIT;
+      asg_count_q <= {(IW + 1) {1'b0}};
+      asg_init_q <= 1'b0;
+      asg_p1_seen_q <= 1'b0;
+      asg_plan_open_q <= 1'b0;
+      asg_plan_start_q <= 1'b0;
+      asg_plan_end_q <= 1'b0;
+      asg_job_done_q <= 1'b0;
+      new_r2_q <= {IW{1'b0}};
+      new_r3_q <= {IW{1'b0}};
+      new_r4_q <= {IW{1'b0}};
+      new_period_q <= 3'd0;
+      new_qn_q <= {Q_W{1'b0}};
+      new_qb_q <= {Q_W{1'b0}};
+      new_mn_q <= {REM_W{1'b0}};
+      new_mb_q <= {REM_W{1'b0}};
+    end else begin
+      asg_plan_start_q <= 1'b0;
+      asg_plan_end_q   <= 1'b0;
+      asg_job_done_q   <= 1'b0;
+      if (issuing) begin
+        asg_count_q <= asg_count_q + 1'b1;
+      end
+      if (asg_pass1_done) begin
+        asg_p1_seen_q <= 1'b1;
+      end
+      if (abort_go) begin
+        asg_state_q <= ST_DONE;
+        asg_job_done_q <= 1'b1;
+        if (asg_plan_open_q) begin
+          asg_plan_end_q  <= 1'b1;
+          asg_plan_open_q <= 1'b0;
+        end
+      end else begin
+        case (asg_state_q)
+          ST_INIT: begin
+            if (last_issue) begin
+              asg_state_q <= ST_IDLE;
+              asg_init_q  <= 1'b1;
+            end
+            asg_count_q <= asg_count_q + 1'b1;
+          end
+          ST_IDLE: begin
+            asg_count_q   <= {(IW + 1) {1'b0}};
+            asg_p1_seen_q <= 1'b0;
+            if (job_go) begin
+              asg_state_q <= ST_SETUP;
+            end
+          end
+          ST_SETUP: begin
+            asg_state_q <= job_map ? ST_P1 : ST_FBWAIT;
+          end
+          ST_FBWAIT: begin
+            if (fb_go) begin
+              asg_state_q <= ST_P1;
+              asg_plan_start_q <= 1'b1;
+              asg_plan_open_q <= 1'b1;
+            end
+          end
+          ST_P1, ST_P2, ST_P3, ST_P4: begin
+            if (last_issue) begin
+              asg_state_q <= asg_state_q + 1'b1;
+              asg_count_q <= {(IW + 1) {1'b0}};
+            end
+          end
+          ST_P1END: begin
+            if (drained) begin
+              if (job_map) begin
+                asg_state_q <= ST_P2;
+              end else begin
+                asg_state_q <= ST_DONE;
+                asg_job_done_q <= 1'b1;
+                asg_plan_end_q <= 1'b1;
+                asg_plan_open_q <= 1'b0;
+              end
+            end
+          end
+          ST_P2END: begin
+            if (drained) begin
+              new_r2_q <= pipe_cut_found ? pipe_cut_index : cur_r2 + 1'b1;
+              new_period_q <= period_next;
+              if (div_skip) begin
+                new_qn_q <= {Q_W{1'b0}};
+                new_mn_q <= {REM_W{1'b0}};
+                asg_state_q <= ST_P3;
+              end else begin
+                asg_state_q <= ST_DIVN;
+              end
+            end
+          end
+          ST_DIVN: begin
+            if (div_done) begin
+              new_qn_q <= div_quot;
+              new_mn_q <= div_rem;
+              asg_state_q <= ST_P3;
+            end
+          end
+          ST_P3END: begin
+            if (drained) begin
+              new_r3_q <= pipe_cut_found ? pipe_cut_index : cur_r3 + 1'b1;
+              if (div_skip) begin
+                new_qb_q <= {Q_W{1'b0}};
+                new_mb_q <= {REM_W{1'b0}};
+                asg_state_q <= ST_P4WAIT;
+              end else begin
+                asg_state_q <= ST_DIVB;
+              end
+            end
+          end
+          ST_DIVB: begin
+            if (div_done) begin
+              new_qb_q <= div_quot;
+              new_mb_q <= div_rem;
+              asg_state_q <= ST_P4WAIT;
+            end
+          end
+          ST_P4WAIT: begin
+            if (p4_go) begin
+              asg_state_q <= ST_P4;
+              asg_plan_start_q <= 1'b1;
+              asg_plan_open_q <= 1'b1;
+            end
+          end
+          ST_P4END: begin
+            if (drained) begin
+              new_r4_q <= pipe_cut_found ? pipe_cut_index : cur_r4 + 1'b1;
+              asg_state_q <= ST_DONE;
+              asg_job_done_q <= 1'b1;
+              asg_plan_end_q <= 1'b1;
+              asg_plan_open_q <= 1'b0;
+            end
+          end
+          default: begin
+            asg_state_q <= ST_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // follow the pass of the data in flight
+  always @(*) begin
+    case (asg_state_q)
+      ST_P2, ST_P2END, ST_DIVN: pipe_pass = LR_PASS_2;
+      ST_P3, ST_P3END, ST_DIVB, ST_P4WAIT: pipe_pass = LR_PASS_3;
+      ST_P4, ST_P4END: pipe_pass = LR_PASS_4;
+      default: pipe_pass = LR_PASS_1;
+    endcase
+  end
+
+  // delay the read indexes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 3'd0;
+      rd_valid_q <= 1'b0;
+    end else if (abort_go) begin
+      p1_valid_q <= 3'd0;
+      rd_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= {p1_valid_q[2:1], asg_state_q == ST_P1};
+      rd_valid_q <= (asg_state_q == ST_P2) || (asg_state_q == ST_P3) || (asg_state_q == ST_P4);
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_index1_q <= asg_count_q[IW-1:0];
+    p1_index2_q <= p1_index1_q;
+    p1_index3_q <= p1_index2_q;
+    rd_index_q  <= issue_index;
+  end
+
+  // ---------------------------------------------------------------------
+  // Port state
+  // ---------------------------------------------------------------------
+
+  wire [PS_W-1:0] port_new;
+  assign port_new[LR_PS_R2_LSB+:10] = {{(10 - IW) {1'b0}}, new_r2_q};
+  assign port_new[LR_PS_R3_LSB+:10] = {{(10 - IW) {1'b0}}, new_r3_q};
+  assign port_new[LR_PS_R4_LSB+:10] = {{(10 - IW) {1'b0}}, new_r4_q};
+  assign port_new[LR_PS_E_LSB+:3] = new_period_q;
+  assign port_new[LR_PS_QN_LSB+:Q_W] = new_qn_q;
+  assign port_new[LR_PS_QB_LSB+:Q_W] = new_qb_q;
+  assign port_new[LR_PS_MN_LSB+:REM_W] = new_mn_q;
+  assign port_new[LR_PS_MB_LSB+:REM_W] = new_mb_q;
+
+  wire port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asg_aborted_q <= 1'b0;
+    end else if (job_go) begin
+      asg_aborted_q <= 1'b0;
+    end else if (abort_go) begin
+      asg_aborted_q <= 1'b1;
+    end
+  end
+
+  // keep the two copies and the map-use flags
+  integer p;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_base_q  <= {NPORT * PS_W{1'b0}};
+      port_pend_q  <= {NPORT * PS_W{1'b0}};
+      port_apply_q <= {NPORT{1'b0}};
+      port_wrote_q <= {NPORT{1'b0}};
+    end else begin
+      if (port_commit) begin
+        port_base_q[job_port_q*PS_W+:PS_W] <= job_cur_q;
+        port_pend_q[job_port_q*PS_W+:PS_W] <= port_new;
+      end
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (map_co_valid[p] && (port_wrote_q[p] || (p4_go && (job_port_q == p[LR_PORT_W-1:0])))) begin
+          port_apply_q[p] <= map_co_used[p];
+          port_wrote_q[p] <= 1'b0;
+        end else if (p4_go && (job_port_q == p[LR_PORT_W-1:0])) begin
+          port_wrote_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------
+
+  wire x_write = wr_valid && ((pipe_pass == LR_PASS_1) || (pipe_pass == LR_PASS_3));
+  wire x_read = (asg_state_q == ST_P2) || (asg_state_q == ST_P4);
+  wire y_write = wr_valid && (pipe_pass == LR_PASS_2);
+  wire y_read = asg_state_q == ST_P3;
+  wire state_write = wr_valid && (pipe_pass == LR_PASS_4);
+  wire state_read = p1_valid_q[2] && job_map;
+
+  lr_spram #(
+      .DEPTH(NALLOC),
+      .WIDTH(LR_SC_W)
+  ) u_scratch_x (
+      .clk(clk),
+      .ram_ce(x_write || x_read),
+      .ram_we(x_write),
+      .ram_addr(x_write ? wr_index : issue_index),
+      .ram_wdata(wr_scratch),
+      .ram_rdata(x_rdata)
+  );
+
+  lr_spram #(
+      .DEPTH(NALLOC),
+      .WIDTH(LR_SC_W)
+  ) u_scratch_y (
+      .clk(clk),
+      .ram_ce(y_write || y_read),
+      .ram_we(y_write),
+      .ram_addr(y_write ? wr_index : issue_index),
+      .ram_wdata(wr_scratch),
+      .ram_rdata(y_rdata)
+  );
+
+  genvar g;
+  generate
+    for (g = 0; g < NPORT; g = g + 1) begin : g_state
+      wire sel = job_port_q == g[LR_PORT_W-1:0];
+      wire init_write = asg_state_q == ST_INIT;
+      wire ce = init_write || (sel && (state_write || state_read));
+      lr_spram #(
+          .DEPTH(NALLOC),
+          .WIDTH(LR_AST_W)
+      ) u_state (
+          .clk(clk),
+          .ram_ce(ce),
+          .ram_we(init_write || state_write),
+          .ram_addr(init_write ? asg_count_q[IW-1:0] : state_write ? wr_index : p1_index2_q),
+          .ram_wdata(init_write ? {LR_AST_W{1'b0}} : wr_state),
+          .ram_rdata(state_rdata[g*LR_AST_W+:LR_AST_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------
+
+  reg [2:0] pass_shown;
+  always @(*) begin
+    case (asg_state_q)
+      ST_SETUP, ST_FBWAIT, ST_P1: pass_shown = LR_PASS_1;
+      ST_P1END: pass_shown = (asg_p1_seen_q && job_map) ? LR_PASS_2 : LR_PASS_1;
+      ST_P2, ST_P2END, ST_DIVN: pass_shown = LR_PASS_2;
+      ST_P3, ST_P3END, ST_DIVB, ST_P4WAIT: pass_shown = LR_PASS_3;
+      ST_P4, ST_P4END: pass_shown = LR_PASS_4;
+      default: pass_shown = LR_PASS_IDLE;
+    endcase
+  end
+
+  assign asg_init_done = asg_init_q;
+  assign asg_busy = (asg_state_q != ST_INIT) && (asg_state_q != ST_IDLE);
+  assign asg_pass = pass_shown;
+  assign asg_pass1_done = p1_valid_q[3] && (p1_index3_q == LAST_INDEX);
+  assign asg_job_done = asg_job_done_q;
+  assign asg_p1_rd = asg_state_q == ST_P1;
+  assign asg_p1_port = job_port_q;
+  assign asg_p1_bank = job_bank_q;
+  assign asg_p1_index = {{(LR_ALLOC_W - IW) {1'b0}}, asg_count_q[IW-1:0]};
+  assign asg_plan_start = asg_plan_start_q;
+  assign asg_plan_port = job_port_q;
+  assign asg_plan_kind = job_kind_q;
+  assign asg_plan_bank = job_bank_q;
+  assign asg_plan_frame = job_frame_q;
+  assign asg_plan_end = asg_plan_end_q;
+
+  // The frame-start flag of the job and the port configuration fields that
+  // other units own are not needed by the engine.
+  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg};
+
 
 endmodule

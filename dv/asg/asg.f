@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+dv/include
++incdir+dv/model
+rtl/common/lr_spram.v
+rtl/asg/lr_asg_div.v
+rtl/asg/lr_asg_pipe.v
+rtl/asg/lr_asg.v
+dv/asg/lr_asg_tb_model.sv
+dv/asg/lr_asg_tb.sv

@@ -1,0 +1,1040 @@
+// lr_asg unit testbench
+`timescale 1ns / 1ps
+
+module lr_asg_tb;
+
+  localparam integer NPORT = 2;
+  localparam integer NALLOC = 1024;
+  localparam integer NONU = 256;
+  localparam integer NGRANT = 512;
+  localparam integer NBURST = 256;
+  localparam integer MAXREC = 2048;
+
+  `include "lr_defs.vh"
+  `include "lr_tb_check.svh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // stimulus, driven at the falling edge
+  logic job_start = 1'b0;
+  logic [LR_PORT_W-1:0] job_port = '0;
+  logic job_kind = 1'b0;
+  logic job_bank = 1'b0;
+  logic [LR_FNUM_W-1:0] job_frame = '0;
+  logic [LR_DTAG_W-1:0] job_dba_tag = '0;
+  logic job_dba_first = 1'b0;
+  logic job_abort = 1'b0;
+  logic [NPORT-1:0] map_co_valid = '0;
+  logic [NPORT-1:0] map_co_used = '0;
+  logic bpl_hold = 1'b0;
+  logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+
+  wire asg_init_done;
+  wire asg_busy;
+  wire [2:0] asg_pass;
+  wire asg_pass1_done;
+  wire asg_job_done;
+  wire asg_p1_rd;
+  wire [LR_PORT_W-1:0] asg_p1_port;
+  wire asg_p1_bank;
+  wire [LR_ALLOC_W-1:0] asg_p1_index;
+  wire asg_plan_start;
+  wire [LR_PORT_W-1:0] asg_plan_port;
+  wire asg_plan_kind;
+  wire asg_plan_bank;
+  wire [LR_FNUM_W-1:0] asg_plan_frame;
+  wire asg_gr_valid;
+  wire [LR_GR_W-1:0] asg_gr_data;
+  wire asg_plan_end;
+
+  // configuration, demand and pass 1 read responder
+  logic [LR_CFG_W-1:0] cfg_mem[0:NPORT*2*NALLOC-1];
+  integer rpt_mem[0:NPORT*NALLOC-1];
+  integer tme_mem[0:NPORT*NALLOC-1];
+  logic [LR_CFG_W-1:0] p1_cfg_d[1:3];
+  logic [LR_OCC_W-1:0] p1_rpt_d[1:3];
+  logic [LR_OCC_W-1:0] p1_tme_d[1:3];
+  integer p1_reads = 0;
+
+  always @(posedge clk) begin
+    if (asg_p1_rd) begin
+      p1_cfg_d[1] <= cfg_mem[(asg_p1_port*2+asg_p1_bank)*NALLOC+asg_p1_index];
+      p1_rpt_d[1] <= rpt_mem[asg_p1_port*NALLOC+asg_p1_index];
+      p1_tme_d[1] <= tme_mem[asg_p1_port*NALLOC+asg_p1_index];
+      p1_reads <= p1_reads + 1;
+    end else begin
+      p1_cfg_d[1] <= 'x;
+      p1_rpt_d[1] <= 'x;
+      p1_tme_d[1] <= 'x;
+    end
+    p1_cfg_d[2] <= p1_cfg_d[1];
+    p1_rpt_d[2] <= p1_rpt_d[1];
+    p1_tme_d[2] <= p1_tme_d[1];
+    p1_cfg_d[3] <= p1_cfg_d[2];
+    p1_rpt_d[3] <= p1_rpt_d[2];
+    p1_tme_d[3] <= p1_tme_d[2];
+  end
+
+  // planner: busy from plan start until some cycles after plan end
+  logic bpl_plan_q = 1'b0;
+  integer bpl_tail = 0;
+  integer bpl_tail_len = 3;
+  wire bpl_busy = bpl_plan_q || (bpl_tail > 0) || bpl_hold;
+
+  reg [LR_GR_W-1:0] got[0:MAXREC-1];
+  integer got_n = 0;
+  integer plan_starts = 0;
+  integer plan_ends = 0;
+
+  always @(posedge clk) begin
+    if (bpl_tail > 0) bpl_tail <= bpl_tail - 1;
+    if (asg_plan_start) begin
+      bpl_plan_q <= 1'b1;
+      got_n = 0;
+      plan_starts <= plan_starts + 1;
+    end
+    if (asg_gr_valid) begin
+      if (!bpl_plan_q) tb_error("grant record outside a plan");
+      if (got_n < MAXREC) got[got_n] = asg_gr_data;
+      got_n = got_n + 1;
+    end
+    if (asg_plan_end) begin
+      bpl_plan_q <= 1'b0;
+      bpl_tail   <= bpl_tail_len;
+      plan_ends  <= plan_ends + 1;
+    end
+  end
+
+  lr_asg #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(asg_init_done),
+      .asg_init_done(asg_init_done),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_kind(job_kind),
+      .job_bank(job_bank),
+      .job_frame(job_frame),
+      .job_dba_tag(job_dba_tag),
+      .job_dba_first(job_dba_first),
+      .job_abort(job_abort),
+      .asg_busy(asg_busy),
+      .asg_pass(asg_pass),
+      .asg_pass1_done(asg_pass1_done),
+      .asg_job_done(asg_job_done),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_bank(asg_p1_bank),
+      .asg_p1_index(asg_p1_index),
+      .csr_p1_cfg(p1_cfg_d[3]),
+      .rpt_p1_demand(p1_rpt_d[3]),
+      .tme_p1_demand(p1_tme_d[3]),
+      .csr_pcfg(csr_pcfg),
+      .map_co_valid(map_co_valid),
+      .map_co_used(map_co_used),
+      .bpl_busy(bpl_busy),
+      .asg_plan_start(asg_plan_start),
+      .asg_plan_port(asg_plan_port),
+      .asg_plan_kind(asg_plan_kind),
+      .asg_plan_bank(asg_plan_bank),
+      .asg_plan_frame(asg_plan_frame),
+      .asg_gr_valid(asg_gr_valid),
+      .asg_gr_data(asg_gr_data),
+      .asg_plan_end(asg_plan_end)
+  );
+
+  // one reference model per port
+  lr_asg_tb_model #(
+      .MDL_NALLOC(NALLOC),
+      .MDL_NONU  (NONU),
+      .MDL_NGRANT(NGRANT),
+      .MDL_NBURST(NBURST)
+  ) model0 ();
+
+  lr_asg_tb_model #(
+      .MDL_NALLOC(NALLOC),
+      .MDL_NONU  (NONU),
+      .MDL_NGRANT(NGRANT),
+      .MDL_NBURST(NBURST)
+  ) model1 ();
+
+  reg [LR_GR_W-1:0] expect_rec[0:MAXREC-1];
+  integer expect_n = 0;
+  reg [LR_GR_W-1:0] hand_rec[0:MAXREC-1];
+  integer hand_n = 0;
+
+  // ---------------------------------------------------------------------
+  // Configuration helpers
+  // ---------------------------------------------------------------------
+
+  task automatic set_entry(input integer port, input integer bank, input integer index,
+                           input integer class_code, input integer onu, input integer prof,
+                           input integer weight, input integer fixed, input integer assured,
+                           input integer maximum);
+    reg [LR_CFG_W-1:0] entry;
+    begin
+      entry = '0;
+      entry[LR_CFG_VALID] = 1'b1;
+      entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] = class_code[1:0];
+      entry[LR_CFG_ONU_LSB+:LR_ONU_W] = onu[7:0];
+      entry[LR_CFG_PROF_LSB+:LR_PROF_W] = prof[1:0];
+      entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = weight[7:0];
+      entry[LR_CFG_FIXED_LSB+:16] = fixed[15:0];
+      entry[LR_CFG_ASSURED_LSB+:16] = assured[15:0];
+      entry[LR_CFG_MAX_LSB+:16] = maximum[15:0];
+      cfg_mem[(port*2+bank)*NALLOC+index] = entry;
+    end
+  endtask
+
+  task automatic set_field(input integer port, input integer bank, input integer index,
+                           input integer lsb, input integer width, input integer value);
+    integer b;
+    begin
+      for (b = 0; b < width; b = b + 1) cfg_mem[(port*2+bank)*NALLOC+index][lsb+b] = value[b];
+    end
+  endtask
+
+  task automatic clear_tables;
+    integer i;
+    begin
+      for (i = 0; i < NPORT * 2 * NALLOC; i = i + 1) cfg_mem[i] = '0;
+      for (i = 0; i < NPORT * NALLOC; i = i + 1) begin
+        rpt_mem[i] = 0;
+        tme_mem[i] = 0;
+      end
+      csr_pcfg = '0;
+    end
+  endtask
+
+  task automatic set_port(input integer port, input integer bank, input integer capacity,
+                          input integer cycle);
+    integer base;
+    begin
+      base = (port * 2 + bank) * LR_PCFG_W;
+      csr_pcfg[base+LR_PCFG_CAP_LSB+:16] = capacity[15:0];
+      csr_pcfg[base+LR_PCFG_DBA_LSB+:4] = cycle[3:0];
+    end
+  endtask
+
+  task automatic set_profile(input integer port, input integer bank, input integer prof,
+                             input integer guard, input integer preamble, input integer delim);
+    integer base;
+    begin
+      base = (port * 2 + bank) * LR_PCFG_W + LR_PCFG_PROF_LSB + prof * LR_PCFG_PROF_W;
+      csr_pcfg[base+LR_PROF_GUARD_LSB+:8] = guard[7:0];
+      csr_pcfg[base+LR_PROF_PRE_LSB+:8] = preamble[7:0];
+      csr_pcfg[base+LR_PROF_DELIM_LSB+:8] = delim[7:0];
+    end
+  endtask
+
+  task automatic set_cluster(input integer port, input integer bank, input integer eighth,
+                             input integer length);
+    begin
+      csr_pcfg[(port*2+bank)*LR_PCFG_W+LR_PCFG_CLUSTER_LSB+eighth*16+:16] = length[15:0];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Model calls
+  // ---------------------------------------------------------------------
+
+  reg model_apply[0:NPORT-1];
+
+  task automatic model_reset;
+    begin
+      model0.ma_reset_state;
+      model1.ma_reset_state;
+      model_apply[0] = 1'b0;
+      model_apply[1] = 1'b0;
+    end
+  endtask
+
+  task automatic model_job(input integer port, input integer kind, input integer bank,
+                           input integer frame, input integer tag);
+    integer i;
+    reg [LR_CFG_W-1:0] entry;
+    integer demand;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        entry  = cfg_mem[(port*2+bank)*NALLOC+i];
+        demand = entry[LR_CFG_TM] ? tme_mem[port*NALLOC+i] : rpt_mem[port*NALLOC+i];
+        if (port == 0) begin
+          model0.ma_cfg[i] = entry;
+          model0.ma_demand[i] = demand;
+        end else begin
+          model1.ma_cfg[i] = entry;
+          model1.ma_demand[i] = demand;
+        end
+      end
+      if (port == 0) begin
+        model0.ma_pcfg  = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
+        model0.ma_frame = frame;
+        model0.ma_tag   = tag;
+        model0.ma_apply = model_apply[port];
+        if (kind == LR_JOB_MAP) model0.ma_map_job;
+        else model0.ma_fallback_job;
+        expect_n = model0.ma_gr_count;
+        for (i = 0; i < expect_n; i = i + 1) expect_rec[i] = model0.ma_gr[i];
+      end else begin
+        model1.ma_pcfg  = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
+        model1.ma_frame = frame;
+        model1.ma_tag   = tag;
+        model1.ma_apply = model_apply[port];
+        if (kind == LR_JOB_MAP) model1.ma_map_job;
+        else model1.ma_fallback_job;
+        expect_n = model1.ma_gr_count;
+        for (i = 0; i < expect_n; i = i + 1) expect_rec[i] = model1.ma_gr[i];
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Job driver
+  // ---------------------------------------------------------------------
+
+  integer job_cycles = 0;
+  integer last_aborted = 0;
+  integer jobs_run = 0;
+  integer records_checked = 0;
+
+  // Run one job. abort_pass 1 to 3 aborts after abort_delay cycles in
+  // that pass; co_in_pass4 sends the port's cut-off verdict during pass 4.
+  task automatic run_job(input integer port, input integer kind, input integer bank,
+                         input integer frame, input integer tag, input integer abort_pass,
+                         input integer abort_delay, input integer co_in_pass4);
+    integer cycles;
+    integer in_pass;
+    integer p1_done;
+    integer pass_seen;
+    integer starts;
+    integer ends;
+    begin
+      @(negedge clk);
+      job_start = 1'b1;
+      job_port = port[LR_PORT_W-1:0];
+      job_kind = kind[0];
+      job_bank = bank[0];
+      job_frame = frame[LR_FNUM_W-1:0];
+      job_dba_tag = tag[LR_DTAG_W-1:0];
+      starts = plan_starts;
+      ends = plan_ends;
+      @(negedge clk);
+      job_start = 1'b0;
+      cycles = 1;
+      last_aborted = 0;
+      in_pass = 0;
+      p1_done = 0;
+      pass_seen = 0;
+      while (!asg_job_done) begin
+        if (asg_pass1_done) p1_done = p1_done + 1;
+        if (asg_pass > pass_seen) pass_seen = asg_pass;
+        if (abort_pass != 0 && asg_pass == abort_pass[2:0]) begin
+          if (in_pass == abort_delay) begin
+            last_aborted = 1;
+            job_abort = 1'b1;
+            @(negedge clk);
+            job_abort = 1'b0;
+            cycles = cycles + 1;
+          end
+          in_pass = in_pass + 1;
+        end
+        if (co_in_pass4 != 0 && asg_pass == LR_PASS_4 && in_pass == 0) begin
+          map_co_valid[port] = 1'b1;
+          map_co_used[port]  = 1'b0;
+          @(negedge clk);
+          map_co_valid = '0;
+          map_co_used = '0;
+          cycles = cycles + 1;
+          in_pass = 1;
+        end
+        if (asg_job_done) break;
+        @(negedge clk);
+        cycles = cycles + 1;
+        if (cycles > 20000) begin
+          tb_error("job did not finish within 20,000 cycles");
+          break;
+        end
+      end
+      job_cycles = cycles;
+      jobs_run   = jobs_run + 1;
+      @(negedge clk);
+      repeat (bpl_tail_len + 2) @(negedge clk);
+      tb_check(!asg_busy, "engine idle after job done");
+      if (abort_pass == 0) begin
+        tb_check(plan_starts == starts + 1 && plan_ends == ends + 1, "one plan per job");
+        if (kind == LR_JOB_MAP) tb_check(pass_seen == 4, "map job reached pass 4");
+        tb_check(p1_done == 1, "one pass 1 done pulse");
+      end else begin
+        tb_check(last_aborted == 1, "abort was given in the requested pass");
+        tb_check(plan_ends - ends == plan_starts - starts, "no plan left open by an abort");
+        if (kind == LR_JOB_MAP) tb_check(plan_starts == starts, "aborted map job sent no plan");
+      end
+    end
+  endtask
+
+  // send the cut-off verdict of the port's last job
+  task automatic cutoff(input integer port, input integer used, input integer job_wrote);
+    begin
+      @(negedge clk);
+      map_co_valid[port] = 1'b1;
+      map_co_used[port]  = used[0];
+      @(negedge clk);
+      map_co_valid = '0;
+      map_co_used  = '0;
+      if (job_wrote != 0) model_apply[port] = used[0];
+    end
+  endtask
+
+  // compare the records of the last job with the model
+  task automatic check_model(input string what);
+    integer k;
+    integer bad;
+    begin
+      bad = 0;
+      tb_check(got_n == expect_n, $sformatf("%s: %0d records, model %0d", what, got_n, expect_n));
+      for (k = 0; k < got_n && k < expect_n; k = k + 1) begin
+        if (got[k] !== expect_rec[k]) begin
+          if (bad < 5) begin
+            $display(
+                "  record %0d: got alloc %0d size %0d anchor %0d, model alloc %0d size %0d anchor %0d",
+                k, got[k][LR_GR_ALLOC_LSB+:10], got[k][LR_GR_SIZE_LSB+:16],
+                got[k][LR_GR_ANCHOR_LSB+:16], expect_rec[k][LR_GR_ALLOC_LSB+:10],
+                expect_rec[k][LR_GR_SIZE_LSB+:16], expect_rec[k][LR_GR_ANCHOR_LSB+:16]);
+          end
+          bad = bad + 1;
+        end
+      end
+      tb_check(bad == 0, $sformatf("%s: %0d records differ from the model", what, bad));
+      records_checked = records_checked + got_n;
+    end
+  endtask
+
+  // expected record computed by hand from the document
+  task automatic hand_clear;
+    hand_n = 0;
+  endtask
+
+  task automatic hand_add(input integer port, input integer bank, input integer index,
+                          input integer size, input integer anchor);
+    reg [LR_CFG_W-1:0] entry;
+    reg [ LR_GR_W-1:0] record;
+    begin
+      entry = cfg_mem[(port*2+bank)*NALLOC+index];
+      record = '0;
+      record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = index[9:0];
+      record[LR_GR_ONU_LSB+:LR_ONU_W] = entry[LR_CFG_ONU_LSB+:LR_ONU_W];
+      record[LR_GR_PROF_LSB+:LR_PROF_W] = entry[LR_CFG_PROF_LSB+:LR_PROF_W];
+      record[LR_GR_SIZE_LSB+:16] = size[15:0];
+      record[LR_GR_ANCHOR_LSB+:16] = anchor[15:0];
+      if (anchor != 0) record[LR_GR_SPREAD_LSB+:2] = entry[LR_CFG_SPREAD_LSB+:2];
+      record[LR_GR_RREQ] = !entry[LR_CFG_TM];
+      hand_rec[hand_n] = record;
+      hand_n = hand_n + 1;
+    end
+  endtask
+
+  task automatic check_hand(input string what);
+    integer k;
+    integer bad;
+    begin
+      bad = 0;
+      tb_check(got_n == hand_n, $sformatf("%s: %0d records, expected %0d", what, got_n, hand_n));
+      for (k = 0; k < got_n && k < hand_n; k = k + 1) begin
+        if (got[k] !== hand_rec[k]) begin
+          if (bad < 5) begin
+            $display(
+                "  record %0d: got alloc %0d size %0d anchor %0d, expected alloc %0d size %0d anchor %0d",
+                k, got[k][LR_GR_ALLOC_LSB+:10], got[k][LR_GR_SIZE_LSB+:16],
+                got[k][LR_GR_ANCHOR_LSB+:16], hand_rec[k][LR_GR_ALLOC_LSB+:10],
+                hand_rec[k][LR_GR_SIZE_LSB+:16], hand_rec[k][LR_GR_ANCHOR_LSB+:16]);
+          end
+          bad = bad + 1;
+        end
+      end
+      tb_check(bad == 0, $sformatf("%s: %0d records differ from the hand result", what, bad));
+      records_checked = records_checked + got_n;
+    end
+  endtask
+
+  // run a map job that is used, check it against the model and the hand list
+  task automatic used_job(input integer port, input integer bank, input integer frame,
+                          input integer tag, input integer hand, input string what);
+    begin
+      model_job(port, LR_JOB_MAP, bank, frame, tag);
+      run_job(port, LR_JOB_MAP, bank, frame, tag, 0, 0, 0);
+      check_model(what);
+      if (hand != 0) check_hand(what);
+      cutoff(port, 1, 1);
+    end
+  endtask
+
+  // entry state of the design, pending copy, as written by pass 4
+  reg [55:0] dut_state[0:NPORT*NALLOC-1];
+  always @(posedge clk) begin
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[111:56];
+  end
+
+  function automatic [55:0] dut_pending(input integer port, input integer index);
+    dut_pending = dut_state[port*NALLOC+index];
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Directed tests
+  // ---------------------------------------------------------------------
+
+  // Mixed classes on a 1,000-word port, expected records worked by hand.
+  task automatic basic_table(input integer port);
+    begin
+      set_port(port, 0, 1000, 1);
+      set_profile(port, 0, 0, 4, 3, 3);
+      set_profile(port, 0, 1, 2, 2, 1);
+      set_entry(port, 0, 0, LR_CLASS_FIXED, 1, 0, 0, 100, 0, 100);
+      set_entry(port, 0, 1, LR_CLASS_ASSURED, 2, 0, 0, 0, 50, 200);
+      set_entry(port, 0, 2, LR_CLASS_NONASSURED, 2, 0, 1, 0, 20, 300);
+      set_entry(port, 0, 3, LR_CLASS_NONASSURED, 3, 1, 3, 0, 0, 1000);
+      set_entry(port, 0, 4, LR_CLASS_BESTEFFORT, 4, 1, 2, 0, 0, 1000);
+      set_entry(port, 0, 5, LR_CLASS_BESTEFFORT, 1, 0, 2, 0, 0, 50);
+      rpt_mem[port*NALLOC+1] = 80;
+      rpt_mem[port*NALLOC+2] = 500;
+      rpt_mem[port*NALLOC+3] = 1000;
+      rpt_mem[port*NALLOC+4] = 1000;
+      rpt_mem[port*NALLOC+5] = 1000;
+    end
+  endtask
+
+  task automatic test_basic;
+    begin
+      $display("basic: mixed classes, resume rotation, deficit carry, discarded map");
+      basic_table(0);
+
+      // job 1 from reset state
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      used_job(0, 0, 1, 1, 1, "basic job 1");
+      tb_check(dut_pending(0, 2) [23:0] == 64, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_pending(0, 3) [23:0] == 192, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_pending(0, 3) [42:24] == 603, "basic: excess words of entry 3 after job 1");
+
+      // job 2, its map is discarded
+      hand_clear;
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 0, 100, 0);
+      model_job(0, LR_JOB_MAP, 0, 2, 2);
+      run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
+      check_model("basic job 2");
+      check_hand("basic job 2");
+      cutoff(0, 0, 1);
+
+      // job 3 starts from the same state as job 2
+      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
+
+      // job 4 continues from job 3
+      hand_clear;
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      used_job(0, 0, 4, 4, 1, "basic job 4");
+      $display("basic: full-table job took %0d cycles", job_cycles);
+    end
+  endtask
+
+  // Every count limit and the capacity binding in turn.
+  task automatic test_limits;
+    integer i;
+    begin
+      $display("limits: descriptor limit");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 520; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i / 4, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      hand_clear;
+      for (i = 0; i < 512; i = i + 1) hand_add(0, 0, i, 1, 0);
+      used_job(0, 0, 1, 1, 1, "descriptor limit job 1");
+      hand_clear;
+      for (i = 1; i < 504; i = i + 1) hand_add(0, 0, i, 1, 0);
+      for (i = 512; i < 520; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_add(0, 0, 0, 1, 0);
+      used_job(0, 0, 2, 2, 1, "descriptor limit job 2");
+
+      $display("limits: burst limit with anchored grants and obstacles");
+      clear_tables;
+      model_reset;
+      do_reset;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 8; i = i + 1) set_cluster(0, 0, i, 100);
+      for (i = 1000; i < 1008; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_FIXED, 200 + i - 1000, 0, 0, 8, 0, 8);
+        set_field(0, 0, i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      end
+      for (i = 0; i < 200; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 1;
+      end
+      hand_clear;
+      for (i = 0; i < 184; i = i + 1) hand_add(0, 0, i, 1, 0);
+      for (i = 1000; i < 1008; i = i + 1) hand_add(0, 0, i, 0, 8);
+      used_job(0, 0, 1, 1, 1, "burst limit");
+
+      $display("limits: capacity");
+      clear_tables;
+      model_reset;
+      do_reset;
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 10; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, 0, 0, 0, 0, 200, 200);
+        rpt_mem[i] = 300;
+      end
+      hand_clear;
+      for (i = 0; i < 4; i = i + 1) hand_add(0, 0, i, 200, 0);
+      hand_add(0, 0, 4, 190, 0);
+      used_job(0, 0, 1, 1, 1, "capacity limit");
+    end
+  endtask
+
+  // One best-effort allocation fills the frame to the last word.
+  task automatic test_full;
+    begin
+      $display("full: one allocation takes the whole budget");
+      set_port(0, 0, 500, 1);
+      set_profile(0, 0, 1, 2, 2, 1);
+      set_entry(0, 0, 10, LR_CLASS_BESTEFFORT, 7, 1, 1, 0, 0, 1000);
+      rpt_mem[10] = 2000;
+      hand_clear;
+      hand_add(0, 0, 10, 495, 0);
+      used_job(0, 0, 1, 1, 1, "full frame");
+      tb_check(dut.u_pipe.cl_q == 0, "full: no word left in the frame");
+    end
+  endtask
+
+  // A capped non-assured allocation cut by the burst limit is credited in
+  // every frame and its deficit reaches the saturation bound. Lifting the
+  // limit grants its limit and cuts the deficit back to the fraction.
+  task automatic test_saturate;
+    integer i;
+    begin
+      $display("saturate: deficit saturation under a binding burst limit");
+      set_port(0, 0, 38880, 1);
+      set_port(0, 1, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_profile(0, 1, 0, 4, 3, 3);
+      for (i = 0; i < 31; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_FIXED, 100 + i, 0, 0, 8, 0, 8);
+        set_field(0, 0, i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      end
+      for (i = 31; i < 39; i = i + 1) set_entry(0, 0, i, LR_CLASS_FIXED, i - 30, 0, 0, 1, 0, 1);
+      set_entry(0, 0, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
+      set_entry(0, 0, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
+      set_entry(0, 1, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
+      set_entry(0, 1, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
+      rpt_mem[600] = 100;
+      rpt_mem[601] = 24'hffffff;
+
+      hand_clear;
+      for (i = 0; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
+      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_add(0, 0, 601, 140, 0);
+      used_job(0, 0, 1, 1, 1, "saturate job 1");
+      tb_check(dut_pending(0, 600) [23:0] == 9193770, "saturate: credit after job 1");
+      tb_check(dut_pending(0, 600) [55] == 1'b1, "saturate: owed after job 1");
+      tb_check(dut_pending(0, 601) [23:0] == 214, "saturate: fraction of the served allocation");
+      hand_clear;
+      for (i = 1; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
+      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_add(0, 0, 601, 35954, 0);
+      hand_add(0, 0, 0, 0, 8);
+      used_job(0, 0, 2, 2, 1, "saturate job 2");
+      tb_check(dut_pending(0, 600) [23:0] == 24'hffffff,
+               "saturate: credit at the bound after job 2");
+      hand_clear;
+      for (i = 2; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
+      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_add(0, 0, 601, 35954, 0);
+      hand_add(0, 0, 0, 0, 8);
+      hand_add(0, 0, 1, 0, 8);
+      used_job(0, 0, 3, 3, 1, "saturate job 3");
+      tb_check(dut_pending(0, 600) [23:0] == 24'hffffff, "saturate: credit held at the bound");
+
+      // bank 1 has no fixed load, so the burst limit no longer binds
+      hand_clear;
+      hand_add(0, 1, 600, 100, 0);
+      hand_add(0, 1, 601, 38760, 0);
+      used_job(0, 1, 4, 4, 1, "saturate job 4");
+      tb_check(dut_pending(0, 600) [23:0] == 255, "saturate: deficit cut back to its fraction");
+      tb_check(dut_pending(0, 600) [55] == 1'b0, "saturate: no longer owed");
+    end
+  endtask
+
+  // 400 allocations of weight 255 share 390 words: the quantum is below
+  // 1/256 word per weight unit and only the carried remainder serves them.
+  task automatic test_remainder;
+    integer i;
+    integer f;
+    integer k;
+    integer total [0:399];
+    integer least;
+    integer most;
+    integer sum;
+    begin
+      $display("remainder: 400 allocations of weight 255 share 390 words");
+      set_port(0, 0, 390, 1);
+      for (i = 0; i < 400; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_NONASSURED, i % 200, 2, 255, 0, 0, 1000);
+        rpt_mem[i] = 1000;
+        total[i]   = 0;
+      end
+      for (f = 1; f <= 40; f = f + 1) begin
+        hand_clear;
+        if (f == 2) for (i = 2; i <= 390; i = i + 2) hand_add(0, 0, i, 2, 0);
+        used_job(0, 0, f, f, (f <= 2) ? 1 : 0, $sformatf("remainder frame %0d", f));
+        for (k = 0; k < got_n; k = k + 1) begin
+          i = got[k][LR_GR_ALLOC_LSB+:10];
+          total[i] = total[i] + got[k][LR_GR_SIZE_LSB+:16];
+        end
+      end
+      least = total[0];
+      most  = total[0];
+      sum   = 0;
+      for (i = 0; i < 400; i = i + 1) begin
+        if (total[i] < least) least = total[i];
+        if (total[i] > most) most = total[i];
+        sum = sum + total[i];
+      end
+      $display("remainder: 40 frames, words per allocation %0d to %0d, %0d in all", least, most,
+               sum);
+      tb_check(least >= 30, "remainder: every allocation served over time");
+      tb_check(most - least <= 2, "remainder: equal weights get equal words");
+      tb_check(sum >= 390 * 37, "remainder: no share lost to rounding");
+    end
+  endtask
+
+  // Saturated best-effort table at the grant limit with unequal weights:
+  // shares over 64 frames against the exact weighted share.
+  task automatic test_share;
+    integer i;
+    integer f;
+    integer k;
+    integer weight_sum;
+    real total_words;
+    real ideal;
+    real error;
+    real worst;
+    real worst_light;
+    real worst_heavy;
+    integer words[0:NALLOC-1];
+    integer served[0:NALLOC-1];
+    integer least_served;
+    integer most_served;
+    begin
+      $display("share: 1,024 saturated best-effort allocations, weights 10 and 1");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 20, 20, 20);
+      weight_sum = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 256, 0, (i < 512) ? 10 : 1, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+        weight_sum = weight_sum + ((i < 512) ? 10 : 1);
+        words[i]   = 0;
+        served[i]  = 0;
+      end
+      for (f = 1; f <= 72; f = f + 1) begin
+        used_job(0, 0, f, f, 0, $sformatf("share frame %0d", f));
+        if ($test$plusargs("trace"))
+          $display(
+              "frame %0d: %0d records, period %0d, cut %0d at %0d, words left %0d",
+              f,
+              got_n,
+              dut.new_period_q,
+              dut.u_pipe.cut_found_q,
+              dut.u_pipe.cut_index_q,
+              dut.u_pipe.cl_q
+          );
+        if (f > 8) begin
+          for (k = 0; k < got_n; k = k + 1) begin
+            i = got[k][LR_GR_ALLOC_LSB+:10];
+            words[i] = words[i] + got[k][LR_GR_SIZE_LSB+:16];
+            served[i] = served[i] + 1;
+          end
+        end
+      end
+      total_words = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) total_words = total_words + words[i];
+      worst = 0.0;
+      worst_light = 0.0;
+      worst_heavy = 0.0;
+      least_served = 64;
+      most_served = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        ideal = total_words * ((i < 512) ? 10.0 : 1.0) / weight_sum;
+        error = (words[i] - ideal) / ideal;
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+        if (i < 512 && error > worst_heavy) worst_heavy = error;
+        if (i >= 512 && error > worst_light) worst_light = error;
+        if (served[i] < least_served) least_served = served[i];
+        if (served[i] > most_served) most_served = served[i];
+      end
+      $display("share: %0.0f words in 64 frames, served %0d to %0d times", total_words,
+               least_served, most_served);
+      $display("share: largest error %0.3f%% (weight 10: %0.3f%%, weight 1: %0.3f%%)",
+               worst * 100.0, worst_heavy * 100.0, worst_light * 100.0);
+      tb_check(worst < 0.005, "share: every allocation within 0.5% of its weighted share");
+    end
+  endtask
+
+  // An abort in each of passes 1 to 3 leaves no trace.
+  task automatic test_abort;
+    integer pass;
+    begin
+      $display("abort: passes 1 to 3");
+      basic_table(0);
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      used_job(0, 0, 1, 1, 1, "abort job 1");
+      for (pass = 1; pass <= 3; pass = pass + 1) begin
+        run_job(0, LR_JOB_MAP, 0, 1 + pass, 1 + pass, pass, 300, 0);
+        tb_check(got_n == 0 || plan_starts == plan_ends, "abort: plan closed");
+        cutoff(0, 0, 0);
+      end
+
+      // the next job starts from the state of job 1
+      hand_clear;
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 0, 100, 0);
+      used_job(0, 0, 5, 5, 1, "job after three aborts");
+
+      // an abort in the first cycles of each pass, and at its end
+      for (pass = 1; pass <= 3; pass = pass + 1) begin
+        run_job(0, LR_JOB_MAP, 0, 5 + pass, 5 + pass, pass, 0, 0);
+        cutoff(0, 0, 0);
+        run_job(0, LR_JOB_MAP, 0, 5 + pass, 5 + pass, pass, (pass == 1) ? 1020 : 1040, 0);
+        cutoff(0, 0, 0);
+      end
+      used_job(0, 0, 9, 9, 0, "job after early and late aborts");
+
+      // a cut-off in pass 4 discards the map but keeps the state writes
+      model_job(0, LR_JOB_MAP, 0, 10, 10);
+      run_job(0, LR_JOB_MAP, 0, 10, 10, 0, 0, 1);
+      check_model("job with a cut-off in pass 4");
+      model_apply[0] = 1'b0;
+      used_job(0, 0, 11, 11, 0, "job after a cut-off in pass 4");
+    end
+  endtask
+
+  // Fallback build on the shadow bank, fixed grants only and no state.
+  task automatic test_fallback;
+    integer k;
+    begin
+      $display("fallback: fixed grants of the shadow bank");
+      basic_table(0);
+      set_port(0, 1, 1000, 1);
+      set_profile(0, 1, 0, 4, 3, 3);
+      set_profile(0, 1, 1, 2, 2, 1);
+      set_entry(0, 1, 0, LR_CLASS_FIXED, 1, 0, 0, 100, 0, 100);
+      set_entry(0, 1, 7, LR_CLASS_FIXED, 5, 1, 0, 40, 0, 40);
+      set_field(0, 1, 7, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_2);
+      set_field(0, 1, 7, LR_CFG_TM, 1, 1);
+      set_entry(0, 1, 9, LR_CLASS_ASSURED, 6, 1, 0, 0, 40, 40);
+      set_entry(0, 1, 3, LR_CLASS_FIXED, 9, 1, 0, 50, 0, 50);
+      set_field(0, 1, 3, LR_CFG_VALID, 1, 0);
+      rpt_mem[9] = 100;
+
+      used_job(0, 0, 1, 1, 0, "map job before the fallback build");
+      hand_clear;
+      hand_add(0, 1, 0, 100, 0);
+      hand_add(0, 1, 7, 0, 40);
+      model_job(0, LR_JOB_FALLBACK, 1, 1, 1);
+      bpl_hold = 1'b1;
+      k = plan_starts;
+      fork
+        run_job(0, LR_JOB_FALLBACK, 1, 1, 1, 0, 0, 0);
+        begin
+          repeat (50) @(negedge clk);
+          tb_check(plan_starts == k, "fallback: no plan start while the planner is busy");
+          bpl_hold = 1'b0;
+        end
+      join
+      check_model("fallback build");
+      check_hand("fallback build");
+
+      // the state is untouched: the next map job matches job 2 of the basic case
+      hand_clear;
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 221, 0);
+      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 0, 100, 0);
+      used_job(0, 0, 2, 2, 1, "map job after the fallback build");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Random tables
+  // ---------------------------------------------------------------------
+
+  task automatic random_table(input integer port, input integer bank);
+    integer i;
+    integer k;
+    integer class_code;
+    integer onu;
+    integer fixed;
+    integer assured;
+    integer maximum;
+    integer spread;
+    begin
+      set_port(port, bank, 8000 + $urandom_range(30880), 1 + $urandom_range(7));
+      for (k = 0; k < 4; k = k + 1)
+      set_profile(port, bank, k, $urandom_range(12), $urandom_range(12), $urandom_range(6));
+      for (k = 0; k < 8; k = k + 1)
+      set_cluster(port, bank, k, ($urandom_range(3) == 0) ? 1 + $urandom_range(500) : 0);
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        cfg_mem[(port*2+bank)*NALLOC+i] = '0;
+        if ($urandom_range(9) < 7) begin
+          class_code = $urandom_range(3);
+          onu = $urandom_range(255);
+          fixed = 0;
+          assured = 0;
+          spread = 0;
+          if (class_code == 0 || $urandom_range(9) == 0) fixed = $urandom_range(30);
+          if (class_code != 0 && $urandom_range(3) == 0) assured = $urandom_range(40);
+          if (fixed >= 8 && $urandom_range(15) == 0) spread = 1 + $urandom_range(2);
+          maximum = fixed + assured + $urandom_range(($urandom_range(3) == 0) ? 20000 : 300);
+          if (maximum > 65535) maximum = 65535;
+          set_entry(port, bank, i, class_code, onu, onu % 4, $urandom_range(255), fixed, assured,
+                    maximum);
+          set_field(port, bank, i, LR_CFG_SPREAD_LSB, 2, spread);
+          set_field(port, bank, i, LR_CFG_POLL_LSB, 8, ($urandom_range(3) == 0) ? $urandom_range(8
+                    ) : 0);
+          set_field(port, bank, i, LR_CFG_TM, 1, ($urandom_range(7) == 0) ? 1 : 0);
+        end
+      end
+    end
+  endtask
+
+  task automatic random_demand(input integer port);
+    integer i;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        case ($urandom_range(
+            5
+        ))
+          0: rpt_mem[port*NALLOC+i] = 0;
+          1: rpt_mem[port*NALLOC+i] = $urandom_range(20);
+          2: rpt_mem[port*NALLOC+i] = $urandom_range(500);
+          3: rpt_mem[port*NALLOC+i] = $urandom_range(5000);
+          4: rpt_mem[port*NALLOC+i] = 65000 + $urandom_range(100000);
+          default: rpt_mem[port*NALLOC+i] = $urandom_range(200);
+        endcase
+        tme_mem[port*NALLOC+i] = ($urandom_range(3) == 0) ? $urandom_range(3000) : 0;
+      end
+    end
+  endtask
+
+  task automatic test_random(input integer seed);
+    integer n;
+    integer port;
+    integer frame  [0:NPORT-1];
+    integer choice;
+    integer bank;
+    begin
+      $display("random: seed %0d", seed);
+      void'($urandom(seed));
+      random_table(0, 0);
+      random_table(0, 1);
+      random_table(1, 0);
+      random_table(1, 1);
+      frame[0] = 1;
+      frame[1] = 1;
+      for (n = 0; n < 24; n = n + 1) begin
+        port = $urandom_range(1);
+        random_demand(port);
+        bank = (n >= 12) ? 1 : 0;
+        if (n == 12) begin
+          random_table(0, 0);
+          random_table(1, 0);
+        end
+        bpl_tail_len = $urandom_range(40);
+        if ($urandom_range(5) == 0) random_table(port, 1 - bank);
+        choice = $urandom_range(9);
+        if (choice == 0) begin
+          // fallback build on the other bank
+          model_job(port, LR_JOB_FALLBACK, 1 - bank, frame[port], frame[port]);
+          run_job(port, LR_JOB_FALLBACK, 1 - bank, frame[port], frame[port], 0, 0, 0);
+          check_model($sformatf("random job %0d fallback", n));
+        end else if (choice == 1) begin
+          // aborted map job
+          run_job(port, LR_JOB_MAP, bank, frame[port], frame[port], 1 + $urandom_range(2),
+                  $urandom_range(1000), 0);
+          cutoff(port, 0, 0);
+          frame[port] = frame[port] + 1;
+        end else begin
+          model_job(port, LR_JOB_MAP, bank, frame[port], frame[port]);
+          run_job(port, LR_JOB_MAP, bank, frame[port], frame[port], 0, 0, 0);
+          check_model($sformatf("random job %0d port %0d", n, port));
+          cutoff(port, (choice == 2) ? 0 : 1, 1);
+          frame[port] = frame[port] + 1;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+
+  task automatic do_reset;
+    begin
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      while (!asg_init_done) @(negedge clk);
+    end
+  endtask
+
+  string  test_name;
+  integer seed;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    clear_tables;
+    model_reset;
+    do_reset;
+    case (test_name)
+      "basic": test_basic;
+      "limits": test_limits;
+      "full": test_full;
+      "saturate": test_saturate;
+      "remainder": test_remainder;
+      "share": test_share;
+      "abort": test_abort;
+      "fallback": test_fallback;
+      "random": test_random(seed);
+      default: tb_error({"unknown test ", test_name});
+    endcase
+    $display("%0d jobs, %0d records checked", jobs_run, records_checked);
+    tb_finish;
+  end
+
+endmodule

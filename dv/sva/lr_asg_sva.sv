@@ -1,0 +1,153 @@
+// lr_asg checker
+module lr_asg_sva #(
+    parameter integer CL_W  = 28,
+    parameter integer CNT_W = 16,
+    parameter integer WD    = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    job_start,
+    input logic                    job_abort,
+    input logic                    asg_busy,
+    input logic              [2:0] asg_pass,
+    input logic                    asg_pass1_done,
+    input logic                    asg_job_done,
+    input logic                    bpl_busy,
+    input logic                    asg_plan_start,
+    input logic                    asg_plan_end,
+    input logic                    asg_gr_valid,
+    input logic              [2:0] pipe_pass,
+    input logic                    x_read,
+    input logic                    x_write,
+    input logic                    y_read,
+    input logic                    y_write,
+    input logic                    state_read,
+    input logic                    state_write,
+    input logic                    guard_take,
+    input logic                    guard_counts_ok,
+    input logic signed [ CL_W-1:0] guard_avail,
+    input logic        [   WD-1:0] guard_grant,
+    input logic        [   WD-1:0] guard_want
+);
+
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] P1 = 3'd1;
+  localparam logic [2:0] P2 = 3'd2;
+  localparam logic [2:0] P3 = 3'd3;
+  localparam logic [2:0] P4 = 3'd4;
+
+  // track the open plan and the tables touched in the current pass
+  logic plan_open_q;
+  logic x_read_seen_q;
+  logic x_write_seen_q;
+  logic y_read_seen_q;
+  logic y_write_seen_q;
+  logic state_read_seen_q;
+  logic state_write_seen_q;
+  logic [2:0] pipe_pass_q;
+  logic job_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_open_q <= 1'b0;
+      x_read_seen_q <= 1'b0;
+      x_write_seen_q <= 1'b0;
+      y_read_seen_q <= 1'b0;
+      y_write_seen_q <= 1'b0;
+      state_read_seen_q <= 1'b0;
+      state_write_seen_q <= 1'b0;
+      pipe_pass_q <= P1;
+      job_open_q <= 1'b0;
+    end else begin
+      if (asg_plan_start) plan_open_q <= 1'b1;
+      if (asg_plan_end) plan_open_q <= 1'b0;
+      if (job_start) job_open_q <= 1'b1;
+      if (asg_job_done) job_open_q <= 1'b0;
+      pipe_pass_q <= pipe_pass;
+      if (pipe_pass != pipe_pass_q || job_start) begin
+        x_read_seen_q <= x_read;
+        x_write_seen_q <= x_write;
+        y_read_seen_q <= y_read;
+        y_write_seen_q <= y_write;
+        state_read_seen_q <= state_read;
+        state_write_seen_q <= state_write;
+      end else begin
+        x_read_seen_q <= x_read_seen_q || x_read;
+        x_write_seen_q <= x_write_seen_q || x_write;
+        y_read_seen_q <= y_read_seen_q || y_read;
+        y_write_seen_q <= y_write_seen_q || y_write;
+        state_read_seen_q <= state_read_seen_q || state_read;
+        state_write_seen_q <= state_write_seen_q || state_write;
+      end
+    end
+  end
+
+  // passes run in order, and only an abort or a fallback build ends early
+  assert property (@(posedge clk) disable iff (!rst_n)
+      asg_pass != $past(asg_pass) |->
+      ($past(asg_pass) == IDLE && asg_pass == P1) ||
+      ($past(asg_pass) == P1 && (asg_pass == P2 || asg_pass == IDLE)) ||
+      ($past(asg_pass) == P2 && (asg_pass == P3 || asg_pass == IDLE)) ||
+      ($past(asg_pass) == P3 && (asg_pass == P4 || asg_pass == IDLE)) ||
+      ($past(asg_pass) == P4 && asg_pass == IDLE));
+  assert property (@(posedge clk) disable iff (!rst_n) asg_pass != IDLE |-> asg_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) asg_pass1_done |-> asg_pass == P1);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !asg_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) asg_job_done |-> job_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> asg_pass inside {P1, P2, P3});
+
+  // one access per table per cycle, and no table read and written in one pass
+  assert property (@(posedge clk) disable iff (!rst_n) !(x_read && x_write));
+  assert property (@(posedge clk) disable iff (!rst_n) !(y_read && y_write));
+  assert property (@(posedge clk) disable iff (!rst_n) !(state_read && state_write));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((x_read_seen_q || x_read) && (x_write_seen_q || x_write)) || pipe_pass != pipe_pass_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((y_read_seen_q || y_read) && (y_write_seen_q || y_write)) || pipe_pass != pipe_pass_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((state_read_seen_q || state_read) && (state_write_seen_q || state_write)) ||
+      pipe_pass != pipe_pass_q);
+
+  // every grant of passes 2 to 4 fits the words and counts left
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_take |-> guard_counts_ok && guard_avail >= $signed({{(CL_W - WD) {1'b0}}, guard_grant}));
+  assert property (@(posedge clk) disable iff (!rst_n) guard_take |-> guard_grant <= guard_want);
+
+  // records only inside a plan, and a plan opens only when the planner is free
+  assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> plan_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> !plan_open_q && !bpl_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) asg_plan_end |-> plan_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> asg_pass inside {P1, P4});
+
+endmodule
+
+bind lr_asg lr_asg_sva #(
+    .CL_W (LR_AS_CL_W),
+    .CNT_W(LR_AS_CNT_W),
+    .WD   (LR_WORD_W)
+) u_asg_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_start(job_start),
+    .job_abort(job_abort),
+    .asg_busy(asg_busy),
+    .asg_pass(asg_pass),
+    .asg_pass1_done(asg_pass1_done),
+    .asg_job_done(asg_job_done),
+    .bpl_busy(bpl_busy),
+    .asg_plan_start(asg_plan_start),
+    .asg_plan_end(asg_plan_end),
+    .asg_gr_valid(asg_gr_valid),
+    .pipe_pass(pipe_pass),
+    .x_read(x_read),
+    .x_write(x_write),
+    .y_read(y_read),
+    .y_write(y_write),
+    .state_read(state_read),
+    .state_write(state_write),
+    .guard_take(u_pipe.s5_take),
+    .guard_counts_ok(u_pipe.s5_counts_ok),
+    .guard_avail(u_pipe.s5_avail),
+    .guard_grant(u_pipe.s5_grant),
+    .guard_want(u_pipe.s5_want_q)
+);

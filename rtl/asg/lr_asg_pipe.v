@@ -1,0 +1,750 @@
+// Assignment engine allocation pipeline
+module lr_asg_pipe #(
+    parameter integer NALLOC = 1024,
+    parameter integer NONU   = 256
+) (
+    clk,
+    rst_n,
+    pipe_pass,
+    pipe_kind,
+    pipe_apply,
+    pipe_frame,
+    pipe_tag,
+    pipe_period,
+    pipe_cycle,
+    pipe_overhead,
+    pipe_qn_prev,
+    pipe_qb_prev,
+    pipe_qn_new,
+    pipe_qb_new,
+    pipe_job_init,
+    pipe_cl_init,
+    pipe_gl_init,
+    pipe_bl_init,
+    pipe_pass_init,
+    pipe_flush,
+    p1_valid,
+    p1_index,
+    p1_cfg,
+    p1_rpt_demand,
+    p1_tme_demand,
+    p1_state,
+    sc_valid,
+    sc_index,
+    sc_rdata,
+    wr_valid,
+    wr_index,
+    wr_scratch,
+    wr_state,
+    gr_valid,
+    gr_data,
+    pipe_idle,
+    pipe_cl,
+    pipe_gl,
+    pipe_wsum_n,
+    pipe_wsum_b,
+    pipe_lsum_n,
+    pipe_lsum_b,
+    pipe_bsum_n,
+    pipe_bsum_b,
+    pipe_rsum_n,
+    pipe_rsum_b,
+    pipe_nshare,
+    pipe_cut_found,
+    pipe_cut_index
+);
+
+  `include "lr_defs.vh"
+  `include "lr_asg_defs.vh"
+
+  localparam integer IW = $clog2(NALLOC);
+  localparam integer OW = $clog2(NONU);
+  localparam integer OH_W = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] pipe_pass;
+  input wire pipe_kind;
+  input wire pipe_apply;
+  input wire [6:0] pipe_frame;
+  input wire [LR_DTAG_W-1:0] pipe_tag;
+  input wire [2:0] pipe_period;
+  input wire [LR_DBA_W-1:0] pipe_cycle;
+  input wire [4*OH_W-1:0] pipe_overhead;
+  input wire [LR_AS_Q_W-1:0] pipe_qn_prev;
+  input wire [LR_AS_Q_W-1:0] pipe_qb_prev;
+  input wire [LR_AS_Q_W-1:0] pipe_qn_new;
+  input wire [LR_AS_Q_W-1:0] pipe_qb_new;
+  input wire pipe_job_init;
+  input wire [LR_AS_CL_W-1:0] pipe_cl_init;
+  input wire [LR_AS_CNT_W-1:0] pipe_gl_init;
+  input wire [LR_AS_CNT_W-1:0] pipe_bl_init;
+  input wire pipe_pass_init;
+  input wire pipe_flush;
+  input wire p1_valid;
+  input wire [IW-1:0] p1_index;
+  input wire [LR_CFG_W-1:0] p1_cfg;
+  input wire [LR_OCC_W-1:0] p1_rpt_demand;
+  input wire [LR_OCC_W-1:0] p1_tme_demand;
+  input wire [LR_AST_W-1:0] p1_state;
+  input wire sc_valid;
+  input wire [IW-1:0] sc_index;
+  input wire [LR_SC_W-1:0] sc_rdata;
+  output reg wr_valid;
+  output reg [IW-1:0] wr_index;
+  output reg [LR_SC_W-1:0] wr_scratch;
+  output reg [LR_AST_W-1:0] wr_state;
+  output reg gr_valid;
+  output reg [LR_GR_W-1:0] gr_data;
+  output wire pipe_idle;
+  output wire [LR_AS_CL_W-1:0] pipe_cl;
+  output wire [LR_AS_CNT_W-1:0] pipe_gl;
+  output wire [LR_AS_WSUM_W-1:0] pipe_wsum_n;
+  output wire [LR_AS_WSUM_W-1:0] pipe_wsum_b;
+  output wire [LR_AS_LSUM_W-1:0] pipe_lsum_n;
+  output wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
+  output wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
+  output wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
+  output wire [LR_AS_RSUM_W-1:0] pipe_rsum_n;
+  output wire [LR_AS_RSUM_W-1:0] pipe_rsum_b;
+  output wire [LR_AS_NSH_W-1:0] pipe_nshare;
+  output wire pipe_cut_found;
+  output wire [IW-1:0] pipe_cut_index;
+
+  localparam integer CL_W = LR_AS_CL_W;
+  localparam integer CNT_W = LR_AS_CNT_W;
+  localparam integer DEF_W = LR_AS_DEF_W;
+  localparam integer ACC_W = LR_AS_ACC_W;
+  localparam integer Q_W = LR_AS_Q_W;
+  localparam integer WD = LR_WORD_W;
+  localparam [WD-1:0] WORD_MAX = {WD{1'b1}};
+
+  // job counters and ONU flags
+  reg signed [        CL_W-1:0] cl_q;
+  reg signed [       CNT_W-1:0] gl_q;
+  reg signed [       CNT_W-1:0] bl_q;
+  reg        [        NONU-1:0] open_q;
+  reg        [        NONU-1:0] rsv_q;
+  reg        [LR_AS_WSUM_W-1:0] wsum_n_q;
+  reg        [LR_AS_WSUM_W-1:0] wsum_b_q;
+  reg        [LR_AS_LSUM_W-1:0] lsum_n_q;
+  reg        [LR_AS_LSUM_W-1:0] lsum_b_q;
+  reg        [LR_AS_BSUM_W-1:0] bsum_n_q;
+  reg        [LR_AS_BSUM_W-1:0] bsum_b_q;
+  reg        [LR_AS_RSUM_W-1:0] rsum_n_q;
+  reg        [LR_AS_RSUM_W-1:0] rsum_b_q;
+  reg        [ LR_AS_NSH_W-1:0] nshare_q;
+  reg                           cut_found_q;
+  reg        [          IW-1:0] cut_index_q;
+
+  // overhead of a profile
+  function automatic [OH_W-1:0] overhead_of;
+    input [LR_PROF_W-1:0] prof;
+    begin
+      overhead_of = pipe_overhead[prof*OH_W+:OH_W];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Pass 1
+  // ---------------------------------------------------------------------
+
+  reg                q1_valid_q;
+  reg [      IW-1:0] q1_index_q;
+  reg [LR_CFG_W-1:0] q1_cfg_q;
+  reg [LR_OCC_W-1:0] q1_rpt_q;
+  reg [LR_OCC_W-1:0] q1_tme_q;
+  reg [LR_AST_W-1:0] q1_state_q;
+
+  // capture the pass 1 reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q1_valid_q <= 1'b0;
+    end else begin
+      q1_valid_q <= p1_valid && !pipe_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid) begin
+      q1_index_q <= p1_index;
+      q1_cfg_q   <= p1_cfg;
+      q1_rpt_q   <= p1_rpt_demand;
+      q1_tme_q   <= p1_tme_demand;
+      q1_state_q <= p1_state;
+    end
+  end
+
+  wire q1_cvalid = q1_cfg_q[LR_CFG_VALID];
+  wire [LR_CLASS_W-1:0] q1_class = q1_cfg_q[LR_CFG_CLASS_LSB+:LR_CLASS_W];
+  wire q1_tm = q1_cfg_q[LR_CFG_TM];
+  wire [LR_ONU_W-1:0] q1_onu = q1_cfg_q[LR_CFG_ONU_LSB+:LR_ONU_W];
+  wire [LR_PROF_W-1:0] q1_prof = q1_cfg_q[LR_CFG_PROF_LSB+:LR_PROF_W];
+  wire [LR_SPREAD_W-1:0] q1_spread = q1_cfg_q[LR_CFG_SPREAD_LSB+:LR_SPREAD_W];
+  wire [LR_WEIGHT_W-1:0] q1_wt = q1_cfg_q[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+  wire [LR_POLL_W-1:0] q1_poll = q1_cfg_q[LR_CFG_POLL_LSB+:LR_POLL_W];
+  wire [WD-1:0] q1_fixed = q1_cfg_q[LR_CFG_FIXED_LSB+:WD];
+  wire [WD-1:0] q1_assured = q1_cfg_q[LR_CFG_ASSURED_LSB+:WD];
+  wire [WD-1:0] q1_max = q1_cfg_q[LR_CFG_MAX_LSB+:WD];
+  wire [LR_AS_W-1:0] q1_st = pipe_apply ? q1_state_q[LR_AST_W-1:LR_AS_W] : q1_state_q[LR_AS_W-1:0];
+
+  // select demand and fixed words
+  wire [LR_OCC_W-1:0] q1_occ = q1_tm ? q1_tme_q : q1_rpt_q;
+  wire [WD-1:0] q1_dm = (|q1_occ[LR_OCC_W-1:WD]) ? WORD_MAX : q1_occ[WD-1:0];
+  wire q1_has_fixed = q1_cvalid && (q1_fixed != {WD{1'b0}});
+  wire q1_spread_on = q1_spread != LR_SPREAD_NONE;
+  wire [WD-1:0] q1_reg = (q1_has_fixed && !q1_spread_on) ? q1_fixed : {WD{1'b0}};
+  wire [WD-1:0] q1_anc = (q1_has_fixed && q1_spread_on) ? q1_fixed : {WD{1'b0}};
+  wire [3:0] q1_count = 4'd1 << q1_spread;
+  wire [OH_W-1:0] q1_oh = overhead_of(q1_prof);
+
+  // charge fixed grants and overheads
+  reg q1_charge;
+  reg q1_open_new;
+  reg [CL_W-1:0] q1_cl_cost;
+  reg [CNT_W-1:0] q1_gl_cost;
+  reg [CNT_W-1:0] q1_bl_cost;
+  always @(*) begin
+    q1_charge   = q1_valid_q && q1_has_fixed;
+    q1_open_new = 1'b0;
+    q1_cl_cost  = {CL_W{1'b0}};
+    q1_gl_cost  = {CNT_W{1'b0}};
+    q1_bl_cost  = {CNT_W{1'b0}};
+    if (q1_spread_on) begin
+      q1_cl_cost = {{(CL_W - WD) {1'b0}}, q1_fixed} + ({{(CL_W - OH_W) {1'b0}}, q1_oh} << q1_spread);
+      q1_gl_cost = {{(CNT_W - 4) {1'b0}}, q1_count};
+      q1_bl_cost = {{(CNT_W - 4) {1'b0}}, q1_count};
+    end else begin
+      q1_open_new = !open_q[q1_onu[OW-1:0]];
+      q1_cl_cost = {{(CL_W - WD) {1'b0}}, q1_fixed} +
+          (q1_open_new ? {{(CL_W - OH_W) {1'b0}}, q1_oh} : {CL_W{1'b0}});
+      q1_gl_cost = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      q1_bl_cost = {{(CNT_W - 1) {1'b0}}, q1_open_new};
+    end
+  end
+
+  // form the pass 1 quantities
+  wire [WD-1:0] q1_dl = (q1_dm > q1_fixed) ? q1_dm - q1_fixed : {WD{1'b0}};
+  wire [WD-1:0] q1_mf = (q1_max > q1_fixed) ? q1_max - q1_fixed : {WD{1'b0}};
+  wire [WD:0] q1_fa = {1'b0, q1_fixed} + {1'b0, q1_assured};
+  wire [WD-1:0] q1_mfa = ({1'b0, q1_max} > q1_fa) ? q1_max - q1_fa[WD-1:0] : {WD{1'b0}};
+  wire [ACC_W-1:0] q1_acc0 = (q1_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
+      q1_st[LR_AS_ACC_LSB+:ACC_W] : {ACC_W{1'b0}};
+  wire [LR_POLL_W:0] q1_age1 = {1'b0, q1_st[LR_AS_AGE_LSB+:LR_POLL_W]} + 1'b1;
+  wire q1_pd = !q1_tm && (q1_poll != {LR_POLL_W{1'b0}}) && (q1_age1 >= {1'b0, q1_poll}) &&
+      (pipe_kind == LR_JOB_MAP);
+
+  reg q2_valid_q;
+  reg [IW-1:0] q2_index_q;
+  reg [LR_SC_W-1:0] q2_rec_q;
+  reg [WD-1:0] q2_dl_q;
+  reg [WD-1:0] q2_mf_q;
+  reg [WD-1:0] q2_assured_q;
+  reg [WD-1:0] q2_mfa_q;
+  reg [ACC_W-1:0] q2_acc0_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q2_valid_q <= 1'b0;
+    end else begin
+      q2_valid_q <= q1_valid_q && !pipe_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q1_valid_q) begin
+      q2_index_q <= q1_index_q;
+      q2_rec_q <= {LR_SC_W{1'b0}};
+      q2_rec_q[LR_SC_VALID] <= q1_cvalid;
+      q2_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W] <= q1_class;
+      q2_rec_q[LR_SC_TM] <= q1_tm;
+      q2_rec_q[LR_SC_ONU_LSB+:LR_ONU_W] <= q1_onu;
+      q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W] <= q1_prof;
+      q2_rec_q[LR_SC_SPREAD_LSB+:LR_SPREAD_W] <= q1_spread;
+      q2_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] <= q1_wt;
+      q2_rec_q[LR_SC_REG_LSB+:WD] <= q1_reg;
+      q2_rec_q[LR_SC_ANC_LSB+:WD] <= q1_anc;
+      q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
+      q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
+      q2_dl_q <= q1_dl;
+      q2_mf_q <= q1_mf;
+      q2_assured_q <= q1_assured;
+      q2_mfa_q <= q1_mfa;
+      q2_acc0_q <= q1_acc0;
+    end
+  end
+
+  // limit assured and excess words
+  wire [WD-1:0] q2_aw1 = (q2_dl_q < q2_assured_q) ? q2_dl_q : q2_assured_q;
+  wire [WD-1:0] q2_aw = (q2_aw1 < q2_mf_q) ? q2_aw1 : q2_mf_q;
+  wire [WD+LR_DBA_W-1:0] q2_room = q2_mfa_q * pipe_cycle;
+  wire [WD+LR_DBA_W:0] q2_xr_full = {1'b0, q2_room} - {{(WD + LR_DBA_W + 1 - ACC_W) {1'b0}}, q2_acc0_q};
+  wire [WD-1:0] q2_xr = q2_xr_full[WD+LR_DBA_W] ? {WD{1'b0}} :
+      (|q2_xr_full[WD+LR_DBA_W-1:WD]) ? WORD_MAX : q2_xr_full[WD-1:0];
+
+  reg q3_valid_q;
+  reg [IW-1:0] q3_index_q;
+  reg [LR_SC_W-1:0] q3_rec_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q3_valid_q <= 1'b0;
+    end else begin
+      q3_valid_q <= q2_valid_q && !pipe_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q2_valid_q) begin
+      q3_index_q <= q2_index_q;
+      q3_rec_q <= q2_rec_q;
+      q3_rec_q[LR_SC_DL_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_dl_q : {WD{1'b0}};
+      q3_rec_q[LR_SC_AW_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_aw : {WD{1'b0}};
+      q3_rec_q[LR_SC_XR_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_xr : {WD{1'b0}};
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Passes 2 to 4
+  // ---------------------------------------------------------------------
+
+  wire pass2 = pipe_pass == LR_PASS_2;
+  wire pass3 = pipe_pass == LR_PASS_3;
+  wire pass4 = pipe_pass == LR_PASS_4;
+
+  reg [7:1] sv_q;
+  reg [IW-1:0] s1_index_q, s2_index_q, s3_index_q, s4_index_q, s5_index_q, s6_index_q, s7_index_q;
+  reg [LR_SC_W-1:0] s1_rec_q, s2_rec_q, s3_rec_q, s4_rec_q, s5_rec_q, s6_rec_q, s7_rec_q;
+
+  // advance the stage valid bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_q <= 7'd0;
+    end else if (pipe_flush) begin
+      sv_q <= 7'd0;
+    end else begin
+      sv_q <= {sv_q[6:1], sc_valid};
+    end
+  end
+
+  // register the scratch read
+  always @(posedge clk) begin
+    s1_index_q <= sc_index;
+    s1_rec_q   <= sc_rdata;
+    s2_index_q <= s1_index_q;
+    s3_index_q <= s2_index_q;
+    s4_index_q <= s3_index_q;
+    s5_index_q <= s4_index_q;
+    s6_index_q <= s5_index_q;
+    s7_index_q <= s6_index_q;
+    s2_rec_q   <= s1_rec_q;
+    s3_rec_q   <= s2_rec_q;
+    s4_rec_q   <= s3_rec_q;
+    s5_rec_q   <= s4_rec_q;
+  end
+
+  // stage 1: poll want and first product half
+  wire s1_valid = s1_rec_q[LR_SC_VALID];
+  wire [LR_CLASS_W-1:0] s1_class = s1_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W];
+  wire [LR_WEIGHT_W-1:0] s1_wt = s1_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
+  wire s1_poll = s1_rec_q[LR_SC_PD] && (s1_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) &&
+      (s1_rec_q[LR_SC_ANC_LSB+:WD] == {WD{1'b0}}) && (s1_rec_q[LR_SC_AW_LSB+:WD] == {WD{1'b0}}) &&
+      (s1_rec_q[LR_SC_XR_LSB+:WD] != {WD{1'b0}});
+  reg [Q_W-1:0] s1_quantum;
+  always @(*) begin
+    if (pass2) begin
+      s1_quantum = (s1_class == LR_CLASS_BESTEFFORT) ? pipe_qb_prev : pipe_qn_prev;
+    end else if (pass3) begin
+      s1_quantum = pipe_qn_new;
+    end else begin
+      s1_quantum = pipe_qb_new;
+    end
+  end
+  wire s1_match = s1_valid && (s1_wt != {LR_WEIGHT_W{1'b0}}) &&
+      ((pass3 && (s1_class == LR_CLASS_NONASSURED)) || (pass4 && (s1_class == LR_CLASS_BESTEFFORT)));
+
+  reg [LR_WEIGHT_W+12-1:0] s2_prod_lo_q;
+  reg [LR_WEIGHT_W+12-1:0] s2_prod_hi_q;
+  reg s2_poll_q;
+  reg s2_match_q;
+  always @(posedge clk) begin
+    s2_prod_lo_q <= s1_wt * s1_quantum[11:0];
+    s2_prod_hi_q <= s1_wt * s1_quantum[23:12];
+    s2_poll_q <= s1_valid && s1_poll;
+    s2_match_q <= s1_match;
+  end
+
+  // stage 2: product sum
+  reg [31:0] s3_prod_q;
+  reg        s3_poll_q;
+  reg        s3_match_q;
+  always @(posedge clk) begin
+    s3_prod_q  <= {12'd0, s2_prod_lo_q} + {s2_prod_hi_q, 12'd0};
+    s3_poll_q  <= s2_poll_q;
+    s3_match_q <= s2_match_q;
+  end
+
+  // stage 3: deficit credit
+  wire [DEF_W-1:0] s3_def = s3_rec_q[LR_SC_ST_LSB+LR_AS_DEF_LSB+:DEF_W];
+  wire [32:0] s3_credit = {9'd0, s3_def} + (s3_rec_q[LR_SC_CREDIT] ? {1'b0, s3_prod_q} : 33'd0);
+  reg [31:0] s4_prod_q;
+  reg [DEF_W-1:0] s4_d1_q;
+  reg s4_poll_q;
+  reg s4_match_q;
+  always @(posedge clk) begin
+    s4_prod_q <= s3_prod_q;
+    s4_d1_q <= (|s3_credit[32:DEF_W]) ? {DEF_W{1'b1}} : s3_credit[DEF_W-1:0];
+    s4_poll_q <= s3_poll_q;
+    s4_match_q <= s3_match_q;
+  end
+
+  // stage 4: want of the pass
+  wire [WD-1:0] s4_limit = s4_rec_q[LR_SC_L_LSB+:WD];
+  wire [WD-1:0] s4_credit_words = s4_d1_q[DEF_W-1:8];
+  reg  [WD-1:0] s4_want;
+  always @(*) begin
+    s4_want = {WD{1'b0}};
+    if (pass2) begin
+      if (s4_rec_q[LR_SC_VALID]) begin
+        s4_want = s4_rec_q[LR_SC_AW_LSB+:WD] | {{(WD - 1) {1'b0}}, s4_poll_q};
+      end
+    end else if (s4_match_q && s4_rec_q[LR_SC_EL]) begin
+      if (s4_rec_q[LR_SC_CAPD] || (s4_limit < s4_credit_words)) begin
+        s4_want = s4_limit;
+      end else begin
+        s4_want = s4_credit_words;
+      end
+    end
+  end
+
+  reg [31:0] s5_prod_q;
+  reg [DEF_W-1:0] s5_d1_q;
+  reg s5_poll_q;
+  reg s5_match_q;
+  reg [WD-1:0] s5_want_q;
+  reg [OH_W-1:0] s5_oh_q;
+  always @(posedge clk) begin
+    s5_prod_q <= s4_prod_q;
+    s5_d1_q <= s4_d1_q;
+    s5_poll_q <= s4_poll_q;
+    s5_match_q <= s4_match_q;
+    s5_want_q <= sv_q[4] ? s4_want : {WD{1'b0}};
+    s5_oh_q <= overhead_of(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W]);
+  end
+
+  // stage 5: capacity and count guard
+  wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
+  wire s5_need_desc = s5_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}};
+  wire s5_need_burst = !open_q[s5_onu];
+  wire [OH_W-1:0] s5_ohc = s5_need_burst ? s5_oh_q : {OH_W{1'b0}};
+  wire s5_counts_ok = (gl_q >= $signed(
+      {{(CNT_W - 1) {1'b0}}, s5_need_desc}
+  )) && (bl_q >= $signed(
+      {{(CNT_W - 1) {1'b0}}, s5_need_burst}
+  ));
+  wire signed [CL_W-1:0] s5_avail = cl_q - $signed({{(CL_W - OH_W) {1'b0}}, s5_ohc});
+  wire s5_room_pos = s5_counts_ok && (s5_avail > 0);
+  wire s5_room_short = s5_avail < $signed({{(CL_W - WD) {1'b0}}, s5_want_q});
+  wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_q;
+  wire s5_take = sv_q[5] && (s5_grant != {WD{1'b0}});
+  wire s5_cut = sv_q[5] && (s5_grant < s5_want_q);
+
+  reg [31:0] s6_prod_q;
+  reg [DEF_W-1:0] s6_d1_q;
+  reg s6_poll_q;
+  reg s6_match_q;
+  reg [WD-1:0] s6_grant_q;
+  reg s6_cut_q;
+  reg s6_open_q;
+  reg [OH_W-1:0] s6_oh_q;
+  always @(posedge clk) begin
+    s6_rec_q <= s5_rec_q;
+    s6_prod_q <= s5_prod_q;
+    s6_d1_q <= s5_d1_q;
+    s6_poll_q <= s5_poll_q;
+    s6_match_q <= s5_match_q;
+    s6_grant_q <= s5_grant;
+    s6_cut_q <= s5_cut;
+    s6_open_q <= open_q[s5_onu] || s5_take;
+    s6_oh_q <= s5_oh_q;
+  end
+
+  // stage 6: limits, eligibility and new deficit
+  wire s6_valid = s6_rec_q[LR_SC_VALID];
+  wire s6_share_class = s6_rec_q[LR_SC_CLASS_LSB+1];
+  wire [WD-1:0] s6_reg = s6_rec_q[LR_SC_REG_LSB+:WD];
+  wire [WD-1:0] s6_exg = s6_rec_q[LR_SC_EXG_LSB+:WD];
+  wire [LR_AS_W-1:0] s6_st = s6_rec_q[LR_SC_ST_LSB+:LR_AS_W];
+  wire [WD-1:0] s6_dl = s6_rec_q[LR_SC_DL_LSB+:WD];
+  wire [WD-1:0] s6_xr = s6_rec_q[LR_SC_XR_LSB+:WD];
+  wire [WD-1:0] s6_pg = s6_poll_q ? s6_grant_q : {WD{1'b0}};
+  wire [WD-1:0] s6_dl2 = (s6_dl > s6_grant_q) ? s6_dl - s6_grant_q : {WD{1'b0}};
+  wire [WD-1:0] s6_xr2 = s6_xr - s6_pg;
+  wire s6_sharing = s6_valid && s6_share_class && (s6_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != 8'd0);
+  wire [WD-1:0] s6_l2 = !s6_sharing ? {WD{1'b0}} : (s6_dl2 < s6_xr2) ? s6_dl2 : s6_xr2;
+  wire [6:0] s6_low_index;
+  generate
+    if (IW >= 7) begin : g_wide_index
+      assign s6_low_index = s6_index_q[6:0];
+    end else begin : g_narrow_index
+      assign s6_low_index = {{(7 - IW) {1'b0}}, s6_index_q};
+    end
+  endgenerate
+  wire [6:0] s6_phase = s6_low_index ^ pipe_frame;
+  wire [6:0] s6_mask = ~(7'h7f << pipe_period);
+  wire s6_due = (s6_phase & s6_mask) == 7'd0;
+  wire s6_el2 = (s6_due || s6_st[LR_AS_OWED]) && (s6_l2 != {WD{1'b0}});
+  wire s6_capd2 = {8'd0, s6_l2, 8'd0} < s6_prod_q;
+  wire [WD-1:0] s6_limit = s6_rec_q[LR_SC_L_LSB+:WD];
+  wire [DEF_W-1:0] s6_spent = {s6_grant_q, 8'd0};
+  reg [DEF_W-1:0] s6_d2;
+  always @(*) begin
+    if (s6_grant_q == s6_limit) begin
+      s6_d2 = {16'd0, s6_d1_q[7:0]};
+    end else if (s6_d1_q >= s6_spent) begin
+      s6_d2 = s6_d1_q - s6_spent;
+    end else begin
+      s6_d2 = {DEF_W{1'b0}};
+    end
+  end
+
+  reg s7_open_q;
+  reg [OH_W-1:0] s7_oh_q;
+  reg [DEF_W-1:0] s7_d2_q;
+  reg s7_owed_q;
+  always @(posedge clk) begin
+    s7_rec_q <= s6_rec_q;
+    s7_rec_q[LR_SC_REG_LSB+:WD] <= s6_reg + s6_grant_q;
+    s7_open_q <= s6_open_q;
+    s7_oh_q <= s6_oh_q;
+    s7_d2_q <= s6_d2;
+    s7_owed_q <= s6_rec_q[LR_SC_EL] && s6_cut_q;
+    if (pass2) begin
+      s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_pg;
+      s7_rec_q[LR_SC_L_LSB+:WD] <= s6_l2;
+      s7_rec_q[LR_SC_EL] <= s6_el2;
+      s7_rec_q[LR_SC_CAPD] <= s6_capd2;
+      s7_rec_q[LR_SC_CREDIT] <= s6_due && (s6_l2 != {WD{1'b0}});
+      s7_rec_q[LR_SC_NOWED] <= 1'b0;
+      s7_rec_q[LR_SC_NDEF_LSB+:DEF_W] <= {DEF_W{1'b0}};
+    end else begin
+      s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_exg + s6_grant_q;
+      if (pass3 && s6_match_q) begin
+        s7_rec_q[LR_SC_NOWED] <= s6_rec_q[LR_SC_EL] && s6_cut_q;
+        s7_rec_q[LR_SC_NDEF_LSB+:DEF_W] <= s6_d2;
+      end
+    end
+  end
+
+  // stage 7: sums, reserves, writes and records
+  wire s7_on = sv_q[7];
+  wire s7_valid = s7_rec_q[LR_SC_VALID];
+  wire [LR_CLASS_W-1:0] s7_class = s7_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W];
+  wire [OW-1:0] s7_onu = s7_rec_q[LR_SC_ONU_LSB+:OW];
+  wire [LR_WEIGHT_W-1:0] s7_wt = s7_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
+  wire [WD-1:0] s7_l = s7_rec_q[LR_SC_L_LSB+:WD];
+  wire s7_has_l = s7_l != {WD{1'b0}};
+  wire s7_el = s7_rec_q[LR_SC_EL];
+  wire s7_capd = s7_rec_q[LR_SC_CAPD];
+  wire s7_best = s7_class == LR_CLASS_BESTEFFORT;
+  wire s7_reserve_class = (pass2 && (s7_class == LR_CLASS_NONASSURED)) || (pass3 && s7_best);
+  wire s7_reserve = s7_on && s7_valid && s7_reserve_class && s7_el && !s7_open_q && !rsv_q[s7_onu];
+  wire [WD-1:0] s7_reg = s7_rec_q[LR_SC_REG_LSB+:WD];
+  wire [WD-1:0] s7_anc = s7_rec_q[LR_SC_ANC_LSB+:WD];
+  wire s7_record = s7_valid && ((s7_reg != {WD{1'b0}}) || (s7_anc != {WD{1'b0}}));
+  wire [LR_AS_W-1:0] s7_st = s7_rec_q[LR_SC_ST_LSB+:LR_AS_W];
+
+  // hold back the banked credit of an uncapped allocation
+  wire [DEF_W-1:0] s7_def = s7_st[LR_AS_DEF_LSB+:DEF_W];
+  wire [DEF_W-1:0] s7_banked = (s7_def < {s7_l, 8'd0}) ? s7_def : {s7_l, 8'd0};
+
+  // build the new entry state
+  wire s7_sharing = s7_valid && s7_class[1] && (s7_wt != 8'd0);
+  wire [ACC_W-1:0] s7_acc0 = (s7_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
+      s7_st[LR_AS_ACC_LSB+:ACC_W] : {ACC_W{1'b0}};
+  wire [LR_POLL_W:0] s7_age1 = {1'b0, s7_st[LR_AS_AGE_LSB+:LR_POLL_W]} + 1'b1;
+  reg [LR_AS_W-1:0] s7_new;
+  always @(*) begin
+    s7_new = {LR_AS_W{1'b0}};
+    s7_new[LR_AS_TAG_LSB+:LR_DTAG_W] = pipe_tag;
+    if (s7_valid) begin
+      s7_new[LR_AS_ACC_LSB+:ACC_W] = s7_acc0 + {{(ACC_W - WD) {1'b0}}, s7_rec_q[LR_SC_EXG_LSB+:WD]};
+      if (!s7_rec_q[LR_SC_TM] && !s7_record) begin
+        s7_new[LR_AS_AGE_LSB+:LR_POLL_W] = s7_age1[LR_POLL_W] ? {LR_POLL_W{1'b1}} :
+            s7_age1[LR_POLL_W-1:0];
+      end
+      if (s7_sharing && s7_best) begin
+        s7_new[LR_AS_DEF_LSB+:DEF_W] = s7_d2_q;
+        s7_new[LR_AS_OWED] = s7_owed_q;
+      end else if (s7_sharing) begin
+        s7_new[LR_AS_DEF_LSB+:DEF_W] = s7_rec_q[LR_SC_NDEF_LSB+:DEF_W];
+        s7_new[LR_AS_OWED] = s7_rec_q[LR_SC_NOWED];
+      end
+    end
+  end
+
+  // drive the table write and the grant record
+  always @(*) begin
+    wr_valid = 1'b0;
+    wr_index = s7_index_q;
+    wr_scratch = s7_rec_q;
+    wr_state = {s7_new, s7_st};
+    gr_valid = 1'b0;
+    gr_data = {LR_GR_W{1'b0}};
+    if (q3_valid_q) begin
+      wr_valid = pipe_kind == LR_JOB_MAP;
+      wr_index = q3_index_q;
+      wr_scratch = q3_rec_q;
+      gr_valid = (pipe_kind == LR_JOB_FALLBACK) && q3_rec_q[LR_SC_VALID] &&
+          ((q3_rec_q[LR_SC_REG_LSB+:WD] != {WD{1'b0}}) || (q3_rec_q[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}));
+      gr_data = record_of(q3_index_q, q3_rec_q);
+    end else if (s7_on) begin
+      wr_valid = 1'b1;
+      gr_valid = pass4 && s7_record;
+      gr_data  = record_of(s7_index_q, s7_rec_q);
+    end
+  end
+
+  function automatic [LR_GR_W-1:0] record_of;
+    input [IW-1:0] index;
+    input [LR_SC_W-1:0] rec;
+    begin
+      record_of = {LR_GR_W{1'b0}};
+      record_of[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = {{(LR_ALLOC_W - IW) {1'b0}}, index};
+      record_of[LR_GR_ONU_LSB+:LR_ONU_W] = rec[LR_SC_ONU_LSB+:LR_ONU_W];
+      record_of[LR_GR_PROF_LSB+:LR_PROF_W] = rec[LR_SC_PROF_LSB+:LR_PROF_W];
+      record_of[LR_GR_SIZE_LSB+:WD] = rec[LR_SC_REG_LSB+:WD];
+      record_of[LR_GR_ANCHOR_LSB+:WD] = rec[LR_SC_ANC_LSB+:WD];
+      if (rec[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}) begin
+        record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
+      end
+      record_of[LR_GR_RREQ] = !rec[LR_SC_TM];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Counters, flags and sums
+  // ---------------------------------------------------------------------
+
+  wire [WD-1:0] s5_cost_words = s5_grant;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_q   <= {CL_W{1'b0}};
+      gl_q   <= {CNT_W{1'b0}};
+      bl_q   <= {CNT_W{1'b0}};
+      open_q <= {NONU{1'b0}};
+    end else if (pipe_job_init) begin
+      cl_q   <= pipe_cl_init;
+      gl_q   <= pipe_gl_init;
+      bl_q   <= pipe_bl_init;
+      open_q <= {NONU{1'b0}};
+    end else if (q1_charge) begin
+      cl_q <= cl_q - $signed(q1_cl_cost);
+      gl_q <= gl_q - $signed(q1_gl_cost);
+      bl_q <= bl_q - $signed(q1_bl_cost);
+      if (q1_open_new) begin
+        open_q[q1_onu[OW-1:0]] <= 1'b1;
+      end
+    end else if (s5_take) begin
+      cl_q <= cl_q - $signed(
+          {{(CL_W - WD) {1'b0}}, s5_cost_words}
+      ) - $signed(
+          {{(CL_W - OH_W) {1'b0}}, s5_ohc}
+      );
+      gl_q <= gl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_desc});
+      bl_q <= bl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_burst});
+      open_q[s5_onu] <= 1'b1;
+    end
+  end
+
+  // note the first cut of the pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_found_q <= 1'b0;
+      cut_index_q <= {IW{1'b0}};
+    end else if (pipe_pass_init) begin
+      cut_found_q <= 1'b0;
+    end else if (s5_cut && !cut_found_q) begin
+      cut_found_q <= 1'b1;
+      cut_index_q <= s5_index_q;
+    end
+  end
+
+  // sum the sharing prediction and reserve overheads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_q <= {NONU{1'b0}};
+      wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
+      wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
+      lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
+      lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
+      bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
+      bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
+      rsum_n_q <= {LR_AS_RSUM_W{1'b0}};
+      rsum_b_q <= {LR_AS_RSUM_W{1'b0}};
+      nshare_q <= {LR_AS_NSH_W{1'b0}};
+    end else if (pipe_job_init) begin
+      rsv_q <= {NONU{1'b0}};
+      wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
+      wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
+      lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
+      lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
+      bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
+      bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
+      rsum_n_q <= {LR_AS_RSUM_W{1'b0}};
+      rsum_b_q <= {LR_AS_RSUM_W{1'b0}};
+      nshare_q <= {LR_AS_NSH_W{1'b0}};
+    end else if (pipe_pass_init) begin
+      rsv_q <= {NONU{1'b0}};
+    end else if (s7_on) begin
+      if (pass2 && s7_valid && s7_has_l) begin
+        nshare_q <= nshare_q + 1'b1;
+        if (!s7_capd && s7_rec_q[LR_SC_CREDIT]) begin
+          if (s7_best) begin
+            wsum_b_q <= wsum_b_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
+          end else begin
+            wsum_n_q <= wsum_n_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
+          end
+        end
+        if (s7_el && s7_capd) begin
+          if (s7_best) begin
+            lsum_b_q <= lsum_b_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
+          end else begin
+            lsum_n_q <= lsum_n_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
+          end
+        end
+        if (s7_el && !s7_capd) begin
+          if (s7_best) begin
+            bsum_b_q <= bsum_b_q + {{(LR_AS_BSUM_W - DEF_W) {1'b0}}, s7_banked};
+          end else begin
+            bsum_n_q <= bsum_n_q + {{(LR_AS_BSUM_W - DEF_W) {1'b0}}, s7_banked};
+          end
+        end
+      end
+      if (s7_reserve) begin
+        rsv_q[s7_onu] <= 1'b1;
+        if (pass2) begin
+          rsum_n_q <= rsum_n_q + {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s7_oh_q};
+        end else begin
+          rsum_b_q <= rsum_b_q + {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s7_oh_q};
+        end
+      end
+    end
+  end
+
+  assign pipe_idle = !q1_valid_q && !q2_valid_q && !q3_valid_q && (sv_q == 7'd0);
+  assign pipe_cl = cl_q;
+  assign pipe_gl = gl_q;
+  assign pipe_wsum_n = wsum_n_q;
+  assign pipe_wsum_b = wsum_b_q;
+  assign pipe_lsum_n = lsum_n_q;
+  assign pipe_lsum_b = lsum_b_q;
+  assign pipe_bsum_n = bsum_n_q;
+  assign pipe_bsum_b = bsum_b_q;
+  assign pipe_rsum_n = rsum_n_q;
+  assign pipe_rsum_b = rsum_b_q;
+  assign pipe_nshare = nshare_q;
+  assign pipe_cut_found = cut_found_q;
+  assign pipe_cut_index = cut_index_q;
+
+endmodule
