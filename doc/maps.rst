@@ -277,6 +277,11 @@ which a request is high and not granted is at most
 
 The bound holds because a request waits for at most the rest of one pass 1, and
 the cool-down then leaves at least NREQ cycles in which the round robin reaches
-every requester. With F = 4 and NREQ = 3 it is 1,030 cycles at 1,024
-allocations. The formal proof (``make formal``) checks the bound at two ports
-and eight allocations with F = 4.
+every requester. lr_asg holds pass 1 for ``NALLOC`` + 4 cycles in a map job and
+``NALLOC`` + 9 cycles in a fallback-build job (measured by the pass 1 length
+assertion in the top-level smoke test, ``make test``), so F is 9 and the bound
+is 1,035 cycles at 1,024 allocations. The bound checker asserts both the pass 1
+length and the bound in every simulation. The formal proof (``make formal``)
+proves the bound without a depth limit at two ports and eight allocations with
+F = 9, against an engine that may end any pass at any cycle within that
+length.

@@ -5,7 +5,7 @@ module lr_arb_tb;
 
   localparam integer NPORT = 4;
   localparam integer NALLOC = 32;
-  localparam integer FILL = 4;
+  localparam integer FILL = 9;
   localparam integer NREQ = 3;
   localparam integer BOUND = NALLOC + FILL + NREQ - 1;
   localparam integer NSRC = 2 * NPORT * NREQ;

@@ -2,7 +2,7 @@
 module lr_arb_formal #(
     parameter integer NPORT  = 2,
     parameter integer NALLOC = 8,
-    parameter integer FILL   = 4
+    parameter integer FILL   = 9
 ) (
     input wire clk,
     input wire init_done,

@@ -2,7 +2,7 @@
 module lr_arb_sva #(
     parameter integer NPORT  = 4,
     parameter integer NALLOC = 1024,
-    parameter integer FILL   = 4
+    parameter integer FILL   = 9
 ) (
     input logic clk,
     input logic rst_n,

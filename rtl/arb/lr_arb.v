@@ -131,16 +131,16 @@ module lr_arb #(
   reg [LR_DTAG_W-1:0] arb_sel_dtag;
   reg arb_sel_dfirst;
   reg [2*NPORT-1:0] arb_bank_use_c;
-  integer port;
-  integer slot;
-  integer other;
+  integer port, p1_port, ready_port, event_port;
+  integer slot, age_slot, latch_port, count_port;
+  integer other, age_other, use_port;
 
   // pass 1 of each port and the cool-down after it
   always @(*) begin
-    for (port = 0; port < NPORT; port = port + 1) begin
-      arb_run_onehot[port] = arb_running_q && (arb_run_port_q == port[LR_PORT_W-1:0]);
-      arb_in_p1[port] = arb_run_onehot[port] && (asg_pass == LR_PASS_1);
-      arb_cool_ok[port] = (arb_cool_q[port*COOL_W+:COOL_W] == {COOL_W{1'b0}}) && !arb_in_p1[port];
+    for (p1_port = 0; p1_port < NPORT; p1_port = p1_port + 1) begin
+      arb_run_onehot[p1_port] = arb_running_q && (arb_run_port_q == p1_port[LR_PORT_W-1:0]);
+      arb_in_p1[p1_port] = arb_run_onehot[p1_port] && (asg_pass == LR_PASS_1);
+      arb_cool_ok[p1_port] = (arb_cool_q[p1_port*COOL_W+:COOL_W] == {COOL_W{1'b0}}) && !arb_in_p1[p1_port];
     end
   end
 
@@ -148,11 +148,11 @@ module lr_arb #(
 
   // start conditions of each slot
   always @(*) begin
-    for (port = 0; port < NPORT; port = port + 1) begin
-      arb_slot_ready[port] = arb_slot_valid_q[port] && rpt_fs_ready[port] &&
-          !map_replay_busy[port] && !co[port] && arb_cool_ok[port];
-      arb_slot_ready[NPORT+port] = arb_slot_valid_q[NPORT+port] && !bpl_busy &&
-          !map_standby_busy[port] && arb_cool_ok[port];
+    for (ready_port = 0; ready_port < NPORT; ready_port = ready_port + 1) begin
+      arb_slot_ready[ready_port] = arb_slot_valid_q[ready_port] && rpt_fs_ready[ready_port] &&
+          !map_replay_busy[ready_port] && !co[ready_port] && arb_cool_ok[ready_port];
+      arb_slot_ready[NPORT+ready_port] = arb_slot_valid_q[NPORT+ready_port] && !bpl_busy &&
+          !map_standby_busy[ready_port] && arb_cool_ok[ready_port];
     end
   end
 
@@ -213,17 +213,17 @@ module lr_arb #(
   // queue, drop and barrier events
   always @(*) begin
     arb_rel_events = {NPORT * REL_W{1'b0}};
-    for (port = 0; port < NPORT; port = port + 1) begin
-      arb_slot_ins[port] = arb_fs_d_q[port] && !co[port];
-      arb_slot_drop[port] = arb_slot_valid_q[port] && !arb_slot_sel[port] &&
-          (co[port] || arb_fs_d_q[port]);
-      arb_slot_ins[NPORT+port] = csr_fbj_req[port] && !arb_slot_valid_q[NPORT+port];
-      arb_slot_drop[NPORT+port] = 1'b0;
-      arb_rel_events[port*REL_W+:REL_W] = {2'b00, arb_slot_drop[port]} +
-          {2'b00, arb_fs_d_q[port] && co[port]};
-      if (arb_running_q && (arb_run_kind_q == LR_JOB_MAP) && (arb_run_port_q == port[LR_PORT_W-1:0]) &&
+    for (event_port = 0; event_port < NPORT; event_port = event_port + 1) begin
+      arb_slot_ins[event_port] = arb_fs_d_q[event_port] && !co[event_port];
+      arb_slot_drop[event_port] = arb_slot_valid_q[event_port] && !arb_slot_sel[event_port] &&
+          (co[event_port] || arb_fs_d_q[event_port]);
+      arb_slot_ins[NPORT+event_port] = csr_fbj_req[event_port] && !arb_slot_valid_q[NPORT+event_port];
+      arb_slot_drop[NPORT+event_port] = 1'b0;
+      arb_rel_events[event_port*REL_W+:REL_W] = {2'b00, arb_slot_drop[event_port]} +
+          {2'b00, arb_fs_d_q[event_port] && co[event_port]};
+      if (arb_running_q && (arb_run_kind_q == LR_JOB_MAP) && (arb_run_port_q == event_port[LR_PORT_W-1:0]) &&
           !arb_run_p1done_q && !arb_run_aborted_q && (asg_pass1_done || arb_abort)) begin
-        arb_rel_events[port*REL_W+:REL_W] = arb_rel_events[port*REL_W+:REL_W] + 1'b1;
+        arb_rel_events[event_port*REL_W+:REL_W] = arb_rel_events[event_port*REL_W+:REL_W] + 1'b1;
       end
     end
   end
@@ -237,14 +237,14 @@ module lr_arb #(
     end else begin
       arb_fs_d_q <= fs;
       arb_slot_valid_q <= (arb_slot_valid_q & ~arb_slot_sel & ~arb_slot_drop) | arb_slot_ins;
-      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
-        for (other = 0; other < NSLOT; other = other + 1) begin
-          if (arb_slot_ins[slot] && arb_slot_ins[other]) begin
-            arb_older_q[slot*NSLOT+other] <= (slot < other);
-          end else if (arb_slot_ins[slot]) begin
-            arb_older_q[slot*NSLOT+other] <= 1'b0;
-          end else if (arb_slot_ins[other]) begin
-            arb_older_q[slot*NSLOT+other] <= 1'b1;
+      for (age_slot = 0; age_slot < NSLOT; age_slot = age_slot + 1) begin
+        for (age_other = 0; age_other < NSLOT; age_other = age_other + 1) begin
+          if (arb_slot_ins[age_slot] && arb_slot_ins[age_other]) begin
+            arb_older_q[age_slot*NSLOT+age_other] <= (age_slot < age_other);
+          end else if (arb_slot_ins[age_slot]) begin
+            arb_older_q[age_slot*NSLOT+age_other] <= 1'b0;
+          end else if (arb_slot_ins[age_other]) begin
+            arb_older_q[age_slot*NSLOT+age_other] <= 1'b1;
           end
         end
       end
@@ -253,12 +253,12 @@ module lr_arb #(
 
   // latch the frame state of a new map job
   always @(posedge clk) begin
-    for (port = 0; port < NPORT; port = port + 1) begin
-      if (arb_slot_ins[port]) begin
-        arb_map_bank_q[port] <= csr_bank[port];
-        arb_map_frame_q[port*LR_FNUM_W+:LR_FNUM_W] <= csr_frame_num[port*LR_FNUM_W+:LR_FNUM_W];
-        arb_map_dtag_q[port*LR_DTAG_W+:LR_DTAG_W] <= csr_dba_tag[port*LR_DTAG_W+:LR_DTAG_W];
-        arb_map_dfirst_q[port] <= csr_dba_first[port];
+    for (latch_port = 0; latch_port < NPORT; latch_port = latch_port + 1) begin
+      if (arb_slot_ins[latch_port]) begin
+        arb_map_bank_q[latch_port] <= csr_bank[latch_port];
+        arb_map_frame_q[latch_port*LR_FNUM_W+:LR_FNUM_W] <= csr_frame_num[latch_port*LR_FNUM_W+:LR_FNUM_W];
+        arb_map_dtag_q[latch_port*LR_DTAG_W+:LR_DTAG_W] <= csr_dba_tag[latch_port*LR_DTAG_W+:LR_DTAG_W];
+        arb_map_dfirst_q[latch_port] <= csr_dba_first[latch_port];
       end
     end
   end
@@ -298,14 +298,14 @@ module lr_arb #(
       arb_cool_q <= {NPORT * COOL_W{1'b0}};
       arb_rel_cnt_q <= {NPORT * REL_W{1'b0}};
     end else begin
-      for (port = 0; port < NPORT; port = port + 1) begin
-        if (arb_in_p1[port]) begin
-          arb_cool_q[port*COOL_W+:COOL_W] <= COOL_LOAD;
-        end else if (arb_cool_q[port*COOL_W+:COOL_W] != {COOL_W{1'b0}}) begin
-          arb_cool_q[port*COOL_W+:COOL_W] <= arb_cool_q[port*COOL_W+:COOL_W] - 1'b1;
+      for (count_port = 0; count_port < NPORT; count_port = count_port + 1) begin
+        if (arb_in_p1[count_port]) begin
+          arb_cool_q[count_port*COOL_W+:COOL_W] <= COOL_LOAD;
+        end else if (arb_cool_q[count_port*COOL_W+:COOL_W] != {COOL_W{1'b0}}) begin
+          arb_cool_q[count_port*COOL_W+:COOL_W] <= arb_cool_q[count_port*COOL_W+:COOL_W] - 1'b1;
         end
-        arb_rel_cnt_q[port*REL_W+:REL_W] <= arb_rel_cnt_q[port*REL_W+:REL_W] -
-            {{(REL_W - 1) {1'b0}}, arb_fs_release[port]} + arb_rel_events[port*REL_W+:REL_W];
+        arb_rel_cnt_q[count_port*REL_W+:REL_W] <= arb_rel_cnt_q[count_port*REL_W+:REL_W] -
+            {{(REL_W - 1) {1'b0}}, arb_fs_release[count_port]} + arb_rel_events[count_port*REL_W+:REL_W];
       end
     end
   end
@@ -339,20 +339,20 @@ module lr_arb #(
 
   // banks held by queued jobs and by running jobs before pass 1 ends
   always @(*) begin
-    for (port = 0; port < NPORT; port = port + 1) begin
-      arb_bank_use_c[port*2]   = 1'b0;
-      arb_bank_use_c[port*2+1] = 1'b0;
-      if (arb_slot_valid_q[port]) begin
-        arb_bank_use_c[port*2+arb_map_bank_q[port]] = 1'b1;
+    for (use_port = 0; use_port < NPORT; use_port = use_port + 1) begin
+      arb_bank_use_c[use_port*2]   = 1'b0;
+      arb_bank_use_c[use_port*2+1] = 1'b0;
+      if (arb_slot_valid_q[use_port]) begin
+        arb_bank_use_c[use_port*2+arb_map_bank_q[use_port]] = 1'b1;
       end
-      if (arb_slot_valid_q[NPORT+port]) begin
-        arb_bank_use_c[port*2+1-csr_bank[port]] = 1'b1;
+      if (arb_slot_valid_q[NPORT+use_port]) begin
+        arb_bank_use_c[use_port*2+1-csr_bank[use_port]] = 1'b1;
       end
-      if (arb_fs_d_q[port]) begin
-        arb_bank_use_c[port*2+csr_bank[port]] = 1'b1;
+      if (arb_fs_d_q[use_port]) begin
+        arb_bank_use_c[use_port*2+csr_bank[use_port]] = 1'b1;
       end
-      if (arb_running_q && (arb_run_port_q == port[LR_PORT_W-1:0]) && !arb_run_p1done_q) begin
-        arb_bank_use_c[port*2+arb_run_bank_q] = 1'b1;
+      if (arb_running_q && (arb_run_port_q == use_port[LR_PORT_W-1:0]) && !arb_run_p1done_q) begin
+        arb_bank_use_c[use_port*2+arb_run_bank_q] = 1'b1;
       end
     end
   end

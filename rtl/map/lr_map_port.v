@@ -147,7 +147,7 @@ module lr_map_port #(
   reg [NREGION-1:0] ram_we;
   reg [NREGION*ADDR_W-1:0] ram_addr;
   wire [NREGION*LR_ME_W-1:0] ram_rdata;
-  integer region;
+  integer region, ram_region;
 
   assign map_fb_active = {1'b1, map_fb_act_q};
   assign map_fb_standby = {1'b1, ~map_fb_act_q};
@@ -161,22 +161,22 @@ module lr_map_port #(
   always @(*) begin
     emit_ram_gnt = emit_ram_req;
     rp_ram_gnt   = rp_ram_req && !(emit_ram_req && emit_region == rp_region);
-    for (region = 0; region < NREGION; region = region + 1) begin
-      ram_ce[region] = 1'b0;
-      ram_we[region] = 1'b0;
-      ram_addr[region*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
-      if (wr_en && map_wr_region == region[1:0]) begin
-        ram_ce[region] = 1'b1;
-        ram_we[region] = 1'b1;
-        ram_addr[region*ADDR_W+:ADDR_W] = wr_addr[ADDR_W-1:0];
-        if (emit_region == region[1:0]) emit_ram_gnt = 1'b0;
-        if (rp_region == region[1:0]) rp_ram_gnt = 1'b0;
-      end else if (emit_ram_req && emit_region == region[1:0]) begin
-        ram_ce[region] = 1'b1;
-        ram_addr[region*ADDR_W+:ADDR_W] = emit_ram_addr;
-      end else if (rp_ram_req && rp_region == region[1:0]) begin
-        ram_ce[region] = 1'b1;
-        ram_addr[region*ADDR_W+:ADDR_W] = rp_ram_addr;
+    for (ram_region = 0; ram_region < NREGION; ram_region = ram_region + 1) begin
+      ram_ce[ram_region] = 1'b0;
+      ram_we[ram_region] = 1'b0;
+      ram_addr[ram_region*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+      if (wr_en && map_wr_region == ram_region[1:0]) begin
+        ram_ce[ram_region] = 1'b1;
+        ram_we[ram_region] = 1'b1;
+        ram_addr[ram_region*ADDR_W+:ADDR_W] = wr_addr[ADDR_W-1:0];
+        if (emit_region == ram_region[1:0]) emit_ram_gnt = 1'b0;
+        if (rp_region == ram_region[1:0]) rp_ram_gnt = 1'b0;
+      end else if (emit_ram_req && emit_region == ram_region[1:0]) begin
+        ram_ce[ram_region] = 1'b1;
+        ram_addr[ram_region*ADDR_W+:ADDR_W] = emit_ram_addr;
+      end else if (rp_ram_req && rp_region == ram_region[1:0]) begin
+        ram_ce[ram_region] = 1'b1;
+        ram_addr[ram_region*ADDR_W+:ADDR_W] = rp_ram_addr;
       end
     end
   end
@@ -198,7 +198,7 @@ module lr_map_port #(
     end
   endgenerate
 
-  // return read data of each reader's region
+  // return read data of each reader's ram_region
   always @(*) begin
     emit_ram_rdata = ram_rdata[emit_region*LR_ME_W+:LR_ME_W];
     rp_ram_rdata   = ram_rdata[rp_region*LR_ME_W+:LR_ME_W];
