@@ -21,7 +21,7 @@ module lr_rpt_fifo_sva (
   // staging never overflows, the SRAM never over- or underflows
   a_stage_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot_valid && !ram_write && stage_count_q == 3'd4));
+      !(slot_valid && !ram_write && stage_count_q == 3'd2));
   a_ram_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_count_q == 12'd2048));
   a_ram_underflow :

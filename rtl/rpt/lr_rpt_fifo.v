@@ -18,7 +18,7 @@ module lr_rpt_fifo (
 
   localparam integer PTR_W = $clog2(LR_RPT_FIFO_DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer STAGE_DEPTH = 4;
+  localparam integer STAGE_DEPTH = 2;
   localparam integer LEVEL_MAX = LR_RPT_FIFO_DEPTH - LR_RPT_FIFO_SPARE;
 
   input wire clk;
@@ -40,8 +40,8 @@ module lr_rpt_fifo (
   reg [LR_ST_W-1:0] rec_data_s1;
 
   reg [LR_RPT_FE_W-1:0] stage_data_q[0:STAGE_DEPTH-1];
-  reg [1:0] stage_rd_q;
-  reg [1:0] stage_wr_q;
+  reg stage_rd_q;
+  reg stage_wr_q;
   reg [2:0] stage_count_q;
 
   reg [PTR_W-1:0] ram_wr_ptr_q;
@@ -106,15 +106,15 @@ module lr_rpt_fifo (
   // stage entries ahead of the SRAM
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_rd_q <= 2'd0;
-      stage_wr_q <= 2'd0;
+      stage_rd_q <= 1'b0;
+      stage_wr_q <= 1'b0;
       stage_count_q <= 3'd0;
     end else begin
       if (slot_valid) begin
-        stage_wr_q <= stage_wr_q + 2'd1;
+        stage_wr_q <= ~stage_wr_q;
       end
       if (ram_write) begin
-        stage_rd_q <= stage_rd_q + 2'd1;
+        stage_rd_q <= ~stage_rd_q;
       end
       stage_count_q <= stage_count_next;
     end
