@@ -171,8 +171,8 @@ corrupted report zeroes the demand, and the next good report restores it.
 
 The sweep sets the stale flag only at an age of 32,768 or more, so the first
 two conditions together are the same as a true age (n - stamp, counted
-without the modulo) above the smaller of the aging limit and 32,767. This is
-the form the reference model uses.
+without the modulo) above the smaller of the aging limit and 32,767, and you
+can model them in that form.
 
 An entry that was never reported has occupancy zero, so its demand is zero.
 
@@ -219,7 +219,9 @@ the same result as updates made one after the other.
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
 in flight when its map job starts. Only a sweep update may be waiting to
-write during pass 1, and a sweep changes no demand.
+write during the pass 1 of a map job, and a sweep changes no demand. During
+the pass 1 of a fallback-build job, whose fixed grants need no demand, report
+and grant updates of the port wait as well.
 
 Reset and initialization
 ------------------------
@@ -228,7 +230,8 @@ Reset empties every FIFO and pipeline, clears the pending release counts and
 the ingest frame numbers, and forgets v. The SRAM is not reset. After reset
 lr_rpt writes zero to every report table entry of every port in parallel,
 one entry per cycle, and raises ``rpt_init_done`` at the 1,024th rising edge
-after reset (``NALLOC`` edges in reduced builds). No report slice access is requested before that.
+after reset (``NALLOC`` edges in reduced builds). No report slice access is
+requested before that.
 
 Strobes are taken into the FIFO from the first cycle after reset, because
 lr_arb releases every FS barrier and lr_map replays after every cut-off,
@@ -247,8 +250,8 @@ testbench applies records, barriers and replays in pin order with the rules
 above, using true frame numbers instead of the 16-bit stamp and four-slot
 history, and predicts the demand of every entry at every pass 1 read and the
 used-word and burst streams. Traffic is random on fixed seeds. The bound
-checkers in ``dv/sva/lr_rpt_sva.sv`` run in every Verilator test. The tests
-are run with ``make test UNIT=rpt``.
+checkers in ``dv/sva/lr_rpt_sva.sv`` run in every Verilator test. You run
+the tests with ``make test UNIT=rpt``.
 
 .. list-table::
    :header-rows: 1
