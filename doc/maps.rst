@@ -236,8 +236,8 @@ Drop, abort and barrier release
 -------------------------------
 
 A map job that is still queued when ``co[p]`` is high is dropped. A map job of
-port p that is running when ``co[p]`` is high is aborted with a one-cycle
-``job_abort`` in the same cycle, unless it is in pass 4. A job in pass 4
+port p that is in pass 1, 2 or 3 (by ``asg_pass``) when ``co[p]`` is high is
+aborted with a one-cycle ``job_abort`` in the same cycle. A job in pass 4
 finishes and its map is discarded by the cut-off rule. A fallback-build job is
 never dropped or aborted.
 

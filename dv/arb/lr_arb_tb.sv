@@ -383,7 +383,7 @@ module lr_arb_tb;
 
       // expected abort
       expect_abort = ref_running && ref_run_kind == LR_JOB_MAP && co[ref_run_port] &&
-          asg_pass != LR_PASS_4 && !asg_job_done && !ref_run_aborted;
+          asg_pass inside {LR_PASS_1, LR_PASS_2, LR_PASS_3} && !ref_run_aborted;
       tb_check(job_abort == expect_abort, $sformatf(
                "job_abort %0b, expected %0b", job_abort, expect_abort));
       if (job_abort) begin

@@ -139,9 +139,9 @@ module lr_arb_sva #(
   a_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !job_start);
 
-  // never abort in pass 4 or when idle
+  // abort only in pass 1, 2 or 3
   a_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> arb_running_q && asg_pass != 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> arb_running_q && asg_pass inside {3'd1, 3'd2, 3'd3});
 
 endmodule
 

@@ -205,9 +205,9 @@ module lr_arb #(
   assign job_dba_tag = arb_sel_dtag;
   assign job_dba_first = arb_sel_dfirst;
 
-  // abort a running map job at its cut-off unless it is in pass 4
+  // abort a running map job at its cut-off in pass 1, 2 or 3
   assign arb_abort = arb_running_q && (arb_run_kind_q == LR_JOB_MAP) && |(co & arb_run_onehot) &&
-      (asg_pass != LR_PASS_4) && !asg_job_done && !arb_run_aborted_q;
+      (asg_pass != LR_PASS_4) && (asg_pass != LR_PASS_IDLE) && !arb_run_aborted_q;
   assign job_abort = arb_abort;
 
   // queue, drop and barrier events
