@@ -291,7 +291,7 @@ computed back from the cluster end, at two cycles per anchored grant.
 Plan time
 ---------
 
-The time from ``asg_plan_end`` to ``bpl_done`` is about 14 cycles, plus one
+The time from ``asg_plan_end`` to ``bpl_done`` is about 15 cycles, plus one
 cycle per anchor cluster, two cycles per descriptor and two to three cycles
 per obstacle that the walk passes. The unit tests (``make test``, tests
 ``bpl_seed1_vl`` and ``bpl_seed2_vl``) print it for every plan.
@@ -300,9 +300,9 @@ per obstacle that the walk passes. The unit tests (``make test``, tests
 Plan                                                     Cycles after end
 =======================================================  =================
 empty                                                    14
-one ONU with 200 allocations                             414
-23 descriptors in 8 clusters, with splits and moves      92
-512 grants in 256 bursts                                 1,038
+one ONU with 200 allocations                             415
+23 descriptors in 8 clusters, with splits and moves      93
+512 grants in 256 bursts                                 1,039
 =======================================================  =================
 
 The grant-list RAM holds one entry per record with words, one reserved entry

@@ -144,9 +144,15 @@ module lr_bpl_ingest #(
     end
   end
 
-  assign ing_ram_we = s0_keep;
-  assign ing_ram_addr = s0_slot;
-  assign ing_ram_wdata = {s0_prev, s0_head_next, s0_next, s0_rec_q};
+  // Register the list write, so that the tail lookup does not run into the
+  // RAM address pins in the same cycle.
+  reg w_valid_q;
+  reg [LINK_W-1:0] w_addr_q;
+  reg [GL_W-1:0] w_data_q;
+
+  assign ing_ram_we = w_valid_q;
+  assign ing_ram_addr = w_addr_q;
+  assign ing_ram_wdata = w_data_q;
 
   // The window flag is not planned in this release.
   wire unused_window = ing_data[LR_GR_WINDOW];
@@ -173,6 +179,7 @@ module lr_bpl_ingest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s0_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
@@ -186,6 +193,7 @@ module lr_bpl_ingest #(
       end
     end else if (ing_clear) begin
       s0_valid_q <= ing_valid;
+      w_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
@@ -199,6 +207,7 @@ module lr_bpl_ingest #(
       end
     end else begin
       s0_valid_q <= ing_valid;
+      w_valid_q  <= s0_keep;
       s2_valid_q <= s0_keep && s0_anchored;
       s3_valid_q <= s2_valid_q;
 
@@ -236,6 +245,8 @@ module lr_bpl_ingest #(
     if (ing_valid) begin
       s0_rec_q <= ing_data[LR_BPL_REC_W-1:0];
     end
+    w_addr_q <= s0_slot;
+    w_data_q <= {s0_prev, s0_head_next, s0_next, s0_rec_q};
     if (s0_keep) begin
       if (s0_regular) begin
         onu_tail_q[s0_onu_index] <= s0_next;
@@ -277,7 +288,7 @@ module lr_bpl_ingest #(
 
   assign ing_anc_tail_valid = anc_tail_valid_q;
   assign ing_order_cnt = order_cnt_q;
-  assign ing_idle = !s0_valid_q && !s2_valid_q && !s3_valid_q;
+  assign ing_idle = !s0_valid_q && !w_valid_q && !s2_valid_q && !s3_valid_q;
   assign ing_free = free_q;
   assign ing_onu_tail = tail_read;
   assign ing_order_prof = order_prof_q[walk_order_index];
