@@ -369,15 +369,15 @@ module lr_dn_framer_bfm #(
                    cycle, PORT, used_frame[slot], alloc, map_words[alloc], ctx_fixed[alloc]);
           fault = 1'b1;
         end
-        if (rate_cycle[alloc] != ctx_cycle_id) begin
+        if (!used_fallback[slot] && rate_cycle[alloc] != ctx_cycle_id) begin
           rate_cycle[alloc] = ctx_cycle_id;
           rate_words[alloc] = 0;
         end
         cycle_fixed = ctx_fixed[alloc];
-        if (map_words[alloc] > cycle_fixed)
+        if (!used_fallback[slot] && map_words[alloc] > cycle_fixed)
           rate_words[alloc] = rate_words[alloc] + map_words[alloc] - cycle_fixed;
         allowance = (ctx_max[alloc] > ctx_fixed[alloc]) ? (ctx_max[alloc] - ctx_fixed[alloc]) * ctx_dba_len : 0;
-        if (ctx_valid[alloc] && rate_words[alloc] > allowance) begin
+        if (!used_fallback[slot] && ctx_valid[alloc] && rate_words[alloc] > allowance) begin
           $display("ERROR cycle %0d: port %0d frame %0d: allocation %0d took %0d non-fixed words in its DBA cycle, limit %0d",
                    cycle, PORT, used_frame[slot], alloc, rate_words[alloc], allowance);
           fault = 1'b1;

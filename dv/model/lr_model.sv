@@ -161,6 +161,8 @@ module lr_model #(
   integer port_index;
   integer alloc_index;
   integer nport_count = NPORT;
+  integer debug_port = -1;
+  integer debug_alloc = -1;
   reg job_due[0:NPORT-1];
   reg use_due[0:NPORT-1];
   reg use_fallback[0:NPORT-1];
@@ -178,6 +180,8 @@ module lr_model #(
     unit_edge_rule = 1'b0;
     quiet = 1'b0;
     if ($test$plusargs("edge_rule_unit")) unit_edge_rule = 1'b1;
+    void'($value$plusargs("debug_port=%d", debug_port));
+    void'($value$plusargs("debug_alloc=%d", debug_alloc));
     model_reset;
   end
 
@@ -607,6 +611,7 @@ module lr_model #(
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
+      ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
 
       // keep the state written by pass 4

@@ -53,6 +53,7 @@ reg ma_owed2[0:MDL_NALLOC-1];
 integer ma_oh[0:LR_NPROF-1];
 integer ma_h;
 integer ma_nobs;
+integer ma_debug_index = -1;
 
 // configuration fields
 function automatic integer ma_f_valid(input integer i);
@@ -441,6 +442,18 @@ task automatic ma_map_job;
       end
     end
     if (new_r4 < 0) new_r4 = (ma_r4[src] + 1) % MDL_NALLOC;
+
+    // trace one allocation when asked
+    if (ma_debug_index >= 0) begin
+      i = ma_debug_index;
+      $display("model job frame %0d tag %0d apply %0d: alloc %0d demand %0d reg %0d anc %0d limit %0d el %0d capd %0d exg %0d acc0 %0d xr %0d def %0d->%0d owed %0d->%0d age %0d",
+               ma_frame, ma_tag, ma_apply, i, ma_demand[i], ma_reg[i], ma_anc[i], ma_limit[i], ma_el[i],
+               ma_capd[i], ma_exg[i], ma_acc0[i], ma_xr[i], ma_def[src*MDL_NALLOC+i], ma_def[MDL_NALLOC+i],
+               ma_owed[src*MDL_NALLOC+i], ma_owed[MDL_NALLOC+i], ma_age[src*MDL_NALLOC+i]);
+      $display("model job frame %0d: R2 %0d R3 %0d R4 %0d E %0d -> %0d, QN %0d -> %0d, QB %0d -> %0d, MN %0d MB %0d, CL %0d GL %0d BL %0d, W %0d %0d LC %0d %0d RN %0d RB %0d NSH %0d",
+               ma_frame, ma_r2[src], ma_r3[src], ma_r4[src], ma_e[src], new_e, ma_qn[src], new_qn, ma_qb[src],
+               new_qb, new_mn, new_mb, ma_cl, ma_gl, ma_bl, w_na, w_be, lc_na, lc_be, rn, rb, nsh);
+    end
 
     // port state
     ma_r2[0] = ma_r2[src];

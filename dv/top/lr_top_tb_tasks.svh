@@ -41,9 +41,9 @@ localparam integer CMDQ = 16384;
 reg [LR_PADDR_W-1:0] cmd_address[0:CMDQ-1];
 reg [31:0] cmd_data[0:CMDQ-1];
 reg cmd_write[0:CMDQ-1];
+reg [31:0] cmd_result[0:CMDQ-1];
 integer cmd_head = 0;
 integer cmd_tail = 0;
-reg [31:0] cmd_read_data;
 
 function automatic void queue_access(input bit write, input [LR_PADDR_W-1:0] address, input [31:0] data);
   begin
@@ -64,7 +64,7 @@ initial begin : bus
                          error);
       tb_check(!error, $sformatf("APB %s %h ended with PSLVERR", cmd_write[cmd_head%CMDQ] ? "write" : "read",
                                  cmd_address[cmd_head%CMDQ]));
-      if (!cmd_write[cmd_head%CMDQ]) cmd_read_data = value;
+      cmd_result[cmd_head%CMDQ] = value;
       cmd_head = cmd_head + 1;
     end
   end
@@ -76,18 +76,23 @@ task automatic wait_bus;
   end
 endtask
 
+// Each caller waits for its own access only, because several commits can poll at once.
 task automatic reg_write(input [LR_PADDR_W-1:0] address, input [31:0] data);
+  integer index;
   begin
+    index = cmd_tail;
     queue_access(1'b1, address, data);
-    wait_bus;
+    while (cmd_head <= index) @(posedge clk);
   end
 endtask
 
 task automatic reg_read(input [LR_PADDR_W-1:0] address, output [31:0] data);
+  integer index;
   begin
+    index = cmd_tail;
     queue_access(1'b0, address, 32'd0);
-    wait_bus;
-    data = cmd_read_data;
+    while (cmd_head <= index) @(posedge clk);
+    data = cmd_result[index%CMDQ];
   end
 endtask
 

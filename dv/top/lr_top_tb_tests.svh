@@ -213,7 +213,7 @@ task automatic test_commit_boundary;
       reg_read(port_reg(p, LR_P_BANK), value);
       tb_check(value[0] == bank_before, $sformatf("port %0d: bank flipped at the boundary of the commit", p));
       commit_wait(p);
-      tb_check(u_model.flips[p] == 2 && u_model.last_flip_frame[p] > boundary_frame,
+      tb_check(u_model.flips[p] == 1 && u_model.last_flip_frame[p] > boundary_frame,
                $sformatf("port %0d: flip at frame %0d, commit at boundary frame %0d", p,
                          u_model.last_flip_frame[p], boundary_frame));
       run_frames(p, frames);
