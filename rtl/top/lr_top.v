@@ -32,8 +32,8 @@ module lr_top #(
     irq
 );
 
-`include "lr_defs.vh"
-`include "lr_regs.vh"
+  `include "lr_defs.vh"
+  `include "lr_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -152,6 +152,7 @@ module lr_top #(
   wire [NPORT-1:0] map_rp_ready;
   wire [NPORT*LR_RP_W-1:0] map_rp_data;
   wire [NPORT-1:0] map_replay_busy;
+  wire [NPORT-1:0] map_standby_busy;
   wire [NPORT-1:0] map_co_valid;
   wire [NPORT-1:0] map_co_used;
   wire [NPORT-1:0] map_ev_valid;
@@ -192,6 +193,11 @@ module lr_top #(
   assign map_rp_ready = rpt_rp_ready;
 
   // timeline and event queue are not present
+  wire timeline_unused = |timeline_ready;
+
+  // events, burst records and used words wait for lr_evq, lr_mon and lr_tme
+  wire events_unused = |{csr_ev_valid, csr_ev_data, map_ev_valid, map_ev_data};
+  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_used_valid, rpt_used_data};
   assign timeline_valid = {NPORT{1'b0}};
   assign timeline_data = {NPORT * LR_TL_W{1'b0}};
   assign irq = {NPORT{1'b0}};
@@ -212,6 +218,7 @@ module lr_top #(
       .csr_fbj_req(csr_fbj_req),
       .rpt_fs_ready(rpt_fs_ready),
       .map_replay_busy(map_replay_busy),
+      .map_standby_busy(map_standby_busy),
       .bpl_busy(bpl_busy),
       .asg_busy(asg_busy),
       .asg_pass(asg_pass),
@@ -414,6 +421,7 @@ module lr_top #(
       .map_rp_ready(map_rp_ready),
       .map_rp_data(map_rp_data),
       .map_replay_busy(map_replay_busy),
+      .map_standby_busy(map_standby_busy),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .map_ev_valid(map_ev_valid),
