@@ -45,6 +45,8 @@ Documents
      - the faults found in review, their fixes and covering tests
    * - `Test plan <test_plan.rst>`_
      - corner cases, targets, formal proofs and cover points
+   * - `Build and verification flow <build.rst>`_
+     - make targets, the test runner, mutants, formal and synthesis
 
 The register header for software, ``sw/lr_regs.h``, is generated from the
 RTL include files by ``scripts/gen_regs_h.py``.

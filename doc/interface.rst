@@ -312,15 +312,15 @@ states.
    reported occupancy the words granted to that allocation in the maps used
    for frames f+1 to v, and clamps the result at zero. When it is 4 or
    more, the record is too old to be corrected and its report is handled
-   as a corrupted report (Reports). Frames without a used map contribute
-   no grants.
+   as a corrupted report (Reports). Before the first replay after reset a
+   report is taken without correction.
 3. Status records accepted at or after FS(n) apply to the next job,
    whatever cycle the engine reads the allocation in.
 4. Emission removes the descriptors of ONUs disabled in the cycle in which
    the map's emission starts. That vector applies to the whole map, to
    its replay, to the timeline, to the expected bursts and to the
    counters. Emission of M(n+1) starts once the map is complete and the
-   previous emission has ended, and at least 4 cycles before its first
+   previous emission has ended, and at least 3 cycles before its first
    descriptor is offered. Emission of a fallback map starts in the cycle
    after CO(n).
 
@@ -333,7 +333,7 @@ Requirements on the framers
 The block relies on the framers and on the receiver wrapper for the
 following:
 
-* The strobes of a port alternate and never occur in the same cycle. The
+* The strobes of a port alternate and are at least two cycles apart. The
   first strobe after reset may be either. No strobe is sent in the first
   8 cycles after ``rst_n`` is deasserted, because the block may or may
   not see it.
@@ -558,7 +558,9 @@ record is 32 bits wide.
      - a fallback map is sent
      - 0
      - AUX is 1 when a complete map was late and 0 when no map was
-       complete. FTAG is the frame the fallback map is used for
+       complete. FTAG is the frame the fallback map is used for. AUX
+       depends on the engine's timing, so a model compares the code and
+       FTAG only
    * - 3
      - QW_REJECT
      - a job rejects a quiet-window request
@@ -604,8 +606,9 @@ Codes 11 to 15 are not used. A missing verdict raises MISSING and counts
 towards the ONU's alarm, and a received verdict clears the count.
 
 ``irq`` of a port is high while its event queue holds an event or its
-overflow flag is set. The per-code enables, the overflow flag and the
-read and clear operations are in `Registers`_.
+overflow flag is set. The per-code enables sit in EVENT_EN. The
+registers that read the queue and clear the overflow flag come with
+lr_evq, which this release does not have (`Release contents`_).
 
 Reset and initialization
 ========================

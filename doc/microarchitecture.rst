@@ -204,8 +204,8 @@ Job queue and start conditions
 
 lr_arb keeps one map-job slot and one fallback-build slot per port, in
 arrival order, and starts the oldest job whose conditions hold whenever
-the engine is idle. A map job is queued at ``fs[p]`` and latches the frame
-state of its port in the next cycle. A fallback-build job is queued on
+the engine is idle. A map job is queued in the cycle after ``fs[p]``, when
+it latches the frame state of its port. A fallback-build job is queued on
 ``csr_fbj_req[p]`` and runs on the shadow bank.
 
 .. list-table::
