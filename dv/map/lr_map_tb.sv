@@ -723,6 +723,37 @@ module lr_map_tb;
              "emptied fallback map is sent as one empty descriptor");
     set_enable(1, 8, 1'b1);
     normal_frame(1, 6);
+
+    $display("fallback build waits while the old fallback region is read");
+    new_fallback(0, 30, '1);
+    normal_frame(0, 5);
+    ready_pct = 3;
+    pulse_fs(0);
+    step(3);
+    pulse_co(0);
+    step(20);
+    new_fallback(0, 10, '1);
+    pulse_fs(0);
+    step(3);
+    tb_check(map_standby_busy[0], "standby region is busy while the old fallback is sent");
+    fb_plan_open[0] = 1'b1;
+    queue_plan(0, LR_JOB_FALLBACK, 8, '1, 0);
+    step(30);
+    tb_check(plan_queue.size() == 1 && map_standby_busy[0],
+             "fallback plan waits for the standby region");
+    ready_pct = 70;
+    while (plan_queue.size() != 0 || plan_active) step(1);
+    tb_check(!map_standby_busy[0], "standby region free when the plan starts");
+    step(5);
+    count_before = stat_fallback;
+    pulse_co(0);
+    wait_quiet(0);
+    normal_frame(0, 4);
+    pulse_fs(0);
+    step(3);
+    pulse_co(0);
+    wait_quiet(0);
+    tb_check(stat_fallback == count_before + 2, "both fallback maps are sent");
   endtask
 
   // cut-off at every offset around the accepted end-of-map
