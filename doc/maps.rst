@@ -55,8 +55,9 @@ The build region keeps its role, so the next plan overwrites the discarded
 entries.
 
 At a configuration flip (``csr_flip[p]``) the active and standby fallback
-regions swap. The region just built by the fallback-build job becomes active in
-the same cycle as the configuration bank it was built from.
+regions swap, so the region just built by the fallback-build job is active from
+the cycle after ``csr_flip[p]``, together with the configuration bank it was
+built from.
 
 Emission
 --------
