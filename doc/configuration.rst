@@ -411,8 +411,8 @@ The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after 
      - COMMIT_DONE
      - COMMIT_REJECT
    * - frame tag
-     - frame number modulo 16 after the flip
-     - frame number modulo 16
+     - frame number modulo 16 in the cycle the event is raised
+     - frame number modulo 16 in the cycle the event is raised
    * - index
      - 0
      - INDEX

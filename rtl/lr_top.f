@@ -3,6 +3,8 @@ rtl/common/lr_spram.v
 rtl/common/lr_rst_sync.v
 rtl/arb/lr_arb_rr.v
 rtl/arb/lr_arb.v
+rtl/csr/lr_csr_slice.v
+rtl/csr/lr_csr_scan.v
 rtl/csr/lr_csr.v
 rtl/rpt/lr_rpt.v
 rtl/rpt/lr_rpt_port.v

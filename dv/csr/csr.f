@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+dv/include
+rtl/common/lr_spram.v
+rtl/csr/lr_csr_slice.v
+rtl/csr/lr_csr_scan.v
+rtl/csr/lr_csr.v
+dv/csr/lr_csr_apb_bfm.sv
+dv/csr/lr_csr_arb_model.sv
+dv/csr/lr_csr_tb.sv

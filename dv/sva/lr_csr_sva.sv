@@ -1,0 +1,171 @@
+// Register file and configuration slice checks
+module lr_csr_sva #(
+    parameter integer NPORT = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [17:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic pready,
+    input logic pslverr,
+    input logic [NPORT-1:0] fs,
+    input logic [NPORT-1:0] csr_bank,
+    input logic [NPORT-1:0] csr_flip,
+    input logic [NPORT-1:0] csr_fbj_req,
+    input logic [NPORT*3-1:0] cfg_req,
+    input logic [NPORT*3-1:0] cfg_gnt,
+    input logic [NPORT-1:0] p1_hit,
+    input logic [NPORT-1:0] apb_hit,
+    input logic [NPORT-1:0] scan_hit,
+    input logic [NPORT-1:0] copy_hit,
+    input logic [NPORT-1:0] copy_req,
+    input logic [NPORT-1:0] pending,
+    input logic [NPORT-1:0] copy_phase,
+    input logic init_active_q,
+    input logic tbl_write_q,
+    input logic tbl_active_q
+);
+
+  localparam integer NREQ = 3;
+
+  // APB slave rules
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("PREADY outside an access phase");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("PSLVERR without PREADY");
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pslverr |-> prdata == 32'd0)
+  else $error("errored access returned data");
+
+  a_register_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && !penable && !pready && (paddr[17:16] == 2'd0 || paddr[17:16] == 2'd3)
+                   |=> pready)
+  else $error("register access took a wait state");
+
+  // master rules, checked so that a broken bus model is not mistaken for a slave fault
+  a_master_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
+  else $error("APB master changed a transfer before PREADY");
+
+  a_master_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel))
+  else $error("APB access phase without a setup phase");
+
+  genvar p;
+  genvar r;
+  generate
+    for (p = 0; p < NPORT; p = p + 1) begin : g_port
+      // one access of a slice per cycle
+      a_one_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cfg_gnt[p*NREQ+:NREQ]))
+      else $error("port %0d slice granted twice", p);
+
+      a_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {p1_hit[p], apb_hit[p], scan_hit[p], copy_hit[p]}
+      ))
+      else
+        $error(
+            "port %0d slice accessed twice in a cycle (pass 1 %0d, APB %0d, scan %0d, copy %0d)",
+            p,
+            p1_hit[p],
+            apb_hit[p],
+            scan_hit[p],
+            copy_hit[p]
+        );
+
+      a_no_background_in_pass1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       p1_hit[p] |-> !(apb_hit[p] || scan_hit[p] || copy_hit[p]))
+      else $error("port %0d background access met a pass 1 read", p);
+
+      a_no_access_in_init :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       init_active_q |-> !(apb_hit[p] || scan_hit[p] || copy_hit[p]))
+      else $error("port %0d slice used during initialization", p);
+
+      // shadow protection while a commit is pending
+      a_no_shadow_write_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       apb_hit[p] && tbl_write_q |-> !pending[p] && !tbl_active_q)
+      else $error("port %0d shadow written while its commit is pending", p);
+
+      a_copy_in_copy_phase :
+      assert property (@(posedge clk) disable iff (!rst_n) copy_req[p] |-> copy_phase[p])
+      else $error("port %0d copies outside the copy phase", p);
+
+      // flips happen at frame starts only
+      a_flip_after_fs :
+      assert property (@(posedge clk) disable iff (!rst_n) csr_flip[p] |-> $past(fs[p]))
+      else $error("port %0d flipped without a frame start", p);
+
+      a_bank_with_flip :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(csr_bank[p]) |-> csr_flip[p])
+      else $error("port %0d bank changed without a flip pulse", p);
+
+      a_fbj_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) csr_fbj_req[p] |=> !csr_fbj_req[p])
+      else $error("port %0d fallback-build request longer than a cycle", p);
+
+      for (r = 0; r < NREQ; r = r + 1) begin : g_req
+        a_req_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         cfg_req[p*NREQ+r] && !cfg_gnt[p*NREQ+r] |=> cfg_req[p*NREQ+r])
+        else $error("port %0d requester %0d dropped its request", p, r);
+
+        a_gnt_with_req :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         cfg_gnt[p*NREQ+r] |-> cfg_req[p*NREQ+r])
+        else $error("port %0d requester %0d granted without a request", p, r);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind lr_csr lr_csr_sva #(
+    .NPORT(NPORT)
+) u_lr_csr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .fs(fs),
+    .csr_bank(csr_bank),
+    .csr_flip(csr_flip),
+    .csr_fbj_req(csr_fbj_req),
+    .cfg_req(cfg_req),
+    .cfg_gnt(cfg_gnt),
+    .p1_hit(p1_hit),
+    .apb_hit(apb_hit),
+    .scan_hit(scan_hit),
+    .copy_hit(copy_hit),
+    .copy_req(copy_req),
+    .pending(pending),
+    .copy_phase(copy_phase),
+    .init_active_q(init_active_q),
+    .tbl_write_q(tbl_write_q),
+    .tbl_active_q(tbl_active_q)
+);

@@ -1,0 +1,388 @@
+// Admission scan of a shadow slice
+module lr_csr_scan #(
+    parameter integer NALLOC = 1024,
+    parameter integer NONU   = 256
+) (
+    clk,
+    rst_n,
+    scan_start,
+    scan_overhead,
+    scan_capacity,
+    scan_req,
+    scan_gnt,
+    scan_index,
+    scan_rdata,
+    scan_busy,
+    scan_done,
+    scan_ok,
+    scan_rule,
+    scan_fail_index,
+    scan_total,
+    scan_cluster
+);
+
+  `include "lr_defs.vh"
+  `include "lr_csr_defs.vh"
+
+  localparam integer IDX_W = $clog2(NALLOC);
+  localparam integer CNT_W = $clog2(NALLOC + 1);
+  localparam [CNT_W-1:0] COUNT_END = NALLOC[CNT_W-1:0];
+  localparam [IDX_W-1:0] IDX_END = COUNT_END[IDX_W-1:0] - 1'b1;
+  localparam integer SUM_W = 28;
+  localparam integer GCNT_W = 14;
+  localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // start, with the overheads and capacity of the scanned port
+  input wire scan_start;
+  input wire [4*8-1:0] scan_overhead;
+  input wire [LR_WORD_W-1:0] scan_capacity;
+
+  // slice reads
+  output wire scan_req;
+  input wire scan_gnt;
+  output wire [IDX_W-1:0] scan_index;
+  input wire [LR_CFG_W-1:0] scan_rdata;
+
+  // result
+  output wire scan_busy;
+  output reg scan_done;
+  output reg scan_ok;
+  output reg [3:0] scan_rule;
+  output reg [LR_ALLOC_W-1:0] scan_fail_index;
+  output reg [LR_WORD_W-1:0] scan_total;
+  output wire [8*LR_WORD_W-1:0] scan_cluster;
+
+  reg busy_q;
+  reg [CNT_W-1:0] issue_q;
+  reg [4*8-1:0] overhead_q;
+  reg [7:0] max_overhead_q;
+
+  // pipeline valids and indices
+  reg s1_valid_q;
+  reg [IDX_W-1:0] s1_index_q;
+  reg s2_valid_q;
+  reg [IDX_W-1:0] s2_index_q;
+  reg [LR_CFG_W-1:0] s2_entry_q;
+  reg s3_valid_q;
+  reg [IDX_W-1:0] s3_index_q;
+  reg s3_fail_q;
+  reg [3:0] s3_rule_q;
+  reg [16:0] s3_words_q;
+  reg [3:0] s3_grants_q;
+  reg [3:0] s3_bursts_q;
+  reg [10:0] s3_overhead_q;
+  reg [16:0] s3_eighth_q[0:7];
+  reg f1_valid_q;
+  reg f2_valid_q;
+  reg f3_valid_q;
+
+  // per-ONU flags of the scanned slice
+  reg [NONU-1:0] onu_seen_q;
+  reg [NONU-1:0] onu_regular_q;
+  reg [2*NONU-1:0] onu_prof_q;
+
+  // accumulators
+  reg [SUM_W-1:0] words_q;
+  reg [SUM_W-1:0] overhead_sum_q;
+  reg [GCNT_W-1:0] grants_q;
+  reg [GCNT_W-1:0] bursts_q;
+  reg [SUM_W-1:0] cluster_q[0:7];
+  reg failed_q;
+  reg [3:0] fail_rule_q;
+  reg [IDX_W-1:0] fail_index_q;
+
+  // final stages
+  reg [3:0] clusters_f1_q;
+  reg [11:0] reserve_f1_q;
+  reg [SUM_W-1:0] total_f2_q;
+  reg eighth_fail_f2_q;
+  reg [2:0] eighth_index_f2_q;
+  reg grants_fail_f2_q;
+  reg bursts_fail_f2_q;
+
+  integer e;
+
+  // issue one read per grant
+  assign scan_busy  = busy_q;
+  assign scan_req   = busy_q && (issue_q < COUNT_END);
+  assign scan_index = issue_q[IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      issue_q <= {CNT_W{1'b0}};
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f3_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= scan_req && scan_gnt;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      f1_valid_q <= s3_valid_q && (s3_index_q == IDX_END);
+      f2_valid_q <= f1_valid_q;
+      f3_valid_q <= f2_valid_q;
+      if (scan_start) begin
+        busy_q  <= 1'b1;
+        issue_q <= {CNT_W{1'b0}};
+      end else begin
+        if (scan_req && scan_gnt) begin
+          issue_q <= issue_q + 1'b1;
+        end
+        if (f3_valid_q) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // register the entry and its index
+  always @(posedge clk) begin
+    s1_index_q <= issue_q[IDX_W-1:0];
+    s2_index_q <= s1_index_q;
+    s2_entry_q <= scan_rdata;
+    s3_index_q <= s2_index_q;
+  end
+
+  // take the overheads at the start
+  always @(posedge clk) begin
+    if (scan_start) begin
+      overhead_q <= scan_overhead;
+    end
+  end
+
+  // find the largest overhead
+  always @(posedge clk) begin
+    max_overhead_q <= overhead_max(overhead_q);
+  end
+
+  function [7:0] overhead_max;
+    input [4*8-1:0] overheads;
+    reg [7:0] low;
+    reg [7:0] high;
+    begin
+      low = (overheads[7:0] > overheads[15:8]) ? overheads[7:0] : overheads[15:8];
+      high = (overheads[23:16] > overheads[31:24]) ? overheads[23:16] : overheads[31:24];
+      overhead_max = (low > high) ? low : high;
+    end
+  endfunction
+
+  // entry fields
+  wire entry_valid = s2_entry_q[LR_CFG_VALID];
+  wire [LR_CLASS_W-1:0] entry_class = s2_entry_q[LR_CFG_CLASS_LSB+:LR_CLASS_W];
+  wire [LR_ONU_W-1:0] entry_onu = s2_entry_q[LR_CFG_ONU_LSB+:LR_ONU_W];
+  wire [LR_PROF_W-1:0] entry_prof = s2_entry_q[LR_CFG_PROF_LSB+:LR_PROF_W];
+  wire [LR_SPREAD_W-1:0] entry_spread = s2_entry_q[LR_CFG_SPREAD_LSB+:LR_SPREAD_W];
+  wire [LR_WORD_W-1:0] entry_fixed = s2_entry_q[LR_CFG_FIXED_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] entry_assured = s2_entry_q[LR_CFG_ASSURED_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] entry_max = s2_entry_q[LR_CFG_MAX_LSB+:LR_WORD_W];
+
+  // look up the ONU flags
+  wire onu_in_range = ({24'd0, entry_onu} < NONU);
+  wire [ONU_IDX_W-1:0] onu_index = entry_onu[ONU_IDX_W-1:0];
+  wire onu_seen = onu_in_range && onu_seen_q[onu_index];
+  wire onu_regular = onu_in_range && onu_regular_q[onu_index];
+  wire [LR_PROF_W-1:0] onu_prof = onu_prof_q[onu_index*2+:2];
+
+  // apply the entry rules
+  wire spread = (entry_spread != LR_SPREAD_NONE);
+  wire [3:0] spread_count = 4'd1 << entry_spread;
+  wire rule_rate = (entry_fixed > entry_max) || (entry_assured > entry_max);
+  wire rule_class = (entry_class == LR_CLASS_FIXED) && (entry_assured != {LR_WORD_W{1'b0}});
+  wire rule_spread = spread && (entry_fixed < {12'd0, spread_count});
+  wire rule_prof = onu_seen && (onu_prof != entry_prof);
+  wire rule_onu = !onu_in_range;
+  wire entry_fail = entry_valid && (rule_rate || rule_class || rule_spread || rule_prof || rule_onu);
+  reg [3:0] entry_rule;
+
+  always @(*) begin
+    if (rule_rate) begin
+      entry_rule = LR_CSR_RULE_RATE;
+    end else if (rule_class) begin
+      entry_rule = LR_CSR_RULE_CLASS;
+    end else if (rule_spread) begin
+      entry_rule = LR_CSR_RULE_SPREAD;
+    end else if (rule_prof) begin
+      entry_rule = LR_CSR_RULE_PROFILE;
+    end else begin
+      entry_rule = LR_CSR_RULE_ONU;
+    end
+  end
+
+  // count the guaranteed load of the entry
+  wire [7:0] entry_overhead = overhead_q[entry_prof*8+:8];
+  wire regular = entry_valid && !spread && (entry_fixed != {LR_WORD_W{1'b0}});
+  wire new_regular = regular && onu_in_range && !onu_regular;
+  wire anchored = entry_valid && spread;
+  wire [LR_WORD_W-1:0] anchor_base = entry_fixed >> entry_spread;
+  wire [2:0] anchor_rem = entry_fixed[2:0] & (spread_count[2:0] - 3'd1);
+  reg [16:0] eighth_add[0:7];
+  reg [2:0] anchor_k;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      anchor_k = k[2:0] >> (2'd3 - entry_spread);
+      eighth_add[k] = 17'd0;
+      if (anchored && ((k[2:0] & ((3'd1 << (2'd3 - entry_spread)) - 3'd1)) == 3'd0)) begin
+        eighth_add[k] = {1'b0, anchor_base} + {16'd0, (anchor_k < anchor_rem)} + {9'd0, entry_overhead};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_fail_q <= s2_valid_q && entry_fail;
+    s3_rule_q <= entry_rule;
+    s3_words_q <= entry_valid ? ({1'b0, entry_fixed} + {1'b0, entry_assured}) : 17'd0;
+    s3_grants_q <= anchored ? spread_count : {3'd0, regular};
+    s3_bursts_q <= anchored ? spread_count : {3'd0, new_regular};
+    s3_overhead_q <= anchored ? ({3'd0, entry_overhead} << entry_spread) :
+        (new_regular ? {3'd0, entry_overhead} : 11'd0);
+    for (e = 0; e < 8; e = e + 1) begin
+      s3_eighth_q[e] <= eighth_add[e];
+    end
+  end
+
+  // update the ONU flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      onu_seen_q <= {NONU{1'b0}};
+      onu_regular_q <= {NONU{1'b0}};
+      onu_prof_q <= {2 * NONU{1'b0}};
+    end else if (scan_start) begin
+      onu_seen_q <= {NONU{1'b0}};
+      onu_regular_q <= {NONU{1'b0}};
+    end else if (s2_valid_q && entry_valid && onu_in_range) begin
+      onu_seen_q[onu_index] <= 1'b1;
+      if (!onu_seen) begin
+        onu_prof_q[onu_index*2+:2] <= entry_prof;
+      end
+      if (regular) begin
+        onu_regular_q[onu_index] <= 1'b1;
+      end
+    end
+  end
+
+  // accumulate the load and keep the first failing entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_q <= {SUM_W{1'b0}};
+      overhead_sum_q <= {SUM_W{1'b0}};
+      grants_q <= {GCNT_W{1'b0}};
+      bursts_q <= {GCNT_W{1'b0}};
+      failed_q <= 1'b0;
+      fail_rule_q <= 4'd0;
+      fail_index_q <= {IDX_W{1'b0}};
+      for (e = 0; e < 8; e = e + 1) begin
+        cluster_q[e] <= {SUM_W{1'b0}};
+      end
+    end else if (scan_start) begin
+      words_q <= {SUM_W{1'b0}};
+      overhead_sum_q <= {SUM_W{1'b0}};
+      grants_q <= {GCNT_W{1'b0}};
+      bursts_q <= {GCNT_W{1'b0}};
+      failed_q <= 1'b0;
+      for (e = 0; e < 8; e = e + 1) begin
+        cluster_q[e] <= {SUM_W{1'b0}};
+      end
+    end else if (s3_valid_q) begin
+      words_q <= words_q + {{(SUM_W - 17) {1'b0}}, s3_words_q};
+      overhead_sum_q <= overhead_sum_q + {{(SUM_W - 11) {1'b0}}, s3_overhead_q};
+      grants_q <= grants_q + {{(GCNT_W - 4) {1'b0}}, s3_grants_q};
+      bursts_q <= bursts_q + {{(GCNT_W - 4) {1'b0}}, s3_bursts_q};
+      for (e = 0; e < 8; e = e + 1) begin
+        cluster_q[e] <= cluster_q[e] + {{(SUM_W - 17) {1'b0}}, s3_eighth_q[e]};
+      end
+      if (s3_fail_q && !failed_q) begin
+        failed_q <= 1'b1;
+        fail_rule_q <= s3_rule_q;
+        fail_index_q <= s3_index_q;
+      end
+    end
+  end
+
+  // count the clusters and their reserve
+  reg [3:0] cluster_count;
+
+  always @(*) begin
+    cluster_count = 4'd0;
+    for (e = 0; e < 8; e = e + 1) begin
+      cluster_count = cluster_count + {3'd0, (cluster_q[e] != {SUM_W{1'b0}})};
+    end
+  end
+
+  always @(posedge clk) begin
+    clusters_f1_q <= cluster_count;
+    reserve_f1_q  <= {8'd0, cluster_count} * ({4'd0, max_overhead_q} + 12'd1);
+  end
+
+  // form the total and the limit checks
+  reg eighth_fail;
+  reg [2:0] eighth_index;
+
+  always @(*) begin
+    eighth_fail  = 1'b0;
+    eighth_index = 3'd0;
+    for (e = 7; e >= 0; e = e - 1) begin
+      if (cluster_q[e] > LR_CSR_EIGHTH_LIMIT) begin
+        eighth_fail  = 1'b1;
+        eighth_index = e[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    total_f2_q <= words_q + overhead_sum_q + {{(SUM_W - 12) {1'b0}}, reserve_f1_q};
+    eighth_fail_f2_q <= eighth_fail;
+    eighth_index_f2_q <= eighth_index;
+    grants_fail_f2_q <= (grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q}) > LR_CSR_MAX_GRANTS;
+    bursts_fail_f2_q <= (bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q}) > LR_CSR_MAX_BURSTS;
+  end
+
+  // report the first failure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_done <= 1'b0;
+      scan_ok <= 1'b0;
+      scan_rule <= 4'd0;
+      scan_fail_index <= {LR_ALLOC_W{1'b0}};
+      scan_total <= {LR_WORD_W{1'b0}};
+    end else begin
+      scan_done <= f3_valid_q;
+      if (f3_valid_q) begin
+        scan_total <= (total_f2_q > 28'd65535) ? 16'hFFFF : total_f2_q[LR_WORD_W-1:0];
+        scan_fail_index <= {LR_ALLOC_W{1'b0}};
+        scan_ok <= 1'b0;
+        if (failed_q) begin
+          scan_rule <= fail_rule_q;
+          scan_fail_index <= {{(LR_ALLOC_W - IDX_W) {1'b0}}, fail_index_q};
+        end else if (total_f2_q > {{(SUM_W - LR_WORD_W) {1'b0}}, scan_capacity}) begin
+          scan_rule <= LR_CSR_RULE_CAPACITY;
+        end else if (eighth_fail_f2_q) begin
+          scan_rule <= LR_CSR_RULE_EIGHTH;
+          scan_fail_index <= {{(LR_ALLOC_W - 3) {1'b0}}, eighth_index_f2_q};
+        end else if (grants_fail_f2_q) begin
+          scan_rule <= LR_CSR_RULE_GRANTS;
+        end else if (bursts_fail_f2_q) begin
+          scan_rule <= LR_CSR_RULE_BURSTS;
+        end else begin
+          scan_rule <= LR_CSR_RULE_NONE;
+          scan_ok   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_cluster
+      assign scan_cluster[g*LR_WORD_W+:LR_WORD_W] = cluster_q[g][LR_WORD_W-1:0];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,33 @@
+// lr_csr local definitions
+
+// admission rules, as reported in COMMIT_DETAIL.RULE
+localparam [3:0] LR_CSR_RULE_NONE = 4'd0;
+localparam [3:0] LR_CSR_RULE_RATE = 4'd1;
+localparam [3:0] LR_CSR_RULE_CLASS = 4'd2;
+localparam [3:0] LR_CSR_RULE_SPREAD = 4'd3;
+localparam [3:0] LR_CSR_RULE_PROFILE = 4'd4;
+localparam [3:0] LR_CSR_RULE_ONU = 4'd5;
+localparam [3:0] LR_CSR_RULE_CAPACITY = 4'd6;
+localparam [3:0] LR_CSR_RULE_EIGHTH = 4'd7;
+localparam [3:0] LR_CSR_RULE_GRANTS = 4'd8;
+localparam [3:0] LR_CSR_RULE_BURSTS = 4'd9;
+
+// commit phases, as reported in COMMIT_STATUS.PHASE
+localparam [2:0] LR_CSR_PHASE_IDLE = 3'd0;
+localparam [2:0] LR_CSR_PHASE_QUEUED = 3'd1;
+localparam [2:0] LR_CSR_PHASE_SCAN = 3'd2;
+localparam [2:0] LR_CSR_PHASE_BUILD = 3'd3;
+localparam [2:0] LR_CSR_PHASE_FLIP = 3'd4;
+localparam [2:0] LR_CSR_PHASE_COPY = 3'd5;
+
+// commit results, as reported in COMMIT_STATUS.RESULT
+localparam [1:0] LR_CSR_RESULT_NONE = 2'd0;
+localparam [1:0] LR_CSR_RESULT_ADMITTED = 2'd1;
+localparam [1:0] LR_CSR_RESULT_REJECTED = 2'd2;
+
+// admission limits
+localparam [13:0] LR_CSR_MAX_GRANTS = 14'd512;
+localparam [13:0] LR_CSR_MAX_BURSTS = 14'd256;
+localparam [27:0] LR_CSR_EIGHTH_LIMIT = 28'd4860;
+localparam [15:0] LR_CSR_MAX_CAPACITY = 16'd38880;
+localparam [3:0] LR_CSR_MAX_DBA = 4'd8;
