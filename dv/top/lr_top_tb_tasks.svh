@@ -205,6 +205,7 @@ task automatic commit_request(input integer p);
   end
 endtask
 
+// A commit must be in force within twelve frames: the tests use DBA cycles of at most three frames.
 task automatic commit_wait(input integer p);
   reg [31:0] status;
   reg [31:0] detail;
@@ -212,7 +213,7 @@ task automatic commit_wait(input integer p);
   begin
     polls = 0;
     status = 32'd1;
-    while (status[0] && polls < 4000) begin
+    while (status[0] && polls < (12 * frame_cycles) / 200) begin
       repeat (200) @(posedge clk);
       reg_read(port_reg(p, LR_P_COMMIT_STATUS), status);
       polls = polls + 1;

@@ -499,6 +499,46 @@ task automatic test_reset_traffic;
   end
 endtask
 
+// share error of every allocation of a port against its exact weighted share
+task automatic share_error(input integer p, input bit from_model, output integer violations);
+  integer i;
+  integer words;
+  real total;
+  real weight_sum;
+  real ideal;
+  real error;
+  real worst;
+  integer worst_index;
+  begin
+    total = 0.0;
+    weight_sum = 0.0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      words = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
+      total = total + words;
+      weight_sum = weight_sum + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+    end
+    violations = 0;
+    worst = 0.0;
+    worst_index = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      words = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
+      ideal = total * u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum;
+      error = (words - ideal) / ideal;
+      if (error < 0.0) error = -error;
+      if (error > worst) begin
+        worst = error;
+        worst_index = i;
+      end
+      if (error > 0.005) violations = violations + 1;
+    end
+    words = from_model ? u_model.used_words[p*NALLOC+worst_index] : observed_words[p*NALLOC+worst_index];
+    $display("port %0d, %s: %0.0f words, worst allocation %0d got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
+             p, from_model ? "model prediction" : "block", total, worst_index, words,
+             total * u_model.cfg_active[p*NALLOC+worst_index][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum,
+             worst * 100.0, violations);
+  end
+endtask
+
 // weighted shares of saturated sharing allocations over 64 DBA cycles
 task automatic test_fair_share;
   integer p;
@@ -508,12 +548,6 @@ task automatic test_fair_share;
   integer warm;
   integer weight;
   integer violations;
-  real total;
-  real weight_sum;
-  real ideal;
-  real error;
-  real worst;
-  integer worst_index;
   begin
     if (frames == 0) frames = 64;
     warm = 24;
@@ -545,31 +579,12 @@ task automatic test_fair_share;
 
     for (p = 0; p < ports; p = p + 1) begin
       check_port(p, frames - 1, 0);
-      total = 0.0;
-      weight_sum = 0.0;
-      for (i = 0; i < NALLOC; i = i + 1) begin
-        total = total + observed_words[p*NALLOC+i];
-        weight_sum = weight_sum + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
-      end
-      violations = 0;
-      worst = 0.0;
-      worst_index = 0;
-      for (i = 0; i < NALLOC; i = i + 1) begin
-        ideal = total * u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum;
-        error = (observed_words[p*NALLOC+i] - ideal) / ideal;
-        if (error < 0.0) error = -error;
-        if (error > worst) begin
-          worst = error;
-          worst_index = i;
-        end
-        if (error > 0.005) violations = violations + 1;
-      end
-      $display("port %0d: %0d maps measured, %0.0f words, worst allocation %0d got %0d words against %0.1f ideal (%0.3f%%), %0d outside 0.5%%",
-               p, observed_maps[p], total, worst_index, observed_words[p*NALLOC+worst_index],
-               total * u_model.cfg_active[p*NALLOC+worst_index][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum,
-               worst * 100.0, violations);
       tb_check(observed_maps[p] >= frames - 1, $sformatf("port %0d: %0d maps measured", p, observed_maps[p]));
+
+      // the block's words, then the model's own words over the same frames
+      share_error(p, 1'b0, violations);
       tb_check(violations == 0, $sformatf("port %0d: %0d allocations outside 0.5%% of their share", p, violations));
+      share_error(p, 1'b1, violations);
     end
   end
 endtask
