@@ -183,26 +183,34 @@ module lr_arb_tb;
   end
 
   // status ingest: each barrier becomes ready some cycles after its FS
-  integer barrier_ready[NPORT][$];
+  localparam integer BARRIER_MAX = 16;
+  integer barrier_ready[NPORT][BARRIER_MAX];
+  integer barrier_count[NPORT];
   integer ready_delay_max = 20;
   initial rpt_fs_ready = '0;
 
   task automatic update_barriers;
     if (!rst_n) begin
       for (int p = 0; p < NPORT; p++) begin
-        barrier_ready[p].delete();
+        barrier_count[p] = 0;
         rpt_fs_ready[p] <= 1'b0;
       end
       return;
     end
     for (int p = 0; p < NPORT; p++) begin
       if (rst_n && arb_fs_release[p]) begin
-        if (barrier_ready[p].size() == 0)
+        if (barrier_count[p] == 0)
           tb_error($sformatf("port %0d released a barrier it never set", p));
-        else void'(barrier_ready[p].pop_front());
+        else begin
+          for (int i = 1; i < BARRIER_MAX; i++) barrier_ready[p][i-1] = barrier_ready[p][i];
+          barrier_count[p]--;
+        end
       end
-      if (fs[p]) barrier_ready[p].push_back(cycle + $urandom_range(1, ready_delay_max + 1));
-      rpt_fs_ready[p] <= barrier_ready[p].size() > 0 && barrier_ready[p][0] <= cycle + 1;
+      if (fs[p]) begin
+        barrier_ready[p][barrier_count[p]] = cycle + $urandom_range(1, ready_delay_max + 1);
+        barrier_count[p]++;
+      end
+      rpt_fs_ready[p] <= barrier_count[p] > 0 && barrier_ready[p][0] <= cycle + 1;
     end
   endtask
 
@@ -270,7 +278,40 @@ module lr_arb_tb;
     logic dfirst;
   } job_t;
 
-  job_t ref_queue[$];
+  localparam integer QUEUE_MAX = 16;
+  job_t ref_queue[QUEUE_MAX];
+  integer ref_count = 0;
+
+  // remove one queued job, keeping the order
+  task automatic ref_delete(input integer index);
+    for (int i = index + 1; i < ref_count; i++) ref_queue[i-1] = ref_queue[i];
+    ref_count--;
+  endtask
+
+  // fields of a queued job
+  function automatic logic ref_kind(input integer index);
+    job_t job;
+    job = ref_queue[index];
+    return job.kind;
+  endfunction
+
+  function automatic integer ref_port(input integer index);
+    job_t job;
+    job = ref_queue[index];
+    return job.port;
+  endfunction
+
+  function automatic logic ref_bank(input integer index);
+    job_t job;
+    job = ref_queue[index];
+    return job.bank;
+  endfunction
+
+  // append a job
+  task automatic ref_push(input job_t job);
+    ref_queue[ref_count] = job;
+    ref_count++;
+  endtask
   logic ref_running = 1'b0;
   integer ref_run_port = 0;
   logic ref_run_kind = 1'b0;
@@ -292,7 +333,8 @@ module lr_arb_tb;
   integer log_start_cycle[$];
   integer log_start_port[$];
   logic log_start_kind[$];
-  integer log_release_cycle[NPORT][$];
+  integer log_release_cycle[$];
+  integer log_release_port[$];
   integer log_abort_cycle[$];
 
   initial begin
@@ -335,8 +377,8 @@ module lr_arb_tb;
       int pick;
 
       fb_present = '0;
-      foreach (ref_queue[i])
-      if (ref_queue[i].kind == LR_JOB_FALLBACK) fb_present[ref_queue[i].port] = 1'b1;
+      for (int i = 0; i < ref_count; i++)
+      if (ref_kind(i) == LR_JOB_FALLBACK) fb_present[ref_port(i)] = 1'b1;
       for (int p = 0; p < NPORT; p++) begin
         release_now[p] = 0;
         in_p1[p] = ref_running && ref_run_port == p && asg_pass == LR_PASS_1;
@@ -347,7 +389,7 @@ module lr_arb_tb;
       expect_start = 1'b0;
       pick = -1;
       if (init_done && !ref_running && !asg_busy) begin
-        foreach (ref_queue[i]) begin
+        for (int i = 0; i < ref_count; i++) begin
           if (pick < 0 && job_ready(ref_queue[i])) pick = i;
         end
       end
@@ -383,7 +425,7 @@ module lr_arb_tb;
 
       // expected abort
       expect_abort = ref_running && ref_run_kind == LR_JOB_MAP && co[ref_run_port] &&
-          asg_pass inside {LR_PASS_1, LR_PASS_2, LR_PASS_3} && !ref_run_aborted;
+          (asg_pass == LR_PASS_1 || asg_pass == LR_PASS_2 || asg_pass == LR_PASS_3) && !ref_run_aborted;
       tb_check(job_abort == expect_abort, $sformatf(
                "job_abort %0b, expected %0b", job_abort, expect_abort));
       if (job_abort) begin
@@ -399,10 +441,9 @@ module lr_arb_tb;
 
       // expected bank use before this edge
       expect_use = '0;
-      foreach (ref_queue[i]) begin
-        if (ref_queue[i].kind == LR_JOB_MAP)
-          expect_use[ref_queue[i].port*2+ref_queue[i].bank] = 1'b1;
-        else expect_use[ref_queue[i].port*2+1-csr_bank[ref_queue[i].port]] = 1'b1;
+      for (int i = 0; i < ref_count; i++) begin
+        if (ref_kind(i) == LR_JOB_MAP) expect_use[ref_port(i)*2+ref_bank(i)] = 1'b1;
+        else expect_use[ref_port(i)*2+1-csr_bank[ref_port(i)]] = 1'b1;
       end
       for (int p = 0; p < NPORT; p++) begin
         if (ref_fs_d[p]) expect_use[p*2+csr_bank[p]] = 1'b1;
@@ -413,7 +454,7 @@ module lr_arb_tb;
 
       // update the running job
       if (expect_start) begin
-        ref_queue.delete(pick);
+        ref_delete(pick);
         ref_running = 1'b1;
         ref_run_port = expect_job.port;
         ref_run_kind = expect_job.kind;
@@ -428,9 +469,9 @@ module lr_arb_tb;
 
       // drops at cut-off, then new jobs in port order, map jobs first
       for (int p = 0; p < NPORT; p++) begin
-        for (int i = ref_queue.size() - 1; i >= 0; i--) begin
-          if (ref_queue[i].kind == LR_JOB_MAP && ref_queue[i].port == p && (co[p] || ref_fs_d[p])) begin
-            ref_queue.delete(i);
+        for (int i = ref_count - 1; i >= 0; i--) begin
+          if (ref_kind(i) == LR_JOB_MAP && ref_port(i) == p && (co[p] || ref_fs_d[p])) begin
+            ref_delete(i);
             release_now[p]++;
             drop_count++;
           end
@@ -448,7 +489,7 @@ module lr_arb_tb;
           job.frame  = csr_frame_num[p*LR_FNUM_W+:LR_FNUM_W];
           job.dtag   = csr_dba_tag[p*LR_DTAG_W+:LR_DTAG_W];
           job.dfirst = csr_dba_first[p];
-          ref_queue.push_back(job);
+          ref_push(job);
         end
       end
       for (int p = 0; p < NPORT; p++) begin
@@ -460,7 +501,7 @@ module lr_arb_tb;
           job.frame  = '0;
           job.dtag   = '0;
           job.dfirst = 1'b0;
-          ref_queue.push_back(job);
+          ref_push(job);
         end
       end
       ref_fs_d = fs;
@@ -470,7 +511,10 @@ module lr_arb_tb;
         tb_check(arb_fs_release[p] == (ref_release_due[p] > 0), $sformatf(
                  "port %0d release %0b, expected %0b", p, arb_fs_release[p], ref_release_due[p] > 0
                  ));
-        if (arb_fs_release[p]) log_release_cycle[p].push_back(cycle);
+        if (arb_fs_release[p]) begin
+          log_release_cycle.push_back(cycle);
+          log_release_port.push_back(p);
+        end
         if (ref_release_due[p] > 0) ref_release_due[p]--;
         ref_release_due[p] += release_now[p];
       end
@@ -518,7 +562,7 @@ module lr_arb_tb;
 
   // clear the reference model with the design
   task automatic reset_reference;
-    ref_queue.delete();
+    ref_count = 0;
     ref_running = 1'b0;
     ref_run_p1done = 1'b0;
     ref_run_aborted = 1'b0;
@@ -564,7 +608,7 @@ module lr_arb_tb;
     integer guard;
     guard = 0;
     step(3);
-    while ((asg_busy || ref_queue.size() != 0 || bpl_busy) && guard < 20000) begin
+    while ((asg_busy || ref_count != 0 || bpl_busy) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
@@ -575,7 +619,7 @@ module lr_arb_tb;
   // index of the last start of a port and kind after a cycle, or -1
   function automatic integer start_after(integer from, integer p, logic kind);
     start_after = -1;
-    foreach (log_start_cycle[i]) begin
+    for (int i = 0; i < log_start_cycle.size(); i++) begin
       if (log_start_cycle[i] >= from && log_start_port[i] == p && log_start_kind[i] == kind && start_after < 0)
         start_after = log_start_cycle[i];
     end
@@ -583,8 +627,8 @@ module lr_arb_tb;
 
   function automatic integer releases_after(integer from, integer p);
     releases_after = 0;
-    for (int i = 0; i < log_release_cycle[p].size(); i++)
-    if (log_release_cycle[p][i] >= from) releases_after++;
+    for (int i = 0; i < log_release_cycle.size(); i++)
+    if (log_release_cycle[i] >= from && log_release_port[i] == p) releases_after++;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -780,8 +824,8 @@ module lr_arb_tb;
     integer seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     $display("lr_arb_tb: test %s, seed %0d", test_name, seed);
+    void'($urandom(seed));
 
     step(4);
     rst_n <= 1'b1;
@@ -789,23 +833,21 @@ module lr_arb_tb;
     init_done <= 1'b1;
     step(2);
 
-    case (test_name)
-      "directed": begin
-        ready_delay_max = 0;
-        run_directed();
-      end
-      "random": begin
-        run_random(40, 25);
-      end
-      "reset": run_resets(4);
-      "saturate": begin
-        saturate <= 1'b1;
-        ready_delay_max = 0;
-        replay_max = 2;
-        run_random(30, 10);
-      end
-      default: tb_error($sformatf("unknown test %s", test_name));
-    endcase
+    if (test_name == "directed") begin
+      ready_delay_max = 0;
+      run_directed();
+    end else if (test_name == "random") begin
+      run_random(40, 25);
+    end else if (test_name == "reset") begin
+      run_resets(4);
+    end else if (test_name == "saturate") begin
+      saturate <= 1'b1;
+      ready_delay_max = 0;
+      replay_max = 2;
+      run_random(30, 10);
+    end else begin
+      tb_error($sformatf("unknown test %s", test_name));
+    end
 
     $display("starts %0d, aborts %0d, drops %0d, longest wait %0d cycles (bound %0d)", start_count,
              abort_count, drop_count, max_wait, BOUND);
