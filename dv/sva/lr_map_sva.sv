@@ -136,3 +136,56 @@ bind lr_map_port lr_map_sva #(
     .rp_ram_addr(rp_ram_addr),
     .co_valid(co_valid)
 );
+
+// Reader FIFO checks
+module lr_map_reader_sva #(
+    parameter integer FIFO_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_stop,
+    input logic rd_start,
+    input logic rd_push,
+    input logic rd_pop,
+    input logic [2:0] rd_count_q,
+    input logic ram_req,
+    input logic rd_s1_valid_q,
+    input logic out_valid,
+    input logic out_last,
+    input logic rd_busy_q
+);
+
+  // no overflow, no underflow, and room for every read in flight
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rd_stop && !rd_start |-> int'(rd_count_q) + int'(rd_push) - int'(rd_pop) <= FIFO_DEPTH);
+  a_fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> rd_count_q != 3'd0);
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_req |-> int'(rd_count_q) + int'(rd_s1_valid_q) < FIFO_DEPTH);
+
+  // output only while busy, and the last record empties the FIFO
+  a_out_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> rd_busy_q);
+  a_out_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_last |-> rd_count_q <= 3'd1);
+
+endmodule
+
+bind lr_map_reader lr_map_reader_sva #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_lr_map_reader_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_stop(rd_stop),
+    .rd_start(rd_start),
+    .rd_push(rd_push),
+    .rd_pop(rd_pop),
+    .rd_count_q(rd_count_q),
+    .ram_req(ram_req),
+    .rd_s1_valid_q(rd_s1_valid_q),
+    .out_valid(out_valid),
+    .out_last(out_last),
+    .rd_busy_q(rd_busy_q)
+);
