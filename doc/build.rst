@@ -49,7 +49,10 @@ the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
 tool from Debian where one is packaged, and fails when a tool that cannot be
 installed (slang, a Yosys with ``read_slang``) is missing. Scripts set
 ``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
-path.
+path. When ccache is installed, the C++ of every Verilator image is built
+through it with the cache in ``build/ccache``, which makes the mutant
+builds, each a copy of the tree with one line changed, mostly cache hits.
+The CI script installs ccache for that reason.
 
 Tests
 -----
