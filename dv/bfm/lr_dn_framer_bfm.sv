@@ -98,7 +98,7 @@ module lr_dn_framer_bfm #(
     last_fs_cycle = 0;
     last_eom_latency = 0;
     valid_seen = 1'b0;
-    unit_edge_rule = $test$plusargs("edge_rule_unit");
+    unit_edge_rule = 1'b1;
     eom_at_edge = 1'b0;
     rx_offer_cycle = 0;
     rx_done_cycle = 0;

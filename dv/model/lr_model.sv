@@ -38,7 +38,6 @@ module lr_model #(
   localparam integer MAPD = 600;
   localparam integer RING = 8;
   localparam integer LOGN = 8;
-  localparam integer FLIP_SURE = 50000;
 
 `include "lr_model_asg.svh"
 `include "lr_model_bpl.svh"
@@ -167,8 +166,8 @@ module lr_model #(
   reg use_due[0:NPORT-1];
   reg use_fallback[0:NPORT-1];
   integer use_frame[0:NPORT-1];
-  reg [255:0] use_primary[0:NPORT-1];
-  reg [255:0] use_alternative[0:NPORT-1];
+  integer use_window_start[0:NPORT-1];
+  integer use_window_end[0:NPORT-1];
   integer flip_bank[0:NPORT-1];
   reg flip_resolved[0:NPORT-1];
 
@@ -177,9 +176,8 @@ module lr_model #(
     errors = 0;
     printed = 0;
     cycle = 0;
-    unit_edge_rule = 1'b0;
+    unit_edge_rule = 1'b1;
     quiet = 1'b0;
-    if ($test$plusargs("edge_rule_unit")) unit_edge_rule = 1'b1;
     void'($value$plusargs("debug_port=%d", debug_port));
     void'($value$plusargs("debug_alloc=%d", debug_alloc));
     model_reset;
@@ -688,15 +686,10 @@ module lr_model #(
       // flip now, never, or as observed
       job_ready[p] = 1'b0;
       if (boundary && wait_flip[p] && cycle > commit_cycle[p]) begin
-        if (cycle - commit_cycle[p] >= FLIP_SURE) begin
-          do_flip(p);
-          job_due[p] = 1'b1;
-        end else begin
-          flip_query[p] = 1'b1;
-          flip_resolved[p] = 1'b0;
-          flip_query_cycle[p] = cycle;
-          job_pending[p] = 1'b1;
-        end
+        flip_query[p] = 1'b1;
+        flip_resolved[p] = 1'b0;
+        flip_query_cycle[p] = cycle;
+        job_pending[p] = 1'b1;
       end else begin
         job_due[p] = 1'b1;
       end
@@ -750,8 +743,9 @@ module lr_model #(
   endfunction
 
   // a used map takes effect: compare it, then apply its grants
+  // Any enable vector in force between the strobe and the first offer may have been latched.
   task automatic map_used(input integer p, input integer frame, input bit fallback,
-                          input [255:0] primary, input [255:0] alternative);
+                          input integer window_start, input integer window_end);
     integer count;
     integer first_bad;
     integer k;
@@ -760,17 +754,20 @@ module lr_model #(
     reg [LR_GD_W-1:0] expected;
     reg [LR_GD_W-1:0] got;
     begin
-      filter_map(p, fallback, primary, count);
+      used_vector[p] = onu_at(p, window_end);
+      filter_map(p, fallback, used_vector[p], count);
       first_bad = map_differs(p, count);
-      used_vector[p] = primary;
-      if (first_bad >= 0 && alternative != primary) begin
-        filter_map(p, fallback, alternative, count);
-        first_bad = map_differs(p, count);
-        used_vector[p] = alternative;
-        if (first_bad >= 0) begin
-          filter_map(p, fallback, primary, count);
-          used_vector[p] = primary;
+      for (k = 0; k < log_count[p] && first_bad >= 0; k = k + 1) begin
+        if (log_cycle[p*LOGN+k] <= window_end && (log_cycle[p*LOGN+k] >= window_start ||
+            k + 1 == log_count[p] || log_cycle[p*LOGN+k+1] >= window_start)) begin
+          filter_map(p, fallback, log_vec[p*LOGN+k], count);
+          first_bad = map_differs(p, count);
+          if (first_bad < 0) used_vector[p] = log_vec[p*LOGN+k];
         end
+      end
+      if (first_bad >= 0) begin
+        used_vector[p] = onu_at(p, window_end);
+        filter_map(p, fallback, used_vector[p], count);
       end
       used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
       compared_maps[p] = compared_maps[p] + 1;
@@ -874,8 +871,8 @@ module lr_model #(
           use_due[p] = 1'b1;
           use_fallback[p] = 1'b0;
           use_frame[p] = frame;
-          use_primary[p] = onu_at(p, offer_cycle[p] - 5);
-          use_alternative[p] = onu_at(p, offer_cycle[p]);
+          use_window_start[p] = last_fs_cycle[p];
+          use_window_end[p] = offer_cycle[p];
           st_apply[p] = 1'b1;
         end
       end else begin
@@ -945,8 +942,8 @@ module lr_model #(
               use_due[p] = 1'b1;
               use_fallback[p] = 1'b1;
               use_frame[p] = fallback_frame[p];
-              use_primary[p] = onu_at(p, fallback_co_cycle[p] + 1);
-              use_alternative[p] = use_primary[p];
+              use_window_start[p] = fallback_co_cycle[p];
+              use_window_end[p] = offer_cycle[p];
               await_fallback[p] = 1'b0;
             end else begin
               eom_now = 1'b1;
@@ -958,7 +955,7 @@ module lr_model #(
         // cut-off, the used map, then the frame start and the job
         if (cutoff[p]) cut_off(p, map_complete[p] && !(unit_edge_rule && eom_now));
         if (use_due[p]) begin
-          map_used(p, use_frame[p], use_fallback[p], use_primary[p], use_alternative[p]);
+          map_used(p, use_frame[p], use_fallback[p], use_window_start[p], use_window_end[p]);
           use_due[p] = 1'b0;
           cap_count[p] = 0;
         end

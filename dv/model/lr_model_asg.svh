@@ -47,6 +47,7 @@ integer ma_acc0[0:MDL_NALLOC-1];
 integer ma_exg[0:MDL_NALLOC-1];
 integer ma_limit[0:MDL_NALLOC-1];
 reg ma_el[0:MDL_NALLOC-1];
+reg ma_cr[0:MDL_NALLOC-1];
 reg ma_capd[0:MDL_NALLOC-1];
 integer ma_d2[0:MDL_NALLOC-1];
 reg ma_owed2[0:MDL_NALLOC-1];
@@ -185,7 +186,8 @@ task automatic ma_share(input integer i, input integer src, input integer quantu
   integer want;
   integer granted;
   begin
-    d1 = ma_def[src*MDL_NALLOC+i] + ma_f_weight(i) * quantum;
+    d1 = ma_def[src*MDL_NALLOC+i];
+    if (ma_cr[i]) d1 = d1 + ma_f_weight(i) * quantum;
     if (d1 > 16777215) d1 = 16777215;
     if (!ma_el[i]) want = 0;
     else if (ma_capd[i]) want = ma_limit[i];
@@ -221,6 +223,9 @@ task automatic ma_map_job;
   integer w_be;
   integer lc_na;
   integer lc_be;
+  reg [63:0] bk_na;
+  reg [63:0] bk_be;
+  reg [63:0] banked;
   integer rn;
   integer rb;
   integer new_r2;
@@ -260,6 +265,7 @@ task automatic ma_map_job;
       ma_exg[i] = 0;
       ma_limit[i] = 0;
       ma_el[i] = 1'b0;
+      ma_cr[i] = 1'b0;
       ma_capd[i] = 1'b0;
       ma_d2[i] = 0;
       ma_owed2[i] = 1'b0;
@@ -304,6 +310,8 @@ task automatic ma_map_job;
     w_be = 0;
     lc_na = 0;
     lc_be = 0;
+    bk_na = 0;
+    bk_be = 0;
     rn = 0;
     new_r2 = -1;
     period = 1 << ma_e[src];
@@ -328,18 +336,25 @@ task automatic ma_map_job;
         quantum = (class_code == 2) ? ma_qn[src] : ma_qb[src];
         due = ((i % period) == (ma_frame % period));
         ma_el[i] = (due || ma_owed[src*MDL_NALLOC+i]) && ma_limit[i] > 0;
+        ma_cr[i] = due && ma_limit[i] > 0;
         product = ma_f_weight(i) * quantum;
-        product = product * period;
         ma_capd[i] = ({32'd0, ma_limit[i]} * 256 < product);
         if (ma_limit[i] > 0) begin
           nsh = nsh + 1;
-          if (!ma_capd[i]) begin
+          if (ma_cr[i] && !ma_capd[i]) begin
             if (class_code == 2) w_na = w_na + ma_f_weight(i);
             else w_be = w_be + ma_f_weight(i);
-          end else if (ma_el[i]) begin
-            if (class_code == 2) lc_na = lc_na + ma_limit[i];
-            else lc_be = lc_be + ma_limit[i];
           end
+        end
+        if (ma_el[i] && ma_capd[i]) begin
+          if (class_code == 2) lc_na = lc_na + ma_limit[i];
+          else lc_be = lc_be + ma_limit[i];
+        end
+        if (ma_el[i] && !ma_capd[i]) begin
+          banked = ma_limit[i] * 256;
+          if (ma_def[src*MDL_NALLOC+i] < banked) banked = ma_def[src*MDL_NALLOC+i];
+          if (class_code == 2) bk_na = bk_na + banked;
+          else bk_be = bk_be + banked;
         end
         if (class_code == 2 && ma_el[i] && !ma_open[onu] && !ma_rsv[onu]) begin
           ma_rsv[onu] = 1'b1;
@@ -349,7 +364,7 @@ task automatic ma_map_job;
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
     new_e = 6;
-    for (e = 6; e >= 0; e = e - 1) if (nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
+    for (e = 6; e >= 0; e = e - 1) if (2 * nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
 
     // non-assured quantum
     sc = ma_max(ma_cl - rn - lc_na, 0);
@@ -358,6 +373,7 @@ task automatic ma_map_job;
       new_mn = 0;
     end else begin
       numerator = sc * 256 + ma_mn[src];
+      numerator = (numerator > bk_na) ? numerator - bk_na : 0;
       new_qn = numerator / w_na;
       new_mn = numerator - new_qn * w_na;
     end
@@ -387,6 +403,7 @@ task automatic ma_map_job;
       new_mb = 0;
     end else begin
       numerator = sc * 256 + ma_mb[src];
+      numerator = (numerator > bk_be) ? numerator - bk_be : 0;
       new_qb = numerator / w_be;
       new_mb = numerator - new_qb * w_be;
     end
@@ -447,7 +464,7 @@ task automatic ma_map_job;
     if (ma_debug_index >= 0) begin
       i = ma_debug_index;
       $display("model job frame %0d tag %0d apply %0d: alloc %0d demand %0d reg %0d anc %0d limit %0d el %0d capd %0d exg %0d acc0 %0d xr %0d def %0d->%0d owed %0d->%0d age %0d",
-               ma_frame, ma_tag, ma_apply, i, ma_demand[i], ma_reg[i], ma_anc[i], ma_limit[i], ma_el[i],
+               ma_frame, ma_tag, ma_apply, i, ma_demand[i], ma_reg[i], ma_anc[i], ma_limit[i], ma_el[i] + 2 * ma_cr[i],
                ma_capd[i], ma_exg[i], ma_acc0[i], ma_xr[i], ma_def[src*MDL_NALLOC+i], ma_def[MDL_NALLOC+i],
                ma_owed[src*MDL_NALLOC+i], ma_owed[MDL_NALLOC+i], ma_age[src*MDL_NALLOC+i]);
       $display("model job frame %0d: R2 %0d R3 %0d R4 %0d E %0d -> %0d, QN %0d -> %0d, QB %0d -> %0d, MN %0d MB %0d, CL %0d GL %0d BL %0d, W %0d %0d LC %0d %0d RN %0d RB %0d NSH %0d",

@@ -133,7 +133,7 @@ task automatic wait_init;
   end
 endtask
 
-// burst profiles: overheads 14, 7, 32 and 0 words
+// burst profiles: overheads 14, 7, 32 and 4 words
 function automatic void set_port(input integer p, input integer capacity, input integer dba_cycle,
                                  input integer aging, input integer holdover);
   begin
@@ -142,7 +142,7 @@ function automatic void set_port(input integer p, input integer capacity, input 
     queue_access(1'b1, port_reg(p, LR_P_PROFILE0), {8'd0, 8'd2, 8'd8, 8'd4});
     queue_access(1'b1, port_reg(p, LR_P_PROFILE1), {8'd0, 8'd1, 8'd4, 8'd2});
     queue_access(1'b1, port_reg(p, LR_P_PROFILE2), {8'd0, 8'd4, 8'd20, 8'd8});
-    queue_access(1'b1, port_reg(p, LR_P_PROFILE3), 32'd0);
+    queue_access(1'b1, port_reg(p, LR_P_PROFILE3), {8'd0, 8'd1, 8'd2, 8'd1});
     queue_access(1'b1, port_reg(p, LR_P_AGING), aging);
     queue_access(1'b1, port_reg(p, LR_P_HOLDOVER), holdover);
   end

@@ -342,12 +342,11 @@ task automatic test_onu_disable;
     u_model.clear_statistics;
     run_frames(0, 1);
 
-    // disabled after the frame start, so the job still grants it
-    wait_frames(0, 1);
-    repeat (100) @(posedge clk);
+    // disabled just before the frame start, so the job still grants it and emission drops it
+    while (u_strobe.next_fs[0] - u_strobe.cycle != 300) @(negedge clk);
     set_onu(0, 2, 1'b0);
-    $display("cycle %0d: ONU 2 disabled while its map is built", tb_cycle);
-    wait_frames(0, 1);
+    $display("cycle %0d: ONU 2 disabled before the frame start of the map that grants it", tb_cycle);
+    wait_frames(0, 2);
     slot = (g_port[0].u_dn.used_total - 1) % g_port[0].u_dn.RING;
     found = 1'b0;
     for (k = 0; k < g_port[0].u_dn.used_count[slot]; k = k + 1) begin
