@@ -142,9 +142,11 @@ module lr_dn_framer_bfm #(
     end
   endtask
 
-  // clear all state after a block reset
+  // clear all state after a block reset, the DBA cycle count included
   task automatic flush;
+    integer alloc;
     begin
+      for (alloc = 0; alloc < NALLOC; alloc = alloc + 1) rate_cycle[alloc] = -1;
       rx_count = 0;
       rx_complete = 1'b0;
       await_fallback = 1'b0;

@@ -110,7 +110,7 @@ task automatic test_loaded(input bit timing);
                  $sformatf("port %0d: map complete %0d cycles after frame start, target %0d", p,
                            u_model.eom_latency_worst[p], TARGET_CYCLES));
     end
-    $display("%0d frames per port without a fallback map check", frames);
+    $display("%0d frames per port checked for fallback maps", frames);
   end
 endtask
 
