@@ -151,6 +151,7 @@ module lr_model #(
   integer eom_latency_worst[0:NPORT-1];
   integer eom_latency_last[0:NPORT-1];
   integer eom_latency_count[0:NPORT-1];
+  integer edge_records[0:NPORT-1];
   integer map_words_last[0:NPORT*NALLOC-1];
   reg eom_offered[0:NPORT-1];
   reg [255:0] used_vector[0:NPORT-1];
@@ -273,6 +274,7 @@ module lr_model #(
         mismatched_maps[p] = 0;
         eom_latency_worst[p] = 0;
         eom_latency_count[p] = 0;
+        edge_records[p] = 0;
         commit_count[p] = 0;
         flips[p] = 0;
         for (i = 0; i < NALLOC; i = i + 1) used_words[p*NALLOC+i] = 0;
@@ -914,8 +916,8 @@ module lr_model #(
           job_due[p] = 1'b1;
         end
 
-        // status records, behind a frame start of this edge under the unit reading
-        records_first = !(unit_edge_rule && frame_start[p]);
+        // status records, behind a strobe of this edge
+        records_first = !(unit_edge_rule && (frame_start[p] || cutoff[p]));
         record = status_data[p*LR_ST_W+:LR_ST_W];
         if (records_first && status_valid[p] && status_ready[p]) status_record(p, record);
 
@@ -962,6 +964,8 @@ module lr_model #(
         if (cutoff[p]) cap_count[p] = 0;
         if (frame_start[p]) frame_started(p);
         if (!records_first && status_valid[p] && status_ready[p]) status_record(p, record);
+        if ((frame_start[p] || cutoff[p]) && status_valid[p] && status_ready[p])
+          edge_records[p] = edge_records[p] + 1;
         if (job_due[p]) begin
           run_job(p);
           job_due[p] = 1'b0;

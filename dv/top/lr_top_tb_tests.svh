@@ -248,6 +248,8 @@ task automatic test_report_during_pass1;
     end
     run_frames(0, 2);
     check_port(0, frames + 1, 0);
+    $display("port 0: %0d status records transferred at a strobe edge", u_model.edge_records[0]);
+    tb_check(u_model.edge_records[0] > 0, "no status record was transferred at the edge of a strobe");
   end
 endtask
 
