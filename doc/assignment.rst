@@ -485,5 +485,9 @@ state table. Pass 1 reads the state table. The weight times quantum product is
 a two-stage multiply, the divider produces one quotient bit per cycle, and the
 guard is the only loop that closes within one cycle.
 
+A map job with both divisions takes 4,187 cycles from job_start to
+asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
+(``make test TESTS=asg_directed_vl``).
+
 After reset the engine clears the state table of every port (1,024 cycles)
 before it raises asg_init_done.

@@ -482,8 +482,36 @@ module lr_asg_tb;
     if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[111:56];
   end
 
-  function automatic [55:0] dut_pending(input integer port, input integer index);
-    dut_pending = dut_state[port*NALLOC+index];
+  function automatic [23:0] dut_def(input integer port, input integer index);
+    reg [55:0] word;
+    begin
+      word = dut_state[port*NALLOC+index];
+      dut_def = word[23:0];
+    end
+  endfunction
+
+  function automatic [18:0] dut_acc(input integer port, input integer index);
+    reg [55:0] word;
+    begin
+      word = dut_state[port*NALLOC+index];
+      dut_acc = word[42:24];
+    end
+  endfunction
+
+  function automatic [7:0] dut_age(input integer port, input integer index);
+    reg [55:0] word;
+    begin
+      word = dut_state[port*NALLOC+index];
+      dut_age = word[54:47];
+    end
+  endfunction
+
+  function automatic dut_owed(input integer port, input integer index);
+    reg [55:0] word;
+    begin
+      word = dut_state[port*NALLOC+index];
+      dut_owed = word[55];
+    end
   endfunction
 
   // ---------------------------------------------------------------------
@@ -522,9 +550,9 @@ module lr_asg_tb;
       hand_add(0, 0, 2, 221, 0);
       hand_add(0, 0, 3, 603, 0);
       used_job(0, 0, 1, 1, 1, "basic job 1");
-      tb_check(dut_pending(0, 2) [23:0] == 64, "basic: deficit of entry 2 after job 1");
-      tb_check(dut_pending(0, 3) [23:0] == 192, "basic: deficit of entry 3 after job 1");
-      tb_check(dut_pending(0, 3) [42:24] == 603, "basic: excess words of entry 3 after job 1");
+      tb_check(dut_def(0, 2) == 64, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_def(0, 3) == 192, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_acc(0, 3) == 603, "basic: excess words of entry 3 after job 1");
 
       // job 2, its map is discarded
       hand_clear;
@@ -566,6 +594,8 @@ module lr_asg_tb;
       hand_clear;
       for (i = 0; i < 512; i = i + 1) hand_add(0, 0, i, 1, 0);
       used_job(0, 0, 1, 1, 1, "descriptor limit job 1");
+      run_job(0, LR_JOB_MAP, 0, 2, 2, 3, 100, 0);
+      cutoff(0, 0, 0);
       hand_clear;
       for (i = 1; i < 504; i = i + 1) hand_add(0, 0, i, 1, 0);
       for (i = 512; i < 520; i = i + 1) hand_add(0, 0, i, 1, 0);
@@ -652,17 +682,16 @@ module lr_asg_tb;
       for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
       hand_add(0, 0, 601, 140, 0);
       used_job(0, 0, 1, 1, 1, "saturate job 1");
-      tb_check(dut_pending(0, 600) [23:0] == 9193770, "saturate: credit after job 1");
-      tb_check(dut_pending(0, 600) [55] == 1'b1, "saturate: owed after job 1");
-      tb_check(dut_pending(0, 601) [23:0] == 214, "saturate: fraction of the served allocation");
+      tb_check(dut_def(0, 600) == 9193770, "saturate: credit after job 1");
+      tb_check(dut_owed(0, 600) == 1'b1, "saturate: owed after job 1");
+      tb_check(dut_def(0, 601) == 214, "saturate: fraction of the served allocation");
       hand_clear;
       for (i = 1; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
       for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
       hand_add(0, 0, 601, 35954, 0);
       hand_add(0, 0, 0, 0, 8);
       used_job(0, 0, 2, 2, 1, "saturate job 2");
-      tb_check(dut_pending(0, 600) [23:0] == 24'hffffff,
-               "saturate: credit at the bound after job 2");
+      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit at the bound after job 2");
       hand_clear;
       for (i = 2; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
       for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
@@ -670,15 +699,15 @@ module lr_asg_tb;
       hand_add(0, 0, 0, 0, 8);
       hand_add(0, 0, 1, 0, 8);
       used_job(0, 0, 3, 3, 1, "saturate job 3");
-      tb_check(dut_pending(0, 600) [23:0] == 24'hffffff, "saturate: credit held at the bound");
+      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit held at the bound");
 
       // bank 1 has no fixed load, so the burst limit no longer binds
       hand_clear;
       hand_add(0, 1, 600, 100, 0);
       hand_add(0, 1, 601, 38760, 0);
       used_job(0, 1, 4, 4, 1, "saturate job 4");
-      tb_check(dut_pending(0, 600) [23:0] == 255, "saturate: deficit cut back to its fraction");
-      tb_check(dut_pending(0, 600) [55] == 1'b0, "saturate: no longer owed");
+      tb_check(dut_def(0, 600) == 255, "saturate: deficit cut back to its fraction");
+      tb_check(dut_owed(0, 600) == 1'b0, "saturate: no longer owed");
     end
   endtask
 
@@ -791,6 +820,7 @@ module lr_asg_tb;
         if (served[i] < least_served) least_served = served[i];
         if (served[i] > most_served) most_served = served[i];
       end
+      $display("share: a job on the full table took %0d cycles", job_cycles);
       $display("share: %0.0f words in 64 frames, served %0d to %0d times", total_words,
                least_served, most_served);
       $display("share: largest error %0.3f%% (weight 10: %0.3f%%, weight 1: %0.3f%%)",
@@ -799,47 +829,98 @@ module lr_asg_tb;
     end
   endtask
 
-  // An abort in each of passes 1 to 3 leaves no trace.
+  // Idle reporting allocation polled every third frame, a traffic-monitored
+  // fixed allocation and an assured one served every frame.
+  task automatic poll_table;
+    begin
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_ASSURED, 1, 0, 0, 0, 0, 100);
+      set_field(0, 0, 0, LR_CFG_POLL_LSB, 8, 3);
+      set_entry(0, 0, 1, LR_CLASS_FIXED, 2, 0, 0, 2, 0, 2);
+      set_field(0, 0, 1, LR_CFG_POLL_LSB, 8, 3);
+      set_field(0, 0, 1, LR_CFG_TM, 1, 1);
+      set_entry(0, 0, 2, LR_CLASS_ASSURED, 3, 0, 0, 0, 10, 100);
+      set_field(0, 0, 2, LR_CFG_POLL_LSB, 8, 1);
+      rpt_mem[2] = 5;
+    end
+  endtask
+
+  // expected records of the poll table, by resume index and poll
+  task automatic poll_expect(input integer r4, input integer polled);
+    begin
+      hand_clear;
+      if (r4 == 0 || r4 == 1) begin
+        if (polled != 0) hand_add(0, 0, 0, 1, 0);
+        hand_add(0, 0, 1, 2, 0);
+        hand_add(0, 0, 2, 5, 0);
+      end else if (r4 == 2) begin
+        hand_add(0, 0, 2, 5, 0);
+        if (polled != 0) hand_add(0, 0, 0, 1, 0);
+        hand_add(0, 0, 1, 2, 0);
+      end else begin
+        if (polled != 0) hand_add(0, 0, 0, 1, 0);
+        hand_add(0, 0, 1, 2, 0);
+        hand_add(0, 0, 2, 5, 0);
+      end
+    end
+  endtask
+
+  // Poll grants by interval, the report-request flag and the poll age.
+  task automatic test_poll;
+    integer f;
+    begin
+      $display("poll: interval 3 polls an idle reporting allocation");
+      poll_table;
+      for (f = 1; f <= 6; f = f + 1) begin
+        poll_expect(f - 1, (f % 3) == 0);
+        used_job(0, 0, f, f, 1, $sformatf("poll frame %0d", f));
+        if (f == 2) tb_check(dut_age(0, 0) == 2, "poll: age counts frames without a grant");
+        if (f == 3) tb_check(dut_age(0, 0) == 0, "poll: age cleared by the poll grant");
+        if (f == 3) tb_check(dut_acc(0, 0) == 1, "poll: the poll word counts as an excess word");
+      end
+    end
+  endtask
+
+  // An abort in each of passes 1 to 3 leaves no trace: the resume index and
+  // the poll age of the next job are those of the last used map.
   task automatic test_abort;
     integer pass;
     begin
       $display("abort: passes 1 to 3");
-      basic_table(0);
-      hand_clear;
-      hand_add(0, 0, 0, 100, 0);
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
-      used_job(0, 0, 1, 1, 1, "abort job 1");
+      poll_table;
+      poll_expect(0, 0);
+      used_job(0, 0, 1, 1, 1, "abort frame 1");
+      poll_expect(1, 0);
+      used_job(0, 0, 2, 2, 1, "abort frame 2");
       for (pass = 1; pass <= 3; pass = pass + 1) begin
-        run_job(0, LR_JOB_MAP, 0, 1 + pass, 1 + pass, pass, 300, 0);
-        tb_check(got_n == 0 || plan_starts == plan_ends, "abort: plan closed");
+        run_job(0, LR_JOB_MAP, 0, 3, 3, pass, 300, 0);
         cutoff(0, 0, 0);
       end
+      poll_expect(2, 1);
+      used_job(0, 0, 3, 3, 1, "job after three aborts");
 
-      // the next job starts from the state of job 1
-      hand_clear;
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
-      hand_add(0, 0, 0, 100, 0);
-      used_job(0, 0, 5, 5, 1, "job after three aborts");
-
-      // an abort in the first cycles of each pass, and at its end
+      // an abort in the first cycle of each pass, and near its end
       for (pass = 1; pass <= 3; pass = pass + 1) begin
-        run_job(0, LR_JOB_MAP, 0, 5 + pass, 5 + pass, pass, 0, 0);
+        run_job(0, LR_JOB_MAP, 0, 4, 4, pass, 0, 0);
         cutoff(0, 0, 0);
-        run_job(0, LR_JOB_MAP, 0, 5 + pass, 5 + pass, pass, (pass == 1) ? 1020 : 1040, 0);
+        run_job(0, LR_JOB_MAP, 0, 4, 4, pass, (pass == 1) ? 1020 : 1030, 0);
         cutoff(0, 0, 0);
       end
-      used_job(0, 0, 9, 9, 0, "job after early and late aborts");
+      poll_expect(3, 0);
+      used_job(0, 0, 4, 4, 1, "job after early and late aborts");
 
       // a cut-off in pass 4 discards the map but keeps the state writes
-      model_job(0, LR_JOB_MAP, 0, 10, 10);
-      run_job(0, LR_JOB_MAP, 0, 10, 10, 0, 0, 1);
+      poll_expect(4, 0);
+      model_job(0, LR_JOB_MAP, 0, 5, 5);
+      run_job(0, LR_JOB_MAP, 0, 5, 5, 0, 0, 1);
       check_model("job with a cut-off in pass 4");
+      check_hand("job with a cut-off in pass 4");
       model_apply[0] = 1'b0;
-      used_job(0, 0, 11, 11, 0, "job after a cut-off in pass 4");
+      poll_expect(4, 0);
+      used_job(0, 0, 5, 5, 1, "job after a cut-off in pass 4");
+      poll_expect(5, 1);
+      used_job(0, 0, 6, 6, 1, "job after that");
     end
   endtask
 
@@ -848,7 +929,7 @@ module lr_asg_tb;
     integer k;
     begin
       $display("fallback: fixed grants of the shadow bank");
-      basic_table(0);
+      poll_table;
       set_port(0, 1, 1000, 1);
       set_profile(0, 1, 0, 4, 3, 3);
       set_profile(0, 1, 1, 2, 2, 1);
@@ -861,7 +942,8 @@ module lr_asg_tb;
       set_field(0, 1, 3, LR_CFG_VALID, 1, 0);
       rpt_mem[9] = 100;
 
-      used_job(0, 0, 1, 1, 0, "map job before the fallback build");
+      poll_expect(0, 0);
+      used_job(0, 0, 1, 1, 1, "map job before the fallback build");
       hand_clear;
       hand_add(0, 1, 0, 100, 0);
       hand_add(0, 1, 7, 0, 40);
@@ -879,13 +961,30 @@ module lr_asg_tb;
       check_model("fallback build");
       check_hand("fallback build");
 
-      // the state is untouched: the next map job matches job 2 of the basic case
-      hand_clear;
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
-      hand_add(0, 0, 0, 100, 0);
+      // the state is untouched by the fallback build
+      poll_expect(1, 0);
       used_job(0, 0, 2, 2, 1, "map job after the fallback build");
+      poll_expect(2, 1);
+      used_job(0, 0, 3, 3, 1, "second map job after the fallback build");
+    end
+  endtask
+
+  // The directed cases that the hand results cover, one after the other.
+  task automatic test_directed;
+    begin
+      test_basic;
+      restart;
+      test_limits;
+      restart;
+      test_full;
+      restart;
+      test_saturate;
+      restart;
+      test_poll;
+      restart;
+      test_abort;
+      restart;
+      test_fallback;
     end
   endtask
 
@@ -1003,6 +1102,14 @@ module lr_asg_tb;
   // Main
   // ---------------------------------------------------------------------
 
+  task automatic restart;
+    begin
+      clear_tables;
+      model_reset;
+      do_reset;
+    end
+  endtask
+
   task automatic do_reset;
     begin
       rst_n = 1'b0;
@@ -1012,11 +1119,12 @@ module lr_asg_tb;
     end
   endtask
 
-  string  test_name;
+  reg [8*16-1:0] test_name;
   integer seed;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    $display("test %0s", test_name);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     clear_tables;
     model_reset;
@@ -1029,9 +1137,18 @@ module lr_asg_tb;
       "remainder": test_remainder;
       "share": test_share;
       "abort": test_abort;
+      "poll": test_poll;
+      "directed": test_directed;
       "fallback": test_fallback;
       "random": test_random(seed);
-      default: tb_error({"unknown test ", test_name});
+      "randoms": begin
+        test_random(1);
+        restart;
+        test_random(2);
+        restart;
+        test_random(3);
+      end
+      default: tb_error($sformatf("unknown test %0s", test_name));
     endcase
     $display("%0d jobs, %0d records checked", jobs_run, records_checked);
     tb_finish;

@@ -118,67 +118,66 @@ module lr_asg #(
   localparam [3:0] ST_P4END = 4'd14;
   localparam [3:0] ST_DONE = 4'd15;
 
-  reg     [           3:0] asg_state_q;
-  reg     [          IW:0] asg_count_q;
-  reg                      asg_init_q;
-  reg                      asg_p1_seen_q;
-  reg                      asg_plan_open_q;
-  reg                      asg_plan_start_q;
-  reg                      asg_plan_end_q;
-  reg                      asg_job_done_q;
-  reg                      asg_aborted_q;
+  reg  [           3:0] asg_state_q;
+  reg  [          IW:0] asg_count_q;
+  reg                   asg_init_q;
+  reg                   asg_p1_seen_q;
+  reg                   asg_plan_open_q;
+  reg                   asg_plan_start_q;
+  reg                   asg_plan_end_q;
+  reg                   asg_job_done_q;
+  reg                   asg_aborted_q;
 
   // job context
-  reg     [ LR_PORT_W-1:0] job_port_q;
-  reg                      job_kind_q;
-  reg                      job_bank_q;
-  reg     [ LR_FNUM_W-1:0] job_frame_q;
-  reg     [ LR_DTAG_W-1:0] job_tag_q;
-  reg                      job_apply_q;
-  reg     [ LR_WORD_W-1:0] job_cap_q;
-  reg     [  LR_DBA_W-1:0] job_cycle_q;
-  reg     [    4*OH_W-1:0] job_overhead_q;
-  reg     [           7:0] job_cluster_q;
-  reg     [      PS_W-1:0] job_cur_q;
+  reg  [ LR_PORT_W-1:0] job_port_q;
+  reg                   job_kind_q;
+  reg                   job_bank_q;
+  reg  [ LR_FNUM_W-1:0] job_frame_q;
+  reg  [ LR_DTAG_W-1:0] job_tag_q;
+  reg                   job_apply_q;
+  reg  [ LR_WORD_W-1:0] job_cap_q;
+  reg  [  LR_DBA_W-1:0] job_cycle_q;
+  reg  [    4*OH_W-1:0] job_overhead_q;
+  reg  [           7:0] job_cluster_q;
+  reg  [      PS_W-1:0] job_cur_q;
 
   // new port state
-  reg     [        IW-1:0] new_r2_q;
-  reg     [        IW-1:0] new_r3_q;
-  reg     [        IW-1:0] new_r4_q;
-  reg     [           2:0] new_period_q;
-  reg     [       Q_W-1:0] new_qn_q;
-  reg     [       Q_W-1:0] new_qb_q;
-  reg     [     REM_W-1:0] new_mn_q;
-  reg     [     REM_W-1:0] new_mb_q;
+  reg  [        IW-1:0] new_r2_q;
+  reg  [        IW-1:0] new_r3_q;
+  reg  [        IW-1:0] new_r4_q;
+  reg  [           2:0] new_period_q;
+  reg  [       Q_W-1:0] new_qn_q;
+  reg  [       Q_W-1:0] new_qb_q;
+  reg  [     REM_W-1:0] new_mn_q;
+  reg  [     REM_W-1:0] new_mb_q;
 
   // port state copies and map-use flags
-  reg     [NPORT*PS_W-1:0] port_base_q;
-  reg     [NPORT*PS_W-1:0] port_pend_q;
-  reg     [     NPORT-1:0] port_apply_q;
-  reg     [     NPORT-1:0] port_wrote_q;
+  reg  [NPORT*PS_W-1:0] port_base_q;
+  reg  [NPORT*PS_W-1:0] port_pend_q;
+  reg  [     NPORT-1:0] port_apply_q;
+  reg  [     NPORT-1:0] port_wrote_q;
 
-  wire                     job_go = job_start && init_done && (asg_state_q == ST_IDLE);
-  wire                     job_map = job_kind_q == LR_JOB_MAP;
+  wire                  job_go = job_start && init_done && (asg_state_q == ST_IDLE);
+  wire                  job_map = job_kind_q == LR_JOB_MAP;
 
   // ---------------------------------------------------------------------
   // Job context
   // ---------------------------------------------------------------------
 
-  wire    [ LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
-  reg     [    4*OH_W-1:0] start_overhead;
-  reg     [           7:0] start_cluster;
-  integer                  k;
-  always @(*) begin
-    for (k = 0; k < LR_NPROF; k = k + 1) begin
-      start_overhead[k*OH_W+:OH_W] =
-          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]} +
-          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]} +
-          {2'b00, start_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+  wire [ LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
+  wire [    4*OH_W-1:0] start_overhead;
+  wire [           7:0] start_cluster;
+  genvar gp;
+  generate
+    for (gp = 0; gp < LR_NPROF; gp = gp + 1) begin : g_overhead
+      localparam integer BASE = LR_PCFG_PROF_LSB + gp * LR_PCFG_PROF_W;
+      assign start_overhead[gp*OH_W+:OH_W] = {2'b00, start_pcfg[BASE+LR_PROF_GUARD_LSB+:8]} +
+          {2'b00, start_pcfg[BASE+LR_PROF_PRE_LSB+:8]} + {2'b00, start_pcfg[BASE+LR_PROF_DELIM_LSB+:8]};
     end
-    for (k = 0; k < 8; k = k + 1) begin
-      start_cluster[k] = |start_pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16];
+    for (gp = 0; gp < 8; gp = gp + 1) begin : g_cluster
+      assign start_cluster[gp] = |start_pcfg[LR_PCFG_CLUSTER_LSB+gp*16+:16];
     end
-  end
+  endgenerate
 
   wire [  PI-1:0] start_port = job_port[PI-1:0];
   wire [PS_W-1:0] start_base = port_base_q[job_port*PS_W+:PS_W];
@@ -216,16 +215,17 @@ module lr_asg #(
   // form the frame budget and limits
   reg [OH_W-1:0] setup_hmax;
   reg [3:0] setup_obstacles;
+  integer m;
   always @(*) begin
     setup_hmax = {OH_W{1'b0}};
     setup_obstacles = 4'd0;
-    for (k = 0; k < LR_NPROF; k = k + 1) begin
-      if (job_overhead_q[k*OH_W+:OH_W] > setup_hmax) begin
-        setup_hmax = job_overhead_q[k*OH_W+:OH_W];
+    for (m = 0; m < LR_NPROF; m = m + 1) begin
+      if (job_overhead_q[m*OH_W+:OH_W] > setup_hmax) begin
+        setup_hmax = job_overhead_q[m*OH_W+:OH_W];
       end
     end
-    for (k = 0; k < 8; k = k + 1) begin
-      setup_obstacles = setup_obstacles + {3'd0, job_cluster_q[k]};
+    for (m = 0; m < 8; m = m + 1) begin
+      setup_obstacles = setup_obstacles + {3'd0, job_cluster_q[m]};
     end
   end
   wire [CL_W-1:0] setup_reserve = setup_obstacles * ({{(CL_W - OH_W) {1'b0}}, setup_hmax} + 1'b1);
@@ -344,7 +344,7 @@ module lr_asg #(
   wire drained = pipe_idle && !rd_valid_q && (p1_valid_q == 3'd0);
 
   // class words left for sharing
-  wire best_pass = asg_state_q == ST_P3END;
+  wire best_pass = (asg_state_q == ST_P3END) || (asg_state_q == ST_DIVB);
   wire signed [CL_W+1:0] share_words = $signed(
       {pipe_cl[CL_W-1], pipe_cl[CL_W-1], pipe_cl}
   ) - $signed(
@@ -354,8 +354,15 @@ module lr_asg #(
   );
   wire [LR_WORD_W-1:0] share_clip = (share_words <= 0) ? {LR_WORD_W{1'b0}} :
       (|share_words[CL_W:LR_WORD_W]) ? {LR_WORD_W{1'b1}} : share_words[LR_WORD_W-1:0];
+
+  // register the class words, then the numerator, before the division starts
+  reg [LR_WORD_W-1:0] share_clip_q;
+  reg [Q_W-1:0] div_num_q;
+  reg [LR_AS_WSUM_W-1:0] div_den_q;
+  reg [1:0] div_prep_q;
+
   wire signed [LR_AS_BSUM_W+1:0] share_num = $signed(
-      {{(LR_AS_BSUM_W + 2 - Q_W) {1'b0}}, share_clip, 8'd0}
+      {{(LR_AS_BSUM_W + 2 - Q_W) {1'b0}}, share_clip_q, 8'd0}
   ) + $signed(
       {{(LR_AS_BSUM_W + 2 - REM_W) {1'b0}}, best_pass ? cur_mb : cur_mn}
   ) - $signed(
@@ -363,8 +370,16 @@ module lr_asg #(
   );
   wire [Q_W-1:0] div_num = (share_num <= 0) ? {Q_W{1'b0}} : share_num[Q_W-1:0];
   wire [LR_AS_WSUM_W-1:0] div_den = best_pass ? pipe_wsum_b : pipe_wsum_n;
-  wire div_skip = div_den == {LR_AS_WSUM_W{1'b0}};
-  wire div_start = ((asg_state_q == ST_P2END) || (asg_state_q == ST_P3END)) && drained && !div_skip;
+
+  always @(posedge clk) begin
+    share_clip_q <= share_clip;
+    div_num_q <= div_num;
+    div_den_q <= div_den;
+  end
+
+  wire div_skip = div_den_q == {LR_AS_WSUM_W{1'b0}};
+  wire div_decide = ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) && (div_prep_q == 2'd1);
+  wire div_start = div_decide && !div_skip;
   wire div_done;
   wire div_busy;
   wire [Q_W-1:0] div_quot;
@@ -377,8 +392,8 @@ module lr_asg #(
       .clk(clk),
       .rst_n(rst_n),
       .div_start(div_start),
-      .div_num(div_num),
-      .div_den(div_den),
+      .div_num(div_num_q),
+      .div_den(div_den_q),
       .div_busy(div_busy),
       .div_done(div_done),
       .div_quot(div_quot),
@@ -408,7 +423,7 @@ module lr_asg #(
   wire p4_go = (asg_state_q == ST_P4WAIT) && !bpl_busy && !abort_go;
   wire fb_go = (asg_state_q == ST_FBWAIT) && !bpl_busy && !abort_go;
   assign pass_init = ((asg_state_q == ST_P1END) && drained && job_map) ||
-      ((asg_state_q == ST_P2END) && drained && div_skip) || ((asg_state_q == ST_DIVN) && div_done) ||
+      ((asg_state_q == ST_DIVN) && div_decide && div_skip) || ((asg_state_q == ST_DIVN) && div_done) ||
       p4_go;
 
   // current pass index
@@ -433,6 +448,7 @@ module lr_asg #(
       asg_plan_start_q <= 1'b0;
       asg_plan_end_q <= 1'b0;
       asg_job_done_q <= 1'b0;
+      div_prep_q <= 2'd0;
       new_r2_q <= {IW{1'b0}};
       new_r3_q <= {IW{1'b0}};
       new_r4_q <= {IW{1'b0}};
@@ -445,6 +461,11 @@ module lr_asg #(
       asg_plan_start_q <= 1'b0;
       asg_plan_end_q   <= 1'b0;
       asg_job_done_q   <= 1'b0;
+      if ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) begin
+        if (div_prep_q != 2'd3) div_prep_q <= div_prep_q + 1'b1;
+      end else begin
+        div_prep_q <= 2'd0;
+      end
       if (issuing) begin
         asg_count_q <= asg_count_q + 1'b1;
       end
@@ -506,17 +527,15 @@ module lr_asg #(
             if (drained) begin
               new_r2_q <= pipe_cut_found ? pipe_cut_index : cur_r2 + 1'b1;
               new_period_q <= period_next;
-              if (div_skip) begin
-                new_qn_q <= {Q_W{1'b0}};
-                new_mn_q <= {REM_W{1'b0}};
-                asg_state_q <= ST_P3;
-              end else begin
-                asg_state_q <= ST_DIVN;
-              end
+              asg_state_q <= ST_DIVN;
             end
           end
           ST_DIVN: begin
-            if (div_done) begin
+            if (div_decide && div_skip) begin
+              new_qn_q <= {Q_W{1'b0}};
+              new_mn_q <= {REM_W{1'b0}};
+              asg_state_q <= ST_P3;
+            end else if (div_done) begin
               new_qn_q <= div_quot;
               new_mn_q <= div_rem;
               asg_state_q <= ST_P3;
@@ -525,17 +544,15 @@ module lr_asg #(
           ST_P3END: begin
             if (drained) begin
               new_r3_q <= pipe_cut_found ? pipe_cut_index : cur_r3 + 1'b1;
-              if (div_skip) begin
-                new_qb_q <= {Q_W{1'b0}};
-                new_mb_q <= {REM_W{1'b0}};
-                asg_state_q <= ST_P4WAIT;
-              end else begin
-                asg_state_q <= ST_DIVB;
-              end
+              asg_state_q <= ST_DIVB;
             end
           end
           ST_DIVB: begin
-            if (div_done) begin
+            if (div_decide && div_skip) begin
+              new_qb_q <= {Q_W{1'b0}};
+              new_mb_q <= {REM_W{1'b0}};
+              asg_state_q <= ST_P4WAIT;
+            end else if (div_done) begin
               new_qb_q <= div_quot;
               new_mb_q <= div_rem;
               asg_state_q <= ST_P4WAIT;
@@ -734,7 +751,7 @@ module lr_asg #(
 
   // The frame-start flag of the job and the port configuration fields that
   // other units own are not needed by the engine.
-  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg};
+  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg, start_pcfg};
 
 
 endmodule

@@ -137,24 +137,17 @@ module lr_asg_pipe #(
   reg                           cut_found_q;
   reg        [          IW-1:0] cut_index_q;
 
-  // overhead of a profile
-  function automatic [OH_W-1:0] overhead_of;
-    input [LR_PROF_W-1:0] prof;
-    begin
-      overhead_of = pipe_overhead[prof*OH_W+:OH_W];
-    end
-  endfunction
 
   // ---------------------------------------------------------------------
   // Pass 1
   // ---------------------------------------------------------------------
 
-  reg                q1_valid_q;
-  reg [      IW-1:0] q1_index_q;
-  reg [LR_CFG_W-1:0] q1_cfg_q;
-  reg [LR_OCC_W-1:0] q1_rpt_q;
-  reg [LR_OCC_W-1:0] q1_tme_q;
-  reg [LR_AST_W-1:0] q1_state_q;
+  reg                           q1_valid_q;
+  reg        [          IW-1:0] q1_index_q;
+  reg        [    LR_CFG_W-1:0] q1_cfg_q;
+  reg        [    LR_OCC_W-1:0] q1_rpt_q;
+  reg        [    LR_OCC_W-1:0] q1_tme_q;
+  reg        [    LR_AST_W-1:0] q1_state_q;
 
   // capture the pass 1 reads
   always @(posedge clk or negedge rst_n) begin
@@ -196,7 +189,7 @@ module lr_asg_pipe #(
   wire [WD-1:0] q1_reg = (q1_has_fixed && !q1_spread_on) ? q1_fixed : {WD{1'b0}};
   wire [WD-1:0] q1_anc = (q1_has_fixed && q1_spread_on) ? q1_fixed : {WD{1'b0}};
   wire [3:0] q1_count = 4'd1 << q1_spread;
-  wire [OH_W-1:0] q1_oh = overhead_of(q1_prof);
+  wire [OH_W-1:0] q1_oh = pipe_overhead[(q1_prof)*OH_W+:OH_W];
 
   // charge fixed grants and overheads
   reg q1_charge;
@@ -429,22 +422,28 @@ module lr_asg_pipe #(
     s5_poll_q <= s4_poll_q;
     s5_match_q <= s4_match_q;
     s5_want_q <= sv_q[4] ? s4_want : {WD{1'b0}};
-    s5_oh_q <= overhead_of(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W]);
+    s5_oh_q <= pipe_overhead[(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
   end
 
   // stage 5: capacity and count guard
   wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
   wire s5_need_desc = s5_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}};
   wire s5_need_burst = !open_q[s5_onu];
-  wire [OH_W-1:0] s5_ohc = s5_need_burst ? s5_oh_q : {OH_W{1'b0}};
   wire s5_counts_ok = (gl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_desc}
   )) && (bl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_burst}
   ));
-  wire signed [CL_W-1:0] s5_avail = cl_q - $signed({{(CL_W - OH_W) {1'b0}}, s5_ohc});
+  // form both burst cases while the ONU flag is looked up
+  wire signed [CL_W-1:0] s5_want_ext = $signed({{(CL_W - WD) {1'b0}}, s5_want_q});
+  wire signed [CL_W-1:0] s5_oh_ext = $signed({{(CL_W - OH_W) {1'b0}}, s5_oh_q});
+  wire signed [CL_W-1:0] s5_avail_new = cl_q - s5_oh_ext;
+  wire signed [CL_W-1:0] s5_left_open = cl_q - s5_want_ext;
+  wire signed [CL_W-1:0] s5_left_new = cl_q - s5_want_ext - s5_oh_ext;
+  wire signed [CL_W-1:0] s5_avail = s5_need_burst ? s5_avail_new : cl_q;
+  wire signed [CL_W-1:0] s5_left = s5_need_burst ? s5_left_new : s5_left_open;
   wire s5_room_pos = s5_counts_ok && (s5_avail > 0);
-  wire s5_room_short = s5_avail < $signed({{(CL_W - WD) {1'b0}}, s5_want_q});
+  wire s5_room_short = s5_left < 0;
   wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_q;
   wire s5_take = sv_q[5] && (s5_grant != {WD{1'b0}});
   wire s5_cut = sv_q[5] && (s5_grant < s5_want_q);
@@ -626,7 +625,6 @@ module lr_asg_pipe #(
   // Counters, flags and sums
   // ---------------------------------------------------------------------
 
-  wire [WD-1:0] s5_cost_words = s5_grant;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_q   <= {CL_W{1'b0}};
@@ -646,11 +644,7 @@ module lr_asg_pipe #(
         open_q[q1_onu[OW-1:0]] <= 1'b1;
       end
     end else if (s5_take) begin
-      cl_q <= cl_q - $signed(
-          {{(CL_W - WD) {1'b0}}, s5_cost_words}
-      ) - $signed(
-          {{(CL_W - OH_W) {1'b0}}, s5_ohc}
-      );
+      cl_q <= s5_room_short ? {CL_W{1'b0}} : s5_left;
       gl_q <= gl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_desc});
       bl_q <= bl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_burst});
       open_q[s5_onu] <= 1'b1;
