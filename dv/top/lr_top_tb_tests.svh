@@ -79,6 +79,7 @@ endtask
 task automatic test_loaded(input bit timing);
   integer p;
   integer warm;
+  integer start_frames[0:NPORT-1];
   begin
     if (frames == 0) frames = timing ? 12 : 40;
     bring_up(timing, 300);
@@ -100,13 +101,17 @@ task automatic test_loaded(input bit timing);
     // settle one frame, then measure
     run_frames(0, 2);
     u_model.clear_statistics;
+    for (p = 0; p < nports; p = p + 1) start_frames[p] = u_strobe.fs_count[p];
     run_frames(0, frames);
     for (p = 0; p < nports; p = p + 1) begin
-      check_port(p, frames - 1, 0);
+
+      // the ports drift, so each is held to the frames it saw
+      check_port(p, u_strobe.fs_count[p] - start_frames[p] - 1, 0);
       $display("port %0d: worst end-of-map offered %0d cycles after frame start over %0d maps, target %0d",
                p, u_model.eom_latency_worst[p], u_model.eom_latency_count[p], TARGET_CYCLES);
       if (timing)
-        tb_check(u_model.eom_latency_worst[p] <= TARGET_CYCLES && u_model.eom_latency_count[p] >= frames - 1,
+        tb_check(u_model.eom_latency_worst[p] <= TARGET_CYCLES &&
+                 u_model.eom_latency_count[p] >= u_strobe.fs_count[p] - start_frames[p] - 1,
                  $sformatf("port %0d: map complete %0d cycles after frame start, target %0d", p,
                            u_model.eom_latency_worst[p], TARGET_CYCLES));
     end
