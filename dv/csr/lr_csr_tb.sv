@@ -779,6 +779,20 @@ module lr_csr_tb;
     p1_busy = 1'b0;
   endtask
 
+  // run the random passes in a process of their own
+  bit reader_request = 0;
+  int reader_port;
+  int reader_count;
+  bit reader_sequential;
+
+  initial begin
+    forever begin
+      wait (reader_request);
+      p1_pass(reader_port, 0, reader_count, reader_sequential);
+      reader_request = 0;
+    end
+  end
+
   int build_delay_max = 60;
 
   // plan the fallback map of an admitted commit
@@ -821,19 +835,23 @@ module lr_csr_tb;
   // latched it before the flip would
   int flip_use_max = 200;
 
+  int hold_left[NPORT];
+  bit hold_bank[NPORT];
+
   task automatic hold_old_bank(input int p, input bit bank);
-    fork
-      begin
-        int hold;
-        hold = $urandom % (flip_use_max + 1);
-        if (hold > 0) begin
-          flip_use[p*2+bank] = 1'b1;
-          repeat (hold) @(negedge clk);
-          flip_use[p*2+bank] = 1'b0;
-        end
-      end
-    join_none
+    hold_left[p] = $urandom % (flip_use_max + 1);
+    hold_bank[p] = bank;
+    if (hold_left[p] > 0) flip_use[p*2+bank] = 1'b1;
   endtask
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NPORT; p++) begin
+      if (hold_left[p] > 0) begin
+        hold_left[p]--;
+        if (hold_left[p] == 0) flip_use[p*2+hold_bank[p]] = 1'b0;
+      end
+    end
+  end
 
   // count commit writes that complete in the cycle of a boundary frame start
   int commit_at_boundary = 0;
@@ -986,15 +1004,16 @@ module lr_csr_tb;
   endtask
 
   task automatic do_reset(input bit early_access, input bit early_table);
-    while (p1_busy) @(posedge clk);
+    while (p1_busy || reader_request) @(posedge clk);
     epoch++;
     rst_n = 1'b0;
     block = '0;
     fs = '0;
     flip_use = '0;
     reader_use = '0;
+    for (int p = 0; p < NPORT; p++) hold_left[p] = 0;
     asg_p1_rd = 1'b0;
-    bpl_done = 1'b0;
+    bpl_done  = 1'b0;
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1539,10 +1558,11 @@ module lr_csr_tb;
     end else if (kind < 84) begin
       if (!m_unsure[p]) access (1, reg_addr(p, W_COMMIT), 32'd1, 4'hF, data, e);
     end else if (kind < 90) begin
-      if (!p1_busy) begin
-        fork
-          p1_pass(p, 0, $urandom % 200 + 1, 1'($urandom % 2));
-        join_none
+      if (!p1_busy && !reader_request) begin
+        reader_port = p;
+        reader_count = $urandom % 200 + 1;
+        reader_sequential = 1'($urandom % 2);
+        reader_request = 1;
       end
     end else begin
       repeat ($urandom % 50) @(posedge clk);
@@ -1570,7 +1590,7 @@ module lr_csr_tb;
     for (int p = 0; p < NPORT; p++) begin
       while (m_pend[p] || m_unsure[p]) @(posedge clk);
     end
-    wait (!p1_busy);
+    wait (!p1_busy && !reader_request);
     repeat (20) @(posedge clk);
     for (int p = 0; p < NPORT; p++) begin
       check_result(p);
@@ -1593,7 +1613,7 @@ module lr_csr_tb;
     for (int n = 0; n < 150; n++) random_op();
     wr(reg_addr(1, W_COMMIT), 32'd1);
     repeat (30) @(posedge clk);
-    wait (!p1_busy);
+    wait (!p1_busy && !reader_request);
     for (int p = 0; p < NPORT; p++) fs_auto[p] = 0;
     fs = '0;
     do_reset(1, 0);
@@ -1657,6 +1677,7 @@ module lr_csr_tb;
       test_random(ops);
       test_reset_traffic();
     end
+    repeat (8) @(posedge clk);
     $display("lr_csr_tb: %0d pass 1 reads compared", p1_checks);
     for (int p = 0; p < NPORT; p++) begin
       $display("lr_csr_tb: port %0d flips %0d rejects %0d fallback requests %0d", p, m_flips[p],
