@@ -393,8 +393,6 @@ module lr_csr_tb;
   // ---------------------------------------------------------------------
   // one APB access checked against the model
 
-  int check_reads = 1;
-
   // Every checked access runs in one executor process, so that the model code
   // exists once and is not copied into each caller.
   bit cmd_pending = 0;
@@ -530,7 +528,7 @@ module lr_csr_tb;
       tb_check(err == exp_err, $sformatf(
                "%s %h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, err, exp_err));
     end
-    if (!write && !err && exp_known && check_reads) begin
+    if (!write && !err && exp_known) begin
       // a flip during the transfer lets an active read return either bank
       if (addr[17:16] == 2'd2 && m_flips[addr[15:14]] != flips_before[addr[15:14]]) begin
         alt_data = m_tab[addr[15:14]][m_bank[addr[15:14]]][addr[13:4]][addr[3:2]];
@@ -622,25 +620,30 @@ module lr_csr_tb;
     end
   end
 
+  // apply the copy to the model and leave PENDING open for a few cycles
+  int unsure_left[NPORT];
+
   task automatic copy_finished(input int p);
-    fork
-      begin
-        int start_epoch;
-        start_epoch = epoch;
-        m_unsure[p] = 1;
-        m_pend_changes[p]++;
-        for (int i = 0; i < NALLOC; i++) begin
-          for (int c = 0; c < 3; c++) m_tab[p][!m_bank[p]][i][c] = m_tab[p][m_bank[p]][i][c];
-        end
-        m_copy[p] = 0;
-        repeat (4) @(posedge clk);
-        if (epoch == start_epoch) begin
+    m_unsure[p] = 1;
+    m_pend_changes[p]++;
+    for (int i = 0; i < NALLOC; i++) begin
+      for (int c = 0; c < 3; c++) m_tab[p][!m_bank[p]][i][c] = m_tab[p][m_bank[p]][i][c];
+    end
+    m_copy[p] = 0;
+    unsure_left[p] = 4;
+  endtask
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NPORT; p++) begin
+      if (unsure_left[p] > 0) begin
+        unsure_left[p]--;
+        if (unsure_left[p] == 0) begin
           m_pend[p]   = 0;
           m_unsure[p] = 0;
         end
       end
-    join_none
-  endtask
+    end
+  end
 
   // compare frame state, events and requests in the middle of each cycle
   always @(negedge clk) begin
@@ -1011,7 +1014,10 @@ module lr_csr_tb;
     fs = '0;
     flip_use = '0;
     reader_use = '0;
-    for (int p = 0; p < NPORT; p++) hold_left[p] = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      hold_left[p]   = 0;
+      unsure_left[p] = 0;
+    end
     asg_p1_rd = 1'b0;
     bpl_done  = 1'b0;
     model_reset();
@@ -1322,19 +1328,6 @@ module lr_csr_tb;
 
   // ---------------------------------------------------------------------
   // test: flip timing, pending writes and the copy
-
-  task automatic wait_phase(input int p, input int phase);
-    reg [31:0] status;
-    bit e;
-    int polls;
-    polls = 0;
-    do begin
-      @(posedge clk);
-      u_apb.xfer(0, reg_addr(p, W_STATUS), 32'd0, 4'h0, status, e);
-      polls++;
-    end while (status[3:1] != phase && polls < 50000);
-    tb_check(status[3:1] == phase, $sformatf("port %0d never reached phase %0d", p, phase));
-  endtask
 
   task automatic test_flip;
     int p;
