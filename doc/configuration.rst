@@ -325,7 +325,7 @@ Writing 1 to COMMIT makes the port's commit pending. The commit stays pending un
 
 COMMIT_STATUS.RESULT is 0 before the first scan result, 1 when the last scan admitted the configuration and 2 when it rejected it. It is cleared when a new commit is accepted. COMMIT_DETAIL holds the rule and index of a rejection and the admission total of the last scan, which is the left side of the capacity rule below, saturated at 65,535.
 
-The scan always reads the whole slice, one entry per slice grant, and a scan result comes a few cycles after the last entry has been read. An admitted commit writes the anchor cluster lengths into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
+The scan always reads the whole slice, one entry per slice grant. Its result (COMMIT_STATUS and COMMIT_DETAIL, the reject event or the fallback-build request) appears eight cycles after the slice grant of the last entry. A rejected commit is no longer pending from that cycle. An admitted commit writes the anchor cluster lengths into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
 
 Admission rules
 ---------------
@@ -423,7 +423,7 @@ The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after 
 Post-commit copy
 ----------------
 
-After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1, then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts. The commit stays pending, in phase COPY, until the last entry has been written.
+After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1, then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts. The commit stays pending, in phase COPY, until the last entry has been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them.
 
 While the copy phase lasts, shadow-window reads of the port wait and shadow writes complete with PSLVERR. A shadow read granted between the flip and the start of the table copy returns the active value, which is the value the copy will write. Active-window reads of the port are served during the copy.
 
