@@ -130,7 +130,7 @@ Pass 1 charges fixed grants without a check, because the admission check
 guarantees that they fit. Passes 2 to 4 grant through the guard. For
 allocation ``i`` of ONU ``o`` that wants ``w`` words:
 
-.. code-block:: none
+.. code-block:: text
 
    if w == 0: g = 0
    else:
@@ -156,7 +156,7 @@ Pass 1 reads entry ``i`` of bank ``b``, the demand of entry ``i`` and the asg
 state of entry ``i``. An invalid entry gets nothing in any pass. For a valid
 entry:
 
-.. code-block:: none
+.. code-block:: text
 
    DM  = min(TM ? tme_demand : rpt_demand, 65535)
    if F > 0 and SPREAD != 0:
@@ -192,7 +192,7 @@ Pass 2 visits from ``R2``. For each valid entry it first reserves the PLOAM
 words of the port, which are reserved for lr_qwn and zero in this release, and
 then grants the assured want or a poll grant through the guard.
 
-.. code-block:: none
+.. code-block:: text
 
    PD  = (not TM) and PI != 0 and (st.AGE + 1 >= PI)
    PW  = 1 if PD and REG == 0 and ANC == 0 and AW == 0 and XR >= 1 else 0
@@ -209,9 +209,10 @@ sharing allocation for the frame.
 Pass 2 then predicts the sharing of both classes. With the quantum ``Q`` of the
 allocation's class from the port state (``QN`` or ``QB``):
 
-.. code-block:: none
+.. code-block:: text
 
-   DUE  = (i[E-1:0] == f[E-1:0])
+   H    = i[6:0] xor {0000, i[7], i[8], i[9]}
+   DUE  = (H[E-1:0] == f[E-1:0])
    EL   = (DUE or st.OWED) and L > 0
    CR   = DUE and L > 0
    CAPD = (L x 256 < WT x Q)
@@ -244,7 +245,7 @@ Quanta
 The quantum of a class is a 16.8 share per weight unit, computed by an
 iterative restoring divider.
 
-.. code-block:: none
+.. code-block:: text
 
    SC  = max(CL - RSVD - LC(class), 0)
    if W(class) == 0: Qn = 0 ; Mn = 0
@@ -273,7 +274,7 @@ Pass 3 visits from ``R3`` and shares ``QN`` (the new one) among class 2. Pass 4
 visits from ``R4`` and shares ``QB`` among class 3. For each valid entry of the
 pass's class with ``WT`` not zero:
 
-.. code-block:: none
+.. code-block:: text
 
    D1  = min(st.DEF + (WT x Q if CR else 0), 16777215)
    w   = 0 if not EL else (L if CAPD else min(floor(D1 / 256), L))
@@ -303,7 +304,14 @@ Service period
 
 At the grant limit not every sharing allocation can be served in every frame.
 A sharing allocation is therefore due once per service period ``P = 2^E``, in
-the frames whose low ``E`` bits equal the low ``E`` bits of its index. Only the
+the frames whose low ``E`` bits equal the low ``E`` bits of its phase ``H``.
+The phase is the low seven bits of the index with index bits 9, 8 and 7
+added (exclusive or) into bits 0, 1 and 2. Each block of 128 consecutive
+indices then spreads over the phase groups in a different order, so a table
+whose weights follow the index, either in its low bits (weights repeating
+every few entries) or in its high bits (weights set per range of entries),
+gives phase groups of equal weight. Index bits that a reduced build does not
+have are zero. Only the
 due allocations are credited, and the words of the class are shared among them
 by weight. ``E`` is chosen from the last used map so that the sharing
 allocations with a limit, divided by ``P``, take at most half of the
@@ -322,7 +330,8 @@ testbench measures this with 1,024 saturated best-effort allocations, weights
 
 The scheme can still miss the share in these cases:
 
-* The phase groups (equal low index bits) have unequal weight sums. Each
+* The phase groups (equal phase bits) have unequal weight sums, as happens
+  with weights that vary at random from entry to entry. Each
   group shares the words of its own frames, so an allocation in a light group
   receives more than its share and one in a heavy group less.
 * The burst limit binds. ``E`` is sized on descriptors only, so allocations of
