@@ -109,6 +109,15 @@ function automatic integer ma_max(input integer a, input integer b);
   ma_max = (a > b) ? a : b;
 endfunction
 
+// service phase of an index
+function automatic integer ma_phase(input integer i);
+  reg [9:0] index;
+  begin
+    index = i;
+    ma_phase = {index[6:3], index[2:0] ^ {index[7], index[8], index[9]}};
+  end
+endfunction
+
 // clear every state copy, as after reset
 task automatic ma_reset_state;
   integer i;
@@ -334,7 +343,7 @@ task automatic ma_map_job;
 
         // predict the sharing of both classes
         quantum = (class_code == 2) ? ma_qn[src] : ma_qb[src];
-        due = ((i % period) == (ma_frame % period));
+        due = ((ma_phase(i) % period) == (ma_frame % period));
         ma_el[i] = (due || ma_owed[src*MDL_NALLOC+i]) && ma_limit[i] > 0;
         ma_cr[i] = due && ma_limit[i] > 0;
         product = ma_f_weight(i) * quantum;

@@ -125,6 +125,35 @@ module lr_model_tb;
     end
   endtask
 
+  // check the service phase against worked values
+  task automatic check_phase;
+    integer i;
+    integer k;
+    integer seen[0:127];
+    integer index[0:5];
+    integer phase[0:5];
+    begin
+      index[0] = 37;   phase[0] = 37;
+      index[1] = 128;  phase[1] = 4;
+      index[2] = 256;  phase[2] = 2;
+      index[3] = 512;  phase[3] = 1;
+      index[4] = 709;  phase[4] = 64;
+      index[5] = 1023; phase[5] = 120;
+      for (k = 0; k < 6; k = k + 1)
+        if (index[k] < MDL_NALLOC)
+          tb_check(ma_phase(index[k]) == phase[k],
+                   $sformatf("phase of index %0d is %0d, expected %0d", index[k], ma_phase(index[k]), phase[k]));
+
+      // every block of 128 indices covers each phase once
+      for (i = 0; i < MDL_NALLOC; i = i + 128) begin
+        for (k = 0; k < 128; k = k + 1) seen[k] = 0;
+        for (k = i; k < i + 128 && k < MDL_NALLOC; k = k + 1) seen[ma_phase(k)] = seen[ma_phase(k)] + 1;
+        for (k = 0; k < 128 && i + k < MDL_NALLOC; k = k + 1)
+          tb_check(seen[k] == 1, $sformatf("phase %0d taken %0d times in the block at %0d", k, seen[k], i));
+      end
+    end
+  endtask
+
   // load the checker context and check one plan
   task automatic check_plan(input bit fallback, input integer frame, input integer cycle_id);
     integer i;
@@ -187,6 +216,7 @@ module lr_model_tb;
     cut_maps = 0;
     busy_maps = 0;
     discarded = 0;
+    check_phase;
 
     for (trials = 0; trials < ntrials; trials = trials + 1) begin
 
