@@ -489,7 +489,7 @@ module lr_asg_pipe #(
       assign s6_low_index = {{(7 - IW) {1'b0}}, s6_index_q};
     end
   endgenerate
-  wire [6:0] s6_phase = s6_low_index ^ pipe_frame;
+  wire [6:0] s6_phase = s6_low_index ^ phase_fold(s6_index_q) ^ pipe_frame;
   wire [6:0] s6_mask = ~(7'h7f << pipe_period);
   wire s6_due = (s6_phase & s6_mask) == 7'd0;
   wire s6_el2 = (s6_due || s6_st[LR_AS_OWED]) && (s6_l2 != {WD{1'b0}});
@@ -740,5 +740,17 @@ module lr_asg_pipe #(
   assign pipe_nshare = nshare_q;
   assign pipe_cut_found = cut_found_q;
   assign pipe_cut_index = cut_index_q;
+
+  // fold index bits 9, 8 and 7 into phase bits 0, 1 and 2
+  function automatic [6:0] phase_fold;
+    input [IW-1:0] index;
+    reg [LR_ALLOC_W-1:0] wide;
+    begin
+      wide = {LR_ALLOC_W{1'b0}};
+      wide[IW-1:0] = index;
+      wide = wide >> 7;
+      phase_fold = {4'b0000, wide[0], wide[1], wide[2]};
+    end
+  endfunction
 
 endmodule
