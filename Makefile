@@ -8,7 +8,7 @@ TEST_BUILD ?= build/test
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants formal synth pnr clean
+.PHONY: all ci lint elab test longrun mutants formal synth pnr clean
 
 all: lint elab test
 
@@ -23,6 +23,9 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)')
+
+longrun:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --table dv/top/long.tsv
 
 mutants:
 	$(PYTHON) scripts/mutants_run.py --jobs $(JOBS)

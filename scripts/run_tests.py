@@ -300,11 +300,12 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--root", default=ROOT, help="tree whose rtl/ and dv/ are used")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--table", default="", help="read this test table instead of every dv/**/tests.tsv")
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
     try:
-        tests = discover(root)
+        tests = read_table(os.path.join(root, options.table)) if options.table else discover(root)
     except (TableError, OSError) as error:
         say(f"ERROR: {error}")
         say("0 passed, 1 failed")
