@@ -15,11 +15,11 @@ def parse_section(lines):
     total = None
     types = {}
     for line in lines:
-        match = re.match(r"^\s*(\d+)\s+(?:[\d.]+\s+|-\s+)?cells$", line)
+        match = re.match(r"^\s*(\d+)\s+(?:[-+0-9.eE]+\s+|-\s+)?cells$", line)
         if match:
             total = int(match.group(1))
             continue
-        match = re.match(r"^\s*(\d+)\s+(?:[\d.]+|-)\s+(\S+)$", line)
+        match = re.match(r"^\s*(\d+)\s+(?:[-+0-9.eE]+|-)\s+(\S+)$", line)
         if match and total is not None and not line.rstrip().endswith(("wires", "bits", "ports")):
             types[match.group(2)] = types.get(match.group(2), 0) + int(match.group(1))
     return total, types
