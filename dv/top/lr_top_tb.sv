@@ -361,6 +361,7 @@ module lr_top_tb;
     else if (test_name == "onu_disable") test_onu_disable;
     else if (test_name == "reset_traffic") test_reset_traffic;
     else if (test_name == "fair_share") test_fair_share;
+    else if (test_name == "fair_share_random") test_fair_share_random;
     else tb_error($sformatf("unknown test %s", test_name));
     finish_test;
   end

@@ -594,3 +594,72 @@ task automatic test_fair_share;
     end
   end
 endtask
+
+// weighted shares of saturated best-effort allocations with random weights
+task automatic test_fair_share_random;
+  integer p;
+  integer i;
+  integer per_onu;
+  integer warm;
+  integer weight;
+  integer weight_sum;
+  integer violations;
+  integer period;
+  integer k;
+  integer group[0:63];
+  integer lightest;
+  integer heaviest;
+  begin
+    if (frames == 0) frames = 64;
+    warm = 24;
+    void'($value$plusargs("warm=%d", warm));
+    p = (NPORT > 2) ? 2 : NPORT - 1;
+    per_onu = NALLOC / NONU;
+    bring_up(1'b0, 0);
+
+    // draw the weights from the test seed
+    set_port(p, 38000, 1, 1000, 10);
+    weight_sum = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      weight = 1 + draw(255);
+      weight_sum = weight_sum + weight;
+      write_entry(p, i, ctrl_word(3, 0, i / per_onu, 1, 0, weight, 8), 0, 0, 38880);
+      traffic_mode[p*NALLOC+i] = MODE_SATURATED;
+      traffic_rate[p*NALLOC+i] = 1 << 20;
+    end
+    enable_onus(p, NONU);
+    traffic_epoch = traffic_epoch + 1;
+    $display("port %0d: %0d allocations, random weights 1 to 255, sum %0d", p, NALLOC, weight_sum);
+    commit(p);
+
+    // warm up, then measure
+    run_frames(p, warm);
+    u_model.clear_statistics;
+    measure = 1'b1;
+    run_frames(p, frames);
+    measure = 1'b0;
+
+    check_port(p, frames - 1, 0);
+    tb_check(observed_maps[p] >= frames - 1, $sformatf("port %0d: %0d maps measured", p, observed_maps[p]));
+    share_error(p, 1'b0, violations);
+    tb_check(violations == 0, $sformatf("port %0d: %0d allocations outside 0.5%% of their share", p, violations));
+    share_error(p, 1'b1, violations);
+
+    // show the phase group weights behind the error
+    period = 1 << u_model.st_port[p*16+8+3];
+    for (k = 0; k < 64; k = k + 1) group[k] = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      k = u_model.ma_phase(i) % period;
+      group[k] = group[k] + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+    end
+    lightest = group[0];
+    heaviest = group[0];
+    for (k = 1; k < period; k = k + 1) begin
+      if (group[k] < lightest) lightest = group[k];
+      if (group[k] > heaviest) heaviest = group[k];
+    end
+    $display("port %0d: service period %0d, phase group weights %0d to %0d, so shares %0.2f%% to %0.2f%% of the ideal",
+             p, period, lightest, heaviest, 100.0 * weight_sum / (period * heaviest),
+             100.0 * weight_sum / (period * lightest));
+  end
+endtask
