@@ -166,6 +166,22 @@ module lr_asg_tb;
       .MDL_NBURST(NBURST)
   ) model1 ();
 
+  // requests to the job process
+  integer req_op = 0;
+  integer req_port = 0;
+  integer req_kind = 0;
+  integer req_bank = 0;
+  integer req_frame = 0;
+  integer req_tag = 0;
+  integer req_abort_pass = 0;
+  integer req_abort_delay = 0;
+  integer req_co4 = 0;
+  integer req_used = 0;
+  integer req_wrote = 0;
+  string req_what;
+  event req_go;
+  event req_done;
+
   reg [LR_GR_W-1:0] expect_rec[0:MAXREC-1];
   integer expect_n = 0;
   reg [LR_GR_W-1:0] hand_rec[0:MAXREC-1];
@@ -257,8 +273,8 @@ module lr_asg_tb;
     end
   endtask
 
-  task automatic model_job(input integer port, input integer kind, input integer bank,
-                           input integer frame, input integer tag);
+  task automatic model_job_body(input integer port, input integer kind, input integer bank,
+                                input integer frame, input integer tag);
     integer i;
     reg [LR_CFG_W-1:0] entry;
     integer demand;
@@ -307,9 +323,9 @@ module lr_asg_tb;
 
   // Run one job. abort_pass 1 to 3 aborts after abort_delay cycles in
   // that pass; co_in_pass4 sends the port's cut-off verdict during pass 4.
-  task automatic run_job(input integer port, input integer kind, input integer bank,
-                         input integer frame, input integer tag, input integer abort_pass,
-                         input integer abort_delay, input integer co_in_pass4);
+  task automatic run_job_body(input integer port, input integer kind, input integer bank,
+                              input integer frame, input integer tag, input integer abort_pass,
+                              input integer abort_delay, input integer co_in_pass4);
     integer cycles;
     integer in_pass;
     integer p1_done;
@@ -381,7 +397,7 @@ module lr_asg_tb;
   endtask
 
   // send the cut-off verdict of the port's last job
-  task automatic cutoff(input integer port, input integer used, input integer job_wrote);
+  task automatic cutoff_body(input integer port, input integer used, input integer job_wrote);
     begin
       @(negedge clk);
       map_co_valid[port] = 1'b1;
@@ -394,12 +410,13 @@ module lr_asg_tb;
   endtask
 
   // compare the records of the last job with the model
-  task automatic check_model(input string what);
+  task automatic check_model_body;
     integer k;
     integer bad;
     begin
       bad = 0;
-      tb_check(got_n == expect_n, $sformatf("%s: %0d records, model %0d", what, got_n, expect_n));
+      tb_check(got_n == expect_n, $sformatf("%0s: %0d records, model %0d", req_what, got_n, expect_n
+               ));
       for (k = 0; k < got_n && k < expect_n; k = k + 1) begin
         if (got[k] !== expect_rec[k]) begin
           if (bad < 5) begin
@@ -412,7 +429,7 @@ module lr_asg_tb;
           bad = bad + 1;
         end
       end
-      tb_check(bad == 0, $sformatf("%s: %0d records differ from the model", what, bad));
+      tb_check(bad == 0, $sformatf("%0s: %0d records differ from the model", req_what, bad));
       records_checked = records_checked + got_n;
     end
   endtask
@@ -441,12 +458,13 @@ module lr_asg_tb;
     end
   endtask
 
-  task automatic check_hand(input string what);
+  task automatic check_hand_body;
     integer k;
     integer bad;
     begin
       bad = 0;
-      tb_check(got_n == hand_n, $sformatf("%s: %0d records, expected %0d", what, got_n, hand_n));
+      tb_check(got_n == hand_n, $sformatf("%0s: %0d records, expected %0d", req_what, got_n, hand_n
+               ));
       for (k = 0; k < got_n && k < hand_n; k = k + 1) begin
         if (got[k] !== hand_rec[k]) begin
           if (bad < 5) begin
@@ -459,7 +477,7 @@ module lr_asg_tb;
           bad = bad + 1;
         end
       end
-      tb_check(bad == 0, $sformatf("%s: %0d records differ from the hand result", what, bad));
+      tb_check(bad == 0, $sformatf("%0s: %0d records differ from the hand result", req_what, bad));
       records_checked = records_checked + got_n;
     end
   endtask
@@ -473,6 +491,84 @@ module lr_asg_tb;
       check_model(what);
       if (hand != 0) check_hand(what);
       cutoff(port, 1, 1);
+    end
+  endtask
+
+  // One process runs the model and the jobs, so that every test calls them
+  // through a small wrapper and the simulator compiles their bodies once.
+
+  initial begin
+    forever begin
+      @(req_go);
+      if (req_op == 0) model_job_body(req_port, req_kind, req_bank, req_frame, req_tag);
+      else if (req_op == 2) check_model_body;
+      else if (req_op == 3) check_hand_body;
+      else if (req_op == 4) cutoff_body(req_port, req_used, req_wrote);
+      else
+        run_job_body(req_port, req_kind, req_bank, req_frame, req_tag, req_abort_pass,
+                     req_abort_delay, req_co4);
+      #0->req_done;
+    end
+  end
+
+  task automatic model_job(input integer port, input integer kind, input integer bank,
+                           input integer frame, input integer tag);
+    begin
+      req_op = 0;
+      req_port = port;
+      req_kind = kind;
+      req_bank = bank;
+      req_frame = frame;
+      req_tag = tag;
+      ->req_go;
+      @(req_done);
+    end
+  endtask
+
+  task automatic run_job(input integer port, input integer kind, input integer bank,
+                         input integer frame, input integer tag, input integer abort_pass,
+                         input integer abort_delay, input integer co_in_pass4);
+    begin
+      req_op = 1;
+      req_port = port;
+      req_kind = kind;
+      req_bank = bank;
+      req_frame = frame;
+      req_tag = tag;
+      req_abort_pass = abort_pass;
+      req_abort_delay = abort_delay;
+      req_co4 = co_in_pass4;
+      ->req_go;
+      @(req_done);
+    end
+  endtask
+
+  task automatic check_model(input string what);
+    begin
+      req_op   = 2;
+      req_what = what;
+      ->req_go;
+      @(req_done);
+    end
+  endtask
+
+  task automatic check_hand(input string what);
+    begin
+      req_op   = 3;
+      req_what = what;
+      ->req_go;
+      @(req_done);
+    end
+  endtask
+
+  task automatic cutoff(input integer port, input integer used, input integer job_wrote);
+    begin
+      req_op = 4;
+      req_port = port;
+      req_used = used;
+      req_wrote = job_wrote;
+      ->req_go;
+      @(req_done);
     end
   endtask
 
