@@ -58,6 +58,16 @@ for build in "${builds[@]}"; do
   fi
 done
 
+# check the C register header against the RTL include files
+echo "lint: register header"
+if python3 scripts/gen_regs_h.py --check >"$out/regs_header.log" 2>&1; then
+  echo "  clean"
+else
+  echo "  FAIL: sw/lr_regs.h differs from scripts/gen_regs_h.py output"
+  head -20 "$out/regs_header.log" | sed 's/^/  /'
+  status=1
+fi
+
 if [ $status -ne 0 ]; then
   echo "lint failed, logs in $out"
 else
