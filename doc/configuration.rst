@@ -394,7 +394,7 @@ A rejection reports the first failure. When any entry fails an entry rule, INDEX
 Flip
 ----
 
-When an admitted commit's fallback-build job has been planned, lr_bpl reports the end of a fallback-kind plan of the port. If the plan did not finish correctly, lr_csr requests the fallback build again. Otherwise the commit enters FLIP in the next cycle, and the banks flip at the first DBA-cycle boundary that arrives while it is in FLIP. A DBA-cycle boundary is a frame-start strobe (FS) at which the port's frame index in its DBA cycle wraps to 0. The exact cycle rules are these:
+When an admitted commit's fallback-build job has been planned, lr_bpl reports the end of a fallback-kind plan of the port. If the plan did not finish correctly, lr_csr requests the fallback build again. lr_bpl never aborts a fallback-kind plan, so this path is a safeguard that only the unit testbench exercises. Otherwise the commit enters FLIP in the next cycle, and the banks flip at the first DBA-cycle boundary that arrives while it is in FLIP. A DBA-cycle boundary is a frame-start strobe (FS) at which the port's frame index in its DBA cycle wraps to 0. The exact cycle rules are these:
 
 * an FS in the same cycle as the plan's end does not flip, and the flip takes the next boundary;
 * a COMMIT write that completes in the cycle of a boundary FS is accepted normally, and its flip comes at a later boundary, after its scan and fallback build;

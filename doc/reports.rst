@@ -124,7 +124,8 @@ before it in FIFO order (and the sweep, which changes no result).
 
 Report
   Let f be the record's frame tag and d = (v - f) mod 16, or d = 0 while the
-  port has no v. When the corrupted flag is set, or when d is 4 or more, the
+  port has no v. v is taken in the cycle the record leaves the FIFO, so a
+  replay that follows the record in FIFO order never changes d. When the corrupted flag is set, or when d is 4 or more, the
   report is corrupted. Otherwise the new occupancy is the record's occupancy
   less the sum of the granted words of every valid history slot whose tag t
   satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
@@ -166,7 +167,10 @@ The demand is zero when any of these holds, and the occupancy otherwise:
 Both limits come from the port configuration of the active bank
 (``csr_bank[p]``): the aging limit from the ``LR_PCFG_AGING`` field (16 bits)
 and the holdover limit from ``LR_PCFG_HOLD`` (8 bits). An aging limit of
-32,768 or more therefore acts as 32,767. With a holdover limit of 0 the first
+32,768 or more therefore acts as 32,767. A record applied before FS(n) has a
+stamp of n-1 or less, so the smallest age a job sees is 1, and an aging
+limit of 0 (the reset value) makes the demand of every reporting allocation
+zero. With a holdover limit of 0 the first
 corrupted report zeroes the demand, and the next good report restores it.
 
 The sweep sets the stale flag only at an age of 32,768 or more, so the first
