@@ -194,11 +194,11 @@ and lr_arb does not start a fallback-build job of that port until it is low.
 Ports added to lr_map and lr_arb
 --------------------------------
 
-==================  =====  =====  ===========================================
-Signal              From   To     Meaning
-==================  =====  =====  ===========================================
-map_standby_busy    lr_map lr_arb Standby fallback region of port p in use
-==================  =====  =====  ===========================================
+==================  ======  ======  ===========================================
+Signal              From    To      Meaning
+==================  ======  ======  ===========================================
+map_standby_busy    lr_map  lr_arb  Standby fallback region of port p in use
+==================  ======  ======  ===========================================
 
 Job queue
 ---------
