@@ -9,10 +9,14 @@ finding below was fixed in the plan or, where a row says so, is still
 open. A second review of the fixed plan found rows 10 to 14, and rows 15
 to 22 were found while the specification was written.
 
-A row names the test or run that covers it. Its status is "planned" while
-that test does not exist yet, "not built yet" while the unit that carries
-the fix is missing, and "open" while the fix itself is not yet in the
-unit documents. The test plan lists every test with its unit.
+A row names the tests or the run that cover it, and a planned name where
+no test exists yet. Its status is "passes" when the named tests pass in
+``make test``, "fails, known issue" when a named test or run fails and is
+listed as a known issue, and "partly covered" when a part of the case has
+no test yet. A row is "planned" while its test does not exist, "not built
+yet" while the unit that carries the fix is missing, and "open" while the
+fix itself is not yet in the unit documents. The test plan lists every
+test with its unit.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +39,8 @@ unit documents. The test plan lists every test with its unit.
        discards an unterminated map. A replay of the used map after the
        cut-off is the only source of timeline, expected bursts, grant
        updates and counts.
-     - ``top_early_cutoff``
-     - planned
+     - ``top_early_cutoff``, ``map_race_vl``
+     - passes
    * - 2
      - An early cut-off dropped a job that was still queued. Its
        frame-start barrier waited for a pass 1 that never ran, the next
@@ -45,8 +49,10 @@ unit documents. The test plan lists every test with its unit.
      - critical
      - A job that is dropped, or aborted before its pass 1 has finished,
        releases its barrier at once.
-     - ``top_barrier_release``
-     - planned
+     - ``top_early_cutoff``, ``rpt_drop``, assertions
+       ``a_release_once`` and ``a_release_by_co`` of the lr_arb
+       checker
+     - passes
    * - 3
      - A fallback build started right after another port's pass 4 and
        sent records to lr_bpl while it was still walking the other
@@ -54,8 +60,9 @@ unit documents. The test plan lists every test with its unit.
      - high
      - A fallback-build job starts only when lr_bpl has finished its
        previous plan.
-     - ``top_fallback_order``
-     - planned
+     - ``arb_directed_vl``, top-level case ``top_fallback_order``
+       planned
+     - partly covered, the timed top-level case is missing
    * - 4
      - A quiet window over the start of an eighth pushed a spread-8
        anchor cluster past the frame end, a window could overlap a cluster
@@ -66,7 +73,7 @@ unit documents. The test plan lists every test with its unit.
        window when it fits and right after it otherwise. lr_qwn checks each
        window, when a job takes it, against the space and the cluster
        positions with its own reserve, and rejects it with an event.
-     - ``bpl_window_placement``
+     - ``bpl_window_placement`` (planned)
      - not built yet (lr_qwn)
    * - 5
      - With 1,024 saturated best-effort allocations of equal weight and
@@ -77,8 +84,8 @@ unit documents. The test plan lists every test with its unit.
      - Passes 2 to 4 resume at the first allocation cut by a count or
        capacity limit in the last used map, kept in the two-phase state.
        Deficits saturate at the bound given in Assignment.
-     - ``asg_resume_fairness``
-     - planned
+     - ``asg_share_vl``, ``top_fair_share``, ``asg_directed_vl``
+     - passes
    * - 6
      - With a class weight sum far above the class words, rounding the
        quantum down to 1/256 word lost several percent of the share in
@@ -86,8 +93,8 @@ unit documents. The test plan lists every test with its unit.
      - high
      - Each class carries its division remainder per port into the next
        frame's division.
-     - ``asg_remainder_carry``
-     - planned
+     - ``asg_remainder_vl``
+     - fails, known issue (``asg_remainder_vl``)
    * - 7
      - A storm of missing-burst events, masked but still queued, filled
        the event queue. A source that waited for room stopped lr_mon, then
@@ -96,7 +103,7 @@ unit documents. The test plan lists every test with its unit.
      - lr_evq never stalls a source. A disabled code is not queued, and
        an event that finds the queue full is dropped and sets a sticky
        overflow flag, which raises the interrupt.
-     - ``top_evq_storm``
+     - ``top_evq_storm`` (planned)
      - not built yet (lr_evq, lr_mon)
    * - 8
      - When the only ONU of a fallback map was disabled, every descriptor
@@ -107,16 +114,16 @@ unit documents. The test plan lists every test with its unit.
      - The filter uses the enables latched when emission starts, an
        emptied map is sent as one end-of-map of size zero, and the
        replay, counters and timeline use the same vector.
-     - ``top_onu_disable``
-     - planned
+     - ``top_onu_disable``, ``map_directed_vl``
+     - passes
    * - 9
      - The per-ONU flops were budgeted at 2,000 but come to about 8,000
        with the miss counts and list heads, near 25,000 cells with their
        multiplexers.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
-     - synth cell count by ``make synth``
-     - planned
+     - cell count of ``make synth``
+     - fails, known issue (182,005 cells against 120,000)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut
@@ -127,8 +134,10 @@ unit documents. The test plan lists every test with its unit.
        allocation is due in the frames whose low bits match its index, as
        Assignment, section "Service period", states. The cases in which
        the scheme can still miss the share are listed there.
-     - ``asg_resume_fairness``
-     - planned
+     - ``asg_share_vl``, ``top_fair_share``,
+       ``top_fair_share_random``
+     - partly covered, fails with random weights, known issue
+       (``top_fair_share_random``)
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -138,15 +147,15 @@ unit documents. The test plan lists every test with its unit.
        report is corrected by the grants of the used maps of the later
        frames. A record more than three frames behind is treated as
        corrupted.
-     - ``rpt_frame_tag_subtract``
-     - planned
+     - ``rpt_tag``, ``rpt_tag_iv``
+     - passes
    * - 12
      - Burst records carried no frame number, so after one lost burst
        each record took the verdict of the next frame's expected burst.
      - high
      - Burst records and expected-burst entries carry the frame tag, and
        records are matched on frame, ONU and start word.
-     - ``mon_frame_tag_match``
+     - ``mon_frame_tag_match`` (planned)
      - not built yet (lr_mon)
    * - 13
      - A quiet-window or PLOAM request taken by a job whose map was then
@@ -155,7 +164,7 @@ unit documents. The test plan lists every test with its unit.
      - The request is held until the cut-off and removed only when the
        map that carried it was used. Otherwise the next job takes it
        again.
-     - ``qwn_discarded_request``
+     - ``qwn_discarded_request`` (planned)
      - not built yet (lr_qwn)
    * - 14
      - With two quiet windows in one frame, a cluster moved in front of
@@ -165,7 +174,7 @@ unit documents. The test plan lists every test with its unit.
        obstacle, windows included, and lr_qwn checks a request together
        with the windows already accepted for the frame (Planning, section
        "Quiet windows").
-     - ``bpl_two_windows``
+     - ``bpl_two_windows`` (planned)
      - not built yet (lr_qwn)
    * - 15
      - Just after a flip, the old active fallback region becomes standby
@@ -176,8 +185,10 @@ unit documents. The test plan lists every test with its unit.
      - lr_map drives ``map_standby_busy`` while the standby region is in
        emission or replay, and a fallback-build job of that port waits
        for it (Maps, section "Region ownership").
-     - ``top_standby_busy``
-     - planned
+     - ``arb_directed_vl``, ``map_directed_vl``, top-level case
+       ``top_standby_busy`` planned
+     - partly covered, the top-level case with a stalled framer is
+       missing
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit
@@ -191,7 +202,7 @@ unit documents. The test plan lists every test with its unit.
        software removes its allocations with a commit, which is accepted
        because disabling is a short-term measure.
      - ``top_onu_disable``
-     - planned
+     - passes
    * - 17
      - A status record transferred at the same edge that samples a strobe
        had no defined side of the barrier, so the model and the block
@@ -200,8 +211,10 @@ unit documents. The test plan lists every test with its unit.
      - A transfer at the edge that samples the strobe counts as after the
        strobe, for status records, APB writes and the end-of-map
        descriptor alike (interface specification, "Ordering contract").
-     - ``top_strobe_edge``
-     - planned
+     - ``top_report_during_pass1``, ``rpt_random_s1``,
+       ``rpt_random_s2_resets``, ``top_commit_boundary``
+     - partly covered, the top-level case ``top_strobe_edge`` for
+       APB writes is planned
    * - 18
      - A spread-8 allocation with assured words reports in its first grant
        of frame f, and its seven later anchored grants of frame f drain
@@ -213,7 +226,7 @@ unit documents. The test plan lists every test with its unit.
        last descriptor of the frame in start-word order, so that the
        report describes the queue after every grant of frame f. Planning
        still places it on the first descriptor.
-     - ``rpt_frame_tag_subtract``
+     - ``rpt_frame_tag_subtract`` (planned)
      - open
    * - 19
      - A burst profile with zero overhead lets two bursts of one ONU touch,
@@ -224,7 +237,7 @@ unit documents. The test plan lists every test with its unit.
      - Proposed: the admission check rejects a valid entry whose profile
        has zero overhead. Until then the interface specification requires
        every profile in use to have an overhead of at least one word.
-     - ``top_zero_overhead``
+     - ``top_zero_overhead`` (planned)
      - open
    * - 20
      - A burst record of frame f accepted just before FS(f+2) waits behind
@@ -237,7 +250,7 @@ unit documents. The test plan lists every test with its unit.
        the ingest FIFO, and lr_mon closes the expected bursts of frame f
        when the barrier of FS(f+2) leaves, so that verdicts follow the
        pin-level rule of the interface specification.
-     - ``mon_frame_tag_match``
+     - ``mon_frame_tag_match`` (planned)
      - open, not built yet (lr_mon)
    * - 21
      - Jobs run one frame ahead of the maps they build, so a checker that
@@ -248,8 +261,9 @@ unit documents. The test plan lists every test with its unit.
      - The interface specification states that a DBA cycle beginning with
        frame n covers the maps used for frames n+1 to n+L ("Frame
        numbering").
-     - ``top_max_rate_cycle``
-     - planned
+     - maximum-rate check of the framer model in every top-level
+       test
+     - partly covered, DBA cycles of 1 to 3 frames only
    * - 22
      - A quiet-window grant has no overhead, and the map entry and replay
        record cannot tell it from a PLOAM grant inside a regular burst.
@@ -262,5 +276,5 @@ unit documents. The test plan lists every test with its unit.
        its first word and no expected burst, and the upstream framer sends
        no burst record for it (interface specification, "Timeline
        events"). The shared formats do not have the bit yet.
-     - ``bpl_two_windows``
+     - ``bpl_two_windows`` (planned)
      - open, not built yet (lr_qwn, lr_tln, lr_mon)

@@ -10,13 +10,87 @@ models, and compare every map with the model's prediction descriptor by
 descriptor. The hardest units also have testbenches of their own. Every
 test is self-checking, runs on a fixed seed, and is registered in the
 test table of its area, so that ``make test`` runs it under Verilator
-with assertions on and, where the table says so, under Icarus.
+with the bound checkers on and, where the table says so, under Icarus.
 
-Each row below names the planned test, the unit it exercises, and its
-status. A status is "planned" until the test exists and "not built yet"
-while a unit that it needs is missing. The tests are listed here before
-they are written, and the status column is brought up to date as they
-land.
+A test whose table status is "known" still runs in ``make test``. Its
+failure is reported as a known issue and does not fail the run. You can
+print every registered test with its status by running
+``python3 scripts/run_tests.py --list``.
+
+Each row below names the registered tests that cover a case and their
+status. A status is "passes" when the tests pass in ``make test``, "known
+issue" when a test fails and is listed as one, "planned" while no test
+exists, and "not built yet" while a unit that the test needs is missing.
+
+Registered tests
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 58 28
+
+   * - Unit
+     - Tests
+     - Status
+   * - lr_arb
+     - ``arb_directed_vl``, ``arb_random_s1_vl`` to ``arb_random_s3_vl``,
+       ``arb_saturate_s1_vl``, ``arb_saturate_s2_vl``, ``arb_reset_s1_vl``,
+       ``arb_reset_s2_vl``, and under Icarus ``arb_directed_iv``,
+       ``arb_random_s1_iv``, ``arb_saturate_s1_iv``, ``arb_reset_s1_iv``
+     - passes in ``make test``
+   * - lr_asg
+     - ``asg_directed_vl``, ``asg_random_vl``, ``asg_share_vl``,
+       ``asg_directed_iv``, ``asg_random_iv``
+     - passes in ``make test``
+   * - lr_asg
+     - ``asg_remainder_vl``
+     - known issue
+   * - lr_bpl
+     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
+     - passes in ``make test``
+   * - lr_spram
+     - ``spram_behav_vl``, ``spram_macro_vl``, ``spram_behav_iv``,
+       ``spram_macro_iv``
+     - passes in ``make test``
+   * - lr_csr
+     - ``csr_regs_vl``, ``csr_admit_vl``, ``csr_flip_vl``,
+       ``csr_random_vl``, and at the small size ``csr_small_regs_vl``,
+       ``csr_small_admit_vl``, ``csr_small_flip_vl``,
+       ``csr_small_random_vl``, ``csr_small_all_vl``,
+       ``csr_small_regs_iv``, ``csr_small_admit_iv``,
+       ``csr_small_flip_iv``, ``csr_small_random_iv``
+     - passes in ``make test``
+   * - lr_map
+     - ``map_directed_vl``, ``map_race_vl``, ``map_random_s1_vl`` to
+       ``map_random_s3_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``
+     - passes in ``make test``
+   * - lr_rpt
+     - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
+       ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
+       ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``, and
+       under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
+       ``rpt_fifo_full_iv``, ``rpt_drop_iv``, ``rpt_hold_iv``,
+       ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``
+     - passes in ``make test``
+   * - reference model
+     - ``model_selfcheck_vl``, ``model_selfcheck_iv``
+     - passes in ``make test``
+   * - top
+     - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
+       ``top_no_fallback``, ``top_commit_traffic``,
+       ``top_commit_boundary``, ``top_report_during_pass1``,
+       ``top_early_cutoff``, ``top_onu_disable``, ``top_reset_traffic``,
+       ``top_fair_share``
+     - passes in ``make test``
+   * - top
+     - ``top_fair_share_random``
+     - known issue
+   * - top
+     - ``top_no_fallback_2000``, run by ``make longrun``
+     - result not yet recorded
+
+No unit tests exist for lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq,
+because these units are not built yet.
 
 Corner cases
 ============
@@ -35,55 +109,62 @@ the expected outcome of each under "Concurrent requests".
    * - A commit requested in the cycle of a DBA-cycle boundary, at a
        one-frame and a multi-frame DBA cycle. The flip must come at a
        later boundary and the job of the flip frame must use the new bank.
-     - ``csr_commit_boundary``, ``top_commit_boundary``
+     - ``csr_flip_vl``, ``top_commit_boundary``
      - lr_csr, top
-     - planned
+     - passes
    * - A report written to an allocation while pass 1 of its port reads
        it, in the cycles just before, at and after the read. The report
        must apply to the next job only.
-     - ``rpt_read_collision``, ``top_report_during_pass1``
+     - ``top_report_during_pass1``, unit case ``rpt_read_collision``
+       planned
      - lr_rpt, top
-     - planned
+     - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement``
+     - ``bpl_window_placement`` (planned)
      - lr_bpl, lr_qwn
      - not built yet (lr_qwn)
    * - An early cut-off while the job is queued and while it is in
        pass 1. The barrier must be released and the following frames must
        match the model.
-     - ``top_barrier_release``
-     - lr_arb, top
-     - planned
+     - ``top_early_cutoff``, ``arb_directed_vl``, ``rpt_drop``
+     - lr_arb, lr_rpt, top
+     - passes
    * - An early cut-off while the job is in passes 2 and 3, in pass 4,
        while lr_bpl plans, while the map is emitted, and with the
        end-of-map at the edge that samples the cut-off. The fallback map
        must follow, and the discarded map must leave no trace in the
        timeline, counters or reports.
-     - ``top_early_cutoff``
+     - ``top_early_cutoff``, ``map_directed_vl``, ``map_race_vl``
      - lr_map, top
-     - planned
+     - passes
    * - An ONU deactivated with grants in a built map, in a map being
        emitted, and as the only ONU of a fallback map.
-     - ``top_onu_disable``
+     - ``top_onu_disable``, ``map_directed_vl``
      - lr_map, top
-     - planned
+     - passes
    * - Reset asserted in mid-traffic on every stream, with the framers
        reset with the block.
-     - ``top_reset_traffic``
-     - top
-     - planned
+     - ``top_reset_traffic``, ``arb_reset_s1_vl``, ``map_reset_s1_vl``,
+       ``rpt_random_s2_resets``
+     - lr_arb, lr_map, lr_rpt, top
+     - passes
    * - An APB register access, an APB table access and a status record
        offered in the first cycle after reset ends. The register access
        must complete, and the others must wait for initialization.
-     - ``top_reset_first_access``
-     - top
-     - planned
+     - ``top_reset_traffic``, ``csr_regs_vl``, ``rpt_first``
+     - lr_csr, lr_rpt, top
+     - passes
+
+``top_reset_traffic`` makes the register access after its first reset
+and the table access after its second, each with a status record, so the
+two accesses are never offered in the same cycle.
 
 Design review rows
 ==================
 
-Every row of the design review has a test or run.
+Every row of the design review has a test or run, or names the planned
+one.
 
 .. list-table::
    :header-rows: 1
@@ -97,170 +178,230 @@ Every row of the design review has a test or run.
    * - 1
      - every used map complete before its cut-off, no trace of a
        discarded map
-     - ``top_early_cutoff``
+     - ``top_early_cutoff``, ``map_race_vl``
      - lr_map, top
-     - planned
+     - passes
    * - 2
-     - every frame-start barrier released within a bound, normal frames
-       after a dropped job
-     - ``top_barrier_release``
-     - lr_arb, top
-     - planned
+     - every frame-start barrier released by two cycles after its
+       cut-off and never more often than set, normal frames after a
+       dropped job
+     - ``top_early_cutoff``, ``rpt_drop``, assertions
+       ``a_release_once`` and ``a_release_by_co`` of the lr_arb checker
+     - lr_arb, lr_rpt, top
+     - passes
+   * - 3
+     - a fallback-build job that waits for ``bpl_busy``
+     - ``arb_directed_vl``
+     - lr_arb
+     - passes
    * - 3
      - a fallback build that follows another port's pass 4, both maps
        equal to the model
-     - ``top_fallback_order``
+     - ``top_fallback_order`` (planned)
      - lr_arb, top
      - planned
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
-     - ``bpl_window_placement``
+     - ``bpl_window_placement`` (planned)
      - lr_bpl, lr_qwn
      - not built yet (lr_qwn)
    * - 5, 10
-     - full table with the grant limit binding, equal and unequal
-       weights, deficit saturation
-     - ``asg_resume_fairness``
-     - lr_asg
-     - planned
+     - full table with the grant limit binding, weights 10 and 1 and
+       weights 1 to 8, deficit saturation
+     - ``asg_share_vl``, ``top_fair_share``, ``asg_directed_vl``
+     - lr_asg, top
+     - passes
+   * - 10
+     - full table with random weights from 1 to 255
+     - ``top_fair_share_random``
+     - lr_asg, top
+     - known issue
    * - 6
      - class weight sum far above the class words
-     - ``asg_remainder_carry``
+     - ``asg_remainder_vl``
      - lr_asg
-     - planned
+     - known issue
    * - 7
      - event storm under traffic that overflows the queue, overflow
        interrupt seen, no fallback map
-     - ``top_evq_storm``
+     - ``top_evq_storm`` (planned)
      - lr_evq, lr_mon, top
      - not built yet (lr_evq, lr_mon)
    * - 8, 16
-     - ONU disabled before the frame start, in a built map, in an
+     - ONU disabled after the frame start, in a built map, in an
        emitting map and as the only ONU of a fallback map
-     - ``top_onu_disable``
+     - ``top_onu_disable``, ``map_directed_vl``
      - lr_map, top
-     - planned
+     - passes
    * - 9
      - cell count against the limit
-     - synth cell count by ``make synth``
+     - cell count of ``make synth``
      - whole design
-     - planned
-   * - 11, 18
-     - reports tagged 0 to 5 frames behind the newest used frame, and
-       reports of spread and split allocations
-     - ``rpt_frame_tag_subtract``
+     - known issue
+   * - 11
+     - reports one frame behind the newest used frame, of the newest
+       used frame and four frames behind
+     - ``rpt_tag``, ``rpt_tag_iv``
      - lr_rpt
-     - planned
+     - passes
    * - 12
      - a lost burst followed by records of the next frame
-     - ``mon_frame_tag_match``
+     - ``mon_frame_tag_match`` (planned)
      - lr_mon
      - not built yet (lr_mon)
    * - 13
      - a window and a PLOAM request taken by a job whose map is
        discarded, then carried by a used map
-     - ``qwn_discarded_request``
+     - ``qwn_discarded_request`` (planned)
      - lr_qwn
      - not built yet (lr_qwn)
    * - 14
      - two windows in one frame with a cluster between them
-     - ``bpl_two_windows``
+     - ``bpl_two_windows`` (planned)
      - lr_bpl, lr_qwn
      - not built yet (lr_qwn)
    * - 15
+     - a fallback-build job that waits for the standby region, and a
+       fallback build that waits while the old fallback region is read
+     - ``arb_directed_vl``, ``map_directed_vl``
+     - lr_arb, lr_map
+     - passes
+   * - 15
      - a flip while the old fallback map is still emitted to a stalled
        framer, followed at once by another commit
-     - ``top_standby_busy``
+     - ``top_standby_busy`` (planned)
      - lr_map, lr_arb, top
      - planned
    * - 17
+     - status records at the edge that samples a strobe, and a COMMIT
+       write at the edge that samples a boundary frame start
+     - ``top_report_during_pass1``, ``rpt_random_s1``,
+       ``rpt_random_s2_resets``, ``top_commit_boundary``
+     - lr_rpt, lr_csr, top
+     - passes
+   * - 17
      - status records and APB writes at the edge that samples a strobe
-     - ``top_strobe_edge``
+       in one top-level case
+     - ``top_strobe_edge`` (planned)
      - lr_rpt, top
      - planned
+   * - 18
+     - reports of spread and split allocations
+     - ``rpt_frame_tag_subtract`` (planned)
+     - lr_rpt, lr_bpl
+     - planned, fix open
    * - 19
      - two bursts of one ONU with a zero-overhead profile
-     - ``top_zero_overhead``
+     - ``top_zero_overhead`` (planned)
      - lr_csr, top
-     - planned
+     - planned, fix open
    * - 20
      - burst records of frame f accepted just before FS(f+2) while the
        frame-start barrier is held by a long job backlog
-     - ``mon_frame_tag_match``
+     - ``mon_frame_tag_match`` (planned)
      - lr_mon, lr_rpt
      - not built yet (lr_mon)
    * - 21
-     - maximum rate over DBA cycles of 1, 3 and 8 frames, across a flip
-       that changes the cycle length
-     - ``top_max_rate_cycle``
+     - maximum rate over DBA cycles of 1 to 3 frames, with the cycle
+       length changed at each commit
+     - maximum-rate check of the framer model in every top-level test,
+       ``top_commit_traffic``
+     - lr_asg, top
+     - passes
+   * - 21
+     - maximum rate over a DBA cycle of 8 frames, across a flip that
+       changes the cycle length
+     - ``top_max_rate_cycle`` (planned)
      - lr_asg, top
      - planned
    * - 22
      - the map entry, replay record and timeline events of a quiet window
-     - ``bpl_two_windows``
+     - ``bpl_two_windows`` (planned)
      - lr_bpl, lr_tln
      - not built yet (lr_qwn, lr_tln)
+
+``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
+weight 255 share 390 words per frame and get equal words, but only about
+8,000 of the 15,600 words of 40 frames are granted, because the banked
+credit fractions and the carried remainder stay reserved.
+``top_fair_share_random`` fails because random weights give the phase
+groups of the service period unequal weight sums (Assignment, section
+"Service period"). The model predicts the same maps as the block, so the
+miss follows from the scheme rather than from the RTL.
 
 Targets
 =======
 
-The targets are the requirements' figures. Each test measures its figure
-and fails when it is not met.
+The targets are the requirements' figures. Each test or run measures its
+figure against the target, and a test fails when it is not met. Two targets are missed: the cell count and,
+with random weights, the share.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 22 18 20
+   :widths: 30 18 14 38
 
    * - Target
      - Test or run
      - Make target
-     - Status
+     - Result
    * - Every map written to the map SRAM within 40,000 cycles of its frame
        start, all four ports loaded, arbitrary phases and all frame starts
        in one cycle
      - ``top_build_time``
      - ``make test``
-     - planned
+     - met. The worst end-of-map was offered 10,883 cycles after its
+       frame start
    * - No fallback map in 2,000 frames with a full table and every port
        oversubscribed 2:1
-     - ``top_no_fallback``
-     - ``make test``
-     - planned
+     - ``top_no_fallback``, ``top_no_fallback_2000``
+     - ``make test``, ``make longrun``
+     - 40 frames per port pass in ``make test``. The 2,000-frame result
+       of ``make longrun`` is not yet recorded
    * - Saturated non-assured and best-effort allocations within 0.5% of
        their ideal weighted share over 64 DBA cycles, the share computed
        exactly by the model
      - ``top_fair_share``
      - ``make test``
-     - planned
+     - met with weights 10 and 1 by index half (worst error 0.000%) and
+       weights 1 to 8 by index (worst error 0.055%)
+   * - The same share target with random weights from 1 to 255 on one
+       port
+     - ``top_fair_share_random``
+     - ``make test``
+     - missed, known issue. The worst error is 4.9%, and 1,022 of the
+       1,024 allocations are outside 0.5%. The model predicts the same
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
-     - synth cell count
+     - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - planned
+     - missed, known issue. 182,005 standard cells and 228 macros. No
+       per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
-     - ``make synth``, ``make pnr``
-     - planned
+     - ``make pnr``
+     - not measured, because ``make pnr`` was not run to completion and
+       no post-layout timing exists
    * - 90% of lines and branches, and every cover point below hit
      - coverage run
      - ``make coverage``
-     - planned
+     - not measured, because ``make coverage`` does not exist yet
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
-than the ten-minute budget of ``make test`` allows. Where it runs is not
-yet decided.
+than the ten-minute budget of ``make test`` allows. It is registered in
+its own table as ``top_no_fallback_2000`` and runs with ``make longrun``.
 
 Formal proofs
 =============
 
-SymbiYosys proves these properties at two ports and eight allocations.
-Each is also written as a concurrent assertion in the unit's bound checker
-and runs in simulation.
+SymbiYosys checks these properties with ``make formal``, which fails
+unless every task of every proof ends in PASS. The lr_arb proof is
+complete. The lr_bpl and lr_map proofs are bounded and say nothing about
+traces longer than their depth. ``make formal`` does not run in CI yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 22 14 18
+   :widths: 40 24 12 24
 
    * - Property
      - Proof
@@ -268,25 +409,39 @@ and runs in simulation.
      - Status
    * - No burst window overlaps another or crosses the frame end, and a
        plan stays within the grant and burst limits
-     - ``bpl_plan_formal``
+     - ``lr_bpl_plan_bmc22.sby``, two ports and eight allocations
      - lr_bpl
-     - planned
+     - passes to depth 22 only
    * - A used map is emitted whole, with end-of-map on its last
        descriptor and nothing after it
-     - ``map_emission_formal``
+     - ``lr_map_emit_bmc20.sby``, two ports, eight ONUs and regions of
+       four entries
      - lr_map
-     - planned
+     - passes to depth 20 only
    * - Every slice request is granted within one pass plus the number of
        requesters
-     - ``arb_latency``
+     - ``lr_arb_latency.sby`` (``abc pdr``), two ports and eight
+       allocations
      - lr_arb
-     - planned
+     - passes, full proof
+
+At the full size the lr_arb bound comes to 1,035 cycles. The lr_arb and
+lr_bpl properties are also written as concurrent assertions in the bound
+checkers and run in simulation. Several lr_map emission properties, such
+as the end-of-map on the last descriptor only, are checked only by the
+proof, and in simulation by the framer model of the top-level testbench.
+The formal proofs README lists each property with its bound-checker
+assertion, or says that it has none.
 
 Cover points
 ============
 
-The cover points are collected in the bound checkers and the top-level
-testbench, and ``make coverage`` reports every one that was not hit.
+The cover points are to be collected in the bound checkers and the
+top-level testbench, and ``make coverage`` is to report every one that was
+not hit. Neither exists yet, so no cover point below is counted. Several
+conditions are reached by directed tests named above (for example a job
+dropped at the cut-off in ``arb_directed_vl``), but a directed case does
+not count as a cover point.
 
 .. list-table::
    :header-rows: 1
@@ -452,3 +607,30 @@ testbench, and ``make coverage`` reports every one that was not hit.
      - an event is dropped on a full queue and the overflow flag is set
      - lr_evq
      - not built yet
+
+Not yet covered
+===============
+
+These planned tests do not exist yet:
+
+* ``top_fallback_order``, a fallback build timed right after another
+  port's pass 4 (design review row 3);
+* ``top_standby_busy``, a flip while the old fallback map is still emitted
+  to a stalled framer (row 15);
+* ``top_strobe_edge``, status records and APB writes at a strobe edge in
+  one top-level case (row 17);
+* ``top_barrier_release``, a dropped job with a full ingest FIFO at top
+  level (row 2, whose fix ``top_early_cutoff`` and ``rpt_drop`` already
+  check);
+* ``top_zero_overhead`` (row 19) and ``rpt_frame_tag_subtract`` for spread
+  and split allocations (row 18), whose fixes are still open;
+* ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
+* ``rpt_read_collision``, the report-during-pass-1 case at unit level;
+* every test of lr_qwn, lr_mon, lr_tln, lr_evq and lr_tme, which are not
+  built yet;
+* every cover point of the table above, because no test counts them.
+
+The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither
+``make formal`` nor coverage runs in CI. The surviving lr_asg mutant M022
+is waived without a proof of equivalence, which is listed as a known
+issue in the mutant waivers.
