@@ -755,7 +755,7 @@ module lr_csr #(
           end
         end
       end
-
+      wire [2:0] status_phase = commit_phase(state_q);
       // read the port registers
       always @(*) begin
         rdata = 32'd0;
@@ -772,7 +772,7 @@ module lr_csr #(
           W_EVENT_EN: rdata[15:0] = view[LR_PCFG_EVEN_LSB+:16];
           W_TM_PROBE: rdata[19:0] = {view[LR_PCFG_TMPER_LSB+:4], view[LR_PCFG_TMSIZE_LSB+:16]};
           W_TM_HIGH: rdata[7:0] = view[LR_PCFG_TMHIGH_LSB+:8];
-          W_COMMIT_STATUS: rdata[5:0] = {result_q, commit_phase(state_q), pending[p]};
+          W_COMMIT_STATUS: rdata[5:0] = {result_q, status_phase, pending[p]};
           W_COMMIT_DETAIL: rdata = {total_q, 2'd0, fail_index_q, rule_q};
           W_FRAME: rdata[22:0] = {index_q, tag_q, frame_q};
           W_BANK: rdata[0] = bank_q;
