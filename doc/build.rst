@@ -195,8 +195,8 @@ Mutants
 
 The mutant table and its scripts are described in the Mutants guide next
 to the table in ``dv/mutants``. ``make mutants`` closes with
-``N passed, N failed``, where passed means killed, and fails on a survivor
-that is not waived.
+``N killed, N waived, N not killed`` and fails on a survivor that is not
+waived.
 
 CI
 --
@@ -205,4 +205,5 @@ CI
 input. It checks the tools, then runs ``make lint``, ``make elab`` and
 ``make test``, and ``make mutants`` once the mutant table has rows. Every
 target runs even when an earlier one fails, and the script fails at the end
-when any of them failed.
+when any of them failed. A passing run closes with the summary line of
+``make test``.

@@ -160,7 +160,7 @@ def main():
         count = sum(1 for row in rows if row["class"] == kind)
         print(f"{kind}: {count} rows")
     print(f"{len(waived)} waived survivors")
-    print(f"{len(killed)} passed, {len(failed) + len(waived)} failed")
+    print(f"{len(killed)} killed, {len(waived)} waived, {len(failed)} not killed")
     return 1 if failed else 0
 
 
