@@ -87,7 +87,7 @@ Registered tests
      - known issue
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
-     - result not yet recorded
+     - passes in ``make longrun``
 
 No unit tests exist for lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq,
 because these units are not built yet.
@@ -355,8 +355,11 @@ with random weights, the share.
        oversubscribed 2:1
      - ``top_no_fallback``, ``top_no_fallback_2000``
      - ``make test``, ``make longrun``
-     - 40 frames per port pass in ``make test``. The 2,000-frame result
-       of ``make longrun`` is not yet recorded
+     - 40 frames per port pass in ``make test``. ``make longrun`` compared
+       8,025 maps with the model and saw no fallback map, but the drifting
+       phases gave the ports 2,000, 2,012, 1,976 and 2,037 frames, so one
+       port fell short of 2,000. The worst end-of-map came 13,873 cycles
+       after its frame start
    * - Saturated non-assured and best-effort allocations within 0.5% of
        their ideal weighted share over 64 DBA cycles, the share computed
        exactly by the model

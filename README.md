@@ -73,6 +73,7 @@ checkers.
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,883 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
+| Same, long run | none in 2,000 frames | none in 8,025 maps, all equal to the model; the drifting phases gave the ports 2,000, 2,012, 1,976 and 2,037 frames; worst end-of-map 13,873 cycles after frame start (`top_no_fallback_2000`) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles | within 0.5% | 0.000% and 0.055% worst with index-patterned weights (`top_fair_share`); 4.9% with random weights (`top_fair_share_random`, known issue) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,187 (`asg_directed_vl`) | `make test` |
 | Standard cells after synthesis, macros excluded | 120,000 | 182,005, with 228 macros (known issue) | `make synth` |
@@ -94,8 +95,8 @@ checkers.
 - Small quanta: `asg_remainder_vl` fails two efficiency checks. With 400 allocations of weight 255
   sharing 390 words, shares are equal but only about half of the words are granted, because banked
   credit fractions and the carried remainder stay reserved.
-- The 2,000-frame no-fallback target is measured by `make longrun` outside CI; its result is not
-  recorded in this release.
+- `make longrun` runs outside CI, and its drifting port phases left one port at 1,976 frames,
+  short of the 2,000 the target names.
 - The admission check reserves no burst overhead, descriptor or burst for ONUs that have only
   assured allocations, so pass 2 can cut assured words of an admitted table.
 - A burst profile with zero overhead is not rejected by the admission check, although the
