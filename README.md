@@ -82,11 +82,10 @@ checkers.
 
 ## Known issues
 
-- Cell count: `make synth` counts 182,005 standard cells against the 120,000 limit. The largest
-  units are `lr_csr` (about 55,000, mostly the port configuration flops and the register read
-  mux), `lr_rpt` (about 45,000, the read-modify-write buffers), `lr_bpl` (about 33,000, the per-ONU
-  tail table in flops), `lr_asg` and `lr_map` (about 32,000 each). No per-allocation state is in
-  flops.
+- Cell count: `make synth` counts 182,005 standard cells against the 120,000 limit. A per-unit
+  synthesis made outside the make targets ranks `lr_csr` first (the port configuration flops and
+  the register read mux), then `lr_rpt` (the read-modify-write buffers), `lr_bpl` (the per-ONU
+  tail table in flops), `lr_asg` and `lr_map`. No per-allocation state is in flops.
 - Timing at 400 MHz is not shown: `make pnr` has not been run to completion, and no timing figure
   comes from a make target.
 - Shares with random weights: `top_fair_share_random` fails (worst error 4.9%) because the phase
