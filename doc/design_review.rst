@@ -123,7 +123,7 @@ test with its unit.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
      - cell count of ``make synth``
-     - fails, known issue (182,005 cells against 120,000)
+     - fails, known issue (182,613 cells against 120,000)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut

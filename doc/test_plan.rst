@@ -377,7 +377,7 @@ with random weights, the share.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 182,005 standard cells and 228 macros. No
+     - missed, known issue. 182,613 standard cells and 228 macros. No
        per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners

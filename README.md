@@ -76,13 +76,13 @@ checkers.
 | Same, long run | none in 2,000 frames | none in 8,025 maps, all equal to the model; the drifting phases gave the ports 2,000, 2,012, 1,976 and 2,037 frames; worst end-of-map 13,873 cycles after frame start (`top_no_fallback_2000`) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles | within 0.5% | 0.000% and 0.055% worst with index-patterned weights (`top_fair_share`); 4.9% with random weights (`top_fair_share_random`, known issue) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,187 (`asg_directed_vl`) | `make test` |
-| Standard cells after synthesis, macros excluded | 120,000 | 182,005, with 228 macros (known issue) | `make synth` |
+| Standard cells after synthesis, macros excluded | 120,000 | 182,613, with 228 macros (known issue) | `make synth` |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations | `make formal` |
 | Mutants killed | every drawn row | 19 of the 21 rows drawn so far killed, 2 waived | `make mutants` |
 
 ## Known issues
 
-- Cell count: `make synth` counts 182,005 standard cells against the 120,000 limit. A per-unit
+- Cell count: `make synth` counts 182,613 standard cells against the 120,000 limit. A per-unit
   synthesis made outside the make targets ranks `lr_csr` first (the port configuration flops and
   the register read mux), then `lr_rpt` (the read-modify-write buffers), `lr_bpl` (the per-ONU
   tail table in flops), `lr_asg` and `lr_map`. No per-allocation state is in flops.
