@@ -111,9 +111,8 @@ checkers.
   depth 20; several of their properties have no concurrent SVA twin in the unit checkers yet.
   Formal and coverage are not part of CI, and line and branch coverage has not been measured.
 - Planned tests not written yet: the timed fallback-build order at the top level, the standby
-  region at the top level, strobe-edge transfers as a test of their own, zero-overhead profiles,
-  barrier release within a bound, and an access in the first cycle after reset at the top level
-  (partly covered by `top_reset_traffic`).
+  region with a stalled framer at the top level, strobe-edge APB writes as a test of their own,
+  zero-overhead profiles, and a dropped job with a full ingest FIFO at the top level.
 - The `lr_map` unit testbench runs under Verilator only.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
