@@ -185,7 +185,7 @@ module lr_spram_tb;
 
   lr_spram_check #(
       .DEPTH(512),
-      .WIDTH(54),
+      .WIDTH(55),
       .SEED(3),
       .MACRO_DEPTH(256),
       .MACRO_WIDTH(64)

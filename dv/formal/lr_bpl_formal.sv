@@ -52,7 +52,7 @@ module lr_bpl_formal #(
   wire [1:0] bpl_wr_port;
   wire bpl_wr_kind;
   wire [8:0] bpl_wr_addr;
-  wire [53:0] bpl_wr_data;
+  wire [54:0] bpl_wr_data;
   wire bpl_done;
   wire [1:0] bpl_done_port;
   wire bpl_done_kind;

@@ -12,7 +12,7 @@ module lr_map_formal #(
     input wire plan_kind,
     input wire bpl_wr_en,
     input wire [8:0] bpl_wr_addr,
-    input wire [53:0] bpl_wr_data,
+    input wire [54:0] bpl_wr_data,
     input wire bpl_done,
     input wire [9:0] bpl_done_len,
     input wire bpl_done_ok,
@@ -23,9 +23,9 @@ module lr_map_formal #(
     input wire [NPORT-1:0] map_rp_ready
 );
 
-  localparam integer ME_W = 54;
+  localparam integer ME_W = 55;
   localparam integer GD_W = 47;
-  localparam integer RP_W = 59;
+  localparam integer RP_W = 60;
   localparam integer AW = $clog2(NGRANT);
   localparam integer OW = $clog2(NONU);
 

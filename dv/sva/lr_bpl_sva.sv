@@ -18,7 +18,7 @@ module lr_bpl_sva #(
     input logic bpl_busy,
     input logic bpl_wr_en,
     input logic [8:0] bpl_wr_addr,
-    input logic [53:0] bpl_wr_data,
+    input logic [54:0] bpl_wr_data,
     input logic bpl_done,
     input logic bpl_done_kind,
     input logic [9:0] bpl_done_len,

@@ -1,7 +1,7 @@
 // Map region, emission and replay checks
 module lr_map_sva #(
     parameter integer GD_W   = 47,
-    parameter integer RP_W   = 59,
+    parameter integer RP_W   = 60,
     parameter integer ADDR_W = 9
 ) (
     input logic clk,

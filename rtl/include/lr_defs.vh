@@ -115,7 +115,7 @@ localparam [0:0] LR_TL_RESET = 1'b0;
 localparam [0:0] LR_TL_ENABLE = 1'b1;
 
 // map region entry, written by lr_bpl and read by lr_map
-localparam integer LR_ME_W = 54;
+localparam integer LR_ME_W = 55;
 localparam integer LR_ME_ALLOC_LSB = 0;
 localparam integer LR_ME_START_LSB = 10;
 localparam integer LR_ME_SIZE_LSB = 26;
@@ -123,11 +123,12 @@ localparam integer LR_ME_PROF_LSB = 42;
 localparam integer LR_ME_RREQ = 44;
 localparam integer LR_ME_PLOAM = 45;
 localparam integer LR_ME_ONU_LSB = 46;
+localparam integer LR_ME_WINDOW = 54;
 
 // replayed descriptor, a map entry with its frame tag and a last flag
-localparam integer LR_RP_W = 59;
-localparam integer LR_RP_FTAG_LSB = 54;
-localparam integer LR_RP_LAST = 58;
+localparam integer LR_RP_W = 60;
+localparam integer LR_RP_FTAG_LSB = 55;
+localparam integer LR_RP_LAST = 59;
 
 // grant record from lr_asg to lr_bpl, regular and anchored words of one allocation
 localparam integer LR_GR_W = 57;
@@ -140,6 +141,17 @@ localparam integer LR_GR_SPREAD_LSB = 52;
 localparam integer LR_GR_RREQ = 54;
 localparam integer LR_GR_PLOAM = 55;
 localparam integer LR_GR_WINDOW = 56;
+
+// quiet windows and PLOAM grants
+localparam integer LR_PLOAM_WORDS = 12;
+localparam integer LR_QW_MAX = 2;
+localparam integer LR_QWE_W = 43;
+localparam integer LR_QWE_VALID = 0;
+localparam integer LR_QWE_ALLOC_LSB = 1;
+localparam integer LR_QWE_START_LSB = 11;
+localparam integer LR_QWE_LEN_LSB = 27;
+localparam integer LR_QF_W = 1;
+localparam integer LR_QF_PLOAM = 0;
 
 // job kinds
 localparam [0:0] LR_JOB_MAP = 1'b0;
@@ -166,6 +178,22 @@ localparam integer LR_RPT_NREQ = 3;
 localparam integer LR_RPT_REQ_INGEST = 0;
 localparam integer LR_RPT_REQ_GRANT = 1;
 localparam integer LR_RPT_REQ_SWEEP = 2;
+
+// unit register targets behind lr_csr
+localparam integer LR_UR_NTGT = 3;
+localparam integer LR_UR_QWN = 0;
+localparam integer LR_UR_EVQ = 1;
+localparam integer LR_UR_MON = 2;
+localparam integer LR_UR_ADDR_W = 16;
+
+// event sources into lr_evq, one event per port and source in a cycle
+localparam integer LR_EVS_N = 6;
+localparam integer LR_EVS_CSR = 0;
+localparam integer LR_EVS_MAP = 1;
+localparam integer LR_EVS_QWN = 2;
+localparam integer LR_EVS_MON = 3;
+localparam integer LR_EVS_ALARM = 4;
+localparam integer LR_EVS_RPT = 5;
 
 // event codes
 localparam integer LR_EV_W = 32;
