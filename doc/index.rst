@@ -36,6 +36,9 @@ Documents
      - the four passes, sharing, service period and grant records
    * - `Burst planning <planning.rst>`_
      - anchor clusters, regular bursts, obstacles and quiet windows
+   * - `Quiet windows and PLOAM requests <quiet_windows.rst>`_
+     - window and PLOAM request queues, the window check, removal at the
+       cut-off and events
    * - `Status ingest and report table <reports.rst>`_
      - ingest FIFO, barriers, report updates and demand
    * - `Map regions, emission and job arbitration <maps.rst>`_

@@ -1,0 +1,356 @@
+Quiet windows and PLOAM requests
+================================
+
+lr_qwn holds the quiet-window and PLOAM requests that you push over APB and
+hands them to the map jobs. A quiet window keeps a stretch of the upstream
+frame free of bursts, so that ONUs in discovery or ranging can answer in it,
+and carries one PLOAM grant at its first word. A PLOAM request asks for one
+PLOAM grant in an ONU's regular burst. Each port has its own window queue and
+PLOAM queue of four requests each, held in flops.
+
+A request waits in its queue until the first map job of its port that starts
+after it was written. That job takes it: a window request is checked against
+the frame space and the anchor clusters and either accepted into the map or
+rejected, and a PLOAM request is handed to the assignment engine. A taken
+request stays in the queue until the port's cut-off. It is removed when the
+map that carried it was used, and offered again to the next job when the map
+was discarded. Every removal raises an event.
+
+Serial-number and ranging windows are requested the same way. They differ
+only in the allocation and the length that you choose, and the block plans
+both alike, so a push carries no kind field.
+
+Report polling is not part of lr_qwn in this release. The poll decision and
+the poll age stay in the assignment engine (Assignment, section "Pass 2"),
+where the age is part of the two-phase entry state.
+
+Registers
+---------
+
+The registers sit in each port's register block. QW_START and QW_LENGTH hold
+the window that the next QW_PUSH queues. Fields not listed read as zero and
+ignore writes, and every register resets to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x68
+     - QW_START
+     - RW
+     - 0
+     - 15:0 START, first word of the window
+   * - 0x6C
+     - QW_LENGTH
+     - RW
+     - 0
+     - 15:0 LENGTH, length of the window in words
+   * - 0x70
+     - QW_PUSH
+     - WO
+     - 0
+     - 9:0 ALLOC, allocation of the window's PLOAM grant. A write queues
+       a window request of START, LENGTH and ALLOC. Reads zero
+   * - 0x74
+     - PLOAM_PUSH
+     - WO
+     - 0
+     - 9:0 ALLOC, allocation of the PLOAM grant. A write queues a PLOAM
+       request. Reads zero
+   * - 0x78
+     - REQ_STATUS
+     - RO
+     - 0
+     - 2:0 QW_LEVEL, 6:4 QW_TAKEN, 10:8 PLOAM_LEVEL, 14:12 PLOAM_TAKEN
+
+Writes honour the PSTRB byte lanes. For QW_START and QW_LENGTH the lanes
+whose strobe is clear keep the current value. For the two push registers they
+read as zero, so a push with PSTRB bit 1 clear names an allocation below 256.
+
+QW_LEVEL and PLOAM_LEVEL count the requests held in the port's queues,
+whatever their state, and a push counts from its done pulse on the unit
+register bus. QW_TAKEN and PLOAM_TAKEN count the requests that a job has taken
+and that wait for the port's cut-off. A read returns the counts of the cycle
+in which lr_csr forwards the access.
+
+.. list-table:: PSLVERR cases
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Access
+     - Condition
+   * - any
+     - offset 0x7C
+   * - write
+     - REQ_STATUS
+   * - write QW_PUSH
+     - the port's window queue holds four requests
+   * - write QW_PUSH
+     - LENGTH below ``LR_PLOAM_WORDS`` (12), START + LENGTH above 38,880,
+       or ALLOC not below the build's allocation count
+   * - write PLOAM_PUSH
+     - the port's PLOAM queue holds four requests, or ALLOC not below the
+       build's allocation count
+
+An access that completes with PSLVERR changes nothing and queues nothing.
+The conditions are checked on the register values after the byte lanes are
+merged.
+
+Request states
+--------------
+
+A request is in one of three states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Meaning
+   * - WAIT
+     - pushed, not yet visible to a job
+   * - READY
+     - visible to the next map job of the port
+   * - TAKEN
+     - taken by the running or last map job, held until the port's cut-off
+
+A push enters WAIT. Every request in WAIT moves to READY at each FS of the
+port. A push therefore reaches the job of FS(n) when its APB access completes
+at a rising edge before the one that samples ``frame_start`` for FS(n), as
+the interface specification's ordering contract states, and the job of
+FS(n+1) otherwise. Requests keep their push order within each queue, and
+"oldest first" below refers to that order.
+
+When a map job of the port starts, its PLOAM requests are taken at once and
+its window requests are checked as described below. A fallback-build job takes
+no request and plans no window.
+
+When the port's cut-off has decided about the map (``map_co_valid``), every
+TAKEN request of the port is either removed, when the map was used
+(``map_co_used``), or returned to READY for the next job, when it was
+discarded. A job that is dropped or aborted at the cut-off leads to a
+discarded map, so its requests are returned. A request is never removed
+without an event:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Event
+     - Raised when
+     - Fields
+   * - QW_REJECT (3)
+     - a job rejects a window request
+     - INDEX is ALLOC, AUX 0, FTAG the frame of the map the job builds
+       ((n+1) mod 16 for the job of FS(n))
+   * - QW_DONE (4)
+     - a used map carried the window
+     - INDEX is ALLOC, AUX 0, FTAG the frame the map is used for
+   * - PLOAM_DONE (5)
+     - a used map was built by the job that took the PLOAM request
+     - INDEX is ALLOC, AUX 0, FTAG the frame the map is used for
+
+lr_qwn offers at most one event per port per cycle to the event queue and
+never waits for it. QW_REJECT events of one job leave in queue order, from
+the cycle after the check ends. The events of a used cut-off leave from the
+cycle after ``map_co_valid``, the QW_DONE events first in queue order and
+then the PLOAM_DONE events in queue order. The requests themselves leave the
+queue, and free their places for pushes, in the cycle of the decision.
+
+PLOAM requests
+--------------
+
+At the start of a map job every READY PLOAM request of the port is taken,
+oldest first, except a request whose allocation is the same as that of an
+older request taken by the same job. That request stays READY for the next
+job, so each allocation receives at most one PLOAM grant per map.
+
+Pass 1 reads ``qwn_p1_flags`` for each allocation, and LR_QF_PLOAM is set
+when a request taken by the running job names that allocation. The
+assignment engine gives such an allocation one grant of ``LR_PLOAM_WORDS``
+words with the PLOAM flag, in the allocation's regular burst (Assignment).
+lr_qwn removes a taken request when its map is used whether or not the grant
+was planned, so you must push PLOAM requests only for allocations that are
+valid in the active configuration.
+
+Window check
+------------
+
+At the start of a map job lr_qwn checks the port's READY window requests,
+oldest first, against the configuration bank of the job. From the port
+configuration of that bank it takes:
+
+=========  ==============================================================
+Symbol     Value
+=========  ==============================================================
+``CAP``    CAPACITY
+``H``      the largest overhead (guard + preamble + delimiter) of the four
+           profiles
+``L(e)``   the committed anchor cluster length of eighth ``e``, 0 to 7
+=========  ==============================================================
+
+The windows accepted so far by the job form the list ``A``, which starts
+empty and holds at most ``LR_QW_MAX`` (2) windows. A window ``w`` occupies the
+words ``w.start`` to ``w.end - 1`` with ``w.end = w.start + w.len``.
+
+.. code-block:: text
+
+   for r in READY window requests, oldest first:
+     if size(A) == LR_QW_MAX: r stays READY
+     else:
+       T = A + [r], sorted by start
+       if space(T) and disjoint(T) and clusters(T): A = T ; r is TAKEN
+       else: r is rejected and removed with QW_REJECT
+
+   space(T)    = sum over w in T of (w.len + H + 1) <= 38880 - CAP
+   disjoint(T) = no two windows of T share a word
+
+   clusters(T):
+     prev = 0
+     for e in 0 to 7 with L(e) > 0:
+       s = max(e x 4860, prev)
+       for w in T, in start order:
+         if s < w.end and s + L(e) > w.start:
+           lo = max(prev, largest w'.end of the windows w' in T with
+                    w'.end <= w.start, 0)
+           if lo + L(e) <= w.start: s = w.start - L(e) ; stop the loop over T
+           else: s = w.end
+       if s + L(e) > limit(e): return false
+       prev = s + L(e)
+     return true
+
+   limit(e) = e' x 4860 for the smallest e' > e with L(e') > 0,
+              38880 when there is none
+
+The windows sit in the frame space that CAPACITY leaves free, so a port whose
+CAPACITY is 38,880 accepts no window. Each window also takes the reserve of an
+obstacle, one maximum overhead plus one word, which pays for the split or move
+of a regular burst at the window. ``clusters`` places the clusters exactly as
+the planner does (Planning, section "Quiet windows") and asks that a cluster
+moved by a window still ends before the point of the next cluster and before
+the frame end, so that no cluster leaves the order of the eighths. A cluster
+that no window moves always passes, because the admission check limits
+``L(e)`` to 4,860 words. Because ``T`` contains the windows already accepted,
+a cluster moved in front of one window can never land in another (design
+review, row 14).
+
+The job keeps ``A`` for the whole plan. It passes to the engine the window
+words, the sum of ``w.len`` over ``A``, and the window count, the size of
+``A``, for its frame budget (Assignment, section "Frame budget and limits"). Each window holds one grant
+of ``LR_PLOAM_WORDS`` words, the window's allocation with the PLOAM flag, at
+its first word, which the planner writes (Planning).
+
+The check takes at most 160 cycles from ``job_start``, far less than pass 1.
+When the port's cut-off comes before the check has ended, which happens only
+when the job started less than 160 cycles before the cut-off, the check is
+abandoned: no request is rejected or taken, and every window request stays
+READY for the next job. The PLOAM requests taken by the job are returned at
+that cut-off as for any discarded map.
+
+Unit interfaces
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 8 50
+
+   * - Signal
+     - Width
+     - Dir
+     - Meaning
+   * - ``csr_ur_req``
+     - ``LR_UR_NTGT``
+     - in
+     - bit ``LR_UR_QWN`` starts one register access, a pulse
+   * - ``csr_ur_write``, ``csr_ur_port``, ``csr_ur_addr``,
+       ``csr_ur_wdata``, ``csr_ur_strb``
+     - 1, 2, 16, 32, 4
+     - in
+     - the access, stable from the request until done. Address bits 7:0
+       are the port offset
+   * - ``qwn_ur_done``
+     - 1
+     - out
+     - pulse in the cycle after the request
+   * - ``qwn_ur_rdata``, ``qwn_ur_err``
+     - 32, 1
+     - out
+     - read data and PSLVERR, valid with ``qwn_ur_done`` and zero otherwise
+   * - ``fs``, ``co``
+     - ``NPORT`` each
+     - in
+     - registered strobes
+   * - ``job_start``, ``job_port``, ``job_kind``, ``job_bank``,
+       ``job_frame``
+     - 1, 2, 1, 1, 16
+     - in
+     - job start from lr_arb
+   * - ``asg_p1_rd``, ``asg_p1_port``, ``asg_p1_index``
+     - 1, 2, 10
+     - in
+     - pass 1 reads of lr_asg
+   * - ``asg_pass1_done``
+     - 1
+     - in
+     - end of pass 1, used by the bound checker only
+   * - ``map_co_valid``, ``map_co_used``
+     - ``NPORT`` each
+     - in
+     - cut-off decision of lr_map, one cycle after ``co[p]``
+   * - ``csr_pcfg``
+     - ``NPORT`` x 2 x 320
+     - in
+     - port configuration of both banks
+   * - ``qwn_p1_flags``
+     - ``LR_QF_W``
+     - out
+     - ``LR_P1_LAT`` (3) cycles after ``asg_p1_rd``, LR_QF_PLOAM for the
+       read allocation, zero for a fallback-build job
+   * - ``qwn_job_win_words``, ``qwn_job_win_count``
+     - 16, 2
+     - out
+     - window words and count of the last checked job, from the end of its
+       check until the next job starts
+   * - ``qwn_win``
+     - ``NPORT`` x 2 x 43
+     - out
+     - per port the accepted windows (``LR_QWE_*``), ascending start, valid
+       entries first, from the end of the check until the port's next job
+       starts. Cleared at every job start of the port
+   * - ``qwn_ev_valid``, ``qwn_ev_data``
+     - ``NPORT``, ``NPORT`` x 32
+     - out
+     - one event record per port and cycle
+
+A register write takes effect at the end of the request cycle, so a push
+reads QW_START and QW_LENGTH as they stand in that cycle. lr_csr completes
+the APB access in the cycle after ``qwn_ur_done``. A push whose done pulse is
+in cycle ``d`` enters its queue in WAIT at the end of cycle ``d + 2``, one
+cycle after the APB access completes, so ``fs[p]`` in cycle ``d + 3`` or
+later moves it to READY and ``fs[p]`` in an earlier cycle does not.
+
+Reset
+-----
+
+``rst_n`` empties both queues of every port, clears QW_START, QW_LENGTH, the
+accepted windows and the pending events, and abandons a check in progress.
+No event is raised for the requests lost. The unit answers a register access
+from the first cycle after the reset ends.
+
+Implementation
+--------------
+
+The queues are ordered flop arrays that close up when a request leaves. The
+check is one sequencer shared by the ports, because jobs run one at a time.
+For each request it takes one cycle for the space and overlap tests and four
+cycles per eighth for the cluster placement, 34 cycles in all, and it starts
+one cycle after ``job_start``. The PLOAM lookup of pass 1 compares the read
+index against the four PLOAM entries of the port in a two-stage pipeline.
+Rejections and removals are copied into three small event buffers per port
+(rejected windows, done windows, done PLOAM requests), which drain one event
+per cycle.
