@@ -4,7 +4,7 @@ Quiet windows and PLOAM requests
 lr_qwn holds the quiet-window and PLOAM requests that you push over APB and
 hands them to the map jobs. A quiet window keeps a stretch of the upstream
 frame free of bursts, so that ONUs in discovery or ranging can answer in it,
-and carries one PLOAM grant at its first word. A PLOAM request asks for one
+and is filled by one PLOAM grant of its own. A PLOAM request asks for one
 PLOAM grant in an ONU's regular burst. Each port has its own window queue and
 PLOAM queue of four requests each, held in flops.
 
@@ -239,18 +239,21 @@ that no window moves always passes, because the admission check limits
 a cluster moved in front of one window can never land in another (design
 review, row 14).
 
-The job keeps ``A`` for the whole plan. It passes to the engine the window
-words, the sum of ``w.len`` over ``A``, and the window count, the size of
-``A``, for its frame budget (Assignment, section "Frame budget and limits"). Each window holds one grant
-of ``LR_PLOAM_WORDS`` words, the window's allocation with the PLOAM flag, at
-its first word, which the planner writes (Planning).
+The job keeps ``A`` for the whole plan. The planner places each window of
+``A`` with one descriptor that fills it, the window's allocation with the
+PLOAM flag (Planning, section "Quiet windows"). Because ``space`` holds, the
+windows and their reserve words fit in the frame space that CAPACITY leaves
+free, so the word budget of the engine does not need to leave them out. The
+engine receives the window words, the sum of ``w.len`` over ``A``, and the
+window count, the size of ``A``, for the descriptors and bursts of the windows
+and their reserves (Assignment, section "Frame budget and limits").
 
-The check takes at most 160 cycles from ``job_start``, far less than pass 1.
-When the port's cut-off comes before the check has ended, which happens only
-when the job started less than 160 cycles before the cut-off, the check is
-abandoned: no request is rejected or taken, and every window request stays
-READY for the next job. The PLOAM requests taken by the job are returned at
-that cut-off as for any discarded map.
+The check ends at most 143 cycles after ``job_start``, far less than pass 1.
+When ``co[p]`` of the job's port is high in a cycle from the one after
+``job_start`` up to the last cycle of the check, the check is abandoned: no
+request is rejected or taken, and every window request stays READY for the
+next job. The PLOAM requests taken by the job are returned at that cut-off as
+for any discarded map.
 
 Unit interfaces
 ---------------
@@ -347,9 +350,11 @@ Implementation
 
 The queues are ordered flop arrays that close up when a request leaves. The
 check is one sequencer shared by the ports, because jobs run one at a time.
-For each request it takes one cycle for the space and overlap tests and four
-cycles per eighth for the cluster placement, 34 cycles in all, and it starts
-one cycle after ``job_start``. The PLOAM lookup of pass 1 compares the read
+It starts two cycles after ``job_start`` and takes, for each READY request,
+one cycle to form the trial list, one for the space and overlap tests, four
+per eighth for the cluster placement and one for the result, 35 cycles in
+all. A slot that holds no READY request, or a request that is deferred, takes
+one cycle. The PLOAM lookup of pass 1 compares the read
 index against the four PLOAM entries of the port in a two-stage pipeline.
 Rejections and removals are copied into three small event buffers per port
 (rejected windows, done windows, done PLOAM requests), which drain one event

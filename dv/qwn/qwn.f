@@ -1,0 +1,6 @@
++incdir+rtl/include
++incdir+dv/include
+rtl/qwn/lr_qwn_queue.v
+rtl/qwn/lr_qwn_check.v
+rtl/qwn/lr_qwn.v
+dv/qwn/lr_qwn_tb.sv

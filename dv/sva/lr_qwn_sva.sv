@@ -1,0 +1,172 @@
+// Quiet-window unit checks
+module lr_qwn_sva #(
+    parameter integer NPORT = 4,
+    parameter integer QW_MAX = 2,
+    parameter integer QWE_W = 43,
+    parameter integer LEVEL_W = 3,
+    parameter integer EV_W = 32,
+    parameter integer CHECK_CYCLES = 160
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ur_req,
+    input logic ur_push,
+    input logic [2:0] push_stage,
+    input logic qwn_ur_done,
+    input logic [31:0] qwn_ur_rdata,
+    input logic qwn_ur_err,
+    input logic job_start,
+    input logic check_start,
+    input logic check_busy,
+    input logic check_done,
+    input logic [1:0] check_port,
+    input logic [NPORT-1:0] map_co_valid,
+    input logic asg_p1_rd,
+    input logic qwn_p1_flags_any,
+    input logic [NPORT*LEVEL_W-1:0] qw_taken,
+    input logic [NPORT*QW_MAX*QWE_W-1:0] qwn_win,
+    input logic [NPORT-1:0] qwn_ev_valid,
+    input logic [NPORT*EV_W-1:0] qwn_ev_data
+);
+
+  // count the cycles of a check
+  integer check_age;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_age <= 0;
+    else if (!check_busy) check_age <= 0;
+    else check_age <= check_age + 1;
+  end
+
+  // one answer per access, in the next cycle
+  a_ur_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ur_req |=> qwn_ur_done)
+  else $error("register access not answered in the next cycle");
+  a_ur_done_req :
+  assert property (@(posedge clk) disable iff (!rst_n) qwn_ur_done |-> $past(ur_req))
+  else $error("register answer without an access");
+  a_ur_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !qwn_ur_done |-> qwn_ur_rdata == '0 && !qwn_ur_err)
+  else $error("register read data or error outside the answer");
+
+  // one push in flight at a time
+  a_push_single :
+  assert property (@(posedge clk) disable iff (!rst_n) ur_push |-> push_stage == '0)
+  else $error("push while another push is in flight");
+
+  // the check runs between job starts and ends well inside pass 1
+  a_check_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> !check_busy)
+  else $error("window check started while one runs");
+  a_job_while_check :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !check_busy)
+  else $error("job started while the window check of the last job runs");
+  a_check_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) check_busy |-> check_age < CHECK_CYCLES)
+  else $error("window check longer than %0d cycles", CHECK_CYCLES);
+  a_check_co :
+  assert property (@(posedge clk) disable iff (!rst_n) check_busy |-> !map_co_valid[check_port])
+  else $error("cut-off decision of the checked port during the check");
+  a_check_done :
+  assert property (@(posedge clk) disable iff (!rst_n) check_done |-> check_busy)
+  else $error("check result without a check");
+
+  // flags only answer pass 1 reads
+  a_flags_read :
+  assert property (@(posedge clk) disable iff (!rst_n) qwn_p1_flags_any |-> $past(asg_p1_rd, 3))
+  else $error("PLOAM flag without a pass 1 read");
+
+  genvar p;
+  generate
+    for (p = 0; p < NPORT; p = p + 1) begin : g_port
+      logic [QWE_W-1:0] win0;
+      logic [QWE_W-1:0] win1;
+      assign win0 = qwn_win[(p*QW_MAX)*QWE_W+:QWE_W];
+      assign win1 = qwn_win[(p*QW_MAX+1)*QWE_W+:QWE_W];
+
+      // at most two taken windows, listed valid first, ascending and disjoint
+      a_taken_max :
+      assert property (@(posedge clk) disable iff (!rst_n) qw_taken[p*LEVEL_W+:LEVEL_W] <= QW_MAX)
+      else $error("port %0d holds more taken windows than a map carries", p);
+      a_win_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       win1[0] |-> win0[0] && (win0[26:11] + win0[42:27] <= win1[26:11]))
+      else $error("port %0d window list out of order or overlapping", p);
+
+      a_ev_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !qwn_ev_valid[p] |-> qwn_ev_data[p*EV_W+:EV_W] == '0)
+      else $error("port %0d event data without an event", p);
+    end
+  endgenerate
+
+endmodule
+
+// Request queue checks
+module lr_qwn_queue_sva #(
+    parameter integer DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic [DEPTH-1:0] queue_valid,
+    input logic [DEPTH-1:0] remove_mask,
+    input logic [DEPTH-1:0] take_mask,
+    input logic release_taken
+);
+
+  // the queue stays packed, a push finds room, and nothing moves an empty slot
+  a_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((queue_valid + 1'b1) & queue_valid) == '0)
+  else $error("request queue has a hole");
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(&queue_valid) || |(remove_mask & queue_valid))
+  else $error("push into a full request queue");
+  a_remove_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (remove_mask & ~queue_valid) == '0)
+  else $error("removal of an empty slot");
+  a_take_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(release_taken && |take_mask))
+  else $error("take and release in one cycle");
+
+endmodule
+
+bind lr_qwn lr_qwn_sva #(
+    .NPORT(NPORT),
+    .QW_MAX(LR_QW_MAX),
+    .QWE_W(LR_QWE_W),
+    .LEVEL_W(LR_QWN_LEVEL_W),
+    .EV_W(LR_EV_W)
+) u_lr_qwn_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ur_req(ur_req),
+    .ur_push(ur_req && (ur_push_qw || ur_push_pl)),
+    .push_stage(push_stage_q),
+    .qwn_ur_done(qwn_ur_done),
+    .qwn_ur_rdata(qwn_ur_rdata),
+    .qwn_ur_err(qwn_ur_err),
+    .job_start(job_start),
+    .check_start(check_start_q),
+    .check_busy(check_busy),
+    .check_done(check_done),
+    .check_port(job_port_q),
+    .map_co_valid(map_co_valid),
+    .asg_p1_rd(asg_p1_rd),
+    .qwn_p1_flags_any(|qwn_p1_flags),
+    .qw_taken(qw_taken),
+    .qwn_win(qwn_win),
+    .qwn_ev_valid(qwn_ev_valid),
+    .qwn_ev_data(qwn_ev_data)
+);
+
+bind lr_qwn_queue lr_qwn_queue_sva #(
+    .DEPTH(LR_QWN_DEPTH)
+) u_lr_qwn_queue_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(push),
+    .queue_valid(queue_valid_q),
+    .remove_mask(remove_mask),
+    .take_mask(take_mask),
+    .release_taken(release_taken)
+);

@@ -1,0 +1,551 @@
+// Quiet-window and PLOAM request unit
+module lr_qwn #(
+    parameter integer NPORT  = 4,
+    parameter integer NALLOC = 1024
+) (
+    clk,
+    rst_n,
+    csr_ur_req,
+    csr_ur_write,
+    csr_ur_port,
+    csr_ur_addr,
+    csr_ur_wdata,
+    csr_ur_strb,
+    qwn_ur_done,
+    qwn_ur_rdata,
+    qwn_ur_err,
+    fs,
+    co,
+    job_start,
+    job_port,
+    job_kind,
+    job_bank,
+    job_frame,
+    asg_p1_rd,
+    asg_p1_port,
+    asg_p1_index,
+    map_co_valid,
+    map_co_used,
+    csr_pcfg,
+    qwn_p1_flags,
+    qwn_job_win_words,
+    qwn_job_win_count,
+    qwn_win,
+    qwn_ev_valid,
+    qwn_ev_data
+);
+
+  `include "lr_defs.vh"
+  `include "lr_regs.vh"
+  `include "lr_qwn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // unit register bus
+  input wire [LR_UR_NTGT-1:0] csr_ur_req;
+  input wire csr_ur_write;
+  input wire [LR_PORT_W-1:0] csr_ur_port;
+  input wire [LR_UR_ADDR_W-1:0] csr_ur_addr;
+  input wire [31:0] csr_ur_wdata;
+  input wire [3:0] csr_ur_strb;
+  output wire qwn_ur_done;
+  output wire [31:0] qwn_ur_rdata;
+  output wire qwn_ur_err;
+
+  // strobes and jobs
+  input wire [NPORT-1:0] fs;
+  input wire [NPORT-1:0] co;
+  input wire job_start;
+  input wire [LR_PORT_W-1:0] job_port;
+  input wire job_kind;
+  input wire job_bank;
+  input wire [LR_FNUM_W-1:0] job_frame;
+
+  // pass 1 reads
+  input wire asg_p1_rd;
+  input wire [LR_PORT_W-1:0] asg_p1_port;
+  input wire [LR_ALLOC_W-1:0] asg_p1_index;
+
+  // cut-off decisions and configuration
+  input wire [NPORT-1:0] map_co_valid;
+  input wire [NPORT-1:0] map_co_used;
+  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+
+  // to lr_asg and lr_bpl
+  output wire [LR_QF_W-1:0] qwn_p1_flags;
+  output wire [LR_WORD_W-1:0] qwn_job_win_words;
+  output wire [1:0] qwn_job_win_count;
+  output wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
+
+  // events
+  output wire [NPORT-1:0] qwn_ev_valid;
+  output wire [NPORT*LR_EV_W-1:0] qwn_ev_data;
+
+  localparam integer DEPTH = LR_QWN_DEPTH;
+  localparam integer LEVEL_W = LR_QWN_LEVEL_W;
+  localparam integer QW_W = LR_QWN_QW_W;
+  localparam integer WIN_W = LR_QW_MAX * LR_QWE_W;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
+  localparam [LR_QWN_POS_W-1:0] FRAME_END = LR_FRAME_WORDS[LR_QWN_POS_W-1:0];
+  localparam [LR_WORD_W-1:0] MIN_LENGTH = LR_PLOAM_WORDS[LR_WORD_W-1:0];
+  localparam [LR_ALLOC_W:0] ALLOC_LIMIT = NALLOC[LR_ALLOC_W:0];
+  localparam [LR_PORT_W:0] PORT_LIMIT = NPORT[LR_PORT_W:0];
+
+  // register words
+  localparam [5:0] W_QW_START = LR_P_QW_START[7:2];
+  localparam [5:0] W_QW_LENGTH = LR_P_QW_LENGTH[7:2];
+  localparam [5:0] W_QW_PUSH = LR_P_QW_PUSH[7:2];
+  localparam [5:0] W_PLOAM_PUSH = LR_P_PLOAM_PUSH[7:2];
+  localparam [5:0] W_REQ_STATUS = LR_P_REQ_STATUS[7:2];
+
+  // push kinds
+  localparam [0:0] PUSH_QW = 1'b0;
+  localparam [0:0] PUSH_PLOAM = 1'b1;
+
+  // per-port queue views
+  wire [NPORT*DEPTH-1:0] qw_valid;
+  wire [NPORT*2*DEPTH-1:0] qw_state;
+  wire [NPORT*DEPTH*QW_W-1:0] qw_data;
+  wire [NPORT*LEVEL_W-1:0] qw_level;
+  wire [NPORT*LEVEL_W-1:0] qw_taken;
+  wire [NPORT*DEPTH-1:0] pl_valid;
+  wire [NPORT*2*DEPTH-1:0] pl_state;
+  wire [NPORT*DEPTH*LR_ALLOC_W-1:0] pl_data;
+  wire [NPORT*LEVEL_W-1:0] pl_level;
+  wire [NPORT*LEVEL_W-1:0] pl_taken;
+
+  // register bus
+  reg ur_done_q;
+  reg ur_err_q;
+  reg [31:0] ur_rdata_q;
+  reg [NPORT*LR_WORD_W-1:0] qw_start_q;
+  reg [NPORT*LR_WORD_W-1:0] qw_length_q;
+
+  // push in flight, one at a time
+  reg [2:0] push_stage_q;
+  reg push_kind_q;
+  reg [LR_PORT_W-1:0] push_port_q;
+  reg [QW_W-1:0] push_data_q;
+
+  // job of the check and the lookup
+  reg job_map_q;
+  reg [LR_PORT_W-1:0] job_port_q;
+  reg check_start_q;
+  reg [NPORT*LR_FTAG_W-1:0] ev_ftag_q;
+
+  // accepted windows
+  reg [NPORT*WIN_W-1:0] win_q;
+  reg [LR_WORD_W-1:0] job_win_words_q;
+  reg [1:0] job_win_count_q;
+
+  // PLOAM lookup pipeline
+  reg look_rd_q;
+  reg [LR_PORT_W-1:0] look_port_q;
+  reg [LR_ALLOC_W-1:0] look_index_q;
+  reg look_hit_q;
+  reg look_flag_q;
+
+  // check
+  wire check_busy;
+  wire check_done;
+  wire [DEPTH-1:0] check_accept;
+  wire [DEPTH-1:0] check_reject;
+  wire [1:0] check_win_count;
+  wire [LR_WORD_W-1:0] check_win_words;
+  wire [WIN_W-1:0] check_win_list;
+  // a cut-off in the cycle after the job start must stop the check before it begins
+  wire check_abandon = (check_busy || check_start_q) && co[job_port_q];
+  reg job_bank_q;
+
+  // decode the access
+  wire ur_req = csr_ur_req[LR_UR_QWN];
+  wire [5:0] ur_word = csr_ur_addr[7:2];
+  wire ur_port_ok = ({1'b0, csr_ur_port} < PORT_LIMIT);
+  wire [31:0] ur_mask = {{8{csr_ur_strb[3]}}, {8{csr_ur_strb[2]}}, {8{csr_ur_strb[1]}}, {8{csr_ur_strb[0]}}};
+  wire [31:0] ur_value = csr_ur_wdata & ur_mask;
+  wire [LR_WORD_W-1:0] ur_qw_start = qw_start_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] ur_qw_length = qw_length_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] ur_merge_start = (ur_qw_start & ~ur_mask[15:0]) | ur_value[15:0];
+  wire [LR_WORD_W-1:0] ur_merge_length = (ur_qw_length & ~ur_mask[15:0]) | ur_value[15:0];
+  wire [LR_ALLOC_W-1:0] ur_alloc = ur_value[LR_ALLOC_W-1:0];
+
+  // fields outside the register offsets and the frame tag
+  wire ur_unused = |{csr_ur_addr[LR_UR_ADDR_W-1:8], csr_ur_addr[1:0], ur_value[31:LR_WORD_W],
+                     job_frame[LR_FNUM_W-1:LR_FTAG_W]};
+
+  // levels with the push in flight
+  wire push_busy = |push_stage_q;
+  wire [LEVEL_W-1:0] ur_qw_level = qw_level[csr_ur_port*LEVEL_W+:LEVEL_W] +
+      {{(LEVEL_W - 1) {1'b0}}, push_busy && (push_kind_q == PUSH_QW) && (push_port_q == csr_ur_port)};
+  wire [LEVEL_W-1:0] ur_pl_level = pl_level[csr_ur_port*LEVEL_W+:LEVEL_W] +
+      {{(LEVEL_W - 1) {1'b0}}, push_busy && (push_kind_q == PUSH_PLOAM) && (push_port_q == csr_ur_port)};
+
+  // push checks
+  wire ur_alloc_ok = ({1'b0, ur_alloc} < ALLOC_LIMIT);
+  wire qw_push_ok = (ur_qw_level < FULL_LEVEL) && (ur_qw_length >= MIN_LENGTH) &&
+      ({1'b0, ur_qw_start} + {1'b0, ur_qw_length} <= FRAME_END) && ur_alloc_ok;
+  wire pl_push_ok = (ur_pl_level < FULL_LEVEL) && ur_alloc_ok;
+
+  reg ur_err;
+  reg [31:0] ur_rdata;
+  reg ur_push_qw;
+  reg ur_push_pl;
+  always @(*) begin
+    ur_err = 1'b0;
+    ur_rdata = 32'd0;
+    ur_push_qw = 1'b0;
+    ur_push_pl = 1'b0;
+    if (!ur_port_ok) begin
+      ur_err = 1'b1;
+    end else begin
+      case (ur_word)
+        W_QW_START: begin
+          ur_rdata[LR_WORD_W-1:0] = ur_qw_start;
+        end
+        W_QW_LENGTH: begin
+          ur_rdata[LR_WORD_W-1:0] = ur_qw_length;
+        end
+        W_QW_PUSH: begin
+          ur_push_qw = csr_ur_write && qw_push_ok;
+          ur_err = csr_ur_write && !qw_push_ok;
+        end
+        W_PLOAM_PUSH: begin
+          ur_push_pl = csr_ur_write && pl_push_ok;
+          ur_err = csr_ur_write && !pl_push_ok;
+        end
+        W_REQ_STATUS: begin
+          ur_err = csr_ur_write;
+          if (!csr_ur_write) begin
+            ur_rdata[LR_QWN_RS_QW_LEVEL_LSB+:LEVEL_W] = ur_qw_level;
+            ur_rdata[LR_QWN_RS_QW_TAKEN_LSB+:LEVEL_W] = qw_taken[csr_ur_port*LEVEL_W+:LEVEL_W];
+            ur_rdata[LR_QWN_RS_PL_LEVEL_LSB+:LEVEL_W] = ur_pl_level;
+            ur_rdata[LR_QWN_RS_PL_TAKEN_LSB+:LEVEL_W] = pl_taken[csr_ur_port*LEVEL_W+:LEVEL_W];
+          end
+        end
+        default: begin
+          ur_err = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // answer the access and keep the window registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_done_q <= 1'b0;
+      ur_err_q <= 1'b0;
+      ur_rdata_q <= 32'd0;
+      qw_start_q <= {NPORT * LR_WORD_W{1'b0}};
+      qw_length_q <= {NPORT * LR_WORD_W{1'b0}};
+    end else begin
+      ur_done_q  <= ur_req;
+      ur_err_q   <= ur_req && ur_err;
+      ur_rdata_q <= (ur_req && !csr_ur_write && !ur_err) ? ur_rdata : 32'd0;
+      if (ur_req && csr_ur_write && ur_port_ok && (ur_word == W_QW_START)) begin
+        qw_start_q[csr_ur_port*LR_WORD_W+:LR_WORD_W] <= ur_merge_start;
+      end
+      if (ur_req && csr_ur_write && ur_port_ok && (ur_word == W_QW_LENGTH)) begin
+        qw_length_q[csr_ur_port*LR_WORD_W+:LR_WORD_W] <= ur_merge_length;
+      end
+    end
+  end
+
+  // delay the push so that it lands after the APB access completes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_stage_q <= 3'd0;
+      push_kind_q <= PUSH_QW;
+      push_port_q <= {LR_PORT_W{1'b0}};
+      push_data_q <= {QW_W{1'b0}};
+    end else begin
+      push_stage_q <= {push_stage_q[1:0], ur_req && (ur_push_qw || ur_push_pl)};
+      if (ur_req && (ur_push_qw || ur_push_pl)) begin
+        push_kind_q <= ur_push_pl ? PUSH_PLOAM : PUSH_QW;
+        push_port_q <= csr_ur_port;
+        push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W] <= ur_alloc;
+        push_data_q[LR_QWN_QW_START_LSB+:LR_WORD_W] <= ur_push_qw ? ur_qw_start : {LR_WORD_W{1'b0}};
+        push_data_q[LR_QWN_QW_LEN_LSB+:LR_WORD_W] <= ur_push_qw ? ur_qw_length : {LR_WORD_W{1'b0}};
+      end
+    end
+  end
+
+  // latch the job and start the window check of a map job
+  wire map_start = job_start && (job_kind == LR_JOB_MAP);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_map_q <= 1'b0;
+      job_port_q <= {LR_PORT_W{1'b0}};
+      job_bank_q <= 1'b0;
+      check_start_q <= 1'b0;
+      ev_ftag_q <= {NPORT * LR_FTAG_W{1'b0}};
+      win_q <= {NPORT * WIN_W{1'b0}};
+      job_win_words_q <= {LR_WORD_W{1'b0}};
+      job_win_count_q <= 2'd0;
+    end else begin
+      check_start_q <= map_start;
+      if (job_start) begin
+        job_map_q <= (job_kind == LR_JOB_MAP);
+        job_port_q <= job_port;
+        job_bank_q <= job_bank;
+        win_q[job_port*WIN_W+:WIN_W] <= {WIN_W{1'b0}};
+        job_win_words_q <= {LR_WORD_W{1'b0}};
+        job_win_count_q <= 2'd0;
+      end
+      if (map_start) begin
+        ev_ftag_q[job_port*LR_FTAG_W+:LR_FTAG_W] <= job_frame[LR_FTAG_W-1:0] + 1'b1;
+      end
+      if (check_done) begin
+        win_q[job_port_q*WIN_W+:WIN_W] <= check_win_list;
+        job_win_words_q <= check_win_words;
+        job_win_count_q <= check_win_count;
+      end
+    end
+  end
+
+  // window check on the job's port and bank
+  wire [LR_PCFG_W-1:0] check_cfg = csr_pcfg[(job_port_q*2+job_bank_q)*LR_PCFG_W+:LR_PCFG_W];
+  reg [DEPTH-1:0] check_ready;
+  integer slot;
+  always @(*) begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      check_ready[slot] = qw_valid[job_port_q*DEPTH+slot] &&
+          (qw_state[(job_port_q*DEPTH+slot)*2+:2] == LR_QWN_READY);
+    end
+  end
+
+  lr_qwn_check u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(check_start_q),
+      .abandon(check_abandon),
+      .cfg(check_cfg),
+      .cand_ready(check_ready),
+      .cand_data(qw_data[job_port_q*DEPTH*QW_W+:DEPTH*QW_W]),
+      .busy(check_busy),
+      .done(check_done),
+      .accept_mask(check_accept),
+      .reject_mask(check_reject),
+      .win_count(check_win_count),
+      .win_words(check_win_words),
+      .win_list(check_win_list)
+  );
+
+  // per-port queues and event buffers
+  genvar port;
+  genvar bit_index;
+  generate
+    for (port = 0; port < NPORT; port = port + 1) begin : g_port
+      wire [DEPTH-1:0] qw_taken_mask;
+      wire [DEPTH-1:0] pl_taken_mask;
+      wire [DEPTH-1:0] pl_ready_mask;
+      reg [DEPTH-1:0] pl_take;
+      wire port_map_start = map_start && (job_port == port);
+      wire port_check_done = check_done && (job_port_q == port);
+      wire co_used = map_co_valid[port] && map_co_used[port];
+      wire co_unused = map_co_valid[port] && !map_co_used[port];
+      wire push_here = push_stage_q[2] && (push_port_q == port);
+
+      // event buffers of rejected windows, done windows and done PLOAM requests
+      reg [DEPTH-1:0] rej_mask_q;
+      reg [DEPTH*LR_ALLOC_W-1:0] rej_alloc_q;
+      reg [DEPTH-1:0] qwd_mask_q;
+      reg [DEPTH*LR_ALLOC_W-1:0] qwd_alloc_q;
+      reg [DEPTH-1:0] pld_mask_q;
+      reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
+      reg [DEPTH*LR_ALLOC_W-1:0] qw_allocs;
+      reg port_ev_valid_q;
+      reg [LR_EV_W-1:0] port_ev_data_q;
+      reg [DEPTH-1:0] ev_pick;
+      reg [3:0] ev_code;
+      reg [LR_ALLOC_W-1:0] ev_alloc;
+      reg ev_any;
+      integer entry;
+
+      // TAKEN masks and window allocations
+      always @(*) begin
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          qw_allocs[entry*LR_ALLOC_W+:LR_ALLOC_W] =
+              qw_data[(port*DEPTH+entry)*QW_W+LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
+        end
+      end
+      for (bit_index = 0; bit_index < DEPTH; bit_index = bit_index + 1) begin : g_mask
+        assign qw_taken_mask[bit_index] = qw_valid[port*DEPTH+bit_index] &&
+            (qw_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
+        assign pl_taken_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
+            (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
+        assign pl_ready_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
+            (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_READY);
+      end
+
+      // take the oldest PLOAM request of each allocation
+      integer older;
+      always @(*) begin
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          pl_take[entry] = pl_ready_mask[entry];
+          for (older = 0; older < entry; older = older + 1) begin
+            if (pl_ready_mask[older] && (pl_data[(port*DEPTH+older)*LR_ALLOC_W+:LR_ALLOC_W] ==
+                                         pl_data[(port*DEPTH+entry)*LR_ALLOC_W+:LR_ALLOC_W])) begin
+              pl_take[entry] = 1'b0;
+            end
+          end
+        end
+      end
+
+      lr_qwn_queue #(
+          .DATA_W(QW_W)
+      ) u_qw_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(push_here && (push_kind_q == PUSH_QW)),
+          .push_data(push_data_q),
+          .mark(fs[port]),
+          .take_mask(port_check_done ? check_accept : {DEPTH{1'b0}}),
+          .release_taken(co_unused),
+          .remove_mask((port_check_done ? check_reject : {DEPTH{1'b0}}) |
+                       (co_used ? qw_taken_mask : {DEPTH{1'b0}})),
+          .q_valid(qw_valid[port*DEPTH+:DEPTH]),
+          .q_state(qw_state[port*2*DEPTH+:2*DEPTH]),
+          .q_data(qw_data[port*DEPTH*QW_W+:DEPTH*QW_W]),
+          .q_level(qw_level[port*LEVEL_W+:LEVEL_W]),
+          .q_taken_count(qw_taken[port*LEVEL_W+:LEVEL_W])
+      );
+
+      lr_qwn_queue #(
+          .DATA_W(LR_ALLOC_W)
+      ) u_pl_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(push_here && (push_kind_q == PUSH_PLOAM)),
+          .push_data(push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W]),
+          .mark(fs[port]),
+          .take_mask(port_map_start ? pl_take : {DEPTH{1'b0}}),
+          .release_taken(co_unused),
+          .remove_mask(co_used ? pl_taken_mask : {DEPTH{1'b0}}),
+          .q_valid(pl_valid[port*DEPTH+:DEPTH]),
+          .q_state(pl_state[port*2*DEPTH+:2*DEPTH]),
+          .q_data(pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W]),
+          .q_level(pl_level[port*LEVEL_W+:LEVEL_W]),
+          .q_taken_count(pl_taken[port*LEVEL_W+:LEVEL_W])
+      );
+
+      // pick the next event: rejections, then done windows, then done PLOAM requests
+      wire [DEPTH-1:0] rej_first = rej_mask_q & (~rej_mask_q + 1'b1);
+      wire [DEPTH-1:0] qwd_first = qwd_mask_q & (~qwd_mask_q + 1'b1);
+      wire [DEPTH-1:0] pld_first = pld_mask_q & (~pld_mask_q + 1'b1);
+      always @(*) begin
+        ev_any = 1'b1;
+        if (rej_mask_q != 0) begin
+          ev_code = LR_EV_QW_REJECT;
+          ev_pick = rej_first;
+        end else if (qwd_mask_q != 0) begin
+          ev_code = LR_EV_QW_DONE;
+          ev_pick = qwd_first;
+        end else begin
+          ev_code = LR_EV_PLOAM_DONE;
+          ev_pick = pld_first;
+          ev_any  = (pld_mask_q != 0);
+        end
+        ev_alloc = {LR_ALLOC_W{1'b0}};
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          if (ev_pick[entry]) begin
+            ev_alloc = ev_alloc | (rej_mask_q != 0 ? rej_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W] :
+                                   qwd_mask_q != 0 ? qwd_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W] :
+                                   pld_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W]);
+          end
+        end
+      end
+
+      // load the buffers at a decision, drain one event per cycle
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rej_mask_q <= {DEPTH{1'b0}};
+          rej_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+          qwd_mask_q <= {DEPTH{1'b0}};
+          qwd_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+          pld_mask_q <= {DEPTH{1'b0}};
+          pld_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+          port_ev_valid_q <= 1'b0;
+          port_ev_data_q <= {LR_EV_W{1'b0}};
+        end else begin
+          port_ev_valid_q <= ev_any;
+          port_ev_data_q <= ev_any ? event_word(
+              ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc
+          ) : {LR_EV_W{1'b0}};
+          if (ev_code == LR_EV_QW_REJECT) begin
+            rej_mask_q <= rej_mask_q & ~ev_pick;
+          end
+          if (ev_code == LR_EV_QW_DONE) begin
+            qwd_mask_q <= qwd_mask_q & ~ev_pick;
+          end
+          if (ev_code == LR_EV_PLOAM_DONE) begin
+            pld_mask_q <= pld_mask_q & ~ev_pick;
+          end
+          if (port_check_done) begin
+            rej_mask_q  <= check_reject;
+            rej_alloc_q <= qw_allocs;
+          end
+          if (co_used) begin
+            qwd_mask_q  <= qw_taken_mask;
+            qwd_alloc_q <= qw_allocs;
+            pld_mask_q  <= pl_taken_mask;
+            pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+          end
+        end
+      end
+
+      assign qwn_ev_valid[port] = port_ev_valid_q;
+      assign qwn_ev_data[port*LR_EV_W+:LR_EV_W] = port_ev_data_q;
+      assign qwn_win[port*WIN_W+:WIN_W] = win_q[port*WIN_W+:WIN_W];
+    end
+  endgenerate
+
+  // event record
+  function automatic [LR_EV_W-1:0] event_word(input [3:0] code, input [LR_FTAG_W-1:0] ftag,
+                                              input [LR_ALLOC_W-1:0] alloc);
+    begin
+      event_word = {LR_EV_W{1'b0}};
+      event_word[LR_EV_CODE_LSB+:4] = code;
+      event_word[LR_EV_FTAG_LSB+:LR_FTAG_W] = ftag;
+      event_word[LR_EV_INDEX_LSB+:LR_ALLOC_W] = alloc;
+    end
+  endfunction
+
+  // look up the PLOAM requests taken by the running map job
+  reg look_match;
+  integer look_slot;
+  always @(*) begin
+    look_match = 1'b0;
+    for (look_slot = 0; look_slot < DEPTH; look_slot = look_slot + 1) begin
+      if (pl_valid[look_port_q*DEPTH+look_slot] &&
+          (pl_state[(look_port_q*DEPTH+look_slot)*2+:2] == LR_QWN_TAKEN) &&
+          (pl_data[(look_port_q*DEPTH+look_slot)*LR_ALLOC_W+:LR_ALLOC_W] == look_index_q)) begin
+        look_match = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_rd_q <= 1'b0;
+      look_port_q <= {LR_PORT_W{1'b0}};
+      look_index_q <= {LR_ALLOC_W{1'b0}};
+      look_hit_q <= 1'b0;
+      look_flag_q <= 1'b0;
+    end else begin
+      look_rd_q <= asg_p1_rd;
+      look_port_q <= asg_p1_port;
+      look_index_q <= asg_p1_index;
+      look_hit_q <= look_rd_q && job_map_q && (look_port_q == job_port_q) && look_match;
+      look_flag_q <= look_hit_q;
+    end
+  end
+
+  assign qwn_ur_done = ur_done_q;
+  assign qwn_ur_rdata = ur_rdata_q;
+  assign qwn_ur_err = ur_err_q;
+  assign qwn_p1_flags = {{(LR_QF_W - 1) {1'b0}}, look_flag_q} << LR_QF_PLOAM;
+  assign qwn_job_win_words = job_win_words_q;
+  assign qwn_job_win_count = job_win_count_q;
+
+endmodule
