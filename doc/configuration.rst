@@ -12,7 +12,50 @@ Register accesses (the global and per-port blocks) complete in the first access 
 
 Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
 
-An access that completes with PSLVERR changes nothing. Errored accesses complete in the first access cycle, and the read data of an errored read is zero.
+An access that completes with PSLVERR changes nothing. Accesses that lr_csr itself rejects complete in the first access cycle, and the read data of an errored read is zero.
+
+Unit registers
+--------------
+
+Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, every access to its registers completes with PSLVERR one cycle after it was forwarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - csr_ur_req
+     - 3
+     - out
+     - one-cycle request to one unit (bit 0 lr_qwn, 1 lr_evq, 2 lr_mon)
+   * - csr_ur_write
+     - 1
+     - out
+     - the access is a write
+   * - csr_ur_port
+     - 2
+     - out
+     - port of the register block or of the counter
+   * - csr_ur_addr
+     - 16
+     - out
+     - byte address bits 15:0 (bits 7:0 the port offset, or bits 15:14 port, 13:4 allocation and 3:2 word of a counter)
+   * - csr_ur_wdata, csr_ur_strb
+     - 32, 4
+     - out
+     - write data and byte lanes as on the APB bus
+   * - <unit>_ur_done
+     - 1
+     - in
+     - one-cycle answer, at least one cycle after the request, exactly one per request
+   * - <unit>_ur_rdata, <unit>_ur_err
+     - 32, 1
+     - in
+     - read data and error, valid with done
+
+The request fields hold from the request until the answer.
 
 Address map
 -----------
@@ -36,10 +79,8 @@ Address map
      - 0x20000 + p x 0x4000 + i x 16 + c x 4
      - allocation i of port p, column c, read only
    * - Counters
-     - 0x30000 to 0x3FFFF
-     - granted and used word counters
-
-This release does not contain the counter unit or the event-queue unit, so every access to the counter window and to the event-queue registers completes with PSLVERR. The quiet-window and PLOAM request unit is also absent, so writes to QW_PUSH and PLOAM_PUSH complete with PSLVERR.
+     - 0x30000 + p x 0x4000 + i x 16 + w x 4
+     - granted and used word counters of allocation i of port p, answered by the counter unit
 
 Global registers
 ----------------
@@ -168,38 +209,23 @@ The first twelve registers are shadowed. You write and read the shadow copy, and
      - RO
      - 0
      - 15:0 anchor cluster length of eighth 2k, 31:16 of eighth 2k+1, active bank
-   * - 0x68
-     - QW_START
-     - RW
-     - 0
-     - 15:0 quiet-window start word
-   * - 0x6C
-     - QW_LENGTH
-     - RW
-     - 0
-     - 15:0 quiet-window length in words
-   * - 0x70
-     - QW_PUSH
-     - WO
-     - 0
-     - reads zero, a write completes with PSLVERR in this release
-   * - 0x74
-     - PLOAM_PUSH
-     - WO
-     - 0
-     - reads zero, a write completes with PSLVERR in this release
-   * - 0x78
-     - REQ_STATUS
-     - RO
-     - 0
-     - reads zero in this release
+   * - 0x68 to 0x7C
+     - QW_START to REQ_STATUS
+     - unit
+     -
+     - quiet-window and PLOAM requests, answered by the quiet-window unit
+   * - 0x80 to 0x8C
+     - EVQ_DATA to EVQ_CTRL
+     - unit
+     -
+     - event queue, answered by the event-queue unit
    * - 0xA0 to 0xBC
      - ONU_EN0 to ONU_EN7
      - RW
      - 0
      - bit b of ONU_ENw enables ONU 32w+b
 
-The meaning of AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE and TM_HIGH is given with the unit that uses them. Register blocks of ports that the build does not have, and unlisted offsets of a block (the event-queue registers 0x80 to 0x88 and MAP_STATUS at 0x8C included), are unmapped.
+The meaning of AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE and TM_HIGH is given with the unit that uses them. Register blocks of ports that the build does not have, and unlisted offsets of a block, are unmapped.
 
 ONU enables act on the next map emission as the interface specification describes. After reset every ONU is disabled. Bits of ONUs above the build's ONU count read as zero.
 
@@ -277,11 +303,11 @@ PSLVERR cases
    * - Access
      - Condition
    * - any
-     - unmapped offset, a port the build does not have, or an allocation index beyond the build's table
+     - unmapped offset, a port the build does not have, or an allocation index beyond the build's table (counter window included)
    * - any
-     - the counter window, the event-queue registers and MAP_STATUS
+     - a unit register or counter that its unit answers with an error, or whose unit is absent from the build
    * - write
-     - a read-only register, QW_PUSH or PLOAM_PUSH, the active window, or column 3 of an entry
+     - a read-only register, the active window, or column 3 of an entry
    * - write
      - a table write whose PSTRB is not 4'b1111
    * - write

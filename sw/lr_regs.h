@@ -55,9 +55,14 @@
 #define LR_P_EVQ_DATA 0x80U
 #define LR_P_EVQ_STATUS 0x84U
 #define LR_P_EVQ_CTRL 0x88U
-#define LR_P_MAP_STATUS 0x8CU
 #define LR_P_ONU_EN0 0xA0U
 #define LR_P_ONU_EN_WORDS 8U
+
+/* per-port offsets answered by other units */
+#define LR_P_QWN_FIRST 0x68U
+#define LR_P_QWN_LAST 0x7CU
+#define LR_P_EVQ_FIRST 0x80U
+#define LR_P_EVQ_LAST 0x8CU
 
 /* per-entry offsets in the configuration windows */
 #define LR_E_CTRL 0x0U

@@ -6,4 +6,5 @@ rtl/csr/lr_csr_scan.v
 rtl/csr/lr_csr.v
 dv/csr/lr_csr_apb_bfm.sv
 dv/csr/lr_csr_arb_model.sv
+dv/csr/lr_csr_ur_bfm.sv
 dv/csr/lr_csr_tb.sv

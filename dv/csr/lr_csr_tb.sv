@@ -25,11 +25,10 @@ module lr_csr_tb;
   localparam integer W_FRAME = 19;
   localparam integer W_BANK = 20;
   localparam integer W_CLUSTER = 21;
-  localparam integer W_QW_START = 26;
-  localparam integer W_QW_LENGTH = 27;
-  localparam integer W_QW_PUSH = 28;
-  localparam integer W_PLOAM_PUSH = 29;
-  localparam integer W_REQ_STATUS = 30;
+  localparam integer W_QWN_FIRST = 26;
+  localparam integer W_QWN_LAST = 31;
+  localparam integer W_EVQ_FIRST = 32;
+  localparam integer W_EVQ_LAST = 35;
   localparam integer W_ONU_EN = 40;
 
   reg clk = 1'b0;
@@ -77,6 +76,15 @@ module lr_csr_tb;
   wire [NPORT*NONU-1:0] csr_onu_en;
   wire [NPORT-1:0] csr_ev_valid;
   wire [NPORT*LR_EV_W-1:0] csr_ev_data;
+  wire [LR_UR_NTGT-1:0] csr_ur_req;
+  wire csr_ur_write;
+  wire [LR_PORT_W-1:0] csr_ur_port;
+  wire [LR_UR_ADDR_W-1:0] csr_ur_addr;
+  wire [31:0] csr_ur_wdata;
+  wire [3:0] csr_ur_strb;
+  wire [LR_UR_NTGT-1:0] ur_done;
+  wire [LR_UR_NTGT*32-1:0] ur_rdata;
+  wire [LR_UR_NTGT-1:0] ur_err;
   reg [NPORT-1:0] block = '0;
 
   lr_csr #(
@@ -120,7 +128,40 @@ module lr_csr_tb;
       .csr_pcfg(csr_pcfg),
       .csr_onu_en(csr_onu_en),
       .csr_ev_valid(csr_ev_valid),
-      .csr_ev_data(csr_ev_data)
+      .csr_ev_data(csr_ev_data),
+      .csr_ur_req(csr_ur_req),
+      .csr_ur_write(csr_ur_write),
+      .csr_ur_port(csr_ur_port),
+      .csr_ur_addr(csr_ur_addr),
+      .csr_ur_wdata(csr_ur_wdata),
+      .csr_ur_strb(csr_ur_strb),
+      .qwn_ur_done(ur_done[LR_UR_QWN]),
+      .qwn_ur_rdata(ur_rdata[LR_UR_QWN*32+:32]),
+      .qwn_ur_err(ur_err[LR_UR_QWN]),
+      .evq_ur_done(ur_done[LR_UR_EVQ]),
+      .evq_ur_rdata(ur_rdata[LR_UR_EVQ*32+:32]),
+      .evq_ur_err(ur_err[LR_UR_EVQ]),
+      .mon_ur_done(ur_done[LR_UR_MON]),
+      .mon_ur_rdata(ur_rdata[LR_UR_MON*32+:32]),
+      .mon_ur_err(ur_err[LR_UR_MON])
+  );
+
+  lr_csr_ur_bfm #(
+      .NTGT(LR_UR_NTGT),
+      .MON (LR_UR_MON)
+  ) u_ur (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(csr_init_done),
+      .req(csr_ur_req),
+      .write(csr_ur_write),
+      .port(csr_ur_port),
+      .addr(csr_ur_addr),
+      .wdata(csr_ur_wdata),
+      .strb(csr_ur_strb),
+      .done(ur_done),
+      .rdata(ur_rdata),
+      .err(ur_err)
   );
 
   lr_csr_apb_bfm u_apb (
@@ -157,8 +198,6 @@ module lr_csr_tb;
   reg [31:0] m_areg[NPORT][12];
   reg [15:0] m_clus[NPORT][8];
   reg [31:0] m_onu[NPORT][8];
-  reg [15:0] m_qws[NPORT];
-  reg [15:0] m_qwl[NPORT];
   reg [31:0] m_scratch;
   bit m_pend[NPORT];
   bit m_unsure[NPORT];
@@ -238,8 +277,6 @@ module lr_csr_tb;
         m_clus[p][e] = 16'd0;
         m_onu[p][e]  = 32'd0;
       end
-      m_qws[p] = 16'd0;
-      m_qwl[p] = 16'd0;
       m_pend[p] = 1'b0;
       m_unsure[p] = 1'b0;
       m_copy[p] = 1'b0;
@@ -385,6 +422,10 @@ module lr_csr_tb;
     reg_addr = 18'(LR_PORT_BASE + p * LR_PORT_STRIDE + word * 4);
   endfunction
 
+  function automatic [17:0] cnt_addr(input int p, input int i, input int w);
+    cnt_addr = 18'(LR_WIN_COUNTERS + p * LR_WIN_PORT_STRIDE + i * LR_WIN_ENTRY_STRIDE + w * 4);
+  endfunction
+
   function automatic [17:0] tab_addr(input bit active, input int p, input int i, input int c);
     tab_addr = 18'((active ? LR_WIN_CFG_ACTIVE : LR_WIN_CFG_SHADOW) + p * LR_WIN_PORT_STRIDE +
                    i * LR_WIN_ENTRY_STRIDE + c * 4);
@@ -424,6 +465,9 @@ module lr_csr_tb;
     end
   end
 
+  int ur_forwarded = 0;
+  int ur_errors = 0;
+
   task automatic checked_access(input bit write, input [17:0] addr, input [31:0] data,
                                 input [3:0] strb, output [31:0] rdata, output bit err);
     bit exp_err;
@@ -435,11 +479,15 @@ module lr_csr_tb;
     int changes_before[NPORT];
     int p, word, i, c;
     bit act;
+    int unit;
+    int requests_before;
     exp_err = 0;
     exp_known = 1;
     exp_data = 32'd0;
     alt_ok = 0;
     alt_data = 32'd0;
+    unit = -1;
+    requests_before = u_ur.requests;
     for (int q = 0; q < NPORT; q++) begin
       flips_before[q]   = m_flips[q];
       changes_before[q] = m_pend_changes[q];
@@ -482,13 +530,10 @@ module lr_csr_tb;
         exp_data = {m_clus[p][(word-W_CLUSTER)*2+1], m_clus[p][(word-W_CLUSTER)*2]};
         if (m_copy[p] || m_armed[p]) exp_known = 0;
         exp_err = write;
-      end else if (word == W_QW_START) begin
-        exp_data = {16'd0, m_qws[p]};
-      end else if (word == W_QW_LENGTH) begin
-        exp_data = {16'd0, m_qwl[p]};
-      end else if (word == W_QW_PUSH || word == W_PLOAM_PUSH || word == W_REQ_STATUS) begin
-        exp_data = 32'd0;
-        exp_err  = write;
+      end else if (word >= W_QWN_FIRST && word <= W_QWN_LAST) begin
+        unit = LR_UR_QWN;
+      end else if (word >= W_EVQ_FIRST && word <= W_EVQ_LAST) begin
+        unit = LR_UR_EVQ;
       end else if (word >= W_ONU_EN && word < W_ONU_EN + 8) begin
         exp_data = m_onu[p][word-W_ONU_EN];
       end else begin
@@ -512,11 +557,37 @@ module lr_csr_tb;
         alt_ok   = 1;
         alt_data = exp_data;
       end
+    end else if (addr[17:16] == 2'd3 && addr[15:14] < NPORT && addr[13:4] < NALLOC) begin
+      unit = LR_UR_MON;
     end else begin
       exp_err = 1;
     end
     if (exp_err || write) exp_data = 32'd0;
     u_apb.xfer(write, addr, data, strb, rdata, err);
+    if (unit >= 0) begin
+      // the responder's answer is the expected outcome
+      tb_check(u_ur.requests == requests_before + 1 && u_ur.target == unit, $sformatf(
+               "%h: %0d unit requests, target %0d, expected one to target %0d",
+               addr,
+               u_ur.requests - requests_before,
+               u_ur.target,
+               unit
+               ));
+      tb_check(
+          u_ur.seen_write == write && u_ur.seen_addr == addr[15:0] &&
+                   u_ur.seen_port == ((unit == LR_UR_MON) ? addr[15:14] : addr[9:8]),
+          $sformatf("%h: unit request fields", addr));
+      if (write) begin
+        tb_check(u_ur.seen_wdata == data && u_ur.seen_strb == strb, $sformatf(
+                 "%h: unit write data %h strobes %b", addr, u_ur.seen_wdata, u_ur.seen_strb));
+      end
+      exp_err  = u_ur.answer_err;
+      exp_data = (exp_err || write) ? 32'd0 : u_ur.answer_rdata;
+      ur_forwarded++;
+      if (exp_err) ur_errors++;
+    end else begin
+      tb_check(u_ur.requests == requests_before, $sformatf("%h: unexpected unit request", addr));
+    end
     // a commit that ends during the transfer leaves the outcome open
     if (write && addr[17:16] == 2'd0 && addr[15:12] == 4'd1 && addr[11:8] < NPORT) begin
       if (m_pend_changes[addr[9:8]] != changes_before[addr[9:8]]) exp_known = 0;
@@ -555,15 +626,11 @@ module lr_csr_tb;
         m_sreg[p][word] = ((m_sreg[p][word] & ~m) | (data & m)) & shadow_mask(word);
       end else if (word == W_COMMIT && data[0] && strb[0]) begin
         commit_accepted(p);
-      end else if (word == W_QW_START) begin
-        m_qws[p] = ((m_qws[p] & ~m[15:0]) | (data[15:0] & m[15:0]));
-      end else if (word == W_QW_LENGTH) begin
-        m_qwl[p] = ((m_qwl[p] & ~m[15:0]) | (data[15:0] & m[15:0]));
       end else if (word >= W_ONU_EN && word < W_ONU_EN + 8) begin
         m_onu[p][word-W_ONU_EN] = ((m_onu[p][word-W_ONU_EN] & ~m) | (data & m)) &
             onu_mask(word - W_ONU_EN);
       end
-    end else begin
+    end else if (addr[17:16] == 2'd1) begin
       p = addr[15:14];
       m_tab[p][!m_bank[p]][addr[13:4]][addr[3:2]] = (addr[3:2] == 2) ? {16'd0, data[15:0]} : data;
     end
@@ -1006,7 +1073,13 @@ module lr_csr_tb;
     p1_pass(p, 0, NALLOC, 1);
   endtask
 
-  task automatic do_reset(input bit early_access, input bit early_table);
+  // early access kinds in the first cycle after reset
+  localparam integer EARLY_NONE = 0;
+  localparam integer EARLY_REG = 1;
+  localparam integer EARLY_TABLE = 2;
+  localparam integer EARLY_COUNTER = 3;
+
+  task automatic do_reset(input int early);
     while (p1_busy || reader_request) @(posedge clk);
     epoch++;
     rst_n = 1'b0;
@@ -1023,11 +1096,13 @@ module lr_csr_tb;
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk);
-    if (early_access) begin
-      // start a setup phase in the first cycle after reset
-      if (early_table) u_apb.setup_now(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0);
-      else u_apb.setup_now(0, LR_REG_ID, 32'd0, 4'h0);
-    end
+    // start a setup phase in the first cycle after reset
+    case (early)
+      EARLY_REG: u_apb.setup_now(0, LR_REG_ID, 32'd0, 4'h0);
+      EARLY_TABLE: u_apb.setup_now(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0);
+      EARLY_COUNTER: u_apb.setup_now(1, cnt_addr(2, 7, 1), 32'h1234_5678, 4'hF);
+      default: ;
+    endcase
     rst_n = 1'b1;
   endtask
 
@@ -1038,18 +1113,30 @@ module lr_csr_tb;
     reg [31:0] data;
     bit e;
     $display("regs: access in the first cycle after reset");
-    do_reset(1, 0);
+    do_reset(EARLY_REG);
     u_apb.xfer(0, LR_REG_ID, 32'd0, 4'h0, data, e);
     tb_check(data == LR_ID_VALUE && !e && u_apb.last_waits == 0, $sformatf(
              "first-cycle ID read %h err %0d waits %0d", data, e, u_apb.last_waits));
-    do_reset(1, 1);
+    do_reset(EARLY_TABLE);
     u_apb.xfer(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0, data, e);
     tb_check(data == 0 && !e && u_apb.last_waits >= NALLOC - 2, $sformatf(
              "first-cycle table read %h err %0d waits %0d", data, e, u_apb.last_waits));
     tb_check(csr_init_done, "table read completed before initialization");
+    do_reset(EARLY_COUNTER);
+    begin
+      int requests_start;
+      reg [17:0] address;
+      requests_start = u_ur.requests;
+      address = cnt_addr(2, 7, 1);
+      u_apb.xfer(1, address, 32'h1234_5678, 4'hF, data, e);
+      tb_check(
+          u_ur.requests == requests_start + 1 && u_ur.seen_addr == address[15:0] && e == u_ur.answer_err &&
+                   u_apb.last_waits >= NALLOC - 2,
+          $sformatf("first-cycle counter write err %0d waits %0d", e, u_apb.last_waits));
+    end
 
     $display("regs: reset values");
-    do_reset(0, 0);
+    do_reset(EARLY_NONE);
     u_apb.xfer(0, LR_REG_STATUS, 32'd0, 4'h0, data, e);
     tb_check(data == 32'd0 && u_apb.last_waits == 0, $sformatf("STATUS during init %h", data));
     wait (csr_init_done);
@@ -1078,7 +1165,7 @@ module lr_csr_tb;
     $display("regs: read and write with byte lanes");
     for (int p = 0; p < NPORT; p++) begin
       for (int w = 0; w < 48; w++) begin
-        if (w < 12 || w == W_QW_START || w == W_QW_LENGTH || (w >= W_ONU_EN && w < W_ONU_EN + 8)) begin
+        if (w < 12 || (w >= W_QWN_FIRST && w <= W_EVQ_LAST) || (w >= W_ONU_EN && w < W_ONU_EN + 8)) begin
           for (int k = 0; k < 4; k++) begin
             reg [31:0] value;
             reg [ 3:0] strb;
@@ -1120,13 +1207,9 @@ module lr_csr_tb;
       tb_check(e, "profile byte lane pushing the overhead over 255");
       for (int w = W_STATUS; w < W_CLUSTER + 4; w++)
       wr_expect(reg_addr(p, w), 32'd0, 1, "read-only port register");
-      wr_expect(reg_addr(p, W_QW_PUSH), 32'd1, 1, "quiet-window push");
-      wr_expect(reg_addr(p, W_PLOAM_PUSH), 32'd1, 1, "PLOAM push");
-      wr_expect(reg_addr(p, W_REQ_STATUS), 32'd1, 1, "request status write");
-      for (int w = 32; w < 36; w++) wr_expect(reg_addr(p, w), 32'd0, 1, "event queue register");
-      rd_check(reg_addr(p, 32));
-      rd_check(reg_addr(p, 35));
       wr_expect(reg_addr(p, 12), 32'd0, 1, "unmapped port offset");
+      wr_expect(reg_addr(p, W_EVQ_LAST + 1), 32'd0, 1, "unmapped port offset");
+      rd_check(reg_addr(p, W_QWN_FIRST - 1));
       wr_expect(reg_addr(p, 63), 32'd0, 1, "unmapped port offset");
       wr_expect(tab_addr(1, p, 3, 0), 32'd1, 1, "active window write");
       wr_expect(tab_addr(0, p, 3, 3), 32'd1, 1, "column 3 write");
@@ -1141,13 +1224,31 @@ module lr_csr_tb;
     end
     for (int p = NPORT; p < 16; p++)
       wr_expect(reg_addr(p, 0), 32'd1, 1, "port block beyond the build");
-    wr_expect(18'h30000, 32'd1, 1, "counter window write");
-    rd_check(18'h30000);
-    rd_check(18'h3FFFC);
     if (NALLOC < 1024) begin
       wr_expect(tab_addr(0, 0, NALLOC, 0), 32'd1, 1, "entry beyond the table");
       rd_check(tab_addr(1, 0, NALLOC, 0));
+      wr_expect(cnt_addr(1, NALLOC, 0), 32'd1, 1, "counter beyond the table");
+      rd_check(cnt_addr(3, NALLOC + 5, 3));
     end
+
+    $display("regs: unit register bus with random latency, errors and data");
+    for (int k = 0; k < 400; k++) begin
+      int p;
+      reg [3:0] strb;
+      p = $urandom % NPORT;
+      strb = 4'($urandom);
+      u_ur.lat_max = (k < 200) ? 1 : 1 + $urandom % 12;
+      case ($urandom % 3)
+        0: access ($urandom % 2, reg_addr(p, W_QWN_FIRST + $urandom % 6), $urandom, strb, data, e);
+        1: access ($urandom % 2, reg_addr(p, W_EVQ_FIRST + $urandom % 4), $urandom, strb, data, e);
+        default:
+        access ($urandom % 2, cnt_addr(p, $urandom % NALLOC, $urandom % 4), $urandom, strb, data,
+                e);
+      endcase
+    end
+    u_ur.lat_max = 6;
+    tb_check(ur_forwarded > 400 && ur_errors > 50 && ur_errors < ur_forwarded - 50, $sformatf(
+             "unit bus: %0d forwarded accesses, %0d with PSLVERR", ur_forwarded, ur_errors));
 
     $display("regs: tables");
     for (int k = 0; k < 200; k++) begin
@@ -1366,7 +1467,8 @@ module lr_csr_tb;
     wr_expect(tab_addr(0, p, 4, 1), 32'd1, 1, "shadow table write while pending");
     wr_expect(reg_addr(p, W_COMMIT), 32'd1, 1, "second commit while pending");
     wr_expect(reg_addr(p, W_ONU_EN + 1), 32'h0000_00F0, 0, "ONU enable while pending");
-    wr_expect(reg_addr(p, W_QW_START), 32'd77, 0, "quiet-window start while pending");
+    rd_check(reg_addr(p, W_QWN_FIRST));
+    access (1, reg_addr(p, W_EVQ_FIRST + 2), 32'd77, 4'hF, data, e);
     rd_check(tab_addr(0, p, 4, 1));
     rd_check(tab_addr(1, p, 9, 0));
     rd_check(reg_addr(p, 1));
@@ -1548,6 +1650,9 @@ module lr_csr_tb;
       else access (1, reg_addr(p, w), $urandom, 4'($urandom), data, e);
     end else if (kind < 80) begin
       rd_check(reg_addr(p, $urandom % 48));
+    end else if (kind < 82) begin
+      access ($urandom % 2, cnt_addr(p, $urandom % NALLOC, $urandom % 4), $urandom, 4'($urandom),
+              data, e);
     end else if (kind < 84) begin
       if (!m_unsure[p]) access (1, reg_addr(p, W_COMMIT), 32'd1, 4'hF, data, e);
     end else if (kind < 90) begin
@@ -1609,7 +1714,7 @@ module lr_csr_tb;
     wait (!p1_busy && !reader_request);
     for (int p = 0; p < NPORT; p++) fs_auto[p] = 0;
     fs = '0;
-    do_reset(1, 0);
+    do_reset(EARLY_REG);
     u_apb.xfer(0, LR_REG_ID, 32'd0, 4'h0, data, e);
     tb_check(data == LR_ID_VALUE && u_apb.last_waits == 0,
              "ID read in the first cycle after reset");
@@ -1619,7 +1724,7 @@ module lr_csr_tb;
       check_result(p);
       compare_tables(p, 10);
     end
-    do_reset(1, 1);
+    do_reset(EARLY_TABLE);
     u_apb.xfer(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0, data, e);
     tb_check(data == 0 && !e, "table read in the first cycle after reset");
     for (int n = 0; n < 300; n++) random_op();
@@ -1650,22 +1755,22 @@ module lr_csr_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
     $display("lr_csr_tb: test %s, %0d allocations, %0d ONUs", test_name, NALLOC, NONU);
-    do_reset(0, 0);
+    do_reset(EARLY_NONE);
     wait (csr_init_done);
     @(posedge clk);
     if (test_name == "regs" || test_name == "all") test_regs();
     if (test_name == "admit" || test_name == "all") begin
-      do_reset(0, 0);
+      do_reset(EARLY_NONE);
       wait (csr_init_done);
       test_admit();
     end
     if (test_name == "flip" || test_name == "all") begin
-      do_reset(0, 0);
+      do_reset(EARLY_NONE);
       wait (csr_init_done);
       test_flip();
     end
     if (test_name == "random" || test_name == "all") begin
-      do_reset(0, 0);
+      do_reset(EARLY_NONE);
       wait (csr_init_done);
       test_random(ops);
       test_reset_traffic();
@@ -1678,6 +1783,8 @@ module lr_csr_tb;
     end
     repeat (8) @(posedge clk);
     tb_check(u_apb.timeouts == 0, "APB transfers timed out");
+    tb_check(u_ur.errors == 0, "unit bus responder found faults");
+    $display("lr_csr_tb: %0d unit bus accesses, %0d with PSLVERR", ur_forwarded, ur_errors);
     tb_finish();
   end
 

@@ -27,7 +27,14 @@ module lr_csr_sva #(
     input logic [NPORT-1:0] copy_phase,
     input logic init_active_q,
     input logic tbl_write_q,
-    input logic tbl_active_q
+    input logic tbl_active_q,
+    input logic [2:0] csr_ur_req,
+    input logic csr_ur_write,
+    input logic [1:0] csr_ur_port,
+    input logic [15:0] csr_ur_addr,
+    input logic [31:0] csr_ur_wdata,
+    input logic [3:0] csr_ur_strb,
+    input logic [2:0] ur_done
 );
 
   localparam integer NREQ = 3;
@@ -45,11 +52,52 @@ module lr_csr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pready && pslverr |-> prdata == 32'd0)
   else $error("errored access returned data");
 
+  // port offsets 0x68 to 0x8C and the counter window go to other units
+  wire unit_offset = (paddr[15:12] == 4'd1) && (paddr[7:2] >= 6'd26) && (paddr[7:2] <= 6'd35);
+
   a_register_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   psel && !penable && !pready && (paddr[17:16] == 2'd0 || paddr[17:16] == 2'd3)
-                   |=> pready)
+                   psel && !penable && !pready && (paddr[17:16] == 2'd0) && !unit_offset |=> pready)
   else $error("register access took a wait state");
+
+  // unit register bus, one request at a time
+  logic ur_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_open_q <= 1'b0;
+    end else if (ur_done != 3'd0) begin
+      ur_open_q <= 1'b0;
+    end else if (csr_ur_req != 3'd0) begin
+      ur_open_q <= 1'b1;
+    end
+  end
+
+  a_ur_req_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(csr_ur_req))
+  else $error("unit request is not one-hot");
+
+  a_ur_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req != 3'd0 |-> !ur_open_q)
+  else $error("unit request while another one is open");
+
+  a_ur_req_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req != 3'd0 |-> psel && penable)
+  else $error("unit request outside an APB access");
+
+  a_ur_ready_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ur_open_q && ur_done != 3'd0 |=> pready)
+  else $error("PREADY did not follow the unit answer");
+
+  a_ur_wait_for_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ur_open_q || csr_ur_req != 3'd0 |-> !pready)
+  else $error("PREADY before the unit answered");
+
+  a_ur_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ur_open_q && ur_done == 3'd0 |=> $stable(
+      {csr_ur_write, csr_ur_port, csr_ur_addr, csr_ur_wdata, csr_ur_strb}
+  ))
+  else $error("unit request fields changed before done");
 
   // master rules, checked so that a broken bus model is not mistaken for a slave fault
   a_master_holds :
@@ -167,5 +215,12 @@ bind lr_csr lr_csr_sva #(
     .copy_phase(copy_phase),
     .init_active_q(init_active_q),
     .tbl_write_q(tbl_write_q),
-    .tbl_active_q(tbl_active_q)
+    .tbl_active_q(tbl_active_q),
+    .csr_ur_req(csr_ur_req),
+    .csr_ur_write(csr_ur_write),
+    .csr_ur_port(csr_ur_port),
+    .csr_ur_addr(csr_ur_addr),
+    .csr_ur_wdata(csr_ur_wdata),
+    .csr_ur_strb(csr_ur_strb),
+    .ur_done({mon_ur_done, evq_ur_done, qwn_ur_done})
 );

@@ -40,7 +40,22 @@ module lr_csr #(
     csr_pcfg,
     csr_onu_en,
     csr_ev_valid,
-    csr_ev_data
+    csr_ev_data,
+    csr_ur_req,
+    csr_ur_write,
+    csr_ur_port,
+    csr_ur_addr,
+    csr_ur_wdata,
+    csr_ur_strb,
+    qwn_ur_done,
+    qwn_ur_rdata,
+    qwn_ur_err,
+    evq_ur_done,
+    evq_ur_rdata,
+    evq_ur_err,
+    mon_ur_done,
+    mon_ur_rdata,
+    mon_ur_err
 );
 
   `include "lr_defs.vh"
@@ -98,6 +113,23 @@ module lr_csr #(
   output wire [NPORT-1:0] csr_ev_valid;
   output wire [NPORT*LR_EV_W-1:0] csr_ev_data;
 
+  // unit register bus
+  output wire [LR_UR_NTGT-1:0] csr_ur_req;
+  output wire csr_ur_write;
+  output wire [LR_PORT_W-1:0] csr_ur_port;
+  output wire [LR_UR_ADDR_W-1:0] csr_ur_addr;
+  output wire [31:0] csr_ur_wdata;
+  output wire [3:0] csr_ur_strb;
+  input wire qwn_ur_done;
+  input wire [31:0] qwn_ur_rdata;
+  input wire qwn_ur_err;
+  input wire evq_ur_done;
+  input wire [31:0] evq_ur_rdata;
+  input wire evq_ur_err;
+  input wire mon_ur_done;
+  input wire [31:0] mon_ur_rdata;
+  input wire mon_ur_err;
+
   localparam integer IDX_W = $clog2(NALLOC);
   localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
 
@@ -111,10 +143,11 @@ module lr_csr #(
   localparam [2:0] CS_COPY = 3'd6;
 
   // APB states
-  localparam [1:0] AS_IDLE = 2'd0;
-  localparam [1:0] AS_DONE = 2'd1;
-  localparam [1:0] AS_WAIT = 2'd2;
-  localparam [1:0] AS_READ = 2'd3;
+  localparam [2:0] AS_IDLE = 3'd0;
+  localparam [2:0] AS_DONE = 3'd1;
+  localparam [2:0] AS_WAIT = 3'd2;
+  localparam [2:0] AS_READ = 3'd3;
+  localparam [2:0] AS_UNIT = 3'd4;
 
   // per-port register words
   localparam [5:0] W_CAPACITY = LR_P_CAPACITY[7:2];
@@ -138,11 +171,10 @@ module lr_csr #(
   localparam [5:0] W_CLUSTER23 = LR_P_CLUSTER23[7:2];
   localparam [5:0] W_CLUSTER45 = LR_P_CLUSTER45[7:2];
   localparam [5:0] W_CLUSTER67 = LR_P_CLUSTER67[7:2];
-  localparam [5:0] W_QW_START = LR_P_QW_START[7:2];
-  localparam [5:0] W_QW_LENGTH = LR_P_QW_LENGTH[7:2];
-  localparam [5:0] W_QW_PUSH = LR_P_QW_PUSH[7:2];
-  localparam [5:0] W_PLOAM_PUSH = LR_P_PLOAM_PUSH[7:2];
-  localparam [5:0] W_REQ_STATUS = LR_P_REQ_STATUS[7:2];
+  localparam [5:0] W_QWN_FIRST = LR_P_QWN_FIRST[7:2];
+  localparam [5:0] W_QWN_LAST = LR_P_QWN_LAST[7:2];
+  localparam [5:0] W_EVQ_FIRST = LR_P_EVQ_FIRST[7:2];
+  localparam [5:0] W_EVQ_LAST = LR_P_EVQ_LAST[7:2];
   localparam [5:0] W_ONU_EN0 = LR_P_ONU_EN0[7:2];
   localparam [5:0] W_ONU_EN7 = W_ONU_EN0 + 6'd7;
 
@@ -164,7 +196,7 @@ module lr_csr #(
   reg init_done_q;
 
   // APB state
-  reg [1:0] apb_state_q;
+  reg [2:0] apb_state_q;
   reg pready_q;
   reg pslverr_q;
   reg [31:0] prdata_q;
@@ -182,6 +214,9 @@ module lr_csr #(
   reg tbl_bank_q;
   reg apb_req_hold_q;
   reg [31:0] scratch_q;
+  reg [LR_UR_NTGT-1:0] ur_target_q;
+  reg [LR_UR_NTGT-1:0] ur_req_q;
+  reg ur_issue_q;
 
   // admission scan
   reg scan_port_valid_q;
@@ -255,6 +290,11 @@ module lr_csr #(
   wire tbl_window = (apb_window == 2'd1) || (apb_window == 2'd2);
   wire tbl_hit = tbl_window && ({30'd0, paddr[15:14]} < NPORT) && ({22'd0, tbl_index} < NALLOC);
   wire tbl_is_active = (apb_window == 2'd2);
+  wire cnt_hit = (apb_window == 2'd3) && ({30'd0, paddr[15:14]} < NPORT) &&
+      ({22'd0, tbl_index} < NALLOC);
+  wire qwn_hit = port_hit && (reg_word >= W_QWN_FIRST) && (reg_word <= W_QWN_LAST);
+  wire evq_hit = port_hit && (reg_word >= W_EVQ_FIRST) && (reg_word <= W_EVQ_LAST);
+  wire [LR_UR_NTGT-1:0] unit_hit = unit_onehot(qwn_hit, evq_hit, cnt_hit);
   wire [31:0] strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   // read the global registers
@@ -290,12 +330,9 @@ module lr_csr #(
     if (reg_word <= W_TM_HIGH) begin
       port_write_ok = 1'b1;
       port_shadowed = 1'b1;
-    end else if ((reg_word == W_COMMIT) || (reg_word == W_QW_START) || (reg_word == W_QW_LENGTH) ||
-                 ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7))) begin
+    end else if ((reg_word == W_COMMIT) || ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7))) begin
       port_write_ok = 1'b1;
-    end else if (!(((reg_word >= W_COMMIT_STATUS) && (reg_word <= W_CLUSTER67)) ||
-                   (reg_word == W_QW_PUSH) || (reg_word == W_PLOAM_PUSH) ||
-                   (reg_word == W_REQ_STATUS))) begin
+    end else if (!((reg_word >= W_COMMIT_STATUS) && (reg_word <= W_CLUSTER67))) begin
       port_read_ok = 1'b0;
     end
   end
@@ -333,6 +370,8 @@ module lr_csr #(
     if (glob_hit) begin
       setup_err   = pwrite ? (glob_word != G_SCRATCH) : !glob_read_ok;
       setup_rdata = glob_read_ok ? glob_rdata : 32'd0;
+    end else if (qwn_hit || evq_hit || cnt_hit) begin
+      setup_err = 1'b0;
     end else if (port_hit) begin
       setup_err   = pwrite ? port_write_err : !port_read_ok;
       setup_rdata = port_read_ok ? port_value : 32'd0;
@@ -356,6 +395,13 @@ module lr_csr #(
   wire [LR_CFG_W-1:0] apb_entry = tbl_bank_q ? rdata_bank1[tbl_port_q*LR_CFG_W+:LR_CFG_W] :
       rdata_bank0[tbl_port_q*LR_CFG_W+:LR_CFG_W];
 
+  // answer of the unit being served
+  wire ur_done = |(ur_target_q & unit_onehot(qwn_ur_done, evq_ur_done, mon_ur_done));
+  wire ur_err = |(ur_target_q & unit_onehot(qwn_ur_err, evq_ur_err, mon_ur_err));
+  wire [31:0] ur_rdata = ({32{ur_target_q[LR_UR_QWN]}} & qwn_ur_rdata) |
+      ({32{ur_target_q[LR_UR_EVQ]}} & evq_ur_rdata) | ({32{ur_target_q[LR_UR_MON]}} & mon_ur_rdata);
+  wire ur_gate = init_done || !ur_target_q[LR_UR_MON];
+
   // run the APB access phase
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,7 +422,11 @@ module lr_csr #(
       tbl_write_q <= 1'b0;
       tbl_bank_q <= 1'b0;
       apb_req_hold_q <= 1'b0;
+      ur_target_q <= {LR_UR_NTGT{1'b0}};
+      ur_req_q <= {LR_UR_NTGT{1'b0}};
+      ur_issue_q <= 1'b0;
     end else begin
+      ur_req_q <= {LR_UR_NTGT{1'b0}};
       case (apb_state_q)
         AS_IDLE: begin
           if (apb_setup) begin
@@ -384,14 +434,18 @@ module lr_csr #(
             reg_word_q <= reg_word;
             reg_wdata_q <= glob_hit ? ((scratch_q & ~strobe_mask) | (pwdata & strobe_mask)) : merged;
             glob_write_q <= pwrite && !setup_err && glob_hit;
-            reg_write_q <= pwrite && !setup_err && port_hit;
+            reg_write_q <= pwrite && !setup_err && port_hit && (unit_hit == {LR_UR_NTGT{1'b0}});
             commit_write_q <= pwrite && !setup_err && port_hit && commit_set;
             tbl_port_q <= tbl_port;
             tbl_index_q <= tbl_index[IDX_W-1:0];
             tbl_col_q <= tbl_col;
             tbl_active_q <= tbl_is_active;
             tbl_write_q <= pwrite;
-            if (!setup_err && tbl_access) begin
+            ur_target_q <= unit_hit;
+            ur_issue_q <= (unit_hit != {LR_UR_NTGT{1'b0}});
+            if (unit_hit != {LR_UR_NTGT{1'b0}}) begin
+              apb_state_q <= AS_UNIT;
+            end else if (!setup_err && tbl_access) begin
               apb_state_q <= AS_WAIT;
             end else begin
               apb_state_q <= AS_DONE;
@@ -418,6 +472,18 @@ module lr_csr #(
           pready_q <= 1'b1;
           prdata_q <= apb_entry[tbl_col_q*32+:32];
         end
+        AS_UNIT: begin
+          if (ur_issue_q && ur_gate) begin
+            ur_req_q   <= ur_target_q;
+            ur_issue_q <= 1'b0;
+          end
+          if (ur_done) begin
+            apb_state_q <= AS_DONE;
+            pready_q <= 1'b1;
+            pslverr_q <= ur_err;
+            prdata_q <= (ur_err || tbl_write_q) ? 32'd0 : ur_rdata;
+          end
+        end
         default: begin
           apb_state_q <= AS_IDLE;
           pready_q <= 1'b0;
@@ -426,6 +492,7 @@ module lr_csr #(
           glob_write_q <= 1'b0;
           reg_write_q <= 1'b0;
           commit_write_q <= 1'b0;
+          ur_target_q <= {LR_UR_NTGT{1'b0}};
         end
       endcase
     end
@@ -434,9 +501,18 @@ module lr_csr #(
   // address bits 1:0 and PPROT are not used, nor index bits above a small table
   wire unused_inputs = &{1'b0, paddr[1:0], pprot, asg_p1_index};
 
-  assign pready  = pready_q;
+  assign pready = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata  = prdata_q;
+  assign prdata = prdata_q;
+
+  // The master holds address, data and strobes until PREADY, so the unit bus
+  // takes them straight from the APB inputs.
+  assign csr_ur_req = ur_req_q;
+  assign csr_ur_write = pwrite;
+  assign csr_ur_port = ur_target_q[LR_UR_MON] ? paddr[14+:LR_PORT_W] : paddr[8+:LR_PORT_W];
+  assign csr_ur_addr = paddr[LR_UR_ADDR_W-1:0];
+  assign csr_ur_wdata = pwdata;
+  assign csr_ur_strb = pstrb;
 
   wire write_fire = (apb_state_q == AS_DONE) && reg_write_q;
 
@@ -551,8 +627,6 @@ module lr_csr #(
       reg [LR_PCFG_W-1:0] pcfg0_q;
       reg [LR_PCFG_W-1:0] pcfg1_q;
       reg [NONU-1:0] onu_en_q;
-      reg [LR_WORD_W-1:0] qw_start_q;
-      reg [LR_WORD_W-1:0] qw_length_q;
       reg [1:0] result_q;
       reg [3:0] rule_q;
       reg [LR_ALLOC_W-1:0] fail_index_q;
@@ -737,19 +811,11 @@ module lr_csr #(
         end
       endfunction
 
-      // write the direct registers
+      // write the ONU enables
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           onu_en_q <= {NONU{1'b0}};
-          qw_start_q <= {LR_WORD_W{1'b0}};
-          qw_length_q <= {LR_WORD_W{1'b0}};
         end else if (port_write) begin
-          if (reg_word_q == W_QW_START) begin
-            qw_start_q <= reg_wdata_q[15:0];
-          end
-          if (reg_word_q == W_QW_LENGTH) begin
-            qw_length_q <= reg_wdata_q[15:0];
-          end
           if ((reg_word_q >= W_ONU_EN0) && (reg_word_q <= W_ONU_EN7)) begin
             onu_en_q <= onu_write(onu_en_q, reg_word_q - W_ONU_EN0, reg_wdata_q);
           end
@@ -780,8 +846,6 @@ module lr_csr #(
           W_CLUSTER23: rdata = active[LR_PCFG_CLUSTER_LSB+32+:32];
           W_CLUSTER45: rdata = active[LR_PCFG_CLUSTER_LSB+64+:32];
           W_CLUSTER67: rdata = active[LR_PCFG_CLUSTER_LSB+96+:32];
-          W_QW_START: rdata[15:0] = qw_start_q;
-          W_QW_LENGTH: rdata[15:0] = qw_length_q;
           default: begin
             if ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7)) begin
               rdata = onu_padded[(reg_word-W_ONU_EN0)*32+:32];
@@ -863,6 +927,18 @@ module lr_csr #(
           onu_write[bit_index] = value[bit_index&31];
         end
       end
+    end
+  endfunction
+
+  function [LR_UR_NTGT-1:0] unit_onehot;
+    input qwn;
+    input evq;
+    input mon;
+    begin
+      unit_onehot = {LR_UR_NTGT{1'b0}};
+      unit_onehot[LR_UR_QWN] = qwn;
+      unit_onehot[LR_UR_EVQ] = evq;
+      unit_onehot[LR_UR_MON] = mon;
     end
   endfunction
 

@@ -57,9 +57,14 @@ localparam [7:0] LR_P_REQ_STATUS = 8'h78;
 localparam [7:0] LR_P_EVQ_DATA = 8'h80;
 localparam [7:0] LR_P_EVQ_STATUS = 8'h84;
 localparam [7:0] LR_P_EVQ_CTRL = 8'h88;
-localparam [7:0] LR_P_MAP_STATUS = 8'h8C;
 localparam [7:0] LR_P_ONU_EN0 = 8'hA0;
 localparam integer LR_P_ONU_EN_WORDS = 8;
+
+// per-port offsets answered by other units
+localparam [7:0] LR_P_QWN_FIRST = 8'h68;
+localparam [7:0] LR_P_QWN_LAST = 8'h7C;
+localparam [7:0] LR_P_EVQ_FIRST = 8'h80;
+localparam [7:0] LR_P_EVQ_LAST = 8'h8C;
 
 // per-entry offsets in the configuration windows
 localparam [3:0] LR_E_CTRL = 4'h0;

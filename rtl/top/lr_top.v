@@ -95,6 +95,23 @@ module lr_top #(
   wire [NPORT-1:0] csr_ev_valid;
   wire [NPORT*LR_EV_W-1:0] csr_ev_data;
 
+  // unit register bus
+  wire [LR_UR_NTGT-1:0] csr_ur_req;
+  wire csr_ur_write;
+  wire [LR_PORT_W-1:0] csr_ur_port;
+  wire [LR_UR_ADDR_W-1:0] csr_ur_addr;
+  wire [31:0] csr_ur_wdata;
+  wire [3:0] csr_ur_strb;
+  wire qwn_ur_done;
+  wire [31:0] qwn_ur_rdata;
+  wire qwn_ur_err;
+  wire evq_ur_done;
+  wire [31:0] evq_ur_rdata;
+  wire evq_ur_err;
+  wire mon_ur_done;
+  wire [31:0] mon_ur_rdata;
+  wire mon_ur_err;
+
   // jobs
   wire job_start;
   wire [LR_PORT_W-1:0] job_port;
@@ -198,6 +215,7 @@ module lr_top #(
   // events, burst records and used words wait for lr_evq, lr_mon and lr_tme
   wire events_unused = |{csr_ev_valid, csr_ev_data, map_ev_valid, map_ev_data};
   wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_used_valid, rpt_used_data};
+  wire unit_bus_unused = |{csr_ur_write, csr_ur_port, csr_ur_addr, csr_ur_wdata, csr_ur_strb};
   assign timeline_valid = {NPORT{1'b0}};
   assign timeline_data = {NPORT * LR_TL_W{1'b0}};
   assign irq = {NPORT{1'b0}};
@@ -281,8 +299,65 @@ module lr_top #(
       .csr_pcfg(csr_pcfg),
       .csr_onu_en(csr_onu_en),
       .csr_ev_valid(csr_ev_valid),
-      .csr_ev_data(csr_ev_data)
+      .csr_ev_data(csr_ev_data),
+      .csr_ur_req(csr_ur_req),
+      .csr_ur_write(csr_ur_write),
+      .csr_ur_port(csr_ur_port),
+      .csr_ur_addr(csr_ur_addr),
+      .csr_ur_wdata(csr_ur_wdata),
+      .csr_ur_strb(csr_ur_strb),
+      .qwn_ur_done(qwn_ur_done),
+      .qwn_ur_rdata(qwn_ur_rdata),
+      .qwn_ur_err(qwn_ur_err),
+      .evq_ur_done(evq_ur_done),
+      .evq_ur_rdata(evq_ur_rdata),
+      .evq_ur_err(evq_ur_err),
+      .mon_ur_done(mon_ur_done),
+      .mon_ur_rdata(mon_ur_rdata),
+      .mon_ur_err(mon_ur_err)
   );
+
+  // Answer the unit register targets that are not yet built with PSLVERR in
+  // the cycle after the request. Each block is replaced by its unit.
+  reg qwn_stub_done_q;
+  reg evq_stub_done_q;
+  reg mon_stub_done_q;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      qwn_stub_done_q <= 1'b0;
+    end else begin
+      qwn_stub_done_q <= csr_ur_req[LR_UR_QWN];
+    end
+  end
+
+  assign qwn_ur_done  = qwn_stub_done_q;
+  assign qwn_ur_rdata = 32'd0;
+  assign qwn_ur_err   = qwn_stub_done_q;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      evq_stub_done_q <= 1'b0;
+    end else begin
+      evq_stub_done_q <= csr_ur_req[LR_UR_EVQ];
+    end
+  end
+
+  assign evq_ur_done  = evq_stub_done_q;
+  assign evq_ur_rdata = 32'd0;
+  assign evq_ur_err   = evq_stub_done_q;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      mon_stub_done_q <= 1'b0;
+    end else begin
+      mon_stub_done_q <= csr_ur_req[LR_UR_MON];
+    end
+  end
+
+  assign mon_ur_done  = mon_stub_done_q;
+  assign mon_ur_rdata = 32'd0;
+  assign mon_ur_err   = mon_stub_done_q;
 
   lr_rpt #(
       .NPORT (NPORT),
