@@ -381,14 +381,22 @@ The entry rules are checked on every valid entry.
    * - 5
      - ONU
      - its ONU is not below the build's ONU count
+   * - 10
+     - OVERHEAD
+     - its burst profile has an overhead of zero
+
+Rule OVERHEAD keeps two bursts of one ONU from touching, because the framer, the timeline and the expected bursts could not tell them apart.
 
 The scan then forms the guaranteed load of the frame from the valid entries:
 
 * W, the sum of fixed and assured rates;
-* the regular ONUs, which are the ONUs with at least one non-spread allocation of non-zero fixed rate;
-* O, the overheads of the regular ONUs, one each, plus S overheads for every spread allocation;
-* G, one grant per non-spread allocation of non-zero fixed rate plus S per spread allocation;
-* B, the number of regular ONUs plus S per spread allocation.
+* the served ONUs, which are the ONUs below the build's ONU count with at least one valid entry of any class;
+* N(o), for a served ONU o, the number of its valid entries that either are non-spread with a non-zero fixed rate or have a non-zero assured rate;
+* O, one overhead for every served ONU, that of the profile of its lowest-index valid entry, plus S overheads of its own profile for every spread allocation;
+* G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
+* B, one burst for every served ONU, plus S for every spread allocation.
+
+Every served ONU thus has one burst with its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the first burst that any pass opens for a served ONU.
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 
