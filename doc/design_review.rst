@@ -234,11 +234,12 @@ test with its unit.
        them apart from the descriptors, and the burst counts of the model
        and the block disagree.
      - low
-     - Proposed: the admission check rejects a valid entry whose profile
-       has zero overhead. Until then the interface specification requires
-       every profile in use to have an overhead of at least one word.
-     - ``top_zero_overhead`` (planned)
-     - open
+     - The admission check rejects a valid entry whose profile has zero
+       overhead with rule OVERHEAD (Configuration and commit, "Admission
+       rules").
+     - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``;
+       ``top_zero_overhead`` (planned)
+     - partly covered
    * - 20
      - A burst record of frame f accepted just before FS(f+2) waits behind
        that frame-start barrier until the port's pass 1 has run, up to

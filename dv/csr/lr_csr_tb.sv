@@ -309,7 +309,7 @@ module lr_csr_tb;
     int hmax;
     bit seen[256];
     int sprof[256];
-    bit regular[256];
+    int counted[256];
     longint words;
     longint ovh;
     longint grants;
@@ -328,7 +328,7 @@ module lr_csr_tb;
     end
     for (int o = 0; o < 256; o++) begin
       seen[o] = 0;
-      regular[o] = 0;
+      counted[o] = 0;
       sprof[o] = 0;
     end
     words = 0;
@@ -361,23 +361,20 @@ module lr_csr_tb;
       else if (count != 0 && fixed < count) rule = 3;
       else if (onu < NONU && seen[onu] && sprof[onu] != prof) rule = 4;
       else if (onu >= NONU) rule = 5;
+      else if (hov[prof] == 0) rule = 10;
       if (rule != 0 && first < 0) begin
         first = i;
         frule = rule;
       end
+      // one burst, its overhead and a descriptor for every served ONU
       if (onu < NONU && !seen[onu]) begin
         seen[onu]  = 1;
         sprof[onu] = prof;
+        bursts += 1;
+        ovh += hov[prof];
       end
+      if (onu < NONU && ((count == 0 && fixed != 0) || assured != 0)) counted[onu]++;
       words += fixed + assured;
-      if (count == 0 && fixed != 0) begin
-        grants += 1;
-        if (onu < NONU && !regular[onu]) begin
-          regular[onu] = 1;
-          bursts += 1;
-          ovh += hov[prof];
-        end
-      end
       if (count != 0) begin
         grants += count;
         bursts += count;
@@ -386,6 +383,9 @@ module lr_csr_tb;
           len[k*8/count] += fixed / count + ((k < fixed % count) ? 1 : 0) + hov[prof];
         end
       end
+    end
+    for (int o = 0; o < NONU; o++) begin
+      if (seen[o]) grants += (counted[o] > 1) ? counted[o] : 1;
     end
     clusters = 0;
     for (int e = 0; e < 8; e++) if (len[e] > 0) clusters++;
@@ -1279,11 +1279,12 @@ module lr_csr_tb;
       fs_period[q] = 150 + q * 70;
       fs_auto[q]   = 1;
     end
+    // profile overheads 10, 29, 5 and 34
     for (int q = 0; q < NPORT; q++) begin
       wr(reg_addr(q, 0), 38880);
       wr(reg_addr(q, 2), 32'h0002_0404);
       wr(reg_addr(q, 3), 32'h0001_0814);
-      wr(reg_addr(q, 4), 32'h0000_0000);
+      wr(reg_addr(q, 4), 32'h0000_0302);
       wr(reg_addr(q, 5), 32'h0002_1010);
     end
 
@@ -1337,24 +1338,65 @@ module lr_csr_tb;
     wr(tab_addr(0, p, 2, 0), 32'd0);
     set_entry(p, 2, ctrl_word(0, 3, 0, 1), {16'd0, 16'd2}, 32'd600);
     commit_and_check(p, 6);
-    // two words, two anchors of overhead 10 and two reserves of 34 + 1
-    wr(reg_addr(p, 0), 1092);
+    // two words, two anchors and the burst of ONU 3 at overhead 10, two reserves of 34 + 1
+    wr(reg_addr(p, 0), 1102);
     commit_and_check(p, 0);
-    tb_check(m_total[p] == 1092, $sformatf("total with two clusters %0d", m_total[p]));
+    tb_check(m_total[p] == 1102, $sformatf("total with two clusters %0d", m_total[p]));
     check_clusters(p);
+    clear_shadow(p, 16);
+
+    $display("admit: burst reserve of assured-only and sharing-only ONUs");
+    // 120 assured words, ONU 4 at overhead 29 and ONU 5 at overhead 34
+    wr(reg_addr(p, 0), 183);
+    set_entry(p, 0, ctrl_word(1, 4, 1, 0), {16'd100, 16'd0}, 32'd100);
+    set_entry(p, 1, ctrl_word(3, 5, 3, 0), 32'd0, 32'd50);
+    set_entry(p, 2, ctrl_word(2, 4, 1, 0), {16'd20, 16'd0}, 32'd30);
+    commit_and_check(p, 0);
+    tb_check(m_total[p] == 183, $sformatf("total with served ONUs %0d", m_total[p]));
+    wr(reg_addr(p, 0), 182);
+    commit_and_check(p, 6);
+    wr(tab_addr(0, p, 1, 0), 32'd0);
+    commit_and_check(p, 0);
+    tb_check(m_total[p] == 149, $sformatf("total without the sharing-only ONU %0d", m_total[p]));
     clear_shadow(p, 16);
     wr(reg_addr(p, 0), 38880);
 
+    $display("admit: rule OVERHEAD");
+    p = 1;
+    wr(reg_addr(p, 4), 32'd0);
+    set_entry(p, 1, ctrl_word(1, 6, 2, 0) & 32'hFFFF_FFFE, {16'd5, 16'd0}, 32'd10);
+    set_entry(p, 3, ctrl_word(3, 7, 0, 0), 32'd0, 32'd10);
+    set_entry(p, 6, ctrl_word(3, 8, 2, 0), 32'd0, 32'd10);
+    set_entry(p, 9, ctrl_word(1, 9, 2, 0), {16'd50, 16'd0}, 32'd10);
+    commit_and_check(p, 10);
+    tb_check(m_index[p] == 6, $sformatf("zero-overhead entry index %0d", m_index[p]));
+    set_entry(p, 2, ctrl_word(0, 9, 2, 1), {16'd0, 16'd8}, 32'd10);
+    commit_and_check(p, 10);
+    tb_check(m_index[p] == 2, $sformatf("zero-overhead spread entry index %0d", m_index[p]));
+    set_entry(p, 2, ctrl_word(1, 10, 2, 0), {16'd50, 16'd0}, 32'd10);
+    commit_and_check(p, 1);
+    tb_check(m_index[p] == 2, "a lower rule of the same entry comes first");
+    if (NONU < 256) begin
+      set_entry(p, 2, ctrl_word(3, NONU, 2, 0), 32'd0, 32'd10);
+      commit_and_check(p, 5);
+    end
+    clear_shadow(p, 16);
+    wr(reg_addr(p, 4), 32'h0000_0302);
+    set_entry(p, 6, ctrl_word(3, 8, 2, 0), 32'd0, 32'd10);
+    commit_and_check(p, 0);
+    clear_shadow(p, 16);
+
     $display("admit: rule EIGHTH");
     p = 3;
-    set_entry(p, 0, ctrl_word(0, 1, 2, 1), {16'd0, 16'd9720}, 32'd9720);
+    // two anchors of 4,855 words at overhead 5
+    set_entry(p, 0, ctrl_word(0, 1, 2, 1), {16'd0, 16'd9710}, 32'd9710);
     commit_and_check(p, 0);
     check_clusters(p);
     tb_check(m_clus[p][0] == 4860 && m_clus[p][4] == 4860, "clusters at the eighth limit");
-    wr(tab_addr(0, p, 0, 1), {16'd0, 16'd9721});
-    wr(tab_addr(0, p, 0, 2), 32'd9721);
+    wr(tab_addr(0, p, 0, 1), {16'd0, 16'd9711});
+    wr(tab_addr(0, p, 0, 2), 32'd9711);
     commit_and_check(p, 7);
-    wr(tab_addr(0, p, 0, 1), {16'd0, 16'd9719});
+    wr(tab_addr(0, p, 0, 1), {16'd0, 16'd9709});
     set_entry(p, 5, ctrl_word(0, 2, 2, 3), {16'd0, 16'd8}, 32'd10);
     commit_and_check(p, 7);
     clear_shadow(p, 16);
@@ -1364,10 +1406,13 @@ module lr_csr_tb;
     fill_spread(p, 40, 3);
     commit_and_check(p, 9);
     if (NALLOC < 512) begin
-      // 63 spread-8 allocations and 8 clusters are exactly 512 grants
-      fill_spread(p, 63, 3);
+      // 61 spread-8 allocations, 16 served ONUs and 8 clusters are exactly 512 descriptors
+      fill_spread(p, 61, 3);
       commit_and_check(p, 9);
-      set_entry(p, 63, ctrl_word(0, 15, 2, 0), {16'd0, 16'd1}, 32'd1);
+      // the first assured allocation of an ONU uses the ONU's own descriptor, a second one adds one
+      set_entry(p, 61, ctrl_word(1, 15, 2, 0), {16'd1, 16'd0}, 32'd1);
+      commit_and_check(p, 9);
+      set_entry(p, 62, ctrl_word(1, 15, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 8);
     end else begin
       clear_shadow(p, NALLOC);
@@ -1378,12 +1423,28 @@ module lr_csr_tb;
       fill_regular(p, 510, 200);
       set_entry(p, 1000, ctrl_word(0, 201, 2, 1), {16'd0, 16'd2}, 32'd2);
       commit_and_check(p, 8);
+      fill_regular(p, 511, 200);
+      // a fourth counted allocation of ONU 3, then an assured-only ONU
+      set_entry(p, 1000, ctrl_word(1, 3, 2, 0), {16'd1, 16'd0}, 32'd1);
+      commit_and_check(p, 0);
+      set_entry(p, 1001, ctrl_word(1, 205, 2, 0), {16'd1, 16'd0}, 32'd1);
+      commit_and_check(p, 8);
     end
     clear_shadow(p, NALLOC);
-    fill_spread(p, 31, 3);
-    commit_and_check(p, 0);
-    fill_spread(p, 32, 3);
-    commit_and_check(p, 9);
+    if (NONU >= 64) begin
+      // 27 spread-8 allocations of their own ONUs, 8 clusters and 5 sharing-only ONUs
+      fill_spread(p, 27, 3);
+      for (int i = 27; i < 32; i++) set_entry(p, i, ctrl_word(3, i, 2, 0), 32'd0, 32'd10);
+      commit_and_check(p, 0);
+      set_entry(p, 32, ctrl_word(3, 32, 2, 0), 32'd0, 32'd10);
+      commit_and_check(p, 9);
+    end else begin
+      // 29 spread-8 allocations, 16 served ONUs and 8 clusters
+      fill_spread(p, 29, 3);
+      commit_and_check(p, 0);
+      fill_spread(p, 30, 3);
+      commit_and_check(p, 9);
+    end
     clear_shadow(p, NALLOC);
 
     $display("admit: first failing entry");
@@ -1446,6 +1507,7 @@ module lr_csr_tb;
     fs = '0;
     wr(reg_addr(p, 0), 38880);
     wr(reg_addr(p, 1), 3);
+    set_profiles(p);
     set_entry(p, 4, ctrl_word(1, 7, 1, 0), {16'd40, 16'd10}, 32'd100);
     set_entry(p, 9, ctrl_word(0, 8, 1, 2), {16'd0, 16'd21}, 32'd100);
 
@@ -1699,12 +1761,19 @@ module lr_csr_tb;
     end
   endtask
 
+  // random profiles with overheads of 1 to 119 words
+  task automatic set_profiles(input int p);
+    for (int k = 0; k < 4; k++)
+      wr(reg_addr(p, 2 + k), 32'($urandom % 60 + 1) | (32'($urandom % 60) << 8));
+  endtask
+
   task automatic test_reset_traffic;
     reg [31:0] data;
     bit e;
     $display("reset: in mid-traffic, with a register access in the first cycle after it");
     for (int p = 0; p < NPORT; p++) begin
       wr(reg_addr(p, 0), 38880);
+      set_profiles(p);
       fs_period[p] = 200 + $urandom % 300;
       fs_auto[p]   = 1;
     end
@@ -1727,6 +1796,7 @@ module lr_csr_tb;
     do_reset(EARLY_TABLE);
     u_apb.xfer(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0, data, e);
     tb_check(data == 0 && !e, "table read in the first cycle after reset");
+    for (int p = 0; p < NPORT; p++) set_profiles(p);
     for (int n = 0; n < 300; n++) random_op();
   endtask
 

@@ -73,7 +73,7 @@ module lr_csr_scan #(
   reg [16:0] s3_words_q;
   reg [3:0] s3_grants_q;
   reg [3:0] s3_bursts_q;
-  reg [10:0] s3_overhead_q;
+  reg [11:0] s3_overhead_q;
   reg [16:0] s3_eighth_q[0:7];
   reg f1_valid_q;
   reg f2_valid_q;
@@ -81,7 +81,7 @@ module lr_csr_scan #(
 
   // per-ONU flags of the scanned slice
   reg [NONU-1:0] onu_seen_q;
-  reg [NONU-1:0] onu_regular_q;
+  reg [NONU-1:0] onu_counted_q;
   reg [2*NONU-1:0] onu_prof_q;
 
   // accumulators
@@ -181,12 +181,13 @@ module lr_csr_scan #(
   wire [LR_WORD_W-1:0] entry_fixed = s2_entry_q[LR_CFG_FIXED_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] entry_assured = s2_entry_q[LR_CFG_ASSURED_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] entry_max = s2_entry_q[LR_CFG_MAX_LSB+:LR_WORD_W];
+  wire [7:0] entry_overhead = overhead_q[entry_prof*8+:8];
 
   // look up the ONU flags
   wire onu_in_range = ({24'd0, entry_onu} < NONU);
   wire [ONU_IDX_W-1:0] onu_index = entry_onu[ONU_IDX_W-1:0];
   wire onu_seen = onu_in_range && onu_seen_q[onu_index];
-  wire onu_regular = onu_in_range && onu_regular_q[onu_index];
+  wire onu_counted = onu_in_range && onu_counted_q[onu_index];
   wire [LR_PROF_W-1:0] onu_prof = onu_prof_q[onu_index*2+:2];
 
   // apply the entry rules
@@ -197,7 +198,9 @@ module lr_csr_scan #(
   wire rule_spread = spread && (entry_fixed < {12'd0, spread_count});
   wire rule_prof = onu_seen && (onu_prof != entry_prof);
   wire rule_onu = !onu_in_range;
-  wire entry_fail = entry_valid && (rule_rate || rule_class || rule_spread || rule_prof || rule_onu);
+  wire rule_overhead = (entry_overhead == 8'd0);
+  wire entry_fail = entry_valid &&
+      (rule_rate || rule_class || rule_spread || rule_prof || rule_onu || rule_overhead);
   reg [3:0] entry_rule;
 
   always @(*) begin
@@ -209,15 +212,18 @@ module lr_csr_scan #(
       entry_rule = LR_CSR_RULE_SPREAD;
     end else if (rule_prof) begin
       entry_rule = LR_CSR_RULE_PROFILE;
-    end else begin
+    end else if (rule_onu) begin
       entry_rule = LR_CSR_RULE_ONU;
+    end else begin
+      entry_rule = LR_CSR_RULE_OVERHEAD;
     end
   end
 
   // count the guaranteed load of the entry
-  wire [7:0] entry_overhead = overhead_q[entry_prof*8+:8];
   wire regular = entry_valid && !spread && (entry_fixed != {LR_WORD_W{1'b0}});
-  wire new_regular = regular && onu_in_range && !onu_regular;
+  wire counted = regular || (entry_valid && (entry_assured != {LR_WORD_W{1'b0}}));
+  wire new_onu = entry_valid && onu_in_range && !onu_seen;
+  wire extra_descriptor = counted && onu_counted;
   wire anchored = entry_valid && spread;
   wire [LR_WORD_W-1:0] anchor_base = entry_fixed >> entry_spread;
   wire [2:0] anchor_rem = entry_fixed[2:0] & (spread_count[2:0] - 3'd1);
@@ -239,10 +245,10 @@ module lr_csr_scan #(
     s3_fail_q <= s2_valid_q && entry_fail;
     s3_rule_q <= entry_rule;
     s3_words_q <= entry_valid ? ({1'b0, entry_fixed} + {1'b0, entry_assured}) : 17'd0;
-    s3_grants_q <= anchored ? spread_count : {3'd0, regular};
-    s3_bursts_q <= anchored ? spread_count : {3'd0, new_regular};
-    s3_overhead_q <= anchored ? ({3'd0, entry_overhead} << entry_spread) :
-        (new_regular ? {3'd0, entry_overhead} : 11'd0);
+    s3_grants_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu} + {3'd0, extra_descriptor};
+    s3_bursts_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu};
+    s3_overhead_q <= (anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0) +
+        (new_onu ? {4'd0, entry_overhead} : 12'd0);
     for (e = 0; e < 8; e = e + 1) begin
       s3_eighth_q[e] <= eighth_add[e];
     end
@@ -252,18 +258,18 @@ module lr_csr_scan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       onu_seen_q <= {NONU{1'b0}};
-      onu_regular_q <= {NONU{1'b0}};
+      onu_counted_q <= {NONU{1'b0}};
       onu_prof_q <= {2 * NONU{1'b0}};
     end else if (scan_start) begin
       onu_seen_q <= {NONU{1'b0}};
-      onu_regular_q <= {NONU{1'b0}};
+      onu_counted_q <= {NONU{1'b0}};
     end else if (s2_valid_q && entry_valid && onu_in_range) begin
       onu_seen_q[onu_index] <= 1'b1;
       if (!onu_seen) begin
         onu_prof_q[onu_index*2+:2] <= entry_prof;
       end
-      if (regular) begin
-        onu_regular_q[onu_index] <= 1'b1;
+      if (counted) begin
+        onu_counted_q[onu_index] <= 1'b1;
       end
     end
   end
@@ -292,7 +298,7 @@ module lr_csr_scan #(
       end
     end else if (s3_valid_q) begin
       words_q <= words_q + {{(SUM_W - 17) {1'b0}}, s3_words_q};
-      overhead_sum_q <= overhead_sum_q + {{(SUM_W - 11) {1'b0}}, s3_overhead_q};
+      overhead_sum_q <= overhead_sum_q + {{(SUM_W - 12) {1'b0}}, s3_overhead_q};
       grants_q <= grants_q + {{(GCNT_W - 4) {1'b0}}, s3_grants_q};
       bursts_q <= bursts_q + {{(GCNT_W - 4) {1'b0}}, s3_bursts_q};
       for (e = 0; e < 8; e = e + 1) begin

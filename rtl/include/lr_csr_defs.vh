@@ -11,6 +11,7 @@ localparam [3:0] LR_CSR_RULE_CAPACITY = 4'd6;
 localparam [3:0] LR_CSR_RULE_EIGHTH = 4'd7;
 localparam [3:0] LR_CSR_RULE_GRANTS = 4'd8;
 localparam [3:0] LR_CSR_RULE_BURSTS = 4'd9;
+localparam [3:0] LR_CSR_RULE_OVERHEAD = 4'd10;
 
 // commit phases, as reported in COMMIT_STATUS.PHASE
 localparam [2:0] LR_CSR_PHASE_IDLE = 3'd0;
