@@ -25,11 +25,36 @@ def parse_section(lines):
     return total, types
 
 
+def unit_table(sections, top):
+    """Standard cells of each unit instance of the top module, submodules included."""
+    memo = {}
+
+    def standard(name):
+        if name not in memo:
+            _, types = parse_section(sections[name])
+            count = 0
+            for cell, number in types.items():
+                if cell in sections:
+                    count += number * standard(cell)
+                elif cell != "submodules" and cell not in IGNORED_TYPES and not MACRO_PATTERN.match(cell):
+                    count += number
+            memo[name] = count
+        return memo[name]
+
+    _, types = parse_section(sections[top])
+    rows = [(f"{top} (glue)", sum(n for c, n in types.items() if c not in sections and c != "submodules"))]
+    for cell, number in sorted(types.items()):
+        if cell in sections:
+            rows.append((cell.split("$")[0], number * standard(cell)))
+    return rows, standard(top)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("report", help="Yosys stat report")
     parser.add_argument("--top", default="lr_top")
     parser.add_argument("--limit", type=int, default=CELL_LIMIT)
+    parser.add_argument("--units", action="store_true", help="print standard cells per unit of a hierarchical report")
     options = parser.parse_args()
 
     try:
@@ -49,6 +74,20 @@ def main():
             sections[name] = []
         elif name is not None:
             sections[name].append(line)
+    # count each unit of a hierarchical report
+    if options.units:
+        if options.top not in sections:
+            print(f"ERROR: no section for {options.top} in {options.report}")
+            return 1
+        rows, total = unit_table(sections, options.top)
+        if len(rows) < 2:
+            print(f"ERROR: {options.report} keeps no unit hierarchy")
+            return 1
+        for unit, count in rows:
+            print(f"unit {unit}: {count}")
+        print(f"standard cells with the unit hierarchy kept: {total}")
+        return 0
+
     key = "design hierarchy" if "design hierarchy" in sections else options.top
     if key not in sections:
         print(f"ERROR: no section for {options.top} in {options.report}")

@@ -26,14 +26,29 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOM
 reports=$work/reports/asap7/lr_top/base
 logs=$work/logs/asap7/lr_top/base
 
-# run the flow
+# run the flow, and for synth a second run that keeps the unit hierarchy for the per-unit count
 echo "$stage: OpenROAD flow in $work, log in $work/flow.log"
 if [ "$stage" = synth ]; then
+  hier=$root/build/synth_hier
+  rm -rf "$hier"
+  mkdir -p "$hier"
+  echo "$stage: hierarchical run in $hier, log in $hier/flow.log"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$hier" \
+    SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth >"$hier/flow.log" 2>&1 &
+  hier_pid=$!
   "${flow[@]}" synth >"$work/flow.log" 2>&1
+  code=$?
+  wait $hier_pid
+  hier_code=$?
+  if [ $hier_code -ne 0 ]; then
+    echo "$stage: hierarchical run failed with exit code $hier_code"
+    tail -20 "$hier/flow.log"
+    exit 1
+  fi
 else
   "${flow[@]}" >"$work/flow.log" 2>&1
+  code=$?
 fi
-code=$?
 if [ $code -ne 0 ]; then
   echo "$stage: flow failed with exit code $code"
   tail -20 "$work/flow.log"
@@ -41,8 +56,37 @@ if [ $code -ne 0 ]; then
 fi
 
 # report the standard cells against the limit
-python3 scripts/cell_count.py "$reports/synth_stat.txt" --top lr_top || exit 1
-[ "$stage" = synth ] && exit 0
+python3 scripts/cell_count.py "$reports/synth_stat.txt" --top lr_top
+count_code=$?
+if [ "$stage" = synth ]; then
+  python3 scripts/cell_count.py "$hier/reports/asap7/lr_top/base/synth_stat.txt" --top lr_top --units || exit 1
+
+  # time the flat netlist at the slow corner
+  echo "synth: slow-corner timing of the flat netlist, log in $work/timing.log"
+  LR_LIBS=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  export LR_LIBS
+  export LR_NETLIST=$work/results/asap7/lr_top/base/1_2_yosys.v
+  export LR_SDC=$root/syn/constraint.sdc
+  export LR_TOP=lr_top
+  export LR_PATHS=5000
+  if [ -z "$LR_LIBS" ] || ! sta -no_init -exit scripts/synth_timing.tcl >"$work/timing.log" 2>&1; then
+    echo "synth: timing run failed"
+    tail -20 "$work/timing.log"
+    exit 1
+  fi
+  grep '^timing:' "$work/timing.log"
+  slack=$(sed -n 's/^timing: worst setup slack \(-\{0,1\}[0-9.]*\) ps$/\1/p' "$work/timing.log")
+  if [ -z "$slack" ]; then
+    echo "synth: no worst slack line in the timing log"
+    exit 1
+  fi
+  if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "synth: negative setup slack at the slow corner"
+    exit 1
+  fi
+  exit $count_code
+fi
+[ $count_code -eq 0 ] || exit 1
 
 # check routing and timing of the finished layout
 python3 - "$logs" <<'PYTHON'
