@@ -76,17 +76,26 @@ The FIFO entries of a port are handled strictly in order, one step per cycle.
 
 CO barrier
   The replay of the cut-off is accepted (``rpt_rp_ready[p]`` high) only while
-  the CO barrier is at the head of the FIFO, after every entry ahead of it.
+  the CO barrier is at the head of the FIFO, after every entry ahead of it,
+  and while neither the used-word nor the burst output holds a record. The
+  consumers therefore take every record ahead of the cut-off before its
+  first replay record.
   Every replay record sets v to its frame tag and, when its size is not zero,
   becomes a grant update of its allocation. The barrier is removed when the
   record with the last flag is accepted. Replay records are accepted at most
   one per cycle, and fewer while the RMW pipeline is full.
 
 FS barrier
-  ``rpt_fs_ready[p]`` is high while the oldest FS barrier is at the head, no
-  report or grant update of the port is still in the RMW pipeline, and no
-  release is pending for that barrier. The barrier is removed in the cycle
-  after ``arb_fs_release[p]`` when it is at the head. lr_arb may release a
+  When the oldest FS barrier is at the head and neither output holds a
+  record, ``rpt_fs_mark[p]`` is high for one cycle. Every record accepted
+  before that FS has then been taken on the used-word or burst output, and
+  no record behind it has left the FIFO. lr_mon closes its frame with the
+  mark. ``rpt_fs_ready[p]`` is high from the mark on while the barrier is at
+  the head, no report or grant update of the port is still in the RMW
+  pipeline, ``tme_busy[p]`` is low, and no release is pending for that
+  barrier. The barrier is removed in the cycle
+  after ``arb_fs_release[p]`` when it is at the head, its mark has been
+  given and ``tme_busy[p]`` is low. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
   counted per port (up to 15 pending) and each one removes the next FS
   barrier to reach the head. ``rpt_fs_ready[p]`` may stay high in the cycle of
@@ -95,17 +104,24 @@ FS barrier
   time the records behind the barrier were transferred.
 
 Allocation record
-  The record's used words go out on ``rpt_used_valid`` and ``rpt_used_data``
-  in the cycle it leaves the FIFO. When report-present is set, the record then
-  becomes a report update of its allocation, which waits for room in the RMW
-  pipeline. A record without report-present changes no report state.
+  The record leaves the FIFO when the used-word output is free or is taken
+  in that cycle, and when its report update, if it has one, finds room in
+  the RMW pipeline. Its used words appear on ``rpt_used_valid`` and
+  ``rpt_used_data`` in the next cycle. When report-present is set, the
+  record becomes a report update of its allocation. A record without
+  report-present changes no report state.
 
 Burst record
-  The record goes out unchanged on ``rpt_burst_valid`` and
-  ``rpt_burst_data`` in the cycle it leaves the FIFO.
+  The record leaves the FIFO when the burst output is free or is taken in
+  that cycle, and appears unchanged on ``rpt_burst_valid`` and
+  ``rpt_burst_data`` in the next cycle.
 
-lr_tme and lr_mon are the consumers of the used words and burst records. The
-outputs have no backpressure, so a consumer must take one of each per cycle.
+lr_tme and lr_mon are the consumers of the used words, and lr_mon of the
+burst records. Each output holds one record, and its valid and data stay
+unchanged until the cycle in which ``used_ready[p]`` or ``burst_ready[p]``
+is high. The readies may change in any cycle and must not depend on the
+valids. While an output is not taken the FIFO stops at the next record of
+that kind, so backpressure delays reports and barriers but loses nothing.
 
 ========================  ======  ============================================
 Output                    Bits    Content
@@ -114,6 +130,16 @@ Output                    Bits    Content
                           25:10   used words
 ``rpt_burst_data``        56:0    the status record as received
 ========================  ======  ============================================
+
+Ingest-full event
+-----------------
+
+The FIFO counts as full while fewer than 8 entries are free, which is when
+it refuses records for lack of room. In the cycle after it becomes full,
+``rpt_ev_valid[p]`` is high for one cycle with an INGEST_FULL event record
+on ``rpt_ev_data[p]``: code 10, INDEX 0, AUX 0 and FTAG the low four bits
+of ``csr_frame_num[p]`` in that cycle. The event is raised again only after
+the FIFO has had 8 or more free entries.
 
 Updates
 -------
@@ -253,7 +279,10 @@ stands in for lr_map with a replay driver. A reference model in the
 testbench applies records, barriers and replays in pin order with the rules
 above, using true frame numbers instead of the 16-bit stamp and four-slot
 history, and predicts the demand of every entry at every pass 1 read and the
-used-word and burst streams. Traffic is random on fixed seeds. The bound
+used-word and burst streams. Every test also checks that an output holds
+its record until taken, that each FS mark comes when exactly the records
+accepted ahead of its barrier have been taken, and the format of every
+INGEST_FULL event. Traffic is random on fixed seeds. The bound
 checkers in ``dv/sva/lr_rpt_sva.sv`` run in every Verilator test. You run
 the tests with ``make test UNIT=rpt``.
 
@@ -265,12 +294,17 @@ the tests with ``make test UNIT=rpt``.
      - What it covers
    * - rpt_random_s1
      - random records, strobes, replays and grant delays, 2 ports and 8 allocations
+   * - rpt_backpressure
+     - random traffic with both output readies low in 45% of cycles and
+       ``tme_busy`` high in 20%, a reset in mid-traffic, and checks that the
+       outputs hold until taken and that each FS mark follows exactly the
+       records accepted ahead of its barrier
    * - rpt_random_s2_resets
      - the same with three resets in mid-traffic and bank flips
    * - rpt_b2b
      - traffic on two entries, with a check that each order of updates met back to back in the pipeline (report after report, grant, corrupted report and sweep, grant after report)
    * - rpt_fifo_full
-     - an FS barrier held until the FIFO is full, a cut-off taken while full, the drop and the release
+     - an FS barrier held until the FIFO is full, a cut-off taken while full, the drop and the release, and exactly one INGEST_FULL event per port
    * - rpt_drop
      - bursts of records ahead of FS barriers, so that dropped jobs release barriers that have not reached the head
    * - rpt_wrap

@@ -61,6 +61,8 @@ module lr_rpt_tb #(
   int big_size_pct;
   int start_delay_max;
   int mid_resets;
+  int ready_pct;
+  int busy_pct;
   bit strobes_auto;
   bit records_auto;
   bit jobs_enabled;
@@ -99,6 +101,12 @@ module lr_rpt_tb #(
   logic [NPORT*LR_ST_W-1:0] rpt_burst_data;
   logic [NPORT-1:0] rpt_used_valid;
   logic [NPORT*USED_W-1:0] rpt_used_data;
+  logic [NPORT-1:0] used_ready;
+  logic [NPORT-1:0] burst_ready;
+  logic [NPORT-1:0] tme_busy;
+  logic [NPORT-1:0] rpt_fs_mark;
+  logic [NPORT-1:0] rpt_ev_valid;
+  logic [NPORT*LR_EV_W-1:0] rpt_ev_data;
   logic rpt_init_done;
 
   logic [NPORT-1:0] gnt_allow;
@@ -120,6 +128,9 @@ module lr_rpt_tb #(
   logic [NPORT-1:0] pass1_block_d;
   logic [NPORT-1:0] csr_bank_d;
   logic [NPORT-1:0] co_pin_d;
+  logic [NPORT-1:0] used_ready_d;
+  logic [NPORT-1:0] burst_ready_d;
+  logic [NPORT-1:0] tme_busy_d;
 
 
   lr_rpt #(
@@ -152,7 +163,13 @@ module lr_rpt_tb #(
       .rpt_burst_valid(rpt_burst_valid),
       .rpt_burst_data(rpt_burst_data),
       .rpt_used_valid(rpt_used_valid),
-      .rpt_used_data(rpt_used_data)
+      .used_ready(used_ready_d),
+      .rpt_used_data(rpt_used_data),
+      .burst_ready(burst_ready_d),
+      .tme_busy(tme_busy_d),
+      .rpt_fs_mark(rpt_fs_mark),
+      .rpt_ev_valid(rpt_ev_valid),
+      .rpt_ev_data(rpt_ev_data)
   );
 
   // slice grants with random delays, none during pass 1 of the port
@@ -336,7 +353,17 @@ module lr_rpt_tb #(
   `LR_RPT_TB_RING(directed_records, logic [LR_ST_W-1:0], 1024)
   `LR_RPT_TB_RING(exp_used, logic [USED_W-1:0], 8192)
   `LR_RPT_TB_RING(exp_burst, logic [LR_ST_W-1:0], 8192)
+  `LR_RPT_TB_RING(exp_mark, int, 1024)
   int accepted[NPORT];
+  int sent[NPORT];
+  int taken[NPORT];
+  int marks_seen[NPORT];
+  int ingest_full_events[NPORT];
+  int held_cycles;
+  bit used_hold[NPORT];
+  bit burst_hold[NPORT];
+  logic [USED_W-1:0] used_hold_data[NPORT];
+  logic [LR_ST_W-1:0] burst_hold_data[NPORT];
   int same_edge_fs;
   int same_edge_co;
   bit last_xfer[NPORT];
@@ -460,6 +487,11 @@ module lr_rpt_tb #(
       directed_replay_clear(p);
       exp_used_clear(p);
       exp_burst_clear(p);
+      exp_mark_clear(p);
+      sent[p] = 0;
+      taken[p] = 0;
+      used_hold[p] = 0;
+      burst_hold[p] = 0;
       replay_queue_clear(p);
       replays_started[p] = 0;
       replays_done[p] = 0;
@@ -489,6 +521,9 @@ module lr_rpt_tb #(
     pass1_block = '0;
     gnt_allow = '0;
     csr_bank = '0;
+    used_ready = '0;
+    burst_ready = '0;
+    tme_busy = '0;
   endtask
 
   // Copy the drives in the same process as the cycle step, after it, so that
@@ -512,6 +547,9 @@ module lr_rpt_tb #(
     gnt_allow_d <= gnt_allow;
     pass1_block_d <= pass1_block;
     csr_bank_d <= csr_bank;
+    used_ready_d <= used_ready;
+    burst_ready_d <= burst_ready;
+    tme_busy_d <= tme_busy;
   endtask
 
   task automatic cycle_step();
@@ -548,6 +586,7 @@ module lr_rpt_tb #(
       end
       if (fs_pin[p]) begin
         event_t e;
+        exp_mark_push(p, taken[p]);
         fs_count[p]++;
         e.kind  = 1;
         e.rec   = '0;
@@ -571,6 +610,7 @@ module lr_rpt_tb #(
           exp_burst_push(p, rec);
         end
         accepted[p]++;
+        taken[p]++;
         if (fs_pin[p]) same_edge_fs++;
         if (co_pin[p]) same_edge_co++;
       end
@@ -578,8 +618,48 @@ module lr_rpt_tb #(
       last_xfer[p] = st_valid[p] && st_ready[p];
       if (!rpt_init_done) tb_check(!st_ready[p], "st_ready high before initialization");
 
+      // valid and data hold until ready
+      if (used_hold[p]) begin
+        tb_check(rpt_used_valid[p] && rpt_used_data[p*USED_W+:USED_W] == used_hold_data[p],
+                 $sformatf("port %0d: used words changed while not taken", p));
+        held_cycles++;
+      end
+      if (burst_hold[p]) begin
+        tb_check(rpt_burst_valid[p] && rpt_burst_data[p*LR_ST_W+:LR_ST_W] == burst_hold_data[p],
+                 $sformatf("port %0d: burst record changed while not taken", p));
+        held_cycles++;
+      end
+      used_hold[p] = rpt_used_valid[p] && !used_ready_d[p];
+      used_hold_data[p] = rpt_used_data[p*USED_W+:USED_W];
+      burst_hold[p] = rpt_burst_valid[p] && !burst_ready_d[p];
+      burst_hold_data[p] = rpt_burst_data[p*LR_ST_W+:LR_ST_W];
+
+      // The FS mark comes after every record accepted ahead of its barrier
+      // has been taken, and before any record behind it.
+      if (rpt_fs_mark[p]) begin
+        if (exp_mark_size(p) == 0) tb_error($sformatf("port %0d: FS mark without a barrier", p));
+        else begin
+          int want = exp_mark_pop(p);
+          tb_check(sent[p] == want, $sformatf(
+                   "port %0d: FS mark after %0d records taken, barrier behind %0d", p, sent[p], want
+                   ));
+        end
+        marks_seen[p]++;
+      end
+
+      // INGEST_FULL events
+      if (rpt_ev_valid[p]) begin
+        logic [LR_EV_W-1:0] ev = rpt_ev_data[p*LR_EV_W+:LR_EV_W];
+        tb_check(ev[LR_EV_CODE_LSB+:4] == LR_EV_INGEST_FULL && ev[LR_EV_INDEX_LSB+:10] == 0 &&
+                 ev[LR_EV_AUX_LSB+:14] == 0 && ev[LR_EV_FTAG_LSB+:4] ==
+                 frame_num[p*LR_FNUM_W+:4], $sformatf("port %0d: event record %h", p, ev));
+        tb_check(!st_ready[p], "INGEST_FULL while records are taken");
+        ingest_full_events[p]++;
+      end
+
       // compare the used-word and burst outputs
-      if (rpt_used_valid[p]) begin
+      if (rpt_used_valid[p] && used_ready_d[p]) begin
+        sent[p]++;
         if (exp_used_size(p) == 0) tb_error($sformatf("port %0d: unexpected used words", p));
         else begin
           logic [USED_W-1:0] want = exp_used_pop(p);
@@ -588,7 +668,8 @@ module lr_rpt_tb #(
                    ));
         end
       end
-      if (rpt_burst_valid[p]) begin
+      if (rpt_burst_valid[p] && burst_ready_d[p]) begin
+        sent[p]++;
         if (exp_burst_size(p) == 0) tb_error($sformatf("port %0d: unexpected burst record", p));
         else begin
           logic [LR_ST_W-1:0] want = exp_burst_pop(p);
@@ -671,6 +752,9 @@ module lr_rpt_tb #(
       end
 
       gnt_allow[p] = chance(gnt_pct);
+      used_ready[p] = chance(ready_pct);
+      burst_ready[p] = chance(ready_pct);
+      tme_busy[p] = chance(busy_pct);
     end
     if (quiet_cycles > 0) quiet_cycles--;
   endtask
@@ -804,15 +888,16 @@ module lr_rpt_tb #(
         if (replay_busy(p) || st_valid[p] || exp_used_size(p) != 0 || exp_burst_size(p) != 0)
           busy = 1;
         if (directed_records_size(p) != 0) busy = 1;
+        if (exp_mark_size(p) != 0) busy = 1;
       end
     end
     tb_check(!busy, "traffic drained");
     if (busy) begin
       for (int p = 0; p < NPORT; p++) begin
         $display(
-            "port %0d: job %0d, replay %0d/%0d, st_valid %0d, used %0d, burst %0d, fs_ready %0d",
+            "port %0d: job %0d, replay %0d/%0d, st_valid %0d, used %0d, burst %0d, fs_ready %0d, marks %0d",
             p, job_pending[p], replays_started[p], replays_done[p], st_valid[p], exp_used_size(p),
-            exp_burst_size(p), rpt_fs_ready[p]);
+            exp_burst_size(p), rpt_fs_ready[p], exp_mark_size(p));
       end
     end
   endtask
@@ -851,6 +936,15 @@ module lr_rpt_tb #(
     $display("demand checks %0d (%0d nonzero), early releases %0d", demand_checks, nonzero_demands,
              early_releases);
     $display("longest sweep round %0d cycles", sweep_gap_max);
+    for (int p = 0; p < NPORT; p++) begin
+      $display("port %0d: %0d FS marks, %0d INGEST_FULL events", p, marks_seen[p],
+               ingest_full_events[p]);
+      tb_check(marks_seen[p] > 0, "FS marks seen");
+    end
+    if (ready_pct < 100) begin
+      $display("outputs held by backpressure for %0d cycles", held_cycles);
+      tb_check(held_cycles > 0, "backpressure held an output");
+    end
     // the sweep must revisit every entry within two 50,000-cycle frames
     tb_check(sweep_gap_max < 100000, "sweep round within two frames");
   endtask
@@ -869,6 +963,8 @@ module lr_rpt_tb #(
     big_size_pct = 3;
     start_delay_max = 40;
     mid_resets = 0;
+    ready_pct = 100;
+    busy_pct = 0;
     strobes_auto = 1;
     records_auto = 1;
     jobs_enabled = 1;
@@ -887,8 +983,12 @@ module lr_rpt_tb #(
     default_knobs();
     if (!$value$plusargs("gnt=%d", gnt_pct)) gnt_pct = gnt_pct;
     if (!$value$plusargs("resets=%d", mid_resets)) mid_resets = mid_resets;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = ready_pct;
+    if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = busy_pct;
     for (int p = 0; p < NPORT; p++) begin
       accepted[p] = 0;
+      marks_seen[p] = 0;
+      ingest_full_events[p] = 0;
       jobs_run[p] = 0;
       jobs_dropped[p] = 0;
       jobs_aborted[p] = 0;
@@ -901,6 +1001,7 @@ module lr_rpt_tb #(
     demand_checks = 0;
     nonzero_demands = 0;
     quiet_cycles = 0;
+    held_cycles = 0;
     for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pair_count[i][j] = 0;
     $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
              NALLOC);
@@ -989,6 +1090,8 @@ module lr_rpt_tb #(
     tb_check(accepted[0] - taken_before >= 2000 && accepted[0] - taken_before <= 2048,
              "FIFO takes about its depth behind a held barrier");
     tb_check(refused > 1000, "st_ready stays low while the FIFO is full");
+    tb_check(ingest_full_events[0] == 1, $sformatf(
+             "one INGEST_FULL event on port 0 (%0d)", ingest_full_events[0]));
     // a strobe while full must still be taken
     for (int p = 0; p < NPORT; p++) co_request[p] = 1;
     wait_cycles(400);

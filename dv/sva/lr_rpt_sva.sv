@@ -59,7 +59,16 @@ module lr_rpt_port_sva (
     input logic rmw_busy,
     input logic [3:0] release_count_q,
     input logic head_pop,
-    input logic head_valid
+    input logic head_valid,
+    input logic tme_busy,
+    input logic fs_mark,
+    input logic fs_marked_q,
+    input logic used_valid,
+    input logic used_ready,
+    input logic [25:0] used_data,
+    input logic burst_valid,
+    input logic burst_ready,
+    input logic [56:0] burst_data
 );
 
   int barriers_in;
@@ -95,6 +104,22 @@ module lr_rpt_port_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> step_co);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+  a_fs_ready_tme :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> !tme_busy);
+
+  // outputs hold until taken, and the FS mark and the replay wait for them
+  a_used_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_valid && !used_ready |=> used_valid && $stable(used_data));
+  a_burst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && !burst_ready |=> burst_valid && $stable(burst_data));
+  a_mark_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_mark |-> !used_valid && !burst_valid);
+  a_mark_before_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_pop || fs_ready |-> fs_mark || fs_marked_q);
+  a_rp_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> !used_valid && !burst_valid);
 
   c_early_release :
   cover property (@(posedge clk) disable iff (!rst_n) fs_release && !step_fs);
@@ -217,7 +242,16 @@ bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
     .rmw_busy(rmw_busy),
     .release_count_q(release_count_q),
     .head_pop(head_pop),
-    .head_valid(head_valid)
+    .head_valid(head_valid),
+    .tme_busy(tme_busy),
+    .fs_mark(fs_mark),
+    .fs_marked_q(fs_marked_q),
+    .used_valid(used_valid),
+    .used_ready(used_ready),
+    .used_data(used_data),
+    .burst_valid(burst_valid),
+    .burst_ready(burst_ready),
+    .burst_data(burst_data)
 );
 
 bind lr_rpt_rmw lr_rpt_rmw_sva #(

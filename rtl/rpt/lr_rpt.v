@@ -27,9 +27,15 @@ module lr_rpt #(
     csr_bank,
     csr_frame_num,
     rpt_burst_valid,
+    burst_ready,
     rpt_burst_data,
     rpt_used_valid,
-    rpt_used_data
+    used_ready,
+    rpt_used_data,
+    tme_busy,
+    rpt_fs_mark,
+    rpt_ev_valid,
+    rpt_ev_data
 );
 
   `include "lr_defs.vh"
@@ -72,11 +78,23 @@ module lr_rpt #(
   input wire [NPORT-1:0] csr_bank;
   input wire [NPORT*LR_FNUM_W-1:0] csr_frame_num;
 
-  // burst records and used words, one per cycle with no backpressure
+  // burst records and used words, each held until taken
   output wire [NPORT-1:0] rpt_burst_valid;
+  input wire [NPORT-1:0] burst_ready;
   output wire [NPORT*LR_ST_W-1:0] rpt_burst_data;
   output wire [NPORT-1:0] rpt_used_valid;
+  input wire [NPORT-1:0] used_ready;
   output wire [NPORT*(LR_ALLOC_W+LR_WORD_W)-1:0] rpt_used_data;
+
+  // replay updates of lr_tme still in flight, held at the FS barrier
+  input wire [NPORT-1:0] tme_busy;
+
+  // FS barrier reached, after the records ahead of it have left
+  output wire [NPORT-1:0] rpt_fs_mark;
+
+  // INGEST_FULL events
+  output wire [NPORT-1:0] rpt_ev_valid;
+  output wire [NPORT*LR_EV_W-1:0] rpt_ev_data;
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
@@ -156,7 +174,13 @@ module lr_rpt #(
           .burst_valid(rpt_burst_valid[p]),
           .burst_data(rpt_burst_data[p*LR_ST_W+:LR_ST_W]),
           .used_valid(rpt_used_valid[p]),
-          .used_data(rpt_used_data[p*USED_W+:USED_W])
+          .used_ready(used_ready[p]),
+          .used_data(rpt_used_data[p*USED_W+:USED_W]),
+          .burst_ready(burst_ready[p]),
+          .tme_busy(tme_busy[p]),
+          .fs_mark(rpt_fs_mark[p]),
+          .ev_valid(rpt_ev_valid[p]),
+          .ev_data(rpt_ev_data[p*LR_EV_W+:LR_EV_W])
       );
     end
   endgenerate

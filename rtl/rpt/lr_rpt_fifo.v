@@ -10,7 +10,8 @@ module lr_rpt_fifo (
     st_data,
     fifo_head_valid,
     fifo_head_data,
-    fifo_head_pop
+    fifo_head_pop,
+    fifo_full
 );
 
   `include "lr_defs.vh"
@@ -34,6 +35,7 @@ module lr_rpt_fifo (
   output wire fifo_head_valid;
   output wire [LR_RPT_FE_W-1:0] fifo_head_data;
   input wire fifo_head_pop;
+  output reg fifo_full;
 
   reg st_ready_q;
   reg rec_valid_s1;
@@ -181,9 +183,11 @@ module lr_rpt_fifo (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_ready_q <= 1'b0;
+      fifo_full  <= 1'b0;
     end else begin
       st_ready_q <= fifo_rec_en && !st_xfer && (stage_count_next <= 3'd1) &&
           (level_next <= LEVEL_MAX[CNT_W:0]);
+      fifo_full <= level_next > LEVEL_MAX[CNT_W:0];
     end
   end
 

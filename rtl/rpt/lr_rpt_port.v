@@ -27,7 +27,13 @@ module lr_rpt_port #(
     burst_valid,
     burst_data,
     used_valid,
-    used_data
+    used_ready,
+    used_data,
+    burst_ready,
+    tme_busy,
+    fs_mark,
+    ev_valid,
+    ev_data
 );
 
   `include "lr_defs.vh"
@@ -65,9 +71,16 @@ module lr_rpt_port #(
   output wire [LR_RPT_E_W-1:0] table_rdata;
 
   output reg burst_valid;
+  input wire burst_ready;
   output reg [LR_ST_W-1:0] burst_data;
   output reg used_valid;
+  input wire used_ready;
   output reg [USED_W-1:0] used_data;
+
+  input wire tme_busy;
+  output wire fs_mark;
+  output wire ev_valid;
+  output wire [LR_EV_W-1:0] ev_data;
 
   wire head_valid;
   wire [LR_RPT_FE_W-1:0] head_data;
@@ -80,10 +93,19 @@ module lr_rpt_port #(
   reg [LR_FNUM_W-1:0] ingest_frame_q;
   reg [LR_FTAG_W-1:0] used_tag_q;
   reg used_tag_valid_q;
+  reg fs_marked_q;
+  reg fifo_full_q;
+  wire fifo_full;
 
   wire step_co;
+  wire co_go;
+  wire fs_head;
   wire step_fs;
   wire step_rec;
+  wire rec_go;
+  wire out_empty;
+  wire used_free;
+  wire burst_free;
   wire rec_alloc;
   wire rec_needs_update;
   wire rec_done;
@@ -118,17 +140,26 @@ module lr_rpt_port #(
       .st_data(st_data),
       .fifo_head_valid(head_valid),
       .fifo_head_data(head_data),
-      .fifo_head_pop(head_pop)
+      .fifo_head_pop(head_pop),
+      .fifo_full(fifo_full)
   );
 
   // handle the head entry in the order CO, FS, record
   assign head_rec = head_data[LR_RPT_FE_REC_LSB+:LR_ST_W];
+  assign out_empty = !used_valid && !burst_valid;
   assign step_co = run_en && head_valid && head_data[LR_RPT_FE_CO] && !co_done_q;
-  assign step_fs = run_en && head_valid && head_data[LR_RPT_FE_FS] && !fs_done_q && !step_co;
-  assign step_rec = run_en && head_valid && head_data[LR_RPT_FE_RV] && !step_co && !step_fs;
+  assign fs_head = run_en && head_valid && head_data[LR_RPT_FE_FS] && !fs_done_q && !step_co;
+  assign step_rec = run_en && head_valid && head_data[LR_RPT_FE_RV] && !step_co && !fs_head;
+
+  // A barrier waits until the records ahead of it have left on the used and
+  // burst outputs, so that their consumers see them before the replay or the
+  // FS mark. The FS barrier also waits for the replay updates of lr_tme.
+  assign co_go = step_co && out_empty;
+  assign step_fs = fs_head && (fs_marked_q || out_empty) && !tme_busy;
+  assign fs_mark = fs_head && !fs_marked_q && out_empty;
 
   // CO barrier: take the replay
-  assign rp_ready = step_co && op_ready;
+  assign rp_ready = co_go && op_ready;
   assign rp_xfer = rp_valid && rp_ready;
   assign rp_size = rp_data[LR_ME_SIZE_LSB+:LR_WORD_W];
   assign rp_tag = rp_data[LR_RP_FTAG_LSB+:LR_FTAG_W];
@@ -142,7 +173,10 @@ module lr_rpt_port #(
   // record: send it on and queue its report
   assign rec_alloc = head_rec[LR_ST_KIND] == LR_ST_KIND_ALLOC;
   assign rec_needs_update = rec_alloc && head_rec[LR_ST_RPRES];
-  assign rec_done = step_rec && (!rec_needs_update || op_ready);
+  assign used_free = !used_valid || used_ready;
+  assign burst_free = !burst_valid || burst_ready;
+  assign rec_go = step_rec && (rec_alloc ? used_free : burst_free);
+  assign rec_done = rec_go && (!rec_needs_update || op_ready);
 
   assign head_pop = rec_done ||
       (fs_pop && !head_data[LR_RPT_FE_RV]) ||
@@ -156,11 +190,16 @@ module lr_rpt_port #(
       ingest_frame_q <= {LR_FNUM_W{1'b0}};
       used_tag_q <= {LR_FTAG_W{1'b0}};
       used_tag_valid_q <= 1'b0;
+      fs_marked_q <= 1'b0;
     end else begin
       if (head_pop) begin
         co_done_q <= 1'b0;
         fs_done_q <= 1'b0;
+        fs_marked_q <= 1'b0;
       end else begin
+        if (fs_mark) begin
+          fs_marked_q <= 1'b1;
+        end
         if (co_finish) begin
           co_done_q <= 1'b1;
         end
@@ -185,8 +224,8 @@ module lr_rpt_port #(
   assign rec_corrupt = head_rec[LR_ST_CORRUPT] || (rec_lag > 4'd3);
 
   // build the update
-  assign op_valid = (step_co && rp_valid && (rp_size != {LR_WORD_W{1'b0}})) ||
-      (step_rec && rec_needs_update);
+  assign op_valid = (co_go && rp_valid && (rp_size != {LR_WORD_W{1'b0}})) ||
+      (rec_go && rec_needs_update);
   assign op_kind = step_co ? LR_RPT_OP_GRANT : rec_corrupt ? LR_RPT_OP_CORRUPT : LR_RPT_OP_REPORT;
   assign op_addr = step_co ? rp_data[LR_ME_ALLOC_LSB+:ADDR_W] : head_rec[LR_ST_ALLOC_LSB+:ADDR_W];
 
@@ -236,22 +275,44 @@ module lr_rpt_port #(
       .table_rdata(table_rdata)
   );
 
-  // send used words and burst records on
+  // send used words and burst records on, each held until taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_valid <= 1'b0;
       used_valid  <= 1'b0;
     end else begin
-      burst_valid <= rec_done && !rec_alloc;
-      used_valid  <= rec_done && rec_alloc;
+      if (rec_done && !rec_alloc) begin
+        burst_valid <= 1'b1;
+      end else if (burst_ready) begin
+        burst_valid <= 1'b0;
+      end
+      if (rec_done && rec_alloc) begin
+        used_valid <= 1'b1;
+      end else if (used_ready) begin
+        used_valid <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (rec_done) begin
+    if (rec_done && !rec_alloc) begin
       burst_data <= head_rec;
-      used_data  <= {head_rec[LR_ST_USED_LSB+:LR_WORD_W], head_rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]};
+    end
+    if (rec_done && rec_alloc) begin
+      used_data <= {head_rec[LR_ST_USED_LSB+:LR_WORD_W], head_rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]};
     end
   end
+
+  // raise INGEST_FULL when the FIFO becomes full
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_full_q <= 1'b0;
+    end else begin
+      fifo_full_q <= fifo_full;
+    end
+  end
+
+  assign ev_valid = fifo_full && !fifo_full_q;
+  assign ev_data = {{(LR_EV_W - LR_EV_INDEX_LSB) {1'b0}}, cur_frame[LR_FTAG_W-1:0], LR_EV_INGEST_FULL};
 
 endmodule

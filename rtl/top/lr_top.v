@@ -165,6 +165,12 @@ module lr_top #(
   wire [NPORT*LR_ST_W-1:0] rpt_burst_data;
   wire [NPORT-1:0] rpt_used_valid;
   wire [NPORT*(LR_ALLOC_W+LR_WORD_W)-1:0] rpt_used_data;
+  wire [NPORT-1:0] rpt_used_ready;
+  wire [NPORT-1:0] rpt_burst_ready;
+  wire [NPORT-1:0] rpt_fs_mark;
+  wire [NPORT-1:0] rpt_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] rpt_ev_data;
+  wire [NPORT-1:0] tme_busy;
 
   // synchronize reset release
   lr_rst_sync u_rst_sync (
@@ -197,7 +203,11 @@ module lr_top #(
 
   // events, burst records and used words wait for lr_evq, lr_mon and lr_tme
   wire events_unused = |{csr_ev_valid, csr_ev_data, map_ev_valid, map_ev_data};
-  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_used_valid, rpt_used_data};
+  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_used_valid, rpt_used_data,
+                         rpt_fs_mark, rpt_ev_valid, rpt_ev_data};
+  assign rpt_used_ready = {NPORT{1'b1}};
+  assign rpt_burst_ready = {NPORT{1'b1}};
+  assign tme_busy = {NPORT{1'b0}};
   assign timeline_valid = {NPORT{1'b0}};
   assign timeline_data = {NPORT * LR_TL_W{1'b0}};
   assign irq = {NPORT{1'b0}};
@@ -312,9 +322,15 @@ module lr_top #(
       .csr_bank(csr_bank),
       .csr_frame_num(csr_frame_num),
       .rpt_burst_valid(rpt_burst_valid),
+      .burst_ready(rpt_burst_ready),
       .rpt_burst_data(rpt_burst_data),
       .rpt_used_valid(rpt_used_valid),
-      .rpt_used_data(rpt_used_data)
+      .used_ready(rpt_used_ready),
+      .rpt_used_data(rpt_used_data),
+      .tme_busy(tme_busy),
+      .rpt_fs_mark(rpt_fs_mark),
+      .rpt_ev_valid(rpt_ev_valid),
+      .rpt_ev_data(rpt_ev_data)
   );
 
   lr_asg #(
