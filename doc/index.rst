@@ -38,6 +38,8 @@ Documents
      - anchor clusters, regular bursts, obstacles and quiet windows
    * - `Status ingest and report table <reports.rst>`_
      - ingest FIFO, barriers, report updates and demand
+   * - `Event queue and interrupt <events.rst>`_
+     - per-port event queues, their registers and the interrupt
    * - `Map regions, emission and job arbitration <maps.rst>`_
      - map regions, cut-off, fallback, ONU filter, replay and the job
        queue
