@@ -181,4 +181,33 @@ The unit testbench (``dv/evq``) drives lr_evq alone with random records from
 every source of two ports, random enables and bank flips, and random reads
 and control writes on the unit register bus. A model written from this
 document predicts every read, every status value and ``irq`` in every
-cycle. You run it with ``make test UNIT=evq``.
+cycle. Every test checks ``irq`` of both ports and every register answer
+against the model in every cycle, and the bound checkers in
+``dv/sva/lr_evq_sva.sv`` run in the Verilator tests. You run them with
+``make test UNIT=evq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it covers
+   * - evq_random_vl
+     - random records from every source of two ports, in heavy phases that
+       overflow the queues and light phases that drain them, random
+       enables, bank flips, reads, control writes and unmapped accesses,
+       and two resets in mid-traffic, each followed by a register access
+       and a record in the first cycle after reset
+   * - evq_order_vl
+     - one record from each of the six sources in one cycle, read back in
+       source order
+   * - evq_overflow_vl
+     - a full queue with drops, overflow and ``irq``, a port whose records
+       are all disabled, the interrupt enable, a read of the empty queue, a
+       clear without byte lane 0, and a drop in the cycle of a clear
+   * - evq_first_vl
+     - a register access and a record in the first cycle after reset, then
+       traffic and a second reset with the same checks
+
+Each test also runs under Icarus (names ending in ``_iv``), with a shorter
+random run and without the bound checkers.

@@ -20,4 +20,6 @@ rtl/bpl/lr_bpl.v
 rtl/map/lr_map_reader.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
+rtl/evq/lr_evq_port.v
+rtl/evq/lr_evq.v
 rtl/top/lr_top.v
