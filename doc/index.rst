@@ -43,6 +43,8 @@ Documents
    * - `Map regions, emission and job arbitration <maps.rst>`_
      - map regions, cut-off, fallback, ONU filter, replay and the job
        queue
+   * - `Traffic monitoring <traffic_monitor.rst>`_
+     - demand estimates of traffic-monitored allocations and probe grants
    * - `Design review <design_review.rst>`_
      - the faults found in review, their fixes and covering tests
    * - `Test plan <test_plan.rst>`_

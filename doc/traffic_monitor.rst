@@ -1,0 +1,175 @@
+Traffic monitoring
+==================
+
+lr_tme estimates the demand of allocations that send no reports (the TM
+flag of the allocation table). It watches how many of the granted words
+an allocation actually used, keeps moving averages of used and granted
+words per frame, and derives an estimate that pass 1 takes in place of
+the report demand. An allocation whose estimate is zero still receives a
+periodic probe grant, so that new traffic can show up in its used words.
+
+lr_tme keeps one TM table slice per port in single-port SRAM. It updates an
+entry for every used-word record from lr_rpt and for every record of the
+replay of a used map, and pass 1 reads the entry of every allocation once
+per map job. lr_tme keeps an entry for every allocation, whether or not it
+has the TM flag, and lr_asg uses the estimate of TM allocations only.
+
+TM table
+--------
+
+Each port has 1,024 entries of 104 bits. Every entry is zero after
+initialization.
+
+============  =====  ==========================================================
+Field         Bits   Meaning
+============  =====  ==========================================================
+USED          16     used words taken since the last fold, saturating at 65,535
+GRANTED       16     words granted in the frame of SEQ, saturating at 65,535
+SEQ           16     replay number of the newest frame that granted words
+AVG_USED      20     moving average of used words per frame, 16.4 fixed point
+AVG_GRANTED   20     moving average of granted words per frame, 16.4
+ESTIMATE      16     demand estimate in words
+============  =====  ==========================================================
+
+Each port also counts its replays. The replay number starts at 0 after
+reset and is incremented by every replay record with the last flag, so all
+records of one replay carry the same number. It wraps at 65,536.
+
+Updates
+-------
+
+Used words
+  A used-word record (allocation a, used words w) adds w to USED of entry
+  a, saturating at 65,535. Nothing else changes, so used words never move
+  the estimate by themselves.
+
+Replay record
+  A replay record of size s > 0 for allocation a, with replay number r,
+  updates entry a. When SEQ equals r, the record belongs to a frame that
+  has already granted words to a, and s is added to GRANTED, saturating at
+  65,535. Otherwise the entry is folded, and then USED is set to 0,
+  GRANTED to s and SEQ to r. A record of size 0 updates no entry.
+
+Fold
+  The fold closes the frame of SEQ. With u = USED and g = GRANTED:
+
+  .. code-block:: text
+
+     AVG_USED    = floor((AVG_USED + 16 x u) / 2)
+     AVG_GRANTED = floor((AVG_GRANTED + 16 x g) / 2)
+     HIGH        = TM_HIGH != 0 and 256 x AVG_USED >= TM_HIGH x AVG_GRANTED
+     ESTIMATE    = min(ceil(AVG_USED / 8), 65535)        when HIGH
+                   min(ceil(5 x AVG_USED / 64), 65535)   otherwise
+
+  The averages on the right-hand sides of HIGH and ESTIMATE are the new
+  ones. The moving averages weigh the newest frame by one half. The
+  estimate is twice the average used words when the allocation uses at
+  least TM_HIGH / 256 of its grants, and the average used words plus a
+  quarter otherwise.
+
+TM_HIGH is the 8-bit field of the port configuration, taken from the
+active bank (``csr_bank[p]``) in the cycle the replay record is
+transferred. A value of 0 turns the doubling off. A value above 204 is
+needed for a steady allocation to settle, because an allocation granted
+1.25 times what it uses sits at a utilisation of 0.8 (204.8 / 256).
+
+Only the replay moves the averages and the estimate. lr_map replays only
+the map that was used for a frame, so a map that was built and then
+discarded at its cut-off leaves the TM table as it was, and the two-phase
+rule of the engine needs no extra state here. Used words that arrive for
+the frame of a discarded map go to the fallback frame's fold instead.
+
+Order
+  Used-word records and replay records of a port are applied in the order
+  they are transferred. A used-word record and a replay record transferred
+  at the same edge are applied used-word record first.
+
+The fold pairs the used words taken since the previous fold with the
+grants of that fold's frame. When every used-word record of a frame is
+transferred before the replay of the next map that grants the allocation,
+the pairing is exact. When the upstream framer reports a frame's used
+words later, the pairing lags by the same number of frames. The averages
+reach the same values in steady state, but the estimate then grows more
+slowly after a step up (see below).
+
+Demand in pass 1
+----------------
+
+When ``asg_p1_rd`` is high, lr_tme reads entry ``asg_p1_index`` of port
+``asg_p1_port``, and ``tme_p1_demand`` carries the result exactly
+``LR_P1_LAT`` (3) cycles later. Reads can follow each other in every cycle.
+
+.. code-block:: text
+
+   DUE    = SIZE != 0 and (n + i) mod 2^PERIOD == 0
+   demand = ESTIMATE + (DUE ? SIZE : 0)
+
+Here i is the allocation index, n is the port's frame number
+(``csr_frame_num[p]``) in the cycle of the read, and SIZE (15:0) and
+PERIOD (19:16) are the fields of TM_PROBE of the active bank in that cycle.
+A probe is therefore due once every 2^PERIOD frames, and the allocations of
+a port take their probes in different frames according to their index, so
+no per-allocation counter is needed. With PERIOD = 0 every frame carries a
+probe. A probe size of 0 turns probes off. The demand is at most 131,070
+words, and lr_asg limits every demand to 65,535.
+
+Following a step
+----------------
+
+The figures below assume exact pairing, grants equal to the demand and a
+TM_HIGH between 205 and 230.
+
+Step up
+  While the traffic exceeds the grants, the allocation uses every granted
+  word, so AVG_USED equals AVG_GRANTED, HIGH holds, and each fold makes the
+  estimate 1.5 times the grant of the frame it closes. From an estimate
+  E, an estimate of at least R is reached within ceil(log(R / E) / log 1.5)
+  + 2 granted frames, the extra two being the frame in which the step
+  happens and the frame that waits for its fold. An idle allocation needs
+  two probes, because its first probe frame is closed by the fold at the
+  replay of the second. With probe size P that fold gives an estimate of
+  P (HIGH, AVG_USED = 8P), and the step up continues from there.
+
+Step down
+  When the traffic falls to r words per frame below the grants, each fold
+  halves the distance of AVG_USED / 16 from r, and HIGH ends once the
+  utilisation falls below TM_HIGH / 256, which takes one or two folds
+  because the grants are then about twice the use. The estimate is within
+  one eighth of 1.25 r after ceil(log2(8 (U0 - r) / r)) + 3 granted frames
+  after the step, where U0 is the average used words before it.
+
+Pipelines and slice access
+--------------------------
+
+Each port has its own slice and its own update pipeline. A pass 1 read of
+the port has strict priority on the slice. An update reads its entry, folds
+or adds in the next cycle, computes HIGH and the estimate in the cycle
+after, and writes the entry back when the slice is free. A port starts at
+most one update every two cycles, and a new update waits while an update
+of the same entry is in flight, so the pipeline needs no forwarding.
+
+Each input has a one-record buffer. ``tme_rp_ready[p]`` and
+``tme_used_ready[p]`` are high while the buffer of that input is empty, so
+they depend on no valid, and a port takes a record on each input at most
+every second cycle.
+
+``tme_busy[p]`` is high while any update of the port is buffered or in
+flight. lr_rpt holds its FS barrier while it is high, so the job of FS(n)
+reads a TM table to which every replay before FS(n) has been applied.
+Used-word records taken after FS(n) can still be in flight during the
+pass 1 of that job. They change only USED, which the demand does not use.
+
+Reset and initialization
+------------------------
+
+Reset empties the buffers and pipelines and sets every replay number to
+0. The SRAM is not reset. After reset lr_tme writes zero to every entry of
+every port in parallel, one entry per cycle, and raises ``tme_init_done``
+at the 1,024th rising edge after reset (``NALLOC`` edges in reduced
+builds). Until then both readies are low.
+
+Verification
+------------
+
+The unit testbench (``dv/tme``) drives lr_tme alone with a model written
+from this document.
