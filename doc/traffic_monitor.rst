@@ -121,14 +121,17 @@ TM_HIGH between 205 and 230.
 
 Step up
   While the traffic exceeds the grants, the allocation uses every granted
-  word, so AVG_USED equals AVG_GRANTED, HIGH holds, and each fold makes the
-  estimate 1.5 times the grant of the frame it closes. From an estimate
-  E, an estimate of at least R is reached within ceil(log(R / E) / log 1.5)
-  + 2 granted frames, the extra two being the frame in which the step
-  happens and the frame that waits for its fold. An idle allocation needs
-  two probes, because its first probe frame is closed by the fold at the
-  replay of the second. With probe size P that fold gives an estimate of
-  P (HIGH, AVG_USED = 8P), and the step up continues from there.
+  word, so its utilisation is 1 and HIGH holds. The estimate read by the
+  job of FS(n) was folded at CO(n-1) and decides the grant of frame n+1,
+  so a grant follows the estimate with a delay of two frames. With U(n)
+  the average used words after the fold that closes frame n, U(n) =
+  (U(n-1) + 2 U(n-2)) / 2, which grows by a factor of about 1.28 per
+  frame. From an estimate E, an estimate of at least R is reached within
+  ceil(log(R / E) / log 1.25) + 3 frames after the step. An idle allocation needs
+  two probes, because its first probe frame with traffic is closed by the
+  fold at the replay of the next probe. With probe size P that fold gives
+  an estimate of at most P, less when the averages still hold idle probe
+  frames, and the step up continues from there.
 
 Step down
   When the traffic falls to r words per frame below the grants, each fold
@@ -172,4 +175,30 @@ Verification
 ------------
 
 The unit testbench (``dv/tme``) drives lr_tme alone with a model written
-from this document.
+from this document. It checks the demand of every pass 1 read against the
+model, and compares every field of every entry with the model whenever the
+ports are quiet. The bound checkers in ``dv/sva/lr_tme_sva.sv`` run in the
+Verilator tests. You run them with ``make test UNIT=tme``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it covers
+   * - tme_random_vl
+     - two ports and eight allocations with random replays (empty maps,
+       zero sizes, several records per allocation, sizes near saturation),
+       used words at any time, jobs after each replay, random probe and
+       TM_HIGH settings in both banks, bank flips and two resets in
+       mid-traffic with a replay and a used-word record offered in the
+       first cycle after each reset
+   * - tme_step_vl
+     - one allocation in a closed loop where grants follow the demand: idle
+       frames with probes, traffic that appears (first estimate within two
+       probe periods), a discarded map, a step up from 200 to 3,000 words
+       per frame and a step down to 500, each checked against the bounds
+       above
+
+Both also run under Icarus (names ending in ``_iv``), with a shorter random
+run and without the bound checkers.

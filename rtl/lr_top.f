@@ -20,6 +20,8 @@ rtl/bpl/lr_bpl.v
 rtl/map/lr_map_reader.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
+rtl/tme/lr_tme_port.v
+rtl/tme/lr_tme.v
 rtl/evq/lr_evq_port.v
 rtl/evq/lr_evq.v
 rtl/top/lr_top.v
