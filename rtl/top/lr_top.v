@@ -187,7 +187,25 @@ module lr_top #(
   wire [NPORT-1:0] rpt_fs_mark;
   wire [NPORT-1:0] rpt_ev_valid;
   wire [NPORT*LR_EV_W-1:0] rpt_ev_data;
+  wire [NPORT-1:0] rpt_rp_valid;
+
+  // traffic monitoring
+  wire tme_init_done;
   wire [NPORT-1:0] tme_busy;
+  wire [NPORT-1:0] tme_rp_valid;
+  wire [NPORT-1:0] tme_rp_ready;
+  wire [NPORT-1:0] tme_used_ready;
+
+  // events into lr_evq, element p*LR_EVS_N+s
+  wire [NPORT-1:0] qwn_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] qwn_ev_data;
+  wire [NPORT-1:0] mon_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] mon_ev_data;
+  wire [NPORT-1:0] mon_alarm_ev_valid;
+  wire [NPORT*LR_EV_W-1:0] mon_alarm_ev_data;
+  wire [NPORT*LR_EVS_N-1:0] evq_ev_valid;
+  wire [NPORT*LR_EVS_N*LR_EV_W-1:0] evq_ev_data;
+  genvar ev_port;
 
   // synchronize reset release
   lr_rst_sync u_rst_sync (
@@ -207,28 +225,53 @@ module lr_top #(
     end
   end
 
-  assign init_done = csr_init_done & rpt_init_done & asg_init_done;
+  assign init_done = csr_init_done & rpt_init_done & asg_init_done & tme_init_done;
 
-  // traffic monitoring is not present, so non-reporting demand is zero
-  assign tme_p1_demand = {LR_OCC_W{1'b0}};
+  // Give each replay consumer a valid gated by the other readies, so that
+  // every consumer takes each record at the same edge.
+  assign map_rp_ready = rpt_rp_ready & tme_rp_ready;
+  assign rpt_rp_valid = map_rp_valid & tme_rp_ready;
+  assign tme_rp_valid = map_rp_valid & rpt_rp_ready;
 
-  // the replay has one consumer until lr_tme, lr_mon and lr_tln join
-  assign map_rp_ready = rpt_rp_ready;
-
-  // timeline and event queue are not present
+  // the timeline is not present
   wire timeline_unused = |timeline_ready;
 
-  // events, burst records and used words wait for lr_evq, lr_mon and lr_tme
-  wire events_unused = |{csr_ev_valid, csr_ev_data, map_ev_valid, map_ev_data};
-  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_used_valid, rpt_used_data,
-                         rpt_fs_mark, rpt_ev_valid, rpt_ev_data};
-  wire unit_bus_unused = |{csr_ur_write, csr_ur_port, csr_ur_addr, csr_ur_wdata, csr_ur_strb};
-  assign rpt_used_ready = {NPORT{1'b1}};
+  // burst records and the FS mark wait for lr_mon
+  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_fs_mark};
+  assign rpt_used_ready = tme_used_ready;
   assign rpt_burst_ready = {NPORT{1'b1}};
-  assign tme_busy = {NPORT{1'b0}};
   assign timeline_valid = {NPORT{1'b0}};
   assign timeline_data = {NPORT * LR_TL_W{1'b0}};
-  assign irq = {NPORT{1'b0}};
+
+  // event sources of lr_qwn and lr_mon are not present yet
+  assign qwn_ev_valid = {NPORT{1'b0}};
+  assign qwn_ev_data = {NPORT * LR_EV_W{1'b0}};
+  assign mon_ev_valid = {NPORT{1'b0}};
+  assign mon_ev_data = {NPORT * LR_EV_W{1'b0}};
+  assign mon_alarm_ev_valid = {NPORT{1'b0}};
+  assign mon_alarm_ev_data = {NPORT * LR_EV_W{1'b0}};
+
+  // gather the event sources of each port
+  generate
+    for (ev_port = 0; ev_port < NPORT; ev_port = ev_port + 1) begin : g_ev
+      assign evq_ev_valid[ev_port*LR_EVS_N+:LR_EVS_N] = {
+        rpt_ev_valid[ev_port],
+        mon_alarm_ev_valid[ev_port],
+        mon_ev_valid[ev_port],
+        qwn_ev_valid[ev_port],
+        map_ev_valid[ev_port],
+        csr_ev_valid[ev_port]
+      };
+      assign evq_ev_data[ev_port*LR_EVS_N*LR_EV_W+:LR_EVS_N*LR_EV_W] = {
+        rpt_ev_data[ev_port*LR_EV_W+:LR_EV_W],
+        mon_alarm_ev_data[ev_port*LR_EV_W+:LR_EV_W],
+        mon_ev_data[ev_port*LR_EV_W+:LR_EV_W],
+        qwn_ev_data[ev_port*LR_EV_W+:LR_EV_W],
+        map_ev_data[ev_port*LR_EV_W+:LR_EV_W],
+        csr_ev_data[ev_port*LR_EV_W+:LR_EV_W]
+      };
+    end
+  endgenerate
 
   lr_arb #(
       .NPORT (NPORT),
@@ -330,7 +373,6 @@ module lr_top #(
   // Answer the unit register targets that are not yet built with PSLVERR in
   // the cycle after the request. Each block is replaced by its unit.
   reg qwn_stub_done_q;
-  reg evq_stub_done_q;
   reg mon_stub_done_q;
 
   always @(posedge clk or negedge rst_sync_n) begin
@@ -344,18 +386,6 @@ module lr_top #(
   assign qwn_ur_done  = qwn_stub_done_q;
   assign qwn_ur_rdata = 32'd0;
   assign qwn_ur_err   = qwn_stub_done_q;
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      evq_stub_done_q <= 1'b0;
-    end else begin
-      evq_stub_done_q <= csr_ur_req[LR_UR_EVQ];
-    end
-  end
-
-  assign evq_ur_done  = evq_stub_done_q;
-  assign evq_ur_rdata = 32'd0;
-  assign evq_ur_err   = evq_stub_done_q;
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -384,7 +414,7 @@ module lr_top #(
       .st_data(status_data),
       .rpt_fs_ready(rpt_fs_ready),
       .arb_fs_release(arb_fs_release),
-      .map_rp_valid(map_rp_valid),
+      .map_rp_valid(rpt_rp_valid),
       .rpt_rp_ready(rpt_rp_ready),
       .map_rp_data(map_rp_data),
       .asg_p1_rd(asg_p1_rd),
@@ -406,6 +436,51 @@ module lr_top #(
       .rpt_fs_mark(rpt_fs_mark),
       .rpt_ev_valid(rpt_ev_valid),
       .rpt_ev_data(rpt_ev_data)
+  );
+
+  lr_tme #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_tme (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .tme_init_done(tme_init_done),
+      .map_rp_valid(tme_rp_valid),
+      .tme_rp_ready(tme_rp_ready),
+      .map_rp_data(map_rp_data),
+      .rpt_used_valid(rpt_used_valid),
+      .tme_used_ready(tme_used_ready),
+      .rpt_used_data(rpt_used_data),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_index(asg_p1_index),
+      .tme_p1_demand(tme_p1_demand),
+      .csr_pcfg(csr_pcfg),
+      .csr_bank(csr_bank),
+      .csr_frame_num(csr_frame_num),
+      .tme_busy(tme_busy)
+  );
+
+  lr_evq #(
+      .NPORT(NPORT)
+  ) u_evq (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .csr_pcfg(csr_pcfg),
+      .csr_bank(csr_bank),
+      .ev_valid(evq_ev_valid),
+      .ev_data(evq_ev_data),
+      .csr_ur_req(csr_ur_req),
+      .csr_ur_write(csr_ur_write),
+      .csr_ur_port(csr_ur_port),
+      .csr_ur_addr(csr_ur_addr),
+      .csr_ur_wdata(csr_ur_wdata),
+      .csr_ur_strb(csr_ur_strb),
+      .evq_ur_done(evq_ur_done),
+      .evq_ur_rdata(evq_ur_rdata),
+      .evq_ur_err(evq_ur_err),
+      .irq(irq)
   );
 
   lr_asg #(
