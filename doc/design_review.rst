@@ -103,8 +103,9 @@ test with its unit.
      - lr_evq never stalls a source. A disabled code is not queued, and
        an event that finds the queue full is dropped and sets a sticky
        overflow flag, which raises the interrupt.
-     - ``top_evq_storm`` (planned)
-     - not built yet (lr_evq, lr_mon)
+     - ``evq_overflow_vl``, ``evq_random_vl`` at unit level;
+       ``top_evq_storm`` (planned)
+     - unit tests pass; the top-level storm waits for lr_mon
    * - 8
      - When the only ONU of a fallback map was disabled, every descriptor
        was filtered and no end-of-map was sent. An ONU disabled during

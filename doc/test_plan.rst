@@ -67,10 +67,20 @@ Registered tests
    * - lr_rpt
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
        ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
-       ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``, and
-       under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
-       ``rpt_fifo_full_iv``, ``rpt_drop_iv``, ``rpt_hold_iv``,
-       ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``
+       ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
+       ``rpt_backpressure``, and under Icarus ``rpt_random_iv``,
+       ``rpt_b2b_iv``, ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
+       ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
+       ``rpt_backpressure_iv``
+     - passes in ``make test``
+   * - lr_evq
+     - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
+       ``evq_first_vl``, and under Icarus ``evq_random_iv``,
+       ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
+     - passes in ``make test``
+   * - lr_tme
+     - ``tme_random_vl``, ``tme_step_vl``, and under Icarus
+       ``tme_random_iv``, ``tme_step_iv``
      - passes in ``make test``
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
@@ -89,8 +99,9 @@ Registered tests
      - ``top_no_fallback_2000``, run by ``make longrun``
      - passes in ``make longrun``
 
-No unit tests exist for lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq,
-because these units are not built yet.
+No unit tests exist for lr_qwn, lr_tln and lr_mon, because these units
+are not built yet. No top-level test checks the lr_tme estimate or the
+event queue against the reference model yet.
 
 Corner cases
 ============
@@ -609,7 +620,7 @@ not count as a cover point.
    * - ``cp_evq_overflow``
      - an event is dropped on a full queue and the overflow flag is set
      - lr_evq
-     - not built yet
+     - checked by ``evq_overflow_vl`` and ``evq_random_vl``, not counted
 
 Not yet covered
 ===============
@@ -629,8 +640,9 @@ These planned tests do not exist yet:
   and split allocations (row 18), whose fixes are still open;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* every test of lr_qwn, lr_mon, lr_tln, lr_evq and lr_tme, which are not
-  built yet;
+* every test of lr_qwn, lr_mon and lr_tln, which are not built yet, and
+  the top-level tests of lr_evq and lr_tme (every event source, the
+  estimate following a step, probes of an idle allocation);
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither
