@@ -41,9 +41,13 @@ Documents
        cut-off and events
    * - `Status ingest and report table <reports.rst>`_
      - ingest FIFO, barriers, report updates and demand
+   * - `Event queue and interrupt <events.rst>`_
+     - per-port event queues, their registers and the interrupt
    * - `Map regions, emission and job arbitration <maps.rst>`_
      - map regions, cut-off, fallback, ONU filter, replay and the job
        queue
+   * - `Traffic monitoring <traffic_monitor.rst>`_
+     - demand estimates of traffic-monitored allocations and probe grants
    * - `Design review <design_review.rst>`_
      - the faults found in review, their fixes and covering tests
    * - `Test plan <test_plan.rst>`_
