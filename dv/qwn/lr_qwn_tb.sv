@@ -108,7 +108,7 @@ module lr_qwn_tb;
       word[LR_PCFG_CAP_LSB+:16] = cfg_cap[pb];
       for (k = 0; k < 4; k = k + 1) begin
         word[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] = cfg_guard[pb*4+k];
-        word[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] = cfg_pre[pb*4+k];
+        word[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]   = cfg_pre[pb*4+k];
         word[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8] = cfg_delim[pb*4+k];
       end
       for (k = 0; k < 8; k = k + 1) begin
@@ -125,7 +125,7 @@ module lr_qwn_tb;
                          input integer l4, input integer l5, input integer l6, input integer l7);
     integer pb;
     integer k;
-    integer oh[4];
+    integer oh  [4];
     integer lens[8];
     pb = port * NBANK + bank;
     oh[0] = oh0;
@@ -144,7 +144,7 @@ module lr_qwn_tb;
     // split each overhead into guard, preamble and delimiter
     for (k = 0; k < 4; k = k + 1) begin
       cfg_guard[pb*4+k] = oh[k] / 3;
-      cfg_pre[pb*4+k] = oh[k] / 3;
+      cfg_pre[pb*4+k]   = oh[k] / 3;
       cfg_delim[pb*4+k] = oh[k] - 2 * (oh[k] / 3);
     end
     for (k = 0; k < 8; k = k + 1) cfg_clu[pb*8+k] = lens[k];
@@ -153,7 +153,7 @@ module lr_qwn_tb;
 
   // random configuration of one port and bank
   task automatic random_cfg(input integer port, input integer bank);
-    integer lens[8];
+    integer lens  [8];
     integer k;
     integer style;
     style = $urandom_range(0, 3);
@@ -167,9 +167,8 @@ module lr_qwn_tb;
       endcase
     end
     set_cfg(port, bank, $urandom_range(0, 3) == 0 ? 38880 : $urandom_range(18000, 38000),
-            $urandom_range(3, 60), $urandom_range(3, 60), $urandom_range(3, 255),
-            $urandom_range(3, 60), lens[0], lens[1], lens[2], lens[3], lens[4], lens[5],
-            lens[6], lens[7]);
+            $urandom_range(3, 60), $urandom_range(3, 60), $urandom_range(3, 255), $urandom_range(
+            3, 60), lens[0], lens[1], lens[2], lens[3], lens[4], lens[5], lens[6], lens[7]);
   endtask
 
   // ---------------------------------------------------------------------
@@ -238,8 +237,7 @@ module lr_qwn_tb;
   integer st_abandon = 0;
   integer st_resets = 0;
 
-  // expected flag pipeline of the pass 1 reads
-  logic flag_pipe0;
+  // expected flags of the pass 1 reads one and two cycles back
   logic flag_pipe1;
   logic flag_pipe2;
 
@@ -262,12 +260,12 @@ module lr_qwn_tb;
     m_words = 0;
     m_count = 0;
     m_pend = 0;
-    flag_pipe0 = 1'b0;
     flag_pipe1 = 1'b0;
     flag_pipe2 = 1'b0;
   endtask
 
-  function automatic logic [31:0] ev_word(input integer code, input integer ftag, input integer alloc);
+  function automatic logic [31:0] ev_word(input integer code, input integer ftag,
+                                          input integer alloc);
     logic [31:0] word;
     word = '0;
     word[LR_EV_CODE_LSB+:4] = code;
@@ -287,9 +285,9 @@ module lr_qwn_tb;
     for (k = slot; k < m_qw_n[port] - 1; k = k + 1) begin
       m_qw_alloc[port*DEPTH+k] = m_qw_alloc[port*DEPTH+k+1];
       m_qw_start[port*DEPTH+k] = m_qw_start[port*DEPTH+k+1];
-      m_qw_len[port*DEPTH+k] = m_qw_len[port*DEPTH+k+1];
+      m_qw_len[port*DEPTH+k]   = m_qw_len[port*DEPTH+k+1];
       m_qw_state[port*DEPTH+k] = m_qw_state[port*DEPTH+k+1];
-      m_qw_vis[port*DEPTH+k] = m_qw_vis[port*DEPTH+k+1];
+      m_qw_vis[port*DEPTH+k]   = m_qw_vis[port*DEPTH+k+1];
     end
     m_qw_n[port] = m_qw_n[port] - 1;
   endtask
@@ -299,7 +297,7 @@ module lr_qwn_tb;
     for (k = slot; k < m_pl_n[port] - 1; k = k + 1) begin
       m_pl_alloc[port*DEPTH+k] = m_pl_alloc[port*DEPTH+k+1];
       m_pl_state[port*DEPTH+k] = m_pl_state[port*DEPTH+k+1];
-      m_pl_vis[port*DEPTH+k] = m_pl_vis[port*DEPTH+k+1];
+      m_pl_vis[port*DEPTH+k]   = m_pl_vis[port*DEPTH+k+1];
     end
     m_pl_n[port] = m_pl_n[port] - 1;
   endtask
@@ -318,8 +316,9 @@ module lr_qwn_tb;
 
   // register access: expected answer and effect
   task automatic m_access(input logic write, input integer port, input integer offset,
-                          input logic [31:0] wdata, input logic [3:0] strb, input integer done_cycle,
-                          output logic exp_err, output logic [31:0] exp_rdata);
+                          input logic [31:0] wdata, input logic [3:0] strb,
+                          input integer done_cycle, output logic exp_err,
+                          output logic [31:0] exp_rdata);
     logic [31:0] mask;
     logic [31:0] value;
     integer alloc;
@@ -365,9 +364,9 @@ module lr_qwn_tb;
       if (write) begin
         exp_err = 1'b1;
       end else begin
-        exp_rdata[2:0] = m_qw_n[port];
-        exp_rdata[6:4] = m_taken(port, 1);
-        exp_rdata[10:8] = m_pl_n[port];
+        exp_rdata[2:0]   = m_qw_n[port];
+        exp_rdata[6:4]   = m_taken(port, 1);
+        exp_rdata[10:8]  = m_pl_n[port];
         exp_rdata[14:12] = m_taken(port, 0);
       end
     end else begin
@@ -466,11 +465,11 @@ module lr_qwn_tb;
           for (j = 0; j < m_acc_n; j = j + 1) begin
             t_alloc[j] = m_acc_alloc[j];
             t_start[j] = m_acc_start[j];
-            t_len[j] = m_acc_len[j];
+            t_len[j]   = m_acc_len[j];
           end
           t_alloc[m_acc_n] = m_qw_alloc[port*DEPTH+k];
           t_start[m_acc_n] = m_qw_start[port*DEPTH+k];
-          t_len[m_acc_n] = m_qw_len[port*DEPTH+k];
+          t_len[m_acc_n]   = m_qw_len[port*DEPTH+k];
           if (t_n == 2 && t_start[1] < t_start[0]) begin
             j = t_alloc[0];
             t_alloc[0] = t_alloc[1];
@@ -494,7 +493,7 @@ module lr_qwn_tb;
             for (j = 0; j < t_n; j = j + 1) begin
               m_acc_alloc[j] = t_alloc[j];
               m_acc_start[j] = t_start[j];
-              m_acc_len[j] = t_len[j];
+              m_acc_len[j]   = t_len[j];
             end
           end else begin
             m_pend_reject[k] = 1;
@@ -511,7 +510,7 @@ module lr_qwn_tb;
   task automatic m_commit;
     integer port;
     integer k;
-    port = m_pend_port;
+    port   = m_pend_port;
     m_pend = 0;
     for (k = 0; k < m_qw_n[port]; k = k + 1) begin
       if (m_pend_accept[k] != 0) begin
@@ -577,10 +576,13 @@ module lr_qwn_tb;
         end
       end
       for (k = 0; k < m_pl_n[port]; k = k + 1) begin
-        if (m_pl_state[port*DEPTH+k] == S_TAKEN) expect_event(port, LR_EV_PLOAM_DONE, m_pl_alloc[port*DEPTH+k]);
+        if (m_pl_state[port*DEPTH+k] == S_TAKEN)
+          expect_event(port, LR_EV_PLOAM_DONE, m_pl_alloc[port*DEPTH+k]);
       end
-      for (k = m_qw_n[port] - 1; k >= 0; k = k - 1) if (m_qw_state[port*DEPTH+k] == S_TAKEN) m_qw_remove(port, k);
-      for (k = m_pl_n[port] - 1; k >= 0; k = k - 1) if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_remove(port, k);
+      for (k = m_qw_n[port] - 1; k >= 0; k = k - 1)
+      if (m_qw_state[port*DEPTH+k] == S_TAKEN) m_qw_remove(port, k);
+      for (k = m_pl_n[port] - 1; k >= 0; k = k - 1)
+      if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_remove(port, k);
     end else begin
       for (k = 0; k < m_qw_n[port]; k = k + 1) begin
         if (m_qw_state[port*DEPTH+k] == S_TAKEN) begin
@@ -589,7 +591,7 @@ module lr_qwn_tb;
         end
       end
       for (k = 0; k < m_pl_n[port]; k = k + 1)
-        if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_state[port*DEPTH+k] = S_READY;
+      if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_state[port*DEPTH+k] = S_READY;
     end
   endtask
 
@@ -626,19 +628,42 @@ module lr_qwn_tb;
     end
   endtask
 
-  // advance one cycle and check what the edge produced
-  task automatic tick;
+  // check what the last rising edge produced, before the next inputs
+  task automatic cycle_check;
     integer port;
-    flag_pipe0 = asg_p1_rd && m_flag(asg_p1_port, asg_p1_index);
-    @(negedge clk);
-    cycle = cycle + 1;
-    csr_ur_req = '0;
-    fs = '0;
-    co = '0;
-    job_start = 1'b0;
-    asg_p1_rd = 1'b0;
-    map_co_valid = '0;
-    map_co_used = '0;
+    logic exp_err;
+    logic [31:0] exp_rdata;
+
+    // apply the inputs of the cycle that just ended, the access first
+    if (!rst_n) begin
+      m_reset();
+    end else begin
+      if (csr_ur_req[LR_UR_QWN]) begin
+        m_access(csr_ur_write, csr_ur_port, csr_ur_addr[7:0], csr_ur_wdata, csr_ur_strb, cycle + 1,
+                 exp_err, exp_rdata);
+        tb_check(qwn_ur_done === 1'b1, "register access not answered in the next cycle");
+        tb_check(qwn_ur_err === exp_err, $sformatf(
+                 "port %0d offset %h error %b, expected %b",
+                 csr_ur_port,
+                 csr_ur_addr[7:0],
+                 qwn_ur_err,
+                 exp_err
+                 ));
+        tb_check(qwn_ur_rdata === exp_rdata, $sformatf(
+                 "port %0d offset %h read %h, expected %h",
+                 csr_ur_port,
+                 csr_ur_addr[7:0],
+                 qwn_ur_rdata,
+                 exp_rdata
+                 ));
+      end else if (qwn_ur_done !== 1'b0) begin
+        tb_error("register answer without an access");
+      end
+      for (port = 0; port < NPORT; port = port + 1) if (fs[port]) m_fs(port, cycle);
+      if (job_start) m_job_start(job_port, job_kind, job_bank, job_frame);
+      for (port = 0; port < NPORT; port = port + 1)
+      if (map_co_valid[port]) m_co(port, map_co_used[port]);
+    end
 
     // PLOAM flag of the read three cycles back
     if (qwn_p1_flags[LR_QF_PLOAM] !== flag_pipe2) begin
@@ -646,7 +671,7 @@ module lr_qwn_tb;
     end
     if (flag_pipe2) st_flags = st_flags + 1;
     flag_pipe2 = flag_pipe1;
-    flag_pipe1 = flag_pipe0;
+    flag_pipe1 = rst_n && asg_p1_rd && m_flag(asg_p1_port, asg_p1_index);
 
     if (m_pend != 0 && cycle >= m_pend_cycle + CHECK_WAIT) m_commit();
 
@@ -660,8 +685,12 @@ module lr_qwn_tb;
       end
       while (rcv_head[port] != rcv_tail[port] && exp_head[port] != exp_tail[port]) begin
         tb_check(rcv_ev[port*EVQ+rcv_head[port]%EVQ] === exp_ev[port*EVQ+exp_head[port]%EVQ],
-                 $sformatf("port %0d event %h, expected %h", port, rcv_ev[port*EVQ+rcv_head[port]%EVQ],
-                           exp_ev[port*EVQ+exp_head[port]%EVQ]));
+                 $sformatf(
+                 "port %0d event %h, expected %h",
+                 port,
+                 rcv_ev[port*EVQ+rcv_head[port]%EVQ],
+                 exp_ev[port*EVQ+exp_head[port]%EVQ]
+                 ));
         rcv_head[port] = rcv_head[port] + 1;
         exp_head[port] = exp_head[port] + 1;
       end
@@ -677,10 +706,36 @@ module lr_qwn_tb;
     end
     if (m_pend == 0) begin
       if (qwn_job_win_words !== m_words[15:0] || qwn_job_win_count !== m_count[1:0]) begin
-        tb_error($sformatf("job window words %0d count %0d, expected %0d and %0d", qwn_job_win_words,
-                           qwn_job_win_count, m_words, m_count));
+        tb_error($sformatf(
+                 "job window words %0d count %0d, expected %0d and %0d",
+                 qwn_job_win_words,
+                 qwn_job_win_count,
+                 m_words,
+                 m_count
+                 ));
       end
     end
+  endtask
+
+  // The checks run in one place, half a cycle after each rising edge. The
+  // stimulus changes only at falling edges, so the model and the outputs
+  // are compared before the next inputs are applied.
+  always @(posedge clk) begin
+    #0.5;
+    cycle_check();
+  end
+
+  // advance to the next falling edge and end the one-cycle pulses
+  task automatic tick;
+    @(negedge clk);
+    cycle = cycle + 1;
+    csr_ur_req = '0;
+    fs = '0;
+    co = '0;
+    job_start = 1'b0;
+    asg_p1_rd = 1'b0;
+    map_co_valid = '0;
+    map_co_used = '0;
   endtask
 
   task automatic ticks(input integer n);
@@ -691,15 +746,13 @@ module lr_qwn_tb;
   // ---------------------------------------------------------------------
   // Drivers
 
-  integer frame_num[NPORT];
+  integer frame_num [NPORT];
   integer last_done;
 
   // one register access; fs_delay pulses fs of fs_port that many cycles after done
   task automatic access_fs(input logic write, input integer port, input integer offset,
                            input logic [31:0] wdata, input logic [3:0] strb, input integer fs_port,
                            input integer fs_delay, output logic err, output logic [31:0] rdata);
-    logic exp_err;
-    logic [31:0] exp_rdata;
     integer k;
     csr_ur_req[LR_UR_QWN] = 1'b1;
     csr_ur_write = write;
@@ -707,41 +760,27 @@ module lr_qwn_tb;
     csr_ur_addr = 16'h1000 + port * 256 + offset;
     csr_ur_wdata = wdata;
     csr_ur_strb = strb;
-    m_access(write, port, offset, wdata, strb, cycle + 1, exp_err, exp_rdata);
     tick();
-    last_done = cycle;
-    err = qwn_ur_err;
+    err   = qwn_ur_err;
     rdata = qwn_ur_rdata;
-    tb_check(qwn_ur_done === 1'b1, "register access not answered in the next cycle");
-    tb_check(qwn_ur_err === exp_err, $sformatf("port %0d offset %h error %b, expected %b", port, offset,
-                                              qwn_ur_err, exp_err));
-    tb_check(qwn_ur_rdata === exp_rdata, $sformatf("port %0d offset %h read %h, expected %h", port,
-                                                  offset, qwn_ur_rdata, exp_rdata));
-    if (fs_delay == 0) begin
-      fs[fs_port] = 1'b1;
-      m_fs(fs_port, cycle);
-      frame_num[fs_port] = frame_num[fs_port] + 1;
-    end
-    for (k = 1; k <= 3; k = k + 1) begin
-      tick();
+    for (k = 0; k <= 3; k = k + 1) begin
+      if (k > 0) tick();
       if (k == 1) begin
         csr_ur_write = 1'b0;
-        csr_ur_addr = '0;
+        csr_ur_addr  = '0;
         csr_ur_wdata = '0;
-        csr_ur_strb = '0;
-        csr_ur_port = '0;
+        csr_ur_strb  = '0;
+        csr_ur_port  = '0;
       end
-      tb_check(qwn_ur_done === 1'b0, "register answer without an access");
       if (fs_delay == k) begin
         fs[fs_port] = 1'b1;
-        m_fs(fs_port, cycle);
         frame_num[fs_port] = frame_num[fs_port] + 1;
       end
     end
   endtask
 
-  task automatic access(input logic write, input integer port, input integer offset,
-                        input logic [31:0] wdata, input logic [3:0] strb);
+  task automatic access (input logic write, input integer port, input integer offset,
+                         input logic [31:0] wdata, input logic [3:0] strb);
     logic err;
     logic [31:0] rdata;
     access_fs(write, port, offset, wdata, strb, 0, -1, err, rdata);
@@ -749,33 +788,31 @@ module lr_qwn_tb;
 
   task automatic push_window(input integer port, input integer start, input integer len,
                              input integer alloc);
-    access(1'b1, port, LR_P_QW_START, start, 4'hF);
-    access(1'b1, port, LR_P_QW_LENGTH, len, 4'hF);
-    access(1'b1, port, LR_P_QW_PUSH, alloc, 4'hF);
+    access (1'b1, port, LR_P_QW_START, start, 4'hF);
+    access (1'b1, port, LR_P_QW_LENGTH, len, 4'hF);
+    access (1'b1, port, LR_P_QW_PUSH, alloc, 4'hF);
   endtask
 
   task automatic push_ploam(input integer port, input integer alloc);
-    access(1'b1, port, LR_P_PLOAM_PUSH, alloc, 4'hF);
+    access (1'b1, port, LR_P_PLOAM_PUSH, alloc, 4'hF);
   endtask
 
   task automatic read_status(input integer port);
-    access(1'b0, port, LR_P_REQ_STATUS, 0, 4'h0);
+    access (1'b0, port, LR_P_REQ_STATUS, 0, 4'h0);
   endtask
 
   task automatic frame_start(input integer port);
     fs[port] = 1'b1;
-    m_fs(port, cycle);
     frame_num[port] = frame_num[port] + 1;
     tick();
   endtask
 
   task automatic start_job(input integer port, input integer kind, input integer bank);
     job_start = 1'b1;
-    job_port = port[LR_PORT_W-1:0];
-    job_kind = kind[0];
-    job_bank = bank[0];
+    job_port  = port[LR_PORT_W-1:0];
+    job_kind  = kind[0];
+    job_bank  = bank[0];
     job_frame = frame_num[port];
-    m_job_start(port, kind, bank, frame_num[port]);
     tick();
   endtask
 
@@ -794,8 +831,7 @@ module lr_qwn_tb;
     co[port] = 1'b1;
     tick();
     map_co_valid[port] = 1'b1;
-    map_co_used[port] = used;
-    m_co(port, used);
+    map_co_used[port]  = used;
     tick();
   endtask
 
@@ -810,7 +846,6 @@ module lr_qwn_tb;
     job_start = 1'b0;
     asg_p1_rd = 1'b0;
     map_co_valid = '0;
-    m_reset();
     for (k = 0; k < cycles; k = k + 1) begin
       tick();
       tb_check(qwn_ur_done === 1'b0 && qwn_ev_valid === '0 && qwn_win === '0 && qwn_p1_flags === '0,
@@ -826,10 +861,10 @@ module lr_qwn_tb;
     integer port;
     ticks(CHECK_WAIT + 20);
     for (port = 0; port < NPORT; port = port + 1) begin
-      tb_check(exp_head[port] == exp_tail[port],
-               $sformatf("port %0d: %0d expected events missing", port, exp_tail[port] - exp_head[port]));
-      tb_check(rcv_head[port] == rcv_tail[port],
-               $sformatf("port %0d: %0d events not expected", port, rcv_tail[port] - rcv_head[port]));
+      tb_check(exp_head[port] == exp_tail[port], $sformatf(
+               "port %0d: %0d expected events missing", port, exp_tail[port] - exp_head[port]));
+      tb_check(rcv_head[port] == rcv_tail[port], $sformatf(
+               "port %0d: %0d events not expected", port, rcv_tail[port] - rcv_head[port]));
     end
   endtask
 
@@ -843,18 +878,18 @@ module lr_qwn_tb;
     integer base;
     $display("directed: access in the first cycle after reset and register rules");
     read_status(0);
-    access(1'b1, 0, LR_P_QW_START, 32'hABCD_1234, 4'h1);
-    access(1'b0, 0, LR_P_QW_START, 0, 4'h0);
-    access(1'b1, 0, LR_P_QW_START, 32'hABCD_5678, 4'h2);
-    access(1'b0, 0, LR_P_QW_START, 0, 4'h0);
-    access(1'b1, 1, LR_P_QW_LENGTH, 32'hFFFF_FFFF, 4'hF);
-    access(1'b0, 1, LR_P_QW_LENGTH, 0, 4'h0);
-    access(1'b1, 0, LR_P_REQ_STATUS, 1, 4'hF);
-    access(1'b0, 0, LR_P_QW_PUSH, 0, 4'h0);
-    access(1'b0, 0, 8'h7C, 0, 4'h0);
-    access(1'b1, 0, 8'h7C, 0, 4'hF);
-    access(1'b0, 2, LR_P_REQ_STATUS, 0, 4'h0);
-    access(1'b1, 3, LR_P_PLOAM_PUSH, 1, 4'hF);
+    access (1'b1, 0, LR_P_QW_START, 32'hABCD_1234, 4'h1);
+    access (1'b0, 0, LR_P_QW_START, 0, 4'h0);
+    access (1'b1, 0, LR_P_QW_START, 32'hABCD_5678, 4'h2);
+    access (1'b0, 0, LR_P_QW_START, 0, 4'h0);
+    access (1'b1, 1, LR_P_QW_LENGTH, 32'hFFFF_FFFF, 4'hF);
+    access (1'b0, 1, LR_P_QW_LENGTH, 0, 4'h0);
+    access (1'b1, 0, LR_P_REQ_STATUS, 1, 4'hF);
+    access (1'b0, 0, LR_P_QW_PUSH, 0, 4'h0);
+    access (1'b0, 0, 8'h7C, 0, 4'h0);
+    access (1'b1, 0, 8'h7C, 0, 4'hF);
+    access (1'b0, 2, LR_P_REQ_STATUS, 0, 4'h0);
+    access (1'b1, 3, LR_P_PLOAM_PUSH, 1, 4'hF);
 
     $display("directed: push errors and a full window queue");
     set_cfg(0, 0, 20000, 10, 4, 6, 8, 500, 0, 800, 0, 1000, 0, 300, 0);
@@ -865,14 +900,14 @@ module lr_qwn_tb;
     push_window(0, 38870, 11, 1);
     access_fs(1'b1, 0, LR_P_QW_PUSH, 1, 4'hF, 0, -1, err, rdata);
     tb_check(err === 1'b1, "window past the frame end accepted");
-    access(1'b1, 0, LR_P_QW_LENGTH, 12, 4'hF);
-    access(1'b1, 0, LR_P_QW_START, 38868, 4'hF);
+    access (1'b1, 0, LR_P_QW_LENGTH, 12, 4'hF);
+    access (1'b1, 0, LR_P_QW_START, 38868, 4'hF);
     access_fs(1'b1, 0, LR_P_QW_PUSH, 7, 4'hF, 0, -1, err, rdata);
     tb_check(err === 1'b0, "window ending at the frame end refused");
 
     // frame 1: W3 at 0 and three that fail, then the full queue refuses W4
-    access(1'b1, 0, LR_P_QW_START, 0, 4'hF);
-    access(1'b1, 0, LR_P_QW_LENGTH, 0, 4'hF);
+    access (1'b1, 0, LR_P_QW_START, 0, 4'hF);
+    access (1'b1, 0, LR_P_QW_LENGTH, 0, 4'hF);
     frame_start(0);
     ticks(3);
     start_job(0, LR_JOB_MAP, 0);
@@ -1041,16 +1076,20 @@ module lr_qwn_tb;
       0, 1, 2: begin
         // window with mostly legal fields
         value = $urandom_range(0, 4) == 0 ? $urandom_range(0, 20) : $urandom_range(12, 8000);
-        access(1'b1, port, LR_P_QW_LENGTH, value, 4'hF);
-        access(1'b1, port, LR_P_QW_START, $urandom_range(0, 38880 - value + 200), 4'hF);
-        access(1'b1, port, LR_P_QW_PUSH, $urandom_range(0, 15), $urandom_range(0, 4) == 0 ? 4'h1 : 4'hF);
+        access (1'b1, port, LR_P_QW_LENGTH, value, 4'hF);
+        access (1'b1, port, LR_P_QW_START, $urandom_range(0, 38880 - value + 200), 4'hF);
+        access (1'b1, port, LR_P_QW_PUSH, $urandom_range(0, 15), $urandom_range(0, 4
+                ) == 0 ? 4'h1 : 4'hF);
       end
-      3, 4: access(1'b1, port, LR_P_PLOAM_PUSH, $urandom_range(0, 7), 4'hF);
-      5: access(1'b0, port, LR_P_REQ_STATUS, 0, 4'h0);
-      6: access($urandom_range(0, 1), port, $urandom_range(0, 1) ? LR_P_QW_START : LR_P_QW_LENGTH,
-                $urandom, $urandom_range(0, 15));
-      7: access($urandom_range(0, 1), port, $urandom_range(0, 1) ? 8'h7C : LR_P_REQ_STATUS, $urandom, 4'hF);
-      default: access(1'b0, port, $urandom_range(0, 1) ? LR_P_QW_PUSH : LR_P_PLOAM_PUSH, 0, 4'h0);
+      3, 4: access (1'b1, port, LR_P_PLOAM_PUSH, $urandom_range(0, 7), 4'hF);
+      5: access (1'b0, port, LR_P_REQ_STATUS, 0, 4'h0);
+      6:
+      access ($urandom_range(0, 1), port, $urandom_range(0, 1) ? LR_P_QW_START : LR_P_QW_LENGTH,
+              $urandom, $urandom_range(0, 15));
+      7:
+      access ($urandom_range(0, 1), port, $urandom_range(0, 1) ? 8'h7C : LR_P_REQ_STATUS, $urandom,
+              4'hF);
+      default: access (1'b0, port, $urandom_range(0, 1) ? LR_P_QW_PUSH : LR_P_PLOAM_PUSH, 0, 4'h0);
     endcase
   endtask
 
@@ -1071,8 +1110,8 @@ module lr_qwn_tb;
     other = (port + 1) % NPORT;
     for (k = $urandom_range(0, 4); k > 0; k = k - 1) random_access(-1);
     if ($urandom_range(0, 2) == 0) begin
-      access_fs(1'b1, port, $urandom_range(0, 1) ? LR_P_PLOAM_PUSH : LR_P_QW_PUSH, $urandom_range(0, 7),
-                4'hF, port, $urandom_range(0, 3), err, rdata);
+      access_fs(1'b1, port, $urandom_range(0, 1) ? LR_P_PLOAM_PUSH : LR_P_QW_PUSH, $urandom_range(
+                0, 7), 4'hF, port, $urandom_range(0, 3), err, rdata);
       tick();
     end else begin
       frame_start(port);
@@ -1114,8 +1153,8 @@ module lr_qwn_tb;
     for (k = 0; k < frames; k = k + 1) begin
       random_frame($urandom_range(0, NPORT - 1), 1);
       if (k % 50 == 49) begin
-        $display("random: %0d frames, %0d accepted, %0d rejected, %0d done, %0d offered again", k + 1,
-                 st_accept, st_reject, st_done, st_reoffer);
+        $display("random: %0d frames, %0d accepted, %0d rejected, %0d done, %0d offered again",
+                 k + 1, st_accept, st_reject, st_done, st_reoffer);
       end
     end
     settle();
@@ -1123,7 +1162,7 @@ module lr_qwn_tb;
 
   // ---------------------------------------------------------------------
 
-  string test_name;
+  string  test_name;
   integer seed;
   integer frames;
 

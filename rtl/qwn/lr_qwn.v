@@ -155,14 +155,26 @@ module lr_qwn #(
   wire [LR_WORD_W-1:0] check_win_words;
   wire [WIN_W-1:0] check_win_list;
   // a cut-off in the cycle after the job start must stop the check before it begins
-  wire check_abandon = (check_busy || check_start_q) && co[job_port_q];
+  reg check_co;
+  integer co_port;
+  always @(*) begin
+    check_co = 1'b0;
+    for (co_port = 0; co_port < NPORT; co_port = co_port + 1) begin
+      if (job_port_q == co_port[LR_PORT_W-1:0]) begin
+        check_co = co[co_port];
+      end
+    end
+  end
+  wire check_abandon = (check_busy || check_start_q) && check_co;
   reg job_bank_q;
 
   // decode the access
   wire ur_req = csr_ur_req[LR_UR_QWN];
   wire [5:0] ur_word = csr_ur_addr[7:2];
   wire ur_port_ok = ({1'b0, csr_ur_port} < PORT_LIMIT);
-  wire [31:0] ur_mask = {{8{csr_ur_strb[3]}}, {8{csr_ur_strb[2]}}, {8{csr_ur_strb[1]}}, {8{csr_ur_strb[0]}}};
+  wire [31:0] ur_mask = {
+    {8{csr_ur_strb[3]}}, {8{csr_ur_strb[2]}}, {8{csr_ur_strb[1]}}, {8{csr_ur_strb[0]}}
+  };
   wire [31:0] ur_value = csr_ur_wdata & ur_mask;
   wire [LR_WORD_W-1:0] ur_qw_start = qw_start_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
   wire [LR_WORD_W-1:0] ur_qw_length = qw_length_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
@@ -255,9 +267,9 @@ module lr_qwn #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_stage_q <= 3'd0;
-      push_kind_q <= PUSH_QW;
-      push_port_q <= {LR_PORT_W{1'b0}};
-      push_data_q <= {QW_W{1'b0}};
+      push_kind_q  <= PUSH_QW;
+      push_port_q  <= {LR_PORT_W{1'b0}};
+      push_data_q  <= {QW_W{1'b0}};
     end else begin
       push_stage_q <= {push_stage_q[1:0], ur_req && (ur_push_qw || ur_push_pl)};
       if (ur_req && (ur_push_qw || ur_push_pl)) begin

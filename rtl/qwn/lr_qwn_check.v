@@ -42,7 +42,7 @@ module lr_qwn_check (
   localparam integer POS_W = LR_QWN_POS_W;
   localparam integer NEIGHTH = 8;
   localparam [POS_W-1:0] FRAME_END = LR_FRAME_WORDS[POS_W-1:0];
-    localparam [POS_W-1:0] RESERVE_WORD = 1;
+  localparam [POS_W-1:0] RESERVE_WORD = 1;
   localparam integer LAST_SLOT_INDEX = LR_QWN_DEPTH - 1;
   localparam integer LAST_EIGHTH_INDEX = NEIGHTH - 1;
   localparam [LR_QWN_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[LR_QWN_SLOT_W-1:0];
@@ -92,6 +92,10 @@ module lr_qwn_check (
   reg pos_settled_q;
   reg pos_fail_q;
 
+  // cluster length and limit of the current eighth, taken in the base phase
+  reg [POS_W-1:0] clu_len_q;
+  reg [POS_W-1:0] clu_limit_q;
+
   reg [LR_QWN_DEPTH-1:0] accept_q;
   reg [LR_QWN_DEPTH-1:0] reject_q;
 
@@ -132,20 +136,20 @@ module lr_qwn_check (
     for (point = 0; point < NEIGHTH; point = point + 1) begin : g_point
       localparam integer START = point * LR_EIGHTH_WORDS;
       assign eighth_point[point] = START[POS_W-1:0];
-      assign eighth_used[point] = (cfg[LR_PCFG_CLUSTER_LSB+point*LR_WORD_W+:LR_WORD_W] != 0);
+      assign eighth_used[point]  = (cfg[LR_PCFG_CLUSTER_LSB+point*LR_WORD_W+:LR_WORD_W] != 0);
     end
   endgenerate
 
   // cluster of the current eighth and its limit
-  wire [POS_W-1:0] clu_len = {1'b0, cfg[LR_PCFG_CLUSTER_LSB+pos_eighth_q*LR_WORD_W+:LR_WORD_W]};
+  wire [POS_W-1:0] cfg_len = {1'b0, cfg[LR_PCFG_CLUSTER_LSB+pos_eighth_q*LR_WORD_W+:LR_WORD_W]};
   wire [POS_W-1:0] clu_point = eighth_point[pos_eighth_q];
-  reg [POS_W-1:0] clu_limit;
+  reg [POS_W-1:0] cfg_limit;
   integer eighth;
   always @(*) begin
-    clu_limit = FRAME_END;
+    cfg_limit = FRAME_END;
     for (eighth = NEIGHTH - 1; eighth > 0; eighth = eighth - 1) begin
       if ((eighth > {29'd0, pos_eighth_q}) && eighth_used[eighth]) begin
-        clu_limit = eighth_point[eighth];
+        cfg_limit = eighth_point[eighth];
       end
     end
   end
@@ -155,11 +159,11 @@ module lr_qwn_check (
   wire [POS_W-1:0] win_start = {1'b0, trial_start_q[pos_win]};
   wire [POS_W-1:0] win_end = trial_end_q[pos_win];
   wire [POS_W-1:0] win_lo = (pos_win && (trial_end_q[0] > pos_prev_q)) ? trial_end_q[0] : pos_prev_q;
-  wire win_overlap = (pos_start_q < win_end) && (pos_start_q + clu_len > win_start);
-  wire win_fits = (win_lo + clu_len <= win_start);
-  wire win_step = (clu_len != 0) && !pos_settled_q && ({1'b0, pos_win} < trial_count_q) &&
+  wire win_overlap = (pos_start_q < win_end) && (pos_start_q + clu_len_q > win_start);
+  wire win_fits = (win_lo + clu_len_q <= win_start);
+  wire win_step = (clu_len_q != 0) && !pos_settled_q && ({1'b0, pos_win} < trial_count_q) &&
       win_overlap;
-  wire [POS_W-1:0] clu_end = pos_start_q + clu_len;
+  wire [POS_W-1:0] clu_end = pos_start_q + clu_len_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,6 +195,8 @@ module lr_qwn_check (
       pos_prev_q <= {POS_W{1'b0}};
       pos_settled_q <= 1'b0;
       pos_fail_q <= 1'b0;
+      clu_len_q <= {POS_W{1'b0}};
+      clu_limit_q <= {POS_W{1'b0}};
       accept_q <= {LR_QWN_DEPTH{1'b0}};
       reject_q <= {LR_QWN_DEPTH{1'b0}};
     end else if (abandon) begin
@@ -217,7 +223,7 @@ module lr_qwn_check (
         // skip empty and deferred slots, else form the trial list
         CK_CAND: begin
           if (!check_ready_q[check_slot_q] || (acc_count_q == MAX_WINDOWS)) begin
-            check_slot_q <= check_slot_q + 1'b1;
+            check_slot_q  <= check_slot_q + 1'b1;
             check_state_q <= last_slot ? CK_DONE : CK_CAND;
           end else begin
             check_state_q <= CK_TEST;
@@ -226,21 +232,21 @@ module lr_qwn_check (
                 RESERVE_WORD;
             if (cand_first) begin
               trial_start_q[0] <= cand_start;
-              trial_len_q[0] <= cand_len;
-              trial_end_q[0] <= {1'b0, cand_start} + {1'b0, cand_len};
+              trial_len_q[0]   <= cand_len;
+              trial_end_q[0]   <= {1'b0, cand_start} + {1'b0, cand_len};
               trial_alloc_q[0] <= cand_alloc;
               trial_start_q[1] <= acc_start_q[0];
-              trial_len_q[1] <= acc_len_q[0];
-              trial_end_q[1] <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
+              trial_len_q[1]   <= acc_len_q[0];
+              trial_end_q[1]   <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
               trial_alloc_q[1] <= acc_alloc_q[0];
             end else begin
               trial_start_q[0] <= acc_start_q[0];
-              trial_len_q[0] <= acc_len_q[0];
-              trial_end_q[0] <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
+              trial_len_q[0]   <= acc_len_q[0];
+              trial_end_q[0]   <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
               trial_alloc_q[0] <= acc_alloc_q[0];
               trial_start_q[1] <= cand_start;
-              trial_len_q[1] <= cand_len;
-              trial_end_q[1] <= {1'b0, cand_start} + {1'b0, cand_len};
+              trial_len_q[1]   <= cand_len;
+              trial_end_q[1]   <= {1'b0, cand_start} + {1'b0, cand_len};
               trial_alloc_q[1] <= cand_alloc;
             end
           end
@@ -263,11 +269,13 @@ module lr_qwn_check (
             PH_BASE: begin
               pos_start_q <= (clu_point > pos_prev_q) ? clu_point : pos_prev_q;
               pos_settled_q <= 1'b0;
+              clu_len_q <= cfg_len;
+              clu_limit_q <= cfg_limit;
             end
             PH_WIN0, PH_WIN1: begin
               if (win_step) begin
                 if (win_fits) begin
-                  pos_start_q <= win_start - clu_len;
+                  pos_start_q   <= win_start - clu_len_q;
                   pos_settled_q <= 1'b1;
                 end else begin
                   pos_start_q <= win_end;
@@ -275,9 +283,9 @@ module lr_qwn_check (
               end
             end
             PH_END: begin
-              if (clu_len != 0) begin
+              if (clu_len_q != 0) begin
                 pos_prev_q <= clu_end;
-                if (clu_end > clu_limit) begin
+                if (clu_end > clu_limit_q) begin
                   pos_fail_q <= 1'b1;
                 end
               end
@@ -303,7 +311,7 @@ module lr_qwn_check (
             acc_alloc_q[0] <= trial_alloc_q[0];
             acc_alloc_q[1] <= trial_alloc_q[1];
           end
-          check_slot_q <= check_slot_q + 1'b1;
+          check_slot_q  <= check_slot_q + 1'b1;
           check_state_q <= last_slot ? CK_DONE : CK_CAND;
         end
 
