@@ -164,9 +164,10 @@ test with its unit.
      - medium
      - The request is held until the cut-off and removed only when the
        map that carried it was used. Otherwise the next job takes it
-       again.
-     - ``qwn_discarded_request`` (planned)
-     - not built yet (lr_qwn)
+       again (Quiet windows and PLOAM requests, "Request states").
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, top-level case
+       ``qwn_discarded_request`` planned
+     - partly covered, the top-level case is missing
    * - 14
      - With two quiet windows in one frame, a cluster moved in front of
        the second window could land inside the first.

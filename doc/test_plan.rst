@@ -82,6 +82,11 @@ Registered tests
      - ``tme_random_vl``, ``tme_step_vl``, and under Icarus
        ``tme_random_iv``, ``tme_step_iv``
      - passes in ``make test``
+   * - lr_qwn
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, ``qwn_random_s2_vl``,
+       ``qwn_reset_s1_vl``, and under Icarus ``qwn_directed_iv``,
+       ``qwn_random_s3_iv``, ``qwn_reset_s2_iv``
+     - passes in ``make test``
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
@@ -99,8 +104,8 @@ Registered tests
      - ``top_no_fallback_2000``, run by ``make longrun``
      - passes in ``make longrun``
 
-No unit tests exist for lr_qwn, lr_tln and lr_mon, because these units
-are not built yet. No top-level test checks the lr_tme estimate or the
+No unit tests exist for lr_tln and lr_mon, because these units are not
+built yet. No top-level test checks the lr_tme estimate or the
 event queue against the reference model yet.
 
 Corner cases
@@ -263,9 +268,10 @@ one.
    * - 13
      - a window and a PLOAM request taken by a job whose map is
        discarded, then carried by a used map
-     - ``qwn_discarded_request`` (planned)
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, top-level case
+       ``qwn_discarded_request`` planned
      - lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, top-level case planned
    * - 14
      - two windows in one frame with a cluster between them
      - ``bpl_two_windows`` (planned)
@@ -640,7 +646,9 @@ These planned tests do not exist yet:
   and split allocations (row 18), whose fixes are still open;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* every test of lr_qwn, lr_mon and lr_tln, which are not built yet, and
+* ``qwn_discarded_request`` and the other top-level window and PLOAM
+  tests, which need lr_asg and lr_bpl to take the outputs of lr_qwn;
+* every test of lr_mon and lr_tln, which are not built yet, and
   the top-level tests of lr_evq and lr_tme (every event source, the
   estimate following a step, probes of an idle allocation);
 * every cover point of the table above, because no test counts them.

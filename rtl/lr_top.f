@@ -20,6 +20,9 @@ rtl/bpl/lr_bpl.v
 rtl/map/lr_map_reader.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
+rtl/qwn/lr_qwn_queue.v
+rtl/qwn/lr_qwn_check.v
+rtl/qwn/lr_qwn.v
 rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v
 rtl/evq/lr_evq_port.v

@@ -112,6 +112,12 @@ module lr_top #(
   wire [31:0] mon_ur_rdata;
   wire mon_ur_err;
 
+  // quiet windows and PLOAM requests
+  wire [LR_QF_W-1:0] qwn_p1_flags;
+  wire [LR_WORD_W-1:0] qwn_job_win_words;
+  wire [1:0] qwn_job_win_count;
+  wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
+
   // jobs
   wire job_start;
   wire [LR_PORT_W-1:0] job_port;
@@ -236,6 +242,9 @@ module lr_top #(
   // the timeline is not present
   wire timeline_unused = |timeline_ready;
 
+  // lr_asg and lr_bpl do not take the quiet windows and PLOAM flags yet
+  wire qwn_unused = |{qwn_p1_flags, qwn_job_win_words, qwn_job_win_count, qwn_win};
+
   // burst records and the FS mark wait for lr_mon
   wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_fs_mark};
   assign rpt_used_ready = tme_used_ready;
@@ -243,9 +252,7 @@ module lr_top #(
   assign timeline_valid = {NPORT{1'b0}};
   assign timeline_data = {NPORT * LR_TL_W{1'b0}};
 
-  // event sources of lr_qwn and lr_mon are not present yet
-  assign qwn_ev_valid = {NPORT{1'b0}};
-  assign qwn_ev_data = {NPORT * LR_EV_W{1'b0}};
+  // event sources of lr_mon are not present yet
   assign mon_ev_valid = {NPORT{1'b0}};
   assign mon_ev_data = {NPORT * LR_EV_W{1'b0}};
   assign mon_alarm_ev_valid = {NPORT{1'b0}};
@@ -372,20 +379,7 @@ module lr_top #(
 
   // Answer the unit register targets that are not yet built with PSLVERR in
   // the cycle after the request. Each block is replaced by its unit.
-  reg qwn_stub_done_q;
   reg mon_stub_done_q;
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      qwn_stub_done_q <= 1'b0;
-    end else begin
-      qwn_stub_done_q <= csr_ur_req[LR_UR_QWN];
-    end
-  end
-
-  assign qwn_ur_done  = qwn_stub_done_q;
-  assign qwn_ur_rdata = 32'd0;
-  assign qwn_ur_err   = qwn_stub_done_q;
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -398,6 +392,42 @@ module lr_top #(
   assign mon_ur_done  = mon_stub_done_q;
   assign mon_ur_rdata = 32'd0;
   assign mon_ur_err   = mon_stub_done_q;
+
+  lr_qwn #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_qwn (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .csr_ur_req(csr_ur_req),
+      .csr_ur_write(csr_ur_write),
+      .csr_ur_port(csr_ur_port),
+      .csr_ur_addr(csr_ur_addr),
+      .csr_ur_wdata(csr_ur_wdata),
+      .csr_ur_strb(csr_ur_strb),
+      .qwn_ur_done(qwn_ur_done),
+      .qwn_ur_rdata(qwn_ur_rdata),
+      .qwn_ur_err(qwn_ur_err),
+      .fs(fs_q),
+      .co(co_q),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_kind(job_kind),
+      .job_bank(job_bank),
+      .job_frame(job_frame),
+      .asg_p1_rd(asg_p1_rd),
+      .asg_p1_port(asg_p1_port),
+      .asg_p1_index(asg_p1_index),
+      .map_co_valid(map_co_valid),
+      .map_co_used(map_co_used),
+      .csr_pcfg(csr_pcfg),
+      .qwn_p1_flags(qwn_p1_flags),
+      .qwn_job_win_words(qwn_job_win_words),
+      .qwn_job_win_count(qwn_job_win_count),
+      .qwn_win(qwn_win),
+      .qwn_ev_valid(qwn_ev_valid),
+      .qwn_ev_data(qwn_ev_data)
+  );
 
   lr_rpt #(
       .NPORT (NPORT),
