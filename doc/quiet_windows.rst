@@ -297,10 +297,6 @@ Unit interfaces
      - 1, 2, 10
      - in
      - pass 1 reads of lr_asg
-   * - ``asg_pass1_done``
-     - 1
-     - in
-     - end of pass 1, used by the bound checker only
    * - ``map_co_valid``, ``map_co_used``
      - ``NPORT`` each
      - in
