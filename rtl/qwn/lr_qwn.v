@@ -365,23 +365,21 @@ module lr_qwn #(
       reg [DEPTH*LR_ALLOC_W-1:0] qwd_alloc_q;
       reg [DEPTH-1:0] pld_mask_q;
       reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
-      reg [DEPTH*LR_ALLOC_W-1:0] qw_allocs;
+      wire [DEPTH*LR_ALLOC_W-1:0] qw_allocs;
       reg port_ev_valid_q;
       reg [LR_EV_W-1:0] port_ev_data_q;
       reg [DEPTH-1:0] ev_pick;
       reg [3:0] ev_code;
       reg [LR_ALLOC_W-1:0] ev_alloc;
       reg ev_any;
-      integer entry;
+      integer take_entry;
+      integer take_older;
+      integer pick_entry;
 
       // TAKEN masks and window allocations
-      always @(*) begin
-        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-          qw_allocs[entry*LR_ALLOC_W+:LR_ALLOC_W] =
-              qw_data[(port*DEPTH+entry)*QW_W+LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
-        end
-      end
       for (bit_index = 0; bit_index < DEPTH; bit_index = bit_index + 1) begin : g_mask
+        assign qw_allocs[bit_index*LR_ALLOC_W+:LR_ALLOC_W] =
+            qw_data[(port*DEPTH+bit_index)*QW_W+LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
         assign qw_taken_mask[bit_index] = qw_valid[port*DEPTH+bit_index] &&
             (qw_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
         assign pl_taken_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
@@ -391,14 +389,14 @@ module lr_qwn #(
       end
 
       // take the oldest PLOAM request of each allocation
-      integer older;
       always @(*) begin
-        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-          pl_take[entry] = pl_ready_mask[entry];
-          for (older = 0; older < entry; older = older + 1) begin
-            if (pl_ready_mask[older] && (pl_data[(port*DEPTH+older)*LR_ALLOC_W+:LR_ALLOC_W] ==
-                                         pl_data[(port*DEPTH+entry)*LR_ALLOC_W+:LR_ALLOC_W])) begin
-              pl_take[entry] = 1'b0;
+        for (take_entry = 0; take_entry < DEPTH; take_entry = take_entry + 1) begin
+          pl_take[take_entry] = pl_ready_mask[take_entry];
+          for (take_older = 0; take_older < take_entry; take_older = take_older + 1) begin
+            if (pl_ready_mask[take_older] &&
+                (pl_data[(port*DEPTH+take_older)*LR_ALLOC_W+:LR_ALLOC_W] ==
+                 pl_data[(port*DEPTH+take_entry)*LR_ALLOC_W+:LR_ALLOC_W])) begin
+              pl_take[take_entry] = 1'b0;
             end
           end
         end
@@ -459,11 +457,11 @@ module lr_qwn #(
           ev_any  = (pld_mask_q != 0);
         end
         ev_alloc = {LR_ALLOC_W{1'b0}};
-        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-          if (ev_pick[entry]) begin
-            ev_alloc = ev_alloc | (rej_mask_q != 0 ? rej_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W] :
-                                   qwd_mask_q != 0 ? qwd_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W] :
-                                   pld_alloc_q[entry*LR_ALLOC_W+:LR_ALLOC_W]);
+        for (pick_entry = 0; pick_entry < DEPTH; pick_entry = pick_entry + 1) begin
+          if (ev_pick[pick_entry]) begin
+            ev_alloc = ev_alloc | (rej_mask_q != 0 ? rej_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W] :
+                                   qwd_mask_q != 0 ? qwd_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W] :
+                                   pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W]);
           end
         end
       end

@@ -19,7 +19,6 @@ module lr_qwn_queue #(
 
   `include "lr_qwn_defs.vh"
 
-  localparam [LR_QWN_LEVEL_W-1:0] FULL_LEVEL = LR_QWN_DEPTH[LR_QWN_LEVEL_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -51,15 +50,19 @@ module lr_qwn_queue #(
   reg [LR_QWN_LEVEL_W-1:0] queue_level;
   reg [LR_QWN_LEVEL_W-1:0] queue_taken;
 
+  wire [LR_QWN_DEPTH-1:0] queue_kept = queue_valid_q & ~remove_mask;
+  reg [LR_QWN_DEPTH*LR_QWN_LEVEL_W-1:0] queue_slot_rank;
+
   integer slot;
+  integer out_slot;
+  integer count_slot;
 
   // move states, then close up the removed slots and append the push
   always @(*) begin
     queue_valid_nxt = {LR_QWN_DEPTH{1'b0}};
     queue_state_nxt = {2 * LR_QWN_DEPTH{1'b0}};
-    queue_data_nxt = {LR_QWN_DEPTH * DATA_W{1'b0}};
+    queue_data_nxt  = {LR_QWN_DEPTH * DATA_W{1'b0}};
     queue_state_upd = queue_state_q;
-    queue_rank = {LR_QWN_LEVEL_W{1'b0}};
     for (slot = 0; slot < LR_QWN_DEPTH; slot = slot + 1) begin
       if (mark && (queue_state_q[2*slot+:2] == LR_QWN_WAIT)) begin
         queue_state_upd[2*slot+:2] = LR_QWN_READY;
@@ -71,18 +74,31 @@ module lr_qwn_queue #(
         queue_state_upd[2*slot+:2] = LR_QWN_READY;
       end
     end
+
+    // rank of every kept slot among the kept ones
+    queue_rank = {LR_QWN_LEVEL_W{1'b0}};
     for (slot = 0; slot < LR_QWN_DEPTH; slot = slot + 1) begin
-      if (queue_valid_q[slot] && !remove_mask[slot]) begin
-        queue_valid_nxt[queue_rank[LR_QWN_SLOT_W-1:0]] = 1'b1;
-        queue_state_nxt[2*queue_rank[LR_QWN_SLOT_W-1:0]+:2] = queue_state_upd[2*slot+:2];
-        queue_data_nxt[queue_rank[LR_QWN_SLOT_W-1:0]*DATA_W+:DATA_W] = queue_data_q[slot*DATA_W+:DATA_W];
+      queue_slot_rank[slot*LR_QWN_LEVEL_W+:LR_QWN_LEVEL_W] = queue_rank;
+      if (queue_kept[slot]) begin
         queue_rank = queue_rank + 1'b1;
       end
     end
-    if (push && (queue_rank < FULL_LEVEL)) begin
-      queue_valid_nxt[queue_rank[LR_QWN_SLOT_W-1:0]] = 1'b1;
-      queue_state_nxt[2*queue_rank[LR_QWN_SLOT_W-1:0]+:2] = LR_QWN_WAIT;
-      queue_data_nxt[queue_rank[LR_QWN_SLOT_W-1:0]*DATA_W+:DATA_W] = push_data;
+
+    // each slot takes the kept slot of its own rank, or the push after the last one
+    for (out_slot = 0; out_slot < LR_QWN_DEPTH; out_slot = out_slot + 1) begin
+      for (slot = out_slot; slot < LR_QWN_DEPTH; slot = slot + 1) begin
+        if (queue_kept[slot] &&
+            (queue_slot_rank[slot*LR_QWN_LEVEL_W+:LR_QWN_LEVEL_W] == out_slot[LR_QWN_LEVEL_W-1:0])) begin
+          queue_valid_nxt[out_slot] = 1'b1;
+          queue_state_nxt[2*out_slot+:2] = queue_state_upd[2*slot+:2];
+          queue_data_nxt[out_slot*DATA_W+:DATA_W] = queue_data_q[slot*DATA_W+:DATA_W];
+        end
+      end
+      if (push && (queue_rank == out_slot[LR_QWN_LEVEL_W-1:0])) begin
+        queue_valid_nxt[out_slot] = 1'b1;
+        queue_state_nxt[2*out_slot+:2] = LR_QWN_WAIT;
+        queue_data_nxt[out_slot*DATA_W+:DATA_W] = push_data;
+      end
     end
   end
 
@@ -102,10 +118,11 @@ module lr_qwn_queue #(
   always @(*) begin
     queue_level = {LR_QWN_LEVEL_W{1'b0}};
     queue_taken = {LR_QWN_LEVEL_W{1'b0}};
-    for (slot = 0; slot < LR_QWN_DEPTH; slot = slot + 1) begin
-      queue_level = queue_level + {{(LR_QWN_LEVEL_W - 1) {1'b0}}, queue_valid_q[slot]};
+    for (count_slot = 0; count_slot < LR_QWN_DEPTH; count_slot = count_slot + 1) begin
+      queue_level = queue_level + {{(LR_QWN_LEVEL_W - 1) {1'b0}}, queue_valid_q[count_slot]};
       queue_taken = queue_taken + {{(LR_QWN_LEVEL_W - 1) {1'b0}},
-                                   queue_valid_q[slot] && (queue_state_q[2*slot+:2] == LR_QWN_TAKEN)};
+                                   queue_valid_q[count_slot] &&
+                                   (queue_state_q[2*count_slot+:2] == LR_QWN_TAKEN)};
     end
   end
 
