@@ -248,9 +248,10 @@ engine receives the window words, the sum of ``w.len`` over ``A``, and the
 window count, the size of ``A``, for the descriptors and bursts of the windows
 and their reserves (Assignment, section "Frame budget and limits").
 
-The check ends at most 143 cycles after ``job_start``, far less than pass 1.
-When ``co[p]`` of the job's port is high in a cycle from the one after
-``job_start`` up to the last cycle of the check, the check is abandoned: no
+The check ends at most 143 cycles after ``job_start``, far less than pass 1
+(Implementation gives the exact cycle). When ``co[p]`` of the job's port is
+high in a cycle from the one after ``job_start`` up to the last cycle of the
+check, the check is abandoned: no
 request is rejected or taken, and every window request stays READY for the
 next job. The PLOAM requests taken by the job are returned at that cut-off as
 for any discarded map.
@@ -346,11 +347,12 @@ Implementation
 
 The queues are ordered flop arrays that close up when a request leaves. The
 check is one sequencer shared by the ports, because jobs run one at a time.
-It starts two cycles after ``job_start`` and takes, for each READY request,
-one cycle to form the trial list, one for the space and overlap tests, four
-per eighth for the cluster placement and one for the result, 35 cycles in
-all. A slot that holds no READY request, or a request that is deferred, takes
-one cycle. The PLOAM lookup of pass 1 compares the read
+Its last cycle is ``job_start`` plus 3 plus the cycles of the four queue
+slots. A slot takes 35 cycles when its request is placed against the clusters
+(one to form the trial list, one for the space and overlap tests, four per
+eighth and one for the result), 3 cycles when the request fails the space or
+overlap test, and one cycle when it holds no READY request or its request is
+deferred. The results apply at the end of the last cycle. The PLOAM lookup of pass 1 compares the read
 index against the four PLOAM entries of the port in a two-stage pipeline.
 Rejections and removals are copied into three small event buffers per port
 (rejected windows, done windows, done PLOAM requests), which drain one event

@@ -206,6 +206,7 @@ module lr_qwn_tb;
   integer m_pend;
   integer m_pend_port;
   integer m_pend_cycle;
+  integer m_pend_end;
   integer m_pend_accept[DEPTH];
   integer m_pend_reject[DEPTH];
   integer m_acc_n;
@@ -455,11 +456,14 @@ module lr_qwn_tb;
       m_pend_accept[k] = 0;
       m_pend_reject[k] = 0;
     end
+    // the check ends in cycle job_start + 3 + the cycles of its four slots
+    m_pend_end = cycle + 3 + DEPTH;
     for (k = 0; k < m_qw_n[port]; k = k + 1) begin
       if (m_qw_state[port*DEPTH+k] == S_READY) begin
         if (m_acc_n == LR_QW_MAX) begin
           st_defer = st_defer + 1;
         end else begin
+          m_pend_end = m_pend_end + 2;
           // trial list sorted by start
           t_n = m_acc_n + 1;
           for (j = 0; j < m_acc_n; j = j + 1) begin
@@ -486,7 +490,10 @@ module lr_qwn_tb;
           ok = (cost <= 38880 - cfg_cap[pb]);
           if (t_n == 2 && t_start[0] < t_start[1] + t_len[1] && t_start[1] < t_start[0] + t_len[0])
             ok = 0;
-          if (ok != 0) ok = clusters_ok(pb);
+          if (ok != 0) begin
+            m_pend_end = m_pend_end + 32;
+            ok = clusters_ok(pb);
+          end
           if (ok != 0) begin
             m_pend_accept[k] = 1;
             m_acc_n = t_n;
@@ -564,10 +571,6 @@ module lr_qwn_tb;
   // cut-off decision: remove with events, or offer again
   task automatic m_co(input integer port, input logic used);
     integer k;
-    if (m_pend != 0 && m_pend_port == port) begin
-      m_pend = 0;
-      st_abandon = st_abandon + 1;
-    end
     if (used) begin
       for (k = 0; k < m_qw_n[port]; k = k + 1) begin
         if (m_qw_state[port*DEPTH+k] == S_TAKEN) begin
@@ -673,7 +676,12 @@ module lr_qwn_tb;
     flag_pipe2 = flag_pipe1;
     flag_pipe1 = rst_n && asg_p1_rd && m_flag(asg_p1_port, asg_p1_index);
 
-    if (m_pend != 0 && cycle >= m_pend_cycle + CHECK_WAIT) m_commit();
+    // a cut-off from the cycle after the job start to the last check cycle abandons it
+    if (m_pend != 0 && cycle > m_pend_cycle && co[m_pend_port]) begin
+      m_pend = 0;
+      st_abandon = st_abandon + 1;
+    end
+    if (m_pend != 0 && cycle >= m_pend_end) m_commit();
 
     // events in order per port
     for (port = 0; port < NPORT; port = port + 1) begin
@@ -700,20 +708,16 @@ module lr_qwn_tb;
       end
     end
 
-    // window lists, words and count outside the check time
-    for (port = 0; port < NPORT; port = port + 1) begin
-      if (!(m_pend != 0 && m_pend_port == port)) check_windows(port);
-    end
-    if (m_pend == 0) begin
-      if (qwn_job_win_words !== m_words[15:0] || qwn_job_win_count !== m_count[1:0]) begin
-        tb_error($sformatf(
-                 "job window words %0d count %0d, expected %0d and %0d",
-                 qwn_job_win_words,
-                 qwn_job_win_count,
-                 m_words,
-                 m_count
-                 ));
-      end
+    // window lists, words and count
+    for (port = 0; port < NPORT; port = port + 1) check_windows(port);
+    if (qwn_job_win_words !== m_words[15:0] || qwn_job_win_count !== m_count[1:0]) begin
+      tb_error($sformatf(
+               "job window words %0d count %0d, expected %0d and %0d",
+               qwn_job_win_words,
+               qwn_job_win_count,
+               m_words,
+               m_count
+               ));
     end
   endtask
 
@@ -1059,6 +1063,23 @@ module lr_qwn_tb;
     pass1(1, 64);
     cutoff(1, 1'b1);
     settle();
+    $display("directed: cut-off in the last cycle of the check and one cycle later");
+    push_window(1, 7000, 100, 53);
+    frame_start(1);
+    ticks(3);
+    base = st_abandon;
+    start_job(1, LR_JOB_MAP, 0);
+    ticks(m_pend_end - cycle);
+    cutoff(1, 1'b0);
+    tb_check(st_abandon - base == 1, "cut-off in the last check cycle did not abandon the check");
+    frame_start(1);
+    ticks(3);
+    base = st_abandon;
+    start_job(1, LR_JOB_MAP, 0);
+    ticks(m_pend_end - cycle + 1);
+    cutoff(1, 1'b1);
+    tb_check(st_abandon - base == 0 && st_done > 0, "check abandoned after its last cycle");
+    settle();
   endtask
 
   // ---------------------------------------------------------------------
@@ -1125,11 +1146,19 @@ module lr_qwn_tb;
       ticks($urandom_range(0, 20));
       cutoff(port, 1'b0);
     end else if (pick < 4) begin
-      // cut-off in the cycle after the job start
+      // cut-off in the cycle after the job start or during the check
       start_job(port, LR_JOB_MAP, $urandom_range(0, 1));
+      case ($urandom_range(
+          0, 2
+      ))
+        0: ticks($urandom_range(0, 150));
+        1: if (m_pend != 0) ticks(m_pend_end - cycle + $urandom_range(0, 2) - 1);
+        default: ;
+      endcase
       cutoff(port, 1'b0);
     end else begin
       start_job(port, LR_JOB_MAP, $urandom_range(0, 1));
+      for (k = $urandom_range(0, 6); k > 0; k = k - 1) random_access(-1);
       ticks(CHECK_WAIT);
       maybe_reset();
       reads = $urandom_range(0, 3) == 0 ? NALLOC : 32;
