@@ -34,7 +34,9 @@ module lr_csr_sva #(
     input logic [15:0] csr_ur_addr,
     input logic [31:0] csr_ur_wdata,
     input logic [3:0] csr_ur_strb,
-    input logic [2:0] ur_done
+    input logic [2:0] ur_done,
+    input logic asg_p1_bank,
+    input logic apb_bank
 );
 
   localparam integer NREQ = 3;
@@ -154,6 +156,14 @@ module lr_csr_sva #(
                        apb_hit[p] && tbl_write_q |-> !pending[p] && !tbl_active_q)
       else $error("port %0d shadow written while its commit is pending", p);
 
+      // the copy writes the new shadow bank in the cycle after each read grant
+      a_copy_write_alone :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          copy_hit[p]
+      ) |-> !scan_hit[p] && !(p1_hit[p] && (asg_p1_bank != csr_bank[p])) &&
+          !(apb_hit[p] && (apb_bank != csr_bank[p])))
+      else $error("port %0d copy write met another access of the new shadow bank", p);
+
       a_copy_in_copy_phase :
       assert property (@(posedge clk) disable iff (!rst_n) copy_req[p] |-> copy_phase[p])
       else $error("port %0d copies outside the copy phase", p);
@@ -222,5 +232,7 @@ bind lr_csr lr_csr_sva #(
     .csr_ur_addr(csr_ur_addr),
     .csr_ur_wdata(csr_ur_wdata),
     .csr_ur_strb(csr_ur_strb),
-    .ur_done({mon_ur_done, evq_ur_done, qwn_ur_done})
+    .ur_done({mon_ur_done, evq_ur_done, qwn_ur_done}),
+    .asg_p1_bank(asg_p1_bank),
+    .apb_bank(apb_bank)
 );

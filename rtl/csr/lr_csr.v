@@ -132,6 +132,18 @@ module lr_csr #(
 
   localparam integer IDX_W = $clog2(NALLOC);
   localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
+  localparam integer VIEW_W = LR_PCFG_CLUSTER_LSB;
+
+  // readable fields of a port, selected by port before the word
+  localparam integer F_PENDING = VIEW_W;
+  localparam integer F_PHASE = F_PENDING + 1;
+  localparam integer F_RESULT = F_PHASE + 3;
+  localparam integer F_BANK = F_RESULT + 2;
+  localparam integer F_FRAME = F_BANK + 1;
+  localparam integer F_DETAIL = F_FRAME + LR_FNUM_W + LR_DTAG_W + 3;
+  localparam integer F_CLUSTER = F_DETAIL + 4 + LR_ALLOC_W + LR_WORD_W;
+  localparam integer F_ONU = F_CLUSTER + 8 * LR_WORD_W;
+  localparam integer FIELDS_W = F_ONU + 32;
 
   // commit states, PHASE shows COPY_WAIT and COPY alike
   localparam [2:0] CS_IDLE = 3'd0;
@@ -186,8 +198,9 @@ module lr_csr #(
   localparam [9:0] G_SCRATCH = LR_REG_SCRATCH[11:2];
 
   localparam [31:0] PARAMS_VALUE = (NPORT & 32'hF) | ((NALLOC & 32'hFFF) << 4) | ((NONU & 32'h1FF) << 16);
-  localparam [LR_PCFG_W-1:0] PCFG_RESET = {
-    {(LR_PCFG_W - LR_PCFG_DBA_LSB - 4) {1'b0}}, 4'd1, {LR_PCFG_DBA_LSB{1'b0}}
+  localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
+  localparam [VIEW_W-1:0] PCFG_RESET = {
+    {(VIEW_W - LR_PCFG_DBA_LSB - 4) {1'b0}}, 4'd1, {LR_PCFG_DBA_LSB{1'b0}}
   };
 
   // initialization sweep
@@ -211,7 +224,6 @@ module lr_csr #(
   reg [1:0] tbl_col_q;
   reg tbl_active_q;
   reg tbl_write_q;
-  reg tbl_bank_q;
   reg apb_req_hold_q;
   reg [31:0] scratch_q;
   reg [LR_UR_NTGT-1:0] ur_target_q;
@@ -238,7 +250,6 @@ module lr_csr #(
 
   // pass 1 read pipeline
   reg [LR_PORT_W-1:0] p1_port_s1_q;
-  reg p1_bank_s1_q;
   reg [LR_CFG_W-1:0] p1_cfg_s2_q;
   reg [LR_CFG_W-1:0] p1_cfg_s3_q;
 
@@ -246,10 +257,9 @@ module lr_csr #(
   wire [NPORT-1:0] pending;
   wire [NPORT-1:0] copy_phase;
   wire [NPORT-1:0] queued;
-  wire [NPORT*32-1:0] port_rdata;
-  wire [NPORT*LR_PCFG_W-1:0] shadow_view;
-  wire [NPORT*LR_CFG_W-1:0] rdata_bank0;
-  wire [NPORT*LR_CFG_W-1:0] rdata_bank1;
+  wire [NPORT*FIELDS_W-1:0] port_fields;
+  wire [NPORT*VIEW_W-1:0] port_view;
+  wire [NPORT*LR_CFG_W-1:0] slice_rdata;
   wire [NPORT-1:0] p1_hit;
   wire [NPORT-1:0] apb_hit;
   wire [NPORT-1:0] scan_hit;
@@ -337,25 +347,48 @@ module lr_csr #(
     end
   end
 
-  // check the merged value of a shadowed write
-  wire [31:0] port_value = port_rdata[reg_port*32+:32];
-  wire [31:0] merged = (port_value & ~strobe_mask) | (pwdata & strobe_mask);
-  wire [9:0] profile_sum = {2'd0, merged[7:0]} + {2'd0, merged[15:8]} + {2'd0, merged[23:16]};
-  reg value_bad;
+  // read the port registers
+  wire [FIELDS_W-1:0] fields = port_fields[reg_port*FIELDS_W+:FIELDS_W];
+  reg [31:0] port_value;
 
   always @(*) begin
-    value_bad = 1'b0;
+    port_value = 32'd0;
     case (reg_word)
-      W_CAPACITY: value_bad = merged[15:0] > LR_CSR_MAX_CAPACITY;
-      W_DBA_CYCLE: value_bad = (merged[3:0] == 4'd0) || (merged[3:0] > LR_CSR_MAX_DBA);
-      W_PROFILE0, W_PROFILE1, W_PROFILE2, W_PROFILE3: value_bad = profile_sum > 10'd255;
-      default: value_bad = 1'b0;
+      W_CAPACITY: port_value[15:0] = fields[LR_PCFG_CAP_LSB+:16];
+      W_DBA_CYCLE: port_value[3:0] = fields[LR_PCFG_DBA_LSB+:4];
+      W_PROFILE0: port_value[23:0] = fields[LR_PCFG_PROF_LSB+:24];
+      W_PROFILE1: port_value[23:0] = fields[LR_PCFG_PROF_LSB+24+:24];
+      W_PROFILE2: port_value[23:0] = fields[LR_PCFG_PROF_LSB+48+:24];
+      W_PROFILE3: port_value[23:0] = fields[LR_PCFG_PROF_LSB+72+:24];
+      W_AGING: port_value[15:0] = fields[LR_PCFG_AGING_LSB+:16];
+      W_HOLDOVER: port_value[7:0] = fields[LR_PCFG_HOLD_LSB+:8];
+      W_ALARM: port_value[7:0] = fields[LR_PCFG_ALARM_LSB+:8];
+      W_EVENT_EN: port_value[15:0] = fields[LR_PCFG_EVEN_LSB+:16];
+      W_TM_PROBE: port_value[19:0] = {fields[LR_PCFG_TMPER_LSB+:4], fields[LR_PCFG_TMSIZE_LSB+:16]};
+      W_TM_HIGH: port_value[7:0] = fields[LR_PCFG_TMHIGH_LSB+:8];
+      W_COMMIT_STATUS: port_value[5:0] = fields[F_PENDING+:6];
+      W_COMMIT_DETAIL:
+      port_value = {fields[F_DETAIL+4+LR_ALLOC_W+:LR_WORD_W], 2'd0, fields[F_DETAIL+:4+LR_ALLOC_W]};
+      W_FRAME: port_value[22:0] = fields[F_FRAME+:23];
+      W_BANK: port_value[0] = fields[F_BANK];
+      W_CLUSTER01: port_value = fields[F_CLUSTER+:32];
+      W_CLUSTER23: port_value = fields[F_CLUSTER+32+:32];
+      W_CLUSTER45: port_value = fields[F_CLUSTER+64+:32];
+      W_CLUSTER67: port_value = fields[F_CLUSTER+96+:32];
+      default: begin
+        if ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7)) begin
+          port_value = fields[F_ONU+:32];
+        end
+      end
     endcase
   end
 
+  // merge the byte lanes of a register write
+  wire [31:0] merged = (port_value & ~strobe_mask) | (pwdata & strobe_mask);
+
   wire port_pending = pending_pad[reg_port];
   wire commit_set = (reg_word == W_COMMIT) && pwdata[0] && pstrb[0];
-  wire port_write_err = !port_write_ok || (port_shadowed && (port_pending || value_bad)) ||
+  wire port_write_err = !port_write_ok || (port_shadowed && port_pending) ||
       (commit_set && port_pending);
   wire tbl_write_err = tbl_is_active || (tbl_col == 2'd3) || (pstrb != 4'hF) || pending_pad[tbl_port];
   wire tbl_access = tbl_hit && (tbl_col != 2'd3) && !(pwrite && tbl_write_err);
@@ -392,8 +425,7 @@ module lr_csr #(
   wire apb_bank = (tbl_active_q || copy_phase_pad[tbl_port_q]) ? bank_pad[tbl_port_q] :
       !bank_pad[tbl_port_q];
   wire [31:0] apb_wdata = (tbl_col_q == 2'd2) ? {16'd0, pwdata[15:0]} : pwdata;
-  wire [LR_CFG_W-1:0] apb_entry = tbl_bank_q ? rdata_bank1[tbl_port_q*LR_CFG_W+:LR_CFG_W] :
-      rdata_bank0[tbl_port_q*LR_CFG_W+:LR_CFG_W];
+  wire [LR_CFG_W-1:0] apb_entry = slice_rdata[tbl_port_q*LR_CFG_W+:LR_CFG_W];
 
   // answer of the unit being served
   wire ur_done = |(ur_target_q & unit_onehot(qwn_ur_done, evq_ur_done, mon_ur_done));
@@ -420,7 +452,6 @@ module lr_csr #(
       tbl_col_q <= 2'd0;
       tbl_active_q <= 1'b0;
       tbl_write_q <= 1'b0;
-      tbl_bank_q <= 1'b0;
       apb_req_hold_q <= 1'b0;
       ur_target_q <= {LR_UR_NTGT{1'b0}};
       ur_req_q <= {LR_UR_NTGT{1'b0}};
@@ -458,7 +489,6 @@ module lr_csr #(
         AS_WAIT: begin
           apb_req_hold_q <= apb_req && !apb_gnt;
           if (apb_gnt) begin
-            tbl_bank_q <= apb_bank;
             if (tbl_write_q) begin
               apb_state_q <= AS_DONE;
               pready_q <= 1'b1;
@@ -501,8 +531,26 @@ module lr_csr #(
   // address bits 1:0 and PPROT are not used, nor index bits above a small table
   wire unused_inputs = &{1'b0, paddr[1:0], pprot, asg_p1_index};
 
+  // Check the range of a shadowed write in its access cycle, from the merged
+  // value, to keep the check out of the read path of the setup cycle.
+  wire [9:0] profile_sum = {2'd0, reg_wdata_q[7:0]} + {2'd0, reg_wdata_q[15:8]} +
+      {2'd0, reg_wdata_q[23:16]};
+  reg value_bad;
+
+  always @(*) begin
+    value_bad = 1'b0;
+    case (reg_word_q)
+      W_CAPACITY: value_bad = reg_wdata_q[15:0] > LR_CSR_MAX_CAPACITY;
+      W_DBA_CYCLE: value_bad = (reg_wdata_q[3:0] == 4'd0) || (reg_wdata_q[3:0] > LR_CSR_MAX_DBA);
+      W_PROFILE0, W_PROFILE1, W_PROFILE2, W_PROFILE3: value_bad = profile_sum > 10'd255;
+      default: value_bad = 1'b0;
+    endcase
+  end
+
+  wire value_err = (apb_state_q == AS_DONE) && reg_write_q && value_bad;
+
   assign pready = pready_q;
-  assign pslverr = pslverr_q;
+  assign pslverr = pslverr_q || value_err;
   assign prdata = prdata_q;
 
   // The master holds address, data and strobes until PREADY, so the unit bus
@@ -514,7 +562,7 @@ module lr_csr #(
   assign csr_ur_wdata = pwdata;
   assign csr_ur_strb = pstrb;
 
-  wire write_fire = (apb_state_q == AS_DONE) && reg_write_q;
+  wire write_fire = (apb_state_q == AS_DONE) && reg_write_q && !value_bad;
 
   // write the scratch register
   always @(posedge clk or negedge rst_n) begin
@@ -550,17 +598,17 @@ module lr_csr #(
     end
   end
 
-  // feed the scan with the shadow of its port
+  // Feed the scan with the register view of its port, which is the shadow
+  // copy because a queued or scanning port is not in the copy phase.
   integer s;
 
   always @(*) begin
     scan_overhead = 32'd0;
-    scan_capacity = shadow_view[scan_port_q*LR_PCFG_W+LR_PCFG_CAP_LSB+:LR_WORD_W];
-    scan_rdata = bank_pad[scan_port_q] ? rdata_bank0[scan_port_q*LR_CFG_W+:LR_CFG_W] :
-        rdata_bank1[scan_port_q*LR_CFG_W+:LR_CFG_W];
+    scan_capacity = port_view[scan_port_q*VIEW_W+LR_PCFG_CAP_LSB+:LR_WORD_W];
+    scan_rdata = slice_rdata[scan_port_q*LR_CFG_W+:LR_CFG_W];
     for (s = 0; s < 4; s = s + 1) begin
       scan_overhead[s*8+:8] = profile_overhead(
-          shadow_view[scan_next_port*LR_PCFG_W+LR_PCFG_PROF_LSB+s*LR_PCFG_PROF_W+:LR_PCFG_PROF_W]);
+          port_view[scan_next_port*VIEW_W+LR_PCFG_PROF_LSB+s*LR_PCFG_PROF_W+:LR_PCFG_PROF_W]);
     end
   end
 
@@ -597,10 +645,8 @@ module lr_csr #(
   // register pass 1 data twice after the RAM
   always @(posedge clk) begin
     p1_port_s1_q <= asg_p1_port;
-    p1_bank_s1_q <= asg_p1_bank;
-    p1_cfg_s2_q  <= p1_bank_s1_q ? rdata_bank1[p1_port_s1_q*LR_CFG_W+:LR_CFG_W] :
-        rdata_bank0[p1_port_s1_q*LR_CFG_W+:LR_CFG_W];
-    p1_cfg_s3_q <= p1_cfg_s2_q;
+    p1_cfg_s2_q  <= slice_rdata[p1_port_s1_q*LR_CFG_W+:LR_CFG_W];
+    p1_cfg_s3_q  <= p1_cfg_s2_q;
   end
 
   assign csr_p1_cfg = p1_cfg_s3_q;
@@ -624,8 +670,10 @@ module lr_csr #(
       reg [2:0] index_q;
       reg [LR_DTAG_W-1:0] tag_q;
       reg first_q;
-      reg [LR_PCFG_W-1:0] pcfg0_q;
-      reg [LR_PCFG_W-1:0] pcfg1_q;
+      reg [VIEW_W-1:0] pcfg0_q;
+      reg [VIEW_W-1:0] pcfg1_q;
+      reg [CLUSTERS_W-1:0] cluster0_q;
+      reg [CLUSTERS_W-1:0] cluster1_q;
       reg [NONU-1:0] onu_en_q;
       reg [1:0] result_q;
       reg [3:0] rule_q;
@@ -634,14 +682,12 @@ module lr_csr #(
       reg fbj_q;
       reg ev_valid_q;
       reg [LR_EV_W-1:0] ev_data_q;
-      reg [31:0] rdata;
       wire copy_done;
 
-      wire [LR_PCFG_W-1:0] active = bank_q ? pcfg1_q : pcfg0_q;
-      wire [LR_PCFG_W-1:0] shadow = bank_q ? pcfg0_q : pcfg1_q;
-      wire [LR_PCFG_CLUSTER_LSB-1:0] view = copy_phase[p] ? active[LR_PCFG_CLUSTER_LSB-1:0] :
-          shadow[LR_PCFG_CLUSTER_LSB-1:0];
-      wire [LR_DBA_W-1:0] dba_length = active[LR_PCFG_DBA_LSB+:LR_DBA_W];
+      wire [LR_DBA_W-1:0] dba_length = bank_q ? pcfg1_q[LR_PCFG_DBA_LSB+:LR_DBA_W] :
+          pcfg0_q[LR_PCFG_DBA_LSB+:LR_DBA_W];
+      wire view_bank = copy_phase[p] ? bank_q : !bank_q;
+      wire [VIEW_W-1:0] view = view_bank ? pcfg1_q : pcfg0_q;
       wire boundary = !started_q || (({1'b0, index_q} + 4'd1) >= dba_length);
       wire flip_now = fs[p] && boundary && (state_q == CS_FLIP);
       wire [LR_FTAG_W-1:0] tag_next = frame_q[LR_FTAG_W-1:0] + {{(LR_FTAG_W - 1) {1'b0}}, fs[p]};
@@ -654,7 +700,7 @@ module lr_csr #(
       assign pending[p] = (state_q != CS_IDLE);
       assign queued[p] = (state_q == CS_QUEUED);
       assign copy_phase[p] = (state_q == CS_COPY_WAIT) || (state_q == CS_COPY);
-      assign shadow_view[p*LR_PCFG_W+:LR_PCFG_W] = shadow;
+      assign port_view[p*VIEW_W+:VIEW_W] = view;
 
       // count frames and DBA cycles, flip at a boundary
       always @(posedge clk or negedge rst_n) begin
@@ -773,88 +819,94 @@ module lr_csr #(
           end else begin
             pcfg1_q <= pcfg0_q;
           end
-        end else if (bank_q) begin
-          pcfg0_q <= shadow_next(pcfg0_q);
-        end else begin
-          pcfg1_q <= shadow_next(pcfg1_q);
+        end else if (port_write) begin
+          if (bank_q) begin
+            pcfg0_q <= shadow_next(pcfg0_q);
+          end else begin
+            pcfg1_q <= shadow_next(pcfg1_q);
+          end
         end
       end
 
-      // apply a register write or the cluster lengths to the shadow copy
-      function [LR_PCFG_W-1:0] shadow_next;
-        input [LR_PCFG_W-1:0] current;
+      // Keep only the cluster bits that an admitted table can use, so that
+      // each length takes LR_CSR_CLUSTER_W flops per bank.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cluster0_q <= {CLUSTERS_W{1'b0}};
+          cluster1_q <= {CLUSTERS_W{1'b0}};
+        end else if (copy_start) begin
+          if (bank_q) begin
+            cluster0_q <= cluster1_q;
+          end else begin
+            cluster1_q <= cluster0_q;
+          end
+        end else if (scan_mine && scan_ok) begin
+          if (bank_q) begin
+            cluster0_q <= cluster_trim(scan_cluster);
+          end else begin
+            cluster1_q <= cluster_trim(scan_cluster);
+          end
+        end
+      end
+
+      // apply a register write to the shadow copy
+      function [VIEW_W-1:0] shadow_next;
+        input [VIEW_W-1:0] current;
         begin
           shadow_next = current;
-          if (scan_mine && scan_ok) begin
-            shadow_next[LR_PCFG_CLUSTER_LSB+:8*LR_WORD_W] = scan_cluster;
-          end
-          if (port_write) begin
-            case (reg_word_q)
-              W_CAPACITY: shadow_next[LR_PCFG_CAP_LSB+:16] = reg_wdata_q[15:0];
-              W_DBA_CYCLE: shadow_next[LR_PCFG_DBA_LSB+:4] = reg_wdata_q[3:0];
-              W_PROFILE0: shadow_next[LR_PCFG_PROF_LSB+:24] = reg_wdata_q[23:0];
-              W_PROFILE1: shadow_next[LR_PCFG_PROF_LSB+24+:24] = reg_wdata_q[23:0];
-              W_PROFILE2: shadow_next[LR_PCFG_PROF_LSB+48+:24] = reg_wdata_q[23:0];
-              W_PROFILE3: shadow_next[LR_PCFG_PROF_LSB+72+:24] = reg_wdata_q[23:0];
-              W_AGING: shadow_next[LR_PCFG_AGING_LSB+:16] = reg_wdata_q[15:0];
-              W_HOLDOVER: shadow_next[LR_PCFG_HOLD_LSB+:8] = reg_wdata_q[7:0];
-              W_ALARM: shadow_next[LR_PCFG_ALARM_LSB+:8] = reg_wdata_q[7:0];
-              W_EVENT_EN: shadow_next[LR_PCFG_EVEN_LSB+:16] = reg_wdata_q[15:0];
-              W_TM_PROBE: begin
-                shadow_next[LR_PCFG_TMSIZE_LSB+:16] = reg_wdata_q[15:0];
-                shadow_next[LR_PCFG_TMPER_LSB+:4]   = reg_wdata_q[19:16];
-              end
-              W_TM_HIGH: shadow_next[LR_PCFG_TMHIGH_LSB+:8] = reg_wdata_q[7:0];
-              default: ;
-            endcase
-          end
+          case (reg_word_q)
+            W_CAPACITY: shadow_next[LR_PCFG_CAP_LSB+:16] = reg_wdata_q[15:0];
+            W_DBA_CYCLE: shadow_next[LR_PCFG_DBA_LSB+:4] = reg_wdata_q[3:0];
+            W_PROFILE0: shadow_next[LR_PCFG_PROF_LSB+:24] = reg_wdata_q[23:0];
+            W_PROFILE1: shadow_next[LR_PCFG_PROF_LSB+24+:24] = reg_wdata_q[23:0];
+            W_PROFILE2: shadow_next[LR_PCFG_PROF_LSB+48+:24] = reg_wdata_q[23:0];
+            W_PROFILE3: shadow_next[LR_PCFG_PROF_LSB+72+:24] = reg_wdata_q[23:0];
+            W_AGING: shadow_next[LR_PCFG_AGING_LSB+:16] = reg_wdata_q[15:0];
+            W_HOLDOVER: shadow_next[LR_PCFG_HOLD_LSB+:8] = reg_wdata_q[7:0];
+            W_ALARM: shadow_next[LR_PCFG_ALARM_LSB+:8] = reg_wdata_q[7:0];
+            W_EVENT_EN: shadow_next[LR_PCFG_EVEN_LSB+:16] = reg_wdata_q[15:0];
+            W_TM_PROBE: begin
+              shadow_next[LR_PCFG_TMSIZE_LSB+:16] = reg_wdata_q[15:0];
+              shadow_next[LR_PCFG_TMPER_LSB+:4]   = reg_wdata_q[19:16];
+            end
+            W_TM_HIGH: shadow_next[LR_PCFG_TMHIGH_LSB+:8] = reg_wdata_q[7:0];
+            default: ;
+          endcase
         end
       endfunction
 
-      // write the ONU enables
+      // write the ONU enables, one word at a time
+      integer onu;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           onu_en_q <= {NONU{1'b0}};
-        end else if (port_write) begin
-          if ((reg_word_q >= W_ONU_EN0) && (reg_word_q <= W_ONU_EN7)) begin
-            onu_en_q <= onu_write(onu_en_q, reg_word_q - W_ONU_EN0, reg_wdata_q);
+        end else begin
+          for (onu = 0; onu < NONU; onu = onu + 1) begin
+            if (port_write && (reg_word_q == W_ONU_EN0 + onu[10:5])) begin
+              onu_en_q[onu] <= reg_wdata_q[onu&31];
+            end
           end
         end
       end
       wire [2:0] status_phase = commit_phase(state_q);
-      // read the port registers
-      always @(*) begin
-        rdata = 32'd0;
-        case (reg_word)
-          W_CAPACITY: rdata[15:0] = view[LR_PCFG_CAP_LSB+:16];
-          W_DBA_CYCLE: rdata[3:0] = view[LR_PCFG_DBA_LSB+:4];
-          W_PROFILE0: rdata[23:0] = view[LR_PCFG_PROF_LSB+:24];
-          W_PROFILE1: rdata[23:0] = view[LR_PCFG_PROF_LSB+24+:24];
-          W_PROFILE2: rdata[23:0] = view[LR_PCFG_PROF_LSB+48+:24];
-          W_PROFILE3: rdata[23:0] = view[LR_PCFG_PROF_LSB+72+:24];
-          W_AGING: rdata[15:0] = view[LR_PCFG_AGING_LSB+:16];
-          W_HOLDOVER: rdata[7:0] = view[LR_PCFG_HOLD_LSB+:8];
-          W_ALARM: rdata[7:0] = view[LR_PCFG_ALARM_LSB+:8];
-          W_EVENT_EN: rdata[15:0] = view[LR_PCFG_EVEN_LSB+:16];
-          W_TM_PROBE: rdata[19:0] = {view[LR_PCFG_TMPER_LSB+:4], view[LR_PCFG_TMSIZE_LSB+:16]};
-          W_TM_HIGH: rdata[7:0] = view[LR_PCFG_TMHIGH_LSB+:8];
-          W_COMMIT_STATUS: rdata[5:0] = {result_q, status_phase, pending[p]};
-          W_COMMIT_DETAIL: rdata = {total_q, 2'd0, fail_index_q, rule_q};
-          W_FRAME: rdata[22:0] = {index_q, tag_q, frame_q};
-          W_BANK: rdata[0] = bank_q;
-          W_CLUSTER01: rdata = active[LR_PCFG_CLUSTER_LSB+:32];
-          W_CLUSTER23: rdata = active[LR_PCFG_CLUSTER_LSB+32+:32];
-          W_CLUSTER45: rdata = active[LR_PCFG_CLUSTER_LSB+64+:32];
-          W_CLUSTER67: rdata = active[LR_PCFG_CLUSTER_LSB+96+:32];
-          default: begin
-            if ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7)) begin
-              rdata = onu_padded[(reg_word-W_ONU_EN0)*32+:32];
-            end
-          end
-        endcase
-      end
-
-      assign port_rdata[p*32+:32] = rdata;
+      // Gather the readable fields of the port. ONU_EN0 is word 40, so the low
+      // three bits of the word number select the ONU word.
+      assign port_fields[p*FIELDS_W+:FIELDS_W] = {
+        onu_padded[reg_word[2:0]*32+:32],
+        cluster_expand(bank_q ? cluster1_q : cluster0_q),
+        total_q,
+        fail_index_q,
+        rule_q,
+        index_q,
+        tag_q,
+        frame_q,
+        bank_q,
+        result_q,
+        status_phase,
+        pending[p],
+        view
+      };
 
       // route the slice requests
       assign p1_hit[p] = asg_p1_rd && (asg_p1_port == p);
@@ -891,8 +943,7 @@ module lr_csr #(
           .copy_gnt(copy_hit[p]),
           .copy_req(copy_req[p]),
           .copy_done(copy_done),
-          .slice_rdata0(rdata_bank0[p*LR_CFG_W+:LR_CFG_W]),
-          .slice_rdata1(rdata_bank1[p*LR_CFG_W+:LR_CFG_W])
+          .slice_rdata(slice_rdata[p*LR_CFG_W+:LR_CFG_W])
       );
 
       // drive the port outputs
@@ -909,23 +960,35 @@ module lr_csr #(
       assign csr_ev_valid[p] = ev_valid_q;
       assign csr_ev_data[p*LR_EV_W+:LR_EV_W] = ev_data_q;
       for (b = 0; b < 2; b = b + 1) begin : g_bank
-        assign csr_pcfg[(p*2+b)*LR_PCFG_W+:LR_PCFG_W] = (b == 0) ? pcfg0_q : pcfg1_q;
+        assign csr_pcfg[(p*2+b)*LR_PCFG_W+:LR_PCFG_W] = (b == 0) ? {cluster_expand(
+            cluster0_q
+        ), pcfg0_q} : {cluster_expand(
+            cluster1_q
+        ), pcfg1_q};
       end
     end
   endgenerate
 
-  // merge one written word into the ONU enables
-  function [NONU-1:0] onu_write;
-    input [NONU-1:0] current;
-    input [5:0] word;
-    input [31:0] value;
-    integer bit_index;
+  // pack and unpack the cluster lengths of a bank
+  function [CLUSTERS_W-1:0] cluster_trim;
+    input [8*LR_WORD_W-1:0] cluster;
+    integer eighth;
     begin
-      onu_write = current;
-      for (bit_index = 0; bit_index < NONU; bit_index = bit_index + 1) begin
-        if (bit_index[10:5] == word) begin
-          onu_write[bit_index] = value[bit_index&31];
-        end
+      for (eighth = 0; eighth < 8; eighth = eighth + 1) begin
+        cluster_trim[eighth*LR_CSR_CLUSTER_W+:LR_CSR_CLUSTER_W] =
+            cluster[eighth*LR_WORD_W+:LR_CSR_CLUSTER_W];
+      end
+    end
+  endfunction
+
+  function [8*LR_WORD_W-1:0] cluster_expand;
+    input [CLUSTERS_W-1:0] cluster;
+    integer eighth;
+    begin
+      cluster_expand = {8 * LR_WORD_W{1'b0}};
+      for (eighth = 0; eighth < 8; eighth = eighth + 1) begin
+        cluster_expand[eighth*LR_WORD_W+:LR_CSR_CLUSTER_W] =
+            cluster[eighth*LR_CSR_CLUSTER_W+:LR_CSR_CLUSTER_W];
       end
     end
   endfunction

@@ -28,7 +28,9 @@ module lr_csr_scan #(
   localparam integer CNT_W = $clog2(NALLOC + 1);
   localparam [CNT_W-1:0] COUNT_END = NALLOC[CNT_W-1:0];
   localparam [IDX_W-1:0] IDX_END = COUNT_END[IDX_W-1:0] - 1'b1;
-  localparam integer SUM_W = 28;
+  localparam integer SUM_W = 17;
+  localparam integer TOTAL_W = SUM_W + 2;
+  localparam integer CL_W = 14;
   localparam integer GCNT_W = 14;
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
 
@@ -74,22 +76,24 @@ module lr_csr_scan #(
   reg [3:0] s3_grants_q;
   reg [3:0] s3_bursts_q;
   reg [11:0] s3_overhead_q;
-  reg [16:0] s3_eighth_q[0:7];
+  reg [16:0] s3_anchor_q;
+  reg [7:0] s3_hit_q;
+  reg [7:0] s3_plus_q;
   reg f1_valid_q;
   reg f2_valid_q;
   reg f3_valid_q;
 
   // per-ONU flags of the scanned slice
-  reg [NONU-1:0] onu_seen_q;
-  reg [NONU-1:0] onu_counted_q;
-  reg [2*NONU-1:0] onu_prof_q;
+  wire [NONU-1:0] onu_seen_flags;
+  wire [NONU-1:0] onu_counted_flags;
+  wire [2*NONU-1:0] onu_prof_flags;
 
   // accumulators
   reg [SUM_W-1:0] words_q;
   reg [SUM_W-1:0] overhead_sum_q;
   reg [GCNT_W-1:0] grants_q;
   reg [GCNT_W-1:0] bursts_q;
-  reg [SUM_W-1:0] cluster_q[0:7];
+  reg [CL_W-1:0] cluster_q[0:7];
   reg failed_q;
   reg [3:0] fail_rule_q;
   reg [IDX_W-1:0] fail_index_q;
@@ -97,7 +101,7 @@ module lr_csr_scan #(
   // final stages
   reg [3:0] clusters_f1_q;
   reg [11:0] reserve_f1_q;
-  reg [SUM_W-1:0] total_f2_q;
+  reg [TOTAL_W-1:0] total_f2_q;
   reg eighth_fail_f2_q;
   reg [2:0] eighth_index_f2_q;
   reg grants_fail_f2_q;
@@ -186,9 +190,9 @@ module lr_csr_scan #(
   // look up the ONU flags
   wire onu_in_range = ({24'd0, entry_onu} < NONU);
   wire [ONU_IDX_W-1:0] onu_index = entry_onu[ONU_IDX_W-1:0];
-  wire onu_seen = onu_in_range && onu_seen_q[onu_index];
-  wire onu_counted = onu_in_range && onu_counted_q[onu_index];
-  wire [LR_PROF_W-1:0] onu_prof = onu_prof_q[onu_index*2+:2];
+  wire onu_seen = onu_in_range && onu_seen_flags[onu_index];
+  wire onu_counted = onu_in_range && onu_counted_flags[onu_index];
+  wire [LR_PROF_W-1:0] onu_prof = onu_prof_flags[onu_index*2+:2];
 
   // apply the entry rules
   wire spread = (entry_spread != LR_SPREAD_NONE);
@@ -227,17 +231,17 @@ module lr_csr_scan #(
   wire anchored = entry_valid && spread;
   wire [LR_WORD_W-1:0] anchor_base = entry_fixed >> entry_spread;
   wire [2:0] anchor_rem = entry_fixed[2:0] & (spread_count[2:0] - 3'd1);
-  reg [16:0] eighth_add[0:7];
+  reg [7:0] eighth_hit;
+  reg [7:0] eighth_plus;
   reg [2:0] anchor_k;
   integer k;
 
+  // mark the eighths of the anchors and those with one word more
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
       anchor_k = k[2:0] >> (2'd3 - entry_spread);
-      eighth_add[k] = 17'd0;
-      if (anchored && ((k[2:0] & ((3'd1 << (2'd3 - entry_spread)) - 3'd1)) == 3'd0)) begin
-        eighth_add[k] = {1'b0, anchor_base} + {16'd0, (anchor_k < anchor_rem)} + {9'd0, entry_overhead};
-      end
+      eighth_hit[k] = anchored && ((k[2:0] & ((3'd1 << (2'd3 - entry_spread)) - 3'd1)) == 3'd0);
+      eighth_plus[k] = eighth_hit[k] && (anchor_k < anchor_rem);
     end
   end
 
@@ -249,30 +253,48 @@ module lr_csr_scan #(
     s3_bursts_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu};
     s3_overhead_q <= (anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0) +
         (new_onu ? {4'd0, entry_overhead} : 12'd0);
-    for (e = 0; e < 8; e = e + 1) begin
-      s3_eighth_q[e] <= eighth_add[e];
-    end
+    s3_anchor_q <= {1'b0, anchor_base} + {9'd0, entry_overhead};
+    s3_hit_q <= eighth_hit;
+    s3_plus_q <= eighth_plus;
   end
 
-  // update the ONU flags
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      onu_seen_q <= {NONU{1'b0}};
-      onu_counted_q <= {NONU{1'b0}};
-      onu_prof_q <= {2 * NONU{1'b0}};
-    end else if (scan_start) begin
-      onu_seen_q <= {NONU{1'b0}};
-      onu_counted_q <= {NONU{1'b0}};
-    end else if (s2_valid_q && entry_valid && onu_in_range) begin
-      onu_seen_q[onu_index] <= 1'b1;
-      if (!onu_seen) begin
-        onu_prof_q[onu_index*2+:2] <= entry_prof;
+  // update the ONU flags, the profile only with the first entry of an ONU
+  wire onu_update = s2_valid_q && entry_valid && onu_in_range;
+
+  genvar o;
+  generate
+    for (o = 0; o < NONU; o = o + 1) begin : g_onu
+      wire hit = onu_update && (onu_index == o);
+      reg seen_q;
+      reg counted_q;
+      reg [LR_PROF_W-1:0] prof_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q <= 1'b0;
+          counted_q <= 1'b0;
+        end else if (scan_start) begin
+          seen_q <= 1'b0;
+          counted_q <= 1'b0;
+        end else if (hit) begin
+          seen_q <= 1'b1;
+          if (counted) begin
+            counted_q <= 1'b1;
+          end
+        end
       end
-      if (counted) begin
-        onu_counted_q[onu_index] <= 1'b1;
+
+      always @(posedge clk) begin
+        if (hit && !seen_q) begin
+          prof_q <= entry_prof;
+        end
       end
+
+      assign onu_seen_flags[o] = seen_q;
+      assign onu_counted_flags[o] = counted_q;
+      assign onu_prof_flags[o*LR_PROF_W+:LR_PROF_W] = prof_q;
     end
-  end
+  endgenerate
 
   // accumulate the load and keep the first failing entry
   always @(posedge clk or negedge rst_n) begin
@@ -285,7 +307,7 @@ module lr_csr_scan #(
       fail_rule_q <= 4'd0;
       fail_index_q <= {IDX_W{1'b0}};
       for (e = 0; e < 8; e = e + 1) begin
-        cluster_q[e] <= {SUM_W{1'b0}};
+        cluster_q[e] <= {CL_W{1'b0}};
       end
     end else if (scan_start) begin
       words_q <= {SUM_W{1'b0}};
@@ -294,15 +316,17 @@ module lr_csr_scan #(
       bursts_q <= {GCNT_W{1'b0}};
       failed_q <= 1'b0;
       for (e = 0; e < 8; e = e + 1) begin
-        cluster_q[e] <= {SUM_W{1'b0}};
+        cluster_q[e] <= {CL_W{1'b0}};
       end
     end else if (s3_valid_q) begin
-      words_q <= words_q + {{(SUM_W - 17) {1'b0}}, s3_words_q};
-      overhead_sum_q <= overhead_sum_q + {{(SUM_W - 12) {1'b0}}, s3_overhead_q};
+      words_q <= sum_saturate(words_q, s3_words_q);
+      overhead_sum_q <= sum_saturate(overhead_sum_q, {{(SUM_W - 12) {1'b0}}, s3_overhead_q});
       grants_q <= grants_q + {{(GCNT_W - 4) {1'b0}}, s3_grants_q};
       bursts_q <= bursts_q + {{(GCNT_W - 4) {1'b0}}, s3_bursts_q};
       for (e = 0; e < 8; e = e + 1) begin
-        cluster_q[e] <= cluster_q[e] + {{(SUM_W - 17) {1'b0}}, s3_eighth_q[e]};
+        if (s3_hit_q[e]) begin
+          cluster_q[e] <= cluster_add(cluster_q[e], s3_anchor_q, s3_plus_q[e]);
+        end
       end
       if (s3_fail_q && !failed_q) begin
         failed_q <= 1'b1;
@@ -318,7 +342,7 @@ module lr_csr_scan #(
   always @(*) begin
     cluster_count = 4'd0;
     for (e = 0; e < 8; e = e + 1) begin
-      cluster_count = cluster_count + {3'd0, (cluster_q[e] != {SUM_W{1'b0}})};
+      cluster_count = cluster_count + {3'd0, (cluster_q[e] != {CL_W{1'b0}})};
     end
   end
 
@@ -335,7 +359,7 @@ module lr_csr_scan #(
     eighth_fail  = 1'b0;
     eighth_index = 3'd0;
     for (e = 7; e >= 0; e = e - 1) begin
-      if (cluster_q[e] > LR_CSR_EIGHTH_LIMIT) begin
+      if ({{(28 - CL_W) {1'b0}}, cluster_q[e]} > LR_CSR_EIGHTH_LIMIT) begin
         eighth_fail  = 1'b1;
         eighth_index = e[2:0];
       end
@@ -343,7 +367,7 @@ module lr_csr_scan #(
   end
 
   always @(posedge clk) begin
-    total_f2_q <= words_q + overhead_sum_q + {{(SUM_W - 12) {1'b0}}, reserve_f1_q};
+    total_f2_q <= {2'd0, words_q} + {2'd0, overhead_sum_q} + {{(TOTAL_W - 12) {1'b0}}, reserve_f1_q};
     eighth_fail_f2_q <= eighth_fail;
     eighth_index_f2_q <= eighth_index;
     grants_fail_f2_q <= (grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q}) > LR_CSR_MAX_GRANTS;
@@ -361,13 +385,13 @@ module lr_csr_scan #(
     end else begin
       scan_done <= f3_valid_q;
       if (f3_valid_q) begin
-        scan_total <= (total_f2_q > 28'd65535) ? 16'hFFFF : total_f2_q[LR_WORD_W-1:0];
+        scan_total <= (total_f2_q[TOTAL_W-1:LR_WORD_W] != 3'd0) ? 16'hFFFF : total_f2_q[LR_WORD_W-1:0];
         scan_fail_index <= {LR_ALLOC_W{1'b0}};
         scan_ok <= 1'b0;
         if (failed_q) begin
           scan_rule <= fail_rule_q;
           scan_fail_index <= {{(LR_ALLOC_W - IDX_W) {1'b0}}, fail_index_q};
-        end else if (total_f2_q > {{(SUM_W - LR_WORD_W) {1'b0}}, scan_capacity}) begin
+        end else if (total_f2_q > {{(TOTAL_W - LR_WORD_W) {1'b0}}, scan_capacity}) begin
           scan_rule <= LR_CSR_RULE_CAPACITY;
         end else if (eighth_fail_f2_q) begin
           scan_rule <= LR_CSR_RULE_EIGHTH;
@@ -384,10 +408,33 @@ module lr_csr_scan #(
     end
   end
 
+  // Sums saturate, because any total above 65,535 words fails the capacity
+  // rule and any cluster above 4,860 words fails the eighth rule alike.
+  function [SUM_W-1:0] sum_saturate;
+    input [SUM_W-1:0] sum;
+    input [SUM_W-1:0] add;
+    reg [SUM_W:0] wide;
+    begin
+      wide = {1'b0, sum} + {1'b0, add};
+      sum_saturate = wide[SUM_W] ? {SUM_W{1'b1}} : wide[SUM_W-1:0];
+    end
+  endfunction
+
+  function [CL_W-1:0] cluster_add;
+    input [CL_W-1:0] cluster;
+    input [16:0] anchor;
+    input plus;
+    reg [17:0] wide;
+    begin
+      wide = {4'd0, cluster} + {1'b0, anchor} + {17'd0, plus};
+      cluster_add = (wide[17:CL_W] != {(18 - CL_W) {1'b0}}) ? {CL_W{1'b1}} : wide[CL_W-1:0];
+    end
+  endfunction
+
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_cluster
-      assign scan_cluster[g*LR_WORD_W+:LR_WORD_W] = cluster_q[g][LR_WORD_W-1:0];
+      assign scan_cluster[g*LR_WORD_W+:LR_WORD_W] = {{(LR_WORD_W - CL_W) {1'b0}}, cluster_q[g]};
     end
   endgenerate
 

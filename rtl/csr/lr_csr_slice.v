@@ -23,8 +23,7 @@ module lr_csr_slice #(
     copy_gnt,
     copy_req,
     copy_done,
-    slice_rdata0,
-    slice_rdata1
+    slice_rdata
 );
 
   `include "lr_defs.vh"
@@ -65,41 +64,33 @@ module lr_csr_slice #(
   output wire copy_req;
   output reg copy_done;
 
-  // registered RAM outputs per bank
-  output wire [LR_CFG_W-1:0] slice_rdata0;
-  output wire [LR_CFG_W-1:0] slice_rdata1;
+  // RAM output of the bank read in the previous cycle
+  output wire [LR_CFG_W-1:0] slice_rdata;
 
   reg copy_active_q;
   reg [CNT_W-1:0] copy_count_q;
-  reg copy_rd_valid_q;
-  reg [LR_CFG_W-1:0] copy_hold_q;
+  reg copy_wr_q;
+  reg [IDX_W-1:0] copy_wr_index_q;
+  reg read_bank_q;
+  reg read_bank;
   wire copy_rd;
-  wire copy_wr;
   wire [IDX_W-1:0] copy_rd_index;
-  wire [IDX_W-1:0] copy_wr_index;
-  wire [LR_CFG_W-1:0] copy_src_rdata;
-  wire [LR_CFG_W-1:0] copy_wdata;
 
-  // copy engine, read entry k and write entry k-1 on each grant
+  // copy engine, read entry k on grant k and write it in the next cycle
   assign copy_req = copy_active_q;
   assign copy_rd = copy_gnt && copy_active_q && (copy_count_q < COUNT_END);
-  assign copy_wr = copy_gnt && copy_active_q && (copy_count_q != {CNT_W{1'b0}});
   assign copy_rd_index = copy_count_q[IDX_W-1:0];
-  assign copy_wr_index = copy_count_q[IDX_W-1:0] - 1'b1;
-  assign copy_src_rdata = copy_src_bank ? slice_rdata1 : slice_rdata0;
 
-  // Take the source word straight from the RAM in the cycle after its read,
-  // because a later access of the active bank overwrites the RAM output.
-  assign copy_wdata = copy_rd_valid_q ? copy_src_rdata : copy_hold_q;
-
+  // The copy writes the new shadow bank without a grant, because no other
+  // requester reads or writes that bank while the copy runs.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_active_q <= 1'b0;
       copy_count_q <= {CNT_W{1'b0}};
-      copy_rd_valid_q <= 1'b0;
+      copy_wr_q <= 1'b0;
       copy_done <= 1'b0;
     end else begin
-      copy_rd_valid_q <= copy_rd;
+      copy_wr_q <= copy_rd;
       copy_done <= 1'b0;
       if (copy_start) begin
         copy_active_q <= 1'b1;
@@ -114,12 +105,36 @@ module lr_csr_slice #(
     end
   end
 
-  // hold the copied word until the next grant
   always @(posedge clk) begin
-    if (copy_rd_valid_q) begin
-      copy_hold_q <= copy_src_rdata;
+    copy_wr_index_q <= copy_rd_index;
+  end
+
+  // note the bank read in this cycle, one read per slice at most
+  always @(*) begin
+    read_bank = read_bank_q;
+    if (p1_rd) begin
+      read_bank = p1_bank;
+    end else if (apb_gnt && !apb_we) begin
+      read_bank = apb_bank;
+    end else if (scan_gnt) begin
+      read_bank = scan_bank;
+    end else if (copy_rd) begin
+      read_bank = copy_src_bank;
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+    end else begin
+      read_bank_q <= read_bank;
+    end
+  end
+
+  // Write data is the same for every RAM, because initialization, APB
+  // writes and copy writes never meet in one cycle.
+  wire [LR_CFG_W-1:0] write_data = copy_wr_q ? slice_rdata :
+      (init_active ? {LR_CFG_W{1'b0}} : {LR_CFG_COLS{apb_wdata}});
 
   genvar bank;
   genvar col;
@@ -129,57 +144,57 @@ module lr_csr_slice #(
       wire apb_hit = apb_gnt && (apb_bank == bank);
       wire scan_hit = scan_gnt && (scan_bank == bank);
       wire copy_rd_hit = copy_rd && (copy_src_bank == bank);
-      wire copy_wr_hit = copy_wr && (copy_src_bank != bank);
+      wire copy_wr_hit = copy_wr_q && (copy_src_bank != bank);
       wire [LR_CFG_W-1:0] rdata;
+      reg bank_ce;
+      reg bank_we;
+      reg bank_apb;
+      reg [IDX_W-1:0] bank_addr;
 
-      for (col = 0; col < LR_CFG_COLS; col = col + 1) begin : g_col
-        reg ram_ce;
-        reg ram_we;
-        reg [IDX_W-1:0] ram_addr;
-        reg [31:0] ram_wdata;
-        wire [31:0] ram_rdata;
-
-        // select the one access of this cycle
-        always @(*) begin
-          ram_ce = 1'b0;
-          ram_we = 1'b0;
-          ram_addr = {IDX_W{1'b0}};
-          ram_wdata = 32'd0;
-          if (init_active) begin
-            ram_ce   = 1'b1;
-            ram_we   = 1'b1;
-            ram_addr = init_addr;
-          end else if (p1_hit) begin
-            ram_ce   = 1'b1;
-            ram_addr = p1_index;
-          end else if (apb_hit && (apb_col == col)) begin
-            ram_ce = 1'b1;
-            ram_we = apb_we;
-            ram_addr = apb_index;
-            ram_wdata = apb_wdata;
-          end else if (scan_hit) begin
-            ram_ce   = 1'b1;
-            ram_addr = scan_index;
-          end else if (copy_rd_hit) begin
-            ram_ce   = 1'b1;
-            ram_addr = copy_rd_index;
-          end else if (copy_wr_hit) begin
-            ram_ce = 1'b1;
-            ram_we = 1'b1;
-            ram_addr = copy_wr_index;
-            ram_wdata = copy_wdata[col*32+:32];
-          end
+      // select the one access of this cycle
+      always @(*) begin
+        bank_ce   = 1'b0;
+        bank_we   = 1'b0;
+        bank_apb  = 1'b0;
+        bank_addr = {IDX_W{1'b0}};
+        if (init_active) begin
+          bank_ce   = 1'b1;
+          bank_we   = 1'b1;
+          bank_addr = init_addr;
+        end else if (p1_hit) begin
+          bank_ce   = 1'b1;
+          bank_addr = p1_index;
+        end else if (apb_hit) begin
+          bank_ce   = 1'b1;
+          bank_we   = apb_we;
+          bank_apb  = 1'b1;
+          bank_addr = apb_index;
+        end else if (scan_hit) begin
+          bank_ce   = 1'b1;
+          bank_addr = scan_index;
+        end else if (copy_rd_hit) begin
+          bank_ce   = 1'b1;
+          bank_addr = copy_rd_index;
+        end else if (copy_wr_hit) begin
+          bank_ce   = 1'b1;
+          bank_we   = 1'b1;
+          bank_addr = copy_wr_index_q;
         end
+      end
+
+      // APB accesses one column, every other access the whole entry
+      for (col = 0; col < LR_CFG_COLS; col = col + 1) begin : g_col
+        wire [31:0] ram_rdata;
 
         lr_spram #(
             .DEPTH(NALLOC),
             .WIDTH(32)
         ) u_ram (
             .clk(clk),
-            .ram_ce(ram_ce),
-            .ram_we(ram_we),
-            .ram_addr(ram_addr),
-            .ram_wdata(ram_wdata),
+            .ram_ce(bank_ce && (!bank_apb || (apb_col == col))),
+            .ram_we(bank_we),
+            .ram_addr(bank_addr),
+            .ram_wdata(write_data[col*32+:32]),
             .ram_rdata(ram_rdata)
         );
 
@@ -188,7 +203,6 @@ module lr_csr_slice #(
     end
   endgenerate
 
-  assign slice_rdata0 = g_bank[0].rdata;
-  assign slice_rdata1 = g_bank[1].rdata;
+  assign slice_rdata = read_bank_q ? g_bank[1].rdata : g_bank[0].rdata;
 
 endmodule

@@ -32,3 +32,6 @@ localparam [13:0] LR_CSR_MAX_BURSTS = 14'd256;
 localparam [27:0] LR_CSR_EIGHTH_LIMIT = 28'd4860;
 localparam [15:0] LR_CSR_MAX_CAPACITY = 16'd38880;
 localparam [3:0] LR_CSR_MAX_DBA = 4'd8;
+
+// an admitted cluster length is at most 4,860 words
+localparam integer LR_CSR_CLUSTER_W = 13;
