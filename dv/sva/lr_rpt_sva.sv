@@ -129,7 +129,9 @@ endmodule
 // RMW pipeline and report slice of one port
 module lr_rpt_rmw_sva #(
     parameter int NALLOC = 1024,
-    parameter int E_W = 133
+    parameter int E_W = 133,
+    parameter int NBUF = 2,
+    parameter int PTR_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -139,12 +141,12 @@ module lr_rpt_rmw_sva #(
     input logic [2:0] rmw_req,
     input logic [2:0] rmw_gnt,
     input logic req_write,
-    input logic [2:0] buf_head_q,
-    input logic [2:0] buf_cp_q,
-    input logic [2:0] buf_rd_q,
-    input logic [2:0] buf_tail_q,
+    input logic [PTR_W-1:0] buf_head_q,
+    input logic [PTR_W-1:0] buf_cp_q,
+    input logic [PTR_W-1:0] buf_rd_q,
+    input logic [PTR_W-1:0] buf_tail_q,
     input logic compute,
-    input logic [1:0] compute_idx_q,
+    input logic [PTR_W-2:0] compute_idx_q,
     input logic [$clog2(NALLOC)-1:0] compute_addr,
     input logic [E_W-1:0] compute_entry,
     input logic [E_W-1:0] compute_result
@@ -176,14 +178,15 @@ module lr_rpt_rmw_sva #(
   // pointer order: head, computed, read, tail
   a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      3'(buf_cp_q - buf_head_q) <= 3'(buf_rd_q - buf_head_q) &&
-      3'(buf_rd_q - buf_head_q) <= 3'(buf_tail_q - buf_head_q) &&
-      3'(buf_tail_q - buf_head_q) <= 3'd4);
+      PTR_W'(buf_cp_q - buf_head_q) <= PTR_W'(buf_rd_q - buf_head_q) &&
+      PTR_W'(buf_rd_q - buf_head_q) <= PTR_W'(buf_tail_q - buf_head_q) &&
+      PTR_W'(buf_tail_q - buf_head_q) <= PTR_W'(NBUF));
 
   // Forwarding is done at the capture only, which relies on the updates
   // computing in order.
   a_compute_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) compute |-> buf_cp_q[1:0] == compute_idx_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compute |-> buf_cp_q[PTR_W-2:0] == compute_idx_q);
 
   // Every update must start from the result of the previous update of its
   // entry, whether or not that result has reached the SRAM.
@@ -208,7 +211,8 @@ module lr_rpt_rmw_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) forward_ok);
 
   c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) compute && 3'(buf_rd_q - buf_cp_q) > 3'd1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compute && PTR_W'(buf_rd_q - buf_cp_q) > PTR_W'(1));
 
 endmodule
 
@@ -255,7 +259,9 @@ bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
 );
 
 bind lr_rpt_rmw lr_rpt_rmw_sva #(
-    .NALLOC(NALLOC)
+    .NALLOC(NALLOC),
+    .NBUF  (NBUF),
+    .PTR_W (PTR_W)
 ) u_lr_rpt_rmw_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -271,7 +277,7 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .buf_tail_q(buf_tail_q),
     .compute(compute),
     .compute_idx_q(compute_idx_q),
-    .compute_addr(compute_addr_q),
+    .compute_addr(compute_addr),
     .compute_entry(compute_entry_q),
     .compute_result(compute_result)
 );

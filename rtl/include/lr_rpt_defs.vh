@@ -25,6 +25,9 @@ localparam integer LR_RPT_FE_CO = 59;
 localparam integer LR_RPT_FIFO_DEPTH = 2048;
 localparam integer LR_RPT_FIFO_SPARE = 8;
 
+// updates held in the RMW pipeline of a port, a power of two
+localparam integer LR_RPT_NBUF = 4;
+
 // update kinds in the RMW pipeline
 localparam [1:0] LR_RPT_OP_REPORT = 2'd0;
 localparam [1:0] LR_RPT_OP_CORRUPT = 2'd1;
@@ -32,11 +35,11 @@ localparam [1:0] LR_RPT_OP_GRANT = 2'd2;
 localparam [1:0] LR_RPT_OP_SWEEP = 2'd3;
 
 // update payload: report fields, or grant size and tag at the same bits
-localparam integer LR_RPT_PL_W = 60;
+localparam integer LR_RPT_PL_W = 48;
 localparam integer LR_RPT_PL_OCC_LSB = 0;
 localparam integer LR_RPT_PL_STAMP_LSB = 24;
 localparam integer LR_RPT_PL_WANT_LSB = 40;
-localparam integer LR_RPT_PL_EXP_LSB = 44;
+localparam integer LR_RPT_PL_UTAG_LSB = 44;
 localparam integer LR_RPT_PL_SIZE_LSB = 0;
 localparam integer LR_RPT_PL_TAG_LSB = 24;
 

@@ -126,7 +126,7 @@ module lr_rpt_port #(
   wire [LR_FTAG_W-1:0] rec_tag;
   wire [LR_FTAG_W-1:0] rec_lag;
   wire rec_corrupt;
-  reg [LR_FTAG_W-1:0] back_tag;
+  reg [1:0] back_slot;
   integer j;
 
   lr_rpt_fifo u_fifo (
@@ -193,8 +193,8 @@ module lr_rpt_port #(
       fs_marked_q <= 1'b0;
     end else begin
       if (head_pop) begin
-        co_done_q <= 1'b0;
-        fs_done_q <= 1'b0;
+        co_done_q   <= 1'b0;
+        fs_done_q   <= 1'b0;
         fs_marked_q <= 1'b0;
       end else begin
         if (fs_mark) begin
@@ -233,7 +233,7 @@ module lr_rpt_port #(
   // and each has its own history slot, so the slot match is an equality.
   always @(*) begin
     op_payload = {LR_RPT_PL_W{1'b0}};
-    back_tag = {LR_FTAG_W{1'b0}};
+    back_slot = 2'd0;
     j = 0;
     if (step_co) begin
       op_payload[LR_RPT_PL_SIZE_LSB+:LR_WORD_W] = rp_size;
@@ -242,12 +242,12 @@ module lr_rpt_port #(
       op_payload[LR_RPT_PL_OCC_LSB+:LR_OCC_W] = head_rec[LR_ST_OCC_LSB+:LR_OCC_W];
       op_payload[LR_RPT_PL_STAMP_LSB+:LR_FNUM_W] = ingest_frame_q;
       for (j = 0; j < 3; j = j + 1) begin
-        back_tag = used_tag_q - j[LR_FTAG_W-1:0];
+        back_slot = used_tag_q[1:0] - j[1:0];
         if (j[LR_FTAG_W-1:0] < rec_lag) begin
-          op_payload[LR_RPT_PL_WANT_LSB+{30'd0, back_tag[1:0]}] = 1'b1;
-          op_payload[LR_RPT_PL_EXP_LSB+{30'd0, back_tag[1:0]}*LR_FTAG_W+:LR_FTAG_W] = back_tag;
+          op_payload[LR_RPT_PL_WANT_LSB+{30'd0, back_slot}] = 1'b1;
         end
       end
+      op_payload[LR_RPT_PL_UTAG_LSB+:LR_FTAG_W] = used_tag_q;
     end
   end
 
@@ -313,6 +313,8 @@ module lr_rpt_port #(
   end
 
   assign ev_valid = fifo_full && !fifo_full_q;
-  assign ev_data = {{(LR_EV_W - LR_EV_INDEX_LSB) {1'b0}}, cur_frame[LR_FTAG_W-1:0], LR_EV_INGEST_FULL};
+  assign ev_data = {
+    {(LR_EV_W - LR_EV_INDEX_LSB) {1'b0}}, cur_frame[LR_FTAG_W-1:0], LR_EV_INGEST_FULL
+  };
 
 endmodule

@@ -27,7 +27,9 @@ module lr_rpt_rmw #(
   `include "lr_rpt_defs.vh"
 
   localparam integer ADDR_W = $clog2(NALLOC);
-  localparam integer NBUF = 4;
+  localparam integer NBUF = LR_RPT_NBUF;
+  localparam integer IDX_W = $clog2(NBUF);
+  localparam integer PTR_W = IDX_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -60,19 +62,19 @@ module lr_rpt_rmw #(
   reg [NBUF-1:0] buf_write_q;
 
   // pointers count modulo 2*NBUF so that full and empty differ
-  reg [2:0] buf_head_q;
-  reg [2:0] buf_cp_q;
-  reg [2:0] buf_rd_q;
-  reg [2:0] buf_tail_q;
+  reg [PTR_W-1:0] buf_head_q;
+  reg [PTR_W-1:0] buf_cp_q;
+  reg [PTR_W-1:0] buf_rd_q;
+  reg [PTR_W-1:0] buf_tail_q;
   reg capture_q;
-  reg [1:0] capture_idx_q;
+  reg [IDX_W-1:0] capture_idx_q;
 
   // the update being computed, loaded at its capture
   reg compute_q;
-  reg [1:0] compute_idx_q;
-  reg [1:0] compute_kind_q;
-  reg [ADDR_W-1:0] compute_addr_q;
-  reg [LR_RPT_PL_W-1:0] compute_payload_q;
+  reg [IDX_W-1:0] compute_idx_q;
+  wire [1:0] compute_kind;
+  wire [ADDR_W-1:0] compute_addr;
+  wire [LR_RPT_PL_W-1:0] compute_payload;
   reg [LR_RPT_E_W-1:0] compute_entry_q;
   reg pend_q;
   reg pend_write_q;
@@ -81,10 +83,11 @@ module lr_rpt_rmw #(
   reg sweep_due_q;
   reg [ADDR_W-1:0] sweep_addr_q;
 
-  wire [1:0] head_idx;
-  wire [1:0] rd_idx;
-  wire [1:0] tail_idx;
-  wire [2:0] buf_count;
+  wire [IDX_W-1:0] head_idx;
+  wire [IDX_W-1:0] rd_idx;
+  wire [IDX_W-1:0] tail_idx;
+  wire [PTR_W-1:0] buf_count;
+  wire [PTR_W-1:0] cp_count;
   wire sweep_insert;
   wire enqueue;
   wire [1:0] enq_kind;
@@ -112,14 +115,15 @@ module lr_rpt_rmw #(
   integer rel;
   integer slot;
 
-  assign head_idx = buf_head_q[1:0];
-  assign rd_idx = buf_rd_q[1:0];
-  assign tail_idx = buf_tail_q[1:0];
+  assign head_idx = buf_head_q[IDX_W-1:0];
+  assign rd_idx = buf_rd_q[IDX_W-1:0];
+  assign tail_idx = buf_tail_q[IDX_W-1:0];
   assign buf_count = buf_tail_q - buf_head_q;
+  assign cp_count = buf_cp_q - buf_head_q;
 
   // take a new update, the sweep only when nothing else waits
-  assign op_ready = rmw_en && (buf_count != 3'd4);
-  assign sweep_insert = rmw_en && sweep_due_q && !op_valid && (buf_count != 3'd4);
+  assign op_ready = rmw_en && (buf_count != NBUF[PTR_W-1:0]);
+  assign sweep_insert = rmw_en && sweep_due_q && !op_valid && (buf_count != NBUF[PTR_W-1:0]);
   assign enqueue = (op_valid && op_ready) || sweep_insert;
   assign enq_kind = sweep_insert ? LR_RPT_OP_SWEEP : op_kind;
   assign enq_addr = sweep_insert ? sweep_addr_q : op_addr;
@@ -195,13 +199,17 @@ module lr_rpt_rmw #(
       .ram_rdata(table_rdata)
   );
 
-  // compute every update in the cycle after its capture, in order
+  // Compute every update in the cycle after its capture, in order. Its
+  // kind, entry address and payload stay in its slot until it retires.
   assign compute = compute_q;
+  assign compute_kind = buf_kind_q[compute_idx_q];
+  assign compute_addr = buf_addr_q[compute_idx_q];
+  assign compute_payload = buf_payload_q[compute_idx_q];
 
   lr_rpt_update u_update (
       .upd_entry(compute_entry_q),
-      .upd_kind(compute_kind_q),
-      .upd_payload(compute_payload_q),
+      .upd_kind(compute_kind),
+      .upd_payload(compute_payload),
       .upd_frame(cur_frame),
       .upd_used_tag(used_tag),
       .upd_used_tag_valid(used_tag_valid),
@@ -214,12 +222,12 @@ module lr_rpt_rmw #(
   always @(*) begin
     capture_entry = table_rdata;
     for (rel = 0; rel < NBUF; rel = rel + 1) begin
-      if ((rel[2:0] < (buf_cp_q - buf_head_q)) &&
-          (buf_addr_q[head_idx+rel[1:0]] == buf_addr_q[capture_idx_q])) begin
-        capture_entry = buf_entry_q[head_idx+rel[1:0]];
+      if ((rel[PTR_W-1:0] < cp_count) &&
+          (buf_addr_q[head_idx+rel[IDX_W-1:0]] == buf_addr_q[capture_idx_q])) begin
+        capture_entry = buf_entry_q[head_idx+rel[IDX_W-1:0]];
       end
     end
-    if (compute && (compute_addr_q == buf_addr_q[capture_idx_q])) begin
+    if (compute && (compute_addr == buf_addr_q[capture_idx_q])) begin
       capture_entry = compute_result;
     end
   end
@@ -235,13 +243,10 @@ module lr_rpt_rmw #(
     end
     if (compute) begin
       buf_entry_q[compute_idx_q] <= compute_result;
-      buf_write_q[compute_idx_q] <= (compute_kind_q != LR_RPT_OP_SWEEP) || compute_changes;
+      buf_write_q[compute_idx_q] <= (compute_kind != LR_RPT_OP_SWEEP) || compute_changes;
     end
     if (capture_q) begin
-      compute_idx_q <= capture_idx_q;
-      compute_kind_q <= buf_kind_q[capture_idx_q];
-      compute_addr_q <= buf_addr_q[capture_idx_q];
-      compute_payload_q <= buf_payload_q[capture_idx_q];
+      compute_idx_q   <= capture_idx_q;
       compute_entry_q <= capture_entry;
     end
   end
@@ -249,28 +254,28 @@ module lr_rpt_rmw #(
   // advance the pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_head_q <= 3'd0;
-      buf_cp_q <= 3'd0;
-      buf_rd_q <= 3'd0;
-      buf_tail_q <= 3'd0;
+      buf_head_q <= {PTR_W{1'b0}};
+      buf_cp_q <= {PTR_W{1'b0}};
+      buf_rd_q <= {PTR_W{1'b0}};
+      buf_tail_q <= {PTR_W{1'b0}};
       capture_q <= 1'b0;
-      capture_idx_q <= 2'd0;
+      capture_idx_q <= {IDX_W{1'b0}};
       compute_q <= 1'b0;
     end else begin
       if (enqueue) begin
-        buf_tail_q <= buf_tail_q + 3'd1;
+        buf_tail_q <= buf_tail_q + 1'b1;
       end
       if (do_read) begin
-        buf_rd_q <= buf_rd_q + 3'd1;
+        buf_rd_q <= buf_rd_q + 1'b1;
         capture_idx_q <= rd_idx;
       end
       capture_q <= do_read;
       compute_q <= capture_q;
       if (compute) begin
-        buf_cp_q <= buf_cp_q + 3'd1;
+        buf_cp_q <= buf_cp_q + 1'b1;
       end
       if (do_write || free_retire) begin
-        buf_head_q <= buf_head_q + 3'd1;
+        buf_head_q <= buf_head_q + 1'b1;
       end
     end
   end
@@ -279,7 +284,8 @@ module lr_rpt_rmw #(
   always @(*) begin
     rmw_busy = 1'b0;
     for (slot = 0; slot < NBUF; slot = slot + 1) begin
-      if ((slot[2:0] < buf_count) && (buf_kind_q[head_idx+slot[1:0]] != LR_RPT_OP_SWEEP)) begin
+      if ((slot[PTR_W-1:0] < buf_count) &&
+          (buf_kind_q[head_idx+slot[IDX_W-1:0]] != LR_RPT_OP_SWEEP)) begin
         rmw_busy = 1'b1;
       end
     end

@@ -38,6 +38,8 @@ module lr_rpt_update (
   reg [LR_WORD_W:0] grant_sum;
   reg [LR_RPT_SLOT_W-1:0] slot_word;
   reg [LR_FTAG_W-1:0] slot_age;
+  reg [1:0] slot_back;
+  reg [LR_FTAG_W-1:0] slot_tag;
   integer k;
 
   assign occupancy = upd_entry[LR_RPT_E_OCC_LSB+:LR_OCC_W];
@@ -59,16 +61,21 @@ module lr_rpt_update (
     grant_sum = {(LR_WORD_W + 1) {1'b0}};
     slot_word = {LR_RPT_SLOT_W{1'b0}};
     slot_age = {LR_FTAG_W{1'b0}};
+    slot_back = 2'd0;
+    slot_tag = {LR_FTAG_W{1'b0}};
     k = 0;
     case (upd_kind)
 
-      // take a good report, less the grants of the frames after its tag
+      // Take a good report, less the grants of the frames after its tag. The
+      // frame wanted in slot k is the newest one up to the used tag of the
+      // record whose low bits are k.
       LR_RPT_OP_REPORT: begin
         for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
           slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+          slot_back = upd_payload[LR_RPT_PL_UTAG_LSB+:2] - k[1:0];
+          slot_tag  = upd_payload[LR_RPT_PL_UTAG_LSB+:LR_FTAG_W] - {2'b00, slot_back};
           if (upd_payload[LR_RPT_PL_WANT_LSB+k] && slot_word[LR_RPT_SLOT_VALID] &&
-              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] ==
-               upd_payload[LR_RPT_PL_EXP_LSB+k*LR_FTAG_W+:LR_FTAG_W])) begin
+              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == slot_tag)) begin
             report_words[k*LR_WORD_W+:LR_WORD_W] = slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
           end
         end
