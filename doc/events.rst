@@ -92,8 +92,9 @@ Registers
 ---------
 
 The registers sit at the offsets below in each port register block.
-lr_csr forwards an APB access to them on the unit register bus, so an
-access completes one cycle later than a plain register access of lr_csr.
+lr_csr forwards an APB access to them on the unit register bus and
+completes it after lr_evq has answered, so these accesses take wait
+states that plain register accesses of lr_csr do not.
 Every field not listed reads as zero.
 
 .. list-table::

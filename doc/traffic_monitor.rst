@@ -169,7 +169,8 @@ Reset empties the buffers and pipelines and sets every replay number to
 0. The SRAM is not reset. After reset lr_tme writes zero to every entry of
 every port in parallel, one entry per cycle, and raises ``tme_init_done``
 at the 1,024th rising edge after reset (``NALLOC`` edges in reduced
-builds). Until then both readies are low.
+builds). Until then both readies are low, and ``tme_used_ready[p]`` also
+waits for ``init_done`` of the whole block.
 
 Verification
 ------------
