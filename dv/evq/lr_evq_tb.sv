@@ -11,6 +11,9 @@ module lr_evq_tb;
   localparam int NSRC = LR_EVS_N;
   localparam int DEPTH = 16;
 
+  // the spare offset of the event-queue block
+  localparam logic [7:0] OFFSET_SPARE = 8'h8C;
+
   // test knobs
   string test_name;
   int unsigned seed;
@@ -320,7 +323,7 @@ module lr_evq_tb;
         ur_write  = 1;
         ur_wdata[0] = chance(80);
       end else begin
-        ur_offset = chance(50) ? LR_P_MAP_STATUS : LR_P_EVQ_DATA + 8'(4 * rnd_below(4));
+        ur_offset = chance(50) ? OFFSET_SPARE : LR_P_EVQ_DATA + 8'(4 * rnd_below(4));
         ur_write  = chance(50);
       end
       bus_busy = 1;
