@@ -41,6 +41,9 @@ Documents
    * - `Map regions, emission and job arbitration <maps.rst>`_
      - map regions, cut-off, fallback, ONU filter, replay and the job
        queue
+   * - `Burst timeline and monitoring <monitoring.rst>`_
+     - the timeline FIFO, expected bursts, verdicts, miss alarms, rogue
+       events and the word counters
    * - `Design review <design_review.rst>`_
      - the faults found in review, their fixes and covering tests
    * - `Test plan <test_plan.rst>`_
