@@ -24,4 +24,10 @@ rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v
 rtl/evq/lr_evq_port.v
 rtl/evq/lr_evq.v
+rtl/mon/lr_mon_fifo.v
+rtl/mon/lr_mon_count.v
+rtl/mon/lr_mon_match.v
+rtl/mon/lr_mon.v
+rtl/tln/lr_tln_port.v
+rtl/tln/lr_tln.v
 rtl/top/lr_top.v

@@ -196,6 +196,14 @@ module lr_top #(
   wire [NPORT-1:0] tme_rp_ready;
   wire [NPORT-1:0] tme_used_ready;
 
+  // burst timeline and monitoring
+  wire [NPORT-1:0] tln_rp_valid;
+  wire [NPORT-1:0] tln_rp_ready;
+  wire [NPORT-1:0] mon_rp_valid;
+  wire [NPORT-1:0] mon_rp_ready;
+  wire [NPORT-1:0] mon_used_ready;
+  wire [NPORT-1:0] mon_burst_ready;
+
   // events into lr_evq, element p*LR_EVS_N+s
   wire [NPORT-1:0] qwn_ev_valid;
   wire [NPORT*LR_EV_W-1:0] qwn_ev_data;
@@ -229,27 +237,19 @@ module lr_top #(
 
   // Give each replay consumer a valid gated by the other readies, so that
   // every consumer takes each record at the same edge.
-  assign map_rp_ready = rpt_rp_ready & tme_rp_ready;
-  assign rpt_rp_valid = map_rp_valid & tme_rp_ready;
-  assign tme_rp_valid = map_rp_valid & rpt_rp_ready;
+  assign map_rp_ready = rpt_rp_ready & tme_rp_ready & tln_rp_ready & mon_rp_ready;
+  assign rpt_rp_valid = map_rp_valid & tme_rp_ready & tln_rp_ready & mon_rp_ready;
+  assign tme_rp_valid = map_rp_valid & rpt_rp_ready & tln_rp_ready & mon_rp_ready;
+  assign tln_rp_valid = map_rp_valid & rpt_rp_ready & tme_rp_ready & mon_rp_ready;
+  assign mon_rp_valid = map_rp_valid & rpt_rp_ready & tme_rp_ready & tln_rp_ready;
 
-  // the timeline is not present
-  wire timeline_unused = |timeline_ready;
+  // used words go to lr_tme and lr_mon together, burst records to lr_mon
+  assign rpt_used_ready = tme_used_ready & mon_used_ready;
+  assign rpt_burst_ready = mon_burst_ready;
 
-  // burst records and the FS mark wait for lr_mon
-  wire status_unused = |{rpt_burst_valid, rpt_burst_data, rpt_fs_mark};
-  assign rpt_used_ready = tme_used_ready;
-  assign rpt_burst_ready = {NPORT{1'b1}};
-  assign timeline_valid = {NPORT{1'b0}};
-  assign timeline_data = {NPORT * LR_TL_W{1'b0}};
-
-  // event sources of lr_qwn and lr_mon are not present yet
+  // event sources of lr_qwn are not present yet
   assign qwn_ev_valid = {NPORT{1'b0}};
   assign qwn_ev_data = {NPORT * LR_EV_W{1'b0}};
-  assign mon_ev_valid = {NPORT{1'b0}};
-  assign mon_ev_data = {NPORT * LR_EV_W{1'b0}};
-  assign mon_alarm_ev_valid = {NPORT{1'b0}};
-  assign mon_alarm_ev_data = {NPORT * LR_EV_W{1'b0}};
 
   // gather the event sources of each port
   generate
@@ -373,7 +373,6 @@ module lr_top #(
   // Answer the unit register targets that are not yet built with PSLVERR in
   // the cycle after the request. Each block is replaced by its unit.
   reg qwn_stub_done_q;
-  reg mon_stub_done_q;
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -387,17 +386,55 @@ module lr_top #(
   assign qwn_ur_rdata = 32'd0;
   assign qwn_ur_err   = qwn_stub_done_q;
 
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      mon_stub_done_q <= 1'b0;
-    end else begin
-      mon_stub_done_q <= csr_ur_req[LR_UR_MON];
-    end
-  end
+  lr_tln #(
+      .NPORT (NPORT),
+      .NBURST(NBURST)
+  ) u_tln (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .co(co_q),
+      .csr_bank(csr_bank),
+      .csr_pcfg(csr_pcfg),
+      .tln_rp_valid(tln_rp_valid),
+      .tln_rp_ready(tln_rp_ready),
+      .map_rp_data(map_rp_data),
+      .tl_valid(timeline_valid),
+      .tl_ready(timeline_ready),
+      .tl_data(timeline_data)
+  );
 
-  assign mon_ur_done  = mon_stub_done_q;
-  assign mon_ur_rdata = 32'd0;
-  assign mon_ur_err   = mon_stub_done_q;
+  lr_mon #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC),
+      .NONU  (NONU),
+      .NBURST(NBURST)
+  ) u_mon (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .mon_rp_valid(mon_rp_valid),
+      .mon_rp_ready(mon_rp_ready),
+      .map_rp_data(map_rp_data),
+      .rpt_used_valid(rpt_used_valid),
+      .mon_used_ready(mon_used_ready),
+      .rpt_used_data(rpt_used_data),
+      .rpt_burst_valid(rpt_burst_valid),
+      .mon_burst_ready(mon_burst_ready),
+      .rpt_burst_data(rpt_burst_data),
+      .rpt_fs_mark(rpt_fs_mark),
+      .csr_pcfg(csr_pcfg),
+      .csr_bank(csr_bank),
+      .csr_ur_req(csr_ur_req),
+      .csr_ur_write(csr_ur_write),
+      .csr_ur_port(csr_ur_port),
+      .csr_ur_addr(csr_ur_addr),
+      .mon_ur_done(mon_ur_done),
+      .mon_ur_rdata(mon_ur_rdata),
+      .mon_ur_err(mon_ur_err),
+      .mon_ev_valid(mon_ev_valid),
+      .mon_ev_data(mon_ev_data),
+      .mon_alarm_ev_valid(mon_alarm_ev_valid),
+      .mon_alarm_ev_data(mon_alarm_ev_data)
+  );
 
   lr_rpt #(
       .NPORT (NPORT),
