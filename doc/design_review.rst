@@ -156,8 +156,9 @@ test with its unit.
      - high
      - Burst records and expected-burst entries carry the frame tag, and
        records are matched on frame, ONU and start word.
-     - ``mon_frame_tag_match`` (planned)
-     - not built yet (lr_mon)
+     - ``mon_directed``, ``mon_directed_iv`` at unit level,
+       ``mon_frame_tag_match`` (planned) at top level
+     - partly covered
    * - 13
      - A quiet-window or PLOAM request taken by a job whose map was then
        discarded had no defined outcome.
@@ -247,12 +248,14 @@ test with its unit.
        frame f at ``fs`` would give the burst a missing verdict and then
        raise a protocol event for its record.
      - high
-     - Proposed: lr_rpt pulses a per-port signal when an FS barrier leaves
-       the ingest FIFO, and lr_mon closes the expected bursts of frame f
-       when the barrier of FS(f+2) leaves, so that verdicts follow the
-       pin-level rule of the interface specification.
-     - ``mon_frame_tag_match`` (planned)
-     - open, not built yet (lr_mon)
+     - lr_rpt pulses ``rpt_fs_mark`` when an FS barrier reaches the head
+       of the ingest FIFO after every record ahead of it has been taken,
+       and lr_mon closes the expected bursts of frame f at the mark of
+       FS(f+2), so that verdicts follow the pin-level rule of the
+       interface specification.
+     - the random lr_mon tests at unit level, ``mon_frame_tag_match``
+       (planned) at top level
+     - partly covered
    * - 21
      - Jobs run one frame ahead of the maps they build, so a checker that
        groups maps into DBA cycles by their frame of use sees the block's

@@ -37,10 +37,13 @@ window are those of its first record, and its frame tag is the replay's
 FTAG, the frame the map is used for. A map holds at most ``NBURST`` bursts
 and windows together.
 
-The profile overheads come from the configuration bank that is active in the
-cycle of ``co[p]``. That is the configuration that the used map was built
-with, and a bank flip at the next frame start does not change a replay that
-is still running.
+lr_tln copies the four burst profiles of the active configuration bank in
+the cycle of ``co[p]``. That is the configuration that the used map was built
+with, and neither a bank flip at the next frame start nor the post-commit
+copy that follows it changes a replay that is still running. The copy is
+made at every cut-off, so a replay that is still running at the next
+cut-off, which the requirements on the receiver wrapper exclude, takes the
+newer profiles for its remaining bursts.
 
 Burst timeline
 --------------
@@ -97,8 +100,8 @@ Status order
 lr_mon sees the events of a port in the order of the port's status ingest
 FIFO (Reports), which is the order at the pins: a status record transferred
 before the edge that samples a strobe is ahead of that strobe, and one
-transferred at that edge or later is behind it. lr_mon acts on four kinds of
-item, one at a time and in that order:
+transferred at that edge or later is behind it. lr_mon acts on the following
+items one at a time, in that order:
 
 * the replay of CO(n), which appends the expected bursts of frame n+1 and
   adds the granted words;
@@ -244,7 +247,9 @@ Throughput
 lr_mon takes replay records and allocation records at up to one every
 second cycle per port, because each is a read-modify-write of a counter
 slice. A counter read takes a slot of the slice ahead of the next update.
-Burst records are handled one at a time, at two cycles or more per verdict.
+Burst records are handled one at a time, at two cycles or more per verdict,
+and the replay of the port waits while a burst record is being matched, so
+that the record never meets expected bursts of a later replay.
 These rates only slow the drain of the ingest FIFO, which carries at most
 1,280 records per frame, and the replay of at most 512 records.
 
@@ -294,7 +299,8 @@ Signal               Width           Dir     Meaning
 ``mon_rp_valid``     ``NPORT``       in      replay valid, gated by lr_top
 ``mon_rp_ready``     ``NPORT``       out     replay ready, independent of valid
 ``map_rp_data``      ``NPORT`` x 60  in      replay record
-``rpt_used_valid``   ``NPORT``       in      used words valid
+``rpt_used_valid``   ``NPORT``       in      used words valid, gated by lr_top
+                                             with the ready of lr_tme
 ``mon_used_ready``   ``NPORT``       out     used words ready
 ``rpt_used_data``    ``NPORT`` x 26  in      allocation (9:0), used words
                                              (25:10)
@@ -318,7 +324,8 @@ Signal               Width           Dir     Meaning
 The ready outputs depend only on the unit's state, never on the valid
 inputs. lr_top gives each consumer of the replay a valid that is
 ``map_rp_valid`` ANDed with the ready of every other consumer, so every
-record is transferred to all of them at one edge. The counter accesses
+record is transferred to all of them at one edge. The used words reach
+lr_tme and lr_mon the same way. The counter accesses
 arrive from lr_csr on the unit register bus with target ``LR_UR_MON``:
 ``csr_ur_port`` selects the port, ``csr_ur_addr`` bits 13:4 the allocation
 and bits 3:2 the word. ``mon_ur_done`` pulses once per request, one or more

@@ -82,6 +82,11 @@ Registered tests
      - ``tme_random_vl``, ``tme_step_vl``, and under Icarus
        ``tme_random_iv``, ``tme_step_iv``
      - passes in ``make test``
+   * - lr_mon, lr_tln
+     - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
+       ``mon_full``, and under Icarus ``mon_directed_iv``,
+       ``mon_random_iv``, ``mon_reset_iv``
+     - passes in ``make test``
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
@@ -99,8 +104,7 @@ Registered tests
      - ``top_no_fallback_2000``, run by ``make longrun``
      - passes in ``make longrun``
 
-No unit tests exist for lr_qwn, lr_tln and lr_mon, because these units
-are not built yet. No top-level test checks the lr_tme estimate or the
+No unit tests exist for lr_qwn, because it is not built yet. No top-level test checks the lr_tme estimate or the
 event queue against the reference model yet.
 
 Corner cases
@@ -257,9 +261,10 @@ one.
      - passes
    * - 12
      - a lost burst followed by records of the next frame
-     - ``mon_frame_tag_match`` (planned)
+     - ``mon_directed``, ``mon_directed_iv`` at unit level,
+       ``mon_frame_tag_match`` (planned) at top level
      - lr_mon
-     - not built yet (lr_mon)
+     - partly covered
    * - 13
      - a window and a PLOAM request taken by a job whose map is
        discarded, then carried by a used map
@@ -309,9 +314,10 @@ one.
    * - 20
      - burst records of frame f accepted just before FS(f+2) while the
        frame-start barrier is held by a long job backlog
-     - ``mon_frame_tag_match`` (planned)
+     - the random lr_mon tests, which close frames at the mark, at unit
+       level, ``mon_frame_tag_match`` (planned) at top level
      - lr_mon, lr_rpt
-     - not built yet (lr_mon)
+     - partly covered
    * - 21
      - maximum rate over DBA cycles of 1 to 3 frames, with the cycle
        length changed at each commit
@@ -327,9 +333,10 @@ one.
      - planned
    * - 22
      - the map entry, replay record and timeline events of a quiet window
-     - ``bpl_two_windows`` (planned)
+     - ``mon_random_s1`` and ``mon_stall`` for the timeline events of
+       window records, ``bpl_two_windows`` (planned)
      - lr_bpl, lr_tln
-     - not built yet (lr_qwn, lr_tln)
+     - not built yet (lr_qwn)
 
 ``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
 weight 255 share 390 words per frame and get equal words, but only about
@@ -594,19 +601,22 @@ not count as a cover point.
    * - ``cp_burst_missing``
      - an expected burst gets the missing verdict without a record
      - lr_mon
-     - not built yet
+     - reached in ``mon_directed`` and every random lr_mon test, whose
+       summary line counts the verdicts, not counted as a cover point
    * - ``cp_burst_protocol``
      - a burst record matches nothing, or repeats a verdict
      - lr_mon
-     - not built yet
+     - reached as above, not counted
    * - ``cp_alarm``
      - an ONU reaches its consecutive-miss alarm
      - lr_mon
-     - not built yet
+     - reached as above, and checked by count in ``mon_directed``, not
+       counted
    * - ``cp_timeline_full``
      - the timeline FIFO is full and the replay waits
      - lr_tln
-     - not built yet
+     - reached in ``mon_stall`` and ``mon_full``, whose summary line
+       counts the cycles the replay waited, not counted
    * - ``cp_reset_traffic``
      - reset asserted while a descriptor is on offer and a status record
        is waiting
@@ -640,8 +650,8 @@ These planned tests do not exist yet:
   and split allocations (row 18), whose fixes are still open;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* every test of lr_qwn, lr_mon and lr_tln, which are not built yet, and
-  the top-level tests of lr_evq and lr_tme (every event source, the
+* every test of lr_qwn, which is not built yet, and the top-level tests
+  of lr_mon, lr_tln, lr_evq and lr_tme (every event source, the
   estimate following a step, probes of an idle allocation);
 * every cover point of the table above, because no test counts them.
 

@@ -952,6 +952,18 @@ module lr_mon_tb;
     repeat (4) @(posedge clk);
     tb_check(mon_rp_ready == '1 && mon_used_ready == '1 && mon_burst_ready == '1,
              "ready after the clearing sweep");
+    // reset leaves no snapshot, so every high word reads the cleared counter
+    for (int p = 0; p < NPORT; p++) begin
+      for (int a = 0; a < NALLOC; a++) begin
+        for (int w = 1; w < 4; w += 2) begin
+          logic [31:0] data;
+          bit err;
+          ur_access(0, p, a, w, data, err);
+          tb_check(!err && data == 0, $sformatf(
+                   "port %0d alloc %0d word %0d after reset reads %08h", p, a, w, data));
+        end
+      end
+    end
   endtask
 
   // wait until every model event has been seen and the ports are quiet

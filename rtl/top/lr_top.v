@@ -202,6 +202,8 @@ module lr_top #(
   wire [NPORT-1:0] mon_rp_valid;
   wire [NPORT-1:0] mon_rp_ready;
   wire [NPORT-1:0] mon_used_ready;
+  wire [NPORT-1:0] mon_used_valid;
+  wire [NPORT-1:0] tme_used_valid;
   wire [NPORT-1:0] mon_burst_ready;
 
   // events into lr_evq, element p*LR_EVS_N+s
@@ -243,8 +245,11 @@ module lr_top #(
   assign tln_rp_valid = map_rp_valid & rpt_rp_ready & tme_rp_ready & mon_rp_ready;
   assign mon_rp_valid = map_rp_valid & rpt_rp_ready & tme_rp_ready & tln_rp_ready;
 
-  // used words go to lr_tme and lr_mon together, burst records to lr_mon
+  // Hand the used words to lr_tme and lr_mon at the same edge, with the same
+  // gating as the replay, and the burst records to lr_mon.
   assign rpt_used_ready = tme_used_ready & mon_used_ready;
+  assign tme_used_valid = rpt_used_valid & mon_used_ready;
+  assign mon_used_valid = rpt_used_valid & tme_used_ready;
   assign rpt_burst_ready = mon_burst_ready;
 
   // event sources of lr_qwn are not present yet
@@ -414,7 +419,7 @@ module lr_top #(
       .mon_rp_valid(mon_rp_valid),
       .mon_rp_ready(mon_rp_ready),
       .map_rp_data(map_rp_data),
-      .rpt_used_valid(rpt_used_valid),
+      .rpt_used_valid(mon_used_valid),
       .mon_used_ready(mon_used_ready),
       .rpt_used_data(rpt_used_data),
       .rpt_burst_valid(rpt_burst_valid),
@@ -486,7 +491,7 @@ module lr_top #(
       .map_rp_valid(tme_rp_valid),
       .tme_rp_ready(tme_rp_ready),
       .map_rp_data(map_rp_data),
-      .rpt_used_valid(rpt_used_valid),
+      .rpt_used_valid(tme_used_valid),
       .tme_used_ready(tme_used_ready),
       .rpt_used_data(rpt_used_data),
       .asg_p1_rd(asg_p1_rd),
