@@ -35,9 +35,11 @@ Notation
 --------
 
 All quantities are unsigned integers unless marked signed. ``min``, ``max`` and
-``floor`` have their usual meaning, and ``x[k-1:0]`` is the low ``k`` bits of
-``x`` (zero bits when ``k`` is 0). A deficit or quantum in 16.8 format is an
-integer in units of 1/256 word.
+``floor`` have their usual meaning, ``clamp(x, a, b)`` is ``min(max(x, a),
+b)``, and ``x[k-1:0]`` is the low ``k`` bits of ``x`` (zero bits when ``k`` is
+0). A deficit or claim in 16.8 format is an integer in units of 1/256 word,
+and a quantum in 16.16 format an integer in units of 1/65,536 word per weight
+unit.
 
 The job carries its port ``p``, kind, configuration bank ``b``, frame number
 ``f`` (16 bits) and DBA cycle tag ``t`` (4 bits). From the port configuration
@@ -77,20 +79,28 @@ Port state   Bits   Meaning
 ``R3``       10     resume index of pass 3
 ``R4``       10     resume index of pass 4
 ``E``        3      service period exponent, period ``P = 2^E`` (0 to 6)
-``QN``       24     non-assured quantum of the last job, 16.8
-``QB``       24     best-effort quantum of the last job, 16.8
-``MN``       18     non-assured division remainder, 1/256 word
-``MB``       18     best-effort division remainder, 1/256 word
+``QN``       32     non-assured quantum of the last job, 16.16
+``QB``       32     best-effort quantum of the last job, 16.16
+``MN``       18     non-assured division remainder, 1/65,536 word
+``MB``       18     best-effort division remainder, 1/65,536 word
+``ME``       3      service period exponent of the last balance measurement
+``SN``       6      non-assured phase group that gives allocations
+``DN``       6      non-assured phase group that receives them
+``AN``       29     non-assured claim still to be moved, 1/256 word
+``SB``       6      best-effort phase group that gives allocations
+``DB``       6      best-effort phase group that receives them
+``AB``       29     best-effort claim still to be moved, 1/256 word
 ===========  =====  ==========================================================
 
 ============  =====  =========================================================
 Entry state   Bits   Meaning
 ============  =====  =========================================================
-``DEF``       24     deficit, 16.8
+``DEF``       24     deficit, signed 16.8 in two's complement
 ``ACC``       19     excess words granted in the DBA cycle ``TAG``
 ``TAG``       4      DBA cycle tag of ``ACC``
 ``AGE``       8      frames since the last grant with the report-request flag
 ``OWED``      1      cut by a capacity or count limit in the last job
+``PO``        6      phase offset
 ============  =====  =========================================================
 
 Two flags per port decide which copy a job starts from. ``WROTE`` is set when
@@ -105,25 +115,48 @@ Pass 4 writes every entry of the port, with the base copy set to ``st`` exactly
 as read and the pending copy set to the new state. When the job ends, the port
 base copy takes the current port state and the port pending copy takes the new
 port state. A map that is discarded at cut-off therefore moves neither the
-deficits nor the resume indexes nor the quanta. An aborted job writes nothing.
+deficits nor the phases nor the resume indexes nor the quanta. An aborted job
+writes nothing.
+
+ONU enables
+-----------
+
+lr_asg keeps one copy of the ONU enable vector per port. At the rising edge
+that samples ``frame_start`` of port ``p`` the copy of port ``p`` takes
+``csr_onu_en`` as it was before that edge, so an enable write that completes
+at the same edge is not seen. A map job started by FS(n) therefore uses the
+enables in force at FS(n), as the ordering contract of the interface
+specification states. The job reads the copy only in pass 1, which always ends
+before CO(n) and so before FS(n+1).
+
+In a map job, an allocation whose ONU is disabled (``OFF`` below) is treated
+as an allocation with no fixed rate, no demand and no poll due. It receives
+nothing, its ONU opens no burst, and its capacity goes to enabled ONUs. Its
+state is updated like that of an idle allocation. A fallback-build job ignores
+the enables, because emission filters the fallback map. Emission also filters
+every map by the enables in force when it starts, so a map built before a
+disable still loses the descriptors of the disabled ONU.
 
 Frame budget and limits
 -----------------------
 
-A map job keeps three signed counters and two flags per ONU.
+A map job keeps five signed counters and two flags per ONU.
 
-==========  ===========================  =================================
+==========  ===========================  =========================================
 Counter     Start value                  Meaning
-==========  ===========================  =================================
+==========  ===========================  =========================================
 ``CL``      ``CAP - NOBS x (H + 1)``     words left in the frame
 ``GL``      ``512 - NOBS``               descriptors left
 ``BL``      ``256 - NOBS``               bursts left
-==========  ===========================  =================================
+``RS``      0                            overheads reserved for sharing bursts
+``AL``      0                            assured words not yet granted
+``AD``      0                            descriptors of assured grants not yet
+                                         granted
+==========  ===========================  =========================================
 
-``OPEN[o]`` is set when ONU ``o`` has a regular burst in the frame, and is
-clear at the start of the job. ``RSV[o]`` marks an ONU whose overhead is
-already reserved for the next sharing pass, and is cleared at the start of
-passes 2 and 3. ``REG(i)`` is the regular words granted to allocation ``i`` so
+``OPEN[o]`` is set when ONU ``o`` has a regular burst in the frame. ``RSV[o]``
+marks an ONU whose overhead is reserved in ``RS``. Both are clear at the start
+of the job. ``REG(i)`` is the regular words granted to allocation ``i`` so
 far in the job and ``ANC(i)`` its anchored words.
 
 Pass 1 charges fixed grants without a check, because the admission check
@@ -140,14 +173,24 @@ allocation ``i`` of ONU ``o`` that wants ``w`` words:
      room = 0 if GL < nd or BL < nb else max(CL - ohc, 0)
      g    = min(w, room)
      if g > 0:
-       CL = CL - g - ohc ; GL = GL - nd ; BL = BL - nb ; OPEN[o] = 1
-       REG(i) = REG(i) + g
+       CL = CL - g - ohc ; GL = GL - nd ; BL = BL - nb
+       if nb and RSV[o]: RS = RS - OH(PROF)
+       OPEN[o] = 1 ; REG(i) = REG(i) + g
    cut = (g < w)
 
 A burst overhead is thus charged when an ONU receives its first regular grant
 of the frame, and a descriptor when an allocation receives its first regular
 words. Every anchored grant is a burst of its own with its own overhead and
-descriptor.
+descriptor. An overhead that was reserved in ``RS`` leaves the reserve when it
+is charged, so ``RS`` always holds the overheads of reserved ONUs that have
+no burst yet.
+
+The admission check reserves, besides the fixed words and the obstacles, the
+assured rates of all valid allocations and one burst overhead, one descriptor
+and one burst for every ONU that has a valid allocation, assured-only ONUs
+included (Configuration, section "Admission rules"). The engine adds the rule
+that a poll grant may take only what the assured want left. With both, pass 2
+never cuts an assured word of an admitted table.
 
 Pass 1
 ------
@@ -158,23 +201,26 @@ entry:
 
 .. code-block:: text
 
-   DM  = min(TM ? tme_demand : rpt_demand, 65535)
-   if F > 0 and SPREAD != 0:
-     ANC = F ; CL = CL - F - S x OH(PROF) ; GL = GL - S ; BL = BL - S
-   else if F > 0:
-     REG = F ; GL = GL - 1
+   OFF = map job and ONU disabled in the port's enable copy
+   FE  = 0 if OFF else F
+   DM  = 0 if OFF else min(TM ? tme_demand : rpt_demand, 65535)
+   if FE > 0 and SPREAD != 0:
+     ANC = FE ; CL = CL - FE - S x OH(PROF) ; GL = GL - S ; BL = BL - S
+   else if FE > 0:
+     REG = FE ; GL = GL - 1
      if not OPEN[ONU]: OPEN[ONU] = 1 ; BL = BL - 1 ; CL = CL - OH(PROF)
-     CL = CL - F
-   DL  = max(DM - F, 0)
-   AW  = min(DL, A, max(M - F, 0))
+     CL = CL - FE
+   DL  = max(DM - FE, 0)
+   AW  = min(DL, A, max(M - FE, 0))
    ACC0 = st.ACC if st.TAG == t else 0
-   XR  = min(max(max(M - F - A, 0) x NC - ACC0, 0), 65535)
+   XR  = min(max(max(M - FE - A, 0) x NC - ACC0, 0), 65535)
+   AL  = AL + AW
+   if AW > 0 and REG == 0: AD = AD + 1
 
 ``DM`` is the report occupancy from lr_rpt, which has already been aged and
 decremented by the grants of used maps, for a reporting allocation, and the
-lr_tme estimate for a traffic-monitored one. lr_tme is not built in this
-release and its estimate is zero. ``DL`` is the demand left after the fixed
-words, and ``AW`` the assured want.
+lr_tme estimate for a traffic-monitored one. ``DL`` is the demand left after
+the fixed words, and ``AW`` the assured want.
 
 Fixed words are granted every frame whatever the demand. The maximum rate is
 kept over the DBA cycle on the words above the fixed and assured grants, which
@@ -190,51 +236,85 @@ Pass 2
 
 Pass 2 visits from ``R2``. For each valid entry it first reserves the PLOAM
 words of the port, which are reserved for lr_qwn and zero in this release, and
-then grants the assured want or a poll grant through the guard.
+then grants the assured want or a poll grant.
 
 .. code-block:: text
 
-   PD  = (not TM) and PI != 0 and (st.AGE + 1 >= PI)
+   PD  = (not TM) and (not OFF) and PI != 0 and (st.AGE + 1 >= PI)
    PW  = 1 if PD and REG == 0 and ANC == 0 and AW == 0 and XR >= 1 else 0
-   g   = guard(AW + PW)
+   if AW > 0:
+     g = guard(AW)
+     AL = AL - AW
+     if REG == 0 before the grant: AD = AD - 1
+   else if PW and CL - OH(PROF) x nb - AL >= 1 and GL - AD >= 1:
+     g = guard(1)
+   else:
+     g = 0
    PG  = g if PW else 0
    DL2 = max(DL - g, 0)
    XR2 = XR - PG
    EXG = PG
    L   = min(DL2, XR2) if CLASS is 2 or 3 and WT != 0 else 0
 
-A poll grant is one word. It counts as an excess word. ``L`` is the limit of a
-sharing allocation for the frame.
+``nb`` is the guard's burst term for the allocation (1 when ``OPEN[ONU]`` is
+clear). A poll grant is one word and counts as an excess word. It is made only
+when the words and descriptors that the assured want of the allocations not
+yet visited still needs stay free. ``L`` is the limit of a sharing allocation
+for the frame.
 
-Pass 2 then predicts the sharing of both classes. With the quantum ``Q`` of the
-allocation's class from the port state (``QN`` or ``QB``):
+Pass 2 then predicts the sharing of both classes and balances the phase
+groups. With the quantum ``Q`` of the allocation's class from the port state
+(``QN`` or ``QB``) and the balance fields of that class (``SRC`` and ``DST``
+below stand for ``SN`` and ``DN``, or ``SB`` and ``DB``):
 
 .. code-block:: text
 
-   H    = i[6:0] xor {0000, i[7], i[8], i[9]}
-   DUE  = (H[E-1:0] == f[E-1:0])
+   PH   = HX(i) xor st.PO
+   K    = 2^E - 1
+   DUE  = (PH and K) == (f and K)
    EL   = (DUE or st.OWED) and L > 0
    CR   = DUE and L > 0
-   CAPD = (L x 256 < WT x Q)
+   PR   = floor(WT x Q / 256)
+   CAPD = (L x 256 < PR)
+   CLM  = min(PR, L x 256)
+   PO2  = st.PO
    if L > 0:
      NSH = NSH + 1
      if CR and not CAPD: W(class) = W(class) + WT
+     if E == ME and (PH and K) == SRC and 0 < CLM <= ML(class):
+       ML(class) = ML(class) - CLM
+       PO2 = st.PO xor ((PH xor DST) and K)
+     G(class, (HX(i) xor PO2) and K) += CLM, saturating at 2^30 - 1
+     if not OPEN[ONU] and not RSV[ONU]:
+       RSV[ONU] = 1 ; RS = RS + OH(PROF)
    if EL and CAPD:     LC(class) = LC(class) + L
    if EL and not CAPD: BK(class) = BK(class) + min(st.DEF, L x 256)
-   if CLASS == 2 and EL and not OPEN[ONU] and not RSV[ONU]:
-     RSV[ONU] = 1 ; RN = RN + OH(PROF)
 
-``EL`` marks an allocation that may be served in this frame, ``CR`` one that is
-credited with a quantum in this frame, and ``CAPD`` one that is predicted
-capped. ``OPEN`` is read after the allocation's own pass 2 grant. ``W`` is the
-weight of the credited allocations predicted uncapped, ``LC`` the limits of the
-eligible allocations predicted capped, ``BK`` the credit already banked by the
-eligible allocations predicted uncapped (in 1/256 word), ``NSH`` the number of
-sharing allocations with a limit, and ``RN`` the overhead of the bursts that
-pass 3 may open.
+``HX(i)`` is the home phase of index ``i`` (section "Service period"), ``PH``
+its phase and ``K`` the mask of the ``E`` bits that count. ``EL`` marks an
+allocation that may be served in this frame, ``CR`` one that is credited with
+a quantum in this frame, and ``CAPD`` one that is predicted capped. ``PR`` is
+the credit that the allocation would receive with the last quantum and
+``CLM`` its claim, which is the credit for an allocation predicted uncapped
+and the limit for one predicted capped. ``OPEN`` is read after the
+allocation's own pass 2 grant. ``W`` is the weight of the credited
+allocations predicted uncapped, ``LC`` the limits of the eligible allocations
+predicted capped, ``BK`` the signed credit already banked by the eligible
+allocations predicted uncapped (in 1/256 word), ``NSH`` the number of sharing
+allocations with a limit and ``G(class, j)`` the claim of phase group ``j``
+(section "Phase balancing"). ``ML`` starts the pass at ``AN`` and ``AB`` of
+``st``. ``PO2`` is the phase offset that pass 4 writes. A moved allocation
+keeps its deficit, is served in this frame by its old phase and counts in its
+new group.
 
-The first entry in visiting order with ``cut`` set becomes the new ``R2``. When
-no entry is cut, the new ``R2`` is ``(R2 + 1) mod 1024``.
+Every ONU with a sharing allocation that has a limit reserves one overhead,
+whether the allocation is due or not, unless the ONU already has a burst. The
+words that a frame leaves for sharing are therefore the same in every frame
+of the service period, whichever phase group is due, and a reserved overhead
+that no burst uses is left unused.
+
+The first entry in visiting order with ``cut`` set becomes the new ``R2``.
+When no entry is cut, the new ``R2`` is ``(R2 + 1) mod 1024``.
 
 After pass 2 the new service period exponent is the smallest ``e`` from 0 to 6
 with ``2 x NSH <= max(GL, 0) x 2^e``, or 6 when there is none.
@@ -242,28 +322,28 @@ with ``2 x NSH <= max(GL, 0) x 2^e``, or 6 when there is none.
 Quanta
 ------
 
-The quantum of a class is a 16.8 share per weight unit, computed by an
-iterative restoring divider.
+The quantum of a class is a 16.16 share per weight unit, that is an integer
+in units of 1/65,536 word, computed by an iterative restoring divider.
 
 .. code-block:: text
 
-   SC  = max(CL - RSVD - LC(class), 0)
+   SC  = max(CL - RS - LC(class), 0)
    if W(class) == 0: Qn = 0 ; Mn = 0
    else:
-     N  = max(SC x 256 + Mprev - BK(class), 0)
+     N  = min(max(SC x 65536 - BK(class) x 256 + Mprev, 0), 2^32 - 1)
      Qn = floor(N / W(class))
      Mn = N - Qn x W(class)
 
-For the non-assured class ``CL`` is taken after pass 2, ``RSVD`` is ``RN`` and
-``Mprev`` is ``MN``. For the best-effort class ``CL`` is taken after pass 3,
-``RSVD`` is ``RB`` and ``Mprev`` is ``MB``. ``Qn`` and ``Mn`` become the new
-``QN`` and ``MN`` (or ``QB`` and ``MB``). Because the remainder is carried into
-the next frame's division, rounding the quantum down to 1/256 word loses no
-share over time, even when the class weight far exceeds its words. Because the
-banked credit is taken off first, the credit that the eligible allocations can
-claim in a frame exceeds the class words by less than ``Mprev / 256`` words.
-CAPACITY is at most 38,880, so ``N`` is below 2^24, ``Qn`` fits 24 bits and
-``Mn`` is below ``W`` and fits 18 bits.
+For the non-assured class ``CL`` and ``RS`` are taken after pass 2 and
+``Mprev`` is ``MN``. For the best-effort class they are taken after pass 3 and
+``Mprev`` is ``MB``. ``Qn`` and ``Mn`` become the new ``QN`` and ``MN`` (or
+``QB`` and ``MB``). ``SC`` is the share of the class in the frame, in words.
+The banked credit of the eligible allocations, fractions and debts included,
+is taken off first, so after the pass has credited them the eligible
+allocations hold ``SC`` words of credit to within ``n / 128`` words, where
+``n`` is their number. The remainder ``Mn`` is below ``W`` and so below one
+word for every 256 weight units. It is carried into the next frame's
+division.
 
 Whatever the non-assured pass leaves is shared by the best-effort pass.
 
@@ -271,88 +351,157 @@ Passes 3 and 4
 --------------
 
 Pass 3 visits from ``R3`` and shares ``QN`` (the new one) among class 2. Pass 4
-visits from ``R4`` and shares ``QB`` among class 3. For each valid entry of the
-pass's class with ``WT`` not zero:
+visits from ``R4`` and shares ``QB`` among class 3. Each pass keeps a signed
+rounding carry ``C``, which starts at 0, and the share words left ``SL``,
+which start at the pass's ``SC``. For each valid entry of the pass's class
+with ``WT`` not zero:
 
 .. code-block:: text
 
-   D1  = min(st.DEF + (WT x Q if CR else 0), 16777215)
-   w   = 0 if not EL else (L if CAPD else min(floor(D1 / 256), L))
+   CRD = floor(WT x Q / 256) if CR else 0
+   D1  = clamp(st.DEF + CRD, -2^23, 2^23 - 1)
+   T   = C + D1
+   RR  = floor((T + 128) / 256)
+   if not EL:   w = 0
+   else if CAPD: w = L
+   else:        w = min(max(RR, 0), L, SL)
    g   = guard(w)
-   if g == L: D2 = D1 mod 256
-   else:      D2 = max(D1 - 256 x g, 0)
+   TR  = EL and not CAPD and SL < min(max(RR, 0), L)
+   if EL and not CAPD: SL = SL - g
+   if EL and not CAPD and g == RR:
+     C = T - 256 x g ; D2 = D1 - 256 x g
+   else if g == L:
+     D2 = min(D1 - 256 x g, 0)
+   else:
+     D2 = D1 - 256 x g
    OWED2 = EL and cut
    EXG = EXG + g
 
-The deficit grows by ``WT x Q`` in each frame in which the allocation is
-credited, and saturates at 16,777,215 (65,535 255/256 words). The grant is
-``floor(D1)`` words at most. When the grant equals the limit, because the
-demand or the maximum rate limited it or because the allocation has no demand,
-the deficit is cut back to its fractional part, so idle allocations bank no
-credit. Credit that a capacity or count limit withheld is kept up to the
-saturation bound, and the allocation is owed service in the next frame.
+``floor`` rounds towards minus infinity, also for negative values. The deficit
+grows by ``CRD`` in each frame in which the allocation is credited and
+saturates at 2^23 - 1 (32,767 255/256 words). An eligible allocation
+predicted uncapped is granted its deficit rounded to the nearest word, with
+the carry of the allocations visited before it in the pass. Whenever the
+grant is exactly that rounded value, the carry takes the part that was not
+granted, which is always from -128 to 127, and the deficit keeps its own part,
+which is above -256 and below 256. The rounding errors of one pass therefore
+never add up, and the words granted by the pass equal the credit it
+distributes to within half a word. A grant limited by ``L`` drops the rest of
+the credit, so idle allocations bank no credit, but a debt below one word is
+kept. A grant cut by the share words left (``TR``) or by a capacity or count
+limit keeps its credit up to the saturation bound. Only a cut by a capacity or
+count limit makes the allocation owed, so it is served in the next frame;
+an allocation cut by ``SL`` waits for its next due frame.
 
-In pass 3 each class 3 entry with ``EL`` set and ``WT`` not zero whose ONU has
-neither ``OPEN`` nor ``RSV`` set sets ``RSV`` and adds ``OH(PROF)`` to ``RB``,
-the overhead of the bursts that pass 4 may open.
+A class 2 allocation that is eligible and predicted capped takes its limit
+from ``LC``, which the quantum has already set aside, and leaves ``SL``
+alone.
 
-The first entry in visiting order with ``EL`` and ``cut`` set becomes the new
-``R3`` (``R4``), otherwise the index is advanced by one as in pass 2.
+The first entry in visiting order with ``EL`` set and ``cut`` or ``TR`` set
+becomes the new ``R3`` (``R4``), otherwise the index is advanced by one as in
+pass 2.
 
 Service period
 --------------
 
 At the grant limit not every sharing allocation can be served in every frame.
 A sharing allocation is therefore due once per service period ``P = 2^E``, in
-the frames whose low ``E`` bits equal the low ``E`` bits of its phase ``H``.
-The phase is the low seven bits of the index with index bits 9, 8 and 7
-added (exclusive or) into bits 0, 1 and 2. Each block of 128 consecutive
-indices then spreads over the phase groups in a different order, so a table
-whose weights follow the index, either in its low bits (weights repeating
-every few entries) or in its high bits (weights set per range of entries),
-gives phase groups of equal weight. Index bits that a reduced build does not
-have are zero. Only the
-due allocations are credited, and the words of the class are shared among them
-by weight. ``E`` is chosen from the last used map so that the sharing
-allocations with a limit, divided by ``P``, take at most half of the
-descriptors that passes 1 and 2 left. The other half absorbs uneven phase
-groups and allocations that are owed. An allocation that a capacity or count
-limit cut is owed and is served in the next frame whether due or not, the
-resume index puts it first in the visiting order, and its banked credit is
-taken off the class words before the quantum is formed.
+the frames whose low ``E`` bits equal the low ``E`` bits of its phase ``PH``.
+Only the due allocations are credited, and the share of the class in the
+frame is divided among them by weight, so an allocation's credit per period
+depends on the weight of the phase group that shares its frames. ``E`` is
+chosen from the last used map so that the sharing allocations with a limit,
+divided by ``P``, take at most half of the descriptors that passes 1 and 2
+left. The other half absorbs uneven phase groups and allocations that are
+owed. An allocation that a capacity or count limit cut is owed and is served
+in the next frame whether due or not, the resume index puts it first in the
+visiting order, and its banked credit is taken off the class words before the
+quantum is formed.
 
-When the phase groups have equal weight sums, every saturated allocation is
-served on each of its due frames and nothing is cut. Over any 64 frames it is
-then served exactly ``64 / P`` times and receives its weighted share of the
-class words to within one word, the fraction carried in its deficit. The
-testbench measures this with 1,024 saturated best-effort allocations, weights
-10 and 1, at the grant limit.
+The phase of allocation ``i`` is ``PH = HX(i) xor PO``. The home phase
+``HX(i)`` is the low six bits of ``i[6:0] xor {0000, i[7], i[8], i[9]}``, that
+is the low seven index bits with index bits 9, 8 and 7 added (exclusive or)
+into bits 0, 1 and 2, of which bit 6 is dropped. Index bits that a reduced
+build does not have are zero. The phase offset ``PO`` is zero after reset, so
+every allocation starts in its home phase, which gives phase groups of equal
+size and spreads tables whose weights follow the index evenly.
+
+With saturated demand, the words granted to a class in a frame lie between
+``SC - ceil((n + 64) / 128)`` and ``SC``, where ``n`` is the number of
+eligible allocations of the class. Saturated means here that every sharing
+allocation of the class has a limit above its credit, so that none is
+predicted capped, and that no count limit cuts. Neither the fractions of the
+deficits nor the carried remainder hold back any word, because a deficit
+fraction is granted as soon as the rounding carry makes it a word and the
+remainder is below one word per 256 weight units. With 200 eligible
+allocations, for example, every frame grants at least ``SC - 3`` words.
+
+Phase balancing
+---------------
+
+A phase group is the set of sharing allocations of one class with equal low
+``E`` bits of the phase. When the groups of a class carry unequal claims, each
+group's members receive a share that is off by the ratio of their group's
+claim to the mean. The engine therefore balances the groups of each class by
+their claim, which is their weight times the quantum for allocations that
+share and their limit for allocations predicted capped. Idle allocations and
+allocations with no limit claim nothing.
+
+Pass 2 adds every claim into the claim ``G(class, j)`` of the allocation's
+group ``j`` after any move, so ``G`` measures the groups as the next job will
+find them. After pass 2 the engine finds, for each class, among the groups
+``j`` from 0 to ``P - 1`` of the job's own ``E``:
+
+.. code-block:: text
+
+   s    = the lowest j with the largest G(class, j)
+   d    = the lowest j with the smallest G(class, j)
+   DIFF = G(class, s) - G(class, d)
+   T    = floor(G(class, s) / 4096)
+   AMT  = floor((DIFF - T) / 2) if DIFF > T else 0
+
+The new port state takes ``s``, ``d`` and ``AMT`` as ``SN``, ``DN`` and
+``AN`` (``SB``, ``DB`` and ``AB`` for the best-effort class), and ``ME``
+takes the job's ``E``. The next job moves allocations of group ``s`` with a
+positive claim to group ``d``, in its pass 2 visiting order, as long as the
+claim fits in what is left of ``AMT``. It moves nothing when its ``E``
+differs from ``ME``, because the groups of another period are different sets.
+A move is written in ``PO`` of the pending copy, so a discarded map moves no
+allocation.
+
+Each move takes from the heaviest group at most half of its lead over the
+lightest, so it lowers the spread of the group claims. With a static table
+and saturated demand the claims are the weights scaled by one quantum, every
+move lowers the sum of the squared group weights, and the moves stop after a
+finite number of jobs. The groups then stay as they are and service is
+strictly periodic. The threshold ``T`` keeps the rounding of the quantum from
+one job to the next from moving an allocation back and forth when allocations
+predicted capped are mixed in. When the moves have stopped, no group claims
+more than the lightest by ``T`` plus twice the smallest claim of the
+heaviest group.
+
+An allocation that moves is credited once more or once less than its period
+would give in a window that contains the move, because the gap between its
+last due frame in the old group and its first in the new one lies between 1
+and ``2P - 1`` frames. That is the cost of a move while the table settles, and
+the reason why no phase may move once it has.
 
 The scheme can still miss the share in these cases:
 
-* The phase groups (equal phase bits) have unequal weight sums, as happens
-  with weights that vary at random from entry to entry. Each
-  group shares the words of its own frames, so an allocation in a light group
-  receives more than its share and one in a heavy group less.
 * The burst limit binds. ``E`` is sized on descriptors only, so allocations of
   many ONUs can still be cut by ``BL``, and a cut allocation is served late.
-* ``E`` changes, or the table changes. Allocations whose phase moves can wait
-  up to the old plus the new period, and owed allocations are served late
-  until the backlog has drained.
+* ``E`` changes, or the table or the demand changes so that allocations move.
+  An allocation whose phase moves can wait up to the old plus the new period,
+  and owed allocations are served late until the backlog has drained.
 * Fewer than 32 descriptors are left after pass 2, so even ``P = 64`` does not
   fit.
-* The carried remainder lets the credit exceed the class words by less than
-  ``W / 256`` words, and the last allocation visited is then cut by that much.
 * The demand changes faster than one frame of quantum prediction. An
   allocation wrongly predicted capped or uncapped takes more or less than its
   share until the next frame corrects the quantum.
-
-Taking the banked credit off before the division keeps the service regular,
-but the credit fractions of the eligible allocations (less than one word each)
-and the carried remainder stay reserved and are not granted in the frame. With
-many allocations and few words, such as 400 allocations of weight 255 sharing
-390 words, this leaves about half of the class words unused, although every
-allocation is still served and equal weights still receive equal words.
+* A measurement window of a few periods meets the deficits at both of its
+  ends. Every deficit lies between -1 and +1 word, so an allocation's words
+  over any window differ from its credit by less than two words, which is
+  more than 0.5% of a share below 400 words.
 
 New state
 ---------
@@ -369,10 +518,12 @@ Field         Value
 ``AGE``       0 when the entry is invalid, traffic-monitored or sends a record,
               otherwise ``min(st.AGE + 1, 255)``
 ``OWED``      ``OWED2`` of the entry's sharing pass, otherwise 0
+``PO``        ``PO2`` of pass 2
 ============  ==========================================================
 
-The new port state is ``R2``, ``R3``, ``R4`` and ``E`` as found above, and the
-quanta and remainders of both classes.
+The new port state is ``R2``, ``R3``, ``R4`` and ``E`` as found above, the
+quanta and remainders of both classes, and the balance fields of both
+classes.
 
 Integer widths
 --------------
@@ -383,18 +534,24 @@ Every value is held wide enough that no rule above overflows.
 Value                           Bits   Note
 ==============================  =====  ==================================
 ``CL``                          28     signed
-``GL``, ``BL``                  16     signed
+``GL``, ``BL``, ``AD``          16     signed
+``AL``                          26
+``RS``                          17
 ``DM``, ``DL``, ``AW``, ``L``   16
 ``XR``                          16
 ``ACC``, ``ACC0 + EXG``         19
 ``W``                           18
 ``LC``                          26
-``BK``                          34
-``RN``, ``RB``                  17
+``BK``                          35     signed
 ``NSH``                         11
-``WT x Q``                      32
-``N``, ``Qn``                   24
-``D1``, ``D2``                  24
+``WT x Q``                      40
+``PR``, ``CRD``                 32
+``CLM``                         24
+``G``                           30
+``N``, ``Qn``                   32
+``D1``, ``D2``                  24     signed
+``C``                           9      signed
+``SL``                          16
 ==============================  =====  ==================================
 
 Grant records
@@ -470,6 +627,13 @@ Job interface
    * - asg_init_done
      - out
      - high once the state tables have been cleared after reset
+   * - fs
+     - in
+     - the ``frame_start`` strobe of each port, as sampled at the block's
+       pins, which latches the port's copy of the ONU enables
+   * - csr_onu_en
+     - in
+     - the ONU enable vector of every port from lr_csr
 
 asg_pass is LR_PASS_1 from the cycle after job_start through the cycle of
 asg_pass1_done, so that lr_arb grants no other access to the port's
@@ -492,7 +656,10 @@ that no RAM is read and written in the same pass: pass 1 writes X, pass 2 reads
 X and writes Y, pass 3 reads Y and writes X, and pass 4 reads X and writes the
 state table. Pass 1 reads the state table. The weight times quantum product is
 a two-stage multiply, the divider produces one quotient bit per cycle, and the
-guard is the only loop that closes within one cycle.
+guard, the rounding carry and the move budget are the only loops that close
+within one cycle. The group claims ``G`` of both classes are 128 flop
+accumulators, and the engine scans them for the heaviest and lightest group
+while pass 3 runs, one group per cycle.
 
 A map job with both divisions takes 4,187 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl

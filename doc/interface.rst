@@ -301,9 +301,11 @@ states.
 
 1. The job started by FS(n) sees the committed configuration in force at
    FS(n), a flip at FS(n) included, every status record accepted before
-   FS(n), the grants of every map used for a frame up to n, and every
-   quiet-window and PLOAM request written before FS(n). The job does not
-   see the ONU enables, which act at emission (rule 4).
+   FS(n), the grants of every map used for a frame up to n, every
+   quiet-window and PLOAM request written before FS(n), and the ONU
+   enables written before FS(n). A map job grants nothing to the
+   allocations of an ONU that is disabled in that vector, so their words
+   go to the enabled ONUs. A fallback-build job does not use the enables.
 2. The grants of the map used for frame n+1 take effect at CO(n), ahead of
    any status record accepted at or after CO(n). An allocation record
    tagged with frame f reports the queue after its burst of frame f. Let v
@@ -694,9 +696,14 @@ or resource, with the outcome or the statement that the order is free.
        (Commit). Each commit still flips at a boundary of its own port.
    * - Report and aging sweep on one allocation
      - The sweep changes no result, so the order is free (Reports).
-   * - ONU disabled or enabled while a map is built
-     - The job ignores the enables. The enables in force when emission
-       starts decide which descriptors are sent (rule 4).
+   * - ONU disabled or enabled after FS(n), while M(n+1) is built
+     - The job of FS(n) uses the enables written before FS(n) (rule 1),
+       so the change first decides the grants of M(n+2). The enables in
+       force when emission starts still decide which descriptors of
+       M(n+1) are sent (rule 4).
+   * - ONU enable write completing at the edge that samples FS(n)
+     - The write counts as after FS(n). The job of FS(n) does not see it
+       and the next job does.
    * - ONU disabled or enabled while a map is emitted
      - The vector latched when emission started applies to the whole map
        and its replay. The change applies from the next map.
