@@ -367,31 +367,28 @@ with ``WT`` not zero:
    else:        w = min(max(RR, 0), L, SL)
    g   = guard(w)
    TR  = EL and not CAPD and SL < min(max(RR, 0), L)
-   if EL and not CAPD: SL = SL - g
-   if EL and not CAPD and g == RR:
-     C = T - 256 x g ; D2 = D1 - 256 x g
-   else if g == L:
-     D2 = min(D1 - 256 x g, 0)
-   else:
-     D2 = D1 - 256 x g
+   if EL and not CAPD:
+     SL = SL - g
+     C  = T - 256 x RR
+   if g == L and (not EL or CAPD or L < RR): D2 = 0
+   else: D2 = clamp(D1 - 256 x g, -2^23, 2^23 - 1)
    OWED2 = EL and cut
    EXG = EXG + g
 
-``floor`` rounds towards minus infinity, also for negative values. The deficit
-grows by ``CRD`` in each frame in which the allocation is credited and
-saturates at 2^23 - 1 (32,767 255/256 words). An eligible allocation
-predicted uncapped is granted its deficit rounded to the nearest word, with
-the carry of the allocations visited before it in the pass. Whenever the
-grant is exactly that rounded value, the carry takes the part that was not
-granted, which is always from -128 to 127, and the deficit keeps its own part,
-which is above -256 and below 256. The rounding errors of one pass therefore
-never add up, and the words granted by the pass equal the credit it
-distributes to within half a word. A grant limited by ``L`` drops the rest of
-the credit, so idle allocations bank no credit, but a debt below one word is
-kept. A grant cut by the share words left (``TR``) or by a capacity or count
-limit keeps its credit up to the saturation bound. Only a cut by a capacity or
-count limit makes the allocation owed, so it is served in the next frame;
-an allocation cut by ``SL`` waits for its next due frame.
+``floor`` rounds towards minus infinity, also for negative values, so the
+carry ``C`` always lies from -128 to 127. The deficit grows by ``CRD`` in each
+frame in which the allocation is credited and saturates at 2^23 - 1 (32,767
+255/256 words). An eligible allocation predicted uncapped is granted its
+deficit plus the carry of the allocations visited before it, rounded to the
+nearest word. When it takes exactly that, its deficit keeps the difference of
+the carry after and before it, which lies above -256 and below 256. The
+rounding errors of one pass therefore never add up, and the words granted by
+the pass equal the credit it distributes to within half a word. A grant
+limited by ``L`` ends the allocation's credit and debt, so idle allocations
+bank nothing. A grant cut by the share words left (``TR``) or by a capacity or
+count limit keeps its credit up to the saturation bound. Only a cut by a
+capacity or count limit makes the allocation owed, so it is served in the
+next frame. An allocation cut by ``SL`` waits for its next due frame.
 
 A class 2 allocation that is eligible and predicted capped takes its limit
 from ``LC``, which the quantum has already set aside, and leaves ``SL``
