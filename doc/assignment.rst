@@ -95,7 +95,7 @@ Port state   Bits   Meaning
 ============  =====  =========================================================
 Entry state   Bits   Meaning
 ============  =====  =========================================================
-``DEF``       24     deficit, signed 16.8 in two's complement
+``DEF``       25     deficit, signed 16.8 in two's complement
 ``ACC``       19     excess words granted in the DBA cycle ``TAG``
 ``TAG``       4      DBA cycle tag of ``ACC``
 ``AGE``       8      frames since the last grant with the report-request flag
@@ -359,7 +359,7 @@ with ``WT`` not zero:
 .. code-block:: text
 
    CRD = floor(WT x Q / 256) if CR else 0
-   D1  = clamp(st.DEF + CRD, -2^23, 2^23 - 1)
+   D1  = clamp(st.DEF + CRD, -2^24, 2^24 - 1)
    T   = C + D1
    RR  = floor((T + 128) / 256)
    if not EL:   w = 0
@@ -371,13 +371,13 @@ with ``WT`` not zero:
      SL = SL - g
      C  = T - 256 x RR
    if g == L and (not EL or CAPD or L < RR): D2 = 0
-   else: D2 = clamp(D1 - 256 x g, -2^23, 2^23 - 1)
+   else: D2 = clamp(D1 - 256 x g, -2^24, 2^24 - 1)
    OWED2 = EL and cut
    EXG = EXG + g
 
 ``floor`` rounds towards minus infinity, also for negative values, so the
 carry ``C`` always lies from -128 to 127. The deficit grows by ``CRD`` in each
-frame in which the allocation is credited and saturates at 2^23 - 1 (32,767
+frame in which the allocation is credited and saturates at 2^24 - 1 (65,535
 255/256 words). An eligible allocation predicted uncapped is granted its
 deficit plus the carry of the allocations visited before it, rounded to the
 nearest word. When it takes exactly that, its deficit keeps the difference of
@@ -539,14 +539,14 @@ Value                           Bits   Note
 ``ACC``, ``ACC0 + EXG``         19
 ``W``                           18
 ``LC``                          26
-``BK``                          35     signed
+``BK``                          36     signed
 ``NSH``                         11
 ``WT x Q``                      40
 ``PR``, ``CRD``                 32
 ``CLM``                         24
 ``G``                           30
 ``N``, ``Qn``                   32
-``D1``, ``D2``                  24     signed
+``D1``, ``D2``                  25     signed
 ``C``                           9      signed
 ``SL``                          16
 ==============================  =====  ==================================

@@ -12,6 +12,7 @@ rtl/rpt/lr_rpt_fifo.v
 rtl/rpt/lr_rpt_rmw.v
 rtl/rpt/lr_rpt_update.v
 rtl/asg/lr_asg_div.v
+rtl/asg/lr_asg_bal.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v

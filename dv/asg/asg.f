@@ -3,6 +3,7 @@
 +incdir+dv/model
 rtl/common/lr_spram.v
 rtl/asg/lr_asg_div.v
+rtl/asg/lr_asg_bal.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 dv/asg/lr_asg_tb_model.sv

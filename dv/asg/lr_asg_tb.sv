@@ -30,6 +30,8 @@ module lr_asg_tb;
   logic [NPORT-1:0] map_co_used = '0;
   logic bpl_hold = 1'b0;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  logic [NPORT-1:0] fs = '0;
+  logic [NPORT*NONU-1:0] onu_en = '1;
 
   wire asg_init_done;
   wire asg_busy;
@@ -140,6 +142,8 @@ module lr_asg_tb;
       .csr_pcfg(csr_pcfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
+      .fs(fs),
+      .csr_onu_en(onu_en),
       .bpl_busy(bpl_busy),
       .asg_plan_start(asg_plan_start),
       .asg_plan_port(asg_plan_port),
@@ -263,13 +267,59 @@ module lr_asg_tb;
   // ---------------------------------------------------------------------
 
   reg model_apply[0:NPORT-1];
+  integer dump_fd = 0;
 
   task automatic model_reset;
     begin
+      if (dump_fd != 0) $fdisplay(dump_fd, "reset");
       model0.ma_reset_state;
       model1.ma_reset_state;
       model_apply[0] = 1'b0;
       model_apply[1] = 1'b0;
+    end
+  endtask
+
+  // job inputs and records written for an offline check, with +dump=file
+
+  task automatic dump_job(input integer port, input integer kind, input integer bank,
+                          input integer frame, input integer tag);
+    integer i;
+    integer k;
+    reg [LR_CFG_W-1:0] entry;
+    reg [LR_PCFG_W-1:0] pcfg;
+    begin
+      pcfg = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
+      $fdisplay(dump_fd, "job %0d %0d %0d %0d %0d %0d", port, kind, bank, frame, tag,
+                model_apply[port]);
+      $fwrite(dump_fd, "port %0d %0d", pcfg[LR_PCFG_CAP_LSB+:16], pcfg[LR_PCFG_DBA_LSB+:4]);
+      for (k = 0; k < 4; k = k + 1) begin
+        $fwrite(
+            dump_fd, " %0d",
+            pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] + pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] + pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]);
+      end
+      for (k = 0; k < 8; k = k + 1) $fwrite(dump_fd, " %0d", pcfg[LR_PCFG_CLUSTER_LSB+k*16+:16]);
+      $fdisplay(dump_fd, "");
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        entry = cfg_mem[(port*2+bank)*NALLOC+i];
+        if (entry[LR_CFG_VALID])
+          $fdisplay(
+              dump_fd,
+              "e %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              i,
+              entry[LR_CFG_CLASS_LSB+:2],
+              entry[LR_CFG_TM],
+              entry[LR_CFG_ONU_LSB+:8],
+              entry[LR_CFG_PROF_LSB+:2],
+              entry[LR_CFG_SPREAD_LSB+:2],
+              entry[LR_CFG_WEIGHT_LSB+:8],
+              entry[LR_CFG_POLL_LSB+:8],
+              entry[LR_CFG_FIXED_LSB+:16],
+              entry[LR_CFG_ASSURED_LSB+:16],
+              entry[LR_CFG_MAX_LSB+:16],
+              entry[LR_CFG_TM] ? tme_mem[port*NALLOC+i] : rpt_mem[port*NALLOC+i],
+              onu_en[port*NONU+entry[LR_CFG_ONU_LSB+:8]]
+          );
+      end
     end
   endtask
 
@@ -279,6 +329,7 @@ module lr_asg_tb;
     reg [LR_CFG_W-1:0] entry;
     integer demand;
     begin
+      if (dump_fd != 0) dump_job(port, kind, bank, frame, tag);
       for (i = 0; i < NALLOC; i = i + 1) begin
         entry  = cfg_mem[(port*2+bank)*NALLOC+i];
         demand = entry[LR_CFG_TM] ? tme_mem[port*NALLOC+i] : rpt_mem[port*NALLOC+i];
@@ -334,6 +385,9 @@ module lr_asg_tb;
     integer ends;
     begin
       @(negedge clk);
+      fs[port] = 1'b1;
+      @(negedge clk);
+      fs = '0;
       job_start = 1'b1;
       job_port = port[LR_PORT_W-1:0];
       job_kind = kind[0];
@@ -413,7 +467,30 @@ module lr_asg_tb;
   task automatic check_model_body;
     integer k;
     integer bad;
+    reg [62:0] word;
+    reg signed [24:0] deficit;
     begin
+      if (dump_fd != 0) begin
+        for (k = 0; k < got_n; k = k + 1)
+        $fdisplay(
+            dump_fd,
+            "r %0d %0d %0d %0d %0d %0d %0d",
+            got[k][LR_GR_ALLOC_LSB+:10],
+            got[k][LR_GR_ONU_LSB+:8],
+            got[k][LR_GR_PROF_LSB+:2],
+            got[k][LR_GR_SIZE_LSB+:16],
+            got[k][LR_GR_ANCHOR_LSB+:16],
+            got[k][LR_GR_SPREAD_LSB+:2],
+            got[k][LR_GR_RREQ]
+        );
+        for (k = 0; k < NALLOC; k = k + 1) begin
+          word = dut_state[req_port*NALLOC+k];
+          deficit = word[24:0];
+          $fdisplay(dump_fd, "s %0d %0d %0d %0d %0d %0d %0d", k, deficit, word[43:25], word[47:44],
+                    word[55:48], word[56], word[62:57]);
+        end
+        $fdisplay(dump_fd, "end %s", req_what);
+      end
       bad = 0;
       tb_check(got_n == expect_n, $sformatf("%0s: %0d records, model %0d", req_what, got_n, expect_n
                ));
@@ -573,40 +650,40 @@ module lr_asg_tb;
   endtask
 
   // entry state of the design, pending copy, as written by pass 4
-  reg [55:0] dut_state[0:NPORT*NALLOC-1];
+  reg [62:0] dut_state[0:NPORT*NALLOC-1];
   always @(posedge clk) begin
-    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[111:56];
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
   end
 
-  function automatic [23:0] dut_def(input integer port, input integer index);
-    reg [55:0] word;
+  function automatic [24:0] dut_def(input integer port, input integer index);
+    reg [62:0] word;
     begin
       word = dut_state[port*NALLOC+index];
-      dut_def = word[23:0];
+      dut_def = word[24:0];
     end
   endfunction
 
   function automatic [18:0] dut_acc(input integer port, input integer index);
-    reg [55:0] word;
+    reg [62:0] word;
     begin
       word = dut_state[port*NALLOC+index];
-      dut_acc = word[42:24];
+      dut_acc = word[43:25];
     end
   endfunction
 
   function automatic [7:0] dut_age(input integer port, input integer index);
-    reg [55:0] word;
+    reg [62:0] word;
     begin
       word = dut_state[port*NALLOC+index];
-      dut_age = word[54:47];
+      dut_age = word[55:48];
     end
   endfunction
 
   function automatic dut_owed(input integer port, input integer index);
-    reg [55:0] word;
+    reg [62:0] word;
     begin
       word = dut_state[port*NALLOC+index];
-      dut_owed = word[55];
+      dut_owed = word[56];
     end
   endfunction
 
@@ -643,18 +720,18 @@ module lr_asg_tb;
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 2, 220, 0);
+      hand_add(0, 0, 3, 600, 0);
       used_job(0, 0, 1, 1, 1, "basic job 1");
-      tb_check(dut_def(0, 2) == 64, "basic: deficit of entry 2 after job 1");
-      tb_check(dut_def(0, 3) == 192, "basic: deficit of entry 3 after job 1");
-      tb_check(dut_acc(0, 3) == 603, "basic: excess words of entry 3 after job 1");
+      tb_check(dut_def(0, 2) == 0, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_def(0, 3) == 0, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_acc(0, 3) == 600, "basic: excess words of entry 3 after job 1");
 
       // job 2, its map is discarded
       hand_clear;
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 2, 220, 0);
+      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
       model_job(0, LR_JOB_MAP, 0, 2, 2);
       run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
@@ -667,8 +744,8 @@ module lr_asg_tb;
 
       // job 4 continues from job 3
       hand_clear;
-      hand_add(0, 0, 2, 221, 0);
-      hand_add(0, 0, 3, 603, 0);
+      hand_add(0, 0, 2, 220, 0);
+      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
       used_job(0, 0, 4, 4, 1, "basic job 4");
@@ -776,11 +853,11 @@ module lr_asg_tb;
       hand_clear;
       for (i = 0; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
       for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 140, 0);
+      hand_add(0, 0, 601, 141, 0);
       used_job(0, 0, 1, 1, 1, "saturate job 1");
       tb_check(dut_def(0, 600) == 9193770, "saturate: credit after job 1");
       tb_check(dut_owed(0, 600) == 1'b1, "saturate: owed after job 1");
-      tb_check(dut_def(0, 601) == 214, "saturate: fraction of the served allocation");
+      tb_check($signed(dut_def(0, 601)) == -42, "saturate: rounding debt of the served allocation");
       hand_clear;
       for (i = 1; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
       for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
@@ -802,21 +879,25 @@ module lr_asg_tb;
       hand_add(0, 1, 600, 100, 0);
       hand_add(0, 1, 601, 38760, 0);
       used_job(0, 1, 4, 4, 1, "saturate job 4");
-      tb_check(dut_def(0, 600) == 255, "saturate: deficit cut back to its fraction");
+      tb_check(dut_def(0, 600) == 0, "saturate: deficit cleared by the limited grant");
       tb_check(dut_owed(0, 600) == 1'b0, "saturate: no longer owed");
     end
   endtask
 
   // 400 allocations of weight 255 share 390 words: the quantum is below
-  // 1/256 word per weight unit and only the carried remainder serves them.
+  // one word per allocation, so only exact rounding serves them all. Every
+  // frame must grant at least SC - ceil((n + 64) / 128) words, with at most
+  // n = 400 eligible allocations and SC = 390.
   task automatic test_remainder;
     integer i;
     integer f;
     integer k;
-    integer total [0:399];
+    integer total[0:399];
     integer least;
     integer most;
     integer sum;
+    integer frame_words;
+    integer frame_least;
     begin
       $display("remainder: 400 allocations of weight 255 share 390 words");
       set_port(0, 0, 390, 1);
@@ -825,15 +906,21 @@ module lr_asg_tb;
         rpt_mem[i] = 1000;
         total[i]   = 0;
       end
+      frame_least = 390;
       for (f = 1; f <= 40; f = f + 1) begin
-        hand_clear;
-        if (f == 2) for (i = 2; i <= 390; i = i + 2) hand_add(0, 0, i, 2, 0);
-        used_job(0, 0, f, f, (f <= 2) ? 1 : 0, $sformatf("remainder frame %0d", f));
+        used_job(0, 0, f, f, 0, $sformatf("remainder frame %0d", f));
+        frame_words = 0;
         for (k = 0; k < got_n; k = k + 1) begin
           i = got[k][LR_GR_ALLOC_LSB+:10];
           total[i] = total[i] + got[k][LR_GR_SIZE_LSB+:16];
+          frame_words = frame_words + got[k][LR_GR_SIZE_LSB+:16];
         end
+        if (frame_words < frame_least) frame_least = frame_words;
+        tb_check(frame_words >= 386 && frame_words <= 390, $sformatf(
+                 "remainder: frame %0d grants %0d words, within the rounding bound", f, frame_words
+                 ));
       end
+      $display("remainder: fewest words in a frame %0d of 390, bound 386", frame_least);
       least = total[0];
       most  = total[0];
       sum   = 0;
@@ -1216,12 +1303,14 @@ module lr_asg_tb;
   endtask
 
   reg [8*16-1:0] test_name;
+  reg [8*64-1:0] dump_name;
   integer seed;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     $display("test %0s", test_name);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
     clear_tables;
     model_reset;
     do_reset;

@@ -32,6 +32,8 @@ module lr_asg #(
     csr_pcfg,
     map_co_valid,
     map_co_used,
+    fs,
+    csr_onu_en,
     bpl_busy,
     asg_plan_start,
     asg_plan_port,
@@ -79,6 +81,10 @@ module lr_asg #(
   input wire [NPORT-1:0] map_co_valid;
   input wire [NPORT-1:0] map_co_used;
 
+  // frame starts and ONU enables
+  input wire [NPORT-1:0] fs;
+  input wire [NPORT*NONU-1:0] csr_onu_en;
+
   // grant records to lr_bpl
   input wire bpl_busy;
   output wire asg_plan_start;
@@ -98,6 +104,9 @@ module lr_asg #(
   localparam integer REM_W = LR_AS_REM_W;
   localparam integer CL_W = LR_AS_CL_W;
   localparam integer CNT_W = LR_AS_CNT_W;
+  localparam integer PW = LR_AS_PH_W;
+  localparam integer MW = LR_AS_MOVE_W;
+  localparam integer NUM_W = LR_AS_BSUM_W + 10;
   localparam [IW-1:0] LAST_INDEX = {IW{1'b1}};
 
   // sequencer states
@@ -241,6 +250,27 @@ module lr_asg #(
   wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
   wire [REM_W-1:0] cur_mn = job_cur_q[LR_PS_MN_LSB+:REM_W];
   wire [REM_W-1:0] cur_mb = job_cur_q[LR_PS_MB_LSB+:REM_W];
+  wire [2:0] cur_me = job_cur_q[LR_PS_ME_LSB+:3];
+  wire [PW-1:0] cur_sn = job_cur_q[LR_PS_SN_LSB+:PW];
+  wire [PW-1:0] cur_dn = job_cur_q[LR_PS_DN_LSB+:PW];
+  wire [MW-1:0] cur_an = job_cur_q[LR_PS_AN_LSB+:MW];
+  wire [PW-1:0] cur_sb = job_cur_q[LR_PS_SB_LSB+:PW];
+  wire [PW-1:0] cur_db = job_cur_q[LR_PS_DB_LSB+:PW];
+  wire [MW-1:0] cur_ab = job_cur_q[LR_PS_AB_LSB+:MW];
+
+  // latch the ONU enables of each port at its frame start
+  reg [NPORT*NONU-1:0] onu_en_q;
+  integer q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      onu_en_q <= {NPORT * NONU{1'b0}};
+    end else begin
+      for (q = 0; q < NPORT; q = q + 1) begin
+        if (fs[q]) onu_en_q[q*NONU+:NONU] <= csr_onu_en[q*NONU+:NONU];
+      end
+    end
+  end
+  wire [NONU-1:0] job_onu_en = onu_en_q[job_port_q*NONU+:NONU];
 
   // ---------------------------------------------------------------------
   // Pipeline and divider
@@ -255,8 +285,13 @@ module lr_asg #(
   wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
   wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
   wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
-  wire [LR_AS_RSUM_W-1:0] pipe_rsum_n;
-  wire [LR_AS_RSUM_W-1:0] pipe_rsum_b;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum;
+  wire pipe_bal_valid;
+  wire pipe_bal_best;
+  wire [PW-1:0] pipe_bal_phase;
+  wire [LR_AS_CLM_W-1:0] pipe_bal_claim;
+  wire [PW-1:0] bal_flip;
+  wire [LR_WORD_W-1:0] sl_init;
   wire [LR_AS_NSH_W-1:0] pipe_nshare;
   wire pipe_cut_found;
   wire [IW-1:0] pipe_cut_index;
@@ -292,7 +327,7 @@ module lr_asg #(
       .pipe_pass(pipe_pass),
       .pipe_kind(job_kind_q),
       .pipe_apply(job_apply_q),
-      .pipe_frame(job_frame_q[6:0]),
+      .pipe_frame(job_frame_q[PW-1:0]),
       .pipe_tag(job_tag_q),
       .pipe_period(cur_period),
       .pipe_cycle(job_cycle_q),
@@ -306,7 +341,9 @@ module lr_asg #(
       .pipe_gl_init(setup_gl),
       .pipe_bl_init(setup_bl),
       .pipe_pass_init(pass_init),
+      .pipe_sl_init(sl_init),
       .pipe_flush(abort_go),
+      .pipe_onu_en(job_onu_en),
       .p1_valid(p1_valid_q[3]),
       .p1_index(p1_index3_q),
       .p1_cfg(csr_p1_cfg),
@@ -331,11 +368,15 @@ module lr_asg #(
       .pipe_lsum_b(pipe_lsum_b),
       .pipe_bsum_n(pipe_bsum_n),
       .pipe_bsum_b(pipe_bsum_b),
-      .pipe_rsum_n(pipe_rsum_n),
-      .pipe_rsum_b(pipe_rsum_b),
+      .pipe_rsum(pipe_rsum),
       .pipe_nshare(pipe_nshare),
       .pipe_cut_found(pipe_cut_found),
-      .pipe_cut_index(pipe_cut_index)
+      .pipe_cut_index(pipe_cut_index),
+      .pipe_bal_valid(pipe_bal_valid),
+      .pipe_bal_best(pipe_bal_best),
+      .pipe_bal_phase(pipe_bal_phase),
+      .pipe_bal_claim(pipe_bal_claim),
+      .pipe_bal_flip(bal_flip)
   );
 
   wire issuing = (asg_state_q == ST_P1) || (asg_state_q == ST_P2) || (asg_state_q == ST_P3) ||
@@ -348,7 +389,7 @@ module lr_asg #(
   wire signed [CL_W+1:0] share_words = $signed(
       {pipe_cl[CL_W-1], pipe_cl[CL_W-1], pipe_cl}
   ) - $signed(
-      {{(CL_W + 2 - LR_AS_RSUM_W) {1'b0}}, best_pass ? pipe_rsum_b : pipe_rsum_n}
+      {{(CL_W + 2 - LR_AS_RSUM_W) {1'b0}}, pipe_rsum}
   ) - $signed(
       {{(CL_W + 2 - LR_AS_LSUM_W) {1'b0}}, best_pass ? pipe_lsum_b : pipe_lsum_n}
   );
@@ -361,14 +402,18 @@ module lr_asg #(
   reg [LR_AS_WSUM_W-1:0] div_den_q;
   reg [1:0] div_prep_q;
 
-  wire signed [LR_AS_BSUM_W+1:0] share_num = $signed(
-      {{(LR_AS_BSUM_W + 2 - Q_W) {1'b0}}, share_clip_q, 8'd0}
+  // numerator in 1/65,536 word, clamped to the divider width
+  wire signed [LR_AS_BSUM_W-1:0] share_banked = best_pass ? pipe_bsum_b : pipe_bsum_n;
+  wire signed [NUM_W-1:0] share_num = $signed(
+      {{(NUM_W - LR_WORD_W - 16) {1'b0}}, share_clip_q, 16'd0}
   ) + $signed(
-      {{(LR_AS_BSUM_W + 2 - REM_W) {1'b0}}, best_pass ? cur_mb : cur_mn}
+      {{(NUM_W - REM_W) {1'b0}}, best_pass ? cur_mb : cur_mn}
   ) - $signed(
-      {2'b00, best_pass ? pipe_bsum_b : pipe_bsum_n}
+      {share_banked[LR_AS_BSUM_W-1], share_banked[LR_AS_BSUM_W-1], share_banked, 8'd0}
   );
-  wire [Q_W-1:0] div_num = (share_num <= 0) ? {Q_W{1'b0}} : share_num[Q_W-1:0];
+  wire share_num_big = share_num > $signed({{(NUM_W - Q_W) {1'b0}}, {Q_W{1'b1}}});
+  wire [Q_W-1:0] div_num = (share_num <= 0) ? {Q_W{1'b0}} : share_num_big ? {Q_W{1'b1}} :
+      share_num[Q_W-1:0];
   wire [LR_AS_WSUM_W-1:0] div_den = best_pass ? pipe_wsum_b : pipe_wsum_n;
 
   always @(posedge clk) begin
@@ -380,6 +425,52 @@ module lr_asg #(
   wire div_skip = div_den_q == {LR_AS_WSUM_W{1'b0}};
   wire div_decide = ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) && (div_prep_q == 2'd1);
   wire div_start = div_decide && !div_skip;
+
+  // keep the class words of each pass as its share words
+  reg [LR_WORD_W-1:0] share_n_q;
+  reg [LR_WORD_W-1:0] share_b_q;
+  always @(posedge clk) begin
+    if (div_decide && (asg_state_q == ST_DIVN)) share_n_q <= share_clip_q;
+    if (div_decide && (asg_state_q == ST_DIVB)) share_b_q <= share_clip_q;
+  end
+  assign sl_init = (asg_state_q == ST_DIVN) ? share_n_q : share_b_q;
+
+  // balance the phase groups of both classes
+  wire bal_scan_start = (asg_state_q == ST_P2END) && drained;
+  wire bal_scan_done;
+  wire [PW-1:0] bal_new_sn;
+  wire [PW-1:0] bal_new_dn;
+  wire [MW-1:0] bal_new_an;
+  wire [PW-1:0] bal_new_sb;
+  wire [PW-1:0] bal_new_db;
+  wire [MW-1:0] bal_new_ab;
+
+  lr_asg_bal u_bal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bal_clear(job_init),
+      .bal_period(cur_period),
+      .bal_enable(cur_period == cur_me),
+      .bal_src_n(cur_sn),
+      .bal_dst_n(cur_dn),
+      .bal_amt_n(cur_an),
+      .bal_src_b(cur_sb),
+      .bal_dst_b(cur_db),
+      .bal_amt_b(cur_ab),
+      .bal_valid(pipe_bal_valid),
+      .bal_best(pipe_bal_best),
+      .bal_phase(pipe_bal_phase),
+      .bal_claim(pipe_bal_claim),
+      .bal_flip(bal_flip),
+      .bal_scan_start(bal_scan_start),
+      .bal_scan_done(bal_scan_done),
+      .bal_new_src_n(bal_new_sn),
+      .bal_new_dst_n(bal_new_dn),
+      .bal_new_amt_n(bal_new_an),
+      .bal_new_src_b(bal_new_sb),
+      .bal_new_dst_b(bal_new_db),
+      .bal_new_amt_b(bal_new_ab)
+  );
   wire div_done;
   wire div_busy;
   wire [Q_W-1:0] div_quot;
@@ -626,6 +717,13 @@ module lr_asg #(
   assign port_new[LR_PS_QB_LSB+:Q_W] = new_qb_q;
   assign port_new[LR_PS_MN_LSB+:REM_W] = new_mn_q;
   assign port_new[LR_PS_MB_LSB+:REM_W] = new_mb_q;
+  assign port_new[LR_PS_ME_LSB+:3] = cur_period;
+  assign port_new[LR_PS_SN_LSB+:PW] = bal_new_sn;
+  assign port_new[LR_PS_DN_LSB+:PW] = bal_new_dn;
+  assign port_new[LR_PS_AN_LSB+:MW] = bal_new_an;
+  assign port_new[LR_PS_SB_LSB+:PW] = bal_new_sb;
+  assign port_new[LR_PS_DB_LSB+:PW] = bal_new_db;
+  assign port_new[LR_PS_AB_LSB+:MW] = bal_new_ab;
 
   wire port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
   always @(posedge clk or negedge rst_n) begin
@@ -751,7 +849,7 @@ module lr_asg #(
 
   // The frame-start flag of the job and the port configuration fields that
   // other units own are not needed by the engine.
-  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg, start_pcfg};
+  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg, start_pcfg, bal_scan_done};
 
 
 endmodule

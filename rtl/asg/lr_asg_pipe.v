@@ -22,7 +22,9 @@ module lr_asg_pipe #(
     pipe_gl_init,
     pipe_bl_init,
     pipe_pass_init,
+    pipe_sl_init,
     pipe_flush,
+    pipe_onu_en,
     p1_valid,
     p1_index,
     p1_cfg,
@@ -47,11 +49,15 @@ module lr_asg_pipe #(
     pipe_lsum_b,
     pipe_bsum_n,
     pipe_bsum_b,
-    pipe_rsum_n,
-    pipe_rsum_b,
+    pipe_rsum,
     pipe_nshare,
     pipe_cut_found,
-    pipe_cut_index
+    pipe_cut_index,
+    pipe_bal_valid,
+    pipe_bal_best,
+    pipe_bal_phase,
+    pipe_bal_claim,
+    pipe_bal_flip
 );
 
   `include "lr_defs.vh"
@@ -66,7 +72,7 @@ module lr_asg_pipe #(
   input wire [2:0] pipe_pass;
   input wire pipe_kind;
   input wire pipe_apply;
-  input wire [6:0] pipe_frame;
+  input wire [LR_AS_PH_W-1:0] pipe_frame;
   input wire [LR_DTAG_W-1:0] pipe_tag;
   input wire [2:0] pipe_period;
   input wire [LR_DBA_W-1:0] pipe_cycle;
@@ -80,7 +86,9 @@ module lr_asg_pipe #(
   input wire [LR_AS_CNT_W-1:0] pipe_gl_init;
   input wire [LR_AS_CNT_W-1:0] pipe_bl_init;
   input wire pipe_pass_init;
+  input wire [LR_WORD_W-1:0] pipe_sl_init;
   input wire pipe_flush;
+  input wire [NONU-1:0] pipe_onu_en;
   input wire p1_valid;
   input wire [IW-1:0] p1_index;
   input wire [LR_CFG_W-1:0] p1_cfg;
@@ -105,11 +113,15 @@ module lr_asg_pipe #(
   output wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
   output wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
   output wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
-  output wire [LR_AS_RSUM_W-1:0] pipe_rsum_n;
-  output wire [LR_AS_RSUM_W-1:0] pipe_rsum_b;
+  output wire [LR_AS_RSUM_W-1:0] pipe_rsum;
   output wire [LR_AS_NSH_W-1:0] pipe_nshare;
   output wire pipe_cut_found;
   output wire [IW-1:0] pipe_cut_index;
+  output wire pipe_bal_valid;
+  output wire pipe_bal_best;
+  output wire [LR_AS_PH_W-1:0] pipe_bal_phase;
+  output wire [LR_AS_CLM_W-1:0] pipe_bal_claim;
+  input wire [LR_AS_PH_W-1:0] pipe_bal_flip;
 
   localparam integer CL_W = LR_AS_CL_W;
   localparam integer CNT_W = LR_AS_CNT_W;
@@ -117,7 +129,14 @@ module lr_asg_pipe #(
   localparam integer ACC_W = LR_AS_ACC_W;
   localparam integer Q_W = LR_AS_Q_W;
   localparam integer WD = LR_WORD_W;
+  localparam integer PW = LR_AS_PH_W;
+  localparam integer AS_W = LR_AS_ASUM_W;
+  localparam integer PROD_W = LR_WEIGHT_W + Q_W;
+  localparam integer CLM_W = LR_AS_CLM_W;
   localparam [WD-1:0] WORD_MAX = {WD{1'b1}};
+  localparam signed [DEF_W-1:0] DEF_MAX = {1'b0, {(DEF_W - 1) {1'b1}}};
+  localparam signed [DEF_W-1:0] DEF_MIN = {1'b1, {(DEF_W - 1) {1'b0}}};
+  localparam signed [DEF_W:0] ROUND_HALF = 128;
 
   // job counters and ONU flags
   reg signed [        CL_W-1:0] cl_q;
@@ -129,10 +148,15 @@ module lr_asg_pipe #(
   reg        [LR_AS_WSUM_W-1:0] wsum_b_q;
   reg        [LR_AS_LSUM_W-1:0] lsum_n_q;
   reg        [LR_AS_LSUM_W-1:0] lsum_b_q;
-  reg        [LR_AS_BSUM_W-1:0] bsum_n_q;
-  reg        [LR_AS_BSUM_W-1:0] bsum_b_q;
-  reg        [LR_AS_RSUM_W-1:0] rsum_n_q;
-  reg        [LR_AS_RSUM_W-1:0] rsum_b_q;
+  reg signed [LR_AS_BSUM_W-1:0] bsum_n_q;
+  reg signed [LR_AS_BSUM_W-1:0] bsum_b_q;
+  reg        [LR_AS_RSUM_W-1:0] rsum_q;
+  reg        [        AS_W-1:0] al_q;
+  reg signed [       CNT_W-1:0] ad_q;
+  reg signed [        CL_W-1:0] pr_q;
+  reg signed [       CNT_W-1:0] gd_q;
+  reg        [          WD-1:0] sl_q;
+  reg signed [             8:0] carry_q;
   reg        [ LR_AS_NSH_W-1:0] nshare_q;
   reg                           cut_found_q;
   reg        [          IW-1:0] cut_index_q;
@@ -176,14 +200,18 @@ module lr_asg_pipe #(
   wire [LR_SPREAD_W-1:0] q1_spread = q1_cfg_q[LR_CFG_SPREAD_LSB+:LR_SPREAD_W];
   wire [LR_WEIGHT_W-1:0] q1_wt = q1_cfg_q[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
   wire [LR_POLL_W-1:0] q1_poll = q1_cfg_q[LR_CFG_POLL_LSB+:LR_POLL_W];
-  wire [WD-1:0] q1_fixed = q1_cfg_q[LR_CFG_FIXED_LSB+:WD];
+  wire [WD-1:0] q1_fixed_cfg = q1_cfg_q[LR_CFG_FIXED_LSB+:WD];
   wire [WD-1:0] q1_assured = q1_cfg_q[LR_CFG_ASSURED_LSB+:WD];
   wire [WD-1:0] q1_max = q1_cfg_q[LR_CFG_MAX_LSB+:WD];
   wire [LR_AS_W-1:0] q1_st = pipe_apply ? q1_state_q[LR_AST_W-1:LR_AS_W] : q1_state_q[LR_AS_W-1:0];
 
+  // skip the allocations of disabled ONUs in a map job
+  wire q1_off = (pipe_kind == LR_JOB_MAP) && !pipe_onu_en[q1_onu[OW-1:0]];
+  wire [WD-1:0] q1_fixed = q1_off ? {WD{1'b0}} : q1_fixed_cfg;
+
   // select demand and fixed words
   wire [LR_OCC_W-1:0] q1_occ = q1_tm ? q1_tme_q : q1_rpt_q;
-  wire [WD-1:0] q1_dm = (|q1_occ[LR_OCC_W-1:WD]) ? WORD_MAX : q1_occ[WD-1:0];
+  wire [WD-1:0] q1_dm = q1_off ? {WD{1'b0}} : (|q1_occ[LR_OCC_W-1:WD]) ? WORD_MAX : q1_occ[WD-1:0];
   wire q1_has_fixed = q1_cvalid && (q1_fixed != {WD{1'b0}});
   wire q1_spread_on = q1_spread != LR_SPREAD_NONE;
   wire [WD-1:0] q1_reg = (q1_has_fixed && !q1_spread_on) ? q1_fixed : {WD{1'b0}};
@@ -224,8 +252,8 @@ module lr_asg_pipe #(
   wire [ACC_W-1:0] q1_acc0 = (q1_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
       q1_st[LR_AS_ACC_LSB+:ACC_W] : {ACC_W{1'b0}};
   wire [LR_POLL_W:0] q1_age1 = {1'b0, q1_st[LR_AS_AGE_LSB+:LR_POLL_W]} + 1'b1;
-  wire q1_pd = !q1_tm && (q1_poll != {LR_POLL_W{1'b0}}) && (q1_age1 >= {1'b0, q1_poll}) &&
-      (pipe_kind == LR_JOB_MAP);
+  wire q1_pd = !q1_tm && !q1_off && (q1_poll != {LR_POLL_W{1'b0}}) &&
+      (q1_age1 >= {1'b0, q1_poll}) && (pipe_kind == LR_JOB_MAP);
 
   reg q2_valid_q;
   reg [IW-1:0] q2_index_q;
@@ -356,45 +384,59 @@ module lr_asg_pipe #(
   wire s1_match = s1_valid && (s1_wt != {LR_WEIGHT_W{1'b0}}) &&
       ((pass3 && (s1_class == LR_CLASS_NONASSURED)) || (pass4 && (s1_class == LR_CLASS_BESTEFFORT)));
 
-  reg [LR_WEIGHT_W+12-1:0] s2_prod_lo_q;
-  reg [LR_WEIGHT_W+12-1:0] s2_prod_hi_q;
+  reg [LR_WEIGHT_W+16-1:0] s2_prod_lo_q;
+  reg [LR_WEIGHT_W+16-1:0] s2_prod_hi_q;
   reg s2_poll_q;
   reg s2_match_q;
   always @(posedge clk) begin
-    s2_prod_lo_q <= s1_wt * s1_quantum[11:0];
-    s2_prod_hi_q <= s1_wt * s1_quantum[23:12];
+    s2_prod_lo_q <= s1_wt * s1_quantum[15:0];
+    s2_prod_hi_q <= s1_wt * s1_quantum[31:16];
     s2_poll_q <= s1_valid && s1_poll;
     s2_match_q <= s1_match;
   end
 
   // stage 2: product sum
-  reg [31:0] s3_prod_q;
-  reg        s3_poll_q;
-  reg        s3_match_q;
+  reg [PROD_W-1:0] s3_prod_q;
+  reg              s3_poll_q;
+  reg              s3_match_q;
   always @(posedge clk) begin
-    s3_prod_q  <= {12'd0, s2_prod_lo_q} + {s2_prod_hi_q, 12'd0};
+    s3_prod_q  <= {16'd0, s2_prod_lo_q} + {s2_prod_hi_q, 16'd0};
     s3_poll_q  <= s2_poll_q;
     s3_match_q <= s2_match_q;
   end
 
-  // stage 3: deficit credit
-  wire [DEF_W-1:0] s3_def = s3_rec_q[LR_SC_ST_LSB+LR_AS_DEF_LSB+:DEF_W];
-  wire [32:0] s3_credit = {9'd0, s3_def} + (s3_rec_q[LR_SC_CREDIT] ? {1'b0, s3_prod_q} : 33'd0);
-  reg [31:0] s4_prod_q;
-  reg [DEF_W-1:0] s4_d1_q;
+  // stage 3: deficit credit, saturating both ways
+  wire signed [DEF_W-1:0] s3_def = s3_rec_q[LR_SC_ST_LSB+LR_AS_DEF_LSB+:DEF_W];
+  wire [Q_W-1:0] s3_crd = s3_rec_q[LR_SC_CREDIT] ? s3_prod_q[PROD_W-1:8] : {Q_W{1'b0}};
+  wire signed [Q_W+1:0] s3_sum = {{(Q_W + 2 - DEF_W) {s3_def[DEF_W-1]}}, s3_def} + $signed(
+      {2'b00, s3_crd}
+  );
+  wire s3_high = (s3_sum > $signed({{(Q_W + 2 - DEF_W) {1'b0}}, DEF_MAX}));
+  wire s3_low = (s3_sum < $signed({{(Q_W + 2 - DEF_W) {1'b1}}, DEF_MIN}));
+  reg [PROD_W-1:0] s4_prod_q;
+  reg signed [DEF_W-1:0] s4_d1_q;
   reg s4_poll_q;
   reg s4_match_q;
   always @(posedge clk) begin
     s4_prod_q <= s3_prod_q;
-    s4_d1_q <= (|s3_credit[32:DEF_W]) ? {DEF_W{1'b1}} : s3_credit[DEF_W-1:0];
+    s4_d1_q <= s3_high ? DEF_MAX : s3_low ? DEF_MIN : s3_sum[DEF_W-1:0];
     s4_poll_q <= s3_poll_q;
     s4_match_q <= s3_match_q;
   end
 
-  // stage 4: want of the pass
+  // stage 4: rounded credit with the carry of the pass
   wire [WD-1:0] s4_limit = s4_rec_q[LR_SC_L_LSB+:WD];
-  wire [WD-1:0] s4_credit_words = s4_d1_q[DEF_W-1:8];
-  reg  [WD-1:0] s4_want;
+  wire s4_share = s4_match_q && s4_rec_q[LR_SC_EL] && !s4_rec_q[LR_SC_CAPD];
+  wire signed [DEF_W:0] s4_total = {s4_d1_q[DEF_W-1], s4_d1_q} +
+      {{(DEF_W - 8) {carry_q[8]}}, carry_q} + ROUND_HALF;
+  wire signed [DEF_W-8:0] s4_rounded = s4_total[DEF_W:8];
+  wire s4_rounded_neg = s4_rounded[DEF_W-8];
+  wire s4_rounded_big = !s4_rounded_neg && (|s4_rounded[DEF_W-9:WD]);
+  wire [WD-1:0] s4_rounded_pos = s4_rounded_neg ? {WD{1'b0}} : s4_rounded_big ? WORD_MAX :
+      s4_rounded[WD-1:0];
+  wire s4_over = s4_rounded_big || (s4_limit < s4_rounded_pos);
+  wire signed [8:0] s4_carry_next = $signed({1'b0, s4_total[7:0]}) - 9'sd128;
+  reg [WD-1:0] s4_want;
   always @(*) begin
     s4_want = {WD{1'b0}};
     if (pass2) begin
@@ -402,18 +444,20 @@ module lr_asg_pipe #(
         s4_want = s4_rec_q[LR_SC_AW_LSB+:WD] | {{(WD - 1) {1'b0}}, s4_poll_q};
       end
     end else if (s4_match_q && s4_rec_q[LR_SC_EL]) begin
-      if (s4_rec_q[LR_SC_CAPD] || (s4_limit < s4_credit_words)) begin
+      if (s4_rec_q[LR_SC_CAPD] || s4_over) begin
         s4_want = s4_limit;
       end else begin
-        s4_want = s4_credit_words;
+        s4_want = s4_rounded_pos;
       end
     end
   end
 
-  reg [31:0] s5_prod_q;
-  reg [DEF_W-1:0] s5_d1_q;
+  reg [PROD_W-1:0] s5_prod_q;
+  reg signed [DEF_W-1:0] s5_d1_q;
   reg s5_poll_q;
   reg s5_match_q;
+  reg s5_share_q;
+  reg s5_over_q;
   reg [WD-1:0] s5_want_q;
   reg [OH_W-1:0] s5_oh_q;
   always @(posedge clk) begin
@@ -421,22 +465,35 @@ module lr_asg_pipe #(
     s5_d1_q <= s4_d1_q;
     s5_poll_q <= s4_poll_q;
     s5_match_q <= s4_match_q;
+    s5_share_q <= sv_q[4] && s4_share && !pass2;
+    s5_over_q <= s4_over;
     s5_want_q <= sv_q[4] ? s4_want : {WD{1'b0}};
     s5_oh_q <= pipe_overhead[(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
   end
 
-  // stage 5: capacity and count guard
+  // stage 5: share words, poll room, and the capacity and count guard
   wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
   wire s5_need_desc = s5_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}};
   wire s5_need_burst = !open_q[s5_onu];
+  wire [WD-1:0] s5_aw = s5_rec_q[LR_SC_AW_LSB+:WD];
+  wire signed [CL_W-1:0] s5_oh_ext = $signed({{(CL_W - OH_W) {1'b0}}, s5_oh_q});
+  wire signed [CL_W-1:0] s5_poll_left = s5_need_burst ? pr_q - s5_oh_ext : pr_q;
+  wire s5_poll_ok = (s5_poll_left > 0) && (gd_q > 0);
+  wire s5_poll_only = pass2 && s5_poll_q && (s5_aw == {WD{1'b0}});
+  wire s5_trim = s5_share_q && (sl_q < s5_want_q);
+  reg [WD-1:0] s5_want_eff;
+  always @(*) begin
+    s5_want_eff = s5_want_q;
+    if (s5_trim) s5_want_eff = sl_q;
+    if (s5_poll_only && !s5_poll_ok) s5_want_eff = {WD{1'b0}};
+  end
   wire s5_counts_ok = (gl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_desc}
   )) && (bl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_burst}
   ));
   // form both burst cases while the ONU flag is looked up
-  wire signed [CL_W-1:0] s5_want_ext = $signed({{(CL_W - WD) {1'b0}}, s5_want_q});
-  wire signed [CL_W-1:0] s5_oh_ext = $signed({{(CL_W - OH_W) {1'b0}}, s5_oh_q});
+  wire signed [CL_W-1:0] s5_want_ext = $signed({{(CL_W - WD) {1'b0}}, s5_want_eff});
   wire signed [CL_W-1:0] s5_avail_new = cl_q - s5_oh_ext;
   wire signed [CL_W-1:0] s5_left_open = cl_q - s5_want_ext;
   wire signed [CL_W-1:0] s5_left_new = cl_q - s5_want_ext - s5_oh_ext;
@@ -444,31 +501,40 @@ module lr_asg_pipe #(
   wire signed [CL_W-1:0] s5_left = s5_need_burst ? s5_left_new : s5_left_open;
   wire s5_room_pos = s5_counts_ok && (s5_avail > 0);
   wire s5_room_short = s5_left < 0;
-  wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_q;
+  wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_eff;
   wire s5_take = sv_q[5] && (s5_grant != {WD{1'b0}});
-  wire s5_cut = sv_q[5] && (s5_grant < s5_want_q);
+  wire s5_cut = sv_q[5] && (s5_grant < s5_want_eff);
+  wire [OH_W-1:0] s5_oh_taken = (s5_take && s5_need_burst) ? s5_oh_q : {OH_W{1'b0}};
 
-  reg [31:0] s6_prod_q;
-  reg [DEF_W-1:0] s6_d1_q;
+  // reserve a sharing overhead, or release it when the burst opens
+  wire [WD-1:0] s5_dl = s5_rec_q[LR_SC_DL_LSB+:WD];
+  wire [WD-1:0] s5_xr = s5_rec_q[LR_SC_XR_LSB+:WD];
+  wire [WD-1:0] s5_pg = s5_poll_only ? s5_grant : {WD{1'b0}};
+  wire s5_sharing = s5_rec_q[LR_SC_VALID] && s5_rec_q[LR_SC_CLASS_LSB+1] &&
+      (s5_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
+  wire s5_limited = s5_sharing && (s5_dl > s5_grant) && (s5_xr > s5_pg);
+  wire s5_release = s5_take && s5_need_burst && rsv_q[s5_onu];
+  wire s5_reserve = sv_q[5] && pass2 && s5_limited && !open_q[s5_onu] && !s5_take && !rsv_q[s5_onu];
+
+  reg [PROD_W-1:0] s6_prod_q;
+  reg signed [DEF_W-1:0] s6_d1_q;
   reg s6_poll_q;
   reg s6_match_q;
+  reg s6_over_q;
   reg [WD-1:0] s6_grant_q;
   reg s6_cut_q;
-  reg s6_open_q;
-  reg [OH_W-1:0] s6_oh_q;
   always @(posedge clk) begin
     s6_rec_q <= s5_rec_q;
     s6_prod_q <= s5_prod_q;
     s6_d1_q <= s5_d1_q;
-    s6_poll_q <= s5_poll_q;
+    s6_poll_q <= s5_poll_only;
     s6_match_q <= s5_match_q;
+    s6_over_q <= s5_over_q;
     s6_grant_q <= s5_grant;
     s6_cut_q <= s5_cut;
-    s6_open_q <= open_q[s5_onu] || s5_take;
-    s6_oh_q <= s5_oh_q;
   end
 
-  // stage 6: limits, eligibility and new deficit
+  // stage 6: limits, eligibility, claim and new deficit
   wire s6_valid = s6_rec_q[LR_SC_VALID];
   wire s6_share_class = s6_rec_q[LR_SC_CLASS_LSB+1];
   wire [WD-1:0] s6_reg = s6_rec_q[LR_SC_REG_LSB+:WD];
@@ -481,43 +547,34 @@ module lr_asg_pipe #(
   wire [WD-1:0] s6_xr2 = s6_xr - s6_pg;
   wire s6_sharing = s6_valid && s6_share_class && (s6_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != 8'd0);
   wire [WD-1:0] s6_l2 = !s6_sharing ? {WD{1'b0}} : (s6_dl2 < s6_xr2) ? s6_dl2 : s6_xr2;
-  wire [6:0] s6_low_index;
-  generate
-    if (IW >= 7) begin : g_wide_index
-      assign s6_low_index = s6_index_q[6:0];
-    end else begin : g_narrow_index
-      assign s6_low_index = {{(7 - IW) {1'b0}}, s6_index_q};
-    end
-  endgenerate
-  wire [6:0] s6_phase = s6_low_index ^ phase_fold(s6_index_q) ^ pipe_frame;
-  wire [6:0] s6_mask = ~(7'h7f << pipe_period);
-  wire s6_due = (s6_phase & s6_mask) == 7'd0;
+  wire [PW-1:0] s6_phase = home_phase(s6_index_q) ^ s6_st[LR_AS_PO_LSB+:PW];
+  wire [PW-1:0] s6_mask = ~({PW{1'b1}} << pipe_period);
+  wire s6_due = ((s6_phase ^ pipe_frame) & s6_mask) == {PW{1'b0}};
   wire s6_el2 = (s6_due || s6_st[LR_AS_OWED]) && (s6_l2 != {WD{1'b0}});
-  wire s6_capd2 = {8'd0, s6_l2, 8'd0} < s6_prod_q;
+  wire [Q_W-1:0] s6_pr = s6_prod_q[PROD_W-1:8];
+  wire [Q_W-1:0] s6_lw = {{(Q_W - WD - 8) {1'b0}}, s6_l2, 8'd0};
+  wire s6_capd2 = s6_lw < s6_pr;
+  wire [CLM_W-1:0] s6_claim = s6_capd2 ? s6_lw[CLM_W-1:0] : s6_pr[CLM_W-1:0];
   wire [WD-1:0] s6_limit = s6_rec_q[LR_SC_L_LSB+:WD];
-  wire [DEF_W-1:0] s6_spent = {s6_grant_q, 8'd0};
-  reg [DEF_W-1:0] s6_d2;
-  always @(*) begin
-    if (s6_grant_q == s6_limit) begin
-      s6_d2 = {16'd0, s6_d1_q[7:0]};
-    end else if (s6_d1_q >= s6_spent) begin
-      s6_d2 = s6_d1_q - s6_spent;
-    end else begin
-      s6_d2 = {DEF_W{1'b0}};
-    end
-  end
+  wire s6_limited = (s6_grant_q == s6_limit) &&
+      (!s6_rec_q[LR_SC_EL] || s6_rec_q[LR_SC_CAPD] || s6_over_q);
+  wire signed [DEF_W+1:0] s6_spent = {{(DEF_W + 2 - WD - 8) {1'b0}}, s6_grant_q, 8'd0};
+  wire signed [DEF_W+1:0] s6_left = {{2{s6_d1_q[DEF_W-1]}}, s6_d1_q} - s6_spent;
+  wire s6_deep = s6_left < $signed({2'b11, DEF_MIN});
+  wire signed [DEF_W-1:0] s6_d2 = s6_limited ? {DEF_W{1'b0}} : s6_deep ? DEF_MIN :
+      s6_left[DEF_W-1:0];
 
-  reg s7_open_q;
-  reg [OH_W-1:0] s7_oh_q;
   reg [DEF_W-1:0] s7_d2_q;
   reg s7_owed_q;
+  reg [PW-1:0] s7_phase_q;
+  reg [CLM_W-1:0] s7_claim_q;
   always @(posedge clk) begin
     s7_rec_q <= s6_rec_q;
     s7_rec_q[LR_SC_REG_LSB+:WD] <= s6_reg + s6_grant_q;
-    s7_open_q <= s6_open_q;
-    s7_oh_q <= s6_oh_q;
     s7_d2_q <= s6_d2;
     s7_owed_q <= s6_rec_q[LR_SC_EL] && s6_cut_q;
+    s7_phase_q <= s6_phase;
+    s7_claim_q <= s6_claim;
     if (pass2) begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_pg;
       s7_rec_q[LR_SC_L_LSB+:WD] <= s6_l2;
@@ -526,6 +583,7 @@ module lr_asg_pipe #(
       s7_rec_q[LR_SC_CREDIT] <= s6_due && (s6_l2 != {WD{1'b0}});
       s7_rec_q[LR_SC_NOWED] <= 1'b0;
       s7_rec_q[LR_SC_NDEF_LSB+:DEF_W] <= {DEF_W{1'b0}};
+      s7_rec_q[LR_SC_PO_LSB+:PW] <= s6_st[LR_AS_PO_LSB+:PW];
     end else begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_exg + s6_grant_q;
       if (pass3 && s6_match_q) begin
@@ -535,30 +593,35 @@ module lr_asg_pipe #(
     end
   end
 
-  // stage 7: sums, reserves, writes and records
+  // stage 7: sums, balance request, writes and records
   wire s7_on = sv_q[7];
   wire s7_valid = s7_rec_q[LR_SC_VALID];
   wire [LR_CLASS_W-1:0] s7_class = s7_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W];
-  wire [OW-1:0] s7_onu = s7_rec_q[LR_SC_ONU_LSB+:OW];
   wire [LR_WEIGHT_W-1:0] s7_wt = s7_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
   wire [WD-1:0] s7_l = s7_rec_q[LR_SC_L_LSB+:WD];
   wire s7_has_l = s7_l != {WD{1'b0}};
   wire s7_el = s7_rec_q[LR_SC_EL];
   wire s7_capd = s7_rec_q[LR_SC_CAPD];
   wire s7_best = s7_class == LR_CLASS_BESTEFFORT;
-  wire s7_reserve_class = (pass2 && (s7_class == LR_CLASS_NONASSURED)) || (pass3 && s7_best);
-  wire s7_reserve = s7_on && s7_valid && s7_reserve_class && s7_el && !s7_open_q && !rsv_q[s7_onu];
   wire [WD-1:0] s7_reg = s7_rec_q[LR_SC_REG_LSB+:WD];
   wire [WD-1:0] s7_anc = s7_rec_q[LR_SC_ANC_LSB+:WD];
   wire s7_record = s7_valid && ((s7_reg != {WD{1'b0}}) || (s7_anc != {WD{1'b0}}));
   wire [LR_AS_W-1:0] s7_st = s7_rec_q[LR_SC_ST_LSB+:LR_AS_W];
 
-  // hold back the banked credit of an uncapped allocation
-  wire [DEF_W-1:0] s7_def = s7_st[LR_AS_DEF_LSB+:DEF_W];
-  wire [DEF_W-1:0] s7_banked = (s7_def < {s7_l, 8'd0}) ? s7_def : {s7_l, 8'd0};
+  // hold back the banked credit of an uncapped allocation, debts included
+  wire signed [DEF_W-1:0] s7_def = s7_st[LR_AS_DEF_LSB+:DEF_W];
+  wire signed [DEF_W:0] s7_def_ext = {s7_def[DEF_W-1], s7_def};
+  wire signed [DEF_W:0] s7_lw = {{(DEF_W + 1 - WD - 8) {1'b0}}, s7_l, 8'd0};
+  wire signed [DEF_W:0] s7_banked = (s7_def_ext < s7_lw) ? s7_def_ext : s7_lw;
+
+  // ask the balancer about every sharing allocation with a limit
+  wire s7_sharing = s7_valid && s7_class[1] && (s7_wt != 8'd0);
+  assign pipe_bal_valid = s7_on && pass2 && s7_sharing && s7_has_l;
+  assign pipe_bal_best  = s7_best;
+  assign pipe_bal_phase = s7_phase_q;
+  assign pipe_bal_claim = s7_claim_q;
 
   // build the new entry state
-  wire s7_sharing = s7_valid && s7_class[1] && (s7_wt != 8'd0);
   wire [ACC_W-1:0] s7_acc0 = (s7_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
       s7_st[LR_AS_ACC_LSB+:ACC_W] : {ACC_W{1'b0}};
   wire [LR_POLL_W:0] s7_age1 = {1'b0, s7_st[LR_AS_AGE_LSB+:LR_POLL_W]} + 1'b1;
@@ -566,6 +629,7 @@ module lr_asg_pipe #(
   always @(*) begin
     s7_new = {LR_AS_W{1'b0}};
     s7_new[LR_AS_TAG_LSB+:LR_DTAG_W] = pipe_tag;
+    s7_new[LR_AS_PO_LSB+:PW] = s7_rec_q[LR_SC_PO_LSB+:PW];
     if (s7_valid) begin
       s7_new[LR_AS_ACC_LSB+:ACC_W] = s7_acc0 + {{(ACC_W - WD) {1'b0}}, s7_rec_q[LR_SC_EXG_LSB+:WD]};
       if (!s7_rec_q[LR_SC_TM] && !s7_record) begin
@@ -580,6 +644,13 @@ module lr_asg_pipe #(
         s7_new[LR_AS_OWED] = s7_rec_q[LR_SC_NOWED];
       end
     end
+  end
+
+  // write the moved phase offset of pass 2
+  reg [LR_SC_W-1:0] s7_write;
+  always @(*) begin
+    s7_write = s7_rec_q;
+    if (pass2) s7_write[LR_SC_PO_LSB+:PW] = s7_rec_q[LR_SC_PO_LSB+:PW] ^ pipe_bal_flip;
   end
 
   // drive the table write and the grant record
@@ -599,8 +670,9 @@ module lr_asg_pipe #(
       gr_data = record_of(q3_index_q, q3_rec_q);
     end else if (s7_on) begin
       wr_valid = 1'b1;
+      wr_scratch = s7_write;
       gr_valid = pass4 && s7_record;
-      gr_data  = record_of(s7_index_q, s7_rec_q);
+      gr_data = record_of(s7_index_q, s7_rec_q);
     end
   end
 
@@ -651,80 +723,140 @@ module lr_asg_pipe #(
     end
   end
 
-  // note the first cut of the pass
+  // sum the assured want of pass 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_q <= {AS_W{1'b0}};
+      ad_q <= {CNT_W{1'b0}};
+    end else if (pipe_job_init) begin
+      al_q <= {AS_W{1'b0}};
+      ad_q <= {CNT_W{1'b0}};
+    end else if (q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}})) begin
+      al_q <= al_q + {{(AS_W - WD) {1'b0}}, q2_aw};
+      if (q2_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) ad_q <= ad_q + 1'b1;
+    end
+  end
+
+  // keep the poll room of pass 2 beside the words and descriptors left
+  wire signed [CL_W-1:0] s5_aw_ext = $signed({{(CL_W - WD) {1'b0}}, s5_aw});
+  wire signed [CL_W-1:0] s5_taken = s5_take ? $signed(
+      {{(CL_W - WD) {1'b0}}, s5_grant}
+  ) + $signed(
+      {{(CL_W - OH_W) {1'b0}}, s5_oh_taken}
+  ) : {CL_W{1'b0}};
+  wire s5_desc_taken = s5_take && s5_need_desc;
+  wire s5_desc_owed = (s5_aw != {WD{1'b0}}) && s5_need_desc;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr_q <= {CL_W{1'b0}};
+      gd_q <= {CNT_W{1'b0}};
+    end else if (pipe_pass_init && (pipe_pass == LR_PASS_1)) begin
+      pr_q <= cl_q - $signed({{(CL_W - AS_W) {1'b0}}, al_q});
+      gd_q <= gl_q - ad_q;
+    end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
+      pr_q <= pr_q - s5_taken + s5_aw_ext;
+      gd_q <= gd_q - $signed(
+          {{(CNT_W - 1) {1'b0}}, s5_desc_taken}
+      ) + $signed(
+          {{(CNT_W - 1) {1'b0}}, s5_desc_owed}
+      );
+    end
+  end
+
+  // share words and rounding carry of passes 3 and 4
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sl_q <= {WD{1'b0}};
+      carry_q <= 9'sd0;
+    end else if (pipe_pass_init) begin
+      sl_q <= pipe_sl_init;
+      carry_q <= 9'sd0;
+    end else begin
+      if (sv_q[5] && s5_share_q) sl_q <= sl_q - s5_grant;
+      if (sv_q[4] && s4_share && !pass2) carry_q <= s4_carry_next;
+    end
+  end
+
+  // note the first cut or trim of the pass
+  wire s5_first = sv_q[5] && (s5_cut || s5_trim);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_found_q <= 1'b0;
       cut_index_q <= {IW{1'b0}};
     end else if (pipe_pass_init) begin
       cut_found_q <= 1'b0;
-    end else if (s5_cut && !cut_found_q) begin
+    end else if (s5_first && !cut_found_q) begin
       cut_found_q <= 1'b1;
       cut_index_q <= s5_index_q;
     end
   end
 
-  // sum the sharing prediction and reserve overheads
+  // reserve sharing overheads, release them as bursts open
+  wire [LR_AS_RSUM_W-1:0] s5_oh_rsum = {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s5_oh_q};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsv_q <= {NONU{1'b0}};
+      rsv_q  <= {NONU{1'b0}};
+      rsum_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (pipe_job_init) begin
+      rsv_q  <= {NONU{1'b0}};
+      rsum_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (s5_reserve) begin
+      rsv_q[s5_onu] <= 1'b1;
+      rsum_q <= rsum_q + s5_oh_rsum;
+    end else if (s5_release) begin
+      rsum_q <= rsum_q - s5_oh_rsum;
+    end
+  end
+
+  // sum the sharing prediction
+  wire [LR_AS_BSUM_W-1:0] s7_banked_ext = {
+    {(LR_AS_BSUM_W - DEF_W - 1) {s7_banked[DEF_W]}}, s7_banked
+  };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
       wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
       lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
       lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
       bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
       bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
-      rsum_n_q <= {LR_AS_RSUM_W{1'b0}};
-      rsum_b_q <= {LR_AS_RSUM_W{1'b0}};
       nshare_q <= {LR_AS_NSH_W{1'b0}};
     end else if (pipe_job_init) begin
-      rsv_q <= {NONU{1'b0}};
       wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
       wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
       lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
       lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
       bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
       bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
-      rsum_n_q <= {LR_AS_RSUM_W{1'b0}};
-      rsum_b_q <= {LR_AS_RSUM_W{1'b0}};
       nshare_q <= {LR_AS_NSH_W{1'b0}};
-    end else if (pipe_pass_init) begin
-      rsv_q <= {NONU{1'b0}};
-    end else if (s7_on) begin
-      if (pass2 && s7_valid && s7_has_l) begin
-        nshare_q <= nshare_q + 1'b1;
-        if (!s7_capd && s7_rec_q[LR_SC_CREDIT]) begin
-          if (s7_best) begin
-            wsum_b_q <= wsum_b_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
-          end else begin
-            wsum_n_q <= wsum_n_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
-          end
-        end
-        if (s7_el && s7_capd) begin
-          if (s7_best) begin
-            lsum_b_q <= lsum_b_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
-          end else begin
-            lsum_n_q <= lsum_n_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
-          end
-        end
-        if (s7_el && !s7_capd) begin
-          if (s7_best) begin
-            bsum_b_q <= bsum_b_q + {{(LR_AS_BSUM_W - DEF_W) {1'b0}}, s7_banked};
-          end else begin
-            bsum_n_q <= bsum_n_q + {{(LR_AS_BSUM_W - DEF_W) {1'b0}}, s7_banked};
-          end
+    end else if (s7_on && pass2 && s7_valid && s7_has_l) begin
+      nshare_q <= nshare_q + 1'b1;
+      if (!s7_capd && s7_rec_q[LR_SC_CREDIT]) begin
+        if (s7_best) begin
+          wsum_b_q <= wsum_b_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
+        end else begin
+          wsum_n_q <= wsum_n_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
         end
       end
-      if (s7_reserve) begin
-        rsv_q[s7_onu] <= 1'b1;
-        if (pass2) begin
-          rsum_n_q <= rsum_n_q + {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s7_oh_q};
+      if (s7_el && s7_capd) begin
+        if (s7_best) begin
+          lsum_b_q <= lsum_b_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
         end else begin
-          rsum_b_q <= rsum_b_q + {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s7_oh_q};
+          lsum_n_q <= lsum_n_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
+        end
+      end
+      if (s7_el && !s7_capd) begin
+        if (s7_best) begin
+          bsum_b_q <= bsum_b_q + $signed(s7_banked_ext);
+        end else begin
+          bsum_n_q <= bsum_n_q + $signed(s7_banked_ext);
         end
       end
     end
   end
+
+  // The low product bits are below the 1/256 word of the claim.
+  wire pipe_unused = ^{s6_prod_q[7:0]};
 
   assign pipe_idle = !q1_valid_q && !q2_valid_q && !q3_valid_q && (sv_q == 7'd0);
   assign pipe_cl = cl_q;
@@ -735,21 +867,21 @@ module lr_asg_pipe #(
   assign pipe_lsum_b = lsum_b_q;
   assign pipe_bsum_n = bsum_n_q;
   assign pipe_bsum_b = bsum_b_q;
-  assign pipe_rsum_n = rsum_n_q;
-  assign pipe_rsum_b = rsum_b_q;
+  assign pipe_rsum = rsum_q;
   assign pipe_nshare = nshare_q;
   assign pipe_cut_found = cut_found_q;
   assign pipe_cut_index = cut_index_q;
 
   // fold index bits 9, 8 and 7 into phase bits 0, 1 and 2
-  function automatic [6:0] phase_fold;
+  function automatic [PW-1:0] home_phase;
     input [IW-1:0] index;
     reg [LR_ALLOC_W-1:0] wide;
     begin
       wide = {LR_ALLOC_W{1'b0}};
       wide[IW-1:0] = index;
+      home_phase = wide[PW-1:0];
       wide = wide >> 7;
-      phase_fold = {4'b0000, wide[0], wide[1], wide[2]};
+      home_phase = home_phase ^ {3'b000, wide[0], wide[1], wide[2]};
     end
   endfunction
 

@@ -350,6 +350,8 @@ module lr_top #(
       .csr_pcfg(csr_pcfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
+      .fs(frame_start),
+      .csr_onu_en(csr_onu_en),
       .bpl_busy(bpl_busy),
       .asg_plan_start(asg_plan_start),
       .asg_plan_port(asg_plan_port),
