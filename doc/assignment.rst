@@ -276,7 +276,7 @@ below stand for ``SN`` and ``DN``, or ``SB`` and ``DB``):
    CR   = DUE and L > 0
    PR   = floor(WT x Q / 256)
    CAPD = (L x 256 < PR)
-   CLM  = min(PR, L x 256)
+   CLM  = 0 if CAPD else PR
    PO2  = st.PO
    if L > 0:
      NSH = NSH + 1
@@ -295,8 +295,8 @@ its phase and ``K`` the mask of the ``E`` bits that count. ``EL`` marks an
 allocation that may be served in this frame, ``CR`` one that is credited with
 a quantum in this frame, and ``CAPD`` one that is predicted capped. ``PR`` is
 the credit that the allocation would receive with the last quantum and
-``CLM`` its claim, which is the credit for an allocation predicted uncapped
-and the limit for one predicted capped. ``OPEN`` is read after the
+``CLM`` its claim, which is that credit for an allocation predicted uncapped
+and zero for one predicted capped. ``OPEN`` is read after the
 allocation's own pass 2 grant. ``W`` is the weight of the credited
 allocations predicted uncapped, ``LC`` the limits of the eligible allocations
 predicted capped, ``BK`` the signed credit already banked by the eligible
@@ -437,45 +437,63 @@ Phase balancing
 ---------------
 
 A phase group is the set of sharing allocations of one class with equal low
-``E`` bits of the phase. When the groups of a class carry unequal claims, each
-group's members receive a share that is off by the ratio of their group's
-claim to the mean. The engine therefore balances the groups of each class by
-their claim, which is their weight times the quantum for allocations that
-share and their limit for allocations predicted capped. Idle allocations and
-allocations with no limit claim nothing.
+``E`` bits of the phase. The frames of a group share the class words left
+after the limits of its capped allocations, so each group's uncapped members
+receive a share that is off by the ratio of their group's load to the mean.
+The engine therefore balances the groups of each class by their load, which
+is the claim of their uncapped members (weight times quantum) plus the limits
+that their capped members take when the group is due.
 
 Pass 2 adds every claim into the claim ``G(class, j)`` of the allocation's
 group ``j`` after any move, so ``G`` measures the groups as the next job will
-find them. After pass 2 the engine finds, for each class, among the groups
-``j`` from 0 to ``P - 1`` of the job's own ``E``:
+find them. The limits of capped allocations depend on how long ago their
+group was served, so they are measured only when the group is due. Each port
+keeps a capped-load table ``CG(class, j)`` of 64 entries per class, with
+``CG.V`` (26 bits, words) and ``CG.E`` (3 bits). Every map job that finishes,
+whether its map is used or not, writes ``CG(class, f and K)`` with ``V =
+LC(class)`` and ``E = E``. An aborted job writes nothing and a fallback-build
+job does not touch the table. The table is zero after reset.
+
+The load of group ``j`` is
 
 .. code-block:: text
 
-   s    = the lowest j with the largest G(class, j)
-   d    = the lowest j with the smallest G(class, j)
-   DIFF = G(class, s) - G(class, d)
-   T    = floor(G(class, s) / 4096)
-   AMT  = floor((DIFF - T) / 2) if DIFF > T else 0
+   GL(class, j) = G(class, j) + 256 x LC(class)          when j == (f and K)
+                  G(class, j) + 256 x CG(class, j).V     when CG(class, j).E == E
+                  G(class, j)                            otherwise
+
+where ``CG`` is read before the job's own write. After pass 2 the engine
+finds, for each class, among the groups ``j`` from 0 to ``P - 1`` of the
+job's own ``E``:
+
+.. code-block:: text
+
+   s    = the lowest j with the largest GL(class, j)
+   d    = the lowest j with the smallest GL(class, j)
+   DIFF = GL(class, s) - GL(class, d)
+   T    = floor(GL(class, s) / 4096)
+   AMT  = min(floor((DIFF - T) / 2), 2^29 - 1) if DIFF > T else 0
 
 The new port state takes ``s``, ``d`` and ``AMT`` as ``SN``, ``DN`` and
 ``AN`` (``SB``, ``DB`` and ``AB`` for the best-effort class), and ``ME``
 takes the job's ``E``. The next job moves allocations of group ``s`` with a
 positive claim to group ``d``, in its pass 2 visiting order, as long as the
-claim fits in what is left of ``AMT``. It moves nothing when its ``E``
-differs from ``ME``, because the groups of another period are different sets.
-A move is written in ``PO`` of the pending copy, so a discarded map moves no
-allocation.
+claim fits in what is left of ``AMT``. Allocations predicted capped claim
+nothing and never move, so the capped loads in ``CG`` stay valid. A job moves
+nothing when its ``E`` differs from ``ME``, because the groups of another
+period are different sets. A move is written in ``PO`` of the pending copy, so
+a discarded map moves no allocation.
 
 Each move takes from the heaviest group at most half of its lead over the
-lightest, so it lowers the spread of the group claims. With a static table
-and saturated demand the claims are the weights scaled by one quantum, every
-move lowers the sum of the squared group weights, and the moves stop after a
+lightest, so it lowers the spread of the group loads. With a static table and
+saturated demand the claims are the weights scaled by one quantum, every move
+lowers the sum of the squared group weights, and the moves stop after a
 finite number of jobs. The groups then stay as they are and service is
 strictly periodic. The threshold ``T`` keeps the rounding of the quantum from
-one job to the next from moving an allocation back and forth when allocations
-predicted capped are mixed in. When the moves have stopped, no group claims
-more than the lightest by ``T`` plus twice the smallest claim of the
-heaviest group.
+one job to the next from moving an allocation back and forth when capped
+loads are mixed in. When the moves have stopped, no group load exceeds the
+lightest by more than ``T`` plus twice the smallest claim of the heaviest
+group.
 
 An allocation that moves is credited once more or once less than its period
 would give in a window that contains the move, because the gap between its
@@ -545,6 +563,7 @@ Value                           Bits   Note
 ``PR``, ``CRD``                 32
 ``CLM``                         24
 ``G``                           30
+``GL``                          35
 ``N``, ``Qn``                   32
 ``D1``, ``D2``                  25     signed
 ``C``                           9      signed
@@ -655,8 +674,9 @@ state table. Pass 1 reads the state table. The weight times quantum product is
 a two-stage multiply, the divider produces one quotient bit per cycle, and the
 guard, the rounding carry and the move budget are the only loops that close
 within one cycle. The group claims ``G`` of both classes are 128 flop
-accumulators, and the engine scans them for the heaviest and lightest group
-while pass 3 runs, one group per cycle.
+accumulators, the capped-load table is a RAM of 64 entries per port with both
+classes in one word, and the engine scans both for the heaviest and lightest
+group while pass 3 runs, one group per cycle.
 
 A map job with both divisions takes 4,187 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
