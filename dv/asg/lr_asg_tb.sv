@@ -1012,6 +1012,172 @@ module lr_asg_tb;
     end
   endtask
 
+  // Random weights 1 to 255 at the grant limit, measured against the exact
+  // weighted max-min share of the words that the class received. With mix
+  // set, a random third of the allocations is idle and a third is fed at a
+  // rate below its share through a queue that the grants drain.
+  task automatic test_share_random(input integer mix, input integer seed);
+    integer i;
+    integer j;
+    integer f;
+    integer k;
+    integer warm;
+    integer frames;
+    integer kind[0:NALLOC-1];
+    integer weight[0:NALLOC-1];
+    integer rate[0:NALLOC-1];
+    integer backlog[0:NALLOC-1];
+    integer words[0:NALLOC-1];
+    integer granted[0:NALLOC-1];
+    integer order[0:NALLOC-1];
+    reg [5:0] phase[0:NALLOC-1];
+    real cap[0:NALLOC-1];
+    real ideal[0:NALLOC-1];
+    real active_weight;
+    real fair;
+    real total;
+    real left;
+    real weight_left;
+    real level;
+    real error;
+    real worst;
+    real worst_big;
+    real worst_words;
+    integer worst_index;
+    integer outside;
+    integer saturated;
+    integer last_move;
+    integer filled;
+    begin
+      void'($urandom(seed));
+      warm   = 24;
+      frames = 64;
+      $display("share_random: 1,024 best-effort allocations, random weights 1 to 255%0s",
+               (mix != 0) ? ", a third idle and a third rate-limited" : "");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      active_weight = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        weight[i] = 1 + $urandom_range(254);
+        kind[i]   = (mix != 0) ? $urandom_range(2) : 0;
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i / 4, 0, weight[i], 0, 0, 65535);
+        if (kind[i] != 1) active_weight = active_weight + weight[i];
+        backlog[i] = 0;
+        words[i]   = 0;
+        phase[i]   = 6'd0;
+      end
+
+      // rate-limited allocations take 10% to 60% of their share
+      fair = (38880.0 - 2560.0) / active_weight;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        rate[i] = 0;
+        if (kind[i] == 2) rate[i] = $rtoi(fair * weight[i] * (10 + $urandom_range(50)) / 100.0);
+      end
+
+      last_move = 0;
+      for (f = 1; f <= warm + frames; f = f + 1) begin
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (kind[i] == 0) rpt_mem[i] = 24'hffffff;
+          else if (kind[i] == 1) rpt_mem[i] = 0;
+          else begin
+            backlog[i] = backlog[i] + rate[i];
+            rpt_mem[i] = backlog[i];
+          end
+          if (f == warm + 1) cap[i] = backlog[i] - rate[i];
+          granted[i] = 0;
+        end
+        used_job(0, 0, f, f, 0, $sformatf("share_random frame %0d", f));
+        for (k = 0; k < got_n; k = k + 1) begin
+          i = got[k][LR_GR_ALLOC_LSB+:10];
+          granted[i] = got[k][LR_GR_SIZE_LSB+:16];
+        end
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (kind[i] == 2) begin
+            backlog[i] = backlog[i] - granted[i];
+            if (backlog[i] < 0) backlog[i] = 0;
+          end
+          if (f > warm) words[i] = words[i] + granted[i];
+          if (dut_state[i][62:57] != phase[i]) last_move = f;
+          phase[i] = dut_state[i][62:57];
+        end
+      end
+
+      // caps of the window: saturated none, idle zero, rate-limited what they
+      // drained, which is everything they asked for at their due frames
+      total = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        total = total + words[i];
+        if (kind[i] == 0) cap[i] = 1.0e12;
+        else if (kind[i] == 1) cap[i] = 0.0;
+        else cap[i] = cap[i] + rate[i] * frames - backlog[i];
+        order[i] = i;
+      end
+
+      // water-fill: lowest cap per weight first
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        for (j = i + 1; j < NALLOC; j = j + 1) begin
+          if (cap[order[j]] / weight[order[j]] < cap[order[i]] / weight[order[i]]) begin
+            k = order[i];
+            order[i] = order[j];
+            order[j] = k;
+          end
+        end
+      end
+      left = total;
+      weight_left = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) weight_left = weight_left + weight[i];
+      level  = left / weight_left;
+      filled = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        k = order[i];
+        if (!filled && cap[k] <= weight[k] * level) begin
+          left = left - cap[k];
+          weight_left = weight_left - weight[k];
+          if (weight_left > 0.0) level = left / weight_left;
+        end else begin
+          filled = 1;
+        end
+      end
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        ideal[i] = (cap[i] < weight[i] * level) ? cap[i] : weight[i] * level;
+      end
+
+      // compare the saturated allocations
+      worst = 0.0;
+      worst_big = 0.0;
+      worst_words = 0.0;
+      worst_index = 0;
+      outside = 0;
+      saturated = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        if (kind[i] == 0) begin
+          saturated = saturated + 1;
+          error = (words[i] - ideal[i]) / ideal[i];
+          if (error < 0.0) error = -error;
+          if (error > worst) begin
+            worst = error;
+            worst_index = i;
+          end
+          if (ideal[i] >= 1000.0 && error > worst_big) worst_big = error;
+          if (error * ideal[i] > worst_words) worst_words = error * ideal[i];
+          if (error > 0.005) outside = outside + 1;
+        end
+      end
+      $display("share_random: %0.0f words in %0d frames, fill level %0.2f words per weight unit",
+               total, frames, level);
+      $display("share_random: phases last moved in frame %0d, warm-up %0d frames", last_move, warm);
+      $display(
+          "share_random: worst error %0.3f%% (allocation %0d, weight %0d, %0d words against %0.1f)",
+          worst * 100.0, worst_index, weight[worst_index], words[worst_index], ideal[worst_index]);
+      $display("share_random: %0d of %0d saturated allocations outside 0.5%%, worst %0.2f words",
+               outside, saturated, worst_words);
+      $display("share_random: worst error %0.3f%% where the ideal is 1,000 words or more",
+               worst_big * 100.0);
+      tb_check(last_move <= warm, "share_random: no phase moves after the warm-up");
+      tb_check(outside == 0, "share_random: every saturated allocation within 0.5% of its share");
+    end
+  endtask
+
   // Idle reporting allocation polled every third frame, a traffic-monitored
   // fixed allocation and an assured one served every frame.
   task automatic poll_table;
@@ -1302,7 +1468,7 @@ module lr_asg_tb;
     end
   endtask
 
-  reg [8*16-1:0] test_name;
+  reg [8*24-1:0] test_name;
   reg [8*64-1:0] dump_name;
   integer seed;
 
@@ -1321,6 +1487,8 @@ module lr_asg_tb;
       "saturate": test_saturate;
       "remainder": test_remainder;
       "share": test_share;
+      "share_random": test_share_random(0, seed);
+      "share_mixed": test_share_random(1, seed);
       "abort": test_abort;
       "poll": test_poll;
       "directed": test_directed;

@@ -307,6 +307,8 @@ module lr_asg #(
   wire abort_go;
   wire pass_init;
   wire job_init = asg_state_q == ST_SETUP;
+  wire bal_ready;
+  wire port_commit;
 
   // pass 1 read delay line
   reg [3:1] p1_valid_q;
@@ -445,9 +447,17 @@ module lr_asg #(
   wire [PW-1:0] bal_new_db;
   wire [MW-1:0] bal_new_ab;
 
-  lr_asg_bal u_bal (
+  lr_asg_bal #(
+      .NPORT(NPORT)
+  ) u_bal (
       .clk(clk),
       .rst_n(rst_n),
+      .bal_ready(bal_ready),
+      .bal_port(job_port_q),
+      .bal_frame(job_frame_q[PW-1:0]),
+      .bal_lc_n(pipe_lsum_n),
+      .bal_lc_b(pipe_lsum_b),
+      .bal_commit(port_commit),
       .bal_clear(job_init),
       .bal_period(cur_period),
       .bal_enable(cur_period == cur_me),
@@ -573,7 +583,7 @@ module lr_asg #(
       end else begin
         case (asg_state_q)
           ST_INIT: begin
-            if (last_issue) begin
+            if (last_issue && bal_ready) begin
               asg_state_q <= ST_IDLE;
               asg_init_q  <= 1'b1;
             end
@@ -725,7 +735,7 @@ module lr_asg #(
   assign port_new[LR_PS_DB_LSB+:PW] = bal_new_db;
   assign port_new[LR_PS_AB_LSB+:MW] = bal_new_ab;
 
-  wire port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
+  assign port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asg_aborted_q <= 1'b0;

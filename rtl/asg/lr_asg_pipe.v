@@ -554,7 +554,7 @@ module lr_asg_pipe #(
   wire [Q_W-1:0] s6_pr = s6_prod_q[PROD_W-1:8];
   wire [Q_W-1:0] s6_lw = {{(Q_W - WD - 8) {1'b0}}, s6_l2, 8'd0};
   wire s6_capd2 = s6_lw < s6_pr;
-  wire [CLM_W-1:0] s6_claim = s6_capd2 ? s6_lw[CLM_W-1:0] : s6_pr[CLM_W-1:0];
+  wire [CLM_W-1:0] s6_claim = s6_capd2 ? {CLM_W{1'b0}} : s6_pr[CLM_W-1:0];
   wire [WD-1:0] s6_limit = s6_rec_q[LR_SC_L_LSB+:WD];
   wire s6_limited = (s6_grant_q == s6_limit) &&
       (!s6_rec_q[LR_SC_EL] || s6_rec_q[LR_SC_CAPD] || s6_over_q);

@@ -77,6 +77,7 @@ localparam integer LR_AS_ASUM_W = 26;
 localparam integer LR_AS_NSH_W = 11;
 localparam integer LR_AS_CLM_W = 24;
 localparam integer LR_AS_GSUM_W = 30;
+localparam integer LR_AS_LOAD_W = 35;
 localparam integer LR_AS_MOVE_W = 29;
 localparam integer LR_AS_PH_W = 6;
 localparam integer LR_AS_NGRP = 64;
