@@ -266,6 +266,12 @@ module lr_asg_tb;
   // Model calls
   // ---------------------------------------------------------------------
 
+  // entry state of the design, pending copy, as written by pass 4
+  reg [62:0] dut_state[0:NPORT*NALLOC-1];
+  always @(posedge clk) begin
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
+  end
+
   reg model_apply[0:NPORT-1];
   integer dump_fd = 0;
 
@@ -649,11 +655,6 @@ module lr_asg_tb;
     end
   endtask
 
-  // entry state of the design, pending copy, as written by pass 4
-  reg [62:0] dut_state[0:NPORT*NALLOC-1];
-  always @(posedge clk) begin
-    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
-  end
 
   function automatic [24:0] dut_def(input integer port, input integer index);
     reg [62:0] word;
