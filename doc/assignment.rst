@@ -678,7 +678,7 @@ accumulators, the capped-load table is a RAM of 64 entries per port with both
 classes in one word, and the engine scans both for the heaviest and lightest
 group while pass 3 runs, one group per cycle.
 
-A map job with both divisions takes 4,187 cycles from job_start to
+A map job with both divisions takes 4,203 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
 (``make test TESTS=asg_directed_vl``).
 

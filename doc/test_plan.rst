@@ -43,7 +43,11 @@ Registered tests
        ``asg_directed_iv``, ``asg_random_iv``
      - passes in ``make test``
    * - lr_asg
-     - ``asg_remainder_vl``
+     - ``asg_remainder_vl``, ``asg_share_mixed_vl``
+     - known issue until the reference model follows the sharing rules of
+       this release; their own checks pass
+   * - lr_asg
+     - ``asg_share_random_vl``
      - known issue
    * - lr_bpl
      - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
@@ -212,8 +216,10 @@ one.
      - lr_asg, top
      - passes
    * - 10
-     - full table with random weights from 1 to 255
-     - ``top_fair_share_random``
+     - full table with random weights from 1 to 255, alone and with a
+       third idle and a third fed below its share
+     - ``asg_share_random_vl``, ``asg_share_mixed_vl``,
+       ``top_fair_share_random``
      - lr_asg, top
      - known issue
    * - 6
@@ -320,14 +326,14 @@ one.
      - lr_bpl, lr_tln
      - not built yet (lr_qwn, lr_tln)
 
-``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
-weight 255 share 390 words per frame and get equal words, but only about
-8,000 of the 15,600 words of 40 frames are granted, because the banked
-credit fractions and the carried remainder stay reserved.
-``top_fair_share_random`` fails because random weights give the phase
-groups of the service period unequal weight sums (Assignment, section
-"Service period"). The model predicts the same maps as the block, so the
-miss follows from the scheme rather than from the RTL.
+``asg_share_random_vl`` misses 0.5% for 14 of its 1,024 saturated
+allocations, all of weight 12 or less, by up to 2.3 words. Their ideal share
+over 64 frames is below 470 words, and an allocation's words over a window
+can differ from its credit by up to two words (Assignment, section "Phase
+balancing"). Where the ideal share is 1,000 words or more the worst error
+is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
+within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
+24-frame warm-up.
 
 Targets
 =======
@@ -634,6 +640,4 @@ These planned tests do not exist yet:
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither
-``make formal`` nor coverage runs in CI. The surviving lr_asg mutant M022
-is waived without a proof of equivalence, which is listed as a known
-issue in the mutant waivers.
+``make formal`` nor coverage runs in CI.
