@@ -32,6 +32,7 @@ module lr_asg_tb;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
   logic [NPORT-1:0] fs = '0;
   logic [NPORT*NONU-1:0] onu_en = '1;
+  logic [NPORT*NONU-1:0] onu_flip_after_fs = '0;
 
   wire asg_init_done;
   wire asg_busy;
@@ -394,6 +395,8 @@ module lr_asg_tb;
       fs[port] = 1'b1;
       @(negedge clk);
       fs = '0;
+      onu_en = onu_en ^ onu_flip_after_fs;
+      onu_flip_after_fs = '0;
       job_start = 1'b1;
       job_port = port[LR_PORT_W-1:0];
       job_kind = kind[0];
@@ -1179,6 +1182,52 @@ module lr_asg_tb;
     end
   endtask
 
+  // A disabled ONU gets nothing and its words go to the enabled ONUs. The
+  // enables are those in force at the frame start: a change one cycle after
+  // the strobe waits for the next job.
+  task automatic test_disabled;
+    begin
+      $display("disabled: ONU 2 disabled, then enabled, then disabled after the frame start");
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_FIXED, 1, 0, 0, 100, 0, 100);
+      set_entry(0, 0, 1, LR_CLASS_FIXED, 2, 0, 0, 50, 0, 50);
+      set_entry(0, 0, 2, LR_CLASS_ASSURED, 2, 0, 0, 0, 40, 40);
+      set_entry(0, 0, 3, LR_CLASS_BESTEFFORT, 1, 0, 1, 0, 0, 1000);
+      set_entry(0, 0, 4, LR_CLASS_ASSURED, 3, 0, 0, 0, 30, 30);
+      rpt_mem[2] = 100;
+      rpt_mem[3] = 2000;
+      rpt_mem[4] = 30;
+      onu_en[2]  = 1'b0;
+
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 3, 850, 0);
+      hand_add(0, 0, 4, 30, 0);
+      used_job(0, 0, 1, 1, 1, "disabled job 1");
+
+      onu_en[2] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 750, 0);
+      hand_add(0, 0, 4, 30, 0);
+      hand_add(0, 0, 0, 100, 0);
+      used_job(0, 0, 2, 2, 1, "disabled job 2, ONU enabled");
+
+      onu_flip_after_fs[2] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 750, 0);
+      hand_add(0, 0, 4, 30, 0);
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      used_job(0, 0, 3, 3, 1, "disabled job 3, disabled after the frame start");
+      tb_check(onu_en[2] == 1'b0, "disabled: ONU 2 disabled after the frame start");
+      onu_en = '1;
+    end
+  endtask
+
   // Idle reporting allocation polled every third frame, a traffic-monitored
   // fixed allocation and an assured one served every frame.
   task automatic poll_table;
@@ -1335,6 +1384,8 @@ module lr_asg_tb;
       test_abort;
       restart;
       test_fallback;
+      restart;
+      test_disabled;
     end
   endtask
 
@@ -1494,6 +1545,7 @@ module lr_asg_tb;
       "poll": test_poll;
       "directed": test_directed;
       "fallback": test_fallback;
+      "disabled": test_disabled;
       "random": test_random(seed);
       "randoms": begin
         test_random(1);
