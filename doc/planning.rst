@@ -6,16 +6,18 @@ takes the records from lr_asg at up to one per cycle, links them into lists in
 its grant-list RAM, and after the last record walks the lists. Every ONU gets
 one regular burst that carries all its regular grants, so its overhead is paid
 once. The anchored grants of low-latency allocations are placed as anchor
-clusters near the start of the frame eighths, and the regular bursts are packed
-around them from the start of the frame. lr_bpl writes the descriptors into the
-map region that lr_map assigns to the plan, in start-word order from address 0,
-and reports the length of the map.
+clusters near the start of the frame eighths, quiet windows are placed where
+lr_qwn puts them, and the regular bursts are packed around both from the start
+of the frame. lr_bpl writes the descriptors into the map region that lr_map
+assigns to the plan, in start-word order from address 0, and reports the
+length of the map.
 
 lr_bpl never shortens or drops a word that lr_asg granted. It relies on the
 budget of the assignment engine and on the admission rules of the
 configuration, which leave room in every frame for every overhead and for the
-cost of every obstacle. The bound checker of lr_bpl asserts that the frame end,
-the grant limit and the burst limit hold on every plan.
+cost of every obstacle. lr_bpl relies on lr_qwn for the position of every
+quiet window. The bound checker of lr_bpl asserts that the frame end, the grant
+limit and the burst limit hold on every plan.
 
 Plan interface
 --------------
@@ -40,6 +42,8 @@ asg_gr_data        in     grant record (``LR_GR_*`` fields)
 asg_plan_end       in     closes the plan, one-cycle pulse
 co                 in     cut-off strobes of the ports
 csr_pcfg           in     port configuration of every port and bank
+qwn_win            in     accepted quiet windows of every port, ``LR_QW_MAX``
+                          entries per port (``LR_QWE_*`` fields)
 bpl_busy           out    high from the cycle after ``asg_plan_start`` up to
                           and including the cycle of ``bpl_done``
 bpl_wr_en          out    writes ``bpl_wr_data`` at ``bpl_wr_addr``
@@ -55,7 +59,9 @@ bpl_done_ok        out    1 when the map is complete, 0 when the plan was aborte
 =================  =====  ====================================================
 
 The burst profiles are taken from ``csr_pcfg`` of the plan's port and bank in
-the cycle of ``asg_plan_start`` and held for the whole plan. The overhead of
+the cycle of ``asg_plan_start`` and held for the whole plan. The quiet windows
+of a map-kind plan are taken from ``qwn_win`` of the plan's port in the same
+cycle. A fallback-kind plan has no window, and ignores ``qwn_win``. The overhead of
 profile p is its guard plus its preamble plus its delimiter, in words.
 
 Grant records
@@ -72,8 +78,9 @@ PROF          burst profile, copied into every descriptor
 SIZE          regular words, placed in the ONU's regular burst
 ANCHOR        anchored words of a low-latency allocation
 SPREAD        number S of anchored grants (code 1, 2, 3 for S of 2, 4, 8)
-RREQ, PLOAM   flags of the allocation, set on its first descriptor
-WINDOW        marks the grant of a quiet window, always 0 in this release
+RREQ          report request of the allocation, set on its last descriptor
+PLOAM         PLOAM flag of the allocation, set on one descriptor
+WINDOW        ignored, because the windows come from ``qwn_win``
 ============  ================================================================
 
 Records are planned in the order in which they arrive, which is the visiting
@@ -113,7 +120,7 @@ words and overheads. An eighth without anchored grants has no cluster.
 
 Clusters are placed in eighth order. The cluster of eighth e starts at
 e x 4,860 words, or at the end of the previous cluster when that one runs past
-e x 4,860. Inside a cluster, each grant's descriptor starts right after its own
+e x 4,860. A quiet window can move a cluster, as Quiet windows describes. Inside a cluster, each grant's descriptor starts right after its own
 overhead, and the next grant's overhead follows its last word.
 
 Every cluster is an obstacle for the regular bursts. The obstacle occupies the
@@ -128,8 +135,9 @@ grant in the record stream, from word 0, each one starting where the previous
 one ended. Within a burst, the first grant starts after the overhead and every
 following grant starts right after the previous one.
 
-A burst meets an obstacle when its words do not all fit before the next
-obstacle. Two rules decide what happens, and they are applied each time a
+The obstacles are the anchor clusters and the quiet windows (see Quiet
+windows), taken in start-word order. A burst meets an obstacle when its words
+do not all fit before the next obstacle. Two rules decide what happens, and they are applied each time a
 burst, or the rest of a burst, is about to be opened, and each time a grant is
 placed.
 
@@ -150,7 +158,8 @@ every grant is written whole. A split can therefore cut one
 allocation's grant into two or more descriptors, and the continuation after the
 obstacle counts as a burst of its own for the burst limit. The budget of the
 assignment engine reserves one maximum overhead plus one word, one grant and
-one burst for every obstacle, which covers either a split or a move at each.
+one burst for every obstacle, windows included, which covers either a split or
+a move at each.
 
 Descriptors
 -----------
@@ -164,13 +173,24 @@ ALLOC         ALLOC of the record
 START         first word of the grant, counted from the frame start
 SIZE          words of this piece of the grant
 PROF          PROF of the record
-RREQ, PLOAM   the record's flags on its first descriptor, otherwise 0
+RREQ          RREQ of the record on its last descriptor, otherwise 0
+PLOAM         PLOAM of the record on its PLOAM descriptor, otherwise 0
 ONU           ONU of the record
+WINDOW        0
 ============  ================================================================
 
-The first descriptor of a record is the first piece of its regular grant. A
-record without regular words carries its flags on its anchored grant in
-eighth 0.
+The descriptors of a record are the pieces of its regular grant and its
+anchored grants. They never overlap, so they are ordered by start word. The
+last descriptor is the one with the highest start word, which makes the report
+that it requests cover every word granted to the allocation in the frame. For
+example, a spread-4 record whose regular burst lies between the clusters of
+eighths 2 and 4 carries RREQ on its anchored grant in eighth 6, and a record
+whose regular grant is split at an obstacle carries it on the piece after the
+obstacle. The PLOAM descriptor is the first piece of the regular grant, or the
+anchored grant in eighth 0 for a record without regular words. Note that this
+is not always the first descriptor in start-word order, because the cluster of
+eighth 0 can come before the regular burst. A record with one descriptor
+carries both flags on it.
 
 The map holds every descriptor of the plan sorted by start word, strictly
 increasing, from region address 0. bpl_done_len is the number of descriptors.
@@ -188,13 +208,19 @@ Invariants
 
 The bound checker asserts the following on every plan that ends with
 bpl_done_ok set. A burst window is a burst's overhead together with its grants.
+The descriptor of a quiet window is a burst window of its own, without an
+overhead.
 
 * No burst window overlaps another, and none starts before word 0 or ends
-  after word 38,880.
+  after word 38,880. In particular, nothing but its own descriptor enters a
+  quiet window.
 * Start words are strictly increasing with the address.
 * The plan has at most 512 descriptors and at most 256 burst windows.
+* Every valid window of a map-kind plan has its descriptor, at its start and
+  with its length.
 
-These hold whenever the records respect the budget of the assignment engine.
+These hold whenever the records respect the budget of the assignment engine
+and the windows follow the rules in What lr_bpl relies on.
 lr_bpl does not check the budget itself, so a plan that breaks it fails an
 assertion rather than being trimmed.
 
@@ -226,39 +252,133 @@ reads it.
 Quiet windows
 -------------
 
-Quiet windows need lr_qwn, which this release does not contain, so no map of
-this release has one. The rules below fix how windows join the plan, and the
-planner is built so that they enter as a second source of obstacles beside the
-anchor clusters.
+A quiet window is a stretch of the frame that is kept free of bursts, so that
+ONUs can answer a ranging or serial-number request anywhere in it. lr_qwn
+accepts the window requests and hands lr_bpl the windows of a map-kind plan in
+``qwn_win``. Each of the ``LR_QW_MAX`` entries of the plan's port carries the
+following fields.
 
-A window sits where its request puts it, from its start word for its length.
-It holds exactly one grant, the request's allocation with the PLOAM flag set,
-which starts at the window's first word. No overhead is placed for it by the
-planner. The window is an obstacle for the regular bursts like a cluster, and
-it costs the same reserve.
+=============  ===============================================================
+Field          Meaning
+=============  ===============================================================
+VALID          the entry holds a window
+ALLOC          allocation that receives the window's grant
+START          first word of the window, counted from the frame start
+LEN            length of the window in words
+=============  ===============================================================
 
-A cluster whose span overlaps a window is moved. Clusters are placed in eighth
-order, and for each one the windows are examined in start order:
+The valid entries are taken in entry order, and an entry that is not valid is
+skipped. A window occupies the words from START to START + LEN − 1.
 
-1. Take the span the cluster would have without the window, from its placed
-   start for its length L(e).
-2. When a window overlaps the span, find the nearest earlier obstacle, which is
-   the one ending last among the clusters already placed and the windows that
-   end at or before the window's start. When L(e) fits between the end of that
-   obstacle and the window's start, the cluster ends exactly at the window's
-   start.
-3. Otherwise the cluster starts right after the window, and the check repeats
-   with the next window.
+Window grant
+~~~~~~~~~~~~
 
-Earlier windows count as obstacles in step 2 as well as earlier clusters, so a
-cluster moved before a window can never land inside another window.
+Every window is placed where its entry puts it and holds exactly one
+descriptor, which fills the whole window:
 
-When a job takes a window request, lr_qwn checks it before the plan uses it.
-The request must fit in the frame space outside the port capacity less its own
-obstacle reserve, and its position must work together with the windows already
-accepted for that frame: every cluster that the placement above moves must
-fit before the next obstacle and before the frame end. A request that fails
-either check is rejected with an event and takes no part in the map.
+============  ================================================================
+Field         Value
+============  ================================================================
+ALLOC         ALLOC of the window
+START         START of the window
+SIZE          LEN of the window
+PROF          0
+RREQ          0
+PLOAM         1
+ONU           0
+WINDOW        1
+============  ================================================================
+
+No overhead is placed for a window, so its descriptor starts at the window's
+first word. ONU and PROF are zero because a window names no ONU. The window
+descriptor belongs to no record. It does not count as a descriptor of a record
+of the same allocation for the placement of RREQ and PLOAM, and lr_bpl writes
+it even when no record of the plan names its allocation. It takes its place in
+the map by start word like every other descriptor, and it counts as one
+descriptor and one burst window towards the limits of the map.
+
+Clusters and windows
+~~~~~~~~~~~~~~~~~~~~
+
+A window is an obstacle for the regular bursts like a cluster, and a cluster
+whose span a window overlaps is moved. The clusters are placed in eighth order.
+For the cluster of eighth e with length L(e), let P be the end of the cluster
+placed last, or 0 before the first one. The cluster is placed as follows.
+
+1. The span starts at s, the larger of e x 4,860 and P, and runs for L(e)
+   words.
+2. The windows are examined in start order. A window overlaps the span when it
+   starts before s + L(e) and ends after s. Windows that do not overlap are
+   passed over.
+3. For the first window that overlaps, let B be the nearest earlier obstacle
+   end: the largest of P and the ends of the windows that end at or before the
+   window's start. When the window's start less B is L(e) or more, the cluster
+   is placed right before the window, so that it ends at the window's start,
+   and the placement of this cluster is done.
+4. Otherwise s becomes the end of the window, the span follows the window, and
+   the examination goes on from step 2 with the later windows.
+5. When no window overlaps the span, the cluster starts at s.
+
+A window end is the first word after the window, START + LEN. A cluster
+placed right before a window can therefore start earlier than e x 4,860, and
+it never lands in an earlier window, because the earlier windows count in B.
+A cluster placed after a window that is followed closely by a second window
+is tested against the second one in turn, which moves it past both when it
+does not fit between them.
+
+The obstacle list of the regular bursts holds the placed clusters and the
+windows, sorted by start word. A cluster and a window can touch, for example
+when a cluster ends at the window's start. A burst that reaches the first of
+the two moves past both, because the gap in front of the second is zero.
+
+Examples
+~~~~~~~~
+
+The examples use one profile with an overhead of 14 words and one spread-8
+record of 80 anchored words, so every cluster is 24 words long and, without
+windows, the cluster of eighth e takes words e x 4,860 to e x 4,860 + 23.
+Ranges give the first and the last word.
+
+=========================  ===================================================
+Windows                    Placement
+=========================  ===================================================
+0 to 99                    Cluster 0 does not fit before the window (B = 0)
+                           and is placed at 100 to 123.
+10 to 29, 40 to 139        Cluster 0 does not fit before the first window,
+                           moves to 30, overlaps the second window, does not
+                           fit between the two (B = 30) and is placed at 140
+                           to 163.
+10 to 29, 60 to 159        Cluster 0 moves to 30 and is placed at 30 to 53,
+                           between the windows.
+9,700 to 9,739             Cluster 2 overlaps the window and fits before it
+                           (B = 4,884), at 9,676 to 9,699.
+4,800 to 4,829,            Cluster 1 overlaps the second window and fits
+4,870 to 4,969             between the two (B = 4,830), at 4,846 to 4,869.
+4,800 to 4,849,            Cluster 1 does not fit between the two windows
+4,870 to 4,969             (B = 4,850) and is placed at 4,970 to 4,993.
+38,800 to 38,879           No cluster moves. The regular bursts end at or
+                           before word 38,799.
+=========================  ===================================================
+
+What lr_bpl relies on
+~~~~~~~~~~~~~~~~~~~~~
+
+lr_bpl places the windows without checking them. lr_qwn accepts a window when
+a job takes it and lr_asg counts it in the budget, and together they must keep
+the following true for every map-kind plan:
+
+* every valid window has a length of at least one word and ends at or before
+  word 38,880;
+* the valid windows come in ascending start order and do not overlap;
+* every cluster that the rules above move fits before the next obstacle and
+  before the frame end, so no cluster overlaps a window, another cluster or
+  the frame end;
+* the budget of the frame leaves out the words of every window, its
+  descriptor and its burst window, and a reserve of one maximum overhead plus
+  one word, one descriptor and one burst for it as an obstacle.
+
+A plan that breaks one of these fails an assertion of the bound checker, as a
+plan beyond the budget does.
 
 Implementation
 --------------
