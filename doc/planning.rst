@@ -408,6 +408,17 @@ cycles, one read of the list and one placement. When the walk passes an
 obstacle, the cluster's list is walked from its tail, with start words
 computed back from the cluster end, at two cycles per anchored grant.
 
+Each record also stores the burst order of its ONU, so that the report
+request can be placed without a second pass. The walk keeps a flag per eighth
+that is set once the walk has passed that eighth's cluster. The last piece of
+a regular grant carries RREQ when the record has no anchored grant or when the
+cluster of its last anchored grant has been passed. An anchored grant in that
+last cluster carries RREQ when the record has no regular words or when its
+regular grant has been placed, which is the case for a record of an earlier
+burst, and for a record of the current burst that comes before the current
+record. Along the list of one ONU the entry addresses rise, so the entry
+address decides the second case.
+
 Plan time
 ---------
 

@@ -464,6 +464,8 @@ module lr_bpl_tb;
     integer want;
     integer flagged;
     integer count;
+    integer last;
+    integer last_start;
     integer k;
     integer eighth;
     integer seen;
@@ -510,12 +512,19 @@ module lr_bpl_tb;
 
       // words, flags and anchored grants of every record
       for (index = 0; index < nrec; index++) begin
-        words   = 0;
+        words = 0;
         flagged = 0;
-        count   = 0;
+        count = 0;
+        last = -1;
+        last_start = -1;
         for (other = 0; other < len; other++) begin
           entry = map_entry[other];
           if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == rec_alloc[index]) begin
+            start = entry[LR_ME_START_LSB+:LR_WORD_W];
+            if (start > last_start) begin
+              last = other;
+              last_start = start;
+            end
             words += entry[LR_ME_SIZE_LSB+:LR_WORD_W];
             flagged += entry[LR_ME_RREQ] + 2 * entry[LR_ME_PLOAM];
             count++;
@@ -531,6 +540,10 @@ module lr_bpl_tb;
         if (want > 0) begin
           tb_check(flagged == rec_rreq[index] + 2 * rec_ploam[index], $sformatf(
                    "%s: alloc %0d carries its flags once", name, rec_alloc[index]));
+          entry = map_entry[last];
+          tb_check(entry[LR_ME_RREQ] == rec_rreq[index][0], $sformatf(
+                   "%s: alloc %0d has its report request on its last descriptor at %0d", name,
+                   rec_alloc[index], last_start));
         end
 
         // an anchored-only record has one grant per eighth of its spread
@@ -835,14 +848,14 @@ module lr_bpl_tb;
       add_rec(8, 3, 0, 10, 0, 0, 0, 0);
       add_rec(11, 5, 0, 4627, 0, 0, 0, 0);
       add_rec(12, 6, 1, 20, 0, 0, 0, 0);
-      add_exp(20, 14, 3, 0, 1, 0, 10);
+      add_exp(20, 14, 3, 0, 0, 0, 10);
       add_exp(21, 50, 3, 1, 0, 0, 11);
       add_exp(22, 67, 3, 0, 0, 0, 12);
       add_exp(1, 84, 4000, 0, 0, 0, 1);
       add_exp(6, 4084, 50, 0, 0, 0, 1);
-      add_exp(2, 4167, 693, 1, 1, 0, 2);
+      add_exp(2, 4167, 693, 1, 0, 0, 2);
       add_exp(21, 4893, 2, 1, 0, 0, 11);
-      add_exp(2, 4928, 807, 1, 0, 0, 2);
+      add_exp(2, 4928, 807, 1, 1, 0, 2);
       add_exp(3, 5749, 3971, 0, 0, 0, 3);
       add_exp(20, 9734, 3, 0, 0, 0, 10);
       add_exp(21, 9770, 2, 1, 0, 0, 11);
@@ -855,7 +868,7 @@ module lr_bpl_tb;
       add_exp(21, 19490, 2, 1, 0, 0, 11);
       add_exp(22, 19506, 2, 0, 0, 0, 12);
       add_exp(21, 24333, 2, 1, 0, 0, 11);
-      add_exp(20, 29174, 2, 0, 0, 0, 10);
+      add_exp(20, 29174, 2, 0, 1, 0, 10);
       add_exp(21, 29209, 2, 1, 0, 0, 11);
       add_exp(21, 34053, 2, 1, 0, 0, 11);
       drive_plan(port, kind, bank, gaps, abort_port, abort_at);

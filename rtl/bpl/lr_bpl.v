@@ -63,9 +63,9 @@ module lr_bpl #(
 
   localparam integer GL_DEPTH = 1 << $clog2(NGRANT + NONU);
   localparam integer LINK_W = $clog2(GL_DEPTH);
-  localparam integer GL_W = LR_BPL_REC_W + 2 * LINK_W + LR_BPL_NLIST * (LINK_W + 1);
   localparam integer ORDER_W = $clog2(NONU + 1);
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
+  localparam integer GL_W = LR_BPL_REC_W + 2 * LINK_W + LR_BPL_NLIST * (LINK_W + 1) + ONU_IDX_W;
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
 

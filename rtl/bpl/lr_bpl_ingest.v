@@ -33,7 +33,8 @@ module lr_bpl_ingest #(
   localparam integer GL_NEXT_LSB = LR_BPL_REC_W;
   localparam integer GL_HEAD_LSB = GL_NEXT_LSB + LINK_W;
   localparam integer GL_PREV_LSB = GL_HEAD_LSB + LINK_W;
-  localparam integer GL_W = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer GL_ORDER_LSB = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer GL_W = GL_ORDER_LSB + ONU_IDX_W;
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
 
@@ -71,6 +72,7 @@ module lr_bpl_ingest #(
   reg [LINK_W-1:0] onu_tail_q[0:NONU-1];
   reg [LINK_W-1:0] head_slot_q;
   reg [LR_PROF_W-1:0] order_prof_q[0:NONU-1];
+  reg [ONU_IDX_W-1:0] onu_order_q[0:NONU-1];
   reg [ORDER_W-1:0] order_cnt_q;
   reg [LINK_W:0] free_q;
   reg [LINK_W-1:0] anc_tail_q[0:LR_BPL_NLIST-1];
@@ -107,6 +109,7 @@ module lr_bpl_ingest #(
   wire [ONU_IDX_W-1:0] tail_index = s0_valid_q ? s0_onu_index : walk_onu[ONU_IDX_W-1:0];
   wire [LINK_W-1:0] tail_read = onu_tail_q[tail_index];
   wire [LINK_W-1:0] s0_tail = tail_read;
+  wire [ONU_IDX_W-1:0] s0_order = s0_seen ? onu_order_q[s0_onu_index] : order_cnt_q[ONU_IDX_W-1:0];
   wire [LINK_W-1:0] free_entry = free_q[LINK_W-1:0];
   wire [LINK_W-1:0] free_after = free_entry + 1'b1;
 
@@ -246,13 +249,14 @@ module lr_bpl_ingest #(
       s0_rec_q <= ing_data[LR_BPL_REC_W-1:0];
     end
     w_addr_q <= s0_slot;
-    w_data_q <= {s0_prev, s0_head_next, s0_next, s0_rec_q};
+    w_data_q <= {s0_order, s0_prev, s0_head_next, s0_next, s0_rec_q};
     if (s0_keep) begin
       if (s0_regular) begin
         onu_tail_q[s0_onu_index] <= s0_next;
       end
       if (s0_regular && !s0_seen) begin
         order_prof_q[order_cnt_q[ONU_IDX_W-1:0]] <= s0_prof;
+        onu_order_q[s0_onu_index] <= order_cnt_q[ONU_IDX_W-1:0];
       end
       for (i = 0; i < LR_BPL_NLIST; i = i + 1) begin
         if (s0_lists[i]) begin

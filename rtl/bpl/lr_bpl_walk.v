@@ -36,7 +36,8 @@ module lr_bpl_walk #(
   localparam integer GL_NEXT_LSB = LR_BPL_REC_W;
   localparam integer GL_HEAD_LSB = GL_NEXT_LSB + LINK_W;
   localparam integer GL_PREV_LSB = GL_HEAD_LSB + LINK_W;
-  localparam integer GL_W = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer GL_ORDER_LSB = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
+  localparam integer GL_W = GL_ORDER_LSB + ONU_IDX_W;
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
 
@@ -112,7 +113,13 @@ module lr_bpl_walk #(
   reg [LR_PROF_W-1:0] rec_prof_q;
   reg [LINK_W-1:0] rec_next_q;
   reg [LR_WORD_W-1:0] rem_q;
-  reg [1:0] flags_q;
+  reg rreq_q;
+  reg ploam_q;
+  reg rec_anchored_q;
+  reg [2:0] rec_last_eighth_q;
+  reg [LINK_W-1:0] read_addr_q;
+  reg [LINK_W-1:0] rec_addr_q;
+  reg [7:0] walked_q;
   reg [LR_GCNT_W-1:0] count_q;
 
   // cluster walk
@@ -128,6 +135,7 @@ module lr_bpl_walk #(
   reg [1:0] x_flags_q;
   reg x_prev_valid_q;
   reg [LINK_W-1:0] x_prev_q;
+  reg [LINK_W-1:0] x_read_addr_q;
 
   // per-eighth views
   wire [LEN_W-1:0] len_of[0:7];
@@ -158,6 +166,21 @@ module lr_bpl_walk #(
     end
   endfunction
 
+  // eighth of the last anchored grant with words
+  function [2:0] last_eighth;
+    input [LR_WORD_W-1:0] anchor;
+    input [LR_SPREAD_W-1:0] spread;
+    reg [2:0] index;
+    begin
+      if ((anchor >> spread) != {LR_WORD_W{1'b0}}) begin
+        index = ~(3'b111 << spread);
+      end else begin
+        index = anchor[2:0] - 1'b1;
+      end
+      last_eighth = index << (2'd3 - spread);
+    end
+  endfunction
+
   // grant-list entry fields
   wire [LR_ALLOC_W-1:0] rd_alloc = ram_rdata[LR_GR_ALLOC_LSB+:LR_ALLOC_W];
   wire [LR_ONU_W-1:0] rd_onu = ram_rdata[LR_GR_ONU_LSB+:LR_ONU_W];
@@ -165,7 +188,11 @@ module lr_bpl_walk #(
   wire [LR_WORD_W-1:0] rd_size = ram_rdata[LR_GR_SIZE_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] rd_anchor = ram_rdata[LR_GR_ANCHOR_LSB+:LR_WORD_W];
   wire [LR_SPREAD_W-1:0] rd_spread = ram_rdata[LR_GR_SPREAD_LSB+:LR_SPREAD_W];
-  wire [1:0] rd_flags = {ram_rdata[LR_GR_PLOAM], ram_rdata[LR_GR_RREQ]};
+  wire rd_rreq = ram_rdata[LR_GR_RREQ];
+  wire rd_ploam = ram_rdata[LR_GR_PLOAM];
+  wire rd_anchored = (rd_spread != LR_SPREAD_NONE) && (rd_anchor != {LR_WORD_W{1'b0}});
+  wire [2:0] rd_last_eighth = last_eighth(rd_anchor, rd_spread);
+  wire [ONU_IDX_W-1:0] rd_order = ram_rdata[GL_ORDER_LSB+:ONU_IDX_W];
   wire [LINK_W-1:0] rd_next = ram_rdata[GL_NEXT_LSB+:LINK_W];
   wire [LINK_W-1:0] rd_head = ram_rdata[GL_HEAD_LSB+:LINK_W];
   wire [LINK_W:0] rd_prev = ram_rdata[GL_PREV_LSB+x_list_q*(LINK_W+1)+:LINK_W+1];
@@ -191,6 +218,16 @@ module lr_bpl_walk #(
   wire [LEN_W-1:0] x_oh_long = {{(LEN_W - OH_W) {1'b0}}, x_oh_q};
   wire [2:0] x_eighth_next = obs_eighth_q[obs_slot];
   wire [1:0] x_list_next = list_of(x_eighth_next[1:0]);
+
+  // The report request goes on the record's last descriptor. Along one ONU's
+  // list the entry addresses rise, so a record of the current burst with a
+  // lower address than the current record has been placed.
+  wire [ORDER_W-1:0] burst_index = order_index_q - 1'b1;
+  wire rd_regular_placed = ret_tail_q || ({1'b0, rd_order} < burst_index) ||
+      (({1'b0, rd_order} == burst_index) && (x_read_addr_q < rec_addr_q));
+  wire x_rreq = rd_rreq && rd_anchored && (x_eighth_q == rd_last_eighth) &&
+      ((rd_size == {LR_WORD_W{1'b0}}) || rd_regular_placed);
+  wire place_rreq = rreq_q && place_whole && (!rec_anchored_q || walked_q[rec_last_eighth_q]);
 
   assign walk_onu = rd_onu;
   assign walk_order_index = order_index_q[ONU_IDX_W-1:0];
@@ -238,6 +275,7 @@ module lr_bpl_walk #(
       rec_first_q <= 1'b0;
       piece_first_q <= 1'b0;
       x_prev_valid_q <= 1'b0;
+      walked_q <= 8'd0;
       walk_wr_en <= 1'b0;
       walk_done <= 1'b0;
     end else if (walk_clear) begin
@@ -256,6 +294,7 @@ module lr_bpl_walk #(
             obs_index_q <= 4'd0;
             order_index_q <= {ORDER_W{1'b0}};
             count_q <= {LR_GCNT_W{1'b0}};
+            walked_q <= 8'd0;
           end
         end
 
@@ -355,6 +394,7 @@ module lr_bpl_walk #(
         end
         W_XDONE: begin
           count_q <= count_q + cnt_of[x_eighth_q];
+          walked_q[x_eighth_q] <= 1'b1;
           obs_index_q <= obs_index_q + 1'b1;
           st_q <= ret_tail_q ? W_TAIL : W_OPEN;
         end
@@ -381,6 +421,13 @@ module lr_bpl_walk #(
 
   // walk datapath
   always @(posedge clk) begin
+    if (walk_ram_rd && ((st_q == W_BEGIN) || (st_q == W_PLACE))) begin
+      read_addr_q <= walk_ram_addr;
+    end
+    if (walk_ram_rd && ((st_q == W_XSTART) || (st_q == W_XPLACE))) begin
+      x_read_addr_q <= walk_ram_addr;
+    end
+
     case (st_q)
       W_IDLE: begin
         prev_end_q <= {LEN_W{1'b0}};
@@ -406,7 +453,11 @@ module lr_bpl_walk #(
         rec_prof_q <= rd_prof;
         rec_next_q <= rd_next;
         rem_q <= rd_size;
-        flags_q <= rd_flags;
+        rreq_q <= rd_rreq;
+        ploam_q <= rd_ploam;
+        rec_anchored_q <= rd_anchored;
+        rec_last_eighth_q <= rd_last_eighth;
+        rec_addr_q <= read_addr_q;
         if (rec_first_q) begin
           tail_q <= ing_onu_tail;
           next_head_q <= rd_head;
@@ -431,7 +482,7 @@ module lr_bpl_walk #(
           end
         end else begin
           rem_q   <= rem_q - avail_q[LR_WORD_W-1:0];
-          flags_q <= (avail_q != {LEN_W{1'b0}}) ? 2'b00 : flags_q;
+          ploam_q <= (avail_q != {LEN_W{1'b0}}) ? 1'b0 : ploam_q;
         end
       end
       W_XSTART: begin
@@ -446,7 +497,7 @@ module lr_bpl_walk #(
         x_alloc_q <= rd_alloc;
         x_onu_q <= rd_onu;
         x_prof_q <= rd_prof;
-        x_flags_q <= (x_eighth_q == 3'd0 && rd_size == {LR_WORD_W{1'b0}}) ? rd_flags : 2'b00;
+        x_flags_q <= {rd_ploam && (x_eighth_q == 3'd0) && (rd_size == {LR_WORD_W{1'b0}}), x_rreq};
         x_prev_q <= rd_prev[LINK_W-1:0];
       end
       W_XPLACE: begin
@@ -473,8 +524,8 @@ module lr_bpl_walk #(
       walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= cur_q[LR_WORD_W-1:0];
       walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= place_whole ? rem_q : avail_q[LR_WORD_W-1:0];
       walk_wr_data[LR_ME_PROF_LSB+:LR_PROF_W] <= rec_prof_q;
-      walk_wr_data[LR_ME_RREQ] <= flags_q[0];
-      walk_wr_data[LR_ME_PLOAM] <= flags_q[1];
+      walk_wr_data[LR_ME_RREQ] <= place_rreq;
+      walk_wr_data[LR_ME_PLOAM] <= ploam_q;
       walk_wr_data[LR_ME_ONU_LSB+:LR_ONU_W] <= rec_onu_q;
       walk_wr_first <= piece_first_q;
       walk_wr_oh <= oh_q;
