@@ -388,18 +388,29 @@ keeps the following lists and sums:
 
 * One regular list per ONU, linked forward. Each later record of an ONU is
   written into the entry that the ONU's previous record reserved, and reserves
-  a new one. Per-ONU flops hold the reserved entry and a seen flag.
+  a new one. A per-ONU table in RAM holds the reserved entry and the burst
+  order of every ONU, and per-ONU flops hold a seen flag.
 * One chain of burst heads in order of first appearance. The first record of
   an ONU is written into the entry that the previous burst head reserved, and
-  reserves the entry of the next burst head. A small flop table keeps the
-  profile of every burst in that order, so that the walk knows the overhead of
-  a burst before its first record is read.
+  reserves the entry of the next burst head. The walk takes the overhead of a
+  burst from the profile of its first record, as soon as that record is read.
 * Three anchor lists, linked backward: the records of spread 8, of spread 4 or
   8, and of any spread. Eighth e walks the first list when e is odd, the second
   when e is 2 or 6 and the third when e is 0 or 4. Each anchored record stores
   its predecessor in every list it belongs to.
 * Per eighth, the cluster length and the number of anchored grants, summed in
   flops while the records arrive.
+
+A record reads the per-ONU table in the cycle in which it arrives and writes it
+in the next cycle, so records at one per cycle need a read and a write in
+every cycle. The table is therefore held twice, in two single-port RAMs of
+256 entries. A write goes to the RAM that the read of the same cycle leaves
+free, and a per-ONU flop remembers which RAM holds the newest entry of that
+ONU. An entry written in the cycle of the next record's read is forwarded to
+that record. The table is read only for ONUs seen in the plan, so it is never
+cleared. Each RAM holds 256 entries of 18 bits, 4,608 bits in all, which is
+above the 4,096 bits up to which the RAM wrapper builds flops, so synthesis
+maps each RAM onto an SRAM macro.
 
 After ``asg_plan_end`` and the drain of the record pipeline, the cluster starts
 are computed, in one cycle for an empty eighth and two for an eighth with a

@@ -96,10 +96,9 @@ module lr_bpl #(
   wire [LR_BPL_NLIST*LINK_W-1:0] ing_anc_tail;
   wire [LR_BPL_NLIST-1:0] ing_anc_tail_valid;
   wire [ORDER_W-1:0] ing_order_cnt;
+  wire walk_tail_rd;
   wire [LR_ONU_W-1:0] walk_onu;
   wire [LINK_W-1:0] ing_onu_tail;
-  wire [ONU_IDX_W-1:0] walk_order_index;
-  wire [LR_PROF_W-1:0] ing_order_prof;
   wire walk_ram_rd;
   wire [LINK_W-1:0] walk_ram_addr;
   wire [GL_W-1:0] ram_rdata;
@@ -232,10 +231,9 @@ module lr_bpl #(
       .ing_anc_tail(ing_anc_tail),
       .ing_anc_tail_valid(ing_anc_tail_valid),
       .ing_order_cnt(ing_order_cnt),
+      .walk_tail_rd(walk_tail_rd),
       .walk_onu(walk_onu),
-      .ing_onu_tail(ing_onu_tail),
-      .walk_order_index(walk_order_index),
-      .ing_order_prof(ing_order_prof)
+      .ing_onu_tail(ing_onu_tail)
   );
 
   lr_bpl_walk #(
@@ -251,10 +249,9 @@ module lr_bpl #(
       .ing_cnt(ing_cnt),
       .ing_anc_tail(ing_anc_tail),
       .ing_order_cnt(ing_order_cnt),
+      .walk_tail_rd(walk_tail_rd),
       .walk_onu(walk_onu),
       .ing_onu_tail(ing_onu_tail),
-      .walk_order_index(walk_order_index),
-      .ing_order_prof(ing_order_prof),
       .walk_ram_rd(walk_ram_rd),
       .walk_ram_addr(walk_ram_addr),
       .ram_rdata(ram_rdata),

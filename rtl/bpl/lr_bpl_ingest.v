@@ -19,10 +19,9 @@ module lr_bpl_ingest #(
     ing_anc_tail,
     ing_anc_tail_valid,
     ing_order_cnt,
+    walk_tail_rd,
     walk_onu,
-    ing_onu_tail,
-    walk_order_index,
-    ing_order_prof
+    ing_onu_tail
 );
 
   `include "lr_defs.vh"
@@ -35,6 +34,7 @@ module lr_bpl_ingest #(
   localparam integer GL_PREV_LSB = GL_HEAD_LSB + LINK_W;
   localparam integer GL_ORDER_LSB = GL_PREV_LSB + LR_BPL_NLIST * (LINK_W + 1);
   localparam integer GL_W = GL_ORDER_LSB + ONU_IDX_W;
+  localparam integer ONU_ENTRY_W = ONU_IDX_W + LINK_W;
   localparam integer OH_W = LR_BPL_OH_W;
   localparam integer LEN_W = LR_BPL_LEN_W;
 
@@ -59,20 +59,17 @@ module lr_bpl_ingest #(
   output wire [LR_BPL_NLIST-1:0] ing_anc_tail_valid;
   output wire [ORDER_W-1:0] ing_order_cnt;
 
-  // lookups for the walk
+  // tail lookup for the walk, answered in the next cycle
+  input wire walk_tail_rd;
   input wire [LR_ONU_W-1:0] walk_onu;
   output wire [LINK_W-1:0] ing_onu_tail;
-  input wire [ONU_IDX_W-1:0] walk_order_index;
-  output wire [LR_PROF_W-1:0] ing_order_prof;
 
   integer i;
 
   // per-ONU and per-plan state
   reg [NONU-1:0] onu_seen_q;
-  reg [LINK_W-1:0] onu_tail_q[0:NONU-1];
+  reg [NONU-1:0] onu_bank_q;
   reg [LINK_W-1:0] head_slot_q;
-  reg [LR_PROF_W-1:0] order_prof_q[0:NONU-1];
-  reg [ONU_IDX_W-1:0] onu_order_q[0:NONU-1];
   reg [ORDER_W-1:0] order_cnt_q;
   reg [LINK_W:0] free_q;
   reg [LINK_W-1:0] anc_tail_q[0:LR_BPL_NLIST-1];
@@ -104,12 +101,30 @@ module lr_bpl_ingest #(
   wire s0_anchored = (s0_spread != LR_SPREAD_NONE) && (s0_anchor != {LR_WORD_W{1'b0}});
   wire s0_keep = s0_valid_q && (s0_regular || s0_anchored);
   wire s0_seen = onu_seen_q[s0_onu_index];
-  // The walk reads the tails only while no record is in flight, so both
-  // share one read port.
-  wire [ONU_IDX_W-1:0] tail_index = s0_valid_q ? s0_onu_index : walk_onu[ONU_IDX_W-1:0];
-  wire [LINK_W-1:0] tail_read = onu_tail_q[tail_index];
-  wire [LINK_W-1:0] s0_tail = tail_read;
-  wire [ONU_IDX_W-1:0] s0_order = s0_seen ? onu_order_q[s0_onu_index] : order_cnt_q[ONU_IDX_W-1:0];
+
+  // The per-ONU table holds the reserved entry and the burst order of every
+  // ONU seen in the plan. A record reads it on arrival and writes it one
+  // cycle later, so the table is kept in two single-port banks: the write
+  // takes the bank that the read leaves free, and onu_bank_q remembers which
+  // bank holds the newest entry of each ONU. The walk reads the tails only
+  // while no record is in flight.
+  wire [ONU_IDX_W-1:0] in_onu_index = ing_data[LR_GR_ONU_LSB+:ONU_IDX_W];
+  wire table_rd = walk_tail_rd || (ing_valid && onu_seen_q[in_onu_index]);
+  wire [ONU_IDX_W-1:0] table_rd_index = walk_tail_rd ? walk_onu[ONU_IDX_W-1:0] : in_onu_index;
+  wire table_rd_bank = onu_bank_q[table_rd_index];
+  wire table_wr = s0_keep && s0_regular;
+  wire table_wr_bank = table_rd ? !table_rd_bank : 1'b0;
+  wire [ONU_ENTRY_W-1:0] table_rdata[0:1];
+  reg table_bank_q;
+
+  // Forward the entry written in the cycle of this record's read.
+  reg fwd_valid_q;
+  reg [ONU_IDX_W-1:0] fwd_onu_q;
+  reg [ONU_ENTRY_W-1:0] fwd_entry_q;
+  wire fwd_hit = fwd_valid_q && (fwd_onu_q == s0_onu_index);
+  wire [ONU_ENTRY_W-1:0] s0_entry = fwd_hit ? fwd_entry_q : table_rdata[table_bank_q];
+  wire [LINK_W-1:0] s0_tail = s0_entry[LINK_W-1:0];
+  wire [ONU_IDX_W-1:0] s0_order = s0_seen ? s0_entry[LINK_W+:ONU_IDX_W] : order_cnt_q[ONU_IDX_W-1:0];
   wire [LINK_W-1:0] free_entry = free_q[LINK_W-1:0];
   wire [LINK_W-1:0] free_after = free_entry + 1'b1;
 
@@ -134,6 +149,25 @@ module lr_bpl_ingest #(
       s0_take = 2'd2;
     end
   end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_table
+      wire bank_rd = table_rd && (table_rd_bank == bank);
+      wire bank_wr = table_wr && (table_wr_bank == bank);
+      lr_spram #(
+          .DEPTH(NONU),
+          .WIDTH(ONU_ENTRY_W)
+      ) u_onu (
+          .clk(clk),
+          .ram_ce(bank_rd || bank_wr),
+          .ram_we(bank_wr),
+          .ram_addr(bank_wr ? s0_onu_index : table_rd_index),
+          .ram_wdata({s0_order, s0_next}),
+          .ram_rdata(table_rdata[bank])
+      );
+    end
+  endgenerate
 
   // anchor list membership, list 0 spread 8, list 1 spread 4 or 8, list 2 any
   wire [LR_BPL_NLIST-1:0] s0_lists = !s0_anchored ? 3'b000 :
@@ -185,6 +219,7 @@ module lr_bpl_ingest #(
       w_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      fwd_valid_q <= 1'b0;
       onu_seen_q <= {NONU{1'b0}};
       order_cnt_q <= {ORDER_W{1'b0}};
       free_q <= {{LINK_W{1'b0}}, 1'b1};
@@ -196,6 +231,7 @@ module lr_bpl_ingest #(
       end
     end else if (ing_clear) begin
       s0_valid_q <= ing_valid;
+      fwd_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
@@ -210,6 +246,7 @@ module lr_bpl_ingest #(
       end
     end else begin
       s0_valid_q <= ing_valid;
+      fwd_valid_q <= table_wr;
       w_valid_q  <= s0_keep;
       s2_valid_q <= s0_keep && s0_anchored;
       s3_valid_q <= s2_valid_q;
@@ -250,14 +287,13 @@ module lr_bpl_ingest #(
     end
     w_addr_q <= s0_slot;
     w_data_q <= {s0_order, s0_prev, s0_head_next, s0_next, s0_rec_q};
+    table_bank_q <= table_rd_bank;
+    fwd_onu_q <= s0_onu_index;
+    fwd_entry_q <= {s0_order, s0_next};
+    if (table_wr) begin
+      onu_bank_q[s0_onu_index] <= table_wr_bank;
+    end
     if (s0_keep) begin
-      if (s0_regular) begin
-        onu_tail_q[s0_onu_index] <= s0_next;
-      end
-      if (s0_regular && !s0_seen) begin
-        order_prof_q[order_cnt_q[ONU_IDX_W-1:0]] <= s0_prof;
-        onu_order_q[s0_onu_index] <= order_cnt_q[ONU_IDX_W-1:0];
-      end
       for (i = 0; i < LR_BPL_NLIST; i = i + 1) begin
         if (s0_lists[i]) begin
           anc_tail_q[i] <= s0_slot;
@@ -294,7 +330,6 @@ module lr_bpl_ingest #(
   assign ing_order_cnt = order_cnt_q;
   assign ing_idle = !s0_valid_q && !w_valid_q && !s2_valid_q && !s3_valid_q;
   assign ing_free = free_q;
-  assign ing_onu_tail = tail_read;
-  assign ing_order_prof = order_prof_q[walk_order_index];
+  assign ing_onu_tail = table_rdata[table_bank_q][LINK_W-1:0];
 
 endmodule

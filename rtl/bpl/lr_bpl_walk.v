@@ -12,10 +12,9 @@ module lr_bpl_walk #(
     ing_cnt,
     ing_anc_tail,
     ing_order_cnt,
+    walk_tail_rd,
     walk_onu,
     ing_onu_tail,
-    walk_order_index,
-    ing_order_prof,
     walk_ram_rd,
     walk_ram_addr,
     ram_rdata,
@@ -52,10 +51,9 @@ module lr_bpl_walk #(
   input wire [8*LR_GCNT_W-1:0] ing_cnt;
   input wire [LR_BPL_NLIST*LINK_W-1:0] ing_anc_tail;
   input wire [ORDER_W-1:0] ing_order_cnt;
+  output wire walk_tail_rd;
   output wire [LR_ONU_W-1:0] walk_onu;
   input wire [LINK_W-1:0] ing_onu_tail;
-  output wire [ONU_IDX_W-1:0] walk_order_index;
-  input wire [LR_PROF_W-1:0] ing_order_prof;
 
   // grant-list reads
   output reg walk_ram_rd;
@@ -105,6 +103,7 @@ module lr_bpl_walk #(
   reg [ORDER_W-1:0] order_index_q;
   reg [OH_W-1:0] oh_q;
   reg [LINK_W-1:0] tail_q;
+  reg tail_fresh_q;
   reg [LINK_W-1:0] next_head_q;
   reg rec_first_q;
   reg piece_first_q;
@@ -208,12 +207,15 @@ module lr_bpl_walk #(
   wire have_obs = obs_index_q < nobs_q;
   wire [2:0] obs_slot = obs_index_q[2:0];
   wire [2:0] obs_next_slot = obs_slot + 1'b1;
-  wire move_past = have_obs && (avail_q <= {{(LEN_W - OH_W) {1'b0}}, oh_q});
+  // A burst opens with the overhead of its first record's profile.
+  wire [OH_W-1:0] open_oh = (st_q == W_REC) ? overhead(rd_prof) : oh_q;
+  wire move_past = have_obs && (avail_q <= {{(LEN_W - OH_W) {1'b0}}, open_oh});
   wire place_whole = !have_obs || ({{(LEN_W - LR_WORD_W) {1'b0}}, rem_q} <= avail_q);
-  wire burst_end = rec_next_q == tail_q;
+  wire [LINK_W-1:0] burst_tail = tail_fresh_q ? ing_onu_tail : tail_q;
+  wire burst_end = rec_next_q == burst_tail;
   wire more_bursts = order_index_q != ing_order_cnt;
   wire [LEN_W-1:0] rem_long = {{(LEN_W - LR_WORD_W) {1'b0}}, rem_q};
-  wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, oh_q};
+  wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, open_oh};
   wire [LEN_W-1:0] share_long = {{(LEN_W - LR_WORD_W) {1'b0}}, share_q};
   wire [LEN_W-1:0] x_oh_long = {{(LEN_W - OH_W) {1'b0}}, x_oh_q};
   wire [2:0] x_eighth_next = obs_eighth_q[obs_slot];
@@ -229,8 +231,9 @@ module lr_bpl_walk #(
       ((rd_size == {LR_WORD_W{1'b0}}) || rd_regular_placed);
   wire place_rreq = rreq_q && place_whole && (!rec_anchored_q || walked_q[rec_last_eighth_q]);
 
+  // look up the tail of a burst when its first record is read
+  assign walk_tail_rd = (st_q == W_REC) && rec_first_q;
   assign walk_onu = rd_onu;
-  assign walk_order_index = order_index_q[ONU_IDX_W-1:0];
 
   // list reads
   always @(*) begin
@@ -276,15 +279,18 @@ module lr_bpl_walk #(
       piece_first_q <= 1'b0;
       x_prev_valid_q <= 1'b0;
       walked_q <= 8'd0;
+      tail_fresh_q <= 1'b0;
       walk_wr_en <= 1'b0;
       walk_done <= 1'b0;
     end else if (walk_clear) begin
       st_q <= W_IDLE;
+      tail_fresh_q <= 1'b0;
       walk_wr_en <= 1'b0;
       walk_done <= 1'b0;
     end else begin
       walk_wr_en <= 1'b0;
-      walk_done  <= 1'b0;
+      walk_done <= 1'b0;
+      tail_fresh_q <= walk_tail_rd;
       case (st_q)
         W_IDLE: begin
           if (walk_start) begin
@@ -421,6 +427,9 @@ module lr_bpl_walk #(
 
   // walk datapath
   always @(posedge clk) begin
+    if (tail_fresh_q) begin
+      tail_q <= ing_onu_tail;
+    end
     if (walk_ram_rd && ((st_q == W_BEGIN) || (st_q == W_PLACE))) begin
       read_addr_q <= walk_ram_addr;
     end
@@ -445,7 +454,6 @@ module lr_bpl_walk #(
       W_BEGIN: begin
         cur_q <= {LEN_W{1'b0}};
         avail_q <= obs_start_q[0];
-        oh_q <= overhead(ing_order_prof);
       end
       W_REC: begin
         rec_alloc_q <= rd_alloc;
@@ -459,7 +467,7 @@ module lr_bpl_walk #(
         rec_last_eighth_q <= rd_last_eighth;
         rec_addr_q <= read_addr_q;
         if (rec_first_q) begin
-          tail_q <= ing_onu_tail;
+          oh_q <= open_oh;
           next_head_q <= rd_head;
         end
         if (rec_first_q && !move_past) begin
@@ -477,9 +485,6 @@ module lr_bpl_walk #(
         if (place_whole) begin
           cur_q   <= cur_q + rem_long;
           avail_q <= avail_q - rem_long;
-          if (burst_end && more_bursts) begin
-            oh_q <= overhead(ing_order_prof);
-          end
         end else begin
           rem_q   <= rem_q - avail_q[LR_WORD_W-1:0];
           ploam_q <= (avail_q != {LEN_W{1'b0}}) ? 1'b0 : ploam_q;
