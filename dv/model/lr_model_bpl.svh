@@ -4,11 +4,13 @@
 // defines MDL_NALLOC, MDL_NONU, MDL_NGRANT and MDL_NBURST.
 
 localparam integer MP_MAXD = 4 * MDL_NALLOC + 64;
+localparam integer MP_MAXOBS = 8 + LR_QW_MAX;
 
-// plan inputs
+// plan inputs, with the quiet windows of a map-kind plan in qwn_win format
 reg [LR_GR_W-1:0] mp_rec[0:MDL_NALLOC-1];
 integer mp_rec_count;
 reg [LR_PCFG_W-1:0] mp_pcfg;
+reg [LR_QW_MAX*LR_QWE_W-1:0] mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
 
 // plan outputs, in start-word order
 reg [LR_ME_W-1:0] mp_entry[0:MP_MAXD-1];
@@ -17,12 +19,23 @@ integer mp_bursts;
 
 // working lists
 reg [LR_ME_W-1:0] mp_reg_entry[0:MP_MAXD-1];
+integer mp_reg_rec[0:MP_MAXD-1];
+reg mp_reg_ploam[0:MP_MAXD-1];
 integer mp_reg_count;
 reg [LR_ME_W-1:0] mp_anc_entry[0:MP_MAXD-1];
+integer mp_anc_rec[0:MP_MAXD-1];
+reg mp_anc_ploam[0:MP_MAXD-1];
 integer mp_anc_count;
-integer mp_obs_start[0:7];
-integer mp_obs_end[0:7];
+integer mp_entry_rec[0:MP_MAXD-1];
+reg mp_entry_ploam[0:MP_MAXD-1];
+integer mp_rec_last[0:MDL_NALLOC-1];
+integer mp_obs_start[0:MP_MAXOBS-1];
+integer mp_obs_end[0:MP_MAXOBS-1];
 integer mp_obs_count;
+integer mp_win_count;
+integer mp_win_alloc[0:LR_QW_MAX-1];
+integer mp_win_start[0:LR_QW_MAX-1];
+integer mp_win_end[0:LR_QW_MAX-1];
 integer mp_onu_first[0:MDL_NONU-1];
 integer mp_rec_next[0:MDL_NALLOC-1];
 integer mp_onu_last[0:MDL_NONU-1];
@@ -70,6 +83,50 @@ task automatic mp_open(inout integer position, input integer overhead, inout int
   end
 endtask
 
+// add an obstacle to the list, kept sorted by start word
+task automatic mp_add_obstacle(input integer start, input integer finish);
+  integer k;
+  begin
+    k = mp_obs_count;
+    while (k > 0 && mp_obs_start[k-1] > start) begin
+      mp_obs_start[k] = mp_obs_start[k-1];
+      mp_obs_end[k] = mp_obs_end[k-1];
+      k = k - 1;
+    end
+    mp_obs_start[k] = start;
+    mp_obs_end[k] = finish;
+    mp_obs_count = mp_obs_count + 1;
+  end
+endtask
+
+// start of a cluster of a given length, moved around the quiet windows
+function automatic integer mp_cluster_start(input integer eighth, input integer length,
+                                            input integer previous_end);
+  integer s;
+  integer w;
+  integer v;
+  integer nearest;
+  reg placed;
+  begin
+    s = (previous_end > eighth * LR_EIGHTH_WORDS) ? previous_end : eighth * LR_EIGHTH_WORDS;
+    placed = 1'b0;
+    for (w = 0; w < mp_win_count; w = w + 1) begin
+      if (!placed && mp_win_start[w] < s + length && mp_win_end[w] > s) begin
+        nearest = previous_end;
+        for (v = 0; v < mp_win_count; v = v + 1)
+        if (mp_win_end[v] <= mp_win_start[w] && mp_win_end[v] > nearest) nearest = mp_win_end[v];
+        if (mp_win_start[w] - nearest >= length) begin
+          s = mp_win_start[w] - length;
+          placed = 1'b1;
+        end else begin
+          s = mp_win_end[w];
+        end
+      end
+    end
+    mp_cluster_start = s;
+  end
+endfunction
+
 // plan one job's records into descriptors
 task automatic mp_plan;
   integer k;
@@ -105,6 +162,17 @@ task automatic mp_plan;
     mp_obs_count = 0;
     mp_bursts = 0;
 
+    // valid windows in entry order
+    mp_win_count = 0;
+    for (k = 0; k < LR_QW_MAX; k = k + 1) begin
+      if (mp_win[k*LR_QWE_W+LR_QWE_VALID]) begin
+        mp_win_alloc[mp_win_count] = mp_win[k*LR_QWE_W+LR_QWE_ALLOC_LSB+:LR_ALLOC_W];
+        mp_win_start[mp_win_count] = mp_win[k*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W];
+        mp_win_end[mp_win_count] = mp_win_start[mp_win_count] + mp_win[k*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W];
+        mp_win_count = mp_win_count + 1;
+      end
+    end
+
     // anchor clusters in eighth order, grants in record order
     previous_end = 0;
     for (eighth = 0; eighth < 8; eighth = eighth + 1) begin
@@ -122,7 +190,7 @@ task automatic mp_plan;
         end
       end
       if (length > 0) begin
-        cluster_start = (previous_end > eighth * LR_EIGHTH_WORDS) ? previous_end : eighth * LR_EIGHTH_WORDS;
+        cluster_start = mp_cluster_start(eighth, length, previous_end);
         position = cluster_start;
         for (r = 0; r < mp_rec_count; r = r + 1) begin
           record = mp_rec[r];
@@ -135,10 +203,11 @@ task automatic mp_plan;
                 prof = record[LR_GR_PROF_LSB+:LR_PROF_W];
                 position = position + mp_oh[prof];
                 flags_done = (k == 0 && record[LR_GR_SIZE_LSB+:LR_WORD_W] == 0);
-                mp_anc_entry[mp_anc_count] = mp_make_entry(
-                    record[LR_GR_ALLOC_LSB+:LR_ALLOC_W], position, size, prof,
-                    flags_done ? record[LR_GR_RREQ] : 0, flags_done ? record[LR_GR_PLOAM] : 0,
-                    record[LR_GR_ONU_LSB+:LR_ONU_W]);
+                mp_anc_entry[mp_anc_count] = mp_make_entry(record[LR_GR_ALLOC_LSB+:LR_ALLOC_W], position,
+                                                           size, prof, 0, 0,
+                                                           record[LR_GR_ONU_LSB+:LR_ONU_W]);
+                mp_anc_rec[mp_anc_count] = r;
+                mp_anc_ploam[mp_anc_count] = flags_done;
                 mp_anc_count = mp_anc_count + 1;
                 mp_bursts = mp_bursts + 1;
                 position = position + size;
@@ -146,11 +215,28 @@ task automatic mp_plan;
             end
           end
         end
-        mp_obs_start[mp_obs_count] = cluster_start;
-        mp_obs_end[mp_obs_count] = position;
-        mp_obs_count = mp_obs_count + 1;
+        mp_add_obstacle(cluster_start, position);
         previous_end = position;
       end
+    end
+
+    // windows are obstacles with one descriptor each
+    for (k = 0; k < mp_win_count; k = k + 1) begin
+      mp_add_obstacle(mp_win_start[k], mp_win_end[k]);
+      a_index = mp_anc_count;
+      while (a_index > 0 && mp_anc_entry[a_index-1][LR_ME_START_LSB+:LR_WORD_W] > mp_win_start[k]) begin
+        mp_anc_entry[a_index] = mp_anc_entry[a_index-1];
+        mp_anc_rec[a_index] = mp_anc_rec[a_index-1];
+        mp_anc_ploam[a_index] = mp_anc_ploam[a_index-1];
+        a_index = a_index - 1;
+      end
+      mp_anc_entry[a_index] = mp_make_entry(mp_win_alloc[k], mp_win_start[k], mp_win_end[k] - mp_win_start[k],
+                                            0, 0, 1, 0);
+      mp_anc_entry[a_index][LR_ME_WINDOW] = 1'b1;
+      mp_anc_rec[a_index] = -1;
+      mp_anc_ploam[a_index] = 1'b0;
+      mp_anc_count = mp_anc_count + 1;
+      mp_bursts = mp_bursts + 1;
     end
 
     // regular lists per ONU in order of first appearance
@@ -193,17 +279,19 @@ task automatic mp_plan;
           while (next_obs < mp_obs_count && mp_obs_start[next_obs] < position) next_obs = next_obs + 1;
           room = (next_obs < mp_obs_count) ? mp_obs_start[next_obs] - position : 32'h7fff_ffff;
           if (remaining <= room) begin
-            mp_reg_entry[mp_reg_count] = mp_make_entry(
-                alloc, position, remaining, record[LR_GR_PROF_LSB+:LR_PROF_W],
-                first_piece ? record[LR_GR_RREQ] : 0, first_piece ? record[LR_GR_PLOAM] : 0, onu);
+            mp_reg_entry[mp_reg_count] = mp_make_entry(alloc, position, remaining,
+                                                       record[LR_GR_PROF_LSB+:LR_PROF_W], 0, 0, onu);
+            mp_reg_rec[mp_reg_count] = r;
+            mp_reg_ploam[mp_reg_count] = first_piece;
             mp_reg_count = mp_reg_count + 1;
             position = position + remaining;
             done = 1'b1;
           end else begin
             if (room > 0) begin
-              mp_reg_entry[mp_reg_count] = mp_make_entry(
-                  alloc, position, room, record[LR_GR_PROF_LSB+:LR_PROF_W],
-                  first_piece ? record[LR_GR_RREQ] : 0, first_piece ? record[LR_GR_PLOAM] : 0, onu);
+              mp_reg_entry[mp_reg_count] = mp_make_entry(alloc, position, room,
+                                                         record[LR_GR_PROF_LSB+:LR_PROF_W], 0, 0, onu);
+              mp_reg_rec[mp_reg_count] = r;
+              mp_reg_ploam[mp_reg_count] = first_piece;
               mp_reg_count = mp_reg_count + 1;
               remaining = remaining - room;
               first_piece = 0;
@@ -226,12 +314,28 @@ task automatic mp_plan;
           (a_index < mp_anc_count &&
            mp_anc_entry[a_index][LR_ME_START_LSB+:LR_WORD_W] < mp_reg_entry[r_index][LR_ME_START_LSB+:LR_WORD_W])) begin
         mp_entry[mp_len] = mp_anc_entry[a_index];
+        mp_entry_rec[mp_len] = mp_anc_rec[a_index];
+        mp_entry_ploam[mp_len] = mp_anc_ploam[a_index];
         a_index = a_index + 1;
       end else begin
         mp_entry[mp_len] = mp_reg_entry[r_index];
+        mp_entry_rec[mp_len] = mp_reg_rec[r_index];
+        mp_entry_ploam[mp_len] = mp_reg_ploam[r_index];
         r_index = r_index + 1;
       end
       mp_len = mp_len + 1;
     end
+
+    // report request on the last descriptor of a record, PLOAM on its PLOAM descriptor
+    for (r = 0; r < mp_rec_count; r = r + 1) mp_rec_last[r] = -1;
+    for (k = 0; k < mp_len; k = k + 1) begin
+      r = mp_entry_rec[k];
+      if (r >= 0) begin
+        mp_rec_last[r] = k;
+        if (mp_entry_ploam[k]) mp_entry[k][LR_ME_PLOAM] = mp_rec[r][LR_GR_PLOAM];
+      end
+    end
+    for (r = 0; r < mp_rec_count; r = r + 1)
+    if (mp_rec_last[r] >= 0) mp_entry[mp_rec_last[r]][LR_ME_RREQ] = mp_rec[r][LR_GR_RREQ];
   end
 endtask

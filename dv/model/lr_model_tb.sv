@@ -154,6 +154,98 @@ module lr_model_tb;
     end
   endtask
 
+  // Plan the window examples of the Planning document: one 14-word profile and one spread-8
+  // record of 80 anchored words, so every cluster takes 24 words.
+  task automatic check_windows;
+    integer example;
+    integer k;
+    integer eighth;
+    integer cluster;
+    integer found;
+    integer rreq_start;
+    integer start[0:6];
+    integer length[0:6];
+    integer second_start[0:6];
+    integer second_length[0:6];
+    integer moved_eighth[0:6];
+    integer moved_to[0:6];
+    reg [LR_GR_W-1:0] record;
+    begin
+      start[0] = 0;     length[0] = 100; second_length[0] = 0;  second_start[0] = 0;
+      moved_eighth[0] = 0; moved_to[0] = 100;
+      start[1] = 10;    length[1] = 20;  second_start[1] = 40;   second_length[1] = 100;
+      moved_eighth[1] = 0; moved_to[1] = 140;
+      start[2] = 10;    length[2] = 20;  second_start[2] = 60;   second_length[2] = 100;
+      moved_eighth[2] = 0; moved_to[2] = 30;
+      start[3] = 9700;  length[3] = 40;  second_length[3] = 0;  second_start[3] = 0;
+      moved_eighth[3] = 2; moved_to[3] = 9676;
+      start[4] = 4800;  length[4] = 30;  second_start[4] = 4870; second_length[4] = 100;
+      moved_eighth[4] = 1; moved_to[4] = 4846;
+      start[5] = 4800;  length[5] = 50;  second_start[5] = 4870; second_length[5] = 100;
+      moved_eighth[5] = 1; moved_to[5] = 4970;
+      start[6] = 38800; length[6] = 80;  second_length[6] = 0;  second_start[6] = 0;
+      moved_eighth[6] = 7; moved_to[6] = 7 * LR_EIGHTH_WORDS;
+      mp_pcfg = {LR_PCFG_W{1'b0}};
+      mp_pcfg[LR_PCFG_PROF_LSB+LR_PROF_GUARD_LSB+:8] = 4;
+      mp_pcfg[LR_PCFG_PROF_LSB+LR_PROF_PRE_LSB+:8] = 8;
+      mp_pcfg[LR_PCFG_PROF_LSB+LR_PROF_DELIM_LSB+:8] = 2;
+      record = {LR_GR_W{1'b0}};
+      record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = 5;
+      record[LR_GR_ONU_LSB+:LR_ONU_W] = 1;
+      record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = 80;
+      record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = LR_SPREAD_8;
+      record[LR_GR_RREQ] = 1'b1;
+      record[LR_GR_PLOAM] = 1'b1;
+      mp_rec[0] = record;
+      mp_rec_count = 1;
+      for (example = 0; example < 7; example = example + 1) begin
+        mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
+        mp_win[LR_QWE_VALID] = 1'b1;
+        mp_win[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = 9;
+        mp_win[LR_QWE_START_LSB+:LR_WORD_W] = start[example];
+        mp_win[LR_QWE_LEN_LSB+:LR_WORD_W] = length[example];
+        if (second_length[example] > 0) begin
+          mp_win[LR_QWE_W+LR_QWE_VALID] = 1'b1;
+          mp_win[LR_QWE_W+LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = 9;
+          mp_win[LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W] = second_start[example];
+          mp_win[LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W] = second_length[example];
+        end
+        mp_plan;
+
+        // the moved cluster, every other cluster at its eighth, one descriptor per window
+        found = 0;
+        rreq_start = -1;
+        for (k = 0; k < mp_len; k = k + 1) begin
+          if (mp_entry[k][LR_ME_WINDOW]) begin
+            found = found + 1;
+            tb_check(mp_entry[k][LR_ME_PLOAM] && !mp_entry[k][LR_ME_RREQ] &&
+                     mp_entry[k][LR_ME_ALLOC_LSB+:LR_ALLOC_W] == 9 &&
+                     mp_entry[k][LR_ME_ONU_LSB+:LR_ONU_W] == 0 &&
+                     mp_entry[k][LR_ME_PROF_LSB+:LR_PROF_W] == 0,
+                     $sformatf("window example %0d: window descriptor fields", example));
+          end else begin
+            cluster = mp_entry[k][LR_ME_START_LSB+:LR_WORD_W] - 14;
+            eighth = k - found;
+            if (eighth == moved_eighth[example])
+              tb_check(cluster == moved_to[example], $sformatf("window example %0d: cluster at %0d, expected %0d",
+                                                               example, cluster, moved_to[example]));
+            else
+              tb_check(cluster == eighth * LR_EIGHTH_WORDS,
+                       $sformatf("window example %0d: cluster %0d at %0d moved", example, eighth, cluster));
+            tb_check(mp_entry[k][LR_ME_PLOAM] == (eighth == 0),
+                     $sformatf("window example %0d: PLOAM flag on the grant of eighth %0d", example, eighth));
+            if (mp_entry[k][LR_ME_RREQ]) rreq_start = mp_entry[k][LR_ME_START_LSB+:LR_WORD_W];
+          end
+        end
+        tb_check(found == 1 + (second_length[example] > 0), $sformatf("window example %0d: %0d window descriptors",
+                                                                       example, found));
+        tb_check(rreq_start == 7 * LR_EIGHTH_WORDS + 14, $sformatf("window example %0d: RREQ at word %0d",
+                                                                   example, rreq_start));
+      end
+      mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
+    end
+  endtask
+
   // load the checker context and check one plan
   task automatic check_plan(input bit fallback, input integer frame, input integer cycle_id);
     integer i;
@@ -217,6 +309,7 @@ module lr_model_tb;
     busy_maps = 0;
     discarded = 0;
     check_phase;
+    check_windows;
 
     for (trials = 0; trials < ntrials; trials = trials + 1) begin
 
