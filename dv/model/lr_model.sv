@@ -43,6 +43,9 @@ module lr_model #(
 `include "lr_model_bpl.svh"
 `include "lr_model_adm.svh"
 
+  // exact ideal share
+`include "lr_model_ideal.svh"
+
   // results
   integer checks;
   integer errors;
@@ -117,8 +120,13 @@ module lr_model #(
   integer st_acc_tag[0:2*NPORT*NALLOC-1];
   integer st_age[0:2*NPORT*NALLOC-1];
   reg st_owed[0:2*NPORT*NALLOC-1];
-  integer st_port[0:NPORT*16-1];
   reg st_apply[0:NPORT-1];
+
+  // port state copies, phase offsets and the enables that each job uses
+  localparam integer NPS = 15;
+  longint st_port[0:NPORT*2*NPS-1];
+  integer st_po[0:2*NPORT*NALLOC-1];
+  reg [255:0] job_onu[0:NPORT-1];
 
   // job of the latest frame start
   reg job_pending[0:NPORT-1];
@@ -233,7 +241,8 @@ module lr_model #(
         last_co_cycle[p] = -100000;
         rt_v[p] = 0;
         rt_v_valid[p] = 1'b0;
-        for (k = 0; k < 16; k = k + 1) st_port[p*16+k] = 0;
+        for (k = 0; k < 2 * NPS; k = k + 1) st_port[p*2*NPS+k] = 0;
+        job_onu[p] = 256'd0;
         st_apply[p] = 1'b0;
         job_pending[p] = 1'b0;
         job_ready[p] = 1'b0;
@@ -256,6 +265,7 @@ module lr_model #(
             st_acc_tag[(k*NPORT+p)*NALLOC+i] = 0;
             st_age[(k*NPORT+p)*NALLOC+i] = 0;
             st_owed[(k*NPORT+p)*NALLOC+i] = 1'b0;
+            st_po[(k*NPORT+p)*NALLOC+i] = 0;
           end
         end
       end
@@ -581,6 +591,67 @@ module lr_model #(
     end
   endfunction
 
+  // engine port state of one port into the assignment model and back
+  task automatic port_state_load(input integer p);
+    integer k;
+    integer base;
+    begin
+      for (k = 0; k < 2; k = k + 1) begin
+        base = (p * 2 + k) * NPS;
+        ma_r2[k] = st_port[base+0];
+        ma_r3[k] = st_port[base+1];
+        ma_r4[k] = st_port[base+2];
+        ma_e[k] = st_port[base+3];
+        ma_qn[k] = st_port[base+4];
+        ma_qb[k] = st_port[base+5];
+        ma_mn[k] = st_port[base+6];
+        ma_mb[k] = st_port[base+7];
+        ma_me[k] = st_port[base+8];
+        ma_sn[k] = st_port[base+9];
+        ma_dn[k] = st_port[base+10];
+        ma_an[k] = st_port[base+11];
+        ma_sb[k] = st_port[base+12];
+        ma_db[k] = st_port[base+13];
+        ma_ab[k] = st_port[base+14];
+      end
+    end
+  endtask
+
+  task automatic port_state_store(input integer p);
+    integer k;
+    integer base;
+    begin
+      for (k = 0; k < 2; k = k + 1) begin
+        base = (p * 2 + k) * NPS;
+        st_port[base+0] = ma_r2[k];
+        st_port[base+1] = ma_r3[k];
+        st_port[base+2] = ma_r4[k];
+        st_port[base+3] = ma_e[k];
+        st_port[base+4] = ma_qn[k];
+        st_port[base+5] = ma_qb[k];
+        st_port[base+6] = ma_mn[k];
+        st_port[base+7] = ma_mb[k];
+        st_port[base+8] = ma_me[k];
+        st_port[base+9] = ma_sn[k];
+        st_port[base+10] = ma_dn[k];
+        st_port[base+11] = ma_an[k];
+        st_port[base+12] = ma_sb[k];
+        st_port[base+13] = ma_db[k];
+        st_port[base+14] = ma_ab[k];
+      end
+    end
+  endtask
+
+  // phase of an allocation after the moves of the last job
+  function automatic integer pending_phase(input integer p, input integer i);
+    pending_phase = ma_phase(i) ^ st_po[(NPORT+p)*NALLOC+i];
+  endfunction
+
+  // service period exponent of the pending port state
+  function automatic integer pending_period_exponent(input integer p);
+    pending_period_exponent = st_port[(p*2+1)*NPS+3];
+  endfunction
+
   // run the map job of the latest frame start
   task automatic run_job(input integer p);
     integer i;
@@ -595,22 +666,15 @@ module lr_model #(
           ma_acc_tag[k*NALLOC+i] = st_acc_tag[(k*NPORT+p)*NALLOC+i];
           ma_age[k*NALLOC+i] = st_age[(k*NPORT+p)*NALLOC+i];
           ma_owed[k*NALLOC+i] = st_owed[(k*NPORT+p)*NALLOC+i];
+          ma_po[k*NALLOC+i] = st_po[(k*NPORT+p)*NALLOC+i];
         end
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        ma_r2[k] = st_port[p*16+k*8+0];
-        ma_r3[k] = st_port[p*16+k*8+1];
-        ma_r4[k] = st_port[p*16+k*8+2];
-        ma_e[k] = st_port[p*16+k*8+3];
-        ma_qn[k] = st_port[p*16+k*8+4];
-        ma_qb[k] = st_port[p*16+k*8+5];
-        ma_mn[k] = st_port[p*16+k*8+6];
-        ma_mb[k] = st_port[p*16+k*8+7];
-      end
+      port_state_load(p);
       ma_pcfg = make_pcfg(p, 1'b1);
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
+      for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = job_onu[p][i];
       ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
 
@@ -622,18 +686,10 @@ module lr_model #(
           st_acc_tag[(k*NPORT+p)*NALLOC+i] = ma_acc_tag[k*NALLOC+i];
           st_age[(k*NPORT+p)*NALLOC+i] = ma_age[k*NALLOC+i];
           st_owed[(k*NPORT+p)*NALLOC+i] = ma_owed[k*NALLOC+i];
+          st_po[(k*NPORT+p)*NALLOC+i] = ma_po[k*NALLOC+i];
         end
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        st_port[p*16+k*8+0] = ma_r2[k];
-        st_port[p*16+k*8+1] = ma_r3[k];
-        st_port[p*16+k*8+2] = ma_r4[k];
-        st_port[p*16+k*8+3] = ma_e[k];
-        st_port[p*16+k*8+4] = ma_qn[k];
-        st_port[p*16+k*8+5] = ma_qb[k];
-        st_port[p*16+k*8+6] = ma_mn[k];
-        st_port[p*16+k*8+7] = ma_mb[k];
-      end
+      port_state_store(p);
       for (i = 0; i < ma_gr_count; i = i + 1) begin
         mp_rec[i] = ma_gr[i];
         job_rec[p*NALLOC+i] = ma_gr[i];
@@ -678,7 +734,8 @@ module lr_model #(
         model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
                                     fallback_frame[p]));
 
-      // snapshot what the job reads
+      // snapshot what the job reads, the enables as they were before this edge
+      job_onu[p] = onu_at(p, cycle - 1);
       for (i = 0; i < NALLOC; i = i + 1) begin
         snap_occ[p*NALLOC+i] = rt_occ[p*NALLOC+i];
         snap_stamp[p*NALLOC+i] = rt_stamp[p*NALLOC+i];

@@ -10,6 +10,7 @@ integer ma_demand[0:MDL_NALLOC-1];
 integer ma_frame;
 integer ma_tag;
 reg ma_apply;
+reg ma_onu_en[0:MDL_NONU-1];
 
 // entry state, copy 0 base and copy 1 pending
 integer ma_def[0:2*MDL_NALLOC-1];
@@ -17,16 +18,24 @@ integer ma_acc[0:2*MDL_NALLOC-1];
 integer ma_acc_tag[0:2*MDL_NALLOC-1];
 integer ma_age[0:2*MDL_NALLOC-1];
 reg ma_owed[0:2*MDL_NALLOC-1];
+integer ma_po[0:2*MDL_NALLOC-1];
 
 // port state, copy 0 base and copy 1 pending
 integer ma_r2[0:1];
 integer ma_r3[0:1];
 integer ma_r4[0:1];
 integer ma_e[0:1];
-integer ma_qn[0:1];
-integer ma_qb[0:1];
-integer ma_mn[0:1];
-integer ma_mb[0:1];
+longint ma_qn[0:1];
+longint ma_qb[0:1];
+longint ma_mn[0:1];
+longint ma_mb[0:1];
+integer ma_me[0:1];
+integer ma_sn[0:1];
+integer ma_dn[0:1];
+integer ma_an[0:1];
+integer ma_sb[0:1];
+integer ma_db[0:1];
+integer ma_ab[0:1];
 
 // job outputs
 reg [LR_GR_W-1:0] ma_gr[0:MDL_NALLOC-1];
@@ -51,9 +60,16 @@ reg ma_cr[0:MDL_NALLOC-1];
 reg ma_capd[0:MDL_NALLOC-1];
 integer ma_d2[0:MDL_NALLOC-1];
 reg ma_owed2[0:MDL_NALLOC-1];
+integer ma_po2[0:MDL_NALLOC-1];
+reg ma_off[0:MDL_NALLOC-1];
 integer ma_oh[0:LR_NPROF-1];
 integer ma_h;
 integer ma_nobs;
+integer ma_rs;
+longint ma_group[0:127];
+integer ma_carry;
+integer ma_sl;
+reg ma_tr;
 integer ma_debug_index = -1;
 
 // configuration fields
@@ -109,12 +125,14 @@ function automatic integer ma_max(input integer a, input integer b);
   ma_max = (a > b) ? a : b;
 endfunction
 
-// service phase of an index
+// home phase of an index
 function automatic integer ma_phase(input integer i);
   reg [9:0] index;
+  reg [6:0] folded;
   begin
     index = i;
-    ma_phase = {index[6:3], index[2:0] ^ {index[7], index[8], index[9]}};
+    folded = {index[6:3], index[2:0] ^ {index[7], index[8], index[9]}};
+    ma_phase = folded[5:0];
   end
 endfunction
 
@@ -128,7 +146,9 @@ task automatic ma_reset_state;
       ma_acc_tag[i] = 0;
       ma_age[i] = 0;
       ma_owed[i] = 1'b0;
+      ma_po[i] = 0;
     end
+    for (i = 0; i < MDL_NONU; i = i + 1) ma_onu_en[i] = 1'b1;
     for (i = 0; i < 2; i = i + 1) begin
       ma_r2[i] = 0;
       ma_r3[i] = 0;
@@ -138,6 +158,13 @@ task automatic ma_reset_state;
       ma_qb[i] = 0;
       ma_mn[i] = 0;
       ma_mb[i] = 0;
+      ma_me[i] = 0;
+      ma_sn[i] = 0;
+      ma_dn[i] = 0;
+      ma_an[i] = 0;
+      ma_sb[i] = 0;
+      ma_db[i] = 0;
+      ma_ab[i] = 0;
     end
     ma_apply = 1'b0;
   end
@@ -181,6 +208,7 @@ task automatic ma_guard(input integer i, input integer want, output integer gran
         ma_cl = ma_cl - granted - ohc;
         ma_gl = ma_gl - nd;
         ma_bl = ma_bl - nb;
+        if (nb && ma_rsv[onu]) ma_rs = ma_rs - ma_oh[ma_f_prof(i)];
         ma_open[onu] = 1'b1;
         ma_reg[i] = ma_reg[i] + granted;
       end
@@ -189,23 +217,74 @@ task automatic ma_guard(input integer i, input integer want, output integer gran
   end
 endtask
 
-// share one class quantum in pass 3 or 4
-task automatic ma_share(input integer i, input integer src, input integer quantum, output bit cut);
-  reg [63:0] d1;
+// share one class quantum in pass 3 or 4, with the pass's rounding carry and share words left
+task automatic ma_share(input integer i, input integer src, input longint quantum, output bit cut);
+  longint credit;
+  longint d1;
+  longint total;
+  longint rounded;
   integer want;
   integer granted;
   begin
-    d1 = ma_def[src*MDL_NALLOC+i];
-    if (ma_cr[i]) d1 = d1 + ma_f_weight(i) * quantum;
-    if (d1 > 16777215) d1 = 16777215;
+    credit = ma_cr[i] ? ((ma_f_weight(i) * quantum) >>> 8) : 0;
+    d1 = ma_def[src*MDL_NALLOC+i] + credit;
+    if (d1 < -(64'sd1 <<< 23)) d1 = -(64'sd1 <<< 23);
+    if (d1 > (64'sd1 <<< 23) - 1) d1 = (64'sd1 <<< 23) - 1;
+    total = ma_carry + d1;
+    rounded = (total + 128) >>> 8;
     if (!ma_el[i]) want = 0;
     else if (ma_capd[i]) want = ma_limit[i];
-    else want = ma_min(d1 / 256, ma_limit[i]);
+    else want = ma_min(ma_min(ma_max(rounded, 0), ma_limit[i]), ma_sl);
     ma_guard(i, want, granted, cut);
-    if (granted == ma_limit[i]) ma_d2[i] = d1 % 256;
-    else ma_d2[i] = ma_max(d1 - 256 * granted, 0);
+    ma_tr = ma_el[i] && !ma_capd[i] && ma_sl < ma_min(ma_max(rounded, 0), ma_limit[i]);
+    if (ma_el[i] && !ma_capd[i]) ma_sl = ma_sl - granted;
+    if (ma_el[i] && !ma_capd[i] && granted == rounded) begin
+      ma_carry = total - 256 * granted;
+      ma_d2[i] = d1 - 256 * granted;
+    end else if (granted == ma_limit[i]) begin
+      ma_d2[i] = ma_min(d1 - 256 * granted, 0);
+    end else begin
+      ma_d2[i] = d1 - 256 * granted;
+    end
     ma_owed2[i] = ma_el[i] && cut;
     ma_exg[i] = ma_exg[i] + granted;
+  end
+endtask
+
+// quantum of a class, 16.16, with the carried remainder
+task automatic ma_quantum(input integer share, input longint banked, input longint remainder,
+                          input integer weight, output longint quantum, output longint carried);
+  longint numerator;
+  begin
+    if (weight == 0) begin
+      quantum = 0;
+      carried = 0;
+    end else begin
+      numerator = share * 64'sd65536 - banked * 256 + remainder;
+      if (numerator < 0) numerator = 0;
+      if (numerator > 64'sd4294967295) numerator = 64'sd4294967295;
+      quantum = numerator / weight;
+      carried = numerator - quantum * weight;
+    end
+  end
+endtask
+
+// heaviest and lightest phase group of one class, and the claim to move between them
+task automatic ma_balance(input integer base, input integer count, output integer source,
+                          output integer target, output integer amount);
+  integer j;
+  longint difference;
+  longint threshold;
+  begin
+    source = 0;
+    target = 0;
+    for (j = 1; j < count; j = j + 1) begin
+      if (ma_group[base+j] > ma_group[base+source]) source = j;
+      if (ma_group[base+j] < ma_group[base+target]) target = j;
+    end
+    difference = ma_group[base+source] - ma_group[base+target];
+    threshold = ma_group[base+source] >>> 12;
+    amount = (difference > threshold) ? ((difference - threshold) >>> 1) : 0;
   end
 endtask
 
@@ -214,6 +293,7 @@ task automatic ma_map_job;
   integer src;
   integer i;
   integer j;
+  integer k;
   integer onu;
   integer class_code;
   integer fixed;
@@ -222,50 +302,68 @@ task automatic ma_map_job;
   integer spread_count;
   integer demand;
   integer ncycle;
-  integer want;
   integer granted;
   integer poll_want;
-  integer period;
-  integer quantum;
+  integer mask;
+  integer phase;
   integer nsh;
   integer w_na;
   integer w_be;
   integer lc_na;
   integer lc_be;
-  reg [63:0] bk_na;
-  reg [63:0] bk_be;
-  reg [63:0] banked;
-  integer rn;
-  integer rb;
+  longint bk_na;
+  longint bk_be;
+  longint banked;
+  longint quantum;
+  longint product;
+  longint claim;
+  longint budget_na;
+  longint budget_be;
+  integer assured_left;
+  integer assured_desc;
+  integer nb;
   integer new_r2;
   integer new_r3;
   integer new_r4;
   integer new_e;
-  integer new_qn;
-  integer new_qb;
-  integer new_mn;
-  integer new_mb;
+  longint new_qn;
+  longint new_qb;
+  longint new_mn;
+  longint new_mb;
+  integer new_sn;
+  integer new_dn;
+  integer new_an;
+  integer new_sb;
+  integer new_db;
+  integer new_ab;
   integer sc;
   integer e;
-  reg [63:0] numerator;
-  reg [63:0] product;
+  integer group_count;
+  longint numerator;
   reg due;
   reg poll_due;
+  reg regular_before;
   bit cut;
   reg [LR_GR_W-1:0] record;
   begin
     src = ma_apply ? 1 : 0;
     ma_port_terms;
     ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+    mask = (1 << ma_e[src]) - 1;
+    group_count = 1 << ma_e[src];
 
     // budget
     ma_cl = ma_pcfg[LR_PCFG_CAP_LSB+:16] - ma_nobs * (ma_h + 1);
     ma_gl = MDL_NGRANT - ma_nobs;
     ma_bl = MDL_NBURST - ma_nobs;
+    ma_rs = 0;
+    assured_left = 0;
+    assured_desc = 0;
     for (i = 0; i < MDL_NONU; i = i + 1) begin
       ma_open[i] = 1'b0;
       ma_rsv[i] = 1'b0;
     end
+    for (k = 0; k < 128; k = k + 1) ma_group[k] = 0;
 
     // pass 1, guaranteed
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
@@ -278,16 +376,19 @@ task automatic ma_map_job;
       ma_capd[i] = 1'b0;
       ma_d2[i] = 0;
       ma_owed2[i] = 1'b0;
+      ma_po2[i] = ma_po[src*MDL_NALLOC+i];
       ma_dl[i] = 0;
       ma_aw[i] = 0;
       ma_xr[i] = 0;
       ma_acc0[i] = 0;
+      ma_off[i] = 1'b0;
       if (ma_f_valid(i)) begin
         onu = ma_f_onu(i);
-        fixed = ma_f_fixed(i);
+        ma_off[i] = !ma_onu_en[onu];
+        fixed = ma_off[i] ? 0 : ma_f_fixed(i);
         assured = ma_f_assured(i);
         maximum = ma_f_max(i);
-        demand = ma_min(ma_demand[i], 65535);
+        demand = ma_off[i] ? 0 : ma_min(ma_demand[i], 65535);
         if (fixed > 0 && ma_f_spread(i) != 0) begin
           spread_count = 1 << ma_f_spread(i);
           ma_anc[i] = fixed;
@@ -309,11 +410,12 @@ task automatic ma_map_job;
         ma_acc0[i] = (ma_acc_tag[src*MDL_NALLOC+i] == ma_tag) ? ma_acc[src*MDL_NALLOC+i] : 0;
         ma_xr[i] = ma_min(ma_max(ma_max(maximum - fixed - assured, 0) * ncycle - ma_acc0[i], 0),
                           65535);
+        assured_left = assured_left + ma_aw[i];
+        if (ma_aw[i] > 0 && ma_reg[i] == 0) assured_desc = assured_desc + 1;
       end
     end
 
-    // pass 2, assured and poll grants, sharing prediction
-    for (i = 0; i < MDL_NONU; i = i + 1) ma_rsv[i] = 1'b0;
+    // pass 2, assured and poll grants, sharing prediction and phase balancing
     nsh = 0;
     w_na = 0;
     w_be = 0;
@@ -321,17 +423,30 @@ task automatic ma_map_job;
     lc_be = 0;
     bk_na = 0;
     bk_be = 0;
-    rn = 0;
+    budget_na = ma_an[src];
+    budget_be = ma_ab[src];
     new_r2 = -1;
-    period = 1 << ma_e[src];
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r2[src] + j) % MDL_NALLOC;
       if (ma_f_valid(i)) begin
         onu = ma_f_onu(i);
         class_code = ma_f_class(i);
-        poll_due = !ma_f_tm(i) && ma_f_poll(i) != 0 && (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
+        poll_due = !ma_f_tm(i) && !ma_off[i] && ma_f_poll(i) != 0 &&
+            (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
         poll_want = (poll_due && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 && ma_xr[i] >= 1) ? 1 : 0;
-        ma_guard(i, ma_aw[i] + poll_want, granted, cut);
+        nb = ma_open[onu] ? 0 : 1;
+        if (ma_aw[i] > 0) begin
+          regular_before = (ma_reg[i] != 0);
+          ma_guard(i, ma_aw[i], granted, cut);
+          assured_left = assured_left - ma_aw[i];
+          if (!regular_before) assured_desc = assured_desc - 1;
+        end else if (poll_want && ma_cl - ma_oh[ma_f_prof(i)] * nb - assured_left >= 1 &&
+                     ma_gl - assured_desc >= 1) begin
+          ma_guard(i, 1, granted, cut);
+        end else begin
+          granted = 0;
+          cut = 1'b0;
+        end
         if (cut && new_r2 < 0) new_r2 = i;
         ma_dl[i] = ma_max(ma_dl[i] - granted, 0);
         if (poll_want) begin
@@ -341,18 +456,39 @@ task automatic ma_map_job;
         ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
             ma_min(ma_dl[i], ma_xr[i]) : 0;
 
-        // predict the sharing of both classes
+        // predict the sharing of the allocation's class
         quantum = (class_code == 2) ? ma_qn[src] : ma_qb[src];
-        due = ((ma_phase(i) % period) == (ma_frame % period));
+        phase = ma_phase(i) ^ ma_po[src*MDL_NALLOC+i];
+        due = ((phase & mask) == (ma_frame & mask));
         ma_el[i] = (due || ma_owed[src*MDL_NALLOC+i]) && ma_limit[i] > 0;
         ma_cr[i] = due && ma_limit[i] > 0;
-        product = ma_f_weight(i) * quantum;
-        ma_capd[i] = ({32'd0, ma_limit[i]} * 256 < product);
+        product = (ma_f_weight(i) * quantum) >>> 8;
+        ma_capd[i] = (ma_limit[i] * 256 < product);
+        claim = (product < ma_limit[i] * 256) ? product : ma_limit[i] * 256;
         if (ma_limit[i] > 0) begin
           nsh = nsh + 1;
           if (ma_cr[i] && !ma_capd[i]) begin
             if (class_code == 2) w_na = w_na + ma_f_weight(i);
             else w_be = w_be + ma_f_weight(i);
+          end
+
+          // move from the heaviest group while the budget lasts
+          if (ma_e[src] == ma_me[src]) begin
+            if (class_code == 2 && (phase & mask) == ma_sn[src] && claim > 0 && claim <= budget_na) begin
+              budget_na = budget_na - claim;
+              ma_po2[i] = ma_po[src*MDL_NALLOC+i] ^ ((phase ^ ma_dn[src]) & mask);
+            end
+            if (class_code == 3 && (phase & mask) == ma_sb[src] && claim > 0 && claim <= budget_be) begin
+              budget_be = budget_be - claim;
+              ma_po2[i] = ma_po[src*MDL_NALLOC+i] ^ ((phase ^ ma_db[src]) & mask);
+            end
+          end
+          k = (class_code == 2 ? 0 : 64) + ((ma_phase(i) ^ ma_po2[i]) & mask);
+          ma_group[k] = ma_group[k] + claim;
+          if (ma_group[k] > (64'sd1 <<< 30) - 1) ma_group[k] = (64'sd1 <<< 30) - 1;
+          if (!ma_open[onu] && !ma_rsv[onu]) begin
+            ma_rsv[onu] = 1'b1;
+            ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
           end
         end
         if (ma_el[i] && ma_capd[i]) begin
@@ -360,14 +496,10 @@ task automatic ma_map_job;
           else lc_be = lc_be + ma_limit[i];
         end
         if (ma_el[i] && !ma_capd[i]) begin
-          banked = ma_limit[i] * 256;
-          if (ma_def[src*MDL_NALLOC+i] < banked) banked = ma_def[src*MDL_NALLOC+i];
+          banked = ma_def[src*MDL_NALLOC+i];
+          if (banked > ma_limit[i] * 256) banked = ma_limit[i] * 256;
           if (class_code == 2) bk_na = bk_na + banked;
           else bk_be = bk_be + banked;
-        end
-        if (class_code == 2 && ma_el[i] && !ma_open[onu] && !ma_rsv[onu]) begin
-          ma_rsv[onu] = 1'b1;
-          rn = rn + ma_oh[ma_f_prof(i)];
         end
       end
     end
@@ -375,56 +507,41 @@ task automatic ma_map_job;
     new_e = 6;
     for (e = 6; e >= 0; e = e - 1) if (2 * nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
 
+    // heaviest and lightest phase groups of each class
+    ma_balance(0, group_count, new_sn, new_dn, new_an);
+    ma_balance(64, group_count, new_sb, new_db, new_ab);
+
     // non-assured quantum
-    sc = ma_max(ma_cl - rn - lc_na, 0);
-    if (w_na == 0) begin
-      new_qn = 0;
-      new_mn = 0;
-    end else begin
-      numerator = sc * 256 + ma_mn[src];
-      numerator = (numerator > bk_na) ? numerator - bk_na : 0;
-      new_qn = numerator / w_na;
-      new_mn = numerator - new_qn * w_na;
-    end
+    sc = ma_max(ma_cl - ma_rs - lc_na, 0);
+    ma_quantum(sc, bk_na, ma_mn[src], w_na, new_qn, new_mn);
 
     // pass 3, non-assured sharing
-    for (i = 0; i < MDL_NONU; i = i + 1) ma_rsv[i] = 1'b0;
-    rb = 0;
     new_r3 = -1;
+    ma_carry = 0;
+    ma_sl = sc;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r3[src] + j) % MDL_NALLOC;
-      if (ma_f_valid(i) && ma_f_weight(i) != 0) begin
-        if (ma_f_class(i) == 2) begin
-          ma_share(i, src, new_qn, cut);
-          if (ma_el[i] && cut && new_r3 < 0) new_r3 = i;
-        end else if (ma_f_class(i) == 3 && ma_el[i] && !ma_open[ma_f_onu(i)] && !ma_rsv[ma_f_onu(i)]) begin
-          ma_rsv[ma_f_onu(i)] = 1'b1;
-          rb = rb + ma_oh[ma_f_prof(i)];
-        end
+      if (ma_f_valid(i) && ma_f_weight(i) != 0 && ma_f_class(i) == 2) begin
+        ma_share(i, src, new_qn, cut);
+        if (ma_el[i] && (cut || ma_tr) && new_r3 < 0) new_r3 = i;
       end
     end
     if (new_r3 < 0) new_r3 = (ma_r3[src] + 1) % MDL_NALLOC;
 
     // best-effort quantum
-    sc = ma_max(ma_cl - rb - lc_be, 0);
-    if (w_be == 0) begin
-      new_qb = 0;
-      new_mb = 0;
-    end else begin
-      numerator = sc * 256 + ma_mb[src];
-      numerator = (numerator > bk_be) ? numerator - bk_be : 0;
-      new_qb = numerator / w_be;
-      new_mb = numerator - new_qb * w_be;
-    end
+    sc = ma_max(ma_cl - ma_rs - lc_be, 0);
+    ma_quantum(sc, bk_be, ma_mb[src], w_be, new_qb, new_mb);
 
     // pass 4, best-effort sharing, state and records
     new_r4 = -1;
+    ma_carry = 0;
+    ma_sl = sc;
     ma_gr_count = 0;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r4[src] + j) % MDL_NALLOC;
       if (ma_f_valid(i) && ma_f_weight(i) != 0 && ma_f_class(i) == 3) begin
         ma_share(i, src, new_qb, cut);
-        if (ma_el[i] && cut && new_r4 < 0) new_r4 = i;
+        if (ma_el[i] && (cut || ma_tr) && new_r4 < 0) new_r4 = i;
       end
 
       // base keeps the state read, pending takes the new state
@@ -433,6 +550,8 @@ task automatic ma_map_job;
       ma_acc_tag[i] = ma_acc_tag[src*MDL_NALLOC+i];
       ma_age[i] = ma_age[src*MDL_NALLOC+i];
       ma_owed[i] = ma_owed[src*MDL_NALLOC+i];
+      ma_po[i] = ma_po[src*MDL_NALLOC+i];
+      ma_po[MDL_NALLOC+i] = ma_po2[i];
       if (!ma_f_valid(i)) begin
         ma_def[MDL_NALLOC+i] = 0;
         ma_acc[MDL_NALLOC+i] = 0;
@@ -472,13 +591,15 @@ task automatic ma_map_job;
     // trace one allocation when asked
     if (ma_debug_index >= 0) begin
       i = ma_debug_index;
-      $display("model job frame %0d tag %0d apply %0d: alloc %0d demand %0d reg %0d anc %0d limit %0d el %0d capd %0d exg %0d acc0 %0d xr %0d def %0d->%0d owed %0d->%0d age %0d",
+      $display("model job frame %0d tag %0d apply %0d: alloc %0d demand %0d reg %0d anc %0d limit %0d el %0d capd %0d exg %0d acc0 %0d xr %0d def %0d->%0d owed %0d->%0d age %0d po %0d->%0d",
                ma_frame, ma_tag, ma_apply, i, ma_demand[i], ma_reg[i], ma_anc[i], ma_limit[i], ma_el[i] + 2 * ma_cr[i],
                ma_capd[i], ma_exg[i], ma_acc0[i], ma_xr[i], ma_def[src*MDL_NALLOC+i], ma_def[MDL_NALLOC+i],
-               ma_owed[src*MDL_NALLOC+i], ma_owed[MDL_NALLOC+i], ma_age[src*MDL_NALLOC+i]);
-      $display("model job frame %0d: R2 %0d R3 %0d R4 %0d E %0d -> %0d, QN %0d -> %0d, QB %0d -> %0d, MN %0d MB %0d, CL %0d GL %0d BL %0d, W %0d %0d LC %0d %0d RN %0d RB %0d NSH %0d",
+               ma_owed[src*MDL_NALLOC+i], ma_owed[MDL_NALLOC+i], ma_age[src*MDL_NALLOC+i], ma_po[src*MDL_NALLOC+i],
+               ma_po2[i]);
+      $display("model job frame %0d: R2 %0d R3 %0d R4 %0d E %0d -> %0d, QN %0d -> %0d, QB %0d -> %0d, MN %0d MB %0d, CL %0d GL %0d BL %0d RS %0d, W %0d %0d LC %0d %0d NSH %0d, move NA %0d->%0d %0d BE %0d->%0d %0d",
                ma_frame, ma_r2[src], ma_r3[src], ma_r4[src], ma_e[src], new_e, ma_qn[src], new_qn, ma_qb[src],
-               new_qb, new_mn, new_mb, ma_cl, ma_gl, ma_bl, w_na, w_be, lc_na, lc_be, rn, rb, nsh);
+               new_qb, new_mn, new_mb, ma_cl, ma_gl, ma_bl, ma_rs, w_na, w_be, lc_na, lc_be, nsh, new_sn, new_dn,
+               new_an, new_sb, new_db, new_ab);
     end
 
     // port state
@@ -490,6 +611,13 @@ task automatic ma_map_job;
     ma_qb[0] = ma_qb[src];
     ma_mn[0] = ma_mn[src];
     ma_mb[0] = ma_mb[src];
+    ma_me[0] = ma_me[src];
+    ma_sn[0] = ma_sn[src];
+    ma_dn[0] = ma_dn[src];
+    ma_an[0] = ma_an[src];
+    ma_sb[0] = ma_sb[src];
+    ma_db[0] = ma_db[src];
+    ma_ab[0] = ma_ab[src];
     ma_r2[1] = new_r2;
     ma_r3[1] = new_r3;
     ma_r4[1] = new_r4;
@@ -498,6 +626,13 @@ task automatic ma_map_job;
     ma_qb[1] = new_qb;
     ma_mn[1] = new_mn;
     ma_mb[1] = new_mb;
+    ma_me[1] = ma_e[0];
+    ma_sn[1] = new_sn;
+    ma_dn[1] = new_dn;
+    ma_an[1] = new_an;
+    ma_sb[1] = new_sb;
+    ma_db[1] = new_db;
+    ma_ab[1] = new_ab;
   end
 endtask
 

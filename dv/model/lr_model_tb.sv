@@ -137,19 +137,19 @@ module lr_model_tb;
       index[1] = 128;  phase[1] = 4;
       index[2] = 256;  phase[2] = 2;
       index[3] = 512;  phase[3] = 1;
-      index[4] = 709;  phase[4] = 64;
-      index[5] = 1023; phase[5] = 120;
+      index[4] = 709;  phase[4] = 0;
+      index[5] = 1023; phase[5] = 56;
       for (k = 0; k < 6; k = k + 1)
         if (index[k] < MDL_NALLOC)
           tb_check(ma_phase(index[k]) == phase[k],
                    $sformatf("phase of index %0d is %0d, expected %0d", index[k], ma_phase(index[k]), phase[k]));
 
-      // every block of 128 indices covers each phase once
-      for (i = 0; i < MDL_NALLOC; i = i + 128) begin
-        for (k = 0; k < 128; k = k + 1) seen[k] = 0;
-        for (k = i; k < i + 128 && k < MDL_NALLOC; k = k + 1) seen[ma_phase(k)] = seen[ma_phase(k)] + 1;
-        for (k = 0; k < 128 && i + k < MDL_NALLOC; k = k + 1)
-          tb_check(seen[k] == 1, $sformatf("phase %0d taken %0d times in the block at %0d", k, seen[k], i));
+      // every block of 128 indices covers each home phase twice
+      for (i = 0; i + 128 <= MDL_NALLOC; i = i + 128) begin
+        for (k = 0; k < 64; k = k + 1) seen[k] = 0;
+        for (k = i; k < i + 128; k = k + 1) seen[ma_phase(k)] = seen[ma_phase(k)] + 1;
+        for (k = 0; k < 64; k = k + 1)
+          tb_check(seen[k] == 2, $sformatf("phase %0d taken %0d times in the block at %0d", k, seen[k], i));
       end
     end
   endtask

@@ -505,43 +505,35 @@ task automatic test_reset_traffic;
   end
 endtask
 
-// share error of every allocation of a port against its exact weighted share
+// share error of every allocation of a port against its exact weighted max-min share
 task automatic share_error(input integer p, input bit from_model, output integer violations);
   integer i;
-  integer words;
-  real total;
-  real weight_sum;
-  real ideal;
   real error;
   real worst;
   integer worst_index;
   begin
-    total = 0.0;
-    weight_sum = 0.0;
+    u_model.mi_clear;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      words = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
-      total = total + words;
-      weight_sum = weight_sum + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+      u_model.mi_member[i] = 1'b1;
+      u_model.mi_weight[i] = u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+      u_model.mi_words[i] = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
     end
+    u_model.mi_fill;
     violations = 0;
     worst = 0.0;
     worst_index = 0;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      words = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
-      ideal = total * u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum;
-      error = (words - ideal) / ideal;
+      error = u_model.mi_error(i, u_model.mi_words[i]);
       if (error < 0.0) error = -error;
       if (error > worst) begin
         worst = error;
         worst_index = i;
       end
-      if (error > 0.005) violations = violations + 1;
+      if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) violations = violations + 1;
     end
-    words = from_model ? u_model.used_words[p*NALLOC+worst_index] : observed_words[p*NALLOC+worst_index];
-    $display("port %0d, %s: %0.0f words, worst allocation %0d got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
-             p, from_model ? "model prediction" : "block", total, worst_index, words,
-             total * u_model.cfg_active[p*NALLOC+worst_index][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] / weight_sum,
-             worst * 100.0, violations);
+    $display("port %0d, %s: %0d words, worst allocation %0d got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
+             p, from_model ? "model prediction" : "block", u_model.mi_total, worst_index,
+             u_model.mi_words[worst_index], u_model.mi_ideal(worst_index), worst * 100.0, violations);
   end
 endtask
 
@@ -646,10 +638,10 @@ task automatic test_fair_share_random;
     share_error(p, 1'b1, violations);
 
     // show the phase group weights behind the error
-    period = 1 << u_model.st_port[p*16+8+3];
+    period = 1 << u_model.pending_period_exponent(p);
     for (k = 0; k < 64; k = k + 1) group[k] = 0;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      k = u_model.ma_phase(i) % period;
+      k = u_model.pending_phase(p, i) % period;
       group[k] = group[k] + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
     end
     lightest = group[0];
