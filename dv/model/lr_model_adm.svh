@@ -13,7 +13,8 @@ integer mc_index;
 integer mc_total;
 integer mc_cluster[0:7];
 integer mc_onu_prof[0:255];
-reg mc_onu_regular[0:255];
+integer mc_onu_count[0:255];
+reg mc_onu_served[0:255];
 
 // run the entry and aggregate rules on one shadow slice
 task automatic mc_check;
@@ -46,7 +47,8 @@ task automatic mc_check;
     end
     for (k = 0; k < 256; k = k + 1) begin
       mc_onu_prof[k] = -1;
-      mc_onu_regular[k] = 1'b0;
+      mc_onu_count[k] = 0;
+      mc_onu_served[k] = 1'b0;
     end
     for (e = 0; e < 8; e = e + 1) mc_cluster[e] = 0;
     mc_rule = 0;
@@ -73,12 +75,21 @@ task automatic mc_check;
         else if (spread != 0 && fixed < spread_count) rule = 3;
         else if (mc_onu_prof[onu] >= 0 && mc_onu_prof[onu] != prof) rule = 4;
         else if (onu >= MDL_NONU) rule = 5;
+        else if (overhead[prof] == 0) rule = 10;
         if (rule != 0 && mc_rule == 0) begin
           mc_rule = rule;
           mc_index = i;
         end
-        if (mc_onu_prof[onu] < 0) mc_onu_prof[onu] = prof;
         w_sum = w_sum + fixed + assured;
+
+        // one burst and its overhead for every served ONU, from its lowest valid entry
+        if (onu < MDL_NONU && !mc_onu_served[onu]) begin
+          mc_onu_served[onu] = 1'b1;
+          o_sum = o_sum + overhead[prof];
+          b_sum = b_sum + 1;
+        end
+        if (mc_onu_prof[onu] < 0) mc_onu_prof[onu] = prof;
+        if ((spread == 0 && fixed > 0) || assured > 0) mc_onu_count[onu] = mc_onu_count[onu] + 1;
         if (spread != 0) begin
           o_sum = o_sum + spread_count * overhead[prof];
           g_sum = g_sum + spread_count;
@@ -86,16 +97,12 @@ task automatic mc_check;
           for (k = 0; k < spread_count; k = k + 1)
             mc_cluster[k*8/spread_count] = mc_cluster[k*8/spread_count] + fixed / spread_count +
                 ((k < fixed % spread_count) ? 1 : 0) + overhead[prof];
-        end else if (fixed > 0) begin
-          g_sum = g_sum + 1;
-          if (!mc_onu_regular[onu]) begin
-            mc_onu_regular[onu] = 1'b1;
-            o_sum = o_sum + overhead[prof];
-            b_sum = b_sum + 1;
-          end
         end
       end
     end
+
+    // at least one descriptor for every served ONU
+    for (k = 0; k < 256; k = k + 1) if (mc_onu_served[k]) g_sum = g_sum + ((mc_onu_count[k] > 1) ? mc_onu_count[k] : 1);
 
     // aggregate rules in order
     c_count = 0;

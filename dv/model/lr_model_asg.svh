@@ -237,14 +237,17 @@ task automatic ma_share(input integer i, input integer src, input longint quantu
     else want = ma_min(ma_min(ma_max(rounded, 0), ma_limit[i]), ma_sl);
     ma_guard(i, want, granted, cut);
     ma_tr = ma_el[i] && !ma_capd[i] && ma_sl < ma_min(ma_max(rounded, 0), ma_limit[i]);
-    if (ma_el[i] && !ma_capd[i]) ma_sl = ma_sl - granted;
-    if (ma_el[i] && !ma_capd[i] && granted == rounded) begin
-      ma_carry = total - 256 * granted;
-      ma_d2[i] = d1 - 256 * granted;
-    end else if (granted == ma_limit[i]) begin
-      ma_d2[i] = ma_min(d1 - 256 * granted, 0);
+    if (ma_el[i] && !ma_capd[i]) begin
+      ma_sl = ma_sl - granted;
+      ma_carry = total - 256 * rounded;
+    end
+    if (granted == ma_limit[i] && (!ma_el[i] || ma_capd[i] || ma_limit[i] < rounded)) begin
+      ma_d2[i] = 0;
     end else begin
-      ma_d2[i] = d1 - 256 * granted;
+      d1 = d1 - 256 * granted;
+      if (d1 < -(64'sd1 <<< 23)) d1 = -(64'sd1 <<< 23);
+      if (d1 > (64'sd1 <<< 23) - 1) d1 = (64'sd1 <<< 23) - 1;
+      ma_d2[i] = d1;
     end
     ma_owed2[i] = ma_el[i] && cut;
     ma_exg[i] = ma_exg[i] + granted;
