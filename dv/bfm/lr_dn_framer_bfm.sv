@@ -76,6 +76,7 @@ module lr_dn_framer_bfm #(
   integer map_words[0:NALLOC-1];
   integer check_errors;
   integer checks_made;
+  integer windows_seen;
 
   integer index;
 
@@ -104,6 +105,7 @@ module lr_dn_framer_bfm #(
     rx_done_cycle = 0;
     check_errors = 0;
     checks_made = 0;
+    windows_seen = 0;
     ctx_capacity = LR_FRAME_WORDS;
     ctx_dba_len = 1;
     ctx_cycle_id = 0;
@@ -244,6 +246,8 @@ module lr_dn_framer_bfm #(
     integer cycle_fixed;
     reg [LR_GD_W-1:0] descriptor;
     reg fault;
+    reg is_window;
+    integer map_windows;
     begin
       fault = 1'b0;
       count = used_count[slot];
@@ -283,6 +287,7 @@ module lr_dn_framer_bfm #(
       previous_onu = -1;
       total_words = 0;
       overhead_words = 0;
+      map_windows = 0;
       for (item = 0; item < count; item = item + 1) begin
         descriptor = used_desc[slot*MAXD+item];
         alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
@@ -290,6 +295,26 @@ module lr_dn_framer_bfm #(
         size = descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
         profile = descriptor[LR_GD_PROF_LSB+:LR_PROF_W];
         onu = ctx_onu[alloc];
+
+        // a quiet window holds one PLOAM grant of its own, without an overhead
+        is_window = 1'b0;
+        for (window = 0; window < ctx_qw_count; window = window + 1)
+          if (descriptor[LR_GD_PLOAM] && start == ctx_qw_start[window] && size == ctx_qw_length[window])
+            is_window = 1'b1;
+        if (is_window) begin
+          if (item > 0 && start < burst_end) begin
+            $display("ERROR cycle %0d: port %0d frame %0d: quiet window at %0d overlaps word %0d", cycle, PORT,
+                     used_frame[slot], start, burst_end);
+            fault = 1'b1;
+          end
+          windows_seen = windows_seen + 1;
+          map_windows = map_windows + 1;
+          last_end = start + size;
+          burst_end = last_end;
+          previous_onu = -1;
+          burst_count = burst_count + 1;
+          continue;
+        end
         if (alloc >= NALLOC || !ctx_valid[alloc]) begin
           $display("ERROR cycle %0d: port %0d frame %0d: grant to invalid allocation %0d", cycle, PORT,
                    used_frame[slot], alloc);
@@ -344,6 +369,11 @@ module lr_dn_framer_bfm #(
                    PORT, used_frame[slot], last_end);
           fault = 1'b1;
         end
+      end
+      if (map_windows != ctx_qw_count && ctx_onu_on[0]) begin
+        $display("ERROR cycle %0d: port %0d frame %0d: %0d of %0d quiet windows sent", cycle, PORT, used_frame[slot],
+                 map_windows, ctx_qw_count);
+        fault = 1'b1;
       end
       if (burst_count > NBURST) begin
         $display("ERROR cycle %0d: port %0d frame %0d: %0d bursts", cycle, PORT, used_frame[slot],

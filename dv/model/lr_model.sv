@@ -46,6 +46,29 @@ module lr_model #(
   // exact ideal share
 `include "lr_model_ideal.svh"
 
+  // quiet-window and PLOAM requests, and the windows of the built and the used map
+  localparam integer MDL_NPORT = NPORT;
+`include "lr_model_qwn.svh"
+  reg [LR_QW_MAX*LR_QWE_W-1:0] job_win[0:NPORT-1];
+  integer used_win_count[0:NPORT-1];
+  integer used_win_start[0:NPORT*LR_QW_MAX-1];
+  integer used_win_length[0:NPORT*LR_QW_MAX-1];
+
+  // windows of the map used last, for the framer check
+  task automatic set_used_windows(input integer p, input bit fallback);
+    integer k;
+    begin
+      used_win_count[p] = 0;
+      for (k = 0; k < LR_QW_MAX; k = k + 1) begin
+        if (!fallback && job_win[p][k*LR_QWE_W+LR_QWE_VALID]) begin
+          used_win_start[p*LR_QW_MAX+used_win_count[p]] = job_win[p][k*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W];
+          used_win_length[p*LR_QW_MAX+used_win_count[p]] = job_win[p][k*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W];
+          used_win_count[p] = used_win_count[p] + 1;
+        end
+      end
+    end
+  endtask
+
   // results
   integer checks;
   integer errors;
@@ -211,6 +234,7 @@ module lr_model #(
     integer k;
     begin
       scratch = 32'd0;
+      mq_reset;
       for (p = 0; p < nport_count; p = p + 1) begin
         for (k = 0; k < NREG; k = k + 1) begin
           reg_shadow[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
@@ -243,6 +267,8 @@ module lr_model #(
         rt_v_valid[p] = 1'b0;
         for (k = 0; k < 2 * NPS; k = k + 1) st_port[p*2*NPS+k] = 0;
         job_onu[p] = 256'd0;
+        job_win[p] = {LR_QW_MAX * LR_QWE_W{1'b0}};
+        used_win_count[p] = 0;
         st_apply[p] = 1'b0;
         job_pending[p] = 1'b0;
         job_ready[p] = 1'b0;
@@ -461,9 +487,20 @@ module lr_model #(
           expected = qw_length[p];
           if (write && !error) qw_length[p] = merge(qw_length[p], data, strobe) & 32'hFFFF;
         end else if (offset == 8'h70 || offset == 8'h74) begin
-          expect_error = write;
           known = !write;
           expected = 0;
+          value = merge(32'd0, data, strobe);
+          if (write && offset == 8'h70) expect_error = mq_push_window(p, qw_start[p], qw_length[p], value[9:0], cycle);
+          if (write && offset == 8'h74) expect_error = mq_push_ploam(p, value[9:0], cycle);
+          if (!quiet && write)
+            $display("model: port %0d %s push for allocation %0d at cycle %0d%s", p, (offset == 8'h70) ? "window" : "PLOAM",
+                     value[9:0], cycle, expect_error ? ", refused" : "");
+        end else if (offset == 8'h78) begin
+          expect_error = write;
+          known = !write && last_co_cycle[p] > last_fs_cycle[p] && cycle - last_co_cycle[p] > 4;
+          expected = mq_status(p);
+        end else if (offset == 8'h7C) begin
+          expect_error = 1'b1;
         end else if (offset >= 8'h80 && offset <= 8'h8C) begin
           expect_error = 1'b1;
         end else if (offset >= 8'hA0 && offset <= 8'hBC) begin
@@ -671,6 +708,7 @@ module lr_model #(
       end
       port_state_load(p);
       ma_pcfg = make_pcfg(p, 1'b1);
+      mq_job(p, ma_pcfg, frame_num[p]);
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
@@ -697,7 +735,10 @@ module lr_model #(
       job_rec_count[p] = ma_gr_count;
       mp_rec_count = ma_gr_count;
       mp_pcfg = ma_pcfg;
+      mp_win = mq_win[p];
+      job_win[p] = mq_win[p];
       mp_plan;
+      mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
       model_check(mp_len <= NGRANT && mp_bursts <= NBURST,
                   $sformatf("port %0d frame %0d: model map has %0d descriptors in %0d bursts", p,
                             frame_num[p], mp_len, mp_bursts));
@@ -736,6 +777,7 @@ module lr_model #(
 
       // snapshot what the job reads, the enables as they were before this edge
       job_onu[p] = onu_at(p, cycle - 1);
+      mq_frame_start(p, cycle);
       for (i = 0; i < NALLOC; i = i + 1) begin
         snap_occ[p*NALLOC+i] = rt_occ[p*NALLOC+i];
         snap_stamp[p*NALLOC+i] = rt_stamp[p*NALLOC+i];
@@ -829,6 +871,7 @@ module lr_model #(
         filter_map(p, fallback, used_vector[p], count);
       end
       used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
+      set_used_windows(p, fallback);
       compared_maps[p] = compared_maps[p] + 1;
       if (first_bad >= 0) begin
         mismatched_maps[p] = mismatched_maps[p] + 1;
@@ -920,6 +963,7 @@ module lr_model #(
     begin
       frame = frame_num[p] + 1;
       last_co_cycle[p] = cycle;
+      mq_cut_off(p, complete && job_ready[p] && job_frame[p] == frame_num[p], frame);
       if (await_fallback[p])
         model_check(1'b0, $sformatf("port %0d: cut-off before the fallback map of frame %0d ended", p,
                                     fallback_frame[p]));
