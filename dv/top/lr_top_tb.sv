@@ -271,6 +271,11 @@ module lr_top_tb;
           u_dn.ctx_capacity = u_model.reg_active[gi*12][15:0];
           u_dn.ctx_dba_len = u_model.reg_active[gi*12+1][3:0];
           u_dn.ctx_cycle_id = u_model.used_cycle_id[gi];
+          u_dn.ctx_qw_count = u_model.used_win_count[gi];
+          for (k = 0; k < u_model.used_win_count[gi]; k = k + 1) begin
+            u_dn.ctx_qw_start[k] = u_model.used_win_start[gi*LR_QW_MAX+k];
+            u_dn.ctx_qw_length[k] = u_model.used_win_length[gi*LR_QW_MAX+k];
+          end
           faults = u_dn.check_errors;
           u_dn.check_map(slot);
           framer_maps[gi] = framer_maps[gi] + 1;
@@ -319,6 +324,7 @@ module lr_top_tb;
 
 `include "lr_top_tb_tasks.svh"
 `include "lr_top_tb_tests.svh"
+`include "lr_top_tb_tests_share.svh"
 
   // run the selected test
   initial begin
@@ -362,6 +368,7 @@ module lr_top_tb;
     else if (test_name == "reset_traffic") test_reset_traffic;
     else if (test_name == "fair_share") test_fair_share;
     else if (test_name == "fair_share_random") test_fair_share_random;
+    else if (share_test_known(test_name)) run_share_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));
     finish_test;
   end

@@ -78,44 +78,61 @@ endtask
 // four loaded ports: map build time, or fallback maps over a long run
 task automatic test_loaded(input bit timing);
   integer p;
-  integer warm;
+  integer slowest;
+  integer done;
+  integer fallbacks;
   integer start_frames[0:NPORT-1];
   begin
     if (frames == 0) frames = timing ? 12 : 40;
     bring_up(timing, 300);
     for (p = 0; p < nports; p = p + 1) begin
       set_port(p, 38000, p % 3 + 1, 64, 3);
-      load_full_table(p, 0);
+      load_served_table(p, 0);
       enable_onus(p, NONU);
       set_table_traffic(p, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
       if (!timing) corrupt_permille[p] = 5;
     end
     traffic_epoch = traffic_epoch + 1;
     fork
-      commit(0);
-      if (NPORT > 1) commit(1);
-      if (NPORT > 2) commit(2);
-      if (NPORT > 3) commit(3);
+      commit_admitted(0);
+      if (NPORT > 1) commit_admitted(1);
+      if (NPORT > 2) commit_admitted(2);
+      if (NPORT > 3) commit_admitted(3);
     join
 
-    // settle one frame, then measure
+    // settle one frame, then run until every port has seen its frames
     run_frames(0, 2);
     u_model.clear_statistics;
     for (p = 0; p < nports; p = p + 1) start_frames[p] = u_strobe.fs_count[p];
-    run_frames(0, frames);
+    done = 0;
+    slowest = 0;
+    while (slowest < frames) begin
+      @(posedge clk);
+      slowest = u_strobe.fs_count[0] - start_frames[0];
+      for (p = 1; p < nports; p = p + 1)
+        if (u_strobe.fs_count[p] - start_frames[p] < slowest) slowest = u_strobe.fs_count[p] - start_frames[p];
+      if (slowest != done && (slowest % 10 == 0 || slowest == frames)) begin
+        fallbacks = 0;
+        for (p = 0; p < nports; p = p + 1) fallbacks = fallbacks + u_model.fallback_maps[p];
+        $display("cycle %0d: every port has run %0d of %0d frames, %0d fallback maps so far", tb_cycle, slowest,
+                 frames, fallbacks);
+      end
+      done = slowest;
+    end
     for (p = 0; p < nports; p = p + 1) begin
 
       // the ports drift, so each is held to the frames it saw
       check_port(p, u_strobe.fs_count[p] - start_frames[p] - 1, 0);
-      $display("port %0d: worst end-of-map offered %0d cycles after frame start over %0d maps, target %0d",
-               p, u_model.eom_latency_worst[p], u_model.eom_latency_count[p], TARGET_CYCLES);
+      $display("port %0d: %0d frames, %0d maps compared, %0d fallback maps, worst end-of-map offered %0d cycles after frame start, target %0d",
+               p, u_strobe.fs_count[p] - start_frames[p], u_model.compared_maps[p], u_model.fallback_maps[p],
+               u_model.eom_latency_worst[p], TARGET_CYCLES);
       if (timing)
         tb_check(u_model.eom_latency_worst[p] <= TARGET_CYCLES &&
                  u_model.eom_latency_count[p] >= u_strobe.fs_count[p] - start_frames[p] - 1,
                  $sformatf("port %0d: map complete %0d cycles after frame start, target %0d", p,
                            u_model.eom_latency_worst[p], TARGET_CYCLES));
     end
-    $display("%0d frames per port checked for fallback maps", frames);
+    $display("every port ran at least %0d frames with its fallback maps counted", frames);
   end
 endtask
 
