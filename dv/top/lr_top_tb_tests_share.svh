@@ -507,7 +507,7 @@ task automatic test_onu_skip;
     set_port(0, 30000, 1, 64, 3);
     for (i = 0; i < 64; i = i + 1) begin
       if (i % 4 == 0) write_entry(0, i, ctrl_word(0, 0, i / 4, (i / 4) % 4, 0, 0, 0), 50, 0, 50);
-      else write_entry(0, i, ctrl_word(3, 0, i / 4, (i / 4) % 4, 0, 4, 8), 0, 0, 38880);
+      else write_entry(0, i, ctrl_word(3, 0, i / 4, (i / 4) % 4, 0, 4, 2), 0, 0, 38880);
       traffic_mode[i] = (i % 4 == 0) ? MODE_IDLE : MODE_SATURATED;
       traffic_rate[i] = (i % 4 == 0) ? 0 : SATURATED_RATE;
     end
@@ -515,7 +515,7 @@ task automatic test_onu_skip;
     traffic_epoch = traffic_epoch + 1;
     commit_admitted(0);
     u_model.clear_statistics;
-    run_frames(0, 6);
+    run_frames(0, 10);
 
     // words of a full frame with every ONU enabled
     baseline = 0;
@@ -654,9 +654,11 @@ end
 
 // Twelve ONUs each hold a spread-4 allocation with assured words and a large assured allocation,
 // so every regular burst is split at clusters and the spread allocation has descriptors before
-// and after its regular grant. Both are demand-limited and served every frame. With the report
-// taken after the allocation's last grant of the frame, no grant ever exceeds the words the ONU
-// holds, so every granted word is used.
+// and after its regular grant. Both are demand-limited, served every frame, and their traffic
+// stops every other four frames so that the queues run empty. With the report taken after the
+// allocation's last grant of the frame, no grant ever exceeds the words the ONU holds, so every
+// granted word is used. A report taken earlier counts words that the later grants drain, and
+// the grants after it find the queue empty.
 task automatic test_rreq_last;
   integer i;
   integer onu;
@@ -664,6 +666,7 @@ task automatic test_rreq_last;
   integer worst;
   integer worst_index;
   integer start_frame;
+  integer chunk;
   begin
     if (frames == 0) frames = 24;
     reset_block(10);
@@ -697,7 +700,13 @@ task automatic test_rreq_last;
     start_frame = g_port[0].u_dn.frame_number + 2;
     rreq_last_frame = start_frame + frames - 1;
     rreq_first_frame = start_frame;
-    run_frames(0, frames + 4);
+
+    // stop and restart the traffic every four frames, so that queues run empty
+    for (chunk = 0; chunk * 4 < frames + 4; chunk = chunk + 1) begin
+      for (i = 0; i < 24; i = i + 1) traffic_mode[i] = (chunk % 2 == 0) ? MODE_SATURATED : MODE_IDLE;
+      traffic_epoch = traffic_epoch + 1;
+      run_frames(0, 4);
+    end
 
     wasted = 0;
     worst = 0;
