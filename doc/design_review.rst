@@ -60,9 +60,9 @@ test with its unit.
      - high
      - A fallback-build job starts only when lr_bpl has finished its
        previous plan.
-     - ``arb_directed_vl``, top-level case ``top_fallback_order``
-       planned
-     - partly covered, the timed top-level case is missing
+     - ``arb_directed_vl``, ``top_fallback_order``
+     - passes, the top-level case against the engine of the previous
+       release
    * - 4
      - A quiet window over the start of an eighth pushed a spread-8
        anchor cluster past the frame end, a window could overlap a cluster

@@ -86,8 +86,20 @@ Registered tests
      - ``top_fair_share_random``
      - known issue
    * - top
+     - ``top_fallback_order``
+     - passes in ``make test`` against the engine of the previous
+       release, fails against the model of the current Assignment document
+       until lr_asg follows it
+   * - top
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``, ``top_onu_skip``, ``top_rreq_last``,
+       ``top_admission``, ``top_polls``, ``top_windows``
+     - known issue until the units that carry their rules are merged
+       (lr_asg, lr_qwn)
+   * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
-     - passes in ``make longrun``
+     - not run on the current tree
 
 No unit tests exist for lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq,
 because these units are not built yet.
@@ -121,7 +133,7 @@ the expected outcome of each under "Concurrent requests".
      - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement`` (planned)
+     - ``bpl_window_placement`` (planned), ``top_windows``
      - lr_bpl, lr_qwn
      - not built yet (lr_qwn)
    * - An early cut-off while the job is queued and while it is in
@@ -197,9 +209,9 @@ one.
    * - 3
      - a fallback build that follows another port's pass 4, both maps
        equal to the model
-     - ``top_fallback_order`` (planned)
+     - ``top_fallback_order``
      - lr_arb, top
-     - planned
+     - passes against the engine of the previous release
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
      - ``bpl_window_placement`` (planned)
@@ -216,6 +228,42 @@ one.
      - ``top_fair_share_random``
      - lr_asg, top
      - known issue
+   * - 10
+     - random weights with a third of the allocations idle and a third
+       demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
+       classes and with on-off traffic, against the exact ideal
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``
+     - lr_asg, top
+     - known issue until balanced phase groups are in lr_asg
+   * - 16
+     - an ONU disabled after a frame start is skipped by the next job and
+       its words go to the enabled ONUs, an enable write at the frame-start
+       edge is not seen by that job
+     - ``top_onu_skip``
+     - lr_asg, top
+     - known issue until the enables of the job are in lr_asg
+   * - 18
+     - a split grant and a spread allocation with regular words, with the
+       report request on the last descriptor and every granted word used
+     - ``top_rreq_last``
+     - lr_bpl, top
+     - known issue until lr_asg follows the current Assignment document
+   * - 19
+     - a valid entry naming a zero-overhead profile is rejected, a
+       zero-overhead profile named by no entry is not, assured-only ONUs
+       reserve their overhead and every assured word is granted
+     - ``top_admission``
+     - lr_csr, lr_asg, top
+     - known issue until lr_asg follows the current Assignment document
+   * - 4, 13, 14
+     - windows at the frame start and end and over the clusters of two
+       eighths, two in one frame, one rejected, one taken by a job whose
+       map is discarded and offered again
+     - ``top_windows``
+     - lr_qwn, lr_bpl, top
+     - not built yet (lr_qwn)
    * - 6
      - class weight sum far above the class words
      - ``asg_remainder_vl``
@@ -289,11 +337,6 @@ one.
      - reports of spread and split allocations
      - ``rpt_frame_tag_subtract`` (planned)
      - lr_rpt, lr_bpl
-     - planned, fix open
-   * - 19
-     - two bursts of one ONU with a zero-overhead profile
-     - ``top_zero_overhead`` (planned)
-     - lr_csr, top
      - planned, fix open
    * - 20
      - burst records of frame f accepted just before FS(f+2) while the
@@ -616,8 +659,6 @@ Not yet covered
 
 These planned tests do not exist yet:
 
-* ``top_fallback_order``, a fallback build timed right after another
-  port's pass 4 (design review row 3);
 * ``top_standby_busy``, a flip while the old fallback map is still emitted
   to a stalled framer (row 15);
 * ``top_strobe_edge``, status records and APB writes at a strobe edge in
@@ -625,8 +666,8 @@ These planned tests do not exist yet:
 * ``top_barrier_release``, a dropped job with a full ingest FIFO at top
   level (row 2, whose fix ``top_early_cutoff`` and ``rpt_drop`` already
   check);
-* ``top_zero_overhead`` (row 19) and ``rpt_frame_tag_subtract`` for spread
-  and split allocations (row 18), whose fixes are still open;
+* ``rpt_frame_tag_subtract`` for spread and split allocations (row 18) at
+  unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
 * every test of lr_qwn, lr_mon, lr_tln, lr_evq and lr_tme, which are not

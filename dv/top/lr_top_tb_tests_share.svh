@@ -626,7 +626,7 @@ initial begin : rreq_grants
               end
             end
             if (descriptor[LR_GD_RREQ] != (k == last_index)) rreq_misplaced = rreq_misplaced + 1;
-            if (k == last_index && k != first_index) rreq_moved = rreq_moved + 1;
+            if (k == last_index && k != first_index && alloc % 2 == 1) rreq_moved = rreq_moved + 1;
           end
         end
       end
@@ -658,7 +658,8 @@ end
 // stops every other four frames so that the queues run empty. With the report taken after the
 // allocation's last grant of the frame, no grant ever exceeds the words the ONU holds, so every
 // granted word is used. A report taken earlier counts words that the later grants drain, and
-// the grants after it find the queue empty.
+// the grants after it find the queue empty. The maximum rates lie above the assured rates, so
+// that the allocations are polled before their first report.
 task automatic test_rreq_last;
   integer i;
   integer onu;
@@ -667,6 +668,7 @@ task automatic test_rreq_last;
   integer worst_index;
   integer start_frame;
   integer chunk;
+  integer fixed_wasted;
   begin
     if (frames == 0) frames = 24;
     reset_block(10);
@@ -679,7 +681,7 @@ task automatic test_rreq_last;
     for (i = 0; i < 24; i = i + 1) begin
       onu = i / 2;
       if (i % 2 == 0) write_entry(0, i, ctrl_word(1, 0, onu, onu % 4, 2, 0, 4), 16, 400, 800);
-      else write_entry(0, i, ctrl_word(1, 0, onu, onu % 4, 0, 0, 4), 0, 2000, 2000);
+      else write_entry(0, i, ctrl_word(1, 0, onu, onu % 4, 0, 0, 4), 0, 2000, 2100);
       traffic_mode[i] = MODE_SATURATED;
       traffic_rate[i] = (i % 2 == 0) ? 300 : 1500;
     end
@@ -708,20 +710,28 @@ task automatic test_rreq_last;
       run_frames(0, 4);
     end
 
+    // fixed words are granted whatever the demand, so only allocations without them are held to zero
     wasted = 0;
+    fixed_wasted = 0;
     worst = 0;
     worst_index = 0;
     for (i = 0; i < 24; i = i + 1) begin
-      wasted = wasted + rreq_granted[i] - rreq_used[i];
-      if (rreq_granted[i] - rreq_used[i] > worst) begin
-        worst = rreq_granted[i] - rreq_used[i];
-        worst_index = i;
+      if (i % 2 == 0) begin
+        fixed_wasted = fixed_wasted + rreq_granted[i] - rreq_used[i];
+      end else begin
+        wasted = wasted + rreq_granted[i] - rreq_used[i];
+        if (rreq_granted[i] - rreq_used[i] > worst) begin
+          worst = rreq_granted[i] - rreq_used[i];
+          worst_index = i;
+        end
       end
     end
-    $display("port 0, frames %0d to %0d: %0d maps, %0d report requests after the first descriptor, %0d misplaced, %0d granted words unused (worst allocation %0d, %0d words)",
-             rreq_first_frame, rreq_last_frame, rreq_maps, rreq_moved, rreq_misplaced, wasted, worst_index, worst);
+    $display("port 0, frames %0d to %0d: %0d maps, %0d report requests after the first descriptor, %0d misplaced",
+             rreq_first_frame, rreq_last_frame, rreq_maps, rreq_moved, rreq_misplaced);
+    $display("port 0: %0d granted words unused by the allocations without fixed words (worst allocation %0d, %0d words), %0d by the spread allocations with their fixed words",
+             wasted, worst_index, worst, fixed_wasted);
     tb_check(rreq_maps == frames, $sformatf("%0d maps measured of %0d", rreq_maps, frames));
-    tb_check(rreq_moved >= frames, $sformatf("only %0d report requests fell after an allocation's first descriptor",
+    tb_check(rreq_moved >= frames, $sformatf("only %0d split grants carried the report request after their first piece",
                                              rreq_moved));
     tb_check(rreq_misplaced == 0, $sformatf("%0d descriptors with the report-request flag misplaced", rreq_misplaced));
     tb_check(wasted == 0, $sformatf("%0d granted words found the queue empty", wasted));
