@@ -228,8 +228,8 @@ task automatic ma_share(input integer i, input integer src, input longint quantu
   begin
     credit = ma_cr[i] ? ((ma_f_weight(i) * quantum) >>> 8) : 0;
     d1 = ma_def[src*MDL_NALLOC+i] + credit;
-    if (d1 < -(64'sd1 <<< 23)) d1 = -(64'sd1 <<< 23);
-    if (d1 > (64'sd1 <<< 23) - 1) d1 = (64'sd1 <<< 23) - 1;
+    if (d1 < -(64'sd1 <<< 24)) d1 = -(64'sd1 <<< 24);
+    if (d1 > (64'sd1 <<< 24) - 1) d1 = (64'sd1 <<< 24) - 1;
     total = ma_carry + d1;
     rounded = (total + 128) >>> 8;
     if (!ma_el[i]) want = 0;
@@ -245,8 +245,8 @@ task automatic ma_share(input integer i, input integer src, input longint quantu
       ma_d2[i] = 0;
     end else begin
       d1 = d1 - 256 * granted;
-      if (d1 < -(64'sd1 <<< 23)) d1 = -(64'sd1 <<< 23);
-      if (d1 > (64'sd1 <<< 23) - 1) d1 = (64'sd1 <<< 23) - 1;
+      if (d1 < -(64'sd1 <<< 24)) d1 = -(64'sd1 <<< 24);
+      if (d1 > (64'sd1 <<< 24) - 1) d1 = (64'sd1 <<< 24) - 1;
       ma_d2[i] = d1;
     end
     ma_owed2[i] = ma_el[i] && cut;
