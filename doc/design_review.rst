@@ -61,8 +61,7 @@ test with its unit.
      - A fallback-build job starts only when lr_bpl has finished its
        previous plan.
      - ``arb_directed_vl``, ``top_fallback_order``
-     - passes, the top-level case against the engine of the previous
-       release
+     - passes
    * - 4
      - A quiet window over the start of an eighth pushed a spread-8
        anchor cluster past the frame end, a window could overlap a cluster

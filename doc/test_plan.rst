@@ -86,17 +86,18 @@ Registered tests
      - ``top_fair_share_random``
      - known issue
    * - top
-     - ``top_fallback_order``
-     - passes in ``make test`` against the engine of the previous
-       release, fails against the model of the current Assignment document
-       until lr_asg follows it
+     - ``top_fallback_order``, ``top_onu_skip``, ``top_rreq_last``,
+       ``top_polls``
+     - passes in ``make test``
    * - top
      - ``top_share_mixed``, ``top_share_mixed_dba4``,
        ``top_share_mixed_dba8``, ``top_share_classes``,
-       ``top_share_on_off``, ``top_onu_skip``, ``top_rreq_last``,
-       ``top_admission``, ``top_polls``, ``top_windows``
-     - known issue until the units that carry their rules are merged
-       (lr_asg, lr_qwn)
+       ``top_share_on_off``, ``top_admission``
+     - known issue, the block and the model agree and both miss the
+       target or the assured rates
+   * - top
+     - ``top_windows``
+     - known issue, lr_qwn is not connected in lr_top
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -211,7 +212,7 @@ one.
        equal to the model
      - ``top_fallback_order``
      - lr_arb, top
-     - passes against the engine of the previous release
+     - passes
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
      - ``bpl_window_placement`` (planned)
@@ -236,34 +237,36 @@ one.
        ``top_share_mixed_dba8``, ``top_share_classes``,
        ``top_share_on_off``
      - lr_asg, top
-     - known issue until balanced phase groups are in lr_asg
+     - known issue, worst errors of 16% to 68% (block and model agree)
    * - 16
      - an ONU disabled after a frame start is skipped by the next job and
        its words go to the enabled ONUs, an enable write at the frame-start
        edge is not seen by that job
      - ``top_onu_skip``
      - lr_asg, top
-     - known issue until the enables of the job are in lr_asg
+     - passes
    * - 18
      - a split grant and a spread allocation with regular words, with the
        report request on the last descriptor and every granted word used
      - ``top_rreq_last``
      - lr_bpl, top
-     - known issue until lr_asg follows the current Assignment document
+     - passes
    * - 19
      - a valid entry naming a zero-overhead profile is rejected, a
        zero-overhead profile named by no entry is not, assured-only ONUs
        reserve their overhead and every assured word is granted
      - ``top_admission``
      - lr_csr, lr_asg, top
-     - known issue until lr_asg follows the current Assignment document
+     - known issue. Every commit result matches the rules, but 3 of 600
+       assured grants fall short, because a poll grant can take the word
+       of an overhead that a later assured grant needs
    * - 4, 13, 14
      - windows at the frame start and end and over the clusters of two
        eighths, two in one frame, one rejected, one taken by a job whose
        map is discarded and offered again
      - ``top_windows``
      - lr_qwn, lr_bpl, top
-     - not built yet (lr_qwn)
+     - known issue, lr_qwn is not connected in lr_top
    * - 6
      - class weight sum far above the class words
      - ``asg_remainder_vl``
@@ -367,10 +370,14 @@ one.
 weight 255 share 390 words per frame and get equal words, but only about
 8,000 of the 15,600 words of 40 frames are granted, because the banked
 credit fractions and the carried remainder stay reserved.
-``top_fair_share_random`` fails because random weights give the phase
-groups of the service period unequal weight sums (Assignment, section
-"Service period"). The model predicts the same maps as the block, so the
-miss follows from the scheme rather than from the RTL.
+``top_fair_share_random`` and the share tests of mixed demand fail with
+the block and the model in agreement. With saturated allocations the phase
+groups balance, but poll grants of allocations whose service period has
+reached their poll interval take descriptors in pass 2 and move the service
+period between 4 and 8, and every change of the period breaks the service
+pattern. With idle and demand-limited allocations the phase moves do not
+stop, because the claim of an allocation predicted capped changes with its
+service phase.
 
 Targets
 =======
@@ -408,14 +415,27 @@ with random weights, the share.
        exactly by the model
      - ``top_fair_share``
      - ``make test``
-     - met with weights 10 and 1 by index half (worst error 0.000%) and
-       weights 1 to 8 by index (worst error 0.055%)
+     - met with weights 10 and 1 by index half (worst error 0.376%) and
+       weights 1 to 8 by index (worst error 0.223%), against the exact
+       weighted max-min ideal
    * - The same share target with random weights from 1 to 255 on one
        port
      - ``top_fair_share_random``
      - ``make test``
-     - missed, known issue. The worst error is 4.9%, and 1,022 of the
-       1,024 allocations are outside 0.5%. The model predicts the same
+     - missed, known issue. The worst error is 53.4% (an allocation
+       whose ideal is 17.6 words), and 372 of the 1,024 allocations are
+       outside 0.5%. The phase groups weigh 16,444 to 16,460, but the
+       service period alternates between 4 and 8. The model predicts the
+       same
+   * - The same share target with random weights, a third of the
+       allocations idle and a third demand-limited or on-off, DBA cycles of
+       1, 4 and 8 frames, and mixed classes
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``
+     - ``make test``
+     - missed, known issue. Worst errors 57.3%, 35.2%, 16.0%, 68.1% and
+       58.9%, with block and model in agreement on every map
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis

@@ -62,6 +62,7 @@ module lr_dn_framer_bfm #(
   reg [LR_WORD_W-1:0] ctx_max[0:NALLOC-1];
   reg [LR_SPREAD_W-1:0] ctx_spread[0:NALLOC-1];
   reg ctx_onu_on[0:NONU-1];
+  reg ctx_onu_job[0:NONU-1];
   integer ctx_overhead[0:LR_NPROF-1];
   integer ctx_capacity;
   integer ctx_dba_len;
@@ -116,7 +117,10 @@ module lr_dn_framer_bfm #(
       ctx_valid[index] = 1'b0;
     end
     for (index = 0; index < LR_NPROF; index = index + 1) ctx_overhead[index] = 0;
-    for (index = 0; index < NONU; index = index + 1) ctx_onu_on[index] = 1'b1;
+    for (index = 0; index < NONU; index = index + 1) begin
+      ctx_onu_on[index] = 1'b1;
+      ctx_onu_job[index] = 1'b1;
+    end
   end
 
   // report a framing fault
@@ -390,7 +394,8 @@ module lr_dn_framer_bfm #(
 
       // fixed words every frame, maximum rate over the DBA cycle
       for (alloc = 0; alloc < NALLOC; alloc = alloc + 1) begin
-        if (ctx_valid[alloc] && ctx_onu_on[ctx_onu[alloc]] && map_words[alloc] < ctx_fixed[alloc]) begin
+        if (ctx_valid[alloc] && ctx_onu_on[ctx_onu[alloc]] && (used_fallback[slot] || ctx_onu_job[ctx_onu[alloc]]) &&
+            map_words[alloc] < ctx_fixed[alloc]) begin
           $display("ERROR cycle %0d: port %0d frame %0d: allocation %0d got %0d of %0d fixed words", cycle,
                    PORT, used_frame[slot], alloc, map_words[alloc], ctx_fixed[alloc]);
           fault = 1'b1;

@@ -150,6 +150,7 @@ module lr_model #(
   longint st_port[0:NPORT*2*NPS-1];
   integer st_po[0:2*NPORT*NALLOC-1];
   reg [255:0] job_onu[0:NPORT-1];
+  reg [255:0] used_job_vector[0:NPORT-1];
 
   // job of the latest frame start
   reg job_pending[0:NPORT-1];
@@ -872,6 +873,7 @@ module lr_model #(
       end
       used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
       set_used_windows(p, fallback);
+      used_job_vector[p] = job_onu[p];
       compared_maps[p] = compared_maps[p] + 1;
       if (first_bad >= 0) begin
         mismatched_maps[p] = mismatched_maps[p] + 1;

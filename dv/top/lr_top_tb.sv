@@ -266,7 +266,10 @@ module lr_top_tb;
             u_dn.ctx_fixed[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_FIXED_LSB+:LR_WORD_W];
             u_dn.ctx_max[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_MAX_LSB+:LR_WORD_W];
           end
-          for (i = 0; i < NONU; i = i + 1) u_dn.ctx_onu_on[i] = u_model.used_vector[gi][i];
+          for (i = 0; i < NONU; i = i + 1) begin
+            u_dn.ctx_onu_on[i] = u_model.used_vector[gi][i];
+            u_dn.ctx_onu_job[i] = u_model.used_job_vector[gi][i];
+          end
           for (k = 0; k < nprofiles; k = k + 1) u_dn.ctx_overhead[k] = u_model.active_overhead(gi, k);
           u_dn.ctx_capacity = u_model.reg_active[gi*12][15:0];
           u_dn.ctx_dba_len = u_model.reg_active[gi*12+1][3:0];

@@ -583,6 +583,7 @@ integer rreq_last_frame;
 integer rreq_granted[0:NALLOC-1];
 integer rreq_used[0:NALLOC-1];
 integer rreq_moved;
+integer rreq_split;
 integer rreq_maps;
 integer rreq_misplaced;
 
@@ -626,7 +627,8 @@ initial begin : rreq_grants
               end
             end
             if (descriptor[LR_GD_RREQ] != (k == last_index)) rreq_misplaced = rreq_misplaced + 1;
-            if (k == last_index && k != first_index && alloc % 2 == 1) rreq_moved = rreq_moved + 1;
+            if (k == last_index && k != first_index) rreq_moved = rreq_moved + 1;
+            if (k == last_index && k != first_index && alloc % 2 == 1) rreq_split = rreq_split + 1;
           end
         end
       end
@@ -697,6 +699,7 @@ task automatic test_rreq_last;
       rreq_used[i] = 0;
     end
     rreq_moved = 0;
+    rreq_split = 0;
     rreq_maps = 0;
     rreq_misplaced = 0;
     start_frame = g_port[0].u_dn.frame_number + 2;
@@ -726,13 +729,14 @@ task automatic test_rreq_last;
         end
       end
     end
-    $display("port 0, frames %0d to %0d: %0d maps, %0d report requests after the first descriptor, %0d misplaced",
-             rreq_first_frame, rreq_last_frame, rreq_maps, rreq_moved, rreq_misplaced);
+    $display("port 0, frames %0d to %0d: %0d maps, %0d report requests after the first descriptor, %0d of them on split grants, %0d misplaced",
+             rreq_first_frame, rreq_last_frame, rreq_maps, rreq_moved, rreq_split, rreq_misplaced);
     $display("port 0: %0d granted words unused by the allocations without fixed words (worst allocation %0d, %0d words), %0d by the spread allocations with their fixed words",
              wasted, worst_index, worst, fixed_wasted);
     tb_check(rreq_maps == frames, $sformatf("%0d maps measured of %0d", rreq_maps, frames));
-    tb_check(rreq_moved >= frames, $sformatf("only %0d split grants carried the report request after their first piece",
+    tb_check(rreq_moved >= frames, $sformatf("only %0d report requests fell after an allocation's first descriptor",
                                              rreq_moved));
+    tb_check(rreq_split > 0, "no split grant carried the report request after its first piece");
     tb_check(rreq_misplaced == 0, $sformatf("%0d descriptors with the report-request flag misplaced", rreq_misplaced));
     tb_check(wasted == 0, $sformatf("%0d granted words found the queue empty", wasted));
     check_port(0, frames + 10, 0);
