@@ -110,8 +110,21 @@ Registered tests
      - ``top_fair_share_random``
      - known issue
    * - top
+     - ``top_fallback_order``, ``top_onu_skip``, ``top_rreq_last``,
+       ``top_polls``
+     - passes in ``make test``
+   * - top
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``, ``top_admission``
+     - known issue, the block and the model agree and both miss the
+       target or the assured rates
+   * - top
+     - ``top_windows``
+     - known issue, lr_qwn is not connected in lr_top
+   * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
-     - passes in ``make longrun``
+     - not run on the current tree
 
 No top-level test checks the lr_tme estimate or the
 event queue against the reference model yet.
@@ -145,7 +158,7 @@ the expected outcome of each under "Concurrent requests".
      - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement`` (planned)
+     - ``bpl_window_placement`` (planned), ``top_windows``
      - lr_bpl, lr_qwn
      - not built yet (lr_qwn)
    * - An early cut-off while the job is queued and while it is in
@@ -221,9 +234,9 @@ one.
    * - 3
      - a fallback build that follows another port's pass 4, both maps
        equal to the model
-     - ``top_fallback_order`` (planned)
+     - ``top_fallback_order``
      - lr_arb, top
-     - planned
+     - passes
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
      - ``bpl_window_placement`` (planned)
@@ -242,6 +255,44 @@ one.
        ``top_fair_share_random``
      - lr_asg, top
      - known issue
+   * - 10
+     - random weights with a third of the allocations idle and a third
+       demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
+       classes and with on-off traffic, against the exact ideal
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``
+     - lr_asg, top
+     - known issue, worst errors of 16% to 68% (block and model agree)
+   * - 16
+     - an ONU disabled after a frame start is skipped by the next job and
+       its words go to the enabled ONUs, an enable write at the frame-start
+       edge is not seen by that job
+     - ``top_onu_skip``
+     - lr_asg, top
+     - passes
+   * - 18
+     - a split grant and a spread allocation with regular words, with the
+       report request on the last descriptor and every granted word used
+     - ``top_rreq_last``
+     - lr_bpl, top
+     - passes
+   * - 19
+     - a valid entry naming a zero-overhead profile is rejected, a
+       zero-overhead profile named by no entry is not, assured-only ONUs
+       reserve their overhead and every assured word is granted
+     - ``top_admission``
+     - lr_csr, lr_asg, top
+     - known issue. Every commit result matches the rules, but 3 of 600
+       assured grants fall short, because a poll grant can take the word
+       of an overhead that a later assured grant needs
+   * - 4, 13, 14
+     - windows at the frame start and end and over the clusters of two
+       eighths, two in one frame, one rejected, one taken by a job whose
+       map is discarded and offered again
+     - ``top_windows``
+     - lr_qwn, lr_bpl, top
+     - known issue, lr_qwn is not connected in lr_top
    * - 6
      - class weight sum far above the class words
      - ``asg_remainder_vl``
@@ -318,11 +369,6 @@ one.
      - ``rpt_frame_tag_subtract`` (planned)
      - lr_rpt, lr_bpl
      - planned, fix open
-   * - 19
-     - two bursts of one ONU with a zero-overhead profile
-     - ``top_zero_overhead`` (planned)
-     - lr_csr, top
-     - planned, fix open
    * - 20
      - burst records of frame f accepted just before FS(f+2) while the
        frame-start barrier is held by a long job backlog
@@ -358,6 +404,19 @@ balancing"). Where the ideal share is 1,000 words or more the worst error
 is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
 within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
 24-frame warm-up.
+
+``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
+weight 255 share 390 words per frame and get equal words, but only about
+8,000 of the 15,600 words of 40 frames are granted, because the banked
+credit fractions and the carried remainder stay reserved.
+``top_fair_share_random`` and the share tests of mixed demand fail with
+the block and the model in agreement. With saturated allocations the phase
+groups balance, but poll grants of allocations whose service period has
+reached their poll interval take descriptors in pass 2 and move the service
+period between 4 and 8, and every change of the period breaks the service
+pattern. With idle and demand-limited allocations the phase moves do not
+stop, because the claim of an allocation predicted capped changes with its
+service phase.
 
 Targets
 =======
@@ -395,14 +454,27 @@ with random weights, the share.
        exactly by the model
      - ``top_fair_share``
      - ``make test``
-     - met with weights 10 and 1 by index half (worst error 0.000%) and
-       weights 1 to 8 by index (worst error 0.055%)
+     - met with weights 10 and 1 by index half (worst error 0.376%) and
+       weights 1 to 8 by index (worst error 0.223%), against the exact
+       weighted max-min ideal
    * - The same share target with random weights from 1 to 255 on one
        port
      - ``top_fair_share_random``
      - ``make test``
-     - missed, known issue. The worst error is 4.9%, and 1,022 of the
-       1,024 allocations are outside 0.5%. The model predicts the same
+     - missed, known issue. The worst error is 53.4% (an allocation
+       whose ideal is 17.6 words), and 372 of the 1,024 allocations are
+       outside 0.5%. The phase groups weigh 16,444 to 16,460, but the
+       service period alternates between 4 and 8. The model predicts the
+       same
+   * - The same share target with random weights, a third of the
+       allocations idle and a third demand-limited or on-off, DBA cycles of
+       1, 4 and 8 frames, and mixed classes
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``
+     - ``make test``
+     - missed, known issue. Worst errors 57.3%, 35.2%, 16.0%, 68.1% and
+       58.9%, with block and model in agreement on every map
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
@@ -649,8 +721,6 @@ Not yet covered
 
 These planned tests do not exist yet:
 
-* ``top_fallback_order``, a fallback build timed right after another
-  port's pass 4 (design review row 3);
 * ``top_standby_busy``, a flip while the old fallback map is still emitted
   to a stalled framer (row 15);
 * ``top_strobe_edge``, status records and APB writes at a strobe edge in
@@ -658,8 +728,8 @@ These planned tests do not exist yet:
 * ``top_barrier_release``, a dropped job with a full ingest FIFO at top
   level (row 2, whose fix ``top_early_cutoff`` and ``rpt_drop`` already
   check);
-* ``top_zero_overhead`` (row 19) and ``rpt_frame_tag_subtract`` for spread
-  and split allocations (row 18), whose fixes are still open;
+* ``rpt_frame_tag_subtract`` for spread and split allocations (row 18) at
+  unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
 * ``qwn_discarded_request`` and the other top-level window and PLOAM
