@@ -27,10 +27,20 @@ module lr_up_framer_bfm #(
   integer off_permille;
   integer corrupt_permille;
   integer missing_permille;
+  integer missing_report_permille;
   integer report_delay;
   integer frame_cycles;
   reg send_burst_records;
   reg [31:0] rng;
+
+  // runs of lost bursts per ONU, frames first to last
+  localparam integer NLOSS = 64;
+  integer loss_onu[0:NLOSS-1];
+  integer loss_first[0:NLOSS-1];
+  integer loss_last[0:NLOSS-1];
+  integer loss_count;
+  integer bursts_lost;
+  integer bursts_reported_missing;
 
   // maps of the next two frames, by frame parity
   reg [LR_GD_W-1:0] map_desc[0:2*MAXD-1];
@@ -61,6 +71,10 @@ module lr_up_framer_bfm #(
     off_permille = 200;
     corrupt_permille = 0;
     missing_permille = 0;
+    missing_report_permille = 0;
+    loss_count = 0;
+    bursts_lost = 0;
+    bursts_reported_missing = 0;
     report_delay = 2000;
     frame_cycles = FRAME_CYCLES;
     send_burst_records = 1'b1;
@@ -155,6 +169,55 @@ module lr_up_framer_bfm #(
     end
   endtask
 
+  // lose every burst of an ONU in a run of frames
+  task automatic lose_onu(input integer onu, input integer first, input integer frames);
+    begin
+      if (loss_count < NLOSS) begin
+        loss_onu[loss_count] = onu;
+        loss_first[loss_count] = first;
+        loss_last[loss_count] = first + frames - 1;
+        loss_count = loss_count + 1;
+      end
+    end
+  endtask
+
+  function automatic bit lost(input integer onu, input integer frame);
+    integer k;
+    begin
+      lost = 1'b0;
+      for (k = 0; k < loss_count; k = k + 1)
+        if (loss_onu[k] == onu && frame >= loss_first[k] && frame <= loss_last[k]) lost = 1'b1;
+    end
+  endfunction
+
+  // queue a burst record of any verdict, after a delay
+  task automatic push_burst_record(input integer onu, input integer start, input integer verdict,
+                                   input integer tag, input integer delay);
+    reg [LR_ST_W-1:0] record;
+    begin
+      record = {LR_ST_W{1'b0}};
+      record[LR_ST_KIND] = LR_ST_KIND_BURST;
+      record[LR_ST_ONU_LSB+:LR_ONU_W] = onu;
+      record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
+      record[LR_ST_VERDICT_LSB+:2] = verdict;
+      record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
+      push_record(record, cycle + delay);
+    end
+  endtask
+
+  // queue an allocation record without a report, after a delay
+  task automatic push_used_record(input integer alloc, input integer used, input integer tag, input integer delay);
+    reg [LR_ST_W-1:0] record;
+    begin
+      record = {LR_ST_W{1'b0}};
+      record[LR_ST_KIND] = LR_ST_KIND_ALLOC;
+      record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = alloc;
+      record[LR_ST_USED_LSB+:LR_WORD_W] = used;
+      record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
+      push_record(record, cycle + delay);
+    end
+  endtask
+
   // fill the queues for one frame
   task automatic arrivals;
     integer alloc;
@@ -199,17 +262,21 @@ module lr_up_framer_bfm #(
           if (size != 0) begin
             due = fs_cycle + ((start + size) * frame_cycles) / LR_FRAME_WORDS + report_delay;
 
-            // burst record on the first grant of a burst
+            // burst record on the first grant of a burst, none or a missing one for a lost burst
             if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
-              missing = (missing_permille > 0) && (draw(1000) < missing_permille);
-              if (send_burst_records && !missing) begin
+              missing = ((missing_permille > 0) && (draw(1000) < missing_permille)) ||
+                  lost(map_onu[slot*MAXD+item], frame);
+              if (missing) bursts_lost = bursts_lost + 1;
+              if (send_burst_records && (!missing || (missing_report_permille > 0 &&
+                                                      draw(1000) < missing_report_permille))) begin
                 record = {LR_ST_W{1'b0}};
                 record[LR_ST_KIND] = LR_ST_KIND_BURST;
                 record[LR_ST_ONU_LSB+:LR_ONU_W] = map_onu[slot*MAXD+item];
                 record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
-                record[LR_ST_VERDICT_LSB+:2] = LR_VERDICT_RECEIVED;
+                record[LR_ST_VERDICT_LSB+:2] = missing ? LR_VERDICT_MISSING : LR_VERDICT_RECEIVED;
                 record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
                 push_record(record, due);
+                if (missing) bursts_reported_missing = bursts_reported_missing + 1;
               end
             end
             previous_end = start + size;

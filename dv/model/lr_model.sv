@@ -172,6 +172,11 @@ module lr_model #(
   integer flip_bank[0:NPORT-1];
   reg flip_resolved[0:NPORT-1];
 
+  // monitoring, timeline and event queue
+`include "lr_model_tln.svh"
+`include "lr_model_evq.svh"
+`include "lr_model_mon.svh"
+
   initial begin
     checks = 0;
     errors = 0;
@@ -202,6 +207,9 @@ module lr_model #(
     integer i;
     integer k;
     begin
+      tln_reset;
+      mon_reset;
+      evq_reset;
       scratch = 32'd0;
       for (p = 0; p < nport_count; p = p + 1) begin
         for (k = 0; k < NREG; k = k + 1) begin
@@ -279,6 +287,8 @@ module lr_model #(
         flips[p] = 0;
         for (i = 0; i < NALLOC; i = i + 1) used_words[p*NALLOC+i] = 0;
       end
+      mon_clear_statistics;
+      evq_clear_statistics;
     end
   endtask
 
@@ -388,7 +398,7 @@ module lr_model #(
       known = 1'b0;
       expect_error = 1'b0;
       expected = 32'd0;
-      if (address >= 18'h30000) expect_error = 1'b1;
+      if (address >= 18'h30000) mon_apb(write, address, read_data, error, known, expected, expect_error);
 
       // global registers
       if (address < 18'h01000) begin
@@ -454,7 +464,9 @@ module lr_model #(
           expect_error = write;
           known = !write;
           expected = 0;
-        end else if (offset >= 8'h80 && offset <= 8'h8C) begin
+        end else if (offset >= 8'h80 && offset <= 8'h88) begin
+          evq_apb(p, offset, write, data, strobe, read_data, error, known, expected, expect_error);
+        end else if (offset == 8'h8C) begin
           expect_error = 1'b1;
         end else if (offset >= 8'hA0 && offset <= 8'hBC) begin
           k = (offset - 8'hA0) / 4;
@@ -517,6 +529,9 @@ module lr_model #(
       exp_index[p] = mc_index;
       exp_total[p] = mc_total;
       exp_result[p] = (mc_rule == 0) ? 1 : 2;
+
+      // the scan result comes about a thousand cycles later, possibly in the next frame
+      if (mc_rule != 0) evq_offer(p, LR_EV_COMMIT_REJECT, frame_num[p], mc_index, mc_rule, 1);
       if (mc_rule == 0) begin
         for (k = 0; k < 8; k = k + 1) cluster_shadow[p*8+k] = mc_cluster[k];
 
@@ -551,6 +566,8 @@ module lr_model #(
       fb_active_len[p] = fb_standby_len[p];
       active_bank[p] = 1 - active_bank[p];
       wait_flip[p] = 1'b0;
+      evq_offer(p, LR_EV_COMMIT_DONE, frame_num[p], 0, active_bank[p], 0);
+      mon_threshold[p] = reg_active[p*NREG+8][7:0];
       flips[p] = flips[p] + 1;
       last_flip_frame[p] = frame_num[p];
       if (!quiet) $display("model: port %0d flips at frame %0d", p, frame_num[p]);
@@ -673,6 +690,7 @@ module lr_model #(
         dba_tag[p] = (dba_tag[p] + 1) % 16;
         dba_count[p] = dba_count[p] + 1;
       end
+      mon_frame_start(p);
       if (job_pending[p]) model_check(1'b0, $sformatf("port %0d: flip of frame %0d never resolved", p, frame_num[p] - 1));
       if (await_fallback[p])
         model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
@@ -798,6 +816,11 @@ module lr_model #(
       end
       rt_v[p] = frame;
       rt_v_valid[p] = 1'b1;
+
+      // timeline, expected bursts and granted words of the replay
+      tln_map_used(p, frame, count);
+      mon_map_used(p, frame, count);
+
       used_maps[p] = used_maps[p] + 1;
       used_frame_last[p] = frame;
       used_fallback_last[p] = fallback;
@@ -833,6 +856,7 @@ module lr_model #(
     integer k;
     integer occupancy;
     begin
+      mon_record(p, record);
       if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC && record[LR_ST_RPRES]) begin
         i = record[LR_ST_ALLOC_LSB+:LR_ALLOC_W];
         base = p * NALLOC + i;
@@ -883,6 +907,7 @@ module lr_model #(
         fallback_frame[p] = frame;
         fallback_co_cycle[p] = cycle;
         fallback_maps[p] = fallback_maps[p] + 1;
+        evq_offer(p, LR_EV_FALLBACK, frame, 0, 0, 0);
       end
       job_ready[p] = 1'b0;
       map_complete[p] = 1'b0;
