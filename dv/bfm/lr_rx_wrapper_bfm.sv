@@ -21,17 +21,13 @@ module lr_rx_wrapper_bfm #(
   integer guard_cycles;
   reg [31:0] rng;
 
-  // events accepted since reset, numbered like the model's prediction
+  // events accepted since reset, numbered like the model's prediction and compared by the testbench
   reg [LR_TL_W-1:0] rx_event[0:RING-1];
   integer rx_cycle[0:RING-1];
   integer rx_count;
   integer compared;
-  integer errors;
-  integer printed;
   integer cycle;
   integer last_co_cycle;
-  integer deadline_checks;
-  integer max_backlog;
   integer stalled_cycles;
 
   // rogue energy seen in the frames of the received timeline
@@ -52,18 +48,15 @@ module lr_rx_wrapper_bfm #(
     rng = 32'h2545_F491 ^ (PORT * 32'h9E37_79B9);
     rx_count = 0;
     compared = 0;
-    errors = 0;
-    printed = 0;
     cycle = 0;
     last_co_cycle = -1;
-    deadline_checks = 0;
-    max_backlog = 0;
     stalled_cycles = 0;
     rogue_permille = 0;
     rogue_per_burst = 1;
     rogue_head = 0;
     rogue_tail = 0;
     co_period = 50000;
+    void'($value$plusargs("frame_cycles=%d", co_period));
   end
 
   function automatic integer draw(input integer bound);
@@ -82,31 +75,11 @@ module lr_rx_wrapper_bfm #(
     end
   endtask
 
-  task automatic report(input string message);
-    begin
-      errors = errors + 1;
-      if (printed < 20) $display("ERROR cycle %0d: rx wrapper %0d: %s", cycle, PORT, message);
-      printed = printed + 1;
-    end
-  endtask
-
   function automatic string text(input [LR_TL_W-1:0] event_word);
     text = $sformatf("%s stamp %0d onu %0d prof %0d ftag %0d", event_word[LR_TL_TYPE] ? "enable" : "reset",
                      event_word[LR_TL_STAMP_LSB+:LR_WORD_W], event_word[LR_TL_ONU_LSB+:LR_ONU_W],
                      event_word[LR_TL_PROF_LSB+:LR_PROF_W], event_word[LR_TL_FTAG_LSB+:LR_FTAG_W]);
   endfunction
-
-  // compare an accepted event with the prediction
-  task automatic compare(input [LR_TL_W-1:0] expected);
-    reg [LR_TL_W-1:0] got;
-    begin
-      got = rx_event[compared%RING];
-      if (got !== expected)
-        report($sformatf("event %0d accepted at cycle %0d is %s, model %s", compared, rx_cycle[compared%RING],
-                         text(got), text(expected)));
-      compared = compared + 1;
-    end
-  endtask
 
   // Energy is seen with probability rogue_permille at each burst reset event. The block does
   // not match rogue records, so the word is drawn anywhere in the frame.
@@ -156,7 +129,6 @@ module lr_rx_wrapper_bfm #(
         rx_cycle[rx_count%RING] = cycle;
         rx_count = rx_count + 1;
         note_rogue(timeline_data);
-        if (rx_count - compared > max_backlog) max_backlog = rx_count - compared;
       end
       if (timeline_valid && !timeline_ready) stalled_cycles = stalled_cycles + 1;
       if (cutoff) begin

@@ -176,6 +176,7 @@ module lr_model #(
 `include "lr_model_tln.svh"
 `include "lr_model_evq.svh"
 `include "lr_model_mon.svh"
+`include "lr_model_tme.svh"
 
   initial begin
     checks = 0;
@@ -210,6 +211,7 @@ module lr_model #(
       tln_reset;
       mon_reset;
       evq_reset;
+      tme_reset;
       scratch = 32'd0;
       for (p = 0; p < nport_count; p = p + 1) begin
         for (k = 0; k < NREG; k = k + 1) begin
@@ -605,7 +607,7 @@ module lr_model #(
     begin
       for (i = 0; i < NALLOC; i = i + 1) begin
         ma_cfg[i] = cfg_active[p*NALLOC+i];
-        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? 0 : snap_demand(p, i);
+        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? tme_demand(p, i) : snap_demand(p, i);
         for (k = 0; k < 2; k = k + 1) begin
           ma_def[k*NALLOC+i] = st_def[(k*NPORT+p)*NALLOC+i];
           ma_acc[k*NALLOC+i] = st_acc[(k*NPORT+p)*NALLOC+i];
@@ -820,6 +822,7 @@ module lr_model #(
       // timeline, expected bursts and granted words of the replay
       tln_map_used(p, frame, count);
       mon_map_used(p, frame, count);
+      tme_map_used(p, count);
 
       used_maps[p] = used_maps[p] + 1;
       used_frame_last[p] = frame;
@@ -857,6 +860,8 @@ module lr_model #(
     integer occupancy;
     begin
       mon_record(p, record);
+      if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC)
+        tme_used_words(p, record[LR_ST_ALLOC_LSB+:LR_ALLOC_W], record[LR_ST_USED_LSB+:LR_WORD_W]);
       if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC && record[LR_ST_RPRES]) begin
         i = record[LR_ST_ALLOC_LSB+:LR_ALLOC_W];
         base = p * NALLOC + i;

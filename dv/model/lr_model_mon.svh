@@ -36,6 +36,9 @@ integer mon_rogue[0:NPORT-1];
 integer mon_protocol[0:NPORT-1];
 integer mon_alarms[0:NPORT-1];
 integer mon_counter_reads[0:NPORT-1];
+integer mon_last_onu[0:NPORT-1];
+integer mon_last_start[0:NPORT-1];
+integer mon_last_frame[0:NPORT-1];
 
 task automatic mon_reset;
   integer p;
@@ -70,6 +73,9 @@ task automatic mon_clear_statistics;
       mon_protocol[p] = 0;
       mon_alarms[p] = 0;
       mon_counter_reads[p] = 0;
+      mon_last_onu[p] = 0;
+      mon_last_start[p] = 0;
+      mon_last_frame[p] = 0;
     end
   end
 endtask
@@ -209,6 +215,9 @@ task automatic mon_record(input integer p, input [LR_ST_W-1:0] record);
             if (verdict == LR_VERDICT_RECEIVED) begin
               mon_miss[p*NONU+onu] = 0;
               mon_received[p] = mon_received[p] + 1;
+              mon_last_onu[p] = onu;
+              mon_last_start[p] = start;
+              mon_last_frame[p] = mon_frame[q];
               mon_head[p] = mon_head[p] + 1;
             end else begin
               mon_missing_record[p] = mon_missing_record[p] + 1;
