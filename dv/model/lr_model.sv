@@ -204,6 +204,12 @@ module lr_model #(
   integer flip_bank[0:NPORT-1];
   reg flip_resolved[0:NPORT-1];
 
+  // monitoring, timeline and event queue
+`include "lr_model_tln.svh"
+`include "lr_model_evq.svh"
+`include "lr_model_mon.svh"
+`include "lr_model_tme.svh"
+
   initial begin
     checks = 0;
     errors = 0;
@@ -234,6 +240,10 @@ module lr_model #(
     integer i;
     integer k;
     begin
+      tln_reset;
+      mon_reset;
+      evq_reset;
+      tme_reset;
       scratch = 32'd0;
       mq_reset;
       for (p = 0; p < nport_count; p = p + 1) begin
@@ -316,6 +326,8 @@ module lr_model #(
         flips[p] = 0;
         for (i = 0; i < NALLOC; i = i + 1) used_words[p*NALLOC+i] = 0;
       end
+      mon_clear_statistics;
+      evq_clear_statistics;
     end
   endtask
 
@@ -425,7 +437,7 @@ module lr_model #(
       known = 1'b0;
       expect_error = 1'b0;
       expected = 32'd0;
-      if (address >= 18'h30000) expect_error = 1'b1;
+      if (address >= 18'h30000) mon_apb(write, address, read_data, error, known, expected, expect_error);
 
       // global registers
       if (address < 18'h01000) begin
@@ -502,7 +514,9 @@ module lr_model #(
           expected = mq_status(p);
         end else if (offset == 8'h7C) begin
           expect_error = 1'b1;
-        end else if (offset >= 8'h80 && offset <= 8'h8C) begin
+        end else if (offset >= 8'h80 && offset <= 8'h88) begin
+          evq_apb(p, offset, write, data, strobe, read_data, error, known, expected, expect_error);
+        end else if (offset == 8'h8C) begin
           expect_error = 1'b1;
         end else if (offset >= 8'hA0 && offset <= 8'hBC) begin
           k = (offset - 8'hA0) / 4;
@@ -565,6 +579,9 @@ module lr_model #(
       exp_index[p] = mc_index;
       exp_total[p] = mc_total;
       exp_result[p] = (mc_rule == 0) ? 1 : 2;
+
+      // the scan result comes about a thousand cycles later, possibly in the next frame
+      if (mc_rule != 0) evq_offer(p, LR_EV_COMMIT_REJECT, frame_num[p], mc_index, mc_rule, 1);
       if (mc_rule == 0) begin
         for (k = 0; k < 8; k = k + 1) cluster_shadow[p*8+k] = mc_cluster[k];
 
@@ -599,6 +616,8 @@ module lr_model #(
       fb_active_len[p] = fb_standby_len[p];
       active_bank[p] = 1 - active_bank[p];
       wait_flip[p] = 1'b0;
+      evq_offer(p, LR_EV_COMMIT_DONE, frame_num[p], 0, active_bank[p], 0);
+      mon_threshold[p] = reg_active[p*NREG+8][7:0];
       flips[p] = flips[p] + 1;
       last_flip_frame[p] = frame_num[p];
       if (!quiet) $display("model: port %0d flips at frame %0d", p, frame_num[p]);
@@ -697,7 +716,7 @@ module lr_model #(
     begin
       for (i = 0; i < NALLOC; i = i + 1) begin
         ma_cfg[i] = cfg_active[p*NALLOC+i];
-        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? 0 : snap_demand(p, i);
+        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? tme_demand(p, i) : snap_demand(p, i);
         for (k = 0; k < 2; k = k + 1) begin
           ma_def[k*NALLOC+i] = st_def[(k*NPORT+p)*NALLOC+i];
           ma_acc[k*NALLOC+i] = st_acc[(k*NPORT+p)*NALLOC+i];
@@ -771,6 +790,7 @@ module lr_model #(
         dba_tag[p] = (dba_tag[p] + 1) % 16;
         dba_count[p] = dba_count[p] + 1;
       end
+      mon_frame_start(p);
       if (job_pending[p]) model_check(1'b0, $sformatf("port %0d: flip of frame %0d never resolved", p, frame_num[p] - 1));
       if (await_fallback[p])
         model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
@@ -900,6 +920,12 @@ module lr_model #(
       end
       rt_v[p] = frame;
       rt_v_valid[p] = 1'b1;
+
+      // timeline, expected bursts and granted words of the replay
+      tln_map_used(p, frame, count);
+      mon_map_used(p, frame, count);
+      tme_map_used(p, count);
+
       used_maps[p] = used_maps[p] + 1;
       used_frame_last[p] = frame;
       used_fallback_last[p] = fallback;
@@ -935,6 +961,9 @@ module lr_model #(
     integer k;
     integer occupancy;
     begin
+      mon_record(p, record);
+      if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC)
+        tme_used_words(p, record[LR_ST_ALLOC_LSB+:LR_ALLOC_W], record[LR_ST_USED_LSB+:LR_WORD_W]);
       if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC && record[LR_ST_RPRES]) begin
         i = record[LR_ST_ALLOC_LSB+:LR_ALLOC_W];
         base = p * NALLOC + i;
@@ -986,6 +1015,7 @@ module lr_model #(
         fallback_frame[p] = frame;
         fallback_co_cycle[p] = cycle;
         fallback_maps[p] = fallback_maps[p] + 1;
+        evq_offer(p, LR_EV_FALLBACK, frame, 0, 0, 0);
       end
       job_ready[p] = 1'b0;
       map_complete[p] = 1'b0;
