@@ -6,6 +6,7 @@ import re
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 MAX_WAIVERS = 2
 

@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import subprocess
 import sys
 
 import mutants_lib
@@ -92,6 +93,7 @@ def main():
     try:
         rows = mutants_lib.read_table()
         waivers = mutants_lib.read_waivers()
+        equivalent = mutants_lib.read_waivers(mutants_lib.EQUIVALENT)
         tests = {test.name: test for test in run_tests.discover(ROOT)}
     except (ValueError, OSError, run_tests.TableError) as error:
         print(f"ERROR: {error}")
@@ -147,10 +149,26 @@ def main():
                 f"{row['class']}: {outcome.upper()} ({detail})"
             )
 
-    # summarize
+    # prove the listed survivors equivalent, a survivor without a proof stays not killed
     killed = [row for row in rows if outcomes[row["id"]][0] == "killed"]
-    waived = [row for row in rows if row not in killed and row["id"] in waivers]
-    failed = [row for row in rows if row not in killed and row not in waived]
+    proved = []
+    for row in rows:
+        if row in killed or row["id"] not in equivalent:
+            continue
+        result = subprocess.run(
+            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"]],
+            capture_output=True,
+            text=True,
+            stdin=subprocess.DEVNULL,
+        )
+        print(result.stdout.rstrip())
+        if result.returncode == 0:
+            proved.append(row)
+            print(f"proved equivalent: {row['id']}, {equivalent[row['id']]}")
+
+    # summarize
+    waived = [row for row in rows if row not in killed and row not in proved and row["id"] in waivers]
+    failed = [row for row in rows if row not in killed and row not in proved and row not in waived]
     for row in waived:
         print(f"waived: {row['id']} {outcomes[row['id']][0]}, {waivers[row['id']]}")
     for row in failed:
@@ -160,7 +178,7 @@ def main():
         count = sum(1 for row in rows if row["class"] == kind)
         print(f"{kind}: {count} rows")
     print(f"{len(waived)} waived survivors")
-    print(f"{len(killed)} killed, {len(waived)} waived, {len(failed)} not killed")
+    print(f"{len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, {len(failed)} not killed")
     return 1 if failed else 0
 
 

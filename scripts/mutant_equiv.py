@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Prove a surviving mutant equivalent to the shipped RTL with eqy"""
+
+import argparse
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+import mutants_lib
+from mutants_lib import ROOT
+
+BUILD = os.path.join(ROOT, "build", "mutants", "equiv")
+
+CONFIG = """[options]
+splitnets on
+
+[gold]
+read_verilog -I {include} -lib {blackboxes}
+read_verilog -I {include} {siblings} {gold}
+prep -top {top}
+async2sync
+
+[gate]
+read_verilog -I {include} -lib {blackboxes}
+read_verilog -I {include} {siblings} {gate}
+prep -top {top}
+async2sync
+
+[strategy simple]
+use sat
+depth 10
+"""
+
+
+def module_name(text):
+    match = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+    return match.group(1) if match else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("id", help="mutant id, for example M028")
+    options = parser.parse_args()
+
+    rows = {row["id"]: row for row in mutants_lib.read_table()}
+    if options.id not in rows:
+        print(f"ERROR: {options.id} is not in the mutant table")
+        return 1
+    row = rows[options.id]
+
+    # apply the mutant to a copy of its file
+    source = os.path.join(ROOT, row["file"])
+    with open(source, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        print(f"ERROR: {row['file']} line {number} no longer reads the old text")
+        return 1
+    work = os.path.join(BUILD, options.id)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    mutated = list(lines)
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    mutated[number - 1] = indent + row["new"]
+    gate = os.path.join(work, os.path.basename(source))
+    with open(gate, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(mutated))
+
+    # black-box the RAM wrapper, which both sides share unchanged
+    top = module_name("\n".join(lines))
+    if top is None:
+        print(f"ERROR: no module in {row['file']}")
+        return 1
+    siblings = sorted(path for path in glob.glob(os.path.join(os.path.dirname(source), "*.v")) if path != source)
+    config = os.path.join(work, "equiv.eqy")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(
+            CONFIG.format(
+                include=os.path.join(ROOT, "rtl", "include"),
+                blackboxes=os.path.join(ROOT, "rtl", "common", "lr_spram.v"),
+                siblings=" ".join(siblings),
+                gold=source,
+                gate=gate,
+                top=top,
+            )
+        )
+
+    # run the proof
+    print(f"equiv: {options.id} on {top} ({row['file']} line {number})")
+    result = subprocess.run(
+        ["eqy", "-f", "-d", os.path.join(work, "run"), config],
+        cwd=work,
+        capture_output=True,
+        text=True,
+        stdin=subprocess.DEVNULL,
+    )
+    log = os.path.join(work, "eqy.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        print(f"equiv: {options.id} proved equivalent, log in {log}")
+        return 0
+    print(f"ERROR: {options.id} not proved equivalent (eqy exit {result.returncode}), log in {log}")
+    print("\n".join(result.stdout.splitlines()[-15:]))
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
