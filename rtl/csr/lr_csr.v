@@ -681,7 +681,7 @@ module lr_csr #(
       reg [LR_WORD_W-1:0] total_q;
       reg fbj_q;
       reg ev_valid_q;
-      reg [LR_EV_W-1:0] ev_data_q;
+      reg ev_reject_q;
       wire copy_done;
 
       wire [LR_DBA_W-1:0] dba_length = bank_q ? pcfg1_q[LR_PCFG_DBA_LSB+:LR_DBA_W] :
@@ -690,7 +690,6 @@ module lr_csr #(
       wire [VIEW_W-1:0] view = view_bank ? pcfg1_q : pcfg0_q;
       wire boundary = !started_q || (({1'b0, index_q} + 4'd1) >= dba_length);
       wire flip_now = fs[p] && boundary && (state_q == CS_FLIP);
-      wire [LR_FTAG_W-1:0] tag_next = frame_q[LR_FTAG_W-1:0] + {{(LR_FTAG_W - 1) {1'b0}}, fs[p]};
       wire port_write = write_fire && (reg_port_q == p);
       wire scan_mine = scan_done && (scan_port_q == p);
       wire build_done = bpl_done && (bpl_done_port == p) && (bpl_done_kind == LR_JOB_FALLBACK);
@@ -741,7 +740,7 @@ module lr_csr #(
           total_q <= {LR_WORD_W{1'b0}};
           fbj_q <= 1'b0;
           ev_valid_q <= 1'b0;
-          ev_data_q <= {LR_EV_W{1'b0}};
+          ev_reject_q <= 1'b0;
         end else begin
           fbj_q <= 1'b0;
           ev_valid_q <= 1'b0;
@@ -770,9 +769,7 @@ module lr_csr #(
                   state_q <= CS_IDLE;
                   result_q <= LR_CSR_RESULT_REJECTED;
                   ev_valid_q <= 1'b1;
-                  ev_data_q <= event_word(
-                      LR_EV_COMMIT_REJECT, tag_next, scan_fail_index, {10'd0, scan_rule}
-                  );
+                  ev_reject_q <= 1'b1;
                 end
               end
             end
@@ -789,9 +786,7 @@ module lr_csr #(
               if (flip_now) begin
                 state_q <= CS_COPY_WAIT;
                 ev_valid_q <= 1'b1;
-                ev_data_q <= event_word(
-                    LR_EV_COMMIT_DONE, tag_next, {LR_ALLOC_W{1'b0}}, {13'd0, !bank_q}
-                );
+                ev_reject_q <= 1'b0;
               end
             end
             CS_COPY_WAIT: begin
@@ -958,7 +953,13 @@ module lr_csr #(
       assign csr_fbj_req[p] = fbj_q;
       assign csr_onu_en[p*NONU+:NONU] = onu_en_q;
       assign csr_ev_valid[p] = ev_valid_q;
-      assign csr_ev_data[p*LR_EV_W+:LR_EV_W] = ev_data_q;
+      // Form the event word in the cycle it is raised, from the frame, bank
+      // and result registers that change at the same edge as the pulse.
+      assign csr_ev_data[p*LR_EV_W+:LR_EV_W] = ev_reject_q ? event_word(
+          LR_EV_COMMIT_REJECT, frame_q[LR_FTAG_W-1:0], fail_index_q, {10'd0, rule_q}
+      ) : event_word(
+          LR_EV_COMMIT_DONE, frame_q[LR_FTAG_W-1:0], {LR_ALLOC_W{1'b0}}, {13'd0, bank_q}
+      );
       for (b = 0; b < 2; b = b + 1) begin : g_bank
         assign csr_pcfg[(p*2+b)*LR_PCFG_W+:LR_PCFG_W] = (b == 0) ? {cluster_expand(
             cluster0_q
