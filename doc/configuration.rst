@@ -8,7 +8,7 @@ APB interface
 
 The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are ignored and PPROT is accepted and ignored. Every access takes a setup cycle followed by at least one access cycle.
 
-Register accesses (the global and per-port blocks) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
+Accesses to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
 Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
 
@@ -17,7 +17,7 @@ An access that completes with PSLVERR changes nothing. Accesses that lr_csr itse
 Unit registers
 --------------
 
-Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, every access to its registers completes with PSLVERR one cycle after it was forwarded.
+Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, lr_top answers each request to it with an error in the next cycle, so every access to its registers completes with PSLVERR.
 
 .. list-table::
    :header-rows: 1
