@@ -11,7 +11,9 @@ event is dropped and a sticky overflow flag is set.
 
 Each queue holds 16 records of 32 bits in flops. The queue is small enough
 that an SRAM macro would cost more than it saves, and flops let lr_evq
-take several records of one port in the same cycle.
+take several records of one port in the same cycle. The flops are
+arranged as eight banks of two records, by the low three bits of the
+position, so that the records of one cycle land in different banks.
 
 Sources
 -------

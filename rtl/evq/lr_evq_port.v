@@ -20,6 +20,9 @@ module lr_evq_port (
   `include "lr_evq_defs.vh"
 
   localparam integer NSRC = LR_EVS_N;
+  localparam integer NBANK = 1 << LR_EVQ_BANK_W;
+  localparam integer ROW_W = LR_EVQ_PTR_W - LR_EVQ_BANK_W;
+  localparam integer EV_SHIFT = $clog2(LR_EV_W);
 
   input wire clk;
   input wire rst_n;
@@ -42,8 +45,15 @@ module lr_evq_port (
 
   reg [NSRC-1:0] accept;
   reg [NSRC-1:0] insert;
-  reg [NSRC*LR_EVQ_PTR_W-1:0] slot;
+  reg [NSRC*LR_EVQ_BANK_W-1:0] src_rank;
   reg [LR_EVQ_LEVEL_W-1:0] rank;
+  reg [NBANK*LR_EV_W-1:0] packed_data;
+  wire [2*NBANK*LR_EV_W-1:0] doubled_data;
+  wire [2*NBANK*LR_EV_W-1:0] shifted_data;
+  wire [NBANK*LR_EV_W-1:0] bank_data;
+  reg [NBANK-1:0] bank_write;
+  reg [NBANK*ROW_W-1:0] bank_row;
+  reg [LR_EVQ_BANK_W-1:0] bank_offset;
   reg [LR_EVQ_LEVEL_W-1:0] room;
   reg drop;
   wire [LR_EVQ_LEVEL_W-1:0] level_next;
@@ -51,18 +61,20 @@ module lr_evq_port (
   wire irq_en_next;
   wire do_pop;
   integer s;
+  integer r;
+  integer b;
 
   // rank the enabled records in source order and fit them into the room
   always @(*) begin
-    room   = LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0] - level;
-    rank   = {LR_EVQ_LEVEL_W{1'b0}};
+    room = LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0] - level;
+    rank = {LR_EVQ_LEVEL_W{1'b0}};
     accept = {NSRC{1'b0}};
     insert = {NSRC{1'b0}};
-    slot   = {(NSRC * LR_EVQ_PTR_W) {1'b0}};
-    drop   = 1'b0;
+    src_rank = {(NSRC * LR_EVQ_BANK_W) {1'b0}};
+    drop = 1'b0;
     for (s = 0; s < NSRC; s = s + 1) begin
       accept[s] = ev_valid[s] && ev_enable[ev_data[s*LR_EV_W+LR_EV_CODE_LSB+:4]];
-      slot[s*LR_EVQ_PTR_W+:LR_EVQ_PTR_W] = tail_q + rank[LR_EVQ_PTR_W-1:0];
+      src_rank[s*LR_EVQ_BANK_W+:LR_EVQ_BANK_W] = rank[LR_EVQ_BANK_W-1:0];
       if (accept[s]) begin
         if (rank < room) begin
           insert[s] = 1'b1;
@@ -74,11 +86,43 @@ module lr_evq_port (
     end
   end
 
+  // pack the inserted records by rank, rank r coming from source r or above
+  always @(*) begin
+    packed_data = {(NBANK * LR_EV_W) {1'b0}};
+    for (r = 0; r < NSRC; r = r + 1) begin
+      for (s = r; s < NSRC; s = s + 1) begin
+        if (insert[s] && (src_rank[s*LR_EVQ_BANK_W+:LR_EVQ_BANK_W] == r[LR_EVQ_BANK_W-1:0])) begin
+          packed_data[r*LR_EV_W+:LR_EV_W] = ev_data[s*LR_EV_W+:LR_EV_W];
+        end
+      end
+    end
+  end
+
+  // Rotate the packed records onto the banks from the tail on. A cycle
+  // brings at most NSRC records and NSRC is below NBANK, so every bank takes
+  // at most one record and each entry needs no data multiplexer.
+  assign doubled_data = {packed_data, packed_data};
+  assign shifted_data = doubled_data << {tail_q[LR_EVQ_BANK_W-1:0], {EV_SHIFT{1'b0}}};
+  assign bank_data = shifted_data[2*NBANK*LR_EV_W-1:NBANK*LR_EV_W];
+  wire unused_shift = ^shifted_data[NBANK*LR_EV_W-1:0];
+
+  always @(*) begin
+    bank_write = {NBANK{1'b0}};
+    bank_row = {(NBANK * ROW_W) {1'b0}};
+    bank_offset = {LR_EVQ_BANK_W{1'b0}};
+    for (b = 0; b < NBANK; b = b + 1) begin
+      bank_offset = b[LR_EVQ_BANK_W-1:0] - tail_q[LR_EVQ_BANK_W-1:0];
+      bank_write[b] = {{(LR_EVQ_LEVEL_W - LR_EVQ_BANK_W) {1'b0}}, bank_offset} < rank;
+      bank_row[b*ROW_W+:ROW_W] = tail_q[LR_EVQ_PTR_W-1:LR_EVQ_BANK_W] +
+          {{(ROW_W - 1) {1'b0}}, b[LR_EVQ_BANK_W-1:0] < tail_q[LR_EVQ_BANK_W-1:0]};
+    end
+  end
+
   // write the inserted records
   always @(posedge clk) begin
-    for (s = 0; s < NSRC; s = s + 1) begin
-      if (insert[s]) begin
-        queue_q[slot[s*LR_EVQ_PTR_W+:LR_EVQ_PTR_W]] <= ev_data[s*LR_EV_W+:LR_EV_W];
+    for (b = 0; b < NBANK; b = b + 1) begin
+      if (bank_write[b]) begin
+        queue_q[{bank_row[b*ROW_W+:ROW_W], b[LR_EVQ_BANK_W-1:0]}] <= bank_data[b*LR_EV_W+:LR_EV_W];
       end
     end
   end
