@@ -46,6 +46,9 @@ Documents
    * - `Map regions, emission and job arbitration <maps.rst>`_
      - map regions, cut-off, fallback, ONU filter, replay and the job
        queue
+   * - `Burst timeline and monitoring <monitoring.rst>`_
+     - the timeline FIFO, expected bursts, verdicts, miss alarms, rogue
+       events and the word counters
    * - `Traffic monitoring <traffic_monitor.rst>`_
      - demand estimates of traffic-monitored allocations and probe grants
    * - `Design review <design_review.rst>`_

@@ -12,6 +12,7 @@ rtl/rpt/lr_rpt_fifo.v
 rtl/rpt/lr_rpt_rmw.v
 rtl/rpt/lr_rpt_update.v
 rtl/asg/lr_asg_div.v
+rtl/asg/lr_asg_bal.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v
@@ -27,4 +28,10 @@ rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v
 rtl/evq/lr_evq_port.v
 rtl/evq/lr_evq.v
+rtl/mon/lr_mon_fifo.v
+rtl/mon/lr_mon_count.v
+rtl/mon/lr_mon_match.v
+rtl/mon/lr_mon.v
+rtl/tln/lr_tln_port.v
+rtl/tln/lr_tln.v
 rtl/top/lr_top.v

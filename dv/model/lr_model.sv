@@ -43,6 +43,32 @@ module lr_model #(
 `include "lr_model_bpl.svh"
 `include "lr_model_adm.svh"
 
+  // exact ideal share
+`include "lr_model_ideal.svh"
+
+  // quiet-window and PLOAM requests, and the windows of the built and the used map
+  localparam integer MDL_NPORT = NPORT;
+`include "lr_model_qwn.svh"
+  reg [LR_QW_MAX*LR_QWE_W-1:0] job_win[0:NPORT-1];
+  integer used_win_count[0:NPORT-1];
+  integer used_win_start[0:NPORT*LR_QW_MAX-1];
+  integer used_win_length[0:NPORT*LR_QW_MAX-1];
+
+  // windows of the map used last, for the framer check
+  task automatic set_used_windows(input integer p, input bit fallback);
+    integer k;
+    begin
+      used_win_count[p] = 0;
+      for (k = 0; k < LR_QW_MAX; k = k + 1) begin
+        if (!fallback && job_win[p][k*LR_QWE_W+LR_QWE_VALID]) begin
+          used_win_start[p*LR_QW_MAX+used_win_count[p]] = job_win[p][k*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W];
+          used_win_length[p*LR_QW_MAX+used_win_count[p]] = job_win[p][k*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W];
+          used_win_count[p] = used_win_count[p] + 1;
+        end
+      end
+    end
+  endtask
+
   // results
   integer checks;
   integer errors;
@@ -117,8 +143,14 @@ module lr_model #(
   integer st_acc_tag[0:2*NPORT*NALLOC-1];
   integer st_age[0:2*NPORT*NALLOC-1];
   reg st_owed[0:2*NPORT*NALLOC-1];
-  integer st_port[0:NPORT*16-1];
   reg st_apply[0:NPORT-1];
+
+  // port state copies, phase offsets and the enables that each job uses
+  localparam integer NPS = 15;
+  longint st_port[0:NPORT*2*NPS-1];
+  integer st_po[0:2*NPORT*NALLOC-1];
+  reg [255:0] job_onu[0:NPORT-1];
+  reg [255:0] used_job_vector[0:NPORT-1];
 
   // job of the latest frame start
   reg job_pending[0:NPORT-1];
@@ -172,6 +204,12 @@ module lr_model #(
   integer flip_bank[0:NPORT-1];
   reg flip_resolved[0:NPORT-1];
 
+  // monitoring, timeline and event queue
+`include "lr_model_tln.svh"
+`include "lr_model_evq.svh"
+`include "lr_model_mon.svh"
+`include "lr_model_tme.svh"
+
   initial begin
     checks = 0;
     errors = 0;
@@ -202,7 +240,12 @@ module lr_model #(
     integer i;
     integer k;
     begin
+      tln_reset;
+      mon_reset;
+      evq_reset;
+      tme_reset;
       scratch = 32'd0;
+      mq_reset;
       for (p = 0; p < nport_count; p = p + 1) begin
         for (k = 0; k < NREG; k = k + 1) begin
           reg_shadow[p*NREG+k] = (k == 1) ? 32'd1 : 32'd0;
@@ -233,7 +276,10 @@ module lr_model #(
         last_co_cycle[p] = -100000;
         rt_v[p] = 0;
         rt_v_valid[p] = 1'b0;
-        for (k = 0; k < 16; k = k + 1) st_port[p*16+k] = 0;
+        for (k = 0; k < 2 * NPS; k = k + 1) st_port[p*2*NPS+k] = 0;
+        job_onu[p] = 256'd0;
+        job_win[p] = {LR_QW_MAX * LR_QWE_W{1'b0}};
+        used_win_count[p] = 0;
         st_apply[p] = 1'b0;
         job_pending[p] = 1'b0;
         job_ready[p] = 1'b0;
@@ -256,6 +302,7 @@ module lr_model #(
             st_acc_tag[(k*NPORT+p)*NALLOC+i] = 0;
             st_age[(k*NPORT+p)*NALLOC+i] = 0;
             st_owed[(k*NPORT+p)*NALLOC+i] = 1'b0;
+            st_po[(k*NPORT+p)*NALLOC+i] = 0;
           end
         end
       end
@@ -279,6 +326,8 @@ module lr_model #(
         flips[p] = 0;
         for (i = 0; i < NALLOC; i = i + 1) used_words[p*NALLOC+i] = 0;
       end
+      mon_clear_statistics;
+      evq_clear_statistics;
     end
   endtask
 
@@ -388,7 +437,7 @@ module lr_model #(
       known = 1'b0;
       expect_error = 1'b0;
       expected = 32'd0;
-      if (address >= 18'h30000) expect_error = 1'b1;
+      if (address >= 18'h30000) mon_apb(write, address, read_data, error, known, expected, expect_error);
 
       // global registers
       if (address < 18'h01000) begin
@@ -451,10 +500,23 @@ module lr_model #(
           expected = qw_length[p];
           if (write && !error) qw_length[p] = merge(qw_length[p], data, strobe) & 32'hFFFF;
         end else if (offset == 8'h70 || offset == 8'h74) begin
-          expect_error = write;
           known = !write;
           expected = 0;
-        end else if (offset >= 8'h80 && offset <= 8'h8C) begin
+          value = merge(32'd0, data, strobe);
+          if (write && offset == 8'h70) expect_error = mq_push_window(p, qw_start[p], qw_length[p], value[9:0], cycle);
+          if (write && offset == 8'h74) expect_error = mq_push_ploam(p, value[9:0], cycle);
+          if (!quiet && write)
+            $display("model: port %0d %s push for allocation %0d at cycle %0d%s", p, (offset == 8'h70) ? "window" : "PLOAM",
+                     value[9:0], cycle, expect_error ? ", refused" : "");
+        end else if (offset == 8'h78) begin
+          expect_error = write;
+          known = !write && last_co_cycle[p] > last_fs_cycle[p] && cycle - last_co_cycle[p] > 4;
+          expected = mq_status(p);
+        end else if (offset == 8'h7C) begin
+          expect_error = 1'b1;
+        end else if (offset >= 8'h80 && offset <= 8'h88) begin
+          evq_apb(p, offset, write, data, strobe, read_data, error, known, expected, expect_error);
+        end else if (offset == 8'h8C) begin
           expect_error = 1'b1;
         end else if (offset >= 8'hA0 && offset <= 8'hBC) begin
           k = (offset - 8'hA0) / 4;
@@ -517,6 +579,9 @@ module lr_model #(
       exp_index[p] = mc_index;
       exp_total[p] = mc_total;
       exp_result[p] = (mc_rule == 0) ? 1 : 2;
+
+      // the scan result comes about a thousand cycles later, possibly in the next frame
+      if (mc_rule != 0) evq_offer(p, LR_EV_COMMIT_REJECT, frame_num[p], mc_index, mc_rule, 1);
       if (mc_rule == 0) begin
         for (k = 0; k < 8; k = k + 1) cluster_shadow[p*8+k] = mc_cluster[k];
 
@@ -551,6 +616,8 @@ module lr_model #(
       fb_active_len[p] = fb_standby_len[p];
       active_bank[p] = 1 - active_bank[p];
       wait_flip[p] = 1'b0;
+      evq_offer(p, LR_EV_COMMIT_DONE, frame_num[p], 0, active_bank[p], 0);
+      mon_threshold[p] = reg_active[p*NREG+8][7:0];
       flips[p] = flips[p] + 1;
       last_flip_frame[p] = frame_num[p];
       if (!quiet) $display("model: port %0d flips at frame %0d", p, frame_num[p]);
@@ -581,6 +648,67 @@ module lr_model #(
     end
   endfunction
 
+  // engine port state of one port into the assignment model and back
+  task automatic port_state_load(input integer p);
+    integer k;
+    integer base;
+    begin
+      for (k = 0; k < 2; k = k + 1) begin
+        base = (p * 2 + k) * NPS;
+        ma_r2[k] = st_port[base+0];
+        ma_r3[k] = st_port[base+1];
+        ma_r4[k] = st_port[base+2];
+        ma_e[k] = st_port[base+3];
+        ma_qn[k] = st_port[base+4];
+        ma_qb[k] = st_port[base+5];
+        ma_mn[k] = st_port[base+6];
+        ma_mb[k] = st_port[base+7];
+        ma_me[k] = st_port[base+8];
+        ma_sn[k] = st_port[base+9];
+        ma_dn[k] = st_port[base+10];
+        ma_an[k] = st_port[base+11];
+        ma_sb[k] = st_port[base+12];
+        ma_db[k] = st_port[base+13];
+        ma_ab[k] = st_port[base+14];
+      end
+    end
+  endtask
+
+  task automatic port_state_store(input integer p);
+    integer k;
+    integer base;
+    begin
+      for (k = 0; k < 2; k = k + 1) begin
+        base = (p * 2 + k) * NPS;
+        st_port[base+0] = ma_r2[k];
+        st_port[base+1] = ma_r3[k];
+        st_port[base+2] = ma_r4[k];
+        st_port[base+3] = ma_e[k];
+        st_port[base+4] = ma_qn[k];
+        st_port[base+5] = ma_qb[k];
+        st_port[base+6] = ma_mn[k];
+        st_port[base+7] = ma_mb[k];
+        st_port[base+8] = ma_me[k];
+        st_port[base+9] = ma_sn[k];
+        st_port[base+10] = ma_dn[k];
+        st_port[base+11] = ma_an[k];
+        st_port[base+12] = ma_sb[k];
+        st_port[base+13] = ma_db[k];
+        st_port[base+14] = ma_ab[k];
+      end
+    end
+  endtask
+
+  // phase of an allocation after the moves of the last job
+  function automatic integer pending_phase(input integer p, input integer i);
+    pending_phase = ma_phase(i) ^ st_po[(NPORT+p)*NALLOC+i];
+  endfunction
+
+  // service period exponent of the pending port state
+  function automatic integer pending_period_exponent(input integer p);
+    pending_period_exponent = st_port[(p*2+1)*NPS+3];
+  endfunction
+
   // run the map job of the latest frame start
   task automatic run_job(input integer p);
     integer i;
@@ -588,29 +716,23 @@ module lr_model #(
     begin
       for (i = 0; i < NALLOC; i = i + 1) begin
         ma_cfg[i] = cfg_active[p*NALLOC+i];
-        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? 0 : snap_demand(p, i);
+        ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? tme_demand(p, i) : snap_demand(p, i);
         for (k = 0; k < 2; k = k + 1) begin
           ma_def[k*NALLOC+i] = st_def[(k*NPORT+p)*NALLOC+i];
           ma_acc[k*NALLOC+i] = st_acc[(k*NPORT+p)*NALLOC+i];
           ma_acc_tag[k*NALLOC+i] = st_acc_tag[(k*NPORT+p)*NALLOC+i];
           ma_age[k*NALLOC+i] = st_age[(k*NPORT+p)*NALLOC+i];
           ma_owed[k*NALLOC+i] = st_owed[(k*NPORT+p)*NALLOC+i];
+          ma_po[k*NALLOC+i] = st_po[(k*NPORT+p)*NALLOC+i];
         end
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        ma_r2[k] = st_port[p*16+k*8+0];
-        ma_r3[k] = st_port[p*16+k*8+1];
-        ma_r4[k] = st_port[p*16+k*8+2];
-        ma_e[k] = st_port[p*16+k*8+3];
-        ma_qn[k] = st_port[p*16+k*8+4];
-        ma_qb[k] = st_port[p*16+k*8+5];
-        ma_mn[k] = st_port[p*16+k*8+6];
-        ma_mb[k] = st_port[p*16+k*8+7];
-      end
+      port_state_load(p);
       ma_pcfg = make_pcfg(p, 1'b1);
+      mq_job(p, ma_pcfg, frame_num[p]);
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
+      for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = job_onu[p][i];
       ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
 
@@ -622,18 +744,10 @@ module lr_model #(
           st_acc_tag[(k*NPORT+p)*NALLOC+i] = ma_acc_tag[k*NALLOC+i];
           st_age[(k*NPORT+p)*NALLOC+i] = ma_age[k*NALLOC+i];
           st_owed[(k*NPORT+p)*NALLOC+i] = ma_owed[k*NALLOC+i];
+          st_po[(k*NPORT+p)*NALLOC+i] = ma_po[k*NALLOC+i];
         end
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        st_port[p*16+k*8+0] = ma_r2[k];
-        st_port[p*16+k*8+1] = ma_r3[k];
-        st_port[p*16+k*8+2] = ma_r4[k];
-        st_port[p*16+k*8+3] = ma_e[k];
-        st_port[p*16+k*8+4] = ma_qn[k];
-        st_port[p*16+k*8+5] = ma_qb[k];
-        st_port[p*16+k*8+6] = ma_mn[k];
-        st_port[p*16+k*8+7] = ma_mb[k];
-      end
+      port_state_store(p);
       for (i = 0; i < ma_gr_count; i = i + 1) begin
         mp_rec[i] = ma_gr[i];
         job_rec[p*NALLOC+i] = ma_gr[i];
@@ -641,7 +755,10 @@ module lr_model #(
       job_rec_count[p] = ma_gr_count;
       mp_rec_count = ma_gr_count;
       mp_pcfg = ma_pcfg;
+      mp_win = mq_win[p];
+      job_win[p] = mq_win[p];
       mp_plan;
+      mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
       model_check(mp_len <= NGRANT && mp_bursts <= NBURST,
                   $sformatf("port %0d frame %0d: model map has %0d descriptors in %0d bursts", p,
                             frame_num[p], mp_len, mp_bursts));
@@ -673,12 +790,15 @@ module lr_model #(
         dba_tag[p] = (dba_tag[p] + 1) % 16;
         dba_count[p] = dba_count[p] + 1;
       end
+      mon_frame_start(p);
       if (job_pending[p]) model_check(1'b0, $sformatf("port %0d: flip of frame %0d never resolved", p, frame_num[p] - 1));
       if (await_fallback[p])
         model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
                                     fallback_frame[p]));
 
-      // snapshot what the job reads
+      // snapshot what the job reads, the enables as they were before this edge
+      job_onu[p] = onu_at(p, cycle - 1);
+      mq_frame_start(p, cycle);
       for (i = 0; i < NALLOC; i = i + 1) begin
         snap_occ[p*NALLOC+i] = rt_occ[p*NALLOC+i];
         snap_stamp[p*NALLOC+i] = rt_stamp[p*NALLOC+i];
@@ -772,6 +892,8 @@ module lr_model #(
         filter_map(p, fallback, used_vector[p], count);
       end
       used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
+      set_used_windows(p, fallback);
+      used_job_vector[p] = job_onu[p];
       compared_maps[p] = compared_maps[p] + 1;
       if (first_bad >= 0) begin
         mismatched_maps[p] = mismatched_maps[p] + 1;
@@ -798,6 +920,12 @@ module lr_model #(
       end
       rt_v[p] = frame;
       rt_v_valid[p] = 1'b1;
+
+      // timeline, expected bursts and granted words of the replay
+      tln_map_used(p, frame, count);
+      mon_map_used(p, frame, count);
+      tme_map_used(p, count);
+
       used_maps[p] = used_maps[p] + 1;
       used_frame_last[p] = frame;
       used_fallback_last[p] = fallback;
@@ -833,6 +961,9 @@ module lr_model #(
     integer k;
     integer occupancy;
     begin
+      mon_record(p, record);
+      if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC)
+        tme_used_words(p, record[LR_ST_ALLOC_LSB+:LR_ALLOC_W], record[LR_ST_USED_LSB+:LR_WORD_W]);
       if (record[LR_ST_KIND] == LR_ST_KIND_ALLOC && record[LR_ST_RPRES]) begin
         i = record[LR_ST_ALLOC_LSB+:LR_ALLOC_W];
         base = p * NALLOC + i;
@@ -863,6 +994,7 @@ module lr_model #(
     begin
       frame = frame_num[p] + 1;
       last_co_cycle[p] = cycle;
+      mq_cut_off(p, complete && job_ready[p] && job_frame[p] == frame_num[p], frame);
       if (await_fallback[p])
         model_check(1'b0, $sformatf("port %0d: cut-off before the fallback map of frame %0d ended", p,
                                     fallback_frame[p]));
@@ -883,6 +1015,7 @@ module lr_model #(
         fallback_frame[p] = frame;
         fallback_co_cycle[p] = cycle;
         fallback_maps[p] = fallback_maps[p] + 1;
+        evq_offer(p, LR_EV_FALLBACK, frame, 0, 0, 0);
       end
       job_ready[p] = 1'b0;
       map_complete[p] = 1'b0;
