@@ -32,6 +32,7 @@ module lr_asg_tb;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
   logic [NPORT-1:0] fs = '0;
   logic [NPORT*NONU-1:0] onu_en = '1;
+  logic [NPORT*NONU-1:0] onu_flip_after_fs = '0;
 
   wire asg_init_done;
   wire asg_busy;
@@ -266,6 +267,12 @@ module lr_asg_tb;
   // Model calls
   // ---------------------------------------------------------------------
 
+  // entry state of the design, pending copy, as written by pass 4
+  reg [62:0] dut_state[0:NPORT*NALLOC-1];
+  always @(posedge clk) begin
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
+  end
+
   reg model_apply[0:NPORT-1];
   integer dump_fd = 0;
 
@@ -388,6 +395,8 @@ module lr_asg_tb;
       fs[port] = 1'b1;
       @(negedge clk);
       fs = '0;
+      onu_en = onu_en ^ onu_flip_after_fs;
+      onu_flip_after_fs = '0;
       job_start = 1'b1;
       job_port = port[LR_PORT_W-1:0];
       job_kind = kind[0];
@@ -649,11 +658,6 @@ module lr_asg_tb;
     end
   endtask
 
-  // entry state of the design, pending copy, as written by pass 4
-  reg [62:0] dut_state[0:NPORT*NALLOC-1];
-  always @(posedge clk) begin
-    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
-  end
 
   function automatic [24:0] dut_def(input integer port, input integer index);
     reg [62:0] word;
@@ -1012,6 +1016,218 @@ module lr_asg_tb;
     end
   endtask
 
+  // Random weights 1 to 255 at the grant limit, measured against the exact
+  // weighted max-min share of the words that the class received. With mix
+  // set, a random third of the allocations is idle and a third is fed at a
+  // rate below its share through a queue that the grants drain.
+  task automatic test_share_random(input integer mix, input integer seed);
+    integer i;
+    integer j;
+    integer f;
+    integer k;
+    integer warm;
+    integer frames;
+    integer kind[0:NALLOC-1];
+    integer weight[0:NALLOC-1];
+    integer rate[0:NALLOC-1];
+    integer backlog[0:NALLOC-1];
+    integer words[0:NALLOC-1];
+    integer granted[0:NALLOC-1];
+    integer order[0:NALLOC-1];
+    reg [5:0] phase[0:NALLOC-1];
+    real cap[0:NALLOC-1];
+    real ideal[0:NALLOC-1];
+    real active_weight;
+    real fair;
+    real total;
+    real left;
+    real weight_left;
+    real level;
+    real error;
+    real worst;
+    real worst_big;
+    real worst_words;
+    integer worst_index;
+    integer outside;
+    integer saturated;
+    integer last_move;
+    integer filled;
+    begin
+      void'($urandom(seed));
+      warm   = 24;
+      frames = 64;
+      $display("share_random: 1,024 best-effort allocations, random weights 1 to 255%0s",
+               (mix != 0) ? ", a third idle and a third rate-limited" : "");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      active_weight = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        weight[i] = 1 + $urandom_range(254);
+        kind[i]   = (mix != 0) ? $urandom_range(2) : 0;
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i / 4, 0, weight[i], 0, 0, 65535);
+        if (kind[i] != 1) active_weight = active_weight + weight[i];
+        backlog[i] = 0;
+        words[i]   = 0;
+        phase[i]   = 6'd0;
+      end
+
+      // rate-limited allocations take 10% to 60% of their share
+      fair = (38880.0 - 2560.0) / active_weight;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        rate[i] = 0;
+        if (kind[i] == 2) rate[i] = $rtoi(fair * weight[i] * (10 + $urandom_range(50)) / 100.0);
+      end
+
+      last_move = 0;
+      for (f = 1; f <= warm + frames; f = f + 1) begin
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (kind[i] == 0) rpt_mem[i] = 24'hffffff;
+          else if (kind[i] == 1) rpt_mem[i] = 0;
+          else begin
+            backlog[i] = backlog[i] + rate[i];
+            rpt_mem[i] = backlog[i];
+          end
+          if (f == warm + 1) cap[i] = backlog[i] - rate[i];
+          granted[i] = 0;
+        end
+        used_job(0, 0, f, f, 0, $sformatf("share_random frame %0d", f));
+        for (k = 0; k < got_n; k = k + 1) begin
+          i = got[k][LR_GR_ALLOC_LSB+:10];
+          granted[i] = got[k][LR_GR_SIZE_LSB+:16];
+        end
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (kind[i] == 2) begin
+            backlog[i] = backlog[i] - granted[i];
+            if (backlog[i] < 0) backlog[i] = 0;
+          end
+          if (f > warm) words[i] = words[i] + granted[i];
+          if (dut_state[i][62:57] != phase[i]) last_move = f;
+          phase[i] = dut_state[i][62:57];
+        end
+      end
+
+      // caps of the window: saturated none, idle zero, rate-limited what they
+      // drained, which is everything they asked for at their due frames
+      total = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        total = total + words[i];
+        if (kind[i] == 0) cap[i] = 1.0e12;
+        else if (kind[i] == 1) cap[i] = 0.0;
+        else cap[i] = cap[i] + rate[i] * frames - backlog[i];
+        order[i] = i;
+      end
+
+      // water-fill: lowest cap per weight first
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        for (j = i + 1; j < NALLOC; j = j + 1) begin
+          if (cap[order[j]] / weight[order[j]] < cap[order[i]] / weight[order[i]]) begin
+            k = order[i];
+            order[i] = order[j];
+            order[j] = k;
+          end
+        end
+      end
+      left = total;
+      weight_left = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) weight_left = weight_left + weight[i];
+      level  = left / weight_left;
+      filled = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        k = order[i];
+        if (!filled && cap[k] <= weight[k] * level) begin
+          left = left - cap[k];
+          weight_left = weight_left - weight[k];
+          if (weight_left > 0.0) level = left / weight_left;
+        end else begin
+          filled = 1;
+        end
+      end
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        ideal[i] = (cap[i] < weight[i] * level) ? cap[i] : weight[i] * level;
+      end
+
+      // compare the saturated allocations
+      worst = 0.0;
+      worst_big = 0.0;
+      worst_words = 0.0;
+      worst_index = 0;
+      outside = 0;
+      saturated = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        if (kind[i] == 0) begin
+          saturated = saturated + 1;
+          error = (words[i] - ideal[i]) / ideal[i];
+          if (error < 0.0) error = -error;
+          if (error > worst) begin
+            worst = error;
+            worst_index = i;
+          end
+          if (ideal[i] >= 1000.0 && error > worst_big) worst_big = error;
+          if (error * ideal[i] > worst_words) worst_words = error * ideal[i];
+          if (error > 0.005) outside = outside + 1;
+        end
+      end
+      $display("share_random: %0.0f words in %0d frames, fill level %0.2f words per weight unit",
+               total, frames, level);
+      $display("share_random: phases last moved in frame %0d, warm-up %0d frames", last_move, warm);
+      $display(
+          "share_random: worst error %0.3f%% (allocation %0d, weight %0d, %0d words against %0.1f)",
+          worst * 100.0, worst_index, weight[worst_index], words[worst_index], ideal[worst_index]);
+      $display("share_random: %0d of %0d saturated allocations outside 0.5%%, worst %0.2f words",
+               outside, saturated, worst_words);
+      $display("share_random: worst error %0.3f%% where the ideal is 1,000 words or more",
+               worst_big * 100.0);
+      tb_check(last_move <= warm, "share_random: no phase moves after the warm-up");
+      tb_check(outside == 0, "share_random: every saturated allocation within 0.5% of its share");
+    end
+  endtask
+
+  // A disabled ONU gets nothing and its words go to the enabled ONUs. The
+  // enables are those in force at the frame start: a change one cycle after
+  // the strobe waits for the next job.
+  task automatic test_disabled;
+    begin
+      $display("disabled: ONU 2 disabled, then enabled, then disabled after the frame start");
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_FIXED, 1, 0, 0, 100, 0, 100);
+      set_entry(0, 0, 1, LR_CLASS_FIXED, 2, 0, 0, 50, 0, 50);
+      set_entry(0, 0, 2, LR_CLASS_ASSURED, 2, 0, 0, 0, 40, 40);
+      set_entry(0, 0, 3, LR_CLASS_BESTEFFORT, 1, 0, 1, 0, 0, 1000);
+      set_entry(0, 0, 4, LR_CLASS_ASSURED, 3, 0, 0, 0, 30, 30);
+      rpt_mem[2] = 100;
+      rpt_mem[3] = 2000;
+      rpt_mem[4] = 30;
+      onu_en[2]  = 1'b0;
+
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 3, 850, 0);
+      hand_add(0, 0, 4, 30, 0);
+      used_job(0, 0, 1, 1, 1, "disabled job 1");
+
+      onu_en[2] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 750, 0);
+      hand_add(0, 0, 4, 30, 0);
+      hand_add(0, 0, 0, 100, 0);
+      used_job(0, 0, 2, 2, 1, "disabled job 2, ONU enabled");
+
+      onu_flip_after_fs[2] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 750, 0);
+      hand_add(0, 0, 4, 30, 0);
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      used_job(0, 0, 3, 3, 1, "disabled job 3, disabled after the frame start");
+      tb_check(onu_en[2] == 1'b0, "disabled: ONU 2 disabled after the frame start");
+      onu_en = '1;
+    end
+  endtask
+
   // Idle reporting allocation polled every third frame, a traffic-monitored
   // fixed allocation and an assured one served every frame.
   task automatic poll_table;
@@ -1168,6 +1384,8 @@ module lr_asg_tb;
       test_abort;
       restart;
       test_fallback;
+      restart;
+      test_disabled;
     end
   endtask
 
@@ -1302,7 +1520,7 @@ module lr_asg_tb;
     end
   endtask
 
-  reg [8*16-1:0] test_name;
+  reg [8*24-1:0] test_name;
   reg [8*64-1:0] dump_name;
   integer seed;
 
@@ -1321,10 +1539,13 @@ module lr_asg_tb;
       "saturate": test_saturate;
       "remainder": test_remainder;
       "share": test_share;
+      "share_random": test_share_random(0, seed);
+      "share_mixed": test_share_random(1, seed);
       "abort": test_abort;
       "poll": test_poll;
       "directed": test_directed;
       "fallback": test_fallback;
+      "disabled": test_disabled;
       "random": test_random(seed);
       "randoms": begin
         test_random(1);
