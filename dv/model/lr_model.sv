@@ -148,6 +148,8 @@ module lr_model #(
   // port state copies, phase offsets and the enables that each job uses
   localparam integer NPS = 15;
   longint st_port[0:NPORT*2*NPS-1];
+  integer st_cg_v[0:NPORT*128-1];
+  integer st_cg_e[0:NPORT*128-1];
   integer st_po[0:2*NPORT*NALLOC-1];
   reg [255:0] job_onu[0:NPORT-1];
   reg [255:0] used_job_vector[0:NPORT-1];
@@ -267,6 +269,10 @@ module lr_model #(
         rt_v[p] = 0;
         rt_v_valid[p] = 1'b0;
         for (k = 0; k < 2 * NPS; k = k + 1) st_port[p*2*NPS+k] = 0;
+        for (k = 0; k < 128; k = k + 1) begin
+          st_cg_v[p*128+k] = 0;
+          st_cg_e[p*128+k] = 0;
+        end
         job_onu[p] = 256'd0;
         job_win[p] = {LR_QW_MAX * LR_QWE_W{1'b0}};
         used_win_count[p] = 0;
@@ -634,6 +640,10 @@ module lr_model #(
     integer k;
     integer base;
     begin
+      for (k = 0; k < 128; k = k + 1) begin
+        ma_cg_v[k] = st_cg_v[p*128+k];
+        ma_cg_e[k] = st_cg_e[p*128+k];
+      end
       for (k = 0; k < 2; k = k + 1) begin
         base = (p * 2 + k) * NPS;
         ma_r2[k] = st_port[base+0];
@@ -659,6 +669,10 @@ module lr_model #(
     integer k;
     integer base;
     begin
+      for (k = 0; k < 128; k = k + 1) begin
+        st_cg_v[p*128+k] = ma_cg_v[k];
+        st_cg_e[p*128+k] = ma_cg_e[k];
+      end
       for (k = 0; k < 2; k = k + 1) begin
         base = (p * 2 + k) * NPS;
         st_port[base+0] = ma_r2[k];

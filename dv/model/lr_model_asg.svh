@@ -37,6 +37,10 @@ integer ma_sb[0:1];
 integer ma_db[0:1];
 integer ma_ab[0:1];
 
+// capped load of every phase group as last measured when due, one copy, class 3 at 64
+integer ma_cg_v[0:127];
+integer ma_cg_e[0:127];
+
 // job outputs
 reg [LR_GR_W-1:0] ma_gr[0:MDL_NALLOC-1];
 integer ma_gr_count;
@@ -149,6 +153,10 @@ task automatic ma_reset_state;
       ma_po[i] = 0;
     end
     for (i = 0; i < MDL_NONU; i = i + 1) ma_onu_en[i] = 1'b1;
+    for (i = 0; i < 128; i = i + 1) begin
+      ma_cg_v[i] = 0;
+      ma_cg_e[i] = 0;
+    end
     for (i = 0; i < 2; i = i + 1) begin
       ma_r2[i] = 0;
       ma_r3[i] = 0;
@@ -272,22 +280,33 @@ task automatic ma_quantum(input integer share, input longint banked, input longi
   end
 endtask
 
-// heaviest and lightest phase group of one class, and the claim to move between them
-task automatic ma_balance(input integer base, input integer count, output integer source,
+// Find the heaviest and lightest phase group of one class by load: the claims plus the capped
+// load of the due group from this job, or of another group as measured when it was last due.
+task automatic ma_balance(input integer base, input integer count, input integer due_group,
+                          input integer capped, input integer period_exponent, output integer source,
                           output integer target, output integer amount);
   integer j;
+  longint load[0:63];
   longint difference;
   longint threshold;
+  longint moved;
   begin
+    for (j = 0; j < count; j = j + 1) begin
+      load[j] = ma_group[base+j];
+      if (j == due_group) load[j] = load[j] + 256 * capped;
+      else if (ma_cg_e[base+j] == period_exponent) load[j] = load[j] + 256 * ma_cg_v[base+j];
+    end
     source = 0;
     target = 0;
     for (j = 1; j < count; j = j + 1) begin
-      if (ma_group[base+j] > ma_group[base+source]) source = j;
-      if (ma_group[base+j] < ma_group[base+target]) target = j;
+      if (load[j] > load[source]) source = j;
+      if (load[j] < load[target]) target = j;
     end
-    difference = ma_group[base+source] - ma_group[base+target];
-    threshold = ma_group[base+source] >>> 12;
-    amount = (difference > threshold) ? ((difference - threshold) >>> 1) : 0;
+    difference = load[source] - load[target];
+    threshold = load[source] >>> 12;
+    moved = (difference > threshold) ? ((difference - threshold) >>> 1) : 0;
+    if (moved > (64'sd1 <<< 29) - 1) moved = (64'sd1 <<< 29) - 1;
+    amount = moved;
   end
 endtask
 
@@ -467,7 +486,7 @@ task automatic ma_map_job;
         ma_cr[i] = due && ma_limit[i] > 0;
         product = (ma_f_weight(i) * quantum) >>> 8;
         ma_capd[i] = (ma_limit[i] * 256 < product);
-        claim = (product < ma_limit[i] * 256) ? product : ma_limit[i] * 256;
+        claim = ma_capd[i] ? 0 : product;
         if (ma_limit[i] > 0) begin
           nsh = nsh + 1;
           if (ma_cr[i] && !ma_capd[i]) begin
@@ -511,8 +530,14 @@ task automatic ma_map_job;
     for (e = 6; e >= 0; e = e - 1) if (2 * nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
 
     // heaviest and lightest phase groups of each class
-    ma_balance(0, group_count, new_sn, new_dn, new_an);
-    ma_balance(64, group_count, new_sb, new_db, new_ab);
+    ma_balance(0, group_count, ma_frame & mask, lc_na, ma_e[src], new_sn, new_dn, new_an);
+    ma_balance(64, group_count, ma_frame & mask, lc_be, ma_e[src], new_sb, new_db, new_ab);
+
+    // the capped loads of the due groups, written by every job that finishes
+    ma_cg_v[ma_frame & mask] = lc_na;
+    ma_cg_e[ma_frame & mask] = ma_e[src];
+    ma_cg_v[64+(ma_frame&mask)] = lc_be;
+    ma_cg_e[64+(ma_frame&mask)] = ma_e[src];
 
     // non-assured quantum
     sc = ma_max(ma_cl - ma_rs - lc_na, 0);

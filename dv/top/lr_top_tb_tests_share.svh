@@ -91,6 +91,8 @@ task automatic share_measure(input integer p, input integer class_code, input bi
   integer i;
   integer worst_index;
   integer fine_grain;
+  integer large_outside;
+  real large_worst;
   longint words;
   longint limit;
   real error;
@@ -120,6 +122,8 @@ task automatic share_measure(input integer p, input integer class_code, input bi
     fine_grain = 0;
     worst = 0.0;
     worst_index = -1;
+    large_worst = 0.0;
+    large_outside = 0;
     for (i = 0; i < NALLOC; i = i + 1) begin
       if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && !u_model.mi_capped[i] &&
           u_model.mi_ideal(i) < 200.0)
@@ -133,11 +137,20 @@ task automatic share_measure(input integer p, input integer class_code, input bi
           worst_index = i;
         end
         if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) violations = violations + 1;
+
+        // the Assignment document bounds the window error at two words, 0.5% of 400
+        if (u_model.mi_ideal(i) >= 400.0) begin
+          if (error > large_worst) large_worst = error;
+          if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) large_outside = large_outside + 1;
+        end
       end
     end
     if (fine_grain > 0)
       $display("port %0d class %0d: %0d saturated allocations have an ideal below 200 words and are not compared",
                p, class_code, fine_grain);
+    if (compared > 0)
+      $display("port %0d class %0d, %s: of the allocations with an ideal of 400 words or more, worst %0.3f%%, %0d outside 0.5%%",
+               p, class_code, from_model ? "model prediction" : "block", large_worst * 100.0, large_outside);
     if (worst_index >= 0)
       $display("port %0d class %0d, %s: %0d class words, level %0d/%0d per weight, %0d saturated, worst allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
                p, class_code, from_model ? "model prediction" : "block", u_model.mi_total, u_model.mi_num,
