@@ -243,7 +243,7 @@ one.
        ``top_share_mixed_dba8``, ``top_share_classes``,
        ``top_share_on_off``
      - lr_asg, top
-     - known issue, worst errors of 16% to 68% (block and model agree)
+     - known issue, worst errors of 0.58% to 71.3% (block and model agree)
    * - 16
      - an ONU disabled after a frame start is skipped by the next job and
        its words go to the enabled ONUs, an enable write at the frame-start
@@ -381,8 +381,11 @@ is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
 within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
 24-frame warm-up.
 ``top_fair_share_random`` and the top-level share tests of mixed demand
-failed with the engine before the balance by group load, with the block and
-the model in agreement (see the Targets table).
+fail with the block and the model in agreement (see the Targets table). In
+``top_fair_share_random`` the phase groups balance to within 0.1%, but poll
+grants of saturated allocations whose service period has reached their poll
+interval take descriptors in pass 2 and move the service period between 4
+and 8, and each change of the period breaks the service pattern.
 
 Targets
 =======
@@ -439,8 +442,11 @@ with random weights, the share.
        ``top_share_mixed_dba8``, ``top_share_classes``,
        ``top_share_on_off``
      - ``make test``
-     - missed, known issue. Worst errors 57.3%, 35.2%, 16.0%, 68.1% and
-       58.9%, with block and model in agreement on every map
+     - missed, known issue, with block and model in agreement on every
+       map. Worst errors of the saturated allocations whose ideal is 200
+       words or more: 6.66% (4 of 309 outside 0.5%), 0.58% (65 of 309),
+       0.65% (2 of 343), 71.3% (406 of 412, mixed classes) and 13.1% (30 of
+       349, on-off traffic)
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
