@@ -259,8 +259,9 @@ then grants the assured want or a poll grant.
 ``nb`` is the guard's burst term for the allocation (1 when ``OPEN[ONU]`` is
 clear). A poll grant is one word and counts as an excess word. It is made only
 when the words and descriptors that the assured want of the allocations not
-yet visited still needs stay free. ``L`` is the limit of a sharing allocation
-for the frame.
+yet visited still needs stay free. A sharing allocation pays for its poll word
+from its deficit, so polls add nothing to its share. ``L`` is the limit of a
+sharing allocation for the frame.
 
 Pass 2 then predicts the sharing of both classes and balances the phase
 groups. With the quantum ``Q`` of the allocation's class from the port state
@@ -288,7 +289,7 @@ below stand for ``SN`` and ``DN``, or ``SB`` and ``DB``):
      if not OPEN[ONU] and not RSV[ONU]:
        RSV[ONU] = 1 ; RS = RS + OH(PROF)
    if EL and CAPD:     LC(class) = LC(class) + L
-   if EL and not CAPD: BK(class) = BK(class) + min(st.DEF, L x 256)
+   if EL and not CAPD: BK(class) = BK(class) + min(st.DEF - 256 x PG, L x 256)
 
 ``HX(i)`` is the home phase of index ``i`` (section "Service period"), ``PH``
 its phase and ``K`` the mask of the ``E`` bits that count. ``EL`` marks an
@@ -316,8 +317,14 @@ that no burst uses is left unused.
 The first entry in visiting order with ``cut`` set becomes the new ``R2``.
 When no entry is cut, the new ``R2`` is ``(R2 + 1) mod 1024``.
 
-After pass 2 the new service period exponent is the smallest ``e`` from 0 to 6
-with ``2 x NSH <= max(GL, 0) x 2^e``, or 6 when there is none.
+After pass 2 the engine finds ``EF``, the smallest ``e`` from 0 to 6 with
+``2 x NSH <= max(GL, 0) x 2^e`` (6 when there is none), and ``EH``, the
+smallest ``e`` with ``4 x NSH <= max(GL, 0) x 2^e`` (6 when there is none).
+The new service period exponent is ``EF`` when ``EF >= E``, and ``min(E,
+EH)`` otherwise. ``E`` thus grows as soon as the sharing allocations need
+it, but falls only when half of the descriptors would still be spare, so a
+few poll grants or owed allocations in one frame do not switch the period
+back and forth.
 
 Quanta
 ------
@@ -359,7 +366,7 @@ with ``WT`` not zero:
 .. code-block:: text
 
    CRD = floor(WT x Q / 256) if CR else 0
-   D1  = clamp(st.DEF + CRD, -2^24, 2^24 - 1)
+   D1  = clamp(st.DEF - 256 x PG + CRD, -2^24, 2^24 - 1)
    T   = C + D1
    RR  = floor((T + 128) / 256)
    if not EL:   w = 0
@@ -375,7 +382,8 @@ with ``WT`` not zero:
    OWED2 = EL and cut
    EXG = EXG + g
 
-``floor`` rounds towards minus infinity, also for negative values, so the
+``PG`` is the entry's poll grant of pass 2. ``floor`` rounds towards minus
+infinity, also for negative values, so the
 carry ``C`` always lies from -128 to 127. The deficit grows by ``CRD`` in each
 frame in which the allocation is credited and saturates at 2^24 - 1 (65,535
 255/256 words). An eligible allocation predicted uncapped is granted its
