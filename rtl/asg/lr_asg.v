@@ -501,18 +501,25 @@ module lr_asg #(
       .div_rem(div_rem)
   );
 
-  // service period for the next job
+  // service period for the next job, lowered only with half the descriptors spare
   wire [CNT_W-2:0] slots = pipe_gl[CNT_W-1] ? {(CNT_W - 1) {1'b0}} : pipe_gl[CNT_W-2:0];
-  reg [2:0] period_next;
+  reg [2:0] period_fit;
+  reg [2:0] period_spare;
   integer e;
   always @(*) begin
-    period_next = 3'd6;
+    period_fit   = 3'd6;
+    period_spare = 3'd6;
     for (e = 6; e >= 0; e = e - 1) begin
       if ({{(CNT_W + 5 - LR_AS_NSH_W) {1'b0}}, pipe_nshare, 1'b0} <= ({7'd0, slots} << e)) begin
-        period_next = e[2:0];
+        period_fit = e[2:0];
+      end
+      if ({{(CNT_W + 4 - LR_AS_NSH_W) {1'b0}}, pipe_nshare, 2'b00} <= ({7'd0, slots} << e)) begin
+        period_spare = e[2:0];
       end
     end
   end
+  wire [2:0] period_next = (period_fit >= cur_period) ? period_fit :
+      (period_spare < cur_period) ? period_spare : cur_period;
 
   // ---------------------------------------------------------------------
   // Sequencer

@@ -408,8 +408,11 @@ module lr_asg_pipe #(
   // stage 3: deficit credit, saturating both ways
   wire signed [DEF_W-1:0] s3_def = s3_rec_q[LR_SC_ST_LSB+LR_AS_DEF_LSB+:DEF_W];
   wire [Q_W-1:0] s3_crd = s3_rec_q[LR_SC_CREDIT] ? s3_prod_q[PROD_W-1:8] : {Q_W{1'b0}};
+  wire [WD-1:0] s3_poll_words = s3_rec_q[LR_SC_EXG_LSB+:WD];
   wire signed [Q_W+1:0] s3_sum = {{(Q_W + 2 - DEF_W) {s3_def[DEF_W-1]}}, s3_def} + $signed(
       {2'b00, s3_crd}
+  ) - $signed(
+      {{(Q_W + 2 - WD - 8) {1'b0}}, s3_poll_words, 8'd0}
   );
   wire s3_high = (s3_sum > $signed({{(Q_W + 2 - DEF_W) {1'b0}}, DEF_MAX}));
   wire s3_low = (s3_sum < $signed({{(Q_W + 2 - DEF_W) {1'b1}}, DEF_MIN}));
@@ -610,7 +613,9 @@ module lr_asg_pipe #(
 
   // hold back the banked credit of an uncapped allocation, debts included
   wire signed [DEF_W-1:0] s7_def = s7_st[LR_AS_DEF_LSB+:DEF_W];
-  wire signed [DEF_W:0] s7_def_ext = {s7_def[DEF_W-1], s7_def};
+  wire signed [DEF_W:0] s7_def_ext = {s7_def[DEF_W-1], s7_def} - $signed(
+      {{(DEF_W + 1 - WD - 8) {1'b0}}, s7_rec_q[LR_SC_EXG_LSB+:WD], 8'd0}
+  );
   wire signed [DEF_W:0] s7_lw = {{(DEF_W + 1 - WD - 8) {1'b0}}, s7_l, 8'd0};
   wire signed [DEF_W:0] s7_banked = (s7_def_ext < s7_lw) ? s7_def_ext : s7_lw;
 
