@@ -91,10 +91,13 @@ test with its unit.
        quantum down to 1/256 word lost several percent of the share in
        every frame, or served no one at all.
      - high
-     - Each class carries its division remainder per port into the next
-       frame's division.
+     - The quantum has 16 fraction bits and carries its division
+       remainder, and each sharing pass grants the deficits rounded with
+       a carry, so every frame grants the class words less a rounding
+       bound that Assignment, section "Service period", states.
      - ``asg_remainder_vl``
-     - fails, known issue (``asg_remainder_vl``)
+     - its own checks pass (fewest words in a frame 389 of 390, bound
+       386); known issue until the reference model follows the new rules
    * - 7
      - A storm of missing-burst events, masked but still queued, filled
        the event queue. A source that waited for room stopped lr_mon, then
@@ -131,13 +134,17 @@ test with its unit.
        missed.
      - high
      - Each port has a power-of-two service period, and a sharing
-       allocation is due in the frames whose low bits match its index, as
-       Assignment, section "Service period", states. The cases in which
-       the scheme can still miss the share are listed there.
-     - ``asg_share_vl``, ``top_fair_share``,
-       ``top_fair_share_random``
-     - partly covered, fails with random weights, known issue
-       (``top_fair_share_random``)
+       allocation is due in the frames of its phase. The engine balances
+       the phase groups of each class by load, moving allocations with
+       their credit, until the table has settled (Assignment, sections
+       "Service period" and "Phase balancing"). The cases in which the
+       scheme can still miss the share are listed there.
+     - ``asg_share_vl``, ``asg_share_random_vl``, ``asg_share_mixed_vl``,
+       ``top_fair_share``, ``top_fair_share_random``
+     - partly covered: ``asg_share_mixed_vl`` keeps every saturated
+       allocation within 0.5%, ``asg_share_random_vl`` misses it for 14
+       allocations of weight 12 or less by up to 2.3 words (known issue),
+       and the top-level tests wait for the reference model
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -196,13 +203,14 @@ test with its unit.
        without a snapshot of 1,024 flops, and the model could not predict
        the grants.
      - medium
-     - The job ignores the enables, and disabled ONUs are removed only at
-       emission (interface specification, "Ordering contract", rules 1
-       and 4). The grants of a disabled ONU still take capacity until
-       software removes its allocations with a commit, which is accepted
-       because disabling is a short-term measure.
-     - ``top_onu_disable``
-     - passes
+     - lr_asg latches the enables of each port at its frame start in
+       1,024 flops and a map job skips the allocations of disabled ONUs,
+       so their capacity goes to enabled ONUs. Emission still removes the
+       descriptors of ONUs disabled when it starts (interface
+       specification, "Ordering contract", rules 1 and 4).
+     - ``asg_directed_vl`` (disabled case), ``top_onu_disable``
+     - the unit case passes its hand results; ``top_onu_disable`` waits
+       for the reference model
    * - 17
      - A status record transferred at the same edge that samples a strobe
        had no defined side of the barrier, so the model and the block
