@@ -4,30 +4,38 @@ module lr_asg_sva #(
     parameter integer CNT_W = 16,
     parameter integer WD    = 16
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_start,
-    input logic                    job_abort,
-    input logic                    asg_busy,
-    input logic              [2:0] asg_pass,
-    input logic                    asg_pass1_done,
-    input logic                    asg_job_done,
-    input logic                    bpl_busy,
-    input logic                    asg_plan_start,
-    input logic                    asg_plan_end,
-    input logic                    asg_gr_valid,
-    input logic              [2:0] pipe_pass,
-    input logic                    x_read,
-    input logic                    x_write,
-    input logic                    y_read,
-    input logic                    y_write,
-    input logic                    state_read,
-    input logic                    state_write,
-    input logic                    guard_take,
-    input logic                    guard_counts_ok,
-    input logic signed [ CL_W-1:0] guard_avail,
-    input logic        [   WD-1:0] guard_grant,
-    input logic        [   WD-1:0] guard_want
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_start,
+    input logic                   job_abort,
+    input logic                   asg_busy,
+    input logic        [     2:0] asg_pass,
+    input logic                   asg_pass1_done,
+    input logic                   asg_job_done,
+    input logic                   bpl_busy,
+    input logic                   asg_plan_start,
+    input logic                   asg_plan_end,
+    input logic                   asg_gr_valid,
+    input logic        [     2:0] pipe_pass,
+    input logic                   x_read,
+    input logic                   x_write,
+    input logic                   y_read,
+    input logic                   y_write,
+    input logic                   state_read,
+    input logic                   state_write,
+    input logic                   guard_take,
+    input logic                   guard_counts_ok,
+    input logic signed [CL_W-1:0] guard_avail,
+    input logic        [  WD-1:0] guard_grant,
+    input logic        [  WD-1:0] guard_want,
+    input logic                   share_on,
+    input logic        [  WD-1:0] share_left,
+    input logic                   reserve_release,
+    input logic        [    16:0] reserve_sum,
+    input logic        [     9:0] reserve_overhead,
+    input logic                   move,
+    input logic        [    28:0] move_left,
+    input logic        [    28:0] move_claim
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -83,13 +91,19 @@ module lr_asg_sva #(
   end
 
   // passes run in order, and only an abort or a fallback build ends early
-  assert property (@(posedge clk) disable iff (!rst_n)
-      asg_pass != $past(asg_pass) |->
-      ($past(asg_pass) == IDLE && asg_pass == P1) ||
-      ($past(asg_pass) == P1 && (asg_pass == P2 || asg_pass == IDLE)) ||
-      ($past(asg_pass) == P2 && (asg_pass == P3 || asg_pass == IDLE)) ||
-      ($past(asg_pass) == P3 && (asg_pass == P4 || asg_pass == IDLE)) ||
-      ($past(asg_pass) == P4 && asg_pass == IDLE));
+  assert property (@(posedge clk) disable iff (!rst_n) asg_pass != $past(
+      asg_pass
+  ) |-> ($past(
+      asg_pass
+  ) == IDLE && asg_pass == P1) || ($past(
+      asg_pass
+  ) == P1 && (asg_pass == P2 || asg_pass == IDLE)) || ($past(
+      asg_pass
+  ) == P2 && (asg_pass == P3 || asg_pass == IDLE)) || ($past(
+      asg_pass
+  ) == P3 && (asg_pass == P4 || asg_pass == IDLE)) || ($past(
+      asg_pass
+  ) == P4 && asg_pass == IDLE));
   assert property (@(posedge clk) disable iff (!rst_n) asg_pass != IDLE |-> asg_busy);
   assert property (@(posedge clk) disable iff (!rst_n) asg_pass1_done |-> asg_pass == P1);
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !asg_busy);
@@ -110,8 +124,17 @@ module lr_asg_sva #(
 
   // every grant of passes 2 to 4 fits the words and counts left
   assert property (@(posedge clk) disable iff (!rst_n)
-      guard_take |-> guard_counts_ok && guard_avail >= $signed({{(CL_W - WD) {1'b0}}, guard_grant}));
+      guard_take |-> guard_counts_ok && guard_avail >= $signed(
+      {{(CL_W - WD) {1'b0}}, guard_grant}
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) guard_take |-> guard_grant <= guard_want);
+
+  // a sharing grant never exceeds the share words left, a released overhead
+  // was reserved, and a move never spends more than the budget left
+  assert property (@(posedge clk) disable iff (!rst_n) share_on |-> guard_grant <= share_left);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_release |-> reserve_sum >= {7'd0, reserve_overhead});
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> move_claim <= move_left);
 
   // records only inside a plan, and a plan opens only when the planner is free
   assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> plan_open_q);
@@ -149,5 +172,13 @@ bind lr_asg lr_asg_sva #(
     .guard_counts_ok(u_pipe.s5_counts_ok),
     .guard_avail(u_pipe.s5_avail),
     .guard_grant(u_pipe.s5_grant),
-    .guard_want(u_pipe.s5_want_q)
+    .guard_want(u_pipe.s5_want_q),
+    .share_on(u_pipe.sv_q[5] && u_pipe.s5_share_q),
+    .share_left(u_pipe.sl_q),
+    .reserve_release(u_pipe.s5_release),
+    .reserve_sum(u_pipe.rsum_q),
+    .reserve_overhead(u_pipe.s5_oh_q),
+    .move(u_bal.move),
+    .move_left(u_bal.left),
+    .move_claim(u_bal.claim_ext)
 );
