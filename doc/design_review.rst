@@ -60,9 +60,8 @@ test with its unit.
      - high
      - A fallback-build job starts only when lr_bpl has finished its
        previous plan.
-     - ``arb_directed_vl``, top-level case ``top_fallback_order``
-       planned
-     - partly covered, the timed top-level case is missing
+     - ``arb_directed_vl``, ``top_fallback_order``
+     - passes
    * - 4
      - A quiet window over the start of an eighth pushed a spread-8
        anchor cluster past the frame end, a window could overlap a cluster
@@ -242,11 +241,12 @@ test with its unit.
        them apart from the descriptors, and the burst counts of the model
        and the block disagree.
      - low
-     - Proposed: the admission check rejects a valid entry whose profile
-       has zero overhead. Until then the interface specification requires
-       every profile in use to have an overhead of at least one word.
-     - ``top_zero_overhead`` (planned)
-     - open
+     - The admission check rejects a valid entry whose profile has zero
+       overhead with rule OVERHEAD (Configuration and commit, "Admission
+       rules").
+     - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``;
+       ``top_zero_overhead`` (planned)
+     - partly covered
    * - 20
      - A burst record of frame f accepted just before FS(f+2) waits behind
        that frame-start barrier until the port's pass 1 has run, up to
