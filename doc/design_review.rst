@@ -95,8 +95,7 @@ test with its unit.
        a carry, so every frame grants the class words less a rounding
        bound that Assignment, section "Service period", states.
      - ``asg_remainder_vl``
-     - its own checks pass (fewest words in a frame 389 of 390, bound
-       386); known issue until the reference model follows the new rules
+     - passes (fewest words in a frame 389 of 390, bound 386)
    * - 7
      - A storm of missing-burst events, masked but still queued, filled
        the event queue. A source that waited for room stopped lr_mon, then
@@ -142,8 +141,7 @@ test with its unit.
        ``top_fair_share``, ``top_fair_share_random``
      - partly covered: ``asg_share_mixed_vl`` keeps every saturated
        allocation within 0.5%, ``asg_share_random_vl`` misses it for 14
-       allocations of weight 12 or less by up to 2.3 words (known issue),
-       and the top-level tests wait for the reference model
+       allocations of weight 12 or less by up to 2.3 words (known issue)
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been

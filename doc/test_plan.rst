@@ -39,13 +39,14 @@ Registered tests
        ``arb_random_s1_iv``, ``arb_saturate_s1_iv``, ``arb_reset_s1_iv``
      - passes in ``make test``
    * - lr_asg
-     - ``asg_directed_vl``, ``asg_random_vl``, ``asg_share_vl``,
-       ``asg_directed_iv``, ``asg_random_iv``
+     - ``asg_directed_vl``, ``asg_share_vl``, ``asg_remainder_vl``,
+       ``asg_share_mixed_vl``, ``asg_directed_iv``
      - passes in ``make test``
    * - lr_asg
-     - ``asg_remainder_vl``, ``asg_share_mixed_vl``
-     - known issue until the reference model follows the sharing rules of
-       this release; their own checks pass
+     - ``asg_random_vl``, ``asg_random_iv``
+     - fails until the reference model charges poll words to the deficit
+       and holds the service period (Assignment, sections "Pass 2" and
+       "Passes 3 and 4")
    * - lr_asg
      - ``asg_share_random_vl``
      - known issue
@@ -277,7 +278,7 @@ one.
      - class weight sum far above the class words
      - ``asg_remainder_vl``
      - lr_asg
-     - known issue
+     - passes
    * - 7
      - event storm under traffic that overflows the queue, overflow
        interrupt seen, no fallback map

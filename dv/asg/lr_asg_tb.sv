@@ -348,6 +348,10 @@ module lr_asg_tb;
           model1.ma_demand[i] = demand;
         end
       end
+      for (i = 0; i < NONU; i = i + 1) begin
+        if (port == 0) model0.ma_onu_en[i] = onu_en[port*NONU+i];
+        else model1.ma_onu_en[i] = onu_en[port*NONU+i];
+      end
       if (port == 0) begin
         model0.ma_pcfg  = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
         model0.ma_frame = frame;
