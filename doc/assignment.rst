@@ -186,11 +186,12 @@ is charged, so ``RS`` always holds the overheads of reserved ONUs that have
 no burst yet.
 
 The admission check reserves, besides the fixed words and the obstacles, the
-assured rates of all valid allocations and one burst overhead, one descriptor
-and one burst for every ONU that has a valid allocation, assured-only ONUs
-included (Configuration, section "Admission rules"). The engine adds the rule
-that a poll grant may take only what the assured want left. With both, pass 2
-never cuts an assured word of an admitted table.
+assured rates of all valid allocations, one burst overhead and one burst for
+every ONU that has a valid allocation, assured-only ONUs included, and a
+descriptor for every allocation that can receive fixed or assured words and at
+least one for every such ONU (Configuration, section "Admission rules"). The
+engine adds the rule that a poll grant may take only what the assured want
+left. With both, pass 2 never cuts an assured word of an admitted table.
 
 Pass 1
 ------
