@@ -239,16 +239,18 @@ task automatic commit(input integer p);
   end
 endtask
 
-// table of every allocation, with fixed, assured, sharing and spread entries
+// Table of every allocation, with fixed, assured, sharing and spread entries, on about 200 of
+// 256 ONUs. Every ONU with a valid entry reserves a burst at admission, so a table on every ONU
+// would leave no burst for the anchor clusters of its spread allocations.
 function automatic void load_full_table(input integer p, input integer variant);
   integer i;
   integer onu;
   integer kind;
-  integer per_onu;
+  integer served;
   begin
-    per_onu = NALLOC / NONU;
+    served = (NONU * 200) / 256;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      onu = (i / per_onu) % NONU;
+      onu = (i * served) / NALLOC;
       kind = i % 16;
       if (kind == 0 && i % 256 == 16)
         write_entry(p, i, ctrl_word(0, 0, onu, onu % 4, 3, 0, 0), 64, 0, 64);

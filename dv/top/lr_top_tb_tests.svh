@@ -87,7 +87,7 @@ task automatic test_loaded(input bit timing);
     bring_up(timing, 300);
     for (p = 0; p < nports; p = p + 1) begin
       set_port(p, 38000, p % 3 + 1, 64, 3);
-      load_served_table(p, 0);
+      load_full_table(p, 0);
       enable_onus(p, NONU);
       set_table_traffic(p, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
       if (!timing) corrupt_permille[p] = 5;

@@ -370,33 +370,6 @@ task automatic run_share_test(input string name);
   end
 endtask
 
-// Full table on 200 ONUs. Every ONU with a valid entry reserves a burst at admission, so 256
-// served ONUs leave no burst for the anchor clusters and their spread allocations.
-function automatic void load_served_table(input integer p, input integer variant);
-  integer i;
-  integer onu;
-  integer kind;
-  begin
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      onu = (i * 200) / NALLOC;
-      kind = i % 16;
-      if (kind == 0 && i % 256 == 16)
-        write_entry(p, i, ctrl_word(0, 0, onu, onu % 4, 3, 0, 0), 64, 0, 64);
-      else if (kind == 0)
-        write_entry(p, i, ctrl_word(0, 0, onu, onu % 4, 0, 0, 0), 40 + (i % 5) * 10 + variant, 0,
-                    40 + (i % 5) * 10 + variant);
-      else if (kind % 4 == 1)
-        write_entry(p, i, ctrl_word(1, 0, onu, onu % 4, 0, 0, 4), 0, 30 + variant, 120 + variant);
-      else if (kind % 4 == 2)
-        write_entry(p, i, ctrl_word(2, 0, onu, onu % 4, 0, (i + variant) % 8 + 1, 8), 0, 0, 800);
-      else if (kind % 4 == 3)
-        write_entry(p, i, ctrl_word(3, 0, onu, onu % 4, 0, (i + variant) % 4 + 1, 16), 0, 0, 1500);
-      else
-        write_entry(p, i, ctrl_word(2, (i % 64 == 4) ? 1 : 0, onu, onu % 4, 0, 2, 8), 0, 0, 400);
-    end
-  end
-endfunction
-
 // A commit on port 1 whose fallback build is queued while port 0's job runs passes 3 and 4 or
 // while lr_bpl plans its map. The admission scan takes about 1,040 cycles and a map job about
 // 4,200 cycles from its start (Assignment, Implementation), so COMMIT writes 1,500 to 4,500
@@ -418,7 +391,7 @@ task automatic test_fallback_order;
     wait_init;
     for (p = 0; p < 2; p = p + 1) begin
       set_port(p, 38000, 1, 64, 3);
-      load_served_table(p, p);
+      load_full_table(p, p);
       enable_onus(p, NONU);
       set_table_traffic(p, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
     end
@@ -434,7 +407,7 @@ task automatic test_fallback_order;
     for (round = 0; round < 9; round = round + 1) begin
       offset = 1500 + round * 375;
       set_port(1, 38000 - round * 100, 1, 64, 3);
-      load_served_table(1, round + 2);
+      load_full_table(1, round + 2);
       wait_bus;
 
       // time the COMMIT write from port 0's frame start
