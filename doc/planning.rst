@@ -80,7 +80,7 @@ ANCHOR        anchored words of a low-latency allocation
 SPREAD        number S of anchored grants (code 1, 2, 3 for S of 2, 4, 8)
 RREQ          report request of the allocation, set on its last descriptor
 PLOAM         PLOAM flag of the allocation, set on one descriptor
-WINDOW        ignored, because the windows come from ``qwn_win``
+WINDOW        0, because the windows come from ``qwn_win``
 ============  ================================================================
 
 Records are planned in the order in which they arrive, which is the visiting
@@ -199,8 +199,8 @@ anchor cluster are written from the cluster's last address down to its first,
 because the cluster lists are walked from their tail. lr_map must therefore not
 rely on the order of the writes, only on the addresses and the length.
 
-An empty plan, with no record or with records that carry no words, writes no
-entry and ends with bpl_done_len 0 and bpl_done_ok 1. lr_map sends it as one
+An empty plan, with no window and with no record or only records that carry
+no words, writes no entry and ends with bpl_done_len 0 and bpl_done_ok 1. lr_map sends it as one
 end-of-map descriptor of size zero.
 
 Invariants
@@ -412,12 +412,17 @@ cleared. Each RAM holds 256 entries of 18 bits, 4,608 bits in all, which is
 above the 4,096 bits up to which the RAM wrapper builds flops, so synthesis
 maps each RAM onto an SRAM macro.
 
-After ``asg_plan_end`` and the drain of the record pipeline, the cluster starts
-are computed, in one cycle for an empty eighth and two for an eighth with a
-cluster. The walk then follows the ONU order. A regular grant takes two
-cycles, one read of the list and one placement. When the walk passes an
-obstacle, the cluster's list is walked from its tail, with start words
-computed back from the cluster end, at two cycles per anchored grant.
+After ``asg_plan_end`` and the drain of the record pipeline, the obstacle list
+is built (lr_bpl_layout). It takes one cycle for an empty eighth and two for
+an eighth with a cluster. When the plan has windows, a cluster takes one more
+cycle and then one cycle for each window that it is tested against, plus one
+when the window moves it past, and every window takes one cycle to enter the
+list. The list holds up to ten obstacles in start order. The walk then
+follows the ONU order. A regular grant takes two cycles, one read of the list
+and one placement. When the walk passes a cluster, the cluster's list is
+walked from its tail, with start words computed back from the cluster end, at
+two cycles per anchored grant. When it passes a window, it writes the
+window's descriptor in one cycle and resumes after the window in the next.
 
 Each record also stores the burst order of its ONU, so that the report
 request can be placed without a second pass. The walk keeps a flag per eighth
@@ -435,15 +440,20 @@ Plan time
 
 The time from ``asg_plan_end`` to ``bpl_done`` is about 15 cycles, plus one
 cycle per anchor cluster, two cycles per descriptor and two to three cycles
-per obstacle that the walk passes. The unit tests (``make test``, tests
-``bpl_seed1_vl`` and ``bpl_seed2_vl``) print it for every plan.
+per obstacle that the walk passes, and the layout cycles of the windows. The
+unit tests (``make test``, tests ``bpl_seed1_vl``, ``bpl_seed2_vl``,
+``bpl_window_placement`` and ``bpl_two_windows``) print it for every plan.
 
 =======================================================  =================
 Plan                                                     Cycles after end
 =======================================================  =================
 empty                                                    14
+two windows, no record                                   23
 one ONU with 200 allocations                             415
 23 descriptors in 8 clusters, with splits and moves      93
+13 descriptors in 8 clusters, no window                  71
+the same records with one window over cluster 2          98
+21 descriptors in 8 clusters, split at two windows       117
 512 grants in 256 bursts                                 1,039
 =======================================================  =================
 

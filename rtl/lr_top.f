@@ -15,6 +15,7 @@ rtl/asg/lr_asg_div.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v
+rtl/bpl/lr_bpl_layout.v
 rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
 rtl/map/lr_map_reader.v

@@ -3,6 +3,7 @@
 +incdir+dv/model
 rtl/common/lr_spram.v
 rtl/bpl/lr_bpl_ingest.v
+rtl/bpl/lr_bpl_layout.v
 rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
 dv/bpl/lr_bpl_tb.sv

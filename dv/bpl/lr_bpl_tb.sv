@@ -31,6 +31,7 @@ module lr_bpl_tb;
   reg [LR_GR_W-1:0] asg_gr_data = '0;
   reg asg_plan_end = 1'b0;
   reg [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  reg [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win = '0;
   wire bpl_busy;
   wire bpl_wr_en;
   wire [LR_PORT_W-1:0] bpl_wr_port;
@@ -63,6 +64,7 @@ module lr_bpl_tb;
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
       .csr_pcfg(csr_pcfg),
+      .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),
       .bpl_wr_port(bpl_wr_port),
@@ -86,6 +88,14 @@ module lr_bpl_tb;
   integer rec_spread[MAXREC];
   integer rec_rreq[MAXREC];
   integer rec_ploam[MAXREC];
+
+  // quiet windows of the plan, ascending start; win_skip puts a single
+  // window into the second entry behind an empty first one
+  integer nwin;
+  integer win_alloc[LR_QW_MAX];
+  integer win_start[LR_QW_MAX];
+  integer win_len[LR_QW_MAX];
+  bit win_skip = 0;
 
   // expected descriptors of a directed case
   integer nexp;
@@ -189,8 +199,47 @@ module lr_bpl_tb;
     begin
       nrec = 0;
       nexp = 0;
+      nwin = 0;
+      win_skip = 0;
     end
   endtask
+
+  task automatic add_window(input integer alloc, input integer start, input integer len);
+    begin
+      win_alloc[nwin] = alloc;
+      win_start[nwin] = start;
+      win_len[nwin] = len;
+      nwin = nwin + 1;
+    end
+  endtask
+
+  // window entries of one port as lr_qwn presents them
+  function automatic [LR_QW_MAX*LR_QWE_W-1:0] pack_windows;
+    reg [LR_QW_MAX*LR_QWE_W-1:0] list;
+    reg [LR_QWE_W-1:0] entry;
+    integer index;
+    integer slot;
+    begin
+      list = '0;
+      for (index = 0; index < nwin; index++) begin
+        slot = (win_skip && nwin == 1) ? 1 : index;
+        entry = '0;
+        entry[LR_QWE_VALID] = 1'b1;
+        entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = win_alloc[index][LR_ALLOC_W-1:0];
+        entry[LR_QWE_START_LSB+:LR_WORD_W] = win_start[index][LR_WORD_W-1:0];
+        entry[LR_QWE_LEN_LSB+:LR_WORD_W] = win_len[index][LR_WORD_W-1:0];
+        list[slot*LR_QWE_W+:LR_QWE_W] = entry;
+      end
+      pack_windows = list;
+    end
+  endfunction
+
+  // windows that the plan must carry, none for a fallback-kind plan
+  function automatic integer planned_windows;
+    begin
+      planned_windows = (plan_kind == LR_JOB_MAP) ? nwin : 0;
+    end
+  endfunction
 
   task automatic add_rec(input integer alloc, input integer onu, input integer prof,
                          input integer size, input integer anchor, input integer spread,
@@ -257,6 +306,10 @@ module lr_bpl_tb;
       plan_kind = kind;
       plan_bank = bank;
       done_before = done_count;
+      for (index = 0; index < NPORT * LR_QW_MAX * LR_QWE_W; index += 32) begin
+        qwn_win[index+:32] = $urandom;
+      end
+      qwn_win[port*LR_QW_MAX*LR_QWE_W+:LR_QW_MAX*LR_QWE_W] = pack_windows();
       last_write_cycle = -1;
 
       // A plan that follows a reset starts in the first cycle after it.
@@ -424,6 +477,7 @@ module lr_bpl_tb;
       end
       mp_rec_count = nrec;
       mp_pcfg = csr_pcfg[(port*2+bank)*LR_PCFG_W+:LR_PCFG_W];
+      mp_win = (plan_kind == LR_JOB_MAP) ? pack_windows() : '0;
       mp_plan();
       tb_check(done_ok == 1 && done_len == mp_len, $sformatf(
                "%s: length %0d, model %0d", name, done_len, mp_len));
@@ -469,6 +523,10 @@ module lr_bpl_tb;
     integer k;
     integer eighth;
     integer seen;
+    integer is_window;
+    integer after_window;
+    integer found;
+    integer window_entries;
     reg [LR_ME_W-1:0] entry;
     integer errors_before;
     begin
@@ -484,13 +542,17 @@ module lr_bpl_tb;
       // order, frame end and burst windows
       prev_end = 0;
       prev_onu = -1;
-      windows  = 0;
+      windows = 0;
+      after_window = 0;
+      window_entries = 0;
       for (index = 0; index < len; index++) begin
         entry = map_entry[index];
         start = entry[LR_ME_START_LSB+:LR_WORD_W];
-        size  = entry[LR_ME_SIZE_LSB+:LR_WORD_W];
-        prof  = entry[LR_ME_PROF_LSB+:LR_PROF_W];
-        onu   = entry[LR_ME_ONU_LSB+:LR_ONU_W];
+        size = entry[LR_ME_SIZE_LSB+:LR_WORD_W];
+        prof = entry[LR_ME_PROF_LSB+:LR_PROF_W];
+        onu = entry[LR_ME_ONU_LSB+:LR_ONU_W];
+        is_window = entry[LR_ME_WINDOW];
+        window_entries += is_window;
         tb_check(size > 0, $sformatf("%s: entry %0d has words", name, index));
         tb_check(start + size <= LR_FRAME_WORDS, $sformatf(
                  "%s: entry %0d ends at %0d", name, index, start + size));
@@ -499,16 +561,40 @@ module lr_bpl_tb;
                    "%s: entry %0d starts at %0d before %0d", name, index, start, prev_end));
         end
         // A contiguous grant of the same ONU may continue its burst, every
-        // other grant needs its overhead clear of the previous window.
-        if (!(index > 0 && start == prev_end && onu == prev_onu)) begin
+        // other grant needs its overhead clear of the previous window. A
+        // quiet window is a burst window of its own without an overhead.
+        if (is_window || after_window || !(index > 0 && start == prev_end && onu == prev_onu)) begin
           windows++;
-          tb_check(start - overhead(port, bank, prof) >= prev_end, $sformatf(
+          tb_check(start - (is_window ? 0 : overhead(port, bank, prof)) >= prev_end, $sformatf(
                    "%s: window of entry %0d overlaps the previous one", name, index));
         end
         prev_end = start + size;
         prev_onu = onu;
+        after_window = is_window;
       end
       tb_check(windows <= NBURST, $sformatf("%s: %0d burst windows", name, windows));
+
+      // every quiet window holds its own grant, nothing else
+      tb_check(window_entries == planned_windows(), $sformatf(
+               "%s: %0d window grants, %0d windows", name, window_entries, planned_windows()));
+      for (k = 0; k < planned_windows(); k++) begin
+        found = 0;
+        for (index = 0; index < len; index++) begin
+          entry = map_entry[index];
+          if (entry[LR_ME_WINDOW] && entry[LR_ME_START_LSB+:LR_WORD_W] == win_start[k]) begin
+            found++;
+            tb_check(
+                entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == win_alloc[k] &&
+                         entry[LR_ME_SIZE_LSB+:LR_WORD_W] == win_len[k] &&
+                         entry[LR_ME_PLOAM] && !entry[LR_ME_RREQ] &&
+                         entry[LR_ME_PROF_LSB+:LR_PROF_W] == 0 &&
+                         entry[LR_ME_ONU_LSB+:LR_ONU_W] == 0,
+                $sformatf("%s: grant of window %0d at %0d", name, k, win_start[k]));
+          end
+        end
+        tb_check(found == 1, $sformatf(
+                 "%s: window %0d at %0d has %0d grants", name, k, win_start[k], found));
+      end
 
       // words, flags and anchored grants of every record
       for (index = 0; index < nrec; index++) begin
@@ -519,7 +605,7 @@ module lr_bpl_tb;
         last_start = -1;
         for (other = 0; other < len; other++) begin
           entry = map_entry[other];
-          if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == rec_alloc[index]) begin
+          if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == rec_alloc[index] && !entry[LR_ME_WINDOW]) begin
             start = entry[LR_ME_START_LSB+:LR_WORD_W];
             if (start > last_start) begin
               last = other;
@@ -542,8 +628,11 @@ module lr_bpl_tb;
                    "%s: alloc %0d carries its flags once", name, rec_alloc[index]));
           entry = map_entry[last];
           tb_check(entry[LR_ME_RREQ] == rec_rreq[index][0], $sformatf(
-                   "%s: alloc %0d has its report request on its last descriptor at %0d", name,
-                   rec_alloc[index], last_start));
+                   "%s: alloc %0d has its report request on its last descriptor at %0d",
+                   name,
+                   rec_alloc[index],
+                   last_start
+                   ));
         end
 
         // an anchored-only record has one grant per eighth of its spread
@@ -553,13 +642,15 @@ module lr_bpl_tb;
           k = 0;
           for (other = 0; other < len; other++) begin
             entry = map_entry[other];
-            if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == rec_alloc[index]) begin
+            if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == rec_alloc[index] && !entry[LR_ME_WINDOW]) begin
+              // A window can move a cluster ahead of its eighth.
               eighth = k * (8 >> rec_spread[index]);
               seen   = entry[LR_ME_START_LSB+:LR_WORD_W];
-              tb_check(
-                  entry[LR_ME_SIZE_LSB+:LR_WORD_W] == share(rec_anchor[index], rec_spread[index], k
-                  ) && seen >= eighth * LR_EIGHTH_WORDS + overhead(port, bank, rec_prof[index]),
-                  $sformatf("%s: anchored grant %0d of alloc %0d", name, k, rec_alloc[index]));
+              tb_check(entry[LR_ME_SIZE_LSB+:LR_WORD_W] == share(
+                       rec_anchor[index], rec_spread[index], k
+                       ) && (planned_windows() > 0 || seen >= eighth * LR_EIGHTH_WORDS + overhead(
+                       port, bank, rec_prof[index])), $sformatf(
+                       "%s: anchored grant %0d of alloc %0d", name, k, rec_alloc[index]));
               k++;
             end
           end
@@ -616,6 +707,47 @@ module lr_bpl_tb;
   // the grant and burst limits, 3 lets clusters collide.
   integer onu_prof[NONU];
   integer onu_used[NONU];
+  // Place the clusters of lay_len around the windows of the plan and tell
+  // whether the last one ends inside the frame. This is the check that lr_qwn
+  // makes when it accepts a window; it only keeps the random plans legal.
+  integer lay_len[8];
+  function automatic bit clusters_fit;
+    integer eighth;
+    integer previous;
+    integer position;
+    integer near;
+    integer k;
+    integer other;
+    bit placed;
+    begin
+      previous = 0;
+      for (eighth = 0; eighth < 8; eighth++) begin
+        if (lay_len[eighth] > 0) begin
+          position = (previous > eighth * LR_EIGHTH_WORDS) ? previous : eighth * LR_EIGHTH_WORDS;
+          placed   = 0;
+          for (k = 0; k < nwin; k++) begin
+            if (!placed && win_start[k] < position + lay_len[eighth] &&
+                win_start[k] + win_len[k] > position) begin
+              near = previous;
+              for (other = 0; other < k; other++) begin
+                if (win_start[other] + win_len[other] > near)
+                  near = win_start[other] + win_len[other];
+              end
+              if (win_start[k] - near >= lay_len[eighth]) begin
+                position = win_start[k] - lay_len[eighth];
+                placed   = 1;
+              end else begin
+                position = win_start[k] + win_len[k];
+              end
+            end
+          end
+          previous = position + lay_len[eighth];
+        end
+      end
+      clusters_fit = previous <= LR_FRAME_WORDS;
+    end
+  endfunction
+
   task automatic make_random(input integer port, input integer bank, input integer style);
     integer prof;
     integer hmax;
@@ -638,6 +770,8 @@ module lr_bpl_tb;
     integer alloc;
     integer tries;
     integer cost;
+    integer start;
+    integer first;
     begin
       clear_plan();
       for (prof = 0; prof < LR_NPROF; prof++) begin
@@ -705,6 +839,53 @@ module lr_bpl_tb;
       words_left -= clusters * (hmax + 1);
       grants_left -= clusters;
       bursts_left -= clusters;
+
+      // Quiet windows at the frame start, at the frame end, over a cluster
+      // span or anywhere. Each costs its words, its grant and the obstacle
+      // reserve. The set is dropped when it overlaps itself, when a moved
+      // cluster would cross the frame end or when the budget runs out.
+      if ($urandom_range(0, 1) == 0) begin
+        count = $urandom_range(1, LR_QW_MAX);
+        for (k = 0; k < count; k++) begin
+          size = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 40) : $urandom_range(1, 3000);
+          case ($urandom_range(
+              0, 3
+          ))
+            0: start = 0;
+            1: start = LR_FRAME_WORDS - size;
+            2: begin
+              eighth = $urandom_range(0, 7);
+              start = eighth * LR_EIGHTH_WORDS + $urandom_range(0, cluster_len[eighth] + 40) -
+                  $urandom_range(0, size);
+            end
+            default: start = $urandom_range(0, LR_FRAME_WORDS - size);
+          endcase
+          if (start < 0) start = 0;
+          if (start > LR_FRAME_WORDS - size) start = LR_FRAME_WORDS - size;
+          add_window($urandom_range(0, 1023), start, size);
+        end
+        if (nwin == 2 && win_start[1] < win_start[0]) begin
+          first = win_start[0];
+          win_start[0] = win_start[1];
+          win_start[1] = first;
+          first = win_len[0];
+          win_len[0] = win_len[1];
+          win_len[1] = first;
+        end
+        if (nwin == 2 && win_start[0] + win_len[0] > win_start[1]) nwin = 1;
+        cost = 0;
+        for (k = 0; k < nwin; k++) cost += win_len[k] + hmax + 1;
+        for (eighth = 0; eighth < 8; eighth++) lay_len[eighth] = cluster_len[eighth];
+        if (!clusters_fit() || cost > words_left || grants_left < 2 * nwin + 16 ||
+            bursts_left < 2 * nwin + 16) begin
+          nwin = 0;
+          cost = 0;
+        end
+        words_left -= cost;
+        grants_left -= 2 * nwin;
+        bursts_left -= 2 * nwin;
+        win_skip = (nwin == 1) && ($urandom_range(0, 1) == 0);
+      end
 
       // some spread allocations also get regular words
       for (index = 0; index < nrec; index++) begin
@@ -786,6 +967,7 @@ module lr_bpl_tb;
       scramble_profiles();
       set_profile(2, 0, 0, 4, 8, 2);
       clear_plan();
+      qwn_win = '0;
       for (onu = 0; onu < 250; onu++) begin
         add_rec(onu, onu, 0, 70, 0, 0, 0, 0);
         add_rec(512 + onu, onu, 0, 3, 0, 0, 1, 0);
@@ -1021,6 +1203,156 @@ module lr_bpl_tb;
     end
   endtask
 
+  // start word of the k-th descriptor of an allocation, windows left out
+  function automatic integer grant_start(input integer alloc, input integer k);
+    integer index;
+    integer seen;
+    reg [LR_ME_W-1:0] entry;
+    begin
+      grant_start = -1;
+      seen = 0;
+      for (index = 0; index < done_len; index++) begin
+        entry = map_entry[index];
+        if (entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] == alloc && !entry[LR_ME_WINDOW]) begin
+          if (seen == k) grant_start = entry[LR_ME_START_LSB+:LR_WORD_W];
+          seen++;
+        end
+      end
+    end
+  endfunction
+
+  // One spread-8 record of 80 anchored words with a 14-word profile makes
+  // every cluster 24 words long. The cluster start of each case is worked out
+  // by hand from the window rules of the planning specification.
+  task automatic window_case(input string name, input integer port, input integer kind,
+                             input integer eighth, input integer cluster_start,
+                             input integer anchor, input integer fill);
+    begin
+      scramble_profiles();
+      set_profile(port, 0, 0, 4, 8, 2);
+      set_profile(port, 0, 1, 10, 20, 3);
+      add_rec(40, 30, 0, 0, anchor, LR_SPREAD_8, 1, 1);
+      if (fill > 0) begin
+        add_rec(1, 1, 0, fill, 0, 0, 1, 0);
+        add_rec(2, 2, 1, fill / 2, 0, 0, 1, 1);
+        add_rec(3, 1, 0, fill / 3, 0, 0, 0, 0);
+      end
+      drive_plan(port, kind, 0, 0, 0, -1);
+      check_invariants(name, port, 0);
+      if (cluster_start >= 0) begin
+        tb_check(grant_start(40, eighth) == cluster_start + 14, $sformatf(
+                 "%s: cluster %0d starts at %0d, expected %0d",
+                 name,
+                 eighth,
+                 grant_start(
+                     40, eighth
+                 ) - 14,
+                 cluster_start
+                 ));
+      end
+      check_model(name, port, 0);
+    end
+  endtask
+
+  // single windows at the frame start, mid-frame over a cluster span and at
+  // the frame end, and the windows of a fallback-kind plan
+  task automatic case_window_placement;
+    begin
+      $display("window placement");
+      clear_plan();
+      add_window(900, 0, 100);
+      win_skip = 1;
+      window_case("window at the frame start", 0, LR_JOB_MAP, 0, 100, 80, 0);
+
+      clear_plan();
+      add_window(901, 0, 100);
+      window_case("window at the frame start with regular bursts", 1, LR_JOB_MAP, 0, 100, 80, 9000);
+
+      clear_plan();
+      add_window(902, 9700, 40);
+      window_case("window over the span of cluster 2", 2, LR_JOB_MAP, 2, 9676, 80, 6000);
+
+      clear_plan();
+      add_window(909, 4836, 24);
+      window_case("window ending at the cluster start", 0, LR_JOB_MAP, 1, 4860, 80, 3000);
+
+      clear_plan();
+      add_window(909, 4884, 16);
+      window_case("window starting at the cluster end", 1, LR_JOB_MAP, 1, 4860, 80, 3000);
+
+      clear_plan();
+      add_window(903, 4900, 501);
+      window_case("window over a cluster that starts before it", 3, LR_JOB_MAP, 1, 4740, 1168,
+                  4000);
+
+      clear_plan();
+      add_window(904, 38400, 480);
+      window_case("window at the frame end", 0, LR_JOB_MAP, 7, 34020, 80, 20000);
+
+      clear_plan();
+      add_window(905, 38800, 80);
+      window_case("window at the frame end, regular bursts ending before it", 1, LR_JOB_MAP, 7,
+                  34020, 80, 12000);
+
+      clear_plan();
+      add_window(40, 20000, 300);
+      window_case("window for an allocation with its own record", 2, LR_JOB_MAP, 4, 19440, 80,
+                  5000);
+
+      clear_plan();
+      add_window(906, 9700, 40);
+      window_case("fallback-kind plan ignores the windows", 3, LR_JOB_FALLBACK, 2, 9720, 80, 6000);
+
+      clear_plan();
+      add_window(907, 300, 200);
+      add_window(908, 20000, 1000);
+      drive_plan(1, LR_JOB_MAP, 0, 0, 0, -1);
+      check_invariants("windows without records", 1, 0);
+      check_model("windows without records", 1, 0);
+    end
+  endtask
+
+  // two windows in one frame
+  task automatic case_two_windows;
+    begin
+      $display("two windows");
+      clear_plan();
+      add_window(910, 10, 20);
+      add_window(911, 40, 100);
+      window_case("cluster 0 moved past two windows", 0, LR_JOB_MAP, 0, 140, 80, 6000);
+
+      clear_plan();
+      add_window(912, 10, 20);
+      add_window(913, 60, 100);
+      window_case("cluster 0 between two windows", 1, LR_JOB_MAP, 0, 30, 80, 6000);
+
+      clear_plan();
+      add_window(914, 4800, 30);
+      add_window(915, 4870, 100);
+      window_case("cluster 1 fits between two windows", 2, LR_JOB_MAP, 1, 4846, 80, 7000);
+
+      clear_plan();
+      add_window(922, 4800, 22);
+      add_window(923, 4846, 100);
+      window_case("cluster 1 fits exactly between two windows", 3, LR_JOB_MAP, 1, 4822, 80, 7000);
+
+      clear_plan();
+      add_window(916, 4800, 50);
+      add_window(917, 4870, 100);
+      window_case("cluster 1 moved past two windows", 3, LR_JOB_MAP, 1, 4970, 80, 7000);
+
+      clear_plan();
+      add_window(918, 5000, 3000);
+      add_window(919, 14000, 200);
+      window_case("regular bursts split at two windows", 0, LR_JOB_MAP, 3, 14580, 80, 16000);
+
+      clear_plan();
+      add_window(920, 2000, 20);
+      add_window(921, 2020, 30);
+      window_case("two touching windows", 1, LR_JOB_MAP, 0, 0, 80, 4000);
+    end
+  endtask
+
 
   integer seed;
   integer plans;
@@ -1029,10 +1361,13 @@ module lr_bpl_tb;
   integer port;
   integer bank;
   integer kind;
+  string  case_name;
+  integer window_plans = 0;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("plans=%d", plans)) plans = 200;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
     $display("lr_bpl_tb: seed %0d, %0d random plans", seed, plans);
     void'($urandom(seed));
     scramble_profiles();
@@ -1040,6 +1375,18 @@ module lr_bpl_tb;
     #1;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    // a named directed case runs alone
+    if (case_name == "window_placement") begin
+      case_window_placement();
+      tb_finish();
+    end else if (case_name == "two_windows") begin
+      case_two_windows();
+      tb_finish();
+    end else if (case_name != "") begin
+      tb_error($sformatf("unknown case %s", case_name));
+      tb_finish();
+    end
 
     $display("directed cases");
     case_empty();
@@ -1069,12 +1416,14 @@ module lr_bpl_tb;
       tight = $urandom_range(0, 3) == 0;
       drive_plan(port, kind, bank, ($urandom_range(0, 2) == 0) ? 3 : 0, 0, -1);
       check_invariants($sformatf("random plan %0d style %0d", plan, style), port, bank);
+      if (planned_windows() > 0) window_plans++;
       check_model($sformatf("random plan %0d style %0d", plan, style), port, bank);
     end
     tight = 0;
     $display("longest plan %0d cycles after asg_plan_end, largest %0d descriptors",
              max_plan_cycles, max_plan_len);
-    $display("%0d plans compared with the reference model", model_plans);
+    $display("%0d plans compared with the reference model, %0d random plans with windows",
+             model_plans, window_plans);
     tb_finish();
   end
 

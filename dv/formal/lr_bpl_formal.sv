@@ -1,10 +1,12 @@
 // Burst planner proof harness
 module lr_bpl_formal #(
-    parameter integer NPORT  = 2,
-    parameter integer NONU   = 8,
+    parameter integer NPORT = 2,
+    parameter integer NONU = 8,
     parameter integer NGRANT = 16,
     parameter integer NBURST = 12,
-    parameter integer NALLOC = 8
+    parameter integer NALLOC = 8,
+    parameter integer WINDOWS = 0,
+    parameter integer PLAN_END_BY = 0
 ) (
     input wire clk,
     input wire [NPORT-1:0] co,
@@ -15,7 +17,8 @@ module lr_bpl_formal #(
     input wire [15:0] asg_plan_frame,
     input wire asg_gr_valid,
     input wire [56:0] asg_gr_data,
-    input wire asg_plan_end
+    input wire asg_plan_end,
+    input wire [NPORT*2*43-1:0] qwn_win
 );
 
   localparam integer FRAME_WORDS = 38880;
@@ -26,9 +29,11 @@ module lr_bpl_formal #(
   // reset for the first cycle only
   reg rst_n = 1'b0;
   reg open_cycle_q = 1'b0;
+  reg [5:0] cycle_q = 6'd0;
   always @(posedge clk) begin
     rst_n <= 1'b1;
     open_cycle_q <= !rst_n;
+    if (cycle_q != 6'd63) cycle_q <= cycle_q + 6'd1;
   end
 
   // Fix the burst profiles, guard, preamble and delimiter, so that the
@@ -77,6 +82,7 @@ module lr_bpl_formal #(
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
       .csr_pcfg(csr_pcfg),
+      .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),
       .bpl_wr_port(bpl_wr_port),
@@ -138,6 +144,28 @@ module lr_bpl_formal #(
     end
   end
 
+  // quiet windows of the plan's port, taken at the plan start, none for a
+  // fallback-kind plan
+  reg [1:0] win_valid_q = 2'b00;
+  reg [9:0] win_alloc_q[0:1];
+  reg [NWORD-1:0] win_start_q[0:1];
+  reg [NWORD-1:0] win_len_q[0:1];
+  reg [42:0] win_entry;
+  always @(posedge clk) begin
+    if (asg_plan_start && !bpl_busy) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        win_entry = 43'd0;
+        for (j = 0; j < NPORT; j = j + 1) begin
+          if (j == asg_plan_port) win_entry = qwn_win[(j*2+i)*43+:43];
+        end
+        win_valid_q[i] <= win_entry[0] && !asg_plan_kind;
+        win_alloc_q[i] <= win_entry[10:1];
+        win_start_q[i] <= win_entry[26:11];
+        win_len_q[i]   <= win_entry[42:27];
+      end
+    end
+  end
+
   // overhead of the record
   wire [9:0] gr_oh = oh_q[gr_prof];
   wire [9:0] gr_oh_now = oh_now[gr_prof];
@@ -170,6 +198,7 @@ module lr_bpl_formal #(
   reg [NWORD-1:0] grants_q = 0;
   reg [NWORD-1:0] bursts_q = 0;
   reg [7:0] eighth_used_q = 8'd0;
+  reg [NWORD-1:0] cluster_len_q[0:7];
   reg [NONU-1:0] onu_open_q = {NONU{1'b0}};
   reg [NONU-1:0] onu_named_q = {NONU{1'b0}};
   reg [1:0] onu_prof_q[0:NONU-1];
@@ -189,8 +218,9 @@ module lr_bpl_formal #(
       grants_q <= 0;
       bursts_q <= 0;
       eighth_used_q <= 8'd0;
-      onu_open_q <= {NONU{1'b0}};
-      onu_named_q <= {NONU{1'b0}};
+      for (e = 0; e < 8; e = e + 1) cluster_len_q[e] <= 0;
+      onu_open_q   <= {NONU{1'b0}};
+      onu_named_q  <= {NONU{1'b0}};
       alloc_seen_q <= {NALLOC{1'b0}};
       for (i = 0; i < NALLOC; i = i + 1) asked_q[i] <= 0;
     end
@@ -200,6 +230,10 @@ module lr_bpl_formal #(
       grants_q <= (asg_plan_start ? 0 : grants_q) + gr_regular + anchor_grants;
       bursts_q <= (asg_plan_start ? 0 : bursts_q) + gr_opens + anchor_grants;
       eighth_used_q <= (asg_plan_start ? 8'd0 : eighth_used_q) | rec_eighths;
+      for (e = 0; e < 8; e = e + 1) begin
+        cluster_len_q[e] <= (asg_plan_start ? 0 : cluster_len_q[e])
+            + (rec_eighths[e] ? share[e] + rec_oh : 0);
+      end
       if (gr_regular) onu_open_q[gr_onu] <= 1'b1;
       onu_named_q[gr_onu] <= 1'b1;
       onu_prof_q[gr_onu] <= gr_prof;
@@ -208,6 +242,8 @@ module lr_bpl_formal #(
     end
   end
 
+  // Every window costs its words, its grant and burst, and the obstacle
+  // reserve like a cluster.
   reg [3:0] nobs;
   reg [NWORD-1:0] reserve;
   always @(*) begin
@@ -217,6 +253,43 @@ module lr_bpl_formal #(
       if (eighth_used_q[e]) begin
         nobs = nobs + 4'd1;
         reserve = reserve + oh_max + 1;
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      if (win_valid_q[i]) begin
+        nobs = nobs + 4'd2;
+        reserve = reserve + oh_max + 1 + win_len_q[i];
+      end
+    end
+  end
+
+  // Place the clusters around the windows as lr_qwn checks a request, so
+  // that only plans whose moved clusters stay inside the frame are searched.
+  reg [NWORD-1:0] lay_prev;
+  reg [NWORD-1:0] lay_pos;
+  reg [NWORD-1:0] lay_near;
+  reg lay_placed;
+  always @(*) begin
+    lay_prev = 0;
+    for (e = 0; e < 8; e = e + 1) begin
+      if (eighth_used_q[e]) begin
+        lay_pos = (lay_prev > e * 4860) ? lay_prev : e * 4860;
+        lay_placed = 1'b0;
+        for (i = 0; i < 2; i = i + 1) begin
+          if (win_valid_q[i] && !lay_placed && win_start_q[i] < lay_pos + cluster_len_q[e] &&
+              win_start_q[i] + win_len_q[i] > lay_pos) begin
+            lay_near = lay_prev;
+            if (i == 1 && win_valid_q[0] && win_start_q[0] + win_len_q[0] > lay_near)
+              lay_near = win_start_q[0] + win_len_q[0];
+            if (win_start_q[i] >= lay_near + cluster_len_q[e]) begin
+              lay_pos = win_start_q[i] - cluster_len_q[e];
+              lay_placed = 1'b1;
+            end else begin
+              lay_pos = win_start_q[i] + win_len_q[i];
+            end
+          end
+        end
+        lay_prev = lay_pos + cluster_len_q[e];
       end
     end
   end
@@ -239,6 +312,24 @@ module lr_bpl_formal #(
       assume (words_q + reserve <= FRAME_WORDS);
       assume (grants_q + nobs <= NGRANT);
       assume (bursts_q + nobs <= NBURST);
+      for (i = 0; i < 2; i = i + 1) begin
+        if (win_valid_q[i]) begin
+          assume (win_len_q[i] != 0);
+          assume (win_start_q[i] + win_len_q[i] <= FRAME_WORDS);
+          assume (win_alloc_q[i] < NALLOC);
+        end
+      end
+      if (win_valid_q == 2'b11) assume (win_start_q[0] + win_len_q[0] <= win_start_q[1]);
+
+      // WINDOWS 0 keeps every window entry empty. Otherwise PLAN_END_BY closes
+      // the plan by that cycle, so that the deep proof searches a few records
+      // only, and the cluster layout is checked once in the cycle after.
+      if (WINDOWS == 0) begin
+        for (j = 0; j < NPORT * 2; j = j + 1) assume (!qwn_win[j*43]);
+      end else begin
+        if (cycle_q >= PLAN_END_BY) assume (!in_plan_q || asg_plan_end);
+        if (cycle_q == PLAN_END_BY + 1) assume (lay_prev <= FRAME_WORDS);
+      end
     end
   end
 
@@ -248,7 +339,8 @@ module lr_bpl_formal #(
   wire [15:0] wr_size = bpl_wr_data[41:26];
   wire [1:0] wr_prof = bpl_wr_data[43:42];
   wire [7:0] wr_onu = bpl_wr_data[53:46];
-  wire [NWORD-1:0] wr_lo = wr_start - (wr_first ? oh_q[wr_prof] : 10'd0);
+  wire wr_window = bpl_wr_data[54];
+  wire [NWORD-1:0] wr_lo = wr_start - ((wr_first && !wr_window) ? oh_q[wr_prof] : 10'd0);
   wire [NWORD-1:0] wr_hi = wr_start + wr_size;
 
   reg [NGRANT-1:0] mask_q = {NGRANT{1'b0}};
@@ -258,10 +350,12 @@ module lr_bpl_formal #(
   reg [7:0] onu_q[0:NGRANT-1];
   reg [NGRANT-1:0] first_q;
   reg [NWORD-1:0] written_q[0:NALLOC-1];
+  reg [1:0] win_written_q = 2'b00;
 
   always @(posedge clk) begin
     if (asg_plan_start && !bpl_busy) begin
       mask_q <= {NGRANT{1'b0}};
+      win_written_q <= 2'b00;
       for (i = 0; i < NALLOC; i = i + 1) written_q[i] <= 0;
     end else if (bpl_wr_en && bpl_wr_addr < NGRANT) begin
       mask_q[bpl_wr_addr] <= 1'b1;
@@ -271,7 +365,10 @@ module lr_bpl_formal #(
       onu_q[bpl_wr_addr] <= wr_onu;
       first_q[bpl_wr_addr] <= wr_first;
       for (i = 0; i < NALLOC; i = i + 1) begin
-        if (wr_alloc == i) written_q[i] <= written_q[i] + wr_size;
+        if (wr_alloc == i && !wr_window) written_q[i] <= written_q[i] + wr_size;
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        if (wr_window && win_valid_q[i] && wr_start == win_start_q[i]) win_written_q[i] <= 1'b1;
       end
     end
   end
@@ -283,8 +380,15 @@ module lr_bpl_formal #(
       assert (!mask_q[bpl_wr_addr]);
       assert (wr_size != 16'd0);
       assert (wr_alloc < NALLOC);
-      assert (!wr_first || wr_start >= oh_q[wr_prof]);
+      assert (!wr_first || wr_window || wr_start >= oh_q[wr_prof]);
       assert (wr_hi <= FRAME_WORDS);
+      if (wr_window) begin
+        assert (wr_first && bpl_wr_data[45] && !bpl_wr_data[44]);
+        assert ((win_valid_q[0] && wr_start == win_start_q[0] && wr_size == win_len_q[0] &&
+                 wr_alloc == win_alloc_q[0] && !win_written_q[0]) ||
+                (win_valid_q[1] && wr_start == win_start_q[1] && wr_size == win_len_q[1] &&
+                 wr_alloc == win_alloc_q[1] && !win_written_q[1]));
+      end
       for (j = 0; j < NGRANT; j = j + 1) begin
         if (mask_q[j]) begin
           assert (wr_hi <= lo_q[j] || hi_q[j] <= wr_lo);
@@ -323,6 +427,7 @@ module lr_bpl_formal #(
       for (i = 0; i < NALLOC; i = i + 1) begin
         assert (written_q[i] == (alloc_seen_q[i] ? asked_q[i] : 0));
       end
+      assert (win_written_q == win_valid_q);
     end
   end
 
@@ -332,7 +437,12 @@ module lr_bpl_formal #(
       cover (bpl_wr_en && !wr_first);
       cover (bpl_done && bpl_done_ok && bpl_done_len != 0);
       cover (bpl_done && !bpl_done_ok);
-      cover (bpl_wr_en && nobs != 0);
+      cover (bpl_wr_en && eighth_used_q != 8'd0);
+      if (WINDOWS != 0) begin
+        cover (bpl_wr_en && wr_window && grants_q != 0);
+        cover (bpl_wr_en && wr_window && eighth_used_q != 8'd0);
+        cover (bpl_done && bpl_done_ok && win_valid_q == 2'b11);
+      end
     end
   end
 

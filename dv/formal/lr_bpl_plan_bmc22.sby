@@ -12,7 +12,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I . --top lr_bpl_formal lr_spram.v lr_bpl_ingest.v lr_bpl_walk.v lr_bpl.v lr_bpl_formal.sv
+read_slang -I . --top lr_bpl_formal lr_spram.v lr_bpl_ingest.v lr_bpl_layout.v lr_bpl_walk.v lr_bpl.v lr_bpl_formal.sv
 prep -top lr_bpl_formal
 memory_map
 techmap
@@ -25,6 +25,7 @@ opt -fast
 ../../rtl/include/lr_bpl_defs.vh
 ../../rtl/common/lr_spram.v
 ../../rtl/bpl/lr_bpl_ingest.v
+../../rtl/bpl/lr_bpl_layout.v
 ../../rtl/bpl/lr_bpl_walk.v
 ../../rtl/bpl/lr_bpl.v
 lr_bpl_formal.sv

@@ -37,8 +37,12 @@ module lr_bpl_sva #(
     input logic move_past,
     input logic place_whole,
     input logic [16:0] room,
+    input logic [2:0] layout_state,
     input logic [16:0] layout_end,
-    input logic [16:0] layout_eighth_start
+    input logic [16:0] layout_eighth_start,
+    input logic [1:0] win_valid,
+    input logic [33:0] win_start,
+    input logic [33:0] win_end
 );
 
   localparam integer FRAME_WORDS = 38880;
@@ -47,13 +51,15 @@ module lr_bpl_sva #(
   localparam [3:0] W_REC = 4'd4;
   localparam [3:0] W_OPEN = 4'd5;
   localparam [3:0] W_PLACE = 4'd6;
-  localparam [3:0] W_LAY_A = 4'd1;
+  localparam [2:0] L_CLUSTER = 3'd1;
 
   // descriptor fields
   logic [15:0] write_start;
   logic [15:0] write_size;
-  assign write_start = bpl_wr_data[25:10];
-  assign write_size  = bpl_wr_data[41:26];
+  logic write_window;
+  assign write_start  = bpl_wr_data[25:10];
+  assign write_size   = bpl_wr_data[41:26];
+  assign write_window = bpl_wr_data[54];
 
   // cut-off of the plan's port
   logic co_plan;
@@ -74,6 +80,21 @@ module lr_bpl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     asg_gr_valid && asg_gr_data[53:52] == 2'd0 |-> asg_gr_data[51:36] == 16'd0)
   else $error("anchored words without a spread");
+
+  // The windows of a plan must be inside the frame, at least one word long,
+  // in ascending start order and apart, as lr_qwn accepts them.
+  logic windows_ok;
+  always_comb begin
+    windows_ok = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      if (win_valid[w] && (win_end[w*17+:17] <= win_start[w*17+:17] || win_end[w*17+:17] > FRAME_WORDS))
+        windows_ok = 1'b0;
+    end
+    if (win_valid[1] && (!win_valid[0] || win_start[17+:17] < win_end[0+:17])) windows_ok = 1'b0;
+  end
+  a_window_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_state != T_IDLE |-> windows_ok)
+  else $error("quiet windows out of order, overlapping or outside the frame");
 
   // plan end
   a_done_pulse :
@@ -128,6 +149,18 @@ module lr_bpl_sva #(
   logic map_window_ok;
   integer map_bursts;
   integer map_failed_index;
+  integer window_writes;
+  logic map_windows_planned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_writes <= 0;
+    end else if (asg_plan_start && !bpl_busy) begin
+      window_writes <= 0;
+    end else if (bpl_wr_en && write_window) begin
+      window_writes <= window_writes + 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (bpl_wr_en) begin
@@ -173,6 +206,7 @@ module lr_bpl_sva #(
           end
         end
         map_checked <= 1'b1;
+        map_windows_planned <= window_writes == 32'(win_valid[0]) + 32'(win_valid[1]);
         map_order_ok <= order_ok;
         map_window_ok <= window_ok;
         map_bursts <= bursts;
@@ -187,6 +221,9 @@ module lr_bpl_sva #(
   a_map_windows :
   assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_window_ok)
   else $error("burst windows overlap at entry %0d", map_failed_index);
+  a_window_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_windows_planned)
+  else $error("a quiet window without its grant");
   a_burst_limit :
   assert property (@(posedge clk) disable iff (!rst_n) map_checked |-> map_bursts <= NBURST)
   else $error("%0d burst windows, more than %0d", map_bursts, NBURST);
@@ -208,7 +245,7 @@ module lr_bpl_sva #(
   c_move_past :
   cover property (@(posedge clk) (walk_state == W_REC || walk_state == W_OPEN) && move_past && room != 0);
   c_cluster_collision :
-  cover property (@(posedge clk) walk_state == W_LAY_A && layout_end > layout_eighth_start);
+  cover property (@(posedge clk) layout_state == L_CLUSTER && layout_end > layout_eighth_start);
   c_abort :
   cover property (@(posedge clk) bpl_done && !bpl_done_ok);
   c_empty :
@@ -225,7 +262,8 @@ module lr_bpl_sva #(
         n_split_at_edge <= n_split_at_edge + 1;
       if ((walk_state == W_REC || walk_state == W_OPEN) && move_past && room != 0)
         n_move_past <= n_move_past + 1;
-      if (walk_state == W_LAY_A && layout_end > layout_eighth_start) n_collision <= n_collision + 1;
+      if (layout_state == L_CLUSTER && layout_end > layout_eighth_start)
+        n_collision <= n_collision + 1;
       if (bpl_done && !bpl_done_ok) n_abort <= n_abort + 1;
       if (bpl_done && bpl_done_ok && bpl_done_len == 0) n_empty <= n_empty + 1;
       if (bpl_done && 32'(bpl_done_len) == NGRANT) n_full_grants <= n_full_grants + 1;
@@ -280,6 +318,10 @@ bind lr_bpl lr_bpl_sva #(
     .move_past(u_walk.move_past),
     .place_whole(u_walk.place_whole),
     .room(u_walk.avail_q),
-    .layout_end(u_walk.prev_end_q),
-    .layout_eighth_start(u_walk.eighth_start[u_walk.lay_eighth_q])
+    .layout_state(u_layout.st_q),
+    .layout_end(u_layout.prev_end_q),
+    .layout_eighth_start(u_layout.eighth_start[u_layout.eighth_q]),
+    .win_valid(win_valid_q),
+    .win_start(win_start_q),
+    .win_end(win_end_q)
 );

@@ -17,6 +17,7 @@ module lr_bpl #(
     asg_gr_data,
     asg_plan_end,
     csr_pcfg,
+    qwn_win,
     bpl_busy,
     bpl_wr_en,
     bpl_wr_port,
@@ -47,6 +48,7 @@ module lr_bpl #(
   input wire [LR_GR_W-1:0] asg_gr_data;
   input wire asg_plan_end;
   input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
   output wire bpl_busy;
 
   // descriptor writes into the region lr_map assigns to the kind
@@ -81,6 +83,10 @@ module lr_bpl #(
   reg [LR_PORT_W-1:0] plan_port_q;
   reg plan_kind_q;
   reg [LR_NPROF*OH_W-1:0] oh_table_q;
+  reg [LR_QW_MAX-1:0] win_valid_q;
+  reg [LR_QW_MAX*LR_ALLOC_W-1:0] win_alloc_q;
+  reg [LR_QW_MAX*LEN_W-1:0] win_start_q;
+  reg [LR_QW_MAX*LEN_W-1:0] win_end_q;
   reg skip_q;
   reg done_q;
   reg [LR_GCNT_W-1:0] done_len_q;
@@ -109,6 +115,15 @@ module lr_bpl #(
   wire [OH_W-1:0] walk_wr_oh;
   wire walk_done;
   wire [LR_GCNT_W-1:0] walk_len;
+  wire lay_done;
+  wire [3:0] lay_nobs;
+  wire [3:0] walk_obs_index;
+  wire [LEN_W-1:0] lay_obs_start;
+  wire [LEN_W-1:0] lay_obs_end;
+  wire [LEN_W-1:0] lay_obs_next_start;
+  wire [2:0] lay_obs_eighth;
+  wire lay_obs_window;
+  wire [LR_ALLOC_W-1:0] lay_obs_alloc;
 
   // cut-off of the plan's port
   reg co_hit;
@@ -135,6 +150,34 @@ module lr_bpl #(
           {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]}
           + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]}
           + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+    end
+  end
+
+  // Pack the valid windows of the plan's port to the front, in entry order.
+  // A fallback-kind plan has none.
+  wire [LR_QW_MAX*LR_QWE_W-1:0] plan_win = qwn_win[asg_plan_port*LR_QW_MAX*LR_QWE_W+:LR_QW_MAX*LR_QWE_W];
+  reg [LR_QW_MAX-1:0] pack_valid;
+  reg [LR_QW_MAX*LR_ALLOC_W-1:0] pack_alloc;
+  reg [LR_QW_MAX*LEN_W-1:0] pack_start;
+  reg [LR_QW_MAX*LEN_W-1:0] pack_end;
+  reg [LR_QWE_W-1:0] win_entry;
+  integer slot;
+  always @(*) begin
+    pack_valid = {LR_QW_MAX{1'b0}};
+    pack_alloc = {LR_QW_MAX * LR_ALLOC_W{1'b0}};
+    pack_start = {LR_QW_MAX * LEN_W{1'b0}};
+    pack_end = {LR_QW_MAX * LEN_W{1'b0}};
+    slot = 0;
+    for (i = 0; i < LR_QW_MAX; i = i + 1) begin
+      win_entry = plan_win[i*LR_QWE_W+:LR_QWE_W];
+      if (win_entry[LR_QWE_VALID] && (asg_plan_kind == LR_JOB_MAP)) begin
+        pack_valid[slot] = 1'b1;
+        pack_alloc[slot*LR_ALLOC_W+:LR_ALLOC_W] = win_entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W];
+        pack_start[slot*LEN_W+:LEN_W] = {1'b0, win_entry[LR_QWE_START_LSB+:LR_WORD_W]};
+        pack_end[slot*LEN_W+:LEN_W] = {1'b0, win_entry[LR_QWE_START_LSB+:LR_WORD_W]}
+            + {1'b0, win_entry[LR_QWE_LEN_LSB+:LR_WORD_W]};
+        slot = slot + 1;
+      end
     end
   end
 
@@ -191,10 +234,14 @@ module lr_bpl #(
     end
   end
 
-  // profile overheads, held for the plan
+  // profile overheads and windows, held for the plan
   always @(posedge clk) begin
     if (plan_open) begin
-      oh_table_q <= plan_oh;
+      oh_table_q  <= plan_oh;
+      win_valid_q <= pack_valid;
+      win_alloc_q <= pack_alloc;
+      win_start_q <= pack_start;
+      win_end_q   <= pack_end;
     end
   end
 
@@ -236,6 +283,28 @@ module lr_bpl #(
       .ing_onu_tail(ing_onu_tail)
   );
 
+  lr_bpl_layout u_layout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lay_clear(abort),
+      .lay_start(walk_start),
+      .ing_len(ing_len),
+      .ing_cnt(ing_cnt),
+      .lay_win_valid(win_valid_q),
+      .lay_win_alloc(win_alloc_q),
+      .lay_win_start(win_start_q),
+      .lay_win_end(win_end_q),
+      .lay_done(lay_done),
+      .lay_nobs(lay_nobs),
+      .lay_index(walk_obs_index),
+      .lay_obs_start(lay_obs_start),
+      .lay_obs_end(lay_obs_end),
+      .lay_obs_next_start(lay_obs_next_start),
+      .lay_obs_eighth(lay_obs_eighth),
+      .lay_obs_window(lay_obs_window),
+      .lay_obs_alloc(lay_obs_alloc)
+  );
+
   lr_bpl_walk #(
       .NONU  (NONU),
       .LINK_W(LINK_W)
@@ -245,13 +314,21 @@ module lr_bpl #(
       .walk_clear(abort),
       .walk_start(walk_start),
       .walk_oh_table(oh_table_q),
-      .ing_len(ing_len),
       .ing_cnt(ing_cnt),
       .ing_anc_tail(ing_anc_tail),
       .ing_order_cnt(ing_order_cnt),
       .walk_tail_rd(walk_tail_rd),
       .walk_onu(walk_onu),
       .ing_onu_tail(ing_onu_tail),
+      .lay_done(lay_done),
+      .lay_nobs(lay_nobs),
+      .walk_obs_index(walk_obs_index),
+      .lay_obs_start(lay_obs_start),
+      .lay_obs_end(lay_obs_end),
+      .lay_obs_next_start(lay_obs_next_start),
+      .lay_obs_eighth(lay_obs_eighth),
+      .lay_obs_window(lay_obs_window),
+      .lay_obs_alloc(lay_obs_alloc),
       .walk_ram_rd(walk_ram_rd),
       .walk_ram_addr(walk_ram_addr),
       .ram_rdata(ram_rdata),

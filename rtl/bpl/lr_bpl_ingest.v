@@ -245,11 +245,11 @@ module lr_bpl_ingest #(
         cnt_q[i] <= {LR_GCNT_W{1'b0}};
       end
     end else begin
-      s0_valid_q <= ing_valid;
+      s0_valid_q  <= ing_valid;
       fwd_valid_q <= table_wr;
-      w_valid_q  <= s0_keep;
-      s2_valid_q <= s0_keep && s0_anchored;
-      s3_valid_q <= s2_valid_q;
+      w_valid_q   <= s0_keep;
+      s2_valid_q  <= s0_keep && s0_anchored;
+      s3_valid_q  <= s2_valid_q;
 
       // link the record
       if (s0_keep) begin

@@ -8,13 +8,21 @@ module lr_bpl_walk #(
     walk_clear,
     walk_start,
     walk_oh_table,
-    ing_len,
     ing_cnt,
     ing_anc_tail,
     ing_order_cnt,
     walk_tail_rd,
     walk_onu,
     ing_onu_tail,
+    lay_done,
+    lay_nobs,
+    walk_obs_index,
+    lay_obs_start,
+    lay_obs_end,
+    lay_obs_next_start,
+    lay_obs_eighth,
+    lay_obs_window,
+    lay_obs_alloc,
     walk_ram_rd,
     walk_ram_addr,
     ram_rdata,
@@ -47,13 +55,23 @@ module lr_bpl_walk #(
   input wire [LR_NPROF*OH_W-1:0] walk_oh_table;
 
   // lists built by the ingest
-  input wire [8*LEN_W-1:0] ing_len;
   input wire [8*LR_GCNT_W-1:0] ing_cnt;
   input wire [LR_BPL_NLIST*LINK_W-1:0] ing_anc_tail;
   input wire [ORDER_W-1:0] ing_order_cnt;
   output wire walk_tail_rd;
   output wire [LR_ONU_W-1:0] walk_onu;
   input wire [LINK_W-1:0] ing_onu_tail;
+
+  // obstacle list in start order
+  input wire lay_done;
+  input wire [3:0] lay_nobs;
+  output wire [3:0] walk_obs_index;
+  input wire [LEN_W-1:0] lay_obs_start;
+  input wire [LEN_W-1:0] lay_obs_end;
+  input wire [LEN_W-1:0] lay_obs_next_start;
+  input wire [2:0] lay_obs_eighth;
+  input wire lay_obs_window;
+  input wire [LR_ALLOC_W-1:0] lay_obs_alloc;
 
   // grant-list reads
   output reg walk_ram_rd;
@@ -71,8 +89,7 @@ module lr_bpl_walk #(
 
   // walk states
   localparam [3:0] W_IDLE = 4'd0;
-  localparam [3:0] W_LAY_A = 4'd1;
-  localparam [3:0] W_LAY_B = 4'd2;
+  localparam [3:0] W_LAYOUT = 4'd1;
   localparam [3:0] W_BEGIN = 4'd3;
   localparam [3:0] W_REC = 4'd4;
   localparam [3:0] W_OPEN = 4'd5;
@@ -87,14 +104,7 @@ module lr_bpl_walk #(
   reg [3:0] st_q;
   reg ret_tail_q;
 
-  // cluster layout
-  reg [2:0] lay_eighth_q;
-  reg [LEN_W-1:0] lay_start_q;
-  reg [LEN_W-1:0] prev_end_q;
-  reg [LEN_W-1:0] obs_start_q[0:7];
-  reg [LEN_W-1:0] obs_end_q[0:7];
-  reg [2:0] obs_eighth_q[0:7];
-  reg [3:0] nobs_q;
+  // obstacle passed next
   reg [3:0] obs_index_q;
 
   // regular packing
@@ -135,18 +145,14 @@ module lr_bpl_walk #(
   reg x_prev_valid_q;
   reg [LINK_W-1:0] x_prev_q;
   reg [LINK_W-1:0] x_read_addr_q;
+  reg x_window_q;
 
-  // per-eighth views
-  wire [LEN_W-1:0] len_of[0:7];
+  // anchored grant counts per eighth
   wire [LR_GCNT_W-1:0] cnt_of[0:7];
-  wire [LEN_W-1:0] eighth_start[0:7];
   genvar e;
   generate
     for (e = 0; e < 8; e = e + 1) begin : g_eighth
-      assign len_of[e] = ing_len[e*LEN_W+:LEN_W];
       assign cnt_of[e] = ing_cnt[e*LR_GCNT_W+:LR_GCNT_W];
-      localparam integer START = e * LR_EIGHTH_WORDS;
-      assign eighth_start[e] = START[LEN_W-1:0];
     end
   endgenerate
 
@@ -204,9 +210,8 @@ module lr_bpl_walk #(
   wire [LR_WORD_W-1:0] rd_share = rd_base + {{(LR_WORD_W - 1) {1'b0}}, rd_index < rd_rem};
 
   // placement decisions
-  wire have_obs = obs_index_q < nobs_q;
-  wire [2:0] obs_slot = obs_index_q[2:0];
-  wire [2:0] obs_next_slot = obs_slot + 1'b1;
+  wire have_obs = obs_index_q < lay_nobs;
+  wire obs_window = lay_obs_window;
   // A burst opens with the overhead of its first record's profile.
   wire [OH_W-1:0] open_oh = (st_q == W_REC) ? overhead(rd_prof) : oh_q;
   wire move_past = have_obs && (avail_q <= {{(LEN_W - OH_W) {1'b0}}, open_oh});
@@ -218,7 +223,7 @@ module lr_bpl_walk #(
   wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, open_oh};
   wire [LEN_W-1:0] share_long = {{(LEN_W - LR_WORD_W) {1'b0}}, share_q};
   wire [LEN_W-1:0] x_oh_long = {{(LEN_W - OH_W) {1'b0}}, x_oh_q};
-  wire [2:0] x_eighth_next = obs_eighth_q[obs_slot];
+  wire [2:0] x_eighth_next = lay_obs_eighth;
   wire [1:0] x_list_next = list_of(x_eighth_next[1:0]);
 
   // The report request goes on the record's last descriptor. Along one ONU's
@@ -234,6 +239,7 @@ module lr_bpl_walk #(
   // look up the tail of a burst when its first record is read
   assign walk_tail_rd = (st_q == W_REC) && rec_first_q;
   assign walk_onu = rd_onu;
+  assign walk_obs_index = obs_index_q;
 
   // list reads
   always @(*) begin
@@ -253,7 +259,7 @@ module lr_bpl_walk #(
         end
       end
       W_XSTART: begin
-        walk_ram_rd   = 1'b1;
+        walk_ram_rd   = !obs_window;
         walk_ram_addr = ing_anc_tail[x_list_next*LINK_W+:LINK_W];
       end
       W_XPLACE: begin
@@ -270,8 +276,6 @@ module lr_bpl_walk #(
     if (!rst_n) begin
       st_q <= W_IDLE;
       ret_tail_q <= 1'b0;
-      lay_eighth_q <= 3'd0;
-      nobs_q <= 4'd0;
       obs_index_q <= 4'd0;
       order_index_q <= {ORDER_W{1'b0}};
       count_q <= {LR_GCNT_W{1'b0}};
@@ -294,9 +298,7 @@ module lr_bpl_walk #(
       case (st_q)
         W_IDLE: begin
           if (walk_start) begin
-            st_q <= W_LAY_A;
-            lay_eighth_q <= 3'd0;
-            nobs_q <= 4'd0;
+            st_q <= W_LAYOUT;
             obs_index_q <= 4'd0;
             order_index_q <= {ORDER_W{1'b0}};
             count_q <= {LR_GCNT_W{1'b0}};
@@ -304,23 +306,10 @@ module lr_bpl_walk #(
           end
         end
 
-        // place the clusters in eighth order
-        W_LAY_A: begin
-          if (cnt_of[lay_eighth_q] != {LR_GCNT_W{1'b0}}) begin
-            st_q <= W_LAY_B;
-          end else if (lay_eighth_q == 3'd7) begin
+        // wait for the obstacle list
+        W_LAYOUT: begin
+          if (lay_done) begin
             st_q <= W_BEGIN;
-          end else begin
-            lay_eighth_q <= lay_eighth_q + 1'b1;
-          end
-        end
-        W_LAY_B: begin
-          nobs_q <= nobs_q + 1'b1;
-          if (lay_eighth_q == 3'd7) begin
-            st_q <= W_BEGIN;
-          end else begin
-            st_q <= W_LAY_A;
-            lay_eighth_q <= lay_eighth_q + 1'b1;
           end
         end
 
@@ -386,7 +375,12 @@ module lr_bpl_walk #(
 
         // walk the cluster list from its tail
         W_XSTART: begin
-          st_q <= W_XREC;
+          if (obs_window) begin
+            walk_wr_en <= 1'b1;
+            st_q <= W_XDONE;
+          end else begin
+            st_q <= W_XREC;
+          end
         end
         W_XREC: begin
           st_q <= W_XPLACE;
@@ -399,8 +393,12 @@ module lr_bpl_walk #(
           st_q <= x_prev_valid_q ? W_XREC : W_XDONE;
         end
         W_XDONE: begin
-          count_q <= count_q + cnt_of[x_eighth_q];
-          walked_q[x_eighth_q] <= 1'b1;
+          if (x_window_q) begin
+            count_q <= count_q + 1'b1;
+          end else begin
+            count_q <= count_q + cnt_of[x_eighth_q];
+            walked_q[x_eighth_q] <= 1'b1;
+          end
           obs_index_q <= obs_index_q + 1'b1;
           st_q <= ret_tail_q ? W_TAIL : W_OPEN;
         end
@@ -438,22 +436,9 @@ module lr_bpl_walk #(
     end
 
     case (st_q)
-      W_IDLE: begin
-        prev_end_q <= {LEN_W{1'b0}};
-      end
-      W_LAY_A: begin
-        lay_start_q <= (prev_end_q > eighth_start[lay_eighth_q]) ? prev_end_q :
-            eighth_start[lay_eighth_q];
-      end
-      W_LAY_B: begin
-        obs_start_q[nobs_q[2:0]] <= lay_start_q;
-        obs_end_q[nobs_q[2:0]] <= lay_start_q + len_of[lay_eighth_q];
-        obs_eighth_q[nobs_q[2:0]] <= lay_eighth_q;
-        prev_end_q <= lay_start_q + len_of[lay_eighth_q];
-      end
       W_BEGIN: begin
-        cur_q <= {LEN_W{1'b0}};
-        avail_q <= obs_start_q[0];
+        cur_q   <= {LEN_W{1'b0}};
+        avail_q <= lay_obs_start;
       end
       W_REC: begin
         rec_alloc_q <= rd_alloc;
@@ -491,9 +476,10 @@ module lr_bpl_walk #(
         end
       end
       W_XSTART: begin
+        x_window_q <= obs_window;
         x_eighth_q <= x_eighth_next;
         x_list_q <= x_list_next;
-        x_end_q <= obs_end_q[obs_slot];
+        x_end_q <= lay_obs_end;
         x_addr_q <= count_q + cnt_of[x_eighth_next] - 1'b1;
       end
       W_XREC: begin
@@ -512,8 +498,8 @@ module lr_bpl_walk #(
         end
       end
       W_XDONE: begin
-        cur_q   <= obs_end_q[obs_slot];
-        avail_q <= obs_start_q[obs_next_slot] - obs_end_q[obs_slot];
+        cur_q   <= lay_obs_end;
+        avail_q <= lay_obs_next_start - lay_obs_end;
       end
       default: begin
       end
@@ -534,6 +520,16 @@ module lr_bpl_walk #(
       walk_wr_data[LR_ME_ONU_LSB+:LR_ONU_W] <= rec_onu_q;
       walk_wr_first <= piece_first_q;
       walk_wr_oh <= oh_q;
+    end else if (st_q == W_XSTART) begin
+      walk_wr_addr <= count_q[LR_GIDX_W-1:0];
+      walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= lay_obs_alloc;
+      walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= lay_obs_start[LR_WORD_W-1:0];
+      walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= lay_obs_end[LR_WORD_W-1:0]
+          - lay_obs_start[LR_WORD_W-1:0];
+      walk_wr_data[LR_ME_PLOAM] <= 1'b1;
+      walk_wr_data[LR_ME_WINDOW] <= 1'b1;
+      walk_wr_first <= 1'b1;
+      walk_wr_oh <= {OH_W{1'b0}};
     end else begin
       walk_wr_addr <= x_addr_q[LR_GIDX_W-1:0];
       walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= x_alloc_q;

@@ -361,6 +361,9 @@ module lr_top #(
       .asg_plan_end(asg_plan_end)
   );
 
+  // Quiet windows for the planner, held empty until lr_qwn drives them.
+  wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win = {NPORT * LR_QW_MAX * LR_QWE_W{1'b0}};
+
   lr_bpl #(
       .NPORT (NPORT),
       .NONU  (NONU),
@@ -379,6 +382,7 @@ module lr_top #(
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
       .csr_pcfg(csr_pcfg),
+      .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),
       .bpl_wr_port(bpl_wr_port),
