@@ -46,7 +46,8 @@ Registered tests
      - ``asg_remainder_vl``
      - known issue
    * - lr_bpl
-     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
+     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``,
+       ``bpl_window_placement``, ``bpl_two_windows``
      - passes in ``make test``
    * - lr_spram
      - ``spram_behav_vl``, ``spram_macro_vl``, ``spram_behav_iv``,
@@ -121,9 +122,9 @@ the expected outcome of each under "Concurrent requests".
      - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement`` (planned)
+     - ``bpl_window_placement``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the top level waits for lr_qwn
    * - An early cut-off while the job is queued and while it is in
        pass 1. The barrier must be released and the following frames must
        match the model.
@@ -202,9 +203,9 @@ one.
      - planned
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
-     - ``bpl_window_placement`` (planned)
+     - ``bpl_window_placement``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the window check of lr_qwn is not built yet
    * - 5, 10
      - full table with the grant limit binding, weights 10 and 1 and
        weights 1 to 8, deficit saturation
@@ -257,9 +258,9 @@ one.
      - not built yet (lr_qwn)
    * - 14
      - two windows in one frame with a cluster between them
-     - ``bpl_two_windows`` (planned)
+     - ``bpl_two_windows``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the window check of lr_qwn is not built yet
    * - 15
      - a fallback-build job that waits for the standby region, and a
        fallback build that waits while the old fallback region is read
@@ -316,9 +317,10 @@ one.
      - planned
    * - 22
      - the map entry, replay record and timeline events of a quiet window
-     - ``bpl_two_windows`` (planned)
+     - ``bpl_two_windows`` (map entry)
      - lr_bpl, lr_tln
-     - not built yet (lr_qwn, lr_tln)
+     - map entry passes at unit level, replay and timeline not built yet
+       (lr_qwn, lr_tln)
 
 ``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
 weight 255 share 390 words per frame and get equal words, but only about
@@ -415,6 +417,12 @@ traces longer than their depth. ``make formal`` does not run in CI yet.
      - ``lr_bpl_plan_bmc22.sby``, two ports and eight allocations
      - lr_bpl
      - passes to depth 22 only
+   * - The same with up to two quiet windows, every window holding its own
+       descriptor and nothing else
+     - ``lr_bpl_window_bmc34.sby``, two ports and eight allocations, plan
+       closed by cycle 6
+     - lr_bpl
+     - see the formal proofs README
    * - A used map is emitted whole, with end-of-map on its last
        descriptor and nothing after it
      - ``lr_map_emit_bmc20.sby``, two ports, eight ONUs and regions of
@@ -633,7 +641,7 @@ These planned tests do not exist yet:
   built yet;
 * every cover point of the table above, because no test counts them.
 
-The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither
-``make formal`` nor coverage runs in CI. The surviving lr_asg mutant M022
+The lr_bpl proofs are bounded to 22 and 34 cycles and the lr_map proof to 20
+cycles, and neither ``make formal`` nor coverage runs in CI. The surviving lr_asg mutant M022
 is waived without a proof of equivalence, which is listed as a known
 issue in the mutant waivers.

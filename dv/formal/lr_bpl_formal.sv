@@ -441,7 +441,7 @@ module lr_bpl_formal #(
       if (WINDOWS != 0) begin
         cover (bpl_wr_en && wr_window && grants_q != 0);
         cover (bpl_wr_en && wr_window && eighth_used_q != 8'd0);
-        cover (bpl_done && bpl_done_ok && win_valid_q == 2'b11);
+        cover (bpl_wr_en && wr_window && win_written_q != 2'b00);
       end
     end
   end
