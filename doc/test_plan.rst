@@ -419,10 +419,10 @@ traces longer than their depth. ``make formal`` does not run in CI yet.
      - passes to depth 22 only
    * - The same with up to two quiet windows, every window holding its own
        descriptor and nothing else
-     - ``lr_bpl_window_bmc34.sby``, two ports and eight allocations, plan
-       closed by cycle 6
+     - ``lr_bpl_window_bmc24.sby``, two ports and eight allocations, plan
+       closed by cycle 3
      - lr_bpl
-     - see the formal proofs README
+     - passes to depth 24 only
    * - A used map is emitted whole, with end-of-map on its last
        descriptor and nothing after it
      - ``lr_map_emit_bmc20.sby``, two ports, eight ONUs and regions of
