@@ -51,7 +51,8 @@ Registered tests
      - ``asg_share_random_vl``
      - known issue
    * - lr_bpl
-     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
+     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``,
+       ``bpl_window_placement``, ``bpl_two_windows``
      - passes in ``make test``
    * - lr_spram
      - ``spram_behav_vl``, ``spram_macro_vl``, ``spram_behav_iv``,
@@ -159,9 +160,9 @@ the expected outcome of each under "Concurrent requests".
      - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement`` (planned), ``top_windows``
+     - ``bpl_window_placement``, ``top_windows``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the top level waits for lr_qwn
    * - An early cut-off while the job is queued and while it is in
        pass 1. The barrier must be released and the following frames must
        match the model.
@@ -240,9 +241,9 @@ one.
      - passes
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span
-     - ``bpl_window_placement`` (planned)
+     - ``bpl_window_placement``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the window check of lr_qwn is not built yet
    * - 5, 10
      - full table with the grant limit binding, weights 10 and 1 and
        weights 1 to 8, deficit saturation
@@ -337,9 +338,9 @@ one.
      - passes at unit level, top-level case planned
    * - 14
      - two windows in one frame with a cluster between them
-     - ``bpl_two_windows`` (planned)
+     - ``bpl_two_windows``
      - lr_bpl, lr_qwn
-     - not built yet (lr_qwn)
+     - passes at unit level, the window check of lr_qwn is not built yet
    * - 15
      - a fallback-build job that waits for the standby region, and a
        fallback build that waits while the old fallback region is read
@@ -393,9 +394,10 @@ one.
    * - 22
      - the map entry, replay record and timeline events of a quiet window
      - ``mon_random_s1`` and ``mon_stall`` for the timeline events of
-       window records, ``bpl_two_windows`` (planned)
+       window records, ``bpl_two_windows`` for the map entry
      - lr_bpl, lr_tln
-     - not built yet (lr_qwn)
+     - map entry and timeline pass at unit level, the top level waits for
+       lr_asg and lr_bpl to take the outputs of lr_qwn
 
 ``asg_share_random_vl`` misses 0.5% for 14 of its 1,024 saturated
 allocations, all of weight 12 or less, by up to 2.3 words. Their ideal share
@@ -523,6 +525,12 @@ traces longer than their depth. ``make formal`` does not run in CI yet.
      - ``lr_bpl_plan_bmc22.sby``, two ports and eight allocations
      - lr_bpl
      - passes to depth 22 only
+   * - The same with up to two quiet windows, every window holding its own
+       descriptor and nothing else
+     - ``lr_bpl_window_bmc24.sby``, two ports and eight allocations, plan
+       closed by cycle 3
+     - lr_bpl
+     - passes to depth 24 only
    * - A used map is emitted whole, with end-of-map on its last
        descriptor and nothing after it
      - ``lr_map_emit_bmc20.sby``, two ports, eight ONUs and regions of
@@ -744,5 +752,5 @@ These planned tests do not exist yet:
   estimate following a step, probes of an idle allocation);
 * every cover point of the table above, because no test counts them.
 
-The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither
-``make formal`` nor coverage runs in CI.
+The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
+cycles, and neither ``make formal`` nor coverage runs in CI.
