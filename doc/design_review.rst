@@ -286,6 +286,250 @@ test with its unit.
        of the grant record. A window gets a reset and an enable event at
        its first word and no expected burst, and the upstream framer sends
        no burst record for it (interface specification, "Timeline
-       events"). The shared formats do not have the bit yet.
-     - ``bpl_two_windows`` (planned)
-     - open, not built yet (lr_qwn, lr_tln, lr_mon)
+       events"). Map entries and replay records carry the bit
+       (LR_ME_WINDOW).
+     - ``bpl_two_windows`` for the map entry, ``mon_random_s1`` and
+       ``mon_stall`` for the timeline, ``top_windows`` at top level
+     - partly covered, the engine does not yet reserve the descriptors
+       and bursts of a window
+
+Found while the units were built
+================================
+
+Rows 23 to 29 were found by the designers and verifiers while the engine
+sharing rules, the admission reserve and the quiet-window, monitoring and
+traffic-monitor units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 23
+     - With a valid allocation on every one of 256 ONUs, the admission
+       reserve of one burst per served ONU takes all 256 bursts, so no
+       spread allocation and no anchor cluster can be admitted. The old
+       full test table was rejected with rule BURSTS.
+     - medium
+     - None in the rules yet. The test tables put their allocations on
+       about 200 ONUs. A narrower reserve (ONUs with fixed or assured
+       words only) needs a poll guard that also keeps the bursts and
+       overheads of pending assured grants.
+     - ``top_commit_traffic``, ``top_admission``
+     - open
+   * - 24
+     - At exactly full admitted capacity a poll grant takes the overhead
+       word that a later assured-only ONU needs, so 3 of 600 assured
+       grants fall short.
+     - high
+     - Proposed: the poll guard also keeps the overheads of ONUs whose
+       assured grant is still pending.
+     - ``top_admission``
+     - fails, known issue
+   * - 25
+     - An allocation whose maximum rate equals its fixed plus assured
+       rate has no excess room, so it is never polled and an idle one
+       never reports again.
+     - medium
+     - Proposed: the poll word counts against the assured rate.
+     - none yet
+     - open
+   * - 26
+     - Polls of saturated sharing allocations took descriptors in pass 2
+       and moved the service period between 4 and 8 frames, so service
+       was not periodic and random-weight shares missed by up to 53%.
+     - high
+     - Poll words are paid from the deficit, and the period falls only
+       while half of the descriptors stay spare (Assignment, "Service
+       period").
+     - ``top_fair_share_random``, ``asg_random_vl``
+     - fails, known issue
+   * - 27
+     - A window descriptor carries ONU 0 and profile 0, so the emission
+       filter drops it while ONU 0 is disabled.
+     - medium
+     - Proposed: lr_map keeps entries with the window bit whatever the
+       enables.
+     - none yet
+     - open
+   * - 28
+     - A job could read a traffic-monitor estimate while replay updates
+       of the previous cut-off were still in lr_tme.
+     - medium
+     - lr_tme holds the frame-start barrier of lr_rpt while it has
+       updates in flight.
+     - ``tme_random_vl``, ``rpt_backpressure``
+     - passes
+   * - 29
+     - Queue-fed allocations predicted capped made a phase group look
+       heavier the longer ago it was served, so phases never settled.
+     - high
+     - Capped loads are measured when the group is due and kept per
+       port, and capped allocations never move (Assignment, "Phase
+       balancing").
+     - ``asg_share_mixed_vl``
+     - passes at unit level
+
+Review of the sharing rules
+===========================
+
+The new text of the sharing sections of the Assignment document (service
+period, phase balancing, quanta and the capped prediction) was reviewed by
+a reviewer who had only the requirements and that text. The reviewer
+worked the cases below by hand and with a scratch model of the text's
+rules, outside the project. None of the fixes is in the specification yet,
+so every row is open. Rows 30 to 33 are the reason why the share targets
+are still missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 30
+     - 1,024 saturated best-effort allocations of weight 100 with a
+       maximum rate of 80 words, a one-frame DBA cycle and a service
+       period of 4. Each is served once per period and capped at 80
+       words, so it receives 20 words per frame against an ideal of
+       29.3, and a third of the class words go unused.
+     - critical
+     - Proposed: an allocation whose cycle room is below its period
+       credit is eligible in every frame while it has room, and is
+       credited a period share each frame.
+     - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
+     - open
+   * - 31
+     - When no due allocation of a class has a limit, the class weight
+       is zero, the quantum becomes zero, every claim of the next job is
+       zero and the phase moves stop for good (half of the groups idle
+       gives 50% less).
+     - critical
+     - Proposed: keep the previous quantum and remainder when the
+       weight is zero.
+     - ``top_share_mixed``
+     - open
+   * - 32
+     - With a DBA cycle of several frames, a group served earlier in the
+       cycle is predicted capped and looks empty, so allocations move
+       into it and the phases never settle.
+     - critical
+     - Proposed: keep each entry's capped flag and limit from its last
+       due frame in the state word and measure loads from them.
+     - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
+     - open
+   * - 33
+     - The move budget is measured with one quantum and spent with the
+       next, so a third idle and a third demand-limited never settle
+       (shares from -56% to +31%).
+     - critical
+     - Proposed: move with the quantum of the measurement, and predict
+       capping with the due group's own last quantum.
+     - ``top_share_mixed``, ``top_share_on_off``
+     - open
+   * - 34
+     - Balancing stops while two groups are still more than one claim
+       apart (equal weights with two allocations idle: +0.59%).
+     - high
+     - Proposed: allow one move below the gap after a job that moved
+       nothing.
+     - ``asg_share_random_vl``
+     - open
+   * - 35
+     - Capped grants are not bounded by the class words after a change
+       of weights, so the guard lets them take the sharing reserve and
+       the best-effort words.
+     - high
+     - Proposed: a capped budget of the class words less the reserve.
+     - none yet
+     - open
+   * - 36
+     - The service period counts sharing allocations that already hold
+       a descriptor, so 480 assured non-assured allocations get a period
+       of 32 where 1 fits.
+     - high
+     - Proposed: count only sharing allocations without a regular
+       grant.
+     - none yet
+     - open
+   * - 37
+     - The service period has no hysteresis, so one on-off allocation
+       at the boundary moves it every few frames.
+     - high
+     - Proposed: raise the period at once and lower it only with a
+       margin.
+     - ``top_share_on_off``
+     - open
+   * - 38
+     - The sharing overhead reserve can be taken under one profile and
+       released under another of the same ONU, so it wraps and empties
+       the best-effort words.
+     - high
+     - Proposed: reserve the maximum overhead per ONU. The admission
+       check already requires one profile per ONU, which the review did
+       not have.
+     - none yet
+     - open
+   * - 39
+     - The reviewer read the admission reserve as one descriptor per ONU
+       and found assured grants cut with three assured allocations per
+       ONU.
+     - high
+     - None needed: the Configuration document reserves one descriptor
+       per allocation with fixed or assured words.
+     - ``csr_admit_vl``
+     - passes
+   * - 40
+     - Overheads reserved for ONUs that are not due in the frame go
+       unused.
+     - medium
+     - Proposed: reserve only for ONUs with an eligible allocation.
+     - none yet
+     - open
+   * - 41
+     - Capped loads that jitter from frame to frame keep the phases of
+       light allocations moving.
+     - medium
+     - Proposed: a capped-count term in the move threshold and a
+       settled-state hysteresis.
+     - ``top_share_mixed``
+     - open
+   * - 42
+     - The truncated fraction of each credit is not carried, so light
+       weights in a class with few words are never credited.
+     - low
+     - Proposed: carry the truncated low byte through the pass.
+     - none yet
+     - open
+   * - 43
+     - The text misstates the unit of the remainder and claims that
+       every move lowers the sum of squared group weights.
+     - low
+     - Correct the text with the fixes above.
+     - none
+     - open
+   * - 44
+     - A discarded map costs the due group a whole service, and the DBA
+       cycle tag aliases after 16 cycles without a used map.
+     - low
+     - None. Both follow from the two-phase state and are stated as
+       limits.
+     - none
+     - open
+
+The reviewer also listed ambiguities that stop a bit-exact model: the
+names GL, T and E are each used twice, whether the due test uses the
+period of the last job or the new one, whether the ideal share is taken
+before or after the sharing reserve, which profile a merged burst pays,
+and the per-entry fields carried between passes. Whole words also put a
+floor under the share error: an allocation whose ideal share over the
+measurement is below about 400 words can miss 0.5% by one word.

@@ -258,8 +258,8 @@ module lr_top #(
   assign mon_used_valid = rpt_used_valid & tme_used_ready;
   assign rpt_burst_ready = mon_burst_ready;
 
-  // lr_asg and lr_bpl do not take the quiet windows and PLOAM flags yet
-  wire qwn_unused = |{qwn_p1_flags, qwn_job_win_words, qwn_job_win_count, qwn_win};
+  // lr_asg does not take the PLOAM flags and window counts yet
+  wire qwn_unused = |{qwn_p1_flags, qwn_job_win_words, qwn_job_win_count};
 
   // gather the event sources of each port
   generate
@@ -595,9 +595,6 @@ module lr_top #(
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end)
   );
-
-  // Quiet windows for the planner, held empty until lr_qwn drives them.
-  wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win = {NPORT * LR_QW_MAX * LR_QWE_W{1'b0}};
 
   lr_bpl #(
       .NPORT (NPORT),
