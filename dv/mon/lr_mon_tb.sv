@@ -1023,6 +1023,9 @@ module lr_mon_tb;
     end
     $display("random: stimulus sent at cycle %0d", cycle);
     wait_drain(200000);
+    // end with a snapshot read across a carry into the high word
+    ur_pause();
+    directed_counters();
   endtask
 
   // directed item helpers
@@ -1113,16 +1116,18 @@ module lr_mon_tb;
   // with one long replay, then check the snapshot across the carry.
   task automatic directed_counters();
     logic [31:0] lo, hi, data;
+    logic [47:0] distance;
     bit err;
     int a;
     a = NALLOC - 1;
     $display("directed: counter snapshot");
+    distance = 48'h0000_FFFF_FFF0 - granted[0][a];
     d_push(0, K_CO, 0);
     bulk_alloc[0] = a;
     bulk_tag[0] = (mark[0] + 1) & 15;
     bulk_start[0] = 50;
-    bulk_final[0] = 65520;
-    bulk_left[0] = 65537;
+    bulk_final[0] = (distance % 65535 != 0) ? int'(distance % 65535) : 65535;
+    bulk_left[0] = int'(distance / 65535) + ((distance % 65535 != 0) ? 1 : 0);
     d_run();
     tb_check(granted[0][a] == 48'h0000_FFFF_FFF0, "model count of the long replay");
     ur_access(0, 0, a, 0, lo, err);
@@ -1142,7 +1147,7 @@ module lr_mon_tb;
     ur_access(0, 0, a, 1, hi, err);
     tb_check({hi[15:0], lo} == 48'h0001_0000_0010, "pair after the carry");
     ur_access(0, 0, a, 3, hi, err);
-    tb_check(hi == 32'd0, "used high word without a snapshot reads the counter");
+    tb_check(hi == {16'd0, used[0][a][47:32]}, "used high word without a snapshot reads the counter");
     ur_access(1, 0, a, 0, data, err);
     tb_check(err && data == 0, "write completes with an error");
     ur_access(0, 0, a, 0, lo, err);
