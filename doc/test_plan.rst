@@ -103,9 +103,17 @@ Registered tests
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - passes in ``make longrun``
+   * - top, monitoring and events
+     - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``,
+       ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
+       ``top_mon_counters``, ``top_mon_timeline_full``,
+       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``
+     - passes in ``make test``
+   * - top, monitoring and events
+     - ``top_evq_sources``, ``top_tme_step``
+     - known issue
 
-No unit tests exist for lr_qwn, because it is not built yet. No top-level test checks the lr_tme estimate or the
-event queue against the reference model yet.
+No unit tests exist for lr_qwn, because it is not built yet.
 
 Corner cases
 ============
@@ -238,10 +246,11 @@ one.
      - known issue
    * - 7
      - event storm under traffic that overflows the queue, overflow
-       interrupt seen, no fallback map
-     - ``top_evq_storm`` (planned)
+       interrupt seen, the oldest events of each source kept, no fallback
+       map
+     - ``top_evq_overflow``, ``evq_overflow_vl``
      - lr_evq, lr_mon, top
-     - not built yet (lr_evq, lr_mon)
+     - passes
    * - 8, 16
      - ONU disabled after the frame start, in a built map, in an
        emitting map and as the only ONU of a fallback map
@@ -260,11 +269,12 @@ one.
      - lr_rpt
      - passes
    * - 12
-     - a lost burst followed by records of the next frame
+     - a lost burst followed by the burst of the next frame from the same
+       ONU and start word
      - ``mon_directed``, ``mon_directed_iv`` at unit level,
-       ``mon_frame_tag_match`` (planned) at top level
-     - lr_mon
-     - partly covered
+       ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``
+     - lr_mon, top
+     - passes
    * - 13
      - a window and a PLOAM request taken by a job whose map is
        discarded, then carried by a used map
@@ -312,12 +322,12 @@ one.
      - lr_csr, top
      - planned, fix open
    * - 20
-     - burst records of frame f accepted just before FS(f+2) while the
+     - burst records of frame f accepted late in frame f+1 while the
        frame-start barrier is held by a long job backlog
      - the random lr_mon tests, which close frames at the mark, at unit
-       level, ``mon_frame_tag_match`` (planned) at top level
-     - lr_mon, lr_rpt
-     - partly covered
+       level, ``top_mon_late_records`` at top level
+     - lr_mon, lr_rpt, top
+     - passes
    * - 21
      - maximum rate over DBA cycles of 1 to 3 frames, with the cycle
        length changed at each commit
@@ -337,6 +347,15 @@ one.
        window records, ``bpl_two_windows`` (planned)
      - lr_bpl, lr_tln
      - not built yet (lr_qwn)
+
+``top_evq_sources`` fails only because the quiet-window unit is not in
+the build yet: the window request it pushes ends with PSLVERR, so no
+QW_REJECT event is read. Every other source is read and matches the model.
+``top_tme_step`` fails its step-up bound. Block and model agree on every
+map, and the estimate reaches 2,000 words 11 frames after a step from
+125, where Traffic monitoring, section "Following a step", states 9. The
+fold of frame f is used by the map of frame f+2, so the estimate grows by
+about 1.28 a frame rather than 1.5. The step-down bound is met.
 
 ``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
 weight 255 share 390 words per frame and get equal words, but only about
@@ -650,9 +669,9 @@ These planned tests do not exist yet:
   and split allocations (row 18), whose fixes are still open;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* every test of lr_qwn, which is not built yet, and the top-level tests
-  of lr_mon, lr_tln, lr_evq and lr_tme (every event source, the
-  estimate following a step, probes of an idle allocation);
+* the unit tests of lr_qwn;
+* the QW_DONE and PLOAM_DONE events at top level, which need quiet windows
+  and PLOAM grants in the model's maps;
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl and lr_map proofs are bounded to 22 and 20 cycles, and neither

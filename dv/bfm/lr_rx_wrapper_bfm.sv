@@ -29,6 +29,9 @@ module lr_rx_wrapper_bfm #(
   integer cycle;
   integer last_co_cycle;
   integer stalled_cycles;
+  integer hold_errors;
+  reg offered;
+  reg [LR_TL_W-1:0] offered_data;
 
   // rogue energy seen in the frames of the received timeline
   integer rogue_permille;
@@ -51,6 +54,9 @@ module lr_rx_wrapper_bfm #(
     cycle = 0;
     last_co_cycle = -1;
     stalled_cycles = 0;
+    hold_errors = 0;
+    offered = 1'b0;
+    offered_data = {LR_TL_W{1'b0}};
     rogue_permille = 0;
     rogue_per_burst = 1;
     rogue_head = 0;
@@ -122,8 +128,15 @@ module lr_rx_wrapper_bfm #(
       compared = 0;
       rogue_head = rogue_tail;
       last_co_cycle = -1;
+      offered = 1'b0;
       timeline_ready <= 1'b0;
     end else begin
+
+      // an event on offer stays, unchanged, until it is taken
+      if (offered && (!timeline_valid || timeline_data !== offered_data)) hold_errors = hold_errors + 1;
+      offered = timeline_valid && !timeline_ready;
+      offered_data = timeline_data;
+
       if (timeline_valid && timeline_ready) begin
         rx_event[rx_count%RING] = timeline_data;
         rx_cycle[rx_count%RING] = cycle;

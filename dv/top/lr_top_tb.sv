@@ -56,8 +56,6 @@ module lr_top_tb;
   wire [NPORT*LR_TL_W-1:0] timeline_data;
   wire [NPORT-1:0] irq;
 
-  assign timeline_ready = {NPORT{1'b1}};
-
   // loop bounds held in variables, so that loops around large tasks are not unrolled
   integer nports = NPORT;
   integer nonus = NONU;
@@ -319,6 +317,7 @@ module lr_top_tb;
 
 `include "lr_top_tb_tasks.svh"
 `include "lr_top_tb_tests.svh"
+`include "lr_top_tb_tests_mon.svh"
 
   // run the selected test
   initial begin
@@ -362,6 +361,8 @@ module lr_top_tb;
     else if (test_name == "reset_traffic") test_reset_traffic;
     else if (test_name == "fair_share") test_fair_share;
     else if (test_name == "fair_share_random") test_fair_share_random;
+    else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
+             test_name.substr(0, 3) == "tme_") run_mon_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));
     finish_test;
   end
