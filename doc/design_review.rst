@@ -104,8 +104,9 @@ test with its unit.
        an event that finds the queue full is dropped and sets a sticky
        overflow flag, which raises the interrupt.
      - ``evq_overflow_vl``, ``evq_random_vl`` at unit level;
-       ``top_evq_storm`` (planned)
-     - unit tests pass; the top-level storm waits for lr_mon
+       ``top_evq_overflow`` at top level (lost bursts and rogue energy
+       overflow the queue under traffic, no fallback map)
+     - passes
    * - 8
      - When the only ONU of a fallback map was disabled, every descriptor
        was filtered and no end-of-map was sent. An ONU disabled during
@@ -157,8 +158,9 @@ test with its unit.
      - Burst records and expected-burst entries carry the frame tag, and
        records are matched on frame, ONU and start word.
      - ``mon_directed``, ``mon_directed_iv`` at unit level,
-       ``mon_frame_tag_match`` (planned) at top level
-     - partly covered
+       ``top_mon_frame_tag_match_vl`` and ``top_mon_frame_tag_match_iv``
+       at top level
+     - passes
    * - 13
      - A quiet-window or PLOAM request taken by a job whose map was then
        discarded had no defined outcome.
@@ -253,9 +255,9 @@ test with its unit.
        and lr_mon closes the expected bursts of frame f at the mark of
        FS(f+2), so that verdicts follow the pin-level rule of the
        interface specification.
-     - the random lr_mon tests at unit level, ``mon_frame_tag_match``
-       (planned) at top level
-     - partly covered
+     - the random lr_mon tests at unit level, ``top_mon_late_records`` at
+       top level
+     - passes
    * - 21
      - Jobs run one frame ahead of the maps they build, so a checker that
        groups maps into DBA cycles by their frame of use sees the block's
