@@ -126,13 +126,7 @@ Registered tests
      - known issue, lr_qwn is not connected in lr_top
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
-<<<<<<< HEAD
      - not run on the current tree
-
-No top-level test checks the lr_tme estimate or the
-event queue against the reference model yet.
-=======
-     - passes in ``make longrun``
    * - top, monitoring and events
      - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``,
        ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
@@ -143,8 +137,6 @@ event queue against the reference model yet.
      - ``top_evq_sources``, ``top_tme_step``
      - known issue
 
-No unit tests exist for lr_qwn, because it is not built yet.
->>>>>>> vera
 
 Corner cases
 ============
@@ -416,7 +408,6 @@ one.
      - map entry and timeline pass at unit level, the top level waits for
        lr_asg and lr_bpl to take the outputs of lr_qwn
 
-<<<<<<< HEAD
 ``asg_share_random_vl`` misses 0.5% for 14 of its 1,024 saturated
 allocations, all of weight 12 or less, by up to 2.3 words. Their ideal share
 over 64 frames is below 470 words, and an allocation's words over a window
@@ -440,7 +431,7 @@ fail with the block and the model in agreement (see the Targets table). In
 grants of saturated allocations whose service period has reached their poll
 interval take descriptors in pass 2 and move the service period between 4
 and 8, and each change of the period breaks the service pattern.
-=======
+
 ``top_evq_sources`` fails only because the quiet-window unit is not in
 the build yet: the window request it pushes ends with PSLVERR, so no
 QW_REJECT event is read. Every other source is read and matches the model.
@@ -449,16 +440,6 @@ map, and the estimate reaches 2,000 words 11 frames after a step from
 125, where Traffic monitoring, section "Following a step", states 9. The
 fold of frame f is used by the map of frame f+2, so the estimate grows by
 about 1.28 a frame rather than 1.5. The step-down bound is met.
-
-``asg_remainder_vl`` fails two of its checks. Its 400 allocations of
-weight 255 share 390 words per frame and get equal words, but only about
-8,000 of the 15,600 words of 40 frames are granted, because the banked
-credit fractions and the carried remainder stay reserved.
-``top_fair_share_random`` fails because random weights give the phase
-groups of the service period unequal weight sums (Assignment, section
-"Service period"). The model predicts the same maps as the block, so the
-miss follows from the scheme rather than from the RTL.
->>>>>>> vera
 
 Targets
 =======
@@ -783,16 +764,10 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-<<<<<<< HEAD
 * ``qwn_discarded_request`` and the other top-level window and PLOAM
   tests, which need lr_asg and lr_bpl to take the outputs of lr_qwn;
-* the top-level tests of lr_mon, lr_tln, lr_evq and lr_tme (every event source, the
-  estimate following a step, probes of an idle allocation);
-=======
-* the unit tests of lr_qwn;
-* the QW_DONE and PLOAM_DONE events at top level, which need quiet windows
-  and PLOAM grants in the model's maps;
->>>>>>> vera
+* the QW_DONE and PLOAM_DONE events at top level, which need PLOAM grants
+  and the window budget in the engine;
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
