@@ -173,9 +173,11 @@ APB
 ---
 
 The APB slave follows AMBA APB4. An access may be extended by any number
-of wait states with ``pready`` low. Register accesses complete without
-wait states. Table accesses wait while the table slice is busy, as
-`Concurrent requests`_ describes. ``pslverr`` is valid only in the cycle
+of wait states with ``pready`` low. Accesses to the registers that the
+register file holds complete without wait states. Accesses to the
+registers of the quiet-window and event-queue units and to the counter
+window wait until that unit answers. Table accesses wait while the table
+slice is busy, as `Concurrent requests`_ describes. ``pslverr`` is valid only in the cycle
 in which ``pready`` is high. The address map, the reset values, the write
 strobes and the cases that end in ``pslverr`` are given in `Registers`_.
 
@@ -608,9 +610,10 @@ Codes 11 to 15 are not used. A missing verdict raises MISSING and counts
 towards the ONU's alarm, and a received verdict clears the count.
 
 ``irq`` of a port is high while its event queue holds an event or its
-overflow flag is set. The per-code enables sit in EVENT_EN. The
-registers that read the queue and clear the overflow flag come with
-lr_evq, which this release does not have (`Release contents`_).
+overflow flag is set, and its interrupt enable is set. The per-code
+enables sit in EVENT_EN. The registers that read the queue, clear the
+overflow flag and enable the interrupt are given in the Event queue and
+interrupt document.
 
 Reset and initialization
 ========================
@@ -779,12 +782,12 @@ targets with the make targets that measure them.
 Release contents
 ================
 
-The units lr_tme, lr_qwn, lr_tln, lr_mon and lr_evq are not yet part of
-the block. Until they are, ``timeline_valid`` and ``irq`` stay low,
-traffic-monitored allocations have zero demand, burst records and used
-words are accepted and ignored, events are not queued, and the
-quiet-window, PLOAM, counter and event-queue registers behave as the
-register description says.
+Every unit of the block is present. Quiet-window and PLOAM requests are
+accepted, checked and removed by their own unit, and accepted windows are
+placed in the map with their grant. The assignment engine does not yet
+take the PLOAM requests or the descriptor and burst reserve of a window,
+so a map carries no PLOAM grant outside a window, and PLOAM_DONE is raised
+for a request whose map carried none.
 
 Registers
 =========
