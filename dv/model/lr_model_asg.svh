@@ -58,6 +58,7 @@ integer ma_aw[0:MDL_NALLOC-1];
 integer ma_xr[0:MDL_NALLOC-1];
 integer ma_acc0[0:MDL_NALLOC-1];
 integer ma_exg[0:MDL_NALLOC-1];
+integer ma_pg[0:MDL_NALLOC-1];
 integer ma_limit[0:MDL_NALLOC-1];
 reg ma_el[0:MDL_NALLOC-1];
 reg ma_cr[0:MDL_NALLOC-1];
@@ -234,8 +235,9 @@ task automatic ma_share(input integer i, input integer src, input longint quantu
   integer want;
   integer granted;
   begin
+    // pay the poll word of pass 2 from the deficit
     credit = ma_cr[i] ? ((ma_f_weight(i) * quantum) >>> 8) : 0;
-    d1 = ma_def[src*MDL_NALLOC+i] + credit;
+    d1 = ma_def[src*MDL_NALLOC+i] - 256 * ma_pg[i] + credit;
     if (d1 < -(64'sd1 <<< 24)) d1 = -(64'sd1 <<< 24);
     if (d1 > (64'sd1 <<< 24) - 1) d1 = (64'sd1 <<< 24) - 1;
     total = ma_carry + d1;
@@ -360,6 +362,7 @@ task automatic ma_map_job;
   integer new_ab;
   integer sc;
   integer e;
+  integer e_fall;
   integer group_count;
   longint numerator;
   reg due;
@@ -392,6 +395,7 @@ task automatic ma_map_job;
       ma_reg[i] = 0;
       ma_anc[i] = 0;
       ma_exg[i] = 0;
+      ma_pg[i] = 0;
       ma_limit[i] = 0;
       ma_el[i] = 1'b0;
       ma_cr[i] = 1'b0;
@@ -474,6 +478,7 @@ task automatic ma_map_job;
         if (poll_want) begin
           ma_xr[i] = ma_xr[i] - granted;
           ma_exg[i] = granted;
+          ma_pg[i] = granted;
         end
         ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
             ma_min(ma_dl[i], ma_xr[i]) : 0;
@@ -518,7 +523,7 @@ task automatic ma_map_job;
           else lc_be = lc_be + ma_limit[i];
         end
         if (ma_el[i] && !ma_capd[i]) begin
-          banked = ma_def[src*MDL_NALLOC+i];
+          banked = ma_def[src*MDL_NALLOC+i] - 256 * ma_pg[i];
           if (banked > ma_limit[i] * 256) banked = ma_limit[i] * 256;
           if (class_code == 2) bk_na = bk_na + banked;
           else bk_be = bk_be + banked;
@@ -526,8 +531,15 @@ task automatic ma_map_job;
       end
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
+
+    // service period grows at once and falls only with half of the descriptors spare
     new_e = 6;
-    for (e = 6; e >= 0; e = e - 1) if (2 * nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
+    e_fall = 6;
+    for (e = 6; e >= 0; e = e - 1) begin
+      if (2 * nsh <= ma_max(ma_gl, 0) * (1 << e)) new_e = e;
+      if (4 * nsh <= ma_max(ma_gl, 0) * (1 << e)) e_fall = e;
+    end
+    if (new_e < ma_e[src]) new_e = ma_min(ma_e[src], e_fall);
 
     // heaviest and lightest phase groups of each class
     ma_balance(0, group_count, ma_frame & mask, lc_na, ma_e[src], new_sn, new_dn, new_an);
