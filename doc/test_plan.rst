@@ -39,14 +39,10 @@ Registered tests
        ``arb_random_s1_iv``, ``arb_saturate_s1_iv``, ``arb_reset_s1_iv``
      - passes in ``make test``
    * - lr_asg
-     - ``asg_directed_vl``, ``asg_share_vl``, ``asg_remainder_vl``,
-       ``asg_share_mixed_vl``, ``asg_directed_iv``
+     - ``asg_directed_vl``, ``asg_random_vl``, ``asg_share_vl``,
+       ``asg_remainder_vl``, ``asg_share_mixed_vl``, ``asg_directed_iv``,
+       ``asg_random_iv``
      - passes in ``make test``
-   * - lr_asg
-     - ``asg_random_vl``, ``asg_random_iv``
-     - fails until the reference model charges poll words to the deficit
-       and holds the service period (Assignment, sections "Pass 2" and
-       "Passes 3 and 4")
    * - lr_asg
      - ``asg_share_random_vl``
      - known issue
