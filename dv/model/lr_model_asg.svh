@@ -628,14 +628,14 @@ task automatic ma_map_job;
     end
     if (new_r4 < 0) new_r4 = (ma_r4[src] + 1) % MDL_NALLOC;
 
-    // trace one allocation when asked
+    // Trace one allocation when asked. The base copy holds the state that the job read, because
+    // pass 4 has already overwritten the pending copy when the job started from it.
     if (ma_debug_index >= 0) begin
       i = ma_debug_index;
       $display("model job frame %0d tag %0d apply %0d: alloc %0d demand %0d reg %0d anc %0d limit %0d el %0d capd %0d exg %0d acc0 %0d xr %0d def %0d->%0d owed %0d->%0d age %0d po %0d->%0d",
                ma_frame, ma_tag, ma_apply, i, ma_demand[i], ma_reg[i], ma_anc[i], ma_limit[i], ma_el[i] + 2 * ma_cr[i],
-               ma_capd[i], ma_exg[i], ma_acc0[i], ma_xr[i], ma_def[src*MDL_NALLOC+i], ma_def[MDL_NALLOC+i],
-               ma_owed[src*MDL_NALLOC+i], ma_owed[MDL_NALLOC+i], ma_age[src*MDL_NALLOC+i], ma_po[src*MDL_NALLOC+i],
-               ma_po2[i]);
+               ma_capd[i], ma_exg[i], ma_acc0[i], ma_xr[i], ma_def[i], ma_def[MDL_NALLOC+i],
+               ma_owed[i], ma_owed[MDL_NALLOC+i], ma_age[i], ma_po[i], ma_po2[i]);
       $display("model job frame %0d: R2 %0d R3 %0d R4 %0d E %0d -> %0d, QN %0d -> %0d, QB %0d -> %0d, MN %0d MB %0d, CL %0d GL %0d BL %0d RS %0d, W %0d %0d LC %0d %0d NSH %0d, move NA %0d->%0d %0d BE %0d->%0d %0d",
                ma_frame, ma_r2[src], ma_r3[src], ma_r4[src], ma_e[src], new_e, ma_qn[src], new_qn, ma_qb[src],
                new_qb, new_mn, new_mb, ma_cl, ma_gl, ma_bl, ma_rs, w_na, w_be, lc_na, lc_be, nsh, new_sn, new_dn,
