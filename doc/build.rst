@@ -173,10 +173,21 @@ slow and fast corners (WC and BC) and the fakeram macros as additional
 LEF and Liberty files. Input and output delays have separate minimum and
 maximum values on every port. The sources come from ``rtl/lr_top.f``.
 
-``make synth`` runs the flow up to synthesis in ``build/synth`` and prints
-the standard cell count, without macros, against the limit of 120,000 from
-the report. It fails when the flow fails, the count is over the limit, the
-report has no cell count or cells are left unmapped.
+``make synth`` runs the flow up to synthesis twice at the same time. The
+run in ``build/synth`` flattens the design as the flow does by default, and
+its standard cell count, without macros, is the figure checked against the
+limit of 120,000. The run in ``build/synth_hier`` keeps every module and
+gives the standard cells of each unit, submodules included. Its total is
+higher than the flat count, because no logic is optimized across module
+boundaries. OpenSTA then times the flat netlist at the slow corner (WC) at
+400 MHz, before placement, with ideal clocks and no wire parasitics. Only
+data pins are timed, because the reset tree is buffered only after
+placement, so the path from ``rst_n`` is false and recovery and removal
+checks are off. The target prints the worst setup slack and the worst
+endpoint of each unit among the 5,000 worst endpoints. It fails when either
+flow fails, the count is over the limit, the report has no cell count,
+cells are left unmapped, the timing run fails or the worst setup slack is
+negative.
 
 ``make pnr`` runs the whole flow in ``build/pnr`` and then requires no
 router DRC violation and no negative setup or hold slack in the finishing
@@ -195,7 +206,8 @@ Mutants
 
 The mutant table and its scripts are described in the Mutants guide next
 to the table in ``dv/mutants``. ``make mutants`` closes with
-``N killed, N waived, N not killed`` and fails on a survivor that is not
+``N killed, N proved equivalent, N waived, N not killed`` and fails on a
+survivor that is neither proved equivalent by eqy in the same run nor
 waived.
 
 CI
