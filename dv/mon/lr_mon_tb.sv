@@ -271,17 +271,16 @@ module lr_mon_tb;
     last = r[LR_RP_LAST];
     if (size != 0) begin
       granted[p][alloc%NALLOC] += 48'(size);
-      fresh = !cut_valid[p] || window || cut_window[p] || onu != cut_onu[p] ||
-          start != cut_end[p];
+      fresh = !cut_valid[p] || window || cut_window[p] || onu != cut_onu[p] || start != cut_end[p];
       if (fresh) begin
         int g, pre, dl, rst_stamp, en_stamp;
         xb_t x;
-        g = int'(tl_profiles[p][prof*24+:8]);
+        g   = int'(tl_profiles[p][prof*24+:8]);
         pre = int'(tl_profiles[p][prof*24+8+:8]);
-        dl = int'(tl_profiles[p][prof*24+16+:8]);
+        dl  = int'(tl_profiles[p][prof*24+16+:8]);
         if (window) begin
           rst_stamp = start;
-          en_stamp = start;
+          en_stamp  = start;
         end else begin
           rst_stamp = (start - g - pre - dl) & 16'hFFFF;
           en_stamp = (rst_stamp + g) & 16'hFFFF;
@@ -304,7 +303,7 @@ module lr_mon_tb;
 
   task automatic model_mark(int p);
     xb_t h;
-    bit closing;
+    bit  closing;
     mark[p] = (mark[p] + 1) & 15;
     threshold[p] = pcfg_field(p, csr_bank[p], LR_PCFG_ALARM_LSB, 8);
     closing = 1;
@@ -322,7 +321,7 @@ module lr_mon_tb;
   // match one burst record against the head of the queue, step by step
   task automatic model_burst(int p, logic [56:0] r);
     int onu, start, verdict, ftag;
-    bit walking;
+    bit  walking;
     xb_t h;
     onu = r[LR_ST_ONU_LSB+:8];
     start = r[LR_ST_BSTART_LSB+:16];
@@ -389,7 +388,7 @@ module lr_mon_tb;
   int carry_count[NPORT];
 
   function automatic logic [59:0] rp_record(int alloc, int start, int size, int prof, int onu,
-                                             bit window, int ftag, bit last, bit rreq);
+                                            bit window, int ftag, bit last, bit rreq);
     logic [59:0] r;
     r = '0;
     r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = alloc[LR_ALLOC_W-1:0];
@@ -446,14 +445,14 @@ module lr_mon_tb;
   task automatic gen_map(int p, int f);
     int nb, pos;
     nrec = 0;
-    nb = ($urandom % 100 < empty_pct) ? 0 : 1 + $urandom % NBURST;
-    pos = $urandom % 64;
+    nb   = ($urandom % 100 < empty_pct) ? 0 : 1 + $urandom % NBURST;
+    pos  = $urandom % 64;
     for (int b = 0; b < nb && nrec < 2 * NBURST; b++) begin
       int onu;
       onu = $urandom % NONU;
       if ($urandom % 100 < window_pct) begin
-        rec_push(rp_record($urandom % NALLOC, pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu,
-                                 1, f, 0, 0));
+        rec_push(rp_record($urandom % NALLOC, pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu, 1, f, 0, 0
+                 ));
         pos += LR_PLOAM_WORDS + (($urandom % 4 == 0) ? 0 : $urandom % 40);
       end else begin
         int ng;
@@ -462,8 +461,8 @@ module lr_mon_tb;
         for (int g = 0; g < ng && nrec < 2 * NBURST; g++) begin
           int size;
           size = 1 + $urandom % 24;
-          rec_push(rp_record($urandom % NALLOC, pos, size, onu_prof[p][onu], onu, 0, f, 0,
-                                   $urandom % 2));
+          rec_push(rp_record(
+                   $urandom % NALLOC, pos, size, onu_prof[p][onu], onu, 0, f, 0, $urandom % 2));
           pos += size;
         end
       end
@@ -491,11 +490,11 @@ module lr_mon_tb;
         int st, sz, on;
         bit w;
         logic [59:0] r;
-        r = recs[i];
+        r  = recs[i];
         st = r[LR_ME_START_LSB+:16];
         sz = r[LR_ME_SIZE_LSB+:16];
         on = r[LR_ME_ONU_LSB+:8];
-        w = r[LR_ME_WINDOW];
+        w  = r[LR_ME_WINDOW];
         if (!w && (!valid || win || on != onu_prev || st != end_prev)) begin
           xb_t x;
           x.ftag = f[3:0];
@@ -526,11 +525,17 @@ module lr_mon_tb;
     seg_count = 0;
     for (int b = 0; b < map_nbursts[p]; b++) begin
       xb_t x;
-      int r;
+      int  r;
       x = map_bursts[p][b];
       if ($urandom % 100 < rogue_pct) begin
-        seg_push(mk_item(K_BURST, 64'(burst_record($urandom % NONU, $urandom % 65536, 2,
-                                                         ($urandom % 100 < 80) ? f : $urandom % 16))));
+        seg_push(mk_item(
+                 K_BURST,
+                 64'(burst_record(
+                     $urandom % NONU,
+                     $urandom % 65536,
+                     2,
+                     ($urandom % 100 < 80) ? f : $urandom % 16))
+                 ));
       end
       // records that match nothing: a closed frame, another ONU at this
       // start word, and rarely anything at all, which may skip bursts
@@ -541,19 +546,23 @@ module lr_mon_tb;
         if (kind < 99) begin
           seg_push(mk_item(K_BURST, 64'(burst_record(x.onu, x.start, verdict, (f - 3) & 15))));
         end else if (kind < 198) begin
-          seg_push(mk_item(K_BURST, 64'(burst_record((x.onu + 1) % NONU, x.start, verdict,
-                                                     x.ftag))));
+          seg_push(mk_item(K_BURST, 64'(burst_record((x.onu + 1) % NONU, x.start, verdict, x.ftag))
+                   ));
         end else begin
-          seg_push(mk_item(K_BURST, 64'(burst_record($urandom % NONU, $urandom % 65536, verdict,
-                                                     $urandom % 16))));
+          seg_push(
+              mk_item(
+              K_BURST, 64'(burst_record($urandom % NONU, $urandom % 65536, verdict, $urandom % 16))
+              ));
         end
       end
       r = $urandom % 100;
       if (r >= dropped_pct) begin
         r = $urandom % 100;
-        seg_push(mk_item(K_BURST, 64'(burst_record(x.onu, x.start,
-                                                   (r < missing_pct) ? 1 :
-                                                   (r < missing_pct + 2) ? 3 : 0, x.ftag))));
+        seg_push(mk_item(
+                 K_BURST,
+                 64'(burst_record(
+                     x.onu, x.start, (r < missing_pct) ? 1 : (r < missing_pct + 2) ? 3 : 0, x.ftag))
+                 ));
         if ($urandom % 100 < dup_pct) begin
           seg_push(mk_item(K_BURST, 64'(burst_record(x.onu, x.start, 0, x.ftag))));
         end
@@ -703,8 +712,16 @@ module lr_mon_tb;
           done = 1;
         end
       endcase
-      if (done && trace) $display("%0d p%0d item kind %0d data %h xb %0d mark %0d", cycle, p,
-                                  c.kind, c.data, xb_count[p], mark[p]);
+      if (done && trace)
+        $display(
+            "%0d p%0d item kind %0d data %h xb %0d mark %0d",
+            cycle,
+            p,
+            c.kind,
+            c.data,
+            xb_count[p],
+            mark[p]
+        );
       if (done) begin
         active[p] = 0;
         last_progress = cycle;
@@ -718,8 +735,19 @@ module lr_mon_tb;
       while (items_count[p] < ITEM_RING && bulk_left[p] > 0) begin
         int size;
         size = (bulk_left[p] == 1) ? bulk_final[p] : 65535;
-        items_push(p, mk_item(K_RP, 64'(rp_record(bulk_alloc[p], bulk_start[p], size, 0, 1, 0,
-                                                 bulk_tag[p], bulk_left[p] == 1, 0))));
+        items_push(p, mk_item(
+                   K_RP,
+                   64'(rp_record(
+                       bulk_alloc[p],
+                       bulk_start[p],
+                       size,
+                       0,
+                       1,
+                       0,
+                       bulk_tag[p],
+                       bulk_left[p] == 1,
+                       0))
+                   ));
         bulk_start[p] = (bulk_start[p] + size) & 16'hFFFF;
         bulk_left[p]--;
       end
@@ -833,7 +861,7 @@ module lr_mon_tb;
     end
     if (!mon_ur_done) tb_error("counter access never completed");
     rdata = mon_ur_rdata;
-    err = mon_ur_err;
+    err   = mon_ur_err;
     n_ur_reads++;
     // exactly one done for the request
     @(posedge clk);
@@ -855,8 +883,14 @@ module lr_mon_tb;
     tb_check(hi[31:16] == 16'd0, "high word bits 31:16 zero");
     value = {hi[15:0], lo};
     tb_check(value >= low_bound && value <= high_bound, $sformatf(
-             "port %0d alloc %0d %s: read %0d, model %0d to %0d", p, alloc,
-             is_used ? "used" : "granted", value, low_bound, high_bound));
+             "port %0d alloc %0d %s: read %0d, model %0d to %0d",
+             p,
+             alloc,
+             is_used ? "used" : "granted",
+             value,
+             low_bound,
+             high_bound
+             ));
   endtask
 
   task automatic read_all_counters();
@@ -988,14 +1022,14 @@ module lr_mon_tb;
 
   task automatic final_check();
     for (int p = 0; p < NPORT; p++) begin
-      tb_check(ev_exp_count[p] == 0, $sformatf("port %0d: %0d model events not seen", p,
-                                               ev_exp_count[p]));
-      tb_check(al_exp_count[p] == 0, $sformatf("port %0d: %0d model alarms not seen", p,
-                                               al_exp_count[p]));
-      tb_check(tl_exp_count[p] == 0, $sformatf("port %0d: %0d timeline events not seen", p,
-                                               tl_exp_count[p]));
-      tb_check(xb_count[p] == 0, $sformatf("port %0d: %0d expected bursts left open", p,
-                                           xb_count[p]));
+      tb_check(ev_exp_count[p] == 0, $sformatf(
+               "port %0d: %0d model events not seen", p, ev_exp_count[p]));
+      tb_check(al_exp_count[p] == 0, $sformatf(
+               "port %0d: %0d model alarms not seen", p, al_exp_count[p]));
+      tb_check(tl_exp_count[p] == 0, $sformatf(
+               "port %0d: %0d timeline events not seen", p, tl_exp_count[p]));
+      tb_check(xb_count[p] == 0, $sformatf("port %0d: %0d expected bursts left open", p, xb_count[p]
+               ));
     end
   endtask
 
@@ -1036,8 +1070,9 @@ module lr_mon_tb;
   task automatic d_map(int p, int f, int n, int onu0, int start0, int step, bit one_onu);
     d_push(p, K_CO, 0);
     for (int b = 0; b < n; b++) begin
-      d_push(p, K_RP, 64'(rp_record(b, start0 + b * step, 10, 1, one_onu ? onu0 :
-                                    (onu0 + b) % NONU, 0, f, b == n - 1, 0)));
+      d_push(p, K_RP, 64'(rp_record(
+             b, start0 + b * step, 10, 1, one_onu ? onu0 : (onu0 + b) % NONU, 0, f, b == n - 1, 0
+             )));
     end
   endtask
 
@@ -1063,7 +1098,7 @@ module lr_mon_tb;
   task automatic directed_tag_match();
     int before_missing, before_received;
     $display("directed: frame tag match");
-    before_missing = n_missing;
+    before_missing  = n_missing;
     before_received = n_received;
     d_map(0, 1, 1, 3, 100, 0, 1);
     d_push(0, K_MARK, 0);
@@ -1087,11 +1122,11 @@ module lr_mon_tb;
     low_bound = n_alarm;
     d_push(p, K_MARK, 0);
     d_run();
-    tag = mark[p];
+    tag  = mark[p];
     left = misses;
     while (left > 0) begin
       int n;
-      n = (left > NBURST) ? NBURST : left;
+      n   = (left > NBURST) ? NBURST : left;
       tag = (tag + 1) & 15;
       d_map(p, tag, n, 5, 200, 100, 1);
       for (int b = 0; b < n; b++) d_push(p, K_BURST, 64'(burst_record(5, 200 + b * 100, 1, tag)));
@@ -1107,8 +1142,12 @@ module lr_mon_tb;
     d_push(p, K_MARK, 0);
     d_run();
     tb_check(n_alarm - low_bound == alarms, $sformatf(
-             "threshold %0d, %0d misses: %0d alarms, expected %0d", value, misses,
-             n_alarm - low_bound, alarms));
+             "threshold %0d, %0d misses: %0d alarms, expected %0d",
+             value,
+             misses,
+             n_alarm - low_bound,
+             alarms
+             ));
     tb_check(miss[p][5] == 0, "received verdict cleared the count");
   endtask
 
@@ -1124,10 +1163,10 @@ module lr_mon_tb;
     distance = 48'h0000_FFFF_FFF0 - granted[0][a];
     d_push(0, K_CO, 0);
     bulk_alloc[0] = a;
-    bulk_tag[0] = (mark[0] + 1) & 15;
+    bulk_tag[0]   = (mark[0] + 1) & 15;
     bulk_start[0] = 50;
     bulk_final[0] = (distance % 65535 != 0) ? int'(distance % 65535) : 65535;
-    bulk_left[0] = int'(distance / 65535) + ((distance % 65535 != 0) ? 1 : 0);
+    bulk_left[0]  = int'(distance / 65535) + ((distance % 65535 != 0) ? 1 : 0);
     d_run();
     tb_check(granted[0][a] == 48'h0000_FFFF_FFF0, "model count of the long replay");
     ur_access(0, 0, a, 0, lo, err);
@@ -1147,7 +1186,8 @@ module lr_mon_tb;
     ur_access(0, 0, a, 1, hi, err);
     tb_check({hi[15:0], lo} == 48'h0001_0000_0010, "pair after the carry");
     ur_access(0, 0, a, 3, hi, err);
-    tb_check(hi == {16'd0, used[0][a][47:32]}, "used high word without a snapshot reads the counter");
+    tb_check(hi == {16'd0, used[0][a][47:32]},
+             "used high word without a snapshot reads the counter");
     ur_access(1, 0, a, 0, data, err);
     tb_check(err && data == 0, "write completes with an error");
     ur_access(0, 0, a, 0, lo, err);
@@ -1230,7 +1270,7 @@ module lr_mon_tb;
     for (int p = 0; p < NPORT; p++) begin
       items_clear(p);
       model_reset(p);
-      gen_done[p] = 1;
+      gen_done[p]  = 1;
       bulk_left[p] = 0;
     end
 

@@ -16,15 +16,13 @@ module lr_mon_fifo_sva #(
 
   // no overflow, no pop of an empty head, one read in flight
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_push |-> int'(ram_count_q) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> int'(ram_count_q) < DEPTH);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ram_count_q) <= DEPTH);
   a_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> head_valid_q);
   a_read_lands_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_pending_q |-> !head_valid_q || fifo_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pending_q |-> !head_valid_q || fifo_pop);
 
 endmodule
 
@@ -79,8 +77,7 @@ module lr_mon_match_sva (
 
   // a miss update is requested until it is done, and done only when asked
   a_miss_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      miss_req && !miss_done |=> miss_req);
+  assert property (@(posedge clk) disable iff (!rst_n) miss_req && !miss_done |=> miss_req);
   a_miss_done_req :
   assert property (@(posedge clk) disable iff (!rst_n) miss_done |-> miss_req);
 

@@ -15,7 +15,9 @@ module lr_tln_port_sva #(
   // an offered event holds until taken
   a_tl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tl_valid && !tl_ready |=> tl_valid && $stable(tl_data));
+      tl_valid && !tl_ready |=> tl_valid && $stable(
+      tl_data
+  ));
 
   // the event type follows the phase, reset first
   a_tl_type :

@@ -346,11 +346,11 @@ module lr_mon #(
 
   always @(posedge clk) begin
     if (ur_req && (ur_state_q == UR_IDLE)) begin
-      ur_port_q <= csr_ur_port;
+      ur_port_q  <= csr_ur_port;
       ur_alloc_q <= csr_ur_addr[4+:ADDR_W];
-      ur_used_q <= csr_ur_addr[3];
-      ur_high_q <= csr_ur_addr[2];
-      ur_err_q <= csr_ur_write || ur_range_err;
+      ur_used_q  <= csr_ur_addr[3];
+      ur_high_q  <= csr_ur_addr[2];
+      ur_err_q   <= csr_ur_write || ur_range_err;
     end
     if ((ur_state_q == UR_WAIT) && run_en) begin
       ur_rdata_q <= (!ur_err_q && ur_high_q && ur_snap_hit) ? {{(32 - HALF_W) {1'b0}}, snap_high_q} :
@@ -360,11 +360,11 @@ module lr_mon #(
       if (ur_high_q) begin
         ur_rdata_q <= {{(32 - HALF_W) {1'b0}}, ur_count_sel[CNT_W-1:32]};
       end else begin
-        ur_rdata_q <= ur_count_sel[31:0];
-        snap_port_q <= ur_port_q;
+        ur_rdata_q   <= ur_count_sel[31:0];
+        snap_port_q  <= ur_port_q;
         snap_alloc_q <= ur_alloc_q;
-        snap_used_q <= ur_used_q;
-        snap_high_q <= ur_count_sel[CNT_W-1:32];
+        snap_used_q  <= ur_used_q;
+        snap_high_q  <= ur_count_sel[CNT_W-1:32];
       end
     end
   end

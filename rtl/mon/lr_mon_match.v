@@ -315,11 +315,7 @@ module lr_mon_match #(
   always @(posedge clk) begin
     if (miss_head) begin
       ev_data_q <= {
-        head_start[LR_WORD_W-1:2],
-        {(INDEX_W - LR_ONU_W) {1'b0}},
-        head_onu,
-        head_ftag,
-        LR_EV_MISSING
+        head_start[LR_WORD_W-1:2], {(INDEX_W - LR_ONU_W) {1'b0}}, head_onu, head_ftag, LR_EV_MISSING
       };
     end else if (rec_protocol) begin
       ev_data_q <= {
