@@ -8,7 +8,7 @@ APB interface
 
 The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are ignored and PPROT is accepted and ignored. Every access takes a setup cycle followed by at least one access cycle.
 
-Register accesses (the global and per-port blocks) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
+Accesses to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
 Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
 
@@ -17,7 +17,7 @@ An access that completes with PSLVERR changes nothing. Accesses that lr_csr itse
 Unit registers
 --------------
 
-Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, every access to its registers completes with PSLVERR one cycle after it was forwarded.
+Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, lr_top answers each request to it with an error in the next cycle, so every access to its registers completes with PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -381,14 +381,22 @@ The entry rules are checked on every valid entry.
    * - 5
      - ONU
      - its ONU is not below the build's ONU count
+   * - 10
+     - OVERHEAD
+     - its burst profile has an overhead of zero
+
+Rule OVERHEAD keeps two bursts of one ONU from touching, because the framer, the timeline and the expected bursts could not tell them apart.
 
 The scan then forms the guaranteed load of the frame from the valid entries:
 
 * W, the sum of fixed and assured rates;
-* the regular ONUs, which are the ONUs with at least one non-spread allocation of non-zero fixed rate;
-* O, the overheads of the regular ONUs, one each, plus S overheads for every spread allocation;
-* G, one grant per non-spread allocation of non-zero fixed rate plus S per spread allocation;
-* B, the number of regular ONUs plus S per spread allocation.
+* the served ONUs, which are the ONUs below the build's ONU count with at least one valid entry of any class;
+* N(o), for a served ONU o, the number of its valid entries that either are non-spread with a non-zero fixed rate or have a non-zero assured rate;
+* O, one overhead for every served ONU, that of the profile of its lowest-index valid entry, plus S overheads of its own profile for every spread allocation;
+* G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
+* B, one burst for every served ONU, plus S for every spread allocation.
+
+Every served ONU thus has one burst with its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the first burst that any pass opens for a served ONU.
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 

@@ -60,9 +60,8 @@ test with its unit.
      - high
      - A fallback-build job starts only when lr_bpl has finished its
        previous plan.
-     - ``arb_directed_vl``, top-level case ``top_fallback_order``
-       planned
-     - partly covered, the timed top-level case is missing
+     - ``arb_directed_vl``, ``top_fallback_order``
+     - passes
    * - 4
      - A quiet window over the start of an eighth pushed a spread-8
        anchor cluster past the frame end, a window could overlap a cluster
@@ -165,9 +164,10 @@ test with its unit.
      - medium
      - The request is held until the cut-off and removed only when the
        map that carried it was used. Otherwise the next job takes it
-       again.
-     - ``qwn_discarded_request`` (planned)
-     - not built yet (lr_qwn)
+       again (Quiet windows and PLOAM requests, "Request states").
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, top-level case
+       ``qwn_discarded_request`` planned
+     - partly covered, the top-level case is missing
    * - 14
      - With two quiet windows in one frame, a cluster moved in front of
        the second window could land inside the first.
@@ -236,11 +236,12 @@ test with its unit.
        them apart from the descriptors, and the burst counts of the model
        and the block disagree.
      - low
-     - Proposed: the admission check rejects a valid entry whose profile
-       has zero overhead. Until then the interface specification requires
-       every profile in use to have an overhead of at least one word.
-     - ``top_zero_overhead`` (planned)
-     - open
+     - The admission check rejects a valid entry whose profile has zero
+       overhead with rule OVERHEAD (Configuration and commit, "Admission
+       rules").
+     - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``;
+       ``top_zero_overhead`` (planned)
+     - partly covered
    * - 20
      - A burst record of frame f accepted just before FS(f+2) waits behind
        that frame-start barrier until the port's pass 1 has run, up to

@@ -12,6 +12,7 @@ rtl/rpt/lr_rpt_fifo.v
 rtl/rpt/lr_rpt_rmw.v
 rtl/rpt/lr_rpt_update.v
 rtl/asg/lr_asg_div.v
+rtl/asg/lr_asg_bal.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v
@@ -20,6 +21,9 @@ rtl/bpl/lr_bpl.v
 rtl/map/lr_map_reader.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
+rtl/qwn/lr_qwn_queue.v
+rtl/qwn/lr_qwn_check.v
+rtl/qwn/lr_qwn.v
 rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v
 rtl/evq/lr_evq_port.v

@@ -11,6 +11,7 @@ localparam [3:0] LR_CSR_RULE_CAPACITY = 4'd6;
 localparam [3:0] LR_CSR_RULE_EIGHTH = 4'd7;
 localparam [3:0] LR_CSR_RULE_GRANTS = 4'd8;
 localparam [3:0] LR_CSR_RULE_BURSTS = 4'd9;
+localparam [3:0] LR_CSR_RULE_OVERHEAD = 4'd10;
 
 // commit phases, as reported in COMMIT_STATUS.PHASE
 localparam [2:0] LR_CSR_PHASE_IDLE = 3'd0;
@@ -31,3 +32,6 @@ localparam [13:0] LR_CSR_MAX_BURSTS = 14'd256;
 localparam [27:0] LR_CSR_EIGHTH_LIMIT = 28'd4860;
 localparam [15:0] LR_CSR_MAX_CAPACITY = 16'd38880;
 localparam [3:0] LR_CSR_MAX_DBA = 4'd8;
+
+// an admitted cluster length is at most 4,860 words
+localparam integer LR_CSR_CLUSTER_W = 13;
