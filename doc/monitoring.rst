@@ -97,7 +97,7 @@ the timeline.
 Status order
 ------------
 
-lr_mon sees the events of a port in the order of the port's status ingest
+lr_mon sees the input of a port in the order of the port's status ingest
 FIFO (Reports), which is the order at the pins: a status record transferred
 before the edge that samples a strobe is ahead of that strobe, and one
 transferred at that edge or later is behind it. lr_mon acts on the following
