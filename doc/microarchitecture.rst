@@ -60,31 +60,33 @@ Units
    * - lr_tme
      - traffic-monitor averages, demand estimate, probe grants
      - TM table
-     - not built yet
+     - in the release
    * - lr_qwn
-     - quiet-window and PLOAM request queues, window checks, poll-due
-       decision
+     - quiet-window and PLOAM request queues, window checks, removal at
+       a used cut-off (the poll-due decision stays in lr_asg)
      - small flop queues
-     - not built yet
+     - in the release, its PLOAM flags and window counts not yet taken by
+       lr_asg
    * - lr_tln
      - burst reset and enable events from the replay
      - timeline FIFOs
-     - not built yet
+     - in the release
    * - lr_mon
      - expected bursts, verdicts, miss alarms, rogue events, granted and
        used counters
      - expected-burst FIFOs, counter tables, miss counts
-     - not built yet
+     - in the release
    * - lr_evq
      - event queue per port, enables, overflow, interrupt
      - event queues
-     - not built yet
+     - in the release
 
 lr_top registers ``frame_start`` and ``cutoff`` once into ``fs`` and
 ``co``, synchronizes the reset release through ``lr_rst_sync``, and
-connects the units by name. Until a unit is built its inputs are tied in
-lr_top: ``tme_p1_demand`` is zero, the replay is consumed by lr_rpt alone,
-and the timeline and interrupt outputs are low.
+connects the units by name. The replay and the used words fan out to
+their consumers with a valid gated by the other consumers' readies, so
+that every consumer takes each transfer at the same edge. The PLOAM flags
+and window counts of lr_qwn end on a named wire until lr_asg takes them.
 
 Tables and SRAM slices
 ======================
@@ -599,24 +601,26 @@ Cut-off, replay and ingest outputs
    * - ``map_rp_valid``, ``map_rp_ready``
      - ``NPORT`` each
      - lr_map, consumers
-     - replay handshake, taken by lr_rpt and later by lr_tme, lr_tln and
-       lr_mon together
+     - replay handshake, taken by lr_rpt, lr_tme, lr_tln and lr_mon
+       together
    * - ``map_rp_data``
-     - ``NPORT`` x 59
+     - ``NPORT`` x 60
      - lr_map
      - map entry, frame tag of the frame the map is used for, last flag
        (``LR_RP_*``)
    * - ``rpt_burst_valid``, ``rpt_burst_data``
      - ``NPORT``, ``NPORT`` x 57
      - lr_rpt
-     - burst record as received, in FIFO order, no backpressure
+     - burst record as received, in FIFO order, held until lr_mon takes
+       it
    * - ``rpt_used_valid``, ``rpt_used_data``
      - ``NPORT``, ``NPORT`` x 26
      - lr_rpt
-     - allocation index (9:0) and used words (25:10), no backpressure
+     - allocation index (9:0) and used words (25:10), held until lr_tme
+       and lr_mon take it together
    * - ``*_ev_valid``, ``*_ev_data``
      - ``NPORT``, ``NPORT`` x 32
-     - lr_csr, lr_map, later units
+     - lr_csr, lr_map, lr_qwn, lr_mon, lr_rpt
      - pulse with one event record (``LR_EV_*``)
 
 Internal formats
