@@ -17,7 +17,7 @@ An access that completes with PSLVERR changes nothing. Accesses that lr_csr itse
 Unit registers
 --------------
 
-Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM, Events, Monitoring). While a unit is absent from the build, lr_top answers each request to it with an error in the next cycle, so every access to its registers completes with PSLVERR.
+Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-window unit (lr_qwn), port offsets 0x80 to 0x8C to the event-queue unit (lr_evq), and the counter window to the counter unit (lr_mon). lr_csr checks the port number, and for the counter window the allocation index, then forwards the access to the unit on the unit register bus, one access at a time. PREADY stays low until the unit answers and rises in the cycle after the answer, with the unit's PSLVERR and, for a read without error, the unit's read data. Counter accesses also wait until initialization has finished, like table accesses. The unit decides which offsets it maps, which are writable and what a write does, and the fields are described with each unit (Quiet windows and PLOAM requests, Event queue and interrupt, Burst timeline and monitoring).
 
 .. list-table::
    :header-rows: 1
