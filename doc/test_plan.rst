@@ -402,20 +402,19 @@ is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
 within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
 24-frame warm-up.
 
-``asg_share_random_vl`` misses 0.5% for 14 of its 1,024 saturated
-allocations, all of weight 12 or less, by up to 2.3 words. Their ideal share
-over 64 frames is below 470 words, and an allocation's words over a window
-can differ from its credit by up to two words (Assignment, section "Phase
-balancing"). Where the ideal share is 1,000 words or more the worst error
-is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
-within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
-24-frame warm-up.
 ``top_fair_share_random`` and the top-level share tests of mixed demand
 fail with the block and the model in agreement (see the Targets table). In
-``top_fair_share_random`` the phase groups balance to within 0.1%, but poll
-grants of saturated allocations whose service period has reached their poll
-interval take descriptors in pass 2 and move the service period between 4
-and 8, and each change of the period breaks the service pattern.
+``top_fair_share_random`` the service period now stays at 8 once it has
+grown, and the phase groups balance to within 0.1%. The period grows from 4
+to 8 in the job of frame 22, so phases still move during the first frames
+of the 64-frame window that follows the 24-frame warm-up. The worst
+allocation (weight 4, ideal 70.4 words) moved in frame 30 and was served 7
+times in the window instead of 8. With a 40-frame warm-up (``+warm=40``,
+run by hand) the balance fields of the port state stay constant from
+frame 31 on, so no phase moves in the window, and 20 allocations still
+miss 0.5%, the worst by 9.1% (16 words against an ideal of 17.6), because
+an allocation's words over a window can differ from its credit by up to
+two words.
 
 Targets
 =======
@@ -460,11 +459,10 @@ with random weights, the share.
        port
      - ``top_fair_share_random``
      - ``make test``
-     - missed, known issue. The worst error is 53.4% (an allocation
-       whose ideal is 17.6 words), and 372 of the 1,024 allocations are
-       outside 0.5%. The phase groups weigh 16,444 to 16,460, but the
-       service period alternates between 4 and 8. The model predicts the
-       same
+     - missed, known issue. The worst error is 13.4% (an allocation
+       whose ideal is 70.4 words), and 21 of the 1,024 allocations are
+       outside 0.5%. The service period settles at 8 and the phase groups
+       weigh 16,450 to 16,460. The model predicts the same on every map
    * - The same share target with random weights, a third of the
        allocations idle and a third demand-limited or on-off, DBA cycles of
        1, 4 and 8 frames, and mixed classes
