@@ -409,12 +409,12 @@ grown, and the phase groups balance to within 0.1%. The period grows from 4
 to 8 in the job of frame 22, so phases still move during the first frames
 of the 64-frame window that follows the 24-frame warm-up. The worst
 allocation (weight 4, ideal 70.4 words) moved in frame 30 and was served 7
-times in the window instead of 8. With a 40-frame warm-up (``+warm=40``,
-run by hand) the balance fields of the port state stay constant from
-frame 31 on, so no phase moves in the window, and 20 allocations still
-miss 0.5%, the worst by 9.1% (16 words against an ideal of 17.6), because
-an allocation's words over a window can differ from its credit by up to
-two words.
+times in the window instead of 8. A model trace of the 24-frame run shows
+the balance fields of the port state constant from frame 31 to frame 89,
+so no phase moved in that stretch. With a 40-frame warm-up (``+warm=40``,
+run by hand) 20 allocations still miss 0.5%, the worst by 9.1% (16 words
+against an ideal of 17.6), because an allocation's words over a window can
+differ from its credit by up to two words.
 
 Targets
 =======
