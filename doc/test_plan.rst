@@ -119,7 +119,8 @@ Registered tests
        target or the assured rates
    * - top
      - ``top_windows``
-     - known issue, lr_qwn is not connected in lr_top
+     - known issue, the early cut-off comes after the map with the window is complete, so
+       no map is discarded; every window map matches the model (2,805 of 2,807 checks)
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -130,7 +131,10 @@ Registered tests
        ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``
      - passes in ``make test``
    * - top, monitoring and events
-     - ``top_evq_sources``, ``top_tme_step``
+     - ``top_evq_sources``
+     - passes in ``make test``
+   * - top, monitoring and events
+     - ``top_tme_step``
      - known issue
 
 
@@ -165,7 +169,7 @@ the expected outcome of each under "Concurrent requests".
        at mid-frame, at the frame end and overlapping a cluster span.
      - ``bpl_window_placement``, ``top_windows``
      - lr_bpl, lr_qwn
-     - passes at unit level, the top level waits for lr_qwn
+     - passes at unit level, top level a known issue (``top_windows``)
    * - An early cut-off while the job is queued and while it is in
        pass 1. The barrier must be released and the following frames must
        match the model.
@@ -297,7 +301,8 @@ one.
        map is discarded and offered again
      - ``top_windows``
      - lr_qwn, lr_bpl, top
-     - known issue, lr_qwn is not connected in lr_top
+     - known issue, the early cut-off comes after the map with the window is complete, so
+       no map is discarded; every window map matches the model (2,805 of 2,807 checks)
    * - 6
      - class weight sum far above the class words
      - ``asg_remainder_vl``
@@ -427,9 +432,6 @@ run by hand) 20 allocations still miss 0.5%, the worst by 9.1% (16 words
 against an ideal of 17.6), because an allocation's words over a window can
 differ from its credit by up to two words.
 
-``top_evq_sources`` fails only because the quiet-window unit is not in
-the build yet: the window request it pushes ends with PSLVERR, so no
-QW_REJECT event is read. Every other source is read and matches the model.
 ``top_tme_step`` fails its step-up bound. Block and model agree on every
 map, and the estimate reaches 2,000 words 11 frames after a step from
 125, where Traffic monitoring, section "Following a step", states 9. The

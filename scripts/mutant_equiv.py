@@ -19,19 +19,31 @@ splitnets on
 
 [gold]
 read_verilog -I {include} -lib {blackboxes}
-read_verilog -I {include} {siblings} {gold}
+read_verilog -I {include} {others} {gold}
+{chparam}
 prep -top {top}
 async2sync
 
 [gate]
 read_verilog -I {include} -lib {blackboxes}
-read_verilog -I {include} {siblings} {gate}
+read_verilog -I {include} {others} {gate}
+{chparam}
 prep -top {top}
 async2sync
 
-[strategy simple]
+{match}
+{strategy}
+"""
+
+SAT = """[strategy simple]
 use sat
 depth 10
+"""
+
+SBY = """[strategy induction]
+use sby
+depth 5
+engine smtbmc yices
 """
 
 
@@ -43,6 +55,9 @@ def module_name(text):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id", help="mutant id, for example M028")
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the module, to prove at a reduced size")
+    parser.add_argument("--unmatch", action="store_true", help="leave the net that the mutant assigns unmatched")
+    parser.add_argument("--sby", action="store_true", help="prove the partitions by induction with sby instead of sat")
     options = parser.parse_args()
 
     rows = {row["id"]: row for row in mutants_lib.read_table()}
@@ -74,14 +89,32 @@ def main():
     if top is None:
         print(f"ERROR: no module in {row['file']}")
         return 1
-    siblings = sorted(path for path in glob.glob(os.path.join(os.path.dirname(source), "*.v")) if path != source)
+    # read every other RTL file, so the module's submodules keep their behaviour
+    blackbox = os.path.join(ROOT, "rtl", "common", "lr_spram.v")
+    others = sorted(
+        path for path in glob.glob(os.path.join(ROOT, "rtl", "*", "*.v")) if path not in (source, blackbox)
+    )
+
+    # leave the net that the mutant assigns unmatched, so only its effect is compared
+    match = re.match(r"\s*(?:assign\s+)?(\w+)(?:\[[^\]]*\])?\s*<?=[^=]", row["old"])
+    unmatched = ""
+    if match and options.unmatch:
+        net = match.group(1)
+        unmatched = f"[match {top}]\ngold-nomatch {net}\ngate-nomatch {net}\n"
+    chparam = ""
+    if options.param:
+        settings = " ".join(f"-set {name} {value}" for name, value in (item.split("=", 1) for item in options.param))
+        chparam = f"chparam {settings} {top}"
     config = os.path.join(work, "equiv.eqy")
     with open(config, "w", encoding="utf-8") as handle:
         handle.write(
             CONFIG.format(
                 include=os.path.join(ROOT, "rtl", "include"),
-                blackboxes=os.path.join(ROOT, "rtl", "common", "lr_spram.v"),
-                siblings=" ".join(siblings),
+                blackboxes=blackbox,
+                others=" ".join(others),
+                chparam=chparam,
+                match=unmatched,
+                strategy=SBY if options.sby else SAT,
                 gold=source,
                 gate=gate,
                 top=top,

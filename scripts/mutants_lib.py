@@ -254,3 +254,21 @@ def read_waivers(path=WAIVERS):
                 raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected an id and a reason")
             waivers[fields[0]] = fields[1].strip()
     return waivers
+
+
+def read_equivalent(path=EQUIVALENT):
+    """Rows of the equivalence table: id, options of the proof script ("-" for none), reason."""
+    rows = {}
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if len(fields) != 3 or not fields[2].strip():
+                raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected an id, options and a reason")
+            options = [] if fields[1].strip() == "-" else fields[1].split()
+            rows[fields[0]] = (options, fields[2].strip())
+    return rows

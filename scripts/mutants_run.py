@@ -93,7 +93,7 @@ def main():
     try:
         rows = mutants_lib.read_table()
         waivers = mutants_lib.read_waivers()
-        equivalent = mutants_lib.read_waivers(mutants_lib.EQUIVALENT)
+        equivalent = mutants_lib.read_equivalent()
         tests = {test.name: test for test in run_tests.discover(ROOT)}
     except (ValueError, OSError, run_tests.TableError) as error:
         print(f"ERROR: {error}")
@@ -156,7 +156,7 @@ def main():
         if row in killed or row["id"] not in equivalent:
             continue
         result = subprocess.run(
-            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"]],
+            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"]] + equivalent[row["id"]][0],
             capture_output=True,
             text=True,
             stdin=subprocess.DEVNULL,
@@ -164,7 +164,7 @@ def main():
         print(result.stdout.rstrip())
         if result.returncode == 0:
             proved.append(row)
-            print(f"proved equivalent: {row['id']}, {equivalent[row['id']]}")
+            print(f"proved equivalent: {row['id']}, {equivalent[row['id']][1]}")
 
     # summarize
     waived = [row for row in rows if row not in killed and row not in proved and row["id"] in waivers]

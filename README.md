@@ -7,20 +7,33 @@ before the port's cut-off, on one 400 MHz clock. The downstream framer receives 
 start-word order, and the upstream framer returns status records.
 
 ```
-             APB4                        frame_start / cutoff (per port)
-               |                                    |
-          +---------+   fallback jobs   +---------+ |
-          | lr_csr  |------------------>| lr_arb  |<+
-          | config, |   frame state     | jobs,   |
-          | commit  |------------------>| slices  |
-          +---------+                   +---------+
-               | config (pass 1)             | job
-               v                             v
-  status  +---------+  demand (pass 1)  +---------+ grant   +---------+ map      +---------+ grant
- -------->| lr_rpt  |------------------>| lr_asg  |-------->| lr_bpl  |--------->| lr_map  |------->
-  records | ingest, |                   | 4 passes| records | bursts  | entries  | regions,| descriptors
-          | reports |<-------------------------------------------------------------| replay  |
-          +---------+            grant updates from the replay of the used map   +---------+
+                 APB4 --------------------------------------------+
+                   |                                               |
+   frame_start,    v                                               v
+   cutoff    +-----------+    +-----------+                  +-----------+
+      ------>|  lr_arb   |    |  lr_csr   |--- unit regs --->|  lr_qwn   |
+             | jobs,     |    | config,   |                  | windows,  |
+             | slices    |    | commit    |                  | PLOAM     |
+             +-----------+    +-----------+                  +-----------+
+                   | job            | config                       | windows
+                   v                v                              v
+  status     +-----------+    +-----------+  grant records   +-----------+ map entries +-----------+ grant
+  ---------->|  lr_rpt   |--->|  lr_asg   |----------------->|  lr_bpl   |------------>|  lr_map   |------>
+  records    | reports   |    | 4 passes  |                  | bursts    |             | emission  | descriptors
+             +-----------+    +-----------+                  +-----------+             +-----------+
+               |     ^              ^ estimates                                              |
+               |     |        +-----------+                                                  |
+               |     +--------|  lr_tme   |<------------ replay of the used map -------------+
+               |              +-----------+                     |               |
+               | used words,                                    v               v
+               | burst records                            +-----------+   +-----------+ timeline
+               +----------------------------------------->|  lr_mon   |   |  lr_tln   |---------->
+                                                          | verdicts, |   +-----------+
+                                                          | counters  |
+                                                          +-----------+
+                    events of every unit ---> +-----------+
+                                              |  lr_evq   |----> irq
+                                              +-----------+
 ```
 
 The specification is in `doc/` (start at `doc/index.rst`). `doc/interface.rst` describes everything
@@ -32,28 +45,43 @@ The list names only what runs in this release.
 
 - Four ports, 1,024 allocations, 256 ONUs, 512 grants and 256 bursts per map, set by module
   parameters of `lr_top`; a build of 2 ports and 8 allocations elaborates and lints.
-- APB4 register file with shadow and active configuration banks, an admission check at commit, the
-  flip at a DBA-cycle boundary after the fallback map is built, and the post-commit copy (`lr_csr`).
+- APB4 register file with shadow and active configuration banks, an admission check at commit
+  that reserves an overhead, a descriptor and a burst for every served ONU and rejects
+  zero-overhead profiles, the flip at a DBA-cycle boundary after the fallback map is built, the
+  post-commit copy, and a unit register bus to the quiet-window, event-queue and counter units
+  (`lr_csr`).
 - Status ingest FIFO per port with frame-start and cut-off barriers, report table with one
-  read-modify-write pipeline and forwarding, aging, holdover, and the correction of reports by the
-  grants of later used maps through frame tags (`lr_rpt`).
+  read-modify-write pipeline and forwarding, aging, holdover, the correction of reports by the
+  grants of later used maps through frame tags, and used words and burst records handed on with
+  backpressure (`lr_rpt`).
 - Job queue with drop and abort at cut-off, barrier release, and SRAM slice arbiters with a proved
   grant-latency bound (`lr_arb`).
 - Four-pass assignment engine at one allocation per cycle: fixed, assured, non-assured and
-  best-effort words, maximum rate over the DBA cycle, 16.8 quanta with carried remainder,
-  predicted-capped sharing, deficits, resume indexes, a power-of-two service period, polls, and
+  best-effort words, maximum rate over the DBA cycle, 16.16 quanta with carried remainders and a
+  rounding carry, phase groups of a power-of-two service period balanced by active weight during
+  the jobs, signed deficits, resume indexes, polls, the ONU enables of the frame start, and
   two-phase state (`lr_asg`).
 - Burst planner: one burst per ONU, anchored low-latency grants in evenly spaced eighths, packing
-  and splitting around anchor clusters, descriptors in start-word order (`lr_bpl`).
+  and splitting around anchor clusters and quiet windows, window grants, the report request on
+  each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
+  (`lr_bpl`).
+- Quiet-window and PLOAM request queues per port, the window check against space and clusters,
+  removal at a used cut-off and re-offer after a discarded one, with events (`lr_qwn`).
 - Map regions per port, early emission, the cut-off race with the fallback map, the ONU filter,
   and the replay of the used map (`lr_map`).
+- Burst timeline FIFO of two frames per port with backpressure (`lr_tln`).
+- Expected bursts, verdicts matched on frame tag, ONU and start word, missing verdicts at the
+  frame close, consecutive-miss alarms, rogue and protocol events, and 48-bit granted and used
+  word counters per allocation read through the APB (`lr_mon`).
+- Demand estimates of traffic-monitored allocations from moving averages of used and granted
+  words, with probe grants (`lr_tme`).
+- Event queue of 16 records per port with per-code enables, a sticky overflow flag and the
+  interrupt (`lr_evq`).
 - Single-port RAM wrapper with a behavioural model and the tiling onto ASAP7 fakeram macros.
 
-Not present yet, so their outputs are held idle: `lr_tme` (demand of traffic-monitored
-allocations is zero), `lr_qwn` (no quiet windows or PLOAM grants, and the request registers answer
-with PSLVERR), `lr_tln` (`timeline_valid` is low), `lr_mon` (burst records are accepted and
-retired without verdicts, and the counter window answers with PSLVERR) and `lr_evq` (`irq` is low
-and the event-queue registers answer with PSLVERR).
+Not complete yet: the assignment engine does not take the PLOAM requests or the descriptor and
+burst reserve of quiet windows from `lr_qwn`, so a map carries no PLOAM grant outside a window
+(see the known issues).
 
 ## Running the tests
 
@@ -62,8 +90,8 @@ bash .ci/run
 ```
 
 This runs `make lint`, `make elab`, `make test` and `make mutants`. The other targets are
-`make longrun` (the 2,000-frame no-fallback run), `make formal`, `make synth` and `make pnr`;
-`doc/build.rst` describes each. The Icarus runs of the top level use 2 ports, 64 allocations,
+`make longrun` (the 2,000-frame no-fallback run), `make formal`, `make synth` (cell count, cells
+per unit and slow-corner timing) and `make pnr`; `doc/build.rst` describes each. The Icarus runs of the top level use 2 ports, 64 allocations,
 16 ONUs, 64 grants and 32 bursts with 10,000-cycle frames, and Icarus runs skip the bound SVA
 checkers.
 
@@ -82,38 +110,54 @@ checkers.
 
 ## Known issues
 
-- Cell count: `make synth` counts 182,613 standard cells against the 120,000 limit. A per-unit
-  synthesis made outside the make targets ranks `lr_csr` first (the port configuration flops and
-  the register read mux), then `lr_rpt` (the read-modify-write buffers), `lr_bpl` (the per-ONU
-  tail table in flops), `lr_asg` and `lr_map`. No per-allocation state is in flops.
-- Timing at 400 MHz is not shown: `make pnr` has not been run to completion, and no timing figure
-  comes from a make target.
-- Shares with random weights: `top_fair_share_random` fails (worst error 4.9%) because the phase
-  groups of the service period have unequal weight sums (Assignment engine, "Service period").
-  The model predicts the same grants.
-- Small quanta: `asg_remainder_vl` fails two efficiency checks. With 400 allocations of weight 255
-  sharing 390 words, shares are equal but only about half of the words are granted, because banked
-  credit fractions and the carried remainder stay reserved.
-- `make longrun` runs outside CI, and its drifting port phases left one port at 1,976 frames,
-  short of the 2,000 the target names.
-- The admission check reserves no burst overhead, descriptor or burst for ONUs that have only
-  assured allocations, so pass 2 can cut assured words of an admitted table.
-- A burst profile with zero overhead is not rejected by the admission check, although the
-  interface specification forbids it for valid allocations (design review row 19).
-- The report-request flag sits on an allocation's first descriptor, so a report can miss the words
-  of later anchored or split grants of the same frame (design review row 18).
-- The engine does not skip disabled ONUs; their grants are removed at emission and their capacity
-  is unused until software removes the allocations with a commit (design review row 16).
-- Mutants M010 and M022 survive and are waived: M010 was proved equivalent by a SymbiYosys miter
-  on a scratch copy that the project does not keep, and M022 is believed equivalent but not
-  proved.
-- Formal: the `lr_bpl` planner proof is bounded to depth 22 and the `lr_map` emission proof to
-  depth 20; several of their properties have no concurrent SVA twin in the unit checkers yet.
-  Formal and coverage are not part of CI, and line and branch coverage has not been measured.
-- Planned tests not written yet: the timed fallback-build order at the top level, the standby
-  region with a stalled framer at the top level, strobe-edge APB writes as a test of their own,
-  zero-overhead profiles, and a dropped job with a full ingest FIFO at the top level.
-- The `lr_map` unit testbench runs under Verilator only.
+- Cell count (second attempt, the miss stands): `make synth` counts CELLS_FLAT standard cells
+  against the 120,000 limit, with every unit present. The first count of this release was
+  277,385; before lr_qwn, lr_tln, lr_mon, lr_evq and lr_tme were added it was 182,613. The
+  hierarchical run ranks the units as the results table shows. The largest share of lr_asg is the
+  per-port active-weight accumulators of the phase groups (128 accumulators per job in flops) and
+  the balancer, which came with the new sharing rules. No per-allocation state is in flops.
+- Timing after placement is not shown: `make pnr` has not been run to completion. The
+  slow-corner figure of `make synth` is taken before placement, with ideal clocks and no wire
+  load, on data pins only.
+- Shares: `top_fair_share_random` misses 0.5% (worst 13.4%, 21 of 1,024 allocations, block and
+  model in agreement), and so do the mixed-demand share tests `top_share_mixed`,
+  `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_classes` and `top_share_on_off`, and
+  `asg_share_random_vl` for allocations of weight 12 or less. The review of the sharing rules
+  found faults that explain most of these (design review rows 30 to 44), and none of their fixes
+  is in the specification yet. Whole-word grants also put a floor under the error of an
+  allocation whose ideal over the window is below about 400 words.
+- At exactly full admitted capacity a poll grant can take the overhead word of a later
+  assured-only ONU, so `top_admission` sees 3 of 600 assured grants short (design review row 24).
+- With a valid allocation on every one of 256 ONUs, the admission reserve of one burst per served
+  ONU leaves no burst for anchor clusters, so such a table cannot use spread allocations (design
+  review row 23). The full test tables use about 200 ONUs.
+- An allocation whose maximum rate equals its fixed plus assured rate is never polled (design
+  review row 25).
+- The assignment engine does not take the PLOAM requests or the window counts of `lr_qwn`: no
+  PLOAM grant is made outside a window, yet PLOAM_DONE is raised when the map is used, and the
+  descriptors and bursts of a window are not reserved, so a map near the grant or burst limit
+  with a window is not covered by the budget.
+- A window descriptor carries ONU 0, so the emission filter drops it while ONU 0 is disabled
+  (design review row 27).
+- `top_tme_step`: the estimate reaches a step up from 125 to 2,000 words in 11 frames, against
+  the 9 that Traffic monitoring, "Following a step", states. Block and model agree; the figure in
+  the document does not follow from its own fold rules.
+- `lr_mon` needs burst records in reception order. The Monitoring document states it, but the
+  requirements on the framers in the interface specification do not yet.
+- `make longrun` has not been run on this release.
+- Formal: the `lr_bpl` planner proofs are bounded to depth 22 without windows and 24 with windows
+  (plans of at most three records), and the `lr_map` emission proof to depth 20; the `lr_arb`
+  proof was not run again in this release, whose `lr_arb` is unchanged. Every unit now runs at
+  the top level, but formal and coverage are not yet part of CI, and line and branch coverage has
+  not been measured.
+- `sw/lr_regs.h` has the register offsets of the quiet-window and event-queue units but not their
+  field positions, which sit in the units' include files.
+- Planned tests not written yet: the standby region with a stalled framer at the top level,
+  strobe-edge APB writes as a test of their own, a dropped job with a full ingest FIFO at the top
+  level, and QW_DONE and PLOAM_DONE at the top level.
+- The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
+  `lr_qwn`, `lr_evq` and `lr_tme` use models written by the designers from their documents; the
+  top-level tests use the independent reference model.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
 - A CI run takes longer than the ten-minute aim, mostly Verilator compile time of the testbenches.
