@@ -58,6 +58,7 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the module, to prove at a reduced size")
     parser.add_argument("--unmatch", action="store_true", help="leave the net that the mutant assigns unmatched")
     parser.add_argument("--sby", action="store_true", help="prove the partitions by induction with sby instead of sat")
+    parser.add_argument("--read", action="append", default=[], help="another RTL file that the unit instantiates")
     options = parser.parse_args()
 
     rows = {row["id"]: row for row in mutants_lib.read_table()}
@@ -89,11 +90,10 @@ def main():
     if top is None:
         print(f"ERROR: no module in {row['file']}")
         return 1
-    # read every other RTL file, so the module's submodules keep their behaviour
+    # read the other files of the unit and the files named on the command line
     blackbox = os.path.join(ROOT, "rtl", "common", "lr_spram.v")
-    others = sorted(
-        path for path in glob.glob(os.path.join(ROOT, "rtl", "*", "*.v")) if path not in (source, blackbox)
-    )
+    others = sorted(path for path in glob.glob(os.path.join(os.path.dirname(source), "*.v")) if path != source)
+    others += [os.path.join(ROOT, path) for path in options.read]
 
     # leave the net that the mutant assigns unmatched, so only its effect is compared
     match = re.match(r"\s*(?:assign\s+)?(\w+)(?:\[[^\]]*\])?\s*<?=[^=]", row["old"])
