@@ -29,23 +29,31 @@ def unit_table(sections, top):
     """Standard cells of each unit instance of the top module, submodules included."""
     memo = {}
 
+    def children(name):
+        # a module without cells of its own has no cell count line, so read its submodules apart
+        found = {}
+        for line in sections[name]:
+            match = re.match(r"^\s*(\d+)\s+-\s+(\S+)$", line)
+            if match and match.group(2) in sections:
+                found[match.group(2)] = found.get(match.group(2), 0) + int(match.group(1))
+        return found
+
+    def local(name):
+        _, types = parse_section(sections[name])
+        return sum(
+            number
+            for cell, number in types.items()
+            if cell not in sections and cell != "submodules" and cell not in IGNORED_TYPES and not MACRO_PATTERN.match(cell)
+        )
+
     def standard(name):
         if name not in memo:
-            _, types = parse_section(sections[name])
-            count = 0
-            for cell, number in types.items():
-                if cell in sections:
-                    count += number * standard(cell)
-                elif cell != "submodules" and cell not in IGNORED_TYPES and not MACRO_PATTERN.match(cell):
-                    count += number
-            memo[name] = count
+            memo[name] = local(name) + sum(number * standard(child) for child, number in children(name).items())
         return memo[name]
 
-    _, types = parse_section(sections[top])
-    rows = [(f"{top} (glue)", sum(n for c, n in types.items() if c not in sections and c != "submodules"))]
-    for cell, number in sorted(types.items()):
-        if cell in sections:
-            rows.append((cell.split("$")[0], number * standard(cell)))
+    rows = [(f"{top} (glue)", local(top))]
+    for child, number in sorted(children(top).items()):
+        rows.append((child.split("$")[0], number * standard(child)))
     return rows, standard(top)
 
 
