@@ -442,8 +442,8 @@ Targets
 =======
 
 The targets are the requirements' figures. Each test or run measures its
-figure against the target, and a test fails when it is not met. Two targets are missed: the cell count and,
-with random weights, the share.
+figure against the target, and a test fails when it is not met. Two targets are missed: the cell count and
+the share outside index-patterned weights.
 
 .. list-table::
    :header-rows: 1
@@ -464,11 +464,9 @@ with random weights, the share.
        oversubscribed 2:1
      - ``top_no_fallback``, ``top_no_fallback_2000``
      - ``make test``, ``make longrun``
-     - 40 frames per port pass in ``make test``. ``make longrun`` compared
-       8,025 maps with the model and saw no fallback map, but the drifting
-       phases gave the ports 2,000, 2,012, 1,976 and 2,037 frames, so one
-       port fell short of 2,000. The worst end-of-map came 13,873 cycles
-       after its frame start
+     - 40 frames per port pass in ``make test``. ``make longrun``, which
+       now runs until every port has completed its frames, was not run on
+       this release
    * - Saturated non-assured and best-effort allocations within 0.5% of
        their ideal weighted share over 64 DBA cycles, the share computed
        exactly by the model
@@ -501,14 +499,16 @@ with random weights, the share.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 182,613 standard cells and 228 macros. No
-       per-allocation flop array was found
+     - missed, known issue. 280,841 standard cells and 305 macros with
+       every unit present, after a first count of 277,385 in this
+       release. No per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
      - ``make pnr``
-     - not measured, because ``make pnr`` was not run to completion and
-       no post-layout timing exists
+     - not measured after layout, because ``make pnr`` was not run to
+       completion. Before placement, ``make synth`` gives a worst setup
+       slack of +102.2 ps at the slow corner on data pins
    * - 90% of lines and branches, and every cover point below hit
      - coverage run
      - ``make coverage``

@@ -101,12 +101,18 @@ checkers.
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,883 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | none in 8,025 maps, all equal to the model; the drifting phases gave the ports 2,000, 2,012, 1,976 and 2,037 frames; worst end-of-map 13,873 cycles after frame start (`top_no_fallback_2000`) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles | within 0.5% | 0.000% and 0.055% worst with index-patterned weights (`top_fair_share`); 4.9% with random weights (`top_fair_share_random`, known issue) | `make test` |
-| Engine cycles per map job | about 4,200 (plan) | 4,187 (`asg_directed_vl`) | `make test` |
-| Standard cells after synthesis, macros excluded | 120,000 | 182,613, with 228 macros (known issue) | `make synth` |
-| Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations | `make formal` |
-| Mutants killed | every drawn row | 19 of the 21 rows drawn so far killed, 2 waived | `make mutants` |
+| Same, long run | none in 2,000 frames | not run on this release | `make longrun` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); 13.4% with random weights (`top_fair_share_random`) and 0.58% to 71% with idle, demand-limited, mixed-class or on-off allocations (`top_share_*`), known issues | `make test` |
+| Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
+| Standard cells after synthesis, macros excluded | 120,000 | 280,841 with 305 macros (known issue) | `make synth` |
+| Standard cells per unit, hierarchy kept | none | lr_asg 77,656; lr_rpt 49,472; lr_csr 46,433; lr_map 33,120; lr_qwn 23,258; lr_evq 20,630; lr_bpl 18,665; lr_tme 18,035; lr_mon 13,648; lr_tln 7,433; lr_arb 1,379; total 309,784 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +102.2 ps (an `lr_qwn` request register) | `make synth` |
+| Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations (not run again in this release) | `make formal` |
+| Mutants | every drawn row killed or proved equivalent | MUTANT_RESULT | `make mutants` |
+
+The synthesis figures come from the tree of this release before its last changes to lr_mon
+formatting and to the make synth per-unit count; the per-unit table was recounted from that run's
+report with the corrected count.
 
 ## Known issues
 
