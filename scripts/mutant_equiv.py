@@ -2,7 +2,6 @@
 """Prove a surviving mutant equivalent to the shipped RTL with eqy"""
 
 import argparse
-import glob
 import os
 import re
 import shutil
@@ -18,17 +17,19 @@ CONFIG = """[options]
 splitnets on
 
 [gold]
-read_verilog -I {include} -lib {blackboxes}
-read_verilog -I {include} {others} {gold}
+read_verilog -I {include} {ram_mode} {blackboxes}
+read_verilog -I {include} {read_mode} {others} {gold}
 {chparam}
 prep -top {top}
+{ram_map}
 async2sync
 
 [gate]
-read_verilog -I {include} -lib {blackboxes}
-read_verilog -I {include} {others} {gate}
+read_verilog -I {include} {ram_mode} {blackboxes}
+read_verilog -I {include} {read_mode} {others} {gate}
 {chparam}
 prep -top {top}
+{ram_map}
 async2sync
 
 {match}
@@ -58,7 +59,8 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the module, to prove at a reduced size")
     parser.add_argument("--unmatch", action="store_true", help="leave the net that the mutant assigns unmatched")
     parser.add_argument("--sby", action="store_true", help="prove the partitions by induction with sby instead of sat")
-    parser.add_argument("--read", action="append", default=[], help="another RTL file that the unit instantiates")
+    parser.add_argument("--ram", action="store_true", help="read the RAM wrapper's model instead of a black box")
+    parser.add_argument("--read", action="append", default=[], help="an RTL file of a submodule of the module")
     options = parser.parse_args()
 
     rows = {row["id"]: row for row in mutants_lib.read_table()}
@@ -90,10 +92,9 @@ def main():
     if top is None:
         print(f"ERROR: no module in {row['file']}")
         return 1
-    # read the other files of the unit and the files named on the command line
+    # read the submodule files named on the command line
     blackbox = os.path.join(ROOT, "rtl", "common", "lr_spram.v")
-    others = sorted(path for path in glob.glob(os.path.join(os.path.dirname(source), "*.v")) if path != source)
-    others += [os.path.join(ROOT, path) for path in options.read]
+    others = [os.path.join(ROOT, path) for path in options.read]
 
     # leave the net that the mutant assigns unmatched, so only its effect is compared
     match = re.match(r"\s*(?:assign\s+)?(\w+)(?:\[[^\]]*\])?\s*<?=[^=]", row["old"])
@@ -114,6 +115,9 @@ def main():
                 others=" ".join(others),
                 chparam=chparam,
                 match=unmatched,
+                ram_mode="-nosynthesis" if options.ram else "-lib",
+                ram_map="memory_map\nopt -fast" if options.ram else "",
+                read_mode="-nosynthesis" if options.ram else "",
                 strategy=SBY if options.sby else SAT,
                 gold=source,
                 gate=gate,
