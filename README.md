@@ -150,6 +150,10 @@ report with the corrected count.
   the document does not follow from its own fold rules.
 - `lr_mon` needs burst records in reception order. The Monitoring document states it, but the
   requirements on the framers in the interface specification do not yet.
+- Mutants M028 (`lr_tme`) and M033 (`lr_mon`) survive their tests and are waived: each is believed
+  equivalent, but its eqy proof in `make mutants` does not pass (M028 fails on partitions that the
+  mutant does not touch, M033 leaves the partition of the mutated select unproved). M010 is proved
+  equivalent by eqy in every `make mutants` run.
 - `make longrun` has not been run on this release.
 - Formal: the `lr_bpl` planner proofs are bounded to depth 22 without windows and 24 with windows
   (plans of at most three records), and the `lr_map` emission proof to depth 20; the `lr_arb`
