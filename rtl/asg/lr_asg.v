@@ -428,14 +428,14 @@ module lr_asg #(
   wire div_decide = ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) && (div_prep_q == 2'd1);
   wire div_start = div_decide && !div_skip;
 
-  // keep the class words of each pass as its share words
+  // keep the class words of each pass, passed on at once if the division is skipped
   reg [LR_WORD_W-1:0] share_n_q;
   reg [LR_WORD_W-1:0] share_b_q;
   always @(posedge clk) begin
     if (div_decide && (asg_state_q == ST_DIVN)) share_n_q <= share_clip_q;
     if (div_decide && (asg_state_q == ST_DIVB)) share_b_q <= share_clip_q;
   end
-  assign sl_init = (asg_state_q == ST_DIVN) ? share_n_q : share_b_q;
+  assign sl_init = div_decide ? share_clip_q : (asg_state_q == ST_DIVN) ? share_n_q : share_b_q;
 
   // balance the phase groups of both classes
   wire bal_scan_start = (asg_state_q == ST_P2END) && drained;
