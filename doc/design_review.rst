@@ -298,9 +298,9 @@ test with its unit.
 Found while the units were built
 ================================
 
-Rows 23 to 29 were found by the designers and verifiers while the engine
-sharing rules, the admission reserve and the quiet-window, monitoring and
-traffic-monitor units were built.
+Rows 23 to 29 and row 45 were found by the designers and verifiers while
+the engine sharing rules, the admission reserve and the quiet-window,
+monitoring and traffic-monitor units were built.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +376,17 @@ traffic-monitor units were built.
        balancing").
      - ``asg_share_mixed_vl``
      - passes at unit level
+   * - 45
+     - When a class had no weight to share, the engine skipped the
+       division and started pass 3 in the same cycle with the share words
+       left by the previous job, which could be another port's. After an
+       early cut-off on port 0, an allocation of port 1 received 166 words
+       where 374 were due.
+     - high
+     - The share words of a pass are taken from the class words of the
+       job in the cycle of the decision when the division is skipped.
+     - ``top_early_cutoff``
+     - passes
 
 Review of the sharing rules
 ===========================
