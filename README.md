@@ -110,9 +110,9 @@ checkers.
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations (not run again in this release) | `make formal` |
 | Mutants | every drawn row killed or proved equivalent | MUTANT_RESULT | `make mutants` |
 
-The synthesis figures come from the tree of this release before its last changes to lr_mon
-formatting and to the make synth per-unit count; the per-unit table was recounted from that run's
-report with the corrected count.
+The synthesis figures come from a `make synth` run on the tree of this release before its last
+two-line fix in lr_asg and a formatting change of lr_mon, and the per-unit table was recounted from
+that run's report after the per-unit count learned to follow modules without cells of their own.
 
 ## Known issues
 
