@@ -108,7 +108,7 @@ checkers.
 | Standard cells per unit, hierarchy kept | none | lr_asg 77,656; lr_rpt 49,472; lr_csr 46,433; lr_map 33,120; lr_qwn 23,258; lr_evq 20,630; lr_bpl 18,665; lr_tme 18,035; lr_mon 13,648; lr_tln 7,433; lr_arb 1,379; total 309,784 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +102.2 ps (an `lr_qwn` request register) | `make synth` |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations (not run again in this release) | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | MUTANT_RESULT | `make mutants` |
+| Mutants | every drawn row killed or proved equivalent | 27 of 30 rows killed, M010 proved equivalent by eqy, M028 and M033 waived (known issue) | `make mutants` |
 
 The synthesis figures come from a `make synth` run on the tree of this release before its last
 two-line fix in lr_asg and a formatting change of lr_mon, and the per-unit table was recounted from
@@ -116,7 +116,7 @@ that run's report after the per-unit count learned to follow modules without cel
 
 ## Known issues
 
-- Cell count (second attempt, the miss stands): `make synth` counts CELLS_FLAT standard cells
+- Cell count (second attempt, the miss stands): `make synth` counts 280,841 standard cells
   against the 120,000 limit, with every unit present. The first count of this release was
   277,385; before lr_qwn, lr_tln, lr_mon, lr_evq and lr_tme were added it was 182,613. The
   hierarchical run ranks the units as the results table shows. The largest share of lr_asg is the
