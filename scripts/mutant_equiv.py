@@ -73,26 +73,24 @@ def main():
     source = os.path.join(ROOT, row["file"])
     with open(source, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    number = row["line"]
+    mutated = mutants_lib.mutate_lines(lines, row)
+    if mutated is None:
         print(f"ERROR: {row['file']} line {number} no longer reads the old text")
         return 1
     work = os.path.join(BUILD, options.id)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    mutated = list(lines)
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    mutated[number - 1] = indent + row["new"]
     gate = os.path.join(work, os.path.basename(source))
     with open(gate, "w", encoding="utf-8") as handle:
         handle.write("\n".join(mutated))
 
-    # black-box the RAM wrapper, which both sides share unchanged
     top = module_name("\n".join(lines))
     if top is None:
         print(f"ERROR: no module in {row['file']}")
         return 1
-    # read the submodule files named on the command line
+
+    # black-box the RAM wrapper unless asked for its model, and read the named submodule files
     blackbox = os.path.join(ROOT, "rtl", "common", "lr_spram.v")
     others = [os.path.join(ROOT, path) for path in options.read]
 

@@ -272,3 +272,14 @@ def read_equivalent(path=EQUIVALENT):
             options = [] if fields[1].strip() == "-" else fields[1].split()
             rows[fields[0]] = (options, fields[2].strip())
     return rows
+
+
+def mutate_lines(lines, row):
+    """Return the lines with the row's fault applied, or None when its line no longer reads the old text."""
+    number = row["line"]
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return None
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    mutated = list(lines)
+    mutated[number - 1] = indent + row["new"]
+    return mutated

@@ -35,13 +35,11 @@ def make_tree(name, row=None):
         return tree, f"file {row['file']} is gone"
     with open(target, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    number = row["line"]
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return tree, f"line {row['file']}:{number} no longer reads '{row['old']}'"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
+    mutated = mutants_lib.mutate_lines(lines, row)
+    if mutated is None:
+        return tree, f"line {row['file']}:{row['line']} no longer reads '{row['old']}'"
     with open(target, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines))
+        handle.write("\n".join(mutated))
     return tree, None
 
 
