@@ -37,7 +37,7 @@ synth:
 	bash scripts/synth.sh synth
 
 pnr:
-	bash scripts/synth.sh pnr
+	bash scripts/pnr.sh
 
 clean:
 	rm -rf build

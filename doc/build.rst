@@ -36,7 +36,9 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
        count checked against the limit of 120,000
      - no
    * - ``make pnr``
-     - the whole OpenROAD flow of lr_top, then the router and timing checks
+     - the OpenROAD flow of each unit of ``syn/pnr_units.tsv`` with the
+       router and timing checks, then the smoke test on the gate-level
+       netlist of the reduced lr_top
      - no
 
 Tools
@@ -189,9 +191,29 @@ flow fails, the count is over the limit, the report has no cell count,
 cells are left unmapped, the timing run fails or the worst setup slack is
 negative.
 
-``make pnr`` runs the whole flow in ``build/pnr`` and then requires no
-router DRC violation and no negative setup or hold slack in the finishing
-metrics. Every missing metric fails the target.
+At about 280,000 cells the whole block is too large for the flow on the
+build machines, which route about 30,000 cells an hour, so ``make pnr``
+lays out the block unit by unit. Every row of ``syn/pnr_units.tsv`` names
+a unit and the top-level parameters of its run, and every run uses the same
+``syn/config.mk`` and ``syn/constraint.sdc`` with the unit as
+``DESIGN_NAME``. Units of more than 40,000 cells at the shipped sizes
+(lr_asg, lr_rpt and lr_csr) run with one port. A unit laid out alone faces
+other units at every port, and several of its outputs are combinational
+from its inputs (the job fields of lr_arb, for example), so the constraint
+file gives each side 30% of the period in a unit run, against 40% at the
+ports of lr_top. Each run lands in ``build/pnr_<unit>`` and must end with
+no router DRC violation and no negative setup or hold slack at either
+corner in the finishing metrics. Every missing metric fails the target.
+``PNR_UNITS=lr_arb,gate`` runs a subset, and the target then fails with a
+note that the run was not complete.
+
+The last step, ``scripts/gate_sim.sh``, synthesizes lr_top with the sizes
+of the Icarus testbench (2 ports, 64 allocations, 16 ONUs, 64 grants and
+32 bursts) in ``build/gate`` and runs ``top_smoke_iv`` in Icarus on the
+netlist, with the ASAP7 cell models of the flow and the macro models of
+``dv/macros``. Icarus starts every net unknown, and the testbench checks
+that every control output is known in the first cycle after each reset, so
+the run also shows that the netlist leaves reset in a known state.
 
 Proofs
 ------

@@ -23,8 +23,19 @@ esac
 rm -rf "$work"
 mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work")
-reports=$work/reports/asap7/lr_top/base
-logs=$work/logs/asap7/lr_top/base
+design=${LR_DESIGN:-lr_top}
+if [ "$stage" = synth ] && [ "$design" != lr_top ]; then
+  echo "synth: the cell count and timing run on lr_top only"
+  exit 2
+fi
+if [ "$stage" = pnr ] && [ "$design" != lr_top ]; then
+  work=$root/build/pnr_$design
+  rm -rf "$work"
+  mkdir -p "$work"
+  flow+=(WORK_HOME="$work" LR_DESIGN="$design")
+fi
+reports=$work/reports/asap7/$design/base
+logs=$work/logs/asap7/$design/base
 
 # run the flow, and for synth a second run that keeps the unit hierarchy for the per-unit count
 echo "$stage: OpenROAD flow in $work, log in $work/flow.log"
@@ -56,7 +67,7 @@ if [ $code -ne 0 ]; then
 fi
 
 # report the standard cells against the limit
-python3 scripts/cell_count.py "$reports/synth_stat.txt" --top lr_top
+python3 scripts/cell_count.py "$reports/synth_stat.txt" --top "$design"
 count_code=$?
 if [ "$stage" = synth ]; then
   python3 scripts/cell_count.py "$hier/reports/asap7/lr_top/base/synth_stat.txt" --top lr_top --units || exit 1

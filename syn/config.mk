@@ -2,8 +2,13 @@
 
 LR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME = lr_top
-export DESIGN_NICKNAME = lr_top
+# the whole block, or one unit for a layout run (LR_DESIGN)
+LR_DESIGN ?= lr_top
+export DESIGN_NAME = $(LR_DESIGN)
+export DESIGN_NICKNAME = $(LR_DESIGN)
+ifneq ($(LR_PARAMS),)
+export VERILOG_TOP_PARAMS = $(LR_PARAMS)
+endif
 export PLATFORM = asap7
 
 # sources from the RTL file list
@@ -35,4 +40,4 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-export NUM_CORES := $(shell nproc)
+export NUM_CORES ?= $(shell nproc)
