@@ -8,7 +8,7 @@ TEST_BUILD ?= build/test
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test longrun mutants formal synth pnr clean
+.PHONY: all ci lint elab test longrun mutants formal formal-long synth pnr clean
 
 all: lint elab test
 
@@ -32,6 +32,9 @@ mutants:
 
 formal:
 	$(PYTHON) scripts/run_formal.py --jobs $(JOBS)
+
+formal-long:
+	$(PYTHON) scripts/run_formal.py --jobs $(JOBS) --long
 
 synth:
 	bash scripts/synth.sh synth

@@ -8,6 +8,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TIMEOUT = 3600
@@ -21,6 +22,7 @@ def run_proof(path, build):
         shutil.rmtree(old, ignore_errors=True)
     log_path = prefix + ".log"
     env = dict(os.environ, TMPDIR="/tmp")
+    print(f"start {os.path.basename(path)}", flush=True)
     with open(log_path, "w", encoding="utf-8") as log:
         try:
             code = subprocess.run(
@@ -51,33 +53,61 @@ def run_proof(path, build):
     return passed, details
 
 
+def timed_proof(path, build):
+    """Run one proof; return its verdict, details and wall time."""
+    start = time.monotonic()
+    ok, details = run_proof(path, build)
+    return ok, details, time.monotonic() - start
+
+
+def long_proofs(folder):
+    """Read the names of the proofs that run only with --long."""
+    path = os.path.join(folder, "long.txt")
+    if not os.path.exists(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--root", default=ROOT)
+    parser.add_argument("--long", action="store_true", help="run only the proofs in long.txt")
     options = parser.parse_args()
 
-    proofs = sorted(glob.glob(os.path.join(options.root, "dv", "formal", "*.sby")))
+    # split the proofs into the regular and the long set
+    folder = os.path.join(options.root, "dv", "formal")
+    every = sorted(glob.glob(os.path.join(folder, "*.sby")))
+    long_names = long_proofs(folder)
+    unknown = long_names - {os.path.basename(path) for path in every}
+    if unknown:
+        print(f"ERROR: long.txt names missing proofs: {', '.join(sorted(unknown))}")
+        print("0 passed, 1 failed")
+        return 1
+    proofs = [path for path in every if (os.path.basename(path) in long_names) == options.long]
     build = os.path.join(options.root, "build", "formal")
     os.makedirs(build, exist_ok=True)
     if not proofs:
-        print("ERROR: no dv/formal/*.sby file, nothing was proved")
+        print("ERROR: no proof selected, nothing was proved")
         print("0 passed, 0 failed")
         return 1
 
-    print(f"running {len(proofs)} proofs, {options.jobs} at a time")
+    print(f"running {len(proofs)} proofs, {options.jobs} at a time", flush=True)
+    start = time.monotonic()
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {pool.submit(run_proof, path, build): path for path in proofs}
+        futures = {pool.submit(timed_proof, path, build): path for path in proofs}
         for future in concurrent.futures.as_completed(futures):
             name = os.path.basename(futures[future])
             try:
-                ok, details = future.result()
+                ok, details, seconds = future.result()
             except Exception as error:  # a runner fault fails the proof
-                ok, details = False, [repr(error)]
+                ok, details, seconds = False, [repr(error)], 0.0
             passed += ok
             failed += not ok
-            print(f"{'PASS' if ok else 'FAIL'} {name}: {'; '.join(details)}")
+            print(f"{'PASS' if ok else 'FAIL'} {name} in {seconds:.0f} s: {'; '.join(details)}", flush=True)
+    print(f"formal took {time.monotonic() - start:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -152,8 +152,33 @@ module lr_arb_formal #(
     end
   end
 
+  // port of the job in the engine
+  reg [1:0] run_port_q = 2'd0;
+  always @(posedge clk) begin
+    if (job_start) begin
+      run_port_q <= job_port;
+    end
+  end
+
   genvar g;
   generate
+    for (g = 0; g < NPORT; g = g + 1) begin : g_slice
+      wire [NREQ-1:0] cfg_slice_gnt = cfg_gnt[g*NREQ+:NREQ];
+      wire [NREQ-1:0] rpt_slice_gnt = rpt_gnt[g*NREQ+:NREQ];
+      wire engine_owns = asg_busy && (asg_pass == 3'd1) && (run_port_q == g);
+
+      // one owner per slice and cycle, the pass 1 reads of the job included
+      always @(*) begin
+        if (rst_n) begin
+          assert ((cfg_slice_gnt & (cfg_slice_gnt - 1'b1)) == {NREQ{1'b0}});
+          assert ((rpt_slice_gnt & (rpt_slice_gnt - 1'b1)) == {NREQ{1'b0}});
+          assert ((cfg_slice_gnt & ~cfg_req[g*NREQ+:NREQ]) == {NREQ{1'b0}});
+          assert ((rpt_slice_gnt & ~rpt_req[g*NREQ+:NREQ]) == {NREQ{1'b0}});
+          assert (!engine_owns || (cfg_slice_gnt == {NREQ{1'b0}} && rpt_slice_gnt == {NREQ{1'b0}}));
+        end
+      end
+    end
+
     for (g = 0; g < NSRC; g = g + 1) begin : g_src
       reg [7:0] wait_q = 8'd0;
 
