@@ -14,8 +14,52 @@ module lr_evq_port_sva (
     input logic drop,
     input logic pop,
     input logic irq,
-    input logic irq_en
+    input logic irq_en,
+    input logic [5:0] ev_valid,
+    input logic [6*32-1:0] ev_data,
+    input logic [15:0] ev_enable,
+    input logic [31:0] head_data
 );
+
+  // reference queue, filled in source order up to 16 records
+  logic [31:0] model_q[16];
+  int model_head;
+  int model_level;
+  logic model_overflow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_head <= 0;
+      model_level <= 0;
+      model_overflow <= 1'b0;
+    end else begin
+      automatic int   count = 0;
+      automatic logic dropped = 1'b0;
+      for (int s = 0; s < 6; s++) begin
+        if (ev_valid[s] && ev_enable[ev_data[s*32+:4]]) begin
+          if (model_level + count < 16) begin
+            model_q[(model_head+model_level+count)%16] <= ev_data[s*32+:32];
+            count++;
+          end else begin
+            dropped = 1'b1;
+          end
+        end
+      end
+      if (pop) begin
+        model_head <= (model_head + 1) % 16;
+      end
+      model_level <= model_level + count - int'(pop);
+      model_overflow <= dropped || (model_overflow && !ovf_clear);
+    end
+  end
+
+  // records leave in source order, none lost or repeated, drops set overflow
+  a_model_level :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(level) == model_level);
+  a_model_order :
+  assert property (@(posedge clk) disable iff (!rst_n) level != 5'd0 |-> head_data == model_q[model_head]);
+  a_model_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow == model_overflow);
 
   // level and pointers agree, and nothing is written past the room
   a_level_max :
@@ -79,7 +123,11 @@ bind lr_evq_port lr_evq_port_sva u_lr_evq_port_sva (
     .drop(drop),
     .pop(do_pop),
     .irq(irq),
-    .irq_en(irq_en)
+    .irq_en(irq_en),
+    .ev_valid(ev_valid),
+    .ev_data(ev_data),
+    .ev_enable(ev_enable),
+    .head_data(head_data)
 );
 
 bind lr_evq lr_evq_sva #(
