@@ -103,16 +103,63 @@ endmodule
 
 // Request queue checks
 module lr_qwn_queue_sva #(
-    parameter integer DEPTH = 4
+    parameter integer DEPTH  = 4,
+    parameter integer DATA_W = 10
 ) (
     input logic clk,
     input logic rst_n,
     input logic push,
+    input logic [DATA_W-1:0] push_data,
+    input logic mark,
     input logic [DEPTH-1:0] queue_valid,
+    input logic [2*DEPTH-1:0] queue_state,
+    input logic [DEPTH*DATA_W-1:0] queue_data,
     input logic [DEPTH-1:0] remove_mask,
     input logic [DEPTH-1:0] take_mask,
     input logic release_taken
 );
+
+  // reference queue, oldest first
+  logic [DATA_W-1:0] model_data[DEPTH];
+  logic [1:0] model_state[DEPTH];
+  int model_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_level <= 0;
+    end else begin
+      automatic int kept = 0;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (slot < model_level && !remove_mask[slot]) begin
+          automatic logic [1:0] state = model_state[slot];
+          if (mark && model_state[slot] == 2'd0) state = 2'd1;
+          if (take_mask[slot] && model_state[slot] == 2'd1) state = 2'd2;
+          if (release_taken && model_state[slot] == 2'd2) state = 2'd1;
+          model_data[kept]  <= model_data[slot];
+          model_state[kept] <= state;
+          kept++;
+        end
+      end
+      if (push && kept < DEPTH) begin
+        model_data[kept]  <= push_data;
+        model_state[kept] <= 2'd0;
+        kept++;
+      end
+      model_level <= kept;
+    end
+  end
+
+  // requests keep push order, data and state, and none is lost or repeated
+  a_model_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid == DEPTH'((1 << model_level) - 1))
+  else $error("request queue holds %0d slots, expected %0d", $countones(queue_valid), model_level);
+  for (genvar g = 0; g < DEPTH; g++) begin : g_slot
+    a_model_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g < model_level |-> queue_data[g*DATA_W+:DATA_W] == model_data[g] &&
+        queue_state[2*g+:2] == model_state[g])
+    else $error("request queue slot %0d differs from the push order", g);
+  end
 
   // the queue stays packed, a push finds room, and nothing moves an empty slot
   a_packed :
@@ -160,12 +207,17 @@ bind lr_qwn lr_qwn_sva #(
 );
 
 bind lr_qwn_queue lr_qwn_queue_sva #(
-    .DEPTH(LR_QWN_DEPTH)
+    .DEPTH (LR_QWN_DEPTH),
+    .DATA_W(DATA_W)
 ) u_lr_qwn_queue_sva (
     .clk(clk),
     .rst_n(rst_n),
     .push(push),
+    .push_data(push_data),
+    .mark(mark),
     .queue_valid(queue_valid_q),
+    .queue_state(queue_state_q),
+    .queue_data(queue_data_q),
     .remove_mask(remove_mask),
     .take_mask(take_mask),
     .release_taken(release_taken)
