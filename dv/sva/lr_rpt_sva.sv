@@ -15,8 +15,45 @@ module lr_rpt_fifo_sva (
     input logic [1:0] head_count_q,
     input logic ram_rd_pending_q,
     input logic fifo_head_valid,
-    input logic fifo_head_pop
+    input logic fifo_head_pop,
+    input logic fs,
+    input logic co,
+    input logic [56:0] st_data,
+    input logic [59:0] fifo_head_data
 );
+
+  // reference entries, the record of the last cycle with the barriers of this one
+  localparam int MODEL_DEPTH = 2056;
+  logic [59:0] model_q[MODEL_DEPTH];
+  int model_head;
+  int model_level;
+  logic model_rec_valid;
+  logic [56:0] model_rec_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_head <= 0;
+      model_level <= 0;
+      model_rec_valid <= 1'b0;
+    end else begin
+      automatic logic entry = co || fs || model_rec_valid;
+      automatic logic pop = fifo_head_pop && fifo_head_valid;
+      if (entry) begin
+        model_q[(model_head+model_level)%MODEL_DEPTH] <= {
+          co, fs, model_rec_valid, model_rec_valid ? model_rec_data : 57'd0
+        };
+      end
+      if (pop) model_head <= (model_head + 1) % MODEL_DEPTH;
+      model_level <= model_level + int'(entry) - int'(pop);
+      model_rec_valid <= st_valid && st_ready;
+      model_rec_data <= st_data;
+    end
+  end
+
+  // entries leave in order with their record and barriers
+  a_model_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_head_valid |-> model_level != 0 && fifo_head_data == model_q[model_head]);
 
   // staging never overflows, the SRAM never over- or underflows
   a_stage_overflow :
@@ -230,7 +267,11 @@ bind lr_rpt_fifo lr_rpt_fifo_sva u_lr_rpt_fifo_sva (
     .head_count_q(head_count_q),
     .ram_rd_pending_q(ram_rd_pending_q),
     .fifo_head_valid(fifo_head_valid),
-    .fifo_head_pop(fifo_head_pop)
+    .fifo_head_pop(fifo_head_pop),
+    .fs(fs),
+    .co(co),
+    .st_data(st_data),
+    .fifo_head_data(fifo_head_data)
 );
 
 bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (

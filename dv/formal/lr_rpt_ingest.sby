@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+prove: read_slang -I . -U SYNTHESIS --top lr_rpt_formal lr_spram.v lr_rpt_fifo.v lr_rpt_formal.sv
+cover: read_slang -I . -U SYNTHESIS -D COVER --top lr_rpt_formal lr_spram.v lr_rpt_fifo.v lr_rpt_formal.sv
+prep -top lr_rpt_formal
+setundef -anyseq
+
+[files]
+../../rtl/include/lr_defs.vh
+../../rtl/include/lr_rpt_defs.vh
+../../rtl/common/lr_spram.v
+../../rtl/rpt/lr_rpt_fifo.v
+lr_rpt_formal.sv
