@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -24,17 +25,21 @@ def run_proof(path, build):
     env = dict(os.environ, TMPDIR="/tmp")
     print(f"start {os.path.basename(path)}", flush=True)
     with open(log_path, "w", encoding="utf-8") as log:
+        process = subprocess.Popen(
+            ["sby", "-f", "--prefix", prefix, os.path.basename(path)],
+            cwd=os.path.dirname(path),
+            stdin=subprocess.DEVNULL,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            env=env,
+            start_new_session=True,
+        )
         try:
-            code = subprocess.run(
-                ["sby", "-f", "--prefix", prefix, os.path.basename(path)],
-                cwd=os.path.dirname(path),
-                stdin=subprocess.DEVNULL,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                env=env,
-                timeout=TIMEOUT,
-            ).returncode
+            code = process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
+            # end the solvers too, which run in the session of sby
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return False, [f"time-out after {TIMEOUT} s"]
 
     # read the status of every task
