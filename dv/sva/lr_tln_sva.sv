@@ -1,6 +1,7 @@
 // Timeline checks
 module lr_tln_port_sva #(
-    parameter int TL_W = 31
+    parameter int TL_W   = 31,
+    parameter int NBURST = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,8 +10,87 @@ module lr_tln_port_sva #(
     input logic [TL_W-1:0] tl_data,
     input logic phase_q,
     input logic rp_valid,
-    input logic rp_ready
+    input logic rp_ready,
+    input logic [59:0] rp_data,
+    input logic co,
+    input logic [319:0] pcfg
 );
+
+  // reference burst cut, stamps and event order
+  logic [95:0] model_profiles;
+  logic model_prev_valid;
+  logic model_prev_window;
+  logic [7:0] model_prev_onu;
+  logic [15:0] model_prev_end;
+  localparam int MODEL_DEPTH = 2 * NBURST + 4;
+  localparam int BOUND = 2 * NBURST + 4;
+  logic [45:0] model_q[MODEL_DEPTH];
+  int model_head;
+  int model_count;
+  logic model_phase;
+  int idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_profiles <= '0;
+      model_prev_valid <= 1'b0;
+      model_head <= 0;
+      model_count <= 0;
+      model_phase <= 1'b0;
+      idle <= 0;
+    end else begin
+      automatic int pushed = 0;
+      automatic int popped = 0;
+      automatic logic [95:0] profiles = co ? pcfg[20+:96] : model_profiles;
+      model_profiles <= profiles;
+      if (rp_valid && rp_ready) begin
+        automatic logic [15:0] start = rp_data[25:10];
+        automatic logic [15:0] size = rp_data[41:26];
+        automatic logic [1:0] prof = rp_data[43:42];
+        automatic logic [7:0] onu = rp_data[53:46];
+        automatic logic window = rp_data[54];
+        automatic logic last = rp_data[59];
+        automatic logic [23:0] profile = profiles[prof*24+:24];
+        automatic logic [15:0] lead = 16'(profile[15:8]) + 16'(profile[23:16]);
+        automatic logic [15:0] enable = window ? start : start - lead;
+        automatic logic [15:0] reset = window ? start : enable - 16'(profile[7:0]);
+        if (size != 0) begin
+          if (!model_prev_valid || window || model_prev_window || onu != model_prev_onu ||
+              start != model_prev_end) begin
+            model_q[(model_head+model_count)%MODEL_DEPTH] <= {
+              rp_data[58:55], prof, onu, enable, reset
+            };
+            pushed = 1;
+          end
+          model_prev_valid <= !last;
+          model_prev_window <= window;
+          model_prev_onu <= onu;
+          model_prev_end <= start + size;
+        end else if (last) begin
+          model_prev_valid <= 1'b0;
+        end
+      end
+      if (tl_valid && tl_ready) begin
+        model_phase <= !model_phase;
+        if (model_phase && model_count != 0) begin
+          model_head <= (model_head + 1) % MODEL_DEPTH;
+          popped = 1;
+        end
+      end
+      model_count <= model_count + pushed - popped;
+      idle <= (model_count != 0 && !tl_valid) ? idle + 1 : 0;
+    end
+  end
+
+  // every burst leaves in replay order as its two events, within the bound
+  a_tl_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_valid |-> model_count != 0);
+  a_tl_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tl_valid && model_count != 0 |-> tl_data == {model_q[model_head][45:32],
+      model_phase ? model_q[model_head][31:16] : model_q[model_head][15:0], model_phase});
+  a_tl_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) idle < BOUND);
 
   // an offered event holds until taken
   a_tl_hold :
@@ -37,7 +117,8 @@ module lr_tln_port_sva #(
 endmodule
 
 bind lr_tln_port lr_tln_port_sva #(
-    .TL_W(LR_TL_W)
+    .TL_W  (LR_TL_W),
+    .NBURST(NBURST)
 ) u_lr_tln_port_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -46,5 +127,8 @@ bind lr_tln_port lr_tln_port_sva #(
     .tl_data(tl_data),
     .phase_q(phase_q),
     .rp_valid(rp_valid),
-    .rp_ready(rp_ready)
+    .rp_ready(rp_ready),
+    .rp_data(rp_data),
+    .co(co),
+    .pcfg(pcfg)
 );
