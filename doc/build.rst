@@ -29,8 +29,11 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
      - runs every row of the mutant table against its test
      - once the table has rows
    * - ``make formal``
-     - runs every proof in ``dv/formal``
-     - not yet
+     - runs every proof in ``dv/formal`` that ``long.txt`` does not name
+     - yes
+   * - ``make formal-long``
+     - runs the proofs that ``dv/formal/long.txt`` names
+     - no
    * - ``make synth``
      - OpenROAD flow synthesis of lr_top on ASAP7, with the standard cell
        count checked against the limit of 120,000
@@ -47,7 +50,8 @@ The flow expects Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with
 platform at ``$FLOW_HOME``. The CI script puts ``/usr/local/bin`` ahead of
 the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
 tool from Debian where one is packaged, and fails when a tool that cannot be
-installed (slang, a Yosys with ``read_slang``) is missing. Scripts set
+installed (slang, a Yosys with ``read_slang``, SymbiYosys, the
+``yices-smt2`` solver) is missing. Scripts set
 ``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
 path. When ccache is installed, the C++ of every Verilator image is built
 through it with the cache in ``build/ccache``, which makes the mutant
@@ -197,9 +201,21 @@ Proofs
 ------
 
 ``make formal`` runs each ``dv/formal/*.sby`` file with SymbiYosys in
-``build/formal`` and passes only when every task of every file ends in
-PASS. A failed, undecided or unknown result, a missing status file or an
-empty ``dv/formal`` folder fails the target.
+``build/formal``, ``JOBS`` files at a time, and passes only when every task
+of every file ends in PASS. SymbiYosys runs the tasks of one file (the proof
+and its cover) side by side. A failed, undecided or unknown result, a
+missing status file, a proof that runs past one hour or an empty selection
+fails the target. The runner prints a line as each proof starts and ends,
+with its wall time, and closes with ``N passed, N failed``.
+
+The files named in ``dv/formal/long.txt`` are left out of ``make formal``
+and run with ``make formal-long`` instead, under the same rules. Only
+``lr_bpl_window_bmc24.sby`` is named there, because it takes longer than
+the whole budget of ``make formal`` in CI. Every proof, its bound or engine,
+its run time and the deliberate test bugs that it caught are listed in the
+formal proofs README next to the proofs. Each proved property is also
+written as a concurrent assertion in the bound checker of its unit, so that
+the Verilator tests of ``make test`` check it on every cycle they run.
 
 Mutants
 -------
@@ -214,8 +230,8 @@ CI
 --
 
 ``bash .ci/run`` works from a fresh clone with an empty ``HOME`` and no
-input. It checks the tools, then runs ``make lint``, ``make elab`` and
-``make test``, and ``make mutants`` once the mutant table has rows. Every
+input. It checks the tools, then runs ``make lint``, ``make elab``, ``make test``
+and ``make formal``, and ``make mutants`` once the mutant table has rows. Every
 target runs even when an earlier one fails, and the script fails at the end
 when any of them failed. A passing run closes with the summary line of
 ``make test``.

@@ -521,10 +521,11 @@ its own table as ``top_no_fallback_2000`` and runs with ``make longrun``.
 Formal proofs
 =============
 
-SymbiYosys checks these properties with ``make formal``, which fails
-unless every task of every proof ends in PASS. The lr_arb proof is
-complete. The lr_bpl and lr_map proofs are bounded and say nothing about
-traces longer than their depth. ``make formal`` does not run in CI yet.
+SymbiYosys checks these properties with ``make formal``, which runs in CI,
+and ``make formal-long``, which does not. Each fails unless every task of
+every proof it runs ends in PASS. The lr_arb, lr_evq, lr_tln, lr_qwn and
+lr_rpt proofs are complete. The lr_bpl and lr_map proofs are bounded and say
+nothing about traces longer than their depth.
 
 .. list-table::
    :header-rows: 1
@@ -557,10 +558,42 @@ traces longer than their depth. ``make formal`` does not run in CI yet.
        allocations
      - lr_arb
      - passes, full proof
+   * - Each SRAM slice has at most one owner per cycle, and none beside
+       the engine in its pass 1
+     - ``lr_arb_latency.sby`` (``abc pdr``), two ports and eight
+       allocations
+     - lr_arb
+     - passes, full proof
+   * - Enabled events are queued in source order, leave in that order, none
+       is lost or repeated, a full queue drops and sets the sticky overflow
+       flag, and ``irq`` follows the queue
+     - ``lr_evq_queue.sby`` (k-induction), one port at full size
+     - lr_evq
+     - passes, full proof
+   * - Every replayed burst leaves as its reset and enable events in replay
+       order under any backpressure, and an owed event is offered within 8
+       cycles
+     - ``lr_tln_timeline.sby`` (k-induction), ``NBURST`` 2
+     - lr_tln
+     - passes, full proof
+   * - Quiet-window and PLOAM requests keep push order, data and state, and
+       none is lost or repeated
+     - ``lr_qwn_queue.sby`` (``abc pdr``), one four-slot queue
+     - lr_qwn
+     - passes, full proof
+   * - Records and FS and CO barriers leave the ingest FIFO in the order they
+       entered, none lost
+     - ``lr_rpt_ingest.sby`` (k-induction), one FIFO at full depth
+     - lr_rpt
+     - passes, full proof
 
-At the full size the lr_arb bound comes to 1,035 cycles. The lr_arb and
-lr_bpl properties are also written as concurrent assertions in the bound
-checkers and run in simulation. Several lr_map emission properties, such
+At the full size the lr_arb bound comes to 1,035 cycles. The lr_arb,
+lr_bpl, lr_evq, lr_tln, lr_qwn and lr_rpt properties are also written as
+concurrent assertions in the bound checkers and run in simulation, where
+the queue checkers compare every entry with a reference queue instead of
+following one. The lr_tln checker states the progress bound as 2 x
+``NBURST`` + 4 cycles, which is 8 at the proof's size, and it is proved at
+that size only. Several lr_map emission properties, such
 as the end-of-map on the last descriptor only, are checked only by the
 proof, and in simulation by the framer model of the top-level testbench.
 The formal proofs README lists each property with its bound-checker
@@ -767,4 +800,5 @@ These planned tests do not exist yet:
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
-cycles, and neither ``make formal`` nor coverage runs in CI.
+cycles. ``lr_bpl_window_bmc24.sby`` runs only with ``make formal-long`` and
+not in CI, and coverage does not run in CI.
