@@ -56,6 +56,17 @@ module lr_top_tb;
   wire [NPORT*LR_TL_W-1:0] timeline_data;
   wire [NPORT-1:0] irq;
 
+  // check the control outputs in the first cycle after each reset
+  // The reduction finds an unknown bit, because $isunknown of a concatenation is wrong in Icarus.
+  always @(posedge rst_n) begin
+    @(posedge clk);
+    #0.5;
+    if (rst_n)
+      tb_check((^{pready, pslverr, status_ready, grant_valid, timeline_valid, irq}) !== 1'bx,
+             $sformatf("a control output is unknown after reset: pready %b pslverr %b status_ready %b grant_valid %b timeline_valid %b irq %b",
+                       pready, pslverr, status_ready, grant_valid, timeline_valid, irq));
+  end
+
   // loop bounds held in variables, so that loops around large tasks are not unrolled
   integer nports = NPORT;
   integer nonus = NONU;
@@ -87,6 +98,10 @@ module lr_top_tb;
   integer observed_maps[0:NPORT-1];
   integer framer_fs[0:NPORT-1];
 
+  // The gate-level netlist of the reduced build has its sizes fixed and no parameters.
+`ifdef LR_TB_GATE
+  lr_top u_dut (
+`else
   lr_top #(
       .NPORT (NPORT),
       .NALLOC(NALLOC),
@@ -94,6 +109,7 @@ module lr_top_tb;
       .NGRANT(NGRANT),
       .NBURST(NBURST)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),
@@ -328,11 +344,18 @@ module lr_top_tb;
 `include "lr_top_tb_tests_share.svh"
 `include "lr_top_tb_tests_mon.svh"
 
+  // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
+  // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
+  initial begin
+    rst_n = 1'b1;
+    #0.25;
+    rst_n = 1'b0;
+  end
+
   // run the selected test
   initial begin
     integer p;
     integer i;
-    rst_n = 1'b0;
     watchdog_enable = 1'b0;
     measure = 1'b0;
     flip_follow_enable = 1'b1;
@@ -359,6 +382,9 @@ module lr_top_tb;
     end
     $display("test %s, seed %0d, %0d ports, %0d allocations, %0d ONUs", test_name, seed, NPORT, NALLOC,
              NONU);
+
+    // start after the falling edge of the reset pulse
+    #0.5;
     if (test_name == "smoke") test_smoke;
     else if (test_name == "build_time") test_loaded(1'b1);
     else if (test_name == "no_fallback") test_loaded(1'b0);
