@@ -53,10 +53,16 @@ Symbol      Value
 ``OH(k)``   guard + preamble + delimiter of profile ``k``, in words
 ``H``       the largest ``OH(k)`` of the four profiles
 ``NOBS``    number of eighths whose anchor cluster length is not zero
+``NW``      number of quiet windows that lr_qwn accepted for the job
+            (``qwn_job_win_count``, 0 to 2), 0 for a fallback-build job
 ==========  ============================================================
 
-Quiet windows are obstacles too. Their count, their words and their PLOAM
-grants are reserved for lr_qwn and are zero in this release.
+Quiet windows are obstacles too. A window and its reserve lie in the frame
+space that CAPACITY leaves free (Quiet windows, section "Window check"), so
+they take no word of the budget. Pass 1 also reads the PLOAM flag ``PF`` of
+each allocation from lr_qwn (``qwn_p1_flags``, bit LR_QF_PLOAM), which is
+set when a PLOAM request taken by the job names the allocation. ``PF`` is 0
+in a fallback-build job.
 
 From the configuration entry of index ``i`` it takes ``VALID``, ``CLASS``,
 ``TM``, ``ONU``, ``PROF``, ``SPREAD``, ``WT`` (weight), ``PI`` (poll interval),
@@ -140,24 +146,35 @@ disable still loses the descriptors of the disabled ONU.
 Frame budget and limits
 -----------------------
 
-A map job keeps five signed counters and two flags per ONU.
+A map job keeps these counters and three flags per ONU.
 
-==========  ===========================  =========================================
-Counter     Start value                  Meaning
-==========  ===========================  =========================================
-``CL``      ``CAP - NOBS x (H + 1)``     words left in the frame
-``GL``      ``512 - NOBS``               descriptors left
-``BL``      ``256 - NOBS``               bursts left
-``RS``      0                            overheads reserved for sharing bursts
-``AL``      0                            assured words not yet granted
-``AD``      0                            descriptors of assured grants not yet
-                                         granted
-==========  ===========================  =========================================
+==========  ====================================  ================================
+Counter     Start value                           Meaning
+==========  ====================================  ================================
+``CL``      ``CAP - NOBS x (H + 1)``              words left in the frame
+``GL``      ``512 - NOBS - 2 x NW``               descriptors left
+``BL``      ``256 - NOBS - 2 x NW``               bursts left
+``RS``      0                                     overheads reserved for sharing
+                                                  bursts
+``AL``      0                                     assured words not yet granted
+``AD``      0                                     descriptors of assured grants
+                                                  not yet granted
+``HO``      0                                     overheads held for ONUs whose
+                                                  assured grant is pending
+``HB``      0                                     bursts held for those ONUs
+==========  ====================================  ================================
 
 ``OPEN[o]`` is set when ONU ``o`` has a regular burst in the frame. ``RSV[o]``
-marks an ONU whose overhead is reserved in ``RS``. Both are clear at the start
-of the job. ``REG(i)`` is the regular words granted to allocation ``i`` so
-far in the job and ``ANC(i)`` its anchored words.
+marks an ONU whose overhead is reserved in ``RS``, and ``HOLD[o]`` an ONU whose
+overhead and burst are held in ``HO`` and ``HB``. All three are clear at the
+start of the job. ``REG(i)`` is the regular words granted to allocation ``i``
+so far in the job and ``ANC(i)`` its anchored words.
+
+Each window takes two descriptors and two bursts: its own descriptor, which
+is a burst window of its own, and the continuation of a regular burst that is
+split at it. Because ``NW`` is known only when pass 1 ends, the engine may take
+the window terms off ``GL`` and ``BL`` at the end of pass 1. Pass 1 makes no
+check against them, so the result is the same.
 
 Pass 1 charges fixed grants without a check, because the admission check
 guarantees that they fit. Passes 2 to 4 grant through the guard. For
@@ -174,24 +191,28 @@ allocation ``i`` of ONU ``o`` that wants ``w`` words:
      g    = min(w, room)
      if g > 0:
        CL = CL - g - ohc ; GL = GL - nd ; BL = BL - nb
-       if nb and RSV[o]: RS = RS - OH(PROF)
+       if nb and RSV[o]:  RS = RS - OH(PROF)
+       if nb and HOLD[o]: HO = HO - OH(PROF) ; HB = HB - 1
        OPEN[o] = 1 ; REG(i) = REG(i) + g
    cut = (g < w)
 
 A burst overhead is thus charged when an ONU receives its first regular grant
 of the frame, and a descriptor when an allocation receives its first regular
 words. Every anchored grant is a burst of its own with its own overhead and
-descriptor. An overhead that was reserved in ``RS`` leaves the reserve when it
-is charged, so ``RS`` always holds the overheads of reserved ONUs that have
-no burst yet.
+descriptor. An overhead that was reserved in ``RS`` or held in ``HO`` leaves
+it when it is charged, so ``RS`` always holds the overheads of reserved ONUs
+that have no burst yet, and ``HO`` and ``HB`` the overheads and bursts of the
+ONUs marked in ``HOLD`` that have no burst yet.
 
 The admission check reserves, besides the fixed words and the obstacles, the
-assured rates of all valid allocations, one burst overhead and one burst for
-every ONU that has a valid allocation, assured-only ONUs included, and a
-descriptor for every allocation that can receive fixed or assured words and at
-least one for every such ONU (Configuration, section "Admission rules"). The
-engine adds the rule that a poll grant may take only what the assured want
-left. With both, pass 2 never cuts an assured word of an admitted table.
+assured rates of all valid allocations, one burst overhead for every ONU that
+has a valid allocation, one burst for every ONU that can receive fixed or
+assured words, a descriptor for every allocation that can receive fixed or
+assured words and at least one for every such ONU, and two descriptors and
+two bursts for each of the ``LR_QW_MAX`` windows (Configuration, section
+"Admission rules"). The engine adds the rule that a poll or PLOAM grant may
+take only what the assured wants leave (section "Pass 2"). With both, pass 2
+never cuts an assured word of an admitted table.
 
 Pass 1
 ------
@@ -209,19 +230,28 @@ entry:
      ANC = FE ; CL = CL - FE - S x OH(PROF) ; GL = GL - S ; BL = BL - S
    else if FE > 0:
      REG = FE ; GL = GL - 1
-     if not OPEN[ONU]: OPEN[ONU] = 1 ; BL = BL - 1 ; CL = CL - OH(PROF)
+     if not OPEN[ONU]:
+       OPEN[ONU] = 1 ; BL = BL - 1 ; CL = CL - OH(PROF)
+       if HOLD[ONU]: HO = HO - OH(PROF) ; HB = HB - 1
      CL = CL - FE
    DL  = max(DM - FE, 0)
    AW  = min(DL, A, max(M - FE, 0))
    ACC0 = st.ACC if st.TAG == t else 0
    XR  = min(max(max(M - FE - A, 0) x NC - ACC0, 0), 65535)
+   PA  = 1 if A > 0 and M > FE else 0
+   PF  = map job and not OFF and LR_QF_PLOAM of qwn_p1_flags
    AL  = AL + AW
    if AW > 0 and REG == 0: AD = AD + 1
+   if AW > 0 and not OPEN[ONU] and not HOLD[ONU]:
+     HOLD[ONU] = 1 ; HO = HO + OH(PROF) ; HB = HB + 1
 
 ``DM`` is the report occupancy from lr_rpt, which has already been aged and
 decremented by the grants of used maps, for a reporting allocation, and the
 lr_tme estimate for a traffic-monitored one. ``DL`` is the demand left after
-the fixed words, and ``AW`` the assured want.
+the fixed words, and ``AW`` the assured want. ``PA`` marks an allocation
+whose assured rate leaves room for a poll word, and ``PF`` one that is owed a
+PLOAM grant. When pass 1 ends, ``HO`` and ``HB`` hold the overheads and
+bursts of the ONUs that have an assured want and no burst yet.
 
 Fixed words are granted every frame whatever the demand. The maximum rate is
 kept over the DBA cycle on the words above the fixed and assured grants, which
@@ -235,34 +265,61 @@ cycle starts from zero without a clearing pass.
 Pass 2
 ------
 
-Pass 2 visits from ``R2``. For each valid entry it first reserves the PLOAM
-words of the port, which are reserved for lr_qwn and zero in this release, and
-then grants the assured want or a poll grant.
+Pass 2 visits from ``R2``. For each valid entry it grants the assured want,
+together with a PLOAM grant when the entry is owed one, or else a poll grant.
+A PLOAM or poll grant is made only when it fits in what the assured wants of
+the entries not yet granted leave:
 
 .. code-block:: text
 
+   nbx   = 1 if nb and not HOLD[ONU] else 0
+   ndx   = 1 if REG == 0 and AW == 0 else 0
+   FREE  = CL - OH(PROF) x nbx - AL - HO
+   FITS(w) = FREE >= w and GL - AD >= ndx and BL - HB >= nbx
+
    PD  = (not TM) and (not OFF) and PI != 0 and (st.AGE + 1 >= PI)
-   PW  = 1 if PD and REG == 0 and ANC == 0 and AW == 0 and XR >= 1 else 0
-   if AW > 0:
-     g = guard(AW)
+   PLW = LR_PLOAM_WORDS if PF and FITS(LR_PLOAM_WORDS) else 0
+   PW  = 1 if PD and PLW == 0 and REG == 0 and ANC == 0 and AW == 0
+              and (XR >= 1 or PA == 1) else 0
+   if AW > 0 or PLW > 0:
+     g = guard(AW + PLW)
      AL = AL - AW
-     if REG == 0 before the grant: AD = AD - 1
-   else if PW and CL - OH(PROF) x nb - AL >= 1 and GL - AD >= 1:
+     if AW > 0 and REG == 0 before the grant: AD = AD - 1
+   else if PW and FITS(1):
      g = guard(1)
    else:
      g = 0
    PG  = g if PW else 0
-   DL2 = max(DL - g, 0)
-   XR2 = XR - PG
-   EXG = PG
+   PX  = PG if XR >= 1 else 0
+   DL2 = max(DL - (g - PLW), 0)
+   XR2 = XR - PX
+   EXG = PX
    L   = min(DL2, XR2) if CLASS is 2 or 3 and WT != 0 else 0
 
 ``nb`` is the guard's burst term for the allocation (1 when ``OPEN[ONU]`` is
-clear). A poll grant is one word and counts as an excess word. It is made only
-when the words and descriptors that the assured want of the allocations not
-yet visited still needs stay free. A sharing allocation pays for its poll word
-from its deficit, so polls add nothing to its share. ``L`` is the limit of a
-sharing allocation for the frame.
+clear), and all terms are taken before the entry's own grant. ``AL``, ``AD``,
+``HO`` and ``HB`` still contain the entry's own assured want, its descriptor
+and its ONU's held overhead and burst, so ``nbx`` and ``ndx`` count only what
+the entry needs beyond them. ``FREE`` is thus the words that the entry can
+take beyond every pending assured want, the overheads of their ONUs included.
+
+A PLOAM grant is ``LR_PLOAM_WORDS`` (12) words with the PLOAM flag, made in
+the allocation's regular grant and so in its ONU's burst. It is made whole or
+not at all, and only in pass 2. Its words count neither as demand nor against
+the maximum rate, so they leave ``DL2``, ``XR2`` and ``EXG`` alone, and a
+sharing allocation does not pay for them from its deficit. An allocation
+whose PLOAM grant does not fit gets none in this map, and lr_qwn offers its
+request again to the next job (Quiet windows, section "PLOAM requests"). A
+PLOAM grant carries the report request like any grant of a reporting
+allocation, so it replaces the poll grant.
+
+A poll grant is one word. It counts as an excess word when the excess room
+``XR`` has one, and otherwise against the assured rate, which an allocation
+with ``AW`` = 0 has not used in this frame. An allocation whose maximum rate
+equals its fixed plus assured rate is therefore polled from its assured
+rate. A sharing allocation pays for its poll word from its deficit, so polls
+add nothing to its share. ``L`` is the limit of a sharing allocation for the
+frame.
 
 Pass 2 then predicts the sharing of both classes and balances the phase
 groups. With the quantum ``Q`` of the allocation's class from the port state
@@ -593,12 +650,13 @@ ALLOC         index ``i``
 ONU           ``ONU``
 PROF          ``PROF``
 SIZE          ``REG``, the fixed words of a non-spread allocation plus the
-              assured, poll, non-assured and best-effort words
+              assured, PLOAM, poll, non-assured and best-effort words
 ANCHOR        ``ANC``, the fixed words of a spread allocation
 SPREAD        ``SPREAD`` when ``ANC`` is above zero, otherwise 0
 RREQ          1 for a reporting allocation, 0 for a traffic-monitored one
-PLOAM         0, reserved for lr_qwn
-WINDOW        0, reserved for lr_qwn
+PLOAM         1 when pass 2 made the allocation's PLOAM grant, whose words
+              ``SIZE`` includes
+WINDOW        0, because lr_bpl writes the window descriptors itself
 ============  ===========================================================
 
 lr_bpl splits ``ANCHOR`` into ``S`` anchored grants in the eighths of the

@@ -394,9 +394,9 @@ The scan then forms the guaranteed load of the frame from the valid entries:
 * N(o), for a served ONU o, the number of its valid entries that either are non-spread with a non-zero fixed rate or have a non-zero assured rate;
 * O, one overhead for every served ONU, that of the profile of its lowest-index valid entry, plus S overheads of its own profile for every spread allocation;
 * G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
-* B, one burst for every served ONU, plus S for every spread allocation.
+* B, one burst for every served ONU o with N(o) above zero, plus S for every spread allocation.
 
-Every served ONU thus has one burst with its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the first burst that any pass opens for a served ONU.
+Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules also keep two descriptors and two bursts free for each of the two quiet windows that a map can hold (Quiet windows, section "Window check").
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 
@@ -416,10 +416,10 @@ The aggregate rules are then checked in this order.
      - L(e) exceeds 4,860 words for some eighth e
    * - 8
      - GRANTS
-     - G + C exceeds 512
+     - G + C + 4 exceeds 512
    * - 9
      - BURSTS
-     - B + C exceeds 256
+     - B + C + 4 exceeds 256
 
 The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
 

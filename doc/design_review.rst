@@ -318,10 +318,10 @@ monitoring and traffic-monitor units were built.
        spread allocation and no anchor cluster can be admitted. The old
        full test table was rejected with rule BURSTS.
      - medium
-     - None in the rules yet. The test tables put their allocations on
-       about 200 ONUs. A narrower reserve (ONUs with fixed or assured
-       words only) needs a poll guard that also keeps the bursts and
-       overheads of pending assured grants.
+     - The BURSTS rule reserves a burst only for ONUs that can receive
+       regular fixed or assured words, and the poll and PLOAM guard of
+       pass 2 keeps the bursts and overheads of pending assured grants
+       (Configuration, "Admission rules"; Assignment, "Pass 2").
      - ``top_commit_traffic``, ``top_admission``
      - open
    * - 24
@@ -329,8 +329,9 @@ monitoring and traffic-monitor units were built.
        word that a later assured-only ONU needs, so 3 of 600 assured
        grants fall short.
      - high
-     - Proposed: the poll guard also keeps the overheads of ONUs whose
-       assured grant is still pending.
+     - The poll and PLOAM guard keeps the overheads and bursts of ONUs
+       whose assured grant is still pending (``HO``, ``HB``; Assignment,
+       "Pass 2").
      - ``top_admission``
      - fails, known issue
    * - 25
@@ -338,7 +339,8 @@ monitoring and traffic-monitor units were built.
        rate has no excess room, so it is never polled and an idle one
        never reports again.
      - medium
-     - Proposed: the poll word counts against the assured rate.
+     - A poll word counts against the assured rate when the excess room
+       is empty (Assignment, "Pass 2").
      - none yet
      - open
    * - 26
@@ -355,8 +357,8 @@ monitoring and traffic-monitor units were built.
      - A window descriptor carries ONU 0 and profile 0, so the emission
        filter drops it while ONU 0 is disabled.
      - medium
-     - Proposed: lr_map keeps entries with the window bit whatever the
-       enables.
+     - Emission and replay keep every entry with LR_ME_WINDOW whatever
+       the enables (Maps, "ONU filter").
      - none yet
      - open
    * - 28

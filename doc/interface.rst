@@ -321,7 +321,8 @@ states.
 3. Status records accepted at or after FS(n) apply to the next job,
    whatever cycle the engine reads the allocation in.
 4. Emission removes the descriptors of ONUs disabled in the cycle in which
-   the map's emission starts. That vector applies to the whole map, to
+   the map's emission starts, and keeps every quiet-window descriptor
+   (LR_ME_WINDOW set) whatever the enables. That vector applies to the whole map, to
    its replay, to the timeline, to the expected bursts and to the
    counters. Emission of M(n+1) starts once the map is complete and the
    previous emission has ended, and at least 3 cycles before its first

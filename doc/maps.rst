@@ -132,7 +132,8 @@ ONU filter
 ----------
 
 Emission drops every descriptor whose ONU is disabled in the ONU enable vector
-(``csr_onu_en``). The vector is sampled once per emission, in the cycle in
+(``csr_onu_en``), except a quiet-window descriptor (LR_ME_WINDOW set), which
+names no ONU and is always kept. The vector is sampled once per emission, in the cycle in
 which the emission starts, which comes before the map's first descriptor is
 presented. For the fallback map this is the cycle after ``co[p]``. A change of
 an enable after that cycle does not affect the map.

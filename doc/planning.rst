@@ -79,7 +79,8 @@ SIZE          regular words, placed in the ONU's regular burst
 ANCHOR        anchored words of a low-latency allocation
 SPREAD        number S of anchored grants (code 1, 2, 3 for S of 2, 4, 8)
 RREQ          report request of the allocation, set on its last descriptor
-PLOAM         PLOAM flag of the allocation, set on one descriptor
+PLOAM         PLOAM grant of the allocation inside SIZE, flag set on one
+              descriptor
 WINDOW        0, because the windows come from ``qwn_win``
 ============  ================================================================
 
@@ -290,7 +291,8 @@ WINDOW        1
 ============  ================================================================
 
 No overhead is placed for a window, so its descriptor starts at the window's
-first word. ONU and PROF are zero because a window names no ONU. The window
+first word. ONU and PROF are zero because a window names no ONU, and the
+ONU filter of emission keeps the descriptor whatever the ONU enables. The window
 descriptor belongs to no record. It does not count as a descriptor of a record
 of the same allocation for the placement of RREQ and PLOAM, and lr_bpl writes
 it even when no record of the plan names its allocation. It takes its place in

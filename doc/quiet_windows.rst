@@ -5,7 +5,7 @@ lr_qwn holds the quiet-window and PLOAM requests that you push over APB and
 hands them to the map jobs. A quiet window keeps a stretch of the upstream
 frame free of bursts, so that ONUs in discovery or ranging can answer in it,
 and is filled by one PLOAM grant of its own. A PLOAM request asks for one
-PLOAM grant in an ONU's regular burst. Each port has its own window queue and
+PLOAM grant of ``LR_PLOAM_WORDS`` (12) words in an ONU's regular burst. Each port has its own window queue and
 PLOAM queue of four requests each, held in flops.
 
 A request waits in its queue until the first map job of its port that starts
@@ -13,8 +13,8 @@ after it was written. That job takes it: a window request is checked against
 the frame space and the anchor clusters and either accepted into the map or
 rejected, and a PLOAM request is handed to the assignment engine. A taken
 request stays in the queue until the port's cut-off. It is removed when the
-map that carried it was used, and offered again to the next job when the map
-was discarded. Every removal raises an event.
+map that carried its window or its PLOAM grant was used, and offered again to
+the next job otherwise. Every removal raises an event.
 
 Serial-number and ranging windows are requested the same way. They differ
 only in the allocation and the length that you choose, and the block plans
@@ -133,7 +133,9 @@ no request and plans no window.
 When the port's cut-off has decided about the map (``map_co_valid``), every
 TAKEN request of the port is either removed, when the map was used
 (``map_co_used``), or returned to READY for the next job, when it was
-discarded. A job that is dropped or aborted at the cut-off leads to a
+discarded. A TAKEN PLOAM request is removed at a used cut-off only when the
+job planned its grant (section "PLOAM requests"), and is returned to READY
+otherwise. A job that is dropped or aborted at the cut-off leads to a
 discarded map, so its requests are returned. A request is never removed
 without an event:
 
@@ -152,7 +154,7 @@ without an event:
      - a used map carried the window
      - INDEX is ALLOC, AUX 0, FTAG the frame the map is used for
    * - PLOAM_DONE (5)
-     - a used map was built by the job that took the PLOAM request
+     - a used map carried the PLOAM grant of the request
      - INDEX is ALLOC, AUX 0, FTAG the frame the map is used for
 
 lr_qwn offers at most one event per port per cycle to the event queue and
@@ -173,10 +175,22 @@ job, so each allocation receives at most one PLOAM grant per map.
 Pass 1 reads ``qwn_p1_flags`` for each allocation, and LR_QF_PLOAM is set
 when a request taken by the running job names that allocation. The
 assignment engine gives such an allocation one grant of ``LR_PLOAM_WORDS``
-words with the PLOAM flag, in the allocation's regular burst (Assignment).
-lr_qwn removes a taken request when its map is used whether or not the grant
-was planned, so you must push PLOAM requests only for allocations that are
-valid in the active configuration.
+words with the PLOAM flag, in the allocation's regular burst, when the grant
+fits beside the pending assured grants (Assignment, section "Pass 2"). It
+gives none to an invalid allocation or to one whose ONU is disabled for the
+job.
+
+lr_qwn watches the grant records of the job (``asg_gr_valid`` and
+``asg_gr_data``) and marks a TAKEN request of the job's port as planned when
+a record carries LR_GR_PLOAM and names the request's allocation. At a used
+cut-off a planned request is removed with PLOAM_DONE, and a request that is
+not planned returns to READY and is offered to the next job. At a discarded
+cut-off every TAKEN request returns to READY and loses its mark. A request
+for an allocation that is invalid, or whose ONU stays disabled, is therefore
+offered to every job and holds its place in the queue, so you must push PLOAM
+requests only for allocations that are valid and enabled. The mark follows
+the map as planned. A descriptor that emission drops because its ONU was
+disabled after the job started still counts as carried.
 
 Window check
 ------------
@@ -243,10 +257,14 @@ The job keeps ``A`` for the whole plan. The planner places each window of
 ``A`` with one descriptor that fills it, the window's allocation with the
 PLOAM flag (Planning, section "Quiet windows"). Because ``space`` holds, the
 windows and their reserve words fit in the frame space that CAPACITY leaves
-free, so the word budget of the engine does not need to leave them out. The
-engine receives the window words, the sum of ``w.len`` over ``A``, and the
-window count, the size of ``A``, for the descriptors and bursts of the windows
-and their reserves (Assignment, section "Frame budget and limits").
+free, so the word budget of the engine does not leave them out. The engine
+receives the window count, the size of ``A``, and takes two descriptors and
+two bursts off its limits for each window, one for the window descriptor and
+one for the split of a regular burst at the window (Assignment, section
+"Frame budget and limits"). The admission check keeps these descriptors and
+bursts free for ``LR_QW_MAX`` windows in every admitted table. The window
+words, the sum of ``w.len`` over ``A``, are also output and are not used by
+the engine.
 
 The check ends at most 143 cycles after ``job_start``, far less than pass 1
 (Implementation gives the exact cycle). When ``co[p]`` of the job's port is
@@ -298,6 +316,11 @@ Unit interfaces
      - 1, 2, 10
      - in
      - pass 1 reads of lr_asg
+   * - ``asg_gr_valid``, ``asg_gr_data``
+     - 1, 57
+     - in
+     - grant records of lr_asg (``LR_GR_*`` fields), which mark the planned
+       PLOAM requests
    * - ``map_co_valid``, ``map_co_used``
      - ``NPORT`` each
      - in
@@ -354,6 +377,8 @@ eighth and one for the result), 3 cycles when the request fails the space or
 overlap test, and one cycle when it holds no READY request or its request is
 deferred. The results apply at the end of the last cycle. The PLOAM lookup of pass 1 compares the read
 index against the four PLOAM entries of the port in a two-stage pipeline.
+A planned mark is one flop per PLOAM queue slot. The queue does not
+close up between the take and the cut-off, so the mark stays with its slot.
 Rejections and removals are copied into three small event buffers per port
 (rejected windows, done windows, done PLOAM requests), which drain one event
 per cycle.
