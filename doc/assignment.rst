@@ -616,8 +616,9 @@ Value                           Bits   Note
 ==============================  =====  ==================================
 ``CL``                          28     signed
 ``GL``, ``BL``, ``AD``          16     signed
+``HB``                          16
 ``AL``                          26
-``RS``                          17
+``RS``, ``HO``                  17
 ``DM``, ``DL``, ``AW``, ``L``   16
 ``XR``                          16
 ``ACC``, ``ACC0 + EXG``         19
