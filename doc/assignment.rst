@@ -278,7 +278,8 @@ the entries not yet granted leave:
    FITS(w) = FREE >= w and GL - AD >= ndx and BL - HB >= nbx
 
    PD  = (not TM) and (not OFF) and PI != 0 and (st.AGE + 1 >= PI)
-   PLW = LR_PLOAM_WORDS if PF and FITS(LR_PLOAM_WORDS) else 0
+   PLW = LR_PLOAM_WORDS if PF and XR >= LR_PLOAM_WORDS and FITS(LR_PLOAM_WORDS)
+         else 0
    PW  = 1 if PD and PLW == 0 and REG == 0 and ANC == 0 and AW == 0
               and (XR >= 1 or PA == 1) else 0
    if AW > 0 or PLW > 0:
@@ -289,11 +290,11 @@ the entries not yet granted leave:
      g = guard(1)
    else:
      g = 0
-   PG  = g if PW else 0
-   PX  = PG if XR >= 1 else 0
+   PP  = g if PW else 0
+   PG  = (PP if XR >= 1 else 0) + PLW
    DL2 = max(DL - (g - PLW), 0)
-   XR2 = XR - PX
-   EXG = PX
+   XR2 = XR - PG
+   EXG = PG
    L   = min(DL2, XR2) if CLASS is 2 or 3 and WT != 0 else 0
 
 ``nb`` is the guard's burst term for the allocation (1 when ``OPEN[ONU]`` is
@@ -305,21 +306,23 @@ take beyond every pending assured want, the overheads of their ONUs included.
 
 A PLOAM grant is ``LR_PLOAM_WORDS`` (12) words with the PLOAM flag, made in
 the allocation's regular grant and so in its ONU's burst. It is made whole or
-not at all, and only in pass 2. Its words count neither as demand nor against
-the maximum rate, so they leave ``DL2``, ``XR2`` and ``EXG`` alone, and a
-sharing allocation does not pay for them from its deficit. An allocation
-whose PLOAM grant does not fit gets none in this map, and lr_qwn offers its
-request again to the next job (Quiet windows, section "PLOAM requests"). A
-PLOAM grant carries the report request like any grant of a reporting
-allocation, so it replaces the poll grant.
+not at all, and only in pass 2. Its words are not demand, so they leave
+``DL2`` alone, but they count as excess words against the maximum rate, so
+the allocation needs 12 words of excess room ``XR``. An allocation whose
+PLOAM grant does not fit gets none in this map, and lr_qwn offers its
+request again to the next job (Quiet windows, section "PLOAM requests"). You
+therefore send PLOAM requests to an allocation whose maximum rate exceeds its
+fixed plus assured rate by at least 12 words per frame. A PLOAM grant carries
+the report request like any grant of a reporting allocation, so it replaces
+the poll grant.
 
-A poll grant is one word. It counts as an excess word when the excess room
-``XR`` has one, and otherwise against the assured rate, which an allocation
-with ``AW`` = 0 has not used in this frame. An allocation whose maximum rate
-equals its fixed plus assured rate is therefore polled from its assured
-rate. A sharing allocation pays for its poll word from its deficit, so polls
-add nothing to its share. ``L`` is the limit of a sharing allocation for the
-frame.
+A poll grant ``PP`` is one word. It counts as an excess word when the excess
+room ``XR`` has one, and otherwise against the assured rate, which an
+allocation with ``AW`` = 0 has not used in this frame. An allocation whose
+maximum rate equals its fixed plus assured rate is therefore polled from its
+assured rate. ``PG`` is the excess words of the poll and PLOAM grants. A
+sharing allocation pays for them from its deficit, so they add nothing to its
+share. ``L`` is the limit of a sharing allocation for the frame.
 
 Pass 2 then predicts the sharing of both classes and balances the phase
 groups. With the quantum ``Q`` of the allocation's class from the port state
@@ -440,7 +443,7 @@ with ``WT`` not zero:
    OWED2 = EL and cut
    EXG = EXG + g
 
-``PG`` is the entry's poll grant of pass 2. ``floor`` rounds towards minus
+``PG`` is the entry's poll and PLOAM words of pass 2 that count as excess. ``floor`` rounds towards minus
 infinity, also for negative values, so the
 carry ``C`` always lies from -128 to 127. The deficit grows by ``CRD`` in each
 frame in which the allocation is credited and saturates at 2^24 - 1 (65,535
