@@ -59,6 +59,9 @@ module lr_asg_tb;
   logic [LR_CFG_W-1:0] p1_cfg_d[1:3];
   logic [LR_OCC_W-1:0] p1_rpt_d[1:3];
   logic [LR_OCC_W-1:0] p1_tme_d[1:3];
+  logic ploam_mem[0:NPORT*NALLOC-1];
+  logic p1_ploam_d[1:3];
+  logic [1:0] win_count = 2'd0;
   integer p1_reads = 0;
 
   always @(posedge clk) begin
@@ -66,12 +69,16 @@ module lr_asg_tb;
       p1_cfg_d[1] <= cfg_mem[(asg_p1_port*2+asg_p1_bank)*NALLOC+asg_p1_index];
       p1_rpt_d[1] <= rpt_mem[asg_p1_port*NALLOC+asg_p1_index];
       p1_tme_d[1] <= tme_mem[asg_p1_port*NALLOC+asg_p1_index];
+      p1_ploam_d[1] <= ploam_mem[asg_p1_port*NALLOC+asg_p1_index];
       p1_reads <= p1_reads + 1;
     end else begin
       p1_cfg_d[1] <= 'x;
       p1_rpt_d[1] <= 'x;
       p1_tme_d[1] <= 'x;
+      p1_ploam_d[1] <= 1'bx;
     end
+    p1_ploam_d[2] <= p1_ploam_d[1];
+    p1_ploam_d[3] <= p1_ploam_d[2];
     p1_cfg_d[2] <= p1_cfg_d[1];
     p1_rpt_d[2] <= p1_rpt_d[1];
     p1_tme_d[2] <= p1_tme_d[1];
@@ -140,6 +147,8 @@ module lr_asg_tb;
       .csr_p1_cfg(p1_cfg_d[3]),
       .rpt_p1_demand(p1_rpt_d[3]),
       .tme_p1_demand(p1_tme_d[3]),
+      .qwn_p1_flags(p1_ploam_d[3]),
+      .qwn_job_win_count(win_count),
       .csr_pcfg(csr_pcfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
@@ -230,6 +239,7 @@ module lr_asg_tb;
       for (i = 0; i < NPORT * NALLOC; i = i + 1) begin
         rpt_mem[i] = 0;
         tme_mem[i] = 0;
+        ploam_mem[i] = 1'b0;
       end
       csr_pcfg = '0;
     end
@@ -1373,6 +1383,141 @@ module lr_asg_tb;
   endtask
 
   // The directed cases that the hand results cover, one after the other.
+  // ---------------------------------------------------------------------
+  // PLOAM grants, held assured overheads, assured-rate polls and windows
+  // ---------------------------------------------------------------------
+
+  // mark the last expected record as carrying the PLOAM grant
+  task automatic hand_ploam;
+    hand_rec[hand_n-1][LR_GR_PLOAM] = 1'b1;
+  endtask
+
+  // run a used map job and check it against the hand list only
+  task automatic hand_job(input integer frame, input string what);
+    begin
+      run_job(0, LR_JOB_MAP, 0, frame, frame, 0, 0, 0);
+      check_hand(what);
+      cutoff(0, 1, 1);
+    end
+  endtask
+
+  // An idle poll-due allocation visited before an assured-only ONU on a
+  // 40-word port: the poll must leave the overhead of the later burst.
+  task automatic held_table(input integer capacity);
+    begin
+      set_port(0, 0, capacity, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_ASSURED, 2, 0, 0, 0, 5, 30);
+      set_field(0, 0, 0, LR_CFG_POLL_LSB, 8, 1);
+      set_entry(0, 0, 1, LR_CLASS_ASSURED, 1, 0, 0, 0, 20, 20);
+      rpt_mem[1] = 20;
+    end
+  endtask
+
+  task automatic test_ploam;
+    integer i;
+    begin
+      $display("ploam: grants with and without assured words, traffic-monitored, invalid entry");
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_ASSURED, 1, 0, 0, 0, 50, 200);
+      set_entry(0, 0, 1, LR_CLASS_BESTEFFORT, 2, 0, 0, 0, 0, 100);
+      set_entry(0, 0, 2, LR_CLASS_BESTEFFORT, 3, 0, 0, 0, 0, 100);
+      set_field(0, 0, 2, LR_CFG_TM, 1, 1);
+      rpt_mem[0] = 30;
+      for (i = 0; i < 4; i = i + 1) ploam_mem[i] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 0, 42, 0);
+      hand_ploam;
+      hand_add(0, 0, 1, 12, 0);
+      hand_ploam;
+      hand_add(0, 0, 2, 12, 0);
+      hand_ploam;
+      hand_job(1, "ploam job 1");
+      tb_check(dut_acc(0, 0) == 12 && dut_acc(0, 1) == 12, "ploam: PLOAM words not counted as excess");
+
+      // the flags are gone in the next job
+      for (i = 0; i < 4; i = i + 1) ploam_mem[i] = 1'b0;
+      hand_clear;
+      hand_add(0, 0, 0, 30, 0);
+      hand_job(2, "ploam job 2");
+
+      $display("ploam: a poll keeps the overhead of a later assured-only ONU");
+      restart;
+      held_table(40);
+      hand_clear;
+      hand_add(0, 0, 1, 20, 0);
+      hand_job(1, "held overhead, no poll");
+
+      $display("ploam: a PLOAM grant that just fits, and one that does not");
+      restart;
+      held_table(52);
+      ploam_mem[0] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 0, 12, 0);
+      hand_ploam;
+      hand_add(0, 0, 1, 20, 0);
+      hand_job(1, "PLOAM grant that fits");
+      restart;
+      held_table(51);
+      ploam_mem[0] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 0, 1, 0);
+      hand_add(0, 0, 1, 20, 0);
+      hand_job(1, "PLOAM grant too large, poll instead");
+      tb_check(dut_acc(0, 0) == 1, "ploam: the poll word with excess room counts as excess");
+
+      $display("ploam: no PLOAM grant without 12 words of excess room");
+      restart;
+      held_table(1000);
+      set_entry(0, 0, 0, LR_CLASS_ASSURED, 2, 0, 0, 0, 5, 16);
+      set_field(0, 0, 0, LR_CFG_POLL_LSB, 8, 1);
+      ploam_mem[0] = 1'b1;
+      hand_clear;
+      hand_add(0, 0, 0, 1, 0);
+      hand_add(0, 0, 1, 20, 0);
+      hand_job(1, "PLOAM grant beyond the maximum rate, poll instead");
+
+      $display("ploam: an allocation with maximum = fixed + assured is polled from its assured rate");
+      restart;
+      set_port(0, 0, 1000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      set_entry(0, 0, 0, LR_CLASS_ASSURED, 1, 0, 0, 0, 10, 10);
+      set_field(0, 0, 0, LR_CFG_POLL_LSB, 8, 2);
+      hand_clear;
+      hand_job(1, "assured poll frame 1");
+      hand_add(0, 0, 0, 1, 0);
+      hand_job(2, "assured poll frame 2");
+      tb_check(dut_acc(0, 0) == 0, "ploam: the assured-rate poll counted as excess");
+      tb_check(dut_age(0, 0) == 0, "ploam: the assured-rate poll left the age");
+
+      $display("ploam: two windows take four descriptors and four bursts");
+      restart;
+      win_count = 2'd2;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 520; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i / 4, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      hand_clear;
+      for (i = 0; i < 508; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_job(1, "descriptor limit with two windows");
+      restart;
+      win_count = 2'd1;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 256; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      hand_clear;
+      for (i = 0; i < 254; i = i + 1) hand_add(0, 0, i, 1, 0);
+      hand_job(1, "burst limit with one window");
+      win_count = 2'd0;
+    end
+  endtask
+
   task automatic test_directed;
     begin
       test_basic;
@@ -1550,6 +1695,7 @@ module lr_asg_tb;
       "directed": test_directed;
       "fallback": test_fallback;
       "disabled": test_disabled;
+      "ploam": test_ploam;
       "random": test_random(seed);
       "randoms": begin
         test_random(1);

@@ -29,6 +29,8 @@ module lr_asg #(
     csr_p1_cfg,
     rpt_p1_demand,
     tme_p1_demand,
+    qwn_p1_flags,
+    qwn_job_win_count,
     csr_pcfg,
     map_co_valid,
     map_co_used,
@@ -76,6 +78,10 @@ module lr_asg #(
   input wire [LR_OCC_W-1:0] rpt_p1_demand;
   input wire [LR_OCC_W-1:0] tme_p1_demand;
   input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+
+  // PLOAM flags and window count from lr_qwn
+  input wire [LR_QF_W-1:0] qwn_p1_flags;
+  input wire [1:0] qwn_job_win_count;
 
   // map use at cut-off
   input wire [NPORT-1:0] map_co_valid;
@@ -346,12 +352,14 @@ module lr_asg #(
       .pipe_sl_init(sl_init),
       .pipe_flush(abort_go),
       .pipe_onu_en(job_onu_en),
+      .pipe_win_count(qwn_job_win_count),
       .p1_valid(p1_valid_q[3]),
       .p1_index(p1_index3_q),
       .p1_cfg(csr_p1_cfg),
       .p1_rpt_demand(rpt_p1_demand),
       .p1_tme_demand(tme_p1_demand),
       .p1_state(state_rdata[job_port_q*LR_AST_W+:LR_AST_W]),
+      .p1_ploam(qwn_p1_flags[LR_QF_PLOAM]),
       .sc_valid(rd_valid_q),
       .sc_index(rd_index_q),
       .sc_rdata(pipe_pass == LR_PASS_3 ? y_rdata : x_rdata),

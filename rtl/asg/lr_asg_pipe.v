@@ -25,12 +25,14 @@ module lr_asg_pipe #(
     pipe_sl_init,
     pipe_flush,
     pipe_onu_en,
+    pipe_win_count,
     p1_valid,
     p1_index,
     p1_cfg,
     p1_rpt_demand,
     p1_tme_demand,
     p1_state,
+    p1_ploam,
     sc_valid,
     sc_index,
     sc_rdata,
@@ -89,12 +91,14 @@ module lr_asg_pipe #(
   input wire [LR_WORD_W-1:0] pipe_sl_init;
   input wire pipe_flush;
   input wire [NONU-1:0] pipe_onu_en;
+  input wire [1:0] pipe_win_count;
   input wire p1_valid;
   input wire [IW-1:0] p1_index;
   input wire [LR_CFG_W-1:0] p1_cfg;
   input wire [LR_OCC_W-1:0] p1_rpt_demand;
   input wire [LR_OCC_W-1:0] p1_tme_demand;
   input wire [LR_AST_W-1:0] p1_state;
+  input wire p1_ploam;
   input wire sc_valid;
   input wire [IW-1:0] sc_index;
   input wire [LR_SC_W-1:0] sc_rdata;
@@ -144,6 +148,10 @@ module lr_asg_pipe #(
   reg signed [       CNT_W-1:0] bl_q;
   reg        [        NONU-1:0] open_q;
   reg        [        NONU-1:0] rsv_q;
+  reg        [        NONU-1:0] hold_q;
+  reg        [LR_AS_RSUM_W-1:0] ho_q;
+  reg signed [       CNT_W-1:0] hb_q;
+  reg signed [       CNT_W-1:0] bd_q;
   reg        [LR_AS_WSUM_W-1:0] wsum_n_q;
   reg        [LR_AS_WSUM_W-1:0] wsum_b_q;
   reg        [LR_AS_LSUM_W-1:0] lsum_n_q;
@@ -172,6 +180,7 @@ module lr_asg_pipe #(
   reg        [    LR_OCC_W-1:0] q1_rpt_q;
   reg        [    LR_OCC_W-1:0] q1_tme_q;
   reg        [    LR_AST_W-1:0] q1_state_q;
+  reg                           q1_ploam_q;
 
   // capture the pass 1 reads
   always @(posedge clk or negedge rst_n) begin
@@ -189,6 +198,7 @@ module lr_asg_pipe #(
       q1_rpt_q   <= p1_rpt_demand;
       q1_tme_q   <= p1_tme_demand;
       q1_state_q <= p1_state;
+      q1_ploam_q <= p1_ploam;
     end
   end
 
@@ -287,6 +297,7 @@ module lr_asg_pipe #(
       q2_rec_q[LR_SC_ANC_LSB+:WD] <= q1_anc;
       q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
       q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
+      q2_rec_q[LR_SC_PLOAM] <= q1_cvalid && q1_ploam_q && !q1_off && (pipe_kind == LR_JOB_MAP);
       q2_dl_q <= q1_dl;
       q2_mf_q <= q1_mf;
       q2_assured_q <= q1_assured;
@@ -322,6 +333,7 @@ module lr_asg_pipe #(
       q3_rec_q[LR_SC_DL_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_dl_q : {WD{1'b0}};
       q3_rec_q[LR_SC_AW_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_aw : {WD{1'b0}};
       q3_rec_q[LR_SC_XR_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_xr : {WD{1'b0}};
+      q3_rec_q[LR_SC_PA] <= (q2_assured_q != {WD{1'b0}}) && (q2_mf_q != {WD{1'b0}});
     end
   end
 
@@ -370,7 +382,7 @@ module lr_asg_pipe #(
   wire [LR_WEIGHT_W-1:0] s1_wt = s1_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
   wire s1_poll = s1_rec_q[LR_SC_PD] && (s1_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) &&
       (s1_rec_q[LR_SC_ANC_LSB+:WD] == {WD{1'b0}}) && (s1_rec_q[LR_SC_AW_LSB+:WD] == {WD{1'b0}}) &&
-      (s1_rec_q[LR_SC_XR_LSB+:WD] != {WD{1'b0}});
+      ((s1_rec_q[LR_SC_XR_LSB+:WD] != {WD{1'b0}}) || s1_rec_q[LR_SC_PA]);
   reg [Q_W-1:0] s1_quantum;
   always @(*) begin
     if (pass2) begin
@@ -462,6 +474,7 @@ module lr_asg_pipe #(
   reg s5_share_q;
   reg s5_over_q;
   reg [WD-1:0] s5_want_q;
+  reg [WD-1:0] s5_want_pl_q;
   reg [OH_W-1:0] s5_oh_q;
   always @(posedge clk) begin
     s5_prod_q <= s4_prod_q;
@@ -471,6 +484,7 @@ module lr_asg_pipe #(
     s5_share_q <= sv_q[4] && s4_share && !pass2;
     s5_over_q <= s4_over;
     s5_want_q <= sv_q[4] ? s4_want : {WD{1'b0}};
+    s5_want_pl_q <= s4_rec_q[LR_SC_AW_LSB+:WD] + LR_PLOAM_WORDS[WD-1:0];
     s5_oh_q <= pipe_overhead[(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
   end
 
@@ -480,15 +494,25 @@ module lr_asg_pipe #(
   wire s5_need_burst = !open_q[s5_onu];
   wire [WD-1:0] s5_aw = s5_rec_q[LR_SC_AW_LSB+:WD];
   wire signed [CL_W-1:0] s5_oh_ext = $signed({{(CL_W - OH_W) {1'b0}}, s5_oh_q});
-  wire signed [CL_W-1:0] s5_poll_left = s5_need_burst ? pr_q - s5_oh_ext : pr_q;
-  wire s5_poll_ok = (s5_poll_left > 0) && (gd_q > 0);
-  wire s5_poll_only = pass2 && s5_poll_q && (s5_aw == {WD{1'b0}});
+
+  // fit a PLOAM or poll grant beside the pending assured grants
+  wire s5_burst_extra = s5_need_burst && !hold_q[s5_onu];
+  wire s5_desc_extra = s5_need_desc && (s5_aw == {WD{1'b0}});
+  wire signed [CL_W-1:0] s5_free = s5_burst_extra ? pr_q - s5_oh_ext : pr_q;
+  wire s5_fit_counts = (gd_q >= $signed({{(CNT_W - 1) {1'b0}}, s5_desc_extra})) &&
+      (bd_q >= $signed({{(CNT_W - 1) {1'b0}}, s5_burst_extra}));
+  wire s5_ploam_ok = pass2 && s5_rec_q[LR_SC_PLOAM] && s5_fit_counts &&
+      (s5_rec_q[LR_SC_XR_LSB+:WD] >= LR_PLOAM_WORDS[WD-1:0]) &&
+      (s5_free >= $signed({{(CL_W - WD) {1'b0}}, LR_PLOAM_WORDS[WD-1:0]}));
+  wire s5_poll_ok = (s5_free > 0) && s5_fit_counts;
+  wire s5_poll_only = pass2 && s5_poll_q && (s5_aw == {WD{1'b0}}) && !s5_ploam_ok;
   wire s5_trim = s5_share_q && (sl_q < s5_want_q);
   reg [WD-1:0] s5_want_eff;
   always @(*) begin
     s5_want_eff = s5_want_q;
     if (s5_trim) s5_want_eff = sl_q;
     if (s5_poll_only && !s5_poll_ok) s5_want_eff = {WD{1'b0}};
+    if (s5_ploam_ok) s5_want_eff = s5_want_pl_q;
   end
   wire s5_counts_ok = (gl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_desc}
@@ -507,15 +531,16 @@ module lr_asg_pipe #(
   wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_eff;
   wire s5_take = sv_q[5] && (s5_grant != {WD{1'b0}});
   wire s5_cut = sv_q[5] && (s5_grant < s5_want_eff);
-  wire [OH_W-1:0] s5_oh_taken = (s5_take && s5_need_burst) ? s5_oh_q : {OH_W{1'b0}};
+  wire [OH_W-1:0] s5_oh_taken = (s5_take && s5_burst_extra) ? s5_oh_q : {OH_W{1'b0}};
 
   // reserve a sharing overhead, or release it when the burst opens
   wire [WD-1:0] s5_dl = s5_rec_q[LR_SC_DL_LSB+:WD];
   wire [WD-1:0] s5_xr = s5_rec_q[LR_SC_XR_LSB+:WD];
-  wire [WD-1:0] s5_pg = s5_poll_only ? s5_grant : {WD{1'b0}};
+  wire [WD-1:0] s5_pg = s5_ploam_ok ? LR_PLOAM_WORDS[WD-1:0] : s5_poll_only ? s5_grant : {WD{1'b0}};
   wire s5_sharing = s5_rec_q[LR_SC_VALID] && s5_rec_q[LR_SC_CLASS_LSB+1] &&
       (s5_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
-  wire s5_limited = s5_sharing && (s5_dl > s5_grant) && (s5_xr > s5_pg);
+  wire [WD-1:0] s5_grant_core = s5_ploam_ok ? s5_aw : s5_grant;
+  wire s5_limited = s5_sharing && (s5_dl > s5_grant_core) && (s5_xr > s5_pg);
   wire s5_release = s5_take && s5_need_burst && rsv_q[s5_onu];
   wire s5_reserve = sv_q[5] && pass2 && s5_limited && !open_q[s5_onu] && !s5_take && !rsv_q[s5_onu];
 
@@ -525,6 +550,8 @@ module lr_asg_pipe #(
   reg s6_match_q;
   reg s6_over_q;
   reg [WD-1:0] s6_grant_q;
+  reg [WD-1:0] s6_core_q;
+  reg s6_ploam_q;
   reg s6_cut_q;
   always @(posedge clk) begin
     s6_rec_q <= s5_rec_q;
@@ -534,6 +561,8 @@ module lr_asg_pipe #(
     s6_match_q <= s5_match_q;
     s6_over_q <= s5_over_q;
     s6_grant_q <= s5_grant;
+    s6_core_q <= s5_grant_core;
+    s6_ploam_q <= s5_ploam_ok;
     s6_cut_q <= s5_cut;
   end
 
@@ -545,8 +574,9 @@ module lr_asg_pipe #(
   wire [LR_AS_W-1:0] s6_st = s6_rec_q[LR_SC_ST_LSB+:LR_AS_W];
   wire [WD-1:0] s6_dl = s6_rec_q[LR_SC_DL_LSB+:WD];
   wire [WD-1:0] s6_xr = s6_rec_q[LR_SC_XR_LSB+:WD];
-  wire [WD-1:0] s6_pg = s6_poll_q ? s6_grant_q : {WD{1'b0}};
-  wire [WD-1:0] s6_dl2 = (s6_dl > s6_grant_q) ? s6_dl - s6_grant_q : {WD{1'b0}};
+  wire [WD-1:0] s6_pg = s6_ploam_q ? LR_PLOAM_WORDS[WD-1:0] :
+      (s6_poll_q && (s6_xr != {WD{1'b0}})) ? s6_grant_q : {WD{1'b0}};
+  wire [WD-1:0] s6_dl2 = (s6_dl > s6_core_q) ? s6_dl - s6_core_q : {WD{1'b0}};
   wire [WD-1:0] s6_xr2 = s6_xr - s6_pg;
   wire s6_sharing = s6_valid && s6_share_class && (s6_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != 8'd0);
   wire [WD-1:0] s6_l2 = !s6_sharing ? {WD{1'b0}} : (s6_dl2 < s6_xr2) ? s6_dl2 : s6_xr2;
@@ -580,6 +610,7 @@ module lr_asg_pipe #(
     s7_claim_q <= s6_claim;
     if (pass2) begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_pg;
+      s7_rec_q[LR_SC_PLOAM] <= s6_ploam_q;
       s7_rec_q[LR_SC_L_LSB+:WD] <= s6_l2;
       s7_rec_q[LR_SC_EL] <= s6_el2;
       s7_rec_q[LR_SC_CAPD] <= s6_capd2;
@@ -695,12 +726,17 @@ module lr_asg_pipe #(
         record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
       end
       record_of[LR_GR_RREQ] = !rec[LR_SC_TM];
+      record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
     end
   endfunction
 
   // ---------------------------------------------------------------------
   // Counters, flags and sums
   // ---------------------------------------------------------------------
+
+  // take two descriptors and two bursts per window when pass 2 starts
+  wire p2_init = pipe_pass_init && (pipe_pass == LR_PASS_1);
+  wire signed [CNT_W-1:0] win_cost = $signed({{(CNT_W - 3) {1'b0}}, pipe_win_count, 1'b0});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -713,6 +749,9 @@ module lr_asg_pipe #(
       gl_q   <= pipe_gl_init;
       bl_q   <= pipe_bl_init;
       open_q <= {NONU{1'b0}};
+    end else if (p2_init) begin
+      gl_q <= gl_q - win_cost;
+      bl_q <= bl_q - win_cost;
     end else if (q1_charge) begin
       cl_q <= cl_q - $signed(q1_cl_cost);
       gl_q <= gl_q - $signed(q1_gl_cost);
@@ -725,6 +764,34 @@ module lr_asg_pipe #(
       gl_q <= gl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_desc});
       bl_q <= bl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_burst});
       open_q[s5_onu] <= 1'b1;
+    end
+  end
+
+  // hold the overhead and burst of ONUs with an assured want and no burst
+  wire [OW-1:0] q2_onu = q2_rec_q[LR_SC_ONU_LSB+OW-1:LR_SC_ONU_LSB];
+  wire [OH_W-1:0] q2_oh = pipe_overhead[(q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
+  wire q2_hold_set = q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}}) &&
+      !open_q[q2_onu] && !hold_q[q2_onu];
+  wire q1_hold_drop = q1_charge && q1_open_new &&
+      (hold_q[q1_onu[OW-1:0]] || (q2_hold_set && (q2_onu == q1_onu[OW-1:0])));
+  wire [LR_AS_RSUM_W-1:0] q2_ho_add = q2_hold_set ? {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q2_oh} :
+      {LR_AS_RSUM_W{1'b0}};
+  wire [LR_AS_RSUM_W-1:0] q1_ho_sub = q1_hold_drop ? {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q1_oh} :
+      {LR_AS_RSUM_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= {NONU{1'b0}};
+      ho_q   <= {LR_AS_RSUM_W{1'b0}};
+      hb_q   <= {CNT_W{1'b0}};
+    end else if (pipe_job_init) begin
+      hold_q <= {NONU{1'b0}};
+      ho_q   <= {LR_AS_RSUM_W{1'b0}};
+      hb_q   <= {CNT_W{1'b0}};
+    end else begin
+      if (q2_hold_set) hold_q[q2_onu] <= 1'b1;
+      ho_q <= ho_q + q2_ho_add - q1_ho_sub;
+      hb_q <= hb_q + $signed({{(CNT_W - 1) {1'b0}}, q2_hold_set}) -
+          $signed({{(CNT_W - 1) {1'b0}}, q1_hold_drop});
     end
   end
 
@@ -753,11 +820,22 @@ module lr_asg_pipe #(
   wire s5_desc_owed = (s5_aw != {WD{1'b0}}) && s5_need_desc;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bd_q <= {CNT_W{1'b0}};
+    end else if (p2_init) begin
+      bd_q <= bl_q - win_cost - hb_q;
+    end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
+      bd_q <= bd_q - $signed({{(CNT_W - 1) {1'b0}}, s5_take && s5_burst_extra});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pr_q <= {CL_W{1'b0}};
       gd_q <= {CNT_W{1'b0}};
     end else if (pipe_pass_init && (pipe_pass == LR_PASS_1)) begin
-      pr_q <= cl_q - $signed({{(CL_W - AS_W) {1'b0}}, al_q});
-      gd_q <= gl_q - ad_q;
+      pr_q <= cl_q - $signed({{(CL_W - AS_W) {1'b0}}, al_q}) -
+          $signed({{(CL_W - LR_AS_RSUM_W) {1'b0}}, ho_q});
+      gd_q <= gl_q - win_cost - ad_q;
     end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
       pr_q <= pr_q - s5_taken + s5_aw_ext;
       gd_q <= gd_q - $signed(

@@ -35,6 +35,7 @@ localparam integer LR_SC_DL_LSB = 135;
 localparam integer LR_SC_AW_LSB = 151;
 localparam integer LR_SC_XR_LSB = 167;
 localparam integer LR_SC_PD = 183;
+localparam integer LR_SC_PA = 184;
 
 // scratch record, pass 2 to passes 3 and 4 view
 localparam integer LR_SC_L_LSB = 135;
@@ -44,7 +45,10 @@ localparam integer LR_SC_NOWED = 153;
 localparam integer LR_SC_NDEF_LSB = 154;
 localparam integer LR_SC_CREDIT = 179;
 localparam integer LR_SC_PO_LSB = 180;
-localparam integer LR_SC_W = 186;
+
+// scratch record, PLOAM flag in pass 1, PLOAM grant from pass 2 on
+localparam integer LR_SC_PLOAM = 186;
+localparam integer LR_SC_W = 187;
 
 // port state, one copy
 localparam integer LR_PS_R2_LSB = 0;
