@@ -38,6 +38,8 @@ module lr_qwn_tb;
   logic [LR_ALLOC_W-1:0] asg_p1_index = '0;
   logic [NPORT-1:0] map_co_valid = '0;
   logic [NPORT-1:0] map_co_used = '0;
+  logic asg_gr_valid = 1'b0;
+  logic [LR_GR_W-1:0] asg_gr_data = '0;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
 
   // outputs
@@ -76,6 +78,8 @@ module lr_qwn_tb;
       .asg_p1_rd(asg_p1_rd),
       .asg_p1_port(asg_p1_port),
       .asg_p1_index(asg_p1_index),
+      .asg_gr_valid(asg_gr_valid),
+      .asg_gr_data(asg_gr_data),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .csr_pcfg(csr_pcfg),
@@ -190,6 +194,8 @@ module lr_qwn_tb;
   integer m_pl_alloc[NPORT*DEPTH];
   integer m_pl_state[NPORT*DEPTH];
   integer m_pl_vis[NPORT*DEPTH];
+  integer m_pl_plan[NPORT*DEPTH];
+  integer plan_skip = 0;
   integer m_ftag[NPORT];
   integer m_job_map;
   integer m_job_port;
@@ -244,11 +250,13 @@ module lr_qwn_tb;
 
   task automatic m_reset;
     integer k;
+    integer j;
     for (k = 0; k < NPORT; k = k + 1) begin
       m_qws[k] = 0;
       m_qwl[k] = 0;
       m_qw_n[k] = 0;
       m_pl_n[k] = 0;
+      for (j = 0; j < DEPTH; j = j + 1) m_pl_plan[k*DEPTH+j] = 0;
       m_ftag[k] = 0;
       m_win_n[k] = 0;
       exp_head[k] = 0;
@@ -299,6 +307,7 @@ module lr_qwn_tb;
       m_pl_alloc[port*DEPTH+k] = m_pl_alloc[port*DEPTH+k+1];
       m_pl_state[port*DEPTH+k] = m_pl_state[port*DEPTH+k+1];
       m_pl_vis[port*DEPTH+k]   = m_pl_vis[port*DEPTH+k+1];
+      m_pl_plan[port*DEPTH+k]  = m_pl_plan[port*DEPTH+k+1];
     end
     m_pl_n[port] = m_pl_n[port] - 1;
   endtask
@@ -579,14 +588,18 @@ module lr_qwn_tb;
         end
       end
       for (k = 0; k < m_pl_n[port]; k = k + 1) begin
-        if (m_pl_state[port*DEPTH+k] == S_TAKEN)
+        if (m_pl_state[port*DEPTH+k] == S_TAKEN && m_pl_plan[port*DEPTH+k] != 0)
           expect_event(port, LR_EV_PLOAM_DONE, m_pl_alloc[port*DEPTH+k]);
       end
       for (k = m_qw_n[port] - 1; k >= 0; k = k - 1)
       if (m_qw_state[port*DEPTH+k] == S_TAKEN) m_qw_remove(port, k);
       for (k = m_pl_n[port] - 1; k >= 0; k = k - 1)
-      if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_remove(port, k);
+      if (m_pl_state[port*DEPTH+k] == S_TAKEN && m_pl_plan[port*DEPTH+k] != 0) m_pl_remove(port, k);
+      for (k = 0; k < m_pl_n[port]; k = k + 1)
+      if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_state[port*DEPTH+k] = S_READY;
+      for (k = 0; k < DEPTH; k = k + 1) m_pl_plan[port*DEPTH+k] = 0;
     end else begin
+      for (k = 0; k < DEPTH; k = k + 1) m_pl_plan[port*DEPTH+k] = 0;
       for (k = 0; k < m_qw_n[port]; k = k + 1) begin
         if (m_qw_state[port*DEPTH+k] == S_TAKEN) begin
           m_qw_state[port*DEPTH+k] = S_READY;
@@ -829,6 +842,26 @@ module lr_qwn_tb;
       tick();
     end
     ticks(4);
+    plan_records(port);
+  endtask
+
+  // send the grant records of the job, most of them with the PLOAM grant
+  task automatic plan_records(input integer port);
+    integer k;
+    for (k = 0; k < m_pl_n[port]; k = k + 1) begin
+      if (m_job_map != 0 && m_job_port == port && m_pl_state[port*DEPTH+k] == S_TAKEN) begin
+        asg_gr_valid = 1'b1;
+        asg_gr_data = '0;
+        asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = m_pl_alloc[port*DEPTH+k][LR_ALLOC_W-1:0];
+        if (plan_skip == 0 || $urandom_range(0, 3) != 0) begin
+          asg_gr_data[LR_GR_PLOAM] = 1'b1;
+          m_pl_plan[port*DEPTH+k] = 1;
+        end
+        tick();
+      end
+    end
+    asg_gr_valid = 1'b0;
+    asg_gr_data  = '0;
   endtask
 
   task automatic cutoff(input integer port, input logic used);
@@ -849,6 +882,7 @@ module lr_qwn_tb;
     co = '0;
     job_start = 1'b0;
     asg_p1_rd = 1'b0;
+    asg_gr_valid = 1'b0;
     map_co_valid = '0;
     for (k = 0; k < cycles; k = k + 1) begin
       tick();
@@ -1215,9 +1249,11 @@ module lr_qwn_tb;
     if (test_name == "directed") begin
       test_directed();
     end else if (test_name == "random") begin
+      plan_skip = 1;
       test_random(frames);
     end else if (test_name == "reset") begin
       reset_pct = 8;
+      plan_skip = 1;
       test_random(frames);
     end else begin
       tb_error($sformatf("unknown test %s", test_name));

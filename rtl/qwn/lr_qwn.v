@@ -24,6 +24,8 @@ module lr_qwn #(
     asg_p1_rd,
     asg_p1_port,
     asg_p1_index,
+    asg_gr_valid,
+    asg_gr_data,
     map_co_valid,
     map_co_used,
     csr_pcfg,
@@ -66,6 +68,10 @@ module lr_qwn #(
   input wire asg_p1_rd;
   input wire [LR_PORT_W-1:0] asg_p1_port;
   input wire [LR_ALLOC_W-1:0] asg_p1_index;
+
+  // grant records of the engine
+  input wire asg_gr_valid;
+  input wire [LR_GR_W-1:0] asg_gr_data;
 
   // cut-off decisions and configuration
   input wire [NPORT-1:0] map_co_valid;
@@ -351,6 +357,8 @@ module lr_qwn #(
       wire [DEPTH-1:0] qw_taken_mask;
       wire [DEPTH-1:0] pl_taken_mask;
       wire [DEPTH-1:0] pl_ready_mask;
+      wire [DEPTH-1:0] pl_plan_hit;
+      reg [DEPTH-1:0] pl_plan_q;
       reg [DEPTH-1:0] pl_take;
       wire port_map_start = map_start && (job_port == port);
       wire port_check_done = check_done && (job_port_q == port);
@@ -386,6 +394,21 @@ module lr_qwn #(
             (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
         assign pl_ready_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
             (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_READY);
+        assign pl_plan_hit[bit_index] = pl_taken_mask[bit_index] && asg_gr_valid &&
+            asg_gr_data[LR_GR_PLOAM] && job_map_q && (job_port_q == port) &&
+            (asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] ==
+             pl_data[(port*DEPTH+bit_index)*LR_ALLOC_W+:LR_ALLOC_W]);
+      end
+
+      // mark the taken PLOAM requests whose grant the job planned
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pl_plan_q <= {DEPTH{1'b0}};
+        end else if (map_co_valid[port]) begin
+          pl_plan_q <= {DEPTH{1'b0}};
+        end else begin
+          pl_plan_q <= pl_plan_q | pl_plan_hit;
+        end
       end
 
       // take the oldest PLOAM request of each allocation
@@ -430,8 +453,8 @@ module lr_qwn #(
           .push_data(push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W]),
           .mark(fs[port]),
           .take_mask(port_map_start ? pl_take : {DEPTH{1'b0}}),
-          .release_taken(co_unused),
-          .remove_mask(co_used ? pl_taken_mask : {DEPTH{1'b0}}),
+          .release_taken(map_co_valid[port]),
+          .remove_mask(co_used ? (pl_taken_mask & pl_plan_q) : {DEPTH{1'b0}}),
           .q_valid(pl_valid[port*DEPTH+:DEPTH]),
           .q_state(pl_state[port*2*DEPTH+:2*DEPTH]),
           .q_data(pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W]),
@@ -498,7 +521,7 @@ module lr_qwn #(
           if (co_used) begin
             qwd_mask_q  <= qw_taken_mask;
             qwd_alloc_q <= qw_allocs;
-            pld_mask_q  <= pl_taken_mask;
+            pld_mask_q  <= pl_taken_mask & pl_plan_q;
             pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
           end
         end
