@@ -258,8 +258,8 @@ module lr_top #(
   assign mon_used_valid = rpt_used_valid & tme_used_ready;
   assign rpt_burst_ready = mon_burst_ready;
 
-  // lr_asg does not take the PLOAM flags and window counts yet
-  wire qwn_unused = |{qwn_p1_flags, qwn_job_win_words, qwn_job_win_count};
+  // The engine needs the window count only, because the window words lie outside CAPACITY.
+  wire qwn_unused = |{qwn_job_win_words};
 
   // gather the event sources of each port
   generate
@@ -455,6 +455,8 @@ module lr_top #(
       .asg_p1_rd(asg_p1_rd),
       .asg_p1_port(asg_p1_port),
       .asg_p1_index(asg_p1_index),
+      .asg_gr_valid(asg_gr_valid),
+      .asg_gr_data(asg_gr_data),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .csr_pcfg(csr_pcfg),
@@ -580,6 +582,8 @@ module lr_top #(
       .csr_p1_cfg(csr_p1_cfg),
       .rpt_p1_demand(rpt_p1_demand),
       .tme_p1_demand(tme_p1_demand),
+      .qwn_p1_flags(qwn_p1_flags),
+      .qwn_job_win_count(qwn_job_win_count),
       .csr_pcfg(csr_pcfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
