@@ -84,9 +84,9 @@ module lr_map_reader #(
   assign ram_req = rd_busy_q && !rd_stop && rd_more && rd_room;
   assign ram_addr = rd_next_q[ADDR_W-1:0];
 
-  // filter the returning entry
+  // filter the returning entry, keeping quiet windows, which name no ONU
   assign rd_onu = ram_rdata[LR_ME_ONU_LSB+:LR_ONU_W];
-  assign rd_keep = rd_filter_q[rd_onu];
+  assign rd_keep = rd_filter_q[rd_onu] || ram_rdata[LR_ME_WINDOW];
   assign rd_push = rd_s1_valid_q && rd_keep;
 
   // Hold the head until the next kept entry or the region end is known, so
