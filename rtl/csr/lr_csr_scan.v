@@ -228,6 +228,7 @@ module lr_csr_scan #(
   wire counted = regular || (entry_valid && (entry_assured != {LR_WORD_W{1'b0}}));
   wire new_onu = entry_valid && onu_in_range && !onu_seen;
   wire extra_descriptor = counted && onu_counted;
+  wire new_burst = counted && onu_in_range && !onu_counted;
   wire anchored = entry_valid && spread;
   wire [LR_WORD_W-1:0] anchor_base = entry_fixed >> entry_spread;
   wire [2:0] anchor_rem = entry_fixed[2:0] & (spread_count[2:0] - 3'd1);
@@ -250,7 +251,7 @@ module lr_csr_scan #(
     s3_rule_q <= entry_rule;
     s3_words_q <= entry_valid ? ({1'b0, entry_fixed} + {1'b0, entry_assured}) : 17'd0;
     s3_grants_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu} + {3'd0, extra_descriptor};
-    s3_bursts_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu};
+    s3_bursts_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_burst};
     s3_overhead_q <= (anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0) +
         (new_onu ? {4'd0, entry_overhead} : 12'd0);
     s3_anchor_q <= {1'b0, anchor_base} + {9'd0, entry_overhead};
@@ -370,8 +371,10 @@ module lr_csr_scan #(
     total_f2_q <= {2'd0, words_q} + {2'd0, overhead_sum_q} + {{(TOTAL_W - 12) {1'b0}}, reserve_f1_q};
     eighth_fail_f2_q <= eighth_fail;
     eighth_index_f2_q <= eighth_index;
-    grants_fail_f2_q <= (grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q}) > LR_CSR_MAX_GRANTS;
-    bursts_fail_f2_q <= (bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q}) > LR_CSR_MAX_BURSTS;
+    grants_fail_f2_q <= (grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q} +
+                         {{(GCNT_W - 4) {1'b0}}, LR_CSR_WIN_RESERVE}) > LR_CSR_MAX_GRANTS;
+    bursts_fail_f2_q <= (bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q} +
+                         {{(GCNT_W - 4) {1'b0}}, LR_CSR_WIN_RESERVE}) > LR_CSR_MAX_BURSTS;
   end
 
   // report the first failure
