@@ -366,11 +366,10 @@ module lr_csr_tb;
         first = i;
         frule = rule;
       end
-      // one burst, its overhead and a descriptor for every served ONU
+      // an overhead and a descriptor for every served ONU
       if (onu < NONU && !seen[onu]) begin
         seen[onu]  = 1;
         sprof[onu] = prof;
-        bursts += 1;
         ovh += hov[prof];
       end
       if (onu < NONU && ((count == 0 && fixed != 0) || assured != 0)) counted[onu]++;
@@ -386,6 +385,8 @@ module lr_csr_tb;
     end
     for (int o = 0; o < NONU; o++) begin
       if (seen[o]) grants += (counted[o] > 1) ? counted[o] : 1;
+      // a regular burst only for ONUs with fixed or assured words
+      if (seen[o] && counted[o] > 0) bursts += 1;
     end
     clusters = 0;
     for (int e = 0; e < 8; e++) if (len[e] > 0) clusters++;
@@ -408,8 +409,8 @@ module lr_csr_tb;
         end
       end
       if (e_rule[p] == 0) begin
-        if (grants + clusters > 512) e_rule[p] = 8;
-        else if (bursts + clusters > 256) e_rule[p] = 9;
+        if (grants + clusters + 4 > 512) e_rule[p] = 8;
+        else if (bursts + clusters + 4 > 256) e_rule[p] = 9;
         else e_ok[p] = 1;
       end
     end
@@ -1406,8 +1407,11 @@ module lr_csr_tb;
     fill_spread(p, 40, 3);
     commit_and_check(p, 9);
     if (NALLOC < 512) begin
-      // 61 spread-8 allocations, 16 served ONUs and 8 clusters are exactly 512 descriptors
-      fill_spread(p, 61, 3);
+      // 60 spread-8 and one spread-4 allocation, 16 served ONUs, 8 clusters and the window
+      // reserve are exactly 512 descriptors
+      fill_spread(p, 60, 3);
+      commit_and_check(p, 9);
+      set_entry(p, 60, ctrl_word(0, 12, 2, 2), {16'd0, 16'd4}, 32'd4);
       commit_and_check(p, 9);
       // the first assured allocation of an ONU uses the ONU's own descriptor, a second one adds one
       set_entry(p, 61, ctrl_word(1, 15, 2, 0), {16'd1, 16'd0}, 32'd1);
@@ -1416,14 +1420,15 @@ module lr_csr_tb;
       commit_and_check(p, 8);
     end else begin
       clear_shadow(p, NALLOC);
-      fill_regular(p, 512, 200);
+      // 508 descriptors and the window reserve of four fill the map
+      fill_regular(p, 508, 200);
       commit_and_check(p, 0);
-      fill_regular(p, 513, 200);
+      fill_regular(p, 509, 200);
       commit_and_check(p, 8);
-      fill_regular(p, 510, 200);
+      fill_regular(p, 506, 200);
       set_entry(p, 1000, ctrl_word(0, 201, 2, 1), {16'd0, 16'd2}, 32'd2);
       commit_and_check(p, 8);
-      fill_regular(p, 511, 200);
+      fill_regular(p, 507, 200);
       // a fourth counted allocation of ONU 3, then an assured-only ONU
       set_entry(p, 1000, ctrl_word(1, 3, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 0);
@@ -1431,18 +1436,20 @@ module lr_csr_tb;
       commit_and_check(p, 8);
     end
     clear_shadow(p, NALLOC);
-    if (NONU >= 64) begin
-      // 27 spread-8 allocations of their own ONUs, 8 clusters and 5 sharing-only ONUs
+    if (NONU >= 256) begin
+      // every ONU served: 27 spread-8 allocations, 28 assured-only ONUs and 201 sharing-only
+      // ONUs take 216 + 28 bursts, 8 clusters and the window reserve, which is 256
       fill_spread(p, 27, 3);
-      for (int i = 27; i < 32; i++) set_entry(p, i, ctrl_word(3, i, 2, 0), 32'd0, 32'd10);
+      for (int i = 27; i < 55; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
+      for (int i = 55; i < 256; i++) set_entry(p, i, ctrl_word(3, i, 2, 0), 32'd0, 32'd10);
       commit_and_check(p, 0);
-      set_entry(p, 32, ctrl_word(3, 32, 2, 0), 32'd0, 32'd10);
+      set_entry(p, 256, ctrl_word(1, 255, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 9);
     end else begin
-      // 29 spread-8 allocations, 16 served ONUs and 8 clusters
-      fill_spread(p, 29, 3);
-      commit_and_check(p, 0);
+      // 30 spread-8 allocations, 8 clusters and the window reserve; served ONUs take no burst
       fill_spread(p, 30, 3);
+      commit_and_check(p, 0);
+      fill_spread(p, 31, 3);
       commit_and_check(p, 9);
     end
     clear_shadow(p, NALLOC);

@@ -115,7 +115,7 @@ module lr_map_tb;
   logic fb_plan_open[NPORT];
 
   // random map entry of a given ONU
-  function automatic entry_t make_entry(input integer onu, input integer index);
+  function automatic entry_t make_entry(input integer onu, input integer index, input logic window_ok);
     entry_t entry;
     entry = '0;
     entry[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = $urandom_range(0, 1023);
@@ -125,6 +125,14 @@ module lr_map_tb;
     entry[LR_ME_RREQ] = $urandom_range(0, 1);
     entry[LR_ME_PLOAM] = $urandom_range(0, 1);
     entry[LR_ME_ONU_LSB+:LR_ONU_W] = onu;
+    // about one entry in eight is a quiet window, which names ONU 0 and profile 0
+    if (window_ok && $urandom_range(0, 7) == 0) begin
+      entry[LR_ME_WINDOW] = 1'b1;
+      entry[LR_ME_PLOAM] = 1'b1;
+      entry[LR_ME_RREQ] = 1'b0;
+      entry[LR_ME_ONU_LSB+:LR_ONU_W] = '0;
+      entry[LR_ME_PROF_LSB+:LR_PROF_W] = '0;
+    end
     return entry;
   endfunction
 
@@ -140,7 +148,7 @@ module lr_map_tb;
     plan.content = {};
     for (int i = 0; i < length; i++) begin
       do onu = $urandom_range(0, NONU - 1); while (!onus[onu]);
-      plan.content.push_back(make_entry(onu, i));
+      plan.content.push_back(make_entry(onu, i, kind == LR_JOB_MAP));
     end
     plan_queue.push_back(plan);
   endtask
@@ -239,6 +247,7 @@ module lr_map_tb;
   integer stat_desc = 0;
   integer stat_replay = 0;
   integer stat_empty = 0;
+  integer stat_window_kept = 0;
   integer stat_tie = 0;
 
   initial begin
@@ -270,7 +279,9 @@ module lr_map_tb;
                                      output entry_t kept[$]);
     kept = {};
     foreach (content[i]) begin
-      if (filter[content[i][LR_ME_ONU_LSB+:LR_ONU_W]]) kept.push_back(content[i]);
+      if (content[i][LR_ME_WINDOW] && !filter[0]) stat_window_kept++;
+      if (filter[content[i][LR_ME_ONU_LSB+:LR_ONU_W]] || content[i][LR_ME_WINDOW])
+        kept.push_back(content[i]);
     end
   endfunction
 
@@ -885,8 +896,8 @@ module lr_map_tb;
     endcase
 
     $display(
-        "used %0d, fallback %0d, descriptors %0d, replay records %0d, empty maps %0d, ties %0d",
-        stat_used, stat_fallback, stat_desc, stat_replay, stat_empty, stat_tie);
+        "used %0d, fallback %0d, descriptors %0d, replay records %0d, empty maps %0d, ties %0d, windows kept with ONU 0 disabled %0d",
+        stat_used, stat_fallback, stat_desc, stat_replay, stat_empty, stat_tie, stat_window_kept);
     tb_check(stat_used > 0 && stat_replay > 0, "maps were used and replayed");
     tb_finish();
   end

@@ -28,6 +28,7 @@ module lr_asg_sva #(
     input logic signed [CL_W-1:0] guard_avail,
     input logic        [  WD-1:0] guard_grant,
     input logic        [  WD-1:0] guard_want,
+    input logic                   ploam_grant,
     input logic                   share_on,
     input logic        [  WD-1:0] share_left,
     input logic                   reserve_release,
@@ -129,6 +130,9 @@ module lr_asg_sva #(
   ));
   assert property (@(posedge clk) disable iff (!rst_n) guard_take |-> guard_grant <= guard_want);
 
+  // a PLOAM grant is never cut, because it is made only where it fits
+  assert property (@(posedge clk) disable iff (!rst_n) ploam_grant |-> guard_grant == guard_want);
+
   // a sharing grant never exceeds the share words left, a released overhead
   // was reserved, and a move never spends more than the budget left
   assert property (@(posedge clk) disable iff (!rst_n) share_on |-> guard_grant <= share_left);
@@ -172,7 +176,8 @@ bind lr_asg lr_asg_sva #(
     .guard_counts_ok(u_pipe.s5_counts_ok),
     .guard_avail(u_pipe.s5_avail),
     .guard_grant(u_pipe.s5_grant),
-    .guard_want(u_pipe.s5_want_q),
+    .guard_want(u_pipe.s5_want_eff),
+    .ploam_grant(u_pipe.sv_q[5] && u_pipe.s5_ploam_ok),
     .share_on(u_pipe.sv_q[5] && u_pipe.s5_share_q),
     .share_left(u_pipe.sl_q),
     .reserve_release(u_pipe.s5_release),
