@@ -291,9 +291,10 @@ test with its unit.
        events"). Map entries and replay records carry the bit
        (LR_ME_WINDOW).
      - ``bpl_two_windows`` for the map entry, ``mon_random_s1`` and
-       ``mon_stall`` for the timeline, ``top_windows`` at top level
-     - partly covered, the engine does not yet reserve the descriptors
-       and bursts of a window
+       ``mon_stall`` for the timeline, ``asg_ploam_vl`` for the two
+       descriptors and two bursts that the engine keeps per window,
+       ``top_windows`` at top level
+     - passes at unit level
 
 Found while the units were built
 ================================
@@ -322,8 +323,9 @@ monitoring and traffic-monitor units were built.
        regular fixed or assured words, and the poll and PLOAM guard of
        pass 2 keeps the bursts and overheads of pending assured grants
        (Configuration, "Admission rules"; Assignment, "Pass 2").
-     - ``top_commit_traffic``, ``top_admission``
-     - open
+     - ``csr_admit_vl`` (every one of 256 ONUs served, with spread
+       allocations), ``csr_small_admit_vl``, ``asg_ploam_vl``
+     - passes at unit level
    * - 24
      - At exactly full admitted capacity a poll grant takes the overhead
        word that a later assured-only ONU needs, so 3 of 600 assured
@@ -332,8 +334,9 @@ monitoring and traffic-monitor units were built.
      - The poll and PLOAM guard keeps the overheads and bursts of ONUs
        whose assured grant is still pending (``HO``, ``HB``; Assignment,
        "Pass 2").
-     - ``top_admission``
-     - fails, known issue
+     - ``asg_ploam_vl`` (a poll that would take the overhead of a later
+       assured-only ONU), ``top_admission``
+     - passes at unit level
    * - 25
      - An allocation whose maximum rate equals its fixed plus assured
        rate has no excess room, so it is never polled and an idle one
@@ -341,8 +344,8 @@ monitoring and traffic-monitor units were built.
      - medium
      - A poll word counts against the assured rate when the excess room
        is empty (Assignment, "Pass 2").
-     - none yet
-     - open
+     - ``asg_ploam_vl``
+     - passes at unit level
    * - 26
      - Polls of saturated sharing allocations took descriptors in pass 2
        and moved the service period between 4 and 8 frames, so service
@@ -359,8 +362,9 @@ monitoring and traffic-monitor units were built.
      - medium
      - Emission and replay keep every entry with LR_ME_WINDOW whatever
        the enables (Maps, "ONU filter").
-     - none yet
-     - open
+     - ``map_random_s1_vl`` (364 window entries kept with ONU 0
+       disabled), ``map_reset_s1_vl``
+     - passes at unit level
    * - 28
      - A job could read a traffic-monitor estimate while replay updates
        of the previous cut-off were still in lr_tme.
