@@ -721,6 +721,13 @@ Job interface
    * - csr_onu_en
      - in
      - the ONU enable vector of every port from lr_csr
+   * - qwn_p1_flags
+     - in
+     - LR_QF_PLOAM for the allocation read, LR_P1_LAT cycles after
+       asg_p1_rd like the configuration entry
+   * - qwn_job_win_count
+     - in
+     - the window count ``NW`` of the job, taken when pass 2 starts
 
 asg_pass is LR_PASS_1 from the cycle after job_start through the cycle of
 asg_pass1_done, so that lr_arb grants no other access to the port's
