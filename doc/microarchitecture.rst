@@ -65,8 +65,7 @@ Units
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
      - small flop queues
-     - in the release, its PLOAM flags and window counts not yet taken by
-       lr_asg
+     - in the release
    * - lr_tln
      - burst reset and enable events from the replay
      - timeline FIFOs
@@ -85,8 +84,11 @@ lr_top registers ``frame_start`` and ``cutoff`` once into ``fs`` and
 ``co``, synchronizes the reset release through ``lr_rst_sync``, and
 connects the units by name. The replay and the used words fan out to
 their consumers with a valid gated by the other consumers' readies, so
-that every consumer takes each transfer at the same edge. The PLOAM flags
-and window counts of lr_qwn end on a named wire until lr_asg takes them.
+that every consumer takes each transfer at the same edge. lr_asg takes
+the PLOAM flags and the window count of lr_qwn, and lr_qwn watches the
+grant records of lr_asg to mark the PLOAM requests whose grant was
+planned. The window words of lr_qwn end on a named wire, because the
+windows lie outside CAPACITY.
 
 Tables and SRAM slices
 ======================
@@ -280,7 +282,7 @@ The map regions follow the same idea. A discarded map leaves its region
 as the build region of the next job. The grant updates, counters,
 timeline and expected bursts come only from the replay of the used map,
 and the quiet-window and PLOAM requests are removed only when the map
-that carried them was used.
+that carried their window or grant was used.
 
 Internal interfaces
 ===================
