@@ -58,18 +58,19 @@ Fold
      AVG_USED    = floor((AVG_USED + 16 x u) / 2)
      AVG_GRANTED = floor((AVG_GRANTED + 16 x g) / 2)
      HIGH        = TM_HIGH != 0 and 256 x AVG_USED >= TM_HIGH x AVG_GRANTED
-     ESTIMATE    = min(ceil(AVG_USED / 8), 65535)        when HIGH
+     ESTIMATE    = min(ceil(3 x AVG_USED / 16), 65535)   when HIGH
                    min(ceil(5 x AVG_USED / 64), 65535)   otherwise
 
   The averages on the right-hand sides of HIGH and ESTIMATE are the new
   ones. The moving averages weigh the newest frame by one half. The
-  estimate is twice the average used words when the allocation uses at
-  least TM_HIGH / 256 of its grants, and the average used words plus a
-  quarter otherwise.
+  estimate is three times the average used words when the allocation uses
+  at least TM_HIGH / 256 of its grants, and the average used words plus a
+  quarter otherwise. The high gain lets a growing allocation catch up in
+  a few frames (see "Following a step").
 
 TM_HIGH is the 8-bit field of the port configuration, taken from the
 active bank (``csr_bank[p]``) in the cycle the replay record is
-transferred. A value of 0 turns the doubling off. A value above 204 is
+transferred. A value of 0 turns the high gain off. A value above 204 is
 needed for a steady allocation to settle, because an allocation granted
 1.25 times what it uses sits at a utilisation of 0.8 (204.8 / 256).
 
@@ -116,30 +117,63 @@ words, and lr_asg limits every demand to 65,535.
 Following a step
 ----------------
 
-The figures below assume exact pairing, grants equal to the demand and a
-TM_HIGH between 205 and 230.
+The figures below assume exact pairing, grants equal to the estimate (no
+probe due) and a TM_HIGH between 205 and 230. Frames are numbered from the
+step, so frame 1 is the first frame with the new traffic. The fold at
+CO(k) closes frame k, the job of FS(k+1) reads its estimate, and the map
+of that job is used for frame k+2. A grant therefore carries the estimate
+of the fold two frames earlier.
 
 Step up
   While the traffic exceeds the grants, the allocation uses every granted
-  word, so its utilisation is 1 and HIGH holds. The estimate read by the
-  job of FS(n) was folded at CO(n-1) and decides the grant of frame n+1,
-  so a grant follows the estimate with a delay of two frames. With U(n)
-  the average used words after the fold that closes frame n, U(n) =
-  (U(n-1) + 2 U(n-2)) / 2, which grows by a factor of about 1.28 per
-  frame. From an estimate E, an estimate of at least R is reached within
-  ceil(log(R / E) / log 1.25) + 3 frames after the step. An idle allocation needs
-  two probes, because its first probe frame with traffic is closed by the
-  fold at the replay of the next probe. With probe size P that fold gives
-  an estimate of at most P, less when the averages still hold idle probe
-  frames, and the step up continues from there.
+  word, so its utilisation approaches 1 and HIGH holds. With U(k) the
+  average used words after the fold that closes frame k, the grant of
+  frame k is 3 U(k-2), which is also its use, so U(k) = (U(k-1) + 3
+  U(k-2)) / 2. This grows by a factor of exactly 1.5 per frame, the root
+  of x^2 = x / 2 + 3 / 2. Frames 1 and 2 are still granted the estimate E
+  from before the step, so the grant of frame k carries an estimate of at
+  least R for some k up to ceil(log(R / E) / log 1.5) + 2.
+
+  An allocation that sends 100 words per frame settles at an estimate of
+  125. When its traffic steps up to 2,000 words per frame, the bound is
+  ceil(log(16) / log 1.5) + 2 = 9 frames. The table below works the folds
+  with TM_HIGH = 220 (AVG_USED and AVG_GRANTED in 16.4 fixed point). The
+  grant of frame 8 is the first to carry 2,000 words or more.
+
+  =====  =====  ========  ===========  ====  ========
+  Frame  Grant  AVG_USED  AVG_GRANTED  HIGH  ESTIMATE
+  =====  =====  ========  ===========  ====  ========
+  0      125    1,600     2,000        no    125
+  1      125    1,800     2,000        yes   338
+  2      125    1,900     2,000        yes   357
+  3      338    3,654     3,704        yes   686
+  4      357    4,683     4,708        yes   879
+  5      686    7,829     7,842        yes   1,468
+  6      879    10,946    10,953       yes   2,053
+  7      1,468  17,217    17,220       yes   3,229
+  8      2,053  25,032    25,034       yes   4,694
+  =====  =====  ========  ===========  ====  ========
+
+  The grants then overshoot the traffic while the backlog built up during
+  the step drains, and HIGH ends once the backlog is gone. A probe that is
+  due adds its size to the grant and leaves the growth unchanged. With a
+  probe of 50 words in every frame the same step reaches 2,000 words in
+  frame 8 as well, although HIGH starts one fold later.
+
+  An idle allocation needs two probes, because its first probe frame with
+  traffic is closed by the fold at the replay of the next probe. With
+  probe size P that fold gives an estimate of at most 1.5 P, less when the
+  averages still hold idle probe frames, and the step up continues from
+  there.
 
 Step down
   When the traffic falls to r words per frame below the grants, each fold
   halves the distance of AVG_USED / 16 from r, and HIGH ends once the
   utilisation falls below TM_HIGH / 256, which takes one or two folds
-  because the grants are then about twice the use. The estimate is within
-  one eighth of 1.25 r after ceil(log2(8 (U0 - r) / r)) + 3 granted frames
-  after the step, where U0 is the average used words before it.
+  because the grants are then several times the use. The estimate is
+  within one eighth of 1.25 r after ceil(log2(8 (U0 - r) / r)) + 3 granted
+  frames after the step, where U0 is the average used words before it.
+  For a step down from 2,000 to 100 words per frame the bound is 11 frames.
 
 Pipelines and slice access
 --------------------------
