@@ -146,7 +146,7 @@ module lr_tme_tb;
         is_high = high_value != 0 && 256 * u >= longint'(high_value) * g;
         m_avg_used[p][a] = int'(u);
         m_avg_granted[p][a] = int'(g);
-        if (is_high) m_est[p][a] = sat16((u + 7) / 8);
+        if (is_high) m_est[p][a] = sat16((3 * u + 15) / 16);
         else m_est[p][a] = sat16((5 * u + 63) / 64);
         m_used[p][a] = 0;
         m_granted[p][a] = size;
@@ -586,7 +586,7 @@ module lr_tme_tb;
         reached = f;
         $display("step: first estimate %0d, averages %0d/%0d", m_est[0][a], m_avg_used[0][a],
                  m_avg_granted[0][a]);
-        tb_check(m_est[0][a] <= 64, "first estimate at most the probe size");
+        tb_check(m_est[0][a] <= 96, "first estimate at most 1.5 times the probe size");
       end
     end
     $display("step: first estimate after %0d frames of traffic", reached);
@@ -603,16 +603,19 @@ module lr_tme_tb;
     loop_frame(a, 0);
 
     // step up to 3000 words per frame
+    // Frame 1 of the step is the grant of the frame before the loop, the first to meet the new
+    // traffic. The fold of loop frame f closes frame f of the step, and frame f + 2 is granted its
+    // estimate.
     est_before = m_est[0][a];
     traffic = 3000;
-    bound = ceil_log(3000.0 / est_before, 1.25) + 3;
+    bound = ceil_log(3000.0 / est_before, 1.5) + 2;
     reached = -1;
     for (int f = 1; f <= bound + 6; f++) begin
       loop_frame(a, 0);
-      if (reached < 0 && m_est[0][a] >= 3000) reached = f;
+      if (reached < 0 && m_est[0][a] >= 3000) reached = f + 2;
     end
-    $display("step up: estimate %0d reached 3000 after %0d frames, bound %0d", est_before, reached,
-             bound);
+    $display("step up: estimate %0d granted 3000 in frame %0d of the step, bound %0d", est_before,
+             reached, bound);
     tb_check(reached > 0 && reached <= bound, "step up within the stated frames");
 
     // step down to 500 words per frame
@@ -624,7 +627,7 @@ module lr_tme_tb;
     reached = -1;
     for (int f = 1; f <= bound + 6; f++) begin
       loop_frame(a, 0);
-      if (reached < 0 && m_est[0][a] * 8 <= 1250 * 9 / 1 && m_est[0][a] * 8 >= 625 * 7)
+      if (reached < 0 && m_est[0][a] * 8 <= 625 * 9 && m_est[0][a] * 8 >= 625 * 7)
         reached = f;
     end
     $display("step down: average %0d to 500, estimate within one eighth of 625 after %0d frames, bound %0d",

@@ -100,7 +100,8 @@ module lr_tme_port #(
   reg [LR_TME_E_W-1:0] s2_entry;
   reg [LR_TME_AVG_W+LR_TME_HIGH_W-1:0] used_scaled;
   reg [LR_TME_AVG_W+LR_TME_HIGH_W-1:0] grant_scaled;
-  reg [LR_TME_AVG_W-3:0] double_est;
+  reg [LR_TME_AVG_W+1:0] times_three;
+  reg [LR_TME_AVG_W-3:0] high_est;
   reg [LR_TME_AVG_W-3:0] quarter_est;
   reg [LR_TME_AVG_W+2:0] times_five;
   wire [LR_TME_AVG_W-1:0] s1_avg_used;
@@ -218,13 +219,14 @@ module lr_tme_port #(
     s2_entry = s1_entry_q;
     used_scaled = {s1_avg_used, {LR_TME_HIGH_W{1'b0}}};
     grant_scaled = s1_avg_grant * s1_high_q;
-    double_est = s1_avg_used[LR_TME_AVG_W-1:3] + {{(LR_TME_AVG_W - 4) {1'b0}}, |s1_avg_used[2:0]};
+    times_three = {1'b0, s1_avg_used, 1'b0} + {2'b00, s1_avg_used};
+    high_est = times_three[LR_TME_AVG_W+1:4] + {{(LR_TME_AVG_W - 3) {1'b0}}, |times_three[3:0]};
     times_five = {1'b0, s1_avg_used, 2'b00} + {3'b000, s1_avg_used};
     quarter_est = times_five[LR_TME_AVG_W+2:6] + {{(LR_TME_AVG_W - 4) {1'b0}}, |times_five[5:0]};
     if (s1_fold_q) begin
       if ((s1_high_q != {LR_TME_HIGH_W{1'b0}}) && (used_scaled >= grant_scaled)) begin
-        s2_entry[LR_TME_E_EST_LSB+:LR_WORD_W] = (|double_est[LR_TME_AVG_W-3:LR_WORD_W]) ?
-            {LR_WORD_W{1'b1}} : double_est[LR_WORD_W-1:0];
+        s2_entry[LR_TME_E_EST_LSB+:LR_WORD_W] = (|high_est[LR_TME_AVG_W-3:LR_WORD_W]) ?
+            {LR_WORD_W{1'b1}} : high_est[LR_WORD_W-1:0];
       end else begin
         s2_entry[LR_TME_E_EST_LSB+:LR_WORD_W] = (|quarter_est[LR_TME_AVG_W-3:LR_WORD_W]) ?
             {LR_WORD_W{1'b1}} : quarter_est[LR_WORD_W-1:0];
