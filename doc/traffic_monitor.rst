@@ -234,6 +234,10 @@ Verilator tests. You run them with ``make test UNIT=tme``.
        probe periods), a discarded map, a step up from 200 to 3,000 words
        per frame and a step down to 500, each checked against the bounds
        above
+   * - tme_table_vl
+     - the worked example of the step up from 125 to 2,000 words, with
+       every grant and the averages and estimate of every fold compared
+       with its table
 
 Both also run under Icarus (names ending in ``_iv``), with a shorter random
 run and without the bound checkers.

@@ -637,6 +637,70 @@ module lr_tme_tb;
     compare_table(0);
   endtask
 
+  // Worked example of the step up in the traffic monitor specification. The expected averages,
+  // estimates and grants are the figures of its table, computed by hand from the fold rule.
+  task automatic set_probe(int size);
+    probe_size[0][0] = size;
+    probe_size[0][1] = size;
+  endtask
+
+  // The allocation is read early in the job, so its demand is out before the job ends.
+  task automatic run_table();
+    int a = 1;
+    int grant[1:8] = '{125, 125, 338, 357, 686, 879, 1468, 2053};
+    int avg_used[1:8] = '{1800, 1900, 3654, 4683, 7829, 10946, 17217, 25032};
+    int avg_granted[1:8] = '{2000, 2000, 3704, 4708, 7842, 10953, 17220, 25034};
+    int estimate[1:8] = '{338, 357, 686, 879, 1468, 2053, 3229, 4694};
+    int first = -1;
+    int backlog = 0;
+    logic [103:0] e;
+    auto_frames = 0;
+    auto_used = 0;
+    grant_now = 0;
+
+    // Both banks carry the same settings, because the bank flips at random frame starts.
+    for (int b = 0; b < 2; b++) begin
+      probe_period[0][b] = 0;
+      high[0][b] = 220;
+    end
+    wait_init();
+    wait_quiet();
+
+    // settle at 100 words per frame: one fold of 200 used in 250 granted, then 100 in 125
+    set_probe(250);
+    traffic = 200;
+    loop_frame(a, 0);
+    set_probe(125);
+    loop_frame(a, 0);
+    set_probe(0);
+    traffic = 100;
+    loop_frame(a, 0);
+    wait_quiet();
+    e = dut.g_port[0].u_port.u_table.g_flop.ram_array[a];
+    $display("table: frame 0, averages %0d/%0d, estimate %0d", e[67:48], e[87:68], e[103:88]);
+    tb_check(e[67:48] == 20'd1600 && e[87:68] == 20'd2000 && e[103:88] == 16'd125,
+             "settled averages 1600/2000 and estimate 125");
+
+    // step up to 2000 words per frame, with the backlog offered in later frames
+    for (int k = 1; k <= 8; k++) begin
+      tb_check(grant_now == grant[k], $sformatf("frame %0d granted %0d, table %0d", k, grant_now, grant[k]));
+      if (first < 0 && grant_now >= 2000) first = k;
+      backlog = backlog + 2000;
+      traffic = backlog;
+      backlog = backlog - ((backlog < grant_now) ? backlog : grant_now);
+      loop_frame(a, 0);
+      wait_quiet();
+      e = dut.g_port[0].u_port.u_table.g_flop.ram_array[a];
+      $display("table: frame %0d, grant %0d, averages %0d/%0d, estimate %0d", k, grant[k], e[67:48], e[87:68],
+               e[103:88]);
+      tb_check(int'(e[67:48]) == avg_used[k] && int'(e[87:68]) == avg_granted[k] && int'(e[103:88]) == estimate[k],
+               $sformatf("frame %0d: averages %0d/%0d, estimate %0d, table %0d/%0d, %0d", k, e[67:48], e[87:68],
+                         e[103:88], avg_used[k], avg_granted[k], estimate[k]));
+    end
+    tb_check(first == 8, $sformatf("first grant of 2000 words in frame %0d, table 8", first));
+    compare_table(0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -672,6 +736,7 @@ module lr_tme_tb;
     apply_reset(3);
     if (test_name == "random") run_random();
     else if (test_name == "step") run_step();
+    else if (test_name == "table") run_table();
     else tb_error({"unknown test ", test_name});
     $display("%0d demand checks (%0d nonzero, %0d with a probe), %0d folds (%0d high)",
              checks_demand, checks_nonzero, probes_seen, folds, high_folds);
