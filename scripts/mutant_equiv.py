@@ -13,6 +13,10 @@ from mutants_lib import ROOT
 
 BUILD = os.path.join(ROOT, "build", "mutants", "equiv")
 
+# Both sides drop the public names of pure aliases (opt_clean -purge) before eqy
+# matches nets. Otherwise opt_clean can keep a different name of an alias pair on
+# each side, and eqy then cuts a partition at different nets in gold and gate and
+# reports a difference where the logic is the same.
 CONFIG = """[options]
 splitnets on
 
@@ -21,6 +25,7 @@ read_verilog -I {include} {ram_mode} {blackboxes}
 read_verilog -I {include} {read_mode} {others} {gold}
 {chparam}
 prep -top {top}
+opt_clean -purge
 {ram_map}
 async2sync
 
@@ -29,6 +34,7 @@ read_verilog -I {include} {ram_mode} {blackboxes}
 read_verilog -I {include} {read_mode} {others} {gate}
 {chparam}
 prep -top {top}
+opt_clean -purge
 {ram_map}
 async2sync
 
