@@ -129,8 +129,8 @@ Step up
   word, so its utilisation approaches 1 and HIGH holds. With U(k) the
   average used words after the fold that closes frame k, the grant of
   frame k is 3 U(k-2), which is also its use, so U(k) = (U(k-1) + 3
-  U(k-2)) / 2. This grows by a factor of exactly 1.5 per frame, the root
-  of x^2 = x / 2 + 3 / 2. Frames 1 and 2 are still granted the estimate E
+  U(k-2)) / 2. Its growth per frame tends to 1.5, the positive root of
+  x^2 = x / 2 + 3 / 2. Frames 1 and 2 are still granted the estimate E
   from before the step, so the grant of frame k carries an estimate of at
   least R for some k up to ceil(log(R / E) / log 1.5) + 2.
 
@@ -156,9 +156,9 @@ Step up
 
   The grants then overshoot the traffic while the backlog built up during
   the step drains, and HIGH ends once the backlog is gone. A probe that is
-  due adds its size to the grant and leaves the growth unchanged. With a
-  probe of 50 words in every frame the same step reaches 2,000 words in
-  frame 8 as well, although HIGH starts one fold later.
+  due adds its size to the grant. With a probe of 50 words in every frame,
+  the fold that closes frame 1 is not HIGH, and the estimate in the grants
+  still reaches 2,000 words in frame 8.
 
   An idle allocation needs two probes, because its first probe frame with
   traffic is closed by the fold at the replay of the next probe. With
