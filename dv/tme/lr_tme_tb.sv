@@ -146,7 +146,7 @@ module lr_tme_tb;
         is_high = high_value != 0 && 256 * u >= longint'(high_value) * g;
         m_avg_used[p][a] = int'(u);
         m_avg_granted[p][a] = int'(g);
-        if (is_high) m_est[p][a] = sat16((u + 7) / 8);
+        if (is_high) m_est[p][a] = sat16((3 * u + 15) / 16);
         else m_est[p][a] = sat16((5 * u + 63) / 64);
         m_used[p][a] = 0;
         m_granted[p][a] = size;
@@ -586,7 +586,7 @@ module lr_tme_tb;
         reached = f;
         $display("step: first estimate %0d, averages %0d/%0d", m_est[0][a], m_avg_used[0][a],
                  m_avg_granted[0][a]);
-        tb_check(m_est[0][a] <= 64, "first estimate at most the probe size");
+        tb_check(m_est[0][a] <= 96, "first estimate at most 1.5 times the probe size");
       end
     end
     $display("step: first estimate after %0d frames of traffic", reached);
@@ -603,16 +603,19 @@ module lr_tme_tb;
     loop_frame(a, 0);
 
     // step up to 3000 words per frame
+    // Frame 1 of the step is the grant of the frame before the loop, the first to meet the new
+    // traffic. The fold of loop frame f closes frame f of the step, and frame f + 2 is granted its
+    // estimate.
     est_before = m_est[0][a];
     traffic = 3000;
-    bound = ceil_log(3000.0 / est_before, 1.25) + 3;
+    bound = ceil_log(3000.0 / est_before, 1.5) + 2;
     reached = -1;
     for (int f = 1; f <= bound + 6; f++) begin
       loop_frame(a, 0);
-      if (reached < 0 && m_est[0][a] >= 3000) reached = f;
+      if (reached < 0 && m_est[0][a] >= 3000) reached = f + 2;
     end
-    $display("step up: estimate %0d reached 3000 after %0d frames, bound %0d", est_before, reached,
-             bound);
+    $display("step up: estimate %0d granted 3000 in frame %0d of the step, bound %0d", est_before,
+             reached, bound);
     tb_check(reached > 0 && reached <= bound, "step up within the stated frames");
 
     // step down to 500 words per frame
@@ -624,13 +627,77 @@ module lr_tme_tb;
     reached = -1;
     for (int f = 1; f <= bound + 6; f++) begin
       loop_frame(a, 0);
-      if (reached < 0 && m_est[0][a] * 8 <= 1250 * 9 / 1 && m_est[0][a] * 8 >= 625 * 7)
+      if (reached < 0 && m_est[0][a] * 8 <= 625 * 9 && m_est[0][a] * 8 >= 625 * 7)
         reached = f;
     end
     $display("step down: average %0d to 500, estimate within one eighth of 625 after %0d frames, bound %0d",
              u0, reached, bound);
     tb_check(reached > 0 && reached <= bound, "step down within the stated frames");
     wait_quiet();
+    compare_table(0);
+  endtask
+
+  // Worked example of the step up in the traffic monitor specification. The expected averages,
+  // estimates and grants are the figures of its table, computed by hand from the fold rule.
+  task automatic set_probe(int size);
+    probe_size[0][0] = size;
+    probe_size[0][1] = size;
+  endtask
+
+  // The allocation is read early in the job, so its demand is out before the job ends.
+  task automatic run_table();
+    int a = 1;
+    int grant[1:8] = '{125, 125, 338, 357, 686, 879, 1468, 2053};
+    int avg_used[1:8] = '{1800, 1900, 3654, 4683, 7829, 10946, 17217, 25032};
+    int avg_granted[1:8] = '{2000, 2000, 3704, 4708, 7842, 10953, 17220, 25034};
+    int estimate[1:8] = '{338, 357, 686, 879, 1468, 2053, 3229, 4694};
+    int first = -1;
+    int backlog = 0;
+    logic [103:0] e;
+    auto_frames = 0;
+    auto_used = 0;
+    grant_now = 0;
+
+    // Both banks carry the same settings, because the bank flips at random frame starts.
+    for (int b = 0; b < 2; b++) begin
+      probe_period[0][b] = 0;
+      high[0][b] = 220;
+    end
+    wait_init();
+    wait_quiet();
+
+    // settle at 100 words per frame: one fold of 200 used in 250 granted, then 100 in 125
+    set_probe(250);
+    traffic = 200;
+    loop_frame(a, 0);
+    set_probe(125);
+    loop_frame(a, 0);
+    set_probe(0);
+    traffic = 100;
+    loop_frame(a, 0);
+    wait_quiet();
+    e = dut.g_port[0].u_port.u_table.g_flop.ram_array[a];
+    $display("table: frame 0, averages %0d/%0d, estimate %0d", e[67:48], e[87:68], e[103:88]);
+    tb_check(e[67:48] == 20'd1600 && e[87:68] == 20'd2000 && e[103:88] == 16'd125,
+             "settled averages 1600/2000 and estimate 125");
+
+    // step up to 2000 words per frame, with the backlog offered in later frames
+    for (int k = 1; k <= 8; k++) begin
+      tb_check(grant_now == grant[k], $sformatf("frame %0d granted %0d, table %0d", k, grant_now, grant[k]));
+      if (first < 0 && grant_now >= 2000) first = k;
+      backlog = backlog + 2000;
+      traffic = backlog;
+      backlog = backlog - ((backlog < grant_now) ? backlog : grant_now);
+      loop_frame(a, 0);
+      wait_quiet();
+      e = dut.g_port[0].u_port.u_table.g_flop.ram_array[a];
+      $display("table: frame %0d, grant %0d, averages %0d/%0d, estimate %0d", k, grant[k], e[67:48], e[87:68],
+               e[103:88]);
+      tb_check(int'(e[67:48]) == avg_used[k] && int'(e[87:68]) == avg_granted[k] && int'(e[103:88]) == estimate[k],
+               $sformatf("frame %0d: averages %0d/%0d, estimate %0d, table %0d/%0d, %0d", k, e[67:48], e[87:68],
+                         e[103:88], avg_used[k], avg_granted[k], estimate[k]));
+    end
+    tb_check(first == 8, $sformatf("first grant of 2000 words in frame %0d, table 8", first));
     compare_table(0);
   endtask
 
@@ -669,6 +736,7 @@ module lr_tme_tb;
     apply_reset(3);
     if (test_name == "random") run_random();
     else if (test_name == "step") run_step();
+    else if (test_name == "table") run_table();
     else tb_error({"unknown test ", test_name});
     $display("%0d demand checks (%0d nonzero, %0d with a probe), %0d folds (%0d high)",
              checks_demand, checks_nonzero, probes_seen, folds, high_folds);
