@@ -154,7 +154,8 @@ def main():
         if row in killed or row["id"] not in equivalent:
             continue
         result = subprocess.run(
-            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"]] + equivalent[row["id"]][0],
+            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"], "--jobs", str(options.jobs)]
+            + equivalent[row["id"]][0],
             capture_output=True,
             text=True,
             stdin=subprocess.DEVNULL,
@@ -162,7 +163,8 @@ def main():
         print(result.stdout.rstrip())
         if result.returncode == 0:
             proved.append(row)
-            print(f"proved equivalent: {row['id']}, {equivalent[row['id']][1]}")
+            method = "from reset by abc pdr" if "--reset" in equivalent[row["id"]][0] else "by eqy, k-induction"
+            print(f"proved equivalent {method}: {row['id']}, {equivalent[row['id']][1]}")
 
     # summarize
     waived = [row for row in rows if row not in killed and row not in proved and row["id"] in waivers]
