@@ -205,10 +205,15 @@ Mutants
 -------
 
 The mutant table and its scripts are described in the Mutants guide next
-to the table in ``dv/mutants``. ``make mutants`` closes with
+to the table in ``dv/mutants``. ``make mutants`` runs ``JOBS`` builds at a
+time and gives each equivalence proof the same number of solver jobs, so
+you set ``JOBS`` to the cores that the run may use. It closes with
 ``N killed, N proved equivalent, N waived, N not killed`` and fails on a
-survivor that is neither proved equivalent by eqy in the same run nor
-waived.
+survivor that is neither proved equivalent in the same run nor waived. A
+proof counts only when it is unbounded, either by eqy with k-induction on
+every partition or by abc pdr on a miter of both copies from reset, and
+only when the proof flow first gives the expected verdict on its own check
+faults.
 
 CI
 --

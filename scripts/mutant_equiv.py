@@ -264,7 +264,7 @@ def prove_reset(options, top, source, gate, work):
     return 1
 
 
-def main():
+def parse(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id", help="mutant id, for example M028")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the module, to prove at a reduced size")
@@ -273,16 +273,14 @@ def main():
     parser.add_argument("--read", action="append", default=[], help="an RTL file of a submodule of the module")
     parser.add_argument("--reset", action="store_true", help="prove from reset with a miter and abc pdr instead of eqy")
     parser.add_argument("--jobs", type=int, default=1, help="eqy partitions proved at a time")
-    options = parser.parse_args()
+    return parser.parse_args(argv)
+
+
+def prove(row, options):
+    """Return 0 when the row's mutant is proved equivalent to its shipped file."""
     if options.reset and (options.unmatch or options.ram):
         print("ERROR: --unmatch and --ram apply to the eqy proof only, the reset miter always reads the RAM model")
         return 1
-
-    rows = {row["id"]: row for row in mutants_lib.read_table()}
-    if options.id not in rows:
-        print(f"ERROR: {options.id} is not in the mutant table")
-        return 1
-    row = rows[options.id]
 
     # apply the mutant to a copy of its file
     source = os.path.join(ROOT, row["file"])
@@ -307,6 +305,15 @@ def main():
     if options.reset:
         return prove_reset(options, top, source, gate, work)
     return prove_eqy(options, row, top, source, gate, work)
+
+
+def main():
+    options = parse(sys.argv[1:])
+    rows = {row["id"]: row for row in mutants_lib.read_table()}
+    if options.id not in rows:
+        print(f"ERROR: {options.id} is not in the mutant table")
+        return 1
+    return prove(rows[options.id], options)
 
 
 if __name__ == "__main__":

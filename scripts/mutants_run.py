@@ -150,9 +150,25 @@ def main():
     # prove the listed survivors equivalent, a survivor without a proof stays not killed
     killed = [row for row in rows if outcomes[row["id"]][0] == "killed"]
     proved = []
-    for row in rows:
-        if row in killed or row["id"] not in equivalent:
-            continue
+    candidates = [row for row in rows if row not in killed and row["id"] in equivalent]
+
+    # check the proof flow on known faults first, no proof counts when it gives a wrong verdict
+    if candidates:
+        print("checking the equivalence proof on known faults")
+        check = subprocess.run(
+            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv_check.py"), "--jobs", str(options.jobs)],
+            capture_output=True,
+            text=True,
+            stdin=subprocess.DEVNULL,
+        )
+        for line in check.stdout.splitlines():
+            if line.startswith(("check ", "ERROR")) or line.endswith("expected verdict"):
+                print(line)
+        if check.returncode != 0:
+            print("ERROR: the equivalence proof fails its checks, no mutant counts as proved")
+            candidates = []
+
+    for row in candidates:
         result = subprocess.run(
             [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"], "--jobs", str(options.jobs)]
             + equivalent[row["id"]][0],
