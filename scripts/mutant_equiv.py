@@ -47,7 +47,7 @@ async2sync
 """
 
 # Prove every partition by k-induction with sby, the only eqy strategy. The eqy
-# sat strategy is not used because it passed mutants that a test kills.
+# sat strategy is not used because it passes check C1, a changed next state.
 STRATEGY = """[strategy induction]
 use sby
 depth 5
@@ -105,8 +105,7 @@ def run_logged(command, work, name):
 
 
 def prove_eqy(options, row, top, source, gate, work):
-    """Prove with eqy, every partition by k-induction from any state."""
-    blackbox = RAM
+    """Prove with eqy, every partition by k-induction."""
     others = [os.path.join(ROOT, path) for path in options.read]
 
     # leave the net that the mutant assigns unmatched, so only its effect is compared
@@ -120,7 +119,7 @@ def prove_eqy(options, row, top, source, gate, work):
         handle.write(
             CONFIG.format(
                 include=INCLUDE,
-                blackboxes=blackbox,
+                blackboxes=RAM,
                 others=" ".join(others),
                 chparam=chparam_line(options, top),
                 match=unmatched,
