@@ -55,13 +55,17 @@ engine smtbmc yices
 """
 
 # Each copy is elaborated, flattened and renamed on its own, so that both can
-# read the same submodule files.
+# read the same submodule files. Undefined bits become free values of their own
+# copy before any optimization, which could otherwise pick the value that hides
+# a difference.
 COPY = """read_verilog -nosynthesis -I {include} {files}
 {chparam}
 prep -top {top}
+setundef -anyseq
 flatten
 memory_map
-opt -fast
+opt -fast -keepdc
+setundef -anyseq
 rename {top} {name}
 design -stash {name}
 """
