@@ -54,18 +54,19 @@ depth 5
 engine smtbmc yices
 """
 
-# Each copy is elaborated, flattened and renamed on its own, so that both can
-# read the same submodule files. Undefined bits become free values of their own
-# copy before any optimization, which could otherwise pick the value that hides
-# a difference.
+# Each copy is elaborated, flattened, mapped to gates and renamed on its own, so
+# that both can read the same submodule files. Undefined bits, among them an
+# out-of-range part select, become free values of their own copy before any
+# optimization, which could otherwise pick the value that hides a difference.
 COPY = """read_verilog -nosynthesis -I {include} {files}
 {chparam}
 prep -top {top}
 setundef -anyseq
 flatten
 memory_map
-opt -fast -keepdc
+techmap
 setundef -anyseq
+opt -fast -keepdc
 rename {top} {name}
 design -stash {name}
 """
