@@ -215,6 +215,11 @@ every partition or by abc pdr on a miter of both copies from reset, and
 only when the proof flow first gives the expected verdict on its own check
 faults.
 
+A full run of ``make mutants JOBS=2`` over the 30 rows took 39 minutes on
+an 8-core machine shared with other jobs (load average near 30). The proof
+checks and the two equivalence proofs took about 6 minutes of that, most of
+it the eqy proof of M028.
+
 CI
 --
 
