@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -19,6 +20,9 @@ BUILD = os.path.join(ROOT, "build", "mutants")
 # line, a failed assertion or $error, or a $fatal (Verilator prefixes the
 # last two with the simulation time in brackets)
 CHECK_FAILURES = ("TEST FAILED", "ERROR")
+
+# wall-clock limit of one equivalence proof or of the proof checks, in seconds
+PROOF_TIMEOUT = 3600
 ASSERTION = re.compile(r"^(\[[^\]]*\]\s*)?(%Error: .*Assertion failed|%Fatal:)")
 
 
@@ -80,6 +84,20 @@ def run_one(test, name, row):
     if passed:
         return "survived", os.path.relpath(run_log, ROOT)
     return "no check failed", f"{detail}, {os.path.relpath(run_log, ROOT)}"
+
+
+def run_proof(command):
+    """Run a proof script in its own process group and return (exit code, output), code None on a time-out."""
+    process = subprocess.Popen(
+        command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, text=True, start_new_session=True
+    )
+    try:
+        output, _ = process.communicate(timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output + f"\nERROR: no verdict within {PROOF_TIMEOUT} s, the proof was stopped"
+    return process.returncode, output
 
 
 def main():
@@ -155,29 +173,23 @@ def main():
     # check the proof flow on known faults first, no proof counts when it gives a wrong verdict
     if candidates:
         print("checking the equivalence proof on known faults")
-        check = subprocess.run(
-            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv_check.py"), "--jobs", str(options.jobs)],
-            capture_output=True,
-            text=True,
-            stdin=subprocess.DEVNULL,
+        code, output = run_proof(
+            [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv_check.py"), "--jobs", str(options.jobs)]
         )
-        for line in check.stdout.splitlines():
+        for line in output.splitlines():
             if line.startswith(("check ", "ERROR")) or line.endswith("expected verdict"):
                 print(line)
-        if check.returncode != 0:
+        if code != 0:
             print("ERROR: the equivalence proof fails its checks, no mutant counts as proved")
             candidates = []
 
     for row in candidates:
-        result = subprocess.run(
+        code, output = run_proof(
             [sys.executable, os.path.join(ROOT, "scripts", "mutant_equiv.py"), row["id"], "--jobs", str(options.jobs)]
-            + equivalent[row["id"]][0],
-            capture_output=True,
-            text=True,
-            stdin=subprocess.DEVNULL,
+            + equivalent[row["id"]][0]
         )
-        print(result.stdout.rstrip())
-        if result.returncode == 0:
+        print(output.rstrip())
+        if code == 0:
             proved.append(row)
             method = "from reset by abc pdr" if "--reset" in equivalent[row["id"]][0] else "by eqy, k-induction"
             print(f"proved equivalent {method}: {row['id']}, {equivalent[row['id']][1]}")
