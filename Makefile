@@ -4,11 +4,23 @@ PYTHON ?= python3
 TESTS ?=
 UNIT ?=
 JOBS ?= $(shell nproc)
+COVERAGE ?=
+COVERAGE_BUILD ?= build/coverage
+
+ifneq ($(filter-out 0 1,$(COVERAGE)),)
+$(error COVERAGE must be 1, 0 or empty)
+endif
+
+# Coverage images live in their own folder, apart from the normal ones
+ifeq ($(COVERAGE),1)
+TEST_BUILD ?= $(COVERAGE_BUILD)/test
+else
 TEST_BUILD ?= build/test
+endif
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test longrun mutants formal synth pnr clean
+.PHONY: all ci lint elab test coverage longrun mutants formal synth pnr clean
 
 all: lint elab test
 
@@ -22,7 +34,10 @@ elab:
 	bash scripts/elab.sh
 
 test:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)')
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(TESTS),--tests '$(TESTS)') $(if $(UNIT),--unit '$(UNIT)') $(if $(filter 1,$(COVERAGE)),--coverage)
+
+coverage:
+	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD)
 
 longrun:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --table dv/top/long.tsv

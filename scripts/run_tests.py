@@ -35,6 +35,11 @@ VERILATOR_FLAGS = [
     "-O2",
 ]
 
+# line points, which also cover every arm of if, case and ?:, and the
+# cover properties of the bound checkers
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+
 FAIL_PREFIXES = ("ERROR", "TEST FAILED")
 SIMULATOR_ERROR = re.compile(r"^(\[[^\]]*\]\s*)?%(Error|Fatal)")
 
@@ -137,13 +142,15 @@ def sva_files(root):
     )
 
 
-def compile_command(test, root, workdir, build_jobs):
+def compile_command(test, root, workdir, build_jobs, coverage=False):
     incdirs, defines, files = flatten_filelist(test.filelist, root)
     incdirs = unique(incdirs)
     defines = unique(defines)
     if test.sim == "verilator":
         files = unique(files + sva_files(root))
         command = ["verilator"] + VERILATOR_FLAGS
+        if coverage:
+            command += COVERAGE_FLAGS
         command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
         command += ["--top-module", test.top, "-o", "sim"]
         command += [f"+incdir+{item}" for item in incdirs]
@@ -151,6 +158,8 @@ def compile_command(test, root, workdir, build_jobs):
         command += files
         run = [os.path.join(workdir, "obj", "sim")]
         run += [f"+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"]
+        if coverage:
+            run += [f"+verilator+coverage+file+{COVERAGE_FILE}"]
     else:
         # Icarus has no concurrent assertions, so bound checkers are left out
         files = [item for item in unique(files) if not item.startswith("dv/sva/")]
@@ -225,14 +234,17 @@ def judge(log_path, code):
 class Compiles:
     """Share one compiled image among tests with the same simulator, top and sources."""
 
-    def __init__(self, build_root):
+    def __init__(self, build_root, coverage=False):
         self.build_root = build_root
+        self.coverage = coverage
         self.lock = threading.Lock()
         self.entries = {}
 
     def key(self, test, root):
         incdirs, defines, files = flatten_filelist(test.filelist, root)
         text = "\n".join([test.sim, test.top] + incdirs + defines + files)
+        if self.coverage and test.sim == "verilator":
+            text += "\n" + " ".join(COVERAGE_FLAGS)
         return f"{test.top}_{test.sim}_{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def build(self, test, root, build_jobs):
@@ -245,7 +257,7 @@ class Compiles:
                 workdir = os.path.join(self.build_root, "_compile", key)
                 shutil.rmtree(workdir, ignore_errors=True)
                 os.makedirs(workdir)
-                command, run = compile_command(test, root, workdir, build_jobs)
+                command, run = compile_command(test, root, workdir, build_jobs, self.coverage)
                 log = os.path.join(workdir, "compile.log")
                 # Verilator runs from the tree root with relative source paths,
                 # so that copies of the tree generate the same C++ for ccache.
@@ -272,6 +284,11 @@ def run_test(test, root, compiles, build_jobs):
     run_log = os.path.join(workdir, "run.log")
     code, _ = run_logged(run + test.args, run_log, test.timeout, workdir)
     passed, reason = judge(run_log, code)
+    # Fail a coverage run that wrote no data, so that make coverage never
+    # works from a silently shorter set of tests.
+    if passed and compiles.coverage and test.sim == "verilator":
+        if not os.path.isfile(os.path.join(workdir, COVERAGE_FILE)):
+            passed, reason = False, f"no {COVERAGE_FILE} written"
     if not passed:
         reason += f", see {os.path.relpath(run_log, root)}"
     return passed, reason, time.monotonic() - start
@@ -301,6 +318,11 @@ def main():
     parser.add_argument("--root", default=ROOT, help="tree whose rtl/ and dv/ are used")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
     parser.add_argument("--table", default="", help="read this test table instead of every dv/**/tests.tsv")
+    parser.add_argument(
+        "--coverage",
+        action="store_true",
+        help="build Verilator images with line and cover-property coverage, one .dat per test",
+    )
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
@@ -322,14 +344,15 @@ def main():
 
     jobs = max(1, min(options.jobs, len(tests)))
     build_root = os.path.abspath(options.build)
-    compiles = Compiles(build_root)
+    compiles = Compiles(build_root, options.coverage)
     try:
         images = len({compiles.key(test, root) for test in tests})
     except FileListError:
         images = len(tests)
     build_jobs = max(1, (os.cpu_count() or 1) // min(jobs, images))
     os.makedirs(build_root, exist_ok=True)
-    say(f"running {len(tests)} tests from {images} compiled images, {jobs} at a time")
+    mode = ", with coverage" if options.coverage else ""
+    say(f"running {len(tests)} tests from {images} compiled images, {jobs} at a time{mode}")
 
     results = {}
     finished = 0
