@@ -25,7 +25,10 @@ module lr_arb_sva #(
     input logic [NPORT*3-1:0] cfg_req,
     input logic [NPORT*3-1:0] cfg_gnt,
     input logic [NPORT*3-1:0] rpt_req,
-    input logic [NPORT*3-1:0] rpt_gnt
+    input logic [NPORT*3-1:0] rpt_gnt,
+    input logic [2*NPORT-1:0] slot_valid,
+    input logic [2*NPORT-1:0] slot_drop,
+    input logic run_kind
 );
 
   localparam integer NREQ = 3;
@@ -143,6 +146,32 @@ module lr_arb_sva #(
   a_abort :
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> arb_running_q && asg_pass inside {3'd1, 3'd2, 3'd3});
 
+  // cover points of the test plan
+  logic [NPORT-1:0] apb_wait;
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) apb_wait[p] = cfg_req[p*NREQ] && !cfg_gnt[p*NREQ];
+  end
+  cp_apb_wait_pass1 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(apb_wait & in_p1));
+  cp_fs_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) &fs);
+  cp_co_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) |(slot_drop[NPORT-1:0] & co));
+  cp_co_pass1 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort && asg_pass == 3'd1);
+  cp_co_pass2 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort && asg_pass == 3'd2);
+  cp_co_pass3 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort && asg_pass == 3'd3);
+  cp_co_pass4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arb_running_q && run_kind == 1'b0 && asg_pass == 3'd4 && co[arb_run_port_q]);
+  cp_standby_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) |(slot_valid[2*NPORT-1:NPORT] & map_standby_busy));
+  cp_fallback_after_plan :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |slot_valid[2*NPORT-1:NPORT] && bpl_busy && init_done && !arb_running_q && !asg_busy);
+
 endmodule
 
 bind lr_arb lr_arb_sva #(
@@ -170,5 +199,8 @@ bind lr_arb lr_arb_sva #(
     .cfg_req(cfg_req),
     .cfg_gnt(cfg_gnt),
     .rpt_req(rpt_req),
-    .rpt_gnt(rpt_gnt)
+    .rpt_gnt(rpt_gnt),
+    .slot_valid(arb_slot_valid_q),
+    .slot_drop(arb_slot_drop),
+    .run_kind(arb_run_kind_q)
 );

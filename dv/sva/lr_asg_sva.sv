@@ -35,7 +35,12 @@ module lr_asg_sva #(
     input logic        [     9:0] reserve_overhead,
     input logic                   move,
     input logic        [    28:0] move_left,
-    input logic        [    28:0] move_claim
+    input logic        [    28:0] move_claim,
+    input logic                   grant_count_cut,
+    input logic                   burst_count_cut,
+    input logic                   capacity_cut,
+    input logic                   deficit_high,
+    input logic                   max_rate_cut
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -142,6 +147,20 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_end |-> plan_open_q);
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> asg_pass inside {P1, P4});
 
+  // cover points of the test plan, the sharing passes being 3 and 4
+  logic sharing_pass;
+  assign sharing_pass = pipe_pass == 3'd3 || pipe_pass == 3'd4;
+  cp_grant_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && grant_count_cut);
+  cp_burst_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && burst_count_cut);
+  cp_capacity_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && capacity_cut);
+  cp_deficit_saturate :
+  cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && deficit_high);
+  cp_max_rate :
+  cover property (@(posedge clk) disable iff (!rst_n) max_rate_cut);
+
 endmodule
 
 bind lr_asg lr_asg_sva #(
@@ -180,5 +199,11 @@ bind lr_asg lr_asg_sva #(
     .reserve_overhead(u_pipe.s5_oh_q),
     .move(u_bal.move),
     .move_left(u_bal.left),
-    .move_claim(u_bal.claim_ext)
+    .move_claim(u_bal.claim_ext),
+    .grant_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_desc && (u_pipe.gl_q <= 0)),
+    .burst_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_burst && (u_pipe.bl_q <= 0)),
+    .capacity_cut(u_pipe.s5_cut && u_pipe.s5_counts_ok),
+    .deficit_high(u_pipe.sv_q[3] && u_pipe.s3_high),
+    .max_rate_cut(u_pipe.q2_valid_q && u_pipe.q2_rec_q[LR_SC_VALID] && (u_pipe.q2_acc0_q != 0) &&
+                  (u_pipe.q2_xr < u_pipe.q2_dl_q))
 );

@@ -42,7 +42,9 @@ module lr_bpl_sva #(
     input logic [16:0] layout_eighth_start,
     input logic [1:0] win_valid,
     input logic [33:0] win_start,
-    input logic [33:0] win_end
+    input logic [33:0] win_end,
+    input logic window_overlap,
+    input logic window_fit
 );
 
   localparam integer FRAME_WORDS = 38880;
@@ -255,6 +257,22 @@ module lr_bpl_sva #(
   c_full_bursts :
   cover property (@(posedge clk) map_checked && map_bursts == NBURST);
 
+  // cover points of the test plan
+  localparam [2:0] L_WINDOW = 3'd3;
+  cp_co_plan :
+  cover property (@(posedge clk) disable iff (!rst_n) bpl_done && !bpl_done_ok && bpl_done_kind == 1'b0);
+  cp_split_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_state == W_PLACE && !place_whole && room != 0);
+  cp_move_burst :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == W_REC || walk_state == W_OPEN) && move_past && room != 0);
+  cp_cluster_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) layout_state == L_CLUSTER && layout_end > layout_eighth_start);
+  cp_window_before :
+  cover property (@(posedge clk) disable iff (!rst_n) layout_state == L_WINDOW && window_overlap && window_fit);
+  cp_window_after :
+  cover property (@(posedge clk) disable iff (!rst_n) layout_state == L_WINDOW && window_overlap && !window_fit);
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (walk_state == W_PLACE && !place_whole && room != 0) n_split <= n_split + 1;
@@ -323,5 +341,7 @@ bind lr_bpl lr_bpl_sva #(
     .layout_eighth_start(u_layout.eighth_start[u_layout.eighth_q]),
     .win_valid(win_valid_q),
     .win_start(win_start_q),
-    .win_end(win_end_q)
+    .win_end(win_end_q),
+    .window_overlap(u_layout.overlap),
+    .window_fit(u_layout.fit)
 );

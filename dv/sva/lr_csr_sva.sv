@@ -36,7 +36,12 @@ module lr_csr_sva #(
     input logic [3:0] csr_ur_strb,
     input logic [2:0] ur_done,
     input logic asg_p1_bank,
-    input logic apb_bank
+    input logic apb_bank,
+    input logic commit_fire,
+    input logic [1:0] commit_port,
+    input logic [NPORT-1:0] dba_first,
+    input logic shadow_refused,
+    input logic copy_wait
 );
 
   localparam integer NREQ = 3;
@@ -195,6 +200,25 @@ module lr_csr_sva #(
     end
   endgenerate
 
+  // cover points of the test plan
+  logic commit_at_fs_q;
+  logic [1:0] commit_port_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_at_fs_q <= 1'b0;
+      commit_port_q  <= 2'd0;
+    end else begin
+      commit_at_fs_q <= commit_fire && fs[commit_port];
+      commit_port_q  <= commit_port;
+    end
+  end
+  cp_commit_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_at_fs_q && dba_first[commit_port_q]);
+  cp_shadow_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) shadow_refused);
+  cp_copy_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_wait);
+
 endmodule
 
 bind lr_csr lr_csr_sva #(
@@ -234,5 +258,11 @@ bind lr_csr lr_csr_sva #(
     .csr_ur_strb(csr_ur_strb),
     .ur_done({mon_ur_done, evq_ur_done, qwn_ur_done}),
     .asg_p1_bank(asg_p1_bank),
-    .apb_bank(apb_bank)
+    .apb_bank(apb_bank),
+    .commit_fire(commit_write_q && write_fire),
+    .commit_port(reg_port_q),
+    .dba_first(csr_dba_first),
+    .shadow_refused(apb_setup && pwrite && ((port_hit && port_shadowed && port_pending) ||
+                    (tbl_hit && !tbl_is_active && pending_pad[tbl_port]))),
+    .copy_wait((apb_state_q == AS_WAIT) && !tbl_write_q && !tbl_active_q && copy_phase_pad[tbl_port_q])
 );

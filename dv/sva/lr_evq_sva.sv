@@ -40,6 +40,10 @@ module lr_evq_port_sva (
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop && pop);
 
+  // cover point of the test plan, a drop sets the overflow flag
+  cp_evq_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) drop);
+
 endmodule
 
 // unit register bus

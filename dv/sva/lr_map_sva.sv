@@ -24,7 +24,8 @@ module lr_map_sva #(
     input logic rp_ram_req,
     input logic rp_ram_gnt,
     input logic [ADDR_W-1:0] rp_ram_addr,
-    input logic co_valid
+    input logic co_valid,
+    input logic built_waiting
 );
 
   logic gd_eom;
@@ -107,6 +108,14 @@ module lr_map_sva #(
   a_co_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) co_valid |-> $past(co));
 
+  // cover points of the test plan
+  cp_co_emit :
+  cover property (@(posedge clk) disable iff (!rst_n) co && emitting_q);
+  cp_co_emit_eom :
+  cover property (@(posedge clk) disable iff (!rst_n) co && emitting_q && gd_valid && gd_eom);
+  cp_wait_emission :
+  cover property (@(posedge clk) disable iff (!rst_n) co && built_waiting);
+
 endmodule
 
 bind lr_map_port lr_map_sva #(
@@ -134,7 +143,8 @@ bind lr_map_port lr_map_sva #(
     .rp_ram_req(rp_ram_req),
     .rp_ram_gnt(rp_ram_gnt),
     .rp_ram_addr(rp_ram_addr),
-    .co_valid(co_valid)
+    .co_valid(co_valid),
+    .built_waiting(map_pend_q && !map_pend_started_q && emit_busy)
 );
 
 // Reader FIFO checks
@@ -152,7 +162,8 @@ module lr_map_reader_sva #(
     input logic rd_s1_valid_q,
     input logic out_valid,
     input logic out_last,
-    input logic rd_busy_q
+    input logic rd_busy_q,
+    input logic all_filtered
 );
 
   // no overflow, no underflow, and room for every read in flight
@@ -171,6 +182,10 @@ module lr_map_reader_sva #(
   a_out_last :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_last |-> rd_count_q <= 3'd1);
 
+  // cover point of the test plan
+  cp_onu_filter_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) all_filtered);
+
 endmodule
 
 bind lr_map_reader lr_map_reader_sva #(
@@ -187,5 +202,7 @@ bind lr_map_reader lr_map_reader_sva #(
     .rd_s1_valid_q(rd_s1_valid_q),
     .out_valid(out_valid),
     .out_last(out_last),
-    .rd_busy_q(rd_busy_q)
+    .rd_busy_q(rd_busy_q),
+    .all_filtered(out_valid && out_ready && out_last && (rd_count_q == 3'd0) && !rd_sent_any_q &&
+                  (rd_len_q != {LR_GCNT_W{1'b0}}))
 );

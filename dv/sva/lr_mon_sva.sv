@@ -94,6 +94,14 @@ module lr_mon_match_sva (
   c_alarm :
   cover property (@(posedge clk) disable iff (!rst_n) alarm_ev_valid);
 
+  // cover points of the test plan
+  cp_burst_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_valid && ev_data[3:0] == 4'd6);
+  cp_burst_protocol :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_valid && ev_data[3:0] == 4'd8);
+  cp_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n) alarm_ev_valid);
+
 endmodule
 
 bind lr_mon_match lr_mon_match_sva u_lr_mon_match_sva (

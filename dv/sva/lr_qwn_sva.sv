@@ -26,7 +26,8 @@ module lr_qwn_sva #(
     input logic [NPORT*LEVEL_W-1:0] qw_taken,
     input logic [NPORT*QW_MAX*QWE_W-1:0] qwn_win,
     input logic [NPORT-1:0] qwn_ev_valid,
-    input logic [NPORT*EV_W-1:0] qwn_ev_data
+    input logic [NPORT*EV_W-1:0] qwn_ev_data,
+    input logic qw_rejected
 );
 
   // count the cycles of a check
@@ -99,6 +100,10 @@ module lr_qwn_sva #(
     end
   endgenerate
 
+  // cover point of the test plan
+  cp_qw_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) qw_rejected);
+
 endmodule
 
 // Request queue checks
@@ -111,7 +116,8 @@ module lr_qwn_queue_sva #(
     input logic [DEPTH-1:0] queue_valid,
     input logic [DEPTH-1:0] remove_mask,
     input logic [DEPTH-1:0] take_mask,
-    input logic release_taken
+    input logic release_taken,
+    input logic [2*DEPTH-1:0] queue_state
 );
 
   // the queue stays packed, a push finds room, and nothing moves an empty slot
@@ -127,6 +133,20 @@ module lr_qwn_queue_sva #(
   a_take_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(release_taken && |take_mask))
   else $error("take and release in one cycle");
+
+  // note a release of taken requests until the queue next removes one
+  logic [DEPTH-1:0] taken;
+  logic released_q;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) taken[i] = queue_valid[i] && queue_state[2*i+:2] == 2'd2;
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released_q <= 1'b0;
+    else if (release_taken && |taken) released_q <= 1'b1;
+    else if (|remove_mask) released_q <= 1'b0;
+  end
+  cp_qw_reoffered :
+  cover property (@(posedge clk) disable iff (!rst_n) released_q && |take_mask);
 
 endmodule
 
@@ -156,7 +176,8 @@ bind lr_qwn lr_qwn_sva #(
     .qw_taken(qw_taken),
     .qwn_win(qwn_win),
     .qwn_ev_valid(qwn_ev_valid),
-    .qwn_ev_data(qwn_ev_data)
+    .qwn_ev_data(qwn_ev_data),
+    .qw_rejected(check_done && (|check_reject))
 );
 
 bind lr_qwn_queue lr_qwn_queue_sva #(
@@ -168,5 +189,6 @@ bind lr_qwn_queue lr_qwn_queue_sva #(
     .queue_valid(queue_valid_q),
     .remove_mask(remove_mask),
     .take_mask(take_mask),
-    .release_taken(release_taken)
+    .release_taken(release_taken),
+    .queue_state(queue_state_q)
 );

@@ -15,7 +15,8 @@ module lr_rpt_fifo_sva (
     input logic [1:0] head_count_q,
     input logic ram_rd_pending_q,
     input logic fifo_head_valid,
-    input logic fifo_head_pop
+    input logic fifo_head_pop,
+    input logic fifo_full
 );
 
   // staging never overflows, the SRAM never over- or underflows
@@ -42,6 +43,8 @@ module lr_rpt_fifo_sva (
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && ram_count_q > 12'd2000);
+  cp_ingest_full :
+  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && fifo_full);
 
 endmodule
 
@@ -68,7 +71,11 @@ module lr_rpt_port_sva (
     input logic [25:0] used_data,
     input logic burst_valid,
     input logic burst_ready,
-    input logic [56:0] burst_data
+    input logic [56:0] burst_data,
+    input logic report_at_read,
+    input logic report_apply,
+    input logic report_corrupt,
+    input logic [3:0] report_lag
 );
 
   int barriers_in;
@@ -124,6 +131,18 @@ module lr_rpt_port_sva (
   c_early_release :
   cover property (@(posedge clk) disable iff (!rst_n) fs_release && !step_fs);
 
+  // cover points of the test plan
+  cp_report_at_read :
+  cover property (@(posedge clk) disable iff (!rst_n) report_at_read);
+  cp_tag_subtract1 :
+  cover property (@(posedge clk) disable iff (!rst_n) report_apply && !report_corrupt && report_lag == 4'd1);
+  cp_tag_subtract2 :
+  cover property (@(posedge clk) disable iff (!rst_n) report_apply && !report_corrupt && report_lag == 4'd2);
+  cp_tag_subtract3 :
+  cover property (@(posedge clk) disable iff (!rst_n) report_apply && !report_corrupt && report_lag == 4'd3);
+  cp_tag_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) report_apply && !report_corrupt && report_lag > 4'd3);
+
 endmodule
 
 // RMW pipeline and report slice of one port
@@ -149,7 +168,8 @@ module lr_rpt_rmw_sva #(
     input logic [PTR_W-2:0] compute_idx_q,
     input logic [$clog2(NALLOC)-1:0] compute_addr,
     input logic [E_W-1:0] compute_entry,
-    input logic [E_W-1:0] compute_result
+    input logic [E_W-1:0] compute_result,
+    input logic forwarded
 );
 
   logic [E_W-1:0] shadow[NALLOC];
@@ -213,6 +233,8 @@ module lr_rpt_rmw_sva #(
   c_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
       compute && PTR_W'(buf_rd_q - buf_cp_q) > PTR_W'(1));
+  cp_rmw_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) forwarded);
 
 endmodule
 
@@ -230,7 +252,8 @@ bind lr_rpt_fifo lr_rpt_fifo_sva u_lr_rpt_fifo_sva (
     .head_count_q(head_count_q),
     .ram_rd_pending_q(ram_rd_pending_q),
     .fifo_head_valid(fifo_head_valid),
-    .fifo_head_pop(fifo_head_pop)
+    .fifo_head_pop(fifo_head_pop),
+    .fifo_full(fifo_full)
 );
 
 bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
@@ -255,7 +278,12 @@ bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
     .used_data(used_data),
     .burst_valid(burst_valid),
     .burst_ready(burst_ready),
-    .burst_data(burst_data)
+    .burst_data(burst_data),
+    .report_at_read(st_valid && st_ready && (st_data[LR_ST_KIND] == LR_ST_KIND_ALLOC) && st_data[LR_ST_RPRES] &&
+                    p1_rd && (st_data[LR_ST_ALLOC_LSB+:ADDR_W] == p1_index)),
+    .report_apply(rec_go && rec_needs_update && op_ready),
+    .report_corrupt(head_rec[LR_ST_CORRUPT]),
+    .report_lag(rec_lag)
 );
 
 bind lr_rpt_rmw lr_rpt_rmw_sva #(
@@ -279,5 +307,6 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .compute_idx_q(compute_idx_q),
     .compute_addr(compute_addr),
     .compute_entry(compute_entry_q),
-    .compute_result(compute_result)
+    .compute_result(compute_result),
+    .forwarded(capture_q && (capture_entry != table_rdata))
 );

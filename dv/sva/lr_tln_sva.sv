@@ -34,6 +34,10 @@ module lr_tln_port_sva #(
   c_replay_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) rp_valid && !rp_ready);
 
+  // cover point of the test plan, the replay waits only on a full FIFO
+  cp_timeline_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rp_valid && !rp_ready);
+
 endmodule
 
 bind lr_tln_port lr_tln_port_sva #(
