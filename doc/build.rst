@@ -25,6 +25,10 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
    * - ``make test``
      - compiles and runs every registered test, in parallel
      - yes
+   * - ``make coverage``
+     - merges the coverage data of a ``make test COVERAGE=1`` run and
+       checks line, branch and cover-point targets
+     - yes, after ``make test COVERAGE=1``
    * - ``make mutants``
      - runs every row of the mutant table against its test
      - once the table has rows
@@ -111,6 +115,97 @@ list ran. You select tests by name pattern or by ``dv`` folder::
 Logs are in ``build/test/<name>/run.log`` and
 ``build/test/_compile/<image>/compile.log``. Set ``TEST_BUILD`` to use
 another folder, for example when two people run tests in one tree.
+
+Coverage
+--------
+
+``make test COVERAGE=1`` runs the selected tests as ``make test`` does,
+but builds every Verilator image with ``--coverage-line --coverage-user``
+in ``build/coverage/test``, apart from the normal images, and each
+Verilator test writes its own ``coverage.dat`` there. A Verilator test that
+passes without writing the file fails. Icarus tests run unchanged and add
+no data. Instrumentation does not change a test's result or its figures,
+which are counted in clock cycles. You can add tests to the data with
+further runs, because each test folder keeps the data of the test's latest
+coverage run::
+
+    make test COVERAGE=1 TESTS='top_*'
+    make coverage
+
+``make coverage`` merges the data of every registered Verilator test with
+``verilator_coverage``, keeps the points under ``rtl/``, removes the
+exclusions of ``dv/coverage/exclusions.tsv`` and prints, per unit and in
+total, the line and branch figures, the largest runs of missed lines and
+the count of each cover point of the test plan. Its output is in
+``build/coverage``: the merged data, an lcov file, the annotated sources
+in ``annotate/`` (a missed point is marked ``%000000``) and the list of
+missed line runs in ``missed_lines.txt``.
+
+The figures are defined on the points that Verilator 5.052 places with
+``--coverage-line``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - What is counted
+   * - line
+     - every source line under ``rtl/`` that a point spans, as the
+       ``DA`` records of ``verilator_coverage --write-info`` give them. A
+       line is hit when any point spanning it counted at least once.
+   * - branch
+     - every arm of an ``if`` (the implicit ``else`` included), every
+       ``case`` item (``default`` included) and both arms of every
+       ``?:``, which are the points with the comment ``if``, ``else``,
+       ``elsif``, ``case``, ``cond_then`` or ``cond_else``. An arm is hit
+       when its point counted at least once.
+   * - cover point
+     - a ``cover property`` of a bound checker in ``dv/sva``, named by
+       its label. Every name in the first column of the cover point
+       table of the test plan must be hit at least once.
+
+Verilator files the arms of an outer ``if`` under the type ``branch`` and
+those of ``case`` items and ``else if`` chains under the type ``line``, so
+the script sorts points by comment, not by type. Statement blocks outside
+an arm count as lines only. Code that the build does not elaborate, such
+as the macro branch of the RAM wrapper in a build without ``SYNTHESIS``,
+has no points and does not count.
+
+The target is 90% of lines and 90% of branches in total, over all units,
+and every cover point of the test plan hit. The unit figures show where
+the gaps are.
+
+An exclusion is one row of ``dv/coverage/exclusions.tsv`` with four tab
+separated columns: the file, the lines (``N`` or ``N-M``, or ``-`` to
+select by pattern), a text and the reason. With line numbers the text
+must appear on the first line, so that an exclusion that has drifted from
+its code fails. With ``-`` the text is a regular expression, and every
+line of the file that it matches is excluded. Every point that starts on
+a selected line is removed from both figures. Code is excluded only when
+no input can reach it in the shipped design, never because no test
+reaches it.
+
+``make coverage`` exits with one of three codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exit code
+     - Meaning
+   * - 0
+     - every target met
+   * - 2
+     - the check ran and a target was missed. Each miss is printed on a
+       line starting ``coverage target missed``.
+   * - 1
+     - the check cannot run: no data, a data or lcov line that does not
+       parse, an unknown kind of point, an exclusion without a reason or
+       matching no point, a cover point of the test plan that is in no
+       checker, or a failing ``verilator_coverage``
+
+CI fails on exit code 1 always. It passes exit code 2 only while the
+known-issues section of the README mentions ``make coverage``, and fails
+it otherwise.
 
 Lint and elaboration
 --------------------
@@ -214,8 +309,10 @@ CI
 --
 
 ``bash .ci/run`` works from a fresh clone with an empty ``HOME`` and no
-input. It checks the tools, then runs ``make lint``, ``make elab`` and
-``make test``, and ``make mutants`` once the mutant table has rows. Every
+input. It checks the tools, then runs ``make lint``, ``make elab``,
+``make test COVERAGE=1`` and ``make coverage``, and ``make mutants`` once
+the mutant table has rows. The suite runs once, and its coverage run
+gives both the test results and the coverage data. Every
 target runs even when an earlier one fails, and the script fails at the end
 when any of them failed. A passing run closes with the summary line of
 ``make test``.

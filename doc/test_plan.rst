@@ -569,16 +569,18 @@ assertion, or says that it has none.
 Cover points
 ============
 
-The cover points are to be collected in the bound checkers and the
-top-level testbench, and ``make coverage`` is to report every one that was
-not hit. Neither exists yet, so no cover point below is counted. Several
-conditions are reached by directed tests named above (for example a job
-dropped at the cut-off in ``arb_directed_vl``), but a directed case does
-not count as a cover point.
+Each cover point is a ``cover property`` in the bound checker of its unit
+in ``dv/sva``, labelled with the name in the first column, and
+``lr_top_sva`` holds the two top-level points. A row with several names
+is met when every one of them is hit. ``make coverage`` counts them over
+every Verilator test of a ``make test COVERAGE=1`` run, reports each one
+that was not hit as a missed target, and cannot run when a name below is
+in no checker. A directed test that reaches a condition does not count
+until the cover point is hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 50 12 14
+   :widths: 24 46 12 18
 
    * - Cover point
      - Condition
@@ -586,163 +588,167 @@ not count as a cover point.
      - Status
    * - ``cp_commit_boundary``
      - a COMMIT write completes at the edge that samples a boundary
-       ``frame_start``
+       ``frame_start`` of its port
      - lr_csr
-     - planned
+     - not measured yet
    * - ``cp_shadow_pending``
-     - a shadow write completes with PSLVERR while a commit is pending
+     - a shadow register or shadow table write is refused with PSLVERR
+       because its port has a commit pending
      - lr_csr
-     - planned
+     - not measured yet
    * - ``cp_apb_wait_pass1``
      - an APB table access waits while its port is in pass 1
      - lr_arb
-     - planned
+     - not measured yet
    * - ``cp_copy_wait``
-     - a shadow read waits for the post-commit copy
+     - a shadow table read waits for the post-commit copy
      - lr_csr
-     - planned
+     - not measured yet
    * - ``cp_report_at_read``
-     - a report for allocation i enters the RMW pipeline while pass 1 of
-       its port reads i
+     - a report for allocation i is accepted on the status stream in the
+       cycle that pass 1 of its port reads i
      - lr_rpt
-     - planned
+     - not measured yet
    * - ``cp_rmw_forward``
-     - an update takes a forwarded result from an older update of the same
-       entry
+     - an update captured from the report table takes a forwarded entry that
+       differs from the one read
      - lr_rpt
-     - planned
-   * - ``cp_tag_subtract``
-     - a report is corrected by one, two and three later frames
+     - not measured yet
+   * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
+     - a report is applied one, two and three used frames behind the newest
+       used frame, so the grants of that many frames are taken off
      - lr_rpt
-     - planned
+     - not measured yet
    * - ``cp_tag_stale``
-     - a report four or more frames behind is handled as corrupted
+     - a report four or more used frames behind is handled as corrupted
      - lr_rpt
-     - planned
+     - not measured yet
    * - ``cp_ingest_full``
-     - ``status_ready`` is low because the ingest FIFO is full
+     - ``status_ready`` is low while a record is offered and the ingest FIFO
+       is full
      - lr_rpt
-     - planned
+     - not measured yet
    * - ``cp_fs_same_cycle``
      - all ports see ``frame_start`` in the same cycle
      - lr_arb
-     - planned
+     - not measured yet
    * - ``cp_co_queued``
-     - a map job is dropped at the cut-off
+     - a queued map job is dropped at its cut-off
      - lr_arb
-     - planned
-   * - ``cp_co_pass``
-     - a job is aborted in pass 1, 2 and 3, and a job in pass 4 finishes
-       under a cut-off
+     - not measured yet
+   * - ``cp_co_pass1``, ``cp_co_pass2``, ``cp_co_pass3``, ``cp_co_pass4``
+     - a map job is aborted by its cut-off in pass 1, 2 and 3, and a map job
+       in pass 4 meets its cut-off and finishes
      - lr_arb
-     - planned
+     - not measured yet
    * - ``cp_co_plan``
-     - a map-kind plan is aborted
+     - a map-kind plan ends aborted
      - lr_bpl
-     - planned
-   * - ``cp_co_emit``
-     - emission is stopped at a cut-off, including a late end-of-map
+     - not measured yet
+   * - ``cp_co_emit``, ``cp_co_emit_eom``
+     - emission is stopped by a cut-off, and a cut-off comes while the
+       end-of-map is on offer
      - lr_map
-     - planned
+     - not measured yet
    * - ``cp_wait_emission``
-     - a complete map waits for the previous emission and misses its
-       cut-off
+     - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - planned
+     - not measured yet
    * - ``cp_standby_busy``
-     - a fallback-build job waits for ``map_standby_busy``
+     - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
-     - planned
+     - not measured yet
    * - ``cp_fallback_after_plan``
-     - a fallback-build job waits for ``bpl_busy``
+     - a fallback-build job waits for ``bpl_busy`` while the engine is idle
      - lr_arb
-     - planned
+     - not measured yet
    * - ``cp_onu_filter_empty``
-     - every descriptor of a map is filtered and a zero-size end-of-map
-       is sent
+     - every entry of a non-empty region is filtered and a zero-size
+       end-of-map is sent, in emission or replay
      - lr_map
-     - planned
+     - not measured yet
    * - ``cp_grant_limit``
-     - a sharing pass is cut by the grant limit
+     - a grant in pass 3 or 4 is cut because no descriptor is left
      - lr_asg
-     - planned
+     - not measured yet
    * - ``cp_burst_limit``
-     - a sharing pass is cut by the burst limit
+     - a grant in pass 3 or 4 is cut because no burst is left
      - lr_asg
-     - planned
+     - not measured yet
    * - ``cp_capacity_cut``
-     - a sharing pass is cut by the capacity
+     - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg
-     - planned
+     - not measured yet
    * - ``cp_deficit_saturate``
-     - a deficit reaches its saturation bound
+     - a deficit in pass 3 or 4 reaches its upper saturation bound
      - lr_asg
-     - planned
+     - not measured yet
    * - ``cp_max_rate``
-     - an allocation is limited by its maximum rate over the DBA cycle
+     - the demand of an allocation exceeds what its maximum rate leaves in
+       the DBA cycle after words granted earlier in the cycle
      - lr_asg
-     - planned
+     - not measured yet
    * - ``cp_split_burst``
      - a regular burst is split at an obstacle
      - lr_bpl
-     - planned
+     - not measured yet
    * - ``cp_move_burst``
      - a regular burst is moved past an obstacle
      - lr_bpl
-     - planned
+     - not measured yet
    * - ``cp_cluster_chain``
-     - an anchor cluster starts at the end of an earlier cluster
+     - an anchor cluster starts at the end of an earlier cluster that runs
+       past its eighth's start
      - lr_bpl
-     - planned
+     - not measured yet
    * - ``cp_window_before``
-     - a cluster is placed right before a quiet window
+     - a cluster is placed right before a quiet window that overlaps its
+       span
      - lr_bpl
-     - not built yet (lr_qwn)
+     - not measured yet
    * - ``cp_window_after``
-     - a cluster is placed right after a quiet window
+     - a cluster is placed right after a quiet window that overlaps its span
      - lr_bpl
-     - not built yet (lr_qwn)
+     - not measured yet
    * - ``cp_qw_reject``
      - a quiet-window request fails the space or the position check
      - lr_qwn
-     - not built yet
+     - not measured yet
    * - ``cp_qw_reoffered``
-     - a request taken by a discarded map is taken again by the next job
+     - a job takes requests from a queue that still holds a request released
+       by a discarded map
      - lr_qwn
-     - not built yet
+     - not measured yet
    * - ``cp_burst_missing``
-     - an expected burst gets the missing verdict without a record
+     - an expected burst gets the missing verdict
      - lr_mon
-     - reached in ``mon_directed`` and every random lr_mon test, whose
-       summary line counts the verdicts, not counted as a cover point
+     - not measured yet
    * - ``cp_burst_protocol``
-     - a burst record matches nothing, or repeats a verdict
+     - a burst record matches nothing or repeats a verdict
      - lr_mon
-     - reached as above, not counted
+     - not measured yet
    * - ``cp_alarm``
      - an ONU reaches its consecutive-miss alarm
      - lr_mon
-     - reached as above, and checked by count in ``mon_directed``, not
-       counted
+     - not measured yet
    * - ``cp_timeline_full``
      - the timeline FIFO is full and the replay waits
      - lr_tln
-     - reached in ``mon_stall`` and ``mon_full``, whose summary line
-       counts the cycles the replay waited, not counted
+     - not measured yet
    * - ``cp_reset_traffic``
-     - reset asserted while a descriptor is on offer and a status record
-       is waiting
+     - the block enters reset while a descriptor is on offer and a status
+       record is offered
      - top
-     - planned
+     - not measured yet
    * - ``cp_reset_first_access``
-     - an APB access and a status record offered in the first cycle after
-       reset ends
+     - an APB access and a status record are offered in the first cycle
+       after the block leaves reset
      - top
-     - planned
+     - not measured yet
    * - ``cp_evq_overflow``
-     - an event is dropped on a full queue and the overflow flag is set
+     - an event is dropped on a full queue, which sets the overflow flag
      - lr_evq
-     - checked by ``evq_overflow_vl`` and ``evq_random_vl``, not counted
+     - not measured yet
 
 Not yet covered
 ===============
