@@ -124,8 +124,10 @@ but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A Verilator test that
 passes without writing the file fails. Icarus tests run unchanged and add
-no data. Instrumentation does not change a test's result or its figures,
-which are counted in clock cycles. You can add tests to the data with
+no data. Under the same seed, a coverage image can draw another random
+stimulus than the normal image of the same test (``mon_stall`` does), so
+a test with random stimulus can print other figures than under ``make
+test``. Its checks and its pass rule are the same. You can add tests to the data with
 further runs, because each test folder keeps the data of the test's latest
 coverage run::
 
@@ -138,8 +140,8 @@ exclusions of ``dv/coverage/exclusions.tsv`` and prints, per unit and in
 total, the line and branch figures, the largest runs of missed lines and
 the count of each cover point of the test plan. Its output is in
 ``build/coverage``: the merged data, an lcov file, the annotated sources
-in ``annotate/`` (a missed point is marked ``%000000``) and the list of
-missed line runs in ``missed_lines.txt``.
+in ``annotate/`` (a missed point is marked ``%000000``), and the missed
+lines and branches in ``missed_lines.txt`` and ``missed_branches.txt``.
 
 The figures are defined on the points that Verilator 5.052 places with
 ``--coverage-line``.
@@ -157,16 +159,17 @@ The figures are defined on the points that Verilator 5.052 places with
      - every arm of an ``if`` (the implicit ``else`` included), every
        ``case`` item (``default`` included) and both arms of every
        ``?:``, which are the points with the comment ``if``, ``else``,
-       ``elsif``, ``case``, ``cond_then`` or ``cond_else``. An arm is hit
-       when its point counted at least once.
+       ``elsif``, ``case``, ``cond_then`` or ``cond_else``. An arm is
+       counted once per source position, and it is hit when its point
+       counted at least once in any instance, parameter set or test.
    * - cover point
      - a ``cover property`` of a bound checker in ``dv/sva``, named by
        its label. Every name in the first column of the cover point
        table of the test plan must be hit at least once.
 
-Verilator files the arms of an outer ``if`` under the type ``branch`` and
-those of ``case`` items and ``else if`` chains under the type ``line``, so
-the script sorts points by comment, not by type. Statement blocks outside
+Verilator files some arms under the type ``branch`` and others, such as
+``case`` items and the arms inside ``else if`` chains, under the type
+``line``, so the script sorts points by comment, not by type. Statement blocks outside
 an arm count as lines only. Code that the build does not elaborate, such
 as the macro branch of the RAM wrapper in a build without ``SYNTHESIS``,
 has no points and does not count.

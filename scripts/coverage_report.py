@@ -232,11 +232,23 @@ def report(options):
         unit["lines_hit"] += sum(1 for count in counts.values() if count)
         for length, first, last in missed_runs(n for n, count in counts.items() if not count):
             unit["missed"].append((length, name, first, last))
+    # Count a branch once per source position, hit in any instance or test,
+    # because each testbench and parameter set gives it a point of its own.
+    branches = {}
     for fields, count, _ in kept:
         if fields["o"] in BRANCH_COMMENTS:
-            unit = units.setdefault(unit_of(fields["f"]), {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0, "missed": []})
-            unit["branches"] += 1
-            unit["branches_hit"] += 1 if count else 0
+            key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["o"])
+            branches[key] = branches.get(key, 0) + count
+    for (name, _, _, _), count in branches.items():
+        unit = units.setdefault(unit_of(name), {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0, "missed": []})
+        unit["branches"] += 1
+        unit["branches_hit"] += 1 if count else 0
+    missed_branches = {}
+    with open(os.path.join(out, "missed_branches.txt"), "w", encoding="utf-8") as handle:
+        for (name, line, column, comment), count in sorted(branches.items()):
+            if not count:
+                handle.write(f"{unit_of(name)}\t{name}:{line}\t{comment}\n")
+                missed_branches.setdefault(unit_of(name), []).append(f"{name}:{line} {comment}")
 
     misses = []
     rows = []
@@ -274,12 +286,22 @@ def report(options):
             for length, source, first, last in sorted(unit["missed"], key=lambda item: (-item[0], item[1], item[2])):
                 handle.write(f"{name}\t{source}:{first}-{last}\t{length}\n")
     say()
-    say("largest runs of missed lines per unit (all in build/coverage/missed_lines.txt):")
+    say(f"largest runs of missed lines per unit (all in {os.path.relpath(out, root)}/missed_lines.txt):")
+    if not any(unit["missed"] for _, unit in rows):
+        say("  none")
     for name, unit in rows:
         largest = sorted(unit["missed"], key=lambda item: (-item[0], item[1], item[2]))[: options.regions]
         if largest:
             text = ", ".join(f"{source}:{first}-{last}" for _, source, first, last in largest)
             say(f"  {name}: {text}")
+    say(f"missed branches per unit (all in {os.path.relpath(out, root)}/missed_branches.txt):")
+    if not missed_branches:
+        say("  none")
+    for name, unit in rows:
+        listed = missed_branches.get(name, [])
+        if listed:
+            more = f" and {len(listed) - options.regions} more" if len(listed) > options.regions else ""
+            say(f"  {name}: {', '.join(listed[: options.regions])}{more}")
 
     # check the cover points of the test plan
     planned = read_plan_points(os.path.join(root, options.plan))
