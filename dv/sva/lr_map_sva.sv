@@ -111,8 +111,9 @@ module lr_map_sva #(
   // cover points of the test plan
   cp_co_emit :
   cover property (@(posedge clk) disable iff (!rst_n) co && emitting_q);
+  // the cut-off withdraws an end-of-map that the framer has not yet taken
   cp_co_emit_eom :
-  cover property (@(posedge clk) disable iff (!rst_n) co && emitting_q && gd_valid && gd_eom);
+  cover property (@(posedge clk) disable iff (!rst_n) gd_valid && gd_eom && !gd_ready ##1 co);
   cp_wait_emission :
   cover property (@(posedge clk) disable iff (!rst_n) co && built_waiting);
 
