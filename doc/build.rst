@@ -125,9 +125,10 @@ in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A Verilator test that
 passes without writing the file fails. Icarus tests run unchanged and add
 no data. Under the same seed, a coverage image can draw another random
-stimulus than the normal image of the same test (``mon_stall`` does), so
-a test with random stimulus can print other figures than under ``make
-test``. Its checks and its pass rule are the same. You can add tests to the data with
+stimulus than the normal image of the same test, so some unit tests with
+random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
+under ``make test``. Their checks and the pass rule are the same, and the
+figures of the README come from ``make test``. You can add tests to the data with
 further runs, because each test folder keeps the data of the test's latest
 coverage run::
 

@@ -510,9 +510,11 @@ the share outside index-patterned weights.
        completion. Before placement, ``make synth`` gives a worst setup
        slack of +102.2 ps at the slow corner on data pins
    * - 90% of lines and branches, and every cover point below hit
-     - coverage run
+     - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - not measured, because ``make coverage`` does not exist yet
+     - lines met (100.0%, 3,352 lines) and branches met (99.3%, 1,525 of
+       1,535). Cover points missed, known issue: 41 of 43 hit,
+       ``cp_wait_emission`` and ``cp_reset_traffic`` not hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -590,165 +592,292 @@ until the cover point is hit.
      - a COMMIT write completes at the edge that samples a boundary
        ``frame_start`` of its port
      - lr_csr
-     - not measured yet
+     - hit in 4 cycles
    * - ``cp_shadow_pending``
      - a shadow register or shadow table write is refused with PSLVERR
        because its port has a commit pending
      - lr_csr
-     - not measured yet
+     - hit in 6,832 cycles
    * - ``cp_apb_wait_pass1``
      - an APB table access waits while its port is in pass 1
      - lr_arb
-     - not measured yet
+     - hit in 80,213 cycles
    * - ``cp_copy_wait``
      - a shadow table read waits for the post-commit copy
      - lr_csr
-     - not measured yet
+     - hit in 49,098 cycles
    * - ``cp_report_at_read``
      - a report for allocation i is accepted on the status stream in the
        cycle that pass 1 of its port reads i
      - lr_rpt
-     - not measured yet
+     - hit in 560 cycles
    * - ``cp_rmw_forward``
      - an update captured from the report table takes a forwarded entry that
        differs from the one read
      - lr_rpt
-     - not measured yet
+     - hit in 66,180 cycles
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
      - a report is applied one, two and three used frames behind the newest
        used frame, so the grants of that many frames are taken off
      - lr_rpt
-     - not measured yet
+     - hit, cycles: ``cp_tag_subtract1`` 277,684, ``cp_tag_subtract2``
+       23,515, ``cp_tag_subtract3`` 23,576
    * - ``cp_tag_stale``
      - a report four or more used frames behind is handled as corrupted
      - lr_rpt
-     - not measured yet
+     - hit in 78,069 cycles
    * - ``cp_ingest_full``
      - ``status_ready`` is low while a record is offered and the ingest FIFO
        is full
      - lr_rpt
-     - not measured yet
+     - hit in 13,373 cycles
    * - ``cp_fs_same_cycle``
      - all ports see ``frame_start`` in the same cycle
      - lr_arb
-     - not measured yet
+     - hit in 67 cycles
    * - ``cp_co_queued``
      - a queued map job is dropped at its cut-off
      - lr_arb
-     - not measured yet
+     - hit in 49 cycles
    * - ``cp_co_pass1``, ``cp_co_pass2``, ``cp_co_pass3``, ``cp_co_pass4``
      - a map job is aborted by its cut-off in pass 1, 2 and 3, and a map job
        in pass 4 meets its cut-off and finishes
      - lr_arb
-     - not measured yet
+     - hit, cycles: ``cp_co_pass1`` 46, ``cp_co_pass2`` 40, ``cp_co_pass3``
+       30, ``cp_co_pass4`` 34
    * - ``cp_co_plan``
      - a map-kind plan ends aborted
      - lr_bpl
-     - not measured yet
+     - hit in 6 cycles
    * - ``cp_co_emit``, ``cp_co_emit_eom``
-     - emission is stopped by a cut-off, and a cut-off comes while the
-       end-of-map is on offer
+     - emission is stopped by a cut-off, and a cut-off comes in the cycle
+       after the framer refused the end-of-map
      - lr_map
-     - not measured yet
+     - hit, cycles: ``cp_co_emit`` 74, ``cp_co_emit_eom`` 9
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - not measured yet
+     - not hit, missed target
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
-     - not measured yet
+     - hit in 105,730 cycles
    * - ``cp_fallback_after_plan``
      - a fallback-build job waits for ``bpl_busy`` while the engine is idle
      - lr_arb
-     - not measured yet
+     - hit in 29,384 cycles
    * - ``cp_onu_filter_empty``
      - every entry of a non-empty region is filtered and a zero-size
        end-of-map is sent, in emission or replay
      - lr_map
-     - not measured yet
+     - hit in 24 cycles
    * - ``cp_grant_limit``
      - a grant in pass 3 or 4 is cut because no descriptor is left
      - lr_asg
-     - not measured yet
+     - hit in 4,163 cycles
    * - ``cp_burst_limit``
      - a grant in pass 3 or 4 is cut because no burst is left
      - lr_asg
-     - not measured yet
+     - hit in 695 cycles
    * - ``cp_capacity_cut``
      - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg
-     - not measured yet
+     - hit in 714 cycles
    * - ``cp_deficit_saturate``
      - a deficit in pass 3 or 4 reaches its upper saturation bound
      - lr_asg
-     - not measured yet
+     - hit in 401 cycles
    * - ``cp_max_rate``
      - the demand of an allocation exceeds what its maximum rate leaves in
        the DBA cycle after words granted earlier in the cycle
      - lr_asg
-     - not measured yet
+     - hit in 3,337 cycles
    * - ``cp_split_burst``
      - a regular burst is split at an obstacle
      - lr_bpl
-     - not measured yet
+     - hit in 8,368 cycles
    * - ``cp_move_burst``
      - a regular burst is moved past an obstacle
      - lr_bpl
-     - not measured yet
+     - hit in 2,097 cycles
    * - ``cp_cluster_chain``
      - an anchor cluster starts at the end of an earlier cluster that runs
        past its eighth's start
      - lr_bpl
-     - not measured yet
+     - hit in 631 cycles
    * - ``cp_window_before``
      - a cluster is placed right before a quiet window that overlaps its
        span
      - lr_bpl
-     - not measured yet
+     - hit in 249 cycles
    * - ``cp_window_after``
      - a cluster is placed right after a quiet window that overlaps its span
      - lr_bpl
-     - not measured yet
+     - hit in 319 cycles
    * - ``cp_qw_reject``
      - a quiet-window request fails the space or the position check
      - lr_qwn
-     - not measured yet
+     - hit in 570 cycles
    * - ``cp_qw_reoffered``
      - a job takes requests from a queue that still holds a request released
        by a discarded map
      - lr_qwn
-     - not measured yet
+     - hit in 549 cycles
    * - ``cp_burst_missing``
      - an expected burst gets the missing verdict
      - lr_mon
-     - not measured yet
+     - hit in 4,873 cycles
    * - ``cp_burst_protocol``
      - a burst record matches nothing or repeats a verdict
      - lr_mon
-     - not measured yet
+     - hit in 1,338 cycles
    * - ``cp_alarm``
      - an ONU reaches its consecutive-miss alarm
      - lr_mon
-     - not measured yet
+     - hit in 723 cycles
    * - ``cp_timeline_full``
      - the timeline FIFO is full and the replay waits
      - lr_tln
-     - not measured yet
+     - hit in 406,145 cycles
    * - ``cp_reset_traffic``
      - the block enters reset while a descriptor is on offer and a status
        record is offered
      - top
-     - not measured yet
+     - not hit, missed target
    * - ``cp_reset_first_access``
      - an APB access and a status record are offered in the first cycle
        after the block leaves reset
      - top
-     - not measured yet
+     - hit in 2 cycles
    * - ``cp_evq_overflow``
      - an event is dropped on a full queue, which sets the overflow flag
      - lr_evq
-     - not measured yet
+     - hit in 86,975 cycles
+
+Coverage figures
+----------------
+
+The figures below come from ``make coverage`` over the data of all
+97 Verilator tests, collected with ``make test COVERAGE=1``. Both
+totals are above the target of 90%. Two cover points were not hit,
+``cp_wait_emission`` and ``cp_reset_traffic``, so the cover point target
+is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - lr_arb
+     - 127
+     - 100.0%
+     - 46
+     - 100.0%
+   * - lr_asg
+     - 738
+     - 100.0%
+     - 395
+     - 99.0%
+   * - lr_bpl
+     - 498
+     - 100.0%
+     - 220
+     - 99.1%
+   * - lr_spram, lr_rst_sync
+     - 19
+     - 100.0%
+     - 8
+     - 100.0%
+   * - lr_csr
+     - 611
+     - 100.0%
+     - 261
+     - 98.9%
+   * - lr_evq
+     - 95
+     - 100.0%
+     - 30
+     - 100.0%
+   * - lr_map
+     - 174
+     - 100.0%
+     - 77
+     - 100.0%
+   * - lr_mon
+     - 225
+     - 100.0%
+     - 116
+     - 100.0%
+   * - lr_qwn
+     - 353
+     - 100.0%
+     - 128
+     - 100.0%
+   * - lr_rpt
+     - 305
+     - 100.0%
+     - 157
+     - 99.4%
+   * - lr_tln
+     - 49
+     - 100.0%
+     - 25
+     - 100.0%
+   * - lr_tme
+     - 151
+     - 100.0%
+     - 70
+     - 100.0%
+   * - lr_top
+     - 7
+     - 100.0%
+     - 2
+     - 100.0%
+   * - total
+     - 3,352
+     - 100.0%
+     - 1,535
+     - 99.3%
+
+The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,128 points in
+five rows: the constant functions of the RAM wrapper, which run only at
+elaboration, the default arms of three state cases that name every state
+of a register that is never loaded with another value, and the end of an
+open plan at an abort, which lr_arb never raises for a job whose plan is
+open. No missed branch below is excluded, because none was shown to be
+unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Missed branch
+     - Condition
+     - Test that would reach it
+   * - ``lr_asg.v`` line 505, ``?:`` true arm
+     - the descriptor count of a job ends below zero when the next service period is chosen
+     - an lr_asg case whose poll and window reserves exceed the descriptors left; not shown to be reachable
+   * - ``lr_asg.v`` line 670, ``else``
+     - pass 4 waits because lr_bpl still plans the previous job
+     - an lr_asg case that holds ``bpl_busy`` past the end of pass 3
+   * - ``lr_asg_bal.v`` line 130, ``?:`` true arm
+     - the active weight of a phase group saturates
+     - an lr_asg case with claims whose group sum passes the sum width
+   * - ``lr_asg_pipe.v`` line 641, ``?:`` true arm
+     - the poll age of an allocation saturates at 255 frames
+     - a run of more than 255 frames with a polled allocation that is never polled
+   * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
+     - an anchored grant has a share of zero words in one of its eighths
+     - an lr_bpl case with a spread allocation whose fixed rate is below its spread
+   * - ``lr_csr_scan.v`` lines 388, 419 and 430, ``?:`` true arms
+     - the admission total, a checked sum and a cluster length saturate
+     - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
+   * - ``lr_rpt_update.v`` line 97, ``else``
+     - the holdover count of a corrupted report is already at its limit of 255
+     - an lr_rpt case with more than 255 corrupted reports in a row for one allocation
 
 Not yet covered
 ===============
@@ -770,7 +899,15 @@ These planned tests do not exist yet:
   tests, which need lr_asg and lr_bpl to take the outputs of lr_qwn;
 * the QW_DONE and PLOAM_DONE events at top level, which need PLOAM grants
   and the window budget in the engine;
-* every cover point of the table above, because no test counts them.
+* a case that reaches ``cp_wait_emission``, a complete map that waits at
+  its cut-off for a fallback emission held by a stalled framer, which
+  ``top_standby_busy`` could include;
+* a case that reaches ``cp_reset_traffic``, a reset while a descriptor and
+  a status record are both on offer, which ``top_reset_traffic`` misses
+  because a descriptor and a status record are not both offered at the
+  edge before it asserts reset;
+* the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
-cycles, and neither ``make formal`` nor coverage runs in CI.
+cycles, and ``make formal`` does not run in CI. ``make coverage`` runs in
+CI after ``make test COVERAGE=1``.

@@ -323,7 +323,7 @@ def report(options):
     if misses:
         for miss in misses:
             say(f"coverage target missed: {miss}")
-        say(f"coverage: {len(misses)} targets missed")
+        say(f"coverage: targets missed: {len(misses)}")
         return TARGET_MISSED
     say("coverage: every target met")
     return 0
