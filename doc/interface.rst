@@ -359,6 +359,12 @@ following:
 * The upstream framer counts frames as `Frame numbering`_ describes, sends
   allocation indices below ``NALLOC`` and ONU numbers below ``NONU``, and
   never sends verdict code 3.
+* The upstream framer sends the burst records of a port in the order in
+  which the bursts were received: every record of frame f before any
+  record of frame f+1, and the records of one frame in ascending BSTART.
+  Records with verdict 2 and allocation records may come anywhere between
+  them. `Status records`_ says what the block does with a burst record
+  that breaks this order.
 * A burst record for a burst of frame f is accepted before
   ``frame_start`` (f+2) takes effect. At that point a burst without a
   record receives the missing verdict, and a later record for it raises a
@@ -473,6 +479,24 @@ by the time given in `Requirements on the framers`_. A record that
 matches no expected burst, or a second record for one, raises a protocol
 event. A record with verdict 2 reports energy where no burst was
 expected. It is not matched and raises a rogue event only.
+
+The block matches burst records in the order in which they are accepted,
+and it relies on the reception order that `Requirements on the framers`_
+states. A record of a later burst, of the same frame or of a later one,
+gives every earlier burst still waiting for a record the missing verdict,
+with a missing event and a count towards the ONU's alarm. When the record
+of such an earlier burst comes after all, it matches nothing and raises a
+protocol event, and the burst keeps its missing verdict. So a record out of
+order costs a missing verdict and a protocol event, but no record is lost,
+the status stream does not wait, and every expected burst still receives
+exactly one verdict. The matching steps are given in Burst timeline and
+monitoring, section "Matching burst records".
+
+Allocation records carry no order requirement. The used words of each one
+are added to the allocation's USED counter whenever it is accepted. The
+traffic-monitor estimate pairs used words with grants in the order of
+arrival, so used words that come late make the estimate follow a step more
+slowly (Traffic monitoring, section "Updates").
 
 Timeline events
 ---------------

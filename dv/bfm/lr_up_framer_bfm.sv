@@ -48,9 +48,10 @@ module lr_up_framer_bfm #(
   integer map_count[0:1];
   integer map_frame[0:1];
 
-  // records waiting for their time, in order
+  // records waiting for their time, in order, with the frame of a burst record of a played map
   reg [LR_ST_W-1:0] pend_data[0:DEPTH-1];
   integer pend_due[0:DEPTH-1];
+  integer pend_frame[0:DEPTH-1];
   integer pend_head;
   integer pend_tail;
   integer frame_number;
@@ -59,6 +60,14 @@ module lr_up_framer_bfm #(
   integer records_dropped;
   integer overflow;
   integer index;
+
+  // reception order of the burst records sent for played maps, and records queued by a test
+  integer order_frame;
+  integer order_start;
+  integer order_checked;
+  integer order_errors;
+  integer records_injected;
+  integer records_late;
 
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_SATURATED = 1;
@@ -86,6 +95,12 @@ module lr_up_framer_bfm #(
     records_sent = 0;
     records_dropped = 0;
     overflow = 0;
+    order_frame = -1;
+    order_start = -1;
+    order_checked = 0;
+    order_errors = 0;
+    records_injected = 0;
+    records_late = 0;
     map_count[0] = -1;
     map_count[1] = -1;
     map_frame[0] = -1;
@@ -143,14 +158,40 @@ module lr_up_framer_bfm #(
     end
   endtask
 
-  // queue one record for a cycle
-  task automatic push_record(input [LR_ST_W-1:0] record, input integer due);
+  // queue one record for a cycle, with the frame of a played burst or -1
+  task automatic push_record(input [LR_ST_W-1:0] record, input integer due, input integer frame);
     begin
       if (pend_tail - pend_head >= DEPTH) overflow = overflow + 1;
       else begin
         pend_data[pend_tail%DEPTH] = record;
         pend_due[pend_tail%DEPTH] = due;
+        pend_frame[pend_tail%DEPTH] = frame;
         pend_tail = pend_tail + 1;
+      end
+    end
+  endtask
+
+  // Burst records of verdict 0 or 1 must leave in reception order: frame by frame, and in
+  // ascending start word within a frame. Records that a test queues by hand are only counted,
+  // and so are records sent at or after the frame start that closes their frame.
+  task automatic check_order(input [LR_ST_W-1:0] record, input integer frame, input integer now_frame);
+    integer start;
+    begin
+      start = record[LR_ST_BSTART_LSB+:LR_WORD_W];
+      if (record[LR_ST_KIND] == LR_ST_KIND_BURST && record[LR_ST_VERDICT_LSB+:2] != LR_VERDICT_ROGUE) begin
+        if (frame < 0) begin
+          records_injected = records_injected + 1;
+        end else begin
+          if (frame < order_frame || (frame == order_frame && start <= order_start)) begin
+            order_errors = order_errors + 1;
+            $display("ERROR: port %0d upstream framer: burst record of frame %0d word %0d sent after frame %0d word %0d",
+                     PORT, frame, start, order_frame, order_start);
+          end
+          if (now_frame >= frame + 2) records_late = records_late + 1;
+          order_frame = frame;
+          order_start = start;
+          order_checked = order_checked + 1;
+        end
       end
     end
   endtask
@@ -165,7 +206,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_RPRES] = 1'b1;
       record[LR_ST_OCC_LSB+:LR_OCC_W] = occupancy;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle);
+      push_record(record, cycle, -1);
     end
   endtask
 
@@ -201,7 +242,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
       record[LR_ST_VERDICT_LSB+:2] = verdict;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle + delay);
+      push_record(record, cycle + delay, -1);
     end
   endtask
 
@@ -214,7 +255,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = alloc;
       record[LR_ST_USED_LSB+:LR_WORD_W] = used;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle + delay);
+      push_record(record, cycle + delay, -1);
     end
   endtask
 
@@ -275,7 +316,7 @@ module lr_up_framer_bfm #(
                 record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
                 record[LR_ST_VERDICT_LSB+:2] = missing ? LR_VERDICT_MISSING : LR_VERDICT_RECEIVED;
                 record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
-                push_record(record, due);
+                push_record(record, due, frame);
                 if (missing) bursts_reported_missing = bursts_reported_missing + 1;
               end
             end
@@ -300,7 +341,7 @@ module lr_up_framer_bfm #(
                   record[LR_ST_OCC_LSB+:LR_OCC_W] = draw(OCC_MAX);
                 end
               end
-              push_record(record, due);
+              push_record(record, due, -1);
             end
           end
         end
@@ -313,6 +354,8 @@ module lr_up_framer_bfm #(
     begin
       pend_head = pend_tail;
       frame_number = 0;
+      order_frame = -1;
+      order_start = -1;
       map_frame[0] = -1;
       map_frame[1] = -1;
     end
@@ -326,6 +369,7 @@ module lr_up_framer_bfm #(
       status_valid <= 1'b0;
     end else begin
       if (status_valid && status_ready) begin
+        check_order(pend_data[pend_head%DEPTH], pend_frame[pend_head%DEPTH], frame_number + (frame_start ? 1 : 0));
         pend_head = pend_head + 1;
         records_sent = records_sent + 1;
       end
