@@ -22,6 +22,7 @@ endfunction
 task automatic finish_test;
   integer p;
   begin
+    monitor_finish;
     for (p = 0; p < nports; p = p + 1) begin
       $display("port %0d: %0d maps compared, %0d mismatched, %0d fallback, %0d flips, worst end-of-map %0d cycles after frame start",
                p, u_model.compared_maps[p], u_model.mismatched_maps[p], u_model.fallback_maps[p],
@@ -145,6 +146,7 @@ function automatic void set_port(input integer p, input integer capacity, input 
     queue_access(1'b1, port_reg(p, LR_P_PROFILE3), {8'd0, 8'd1, 8'd2, 8'd1});
     queue_access(1'b1, port_reg(p, LR_P_AGING), aging);
     queue_access(1'b1, port_reg(p, LR_P_HOLDOVER), holdover);
+    monitor_port(p);
   end
 endfunction
 

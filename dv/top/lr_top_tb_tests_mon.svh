@@ -16,6 +16,13 @@ integer rx_compared[0:NPORT-1];
 integer rx_stalled[0:NPORT-1];
 integer rx_backlog[0:NPORT-1];
 
+// upstream framer figures per port, copied by the same process
+integer up_lost[0:NPORT-1];
+integer up_ordered[0:NPORT-1];
+integer up_order_errors[0:NPORT-1];
+integer up_injected[0:NPORT-1];
+integer up_late[0:NPORT-1];
+
 // receiver wrappers, compared with the timeline the model predicts
 generate
   for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_rx
@@ -80,6 +87,11 @@ generate
         u_rx.hold_errors = 0;
       end
       rx_compared[gi] = u_rx.compared;
+      up_lost[gi] = g_port[gi].u_up.bursts_lost;
+      up_ordered[gi] = g_port[gi].u_up.order_checked;
+      up_order_errors[gi] = g_port[gi].u_up.order_errors;
+      up_injected[gi] = g_port[gi].u_up.records_injected;
+      up_late[gi] = g_port[gi].u_up.records_late;
       rx_stalled[gi] = u_rx.stalled_cycles;
       if (u_model.tln_tail[gi] - u_rx.rx_count > rx_backlog[gi]) rx_backlog[gi] = u_model.tln_tail[gi] - u_rx.rx_count;
 
@@ -112,6 +124,66 @@ task automatic mon_summary(input integer p);
     $display("port %0d: %0d timeline events compared (%0d bursts, %0d windows), %0d counter reads", p,
              rx_compared[p], u_model.tln_bursts[p], u_model.tln_windows[p], u_model.mon_counter_reads[p]);
     $display("port %0d: %0d events read and compared, %0d of disabled codes not queued", p, read, masked);
+  end
+endtask
+
+// Every test reads the events that the model predicts, so each missing verdict, each protocol
+// event and each alarm is compared. QW_REJECT, QW_DONE and PLOAM_DONE stay disabled because the
+// model does not predict them, and INGEST_FULL because the cycle in which the ingest FIFO fills
+// is not fixed at the pins. A test that needs them enables them itself.
+localparam [15:0] EVENTS_PREDICTED = (16'd1 << LR_EV_COMMIT_DONE) | (16'd1 << LR_EV_COMMIT_REJECT) |
+    (16'd1 << LR_EV_FALLBACK) | (16'd1 << LR_EV_MISSING) | (16'd1 << LR_EV_ROGUE) |
+    (16'd1 << LR_EV_PROTOCOL) | (16'd1 << LR_EV_ALARM);
+localparam integer MONITOR_THRESHOLD = 3;
+reg monitor_checks = 1'b1;
+
+// turn on events, the alarm and the event reader of a port whose registers a test sets
+function automatic void monitor_port(input integer p);
+  begin
+    if (monitor_checks) begin
+      queue_access(1'b1, port_reg(p, LR_P_ALARM), MONITOR_THRESHOLD);
+      queue_access(1'b1, port_reg(p, LR_P_EVENT_EN), EVENTS_PREDICTED);
+      evq_reader_on[p] = 1'b1;
+    end
+  end
+endfunction
+
+// settle the events of a port that a test monitored
+task automatic monitor_settle(input integer p);
+  begin
+    if (p < nports && evq_reader_on[p] && u_strobe.running[p]) events_settle(p);
+  end
+endtask
+
+// At the end of every test: the queued events of every monitored port are read and compared,
+// and the verdicts the model gave agree with the bursts the upstream framer lost or invented.
+task automatic monitor_finish;
+  integer p;
+  integer missing;
+  begin
+    if (monitor_checks && rst_n && !watchdog_expired) begin
+      $display("cycle %0d: reading the remaining events of every monitored port", tb_cycle);
+      fork
+        monitor_settle(0);
+        monitor_settle(1);
+        monitor_settle(2);
+        monitor_settle(3);
+      join
+      for (p = 0; p < nports; p = p + 1) begin
+        missing = u_model.mon_missing_record[p] + u_model.mon_missing_skipped[p] + u_model.mon_missing_close[p];
+        mon_summary(p);
+        $display("port %0d: upstream framer lost %0d bursts, sent %0d burst records in reception order (%0d late), %0d queued by the test",
+                 p, up_lost[p], up_ordered[p], up_late[p],
+                 up_injected[p]);
+        tb_check(up_order_errors[p] == 0,
+                 $sformatf("port %0d: %0d burst records sent out of reception order", p, up_order_errors[p]));
+        if (up_lost[p] == 0 && up_injected[p] == 0 &&
+            up_late[p] == 0)
+          tb_check(missing == 0 && u_model.mon_protocol[p] == 0 && u_model.mon_received[p] + 3 * NBURST >= u_model.mon_expected[p],
+                   $sformatf("port %0d: no burst lost, but the model gave %0d missing verdicts and %0d protocol events for %0d expected and %0d received bursts",
+                             p, missing, u_model.mon_protocol[p], u_model.mon_expected[p], u_model.mon_received[p]));
+      end
+    end
   end
 endtask
 
@@ -445,7 +517,8 @@ task automatic test_mon_timeline_full;
 endtask
 
 // read the queued events of a port, each compared with the model by its APB hook
-task automatic events_drain(input integer p, output integer count, output bit overflow);
+// The reader gives way while a test times the bus itself, which it shows by holding flip_follow_enable low.
+task automatic events_drain(input integer p, input bit yield, output integer count, output bit overflow);
   reg [31:0] status;
   reg [31:0] record;
   integer level;
@@ -453,13 +526,15 @@ task automatic events_drain(input integer p, output integer count, output bit ov
     count = 0;
     reg_read(port_reg(p, LR_P_EVQ_STATUS), status);
     overflow = status[EVQ_OVERFLOW];
-    while (status[EVQ_LEVEL_W-1:0] != 0 && count < 4096) begin
-      for (level = status[EVQ_LEVEL_W-1:0]; level > 0; level = level - 1) begin
+    while (status[EVQ_LEVEL_W-1:0] != 0 && count < 4096 && !(yield && !flip_follow_enable)) begin
+      for (level = status[EVQ_LEVEL_W-1:0]; level > 0 && !(yield && !flip_follow_enable); level = level - 1) begin
         reg_read(port_reg(p, LR_P_EVQ_DATA), record);
         count = count + 1;
       end
-      reg_read(port_reg(p, LR_P_EVQ_STATUS), status);
-      overflow = overflow | status[EVQ_OVERFLOW];
+      if (!(yield && !flip_follow_enable)) begin
+        reg_read(port_reg(p, LR_P_EVQ_STATUS), status);
+        overflow = overflow | status[EVQ_OVERFLOW];
+      end
     end
   end
 endtask
@@ -478,8 +553,8 @@ initial begin : event_reader
   forever begin
     repeat (evq_reader_period) @(posedge clk);
     for (p = 0; p < nports; p = p + 1) begin
-      if (evq_reader_on[p] && rst_n) begin
-        events_drain(p, count, overflow);
+      if (evq_reader_on[p] && rst_n && flip_follow_enable) begin
+        events_drain(p, 1'b1, count, overflow);
         if (overflow && !evq_overflow_ok[p]) begin
           evq_overflows[p] = evq_overflows[p] + 1;
           tb_error($sformatf("port %0d: event queue overflow while read every %0d cycles", p, evq_reader_period));
@@ -501,7 +576,7 @@ task automatic events_settle(input integer p);
     was_on = evq_reader_on[p];
     evq_reader_on[p] = 1'b0;
     wait_bus;
-    events_drain(p, count, overflow);
+    events_drain(p, 1'b0, count, overflow);
     $display("cycle %0d: port %0d: %0d events read, %0d still expected by the model", tb_cycle, p, count,
              u_model.evq_pending(p));
     tb_check(!overflow || evq_overflow_ok[p], $sformatf("port %0d: event queue overflow", p));
