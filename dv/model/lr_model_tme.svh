@@ -44,7 +44,7 @@ task automatic tme_fold(input integer p, input integer i);
     tme_avg_used[e] = (tme_avg_used[e] + 16 * tme_used[e]) / 2;
     tme_avg_granted[e] = (tme_avg_granted[e] + 16 * tme_granted[e]) / 2;
     high = threshold != 0 && 256 * tme_avg_used[e] >= threshold * tme_avg_granted[e];
-    if (high) tme_estimate[e] = tme_saturate((tme_avg_used[e] + 7) / 8);
+    if (high) tme_estimate[e] = tme_saturate((3 * tme_avg_used[e] + 15) / 16);
     else tme_estimate[e] = tme_saturate((5 * tme_avg_used[e] + 63) / 64);
     tme_folds[p] = tme_folds[p] + 1;
   end
