@@ -99,7 +99,11 @@ def main():
     unmatched = ""
     if match and options.unmatch:
         net = match.group(1)
-        unmatched = f"[match {top}]\ngold-nomatch {net}\ngate-nomatch {net}\n"
+
+        # splitnets names every bit of a vector net, which eqy finds with the pattern net[]
+        unmatched = f"[match {top}]\n"
+        for side in ("gold", "gate"):
+            unmatched += f"{side}-nomatch {net}\n{side}-nomatch {net}[]\n"
     chparam = ""
     if options.param:
         settings = " ".join(f"-set {name} {value}" for name, value in (item.split("=", 1) for item in options.param))
