@@ -137,6 +137,36 @@ Registered tests
      - ``top_tme_step``
      - known issue
 
+Monitoring in every top-level test
+----------------------------------
+
+Every top-level test checks the verdicts and the timeline of every port
+that it configures, not only the monitoring tests. Configuring a port also
+enables the event codes that the model predicts (COMMIT_DONE,
+COMMIT_REJECT, FALLBACK, MISSING, ROGUE, PROTOCOL and ALARM), sets an
+alarm threshold of 3 and starts the event reader of the port, which reads
+the queue every 400 cycles and compares each event with the model. The
+block shows a missing verdict as a MISSING event and a received one only by
+the absence of MISSING and PROTOCOL events and by the alarm counts, so
+comparing every event checks that each expected burst receives exactly
+one verdict. At the end of every test the queue of each monitored port is
+read empty in a quiet part of a frame, every predicted event must have
+been read, and ``irq`` must be low. When the upstream framer model lost no
+burst, sent no record late and queued none by hand, the model itself must
+have given every closed burst the received verdict. The upstream framer
+model checks the reception order of every burst record that it sends for a
+played map. The receiver wrapper compares every timeline event with the
+model in every test, as it did before.
+
+The window and PLOAM events and INGEST_FULL stay disabled in the tests
+that do not enable them. The model does not predict QW_REJECT, QW_DONE and
+PLOAM_DONE, and the cycle in which the ingest FIFO fills, which decides
+INGEST_FULL, is not fixed at the pins. ``top_evq_sources`` enables them
+and checks each one where its test can tell that it must come. No
+top-level test leaves its configured ports unmonitored. A port that a test
+never configures has an empty table, so it expects no burst and sends no
+timeline event, and that is checked as well.
+
 
 Corner cases
 ============
