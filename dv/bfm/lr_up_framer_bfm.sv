@@ -45,6 +45,7 @@ module lr_up_framer_bfm #(
   // maps of the next two frames, by frame parity
   reg [LR_GD_W-1:0] map_desc[0:2*MAXD-1];
   integer map_onu[0:2*MAXD-1];
+  reg map_window[0:2*MAXD-1];
   integer map_count[0:1];
   integer map_frame[0:1];
 
@@ -68,6 +69,10 @@ module lr_up_framer_bfm #(
   integer order_errors;
   integer records_injected;
   integer records_late;
+
+  // frame whose first burst record is sent after the second one, on purpose
+  integer swap_frame;
+  integer records_swapped;
 
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_SATURATED = 1;
@@ -101,6 +106,8 @@ module lr_up_framer_bfm #(
     order_errors = 0;
     records_injected = 0;
     records_late = 0;
+    swap_frame = -1;
+    records_swapped = 0;
     map_count[0] = -1;
     map_count[1] = -1;
     map_frame[0] = -1;
@@ -153,8 +160,18 @@ module lr_up_framer_bfm #(
       if (map_count[slot] < MAXD) begin
         map_desc[slot*MAXD+map_count[slot]] = descriptor;
         map_onu[slot*MAXD+map_count[slot]] = onu;
+        map_window[slot*MAXD+map_count[slot]] = 1'b0;
         map_count[slot] = map_count[slot] + 1;
       end
+    end
+  endtask
+
+  // the grant added last fills a quiet window, which gets no burst record
+  task automatic mark_window(input integer frame);
+    integer slot;
+    begin
+      slot = frame % 2;
+      if (map_count[slot] > 0) map_window[slot*MAXD+map_count[slot]-1] = 1'b1;
     end
   endtask
 
@@ -288,9 +305,15 @@ module lr_up_framer_bfm #(
     integer previous_onu;
     reg [LR_GD_W-1:0] descriptor;
     reg [LR_ST_W-1:0] record;
+    reg [LR_ST_W-1:0] held;
+    reg holding;
+    reg swapped;
     reg missing;
     begin
       slot = frame % 2;
+      holding = 1'b0;
+      swapped = 1'b0;
+      held = {LR_ST_W{1'b0}};
       if (map_frame[slot] == frame && map_count[slot] > 0) begin
         previous_end = -1;
         previous_onu = -1;
@@ -304,7 +327,9 @@ module lr_up_framer_bfm #(
             due = fs_cycle + ((start + size) * frame_cycles) / LR_FRAME_WORDS + report_delay;
 
             // burst record on the first grant of a burst, none or a missing one for a lost burst
-            if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
+            if (map_window[slot*MAXD+item]) begin
+              missing = 1'b0;
+            end else if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
               missing = ((missing_permille > 0) && (draw(1000) < missing_permille)) ||
                   lost(map_onu[slot*MAXD+item], frame);
               if (missing) bursts_lost = bursts_lost + 1;
@@ -316,12 +341,25 @@ module lr_up_framer_bfm #(
                 record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
                 record[LR_ST_VERDICT_LSB+:2] = missing ? LR_VERDICT_MISSING : LR_VERDICT_RECEIVED;
                 record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
-                push_record(record, due, frame);
+
+                // hold the first record of a swapped frame until the second has been queued
+                if (frame == swap_frame && !holding && !swapped) begin
+                  held = record;
+                  holding = 1'b1;
+                end else begin
+                  push_record(record, due, frame);
+                  if (holding) begin
+                    push_record(held, due, -1);
+                    holding = 1'b0;
+                    swapped = 1'b1;
+                    records_swapped = records_swapped + 1;
+                  end
+                end
                 if (missing) bursts_reported_missing = bursts_reported_missing + 1;
               end
             end
-            previous_end = start + size;
-            previous_onu = map_onu[slot*MAXD+item];
+            previous_end = map_window[slot*MAXD+item] ? -1 : start + size;
+            previous_onu = map_window[slot*MAXD+item] ? -1 : map_onu[slot*MAXD+item];
 
             // allocation record, its report after the burst
             used = (queue_words[alloc] < size) ? queue_words[alloc] : size;
@@ -344,6 +382,10 @@ module lr_up_framer_bfm #(
               push_record(record, due, -1);
             end
           end
+        end
+        if (holding) begin
+          push_record(held, due, -1);
+          records_swapped = records_swapped + 1;
         end
       end
     end

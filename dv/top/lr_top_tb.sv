@@ -291,6 +291,9 @@ module lr_top_tb;
             size = descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
             if (size > 0 && alloc < NALLOC) begin
               u_up.add_grant(u_dn.used_frame[slot], descriptor, u_dn.ctx_onu[alloc]);
+              for (i = 0; i < u_dn.ctx_qw_count; i = i + 1)
+                if (descriptor[LR_GD_PLOAM] && descriptor[LR_GD_START_LSB+:LR_WORD_W] == u_dn.ctx_qw_start[i])
+                  u_up.mark_window(u_dn.used_frame[slot]);
               if (measure) observed_words[gi*NALLOC+alloc] = observed_words[gi*NALLOC+alloc] + size;
             end
           end

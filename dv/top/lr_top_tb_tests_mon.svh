@@ -266,6 +266,38 @@ task automatic test_mon_frame_tag_match;
   end
 endtask
 
+// burst records of one frame sent out of reception order, which costs a missing verdict and a protocol event
+task automatic test_mon_out_of_order;
+  integer f;
+  integer k;
+  begin
+    if (frames == 0) frames = 6;
+    bring_up(1'b0, 3);
+    mon_setup(0, 2, 1'b1);
+    u_model.clear_statistics;
+    run_frames(0, 2);
+
+    // the first two records of a frame swapped, twice, then normal frames
+    for (k = 0; k < 2; k = k + 1) begin
+      f = g_port[0].u_up.frame_number + 2;
+      g_port[0].u_up.swap_frame = f;
+      $display("cycle %0d: the first two burst records of frame %0d are sent in reverse order", tb_cycle, f);
+      run_frames(0, 3);
+    end
+    run_frames(0, frames - 6);
+    events_settle(0);
+    tb_check(g_port[0].u_up.records_swapped == 2, $sformatf("%0d frames with swapped records, 2 expected",
+                                                           g_port[0].u_up.records_swapped));
+    tb_check(u_model.mon_missing_skipped[0] == 2 && u_model.mon_protocol[0] == 2 &&
+             u_model.mon_missing_close[0] == 0 && u_model.mon_missing_record[0] == 0,
+             $sformatf("model: %0d skipped, %0d protocol, %0d at close, %0d by record; 2, 2, 0 and 0 expected",
+                       u_model.mon_missing_skipped[0], u_model.mon_protocol[0], u_model.mon_missing_close[0],
+                       u_model.mon_missing_record[0]));
+    check_port(0, frames, 0);
+    mon_summary(0);
+  end
+endtask
+
 // runs of misses below, at and past the alarm threshold, silent and reported
 task automatic test_mon_miss_alarm;
   integer f;
@@ -945,6 +977,7 @@ task automatic run_mon_test(input string name);
     else if (name == "mon_miss_alarm") test_mon_miss_alarm;
     else if (name == "mon_rogue") test_mon_rogue;
     else if (name == "mon_late_records") test_mon_late_records;
+    else if (name == "mon_out_of_order") test_mon_out_of_order;
     else if (name == "mon_counters") test_mon_counters;
     else if (name == "mon_timeline_full") test_mon_timeline_full;
     else if (name == "evq_sources") test_evq_sources;
