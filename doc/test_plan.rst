@@ -127,6 +127,7 @@ Registered tests
    * - top, monitoring and events
      - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``,
        ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
+       ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``,
        ``top_mon_counters``, ``top_mon_timeline_full``,
        ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``
      - passes in ``make test``

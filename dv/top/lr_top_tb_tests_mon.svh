@@ -549,7 +549,13 @@ task automatic test_mon_timeline_full;
 endtask
 
 // read the queued events of a port, each compared with the model by its APB hook
-// The reader gives way while a test times the bus itself, which it shows by holding flip_follow_enable low.
+// The reader gives way while a test times the bus itself, which it shows by holding flip_follow_enable low,
+// and while the model waits for the testbench to tell it whether a bank flipped, because the event of the
+// flip is only predicted once that is known.
+function automatic bit reader_waits(input integer p);
+  reader_waits = !flip_follow_enable || u_model.flip_query[p];
+endfunction
+
 task automatic events_drain(input integer p, input bit yield, output integer count, output bit overflow);
   reg [31:0] status;
   reg [31:0] record;
@@ -558,12 +564,12 @@ task automatic events_drain(input integer p, input bit yield, output integer cou
     count = 0;
     reg_read(port_reg(p, LR_P_EVQ_STATUS), status);
     overflow = status[EVQ_OVERFLOW];
-    while (status[EVQ_LEVEL_W-1:0] != 0 && count < 4096 && !(yield && !flip_follow_enable)) begin
-      for (level = status[EVQ_LEVEL_W-1:0]; level > 0 && !(yield && !flip_follow_enable); level = level - 1) begin
+    while (status[EVQ_LEVEL_W-1:0] != 0 && count < 4096 && !(yield && reader_waits(p))) begin
+      for (level = status[EVQ_LEVEL_W-1:0]; level > 0 && !(yield && reader_waits(p)); level = level - 1) begin
         reg_read(port_reg(p, LR_P_EVQ_DATA), record);
         count = count + 1;
       end
-      if (!(yield && !flip_follow_enable)) begin
+      if (!(yield && reader_waits(p))) begin
         reg_read(port_reg(p, LR_P_EVQ_STATUS), status);
         overflow = overflow | status[EVQ_OVERFLOW];
       end
@@ -585,7 +591,7 @@ initial begin : event_reader
   forever begin
     repeat (evq_reader_period) @(posedge clk);
     for (p = 0; p < nports; p = p + 1) begin
-      if (evq_reader_on[p] && rst_n && flip_follow_enable) begin
+      if (evq_reader_on[p] && rst_n && !reader_waits(p)) begin
         events_drain(p, 1'b1, count, overflow);
         if (overflow && !evq_overflow_ok[p]) begin
           evq_overflows[p] = evq_overflows[p] + 1;
