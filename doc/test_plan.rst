@@ -129,14 +129,12 @@ Registered tests
        ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
        ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``,
        ``top_mon_counters``, ``top_mon_timeline_full``,
-       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``
+       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``,
+       ``top_tme_step``
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
      - passes in ``make test``
-   * - top, monitoring and events
-     - ``top_tme_step``
-     - known issue
 
 Monitoring in every top-level test
 ----------------------------------
@@ -463,11 +461,12 @@ run by hand) 20 allocations still miss 0.5%, the worst by 9.1% (16 words
 against an ideal of 17.6), because an allocation's words over a window can
 differ from its credit by up to two words.
 
-``top_tme_step`` fails its step-up bound. Block and model agree on every
-map, and the estimate reaches 2,000 words 11 frames after a step from
-125, where Traffic monitoring, section "Following a step", states 9. The
-fold of frame f is used by the map of frame f+2, so the estimate grows by
-about 1.28 a frame rather than 1.5. The step-down bound is met.
+``top_tme_step`` checks the bounds of Traffic monitoring, section
+"Following a step", with a probe of 50 words in every frame. The grant
+less the probe reaches 2,000 words in the eighth frame after a step from
+100 to 2,000 words per frame (bound 9), and comes within one eighth of 125
+words in the tenth frame after the step down (bound 11). Block and model
+agree on every map.
 
 Targets
 =======
