@@ -134,15 +134,44 @@ Registered tests
    * - top, monitoring and events
      - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``,
        ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
+       ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``,
        ``top_mon_counters``, ``top_mon_timeline_full``,
-       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``
+       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``,
+       ``top_tme_step``
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
      - passes in ``make test``
-   * - top, monitoring and events
-     - ``top_tme_step``
-     - known issue
+
+Monitoring in every top-level test
+----------------------------------
+
+Every top-level test checks the verdicts and the timeline of every port
+that it configures, not only the monitoring tests. Configuring a port also
+enables the event codes that the model predicts (COMMIT_DONE,
+COMMIT_REJECT, FALLBACK, MISSING, ROGUE, PROTOCOL and ALARM), sets an
+alarm threshold of 3 and starts the event reader of the port, which reads
+the queue every 400 cycles and compares each event with the model. The
+block shows a missing verdict as a MISSING event and a received one only by
+the absence of MISSING and PROTOCOL events and by the alarm counts, so
+comparing every event checks that each expected burst receives exactly
+one verdict. At the end of every test the queue of each monitored port is
+read empty in a quiet part of a frame, every predicted event must have
+been read, and ``irq`` must be low. When the upstream framer model lost no
+burst, sent no record late and queued none by hand, the model itself must
+have given every closed burst the received verdict. The upstream framer
+model checks the reception order of every burst record that it sends for a
+played map. The receiver wrapper compares every timeline event with the
+model in every test, as it did before.
+
+The window and PLOAM events and INGEST_FULL stay disabled in the tests
+that do not enable them. The model does not predict QW_REJECT, QW_DONE and
+PLOAM_DONE, and the cycle in which the ingest FIFO fills, which decides
+INGEST_FULL, is not fixed at the pins. ``top_evq_sources`` enables them
+and checks each one where its test can tell that it must come. No
+top-level test leaves its configured ports unmonitored. A port that a test
+never configures has an empty table, so it expects no burst and sends no
+timeline event, and that is checked as well.
 
 
 Corner cases
@@ -439,11 +468,12 @@ run by hand) 20 allocations still miss 0.5%, the worst by 9.1% (16 words
 against an ideal of 17.6), because an allocation's words over a window can
 differ from its credit by up to two words.
 
-``top_tme_step`` fails its step-up bound. Block and model agree on every
-map, and the estimate reaches 2,000 words 11 frames after a step from
-125, where Traffic monitoring, section "Following a step", states 9. The
-fold of frame f is used by the map of frame f+2, so the estimate grows by
-about 1.28 a frame rather than 1.5. The step-down bound is met.
+``top_tme_step`` checks the bounds of Traffic monitoring, section
+"Following a step", with a probe of 50 words in every frame. The grant
+less the probe reaches 2,000 words in the eighth frame after a step from
+100 to 2,000 words per frame (bound 9), and comes within one eighth of 125
+words in the tenth frame after the step down (bound 11). Block and model
+agree on every map.
 
 Targets
 =======

@@ -118,7 +118,10 @@ def prove_eqy(options, row, top, source, gate, work):
     unmatched = ""
     if match and options.unmatch:
         net = match.group(1)
-        unmatched = f"[match {top}]\ngold-nomatch {net}\ngate-nomatch {net}\n"
+        # splitnets names every bit of a vector net, which eqy finds with the pattern net[]
+        unmatched = f"[match {top}]\n"
+        for side in ("gold", "gate"):
+            unmatched += f"{side}-nomatch {net}\n{side}-nomatch {net}[]\n"
     config = os.path.join(work, "equiv.eqy")
     with open(config, "w", encoding="utf-8") as handle:
         handle.write(

@@ -45,12 +45,14 @@ module lr_up_framer_bfm #(
   // maps of the next two frames, by frame parity
   reg [LR_GD_W-1:0] map_desc[0:2*MAXD-1];
   integer map_onu[0:2*MAXD-1];
+  reg map_window[0:2*MAXD-1];
   integer map_count[0:1];
   integer map_frame[0:1];
 
-  // records waiting for their time, in order
+  // records waiting for their time, in order, with the frame of a burst record of a played map
   reg [LR_ST_W-1:0] pend_data[0:DEPTH-1];
   integer pend_due[0:DEPTH-1];
+  integer pend_frame[0:DEPTH-1];
   integer pend_head;
   integer pend_tail;
   integer frame_number;
@@ -59,6 +61,18 @@ module lr_up_framer_bfm #(
   integer records_dropped;
   integer overflow;
   integer index;
+
+  // reception order of the burst records sent for played maps, and records queued by a test
+  integer order_frame;
+  integer order_start;
+  integer order_checked;
+  integer order_errors;
+  integer records_injected;
+  integer records_late;
+
+  // frame whose first burst record is sent after the second one, on purpose
+  integer swap_frame;
+  integer records_swapped;
 
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_SATURATED = 1;
@@ -86,6 +100,14 @@ module lr_up_framer_bfm #(
     records_sent = 0;
     records_dropped = 0;
     overflow = 0;
+    order_frame = -1;
+    order_start = -1;
+    order_checked = 0;
+    order_errors = 0;
+    records_injected = 0;
+    records_late = 0;
+    swap_frame = -1;
+    records_swapped = 0;
     map_count[0] = -1;
     map_count[1] = -1;
     map_frame[0] = -1;
@@ -138,19 +160,55 @@ module lr_up_framer_bfm #(
       if (map_count[slot] < MAXD) begin
         map_desc[slot*MAXD+map_count[slot]] = descriptor;
         map_onu[slot*MAXD+map_count[slot]] = onu;
+        map_window[slot*MAXD+map_count[slot]] = 1'b0;
         map_count[slot] = map_count[slot] + 1;
       end
     end
   endtask
 
-  // queue one record for a cycle
-  task automatic push_record(input [LR_ST_W-1:0] record, input integer due);
+  // the grant added last fills a quiet window, which gets no burst record
+  task automatic mark_window(input integer frame);
+    integer slot;
+    begin
+      slot = frame % 2;
+      if (map_count[slot] > 0) map_window[slot*MAXD+map_count[slot]-1] = 1'b1;
+    end
+  endtask
+
+  // queue one record for a cycle, with the frame of a played burst or -1
+  task automatic push_record(input [LR_ST_W-1:0] record, input integer due, input integer frame);
     begin
       if (pend_tail - pend_head >= DEPTH) overflow = overflow + 1;
       else begin
         pend_data[pend_tail%DEPTH] = record;
         pend_due[pend_tail%DEPTH] = due;
+        pend_frame[pend_tail%DEPTH] = frame;
         pend_tail = pend_tail + 1;
+      end
+    end
+  endtask
+
+  // Burst records of verdict 0 or 1 must leave in reception order: frame by frame, and in
+  // ascending start word within a frame. Records that a test queues by hand are only counted,
+  // and so are records sent at or after the frame start that closes their frame.
+  task automatic check_order(input [LR_ST_W-1:0] record, input integer frame, input integer now_frame);
+    integer start;
+    begin
+      start = record[LR_ST_BSTART_LSB+:LR_WORD_W];
+      if (record[LR_ST_KIND] == LR_ST_KIND_BURST && record[LR_ST_VERDICT_LSB+:2] != LR_VERDICT_ROGUE) begin
+        if (frame < 0) begin
+          records_injected = records_injected + 1;
+        end else begin
+          if (frame < order_frame || (frame == order_frame && start <= order_start)) begin
+            order_errors = order_errors + 1;
+            $display("ERROR: port %0d upstream framer: burst record of frame %0d word %0d sent after frame %0d word %0d",
+                     PORT, frame, start, order_frame, order_start);
+          end
+          if (now_frame >= frame + 2) records_late = records_late + 1;
+          order_frame = frame;
+          order_start = start;
+          order_checked = order_checked + 1;
+        end
       end
     end
   endtask
@@ -165,7 +223,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_RPRES] = 1'b1;
       record[LR_ST_OCC_LSB+:LR_OCC_W] = occupancy;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle);
+      push_record(record, cycle, -1);
     end
   endtask
 
@@ -201,7 +259,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
       record[LR_ST_VERDICT_LSB+:2] = verdict;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle + delay);
+      push_record(record, cycle + delay, -1);
     end
   endtask
 
@@ -214,7 +272,7 @@ module lr_up_framer_bfm #(
       record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = alloc;
       record[LR_ST_USED_LSB+:LR_WORD_W] = used;
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = tag;
-      push_record(record, cycle + delay);
+      push_record(record, cycle + delay, -1);
     end
   endtask
 
@@ -247,9 +305,15 @@ module lr_up_framer_bfm #(
     integer previous_onu;
     reg [LR_GD_W-1:0] descriptor;
     reg [LR_ST_W-1:0] record;
+    reg [LR_ST_W-1:0] held;
+    reg holding;
+    reg swapped;
     reg missing;
     begin
       slot = frame % 2;
+      holding = 1'b0;
+      swapped = 1'b0;
+      held = {LR_ST_W{1'b0}};
       if (map_frame[slot] == frame && map_count[slot] > 0) begin
         previous_end = -1;
         previous_onu = -1;
@@ -263,7 +327,9 @@ module lr_up_framer_bfm #(
             due = fs_cycle + ((start + size) * frame_cycles) / LR_FRAME_WORDS + report_delay;
 
             // burst record on the first grant of a burst, none or a missing one for a lost burst
-            if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
+            if (map_window[slot*MAXD+item]) begin
+              missing = 1'b0;
+            end else if (map_onu[slot*MAXD+item] != previous_onu || start != previous_end) begin
               missing = ((missing_permille > 0) && (draw(1000) < missing_permille)) ||
                   lost(map_onu[slot*MAXD+item], frame);
               if (missing) bursts_lost = bursts_lost + 1;
@@ -275,12 +341,25 @@ module lr_up_framer_bfm #(
                 record[LR_ST_BSTART_LSB+:LR_WORD_W] = start;
                 record[LR_ST_VERDICT_LSB+:2] = missing ? LR_VERDICT_MISSING : LR_VERDICT_RECEIVED;
                 record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
-                push_record(record, due);
+
+                // hold the first record of a swapped frame until the second has been queued
+                if (frame == swap_frame && !holding && !swapped) begin
+                  held = record;
+                  holding = 1'b1;
+                end else begin
+                  push_record(record, due, frame);
+                  if (holding) begin
+                    push_record(held, due, -1);
+                    holding = 1'b0;
+                    swapped = 1'b1;
+                    records_swapped = records_swapped + 1;
+                  end
+                end
                 if (missing) bursts_reported_missing = bursts_reported_missing + 1;
               end
             end
-            previous_end = start + size;
-            previous_onu = map_onu[slot*MAXD+item];
+            previous_end = map_window[slot*MAXD+item] ? -1 : start + size;
+            previous_onu = map_window[slot*MAXD+item] ? -1 : map_onu[slot*MAXD+item];
 
             // allocation record, its report after the burst
             used = (queue_words[alloc] < size) ? queue_words[alloc] : size;
@@ -300,9 +379,13 @@ module lr_up_framer_bfm #(
                   record[LR_ST_OCC_LSB+:LR_OCC_W] = draw(OCC_MAX);
                 end
               end
-              push_record(record, due);
+              push_record(record, due, -1);
             end
           end
+        end
+        if (holding) begin
+          push_record(held, due, -1);
+          records_swapped = records_swapped + 1;
         end
       end
     end
@@ -313,6 +396,8 @@ module lr_up_framer_bfm #(
     begin
       pend_head = pend_tail;
       frame_number = 0;
+      order_frame = -1;
+      order_start = -1;
       map_frame[0] = -1;
       map_frame[1] = -1;
     end
@@ -326,6 +411,7 @@ module lr_up_framer_bfm #(
       status_valid <= 1'b0;
     end else begin
       if (status_valid && status_ready) begin
+        check_order(pend_data[pend_head%DEPTH], pend_frame[pend_head%DEPTH], frame_number + (frame_start ? 1 : 0));
         pend_head = pend_head + 1;
         records_sent = records_sent + 1;
       end
