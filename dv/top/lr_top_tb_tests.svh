@@ -551,6 +551,7 @@ task automatic share_error(input integer p, input bit from_model, output integer
     $display("port %0d, %s: %0d words, worst allocation %0d got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
              p, from_model ? "model prediction" : "block", u_model.mi_total, worst_index,
              u_model.mi_words[worst_index], u_model.mi_ideal(worst_index), worst * 100.0, violations);
+    share_fine_figures($sformatf("port %0d, %s", p, from_model ? "model prediction" : "block"), p, 1'b1);
   end
 endtask
 

@@ -24,7 +24,7 @@ endgenerate
 function automatic bit share_test_known(input string name);
   share_test_known = (name == "share_mixed" || name == "share_classes" || name == "share_on_off" ||
                       name == "fallback_order" || name == "onu_skip" || name == "rreq_last" ||
-                      name == "admission" || name == "polls" || name == "windows");
+                      name == "admission" || name == "zero_overhead" || name == "polls" || name == "windows");
 endfunction
 
 // Check the water-filling on a case worked by hand: weights 1 to 4, 60 words, limits 5 and 100
@@ -80,22 +80,66 @@ task automatic share_bring_up(input integer port_mask);
   end
 endtask
 
+// Print the share error of the members that a role filter selects after mi_fill: the worst over
+// those whose ideal is 200 words or more, how many lie below that, and how many cannot reach
+// 0.5% with whole words because their ideal x lies more than 0.005x from the nearest integer.
+// Nothing here changes a verdict.
+task automatic share_fine_figures(input string label, input integer p, input bit every_member);
+  integer i;
+  integer below;
+  integer above;
+  integer above_outside;
+  integer unreachable;
+  longint ideal_scaled;
+  longint nearest;
+  longint distance;
+  real error;
+  real above_worst;
+  begin
+    below = 0;
+    above = 0;
+    above_outside = 0;
+    unreachable = 0;
+    above_worst = 0.0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      if (u_model.mi_member[i] && u_model.mi_weight[i] > 0 && !u_model.mi_capped[i] && u_model.mi_den > 0 &&
+          (every_member || share_role[p*NALLOC+i] == ROLE_SATURATED)) begin
+        ideal_scaled = u_model.mi_weight[i] * u_model.mi_num;
+        nearest = (2 * ideal_scaled + u_model.mi_den) / (2 * u_model.mi_den);
+        distance = nearest * u_model.mi_den - ideal_scaled;
+        if (distance < 0) distance = -distance;
+        if (distance * 1000 > ideal_scaled * 5) unreachable = unreachable + 1;
+        if (ideal_scaled < 200 * u_model.mi_den) begin
+          below = below + 1;
+        end else begin
+          above = above + 1;
+          error = u_model.mi_error(i, u_model.mi_words[i]);
+          if (error < 0.0) error = -error;
+          if (error > above_worst) above_worst = error;
+          if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) above_outside = above_outside + 1;
+        end
+      end
+    end
+    $display("%s: %0d saturated allocations with an ideal of 200 words or more, worst %0.3f%%, %0d outside 0.5%%; %0d with an ideal below 200 words; %0d whose ideal no whole number of words meets within 0.5%%",
+             label, above, above_worst * 100.0, above_outside, below, unreachable);
+  end
+endtask
+
 // Compare the class words of every saturated allocation of a port with its exact weighted
 // max-min share. Allocations that are not saturated are capped at the words they received,
 // and a saturated allocation with a maximum rate below its level is capped at that rate.
-// Grants are whole words, so an allocation whose ideal is below 200 words over the window
-// cannot be held to 0.5% and is counted apart.
 task automatic share_measure(input integer p, input integer class_code, input bit from_model,
                              input integer window_frames, input integer window_cycles,
                              output integer violations, output integer compared, output real worst);
   integer i;
   integer worst_index;
-  integer fine_grain;
-  integer large_outside;
-  real large_worst;
+  integer capped;
+  integer capped_outside;
   longint words;
   longint limit;
+  longint difference;
   real error;
+  real capped_worst;
   reg [LR_CFG_W-1:0] entry;
   begin
     u_model.mi_clear;
@@ -119,16 +163,10 @@ task automatic share_measure(input integer p, input integer class_code, input bi
     // saturated allocations left uncapped must be within 0.5%
     violations = 0;
     compared = 0;
-    fine_grain = 0;
     worst = 0.0;
     worst_index = -1;
-    large_worst = 0.0;
-    large_outside = 0;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && !u_model.mi_capped[i] &&
-          u_model.mi_ideal(i) < 200.0)
-        fine_grain = fine_grain + 1;
-      else if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && !u_model.mi_capped[i]) begin
+      if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && !u_model.mi_capped[i]) begin
         compared = compared + 1;
         error = u_model.mi_error(i, u_model.mi_words[i]);
         if (error < 0.0) error = -error;
@@ -137,20 +175,28 @@ task automatic share_measure(input integer p, input integer class_code, input bi
           worst_index = i;
         end
         if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) violations = violations + 1;
-
-        // the Assignment document bounds the window error at two words, 0.5% of 400
-        if (u_model.mi_ideal(i) >= 400.0) begin
-          if (error > large_worst) large_worst = error;
-          if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) large_outside = large_outside + 1;
-        end
       end
     end
-    if (fine_grain > 0)
-      $display("port %0d class %0d: %0d saturated allocations have an ideal below 200 words and are not compared",
-               p, class_code, fine_grain);
-    if (compared > 0)
-      $display("port %0d class %0d, %s: of the allocations with an ideal of 400 words or more, worst %0.3f%%, %0d outside 0.5%%",
-               p, class_code, from_model ? "model prediction" : "block", large_worst * 100.0, large_outside);
+
+    // saturated allocations capped by their maximum rate must take it to within 0.5%
+    capped = 0;
+    capped_worst = 0.0;
+    capped_outside = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && u_model.mi_capped[i]) begin
+        capped = capped + 1;
+        difference = u_model.mi_words[i] - u_model.mi_limit[i];
+        if (difference < 0) difference = -difference;
+        error = (1.0 * difference) / u_model.mi_limit[i];
+        if (error > capped_worst) capped_worst = error;
+        if (difference * 1000 > u_model.mi_limit[i] * 5) capped_outside = capped_outside + 1;
+      end
+    end
+    violations = violations + capped_outside;
+    if (capped_worst > worst) worst = capped_worst;
+    if (capped > 0)
+      $display("port %0d class %0d, %s: %0d saturated allocations capped by their maximum rate, worst %0.3f%% below or above it, %0d outside 0.5%%",
+               p, class_code, from_model ? "model prediction" : "block", capped, capped_worst * 100.0, capped_outside);
     if (worst_index >= 0)
       $display("port %0d class %0d, %s: %0d class words, level %0d/%0d per weight, %0d saturated, worst allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
                p, class_code, from_model ? "model prediction" : "block", u_model.mi_total, u_model.mi_num,
@@ -159,6 +205,8 @@ task automatic share_measure(input integer p, input integer class_code, input bi
     else
       $display("port %0d class %0d, %s: %0d class words, no saturated allocation", p, class_code,
                from_model ? "model prediction" : "block", u_model.mi_total);
+    share_fine_figures($sformatf("port %0d class %0d, %s", p, class_code, from_model ? "model prediction" : "block"),
+                       p, 1'b0);
   end
 endtask
 
@@ -208,8 +256,12 @@ task automatic share_table(input integer p, input integer dba_cycle, input integ
   integer role;
   integer active_weight;
   integer rate;
+  integer maximum;
+  integer capped_percent;
   real level;
   begin
+    capped_percent = 0;
+    void'($value$plusargs("capped=%d", capped_percent));
     per_onu = NALLOC / NONU;
     set_port(p, capacity, dba_cycle, 1000, 10);
     active_weight = 0;
@@ -229,7 +281,13 @@ task automatic share_table(input integer p, input integer dba_cycle, input integ
       end
       if (share_role[p*NALLOC+i] != ROLE_SATURATED && share_role[p*NALLOC+i] != ROLE_IDLE && rate < 1)
         share_role[p*NALLOC+i] = ROLE_SATURATED;
-      write_entry(p, i, ctrl_word(class_code, 0, i / per_onu, 1, 0, weight[i], 8), 0, 0, 38880);
+      // hold some saturated allocations to a maximum rate of half the even-split level
+      maximum = 38880;
+      if (capped_percent > 0 && share_role[p*NALLOC+i] == ROLE_SATURATED && draw(100) < capped_percent) begin
+        maximum = rate;
+        if (maximum < 1) maximum = 1;
+      end
+      write_entry(p, i, ctrl_word(class_code, 0, i / per_onu, 1, 0, weight[i], 8), 0, 0, maximum);
       case (share_role[p*NALLOC+i])
         ROLE_IDLE: begin
           traffic_mode[p*NALLOC+i] = MODE_IDLE;
@@ -250,8 +308,8 @@ task automatic share_table(input integer p, input integer dba_cycle, input integ
       endcase
     end
     enable_onus(p, NONU);
-    $display("port %0d: random weights, DBA cycle %0d frames, about %0d%% non-assured, even-split level %0.3f words per weight",
-             p, dba_cycle, na_percent, level);
+    $display("port %0d: random weights, DBA cycle %0d frames, about %0d%% non-assured, even-split level %0.3f words per weight, %0d%% of the saturated held to a maximum rate",
+             p, dba_cycle, na_percent, level, capped_percent);
   end
 endtask
 
@@ -365,6 +423,7 @@ task automatic run_share_test(input string name);
     else if (name == "onu_skip") test_onu_skip;
     else if (name == "rreq_last") test_rreq_last;
     else if (name == "admission") test_admission;
+    else if (name == "zero_overhead") test_zero_overhead;
     else if (name == "polls") test_polls;
     else if (name == "windows") test_windows;
   end
@@ -816,6 +875,71 @@ task automatic test_admission;
     admission_case("256 served ONUs and a spread allocation", 2, 9, 0, 256 * 7 + 8 + 2 * 7 + 2 * 33);
     write_entry(0, 256, 32'd0, 0, 0, 0);
     admission_case("256 served ONUs", 1, 0, 0, 256 * 7);
+  end
+endtask
+
+// Zero-overhead profiles at the top level. Sixteen ONUs hold a 50-word fixed allocation and a
+// saturated best-effort one on profile 1 (7 words), which is admitted with a total of
+// 16 x 50 + 16 x 7 = 912. A zero profile that no valid entry names is admitted; one named by a
+// sharing-only ONU, or by a spread allocation behind an invalid entry that names it too, is
+// rejected with rule OVERHEAD; a one-word profile is admitted; and an entry that also breaks
+// rule RATE reports that lower rule unless a lower index names a zero profile. Maps must keep
+// matching the model, with the configuration of the last admitted commit.
+task automatic test_zero_overhead;
+  integer i;
+  reg [31:0] ctrl;
+  begin
+    reset_block(10);
+    repeat (20) @(posedge clk);
+    watchdog_enable = 1'b1;
+    u_strobe.frame_length = frame_cycles;
+    u_strobe.start_port(0, 200, co_offset, 0, 0);
+    wait_init;
+    set_port(0, 38000, 1, 64, 3);
+    for (i = 0; i < 16; i = i + 1) begin
+      write_entry(0, i, ctrl_word(0, 0, i, 1, 0, 0, 0), 50, 0, 50);
+      write_entry(0, 16 + i, ctrl_word(3, 0, i, 1, 0, 4, 8), 0, 0, 38880);
+      traffic_mode[16+i] = MODE_SATURATED;
+      traffic_rate[16+i] = SATURATED_RATE;
+    end
+    enable_onus(0, 32);
+    traffic_epoch = traffic_epoch + 1;
+    admission_case("fixed and best-effort table", 1, 0, 0, 912);
+    u_model.clear_statistics;
+    run_frames(0, 4);
+
+    // a zero profile that no valid entry names, so H is 14 from profile 0
+    queue_access(1'b1, port_reg(0, LR_P_PROFILE2), 32'd0);
+    admission_case("zero-overhead profile 2 named by no entry", 1, 0, 0, 912);
+    run_frames(0, 4);
+
+    // a sharing-only ONU on the zero profile
+    write_entry(0, 40, ctrl_word(3, 0, 20, 2, 0, 4, 8), 0, 0, 38880);
+    admission_case("zero-overhead profile named by best-effort entry 40", 2, 10, 40, 912);
+
+    // An invalid entry on the zero profile, then a spread-2 allocation of 8 fixed words on it.
+    // Its two clusters of 4 words add 2 x (14 + 1) to the total of 808 + 112.
+    ctrl = ctrl_word(3, 0, 20, 2, 0, 4, 8);
+    ctrl[LR_CFG_VALID] = 1'b0;
+    write_entry(0, 40, ctrl, 0, 0, 38880);
+    write_entry(0, 41, ctrl_word(0, 0, 21, 2, 1, 0, 0), 8, 0, 8);
+    admission_case("zero-overhead profile named by spread entry 41", 2, 10, 41, 950);
+
+    // a one-word profile is admitted: 808 + 112 + 1 + 2 x 1 + 2 x 15
+    queue_access(1'b1, port_reg(0, LR_P_PROFILE2), 32'd1);
+    admission_case("one-word profile named by spread entry 41", 1, 0, 0, 953);
+    run_frames(0, 4);
+
+    // entry 42 breaks rule RATE on a zero profile, then entry 39 names the zero profile too
+    queue_access(1'b1, port_reg(0, LR_P_PROFILE3), 32'd0);
+    write_entry(0, 42, ctrl_word(1, 0, 22, 3, 0, 0, 0), 0, 10, 5);
+    admission_case("rule RATE and a zero profile on entry 42", 2, 1, 42, 963);
+    write_entry(0, 39, ctrl_word(3, 0, 23, 3, 0, 1, 8), 0, 0, 100);
+    admission_case("zero-overhead profile named by entry 39 below entry 42", 2, 10, 39, 963);
+
+    // maps still follow the last admitted table
+    run_frames(0, 4);
+    check_port(0, 14, 0);
   end
 endtask
 
