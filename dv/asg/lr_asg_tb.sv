@@ -972,6 +972,8 @@ module lr_asg_tb;
     integer served[0:NALLOC-1];
     integer least_served;
     integer most_served;
+    integer below_fine;
+    real worst_fine;
     begin
       $display("share: 1,024 saturated best-effort allocations, weights 10 and 1");
       set_port(0, 0, 38880, 1);
@@ -1011,6 +1013,8 @@ module lr_asg_tb;
       worst_heavy = 0.0;
       least_served = 64;
       most_served = 0;
+      below_fine = 0;
+      worst_fine = 0.0;
       for (i = 0; i < NALLOC; i = i + 1) begin
         ideal = total_words * ((i < 512) ? 10.0 : 1.0) / weight_sum;
         error = (words[i] - ideal) / ideal;
@@ -1018,6 +1022,8 @@ module lr_asg_tb;
         if (error > worst) worst = error;
         if (i < 512 && error > worst_heavy) worst_heavy = error;
         if (i >= 512 && error > worst_light) worst_light = error;
+        if (ideal < 200.0) below_fine = below_fine + 1;
+        else if (error > worst_fine) worst_fine = error;
         if (served[i] < least_served) least_served = served[i];
         if (served[i] > most_served) most_served = served[i];
       end
@@ -1026,6 +1032,8 @@ module lr_asg_tb;
                least_served, most_served);
       $display("share: largest error %0.3f%% (weight 10: %0.3f%%, weight 1: %0.3f%%)",
                worst * 100.0, worst_heavy * 100.0, worst_light * 100.0);
+      $display("share: largest error %0.3f%% where the ideal is 200 words or more, %0d allocations below 200 words",
+               worst_fine * 100.0, below_fine);
       tb_check(worst < 0.005, "share: every allocation within 0.5% of its weighted share");
     end
   endtask
@@ -1060,7 +1068,10 @@ module lr_asg_tb;
     real error;
     real worst;
     real worst_big;
+    real worst_fine;
     real worst_words;
+    integer below_fine;
+    integer outside_fine;
     integer worst_index;
     integer outside;
     integer saturated;
@@ -1163,6 +1174,9 @@ module lr_asg_tb;
       // compare the saturated allocations
       worst = 0.0;
       worst_big = 0.0;
+      worst_fine = 0.0;
+      below_fine = 0;
+      outside_fine = 0;
       worst_words = 0.0;
       worst_index = 0;
       outside = 0;
@@ -1177,6 +1191,9 @@ module lr_asg_tb;
             worst_index = i;
           end
           if (ideal[i] >= 1000.0 && error > worst_big) worst_big = error;
+          if (ideal[i] < 200.0) below_fine = below_fine + 1;
+          else if (error > worst_fine) worst_fine = error;
+          if (ideal[i] >= 200.0 && error > 0.005) outside_fine = outside_fine + 1;
           if (error * ideal[i] > worst_words) worst_words = error * ideal[i];
           if (error > 0.005) outside = outside + 1;
         end
@@ -1191,6 +1208,9 @@ module lr_asg_tb;
                outside, saturated, worst_words);
       $display("share_random: worst error %0.3f%% where the ideal is 1,000 words or more",
                worst_big * 100.0);
+      $display(
+          "share_random: worst error %0.3f%% where the ideal is 200 words or more, %0d outside 0.5%%, %0d below 200 words",
+          worst_fine * 100.0, outside_fine, below_fine);
       tb_check(last_move <= warm, "share_random: no phase moves after the warm-up");
       tb_check(outside == 0, "share_random: every saturated allocation within 0.5% of its share");
     end
