@@ -527,7 +527,7 @@ endtask
 
 // Disabled ONUs are skipped by the job, so their capacity goes to the enabled ONUs. Sixteen
 // ONUs each hold one fixed and three saturated best-effort allocations of equal weight. ONUs 12
-// to 15 are disabled in mid-frame: the map already built loses their descriptors at emission,
+// to 15 are disabled in mid-frame: the map being built loses their descriptors at emission,
 // and every later map must still fill the frame. They are enabled again by a write that
 // completes at the edge that samples a frame start, which that frame's job must not see.
 task automatic test_onu_skip;
@@ -578,7 +578,12 @@ task automatic test_onu_skip;
     value[15:12] = 4'b0000;
     reg_write(port_reg(0, LR_P_ONU_EN0), value);
     $display("cycle %0d: ONUs 12 to 15 disabled 500 cycles after a frame start", tb_cycle);
-    wait_frames(0, 2);
+
+    // the job of that frame start saw them enabled, so emission must drop their fixed grants
+    wait_frames(0, 1);
+    last_map_words(12, 15, words, overhead, seen);
+    tb_check(!seen, "the map built before the disable sent a descriptor of a disabled ONU");
+    wait_frames(0, 1);
     for (k = 0; k < frames; k = k + 1) begin
       wait_frames(0, 1);
       last_map_words(12, 15, words, overhead, seen);
