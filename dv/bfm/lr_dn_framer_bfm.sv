@@ -78,6 +78,8 @@ module lr_dn_framer_bfm #(
   integer check_errors;
   integer checks_made;
   integer windows_seen;
+  integer window_faults;
+  integer window_grants_checked;
 
   integer index;
 
@@ -107,6 +109,8 @@ module lr_dn_framer_bfm #(
     check_errors = 0;
     checks_made = 0;
     windows_seen = 0;
+    window_faults = 0;
+    window_grants_checked = 0;
     ctx_capacity = LR_FRAME_WORDS;
     ctx_dba_len = 1;
     ctx_cycle_id = 0;
@@ -310,6 +314,7 @@ module lr_dn_framer_bfm #(
             $display("ERROR cycle %0d: port %0d frame %0d: quiet window at %0d overlaps word %0d", cycle, PORT,
                      used_frame[slot], start, burst_end);
             fault = 1'b1;
+            window_faults = window_faults + 1;
           end
           windows_seen = windows_seen + 1;
           map_windows = map_windows + 1;
@@ -361,7 +366,17 @@ module lr_dn_framer_bfm #(
             $display("ERROR cycle %0d: port %0d frame %0d: burst at %0d enters quiet window %0d", cycle,
                      PORT, used_frame[slot], window_start, window);
             fault = 1'b1;
+            window_faults = window_faults + 1;
           end
+        end
+        // a grant that continues a burst must stay out of the windows too
+        if (ctx_qw_count > 0) window_grants_checked = window_grants_checked + 1;
+        for (window = 0; window < ctx_qw_count; window = window + 1)
+        if (start < ctx_qw_start[window] + ctx_qw_length[window] && start + size > ctx_qw_start[window]) begin
+          $display("ERROR cycle %0d: port %0d frame %0d: grant of allocation %0d at %0d enters quiet window %0d",
+                   cycle, PORT, used_frame[slot], alloc, start, window);
+          fault = 1'b1;
+          window_faults = window_faults + 1;
         end
         last_end = start + size;
         burst_end = last_end;
@@ -374,7 +389,7 @@ module lr_dn_framer_bfm #(
           fault = 1'b1;
         end
       end
-      if (map_windows != ctx_qw_count && ctx_onu_on[0]) begin
+      if (map_windows != ctx_qw_count) begin
         $display("ERROR cycle %0d: port %0d frame %0d: %0d of %0d quiet windows sent", cycle, PORT, used_frame[slot],
                  map_windows, ctx_qw_count);
         fault = 1'b1;

@@ -327,6 +327,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests.svh"
 `include "lr_top_tb_tests_share.svh"
 `include "lr_top_tb_tests_mon.svh"
+`include "lr_top_tb_tests_win.svh"
 
   // run the selected test
   initial begin
@@ -371,6 +372,7 @@ module lr_top_tb;
     else if (test_name == "fair_share") test_fair_share;
     else if (test_name == "fair_share_random") test_fair_share_random;
     else if (share_test_known(test_name)) run_share_test(test_name);
+    else if (win_test_known(test_name)) run_win_test(test_name);
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") run_mon_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));

@@ -24,7 +24,7 @@ endgenerate
 function automatic bit share_test_known(input string name);
   share_test_known = (name == "share_mixed" || name == "share_classes" || name == "share_on_off" ||
                       name == "fallback_order" || name == "onu_skip" || name == "rreq_last" ||
-                      name == "admission" || name == "polls" || name == "windows");
+                      name == "admission");
 endfunction
 
 // Check the water-filling on a case worked by hand: weights 1 to 4, 60 words, limits 5 and 100
@@ -365,8 +365,6 @@ task automatic run_share_test(input string name);
     else if (name == "onu_skip") test_onu_skip;
     else if (name == "rreq_last") test_rreq_last;
     else if (name == "admission") test_admission;
-    else if (name == "polls") test_polls;
-    else if (name == "windows") test_windows;
   end
 endtask
 
@@ -816,190 +814,5 @@ task automatic test_admission;
     admission_case("256 served ONUs and a spread allocation", 2, 9, 0, 256 * 7 + 8 + 2 * 7 + 2 * 33);
     write_entry(0, 256, 32'd0, 0, 0, 0);
     admission_case("256 served ONUs", 1, 0, 0, 256 * 7);
-  end
-endtask
-
-// Report polls of idle allocations with several intervals. A poll is a one-word grant with the
-// report request, so an idle allocation of interval PI is granted exactly every PI frames.
-task automatic test_polls;
-  integer i;
-  integer k;
-  integer n;
-  integer slot;
-  integer seen_total;
-  integer alloc;
-  integer interval[0:7];
-  integer last_frame[0:7];
-  integer polls[0:7];
-  integer wrong;
-  reg [LR_GD_W-1:0] descriptor;
-  begin
-    if (frames == 0) frames = 40;
-    interval[0] = 1;
-    interval[1] = 2;
-    interval[2] = 3;
-    interval[3] = 5;
-    interval[4] = 8;
-    interval[5] = 13;
-    interval[6] = 0;
-    interval[7] = 4;
-    reset_block(10);
-    repeat (20) @(posedge clk);
-    watchdog_enable = 1'b1;
-    u_strobe.frame_length = frame_cycles;
-    u_strobe.start_port(0, 200, co_offset, 0, 0);
-    wait_init;
-    set_port(0, 38000, 1, 64, 3);
-
-    // idle allocations with intervals, one traffic-monitored, and saturated neighbours
-    for (i = 0; i < 8; i = i + 1) begin
-      write_entry(0, i, ctrl_word((i % 2 == 0) ? 2 : 3, (i == 7) ? 1 : 0, i, i % 4, 0, 4, interval[i]), 0, 0,
-                  38880);
-      traffic_mode[i] = MODE_IDLE;
-      write_entry(0, 8 + i, ctrl_word(3, 0, i, i % 4, 0, 2, 8), 0, 0, 38880);
-      traffic_mode[8+i] = MODE_SATURATED;
-      traffic_rate[8+i] = SATURATED_RATE;
-    end
-    enable_onus(0, 8);
-    traffic_epoch = traffic_epoch + 1;
-    commit_admitted(0);
-    u_model.clear_statistics;
-    run_frames(0, 4);
-
-    // gaps between the grants of each idle allocation
-    for (i = 0; i < 8; i = i + 1) begin
-      last_frame[i] = -1;
-      polls[i] = 0;
-    end
-    wrong = 0;
-    seen_total = g_port[0].u_dn.used_total;
-    for (n = 0; n < frames; n = n + 1) begin
-      wait_frames(0, 1);
-      while (seen_total < g_port[0].u_dn.used_total) begin
-        slot = seen_total % g_port[0].u_dn.RING;
-        seen_total = seen_total + 1;
-        for (k = 0; k < g_port[0].u_dn.used_count[slot]; k = k + 1) begin
-          descriptor = g_port[0].u_dn.used_desc[slot*g_port[0].u_dn.MAXD+k];
-          alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
-          if (alloc < 8 && descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0) begin
-            if (descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 1 || !descriptor[LR_GD_RREQ]) wrong = wrong + 1;
-            if (last_frame[alloc] >= 0 && g_port[0].u_dn.used_frame[slot] - last_frame[alloc] != interval[alloc]) begin
-              $display("allocation %0d polled in frames %0d and %0d, interval %0d", alloc, last_frame[alloc],
-                       g_port[0].u_dn.used_frame[slot], interval[alloc]);
-              wrong = wrong + 1;
-            end
-            last_frame[alloc] = g_port[0].u_dn.used_frame[slot];
-            polls[alloc] = polls[alloc] + 1;
-          end
-        end
-      end
-    end
-    for (i = 0; i < 8; i = i + 1) begin
-      $display("allocation %0d, interval %0d: %0d polls in %0d frames", i, interval[i], polls[i], frames);
-      if (interval[i] == 0 || i == 7) tb_check(polls[i] == 0, $sformatf("allocation %0d was polled", i));
-      else tb_check(polls[i] >= frames / interval[i] - 1 && polls[i] <= frames / interval[i] + 1,
-                    $sformatf("allocation %0d: %0d polls in %0d frames at interval %0d", i, polls[i], frames,
-                              interval[i]));
-    end
-    tb_check(wrong == 0, $sformatf("%0d poll grants of the wrong size or interval", wrong));
-    check_port(0, frames + 2, 0);
-  end
-endtask
-
-// queue a quiet window on port 0
-task automatic push_window(input integer start, input integer length, input integer alloc);
-  begin
-    reg_write(port_reg(0, LR_P_QW_START), start);
-    reg_write(port_reg(0, LR_P_QW_LENGTH), length);
-    reg_write(port_reg(0, LR_P_QW_PUSH), alloc);
-  end
-endtask
-
-// push windows in the quiet part of a frame, well before the next frame start
-task automatic quiet_point;
-  begin
-    wait_frames(0, 1);
-    while (u_strobe.cycle < u_strobe.last_fs[0] + frame_cycles / 2) @(negedge clk);
-  end
-endtask
-
-// Quiet windows at the frame start and end, over anchor clusters at mid-frame, two in one
-// frame, one rejected for want of space, and one taken by a job whose map is discarded. A
-// spread-8 allocation gives a 24-word cluster in every eighth and saturated best-effort
-// allocations fill the rest of the frame, so every window meets bursts and clusters.
-task automatic test_windows;
-  integer i;
-  integer windows;
-  integer fallbacks;
-  integer rejects;
-  reg [31:0] value;
-  begin
-    reset_block(10);
-    repeat (20) @(posedge clk);
-    watchdog_enable = 1'b1;
-    u_strobe.frame_length = frame_cycles;
-    u_strobe.start_port(0, 200, co_offset, 0, 0);
-    wait_init;
-    set_port(0, 36000, 1, 64, 3);
-    write_entry(0, 0, ctrl_word(0, 0, 0, 0, 3, 0, 0), 80, 0, 80);
-    for (i = 1; i < 64; i = i + 1) begin
-      write_entry(0, i, ctrl_word(3, 0, i % 32, (i % 32) % 4, 0, 1 + i % 5, 8), 0, 0, 38880);
-      traffic_mode[i] = MODE_SATURATED;
-      traffic_rate[i] = SATURATED_RATE;
-    end
-    enable_onus(0, 32);
-    traffic_epoch = traffic_epoch + 1;
-    commit_admitted(0);
-    u_model.clear_statistics;
-    run_frames(0, 3);
-    windows = g_port[0].u_dn.windows_seen;
-
-    // serial-number windows at the frame start and the frame end
-    quiet_point;
-    push_window(0, 300, 40);
-    run_frames(0, 3);
-    quiet_point;
-    push_window(LR_FRAME_WORDS - 300, 300, 41);
-    run_frames(0, 3);
-    tb_check(g_port[0].u_dn.windows_seen == windows + 2, $sformatf("%0d windows seen of 2",
-                                                                    g_port[0].u_dn.windows_seen - windows));
-
-    // ranging windows over the clusters of eighths 4 and 1, then two in one frame
-    quiet_point;
-    push_window(19400, 600, 42);
-    run_frames(0, 3);
-    quiet_point;
-    push_window(4800, 30, 43);
-    push_window(4870, 100, 44);
-    run_frames(0, 3);
-    tb_check(g_port[0].u_dn.windows_seen == windows + 5, $sformatf("%0d windows seen of 5",
-                                                                    g_port[0].u_dn.windows_seen - windows));
-
-    // a window larger than the space that CAPACITY leaves is rejected
-    rejects = u_model.mq_rejects[0];
-    quiet_point;
-    push_window(10000, 2850, 45);
-    run_frames(0, 3);
-    tb_check(u_model.mq_rejects[0] == rejects + 1, "the oversized window was not rejected by the model");
-    tb_check(g_port[0].u_dn.windows_seen == windows + 5, "the rejected window reached a used map");
-
-    // a window and a PLOAM request taken by a job whose map is discarded
-    quiet_point;
-    push_window(25000, 200, 46);
-    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 5);
-    fallbacks = u_model.fallback_maps[0];
-    wait_frames(0, 1);
-    u_strobe.early_cutoff(0, 5000);
-    wait_frames(0, 1);
-    tb_check(u_model.fallback_maps[0] == fallbacks + 1, "the early cut-off gave no fallback map");
-    tb_check(g_port[0].u_dn.windows_seen == windows + 5, "the window of the discarded map was counted");
-    run_frames(0, 2);
-    tb_check(g_port[0].u_dn.windows_seen == windows + 6, "the window of the discarded map was not offered again");
-
-    // every request has left its queue
-    while (u_strobe.cycle < u_strobe.last_fs[0] + co_offset + 100) @(negedge clk);
-    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
-    tb_check(value == 0, $sformatf("REQ_STATUS reads %h after every request was used", value));
-    check_port(0, 20, 1);
   end
 endtask
