@@ -747,8 +747,11 @@ module lr_model #(
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
       for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = job_onu[p][i];
+      ma_nw = mq_win_count[p];
+      for (i = 0; i < NALLOC; i = i + 1) ma_pf[i] = mq_ploam[p*NALLOC+i];
       ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
+      for (i = 0; i < ma_gr_count; i = i + 1) mq_record(p, ma_gr[i]);
 
       // keep the state written by pass 4
       for (i = 0; i < NALLOC; i = i + 1) begin
@@ -843,7 +846,7 @@ module lr_model #(
       length = fallback ? fb_active_len[p] : job_len[p];
       for (i = 0; i < length; i = i + 1) begin
         entry = fallback ? fb_active[p*MAPD+i] : job_map[p*MAPD+i];
-        if (vector[entry[LR_ME_ONU_LSB+:LR_ONU_W]]) begin
+        if (vector[entry[LR_ME_ONU_LSB+:LR_ONU_W]] || entry[LR_ME_WINDOW]) begin
           mp_entry[count] = entry;
           count = count + 1;
         end

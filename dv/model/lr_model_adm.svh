@@ -82,11 +82,10 @@ task automatic mc_check;
         end
         w_sum = w_sum + fixed + assured;
 
-        // one burst and its overhead for every served ONU, from its lowest valid entry
+        // one overhead for every served ONU, from its lowest valid entry
         if (onu < MDL_NONU && !mc_onu_served[onu]) begin
           mc_onu_served[onu] = 1'b1;
           o_sum = o_sum + overhead[prof];
-          b_sum = b_sum + 1;
         end
         if (mc_onu_prof[onu] < 0) mc_onu_prof[onu] = prof;
         if ((spread == 0 && fixed > 0) || assured > 0) mc_onu_count[onu] = mc_onu_count[onu] + 1;
@@ -101,8 +100,11 @@ task automatic mc_check;
       end
     end
 
-    // at least one descriptor for every served ONU
-    for (k = 0; k < 256; k = k + 1) if (mc_onu_served[k]) g_sum = g_sum + ((mc_onu_count[k] > 1) ? mc_onu_count[k] : 1);
+    // at least one descriptor for every served ONU, a burst for every ONU with fixed or assured words
+    for (k = 0; k < 256; k = k + 1) begin
+      if (mc_onu_served[k]) g_sum = g_sum + ((mc_onu_count[k] > 1) ? mc_onu_count[k] : 1);
+      if (mc_onu_served[k] && mc_onu_count[k] > 0) b_sum = b_sum + 1;
+    end
 
     // aggregate rules in order
     c_count = 0;
@@ -117,8 +119,8 @@ task automatic mc_check;
           mc_rule = 7;
           mc_index = e;
         end
-        if (mc_rule == 0 && g_sum + c_count > MDL_NGRANT) mc_rule = 8;
-        else if (mc_rule == 0 && b_sum + c_count > MDL_NBURST) mc_rule = 9;
+        if (mc_rule == 0 && g_sum + c_count + 2 * LR_QW_MAX > MDL_NGRANT) mc_rule = 8;
+        else if (mc_rule == 0 && b_sum + c_count + 2 * LR_QW_MAX > MDL_NBURST) mc_rule = 9;
       end
     end
   end

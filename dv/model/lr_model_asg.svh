@@ -12,6 +12,10 @@ integer ma_tag;
 reg ma_apply;
 reg ma_onu_en[0:MDL_NONU-1];
 
+// quiet windows accepted for the job and PLOAM flags of its taken requests
+integer ma_nw;
+reg ma_pf[0:MDL_NALLOC-1];
+
 // entry state, copy 0 base and copy 1 pending
 integer ma_def[0:2*MDL_NALLOC-1];
 integer ma_acc[0:2*MDL_NALLOC-1];
@@ -46,6 +50,7 @@ reg [LR_GR_W-1:0] ma_gr[0:MDL_NALLOC-1];
 integer ma_gr_count;
 integer ma_reg[0:MDL_NALLOC-1];
 integer ma_anc[0:MDL_NALLOC-1];
+reg ma_plw[0:MDL_NALLOC-1];
 
 // working values of one job
 integer ma_cl;
@@ -53,6 +58,9 @@ integer ma_gl;
 integer ma_bl;
 reg ma_open[0:MDL_NONU-1];
 reg ma_rsv[0:MDL_NONU-1];
+reg ma_hold[0:MDL_NONU-1];
+integer ma_ho;
+integer ma_hb;
 integer ma_dl[0:MDL_NALLOC-1];
 integer ma_aw[0:MDL_NALLOC-1];
 integer ma_xr[0:MDL_NALLOC-1];
@@ -154,6 +162,8 @@ task automatic ma_reset_state;
       ma_po[i] = 0;
     end
     for (i = 0; i < MDL_NONU; i = i + 1) ma_onu_en[i] = 1'b1;
+    ma_nw = 0;
+    for (i = 0; i < MDL_NALLOC; i = i + 1) ma_pf[i] = 1'b0;
     for (i = 0; i < 128; i = i + 1) begin
       ma_cg_v[i] = 0;
       ma_cg_e[i] = 0;
@@ -218,6 +228,10 @@ task automatic ma_guard(input integer i, input integer want, output integer gran
         ma_gl = ma_gl - nd;
         ma_bl = ma_bl - nb;
         if (nb && ma_rsv[onu]) ma_rs = ma_rs - ma_oh[ma_f_prof(i)];
+        if (nb && ma_hold[onu]) begin
+          ma_ho = ma_ho - ma_oh[ma_f_prof(i)];
+          ma_hb = ma_hb - 1;
+        end
         ma_open[onu] = 1'b1;
         ma_reg[i] = ma_reg[i] + granted;
       end
@@ -328,6 +342,12 @@ task automatic ma_map_job;
   integer ncycle;
   integer granted;
   integer poll_want;
+  integer ploam_want;
+  integer poll_excess;
+  integer extra_burst;
+  integer extra_desc;
+  integer free_words;
+  reg poll_room;
   integer mask;
   integer phase;
   integer nsh;
@@ -368,6 +388,7 @@ task automatic ma_map_job;
   reg due;
   reg poll_due;
   reg regular_before;
+  reg ploam_flag;
   bit cut;
   reg [LR_GR_W-1:0] record;
   begin
@@ -377,16 +398,19 @@ task automatic ma_map_job;
     mask = (1 << ma_e[src]) - 1;
     group_count = 1 << ma_e[src];
 
-    // budget
+    // budget, two descriptors and two bursts per window and no word, since windows lie outside CAPACITY
     ma_cl = ma_pcfg[LR_PCFG_CAP_LSB+:16] - ma_nobs * (ma_h + 1);
-    ma_gl = MDL_NGRANT - ma_nobs;
-    ma_bl = MDL_NBURST - ma_nobs;
+    ma_gl = MDL_NGRANT - ma_nobs - 2 * ma_nw;
+    ma_bl = MDL_NBURST - ma_nobs - 2 * ma_nw;
     ma_rs = 0;
+    ma_ho = 0;
+    ma_hb = 0;
     assured_left = 0;
     assured_desc = 0;
     for (i = 0; i < MDL_NONU; i = i + 1) begin
       ma_open[i] = 1'b0;
       ma_rsv[i] = 1'b0;
+      ma_hold[i] = 1'b0;
     end
     for (k = 0; k < 128; k = k + 1) ma_group[k] = 0;
 
@@ -394,6 +418,7 @@ task automatic ma_map_job;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       ma_reg[i] = 0;
       ma_anc[i] = 0;
+      ma_plw[i] = 1'b0;
       ma_exg[i] = 0;
       ma_pg[i] = 0;
       ma_limit[i] = 0;
@@ -428,6 +453,10 @@ task automatic ma_map_job;
             ma_open[onu] = 1'b1;
             ma_bl = ma_bl - 1;
             ma_cl = ma_cl - ma_oh[ma_f_prof(i)];
+            if (ma_hold[onu]) begin
+              ma_ho = ma_ho - ma_oh[ma_f_prof(i)];
+              ma_hb = ma_hb - 1;
+            end
           end
           ma_cl = ma_cl - fixed;
         end
@@ -438,6 +467,13 @@ task automatic ma_map_job;
                           65535);
         assured_left = assured_left + ma_aw[i];
         if (ma_aw[i] > 0 && ma_reg[i] == 0) assured_desc = assured_desc + 1;
+
+        // hold the overhead and burst of an ONU whose assured grant is pending
+        if (ma_aw[i] > 0 && !ma_open[onu] && !ma_hold[onu]) begin
+          ma_hold[onu] = 1'b1;
+          ma_ho = ma_ho + ma_oh[ma_f_prof(i)];
+          ma_hb = ma_hb + 1;
+        end
       end
     end
 
@@ -459,27 +495,39 @@ task automatic ma_map_job;
         class_code = ma_f_class(i);
         poll_due = !ma_f_tm(i) && !ma_off[i] && ma_f_poll(i) != 0 &&
             (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
-        poll_want = (poll_due && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 && ma_xr[i] >= 1) ? 1 : 0;
+        poll_room = ma_xr[i] >= 1 || (ma_f_assured(i) > 0 && ma_f_max(i) > (ma_off[i] ? 0 : ma_f_fixed(i)));
+        ploam_flag = ma_pf[i] && !ma_off[i];
         nb = ma_open[onu] ? 0 : 1;
-        if (ma_aw[i] > 0) begin
+
+        // what a PLOAM or poll grant may take beyond the pending assured wants
+        extra_burst = (nb && !ma_hold[onu]) ? 1 : 0;
+        extra_desc = (ma_reg[i] == 0 && ma_aw[i] == 0) ? 1 : 0;
+        free_words = ma_cl - ma_oh[ma_f_prof(i)] * extra_burst - assured_left - ma_ho;
+        ploam_want = (ploam_flag && ma_xr[i] >= LR_PLOAM_WORDS && free_words >= LR_PLOAM_WORDS &&
+                      ma_gl - assured_desc >= extra_desc && ma_bl - ma_hb >= extra_burst) ? LR_PLOAM_WORDS : 0;
+        poll_want = (poll_due && ploam_want == 0 && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 &&
+                     poll_room) ? 1 : 0;
+        if (ma_aw[i] > 0 || ploam_want > 0) begin
           regular_before = (ma_reg[i] != 0);
-          ma_guard(i, ma_aw[i], granted, cut);
+          ma_guard(i, ma_aw[i] + ploam_want, granted, cut);
           assured_left = assured_left - ma_aw[i];
-          if (!regular_before) assured_desc = assured_desc - 1;
-        end else if (poll_want && ma_cl - ma_oh[ma_f_prof(i)] * nb - assured_left >= 1 &&
-                     ma_gl - assured_desc >= 1) begin
+          if (ma_aw[i] > 0 && !regular_before) assured_desc = assured_desc - 1;
+        end else if (poll_want && free_words >= 1 && ma_gl - assured_desc >= extra_desc &&
+                     ma_bl - ma_hb >= extra_burst) begin
           ma_guard(i, 1, granted, cut);
         end else begin
           granted = 0;
           cut = 1'b0;
         end
         if (cut && new_r2 < 0) new_r2 = i;
-        ma_dl[i] = ma_max(ma_dl[i] - granted, 0);
-        if (poll_want) begin
-          ma_xr[i] = ma_xr[i] - granted;
-          ma_exg[i] = granted;
-          ma_pg[i] = granted;
-        end
+        ma_plw[i] = (ploam_want > 0 && granted >= ploam_want);
+
+        // poll and PLOAM words that count as excess, paid from the deficit of a sharing allocation
+        poll_excess = (poll_want && ma_xr[i] >= 1) ? granted : 0;
+        ma_pg[i] = poll_excess + ploam_want;
+        ma_dl[i] = ma_max(ma_dl[i] - (granted - ploam_want), 0);
+        ma_xr[i] = ma_xr[i] - ma_pg[i];
+        ma_exg[i] = ma_pg[i];
         ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
             ma_min(ma_dl[i], ma_xr[i]) : 0;
 
@@ -622,6 +670,7 @@ task automatic ma_map_job;
         record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = ma_anc[i];
         record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = (ma_anc[i] > 0) ? ma_f_spread(i) : 0;
         record[LR_GR_RREQ] = !ma_f_tm(i);
+        record[LR_GR_PLOAM] = ma_plw[i];
         ma_gr[ma_gr_count] = record;
         ma_gr_count = ma_gr_count + 1;
       end

@@ -19,6 +19,7 @@ integer mq_w_count[0:MDL_NPORT-1];
 integer mq_p_alloc[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_state[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_cycle[0:MDL_NPORT*MQ_DEPTH-1];
+reg mq_p_planned[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_count[0:MDL_NPORT-1];
 
 // windows accepted by the last job of each port, ascending start, in qwn_win format
@@ -35,6 +36,10 @@ integer mq_ev_alloc[0:MDL_NPORT*MQ_EVENTS-1];
 integer mq_ev_tag[0:MDL_NPORT*MQ_EVENTS-1];
 integer mq_ev_count[0:MDL_NPORT-1];
 integer mq_rejects[0:MDL_NPORT-1];
+
+// Set by a test that reads the event queue, so that these events are also offered to its model.
+// Tests that offer window events themselves leave it clear.
+reg mq_offer_events = 1'b0;
 
 // window check scratch, sorted by start
 integer mq_t_start[0:LR_QW_MAX];
@@ -76,6 +81,7 @@ task automatic mq_event(input integer p, input integer code, input integer alloc
     mq_ev_alloc[p*MQ_EVENTS+mq_ev_count[p]] = alloc;
     mq_ev_tag[p*MQ_EVENTS+mq_ev_count[p]] = tag % 16;
     mq_ev_count[p] = mq_ev_count[p] + 1;
+    if (mq_offer_events) evq_offer(p, code, tag, alloc, 0, 0);
   end
 endtask
 
@@ -227,6 +233,7 @@ task automatic mq_job(input integer p, input [LR_PCFG_W-1:0] pcfg, input integer
           duplicate = 1'b1;
         if (!duplicate) begin
           mq_p_state[p*MQ_DEPTH+k] = MQ_TAKEN;
+          mq_p_planned[p*MQ_DEPTH+k] = 1'b0;
           mq_ploam[p*MDL_NALLOC+mq_p_alloc[p*MQ_DEPTH+k]] = 1'b1;
         end
       end
@@ -308,8 +315,20 @@ task automatic mq_job(input integer p, input [LR_PCFG_W-1:0] pcfg, input integer
   end
 endtask
 
-// The cut-off decides: a used map removes every taken request with its event, a discarded one
-// returns them for the next job. frame is the frame that the map is used for.
+// A grant record with the PLOAM flag marks the taken request of its allocation as planned.
+task automatic mq_record(input integer p, input [LR_GR_W-1:0] record);
+  integer k;
+  begin
+    if (record[LR_GR_PLOAM])
+      for (k = 0; k < mq_p_count[p]; k = k + 1)
+      if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN && mq_p_alloc[p*MQ_DEPTH+k] == record[LR_GR_ALLOC_LSB+:LR_ALLOC_W])
+        mq_p_planned[p*MQ_DEPTH+k] = 1'b1;
+  end
+endtask
+
+// The cut-off decides: a used map removes every taken window and every planned PLOAM request
+// with its event, and returns the rest for the next job. frame is the frame that the map is
+// used for.
 task automatic mq_cut_off(input integer p, input bit used, input integer frame);
   integer k;
   integer m;
@@ -318,7 +337,8 @@ task automatic mq_cut_off(input integer p, input bit used, input integer frame);
       for (k = 0; k < mq_w_count[p]; k = k + 1)
       if (mq_w_state[p*MQ_DEPTH+k] == MQ_TAKEN) mq_event(p, LR_EV_QW_DONE, mq_w_alloc[p*MQ_DEPTH+k], frame);
       for (k = 0; k < mq_p_count[p]; k = k + 1)
-      if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN) mq_event(p, LR_EV_PLOAM_DONE, mq_p_alloc[p*MQ_DEPTH+k], frame);
+      if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN && mq_p_planned[p*MQ_DEPTH+k])
+        mq_event(p, LR_EV_PLOAM_DONE, mq_p_alloc[p*MQ_DEPTH+k], frame);
     end
 
     // close up the queues, or return the taken requests
@@ -336,10 +356,11 @@ task automatic mq_cut_off(input integer p, input bit used, input integer frame);
     mq_w_count[p] = m;
     m = 0;
     for (k = 0; k < mq_p_count[p]; k = k + 1) begin
-      if (mq_p_state[p*MQ_DEPTH+k] != MQ_TAKEN || !used) begin
+      if (mq_p_state[p*MQ_DEPTH+k] != MQ_TAKEN || !used || !mq_p_planned[p*MQ_DEPTH+k]) begin
         mq_p_alloc[p*MQ_DEPTH+m] = mq_p_alloc[p*MQ_DEPTH+k];
         mq_p_cycle[p*MQ_DEPTH+m] = mq_p_cycle[p*MQ_DEPTH+k];
         mq_p_state[p*MQ_DEPTH+m] = (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN) ? MQ_READY : mq_p_state[p*MQ_DEPTH+k];
+        mq_p_planned[p*MQ_DEPTH+m] = 1'b0;
         m = m + 1;
       end
     end

@@ -16,10 +16,18 @@ module lr_model_tb;
   localparam integer MDL_NBURST = 256;
 `endif
   localparam integer MAXD = 520;
+  localparam integer MDL_NPORT = 1;
 
 `include "lr_model_asg.svh"
 `include "lr_model_bpl.svh"
 `include "lr_model_adm.svh"
+`include "lr_model_qwn.svh"
+
+  // The window model offers its events only when a test asks for it, which this one never does.
+  task automatic evq_offer(input integer p, input [3:0] code, input integer frame, input integer index,
+                           input integer aux, input integer slack);
+    tb_error($sformatf("event %0d offered without an event queue model", code));
+  endtask
 
   reg clk;
   reg [31:0] rng;
@@ -31,6 +39,11 @@ module lr_model_tb;
   integer cut_maps;
   integer busy_maps;
   integer discarded;
+  integer window_maps;
+  integer ploam_grants;
+  integer window_rejects;
+  integer use_windows;
+  integer use_ploam;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -264,6 +277,13 @@ module lr_model_tb;
       u_check.ctx_capacity = ma_pcfg[LR_PCFG_CAP_LSB+:16];
       u_check.ctx_dba_len = ma_pcfg[LR_PCFG_DBA_LSB+:4];
       u_check.ctx_cycle_id = cycle_id;
+      u_check.ctx_qw_count = 0;
+      for (k = 0; k < LR_QW_MAX; k = k + 1)
+      if (!fallback && mp_win[k*LR_QWE_W+LR_QWE_VALID]) begin
+        u_check.ctx_qw_start[u_check.ctx_qw_count] = mp_win[k*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W];
+        u_check.ctx_qw_length[u_check.ctx_qw_count] = mp_win[k*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W];
+        u_check.ctx_qw_count = u_check.ctx_qw_count + 1;
+      end
       u_check.used_frame[0] = frame;
       u_check.used_fallback[0] = fallback;
       if (mp_len == 0) begin
@@ -294,6 +314,10 @@ module lr_model_tb;
     integer dba_len;
     integer used;
     integer total_limit;
+    integer k;
+    integer space;
+    integer start;
+    integer length;
     clk = 1'b0;
     #1;
     seed = 1;
@@ -308,6 +332,13 @@ module lr_model_tb;
     cut_maps = 0;
     busy_maps = 0;
     discarded = 0;
+    window_maps = 0;
+    ploam_grants = 0;
+    window_rejects = 0;
+    use_windows = 0;
+    use_ploam = 0;
+    if ($value$plusargs("windows=%d", use_windows)) $display("random quiet windows %0d", use_windows);
+    if ($value$plusargs("ploam=%d", use_ploam)) $display("random PLOAM requests %0d", use_ploam);
     check_phase;
     check_windows;
 
@@ -337,8 +368,9 @@ module lr_model_tb;
       mp_plan;
       check_plan(1'b1, 0, -1);
 
-      // map jobs under random demand, some maps discarded
+      // map jobs under random demand and random window and PLOAM requests, some maps discarded
       ma_reset_state;
+      mq_reset;
       for (i = 0; i < MDL_NALLOC; i = i + 1) begin
         u_check.rate_cycle[i] = -1;
         u_check.rate_words[i] = 0;
@@ -353,23 +385,50 @@ module lr_model_tb;
         end
         for (i = 0; i < MDL_NALLOC; i = i + 1)
           ma_demand[i] = (draw(4) == 0) ? 0 : ((draw(3) == 0) ? draw(16777216) : draw(800));
+        space = LR_FRAME_WORDS - ma_pcfg[LR_PCFG_CAP_LSB+:16];
+        for (k = use_windows ? draw(4) : 0; k > 0 && space > LR_PLOAM_WORDS; k = k - 1) begin
+          length = LR_PLOAM_WORDS + draw(space - LR_PLOAM_WORDS + 1);
+          start = draw(LR_FRAME_WORDS - length + 1);
+          void'(mq_push_window(0, start, length, draw(MDL_NALLOC), frame));
+        end
+        for (k = use_ploam ? draw(5) : 0; k > 0; k = k - 1) begin
+          i = draw(MDL_NALLOC);
+          if (ma_cfg[i][LR_CFG_VALID]) void'(mq_push_ploam(0, i, frame));
+        end
+        mq_frame_start(0, frame + 1);
+        mq_job(0, ma_pcfg, frame);
+        ma_nw = mq_win_count[0];
+        for (i = 0; i < MDL_NALLOC; i = i + 1) ma_pf[i] = mq_ploam[i];
         ma_frame = frame;
         ma_tag = cycle_id % 16;
         ma_map_job;
         mp_rec_count = ma_gr_count;
-        for (i = 0; i < ma_gr_count; i = i + 1) mp_rec[i] = ma_gr[i];
+        for (i = 0; i < ma_gr_count; i = i + 1) begin
+          mp_rec[i] = ma_gr[i];
+          mq_record(0, ma_gr[i]);
+          if (ma_gr[i][LR_GR_PLOAM]) ploam_grants = ploam_grants + 1;
+        end
         mp_pcfg = ma_pcfg;
+        mp_win = mq_win[0];
         mp_plan;
         maps = maps + 1;
+        if (ma_nw > 0) window_maps = window_maps + 1;
         if (ma_gl <= 0 || ma_bl <= 0) busy_maps = busy_maps + 1;
         used = (draw(6) != 0);
         if (used) check_plan(1'b0, frame, cycle_id);
         else discarded = discarded + 1;
+        mq_cut_off(0, used, frame + 1);
+        mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
         ma_apply = used;
       end
+      window_rejects = window_rejects + mq_rejects[0];
     end
     $display("model self-check: %0d configurations admitted, %0d rejected, %0d maps, %0d at a count limit, %0d discarded",
              admitted, rejected, maps, busy_maps, discarded);
+    $display("model self-check: %0d maps with quiet windows, %0d PLOAM grants, %0d windows rejected", window_maps,
+             ploam_grants, window_rejects);
+    if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
+    if (use_ploam != 0) tb_check(ploam_grants > 0, "no random map held a PLOAM grant");
     tb_finish;
   end
 
