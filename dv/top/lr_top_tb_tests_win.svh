@@ -1,6 +1,8 @@
 // Top-level quiet-window, PLOAM and poll tests
 
-// cut-off offsets from the frame start: in the window check, in pass 2 or 3 of the job
+// Cut-off offsets from the frame start. The window check ends at most 143 cycles after the job
+// starts, so the first cut-off finds the job queued or in its check, and the second finds it in
+// pass 2 or 3.
 localparam integer WIN_CUT_IN_CHECK = 40;
 localparam integer WIN_CUT_IN_JOB = 2600;
 
@@ -15,7 +17,9 @@ function automatic bit win_test_known(input string name);
 endfunction
 
 // Report polls of idle allocations with several intervals. A poll is a one-word grant with the
-// report request, so an idle allocation of interval PI is granted exactly every PI frames.
+// report request, so an idle allocation of interval PI is granted exactly every PI frames. Two
+// assured allocations have a maximum rate equal to their assured rate, so their polls count
+// against the assured rate.
 task automatic test_polls;
   integer i;
   integer k;
@@ -23,9 +27,10 @@ task automatic test_polls;
   integer slot;
   integer seen_total;
   integer alloc;
-  integer interval[0:7];
-  integer last_frame[0:7];
-  integer polls[0:7];
+  integer granted_alloc;
+  integer interval[0:9];
+  integer last_frame[0:9];
+  integer polls[0:9];
   integer wrong;
   reg [LR_GD_W-1:0] descriptor;
   begin
@@ -38,6 +43,8 @@ task automatic test_polls;
     interval[5] = 13;
     interval[6] = 0;
     interval[7] = 4;
+    interval[8] = 2;
+    interval[9] = 3;
     reset_block(10);
     repeat (20) @(posedge clk);
     watchdog_enable = 1'b1;
@@ -55,14 +62,18 @@ task automatic test_polls;
       traffic_mode[8+i] = MODE_SATURATED;
       traffic_rate[8+i] = SATURATED_RATE;
     end
-    enable_onus(0, 8);
+    write_entry(0, 16, ctrl_word(1, 0, 8, 0, 0, 0, interval[8]), 0, 100, 100);
+    traffic_mode[16] = MODE_IDLE;
+    write_entry(0, 17, ctrl_word(1, 0, 9, 1, 0, 0, interval[9]), 0, 50, 50);
+    traffic_mode[17] = MODE_IDLE;
+    enable_onus(0, 10);
     traffic_epoch = traffic_epoch + 1;
     commit_admitted(0);
     u_model.clear_statistics;
     run_frames(0, 4);
 
     // gaps between the grants of each idle allocation
-    for (i = 0; i < 8; i = i + 1) begin
+    for (i = 0; i < 10; i = i + 1) begin
       last_frame[i] = -1;
       polls[i] = 0;
     end
@@ -75,11 +86,12 @@ task automatic test_polls;
         seen_total = seen_total + 1;
         for (k = 0; k < g_port[0].u_dn.used_count[slot]; k = k + 1) begin
           descriptor = g_port[0].u_dn.used_desc[slot*g_port[0].u_dn.MAXD+k];
-          alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
-          if (alloc < 8 && descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0) begin
+          granted_alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
+          alloc = (granted_alloc < 8) ? granted_alloc : ((granted_alloc == 16) ? 8 : ((granted_alloc == 17) ? 9 : -1));
+          if (alloc >= 0 && descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0) begin
             if (descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 1 || !descriptor[LR_GD_RREQ]) wrong = wrong + 1;
             if (last_frame[alloc] >= 0 && g_port[0].u_dn.used_frame[slot] - last_frame[alloc] != interval[alloc]) begin
-              $display("allocation %0d polled in frames %0d and %0d, interval %0d", alloc, last_frame[alloc],
+              $display("allocation %0d polled in frames %0d and %0d, interval %0d", granted_alloc, last_frame[alloc],
                        g_port[0].u_dn.used_frame[slot], interval[alloc]);
               wrong = wrong + 1;
             end
@@ -89,8 +101,9 @@ task automatic test_polls;
         end
       end
     end
-    for (i = 0; i < 8; i = i + 1) begin
-      $display("allocation %0d, interval %0d: %0d polls in %0d frames", i, interval[i], polls[i], frames);
+    for (i = 0; i < 10; i = i + 1) begin
+      $display("allocation %0d, interval %0d: %0d polls in %0d frames", (i < 8) ? i : i + 8, interval[i], polls[i],
+               frames);
       if (interval[i] == 0 || i == 7) tb_check(polls[i] == 0, $sformatf("allocation %0d was polled", i));
       else tb_check(polls[i] >= frames / interval[i] - 1 && polls[i] <= frames / interval[i] + 1,
                     $sformatf("allocation %0d: %0d polls in %0d frames at interval %0d", i, polls[i], frames,
@@ -259,8 +272,8 @@ endtask
 // Push a window and a PLOAM request, let the job of the next frame take them, cut that frame
 // off early at one of three points, and require both requests back in the queue with no done
 // event, a fallback map with its event, and then one used map that carries the window and the
-// done events. mode 0 cuts off in the window check, 1 in pass 2 or 3 and 2 during a slow
-// emission of the complete map.
+// done events. mode 0 cuts off while the job is queued or in its window check, 1 in pass 2 or 3
+// and 2 during a slow emission of the complete map.
 task automatic win_discard_case(input integer mode, input integer window_alloc, input integer ploam_alloc,
                                 input integer start);
   integer fallbacks;
@@ -284,8 +297,8 @@ task automatic win_discard_case(input integer mode, input integer window_alloc, 
     wait_frames(0, 1);
     if (mode == 0) begin
       u_strobe.early_cutoff(0, WIN_CUT_IN_CHECK);
-      $display("cycle %0d: port 0 cut off %0d cycles after its frame start, in the window check", tb_cycle,
-               WIN_CUT_IN_CHECK);
+      $display("cycle %0d: port 0 cut off %0d cycles after its frame start, job queued or in its window check",
+               tb_cycle, WIN_CUT_IN_CHECK);
     end else if (mode == 1) begin
       u_strobe.early_cutoff(0, WIN_CUT_IN_JOB);
       $display("cycle %0d: port 0 cut off %0d cycles after its frame start, in pass 2 or 3", tb_cycle,
@@ -506,7 +519,8 @@ endtask
 // PLOAM grants outside a window, in the regular bursts of a saturated, an idle and an assured
 // allocation, and inside a window, each followed by its done event from the map that carried
 // it. A request for a disabled ONU is planned by no job and waits in its queue until the ONU
-// is enabled, and a second request for the same allocation waits for the next job.
+// is enabled, a second request for the same allocation waits for the next job, and a window
+// is sent while ONU 0, which its descriptor names, is disabled.
 task automatic test_win_ploam;
   integer i;
   integer found;
@@ -590,6 +604,17 @@ task automatic test_win_ploam;
     win_expect_done(0, 1, "PLOAM request after its ONU is enabled");
     reg_read(port_reg(0, LR_P_REQ_STATUS), value);
     tb_check(value == 0, $sformatf("REQ_STATUS %h after every request was used", value));
+
+    // a window descriptor names ONU 0 and is kept while ONU 0 is disabled
+    quiet_point;
+    set_onu(0, 0, 1'b0);
+    push_window(15000, 200, 14);
+    win_expect_done(1, 0, "window with ONU 0 disabled");
+    win_find_ploam(14, found, in_window, words);
+    tb_check(found == 1 && in_window == 1, $sformatf("window with ONU 0 disabled: %0d PLOAM descriptors, %0d in the window",
+                                                     found, in_window));
+    quiet_point;
+    set_onu(0, 0, 1'b1);
 
     events_settle(0);
     tb_check(g_port[0].u_dn.window_faults == 0, "the framer found bursts in quiet windows");
