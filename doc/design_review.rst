@@ -72,8 +72,8 @@ test with its unit.
        window when it fits and right after it otherwise. lr_qwn checks each
        window, when a job takes it, against the space and the cluster
        positions with its own reserve, and rejects it with an event.
-     - ``bpl_window_placement`` (planned)
-     - not built yet (lr_qwn)
+     - ``bpl_window_placement``, ``top_win_ranging``, ``top_windows``
+     - passes
    * - 5
      - With 1,024 saturated best-effort allocations of equal weight and
        about 500 grants per frame, moving the start index by one per frame
@@ -172,9 +172,9 @@ test with its unit.
      - The request is held until the cut-off and removed only when the
        map that carried it was used. Otherwise the next job takes it
        again (Quiet windows and PLOAM requests, "Request states").
-     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, top-level case
-       ``qwn_discarded_request`` planned
-     - partly covered, the top-level case is missing
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``,
+       ``top_qwn_discarded_request``
+     - passes
    * - 14
      - With two quiet windows in one frame, a cluster moved in front of
        the second window could land inside the first.
@@ -183,8 +183,8 @@ test with its unit.
        obstacle, windows included, and lr_qwn checks a request together
        with the windows already accepted for the frame (Planning, section
        "Quiet windows").
-     - ``bpl_two_windows`` (planned)
-     - not built yet (lr_qwn)
+     - ``bpl_two_windows``, ``top_win_ranging``
+     - passes
    * - 15
      - Just after a flip, the old active fallback region becomes standby
        while it can still be emitted to a slow framer or replayed behind a

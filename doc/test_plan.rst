@@ -125,9 +125,18 @@ Registered tests
      - known issue, the block and the model agree and both miss the
        target or the assured rates
    * - top
-     - ``top_windows``
-     - known issue, the early cut-off comes after the map with the window is complete, so
-       no map is discarded; every window map matches the model (2,805 of 2,807 checks)
+     - ``top_windows``, ``top_qwn_discarded_request``,
+       ``top_win_ranging``, ``top_win_ploam``
+     - passes: every map equal to the model's, no burst or grant in a
+       quiet window, and every window and PLOAM event read as the model
+       predicts
+   * - model
+     - ``model_windows_vl``, ``model_ploam_vl``, random quiet windows and
+       PLOAM requests in the model self-check, every map checked by the
+       framer model
+     - passes: 720 random maps each, about 590 of them with windows, and
+       716 PLOAM grants in ``model_ploam_vl``, every map within the
+       descriptor, burst, capacity and maximum-rate limits
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -174,9 +183,9 @@ the expected outcome of each under "Concurrent requests".
      - passes at top level, unit case planned
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
-     - ``bpl_window_placement``, ``top_windows``
+     - ``bpl_window_placement``, ``top_win_ranging``, ``top_windows``
      - lr_bpl, lr_qwn
-     - passes at unit level, top level a known issue (``top_windows``)
+     - passes at unit level and at top level
    * - An early cut-off while the job is queued and while it is in
        pass 1. The barrier must be released and the following frames must
        match the model.
@@ -306,10 +315,9 @@ one.
      - windows at the frame start and end and over the clusters of two
        eighths, two in one frame, one rejected, one taken by a job whose
        map is discarded and offered again
-     - ``top_windows``
+     - ``top_windows``, ``top_win_ranging``
      - lr_qwn, lr_bpl, top
-     - known issue, the early cut-off comes after the map with the window is complete, so
-       no map is discarded; every window map matches the model (2,805 of 2,807 checks)
+     - passes
    * - 6
      - class weight sum far above the class words
      - ``asg_remainder_vl``
@@ -349,15 +357,15 @@ one.
    * - 13
      - a window and a PLOAM request taken by a job whose map is
        discarded, then carried by a used map
-     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, top-level case
-       ``qwn_discarded_request`` planned
-     - lr_qwn
-     - passes at unit level, top-level case planned
+     - ``qwn_directed_vl``, ``qwn_random_s1_vl``,
+       ``top_qwn_discarded_request``, ``top_windows``
+     - lr_qwn, top
+     - passes at unit level and at top level
    * - 14
      - two windows in one frame with a cluster between them
-     - ``bpl_two_windows``
-     - lr_bpl, lr_qwn
-     - passes at unit level, the window check of lr_qwn is not built yet
+     - ``bpl_two_windows``, ``top_win_ranging``
+     - lr_bpl, lr_qwn, top
+     - passes at unit level and at top level
    * - 15
      - a fallback-build job that waits for the standby region, and a
        fallback build that waits while the old fallback region is read
@@ -767,10 +775,6 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* ``qwn_discarded_request`` and the other top-level window and PLOAM
-  tests, which need lr_asg and lr_bpl to take the outputs of lr_qwn;
-* the QW_DONE and PLOAM_DONE events at top level, which need PLOAM grants
-  and the window budget in the engine;
 * every cover point of the table above, because no test counts them.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
