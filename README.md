@@ -116,6 +116,10 @@ that run's report after the per-unit count learned to follow modules without cel
 
 ## Known issues
 
+- Coverage (`make coverage`): lines and branches meet the 90% target, but two of the 43 cover
+  points of the test plan are not hit, `cp_wait_emission` (a complete map waiting at its cut-off
+  for a fallback emission held by a stalled framer) and `cp_reset_traffic` (a reset while a
+  descriptor and a status record are both on offer).
 - Cell count (second attempt, the miss stands): `make synth` counts 280,841 standard cells
   against the 120,000 limit, with every unit present. The first count of this release was
   277,385; before lr_qwn, lr_tln, lr_mon, lr_evq and lr_tme were added it was 182,613. The
