@@ -393,6 +393,49 @@ monitoring and traffic-monitor units were built.
        job in the cycle of the decision when the division is skipped.
      - ``top_early_cutoff``
      - passes
+   * - 46
+     - An allocation settled at 125 words whose traffic steps up to
+       2,000 words took 11 frames to be granted 2,000, against the 9 that
+       Traffic monitoring states, because a fold reaches the grants two
+       frames later and twice the average grows them by about 1.28 a
+       frame.
+     - medium
+     - The estimate is three times the average used words while the
+       allocation is HIGH, so the grants grow by about 1.5 a frame, and
+       the document works the step frame by frame.
+     - ``top_tme_step``, ``tme_table_vl``, ``tme_step_vl``
+     - passes
+   * - 47
+     - The first text of PLOAM grants let a saturated allocation with
+       maximum 100 and assured 100 words receive 112 words in a frame,
+       over its maximum rate.
+     - high
+     - A PLOAM grant needs 12 words of excess room and counts as excess
+       words (Assignment, "Pass 2").
+     - ``asg_ploam_vl``, ``top_win_ploam``
+     - passes
+   * - 48
+     - Verdicts relied on burst records arriving in reception order,
+       which the interface specification did not require, so a framer
+       that swapped two records of a frame would cost a missing verdict
+       and a protocol event.
+     - medium
+     - The interface specification states the order and what the block
+       does with a record out of order, and the upstream framer model
+       checks it in every top-level test.
+     - ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``
+     - passes
+   * - 49
+     - The equivalence proof of surviving mutants used the eqy ``sat``
+       strategy, which reported a mutant that changes a register's next
+       state as equivalent (M029, which ``tme_random_vl`` kills).
+     - high
+     - Only unbounded proofs count, eqy with k-induction on every
+       partition or a miter of both copies from reset proved by abc pdr,
+       and ``make mutants`` first checks the proof flow on deliberate
+       faults of a small register.
+     - ``scripts/mutant_equiv_check.py`` in ``make mutants``
+     - passes
 
 Review of the sharing rules
 ===========================
@@ -403,7 +446,10 @@ a reviewer who had only the requirements and that text. The reviewer
 worked the cases below by hand and with a scratch model of the text's
 rules, outside the project. None of the fixes is in the specification yet,
 so every row is open. Rows 30 to 33 are the reason why the share targets
-are still missed.
+are still missed. A rework of the rules for rows 30 to 43 was written,
+built and modelled, but not taken: block and model agreed on every map,
+yet ``top_share_mixed`` grew to 128% and two unit share tests that pass
+moved outside 0.5%, so the rules of this release are unchanged.
 
 .. list-table::
    :header-rows: 1

@@ -178,6 +178,7 @@ module lr_map_formal #(
       reg fb_act_q = 1'b0;
       reg [9:0] len_q[0:3];
       reg [KEY_W-1:0] shadow_q[0:4*NGRANT-1];
+      reg shadow_window_q[0:4*NGRANT-1];
       reg armed_q = 1'b0;
       reg pend_q = 1'b0;
       reg pend_region_q = 1'b0;
@@ -246,7 +247,8 @@ module lr_map_formal #(
         rp_at = 0;
         for (k = 0; k < NGRANT; k = k + 1) begin
           if (k >= em_index_q && k < em_len_q &&
-              em_filter_q[shadow_q[em_region_q*NGRANT+k][TAG_W+:OW]]) begin
+              (em_filter_q[shadow_q[em_region_q*NGRANT+k][TAG_W+:OW]] ||
+               shadow_window_q[em_region_q*NGRANT+k])) begin
             if (em_found) em_more = 1'b1;
             else begin
               em_found = 1'b1;
@@ -255,7 +257,8 @@ module lr_map_formal #(
             end
           end
           if (k >= rp_index_q && k < rp_len_q &&
-              rp_filter_q[shadow_q[rp_region_q*NGRANT+k][TAG_W+:OW]]) begin
+              (rp_filter_q[shadow_q[rp_region_q*NGRANT+k][TAG_W+:OW]] ||
+               shadow_window_q[rp_region_q*NGRANT+k])) begin
             if (rp_found) rp_more = 1'b1;
             else begin
               rp_found = 1'b1;
@@ -296,10 +299,13 @@ module lr_map_formal #(
           rp_filter_late_q <= 1'b0;
         end else begin
           // copy the writes of this port's plans, one cycle late like the unit
-          if (bpl_wr_en && mine)
+          // quiet-window entries pass the ONU filter
+          if (bpl_wr_en && mine) begin
             shadow_q[wr_region*NGRANT+bpl_wr_addr[AW-1:0]] <= {
               bpl_wr_data[46+:OW], bpl_wr_data[TAG_W-1:0]
             };
+            shadow_window_q[wr_region*NGRANT+bpl_wr_addr[AW-1:0]] <= bpl_wr_data[54];
+          end
           done_q <= bpl_done && mine;
           done_ok_q <= bpl_done_ok;
           done_kind_q <= plan_kind_q;

@@ -114,6 +114,9 @@ module lr_map_tb;
   logic [NPORT-1:0] flip_due = '0;
   logic fb_plan_open[NPORT];
 
+  // quiet-window entries in the random plans, with +windows
+  bit random_windows = $test$plusargs("windows");
+
   // random map entry of a given ONU
   function automatic entry_t make_entry(input integer onu, input integer index, input logic window_ok);
     entry_t entry;
@@ -148,7 +151,7 @@ module lr_map_tb;
     plan.content = {};
     for (int i = 0; i < length; i++) begin
       do onu = $urandom_range(0, NONU - 1); while (!onus[onu]);
-      plan.content.push_back(make_entry(onu, i, kind == LR_JOB_MAP));
+      plan.content.push_back(make_entry(onu, i, random_windows && kind == LR_JOB_MAP));
     end
     plan_queue.push_back(plan);
   endtask

@@ -121,8 +121,7 @@ module lr_qwn_queue_sva #(
     input logic [DEPTH*DATA_W-1:0] queue_data,
     input logic [DEPTH-1:0] remove_mask,
     input logic [DEPTH-1:0] take_mask,
-    input logic release_taken,
-    input logic [2*DEPTH-1:0] queue_state
+    input logic release_taken
 );
 
   // reference queue, oldest first
@@ -241,6 +240,5 @@ bind lr_qwn_queue lr_qwn_queue_sva #(
     .queue_data(queue_data_q),
     .remove_mask(remove_mask),
     .take_mask(take_mask),
-    .release_taken(release_taken),
-    .queue_state(queue_state_q)
+    .release_taken(release_taken)
 );

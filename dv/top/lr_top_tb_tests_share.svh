@@ -870,12 +870,18 @@ task automatic test_admission;
     write_entry(0, 157, ctrl_word(3, 0, 57, 3, 0, 1, 8), 0, 0, 38880);
     admission_case("zero-overhead profile named by entry 57", 2, 10, 57, 29993);
 
-    // 256 served ONUs leave no burst for a spread-2 allocation and its two clusters
+    // 256 sharing-only ONUs reserve no regular burst, so a spread-2 allocation and its two
+    // clusters fit
     queue_access(1'b1, port_reg(0, LR_P_PROFILE3), {8'd0, 8'd1, 8'd2, 8'd1});
     set_port(0, 38000, 1, 64, 3);
     for (i = 0; i < 256; i = i + 1) write_entry(0, i, ctrl_word(3, 0, i, 1, 0, 1, 8), 0, 0, 38880);
     write_entry(0, 256, ctrl_word(0, 0, 0, 1, 1, 0, 0), 8, 0, 8);
-    admission_case("256 served ONUs and a spread allocation", 2, 9, 0, 256 * 7 + 8 + 2 * 7 + 2 * 33);
+    admission_case("256 sharing-only ONUs and a spread allocation", 1, 0, 0, 256 * 7 + 8 + 2 * 7 + 2 * 33);
+
+    // 256 ONUs with assured words reserve one burst each and leave none for the clusters
+    for (i = 0; i < 256; i = i + 1) write_entry(0, i, ctrl_word(1, 0, i, 1, 0, 0, 4), 0, 1, 9);
+    admission_case("256 assured ONUs and a spread allocation", 2, 9, 0, 256 * 8 + 8 + 2 * 7 + 2 * 33);
+    for (i = 0; i < 256; i = i + 1) write_entry(0, i, ctrl_word(3, 0, i, 1, 0, 1, 8), 0, 0, 38880);
     write_entry(0, 256, 32'd0, 0, 0, 0);
     admission_case("256 served ONUs", 1, 0, 0, 256 * 7);
   end

@@ -263,7 +263,7 @@ task automatic win_events_read(input [3:0] code, output integer count);
   bit overflow;
   begin
     wait_bus;
-    events_drain(0, drained, overflow);
+    events_drain(0, 1'b0, drained, overflow);
     tb_check(!overflow, "port 0: event queue overflow");
     count = u_model.evq_read[code];
   end

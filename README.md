@@ -46,7 +46,8 @@ The list names only what runs in this release.
 - Four ports, 1,024 allocations, 256 ONUs, 512 grants and 256 bursts per map, set by module
   parameters of `lr_top`; a build of 2 ports and 8 allocations elaborates and lints.
 - APB4 register file with shadow and active configuration banks, an admission check at commit
-  that reserves an overhead, a descriptor and a burst for every served ONU and rejects
+  that reserves an overhead and a descriptor for every served ONU, a burst for every ONU with
+  fixed or assured words and the descriptors and bursts of two quiet windows, and rejects
   zero-overhead profiles, the flip at a DBA-cycle boundary after the fallback map is built, the
   post-commit copy, and a unit register bus to the quiet-window, event-queue and counter units
   (`lr_csr`).
@@ -59,16 +60,19 @@ The list names only what runs in this release.
 - Four-pass assignment engine at one allocation per cycle: fixed, assured, non-assured and
   best-effort words, maximum rate over the DBA cycle, 16.16 quanta with carried remainders and a
   rounding carry, phase groups of a power-of-two service period balanced by active weight during
-  the jobs, signed deficits, resume indexes, polls, the ONU enables of the frame start, and
-  two-phase state (`lr_asg`).
+  the jobs, signed deficits, resume indexes, polls (from the assured rate where the maximum leaves
+  no excess room), PLOAM grants, the overheads and bursts of pending assured grants held against
+  polls, two descriptors and two bursts per quiet window off the limits, the ONU enables of the
+  frame start, and two-phase state (`lr_asg`).
 - Burst planner: one burst per ONU, anchored low-latency grants in evenly spaced eighths, packing
   and splitting around anchor clusters and quiet windows, window grants, the report request on
   each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
   (`lr_bpl`).
 - Quiet-window and PLOAM request queues per port, the window check against space and clusters,
-  removal at a used cut-off and re-offer after a discarded one, with events (`lr_qwn`).
-- Map regions per port, early emission, the cut-off race with the fallback map, the ONU filter,
-  and the replay of the used map (`lr_map`).
+  removal at a used cut-off (a PLOAM request only when its grant was planned) and re-offer after
+  a discarded one, with events (`lr_qwn`).
+- Map regions per port, early emission, the cut-off race with the fallback map, the ONU filter
+  (quiet-window entries pass it), and the replay of the used map (`lr_map`).
 - Burst timeline FIFO of two frames per port with backpressure (`lr_tln`).
 - Expected bursts, verdicts matched on frame tag, ONU and start word, missing verdicts at the
   frame close, consecutive-miss alarms, rogue and protocol events, and 48-bit granted and used
@@ -79,21 +83,19 @@ The list names only what runs in this release.
   interrupt (`lr_evq`).
 - Single-port RAM wrapper with a behavioural model and the tiling onto ASAP7 fakeram macros.
 
-Not complete yet: the assignment engine does not take the PLOAM requests or the descriptor and
-burst reserve of quiet windows from `lr_qwn`, so a map carries no PLOAM grant outside a window
-(see the known issues).
-
 ## Running the tests
 
 ```
 bash .ci/run
 ```
 
-This runs `make lint`, `make elab`, `make test` and `make mutants`. The other targets are
-`make longrun` (the 2,000-frame no-fallback run), `make formal`, `make synth` (cell count, cells
-per unit and slow-corner timing) and `make pnr`; `doc/build.rst` describes each. The Icarus runs of the top level use 2 ports, 64 allocations,
-16 ONUs, 64 grants and 32 bursts with 10,000-cycle frames, and Icarus runs skip the bound SVA
-checkers.
+This runs `make lint`, `make elab`, `make test COVERAGE=1` (the whole suite, collecting line,
+branch and cover-point coverage as it runs), `make formal`, `make coverage` and `make mutants`.
+The other targets are `make longrun` (the 2,000-frame no-fallback run), `make formal-long` (the
+window proof of `lr_bpl`), `make synth` (cell count, cells per unit and slow-corner timing) and
+`make pnr` (unit by unit layout and a gate-level run); `doc/build.rst` describes each. The Icarus
+runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bursts with
+10,000-cycle frames, and Icarus runs skip the bound SVA checkers.
 
 ## Measured results
 
