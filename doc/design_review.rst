@@ -294,7 +294,7 @@ test with its unit.
        ``mon_stall`` for the timeline, ``asg_ploam_vl`` for the two
        descriptors and two bursts that the engine keeps per window,
        ``top_windows`` at top level
-     - passes at unit level
+     - passes
 
 Found while the units were built
 ================================
@@ -324,8 +324,9 @@ monitoring and traffic-monitor units were built.
        pass 2 keeps the bursts and overheads of pending assured grants
        (Configuration, "Admission rules"; Assignment, "Pass 2").
      - ``csr_admit_vl`` (every one of 256 ONUs served, with spread
-       allocations), ``csr_small_admit_vl``, ``asg_ploam_vl``
-     - passes at unit level
+       allocations), ``csr_small_admit_vl``, ``asg_ploam_vl``,
+       ``top_admission``
+     - passes
    * - 24
      - At exactly full admitted capacity a poll grant takes the overhead
        word that a later assured-only ONU needs, so 3 of 600 assured
@@ -336,7 +337,7 @@ monitoring and traffic-monitor units were built.
        "Pass 2").
      - ``asg_ploam_vl`` (a poll that would take the overhead of a later
        assured-only ONU), ``top_admission``
-     - passes at unit level
+     - passes
    * - 25
      - An allocation whose maximum rate equals its fixed plus assured
        rate has no excess room, so it is never polled and an idle one
@@ -344,8 +345,8 @@ monitoring and traffic-monitor units were built.
      - medium
      - A poll word counts against the assured rate when the excess room
        is empty (Assignment, "Pass 2").
-     - ``asg_ploam_vl``
-     - passes at unit level
+     - ``asg_ploam_vl``, ``top_polls``
+     - passes
    * - 26
      - Polls of saturated sharing allocations took descriptors in pass 2
        and moved the service period between 4 and 8 frames, so service
@@ -362,9 +363,9 @@ monitoring and traffic-monitor units were built.
      - medium
      - Emission and replay keep every entry with LR_ME_WINDOW whatever
        the enables (Maps, "ONU filter").
-     - ``map_random_s1_vl`` (364 window entries kept with ONU 0
-       disabled), ``map_reset_s1_vl``
-     - passes at unit level
+     - ``map_random_win_s1_vl`` (window entries kept with ONU 0
+       disabled), ``top_win_ploam``
+     - passes
    * - 28
      - A job could read a traffic-monitor estimate while replay updates
        of the previous cut-off were still in lr_tme.

@@ -116,14 +116,14 @@ Registered tests
      - known issue
    * - top
      - ``top_fallback_order``, ``top_onu_skip``, ``top_rreq_last``,
-       ``top_polls``
+       ``top_polls``, ``top_zero_overhead``, ``top_admission``
      - passes in ``make test``
    * - top
      - ``top_share_mixed``, ``top_share_mixed_dba4``,
-       ``top_share_mixed_dba8``, ``top_share_classes``,
-       ``top_share_on_off``, ``top_admission``
+       ``top_share_mixed_dba8``, ``top_share_max_rate``,
+       ``top_share_classes``, ``top_share_on_off``
      - known issue, the block and the model agree and both miss the
-       target or the assured rates
+       target
    * - top
      - ``top_windows``, ``top_qwn_discarded_request``,
        ``top_win_ranging``, ``top_win_ploam``
@@ -337,9 +337,10 @@ one.
        reserve their overhead and every assured word is granted
      - ``top_admission``
      - lr_csr, lr_asg, top
-     - known issue. Every commit result matches the rules, but 3 of 600
-       assured grants fall short, because a poll grant can take the word
-       of an overhead that a later assured grant needs
+     - passes. The engine holds the overhead and burst of every ONU whose
+       assured grant is pending, so every assured word is granted, and the
+       table of 256 sharing-only ONUs with a spread allocation is admitted
+       under the narrower burst reserve
    * - 4, 13, 14
      - windows at the frame start and end and over the clusters of two
        eighths, two in one frame, one rejected, one taken by a job whose

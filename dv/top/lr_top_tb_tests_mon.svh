@@ -510,13 +510,17 @@ endtask
 task automatic test_mon_timeline_full;
   integer i;
   integer held;
+  integer full_bursts;
   begin
     if (frames == 0) frames = 3;
     bring_up(1'b0, 3);
     set_port(0, 38000, 1, 64, 3);
     set_monitoring(0, 0, EVENTS_ALL);
     evq_reader_on[0] = 1'b1;
-    for (i = 0; i < NBURST && i < NONU; i = i + 1)
+
+    // admission keeps four bursts for quiet windows, so a full map has NBURST - 4 regular bursts
+    full_bursts = NBURST - 4;
+    for (i = 0; i < full_bursts && i < NONU; i = i + 1)
       write_entry(0, i, ctrl_word(0, 0, i, i % 4, 0, 0, 0), 38000 / NBURST - 40, 0, 38000 / NBURST - 40);
     enable_onus(0, NONU);
     commit(0);
@@ -539,8 +543,8 @@ task automatic test_mon_timeline_full;
     end
     g_rx[0].u_rx.ready_percent = 100;
     run_frames(0, 2);
-    tb_check(u_model.tln_bursts[0] >= (2 * frames + 1) * NBURST,
-             $sformatf("%0d bursts predicted, full maps of %0d expected", u_model.tln_bursts[0], NBURST));
+    tb_check(u_model.tln_bursts[0] >= (2 * frames + 1) * full_bursts,
+             $sformatf("%0d bursts predicted, full maps of %0d expected", u_model.tln_bursts[0], full_bursts));
     tb_check(rx_stalled[0] > frames * frame_cycles / 2, $sformatf("only %0d stalled cycles", rx_stalled[0]));
     events_settle(0);
     check_port(0, 2 * frames + 1, 0);

@@ -101,20 +101,22 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,883 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered @BUILD@ cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | not run on this release | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); 13.4% with random weights (`top_fair_share_random`) and 0.58% to 71% with idle, demand-limited, mixed-class or on-off allocations (`top_share_*`), known issues | `make test` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | @SHARE@ | `make test` |
+| Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Standard cells after synthesis, macros excluded | 120,000 | 280,841 with 305 macros (known issue) | `make synth` |
-| Standard cells per unit, hierarchy kept | none | lr_asg 77,656; lr_rpt 49,472; lr_csr 46,433; lr_map 33,120; lr_qwn 23,258; lr_evq 20,630; lr_bpl 18,665; lr_tme 18,035; lr_mon 13,648; lr_tln 7,433; lr_arb 1,379; total 309,784 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +102.2 ps (an `lr_qwn` request register) | `make synth` |
-| Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations (not run again in this release) | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | 27 of 30 rows killed, M010 proved equivalent by eqy, M028 and M033 waived (known issue) | `make mutants` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | @COV@ | `make coverage` |
+| Proofs of ordering, loss and ownership | every proof passes | @FORMAL@ | `make formal` |
+| Mutants | every drawn row killed or proved equivalent | @MUT@ | `make mutants` |
+| Standard cells after synthesis, macros excluded | 120,000 | 284,341 with 305 macros (known issue) | `make synth` |
+| Standard cells per unit, hierarchy kept | none | lr_asg 81,503; lr_rpt 49,475; lr_csr 46,236; lr_map 33,116; lr_qwn 23,830; lr_evq 20,630; lr_bpl 18,833; lr_tme 18,356; lr_mon 13,648; lr_tln 7,507; lr_arb 1,379; total 314,568 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | -234.1 ps in lr_asg (known issue) | `make synth` |
+| Layout of lr_arb at 400 MHz, slow and fast corners | no DRC, no negative slack | 1,366 cells, 0 router DRC violations, worst setup +312.1 ps, worst hold +2.0 ps | `make pnr` (`PNR_UNITS=lr_arb`) |
+| Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
-The synthesis figures come from a `make synth` run on the tree of this release before its last
-two-line fix in lr_asg and a formatting change of lr_mon, and the per-unit table was recounted from
-that run's report after the per-unit count learned to follow modules without cells of their own.
+The synthesis figures come from a `make synth` run on the RTL of this release.
 
 ## Known issues
 
@@ -122,58 +124,63 @@ that run's report after the per-unit count learned to follow modules without cel
   points of the test plan are not hit, `cp_wait_emission` (a complete map waiting at its cut-off
   for a fallback emission held by a stalled framer) and `cp_reset_traffic` (a reset while a
   descriptor and a status record are both on offer).
-- Cell count (second attempt, the miss stands): `make synth` counts 280,841 standard cells
-  against the 120,000 limit, with every unit present. The first count of this release was
-  277,385; before lr_qwn, lr_tln, lr_mon, lr_evq and lr_tme were added it was 182,613. The
-  hierarchical run ranks the units as the results table shows. The largest share of lr_asg is the
-  per-port active-weight accumulators of the phase groups (128 accumulators per job in flops) and
-  the balancer, which came with the new sharing rules. No per-allocation state is in flops.
-- Timing after placement is not shown: `make pnr` has not been run to completion. The
-  slow-corner figure of `make synth` is taken before placement, with ideal clocks and no wire
-  load, on data pins only.
-- Shares: `top_fair_share_random` misses 0.5% (worst 13.4%, 21 of 1,024 allocations, block and
-  model in agreement), and so do the mixed-demand share tests `top_share_mixed`,
-  `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_classes` and `top_share_on_off`, and
-  `asg_share_random_vl` for allocations of weight 12 or less. The review of the sharing rules
-  found faults that explain most of these (design review rows 30 to 44), and none of their fixes
-  is in the specification yet. Whole-word grants also put a floor under the error of an
-  allocation whose ideal over the window is below about 400 words.
-- At exactly full admitted capacity a poll grant can take the overhead word of a later
-  assured-only ONU, so `top_admission` sees 3 of 600 assured grants short (design review row 24).
-- With a valid allocation on every one of 256 ONUs, the admission reserve of one burst per served
-  ONU leaves no burst for anchor clusters, so such a table cannot use spread allocations (design
-  review row 23). The full test tables use about 200 ONUs.
-- An allocation whose maximum rate equals its fixed plus assured rate is never polled (design
-  review row 25).
-- The assignment engine does not take the PLOAM requests or the window counts of `lr_qwn`: no
-  PLOAM grant is made outside a window, yet PLOAM_DONE is raised when the map is used, and the
-  descriptors and bursts of a window are not reserved, so a map near the grant or burst limit
-  with a window is not covered by the budget.
-- A window descriptor carries ONU 0, so the emission filter drops it while ONU 0 is disabled
-  (design review row 27).
-- `top_tme_step`: the estimate reaches a step up from 125 to 2,000 words in 11 frames, against
-  the 9 that Traffic monitoring, "Following a step", states. Block and model agree; the figure in
-  the document does not follow from its own fold rules.
-- `lr_mon` needs burst records in reception order. The Monitoring document states it, but the
-  requirements on the framers in the interface specification do not yet.
-- Mutants M028 (`lr_tme`) and M033 (`lr_mon`) survive their tests and are waived: each is believed
-  equivalent, but its eqy proof in `make mutants` does not pass (M028 fails on partitions that the
-  mutant does not touch, M033 leaves the partition of the mutated select unproved). M010 is proved
-  equivalent by eqy in every `make mutants` run.
+- Cell count (the miss stands after two attempts): `make synth` counts 284,341 standard cells
+  against the 120,000 limit, with every unit present. The best count was 277,385, before the
+  engine took the PLOAM grants and the window reserve; before lr_qwn, lr_tln, lr_mon, lr_evq and
+  lr_tme were added it was 182,613. The largest share of lr_asg is the per-port active-weight
+  accumulators of the phase groups (128 accumulators per job in flops) and the balancer. No
+  per-allocation state is in flops.
+- Timing: `make synth` finds a worst setup slack of -234.1 ps at the slow corner before placement
+  (it was +102.2 ps before the PLOAM grants). The failing paths run in one cycle of lr_asg from
+  the stage-5 record of pass 2 through the PLOAM and poll fit, the grant and the room check into
+  the remaining-word counter (`pr_q`), and need one more pipeline stage there.
+- Layout (`make pnr`, unit by unit): only lr_arb has been laid out to the end (see the results).
+  lr_tln and lr_tme stop in clock tree synthesis because hold repair reaches the flow's buffer
+  limit: the 50 ps minimum input delay is timed against the unit's own clock insertion delay,
+  which leaves about 200 ps of hold to repair at every flop fed from an input. lr_mon stops in the
+  power grid step (PDN-0233) on the grid of one macro. The other units have not been run. With the
+  40% port budgets of lr_top, lr_arb missed setup by 36.4 ps on its combinational job fields; the
+  unit runs now use 30% (Build and verification flow, "Synthesis and layout").
+- Gate-level run: at the reduced sizes of the Icarus testbench every RAM is under 4,096 bits and
+  becomes flops, so the netlist of lr_top has 489,054 cells, and Icarus had not finished loading it
+  after 17 minutes. The gate-level smoke test and the check that the netlist leaves reset in a
+  known state have therefore not been done; the same reset check passes on the RTL in every
+  top-level test.
+- Shares: the sharing rules miss 0.5% with random weights (`top_fair_share_random`) and with idle,
+  demand-limited, capped, mixed-class or on-off allocations (`top_share_*`), with block and model
+  in agreement; the figures are in the results table. The review of the sharing rules found the
+  faults behind most of this (design review rows 30 to 44), and their fixes are not in this
+  release. Whole-word grants also put a floor under the error: an allocation whose ideal over the
+  window is 70.4 words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random`
+  holds such allocations, so that test cannot pass as written whatever the rules.
+- A random `lr_map` plan with quiet-window entries (`map_random_win_s3_vl`) emits descriptors after
+  the map that the testbench expects has ended, the first one a window entry. The cause is not
+  found; seeds 1 and 2 with windows pass.
+- A PLOAM request for an invalid or disabled allocation, or for one without 12 words of excess
+  room, stays queued and is offered to every job, holding a queue slot, with no event.
+- Admission keeps four descriptors and four bursts for two quiet windows even when none is
+  requested, so at most 252 ONUs with fixed or assured words are admitted and a map holds at most
+  252 regular bursts; `top_mon_timeline_full` now fills the timeline with maps of 252 bursts.
+- The top-level tests compare every event the model predicts, but window, PLOAM and INGEST_FULL
+  events only in the tests written for them. A received verdict shows only as the absence of a
+  MISSING or PROTOCOL event.
 - `make longrun` has not been run on this release.
-- Formal: the `lr_bpl` planner proofs are bounded to depth 22 without windows and 24 with windows
-  (plans of at most three records), and the `lr_map` emission proof to depth 20; the `lr_arb`
-  proof was not run again in this release, whose `lr_arb` is unchanged. Every unit now runs at
-  the top level, but formal and coverage are not yet part of CI, and line and branch coverage has
-  not been measured.
-- `sw/lr_regs.h` has the register offsets of the quiet-window and event-queue units but not their
-  field positions, which sit in the units' include files.
+- Formal: `lr_bpl_window_bmc24` runs only in `make formal-long`, because it took over an hour on a
+  loaded machine (it had reached depth 21 of 24). The `lr_bpl` planner proof is bounded to depth
+  22 and the `lr_map` emission proof to depth 20, the timeline proof runs at 2 bursts, and the
+  release of the FS barrier of `lr_rpt` within a bound is not proved. `make formal` took 24
+  minutes with two jobs on a loaded machine, over its ten-minute share of the CI aim.
+- The mutant table has 20 control and 10 data rows, not half and half, because rows are only ever
+  added by draws and the early draws leaned to control.
+- A coverage build draws different random stimulus under the same seed in 12 unit tests of
+  `lr_csr` and `lr_mon`, so their printed figures differ from a plain `make test`; the verdicts do
+  not. The cause is not known.
 - Planned tests not written yet: the standby region with a stalled framer at the top level,
-  strobe-edge APB writes as a test of their own, a dropped job with a full ingest FIFO at the top
-  level, and QW_DONE and PLOAM_DONE at the top level.
+  strobe-edge APB writes as a test of their own, and a dropped job with a full ingest FIFO at the
+  top level.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
   `lr_qwn`, `lr_evq` and `lr_tme` use models written by the designers from their documents; the
   top-level tests use the independent reference model.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
-- A CI run takes longer than the ten-minute aim, mostly Verilator compile time of the testbenches.
+- A CI run takes longer than the half-hour aim, mostly Verilator compile time of the testbenches.
