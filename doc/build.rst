@@ -195,7 +195,9 @@ a selected line is removed from both figures. Code is excluded only when
 no input can reach it in the shipped design, never because no test
 reaches it.
 
-``make coverage`` exits with one of three codes.
+The report script, ``scripts/coverage_report.py``, exits with one of three
+codes. Note that make itself exits with 2 whenever a recipe fails, so CI
+calls the script directly to tell the codes apart.
 
 .. list-table::
    :header-rows: 1
