@@ -488,8 +488,10 @@ Targets
 =======
 
 The targets are the requirements' figures. Each test or run measures its
-figure against the target, and a test fails when it is not met. Two targets are missed: the cell count and
-the share outside index-patterned weights.
+figure against the target, and a test fails when it is not met. Four
+targets are missed: the cell count, the setup slack of ``make synth``, the
+share outside index-patterned weights, and two cover points of the coverage
+target.
 
 .. list-table::
    :header-rows: 1
@@ -537,29 +539,32 @@ the share outside index-patterned weights.
        ``top_share_on_off``
      - ``make test``
      - missed, known issue, with block and model in agreement on every
-       map. Worst errors of the saturated allocations whose ideal is 200
-       words or more: 6.66% (4 of 309 outside 0.5%), 0.58% (65 of 309),
-       0.65% (2 of 343), 71.3% (406 of 412, mixed classes) and 13.1% (30 of
-       349, on-off traffic)
+       map. Worst errors of every saturated allocation in the CI run:
+       6.73% (8 outside 0.5%), 0.576% (65 outside, DBA cycle 4), 0.654%
+       (3 outside, DBA cycle 8), 13.3% (32 outside, on-off traffic) and
+       75.0% (338 outside, ``top_share_max_rate``); in
+       ``top_share_classes`` the best-effort class of port 1 receives only
+       poll words
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 280,841 standard cells and 305 macros with
-       every unit present, after a first count of 277,385 in this
-       release. No per-allocation flop array was found
+     - missed, known issue. 284,341 standard cells and 305 macros with
+       every unit present; the best count was 277,385. No per-allocation
+       flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
      - ``make pnr``
-     - not measured after layout, because ``make pnr`` was not run to
-       completion. Before placement, ``make synth`` gives a worst setup
-       slack of +102.2 ps at the slow corner on data pins
+     - missed, known issue. Before placement, ``make synth`` gives a
+       worst setup slack of -234.1 ps at the slow corner on data pins, in
+       pass 2 of lr_asg. After layout only lr_arb has been run to the end
+       (worst setup +312.1 ps, worst hold +2.0 ps)
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - lines met (100.0%, 3,352 lines) and branches met (99.3%, 1,525 of
-       1,535). Cover points missed, known issue: 41 of 43 hit,
+     - lines met (100.0%, 3,402 lines) and branches met (99.4%, 1,550 of
+       1,560). Cover points missed, known issue: 41 of 43 hit,
        ``cp_wait_emission`` and ``cp_reset_traffic`` not hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more

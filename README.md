@@ -101,14 +101,14 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered @BUILD@ cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,883 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | not run on this release | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | @SHARE@ | `make test` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | @COV@ | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | @FORMAL@ | `make formal` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,402 of 3,402 (100.0%), branches 1,550 of 1,560 (99.4%), 41 of 43 cover points (known issue) | `make coverage` |
+| Proofs of ordering, loss and ownership | every proof passes | all 7 proofs of the CI set pass in 192 s with 8 jobs: 5 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, `lr_rpt`), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof to depth 24 is in `make formal-long` and was not run | `make formal` |
 | Mutants | every drawn row killed or proved equivalent | @MUT@ | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 284,341 with 305 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | none | lr_asg 81,503; lr_rpt 49,475; lr_csr 46,236; lr_map 33,116; lr_qwn 23,830; lr_evq 20,630; lr_bpl 18,833; lr_tme 18,356; lr_mon 13,648; lr_tln 7,507; lr_arb 1,379; total 314,568 | `make synth` |
@@ -168,8 +168,7 @@ The synthesis figures come from a `make synth` run on the RTL of this release.
 - Formal: `lr_bpl_window_bmc24` runs only in `make formal-long`, because it took over an hour on a
   loaded machine (it had reached depth 21 of 24). The `lr_bpl` planner proof is bounded to depth
   22 and the `lr_map` emission proof to depth 20, the timeline proof runs at 2 bursts, and the
-  release of the FS barrier of `lr_rpt` within a bound is not proved. `make formal` took 24
-  minutes with two jobs on a loaded machine, over its ten-minute share of the CI aim.
+  release of the FS barrier of `lr_rpt` within a bound is not proved.
 - The mutant table has 20 control and 10 data rows, not half and half, because rows are only ever
   added by draws and the early draws leaned to control.
 - A coverage build draws different random stimulus under the same seed in 12 unit tests of
