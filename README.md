@@ -109,7 +109,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,402 of 3,402 (100.0%), branches 1,550 of 1,560 (99.4%), 41 of 43 cover points (known issue) | `make coverage` |
 | Proofs of ordering, loss and ownership | every proof passes | all 7 proofs of the CI set pass in 192 s with 8 jobs: 5 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, `lr_rpt`), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof to depth 24 is in `make formal-long` and was not run | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | @MUT@ | `make mutants` |
+| Mutants | every drawn row killed or proved equivalent | 27 of 30 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; none waived | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 284,341 with 305 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | none | lr_asg 81,503; lr_rpt 49,475; lr_csr 46,236; lr_map 33,116; lr_qwn 23,830; lr_evq 20,630; lr_bpl 18,833; lr_tme 18,356; lr_mon 13,648; lr_tln 7,507; lr_arb 1,379; total 314,568 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | -234.1 ps in lr_asg (known issue) | `make synth` |
@@ -182,4 +182,7 @@ The synthesis figures come from a `make synth` run on the RTL of this release.
   top-level tests use the independent reference model.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
-- A CI run takes longer than the half-hour aim, mostly Verilator compile time of the testbenches.
+- A CI run takes longer than the half-hour aim: 2,361 s for `bash .ci/run` on the tree before the
+  last test and documentation fixes of this release, of which `make test COVERAGE=1` took 1,660 s,
+  mostly Verilator compile time of the testbenches. That run failed only `top_mon_timeline_full`,
+  whose table the narrower burst reserve no longer admitted; the fixed test passes on its own.
