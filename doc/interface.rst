@@ -808,11 +808,10 @@ Release contents
 ================
 
 Every unit of the block is present. Quiet-window and PLOAM requests are
-accepted, checked and removed by their own unit, and accepted windows are
-placed in the map with their grant. The assignment engine does not yet
-take the PLOAM requests or the descriptor and burst reserve of a window,
-so a map carries no PLOAM grant outside a window, and PLOAM_DONE is raised
-for a request whose map carried none.
+accepted, checked and removed by their own unit, accepted windows are
+placed in the map with their grant, and the assignment engine makes the
+PLOAM grants outside windows and keeps two descriptors and two bursts for
+each window of the job.
 
 Registers
 =========
