@@ -6,6 +6,7 @@ import os
 import sys
 
 import mutant_equiv
+import mutants_lib
 from mutants_lib import ROOT
 
 CHECKS = os.path.join(ROOT, "dv", "mutants", "checks", "checks.tsv")
@@ -14,17 +15,12 @@ COLUMNS = ["id", "file", "line", "old", "new", "options", "expect", "reason"]
 
 def read_checks(path=CHECKS):
     rows = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            text = raw.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if len(fields) != len(COLUMNS) or fields[6] not in ("pass", "fail"):
-                raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected {len(COLUMNS)} columns and pass or fail")
-            row = dict(zip(COLUMNS, fields))
-            row["line"] = int(row["line"])
-            rows.append(row)
+    for number, fields in mutants_lib.tsv_rows(path):
+        if len(fields) != len(COLUMNS) or fields[6] not in ("pass", "fail"):
+            raise mutants_lib.row_error(path, number, f"expected {len(COLUMNS)} columns and pass or fail")
+        row = dict(zip(COLUMNS, fields))
+        row["line"] = int(row["line"])
+        rows.append(row)
     return rows
 
 

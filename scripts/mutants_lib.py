@@ -222,21 +222,29 @@ def classify(text, mutation):
     return "data"
 
 
+def tsv_rows(path):
+    """Yield the line number and tab-separated fields of every row, without blank and comment lines."""
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if text.strip() and not text.startswith("#"):
+                yield number, text.split("\t")
+
+
+def row_error(path, number, message):
+    return ValueError(f"{os.path.relpath(path, ROOT)}:{number}: {message}")
+
+
 def read_table(path=TABLE):
     rows = []
     if not os.path.exists(path):
         return rows
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            text = raw.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if len(fields) != len(COLUMNS):
-                raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected {len(COLUMNS)} columns")
-            row = dict(zip(COLUMNS, fields))
-            row["line"] = int(row["line"])
-            rows.append(row)
+    for number, fields in tsv_rows(path):
+        if len(fields) != len(COLUMNS):
+            raise row_error(path, number, f"expected {len(COLUMNS)} columns")
+        row = dict(zip(COLUMNS, fields))
+        row["line"] = int(row["line"])
+        rows.append(row)
     return rows
 
 
@@ -244,15 +252,10 @@ def read_waivers(path=WAIVERS):
     waivers = {}
     if not os.path.exists(path):
         return waivers
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            text = raw.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if len(fields) != 2 or not fields[1].strip():
-                raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected an id and a reason")
-            waivers[fields[0]] = fields[1].strip()
+    for number, fields in tsv_rows(path):
+        if len(fields) != 2 or not fields[1].strip():
+            raise row_error(path, number, "expected an id and a reason")
+        waivers[fields[0]] = fields[1].strip()
     return waivers
 
 
@@ -261,16 +264,11 @@ def read_equivalent(path=EQUIVALENT):
     rows = {}
     if not os.path.exists(path):
         return rows
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            text = raw.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if len(fields) != 3 or not fields[2].strip():
-                raise ValueError(f"{os.path.relpath(path, ROOT)}:{number}: expected an id, options and a reason")
-            options = [] if fields[1].strip() == "-" else fields[1].split()
-            rows[fields[0]] = (options, fields[2].strip())
+    for number, fields in tsv_rows(path):
+        if len(fields) != 3 or not fields[2].strip():
+            raise row_error(path, number, "expected an id, options and a reason")
+        options = [] if fields[1].strip() == "-" else fields[1].split()
+        rows[fields[0]] = (options, fields[2].strip())
     return rows
 
 
