@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/lr_spram.v
+rtl/common/lr_tpram.v
 rtl/common/lr_rst_sync.v
 rtl/arb/lr_arb_rr.v
 rtl/arb/lr_arb.v

@@ -68,6 +68,7 @@ def main():
     parser.add_argument("--seed", default=None, help="draw seed, the unit name by default")
     parser.add_argument("--top", default=None, help="module linted with the mutant, the unit by default")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, change nothing")
+    parser.add_argument("--first-id", type=int, default=0, help="number the new rows from here at least")
     options = parser.parse_args()
 
     unit = options.unit if options.unit.startswith("lr_") else f"lr_{options.unit}"
@@ -81,7 +82,7 @@ def main():
         return 1
     rows = mutants_lib.read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = max(options.first_id, 1 + max((int(row["id"][1:]) for row in rows), default=0))
 
     # list the candidate lines
     candidates = []

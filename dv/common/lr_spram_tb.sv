@@ -288,8 +288,8 @@ module lr_spram_tb;
         u_30x150.u_ram.g_macro.MACRO_DEPTH == 64 &&
              u_30x150.u_ram.g_macro.MACRO_WIDTH == 256 && u_30x150.u_ram.g_macro.TILES_D == 1,
         "30x150 on one 64x256 macro");
-    tb_check(u_256x16.u_ram.USE_MACRO == 0, "256x16 stays in flops");
-    tb_check(u_32x12.u_ram.USE_MACRO == 0, "32x12 stays in flops");
+    tb_check(u_256x16.u_ram.USE_MACRO == 1, "256x16 on a macro");
+    tb_check(u_32x12.u_ram.USE_MACRO == 1, "32x12 on a macro, 32 entries");
 `else
     $display("behavioural branch");
     tb_check(u_1024x32.u_ram.USE_MACRO == 0, "simulation uses the behavioural array");

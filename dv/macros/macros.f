@@ -13,3 +13,6 @@ dv/macros/fakeram_32x46.v
 dv/macros/fakeram_512x8.v
 dv/macros/fakeram_64x20.v
 dv/macros/fakeram_64x22.v
+dv/macros/fakeregfile_32x46.v
+dv/macros/fakeregfile_64x64.v
+dv/macros/fakeregfile_128x64.v

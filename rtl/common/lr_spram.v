@@ -84,8 +84,10 @@ module lr_spram #(
   localparam integer ADDR_W = $clog2(DEPTH);
 
 `ifdef SYNTHESIS
-  localparam integer FLOP_MAX_BITS = 4096;
-  localparam integer USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS) ? 1 : 0;
+  // arrays of 32 entries or 1,024 bits and more go to macros
+  localparam integer MACRO_MIN_DEPTH = 32;
+  localparam integer MACRO_MIN_BITS = 1024;
+  localparam integer USE_MACRO = (DEPTH >= MACRO_MIN_DEPTH || DEPTH * WIDTH >= MACRO_MIN_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif

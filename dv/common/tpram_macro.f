@@ -1,0 +1,3 @@
++define+SYNTHESIS
+-f dv/macros/macros.f
+-f dv/common/tpram.f
