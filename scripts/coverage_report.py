@@ -277,8 +277,11 @@ def report(options):
             f"{name:<10} {unit['lines_hit']:>7}/{unit['lines']:<7} {line_pct:6.1f}% "
             f"{unit['branches_hit']:>7}/{unit['branches']:<7} {branch_pct:6.1f}%{mark}"
         )
-        if name == "total" and flags:
-            misses.append(f"total {' and '.join(flags)} below {TARGET:g}%")
+        if name == "total":
+            if line_pct < TARGET:
+                misses.append(("line coverage {:.1f}%".format(line_pct), f"total lines below {TARGET:g}%"))
+            if branch_pct < TARGET:
+                misses.append(("branch coverage {:.1f}%".format(branch_pct), f"total branches below {TARGET:g}%"))
 
     # list the largest regions of missed lines
     with open(os.path.join(out, "missed_lines.txt"), "w", encoding="utf-8") as handle:
@@ -314,15 +317,20 @@ def report(options):
         count = covers[name]
         say(f"  {name:<28} {count:>10}{'' if count else '  MISS not hit'}")
         if not count:
-            misses.append(f"cover point {name} not hit")
+            misses.append((name, f"cover point {name} not hit"))
     extra = sorted(name for name in covers if name.startswith("cp_") and name not in planned)
     if extra:
         say(f"cover properties named cp_ but not in the test plan: {', '.join(extra)}")
 
+    # Name every miss by the text that a known issue must quote, so that CI can
+    # pass a listed miss without passing a different one.
+    with open(os.path.join(out, "misses.txt"), "w", encoding="utf-8") as handle:
+        for key, _ in misses:
+            handle.write(f"{key}\n")
     say()
     if misses:
-        for miss in misses:
-            say(f"coverage target missed: {miss}")
+        for key, text in misses:
+            say(f"coverage target missed: {text} (named as '{key}')")
         say(f"coverage: targets missed: {len(misses)}")
         return TARGET_MISSED
     say("coverage: every target met")

@@ -177,7 +177,9 @@ def compile_environment():
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-        env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        # keep the cache outside the tree, so that a fresh clone on the same
+        # machine reuses the objects of earlier builds
+        env.setdefault("CCACHE_DIR", os.path.join(os.environ.get("XDG_CACHE_HOME") or "/var/tmp", "linarite-ccache"))
         env["CCACHE_NOHASHDIR"] = "1"
     return env
 
@@ -367,6 +369,10 @@ def main():
                 key = test.name
             (repeats if key in keys else firsts).append(test)
             keys.add(key)
+        # start the longest tests first, judged by their time-outs, so that
+        # the run does not end on one long test
+        firsts.sort(key=lambda test: -test.timeout)
+        repeats.sort(key=lambda test: -test.timeout)
         futures = {
             pool.submit(run_test, test, root, compiles, build_jobs): test
             for test in firsts + repeats
