@@ -60,9 +60,13 @@ installed (slang, a Yosys with ``read_slang``, SymbiYosys, the
 ``yices-smt2`` solver) is missing. Scripts set
 ``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
 path. When ccache is installed, the C++ of every Verilator image is built
-through it with the cache in ``build/ccache``, which makes the mutant
-builds, each a copy of the tree with one line changed, mostly cache hits.
-The CI script installs ccache for that reason.
+through it with the cache in ``$XDG_CACHE_HOME/linarite-ccache`` (or
+``/var/tmp/linarite-ccache``), outside the tree, which makes the mutant
+builds, each a copy of the tree with one line changed, mostly cache hits and
+lets a fresh clone on the same machine reuse earlier objects. The CI script
+installs ccache for that reason. The test runner starts the tests in order
+of their time-outs, longest first, so that a run does not end on one long
+test.
 
 Tests
 -----
@@ -208,16 +212,20 @@ calls the script directly to tell the codes apart.
      - every target met
    * - 2
      - the check ran and a target was missed. Each miss is printed on a
-       line starting ``coverage target missed``.
+       line starting ``coverage target missed`` and written to
+       ``build/coverage/misses.txt`` by the text that names it: the cover
+       point (``cp_wait_emission``) or the figure as printed
+       (``line coverage 88.5%``, ``branch coverage 89.2%``).
    * - 1
      - the check cannot run: no data, a data or lcov line that does not
        parse, an unknown kind of point, an exclusion without a reason or
        matching no point, a cover point of the test plan that is in no
        checker, or a failing ``verilator_coverage``
 
-CI fails on exit code 1 always. It passes exit code 2 only while the
-known-issues section of the README mentions ``make coverage``, and fails
-it otherwise.
+CI fails on exit code 1 always. It passes exit code 2 only when the
+known-issues section of the README quotes every line of ``misses.txt``, so
+a listed miss passes while a new miss, or a fall to another figure, fails
+the run.
 
 Lint and elaboration
 --------------------
