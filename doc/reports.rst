@@ -5,10 +5,16 @@ lr_rpt takes the status stream of every port into an ingest FIFO, applies the
 allocation records to the port's report table in order, applies the grant
 updates of the replayed map, and serves the demand of each allocation to
 lr_asg in pass 1. Frame-start (FS) and cut-off (CO) barriers in the FIFO keep
-the ordering contract of the interface specification. Each port has its own
-FIFO, its own report table slice and its own read-modify-write (RMW)
-pipeline. Both the FIFO and the table are single-port SRAM behind the
-project's RAM wrapper.
+the ordering contract of the interface specification. The ports share one
+FIFO RAM, in which each port has its own region, and one read-modify-write
+(RMW) pipeline, which serves the ports in turn. Each port keeps its own
+report table slice. The FIFO RAM and the slices are single-port SRAM behind
+the project's RAM wrapper.
+
+A free-running turn counter gives every port one slot in each round of four
+cycles: port p has its slot in the cycles where the counter equals p. A
+reduced build with two ports keeps the round of four cycles and leaves two
+slots unused.
 
 All cycle numbers below are counted at the internal strobes ``fs[p]`` and
 ``co[p]``, which lr_top registers once from the ``frame_start`` and ``cutoff``
@@ -51,28 +57,37 @@ form one FIFO entry (60 bits with the record), and they are applied in the
 order CO, FS, record. The interface specification does not allow both
 strobes of a port in one cycle.
 
-The FIFO holds 2,048 entries per port in SRAM, plus a few entries in flops
-ahead of and behind the SRAM. A frame carries at most 1,280 records (1,024
-allocation records and 256 burst records), so a full frame of records fits
-behind an FS barrier that is held for the longest job backlog (about 30,000
-cycles) with room to spare.
+Each port has a region of 2,048 entries in one FIFO RAM of 8,192 entries of
+60 bits (``NPORT`` x 2,048 in reduced builds). Ahead of the RAM, a port holds
+up to four staged entries, of which at most one carries a record, and the
+record stays in the input register until its entry is written. Behind the
+RAM, a port holds its head entry in a register. A frame carries at most
+1,280 records (1,024 allocation records and 256 burst records), so a full
+frame of records fits behind an FS barrier that is held for the longest job
+backlog (about 30,000 cycles) with room to spare.
 
-The FIFO SRAM has one port, which writes and reads take in turn, so the
-ingest accepts at most one record every second cycle: ``st_ready`` is low in
-the cycle after every transfer. It is also low while fewer than 8 entries of
-the FIFO are free, during reset, and until ``init_done`` is high. Barriers are
-never refused, and the 8 spare entries take the strobes that arrive while
-the FIFO is full. With the strobe spacing of the interface specification,
-no more than two strobes can arrive before a full FIFO starts to drain.
+The FIFO RAM makes one access per cycle. Port p owns it two cycles after its
+slot, when it writes its oldest staged entry or, when its head register is
+empty, reads the next entry into it. When both wait, the port alternates
+between them. ``st_ready`` is high only while the port holds no record and at
+most one staged entry, so it is low for at least three cycles after every
+transfer. It is also low while fewer than 8 entries of the region are free,
+during reset, and until ``init_done`` is high. Barriers are never refused,
+and the 8 spare entries take the strobes that arrive while the FIFO is full.
+With the strobe spacing of the interface specification, no more than two
+strobes can arrive before a full FIFO starts to drain, and no more than
+three entries are staged.
 
-The ingest accepts up to 0.5 records per cycle, or 25,000 records per
-50,000-cycle frame, against at most 1,280 needed. The RMW pipeline applies
-one report every two cycles of the report slice.
+The ingest takes one record every four cycles while its head is blocked,
+and one every eight while the port also drains its region, that is at least
+6,250 records per 50,000-cycle frame against at most 1,280 needed.
 
 Order of application
 --------------------
 
-The FIFO entries of a port are handled strictly in order, one step per cycle.
+The FIFO entries of a port are handled strictly in order, one step in each
+slot of the port. The FS mark and the replay handshake below do not wait
+for the slot.
 
 CO barrier
   The replay of the cut-off is accepted (``rpt_rp_ready[p]`` high) only while
@@ -80,10 +95,15 @@ CO barrier
   and while neither the used-word nor the burst output holds a record. The
   consumers therefore take every record ahead of the cut-off before its
   first replay record.
-  Every replay record sets v to its frame tag and, when its size is not zero,
-  becomes a grant update of its allocation. The barrier is removed when the
-  record with the last flag is accepted. Replay records are accepted at most
-  one per cycle, and fewer while the RMW pipeline is full.
+  An accepted record waits in the port's replay register, which holds one
+  record, so ``rpt_rp_ready[p]`` is low from the transfer until the record
+  has been applied. Every replay record sets v to its frame tag when it is
+  accepted and, when its size is not zero, becomes a grant update of its
+  allocation. A record of size zero is applied in the next slot of the
+  port. The barrier is removed when the record with the last flag has been
+  applied. A port applies at most one replay record every four cycles, and
+  one grant update every eight. Grant updates read no port configuration, so
+  the bank bit of the replay record (``LR_RP_BANK``) is not used.
 
 FS barrier
   When the oldest FS barrier is at the head and neither output holds a
@@ -93,9 +113,10 @@ FS barrier
   mark. ``rpt_fs_ready[p]`` is high from the mark on while the barrier is at
   the head, no report or grant update of the port is still in the RMW
   pipeline, ``tme_busy[p]`` is low, and no release is pending for that
-  barrier. The barrier is removed in the cycle
-  after ``arb_fs_release[p]`` when it is at the head, its mark has been
-  given and ``tme_busy[p]`` is low. lr_arb may release a
+  barrier. Once a release has been counted and the barrier is at the head
+  with its mark given, it is removed in the next slot of the port in which
+  ``tme_busy[p]`` is low, so within four cycles while ``tme_busy[p]`` stays
+  low. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
   counted per port (up to 15 pending) and each one removes the next FS
   barrier to reach the head. ``rpt_fs_ready[p]`` may stay high in the cycle of
@@ -104,16 +125,17 @@ FS barrier
   time the records behind the barrier were transferred.
 
 Allocation record
-  The record leaves the FIFO when the used-word output is free or is taken
-  in that cycle, and when its report update, if it has one, finds room in
-  the RMW pipeline. Its used words appear on ``rpt_used_valid`` and
-  ``rpt_used_data`` in the next cycle. When report-present is set, the
-  record becomes a report update of its allocation. A record without
-  report-present changes no report state.
+  A record without report-present leaves the FIFO in a slot of the port in
+  which the used-word output is free or is taken, and changes no report
+  state. A record with report-present becomes a report update of its
+  allocation, which the port issues in a slot in which the used-word output
+  is empty. The record stays at the head until the update writes its entry,
+  and leaves the FIFO in that cycle. Its used words appear on
+  ``rpt_used_valid`` and ``rpt_used_data`` in the cycle after it leaves.
 
 Burst record
-  The record leaves the FIFO when the burst output is free or is taken in
-  that cycle, and appears unchanged on ``rpt_burst_valid`` and
+  The record leaves the FIFO in a slot of the port in which the burst output
+  is free or is taken, and appears unchanged on ``rpt_burst_valid`` and
   ``rpt_burst_data`` in the next cycle.
 
 lr_tme and lr_mon are the consumers of the used words, and lr_mon of the
@@ -150,8 +172,9 @@ before it in FIFO order (and the sweep, which changes no result).
 
 Report
   Let f be the record's frame tag and d = (v - f) mod 16, or d = 0 while the
-  port has no v. v is taken in the cycle the record leaves the FIFO, so a
-  replay that follows the record in FIFO order never changes d. When the corrupted flag is set, or when d is 4 or more, the
+  port has no v. v is taken when the update is computed, while the record
+  is still at the head, so a replay that follows the record in FIFO order
+  never changes d. When the corrupted flag is set, or when d is 4 or more, the
   report is corrupted. Otherwise the new occupancy is the record's occupancy
   less the sum of the granted words of every valid history slot whose tag t
   satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
@@ -210,7 +233,10 @@ Aging sweep
 -----------
 
 A background sweep visits one entry of each port every 32 cycles, in index
-order, when the port's RMW pipeline has nothing else to start. It sets the
+order, in a slot of the port that has no report or grant update to issue.
+Every port keeps its own sweep address, and a visit that cannot be made (a
+busy port, or a slice refused during the port's pass 1) stays due without
+holding back the other ports. It sets the
 stale flag of an entry whose age is 32,768 or more, so that the 16-bit stamp
 can wrap without a stale entry looking fresh, and it clears every history
 slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
@@ -221,37 +247,50 @@ A round of the sweep takes 32,768 cycles when the port is otherwise idle and
 grows with the status and replay traffic. The rules above hold as long as
 every entry is visited within 12 frames. The longest round seen in the
 full-size unit test (``make test UNIT=rpt``, test rpt_full_size), with far
-more records per cycle than the specification allows, was 41,440 cycles,
-and the test fails a round longer than two frames (100,000 cycles).
+more records per cycle than the specification allows, is printed by the
+test, and the test fails a round longer than two frames (100,000 cycles).
 
 RMW pipeline and slice access
 -----------------------------
 
-Each port has one RMW pipeline for reports, grant updates and the sweep. It
-holds up to four updates. Every read and every write of an update is one
-access to the report slice, requested on ``rpt_req`` with the requester of the
-update (``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``)
-and made in the cycle of its grant. A port raises at most one request at a
-time and holds it until it is granted. Writes go first, in order, and reads
-fill the other cycles, so a port completes at most one update every two
-cycles.
+One RMW pipeline serves reports, grant updates and sweep visits of every
+port. In the slot of port p it issues the port's head update (a report or
+a grant update), or else the port's sweep visit when one is due. Each
+update is one read and one write of the port's slice, requested on
+``rpt_req`` with the requester of the update (``LR_RPT_REQ_INGEST``,
+``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and made in the cycle of its
+grant.
 
-An update reads its entry before the updates ahead of it have written theirs.
-The pipeline therefore forwards. An update captures its entry in the cycle
-after its read and computes its result in the next cycle, in order. At the
-capture it takes, instead of the SRAM data, the result being computed in that
-cycle when it is for the same entry, or else the result of the newest older
-update of the same entry that is still in the pipeline. Because every update
-computes exactly one cycle after its capture, no older update can compute
-later, so this covers every case. Back-to-back updates on one entry thus give
-the same result as updates made one after the other.
+==========  ===============================================================
+Cycle       Step
+==========  ===============================================================
+slot        read request; the update is issued when it is granted
+slot + 1    the entry is captured from the slice
+slot + 2    the new value is computed
+slot + 3    write request; the update completes when it is granted
+==========  ===============================================================
+
+A port has at most one update in flight, and its write lands in the cycle
+before its next slot, so an update never reads an entry that an older
+update still has to write and the pipeline needs no forwarding. Back-to-back
+updates on one entry therefore give the same result as updates made one
+after the other. A sweep visit that changes nothing completes at slot + 3
+without a write.
+
+An update leaves no trace until its write is granted: the record stays at
+the head, the replay record in its register and the sweep visit due. When a
+read or a write is refused, the update is dropped, and the port holds the
+refused request until it is granted, makes a read that it discards, and
+issues the update again in a later slot. Only the port's own pass 1
+refuses its slice, because lr_rpt is the only other requester and raises
+one request per port at a time.
 
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
-in flight when its map job starts. Only a sweep update may be waiting to
-write during the pass 1 of a map job, and a sweep changes no demand. During
-the pass 1 of a fallback-build job, whose fixed grants need no demand, report
-and grant updates of the port wait as well.
+in flight when its map job starts. Only a sweep visit may be in flight, and
+its write is then refused and made again after pass 1. During the pass 1
+of a fallback-build job, whose fixed grants need no demand, report and
+grant updates of the port are refused and made again after the pass.
 
 Reset and initialization
 ------------------------
@@ -275,14 +314,19 @@ The unit testbench (``dv/rpt``) drives lr_rpt alone. It stands in for lr_arb
 and lr_asg with a job engine that runs one pass 1 at a time, drops a job that
 is still queued at its cut-off and aborts one that is in pass 1, and grants
 the report slice with a random delay and never during the port's pass 1. It
-stands in for lr_map with a replay driver. A reference model in the
+stands in for lr_map with a replay driver that sets the bank bit of the
+replay records at random. A reference model in the
 testbench applies records, barriers and replays in pin order with the rules
 above, using true frame numbers instead of the 16-bit stamp and four-slot
 history, and predicts the demand of every entry at every pass 1 read and the
 used-word and burst streams. Every test also checks that an output holds
 its record until taken, that each FS mark comes when exactly the records
 accepted ahead of its barrier have been taken, and the format of every
-INGEST_FULL event. Traffic is random on fixed seeds. The bound
+INGEST_FULL event. Traffic is random on fixed seeds, and every test holds
+the used-word and burst outputs with ``used_ready`` and ``burst_ready`` low
+in 15% of cycles and ``tme_busy`` high in 5% unless it says otherwise. The
+random tests offer a record in 4% of cycles per port and around every
+strobe, about 2.5 times the rate of the specification. The bound
 checkers in ``dv/sva/lr_rpt_sva.sv`` run in every Verilator test. You run
 the tests with ``make test UNIT=rpt``.
 
@@ -302,9 +346,9 @@ the tests with ``make test UNIT=rpt``.
    * - rpt_random_s2_resets
      - the same with three resets in mid-traffic and bank flips
    * - rpt_b2b
-     - traffic on two entries, with a check that each order of updates met back to back in the pipeline (report after report, grant, corrupted report and sweep, grant after report)
+     - bursts of traffic on two entries, with a check that each order of updates follows back to back on one entry, the younger read at most three rounds after the older write (report after report, grant, corrupted report and sweep, grant after report)
    * - rpt_fifo_full
-     - an FS barrier held until the FIFO is full, a cut-off taken while full, the drop and the release, and exactly one INGEST_FULL event per port
+     - an FS barrier held until the FIFO is full, no record taken in 2,000 cycles while full, a cut-off taken while full, the drop and the release, and exactly one INGEST_FULL event per port
    * - rpt_drop
      - bursts of records ahead of FS barriers, so that dropped jobs release barriers that have not reached the head
    * - rpt_wrap

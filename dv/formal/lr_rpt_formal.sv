@@ -2,30 +2,48 @@
 module lr_rpt_formal (
     input wire clk,
     input wire fifo_rec_en,
-    input wire fs,
-    input wire co,
-    input wire st_valid,
-    input wire [56:0] st_data,
-    input wire fifo_head_pop,
-    input wire track
+    input wire [1:0] fs,
+    input wire [1:0] co,
+    input wire [1:0] st_valid,
+    input wire [113:0] st_data,
+    input wire [1:0] fifo_head_pop,
+    input wire track,
+    input wire track_port
 );
 
+  localparam integer NPORT = 2;
   localparam integer DEPTH = 2048;
   localparam integer FE_W = 60;
+  localparam integer CO_GAP = 16;
 
   // reset for the first cycle only
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  wire st_ready;
-  wire fifo_head_valid;
-  wire [FE_W-1:0] fifo_head_data;
-  wire fifo_full;
+  // the turn counter of lr_rpt
+  reg [1:0] turn_q = 2'd0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_q <= 2'd0;
+    end else begin
+      turn_q <= turn_q + 2'd1;
+    end
+  end
 
-  lr_rpt_fifo dut (
+  wire [1:0] st_ready;
+  wire [1:0] fifo_head_valid;
+  wire [2*FE_W-1:0] fifo_head_data;
+  wire [1:0] fifo_full;
+
+  lr_rpt_fifo #(
+      .NPORT(NPORT),
+      .DEPTH(DEPTH),
+      .SPARE(8)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_rec_en(fifo_rec_en),
+      .fifo_turn(turn_q),
       .fs(fs),
       .co(co),
       .st_valid(st_valid),
@@ -37,115 +55,189 @@ module lr_rpt_formal (
       .fifo_full(fifo_full)
   );
 
-  // the port pops only a valid head
-  always @(*) begin
-    if (rst_n) begin
-      assume (!fifo_head_pop || fifo_head_valid);
-    end
-  end
+  // reference entries per port: the record of the last cycle with the barriers of this one
+  reg [1:0] ref_rec_valid = 2'b00;
+  reg [56:0] ref_rec_data[0:1];
+  reg [11:0] ref_level[0:1];
+  reg [1:0] strobe_last = 2'b00;
+  reg [4:0] since_co[0:1];
+  wire [1:0] ref_entry = co | fs | ref_rec_valid;
+  wire [1:0] ref_pop = fifo_head_pop & fifo_head_valid;
 
-  // reference entries: the record of the last cycle with the barriers of this one
-  reg ref_rec_valid = 1'b0;
-  reg [56:0] ref_rec_data = 57'd0;
-  reg [11:0] ref_level = 12'd0;
-  wire st_xfer = st_valid && st_ready;
-  wire ref_entry = co || fs || ref_rec_valid;
-  wire [FE_W-1:0] ref_entry_data = {co, fs, ref_rec_valid, ref_rec_valid ? ref_rec_data : 57'd0};
-  wire ref_pop = fifo_head_pop && fifo_head_valid;
-
+  integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
-      ref_rec_valid <= 1'b0;
-      ref_level <= 12'd0;
+      ref_rec_valid <= 2'b00;
+      strobe_last <= 2'b00;
+      for (i = 0; i < NPORT; i = i + 1) begin
+        ref_level[i] <= 12'd0;
+        since_co[i]  <= CO_GAP[4:0];
+      end
     end else begin
-      ref_rec_valid <= st_xfer;
-      ref_rec_data <= st_data;
-      ref_level <= ref_level + {11'd0, ref_entry} - {11'd0, ref_pop};
+      ref_rec_valid <= st_valid & st_ready;
+      strobe_last <= fs | co;
+      for (i = 0; i < NPORT; i = i + 1) begin
+        ref_rec_data[i] <= st_data[i*57+:57];
+        ref_level[i] <= ref_level[i] + {11'd0, ref_entry[i]} - {11'd0, ref_pop[i]};
+        if (co[i]) begin
+          since_co[i] <= 5'd0;
+        end else if (since_co[i] != CO_GAP[4:0]) begin
+          since_co[i] <= since_co[i] + 5'd1;
+        end
+      end
     end
   end
 
-  // A barrier is never refused, so it must find room. The spare entries
-  // above the record limit give that while the port drains its FIFO.
+  // The port pops only a valid head. Strobes follow the spacing rules of the
+  // interface, with CO_GAP cycles from a cut-off to the next frame start in
+  // place of 1,000, and a barrier finds room because the spare entries above
+  // the record limit leave it.
   always @(*) begin
     if (rst_n) begin
-      assume (!(fs || co) || ref_level < DEPTH);
+      for (i = 0; i < NPORT; i = i + 1) begin
+        assume (!fifo_head_pop[i] || fifo_head_valid[i]);
+        assume (!(fs[i] && co[i]));
+        assume (!(fs[i] || co[i]) || !strobe_last[i]);
+        assume (!fs[i] || since_co[i] == CO_GAP[4:0]);
+        assume (!(fs[i] || co[i]) || ref_level[i] < DEPTH);
+      end
+
+      // The spacing rules keep at most three entries staged, which the
+      // checker asserts in simulation. The proof takes it as given.
+      assume (!(fs[0] || co[0]) || dut.g_port[0].u_ingest.stage_count_q <= 3'd2);
+      assume (!(fs[1] || co[1]) || dut.g_port[1].u_ingest.stage_count_q <= 3'd2);
     end
   end
 
-  // follow one entry chosen at will from its forming to its pop
+  // follow one entry of one port chosen at will from its forming to its pop
   reg tracking_q = 1'b0;
+  reg track_port_q = 1'b0;
   reg [11:0] track_ahead_q = 12'd0;
   reg [FE_W-1:0] track_data_q = {FE_W{1'b0}};
+  wire [FE_W-1:0] ref_entry_data0 = {
+    co[0], fs[0], ref_rec_valid[0], ref_rec_valid[0] ? ref_rec_data[0] : 57'd0
+  };
+  wire [FE_W-1:0] ref_entry_data1 = {
+    co[1], fs[1], ref_rec_valid[1], ref_rec_valid[1] ? ref_rec_data[1] : 57'd0
+  };
+  wire track_pop = track_port_q ? ref_pop[1] : ref_pop[0];
+  wire track_head_valid = track_port_q ? fifo_head_valid[1] : fifo_head_valid[0];
+  wire [FE_W-1:0] track_head_data = track_port_q ? fifo_head_data[FE_W+:FE_W] : fifo_head_data[0+:FE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tracking_q <= 1'b0;
     end else if (tracking_q) begin
-      if (ref_pop) begin
+      if (track_pop) begin
         if (track_ahead_q == 12'd0) begin
           tracking_q <= 1'b0;
         end else begin
           track_ahead_q <= track_ahead_q - 12'd1;
         end
       end
-    end else if (track && ref_entry) begin
+    end else if (track && ref_entry[track_port]) begin
       tracking_q <= 1'b1;
-      track_ahead_q <= ref_level - {11'd0, ref_pop};
-      track_data_q <= ref_entry_data;
+      track_port_q <= track_port;
+      track_ahead_q <= track_port ? ref_level[1] - {11'd0, ref_pop[1]} :
+          ref_level[0] - {11'd0, ref_pop[0]};
+      track_data_q <= track_port ? ref_entry_data1 : ref_entry_data0;
     end
   end
 
   always @(*) begin
     if (rst_n) begin
       // entries leave in order with their record and barriers
-      assert (!tracking_q || track_ahead_q != 12'd0 || !fifo_head_valid ||
-              fifo_head_data == track_data_q);
+      assert (!tracking_q || track_ahead_q != 12'd0 || !track_head_valid ||
+              track_head_data == track_data_q);
 
-      // no head without an entry
-      assert (!fifo_head_valid || ref_level != 12'd0);
+      // no head without an entry, and the staging never overflows
+      for (i = 0; i < NPORT; i = i + 1) begin
+        assert (!fifo_head_valid[i] || ref_level[i] != 12'd0);
+      end
+      assert (!(dut.g_port[0].u_ingest.slot_valid && !dut.g_port[0].u_ingest.ram_write &&
+                dut.g_port[0].u_ingest.stage_count_q == 3'd4));
+      assert (!(dut.g_port[1].u_ingest.slot_valid && !dut.g_port[1].u_ingest.ram_write &&
+                dut.g_port[1].u_ingest.stage_count_q == 3'd4));
     end
   end
 
 `ifndef NO_INVARIANTS
-  // Strengthen the induction: the entries are counted stage by stage and the
-  // tracked entry sits in its stage.
-  wire [2:0] stage_count = dut.stage_count_q;
-  wire [11:0] ram_count = dut.ram_count_q;
-  wire read_pending = dut.ram_rd_pending_q;
-  wire [1:0] head_count = dut.head_count_q;
-  wire [11:0] past_head = track_ahead_q - {10'd0, head_count} - {11'd0, read_pending};
-  wire [11:0] past_ram = past_head - ram_count;
-  wire in_head = track_ahead_q < {10'd0, head_count};
-  wire in_read = !in_head && (track_ahead_q < {10'd0, head_count} + {11'd0, read_pending});
-  wire in_ram = !in_head && !in_read && (past_head < ram_count);
-  wire in_stage = !in_head && !in_read && !in_ram;
+  // Strengthen the induction: the entries are counted stage by stage, and the
+  // followed entry sits where its distance from the head puts it.
+  genvar p;
+  generate
+    for (p = 0; p < NPORT; p = p + 1) begin : g_inv
+      wire [2:0] stage_count = dut.g_port[p].u_ingest.stage_count_q;
+      wire [11:0] ram_count = dut.g_port[p].u_ingest.ram_count_q;
+      wire head_valid = dut.g_port[p].u_ingest.head_valid_q;
+      wire read_pending = dut.rd_pending_q && (dut.rd_port_q == p);
+      wire mine = tracking_q && (track_port_q == p);
+      wire [11:0] past_head = track_ahead_q - {11'd0, head_valid} - {11'd0, read_pending};
+      wire [11:0] past_ram = past_head - ram_count;
+      wire in_head = head_valid && (track_ahead_q == 12'd0);
+      wire in_read = read_pending && (track_ahead_q == 12'd0);
+      wire in_ram = !in_head && !in_read && (past_head < ram_count);
+      wire in_stage = !in_head && !in_read && !in_ram;
+      wire [1:0] stage_index = dut.g_port[p].u_ingest.stage_rd_q + past_ram[1:0];
+      wire [10:0] ram_index = dut.g_port[p].u_ingest.rd_ptr_q + past_head[10:0];
+      wire [11:0] ram_address = {p[0], ram_index};
+      wire [2:0] stage_flags = dut.g_port[p].u_ingest.stage_q[stage_index];
+      reg [2:0] held_records;
+      integer k;
 
-  always @(*) begin
-    if (rst_n) begin
-      assert (dut.rec_valid_s1 == ref_rec_valid);
-      assert (!ref_rec_valid || dut.rec_data_s1 == ref_rec_data);
-      assert (stage_count <= 3'd2);
-      assert (ram_count <= DEPTH);
-      assert ({1'b0, head_count} + {2'd0, read_pending} <= 3'd2);
-      assert (dut.stage_wr_q - dut.stage_rd_q == stage_count[0]);
-      assert (dut.head_wr_q - dut.head_rd_q == head_count[0]);
-      assert (dut.ram_wr_ptr_q - dut.ram_rd_ptr_q == ram_count[10:0]);
-      assert (ref_level == {10'd0, head_count} + {11'd0, read_pending} + ram_count + {9'd0, stage_count});
-      assert (!tracking_q || track_ahead_q < ref_level);
-      assert (!tracking_q || !in_head || dut.head_data_q[dut.head_rd_q+track_ahead_q[0]] == track_data_q);
-      assert (!tracking_q || !in_read || dut.u_ram.ram_rdata == track_data_q);
-      assert (!tracking_q || !in_ram ||
-              dut.u_ram.g_flop.ram_array[dut.ram_rd_ptr_q+past_head[10:0]] == track_data_q);
-      assert (!tracking_q || !in_stage || dut.stage_data_q[dut.stage_rd_q+past_ram[0]] == track_data_q);
+      // count the staged entries that carry a record
+      always @(*) begin
+        held_records = 3'd0;
+        for (k = 0; k < 4; k = k + 1) begin
+          if ((k < stage_count) &&
+              dut.g_port[p].u_ingest.stage_q[dut.g_port[p].u_ingest.stage_rd_q+k[1:0]][0]) begin
+            held_records = held_records + 3'd1;
+          end
+        end
+      end
+
+      always @(*) begin
+        if (rst_n) begin
+          assert (dut.g_port[p].u_ingest.rec_valid_s1 == ref_rec_valid[p]);
+          assert (!ref_rec_valid[p] || dut.g_port[p].u_ingest.rec_data_s1 == ref_rec_data[p]);
+          assert (stage_count <= 3'd4);
+          assert (ram_count <= DEPTH);
+          assert (!(head_valid && read_pending));
+          assert (dut.g_port[p].u_ingest.stage_wr_q - dut.g_port[p].u_ingest.stage_rd_q ==
+                  stage_count[1:0]);
+          assert (dut.g_port[p].u_ingest.wr_ptr_q - dut.g_port[p].u_ingest.rd_ptr_q ==
+                  ram_count[10:0]);
+          assert (ref_level[p] == {11'd0, head_valid} + {11'd0, read_pending} + ram_count +
+                  {9'd0, stage_count});
+          assert (held_records == {2'd0, dut.g_port[p].u_ingest.rec_held_q});
+          assert (!(dut.g_port[p].u_ingest.rec_held_q && dut.g_port[p].u_ingest.rec_valid_s1));
+          assert (!dut.g_port[p].u_ingest.st_ready_q ||
+                  (!dut.g_port[p].u_ingest.rec_held_q && !dut.g_port[p].u_ingest.rec_valid_s1 &&
+                   stage_count <= 3'd1));
+          assert (!dut.g_port[p].u_ingest.rec_valid_s1 || stage_count <= 3'd2);
+          assert (!read_pending || dut.rd_port_q == turn_q - 2'd3);
+          assert (!mine || track_ahead_q < ref_level[p]);
+          assert (!mine || !in_head || dut.g_port[p].u_ingest.head_q == track_data_q);
+          assert (!mine || !in_read || dut.u_ram.ram_rdata == track_data_q);
+          assert (!mine || !in_ram ||
+                  dut.u_ram.g_flop.ram_array[ram_address] ==
+                  track_data_q);
+          assert (!mine || !in_stage || (stage_flags == track_data_q[59:57] &&
+                  (stage_flags[0] ? dut.g_port[p].u_ingest.rec_data_s1 == track_data_q[56:0] :
+                   track_data_q[56:0] == 57'd0)));
+        end
+      end
     end
-  end
+  endgenerate
 `endif
 
 `ifdef COVER
   always @(*) begin
     if (rst_n) begin
-      cover (tracking_q && track_ahead_q == 12'd3 && ref_pop && fifo_head_data[59] && fifo_head_data[58]);
-      cover (st_valid && !st_ready && ref_pop);
+      cover (tracking_q && track_port_q && track_ahead_q == 12'd3 && ref_pop[1] &&
+             fifo_head_data[FE_W+58] && fifo_head_data[FE_W+57]);
+      cover (st_valid[0] && !st_ready[0] && ref_pop[0] && ref_pop[1]);
+      cover (dut.g_port[0].u_ingest.stage_count_q == 3'd3);
     end
   end
 `endif

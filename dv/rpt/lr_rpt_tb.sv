@@ -465,13 +465,8 @@ module lr_rpt_tb #(
   int nonzero_demands;
 
   // ---------------------------------------------------------------------
-  // forwarding coverage from the RMW pipelines
+  // update pairs seen back to back in the RMW pipeline
   int pair_count[4][4];
-  typedef struct packed {
-    int kind;
-    int addr;
-  } flight_t;
-  `LR_RPT_TB_RING(flight, flight_t, 16)
   longint sweep_last[NPORT];
   longint sweep_gap_max;
   longint cycle_count;
@@ -739,7 +734,7 @@ module lr_rpt_tb #(
         if (directed_records_size(p) != 0) begin
           st_valid[p] = 1'b1;
           st_data[p*LR_ST_W+:LR_ST_W] = directed_records_pop(p);
-        end else if (records_auto && chance(rec_pct)) begin
+        end else if (records_auto && (chance(rec_pct) || fs_pin[p] || co_pin[p])) begin
           st_valid[p] = 1'b1;
           st_data[p*LR_ST_W+:LR_ST_W] = random_record(p);
         end
@@ -935,14 +930,17 @@ module lr_rpt_tb #(
     end
     $display("demand checks %0d (%0d nonzero), early releases %0d", demand_checks, nonzero_demands,
              early_releases);
+    for (int p = 0; p < NPORT; p++) begin
+      if (cycle_count - sweep_last[p] > sweep_gap_max) sweep_gap_max = cycle_count - sweep_last[p];
+    end
     $display("longest sweep round %0d cycles", sweep_gap_max);
     for (int p = 0; p < NPORT; p++) begin
       $display("port %0d: %0d FS marks, %0d INGEST_FULL events", p, marks_seen[p],
                ingest_full_events[p]);
       tb_check(marks_seen[p] > 0, "FS marks seen");
     end
-    if (ready_pct < 100) begin
-      $display("outputs held by backpressure for %0d cycles", held_cycles);
+    $display("outputs held by backpressure for %0d cycles", held_cycles);
+    if (ready_pct < 100 && (test_name == "random" || test_name == "b2b" || test_name == "drop")) begin
       tb_check(held_cycles > 0, "backpressure held an output");
     end
     // the sweep must revisit every entry within two 50,000-cycle frames
@@ -951,7 +949,7 @@ module lr_rpt_tb #(
 
   task automatic default_knobs();
     gnt_pct = 60;
-    rec_pct = 40;
+    rec_pct = 4;
     hot_allocs = NALLOC;
     corrupt_pct = 10;
     lag_pct = 20;
@@ -963,8 +961,8 @@ module lr_rpt_tb #(
     big_size_pct = 3;
     start_delay_max = 40;
     mid_resets = 0;
-    ready_pct = 100;
-    busy_pct = 0;
+    ready_pct = 85;
+    busy_pct = 5;
     strobes_auto = 1;
     records_auto = 1;
     jobs_enabled = 1;
@@ -1045,15 +1043,20 @@ module lr_rpt_tb #(
   // heavy traffic on two entries, every order of updates back to back
   task automatic run_b2b();
     hot_allocs = 2;
-    rec_pct = 35;
+    rec_pct = 4;
     gnt_pct = 80;
     max_replay = 20;
     lag_pct = 40;
     corrupt_pct = 25;
     wait_init();
-    for (int c = 0; c < cycles; c += 1000) wait_cycles(1000);
+    for (int c = 0; c < cycles; c += 500) begin
+      rec_pct = 100;
+      wait_cycles(40);
+      rec_pct = 3;
+      wait_cycles(460);
+    end
     final_check();
-    $display("forwarding pairs (older, younger): report/report %0d, report/grant %0d",
+    $display("back-to-back pairs (older, younger): report/report %0d, report/grant %0d",
              pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_REPORT],
              pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_GRANT]);
     $display("  grant/report %0d, corrupt/report %0d, sweep/report %0d, grant/grant %0d",
@@ -1071,7 +1074,9 @@ module lr_rpt_tb #(
   // hold the FS barrier until the FIFO is full, then release it
   task automatic run_full();
     int taken_before;
+    int taken_full;
     int refused = 0;
+    int fill_cycles = 0;
     strobes_auto = 0;
     records_auto = 0;
     wait_init();
@@ -1081,15 +1086,21 @@ module lr_rpt_tb #(
     rec_pct = 100;
     wait_cycles(20);
     taken_before = accepted[0];
-    for (int c = 0; c < 6000; c++) begin
+    while (ingest_full_events[0] == 0 && fill_cycles < 20000) begin
       @(negedge clk);
-      if (st_valid[0] && !st_ready[0] && !last_xfer[0]) refused++;
+      fill_cycles++;
     end
-    $display("full: %0d records taken behind the barrier, %0d cycles refused",
-             accepted[0] - taken_before, refused);
-    tb_check(accepted[0] - taken_before >= 2000 && accepted[0] - taken_before <= 2048,
+    taken_full = accepted[0];
+    $display("full: %0d records taken behind the barrier in %0d cycles", taken_full - taken_before,
+             fill_cycles);
+    tb_check(taken_full - taken_before >= 2000 && taken_full - taken_before <= 2048,
              "FIFO takes about its depth behind a held barrier");
-    tb_check(refused > 1000, "st_ready stays low while the FIFO is full");
+    for (int c = 0; c < 2000; c++) begin
+      @(negedge clk);
+      if (st_valid[0] && !st_ready[0]) refused++;
+    end
+    $display("full: %0d of 2000 cycles refused while full", refused);
+    tb_check(refused == 2000 && accepted[0] == taken_full, "st_ready stays low while the FIFO is full");
     tb_check(ingest_full_events[0] == 1, $sformatf(
              "one INGEST_FULL event on port 0 (%0d)", ingest_full_events[0]));
     // a strobe while full must still be taken
@@ -1111,9 +1122,9 @@ module lr_rpt_tb #(
     wait_init();
     for (int c = 0; c < cycles; c += 1000) begin
       rec_pct = 100;
-      wait_cycles(600);
-      rec_pct = 5;
-      wait_cycles(400);
+      wait_cycles(80);
+      rec_pct = 2;
+      wait_cycles(920);
     end
     gnt_pct = 60;
     start_delay_max = 10;
@@ -1137,7 +1148,7 @@ module lr_rpt_tb #(
     hold_limit[0] = 255;
     hold_limit[1] = 255;
     records_auto = 0;
-    strobes_auto = 1;
+    strobes_auto = 0;
     wait_init();
     wait_cycles(200);
     for (int p = 0; p < NPORT; p++) begin
@@ -1150,6 +1161,8 @@ module lr_rpt_tb #(
         directed_records_push(p, rec);
       end
     end
+    wait_cycles(40 * NALLOC);
+    strobes_auto = 1;
     while (fs_count[0] < 65536 + 300) begin
       wait_cycles(5000);
       if (!refreshed && fs_count[0] >= 32000) begin
@@ -1298,44 +1311,43 @@ module lr_rpt_tb #(
     final_check();
   endtask
 
-  // observe update pairs that meet in an RMW pipeline
+  // Observe updates of one entry that follow each other closely: the
+  // younger one is the next update of its port and reads the entry at most
+  // three rounds after the older one completed.
+  int last_kind[NPORT];
+  int last_addr[NPORT];
+  longint last_commit[NPORT];
 
-  generate
-    for (genvar gp = 0; gp < NPORT; gp++) begin : g_watch
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          flight_clear(gp);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int gp = 0; gp < NPORT; gp++) begin
+        sweep_last[gp] = cycle_count;
+        last_commit[gp] = -10;
+      end
+    end else begin
+      if (dut.u_rmw.s3_commit) begin
+        int gp;
+        gp = int'(dut.u_rmw.s3_port);
+        if (dut.u_rmw.s3_kind == LR_RPT_OP_SWEEP && dut.u_rmw.s3_addr == '0) begin
+          if (cycle_count - sweep_last[gp] > sweep_gap_max) begin
+            sweep_gap_max = cycle_count - sweep_last[gp];
+          end
           sweep_last[gp] = cycle_count;
-        end else begin
-          if (dut.g_port[gp].u_port.u_rmw.sweep_insert &&
-              dut.g_port[gp].u_port.u_rmw.sweep_addr_q == '0) begin
-            if (cycle_count - sweep_last[gp] > sweep_gap_max) begin
-              sweep_gap_max = cycle_count - sweep_last[gp];
-            end
-            sweep_last[gp] = cycle_count;
-          end
-          if (dut.g_port[gp].u_port.u_rmw.do_read) begin
-            int kind;
-            int addr;
-            flight_t f;
-            kind = int'(dut.g_port[gp].u_port.u_rmw.req_kind);
-            addr = int'(dut.g_port[gp].u_port.u_rmw.ram_addr);
-            for (int i = 0; i < flight_size(gp); i++) begin
-              flight_t older;
-              older = flight_data[gp][(flight_head[gp]+i)%16];
-              if (older.addr == addr) pair_count[older.kind][kind]++;
-            end
-            f.kind = kind;
-            f.addr = addr;
-            flight_push(gp, f);
-          end
-          if (dut.g_port[gp].u_port.u_rmw.do_write || dut.g_port[gp].u_port.u_rmw.free_retire) begin
-            if (flight_size(gp) != 0) void'(flight_pop(gp));
-          end
         end
+        last_kind[gp] = int'(dut.u_rmw.s3_kind);
+        last_addr[gp] = int'(dut.u_rmw.s3_addr);
+        last_commit[gp] = cycle_count;
+      end
+      if (dut.u_rmw.s0_issue) begin
+        int gp;
+        gp = int'(dut.u_rmw.rmw_turn);
+        if (last_commit[gp] >= cycle_count - 12 && last_addr[gp] == int'(dut.u_rmw.s0_addr)) begin
+          pair_count[last_kind[gp]][int'(dut.u_rmw.s0_kind)]++;
+        end
+        last_commit[gp] = -100;
       end
     end
-  endgenerate
+  end
 
   // stop a hung test
   initial begin

@@ -1,30 +1,33 @@
 // lr_rpt bound checkers
 
-// ingest FIFO of one port
-module lr_rpt_fifo_sva (
+// ingest staging, region and head of one port
+module lr_rpt_ingest_sva #(
+    parameter int DEPTH = 2048
+) (
     input logic clk,
     input logic rst_n,
-    input logic fifo_rec_en,
+    input logic rec_en,
     input logic st_valid,
     input logic st_ready,
     input logic slot_valid,
     input logic ram_write,
     input logic ram_read,
     input logic [2:0] stage_count_q,
-    input logic [11:0] ram_count_q,
-    input logic [1:0] head_count_q,
-    input logic ram_rd_pending_q,
-    input logic fifo_head_valid,
-    input logic fifo_head_pop,
+    input logic [$clog2(DEPTH):0] ram_count_q,
+    input logic rec_valid_s1,
+    input logic rec_held_q,
+    input logic head_load,
+    input logic head_valid,
+    input logic head_pop,
     input logic fs,
     input logic co,
     input logic [56:0] st_data,
-    input logic [59:0] fifo_head_data,
-    input logic fifo_full
+    input logic [59:0] head_data,
+    input logic full
 );
 
   // reference entries, the record of the last cycle with the barriers of this one
-  localparam int MODEL_DEPTH = 2056;
+  localparam int MODEL_DEPTH = DEPTH + 16;
   logic [59:0] model_q[MODEL_DEPTH];
   int model_head;
   int model_level;
@@ -38,7 +41,7 @@ module lr_rpt_fifo_sva (
       model_rec_valid <= 1'b0;
     end else begin
       automatic logic entry = co || fs || model_rec_valid;
-      automatic logic pop = fifo_head_pop && fifo_head_valid;
+      automatic logic pop = head_pop && head_valid;
       if (entry) begin
         model_q[(model_head+model_level)%MODEL_DEPTH] <= {
           co, fs, model_rec_valid, model_rec_valid ? model_rec_data : 57'd0
@@ -54,34 +57,37 @@ module lr_rpt_fifo_sva (
   // entries leave in order with their record and barriers
   a_model_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_head_valid |-> model_level != 0 && fifo_head_data == model_q[model_head]);
+      head_valid |-> model_level != 0 && head_data == model_q[model_head]);
 
-  // staging never overflows, the SRAM never over- or underflows
+  // staging never overflows, the region never over- or underflows
   a_stage_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot_valid && !ram_write && stage_count_q == 3'd2));
+      !(slot_valid && !ram_write && stage_count_q == 3'd4));
   a_ram_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_count_q == 12'd2048));
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_count_q == DEPTH));
   a_ram_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_count_q == 12'd0));
-  a_ram_level :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_count_q <= 12'd2048);
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_count_q == 0));
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_read));
   a_head_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(ram_rd_pending_q && !fifo_head_pop && head_count_q == 2'd2));
+  assert property (@(posedge clk) disable iff (!rst_n) head_load |-> !head_valid);
   a_head_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_head_pop |-> fifo_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
 
-  // records are refused before initialization and after every transfer
+  // one record held at a time, refused before initialization and after every transfer
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_s1 |-> !rec_held_q);
   a_ready_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !fifo_rec_en |-> ##1 !st_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_en |-> ##1 !st_ready);
   a_ready_rate :
   assert property (@(posedge clk) disable iff (!rst_n) st_valid && st_ready |=> !st_ready);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && ram_count_q > 12'd2000);
+  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && ram_count_q > DEPTH - 48);
+  c_stage_three :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_count_q == 3'd3);
   cp_ingest_full :
-  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && fifo_full);
+  cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && full);
 
 endmodule
 
@@ -89,67 +95,70 @@ endmodule
 module lr_rpt_port_sva (
     input logic clk,
     input logic rst_n,
-    input logic fs,
+    input logic slot,
     input logic fs_ready,
     input logic fs_release,
     input logic fs_pop,
+    input logic fs_head,
+    input logic fs_go,
     input logic step_co,
-    input logic step_fs,
+    input logic step_rec,
     input logic rp_ready,
-    input logic rmw_busy,
     input logic [3:0] release_count_q,
     input logic head_pop,
     input logic head_valid,
     input logic tme_busy,
     input logic fs_mark,
     input logic fs_marked_q,
+    input logic op_commit,
     input logic used_valid,
     input logic used_ready,
     input logic [25:0] used_data,
     input logic burst_valid,
     input logic burst_ready,
     input logic [56:0] burst_data,
-    input logic report_at_read,
     input logic report_apply,
     input logic report_corrupt,
     input logic [3:0] report_lag
 );
 
-  int barriers_in;
-  int barriers_out;
+  int release_wait_q;
+  logic release_owed;
 
-  // count FS barriers taken in and removed
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      barriers_in  <= 0;
-      barriers_out <= 0;
-    end else begin
-      barriers_in  <= barriers_in + int'(fs);
-      barriers_out <= barriers_out + int'(fs_pop);
-    end
-  end
-
-  // every release belongs to exactly one barrier still in the FIFO
-  a_release_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(release_count_q) <= barriers_in - barriers_out);
   a_release_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fs_release && !fs_pop && release_count_q == 4'hF));
   a_pop_released :
   assert property (@(posedge clk) disable iff (!rst_n) fs_pop |-> release_count_q != 4'd0);
-  a_released_pops :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fs && release_count_q != 4'd0 |-> fs_pop);
 
-  // a barrier is ready only at the head with nothing ahead in flight
+  // A released barrier at the head, marked and not held by lr_tme, leaves
+  // within one round of four cycles.
+  assign release_owed = fs_go && release_count_q != 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_wait_q <= 0;
+    end else begin
+      release_wait_q <= (release_owed && !fs_pop) ? release_wait_q + 1 : 0;
+    end
+  end
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) release_wait_q < 4);
+  a_released_pops :
+  assert property (@(posedge clk) disable iff (!rst_n) release_owed && slot |-> fs_pop);
+
+  // a barrier is ready only at the head with its records taken
   a_fs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> step_fs && !rmw_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> fs_head && !tme_busy);
   a_rp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> step_co);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
-  a_fs_ready_tme :
-  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> !tme_busy);
+  a_commit_head :
+  assert property (@(posedge clk) disable iff (!rst_n) op_commit |-> step_co || step_rec);
+  a_commit_used :
+  assert property (@(posedge clk) disable iff (!rst_n) op_commit && step_rec |-> !used_valid);
 
   // outputs hold until taken, and the FS mark and the replay wait for them
   a_used_hold :
@@ -166,11 +175,11 @@ module lr_rpt_port_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> !used_valid && !burst_valid);
 
   c_early_release :
-  cover property (@(posedge clk) disable iff (!rst_n) fs_release && !step_fs);
+  cover property (@(posedge clk) disable iff (!rst_n) fs_release && !fs_head);
+  c_release_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) release_wait_q == 3);
 
   // cover points of the test plan
-  cp_report_at_read :
-  cover property (@(posedge clk) disable iff (!rst_n) report_at_read);
   cp_tag_subtract1 :
   cover property (@(posedge clk) disable iff (!rst_n) report_apply && !report_corrupt && report_lag == 4'd1);
   cp_tag_subtract2 :
@@ -182,103 +191,201 @@ module lr_rpt_port_sva (
 
 endmodule
 
-// RMW pipeline and report slice of one port
+// shared RMW pipeline and the report slices
 module lr_rpt_rmw_sva #(
+    parameter int NPORT  = 4,
     parameter int NALLOC = 1024,
-    parameter int E_W = 133,
-    parameter int NBUF = 2,
-    parameter int PTR_W = 2
+    parameter int E_W    = 133
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_wr,
     input logic [$clog2(NALLOC)-1:0] init_addr,
     input logic p1_rd,
-    input logic [2:0] rmw_req,
-    input logic [2:0] rmw_gnt,
-    input logic req_write,
-    input logic [PTR_W-1:0] buf_head_q,
-    input logic [PTR_W-1:0] buf_cp_q,
-    input logic [PTR_W-1:0] buf_rd_q,
-    input logic [PTR_W-1:0] buf_tail_q,
-    input logic compute,
-    input logic [PTR_W-2:0] compute_idx_q,
-    input logic [$clog2(NALLOC)-1:0] compute_addr,
-    input logic [E_W-1:0] compute_entry,
-    input logic [E_W-1:0] compute_result,
-    input logic forwarded
+    input logic [1:0] p1_port,
+    input logic [1:0] rmw_turn,
+    input logic [NPORT*3-1:0] rmw_req,
+    input logic [NPORT*3-1:0] rmw_gnt,
+    input logic s0_issue,
+    input logic [$clog2(NALLOC)-1:0] s0_addr,
+    input logic s1_valid,
+    input logic [1:0] s1_port,
+    input logic s2_valid,
+    input logic [1:0] s2_port,
+    input logic [1:0] s2_kind,
+    input logic [$clog2(NALLOC)-1:0] s2_addr,
+    input logic [E_W-1:0] s2_entry,
+    input logic s3_valid,
+    input logic [1:0] s3_port,
+    input logic [$clog2(NALLOC)-1:0] s3_addr,
+    input logic [E_W-1:0] s3_result,
+    input logic s3_gnt,
+    input logic s3_abort,
+    input logic [NPORT-1:0] denied_q
 );
 
-  logic [E_W-1:0] shadow[NALLOC];
-  logic [NALLOC-1:0] shadow_valid;
-  logic forward_ok;
+  logic [E_W-1:0] shadow[NPORT][NALLOC];
+  logic [NALLOC-1:0] shadow_valid[NPORT];
+  int since_write_q[NPORT];
+  logic [$clog2(NALLOC)-1:0] last_addr_q[NPORT];
 
-  // one request line at a time, held until granted
-  a_req_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req));
-  a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_gnt & rmw_req));
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|rmw_req) && !(|(rmw_gnt & rmw_req)) |=> rmw_req == $past(
-      rmw_req
-  ) && req_write == $past(
-      req_write
-  ));
+  genvar g;
+  generate
+    for (g = 0; g < NPORT; g++) begin : g_port
+      // one request line at a time, held until granted
+      a_req_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req[g*3+:3]));
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (|rmw_req[g*3+:3]) && !(|(rmw_gnt[g*3+:3] & rmw_req[g*3+:3])) |=>
+          rmw_req[g*3+:3] == $past(rmw_req[g*3+:3]));
 
-  // no background access during a pass 1 read or initialization
-  a_pass1_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) p1_rd |-> !(|(rmw_gnt & rmw_req)));
-  a_init_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) init_wr |-> !p1_rd && !(|rmw_req));
+      // no background access during a pass 1 read or initialization
+      a_pass1_alone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          p1_rd && p1_port == g |-> !(|(rmw_gnt[g*3+:3] & rmw_req[g*3+:3])));
+      a_init_alone :
+      assert property (@(posedge clk) disable iff (!rst_n) init_wr |-> !(|rmw_req[g*3+:3]));
 
-  // pointer order: head, computed, read, tail
-  a_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      PTR_W'(buf_cp_q - buf_head_q) <= PTR_W'(buf_rd_q - buf_head_q) &&
-      PTR_W'(buf_rd_q - buf_head_q) <= PTR_W'(buf_tail_q - buf_head_q) &&
-      PTR_W'(buf_tail_q - buf_head_q) <= PTR_W'(NBUF));
+      // at most one update of the port in flight, and none while it is refused
+      a_one_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(s1_valid && s1_port == g) + int'(s2_valid && s2_port == g) +
+          int'(s3_valid && s3_port == g) + int'(denied_q[g]) <= 1);
+    end
+  endgenerate
 
-  // Forwarding is done at the capture only, which relies on the updates
-  // computing in order.
-  a_compute_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      compute |-> buf_cp_q[PTR_W-2:0] == compute_idx_q);
+  // the port in turn issues
+  a_issue_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) s0_issue |-> int'(rmw_turn) < NPORT);
 
-  // Every update must start from the result of the previous update of its
-  // entry, whether or not that result has reached the SRAM.
+  // Every update must start from the result of the previous write of its
+  // entry, which lands the cycle before the port's next read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_valid <= '0;
-    end else begin
-      if (init_wr) begin
-        shadow[init_addr] <= '0;
-        shadow_valid[init_addr] <= 1'b1;
+      for (int p = 0; p < NPORT; p++) begin
+        shadow_valid[p] <= '0;
+        since_write_q[p] <= 100;
       end
-      if (compute) begin
-        shadow[compute_addr] <= compute_result;
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (init_wr) begin
+          shadow[p][init_addr] <= '0;
+          shadow_valid[p][init_addr] <= 1'b1;
+        end
+        if (s3_gnt && s3_port == p) begin
+          since_write_q[p] <= 0;
+          last_addr_q[p] <= s3_addr;
+        end else if (since_write_q[p] < 100) begin
+          since_write_q[p] <= since_write_q[p] + 1;
+        end
+      end
+      if (s3_gnt) begin
+        shadow[s3_port][s3_addr] <= s3_result;
       end
     end
   end
 
-  assign forward_ok = !compute || !shadow_valid[compute_addr] ||
-      (compute_entry == shadow[compute_addr]);
+  a_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && shadow_valid[s2_port][s2_addr] |-> s2_entry == shadow[s2_port][s2_addr]);
 
-  a_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) forward_ok);
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_abort);
 
-  c_forward :
+  // cover point of the test plan
+  cp_rmw_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-      compute && PTR_W'(buf_rd_q - buf_cp_q) > PTR_W'(1));
-  cp_rmw_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) forwarded);
+      s0_issue && since_write_q[rmw_turn] < 5 && last_addr_q[rmw_turn] == s0_addr);
 
 endmodule
 
-bind lr_rpt_fifo lr_rpt_fifo_sva u_lr_rpt_fifo_sva (
+// barriers and readiness of every port against the shared pipeline
+module lr_rpt_sva #(
+    parameter int NPORT  = 4,
+    parameter int NALLOC = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NPORT-1:0] fs,
+    input logic [NPORT-1:0] st_valid,
+    input logic [NPORT-1:0] st_ready,
+    input logic [NPORT*57-1:0] st_data,
+    input logic asg_p1_rd,
+    input logic [1:0] asg_p1_port,
+    input logic [9:0] asg_p1_index,
+    input logic [NPORT-1:0] rpt_fs_ready
+);
+
+  genvar g;
+  generate
+    for (g = 0; g < NPORT; g++) begin : g_check
+      int barriers_in;
+      int barriers_out;
+      logic [3:0] release_count;
+      logic fs_pop;
+      logic [56:0] rec;
+
+      assign release_count = g_port[g].u_port.release_count_q;
+      assign fs_pop = g_port[g].u_port.fs_pop;
+      assign rec = st_data[g*57+:57];
+
+      // count FS barriers taken in and removed
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          barriers_in  <= 0;
+          barriers_out <= 0;
+        end else begin
+          barriers_in  <= barriers_in + int'(fs[g]);
+          barriers_out <= barriers_out + int'(fs_pop);
+        end
+      end
+
+      // every release belongs to exactly one barrier still in the FIFO
+      a_release_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(release_count) <= barriers_in - barriers_out);
+
+      // a job starts with no report or grant update of its port in flight
+      a_fs_ready_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rpt_fs_ready[g] |->
+          !(u_rmw.s1_valid && u_rmw.s1_port == g && u_rmw.s1_kind != 2'd3) &&
+          !(u_rmw.s2_valid && u_rmw.s2_port == g && u_rmw.s2_kind != 2'd3) &&
+          !(u_rmw.s3_valid && u_rmw.s3_port == g && u_rmw.s3_kind != 2'd3));
+
+      // cover point of the test plan
+      cp_report_at_read :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          st_valid[g] && st_ready[g] && rec[0] == 1'b0 && rec[27] && asg_p1_rd &&
+          asg_p1_port == g && rec[1+:$clog2(NALLOC)] == asg_p1_index[$clog2(NALLOC)-1:0]);
+    end
+  endgenerate
+
+endmodule
+
+bind lr_rpt lr_rpt_sva #(
+    .NPORT (NPORT),
+    .NALLOC(NALLOC)
+) u_lr_rpt_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .fifo_rec_en(fifo_rec_en),
+    .fs(fs),
+    .st_valid(st_valid),
+    .st_ready(st_ready),
+    .st_data(st_data),
+    .asg_p1_rd(asg_p1_rd),
+    .asg_p1_port(asg_p1_port),
+    .asg_p1_index(asg_p1_index),
+    .rpt_fs_ready(rpt_fs_ready)
+);
+
+bind lr_rpt_ingest lr_rpt_ingest_sva #(
+    .DEPTH(DEPTH)
+) u_lr_rpt_ingest_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rec_en(rec_en),
     .st_valid(st_valid),
     .st_ready(st_ready),
     .slot_valid(slot_valid),
@@ -286,68 +393,75 @@ bind lr_rpt_fifo lr_rpt_fifo_sva u_lr_rpt_fifo_sva (
     .ram_read(ram_read),
     .stage_count_q(stage_count_q),
     .ram_count_q(ram_count_q),
-    .head_count_q(head_count_q),
-    .ram_rd_pending_q(ram_rd_pending_q),
-    .fifo_head_valid(fifo_head_valid),
-    .fifo_head_pop(fifo_head_pop),
+    .rec_valid_s1(rec_valid_s1),
+    .rec_held_q(rec_held_q),
+    .head_load(head_load),
+    .head_valid(head_valid),
+    .head_pop(head_pop),
     .fs(fs),
     .co(co),
     .st_data(st_data),
-    .fifo_head_data(fifo_head_data),
-    .fifo_full(fifo_full)
+    .head_data(head_data),
+    .full(full)
 );
 
 bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .fs(fs),
+    .slot(slot),
     .fs_ready(fs_ready),
     .fs_release(fs_release),
     .fs_pop(fs_pop),
+    .fs_head(fs_head),
+    .fs_go(fs_go),
     .step_co(step_co),
-    .step_fs(step_fs),
+    .step_rec(step_rec),
     .rp_ready(rp_ready),
-    .rmw_busy(rmw_busy),
     .release_count_q(release_count_q),
     .head_pop(head_pop),
     .head_valid(head_valid),
     .tme_busy(tme_busy),
     .fs_mark(fs_mark),
     .fs_marked_q(fs_marked_q),
+    .op_commit(op_commit),
     .used_valid(used_valid),
     .used_ready(used_ready),
     .used_data(used_data),
     .burst_valid(burst_valid),
     .burst_ready(burst_ready),
     .burst_data(burst_data),
-    .report_at_read(st_valid && st_ready && (st_data[LR_ST_KIND] == LR_ST_KIND_ALLOC) && st_data[LR_ST_RPRES] &&
-                    p1_rd && (st_data[LR_ST_ALLOC_LSB+:ADDR_W] == p1_index)),
-    .report_apply(rec_go && rec_needs_update && op_ready),
+    .report_apply(op_commit && step_rec),
     .report_corrupt(head_rec[LR_ST_CORRUPT]),
     .report_lag(rec_lag)
 );
 
 bind lr_rpt_rmw lr_rpt_rmw_sva #(
-    .NALLOC(NALLOC),
-    .NBUF  (NBUF),
-    .PTR_W (PTR_W)
+    .NPORT (NPORT),
+    .NALLOC(NALLOC)
 ) u_lr_rpt_rmw_sva (
     .clk(clk),
     .rst_n(rst_n),
     .init_wr(init_wr),
     .init_addr(init_addr),
     .p1_rd(p1_rd),
+    .p1_port(p1_port),
+    .rmw_turn(rmw_turn),
     .rmw_req(rmw_req),
     .rmw_gnt(rmw_gnt),
-    .req_write(req_write),
-    .buf_head_q(buf_head_q),
-    .buf_cp_q(buf_cp_q),
-    .buf_rd_q(buf_rd_q),
-    .buf_tail_q(buf_tail_q),
-    .compute(compute),
-    .compute_idx_q(compute_idx_q),
-    .compute_addr(compute_addr),
-    .compute_entry(compute_entry_q),
-    .compute_result(compute_result),
-    .forwarded(capture_q && (capture_entry != table_rdata))
+    .s0_issue(s0_issue),
+    .s0_addr(s0_addr),
+    .s1_valid(s1_valid),
+    .s1_port(s1_port),
+    .s2_valid(s2_valid),
+    .s2_port(s2_port),
+    .s2_kind(s2_kind),
+    .s2_addr(s2_addr),
+    .s2_entry(s2_entry),
+    .s3_valid(s3_valid),
+    .s3_port(s3_port),
+    .s3_addr(s3_addr),
+    .s3_result(s3_result),
+    .s3_gnt(s3_gnt),
+    .s3_abort(s3_abort),
+    .denied_q(denied_q)
 );

@@ -25,8 +25,11 @@ localparam integer LR_RPT_FE_CO = 59;
 localparam integer LR_RPT_FIFO_DEPTH = 2048;
 localparam integer LR_RPT_FIFO_SPARE = 8;
 
-// updates held in the RMW pipeline of a port, a power of two
-localparam integer LR_RPT_NBUF = 4;
+// entries staged ahead of the ingest RAM, per port
+localparam integer LR_RPT_STAGE_DEPTH = 4;
+
+// slots of the shared pipeline round, one per port
+localparam integer LR_RPT_ROUND = 4;
 
 // update kinds in the RMW pipeline
 localparam [1:0] LR_RPT_OP_REPORT = 2'd0;

@@ -1,7 +1,9 @@
 // Status ingest and report table
 module lr_rpt #(
-    parameter integer NPORT  = 4,
-    parameter integer NALLOC = 1024
+    parameter integer NPORT      = 4,
+    parameter integer NALLOC     = 1024,
+    parameter integer FIFO_DEPTH = 2048,
+    parameter integer FIFO_SPARE = 8
 ) (
     clk,
     rst_n,
@@ -102,6 +104,21 @@ module lr_rpt #(
   reg init_active_q;
   reg init_done_q;
   reg [ADDR_W-1:0] init_addr_q;
+  reg [1:0] turn_q;
+
+  wire [NPORT-1:0] head_valid;
+  wire [NPORT*LR_RPT_FE_W-1:0] head_data;
+  wire [NPORT-1:0] head_pop;
+  wire [NPORT-1:0] fifo_full;
+  reg [NPORT-1:0] fifo_full_q;
+
+  wire [NPORT-1:0] op_want;
+  wire [NPORT*2-1:0] op_kind;
+  wire [NPORT*ADDR_W-1:0] op_addr;
+  wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
+  wire [NPORT-1:0] op_commit;
+  wire [NPORT*LR_FTAG_W-1:0] used_tag;
+  wire [NPORT-1:0] used_tag_valid;
 
   wire [NPORT*LR_RPT_E_W-1:0] table_rdata;
 
@@ -144,46 +161,114 @@ module lr_rpt #(
 
   assign rpt_init_done = init_done_q;
 
+  // serve the ports in turn, one slot each per round of four cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= 2'd0;
+    end else begin
+      turn_q <= turn_q + 2'd1;
+    end
+  end
+
+  lr_rpt_fifo #(
+      .NPORT(NPORT),
+      .DEPTH(FIFO_DEPTH),
+      .SPARE(FIFO_SPARE)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_rec_en(init_done && init_done_q),
+      .fifo_turn(turn_q),
+      .fs(fs),
+      .co(co),
+      .st_valid(st_valid),
+      .st_ready(st_ready),
+      .st_data(st_data),
+      .fifo_head_valid(head_valid),
+      .fifo_head_data(head_data),
+      .fifo_head_pop(head_pop),
+      .fifo_full(fifo_full)
+  );
+
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
+      localparam [1:0] PORT_ID = p;
+
       lr_rpt_port #(
           .NALLOC(NALLOC)
       ) u_port (
           .clk(clk),
           .rst_n(rst_n),
-          .rec_en(init_done && init_done_q),
           .run_en(init_done_q),
-          .init_wr(init_active_q),
-          .init_addr(init_addr_q),
-          .fs(fs[p]),
-          .co(co[p]),
-          .st_valid(st_valid[p]),
-          .st_ready(st_ready[p]),
-          .st_data(st_data[p*LR_ST_W+:LR_ST_W]),
+          .slot(turn_q == PORT_ID),
+          .head_valid(head_valid[p]),
+          .head_data(head_data[p*LR_RPT_FE_W+:LR_RPT_FE_W]),
+          .head_pop(head_pop[p]),
           .fs_ready(rpt_fs_ready[p]),
           .fs_release(arb_fs_release[p]),
+          .fs_mark(rpt_fs_mark[p]),
+          .tme_busy(tme_busy[p]),
           .rp_valid(map_rp_valid[p]),
           .rp_ready(rpt_rp_ready[p]),
           .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
-          .cur_frame(csr_frame_num[p*LR_FNUM_W+:LR_FNUM_W]),
-          .port_req(rpt_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]),
-          .port_gnt(rpt_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ]),
-          .p1_rd(asg_p1_rd && (asg_p1_port == p)),
-          .p1_index(asg_p1_index[ADDR_W-1:0]),
-          .table_rdata(table_rdata[p*LR_RPT_E_W+:LR_RPT_E_W]),
+          .op_want(op_want[p]),
+          .op_kind(op_kind[p*2+:2]),
+          .op_addr(op_addr[p*ADDR_W+:ADDR_W]),
+          .op_payload(op_payload[p*LR_RPT_PL_W+:LR_RPT_PL_W]),
+          .op_commit(op_commit[p]),
+          .used_tag(used_tag[p*LR_FTAG_W+:LR_FTAG_W]),
+          .used_tag_valid(used_tag_valid[p]),
           .burst_valid(rpt_burst_valid[p]),
+          .burst_ready(burst_ready[p]),
           .burst_data(rpt_burst_data[p*LR_ST_W+:LR_ST_W]),
           .used_valid(rpt_used_valid[p]),
           .used_ready(used_ready[p]),
-          .used_data(rpt_used_data[p*USED_W+:USED_W]),
-          .burst_ready(burst_ready[p]),
-          .tme_busy(tme_busy[p]),
-          .fs_mark(rpt_fs_mark[p]),
-          .ev_valid(rpt_ev_valid[p]),
-          .ev_data(rpt_ev_data[p*LR_EV_W+:LR_EV_W])
+          .used_data(rpt_used_data[p*USED_W+:USED_W])
       );
+
+      // raise INGEST_FULL when the FIFO becomes full
+      assign rpt_ev_valid[p] = fifo_full[p] && !fifo_full_q[p];
+      assign rpt_ev_data[p*LR_EV_W+:LR_EV_W] = {
+        {(LR_EV_W - LR_EV_INDEX_LSB) {1'b0}},
+        csr_frame_num[p*LR_FNUM_W+:LR_FTAG_W],
+        LR_EV_INGEST_FULL
+      };
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_full_q <= {NPORT{1'b0}};
+    end else begin
+      fifo_full_q <= fifo_full;
+    end
+  end
+
+  lr_rpt_rmw #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_rmw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rmw_en(init_done_q),
+      .rmw_turn(turn_q),
+      .init_wr(init_active_q),
+      .init_addr(init_addr_q),
+      .cur_frame(csr_frame_num),
+      .used_tag(used_tag),
+      .used_tag_valid(used_tag_valid),
+      .op_want(op_want),
+      .op_kind(op_kind),
+      .op_addr(op_addr),
+      .op_payload(op_payload),
+      .op_commit(op_commit),
+      .rmw_req(rpt_req),
+      .rmw_gnt(rpt_gnt),
+      .p1_rd(asg_p1_rd),
+      .p1_port(asg_p1_port),
+      .p1_index(asg_p1_index[ADDR_W-1:0]),
+      .table_rdata(table_rdata)
+  );
 
   // pass 1 read: take the entry and the port limits
   always @(posedge clk or negedge rst_n) begin
