@@ -157,8 +157,8 @@ entries as the emission did, with the same sampled enable vector. When the
 fallback is replayed, the vector is sampled in the same cycle as for the
 fallback emission.
 
-A replay record is the map entry, including its ONU, with the frame tag and a
-last flag.
+A replay record is the map entry, including its ONU, with the frame tag, a
+last flag and the configuration bank that built the map.
 
 =================  ============================================================
 Field              Value
@@ -166,6 +166,7 @@ Field              Value
 entry              the map entry as written by lr_bpl
 frame tag          frame number n+1, modulo 16
 last               set on the last record of the replay
+bank               the bank of the plan that wrote the region (``bpl_done_bank``)
 =================  ============================================================
 
 Every replay has at least one record. A map with no kept entry replays one
@@ -192,6 +193,14 @@ replay just after a flip, so lr_map drives ``map_standby_busy[p]`` while the
 standby region of port p is being emitted or replayed or has a replay queued,
 and lr_arb does not start a fallback-build job of that port until it is low.
 
+Every region keeps the bank of the plan that wrote it, taken from
+``bpl_done_bank`` with the plan's end. Bit 2p+b of ``map_bank_busy`` is high
+while a map of port p built from bank b is waiting to be emitted, is being
+emitted, has its replay queued or is being replayed. A map-kind map counts from
+the cycle after it becomes pending, and a fallback map counts from the cut-off
+that selects it. Configuration that a region was built from must not be
+rewritten while its bit is high.
+
 Ports added to lr_map and lr_arb
 --------------------------------
 
@@ -199,6 +208,9 @@ Ports added to lr_map and lr_arb
 Signal              From    To      Meaning
 ==================  ======  ======  ===========================================
 map_standby_busy    lr_map  lr_arb  Standby fallback region of port p in use
+map_bank_busy       lr_map  lr_csr  A map of port p built from bank b is still
+                                    to be emitted or replayed (bit 2p+b)
+bpl_done_bank       lr_bpl  lr_map  Bank of the plan, with ``bpl_done``
 ==================  ======  ======  ===========================================
 
 Job queue

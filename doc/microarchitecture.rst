@@ -438,6 +438,11 @@ Start conditions
      - lr_map
      - the standby fallback region of port p is emitted, replayed or has a
        replay queued
+   * - ``map_bank_busy``
+     - 2 x ``NPORT``
+     - lr_map
+     - bit 2p+b: a map of port p built from bank b waits for emission, is
+       emitted, has a replay queued or is replayed
    * - ``bpl_busy``
      - 1
      - lr_bpl
@@ -561,7 +566,7 @@ Plan and map writes
      - lr_bpl
      - entry address, start-word order from 0
    * - ``bpl_wr_data``
-     - 54
+     - 55
      - lr_bpl
      - map entry (``LR_ME_*``)
    * - ``bpl_done``
@@ -580,6 +585,10 @@ Plan and map writes
      - 1
      - lr_bpl
      - 0 when a map-kind plan was aborted at ``co[p]``
+   * - ``bpl_done_bank``
+     - 1
+     - lr_bpl
+     - configuration bank of the plan (``asg_plan_bank``)
 
 Cut-off, replay and ingest outputs
 ----------------------------------
@@ -606,10 +615,10 @@ Cut-off, replay and ingest outputs
      - replay handshake, taken by lr_rpt, lr_tme, lr_tln and lr_mon
        together
    * - ``map_rp_data``
-     - ``NPORT`` x 60
+     - ``NPORT`` x 61
      - lr_map
-     - map entry, frame tag of the frame the map is used for, last flag
-       (``LR_RP_*``)
+     - map entry, frame tag of the frame the map is used for, last flag,
+       bank that built the map (``LR_RP_*``)
    * - ``rpt_burst_valid``, ``rpt_burst_data``
      - ``NPORT``, ``NPORT`` x 57
      - lr_rpt
@@ -640,11 +649,11 @@ The formats below are defined in the shared include file by their
    * - grant record (57)
      - ALLOC 9:0, ONU 17:10, PROF 19:18, SIZE 35:20, ANCHOR 51:36,
        SPREAD 53:52, RREQ 54, PLOAM 55, WINDOW 56
-   * - map entry (54)
+   * - map entry (55)
      - ALLOC 9:0, START 25:10, SIZE 41:26, PROF 43:42, RREQ 44, PLOAM 45,
-       ONU 53:46
-   * - replay record (59)
-     - map entry 53:0, FTAG 57:54, LAST 58
+       ONU 53:46, WINDOW 54
+   * - replay record (61)
+     - map entry 54:0, FTAG 58:55, LAST 59, BANK 60
    * - configuration entry (96)
      - VALID 0, CLASS 2:1, TM 3, ONU 11:4, PROF 13:12, SPREAD 15:14,
        WEIGHT 23:16, POLL 31:24, FIXED 47:32, ASSURED 63:48, MAX 79:64,

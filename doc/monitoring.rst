@@ -284,7 +284,7 @@ Signal             Width           Dir     Meaning
                    2 x 320
 ``tln_rp_valid``   ``NPORT``       in      replay valid, gated by lr_top
 ``tln_rp_ready``   ``NPORT``       out     replay ready, independent of valid
-``map_rp_data``    ``NPORT`` x 60  in      replay record
+``map_rp_data``    ``NPORT`` x 61  in      replay record
 ``tl_valid``       ``NPORT``       out     timeline event valid, registered
 ``tl_ready``       ``NPORT``       in      timeline event ready
 ``tl_data``        ``NPORT`` x 31  out     timeline event
@@ -298,7 +298,7 @@ Signal               Width           Dir     Meaning
 ===================  ==============  ======  ===================================
 ``mon_rp_valid``     ``NPORT``       in      replay valid, gated by lr_top
 ``mon_rp_ready``     ``NPORT``       out     replay ready, independent of valid
-``map_rp_data``      ``NPORT`` x 60  in      replay record
+``map_rp_data``      ``NPORT`` x 61  in      replay record
 ``rpt_used_valid``   ``NPORT``       in      used words valid, gated by lr_top
                                              with the ready of lr_tme
 ``mon_used_ready``   ``NPORT``       out     used words ready

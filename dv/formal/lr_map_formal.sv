@@ -16,6 +16,7 @@ module lr_map_formal #(
     input wire bpl_done,
     input wire [9:0] bpl_done_len,
     input wire bpl_done_ok,
+    input wire bpl_done_bank,
     input wire [NPORT-1:0] csr_flip,
     input wire [NPORT*NONU-1:0] csr_onu_en,
     input wire [NPORT*16-1:0] csr_frame_num,
@@ -25,7 +26,7 @@ module lr_map_formal #(
 
   localparam integer ME_W = 55;
   localparam integer GD_W = 47;
-  localparam integer RP_W = 60;
+  localparam integer RP_W = 61;
   localparam integer AW = $clog2(NGRANT);
   localparam integer OW = $clog2(NONU);
 
@@ -73,6 +74,7 @@ module lr_map_formal #(
       .bpl_done_kind(plan_kind_q),
       .bpl_done_len(bpl_done_len),
       .bpl_done_ok(bpl_done_ok),
+      .bpl_done_bank(bpl_done_bank),
       .csr_flip(csr_flip),
       .csr_onu_en(csr_onu_en),
       .csr_frame_num(csr_frame_num),
@@ -87,7 +89,8 @@ module lr_map_formal #(
       .map_co_used(map_co_used),
       .map_ev_valid(map_ev_valid),
       .map_ev_data(map_ev_data),
-      .map_standby_busy(map_standby_busy)
+      .map_standby_busy(map_standby_busy),
+      .map_bank_busy()
   );
 
   // track the plan
@@ -273,7 +276,7 @@ module lr_map_formal #(
       wire [4+KEY_W:0] rp_expect = rp_found ? {!rp_more, rp_tag_q, rp_entry} :
           {1'b1, rp_tag_q, {KEY_W{1'b0}}};
       wire [TAG_W:0] gd_key = {gd_d[GD_W-1], gd_d[TAG_W-1:0]};
-      wire [4+KEY_W:0] rp_key = {rp_d[RP_W-1], rp_d[RP_W-2-:4], rp_d[46+:OW], rp_d[TAG_W-1:0]};
+      wire [4+KEY_W:0] rp_key = {rp_d[59], rp_d[58-:4], rp_d[46+:OW], rp_d[TAG_W-1:0]};
       wire gd_take = gd_v && gd_r;
       wire rp_take = rp_v && rp_r && !rp_filter_late_q;
 

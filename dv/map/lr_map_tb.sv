@@ -26,6 +26,7 @@ module lr_map_tb;
   logic bpl_done_kind = 1'b0;
   logic [LR_GCNT_W-1:0] bpl_done_len = '0;
   logic bpl_done_ok = 1'b0;
+  logic bpl_done_bank = 1'b0;
   logic [NPORT-1:0] csr_flip = '0;
   logic [NPORT*NONU-1:0] csr_onu_en = '1;
   logic [NPORT*LR_FNUM_W-1:0] csr_frame_num = '0;
@@ -43,6 +44,7 @@ module lr_map_tb;
   wire [NPORT-1:0] map_ev_valid;
   wire [NPORT*LR_EV_W-1:0] map_ev_data;
   wire [NPORT-1:0] map_standby_busy;
+  wire [2*NPORT-1:0] map_bank_busy;
 
   lr_map #(
       .NPORT (NPORT),
@@ -63,6 +65,7 @@ module lr_map_tb;
       .bpl_done_kind(bpl_done_kind),
       .bpl_done_len(bpl_done_len),
       .bpl_done_ok(bpl_done_ok),
+      .bpl_done_bank(bpl_done_bank),
       .csr_flip(csr_flip),
       .csr_onu_en(csr_onu_en),
       .csr_frame_num(csr_frame_num),
@@ -77,7 +80,8 @@ module lr_map_tb;
       .map_co_used(map_co_used),
       .map_ev_valid(map_ev_valid),
       .map_ev_data(map_ev_data),
-      .map_standby_busy(map_standby_busy)
+      .map_standby_busy(map_standby_busy),
+      .map_bank_busy(map_bank_busy)
   );
 
   integer cycle = 0;
@@ -100,6 +104,7 @@ module lr_map_tb;
   typedef struct {
     integer port;
     logic   kind;
+    logic   bank;
     integer frame;
     integer not_before;
     entry_t content[$];
@@ -146,6 +151,7 @@ module lr_map_tb;
     integer onu;
     plan.port = p;
     plan.kind = kind;
+    plan.bank = $urandom_range(0, 1);
     plan.frame = frame_count[p];
     plan.not_before = cycle + delay;
     plan.content = {};
@@ -183,6 +189,7 @@ module lr_map_tb;
         bpl_done_kind <= plan_now.kind;
         bpl_done_len <= plan_now.content.size();
         bpl_done_ok <= !plan_abort;
+        bpl_done_bank <= plan_now.bank;
         plan_active = 1'b0;
         plan_done(plan_now, !plan_abort);
       end else if ($urandom_range(0, 99) >= plan_gap_pct) begin
@@ -201,6 +208,8 @@ module lr_map_tb;
 
   entry_t fb_active[NPORT][$];
   entry_t fb_standby[NPORT][$];
+  logic fb_active_bank[NPORT];
+  logic fb_standby_bank[NPORT];
   integer frame_count[NPORT];
   logic armed[NPORT];
 
@@ -210,18 +219,21 @@ module lr_map_tb;
   logic done_seen_ok[NPORT];
   logic done_seen_kind[NPORT];
   entry_t done_content[NPORT][$];
+  logic done_bank[NPORT];
 
   // pending map of the frame
   logic pend[NPORT];
   integer pend_ready[NPORT];
   logic pend_started[NPORT];
   entry_t pend_content[NPORT][$];
+  logic pend_bank[NPORT];
   logic [NONU-1:0] pend_filter[NPORT];
   integer eom_cycle[NPORT];
 
   // expected emission in progress
   logic emit_active[NPORT];
   logic emit_fallback[NPORT];
+  logic emit_bank[NPORT];
   entry_t emit_expect[NPORT][$];
   integer emit_index[NPORT];
   logic fb_start_due[NPORT];
@@ -237,12 +249,17 @@ module lr_map_tb;
   logic replay_due[NPORT];
   logic replay_used[NPORT];
   entry_t replay_map[NPORT][$];
+  logic replay_map_bank[NPORT];
+  logic replay_banks[NPORT][$];
   logic [NONU-1:0] replay_filter_used[NPORT];
   integer replay_tag[NPORT];
   entry_t replay_expect[NPORT][$];
   integer replay_last_count[NPORT][$];
   integer replay_tags[NPORT][$];
   integer replay_index[NPORT];
+
+  // bank flags expected in the previous cycle
+  logic [1:0] bank_expect_q[NPORT];
 
   // statistics
   integer stat_used = 0;
@@ -270,6 +287,9 @@ module lr_map_tb;
       event_due[p] = 1'b0;
       replay_due[p] = 1'b0;
       replay_index[p] = 0;
+      fb_active_bank[p] = 1'b0;
+      fb_standby_bank[p] = 1'b0;
+      bank_expect_q[p] = 2'b00;
     end
   end
 
@@ -294,13 +314,16 @@ module lr_map_tb;
     done_seen_ok[plan.port] = ok;
     done_seen_kind[plan.port] = plan.kind;
     done_content[plan.port] = plan.content;
+    done_bank[plan.port] = plan.bank;
   endtask
 
   // start an expected emission
-  task automatic start_emission(input integer p, input logic fallback, input entry_t content[$]);
+  task automatic start_emission(input integer p, input logic fallback, input entry_t content[$],
+                                input logic bank);
     entry_t kept[$];
     filter_map(content, enables(p), kept);
     emit_active[p] = 1'b1;
+    emit_bank[p] = bank;
     emit_fallback[p] = fallback;
     emit_expect[p] = kept;
     emit_index[p] = 0;
@@ -309,13 +332,34 @@ module lr_map_tb;
 
   // queue an expected replay
   task automatic queue_replay(input integer p, input entry_t content[$],
-                              input logic [NONU-1:0] filter, input integer tag);
+                              input logic [NONU-1:0] filter, input integer tag, input logic bank);
     entry_t kept[$];
     filter_map(content, filter, kept);
     if (kept.size() == 0) kept.push_back('0);
     foreach (kept[i]) replay_expect[p].push_back(kept[i]);
     replay_last_count[p].push_back(kept.size());
     replay_tags[p].push_back(tag);
+    replay_banks[p].push_back(bank);
+  endtask
+
+  // Check the bank busy flags against the maps that the scoreboard still
+  // expects to send or replay. A flag may stay up for one cycle after the
+  // last of them, which is the record being accepted now.
+  task automatic check_bank_busy(input integer p, input logic [LR_RP_W-1:0] record);
+    logic [1:0] want;
+    logic [1:0] seen;
+    want = 2'b00;
+    if (pend[p] && pend_ready[p] <= cycle) want[pend_bank[p]] = 1'b1;
+    if (emit_active[p]) want[emit_bank[p]] = 1'b1;
+    if (replay_due[p]) want[replay_map_bank[p]] = 1'b1;
+    foreach (replay_banks[p][i]) want[replay_banks[p][i]] = 1'b1;
+    if (map_rp_valid[p] && map_rp_ready[p] && record[LR_RP_LAST]) want[record[LR_RP_BANK]] = 1'b1;
+    seen = map_bank_busy[2*p+:2];
+    tb_check((seen & want) == want, $sformatf(
+             "port %0d map_bank_busy %b, expected at least %b", p, seen, want));
+    tb_check((seen & ~(want | bank_expect_q[p])) == 2'b00 || co[p] || fb_start_due[p], $sformatf(
+             "port %0d map_bank_busy %b, expected %b", p, seen, want));
+    bank_expect_q[p] = want;
   endtask
 
   // check one port in one cycle, before the clock edge
@@ -348,12 +392,12 @@ module lr_map_tb;
 
     // the fallback emission and a fallback replay sample the enables now
     if (fb_start_due[p]) begin
-      start_emission(p, 1'b1, fb_active[p]);
+      start_emission(p, 1'b1, fb_active[p], fb_active_bank[p]);
       fb_start_due[p] = 1'b0;
     end
     if (replay_due[p]) begin
       queue_replay(p, replay_map[p], replay_used[p] ? replay_filter_used[p] : enables(p),
-                   replay_tag[p]);
+                   replay_tag[p], replay_map_bank[p]);
       replay_due[p] = 1'b0;
     end
 
@@ -362,6 +406,7 @@ module lr_map_tb;
       if (done_seen_kind[p] == LR_JOB_FALLBACK) begin
         tb_check(done_seen_ok[p], "fallback plans never end aborted");
         fb_standby[p] = done_content[p];
+        fb_standby_bank[p] = done_bank[p];
         flip_due[p] = 1'b1;
         fb_plan_open[p] = 1'b0;
       end else if (done_seen_ok[p] && armed[p] && !co[p]) begin
@@ -369,6 +414,7 @@ module lr_map_tb;
         pend_ready[p] = cycle + 1;
         pend_started[p] = 1'b0;
         pend_content[p] = done_content[p];
+        pend_bank[p] = done_bank[p];
         eom_cycle[p] = -100;
         armed[p] = 1'b0;
       end
@@ -391,7 +437,7 @@ module lr_map_tb;
 
     // start a built map when the emitter is free
     if (!co[p] && !emit_active[p] && pend[p] && !pend_started[p] && pend_ready[p] <= cycle) begin
-      start_emission(p, 1'b0, pend_content[p]);
+      start_emission(p, 1'b0, pend_content[p], pend_bank[p]);
       pend_started[p] = 1'b1;
       pend_filter[p]  = enables(p);
     end
@@ -435,15 +481,17 @@ module lr_map_tb;
         want_last = (replay_index[p] + 1 == replay_last_count[p][0]);
         tb_check(
             record[LR_ME_W-1:0] == replay_expect[p][0] && record[LR_RP_LAST] == want_last &&
-                     record[LR_RP_FTAG_LSB+:LR_FTAG_W] == replay_tags[p][0][3:0],
+                     record[LR_RP_FTAG_LSB+:LR_FTAG_W] == replay_tags[p][0][3:0] &&
+                     record[LR_RP_BANK] == replay_banks[p][0],
             $sformatf(
-            "port %0d replay record %0d is %h, expected %h last %0b tag %0d",
+            "port %0d replay record %0d is %h, expected %h last %0b tag %0d bank %0d",
             p,
             replay_index[p],
             record,
             replay_expect[p][0],
             want_last,
-            replay_tags[p][0]
+            replay_tags[p][0],
+            replay_banks[p][0]
             ));
         void'(replay_expect[p].pop_front());
         stat_replay++;
@@ -452,6 +500,7 @@ module lr_map_tb;
           replay_index[p] = 0;
           void'(replay_last_count[p].pop_front());
           void'(replay_tags[p].pop_front());
+          void'(replay_banks[p].pop_front());
         end
       end
     end
@@ -461,6 +510,9 @@ module lr_map_tb;
         (map_rp_valid[p] && map_rp_ready[p] && record[LR_RP_LAST]);
     tb_check(map_replay_busy[p] == expect_busy, $sformatf(
              "port %0d map_replay_busy %0b, expected %0b", p, map_replay_busy[p], expect_busy));
+
+    // the bank of every map still to send or to replay is busy
+    check_bank_busy(p, record);
 
     // frame start opens the window for the next map
     if (fs[p]) begin
@@ -484,6 +536,7 @@ module lr_map_tb;
       replay_used[p] = used;
       replay_tag[p] = frame_count[p] + 1;
       replay_map[p] = used ? pend_content[p] : fb_active[p];
+      replay_map_bank[p] = used ? pend_bank[p] : fb_active_bank[p];
       replay_filter_used[p] = pend_filter[p];
       if (used) stat_used++;
       else stat_fallback++;
@@ -508,6 +561,7 @@ module lr_map_tb;
           swap = fb_active[p];
           fb_active[p] = fb_standby[p];
           fb_standby[p] = swap;
+          {fb_active_bank[p], fb_standby_bank[p]} = {fb_standby_bank[p], fb_active_bank[p]};
           flip_due[p] = 1'b0;
         end
       end
@@ -536,6 +590,9 @@ module lr_map_tb;
     for (int p = 0; p < NPORT; p++) begin
       fb_active[p].delete();
       fb_standby[p].delete();
+      fb_active_bank[p] = 1'b0;
+      fb_standby_bank[p] = 1'b0;
+      bank_expect_q[p] = 2'b00;
       frame_count[p] = 0;
       armed[p] = 1'b0;
       done_stage[p] = 1'b0;
@@ -554,6 +611,7 @@ module lr_map_tb;
       replay_expect[p].delete();
       replay_last_count[p].delete();
       replay_tags[p].delete();
+      replay_banks[p].delete();
       replay_index[p] = 0;
     end
   endtask

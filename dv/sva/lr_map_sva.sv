@@ -1,7 +1,8 @@
 // Map region, emission and replay checks
 module lr_map_sva #(
     parameter integer GD_W   = 47,
-    parameter integer RP_W   = 60,
+    parameter integer RP_W   = 61,
+    parameter integer RP_LAST = 59,
     parameter integer ADDR_W = 9
 ) (
     input logic clk,
@@ -31,7 +32,7 @@ module lr_map_sva #(
   logic gd_eom;
   logic rp_last;
   assign gd_eom  = gd_data[GD_W-1];
-  assign rp_last = rp_data[RP_W-1];
+  assign rp_last = rp_data[RP_LAST];
 
   // track one emission from its start to its end-of-map or cut-off
   logic emitting_q;
@@ -122,6 +123,7 @@ endmodule
 bind lr_map_port lr_map_sva #(
     .GD_W  (LR_GD_W),
     .RP_W  (LR_RP_W),
+    .RP_LAST(LR_RP_LAST),
     .ADDR_W(ADDR_W)
 ) u_lr_map_sva (
     .clk(clk),

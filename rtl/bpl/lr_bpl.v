@@ -28,7 +28,8 @@ module lr_bpl #(
     bpl_done_port,
     bpl_done_kind,
     bpl_done_len,
-    bpl_done_ok
+    bpl_done_ok,
+    bpl_done_bank
 );
 
   `include "lr_defs.vh"
@@ -62,6 +63,7 @@ module lr_bpl #(
   output wire bpl_done_kind;
   output wire [LR_GCNT_W-1:0] bpl_done_len;
   output wire bpl_done_ok;
+  output wire bpl_done_bank;
 
   localparam integer GL_DEPTH = 1 << $clog2(NGRANT + NONU);
   localparam integer LINK_W = $clog2(GL_DEPTH);
@@ -82,6 +84,7 @@ module lr_bpl #(
   reg [1:0] st_q;
   reg [LR_PORT_W-1:0] plan_port_q;
   reg plan_kind_q;
+  reg plan_bank_q;
   reg [LR_NPROF*OH_W-1:0] oh_table_q;
   reg [LR_QW_MAX-1:0] win_valid_q;
   reg [LR_QW_MAX*LR_ALLOC_W-1:0] win_alloc_q;
@@ -187,6 +190,7 @@ module lr_bpl #(
       st_q <= T_IDLE;
       plan_port_q <= {LR_PORT_W{1'b0}};
       plan_kind_q <= LR_JOB_MAP;
+      plan_bank_q <= 1'b0;
       skip_q <= 1'b0;
       done_q <= 1'b0;
       done_len_q <= {LR_GCNT_W{1'b0}};
@@ -209,6 +213,7 @@ module lr_bpl #(
               st_q <= asg_plan_end ? T_DRAIN : T_INGEST;
               plan_port_q <= asg_plan_port;
               plan_kind_q <= asg_plan_kind;
+              plan_bank_q <= asg_plan_bank;
             end
           end
           T_INGEST: begin
@@ -359,5 +364,6 @@ module lr_bpl #(
   assign bpl_done_kind = plan_kind_q;
   assign bpl_done_len = done_len_q;
   assign bpl_done_ok = done_ok_q;
+  assign bpl_done_bank = plan_bank_q;
 
 endmodule

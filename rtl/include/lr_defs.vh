@@ -125,10 +125,12 @@ localparam integer LR_ME_PLOAM = 45;
 localparam integer LR_ME_ONU_LSB = 46;
 localparam integer LR_ME_WINDOW = 54;
 
-// replayed descriptor, a map entry with its frame tag and a last flag
-localparam integer LR_RP_W = 60;
+// replayed descriptor, a map entry with its frame tag, a last flag and the
+// configuration bank that built the map
+localparam integer LR_RP_W = 61;
 localparam integer LR_RP_FTAG_LSB = 55;
 localparam integer LR_RP_LAST = 59;
+localparam integer LR_RP_BANK = 60;
 
 // grant record from lr_asg to lr_bpl, regular and anchored words of one allocation
 localparam integer LR_GR_W = 57;

@@ -18,6 +18,7 @@ module lr_map #(
     bpl_done_kind,
     bpl_done_len,
     bpl_done_ok,
+    bpl_done_bank,
     csr_flip,
     csr_onu_en,
     csr_frame_num,
@@ -32,7 +33,8 @@ module lr_map #(
     map_co_used,
     map_ev_valid,
     map_ev_data,
-    map_standby_busy
+    map_standby_busy,
+    map_bank_busy
 );
 
   `include "lr_defs.vh"
@@ -53,6 +55,7 @@ module lr_map #(
   input wire bpl_done_kind;
   input wire [LR_GCNT_W-1:0] bpl_done_len;
   input wire bpl_done_ok;
+  input wire bpl_done_bank;
 
   // configuration
   input wire [NPORT-1:0] csr_flip;
@@ -76,6 +79,7 @@ module lr_map #(
   output wire [NPORT-1:0] map_ev_valid;
   output wire [NPORT*LR_EV_W-1:0] map_ev_data;
   output wire [NPORT-1:0] map_standby_busy;
+  output wire [2*NPORT-1:0] map_bank_busy;
 
   // register the planner writes once for the fan-out to the regions
   reg map_wr_en_q;
@@ -88,6 +92,7 @@ module lr_map #(
   reg map_done_kind_q;
   reg [LR_GCNT_W-1:0] map_done_len_q;
   reg map_done_ok_q;
+  reg map_done_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +116,7 @@ module lr_map #(
       map_done_kind_q <= bpl_done_kind;
       map_done_len_q  <= bpl_done_len;
       map_done_ok_q   <= bpl_done_ok;
+      map_done_bank_q <= bpl_done_bank;
     end
   end
 
@@ -133,6 +139,7 @@ module lr_map #(
           .done_kind(map_done_kind_q),
           .done_len(map_done_len_q),
           .done_ok(map_done_ok_q),
+          .done_bank(map_done_bank_q),
           .flip(csr_flip[gport]),
           .onu_en(csr_onu_en[gport*NONU+:NONU]),
           .frame_num(csr_frame_num[gport*LR_FNUM_W+:LR_FNUM_W]),
@@ -147,7 +154,8 @@ module lr_map #(
           .co_used(map_co_used[gport]),
           .ev_valid(map_ev_valid[gport]),
           .ev_data(map_ev_data[gport*LR_EV_W+:LR_EV_W]),
-          .standby_busy(map_standby_busy[gport])
+          .standby_busy(map_standby_busy[gport]),
+          .bank_busy(map_bank_busy[2*gport+:2])
       );
     end
   endgenerate

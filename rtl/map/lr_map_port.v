@@ -15,6 +15,7 @@ module lr_map_port #(
     done_kind,
     done_len,
     done_ok,
+    done_bank,
     flip,
     onu_en,
     frame_num,
@@ -29,7 +30,8 @@ module lr_map_port #(
     co_used,
     ev_valid,
     ev_data,
-    standby_busy
+    standby_busy,
+    bank_busy
 );
 
   `include "lr_defs.vh"
@@ -51,6 +53,7 @@ module lr_map_port #(
   input wire done_kind;
   input wire [LR_GCNT_W-1:0] done_len;
   input wire done_ok;
+  input wire done_bank;
 
   // configuration
   input wire flip;
@@ -74,11 +77,13 @@ module lr_map_port #(
   output wire ev_valid;
   output wire [LR_EV_W-1:0] ev_data;
   output wire standby_busy;
+  output wire [1:0] bank_busy;
 
   // region roles and lengths
   reg map_fb_act_q;
   reg map_build_q;
   reg [LR_GCNT_W-1:0] map_len_q[0:NREGION-1];
+  reg [NREGION-1:0] map_bank_q;
 
   // pending map of the current frame
   reg map_armed_q;
@@ -108,6 +113,7 @@ module lr_map_port #(
   reg [1:0] map_rp_wait_region_q;
   reg [LR_FTAG_W-1:0] map_rp_wait_tag_q;
   reg [LR_FTAG_W-1:0] map_rp_tag_q;
+  reg map_rp_bank_q;
 
   wire [1:0] map_fb_active;
   wire [1:0] map_fb_standby;
@@ -266,7 +272,7 @@ module lr_map_port #(
       .out_last(rp_last)
   );
 
-  assign rp_data = {rp_last, map_rp_tag_q, rp_entry};
+  assign rp_data = {map_rp_bank_q, rp_last, map_rp_tag_q, rp_entry};
   assign replay_busy = co || map_rp_new_q || map_rp_wait_q || rp_busy;
 
   // keep the standby region free of new writes while it is read
@@ -274,6 +280,19 @@ module lr_map_port #(
       (rp_busy && rp_region == map_fb_standby) ||
       (map_rp_new_q && map_rp_new_region_q == map_fb_standby) ||
       (map_rp_wait_q && map_rp_wait_region_q == map_fb_standby);
+
+  // banks of the regions that are pending, sent or replayed
+  reg [1:0] map_bank_busy_c;
+  always @(*) begin
+    map_bank_busy_c = 2'b00;
+    if (map_pend_q) map_bank_busy_c[map_bank_q[map_pend_region_q]] = 1'b1;
+    if (co) map_bank_busy_c[map_bank_q[map_used ? map_pend_region_q : map_fb_active]] = 1'b1;
+    if (emit_busy) map_bank_busy_c[map_bank_q[emit_region]] = 1'b1;
+    if (map_rp_new_q) map_bank_busy_c[map_bank_q[map_rp_new_region_q]] = 1'b1;
+    if (map_rp_wait_q) map_bank_busy_c[map_bank_q[map_rp_wait_region_q]] = 1'b1;
+    if (rp_busy) map_bank_busy_c[map_bank_q[rp_region]] = 1'b1;
+  end
+  assign bank_busy = map_bank_busy_c;
 
   // region roles, lengths and the pending map
   always @(posedge clk or negedge rst_n) begin
@@ -283,6 +302,7 @@ module lr_map_port #(
       for (region = 0; region < NREGION; region = region + 1) begin
         map_len_q[region] <= {LR_GCNT_W{1'b0}};
       end
+      map_bank_q <= {NREGION{1'b0}};
       map_armed_q <= 1'b0;
       map_pend_q <= 1'b0;
       map_pend_region_q <= 2'd0;
@@ -299,9 +319,11 @@ module lr_map_port #(
       // take a finished plan
       if (done && done_kind == LR_JOB_FALLBACK && done_ok) begin
         map_len_q[map_fb_standby] <= done_len;
+        map_bank_q[map_fb_standby] <= done_bank;
       end
       if (done && done_kind == LR_JOB_MAP && done_ok && map_armed_q && !co) begin
         map_len_q[{1'b0, map_build_q}] <= done_len;
+        map_bank_q[{1'b0, map_build_q}] <= done_bank;
         map_build_q <= ~map_build_q;
         map_pend_q <= 1'b1;
         map_pend_region_q <= {1'b0, map_build_q};
@@ -351,6 +373,7 @@ module lr_map_port #(
       map_rp_wait_region_q <= 2'd0;
       map_rp_wait_tag_q <= {LR_FTAG_W{1'b0}};
       map_rp_tag_q <= {LR_FTAG_W{1'b0}};
+      map_rp_bank_q <= 1'b0;
     end else begin
       map_co_valid_q <= co;
       map_co_used_q  <= co && map_used;
@@ -380,6 +403,7 @@ module lr_map_port #(
       end
       if (rp_start) begin
         map_rp_tag_q <= map_rp_wait_q ? map_rp_wait_tag_q : map_rp_new_tag_q;
+        map_rp_bank_q <= map_bank_q[rp_start_region];
       end
     end
   end

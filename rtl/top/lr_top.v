@@ -169,6 +169,7 @@ module lr_top #(
   wire bpl_done_kind;
   wire [LR_GCNT_W-1:0] bpl_done_len;
   wire bpl_done_ok;
+  wire bpl_done_bank;
 
   // map regions and replay
   wire [NPORT-1:0] map_rp_valid;
@@ -176,6 +177,7 @@ module lr_top #(
   wire [NPORT*LR_RP_W-1:0] map_rp_data;
   wire [NPORT-1:0] map_replay_busy;
   wire [NPORT-1:0] map_standby_busy;
+  wire [2*NPORT-1:0] map_bank_busy;
   wire [NPORT-1:0] map_co_valid;
   wire [NPORT-1:0] map_co_used;
   wire [NPORT-1:0] map_ev_valid;
@@ -260,6 +262,9 @@ module lr_top #(
 
   // The engine needs the window count only, because the window words lie outside CAPACITY.
   wire qwn_unused = |{qwn_job_win_words};
+
+  // The bank flags of the map regions have no reader yet.
+  wire map_unused = |{map_bank_busy};
 
   // gather the event sources of each port
   generate
@@ -629,7 +634,8 @@ module lr_top #(
       .bpl_done_port(bpl_done_port),
       .bpl_done_kind(bpl_done_kind),
       .bpl_done_len(bpl_done_len),
-      .bpl_done_ok(bpl_done_ok)
+      .bpl_done_ok(bpl_done_ok),
+      .bpl_done_bank(bpl_done_bank)
   );
 
   lr_map #(
@@ -651,6 +657,7 @@ module lr_top #(
       .bpl_done_kind(bpl_done_kind),
       .bpl_done_len(bpl_done_len),
       .bpl_done_ok(bpl_done_ok),
+      .bpl_done_bank(bpl_done_bank),
       .csr_flip(csr_flip),
       .csr_onu_en(csr_onu_en),
       .csr_frame_num(csr_frame_num),
@@ -665,7 +672,8 @@ module lr_top #(
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .map_ev_valid(map_ev_valid),
-      .map_ev_data(map_ev_data)
+      .map_ev_data(map_ev_data),
+      .map_bank_busy(map_bank_busy)
   );
 
 endmodule
