@@ -35,7 +35,7 @@ Units
      - in the release
    * - lr_rpt
      - status ingest FIFO with barriers, report table with one RMW
-       pipeline and forwarding, grant history, aging sweep, holdover
+       pipeline shared by the ports, grant history, aging sweep, holdover
      - ingest FIFO, report table
      - in the release
    * - lr_asg
@@ -120,7 +120,7 @@ into one slice per port, and a slice serves one access per cycle.
      - pass 1 through lr_rpt
    * - ingest FIFO
      - lr_rpt
-     - 2,048 x 76 bits
+     - one RAM of ``NPORT`` x 2,048 x 60 bits, a region per port
      - status stream and strobes
      - report and grant RMW, burst and used outputs
    * - asg state
@@ -263,6 +263,58 @@ barriers as they leave the FIFO, not by ``fs``. lr_mon gives the missing
 verdicts of frame f when the barrier of FS(f+2) leaves, which needs a
 per-port pulse from lr_rpt that the port lists do not have yet (design
 review, row 20).
+
+Shared report pipeline
+======================
+
+lr_rpt serves the four ports with one ingest RAM and one RMW pipeline in a
+fixed round of four cycles, one slot per port (Reports, "RMW pipeline and
+slice access"). A port has one update in flight at a time. The worst-case
+latency per port, counted from the cycle in which a step can be made, is
+given below for an unrefused slice. Each refusal of a read or write during
+the port's own pass 1 adds the rest of that pass 1 and one round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step of port p
+     - Worst case
+     - Rate
+   * - FS barrier removed after its release is counted (mark given,
+       ``tme_busy[p]`` low)
+     - 4 cycles
+     - one barrier per slot
+   * - burst record, or allocation record without a report, handed on
+     - 4 cycles
+     - one every 4 cycles
+   * - report written and its record handed on
+     - 7 cycles
+     - one every 8 cycles
+   * - replay record of size zero applied
+     - 4 cycles
+     - one every 4 cycles
+   * - grant update written
+     - 7 cycles
+     - one every 8 cycles
+   * - record accepted on the status stream
+     - 4 to 8 cycles after the previous one
+     - at least 6,250 per frame
+
+A frame needs at most 1,280 records and 512 grant updates per port, and
+the ports run in parallel, so the pipeline keeps up with every port at the
+rates of the specification.
+
+The ordering contract holds exactly as before. A record with a report stays
+at the head of its port's FIFO until its write, so an FS barrier reaches
+the head only after every record ahead of it has been written, and
+``rpt_fs_ready[p]`` then finds no report or grant update of the port in
+flight. The records behind the barrier stay in the FIFO until the release.
+The replay of a cut-off is taken only while its CO barrier is at the head,
+after every record ahead of it has been written and taken on the outputs,
+and the records behind it wait until the last replay record has been
+applied, so the grants of the used map take effect ahead of every record
+accepted at or after the cut-off.
 
 Two-phase state
 ===============
@@ -695,7 +747,14 @@ measures it.
      - A map job takes about 4 x 1,024 cycles plus pipeline fill and two
        divisions, near 4,200 cycles. With every frame start in the same
        cycle, four map jobs, four fallback builds, their waits for lr_bpl,
-       the last plan and the barrier backlog take about 29,000 cycles.
+       the last plan and the barrier backlog take about 29,000 cycles. The
+       shared report pipeline applies a port's records and grant updates
+       at one every 8 cycles, all ports in parallel. The records held
+       behind FS(n) drain within about 4,000 cycles of their release, long
+       before FS(n+1), and a replay of 512 grant updates takes up to 4,096
+       cycles after CO(n), which can delay the job of FS(n+1) by about
+       3,100 cycles when FS(n+1) follows CO(n) by the minimum 1,000 cycles,
+       so about 32,100 cycles in all.
      - ``make test``
      - not yet measured
    * - single-port slices

@@ -636,7 +636,14 @@ nothing about traces longer than their depth.
      - passes, full proof
    * - Records and FS and CO barriers leave the ingest FIFO in the order they
        entered, none lost
-     - ``lr_rpt_ingest.sby`` (k-induction), one FIFO at full depth
+     - ``lr_rpt_ingest.sby`` (k-induction), the shared FIFO at two ports and
+       full depth, with the staging bound assumed
+     - lr_rpt
+     - passes, full proof under that assumption
+   * - A released FS barrier at the head of its port's FIFO is removed
+       within 4 cycles
+     - ``lr_rpt_release.sby`` (k-induction), lr_rpt at two ports and eight
+       allocations
      - lr_rpt
      - passes, full proof
 
@@ -695,11 +702,11 @@ until the cover point is hit.
        cycle that pass 1 of its port reads i
      - lr_rpt
      - hit in 560 cycles
-   * - ``cp_rmw_forward``
-     - an update captured from the report table takes a forwarded entry that
-       differs from the one read
+   * - ``cp_rmw_back_to_back``
+     - an update reads a report table entry less than five cycles after the
+       previous update of that entry wrote it
      - lr_rpt
-     - hit in 66,180 cycles
+     - not yet measured
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
      - a report is applied one, two and three used frames behind the newest
        used frame, so the grants of that many frames are taken off

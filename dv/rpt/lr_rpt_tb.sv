@@ -414,6 +414,7 @@ module lr_rpt_tb #(
     r[LR_ME_ONU_LSB+:LR_ONU_W] = LR_ONU_W'(rnd());
     r[LR_RP_FTAG_LSB+:4] = 4'(tag);
     r[LR_RP_LAST] = last;
+    r[LR_RP_BANK] = chance(50);
     return r;
   endfunction
 
