@@ -339,6 +339,16 @@ Strobes and frame state
      - ``NPORT``
      - lr_csr
      - pulse, queue a fallback-build job
+   * - ``csr_room_grants``, ``csr_room_bursts``
+     - ``NPORT`` x 10 each
+     - lr_csr
+     - descriptors and bursts that the committed table of the active bank
+       leaves for quiet windows, 512 and 256 after reset
+   * - ``map_bank_busy``
+     - 2 x ``NPORT``
+     - lr_map
+     - bit ``2p+b``, a map region of port p built from bank b is waiting
+       to be emitted, emitting, waiting for its replay or replaying
    * - ``init_done``
      - 1
      - lr_top
@@ -655,6 +665,41 @@ The formats below are defined in the shared include file by their
        139:132, ALARM 147:140, EVENT_EN 163:148, TM probe size 179:164, TM
        probe period 183:180, TM high 191:184, anchor cluster lengths of
        eighths 0 to 7 at 192 + 16e
+
+Configuration storage and admission
+===================================
+
+lr_csr keeps the allocation tables of each port in its own slice, two
+banks of three 1,024 x 32 column RAMs. The port registers of both banks,
+the anchor cluster lengths and the room of each bank are held in flops,
+because lr_asg, lr_bpl, lr_qwn, lr_rpt, lr_tme, lr_tln, lr_mon and lr_evq
+read ``csr_pcfg`` combinationally. These flops (about 2,500 of them, with
+the write and copy multiplexers) can move into a RAM once each of those
+units selects the configuration of its port and bank once per job or
+operation and registers it.
+
+One admission scan serves the four ports. Commits wait in QUEUED and
+the lowest queued port is scanned next. The scan reads one entry per
+slice grant and forms the guaranteed load in a three-stage pipeline. Its
+per-ONU flags (seen, counted and the profile of the first entry) sit in
+a ``NONU`` x 4 one-read one-write RAM. The flags of an entry are read one
+stage ahead of their use and written in the stage that uses them, and
+the flags written in the cycle of a read are forwarded to the next entry,
+because allocations of one ONU often follow each other. After reset and
+after each scan, the scan clears the flag RAM, one ONU per cycle, so the
+next port's scan starts ``NONU`` cycles after the previous result at the
+earliest.
+
+An admitted scan also gives the room of the table, 512 - G - C
+descriptors and 256 - B - C bursts. It is kept per bank with the cluster
+lengths and reaches lr_qwn as ``csr_room_grants`` and ``csr_room_bursts``
+of the active bank.
+
+After a flip, the copy of port p waits until lr_arb no longer shows the
+old bank in use (``arb_bank_use``) and lr_map no longer holds a map
+region of port p built from it (``map_bank_busy``), because a replay can
+run past the next frame start and must read the configuration its map
+was built from.
 
 Reset and initialization
 ========================

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/include
 rtl/common/lr_spram.v
+rtl/common/lr_tpram.v
 rtl/csr/lr_csr_slice.v
 rtl/csr/lr_csr_scan.v
 rtl/csr/lr_csr.v

@@ -2,6 +2,7 @@
 +incdir+dv/include
 +define+CSR_TB_SMALL
 rtl/common/lr_spram.v
+rtl/common/lr_tpram.v
 rtl/csr/lr_csr_slice.v
 rtl/csr/lr_csr_scan.v
 rtl/csr/lr_csr.v

@@ -62,6 +62,7 @@ module lr_csr_tb;
   wire [NPORT*NREQ-1:0] cfg_req;
   wire [NPORT*NREQ-1:0] cfg_gnt;
   reg [2*NPORT-1:0] arb_bank_use;
+  reg [2*NPORT-1:0] map_bank_busy = '0;
   reg bpl_done = 1'b0;
   reg [LR_PORT_W-1:0] bpl_done_port = '0;
   reg bpl_done_kind = 1'b0;
@@ -74,6 +75,8 @@ module lr_csr_tb;
   wire [NPORT-1:0] csr_dba_first;
   wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
   wire [NPORT*NONU-1:0] csr_onu_en;
+  wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
+  wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
   wire [NPORT-1:0] csr_ev_valid;
   wire [NPORT*LR_EV_W-1:0] csr_ev_data;
   wire [LR_UR_NTGT-1:0] csr_ur_req;
@@ -115,6 +118,7 @@ module lr_csr_tb;
       .cfg_req(cfg_req),
       .cfg_gnt(cfg_gnt),
       .arb_bank_use(arb_bank_use),
+      .map_bank_busy(map_bank_busy),
       .bpl_done(bpl_done),
       .bpl_done_port(bpl_done_port),
       .bpl_done_kind(bpl_done_kind),
@@ -127,6 +131,8 @@ module lr_csr_tb;
       .csr_dba_first(csr_dba_first),
       .csr_pcfg(csr_pcfg),
       .csr_onu_en(csr_onu_en),
+      .csr_room_grants(csr_room_grants),
+      .csr_room_bursts(csr_room_bursts),
       .csr_ev_valid(csr_ev_valid),
       .csr_ev_data(csr_ev_data),
       .csr_ur_req(csr_ur_req),
@@ -197,6 +203,8 @@ module lr_csr_tb;
   reg [31:0] m_sreg[NPORT][12];
   reg [31:0] m_areg[NPORT][12];
   reg [15:0] m_clus[NPORT][8];
+  int m_room_grants[NPORT];
+  int m_room_bursts[NPORT];
   reg [31:0] m_onu[NPORT][8];
   reg [31:0] m_scratch;
   bit m_pend[NPORT];
@@ -224,6 +232,8 @@ module lr_csr_tb;
   int e_index[NPORT];
   int e_total[NPORT];
   reg [15:0] e_clus[NPORT][8];
+  int e_room_grants[NPORT];
+  int e_room_bursts[NPORT];
 
   // frame model
   reg [15:0] m_frame[NPORT];
@@ -277,6 +287,8 @@ module lr_csr_tb;
         m_clus[p][e] = 16'd0;
         m_onu[p][e]  = 32'd0;
       end
+      m_room_grants[p] = 512;
+      m_room_bursts[p] = 256;
       m_pend[p] = 1'b0;
       m_unsure[p] = 1'b0;
       m_copy[p] = 1'b0;
@@ -393,6 +405,9 @@ module lr_csr_tb;
     total = words + ovh + clusters * (hmax + 1);
     e_total[p] = (total > 65535) ? 65535 : int'(total);
     for (int e = 0; e < 8; e++) e_clus[p][e] = len[e][15:0];
+    // the room that the table leaves for quiet windows
+    e_room_grants[p] = 512 - int'(grants) - clusters;
+    e_room_bursts[p] = 256 - int'(bursts) - clusters;
     e_ok[p] = 0;
     e_index[p] = 0;
     if (first >= 0) begin
@@ -409,8 +424,8 @@ module lr_csr_tb;
         end
       end
       if (e_rule[p] == 0) begin
-        if (grants + clusters + 4 > 512) e_rule[p] = 8;
-        else if (bursts + clusters + 4 > 256) e_rule[p] = 9;
+        if (grants + clusters > 512) e_rule[p] = 8;
+        else if (bursts + clusters > 256) e_rule[p] = 9;
         else e_ok[p] = 1;
       end
     end
@@ -675,6 +690,8 @@ module lr_csr_tb;
             m_len[p] = m_sreg[p][1][3:0];
             for (int w = 0; w < 12; w++) m_areg[p][w] = m_sreg[p][w];
             for (int e = 0; e < 8; e++) m_clus[p][e] = e_clus[p][e];
+            m_room_grants[p] = e_room_grants[p];
+            m_room_bursts[p] = e_room_bursts[p];
           end
         end
         if (bpl_done && bpl_done_ok && bpl_done_kind == LR_JOB_FALLBACK && bpl_done_port == p) begin
@@ -737,8 +754,20 @@ module lr_csr_tb;
         end else begin
           tb_checks++;
         end
+        if (csr_room_grants[p*LR_GCNT_W+:LR_GCNT_W] != m_room_grants[p] ||
+            csr_room_bursts[p*LR_GCNT_W+:LR_GCNT_W] != m_room_bursts[p]) begin
+          tb_error($sformatf("port %0d room %0d descriptors %0d bursts, expected %0d %0d", p,
+                             csr_room_grants[p*LR_GCNT_W+:LR_GCNT_W],
+                             csr_room_bursts[p*LR_GCNT_W+:LR_GCNT_W], m_room_grants[p],
+                             m_room_bursts[p]));
+        end else begin
+          tb_checks++;
+        end
         if (cfg_req[p*NREQ+LR_CFG_REQ_COPY] && arb_bank_use[p*2+(csr_bank[p]?0 : 1)]) begin
           tb_error($sformatf("port %0d copies while a job uses the new shadow bank", p));
+        end
+        if (cfg_req[p*NREQ+LR_CFG_REQ_COPY] && map_bank_busy[p*2+(csr_bank[p]?0 : 1)]) begin
+          tb_error($sformatf("port %0d copies while a map of the new shadow bank replays", p));
         end
         if (csr_fbj_req[p]) begin
           m_fbj[p]++;
@@ -867,24 +896,35 @@ module lr_csr_tb;
   int build_delay_max = 60;
 
   // plan the fallback map of an admitted commit
+  // Run the fallback builds of each port in a thread of its own. A build
+  // forked from a task lost its port argument under Icarus when another port
+  // requested a build before the first one read it.
+  int build_req[NPORT];
+
   task automatic start_build(input int p);
-    fork
-      begin
+    build_req[p]++;
+  endtask
+
+  for (genvar g = 0; g < NPORT; g++) begin : g_build
+    initial begin
+      forever begin
         bit ok;
         int start_epoch;
+        wait (build_req[g] > 0);
+        build_req[g]--;
         start_epoch = epoch;
         repeat ($urandom % build_delay_max + 1) @(posedge clk);
-        if (epoch == start_epoch) p1_pass(p, 1, NALLOC, 1);
+        if (epoch == start_epoch) p1_pass(g, 1, NALLOC, 1);
         repeat ($urandom % 8) @(posedge clk);
         ok = 1;
-        if (fail_builds[p] > 0) begin
-          fail_builds[p]--;
+        if (fail_builds[g] > 0) begin
+          fail_builds[g]--;
           ok = 0;
         end
-        if (epoch == start_epoch) bpl_fire(p, ok);
+        if (epoch == start_epoch) bpl_fire(g, ok);
       end
-    join_none
-  endtask
+    end
+  end
 
   bit bpl_busy = 0;
 
@@ -909,10 +949,17 @@ module lr_csr_tb;
   int hold_left[NPORT];
   bit hold_bank[NPORT];
 
+  // keep a map of the old bank replaying for a while after a flip, as
+  // lr_map would, independently of the job that holds the bank
+  int replay_busy_max = 300;
+  int replay_left[NPORT];
+
   task automatic hold_old_bank(input int p, input bit bank);
     hold_left[p] = $urandom % (flip_use_max + 1);
     hold_bank[p] = bank;
     if (hold_left[p] > 0) flip_use[p*2+bank] = 1'b1;
+    replay_left[p] = $urandom % (replay_busy_max + 1);
+    if (replay_left[p] > 0) map_bank_busy[p*2+bank] = 1'b1;
   endtask
 
   always @(negedge clk) begin
@@ -920,6 +967,10 @@ module lr_csr_tb;
       if (hold_left[p] > 0) begin
         hold_left[p]--;
         if (hold_left[p] == 0) flip_use[p*2+hold_bank[p]] = 1'b0;
+      end
+      if (replay_left[p] > 0) begin
+        replay_left[p]--;
+        if (replay_left[p] == 0) map_bank_busy[p*2+hold_bank[p]] = 1'b0;
       end
     end
   end
@@ -1087,6 +1138,11 @@ module lr_csr_tb;
     block = '0;
     fs = '0;
     flip_use = '0;
+    map_bank_busy = '0;
+    for (int p = 0; p < NPORT; p++) begin
+      replay_left[p] = 0;
+      build_req[p]   = 0;
+    end
     reader_use = '0;
     for (int p = 0; p < NPORT; p++) begin
       hold_left[p]   = 0;
@@ -1407,11 +1463,10 @@ module lr_csr_tb;
     fill_spread(p, 40, 3);
     commit_and_check(p, 9);
     if (NALLOC < 512) begin
-      // 60 spread-8 and one spread-4 allocation, 16 served ONUs, 8 clusters and the window
-      // reserve are exactly 512 descriptors
+      // 61 spread-8 allocations, 16 served ONUs and 8 clusters are exactly 512 descriptors
       fill_spread(p, 60, 3);
       commit_and_check(p, 9);
-      set_entry(p, 60, ctrl_word(0, 12, 2, 2), {16'd0, 16'd4}, 32'd4);
+      set_entry(p, 60, ctrl_word(0, 12, 2, 3), {16'd0, 16'd8}, 32'd8);
       commit_and_check(p, 9);
       // the first assured allocation of an ONU uses the ONU's own descriptor, a second one adds one
       set_entry(p, 61, ctrl_word(1, 15, 2, 0), {16'd1, 16'd0}, 32'd1);
@@ -1420,15 +1475,17 @@ module lr_csr_tb;
       commit_and_check(p, 8);
     end else begin
       clear_shadow(p, NALLOC);
-      // 508 descriptors and the window reserve of four fill the map
-      fill_regular(p, 508, 200);
+      // 512 descriptors fill the map
+      fill_regular(p, 512, 200);
       commit_and_check(p, 0);
-      fill_regular(p, 509, 200);
+      tb_check(m_room_grants[p] == 0 && m_room_bursts[p] == 56, $sformatf(
+               "room of a full map %0d %0d", m_room_grants[p], m_room_bursts[p]));
+      fill_regular(p, 513, 200);
       commit_and_check(p, 8);
-      fill_regular(p, 506, 200);
+      fill_regular(p, 508, 200);
       set_entry(p, 1000, ctrl_word(0, 201, 2, 1), {16'd0, 16'd2}, 32'd2);
       commit_and_check(p, 8);
-      fill_regular(p, 507, 200);
+      fill_regular(p, 511, 200);
       // a fourth counted allocation of ONU 3, then an assured-only ONU
       set_entry(p, 1000, ctrl_word(1, 3, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 0);
@@ -1437,19 +1494,25 @@ module lr_csr_tb;
     end
     clear_shadow(p, NALLOC);
     if (NONU >= 256) begin
-      // every ONU served: 27 spread-8 allocations, 28 assured-only ONUs and 201 sharing-only
-      // ONUs take 216 + 28 bursts, 8 clusters and the window reserve, which is 256
+      // every ONU served: 27 spread-8 allocations, 32 assured-only ONUs and 197 sharing-only
+      // ONUs take 216 + 32 bursts and 8 clusters, which is 256
       fill_spread(p, 27, 3);
-      for (int i = 27; i < 55; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
-      for (int i = 55; i < 256; i++) set_entry(p, i, ctrl_word(3, i, 2, 0), 32'd0, 32'd10);
+      for (int i = 27; i < 59; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
+      for (int i = 59; i < 256; i++) set_entry(p, i, ctrl_word(3, i, 2, 0), 32'd0, 32'd10);
       commit_and_check(p, 0);
       set_entry(p, 256, ctrl_word(1, 255, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 9);
-    end else begin
-      // 30 spread-8 allocations, 8 clusters and the window reserve; served ONUs take no burst
-      fill_spread(p, 30, 3);
+      clear_shadow(p, NALLOC);
+      $display("admit: 256 ONUs with assured words leave no burst room");
+      for (int i = 0; i < 256; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
       commit_and_check(p, 0);
+      tb_check(m_room_grants[p] == 256 && m_room_bursts[p] == 0, $sformatf(
+               "room with 256 assured ONUs %0d %0d", m_room_grants[p], m_room_bursts[p]));
+    end else begin
+      // 31 spread-8 allocations and 8 clusters are exactly 256 bursts; served ONUs take no burst
       fill_spread(p, 31, 3);
+      commit_and_check(p, 0);
+      fill_spread(p, 32, 3);
       commit_and_check(p, 9);
     end
     clear_shadow(p, NALLOC);
@@ -1613,6 +1676,29 @@ module lr_csr_tb;
              "shadow read during the copy %h after %0d waits", data, waits));
     wait_idle(p);
 
+    $display("flip: copy waits for the replay of the old bank");
+    replay_busy_max = 0;
+    wr(tab_addr(0, p, 4, 1), {16'd15, 16'd45});
+    wr_expect(reg_addr(p, W_COMMIT), 32'd1, 0, "commit before the replay");
+    wait (m_armed[p]);
+    // mark maps of both banks busy, only the old bank may hold the copy
+    map_bank_busy[p*2+m_bank[p]]  = 1'b1;
+    map_bank_busy[p*2+!m_bank[p]] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      repeat (3) @(posedge clk);
+      fire_fs(p);
+    end
+    repeat (2) @(posedge clk);
+    tb_check(m_copy[p], "flipped and waiting for the replay");
+    repeat (300) @(posedge clk);
+    tb_check(m_copy[p] && !cfg_req[p*NREQ+LR_CFG_REQ_COPY], "copy held by the replay of the old bank");
+    @(negedge clk);
+    map_bank_busy[p*2+!m_bank[p]] = 1'b0;
+    wait_idle(p);
+    tb_check(map_bank_busy[p*2+m_bank[p]], "copy done while a map of the new bank replays");
+    map_bank_busy[p*2+m_bank[p]] = 1'b0;
+    compare_tables(p, 10);
+
     $display("flip: active reads and pass 1 reads racing the copy");
     u_arb.grant_percent = 20;
     wr(tab_addr(0, p, 4, 1), {16'd14, 16'd44});
@@ -1665,6 +1751,7 @@ module lr_csr_tb;
     wait_idle(p);
     compare_tables(p, 10);
     flip_use_max = 200;
+    replay_busy_max = 300;
   endtask
 
   // hold the plan end back until it can meet a boundary FS

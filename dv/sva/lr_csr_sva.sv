@@ -41,7 +41,8 @@ module lr_csr_sva #(
     input logic [1:0] commit_port,
     input logic [NPORT-1:0] dba_first,
     input logic shadow_refused,
-    input logic copy_wait
+    input logic copy_wait,
+    input logic [2*NPORT-1:0] map_bank_busy
 );
 
   localparam integer NREQ = 3;
@@ -169,6 +170,12 @@ module lr_csr_sva #(
           !(apb_hit[p] && (apb_bank != csr_bank[p])))
       else $error("port %0d copy write met another access of the new shadow bank", p);
 
+      // the copy starts only when no map of the old bank waits or replays
+      a_copy_after_replay :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       $rose(copy_req[p]) |-> !$past(map_bank_busy[p*2+(csr_bank[p]?0 : 1)]))
+      else $error("port %0d copy started while a map of the old bank was busy", p);
+
       a_copy_in_copy_phase :
       assert property (@(posedge clk) disable iff (!rst_n) copy_req[p] |-> copy_phase[p])
       else $error("port %0d copies outside the copy phase", p);
@@ -264,5 +271,6 @@ bind lr_csr lr_csr_sva #(
     .dba_first(csr_dba_first),
     .shadow_refused(apb_setup && pwrite && ((port_hit && port_shadowed && port_pending) ||
                     (tbl_hit && !tbl_is_active && pending_pad[tbl_port]))),
-    .copy_wait((apb_state_q == AS_WAIT) && !tbl_write_q && !tbl_active_q && copy_phase_pad[tbl_port_q])
+    .copy_wait((apb_state_q == AS_WAIT) && !tbl_write_q && !tbl_active_q && copy_phase_pad[tbl_port_q]),
+    .map_bank_busy(map_bank_busy)
 );

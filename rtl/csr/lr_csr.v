@@ -27,6 +27,7 @@ module lr_csr #(
     cfg_req,
     cfg_gnt,
     arb_bank_use,
+    map_bank_busy,
     bpl_done,
     bpl_done_port,
     bpl_done_kind,
@@ -39,6 +40,8 @@ module lr_csr #(
     csr_dba_first,
     csr_pcfg,
     csr_onu_en,
+    csr_room_grants,
+    csr_room_bursts,
     csr_ev_valid,
     csr_ev_data,
     csr_ur_req,
@@ -92,6 +95,7 @@ module lr_csr #(
   output wire [NPORT*LR_CFG_NREQ-1:0] cfg_req;
   input wire [NPORT*LR_CFG_NREQ-1:0] cfg_gnt;
   input wire [2*NPORT-1:0] arb_bank_use;
+  input wire [2*NPORT-1:0] map_bank_busy;
 
   // fallback build completion
   input wire bpl_done;
@@ -108,6 +112,8 @@ module lr_csr #(
   output wire [NPORT-1:0] csr_dba_first;
   output wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
   output wire [NPORT*NONU-1:0] csr_onu_en;
+  output wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
+  output wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
 
   // events
   output wire [NPORT-1:0] csr_ev_valid;
@@ -199,6 +205,9 @@ module lr_csr #(
 
   localparam [31:0] PARAMS_VALUE = (NPORT & 32'hF) | ((NALLOC & 32'hFFF) << 4) | ((NONU & 32'h1FF) << 16);
   localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
+  localparam [2*LR_GCNT_W-1:0] ROOM_RESET = {
+    LR_CSR_MAX_BURSTS[LR_GCNT_W-1:0], LR_CSR_MAX_GRANTS[LR_GCNT_W-1:0]
+  };
   localparam [VIEW_W-1:0] PCFG_RESET = {
     {(VIEW_W - LR_PCFG_DBA_LSB - 4) {1'b0}}, 4'd1, {LR_PCFG_DBA_LSB{1'b0}}
   };
@@ -242,6 +251,8 @@ module lr_csr #(
   wire [LR_ALLOC_W-1:0] scan_fail_index;
   wire [LR_WORD_W-1:0] scan_total;
   wire [8*LR_WORD_W-1:0] scan_cluster;
+  wire [LR_GCNT_W-1:0] scan_room_grants;
+  wire [LR_GCNT_W-1:0] scan_room_bursts;
   reg scan_start;
   reg [LR_PORT_W-1:0] scan_next_port;
   reg [LR_CFG_W-1:0] scan_rdata;
@@ -639,7 +650,9 @@ module lr_csr #(
       .scan_rule(scan_rule),
       .scan_fail_index(scan_fail_index),
       .scan_total(scan_total),
-      .scan_cluster(scan_cluster)
+      .scan_cluster(scan_cluster),
+      .scan_room_grants(scan_room_grants),
+      .scan_room_bursts(scan_room_bursts)
   );
 
   // register pass 1 data twice after the RAM
@@ -674,6 +687,8 @@ module lr_csr #(
       reg [VIEW_W-1:0] pcfg1_q;
       reg [CLUSTERS_W-1:0] cluster0_q;
       reg [CLUSTERS_W-1:0] cluster1_q;
+      reg [2*LR_GCNT_W-1:0] room0_q;
+      reg [2*LR_GCNT_W-1:0] room1_q;
       reg [NONU-1:0] onu_en_q;
       reg [1:0] result_q;
       reg [3:0] rule_q;
@@ -693,7 +708,10 @@ module lr_csr #(
       wire port_write = write_fire && (reg_port_q == p);
       wire scan_mine = scan_done && (scan_port_q == p);
       wire build_done = bpl_done && (bpl_done_port == p) && (bpl_done_kind == LR_JOB_FALLBACK);
-      wire copy_start = (state_q == CS_COPY_WAIT) && !arb_bank_use[p*2+(bank_q?0 : 1)];
+      // Copy once no job holds the old bank and no map built from it waits
+      // for emission or replay, because a replay reads its own bank.
+      wire copy_start = (state_q == CS_COPY_WAIT) && !arb_bank_use[p*2+(bank_q?0 : 1)] &&
+          !map_bank_busy[p*2+(bank_q?0 : 1)];
       wire [ONU_PAD-1:0] onu_padded = {{(ONU_PAD - NONU) {1'b0}}, onu_en_q};
 
       assign pending[p] = (state_q != CS_IDLE);
@@ -844,6 +862,26 @@ module lr_csr #(
         end
       end
 
+      // keep the room of each bank, descriptors in the low half
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          room0_q <= ROOM_RESET;
+          room1_q <= ROOM_RESET;
+        end else if (copy_start) begin
+          if (bank_q) begin
+            room0_q <= room1_q;
+          end else begin
+            room1_q <= room0_q;
+          end
+        end else if (scan_mine && scan_ok) begin
+          if (bank_q) begin
+            room0_q <= {scan_room_bursts, scan_room_grants};
+          end else begin
+            room1_q <= {scan_room_bursts, scan_room_grants};
+          end
+        end
+      end
+
       // apply a register write to the shadow copy
       function [VIEW_W-1:0] shadow_next;
         input [VIEW_W-1:0] current;
@@ -952,6 +990,10 @@ module lr_csr #(
       assign csr_dba_first[p] = first_q;
       assign csr_fbj_req[p] = fbj_q;
       assign csr_onu_en[p*NONU+:NONU] = onu_en_q;
+      assign csr_room_grants[p*LR_GCNT_W+:LR_GCNT_W] = bank_q ? room1_q[0+:LR_GCNT_W] :
+          room0_q[0+:LR_GCNT_W];
+      assign csr_room_bursts[p*LR_GCNT_W+:LR_GCNT_W] = bank_q ? room1_q[LR_GCNT_W+:LR_GCNT_W] :
+          room0_q[LR_GCNT_W+:LR_GCNT_W];
       assign csr_ev_valid[p] = ev_valid_q;
       // Form the event word in the cycle it is raised, from the frame, bank
       // and result registers that change at the same edge as the pulse.

@@ -18,7 +18,9 @@ module lr_csr_scan #(
     scan_rule,
     scan_fail_index,
     scan_total,
-    scan_cluster
+    scan_cluster,
+    scan_room_grants,
+    scan_room_bursts
 );
 
   `include "lr_defs.vh"
@@ -33,6 +35,8 @@ module lr_csr_scan #(
   localparam integer CL_W = 14;
   localparam integer GCNT_W = 14;
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
+  localparam integer ONU_LAST_INT = NONU - 1;
+  localparam [ONU_IDX_W-1:0] ONU_LAST = ONU_LAST_INT[ONU_IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -56,6 +60,8 @@ module lr_csr_scan #(
   output reg [LR_ALLOC_W-1:0] scan_fail_index;
   output reg [LR_WORD_W-1:0] scan_total;
   output wire [8*LR_WORD_W-1:0] scan_cluster;
+  output wire [LR_GCNT_W-1:0] scan_room_grants;
+  output wire [LR_GCNT_W-1:0] scan_room_bursts;
 
   reg busy_q;
   reg [CNT_W-1:0] issue_q;
@@ -70,12 +76,18 @@ module lr_csr_scan #(
   reg [LR_CFG_W-1:0] s2_entry_q;
   reg s3_valid_q;
   reg [IDX_W-1:0] s3_index_q;
-  reg s3_fail_q;
-  reg [3:0] s3_rule_q;
+  reg s3_fail_early_q;
+  reg s3_fail_late_q;
+  reg [3:0] s3_rule_early_q;
+  reg [3:0] s3_rule_late_q;
   reg [16:0] s3_words_q;
-  reg [3:0] s3_grants_q;
-  reg [3:0] s3_bursts_q;
+  reg [3:0] s3_anchors_q;
   reg [11:0] s3_overhead_q;
+  reg [7:0] s3_entry_overhead_q;
+  reg s3_onu_ok_q;
+  reg [ONU_IDX_W-1:0] s3_onu_q;
+  reg [LR_PROF_W-1:0] s3_prof_q;
+  reg s3_counted_q;
   reg [16:0] s3_anchor_q;
   reg [7:0] s3_hit_q;
   reg [7:0] s3_plus_q;
@@ -83,10 +95,17 @@ module lr_csr_scan #(
   reg f2_valid_q;
   reg f3_valid_q;
 
-  // per-ONU flags of the scanned slice
-  wire [NONU-1:0] onu_seen_flags;
-  wire [NONU-1:0] onu_counted_flags;
-  wire [2*NONU-1:0] onu_prof_flags;
+  // per-ONU flags of the scanned slice: seen, counted and the first profile
+  localparam integer FLAG_W = 2 + LR_PROF_W;
+  reg clear_q;
+  reg [ONU_IDX_W-1:0] clear_index_q;
+  wire flag_re;
+  wire flag_we;
+  wire [ONU_IDX_W-1:0] flag_waddr;
+  wire [FLAG_W-1:0] flag_wdata;
+  wire [FLAG_W-1:0] flag_rdata;
+  reg flag_fwd_q;
+  reg [FLAG_W-1:0] flag_fwd_data_q;
 
   // accumulators
   reg [SUM_W-1:0] words_q;
@@ -106,11 +125,13 @@ module lr_csr_scan #(
   reg [2:0] eighth_index_f2_q;
   reg grants_fail_f2_q;
   reg bursts_fail_f2_q;
+  reg [LR_GCNT_W-1:0] room_grants_f2_q;
+  reg [LR_GCNT_W-1:0] room_bursts_f2_q;
 
   integer e;
 
   // issue one read per grant
-  assign scan_busy  = busy_q;
+  assign scan_busy  = busy_q || clear_q;
   assign scan_req   = busy_q && (issue_q < COUNT_END);
   assign scan_index = issue_q[IDX_W-1:0];
 
@@ -186,49 +207,34 @@ module lr_csr_scan #(
   wire [LR_WORD_W-1:0] entry_assured = s2_entry_q[LR_CFG_ASSURED_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] entry_max = s2_entry_q[LR_CFG_MAX_LSB+:LR_WORD_W];
   wire [7:0] entry_overhead = overhead_q[entry_prof*8+:8];
-
-  // look up the ONU flags
   wire onu_in_range = ({24'd0, entry_onu} < NONU);
   wire [ONU_IDX_W-1:0] onu_index = entry_onu[ONU_IDX_W-1:0];
-  wire onu_seen = onu_in_range && onu_seen_flags[onu_index];
-  wire onu_counted = onu_in_range && onu_counted_flags[onu_index];
-  wire [LR_PROF_W-1:0] onu_prof = onu_prof_flags[onu_index*2+:2];
 
-  // apply the entry rules
+  // apply the entry rules that need no ONU flags
   wire spread = (entry_spread != LR_SPREAD_NONE);
   wire [3:0] spread_count = 4'd1 << entry_spread;
   wire rule_rate = (entry_fixed > entry_max) || (entry_assured > entry_max);
   wire rule_class = (entry_class == LR_CLASS_FIXED) && (entry_assured != {LR_WORD_W{1'b0}});
   wire rule_spread = spread && (entry_fixed < {12'd0, spread_count});
-  wire rule_prof = onu_seen && (onu_prof != entry_prof);
   wire rule_onu = !onu_in_range;
   wire rule_overhead = (entry_overhead == 8'd0);
-  wire entry_fail = entry_valid &&
-      (rule_rate || rule_class || rule_spread || rule_prof || rule_onu || rule_overhead);
-  reg [3:0] entry_rule;
+  wire fail_early = entry_valid && (rule_rate || rule_class || rule_spread);
+  wire fail_late = entry_valid && (rule_onu || rule_overhead);
+  reg [3:0] rule_early;
 
   always @(*) begin
     if (rule_rate) begin
-      entry_rule = LR_CSR_RULE_RATE;
+      rule_early = LR_CSR_RULE_RATE;
     end else if (rule_class) begin
-      entry_rule = LR_CSR_RULE_CLASS;
-    end else if (rule_spread) begin
-      entry_rule = LR_CSR_RULE_SPREAD;
-    end else if (rule_prof) begin
-      entry_rule = LR_CSR_RULE_PROFILE;
-    end else if (rule_onu) begin
-      entry_rule = LR_CSR_RULE_ONU;
+      rule_early = LR_CSR_RULE_CLASS;
     end else begin
-      entry_rule = LR_CSR_RULE_OVERHEAD;
+      rule_early = LR_CSR_RULE_SPREAD;
     end
   end
 
-  // count the guaranteed load of the entry
-  wire regular = entry_valid && !spread && (entry_fixed != {LR_WORD_W{1'b0}});
-  wire counted = regular || (entry_valid && (entry_assured != {LR_WORD_W{1'b0}}));
-  wire new_onu = entry_valid && onu_in_range && !onu_seen;
-  wire extra_descriptor = counted && onu_counted;
-  wire new_burst = counted && onu_in_range && !onu_counted;
+  // mark the eighths of the anchors and those with one word more
+  wire counted = entry_valid && ((!spread && (entry_fixed != {LR_WORD_W{1'b0}})) ||
+                                 (entry_assured != {LR_WORD_W{1'b0}}));
   wire anchored = entry_valid && spread;
   wire [LR_WORD_W-1:0] anchor_base = entry_fixed >> entry_spread;
   wire [2:0] anchor_rem = entry_fixed[2:0] & (spread_count[2:0] - 3'd1);
@@ -237,7 +243,6 @@ module lr_csr_scan #(
   reg [2:0] anchor_k;
   integer k;
 
-  // mark the eighths of the anchors and those with one word more
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
       anchor_k = k[2:0] >> (2'd3 - entry_spread);
@@ -247,55 +252,100 @@ module lr_csr_scan #(
   end
 
   always @(posedge clk) begin
-    s3_fail_q <= s2_valid_q && entry_fail;
-    s3_rule_q <= entry_rule;
+    s3_fail_early_q <= s2_valid_q && fail_early;
+    s3_fail_late_q <= s2_valid_q && fail_late;
+    s3_rule_early_q <= rule_early;
+    s3_rule_late_q <= rule_onu ? LR_CSR_RULE_ONU : LR_CSR_RULE_OVERHEAD;
     s3_words_q <= entry_valid ? ({1'b0, entry_fixed} + {1'b0, entry_assured}) : 17'd0;
-    s3_grants_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_onu} + {3'd0, extra_descriptor};
-    s3_bursts_q <= (anchored ? spread_count : 4'd0) + {3'd0, new_burst};
-    s3_overhead_q <= (anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0) +
-        (new_onu ? {4'd0, entry_overhead} : 12'd0);
+    s3_anchors_q <= anchored ? spread_count : 4'd0;
+    s3_overhead_q <= anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0;
+    s3_entry_overhead_q <= entry_overhead;
     s3_anchor_q <= {1'b0, anchor_base} + {9'd0, entry_overhead};
     s3_hit_q <= eighth_hit;
     s3_plus_q <= eighth_plus;
+    s3_onu_q <= onu_index;
+    s3_prof_q <= entry_prof;
+    s3_counted_q <= counted;
   end
 
-  // update the ONU flags, the profile only with the first entry of an ONU
-  wire onu_update = s2_valid_q && entry_valid && onu_in_range;
-
-  genvar o;
-  generate
-    for (o = 0; o < NONU; o = o + 1) begin : g_onu
-      wire hit = onu_update && (onu_index == o);
-      reg seen_q;
-      reg counted_q;
-      reg [LR_PROF_W-1:0] prof_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          seen_q <= 1'b0;
-          counted_q <= 1'b0;
-        end else if (scan_start) begin
-          seen_q <= 1'b0;
-          counted_q <= 1'b0;
-        end else if (hit) begin
-          seen_q <= 1'b1;
-          if (counted) begin
-            counted_q <= 1'b1;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (hit && !seen_q) begin
-          prof_q <= entry_prof;
-        end
-      end
-
-      assign onu_seen_flags[o] = seen_q;
-      assign onu_counted_flags[o] = counted_q;
-      assign onu_prof_flags[o*LR_PROF_W+:LR_PROF_W] = prof_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_onu_ok_q <= 1'b0;
+    end else begin
+      s3_onu_ok_q <= flag_re;
     end
-  endgenerate
+  end
+
+  // Clear the ONU flags after reset and after every scan, so that the next
+  // scan finds them zero. A scan cannot start while the clear runs.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b1;
+      clear_index_q <= {ONU_IDX_W{1'b0}};
+    end else if (clear_q) begin
+      clear_index_q <= clear_index_q + 1'b1;
+      if (clear_index_q == ONU_LAST) begin
+        clear_q <= 1'b0;
+      end
+    end else if (f3_valid_q) begin
+      clear_q <= 1'b1;
+      clear_index_q <= {ONU_IDX_W{1'b0}};
+    end
+  end
+
+  // look up the ONU flags of the entry, one cycle later
+  assign flag_re = s2_valid_q && entry_valid && onu_in_range;
+
+  // A read of the flags written in the same cycle returns the old word, so
+  // the written flags are forwarded to the entry behind.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_fwd_q <= 1'b0;
+      flag_fwd_data_q <= {FLAG_W{1'b0}};
+    end else begin
+      flag_fwd_q <= flag_re && s3_onu_ok_q && (s3_onu_q == onu_index);
+      flag_fwd_data_q <= flag_wdata;
+    end
+  end
+
+  wire [FLAG_W-1:0] flags = flag_fwd_q ? flag_fwd_data_q : flag_rdata;
+  wire onu_seen = flags[0];
+  wire onu_counted = flags[1];
+  wire [LR_PROF_W-1:0] onu_prof = flags[2+:LR_PROF_W];
+
+  // apply the profile rule and count descriptors, bursts and overheads
+  wire rule_prof = s3_onu_ok_q && onu_seen && (onu_prof != s3_prof_q);
+  wire new_onu = s3_onu_ok_q && !onu_seen;
+  wire extra_descriptor = s3_onu_ok_q && s3_counted_q && onu_counted;
+  wire new_burst = s3_onu_ok_q && s3_counted_q && !onu_counted;
+  wire s3_fail = s3_fail_early_q || rule_prof || s3_fail_late_q;
+  wire [3:0] s3_rule = s3_fail_early_q ? s3_rule_early_q :
+      (rule_prof ? LR_CSR_RULE_PROFILE : s3_rule_late_q);
+  wire [GCNT_W-1:0] s3_grants = {{(GCNT_W - 4) {1'b0}}, s3_anchors_q} +
+      {{(GCNT_W - 1) {1'b0}}, new_onu} + {{(GCNT_W - 1) {1'b0}}, extra_descriptor};
+  wire [GCNT_W-1:0] s3_bursts = {{(GCNT_W - 4) {1'b0}}, s3_anchors_q} +
+      {{(GCNT_W - 1) {1'b0}}, new_burst};
+  wire [11:0] s3_overhead = s3_overhead_q + (new_onu ? {4'd0, s3_entry_overhead_q} : 12'd0);
+
+  // update the flags, keeping the profile of the first entry of an ONU
+  assign flag_we = clear_q || s3_onu_ok_q;
+  assign flag_waddr = clear_q ? clear_index_q : s3_onu_q;
+  assign flag_wdata = clear_q ? {FLAG_W{1'b0}} : {
+    (onu_seen ? onu_prof : s3_prof_q), (onu_counted || s3_counted_q), 1'b1
+  };
+
+  lr_tpram #(
+      .DEPTH(NONU),
+      .WIDTH(FLAG_W)
+  ) u_flags (
+      .clk(clk),
+      .ram_re(flag_re),
+      .ram_raddr(onu_index),
+      .ram_rdata(flag_rdata),
+      .ram_we(flag_we),
+      .ram_waddr(flag_waddr),
+      .ram_wdata(flag_wdata)
+  );
 
   // accumulate the load and keep the first failing entry
   always @(posedge clk or negedge rst_n) begin
@@ -321,22 +371,21 @@ module lr_csr_scan #(
       end
     end else if (s3_valid_q) begin
       words_q <= sum_saturate(words_q, s3_words_q);
-      overhead_sum_q <= sum_saturate(overhead_sum_q, {{(SUM_W - 12) {1'b0}}, s3_overhead_q});
-      grants_q <= grants_q + {{(GCNT_W - 4) {1'b0}}, s3_grants_q};
-      bursts_q <= bursts_q + {{(GCNT_W - 4) {1'b0}}, s3_bursts_q};
+      overhead_sum_q <= sum_saturate(overhead_sum_q, {{(SUM_W - 12) {1'b0}}, s3_overhead});
+      grants_q <= grants_q + s3_grants;
+      bursts_q <= bursts_q + s3_bursts;
       for (e = 0; e < 8; e = e + 1) begin
         if (s3_hit_q[e]) begin
           cluster_q[e] <= cluster_add(cluster_q[e], s3_anchor_q, s3_plus_q[e]);
         end
       end
-      if (s3_fail_q && !failed_q) begin
+      if (s3_fail && !failed_q) begin
         failed_q <= 1'b1;
-        fail_rule_q <= s3_rule_q;
+        fail_rule_q <= s3_rule;
         fail_index_q <= s3_index_q;
       end
     end
   end
-
   // count the clusters and their reserve
   reg [3:0] cluster_count;
 
@@ -367,15 +416,27 @@ module lr_csr_scan #(
     end
   end
 
+  wire [GCNT_W-1:0] grants_used = grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q};
+  wire [GCNT_W-1:0] bursts_used = bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q};
+
+  // The room fits LR_GCNT_W bits whenever the GRANTS and BURSTS rules pass,
+  // and only an admitted result is taken.
+  wire [GCNT_W-1:0] room_grants = LR_CSR_MAX_GRANTS - grants_used;
+  wire [GCNT_W-1:0] room_bursts = LR_CSR_MAX_BURSTS - bursts_used;
+  wire room_unused = ^{room_grants[GCNT_W-1:LR_GCNT_W], room_bursts[GCNT_W-1:LR_GCNT_W]};
+
   always @(posedge clk) begin
     total_f2_q <= {2'd0, words_q} + {2'd0, overhead_sum_q} + {{(TOTAL_W - 12) {1'b0}}, reserve_f1_q};
     eighth_fail_f2_q <= eighth_fail;
     eighth_index_f2_q <= eighth_index;
-    grants_fail_f2_q <= (grants_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q} +
-                         {{(GCNT_W - 4) {1'b0}}, LR_CSR_WIN_RESERVE}) > LR_CSR_MAX_GRANTS;
-    bursts_fail_f2_q <= (bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q} +
-                         {{(GCNT_W - 4) {1'b0}}, LR_CSR_WIN_RESERVE}) > LR_CSR_MAX_BURSTS;
+    grants_fail_f2_q <= grants_used > LR_CSR_MAX_GRANTS;
+    bursts_fail_f2_q <= bursts_used > LR_CSR_MAX_BURSTS;
+    room_grants_f2_q <= room_grants[LR_GCNT_W-1:0];
+    room_bursts_f2_q <= room_bursts[LR_GCNT_W-1:0];
   end
+
+  assign scan_room_grants = room_grants_f2_q;
+  assign scan_room_bursts = room_bursts_f2_q;
 
   // report the first failure
   always @(posedge clk or negedge rst_n) begin

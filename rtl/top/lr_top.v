@@ -92,6 +92,8 @@ module lr_top #(
   wire [NPORT-1:0] csr_fbj_req;
   wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
   wire [NPORT*NONU-1:0] csr_onu_en;
+  wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
+  wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
   wire [NPORT-1:0] csr_ev_valid;
   wire [NPORT*LR_EV_W-1:0] csr_ev_data;
 
@@ -261,6 +263,9 @@ module lr_top #(
   // The engine needs the window count only, because the window words lie outside CAPACITY.
   wire qwn_unused = |{qwn_job_win_words};
 
+  // room for quiet windows, read by nothing until lr_qwn checks windows against it
+  wire csr_room_unused = ^{csr_room_grants, csr_room_bursts};
+
   // gather the event sources of each port
   generate
     for (ev_port = 0; ev_port < NPORT; ev_port = ev_port + 1) begin : g_ev
@@ -349,6 +354,8 @@ module lr_top #(
       .cfg_req(cfg_req),
       .cfg_gnt(cfg_gnt),
       .arb_bank_use(arb_bank_use),
+      // tied low until lr_map reports the banks of its waiting and replaying maps
+      .map_bank_busy({2 * NPORT{1'b0}}),
       .bpl_done(bpl_done),
       .bpl_done_port(bpl_done_port),
       .bpl_done_kind(bpl_done_kind),
@@ -361,6 +368,8 @@ module lr_top #(
       .csr_dba_first(csr_dba_first),
       .csr_pcfg(csr_pcfg),
       .csr_onu_en(csr_onu_en),
+      .csr_room_grants(csr_room_grants),
+      .csr_room_bursts(csr_room_bursts),
       .csr_ev_valid(csr_ev_valid),
       .csr_ev_data(csr_ev_data),
       .csr_ur_req(csr_ur_req),
