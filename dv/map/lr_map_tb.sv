@@ -213,8 +213,12 @@ module lr_map_tb;
   integer frame_count[NPORT];
   logic armed[NPORT];
 
-  // plan finished in the last cycle, checked against the cut-off next cycle
+  // Plan finished in the last cycle, checked against the cut-off next cycle.
+  // The staged plan is kept apart from the one being checked, because the
+  // planner can end a second plan of the port in the very next cycle.
   logic done_stage[NPORT];
+  logic done_stage_ok[NPORT];
+  plan_t done_stage_plan[NPORT];
   logic done_seen[NPORT];
   logic done_seen_ok[NPORT];
   logic done_seen_kind[NPORT];
@@ -311,10 +315,8 @@ module lr_map_tb;
   // a plan has ended, seen by lr_map in the next cycle
   task automatic plan_done(input plan_t plan, input logic ok);
     done_stage[plan.port] = 1'b1;
-    done_seen_ok[plan.port] = ok;
-    done_seen_kind[plan.port] = plan.kind;
-    done_content[plan.port] = plan.content;
-    done_bank[plan.port] = plan.bank;
+    done_stage_ok[plan.port] = ok;
+    done_stage_plan[plan.port] = plan;
   endtask
 
   // start an expected emission
@@ -421,7 +423,11 @@ module lr_map_tb;
       done_seen[p] = 1'b0;
     end
     if (done_stage[p]) begin
-      done_seen[p]  = 1'b1;
+      done_seen[p] = 1'b1;
+      done_seen_ok[p] = done_stage_ok[p];
+      done_seen_kind[p] = done_stage_plan[p].kind;
+      done_content[p] = done_stage_plan[p].content;
+      done_bank[p] = done_stage_plan[p].bank;
       done_stage[p] = 1'b0;
     end
 

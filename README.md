@@ -153,9 +153,6 @@ The synthesis figures come from a `make synth` run on the RTL of this release.
   release. Whole-word grants also put a floor under the error: an allocation whose ideal over the
   window is 70.4 words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random`
   holds such allocations, so that test cannot pass as written whatever the rules.
-- A random `lr_map` plan with quiet-window entries (`map_random_win_s3_vl`) emits descriptors after
-  the map that the testbench expects has ended, the first one a window entry. The cause is not
-  found; seeds 1 and 2 with windows pass.
 - A PLOAM request for an invalid or disabled allocation, or for one without 12 words of excess
   room, stays queued and is offered to every job, holding a queue slot, with no event.
 - Admission keeps four descriptors and four bursts for two quiet windows even when none is
