@@ -72,11 +72,13 @@ that meets all of these conditions:
   accepted;
 * ``co[p]`` is low.
 
-The emission reads the region in address order, one entry per cycle from the
-cycle after it starts, and presents one descriptor per cycle while
-``gd_ready`` is high. A descriptor is presented two or three cycles after its
-entry is read. A presented descriptor and its ``gd_valid`` are held until
-accepted, with one exception at cut-off, described below.
+The emission reads the region in address order. The ports share one emission
+reader, which reads one entry of port p in every ``NPORT``-th cycle, so a port
+is offered at most one descriptor every ``NPORT`` cycles. A descriptor is
+presented once the next kept entry has been read or the region has ended (see
+the Microarchitecture document for the worst-case latency). A presented
+descriptor and its ``gd_valid`` are held until accepted, with one exception at
+cut-off, described below.
 
 The descriptor is the map entry without its ONU field, plus the end-of-map
 flag. The end-of-map flag is set on the last descriptor sent and on no other.
@@ -178,9 +180,9 @@ cut-off must end before the next cut-off of its port. If it has not, the next
 replay is queued behind it, and a third cut-off in that state is not
 supported.
 
-The emission and the replay of the fallback read one region. The emission has
-priority for the RAM, and the replay uses the cycles that the emission leaves
-free.
+The ports also share one replay reader, which serves each port in every
+``NPORT``-th cycle, half a turn after the emission reader. The emission and the
+replay of the fallback read one region without meeting at its RAM.
 
 Region ownership
 ----------------

@@ -140,7 +140,7 @@ into one slice per port, and a slice serves one access per cycle.
      - the list walk
    * - map regions
      - lr_map
-     - 4 x 512 x 54 bits
+     - 4 x 512 x 55 bits per port
      - lr_bpl
      - emission, replay
    * - TM table
@@ -263,6 +263,59 @@ barriers as they leave the FIFO, not by ``fs``. lr_mon gives the missing
 verdicts of frame f when the barrier of FS(f+2) leaves, which needs a
 per-port pulse from lr_rpt that the port lists do not have yet (design
 review, row 20).
+
+Shared emission and replay
+==========================
+
+lr_map has one emission reader and one replay reader, and each serves the
+ports in turn, one port per cycle. The emission reader serves port
+(c mod ``NPORT``) in cycle c, and the replay reader runs half a turn behind
+it, so the two never read regions of the same port in one cycle. In its turn
+a reader issues one region read for the port. The entry returns in the next
+cycle, where the ONU filter decides whether it is kept. A kept entry waits in
+the port's look-ahead register until the next kept entry or the end of the
+region is known, and then moves to the port's output register with its last
+flag. A port therefore holds only its two registers per reader, its read
+pointer and length, and the region roles of Maps.
+
+A read is issued only while the look-ahead or the output register of the
+port is free, counting an output record accepted in that cycle as free. A
+region read never waits for another access, because the planner only
+writes a region that no reader holds.
+
+The enables are taken into the port's emission filter in the cycle in which
+the emission starts, as Maps requires. A replay needs the vector of the
+emission it replays, which a fallback emission may replace while an earlier
+replay of the port is still running. Every replay request therefore takes
+one of two filter slots of its port in a small RAM, and the emission filter
+is copied into that slot in the emission reader's next turn at the port. The
+replay reads no entry before its copy has landed, at most ``NPORT`` + 1
+cycles after the cut-off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Worst case per port, ``NPORT`` = 4
+     - Emission
+     - Replay
+   * - first read after the start
+     - 4 cycles
+     - 8 cycles, with the filter copy
+   * - one entry, consumer always ready
+     - 4 cycles
+     - 4 cycles
+   * - 512-entry region, start to last record accepted
+     - 2,052 cycles
+     - 2,056 cycles
+
+A consumer that is slower than one record in four cycles sets the rate
+instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
+after it is complete, which the cut-off must allow for, and a replay ends
+about 2,060 cycles after the cut-off when lr_rpt, lr_tme, lr_tln and lr_mon
+take every record at once. The cut-off rule, the ONU filter with one entry
+of look-ahead and the end-of-map marking are those of Maps and do not depend
+on the reader's rate.
 
 Two-phase state
 ===============

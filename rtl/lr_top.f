@@ -20,7 +20,7 @@ rtl/bpl/lr_bpl_ingest.v
 rtl/bpl/lr_bpl_layout.v
 rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
-rtl/map/lr_map_reader.v
+rtl/map/lr_map_pipe.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
 rtl/qwn/lr_qwn_queue.v

@@ -12,7 +12,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I . --top lr_map_formal lr_spram.v lr_map_reader.v lr_map_port.v lr_map.v lr_map_formal.sv
+read_slang -I . --top lr_map_formal lr_spram.v lr_tpram.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
 prep -top lr_map_formal
 memory_map
 techmap
@@ -23,7 +23,8 @@ opt -fast
 [files]
 ../../rtl/include/lr_defs.vh
 ../../rtl/common/lr_spram.v
-../../rtl/map/lr_map_reader.v
+../../rtl/common/lr_tpram.v
+../../rtl/map/lr_map_pipe.v
 ../../rtl/map/lr_map_port.v
 ../../rtl/map/lr_map.v
 lr_map_formal.sv

@@ -893,7 +893,9 @@ module lr_map_tb;
           endcase
           queue_plan(p, LR_JOB_MAP, ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 60), '1,
                      $urandom_range(1, 40));
-        end else if (next_co[p] >= 0 && cycle >= next_co[p]) begin
+        end else if (next_co[p] >= 0 && cycle >= next_co[p] &&
+                     replay_tags[p].size() + int'(replay_due[p]) < 2) begin
+          // a third cut-off while one replay runs and one waits is not supported
           co[p] <= 1'b1;
           next_co[p] = -1;
           next_fs[p] = cycle + $urandom_range(3, 200);

@@ -1,7 +1,9 @@
 +incdir+rtl/include
 +incdir+dv/include
 rtl/common/lr_spram.v
-rtl/map/lr_map_reader.v
+rtl/common/lr_tpram.v
+rtl/map/lr_map_pipe.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
 dv/map/lr_map_tb.sv
+dv/sva/lr_map_sva.sv
