@@ -3,8 +3,9 @@ Map regions, emission and job arbitration
 
 Every port owns four map regions in lr_map. Two of them alternate between
 building and emitting the per-frame map, and two hold the fallback map, one
-active and one standby. Each region is a 512-entry single-port RAM of map
-entries (``LR_ME_W`` bits: the descriptor fields and the ONU). lr_bpl writes a
+active and one standby. Each region holds 512 map entries (``LR_ME_W`` bits:
+the descriptor fields and the ONU), and the four regions of a port share one
+single-port RAM. lr_bpl writes a
 map into a region, lr_map sends it to the downstream framer on the grant
 descriptor stream and, after the port's cut-off, replays the map that was used
 to the units that account for it.

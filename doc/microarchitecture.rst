@@ -140,7 +140,7 @@ into one slice per port, and a slice serves one access per cycle.
      - the list walk
    * - map regions
      - lr_map
-     - 4 x 512 x 55 bits per port
+     - 2,048 x 55 bits per port, four regions
      - lr_bpl
      - emission, replay
    * - TM table
@@ -279,9 +279,12 @@ flag. A port therefore holds only its two registers per reader, its read
 pointer and length, and the region roles of Maps.
 
 A read is issued only while the look-ahead or the output register of the
-port is free, counting an output record accepted in that cycle as free. A
-region read never waits for another access, because the planner only
-writes a region that no reader holds.
+port is free, counting an output record accepted in that cycle as free. The
+four regions of a port share one single-port RAM. A planner write takes the
+RAM of its port, and a reader whose turn falls on it reads in its next turn.
+This happens only while a fallback-kind plan of the port is written during
+an emission or replay of the port, or a map-kind plan during its fallback
+emission, and each write costs the reader at most one turn.
 
 The enables are taken into the port's emission filter in the cycle in which
 the emission starts, as Maps requires. A replay needs the vector of the
@@ -309,8 +312,9 @@ cycles after the cut-off.
      - 2,052 cycles
      - 2,056 cycles
 
-A consumer that is slower than one record in four cycles sets the rate
-instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
+The figures assume no planner write to the port, and each write that meets a
+reader's turn adds four cycles. A consumer that is slower than one record in
+four cycles sets the rate instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
 after it is complete, which the cut-off must allow for, and a replay ends
 about 2,060 cycles after the cut-off when lr_rpt, lr_tme, lr_tln and lr_mon
 take every record at once. The cut-off rule, the ONU filter with one entry

@@ -9,6 +9,7 @@ module lr_map_sva #(
     input logic rst_n,
     input logic [NPORT-1:0] co,
     input logic [NPORT-1:0] gd_valid,
+    input logic [NPORT-1:0] gd_ready,
     input logic [NPORT*GD_W-1:0] gd_data,
     input logic [NPORT-1:0] emit_start,
     input logic [NPORT-1:0] emit_busy,
@@ -21,17 +22,22 @@ module lr_map_sva #(
     input logic [NRAM-1:0] rp_hit
 );
 
-  // one access per region RAM and cycle
-  a_ram_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_hit & emit_hit) == '0 && (wr_hit & rp_hit) == '0 && (emit_hit & rp_hit) == '0);
-
   genvar gport;
   generate
     for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_port
+      // one access per region RAM of a port and cycle
+      a_ram_one :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $countones({|wr_hit[4*gport+:4], |emit_hit[4*gport+:4], |rp_hit[4*gport+:4]}) <= 1);
+
       // nothing offered in the cut-off cycle
       a_gd_co :
       assert property (@(posedge clk) disable iff (!rst_n) co[gport] |-> !gd_valid[gport]);
+
+      // the cut-off withdraws an end-of-map that the framer has not yet taken
+      cp_co_emit_eom :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          gd_valid[gport] && gd_data[gport*GD_W+GD_W-1] && !gd_ready[gport] ##1 co[gport]);
 
       // no write into a region in emission or in replay
       a_write_emit :
@@ -59,6 +65,7 @@ bind lr_map lr_map_sva #(
     .rst_n(rst_n),
     .co(co),
     .gd_valid(gd_valid),
+    .gd_ready(gd_ready),
     .gd_data(gd_data),
     .emit_start(emit_start),
     .emit_busy(emit_busy),
@@ -133,6 +140,7 @@ module lr_map_pipe_sva #(
     input logic clk,
     input logic rst_n,
     input logic [NPORT-1:0] stop,
+    input logic [NPORT-1:0] start,
     input logic [NPORT-1:0] busy,
     input logic [NPORT-1:0] out_valid,
     input logic [NPORT-1:0] out_ready,
@@ -149,6 +157,14 @@ module lr_map_pipe_sva #(
   genvar gport;
   generate
     for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_port
+      // note whether the region of the port had an entry to read
+      logic read_any_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) read_any_q <= 1'b0;
+        else if (start[gport]) read_any_q <= 1'b0;
+        else if (s1_valid && s1_onehot[gport]) read_any_q <= 1'b1;
+      end
+
       // a record holds until accepted, unless the port is stopped
       a_out_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,10 +183,10 @@ module lr_map_pipe_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           out_valid[gport] && out_last[gport] |-> !hold_valid[gport]);
 
-      // a read that closes with no kept entry
+      // every entry of a non-empty region is filtered
       cp_onu_filter_empty :
       cover property (@(posedge clk) disable iff (!rst_n)
-          close[gport] && !kept[gport] && !hold_valid[gport]);
+          close[gport] && !kept[gport] && read_any_q);
     end
   endgenerate
 
@@ -183,6 +199,7 @@ bind lr_map_pipe lr_map_pipe_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .stop(stop),
+    .start(start),
     .busy(pipe_busy_q),
     .out_valid(out_valid),
     .out_ready(out_ready),

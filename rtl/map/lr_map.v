@@ -150,7 +150,6 @@ module lr_map #(
   wire [1:0] emit_rd_region;
   wire [ADDR_W-1:0] emit_rd_addr;
   wire [PORT_W-1:0] emit_s1_port;
-  wire [1:0] emit_s1_region;
   wire [NPORT-1:0] emit_valid;
   wire [NPORT-1:0] emit_ready;
   wire [NPORT*LR_ME_W-1:0] emit_entry;
@@ -160,37 +159,50 @@ module lr_map #(
   wire [1:0] rp_rd_region;
   wire [ADDR_W-1:0] rp_rd_addr;
   wire [PORT_W-1:0] rp_s1_port;
-  wire [1:0] rp_s1_region;
   wire [NPORT*LR_ME_W-1:0] rp_entry;
   wire [NPORT-1:0] rp_last;
 
-  // region RAMs, four per port
+  // Region RAMs, one per port with its four regions. A planner write wins
+  // the RAM of its port, and a reader whose turn it meets waits for its next
+  // turn. The two readers never meet, because they serve different ports.
   wire [1:0] wr_region = (map_wr_kind_q == LR_JOB_MAP) ? build_region[2*map_wr_port_q[PORT_W-1:0]+:2] :
       standby_region[2*map_wr_port_q[PORT_W-1:0]+:2];
   wire [NRAM-1:0] wr_hit = {{(NRAM - 1) {1'b0}}, map_wr_en_q} << {map_wr_port_q[PORT_W-1:0], wr_region};
   wire [NRAM-1:0] emit_hit = {{(NRAM - 1) {1'b0}}, emit_rd_req} << {emit_rd_port, emit_rd_region};
   wire [NRAM-1:0] rp_hit = {{(NRAM - 1) {1'b0}}, rp_rd_req} << {rp_rd_port, rp_rd_region};
-  wire [NRAM*LR_ME_W-1:0] ram_rdata;
+  reg [NRAM-1:0] wr_block;
+  reg [NRAM-1:0] emit_block;
+  wire [NPORT*LR_ME_W-1:0] ram_rdata;
 
   genvar gram;
   generate
-    for (gram = 0; gram < NRAM; gram = gram + 1) begin : g_region
+    for (gram = 0; gram < NPORT; gram = gram + 1) begin : g_region
+      wire port_wr = |wr_hit[4*gram+:4];
+      wire port_emit = |emit_hit[4*gram+:4];
+      wire port_rp = |rp_hit[4*gram+:4];
+
+      always @(*) begin
+        wr_block[4*gram+:4]   = {4{port_wr}};
+        emit_block[4*gram+:4] = {4{port_emit}};
+      end
+
       lr_spram #(
-          .DEPTH(NGRANT),
+          .DEPTH(4 * NGRANT),
           .WIDTH(LR_ME_W)
       ) u_region (
           .clk(clk),
-          .ram_ce(wr_hit[gram] || emit_hit[gram] || rp_hit[gram]),
-          .ram_we(wr_hit[gram]),
-          .ram_addr(wr_hit[gram] ? map_wr_addr_q[ADDR_W-1:0] : (emit_hit[gram] ? emit_rd_addr : rp_rd_addr)),
+          .ram_ce(port_wr || port_emit || port_rp),
+          .ram_we(port_wr),
+          .ram_addr(port_wr ? {wr_region, map_wr_addr_q[ADDR_W-1:0]} :
+                    (port_emit ? {emit_rd_region, emit_rd_addr} : {rp_rd_region, rp_rd_addr})),
           .ram_wdata(map_wr_data_q),
           .ram_rdata(ram_rdata[gram*LR_ME_W+:LR_ME_W])
       );
     end
   endgenerate
 
-  wire [LR_ME_W-1:0] emit_rdata = ram_rdata[{emit_s1_port, emit_s1_region}*LR_ME_W+:LR_ME_W];
-  wire [LR_ME_W-1:0] rp_rdata = ram_rdata[{rp_s1_port, rp_s1_region}*LR_ME_W+:LR_ME_W];
+  wire [LR_ME_W-1:0] emit_rdata = ram_rdata[emit_s1_port*LR_ME_W+:LR_ME_W];
+  wire [LR_ME_W-1:0] rp_rdata = ram_rdata[rp_s1_port*LR_ME_W+:LR_ME_W];
 
   // Take the enables of a port when its emission starts. The filter of a
   // replay is copied from there into its slot of the replay filter RAM, in
@@ -257,13 +269,12 @@ module lr_map #(
       .wait_filter({NPORT{1'b0}}),
       .busy(emit_busy),
       .region(emit_region),
-      .ram_block(wr_hit),
+      .ram_block(wr_block),
       .rd_req(emit_rd_req),
       .rd_port(emit_rd_port),
       .rd_region(emit_rd_region),
       .rd_addr(emit_rd_addr),
       .s1_port(emit_s1_port),
-      .s1_region(emit_s1_region),
       .ram_rdata(emit_rdata),
       .filter(emit_filter),
       .out_valid(emit_valid),
@@ -292,13 +303,12 @@ module lr_map #(
       .wait_filter(rp_wait_filter),
       .busy(rp_busy),
       .region(rp_region),
-      .ram_block(wr_hit | emit_hit),
+      .ram_block(wr_block | emit_block),
       .rd_req(rp_rd_req),
       .rd_port(rp_rd_port),
       .rd_region(rp_rd_region),
       .rd_addr(rp_rd_addr),
       .s1_port(rp_s1_port),
-      .s1_region(rp_s1_region),
       .ram_rdata(rp_rdata),
       .filter(rp_filter),
       .out_valid(map_rp_valid),

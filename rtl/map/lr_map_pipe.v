@@ -20,7 +20,6 @@ module lr_map_pipe #(
     rd_region,
     rd_addr,
     s1_port,
-    s1_region,
     ram_rdata,
     filter,
     out_valid,
@@ -55,7 +54,6 @@ module lr_map_pipe #(
   output wire [1:0] rd_region;
   output wire [ADDR_W-1:0] rd_addr;
   output wire [PORT_W-1:0] s1_port;
-  output wire [1:0] s1_region;
   input wire [LR_ME_W-1:0] ram_rdata;
   input wire [NONU-1:0] filter;
 
@@ -87,7 +85,6 @@ module lr_map_pipe #(
   reg pipe_s1_valid_q;
   reg pipe_s1_last_q;
   reg [PORT_W-1:0] pipe_s1_port_q;
-  reg [1:0] pipe_s1_region_q;
 
   wire [PORT_W-1:0] slot = pipe_slot_q;
   wire [LR_GCNT_W-1:0] slot_next = pipe_next_q[slot];
@@ -107,7 +104,6 @@ module lr_map_pipe #(
   assign rd_region = slot_region;
   assign rd_addr = slot_next[ADDR_W-1:0];
   assign s1_port = pipe_s1_port_q;
-  assign s1_region = pipe_s1_region_q;
 
   // filter the returning entry, keeping quiet windows, which name no ONU
   wire [LR_ONU_W-1:0] s1_onu = ram_rdata[LR_ME_ONU_LSB+:LR_ONU_W];
@@ -134,14 +130,12 @@ module lr_map_pipe #(
       pipe_s1_valid_q <= 1'b0;
       pipe_s1_last_q <= 1'b0;
       pipe_s1_port_q <= {PORT_W{1'b0}};
-      pipe_s1_region_q <= 2'd0;
     end else begin
       pipe_slot_q <= (slot == LAST_SLOT[PORT_W-1:0]) ? {PORT_W{1'b0}} : slot + 1'b1;
       pipe_s1_valid_q <= issue;
       pipe_s1_port_q <= slot;
       if (issue) begin
-        pipe_s1_last_q   <= (slot_next + 1'b1) == pipe_len_q[slot];
-        pipe_s1_region_q <= slot_region;
+        pipe_s1_last_q <= (slot_next + 1'b1) == pipe_len_q[slot];
       end
     end
   end
