@@ -37,13 +37,12 @@ window are those of its first record, and its frame tag is the replay's
 FTAG, the frame the map is used for. A map holds at most ``NBURST`` bursts
 and windows together.
 
-lr_tln copies the four burst profiles of the active configuration bank in
-the cycle of ``co[p]``. That is the configuration that the used map was built
-with, and neither a bank flip at the next frame start nor the post-commit
-copy that follows it changes a replay that is still running. The copy is
-made at every cut-off, so a replay that is still running at the next
-cut-off, which the requirements on the receiver wrapper exclude, takes the
-newer profiles for its remaining bursts.
+lr_tln takes the burst profiles from the configuration bank named in each
+replay record, which is the bank that built the used map. A bank flip at the
+next frame start therefore does not change a replay that is still running.
+The post-commit copy into the old bank must wait until ``map_bank_busy``
+shows no map of that bank still to be replayed, because lr_tln reads the
+bank while the replay runs.
 
 Burst timeline
 --------------
@@ -65,10 +64,24 @@ frame tag. A replay of an empty map sends no event. The format is given in
 the interface specification, section "Timeline events".
 
 Each port has a timeline FIFO of 2 x ``NBURST`` entries (512 with the
-default build, two frames of 256 bursts) in single-port SRAM. An entry holds
-one burst or window and gives both of its events. ``timeline_valid`` and
-``timeline_data`` are driven from a register, so they depend on no input of
-the same cycle, and an offered event stays until it is taken.
+default build, two frames of 256 bursts). The FIFOs of all ports are regions
+of one one-read one-write RAM. An entry holds one burst or window and gives
+both of its events. ``timeline_valid`` and ``timeline_data`` are driven from
+a register, so they depend on no input of the same cycle, and an offered
+event stays until it is taken.
+
+One builder serves the ports in turn. Each port holds a replay record in an
+input register, whose ready is high while the register is empty or the
+builder takes it in that cycle. In its turn at the port, the builder takes
+the record, cuts the bursts and, one cycle later, writes the stamped entry
+into the port's FIFO. A reader, also serving one port per cycle, moves the
+head entry of a port into the port's output register when that register is
+free or sends its enable event in that cycle. With ``NPORT`` ports a port
+takes at most one replay record every ``NPORT`` cycles and sends the two
+events of at most one burst every ``NPORT`` cycles, which is more than the
+replay of 512 records and the 1,024 events of a frame need. An event is
+offered at most 2 x ``NPORT`` + 3 cycles after its replay record was
+accepted, unless the port's FIFO holds earlier entries.
 
 When the receiver wrapper holds ``timeline_ready`` low, the FIFO fills.
 While it is full, lr_tln holds its replay ready low, and the replay of that
@@ -278,8 +291,8 @@ lr_tln
 =================  ==============  ======  ====================================
 Signal             Width           Dir     Meaning
 =================  ==============  ======  ====================================
-``co``             ``NPORT``       in      cut-off, latches the bank
-``csr_bank``       ``NPORT``       in      active bank
+``co``             ``NPORT``       in      cut-off, not used
+``csr_bank``       ``NPORT``       in      active bank, not used
 ``csr_pcfg``       ``NPORT`` x     in      port configuration of both banks
                    2 x 320
 ``tln_rp_valid``   ``NPORT``       in      replay valid, gated by lr_top

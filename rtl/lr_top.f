@@ -34,6 +34,5 @@ rtl/mon/lr_mon_fifo.v
 rtl/mon/lr_mon_count.v
 rtl/mon/lr_mon_match.v
 rtl/mon/lr_mon.v
-rtl/tln/lr_tln_port.v
 rtl/tln/lr_tln.v
 rtl/top/lr_top.v

@@ -9,7 +9,7 @@ module lr_tln_formal #(
     input wire [319:0] pcfg_bank0,
     input wire [319:0] pcfg_bank1,
     input wire rp_valid,
-    input wire [59:0] rp_data,
+    input wire [60:0] rp_data,
     input wire tl_ready,
     input wire track
 );
@@ -25,18 +25,18 @@ module lr_tln_formal #(
   wire tl_valid;
   wire [30:0] tl_data;
 
-  lr_tln_port #(
+  lr_tln #(
+      .NPORT (1),
       .NBURST(NBURST)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .co(co),
       .csr_bank(csr_bank),
-      .pcfg_bank0(pcfg_bank0),
-      .pcfg_bank1(pcfg_bank1),
-      .rp_valid(rp_valid),
-      .rp_ready(rp_ready),
-      .rp_data(rp_data),
+      .csr_pcfg({pcfg_bank1, pcfg_bank0}),
+      .tln_rp_valid(rp_valid),
+      .tln_rp_ready(rp_ready),
+      .map_rp_data(rp_data),
       .tl_valid(tl_valid),
       .tl_ready(tl_ready),
       .tl_data(tl_data)
@@ -51,18 +51,23 @@ module lr_tln_formal #(
   wire rp_window = rp_data[54];
   wire [3:0] rp_ftag = rp_data[58:55];
   wire rp_last = rp_data[59];
+  wire rp_bank = rp_data[60];
 
-  // reference profiles, copied at the cut-off
-  reg [4*PROF_W-1:0] ref_profiles = {4 * PROF_W{1'b0}};
-  wire [319:0] pcfg = csr_bank ? pcfg_bank1 : pcfg_bank0;
-
+  // The profiles of a bank stay fixed while a map built from it is replayed,
+  // which the harness takes as fixed configuration.
+  reg [319:0] pcfg0_q = 320'd0;
+  reg [319:0] pcfg1_q = 320'd0;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ref_profiles <= {4 * PROF_W{1'b0}};
-    end else if (co) begin
-      ref_profiles <= pcfg[PROF_LSB+:4*PROF_W];
+    pcfg0_q <= pcfg_bank0;
+    pcfg1_q <= pcfg_bank1;
+  end
+  always @(*) begin
+    if (rst_n) begin
+      assume (pcfg_bank0 == pcfg0_q && pcfg_bank1 == pcfg1_q);
     end
   end
+  wire [319:0] pcfg = rp_bank ? pcfg_bank1 : pcfg_bank0;
+  wire [4*PROF_W-1:0] ref_profiles = pcfg[PROF_LSB+:4*PROF_W];
 
   // reference burst cut of the replay
   reg ref_open = 1'b0;
@@ -92,12 +97,8 @@ module lr_tln_formal #(
     end
   end
 
-  // Take the cut-off between replays, as the receiver wrapper rules give it.
-  always @(*) begin
-    if (rst_n) begin
-      assume (!co || (!ref_open && !rp_valid));
-    end
-  end
+  // The live bank and the cut-off play no part in the timeline.
+  wire unused_inputs = ^{co, csr_bank, ref_open};
 
   // reference stamps of a starting burst
   wire [PROF_W-1:0] profile = ref_profiles[rp_prof*PROF_W+:PROF_W];
@@ -131,6 +132,7 @@ module lr_tln_formal #(
   reg [15:0] track_enable_q = 16'd0;
   reg [15:0] track_start_q = 16'd0;
   reg track_window_q = 1'b0;
+  reg track_bank_q = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,6 +152,7 @@ module lr_tln_formal #(
       track_enable_q <= ref_enable;
       track_start_q <= rp_start;
       track_window_q <= rp_window;
+      track_bank_q <= rp_bank;
     end
   end
 
@@ -178,43 +181,74 @@ module lr_tln_formal #(
   end
 
 `ifndef NO_INVARIANTS
-  // Strengthen the induction: the reference state matches the unit, the
-  // bursts in flight are counted, and the tracked burst sits in its stage.
-  wire fifo_head = dut.u_fifo.head_valid_q;
-  wire fifo_read = dut.u_fifo.rd_pending_q;
-  wire [2:0] fifo_count = dut.u_fifo.ram_count_q;
-  wire [3:0] in_flight = {3'd0, fifo_head} + {3'd0, fifo_read} + {1'd0, fifo_count} +
-      {3'd0, dut.valid_s2} + {3'd0, dut.valid_s1};
+  // Strengthen the induction: the reference state matches the unit once the
+  // record in the input register is taken, the bursts in flight are
+  // counted, and the tracked burst sits in its stage.
+  wire in_valid = dut.tln_in_valid_q[0];
+  wire [48:0] in_rec = dut.tln_in_q[0];
+  wire [15:0] in_start = in_rec[15:0];
+  wire [15:0] in_size = in_rec[31:16];
+  wire [7:0] in_onu = in_rec[39:32];
+  wire [1:0] in_prof = in_rec[41:40];
+  wire [3:0] in_ftag = in_rec[45:42];
+  wire in_window = in_rec[46];
+  wire in_last = in_rec[47];
+  wire in_nonzero = in_size != 16'd0;
+  wire in_new = in_valid && dut.take_nonzero && dut.take_new_burst;
+  wire exp_prev_valid = !in_valid ? dut.tln_prev_valid_q[0] :
+      (in_nonzero ? !in_last : (in_last ? 1'b0 : dut.tln_prev_valid_q[0]));
+  wire exp_prev_window = (in_valid && in_nonzero) ? in_window : dut.tln_prev_window_q[0];
+  wire [7:0] exp_prev_onu = (in_valid && in_nonzero) ? in_onu : dut.tln_prev_onu_q[0];
+  wire [15:0] exp_prev_end = (in_valid && in_nonzero) ? in_start + in_size : dut.tln_prev_end_q[0];
+
+  wire out_valid = dut.tln_out_valid_q[0];
+  wire load = dut.tln_load_q;
+  wire s1_valid = dut.tln_s1_valid_q;
+  wire [2:0] fifo_count = dut.tln_count_q[0];
+  wire [3:0] in_flight = {3'd0, out_valid} + {3'd0, load} + {1'd0, fifo_count} + {3'd0, s1_valid} +
+      {3'd0, in_new};
   wire [45:0] track_entry = {track_event_q[29:16], track_enable_q, track_event_q[15:0]};
-  wire [3:0] past_head = track_ahead_q - {3'd0, fifo_head} - {3'd0, fifo_read};
-  wire [1:0] track_addr = dut.u_fifo.rd_ptr_q + past_head[1:0];
-  wire in_head = track_ahead_q < {3'd0, fifo_head};
-  wire in_read = !in_head && (track_ahead_q < {3'd0, fifo_head} + {3'd0, fifo_read});
-  wire in_ram = !in_head && !in_read && (past_head < {1'd0, fifo_count});
-  wire in_s2 = !in_head && !in_read && !in_ram && (past_head == {1'd0, fifo_count}) && dut.valid_s2;
-  wire in_s1 = !in_head && !in_read && !in_ram && !in_s2;
+  wire [3:0] past_head = track_ahead_q - {3'd0, out_valid} - {3'd0, load};
+  wire [1:0] track_addr = dut.tln_rd_ptr_q[0] + past_head[1:0];
+  wire in_out = track_ahead_q < {3'd0, out_valid};
+  wire in_load = !in_out && (track_ahead_q < {3'd0, out_valid} + {3'd0, load});
+  wire in_ram = !in_out && !in_load && (past_head < {1'd0, fifo_count});
+  wire in_s1 = !in_out && !in_load && !in_ram && (past_head == {1'd0, fifo_count}) && s1_valid;
+  wire in_in = !in_out && !in_load && !in_ram && !in_s1;
+
+  // stamps of the tracked burst from the fixed profiles of its bank
+  wire [319:0] track_pcfg = track_bank_q ? pcfg_bank1 : pcfg_bank0;
+  wire [PROF_W-1:0] track_profile = track_pcfg[PROF_LSB+track_event_q[25:24]*PROF_W+:PROF_W];
+  wire [15:0] track_lead = {8'd0, track_profile[15:8]} + {8'd0, track_profile[23:16]};
+  wire [15:0] track_enable = track_window_q ? track_start_q : track_start_q - track_lead;
+  wire [15:0] track_reset = track_window_q ? track_start_q :
+      track_start_q - track_lead - {8'd0, track_profile[7:0]};
 
   always @(*) begin
     if (rst_n) begin
-      assert (dut.profiles_q == ref_profiles);
-      assert (dut.phase_q == ref_phase);
-      assert (dut.prev_valid_q == ref_prev_valid);
-      assert (!ref_prev_valid || (dut.prev_window_q == ref_prev_window &&
-                                  dut.prev_onu_q == ref_prev_onu && dut.prev_end_q == ref_prev_end));
+      assert (dut.tln_phase_q[0] == ref_phase);
+      assert (dut.tln_build_slot_q == 1'b0 && dut.tln_read_slot_q == 1'b0);
+      assert (dut.tln_s1_port_q == 1'b0 && dut.tln_load_port_q == 1'b0);
+      assert (out_valid || !dut.tln_phase_q[0]);
+      assert (exp_prev_valid == ref_prev_valid);
+      assert (!ref_prev_valid || (exp_prev_window == ref_prev_window &&
+                                  exp_prev_onu == ref_prev_onu && exp_prev_end == ref_prev_end));
       assert (fifo_count <= 3'd4);
-      assert (!fifo_read || !fifo_head);
-      assert (dut.u_fifo.wr_ptr_q - dut.u_fifo.rd_ptr_q == fifo_count[1:0]);
+      assert (!load || !out_valid);
+      assert (dut.tln_wr_ptr_q[0] - dut.tln_rd_ptr_q[0] == fifo_count[1:0]);
       assert (in_flight == ref_pending);
       assert (!tracking_q || track_ahead_q < ref_pending);
-      assert (!tracking_q || !in_head || dut.u_fifo.head_data_q == track_entry);
-      assert (!tracking_q || !in_read || dut.u_fifo.u_ram.ram_rdata == track_entry);
-      assert (!tracking_q || !in_ram || dut.u_fifo.u_ram.g_flop.ram_array[track_addr] == track_entry);
-      assert (!tracking_q || !in_s2 || dut.push_data == track_entry);
-      assert (!tracking_q || !in_s1 || (dut.valid_s1 && dut.ftag_s1 == track_event_q[29:26] &&
-                                        dut.prof_s1 == track_event_q[25:24] &&
-                                        dut.onu_s1 == track_event_q[23:16] &&
-                                        dut.start_s1 == track_start_q &&
-                                        dut.window_s1 == track_window_q));
+      assert (!tracking_q || !in_out || dut.tln_out_q[0] == track_entry);
+      assert (!tracking_q || !in_load || dut.u_fifo.ram_rdata == track_entry);
+      assert (!tracking_q || !in_ram || dut.u_fifo.g_flop.ram_array[track_addr] == track_entry);
+      assert (!tracking_q || (track_event_q[15:0] == track_reset && track_enable_q == track_enable));
+      assert (!tracking_q || !in_s1 || dut.s1_entry == track_entry);
+      assert (!tracking_q || !in_in || (in_new && in_ftag == track_event_q[29:26] &&
+                                        in_prof == track_event_q[25:24] &&
+                                        in_onu == track_event_q[23:16] &&
+                                        in_start == track_start_q &&
+                                        in_window == track_window_q &&
+                                        in_rec[48] == track_bank_q));
     end
   end
 `endif

@@ -12,14 +12,13 @@ cover: depth 16
 smtbmc yices
 
 [script]
-prove: read_slang -I . -U SYNTHESIS --top lr_tln_formal lr_spram.v lr_mon_fifo.v lr_tln_port.v lr_tln_formal.sv
-cover: read_slang -I . -U SYNTHESIS -D COVER --top lr_tln_formal lr_spram.v lr_mon_fifo.v lr_tln_port.v lr_tln_formal.sv
+prove: read_slang -I . -U SYNTHESIS --top lr_tln_formal lr_tpram.v lr_tln.v lr_tln_formal.sv
+cover: read_slang -I . -U SYNTHESIS -D COVER --top lr_tln_formal lr_tpram.v lr_tln.v lr_tln_formal.sv
 prep -top lr_tln_formal
 setundef -anyseq
 
 [files]
 ../../rtl/include/lr_defs.vh
-../../rtl/common/lr_spram.v
-../../rtl/mon/lr_mon_fifo.v
-../../rtl/tln/lr_tln_port.v
+../../rtl/common/lr_tpram.v
+../../rtl/tln/lr_tln.v
 lr_tln_formal.sv

@@ -192,6 +192,7 @@ module lr_mon_tb;
   int cut_onu[NPORT];
   int cut_end[NPORT];
   logic [95:0] tl_profiles[NPORT];
+  logic [NPORT-1:0] rp_bank;
 
   // statistics
   int n_missing;
@@ -256,6 +257,8 @@ module lr_mon_tb;
     int b;
     b = csr_bank[p];
     tl_profiles[p] = csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_PROF_LSB+:96];
+    // the replay that follows names the bank that built its map
+    rp_bank[p] = csr_bank[p];
   endtask
 
   task automatic model_replay(int p, logic [59:0] r);
@@ -645,7 +648,7 @@ module lr_mon_tb;
     case (int'(c.kind))
       K_RP: begin
         tb_rp_valid[p] <= 1'b1;
-        map_rp_data[p*LR_RP_W+:LR_RP_W] <= c.data[59:0];
+        map_rp_data[p*LR_RP_W+:LR_RP_W] <= {rp_bank[p], c.data[59:0]};
       end
       K_BURST: begin
         burst_valid[p] <= 1'b1;

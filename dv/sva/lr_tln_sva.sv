@@ -1,7 +1,9 @@
-// Timeline checks
+// Timeline checks of one port
 module lr_tln_port_sva #(
     parameter int TL_W   = 31,
-    parameter int NBURST = 256
+    parameter int RP_W   = 61,
+    parameter int NBURST = 256,
+    parameter int NPORT  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,19 +13,18 @@ module lr_tln_port_sva #(
     input logic phase_q,
     input logic rp_valid,
     input logic rp_ready,
-    input logic [59:0] rp_data,
-    input logic co,
-    input logic [319:0] pcfg
+    input logic [RP_W-1:0] rp_data,
+    input logic [2*320-1:0] pcfg
 );
 
-  // reference burst cut, stamps and event order
-  logic [95:0] model_profiles;
+  // reference burst cut, stamps and event order, with the profiles of the
+  // bank named in each replay record
   logic model_prev_valid;
   logic model_prev_window;
   logic [7:0] model_prev_onu;
   logic [15:0] model_prev_end;
   localparam int MODEL_DEPTH = 2 * NBURST + 4;
-  localparam int BOUND = 2 * NBURST + 4;
+  localparam int BOUND = 2 * NPORT + 4;
   logic [45:0] model_q[MODEL_DEPTH];
   int model_head;
   int model_count;
@@ -32,7 +33,6 @@ module lr_tln_port_sva #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_profiles <= '0;
       model_prev_valid <= 1'b0;
       model_head <= 0;
       model_count <= 0;
@@ -41,8 +41,6 @@ module lr_tln_port_sva #(
     end else begin
       automatic int pushed = 0;
       automatic int popped = 0;
-      automatic logic [95:0] profiles = co ? pcfg[20+:96] : model_profiles;
-      model_profiles <= profiles;
       if (rp_valid && rp_ready) begin
         automatic logic [15:0] start = rp_data[25:10];
         automatic logic [15:0] size = rp_data[41:26];
@@ -50,6 +48,7 @@ module lr_tln_port_sva #(
         automatic logic [7:0] onu = rp_data[53:46];
         automatic logic window = rp_data[54];
         automatic logic last = rp_data[59];
+        automatic logic [95:0] profiles = pcfg[rp_data[60]*320+20+:96];
         automatic logic [23:0] profile = profiles[prof*24+:24];
         automatic logic [15:0] lead = 16'(profile[15:8]) + 16'(profile[23:16]);
         automatic logic [15:0] enable = window ? start : start - lead;
@@ -114,25 +113,62 @@ module lr_tln_port_sva #(
   c_replay_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) rp_valid && !rp_ready);
 
-  // cover point of the test plan, the replay waits only on a full FIFO
+  // cover point of the test plan, the replay waits on a full FIFO
   cp_timeline_full :
-  cover property (@(posedge clk) disable iff (!rst_n) rp_valid && !rp_ready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rp_valid && !rp_ready && model_count >= 2 * NBURST);
 
 endmodule
 
-bind lr_tln_port lr_tln_port_sva #(
-    .TL_W  (LR_TL_W),
+// One checker per port of the shared timeline builder
+module lr_tln_sva #(
+    parameter int NPORT  = 4,
+    parameter int NBURST = 256
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NPORT-1:0] tl_valid,
+    input logic [NPORT-1:0] tl_ready,
+    input logic [NPORT*31-1:0] tl_data,
+    input logic [NPORT-1:0] phase,
+    input logic [NPORT-1:0] rp_valid,
+    input logic [NPORT-1:0] rp_ready,
+    input logic [NPORT*61-1:0] rp_data,
+    input logic [NPORT*2*320-1:0] pcfg
+);
+
+  for (genvar gport = 0; gport < NPORT; gport++) begin : g_port
+    lr_tln_port_sva #(
+        .NBURST(NBURST),
+        .NPORT (NPORT)
+    ) u_port (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tl_valid(tl_valid[gport]),
+        .tl_ready(tl_ready[gport]),
+        .tl_data(tl_data[gport*31+:31]),
+        .phase_q(phase[gport]),
+        .rp_valid(rp_valid[gport]),
+        .rp_ready(rp_ready[gport]),
+        .rp_data(rp_data[gport*61+:61]),
+        .pcfg(pcfg[gport*640+:640])
+    );
+  end
+
+endmodule
+
+bind lr_tln lr_tln_sva #(
+    .NPORT (NPORT),
     .NBURST(NBURST)
-) u_lr_tln_port_sva (
+) u_lr_tln_sva (
     .clk(clk),
     .rst_n(rst_n),
     .tl_valid(tl_valid),
     .tl_ready(tl_ready),
     .tl_data(tl_data),
-    .phase_q(phase_q),
-    .rp_valid(rp_valid),
-    .rp_ready(rp_ready),
-    .rp_data(rp_data),
-    .co(co),
-    .pcfg(pcfg)
+    .phase(tln_phase_q),
+    .rp_valid(tln_rp_valid),
+    .rp_ready(tln_rp_ready),
+    .rp_data(map_rp_data),
+    .pcfg(csr_pcfg)
 );
