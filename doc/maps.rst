@@ -3,8 +3,9 @@ Map regions, emission and job arbitration
 
 Every port owns four map regions in lr_map. Two of them alternate between
 building and emitting the per-frame map, and two hold the fallback map, one
-active and one standby. Each region is a 512-entry single-port RAM of map
-entries (``LR_ME_W`` bits: the descriptor fields and the ONU). lr_bpl writes a
+active and one standby. Each region holds 512 map entries (``LR_ME_W`` bits:
+the descriptor fields and the ONU), and the four regions of a port share one
+single-port RAM. lr_bpl writes a
 map into a region, lr_map sends it to the downstream framer on the grant
 descriptor stream and, after the port's cut-off, replays the map that was used
 to the units that account for it.
@@ -72,11 +73,13 @@ that meets all of these conditions:
   accepted;
 * ``co[p]`` is low.
 
-The emission reads the region in address order, one entry per cycle from the
-cycle after it starts, and presents one descriptor per cycle while
-``gd_ready`` is high. A descriptor is presented two or three cycles after its
-entry is read. A presented descriptor and its ``gd_valid`` are held until
-accepted, with one exception at cut-off, described below.
+The emission reads the region in address order. The ports share one emission
+reader, which reads one entry of port p in every ``NPORT``-th cycle, so a port
+is offered at most one descriptor every ``NPORT`` cycles. A descriptor is
+presented once the next kept entry has been read or the region has ended (see
+the Microarchitecture document for the worst-case latency). A presented
+descriptor and its ``gd_valid`` are held until accepted, with one exception at
+cut-off, described below.
 
 The descriptor is the map entry without its ONU field, plus the end-of-map
 flag. The end-of-map flag is set on the last descriptor sent and on no other.
@@ -178,9 +181,9 @@ cut-off must end before the next cut-off of its port. If it has not, the next
 replay is queued behind it, and a third cut-off in that state is not
 supported.
 
-The emission and the replay of the fallback read one region. The emission has
-priority for the RAM, and the replay uses the cycles that the emission leaves
-free.
+The ports also share one replay reader, which serves each port in every
+``NPORT``-th cycle, half a turn after the emission reader. The emission and the
+replay of the fallback read one region without meeting at its RAM.
 
 Region ownership
 ----------------

@@ -21,7 +21,7 @@ rtl/bpl/lr_bpl_ingest.v
 rtl/bpl/lr_bpl_layout.v
 rtl/bpl/lr_bpl_walk.v
 rtl/bpl/lr_bpl.v
-rtl/map/lr_map_reader.v
+rtl/map/lr_map_pipe.v
 rtl/map/lr_map_port.v
 rtl/map/lr_map.v
 rtl/qwn/lr_qwn_queue.v
@@ -35,6 +35,5 @@ rtl/mon/lr_mon_fifo.v
 rtl/mon/lr_mon_count.v
 rtl/mon/lr_mon_match.v
 rtl/mon/lr_mon.v
-rtl/tln/lr_tln_port.v
 rtl/tln/lr_tln.v
 rtl/top/lr_top.v
