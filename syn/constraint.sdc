@@ -16,20 +16,25 @@ set port_share 0.4
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "lr_top"} {
   set port_share 0.3
 }
-# Port delays are timed against a virtual clock that stands for the flops of the
-# neighbouring units, which sit on the same clock tree. It keeps an estimated
-# insertion delay after clock tree synthesis, when clk itself is propagated, so the
-# 50 ps minimum input delay starts at the launching flop's clock rather than at the
-# clock port, which would leave the insertion delay as false hold to repair at every
-# flop fed from an input. Before clock tree synthesis both clocks carry the same
-# ideal latency, so setup and hold are timed as before.
-set clk_insertion 200
-create_clock -name clk_port -period $clk_period
-set_clock_latency $clk_insertion [get_clocks {clk clk_port}]
+# Port delays are timed from the clock pin of one of the block's own flops.
+# The flops at the other end of a port sit in a neighbouring unit on the same
+# clock tree, so after clock tree synthesis their clock arrives with about the
+# same insertion delay. Timed from the clock port instead, the insertion delay
+# would be false hold to repair at every flop fed from an input. Before clock
+# tree synthesis the clock is ideal and the reference pin adds nothing.
+set reference_pin ""
+foreach pin [all_registers -clock_pins -edge_triggered] {
+  if {![string match "*u_macro*" [get_full_name $pin]]} {
+    set reference_pin $pin
+    break
+  }
+}
 
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set_input_delay -clock clk_port -max [expr {$clk_period * $port_share}] $inputs
-set_input_delay -clock clk_port -min 50 $inputs
-set_output_delay -clock clk_port -max [expr {$clk_period * $port_share}] $outputs
-set_output_delay -clock clk_port -min -50 $outputs
+set input_max [expr {$clk_period * $port_share}]
+set output_max [expr {$clk_period * $port_share}]
+set_input_delay -clock clk -reference_pin $reference_pin -max $input_max $inputs
+set_input_delay -clock clk -reference_pin $reference_pin -min 50 $inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max $output_max $outputs
+set_output_delay -clock clk -reference_pin $reference_pin -min -50 $outputs
