@@ -314,9 +314,17 @@ a unit and the top-level parameters of its run, and every run uses the same
 other units at every port, and several of its outputs are combinational
 from its inputs (the job fields of lr_arb, for example), so the constraint
 file gives each side 30% of the period in a unit run, against 40% at the
-ports of lr_top. Each run lands in ``build/pnr_<unit>`` and must end with
-no router DRC violation and no negative setup or hold slack at either
-corner in the finishing metrics. Every missing metric fails the target.
+ports of lr_top. Port delays, the 50 ps minimum input delay and the -50 ps
+minimum output delay among them, are timed from the clock pin of one of the
+design's own flops. It stands for the flop at the other end of the port,
+which sits on the same clock tree, so once the clock is propagated the
+insertion delay is on both sides of a port path and no false hold is
+repaired at the inputs. Each run lands in ``build/pnr_<unit>``, and
+``scripts/pnr_check.py`` reads its metrics and final database: every signal
+net routed, no router DRC violation, and no negative setup or hold slack in
+the finishing metrics, which take the worst of the slow and fast corners.
+A missing metric, a database that cannot be read or a check that does not
+run fails the target.
 ``PNR_UNITS=lr_arb,gate`` runs a subset, and the target then fails with a
 note that the run was not complete.
 

@@ -100,38 +100,4 @@ fi
 [ $count_code -eq 0 ] || exit 1
 
 # check routing and timing of the finished layout
-python3 - "$logs" <<'PYTHON'
-import glob
-import json
-import sys
-
-metrics = {}
-for path in sorted(glob.glob(sys.argv[1] + "/*.json")):
-    try:
-        with open(path, encoding="utf-8") as handle:
-            data = json.load(handle)
-    except (OSError, ValueError):
-        continue
-    if isinstance(data, dict):
-        metrics.update(data)
-
-failures = []
-checks = [
-    ("detailedroute__route__drc_errors", lambda value: value == 0, "router DRC violations"),
-    ("finish__timing__setup__ws", lambda value: value >= 0, "worst setup slack"),
-    ("finish__timing__hold__ws", lambda value: value >= 0, "worst hold slack"),
-]
-for key, good, label in checks:
-    found = {name: value for name, value in metrics.items() if name == key or name.startswith(key + "__corner")}
-    if not found:
-        failures.append(f"{label}: metric {key} missing")
-        continue
-    for name, value in sorted(found.items()):
-        ok = isinstance(value, (int, float)) and good(value)
-        print(f"{label} ({name}): {value} {'ok' if ok else 'FAIL'}")
-        if not ok:
-            failures.append(f"{label} ({name}) = {value}")
-for failure in failures:
-    print(f"ERROR: {failure}")
-sys.exit(1 if failures else 0)
-PYTHON
+python3 scripts/pnr_check.py "$logs" "$work/results/asap7/$design/base/6_final.odb"
