@@ -159,9 +159,16 @@ into one slice per port, and a slice serves one access per cycle.
      - replay
      - burst matching, timeline stream
 
-Per-ONU state (enables, the ONU flags of lr_asg, the list heads and seen
-flags of lr_bpl) is held in flops. No per-allocation state is held in
-flops. The per-ONU miss counts of lr_mon are in a small SRAM.
+The ONU enables, and the list heads and seen flags of lr_bpl, are held in
+flops. lr_asg keeps one copy of the enables per port, latched at the port's
+frame start, because a job can start long after its frame start and the
+other ports' frame starts fall while it waits. The per-job ONU flags of
+lr_asg (open burst, reserved overhead, held overhead) are in a register-file
+RAM with eight ONUs to a word. A word that the job has not yet written reads
+as zero, which a flop per word records, so the RAM needs no clearing between
+jobs. The last write is forwarded to a read made in its cycle. No
+per-allocation state is held in flops. The per-ONU miss counts of lr_mon are
+in a small SRAM.
 
 Passes and divisions
 ====================
@@ -202,6 +209,15 @@ multiply. Pass 1 holds both slices of its port, so lr_arb grants them to
 no one else while ``asg_pass`` is ``LR_PASS_1``. A fallback-build job runs
 pass 1 alone on the shadow bank, with fixed grants only, and sends its
 records during that pass. The rules of every pass are in Assignment.
+
+The guard of passes 2 to 4 is the one loop that closes within a cycle: the
+words left, the descriptors and bursts left, the poll room of pass 2 and the
+share words left all depend on the previous allocation's grant. The stage
+before the guard therefore costs each possible want (the assured or share
+want, the want with a PLOAM grant, the share words left) with and without a
+burst overhead, and the guard forms the words left and the poll room of
+every outcome in parallel and only selects among them. The guard is thus one
+adder deep.
 
 Job queue and start conditions
 ==============================
@@ -271,7 +287,10 @@ A map's effect on the engine state must vanish when the map is
 discarded. Pass 4 therefore writes, for every entry, a base copy (the
 state the job started from) and a pending copy (after the job's grants),
 and the port state (resume indexes, service period, quanta and division
-remainders) is kept the same way in flops. lr_asg learns at every
+remainders) is kept the same way in a RAM of two words per port. The job
+reads one word when it starts. It writes the base copy when pass 4 starts,
+because the job can no longer be aborted then, and the pending copy when it
+ends. lr_asg learns at every
 cut-off, from ``map_co_valid`` and ``map_co_used``, whether the map of the
 job that last wrote state was used. The next job starts from the pending
 copies when it was and from the base copies otherwise. A job in pass 4 at

@@ -2,6 +2,7 @@
 +incdir+dv/include
 +incdir+dv/model
 rtl/common/lr_spram.v
+rtl/common/lr_tpram.v
 rtl/asg/lr_asg_div.v
 rtl/asg/lr_asg_bal.v
 rtl/asg/lr_asg_pipe.v

@@ -2,7 +2,8 @@
 module lr_asg_sva #(
     parameter integer CL_W  = 28,
     parameter integer CNT_W = 16,
-    parameter integer WD    = 16
+    parameter integer WD    = 16,
+    parameter integer NONU  = 256
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -41,7 +42,16 @@ module lr_asg_sva #(
     input logic                   burst_count_cut,
     input logic                   capacity_cut,
     input logic                   deficit_high,
-    input logic                   max_rate_cut
+    input logic                   max_rate_cut,
+    input logic                   flag_clear,
+    input logic                   flag_q2_on,
+    input logic        [     7:0] flag_q2_onu,
+    input logic        [     2:0] flag_q2_read,
+    input logic        [     2:0] flag_q2_set,
+    input logic                   flag_s5_on,
+    input logic        [     7:0] flag_s5_onu,
+    input logic        [     2:0] flag_s5_read,
+    input logic        [     2:0] flag_s5_set
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -151,6 +161,22 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_end |-> plan_open_q);
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> asg_pass inside {P1, P4});
 
+  // Keep the per-job ONU flags in flops beside the engine, and check that the
+  // RAM with its forwarding returns the same open, hold and reserve flags.
+  logic [2:0] flag_ref_q[NONU];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || flag_clear) begin
+      for (int onu = 0; onu < NONU; onu++) flag_ref_q[onu] <= 3'b000;
+    end else begin
+      if (flag_q2_on) flag_ref_q[flag_q2_onu] <= flag_ref_q[flag_q2_onu] | flag_q2_set;
+      if (flag_s5_on) flag_ref_q[flag_s5_onu] <= flag_ref_q[flag_s5_onu] | flag_s5_set;
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_q2_on |-> flag_q2_read == flag_ref_q[flag_q2_onu]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_s5_on |-> flag_s5_read == flag_ref_q[flag_s5_onu]);
+
   // cover points of the test plan, the sharing passes being 3 and 4
   logic sharing_pass;
   assign sharing_pass = pipe_pass == 3'd3 || pipe_pass == 3'd4;
@@ -170,7 +196,8 @@ endmodule
 bind lr_asg lr_asg_sva #(
     .CL_W (LR_AS_CL_W),
     .CNT_W(LR_AS_CNT_W),
-    .WD   (LR_WORD_W)
+    .WD   (LR_WORD_W),
+    .NONU (NONU)
 ) u_asg_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -210,5 +237,14 @@ bind lr_asg lr_asg_sva #(
     .capacity_cut(u_pipe.s5_cut && u_pipe.s5_counts_ok),
     .deficit_high(u_pipe.sv_q[3] && u_pipe.s3_high),
     .max_rate_cut(u_pipe.q2_valid_q && u_pipe.q2_rec_q[LR_SC_VALID] && (u_pipe.q2_acc0_q != 0) &&
-                  (u_pipe.q2_xr < u_pipe.q2_dl_q))
+                  (u_pipe.q2_xr < u_pipe.q2_dl_q)),
+    .flag_clear(u_pipe.pipe_job_init),
+    .flag_q2_on(u_pipe.q2_valid_q),
+    .flag_q2_onu(8'(u_pipe.q2_onu)),
+    .flag_q2_read(u_pipe.q2_flags),
+    .flag_q2_set({1'b0, u_pipe.q2_hold_set, u_pipe.q2_open_new}),
+    .flag_s5_on(u_pipe.sv_q[5]),
+    .flag_s5_onu(8'(u_pipe.s5_onu)),
+    .flag_s5_read(u_pipe.s5_flags),
+    .flag_s5_set({u_pipe.s5_reserve, 1'b0, u_pipe.s5_open_new})
 );

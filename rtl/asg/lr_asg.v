@@ -114,6 +114,8 @@ module lr_asg #(
   localparam integer MW = LR_AS_MOVE_W;
   localparam integer NUM_W = LR_AS_BSUM_W + 10;
   localparam [IW-1:0] LAST_INDEX = {IW{1'b1}};
+  localparam integer NROW = 2 * NPORT;
+  localparam [IW:0] PORT_ROWS = NROW[IW:0];
 
   // sequencer states
   localparam [3:0] ST_INIT = 4'd0;
@@ -133,55 +135,54 @@ module lr_asg #(
   localparam [3:0] ST_P4END = 4'd14;
   localparam [3:0] ST_DONE = 4'd15;
 
-  reg  [           3:0] asg_state_q;
-  reg  [          IW:0] asg_count_q;
-  reg                   asg_init_q;
-  reg                   asg_p1_seen_q;
-  reg                   asg_plan_open_q;
-  reg                   asg_plan_start_q;
-  reg                   asg_plan_end_q;
-  reg                   asg_job_done_q;
-  reg                   asg_aborted_q;
+  reg  [          3:0] asg_state_q;
+  reg  [         IW:0] asg_count_q;
+  reg                  asg_init_q;
+  reg                  asg_p1_seen_q;
+  reg                  asg_plan_open_q;
+  reg                  asg_plan_start_q;
+  reg                  asg_plan_end_q;
+  reg                  asg_job_done_q;
+  reg                  asg_aborted_q;
 
   // job context
-  reg  [ LR_PORT_W-1:0] job_port_q;
-  reg                   job_kind_q;
-  reg                   job_bank_q;
-  reg  [ LR_FNUM_W-1:0] job_frame_q;
-  reg  [ LR_DTAG_W-1:0] job_tag_q;
-  reg                   job_apply_q;
-  reg  [ LR_WORD_W-1:0] job_cap_q;
-  reg  [  LR_DBA_W-1:0] job_cycle_q;
-  reg  [    4*OH_W-1:0] job_overhead_q;
-  reg  [           7:0] job_cluster_q;
-  reg  [      PS_W-1:0] job_cur_q;
+  reg  [LR_PORT_W-1:0] job_port_q;
+  reg                  job_kind_q;
+  reg                  job_bank_q;
+  reg  [LR_FNUM_W-1:0] job_frame_q;
+  reg  [LR_DTAG_W-1:0] job_tag_q;
+  reg                  job_apply_q;
+  reg  [LR_WORD_W-1:0] job_cap_q;
+  reg  [ LR_DBA_W-1:0] job_cycle_q;
+  reg  [   4*OH_W-1:0] job_overhead_q;
+  reg  [          7:0] job_cluster_q;
+  reg  [     PS_W-1:0] job_cur_q;
 
   // new port state
-  reg  [        IW-1:0] new_r2_q;
-  reg  [        IW-1:0] new_r3_q;
-  reg  [        IW-1:0] new_r4_q;
-  reg  [           2:0] new_period_q;
-  reg  [       Q_W-1:0] new_qn_q;
-  reg  [       Q_W-1:0] new_qb_q;
-  reg  [     REM_W-1:0] new_mn_q;
-  reg  [     REM_W-1:0] new_mb_q;
+  reg  [       IW-1:0] new_r2_q;
+  reg  [       IW-1:0] new_r3_q;
+  reg  [       IW-1:0] new_r4_q;
+  reg  [          2:0] new_period_q;
+  reg  [      Q_W-1:0] new_qn_q;
+  reg  [      Q_W-1:0] new_qb_q;
+  reg  [    REM_W-1:0] new_mn_q;
+  reg  [    REM_W-1:0] new_mb_q;
 
-  // port state copies and map-use flags
-  reg  [NPORT*PS_W-1:0] port_base_q;
-  reg  [NPORT*PS_W-1:0] port_pend_q;
-  reg  [     NPORT-1:0] port_apply_q;
-  reg  [     NPORT-1:0] port_wrote_q;
+  // map-use flags and the port state read at the job start
+  reg  [    NPORT-1:0] port_apply_q;
+  wire [     PS_W-1:0] port_rdata;
+  reg  [    NPORT-1:0] port_wrote_q;
 
-  wire                  job_go = job_start && init_done && (asg_state_q == ST_IDLE);
-  wire                  job_map = job_kind_q == LR_JOB_MAP;
+  wire                 job_go = job_start && init_done && (asg_state_q == ST_IDLE);
+  wire                 job_map = job_kind_q == LR_JOB_MAP;
 
   // ---------------------------------------------------------------------
   // Job context
   // ---------------------------------------------------------------------
 
-  wire [ LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
-  wire [    4*OH_W-1:0] start_overhead;
-  wire [           7:0] start_cluster;
+  wire [LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
+  wire [   4*OH_W-1:0] start_overhead;
+  wire [          7:0] start_cluster;
   genvar gp;
   generate
     for (gp = 0; gp < LR_NPROF; gp = gp + 1) begin : g_overhead
@@ -194,9 +195,7 @@ module lr_asg #(
     end
   endgenerate
 
-  wire [  PI-1:0] start_port = job_port[PI-1:0];
-  wire [PS_W-1:0] start_base = port_base_q[job_port*PS_W+:PS_W];
-  wire [PS_W-1:0] start_pend = port_pend_q[job_port*PS_W+:PS_W];
+  wire [PI-1:0] start_port = job_port[PI-1:0];
 
   // latch the job
   always @(posedge clk or negedge rst_n) begin
@@ -211,7 +210,6 @@ module lr_asg #(
       job_cycle_q <= {LR_DBA_W{1'b0}};
       job_overhead_q <= {4 * OH_W{1'b0}};
       job_cluster_q <= 8'd0;
-      job_cur_q <= {PS_W{1'b0}};
     end else if (job_go) begin
       job_port_q <= job_port;
       job_kind_q <= job_kind;
@@ -223,7 +221,15 @@ module lr_asg #(
       job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
       job_overhead_q <= start_overhead;
       job_cluster_q <= start_cluster;
-      job_cur_q <= port_apply_q[start_port] ? start_pend : start_base;
+    end
+  end
+
+  // take the port state read at the job start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cur_q <= {PS_W{1'b0}};
+    end else if (asg_state_q == ST_SETUP) begin
+      job_cur_q <= port_rdata;
     end
   end
 
@@ -259,10 +265,8 @@ module lr_asg #(
   wire [2:0] cur_me = job_cur_q[LR_PS_ME_LSB+:3];
   wire [PW-1:0] cur_sn = job_cur_q[LR_PS_SN_LSB+:PW];
   wire [PW-1:0] cur_dn = job_cur_q[LR_PS_DN_LSB+:PW];
-  wire [MW-1:0] cur_an = job_cur_q[LR_PS_AN_LSB+:MW];
   wire [PW-1:0] cur_sb = job_cur_q[LR_PS_SB_LSB+:PW];
   wire [PW-1:0] cur_db = job_cur_q[LR_PS_DB_LSB+:PW];
-  wire [MW-1:0] cur_ab = job_cur_q[LR_PS_AB_LSB+:MW];
 
   // latch the ONU enables of each port at its frame start
   reg [NPORT*NONU-1:0] onu_en_q;
@@ -471,10 +475,10 @@ module lr_asg #(
       .bal_enable(cur_period == cur_me),
       .bal_src_n(cur_sn),
       .bal_dst_n(cur_dn),
-      .bal_amt_n(cur_an),
+      .bal_amt_n(port_rdata[LR_PS_AN_LSB+:MW]),
       .bal_src_b(cur_sb),
       .bal_dst_b(cur_db),
-      .bal_amt_b(cur_ab),
+      .bal_amt_b(port_rdata[LR_PS_AB_LSB+:MW]),
       .bal_valid(pipe_bal_valid),
       .bal_best(pipe_bal_best),
       .bal_phase(pipe_bal_phase),
@@ -761,19 +765,47 @@ module lr_asg #(
     end
   end
 
-  // keep the two copies and the map-use flags
+  // Keep the base and pending copies of each port in a small RAM. The base
+  // copy is written when pass 4 starts, the job being past its abort point,
+  // and the pending copy when the job ends.
+  wire port_init = (asg_state_q == ST_INIT) && (asg_count_q < PORT_ROWS);
+  wire port_read = job_go;
+  wire port_base_write = p4_go;
+  reg [PI:0] port_addr;
+  reg [PS_W-1:0] port_wdata;
+  always @(*) begin
+    port_addr  = {job_port_q[PI-1:0], 1'b0};
+    port_wdata = job_cur_q;
+    if (port_init) begin
+      port_addr  = asg_count_q[PI:0];
+      port_wdata = {PS_W{1'b0}};
+    end else if (port_read) begin
+      port_addr = {start_port, port_apply_q[start_port]};
+    end else if (port_commit) begin
+      port_addr  = {job_port_q[PI-1:0], 1'b1};
+      port_wdata = port_new;
+    end
+  end
+
+  lr_spram #(
+      .DEPTH(2 * NPORT),
+      .WIDTH(PS_W)
+  ) u_port_state (
+      .clk(clk),
+      .ram_ce(port_init || port_read || port_base_write || port_commit),
+      .ram_we(port_init || port_base_write || port_commit),
+      .ram_addr(port_addr),
+      .ram_wdata(port_wdata),
+      .ram_rdata(port_rdata)
+  );
+
+  // keep the map-use flags
   integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_base_q  <= {NPORT * PS_W{1'b0}};
-      port_pend_q  <= {NPORT * PS_W{1'b0}};
       port_apply_q <= {NPORT{1'b0}};
       port_wrote_q <= {NPORT{1'b0}};
     end else begin
-      if (port_commit) begin
-        port_base_q[job_port_q*PS_W+:PS_W] <= job_cur_q;
-        port_pend_q[job_port_q*PS_W+:PS_W] <= port_new;
-      end
       for (p = 0; p < NPORT; p = p + 1) begin
         if (map_co_valid[p] && (port_wrote_q[p] || (p4_go && (job_port_q == p[LR_PORT_W-1:0])))) begin
           port_apply_q[p] <= map_co_used[p];

@@ -137,18 +137,16 @@ module lr_asg_pipe #(
   localparam integer AS_W = LR_AS_ASUM_W;
   localparam integer PROD_W = LR_WEIGHT_W + Q_W;
   localparam integer CLM_W = LR_AS_CLM_W;
+  localparam integer YW = WD + 3;
   localparam [WD-1:0] WORD_MAX = {WD{1'b1}};
   localparam signed [DEF_W-1:0] DEF_MAX = {1'b0, {(DEF_W - 1) {1'b1}}};
   localparam signed [DEF_W-1:0] DEF_MIN = {1'b1, {(DEF_W - 1) {1'b0}}};
   localparam signed [DEF_W:0] ROUND_HALF = 128;
 
-  // job counters and ONU flags
+  // job counters
   reg signed [        CL_W-1:0] cl_q;
   reg signed [       CNT_W-1:0] gl_q;
   reg signed [       CNT_W-1:0] bl_q;
-  reg        [        NONU-1:0] open_q;
-  reg        [        NONU-1:0] rsv_q;
-  reg        [        NONU-1:0] hold_q;
   reg        [LR_AS_RSUM_W-1:0] ho_q;
   reg signed [       CNT_W-1:0] hb_q;
   reg signed [       CNT_W-1:0] bd_q;
@@ -229,30 +227,11 @@ module lr_asg_pipe #(
   wire [3:0] q1_count = 4'd1 << q1_spread;
   wire [OH_W-1:0] q1_oh = pipe_overhead[(q1_prof)*OH_W+:OH_W];
 
-  // charge fixed grants and overheads
-  reg q1_charge;
-  reg q1_open_new;
-  reg [CL_W-1:0] q1_cl_cost;
-  reg [CNT_W-1:0] q1_gl_cost;
-  reg [CNT_W-1:0] q1_bl_cost;
-  always @(*) begin
-    q1_charge   = q1_valid_q && q1_has_fixed;
-    q1_open_new = 1'b0;
-    q1_cl_cost  = {CL_W{1'b0}};
-    q1_gl_cost  = {CNT_W{1'b0}};
-    q1_bl_cost  = {CNT_W{1'b0}};
-    if (q1_spread_on) begin
-      q1_cl_cost = {{(CL_W - WD) {1'b0}}, q1_fixed} + ({{(CL_W - OH_W) {1'b0}}, q1_oh} << q1_spread);
-      q1_gl_cost = {{(CNT_W - 4) {1'b0}}, q1_count};
-      q1_bl_cost = {{(CNT_W - 4) {1'b0}}, q1_count};
-    end else begin
-      q1_open_new = !open_q[q1_onu[OW-1:0]];
-      q1_cl_cost = {{(CL_W - WD) {1'b0}}, q1_fixed} +
-          (q1_open_new ? {{(CL_W - OH_W) {1'b0}}, q1_oh} : {CL_W{1'b0}});
-      q1_gl_cost = {{(CNT_W - 1) {1'b0}}, 1'b1};
-      q1_bl_cost = {{(CNT_W - 1) {1'b0}}, q1_open_new};
-    end
-  end
+  // cost the fixed grant both ways, the ONU flags being read for stage 2
+  wire [CL_W-1:0] q1_cost_open = q1_spread_on ? {{(CL_W - WD) {1'b0}}, q1_fixed} +
+      ({{(CL_W - OH_W) {1'b0}}, q1_oh} << q1_spread) : {{(CL_W - WD) {1'b0}}, q1_fixed};
+  wire [CL_W-1:0] q1_cost_new = {{(CL_W - WD) {1'b0}}, q1_fixed} + {{(CL_W - OH_W) {1'b0}}, q1_oh};
+  wire [3:0] q1_slots = q1_spread_on ? q1_count : 4'd1;
 
   // form the pass 1 quantities
   wire [WD-1:0] q1_dl = (q1_dm > q1_fixed) ? q1_dm - q1_fixed : {WD{1'b0}};
@@ -273,6 +252,11 @@ module lr_asg_pipe #(
   reg [WD-1:0] q2_assured_q;
   reg [WD-1:0] q2_mfa_q;
   reg [ACC_W-1:0] q2_acc0_q;
+  reg q2_fixed_q;
+  reg q2_spread_q;
+  reg [CL_W-1:0] q2_cost_open_q;
+  reg [CL_W-1:0] q2_cost_new_q;
+  reg [3:0] q2_slots_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,6 +287,11 @@ module lr_asg_pipe #(
       q2_assured_q <= q1_assured;
       q2_mfa_q <= q1_mfa;
       q2_acc0_q <= q1_acc0;
+      q2_fixed_q <= q1_has_fixed;
+      q2_spread_q <= q1_spread_on;
+      q2_cost_open_q <= q1_cost_open;
+      q2_cost_new_q <= q1_cost_new;
+      q2_slots_q <= q1_slots;
     end
   end
 
@@ -467,6 +456,67 @@ module lr_asg_pipe #(
     end
   end
 
+  // Each RAM word holds the open, hold and reserve flags of eight ONUs. A
+  // word not yet written in the job reads as zero, because the RAM cannot be
+  // cleared at the job start.
+  localparam integer FL_ONUS = 8;
+  localparam integer FL_SEL_W = 3;
+  localparam integer FL_W = 3 * FL_ONUS;
+  localparam integer FL_IW = OW - FL_SEL_W;
+  localparam integer FL_WORDS = NONU / FL_ONUS;
+  localparam integer FL_OPEN = 0;
+  localparam integer FL_HOLD = 1;
+  localparam integer FL_RSV = 2;
+
+  reg [FL_WORDS-1:0] fl_written_q;
+  reg fl_read_written_q;
+  reg fl_fwd_valid_q;
+  reg [FL_IW-1:0] fl_fwd_word_q;
+  reg [FL_W-1:0] fl_fwd_data_q;
+  wire [FL_W-1:0] fl_rdata;
+
+  // read one stage ahead of the use
+  wire fl_re = q1_valid_q || sv_q[4];
+  wire [FL_IW-1:0] fl_read_word = q1_valid_q ? q1_onu[OW-1:FL_SEL_W] :
+      s4_rec_q[LR_SC_ONU_LSB+FL_SEL_W+:FL_IW];
+
+  // forward the last write to a read made in its cycle
+  wire [OW-1:0] q2_onu = q2_rec_q[LR_SC_ONU_LSB+:OW];
+  wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
+  wire [FL_W-1:0] fl_read_data = fl_read_written_q ? fl_rdata : {FL_W{1'b0}};
+  wire [FL_W-1:0] q2_flag_word = (fl_fwd_valid_q && (fl_fwd_word_q == q2_onu[OW-1:FL_SEL_W])) ?
+      fl_fwd_data_q : fl_read_data;
+  wire [FL_W-1:0] s5_flag_word = (fl_fwd_valid_q && (fl_fwd_word_q == s5_onu[OW-1:FL_SEL_W])) ?
+      fl_fwd_data_q : fl_read_data;
+  wire [2:0] q2_flags = q2_flag_word[q2_onu[FL_SEL_W-1:0]*3+:3];
+  wire [2:0] s5_flags = s5_flag_word[s5_onu[FL_SEL_W-1:0]*3+:3];
+
+  // set the pass 1 flags
+  wire q2_charge = q2_valid_q && q2_fixed_q;
+  wire q2_open_new = q2_charge && !q2_spread_q && !q2_flags[FL_OPEN];
+  wire q2_open_after = q2_flags[FL_OPEN] || (q2_charge && !q2_spread_q);
+  wire q2_hold_set = q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}}) &&
+      !q2_open_after && !q2_flags[FL_HOLD];
+  wire q2_hold_drop = q2_open_new && q2_flags[FL_HOLD];
+  reg [FL_W-1:0] q2_flag_new;
+  always @(*) begin
+    q2_flag_new = q2_flag_word;
+    if (q2_open_new) q2_flag_new[q2_onu[FL_SEL_W-1:0]*3+FL_OPEN] = 1'b1;
+    if (q2_hold_set) q2_flag_new[q2_onu[FL_SEL_W-1:0]*3+FL_HOLD] = 1'b1;
+  end
+
+  // cost every want of stage 5 with and without a burst overhead
+  wire [WD-1:0] s4_aw = s4_rec_q[LR_SC_AW_LSB+:WD];
+  wire [WD-1:0] s4_dl = s4_rec_q[LR_SC_DL_LSB+:WD];
+  wire [WD-1:0] s4_xr = s4_rec_q[LR_SC_XR_LSB+:WD];
+  wire [WD-1:0] s4_want_on = sv_q[4] ? s4_want : {WD{1'b0}};
+  wire [WD-1:0] s4_want_pl = s4_aw + LR_PLOAM_WORDS[WD-1:0];
+  wire [OH_W-1:0] s4_oh = pipe_overhead[(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
+  wire signed [YW-1:0] s4_aw_y = $signed({{(YW - WD) {1'b0}}, s4_aw});
+  wire signed [YW-1:0] s4_oh_y = $signed({{(YW - OH_W) {1'b0}}, s4_oh});
+  wire signed [YW-1:0] s4_want_y = $signed({{(YW - WD) {1'b0}}, s4_want_on});
+  wire signed [YW-1:0] s4_pl_y = $signed({{(YW - WD) {1'b0}}, s4_want_pl});
+
   reg [PROD_W-1:0] s5_prod_q;
   reg signed [DEF_W-1:0] s5_d1_q;
   reg s5_poll_q;
@@ -476,6 +526,19 @@ module lr_asg_pipe #(
   reg [WD-1:0] s5_want_q;
   reg [WD-1:0] s5_want_pl_q;
   reg [OH_W-1:0] s5_oh_q;
+  reg s5_want_nz_q;
+  reg s5_pl_nz_q;
+  reg s5_pl_room_q;
+  reg s5_reserve_pl_q;
+  reg s5_reserve_base_q;
+  reg [OH_W:0] s5_pl_need_q;
+  reg signed [YW-1:0] s5_want_oh_q;
+  reg signed [YW-1:0] s5_pl_oh_q;
+  reg signed [YW-1:0] s5_spent_want_q;
+  reg signed [YW-1:0] s5_spent_want_oh_q;
+  reg signed [YW-1:0] s5_spent_pl_q;
+  reg signed [YW-1:0] s5_spent_pl_oh_q;
+  reg signed [YW-1:0] s5_aw_oh_q;
   always @(posedge clk) begin
     s5_prod_q <= s4_prod_q;
     s5_d1_q <= s4_d1_q;
@@ -483,67 +546,135 @@ module lr_asg_pipe #(
     s5_match_q <= s4_match_q;
     s5_share_q <= sv_q[4] && s4_share && !pass2;
     s5_over_q <= s4_over;
-    s5_want_q <= sv_q[4] ? s4_want : {WD{1'b0}};
-    s5_want_pl_q <= s4_rec_q[LR_SC_AW_LSB+:WD] + LR_PLOAM_WORDS[WD-1:0];
-    s5_oh_q <= pipe_overhead[(s4_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
+    s5_want_q <= s4_want_on;
+    s5_want_pl_q <= s4_want_pl;
+    s5_oh_q <= s4_oh;
+    s5_want_nz_q <= s4_want_on != {WD{1'b0}};
+    s5_pl_nz_q <= s4_want_pl != {WD{1'b0}};
+    s5_pl_room_q <= s4_xr >= LR_PLOAM_WORDS[WD-1:0];
+    s5_reserve_pl_q <= (s4_dl > s4_aw) && (s4_xr > LR_PLOAM_WORDS[WD-1:0]);
+    s5_reserve_base_q <= (s4_dl != {WD{1'b0}}) && (s4_xr != {WD{1'b0}});
+    s5_pl_need_q <= {1'b0, s4_oh} + LR_PLOAM_WORDS[OH_W:0];
+    s5_want_oh_q <= s4_want_y + s4_oh_y;
+    s5_pl_oh_q <= s4_pl_y + s4_oh_y;
+    s5_spent_want_q <= s4_want_y - s4_aw_y;
+    s5_spent_want_oh_q <= s4_want_y - s4_aw_y + s4_oh_y;
+    s5_spent_pl_q <= s4_pl_y - s4_aw_y;
+    s5_spent_pl_oh_q <= s4_pl_y - s4_aw_y + s4_oh_y;
+    s5_aw_oh_q <= s4_aw_y + s4_oh_y;
   end
 
   // stage 5: share words, poll room, and the capacity and count guard
-  wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
+  wire s5_open = s5_flags[FL_OPEN];
   wire s5_need_desc = s5_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}};
-  wire s5_need_burst = !open_q[s5_onu];
+  wire s5_need_burst = !s5_open;
   wire [WD-1:0] s5_aw = s5_rec_q[LR_SC_AW_LSB+:WD];
   wire signed [CL_W-1:0] s5_oh_ext = $signed({{(CL_W - OH_W) {1'b0}}, s5_oh_q});
+  wire signed [CL_W-1:0] s5_oh_new = s5_need_burst ? s5_oh_ext : {CL_W{1'b0}};
 
   // fit a PLOAM or poll grant beside the pending assured grants
-  wire s5_burst_extra = s5_need_burst && !hold_q[s5_onu];
+  wire s5_burst_extra = s5_need_burst && !s5_flags[FL_HOLD];
   wire s5_desc_extra = s5_need_desc && (s5_aw == {WD{1'b0}});
-  wire signed [CL_W-1:0] s5_free = s5_burst_extra ? pr_q - s5_oh_ext : pr_q;
-  wire s5_fit_counts = (gd_q >= $signed({{(CNT_W - 1) {1'b0}}, s5_desc_extra})) &&
-      (bd_q >= $signed({{(CNT_W - 1) {1'b0}}, s5_burst_extra}));
-  wire s5_ploam_ok = pass2 && s5_rec_q[LR_SC_PLOAM] && s5_fit_counts &&
-      (s5_rec_q[LR_SC_XR_LSB+:WD] >= LR_PLOAM_WORDS[WD-1:0]) &&
-      (s5_free >= $signed({{(CL_W - WD) {1'b0}}, LR_PLOAM_WORDS[WD-1:0]}));
-  wire s5_poll_ok = (s5_free > 0) && s5_fit_counts;
+  wire s5_fit_counts = (gd_q >= $signed(
+      {{(CNT_W - 1) {1'b0}}, s5_desc_extra}
+  )) && (bd_q >= $signed(
+      {{(CNT_W - 1) {1'b0}}, s5_burst_extra}
+  ));
+  wire s5_pl_free = s5_burst_extra ? (pr_q >= $signed(
+      {{(CL_W - OH_W - 1) {1'b0}}, s5_pl_need_q}
+  )) : (pr_q >= $signed(
+      {{(CL_W - WD) {1'b0}}, LR_PLOAM_WORDS[WD-1:0]}
+  ));
+  wire s5_poll_free = s5_burst_extra ? (pr_q > s5_oh_ext) : (pr_q > 0);
+  wire s5_ploam_ok = pass2 && s5_rec_q[LR_SC_PLOAM] && s5_fit_counts && s5_pl_room_q && s5_pl_free;
+  wire s5_poll_ok = s5_poll_free && s5_fit_counts;
   wire s5_poll_only = pass2 && s5_poll_q && (s5_aw == {WD{1'b0}}) && !s5_ploam_ok;
   wire s5_trim = s5_share_q && (sl_q < s5_want_q);
+  wire s5_poll_skip = s5_poll_only && !s5_poll_ok;
   reg [WD-1:0] s5_want_eff;
+  reg s5_want_nz;
   always @(*) begin
     s5_want_eff = s5_want_q;
-    if (s5_trim) s5_want_eff = sl_q;
-    if (s5_poll_only && !s5_poll_ok) s5_want_eff = {WD{1'b0}};
-    if (s5_ploam_ok) s5_want_eff = s5_want_pl_q;
+    s5_want_nz  = s5_want_nz_q;
+    if (s5_trim) begin
+      s5_want_eff = sl_q;
+      s5_want_nz  = sl_q != {WD{1'b0}};
+    end
+    if (s5_poll_skip) begin
+      s5_want_eff = {WD{1'b0}};
+      s5_want_nz  = 1'b0;
+    end
+    if (s5_ploam_ok) begin
+      s5_want_eff = s5_want_pl_q;
+      s5_want_nz  = s5_pl_nz_q;
+    end
   end
   wire s5_counts_ok = (gl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_desc}
   )) && (bl_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_need_burst}
   ));
-  // form both burst cases while the ONU flag is looked up
-  wire signed [CL_W-1:0] s5_want_ext = $signed({{(CL_W - WD) {1'b0}}, s5_want_eff});
-  wire signed [CL_W-1:0] s5_avail_new = cl_q - s5_oh_ext;
-  wire signed [CL_W-1:0] s5_left_open = cl_q - s5_want_ext;
-  wire signed [CL_W-1:0] s5_left_new = cl_q - s5_want_ext - s5_oh_ext;
-  wire signed [CL_W-1:0] s5_avail = s5_need_burst ? s5_avail_new : cl_q;
-  wire signed [CL_W-1:0] s5_left = s5_need_burst ? s5_left_new : s5_left_open;
+
+  // form the words left for every want at once, so that the guard is one adder deep
+  wire signed [CL_W-1:0] s5_want_cost = s5_need_burst ? $signed(
+      {{(CL_W - YW) {s5_want_oh_q[YW-1]}}, s5_want_oh_q}
+  ) : $signed(
+      {{(CL_W - WD) {1'b0}}, s5_want_q}
+  );
+  wire signed [CL_W-1:0] s5_pl_cost = s5_need_burst ? $signed(
+      {{(CL_W - YW) {s5_pl_oh_q[YW-1]}}, s5_pl_oh_q}
+  ) : $signed(
+      {{(CL_W - WD) {1'b0}}, s5_want_pl_q}
+  );
+  wire signed [CL_W-1:0] s5_avail = cl_q - s5_oh_new;
+  wire signed [CL_W-1:0] s5_left_want = cl_q - s5_want_cost;
+  wire signed [CL_W-1:0] s5_left_pl = cl_q - s5_pl_cost;
+  wire signed [CL_W-1:0] s5_left_trim = cl_q - $signed({{(CL_W - WD) {1'b0}}, sl_q}) - s5_oh_new;
+  reg signed [CL_W-1:0] s5_left;
+  always @(*) begin
+    s5_left = s5_left_want;
+    if (s5_trim) s5_left = s5_left_trim;
+    if (s5_poll_skip) s5_left = s5_avail;
+    if (s5_ploam_ok) s5_left = s5_left_pl;
+  end
   wire s5_room_pos = s5_counts_ok && (s5_avail > 0);
   wire s5_room_short = s5_left < 0;
   wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_eff;
-  wire s5_take = sv_q[5] && (s5_grant != {WD{1'b0}});
-  wire s5_cut = sv_q[5] && (s5_grant < s5_want_eff);
-  wire [OH_W-1:0] s5_oh_taken = (s5_take && s5_burst_extra) ? s5_oh_q : {OH_W{1'b0}};
+  wire s5_take = sv_q[5] && s5_room_pos && (s5_room_short || s5_want_nz);
+  wire s5_cut = sv_q[5] && (s5_room_pos ? s5_room_short : s5_want_nz);
+
+  // form the poll room after each outcome
+  wire signed [CL_W-1:0] s5_aw_ext = $signed({{(CL_W - WD) {1'b0}}, s5_aw});
+  wire signed [YW-1:0] s5_spent_want = s5_burst_extra ? s5_spent_want_oh_q : s5_spent_want_q;
+  wire signed [YW-1:0] s5_spent_pl = s5_burst_extra ? s5_spent_pl_oh_q : s5_spent_pl_q;
+  wire signed [YW-1:0] s5_short_back = (s5_need_burst && s5_flags[FL_HOLD]) ? s5_aw_oh_q : $signed(
+      {{(YW - WD) {1'b0}}, s5_aw}
+  );
+  wire signed [CL_W-1:0] s5_pr_idle = pr_q + s5_aw_ext;
+  wire signed [CL_W-1:0] s5_pr_want = pr_q - $signed(
+      {{(CL_W - YW) {s5_spent_want[YW-1]}}, s5_spent_want}
+  );
+  wire signed [CL_W-1:0] s5_pr_pl = pr_q - $signed(
+      {{(CL_W - YW) {s5_spent_pl[YW-1]}}, s5_spent_pl}
+  );
+  wire signed [CL_W-1:0] s5_pr_short = pr_q - cl_q + $signed(
+      {{(CL_W - YW) {s5_short_back[YW-1]}}, s5_short_back}
+  );
+  wire signed [CL_W-1:0] s5_pr_next = !s5_take ? s5_pr_idle : s5_room_short ? s5_pr_short :
+      s5_ploam_ok ? s5_pr_pl : s5_pr_want;
+
+  // form the share words left after each outcome
+  wire [WD-1:0] s5_sl_short = sl_q - s5_avail[WD-1:0];
+  wire [WD-1:0] s5_sl_full = s5_trim ? {WD{1'b0}} : sl_q - s5_want_q;
+  wire [WD-1:0] s5_sl_next = !s5_take ? sl_q : s5_room_short ? s5_sl_short : s5_sl_full;
 
   // reserve a sharing overhead, or release it when the burst opens
-  wire [WD-1:0] s5_dl = s5_rec_q[LR_SC_DL_LSB+:WD];
-  wire [WD-1:0] s5_xr = s5_rec_q[LR_SC_XR_LSB+:WD];
-  wire [WD-1:0] s5_pg = s5_ploam_ok ? LR_PLOAM_WORDS[WD-1:0] : s5_poll_only ? s5_grant : {WD{1'b0}};
   wire s5_sharing = s5_rec_q[LR_SC_VALID] && s5_rec_q[LR_SC_CLASS_LSB+1] &&
       (s5_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
   wire [WD-1:0] s5_grant_core = s5_ploam_ok ? s5_aw : s5_grant;
-  wire s5_limited = s5_sharing && (s5_dl > s5_grant_core) && (s5_xr > s5_pg);
-  wire s5_release = s5_take && s5_need_burst && rsv_q[s5_onu];
-  wire s5_reserve = sv_q[5] && pass2 && s5_limited && !open_q[s5_onu] && !s5_take && !rsv_q[s5_onu];
-
+  wire s5_release = s5_take && s5_need_burst && s5_flags[FL_RSV];
+  wire s5_reserve = sv_q[5] && pass2 && s5_sharing && s5_need_burst && !s5_take &&
+      !s5_flags[FL_RSV] && (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
   reg [PROD_W-1:0] s6_prod_q;
   reg signed [DEF_W-1:0] s6_d1_q;
   reg s6_poll_q;
@@ -725,13 +856,69 @@ module lr_asg_pipe #(
       if (rec[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}) begin
         record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
       end
-      record_of[LR_GR_RREQ] = !rec[LR_SC_TM];
+      record_of[LR_GR_RREQ]  = !rec[LR_SC_TM];
       record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
     end
   endfunction
 
   // ---------------------------------------------------------------------
-  // Counters, flags and sums
+  // ONU flag writes
+  // ---------------------------------------------------------------------
+
+  // set the flags of passes 2 to 4
+  wire s5_open_new = s5_take && s5_need_burst;
+  reg [FL_W-1:0] s5_flag_new;
+  always @(*) begin
+    s5_flag_new = s5_flag_word;
+    if (s5_open_new) s5_flag_new[s5_onu[FL_SEL_W-1:0]*3+FL_OPEN] = 1'b1;
+    if (s5_reserve) s5_flag_new[s5_onu[FL_SEL_W-1:0]*3+FL_RSV] = 1'b1;
+  end
+
+  wire fl_q2_we = q2_open_new || q2_hold_set;
+  wire fl_s5_we = s5_open_new || s5_reserve;
+  wire fl_pipe_we = fl_q2_we || fl_s5_we;
+  wire [FL_IW-1:0] fl_pipe_word = fl_q2_we ? q2_onu[OW-1:FL_SEL_W] : s5_onu[OW-1:FL_SEL_W];
+  wire [FL_W-1:0] fl_pipe_data = fl_q2_we ? q2_flag_new : s5_flag_new;
+
+  lr_tpram #(
+      .DEPTH(FL_WORDS),
+      .WIDTH(FL_W)
+  ) u_flags (
+      .clk(clk),
+      .ram_re(fl_re),
+      .ram_raddr(fl_read_word),
+      .ram_rdata(fl_rdata),
+      .ram_we(fl_pipe_we),
+      .ram_waddr(fl_pipe_word),
+      .ram_wdata(fl_pipe_data)
+  );
+
+  // mark the words written in the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_written_q <= {FL_WORDS{1'b0}};
+      fl_read_written_q <= 1'b0;
+      fl_fwd_valid_q <= 1'b0;
+    end else if (pipe_job_init) begin
+      fl_written_q <= {FL_WORDS{1'b0}};
+      fl_read_written_q <= 1'b0;
+      fl_fwd_valid_q <= 1'b0;
+    end else begin
+      if (fl_pipe_we) fl_written_q[fl_pipe_word] <= 1'b1;
+      if (fl_re) fl_read_written_q <= fl_written_q[fl_read_word];
+      if (fl_pipe_we) fl_fwd_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fl_pipe_we) begin
+      fl_fwd_word_q <= fl_pipe_word;
+      fl_fwd_data_q <= fl_pipe_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Counters and sums
   // ---------------------------------------------------------------------
 
   // take two descriptors and two bursts per window when pass 2 starts
@@ -740,58 +927,45 @@ module lr_asg_pipe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cl_q   <= {CL_W{1'b0}};
-      gl_q   <= {CNT_W{1'b0}};
-      bl_q   <= {CNT_W{1'b0}};
-      open_q <= {NONU{1'b0}};
+      cl_q <= {CL_W{1'b0}};
+      gl_q <= {CNT_W{1'b0}};
+      bl_q <= {CNT_W{1'b0}};
     end else if (pipe_job_init) begin
-      cl_q   <= pipe_cl_init;
-      gl_q   <= pipe_gl_init;
-      bl_q   <= pipe_bl_init;
-      open_q <= {NONU{1'b0}};
+      cl_q <= pipe_cl_init;
+      gl_q <= pipe_gl_init;
+      bl_q <= pipe_bl_init;
     end else if (p2_init) begin
       gl_q <= gl_q - win_cost;
       bl_q <= bl_q - win_cost;
-    end else if (q1_charge) begin
-      cl_q <= cl_q - $signed(q1_cl_cost);
-      gl_q <= gl_q - $signed(q1_gl_cost);
-      bl_q <= bl_q - $signed(q1_bl_cost);
-      if (q1_open_new) begin
-        open_q[q1_onu[OW-1:0]] <= 1'b1;
-      end
+    end else if (q2_charge) begin
+      cl_q <= cl_q - $signed(q2_open_new ? q2_cost_new_q : q2_cost_open_q);
+      gl_q <= gl_q - $signed({{(CNT_W - 4) {1'b0}}, q2_slots_q});
+      bl_q <= bl_q - $signed(
+          q2_spread_q ? {{(CNT_W - 4) {1'b0}}, q2_slots_q} : {{(CNT_W - 1) {1'b0}}, q2_open_new}
+      );
     end else if (s5_take) begin
       cl_q <= s5_room_short ? {CL_W{1'b0}} : s5_left;
-      gl_q <= gl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_desc});
-      bl_q <= bl_q - $signed({{(CNT_W - 1) {1'b0}}, s5_need_burst});
-      open_q[s5_onu] <= 1'b1;
+      if (s5_need_desc) gl_q <= gl_q - 1'b1;
+      if (s5_need_burst) bl_q <= bl_q - 1'b1;
     end
   end
 
   // hold the overhead and burst of ONUs with an assured want and no burst
-  wire [OW-1:0] q2_onu = q2_rec_q[LR_SC_ONU_LSB+OW-1:LR_SC_ONU_LSB];
   wire [OH_W-1:0] q2_oh = pipe_overhead[(q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
-  wire q2_hold_set = q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}}) &&
-      !open_q[q2_onu] && !hold_q[q2_onu];
-  wire q1_hold_drop = q1_charge && q1_open_new &&
-      (hold_q[q1_onu[OW-1:0]] || (q2_hold_set && (q2_onu == q1_onu[OW-1:0])));
-  wire [LR_AS_RSUM_W-1:0] q2_ho_add = q2_hold_set ? {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q2_oh} :
-      {LR_AS_RSUM_W{1'b0}};
-  wire [LR_AS_RSUM_W-1:0] q1_ho_sub = q1_hold_drop ? {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q1_oh} :
-      {LR_AS_RSUM_W{1'b0}};
+  wire [LR_AS_RSUM_W-1:0] q2_oh_sum = {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q2_oh};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= {NONU{1'b0}};
-      ho_q   <= {LR_AS_RSUM_W{1'b0}};
-      hb_q   <= {CNT_W{1'b0}};
+      ho_q <= {LR_AS_RSUM_W{1'b0}};
+      hb_q <= {CNT_W{1'b0}};
     end else if (pipe_job_init) begin
-      hold_q <= {NONU{1'b0}};
-      ho_q   <= {LR_AS_RSUM_W{1'b0}};
-      hb_q   <= {CNT_W{1'b0}};
-    end else begin
-      if (q2_hold_set) hold_q[q2_onu] <= 1'b1;
-      ho_q <= ho_q + q2_ho_add - q1_ho_sub;
-      hb_q <= hb_q + $signed({{(CNT_W - 1) {1'b0}}, q2_hold_set}) -
-          $signed({{(CNT_W - 1) {1'b0}}, q1_hold_drop});
+      ho_q <= {LR_AS_RSUM_W{1'b0}};
+      hb_q <= {CNT_W{1'b0}};
+    end else if (q2_hold_set) begin
+      ho_q <= ho_q + q2_oh_sum;
+      hb_q <= hb_q + 1'b1;
+    end else if (q2_hold_drop) begin
+      ho_q <= ho_q - q2_oh_sum;
+      hb_q <= hb_q - 1'b1;
     end
   end
 
@@ -810,12 +984,6 @@ module lr_asg_pipe #(
   end
 
   // keep the poll room of pass 2 beside the words and descriptors left
-  wire signed [CL_W-1:0] s5_aw_ext = $signed({{(CL_W - WD) {1'b0}}, s5_aw});
-  wire signed [CL_W-1:0] s5_taken = s5_take ? $signed(
-      {{(CL_W - WD) {1'b0}}, s5_grant}
-  ) + $signed(
-      {{(CL_W - OH_W) {1'b0}}, s5_oh_taken}
-  ) : {CL_W{1'b0}};
   wire s5_desc_taken = s5_take && s5_need_desc;
   wire s5_desc_owed = (s5_aw != {WD{1'b0}}) && s5_need_desc;
   always @(posedge clk or negedge rst_n) begin
@@ -823,8 +991,8 @@ module lr_asg_pipe #(
       bd_q <= {CNT_W{1'b0}};
     end else if (p2_init) begin
       bd_q <= bl_q - win_cost - hb_q;
-    end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
-      bd_q <= bd_q - $signed({{(CNT_W - 1) {1'b0}}, s5_take && s5_burst_extra});
+    end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID] && s5_take && s5_burst_extra) begin
+      bd_q <= bd_q - 1'b1;
     end
   end
 
@@ -833,16 +1001,16 @@ module lr_asg_pipe #(
       pr_q <= {CL_W{1'b0}};
       gd_q <= {CNT_W{1'b0}};
     end else if (pipe_pass_init && (pipe_pass == LR_PASS_1)) begin
-      pr_q <= cl_q - $signed({{(CL_W - AS_W) {1'b0}}, al_q}) -
-          $signed({{(CL_W - LR_AS_RSUM_W) {1'b0}}, ho_q});
+      pr_q <= cl_q - $signed(
+          {{(CL_W - AS_W) {1'b0}}, al_q}
+      ) - $signed(
+          {{(CL_W - LR_AS_RSUM_W) {1'b0}}, ho_q}
+      );
       gd_q <= gl_q - win_cost - ad_q;
     end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
-      pr_q <= pr_q - s5_taken + s5_aw_ext;
-      gd_q <= gd_q - $signed(
-          {{(CNT_W - 1) {1'b0}}, s5_desc_taken}
-      ) + $signed(
-          {{(CNT_W - 1) {1'b0}}, s5_desc_owed}
-      );
+      pr_q <= s5_pr_next;
+      if (s5_desc_owed && !s5_desc_taken) gd_q <= gd_q + 1'b1;
+      if (s5_desc_taken && !s5_desc_owed) gd_q <= gd_q - 1'b1;
     end
   end
 
@@ -855,7 +1023,7 @@ module lr_asg_pipe #(
       sl_q <= pipe_sl_init;
       carry_q <= 9'sd0;
     end else begin
-      if (sv_q[5] && s5_share_q) sl_q <= sl_q - s5_grant;
+      if (sv_q[5] && s5_share_q) sl_q <= s5_sl_next;
       if (sv_q[4] && s4_share && !pass2) carry_q <= s4_carry_next;
     end
   end
@@ -878,13 +1046,10 @@ module lr_asg_pipe #(
   wire [LR_AS_RSUM_W-1:0] s5_oh_rsum = {{(LR_AS_RSUM_W - OH_W) {1'b0}}, s5_oh_q};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsv_q  <= {NONU{1'b0}};
       rsum_q <= {LR_AS_RSUM_W{1'b0}};
     end else if (pipe_job_init) begin
-      rsv_q  <= {NONU{1'b0}};
       rsum_q <= {LR_AS_RSUM_W{1'b0}};
     end else if (s5_reserve) begin
-      rsv_q[s5_onu] <= 1'b1;
       rsum_q <= rsum_q + s5_oh_rsum;
     end else if (s5_release) begin
       rsum_q <= rsum_q - s5_oh_rsum;
