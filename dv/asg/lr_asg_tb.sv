@@ -51,6 +51,10 @@ module lr_asg_tb;
   wire asg_gr_valid;
   wire [LR_GR_W-1:0] asg_gr_data;
   wire asg_plan_end;
+  wire asg_ploam_drop_valid;
+  wire [LR_PORT_W-1:0] asg_ploam_drop_port;
+  wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
+  wire [1:0] asg_ploam_drop_reason;
 
   // configuration, demand and pass 1 read responder
   logic [LR_CFG_W-1:0] cfg_mem[0:NPORT*2*NALLOC-1];
@@ -97,6 +101,21 @@ module lr_asg_tb;
   integer got_n = 0;
   integer plan_starts = 0;
   integer plan_ends = 0;
+
+  // collect the dropped PLOAM requests of each job as port, allocation and reason
+  integer drop_got[0:MAXREC-1];
+  integer drop_n = 0;
+  always @(posedge clk) begin
+    if (job_start && !asg_busy) drop_n = 0;
+    if (asg_ploam_drop_valid) begin
+      if (asg_pass != LR_PASS_2) tb_error("PLOAM drop outside pass 2");
+      if (drop_n < MAXREC) begin
+        drop_got[drop_n] = asg_ploam_drop_port * 4096 + asg_ploam_drop_alloc * 4 +
+            asg_ploam_drop_reason;
+      end
+      drop_n = drop_n + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (bpl_tail > 0) bpl_tail <= bpl_tail - 1;
@@ -162,7 +181,11 @@ module lr_asg_tb;
       .asg_plan_frame(asg_plan_frame),
       .asg_gr_valid(asg_gr_valid),
       .asg_gr_data(asg_gr_data),
-      .asg_plan_end(asg_plan_end)
+      .asg_plan_end(asg_plan_end),
+      .asg_ploam_drop_valid(asg_ploam_drop_valid),
+      .asg_ploam_drop_port(asg_ploam_drop_port),
+      .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
+      .asg_ploam_drop_reason(asg_ploam_drop_reason)
   );
 
   // one reference model per port
@@ -200,6 +223,8 @@ module lr_asg_tb;
   integer expect_n = 0;
   reg [LR_GR_W-1:0] hand_rec[0:MAXREC-1];
   integer hand_n = 0;
+  integer hand_drop[0:MAXREC-1];
+  integer hand_drop_n = 0;
 
   // ---------------------------------------------------------------------
   // Configuration helpers
@@ -536,7 +561,18 @@ module lr_asg_tb;
 
   // expected record computed by hand from the document
   task automatic hand_clear;
-    hand_n = 0;
+    begin
+      hand_n = 0;
+      hand_drop_n = 0;
+    end
+  endtask
+
+  // expect a dropped PLOAM request, in visit order
+  task automatic hand_drop_add(input integer port, input integer index, input integer reason);
+    begin
+      hand_drop[hand_drop_n] = port * 4096 + index * 4 + reason;
+      hand_drop_n = hand_drop_n + 1;
+    end
   endtask
 
   task automatic hand_add(input integer port, input integer bank, input integer index,
@@ -579,6 +615,16 @@ module lr_asg_tb;
       end
       tb_check(bad == 0, $sformatf("%0s: %0d records differ from the hand result", req_what, bad));
       records_checked = records_checked + got_n;
+
+      // compare the dropped PLOAM requests
+      tb_check(drop_n == hand_drop_n, $sformatf(
+               "%0s: %0d PLOAM drops, expected %0d", req_what, drop_n, hand_drop_n));
+      for (k = 0; k < drop_n && k < hand_drop_n; k = k + 1) begin
+        tb_check(drop_got[k] == hand_drop[k], $sformatf(
+                 "%0s: PLOAM drop %0d is allocation %0d reason %0d, expected allocation %0d reason %0d",
+                 req_what, k, (drop_got[k] / 4) % 1024, drop_got[k] % 4, (hand_drop[k] / 4) % 1024,
+                 hand_drop[k] % 4));
+      end
     end
   endtask
 
@@ -1453,6 +1499,7 @@ module lr_asg_tb;
       hand_ploam;
       hand_add(0, 0, 2, 12, 0);
       hand_ploam;
+      hand_drop_add(0, 3, 0);
       hand_job(1, "ploam job 1");
       tb_check(dut_acc(0, 0) == 12 && dut_acc(0, 1) == 12, "ploam: PLOAM words not counted as excess");
 
@@ -1496,7 +1543,21 @@ module lr_asg_tb;
       hand_clear;
       hand_add(0, 0, 0, 1, 0);
       hand_add(0, 0, 1, 20, 0);
+      hand_drop_add(0, 0, 2);
       hand_job(1, "PLOAM grant beyond the maximum rate, poll instead");
+
+      $display("ploam: requests dropped for a disabled ONU, no excess room and an invalid entry");
+      restart;
+      held_table(1000);
+      for (i = 0; i < 6; i = i + 1) ploam_mem[i] = 1'b1;
+      onu_en[2] = 1'b0;
+      hand_clear;
+      hand_add(0, 0, 1, 20, 0);
+      hand_drop_add(0, 0, 1);
+      hand_drop_add(0, 1, 2);
+      for (i = 2; i < 6; i = i + 1) hand_drop_add(0, i, 0);
+      hand_job(1, "PLOAM requests dropped");
+      onu_en = '1;
 
       $display("ploam: an allocation with maximum = fixed + assured is polled from its assured rate");
       restart;

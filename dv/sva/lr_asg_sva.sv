@@ -43,6 +43,7 @@ module lr_asg_sva #(
     input logic                   capacity_cut,
     input logic                   deficit_high,
     input logic                   max_rate_cut,
+    input logic                   ploam_drop,
     input logic                   flag_clear,
     input logic                   flag_q2_on,
     input logic        [     7:0] flag_q2_onu,
@@ -177,6 +178,9 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       flag_s5_on |-> flag_s5_read == flag_ref_q[flag_s5_onu]);
 
+  // drop PLOAM requests only while pass 2 visits the entries
+  assert property (@(posedge clk) disable iff (!rst_n) ploam_drop |-> asg_pass == P2);
+
   // cover points of the test plan, the sharing passes being 3 and 4
   logic sharing_pass;
   assign sharing_pass = pipe_pass == 3'd3 || pipe_pass == 3'd4;
@@ -238,6 +242,7 @@ bind lr_asg lr_asg_sva #(
     .deficit_high(u_pipe.sv_q[3] && u_pipe.s3_high),
     .max_rate_cut(u_pipe.q2_valid_q && u_pipe.q2_rec_q[LR_SC_VALID] && (u_pipe.q2_acc0_q != 0) &&
                   (u_pipe.q2_xr < u_pipe.q2_dl_q)),
+    .ploam_drop(asg_ploam_drop_valid),
     .flag_clear(u_pipe.pipe_job_init),
     .flag_q2_on(u_pipe.q2_valid_q),
     .flag_q2_onu(8'(u_pipe.q2_onu)),

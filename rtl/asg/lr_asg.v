@@ -44,7 +44,11 @@ module lr_asg #(
     asg_plan_frame,
     asg_gr_valid,
     asg_gr_data,
-    asg_plan_end
+    asg_plan_end,
+    asg_ploam_drop_valid,
+    asg_ploam_drop_port,
+    asg_ploam_drop_alloc,
+    asg_ploam_drop_reason
 );
 
   `include "lr_defs.vh"
@@ -101,6 +105,12 @@ module lr_asg #(
   output wire asg_gr_valid;
   output wire [LR_GR_W-1:0] asg_gr_data;
   output wire asg_plan_end;
+
+  // PLOAM requests dropped in pass 2
+  output wire asg_ploam_drop_valid;
+  output wire [LR_PORT_W-1:0] asg_ploam_drop_port;
+  output wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
+  output wire [1:0] asg_ploam_drop_reason;
 
   localparam integer IW = $clog2(NALLOC);
   localparam integer OH_W = 10;
@@ -319,6 +329,7 @@ module lr_asg #(
   wire job_init = asg_state_q == ST_SETUP;
   wire bal_ready;
   wire port_commit;
+  wire [IW-1:0] drop_index;
 
   // pass 1 read delay line
   reg [3:1] p1_valid_q;
@@ -390,7 +401,10 @@ module lr_asg #(
       .pipe_bal_best(pipe_bal_best),
       .pipe_bal_phase(pipe_bal_phase),
       .pipe_bal_claim(pipe_bal_claim),
-      .pipe_bal_flip(bal_flip)
+      .pipe_bal_flip(bal_flip),
+      .pipe_drop_valid(asg_ploam_drop_valid),
+      .pipe_drop_index(drop_index),
+      .pipe_drop_reason(asg_ploam_drop_reason)
   );
 
   wire issuing = (asg_state_q == ST_P1) || (asg_state_q == ST_P2) || (asg_state_q == ST_P3) ||
@@ -903,6 +917,8 @@ module lr_asg #(
   assign asg_plan_bank = job_bank_q;
   assign asg_plan_frame = job_frame_q;
   assign asg_plan_end = asg_plan_end_q;
+  assign asg_ploam_drop_port = job_port_q;
+  assign asg_ploam_drop_alloc = {{(LR_ALLOC_W - IW) {1'b0}}, drop_index};
 
   // The frame-start flag of the job and the port configuration fields that
   // other units own are not needed by the engine.

@@ -59,7 +59,10 @@ module lr_asg_pipe #(
     pipe_bal_best,
     pipe_bal_phase,
     pipe_bal_claim,
-    pipe_bal_flip
+    pipe_bal_flip,
+    pipe_drop_valid,
+    pipe_drop_index,
+    pipe_drop_reason
 );
 
   `include "lr_defs.vh"
@@ -126,6 +129,9 @@ module lr_asg_pipe #(
   output wire [LR_AS_PH_W-1:0] pipe_bal_phase;
   output wire [LR_AS_CLM_W-1:0] pipe_bal_claim;
   input wire [LR_AS_PH_W-1:0] pipe_bal_flip;
+  output reg pipe_drop_valid;
+  output reg [IW-1:0] pipe_drop_index;
+  output reg [1:0] pipe_drop_reason;
 
   localparam integer CL_W = LR_AS_CL_W;
   localparam integer CNT_W = LR_AS_CNT_W;
@@ -282,6 +288,7 @@ module lr_asg_pipe #(
       q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
       q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
       q2_rec_q[LR_SC_PLOAM] <= q1_cvalid && q1_ploam_q && !q1_off && (pipe_kind == LR_JOB_MAP);
+      q2_rec_q[LR_SC_PLREQ] <= q1_ploam_q && (pipe_kind == LR_JOB_MAP);
       q2_dl_q <= q1_dl;
       q2_mf_q <= q1_mf;
       q2_assured_q <= q1_assured;
@@ -860,6 +867,27 @@ module lr_asg_pipe #(
       record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
     end
   endfunction
+
+  // drop a PLOAM request that no later job could grant
+  wire s5_drop_invalid = !s5_rec_q[LR_SC_VALID];
+  wire s5_drop_off = !s5_rec_q[LR_SC_PLOAM];
+  wire s5_ploam_drop = sv_q[5] && pass2 && s5_rec_q[LR_SC_PLREQ] &&
+      (s5_drop_invalid || s5_drop_off || !s5_pl_room_q);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_drop_valid <= 1'b0;
+    end else begin
+      pipe_drop_valid <= s5_ploam_drop && !pipe_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s5_ploam_drop) begin
+      pipe_drop_index <= s5_index_q;
+      pipe_drop_reason <= s5_drop_invalid ? LR_AS_DROP_INVALID :
+          s5_drop_off ? LR_AS_DROP_OFF : LR_AS_DROP_ROOM;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // ONU flag writes

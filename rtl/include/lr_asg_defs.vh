@@ -36,6 +36,7 @@ localparam integer LR_SC_AW_LSB = 151;
 localparam integer LR_SC_XR_LSB = 167;
 localparam integer LR_SC_PD = 183;
 localparam integer LR_SC_PA = 184;
+localparam integer LR_SC_PLREQ = 185;
 
 // scratch record, pass 2 to passes 3 and 4 view
 localparam integer LR_SC_L_LSB = 135;
@@ -67,6 +68,11 @@ localparam integer LR_PS_SB_LSB = 177;
 localparam integer LR_PS_DB_LSB = 183;
 localparam integer LR_PS_AB_LSB = 189;
 localparam integer LR_PS_W = 218;
+
+// reasons of a dropped PLOAM request
+localparam [1:0] LR_AS_DROP_INVALID = 2'd0;
+localparam [1:0] LR_AS_DROP_OFF = 2'd1;
+localparam [1:0] LR_AS_DROP_ROOM = 2'd2;
 
 // widths of the job sums and counters
 localparam integer LR_AS_CL_W = 28;

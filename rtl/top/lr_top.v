@@ -158,6 +158,10 @@ module lr_top #(
   wire asg_gr_valid;
   wire [LR_GR_W-1:0] asg_gr_data;
   wire asg_plan_end;
+  wire asg_ploam_drop_valid;
+  wire [LR_PORT_W-1:0] asg_ploam_drop_port;
+  wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
+  wire [1:0] asg_ploam_drop_reason;
   wire bpl_busy;
   wire bpl_wr_en;
   wire [LR_PORT_W-1:0] bpl_wr_port;
@@ -260,6 +264,11 @@ module lr_top #(
 
   // The engine needs the window count only, because the window words lie outside CAPACITY.
   wire qwn_unused = |{qwn_job_win_words};
+
+  // The dropped PLOAM requests of the engine have no consumer yet.
+  wire asg_drop_unused = |{
+    asg_ploam_drop_valid, asg_ploam_drop_port, asg_ploam_drop_alloc, asg_ploam_drop_reason
+  };
 
   // gather the event sources of each port
   generate
@@ -597,7 +606,11 @@ module lr_top #(
       .asg_plan_frame(asg_plan_frame),
       .asg_gr_valid(asg_gr_valid),
       .asg_gr_data(asg_gr_data),
-      .asg_plan_end(asg_plan_end)
+      .asg_plan_end(asg_plan_end),
+      .asg_ploam_drop_valid(asg_ploam_drop_valid),
+      .asg_ploam_drop_port(asg_ploam_drop_port),
+      .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
+      .asg_ploam_drop_reason(asg_ploam_drop_reason)
   );
 
   lr_bpl #(
