@@ -50,8 +50,10 @@ Registered tests
      - ``asg_ploam_vl``, ``asg_ploam_iv``: PLOAM grants with and without
        assured words, a PLOAM grant that just fits and one that does not,
        one without excess room, a poll that keeps the overhead of a later
-       assured-only ONU, a poll from the assured rate, and the descriptor
-       and burst limits with windows, each against records worked by hand
+       assured-only ONU, a poll from the assured rate, the descriptor
+       and burst limits with windows, and the PLOAM requests dropped for an
+       invalid entry, a disabled ONU and too little excess room, each
+       against records and drops worked by hand
      - passes in ``make test``
    * - lr_bpl
      - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``,
