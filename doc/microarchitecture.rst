@@ -715,8 +715,9 @@ measures it.
      - ``make test``, ``make formal``
      - not yet measured
    * - 120,000 standard cells without macros
-     - No per-allocation flops. Per-ONU flops (enables, lr_asg and lr_bpl
-       job flags and list heads) come to about 5,000.
+     - No per-allocation flops. Per-ONU flops (enables, lr_bpl job flags
+       and list heads) come to about 4,200, because the 768 job flags of
+       lr_asg are in a RAM.
      - ``make synth``
      - not yet measured
    * - 400 MHz at the slow corner
