@@ -13,6 +13,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/lr_rst_sync.v"
 // A RAM narrower than its macros leaves the padding columns of the macro
 // read data unconnected.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lr_spram.v" -match "Bits of signal are not used: 'tile_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lr_tpram.v" -match "Bits of signal are not used: 'tile_rdata'*"
 
 // lr_arb takes NALLOC with the common unit parameter list and does not use it.
 lint_off -rule UNUSEDPARAM -file "*rtl/arb/lr_arb.v" -match "Parameter is not used: 'NALLOC'*"
