@@ -68,11 +68,13 @@ Fold
   quarter otherwise. The high gain lets a growing allocation catch up in
   a few frames (see "Following a step").
 
-TM_HIGH is the 8-bit field of the port configuration, taken from the
-active bank (``csr_bank[p]``) in the cycle the replay record is
-transferred. A value of 0 turns the high gain off. A value above 204 is
-needed for a steady allocation to settle, because an allocation granted
-1.25 times what it uses sits at a utilisation of 0.8 (204.8 / 256).
+TM_HIGH is the 8-bit field of the port configuration, taken from the bank
+that built the replayed map (BANK of the replay record) in the cycle the
+record is transferred, so a replay that runs past a flip still uses the
+configuration of its map. A value of 0 turns the high gain off. A value
+above 204 is needed for a steady allocation to settle, because an
+allocation granted 1.25 times what it uses sits at a utilisation of 0.8
+(204.8 / 256).
 
 Only the replay moves the averages and the estimate. lr_map replays only
 the map that was used for a frame, so a map that was built and then
@@ -99,6 +101,8 @@ Demand in pass 1
 When ``asg_p1_rd`` is high, lr_tme reads entry ``asg_p1_index`` of port
 ``asg_p1_port``, and ``tme_p1_demand`` carries the result exactly
 ``LR_P1_LAT`` (3) cycles later. Reads can follow each other in every cycle.
+``tme_p1_demand`` holds each result until the next one and is 0 after
+reset.
 
 .. code-block:: text
 
@@ -211,8 +215,8 @@ Verification
 
 The unit testbench (``dv/tme``) drives lr_tme alone with a model written
 from this document. It checks the demand of every pass 1 read against the
-model, and compares every field of every entry with the model whenever the
-ports are quiet. The bound checkers in ``dv/sva/lr_tme_sva.sv`` run in the
+model and the held demand in every other cycle, and compares every field
+of every entry with the model whenever the ports are quiet. The bound checkers in ``dv/sva/lr_tme_sva.sv`` run in the
 Verilator tests. You run them with ``make test UNIT=tme``.
 
 .. list-table::
@@ -225,7 +229,8 @@ Verilator tests. You run them with ``make test UNIT=tme``.
      - two ports and eight allocations with random replays (empty maps,
        zero sizes, several records per allocation, sizes near saturation),
        used words at any time, jobs after each replay, random probe and
-       TM_HIGH settings in both banks, bank flips and two resets in
+       TM_HIGH settings in both banks, bank flips, replays of maps built
+       from either bank, and two resets in
        mid-traffic with a replay and a used-word record offered in the
        first cycle after each reset
    * - tme_step_vl

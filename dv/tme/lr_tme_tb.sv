@@ -164,6 +164,11 @@ module lr_tme_tb;
     return int'(pcfg_d[(p*2+b)*LR_PCFG_W+lsb+:16]) & ((1 << width) - 1);
   endfunction
 
+  // a field of the bank that built a replayed map, as the design sees it
+  function automatic int cfg_bank_field(int p, int b, int lsb, int width);
+    return int'(pcfg_d[(p*2+b)*LR_PCFG_W+lsb+:16]) & ((1 << width) - 1);
+  endfunction
+
   function automatic int model_demand(int p, int a);
     int demand = m_est[p][a];
     int size = cfg_field(p, LR_PCFG_TMSIZE_LSB, 16);
@@ -207,6 +212,7 @@ module lr_tme_tb;
   int job_index;
   bit pipe_valid[3];
   int pipe_expect[3];
+  int held_demand;
   int pipe_port[3];
   int pipe_index[3];
   int last_demand[NPORT][NALLOC];
@@ -230,6 +236,8 @@ module lr_tme_tb;
       if (n != 0 && !chance(10)) r[LR_ME_SIZE_LSB+:LR_WORD_W] = chance(5) ? 16'hFFF0 : LR_WORD_W'(1 + rnd_below(3000));
       r[LR_RP_FTAG_LSB+:4] = 4'(frame[p] + 1);
       r[LR_RP_LAST] = (i == rp_count[p] - 1);
+      // mostly the bank in force, sometimes the other one as after a flip
+      r[LR_RP_BANK] = chance(80) ? bank[p] : ~bank[p];
       rp_list[p][i] = r;
     end
   endtask
@@ -266,6 +274,12 @@ module lr_tme_tb;
 
   task automatic cycle_step();
     // demand, LR_P1_LAT cycles after each read
+    if (!pipe_valid[2]) begin
+      tb_check(int'(tme_p1_demand) == held_demand, $sformatf(
+               "demand %0d between reads, held %0d", tme_p1_demand, held_demand));
+    end else begin
+      held_demand = pipe_expect[2];
+    end
     if (pipe_valid[2]) begin
       tb_check(int'(tme_p1_demand) == pipe_expect[2], $sformatf(
                "port %0d entry %0d: demand %0d, model %0d", pipe_port[2], pipe_index[2],
@@ -307,7 +321,7 @@ module lr_tme_tb;
       if (rp_xfer) begin
         logic [LR_RP_W-1:0] r = rp_data_d[p*LR_RP_W+:LR_RP_W];
         model_replay(p, int'(r[LR_ME_ALLOC_LSB+:LR_ALLOC_W]), int'(r[LR_ME_SIZE_LSB+:LR_WORD_W]),
-                     r[LR_RP_LAST], cfg_field(p, LR_PCFG_TMHIGH_LSB, 8));
+                     r[LR_RP_LAST], cfg_bank_field(p, int'(r[LR_RP_BANK]), LR_PCFG_TMHIGH_LSB, 8));
         replay_taken++;
         rp_valid[p] = 1'b0;
         rp_next[p]++;
@@ -400,6 +414,7 @@ module lr_tme_tb;
     p1_index = '0;
     job_busy = 0;
     for (int s = 0; s < 3; s++) pipe_valid[s] = 0;
+    held_demand = 0;
     for (int p = 0; p < NPORT; p++) begin
       rp_count[p] = 0;
       rp_next[p] = 0;

@@ -104,7 +104,7 @@ module lr_tme #(
 
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
-      wire [LR_TME_HIGH_W-1:0] high = csr_bank[p] ?
+      wire [LR_TME_HIGH_W-1:0] high = map_rp_data[p*LR_RP_W+LR_RP_BANK] ?
           csr_pcfg[(p*2+1)*LR_PCFG_W+LR_PCFG_TMHIGH_LSB+:LR_TME_HIGH_W] :
           csr_pcfg[p*2*LR_PCFG_W+LR_PCFG_TMHIGH_LSB+:LR_TME_HIGH_W];
 
