@@ -148,6 +148,11 @@ into one slice per port, and a slice serves one access per cycle.
      - 1,024 entries
      - used-word and grant RMW
      - pass 1 through lr_tme
+   * - event queues
+     - lr_evq
+     - 16 x 32 bits, a region of one ``lr_tpram`` of 64 records
+     - the queuing path
+     - APB through EVQ_DATA
    * - counters
      - lr_mon
      - 1,024 x 2 x 48 bits
@@ -664,6 +669,39 @@ The formats below are defined in the shared include file by their
        139:132, ALARM 147:140, EVENT_EN 163:148, TM probe size 179:164, TM
        probe period 183:180, TM high 191:184, anchor cluster lengths of
        eighths 0 to 7 at 192 + 16e
+
+Shared pipelines
+================
+
+Each function below runs as one pipeline that serves the four ports in
+turn. A port keeps only its input buffers and pointers. The latency is the
+worst case for one port, from the cycle a record is taken at the unit's
+input to the cycle its result is held, with the other three ports loaded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Unit
+     - Pipeline
+     - Worst-case latency per port
+   * - lr_evq
+     - one queuing path that writes one waiting record per cycle from 24
+       slots (six sources of four ports) into the shared queue RAM
+     - 24 cycles from the offer to the queue while no source offers again
+       into a full slot, because the slots take turns in index order. A
+       slot whose source offers again goes first, so that slot waits one
+       cycle.
+   * - lr_mon
+     - one counting pipeline per counter kind (granted, used), which
+       starts one read-modify-write per cycle from the ports' buffers and
+       writes the sum back in the next cycle
+     - 5 cycles from the buffer to the written counter, because the first
+       choice moves to the next port every cycle. A counter read over APB
+       goes ahead and can add one cycle.
+
+Burst matching in lr_mon still has one matcher and one expected-burst FIFO
+per port, and lr_tme still has one update pipeline per port.
 
 Reset and initialization
 ========================

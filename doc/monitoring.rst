@@ -244,9 +244,16 @@ initialization in lr_csr like the other table windows.
 Throughput
 ----------
 
-lr_mon takes replay records and allocation records at up to one every
-second cycle per port, because each is a read-modify-write of a counter
-slice. A counter read takes a slot of the slice ahead of the next update.
+Each counter kind (granted, used) has one counting pipeline for the four
+ports. Each port has a one-record buffer for its replay records and one
+for its allocation records, and a buffer takes a record while it is empty
+or while its update starts. Each cycle a pipeline starts the update of one
+full buffer whose counter slice is not written back in that cycle, the
+ports taking turns as the first choice, and writes the sum back in the
+next cycle. A lone port therefore has its records taken at up to one every
+second cycle, and four busy ports at one every fourth cycle each. A
+counter read goes ahead of the updates of its kind in the next cycle in
+which its slice is not written back.
 Burst records are handled one at a time, at two cycles or more per verdict,
 and the replay of the port waits while a burst record is being matched, so
 that the record never meets expected bursts of a later replay.
@@ -321,7 +328,8 @@ Signal               Width           Dir     Meaning
                      ``NPORT`` x 32
 ===================  ==============  ======  ===================================
 
-The ready outputs depend only on the unit's state, never on the valid
+The event data outputs are zero in every cycle in which their valid is
+low. The ready outputs depend only on the unit's state, never on the valid
 inputs. lr_top gives each consumer of the replay a valid that is
 ``map_rp_valid`` ANDed with the ready of every other consumer, so every
 record is transferred to all of them at one edge. The used words reach

@@ -326,7 +326,7 @@ module lr_evq_tb;
 
   function automatic logic [31:0] random_record();
     logic [31:0] rec = rnd();
-    rec[3:0] = 4'(rnd_below(11));
+    rec[3:0] = 4'(rnd_below(16));
     return rec;
   endfunction
 

@@ -772,6 +772,12 @@ module lr_mon_tb;
       end
       last_progress = cycle;
     end
+    // event data are zero while their valid is low
+    if (!mon_ev_valid[p])
+      tb_check(mon_ev_data[p*LR_EV_W+:LR_EV_W] == '0, $sformatf("port %0d: event data without valid", p));
+    if (!mon_alarm_ev_valid[p])
+      tb_check(mon_alarm_ev_data[p*LR_EV_W+:LR_EV_W] == '0, $sformatf(
+               "port %0d: alarm data without valid", p));
     if (mon_alarm_ev_valid[p]) begin
       logic [31:0] got;
       got = mon_alarm_ev_data[p*LR_EV_W+:LR_EV_W];

@@ -121,8 +121,10 @@ bind lr_mon_match lr_mon_match_sva u_lr_mon_match_sva (
     .alarm_ev_data(alarm_ev_data)
 );
 
-// Counter slices of one port
-module lr_mon_count_sva (
+// Counter update pipeline
+module lr_mon_count_sva #(
+    parameter int NPORT = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic run_en,
@@ -130,20 +132,20 @@ module lr_mon_count_sva (
     input logic rd_start,
     input logic rd_wait_q,
     input logic rd_ack,
-    input logic granted_wb_q,
-    input logic used_wb_q,
-    input logic granted_upd,
-    input logic used_upd,
-    input logic rp_ready,
-    input logic used_ready
+    input logic [2*NPORT-1:0] issue,
+    input logic [1:0] wb_valid_q,
+    input logic [1:0] rd_take,
+    input logic [NPORT-1:0] rp_ready,
+    input logic [NPORT-1:0] used_ready
 );
 
   // nothing is taken while the slices are cleared
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_wr |-> !rp_ready && !used_ready && !rd_ack);
+      init_wr |-> rp_ready == '0 && used_ready == '0 && !rd_ack);
   a_run_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !run_en |-> !rp_ready && !used_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run_en |-> rp_ready == '0 && used_ready == '0);
 
   // one counter read at a time, each acknowledged once
   a_one_read :
@@ -151,15 +153,20 @@ module lr_mon_count_sva (
   a_read_ack :
   assert property (@(posedge clk) disable iff (!rst_n) rd_wait_q |-> !rd_ack);
 
-  // a write-back owns its slice, so no update starts in that cycle
-  a_granted_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_wb_q |-> !granted_upd);
-  a_used_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) used_wb_q |-> !used_upd);
+  // one update per kind and cycle, never with a counter read of that kind
+  a_one_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue[NPORT-1:0]) && !(rd_take[0] && |issue[NPORT-1:0]));
+  a_one_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(issue[2*NPORT-1:NPORT]) && !(rd_take[1] && |issue[2*NPORT-1:NPORT]));
+  a_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n) (|issue[NPORT-1:0]) |=> wb_valid_q[0]);
 
 endmodule
 
-bind lr_mon_count lr_mon_count_sva u_lr_mon_count_sva (
+bind lr_mon_count lr_mon_count_sva #(
+    .NPORT(NPORT)
+) u_lr_mon_count_sva (
     .clk(clk),
     .rst_n(rst_n),
     .run_en(run_en),
@@ -167,10 +174,9 @@ bind lr_mon_count lr_mon_count_sva u_lr_mon_count_sva (
     .rd_start(rd_start),
     .rd_wait_q(rd_wait_q),
     .rd_ack(rd_ack),
-    .granted_wb_q(granted_wb_q),
-    .used_wb_q(used_wb_q),
-    .granted_upd(granted_upd),
-    .used_upd(used_upd),
+    .issue(issue),
+    .wb_valid_q(wb_valid_q),
+    .rd_take(rd_take),
     .rp_ready(rp_ready),
     .used_ready(used_ready)
 );

@@ -93,12 +93,13 @@ module lr_mon #(
   wire count_init_wr;
   wire miss_init_wr;
 
-  // counter slices
+  // counters
   wire [NPORT-1:0] count_rp_ready;
   wire [NPORT-1:0] match_rp_ready;
-  wire [NPORT-1:0] count_rd_start;
-  wire [NPORT-1:0] count_rd_ack;
-  wire [NPORT*CNT_W-1:0] count_rd_data;
+  wire count_rd_ack;
+  wire [CNT_W-1:0] count_rd_data;
+  wire [NPORT*LR_ALLOC_W-1:0] rp_alloc;
+  wire [NPORT*LR_WORD_W-1:0] rp_size;
 
   // shared miss table
   wire [NPORT-1:0] miss_req;
@@ -132,7 +133,6 @@ module lr_mon #(
   reg [ADDR_W-1:0] snap_alloc_q;
   reg snap_used_q;
   reg [HALF_W-1:0] snap_high_q;
-  reg [CNT_W-1:0] ur_count_sel;
   wire ur_req;
   wire [LR_ALLOC_W-1:0] ur_alloc_field;
   wire ur_range_err;
@@ -141,7 +141,6 @@ module lr_mon #(
 
   genvar p;
   integer miss_port;
-  integer read_port;
 
   // The request data are read on the request pulse only, so most address
   // bits and the other targets' requests are unused here.
@@ -168,27 +167,8 @@ module lr_mon #(
 
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
-      lr_mon_count #(
-          .NALLOC(NALLOC)
-      ) u_count (
-          .clk(clk),
-          .rst_n(rst_n),
-          .run_en(run_en),
-          .init_wr(count_init_wr),
-          .init_addr(init_addr_q[ADDR_W-1:0]),
-          .rp_valid(mon_rp_valid[p] & match_rp_ready[p]),
-          .rp_ready(count_rp_ready[p]),
-          .rp_alloc(map_rp_data[p*LR_RP_W+LR_ME_ALLOC_LSB+:LR_ALLOC_W]),
-          .rp_size(map_rp_data[p*LR_RP_W+LR_ME_SIZE_LSB+:LR_WORD_W]),
-          .used_valid(rpt_used_valid[p]),
-          .used_ready(mon_used_ready[p]),
-          .used_data(rpt_used_data[p*USED_W+:USED_W]),
-          .rd_start(count_rd_start[p]),
-          .rd_used(ur_used_q),
-          .rd_alloc(ur_alloc_q),
-          .rd_ack(count_rd_ack[p]),
-          .rd_data(count_rd_data[p*CNT_W+:CNT_W])
-      );
+      assign rp_alloc[p*LR_ALLOC_W+:LR_ALLOC_W] = map_rp_data[p*LR_RP_W+LR_ME_ALLOC_LSB+:LR_ALLOC_W];
+      assign rp_size[p*LR_WORD_W+:LR_WORD_W] = map_rp_data[p*LR_RP_W+LR_ME_SIZE_LSB+:LR_WORD_W];
 
       lr_mon_match #(
           .NBURST(NBURST)
@@ -217,16 +197,39 @@ module lr_mon #(
           .alarm_ev_data(mon_alarm_ev_data[p*LR_EV_W+:LR_EV_W])
       );
 
-      localparam [LR_PORT_W-1:0] PORT_ID = p;
       localparam integer MISS_BASE_INT = p * NONU;
       localparam [MISS_ADDR_W-1:0] MISS_BASE = MISS_BASE_INT[MISS_ADDR_W-1:0];
 
       assign mon_rp_ready[p] = count_rp_ready[p] & match_rp_ready[p];
-      assign count_rd_start[p] = ur_slice_start && (ur_port_q == PORT_ID);
       assign miss_addr_port[p*MISS_ADDR_W+:MISS_ADDR_W] = MISS_BASE +
           {{(MISS_ADDR_W - ONU_ADDR_W) {1'b0}}, miss_onu[p*LR_ONU_W+:ONU_ADDR_W]};
     end
   endgenerate
+
+  // counters of every port, one update pipeline per kind
+  lr_mon_count #(
+      .NPORT (NPORT),
+      .NALLOC(NALLOC)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_en(run_en),
+      .init_wr(count_init_wr),
+      .init_addr(init_addr_q[ADDR_W-1:0]),
+      .rp_valid(mon_rp_valid & match_rp_ready),
+      .rp_ready(count_rp_ready),
+      .rp_alloc(rp_alloc),
+      .rp_size(rp_size),
+      .used_valid(rpt_used_valid),
+      .used_ready(mon_used_ready),
+      .used_data(rpt_used_data),
+      .rd_start(ur_slice_start),
+      .rd_port(ur_port_q),
+      .rd_used(ur_used_q),
+      .rd_alloc(ur_alloc_q),
+      .rd_ack(count_rd_ack),
+      .rd_data(count_rd_data)
+  );
 
   // grant the miss table to one port at a time
   lr_arb_rr #(
@@ -298,15 +301,6 @@ module lr_mon #(
   assign ur_slice_start = (ur_state_q == UR_WAIT) && run_en && !ur_err_q &&
       !(ur_high_q && ur_snap_hit);
 
-  always @(*) begin
-    ur_count_sel = {CNT_W{1'b0}};
-    for (read_port = 0; read_port < NPORT; read_port = read_port + 1) begin
-      if (ur_port_q == read_port[LR_PORT_W-1:0]) begin
-        ur_count_sel = count_rd_data[read_port*CNT_W+:CNT_W];
-      end
-    end
-  end
-
   // serve one counter access at a time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +324,7 @@ module lr_mon #(
           end
         end
         UR_READ: begin
-          if (|count_rd_ack) begin
+          if (count_rd_ack) begin
             ur_state_q <= UR_DONE;
             if (!ur_high_q) begin
               snap_valid_q <= 1'b1;
@@ -356,15 +350,15 @@ module lr_mon #(
       ur_rdata_q <= (!ur_err_q && ur_high_q && ur_snap_hit) ? {{(32 - HALF_W) {1'b0}}, snap_high_q} :
           32'd0;
     end
-    if ((ur_state_q == UR_READ) && (|count_rd_ack)) begin
+    if ((ur_state_q == UR_READ) && (count_rd_ack)) begin
       if (ur_high_q) begin
-        ur_rdata_q <= {{(32 - HALF_W) {1'b0}}, ur_count_sel[CNT_W-1:32]};
+        ur_rdata_q <= {{(32 - HALF_W) {1'b0}}, count_rd_data[CNT_W-1:32]};
       end else begin
-        ur_rdata_q   <= ur_count_sel[31:0];
+        ur_rdata_q   <= count_rd_data[31:0];
         snap_port_q  <= ur_port_q;
         snap_alloc_q <= ur_alloc_q;
         snap_used_q  <= ur_used_q;
-        snap_high_q  <= ur_count_sel[CNT_W-1:32];
+        snap_high_q  <= count_rd_data[CNT_W-1:32];
       end
     end
   end

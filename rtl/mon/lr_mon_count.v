@@ -1,5 +1,6 @@
-// Granted and used word counters of one port
+// Granted and used word counters
 module lr_mon_count #(
+    parameter integer NPORT  = 4,
     parameter integer NALLOC = 1024
 ) (
     clk,
@@ -15,6 +16,7 @@ module lr_mon_count #(
     used_ready,
     used_data,
     rd_start,
+    rd_port,
     rd_used,
     rd_alloc,
     rd_ack,
@@ -25,6 +27,10 @@ module lr_mon_count #(
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer CNT_W = 48;
+  localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
+  localparam integer NTURN = (NPORT < 2) ? 2 : NPORT;
+  localparam integer TURN_W = $clog2(NTURN);
+  localparam integer NKIND = 2;
 
   input wire clk;
   input wire rst_n;
@@ -35,127 +41,207 @@ module lr_mon_count #(
   input wire [ADDR_W-1:0] init_addr;
 
   // granted words from the replay
-  input wire rp_valid;
-  output wire rp_ready;
-  input wire [LR_ALLOC_W-1:0] rp_alloc;
-  input wire [LR_WORD_W-1:0] rp_size;
+  input wire [NPORT-1:0] rp_valid;
+  output wire [NPORT-1:0] rp_ready;
+  input wire [NPORT*LR_ALLOC_W-1:0] rp_alloc;
+  input wire [NPORT*LR_WORD_W-1:0] rp_size;
 
   // used words from allocation records
-  input wire used_valid;
-  output wire used_ready;
-  input wire [LR_ALLOC_W+LR_WORD_W-1:0] used_data;
+  input wire [NPORT-1:0] used_valid;
+  output wire [NPORT-1:0] used_ready;
+  input wire [NPORT*USED_W-1:0] used_data;
 
-  // counter read, rd_start pulses with the counter held until rd_ack
+  // counter read, rd_start pulses with the request held until rd_ack
   input wire rd_start;
+  input wire [LR_PORT_W-1:0] rd_port;
   input wire rd_used;
   input wire [ADDR_W-1:0] rd_alloc;
-  output wire rd_ack;
-  output wire [CNT_W-1:0] rd_data;
+  output reg rd_ack;
+  output reg [CNT_W-1:0] rd_data;
 
+  // update buffers, element k*NPORT+p, kind 0 granted and 1 used
+  reg [NKIND*NPORT-1:0] buf_valid_q;
+  reg [ADDR_W-1:0] buf_addr_q[0:NKIND*NPORT-1];
+  reg [LR_WORD_W-1:0] buf_words_q[0:NKIND*NPORT-1];
+
+  reg [TURN_W-1:0] turn_q;
   reg rd_wait_q;
-  reg rd_wait_used_q;
-  reg rd_ack_q;
-  reg rd_ack_used_q;
 
-  reg granted_wb_q;
-  reg [ADDR_W-1:0] granted_addr_q;
-  reg [LR_WORD_W-1:0] granted_add_q;
-  reg used_wb_q;
-  reg [ADDR_W-1:0] used_addr_q;
-  reg [LR_WORD_W-1:0] used_add_q;
+  // write-back stage per kind
+  reg [NKIND-1:0] wb_valid_q;
+  reg [LR_PORT_W-1:0] wb_port_q[0:NKIND-1];
+  reg [ADDR_W-1:0] wb_addr_q[0:NKIND-1];
+  reg [LR_WORD_W-1:0] wb_add_q[0:NKIND-1];
+  reg rd_kind_q;
 
-  wire granted_rd;
-  wire used_rd;
-  wire granted_upd;
-  wire used_upd;
-  wire [CNT_W-1:0] granted_rdata;
-  wire [CNT_W-1:0] used_rdata;
-  wire [CNT_W-1:0] granted_sum;
-  wire [CNT_W-1:0] used_sum;
-  wire [ADDR_W-1:0] used_alloc;
+  wire [NKIND*NPORT-1:0] in_valid;
+  wire [NKIND*NPORT-1:0] in_ready;
+  wire [NKIND*NPORT*ADDR_W-1:0] in_addr;
+  wire [NKIND*NPORT*LR_WORD_W-1:0] in_words;
+  wire [NKIND*NPORT*CNT_W-1:0] ram_rdata;
+  reg [NKIND*NPORT-1:0] issue;
+  reg [NKIND-1:0] issue_any;
+  reg [NKIND-1:0] rd_take;
+  reg [CNT_W-1:0] count[0:NKIND-1];
+  reg [CNT_W-1:0] sum[0:NKIND-1];
+
+  genvar gk;
+  genvar gp;
 
   // Reduced builds use the low bits of the allocation fields only.
-  wire unused_alloc_bits = ^{rp_alloc, used_data[LR_ALLOC_W-1:0]};
+  wire unused_alloc_bits = ^{rp_alloc, used_data};
 
-  assign used_alloc = used_data[ADDR_W-1:0];
-
-  // hold a counter read until its slice is free
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_wait_q <= 1'b0;
-      rd_wait_used_q <= 1'b0;
-    end else if (rd_start) begin
-      rd_wait_q <= 1'b1;
-      rd_wait_used_q <= rd_used;
-    end else if ((granted_rd && !rd_wait_used_q) || (used_rd && rd_wait_used_q)) begin
-      rd_wait_q <= 1'b0;
+  // gather both kinds of input
+  generate
+    for (gp = 0; gp < NPORT; gp = gp + 1) begin : g_in
+      assign in_valid[gp] = rp_valid[gp];
+      assign in_valid[NPORT+gp] = used_valid[gp];
+      assign in_addr[gp*ADDR_W+:ADDR_W] = rp_alloc[gp*LR_ALLOC_W+:ADDR_W];
+      assign in_addr[(NPORT+gp)*ADDR_W+:ADDR_W] = used_data[gp*USED_W+:ADDR_W];
+      assign in_words[gp*LR_WORD_W+:LR_WORD_W] = rp_size[gp*LR_WORD_W+:LR_WORD_W];
+      assign in_words[(NPORT+gp)*LR_WORD_W+:LR_WORD_W] = used_data[gp*USED_W+LR_ALLOC_W+:LR_WORD_W];
+      assign rp_ready[gp] = in_ready[gp];
+      assign used_ready[gp] = in_ready[NPORT+gp];
     end
-  end
+  endgenerate
 
-  // A write-back owns the slice in the cycle after its read, then a waiting
-  // counter read, then a new update.
-  assign granted_rd = run_en && !granted_wb_q && rd_wait_q && !rd_wait_used_q;
-  assign used_rd = run_en && !used_wb_q && rd_wait_q && rd_wait_used_q;
-  assign rp_ready = run_en && !granted_wb_q && !(rd_wait_q && !rd_wait_used_q);
-  assign used_ready = run_en && !used_wb_q && !(rd_wait_q && rd_wait_used_q);
-  assign granted_upd = rp_valid && rp_ready;
-  assign used_upd = used_valid && used_ready;
-
-  assign granted_sum = granted_rdata + {{(CNT_W - LR_WORD_W) {1'b0}}, granted_add_q};
-  assign used_sum = used_rdata + {{(CNT_W - LR_WORD_W) {1'b0}}, used_add_q};
-
-  lr_spram #(
-      .DEPTH(NALLOC),
-      .WIDTH(CNT_W)
-  ) u_granted (
-      .clk(clk),
-      .ram_ce(init_wr | granted_wb_q | granted_rd | granted_upd),
-      .ram_we(init_wr | granted_wb_q),
-      .ram_addr(init_wr ? init_addr : granted_wb_q ? granted_addr_q : granted_rd ? rd_alloc :
-          rp_alloc[ADDR_W-1:0]),
-      .ram_wdata(init_wr ? {CNT_W{1'b0}} : granted_sum),
-      .ram_rdata(granted_rdata)
-  );
-
-  lr_spram #(
-      .DEPTH(NALLOC),
-      .WIDTH(CNT_W)
-  ) u_used (
-      .clk(clk),
-      .ram_ce(init_wr | used_wb_q | used_rd | used_upd),
-      .ram_we(init_wr | used_wb_q),
-      .ram_addr(init_wr ? init_addr : used_wb_q ? used_addr_q : used_rd ? rd_alloc : used_alloc),
-      .ram_wdata(init_wr ? {CNT_W{1'b0}} : used_sum),
-      .ram_rdata(used_rdata)
-  );
-
-  // schedule the write-backs
+  // move the first choice to the next port every cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      granted_wb_q <= 1'b0;
-      used_wb_q <= 1'b0;
-      rd_ack_q <= 1'b0;
-      rd_ack_used_q <= 1'b0;
+      turn_q <= {TURN_W{1'b0}};
     end else begin
-      granted_wb_q <= granted_upd;
-      used_wb_q <= used_upd;
-      rd_ack_q <= granted_rd | used_rd;
-      rd_ack_used_q <= used_rd;
+      turn_q <= (turn_q == NTURN[TURN_W-1:0] - 1'b1) ? {TURN_W{1'b0}} : turn_q + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (granted_upd) begin
-      granted_addr_q <= rp_alloc[ADDR_W-1:0];
-      granted_add_q  <= rp_size;
-    end
-    if (used_upd) begin
-      used_addr_q <= used_alloc;
-      used_add_q  <= used_data[LR_ALLOC_W+:LR_WORD_W];
+  // Start one update per kind and cycle, from a port whose slice is not
+  // written back in this cycle, the ports taking turns as the first
+  // choice. A waiting counter read goes ahead of the updates of its kind.
+  always @(*) begin : start_updates
+    integer k;
+    integer p;
+    reg [NPORT-1:0] free;
+    reg [NPORT-1:0] later;
+    reg [NPORT-1:0] pick;
+    issue = {(NKIND * NPORT) {1'b0}};
+    issue_any = {NKIND{1'b0}};
+    rd_take = {NKIND{1'b0}};
+    for (k = 0; k < NKIND; k = k + 1) begin
+      for (p = 0; p < NPORT; p = p + 1) begin
+        free[p] = !(wb_valid_q[k] && (wb_port_q[k] == p[LR_PORT_W-1:0]));
+      end
+      rd_take[k] = run_en && rd_wait_q && (rd_used == (k == 1)) &&
+          !(wb_valid_q[k] && (wb_port_q[k] == rd_port));
+      for (p = 0; p < NPORT; p = p + 1) begin
+        free[p]  = free[p] && run_en && !rd_take[k] && buf_valid_q[k*NPORT+p];
+        later[p] = free[p] && (p >= turn_q);
+      end
+      pick = (|later) ? later : free;
+      pick = pick & (~pick + 1'b1);
+      issue[k*NPORT+:NPORT] = pick;
+      issue_any[k] = |pick;
     end
   end
 
-  assign rd_ack  = rd_ack_q;
-  assign rd_data = rd_ack_used_q ? used_rdata : granted_rdata;
+  // take records into empty buffers, or into the one started now
+  assign in_ready = {(NKIND * NPORT) {run_en}} & (~buf_valid_q | issue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_valid_q <= {(NKIND * NPORT) {1'b0}};
+    end else begin
+      buf_valid_q <= (buf_valid_q & ~issue) | (in_valid & in_ready);
+    end
+  end
+
+  always @(posedge clk) begin : load_buffers
+    integer k;
+    for (k = 0; k < NKIND * NPORT; k = k + 1) begin
+      if (in_valid[k] && in_ready[k]) begin
+        buf_addr_q[k]  <= in_addr[k*ADDR_W+:ADDR_W];
+        buf_words_q[k] <= in_words[k*LR_WORD_W+:LR_WORD_W];
+      end
+    end
+  end
+
+  // hold a counter read until its port's turn
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q <= 1'b0;
+      rd_ack <= 1'b0;
+      wb_valid_q <= {NKIND{1'b0}};
+    end else begin
+      if (rd_start) begin
+        rd_wait_q <= 1'b1;
+      end else if (|rd_take) begin
+        rd_wait_q <= 1'b0;
+      end
+      rd_ack <= |rd_take;
+      wb_valid_q <= issue_any;
+    end
+  end
+
+  // The write-back of an update owns its slice in the cycle after the read,
+  // which is never the turn of the same port.
+  always @(posedge clk) begin : load_write_back
+    integer k;
+    integer p;
+    if (|rd_take) begin
+      rd_kind_q <= rd_used;
+    end
+    for (k = 0; k < NKIND; k = k + 1) begin
+      if (rd_take[k]) begin
+        wb_port_q[k] <= rd_port;
+      end
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (issue[k*NPORT+p]) begin
+          wb_port_q[k] <= p[LR_PORT_W-1:0];
+          wb_addr_q[k] <= buf_addr_q[k*NPORT+p];
+          wb_add_q[k]  <= buf_words_q[k*NPORT+p];
+        end
+      end
+    end
+  end
+
+  // Take the count read for an update or a counter read, which both leave
+  // their port in wb_port_q, and add to it.
+  always @(*) begin : add_count
+    integer k;
+    integer p;
+    for (k = 0; k < NKIND; k = k + 1) begin
+      count[k] = ram_rdata[k*NPORT*CNT_W+:CNT_W];
+      for (p = 1; p < NPORT; p = p + 1) begin
+        if (wb_port_q[k] == p[LR_PORT_W-1:0]) begin
+          count[k] = ram_rdata[(k*NPORT+p)*CNT_W+:CNT_W];
+        end
+      end
+      sum[k] = count[k] + {{(CNT_W - LR_WORD_W) {1'b0}}, wb_add_q[k]};
+    end
+    rd_data = rd_kind_q ? count[1] : count[0];
+  end
+
+  // counter slices, one per port and kind
+  generate
+    for (gk = 0; gk < NKIND; gk = gk + 1) begin : g_kind
+      for (gp = 0; gp < NPORT; gp = gp + 1) begin : g_port
+        localparam integer E = gk * NPORT + gp;
+        wire write = wb_valid_q[gk] && (wb_port_q[gk] == gp);
+        wire read_rd = rd_take[gk] && (rd_port == gp);
+
+        lr_spram #(
+            .DEPTH(NALLOC),
+            .WIDTH(CNT_W)
+        ) u_slice (
+            .clk(clk),
+            .ram_ce(init_wr || write || read_rd || issue[E]),
+            .ram_we(init_wr || write),
+            .ram_addr(init_wr ? init_addr : write ? wb_addr_q[gk] : read_rd ? rd_alloc :
+                buf_addr_q[E]),
+            .ram_wdata(init_wr ? {CNT_W{1'b0}} : sum[gk]),
+            .ram_rdata(ram_rdata[E*CNT_W+:CNT_W])
+        );
+      end
+    end
+  endgenerate
 
 endmodule
