@@ -86,8 +86,9 @@ Registered tests
      - passes in ``make test``
    * - lr_evq
      - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
-       ``evq_first_vl``, and under Icarus ``evq_random_iv``,
-       ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
+       ``evq_first_vl``, ``evq_collide_vl``, and under Icarus
+       ``evq_random_iv``, ``evq_order_iv``, ``evq_overflow_iv``,
+       ``evq_first_iv``, ``evq_collide_iv``
      - passes in ``make test``
    * - lr_tme
      - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``, and under
@@ -619,9 +620,10 @@ nothing about traces longer than their depth.
        allocations
      - lr_arb
      - passes, full proof
-   * - Enabled events are queued in source order, leave in that order, none
-       is lost or repeated, a full queue drops and sets the sticky overflow
-       flag, and ``irq`` follows the queue
+   * - Enabled events take the room in source order, wait in their slots
+       and leave in the order written, each source's in its own order,
+       none is lost or repeated, a full queue drops and sets the sticky
+       overflow flag, and ``irq`` follows the queue
      - ``lr_evq_queue.sby`` (k-induction), one port at full size
      - lr_evq
      - passes, full proof
