@@ -286,7 +286,7 @@ per-port pulse from lr_rpt that the port lists do not have yet (design
 review, row 20).
 
 Shared report pipeline
-===============
+======================
 
 
 lr_rpt serves the four ports with one ingest RAM and one RMW pipeline in a
@@ -337,7 +337,7 @@ after every record ahead of it has been written and taken on the outputs,
 and the records behind it wait until the last replay record has been
 applied, so the grants of the used map take effect ahead of every record
 accepted at or after the cut-off.
-=======
+
 Shared emission and replay
 ==========================
 
