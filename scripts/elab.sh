@@ -12,7 +12,7 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7/lib/NLDM" ]; th
   echo "elab: FLOW_HOME does not point at the OpenROAD flow with asap7"
   exit 1
 fi
-libs=("$FLOW_HOME"/platforms/asap7/lib/NLDM/fakeram*.lib)
+libs=("$FLOW_HOME"/platforms/asap7/lib/NLDM/fake*.lib)
 
 # builds: name, then parameter overrides
 builds=(

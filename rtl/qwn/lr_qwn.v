@@ -91,6 +91,8 @@ module lr_qwn #(
   localparam integer DEPTH = LR_QWN_DEPTH;
   localparam integer LEVEL_W = LR_QWN_LEVEL_W;
   localparam integer QW_W = LR_QWN_QW_W;
+  localparam integer ROW_W = LR_QWN_SLOT_W;
+  localparam integer RAM_ADDR_W = $clog2(NPORT * DEPTH);
   localparam integer WIN_W = LR_QW_MAX * LR_QWE_W;
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
   localparam [LR_QWN_POS_W-1:0] FRAME_END = LR_FRAME_WORDS[LR_QWN_POS_W-1:0];
@@ -112,7 +114,7 @@ module lr_qwn #(
   // per-port queue views
   wire [NPORT*DEPTH-1:0] qw_valid;
   wire [NPORT*2*DEPTH-1:0] qw_state;
-  wire [NPORT*DEPTH*QW_W-1:0] qw_data;
+  wire [NPORT*DEPTH*ROW_W-1:0] qw_row;
   wire [NPORT*LEVEL_W-1:0] qw_level;
   wire [NPORT*LEVEL_W-1:0] qw_taken;
   wire [NPORT*DEPTH-1:0] pl_valid;
@@ -160,6 +162,11 @@ module lr_qwn #(
   wire [1:0] check_win_count;
   wire [LR_WORD_W-1:0] check_win_words;
   wire [WIN_W-1:0] check_win_list;
+  wire [DEPTH*LR_ALLOC_W-1:0] check_reject_alloc;
+  wire [LR_QW_MAX*LR_ALLOC_W-1:0] check_accept_alloc;
+  wire check_ram_re;
+  wire [ROW_W-1:0] check_ram_row;
+  wire [QW_W-1:0] win_ram_rdata;
   // a cut-off in the cycle after the job start must stop the check before it begins
   reg check_co;
   integer co_port;
@@ -339,15 +346,131 @@ module lr_qwn #(
       .abandon(check_abandon),
       .cfg(check_cfg),
       .cand_ready(check_ready),
-      .cand_data(qw_data[job_port_q*DEPTH*QW_W+:DEPTH*QW_W]),
+      .cand_row(qw_row[job_port_q*DEPTH*ROW_W+:DEPTH*ROW_W]),
+      .ram_re(check_ram_re),
+      .ram_row(check_ram_row),
+      .cand_entry(win_ram_rdata),
       .busy(check_busy),
       .done(check_done),
       .accept_mask(check_accept),
       .reject_mask(check_reject),
+      .accept_alloc(check_accept_alloc),
+      .reject_alloc(check_reject_alloc),
       .win_count(check_win_count),
       .win_words(check_win_words),
       .win_list(check_win_list)
   );
+
+  // Window requests of every port sit in one RAM, four rows per port. A
+  // push takes a row that no held request of its port uses.
+  reg [DEPTH-1:0] push_rows_used;
+  reg [ROW_W-1:0] push_row;
+  integer row_slot;
+  always @(*) begin
+    push_rows_used = {DEPTH{1'b0}};
+    for (row_slot = 0; row_slot < DEPTH; row_slot = row_slot + 1) begin
+      if (qw_valid[push_port_q*DEPTH+row_slot]) begin
+        push_rows_used[qw_row[(push_port_q*DEPTH+row_slot)*ROW_W+:ROW_W]] = 1'b1;
+      end
+    end
+    push_row = {ROW_W{1'b0}};
+    for (row_slot = DEPTH - 1; row_slot >= 0; row_slot = row_slot - 1) begin
+      if (!push_rows_used[row_slot]) begin
+        push_row = row_slot[ROW_W-1:0];
+      end
+    end
+  end
+
+  wire win_push = push_stage_q[2] && (push_kind_q == PUSH_QW);
+  wire [LR_PORT_W+ROW_W-1:0] win_raddr = {job_port_q, check_ram_row};
+  wire [LR_PORT_W+ROW_W-1:0] win_waddr = {push_port_q, push_row};
+
+  // the top port bit is unused in a two-port build
+  wire unused_win_addr = ^{win_raddr, win_waddr};
+  lr_tpram #(
+      .DEPTH(NPORT * DEPTH),
+      .WIDTH(QW_W)
+  ) u_win_ram (
+      .clk(clk),
+      .ram_re(check_ram_re),
+      .ram_raddr(win_raddr[RAM_ADDR_W-1:0]),
+      .ram_rdata(win_ram_rdata),
+      .ram_we(win_push),
+      .ram_waddr(win_waddr[RAM_ADDR_W-1:0]),
+      .ram_wdata(push_data_q)
+  );
+
+  // PLOAM requests of the job's port
+  wire [DEPTH-1:0] job_pl_valid = pl_valid[job_port_q*DEPTH+:DEPTH];
+  wire [2*DEPTH-1:0] job_pl_state = pl_state[job_port_q*2*DEPTH+:2*DEPTH];
+  wire [DEPTH*LR_ALLOC_W-1:0] job_pl_data = pl_data[job_port_q*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+  wire [DEPTH-1:0] start_pl_valid = pl_valid[job_port*DEPTH+:DEPTH];
+  wire [2*DEPTH-1:0] start_pl_state = pl_state[job_port*2*DEPTH+:2*DEPTH];
+  wire [DEPTH*LR_ALLOC_W-1:0] start_pl_data = pl_data[job_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+  wire [DEPTH-1:0] job_pl_taken;
+  wire [DEPTH-1:0] start_pl_ready;
+  wire [DEPTH-1:0] job_plan_hit;
+  reg [DEPTH-1:0] start_pl_take;
+  integer take_entry;
+  integer take_older;
+
+  genvar pl_slot;
+  generate
+    for (pl_slot = 0; pl_slot < DEPTH; pl_slot = pl_slot + 1) begin : g_job_pl
+      assign job_pl_taken[pl_slot] = job_pl_valid[pl_slot] &&
+          (job_pl_state[pl_slot*2+:2] == LR_QWN_TAKEN);
+      assign start_pl_ready[pl_slot] = start_pl_valid[pl_slot] &&
+          (start_pl_state[pl_slot*2+:2] == LR_QWN_READY);
+      assign job_plan_hit[pl_slot] = job_pl_taken[pl_slot] && asg_gr_valid &&
+          asg_gr_data[LR_GR_PLOAM] && job_map_q &&
+          (asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] == job_pl_data[pl_slot*LR_ALLOC_W+:LR_ALLOC_W]);
+    end
+  endgenerate
+
+  // take the oldest PLOAM request of each allocation
+  always @(*) begin
+    for (take_entry = 0; take_entry < DEPTH; take_entry = take_entry + 1) begin
+      start_pl_take[take_entry] = start_pl_ready[take_entry];
+      for (take_older = 0; take_older < take_entry; take_older = take_older + 1) begin
+        if (start_pl_ready[take_older] &&
+            (start_pl_data[take_older*LR_ALLOC_W+:LR_ALLOC_W] ==
+             start_pl_data[take_entry*LR_ALLOC_W+:LR_ALLOC_W])) begin
+          start_pl_take[take_entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // rejected windows of the last check, one port at a time
+  reg [DEPTH-1:0] rej_mask_q;
+  reg [DEPTH*LR_ALLOC_W-1:0] rej_alloc_q;
+  reg [LR_PORT_W-1:0] rej_port_q;
+  wire [DEPTH-1:0] rej_first = rej_mask_q & (~rej_mask_q + 1'b1);
+  reg [LR_ALLOC_W-1:0] rej_alloc;
+  integer rej_slot;
+  always @(*) begin
+    rej_alloc = {LR_ALLOC_W{1'b0}};
+    for (rej_slot = 0; rej_slot < DEPTH; rej_slot = rej_slot + 1) begin
+      if (rej_first[rej_slot]) begin
+        rej_alloc = rej_alloc | rej_alloc_q[rej_slot*LR_ALLOC_W+:LR_ALLOC_W];
+      end
+    end
+  end
+  wire [NPORT-1:0] rej_sent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rej_mask_q  <= {DEPTH{1'b0}};
+      rej_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+      rej_port_q  <= {LR_PORT_W{1'b0}};
+    end else if (check_done) begin
+      rej_mask_q  <= check_reject;
+      rej_alloc_q <= check_reject_alloc;
+      rej_port_q  <= job_port_q;
+    end else if (|rej_sent) begin
+      rej_mask_q <= rej_mask_q & ~rej_first;
+    end
+  end
 
   // per-port queues and event buffers
   genvar port;
@@ -356,48 +479,34 @@ module lr_qwn #(
     for (port = 0; port < NPORT; port = port + 1) begin : g_port
       wire [DEPTH-1:0] qw_taken_mask;
       wire [DEPTH-1:0] pl_taken_mask;
-      wire [DEPTH-1:0] pl_ready_mask;
-      wire [DEPTH-1:0] pl_plan_hit;
       reg [DEPTH-1:0] pl_plan_q;
-      reg [DEPTH-1:0] pl_take;
+      wire port_job = (job_port_q == port);
       wire port_map_start = map_start && (job_port == port);
-      wire port_check_done = check_done && (job_port_q == port);
+      wire port_check_done = check_done && port_job;
       wire co_used = map_co_valid[port] && map_co_used[port];
       wire co_unused = map_co_valid[port] && !map_co_used[port];
       wire push_here = push_stage_q[2] && (push_port_q == port);
 
-      // event buffers of rejected windows, done windows and done PLOAM requests
-      reg [DEPTH-1:0] rej_mask_q;
-      reg [DEPTH*LR_ALLOC_W-1:0] rej_alloc_q;
-      reg [DEPTH-1:0] qwd_mask_q;
-      reg [DEPTH*LR_ALLOC_W-1:0] qwd_alloc_q;
+      // event buffers of done windows and done PLOAM requests
+      reg [LR_QW_MAX*LR_ALLOC_W-1:0] acc_alloc_q;
+      reg [LR_QW_MAX*LR_ALLOC_W-1:0] qwd_alloc_q;
+      reg [1:0] qwd_count_q;
       reg [DEPTH-1:0] pld_mask_q;
       reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
-      wire [DEPTH*LR_ALLOC_W-1:0] qw_allocs;
       reg port_ev_valid_q;
       reg [LR_EV_W-1:0] port_ev_data_q;
-      reg [DEPTH-1:0] ev_pick;
+      reg [DEPTH-1:0] pld_pick;
       reg [3:0] ev_code;
       reg [LR_ALLOC_W-1:0] ev_alloc;
       reg ev_any;
-      integer take_entry;
-      integer take_older;
       integer pick_entry;
 
-      // TAKEN masks and window allocations
+      // TAKEN masks
       for (bit_index = 0; bit_index < DEPTH; bit_index = bit_index + 1) begin : g_mask
-        assign qw_allocs[bit_index*LR_ALLOC_W+:LR_ALLOC_W] =
-            qw_data[(port*DEPTH+bit_index)*QW_W+LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
         assign qw_taken_mask[bit_index] = qw_valid[port*DEPTH+bit_index] &&
             (qw_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
         assign pl_taken_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
             (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
-        assign pl_ready_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
-            (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_READY);
-        assign pl_plan_hit[bit_index] = pl_taken_mask[bit_index] && asg_gr_valid &&
-            asg_gr_data[LR_GR_PLOAM] && job_map_q && (job_port_q == port) &&
-            (asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] ==
-             pl_data[(port*DEPTH+bit_index)*LR_ALLOC_W+:LR_ALLOC_W]);
       end
 
       // mark the taken PLOAM requests whose grant the job planned
@@ -406,32 +515,18 @@ module lr_qwn #(
           pl_plan_q <= {DEPTH{1'b0}};
         end else if (map_co_valid[port]) begin
           pl_plan_q <= {DEPTH{1'b0}};
-        end else begin
-          pl_plan_q <= pl_plan_q | pl_plan_hit;
-        end
-      end
-
-      // take the oldest PLOAM request of each allocation
-      always @(*) begin
-        for (take_entry = 0; take_entry < DEPTH; take_entry = take_entry + 1) begin
-          pl_take[take_entry] = pl_ready_mask[take_entry];
-          for (take_older = 0; take_older < take_entry; take_older = take_older + 1) begin
-            if (pl_ready_mask[take_older] &&
-                (pl_data[(port*DEPTH+take_older)*LR_ALLOC_W+:LR_ALLOC_W] ==
-                 pl_data[(port*DEPTH+take_entry)*LR_ALLOC_W+:LR_ALLOC_W])) begin
-              pl_take[take_entry] = 1'b0;
-            end
-          end
+        end else if (port_job) begin
+          pl_plan_q <= pl_plan_q | job_plan_hit;
         end
       end
 
       lr_qwn_queue #(
-          .DATA_W(QW_W)
+          .DATA_W(ROW_W)
       ) u_qw_queue (
           .clk(clk),
           .rst_n(rst_n),
           .push(push_here && (push_kind_q == PUSH_QW)),
-          .push_data(push_data_q),
+          .push_data(push_row),
           .mark(fs[port]),
           .take_mask(port_check_done ? check_accept : {DEPTH{1'b0}}),
           .release_taken(co_unused),
@@ -439,7 +534,7 @@ module lr_qwn #(
                        (co_used ? qw_taken_mask : {DEPTH{1'b0}})),
           .q_valid(qw_valid[port*DEPTH+:DEPTH]),
           .q_state(qw_state[port*2*DEPTH+:2*DEPTH]),
-          .q_data(qw_data[port*DEPTH*QW_W+:DEPTH*QW_W]),
+          .q_data(qw_row[port*DEPTH*ROW_W+:DEPTH*ROW_W]),
           .q_level(qw_level[port*LEVEL_W+:LEVEL_W]),
           .q_taken_count(qw_taken[port*LEVEL_W+:LEVEL_W])
       );
@@ -452,7 +547,7 @@ module lr_qwn #(
           .push(push_here && (push_kind_q == PUSH_PLOAM)),
           .push_data(push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W]),
           .mark(fs[port]),
-          .take_mask(port_map_start ? pl_take : {DEPTH{1'b0}}),
+          .take_mask(port_map_start ? start_pl_take : {DEPTH{1'b0}}),
           .release_taken(map_co_valid[port]),
           .remove_mask(co_used ? (pl_taken_mask & pl_plan_q) : {DEPTH{1'b0}}),
           .q_valid(pl_valid[port*DEPTH+:DEPTH]),
@@ -462,40 +557,46 @@ module lr_qwn #(
           .q_taken_count(pl_taken[port*LEVEL_W+:LEVEL_W])
       );
 
-      // pick the next event: rejections, then done windows, then done PLOAM requests
-      wire [DEPTH-1:0] rej_first = rej_mask_q & (~rej_mask_q + 1'b1);
-      wire [DEPTH-1:0] qwd_first = qwd_mask_q & (~qwd_mask_q + 1'b1);
+      // Pick the next event: rejections, then done windows, then done PLOAM
+      // requests. The windows a used map carried are the ones that the
+      // port's last check accepted, because no other check of the port
+      // runs before its cut-off.
+      wire rej_here = (rej_port_q == port) && (rej_mask_q != 0);
       wire [DEPTH-1:0] pld_first = pld_mask_q & (~pld_mask_q + 1'b1);
+      reg [LR_ALLOC_W-1:0] pld_alloc;
       always @(*) begin
-        ev_any = 1'b1;
-        if (rej_mask_q != 0) begin
-          ev_code = LR_EV_QW_REJECT;
-          ev_pick = rej_first;
-        end else if (qwd_mask_q != 0) begin
-          ev_code = LR_EV_QW_DONE;
-          ev_pick = qwd_first;
-        end else begin
-          ev_code = LR_EV_PLOAM_DONE;
-          ev_pick = pld_first;
-          ev_any  = (pld_mask_q != 0);
-        end
-        ev_alloc = {LR_ALLOC_W{1'b0}};
+        pld_alloc = {LR_ALLOC_W{1'b0}};
         for (pick_entry = 0; pick_entry < DEPTH; pick_entry = pick_entry + 1) begin
-          if (ev_pick[pick_entry]) begin
-            ev_alloc = ev_alloc | (rej_mask_q != 0 ? rej_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W] :
-                                   qwd_mask_q != 0 ? qwd_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W] :
-                                   pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W]);
+          if (pld_first[pick_entry]) begin
+            pld_alloc = pld_alloc | pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W];
           end
         end
       end
 
+      always @(*) begin
+        ev_any   = 1'b1;
+        pld_pick = {DEPTH{1'b0}};
+        if (rej_here) begin
+          ev_code  = LR_EV_QW_REJECT;
+          ev_alloc = rej_alloc;
+        end else if (qwd_count_q != 2'd0) begin
+          ev_code  = LR_EV_QW_DONE;
+          ev_alloc = qwd_alloc_q[LR_ALLOC_W-1:0];
+        end else begin
+          ev_code  = LR_EV_PLOAM_DONE;
+          ev_alloc = pld_alloc;
+          pld_pick = pld_first;
+          ev_any   = (pld_mask_q != 0);
+        end
+      end
+      assign rej_sent[port] = rej_here;
+
       // load the buffers at a decision, drain one event per cycle
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rej_mask_q <= {DEPTH{1'b0}};
-          rej_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
-          qwd_mask_q <= {DEPTH{1'b0}};
-          qwd_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+          acc_alloc_q <= {LR_QW_MAX * LR_ALLOC_W{1'b0}};
+          qwd_alloc_q <= {LR_QW_MAX * LR_ALLOC_W{1'b0}};
+          qwd_count_q <= 2'd0;
           pld_mask_q <= {DEPTH{1'b0}};
           pld_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
           port_ev_valid_q <= 1'b0;
@@ -505,22 +606,17 @@ module lr_qwn #(
           port_ev_data_q <= ev_any ? event_word(
               ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc
           ) : {LR_EV_W{1'b0}};
-          if (ev_code == LR_EV_QW_REJECT) begin
-            rej_mask_q <= rej_mask_q & ~ev_pick;
+          if (!rej_here && (qwd_count_q != 2'd0)) begin
+            qwd_count_q <= qwd_count_q - 1'b1;
+            qwd_alloc_q <= qwd_alloc_q >> LR_ALLOC_W;
           end
-          if (ev_code == LR_EV_QW_DONE) begin
-            qwd_mask_q <= qwd_mask_q & ~ev_pick;
-          end
-          if (ev_code == LR_EV_PLOAM_DONE) begin
-            pld_mask_q <= pld_mask_q & ~ev_pick;
-          end
+          pld_mask_q <= pld_mask_q & ~pld_pick;
           if (port_check_done) begin
-            rej_mask_q  <= check_reject;
-            rej_alloc_q <= qw_allocs;
+            acc_alloc_q <= check_accept_alloc;
           end
           if (co_used) begin
-            qwd_mask_q  <= qw_taken_mask;
-            qwd_alloc_q <= qw_allocs;
+            qwd_alloc_q <= acc_alloc_q;
+            qwd_count_q <= qw_taken[port*LEVEL_W+:2];
             pld_mask_q  <= pl_taken_mask & pl_plan_q;
             pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
           end
@@ -550,9 +646,8 @@ module lr_qwn #(
   always @(*) begin
     look_match = 1'b0;
     for (look_slot = 0; look_slot < DEPTH; look_slot = look_slot + 1) begin
-      if (pl_valid[look_port_q*DEPTH+look_slot] &&
-          (pl_state[(look_port_q*DEPTH+look_slot)*2+:2] == LR_QWN_TAKEN) &&
-          (pl_data[(look_port_q*DEPTH+look_slot)*LR_ALLOC_W+:LR_ALLOC_W] == look_index_q)) begin
+      if (job_pl_taken[look_slot] &&
+          (job_pl_data[look_slot*LR_ALLOC_W+:LR_ALLOC_W] == look_index_q)) begin
         look_match = 1'b1;
       end
     end

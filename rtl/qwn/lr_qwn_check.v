@@ -6,11 +6,16 @@ module lr_qwn_check (
     abandon,
     cfg,
     cand_ready,
-    cand_data,
+    cand_row,
+    ram_re,
+    ram_row,
+    cand_entry,
     busy,
     done,
     accept_mask,
     reject_mask,
+    accept_alloc,
+    reject_alloc,
     win_count,
     win_words,
     win_list
@@ -29,12 +34,19 @@ module lr_qwn_check (
 
   // window requests of the job's port, READY mask sampled at start
   input wire [LR_QWN_DEPTH-1:0] cand_ready;
-  input wire [LR_QWN_DEPTH*LR_QWN_QW_W-1:0] cand_data;
+  input wire [LR_QWN_DEPTH*LR_QWN_SLOT_W-1:0] cand_row;
+
+  // request RAM, read one cycle ahead of the slot
+  output wire ram_re;
+  output wire [LR_QWN_SLOT_W-1:0] ram_row;
+  input wire [LR_QWN_QW_W-1:0] cand_entry;
 
   output wire busy;
   output wire done;
   output wire [LR_QWN_DEPTH-1:0] accept_mask;
   output wire [LR_QWN_DEPTH-1:0] reject_mask;
+  output wire [LR_QW_MAX*LR_ALLOC_W-1:0] accept_alloc;
+  output wire [LR_QWN_DEPTH*LR_ALLOC_W-1:0] reject_alloc;
   output wire [1:0] win_count;
   output wire [LR_WORD_W-1:0] win_words;
   output wire [LR_QW_MAX*LR_QWE_W-1:0] win_list;
@@ -98,9 +110,13 @@ module lr_qwn_check (
 
   reg [LR_QWN_DEPTH-1:0] accept_q;
   reg [LR_QWN_DEPTH-1:0] reject_q;
+  reg [LR_ALLOC_W-1:0] reject_alloc_q[0:LR_QWN_DEPTH-1];
+
+  // accepted allocations in queue order
+  reg trial_swap_q;
+  reg acc_swap_q;
 
   // candidate fields
-  wire [LR_QWN_QW_W-1:0] cand_entry = cand_data[check_slot_q*LR_QWN_QW_W+:LR_QWN_QW_W];
   wire [LR_ALLOC_W-1:0] cand_alloc = cand_entry[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
   wire [LR_WORD_W-1:0] cand_start = cand_entry[LR_QWN_QW_START_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] cand_len = cand_entry[LR_QWN_QW_LEN_LSB+:LR_WORD_W];
@@ -165,6 +181,25 @@ module lr_qwn_check (
       win_overlap;
   wire [POS_W-1:0] clu_end = pos_start_q + clu_len_q;
 
+  // Read the next slot's request in the cycles that lead to CK_CAND.
+  wire [LR_QWN_SLOT_W-1:0] next_slot = (check_state_q == CK_SETUP) ? {LR_QWN_SLOT_W{1'b0}} :
+      check_slot_q + 1'b1;
+  wire cand_skip = !check_ready_q[check_slot_q] || (acc_count_q == MAX_WINDOWS);
+  assign ram_re = (check_state_q == CK_SETUP) || ((check_state_q == CK_CAND) && cand_skip) ||
+      (check_state_q == CK_RESULT);
+  assign ram_row = cand_row[next_slot*LR_QWN_SLOT_W+:LR_QWN_SLOT_W];
+
+  integer reject_slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (reject_slot = 0; reject_slot < LR_QWN_DEPTH; reject_slot = reject_slot + 1) begin
+        reject_alloc_q[reject_slot] <= {LR_ALLOC_W{1'b0}};
+      end
+    end else if ((check_state_q == CK_RESULT) && !abandon) begin
+      reject_alloc_q[check_slot_q] <= cand_alloc;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_state_q <= CK_IDLE;
@@ -199,6 +234,8 @@ module lr_qwn_check (
       clu_limit_q <= {POS_W{1'b0}};
       accept_q <= {LR_QWN_DEPTH{1'b0}};
       reject_q <= {LR_QWN_DEPTH{1'b0}};
+      trial_swap_q <= 1'b0;
+      acc_swap_q <= 1'b0;
     end else if (abandon) begin
       check_state_q <= CK_IDLE;
     end else begin
@@ -210,6 +247,7 @@ module lr_qwn_check (
             check_slot_q <= {LR_QWN_SLOT_W{1'b0}};
             acc_count_q <= 2'd0;
             acc_cost_q <= {POS_W{1'b0}};
+            acc_swap_q <= 1'b0;
             accept_q <= {LR_QWN_DEPTH{1'b0}};
             reject_q <= {LR_QWN_DEPTH{1'b0}};
           end
@@ -222,12 +260,13 @@ module lr_qwn_check (
 
         // skip empty and deferred slots, else form the trial list
         CK_CAND: begin
-          if (!check_ready_q[check_slot_q] || (acc_count_q == MAX_WINDOWS)) begin
+          if (cand_skip) begin
             check_slot_q  <= check_slot_q + 1'b1;
             check_state_q <= last_slot ? CK_DONE : CK_CAND;
           end else begin
             check_state_q <= CK_TEST;
             trial_count_q <= acc_count_q + 1'b1;
+            trial_swap_q <= cand_first && (acc_count_q != 2'd0);
             trial_cost_q <= acc_cost_q + {1'b0, cand_len} + {{(POS_W - LR_QWN_OH_W) {1'b0}}, check_h_q} +
                 RESERVE_WORD;
             if (cand_first) begin
@@ -304,6 +343,7 @@ module lr_qwn_check (
             accept_q[check_slot_q] <= 1'b1;
             acc_count_q <= trial_count_q;
             acc_cost_q <= trial_cost_q;
+            acc_swap_q <= trial_swap_q;
             acc_start_q[0] <= trial_start_q[0];
             acc_start_q[1] <= trial_start_q[1];
             acc_len_q[0] <= trial_len_q[0];
@@ -338,6 +378,14 @@ module lr_qwn_check (
 
   wire [LR_WORD_W-1:0] acc_words = ((acc_count_q != 0) ? acc_len_q[0] : {LR_WORD_W{1'b0}}) +
       ((acc_count_q == 2'd2) ? acc_len_q[1] : {LR_WORD_W{1'b0}});
+
+  // accepted allocations, oldest first, and rejected ones by slot
+  assign accept_alloc = acc_swap_q ? {acc_alloc_q[0], acc_alloc_q[1]} : {acc_alloc_q[1], acc_alloc_q[0]};
+  generate
+    for (win = 0; win < LR_QWN_DEPTH; win = win + 1) begin : g_reject
+      assign reject_alloc[win*LR_ALLOC_W+:LR_ALLOC_W] = reject_alloc_q[win];
+    end
+  endgenerate
 
   assign busy = (check_state_q != CK_IDLE);
   assign done = (check_state_q == CK_DONE) && !abandon;
