@@ -221,6 +221,7 @@
 #define LR_EV_PROTOCOL 0x8U
 #define LR_EV_ALARM 0x9U
 #define LR_EV_INGEST_FULL 0xAU
+#define LR_EV_PLOAM_DROPPED 0xBU
 #define LR_EV_CODE_LSB 0U
 #define LR_EV_FTAG_LSB 4U
 #define LR_EV_INDEX_LSB 8U

@@ -41,6 +41,12 @@ module lr_qwn_tb;
   logic asg_gr_valid = 1'b0;
   logic [LR_GR_W-1:0] asg_gr_data = '0;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  logic [NPORT*LR_GCNT_W-1:0] csr_room_grants = '0;
+  logic [NPORT*LR_GCNT_W-1:0] csr_room_bursts = '0;
+  logic asg_ploam_drop_valid = 1'b0;
+  logic [LR_PORT_W-1:0] asg_ploam_drop_port = '0;
+  logic [LR_ALLOC_W-1:0] asg_ploam_drop_alloc = '0;
+  logic [1:0] asg_ploam_drop_reason = '0;
 
   // outputs
   wire qwn_ur_done;
@@ -83,6 +89,12 @@ module lr_qwn_tb;
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .csr_pcfg(csr_pcfg),
+      .csr_room_grants(csr_room_grants),
+      .csr_room_bursts(csr_room_bursts),
+      .asg_ploam_drop_valid(asg_ploam_drop_valid),
+      .asg_ploam_drop_port(asg_ploam_drop_port),
+      .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
+      .asg_ploam_drop_reason(asg_ploam_drop_reason),
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_words(qwn_job_win_words),
       .qwn_job_win_count(qwn_job_win_count),
@@ -195,6 +207,11 @@ module lr_qwn_tb;
   integer m_pl_state[NPORT*DEPTH];
   integer m_pl_vis[NPORT*DEPTH];
   integer m_pl_plan[NPORT*DEPTH];
+  integer m_pl_drop[NPORT*DEPTH];
+  integer m_room_g[NPORT];
+  integer m_room_b[NPORT];
+  integer st_drop = 0;
+  integer st_room = 0;
   integer plan_skip = 0;
   integer m_ftag[NPORT];
   integer m_job_map;
@@ -257,6 +274,7 @@ module lr_qwn_tb;
       m_qw_n[k] = 0;
       m_pl_n[k] = 0;
       for (j = 0; j < DEPTH; j = j + 1) m_pl_plan[k*DEPTH+j] = 0;
+      for (j = 0; j < DEPTH; j = j + 1) m_pl_drop[k*DEPTH+j] = 0;
       m_ftag[k] = 0;
       m_win_n[k] = 0;
       exp_head[k] = 0;
@@ -288,6 +306,24 @@ module lr_qwn_tb;
     exp_tail[port] = exp_tail[port] + 1;
   endtask
 
+  // an event with its AUX field
+  task automatic expect_event_aux(input integer port, input integer code, input integer alloc,
+                                  input integer aux);
+    logic [31:0] word;
+    word = ev_word(code, m_ftag[port], alloc);
+    word[LR_EV_AUX_LSB+:14] = aux;
+    exp_ev[port*EVQ+exp_tail[port]%EVQ] = word;
+    exp_tail[port] = exp_tail[port] + 1;
+  endtask
+
+  // descriptors and bursts the committed table leaves for windows
+  task automatic set_room(input integer port, input integer grants, input integer bursts);
+    m_room_g[port] = grants;
+    m_room_b[port] = bursts;
+    csr_room_grants[port*LR_GCNT_W+:LR_GCNT_W] = grants[LR_GCNT_W-1:0];
+    csr_room_bursts[port*LR_GCNT_W+:LR_GCNT_W] = bursts[LR_GCNT_W-1:0];
+  endtask
+
   // remove one window request, closing up the queue
   task automatic m_qw_remove(input integer port, input integer slot);
     integer k;
@@ -308,6 +344,7 @@ module lr_qwn_tb;
       m_pl_state[port*DEPTH+k] = m_pl_state[port*DEPTH+k+1];
       m_pl_vis[port*DEPTH+k]   = m_pl_vis[port*DEPTH+k+1];
       m_pl_plan[port*DEPTH+k]  = m_pl_plan[port*DEPTH+k+1];
+      m_pl_drop[port*DEPTH+k]  = m_pl_drop[port*DEPTH+k+1];
     end
     m_pl_n[port] = m_pl_n[port] - 1;
   endtask
@@ -497,6 +534,10 @@ module lr_qwn_tb;
           cost = 0;
           for (j = 0; j < t_n; j = j + 1) cost = cost + t_len[j] + h + 1;
           ok = (cost <= 38880 - cfg_cap[pb]);
+          if (2 * t_n > m_room_g[port] || 2 * t_n > m_room_b[port]) begin
+            if (ok != 0) st_room = st_room + 1;
+            ok = 0;
+          end
           if (t_n == 2 && t_start[0] < t_start[1] + t_len[1] && t_start[1] < t_start[0] + t_len[0])
             ok = 0;
           if (ok != 0) begin
@@ -591,15 +632,27 @@ module lr_qwn_tb;
         if (m_pl_state[port*DEPTH+k] == S_TAKEN && m_pl_plan[port*DEPTH+k] != 0)
           expect_event(port, LR_EV_PLOAM_DONE, m_pl_alloc[port*DEPTH+k]);
       end
+      for (k = 0; k < m_pl_n[port]; k = k + 1) begin
+        if (m_pl_state[port*DEPTH+k] == S_TAKEN && m_pl_plan[port*DEPTH+k] == 0 &&
+            m_pl_drop[port*DEPTH+k] != 0) begin
+          expect_event_aux(port, LR_EV_PLOAM_DROPPED, m_pl_alloc[port*DEPTH+k],
+                           m_pl_drop[port*DEPTH+k] - 1);
+          st_drop = st_drop + 1;
+        end
+      end
       for (k = m_qw_n[port] - 1; k >= 0; k = k - 1)
       if (m_qw_state[port*DEPTH+k] == S_TAKEN) m_qw_remove(port, k);
       for (k = m_pl_n[port] - 1; k >= 0; k = k - 1)
-      if (m_pl_state[port*DEPTH+k] == S_TAKEN && m_pl_plan[port*DEPTH+k] != 0) m_pl_remove(port, k);
+      if (m_pl_state[port*DEPTH+k] == S_TAKEN &&
+          (m_pl_plan[port*DEPTH+k] != 0 || m_pl_drop[port*DEPTH+k] != 0))
+        m_pl_remove(port, k);
       for (k = 0; k < m_pl_n[port]; k = k + 1)
       if (m_pl_state[port*DEPTH+k] == S_TAKEN) m_pl_state[port*DEPTH+k] = S_READY;
       for (k = 0; k < DEPTH; k = k + 1) m_pl_plan[port*DEPTH+k] = 0;
+      for (k = 0; k < DEPTH; k = k + 1) m_pl_drop[port*DEPTH+k] = 0;
     end else begin
       for (k = 0; k < DEPTH; k = k + 1) m_pl_plan[port*DEPTH+k] = 0;
+      for (k = 0; k < DEPTH; k = k + 1) m_pl_drop[port*DEPTH+k] = 0;
       for (k = 0; k < m_qw_n[port]; k = k + 1) begin
         if (m_qw_state[port*DEPTH+k] == S_TAKEN) begin
           m_qw_state[port*DEPTH+k] = S_READY;
@@ -856,8 +909,17 @@ module lr_qwn_tb;
         if (plan_skip == 0 || $urandom_range(0, 3) != 0) begin
           asg_gr_data[LR_GR_PLOAM] = 1'b1;
           m_pl_plan[port*DEPTH+k] = 1;
+        end else if ($urandom_range(0, 1) == 0) begin
+          // pass 2 drops the request instead of granting it
+          asg_gr_valid = 1'b0;
+          asg_ploam_drop_valid = 1'b1;
+          asg_ploam_drop_port = port[LR_PORT_W-1:0];
+          asg_ploam_drop_alloc = m_pl_alloc[port*DEPTH+k][LR_ALLOC_W-1:0];
+          asg_ploam_drop_reason = 2'($urandom_range(0, 2));
+          m_pl_drop[port*DEPTH+k] = asg_ploam_drop_reason + 1;
         end
         tick();
+        asg_ploam_drop_valid = 1'b0;
       end
     end
     asg_gr_valid = 1'b0;
@@ -1172,6 +1234,8 @@ module lr_qwn_tb;
       frame_start(port);
     end
     if ($urandom_range(0, 5) == 0) random_cfg(port, $urandom_range(0, 1));
+    if ($urandom_range(0, 3) == 0) set_room(port, $urandom_range(0, 5), $urandom_range(0, 5));
+    else set_room(port, 512, 256);
     ticks($urandom_range(1, 8));
     maybe_reset();
     pick = $urandom_range(0, 19);
@@ -1241,6 +1305,7 @@ module lr_qwn_tb;
       set_cfg(k / NBANK, k % NBANK, 30000, 10, 10, 10, 10, 0, 0, 0, 0, 0, 0, 0, 0);
     end
     m_reset();
+    for (k = 0; k < NPORT; k = k + 1) set_room(k, 512, 256);
 
     // leave reset in the middle of a cycle and access in the first cycle
     repeat (3) @(negedge clk);
@@ -1262,6 +1327,8 @@ module lr_qwn_tb;
              st_accept, st_reject, st_defer, st_done, st_reoffer);
     $display("lr_qwn_tb: %0d PLOAM flags, %0d abandoned checks, %0d resets, %0d cycles", st_flags,
              st_abandon, st_resets, cycle);
+    $display("lr_qwn_tb: %0d PLOAM requests dropped, %0d windows rejected for room", st_drop,
+             st_room);
     tb_finish();
   end
 

@@ -208,6 +208,7 @@ localparam [3:0] LR_EV_ROGUE = 4'd7;
 localparam [3:0] LR_EV_PROTOCOL = 4'd8;
 localparam [3:0] LR_EV_ALARM = 4'd9;
 localparam [3:0] LR_EV_INGEST_FULL = 4'd10;
+localparam [3:0] LR_EV_PLOAM_DROPPED = 4'd11;
 localparam integer LR_EV_CODE_LSB = 0;
 localparam integer LR_EV_FTAG_LSB = 4;
 localparam integer LR_EV_INDEX_LSB = 8;

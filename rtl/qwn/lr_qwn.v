@@ -29,6 +29,12 @@ module lr_qwn #(
     map_co_valid,
     map_co_used,
     csr_pcfg,
+    csr_room_grants,
+    csr_room_bursts,
+    asg_ploam_drop_valid,
+    asg_ploam_drop_port,
+    asg_ploam_drop_alloc,
+    asg_ploam_drop_reason,
     qwn_p1_flags,
     qwn_job_win_words,
     qwn_job_win_count,
@@ -77,6 +83,16 @@ module lr_qwn #(
   input wire [NPORT-1:0] map_co_valid;
   input wire [NPORT-1:0] map_co_used;
   input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+
+  // descriptors and bursts the committed table leaves, per port
+  input wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
+  input wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
+
+  // PLOAM requests that pass 2 cannot grant
+  input wire asg_ploam_drop_valid;
+  input wire [LR_PORT_W-1:0] asg_ploam_drop_port;
+  input wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
+  input wire [1:0] asg_ploam_drop_reason;
 
   // to lr_asg and lr_bpl
   output wire [LR_QF_W-1:0] qwn_p1_flags;
@@ -345,6 +361,8 @@ module lr_qwn #(
       .start(check_start_q),
       .abandon(check_abandon),
       .cfg(check_cfg),
+      .room_grants(csr_room_grants[job_port_q*LR_GCNT_W+:LR_GCNT_W]),
+      .room_bursts(csr_room_bursts[job_port_q*LR_GCNT_W+:LR_GCNT_W]),
       .cand_ready(check_ready),
       .cand_row(qw_row[job_port_q*DEPTH*ROW_W+:DEPTH*ROW_W]),
       .ram_re(check_ram_re),
@@ -410,6 +428,7 @@ module lr_qwn #(
   wire [DEPTH-1:0] job_pl_taken;
   wire [DEPTH-1:0] start_pl_ready;
   wire [DEPTH-1:0] job_plan_hit;
+  wire [DEPTH-1:0] job_drop_hit;
   reg [DEPTH-1:0] start_pl_take;
   integer take_entry;
   integer take_older;
@@ -424,6 +443,9 @@ module lr_qwn #(
       assign job_plan_hit[pl_slot] = job_pl_taken[pl_slot] && asg_gr_valid &&
           asg_gr_data[LR_GR_PLOAM] && job_map_q &&
           (asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] == job_pl_data[pl_slot*LR_ALLOC_W+:LR_ALLOC_W]);
+      assign job_drop_hit[pl_slot] = job_pl_taken[pl_slot] && asg_ploam_drop_valid && job_map_q &&
+          (asg_ploam_drop_port == job_port_q) &&
+          (asg_ploam_drop_alloc == job_pl_data[pl_slot*LR_ALLOC_W+:LR_ALLOC_W]);
     end
   endgenerate
 
@@ -480,6 +502,10 @@ module lr_qwn #(
       wire [DEPTH-1:0] qw_taken_mask;
       wire [DEPTH-1:0] pl_taken_mask;
       reg [DEPTH-1:0] pl_plan_q;
+      reg [DEPTH-1:0] pl_drop_q;
+      reg [2*DEPTH-1:0] pl_reason_q;
+      wire [DEPTH-1:0] pl_done_mask = pl_taken_mask & pl_plan_q;
+      wire [DEPTH-1:0] pl_dropped_mask = pl_taken_mask & pl_drop_q & ~pl_plan_q;
       wire port_job = (job_port_q == port);
       wire port_map_start = map_start && (job_port == port);
       wire port_check_done = check_done && port_job;
@@ -493,6 +519,10 @@ module lr_qwn #(
       reg [1:0] qwd_count_q;
       reg [DEPTH-1:0] pld_mask_q;
       reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
+      reg [DEPTH-1:0] pdr_mask_q;
+      reg [2*DEPTH-1:0] pdr_reason_q;
+      reg [DEPTH-1:0] pdr_pick;
+      reg [1:0] ev_aux;
       reg port_ev_valid_q;
       reg [LR_EV_W-1:0] port_ev_data_q;
       reg [DEPTH-1:0] pld_pick;
@@ -509,14 +539,24 @@ module lr_qwn #(
             (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
       end
 
-      // mark the taken PLOAM requests whose grant the job planned
+      // mark the taken PLOAM requests that the job planned or dropped
+      integer mark_slot;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pl_plan_q <= {DEPTH{1'b0}};
+          pl_plan_q   <= {DEPTH{1'b0}};
+          pl_drop_q   <= {DEPTH{1'b0}};
+          pl_reason_q <= {2 * DEPTH{1'b0}};
         end else if (map_co_valid[port]) begin
           pl_plan_q <= {DEPTH{1'b0}};
+          pl_drop_q <= {DEPTH{1'b0}};
         end else if (port_job) begin
           pl_plan_q <= pl_plan_q | job_plan_hit;
+          pl_drop_q <= pl_drop_q | job_drop_hit;
+          for (mark_slot = 0; mark_slot < DEPTH; mark_slot = mark_slot + 1) begin
+            if (job_drop_hit[mark_slot]) begin
+              pl_reason_q[mark_slot*2+:2] <= asg_ploam_drop_reason;
+            end
+          end
         end
       end
 
@@ -549,7 +589,7 @@ module lr_qwn #(
           .mark(fs[port]),
           .take_mask(port_map_start ? start_pl_take : {DEPTH{1'b0}}),
           .release_taken(map_co_valid[port]),
-          .remove_mask(co_used ? (pl_taken_mask & pl_plan_q) : {DEPTH{1'b0}}),
+          .remove_mask(co_used ? (pl_done_mask | pl_dropped_mask) : {DEPTH{1'b0}}),
           .q_valid(pl_valid[port*DEPTH+:DEPTH]),
           .q_state(pl_state[port*2*DEPTH+:2*DEPTH]),
           .q_data(pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W]),
@@ -563,30 +603,42 @@ module lr_qwn #(
       // runs before its cut-off.
       wire rej_here = (rej_port_q == port) && (rej_mask_q != 0);
       wire [DEPTH-1:0] pld_first = pld_mask_q & (~pld_mask_q + 1'b1);
-      reg [LR_ALLOC_W-1:0] pld_alloc;
+      wire [DEPTH-1:0] pdr_first = pdr_mask_q & (~pdr_mask_q + 1'b1);
+      wire [DEPTH-1:0] pl_first = (pld_mask_q != 0) ? pld_first : pdr_first;
+      reg [LR_ALLOC_W-1:0] pl_alloc;
+      reg [1:0] pl_reason;
       always @(*) begin
-        pld_alloc = {LR_ALLOC_W{1'b0}};
+        pl_alloc  = {LR_ALLOC_W{1'b0}};
+        pl_reason = 2'd0;
         for (pick_entry = 0; pick_entry < DEPTH; pick_entry = pick_entry + 1) begin
-          if (pld_first[pick_entry]) begin
-            pld_alloc = pld_alloc | pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W];
+          if (pl_first[pick_entry]) begin
+            pl_alloc  = pl_alloc | pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W];
+            pl_reason = pl_reason | pdr_reason_q[pick_entry*2+:2];
           end
         end
       end
 
       always @(*) begin
         ev_any   = 1'b1;
+        ev_aux   = 2'd0;
         pld_pick = {DEPTH{1'b0}};
+        pdr_pick = {DEPTH{1'b0}};
         if (rej_here) begin
           ev_code  = LR_EV_QW_REJECT;
           ev_alloc = rej_alloc;
         end else if (qwd_count_q != 2'd0) begin
           ev_code  = LR_EV_QW_DONE;
           ev_alloc = qwd_alloc_q[LR_ALLOC_W-1:0];
-        end else begin
+        end else if (pld_mask_q != 0) begin
           ev_code  = LR_EV_PLOAM_DONE;
-          ev_alloc = pld_alloc;
+          ev_alloc = pl_alloc;
           pld_pick = pld_first;
-          ev_any   = (pld_mask_q != 0);
+        end else begin
+          ev_code  = LR_EV_PLOAM_DROPPED;
+          ev_alloc = pl_alloc;
+          ev_aux   = pl_reason;
+          pdr_pick = pdr_first;
+          ev_any   = (pdr_mask_q != 0);
         end
       end
       assign rej_sent[port] = rej_here;
@@ -599,26 +651,31 @@ module lr_qwn #(
           qwd_count_q <= 2'd0;
           pld_mask_q <= {DEPTH{1'b0}};
           pld_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
+          pdr_mask_q <= {DEPTH{1'b0}};
+          pdr_reason_q <= {2 * DEPTH{1'b0}};
           port_ev_valid_q <= 1'b0;
           port_ev_data_q <= {LR_EV_W{1'b0}};
         end else begin
           port_ev_valid_q <= ev_any;
           port_ev_data_q <= ev_any ? event_word(
-              ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc
+              ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc, ev_aux
           ) : {LR_EV_W{1'b0}};
           if (!rej_here && (qwd_count_q != 2'd0)) begin
             qwd_count_q <= qwd_count_q - 1'b1;
             qwd_alloc_q <= qwd_alloc_q >> LR_ALLOC_W;
           end
           pld_mask_q <= pld_mask_q & ~pld_pick;
+          pdr_mask_q <= pdr_mask_q & ~pdr_pick;
           if (port_check_done) begin
             acc_alloc_q <= check_accept_alloc;
           end
           if (co_used) begin
-            qwd_alloc_q <= acc_alloc_q;
-            qwd_count_q <= qw_taken[port*LEVEL_W+:2];
-            pld_mask_q  <= pl_taken_mask & pl_plan_q;
-            pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+            qwd_alloc_q  <= acc_alloc_q;
+            qwd_count_q  <= qw_taken[port*LEVEL_W+:2];
+            pld_mask_q   <= pl_done_mask;
+            pdr_mask_q   <= pl_dropped_mask;
+            pdr_reason_q <= pl_reason_q;
+            pld_alloc_q  <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
           end
         end
       end
@@ -631,12 +688,13 @@ module lr_qwn #(
 
   // event record
   function automatic [LR_EV_W-1:0] event_word(input [3:0] code, input [LR_FTAG_W-1:0] ftag,
-                                              input [LR_ALLOC_W-1:0] alloc);
+                                              input [LR_ALLOC_W-1:0] alloc, input [1:0] aux);
     begin
       event_word = {LR_EV_W{1'b0}};
       event_word[LR_EV_CODE_LSB+:4] = code;
       event_word[LR_EV_FTAG_LSB+:LR_FTAG_W] = ftag;
       event_word[LR_EV_INDEX_LSB+:LR_ALLOC_W] = alloc;
+      event_word[LR_EV_AUX_LSB+:2] = aux;
     end
   endfunction
 

@@ -5,6 +5,8 @@ module lr_qwn_check (
     start,
     abandon,
     cfg,
+    room_grants,
+    room_bursts,
     cand_ready,
     cand_row,
     ram_re,
@@ -31,6 +33,10 @@ module lr_qwn_check (
 
   // port configuration of the job's bank, stable while busy
   input wire [LR_PCFG_W-1:0] cfg;
+
+  // descriptors and bursts the committed table leaves
+  input wire [LR_GCNT_W-1:0] room_grants;
+  input wire [LR_GCNT_W-1:0] room_bursts;
 
   // window requests of the job's port, READY mask sampled at start
   input wire [LR_QWN_DEPTH-1:0] cand_ready;
@@ -142,6 +148,8 @@ module lr_qwn_check (
   // space left outside CAPACITY
   wire [POS_W-1:0] cfg_cap = {1'b0, cfg[LR_PCFG_CAP_LSB+:LR_WORD_W]};
   wire space_ok = (cfg_cap <= FRAME_END) && (trial_cost_q <= FRAME_END - cfg_cap);
+  wire [LR_GCNT_W-1:0] room_need = {{(LR_GCNT_W - 3) {1'b0}}, trial_count_q, 1'b0};
+  wire room_ok = (room_need <= room_grants) && (room_need <= room_bursts);
   wire disjoint_ok = (trial_count_q == 2'd1) || (trial_end_q[0] <= {1'b0, trial_start_q[1]});
 
   // start point and cluster length of every eighth
@@ -297,8 +305,8 @@ module lr_qwn_check (
           pos_phase_q <= PH_BASE;
           pos_prev_q <= {POS_W{1'b0}};
           pos_settled_q <= 1'b0;
-          pos_fail_q <= !(space_ok && disjoint_ok);
-          check_state_q <= (space_ok && disjoint_ok) ? CK_POS : CK_RESULT;
+          pos_fail_q <= !(room_ok && space_ok && disjoint_ok);
+          check_state_q <= (room_ok && space_ok && disjoint_ok) ? CK_POS : CK_RESULT;
         end
 
         // place the clusters around the trial windows

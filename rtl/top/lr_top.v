@@ -259,6 +259,14 @@ module lr_top #(
   assign rpt_burst_ready = mon_burst_ready;
 
   // The engine needs the window count only, because the window words lie outside CAPACITY.
+  // Window room and PLOAM drops are held at rest here and connected to
+  // lr_csr and lr_asg at the merge: full room, no drop.
+  wire [NPORT*LR_GCNT_W-1:0] qwn_room_grants = {NPORT{NGRANT[LR_GCNT_W-1:0]}};
+  wire [NPORT*LR_GCNT_W-1:0] qwn_room_bursts = {NPORT{NBURST[LR_GCNT_W-1:0]}};
+  wire qwn_ploam_drop_valid = 1'b0;
+  wire [LR_PORT_W-1:0] qwn_ploam_drop_port = {LR_PORT_W{1'b0}};
+  wire [LR_ALLOC_W-1:0] qwn_ploam_drop_alloc = {LR_ALLOC_W{1'b0}};
+  wire [1:0] qwn_ploam_drop_reason = 2'd0;
   wire qwn_unused = |{qwn_job_win_words};
 
   // gather the event sources of each port
@@ -460,6 +468,12 @@ module lr_top #(
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .csr_pcfg(csr_pcfg),
+      .csr_room_grants(qwn_room_grants),
+      .csr_room_bursts(qwn_room_bursts),
+      .asg_ploam_drop_valid(qwn_ploam_drop_valid),
+      .asg_ploam_drop_port(qwn_ploam_drop_port),
+      .asg_ploam_drop_alloc(qwn_ploam_drop_alloc),
+      .asg_ploam_drop_reason(qwn_ploam_drop_reason),
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_words(qwn_job_win_words),
       .qwn_job_win_count(qwn_job_win_count),
