@@ -64,7 +64,7 @@ Units
    * - lr_qwn
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
-     - small flop queues
+     - window request RAM shared by the ports, small flop queues
      - in the release
    * - lr_tln
      - burst reset and enable events from the replay
@@ -159,8 +159,9 @@ into one slice per port, and a slice serves one access per cycle.
      - replay
      - burst matching, timeline stream
 
-Per-ONU state (enables, the ONU flags of lr_asg, the list heads and seen
-flags of lr_bpl) is held in flops. No per-allocation state is held in
+Per-ONU state (enables, the ONU flags of lr_asg) is held in flops. The
+per-ONU tables of lr_bpl are one-read one-write RAMs (Planning, section
+"Implementation"). No per-allocation state is held in
 flops. The per-ONU miss counts of lr_mon are in a small SRAM.
 
 Passes and divisions

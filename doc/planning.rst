@@ -391,7 +391,8 @@ keeps the following lists and sums:
 * One regular list per ONU, linked forward. Each later record of an ONU is
   written into the entry that the ONU's previous record reserved, and reserves
   a new one. A per-ONU table in RAM holds the reserved entry and the burst
-  order of every ONU, and per-ONU flops hold a seen flag.
+  order of every ONU, and an order table in RAM holds the ONU of every burst
+  order.
 * One chain of burst heads in order of first appearance. The first record of
   an ONU is written into the entry that the previous burst head reserved, and
   reserves the entry of the next burst head. The walk takes the overhead of a
@@ -403,16 +404,22 @@ keeps the following lists and sums:
 * Per eighth, the cluster length and the number of anchored grants, summed in
   flops while the records arrive.
 
-A record reads the per-ONU table in the cycle in which it arrives and writes it
-in the next cycle, so records at one per cycle need a read and a write in
-every cycle. The table is therefore held twice, in two single-port RAMs of
-256 entries. A write goes to the RAM that the read of the same cycle leaves
-free, and a per-ONU flop remembers which RAM holds the newest entry of that
-ONU. An entry written in the cycle of the next record's read is forwarded to
-that record. The table is read only for ONUs seen in the plan, so it is never
-cleared. Each RAM holds 256 entries of 18 bits, 4,608 bits in all, which is
-above the 4,096 bits up to which the RAM wrapper builds flops, so synthesis
-maps each RAM onto an SRAM macro.
+Both tables are one-read one-write RAMs of 256 entries, and neither is
+cleared between plans or after reset. An ONU counts as seen in the plan when
+its entry in the ONU table holds a burst order below the number of bursts
+opened so far and the order table names the ONU at that order. An entry left
+from an earlier plan, or the unknown contents after reset, therefore never
+counts, and no per-ONU state is held in flops.
+
+A record reads the ONU table in the cycle in which it arrives, reads the
+order table at the stored order in the next cycle, and decides and writes
+both tables in the cycle after that. Records arrive at up to one per cycle,
+so the two records ahead of a record may write its ONU's entry after its
+read. The record takes the newer of those two entries instead of the RAM
+word, and a read of the order table that meets a write to the same order
+counts as not seen. The ONU table holds 256 entries of 18 bits and the order
+table 256 entries of 8 bits, so synthesis maps both onto register-file
+macros.
 
 After ``asg_plan_end`` and the drain of the record pipeline, the obstacle list
 is built (lr_bpl_layout). It takes one cycle for an empty eighth and two for

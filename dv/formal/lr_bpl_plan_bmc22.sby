@@ -12,7 +12,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I . --top lr_bpl_formal lr_spram.v lr_tpram.v lr_bpl_ingest.v lr_bpl_layout.v lr_bpl_walk.v lr_bpl.v lr_bpl_formal.sv
+read_slang -I . -U SYNTHESIS --top lr_bpl_formal lr_spram.v lr_tpram.v lr_bpl_ingest.v lr_bpl_layout.v lr_bpl_walk.v lr_bpl.v lr_bpl_formal.sv
 prep -top lr_bpl_formal
 memory_map
 techmap

@@ -397,8 +397,9 @@ module lr_qwn_check (
 
   assign busy = (check_state_q != CK_IDLE);
   assign done = (check_state_q == CK_DONE) && !abandon;
-  assign accept_mask = accept_q;
-  assign reject_mask = reject_q;
+  // results only with done
+  assign accept_mask = done ? accept_q : {LR_QWN_DEPTH{1'b0}};
+  assign reject_mask = done ? reject_q : {LR_QWN_DEPTH{1'b0}};
   assign win_count = acc_count_q;
   assign win_words = acc_words;
 
