@@ -92,9 +92,12 @@ module lr_bpl_ingest #(
   reg [LR_GCNT_W-1:0] cnt_q[0:7];
 
   // record fields
+  wire [LR_PROF_W-1:0] s0_prof = s0_rec_q[LR_GR_PROF_LSB+:LR_PROF_W];
+  wire [LR_WORD_W-1:0] s0_anchor = s0_rec_q[LR_GR_ANCHOR_LSB+:LR_WORD_W];
+  wire [LR_SPREAD_W-1:0] s0_spread = s0_rec_q[LR_GR_SPREAD_LSB+:LR_SPREAD_W];
+  wire s0_anchored = (s0_spread != LR_SPREAD_NONE) && (s0_anchor != {LR_WORD_W{1'b0}});
   wire [LR_ONU_W-1:0] s1_onu = s1_rec_q[LR_GR_ONU_LSB+:LR_ONU_W];
   wire [ONU_IDX_W-1:0] s1_onu_index = s1_onu[ONU_IDX_W-1:0];
-  wire [LR_PROF_W-1:0] s1_prof = s1_rec_q[LR_GR_PROF_LSB+:LR_PROF_W];
   wire [LR_WORD_W-1:0] s1_size = s1_rec_q[LR_GR_SIZE_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] s1_anchor = s1_rec_q[LR_GR_ANCHOR_LSB+:LR_WORD_W];
   wire [LR_SPREAD_W-1:0] s1_spread = s1_rec_q[LR_GR_SPREAD_LSB+:LR_SPREAD_W];
@@ -226,21 +229,22 @@ module lr_bpl_ingest #(
   // The window flag is not planned in this release.
   wire unused_window = ing_data[LR_GR_WINDOW];
 
-  // split the anchored words over the eighths
-  wire [LR_WORD_W-1:0] s1_base = s1_anchor >> s1_spread;
-  wire [2:0] s1_rem = s1_anchor[2:0] & ~(3'b111 << s1_spread);
-  wire [7:0] s1_inc;
-  wire [7:0] s1_member;
+  // Split the anchored words over the eighths. The sums do not wait for
+  // the seen test, so they start from the first stage.
+  wire [LR_WORD_W-1:0] s0_base = s0_anchor >> s0_spread;
+  wire [2:0] s0_rem = s0_anchor[2:0] & ~(3'b111 << s0_spread);
+  wire [7:0] s0_inc;
+  wire [7:0] s0_member;
 
   genvar e;
   generate
     for (e = 0; e < 8; e = e + 1) begin : g_share
       localparam [2:0] EIGHTH = e;
-      wire [2:0] anchor_index = (s1_spread == LR_SPREAD_8) ? EIGHTH :
-          (s1_spread == LR_SPREAD_4) ? {1'b0, EIGHTH[2:1]} : {2'b00, EIGHTH[2]};
-      assign s1_member[e] = s1_anchored && ((s1_spread == LR_SPREAD_8) ||
-          ((s1_spread == LR_SPREAD_4) && !EIGHTH[0]) || (EIGHTH[1:0] == 2'b00));
-      assign s1_inc[e] = anchor_index < s1_rem;
+      wire [2:0] anchor_index = (s0_spread == LR_SPREAD_8) ? EIGHTH :
+          (s0_spread == LR_SPREAD_4) ? {1'b0, EIGHTH[2:1]} : {2'b00, EIGHTH[2]};
+      assign s0_member[e] = s0_anchored && ((s0_spread == LR_SPREAD_8) ||
+          ((s0_spread == LR_SPREAD_4) && !EIGHTH[0]) || (EIGHTH[1:0] == 2'b00));
+      assign s0_inc[e] = anchor_index < s0_rem;
     end
   endgenerate
 
@@ -284,7 +288,7 @@ module lr_bpl_ingest #(
       fwd_valid_q[0] <= table_wr;
       fwd_valid_q[1] <= fwd_valid_q[0];
       w_valid_q <= s1_keep;
-      s2_valid_q <= s1_keep && s1_anchored;
+      s2_valid_q <= s0_valid_q && s0_anchored;
       s3_valid_q <= s2_valid_q;
 
       // link the record
@@ -336,10 +340,10 @@ module lr_bpl_ingest #(
     end
 
     // stage 2, anchored shares
-    s2_base_q <= s1_base;
-    s2_inc_q <= s1_inc;
-    s2_member_q <= s1_member;
-    s2_oh_q <= ing_oh_table[s1_prof*OH_W+:OH_W];
+    s2_base_q <= s0_base;
+    s2_inc_q <= s0_inc;
+    s2_member_q <= s0_member;
+    s2_oh_q <= ing_oh_table[s0_prof*OH_W+:OH_W];
 
     // stage 3, share and overhead of every eighth of the record
     s3_add_q <= {{(LEN_W - LR_WORD_W) {1'b0}}, s2_base_q} + {{(LEN_W - OH_W) {1'b0}}, s2_oh_q};
