@@ -64,7 +64,7 @@ Units
    * - lr_qwn
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
-     - small flop queues
+     - window request RAM shared by the ports, small flop queues
      - in the release
    * - lr_tln
      - burst reset and enable events from the replay
@@ -164,16 +164,16 @@ into one slice per port, and a slice serves one access per cycle.
      - replay
      - burst matching, timeline stream
 
-The ONU enables, and the list heads and seen flags of lr_bpl, are held in
-flops. lr_asg keeps one copy of the enables per port, latched at the port's
-frame start, because a job can start long after its frame start and the
-other ports' frame starts fall while it waits. The per-job ONU flags of
-lr_asg (open burst, reserved overhead, held overhead) are in a register-file
-RAM with eight ONUs to a word. A word that the job has not yet written reads
-as zero, which a flop per word records, so the RAM needs no clearing between
-jobs. The last write is forwarded to a read made in its cycle. No
-per-allocation state is held in flops. The per-ONU miss counts of lr_mon are
-in a small SRAM.
+The ONU enables are held in flops. lr_asg keeps one copy of the enables per
+port, latched at the port's frame start, because a job can start long after
+its frame start and the other ports' frame starts fall while it waits. The
+per-job ONU flags of lr_asg (open burst, reserved overhead, held overhead)
+are in a register-file RAM with eight ONUs to a word. A word that the job
+has not yet written reads as zero, which a flop per word records, so the RAM
+needs no clearing between jobs. The last write is forwarded to a read made
+in its cycle. The per-ONU tables of lr_bpl are one-read one-write RAMs
+(Planning, section "Implementation"). No per-allocation state is held in
+flops. The per-ONU miss counts of lr_mon are in a small SRAM.
 
 Passes and divisions
 ====================

@@ -269,14 +269,6 @@ module lr_top #(
   // The engine needs the window count only, because the window words lie outside CAPACITY.
   wire qwn_unused = |{qwn_job_win_words};
 
-  // room for quiet windows, read by nothing until lr_qwn checks windows against it
-  wire csr_room_unused = ^{csr_room_grants, csr_room_bursts};
-
-  // The dropped PLOAM requests of the engine have no consumer yet.
-  wire asg_drop_unused = |{
-    asg_ploam_drop_valid, asg_ploam_drop_port, asg_ploam_drop_alloc, asg_ploam_drop_reason
-  };
-
   // gather the event sources of each port
   generate
     for (ev_port = 0; ev_port < NPORT; ev_port = ev_port + 1) begin : g_ev
@@ -479,6 +471,12 @@ module lr_top #(
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .csr_pcfg(csr_pcfg),
+      .csr_room_grants(csr_room_grants),
+      .csr_room_bursts(csr_room_bursts),
+      .asg_ploam_drop_valid(asg_ploam_drop_valid),
+      .asg_ploam_drop_port(asg_ploam_drop_port),
+      .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
+      .asg_ploam_drop_reason(asg_ploam_drop_reason),
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_words(qwn_job_win_words),
       .qwn_job_win_count(qwn_job_win_count),
