@@ -208,9 +208,11 @@ The admission check reserves, besides the fixed words and the obstacles, the
 assured rates of all valid allocations, one burst overhead for every ONU that
 has a valid allocation, one burst for every ONU that can receive fixed or
 assured words, a descriptor for every allocation that can receive fixed or
-assured words and at least one for every such ONU, and two descriptors and
-two bursts for each of the ``LR_QW_MAX`` windows (Configuration, section
-"Admission rules"). The engine adds the rule that a poll or PLOAM grant may
+assured words and at least one for every such ONU (Configuration, section
+"Admission rules"). It keeps nothing for quiet windows. lr_qwn accepts a
+window only when the room that the committed table leaves holds the two
+descriptors and two bursts that the engine takes off ``GL`` and ``BL`` for it
+(Quiet windows, section "Window check"). The engine adds the rule that a poll or PLOAM grant may
 take only what the assured wants leave (section "Pass 2"). With both, pass 2
 never cuts an assured word of an admitted table.
 
@@ -309,10 +311,28 @@ the allocation's regular grant and so in its ONU's burst. It is made whole or
 not at all, and only in pass 2. Its words are not demand, so they leave
 ``DL2`` alone, but they count as excess words against the maximum rate, so
 the allocation needs 12 words of excess room ``XR``. An allocation whose
-PLOAM grant does not fit gets none in this map, and lr_qwn offers its
-request again to the next job (Quiet windows, section "PLOAM requests"). You
-therefore send PLOAM requests to an allocation whose maximum rate exceeds its
-fixed plus assured rate by at least 12 words per frame. A PLOAM grant carries
+PLOAM grant does not fit in the frame gets none in this map, and lr_qwn
+offers its request again to the next job (Quiet windows, section "PLOAM
+requests"). You therefore send PLOAM requests to an allocation whose maximum
+rate exceeds its fixed plus assured rate by at least 12 words per frame.
+
+A request that no later job could grant is dropped instead. When pass 2 of a
+map job visits index ``i`` with LR_QF_PLOAM set in its pass 1 flags, the
+engine pulses ``asg_ploam_drop_valid`` for one cycle, with the port, the
+index and a reason, when the first of these holds:
+
+====== ==============================================================
+Reason Condition
+====== ==============================================================
+0      ``VALID`` is 0
+1      ``OFF``, the allocation's ONU is disabled in the job's enable copy
+2      ``XR`` is below ``LR_PLOAM_WORDS``
+====== ==============================================================
+
+A flagged entry that passes all three and gets no PLOAM grant because
+``FITS`` fails raises no drop. Pass 2 visits each index once, so the pulses
+of a job come in visit order, at most one per cycle, and never in a
+fallback-build job. A PLOAM grant carries
 the report request like any grant of a reporting allocation, so it replaces
 the poll grant.
 
@@ -728,6 +748,11 @@ Job interface
    * - qwn_job_win_count
      - in
      - the window count ``NW`` of the job, taken when pass 2 starts
+   * - asg_ploam_drop_valid, asg_ploam_drop_port, asg_ploam_drop_alloc,
+       asg_ploam_drop_reason
+     - out
+     - one-cycle pulse with ``LR_PORT_W``, ``LR_ALLOC_W`` and 2 bits, a
+       PLOAM request that pass 2 drops (section "Pass 2")
 
 asg_pass is LR_PASS_1 from the cycle after job_start through the cycle of
 asg_pass1_done, so that lr_arb grants no other access to the port's

@@ -351,7 +351,7 @@ Writing 1 to COMMIT makes the port's commit pending. The commit stays pending un
 
 COMMIT_STATUS.RESULT is 0 before the first scan result, 1 when the last scan admitted the configuration and 2 when it rejected it. It is cleared when a new commit is accepted. COMMIT_DETAIL holds the rule and index of a rejection and the admission total of the last scan, which is the left side of the capacity rule below, saturated at 65,535.
 
-The scan always reads the whole slice, one entry per slice grant. Its result (COMMIT_STATUS and COMMIT_DETAIL, the reject event or the fallback-build request) appears eight cycles after the slice grant of the last entry. A rejected commit is no longer pending from that cycle. An admitted commit writes the anchor cluster lengths into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
+The scan always reads the whole slice, one entry per slice grant. Its result (COMMIT_STATUS and COMMIT_DETAIL, the reject event or the fallback-build request) appears eight cycles after the slice grant of the last entry. A rejected commit is no longer pending from that cycle. An admitted commit writes the anchor cluster lengths and the room into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
 
 Admission rules
 ---------------
@@ -396,7 +396,7 @@ The scan then forms the guaranteed load of the frame from the valid entries:
 * G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
 * B, one burst for every served ONU o with N(o) above zero, plus S for every spread allocation.
 
-Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules also keep two descriptors and two bursts free for each of the two quiet windows that a map can hold (Quiet windows, section "Window check").
+Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules keep nothing for quiet windows, so a port can admit 256 ONUs with fixed or assured words. What an admitted table leaves, 512 - G - C descriptors and 256 - B - C bursts, is its room. The room flips with the bank, and the window check of each job takes two descriptors and two bursts of it for every window that it accepts (Quiet windows, section "Window check").
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 
@@ -416,10 +416,10 @@ The aggregate rules are then checked in this order.
      - L(e) exceeds 4,860 words for some eighth e
    * - 8
      - GRANTS
-     - G + C + 4 exceeds 512
+     - G + C exceeds 512
    * - 9
      - BURSTS
-     - B + C + 4 exceeds 256
+     - B + C exceeds 256
 
 The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
 

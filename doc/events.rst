@@ -40,7 +40,7 @@ pulse with no ready. lr_evq takes every record in the cycle it is offered.
    * - 2
      - ``LR_EVS_QWN``
      - lr_qwn
-     - QW_REJECT, QW_DONE, PLOAM_DONE
+     - QW_REJECT, QW_DONE, PLOAM_DONE, PLOAM_DROPPED
    * - 3
      - ``LR_EVS_MON``
      - lr_mon

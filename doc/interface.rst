@@ -630,8 +630,15 @@ record is 32 bits wide.
      - the port's status ingest queue becomes full
      - 0
      - AUX is 0. FTAG is the current frame
+   * - 11
+     - PLOAM_DROPPED
+     - a map is used whose job dropped a PLOAM request it could not grant
+     - allocation of the request
+     - AUX is the reason: 0 the allocation is invalid, 1 its ONU is
+       disabled for the job, 2 it has less than 12 words of excess room.
+       FTAG is the frame the map is used for
 
-Codes 11 to 15 are not used. A missing verdict raises MISSING and counts
+Codes 12 to 15 are not used. A missing verdict raises MISSING and counts
 towards the ONU's alarm, and a received verdict clears the count.
 
 ``irq`` of a port is high while its event queue holds an event or its
@@ -776,9 +783,18 @@ or resource, with the outcome or the statement that the order is free.
      - The request is held until the cut-off and removed only when the
        map that carried it was used, which raises QW_DONE or PLOAM_DONE.
        Otherwise it is offered again to the next job.
-   * - Quiet-window request that fails the space or position check
+   * - Quiet-window request that fails the room, space or position check
      - The job rejects it with a QW_REJECT event, it takes no part in the
-       map and it is removed.
+       map and it is removed. The room check fails when the committed
+       table leaves fewer than two descriptors or two bursts for each
+       window of the job, this one included (Quiet windows, section
+       "Window check").
+   * - PLOAM request for an allocation that is invalid, whose ONU is
+       disabled for the job, or that has less than 12 words of excess room
+     - The job makes no PLOAM grant and drops the request. It is removed
+       with a PLOAM_DROPPED event when the job's map is used, and offered
+       again to the next job when the map is discarded. A request that
+       only lacks room in the frame is kept for the next job.
    * - Quiet-window or PLOAM request written at or after FS(n)
      - The job of FS(n) does not see it (rule 1). The next job does.
    * - Push to a full quiet-window or PLOAM request queue
@@ -811,7 +827,10 @@ Every unit of the block is present. Quiet-window and PLOAM requests are
 accepted, checked and removed by their own unit, accepted windows are
 placed in the map with their grant, and the assignment engine makes the
 PLOAM grants outside windows and keeps two descriptors and two bursts for
-each window of the job.
+each window of the job. Admission keeps no descriptor or burst for quiet
+windows, so a port serves 256 ONUs with fixed or assured words, and a
+window that the committed table leaves no room for is rejected. A PLOAM
+request that can never be granted is dropped with an event.
 
 Registers
 =========

@@ -134,8 +134,8 @@ When the port's cut-off has decided about the map (``map_co_valid``), every
 TAKEN request of the port is either removed, when the map was used
 (``map_co_used``), or returned to READY for the next job, when it was
 discarded. A TAKEN PLOAM request is removed at a used cut-off only when the
-job planned its grant (section "PLOAM requests"), and is returned to READY
-otherwise. A job that is dropped or aborted at the cut-off leads to a
+job planned its grant or dropped it (section "PLOAM requests"), and is
+returned to READY otherwise. A job that is dropped or aborted at the cut-off leads to a
 discarded map, so its requests are returned. A request is never removed
 without an event:
 
@@ -156,12 +156,17 @@ without an event:
    * - PLOAM_DONE (5)
      - a used map carried the PLOAM grant of the request
      - INDEX is ALLOC, AUX 0, FTAG the frame the map is used for
+   * - PLOAM_DROPPED (11)
+     - the job of a used map dropped the request
+     - INDEX is ALLOC, AUX the drop reason (0 invalid allocation, 1 ONU
+       disabled, 2 no excess room), FTAG the frame the map is used for
 
 lr_qwn offers at most one event per port per cycle to the event queue and
 never waits for it. QW_REJECT events of one job leave in queue order, from
 the cycle after the check ends. The events of a used cut-off leave from the
-cycle after ``map_co_valid``, the QW_DONE events first in queue order and
-then the PLOAM_DONE events in queue order. The requests themselves leave the
+cycle after ``map_co_valid``, the QW_DONE events first in queue order, then
+the PLOAM_DONE events in queue order and then the PLOAM_DROPPED events in
+queue order. The requests themselves leave the
 queue, and free their places for pushes, in the cycle of the decision.
 
 PLOAM requests
@@ -185,12 +190,35 @@ lr_qwn watches the grant records of the job (``asg_gr_valid`` and
 a record carries LR_GR_PLOAM and names the request's allocation. At a used
 cut-off a planned request is removed with PLOAM_DONE, and a request that is
 not planned returns to READY and is offered to the next job. At a discarded
-cut-off every TAKEN request returns to READY and loses its mark. A request
-for an allocation that is invalid, or whose ONU stays disabled, is therefore
-offered to every job and holds its place in the queue, so you must push PLOAM
-requests only for allocations that are valid and enabled. The mark follows
-the map as planned. A descriptor that emission drops because its ONU was
-disabled after the job started still counts as carried.
+cut-off every TAKEN request returns to READY and loses its mark. The mark
+follows the map as planned. A descriptor that emission drops because its ONU
+was disabled after the job started still counts as carried.
+
+A request that the engine cannot grant is dropped. When pass 2 visits a
+flagged allocation that is invalid, whose ONU is disabled in the job's enable
+copy, or whose excess room ``XR`` is below 12 words, lr_asg pulses
+``asg_ploam_drop_valid`` with the port, the allocation and the reason
+(Assignment, section "Pass 2"). lr_qwn marks the TAKEN request of that port
+and allocation as dropped and keeps the reason with it. At a used cut-off a
+dropped request is removed with PLOAM_DROPPED, whose AUX is the reason. At a
+discarded cut-off it returns to READY and loses its mark like any other, so
+the next job drops it again. A request whose allocation is valid and enabled
+and has the excess room, but whose grant does not fit in the frame, is
+neither planned nor dropped and is offered to the next job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Reason
+     - Condition at the pass 2 visit, first that holds
+   * - 0
+     - the allocation is invalid in the job's bank
+   * - 1
+     - the allocation's ONU is disabled for the job (the enables in force
+       before the job's FS)
+   * - 2
+     - the allocation's excess room ``XR`` is below ``LR_PLOAM_WORDS``
 
 Window check
 ------------
@@ -206,7 +234,16 @@ Symbol     Value
 ``H``      the largest overhead (guard + preamble + delimiter) of the four
            profiles
 ``L(e)``   the committed anchor cluster length of eighth ``e``, 0 to 7
+``RG``     the descriptors that the committed table leaves, 512 - G - C
+           (``csr_room_grants``)
+``RB``     the bursts that the committed table leaves, 256 - B - C
+           (``csr_room_bursts``)
 =========  ==============================================================
+
+``G``, ``B`` and ``C`` are the admission terms of the committed table
+(Configuration, section "Admission rules"), and 512 and 256 are the build's
+descriptor and burst limits of a map. After reset no allocation is valid, so
+the room is 512 and 256.
 
 The windows accepted so far by the job form the list ``A``, which starts
 empty and holds at most ``LR_QW_MAX`` (2) windows. A window ``w`` occupies the
@@ -218,9 +255,10 @@ words ``w.start`` to ``w.end - 1`` with ``w.end = w.start + w.len``.
      if size(A) == LR_QW_MAX: r stays READY
      else:
        T = A + [r], sorted by start
-       if space(T) and disjoint(T) and clusters(T): A = T ; r is TAKEN
+       if room(T) and space(T) and disjoint(T) and clusters(T): A = T ; r is TAKEN
        else: r is rejected and removed with QW_REJECT
 
+   room(T)     = 2 x size(T) <= RG and 2 x size(T) <= RB
    space(T)    = sum over w in T of (w.len + H + 1) <= 38880 - CAP
    disjoint(T) = no two windows of T share a word
 
@@ -261,8 +299,10 @@ free, so the word budget of the engine does not leave them out. The engine
 receives the window count, the size of ``A``, and takes two descriptors and
 two bursts off its limits for each window, one for the window descriptor and
 one for the split of a regular burst at the window (Assignment, section
-"Frame budget and limits"). The admission check keeps these descriptors and
-bursts free for ``LR_QW_MAX`` windows in every admitted table. The window
+"Frame budget and limits"). Admission keeps nothing for windows, so ``room``
+makes sure that what the committed table leaves holds these descriptors and
+bursts for every window of ``A``. A port whose table uses all 256 bursts
+therefore rejects every window until a commit frees room. The window
 words, the sum of ``w.len`` over ``A``, are also output and are not used by
 the engine.
 
@@ -329,6 +369,15 @@ Unit interfaces
      - ``NPORT`` x 2 x 320
      - in
      - port configuration of both banks
+   * - ``csr_room_grants``, ``csr_room_bursts``
+     - ``NPORT`` x ``LR_GCNT_W`` each
+     - in
+     - per port ``RG`` and ``RB`` of the active bank, flipping with it
+   * - ``asg_ploam_drop_valid``, ``asg_ploam_drop_port``,
+       ``asg_ploam_drop_alloc``, ``asg_ploam_drop_reason``
+     - 1, 2, 10, 2
+     - in
+     - a PLOAM request dropped by pass 2, a pulse
    * - ``qwn_p1_flags``
      - ``LR_QF_W``
      - out
@@ -372,13 +421,14 @@ The queues are ordered flop arrays that close up when a request leaves. The
 check is one sequencer shared by the ports, because jobs run one at a time.
 Its last cycle is ``job_start`` plus 3 plus the cycles of the four queue
 slots. A slot takes 35 cycles when its request is placed against the clusters
-(one to form the trial list, one for the space and overlap tests, four per
-eighth and one for the result), 3 cycles when the request fails the space or
-overlap test, and one cycle when it holds no READY request or its request is
+(one to form the trial list, one for the room, space and overlap tests, four
+per eighth and one for the result), 3 cycles when the request fails the room,
+space or overlap test, and one cycle when it holds no READY request or its request is
 deferred. The results apply at the end of the last cycle. The PLOAM lookup of pass 1 compares the read
 index against the four PLOAM entries of the port in a two-stage pipeline.
-A planned mark is one flop per PLOAM queue slot. The queue does not
+A planned mark is one flop per PLOAM queue slot, and a dropped mark one flop
+with two bits of reason. The queue does not
 close up between the take and the cut-off, so the mark stays with its slot.
-Rejections and removals are copied into three small event buffers per port
-(rejected windows, done windows, done PLOAM requests), which drain one event
-per cycle.
+Rejections and removals are copied into four small event buffers per port
+(rejected windows, done windows, done PLOAM requests, dropped PLOAM requests),
+which drain one event per cycle.

@@ -84,6 +84,8 @@ module lr_model #(
   reg [31:0] reg_active[0:NPORT*NREG-1];
   integer cluster_shadow[0:NPORT*8-1];
   integer cluster_active[0:NPORT*8-1];
+  integer room_shadow_grants[0:NPORT-1];
+  integer room_shadow_bursts[0:NPORT-1];
   reg [31:0] scratch;
   reg [31:0] qw_start[0:NPORT-1];
   reg [31:0] qw_length[0:NPORT-1];
@@ -257,6 +259,8 @@ module lr_model #(
           cluster_shadow[p*8+k] = 0;
           cluster_active[p*8+k] = 0;
         end
+        room_shadow_grants[p] = NGRANT;
+        room_shadow_bursts[p] = NBURST;
         qw_start[p] = 0;
         qw_length[p] = 0;
         active_bank[p] = 0;
@@ -590,6 +594,8 @@ module lr_model #(
       if (mc_rule != 0) evq_offer(p, LR_EV_COMMIT_REJECT, frame_num[p], mc_index, mc_rule, 1);
       if (mc_rule == 0) begin
         for (k = 0; k < 8; k = k + 1) cluster_shadow[p*8+k] = mc_cluster[k];
+        room_shadow_grants[p] = mc_room_grants;
+        room_shadow_bursts[p] = mc_room_bursts;
 
         // build the fallback map of the new configuration
         for (i = 0; i < NALLOC; i = i + 1) ma_cfg[i] = cfg_shadow[p*NALLOC+i];
@@ -618,6 +624,8 @@ module lr_model #(
       for (i = 0; i < NALLOC; i = i + 1) cfg_active[p*NALLOC+i] = cfg_shadow[p*NALLOC+i];
       for (k = 0; k < NREG; k = k + 1) reg_active[p*NREG+k] = reg_shadow[p*NREG+k];
       for (k = 0; k < 8; k = k + 1) cluster_active[p*8+k] = cluster_shadow[p*8+k];
+      mq_room_grants[p] = room_shadow_grants[p];
+      mq_room_bursts[p] = room_shadow_bursts[p];
       for (i = 0; i < fb_standby_len[p]; i = i + 1) fb_active[p*MAPD+i] = fb_standby[p*MAPD+i];
       fb_active_len[p] = fb_standby_len[p];
       active_bank[p] = 1 - active_bank[p];
@@ -752,6 +760,7 @@ module lr_model #(
       ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
       for (i = 0; i < ma_gr_count; i = i + 1) mq_record(p, ma_gr[i]);
+      mq_ploam_drops(p);
 
       // keep the state written by pass 4
       for (i = 0; i < NALLOC; i = i + 1) begin

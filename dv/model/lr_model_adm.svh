@@ -11,6 +11,8 @@ reg [LR_PCFG_W-1:0] mc_pcfg;
 integer mc_rule;
 integer mc_index;
 integer mc_total;
+integer mc_room_grants;
+integer mc_room_bursts;
 integer mc_cluster[0:7];
 integer mc_onu_prof[0:255];
 integer mc_onu_count[0:255];
@@ -110,6 +112,8 @@ task automatic mc_check;
     c_count = 0;
     for (e = 0; e < 8; e = e + 1) if (mc_cluster[e] > 0) c_count = c_count + 1;
     mc_total = w_sum + o_sum + c_count * (h + 1);
+    mc_room_grants = MDL_NGRANT - g_sum - c_count;
+    mc_room_bursts = MDL_NBURST - b_sum - c_count;
     if (mc_total > 65535) mc_total = 65535;
     if (mc_rule == 0) begin
       if (w_sum + o_sum + c_count * (h + 1) > mc_pcfg[LR_PCFG_CAP_LSB+:16]) mc_rule = 6;
@@ -119,8 +123,8 @@ task automatic mc_check;
           mc_rule = 7;
           mc_index = e;
         end
-        if (mc_rule == 0 && g_sum + c_count + 2 * LR_QW_MAX > MDL_NGRANT) mc_rule = 8;
-        else if (mc_rule == 0 && b_sum + c_count + 2 * LR_QW_MAX > MDL_NBURST) mc_rule = 9;
+        if (mc_rule == 0 && g_sum + c_count > MDL_NGRANT) mc_rule = 8;
+        else if (mc_rule == 0 && b_sum + c_count > MDL_NBURST) mc_rule = 9;
       end
     end
   end

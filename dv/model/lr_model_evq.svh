@@ -61,7 +61,7 @@ function automatic integer evq_source(input [3:0] code);
   case (code)
     LR_EV_COMMIT_DONE, LR_EV_COMMIT_REJECT: evq_source = LR_EVS_CSR;
     LR_EV_FALLBACK: evq_source = LR_EVS_MAP;
-    LR_EV_QW_REJECT, LR_EV_QW_DONE, LR_EV_PLOAM_DONE: evq_source = LR_EVS_QWN;
+    LR_EV_QW_REJECT, LR_EV_QW_DONE, LR_EV_PLOAM_DONE, MQ_EV_PLOAM_DROPPED: evq_source = LR_EVS_QWN;
     LR_EV_MISSING, LR_EV_ROGUE, LR_EV_PROTOCOL: evq_source = LR_EVS_MON;
     LR_EV_ALARM: evq_source = LR_EVS_ALARM;
     LR_EV_INGEST_FULL: evq_source = LR_EVS_RPT;

@@ -1,13 +1,14 @@
 // Quiet-window and PLOAM request model
 //
-// Included inside a module body after lr_defs.vh. The including module
-// defines MDL_NPORT and MDL_NALLOC.
+// Included inside a module body after lr_defs.vh and the assignment model. The including module
+// defines MDL_NPORT, MDL_NALLOC, MDL_NGRANT and MDL_NBURST.
 
 localparam integer MQ_DEPTH = 4;
 localparam integer MQ_WAIT = 0;
 localparam integer MQ_READY = 1;
 localparam integer MQ_TAKEN = 2;
 localparam integer MQ_EVENTS = 64;
+localparam [3:0] MQ_EV_PLOAM_DROPPED = 4'd11;
 
 // request queues of every port in push order
 integer mq_w_start[0:MDL_NPORT*MQ_DEPTH-1];
@@ -20,12 +21,18 @@ integer mq_p_alloc[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_state[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_cycle[0:MDL_NPORT*MQ_DEPTH-1];
 reg mq_p_planned[0:MDL_NPORT*MQ_DEPTH-1];
+reg mq_p_dropped[0:MDL_NPORT*MQ_DEPTH-1];
+integer mq_p_reason[0:MDL_NPORT*MQ_DEPTH-1];
 integer mq_p_count[0:MDL_NPORT-1];
 
 // windows accepted by the last job of each port, ascending start, in qwn_win format
 reg [LR_QW_MAX*LR_QWE_W-1:0] mq_win[0:MDL_NPORT-1];
 integer mq_win_words[0:MDL_NPORT-1];
 integer mq_win_count[0:MDL_NPORT-1];
+
+// descriptors and bursts that the active bank's committed table leaves, set at every flip
+integer mq_room_grants[0:MDL_NPORT-1];
+integer mq_room_bursts[0:MDL_NPORT-1];
 
 // PLOAM flags of the last job of each port, one per allocation
 reg mq_ploam[0:MDL_NPORT*MDL_NALLOC-1];
@@ -34,8 +41,10 @@ reg mq_ploam[0:MDL_NPORT*MDL_NALLOC-1];
 integer mq_ev_code[0:MDL_NPORT*MQ_EVENTS-1];
 integer mq_ev_alloc[0:MDL_NPORT*MQ_EVENTS-1];
 integer mq_ev_tag[0:MDL_NPORT*MQ_EVENTS-1];
+integer mq_ev_aux[0:MDL_NPORT*MQ_EVENTS-1];
 integer mq_ev_count[0:MDL_NPORT-1];
 integer mq_rejects[0:MDL_NPORT-1];
+integer mq_drops[0:MDL_NPORT-1];
 
 // Set by a test that reads the event queue, so that these events are also offered to its model.
 // Tests that offer window events themselves leave it clear.
@@ -60,13 +69,17 @@ task automatic mq_reset;
       mq_win_count[p] = 0;
       mq_ev_count[p] = 0;
       mq_rejects[p] = 0;
+      mq_drops[p] = 0;
+      mq_room_grants[p] = MDL_NGRANT;
+      mq_room_bursts[p] = MDL_NBURST;
       for (i = 0; i < MDL_NALLOC; i = i + 1) mq_ploam[p*MDL_NALLOC+i] = 1'b0;
     end
   end
 endtask
 
 // record an expected event
-task automatic mq_event(input integer p, input integer code, input integer alloc, input integer tag);
+task automatic mq_event_aux(input integer p, input integer code, input integer alloc, input integer tag,
+                            input integer aux);
   integer k;
   begin
     if (mq_ev_count[p] == MQ_EVENTS) begin
@@ -74,15 +87,21 @@ task automatic mq_event(input integer p, input integer code, input integer alloc
         mq_ev_code[p*MQ_EVENTS+k-1] = mq_ev_code[p*MQ_EVENTS+k];
         mq_ev_alloc[p*MQ_EVENTS+k-1] = mq_ev_alloc[p*MQ_EVENTS+k];
         mq_ev_tag[p*MQ_EVENTS+k-1] = mq_ev_tag[p*MQ_EVENTS+k];
+        mq_ev_aux[p*MQ_EVENTS+k-1] = mq_ev_aux[p*MQ_EVENTS+k];
       end
       mq_ev_count[p] = MQ_EVENTS - 1;
     end
     mq_ev_code[p*MQ_EVENTS+mq_ev_count[p]] = code;
     mq_ev_alloc[p*MQ_EVENTS+mq_ev_count[p]] = alloc;
     mq_ev_tag[p*MQ_EVENTS+mq_ev_count[p]] = tag % 16;
+    mq_ev_aux[p*MQ_EVENTS+mq_ev_count[p]] = aux;
     mq_ev_count[p] = mq_ev_count[p] + 1;
-    if (mq_offer_events) evq_offer(p, code, tag, alloc, 0, 0);
+    if (mq_offer_events) evq_offer(p, code, tag, alloc, aux, 0);
   end
+endtask
+
+task automatic mq_event(input integer p, input integer code, input integer alloc, input integer tag);
+  mq_event_aux(p, code, alloc, tag, 0);
 endtask
 
 // A push returns 1 when the register rules make it end with PSLVERR.
@@ -234,6 +253,7 @@ task automatic mq_job(input integer p, input [LR_PCFG_W-1:0] pcfg, input integer
         if (!duplicate) begin
           mq_p_state[p*MQ_DEPTH+k] = MQ_TAKEN;
           mq_p_planned[p*MQ_DEPTH+k] = 1'b0;
+          mq_p_dropped[p*MQ_DEPTH+k] = 1'b0;
           mq_ploam[p*MDL_NALLOC+mq_p_alloc[p*MQ_DEPTH+k]] = 1'b1;
         end
       end
@@ -266,9 +286,9 @@ task automatic mq_job(input integer p, input [LR_PCFG_W-1:0] pcfg, input integer
         mq_t_alloc[w] = mq_w_alloc[q];
         mq_t_count = mq_t_count + 1;
 
-        // space, overlap and cluster positions
+        // room, space, overlap and cluster positions
         space = 0;
-        fits = 1'b1;
+        fits = (2 * mq_t_count <= mq_room_grants[p]) && (2 * mq_t_count <= mq_room_bursts[p]);
         for (w = 0; w < mq_t_count; w = w + 1) begin
           space = space + (mq_t_end[w] - mq_t_start[w]) + h + 1;
           if (w > 0 && mq_t_start[w] < mq_t_end[w-1]) fits = 1'b0;
@@ -326,9 +346,46 @@ task automatic mq_record(input integer p, input [LR_GR_W-1:0] record);
   end
 endtask
 
-// The cut-off decides: a used map removes every taken window and every planned PLOAM request
-// with its event, and returns the rest for the next job. frame is the frame that the map is
-// used for.
+// Pass 2 drops the PLOAM request of a flagged allocation that is invalid, whose ONU is off for
+// the job, or whose excess room is below a PLOAM grant. Run after the assignment model's job, whose
+// pass 1 values it reads.
+task automatic mq_ploam_drops(input integer p);
+  integer i;
+  integer k;
+  integer reason;
+  integer cycles;
+  integer room;
+  begin
+    cycles = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      if (mq_ploam[p*MDL_NALLOC+i]) begin
+        reason = -1;
+        if (!ma_f_valid(i)) begin
+          reason = 0;
+        end else if (ma_off[i]) begin
+          reason = 1;
+        end else begin
+          room = ma_f_max(i) - ma_f_fixed(i) - ma_f_assured(i);
+          if (room < 0) room = 0;
+          room = room * cycles - ma_acc0[i];
+          if (room < 0) room = 0;
+          if (room > 65535) room = 65535;
+          if (room < LR_PLOAM_WORDS) reason = 2;
+        end
+        if (reason >= 0)
+          for (k = 0; k < mq_p_count[p]; k = k + 1)
+          if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN && mq_p_alloc[p*MQ_DEPTH+k] == i) begin
+            mq_p_dropped[p*MQ_DEPTH+k] = 1'b1;
+            mq_p_reason[p*MQ_DEPTH+k] = reason;
+          end
+      end
+    end
+  end
+endtask
+
+// The cut-off decides: a used map removes every taken window and every planned or dropped PLOAM
+// request with its event, and returns the rest for the next job. frame is the frame that the map
+// is used for.
 task automatic mq_cut_off(input integer p, input bit used, input integer frame);
   integer k;
   integer m;
@@ -339,6 +396,11 @@ task automatic mq_cut_off(input integer p, input bit used, input integer frame);
       for (k = 0; k < mq_p_count[p]; k = k + 1)
       if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN && mq_p_planned[p*MQ_DEPTH+k])
         mq_event(p, LR_EV_PLOAM_DONE, mq_p_alloc[p*MQ_DEPTH+k], frame);
+      for (k = 0; k < mq_p_count[p]; k = k + 1)
+      if (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN && mq_p_dropped[p*MQ_DEPTH+k]) begin
+        mq_event_aux(p, MQ_EV_PLOAM_DROPPED, mq_p_alloc[p*MQ_DEPTH+k], frame, mq_p_reason[p*MQ_DEPTH+k]);
+        mq_drops[p] = mq_drops[p] + 1;
+      end
     end
 
     // close up the queues, or return the taken requests
@@ -356,11 +418,13 @@ task automatic mq_cut_off(input integer p, input bit used, input integer frame);
     mq_w_count[p] = m;
     m = 0;
     for (k = 0; k < mq_p_count[p]; k = k + 1) begin
-      if (mq_p_state[p*MQ_DEPTH+k] != MQ_TAKEN || !used || !mq_p_planned[p*MQ_DEPTH+k]) begin
+      if (mq_p_state[p*MQ_DEPTH+k] != MQ_TAKEN || !used ||
+          !(mq_p_planned[p*MQ_DEPTH+k] || mq_p_dropped[p*MQ_DEPTH+k])) begin
         mq_p_alloc[p*MQ_DEPTH+m] = mq_p_alloc[p*MQ_DEPTH+k];
         mq_p_cycle[p*MQ_DEPTH+m] = mq_p_cycle[p*MQ_DEPTH+k];
         mq_p_state[p*MQ_DEPTH+m] = (mq_p_state[p*MQ_DEPTH+k] == MQ_TAKEN) ? MQ_READY : mq_p_state[p*MQ_DEPTH+k];
         mq_p_planned[p*MQ_DEPTH+m] = 1'b0;
+        mq_p_dropped[p*MQ_DEPTH+m] = 1'b0;
         m = m + 1;
       end
     end

@@ -41,6 +41,7 @@ module lr_model_tb;
   integer discarded;
   integer window_maps;
   integer ploam_grants;
+  integer ploam_drops;
   integer window_rejects;
   integer use_windows;
   integer use_ploam;
@@ -163,6 +164,25 @@ module lr_model_tb;
         for (k = i; k < i + 128; k = k + 1) seen[ma_phase(k)] = seen[ma_phase(k)] + 1;
         for (k = 0; k < 64; k = k + 1)
           tb_check(seen[k] == 2, $sformatf("phase %0d taken %0d times in the block at %0d", k, seen[k], i));
+      end
+    end
+  endtask
+
+  // Check that a dropped PLOAM request got no grant and that every taken request of an invalid or
+  // disabled allocation was dropped.
+  task automatic check_drops;
+    integer k;
+    integer alloc;
+    begin
+      for (k = 0; k < mq_p_count[0]; k = k + 1) begin
+        if (mq_p_state[k] == MQ_TAKEN) begin
+          alloc = mq_p_alloc[k];
+          if (mq_p_dropped[k])
+            tb_check(!ma_plw[alloc], $sformatf("PLOAM request of allocation %0d dropped but granted", alloc));
+          if (!ma_f_valid(alloc) || ma_off[alloc])
+            tb_check(mq_p_dropped[k] && mq_p_reason[k] == (ma_f_valid(alloc) ? 1 : 0),
+                     $sformatf("PLOAM request of allocation %0d not dropped with its reason", alloc));
+        end
       end
     end
   endtask
@@ -334,6 +354,7 @@ module lr_model_tb;
     discarded = 0;
     window_maps = 0;
     ploam_grants = 0;
+    ploam_drops = 0;
     window_rejects = 0;
     use_windows = 0;
     use_ploam = 0;
@@ -371,6 +392,8 @@ module lr_model_tb;
       // map jobs under random demand and random window and PLOAM requests, some maps discarded
       ma_reset_state;
       mq_reset;
+      mq_room_grants[0] = mc_room_grants;
+      mq_room_bursts[0] = mc_room_bursts;
       for (i = 0; i < MDL_NALLOC; i = i + 1) begin
         u_check.rate_cycle[i] = -1;
         u_check.rate_words[i] = 0;
@@ -393,7 +416,7 @@ module lr_model_tb;
         end
         for (k = use_ploam ? draw(5) : 0; k > 0; k = k - 1) begin
           i = draw(MDL_NALLOC);
-          if (ma_cfg[i][LR_CFG_VALID]) void'(mq_push_ploam(0, i, frame));
+          if (ma_cfg[i][LR_CFG_VALID] || (use_ploam > 1 && draw(4) == 0)) void'(mq_push_ploam(0, i, frame));
         end
         mq_frame_start(0, frame + 1);
         mq_job(0, ma_pcfg, frame);
@@ -408,6 +431,8 @@ module lr_model_tb;
           mq_record(0, ma_gr[i]);
           if (ma_gr[i][LR_GR_PLOAM]) ploam_grants = ploam_grants + 1;
         end
+        mq_ploam_drops(0);
+        check_drops;
         mp_pcfg = ma_pcfg;
         mp_win = mq_win[0];
         mp_plan;
@@ -422,13 +447,15 @@ module lr_model_tb;
         ma_apply = used;
       end
       window_rejects = window_rejects + mq_rejects[0];
+      ploam_drops = ploam_drops + mq_drops[0];
     end
     $display("model self-check: %0d configurations admitted, %0d rejected, %0d maps, %0d at a count limit, %0d discarded",
              admitted, rejected, maps, busy_maps, discarded);
-    $display("model self-check: %0d maps with quiet windows, %0d PLOAM grants, %0d windows rejected", window_maps,
-             ploam_grants, window_rejects);
+    $display("model self-check: %0d maps with quiet windows, %0d PLOAM grants, %0d PLOAM requests dropped, %0d windows rejected",
+             window_maps, ploam_grants, ploam_drops, window_rejects);
     if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
     if (use_ploam != 0) tb_check(ploam_grants > 0, "no random map held a PLOAM grant");
+    if (use_ploam > 1) tb_check(ploam_drops > 0, "no random map dropped a PLOAM request");
     tb_finish;
   end
 
