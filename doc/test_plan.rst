@@ -126,17 +126,47 @@ Registered tests
        target
    * - top
      - ``top_windows``, ``top_qwn_discarded_request``,
-       ``top_win_ranging``, ``top_win_ploam``
+       ``top_win_ranging``
      - passes: every map equal to the model's, no burst or grant in a
        quiet window, and every window and PLOAM event read as the model
        predicts
+   * - top
+     - ``top_win_ploam``, which now expects the request of a disabled ONU
+       to be dropped, ``top_cl_full_onus`` (256 ONUs with assured words
+       served every frame, a window rejected for want of room and accepted
+       after a commit that frees it), ``top_cl_ploam_drop`` (PLOAM
+       requests for an invalid allocation, a disabled ONU and an
+       allocation without 12 words of excess room, each dropped with
+       PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
+       timeline filled with maps of 256 bursts)
+     - known issue until the RTL admits tables without a window reserve,
+       checks the window room and drops PLOAM requests, as the interface
+       specification states
+   * - top
+     - ``top_cl_profile_replay`` (a profile change that flips while the
+       replays of all four ports run), ``top_cl_status_rate`` (four status
+       streams held valid for two frames), ``top_cl_slow_framer`` (four
+       framers that take one descriptor in four cycles)
+     - STATUS_AREA
+   * - top
+     - ``top_cl_reset_offer`` (reset with a descriptor and a status record
+       on offer, and accesses in the first cycle after it),
+       ``top_cl_apb_strobe_edge`` (APB writes on the edge of a frame-start
+       or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
+       a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
+       region busy behind a stalled timeline)
+     - STATUS_CLOSURE
    * - model
-     - ``model_windows_vl``, ``model_ploam_vl``, random quiet windows and
-       PLOAM requests in the model self-check, every map checked by the
-       framer model
-     - passes: 720 random maps each, about 590 of them with windows, and
-       716 PLOAM grants in ``model_ploam_vl``, every map within the
-       descriptor, burst, capacity and maximum-rate limits
+     - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
+       random quiet windows and PLOAM requests in the model self-check,
+       every map checked by the framer model. ``model_ploam_drop_vl`` also
+       pushes requests for invalid allocations and checks that a dropped
+       request gets no grant and that every taken request of an invalid or
+       disabled allocation is dropped with its reason
+     - passes: 720 random maps each, about 570 to 590 of them with
+       windows, 721 PLOAM grants and 22 drops in ``model_ploam_vl``, 746
+       PLOAM grants and 210 drops in ``model_ploam_drop_vl``, every map
+       within the descriptor, burst, capacity and maximum-rate limits
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -963,29 +993,45 @@ unreachable.
      - the holdover count of a corrupted report is already at its limit of 255
      - an lr_rpt case with more than 255 corrupted reports in a row for one allocation
 
+Strobe edges, resets and the standby region
+===========================================
+
+``top_cl_apb_strobe_edge`` covers the APB half of row 17: ONU enable writes
+and PLOAM pushes that complete from three cycles before to three cycles
+after the edge that samples ``frame_start``, and ONU enable writes around
+an early cut-off whose fallback map they filter. The status-record half is
+covered by ``top_report_during_pass1`` and the lr_rpt tests.
+``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
+``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15, with
+the stall on the timeline, because the framers must keep ``grant_ready``
+high through a fallback map (interface specification, "Requirements on
+the framers") and the downstream framer model does so.
+
+The block has one reset, ``rst_n``, so "each reset alone" is that one
+reset. ``top_reset_traffic`` asserts it twice in mid-traffic, and
+``top_cl_reset_offer`` asserts it at an edge where port 0 offers a
+descriptor and a status record (``cp_reset_traffic``), checks that no
+transfer is made and every control output is low while the block is in
+reset, and offers an APB read and a status record on every port in the
+first cycle after the block leaves reset.
+
 Not yet covered
 ===============
 
 These planned tests do not exist yet:
 
-* ``top_standby_busy``, a flip while the old fallback map is still emitted
-  to a stalled framer (row 15);
-* ``top_strobe_edge``, status records and APB writes at a strobe edge in
-  one top-level case (row 17);
-* ``top_barrier_release``, a dropped job with a full ingest FIFO at top
-  level (row 2, whose fix ``top_early_cutoff`` and ``rpt_drop`` already
-  check);
 * ``rpt_frame_tag_subtract`` for spread and split allocations (row 18) at
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
 * a case that reaches ``cp_wait_emission``, a complete map that waits at
-  its cut-off for a fallback emission held by a stalled framer, which
-  ``top_standby_busy`` could include;
-* a case that reaches ``cp_reset_traffic``, a reset while a descriptor and
-  a status record are both on offer, which ``top_reset_traffic`` misses
-  because a descriptor and a status record are not both offered at the
-  edge before it asserts reset;
+  its cut-off for a fallback emission held by a stalled framer. Within the
+  requirements on the framers no test can reach it: the framer must keep
+  ``grant_ready`` high through a fallback map, which then ends at most
+  about 520 cycles after the cut-off, while the next frame start comes
+  1,000 cycles or more after it and the next map is built only after that
+  frame start. Reaching it needs a framer that breaks that requirement,
+  for which the interface specification gives no outcome to check;
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20

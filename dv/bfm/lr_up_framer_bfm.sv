@@ -58,6 +58,12 @@ module lr_up_framer_bfm #(
   integer frame_number;
   integer cycle;
   integer records_sent;
+
+  // Reports of random allocations offered whenever no queued record is due, so that a test can
+  // hold status_valid high. Allocation records may come anywhere between burst records.
+  reg flood_on;
+  reg flood_offer;
+  integer flood_sent;
   integer records_dropped;
   integer overflow;
   integer index;
@@ -98,6 +104,9 @@ module lr_up_framer_bfm #(
     frame_number = 0;
     cycle = 0;
     records_sent = 0;
+    flood_on = 1'b0;
+    flood_offer = 1'b0;
+    flood_sent = 0;
     records_dropped = 0;
     overflow = 0;
     order_frame = -1;
@@ -395,6 +404,7 @@ module lr_up_framer_bfm #(
   task automatic flush;
     begin
       pend_head = pend_tail;
+      flood_offer = 1'b0;
       frame_number = 0;
       order_frame = -1;
       order_start = -1;
@@ -403,6 +413,19 @@ module lr_up_framer_bfm #(
     end
   endtask
 
+  function automatic [LR_ST_W-1:0] flood_record(input integer frame);
+    reg [LR_ST_W-1:0] record;
+    begin
+      record = {LR_ST_W{1'b0}};
+      record[LR_ST_KIND] = LR_ST_KIND_ALLOC;
+      record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = draw(NALLOC);
+      record[LR_ST_RPRES] = 1'b1;
+      record[LR_ST_OCC_LSB+:LR_OCC_W] = 1 + draw(4000);
+      record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
+      flood_record = record;
+    end
+  endfunction
+
   // frames, records and the stream
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -410,7 +433,9 @@ module lr_up_framer_bfm #(
       flush;
       status_valid <= 1'b0;
     end else begin
-      if (status_valid && status_ready) begin
+      if (status_valid && status_ready && flood_offer) begin
+        flood_sent = flood_sent + 1;
+      end else if (status_valid && status_ready) begin
         check_order(pend_data[pend_head%DEPTH], pend_frame[pend_head%DEPTH], frame_number + (frame_start ? 1 : 0));
         pend_head = pend_head + 1;
         records_sent = records_sent + 1;
@@ -420,10 +445,18 @@ module lr_up_framer_bfm #(
         arrivals;
         play_map(frame_number, cycle);
       end
-      if (pend_head != pend_tail && pend_due[pend_head%DEPTH] <= cycle) begin
+      if (flood_offer && status_valid && !status_ready) begin
+        // hold the offered report until it is taken
+      end else if (pend_head != pend_tail && pend_due[pend_head%DEPTH] <= cycle) begin
+        flood_offer = 1'b0;
         status_valid <= 1'b1;
         status_data <= pend_data[pend_head%DEPTH];
+      end else if (flood_on) begin
+        flood_offer = 1'b1;
+        status_valid <= 1'b1;
+        status_data <= flood_record(frame_number);
       end else begin
+        flood_offer = 1'b0;
         status_valid <= 1'b0;
         status_data <= {LR_ST_W{1'b0}};
       end

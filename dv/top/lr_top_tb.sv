@@ -347,6 +347,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_share.svh"
 `include "lr_top_tb_tests_mon.svh"
 `include "lr_top_tb_tests_win.svh"
+`include "lr_top_tb_tests_closure.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -402,6 +403,7 @@ module lr_top_tb;
     else if (test_name == "fair_share_random") test_fair_share_random;
     else if (share_test_known(test_name)) run_share_test(test_name);
     else if (win_test_known(test_name)) run_win_test(test_name);
+    else if (closure_test_known(test_name)) run_closure_test(test_name);
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") run_mon_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));

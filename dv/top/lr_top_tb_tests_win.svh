@@ -518,9 +518,9 @@ endtask
 
 // PLOAM grants outside a window, in the regular bursts of a saturated, an idle and an assured
 // allocation, and inside a window, each followed by its done event from the map that carried
-// it. A request for a disabled ONU is planned by no job and waits in its queue until the ONU
-// is enabled, a second request for the same allocation waits for the next job, and a window
-// is sent while ONU 0, which its descriptor names, is disabled.
+// it. A request for a disabled ONU is dropped with PLOAM_DROPPED by the next used map, a second
+// request for the same allocation waits for the next job, and a window is sent while ONU 0,
+// which its descriptor names, is disabled.
 task automatic test_win_ploam;
   integer i;
   integer found;
@@ -535,7 +535,7 @@ task automatic test_win_ploam;
     u_strobe.start_port(0, 200, co_offset, 0, 0);
     wait_init;
     set_port(0, 36000, 1, 64, 3);
-    queue_access(1'b1, port_reg(0, LR_P_EVENT_EN), WIN_EVENTS);
+    queue_access(1'b1, port_reg(0, LR_P_EVENT_EN), WIN_EVENTS | (16'd1 << 11));
     write_entry(0, 0, ctrl_word(0, 0, 0, 0, 3, 0, 0), 80, 0, 80);
     write_entry(0, 1, ctrl_word(1, 0, 1, 1, 0, 0, 0), 0, 200, 400);
     traffic_mode[1] = MODE_SATURATED;
@@ -591,19 +591,17 @@ task automatic test_win_ploam;
     win_expect_done(0, 1, "first of two PLOAM requests for one allocation");
     win_expect_done(0, 1, "second of two PLOAM requests for one allocation");
 
-    // a request for a disabled ONU waits until the ONU is enabled
+    // a request for a disabled ONU is dropped by the next used map
     quiet_point;
     set_onu(0, 20, 1'b0);
     reg_write(port_reg(0, LR_P_PLOAM_PUSH), 20);
     win_expect_done(0, 0, "PLOAM request for a disabled ONU");
-    win_expect_done(0, 0, "PLOAM request for a disabled ONU, next job");
+    tb_check(u_model.evq_read[11] == 1, $sformatf("%0d PLOAM_DROPPED read for the disabled ONU", u_model.evq_read[11]));
     reg_read(port_reg(0, LR_P_REQ_STATUS), value);
-    tb_check(value[10:8] == 1 && value[14:12] == 0, $sformatf("REQ_STATUS %h with the request of ONU 20 waiting", value));
+    tb_check(value == 0, $sformatf("REQ_STATUS %h after the request of ONU 20 was dropped", value));
     quiet_point;
     set_onu(0, 20, 1'b1);
-    win_expect_done(0, 1, "PLOAM request after its ONU is enabled");
-    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
-    tb_check(value == 0, $sformatf("REQ_STATUS %h after every request was used", value));
+    win_expect_done(0, 0, "no PLOAM grant after the ONU is enabled again");
 
     // a window descriptor names ONU 0 and is kept while ONU 0 is disabled
     quiet_point;

@@ -1,0 +1,638 @@
+// Top-level tests of the window room, PLOAM drops, shared pipelines and resets
+
+localparam [3:0] CL_EV_PLOAM_DROPPED = 4'd11;
+localparam [15:0] CL_EVENTS = EVENTS_PREDICTED | (16'd1 << LR_EV_QW_REJECT) | (16'd1 << LR_EV_QW_DONE) |
+    (16'd1 << LR_EV_PLOAM_DONE) | (16'd1 << CL_EV_PLOAM_DROPPED);
+
+// status flood of every port, passed on to the upstream framer models
+reg cl_flood_on = 1'b0;
+integer cl_flood_stalled[0:NPORT-1];
+integer cl_status_accepted[0:NPORT-1];
+
+// names of the tests in this file
+function automatic bit closure_test_known(input string name);
+  closure_test_known = (name == "cl_full_onus" || name == "cl_ploam_drop" || name == "cl_timeline_full256" ||
+                        name == "cl_profile_replay" || name == "cl_status_rate" || name == "cl_slow_framer" ||
+                        name == "cl_reset_offer" || name == "cl_apb_strobe_edge" ||
+                        name == "cl_barrier_release" || name == "cl_standby_stall");
+endfunction
+
+reg cl_inject[0:NPORT-1];
+
+// Hold status_valid high on every port with reports when no queued record is due, and count
+// the records taken and the cycles in which one waits.
+generate
+  for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_cl_flood
+    initial begin
+      cl_flood_stalled[gi] = 0;
+      cl_status_accepted[gi] = 0;
+      cl_inject[gi] = 1'b0;
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && status_valid[gi] && status_ready[gi]) cl_status_accepted[gi] = cl_status_accepted[gi] + 1;
+      g_port[gi].u_up.flood_on = cl_flood_on;
+      if (cl_flood_on && rst_n && status_valid[gi] && !status_ready[gi])
+        cl_flood_stalled[gi] = cl_flood_stalled[gi] + 1;
+      if (cl_inject[gi]) begin
+        g_port[gi].u_up.inject_report(1, 1000 + gi, 0);
+        cl_inject[gi] = 1'b0;
+      end
+    end
+  end
+endgenerate
+
+task automatic cl_commit_admitted(input integer p);
+  begin
+    commit(p);
+    tb_check(u_model.exp_result[p] == 1, $sformatf("port %0d: table rejected, rule %0d index %0d total %0d", p,
+                                                   u_model.exp_rule[p], u_model.exp_index[p], u_model.exp_total[p]));
+  end
+endtask
+
+// bring up port 0 alone with every event that the model predicts for windows and PLOAM requests
+task automatic cl_port0_up(input integer capacity);
+  begin
+    reset_block(10);
+    repeat (20) @(posedge clk);
+    watchdog_enable = 1'b1;
+    u_strobe.frame_length = frame_cycles;
+    u_strobe.start_port(0, 200, co_offset, 0, 0);
+    wait_init;
+    set_port(0, capacity, 1, 64, 3);
+    queue_access(1'b1, port_reg(0, LR_P_EVENT_EN), CL_EVENTS);
+    u_model.mq_offer_events = 1'b1;
+  end
+endtask
+
+// events of one code read on a port, after draining its queue
+task automatic cl_events_read(input integer p, input [3:0] code, output integer count);
+  integer drained;
+  bit overflow;
+  begin
+    wait_bus;
+    events_drain(p, 1'b0, drained, overflow);
+    tb_check(!overflow, $sformatf("port %0d: event queue overflow", p));
+    count = u_model.evq_read[p*16+code];
+  end
+endtask
+
+// run past the next cut-off of port 0 and let its decision apply
+task automatic cl_next_cutoff;
+  integer target;
+  begin
+    wait_frames(0, 1);
+    target = u_strobe.co_count[0] + 1;
+    while (u_strobe.co_count[0] < target) @(posedge clk);
+    repeat (40) @(posedge clk);
+  end
+endtask
+
+// One assured allocation on each of the 256 ONUs, admitted because admission keeps nothing for
+// windows, and each granted its assured rate in every frame. A window is then rejected for want
+// of bursts, and accepted once a commit with two ONUs fewer frees room.
+task automatic test_cl_full_onus;
+  integer i;
+  integer count;
+  integer earlier;
+  integer windows;
+  integer missed;
+  begin
+    cl_port0_up(38000);
+    for (i = 0; i < NONU; i = i + 1) begin
+      write_entry(0, i, ctrl_word(1, 0, i, i % 4, 0, 0, 0), 0, 100, 100);
+      traffic_mode[i] = MODE_SATURATED;
+      traffic_rate[i] = 400;
+    end
+    enable_onus(0, NONU);
+    traffic_epoch = traffic_epoch + 1;
+    cl_commit_admitted(0);
+    $display("port 0: %0d ONUs admitted, room %0d descriptors and %0d bursts", NONU, u_model.mq_room_grants[0],
+             u_model.mq_room_bursts[0]);
+    tb_check(u_model.mq_room_bursts[0] == NBURST - NONU, "room of the full table differs from the burst limit less the ONUs");
+    run_frames(0, 4);
+
+    // every ONU served its assured rate in every used map
+    u_model.clear_statistics;
+    for (i = 0; i < NALLOC; i = i + 1) observed_words[i] = 0;
+    observed_maps[0] = 0;
+    measure = 1'b1;
+    run_frames(0, 4);
+    measure = 1'b0;
+    missed = 0;
+    for (i = 0; i < NONU; i = i + 1) if (observed_words[i] < 100 * observed_maps[0]) missed = missed + 1;
+    $display("port 0: %0d maps measured, %0d ONUs below 100 words a frame", observed_maps[0], missed);
+    tb_check(observed_maps[0] >= 3 && missed == 0,
+             $sformatf("%0d of %0d ONUs missed their assured rate over %0d maps", missed, NONU, observed_maps[0]));
+
+    // no room for a window
+    cl_events_read(0, LR_EV_QW_REJECT, earlier);
+    quiet_point;
+    push_window(20000, 200, 3);
+    cl_next_cutoff;
+    cl_events_read(0, LR_EV_QW_REJECT, count);
+    tb_check(count == earlier + 1, $sformatf("%0d QW_REJECT read for a window without room", count - earlier));
+
+    // two ONUs fewer leave room for one window
+    quiet_point;
+    for (i = NONU - 2; i < NONU; i = i + 1) write_entry(0, i, 32'd0, 0, 0, 0);
+    cl_commit_admitted(0);
+    tb_check(u_model.mq_room_bursts[0] == NBURST - NONU + 2, "room after the smaller table");
+    windows = g_port[0].u_dn.windows_seen;
+    cl_events_read(0, LR_EV_QW_DONE, earlier);
+    quiet_point;
+    push_window(20000, 200, 3);
+    cl_next_cutoff;
+    cl_events_read(0, LR_EV_QW_DONE, count);
+    tb_check(count == earlier + 1, $sformatf("%0d QW_DONE read after the commit that freed room", count - earlier));
+    tb_check(g_port[0].u_dn.windows_seen == windows + 1,
+             $sformatf("%0d windows in used maps, 1 expected", g_port[0].u_dn.windows_seen - windows));
+    events_settle(0);
+    check_port(0, 8, 0);
+  end
+endtask
+
+// PLOAM requests for an invalid allocation, a disabled ONU and an allocation without 12 words
+// of excess room, each dropped with its reason, beside one that is granted.
+task automatic test_cl_ploam_drop;
+  integer i;
+  integer count;
+  integer dropped;
+  integer done;
+  reg [31:0] value;
+  begin
+    cl_port0_up(36000);
+    write_entry(0, 0, ctrl_word(0, 0, 0, 0, 0, 0, 0), 80, 0, 80);
+    write_entry(0, 1, ctrl_word(1, 0, 1, 1, 0, 0, 0), 0, 200, 200);
+    traffic_mode[1] = MODE_SATURATED;
+    traffic_rate[1] = 400;
+    for (i = 2; i < 48; i = i + 1) begin
+      write_entry(0, i, ctrl_word(3, 0, i % 24, (i % 24) % 4, 0, 1 + i % 5, 8), 0, 0, 38880);
+      traffic_mode[i] = MODE_SATURATED;
+      traffic_rate[i] = 2000;
+    end
+    enable_onus(0, 24);
+    traffic_epoch = traffic_epoch + 1;
+    cl_commit_admitted(0);
+    u_model.clear_statistics;
+    run_frames(0, 3);
+
+    cl_events_read(0, CL_EV_PLOAM_DROPPED, dropped);
+    cl_events_read(0, LR_EV_PLOAM_DONE, done);
+    quiet_point;
+    set_onu(0, 5, 1'b0);
+    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 60);
+    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 5);
+    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 1);
+    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 7);
+    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
+    tb_check(value[10:8] == 4, $sformatf("REQ_STATUS %h with four PLOAM requests pushed", value));
+    cl_next_cutoff;
+    cl_events_read(0, CL_EV_PLOAM_DROPPED, count);
+    $display("port 0: %0d PLOAM_DROPPED read, %0d PLOAM_DONE read", count - dropped,
+             u_model.evq_read[LR_EV_PLOAM_DONE] - done);
+    tb_check(count == dropped + 3, $sformatf("%0d PLOAM_DROPPED read, 3 expected", count - dropped));
+    cl_events_read(0, LR_EV_PLOAM_DONE, count);
+    tb_check(count == done + 1, $sformatf("%0d PLOAM_DONE read, 1 expected", count - done));
+    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
+    tb_check(value == 0, $sformatf("REQ_STATUS %h after the drops", value));
+
+    // a dropped request is removed only with a used map
+    quiet_point;
+    reg_write(port_reg(0, LR_P_PLOAM_PUSH), 61);
+    wait_frames(0, 1);
+    u_strobe.early_cutoff(0, 2600);
+    count = u_strobe.co_count[0] + 1;
+    while (u_strobe.co_count[0] < count) @(posedge clk);
+    repeat (40) @(posedge clk);
+    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
+    tb_check(value[10:8] == 1, $sformatf("REQ_STATUS %h after a discarded map, the request must stay", value));
+    cl_next_cutoff;
+    reg_read(port_reg(0, LR_P_REQ_STATUS), value);
+    tb_check(value == 0, $sformatf("REQ_STATUS %h after the next used map", value));
+    set_onu(0, 5, 1'b1);
+    events_settle(0);
+    check_port(0, 8, -1);
+  end
+endtask
+
+// The timeline filled with maps of NBURST bursts, each ONU one fixed burst, the receiver wrapper
+// holding it for a whole frame.
+task automatic test_cl_timeline_full256;
+  integer i;
+  integer held;
+  begin
+    if (frames == 0) frames = 3;
+    bring_up(1'b0, 3);
+    set_port(0, 38000, 1, 64, 3);
+    set_monitoring(0, 0, EVENTS_ALL);
+    evq_reader_on[0] = 1'b1;
+    for (i = 0; i < NBURST && i < NONU; i = i + 1)
+      write_entry(0, i, ctrl_word(0, 0, i, i % 4, 0, 0, 0), 38000 / NBURST - 40, 0, 38000 / NBURST - 40);
+    enable_onus(0, NONU);
+    cl_commit_admitted(0);
+    u_model.clear_statistics;
+    g_rx[0].u_rx.ready_percent = 15;
+    run_frames(0, frames);
+    held = rx_stalled[0];
+    for (i = 0; i <= frames; i = i + 1) begin
+      while (!cutoff[0]) @(posedge clk);
+      if (i > 0)
+        $display("cycle %0d: timeline held for a frame, %0d cycles stalled, at most %0d predicted events not yet accepted",
+                 tb_cycle, rx_stalled[0] - held, rx_backlog[0]);
+      held = rx_stalled[0];
+      if (i < frames) g_rx[0].u_rx.hold_until = g_rx[0].u_rx.cycle + frame_cycles;
+      run_frames(0, 1);
+    end
+    g_rx[0].u_rx.ready_percent = 100;
+    run_frames(0, 2);
+    tb_check(u_model.tln_bursts[0] >= (2 * frames + 1) * NBURST,
+             $sformatf("%0d bursts predicted, full maps of %0d expected", u_model.tln_bursts[0], NBURST));
+    events_settle(0);
+    check_port(0, 2 * frames + 1, 0);
+  end
+endtask
+
+// four ports with full tables, aligned, and traffic
+task automatic cl_four_ports(input integer dba_cycle);
+  integer p;
+  begin
+    bring_up(1'b1, 0);
+    for (p = 0; p < nports; p = p + 1) begin
+      set_port(p, 38000, dba_cycle, 64, 3);
+      load_full_table(p, p);
+      enable_onus(p, NONU);
+      set_table_traffic(p, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
+    end
+    traffic_epoch = traffic_epoch + 1;
+    fork
+      cl_commit_admitted(0);
+      if (NPORT > 1) cl_commit_admitted(1);
+      if (NPORT > 2) cl_commit_admitted(2);
+      if (NPORT > 3) cl_commit_admitted(3);
+    join
+    u_model.clear_statistics;
+  end
+endtask
+
+// A commit that lengthens the guard of profile 0 on every port, flipping at a frame start while
+// the replays of the previous maps of all four ports still run. The cut-off comes 1,000 cycles
+// before the frame start, so the replays of four large maps cannot all end before it.
+task automatic test_cl_profile_replay;
+  integer p;
+  integer i;
+  integer flips[0:NPORT-1];
+  begin
+    if (frames == 0) frames = 3;
+    cl_four_ports(1);
+    run_frames(0, 2);
+    for (p = 0; p < nports; p = p + 1)
+      $display("port %0d: %0d descriptors in the last model map", p, u_model.job_len[p]);
+
+    // the flip waits for the fallback builds, then lands on one frame start of every port
+    for (p = 0; p < nports; p = p + 1) begin
+      flips[p] = u_model.flips[p];
+      queue_access(1'b1, port_reg(p, LR_P_PROFILE0), {8'd0, 8'd2, 8'd8, 8'd12});
+    end
+    fork
+      cl_commit_admitted(0);
+      if (NPORT > 1) cl_commit_admitted(1);
+      if (NPORT > 2) cl_commit_admitted(2);
+      if (NPORT > 3) cl_commit_admitted(3);
+    join
+    run_frames(0, frames);
+    for (p = 0; p < nports; p = p + 1)
+      tb_check(u_model.flips[p] == flips[p] + 1, $sformatf("port %0d: %0d flips", p, u_model.flips[p] - flips[p]));
+
+    // granted and used counters of a sample of allocations of every port
+    for (p = 0; p < nports; p = p + 1)
+      for (i = 0; i < NALLOC; i = i + 61) begin
+        read_counter(p, i, 0);
+        read_counter(p, i, 1);
+      end
+    for (p = 0; p < nports; p = p + 1) begin
+      events_settle(p);
+      check_port(p, frames + 2, 0);
+      mon_summary(p);
+    end
+  end
+endtask
+
+// The status streams of all four ports held valid for a whole frame and more, with reports of
+// random allocations, while the maps that read them are compared.
+task automatic test_cl_status_rate;
+  integer p;
+  integer accepted[0:NPORT-1];
+  integer start_cycle;
+  begin
+    if (frames == 0) frames = 2;
+    cl_four_ports(1);
+    run_frames(0, 2);
+    for (p = 0; p < nports; p = p + 1) begin
+      accepted[p] = cl_status_accepted[p];
+      cl_flood_stalled[p] = 0;
+    end
+    start_cycle = tb_cycle;
+    cl_flood_on = 1'b1;
+    run_frames(0, frames);
+    cl_flood_on = 1'b0;
+    for (p = 0; p < nports; p = p + 1) begin
+      $display("port %0d: %0d records accepted in %0d cycles with valid held high, %0d cycles waiting",
+               p, cl_status_accepted[p] - accepted[p], tb_cycle - start_cycle, cl_flood_stalled[p]);
+      tb_check(cl_status_accepted[p] - accepted[p] >= frames * 800,
+               $sformatf("port %0d: only %0d records accepted", p, cl_status_accepted[p] - accepted[p]));
+    end
+    run_frames(0, 2);
+    for (p = 0; p < nports; p = p + 1) begin
+      events_settle(p);
+      check_port(p, frames + 3, 0);
+    end
+  end
+endtask
+
+// All four grant streams taken by framers that accept about one descriptor in four cycles.
+task automatic test_cl_slow_framer;
+  integer p;
+  begin
+    if (frames == 0) frames = 3;
+    cl_four_ports(1);
+    for (p = 0; p < nports; p = p + 1) ready_percent[p] = 25;
+    run_frames(0, frames + 1);
+    for (p = 0; p < nports; p = p + 1) begin
+      $display("port %0d: worst end-of-map %0d cycles after frame start, cut-off at %0d", p,
+               u_model.eom_latency_worst[p], co_offset);
+      tb_check(u_model.eom_latency_worst[p] < co_offset,
+               $sformatf("port %0d: end-of-map %0d cycles after frame start", p, u_model.eom_latency_worst[p]));
+      ready_percent[p] = 100;
+      events_settle(p);
+      check_port(p, frames, 0);
+    end
+  end
+endtask
+
+// Reset asserted when port 0 offers a descriptor and a status record at the same edge. Nothing
+// is taken while the block is in reset, and in the first cycle after it leaves reset an APB
+// register read and a status record on every port are offered.
+task automatic test_cl_reset_offer;
+  integer p;
+  integer transfers;
+  integer init_cycle;
+  reg [31:0] value;
+  bit error;
+  reg met;
+  begin
+    if (frames == 0) frames = 2;
+    bring_up(1'b0, 100);
+    set_port(0, 38000, 1, 64, 3);
+    load_full_table(0, 0);
+    enable_onus(0, NONU);
+    set_table_traffic(0, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
+    ready_percent[0] = 50;
+    cl_commit_admitted(0);
+    run_frames(0, 1);
+
+    // a descriptor and a status record on offer at the edge before reset
+    cl_flood_on = 1'b1;
+    wait_bus;
+    flip_follow_enable = 1'b0;
+    met = 1'b0;
+    while (!met) begin
+      @(negedge clk);
+      met = grant_valid[0] && status_valid[0] && !u_apb.busy;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    $display("cycle %0d: reset asserted with a descriptor and a status record on offer", tb_cycle);
+    cl_flood_on = 1'b0;
+    rst_n = 1'b0;
+    for (p = 0; p < nports; p = p + 1) u_strobe.stop_port(p);
+    transfers = 0;
+    repeat (17) begin
+      @(posedge clk);
+      if (|(grant_valid & grant_ready) || |(status_valid & status_ready) || |(timeline_valid & timeline_ready))
+        transfers = transfers + 1;
+      tb_check(!(|grant_valid) && !(|timeline_valid) && !(|status_ready) && !pready && !(|irq),
+               "an output is active while the block is in reset");
+    end
+    tb_check(transfers == 0, $sformatf("%0d transfers while the block was in reset", transfers));
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // the block leaves reset at the second edge, the accesses start in the next cycle
+    for (p = 0; p < nports; p = p + 1) cl_inject[p] = 1'b1;
+    @(negedge clk);
+    first_status_cycle = -1;
+    @(posedge clk);
+    u_apb.apb_read(LR_REG_ID, value, error);
+    tb_check(!error && value == LR_ID_VALUE, $sformatf("ID read in the first cycle after reset: %h, error %0d", value,
+                                                       error));
+    value = 0;
+    init_cycle = tb_cycle;
+    while (!value[0]) begin
+      init_cycle = tb_cycle;
+      reg_read(LR_REG_STATUS, value);
+    end
+    repeat (50) @(posedge clk);
+    tb_check(first_status_cycle > init_cycle, $sformatf("status record accepted at cycle %0d, initialization seen at %0d",
+                                                        first_status_cycle, init_cycle));
+    flip_follow_enable = 1'b1;
+
+    // restart and compare the maps
+    u_strobe.start_port(0, 300, co_offset, 0, 0);
+    set_port(0, 38000, 1, 64, 3);
+    load_full_table(0, 1);
+    enable_onus(0, NONU);
+    cl_commit_admitted(0);
+    u_model.clear_statistics;
+    run_frames(0, frames + 1);
+    ready_percent[0] = 100;
+    events_settle(0);
+    check_port(0, frames, 0);
+  end
+endtask
+
+// start an APB write so that it completes a given number of cycles from a strobe of port 0
+task automatic cl_write_at(input integer strobe_cycle, input integer offset, input [LR_PADDR_W-1:0] address,
+                           input [31:0] data, output integer done_offset);
+  bit error;
+  begin
+    while (u_strobe.cycle < strobe_cycle + offset - 4) @(negedge clk);
+    u_apb.apb_write(address, data, error);
+    tb_check(!error, $sformatf("write %h ended with PSLVERR", address));
+    done_offset = u_strobe.cycle - strobe_cycle;
+  end
+endtask
+
+// ONU enable writes and PLOAM pushes that complete a few cycles earlier, at and after the edge
+// that samples frame_start, and ONU enable writes around an early cut-off, whose fallback map
+// the enables filter. The model decides each case from the cycle in which the write completed.
+task automatic test_cl_apb_strobe_edge;
+  integer offset;
+  integer done_offset;
+  integer strobe;
+  integer i;
+  integer sides[0:2];
+  reg [31:0] value;
+  begin
+    cl_port0_up(36000);
+    write_entry(0, 0, ctrl_word(0, 0, 0, 0, 0, 0, 0), 80, 0, 80);
+    for (i = 1; i < 32; i = i + 1) begin
+      write_entry(0, i, ctrl_word((i % 2 == 0) ? 0 : 3, 0, i % 16, (i % 16) % 4, 0, 2, 8),
+                  (i % 2 == 0) ? 50 : 0, 0, (i % 2 == 0) ? 50 : 38880);
+      traffic_mode[i] = MODE_SATURATED;
+      traffic_rate[i] = 1000;
+    end
+    enable_onus(0, 16);
+    traffic_epoch = traffic_epoch + 1;
+    cl_commit_admitted(0);
+    u_model.clear_statistics;
+    run_frames(0, 2);
+    for (i = 0; i < 3; i = i + 1) sides[i] = 0;
+
+    // around the frame start
+    for (offset = -3; offset <= 3; offset = offset + 1) begin
+      wait_in_frame(0, frame_cycles / 2);
+      wait_bus;
+      strobe = u_strobe.next_fs[0];
+      value = u_model.onu_now[0][31:0];
+      value[2 + (offset + 3) % 8] = ~value[2 + (offset + 3) % 8];
+      cl_write_at(strobe, offset, port_reg(0, LR_P_ONU_EN0), value, done_offset);
+      $display("cycle %0d: ONU enable write completed %0d cycles from frame start", tb_cycle, done_offset);
+      i = (done_offset < 0) ? 0 : ((done_offset == 0) ? 1 : 2);
+      sides[i] = sides[i] + 1;
+      wait_frames(0, 1);
+      wait_in_frame(0, frame_cycles / 2);
+      strobe = u_strobe.next_fs[0];
+      cl_write_at(strobe, offset, port_reg(0, LR_P_PLOAM_PUSH), 9 + 2 * ((offset + 3) % 4) + 16 * ((offset + 3) / 4),
+                  done_offset);
+      $display("cycle %0d: PLOAM push completed %0d cycles from frame start", tb_cycle, done_offset);
+      wait_frames(0, 2);
+    end
+
+    // around an early cut-off, whose fallback map follows at once
+    for (offset = -3; offset <= 3; offset = offset + 1) begin
+      wait_frames(0, 1);
+      u_strobe.early_cutoff(0, 3000);
+      strobe = u_strobe.last_fs[0] + 3000;
+      value = u_model.onu_now[0][31:0];
+      value[0] = ~value[0];
+      cl_write_at(strobe, offset, port_reg(0, LR_P_ONU_EN0), value, done_offset);
+      $display("cycle %0d: ONU enable write completed %0d cycles from the cut-off", tb_cycle, done_offset);
+      wait_frames(0, 2);
+    end
+    $display("frame-start writes: %0d earlier, %0d at and %0d after the sampling edge", sides[0], sides[1], sides[2]);
+    tb_check(sides[0] > 0 && sides[2] > 0, "the writes did not straddle the frame-start edge");
+    events_settle(0);
+    check_port(0, 20, -1);
+  end
+endtask
+
+// The last port's job, queued behind the other three, is dropped by an early cut-off while its
+// ingest FIFO is full of records held by its frame-start barrier. The barrier must be released
+// at the drop, the FIFO must drain, and the next maps must match the model.
+task automatic test_cl_barrier_release;
+  integer p;
+  integer fallbacks;
+  integer accepted;
+  bit full;
+  begin
+    if (frames == 0) frames = 3;
+    cl_four_ports(1);
+    run_frames(0, 2);
+    p = nports - 1;
+    fallbacks = u_model.fallback_maps[p];
+    while (!frame_start[p]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    u_strobe.early_cutoff(p, 1500);
+    ingest_flood(1500, full);
+    $display("cycle %0d: port %0d ingest full %0d with its job queued", tb_cycle, p, full);
+    tb_check(full, $sformatf("port %0d: the ingest FIFO never refused records for 200 cycles", p));
+    accepted = cl_status_accepted[p];
+    while (u_strobe.cycle < u_strobe.last_fs[p] + 1600) @(posedge clk);
+    repeat (3000) @(posedge clk);
+    $display("cycle %0d: port %0d accepted %0d records in the 3,000 cycles after the drop", tb_cycle, p,
+             cl_status_accepted[p] - accepted);
+    tb_check(cl_status_accepted[p] - accepted >= 100,
+             $sformatf("port %0d: ingest did not drain after the dropped job", p));
+    run_frames(p, frames);
+    tb_check(u_model.fallback_maps[p] == fallbacks + 1,
+             $sformatf("port %0d: %0d fallback maps, one expected", p, u_model.fallback_maps[p] - fallbacks));
+    for (p = 0; p < nports; p = p + 1) begin
+      events_settle(p);
+      check_port(p, frames, -1);
+    end
+  end
+endtask
+
+// A flip while the old active fallback map, used after an early cut-off, is still replayed
+// behind a stalled timeline, so that the region is standby and busy. A second commit follows at
+// once, and its fallback build must wait for the replay. The downstream framer model keeps
+// grant_ready high for a fallback map, as the framers must, so the stall is on the timeline.
+task automatic test_cl_standby_stall;
+  integer step;
+  integer flips;
+  integer fallbacks;
+  begin
+    if (frames == 0) frames = 3;
+    cl_port0_up(36000);
+    load_small_table(0, 0);
+    enable_onus(0, 8);
+    for (step = 0; step < 18; step = step + 1) begin
+      traffic_mode[step] = (step % 4 == 0 || step == 16) ? MODE_IDLE : MODE_ON_OFF;
+      traffic_rate[step] = 300;
+    end
+    traffic_epoch = traffic_epoch + 1;
+    cl_commit_admitted(0);
+    u_model.clear_statistics;
+    run_frames(0, 2);
+
+    for (step = 0; step < 2; step = step + 1) begin
+      flips = u_model.flips[0];
+      fallbacks = u_model.fallback_maps[0];
+
+      // a commit that is ready to flip at the next frame start
+      wait_frames(0, 1);
+      wait_in_frame(0, frame_cycles / 5);
+      load_small_table(0, step + 1);
+      wait_bus;
+      commit_request(0);
+      wait_in_frame(0, frame_cycles / 2);
+
+      // early cut-off, fallback map replayed behind a timeline held past the frame start
+      u_strobe.early_cutoff(0, frame_cycles / 2 + 2000);
+      while (!cutoff[0]) @(posedge clk);
+      g_rx[0].u_rx.hold_until = g_rx[0].u_rx.cycle + frame_cycles / 2 + 4000;
+      $display("cycle %0d: early cut-off, timeline held for %0d cycles", tb_cycle, frame_cycles / 2 + 4000);
+      commit_wait(0);
+      tb_check(u_model.flips[0] == flips + 1, $sformatf("step %0d: %0d flips", step, u_model.flips[0] - flips));
+
+      // the next commit's fallback build meets the busy standby region
+      load_small_table(0, step + 5);
+      commit(0);
+      run_frames(0, 1);
+      wait_frames(0, 1);
+      u_strobe.early_cutoff(0, 3000);
+      run_frames(0, 2);
+      tb_check(u_model.fallback_maps[0] >= fallbacks + 2,
+               $sformatf("step %0d: %0d fallback maps, two expected", step, u_model.fallback_maps[0] - fallbacks));
+    end
+    events_settle(0);
+    check_port(0, 8, -1);
+  end
+endtask
+
+// run one test of this file
+task automatic run_closure_test(input string name);
+  begin
+    if (name == "cl_full_onus") test_cl_full_onus;
+    else if (name == "cl_ploam_drop") test_cl_ploam_drop;
+    else if (name == "cl_timeline_full256") test_cl_timeline_full256;
+    else if (name == "cl_profile_replay") test_cl_profile_replay;
+    else if (name == "cl_status_rate") test_cl_status_rate;
+    else if (name == "cl_slow_framer") test_cl_slow_framer;
+    else if (name == "cl_reset_offer") test_cl_reset_offer;
+    else if (name == "cl_apb_strobe_edge") test_cl_apb_strobe_edge;
+    else if (name == "cl_barrier_release") test_cl_barrier_release;
+    else if (name == "cl_standby_stall") test_cl_standby_stall;
+  end
+endtask
