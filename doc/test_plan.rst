@@ -147,7 +147,7 @@ Registered tests
        replays of all four ports run), ``top_cl_status_rate`` (four status
        streams held valid for two frames), ``top_cl_slow_framer`` (four
        framers that take one descriptor in four cycles)
-     - STATUS_AREA
+     - registered as known issues until they have run to the end on this tree
    * - top
      - ``top_cl_reset_offer`` (reset with a descriptor and a status record
        on offer, and accesses in the first cycle after it),
@@ -155,7 +155,7 @@ Registered tests
        or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
        a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
        region busy behind a stalled timeline)
-     - STATUS_CLOSURE
+     - registered as known issues until they have run to the end on this tree
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
