@@ -275,9 +275,28 @@ task automatic cl_four_ports(input integer dba_cycle);
   end
 endtask
 
+// Hold the timeline of every port from each cut-off until 2,000 cycles into the next frame, so
+// that the replays run past the frame start whatever their speed, and print the backlog there.
+reg cl_replay_hold = 1'b0;
+integer cl_replay_backlog[0:NPORT-1];
+
+generate
+  for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_cl_hold
+    initial cl_replay_backlog[gi] = 0;
+    always @(negedge clk) begin
+      if (cl_replay_hold && rst_n && cutoff[gi]) g_rx[gi].u_rx.hold_until = g_rx[gi].u_rx.cycle + 3000;
+      if (cl_replay_hold && rst_n && frame_start[gi]) begin
+        cl_replay_backlog[gi] = u_model.tln_tail[gi] - g_rx[gi].u_rx.rx_count;
+        $display("cycle %0d: port %0d frame start with %0d timeline events of the last replay not yet taken", tb_cycle, gi,
+                 cl_replay_backlog[gi]);
+      end
+    end
+  end
+endgenerate
+
 // A commit that lengthens the guard of profile 0 on every port, flipping at a frame start while
 // the replays of the previous maps of all four ports still run. The cut-off comes 1,000 cycles
-// before the frame start, so the replays of four large maps cannot all end before it.
+// before the frame start and the timeline is held past it.
 task automatic test_cl_profile_replay;
   integer p;
   integer i;
@@ -285,7 +304,7 @@ task automatic test_cl_profile_replay;
   begin
     if (frames == 0) frames = 3;
     cl_four_ports(1);
-    run_frames(0, 2);
+    run_frames(0, 5);
     for (p = 0; p < nports; p = p + 1)
       $display("port %0d: %0d descriptors in the last model map", p, u_model.job_len[p]);
 
@@ -294,6 +313,7 @@ task automatic test_cl_profile_replay;
       flips[p] = u_model.flips[p];
       queue_access(1'b1, port_reg(p, LR_P_PROFILE0), {8'd0, 8'd2, 8'd8, 8'd12});
     end
+    cl_replay_hold = 1'b1;
     fork
       cl_commit_admitted(0);
       if (NPORT > 1) cl_commit_admitted(1);
@@ -301,8 +321,11 @@ task automatic test_cl_profile_replay;
       if (NPORT > 3) cl_commit_admitted(3);
     join
     run_frames(0, frames);
-    for (p = 0; p < nports; p = p + 1)
+    cl_replay_hold = 1'b0;
+    for (p = 0; p < nports; p = p + 1) begin
       tb_check(u_model.flips[p] == flips[p] + 1, $sformatf("port %0d: %0d flips", p, u_model.flips[p] - flips[p]));
+      tb_check(cl_replay_backlog[p] > 0, $sformatf("port %0d: the replay had ended at the last frame start", p));
+    end
 
     // granted and used counters of a sample of allocations of every port
     for (p = 0; p < nports; p = p + 1)
@@ -543,16 +566,18 @@ task automatic test_cl_barrier_release;
     fallbacks = u_model.fallback_maps[p];
     while (!frame_start[p]) @(posedge clk);
     repeat (20) @(posedge clk);
-    u_strobe.early_cutoff(p, 1500);
-    ingest_flood(1500, full);
-    $display("cycle %0d: port %0d ingest full %0d with its job queued", tb_cycle, p, full);
-    tb_check(full, $sformatf("port %0d: the ingest FIFO never refused records for 200 cycles", p));
+    u_strobe.early_cutoff(p, 8000);
     accepted = cl_status_accepted[p];
-    while (u_strobe.cycle < u_strobe.last_fs[p] + 1600) @(posedge clk);
-    repeat (3000) @(posedge clk);
-    $display("cycle %0d: port %0d accepted %0d records in the 3,000 cycles after the drop", tb_cycle, p,
-             cl_status_accepted[p] - accepted);
-    tb_check(cl_status_accepted[p] - accepted >= 100,
+    ingest_flood(3000, full);
+    $display("cycle %0d: port %0d ingest full %0d with its job queued, %0d cycles after its frame start", tb_cycle,
+             p, full, u_strobe.cycle - u_strobe.last_fs[p]);
+    tb_check(full && u_strobe.cycle < u_strobe.last_fs[p] + 8000,
+             $sformatf("port %0d: the ingest FIFO did not refuse records for 200 cycles before the cut-off", p));
+    while (u_strobe.cycle < u_strobe.last_fs[p] + 8000) @(posedge clk);
+    repeat (4000) @(posedge clk);
+    $display("cycle %0d: port %0d accepted %0d records from the flood start to 4,000 cycles after the drop", tb_cycle,
+             p, cl_status_accepted[p] - accepted);
+    tb_check(cl_status_accepted[p] - accepted >= 3000,
              $sformatf("port %0d: ingest did not drain after the dropped job", p));
     run_frames(p, frames);
     tb_check(u_model.fallback_maps[p] == fallbacks + 1,
@@ -590,19 +615,21 @@ task automatic test_cl_standby_stall;
       flips = u_model.flips[0];
       fallbacks = u_model.fallback_maps[0];
 
-      // a commit that is ready to flip at the next frame start
+      // a commit that flips at the next frame start, after an early cut-off in this frame
       wait_frames(0, 1);
-      wait_in_frame(0, frame_cycles / 5);
       load_small_table(0, step + 1);
       wait_bus;
       commit_request(0);
-      wait_in_frame(0, frame_cycles / 2);
-
-      // early cut-off, fallback map replayed behind a timeline held past the frame start
-      u_strobe.early_cutoff(0, frame_cycles / 2 + 2000);
+      u_strobe.early_cutoff(0, 1500);
       while (!cutoff[0]) @(posedge clk);
-      g_rx[0].u_rx.hold_until = g_rx[0].u_rx.cycle + frame_cycles / 2 + 4000;
-      $display("cycle %0d: early cut-off, timeline held for %0d cycles", tb_cycle, frame_cycles / 2 + 4000);
+
+      // fallback map replayed behind a timeline held past the flip
+      g_rx[0].u_rx.hold_until = g_rx[0].u_rx.cycle + frame_cycles;
+      wait_frames(0, 1);
+      @(negedge clk);
+      $display("cycle %0d: frame start with %0d timeline events of the fallback replay not yet taken", tb_cycle,
+               u_model.tln_tail[0] - g_rx[0].u_rx.rx_count);
+      tb_check(u_model.tln_tail[0] > g_rx[0].u_rx.rx_count, "the fallback replay had ended at the frame start");
       commit_wait(0);
       tb_check(u_model.flips[0] == flips + 1, $sformatf("step %0d: %0d flips", step, u_model.flips[0] - flips));
 
