@@ -147,7 +147,9 @@ Registered tests
        replays of all four ports run), ``top_cl_status_rate`` (four status
        streams held valid for two frames), ``top_cl_slow_framer`` (four
        framers that take one descriptor in four cycles)
-     - registered as known issues until they have run to the end on this tree
+     - ``top_cl_status_rate`` and ``top_cl_slow_framer`` pass (138 s and
+       85 s). ``top_cl_profile_replay`` is a known issue until its version
+       that holds the timeline past the flip has run to the end
    * - top
      - ``top_cl_reset_offer`` (reset with a descriptor and a status record
        on offer, and accesses in the first cycle after it),
@@ -155,7 +157,8 @@ Registered tests
        or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
        a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
        region busy behind a stalled timeline)
-     - registered as known issues until they have run to the end on this tree
+     - ``top_cl_reset_offer`` passes (67 s). The other three are known
+       issues until they have run to the end on this tree
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
