@@ -774,7 +774,8 @@ until the cover point is hit.
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - not hit, missed target
+     - not hit, missed target. Not reachable while the framers meet their
+       requirements (section "Not yet covered")
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -860,7 +861,9 @@ until the cover point is hit.
      - the block enters reset while a descriptor is on offer and a status
        record is offered
      - top
-     - not hit, missed target
+     - not hit in the last coverage run, missed target.
+       ``top_cl_reset_offer`` asserts reset at such an edge and is not yet
+       part of a coverage run
    * - ``cp_reset_first_access``
      - an APB access and a status record are offered in the first cycle
        after the block leaves reset
