@@ -147,9 +147,9 @@ Registered tests
        replays of all four ports run), ``top_cl_status_rate`` (four status
        streams held valid for two frames), ``top_cl_slow_framer`` (four
        framers that take one descriptor in four cycles)
-     - ``top_cl_status_rate`` and ``top_cl_slow_framer`` pass (138 s and
-       85 s). ``top_cl_profile_replay`` is a known issue until its version
-       that holds the timeline past the flip has run to the end
+     - pass: 69 s, 138 s and 85 s. In ``top_cl_profile_replay`` about 470
+       timeline events of the last replay of every port wait at the flip
+       frame start, and all 14 maps of every port equal the model's
    * - top
      - ``top_cl_reset_offer`` (reset with a descriptor and a status record
        on offer, and accesses in the first cycle after it),
@@ -157,8 +157,13 @@ Registered tests
        or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
        a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
        region busy behind a stalled timeline)
-     - ``top_cl_reset_offer`` passes (67 s). The other three are known
-       issues until they have run to the end on this tree
+     - ``top_cl_reset_offer`` (67 s) and ``top_cl_apb_strobe_edge``
+       (264 s, writes completing from 5 cycles before to 4 cycles after
+       the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
+       at the flip no timeline event of the fallback replay is pending, so
+       it does not yet put the standby region in use.
+       ``top_cl_barrier_release`` is a known issue until it has run to the
+       end on this tree
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,

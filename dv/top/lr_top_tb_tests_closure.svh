@@ -557,6 +557,7 @@ task automatic test_cl_barrier_release;
   integer p;
   integer fallbacks;
   integer accepted;
+  integer stalled;
   bit full;
   begin
     if (frames == 0) frames = 3;
@@ -568,16 +569,28 @@ task automatic test_cl_barrier_release;
     repeat (20) @(posedge clk);
     u_strobe.early_cutoff(p, 8000);
     accepted = cl_status_accepted[p];
-    ingest_flood(3000, full);
+
+    // reports offered in every cycle until the FIFO refuses them for 200 cycles in a row
+    cl_flood_on = 1'b1;
+    full = 1'b0;
+    stalled = 0;
+    while (!full && u_strobe.cycle < u_strobe.last_fs[p] + 8000) begin
+      @(posedge clk);
+      if (status_valid[p] && !status_ready[p]) stalled = stalled + 1;
+      else stalled = 0;
+      if (stalled >= 200) full = 1'b1;
+    end
     $display("cycle %0d: port %0d ingest full %0d with its job queued, %0d cycles after its frame start", tb_cycle,
              p, full, u_strobe.cycle - u_strobe.last_fs[p]);
     tb_check(full && u_strobe.cycle < u_strobe.last_fs[p] + 8000,
              $sformatf("port %0d: the ingest FIFO did not refuse records for 200 cycles before the cut-off", p));
     while (u_strobe.cycle < u_strobe.last_fs[p] + 8000) @(posedge clk);
+    accepted = cl_status_accepted[p];
     repeat (4000) @(posedge clk);
-    $display("cycle %0d: port %0d accepted %0d records from the flood start to 4,000 cycles after the drop", tb_cycle,
-             p, cl_status_accepted[p] - accepted);
-    tb_check(cl_status_accepted[p] - accepted >= 3000,
+    cl_flood_on = 1'b0;
+    $display("cycle %0d: port %0d accepted %0d records in the 4,000 cycles after the drop", tb_cycle, p,
+             cl_status_accepted[p] - accepted);
+    tb_check(cl_status_accepted[p] - accepted >= 1000,
              $sformatf("port %0d: ingest did not drain after the dropped job", p));
     run_frames(p, frames);
     tb_check(u_model.fallback_maps[p] == fallbacks + 1,
