@@ -349,8 +349,9 @@ with its wall time, and closes with ``N passed, N failed``.
 
 The files named in ``dv/formal/long.txt`` are left out of ``make formal``
 and run with ``make formal-long`` instead, under the same rules. Only
-``lr_bpl_window_bmc24.sby`` is named there, because it takes longer than
-the whole budget of ``make formal`` in CI. Every proof, its bound or engine,
+``lr_bpl_window_bmc24.sby`` is named there. At 8 grants and 8 bursts it
+reaches its depth of 24 in about half an hour, longer than the whole budget
+of ``make formal`` in CI. Every proof, its bound or engine,
 its run time and the deliberate test bugs that it caught are listed in the
 formal proofs README next to the proofs. Each proved property is also
 written as a concurrent assertion in the bound checker of its unit, so that
