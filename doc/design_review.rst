@@ -49,9 +49,10 @@ test with its unit.
      - critical
      - A job that is dropped, or aborted before its pass 1 has finished,
        releases its barrier at once.
-     - ``top_early_cutoff``, ``rpt_drop``, assertions
+     - ``top_early_cutoff``, ``rpt_drop``, ``top_cl_barrier_release``
+       (a dropped job with a full ingest FIFO), assertions
        ``a_release_once`` and ``a_release_by_co`` of the lr_arb
-       checker
+       checker, proof ``lr_rpt_release.sby``
      - passes
    * - 3
      - A fallback build started right after another port's pass 4 and
@@ -195,9 +196,9 @@ test with its unit.
        emission or replay, and a fallback-build job of that port waits
        for it (Maps, section "Region ownership").
      - ``arb_directed_vl``, ``map_directed_vl``, top-level case
-       ``top_standby_busy`` planned
-     - partly covered, the top-level case with a stalled framer is
-       missing
+       ``top_cl_standby_stall``
+     - partly covered, ``top_cl_standby_stall`` does not yet hold the
+       standby region in use at the flip and is a known issue
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit
@@ -222,9 +223,10 @@ test with its unit.
        strobe, for status records, APB writes and the end-of-map
        descriptor alike (interface specification, "Ordering contract").
      - ``top_report_during_pass1``, ``rpt_random_s1``,
-       ``rpt_random_s2_resets``, ``top_commit_boundary``
-     - partly covered, the top-level case ``top_strobe_edge`` for
-       APB writes is planned
+       ``rpt_random_s2_resets``, ``top_commit_boundary``,
+       ``top_cl_apb_strobe_edge`` (APB writes completing from 5 cycles
+       before to 4 cycles after a frame-start or cut-off edge)
+     - passes
    * - 18
      - A spread-8 allocation with assured words reports in its first grant
        of frame f, and its seven later anchored grants of frame f drain
@@ -599,3 +601,132 @@ before or after the sharing reserve, which profile a merged burst pays,
 and the per-entry fields carried between passes. Whole words also put a
 floor under the share error: an allocation whose ideal share over the
 measurement is below about 400 words can miss 0.5% by one word.
+
+Review of the area plan and the rebuilt sharing rules
+=====================================================
+
+Rows 50 to 53 are findings 11 to 14 of the review of the rebuilt sharing
+rules (proportional, conserved and periodic credit with fixed phases). The
+rules with their fixes were written and put into the reference model, and
+run alone on the model over every share table in two attempts. The model
+missed the share figure in 8 of 16 tables on the second attempt, so the
+engine was not rebuilt and rows 30 to 44 stay open under the sharing rules
+of this release. Rows 54 to 59 were found in the area work, where every
+unit moved to one pipeline shared by the four ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 50
+     - A saturated non-assured allocation of weight 200 with a 10-word
+       maximum and a one-frame DBA cycle is predicted capped from frame 2
+       on, is never credited and so is never granted, while 10 words a
+       frame are held back from its class.
+     - critical
+     - An eligible predicted-capped allocation is granted the limit that
+       was taken off the class words, and its deficit is cleared to its
+       fraction.
+     - planned ``top_share_capped``
+     - open, the rebuilt rules missed the share figure on the model
+   * - 51
+     - With a 200-word maximum above every share, every saturated
+       allocation has its room as its limit and is eligible every frame,
+       so 436 to 480 are served per frame in no fixed pattern and 884 of
+       1,024 miss 0.5% over 64 frames.
+     - critical
+     - An allocation is eligible every frame only when its remaining room
+       is below its deficit plus the credit it gains before its next due
+       frame.
+     - planned ``top_share_max_above`` at DBA cycles 1 and 4
+     - open, as row 50
+   * - 52
+     - A quantum of 0.3 word kept as 16.16 becomes 76/256 in the 16.8
+       deficit for weight 1 and loses 1.6 words over a 512-frame window.
+     - high
+     - The quantum is 16.8 in the deficit's own unit with its remainder
+       carried, so weight times quantum is exact.
+     - planned ``top_share_weight_one_dba8``
+     - open, as row 50
+   * - 53
+     - With 448 fixed grants the period is 16, and a weight-255
+       allocation among 575 of weight 1 would bank 69,120 words before its
+       due frame, past the 65,535-word bound of the deficit.
+     - high
+     - An allocation whose credit over one period would pass half the
+       bound is served in every frame, and the period choice counts it.
+     - planned ``top_share_heavy``
+     - open, as row 50
+   * - 54
+     - Four aligned ports replay 512-descriptor maps through one shared
+       pipeline that ends after the next frame start, where one port flips
+       to a profile with a longer guard. The last replay records of that
+       port are stamped with the new profile, and the post-flip copy may
+       rewrite the old bank while it is still read.
+     - high
+     - Each map region records the bank that built it and the replay
+       record carries it. lr_tln and lr_tme select configuration by it,
+       and the post-flip copy also waits while ``map_bank_busy`` shows a
+       map of the old bank waiting, in emission or in replay.
+     - ``top_cl_profile_replay``, ``csr_flip_vl`` (copy waits for the
+       old bank), assertion ``a_copy_after_replay``
+     - passes
+   * - 55
+     - A PLOAM request for an invalid allocation, for a disabled ONU or for
+       an allocation without 12 words of excess room held its queue slot
+       for ever, with no event.
+     - medium
+     - Pass 2 marks the request dropped with its reason, and a used
+       cut-off removes it with the PLOAM_DROPPED event (interface
+       specification, "Event codes").
+     - ``top_cl_ploam_drop``, ``top_win_ploam``, ``qwn_random_s1_vl``,
+       ``asg_ploam_vl``
+     - passes
+   * - 56
+     - Admission kept four descriptors and four bursts for two quiet
+       windows even when none was requested, so at most 252 ONUs with
+       fixed or assured words were admitted.
+     - medium
+     - Admission reserves nothing for windows. lr_csr hands lr_qwn the
+       descriptors and bursts that the committed table leaves, and the
+       window check rejects a window that does not fit in them.
+     - ``top_cl_full_onus``, ``top_cl_timeline_full256``,
+       ``csr_admit_vl``, ``qwn_random_s1_vl``
+     - passes
+   * - 57
+     - One event RAM shared by the four ports, written once per cycle
+       from one waiting slot per port and source, loses a record while the
+       queue has room when two sources offer again in the same cycle
+       before their waiting records are written, for example the done
+       events of several ports at aligned cut-offs.
+     - medium
+     - The shared queue was not taken. lr_evq keeps one queue per port,
+       which takes every source of the port in the same cycle.
+     - ``evq_*`` unit tests, ``top_evq_sources``
+     - passes
+   * - 58
+     - A random lr_map plan with quiet-window entries (seed 3) was seen to
+       emit descriptors after the map had ended.
+     - low
+     - The fault was in the testbench. Its planner ended a zero-length
+       fallback plan in the cycle after a map plan of the same port and
+       overwrote the first plan's record before the scoreboard read it.
+       The staged plan is now kept apart from the one being checked.
+     - ``map_random_win_s1_vl`` to ``map_random_win_s8_vl``
+     - passes
+   * - 59
+     - A traffic-monitor update pipeline shared by the four ports takes
+       one update every fourth cycle per port, so a status flood drains
+       too slowly and refills the ingest FIFO (41 INGEST_FULL events in
+       ``top_evq_sources``).
+     - medium
+     - The shared pipeline was not taken. lr_tme keeps its per-port
+       update pipelines, which take an update every second cycle.
+     - ``top_evq_sources``
+     - passes
