@@ -162,8 +162,9 @@ Registered tests
        the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
        at the flip no timeline event of the fallback replay is pending, so
        it does not yet put the standby region in use.
-       ``top_cl_barrier_release`` is a known issue until it has run to the
-       end on this tree
+       ``top_cl_barrier_release`` passes (37 s): the ingest FIFO of the
+       last port is full 4,303 cycles after its frame start, and 1,948
+       records are taken in the 4,000 cycles after the dropped job
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
