@@ -236,9 +236,10 @@ def judge(log_path, code):
 class Compiles:
     """Share one compiled image among tests with the same simulator, top and sources."""
 
-    def __init__(self, build_root, coverage=False):
+    def __init__(self, build_root, coverage=False, image_jobs=None):
         self.build_root = build_root
         self.coverage = coverage
+        self.image_jobs = image_jobs or {}
         self.lock = threading.Lock()
         self.entries = {}
 
@@ -259,7 +260,8 @@ class Compiles:
                 workdir = os.path.join(self.build_root, "_compile", key)
                 shutil.rmtree(workdir, ignore_errors=True)
                 os.makedirs(workdir)
-                command, run = compile_command(test, root, workdir, build_jobs, self.coverage)
+                jobs = self.image_jobs.get(key, build_jobs)
+                command, run = compile_command(test, root, workdir, jobs, self.coverage)
                 log = os.path.join(workdir, "compile.log")
                 # Verilator runs from the tree root with relative source paths,
                 # so that copies of the tree generate the same C++ for ccache.
@@ -352,6 +354,16 @@ def main():
     except FileListError:
         images = len(tests)
     build_jobs = max(1, (os.cpu_count() or 1) // min(jobs, images))
+    # Build the image that carries the most test time with every core,
+    # because most tests wait for it, and the others with a share each.
+    try:
+        weight = {}
+        for test in tests:
+            key = compiles.key(test, root)
+            weight[key] = weight.get(key, 0.0) + test.timeout
+        compiles.image_jobs = {max(weight, key=weight.get): os.cpu_count() or 1}
+    except FileListError:
+        pass
     os.makedirs(build_root, exist_ok=True)
     mode = ", with coverage" if options.coverage else ""
     say(f"running {len(tests)} tests from {images} compiled images, {jobs} at a time{mode}")
