@@ -658,10 +658,9 @@ nothing about traces longer than their depth.
        allocations
      - lr_arb
      - passes, full proof
-   * - Enabled events take the room in source order, wait in their slots
-       and leave in the order written, each source's in its own order,
-       none is lost or repeated, a full queue drops and sets the sticky
-       overflow flag, and ``irq`` follows the queue
+   * - Enabled events are queued in source order, leave in that order, none
+       is lost or repeated, a full queue drops and sets the sticky overflow
+       flag, and ``irq`` follows the queue
      - ``lr_evq_queue.sby`` (k-induction), one port at full size
      - lr_evq
      - passes, full proof

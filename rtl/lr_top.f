@@ -29,6 +29,7 @@ rtl/qwn/lr_qwn_check.v
 rtl/qwn/lr_qwn.v
 rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v
+rtl/evq/lr_evq_port.v
 rtl/evq/lr_evq.v
 rtl/mon/lr_mon_fifo.v
 rtl/mon/lr_mon_count.v

@@ -6,7 +6,7 @@ import re
 import sys
 
 CELL_LIMIT = 120000
-MACRO_PATTERN = re.compile(r"^fake(ram|regfile)")
+MACRO_PATTERN = re.compile(r"^fakeram")
 IGNORED_TYPES = ("$scopeinfo",)
 
 

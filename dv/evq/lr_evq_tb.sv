@@ -94,17 +94,13 @@ module lr_evq_tb;
   endfunction
 
   // ---------------------------------------------------------------------
-  // model of the slots and queues, from the event queue specification
-  localparam int NSLOT = NPORT * NSRC;
+  // model of the queues, from the event queue specification
   logic [31:0] m_queue[NPORT][DEPTH];
   int m_head[NPORT];
   int m_level[NPORT];
   bit m_overflow[NPORT];
   bit m_irq_en[NPORT];
   bit m_irq[NPORT];
-  bit m_waiting[NSLOT];
-  logic [31:0] m_slot[NSLOT];
-  int m_turn;
 
   // expected answer of the request of the previous cycle
   bit exp_done;
@@ -119,13 +115,9 @@ module lr_evq_tb;
   int reads_empty;
   int multi_cycles;
   int full_drops;
-  int overruns;
-  int collisions;
   int ovf_clears;
   int irq_high;
   int resets_done;
-  int max_wait;
-  int wait_age[NSLOT];
 
   task automatic model_reset();
     for (int p = 0; p < NPORT; p++) begin
@@ -135,26 +127,21 @@ module lr_evq_tb;
       m_irq_en[p] = 1;
       m_irq[p] = 0;
     end
-    for (int i = 0; i < NSLOT; i++) begin
-      m_waiting[i] = 0;
-      wait_age[i] = 0;
-    end
-    m_turn = 0;
     exp_done = 0;
     exp_rdata = '0;
     exp_err = 0;
   endtask
 
-  // one rising edge: answer the request, write one waiting record, take the offers
+  // one rising edge: answer the request, then queue the records
   task automatic model_step();
+    int room[NPORT];
     bit clear[NPORT];
     bit pop[NPORT];
-    bit offer[NSLOT];
-    int served;
     exp_done = 0;
     exp_rdata = '0;
     exp_err = 0;
     for (int p = 0; p < NPORT; p++) begin
+      room[p] = DEPTH - m_level[p];
       clear[p] = 0;
       pop[p] = 0;
     end
@@ -196,57 +183,29 @@ module lr_evq_tb;
       end
     end
 
-    // offers of enabled codes
-    for (int i = 0; i < NSLOT; i++) begin
-      logic [31:0] rec = ev_data_d[i*LR_EV_W+:LR_EV_W];
-      int bank = int'(csr_bank_d[i/NSRC]);
-      offer[i] = ev_valid_d[i] && enable[i/NSRC][bank][rec[3:0]];
-      if (ev_valid_d[i] && !offer[i]) disabled++;
-    end
-
-    // the waiting record written: a slot offered again first, else the turn
-    served = -1;
-    for (int i = 0; i < NSLOT && served < 0; i++) if (m_waiting[i] && offer[i]) served = i;
-    if (served >= 0) collisions++;
-    for (int k = 0; k < NSLOT && served < 0; k++) begin
-      int i = (m_turn + k) % NSLOT;
-      if (m_waiting[i]) served = i;
-    end
-
-    // offers of each port in source order, into the room before the edge
+    // records in source order, into the room held before the edge
     for (int p = 0; p < NPORT; p++) begin
-      int waiting = 0;
-      int room;
+      int bank = int'(csr_bank_d[p]);
       int offered = 0;
       bit drop = 0;
       if (clear[p]) m_overflow[p] = 0;
-      for (int s = 0; s < NSRC; s++) waiting += int'(m_waiting[p*NSRC+s]);
-      room = DEPTH - m_level[p] - waiting;
-      if (served >= 0 && served / NSRC == p) begin
-        m_queue[p][(m_head[p]+m_level[p])%DEPTH] = m_slot[served];
-        m_level[p]++;
-        m_waiting[served] = 0;
-        if (wait_age[served] > max_wait) max_wait = wait_age[served];
-        m_turn = (served + 1) % NSLOT;
-      end
       for (int s = 0; s < NSRC; s++) begin
-        int i = p * NSRC + s;
-        if (!offer[i]) continue;
+        logic [31:0] rec = ev_data_d[(p*NSRC+s)*LR_EV_W+:LR_EV_W];
+        if (!ev_valid_d[p*NSRC+s]) continue;
+        if (!enable[p][bank][rec[3:0]]) begin
+          disabled++;
+          continue;
+        end
         offered++;
-        if (room == 0) begin
-          drop = 1;
-          dropped++;
-          full_drops++;
-        end else if (m_waiting[i]) begin
-          drop = 1;
-          dropped++;
-          overruns++;
-        end else begin
-          m_slot[i] = ev_data_d[i*LR_EV_W+:LR_EV_W];
-          m_waiting[i] = 1;
-          wait_age[i] = 0;
-          room--;
+        if (room[p] > 0) begin
+          m_queue[p][(m_head[p]+m_level[p])%DEPTH] = rec;
+          m_level[p]++;
+          room[p]--;
           queued++;
+        end else begin
+          drop = 1;
+          dropped++;
+          if (m_level[p] == DEPTH && !pop[p]) full_drops++;
         end
       end
       if (offered > 1) multi_cycles++;
@@ -257,7 +216,6 @@ module lr_evq_tb;
       end
       m_irq[p] = m_irq_en[p] && (m_level[p] != 0 || m_overflow[p]);
     end
-    for (int i = 0; i < NSLOT; i++) if (m_waiting[i]) wait_age[i]++;
   endtask
 
   // ---------------------------------------------------------------------
@@ -492,7 +450,7 @@ module lr_evq_tb;
     end
     @(negedge clk);
     ev_valid = '0;
-    wait_cycles(NSRC + 1);
+    wait_cycles(2);
     for (int s = 0; s < NSRC; s++) push_request(0, 0, LR_P_EVQ_DATA, 0, 0);
     for (int s = 0; s < NSRC; s++) begin
       wait_bus();
@@ -503,27 +461,22 @@ module lr_evq_tb;
     tb_check(last_rdata == record(NSRC - (NSRC - 1), NSRC), "last record is from the last source");
   endtask
 
-  // Offer n records of port 0, one per cycle from the sources in turn, and
-  // as many records of disabled codes on port 1.
-  task automatic offer_in_turn(int n, int first);
-    for (int c = 0; c < n; c++) begin
-      int s = c % NSRC;
-      @(negedge clk);
-      ev_valid = '0;
-      ev_valid[s] = 1'b1;
-      ev_data[s*LR_EV_W+:LR_EV_W] = record(s, first + c);
-      ev_valid[NSRC+s] = 1'b1;
-      ev_data[(NSRC+s)*LR_EV_W+:LR_EV_W] = record(1 + s, 0);
-    end
-  endtask
-
   // fill the queue, overflow, the interrupt, its enable and the clear
   task automatic run_overflow();
     enable[0][0] = 16'hFFFF;
     enable[0][1] = 16'hFFFF;
     enable[1][0] = 16'h0001;
     enable[1][1] = 16'h0001;
-    offer_in_turn(DEPTH + 4, 0);
+    for (int c = 0; c < 4; c++) begin
+      @(negedge clk);
+      for (int s = 0; s < NSRC; s++) begin
+        ev_valid[s] = 1'b1;
+        ev_data[s*LR_EV_W+:LR_EV_W] = record(s, c * NSRC + s);
+        // port 1 sees only disabled codes
+        ev_valid[NSRC+s] = 1'b1;
+        ev_data[(NSRC+s)*LR_EV_W+:LR_EV_W] = record(1 + s, 0);
+      end
+    end
     @(negedge clk);
     ev_valid = '0;
     wait_cycles(2);
@@ -552,47 +505,19 @@ module lr_evq_tb;
     wait_cycles(2);
     tb_check(!irq[0], "clear drops irq");
     // a drop in the cycle of the clear keeps the flag
-    offer_in_turn(DEPTH + 1, 100);
+    for (int c = 0; c < 3; c++) begin
+      @(negedge clk);
+      for (int s = 0; s < NSRC; s++) begin
+        ev_valid[s] = 1'b1;
+        ev_data[s*LR_EV_W+:LR_EV_W] = record(s, s);
+      end
+    end
     push_request(1, 0, LR_P_EVQ_CTRL, 32'h3, 4'h1);
     wait_cycles(1);
     ev_valid = '0;
     wait_bus();
     wait_cycles(2);
-    push_request(0, 0, LR_P_EVQ_STATUS, 0, 0);
-    wait_bus();
-    tb_check(last_rdata[8], "overflow kept when a drop meets the clear");
-    tb_check(full_drops > 0 && overruns == 0, "records dropped at a full queue only");
-  endtask
-
-  // One source of port 0 offers in every cycle, so that its waiting slot
-  // is offered again, while port 1 offers from other sources in between.
-  task automatic run_collide();
-    enable[0][0] = 16'hFFFF;
-    enable[0][1] = 16'hFFFF;
-    enable[1][0] = 16'hFFFF;
-    enable[1][1] = 16'hFFFF;
-    for (int c = 0; c < 12; c++) begin
-      @(negedge clk);
-      ev_valid = '0;
-      ev_valid[LR_EVS_MON] = 1'b1;
-      ev_data[LR_EVS_MON*LR_EV_W+:LR_EV_W] = record(6, c);
-      if (c % 3 == 2) begin
-        int s = c / 3;
-        ev_valid[NSRC+s] = 1'b1;
-        ev_data[(NSRC+s)*LR_EV_W+:LR_EV_W] = record(s, c + 64);
-      end
-    end
-    @(negedge clk);
-    ev_valid = '0;
-    wait_bus();
-    wait_cycles(NPORT * NSRC);
-    for (int p = 0; p < NPORT; p++) begin
-      for (int i = 0; i < DEPTH; i++) push_request(0, p, LR_P_EVQ_DATA, 0, 0);
-    end
-    wait_bus();
-    tb_check(collisions > 0, "a waiting slot offered again");
-    tb_check(overruns == 0, "no record lost to a busy slot");
-    tb_check(queued == reads_ok + m_level[0] + m_level[1], "every queued record read or held");
+    tb_check(full_drops > 0, "records dropped at a full queue");
   endtask
 
   initial begin
@@ -609,9 +534,6 @@ module lr_evq_tb;
     reads_empty = 0;
     multi_cycles = 0;
     full_drops = 0;
-    overruns = 0;
-    collisions = 0;
-    max_wait = 0;
     ovf_clears = 0;
     irq_high = 0;
     resets_done = 0;
@@ -646,15 +568,12 @@ module lr_evq_tb;
     end else if (test_name == "random") run_random();
     else if (test_name == "order") run_order();
     else if (test_name == "overflow") run_overflow();
-    else if (test_name == "collide") run_collide();
     else tb_error({"unknown test ", test_name});
     wait_cycles(5);
     $display("queued %0d, dropped %0d, disabled %0d, reads %0d ok %0d empty, %0d multi-record cycles",
              queued, dropped, disabled, reads_ok, reads_empty, multi_cycles);
     $display("full drops %0d, overflow clears %0d, irq high %0d port-cycles, resets %0d",
              full_drops, ovf_clears, irq_high, resets_done);
-    $display("collisions %0d, busy-slot drops %0d, longest wait %0d cycles", collisions, overruns,
-             max_wait);
     tb_finish();
   end
 

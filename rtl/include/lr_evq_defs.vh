@@ -1,9 +1,10 @@
 // lr_evq local sizes and register fields
 
-// queue of one port, a region of the shared queue RAM
+// queue of one port
 localparam integer LR_EVQ_DEPTH = 16;
 localparam integer LR_EVQ_PTR_W = 4;
 localparam integer LR_EVQ_LEVEL_W = 5;
+localparam integer LR_EVQ_BANK_W = 3;
 
 // EVQ_STATUS
 localparam integer LR_EVQ_ST_LEVEL_LSB = 0;
