@@ -6,7 +6,7 @@ import re
 import sys
 
 CELL_LIMIT = 120000
-MACRO_PATTERN = re.compile(r"^fakeram")
+MACRO_PATTERN = re.compile(r"^fake(ram|regfile)")
 IGNORED_TYPES = ("$scopeinfo",)
 
 
