@@ -49,11 +49,12 @@ test with its unit.
      - critical
      - A job that is dropped, or aborted before its pass 1 has finished,
        releases its barrier at once.
-     - ``top_early_cutoff``, ``rpt_drop``, ``top_cl_barrier_release``
-       (a dropped job with a full ingest FIFO), assertions
+     - ``top_early_cutoff``, ``rpt_drop``, ``rpt_fifo_full``, assertions
        ``a_release_once`` and ``a_release_by_co`` of the lr_arb
-       checker, proof ``lr_rpt_release.sby``
-     - passes
+       checker, proof ``lr_rpt_release.sby``, and at the top level
+       ``top_cl_barrier_release`` (a dropped job with a full ingest FIFO)
+     - passes, except ``top_cl_barrier_release``, whose flood no longer
+       fills the FIFO before its early cut-off (known issue)
    * - 3
      - A fallback build started right after another port's pass 4 and
        sent records to lr_bpl while it was still walking the other
@@ -729,4 +730,6 @@ unit moved to one pipeline shared by the four ports.
      - The shared pipeline was not taken. lr_tme keeps its per-port
        update pipelines, which take an update every second cycle.
      - ``top_evq_sources``
-     - passes
+     - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
+       the per-port pipelines; the test now fails on the report pipeline's
+       drain rate (known issue)

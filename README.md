@@ -45,43 +45,49 @@ The list names only what runs in this release.
 
 - Four ports, 1,024 allocations, 256 ONUs, 512 grants and 256 bursts per map, set by module
   parameters of `lr_top`; a build of 2 ports and 8 allocations elaborates and lints.
-- APB4 register file with shadow and active configuration banks, an admission check at commit
-  that reserves an overhead and a descriptor for every served ONU, a burst for every ONU with
-  fixed or assured words and the descriptors and bursts of two quiet windows, and rejects
+- APB4 register file with shadow and active configuration banks, one admission scan shared by
+  the ports that reserves an overhead and a descriptor for every served ONU and a burst for every
+  ONU with fixed or assured words, hands the room left for quiet windows to `lr_qwn`, and rejects
   zero-overhead profiles, the flip at a DBA-cycle boundary after the fallback map is built, the
-  post-commit copy, and a unit register bus to the quiet-window, event-queue and counter units
-  (`lr_csr`).
-- Status ingest FIFO per port with frame-start and cut-off barriers, report table with one
-  read-modify-write pipeline and forwarding, aging, holdover, the correction of reports by the
-  grants of later used maps through frame tags, and used words and burst records handed on with
-  backpressure (`lr_rpt`).
+  post-commit copy, which also waits for the replay of the last map of the old bank, and a unit
+  register bus to the quiet-window, event-queue and counter units (`lr_csr`).
+- Status ingest FIFOs of the four ports in one RAM with frame-start and cut-off barriers, one
+  report read-modify-write pipeline serving the ports in turn, aging, holdover, the correction of
+  reports by the grants of later used maps through frame tags, and used words and burst records
+  handed on with backpressure (`lr_rpt`).
 - Job queue with drop and abort at cut-off, barrier release, and SRAM slice arbiters with a proved
   grant-latency bound (`lr_arb`).
 - Four-pass assignment engine at one allocation per cycle: fixed, assured, non-assured and
   best-effort words, maximum rate over the DBA cycle, 16.16 quanta with carried remainders and a
   rounding carry, phase groups of a power-of-two service period balanced by active weight during
   the jobs, signed deficits, resume indexes, polls (from the assured rate where the maximum leaves
-  no excess room), PLOAM grants, the overheads and bursts of pending assured grants held against
-  polls, two descriptors and two bursts per quiet window off the limits, the ONU enables of the
-  frame start, and two-phase state (`lr_asg`).
+  no excess room), PLOAM grants and the drop of PLOAM requests that cannot be granted, the
+  overheads and bursts of pending assured grants held against polls, two descriptors and two
+  bursts per quiet window off the limits, the ONU enables of the frame start, per-job ONU flags
+  and port state in RAM, and two-phase state (`lr_asg`).
 - Burst planner: one burst per ONU, anchored low-latency grants in evenly spaced eighths, packing
   and splitting around anchor clusters and quiet windows, window grants, the report request on
   each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
   (`lr_bpl`).
-- Quiet-window and PLOAM request queues per port, the window check against space and clusters,
-  removal at a used cut-off (a PLOAM request only when its grant was planned) and re-offer after
-  a discarded one, with events (`lr_qwn`).
-- Map regions per port, early emission, the cut-off race with the fallback map, the ONU filter
-  (quiet-window entries pass it), and the replay of the used map (`lr_map`).
-- Burst timeline FIFO of two frames per port with backpressure (`lr_tln`).
+- Quiet-window and PLOAM request queues per port, the window requests of all ports in one RAM,
+  one window check against room, space and clusters, removal at a used cut-off (a PLOAM request
+  when its grant was planned or it was dropped, with PLOAM_DROPPED and the reason) and re-offer
+  after a discarded one, with events (`lr_qwn`).
+- Map regions of a port in one RAM, each recording the bank that built it, one emission and one
+  replay reader serving the ports in turn, early emission, the cut-off race with the fallback
+  map, the ONU filter (quiet-window entries pass it), and the replay of the used map (`lr_map`).
+- Burst timeline of two frames per port from one builder serving the ports in turn, the FIFOs
+  in one RAM, stamped with the profiles of the bank that built the map (`lr_tln`).
 - Expected bursts, verdicts matched on frame tag, ONU and start word, missing verdicts at the
   frame close, consecutive-miss alarms, rogue and protocol events, and 48-bit granted and used
-  word counters per allocation read through the APB (`lr_mon`).
+  word counters per allocation, counted by one pipeline per counter kind and read through the
+  APB (`lr_mon`).
 - Demand estimates of traffic-monitored allocations from moving averages of used and granted
   words, with probe grants (`lr_tme`).
 - Event queue of 16 records per port with per-code enables, a sticky overflow flag and the
   interrupt (`lr_evq`).
-- Single-port RAM wrapper with a behavioural model and the tiling onto ASAP7 fakeram macros.
+- Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
+  ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
 
 ## Running the tests
 
