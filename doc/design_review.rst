@@ -699,7 +699,9 @@ unit moved to one pipeline shared by the four ports.
        window check rejects a window that does not fit in them.
      - ``top_cl_full_onus``, ``top_cl_timeline_full256``,
        ``csr_admit_vl``, ``qwn_random_s1_vl``
-     - passes
+     - passes, except ``top_cl_full_onus``, whose own check of the
+       assured rates fails with block and model in agreement (known
+       issue)
    * - 57
      - One event RAM shared by the four ports, written once per cycle
        from one waiting slot per port and source, loses a record while the

@@ -859,13 +859,6 @@ input to the cycle its result is held, with the other three ports loaded.
    * - Unit
      - Pipeline
      - Worst-case latency per port
-   * - lr_evq
-     - one queuing path that writes one waiting record per cycle from 24
-       slots (six sources of four ports) into the shared queue RAM
-     - 24 cycles from the offer to the queue while no source offers again
-       into a full slot, because the slots take turns in index order. A
-       slot whose source offers again goes first, so that slot waits one
-       cycle.
    * - lr_mon
      - one counting pipeline per counter kind (granted, used), which
        starts one read-modify-write per cycle from the ports' buffers and

@@ -107,85 +107,99 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,883 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,206 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | not run on this release | `make longrun` |
+| Same, long run | none in 2,000 frames | @@LONGRUN@@ | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,402 of 3,402 (100.0%), branches 1,550 of 1,560 (99.4%), 41 of 43 cover points (known issue) | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | all 7 proofs of the CI set pass in 192 s with 8 jobs: 5 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, `lr_rpt`), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof to depth 24 is in `make formal-long` and was not run | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | 27 of 30 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; none waived | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 284,341 with 305 macros (known issue) | `make synth` |
-| Standard cells per unit, hierarchy kept | none | lr_asg 81,503; lr_rpt 49,475; lr_csr 46,236; lr_map 33,116; lr_qwn 23,830; lr_evq 20,630; lr_bpl 18,833; lr_tme 18,356; lr_mon 13,648; lr_tln 7,507; lr_arb 1,379; total 314,568 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | -234.1 ps in lr_asg (known issue) | `make synth` |
-| Layout of lr_arb at 400 MHz, slow and fast corners | no DRC, no negative slack | 1,366 cells, 0 router DRC violations, worst setup +312.1 ps, worst hold +2.0 ps | `make pnr` (`PNR_UNITS=lr_arb`) |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,774 of 3,774 (100.0%), branches 1,741 of 1,752 (99.4%), 42 of 43 cover points (known issue) | `make coverage` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass in 94 s with 8 jobs: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier within 4 cycles), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof reaches its depth of 24 at 8 grants and 8 bursts in 28 minutes in `make formal-long` | `make formal` |
+| Mutants | every drawn row killed or proved equivalent | @@MUTANTS@@ | `make mutants` |
+| Standard cells after synthesis, macros excluded | 120,000 | 217,769 with 301 macros (known issue) | `make synth` |
+| Standard cells per unit, hierarchy kept | none | lr_asg 69,982; lr_csr 41,608; lr_qwn 22,246; lr_evq 20,988; lr_tme 19,018; lr_rpt 17,098; lr_bpl 15,264; lr_map 13,819; lr_mon 12,739; lr_tln 6,620; lr_arb 1,379; total 240,816 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +183.8 ps (lr_qwn); lr_asg +605.0 ps | `make synth` |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps, worst hold +16.6 ps; lr_tln as it was before its rebuild: 7,257 cells, 0 DRC violations, setup +1,050.4 ps, hold +1.4 ps; other units not run (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
-The synthesis figures come from a `make synth` run on the RTL of this release.
+The synthesis figures come from a `make synth` run on the RTL of this release with the stock ABC
+speed mapping. The test, coverage, proof and mutant figures come from one `bash .ci/run` on a
+clean clone of this release's RTL, which took @@CITIME@@.
 
 ## Known issues
 
-- Coverage (`make coverage`): lines and branches meet the 90% target, but two of the 43 cover
-  points of the test plan are not hit, `cp_wait_emission` (a complete map waiting at its cut-off
-  for a fallback emission held by a stalled framer) and `cp_reset_traffic` (a reset while a
-  descriptor and a status record are both on offer).
-- Cell count (the miss stands after two attempts): `make synth` counts 284,341 standard cells
-  against the 120,000 limit, with every unit present. The best count was 277,385, before the
-  engine took the PLOAM grants and the window reserve; before lr_qwn, lr_tln, lr_mon, lr_evq and
-  lr_tme were added it was 182,613. The largest share of lr_asg is the per-port active-weight
-  accumulators of the phase groups (128 accumulators per job in flops) and the balancer. No
-  per-allocation state is in flops.
-- Timing: `make synth` finds a worst setup slack of -234.1 ps at the slow corner before placement
-  (it was +102.2 ps before the PLOAM grants). The failing paths run in one cycle of lr_asg from
-  the stage-5 record of pass 2 through the PLOAM and poll fit, the grant and the room check into
-  the remaining-word counter (`pr_q`), and need one more pipeline stage there.
-- Layout (`make pnr`, unit by unit): only lr_arb has been laid out to the end (see the results).
-  lr_tln and lr_tme stop in clock tree synthesis because hold repair reaches the flow's buffer
-  limit: the 50 ps minimum input delay is timed against the unit's own clock insertion delay,
-  which leaves about 200 ps of hold to repair at every flop fed from an input. lr_mon stops in the
-  power grid step (PDN-0233) on the grid of one macro. The other units have not been run. With the
-  40% port budgets of lr_top, lr_arb missed setup by 36.4 ps on its combinational job fields; the
-  unit runs now use 30% (Build and verification flow, "Synthesis and layout").
-- Gate-level run: at the reduced sizes of the Icarus testbench every RAM is under 4,096 bits and
-  becomes flops, so the netlist of lr_top has 489,054 cells, and Icarus had not finished loading it
-  after 17 minutes. The gate-level smoke test and the check that the netlist leaves reset in a
-  known state have therefore not been done; the same reset check passes on the RTL in every
-  top-level test.
+- Cell count: `make synth` counts 217,769 standard cells against the 120,000 limit (it was
+  284,341). Ingest and report updates (`lr_rpt`), emission and replay (`lr_map`) and the timeline
+  (`lr_tln`) now run as one pipeline shared by the four ports, the map regions, timeline FIFOs and
+  per-ONU tables of `lr_bpl` and `lr_asg` sit in RAM, and every array of 32 entries or 1,024 bits
+  is a macro. Over their budgets are lr_asg (69,982 against 32,000: the phase balancer and group
+  sums stay until the sharing rules are rebuilt), lr_csr (41,608 against 14,000: the port
+  configuration of both banks stays in flops because eight units read `csr_pcfg`
+  combinationally), lr_qwn (22,246 against 8,000), lr_evq (20,988 against 3,000), lr_tme (19,018
+  against 6,000), lr_rpt (17,098 against 12,000), lr_bpl (15,264 against 12,000), lr_map (13,819
+  against 12,000), lr_mon (12,739 against 8,000) and lr_tln (6,620 against 3,000). A shared event
+  queue (5,614 cells) and a shared traffic-monitor pipeline (9,507 cells) were built and not
+  taken: the first lost records while its queue had room (design review row 57), and the second
+  drained a status flood too slowly (row 59).
 - Shares: the sharing rules miss 0.5% with random weights (`top_fair_share_random`) and with idle,
   demand-limited, capped, mixed-class or on-off allocations (`top_share_*`), with block and model
-  in agreement; the figures are in the results table. The review of the sharing rules found the
-  faults behind most of this (design review rows 30 to 44), and their fixes are not in this
-  release. Whole-word grants also put a floor under the error: an allocation whose ideal over the
-  window is 70.4 words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random`
-  holds such allocations, so that test cannot pass as written whatever the rules.
-- A PLOAM request for an invalid or disabled allocation, or for one without 12 words of excess
-  room, stays queued and is offered to every job, holding a queue slot, with no event.
-- Admission keeps four descriptors and four bursts for two quiet windows even when none is
-  requested, so at most 252 ONUs with fixed or assured words are admitted and a map holds at most
-  252 regular bursts; `top_mon_timeline_full` now fills the timeline with maps of 252 bursts.
+  in agreement; the figures are in the results table (design review rows 30 to 44). The rebuilt
+  rules of proportional, conserved and periodic credit with fixed phases were written and run on
+  the reference model alone in two attempts. The second met 0.5% in 8 of 16 share tables
+  (`top_fair_share` 0.140%, `top_share_mixed` at DBA cycles 4 and 8 0.440% and 0.204%, the
+  capped table 0.236%) and missed 8: `top_fair_share_random` 1.657%, `top_share_mixed` 0.588%,
+  `top_share_on_off` 1.074%, `top_share_classes` 5.300% with 175 best-effort queues past 16
+  frames, the capped and demand-limited table 8.022%, and three more by under 1%, mostly
+  allocations whose ideal is below 200 words and whose deficit fraction differs at the two ends
+  of the window. The engine was therefore not rebuilt (rows 50 to 53 stay open). Whole-word
+  grants also put a floor under the error: an allocation whose ideal over the window is 70.4
+  words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
+  allocations.
+- Coverage (`make coverage`): lines and branches meet the 90% target, but `cp_wait_emission` (a
+  complete map waiting at its cut-off for a fallback emission held by a stalled framer) is not
+  hit. The framer must keep `grant_ready` high through a fallback map, so a fallback emission ends
+  before the next map is built, and no test that keeps the interface requirements reaches it.
+- `top_evq_sources` fails: it floods the ingest FIFO of one port and predicts one INGEST_FULL
+  event, but the shared report pipeline drains the FIFO one record every 4 to 8 cycles while the
+  framer model still offers the rest of the flood, so the FIFO is full again after each record
+  and raises the event each time. This passed before the pipeline was shared.
+- `top_cl_barrier_release` fails: at one record every 4 to 8 cycles its flood does not fill the
+  ingest FIFO within the 8,000 cycles before its early cut-off, so the dropped job with a full
+  FIFO is not reached.
+- `top_cl_full_onus` fails: block and model agree on every map of the 256-ONU table, but the
+  test's own check that each ONU receives its assured rate over 4 maps fails for all 256. The
+  cause is not found.
+- `top_cl_standby_stall` does not yet hold the standby fallback region in use at the flip, so the
+  top-level case of design review row 15 is not covered.
+- Timing of the shared pipelines: a port's emission and replay now advance one record every four
+  cycles, its timeline two events every four cycles and its status stream one record every 4 to
+  8 cycles. The build figure and `top_cl_slow_framer` (worst end-of-map 19,629 cycles with framers
+  taking one descriptor in four cycles) stay inside the 40,000-cycle budget.
+- Layout (`make pnr`, unit by unit): the port delays are now timed from the clock pin of one of
+  the unit's own flops, so no false hold is repaired at the inputs; lr_arb and lr_tln (before its
+  rebuild) are laid out clean at both corners. The other units, and lr_tln as rebuilt, have not
+  been run.
+- Gate-level run: with every array of 32 entries or 1,024 bits on macros, the netlist of the
+  reduced lr_top has 141,726 cells and 44 macros and loads in Icarus, but the smoke test had not
+  ended after @@GATEHOURS@@ of simulation, so neither the gate-level test nor the check that the
+  netlist leaves reset in a known state has been done; the same reset check passes on the RTL in
+  every top-level test.
+- A CI run takes longer than the half-hour aim: @@CITIME@@ for `bash .ci/run`, of which
+  `make test COVERAGE=1` took 1,753 s, about ten minutes of it the coverage compile of the
+  top-level testbench, which most tests wait for.
+- Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
+  reset-miter proofs gave no verdict within 25 and 29 minutes.
 - The top-level tests compare every event the model predicts, but window, PLOAM and INGEST_FULL
   events only in the tests written for them. A received verdict shows only as the absence of a
   MISSING or PROTOCOL event.
-- `make longrun` has not been run on this release.
-- Formal: `lr_bpl_window_bmc24` runs only in `make formal-long`, because it took over an hour on a
-  loaded machine (it had reached depth 21 of 24). The `lr_bpl` planner proof is bounded to depth
-  22 and the `lr_map` emission proof to depth 20, the timeline proof runs at 2 bursts, and the
-  release of the FS barrier of `lr_rpt` within a bound is not proved.
-- The mutant table has 20 control and 10 data rows, not half and half, because rows are only ever
-  added by draws and the early draws leaned to control.
+- Formal: the `lr_bpl` window proof runs at 8 grants and 8 bursts and only in `make formal-long`;
+  the `lr_bpl` planner proof is bounded to depth 22 and the `lr_map` emission proof to depth 20,
+  and the timeline proof runs at one port.
 - A coverage build draws different random stimulus under the same seed in 12 unit tests of
   `lr_csr` and `lr_mon`, so their printed figures differ from a plain `make test`; the verdicts do
   not. The cause is not known.
-- Planned tests not written yet: the standby region with a stalled framer at the top level,
-  strobe-edge APB writes as a test of their own, and a dropped job with a full ingest FIFO at the
-  top level.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
   `lr_qwn`, `lr_evq` and `lr_tme` use models written by the designers from their documents; the
   top-level tests use the independent reference model.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
-- A CI run takes longer than the half-hour aim: 2,361 s for `bash .ci/run` on the tree before the
-  last test and documentation fixes of this release, of which `make test COVERAGE=1` took 1,660 s,
-  mostly Verilator compile time of the testbenches. That run failed only `top_mon_timeline_full`,
-  whose table the narrower burst reserve no longer admitted; the fixed test passes on its own.
