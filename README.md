@@ -109,13 +109,13 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,206 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | @@LONGRUN@@ | `make longrun` |
+| Same, long run | none in 2,000 frames | not run to the end on this release (known issue) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,774 of 3,774 (100.0%), branches 1,741 of 1,752 (99.4%), 42 of 43 cover points (known issue) | `make coverage` |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass in 94 s with 8 jobs: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier within 4 cycles), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof reaches its depth of 24 at 8 grants and 8 bursts in 28 minutes in `make formal-long` | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | @@MUTANTS@@ | `make mutants` |
+| Mutants | every drawn row killed or proved equivalent | 26 of 30 rows killed; M010 proved equivalent from reset by a miter with abc pdr and M028 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 18 control and 12 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 217,769 with 301 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | none | lr_asg 69,982; lr_csr 41,608; lr_qwn 22,246; lr_evq 20,988; lr_tme 19,018; lr_rpt 17,098; lr_bpl 15,264; lr_map 13,819; lr_mon 12,739; lr_tln 6,620; lr_arb 1,379; total 240,816 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +183.8 ps (lr_qwn); lr_asg +605.0 ps | `make synth` |
@@ -124,7 +124,10 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 The synthesis figures come from a `make synth` run on the RTL of this release with the stock ABC
 speed mapping. The test, coverage, proof and mutant figures come from one `bash .ci/run` on a
-clean clone of this release's RTL, which took @@CITIME@@.
+clean clone of this release's RTL, which took 2,346 s. In that run `top_evq_sources` and
+`top_cl_barrier_release` failed and the coverage step stopped on an exclusion whose line had
+moved; the two tests are now known issues, the exclusion was moved to its line, and the
+coverage report was run again on the data of that run.
 
 ## Known issues
 
@@ -180,15 +183,19 @@ clean clone of this release's RTL, which took @@CITIME@@.
   rebuild) are laid out clean at both corners. The other units, and lr_tln as rebuilt, have not
   been run.
 - Gate-level run: with every array of 32 entries or 1,024 bits on macros, the netlist of the
-  reduced lr_top has 141,726 cells and 44 macros and loads in Icarus, but the smoke test had not
-  ended after @@GATEHOURS@@ of simulation, so neither the gate-level test nor the check that the
-  netlist leaves reset in a known state has been done; the same reset check passes on the RTL in
-  every top-level test.
-- A CI run takes longer than the half-hour aim: @@CITIME@@ for `bash .ci/run`, of which
+  reduced lr_top (synthesized from the RTL before the shared pipelines) has 141,726 cells and 44
+  macros and loads in Icarus, but its smoke test had not ended after more than two hours of
+  simulation. Neither the gate-level test nor the check that the netlist leaves reset in a known
+  state has been done, and the run was not repeated on this release's RTL; the same reset check
+  passes on the RTL in every top-level test.
+- `make longrun` was started on this release's RTL but not run to its end. At the rate of the
+  40-frame run of `top_no_fallback` it takes about 100 minutes.
+- A CI run takes longer than the half-hour aim: 2,346 s for `bash .ci/run`, of which
   `make test COVERAGE=1` took 1,753 s, about ten minutes of it the coverage compile of the
   top-level testbench, which most tests wait for.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
-  reset-miter proofs gave no verdict within 25 and 29 minutes.
+  reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 18 control and 12
+  data rows, not half and half, because rows are only ever added by draws.
 - The top-level tests compare every event the model predicts, but window, PLOAM and INGEST_FULL
   events only in the tests written for them. A received verdict shows only as the absence of a
   MISSING or PROTOCOL event.
