@@ -141,9 +141,10 @@ Registered tests
        allocation without 12 words of excess room, each dropped with
        PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
        timeline filled with maps of 256 bursts)
-     - known issue until the RTL admits tables without a window reserve,
-       checks the window room and drops PLOAM requests, as the interface
-       specification states
+     - ``top_win_ploam``, ``top_cl_ploam_drop`` and
+       ``top_cl_timeline_full256`` pass. ``top_cl_full_onus`` is a known
+       issue: block and model agree on every map, but its own check that
+       every ONU receives its assured rate over 4 maps fails for all 256
    * - top
      - ``top_cl_profile_replay`` (a profile change that flips while the
        replays of all four ports run), ``top_cl_status_rate`` (four status
@@ -164,9 +165,11 @@ Registered tests
        the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
        at the flip no timeline event of the fallback replay is pending, so
        it does not yet put the standby region in use.
-       ``top_cl_barrier_release`` passes (37 s): the ingest FIFO of the
-       last port is full 4,303 cycles after its frame start, and 1,948
-       records are taken in the 4,000 cycles after the dropped job
+       ``top_cl_barrier_release`` passed against per-port report
+       pipelines (the ingest FIFO of the last port full 4,303 cycles after
+       its frame start). With the shared pipeline, which takes a record
+       every 4 to 8 cycles, its flood no longer fills the FIFO within the
+       8,000 cycles before its early cut-off, and it is a known issue
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
@@ -590,23 +593,24 @@ target.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 284,341 standard cells and 305 macros with
-       every unit present; the best count was 277,385. No per-allocation
-       flop array was found
+     - missed, known issue. 217,769 standard cells and 301 macros with
+       every unit present (284,341 before the shared pipelines). No
+       per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
      - ``make pnr``
-     - missed, known issue. Before placement, ``make synth`` gives a
-       worst setup slack of -234.1 ps at the slow corner on data pins, in
-       pass 2 of lr_asg. After layout only lr_arb has been run to the end
-       (worst setup +312.1 ps, worst hold +2.0 ps)
+     - partly met. Before placement, ``make synth`` gives a worst setup
+       slack of +183.8 ps at the slow corner on data pins. After layout
+       lr_arb (worst setup +313.2 ps, worst hold +16.6 ps) and lr_tln
+       before its rebuild have been run to the end; the other units have
+       not been laid out
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - lines met (100.0%, 3,402 lines) and branches met (99.4%, 1,550 of
-       1,560). Cover points missed, known issue: 41 of 43 hit,
-       ``cp_wait_emission`` and ``cp_reset_traffic`` not hit
+     - lines met (100.0%, 3,774 lines) and branches met (99.4%, 1,741 of
+       1,752). Cover points missed, known issue: 42 of 43 hit,
+       ``cp_wait_emission`` not hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -876,9 +880,7 @@ until the cover point is hit.
      - the block enters reset while a descriptor is on offer and a status
        record is offered
      - top
-     - not hit in the last coverage run, missed target.
-       ``top_cl_reset_offer`` asserts reset at such an edge and is not yet
-       part of a coverage run
+     - hit once, by ``top_cl_reset_offer``
    * - ``cp_reset_first_access``
      - an APB access and a status record are offered in the first cycle
        after the block leaves reset
@@ -893,10 +895,10 @@ Coverage figures
 ----------------
 
 The figures below come from ``make coverage`` over the data of all
-97 Verilator tests, collected with ``make test COVERAGE=1``. Both
-totals are above the target of 90%. Two cover points were not hit,
-``cp_wait_emission`` and ``cp_reset_traffic``, so the cover point target
-is missed.
+128 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
+of this release. Both totals are above the target of 90%. One cover
+point was not hit, ``cp_wait_emission``, so the cover point target is
+missed.
 
 .. list-table::
    :header-rows: 1
@@ -912,57 +914,57 @@ is missed.
      - 46
      - 100.0%
    * - lr_asg
-     - 738
+     - 848
      - 100.0%
-     - 395
-     - 99.0%
+     - 483
+     - 99.2%
    * - lr_bpl
-     - 498
+     - 508
      - 100.0%
-     - 220
+     - 218
      - 99.1%
-   * - lr_spram, lr_rst_sync
-     - 19
+   * - lr_spram, lr_tpram, lr_rst_sync
+     - 35
      - 100.0%
-     - 8
+     - 16
      - 100.0%
    * - lr_csr
-     - 611
+     - 644
      - 100.0%
-     - 261
-     - 98.9%
+     - 288
+     - 99.0%
    * - lr_evq
      - 95
      - 100.0%
      - 30
      - 100.0%
    * - lr_map
-     - 174
+     - 208
      - 100.0%
-     - 77
+     - 101
      - 100.0%
    * - lr_mon
-     - 225
+     - 263
      - 100.0%
-     - 116
+     - 127
      - 100.0%
    * - lr_qwn
-     - 353
+     - 423
      - 100.0%
-     - 128
+     - 154
      - 100.0%
    * - lr_rpt
-     - 305
+     - 374
      - 100.0%
-     - 157
+     - 172
      - 99.4%
    * - lr_tln
-     - 49
+     - 90
      - 100.0%
-     - 25
-     - 100.0%
+     - 45
+     - 97.8%
    * - lr_tme
-     - 151
+     - 152
      - 100.0%
      - 70
      - 100.0%
@@ -972,13 +974,13 @@ is missed.
      - 2
      - 100.0%
    * - total
-     - 3,352
+     - 3,774
      - 100.0%
-     - 1,535
-     - 99.3%
+     - 1,752
+     - 99.4%
 
-The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,128 points in
-five rows: the constant functions of the RAM wrapper, which run only at
+The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,302 points in
+six rows: the constant functions of the two RAM wrappers, which run only at
 elaboration, the default arms of three state cases that name every state
 of a register that is never loaded with another value, and the end of an
 open plan at an abort, which lr_arb never raises for a job whose plan is
@@ -992,27 +994,30 @@ unreachable.
    * - Missed branch
      - Condition
      - Test that would reach it
-   * - ``lr_asg.v`` line 505, ``?:`` true arm
+   * - ``lr_asg.v`` line 531, ``?:`` true arm
      - the descriptor count of a job ends below zero when the next service period is chosen
      - an lr_asg case whose poll and window reserves exceed the descriptors left; not shown to be reachable
-   * - ``lr_asg.v`` line 670, ``else``
+   * - ``lr_asg.v`` line 696, ``else``
      - pass 4 waits because lr_bpl still plans the previous job
      - an lr_asg case that holds ``bpl_busy`` past the end of pass 3
    * - ``lr_asg_bal.v`` line 130, ``?:`` true arm
      - the active weight of a phase group saturates
      - an lr_asg case with claims whose group sum passes the sum width
-   * - ``lr_asg_pipe.v`` line 641, ``?:`` true arm
+   * - ``lr_asg_pipe.v`` line 810, ``?:`` true arm
      - the poll age of an allocation saturates at 255 frames
      - a run of more than 255 frames with a polled allocation that is never polled
    * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
      - an anchored grant has a share of zero words in one of its eighths
      - an lr_bpl case with a spread allocation whose fixed rate is below its spread
-   * - ``lr_csr_scan.v`` lines 388, 419 and 430, ``?:`` true arms
+   * - ``lr_csr_scan.v`` lines 452, 483 and 494, ``?:`` true arms
      - the admission total, a checked sum and a cluster length saturate
      - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
    * - ``lr_rpt_update.v`` line 97, ``else``
      - the holdover count of a corrupted report is already at its limit of 255
      - an lr_rpt case with more than 255 corrupted reports in a row for one allocation
+   * - ``lr_tln.v`` line 240, ``else``
+     - a replay record of size zero that is not the last of its map
+     - a replay whose map holds a zero-size entry before its end, which the planner does not write
 
 Strobe edges, resets and the standby region
 ===========================================
