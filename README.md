@@ -201,7 +201,14 @@ coverage report was run again on the data of that run.
   MISSING or PROTOCOL event.
 - Formal: the `lr_bpl` window proof runs at 8 grants and 8 bursts and only in `make formal-long`;
   the `lr_bpl` planner proof is bounded to depth 22 and the `lr_map` emission proof to depth 20,
-  and the timeline proof runs at one port.
+  and the timeline proof runs at one port. The `lr_rpt` ingest proof assumes that a port holds at
+  most two staged entries when a strobe arrives (checked only in simulation, by
+  `a_stage_overflow`) and a gap of 16 cycles from cut-off to frame start where the interface asks
+  for 1,000.
+- The reference model's self-check `model_ploam_vl`, run with one more random draw per request
+  (so a different random sequence), reports maps over CAPACITY by 1 to 13 words. The shipped
+  self-check passes; the fault lies in the model's engine or in its framer's capacity check and
+  is not found.
 - A coverage build draws different random stimulus under the same seed in 12 unit tests of
   `lr_csr` and `lr_mon`, so their printed figures differ from a plain `make test`; the verdicts do
   not. The cause is not known.
