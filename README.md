@@ -114,7 +114,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,774 of 3,774 (100.0%), branches 1,741 of 1,752 (99.4%), 42 of 43 cover points (known issue) | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass in 94 s with 8 jobs: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier within 4 cycles), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof reaches its depth of 24 at 8 grants and 8 bursts in 28 minutes in `make formal-long` | `make formal` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass in 94 s with 8 jobs: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier within 4 cycles), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof reached its depth of 24 at 8 grants and 8 bursts in 28 minutes in `make formal-long`, run on the planner before it passed the plan's bank on to `lr_map` | `make formal` |
 | Mutants | every drawn row killed or proved equivalent | 26 of 30 rows killed; M010 proved equivalent from reset by a miter with abc pdr and M028 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 18 control and 12 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 217,769 with 301 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | none | lr_asg 69,982; lr_csr 41,608; lr_qwn 22,246; lr_evq 20,988; lr_tme 19,018; lr_rpt 17,098; lr_bpl 15,264; lr_map 13,819; lr_mon 12,739; lr_tln 6,620; lr_arb 1,379; total 240,816 | `make synth` |
