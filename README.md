@@ -123,11 +123,11 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run on the RTL of this release with the stock ABC
-speed mapping. The test, coverage, proof and mutant figures come from one `bash .ci/run` on a
-clean clone of this release's RTL, which took 2,346 s. In that run `top_evq_sources` and
-`top_cl_barrier_release` failed and the coverage step stopped on an exclusion whose line had
-moved; the two tests are now known issues, the exclusion was moved to its line, and the
-coverage report was run again on the data of that run.
+speed mapping. The test, coverage, proof and mutant figures come from `bash .ci/run` on a clean clone of this
+release, which passed in 1,109 s (158 passed, 0 failed, 12 known issues failing) with the
+compiler cache left by an earlier run on the same machine. That earlier run, on the same RTL
+with a cold cache, took 2,346 s; it failed `top_evq_sources` and `top_cl_barrier_release`, now
+listed as known issues, and its coverage step stopped on an exclusion whose line had moved.
 
 ## Known issues
 
@@ -190,9 +190,10 @@ coverage report was run again on the data of that run.
   passes on the RTL in every top-level test.
 - `make longrun` was started on this release's RTL but not run to its end. At the rate of the
   40-frame run of `top_no_fallback` it takes about 100 minutes.
-- A CI run takes longer than the half-hour aim: 2,346 s for `bash .ci/run`, of which
-  `make test COVERAGE=1` took 1,753 s, about ten minutes of it the coverage compile of the
-  top-level testbench, which most tests wait for.
+- CI time: `bash .ci/run` passed in 1,109 s with a warm compiler cache, but took 2,346 s with a
+  cold one (on a new machine), over the half-hour aim; `make test COVERAGE=1` then took 1,753 s,
+  about ten minutes of it the coverage compile of the top-level testbench, which most tests wait
+  for.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 18 control and 12
   data rows, not half and half, because rows are only ever added by draws.
