@@ -236,10 +236,10 @@ def judge(log_path, code):
 class Compiles:
     """Share one compiled image among tests with the same simulator, top and sources."""
 
-    def __init__(self, build_root, coverage=False, image_jobs=None):
+    def __init__(self, build_root, coverage=False):
         self.build_root = build_root
         self.coverage = coverage
-        self.image_jobs = image_jobs or {}
+        self.image_jobs = {}
         self.lock = threading.Lock()
         self.entries = {}
 
