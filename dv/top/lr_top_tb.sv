@@ -399,6 +399,7 @@ module lr_top_tb;
     else if (test_name == "early_cutoff") test_early_cutoff;
     else if (test_name == "onu_disable") test_onu_disable;
     else if (test_name == "reset_traffic") test_reset_traffic;
+    else if (test_name == "reset_state") test_reset_state;
     else if (test_name == "fair_share") test_fair_share;
     else if (test_name == "fair_share_random") test_fair_share_random;
     else if (share_test_known(test_name)) run_share_test(test_name);

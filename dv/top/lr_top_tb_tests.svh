@@ -424,6 +424,33 @@ task automatic test_onu_disable;
   end
 endtask
 
+// reset from an unknown state, then every control output known while idle and through
+// the initialization sweep; the gate-level netlist runs this too
+task automatic test_reset_state;
+  reg [31:0] value;
+  integer cycle;
+  begin
+    reset_block(10);
+    for (cycle = 0; cycle < 64; cycle = cycle + 1) begin
+      @(posedge clk);
+      #0.5;
+      tb_check((^{pready, pslverr, status_ready, grant_valid, timeline_valid, irq}) !== 1'bx,
+               $sformatf("cycle %0d after reset: a control output is unknown: pready %b pslverr %b status_ready %b grant_valid %b timeline_valid %b irq %b",
+                         cycle, pready, pslverr, status_ready, grant_valid, timeline_valid, irq));
+    end
+    wait_init;
+    reg_read(LR_REG_ID, value);
+    tb_check(value == LR_ID_VALUE, $sformatf("ID reads %h", value));
+    reg_read(LR_REG_STATUS, value);
+    tb_check((^value) !== 1'bx, $sformatf("STATUS reads %b", value));
+    tb_check((^{pready, pslverr, status_ready, grant_valid, timeline_valid, irq}) !== 1'bx,
+             "a control output is unknown after initialization");
+    tb_check(grant_valid == {NPORT{1'b0}} && timeline_valid == {NPORT{1'b0}} && irq == {NPORT{1'b0}},
+             $sformatf("outputs active with no strobe: grant_valid %b timeline_valid %b irq %b",
+                       grant_valid, timeline_valid, irq));
+  end
+endtask
+
 // reset in mid-traffic, then accesses in the first cycle after reset
 task automatic test_reset_traffic;
   integer p;
