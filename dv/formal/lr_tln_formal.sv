@@ -194,7 +194,9 @@ module lr_tln_formal #(
   wire in_window = in_rec[46];
   wire in_last = in_rec[47];
   wire in_nonzero = in_size != 16'd0;
-  wire in_new = in_valid && dut.take_nonzero && dut.take_new_burst;
+  wire in_new = in_valid && in_nonzero && (!dut.tln_prev_valid_q[0] || in_window ||
+      dut.tln_prev_window_q[0] || in_onu != dut.tln_prev_onu_q[0] ||
+      in_start != dut.tln_prev_end_q[0]);
   wire exp_prev_valid = !in_valid ? dut.tln_prev_valid_q[0] :
       (in_nonzero ? !in_last : (in_last ? 1'b0 : dut.tln_prev_valid_q[0]));
   wire exp_prev_window = (in_valid && in_nonzero) ? in_window : dut.tln_prev_window_q[0];
@@ -205,16 +207,15 @@ module lr_tln_formal #(
   wire load = dut.tln_load_q;
   wire s1_valid = dut.tln_s1_valid_q;
   wire [2:0] fifo_count = dut.tln_count_q[0];
-  wire [3:0] in_flight = {3'd0, out_valid} + {3'd0, load} + {1'd0, fifo_count} + {3'd0, s1_valid} +
-      {3'd0, in_new};
+  wire [3:0] in_flight = {3'd0, out_valid} + {1'd0, fifo_count} + {3'd0, s1_valid} + {3'd0, in_new};
   wire [45:0] track_entry = {track_event_q[29:16], track_enable_q, track_event_q[15:0]};
-  wire [3:0] past_head = track_ahead_q - {3'd0, out_valid} - {3'd0, load};
+  wire [3:0] past_head = track_ahead_q - {3'd0, out_valid};
   wire [1:0] track_addr = dut.tln_rd_ptr_q[0] + past_head[1:0];
   wire in_out = track_ahead_q < {3'd0, out_valid};
-  wire in_load = !in_out && (track_ahead_q < {3'd0, out_valid} + {3'd0, load});
-  wire in_ram = !in_out && !in_load && (past_head < {1'd0, fifo_count});
-  wire in_s1 = !in_out && !in_load && !in_ram && (past_head == {1'd0, fifo_count}) && s1_valid;
-  wire in_in = !in_out && !in_load && !in_ram && !in_s1;
+  wire in_ram = !in_out && (past_head < {1'd0, fifo_count});
+  wire in_s1 = !in_out && !in_ram && (past_head == {1'd0, fifo_count}) && s1_valid;
+  wire in_in = !in_out && !in_ram && !in_s1;
+  wire [45:0] head_entry = dut.u_fifo.g_flop.ram_array[dut.tln_rd_ptr_q[0]];
 
   // stamps of the tracked burst from the fixed profiles of its bank
   wire [319:0] track_pcfg = track_bank_q ? pcfg_bank1 : pcfg_bank0;
@@ -227,19 +228,17 @@ module lr_tln_formal #(
   always @(*) begin
     if (rst_n) begin
       assert (dut.tln_phase_q[0] == ref_phase);
-      assert (dut.tln_build_slot_q == 1'b0 && dut.tln_read_slot_q == 1'b0);
       assert (dut.tln_s1_port_q == 1'b0 && dut.tln_load_port_q == 1'b0);
       assert (out_valid || !dut.tln_phase_q[0]);
       assert (exp_prev_valid == ref_prev_valid);
       assert (!ref_prev_valid || (exp_prev_window == ref_prev_window &&
                                   exp_prev_onu == ref_prev_onu && exp_prev_end == ref_prev_end));
       assert (fifo_count <= 3'd4);
-      assert (!load || !out_valid);
+      assert (!load || (fifo_count != 3'd0 && dut.u_fifo.ram_rdata == head_entry));
       assert (dut.tln_wr_ptr_q[0] - dut.tln_rd_ptr_q[0] == fifo_count[1:0]);
       assert (in_flight == ref_pending);
       assert (!tracking_q || track_ahead_q < ref_pending);
       assert (!tracking_q || !in_out || dut.tln_out_q[0] == track_entry);
-      assert (!tracking_q || !in_load || dut.u_fifo.ram_rdata == track_entry);
       assert (!tracking_q || !in_ram || dut.u_fifo.g_flop.ram_array[track_addr] == track_entry);
       assert (!tracking_q || (track_event_q[15:0] == track_reset && track_enable_q == track_enable));
       assert (!tracking_q || !in_s1 || dut.s1_entry == track_entry);

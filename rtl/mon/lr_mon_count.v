@@ -28,8 +28,6 @@ module lr_mon_count #(
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer CNT_W = 48;
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
-  localparam integer NTURN = (NPORT < 2) ? 2 : NPORT;
-  localparam integer TURN_W = $clog2(NTURN);
   localparam integer NKIND = 2;
 
   input wire clk;
@@ -64,7 +62,6 @@ module lr_mon_count #(
   reg [ADDR_W-1:0] buf_addr_q[0:NKIND*NPORT-1];
   reg [LR_WORD_W-1:0] buf_words_q[0:NKIND*NPORT-1];
 
-  reg [TURN_W-1:0] turn_q;
   reg rd_wait_q;
 
   // write-back stage per kind
@@ -74,16 +71,25 @@ module lr_mon_count #(
   reg [LR_WORD_W-1:0] wb_add_q[0:NKIND-1];
   reg rd_kind_q;
 
+  // last write per kind, for a read of the same entry in the write cycle
+  reg [NKIND-1:0] fw_valid_q;
+  reg [LR_PORT_W-1:0] fw_port_q[0:NKIND-1];
+  reg [ADDR_W-1:0] fw_addr_q[0:NKIND-1];
+  reg [CNT_W-1:0] fw_sum_q[0:NKIND-1];
+
   wire [NKIND*NPORT-1:0] in_valid;
   wire [NKIND*NPORT-1:0] in_ready;
   wire [NKIND*NPORT*ADDR_W-1:0] in_addr;
   wire [NKIND*NPORT*LR_WORD_W-1:0] in_words;
   wire [NKIND*NPORT*CNT_W-1:0] ram_rdata;
-  reg [NKIND*NPORT-1:0] issue;
+  wire [NKIND*NPORT-1:0] issue;
   reg [NKIND-1:0] issue_any;
   reg [NKIND-1:0] rd_take;
+  reg [NKIND-1:0] forward;
   reg [CNT_W-1:0] count[0:NKIND-1];
   reg [CNT_W-1:0] sum[0:NKIND-1];
+  reg [ADDR_W-1:0] write_addr[0:NKIND-1];
+  reg [CNT_W-1:0] write_data[0:NKIND-1];
 
   genvar gk;
   genvar gp;
@@ -105,41 +111,37 @@ module lr_mon_count #(
     end
   endgenerate
 
-  // move the first choice to the next port every cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_q <= {TURN_W{1'b0}};
-    end else begin
-      turn_q <= (turn_q == NTURN[TURN_W-1:0] - 1'b1) ? {TURN_W{1'b0}} : turn_q + 1'b1;
+  // A waiting counter read goes ahead of the updates of its kind.
+  always @(*) begin : take_reads
+    integer k;
+    for (k = 0; k < NKIND; k = k + 1) begin
+      rd_take[k] = run_en && rd_wait_q && (rd_used == (k == 1));
     end
   end
 
-  // Start one update per kind and cycle, from a port whose slice is not
-  // written back in this cycle, the ports taking turns as the first
-  // choice. A waiting counter read goes ahead of the updates of its kind.
-  always @(*) begin : start_updates
+  // start one update per kind and cycle, the waiting ports in turn
+  generate
+    for (gk = 0; gk < NKIND; gk = gk + 1) begin : g_arb
+      if (NPORT > 1) begin : g_rr
+        lr_arb_rr #(
+            .NREQ(NPORT)
+        ) u_arb (
+            .clk(clk),
+            .rst_n(rst_n),
+            .rr_block(!run_en || rd_take[gk]),
+            .rr_req(buf_valid_q[gk*NPORT+:NPORT]),
+            .rr_gnt(issue[gk*NPORT+:NPORT])
+        );
+      end else begin : g_single
+        assign issue[gk] = run_en && !rd_take[gk] && buf_valid_q[gk];
+      end
+    end
+  endgenerate
+
+  always @(*) begin : any_issue
     integer k;
-    integer p;
-    reg [NPORT-1:0] free;
-    reg [NPORT-1:0] later;
-    reg [NPORT-1:0] pick;
-    issue = {(NKIND * NPORT) {1'b0}};
-    issue_any = {NKIND{1'b0}};
-    rd_take = {NKIND{1'b0}};
     for (k = 0; k < NKIND; k = k + 1) begin
-      for (p = 0; p < NPORT; p = p + 1) begin
-        free[p] = !(wb_valid_q[k] && (wb_port_q[k] == p[LR_PORT_W-1:0]));
-      end
-      rd_take[k] = run_en && rd_wait_q && (rd_used == (k == 1)) &&
-          !(wb_valid_q[k] && (wb_port_q[k] == rd_port));
-      for (p = 0; p < NPORT; p = p + 1) begin
-        free[p]  = free[p] && run_en && !rd_take[k] && buf_valid_q[k*NPORT+p];
-        later[p] = free[p] && (p >= turn_q);
-      end
-      pick = (|later) ? later : free;
-      pick = pick & (~pick + 1'b1);
-      issue[k*NPORT+:NPORT] = pick;
-      issue_any[k] = |pick;
+      issue_any[k] = |issue[k*NPORT+:NPORT];
     end
   end
 
@@ -164,12 +166,13 @@ module lr_mon_count #(
     end
   end
 
-  // hold a counter read until its port's turn
+  // hold a counter read until it is taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_wait_q <= 1'b0;
       rd_ack <= 1'b0;
       wb_valid_q <= {NKIND{1'b0}};
+      fw_valid_q <= {NKIND{1'b0}};
     end else begin
       if (rd_start) begin
         rd_wait_q <= 1'b1;
@@ -178,11 +181,12 @@ module lr_mon_count #(
       end
       rd_ack <= |rd_take;
       wb_valid_q <= issue_any;
+      fw_valid_q <= wb_valid_q;
     end
   end
 
-  // The write-back of an update owns its slice in the cycle after the read,
-  // which is never the turn of the same port.
+  // The write-back of an update and the read of the next one share a cycle,
+  // so the entry and sum written are kept one cycle for the forward.
   always @(posedge clk) begin : load_write_back
     integer k;
     integer p;
@@ -192,6 +196,7 @@ module lr_mon_count #(
     for (k = 0; k < NKIND; k = k + 1) begin
       if (rd_take[k]) begin
         wb_port_q[k] <= rd_port;
+        wb_addr_q[k] <= rd_alloc;
       end
       for (p = 0; p < NPORT; p = p + 1) begin
         if (issue[k*NPORT+p]) begin
@@ -200,11 +205,14 @@ module lr_mon_count #(
           wb_add_q[k]  <= buf_words_q[k*NPORT+p];
         end
       end
+      fw_port_q[k] <= wb_port_q[k];
+      fw_addr_q[k] <= wb_addr_q[k];
+      fw_sum_q[k]  <= sum[k];
     end
   end
 
   // Take the count read for an update or a counter read, which both leave
-  // their port in wb_port_q, and add to it.
+  // their port in wb_port_q, or the sum written in the read cycle, and add.
   always @(*) begin : add_count
     integer k;
     integer p;
@@ -215,7 +223,13 @@ module lr_mon_count #(
           count[k] = ram_rdata[(k*NPORT+p)*CNT_W+:CNT_W];
         end
       end
+      forward[k] = fw_valid_q[k] && (fw_port_q[k] == wb_port_q[k]) && (fw_addr_q[k] == wb_addr_q[k]);
+      if (forward[k]) begin
+        count[k] = fw_sum_q[k];
+      end
       sum[k] = count[k] + {{(CNT_W - LR_WORD_W) {1'b0}}, wb_add_q[k]};
+      write_addr[k] = init_wr ? init_addr : wb_addr_q[k];
+      write_data[k] = init_wr ? {CNT_W{1'b0}} : sum[k];
     end
     rd_data = rd_kind_q ? count[1] : count[0];
   end
@@ -228,17 +242,17 @@ module lr_mon_count #(
         wire write = wb_valid_q[gk] && (wb_port_q[gk] == gp);
         wire read_rd = rd_take[gk] && (rd_port == gp);
 
-        lr_spram #(
+        lr_tpram #(
             .DEPTH(NALLOC),
             .WIDTH(CNT_W)
         ) u_slice (
             .clk(clk),
-            .ram_ce(init_wr || write || read_rd || issue[E]),
+            .ram_re(read_rd || issue[E]),
+            .ram_raddr(read_rd ? rd_alloc : buf_addr_q[E]),
+            .ram_rdata(ram_rdata[E*CNT_W+:CNT_W]),
             .ram_we(init_wr || write),
-            .ram_addr(init_wr ? init_addr : write ? wb_addr_q[gk] : read_rd ? rd_alloc :
-                buf_addr_q[E]),
-            .ram_wdata(init_wr ? {CNT_W{1'b0}} : sum[gk]),
-            .ram_rdata(ram_rdata[E*CNT_W+:CNT_W])
+            .ram_waddr(write_addr[gk]),
+            .ram_wdata(write_data[gk])
         );
       end
     end

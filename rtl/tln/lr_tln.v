@@ -19,13 +19,13 @@ module lr_tln #(
   `include "lr_defs.vh"
 
   localparam integer PORT_W = (NPORT > 1) ? $clog2(NPORT) : 1;
-  localparam integer LAST_SLOT = NPORT - 1;
   localparam integer FIFO_DEPTH = 2 * NBURST;
   localparam integer PTR_W = $clog2(FIFO_DEPTH);
   localparam integer CNT_W = PTR_W + 1;
   localparam integer RAM_DEPTH = NPORT * FIFO_DEPTH;
   localparam integer RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam integer OVH_W = 10;
+  localparam integer PROFS_W = LR_NPROF * LR_PCFG_PROF_W;
 
   // timeline entry, both stamps of one burst
   localparam integer TE_W = 2 * LR_WORD_W + LR_ONU_W + LR_PROF_W + LR_FTAG_W;
@@ -46,6 +46,14 @@ module lr_tln #(
   localparam integer IN_LAST = IN_WINDOW + 1;
   localparam integer IN_BANK = IN_WINDOW + 2;
 
+  // burst fields kept in the build stage
+  localparam integer S1_W = LR_WORD_W + LR_ONU_W + LR_PROF_W + LR_FTAG_W + 1;
+  localparam integer S1_START_LSB = 0;
+  localparam integer S1_ONU_LSB = LR_WORD_W;
+  localparam integer S1_PROF_LSB = S1_ONU_LSB + LR_ONU_W;
+  localparam integer S1_FTAG_LSB = S1_PROF_LSB + LR_PROF_W;
+  localparam integer S1_WINDOW = S1_FTAG_LSB + LR_FTAG_W;
+
   input wire clk;
   input wire rst_n;
   input wire [NPORT-1:0] co;
@@ -63,6 +71,7 @@ module lr_tln #(
   output wire [NPORT*LR_TL_W-1:0] tl_data;
 
   integer p;
+  genvar gport;
 
   // input register of each port
   reg [NPORT-1:0] tln_in_valid_q;
@@ -84,88 +93,154 @@ module lr_tln #(
   reg [NPORT-1:0] tln_phase_q;
   reg [TE_W-1:0] tln_out_q[0:NPORT-1];
 
-  // builder and reader turns
-  reg [PORT_W-1:0] tln_build_slot_q;
-  reg [PORT_W-1:0] tln_read_slot_q;
+  // build stage and read stage, shared by the ports
   reg tln_s1_valid_q;
   reg [PORT_W-1:0] tln_s1_port_q;
-  reg [IN_W-1:0] tln_s1_q;
+  reg [S1_W-1:0] tln_s1_q;
+  reg [LR_PCFG_PROF_W-1:0] tln_s1_profile_q;
   reg tln_load_q;
   reg [PORT_W-1:0] tln_load_port_q;
 
-  wire [PORT_W-1:0] build = tln_build_slot_q;
-  wire [PORT_W-1:0] read = tln_read_slot_q;
+  wire [NPORT-1:0] build_req;
+  wire [NPORT-1:0] build_gnt;
+  wire [NPORT-1:0] read_req;
+  wire [NPORT-1:0] read_gnt;
+  wire [NPORT-1:0] port_write;
+  wire [NPORT-1:0] port_load;
+  wire [NPORT-1:0] port_accept;
 
-  // port regions of the FIFO RAM
-  wire [PORT_W+PTR_W-1:0] read_addr = {read, tln_rd_ptr_q[read]};
-  wire [PORT_W+PTR_W-1:0] write_addr = {tln_s1_port_q, tln_wr_ptr_q[tln_s1_port_q]};
+  reg [PORT_W-1:0] build;
+  reg [PORT_W-1:0] read;
+  reg [IN_W-1:0] take_in;
+  reg take_prev_valid;
+  reg take_prev_window;
+  reg [LR_ONU_W-1:0] take_prev_onu;
+  reg [LR_WORD_W-1:0] take_prev_end;
+  reg [PTR_W-1:0] read_ptr;
+  reg [PTR_W-1:0] write_ptr;
 
-  // the ports' record fields in the builder's turn
-  wire [IN_W-1:0] take_in = tln_in_q[build];
-  wire [LR_WORD_W-1:0] take_start = take_in[IN_START_LSB+:LR_WORD_W];
-  wire [LR_WORD_W-1:0] take_size = take_in[IN_SIZE_LSB+:LR_WORD_W];
-  wire [LR_ONU_W-1:0] take_onu = take_in[IN_ONU_LSB+:LR_ONU_W];
-  wire take_window = take_in[IN_WINDOW];
-  wire take_last = take_in[IN_LAST];
-  wire take_nonzero = take_size != {LR_WORD_W{1'b0}};
-  wire take_new_burst = !tln_prev_valid_q[build] || take_window || tln_prev_window_q[build] ||
-      (take_onu != tln_prev_onu_q[build]) || (take_start != tln_prev_end_q[build]);
-
-  // Take a record in the port's turn when its FIFO has room for it and the
-  // entry still in the builder.
-  wire [CNT_W-1:0] build_count = tln_count_q[build] +
-      {{(CNT_W - 1) {1'b0}}, tln_s1_valid_q && tln_s1_port_q == build};
-  wire take = tln_in_valid_q[build] && (build_count < FIFO_DEPTH[CNT_W-1:0]);
-  wire take_push = take && take_nonzero && take_new_burst;
-
-  // the input register frees in the cycle it is taken
-  genvar gport;
+  // request the builder with a record and room for its burst
   generate
-    for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_ready
+    for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_req
       localparam [PORT_W-1:0] PORT = gport;
-      assign tln_rp_ready[gport] = !tln_in_valid_q[gport] || (take && build == PORT);
+      wire pending = tln_s1_valid_q && (tln_s1_port_q == PORT);
+      wire [CNT_W-1:0] used = tln_count_q[gport] + {{(CNT_W - 1) {1'b0}}, pending};
+
+      assign build_req[gport] = tln_in_valid_q[gport] && (used < FIFO_DEPTH[CNT_W-1:0]);
+      assign tln_rp_ready[gport] = !tln_in_valid_q[gport] || build_gnt[gport];
+      assign port_write[gport] = tln_s1_valid_q && (tln_s1_port_q == PORT);
+
+      // The head entry is read one cycle before the output register can
+      // take it, so it is taken only if the register is free or sends its
+      // enable event in the load cycle. Otherwise it is dropped and read
+      // again, because the read pointer moves only when an entry is taken.
+      assign port_load[gport] = tln_load_q && (tln_load_port_q == PORT);
+      assign port_accept[gport] = port_load[gport] &&
+          (!tln_out_valid_q[gport] || (tln_phase_q[gport] && tl_ready[gport]));
+      assign read_req[gport] = (tln_count_q[gport] != {CNT_W{1'b0}}) &&
+          !port_accept[gport] && (!tln_out_valid_q[gport] || tln_phase_q[gport] || tl_ready[gport]);
     end
   endgenerate
 
-  // Look up the profile of the bank that built the map: the profiles of the
-  // port and bank first, then the record's profile.
-  localparam integer PROFS_W = LR_NPROF * LR_PCFG_PROF_W;
-  wire [LR_PROF_W-1:0] s1_prof = tln_s1_q[IN_PROF_LSB+:LR_PROF_W];
-  wire s1_bank = tln_s1_q[IN_BANK];
-  reg [PROFS_W-1:0] s1_profiles;
-  integer cfg;
+  // serve the requesting ports in turn
+  generate
+    if (NPORT > 1) begin : g_arb
+      lr_arb_rr #(
+          .NREQ(NPORT)
+      ) u_build_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(1'b0),
+          .rr_req(build_req),
+          .rr_gnt(build_gnt)
+      );
+
+      lr_arb_rr #(
+          .NREQ(NPORT)
+      ) u_read_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(1'b0),
+          .rr_req(read_req),
+          .rr_gnt(read_gnt)
+      );
+    end else begin : g_single
+      assign build_gnt = build_req;
+      assign read_gnt  = read_req;
+    end
+  endgenerate
+
+  wire take = |build_gnt;
+  wire read_issue = |read_gnt;
+
+  // select the granted port's record, cut state and profiles
   always @(*) begin
-    s1_profiles = {PROFS_W{1'b0}};
-    for (cfg = 0; cfg < 2 * NPORT; cfg = cfg + 1) begin
-      if ({tln_s1_port_q, s1_bank} == cfg[PORT_W:0]) begin
-        s1_profiles = csr_pcfg[cfg*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROFS_W];
+    build = {PORT_W{1'b0}};
+    read = {PORT_W{1'b0}};
+    take_in = {IN_W{1'b0}};
+    take_prev_valid = 1'b0;
+    take_prev_window = 1'b0;
+    take_prev_onu = {LR_ONU_W{1'b0}};
+    take_prev_end = {LR_WORD_W{1'b0}};
+    read_ptr = {PTR_W{1'b0}};
+    write_ptr = {PTR_W{1'b0}};
+    for (p = 0; p < NPORT; p = p + 1) begin
+      if (build_gnt[p]) begin
+        build = p[PORT_W-1:0];
+        take_in = tln_in_q[p];
+        take_prev_valid = tln_prev_valid_q[p];
+        take_prev_window = tln_prev_window_q[p];
+        take_prev_onu = tln_prev_onu_q[p];
+        take_prev_end = tln_prev_end_q[p];
+      end
+      if (read_gnt[p]) begin
+        read = p[PORT_W-1:0];
+        read_ptr = tln_rd_ptr_q[p];
+      end
+      if (port_write[p]) begin
+        write_ptr = tln_wr_ptr_q[p];
       end
     end
   end
-  wire [LR_PCFG_PROF_W-1:0] profile = s1_profiles[s1_prof*LR_PCFG_PROF_W+:LR_PCFG_PROF_W];
+
+  // record fields in the builder's turn
+  wire [LR_WORD_W-1:0] take_start = take_in[IN_START_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] take_size = take_in[IN_SIZE_LSB+:LR_WORD_W];
+  wire [LR_ONU_W-1:0] take_onu = take_in[IN_ONU_LSB+:LR_ONU_W];
+  wire [LR_PROF_W-1:0] take_prof = take_in[IN_PROF_LSB+:LR_PROF_W];
+  wire take_window = take_in[IN_WINDOW];
+  wire take_last = take_in[IN_LAST];
+  wire take_nonzero = take_size != {LR_WORD_W{1'b0}};
+  wire take_new_burst = !take_prev_valid || take_window || take_prev_window ||
+      (take_onu != take_prev_onu) || (take_start != take_prev_end);
+  wire take_push = take && take_nonzero && take_new_burst;
+
+  // select the profile of the port and of the bank that built the map
+  wire [PORT_W:0] take_config = {build, take_in[IN_BANK]};
+  wire [PROFS_W-1:0] take_profiles = csr_pcfg[take_config*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROFS_W];
+  wire [LR_PCFG_PROF_W-1:0] take_profile = take_profiles[take_prof*LR_PCFG_PROF_W+:LR_PCFG_PROF_W];
+
+  // Stamp both events of the burst from the profile registered with it. A
+  // window has no overhead.
+  wire [LR_PCFG_PROF_W-1:0] profile = tln_s1_profile_q;
   wire [OVH_W-1:0] lead = {2'b00, profile[LR_PROF_PRE_LSB+:8]} + {2'b00, profile[LR_PROF_DELIM_LSB+:8]};
   wire [OVH_W-1:0] overhead = lead + {2'b00, profile[LR_PROF_GUARD_LSB+:8]};
-
-  // stamp both events of the burst, a window has no overhead
-  wire s1_window = tln_s1_q[IN_WINDOW];
-  wire [LR_WORD_W-1:0] s1_start = tln_s1_q[IN_START_LSB+:LR_WORD_W];
+  wire s1_window = tln_s1_q[S1_WINDOW];
+  wire [LR_WORD_W-1:0] s1_start = tln_s1_q[S1_START_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] s1_lead = s1_window ? {LR_WORD_W{1'b0}} : {{(LR_WORD_W - OVH_W) {1'b0}}, lead};
   wire [LR_WORD_W-1:0] s1_overhead = s1_window ? {LR_WORD_W{1'b0}} :
       {{(LR_WORD_W - OVH_W) {1'b0}}, overhead};
   wire [TE_W-1:0] s1_entry = {
-    tln_s1_q[IN_FTAG_LSB+:LR_FTAG_W],
-    s1_prof,
-    tln_s1_q[IN_ONU_LSB+:LR_ONU_W],
+    tln_s1_q[S1_FTAG_LSB+:LR_FTAG_W],
+    tln_s1_q[S1_PROF_LSB+:LR_PROF_W],
+    tln_s1_q[S1_ONU_LSB+:LR_ONU_W],
     s1_start - s1_lead,
     s1_start - s1_overhead
   };
 
-  // Read the head of the port in the reader's turn when its output register
-  // is free or sends its second event in this cycle. A load still on its way
-  // holds the read, which only happens with a single port.
-  wire read_pop = tln_out_valid_q[read] && tln_phase_q[read] && tl_ready[read];
-  wire read_issue = (tln_count_q[read] != {CNT_W{1'b0}}) && (!tln_out_valid_q[read] || read_pop) &&
-      !(tln_load_q && tln_load_port_q == read);
+  // port regions of the FIFO RAM
+  wire [PORT_W+PTR_W-1:0] read_addr = {read, read_ptr};
+  wire [PORT_W+PTR_W-1:0] write_addr = {tln_s1_port_q, write_ptr};
   wire [TE_W-1:0] ram_rdata;
 
   lr_tpram #(
@@ -181,19 +256,15 @@ module lr_tln #(
       .ram_wdata(s1_entry)
   );
 
-  // turns and builder stage
+  // build and read stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tln_build_slot_q <= {PORT_W{1'b0}};
-      tln_read_slot_q <= {PORT_W{1'b0}};
       tln_s1_valid_q <= 1'b0;
       tln_s1_port_q <= {PORT_W{1'b0}};
       tln_load_q <= 1'b0;
       tln_load_port_q <= {PORT_W{1'b0}};
     end else begin
-      tln_build_slot_q <= (build == LAST_SLOT[PORT_W-1:0]) ? {PORT_W{1'b0}} : build + 1'b1;
-      tln_read_slot_q  <= (read == LAST_SLOT[PORT_W-1:0]) ? {PORT_W{1'b0}} : read + 1'b1;
-      tln_s1_valid_q   <= take_push;
+      tln_s1_valid_q <= take_push;
       if (take_push) begin
         tln_s1_port_q <= build;
       end
@@ -206,7 +277,8 @@ module lr_tln #(
 
   always @(posedge clk) begin
     if (take_push) begin
-      tln_s1_q <= take_in;
+      tln_s1_q <= {take_window, take_in[IN_FTAG_LSB+:LR_FTAG_W], take_prof, take_onu, take_start};
+      tln_s1_profile_q <= take_profile;
     end
   end
 
@@ -228,12 +300,12 @@ module lr_tln #(
         // input register
         if (tln_rp_valid[p] && tln_rp_ready[p]) begin
           tln_in_valid_q[p] <= 1'b1;
-        end else if (take && build == p[PORT_W-1:0]) begin
+        end else if (build_gnt[p]) begin
           tln_in_valid_q[p] <= 1'b0;
         end
 
         // cut the replay into bursts
-        if (take && build == p[PORT_W-1:0]) begin
+        if (build_gnt[p]) begin
           if (take_nonzero) begin
             tln_prev_valid_q[p]  <= !take_last;
             tln_prev_window_q[p] <= take_window;
@@ -243,18 +315,17 @@ module lr_tln #(
         end
 
         // FIFO pointers
-        if (tln_s1_valid_q && tln_s1_port_q == p[PORT_W-1:0]) begin
+        if (port_write[p]) begin
           tln_wr_ptr_q[p] <= tln_wr_ptr_q[p] + 1'b1;
         end
-        if (read_issue && read == p[PORT_W-1:0]) begin
+        if (port_accept[p]) begin
           tln_rd_ptr_q[p] <= tln_rd_ptr_q[p] + 1'b1;
         end
-        tln_count_q[p] <= tln_count_q[p] +
-            {{(CNT_W - 1) {1'b0}}, tln_s1_valid_q && tln_s1_port_q == p[PORT_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, read_issue && read == p[PORT_W-1:0]};
+        tln_count_q[p] <= tln_count_q[p] + {{(CNT_W - 1) {1'b0}}, port_write[p]} -
+            {{(CNT_W - 1) {1'b0}}, port_accept[p]};
 
         // send the reset event, then the enable event
-        if (tln_load_q && tln_load_port_q == p[PORT_W-1:0]) begin
+        if (port_accept[p]) begin
           tln_out_valid_q[p] <= 1'b1;
           tln_phase_q[p] <= 1'b0;
         end else if (tln_out_valid_q[p] && tl_ready[p]) begin
@@ -282,11 +353,11 @@ module lr_tln #(
           map_rp_data[p*LR_RP_W+LR_ME_START_LSB+:LR_WORD_W]
         };
       end
-      if (take && build == p[PORT_W-1:0] && take_nonzero) begin
+      if (build_gnt[p] && take_nonzero) begin
         tln_prev_onu_q[p] <= take_onu;
         tln_prev_end_q[p] <= take_start + take_size;
       end
-      if (tln_load_q && tln_load_port_q == p[PORT_W-1:0]) begin
+      if (port_accept[p]) begin
         tln_out_q[p] <= ram_rdata;
       end
     end
