@@ -735,3 +735,19 @@ unit moved to one pipeline shared by the four ports.
      - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
        the per-port pipelines; the test now fails on the report pipeline's
        drain rate (known issue)
+   * - 60
+     - A lone busy port of lr_tln got one builder and one reader turn in
+       every four cycles, so it sent two timeline events every four
+       cycles, and the counting pipelines of lr_mon started a port's
+       updates at most every second cycle, because its single-port slice
+       was written back in the cycle after each read.
+     - medium
+     - The builder, the reader and both counting pipelines serve the
+       ports round robin by request. The reader reads an entry while the
+       output register still sends the reset event and drops it if the
+       register cannot take it. The counter slices are one-read one-write
+       RAMs and the sum written is forwarded to a read of the same entry
+       in the write cycle.
+     - ``mon_lone``, ``lr_tln_timeline.sby``
+     - ``mon_lone`` measures 1.0 events per cycle; the counter slices
+       raise the lr_mon cell count

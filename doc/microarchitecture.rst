@@ -847,9 +847,11 @@ was built from.
 Shared pipelines
 ================
 
-Each function below runs as one pipeline that serves the four ports in
-turn. A port keeps only its input buffers and pointers. The latency is the
-worst case for one port, from the cycle a record is taken at the unit's
+Each function below runs as one pipeline that serves the four ports by
+request, round robin among the ports with work waiting, so a lone busy port
+has the whole pipeline at one operation per cycle. A port keeps only its
+input buffers, its pointers and its output register. The latency is the
+worst case for one port, from the cycle a record is held at the unit's
 input to the cycle its result is held, with the other three ports loaded.
 
 .. list-table::
@@ -859,13 +861,22 @@ input to the cycle its result is held, with the other three ports loaded.
    * - Unit
      - Pipeline
      - Worst-case latency per port
+   * - lr_tln
+     - one builder, which takes one replay record per cycle and writes
+       the stamped burst into the port's region of the timeline RAM in
+       the next cycle, and one reader, which reads one entry per cycle
+       into the port's output register
+     - 2 x ``NPORT`` + 2 cycles from the input register to the reset
+       event offered (10 cycles, 4 for a lone port), with room in the
+       port's FIFO and its earlier entries sent
    * - lr_mon
      - one counting pipeline per counter kind (granted, used), which
        starts one read-modify-write per cycle from the ports' buffers and
-       writes the sum back in the next cycle
-     - 5 cycles from the buffer to the written counter, because the first
-       choice moves to the next port every cycle. A counter read over APB
-       goes ahead and can add one cycle.
+       writes the sum back in the next cycle, forwarding that sum to a
+       read of the same entry in the write cycle
+     - ``NPORT`` + 1 cycles from the buffer to the written counter (5
+       cycles, 1 for a lone port), because a counter read over APB goes
+       ahead once and the other ports are served first at most once each
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
 per port, and lr_tme still has one update pipeline per port.

@@ -70,18 +70,26 @@ both of its events. ``timeline_valid`` and ``timeline_data`` are driven from
 a register, so they depend on no input of the same cycle, and an offered
 event stays until it is taken.
 
-One builder serves the ports in turn. Each port holds a replay record in an
-input register, whose ready is high while the register is empty or the
-builder takes it in that cycle. In its turn at the port, the builder takes
-the record, cuts the bursts and, one cycle later, writes the stamped entry
-into the port's FIFO. A reader, also serving one port per cycle, moves the
-head entry of a port into the port's output register when that register is
-free or sends its enable event in that cycle. With ``NPORT`` ports a port
-takes at most one replay record every ``NPORT`` cycles and sends the two
-events of at most one burst every ``NPORT`` cycles, which is more than the
-replay of 512 records and the 1,024 events of a frame need. An event is
-offered at most 2 x ``NPORT`` + 3 cycles after its replay record was
-accepted, unless the port's FIFO holds earlier entries.
+One builder and one reader serve the ports by request, round robin among
+the ports that have work waiting, so a lone busy port has the whole of both.
+Each port holds a replay record in an input register, whose ready is high
+while the register is empty or the builder takes it in that cycle. A port
+requests the builder while its register holds a record and its FIFO has
+room for one more entry. The granted record is cut into bursts, the burst
+profile of the port and of the bank named in the record is selected and
+registered with it, and one cycle later the stamped entry is written into
+the port's FIFO. A port requests the reader while its FIFO holds an entry
+and its output register is free, sends its enable event or sends its reset
+event in that cycle. The entry read is taken into the output register in
+the next cycle if the register is then free or sends its enable event, and
+is otherwise dropped and read again, because the read pointer moves only
+when an entry is taken. A lone port thus sends one event per cycle for as
+long as the receiver takes them, and four busy ports share one read per
+cycle, two events each.
+
+An event is offered at most 2 x ``NPORT`` + 2 cycles after its replay record
+entered the input register (10 cycles with four ports, 4 with one busy port),
+unless the port's FIFO holds earlier entries.
 
 When the receiver wrapper holds ``timeline_ready`` low, the FIFO fills.
 While it is full, lr_tln holds its replay ready low, and the replay of that
@@ -215,7 +223,7 @@ Word counters
 -------------
 
 lr_mon keeps two 48-bit counters for every allocation of every port, in
-single-port SRAM with one slice per port and counter.
+one-read one-write RAM with one slice per port and counter.
 
 GRANTED
   Every replay record of size one or more adds its SIZE to the counter of
@@ -261,12 +269,15 @@ Each counter kind (granted, used) has one counting pipeline for the four
 ports. Each port has a one-record buffer for its replay records and one
 for its allocation records, and a buffer takes a record while it is empty
 or while its update starts. Each cycle a pipeline starts the update of one
-full buffer whose counter slice is not written back in that cycle, the
-ports taking turns as the first choice, and writes the sum back in the
-next cycle. A lone port therefore has its records taken at up to one every
-second cycle, and four busy ports at one every fourth cycle each. A
-counter read goes ahead of the updates of its kind in the next cycle in
-which its slice is not written back.
+full buffer, round robin among the ports with a full buffer, reads the
+counter from the port's slice and writes the sum back in the next cycle.
+The slices are one-read one-write RAMs, so the next update reads in the
+cycle of that write. When the next update is of the same port and
+allocation, the read returns no defined value and the sum just written is
+used instead. A lone port therefore has its records taken at one per cycle
+per kind, and four busy ports at one every fourth cycle each. A counter
+read goes ahead of the updates of its kind in the next cycle, with the same
+forward.
 Burst records are handled one at a time, at two cycles or more per verdict,
 and the replay of the port waits while a burst record is being matched, so
 that the record never meets expected bursts of a later replay.

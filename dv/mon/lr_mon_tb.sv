@@ -202,6 +202,16 @@ module lr_mon_tb;
   int n_alarm;
   int n_timeline;
   int n_rp_stall_tln;
+
+  // rate of each port
+  int active_ports;
+  int min_tl_rate;
+  longint n_tl_xfer[NPORT];
+  longint n_tl_owed[NPORT];
+  longint n_rp_xfer[NPORT];
+  longint n_used_xfer[NPORT];
+  longint first_xfer[NPORT];
+  longint last_xfer[NPORT];
   int n_ur_reads;
 
   function automatic bit older(int a, int b);
@@ -674,6 +684,11 @@ module lr_mon_tb;
     return 1;
   endfunction
 
+  task automatic note_xfer(int p);
+    if (first_xfer[p] < 0) first_xfer[p] = cycle;
+    last_xfer[p] = cycle;
+  endtask
+
   task automatic port_step(int p);
     bit done;
     item_t c;
@@ -683,6 +698,8 @@ module lr_mon_tb;
       case (int'(c.kind))
         K_RP: begin
           if (tb_rp_valid[p] && other_ready[p] && mon_rp_ready[p] && tln_rp_ready[p]) begin
+            note_xfer(p);
+            n_rp_xfer[p]++;
             model_replay(p, c.data[59:0]);
             tb_rp_valid[p] <= 1'b0;
             done = 1;
@@ -699,6 +716,8 @@ module lr_mon_tb;
         end
         K_USED: begin
           if (used_valid[p] && mon_used_ready[p]) begin
+            note_xfer(p);
+            n_used_xfer[p]++;
             model_used(p, c.data[25:0]);
             used_valid[p] <= 1'b0;
             done = 1;
@@ -792,6 +811,13 @@ module lr_mon_tb;
                  "port %0d: alarm %08h, model %08h", p, got, al_exp_front(p)));
         al_exp_drop(p);
       end
+    end
+    // Count the cycles in which the receiver is ready and at least 12 events
+    // are owed. A replay adds two events per cycle at most, so the oldest of
+    // them was accepted six cycles back, past the timeline's latency.
+    if (tl_ready[p] && tl_exp_count[p] >= 12) begin
+      n_tl_owed[p]++;
+      if (tl_valid[p]) n_tl_xfer[p]++;
     end
     if (tl_valid[p] && tl_ready[p]) begin
       logic [30:0] got;
@@ -1047,11 +1073,25 @@ module lr_mon_tb;
              n_received, n_missing, n_protocol, n_rogue, n_alarm);
     $display("timeline events %0d, replay cycles held by the timeline %0d, counter accesses %0d",
              n_timeline, n_rp_stall_tln, n_ur_reads);
+    for (int p = 0; p < active_ports; p++) begin
+      real rate;
+      rate = (n_tl_owed[p] == 0) ? 0.0 : real'(n_tl_xfer[p]) / real'(n_tl_owed[p]);
+      $display("port %0d: %0d timeline events in %0d cycles with 12 events owed and tl_ready high, %0.3f per cycle",
+               p, n_tl_xfer[p], n_tl_owed[p], rate);
+      $display("port %0d: %0d replay records and %0d used-word records in %0d cycles", p, n_rp_xfer[p],
+               n_used_xfer[p], last_xfer[p] - first_xfer[p] + 1);
+      if (min_tl_rate > 0)
+        tb_check(n_tl_owed[p] >= 100, $sformatf(
+                 "port %0d: %0d cycles with 12 events owed, too few to measure the rate", p, n_tl_owed[p]));
+      if (min_tl_rate > 0)
+        tb_check(rate * 100.0 >= real'(min_tl_rate), $sformatf(
+                 "port %0d: %0.3f timeline events per cycle, below %0d%%", p, rate, min_tl_rate));
+    end
   endtask
 
   task automatic run_random();
     bit all_done;
-    for (int p = 0; p < NPORT; p++) begin
+    for (int p = 0; p < active_ports; p++) begin
       gen_last[p] = frames;
       gen_start(p);
     end
@@ -1242,6 +1282,16 @@ module lr_mon_tb;
     if (!$value$plusargs("ur=%d", ur_random)) ur_random = 1;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
+    if (!$value$plusargs("ports=%d", active_ports)) active_ports = NPORT;
+    if (!$value$plusargs("min_tl_rate=%d", min_tl_rate)) min_tl_rate = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      n_tl_xfer[p] = 0;
+      n_tl_owed[p] = 0;
+      n_rp_xfer[p] = 0;
+      n_used_xfer[p] = 0;
+      first_xfer[p] = -1;
+      last_xfer[p] = 0;
+    end
     dropped_pct = 15;
     missing_pct = 10;
     dup_pct = 4;
