@@ -6,7 +6,11 @@ module lr_tme_tb;
   `include "lr_defs.vh"
   `include "lr_tb_check.svh"
 
+`ifdef TME_TB_FOUR_PORTS
+  localparam int NPORT = 4;
+`else
   localparam int NPORT = 2;
+`endif
   localparam int NALLOC = 8;
   localparam int USED_W = LR_ALLOC_W + LR_WORD_W;
   localparam int MAXREC = 16;
@@ -19,6 +23,8 @@ module lr_tme_tb;
   int rp_pct;
   int used_pct;
   int used_gap;
+  int used_span;
+  bit flood;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -183,6 +189,10 @@ module lr_tme_tb;
     for (int a = 0; a < NALLOC; a++) begin
       logic [103:0] e;
       if (p == 0) e = dut.g_port[0].u_port.u_table.g_flop.ram_array[a];
+`ifdef TME_TB_FOUR_PORTS
+      else if (p == 2) e = dut.g_port[2].u_port.u_table.g_flop.ram_array[a];
+      else if (p == 3) e = dut.g_port[3].u_port.u_table.g_flop.ram_array[a];
+`endif
       else e = dut.g_port[1].u_port.u_table.g_flop.ram_array[a];
       tb_check(int'(e[15:0]) == m_used[p][a] && int'(e[31:16]) == m_granted[p][a] &&
                int'(e[47:32]) == m_seq[p][a] && int'(e[67:48]) == m_avg_used[p][a] &&
@@ -198,8 +208,8 @@ module lr_tme_tb;
   logic [LR_RP_W-1:0] rp_list[NPORT][MAXREC];
   int rp_count[NPORT];
   int rp_next[NPORT];
-  int used_words_list[NPORT][64];
-  int used_alloc_list[NPORT][64];
+  int used_words_list[NPORT][256];
+  int used_alloc_list[NPORT][256];
   int used_count[NPORT];
   int used_next[NPORT];
   int phase[NPORT];  // 0 replay, 1 wait quiet, 2 job wanted, 3 gap
@@ -223,6 +233,11 @@ module lr_tme_tb;
   int replay_taken;
   int same_edge;
   int ready_low_valid;
+  int cycle_count;
+  int used_first;
+  int used_last;
+  int used_got;
+  int parks;
 
   // one replay of random grants, sometimes empty
   task automatic make_replay(int p);
@@ -304,6 +319,9 @@ module lr_tme_tb;
       if (pipe_expect[0] != m_est[p][a]) probes_seen++;
     end
 
+    cycle_count++;
+    if (dut.s1_park) parks++;
+
     // transfers at this edge, used words first
     for (int p = 0; p < NPORT; p++) begin
       bit used_xfer = used_valid_d[p] && tme_used_ready[p];
@@ -314,6 +332,9 @@ module lr_tme_tb;
       if (used_xfer && rp_xfer) same_edge++;
       if (used_xfer) begin
         logic [USED_W-1:0] u = used_data_d[p*USED_W+:USED_W];
+        if (used_got == 0) used_first = cycle_count;
+        used_last = cycle_count;
+        used_got++;
         model_used(p, int'(u[LR_ALLOC_W-1:0]), int'(u[LR_ALLOC_W+:LR_WORD_W]));
         used_taken++;
         used_valid[p] = 1'b0;
@@ -379,10 +400,11 @@ module lr_tme_tb;
             LR_WORD_W'(used_words_list[p][used_next[p]]), LR_ALLOC_W'(used_alloc_list[p][used_next[p]])
           };
           used_next[p]++;
-        end else if (auto_used && chance(used_pct)) begin
+        end else if (auto_used && !(flood && phase[p] == 1) && chance(used_pct)) begin
+          // a flood pauses at the frame start, as the ingest does at its barrier
           used_valid[p] = 1'b1;
           used_data[p*USED_W+:USED_W] = {
-            LR_WORD_W'(chance(3) ? 16'hFF00 : rnd_below(2000)), LR_ALLOC_W'(rnd_below(NALLOC))
+            LR_WORD_W'(chance(3) ? 16'hFF00 : rnd_below(2000)), LR_ALLOC_W'(rnd_below(used_span))
           };
         end
       end
@@ -716,6 +738,85 @@ module lr_tme_tb;
     compare_table(0);
   endtask
 
+  // ---------------------------------------------------------------------
+  // Used-word floods. Each port in the burst offers a record in every cycle
+  // from its list, and the rate is taken from the first to the last transfer.
+  task automatic flood_burst(int ports, int count, int pattern, string name, output real rate);
+    int span;
+    for (int p = 0; p < ports; p++) begin
+      used_count[p] = 0;
+      used_next[p] = 0;
+      for (int i = 0; i < count; i++) begin
+        int a;
+        case (pattern)
+          0: a = 3;
+          1: a = 2 + i % 2;
+          2: a = 1 + rnd_below(3);
+          default: a = (i + p) % NALLOC;
+        endcase
+        used_alloc_list[p][i] = a;
+        used_words_list[p][i] = chance(5) ? 16'hFF00 : rnd_below(2000);
+        used_count[p]++;
+      end
+    end
+    used_got = 0;
+    wait_quiet();
+    span = used_last - used_first + 1;
+    rate = real'(used_got) / real'(span);
+    $display("flood: %s, %0d records in %0d cycles, %0.3f per cycle", name, used_got, span, rate);
+    tb_check(used_got == ports * count, $sformatf("%s: every record taken", name));
+    for (int p = 0; p < NPORT; p++) compare_table(p);
+  endtask
+
+  task automatic run_flood();
+    real rate;
+    auto_frames = 0;
+    auto_used = 0;
+    wait_init();
+    wait_quiet();
+
+    // one port alone: one entry, two in turn, three at random, all in turn
+    flood_burst(1, 200, 0, "port 0 alone on one entry", rate);
+    tb_check(rate >= 1.0, "a lone port on one entry takes one record per cycle");
+    flood_burst(1, 200, 1, "port 0 alone on two entries in turn", rate);
+    tb_check(rate >= 0.5, "a lone port takes a record every second cycle at least");
+    flood_burst(1, 200, 2, "port 0 alone on three entries at random", rate);
+    tb_check(rate >= 0.5, "a lone port takes a record every second cycle at least");
+    flood_burst(1, 200, 3, "port 0 alone on every entry in turn", rate);
+    tb_check(rate >= 0.5, "a lone port takes a record every second cycle at least");
+
+    // every port at once: one update per cycle in total
+    flood_burst(NPORT, 200, 2, "every port on three entries at random", rate);
+    tb_check(rate >= 1.0, "the ports together take one record per cycle");
+    flood_burst(NPORT, 200, 3, "every port on every entry in turn", rate);
+    tb_check(rate >= 1.0, "the ports together take one record per cycle");
+
+    // frames with jobs and replays on every port under a flood of three entries
+    used_pct = 100;
+    used_span = 3;
+    flood = 1;
+    auto_frames = 1;
+    auto_used = 1;
+    while (frames_done[0] < frames) begin
+      wait_cycles(100);
+      if (chance(5)) begin
+        for (int p = 0; p < NPORT; p++) begin
+          int b = rnd_below(2);
+          probe_size[p][b] = chance(30) ? 0 : rnd_below(300);
+          probe_period[p][b] = rnd_below(4);
+          high[p][b] = chance(20) ? 0 : 150 + rnd_below(106);
+        end
+      end
+    end
+    auto_frames = 0;
+    auto_used = 0;
+    wait_quiet();
+    for (int p = 0; p < NPORT; p++) compare_table(p);
+    $display("flood: %0d frames of port 0 under a flood, %0d updates parked during pass 1", frames, parks);
+    tb_check(folds > 0 && high_folds > 0 && parks > 0 && ready_low_valid > 0,
+             "folds, parked updates and backpressure");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -725,6 +826,11 @@ module lr_tme_tb;
     if (rng_state == 0) rng_state = 1;
     rp_pct = 70;
     used_pct = 30;
+    used_span = NALLOC;
+    flood = 0;
+    cycle_count = 0;
+    used_got = 0;
+    parks = 0;
     folds = 0;
     high_folds = 0;
     saturations = 0;
@@ -752,6 +858,7 @@ module lr_tme_tb;
     if (test_name == "random") run_random();
     else if (test_name == "step") run_step();
     else if (test_name == "table") run_table();
+    else if (test_name == "flood") run_flood();
     else tb_error({"unknown test ", test_name});
     $display("%0d demand checks (%0d nonzero, %0d with a probe), %0d folds (%0d high)",
              checks_demand, checks_nonzero, probes_seen, folds, high_folds);
