@@ -74,8 +74,8 @@ module lr_tme_sva #(
 
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) s1_park);
-  c_park_pop_with_write :
-  cover property (@(posedge clk) disable iff (!rst_n) park_pop && s1_q && !s1_park);
+  c_park_pop_with_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park_pop && s1_park);
 
   // Count the used-word records that lr_tme held back, printed at the end
   // of every Verilator run so that the drain rate of a flood can be read.

@@ -78,8 +78,8 @@ module lr_tme #(
   reg [NPORT-1:0] issue;
   reg [NPORT-1:0] issue_read;
   reg [NPORT-1:0] wr_en;
-  reg [NPORT*ADDR_W-1:0] wr_addr;
-  reg [NPORT*LR_TME_E_W-1:0] wr_data;
+  wire [ADDR_W-1:0] wr_addr;
+  wire [LR_TME_E_W-1:0] wr_data;
 
   // round robin among the ports with an update ready
   reg [NPORT-1:0] rr_mask_q;
@@ -208,8 +208,8 @@ module lr_tme #(
           .p1_rd(port_p1_now[p]),
           .p1_index(p1_index_q),
           .wr_en(wr_en[p]),
-          .wr_addr(wr_addr[p*ADDR_W+:ADDR_W]),
-          .wr_data(wr_data[p*LR_TME_E_W+:LR_TME_E_W]),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
           .table_rdata(table_rdata[p*LR_TME_E_W+:LR_TME_E_W])
       );
     end
@@ -281,6 +281,8 @@ module lr_tme #(
   // or while its parked entry waits. Its update then finds the slice free at
   // the write, and at most one entry of a port is ever parked. An update of
   // the entry in the read stage takes that result instead of the slice.
+  // Every port is held while a parked entry could be written, so that the
+  // pipeline empties and leaves it the write path.
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
       port_p1_now[q] = p1_rd_q && (p1_port_q == q[LR_PORT_W-1:0]);
@@ -288,6 +290,7 @@ module lr_tme #(
       port_forward[q] = rd_q && (rd_port_q == q[LR_PORT_W-1:0]) &&
           (rd_addr_q == op_addr[q*ADDR_W+:ADDR_W]);
       port_ready[q] = init_done_q && op_valid[q] && !port_p1_now[q] && !port_p1_next[q] &&
+          !(park_q && !port_p1_now[park_port_q]) &&
           !(park_q && (park_port_q == q[LR_PORT_W-1:0])) &&
           (port_forward[q] || !(s1_q && (s1_port_q == q[LR_PORT_W-1:0])));
     end
@@ -431,12 +434,10 @@ module lr_tme #(
     end
   end
 
-  // Write the result, or park it while pass 1 holds its slice. A parked
-  // entry goes first once its slice is free, on a write path of its own, so
-  // the result of another port can be written in the same cycle.
-  assign park_pop = park_q && !port_p1_now[park_port_q];
+  // write the result, or park it while pass 1 holds its slice
   assign s1_direct = s1_q && !port_p1_now[s1_port_q] && !(park_q && (park_port_q == s1_port_q));
   assign s1_park = s1_q && !s1_direct;
+  assign park_pop = park_q && !port_p1_now[park_port_q] && !s1_direct;
 
   always @(posedge clk) begin
     if (s1_park) begin
@@ -447,18 +448,13 @@ module lr_tme #(
   end
 
   // drive the slice writes, zero during initialization
+  assign wr_addr = park_pop ? park_addr_q : s1_addr_q;
+  assign wr_data = init_active_q ? {LR_TME_E_W{1'b0}} : park_pop ? park_entry_q : s2_entry;
+
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
-      wr_en[q] = 1'b0;
-      wr_addr[q*ADDR_W+:ADDR_W] = s1_addr_q;
-      wr_data[q*LR_TME_E_W+:LR_TME_E_W] = init_active_q ? {LR_TME_E_W{1'b0}} : s2_entry;
-      if (park_pop && (park_port_q == q[LR_PORT_W-1:0])) begin
-        wr_en[q] = 1'b1;
-        wr_addr[q*ADDR_W+:ADDR_W] = park_addr_q;
-        wr_data[q*LR_TME_E_W+:LR_TME_E_W] = park_entry_q;
-      end else if (s1_direct && (s1_port_q == q[LR_PORT_W-1:0])) begin
-        wr_en[q] = 1'b1;
-      end
+      wr_en[q] = (park_pop && (park_port_q == q[LR_PORT_W-1:0])) ||
+          (s1_direct && (s1_port_q == q[LR_PORT_W-1:0]));
     end
   end
 
