@@ -866,9 +866,20 @@ input to the cycle its result is held, with the other three ports loaded.
      - 5 cycles from the buffer to the written counter, because the first
        choice moves to the next port every cycle. A counter read over APB
        goes ahead and can add one cycle.
+   * - lr_tme
+     - one update pipeline for used-word and replay records, which starts
+       one read-modify-write per cycle from the ports' buffers in
+       round-robin order, forwards the result in its read stage to a
+       younger update of the same entry, and writes in the third cycle
+     - 6 cycles from the buffer to the written entry for the older record
+       of a port, because the three other ports can go first and the
+       write comes two cycles after the start. The port's other record
+       waits one more round of 4 cycles. While pass 1 reads the port's
+       slice no update of the port starts, and an update caught in flight
+       is parked until the pass ends, which adds up to 3 cycles after it.
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
-per port, and lr_tme still has one update pipeline per port.
+per port.
 
 Reset and initialization
 ========================

@@ -90,8 +90,9 @@ Registered tests
        ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
      - passes in ``make test``
    * - lr_tme
-     - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``, and under
-       Icarus ``tme_random_iv``, ``tme_step_iv``, ``tme_table_iv``
+     - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``,
+       ``tme_flood_vl``, and under Icarus ``tme_random_iv``,
+       ``tme_step_iv``, ``tme_table_iv``, ``tme_flood_iv``
      - passes in ``make test``
    * - lr_mon, lr_tln
      - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,

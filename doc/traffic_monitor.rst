@@ -182,20 +182,47 @@ Step down
 Pipelines and slice access
 --------------------------
 
-Each port has its own slice and its own update pipeline. A pass 1 read of
-the port has strict priority on the slice. An update reads its entry, folds
-or adds in the next cycle, computes HIGH and the estimate in the cycle
-after, and writes the entry back when the slice is free. A port starts at
-most one update every two cycles, and a new update waits while an update
-of the same entry is in flight, so the pipeline needs no forwarding.
+The four ports share one update pipeline, which takes one update per cycle
+in total. Each port keeps its slice, its replay number and a one-record
+buffer per input, and the older buffered record of a port is offered to the
+pipeline. The pipeline serves the ports with an offer in round-robin order,
+so a port that is alone gets every cycle in which its update can start.
 
-Each input has a one-record buffer. ``tme_rp_ready[p]`` and
-``tme_used_ready[p]`` are high while the buffer of that input is empty, so
-they depend on no valid, and a port takes a record on each input at most
-every second cycle.
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
 
-``tme_busy[p]`` is high while any update of the port is buffered or in
-flight. lr_rpt holds its FS barrier while it is high, so the job of FS(n)
+   * - Stage
+     - What it does
+   * - issue
+     - picks the port, reads the entry from its slice, or takes the result
+       of the update in the read stage when that update is of the same
+       entry
+   * - read
+     - adds the used or granted words, or folds the averages
+   * - write
+     - computes HIGH and the estimate of a fold and writes the entry back
+       to the slice
+
+Pass 1 has strict priority on a slice. Its read of a slice comes one cycle
+after the request, so lr_tme knows one cycle ahead which slice pass 1 takes
+and stops issuing updates of that port. An update of the port that is
+already in flight and finds its slice taken at the write is parked in a
+one-entry register and written once the slice is free, while the other
+ports go on. No update of a port starts while its entry is parked.
+
+A slice has one port, so an update that reads its entry needs the slice
+twice, once to read and once to write. A port alone therefore takes one
+update per cycle while each update is of the same entry as the one before
+it, and one every second cycle otherwise. With three or four ports loaded
+the pipeline starts an update in every cycle.
+
+Each input takes a record in a cycle in which its buffer is empty or its
+record starts in the pipeline. ``tme_rp_ready[p]`` and ``tme_used_ready[p]``
+depend on no valid.
+
+``tme_busy[p]`` is high while any update of the port is buffered, in
+flight or parked. lr_rpt holds its FS barrier while it is high, so the job of FS(n)
 reads a TM table to which every replay before FS(n) has been applied.
 Used-word records taken after FS(n) can still be in flight during the
 pass 1 of that job. They change only USED, which the demand does not use.
@@ -203,7 +230,7 @@ pass 1 of that job. They change only USED, which the demand does not use.
 Reset and initialization
 ------------------------
 
-Reset empties the buffers and pipelines and sets every replay number to
+Reset empties the buffers, the pipeline and the parked entry and sets every replay number to
 0. The SRAM is not reset. After reset lr_tme writes zero to every entry of
 every port in parallel, one entry per cycle, and raises ``tme_init_done``
 at the 1,024th rising edge after reset (``NALLOC`` edges in reduced
@@ -216,8 +243,11 @@ Verification
 The unit testbench (``dv/tme``) drives lr_tme alone with a model written
 from this document. It checks the demand of every pass 1 read against the
 model and the held demand in every other cycle, and compares every field
-of every entry with the model whenever the ports are quiet. The bound checkers in ``dv/sva/lr_tme_sva.sv`` run in the
-Verilator tests. You run them with ``make test UNIT=tme``.
+of every entry with the model whenever the ports are quiet. The bound
+checkers in ``dv/sva/lr_tme_sva.sv`` run in the Verilator tests, and at
+the end of a run they print the used-word records taken and the port
+cycles in which lr_tme held an offered record back. You run the unit tests
+with ``make test UNIT=tme``.
 
 .. list-table::
    :header-rows: 1
@@ -243,6 +273,16 @@ Verilator tests. You run them with ``make test UNIT=tme``.
      - the worked example of the step up from 125 to 2,000 words, with
        every grant and the averages and estimate of every fold compared
        with its table
+   * - tme_flood_vl
+     - four ports. Port 0 alone offers a used-word record in every cycle
+       on one entry, on two entries in turn, on three at random and on
+       every entry in turn, then all four ports do so at once, and the
+       test prints the records taken per cycle. It checks one record per
+       cycle for the lone port on one entry and for the four ports
+       together, and at least one every second cycle otherwise. Then 300
+       frames of replays, jobs and bank flips on every port run under a
+       flood on three entries per port, which parks updates during pass 1
+       and holds the inputs back.
 
-Both also run under Icarus (names ending in ``_iv``), with a shorter random
-run and without the bound checkers.
+Every test also runs under Icarus (names ending in ``_iv``), with a shorter
+random run and without the bound checkers.

@@ -290,7 +290,7 @@ module lr_tme #(
       port_forward[q] = rd_q && (rd_port_q == q[LR_PORT_W-1:0]) &&
           (rd_addr_q == op_addr[q*ADDR_W+:ADDR_W]);
       port_ready[q] = init_done_q && op_valid[q] && !port_p1_now[q] && !port_p1_next[q] &&
-          !(park_q && !port_p1_now[park_port_q]) &&
+          !(park_q && !(p1_rd_q && (p1_port_q == park_port_q))) &&
           !(park_q && (park_port_q == q[LR_PORT_W-1:0])) &&
           (port_forward[q] || !(s1_q && (s1_port_q == q[LR_PORT_W-1:0])));
     end
@@ -344,7 +344,7 @@ module lr_tme #(
     if (issue_any) begin
       rd_port_q    <= issue_port;
       rd_forward_q <= issue_forward;
-      rd_grant_q   <= op_grant[issue_port];
+      rd_grant_q   <= |(op_grant & rr_gnt);
       rd_addr_q    <= op_addr[issue_port*ADDR_W+:ADDR_W];
       rd_words_q   <= op_words[issue_port*LR_WORD_W+:LR_WORD_W];
       rd_seq_q     <= op_seq[issue_port*LR_TME_SEQ_W+:LR_TME_SEQ_W];
@@ -435,9 +435,9 @@ module lr_tme #(
   end
 
   // write the result, or park it while pass 1 holds its slice
-  assign s1_direct = s1_q && !port_p1_now[s1_port_q] && !(park_q && (park_port_q == s1_port_q));
+  assign s1_direct = s1_q && !(p1_rd_q && (p1_port_q == s1_port_q)) && !(park_q && (park_port_q == s1_port_q));
   assign s1_park = s1_q && !s1_direct;
-  assign park_pop = park_q && !port_p1_now[park_port_q] && !s1_direct;
+  assign park_pop = park_q && !(p1_rd_q && (p1_port_q == park_port_q)) && !s1_direct;
 
   always @(posedge clk) begin
     if (s1_park) begin
