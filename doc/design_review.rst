@@ -729,9 +729,15 @@ unit moved to one pipeline shared by the four ports.
        too slowly and refills the ingest FIFO (41 INGEST_FULL events in
        ``top_evq_sources``).
      - medium
-     - The shared pipeline was not taken. lr_tme keeps its per-port
-       update pipelines, which take an update every second cycle.
-     - ``top_evq_sources``
-     - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
-       the per-port pipelines; the test now fails on the report pipeline's
-       drain rate (known issue)
+     - lr_tme has one pipeline shared by the ports, served round robin by
+       request. A lone port takes one update per cycle while its updates
+       hit the same entry, because the read stage forwards its result to
+       the younger update, and one every second cycle on different
+       entries, because its slice has one port. The ports together take
+       one update per cycle. An update caught by pass 1 is parked so that
+       the other ports go on.
+     - ``tme_flood_vl``, ``tme_flood_iv``, ``top_evq_sources``
+     - ``tme_flood_vl`` prints 1.000 records per cycle for a lone port on
+       one entry, 0.503 on entries in turn and 1.004 for four ports;
+       ``top_evq_sources`` still fails on the report pipeline's drain rate
+       (known issue)
