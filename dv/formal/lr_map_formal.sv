@@ -112,6 +112,25 @@ module lr_map_formal #(
   wire [NPORT-1:0] job_queued;
   wire [NPORT-1:0] rp_open;
 
+  // one emission start per cycle, round robin from the port after the last one started
+  wire [NPORT-1:0] start_req;
+  reg [NPORT-1:0] start_gnt;
+  reg [1:0] start_last_q = NPORT - 1;
+  integer s, t;
+  always @(*) begin
+    start_gnt = {NPORT{1'b0}};
+    for (s = 1; s <= NPORT; s = s + 1) begin
+      t = (start_last_q + s) % NPORT;
+      if (start_req[t] && start_gnt == {NPORT{1'b0}}) start_gnt[t] = 1'b1;
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) start_last_q <= NPORT - 1;
+    else begin
+      for (s = 0; s < NPORT; s = s + 1) if (start_gnt[s]) start_last_q <= s;
+    end
+  end
+
   reg [NGRANT-1:0] len_mask;
   integer a;
   always @(*) begin
@@ -208,6 +227,7 @@ module lr_map_formal #(
       reg used_q = 1'b0;
       reg co_q = 1'b0;
       reg fb_start_q = 1'b0;
+      reg fb_region_q = 1'b0;
 
       // replay reference
       reg rp_q = 1'b0;
@@ -223,8 +243,9 @@ module lr_map_formal #(
       wire [NONU-1:0] onu_en = csr_onu_en[gport*NONU+:NONU];
       wire used = pend_q && sent_old_q;
       wire pend_start = pend_q && !pend_started_q && !em_q && !co[gport];
-      wire em_start = fb_start_q || pend_start;
-      wire [1:0] em_start_region = fb_start_q ? {1'b1, fb_act_q} : {1'b0, pend_region_q};
+      assign start_req[gport] = fb_start_q || pend_start;
+      wire em_start = start_gnt[gport];
+      wire [1:0] em_start_region = fb_start_q ? {1'b1, fb_region_q} : {1'b0, pend_region_q};
 
       // port outputs
       wire gd_v = gd_valid[gport];
@@ -327,7 +348,7 @@ module lr_map_formal #(
           end
 
           // emissions
-          fb_start_q <= 1'b0;
+          if (em_start) fb_start_q <= 1'b0;
           if (em_start) begin
             em_q <= 1'b1;
             em_fb_q <= fb_start_q;
@@ -357,6 +378,7 @@ module lr_map_formal #(
             em_q <= 1'b0;
             used_q <= used;
             fb_start_q <= !used;
+            fb_region_q <= fb_act_q;
             rp_q <= 1'b1;
             rp_region_q <= used ? {1'b0, pend_region_q} : {1'b1, fb_act_q};
             rp_filter_q <= em_filter_q;
@@ -367,8 +389,8 @@ module lr_map_formal #(
             rp_sent_q <= 1'b0;
           end
 
-          // replay
-          if (rp_filter_late_q) begin
+          // replay, with the enables of the fallback start
+          if (rp_filter_late_q && em_start) begin
             rp_filter_q <= onu_en;
             rp_filter_late_q <= 1'b0;
           end

@@ -116,6 +116,7 @@ module lr_map_tb;
   integer plan_addr = 0;
   integer plan_gap_pct = 20;
   logic plan_abort = 1'b0;
+  integer plan_start_cycle = -1;
   logic [NPORT-1:0] flip_due = '0;
   logic fb_plan_open[NPORT];
 
@@ -177,6 +178,7 @@ module lr_map_tb;
           plan_active = 1'b1;
           plan_addr   = 0;
           plan_abort  = 1'b0;
+          plan_start_cycle = cycle;
           break;
         end
       end
@@ -240,7 +242,9 @@ module lr_map_tb;
   logic emit_bank[NPORT];
   entry_t emit_expect[NPORT][$];
   integer emit_index[NPORT];
-  logic fb_start_due[NPORT];
+  logic fb_req[NPORT];
+  entry_t fb_req_content[NPORT][$];
+  logic fb_req_bank[NPORT];
   logic [LR_GD_W-1:0] held_data[NPORT];
   logic held_valid[NPORT];
 
@@ -251,6 +255,7 @@ module lr_map_tb;
   logic event_late[NPORT];
   integer event_tag[NPORT];
   logic replay_due[NPORT];
+  logic replay_fb_wait[NPORT];
   logic replay_used[NPORT];
   entry_t replay_map[NPORT][$];
   logic replay_map_bank[NPORT];
@@ -264,6 +269,21 @@ module lr_map_tb;
 
   // bank flags expected in the previous cycle
   logic [1:0] bank_expect_q[NPORT];
+
+  // start arbitration, port granted last
+  integer start_last = NPORT - 1;
+
+  // rate of the last emission and replay of each port
+  integer emit_first_cycle[NPORT];
+  integer emit_start_cycle[NPORT];
+  integer emit_span[NPORT];
+  integer emit_count[NPORT];
+  integer emit_delay[NPORT];
+  integer replay_first_cycle[NPORT];
+  integer replay_span[NPORT];
+  integer replay_count[NPORT];
+  integer stat_wait_emission = 0;
+  integer stat_start_wait = 0;
 
   // statistics
   integer stat_used = 0;
@@ -285,12 +305,15 @@ module lr_map_tb;
       pend_started[p] = 1'b0;
       eom_cycle[p] = -100;
       emit_active[p] = 1'b0;
-      fb_start_due[p] = 1'b0;
+      fb_req[p] = 1'b0;
       held_valid[p] = 1'b0;
       verdict_due[p] = 1'b0;
       event_due[p] = 1'b0;
       replay_due[p] = 1'b0;
+      replay_fb_wait[p] = 1'b0;
       replay_index[p] = 0;
+      emit_count[p] = 0;
+      replay_count[p] = 0;
       fb_active_bank[p] = 1'b0;
       fb_standby_bank[p] = 1'b0;
       bank_expect_q[p] = 2'b00;
@@ -329,6 +352,7 @@ module lr_map_tb;
     emit_fallback[p] = fallback;
     emit_expect[p] = kept;
     emit_index[p] = 0;
+    emit_start_cycle[p] = cycle;
     if (kept.size() == 0) stat_empty++;
   endtask
 
@@ -354,21 +378,20 @@ module lr_map_tb;
     if (pend[p] && pend_ready[p] <= cycle) want[pend_bank[p]] = 1'b1;
     if (emit_active[p]) want[emit_bank[p]] = 1'b1;
     if (replay_due[p]) want[replay_map_bank[p]] = 1'b1;
+    if (fb_req[p] || replay_fb_wait[p]) want[fb_req_bank[p]] = 1'b1;
     foreach (replay_banks[p][i]) want[replay_banks[p][i]] = 1'b1;
     if (map_rp_valid[p] && map_rp_ready[p] && record[LR_RP_LAST]) want[record[LR_RP_BANK]] = 1'b1;
     seen = map_bank_busy[2*p+:2];
     tb_check((seen & want) == want, $sformatf(
              "port %0d map_bank_busy %b, expected at least %b", p, seen, want));
-    tb_check((seen & ~(want | bank_expect_q[p])) == 2'b00 || co[p] || fb_start_due[p], $sformatf(
+    tb_check((seen & ~(want | bank_expect_q[p])) == 2'b00 || co[p], $sformatf(
              "port %0d map_bank_busy %b, expected %b", p, seen, want));
     bank_expect_q[p] = want;
   endtask
 
-  // check one port in one cycle, before the clock edge
+  // check one port in one cycle, before the clock edge: verdicts, plans and held data
   task automatic check_port(input integer p);
     logic [LR_GD_W-1:0] data;
-    logic [LR_RP_W-1:0] record;
-    logic expect_busy;
 
     data = gd_data[p*LR_GD_W+:LR_GD_W];
 
@@ -392,14 +415,14 @@ module lr_map_tb;
     verdict_due[p] = 1'b0;
     event_due[p]   = 1'b0;
 
-    // the fallback emission and a fallback replay sample the enables now
-    if (fb_start_due[p]) begin
-      start_emission(p, 1'b1, fb_active[p], fb_active_bank[p]);
-      fb_start_due[p] = 1'b0;
-    end
+    // A used map replays with the enables of its emission. The replay of a
+    // fallback waits for the fallback start, which samples the enables.
     if (replay_due[p]) begin
-      queue_replay(p, replay_map[p], replay_used[p] ? replay_filter_used[p] : enables(p),
-                   replay_tag[p], replay_map_bank[p]);
+      if (replay_used[p]) begin
+        queue_replay(p, replay_map[p], replay_filter_used[p], replay_tag[p], replay_map_bank[p]);
+      end else begin
+        replay_fb_wait[p] = 1'b1;
+      end
       replay_due[p] = 1'b0;
     end
 
@@ -441,12 +464,56 @@ module lr_map_tb;
                "port %0d descriptor changed before it was accepted", p));
     end
 
-    // start a built map when the emitter is free
-    if (!co[p] && !emit_active[p] && pend[p] && !pend_started[p] && pend_ready[p] <= cycle) begin
-      start_emission(p, 1'b0, pend_content[p], pend_bank[p]);
-      pend_started[p] = 1'b1;
-      pend_filter[p]  = enables(p);
+  endtask
+
+  // A port asks to start the fallback after a missed cut-off, or a built map
+  // once the emitter is free. One start per cycle is granted, to the first
+  // asking port after the one granted last.
+  task automatic start_step;
+    logic asking[NPORT];
+    integer granted;
+    integer waiting;
+    for (int p = 0; p < NPORT; p++) begin
+      asking[p] = fb_req[p] ||
+          (!co[p] && !emit_active[p] && pend[p] && !pend_started[p] && pend_ready[p] <= cycle);
     end
+    granted = -1;
+    waiting = 0;
+    for (int step = 1; step <= NPORT; step++) begin
+      integer p;
+      p = (start_last + step) % NPORT;
+      if (asking[p]) begin
+        if (granted < 0) granted = p;
+        else waiting++;
+      end
+    end
+    stat_start_wait += waiting;
+    if (granted >= 0) begin
+      integer p;
+      p = granted;
+      start_last = p;
+      if (fb_req[p]) begin
+        start_emission(p, 1'b1, fb_req_content[p], fb_req_bank[p]);
+        fb_req[p] = 1'b0;
+        if (replay_fb_wait[p]) begin
+          queue_replay(p, fb_req_content[p], enables(p), replay_tag[p], fb_req_bank[p]);
+          replay_fb_wait[p] = 1'b0;
+        end
+      end else begin
+        start_emission(p, 1'b0, pend_content[p], pend_bank[p]);
+        pend_started[p] = 1'b1;
+        pend_filter[p]  = enables(p);
+      end
+    end
+  endtask
+
+  // check one port in one cycle, before the clock edge: transfers, busy flags and strobes
+  task automatic check_stream(input integer p);
+    logic [LR_GD_W-1:0] data;
+    logic [LR_RP_W-1:0] record;
+    logic expect_busy;
+
+    data = gd_data[p*LR_GD_W+:LR_GD_W];
 
     // compare every accepted descriptor
     if (gd_valid[p] && gd_ready[p]) begin
@@ -467,10 +534,14 @@ module lr_map_tb;
                  }
                  ));
         stat_desc++;
+        if (emit_index[p] == 0) emit_first_cycle[p] = cycle;
         emit_index[p]++;
         if (want_last) begin
           emit_active[p] = 1'b0;
           if (!emit_fallback[p]) eom_cycle[p] = cycle;
+          emit_count[p] = emit_index[p];
+          emit_span[p] = cycle - emit_first_cycle[p] + 1;
+          emit_delay[p] = emit_first_cycle[p] - emit_start_cycle[p];
         end
       end
     end
@@ -501,8 +572,11 @@ module lr_map_tb;
             ));
         void'(replay_expect[p].pop_front());
         stat_replay++;
+        if (replay_index[p] == 0) replay_first_cycle[p] = cycle;
         replay_index[p]++;
         if (want_last) begin
+          replay_count[p] = replay_index[p];
+          replay_span[p] = cycle - replay_first_cycle[p] + 1;
           replay_index[p] = 0;
           void'(replay_last_count[p].pop_front());
           void'(replay_tags[p].pop_front());
@@ -512,7 +586,7 @@ module lr_map_tb;
     end
 
     // replay busy from the cut-off until the last record is accepted
-    expect_busy = co[p] || replay_due[p] || replay_expect[p].size() != 0 ||
+    expect_busy = co[p] || replay_due[p] || replay_fb_wait[p] || replay_expect[p].size() != 0 ||
         (map_rp_valid[p] && map_rp_ready[p] && record[LR_RP_LAST]);
     tb_check(map_replay_busy[p] == expect_busy, $sformatf(
              "port %0d map_replay_busy %0b, expected %0b", p, map_replay_busy[p], expect_busy));
@@ -530,6 +604,8 @@ module lr_map_tb;
       logic used;
       used = pend[p] && pend_started[p] && eom_cycle[p] >= 0 && eom_cycle[p] <= cycle - 2;
       if (pend[p] && eom_cycle[p] == cycle - 1) stat_tie++;
+      if (pend[p] && pend_ready[p] <= cycle && !pend_started[p] && emit_active[p]) stat_wait_emission++;
+      tb_check(!fb_req[p], $sformatf("port %0d fallback start still waiting at the cut-off", p));
       verdict_due[p] = 1'b1;
       verdict_used[p] = used;
       event_due[p] = !used;
@@ -537,7 +613,11 @@ module lr_map_tb;
       event_tag[p] = frame_count[p] + 1;
       emit_active[p] = 1'b0;
       held_valid[p] = 1'b0;
-      fb_start_due[p] = !used;
+      fb_req[p] = !used;
+      if (!used) begin
+        fb_req_content[p] = fb_active[p];
+        fb_req_bank[p] = fb_active_bank[p];
+      end
       replay_due[p] = 1'b1;
       replay_used[p] = used;
       replay_tag[p] = frame_count[p] + 1;
@@ -575,11 +655,14 @@ module lr_map_tb;
   endtask
 
   // framer and replay consumer backpressure
+  // a port's own percentage, when set, overrides the common one
   integer ready_pct = 70;
   integer rp_ready_pct = 70;
+  integer port_ready_pct[NPORT];
+  initial for (int p = 0; p < NPORT; p++) port_ready_pct[p] = -1;
   task automatic ready_step;
     for (int p = 0; p < NPORT; p++) begin
-      gd_ready_drv[p] <= $urandom_range(0, 99) < ready_pct;
+      gd_ready_drv[p] <= $urandom_range(0, 99) < (port_ready_pct[p] >= 0 ? port_ready_pct[p] : ready_pct);
       map_rp_ready[p] <= $urandom_range(0, 99) < rp_ready_pct;
     end
   endtask
@@ -593,6 +676,7 @@ module lr_map_tb;
     plan_queue.delete();
     plan_active = 1'b0;
     flip_due = '0;
+    start_last = NPORT - 1;
     for (int p = 0; p < NPORT; p++) begin
       fb_active[p].delete();
       fb_standby[p].delete();
@@ -609,11 +693,12 @@ module lr_map_tb;
       eom_cycle[p] = -100;
       emit_active[p] = 1'b0;
       emit_expect[p].delete();
-      fb_start_due[p] = 1'b0;
+      fb_req[p] = 1'b0;
       held_valid[p] = 1'b0;
       verdict_due[p] = 1'b0;
       event_due[p] = 1'b0;
       replay_due[p] = 1'b0;
+      replay_fb_wait[p] = 1'b0;
       replay_expect[p].delete();
       replay_last_count[p].delete();
       replay_tags[p].delete();
@@ -627,6 +712,8 @@ module lr_map_tb;
       reset_scoreboard();
     end else begin
       for (int p = 0; p < NPORT; p++) check_port(p);
+      start_step();
+      for (int p = 0; p < NPORT; p++) check_stream(p);
       if (race_on) begin
         if (race_accept < 0 && gd_valid[0] && gd_data[LR_GD_EOM] && emit_active[0] && !emit_fallback[0]) begin
           race_accept = cycle + 3 + race_hold;
@@ -866,15 +953,20 @@ module lr_map_tb;
     end
   endtask
 
-  // random frames on both ports
+  // random frames on both ports, with +stalls framers that stop taking descriptors for a while
+  bit random_stalls = $test$plusargs("stalls");
+  integer stat_stalls = 0;
+
   task automatic run_random(input integer frames, input integer max_cycles = 0);
     integer next_fs[NPORT];
     integer next_co[NPORT];
+    integer stall_until[NPORT];
     integer done_frames;
     integer stop_cycle;
     for (int p = 0; p < NPORT; p++) begin
       next_fs[p] = cycle + $urandom_range(5, 200);
       next_co[p] = -1;
+      stall_until[p] = -1;
     end
     done_frames = 0;
     stop_cycle  = (max_cycles > 0) ? cycle + max_cycles : -1;
@@ -903,6 +995,16 @@ module lr_map_tb;
         end
         if ($urandom_range(0, 199) == 0)
           csr_onu_en[p*NONU+$urandom_range(0, NONU-1)] <= $urandom_range(0, 3) != 0;
+        if (random_stalls) begin
+          if (stall_until[p] >= 0 && cycle >= stall_until[p]) begin
+            port_ready_pct[p] = -1;
+            stall_until[p] = -1;
+          end else if (stall_until[p] < 0 && $urandom_range(0, 1499) == 0) begin
+            port_ready_pct[p] = 0;
+            stall_until[p] = cycle + $urandom_range(50, 1500);
+            stat_stalls++;
+          end
+        end
         if ($urandom_range(0, 1999) == 0 && !flip_due[p] && !fb_plan_open[p]) begin
           logic [NONU-1:0] onus;
           onus = $urandom_range(1, 16'hffff);
@@ -915,7 +1017,179 @@ module lr_map_tb;
     @(posedge clk);
     fs <= '0;
     co <= '0;
+    for (int p = 0; p < NPORT; p++) port_ready_pct[p] = -1;
     if (max_cycles == 0) for (int p = 0; p < NPORT; p++) wait_quiet(p);
+  endtask
+
+  // print the rate of the last emission and replay of a port
+  task automatic report_rate(input integer p);
+    $display("port %0d emission: %0d descriptors in %0d cycles, %0.3f per cycle, first one %0d cycles after the start",
+             p, emit_count[p], emit_span[p], real'(emit_count[p]) / real'(emit_span[p]), emit_delay[p]);
+    $display("port %0d replay: %0d records in %0d cycles, %0.3f per cycle", p, replay_count[p],
+             replay_span[p], real'(replay_count[p]) / real'(replay_span[p]));
+  endtask
+
+  // a lone port at full rate, two ports together, and one port beside a stalled framer
+  task automatic run_full_rate;
+    integer first;
+    integer last;
+    integer total;
+    csr_onu_en <= '1;
+    ready_pct = 100;
+    rp_ready_pct = 100;
+    plan_gap_pct = 0;
+
+    $display("lone port at full rate");
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 512, '1, 0);
+    wait_sent(0);
+    step(4);
+    pulse_co(0);
+    wait_quiet(0);
+    report_rate(0);
+    tb_check(emit_count[0] == 512 && emit_span[0] == 512, "lone port emits one descriptor per cycle");
+    tb_check(replay_count[0] == 512 && replay_span[0] == 512, "lone port replays one record per cycle");
+
+    $display("two ports at full rate together");
+    port_ready_pct[0] = 0;
+    port_ready_pct[1] = 0;
+    pulse_fs(0);
+    pulse_fs(1);
+    queue_plan(0, LR_JOB_MAP, 256, '1, 0);
+    queue_plan(1, LR_JOB_MAP, 256, '1, 0);
+    while (!(pend[0] && pend[1] && emit_active[0] && emit_active[1])) step(1);
+    step(10);
+    port_ready_pct[0] = -1;
+    port_ready_pct[1] = -1;
+    wait_sent(0);
+    wait_sent(1);
+    first = (emit_first_cycle[0] < emit_first_cycle[1]) ? emit_first_cycle[0] : emit_first_cycle[1];
+    last = (eom_cycle[0] > eom_cycle[1]) ? eom_cycle[0] : eom_cycle[1];
+    total = emit_count[0] + emit_count[1];
+    $display("both ports: %0d descriptors in %0d cycles, %0.3f per cycle", total, last - first + 1,
+             real'(total) / real'(last - first + 1));
+    tb_check(total >= last - first + 1, "two ports share one descriptor per cycle");
+    step(4);
+    pulse_co(0);
+    pulse_co(1);
+    wait_quiet(0);
+    wait_quiet(1);
+    report_rate(0);
+    report_rate(1);
+
+    $display("full rate beside a stalled framer");
+    port_ready_pct[1] = 0;
+    pulse_fs(1);
+    queue_plan(1, LR_JOB_MAP, 60, '1, 0);
+    while (!(emit_active[1] && !emit_fallback[1])) step(1);
+    step(10);
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 512, '1, 0);
+    wait_sent(0);
+    step(4);
+    pulse_co(0);
+    pulse_co(1);
+    port_ready_pct[1] = -1;
+    wait_quiet(0);
+    wait_quiet(1);
+    report_rate(0);
+    tb_check(emit_count[0] == 512 && emit_span[0] == 512,
+             "a stalled framer on one port leaves the other at one descriptor per cycle");
+    ready_pct = 70;
+    rp_ready_pct = 70;
+    plan_gap_pct = 20;
+    normal_frame(0, 20);
+    normal_frame(1, 20);
+  endtask
+
+  // the fallback map held by a stalled framer around the next cut-off
+  task automatic run_stall;
+    integer used_before;
+    integer fallback_before;
+    integer wait_before;
+    integer co_cycle;
+
+    new_fallback(0, 30, '1);
+    normal_frame(0, 5);
+
+    $display("stalled fallback still running at the next cut-off");
+    used_before = stat_used;
+    fallback_before = stat_fallback;
+    wait_before = stat_wait_emission;
+    pulse_fs(0);
+    step(10);
+    port_ready_pct[0] = 30;
+    pulse_co(0);
+    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 4)) step(1);
+    port_ready_pct[0] = 0;
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 12, '1, 2);
+    while (!pend[0]) step(1);
+    step(30);
+    tb_check(pend[0] && !pend_started[0] && emit_active[0] && emit_fallback[0],
+             "the complete map waits for the fallback emission");
+    pulse_co(0);
+    step(2);
+    tb_check(stat_wait_emission == wait_before + 1, "the cut-off found the map waiting");
+    tb_check(stat_fallback == fallback_before + 2 && stat_used == used_before,
+             "the waiting map is discarded and the fallback follows again");
+    tb_check(emit_active[0] && emit_fallback[0] && emit_index[0] == 0,
+             "the fallback is sent again from its first descriptor");
+    port_ready_pct[0] = -1;
+    wait_quiet(0);
+    normal_frame(0, 8);
+
+    $display("stalled fallback released before the next cut-off");
+    used_before = stat_used;
+    fallback_before = stat_fallback;
+    pulse_fs(0);
+    step(10);
+    port_ready_pct[0] = 30;
+    pulse_co(0);
+    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 4)) step(1);
+    port_ready_pct[0] = 0;
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 12, '1, 2);
+    while (!pend[0]) step(1);
+    step(30);
+    tb_check(pend[0] && !pend_started[0] && emit_active[0], "the complete map waits again");
+    port_ready_pct[0] = -1;
+    wait_sent(0);
+    step(5);
+    pulse_co(0);
+    wait_quiet(0);
+    tb_check(stat_fallback == fallback_before + 1 && stat_used == used_before + 1,
+             "the map sent after the fallback ended is used");
+
+    $display("fallback region stalled in emission across a flip");
+    fallback_before = stat_fallback;
+    pulse_fs(0);
+    step(10);
+    port_ready_pct[0] = 30;
+    pulse_co(0);
+    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 3)) step(1);
+    port_ready_pct[0] = 2;
+    new_fallback(0, 20, '1);
+    pulse_fs(0);
+    step(3);
+    tb_check(map_standby_busy[0], "the old active region is busy as standby while it is sent");
+    fb_plan_open[0] = 1'b1;
+    queue_plan(0, LR_JOB_FALLBACK, 6, '1, 0);
+    step(60);
+    tb_check(plan_queue.size() == 1 && map_standby_busy[0] && emit_active[0] && emit_fallback[0],
+             "the fallback build waits for the stalled emission");
+    co_cycle = cycle + 1;
+    pulse_co(0);
+    while (plan_queue.size() != 0 || plan_active) step(1);
+    tb_check(plan_start_cycle > co_cycle, "the build starts after the cut-off stopped the emission");
+    port_ready_pct[0] = -1;
+    wait_quiet(0);
+    pulse_fs(0);
+    step(5);
+    pulse_co(0);
+    wait_quiet(0);
+    tb_check(stat_fallback == fallback_before + 3, "every fallback map is sent");
+    normal_frame(0, 6);
   endtask
 
   // reset in mid-traffic, then a frame start and plans in the first cycle after it
@@ -960,6 +1234,8 @@ module lr_map_tb;
       "directed": run_directed();
       "race": run_race();
       "random": run_random(300);
+      "full_rate": run_full_rate();
+      "stall": run_stall();
       "reset": run_resets(4);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
@@ -967,6 +1243,9 @@ module lr_map_tb;
     $display(
         "used %0d, fallback %0d, descriptors %0d, replay records %0d, empty maps %0d, ties %0d, windows kept with ONU 0 disabled %0d",
         stat_used, stat_fallback, stat_desc, stat_replay, stat_empty, stat_tie, stat_window_kept);
+    $display("maps waiting for an emission at their cut-off %0d, starts waiting for another port %0d, framer stalls %0d",
+             stat_wait_emission, stat_start_wait, stat_stalls);
+    if (random_stalls) tb_check(stat_wait_emission > 0, "a stalled fallback held a complete map at its cut-off");
     tb_check(stat_used > 0 && stat_replay > 0, "maps were used and replayed");
     tb_finish();
   end

@@ -11,20 +11,53 @@ module lr_map_sva #(
     input logic [NPORT-1:0] gd_valid,
     input logic [NPORT-1:0] gd_ready,
     input logic [NPORT*GD_W-1:0] gd_data,
+    input logic [NPORT-1:0] emit_req,
     input logic [NPORT-1:0] emit_start,
+    input logic [NPORT-1:0] start_slot,
     input logic [NPORT-1:0] emit_busy,
     input logic [2*NPORT-1:0] emit_region,
+    input logic [NPORT-1:0] rp_start,
     input logic [NPORT-1:0] rp_busy,
     input logic [2*NPORT-1:0] rp_region,
-    input logic [NPORT-1:0] copy_pending,
+    input logic [NPORT-1:0] rp_slot,
+    input logic [NPORT-1:0] rp_rd_gnt,
     input logic [NRAM-1:0] wr_hit,
     input logic [NRAM-1:0] emit_hit,
     input logic [NRAM-1:0] rp_hit
 );
 
+  // one emission start per cycle, for the filter write
+  a_start_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(emit_start) <= 1);
+
   genvar gport;
   generate
     for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_port
+      // note whether the replay of the port has read its region yet
+      logic rp_read_q;
+      int start_wait_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rp_read_q <= 1'b0;
+        else if (rp_start[gport]) rp_read_q <= 1'b0;
+        else if (rp_rd_gnt[gport]) rp_read_q <= 1'b1;
+      end
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) start_wait_q <= 0;
+        else if (emit_req[gport] && !emit_start[gport]) start_wait_q <= start_wait_q + 1;
+        else start_wait_q <= 0;
+      end
+
+      // a start waits for the other ports' starts at most once each
+      a_start_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) start_wait_q < NPORT);
+      a_start_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) emit_start[gport] |-> emit_req[gport]);
+
+      // no filter write into the slot of a replay that has begun to read
+      a_filter_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          emit_start[gport] && rp_busy[gport] && rp_slot[gport] == start_slot[gport] |-> !rp_read_q);
+
       // one access per region RAM of a port and cycle
       a_ram_one :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -46,10 +79,6 @@ module lr_map_sva #(
       a_write_replay :
       assert property (@(posedge clk) disable iff (!rst_n)
           rp_busy[gport] |-> !wr_hit[4*gport+rp_region[2*gport+:2]]);
-
-      // the replay filter is copied before the emission takes new enables
-      a_copy_before_snap :
-      assert property (@(posedge clk) disable iff (!rst_n) emit_start[gport] |-> !copy_pending[gport]);
     end
   endgenerate
 
@@ -67,12 +96,16 @@ bind lr_map lr_map_sva #(
     .gd_valid(gd_valid),
     .gd_ready(gd_ready),
     .gd_data(gd_data),
+    .emit_req(emit_req),
     .emit_start(emit_start),
+    .start_slot(start_slot),
     .emit_busy(emit_busy),
     .emit_region(emit_region),
+    .rp_start(rp_start),
     .rp_busy(rp_busy),
     .rp_region(rp_region),
-    .copy_pending(map_copy_q),
+    .rp_slot(rp_slot),
+    .rp_rd_gnt(rp_rd_gnt),
     .wr_hit(wr_hit),
     .emit_hit(emit_hit),
     .rp_hit(rp_hit)
@@ -87,6 +120,7 @@ module lr_map_port_sva (
     input logic emit_busy,
     input logic emit_eom,
     input logic co_valid,
+    input logic fb_pending,
     input logic built_waiting
 );
 
@@ -106,6 +140,10 @@ module lr_map_port_sva (
   assert property (@(posedge clk) disable iff (!rst_n) emit_eom |-> emitting_q);
   a_emit_end :
   assert property (@(posedge clk) disable iff (!rst_n) emit_eom |=> !emitting_q);
+
+  // the fallback start is never still waiting at the next cut-off
+  a_fb_start_co :
+  assert property (@(posedge clk) disable iff (!rst_n) co |-> !fb_pending);
 
   // one verdict per cut-off
   a_co_verdict :
@@ -129,6 +167,7 @@ bind lr_map_port lr_map_port_sva u_lr_map_port_sva (
     .emit_busy(emit_busy),
     .emit_eom(emit_eom),
     .co_valid(co_valid),
+    .fb_pending(map_fb_start_q),
     .built_waiting(map_pend_q && !map_pend_started_q && emit_busy)
 );
 
@@ -149,7 +188,9 @@ module lr_map_pipe_sva #(
     input logic [NPORT-1:0] hold_valid,
     input logic s1_valid,
     input logic [NPORT-1:0] s1_onehot,
-    input logic s1_keep,
+    input logic [NPORT-1:0] rd_gnt,
+    input logic s1_push,
+    input logic s1_drop,
     input logic [NPORT-1:0] kept,
     input logic [NPORT-1:0] close
 );
@@ -173,10 +214,16 @@ module lr_map_pipe_sva #(
       a_out_busy :
       assert property (@(posedge clk) disable iff (!rst_n) out_valid[gport] |-> busy[gport]);
 
-      // a kept entry always finds room in the look-ahead or output register
+      // a kept entry lands only where there is room, and a dropped one is
+      // read only while the output is refused
       a_push_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          s1_keep && s1_onehot[gport] && hold_valid[gport] |-> !out_valid[gport]);
+          s1_push && s1_onehot[gport] && hold_valid[gport] |-> !out_valid[gport] || out_ready[gport]);
+      a_drop_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s1_drop && s1_onehot[gport] |-> hold_valid[gport] && out_valid[gport] && !out_ready[gport]);
+      a_read_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[gport] |-> busy[gport] && !stop[gport]);
 
       // the last record leaves nothing behind
       a_last_empty :
@@ -194,7 +241,7 @@ endmodule
 
 bind lr_map_pipe lr_map_pipe_sva #(
     .NPORT(NPORT),
-    .ME_W (LR_ME_W)
+    .ME_W (ENTRY_W)
 ) u_lr_map_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -208,7 +255,9 @@ bind lr_map_pipe lr_map_pipe_sva #(
     .hold_valid(pipe_hold_valid_q),
     .s1_valid(pipe_s1_valid_q),
     .s1_onehot({{(NPORT - 1) {1'b0}}, pipe_s1_valid_q} << pipe_s1_port_q),
-    .s1_keep(s1_keep),
+    .s1_push(s1_push),
+    .s1_drop(s1_drop),
+    .rd_gnt(rd_gnt),
     .kept(pipe_kept_q),
     .close(close)
 );

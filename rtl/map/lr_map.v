@@ -123,16 +123,20 @@ module lr_map #(
   localparam integer ADDR_W = $clog2(NGRANT);
   localparam integer PORT_W = (NPORT > 1) ? $clog2(NPORT) : 1;
   localparam integer NRAM = 4 * NPORT;
+  localparam integer EMIT_W = LR_GD_EOM;
 
   // per-port region control
   wire [2*NPORT-1:0] build_region;
   wire [2*NPORT-1:0] standby_region;
+  wire [NPORT-1:0] emit_req;
   wire [NPORT-1:0] emit_start;
   wire [2*NPORT-1:0] emit_start_region;
   wire [NPORT*LR_GCNT_W-1:0] emit_start_len;
   wire [NPORT-1:0] emit_busy;
   wire [2*NPORT-1:0] emit_region;
   wire [NPORT-1:0] emit_eom;
+  wire [NPORT-1:0] emit_slot;
+  wire [NPORT-1:0] start_slot;
   wire [NPORT-1:0] rp_start;
   wire [2*NPORT-1:0] rp_start_region;
   wire [NPORT*LR_GCNT_W-1:0] rp_start_len;
@@ -141,20 +145,20 @@ module lr_map #(
   wire [NPORT*LR_FTAG_W-1:0] rp_tag;
   wire [NPORT-1:0] rp_bank;
   wire [NPORT-1:0] rp_slot;
-  wire [NPORT-1:0] copy_req;
-  wire [NPORT-1:0] copy_slot;
 
   // shared readers
   wire emit_rd_req;
+  wire [NPORT-1:0] emit_rd_gnt;
   wire [PORT_W-1:0] emit_rd_port;
   wire [1:0] emit_rd_region;
   wire [ADDR_W-1:0] emit_rd_addr;
   wire [PORT_W-1:0] emit_s1_port;
   wire [NPORT-1:0] emit_valid;
   wire [NPORT-1:0] emit_ready;
-  wire [NPORT*LR_ME_W-1:0] emit_entry;
+  wire [NPORT*EMIT_W-1:0] emit_entry;
   wire [NPORT-1:0] emit_last;
   wire rp_rd_req;
+  wire [NPORT-1:0] rp_rd_gnt;
   wire [PORT_W-1:0] rp_rd_port;
   wire [1:0] rp_rd_region;
   wire [ADDR_W-1:0] rp_rd_addr;
@@ -162,39 +166,29 @@ module lr_map #(
   wire [NPORT*LR_ME_W-1:0] rp_entry;
   wire [NPORT-1:0] rp_last;
 
-  // Region RAMs, one per port with its four regions. A planner write wins
-  // the RAM of its port, and a reader whose turn it meets waits for its next
-  // turn. The two readers never meet, because they serve different ports.
+  // Region RAMs, one per port with its four regions. A planner write takes
+  // the RAM of its port first, then the emission, then the replay, and a
+  // reader asks only for ports whose RAM is free for it.
   wire [1:0] wr_region = (map_wr_kind_q == LR_JOB_MAP) ? build_region[2*map_wr_port_q[PORT_W-1:0]+:2] :
       standby_region[2*map_wr_port_q[PORT_W-1:0]+:2];
   wire [NRAM-1:0] wr_hit = {{(NRAM - 1) {1'b0}}, map_wr_en_q} << {map_wr_port_q[PORT_W-1:0], wr_region};
   wire [NRAM-1:0] emit_hit = {{(NRAM - 1) {1'b0}}, emit_rd_req} << {emit_rd_port, emit_rd_region};
   wire [NRAM-1:0] rp_hit = {{(NRAM - 1) {1'b0}}, rp_rd_req} << {rp_rd_port, rp_rd_region};
-  reg [NRAM-1:0] wr_block;
-  reg [NRAM-1:0] emit_block;
+  wire [NPORT-1:0] port_wr = {{(NPORT - 1) {1'b0}}, map_wr_en_q} << map_wr_port_q[PORT_W-1:0];
   wire [NPORT*LR_ME_W-1:0] ram_rdata;
 
   genvar gram;
   generate
     for (gram = 0; gram < NPORT; gram = gram + 1) begin : g_region
-      wire port_wr = |wr_hit[4*gram+:4];
-      wire port_emit = |emit_hit[4*gram+:4];
-      wire port_rp = |rp_hit[4*gram+:4];
-
-      always @(*) begin
-        wr_block[4*gram+:4]   = {4{port_wr}};
-        emit_block[4*gram+:4] = {4{port_emit}};
-      end
-
       lr_spram #(
           .DEPTH(4 * NGRANT),
           .WIDTH(LR_ME_W)
       ) u_region (
           .clk(clk),
-          .ram_ce(port_wr || port_emit || port_rp),
-          .ram_we(port_wr),
-          .ram_addr(port_wr ? {wr_region, map_wr_addr_q[ADDR_W-1:0]} :
-                    (port_emit ? {emit_rd_region, emit_rd_addr} : {rp_rd_region, rp_rd_addr})),
+          .ram_ce(port_wr[gram] || emit_rd_gnt[gram] || rp_rd_gnt[gram]),
+          .ram_we(port_wr[gram]),
+          .ram_addr(port_wr[gram] ? {wr_region, map_wr_addr_q[ADDR_W-1:0]} :
+                    (emit_rd_gnt[gram] ? {emit_rd_region, emit_rd_addr} : {rp_rd_region, rp_rd_addr})),
           .ram_wdata(map_wr_data_q),
           .ram_rdata(ram_rdata[gram*LR_ME_W+:LR_ME_W])
       );
@@ -204,53 +198,59 @@ module lr_map #(
   wire [LR_ME_W-1:0] emit_rdata = ram_rdata[emit_s1_port*LR_ME_W+:LR_ME_W];
   wire [LR_ME_W-1:0] rp_rdata = ram_rdata[rp_s1_port*LR_ME_W+:LR_ME_W];
 
-  // Take the enables of a port when its emission starts. The filter of a
-  // replay is copied from there into its slot of the replay filter RAM, in
-  // the emission's next turn at the port, and the replay waits for it.
-  reg [NONU-1:0] map_snap_q[0:NPORT-1];
-  reg [NPORT-1:0] map_copy_q;
-  reg [NPORT-1:0] map_copy_slot_q;
-  wire [NONU-1:0] emit_filter = map_snap_q[emit_s1_port];
-  wire copy_now = map_copy_q[emit_s1_port];
-  wire [NONU-1:0] rp_filter;
-  wire [NPORT-1:0] rp_wait_filter = map_copy_q & ~(map_copy_slot_q ^ rp_slot);
+  // Start one emission per cycle, round robin among the ports that ask,
+  // because the enables of the port are written into its filter slot in the
+  // start cycle. The emission and the replay each read their own copy of the
+  // filter RAM with the region read.
+  lr_arb_rr #(
+      .NREQ(NPORT)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rr_block(1'b0),
+      .rr_req(emit_req),
+      .rr_gnt(emit_start)
+  );
+
+  reg [PORT_W-1:0] start_port;
   integer port;
-
-  always @(posedge clk) begin
+  always @(*) begin
+    start_port = {PORT_W{1'b0}};
     for (port = 0; port < NPORT; port = port + 1) begin
-      if (emit_start[port]) begin
-        map_snap_q[port] <= csr_onu_en[port*NONU+:NONU];
-      end
+      if (emit_start[port]) start_port = port[PORT_W-1:0];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_copy_q <= {NPORT{1'b0}};
-      map_copy_slot_q <= {NPORT{1'b0}};
-    end else begin
-      for (port = 0; port < NPORT; port = port + 1) begin
-        if (copy_req[port]) begin
-          map_copy_q[port] <= 1'b1;
-          map_copy_slot_q[port] <= copy_slot[port];
-        end else if (copy_now && emit_s1_port == port[PORT_W-1:0]) begin
-          map_copy_q[port] <= 1'b0;
-        end
-      end
-    end
-  end
+  wire filter_we = |emit_start;
+  wire [PORT_W:0] filter_waddr = {start_port, start_slot[start_port]};
+  wire [NONU-1:0] filter_wdata = csr_onu_en[start_port*NONU+:NONU];
+  wire [NONU-1:0] emit_filter;
+  wire [NONU-1:0] rp_filter;
 
   lr_tpram #(
       .DEPTH(2 * NPORT),
       .WIDTH(NONU)
-  ) u_filter (
+  ) u_emit_filter (
+      .clk(clk),
+      .ram_re(emit_rd_req),
+      .ram_raddr({emit_rd_port, emit_slot[emit_rd_port]}),
+      .ram_rdata(emit_filter),
+      .ram_we(filter_we),
+      .ram_waddr(filter_waddr),
+      .ram_wdata(filter_wdata)
+  );
+
+  lr_tpram #(
+      .DEPTH(2 * NPORT),
+      .WIDTH(NONU)
+  ) u_rp_filter (
       .clk(clk),
       .ram_re(rp_rd_req),
       .ram_raddr({rp_rd_port, rp_slot[rp_rd_port]}),
       .ram_rdata(rp_filter),
-      .ram_we(copy_now),
-      .ram_waddr({emit_s1_port, map_copy_slot_q[emit_s1_port]}),
-      .ram_wdata(emit_filter)
+      .ram_we(filter_we),
+      .ram_waddr(filter_waddr),
+      .ram_wdata(filter_wdata)
   );
 
   // emission, nothing of a stopped map offered in the cut-off cycle
@@ -258,7 +258,7 @@ module lr_map #(
       .NPORT (NPORT),
       .NONU  (NONU),
       .NGRANT(NGRANT),
-      .OFFSET(0)
+      .ENTRY_W(EMIT_W)
   ) u_emit (
       .clk(clk),
       .rst_n(rst_n),
@@ -269,8 +269,9 @@ module lr_map #(
       .wait_filter({NPORT{1'b0}}),
       .busy(emit_busy),
       .region(emit_region),
-      .ram_block(wr_block),
+      .ram_block(port_wr),
       .rd_req(emit_rd_req),
+      .rd_gnt(emit_rd_gnt),
       .rd_port(emit_rd_port),
       .rd_region(emit_rd_region),
       .rd_addr(emit_rd_addr),
@@ -287,12 +288,12 @@ module lr_map #(
   assign emit_ready = gd_ready & ~co;
   assign emit_eom   = emit_valid & emit_ready & emit_last;
 
-  // replay, half a turn behind the emission so that both never read one port
+  // replay, waiting for the filter write of a fallback start
   lr_map_pipe #(
-      .NPORT (NPORT),
-      .NONU  (NONU),
-      .NGRANT(NGRANT),
-      .OFFSET(NPORT / 2)
+      .NPORT  (NPORT),
+      .NONU   (NONU),
+      .NGRANT (NGRANT),
+      .ENTRY_W(LR_ME_W)
   ) u_replay (
       .clk(clk),
       .rst_n(rst_n),
@@ -300,11 +301,12 @@ module lr_map #(
       .start_region(rp_start_region),
       .start_len(rp_start_len),
       .stop({NPORT{1'b0}}),
-      .wait_filter(rp_wait_filter),
+      .wait_filter(emit_req),
       .busy(rp_busy),
       .region(rp_region),
-      .ram_block(wr_block | emit_block),
+      .ram_block(port_wr | emit_rd_gnt),
       .rd_req(rp_rd_req),
+      .rd_gnt(rp_rd_gnt),
       .rd_port(rp_rd_port),
       .rd_region(rp_rd_region),
       .rd_addr(rp_rd_addr),
@@ -321,7 +323,7 @@ module lr_map #(
   generate
     for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_port
       assign gd_data[gport*LR_GD_W+:LR_GD_W] = {
-        emit_last[gport], emit_entry[gport*LR_ME_W+:LR_GD_EOM]
+        emit_last[gport], emit_entry[gport*EMIT_W+:EMIT_W]
       };
       assign map_rp_data[gport*LR_RP_W+:LR_RP_W] = {
         rp_bank[gport],
@@ -344,12 +346,15 @@ module lr_map #(
           .frame_num(csr_frame_num[gport*LR_FNUM_W+:LR_FNUM_W]),
           .build_region(build_region[2*gport+:2]),
           .standby_region(standby_region[2*gport+:2]),
+          .emit_req(emit_req[gport]),
           .emit_start(emit_start[gport]),
           .emit_start_region(emit_start_region[2*gport+:2]),
           .emit_start_len(emit_start_len[gport*LR_GCNT_W+:LR_GCNT_W]),
           .emit_busy(emit_busy[gport]),
           .emit_region(emit_region[2*gport+:2]),
           .emit_eom(emit_eom[gport]),
+          .emit_slot(emit_slot[gport]),
+          .start_slot(start_slot[gport]),
           .rp_start(rp_start[gport]),
           .rp_start_region(rp_start_region[2*gport+:2]),
           .rp_start_len(rp_start_len[gport*LR_GCNT_W+:LR_GCNT_W]),
@@ -358,8 +363,6 @@ module lr_map #(
           .rp_tag(rp_tag[gport*LR_FTAG_W+:LR_FTAG_W]),
           .rp_bank(rp_bank[gport]),
           .rp_slot(rp_slot[gport]),
-          .copy_req(copy_req[gport]),
-          .copy_slot(copy_slot[gport]),
           .replay_busy(map_replay_busy[gport]),
           .co_valid(map_co_valid[gport]),
           .co_used(map_co_used[gport]),
@@ -372,6 +375,6 @@ module lr_map #(
   endgenerate
 
   // entry bits that the framer does not take
-  wire map_unused = &{1'b0, emit_entry, map_wr_port_q, map_wr_addr_q};
+  wire map_unused = &{1'b0, map_wr_port_q, map_wr_addr_q, wr_hit, emit_hit, rp_hit};
 
 endmodule

@@ -13,12 +13,15 @@ module lr_map_port (
     frame_num,
     build_region,
     standby_region,
+    emit_req,
     emit_start,
     emit_start_region,
     emit_start_len,
     emit_busy,
     emit_region,
     emit_eom,
+    emit_slot,
+    start_slot,
     rp_start,
     rp_start_region,
     rp_start_len,
@@ -27,8 +30,6 @@ module lr_map_port (
     rp_tag,
     rp_bank,
     rp_slot,
-    copy_req,
-    copy_slot,
     replay_busy,
     co_valid,
     co_used,
@@ -65,12 +66,15 @@ module lr_map_port (
   output wire [1:0] standby_region;
 
   // emission
-  output wire emit_start;
+  output wire emit_req;
+  input wire emit_start;
   output wire [1:0] emit_start_region;
   output wire [LR_GCNT_W-1:0] emit_start_len;
   input wire emit_busy;
   input wire [1:0] emit_region;
   input wire emit_eom;
+  output wire emit_slot;
+  output wire start_slot;
 
   // replay
   output wire rp_start;
@@ -81,8 +85,6 @@ module lr_map_port (
   output wire [LR_FTAG_W-1:0] rp_tag;
   output wire rp_bank;
   output wire rp_slot;
-  output wire copy_req;
-  output wire copy_slot;
   output wire replay_busy;
 
   // verdict, events and region use
@@ -111,12 +113,14 @@ module lr_map_port (
   reg map_co_valid_q;
   reg map_co_used_q;
   reg map_fb_start_q;
+  reg [1:0] map_fb_region_q;
   reg map_ev_valid_q;
   reg map_ev_late_q;
   reg [LR_FTAG_W-1:0] map_ev_tag_q;
 
-  // emission
+  // emission and its filter slot
   reg map_emit_fb_q;
+  reg map_slot_q;
 
   // replay request of the last cut-off and one queued behind it
   reg map_rp_new_q;
@@ -144,10 +148,17 @@ module lr_map_port (
   // co, which is before the edge that sampled the cut-off pin.
   assign map_used = map_pend_q && map_sent_late_q;
 
-  // start the fallback after a missed cut-off, else a pending map when free
-  assign emit_start = map_fb_start_q || (map_pend_q && !map_pend_started_q && !emit_busy && !co);
-  assign emit_start_region = map_fb_start_q ? map_fb_active : map_pend_region_q;
+  // Ask to start the fallback after a missed cut-off, else a pending map
+  // when free. The start waits for the shared filter write, so the fallback
+  // region is the one taken at the cut-off.
+  assign emit_req = map_fb_start_q || (map_pend_q && !map_pend_started_q && !emit_busy && !co);
+  assign emit_start_region = map_fb_start_q ? map_fb_region_q : map_pend_region_q;
   assign emit_start_len = map_len_q[emit_start_region];
+
+  // Each emission takes the other filter slot of the port. A replay reads
+  // the slot of the emission that sent its map, the next one for a fallback.
+  assign emit_slot = map_slot_q;
+  assign start_slot = ~map_slot_q;
 
   // start the replay of the last cut-off, or the one queued behind a replay
   assign rp_start = !rp_busy && (map_rp_wait_q || map_rp_new_q);
@@ -157,15 +168,11 @@ module lr_map_port (
   assign rp_bank = map_rp_bank_q;
   assign rp_slot = map_rp_slot_q;
 
-  // Each replay request takes the other filter slot of the port, filled
-  // from the enables of the emission once the fallback start has sampled
-  // them.
-  assign copy_req = map_rp_new_q;
-  assign copy_slot = map_rp_new_slot_q;
   assign replay_busy = co || map_rp_new_q || map_rp_wait_q || rp_busy;
 
   // keep the standby region free of new writes while it is read
   assign standby_busy = (emit_busy && emit_region == map_fb_standby) ||
+      (map_fb_start_q && map_fb_region_q == map_fb_standby) ||
       (rp_busy && rp_region == map_fb_standby) ||
       (map_rp_new_q && map_rp_new_region_q == map_fb_standby) ||
       (map_rp_wait_q && map_rp_wait_region_q == map_fb_standby);
@@ -176,6 +183,7 @@ module lr_map_port (
     map_bank_busy_c = 2'b00;
     if (map_pend_q) map_bank_busy_c[map_bank_q[map_pend_region_q]] = 1'b1;
     if (co) map_bank_busy_c[map_bank_q[map_used?map_pend_region_q : map_fb_active]] = 1'b1;
+    if (map_fb_start_q) map_bank_busy_c[map_bank_q[map_fb_region_q]] = 1'b1;
     if (emit_busy) map_bank_busy_c[map_bank_q[emit_region]] = 1'b1;
     if (map_rp_new_q) map_bank_busy_c[map_bank_q[map_rp_new_region_q]] = 1'b1;
     if (map_rp_wait_q) map_bank_busy_c[map_bank_q[map_rp_wait_region_q]] = 1'b1;
@@ -199,6 +207,7 @@ module lr_map_port (
       map_sent_q <= 1'b0;
       map_sent_late_q <= 1'b0;
       map_emit_fb_q <= 1'b0;
+      map_slot_q <= 1'b0;
     end else begin
       // swap the fallback regions with the configuration banks
       if (flip) begin
@@ -223,6 +232,7 @@ module lr_map_port (
       // note the emission and its end-of-map
       if (emit_start) begin
         map_emit_fb_q <= map_fb_start_q;
+        map_slot_q <= ~map_slot_q;
         if (!map_fb_start_q) begin
           map_pend_started_q <= 1'b1;
         end
@@ -251,6 +261,7 @@ module lr_map_port (
       map_co_valid_q <= 1'b0;
       map_co_used_q <= 1'b0;
       map_fb_start_q <= 1'b0;
+      map_fb_region_q <= 2'd0;
       map_ev_valid_q <= 1'b0;
       map_ev_late_q <= 1'b0;
       map_ev_tag_q <= {LR_FTAG_W{1'b0}};
@@ -268,19 +279,24 @@ module lr_map_port (
     end else begin
       map_co_valid_q <= co;
       map_co_used_q  <= co && map_used;
-      map_fb_start_q <= co && !map_used;
+      if (co && !map_used) begin
+        map_fb_start_q  <= 1'b1;
+        map_fb_region_q <= map_fb_active;
+      end else if (emit_start) begin
+        map_fb_start_q <= 1'b0;
+      end
       map_ev_valid_q <= co && !map_used;
       if (co) begin
         map_ev_late_q <= map_pend_q;
         map_ev_tag_q  <= frame_num[LR_FTAG_W-1:0] + 1'b1;
       end
 
-      // hold the new replay for one cycle so that a fallback replay samples
-      // the enables together with the fallback emission
+      // take the new replay with the slot of the emission that sent its map
       map_rp_new_q <= co;
       if (co) begin
         map_rp_new_region_q <= map_used ? map_pend_region_q : map_fb_active;
         map_rp_new_tag_q <= frame_num[LR_FTAG_W-1:0] + 1'b1;
+        map_rp_new_slot_q <= map_used ? map_slot_q : ~map_slot_q;
       end
 
       // queue the new replay behind a running one
@@ -296,9 +312,6 @@ module lr_map_port (
         map_rp_tag_q  <= map_rp_wait_q ? map_rp_wait_tag_q : map_rp_new_tag_q;
         map_rp_bank_q <= map_bank_q[rp_start_region];
         map_rp_slot_q <= map_rp_wait_q ? map_rp_wait_slot_q : map_rp_new_slot_q;
-      end
-      if (map_rp_new_q) begin
-        map_rp_new_slot_q <= ~map_rp_new_slot_q;
       end
     end
   end
