@@ -194,12 +194,16 @@ test with its unit.
        into it.
      - medium
      - lr_map drives ``map_standby_busy`` while the standby region is in
-       emission or replay, and a fallback-build job of that port waits
-       for it (Maps, section "Region ownership").
-     - ``arb_directed_vl``, ``map_directed_vl``, top-level case
-       ``top_cl_standby_stall``
-     - partly covered, ``top_cl_standby_stall`` does not yet hold the
-       standby region in use at the flip and is a known issue
+       emission, waits for its emission start or is in replay, and a
+       fallback-build job of that port waits for it (Maps, section "Region
+       ownership"). Now that a framer may stall a fallback map, the old
+       active region can stay in emission until the next cut-off stops it,
+       and the build waits that long.
+     - ``arb_directed_vl``, ``map_directed_vl``, ``map_stall_vl``,
+       top-level case ``top_cl_standby_stall``
+     - partly covered, ``map_stall_vl`` holds the region in emission
+       across the flip at unit level, ``top_cl_standby_stall`` does not
+       yet hold it at top level and is a known issue
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit
@@ -735,3 +739,31 @@ unit moved to one pipeline shared by the four ports.
      - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
        the per-port pipelines; the test now fails on the report pipeline's
        drain rate (known issue)
+   * - 60
+     - The emission and replay readers gave each port a fixed slot in
+       every round of ``NPORT`` cycles whether or not the other ports had
+       work, so a lone port sent and replayed one descriptor every four
+       cycles, and a 512-entry map took 2,050 cycles to reach the framer.
+     - medium
+     - Each reader serves, round robin, the ports that have a read left
+       and room for it, and reads a port again in the next cycle. A read
+       that lands on a refused output is dropped and made again, and a
+       port whose framer refuses asks for no read. The filter snapshots
+       moved from flops into the filter RAM, with one emission start per
+       cycle (Maps, section "Emission").
+     - ``map_full_rate_vl`` (one descriptor and one replay record per
+       cycle for a lone port), ``map_random_*``, ``top_build_time``,
+       ``top_cl_slow_framer``
+     - passes
+   * - 61
+     - The interface asked the downstream framer to keep ``grant_ready``
+       high through a fallback map, which a valid/ready port cannot be
+       held to, and gave no outcome when it did not.
+     - medium
+     - The requirement is removed. A fallback map held by the framer is
+       stopped at the next cut-off like any emission, the map waiting
+       behind it is discarded and the fallback is sent again (interface
+       specification, "Cut-off and fallback").
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - passes at unit level, no top-level test yet

@@ -261,8 +261,31 @@ The downstream framer must apply the same rule. It uses a map whose
 end-of-map it accepted before the edge at which it samples ``cutoff``
 high, and discards every other map. When it discards one, the descriptors
 that it accepts after that edge, up to and including the next end-of-map,
-are the fallback map of the same frame. A fallback map that is still
-being sent at the next cut-off is stopped there like any other map.
+are the fallback map of the same frame.
+
+The framer may hold ``grant_ready`` low at any time, also while a fallback
+map is sent. The block then behaves as follows:
+
+1. The fallback map sent after CO(n) is the map of frame n+1, whatever the
+   framer accepts of it. Its replay, and so the timeline events, expected
+   bursts, grant updates and counters, follow from CO(n) as for any
+   fallback map.
+2. While that fallback map is still being sent, a map M(n+2) that is
+   complete waits until the fallback map's end-of-map has been transferred.
+3. If the fallback map's end-of-map is transferred before CO(n+1), M(n+2)
+   is sent next, and it is used for frame n+2 when its own end-of-map is
+   transferred before the edge that samples ``cutoff`` for CO(n+1), as
+   for any map.
+4. If the fallback map's end-of-map has not been transferred at CO(n+1),
+   the block stops sending it, so ``grant_valid`` is low in the cycle of
+   CO(n+1) and the framer discards the unterminated map at its cut-off.
+   M(n+2) is discarded, and the fallback map is sent again from its first
+   descriptor for frame n+2, with a fallback event, exactly as when M(n+2)
+   is complete but still waiting at CO(n+1).
+
+The fallback map sent for frame n+2 is the one of the configuration in
+force at CO(n+1), so after a flip at FS(n+1) it is the new configuration's
+fallback map.
 
 A cut-off that arrives before the first ``frame_start`` after reset is
 CO(0). No job has built a map for frame 1, so the fallback map is sent
@@ -350,10 +373,6 @@ following:
 * The receiver wrapper accepts the timeline events of the map used for
   frame n+1 before ``cutoff`` (n+1). The replay of a cut-off can then
   always finish before the next one.
-* After a cut-off that discards a map, the downstream framer keeps
-  ``grant_ready`` high until it has accepted the fallback map's
-  end-of-map, so that the fallback map (at most 512 descriptors at up to
-  one per cycle) is complete before the next ``frame_start``.
 * The downstream framer discards at its cut-off a map whose end-of-map it
   has not accepted, and neither framer makes the grant stream wait on the
   status stream.

@@ -19,7 +19,9 @@ All cycle numbers below are counted at the internal strobes ``fs[p]`` and
 ``co[p]``, which are the ``frame_start`` and ``cutoff`` pins registered once in
 lr_top. A strobe seen at a pin in cycle *c* is seen inside in cycle *c* + 1.
 The frame and cut-off strobes of a port must alternate (FS(n), CO(n), FS(n+1)
-and so on), with at least two cycles between them.
+and so on), with at least two cycles between them, and two cut-offs of a port
+must be at least ``NPORT`` + 2 cycles apart. The interface specification asks
+for far more.
 
 Map regions
 -----------
@@ -65,21 +67,35 @@ Emission
 
 A built map is sent as soon as it is complete and the previous emission of the
 port has ended. An emission ends when its end-of-map descriptor is accepted, or
-at the port's cut-off. The emission of a built map starts in the first cycle
-that meets all of these conditions:
+at the port's cut-off. A port asks to start the emission of a built map in
+every cycle that meets all of these conditions:
 
 * it is at least two cycles after the ``bpl_done`` of the map;
 * it is after the cycle in which the previous emission's last descriptor was
   accepted;
 * ``co[p]`` is low.
 
+After a cut-off that discards the map, the port asks to start the fallback
+emission from the next cycle on, with the active fallback region of the
+cut-off cycle. One emission starts per cycle, because the start writes the
+port's ONU enables into the filter RAM (see `ONU filter`_). When several ports
+ask in the same cycle, the start goes to the first asking port after the one
+that started last, in port order (port 0 first after reset), and the others
+keep asking. A port
+therefore starts at most ``NPORT`` − 1 cycles after it first asks, and the
+emission starts in the cycle of that grant.
+
 The emission reads the region in address order. The ports share one emission
-reader, which reads one entry of port p in every ``NPORT``-th cycle, so a port
-is offered at most one descriptor every ``NPORT`` cycles. A descriptor is
-presented once the next kept entry has been read or the region has ended (see
-the Microarchitecture document for the worst-case latency). A presented
-descriptor and its ``gd_valid`` are held until accepted, with one exception at
-cut-off, described below.
+reader, which makes one region read per cycle. It serves, round robin, the
+ports that have a read left and room for the entry, so a lone port is read in
+every cycle and, with ``gd_ready`` held high, is offered one descriptor per
+cycle. When every port has work, each is read at least once every ``NPORT``
+cycles. A port whose framer refuses the presented descriptor asks for no read
+while it refuses, so a stalled framer never slows the other ports. A
+descriptor is presented once the next kept entry has been read or the region
+has ended. The Microarchitecture document gives the worst-case latency. A
+presented descriptor and its ``gd_valid`` are held until accepted, with one
+exception at cut-off, described below.
 
 The descriptor is the map entry without its ONU field, plus the end-of-map
 flag. The end-of-map flag is set on the last descriptor sent and on no other.
@@ -104,9 +120,9 @@ In the cycle in which ``co[p]`` is high, lr_map does the following:
   it is. No descriptor of a stopped emission is presented again.
 * It takes the verdict. ``map_co_valid[p]`` pulses in the next cycle, with
   ``map_co_used[p]`` set when the pending map is used.
-* When the map is not used, the emission of the active fallback region starts
-  in the next cycle, and ``map_ev_valid[p]`` pulses in that cycle with an
-  ``LR_EV_FALLBACK`` event.
+* When the map is not used, the port asks to start the emission of the active
+  fallback region from the next cycle (see `Emission`_), and
+  ``map_ev_valid[p]`` pulses in that cycle with an ``LR_EV_FALLBACK`` event.
 * It clears the pending map and starts the replay in the next cycle.
 
 A map is not used, and the fallback is sent, in each of these cases:
@@ -128,8 +144,23 @@ index              0
 aux                0 when no map was complete, 1 when a complete map was late
 =================  ============================================================
 
-A fallback emission that has not ended at the next cut-off is stopped there
-like any other emission.
+Fallback held by the framer
+---------------------------
+
+The framer may refuse descriptors at any time, so a fallback emission can
+still run when the next map is complete or at the next cut-off. lr_map treats
+it as any other emission:
+
+* The fallback map selected at CO(n) is the map of frame n+1, whatever the
+  framer accepts of it. Its verdict, event and replay are taken at CO(n).
+* A map M(n+2) that becomes complete while the fallback emission runs waits
+  for its end, like any built map (the cover point ``cp_wait_emission``).
+* When the fallback's end-of-map is accepted before CO(n+1), M(n+2) starts
+  next and the usual cut-off rule decides whether it is used.
+* When the fallback emission is still running at CO(n+1), that cut-off stops
+  it. M(n+2) has not started, so it is discarded, and the port asks to start
+  the active fallback region again from the next cycle, from its first entry,
+  with a fallback event whose aux field is 1 when M(n+2) was complete.
 
 ONU filter
 ----------
@@ -138,8 +169,14 @@ Emission drops every descriptor whose ONU is disabled in the ONU enable vector
 (``csr_onu_en``), except a quiet-window descriptor (LR_ME_WINDOW set), which
 names no ONU and is always kept. The vector is sampled once per emission, in the cycle in
 which the emission starts, which comes before the map's first descriptor is
-presented. For the fallback map this is the cycle after ``co[p]``. A change of
-an enable after that cycle does not affect the map.
+presented. For the fallback map this is the cycle after ``co[p]`` unless other
+ports start in that cycle, and at most ``NPORT`` cycles after ``co[p]``. A
+change of an enable after that cycle does not affect the map.
+
+The sampled vector is written into one of two filter slots of the port in the
+filter RAM, which holds one copy for each reader. Each emission takes the slot
+that the port's previous emission did not use, and the replay of a map reads
+the slot of the emission that sent it.
 
 The filter looks one entry ahead, so a descriptor is presented only when the
 next kept entry has been read or the end of the region has been reached. The
@@ -157,8 +194,8 @@ after ``co[p]``. The used map is the
 pending map when ``map_co_used`` is set and the active fallback region
 otherwise. The replay reads the region in address order and drops the same
 entries as the emission did, with the same sampled enable vector. When the
-fallback is replayed, the vector is sampled in the same cycle as for the
-fallback emission.
+fallback is replayed, the vector is the one that the fallback emission
+sampled, and the replay makes no read until that emission has started.
 
 A replay record is the map entry, including its ONU, with the frame tag, a
 last flag and the configuration bank that built the map.
@@ -181,9 +218,14 @@ cut-off must end before the next cut-off of its port. If it has not, the next
 replay is queued behind it, and a third cut-off in that state is not
 supported.
 
-The ports also share one replay reader, which serves each port in every
-``NPORT``-th cycle, half a turn after the emission reader. The emission and the
-replay of the fallback read one region without meeting at its RAM.
+The ports also share one replay reader, which serves the ports round robin
+like the emission reader. The region RAM of a port takes one access per
+cycle, with a planner write first, then the emission read, then the replay
+read, and a reader asks only for ports whose RAM is free for it. A replay read
+of port p therefore waits while the emission reads port p, which happens only
+while the fallback of the same cut-off is sent, because the next map is built
+after the replay. A lone replay runs at one record per cycle while its
+consumers take every record.
 
 Region ownership
 ----------------
@@ -191,10 +233,19 @@ Region ownership
 A region in emission or in replay is never written. Map regions rely on the
 order of jobs: the job that builds the next map starts only after the previous
 replay has ended, and it writes the region that holds neither the pending nor
-the last used map. The standby fallback region may still be in emission or in
-replay just after a flip, so lr_map drives ``map_standby_busy[p]`` while the
-standby region of port p is being emitted or replayed or has a replay queued,
-and lr_arb does not start a fallback-build job of that port until it is low.
+the last used map.
+
+The standby fallback region may still be in emission or in replay just after
+a flip, because the flip swaps the roles and a stalled framer can hold the
+fallback emission of the old active region for as long as it likes. lr_map
+drives ``map_standby_busy[p]`` while the standby region of port p is being
+emitted, waits for its emission start, is being replayed or has a replay
+queued, and lr_arb does not start a fallback-build job of that port until it
+is low. A fallback-build job that is already running cannot meet the case,
+because the flip waits for that job and emission reads only the active
+fallback region. The build therefore waits until the framer has taken the
+old fallback map's end-of-map, or until the next cut-off stops that emission,
+and until its replay has ended.
 
 Every region keeps the bank of the plan that wrote it, taken from
 ``bpl_done_bank`` with the plan's end. Bit 2p+b of ``map_bank_busy`` is high

@@ -341,33 +341,46 @@ accepted at or after the cut-off.
 Shared emission and replay
 ==========================
 
-lr_map has one emission reader and one replay reader, and each serves the
-ports in turn, one port per cycle. The emission reader serves port
-(c mod ``NPORT``) in cycle c, and the replay reader runs half a turn behind
-it, so the two never read regions of the same port in one cycle. In its turn
-a reader issues one region read for the port. The entry returns in the next
-cycle, where the ONU filter decides whether it is kept. A kept entry waits in
-the port's look-ahead register until the next kept entry or the end of the
-region is known, and then moves to the port's output register with its last
-flag. A port therefore holds only its two registers per reader, its read
-pointer and length, and the region roles of Maps.
+lr_map has one emission reader and one replay reader. Each makes at most one
+region read per cycle and serves, round robin, the ports that ask for a read.
+A port asks while it has an entry left to read, its region RAM is free for
+that reader, and its registers will have room for the entry. The entry
+returns in the next cycle, where the ONU filter decides whether it is kept. A
+kept entry waits in the port's look-ahead register until the next kept entry
+or the end of the region is known, and then moves to the port's output
+register with its last flag. A port therefore holds only its two registers per
+reader, its read pointer and length, and the region roles of Maps.
 
-A read is issued only while the look-ahead or the output register of the
-port is free, counting an output record accepted in that cycle as free. The
-four regions of a port share one single-port RAM. A planner write takes the
-RAM of its port, and a reader whose turn falls on it reads in its next turn.
-This happens only while a fallback-kind plan of the port is written during
-an emission or replay of the port, or a map-kind plan during its fallback
-emission, and each write costs the reader at most one turn.
+At full rate a read is made while the output register and the look-ahead
+register are both full, because the output is taken in the same cycle and
+the returning entry lands as the look-ahead moves on. A port counts its
+registers and its read in flight, less an output taken in the current cycle,
+and asks when that sum is below two, or equal to two while its consumer is
+not refusing the output. If the consumer refuses in the cycle the entry
+returns, the entry is dropped and the read pointer steps back to it, so the
+entry is read again. A refusing consumer makes its port stop asking, so it
+costs the other ports at most the one dropped read per refusal.
 
-The enables are taken into the port's emission filter in the cycle in which
-the emission starts, as Maps requires. A replay needs the vector of the
-emission it replays, which a fallback emission may replace while an earlier
-replay of the port is still running. Every replay request therefore takes
-one of two filter slots of its port in a small RAM, and the emission filter
-is copied into that slot in the emission reader's next turn at the port. The
-replay reads no entry before its copy has landed, at most ``NPORT`` + 1
-cycles after the cut-off.
+The four regions of a port share one single-port RAM. A planner write takes
+it first, then the emission read, then the replay read, and the replay reader
+asks for port p only in cycles in which the emission reader has not taken it.
+A planner write meets a reader only while a fallback-kind plan of the port is
+written during an emission or replay of the port, or a map-kind plan during
+its fallback emission, and each write costs the reader that cycle.
+
+The enables are taken when the emission starts, as Maps requires. One
+emission start is granted per cycle, round robin among the ports that ask,
+and the granted port's enables are written into one of its two slots in the
+filter RAM. The filter RAM has one copy for each reader, both written with
+the same word, and each reader reads the port's slot together with the region
+entry. A replay reads the slot of the emission that sent its map. The replay
+of a fallback makes no read while the fallback start is still waiting for its
+grant.
+
+The figures below are worst cases per port at ``NPORT`` = 4, with no planner
+write to the port, a consumer that takes every record and no entry removed by
+the filter. A planner write to the port adds one cycle each, and a slower
+consumer sets the rate instead.
 
 .. list-table::
    :header-rows: 1
@@ -376,24 +389,42 @@ cycles after the cut-off.
    * - Worst case per port, ``NPORT`` = 4
      - Emission
      - Replay
-   * - first read after the start
+   * - start after the port asks
+     - 3 cycles
+     - the fallback start, as for the emission
+   * - first record offered after the start, lone port
      - 4 cycles
-     - 8 cycles, with the filter copy
-   * - one entry, consumer always ready
      - 4 cycles
-     - 4 cycles
-   * - 512-entry region, start to last record accepted
-     - 2,052 cycles
-     - 2,056 cycles
+   * - first record offered after the start, every port reading
+     - 10 cycles
+     - 10 cycles
+   * - records per cycle, lone port
+     - 1
+     - 1
+   * - records per cycle, every port reading
+     - at least 1 in 4 cycles
+     - at least 1 in 4 cycles
+   * - 512-entry region, start to last record accepted, lone port
+     - 515 cycles
+     - 515 cycles
+   * - 512-entry region, start to last record accepted, every port reading
+     - 2,051 cycles
+     - 2,051 cycles
 
-The figures assume no planner write to the port, and each write that meets a
-reader's turn adds four cycles. A consumer that is slower than one record in
-four cycles sets the rate instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
-after it is complete, which the cut-off must allow for, and a replay ends
-about 2,060 cycles after the cut-off when lr_rpt, lr_tme, lr_tln and lr_mon
-take every record at once. The cut-off rule, the ONU filter with one entry
-of look-ahead and the end-of-map marking are those of Maps and do not depend
-on the reader's rate.
+A replay of port p can also wait for the fallback emission of port p, which
+the region RAM serves first. That happens only for the replay of a cut-off
+that discarded its map, because the next map of the port is built only after
+the replay. Beside a fallback emission of 512 entries at full rate that replay
+ends at most about 2,570 cycles after the cut-off. The replay of a used map
+never meets its own emission, and with every consumer taking every record it
+ends at most about 2,055 cycles after the cut-off. A 512-entry map reaches the
+framer at most about 2,060 cycles after it is complete, and about 520 cycles
+after it when no other port is sending a map. The lone-port figures are measured by
+``map_full_rate_vl`` (``make test``), which prints 512 descriptors and 512
+replay records in 512 cycles each, the first descriptor 4 cycles after the
+start, and 0.5 descriptors per cycle for each of two ports sending together.
+The cut-off rule, the ONU filter with one entry of look-ahead and the
+end-of-map marking are those of Maps and do not depend on the reader's rate.
 
 Two-phase state
 ===============

@@ -73,7 +73,10 @@ Registered tests
      - passes in ``make test``
    * - lr_map
      - ``map_directed_vl``, ``map_race_vl``, ``map_random_s1_vl`` to
-       ``map_random_s3_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``
+       ``map_random_s3_vl``, ``map_random_win_s1_vl`` to
+       ``map_random_win_s8_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``,
+       ``map_full_rate_vl``, ``map_stall_vl``, ``map_random_stall_s1_vl``
+       to ``map_random_stall_s3_vl``
      - passes in ``make test``
    * - lr_rpt
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
@@ -278,6 +281,24 @@ the expected outcome of each under "Concurrent requests".
      - ``top_onu_disable``, ``map_directed_vl``
      - lr_map, top
      - passes
+   * - A fallback map held by a stalled framer: the next map complete and
+       waiting at the next cut-off, which stops the fallback and sends it
+       again from its first descriptor with a fallback event, the same
+       fallback released before that cut-off so that the next map is sent
+       and used, and the old fallback region held in emission across a
+       flip while a fallback build waits for it. The random tests stall
+       each framer for 50 to 1,500 cycles at random.
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - lr_map
+     - passes at unit level
+   * - A lone port sends and replays a 512-entry map at one record per
+       cycle, two ports sending together share one descriptor per cycle,
+       and a port beside a stalled framer keeps one descriptor per cycle.
+       The test prints each rate.
+     - ``map_full_rate_vl``
+     - lr_map
+     - passes
    * - Reset asserted in mid-traffic on every stream, with the framers
        reset with the block.
      - ``top_reset_traffic``, ``arb_reset_s1_vl``, ``map_reset_s1_vl``,
@@ -449,9 +470,9 @@ one.
    * - 15
      - a flip while the old fallback map is still emitted to a stalled
        framer, followed at once by another commit
-     - ``top_standby_busy`` (planned)
+     - ``map_stall_vl``, top level ``top_standby_busy`` (planned)
      - lr_map, lr_arb, top
-     - planned
+     - passes at unit level, top level planned
    * - 17
      - status records at the edge that samples a strobe, and a COMMIT
        write at the edge that samples a boundary frame start
@@ -609,8 +630,10 @@ target.
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
      - lines met (100.0%, 3,774 lines) and branches met (99.4%, 1,741 of
-       1,752). Cover points missed, known issue: 42 of 43 hit,
-       ``cp_wait_emission`` not hit
+       1,752). Cover points missed in that run, known issue: 42 of 43
+       hit, ``cp_wait_emission`` not hit. The lr_map stall tests now hit
+       it (cover point table), and ``make coverage`` has not been run
+       again
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -793,8 +816,10 @@ until the cover point is hit.
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - not hit, missed target. Not reachable while the framers meet their
-       requirements (section "Not yet covered")
+     - hit once in ``map_stall_vl`` and 36 times in
+       ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
+       those two tests; ``make coverage`` over every test has not been run
+       since
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -898,7 +923,8 @@ The figures below come from ``make coverage`` over the data of all
 128 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
 of this release. Both totals are above the target of 90%. One cover
 point was not hit, ``cp_wait_emission``, so the cover point target is
-missed.
+missed. The lr_map tests added since then hit it, which only a new run can
+count here.
 
 .. list-table::
    :header-rows: 1
@@ -1029,9 +1055,10 @@ an early cut-off whose fallback map they filter. The status-record half is
 covered by ``top_report_during_pass1`` and the lr_rpt tests.
 ``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
 ``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15, with
-the stall on the timeline, because the framers must keep ``grant_ready``
-high through a fallback map (interface specification, "Requirements on
-the framers") and the downstream framer model does so.
+the stall on the timeline. The downstream framer may now also stall a
+fallback map (interface specification, "Cut-off and fallback"), and
+``map_stall_vl`` holds the old fallback region in emission across a flip at
+unit level.
 
 The block has one reset, ``rst_n``, so "each reset alone" is that one
 reset. ``top_reset_traffic`` asserts it twice in mid-traffic, and
@@ -1050,14 +1077,8 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* a case that reaches ``cp_wait_emission``, a complete map that waits at
-  its cut-off for a fallback emission held by a stalled framer. Within the
-  requirements on the framers no test can reach it: the framer must keep
-  ``grant_ready`` high through a fallback map, which then ends at most
-  about 520 cycles after the cut-off, while the next frame start comes
-  1,000 cycles or more after it and the next map is built only after that
-  frame start. Reaching it needs a framer that breaks that requirement,
-  for which the interface specification gives no outcome to check;
+* a top-level case that holds a fallback map in a stalled downstream
+  framer until the next cut-off (``cp_wait_emission`` at top level);
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20

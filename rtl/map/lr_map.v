@@ -255,9 +255,9 @@ module lr_map #(
 
   // emission, nothing of a stopped map offered in the cut-off cycle
   lr_map_pipe #(
-      .NPORT (NPORT),
-      .NONU  (NONU),
-      .NGRANT(NGRANT),
+      .NPORT  (NPORT),
+      .NONU   (NONU),
+      .NGRANT (NGRANT),
       .ENTRY_W(EMIT_W)
   ) u_emit (
       .clk(clk),

@@ -103,8 +103,7 @@ module lr_map_pipe #(
   reg [NPORT-1:0] request;
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
-      occupancy = {1'b0, pipe_out_valid_q[q]} + {1'b0, pipe_hold_valid_q[q]} + {1'b0, s1_mine[q]} -
-          {1'b0, accept[q]};
+      occupancy = {1'b0, pipe_out_valid_q[q]} + {1'b0, pipe_hold_valid_q[q]} + {1'b0, s1_mine[q]} - {1'b0, accept[q]};
       request[q] = pipe_busy_q[q] && !stop[q] && !start[q] && !wait_filter[q] && !ram_block[q] &&
           (pipe_next_q[q] < pipe_len_q[q]) && (occupancy < 2'd2 || (occupancy == 2'd2 && !refused[q]));
     end
@@ -139,8 +138,7 @@ module lr_map_pipe #(
   wire [LR_ONU_W-1:0] s1_onu = ram_rdata[LR_ME_ONU_LSB+:LR_ONU_W];
   wire s1_take = pipe_s1_valid_q && !stop[pipe_s1_port_q];
   wire s1_keep = s1_take && (filter[s1_onu] || ram_rdata[LR_ME_WINDOW]);
-  wire s1_room = !pipe_hold_valid_q[pipe_s1_port_q] || !pipe_out_valid_q[pipe_s1_port_q] ||
-      out_ready[pipe_s1_port_q];
+  wire s1_room = !pipe_hold_valid_q[pipe_s1_port_q] || !pipe_out_valid_q[pipe_s1_port_q] || out_ready[pipe_s1_port_q];
   wire s1_push = s1_keep && s1_room;
   wire s1_drop = s1_keep && !s1_room;
 
