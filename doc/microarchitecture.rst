@@ -143,6 +143,12 @@ into one slice per port, and a slice serves one access per cycle.
      - 2,048 x 55 bits per port, four regions
      - lr_bpl
      - emission, replay
+   * - map filter
+     - lr_map
+     - two copies of one RAM of ``NPORT`` x 2 x ``NONU`` bits, two slots
+       per port
+     - emission start
+     - emission (first copy), replay (second copy)
    * - TM table
      - lr_tme
      - 1,024 entries
