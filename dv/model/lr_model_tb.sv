@@ -45,6 +45,7 @@ module lr_model_tb;
   integer window_rejects;
   integer use_windows;
   integer use_ploam;
+  integer spare_draws;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -360,6 +361,8 @@ module lr_model_tb;
     use_ploam = 0;
     if ($value$plusargs("windows=%d", use_windows)) $display("random quiet windows %0d", use_windows);
     if ($value$plusargs("ploam=%d", use_ploam)) $display("random PLOAM requests %0d", use_ploam);
+    spare_draws = 0;
+    if ($value$plusargs("spare_draws=%d", spare_draws)) $display("spare draws after each window request %0d", spare_draws);
     check_phase;
     check_windows;
 
@@ -413,6 +416,9 @@ module lr_model_tb;
           length = LR_PLOAM_WORDS + draw(space - LR_PLOAM_WORDS + 1);
           start = draw(LR_FRAME_WORDS - length + 1);
           void'(mq_push_window(0, start, length, draw(MDL_NALLOC), frame));
+
+          // shift the random sequence without changing what a request is drawn from
+          for (e = 0; e < spare_draws; e = e + 1) void'(draw(2));
         end
         for (k = use_ploam ? draw(5) : 0; k > 0; k = k - 1) begin
           i = draw(MDL_NALLOC);
