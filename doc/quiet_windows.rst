@@ -282,7 +282,19 @@ words ``w.start`` to ``w.end - 1`` with ``w.end = w.start + w.len``.
 The windows sit in the frame space that CAPACITY leaves free, so a port whose
 CAPACITY is 38,880 accepts no window. Each window also takes the reserve of an
 obstacle, one maximum overhead plus one word, which pays for the split or move
-of a regular burst at the window. ``clusters`` places the clusters exactly as
+of a regular burst at the window.
+
+Because that reserve lies outside CAPACITY, the burst words of a map with
+windows can exceed CAPACITY. The grant words of a map, window descriptors
+excluded, never exceed CAPACITY. Its grant words plus the overheads of its
+burst windows stay within CAPACITY plus the overhead of each regular burst
+split at a window, which is at most the window count times ``H``, because a
+window splits at most one burst. For example, with CAPACITY 32,505, eight
+anchor clusters, two windows and a largest overhead of 26 words, the engine
+spends its whole budget of 32,289 words, the splits at the clusters take 180
+of the 216 reserve words, and the two splits at the windows add 50 overhead
+words, so the map carries 31,237 grant words and 1,282 overhead words, 14
+words above CAPACITY and within the window reserve. ``clusters`` places the clusters exactly as
 the planner does (Planning, section "Quiet windows") and asks that a cluster
 moved by a window still ends before the point of the next cluster and before
 the frame end, so that no cluster leaves the order of the eighths. A cluster

@@ -80,6 +80,8 @@ module lr_dn_framer_bfm #(
   integer windows_seen;
   integer window_faults;
   integer window_grants_checked;
+  integer window_reserve_maps;
+  integer window_reserve_worst;
 
   integer index;
 
@@ -111,6 +113,8 @@ module lr_dn_framer_bfm #(
     windows_seen = 0;
     window_faults = 0;
     window_grants_checked = 0;
+    window_reserve_maps = 0;
+    window_reserve_worst = 0;
     ctx_capacity = LR_FRAME_WORDS;
     ctx_dba_len = 1;
     ctx_cycle_id = 0;
@@ -256,6 +260,7 @@ module lr_dn_framer_bfm #(
     reg fault;
     reg is_window;
     integer map_windows;
+    integer largest_overhead;
     begin
       fault = 1'b0;
       count = used_count[slot];
@@ -400,11 +405,20 @@ module lr_dn_framer_bfm #(
         fault = 1'b1;
       end
 
-      // capacity
-      if (total_words + overhead_words > ctx_capacity) begin
-        $display("ERROR cycle %0d: port %0d frame %0d: %0d words and %0d overhead words over capacity %0d",
-                 cycle, PORT, used_frame[slot], total_words, overhead_words, ctx_capacity);
+      // Check capacity with the reserve of each quiet window outside CAPACITY. A regular burst split
+      // at a window pays its second overhead, at most the largest one, from that reserve.
+      largest_overhead = 0;
+      for (profile = 0; profile < LR_NPROF; profile = profile + 1)
+        if (ctx_overhead[profile] > largest_overhead) largest_overhead = ctx_overhead[profile];
+      if (total_words > ctx_capacity ||
+          total_words + overhead_words > ctx_capacity + ctx_qw_count * largest_overhead) begin
+        $display("ERROR cycle %0d: port %0d frame %0d: %0d words and %0d overhead words over capacity %0d and %0d windows",
+                 cycle, PORT, used_frame[slot], total_words, overhead_words, ctx_capacity, ctx_qw_count);
         fault = 1'b1;
+      end else if (total_words + overhead_words > ctx_capacity) begin
+        window_reserve_maps = window_reserve_maps + 1;
+        if (total_words + overhead_words - ctx_capacity > window_reserve_worst)
+          window_reserve_worst = total_words + overhead_words - ctx_capacity;
       end
 
       // fixed words every frame, maximum rate over the DBA cycle

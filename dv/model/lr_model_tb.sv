@@ -46,6 +46,7 @@ module lr_model_tb;
   integer use_windows;
   integer use_ploam;
   integer spare_draws;
+  integer expect_reserve;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -363,6 +364,9 @@ module lr_model_tb;
     if ($value$plusargs("ploam=%d", use_ploam)) $display("random PLOAM requests %0d", use_ploam);
     spare_draws = 0;
     if ($value$plusargs("spare_draws=%d", spare_draws)) $display("spare draws after each window request %0d", spare_draws);
+    expect_reserve = 0;
+    if ($value$plusargs("expect_reserve=%d", expect_reserve))
+      $display("maps that use the window reserve outside CAPACITY expected %0d", expect_reserve);
     check_phase;
     check_windows;
 
@@ -459,7 +463,10 @@ module lr_model_tb;
              admitted, rejected, maps, busy_maps, discarded);
     $display("model self-check: %0d maps with quiet windows, %0d PLOAM grants, %0d PLOAM requests dropped, %0d windows rejected",
              window_maps, ploam_grants, ploam_drops, window_rejects);
+    $display("model self-check: %0d used maps over CAPACITY within the window reserve, by at most %0d words",
+             u_check.window_reserve_maps, u_check.window_reserve_worst);
     if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
+    if (expect_reserve != 0) tb_check(u_check.window_reserve_maps > 0, "no used map split a burst into the window reserve");
     if (use_ploam != 0) tb_check(ploam_grants > 0, "no random map held a PLOAM grant");
     if (use_ploam > 1) tb_check(ploam_drops > 0, "no random map dropped a PLOAM request");
     tb_finish;
