@@ -165,6 +165,7 @@ module lr_model #(
   integer job_len[0:NPORT-1];
   reg [LR_GR_W-1:0] job_rec[0:NPORT*NALLOC-1];
   integer job_rec_count[0:NPORT-1];
+  integer job_demand[0:NPORT*NALLOC-1];
 
   // emission as seen at the grant stream
   reg in_emission[0:NPORT-1];
@@ -193,6 +194,9 @@ module lr_model #(
   reg [255:0] used_vector[0:NPORT-1];
   integer used_cycle_id[0:NPORT-1];
   integer job_cycle_id[0:NPORT-1];
+
+  // demand of every allocation in the job of the map used last, -1 for a fallback map
+  integer used_demand[0:NPORT*NALLOC-1];
 
   integer port_index;
   integer alloc_index;
@@ -739,6 +743,7 @@ module lr_model #(
       for (i = 0; i < NALLOC; i = i + 1) begin
         ma_cfg[i] = cfg_active[p*NALLOC+i];
         ma_demand[i] = cfg_active[p*NALLOC+i][LR_CFG_TM] ? tme_demand(p, i) : snap_demand(p, i);
+        job_demand[p*NALLOC+i] = ma_demand[i];
         for (k = 0; k < 2; k = k + 1) begin
           ma_def[k*NALLOC+i] = st_def[(k*NPORT+p)*NALLOC+i];
           ma_acc[k*NALLOC+i] = st_acc[(k*NPORT+p)*NALLOC+i];
@@ -918,6 +923,8 @@ module lr_model #(
         filter_map(p, fallback, used_vector[p], count);
       end
       used_cycle_id[p] = fallback ? -1 : job_cycle_id[p];
+      for (alloc = 0; alloc < NALLOC; alloc = alloc + 1)
+        used_demand[p*NALLOC+alloc] = fallback ? -1 : job_demand[p*NALLOC+alloc];
       set_used_windows(p, fallback);
       used_job_vector[p] = job_onu[p];
       compared_maps[p] = compared_maps[p] + 1;

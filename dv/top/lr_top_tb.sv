@@ -348,6 +348,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_mon.svh"
 `include "lr_top_tb_tests_win.svh"
 `include "lr_top_tb_tests_closure.svh"
+`include "lr_top_tb_tests_cap.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -404,6 +405,7 @@ module lr_top_tb;
     else if (share_test_known(test_name)) run_share_test(test_name);
     else if (win_test_known(test_name)) run_win_test(test_name);
     else if (closure_test_known(test_name)) run_closure_test(test_name);
+    else if (cap_test_known(test_name)) run_cap_test(test_name);
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") run_mon_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));

@@ -88,15 +88,74 @@ task automatic cl_next_cutoff;
   end
 endtask
 
+// Measure the assured words of the allocations 0 to NONU-1, one per ONU, over the next used
+// maps. Each map is held against the demand of the job that built it, because the assured rate
+// is owed only up to the demand (Assignment, section "Pass 1"), an allocation that has not yet
+// reported has none, and a fallback map carries fixed words only.
+task automatic cl_assured_maps(input integer maps, input integer assured, output integer served,
+                               output integer missed, output integer above, output integer unreported);
+  integer i;
+  integer m;
+  integer seen;
+  integer expected;
+  integer previous[0:NONU-1];
+  integer granted[0:4*NONU-1];
+  integer demand[0:4*NONU-1];
+  reg fallback[0:3];
+  string line;
+  begin
+    for (i = 0; i < NONU; i = i + 1) previous[i] = observed_words[i];
+    seen = observed_maps[0];
+    measure = 1'b1;
+    for (m = 0; m < maps; m = m + 1) begin
+      while (observed_maps[0] == seen) @(posedge clk);
+      seen = observed_maps[0];
+      fallback[m] = (u_model.used_cycle_id[0] < 0);
+      for (i = 0; i < NONU; i = i + 1) begin
+        granted[m*NONU+i] = observed_words[i] - previous[i];
+        previous[i] = observed_words[i];
+        demand[m*NONU+i] = u_model.used_demand[i];
+      end
+    end
+    measure = 1'b0;
+
+    // print every ONU and count the shortfalls
+    served = 0;
+    missed = 0;
+    above = 0;
+    unreported = 0;
+    for (m = 0; m < maps; m = m + 1) if (!fallback[m]) served = served + 1;
+    for (i = 0; i < NONU; i = i + 1) begin
+      line = $sformatf("ONU %0d: assured %0d, demand", i, assured);
+      for (m = 0; m < maps; m = m + 1) line = {line, fallback[m] ? " fallback" : $sformatf(" %0d", demand[m*NONU+i])};
+      line = {line, ", granted"};
+      for (m = 0; m < maps; m = m + 1) line = {line, $sformatf(" %0d", granted[m*NONU+i])};
+      $display("%s", line);
+      for (m = 0; m < maps; m = m + 1)
+      if (!fallback[m]) begin
+        expected = (demand[m*NONU+i] < assured) ? demand[m*NONU+i] : assured;
+        if (granted[m*NONU+i] < expected) missed = missed + 1;
+        if (granted[m*NONU+i] > expected) above = above + 1;
+        if (demand[m*NONU+i] < assured) unreported = unreported + 1;
+      end
+    end
+  end
+endtask
+
 // One assured allocation on each of the 256 ONUs, admitted because admission keeps nothing for
-// windows, and each granted its assured rate in every frame. A window is then rejected for want
-// of bursts, and accepted once a commit with two ONUs fewer frees room.
+// windows. Without a poll interval an allocation that has never been granted never reports, so
+// its demand stays 0 and it rightly receives nothing. With polls every ONU reports a saturated
+// queue and is granted its assured rate in every map. A window is then rejected for want of
+// bursts, and accepted once a commit with two ONUs fewer frees room.
 task automatic test_cl_full_onus;
   integer i;
   integer count;
   integer earlier;
   integer windows;
+  integer served;
   integer missed;
+  integer above;
+  integer unreported;
   begin
     cl_port0_up(38000);
     for (i = 0; i < NONU; i = i + 1) begin
@@ -112,18 +171,27 @@ task automatic test_cl_full_onus;
     tb_check(u_model.mq_room_bursts[0] == NBURST - NONU, "room of the full table differs from the burst limit less the ONUs");
     run_frames(0, 4);
 
-    // every ONU served its assured rate in every used map
-    u_model.clear_statistics;
-    for (i = 0; i < NALLOC; i = i + 1) observed_words[i] = 0;
-    observed_maps[0] = 0;
-    measure = 1'b1;
+    // no poll and no report, so no demand and no grant
+    $display("port 0: assured allocations without a poll interval");
+    cl_assured_maps(4, 100, served, missed, above, unreported);
+    $display("port 0: %0d of 4 maps measured, %0d ONU maps short of min(demand, assured) and %0d above it, %0d with demand below the assured rate",
+             served, missed, above, unreported);
+    tb_check(served >= 3 && missed == 0 && above == 0,
+             $sformatf("%0d ONU maps below and %0d above min(demand, assured) over %0d maps without polls", missed,
+                       above, served));
+
+    // poll every 4 frames so that every ONU reports its queue
+    quiet_point;
+    for (i = 0; i < NONU; i = i + 1) write_entry(0, i, ctrl_word(1, 0, i, i % 4, 0, 0, 4), 0, 100, 100);
+    cl_commit_admitted(0);
     run_frames(0, 4);
-    measure = 1'b0;
-    missed = 0;
-    for (i = 0; i < NONU; i = i + 1) if (observed_words[i] < 100 * observed_maps[0]) missed = missed + 1;
-    $display("port 0: %0d maps measured, %0d ONUs below 100 words a frame", observed_maps[0], missed);
-    tb_check(observed_maps[0] >= 3 && missed == 0,
-             $sformatf("%0d of %0d ONUs missed their assured rate over %0d maps", missed, NONU, observed_maps[0]));
+    $display("port 0: assured allocations polled every 4 frames");
+    cl_assured_maps(4, 100, served, missed, above, unreported);
+    $display("port 0: %0d of 4 maps measured, %0d ONU maps short of min(demand, assured) and %0d above it, %0d with demand below the assured rate",
+             served, missed, above, unreported);
+    tb_check(served >= 3 && missed == 0 && above == 0,
+             $sformatf("%0d ONU maps below and %0d above min(demand, assured) over %0d maps", missed, above, served));
+    tb_check(unreported == 0, $sformatf("%0d ONU maps with a saturated queue reported below the assured rate", unreported));
 
     // no room for a window
     cl_events_read(0, LR_EV_QW_REJECT, earlier);
