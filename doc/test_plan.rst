@@ -141,10 +141,19 @@ Registered tests
        allocation without 12 words of excess room, each dropped with
        PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
        timeline filled with maps of 256 bursts)
-     - ``top_win_ploam``, ``top_cl_ploam_drop`` and
-       ``top_cl_timeline_full256`` pass. ``top_cl_full_onus`` is a known
-       issue: block and model agree on every map, but its own check that
-       every ONU receives its assured rate over 4 maps fails for all 256
+     - pass. ``top_cl_full_onus`` holds each map against min(demand,
+       assured rate), with the demand of the job that built the map. Its
+       earlier check expected the assured rate from allocations without a
+       poll interval, which never report and so have no demand, and the
+       test now polls them every 4 frames before it measures
+   * - top
+     - ``top_cap_window_split``: a full table with quiet windows and PLOAM
+       requests that spends its whole budget, every used map checked for
+       grant words within CAPACITY, grant and overhead words within
+       CAPACITY plus the overheads of bursts split at windows, and bursts
+       inside the frame
+     - passes: 9 of 14 maps above CAPACITY within the window reserve, by
+       up to 64 words, every map equal to the model's
    * - top
      - ``top_cl_profile_replay`` (a profile change that flips while the
        replays of all four ports run), ``top_cl_status_rate`` (four status
@@ -172,15 +181,21 @@ Registered tests
        8,000 cycles before its early cut-off, and it is a known issue
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
+       ``model_window_split_vl``,
        random quiet windows and PLOAM requests in the model self-check,
-       every map checked by the framer model. ``model_ploam_drop_vl`` also
+       every map checked by the framer model. ``model_window_split_vl``
+       shifts the random sequence of ``model_ploam_vl`` by one spare draw
+       per window request and must find a map above CAPACITY within the
+       window reserve. ``model_ploam_drop_vl`` also
        pushes requests for invalid allocations and checks that a dropped
        request gets no grant and that every taken request of an invalid or
        disabled allocation is dropped with its reason
      - passes: 720 random maps each, about 570 to 590 of them with
        windows, 721 PLOAM grants and 22 drops in ``model_ploam_vl``, 746
        PLOAM grants and 210 drops in ``model_ploam_drop_vl``, every map
-       within the descriptor, burst, capacity and maximum-rate limits
+       within the descriptor, burst, capacity and maximum-rate limits.
+       ``model_window_split_vl`` has one map 14 words above CAPACITY
+       within the window reserve
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
