@@ -127,7 +127,9 @@ task automatic cl_assured_maps(input integer maps, input integer assured, output
     for (m = 0; m < maps; m = m + 1) if (!fallback[m]) served = served + 1;
     for (i = 0; i < NONU; i = i + 1) begin
       line = $sformatf("ONU %0d: assured %0d, demand", i, assured);
-      for (m = 0; m < maps; m = m + 1) line = {line, fallback[m] ? " fallback" : $sformatf(" %0d", demand[m*NONU+i])};
+      for (m = 0; m < maps; m = m + 1)
+        if (fallback[m]) line = {line, " fallback"};
+        else line = {line, $sformatf(" %0d", demand[m*NONU+i])};
       line = {line, ", granted"};
       for (m = 0; m < maps; m = m + 1) line = {line, $sformatf(" %0d", granted[m*NONU+i])};
       $display("%s", line);
