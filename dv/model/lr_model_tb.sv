@@ -45,6 +45,8 @@ module lr_model_tb;
   integer window_rejects;
   integer use_windows;
   integer use_ploam;
+  integer spare_draws;
+  integer expect_reserve;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -360,6 +362,11 @@ module lr_model_tb;
     use_ploam = 0;
     if ($value$plusargs("windows=%d", use_windows)) $display("random quiet windows %0d", use_windows);
     if ($value$plusargs("ploam=%d", use_ploam)) $display("random PLOAM requests %0d", use_ploam);
+    spare_draws = 0;
+    if ($value$plusargs("spare_draws=%d", spare_draws)) $display("spare draws after each window request %0d", spare_draws);
+    expect_reserve = 0;
+    if ($value$plusargs("expect_reserve=%d", expect_reserve))
+      $display("maps that use the window reserve outside CAPACITY expected %0d", expect_reserve);
     check_phase;
     check_windows;
 
@@ -413,6 +420,9 @@ module lr_model_tb;
           length = LR_PLOAM_WORDS + draw(space - LR_PLOAM_WORDS + 1);
           start = draw(LR_FRAME_WORDS - length + 1);
           void'(mq_push_window(0, start, length, draw(MDL_NALLOC), frame));
+
+          // shift the random sequence without changing what a request is drawn from
+          for (e = 0; e < spare_draws; e = e + 1) void'(draw(2));
         end
         for (k = use_ploam ? draw(5) : 0; k > 0; k = k - 1) begin
           i = draw(MDL_NALLOC);
@@ -453,7 +463,10 @@ module lr_model_tb;
              admitted, rejected, maps, busy_maps, discarded);
     $display("model self-check: %0d maps with quiet windows, %0d PLOAM grants, %0d PLOAM requests dropped, %0d windows rejected",
              window_maps, ploam_grants, ploam_drops, window_rejects);
+    $display("model self-check: %0d used maps over CAPACITY within the window reserve, by at most %0d words",
+             u_check.window_reserve_maps, u_check.window_reserve_worst);
     if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
+    if (expect_reserve != 0) tb_check(u_check.window_reserve_maps > 0, "no used map split a burst into the window reserve");
     if (use_ploam != 0) tb_check(ploam_grants > 0, "no random map held a PLOAM grant");
     if (use_ploam > 1) tb_check(ploam_drops > 0, "no random map dropped a PLOAM request");
     tb_finish;
