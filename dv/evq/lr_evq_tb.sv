@@ -7,7 +7,7 @@ module lr_evq_tb;
   `include "lr_regs.vh"
   `include "lr_tb_check.svh"
 
-  localparam int NPORT = 2;
+  localparam int NPORT = 4;
   localparam int NSRC = LR_EVS_N;
   localparam int DEPTH = 16;
 
@@ -102,10 +102,13 @@ module lr_evq_tb;
   bit m_irq_en[NPORT];
   bit m_irq[NPORT];
 
-  // expected answer of the request of the previous cycle
+  // expected answer due now, and the one of the request of the previous cycle
   bit exp_done;
   logic [31:0] exp_rdata;
   bit exp_err;
+  bit next_done;
+  logic [31:0] next_rdata;
+  bit next_err;
 
   // statistics
   int queued;
@@ -130,16 +133,23 @@ module lr_evq_tb;
     exp_done = 0;
     exp_rdata = '0;
     exp_err = 0;
+    next_done = 0;
+    next_rdata = '0;
+    next_err = 0;
   endtask
 
-  // one rising edge: answer the request, then queue the records
+  // One rising edge: answer the request, then queue the records. The
+  // answer comes out two edges after the request.
   task automatic model_step();
     int room[NPORT];
     bit clear[NPORT];
     bit pop[NPORT];
-    exp_done = 0;
-    exp_rdata = '0;
-    exp_err = 0;
+    exp_done = next_done;
+    exp_rdata = next_rdata;
+    exp_err = next_err;
+    next_done = 0;
+    next_rdata = '0;
+    next_err = 0;
     for (int p = 0; p < NPORT; p++) begin
       room[p] = DEPTH - m_level[p];
       clear[p] = 0;
@@ -150,27 +160,27 @@ module lr_evq_tb;
     if (csr_ur_req_d[LR_UR_EVQ]) begin
       int p = int'(csr_ur_port_d);
       logic [7:0] offset = csr_ur_addr_d[7:0];
-      exp_done = 1;
+      next_done = 1;
       if (offset == LR_P_EVQ_DATA) begin
         if (!csr_ur_write_d) begin
           if (m_level[p] == 0) begin
-            exp_err = 1;
+            next_err = 1;
             reads_empty++;
           end else begin
-            exp_rdata = m_queue[p][m_head[p]];
+            next_rdata = m_queue[p][m_head[p]];
             pop[p] = 1;
             reads_ok++;
           end
         end
       end else if (offset == LR_P_EVQ_STATUS) begin
         if (!csr_ur_write_d) begin
-          exp_rdata[4:0] = 5'(m_level[p]);
-          exp_rdata[8] = m_overflow[p];
-          exp_rdata[9] = m_overflow[p] || m_level[p] != 0;
-          exp_rdata[10] = m_irq[p];
+          next_rdata[4:0] = 5'(m_level[p]);
+          next_rdata[8] = m_overflow[p];
+          next_rdata[9] = m_overflow[p] || m_level[p] != 0;
+          next_rdata[10] = m_irq[p];
         end
       end else if (offset == LR_P_EVQ_CTRL) begin
-        if (!csr_ur_write_d) exp_rdata[0] = m_irq_en[p];
+        if (!csr_ur_write_d) next_rdata[0] = m_irq_en[p];
         else if (csr_ur_strb_d[0]) begin
           m_irq_en[p] = csr_ur_wdata_d[0];
           if (csr_ur_wdata_d[1]) begin
@@ -179,7 +189,7 @@ module lr_evq_tb;
           end
         end
       end else begin
-        exp_err = 1;
+        next_err = 1;
       end
     end
 
@@ -222,12 +232,12 @@ module lr_evq_tb;
   // cycle process
   bit bus_busy;
   int directed_count;
-  bit directed_req[64];
-  bit directed_write[64];
-  int directed_port[64];
-  logic [7:0] directed_offset[64];
-  logic [31:0] directed_wdata[64];
-  logic [3:0] directed_strb[64];
+  bit directed_req[128];
+  bit directed_write[128];
+  int directed_port[128];
+  logic [7:0] directed_offset[128];
+  logic [31:0] directed_wdata[128];
+  logic [3:0] directed_strb[128];
   logic [31:0] last_rdata;
   bit last_err;
   bit traffic;
@@ -344,6 +354,10 @@ module lr_evq_tb;
 
   task automatic push_request(bit write, int port, logic [7:0] offset, logic [31:0] wdata,
                               logic [3:0] strb);
+    if (directed_count == 128) begin
+      tb_error("register access list full");
+      return;
+    end
     directed_write[directed_count] = write;
     directed_port[directed_count] = port;
     directed_offset[directed_count] = offset;
@@ -422,7 +436,7 @@ module lr_evq_tb;
       if (r < mid_resets) begin
         $display("random: reset in mid-traffic at %0t", $time);
         apply_reset(1 + rnd_below(4), 1);
-        wait_cycles(2);
+        wait_cycles(3);
         tb_check(last_rdata[4:0] == 5'd0 && last_rdata[8] == 0,
                  "status read in the first cycle after reset");
       end
@@ -520,6 +534,77 @@ module lr_evq_tb;
     tb_check(full_drops > 0, "records dropped at a full queue");
   endtask
 
+  // the code each source raises at a cut-off or frame start
+  function automatic int source_code(int source);
+    case (source)
+      LR_EVS_CSR: return int'(LR_EV_COMMIT_DONE);
+      LR_EVS_MAP: return int'(LR_EV_FALLBACK);
+      LR_EVS_QWN: return int'(LR_EV_QW_DONE);
+      LR_EVS_MON: return int'(LR_EV_MISSING);
+      LR_EVS_ALARM: return int'(LR_EV_ALARM);
+      default: return int'(LR_EV_INGEST_FULL);
+    endcase
+  endfunction
+
+  // Every source of every port offers in the same cycle, in runs of
+  // consecutive cycles and with short gaps, while reads drain the queues.
+  task automatic run_aligned(int bursts);
+    int burst_cycles = 0;
+    int reads_pushed = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      enable[p][0] = 16'hFFFF;
+      enable[p][1] = 16'hFFFF;
+    end
+    for (int b = 0; b < bursts; b++) begin
+      int run = 1 + rnd_below(4);
+      for (int c = 0; c < run; c++) begin
+        @(negedge clk);
+        for (int p = 0; p < NPORT; p++) begin
+          for (int s = 0; s < NSRC; s++) begin
+            ev_valid[p*NSRC+s] = 1'b1;
+            ev_data[(p*NSRC+s)*LR_EV_W+:LR_EV_W] = {
+              14'(b * 4 + c), 2'(p), 8'(s), 4'(b), 4'(source_code(s))
+            };
+          end
+        end
+        burst_cycles++;
+      end
+      @(negedge clk);
+      ev_valid = '0;
+      // reads to any port, a status read now and then
+      if (directed_count < 32) begin
+        for (int i = 0; i < 1 + rnd_below(12); i++) begin
+          push_request(0, rnd_below(NPORT), chance(85) ? LR_P_EVQ_DATA : LR_P_EVQ_STATUS, 0, 0);
+          reads_pushed++;
+        end
+      end
+      if (chance(5)) begin
+        push_request(1, rnd_below(NPORT), LR_P_EVQ_CTRL, 32'h3, 4'h1);
+      end
+      // now and then drain every port, so that the next burst finds room
+      if (chance(30)) begin
+        for (int i = 0; i < 2 * NSRC; i++) push_request(0, i % NPORT, LR_P_EVQ_DATA, 0, 0);
+        wait_bus();
+      end
+      wait_cycles(rnd_below(7));
+      if (b % 100 == 99) $display("aligned: %0d bursts, %0d queued, %0d dropped", b + 1, queued, dropped);
+    end
+
+    // drain every queue and account for every record
+    wait_bus();
+    for (int p = 0; p < NPORT; p++) begin
+      for (int i = 0; i < DEPTH + 1; i++) push_request(0, p, LR_P_EVQ_DATA, 0, 0);
+      wait_bus();
+    end
+    for (int p = 0; p < NPORT; p++) begin
+      tb_check(m_level[p] == 0, $sformatf("port %0d drained", p));
+    end
+    $display("aligned: %0d burst cycles of %0d records, %0d reads pushed", burst_cycles,
+             NPORT * NSRC, reads_pushed);
+    tb_check(queued == reads_ok, $sformatf("%0d records queued, %0d read back", queued, reads_ok));
+    tb_check(full_drops > 0 && multi_cycles > 0, "full queues and multi-record cycles seen");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -550,7 +635,7 @@ module lr_evq_tb;
     $display("lr_evq_tb: test %s, seed %0d", test_name, seed);
     apply_reset(3, test_name == "first");
     if (test_name == "first") begin
-      wait_cycles(2);
+      wait_cycles(3);
       tb_check(last_rdata == 32'h0, "status read in the first cycle after reset");
       wait_cycles(2);
       tb_check(irq[0], "record offered in the first cycle after reset is queued");
@@ -561,13 +646,18 @@ module lr_evq_tb;
       ev_pct = 20;
       wait_cycles(3000);
       apply_reset(2, 1);
-      wait_cycles(2);
+      wait_cycles(3);
       tb_check(last_rdata == 32'h0, "status read in the first cycle after a reset in traffic");
       traffic = 0;
       wait_bus();
     end else if (test_name == "random") run_random();
     else if (test_name == "order") run_order();
     else if (test_name == "overflow") run_overflow();
+    else if (test_name == "aligned") begin
+      int bursts;
+      if (!$value$plusargs("bursts=%d", bursts)) bursts = 400;
+      run_aligned(bursts);
+    end
     else tb_error({"unknown test ", test_name});
     wait_cycles(5);
     $display("queued %0d, dropped %0d, disabled %0d, reads %0d ok %0d empty, %0d multi-record cycles",

@@ -4,21 +4,27 @@
 module lr_evq_port_sva (
     input logic clk,
     input logic rst_n,
-    input logic [3:0] head_q,
-    input logic [3:0] tail_q,
+    input logic [3:0] head_row_q,
+    input logic [3:0] tail_row_q,
+    input logic [2:0] taken_q,
+    input logic [47:0] row_counts,
     input logic [4:0] level,
-    input logic [4:0] rank,
+    input logic [4:0] count,
     input logic [4:0] room,
+    input logic [5:0] accept,
+    input logic [5:0] insert,
+    input logic row_write,
     input logic overflow,
     input logic ovf_clear,
     input logic drop,
     input logic pop,
+    input logic read_q,
     input logic irq,
     input logic irq_en,
     input logic [5:0] ev_valid,
     input logic [6*32-1:0] ev_data,
     input logic [15:0] ev_enable,
-    input logic [31:0] head_data
+    input logic [31:0] pop_data
 );
 
   // reference queue, filled in source order up to 16 records
@@ -26,6 +32,7 @@ module lr_evq_port_sva (
   int model_head;
   int model_level;
   logic model_overflow;
+  logic [31:0] model_popped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,49 +40,70 @@ module lr_evq_port_sva (
       model_level <= 0;
       model_overflow <= 1'b0;
     end else begin
-      automatic int   count = 0;
+      automatic int   added = 0;
       automatic logic dropped = 1'b0;
       for (int s = 0; s < 6; s++) begin
         if (ev_valid[s] && ev_enable[ev_data[s*32+:4]]) begin
-          if (model_level + count < 16) begin
-            model_q[(model_head+model_level+count)%16] <= ev_data[s*32+:32];
-            count++;
+          if (model_level + added < 16) begin
+            model_q[(model_head+model_level+added)%16] <= ev_data[s*32+:32];
+            added++;
           end else begin
             dropped = 1'b1;
           end
         end
       end
       if (pop) begin
-        model_head <= (model_head + 1) % 16;
+        model_popped <= model_q[model_head];
+        model_head   <= (model_head + 1) % 16;
       end
-      model_level <= model_level + count - int'(pop);
+      model_level <= model_level + added - int'(pop);
       model_overflow <= dropped || (model_overflow && !ovf_clear);
     end
   end
+
+  // records held by the rows in use, less those already read
+  function automatic int row_records();
+    int total = 0;
+    int rows = int'(4'(tail_row_q - head_row_q));
+    if (rows == 0 && level != 5'd0) rows = 16;
+    for (int r = 0; r < rows; r++) begin
+      total += int'(row_counts[4'(head_row_q+r)*3+:3]);
+    end
+    return total - int'(taken_q);
+  endfunction
 
   // records leave in source order, none lost or repeated, drops set overflow
   a_model_level :
   assert property (@(posedge clk) disable iff (!rst_n) int'(level) == model_level);
   a_model_order :
-  assert property (@(posedge clk) disable iff (!rst_n) level != 5'd0 |-> head_data == model_q[model_head]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> pop_data == model_popped);
   a_model_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) overflow == model_overflow);
 
-  // level and pointers agree, and nothing is written past the room
+  // No offered record is lost while the queue has room: every enabled
+  // record that fits is written in its cycle, and a drop fills the queue.
+  a_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(accept) <= int'(room) |-> insert == accept && !drop);
+  a_drop_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> count == room);
+  a_row_written :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write == (insert != 6'd0));
+
+  // the rows in use hold exactly the queued records
   a_level_max :
   assert property (@(posedge clk) disable iff (!rst_n) level <= 5'd16);
-  a_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n) 4'(tail_q - head_q) == level[3:0]);
-  a_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rank <= room);
+  a_row_records :
+  assert property (@(posedge clk) disable iff (!rst_n) row_records() == int'(level));
+  a_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pop && row_write && head_row_q == tail_row_q));
 
   // the overflow flag is sticky until cleared, and set by every drop
   a_overflow_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) overflow && !ovf_clear |=> overflow);
   a_overflow_set :
   assert property (@(posedge clk) disable iff (!rst_n) drop |=> overflow);
-  a_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |-> rank == room);
 
   // the interrupt follows the queue state
   a_irq :
@@ -83,6 +111,8 @@ module lr_evq_port_sva (
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop && pop);
+  c_six :
+  cover property (@(posedge clk) disable iff (!rst_n) insert == 6'h3F);
 
   // cover point of the test plan, a drop sets the overflow flag
   cp_evq_overflow :
@@ -103,11 +133,11 @@ module lr_evq_sva #(
     input logic evq_ur_err
 );
 
-  // exactly one answer, in the cycle after each request
+  // exactly one answer, two cycles after each request
   a_done :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req[TGT] |=> evq_ur_done);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req[TGT] |=> ##1 evq_ur_done);
   a_done_only :
-  assert property (@(posedge clk) disable iff (!rst_n) evq_ur_done |-> $past(csr_ur_req[TGT]));
+  assert property (@(posedge clk) disable iff (!rst_n) evq_ur_done |-> $past(csr_ur_req[TGT], 2));
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !evq_ur_done |-> evq_ur_rdata == 32'd0 && !evq_ur_err);
@@ -117,21 +147,44 @@ endmodule
 bind lr_evq_port lr_evq_port_sva u_lr_evq_port_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .head_q(head_q),
-    .tail_q(tail_q),
+    .head_row_q(head_row_q),
+    .tail_row_q(tail_row_q),
+    .taken_q(taken_q),
+    .row_counts({
+      row_count_q[15],
+      row_count_q[14],
+      row_count_q[13],
+      row_count_q[12],
+      row_count_q[11],
+      row_count_q[10],
+      row_count_q[9],
+      row_count_q[8],
+      row_count_q[7],
+      row_count_q[6],
+      row_count_q[5],
+      row_count_q[4],
+      row_count_q[3],
+      row_count_q[2],
+      row_count_q[1],
+      row_count_q[0]
+    }),
     .level(level),
-    .rank(rank),
+    .count(count),
     .room(room),
+    .accept(accept),
+    .insert(insert),
+    .row_write(row_write),
     .overflow(overflow),
     .ovf_clear(ovf_clear),
     .drop(drop),
     .pop(do_pop),
+    .read_q(read_q),
     .irq(irq),
     .irq_en(irq_en),
     .ev_valid(ev_valid),
     .ev_data(ev_data),
     .ev_enable(ev_enable),
-    .head_data(head_data)
+    .pop_data(pop_data)
 );
 
 bind lr_evq lr_evq_sva #(

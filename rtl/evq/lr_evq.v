@@ -50,7 +50,7 @@ module lr_evq #(
 
   output wire [NPORT-1:0] irq;
 
-  wire [NPORT*LR_EV_W-1:0] head_data;
+  wire [NPORT*LR_EV_W-1:0] pop_data;
   wire [NPORT*LR_EVQ_LEVEL_W-1:0] level;
   wire [NPORT-1:0] overflow;
   wire [NPORT-1:0] irq_en;
@@ -61,13 +61,20 @@ module lr_evq #(
   wire is_status;
   wire is_ctrl;
   wire ctrl_write;
-  reg [LR_EV_W-1:0] sel_head;
   reg [LR_EVQ_LEVEL_W-1:0] sel_level;
   reg sel_overflow;
   reg sel_irq_en;
   reg sel_irq;
-  reg [31:0] read_data;
+  reg [31:0] read_word;
   reg read_err;
+  reg read_pop;
+  reg [LR_EV_W-1:0] popped;
+
+  // answer stage between the request and done
+  reg answer_q;
+  reg answer_pop_q;
+  reg answer_err_q;
+  reg [31:0] answer_word_q;
   integer q;
   genvar p;
 
@@ -99,7 +106,7 @@ module lr_evq #(
           .ovf_clear(ctrl_write && port_sel && csr_ur_wdata[LR_EVQ_CTRL_OVF_CLR]),
           .irq_en_write(ctrl_write && port_sel),
           .irq_en_value(csr_ur_wdata[LR_EVQ_CTRL_IRQ_EN]),
-          .head_data(head_data[p*LR_EV_W+:LR_EV_W]),
+          .pop_data(pop_data[p*LR_EV_W+:LR_EV_W]),
           .level(level[p*LR_EVQ_LEVEL_W+:LR_EVQ_LEVEL_W]),
           .overflow(overflow[p]),
           .irq_en(irq_en[p]),
@@ -110,14 +117,12 @@ module lr_evq #(
 
   // select the addressed port
   always @(*) begin
-    sel_head = head_data[LR_EV_W-1:0];
     sel_level = level[LR_EVQ_LEVEL_W-1:0];
     sel_overflow = overflow[0];
     sel_irq_en = irq_en[0];
     sel_irq = irq[0];
     for (q = 1; q < NPORT; q = q + 1) begin
       if (csr_ur_port == q[LR_PORT_W-1:0]) begin
-        sel_head = head_data[q*LR_EV_W+:LR_EV_W];
         sel_level = level[q*LR_EVQ_LEVEL_W+:LR_EVQ_LEVEL_W];
         sel_overflow = overflow[q];
         sel_irq_en = irq_en[q];
@@ -128,38 +133,57 @@ module lr_evq #(
 
   // form the answer from the state of the request cycle
   always @(*) begin
-    read_data = 32'd0;
+    read_word = 32'd0;
     read_err  = 1'b0;
+    read_pop  = 1'b0;
     if (is_data) begin
       if (sel_level == {LR_EVQ_LEVEL_W{1'b0}}) begin
         read_err = !csr_ur_write;
       end else begin
-        read_data = sel_head;
+        read_pop = !csr_ur_write;
       end
     end else if (is_status) begin
-      read_data[LR_EVQ_ST_LEVEL_LSB+:LR_EVQ_LEVEL_W] = sel_level;
-      read_data[LR_EVQ_ST_OVF] = sel_overflow;
-      read_data[LR_EVQ_ST_PEND] = sel_overflow || (sel_level != {LR_EVQ_LEVEL_W{1'b0}});
-      read_data[LR_EVQ_ST_IRQ] = sel_irq;
+      read_word[LR_EVQ_ST_LEVEL_LSB+:LR_EVQ_LEVEL_W] = sel_level;
+      read_word[LR_EVQ_ST_OVF] = sel_overflow;
+      read_word[LR_EVQ_ST_PEND] = sel_overflow || (sel_level != {LR_EVQ_LEVEL_W{1'b0}});
+      read_word[LR_EVQ_ST_IRQ] = sel_irq;
     end else if (is_ctrl) begin
-      read_data[LR_EVQ_CTRL_IRQ_EN] = sel_irq_en;
+      read_word[LR_EVQ_CTRL_IRQ_EN] = sel_irq_en;
     end else begin
       read_err = 1'b1;
     end
     if (csr_ur_write) begin
-      read_data = 32'd0;
+      read_word = 32'd0;
     end
   end
 
+  // Only the port that popped drives its record, the others give zero.
+  always @(*) begin
+    popped = {LR_EV_W{1'b0}};
+    for (q = 0; q < NPORT; q = q + 1) begin
+      popped = popped | pop_data[q*LR_EV_W+:LR_EV_W];
+    end
+  end
+
+  // Answer two cycles after the request, because a popped record comes
+  // from the RAM read of the request cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evq_ur_done  <= 1'b0;
+      answer_q <= 1'b0;
+      answer_pop_q <= 1'b0;
+      answer_err_q <= 1'b0;
+      answer_word_q <= 32'd0;
+      evq_ur_done <= 1'b0;
       evq_ur_rdata <= 32'd0;
-      evq_ur_err   <= 1'b0;
+      evq_ur_err <= 1'b0;
     end else begin
-      evq_ur_done  <= req;
-      evq_ur_rdata <= req ? read_data : 32'd0;
-      evq_ur_err   <= req && read_err;
+      answer_q <= req;
+      answer_pop_q <= req && read_pop;
+      answer_err_q <= req && read_err;
+      answer_word_q <= req ? read_word : 32'd0;
+      evq_ur_done <= answer_q;
+      evq_ur_rdata <= answer_pop_q ? popped : answer_word_q;
+      evq_ur_err <= answer_err_q;
     end
   end
 

@@ -9,7 +9,7 @@ module lr_evq_port (
     ovf_clear,
     irq_en_write,
     irq_en_value,
-    head_data,
+    pop_data,
     level,
     overflow,
     irq_en,
@@ -20,9 +20,8 @@ module lr_evq_port (
   `include "lr_evq_defs.vh"
 
   localparam integer NSRC = LR_EVS_N;
-  localparam integer NBANK = 1 << LR_EVQ_BANK_W;
-  localparam integer ROW_W = LR_EVQ_PTR_W - LR_EVQ_BANK_W;
-  localparam integer EV_SHIFT = $clog2(LR_EV_W);
+  localparam integer ROW_DATA_W = NSRC * LR_EV_W;
+  localparam integer RAM_W = ROW_DATA_W + NSRC;
 
   input wire clk;
   input wire rst_n;
@@ -33,52 +32,49 @@ module lr_evq_port (
   input wire ovf_clear;
   input wire irq_en_write;
   input wire irq_en_value;
-  output wire [LR_EV_W-1:0] head_data;
+  output reg [LR_EV_W-1:0] pop_data;
   output reg [LR_EVQ_LEVEL_W-1:0] level;
   output reg overflow;
   output reg irq_en;
   output reg irq;
 
-  reg [LR_EV_W-1:0] queue_q[0:LR_EVQ_DEPTH-1];
-  reg [LR_EVQ_PTR_W-1:0] head_q;
-  reg [LR_EVQ_PTR_W-1:0] tail_q;
+  // row pointers and the records of each row
+  reg [LR_EVQ_ROW_W-1:0] head_row_q;
+  reg [LR_EVQ_ROW_W-1:0] tail_row_q;
+  reg [LR_EVQ_COUNT_W-1:0] taken_q;
+  reg [LR_EVQ_COUNT_W-1:0] row_count_q[0:LR_EVQ_DEPTH-1];
+  reg read_q;
+  reg [LR_EVQ_COUNT_W-1:0] read_taken_q;
 
   reg [NSRC-1:0] accept;
   reg [NSRC-1:0] insert;
-  reg [NSRC*LR_EVQ_BANK_W-1:0] src_rank;
-  reg [LR_EVQ_LEVEL_W-1:0] rank;
-  reg [NBANK*LR_EV_W-1:0] packed_data;
-  wire [2*NBANK*LR_EV_W-1:0] doubled_data;
-  wire [2*NBANK*LR_EV_W-1:0] shifted_data;
-  wire [NBANK*LR_EV_W-1:0] bank_data;
-  reg [NBANK-1:0] bank_write;
-  reg [NBANK*ROW_W-1:0] bank_row;
-  reg [LR_EVQ_BANK_W-1:0] bank_offset;
   reg [LR_EVQ_LEVEL_W-1:0] room;
+  reg [LR_EVQ_LEVEL_W-1:0] count;
   reg drop;
+  reg [LR_EVQ_COUNT_W-1:0] seen;
+  wire row_write;
+  wire do_pop;
+  wire last_of_row;
+  wire [RAM_W-1:0] row_rdata;
+  wire [NSRC-1:0] row_mask;
   wire [LR_EVQ_LEVEL_W-1:0] level_next;
   wire overflow_next;
   wire irq_en_next;
-  wire do_pop;
   integer s;
-  integer r;
-  integer b;
 
-  // rank the enabled records in source order and fit them into the room
+  // fit the enabled records into the room in source order
   always @(*) begin
-    room = LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0] - level;
-    rank = {LR_EVQ_LEVEL_W{1'b0}};
+    room   = LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0] - level;
+    count  = {LR_EVQ_LEVEL_W{1'b0}};
     accept = {NSRC{1'b0}};
     insert = {NSRC{1'b0}};
-    src_rank = {(NSRC * LR_EVQ_BANK_W) {1'b0}};
-    drop = 1'b0;
+    drop   = 1'b0;
     for (s = 0; s < NSRC; s = s + 1) begin
       accept[s] = ev_valid[s] && ev_enable[ev_data[s*LR_EV_W+LR_EV_CODE_LSB+:4]];
-      src_rank[s*LR_EVQ_BANK_W+:LR_EVQ_BANK_W] = rank[LR_EVQ_BANK_W-1:0];
       if (accept[s]) begin
-        if (rank < room) begin
+        if (count < room) begin
           insert[s] = 1'b1;
-          rank = rank + 1'b1;
+          count = count + 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -86,73 +82,85 @@ module lr_evq_port (
     end
   end
 
-  // pack the inserted records by rank, rank r coming from source r or above
-  always @(*) begin
-    packed_data = {(NBANK * LR_EV_W) {1'b0}};
-    for (r = 0; r < NSRC; r = r + 1) begin
-      for (s = r; s < NSRC; s = s + 1) begin
-        if (insert[s] && (src_rank[s*LR_EVQ_BANK_W+:LR_EVQ_BANK_W] == r[LR_EVQ_BANK_W-1:0])) begin
-          packed_data[r*LR_EV_W+:LR_EV_W] = ev_data[s*LR_EV_W+:LR_EV_W];
-        end
-      end
-    end
-  end
+  // A cycle with records writes one row, every source in its own lane and
+  // the inserted lanes as a mask, so that no record ever waits for a write.
+  assign row_write = insert != {NSRC{1'b0}};
 
-  // Rotate the packed records onto the banks from the tail on. A cycle
-  // brings at most NSRC records and NSRC is below NBANK, so every bank takes
-  // at most one record and each entry needs no data multiplexer.
-  assign doubled_data = {packed_data, packed_data};
-  assign shifted_data = doubled_data << {tail_q[LR_EVQ_BANK_W-1:0], {EV_SHIFT{1'b0}}};
-  assign bank_data = shifted_data[2*NBANK*LR_EV_W-1:NBANK*LR_EV_W];
-  wire unused_shift = ^shifted_data[NBANK*LR_EV_W-1:0];
+  // take the oldest record of the head row
+  assign do_pop = pop && (level != {LR_EVQ_LEVEL_W{1'b0}});
+  assign last_of_row = (taken_q + 1'b1) == row_count_q[head_row_q];
 
-  always @(*) begin
-    bank_write = {NBANK{1'b0}};
-    bank_row = {(NBANK * ROW_W) {1'b0}};
-    bank_offset = {LR_EVQ_BANK_W{1'b0}};
-    for (b = 0; b < NBANK; b = b + 1) begin
-      bank_offset = b[LR_EVQ_BANK_W-1:0] - tail_q[LR_EVQ_BANK_W-1:0];
-      bank_write[b] = {{(LR_EVQ_LEVEL_W - LR_EVQ_BANK_W) {1'b0}}, bank_offset} < rank;
-      bank_row[b*ROW_W+:ROW_W] = tail_q[LR_EVQ_PTR_W-1:LR_EVQ_BANK_W] +
-          {{(ROW_W - 1) {1'b0}}, b[LR_EVQ_BANK_W-1:0] < tail_q[LR_EVQ_BANK_W-1:0]};
-    end
-  end
+  lr_tpram #(
+      .DEPTH(LR_EVQ_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_ram (
+      .clk(clk),
+      .ram_re(do_pop),
+      .ram_raddr(head_row_q),
+      .ram_rdata(row_rdata),
+      .ram_we(row_write),
+      .ram_waddr(tail_row_q),
+      .ram_wdata({insert, ev_data})
+  );
 
-  // write the inserted records
   always @(posedge clk) begin
-    for (b = 0; b < NBANK; b = b + 1) begin
-      if (bank_write[b]) begin
-        queue_q[{bank_row[b*ROW_W+:ROW_W], b[LR_EVQ_BANK_W-1:0]}] <= bank_data[b*LR_EV_W+:LR_EV_W];
+    if (row_write) begin
+      row_count_q[tail_row_q] <= count[LR_EVQ_COUNT_W-1:0];
+    end
+    if (do_pop) begin
+      read_taken_q <= taken_q;
+    end
+  end
+
+  // pick the lane of the popped record from the row read
+  assign row_mask = row_rdata[RAM_W-1:ROW_DATA_W];
+
+  always @(*) begin
+    pop_data = {LR_EV_W{1'b0}};
+    seen = {LR_EVQ_COUNT_W{1'b0}};
+    for (s = 0; s < NSRC; s = s + 1) begin
+      if (row_mask[s]) begin
+        if (read_q && (seen == read_taken_q)) begin
+          pop_data = row_rdata[s*LR_EV_W+:LR_EV_W];
+        end
+        seen = seen + 1'b1;
       end
     end
   end
 
   // pointers, flags and the interrupt
-  assign do_pop = pop && (level != {LR_EVQ_LEVEL_W{1'b0}});
-  assign level_next = level + rank - {{(LR_EVQ_LEVEL_W - 1) {1'b0}}, do_pop};
+  assign level_next = level + count - {{(LR_EVQ_LEVEL_W - 1) {1'b0}}, do_pop};
   assign overflow_next = drop || (overflow && !ovf_clear);
   assign irq_en_next = irq_en_write ? irq_en_value : irq_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q <= {LR_EVQ_PTR_W{1'b0}};
-      tail_q <= {LR_EVQ_PTR_W{1'b0}};
+      head_row_q <= {LR_EVQ_ROW_W{1'b0}};
+      tail_row_q <= {LR_EVQ_ROW_W{1'b0}};
+      taken_q <= {LR_EVQ_COUNT_W{1'b0}};
+      read_q <= 1'b0;
       level <= {LR_EVQ_LEVEL_W{1'b0}};
       overflow <= 1'b0;
       irq_en <= 1'b1;
       irq <= 1'b0;
     end else begin
+      read_q <= do_pop;
       if (do_pop) begin
-        head_q <= head_q + 1'b1;
+        if (last_of_row) begin
+          head_row_q <= head_row_q + 1'b1;
+          taken_q <= {LR_EVQ_COUNT_W{1'b0}};
+        end else begin
+          taken_q <= taken_q + 1'b1;
+        end
       end
-      tail_q <= tail_q + rank[LR_EVQ_PTR_W-1:0];
+      if (row_write) begin
+        tail_row_q <= tail_row_q + 1'b1;
+      end
       level <= level_next;
       overflow <= overflow_next;
       irq_en <= irq_en_next;
       irq <= irq_en_next && ((level_next != {LR_EVQ_LEVEL_W{1'b0}}) || overflow_next);
     end
   end
-
-  assign head_data = queue_q[head_q];
 
 endmodule

@@ -1,10 +1,10 @@
 // lr_evq local sizes and register fields
 
-// queue of one port
+// queue of one port, one RAM row per cycle with records
 localparam integer LR_EVQ_DEPTH = 16;
-localparam integer LR_EVQ_PTR_W = 4;
+localparam integer LR_EVQ_ROW_W = 4;
 localparam integer LR_EVQ_LEVEL_W = 5;
-localparam integer LR_EVQ_BANK_W = 3;
+localparam integer LR_EVQ_COUNT_W = 3;
 
 // EVQ_STATUS
 localparam integer LR_EVQ_ST_LEVEL_LSB = 0;
