@@ -102,13 +102,10 @@ module lr_evq_tb;
   bit m_irq_en[NPORT];
   bit m_irq[NPORT];
 
-  // expected answer due now, and the one of the request of the previous cycle
+  // expected answer of the request of the previous cycle
   bit exp_done;
   logic [31:0] exp_rdata;
   bit exp_err;
-  bit next_done;
-  logic [31:0] next_rdata;
-  bit next_err;
 
   // statistics
   int queued;
@@ -133,23 +130,16 @@ module lr_evq_tb;
     exp_done = 0;
     exp_rdata = '0;
     exp_err = 0;
-    next_done = 0;
-    next_rdata = '0;
-    next_err = 0;
   endtask
 
-  // One rising edge: answer the request, then queue the records. The
-  // answer comes out two edges after the request.
+  // one rising edge: answer the request, then queue the records
   task automatic model_step();
     int room[NPORT];
     bit clear[NPORT];
     bit pop[NPORT];
-    exp_done = next_done;
-    exp_rdata = next_rdata;
-    exp_err = next_err;
-    next_done = 0;
-    next_rdata = '0;
-    next_err = 0;
+    exp_done = 0;
+    exp_rdata = '0;
+    exp_err = 0;
     for (int p = 0; p < NPORT; p++) begin
       room[p] = DEPTH - m_level[p];
       clear[p] = 0;
@@ -160,27 +150,27 @@ module lr_evq_tb;
     if (csr_ur_req_d[LR_UR_EVQ]) begin
       int p = int'(csr_ur_port_d);
       logic [7:0] offset = csr_ur_addr_d[7:0];
-      next_done = 1;
+      exp_done = 1;
       if (offset == LR_P_EVQ_DATA) begin
         if (!csr_ur_write_d) begin
           if (m_level[p] == 0) begin
-            next_err = 1;
+            exp_err = 1;
             reads_empty++;
           end else begin
-            next_rdata = m_queue[p][m_head[p]];
+            exp_rdata = m_queue[p][m_head[p]];
             pop[p] = 1;
             reads_ok++;
           end
         end
       end else if (offset == LR_P_EVQ_STATUS) begin
         if (!csr_ur_write_d) begin
-          next_rdata[4:0] = 5'(m_level[p]);
-          next_rdata[8] = m_overflow[p];
-          next_rdata[9] = m_overflow[p] || m_level[p] != 0;
-          next_rdata[10] = m_irq[p];
+          exp_rdata[4:0] = 5'(m_level[p]);
+          exp_rdata[8] = m_overflow[p];
+          exp_rdata[9] = m_overflow[p] || m_level[p] != 0;
+          exp_rdata[10] = m_irq[p];
         end
       end else if (offset == LR_P_EVQ_CTRL) begin
-        if (!csr_ur_write_d) next_rdata[0] = m_irq_en[p];
+        if (!csr_ur_write_d) exp_rdata[0] = m_irq_en[p];
         else if (csr_ur_strb_d[0]) begin
           m_irq_en[p] = csr_ur_wdata_d[0];
           if (csr_ur_wdata_d[1]) begin
@@ -189,7 +179,7 @@ module lr_evq_tb;
           end
         end
       end else begin
-        next_err = 1;
+        exp_err = 1;
       end
     end
 
@@ -436,7 +426,7 @@ module lr_evq_tb;
       if (r < mid_resets) begin
         $display("random: reset in mid-traffic at %0t", $time);
         apply_reset(1 + rnd_below(4), 1);
-        wait_cycles(3);
+        wait_cycles(2);
         tb_check(last_rdata[4:0] == 5'd0 && last_rdata[8] == 0,
                  "status read in the first cycle after reset");
       end
@@ -635,7 +625,7 @@ module lr_evq_tb;
     $display("lr_evq_tb: test %s, seed %0d", test_name, seed);
     apply_reset(3, test_name == "first");
     if (test_name == "first") begin
-      wait_cycles(3);
+      wait_cycles(2);
       tb_check(last_rdata == 32'h0, "status read in the first cycle after reset");
       wait_cycles(2);
       tb_check(irq[0], "record offered in the first cycle after reset is queued");
@@ -646,7 +636,7 @@ module lr_evq_tb;
       ev_pct = 20;
       wait_cycles(3000);
       apply_reset(2, 1);
-      wait_cycles(3);
+      wait_cycles(2);
       tb_check(last_rdata == 32'h0, "status read in the first cycle after a reset in traffic");
       traffic = 0;
       wait_bus();

@@ -6,8 +6,6 @@ module lr_evq_port_sva (
     input logic rst_n,
     input logic [3:0] head_row_q,
     input logic [3:0] tail_row_q,
-    input logic [2:0] taken_q,
-    input logic [47:0] row_counts,
     input logic [4:0] level,
     input logic [4:0] count,
     input logic [4:0] room,
@@ -18,7 +16,6 @@ module lr_evq_port_sva (
     input logic ovf_clear,
     input logic drop,
     input logic pop,
-    input logic read_q,
     input logic irq,
     input logic irq_en,
     input logic [5:0] ev_valid,
@@ -61,22 +58,11 @@ module lr_evq_port_sva (
     end
   end
 
-  // records held by the rows in use, less those already read
-  function automatic int row_records();
-    int total = 0;
-    int rows = int'(4'(tail_row_q - head_row_q));
-    if (rows == 0 && level != 5'd0) rows = 16;
-    for (int r = 0; r < rows; r++) begin
-      total += int'(row_counts[4'(head_row_q+r)*3+:3]);
-    end
-    return total - int'(taken_q);
-  endfunction
-
   // records leave in source order, none lost or repeated, drops set overflow
   a_model_level :
   assert property (@(posedge clk) disable iff (!rst_n) int'(level) == model_level);
   a_model_order :
-  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> pop_data == model_popped);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> pop_data == model_popped);
   a_model_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) overflow == model_overflow);
 
@@ -90,11 +76,11 @@ module lr_evq_port_sva (
   a_row_written :
   assert property (@(posedge clk) disable iff (!rst_n) row_write == (insert != 6'd0));
 
-  // the rows in use hold exactly the queued records
+  // the head row is never read while it is written
   a_level_max :
   assert property (@(posedge clk) disable iff (!rst_n) level <= 5'd16);
-  a_row_records :
-  assert property (@(posedge clk) disable iff (!rst_n) row_records() == int'(level));
+  a_pop_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> !pop);
   a_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pop && row_write && head_row_q == tail_row_q));
@@ -133,11 +119,15 @@ module lr_evq_sva #(
     input logic evq_ur_err
 );
 
-  // exactly one answer, two cycles after each request
+  // exactly one answer, in the cycle after each request
   a_done :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req[TGT] |=> ##1 evq_ur_done);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req[TGT] |=> evq_ur_done);
   a_done_only :
-  assert property (@(posedge clk) disable iff (!rst_n) evq_ur_done |-> $past(csr_ur_req[TGT], 2));
+  assert property (@(posedge clk) disable iff (!rst_n) evq_ur_done |-> $past(csr_ur_req[TGT]));
+
+  // requests at least two cycles apart, which the pops of lr_evq_port need
+  a_req_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ur_req[TGT] |=> !csr_ur_req[TGT]);
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !evq_ur_done |-> evq_ur_rdata == 32'd0 && !evq_ur_err);
@@ -149,25 +139,6 @@ bind lr_evq_port lr_evq_port_sva u_lr_evq_port_sva (
     .rst_n(rst_n),
     .head_row_q(head_row_q),
     .tail_row_q(tail_row_q),
-    .taken_q(taken_q),
-    .row_counts({
-      row_count_q[15],
-      row_count_q[14],
-      row_count_q[13],
-      row_count_q[12],
-      row_count_q[11],
-      row_count_q[10],
-      row_count_q[9],
-      row_count_q[8],
-      row_count_q[7],
-      row_count_q[6],
-      row_count_q[5],
-      row_count_q[4],
-      row_count_q[3],
-      row_count_q[2],
-      row_count_q[1],
-      row_count_q[0]
-    }),
     .level(level),
     .count(count),
     .room(room),
@@ -178,7 +149,6 @@ bind lr_evq_port lr_evq_port_sva u_lr_evq_port_sva (
     .ovf_clear(ovf_clear),
     .drop(drop),
     .pop(do_pop),
-    .read_q(read_q),
     .irq(irq),
     .irq_en(irq_en),
     .ev_valid(ev_valid),

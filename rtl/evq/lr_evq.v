@@ -45,7 +45,7 @@ module lr_evq #(
   input wire [31:0] csr_ur_wdata;
   input wire [3:0] csr_ur_strb;
   output reg evq_ur_done;
-  output reg [31:0] evq_ur_rdata;
+  output wire [31:0] evq_ur_rdata;
   output reg evq_ur_err;
 
   output wire [NPORT-1:0] irq;
@@ -70,10 +70,9 @@ module lr_evq #(
   reg read_pop;
   reg [LR_EV_W-1:0] popped;
 
-  // answer stage between the request and done
-  reg answer_q;
+  // answer of the request of the previous cycle
   reg answer_pop_q;
-  reg answer_err_q;
+  reg [LR_PORT_W-1:0] answer_port_q;
   reg [31:0] answer_word_q;
   integer q;
   genvar p;
@@ -157,34 +156,34 @@ module lr_evq #(
     end
   end
 
-  // Only the port that popped drives its record, the others give zero.
+  // take the record of the port that popped
   always @(*) begin
-    popped = {LR_EV_W{1'b0}};
-    for (q = 0; q < NPORT; q = q + 1) begin
-      popped = popped | pop_data[q*LR_EV_W+:LR_EV_W];
+    popped = pop_data[LR_EV_W-1:0];
+    for (q = 1; q < NPORT; q = q + 1) begin
+      if (answer_port_q == q[LR_PORT_W-1:0]) begin
+        popped = pop_data[q*LR_EV_W+:LR_EV_W];
+      end
     end
   end
 
-  // Answer two cycles after the request, because a popped record comes
-  // from the RAM read of the request cycle.
+  // A popped record comes straight from the RAM read of the request
+  // cycle, so its answer data is not registered here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answer_q <= 1'b0;
-      answer_pop_q <= 1'b0;
-      answer_err_q <= 1'b0;
-      answer_word_q <= 32'd0;
       evq_ur_done <= 1'b0;
-      evq_ur_rdata <= 32'd0;
       evq_ur_err <= 1'b0;
+      answer_pop_q <= 1'b0;
+      answer_port_q <= {LR_PORT_W{1'b0}};
+      answer_word_q <= 32'd0;
     end else begin
-      answer_q <= req;
+      evq_ur_done <= req;
+      evq_ur_err <= req && read_err;
       answer_pop_q <= req && read_pop;
-      answer_err_q <= req && read_err;
+      answer_port_q <= csr_ur_port;
       answer_word_q <= req ? read_word : 32'd0;
-      evq_ur_done <= answer_q;
-      evq_ur_rdata <= answer_pop_q ? popped : answer_word_q;
-      evq_ur_err <= answer_err_q;
     end
   end
+
+  assign evq_ur_rdata = answer_pop_q ? popped : answer_word_q;
 
 endmodule

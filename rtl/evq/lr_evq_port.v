@@ -38,13 +38,11 @@ module lr_evq_port (
   output reg irq_en;
   output reg irq;
 
-  // row pointers and the records of each row
+  // row pointers and the read of the head row
   reg [LR_EVQ_ROW_W-1:0] head_row_q;
   reg [LR_EVQ_ROW_W-1:0] tail_row_q;
   reg [LR_EVQ_COUNT_W-1:0] taken_q;
-  reg [LR_EVQ_COUNT_W-1:0] row_count_q[0:LR_EVQ_DEPTH-1];
   reg read_q;
-  reg [LR_EVQ_COUNT_W-1:0] read_taken_q;
 
   reg [NSRC-1:0] accept;
   reg [NSRC-1:0] insert;
@@ -52,9 +50,10 @@ module lr_evq_port (
   reg [LR_EVQ_LEVEL_W-1:0] count;
   reg drop;
   reg [LR_EVQ_COUNT_W-1:0] seen;
+  reg [LR_EVQ_COUNT_W-1:0] lane;
+  reg last_of_row;
   wire row_write;
   wire do_pop;
-  wire last_of_row;
   wire [RAM_W-1:0] row_rdata;
   wire [NSRC-1:0] row_mask;
   wire [LR_EVQ_LEVEL_W-1:0] level_next;
@@ -86,9 +85,8 @@ module lr_evq_port (
   // the inserted lanes as a mask, so that no record ever waits for a write.
   assign row_write = insert != {NSRC{1'b0}};
 
-  // take the oldest record of the head row
+  // read the head row for the oldest record
   assign do_pop = pop && (level != {LR_EVQ_LEVEL_W{1'b0}});
-  assign last_of_row = (taken_q + 1'b1) == row_count_q[head_row_q];
 
   lr_tpram #(
       .DEPTH(LR_EVQ_DEPTH),
@@ -103,27 +101,32 @@ module lr_evq_port (
       .ram_wdata({insert, ev_data})
   );
 
-  always @(posedge clk) begin
-    if (row_write) begin
-      row_count_q[tail_row_q] <= count[LR_EVQ_COUNT_W-1:0];
-    end
-    if (do_pop) begin
-      read_taken_q <= taken_q;
-    end
-  end
-
-  // pick the lane of the popped record from the row read
+  // Find the lane of the popped record, the n-th set bit of the row mask
+  // with n records of the row already read. The head row moves on in the
+  // cycle after the pop, once its mask is known, so pops must be at least
+  // two cycles apart. The unit register bus never issues them closer.
   assign row_mask = row_rdata[RAM_W-1:ROW_DATA_W];
 
   always @(*) begin
-    pop_data = {LR_EV_W{1'b0}};
+    lane = {LR_EVQ_COUNT_W{1'b0}};
     seen = {LR_EVQ_COUNT_W{1'b0}};
+    last_of_row = 1'b0;
     for (s = 0; s < NSRC; s = s + 1) begin
       if (row_mask[s]) begin
-        if (read_q && (seen == read_taken_q)) begin
-          pop_data = row_rdata[s*LR_EV_W+:LR_EV_W];
+        last_of_row = seen == taken_q;
+        if (seen == taken_q) begin
+          lane = s[LR_EVQ_COUNT_W-1:0];
         end
         seen = seen + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    pop_data = row_rdata[LR_EV_W-1:0];
+    for (s = 1; s < NSRC; s = s + 1) begin
+      if (lane == s[LR_EVQ_COUNT_W-1:0]) begin
+        pop_data = row_rdata[s*LR_EV_W+:LR_EV_W];
       end
     end
   end
@@ -145,7 +148,7 @@ module lr_evq_port (
       irq <= 1'b0;
     end else begin
       read_q <= do_pop;
-      if (do_pop) begin
+      if (read_q) begin
         if (last_of_row) begin
           head_row_q <= head_row_q + 1'b1;
           taken_q <= {LR_EVQ_COUNT_W{1'b0}};
