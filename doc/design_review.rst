@@ -709,10 +709,19 @@ unit moved to one pipeline shared by the four ports.
        before their waiting records are written, for example the done
        events of several ports at aligned cut-offs.
      - medium
-     - The shared queue was not taken. lr_evq keeps one queue per port,
-       which takes every source of the port in the same cycle.
-     - ``evq_*`` unit tests, ``top_evq_sources``
-     - passes
+     - The shared queue was not taken. The offers of each source were
+       worked out from its RTL: six per port can come in one cycle, and a
+       status flood with a fibre cut offers about three records per cycle
+       over the ports for as long as it lasts, so a shared RAM with one
+       write per cycle would need a staging of 14 records per port. lr_evq
+       keeps one register-file RAM per port instead and writes one row per
+       cycle with a lane for each source, so every record that fits is in
+       the RAM at the end of its offer cycle.
+     - ``evq_aligned_vl`` and the other ``evq_*`` unit tests with
+       ``a_no_loss`` of the bound checker, ``lr_evq_queue.sby``,
+       ``top_evq_sources``
+     - passes, except ``top_evq_sources``, which fails on the report
+       pipeline's drain rate (known issue)
    * - 58
      - A random lr_map plan with quiet-window entries (seed 3) was seen to
        emit descriptors after the map had ended.

@@ -9,11 +9,12 @@ registers, and the port's ``irq`` output tells you when there is something
 to read. lr_evq never stalls a source. When a port's queue is full, a new
 event is dropped and a sticky overflow flag is set.
 
-Each queue holds 16 records of 32 bits in flops. The queue is small enough
-that an SRAM macro would cost more than it saves, and flops let lr_evq
-take several records of one port in the same cycle. The flops are
-arranged as eight banks of two records, by the low three bits of the
-position, so that the records of one cycle land in different banks.
+Each queue holds 16 records of 32 bits in a register-file RAM of its
+port. A cycle in which records of the port are queued writes one row of
+the RAM, with a lane for each source, so the port takes a record from
+every source in the same cycle and no record waits for a write. The
+microarchitecture document gives the row format and the offers that this
+sizing covers, in its section Event queues.
 
 Sources
 -------
@@ -168,7 +169,10 @@ pulse on ``csr_ur_req[LR_UR_EVQ]`` with ``csr_ur_write``, ``csr_ur_port``,
 ``evq_ur_done``, together with ``evq_ur_rdata`` and ``evq_ur_err``, which
 are zero in every other cycle. The register access itself (the pop, the
 write of EVQ_CTRL) takes effect at the edge that ends the request cycle,
-and the read data are the values held in the request cycle.
+and the read data are the values held in the request cycle. Two requests
+must be at least two cycles apart, because a read of EVQ_DATA completes
+the removal of the record in the cycle after the request. lr_csr issues a
+request only after the answer to the previous one.
 
 Reset
 -----
@@ -181,12 +185,15 @@ Verification
 ------------
 
 The unit testbench (``dv/evq``) drives lr_evq alone with random records from
-every source of two ports, random enables and bank flips, and random reads
+every source of four ports, random enables and bank flips, and random reads
 and control writes on the unit register bus. A model written from this
 document predicts every read, every status value and ``irq`` in every
 cycle. Every test checks ``irq`` of both ports and every register answer
 against the model in every cycle, and the bound checkers in
-``dv/sva/lr_evq_sva.sv`` run in the Verilator tests. You run them with
+``dv/sva/lr_evq_sva.sv`` run in the Verilator tests. Among them,
+``a_no_loss`` checks in every cycle that each enabled record that fits in
+the room is written, and ``a_model_order`` that every read returns the
+record that a reference queue of the checker holds. You run them with
 ``make test UNIT=evq``.
 
 .. list-table::
@@ -196,7 +203,7 @@ against the model in every cycle, and the bound checkers in
    * - Test
      - What it covers
    * - evq_random_vl
-     - random records from every source of two ports, in heavy phases that
+     - random records from every source of four ports, in heavy phases that
        overflow the queues and light phases that drain them, random
        enables, bank flips, reads, control writes and unmapped accesses,
        and two resets in mid-traffic, each followed by a register access
@@ -211,6 +218,11 @@ against the model in every cycle, and the bound checkers in
    * - evq_first_vl
      - a register access and a record in the first cycle after reset, then
        traffic and a second reset with the same checks
+   * - evq_aligned_vl
+     - every source of all four ports offering in the same cycle, in runs
+       of one to four consecutive cycles with gaps of up to six cycles, with
+       reads to any port and drains that empty the queues between bursts,
+       and at the end every queued record read back
 
 Each test also runs under Icarus (names ending in ``_iv``), with a shorter
 random run and without the bound checkers.

@@ -150,7 +150,7 @@ into one slice per port, and a slice serves one access per cycle.
      - pass 1 through lr_tme
    * - event queues
      - lr_evq
-     - 16 x 32 bits, a region of one ``lr_tpram`` of 64 records
+     - 16 rows x 198 bits per port, one ``lr_tpram`` per port
      - the queuing path
      - APB through EVQ_DATA
    * - counters
@@ -869,6 +869,110 @@ input to the cycle its result is held, with the other three ports loaded.
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
 per port, and lr_tme still has one update pipeline per port.
+lr_evq has no shared write path, because its sources can offer more
+records in one cycle than one RAM write can take (`Event queues`_).
+
+Event queues
+============
+
+lr_evq keeps each port's queue in its own one-read one-write RAM of 16
+rows. A row holds the records that the port queued in one cycle: six
+32-bit lanes, one per source in source order, and a 6-bit mask of the
+lanes that hold a queued record. Every cycle in which at least one
+enabled record of the port fits writes one row at the tail, so every
+record that is queued is in the RAM at the edge that ends its offer
+cycle. Nothing waits for a write, and no record can be lost while the
+queue has room, whatever the pattern of offers. A row holds at least one
+record, so 16 rows always hold the 16 records of a full queue.
+
+The queue-full decision is taken at the input. The room is 16 less the
+level held at the start of the cycle, and the enabled records of the
+cycle take it in source order. The records that find no room are dropped
+and set the overflow flag, so a record is dropped only when the port's
+queue is full.
+
+A pop reads the head row in the request cycle. In the next cycle the
+record is the n-th set bit of the row's mask, where n counts the records
+of that row already read, and the head moves on to the next row once the
+last record of the row has been read. Because that step needs the mask
+read from the RAM, two pops of one port must be at least two cycles
+apart. The unit register bus of lr_csr issues one request and waits for
+its answer, so its requests are at least two cycles apart. The read
+answers in the cycle after the request, as the flop queues did.
+
+Offers per port
+---------------
+
+The table gives what the RTL of each source allows. A source offers at
+most one record per port in a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 30 32
+
+   * - Source
+     - When it offers
+     - Minimum spacing
+     - Longest run
+   * - lr_csr
+     - COMMIT_REJECT at the end of an admission scan, COMMIT_DONE at the
+       flip
+     - one commit per port at a time, each with a full scan of the
+       port's slice: ``NALLOC`` cycles or more
+     - one record
+   * - lr_map
+     - FALLBACK in the cycle after a cut-off that discards a map
+     - the strobes of a port alternate and FS(n+1) follows CO(n) by at
+       least 1,000 cycles, so 1,002 cycles
+     - one record
+   * - lr_qwn
+     - one record per cycle while its event buffers hold any: up to four
+       QW_REJECT after a window check, and after a used cut-off up to two
+       QW_DONE and up to four PLOAM_DONE or PLOAM_DROPPED
+     - 1 cycle
+     - 6 records in consecutive cycles after a cut-off
+   * - lr_mon (matcher)
+     - ROGUE or PROTOCOL for a burst record, MISSING for a burst without
+       one
+     - 1 cycle (a MISSING can follow a ROGUE). A port's burst records
+       come at most once per ``NPORT`` cycles, and a port's misses at
+       most once per 3 cycles and at most one per 2 cycles over all
+       ports
+     - unbounded, as long as the status stream floods or bursts go
+       missing
+   * - lr_mon (alarm)
+     - ALARM after a miss count update
+     - 3 cycles
+     - unbounded, with the misses
+   * - lr_rpt
+     - INGEST_FULL when the port's ingest FIFO becomes full
+     - the FIFO fills again only after a pop, one per ``NPORT`` cycles
+     - unbounded while the framer floods the port
+
+Nothing keeps the six sources of a port apart, so the worst case is six
+records per port in one cycle, and 24 in one cycle when the cut-offs of
+the four ports are aligned. Over all ports the matcher, alarm and
+ingest sources together can offer about three records per cycle for as
+long as a status flood and a fibre cut last (one ROGUE and one
+INGEST_FULL per report pipeline slot, one MISSING and one ALARM per two
+cycles).
+
+With one RAM for the four ports and one write per cycle, a staging
+buffer of each port would have to hold every record that the port takes
+before its queue is full, less the writes it is granted. Take a port that
+receives six records in one cycle, then the lr_qwn run and the matcher,
+alarm and ingest records at their spacing, while the other ports keep the
+write busy. It can take its 16 records within seven cycles and is granted at
+most two writes in that time (one in four cycles, round robin), so its
+staging must hold 14 records. That bound is the queue itself. The
+per-port rows above need no staging, and the delay from offer to RAM is
+zero cycles.
+
+Each RAM is 16 x 198 bits, which the RAM wrapper maps onto five
+``fakeregfile_32x46`` macros, 20 for the four ports. The logic left in
+flops is the level, the row pointers, the count of records read from the
+head row, the overflow flag, the interrupt enable and ``irq`` of each
+port, and the unit register bus answer.
 
 Reset and initialization
 ========================

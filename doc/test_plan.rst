@@ -86,8 +86,9 @@ Registered tests
      - passes in ``make test``
    * - lr_evq
      - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
-       ``evq_first_vl``, and under Icarus ``evq_random_iv``,
-       ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
+       ``evq_first_vl``, ``evq_aligned_vl``, and under Icarus
+       ``evq_random_iv``, ``evq_order_iv``, ``evq_overflow_iv``,
+       ``evq_first_iv``, ``evq_aligned_iv``
      - passes in ``make test``
    * - lr_tme
      - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``, and under
