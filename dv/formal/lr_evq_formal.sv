@@ -123,6 +123,10 @@ module lr_evq_formal (
 
   always @(*) begin
     if (rst_n) begin
+      // every enabled record that fits is written in its cycle, the rest dropped
+      assert (dut.insert == ref_queued);
+      assert (dut.drop == ref_drop);
+
       // nothing lost or duplicated
       assert (level == ref_level);
 
