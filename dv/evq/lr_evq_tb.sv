@@ -7,7 +7,7 @@ module lr_evq_tb;
   `include "lr_regs.vh"
   `include "lr_tb_check.svh"
 
-  localparam int NPORT = 2;
+  localparam int NPORT = 4;
   localparam int NSRC = LR_EVS_N;
   localparam int DEPTH = 16;
 
@@ -222,12 +222,12 @@ module lr_evq_tb;
   // cycle process
   bit bus_busy;
   int directed_count;
-  bit directed_req[64];
-  bit directed_write[64];
-  int directed_port[64];
-  logic [7:0] directed_offset[64];
-  logic [31:0] directed_wdata[64];
-  logic [3:0] directed_strb[64];
+  bit directed_req[128];
+  bit directed_write[128];
+  int directed_port[128];
+  logic [7:0] directed_offset[128];
+  logic [31:0] directed_wdata[128];
+  logic [3:0] directed_strb[128];
   logic [31:0] last_rdata;
   bit last_err;
   bit traffic;
@@ -344,6 +344,10 @@ module lr_evq_tb;
 
   task automatic push_request(bit write, int port, logic [7:0] offset, logic [31:0] wdata,
                               logic [3:0] strb);
+    if (directed_count == 128) begin
+      tb_error("register access list full");
+      return;
+    end
     directed_write[directed_count] = write;
     directed_port[directed_count] = port;
     directed_offset[directed_count] = offset;
@@ -520,6 +524,77 @@ module lr_evq_tb;
     tb_check(full_drops > 0, "records dropped at a full queue");
   endtask
 
+  // the code each source raises at a cut-off or frame start
+  function automatic int source_code(int source);
+    case (source)
+      LR_EVS_CSR: return int'(LR_EV_COMMIT_DONE);
+      LR_EVS_MAP: return int'(LR_EV_FALLBACK);
+      LR_EVS_QWN: return int'(LR_EV_QW_DONE);
+      LR_EVS_MON: return int'(LR_EV_MISSING);
+      LR_EVS_ALARM: return int'(LR_EV_ALARM);
+      default: return int'(LR_EV_INGEST_FULL);
+    endcase
+  endfunction
+
+  // Every source of every port offers in the same cycle, in runs of
+  // consecutive cycles and with short gaps, while reads drain the queues.
+  task automatic run_aligned(int bursts);
+    int burst_cycles = 0;
+    int reads_pushed = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      enable[p][0] = 16'hFFFF;
+      enable[p][1] = 16'hFFFF;
+    end
+    for (int b = 0; b < bursts; b++) begin
+      int run = 1 + rnd_below(4);
+      for (int c = 0; c < run; c++) begin
+        @(negedge clk);
+        for (int p = 0; p < NPORT; p++) begin
+          for (int s = 0; s < NSRC; s++) begin
+            ev_valid[p*NSRC+s] = 1'b1;
+            ev_data[(p*NSRC+s)*LR_EV_W+:LR_EV_W] = {
+              14'(b * 4 + c), 2'(p), 8'(s), 4'(b), 4'(source_code(s))
+            };
+          end
+        end
+        burst_cycles++;
+      end
+      @(negedge clk);
+      ev_valid = '0;
+      // reads to any port, a status read now and then
+      if (directed_count < 32) begin
+        for (int i = 0; i < 1 + rnd_below(12); i++) begin
+          push_request(0, rnd_below(NPORT), chance(85) ? LR_P_EVQ_DATA : LR_P_EVQ_STATUS, 0, 0);
+          reads_pushed++;
+        end
+      end
+      if (chance(5)) begin
+        push_request(1, rnd_below(NPORT), LR_P_EVQ_CTRL, 32'h3, 4'h1);
+      end
+      // now and then drain every port, so that the next burst finds room
+      if (chance(30)) begin
+        for (int i = 0; i < 2 * NSRC; i++) push_request(0, i % NPORT, LR_P_EVQ_DATA, 0, 0);
+        wait_bus();
+      end
+      wait_cycles(rnd_below(7));
+      if (b % 100 == 99) $display("aligned: %0d bursts, %0d queued, %0d dropped", b + 1, queued, dropped);
+    end
+
+    // drain every queue and account for every record
+    wait_bus();
+    for (int p = 0; p < NPORT; p++) begin
+      for (int i = 0; i < DEPTH + 1; i++) push_request(0, p, LR_P_EVQ_DATA, 0, 0);
+      wait_bus();
+    end
+    for (int p = 0; p < NPORT; p++) begin
+      tb_check(m_level[p] == 0, $sformatf("port %0d drained", p));
+    end
+    $display("aligned: %0d burst cycles of %0d records, %0d reads pushed", burst_cycles,
+             NPORT * NSRC, reads_pushed);
+    tb_check(queued == reads_ok, $sformatf("%0d records queued, %0d read back", queued, reads_ok));
+    tb_check(full_drops > 0 && multi_cycles > 0, "full queues and multi-record cycles seen");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -568,6 +643,11 @@ module lr_evq_tb;
     end else if (test_name == "random") run_random();
     else if (test_name == "order") run_order();
     else if (test_name == "overflow") run_overflow();
+    else if (test_name == "aligned") begin
+      int bursts;
+      if (!$value$plusargs("bursts=%d", bursts)) bursts = 400;
+      run_aligned(bursts);
+    end
     else tb_error({"unknown test ", test_name});
     wait_cycles(5);
     $display("queued %0d, dropped %0d, disabled %0d, reads %0d ok %0d empty, %0d multi-record cycles",
