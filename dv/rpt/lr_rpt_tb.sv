@@ -65,6 +65,9 @@ module lr_rpt_tb #(
   int busy_pct;
   bit strobes_auto;
   bit records_auto;
+  bit port_busy[NPORT];
+  int report_pct;
+  int alloc_pct;
   bit jobs_enabled;
   int aging_limit[2];
   int hold_limit[2];
@@ -366,17 +369,16 @@ module lr_rpt_tb #(
   logic [LR_ST_W-1:0] burst_hold_data[NPORT];
   int same_edge_fs;
   int same_edge_co;
-  bit last_xfer[NPORT];
 
   function automatic logic [LR_ST_W-1:0] random_record(int p);
     logic [LR_ST_W-1:0] rec = '0;
     int tag = int'(frame_num[p*LR_FNUM_W+:LR_FNUM_W]);
     int lag = 0;
-    if (chance(85)) begin
+    if (chance(alloc_pct)) begin
       rec[LR_ST_KIND] = LR_ST_KIND_ALLOC;
       rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = LR_ALLOC_W'(rnd_below(hot_allocs));
       rec[LR_ST_USED_LSB+:LR_WORD_W] = LR_WORD_W'(rnd());
-      rec[LR_ST_RPRES] = chance(80);
+      rec[LR_ST_RPRES] = chance(report_pct);
       rec[LR_ST_OCC_LSB+:LR_OCC_W] = chance(5) ? LR_OCC_W'(rnd()) : LR_OCC_W'(rnd_below(6000));
       rec[LR_ST_CORRUPT] = chance(corrupt_pct);
       if (chance(lag_pct)) lag = 1 + rnd_below(6);
@@ -468,6 +470,7 @@ module lr_rpt_tb #(
   // ---------------------------------------------------------------------
   // update pairs seen back to back in the RMW pipeline
   int pair_count[4][4];
+  int forwarded;
   longint sweep_last[NPORT];
   longint sweep_gap_max;
   longint cycle_count;
@@ -499,7 +502,6 @@ module lr_rpt_tb #(
       next_is_fs[p] = 1;
       fs_request[p] = 0;
       co_request[p] = 0;
-      last_xfer[p] = 0;
       flip_pending[p] = 0;
     end
     engine_busy = 0;
@@ -610,8 +612,6 @@ module lr_rpt_tb #(
         if (fs_pin[p]) same_edge_fs++;
         if (co_pin[p]) same_edge_co++;
       end
-      if (last_xfer[p]) tb_check(!st_ready[p], "st_ready high in the cycle after a transfer");
-      last_xfer[p] = st_valid[p] && st_ready[p];
       if (!rpt_init_done) tb_check(!st_ready[p], "st_ready high before initialization");
 
       // valid and data hold until ready
@@ -735,7 +735,7 @@ module lr_rpt_tb #(
         if (directed_records_size(p) != 0) begin
           st_valid[p] = 1'b1;
           st_data[p*LR_ST_W+:LR_ST_W] = directed_records_pop(p);
-        end else if (records_auto && (chance(rec_pct) || fs_pin[p] || co_pin[p])) begin
+        end else if (records_auto && port_busy[p] && (chance(rec_pct) || fs_pin[p] || co_pin[p])) begin
           st_valid[p] = 1'b1;
           st_data[p*LR_ST_W+:LR_ST_W] = random_record(p);
         end
@@ -966,6 +966,9 @@ module lr_rpt_tb #(
     busy_pct = 5;
     strobes_auto = 1;
     records_auto = 1;
+    for (int p = 0; p < NPORT; p++) port_busy[p] = 1;
+    report_pct = 80;
+    alloc_pct = 85;
     jobs_enabled = 1;
     aging_limit[0] = 3;
     aging_limit[1] = 40000;
@@ -1002,6 +1005,7 @@ module lr_rpt_tb #(
     quiet_cycles = 0;
     held_cycles = 0;
     for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pair_count[i][j] = 0;
+    forwarded = 0;
     $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
              NALLOC);
     apply_reset(5);
@@ -1014,6 +1018,7 @@ module lr_rpt_tb #(
     else if (test_name == "tag") run_tag();
     else if (test_name == "first") run_first();
     else if (test_name == "alias") run_alias();
+    else if (test_name == "rate") run_rate();
     else tb_error({"unknown test ", test_name});
     print_summary();
     tb_finish();
@@ -1070,6 +1075,8 @@ module lr_rpt_tb #(
     tb_check(pair_count[LR_RPT_OP_GRANT][LR_RPT_OP_REPORT] > 0, "report after grant seen");
     tb_check(pair_count[LR_RPT_OP_CORRUPT][LR_RPT_OP_REPORT] > 0, "report after corrupt seen");
     tb_check(pair_count[LR_RPT_OP_SWEEP][LR_RPT_OP_REPORT] > 0, "report after sweep seen");
+    $display("  issued one or two cycles after an update of the same entry: %0d", forwarded);
+    tb_check(forwarded > 0, "updates of one entry issued back to back");
   endtask
 
   // hold the FS barrier until the FIFO is full, then release it
@@ -1289,6 +1296,120 @@ module lr_rpt_tb #(
     final_check();
   endtask
 
+  // records accepted and handed on per cycle over a window, per busy port
+  real rate_in[NPORT];
+  real rate_out[NPORT];
+
+  task automatic measure_rate(string what, int window);
+    int accepted_before[NPORT];
+    int sent_before[NPORT];
+    for (int p = 0; p < NPORT; p++) begin
+      accepted_before[p] = accepted[p];
+      sent_before[p] = sent[p];
+    end
+    wait_cycles(window);
+    for (int p = 0; p < NPORT; p++) begin
+      rate_in[p]  = real'(accepted[p] - accepted_before[p]) / real'(window);
+      rate_out[p] = real'(sent[p] - sent_before[p]) / real'(window);
+      if (port_busy[p]) begin
+        $display("rate: %s, port %0d: %0d accepted (%0.3f per cycle), %0d handed on (%0.3f per cycle) in %0d cycles",
+                 what, p, accepted[p] - accepted_before[p], rate_in[p], sent[p] - sent_before[p],
+                 rate_out[p], window);
+      end
+    end
+  endtask
+
+  // run the queued jobs, so that every FS barrier is released
+  task automatic release_all();
+    int n = 0;
+    bit waiting = 1;
+    jobs_enabled = 1;
+    while (waiting && n < 20 * NPORT * NALLOC + 2000) begin
+      @(negedge clk);
+      n++;
+      waiting = engine_busy;
+      for (int p = 0; p < NPORT; p++) if (job_pending[p]) waiting = 1;
+    end
+    tb_check(!waiting, "queued jobs ran");
+    wait_cycles(20);
+  endtask
+
+  // One port offers a record in every cycle while the others are idle, then
+  // every port does. The rates are measured behind a held FS barrier, where
+  // only the ingest moves, and then while the records drain.
+  task automatic run_rate();
+    strobes_auto = 0;
+    records_auto = 0;
+    gnt_pct = 100;
+    ready_pct = 100;
+    busy_pct = 0;
+    rec_pct = 100;
+    start_delay_max = 0;
+    report_pct = 0;
+    wait_init();
+    wait_cycles(20);
+
+    // one busy port, barrier held
+    for (int p = 0; p < NPORT; p++) port_busy[p] = (p == 0);
+    jobs_enabled = 0;
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(10);
+    records_auto = 1;
+    wait_cycles(50);
+    measure_rate("one port, barrier held", 1500);
+    tb_check(rate_in[0] >= 0.99, $sformatf("one port accepted %0.3f records per cycle", rate_in[0]));
+
+    // one busy port draining records without a report, then reports only
+    release_all();
+    measure_rate("one port, no reports", 1500);
+    tb_check(rate_in[0] >= 0.95 && rate_out[0] >= 0.95, $sformatf(
+             "one port without reports took %0.3f and handed on %0.3f per cycle", rate_in[0], rate_out[0]));
+    report_pct = 100;
+    alloc_pct = 100;
+    wait_cycles(3000);
+    measure_rate("one port, reports only", 2000);
+    tb_check(rate_out[0] >= 0.45, $sformatf(
+             "one port applied %0.3f reports per cycle", rate_out[0]));
+    records_auto = 0;
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    drain(100000);
+
+    // every port busy, barriers held
+    report_pct = 0;
+    alloc_pct = 85;
+    for (int p = 0; p < NPORT; p++) port_busy[p] = 1;
+    jobs_enabled = 0;
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(10);
+    records_auto = 1;
+    wait_cycles(50);
+    measure_rate("every port, barriers held", 1000);
+    for (int p = 0; p < NPORT; p++) begin
+      tb_check(rate_in[p] >= 0.25, $sformatf("port %0d accepted %0.3f records per cycle", p, rate_in[p]));
+    end
+
+    // every port draining, without reports and then with reports only
+    release_all();
+    wait_cycles(500);
+    measure_rate("every port, no reports", 2000);
+    for (int p = 0; p < NPORT; p++) begin
+      tb_check(rate_out[p] >= 0.24, $sformatf("port %0d handed on %0.3f records per cycle", p, rate_out[p]));
+    end
+    report_pct = 100;
+    alloc_pct = 100;
+    wait_cycles(8000);
+    measure_rate("every port, reports only", 2000);
+    for (int p = 0; p < NPORT; p++) begin
+      tb_check(rate_out[p] >= 0.2, $sformatf("port %0d applied %0.3f reports per cycle", p, rate_out[p]));
+    end
+    records_auto = 0;
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(100);
+    drain(200000);
+    report_pct = 80;
+    final_check();
+  endtask
+
   // a record offered from the first cycle after reset
   task automatic run_first();
     int waited = 0;
@@ -1313,39 +1434,38 @@ module lr_rpt_tb #(
   endtask
 
   // Observe updates of one entry that follow each other closely: the
-  // younger one is the next update of its port and reads the entry at most
-  // three rounds after the older one completed.
+  // younger one is the next update of its port on that entry, issued at most
+  // 12 cycles after the older one. Those issued one or two cycles after it
+  // take the older result by forwarding.
   int last_kind[NPORT];
   int last_addr[NPORT];
-  longint last_commit[NPORT];
+  longint last_issue[NPORT];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int gp = 0; gp < NPORT; gp++) begin
         sweep_last[gp] = cycle_count;
-        last_commit[gp] = -10;
+        last_issue[gp] = -100;
       end
     end else begin
-      if (dut.u_rmw.s3_commit) begin
-        int gp;
-        gp = int'(dut.u_rmw.s3_port);
-        if (dut.u_rmw.s3_kind == LR_RPT_OP_SWEEP && dut.u_rmw.s3_addr == '0) begin
+      for (int gp = 0; gp < NPORT; gp++) begin
+        if (dut.u_rmw.sweep_done[gp] && dut.u_rmw.sweep_addr_q[gp*$clog2(NALLOC)+:$clog2(NALLOC)] == '0) begin
           if (cycle_count - sweep_last[gp] > sweep_gap_max) begin
             sweep_gap_max = cycle_count - sweep_last[gp];
           end
           sweep_last[gp] = cycle_count;
         end
-        last_kind[gp] = int'(dut.u_rmw.s3_kind);
-        last_addr[gp] = int'(dut.u_rmw.s3_addr);
-        last_commit[gp] = cycle_count;
       end
-      if (dut.u_rmw.s0_issue) begin
+      if (dut.u_rmw.s0_issue && !dut.u_rmw.park_issue) begin
         int gp;
-        gp = int'(dut.u_rmw.rmw_turn);
-        if (last_commit[gp] >= cycle_count - 12 && last_addr[gp] == int'(dut.u_rmw.s0_addr)) begin
+        gp = int'(dut.u_rmw.s0_port);
+        if (last_issue[gp] >= cycle_count - 12 && last_addr[gp] == int'(dut.u_rmw.s0_addr)) begin
           pair_count[last_kind[gp]][int'(dut.u_rmw.s0_kind)]++;
+          if (last_issue[gp] >= cycle_count - 2) forwarded++;
         end
-        last_commit[gp] = -100;
+        last_kind[gp] = int'(dut.u_rmw.s0_kind);
+        last_addr[gp] = int'(dut.u_rmw.s0_addr);
+        last_issue[gp] = cycle_count;
       end
     end
   end

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/include
 rtl/common/lr_spram.v
+rtl/arb/lr_arb_rr.v
 rtl/rpt/lr_rpt.v
 rtl/rpt/lr_rpt_port.v
 rtl/rpt/lr_rpt_fifo.v

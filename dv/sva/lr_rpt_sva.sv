@@ -9,14 +9,13 @@ module lr_rpt_ingest_sva #(
     input logic rec_en,
     input logic st_valid,
     input logic st_ready,
-    input logic slot_valid,
-    input logic ram_write,
-    input logic ram_read,
+    input logic stage_push,
+    input logic wr_gnt,
+    input logic accept,
     input logic [2:0] stage_count_q,
+    input logic [1:0] rec_count_q,
+    input logic rec_pop,
     input logic [$clog2(DEPTH):0] ram_count_q,
-    input logic rec_valid_s1,
-    input logic rec_held_q,
-    input logic head_load,
     input logic head_valid,
     input logic head_pop,
     input logic fs,
@@ -33,6 +32,9 @@ module lr_rpt_ingest_sva #(
   int model_level;
   logic model_rec_valid;
   logic [56:0] model_rec_data;
+  logic st_xfer;
+
+  assign st_xfer = st_valid && st_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,7 +51,7 @@ module lr_rpt_ingest_sva #(
       end
       if (pop) model_head <= (model_head + 1) % MODEL_DEPTH;
       model_level <= model_level + int'(entry) - int'(pop);
-      model_rec_valid <= st_valid && st_ready;
+      model_rec_valid <= st_xfer;
       model_rec_data <= st_data;
     end
   end
@@ -59,35 +61,57 @@ module lr_rpt_ingest_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid |-> model_level != 0 && head_data == model_q[model_head]);
 
-  // staging never overflows, the region never over- or underflows
+  // the record queue, the staging and the region never over- or underflow
+  a_record_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(st_xfer && !rec_pop && rec_count_q == 2'd2));
   a_stage_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot_valid && !ram_write && stage_count_q == 3'd4));
+      !(stage_push && stage_count_q == 3'd4));
   a_ram_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_count_q == DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_gnt && ram_count_q == DEPTH));
   a_ram_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_count_q == 0));
-  a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_read));
-  a_head_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) head_load |-> !head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && ram_count_q == 0));
   a_head_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
 
-  // one record held at a time, refused before initialization and after every transfer
-  a_record_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_s1 |-> !rec_held_q);
+  // refused before initialization
   a_ready_init :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_en |-> ##1 !st_ready);
-  a_ready_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) st_valid && st_ready |=> !st_ready);
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && ram_count_q > DEPTH - 48);
   c_stage_three :
   cover property (@(posedge clk) disable iff (!rst_n) stage_count_q == 3'd3);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) st_xfer ##1 st_xfer ##1 st_xfer);
+  c_head_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) head_pop ##1 head_pop ##1 head_pop);
   cp_ingest_full :
   cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && full);
+
+endmodule
+
+// banks of the ingest RAM
+module lr_rpt_fifo_sva #(
+    parameter int NPORT = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [2*NPORT-1:0] bank_wr_gnt,
+    input logic [2*NPORT-1:0] bank_rd_gnt
+);
+
+  // one access per bank and cycle
+  a_bank0_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({bank_wr_gnt[0+:NPORT], bank_rd_gnt[0+:NPORT]}));
+  a_bank1_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({bank_wr_gnt[NPORT+:NPORT], bank_rd_gnt[NPORT+:NPORT]}));
+
+  c_both_banks :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|bank_wr_gnt[0+:NPORT]) && (|bank_rd_gnt[NPORT+:NPORT]));
 
 endmodule
 
@@ -95,7 +119,6 @@ endmodule
 module lr_rpt_port_sva (
     input logic clk,
     input logic rst_n,
-    input logic slot,
     input logic fs_ready,
     input logic fs_release,
     input logic fs_pop,
@@ -110,7 +133,8 @@ module lr_rpt_port_sva (
     input logic tme_busy,
     input logic fs_mark,
     input logic fs_marked_q,
-    input logic op_commit,
+    input logic op_issue,
+    input logic op_busy,
     input logic used_valid,
     input logic used_ready,
     input logic [25:0] used_data,
@@ -131,8 +155,8 @@ module lr_rpt_port_sva (
   a_pop_released :
   assert property (@(posedge clk) disable iff (!rst_n) fs_pop |-> release_count_q != 4'd0);
 
-  // A released barrier at the head, marked and not held by lr_tme, leaves
-  // within one round of four cycles.
+  // A released barrier at the head, marked and not held by lr_tme, leaves in
+  // the same cycle.
   assign release_owed = fs_go && release_count_q != 4'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -144,21 +168,21 @@ module lr_rpt_port_sva (
   end
 
   a_release_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) release_wait_q < 4);
+  assert property (@(posedge clk) disable iff (!rst_n) release_wait_q < 1);
   a_released_pops :
-  assert property (@(posedge clk) disable iff (!rst_n) release_owed && slot |-> fs_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) release_owed |-> fs_pop);
 
   // a barrier is ready only at the head with its records taken
   a_fs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> fs_head && !tme_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ready |-> fs_head && !tme_busy && !op_busy);
   a_rp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rp_ready |-> step_co);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
-  a_commit_head :
-  assert property (@(posedge clk) disable iff (!rst_n) op_commit |-> step_co || step_rec);
-  a_commit_used :
-  assert property (@(posedge clk) disable iff (!rst_n) op_commit && step_rec |-> !used_valid);
+  a_issue_head :
+  assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> step_co || step_rec);
+  a_issue_used :
+  assert property (@(posedge clk) disable iff (!rst_n) op_issue && step_rec |-> !used_valid || used_ready);
 
   // outputs hold until taken, and the FS mark and the replay wait for them
   a_used_hold :
@@ -176,8 +200,10 @@ module lr_rpt_port_sva (
 
   c_early_release :
   cover property (@(posedge clk) disable iff (!rst_n) fs_release && !fs_head);
-  c_release_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) release_wait_q == 3);
+  c_release_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) fs_head && release_count_q != 4'd0 && tme_busy);
+  c_report_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) op_issue && step_rec ##1 op_issue && step_rec);
 
   // cover points of the test plan
   cp_tag_subtract1 :
@@ -203,42 +229,45 @@ module lr_rpt_rmw_sva #(
     input logic [$clog2(NALLOC)-1:0] init_addr,
     input logic p1_rd,
     input logic [1:0] p1_port,
-    input logic [1:0] rmw_turn,
     input logic [NPORT*3-1:0] rmw_req,
     input logic [NPORT*3-1:0] rmw_gnt,
     input logic s0_issue,
+    input logic [1:0] s0_port,
+    input logic [1:0] s0_kind,
     input logic [$clog2(NALLOC)-1:0] s0_addr,
+    input logic [NPORT-1:0] op_issue,
+    input logic [NPORT-1:0] op_busy,
     input logic s1_valid,
     input logic [1:0] s1_port,
+    input logic [$clog2(NALLOC)-1:0] s1_addr,
     input logic s2_valid,
     input logic [1:0] s2_port,
-    input logic [1:0] s2_kind,
     input logic [$clog2(NALLOC)-1:0] s2_addr,
     input logic [E_W-1:0] s2_entry,
     input logic s3_valid,
     input logic [1:0] s3_port,
+    input logic [1:0] s3_kind,
+    input logic s3_parked,
     input logic [$clog2(NALLOC)-1:0] s3_addr,
     input logic [E_W-1:0] s3_result,
     input logic s3_gnt,
-    input logic s3_abort,
-    input logic [NPORT-1:0] denied_q
+    input logic s3_park,
+    input logic s3_unpark,
+    input logic [2:0] park_count_q
 );
 
   logic [E_W-1:0] shadow[NPORT][NALLOC];
   logic [NALLOC-1:0] shadow_valid[NPORT];
-  int since_write_q[NPORT];
-  logic [$clog2(NALLOC)-1:0] last_addr_q[NPORT];
+  logic [E_W-1:0] s3_entry;
+  int issued[NPORT];
+  int written[NPORT];
 
   genvar g;
   generate
     for (g = 0; g < NPORT; g++) begin : g_port
-      // one request line at a time, held until granted
+      // one request line at a time
       a_req_onehot :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req[g*3+:3]));
-      a_req_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (|rmw_req[g*3+:3]) && !(|(rmw_gnt[g*3+:3] & rmw_req[g*3+:3])) |=>
-          rmw_req[g*3+:3] == $past(rmw_req[g*3+:3]));
 
       // no background access during a pass 1 read or initialization
       a_pass1_alone :
@@ -247,25 +276,30 @@ module lr_rpt_rmw_sva #(
       a_init_alone :
       assert property (@(posedge clk) disable iff (!rst_n) init_wr |-> !(|rmw_req[g*3+:3]));
 
-      // at most one update of the port in flight, and none while it is refused
-      a_one_in_flight :
+      // every report and grant update issued is written exactly once
+      a_written :
       assert property (@(posedge clk) disable iff (!rst_n)
-          int'(s1_valid && s1_port == g) + int'(s2_valid && s2_port == g) +
-          int'(s3_valid && s3_port == g) + int'(denied_q[g]) <= 1);
+          written[g] <= issued[g] && (op_busy[g] || written[g] == issued[g]));
     end
   endgenerate
 
-  // the port in turn issues
-  a_issue_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) s0_issue |-> int'(rmw_turn) < NPORT);
+  // no read of a slice in the cycle of its write
+  a_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s0_issue && s3_gnt |-> s0_port != s3_port);
 
-  // Every update must start from the result of the previous write of its
-  // entry, which lands the cycle before the port's next read.
+  // the park never overflows
+  a_park_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_count_q <= 3'd4 && !(s3_park && !s3_unpark && park_count_q == 3'd4));
+
+  // Every write must start from the entry as it stands when it lands, which
+  // holds only if the pipeline forwarded every older result of its port.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NPORT; p++) begin
         shadow_valid[p] <= '0;
-        since_write_q[p] <= 100;
+        issued[p] <= 0;
+        written[p] <= 0;
       end
     end else begin
       for (int p = 0; p < NPORT; p++) begin
@@ -273,30 +307,32 @@ module lr_rpt_rmw_sva #(
           shadow[p][init_addr] <= '0;
           shadow_valid[p][init_addr] <= 1'b1;
         end
-        if (s3_gnt && s3_port == p) begin
-          since_write_q[p] <= 0;
-          last_addr_q[p] <= s3_addr;
-        end else if (since_write_q[p] < 100) begin
-          since_write_q[p] <= since_write_q[p] + 1;
-        end
+        if (op_issue[p]) issued[p] <= issued[p] + 1;
+        if (s3_gnt && s3_port == p && s3_kind != 2'd3) written[p] <= written[p] + 1;
       end
-      if (s3_gnt) begin
-        shadow[s3_port][s3_addr] <= s3_result;
-      end
+      if (s2_valid) s3_entry <= s2_entry;
+      if (s3_gnt) shadow[s3_port][s3_addr] <= s3_result;
     end
   end
 
   a_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && shadow_valid[s2_port][s2_addr] |-> s2_entry == shadow[s2_port][s2_addr]);
+      s3_gnt && shadow_valid[s3_port][s3_addr] |-> s3_entry == shadow[s3_port][s3_addr])
+  else $error("a_entry: port %0d entry %0d kind %0d parked %0d: read %h, table %h", s3_port, s3_addr, s3_kind,
+                s3_parked, s3_entry, shadow[s3_port][s3_addr]);
 
-  c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) s3_abort);
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_park);
+  c_unpark :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_unpark);
 
-  // cover point of the test plan
+  // cover points of the test plan: forwarding from one and two cycles ahead
   cp_rmw_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-      s0_issue && since_write_q[rmw_turn] < 5 && last_addr_q[rmw_turn] == s0_addr);
+      s1_valid && s2_valid && s2_port == s1_port && s2_addr == s1_addr);
+  cp_rmw_forward_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s3_valid && s3_port == s1_port && s3_addr == s1_addr);
 
 endmodule
 
@@ -352,7 +388,8 @@ module lr_rpt_sva #(
           rpt_fs_ready[g] |->
           !(u_rmw.s1_valid && u_rmw.s1_port == g && u_rmw.s1_kind != 2'd3) &&
           !(u_rmw.s2_valid && u_rmw.s2_port == g && u_rmw.s2_kind != 2'd3) &&
-          !(u_rmw.s3_valid && u_rmw.s3_port == g && u_rmw.s3_kind != 2'd3));
+          !(u_rmw.s3_valid && u_rmw.s3_port == g && u_rmw.s3_kind != 2'd3) &&
+          !u_rmw.park_has[g]);
 
       // cover point of the test plan
       cp_report_at_read :
@@ -388,14 +425,13 @@ bind lr_rpt_ingest lr_rpt_ingest_sva #(
     .rec_en(rec_en),
     .st_valid(st_valid),
     .st_ready(st_ready),
-    .slot_valid(slot_valid),
-    .ram_write(ram_write),
-    .ram_read(ram_read),
+    .stage_push(stage_push),
+    .wr_gnt(wr_gnt),
+    .accept(accept),
     .stage_count_q(stage_count_q),
+    .rec_count_q(rec_count_q),
+    .rec_pop(rec_pop),
     .ram_count_q(ram_count_q),
-    .rec_valid_s1(rec_valid_s1),
-    .rec_held_q(rec_held_q),
-    .head_load(head_load),
     .head_valid(head_valid),
     .head_pop(head_pop),
     .fs(fs),
@@ -405,10 +441,18 @@ bind lr_rpt_ingest lr_rpt_ingest_sva #(
     .full(full)
 );
 
+bind lr_rpt_fifo lr_rpt_fifo_sva #(
+    .NPORT(NPORT)
+) u_lr_rpt_fifo_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_wr_gnt(bank_wr_gnt),
+    .bank_rd_gnt(bank_rd_gnt)
+);
+
 bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .slot(slot),
     .fs_ready(fs_ready),
     .fs_release(fs_release),
     .fs_pop(fs_pop),
@@ -423,14 +467,15 @@ bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
     .tme_busy(tme_busy),
     .fs_mark(fs_mark),
     .fs_marked_q(fs_marked_q),
-    .op_commit(op_commit),
+    .op_issue(op_issue),
+    .op_busy(op_busy),
     .used_valid(used_valid),
     .used_ready(used_ready),
     .used_data(used_data),
     .burst_valid(burst_valid),
     .burst_ready(burst_ready),
     .burst_data(burst_data),
-    .report_apply(op_commit && step_rec),
+    .report_apply(op_issue && step_rec),
     .report_corrupt(head_rec[LR_ST_CORRUPT]),
     .report_lag(rec_lag)
 );
@@ -445,23 +490,29 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .init_addr(init_addr),
     .p1_rd(p1_rd),
     .p1_port(p1_port),
-    .rmw_turn(rmw_turn),
     .rmw_req(rmw_req),
     .rmw_gnt(rmw_gnt),
     .s0_issue(s0_issue),
+    .s0_port(s0_port),
+    .s0_kind(s0_kind),
     .s0_addr(s0_addr),
+    .op_issue(op_issue),
+    .op_busy(op_busy),
     .s1_valid(s1_valid),
     .s1_port(s1_port),
+    .s1_addr(s1_addr),
     .s2_valid(s2_valid),
     .s2_port(s2_port),
-    .s2_kind(s2_kind),
     .s2_addr(s2_addr),
     .s2_entry(s2_entry),
     .s3_valid(s3_valid),
     .s3_port(s3_port),
+    .s3_kind(s3_kind),
+    .s3_parked(s3_parked),
     .s3_addr(s3_addr),
     .s3_result(s3_result),
     .s3_gnt(s3_gnt),
-    .s3_abort(s3_abort),
-    .denied_q(denied_q)
+    .s3_park(s3_park),
+    .s3_unpark(s3_unpark),
+    .park_count_q(park_count_q)
 );

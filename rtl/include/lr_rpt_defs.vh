@@ -28,8 +28,8 @@ localparam integer LR_RPT_FIFO_SPARE = 8;
 // entries staged ahead of the ingest RAM, per port
 localparam integer LR_RPT_STAGE_DEPTH = 4;
 
-// slots of the shared pipeline round, one per port
-localparam integer LR_RPT_ROUND = 4;
+// refused updates held for a second issue
+localparam integer LR_RPT_PARK_DEPTH = 4;
 
 // update kinds in the RMW pipeline
 localparam [1:0] LR_RPT_OP_REPORT = 2'd0;
@@ -46,5 +46,6 @@ localparam integer LR_RPT_PL_UTAG_LSB = 44;
 localparam integer LR_RPT_PL_SIZE_LSB = 0;
 localparam integer LR_RPT_PL_TAG_LSB = 24;
 
-// sweep pacing in cycles
+// sweep pacing in cycles, and the periods a due visit waits for an idle cycle
 localparam integer LR_RPT_SWEEP_GAP = 32;
+localparam integer LR_RPT_SWEEP_WAIT = 7;

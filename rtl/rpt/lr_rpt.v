@@ -104,19 +104,20 @@ module lr_rpt #(
   reg init_active_q;
   reg init_done_q;
   reg [ADDR_W-1:0] init_addr_q;
-  reg [1:0] turn_q;
 
   wire [NPORT-1:0] head_valid;
   wire [NPORT*LR_RPT_FE_W-1:0] head_data;
   wire [NPORT-1:0] head_pop;
   wire [NPORT-1:0] fifo_full;
-  reg [NPORT-1:0] fifo_full_q;
+  wire [NPORT-1:0] fifo_rearm;
+  reg [NPORT-1:0] full_armed_q;
 
   wire [NPORT-1:0] op_want;
   wire [NPORT*2-1:0] op_kind;
   wire [NPORT*ADDR_W-1:0] op_addr;
   wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
-  wire [NPORT-1:0] op_commit;
+  wire [NPORT-1:0] op_issue;
+  wire [NPORT-1:0] op_busy;
   wire [NPORT*LR_FTAG_W-1:0] used_tag;
   wire [NPORT-1:0] used_tag_valid;
 
@@ -161,15 +162,6 @@ module lr_rpt #(
 
   assign rpt_init_done = init_done_q;
 
-  // serve the ports in turn, one slot each per round of four cycles
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_q <= 2'd0;
-    end else begin
-      turn_q <= turn_q + 2'd1;
-    end
-  end
-
   lr_rpt_fifo #(
       .NPORT(NPORT),
       .DEPTH(FIFO_DEPTH),
@@ -178,7 +170,6 @@ module lr_rpt #(
       .clk(clk),
       .rst_n(rst_n),
       .fifo_rec_en(init_done && init_done_q),
-      .fifo_turn(turn_q),
       .fs(fs),
       .co(co),
       .st_valid(st_valid),
@@ -187,12 +178,12 @@ module lr_rpt #(
       .fifo_head_valid(head_valid),
       .fifo_head_data(head_data),
       .fifo_head_pop(head_pop),
-      .fifo_full(fifo_full)
+      .fifo_full(fifo_full),
+      .fifo_rearm(fifo_rearm)
   );
 
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
-      localparam [1:0] PORT_ID = p;
 
       lr_rpt_port #(
           .NALLOC(NALLOC)
@@ -200,7 +191,6 @@ module lr_rpt #(
           .clk(clk),
           .rst_n(rst_n),
           .run_en(init_done_q),
-          .slot(turn_q == PORT_ID),
           .head_valid(head_valid[p]),
           .head_data(head_data[p*LR_RPT_FE_W+:LR_RPT_FE_W]),
           .head_pop(head_pop[p]),
@@ -215,7 +205,8 @@ module lr_rpt #(
           .op_kind(op_kind[p*2+:2]),
           .op_addr(op_addr[p*ADDR_W+:ADDR_W]),
           .op_payload(op_payload[p*LR_RPT_PL_W+:LR_RPT_PL_W]),
-          .op_commit(op_commit[p]),
+          .op_issue(op_issue[p]),
+          .op_busy(op_busy[p]),
           .used_tag(used_tag[p*LR_FTAG_W+:LR_FTAG_W]),
           .used_tag_valid(used_tag_valid[p]),
           .burst_valid(rpt_burst_valid[p]),
@@ -226,8 +217,8 @@ module lr_rpt #(
           .used_data(rpt_used_data[p*USED_W+:USED_W])
       );
 
-      // raise INGEST_FULL when the FIFO becomes full
-      assign rpt_ev_valid[p] = fifo_full[p] && !fifo_full_q[p];
+      // raise INGEST_FULL once per filling, armed again at half depth
+      assign rpt_ev_valid[p] = fifo_full[p] && full_armed_q[p];
       assign rpt_ev_data[p*LR_EV_W+:LR_EV_W] = {
         {(LR_EV_W - LR_EV_INDEX_LSB) {1'b0}},
         csr_frame_num[p*LR_FNUM_W+:LR_FTAG_W],
@@ -238,9 +229,9 @@ module lr_rpt #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_full_q <= {NPORT{1'b0}};
+      full_armed_q <= {NPORT{1'b1}};
     end else begin
-      fifo_full_q <= fifo_full;
+      full_armed_q <= (full_armed_q & ~rpt_ev_valid) | fifo_rearm;
     end
   end
 
@@ -251,7 +242,6 @@ module lr_rpt #(
       .clk(clk),
       .rst_n(rst_n),
       .rmw_en(init_done_q),
-      .rmw_turn(turn_q),
       .init_wr(init_active_q),
       .init_addr(init_addr_q),
       .cur_frame(csr_frame_num),
@@ -261,7 +251,8 @@ module lr_rpt #(
       .op_kind(op_kind),
       .op_addr(op_addr),
       .op_payload(op_payload),
-      .op_commit(op_commit),
+      .op_issue(op_issue),
+      .op_busy(op_busy),
       .rmw_req(rpt_req),
       .rmw_gnt(rpt_gnt),
       .p1_rd(asg_p1_rd),

@@ -7,7 +7,6 @@ module lr_rpt_fifo #(
     clk,
     rst_n,
     fifo_rec_en,
-    fifo_turn,
     fs,
     co,
     st_valid,
@@ -16,20 +15,22 @@ module lr_rpt_fifo #(
     fifo_head_valid,
     fifo_head_data,
     fifo_head_pop,
-    fifo_full
+    fifo_full,
+    fifo_rearm
 );
 
   `include "lr_defs.vh"
   `include "lr_rpt_defs.vh"
 
   localparam integer PTR_W = $clog2(DEPTH);
-  localparam integer RAM_DEPTH = NPORT * DEPTH;
-  localparam integer RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam integer ROW_W = PTR_W - 1;
+  localparam integer BANK_DEPTH = NPORT * DEPTH / 2;
+  localparam integer BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam [BANK_ADDR_W-1:0] REGION_ROWS = BANK_ADDR_W'(DEPTH / 2);
 
   input wire clk;
   input wire rst_n;
   input wire fifo_rec_en;
-  input wire [1:0] fifo_turn;
   input wire [NPORT-1:0] fs;
   input wire [NPORT-1:0] co;
 
@@ -41,30 +42,25 @@ module lr_rpt_fifo #(
   output wire [NPORT*LR_RPT_FE_W-1:0] fifo_head_data;
   input wire [NPORT-1:0] fifo_head_pop;
   output wire [NPORT-1:0] fifo_full;
+  output wire [NPORT-1:0] fifo_rearm;
 
-  wire [1:0] ram_port;
-  wire [NPORT-1:0] ram_write;
-  wire [NPORT-1:0] ram_read;
-  wire [NPORT*PTR_W-1:0] ram_ptr;
-  wire [NPORT*LR_RPT_FE_W-1:0] ram_entry;
-  reg ram_write_any;
-  reg ram_read_any;
-  reg [RAM_ADDR_W-1:0] ram_addr;
-  reg [LR_RPT_FE_W-1:0] ram_wdata;
-  wire [LR_RPT_FE_W-1:0] ram_rdata;
-  reg rd_pending_q;
-  reg [1:0] rd_port_q;
-  integer q;
-
-  // A port owns the RAM two cycles after its pipeline slot, so that a head
-  // taken in the slot is refilled before the next one.
-  assign ram_port = fifo_turn - 2'd2;
+  wire [NPORT-1:0] wr_want;
+  wire [NPORT-1:0] wr_bank;
+  wire [NPORT*ROW_W-1:0] wr_row;
+  wire [NPORT*LR_RPT_FE_W-1:0] wr_entry;
+  wire [NPORT-1:0] rd_want;
+  wire [NPORT-1:0] rd_bank;
+  wire [NPORT*ROW_W-1:0] rd_row;
+  wire [NPORT-1:0] wr_gnt;
+  wire [NPORT-1:0] rd_gnt;
+  wire [2*NPORT-1:0] bank_wr_gnt;
+  wire [2*NPORT-1:0] bank_rd_gnt;
+  wire [2*LR_RPT_FE_W-1:0] bank_rdata;
 
   genvar p;
+  genvar b;
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
-      localparam [1:0] PORT_ID = p;
-
       lr_rpt_ingest #(
           .DEPTH(DEPTH),
           .SPARE(SPARE)
@@ -72,64 +68,117 @@ module lr_rpt_fifo #(
           .clk(clk),
           .rst_n(rst_n),
           .rec_en(fifo_rec_en),
-          .ram_turn(ram_port == PORT_ID),
           .fs(fs[p]),
           .co(co[p]),
           .st_valid(st_valid[p]),
           .st_ready(st_ready[p]),
           .st_data(st_data[p*LR_ST_W+:LR_ST_W]),
-          .ram_write(ram_write[p]),
-          .ram_read(ram_read[p]),
-          .ram_ptr(ram_ptr[p*PTR_W+:PTR_W]),
-          .ram_entry(ram_entry[p*LR_RPT_FE_W+:LR_RPT_FE_W]),
-          .head_load(rd_pending_q && (rd_port_q == PORT_ID)),
-          .ram_rdata(ram_rdata),
+          .wr_want(wr_want[p]),
+          .wr_bank(wr_bank[p]),
+          .wr_row(wr_row[p*ROW_W+:ROW_W]),
+          .wr_entry(wr_entry[p*LR_RPT_FE_W+:LR_RPT_FE_W]),
+          .wr_gnt(wr_gnt[p]),
+          .rd_want(rd_want[p]),
+          .rd_bank(rd_bank[p]),
+          .rd_row(rd_row[p*ROW_W+:ROW_W]),
+          .rd_gnt(rd_gnt[p]),
+          .bank_rdata(bank_rdata),
           .head_valid(fifo_head_valid[p]),
           .head_data(fifo_head_data[p*LR_RPT_FE_W+:LR_RPT_FE_W]),
           .head_pop(fifo_head_pop[p]),
-          .full(fifo_full[p])
+          .full(fifo_full[p]),
+          .rearm(fifo_rearm[p])
+      );
+
+      assign wr_gnt[p] = bank_wr_gnt[p] | bank_wr_gnt[NPORT+p];
+      assign rd_gnt[p] = bank_rd_gnt[p] | bank_rd_gnt[NPORT+p];
+    end
+
+    // Each bank holds the entries of one pointer parity of every region and
+    // makes one access per cycle. Writes and reads take turns when both
+    // wait, and the ports take turns within each.
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      localparam [0:0] BANK_ID = b;
+
+      wire [NPORT-1:0] write_req;
+      wire [NPORT-1:0] read_req;
+      wire [NPORT-1:0] write_gnt;
+      wire [NPORT-1:0] read_gnt;
+      wire write_turn;
+      reg write_last_q;
+      reg ram_write;
+      reg [BANK_ADDR_W-1:0] ram_addr;
+      reg [LR_RPT_FE_W-1:0] ram_wdata;
+      integer q;
+
+      for (p = 0; p < NPORT; p = p + 1) begin : g_req
+        assign write_req[p] = wr_want[p] && (wr_bank[p] == BANK_ID);
+        assign read_req[p]  = rd_want[p] && (rd_bank[p] == BANK_ID);
+      end
+
+      assign write_turn = (|write_req) && (!(|read_req) || !write_last_q);
+
+      lr_arb_rr #(
+          .NREQ(NPORT)
+      ) u_write_rr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(!write_turn),
+          .rr_req(write_req),
+          .rr_gnt(write_gnt)
+      );
+
+      lr_arb_rr #(
+          .NREQ(NPORT)
+      ) u_read_rr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rr_block(write_turn),
+          .rr_req(read_req),
+          .rr_gnt(read_gnt)
+      );
+
+      assign bank_wr_gnt[b*NPORT+:NPORT] = write_gnt;
+      assign bank_rd_gnt[b*NPORT+:NPORT] = read_gnt;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_last_q <= 1'b0;
+        end else if ((|write_req) || (|read_req)) begin
+          write_last_q <= write_turn;
+        end
+      end
+
+      // select the granted port's address and entry
+      always @(*) begin
+        ram_write = |write_gnt;
+        ram_addr  = {BANK_ADDR_W{1'b0}};
+        ram_wdata = {LR_RPT_FE_W{1'b0}};
+        for (q = 0; q < NPORT; q = q + 1) begin
+          if (write_gnt[q]) begin
+            ram_addr  = q[BANK_ADDR_W-1:0] * REGION_ROWS + {{(BANK_ADDR_W - ROW_W) {1'b0}},
+                wr_row[q*ROW_W+:ROW_W]};
+            ram_wdata = wr_entry[q*LR_RPT_FE_W+:LR_RPT_FE_W];
+          end
+          if (read_gnt[q]) begin
+            ram_addr = q[BANK_ADDR_W-1:0] * REGION_ROWS + {{(BANK_ADDR_W - ROW_W) {1'b0}},
+                rd_row[q*ROW_W+:ROW_W]};
+          end
+        end
+      end
+
+      lr_spram #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(LR_RPT_FE_W)
+      ) u_ram (
+          .clk(clk),
+          .ram_ce((|write_gnt) | (|read_gnt)),
+          .ram_we(ram_write),
+          .ram_addr(ram_addr),
+          .ram_wdata(ram_wdata),
+          .ram_rdata(bank_rdata[b*LR_RPT_FE_W+:LR_RPT_FE_W])
       );
     end
   endgenerate
-
-  // one RAM access per cycle, for the port in turn
-  always @(*) begin
-    ram_write_any = 1'b0;
-    ram_read_any = 1'b0;
-    ram_addr = {RAM_ADDR_W{1'b0}};
-    ram_wdata = {LR_RPT_FE_W{1'b0}};
-    for (q = 0; q < NPORT; q = q + 1) begin
-      if (ram_port == q[1:0]) begin
-        ram_write_any = ram_write[q];
-        ram_read_any = ram_read[q];
-        ram_addr = q[RAM_ADDR_W-1:0] * DEPTH[RAM_ADDR_W-1:0] + {{(RAM_ADDR_W - PTR_W) {1'b0}},
-            ram_ptr[q*PTR_W+:PTR_W]};
-        ram_wdata = ram_entry[q*LR_RPT_FE_W+:LR_RPT_FE_W];
-      end
-    end
-  end
-
-  lr_spram #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(LR_RPT_FE_W)
-  ) u_ram (
-      .clk(clk),
-      .ram_ce(ram_write_any | ram_read_any),
-      .ram_we(ram_write_any),
-      .ram_addr(ram_addr),
-      .ram_wdata(ram_wdata),
-      .ram_rdata(ram_rdata)
-  );
-
-  // hand the read entry to its port's head register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_pending_q <= 1'b0;
-      rd_port_q <= 2'd0;
-    end else begin
-      rd_pending_q <= ram_read_any;
-      rd_port_q <= ram_port;
-    end
-  end
 
 endmodule

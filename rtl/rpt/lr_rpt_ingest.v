@@ -6,22 +6,26 @@ module lr_rpt_ingest #(
     clk,
     rst_n,
     rec_en,
-    ram_turn,
     fs,
     co,
     st_valid,
     st_ready,
     st_data,
-    ram_write,
-    ram_read,
-    ram_ptr,
-    ram_entry,
-    head_load,
-    ram_rdata,
+    wr_want,
+    wr_bank,
+    wr_row,
+    wr_entry,
+    wr_gnt,
+    rd_want,
+    rd_bank,
+    rd_row,
+    rd_gnt,
+    bank_rdata,
     head_valid,
     head_data,
     head_pop,
-    full
+    full,
+    rearm
 );
 
   `include "lr_defs.vh"
@@ -29,15 +33,13 @@ module lr_rpt_ingest #(
 
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer SLOT_W = $clog2(LR_RPT_STAGE_DEPTH);
-  localparam integer SCNT_W = SLOT_W + 1;
-  localparam integer LEVEL_MAX = DEPTH - SPARE;
   localparam integer FLAG_W = 3;
+  localparam integer LEVEL_MAX = DEPTH - SPARE;
+  localparam integer LEVEL_REARM = DEPTH / 2;
 
   input wire clk;
   input wire rst_n;
   input wire rec_en;
-  input wire ram_turn;
   input wire fs;
   input wire co;
 
@@ -45,105 +47,157 @@ module lr_rpt_ingest #(
   output wire st_ready;
   input wire [LR_ST_W-1:0] st_data;
 
-  output wire ram_write;
-  output wire ram_read;
-  output wire [PTR_W-1:0] ram_ptr;
-  output wire [LR_RPT_FE_W-1:0] ram_entry;
-  input wire head_load;
-  input wire [LR_RPT_FE_W-1:0] ram_rdata;
+  output wire wr_want;
+  output wire wr_bank;
+  output wire [PTR_W-2:0] wr_row;
+  output wire [LR_RPT_FE_W-1:0] wr_entry;
+  input wire wr_gnt;
+  output wire rd_want;
+  output wire rd_bank;
+  output wire [PTR_W-2:0] rd_row;
+  input wire rd_gnt;
+  input wire [2*LR_RPT_FE_W-1:0] bank_rdata;
 
   output wire head_valid;
   output wire [LR_RPT_FE_W-1:0] head_data;
   input wire head_pop;
   output wire full;
+  output wire rearm;
 
   reg st_ready_q;
   reg rec_valid_s1;
-  reg [LR_ST_W-1:0] rec_data_s1;
-  reg rec_held_q;
+  reg [LR_ST_W-1:0] rec_q[0:1];
+  reg rec_rd_q;
+  reg rec_wr_q;
+  reg [1:0] rec_count_q;
   reg [FLAG_W-1:0] stage_q[0:LR_RPT_STAGE_DEPTH-1];
-  reg [SLOT_W-1:0] stage_rd_q;
-  reg [SLOT_W-1:0] stage_wr_q;
-  reg [SCNT_W-1:0] stage_count_q;
+  reg [1:0] stage_rd_q;
+  reg [1:0] stage_wr_q;
+  reg [2:0] stage_count_q;
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [CNT_W-1:0] ram_count_q;
-  reg write_last_q;
+  reg landing_q;
+  reg landing_bank_q;
   reg head_valid_q;
   reg [LR_RPT_FE_W-1:0] head_q;
   reg full_q;
+  reg rearm_q;
 
   wire st_xfer;
+  wire [FLAG_W-1:0] slot_flags;
   wire slot_valid;
-  wire want_write;
-  wire want_read;
-  wire [FLAG_W-1:0] stage_head;
-  wire [SCNT_W-1:0] stage_count_next;
+  wire stage_empty;
+  wire [FLAG_W-1:0] write_flags;
+  wire write_valid;
+  wire stage_push;
+  wire stage_pop;
+  wire rec_pop;
+  wire head_free;
+  wire accept;
+  wire [PTR_W-1:0] rd_addr;
+  wire [2:0] stage_count_next;
+  wire [1:0] rec_count_next;
   wire [CNT_W-1:0] ram_count_next;
   wire [CNT_W:0] level_next;
-  wire rec_held_next;
 
   assign st_xfer  = st_valid && st_ready_q;
   assign st_ready = st_ready_q;
 
-  // align records with the registered strobes
+  // take records into a two-entry queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_s1 <= 1'b0;
+      rec_wr_q <= 1'b0;
+      rec_rd_q <= 1'b0;
+      rec_count_q <= 2'd0;
     end else begin
       rec_valid_s1 <= st_xfer;
+      if (st_xfer) begin
+        rec_wr_q <= ~rec_wr_q;
+      end
+      if (rec_pop) begin
+        rec_rd_q <= ~rec_rd_q;
+      end
+      rec_count_q <= rec_count_next;
     end
   end
 
-  // The record stays in its register until its entry is written, so the
-  // staged entries only carry the barrier and record flags.
   always @(posedge clk) begin
     if (st_xfer) begin
-      rec_data_s1 <= st_data;
+      rec_q[rec_wr_q] <= st_data;
     end
   end
 
-  // form one entry from the strobes and the record of this cycle
+  // Form one entry from the strobes and the record of the last transfer, which
+  // lines up with the registered strobes. An entry goes straight to the RAM
+  // when nothing is staged ahead of it and its bank is granted.
+  assign slot_flags = {co, fs, rec_valid_s1};
   assign slot_valid = co | fs | rec_valid_s1;
-  assign stage_head = stage_q[stage_rd_q];
+  assign stage_empty = (stage_count_q == 3'd0);
+  assign write_flags = stage_empty ? slot_flags : stage_q[stage_rd_q];
+  assign write_valid = !stage_empty || slot_valid;
 
-  // take the RAM in the port's turn, alternating with reads when both wait
-  assign want_write = (stage_count_q != {SCNT_W{1'b0}}) && (ram_count_q != DEPTH[CNT_W-1:0]);
-  assign want_read = !head_valid_q && (ram_count_q != {CNT_W{1'b0}});
-  assign ram_write = ram_turn && want_write && (!want_read || !write_last_q);
-  assign ram_read = ram_turn && want_read && !ram_write;
-  assign ram_ptr = ram_write ? wr_ptr_q : rd_ptr_q;
-  assign ram_entry = {stage_head, stage_head[0] ? rec_data_s1 : {LR_ST_W{1'b0}}};
+  assign wr_want = write_valid && (ram_count_q != DEPTH[CNT_W-1:0]);
+  assign wr_bank = wr_ptr_q[0];
+  assign wr_row = wr_ptr_q[PTR_W-1:1];
+  assign wr_entry = {write_flags, write_flags[0] ? rec_q[rec_rd_q] : {LR_ST_W{1'b0}}};
+
+  assign stage_push = slot_valid && !(stage_empty && wr_gnt);
+  assign stage_pop = !stage_empty && wr_gnt;
+  assign rec_pop = wr_gnt && write_flags[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_rd_q <= {SLOT_W{1'b0}};
-      stage_wr_q <= {SLOT_W{1'b0}};
-      stage_count_q <= {SCNT_W{1'b0}};
-      rec_held_q <= 1'b0;
+      stage_rd_q <= 2'd0;
+      stage_wr_q <= 2'd0;
+      stage_count_q <= 3'd0;
       wr_ptr_q <= {PTR_W{1'b0}};
-      rd_ptr_q <= {PTR_W{1'b0}};
-      ram_count_q <= {CNT_W{1'b0}};
-      write_last_q <= 1'b0;
-      head_valid_q <= 1'b0;
     end else begin
-      if (slot_valid) begin
-        stage_wr_q <= stage_wr_q + 1'b1;
+      if (stage_push) begin
+        stage_wr_q <= stage_wr_q + 2'd1;
       end
-      if (ram_write) begin
-        stage_rd_q <= stage_rd_q + 1'b1;
-        wr_ptr_q   <= wr_ptr_q + 1'b1;
+      if (stage_pop) begin
+        stage_rd_q <= stage_rd_q + 2'd1;
       end
-      if (ram_read) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (ram_write || ram_read) begin
-        write_last_q <= ram_write;
+      if (wr_gnt) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       stage_count_q <= stage_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_push) begin
+      stage_q[stage_wr_q] <= slot_flags;
+    end
+  end
+
+  // Read ahead while the head is free. A read lands in the next cycle and is
+  // kept only if the head is free then; otherwise it is dropped and made
+  // again, so the read pointer moves only when the head takes an entry.
+  assign head_free = !head_valid_q || head_pop;
+  assign accept = landing_q && head_free;
+  assign rd_addr = rd_ptr_q + {{(PTR_W - 1) {1'b0}}, landing_q};
+  assign rd_want = head_free && (ram_count_q > {{(CNT_W - 1) {1'b0}}, landing_q});
+  assign rd_bank = rd_addr[0];
+  assign rd_row = rd_addr[PTR_W-1:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr_q <= {PTR_W{1'b0}};
+      ram_count_q <= {CNT_W{1'b0}};
+      landing_q <= 1'b0;
+      landing_bank_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
       ram_count_q <= ram_count_next;
-      rec_held_q <= rec_held_next;
-      if (head_load) begin
+      landing_q <= rd_gnt;
+      landing_bank_q <= rd_bank;
+      if (accept) begin
         head_valid_q <= 1'b1;
       end else if (head_pop) begin
         head_valid_q <= 1'b0;
@@ -152,38 +206,39 @@ module lr_rpt_ingest #(
   end
 
   always @(posedge clk) begin
-    if (slot_valid) begin
-      stage_q[stage_wr_q] <= {co, fs, rec_valid_s1};
-    end
-    if (head_load) begin
-      head_q <= ram_rdata;
+    if (accept) begin
+      head_q <= bank_rdata[landing_bank_q*LR_RPT_FE_W+:LR_RPT_FE_W];
     end
   end
 
-  assign stage_count_next = stage_count_q + {{SLOT_W{1'b0}}, slot_valid} -
-      {{SLOT_W{1'b0}}, ram_write};
-  assign ram_count_next = ram_count_q + {{PTR_W{1'b0}}, ram_write} - {{PTR_W{1'b0}}, ram_read};
-  assign rec_held_next = rec_valid_s1 || (rec_held_q && !(ram_write && stage_head[0]));
+  assign stage_count_next = stage_count_q + {2'b00, stage_push} - {2'b00, stage_pop};
+  assign rec_count_next = rec_count_q + {1'b0, st_xfer} - {1'b0, rec_pop};
+  assign ram_count_next = ram_count_q + {{PTR_W{1'b0}}, wr_gnt} - {{PTR_W{1'b0}}, accept};
 
   assign head_valid = head_valid_q;
   assign head_data = head_q;
 
-  // Take a record only while none is held and at most one entry waits.
-  // Barriers are never refused, and the spare entries take them.
-  assign level_next = {1'b0, ram_count_next} + {{(CNT_W - SCNT_W + 1) {1'b0}}, stage_count_next};
+  // The level counts the region, the staged entries and the record whose
+  // entry forms in the next cycle. A record is taken only while the queue has
+  // room and the level stays within LEVEL_MAX. Barriers are never refused,
+  // and the spare entries take them.
+  assign level_next = {1'b0, ram_count_next} + {{(CNT_W - 2) {1'b0}}, stage_count_next} +
+      {{CNT_W{1'b0}}, st_xfer};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_ready_q <= 1'b0;
       full_q <= 1'b0;
+      rearm_q <= 1'b1;
     end else begin
-      st_ready_q <= rec_en && !st_xfer && !rec_held_next &&
-          (stage_count_next <= {{(SCNT_W - 1) {1'b0}}, 1'b1}) &&
-          (level_next <= LEVEL_MAX[CNT_W:0]);
-      full_q <= level_next > LEVEL_MAX[CNT_W:0];
+      st_ready_q <= rec_en && (rec_count_next <= 2'd1) &&
+          (level_next < LEVEL_MAX[CNT_W:0]);
+      full_q <= level_next >= LEVEL_MAX[CNT_W:0];
+      rearm_q <= level_next <= LEVEL_REARM[CNT_W:0];
     end
   end
 
-  assign full = full_q;
+  assign full  = full_q;
+  assign rearm = rearm_q;
 
 endmodule

@@ -5,7 +5,6 @@ module lr_rpt_port #(
     clk,
     rst_n,
     run_en,
-    slot,
     head_valid,
     head_data,
     head_pop,
@@ -20,7 +19,8 @@ module lr_rpt_port #(
     op_kind,
     op_addr,
     op_payload,
-    op_commit,
+    op_issue,
+    op_busy,
     used_tag,
     used_tag_valid,
     burst_valid,
@@ -40,7 +40,6 @@ module lr_rpt_port #(
   input wire clk;
   input wire rst_n;
   input wire run_en;
-  input wire slot;
 
   input wire head_valid;
   input wire [LR_RPT_FE_W-1:0] head_data;
@@ -59,7 +58,8 @@ module lr_rpt_port #(
   output wire [1:0] op_kind;
   output wire [ADDR_W-1:0] op_addr;
   output reg [LR_RPT_PL_W-1:0] op_payload;
-  input wire op_commit;
+  input wire op_issue;
+  input wire op_busy;
   output wire [LR_FTAG_W-1:0] used_tag;
   output wire used_tag_valid;
 
@@ -94,11 +94,14 @@ module lr_rpt_port #(
   wire rp_xfer;
   wire grant_want;
   wire co_take;
+  wire co_step;
   wire co_finish;
   wire rec_alloc;
   wire rec_update;
   wire rec_go;
   wire report_want;
+  wire grant_issue;
+  wire report_issue;
   wire rec_take;
   wire rec_done;
   wire [LR_FTAG_W-1:0] rec_tag;
@@ -116,27 +119,32 @@ module lr_rpt_port #(
 
   // A barrier waits until the records ahead of it have left on the used and
   // burst outputs, so that their consumers see them before the replay or the
-  // FS mark. The FS barrier also waits for the replay updates of lr_tme.
+  // FS mark. The FS barrier also waits for the replay updates of lr_tme, and
+  // a job may start only when no report or grant update of the port is left
+  // in the RMW pipeline.
   assign fs_go = fs_head && (fs_marked_q || out_empty) && !tme_busy;
   assign fs_mark = fs_head && !fs_marked_q && out_empty;
-  assign fs_ready = fs_go && (release_count_q == 4'd0);
-  assign fs_pop = slot && fs_go && (release_count_q != 4'd0);
+  assign fs_ready = fs_go && (release_count_q == 4'd0) && !op_busy;
+  assign fs_pop = fs_go && (release_count_q != 4'd0);
 
   // CO barrier: take the replay into the skid register
   assign rp_ready = step_co && out_empty && !skid_valid_q;
   assign rp_xfer = rp_valid && rp_ready;
   assign grant_want = step_co && skid_valid_q && (skid_size_q != {LR_WORD_W{1'b0}});
-  assign co_take = slot && step_co && skid_valid_q && (skid_size_q == {LR_WORD_W{1'b0}});
-  assign co_finish = (co_take || (op_commit && step_co)) && skid_last_q;
+  assign grant_issue = op_issue && step_co;
+  assign co_take = step_co && skid_valid_q && (skid_size_q == {LR_WORD_W{1'b0}});
+  assign co_step = co_take || grant_issue;
+  assign co_finish = co_step && skid_last_q;
 
-  // A record with a report keeps the head until its update is written, and
-  // waits for an empty used output so that the write can complete it.
+  // An update issued to the RMW pipeline always completes, so a record with a
+  // report leaves the head when its update is issued.
   assign rec_alloc = head_rec[LR_ST_KIND] == LR_ST_KIND_ALLOC;
   assign rec_update = rec_alloc && head_rec[LR_ST_RPRES];
   assign rec_go = step_rec && (rec_alloc ? (!used_valid || used_ready) : (!burst_valid || burst_ready));
-  assign report_want = step_rec && rec_update && !used_valid;
-  assign rec_take = slot && rec_go && !rec_update;
-  assign rec_done = rec_take || (op_commit && step_rec);
+  assign report_want = rec_go && rec_update;
+  assign report_issue = op_issue && step_rec;
+  assign rec_take = rec_go && !rec_update;
+  assign rec_done = rec_take || report_issue;
 
   assign head_pop = rec_done || (fs_pop && !head_data[LR_RPT_FE_RV]) ||
       (co_finish && !head_data[LR_RPT_FE_FS] && !head_data[LR_RPT_FE_RV]);
@@ -175,7 +183,7 @@ module lr_rpt_port #(
         used_tag_q <= rp_data[LR_RP_FTAG_LSB+:LR_FTAG_W];
         used_tag_valid_q <= 1'b1;
         skid_valid_q <= 1'b1;
-      end else if (co_take || (op_commit && step_co)) begin
+      end else if (co_step) begin
         skid_valid_q <= 1'b0;
       end
     end
@@ -198,7 +206,7 @@ module lr_rpt_port #(
   assign rec_lag = used_tag_valid_q ? used_tag_q - rec_tag : {LR_FTAG_W{1'b0}};
   assign rec_corrupt = head_rec[LR_ST_CORRUPT] || (rec_lag > 4'd3);
 
-  // ask the shared pipeline for an update in the port's slot
+  // ask the shared pipeline for an update
   assign op_want = grant_want || report_want;
   assign op_kind = step_co ? LR_RPT_OP_GRANT : rec_corrupt ? LR_RPT_OP_CORRUPT : LR_RPT_OP_REPORT;
   assign op_addr = step_co ? skid_alloc_q : head_rec[LR_ST_ALLOC_LSB+:ADDR_W];

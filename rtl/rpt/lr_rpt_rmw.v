@@ -6,7 +6,6 @@ module lr_rpt_rmw #(
     clk,
     rst_n,
     rmw_en,
-    rmw_turn,
     init_wr,
     init_addr,
     cur_frame,
@@ -16,7 +15,8 @@ module lr_rpt_rmw #(
     op_kind,
     op_addr,
     op_payload,
-    op_commit,
+    op_issue,
+    op_busy,
     rmw_req,
     rmw_gnt,
     p1_rd,
@@ -30,11 +30,12 @@ module lr_rpt_rmw #(
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer TIMER_W = $clog2(LR_RPT_SWEEP_GAP);
+  localparam integer PARK_W = $clog2(LR_RPT_PARK_DEPTH);
+  localparam integer OP_W = 2 + 2 + ADDR_W + LR_RPT_PL_W;
 
   input wire clk;
   input wire rst_n;
   input wire rmw_en;
-  input wire [1:0] rmw_turn;
   input wire init_wr;
   input wire [ADDR_W-1:0] init_addr;
   input wire [NPORT*LR_FNUM_W-1:0] cur_frame;
@@ -45,7 +46,8 @@ module lr_rpt_rmw #(
   input wire [NPORT*2-1:0] op_kind;
   input wire [NPORT*ADDR_W-1:0] op_addr;
   input wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
-  output reg [NPORT-1:0] op_commit;
+  output reg [NPORT-1:0] op_issue;
+  output reg [NPORT-1:0] op_busy;
 
   output reg [NPORT*LR_RPT_NREQ-1:0] rmw_req;
   input wire [NPORT*LR_RPT_NREQ-1:0] rmw_gnt;
@@ -55,159 +57,250 @@ module lr_rpt_rmw #(
   input wire [ADDR_W-1:0] p1_index;
   output wire [NPORT*LR_RPT_E_W-1:0] table_rdata;
 
-  // update issued in the slot, entry read
-  reg s0_valid;
+  // issue: one update per cycle, read from its port's slice
+  reg [NPORT-1:0] new_want;
+  reg [NPORT-1:0] sweep_pick;
+  reg [NPORT-1:0] sweep_urgent;
+  reg [NPORT-1:0] sweep_hold;
+  reg [NPORT-1:0] new_first;
+  reg [NPORT-1:0] new_granted;
+  reg [NPORT*2-1:0] new_kind;
+  reg [NPORT*ADDR_W-1:0] new_addr;
+  reg [NPORT-1:0] read_ok;
+  reg [NPORT-1:0] stage_has;
+  reg [NPORT-1:0] park_has;
+  reg [NPORT-1:0] port_gnt;
+  wire [NPORT-1:0] new_pick;
+  reg new_room;
+  reg park_issue;
+  reg s0_issue;
+  reg [1:0] s0_port;
   reg [1:0] s0_kind;
   reg [ADDR_W-1:0] s0_addr;
-  reg [LR_RPT_NREQ-1:0] s0_line;
-  reg s0_port_gnt;
-  wire s0_gnt;
-  wire s0_issue;
+  reg [LR_RPT_PL_W-1:0] s0_payload;
 
+  // entry read
   reg s1_valid;
+  reg s1_parked;
   reg [1:0] s1_port;
   reg [1:0] s1_kind;
   reg [ADDR_W-1:0] s1_addr;
+  reg [LR_RPT_PL_W-1:0] s1_payload;
+  reg [LR_RPT_E_W-1:0] s1_entry;
 
-  // entry captured
+  // entry captured, result computed
   reg s2_valid;
+  reg s2_parked;
   reg [1:0] s2_port;
   reg [1:0] s2_kind;
   reg [ADDR_W-1:0] s2_addr;
-  reg [LR_RPT_E_W-1:0] s2_entry;
-  reg [LR_RPT_E_W-1:0] s2_capture;
   reg [LR_RPT_PL_W-1:0] s2_payload;
-  reg [LR_RPT_NREQ-1:0] s2_line;
+  reg [LR_RPT_E_W-1:0] s2_entry;
   reg [LR_FNUM_W-1:0] s2_frame;
   reg [LR_FTAG_W-1:0] s2_used_tag;
   reg s2_used_tag_valid;
   wire [LR_RPT_E_W-1:0] s2_result;
   wire s2_changes;
 
-  // result computed, written back
+  // result written back
   reg s3_valid;
+  reg s3_parked;
   reg [1:0] s3_port;
   reg [1:0] s3_kind;
   reg [ADDR_W-1:0] s3_addr;
+  reg [LR_RPT_PL_W-1:0] s3_payload;
   reg [LR_RPT_E_W-1:0] s3_result;
+  reg s3_changes;
+  reg s3_sweep;
   reg s3_write;
-  reg [LR_RPT_NREQ-1:0] s3_line;
   reg s3_port_gnt;
+  reg [LR_RPT_NREQ-1:0] s3_line;
   wire s3_gnt;
-  wire s3_commit;
-  wire s3_abort;
+  wire s3_park;
+  wire s3_unpark;
 
-  // ports whose request was refused, holding it until granted
-  reg [NPORT-1:0] denied_q;
-  reg [NPORT*LR_RPT_NREQ-1:0] denied_line_q;
-  wire [NPORT-1:0] port_gnt;
+  // updates refused at their write, issued again in order
+  reg [OP_W-1:0] park_q[0:LR_RPT_PARK_DEPTH-1];
+  reg [PARK_W-1:0] park_rd_q;
+  reg [PARK_W-1:0] park_wr_q;
+  reg [PARK_W:0] park_count_q;
+  wire park_any;
+  wire [OP_W-1:0] park_head;
+  wire [1:0] park_port;
+  wire [1:0] park_kind;
+  reg [LR_RPT_NREQ-1:0] park_line;
+  reg [2:0] new_flight;
 
+  // aging sweep
   reg [TIMER_W-1:0] sweep_timer_q;
   reg [NPORT-1:0] sweep_due_q;
+  reg [NPORT-1:0] sweep_busy_q;
+  reg [NPORT*3-1:0] sweep_wait_q;
   reg [NPORT*ADDR_W-1:0] sweep_addr_q;
+  reg [NPORT-1:0] sweep_issue;
   reg [NPORT-1:0] sweep_done;
+  reg [NPORT-1:0] sweep_end;
 
   integer q;
+  integer k;
+  genvar p;
 
+  // request line of an update kind
+  function automatic [LR_RPT_NREQ-1:0] kind_line;
+    input [1:0] kind;
+    begin
+      kind_line = {LR_RPT_NREQ{1'b0}};
+      case (kind)
+        LR_RPT_OP_GRANT: kind_line[LR_RPT_REQ_GRANT] = 1'b1;
+        LR_RPT_OP_SWEEP: kind_line[LR_RPT_REQ_SWEEP] = 1'b1;
+        default: kind_line[LR_RPT_REQ_INGEST] = 1'b1;
+      endcase
+    end
+  endfunction
 
-  // issue the update of the port in turn, or its sweep visit
+  assign park_any  = park_count_q != {(PARK_W + 1) {1'b0}};
+  assign park_head = park_q[park_rd_q];
+  assign park_port = park_head[OP_W-1-:2];
+  assign park_kind = park_head[OP_W-3-:2];
+
+  // ports with an update in the stages or in the park
   always @(*) begin
-    s0_valid = 1'b0;
-    s0_kind  = LR_RPT_OP_SWEEP;
-    s0_addr  = sweep_addr_q[ADDR_W-1:0];
+    new_flight = 3'd0;
+    if (s1_valid && !s1_parked && (s1_kind != LR_RPT_OP_SWEEP)) new_flight = new_flight + 3'd1;
+    if (s2_valid && !s2_parked && (s2_kind != LR_RPT_OP_SWEEP)) new_flight = new_flight + 3'd1;
+    if (s3_valid && !s3_parked && (s3_kind != LR_RPT_OP_SWEEP)) new_flight = new_flight + 3'd1;
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (rmw_turn == q[1:0]) begin
-        s0_valid = rmw_en && !denied_q[q] && (op_want[q] || sweep_due_q[q]);
-        s0_addr  = sweep_addr_q[q*ADDR_W+:ADDR_W];
-        if (op_want[q]) begin
-          s0_kind = op_kind[q*2+:2];
-          s0_addr = op_addr[q*ADDR_W+:ADDR_W];
+      stage_has[q] = (s1_valid && (s1_port == q[1:0])) || (s2_valid && (s2_port == q[1:0])) ||
+          (s3_valid && (s3_port == q[1:0]));
+      park_has[q] = 1'b0;
+      op_busy[q] = (s1_valid && (s1_port == q[1:0]) && (s1_kind != LR_RPT_OP_SWEEP)) ||
+          (s2_valid && (s2_port == q[1:0]) && (s2_kind != LR_RPT_OP_SWEEP)) ||
+          (s3_valid && (s3_port == q[1:0]) && (s3_kind != LR_RPT_OP_SWEEP));
+    end
+    for (k = 0; k < LR_RPT_PARK_DEPTH; k = k + 1) begin
+      for (q = 0; q < NPORT; q = q + 1) begin
+        if ((k[PARK_W:0] < park_count_q) && (park_q[park_rd_q+k[PARK_W-1:0]][OP_W-1-:2] == q[1:0])) begin
+          park_has[q] = 1'b1;
+          op_busy[q]  = 1'b1;
         end
       end
     end
   end
 
-  // request line of each update kind
-  always @(*) begin
-    s0_line = {LR_RPT_NREQ{1'b0}};
-    s2_line = {LR_RPT_NREQ{1'b0}};
-    if (s0_valid) begin
-      case (s0_kind)
-        LR_RPT_OP_GRANT: s0_line[LR_RPT_REQ_GRANT] = 1'b1;
-        LR_RPT_OP_SWEEP: s0_line[LR_RPT_REQ_SWEEP] = 1'b1;
-        default: s0_line[LR_RPT_REQ_INGEST] = 1'b1;
-      endcase
+  // pick the bit of one port
+  function automatic port_bit;
+    input [NPORT-1:0] vector;
+    input [1:0] port;
+    integer i;
+    begin
+      port_bit = 1'b0;
+      for (i = 0; i < NPORT; i = i + 1) begin
+        if (port == i[1:0]) port_bit = vector[i];
+      end
     end
-    case (s2_kind)
-      LR_RPT_OP_GRANT: s2_line[LR_RPT_REQ_GRANT] = 1'b1;
-      LR_RPT_OP_SWEEP: s2_line[LR_RPT_REQ_SWEEP] = 1'b1;
-      default: s2_line[LR_RPT_REQ_INGEST] = 1'b1;
-    endcase
+  endfunction
+
+  // The park holds at most LR_RPT_PARK_DEPTH updates. While it holds any, a
+  // new update is issued only when every report and grant update in flight
+  // could still join it.
+  always @(*) begin
+    new_room = !park_any || (({1'b0, park_count_q} + {1'b0, new_flight}) < LR_RPT_PARK_DEPTH[3:0]);
   end
 
-  // one request line per port at a time: the slot read, the write back or a
-  // refused request held until granted
+  // A due sweep visit waits for a cycle without an update of its port, up to
+  // LR_RPT_SWEEP_WAIT periods, and then goes first. An update never follows a
+  // sweep visit of its entry closely, because a refused visit is dropped and
+  // its result must not have been forwarded.
+  always @(*) begin
+    for (q = 0; q < NPORT; q = q + 1) begin
+      sweep_urgent[q] = sweep_wait_q[q*3+:3] == LR_RPT_SWEEP_WAIT[2:0];
+      sweep_pick[q] = sweep_due_q[q] && !sweep_busy_q[q] && (!op_want[q] || sweep_urgent[q]);
+      sweep_hold[q] = sweep_busy_q[q] &&
+          (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
+      new_want[q] = (op_want[q] && !sweep_hold[q]) || sweep_pick[q];
+      new_first[q] = !sweep_pick[q] || sweep_urgent[q];
+      new_kind[q*2+:2] = sweep_pick[q] ? LR_RPT_OP_SWEEP : op_kind[q*2+:2];
+      new_addr[q*ADDR_W+:ADDR_W] = sweep_pick[q] ? sweep_addr_q[q*ADDR_W+:ADDR_W] :
+          op_addr[q*ADDR_W+:ADDR_W];
+    end
+  end
+
+  // The park head goes again once no update of its port is in the stages.
+  // A port reads its slice only when it has no write in this cycle and
+  // nothing in the park.
+  assign s3_park = s3_valid && !s3_sweep && !s3_parked && (port_bit(park_has, s3_port) || !s3_gnt);
+  assign s3_unpark = s3_valid && s3_parked && s3_gnt;
+
+  always @(*) begin
+    park_issue = rmw_en && park_any && !port_bit(stage_has, park_port);
+    park_line = kind_line(park_kind);
+    for (q = 0; q < NPORT; q = q + 1) begin
+      read_ok[q] = rmw_en && !init_wr && new_room && !park_has[q] &&
+          !(s3_valid && (s3_port == q[1:0]));
+    end
+  end
+
+  // one request line per port: the write back, the park head or a new read
   always @(*) begin
     rmw_req = {(NPORT * LR_RPT_NREQ) {1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (rmw_turn == q[1:0]) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s0_line;
-      end
-      if (s3_valid && s3_write && (s3_port == q[1:0])) begin
+      if (s3_write && (s3_port == q[1:0])) begin
         rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s3_line;
-      end
-      if (denied_q[q]) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = denied_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ];
+      end else if (park_issue && (park_port == q[1:0])) begin
+        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
+      end else if (read_ok[q] && new_want[q]) begin
+        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(new_kind[q*2+:2]);
       end
     end
   end
 
-  genvar p;
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_gnt
-      assign port_gnt[p] = |(rmw_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ] & rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
+      always @(*) begin
+        port_gnt[p] = |(rmw_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ] & rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
+      end
     end
   endgenerate
 
+  // Take turns among the ports whose new read was granted. Reports and grant
+  // updates go ahead of sweep visits that are not yet late.
   always @(*) begin
-    s0_port_gnt = 1'b0;
-    s3_port_gnt = 1'b0;
-    for (q = 0; q < NPORT; q = q + 1) begin
-      if (rmw_turn == q[1:0]) begin
-        s0_port_gnt = port_gnt[q];
-      end
-      if (s3_port == q[1:0]) begin
-        s3_port_gnt = port_gnt[q];
-      end
+    new_granted = read_ok & new_want & port_gnt;
+    if (|(new_granted & new_first)) begin
+      new_granted = new_granted & new_first;
     end
   end
 
-  assign s0_gnt = s0_valid && s0_port_gnt;
-  assign s0_issue = s0_gnt;
-  assign s3_gnt = s3_valid && s3_write && s3_port_gnt;
-  assign s3_commit = s3_valid && (!s3_write || s3_gnt);
-  assign s3_abort = s3_valid && s3_write && !s3_gnt;
+  lr_arb_rr #(
+      .NREQ(NPORT)
+  ) u_issue_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rr_block(park_issue && port_bit(port_gnt, park_port)),
+      .rr_req(new_granted),
+      .rr_gnt(new_pick)
+  );
 
-  // A refused read or write leaves the head, the replay skid and the sweep
-  // visit in place, so the port issues the update again after its dummy
-  // grant. Only the port's own pass 1 refuses the report slice.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      denied_q <= {NPORT{1'b0}};
-      denied_line_q <= {(NPORT * LR_RPT_NREQ) {1'b0}};
-    end else begin
-      for (q = 0; q < NPORT; q = q + 1) begin
-        if (denied_q[q] && port_gnt[q]) begin
-          denied_q[q] <= 1'b0;
-        end
-        if (s0_valid && !s0_gnt && (rmw_turn == q[1:0])) begin
-          denied_q[q] <= 1'b1;
-          denied_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] <= s0_line;
-        end
-        if (s3_abort && (s3_port == q[1:0])) begin
-          denied_q[q] <= 1'b1;
-          denied_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] <= s3_line;
-        end
+  always @(*) begin
+    s0_issue = 1'b0;
+    s0_port = park_port;
+    s0_kind = park_kind;
+    s0_addr = park_head[LR_RPT_PL_W+:ADDR_W];
+    s0_payload = park_head[LR_RPT_PL_W-1:0];
+    op_issue = {NPORT{1'b0}};
+    sweep_issue = {NPORT{1'b0}};
+    if (park_issue && port_bit(port_gnt, park_port)) begin
+      s0_issue = 1'b1;
+    end
+    for (q = 0; q < NPORT; q = q + 1) begin
+      if (new_pick[q]) begin
+        s0_issue = 1'b1;
+        s0_port = q[1:0];
+        s0_kind = new_kind[q*2+:2];
+        s0_addr = new_addr[q*ADDR_W+:ADDR_W];
+        s0_payload = op_payload[q*LR_RPT_PL_W+:LR_RPT_PL_W];
+        op_issue[q] = !sweep_pick[q];
+        sweep_issue[q] = sweep_pick[q];
       end
     end
   end
@@ -227,41 +320,56 @@ module lr_rpt_rmw #(
 
   always @(posedge clk) begin
     if (s0_issue) begin
-      s1_port <= rmw_turn;
-      s1_kind <= s0_kind;
-      s1_addr <= s0_addr;
+      s1_parked  <= !(|new_pick);
+      s1_port    <= s0_port;
+      s1_kind    <= s0_kind;
+      s1_addr    <= s0_addr;
+      s1_payload <= s0_payload;
     end
     if (s1_valid) begin
-      s2_port  <= s1_port;
-      s2_kind  <= s1_kind;
-      s2_addr  <= s1_addr;
-      s2_entry <= s2_capture;
+      s2_parked  <= s1_parked;
+      s2_port    <= s1_port;
+      s2_kind    <= s1_kind;
+      s2_addr    <= s1_addr;
+      s2_payload <= s1_payload;
+      s2_entry   <= s1_entry;
     end
     if (s2_valid) begin
-      s3_port   <= s2_port;
-      s3_kind   <= s2_kind;
-      s3_addr   <= s2_addr;
-      s3_result <= s2_result;
-      s3_write  <= (s2_kind != LR_RPT_OP_SWEEP) || s2_changes;
-      s3_line   <= s2_line;
+      s3_parked  <= s2_parked;
+      s3_port    <= s2_port;
+      s3_kind    <= s2_kind;
+      s3_addr    <= s2_addr;
+      s3_payload <= s2_payload;
+      s3_result  <= s2_result;
+      s3_changes <= s2_changes;
     end
   end
 
-  // Each port has at most one update in flight, and its write lands the
-  // cycle before the port's next slot, so no update reads an entry that an
-  // older one still has to write.
+  // Two older updates of the port may still have to write the entry that an
+  // update reads: the one a cycle ahead is being computed, and the one two
+  // cycles ahead is about to write. Take the newest of their results.
   always @(*) begin
-    s2_capture = table_rdata[LR_RPT_E_W-1:0];
-    s2_payload = op_payload[LR_RPT_PL_W-1:0];
+    s1_entry = table_rdata[LR_RPT_E_W-1:0];
+    for (q = 0; q < NPORT; q = q + 1) begin
+      if (s1_port == q[1:0]) begin
+        s1_entry = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
+      end
+    end
+    if (s3_valid && (s3_port == s1_port) && (s3_addr == s1_addr)) begin
+      s1_entry = s3_result;
+    end
+    if (s2_valid && (s2_port == s1_port) && (s2_addr == s1_addr)) begin
+      s1_entry = s2_result;
+    end
+  end
+
+  // take the frame state of the port when the result is computed
+  always @(*) begin
     s2_frame = cur_frame[LR_FNUM_W-1:0];
     s2_used_tag = used_tag[LR_FTAG_W-1:0];
     s2_used_tag_valid = used_tag_valid[0];
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (s1_port == q[1:0]) begin
-        s2_capture = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
-      end
       if (s2_port == q[1:0]) begin
-        s2_payload = op_payload[q*LR_RPT_PL_W+:LR_RPT_PL_W];
         s2_frame = cur_frame[q*LR_FNUM_W+:LR_FNUM_W];
         s2_used_tag = used_tag[q*LR_FTAG_W+:LR_FTAG_W];
         s2_used_tag_valid = used_tag_valid[q];
@@ -280,23 +388,54 @@ module lr_rpt_rmw #(
       .upd_changes(s2_changes)
   );
 
-  // complete the head update of a port at its write
+  // A report or grant update whose port has an update in the park joins the
+  // park behind it. A sweep visit in that case, or one refused, is dropped
+  // and stays due, because a later visit does the same.
   always @(*) begin
-    op_commit = {NPORT{1'b0}};
+    s3_sweep = s3_kind == LR_RPT_OP_SWEEP;
+    s3_line = kind_line(s3_kind);
+    s3_port_gnt = 1'b0;
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (s3_commit && (s3_kind != LR_RPT_OP_SWEEP) && (s3_port == q[1:0])) begin
-        op_commit[q] = 1'b1;
+      if (s3_port == q[1:0]) begin
+        s3_port_gnt = port_gnt[q];
       end
+    end
+    s3_write = s3_valid && (s3_parked || !port_bit(park_has, s3_port)) && (!s3_sweep || s3_changes);
+  end
+
+  assign s3_gnt = s3_write && s3_port_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_rd_q <= {PARK_W{1'b0}};
+      park_wr_q <= {PARK_W{1'b0}};
+      park_count_q <= {(PARK_W + 1) {1'b0}};
+    end else begin
+      if (s3_park) begin
+        park_wr_q <= park_wr_q + 1'b1;
+      end
+      if (s3_unpark) begin
+        park_rd_q <= park_rd_q + 1'b1;
+      end
+      park_count_q <= park_count_q + {{PARK_W{1'b0}}, s3_park} - {{PARK_W{1'b0}}, s3_unpark};
     end
   end
 
-  // Visit one entry of every port each LR_RPT_SWEEP_GAP cycles. A port that
-  // is held keeps its visit due and its own place in the round.
+  always @(posedge clk) begin
+    if (s3_park) begin
+      park_q[park_wr_q] <= {s3_port, s3_kind, s3_addr, s3_payload};
+    end
+  end
+
+  // Visit one entry of every port each LR_RPT_SWEEP_GAP cycles. A visit is
+  // done when its write lands or it has nothing to change.
   always @(*) begin
+    sweep_end  = {NPORT{1'b0}};
     sweep_done = {NPORT{1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (s3_commit && (s3_kind == LR_RPT_OP_SWEEP) && (s3_port == q[1:0])) begin
-        sweep_done[q] = 1'b1;
+      if (s3_valid && s3_sweep && (s3_port == q[1:0])) begin
+        sweep_end[q]  = 1'b1;
+        sweep_done[q] = s3_gnt || (!s3_changes && !park_has[q]);
       end
     end
   end
@@ -304,20 +443,29 @@ module lr_rpt_rmw #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_timer_q <= {TIMER_W{1'b0}};
-      sweep_due_q   <= {NPORT{1'b0}};
-      sweep_addr_q  <= {(NPORT * ADDR_W) {1'b0}};
+      sweep_due_q <= {NPORT{1'b0}};
+      sweep_busy_q <= {NPORT{1'b0}};
+      sweep_wait_q <= {(NPORT * 3) {1'b0}};
+      sweep_addr_q <= {(NPORT * ADDR_W) {1'b0}};
     end else if (rmw_en) begin
       sweep_timer_q <= sweep_timer_q + 1'b1;
       for (q = 0; q < NPORT; q = q + 1) begin
-        if (sweep_timer_q == {TIMER_W{1'b1}}) begin
-          sweep_due_q[q] <= 1'b1;
-        end else if (sweep_done[q]) begin
-          sweep_due_q[q] <= 1'b0;
+        if (sweep_issue[q]) begin
+          sweep_busy_q[q] <= 1'b1;
+        end else if (sweep_end[q]) begin
+          sweep_busy_q[q] <= 1'b0;
         end
         if (sweep_done[q]) begin
+          sweep_due_q[q] <= 1'b0;
+          sweep_wait_q[q*3+:3] <= 3'd0;
           sweep_addr_q[q*ADDR_W+:ADDR_W] <=
               (sweep_addr_q[q*ADDR_W+:ADDR_W] == NALLOC[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} :
               sweep_addr_q[q*ADDR_W+:ADDR_W] + 1'b1;
+        end else if (sweep_timer_q == {TIMER_W{1'b1}}) begin
+          sweep_due_q[q] <= 1'b1;
+          if (sweep_due_q[q] && (sweep_wait_q[q*3+:3] != LR_RPT_SWEEP_WAIT[2:0])) begin
+            sweep_wait_q[q*3+:3] <= sweep_wait_q[q*3+:3] + 3'd1;
+          end
         end
       end
     end
@@ -330,13 +478,15 @@ module lr_rpt_rmw #(
 
       wire p1_here;
       wire write_here;
+      wire read_here;
       wire ram_ce;
       wire ram_we;
       wire [ADDR_W-1:0] ram_addr;
 
       assign p1_here = p1_rd && (p1_port == PORT_ID);
       assign write_here = s3_gnt && (s3_port == PORT_ID);
-      assign ram_ce = init_wr || p1_here || port_gnt[p];
+      assign read_here = s0_issue && (s0_port == PORT_ID);
+      assign ram_ce = init_wr || p1_here || write_here || read_here;
       assign ram_we = init_wr || write_here;
       assign ram_addr = init_wr ? init_addr : p1_here ? p1_index : write_here ? s3_addr : s0_addr;
 
