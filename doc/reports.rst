@@ -7,14 +7,13 @@ updates of the replayed map, and serves the demand of each allocation to
 lr_asg in pass 1. Frame-start (FS) and cut-off (CO) barriers in the FIFO keep
 the ordering contract of the interface specification. The ports share one
 FIFO RAM, in which each port has its own region, and one read-modify-write
-(RMW) pipeline, which serves the ports in turn. Each port keeps its own
-report table slice. The FIFO RAM and the slices are single-port SRAM behind
-the project's RAM wrapper.
+(RMW) pipeline. Each port keeps its own report table slice. The FIFO RAM
+and the slices are single-port SRAM behind the project's RAM wrapper.
 
-A free-running turn counter gives every port one slot in each round of four
-cycles: port p has its slot in the cycles where the counter equals p. A
-reduced build with two ports keeps the round of four cycles and leaves two
-slots unused.
+The shared stages serve the ports that have work waiting, in round-robin
+order, with no fixed slots. A port that is the only one with work gets the
+whole FIFO RAM and the whole RMW pipeline, and a reduced build with two
+ports loses no cycle to the missing ports.
 
 All cycle numbers below are counted at the internal strobes ``fs[p]`` and
 ``co[p]``, which lr_top registers once from the ``frame_start`` and ``cutoff``
@@ -57,37 +56,46 @@ form one FIFO entry (60 bits with the record), and they are applied in the
 order CO, FS, record. The interface specification does not allow both
 strobes of a port in one cycle.
 
-Each port has a region of 2,048 entries in one FIFO RAM of 8,192 entries of
-60 bits (``NPORT`` x 2,048 in reduced builds). Ahead of the RAM, a port holds
-up to four staged entries, of which at most one carries a record, and the
-record stays in the input register until its entry is written. Behind the
-RAM, a port holds its head entry in a register. A frame carries at most
-1,280 records (1,024 allocation records and 256 burst records), so a full
-frame of records fits behind an FS barrier that is held for the longest job
-backlog (about 30,000 cycles) with room to spare.
+Each port has a region of 2,048 entries in the FIFO RAM. The RAM is split
+into two banks of ``NPORT`` x 1,024 entries of 60 bits. Entry k of a region
+is held in bank k mod 2, so a port writes and reads its entries in the two
+banks by turns. Ahead of the RAM, a port holds up to two records and up to
+four staged entries. An entry goes straight to the RAM in the cycle in which
+it is formed when nothing is staged ahead of it and its bank takes the write.
+Behind the RAM, a port holds its head entry in a register. A frame carries at
+most 1,280 records (1,024 allocation records and 256 burst records), so a
+full frame of records fits behind an FS barrier that is held for the longest
+job backlog (about 30,000 cycles) with room to spare.
 
-The FIFO RAM makes one access per cycle. Port p owns it two cycles after its
-slot, when it writes its oldest staged entry or, when its head register is
-empty, reads the next entry into it. When both wait, the port alternates
-between them. ``st_ready`` is high only while the port holds no record and at
-most one staged entry, so it is low for at least three cycles after every
-transfer. It is also low while fewer than 8 entries of the region are free,
-during reset, and until ``init_done`` is high. Barriers are never refused,
-and the 8 spare entries take the strobes that arrive while the FIFO is full.
-With the strobe spacing of the interface specification, no more than two
-strobes can arrive before a full FIFO starts to drain, and no more than
-three entries are staged.
+Each bank makes one access per cycle. When writes and reads both wait for a
+bank, they take the bank by turns, and the ports take turns within the
+writes and within the reads. A port reads its next entry while its head is
+free or is being taken. The read lands in the next cycle and is kept only if
+the head is free then. Otherwise it is dropped and made again later, so a
+head that stalls costs one read.
 
-The ingest takes one record every four cycles while its head is blocked,
-and one every eight while the port also drains its region, that is at least
-6,250 records per 50,000-cycle frame against at most 1,280 needed.
+``st_ready`` is high while the port holds at most one record after the
+cycle and the port holds fewer than 2,040 entries (``DEPTH`` - 8), counting
+its region, its staged entries and a record accepted in the cycle. It is
+low during reset and until ``init_done`` is high. Barriers are never
+refused, and the 8 spare entries take the strobes that arrive while the FIFO
+is full. The spacing rules of the interface specification let no strobe
+find two staged entries without a record.
+
+The interface specification states the rates at which the status stream is
+accepted. A port that is the only one with records accepts one record in
+every cycle while its FIFO has room, and drains one record per cycle from
+its head. A report takes one read and one write of the port's own slice, so
+the reports of a single port are applied at one every two cycles, and a
+FIFO that holds mostly reports then fills. When every port is busy, each
+port accepts at least one record in four cycles while its FIFO has room.
+The unit test rpt_rate measures these rates (see Verification).
 
 Order of application
 --------------------
 
-The FIFO entries of a port are handled strictly in order, one step in each
-slot of the port. The FS mark and the replay handshake below do not wait
-for the slot.
+The FIFO entries of a port are handled strictly in order, and a port can
+take one step in every cycle.
 
 CO barrier
   The replay of the cut-off is accepted (``rpt_rp_ready[p]`` high) only while
@@ -99,11 +107,12 @@ CO barrier
   record, so ``rpt_rp_ready[p]`` is low from the transfer until the record
   has been applied. Every replay record sets v to its frame tag when it is
   accepted and, when its size is not zero, becomes a grant update of its
-  allocation. A record of size zero is applied in the next slot of the
-  port. The barrier is removed when the record with the last flag has been
-  applied. A port applies at most one replay record every four cycles, and
-  one grant update every eight. Grant updates read no port configuration, so
-  the bank bit of the replay record (``LR_RP_BANK``) is not used.
+  allocation. A record of size zero is applied in the cycle after it is
+  accepted, and a grant update is applied when the RMW pipeline issues it.
+  The barrier is removed when the record with the last flag has been
+  applied. A port applies at most one replay record every two cycles.
+  Grant updates read no port configuration, so the bank bit of the replay
+  record (``LR_RP_BANK``) is not used.
 
 FS barrier
   When the oldest FS barrier is at the head and neither output holds a
@@ -112,11 +121,10 @@ FS barrier
   no record behind it has left the FIFO. lr_mon closes its frame with the
   mark. ``rpt_fs_ready[p]`` is high from the mark on while the barrier is at
   the head, no report or grant update of the port is still in the RMW
-  pipeline, ``tme_busy[p]`` is low, and no release is pending for that
-  barrier. Once a release has been counted and the barrier is at the head
-  with its mark given, it is removed in the next slot of the port in which
-  ``tme_busy[p]`` is low, so within four cycles while ``tme_busy[p]`` stays
-  low. lr_arb may release a
+  pipeline or waiting to be written again, ``tme_busy[p]`` is low, and no
+  release is pending for that barrier. Once a release has been counted and
+  the barrier is at the head with its mark given, it is removed in the first
+  cycle in which ``tme_busy[p]`` is low. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
   counted per port (up to 15 pending) and each one removes the next FS
   barrier to reach the head. ``rpt_fs_ready[p]`` may stay high in the cycle of
@@ -125,25 +133,27 @@ FS barrier
   time the records behind the barrier were transferred.
 
 Allocation record
-  A record without report-present leaves the FIFO in a slot of the port in
-  which the used-word output is free or is taken, and changes no report
-  state. A record with report-present becomes a report update of its
-  allocation, which the port issues in a slot in which the used-word output
-  is empty. The record stays at the head until the update writes its entry,
-  and leaves the FIFO in that cycle. Its used words appear on
-  ``rpt_used_valid`` and ``rpt_used_data`` in the cycle after it leaves.
+  A record without report-present leaves the FIFO in a cycle in which the
+  used-word output is free or is taken, and changes no report state. A
+  record with report-present becomes a report update of its allocation. It
+  leaves the FIFO in the cycle in which the RMW pipeline issues the update,
+  which needs the used-word output free or taken, because an issued update
+  always completes. Its used words appear on ``rpt_used_valid`` and
+  ``rpt_used_data`` in the cycle after it leaves.
 
 Burst record
-  The record leaves the FIFO in a slot of the port in which the burst output
-  is free or is taken, and appears unchanged on ``rpt_burst_valid`` and
-  ``rpt_burst_data`` in the next cycle.
+  The record is offered unchanged on ``rpt_burst_valid`` and
+  ``rpt_burst_data`` from the head register while it is the next step of
+  the port, and leaves the FIFO when it is taken.
 
 lr_tme and lr_mon are the consumers of the used words, and lr_mon of the
 burst records. Each output holds one record, and its valid and data stay
 unchanged until the cycle in which ``used_ready[p]`` or ``burst_ready[p]``
 is high. The readies may change in any cycle and must not depend on the
-valids. While an output is not taken the FIFO stops at the next record of
-that kind, so backpressure delays reports and barriers but loses nothing.
+valids. While the used-word output is not taken the FIFO stops at the next
+allocation record, and while a burst record is not taken the FIFO stops at
+that record, so backpressure delays reports and barriers but loses
+nothing.
 
 ========================  ======  ============================================
 Output                    Bits    Content
@@ -156,12 +166,15 @@ Output                    Bits    Content
 Ingest-full event
 -----------------
 
-The FIFO counts as full while fewer than 8 entries are free, which is when
-it refuses records for lack of room. In the cycle after it becomes full,
-``rpt_ev_valid[p]`` is high for one cycle with an INGEST_FULL event record
-on ``rpt_ev_data[p]``: code 10, INDEX 0, AUX 0 and FTAG the low four bits
-of ``csr_frame_num[p]`` in that cycle. The event is raised again only after
-the FIFO has had 8 or more free entries.
+The FIFO counts as full while it holds 2,040 entries or more (8 or fewer
+free), which is when it refuses records for lack of room. In the first
+cycle in which it is full, ``rpt_ev_valid[p]`` is high for one cycle with an
+INGEST_FULL event record on ``rpt_ev_data[p]``: code 10, INDEX 0, AUX 0 and
+FTAG the low four bits of ``csr_frame_num[p]`` in that cycle. The event is
+then disarmed. It is armed again once the FIFO holds 1,024 entries or fewer,
+half its depth, so a FIFO that a flood keeps near full raises one event, and
+a second event needs the FIFO to drain by about 1,000 records first. The
+count of entries is the one that ``st_ready`` uses.
 
 Updates
 -------
@@ -233,10 +246,11 @@ Aging sweep
 -----------
 
 A background sweep visits one entry of each port every 32 cycles, in index
-order, in a slot of the port that has no report or grant update to issue.
-Every port keeps its own sweep address, and a visit that cannot be made (a
-busy port, or a slice refused during the port's pass 1) stays due without
-holding back the other ports. It sets the
+order. A due visit is issued in a cycle in which no port has a report or
+grant update ready to issue, or, once it has waited 7 more periods of 32
+cycles, ahead of the updates of its port. Every port keeps its own sweep
+address, and a visit that cannot be made (a slice refused during the
+port's pass 1) stays due without holding back the other ports. It sets the
 stale flag of an entry whose age is 32,768 or more, so that the 16-bit stamp
 can wrap without a stale entry looking fresh, and it clears every history
 slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
@@ -244,8 +258,9 @@ taken for a frame 16 frames later. Neither change alters a result of the
 rules above. The sweep writes an entry only when it changes it.
 
 A round of the sweep takes 32,768 cycles when the port is otherwise idle and
-grows with the status and replay traffic. The rules above hold as long as
-every entry is visited within 12 frames. The longest round seen in the
+at most about 262,000 cycles (5.3 frames) under a flood that never leaves
+an idle cycle, plus the time the port's slice is held by pass 1. The rules
+above hold as long as every entry is visited within 12 frames. The longest round seen in the
 full-size unit test (``make test UNIT=rpt``, test rpt_full_size), with far
 more records per cycle than the specification allows, is printed by the
 test, and the test fails a round longer than two frames (100,000 cycles).
@@ -254,43 +269,52 @@ RMW pipeline and slice access
 -----------------------------
 
 One RMW pipeline serves reports, grant updates and sweep visits of every
-port. In the slot of port p it issues the port's head update (a report or
-a grant update), or else the port's sweep visit when one is due. Each
-update is one read and one write of the port's slice, requested on
-``rpt_req`` with the requester of the update (``LR_RPT_REQ_INGEST``,
-``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and made in the cycle of its
-grant.
+port and issues at most one update per cycle. In each cycle it takes one
+update from the ports that have one ready, in round-robin order, and a
+report or grant update goes ahead of a sweep visit that has not waited its
+7 periods. Each update is one read and one write of the port's slice,
+requested on ``rpt_req`` with the requester of the update
+(``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and
+made in the cycle of its grant.
 
 ==========  ===============================================================
 Cycle       Step
 ==========  ===============================================================
-slot        read request; the update is issued when it is granted
-slot + 1    the entry is captured from the slice
-slot + 2    the new value is computed
-slot + 3    write request; the update completes when it is granted
+t           read request; the update is issued when it is granted
+t + 1       the entry is captured from the slice, or from an older result
+t + 2       the new value is computed
+t + 3       write request; the update completes when it is granted
 ==========  ===============================================================
 
-A port has at most one update in flight, and its write lands in the cycle
-before its next slot, so an update never reads an entry that an older
-update still has to write and the pipeline needs no forwarding. Back-to-back
-updates on one entry therefore give the same result as updates made one
-after the other. A sweep visit that changes nothing completes at slot + 3
-without a write.
+A port can issue updates in consecutive cycles, so an update can read an
+entry that one or two older updates of its port have still to write. The
+pipeline then takes the entry from the newer of their results instead of
+the slice, and updates on one entry give the same result as updates made
+one after the other. A port does not read its slice in a cycle in which it
+writes it, so a single port issues at most three updates in six cycles, one
+every two cycles on average. An update is not issued while a sweep visit
+of the same entry and port is in flight, because a visit can be dropped
+after its result was computed. A sweep visit that changes nothing completes
+at t + 3 without a write.
 
-An update leaves no trace until its write is granted: the record stays at
-the head, the replay record in its register and the sweep visit due. When a
-read or a write is refused, the update is dropped, and the port holds the
-refused request until it is granted, makes a read that it discards, and
-issues the update again in a later slot. Only the port's own pass 1
-refuses its slice, because lr_rpt is the only other requester and raises
-one request per port at a time.
+An issued report or grant update always completes. When its write is
+refused, it joins a park of four updates, and every later report or grant
+update of its port joins the park behind it instead of writing. The port
+issues nothing new while it has an update in the park. The oldest parked
+update is issued again, from the read, once no update of its port is in the
+pipeline, and leaves the park when its write is granted. While the park
+holds an update, a new update is issued only when every report and grant
+update in flight could still join the park. A refused sweep visit is
+dropped and stays due. Only the port's own pass 1 refuses its slice,
+because lr_rpt is the only other requester and raises one request per port
+at a time.
 
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
-in flight when its map job starts. Only a sweep visit may be in flight, and
-its write is then refused and made again after pass 1. During the pass 1
-of a fallback-build job, whose fixed grants need no demand, report and
-grant updates of the port are refused and made again after the pass.
+in flight or parked when its map job starts. Only a sweep visit may be in
+flight, and its write is then refused and the visit dropped. During the
+pass 1 of a fallback-build job, whose fixed grants need no demand, report and
+grant updates of the port are parked and written after the pass.
 
 Reset and initialization
 ------------------------
@@ -313,7 +337,8 @@ Verification
 The unit testbench (``dv/rpt``) drives lr_rpt alone. It stands in for lr_arb
 and lr_asg with a job engine that runs one pass 1 at a time, drops a job that
 is still queued at its cut-off and aborts one that is in pass 1, and grants
-the report slice with a random delay and never during the port's pass 1. It
+the report slice with a random delay and never during the port's pass 1,
+so refused writes fill the park. It
 stands in for lr_map with a replay driver that sets the bank bit of the
 replay records at random. A reference model in the
 testbench applies records, barriers and replays in pin order with the rules
@@ -346,7 +371,11 @@ the tests with ``make test UNIT=rpt``.
    * - rpt_random_s2_resets
      - the same with three resets in mid-traffic and bank flips
    * - rpt_b2b
-     - bursts of traffic on two entries, with a check that each order of updates follows back to back on one entry, the younger read at most three rounds after the older write (report after report, grant, corrupted report and sweep, grant after report)
+     - bursts of traffic on two entries, with a check that each order of
+       updates follows closely on one entry (report after report, grant,
+       corrupted report and sweep, grant after report) and that updates of
+       one entry are issued one or two cycles apart, so that they take the
+       older result by forwarding
    * - rpt_fifo_full
      - an FS barrier held until the FIFO is full, no record taken in 2,000 cycles while full, a cut-off taken while full, the drop and the release, and exactly one INGEST_FULL event per port
    * - rpt_drop
@@ -363,8 +392,39 @@ the tests with ``make test UNIT=rpt``.
      - a record offered from the first cycle after each of two resets, and the ``rpt_init_done`` timing
    * - rpt_full_size
      - random traffic with 4 ports and 1,024 allocations, and a reset in mid-traffic
+   * - rpt_rate
+     - at 4 ports and 1,024 allocations, with every output ready, one port
+       offering a record in every cycle while the others are idle, and then
+       every port doing so. Each phase prints the records accepted and
+       handed on per cycle. The test fails below one record per cycle
+       accepted by the lone port behind a held barrier, 0.95 taken and
+       handed on while it drains records without a report, 0.45 reports
+       applied, 0.25 accepted by each of four ports behind held barriers,
+       0.24 handed on by each of four draining ports, and 0.2 reports
+       applied by each of four ports
+   * - rpt_rate_2
+     - the same at 2 ports and 8 allocations
 
-Every test except rpt_wrap and rpt_full_size also runs under Icarus, with
+The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
+records per cycle per busy port.
+
+==========================================  ========  ==========
+Phase                                       Accepted  Handed on
+==========================================  ========  ==========
+one port, barrier held                      1.000     0
+one port, records without a report          1.000     1.000
+one port, reports only                      0.496     0.496
+four ports, barriers held                   0.500     0
+four ports, records without a report        0.250     0.250
+four ports, reports only                    0.250     0.234
+==========================================  ========  ==========
+
+In the last phase the FIFOs still had room, so each port was accepted at a
+quarter of the cycles while the shared pipeline applied 0.234 reports per
+port and cycle. A FIFO that fills then takes records at the rate at which
+they are applied.
+
+Every test except rpt_wrap, rpt_full_size and the rate tests also runs under Icarus, with
 shorter random runs and without the bound checkers, which Icarus cannot run
 (tests ending in ``_iv``).
 

@@ -20,20 +20,11 @@ module lr_rpt_formal (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  // the turn counter of lr_rpt
-  reg [1:0] turn_q = 2'd0;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      turn_q <= 2'd0;
-    end else begin
-      turn_q <= turn_q + 2'd1;
-    end
-  end
-
   wire [1:0] st_ready;
   wire [1:0] fifo_head_valid;
   wire [2*FE_W-1:0] fifo_head_data;
   wire [1:0] fifo_full;
+  wire [1:0] fifo_rearm;
 
   lr_rpt_fifo #(
       .NPORT(NPORT),
@@ -43,7 +34,6 @@ module lr_rpt_formal (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_rec_en(fifo_rec_en),
-      .fifo_turn(turn_q),
       .fs(fs),
       .co(co),
       .st_valid(st_valid),
@@ -52,7 +42,8 @@ module lr_rpt_formal (
       .fifo_head_valid(fifo_head_valid),
       .fifo_head_data(fifo_head_data),
       .fifo_head_pop(fifo_head_pop),
-      .fifo_full(fifo_full)
+      .fifo_full(fifo_full),
+      .fifo_rearm(fifo_rearm)
   );
 
   // reference entries per port: the record of the last cycle with the barriers of this one
@@ -88,6 +79,24 @@ module lr_rpt_formal (
     end
   end
 
+  // staged entries without a record, per port
+  reg [2:0] strobe_only[0:1];
+  integer j;
+  always @(*) begin
+    strobe_only[0] = 3'd0;
+    strobe_only[1] = 3'd0;
+    for (j = 0; j < 4; j = j + 1) begin
+      if ((j < dut.g_port[0].u_ingest.stage_count_q) &&
+          !dut.g_port[0].u_ingest.stage_q[dut.g_port[0].u_ingest.stage_rd_q+j[1:0]][0]) begin
+        strobe_only[0] = strobe_only[0] + 3'd1;
+      end
+      if ((j < dut.g_port[1].u_ingest.stage_count_q) &&
+          !dut.g_port[1].u_ingest.stage_q[dut.g_port[1].u_ingest.stage_rd_q+j[1:0]][0]) begin
+        strobe_only[1] = strobe_only[1] + 3'd1;
+      end
+    end
+  end
+
   // The port pops only a valid head. Strobes follow the spacing rules of the
   // interface, with CO_GAP cycles from a cut-off to the next frame start in
   // place of 1,000, and a barrier finds room because the spare entries above
@@ -102,10 +111,11 @@ module lr_rpt_formal (
         assume (!(fs[i] || co[i]) || ref_level[i] < DEPTH);
       end
 
-      // The spacing rules keep at most three entries staged, which the
-      // checker asserts in simulation. The proof takes it as given.
-      assume (!(fs[0] || co[0]) || dut.g_port[0].u_ingest.stage_count_q <= 3'd2);
-      assume (!(fs[1] || co[1]) || dut.g_port[1].u_ingest.stage_count_q <= 3'd2);
+      // The spacing rules let no strobe find two staged strobe-only entries,
+      // which the checker asserts in simulation. The proof takes it as given.
+      for (i = 0; i < NPORT; i = i + 1) begin
+        assume (!(fs[i] || co[i]) || strobe_only[i] <= 3'd1);
+      end
     end
   end
 
@@ -154,44 +164,73 @@ module lr_rpt_formal (
       for (i = 0; i < NPORT; i = i + 1) begin
         assert (!fifo_head_valid[i] || ref_level[i] != 12'd0);
       end
-      assert (!(dut.g_port[0].u_ingest.slot_valid && !dut.g_port[0].u_ingest.ram_write &&
-                dut.g_port[0].u_ingest.stage_count_q == 3'd4));
-      assert (!(dut.g_port[1].u_ingest.slot_valid && !dut.g_port[1].u_ingest.ram_write &&
-                dut.g_port[1].u_ingest.stage_count_q == 3'd4));
+      assert (!(dut.g_port[0].u_ingest.stage_push && dut.g_port[0].u_ingest.stage_count_q == 3'd4));
+      assert (!(dut.g_port[1].u_ingest.stage_push && dut.g_port[1].u_ingest.stage_count_q == 3'd4));
+      assert (!(dut.g_port[0].u_ingest.st_xfer && !dut.g_port[0].u_ingest.rec_pop &&
+                dut.g_port[0].u_ingest.rec_count_q == 2'd2));
+      assert (!(dut.g_port[1].u_ingest.st_xfer && !dut.g_port[1].u_ingest.rec_pop &&
+                dut.g_port[1].u_ingest.rec_count_q == 2'd2));
     end
   end
 
 `ifndef NO_INVARIANTS
   // Strengthen the induction: the entries are counted stage by stage, and the
   // followed entry sits where its distance from the head puts it.
+  wire [1:0] landing;
+  wire [1:0] landing_bank;
+
+  assign landing[0] = dut.g_port[0].u_ingest.landing_q;
+  assign landing[1] = dut.g_port[1].u_ingest.landing_q;
+  assign landing_bank[0] = dut.g_port[0].u_ingest.landing_bank_q;
+  assign landing_bank[1] = dut.g_port[1].u_ingest.landing_bank_q;
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (!(landing[0] && landing[1] && landing_bank[0] == landing_bank[1]));
+    end
+  end
+
   genvar p;
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_inv
       wire [2:0] stage_count = dut.g_port[p].u_ingest.stage_count_q;
+      wire [1:0] stage_rd = dut.g_port[p].u_ingest.stage_rd_q;
       wire [11:0] ram_count = dut.g_port[p].u_ingest.ram_count_q;
+      wire [10:0] rd_ptr = dut.g_port[p].u_ingest.rd_ptr_q;
+      wire [1:0] rec_count = dut.g_port[p].u_ingest.rec_count_q;
+      wire rec_rd = dut.g_port[p].u_ingest.rec_rd_q;
       wire head_valid = dut.g_port[p].u_ingest.head_valid_q;
-      wire read_pending = dut.rd_pending_q && (dut.rd_port_q == p);
       wire mine = tracking_q && (track_port_q == p);
-      wire [11:0] past_head = track_ahead_q - {11'd0, head_valid} - {11'd0, read_pending};
+      wire [11:0] past_head = track_ahead_q - {11'd0, head_valid};
       wire [11:0] past_ram = past_head - ram_count;
       wire in_head = head_valid && (track_ahead_q == 12'd0);
-      wire in_read = read_pending && (track_ahead_q == 12'd0);
-      wire in_ram = !in_head && !in_read && (past_head < ram_count);
-      wire in_stage = !in_head && !in_read && !in_ram;
-      wire [1:0] stage_index = dut.g_port[p].u_ingest.stage_rd_q + past_ram[1:0];
-      wire [10:0] ram_index = dut.g_port[p].u_ingest.rd_ptr_q + past_head[10:0];
-      wire [11:0] ram_address = {p[0], ram_index};
+      wire in_ram = !in_head && (past_head < ram_count);
+      wire in_stage = !in_head && !in_ram;
+      wire [1:0] stage_index = stage_rd + past_ram[1:0];
+      wire [10:0] ram_index = rd_ptr + past_head[10:0];
+      wire [10:0] ram_address = {p[0], ram_index[10:1]};
       wire [2:0] stage_flags = dut.g_port[p].u_ingest.stage_q[stage_index];
+      wire [FE_W-1:0] ram_word = ram_index[0] ? dut.g_bank[1].u_ram.g_flop.ram_array[ram_address] :
+          dut.g_bank[0].u_ram.g_flop.ram_array[ram_address];
+      wire [10:0] head_address = {p[0], rd_ptr[10:1]};
+      wire [FE_W-1:0] next_word = rd_ptr[0] ? dut.g_bank[1].u_ram.g_flop.ram_array[head_address] :
+          dut.g_bank[0].u_ram.g_flop.ram_array[head_address];
+      wire [FE_W-1:0] landing_word = landing_bank[p] ? dut.g_bank[1].u_ram.ram_rdata :
+          dut.g_bank[0].u_ram.ram_rdata;
       reg [2:0] held_records;
+      reg [1:0] records_ahead;
       integer k;
 
-      // count the staged entries that carry a record
+      // count the staged entries that carry a record, in all and ahead of the followed one
       always @(*) begin
         held_records = 3'd0;
+        records_ahead = 2'd0;
         for (k = 0; k < 4; k = k + 1) begin
-          if ((k < stage_count) &&
-              dut.g_port[p].u_ingest.stage_q[dut.g_port[p].u_ingest.stage_rd_q+k[1:0]][0]) begin
+          if ((k < stage_count) && dut.g_port[p].u_ingest.stage_q[stage_rd+k[1:0]][0]) begin
             held_records = held_records + 3'd1;
+            if (k[1:0] < past_ram[1:0]) begin
+              records_ahead = records_ahead + 2'd1;
+            end
           end
         end
       end
@@ -199,31 +238,26 @@ module lr_rpt_formal (
       always @(*) begin
         if (rst_n) begin
           assert (dut.g_port[p].u_ingest.rec_valid_s1 == ref_rec_valid[p]);
-          assert (!ref_rec_valid[p] || dut.g_port[p].u_ingest.rec_data_s1 == ref_rec_data[p]);
+          assert (rec_count <= 2'd2);
+          assert ({1'b0, rec_count} == held_records + {2'd0, ref_rec_valid[p]});
+          assert ((dut.g_port[p].u_ingest.rec_wr_q ^ rec_rd) == rec_count[0]);
+          assert (!ref_rec_valid[p] ||
+                  dut.g_port[p].u_ingest.rec_q[rec_rd^held_records[0]] == ref_rec_data[p]);
+          assert (!dut.g_port[p].u_ingest.st_ready_q || rec_count <= 2'd1);
           assert (stage_count <= 3'd4);
+          assert (strobe_only[p] <= 3'd2);
           assert (ram_count <= DEPTH);
-          assert (!(head_valid && read_pending));
-          assert (dut.g_port[p].u_ingest.stage_wr_q - dut.g_port[p].u_ingest.stage_rd_q ==
-                  stage_count[1:0]);
-          assert (dut.g_port[p].u_ingest.wr_ptr_q - dut.g_port[p].u_ingest.rd_ptr_q ==
-                  ram_count[10:0]);
-          assert (ref_level[p] == {11'd0, head_valid} + {11'd0, read_pending} + ram_count +
-                  {9'd0, stage_count});
-          assert (held_records == {2'd0, dut.g_port[p].u_ingest.rec_held_q});
-          assert (!(dut.g_port[p].u_ingest.rec_held_q && dut.g_port[p].u_ingest.rec_valid_s1));
-          assert (!dut.g_port[p].u_ingest.st_ready_q ||
-                  (!dut.g_port[p].u_ingest.rec_held_q && !dut.g_port[p].u_ingest.rec_valid_s1 &&
-                   stage_count <= 3'd1));
-          assert (!dut.g_port[p].u_ingest.rec_valid_s1 || stage_count <= 3'd2);
-          assert (!read_pending || dut.rd_port_q == turn_q - 2'd3);
+          assert (dut.g_port[p].u_ingest.stage_wr_q - stage_rd == stage_count[1:0]);
+          assert (dut.g_port[p].u_ingest.wr_ptr_q - rd_ptr == ram_count[10:0]);
+          assert (ref_level[p] == {11'd0, head_valid} + ram_count + {9'd0, stage_count});
+          assert (!landing[p] || (ram_count != 12'd0 && landing_bank[p] == rd_ptr[0] &&
+                                  landing_word == next_word));
           assert (!mine || track_ahead_q < ref_level[p]);
           assert (!mine || !in_head || dut.g_port[p].u_ingest.head_q == track_data_q);
-          assert (!mine || !in_read || dut.u_ram.ram_rdata == track_data_q);
-          assert (!mine || !in_ram ||
-                  dut.u_ram.g_flop.ram_array[ram_address] ==
-                  track_data_q);
+          assert (!mine || !in_ram || ram_word == track_data_q);
           assert (!mine || !in_stage || (stage_flags == track_data_q[59:57] &&
-                  (stage_flags[0] ? dut.g_port[p].u_ingest.rec_data_s1 == track_data_q[56:0] :
+                  (stage_flags[0] ?
+                   dut.g_port[p].u_ingest.rec_q[rec_rd^records_ahead[0]] == track_data_q[56:0] :
                    track_data_q[56:0] == 57'd0)));
         end
       end
@@ -232,12 +266,21 @@ module lr_rpt_formal (
 `endif
 
 `ifdef COVER
+  // a record taken and an entry popped in two cycles running
+  reg pop_last_q = 1'b0;
+  reg xfer_last_q = 1'b0;
+  always @(posedge clk) begin
+    pop_last_q  <= ref_pop[0];
+    xfer_last_q <= st_valid[0] && st_ready[0];
+  end
+
   always @(*) begin
     if (rst_n) begin
       cover (tracking_q && track_port_q && track_ahead_q == 12'd3 && ref_pop[1] &&
              fifo_head_data[FE_W+58] && fifo_head_data[FE_W+57]);
       cover (st_valid[0] && !st_ready[0] && ref_pop[0] && ref_pop[1]);
       cover (dut.g_port[0].u_ingest.stage_count_q == 3'd3);
+      cover (ref_pop[0] && pop_last_q && st_valid[0] && st_ready[0] && xfer_last_q);
     end
   end
 `endif

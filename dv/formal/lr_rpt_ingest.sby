@@ -12,8 +12,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-prove: read_slang -I . -U SYNTHESIS --top lr_rpt_formal lr_spram.v lr_rpt_ingest.v lr_rpt_fifo.v lr_rpt_formal.sv
-cover: read_slang -I . -U SYNTHESIS -D COVER --top lr_rpt_formal lr_spram.v lr_rpt_ingest.v lr_rpt_fifo.v lr_rpt_formal.sv
+prove: read_slang -I . -U SYNTHESIS --top lr_rpt_formal lr_spram.v lr_arb_rr.v lr_rpt_ingest.v lr_rpt_fifo.v lr_rpt_formal.sv
+cover: read_slang -I . -U SYNTHESIS -D COVER --top lr_rpt_formal lr_spram.v lr_arb_rr.v lr_rpt_ingest.v lr_rpt_fifo.v lr_rpt_formal.sv
 prep -top lr_rpt_formal
 setundef -anyseq
 
@@ -21,6 +21,7 @@ setundef -anyseq
 ../../rtl/include/lr_defs.vh
 ../../rtl/include/lr_rpt_defs.vh
 ../../rtl/common/lr_spram.v
+../../rtl/arb/lr_arb_rr.v
 ../../rtl/rpt/lr_rpt_ingest.v
 ../../rtl/rpt/lr_rpt_fifo.v
 lr_rpt_formal.sv

@@ -21,7 +21,7 @@ module lr_rpt_release_formal (
 );
 
   localparam integer NPORT = 2;
-  localparam integer BOUND = 4;
+  localparam integer BOUND = 1;
 
   // reset for the first cycle only
   reg rst_n = 1'b0;
@@ -105,7 +105,7 @@ module lr_rpt_release_formal (
     end
   end
 
-  // the barrier leaves within BOUND cycles of being owed
+  // the barrier leaves in the cycle in which it becomes owed
   always @(*) begin
     if (rst_n) begin
       for (i = 0; i < NPORT; i = i + 1) begin
@@ -118,7 +118,7 @@ module lr_rpt_release_formal (
 `ifdef COVER
   always @(*) begin
     if (rst_n) begin
-      cover (wait_q[1] == 3'd3 && removed[1]);
+      cover (removed[1] && dut.g_port[1].u_port.fs_marked_q);
       cover (removed[0] && dut.g_port[0].u_port.head_data[57]);
       cover (arb_fs_release[0] && !dut.g_port[0].u_port.fs_head && removed[0] == 1'b0 &&
              dut.head_valid[0]);

@@ -13,6 +13,8 @@ module lr_rpt_ingest_sva #(
     input logic wr_gnt,
     input logic accept,
     input logic [2:0] stage_count_q,
+    input logic [1:0] stage_rd_q,
+    input logic [2:0] stage_q[4],
     input logic [1:0] rec_count_q,
     input logic rec_pop,
     input logic [$clog2(DEPTH):0] ram_count_q,
@@ -73,6 +75,19 @@ module lr_rpt_ingest_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(accept && ram_count_q == 0));
   a_head_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  // A strobe never finds two staged entries without a record, which the
+  // ingest proof takes as given.
+  int strobe_only;
+  always_comb begin
+    strobe_only = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (k < int'(stage_count_q) && !stage_q[(int'(stage_rd_q)+k)%4][0]) strobe_only++;
+    end
+  end
+
+  a_strobe_staging :
+  assert property (@(posedge clk) disable iff (!rst_n) fs || co |-> strobe_only <= 1);
 
   // refused before initialization
   a_ready_init :
@@ -429,6 +444,8 @@ bind lr_rpt_ingest lr_rpt_ingest_sva #(
     .wr_gnt(wr_gnt),
     .accept(accept),
     .stage_count_q(stage_count_q),
+    .stage_rd_q(stage_rd_q),
+    .stage_q(stage_q),
     .rec_count_q(rec_count_q),
     .rec_pop(rec_pop),
     .ram_count_q(ram_count_q),

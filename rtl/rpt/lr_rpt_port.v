@@ -63,9 +63,9 @@ module lr_rpt_port #(
   output wire [LR_FTAG_W-1:0] used_tag;
   output wire used_tag_valid;
 
-  output reg burst_valid;
+  output wire burst_valid;
   input wire burst_ready;
-  output reg [LR_ST_W-1:0] burst_data;
+  output wire [LR_ST_W-1:0] burst_data;
   output reg used_valid;
   input wire used_ready;
   output reg [USED_W-1:0] used_data;
@@ -112,7 +112,7 @@ module lr_rpt_port #(
 
   // handle the head entry in the order CO, FS, record
   assign head_rec = head_data[LR_RPT_FE_REC_LSB+:LR_ST_W];
-  assign out_empty = !used_valid && !burst_valid;
+  assign out_empty = !used_valid;
   assign step_co = run_en && head_valid && head_data[LR_RPT_FE_CO] && !co_done_q;
   assign fs_head = run_en && head_valid && head_data[LR_RPT_FE_FS] && !fs_done_q && !step_co;
   assign step_rec = run_en && head_valid && head_data[LR_RPT_FE_RV] && !step_co && !fs_head;
@@ -140,7 +140,7 @@ module lr_rpt_port #(
   // report leaves the head when its update is issued.
   assign rec_alloc = head_rec[LR_ST_KIND] == LR_ST_KIND_ALLOC;
   assign rec_update = rec_alloc && head_rec[LR_ST_RPRES];
-  assign rec_go = step_rec && (rec_alloc ? (!used_valid || used_ready) : (!burst_valid || burst_ready));
+  assign rec_go = step_rec && (rec_alloc ? (!used_valid || used_ready) : burst_ready);
   assign report_want = rec_go && rec_update;
   assign report_issue = op_issue && step_rec;
   assign rec_take = rec_go && !rec_update;
@@ -233,17 +233,16 @@ module lr_rpt_port #(
     end
   end
 
-  // send used words and burst records on, each held until taken
+  // A burst record is offered from the head and leaves when taken, so only
+  // the used output can hold a record while a barrier is at the head.
+  assign burst_valid = step_rec && !rec_alloc;
+  assign burst_data  = head_rec;
+
+  // send used words on, held until taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_valid <= 1'b0;
-      used_valid  <= 1'b0;
+      used_valid <= 1'b0;
     end else begin
-      if (rec_done && !rec_alloc) begin
-        burst_valid <= 1'b1;
-      end else if (burst_ready) begin
-        burst_valid <= 1'b0;
-      end
       if (rec_done && rec_alloc) begin
         used_valid <= 1'b1;
       end else if (used_ready) begin
@@ -253,9 +252,6 @@ module lr_rpt_port #(
   end
 
   always @(posedge clk) begin
-    if (rec_done && !rec_alloc) begin
-      burst_data <= head_rec;
-    end
     if (rec_done && rec_alloc) begin
       used_data <= {head_rec[LR_ST_USED_LSB+:LR_WORD_W], head_rec[LR_ST_ALLOC_LSB+:LR_ALLOC_W]};
     end
