@@ -54,6 +54,11 @@ pulse with no ready. lr_evq takes every record in the cycle it is offered.
      - lr_rpt
      - INGEST_FULL
 
+lr_rpt offers INGEST_FULL once each time a port's ingest queue fills, and
+not again until the queue has drained to half its depth (Reports, section
+"Ingest-full event"), so a flood that keeps the queue near full offers one
+record.
+
 Queueing
 --------
 

@@ -641,6 +641,12 @@ record is 32 bits wide.
 Codes 12 to 15 are not used. A missing verdict raises MISSING and counts
 towards the ONU's alarm, and a received verdict clears the count.
 
+A port's status ingest queue holds 2,048 entries and is full when it holds
+2,040 or more, which is when ``status_ready`` stays low for lack of room.
+INGEST_FULL is raised once when the queue becomes full. It is raised again
+only after the queue has drained to 1,024 entries or fewer, half its depth,
+and has then filled again.
+
 ``irq`` of a port is high while its event queue holds an event or its
 overflow flag is set, and its interrupt enable is set. The per-code
 enables sit in EVENT_EN. The registers that read the queue, clear the
@@ -819,6 +825,15 @@ cycles of its FS, with all ports loaded and arbitrary frame phases. With
 strobes spaced as `Requirements on the framers`_ asks and ``grant_ready``
 held high, no fallback map is then expected. The test plan lists these
 targets with the make targets that measure them.
+
+The status stream of a port is accepted at one record per cycle while the
+port is the only one sending records and its ingest queue has room. While
+all four ports send records, each is accepted at one record in four cycles
+or faster while its queue has room. A report takes a read and a write of
+the report table, so the reports of one port alone are applied at one in
+two cycles, and a flood of reports longer than the queue is then taken at
+that rate. At the status rate of a loaded port (about 800 records per
+frame) the queue never fills.
 
 Release contents
 ================

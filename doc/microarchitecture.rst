@@ -288,13 +288,12 @@ review, row 20).
 Shared report pipeline
 ======================
 
-
-lr_rpt serves the four ports with one ingest RAM and one RMW pipeline in a
-fixed round of four cycles, one slot per port (Reports, "RMW pipeline and
-slice access"). A port has one update in flight at a time. The worst-case
-latency per port, counted from the cycle in which a step can be made, is
-given below for an unrefused slice. Each refusal of a read or write during
-the port's own pass 1 adds the rest of that pass 1 and one round.
+lr_rpt serves the four ports with one ingest RAM in two banks and one RMW
+pipeline, each shared round robin among the ports that have work waiting
+(Reports, "Status ingest" and "RMW pipeline and slice access"). A port that
+is alone with work gets every cycle of both. The worst-case latency per
+port below is counted from the cycle in which the step can be made, with
+all four ports busy and no slice refused.
 
 .. list-table::
    :header-rows: 1
@@ -302,41 +301,55 @@ the port's own pass 1 adds the rest of that pass 1 and one round.
 
    * - Step of port p
      - Worst case
-     - Rate
+     - Rate of one port alone, of each of four
    * - FS barrier removed after its release is counted (mark given,
        ``tme_busy[p]`` low)
-     - 4 cycles
-     - one barrier per slot
+     - same cycle
+     - one per cycle
+   * - free head refilled from the ingest RAM
+     - 9 cycles
+     - one per cycle, one in four
    * - burst record, or allocation record without a report, handed on
+       from the head
+     - same cycle
+     - one per cycle, one in four
+   * - report issued to the RMW pipeline, and its record handed on
      - 4 cycles
-     - one every 4 cycles
-   * - report written and its record handed on
-     - 7 cycles
-     - one every 8 cycles
+     - one in two, one in four
+   * - report or grant update written
+     - 3 cycles after its issue
+     - one in two, one in four
    * - replay record of size zero applied
-     - 4 cycles
-     - one every 4 cycles
-   * - grant update written
-     - 7 cycles
-     - one every 8 cycles
-   * - record accepted on the status stream
-     - 4 to 8 cycles after the previous one
-     - at least 6,250 per frame
+     - 1 cycle after it is accepted
+     - one in two
 
-A frame needs at most 1,280 records and 512 grant updates per port, and
-the ports run in parallel, so the pipeline keeps up with every port at the
-rates of the specification.
+The status stream of a port is accepted at the rates that the interface
+specification states, which the unit test rpt_rate measures (Reports,
+"Verification"). A frame needs at most 1,280 records and 512 grant updates per port, so the
+pipeline keeps up with every port at the rates of the specification with a
+margin of more than ten.
 
-The ordering contract holds exactly as before. A record with a report stays
-at the head of its port's FIFO until its write, so an FS barrier reaches
-the head only after every record ahead of it has been written, and
-``rpt_fs_ready[p]`` then finds no report or grant update of the port in
-flight. The records behind the barrier stay in the FIFO until the release.
-The replay of a cut-off is taken only while its CO barrier is at the head,
-after every record ahead of it has been written and taken on the outputs,
-and the records behind it wait until the last replay record has been
-applied, so the grants of the used map take effect ahead of every record
-accepted at or after the cut-off.
+A write of port p is refused only during a pass 1 of port p, and only the
+pass 1 of a fallback-build job can find a report or grant update of the port
+in flight. That update and the later ones of the port wait in the park
+until the pass ends, about 1,030 cycles at most, and are written within a few
+cycles after it. While the park holds updates, the other ports issue an
+update only when every update in flight could still join the park, so with
+three parked updates the pipeline takes one update in three cycles for the
+rest of that pass.
+
+The ordering contract holds exactly as before. Updates of one port are
+issued in FIFO order, and an update that reads an entry with an older update
+of its port still to write takes the older result, so the report table
+goes through the same states as if every update were made alone. An FS
+barrier reaches the head only after every record ahead of it has been
+issued, and ``rpt_fs_ready[p]`` waits until none of the port's report and
+grant updates is in flight or parked. The records behind the barrier stay in
+the FIFO until the release. The replay of a cut-off is taken only while its
+CO barrier is at the head, after every record ahead of it has been issued
+and taken on the outputs, and the records behind it wait until the last
+replay record has been applied, so the grants of the used map take effect
+ahead of every record accepted at or after the cut-off.
 
 Shared emission and replay
 ==========================
@@ -901,13 +914,17 @@ measures it.
        divisions, near 4,200 cycles. With every frame start in the same
        cycle, four map jobs, four fallback builds, their waits for lr_bpl,
        the last plan and the barrier backlog take about 29,000 cycles. The
-       shared report pipeline applies a port's records and grant updates
-       at one every 8 cycles, all ports in parallel. The records held
-       behind FS(n) drain within about 4,000 cycles of their release, long
-       before FS(n+1), and a replay of 512 grant updates takes up to 4,096
-       cycles after CO(n), which can delay the job of FS(n+1) by about
-       3,100 cycles when FS(n+1) follows CO(n) by the minimum 1,000 cycles,
-       so about 32,100 cycles in all.
+       shared report pipeline applies the grant updates of a port at one in
+       two cycles alone and at one in four or faster with every port busy,
+       so a replay of 512 grant updates is applied within 2,048 cycles and
+       ends with the replay of lr_map, about 2,060 cycles after CO(n). When
+       FS(n+1) follows CO(n) by the minimum 1,000 cycles, its job waits
+       about 1,060 cycles for the replay, so about 30,100 cycles in all.
+       The records held behind FS(n), at most 1,280 per port, are applied
+       within about 5,200 cycles of their release with every port busy,
+       long before FS(n+1). A fallback build that parks updates holds the
+       pipeline back for at most the rest of its pass 1, while the engine
+       is busy with that pass anyway.
      - ``make test``
      - not yet measured
    * - single-port slices

@@ -79,7 +79,8 @@ Registered tests
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
        ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
        ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
-       ``rpt_backpressure``, and under Icarus ``rpt_random_iv``,
+       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, and under Icarus
+       ``rpt_random_iv``,
        ``rpt_b2b_iv``, ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
        ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
        ``rpt_backpressure_iv``
@@ -682,11 +683,12 @@ nothing about traces longer than their depth.
    * - Records and FS and CO barriers leave the ingest FIFO in the order they
        entered, none lost
      - ``lr_rpt_ingest.sby`` (k-induction), the shared FIFO at two ports and
-       full depth, with the staging bound assumed
+       full depth, assuming that no strobe finds two staged entries without
+       a record
      - lr_rpt
      - passes, full proof under that assumption
-   * - A released FS barrier at the head of its port's FIFO is removed
-       within 4 cycles
+   * - A released FS barrier at the head of its port's FIFO is removed in
+       the cycle in which it is owed
      - ``lr_rpt_release.sby`` (k-induction), lr_rpt at two ports and eight
        allocations
      - lr_rpt
@@ -748,8 +750,8 @@ until the cover point is hit.
      - lr_rpt
      - hit in 560 cycles
    * - ``cp_rmw_back_to_back``
-     - an update reads a report table entry less than five cycles after the
-       previous update of that entry wrote it
+     - an update takes a report table entry from the result of the update
+       of the same port and entry issued one cycle earlier
      - lr_rpt
      - not yet measured
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``

@@ -471,6 +471,7 @@ module lr_rpt_tb #(
   // update pairs seen back to back in the RMW pipeline
   int pair_count[4][4];
   int forwarded;
+  int parked;
   longint sweep_last[NPORT];
   longint sweep_gap_max;
   longint cycle_count;
@@ -941,6 +942,10 @@ module lr_rpt_tb #(
       tb_check(marks_seen[p] > 0, "FS marks seen");
     end
     $display("outputs held by backpressure for %0d cycles", held_cycles);
+    $display("updates parked after a refused write: %0d", parked);
+    if (gnt_pct < 100 && (test_name == "random" || test_name == "b2b")) begin
+      tb_check(parked > 0, "refused writes parked");
+    end
     if (ready_pct < 100 && (test_name == "random" || test_name == "b2b" || test_name == "drop")) begin
       tb_check(held_cycles > 0, "backpressure held an output");
     end
@@ -1006,6 +1011,7 @@ module lr_rpt_tb #(
     held_cycles = 0;
     for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pair_count[i][j] = 0;
     forwarded = 0;
+    parked = 0;
     $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
              NALLOC);
     apply_reset(5);
@@ -1456,6 +1462,7 @@ module lr_rpt_tb #(
           sweep_last[gp] = cycle_count;
         end
       end
+      if (dut.u_rmw.s3_park) parked++;
       if (dut.u_rmw.s0_issue && !dut.u_rmw.park_issue) begin
         int gp;
         gp = int'(dut.u_rmw.s0_port);
