@@ -53,8 +53,7 @@ test with its unit.
        ``a_release_once`` and ``a_release_by_co`` of the lr_arb
        checker, proof ``lr_rpt_release.sby``, and at the top level
        ``top_cl_barrier_release`` (a dropped job with a full ingest FIFO)
-     - passes, except ``top_cl_barrier_release``, whose flood no longer
-       fills the FIFO before its early cut-off (known issue)
+     - passes
    * - 3
      - A fallback build started right after another port's pass 4 and
        sent records to lr_bpl while it was still walking the other
@@ -613,7 +612,8 @@ run alone on the model over every share table in two attempts. The model
 missed the share figure in 8 of 16 tables on the second attempt, so the
 engine was not rebuilt and rows 30 to 44 stay open under the sharing rules
 of this release. Rows 54 to 59 were found in the area work, where every
-unit moved to one pipeline shared by the four ports.
+unit moved to one pipeline shared by the four ports. Row 60 was found in
+the top-level tests of the shared report pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -733,5 +733,26 @@ unit moved to one pipeline shared by the four ports.
        update pipelines, which take an update every second cycle.
      - ``top_evq_sources``
      - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
-       the per-port pipelines; the test now fails on the report pipeline's
-       drain rate (known issue)
+       the per-port pipelines, and raises one with the report pipeline of
+       row 60. The test fails on the time at which it predicts that event
+       (known issue, row 60)
+   * - 60
+     - The report pipeline shared by the four ports gave each port a fixed
+       slot in a round of four cycles, so a port that alone had records
+       took one every 4 to 8 cycles. The flood of ``top_evq_sources``
+       refilled the ingest FIFO after each record drained and raised
+       INGEST_FULL each time, and the flood of ``top_cl_barrier_release``
+       did not fill the FIFO within the 8,000 cycles before its early
+       cut-off.
+     - medium
+     - The ingest RAM and the RMW pipeline serve the ports that have work
+       round robin. The RAM has two banks by pointer parity, each port
+       reads ahead into its head, and the pipeline forwards the results of
+       older updates of the same entry and parks updates whose write is
+       refused. INGEST_FULL is armed again only at half the FIFO depth.
+     - ``rpt_rate``, ``rpt_rate_2``, ``rpt_b2b``, assertion ``a_entry``,
+       ``top_cl_barrier_release``, ``top_evq_sources``,
+       ``top_cl_status_rate``
+     - passes, except ``top_evq_sources``, which predicts its one
+       INGEST_FULL 200 cycles after the event and reads it before
+       (known issue)

@@ -166,11 +166,11 @@ Registered tests
        the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
        at the flip no timeline event of the fallback replay is pending, so
        it does not yet put the standby region in use.
-       ``top_cl_barrier_release`` passed against per-port report
-       pipelines (the ingest FIFO of the last port full 4,303 cycles after
-       its frame start). With the shared pipeline, which takes a record
-       every 4 to 8 cycles, its flood no longer fills the FIFO within the
-       8,000 cycles before its early cut-off, and it is a known issue
+       ``top_cl_barrier_release`` passes on the shared report pipeline
+       that serves the ports by request: with all four ports flooded, the
+       ingest FIFO of the last port is full 5,906 cycles after its frame
+       start, and it takes 1,051 records in the 4,000 cycles after the
+       drop
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
@@ -195,7 +195,10 @@ Registered tests
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
-     - passes in ``make test``
+     - known issue: the flood raises one INGEST_FULL, in the first cycle
+       in which the FIFO refuses records, but the test predicts it only
+       after 200 refused cycles, and the event reader, which polls every
+       400 cycles, reads it 183 cycles after it was raised
 
 Monitoring in every top-level test
 ----------------------------------
