@@ -74,10 +74,11 @@ free or is being taken. The read lands in the next cycle and is kept only if
 the head is free then. Otherwise it is dropped and made again later, so a
 head that stalls costs one read.
 
-``st_ready`` is high while the port holds at most one record after the
-cycle and the port holds fewer than 2,040 entries (``DEPTH`` - 8), counting
-its region, its staged entries and a record accepted in the cycle. It is
-low during reset and until ``init_done`` is high. Barriers are never
+``st_ready`` comes from a register. It is high in the cycle after an edge
+that leaves the port with at most one record waiting for its entry and with
+fewer than 2,040 entries (``DEPTH`` - 8), counting its region, its staged
+entries and a record accepted at that edge. It is low during reset and
+until ``init_done`` is high. Barriers are never
 refused, and the 8 spare entries take the strobes that arrive while the FIFO
 is full. The spacing rules of the interface specification let no strobe
 find two staged entries without a record.
@@ -404,6 +405,10 @@ the tests with ``make test UNIT=rpt``.
        applied by each of four ports
    * - rpt_rate_2
      - the same at 2 ports and 8 allocations
+   * - rpt_rearm
+     - one port filled behind a held barrier, drained to about 1,200
+       records and filled again with no second INGEST_FULL, then drained
+       to about 900 records and filled again with a second one
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.
@@ -424,7 +429,8 @@ quarter of the cycles while the shared pipeline applied 0.234 reports per
 port and cycle. A FIFO that fills then takes records at the rate at which
 they are applied.
 
-Every test except rpt_wrap, rpt_full_size and the rate tests also runs under Icarus, with
+Every test except rpt_wrap, rpt_full_size, the rate tests and rpt_rearm also
+runs under Icarus, with
 shorter random runs and without the bound checkers, which Icarus cannot run
 (tests ending in ``_iv``).
 

@@ -79,9 +79,9 @@ Registered tests
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
        ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
        ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
-       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, and under Icarus
-       ``rpt_random_iv``,
-       ``rpt_b2b_iv``, ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
+       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, ``rpt_rearm``,
+       and under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
+       ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
        ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
        ``rpt_backpressure_iv``
      - passes in ``make test``

@@ -1025,6 +1025,7 @@ module lr_rpt_tb #(
     else if (test_name == "first") run_first();
     else if (test_name == "alias") run_alias();
     else if (test_name == "rate") run_rate();
+    else if (test_name == "rearm") run_rearm();
     else tb_error({"unknown test ", test_name});
     print_summary();
     tb_finish();
@@ -1413,6 +1414,74 @@ module lr_rpt_tb #(
     wait_cycles(100);
     drain(200000);
     report_pct = 80;
+    final_check();
+  endtask
+
+  // wait until port 0 has refused records for 200 cycles in a row
+  task automatic wait_refused(string what);
+    int low = 0;
+    int n = 0;
+    while (low < 200 && n < 20000) begin
+      @(negedge clk);
+      n++;
+      if (st_valid[0] && !st_ready[0]) low++;
+      else low = 0;
+    end
+    tb_check(low >= 200, $sformatf("%s: port 0 refused records", what));
+  endtask
+
+  // let port 0 drain until it holds about the given number of records, then stop its outputs
+  task automatic drain_to(int level);
+    int n = 0;
+    records_auto = 0;
+    ready_pct = 100;
+    while (accepted[0] - sent[0] > level && n < 20000) begin
+      @(negedge clk);
+      n++;
+    end
+    ready_pct = 0;
+    wait_cycles(10);
+    $display("rearm: port 0 holds about %0d records", accepted[0] - sent[0]);
+  endtask
+
+  // INGEST_FULL is raised when the FIFO fills and armed again only at half its depth
+  task automatic run_rearm();
+    strobes_auto = 0;
+    records_auto = 0;
+    rec_pct = 100;
+    alloc_pct = 100;
+    report_pct = 0;
+    for (int p = 0; p < NPORT; p++) port_busy[p] = (p == 0);
+    wait_init();
+    jobs_enabled = 0;
+    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
+    wait_cycles(10);
+    records_auto = 1;
+    wait_refused("first filling");
+    tb_check(ingest_full_events[0] == 1, $sformatf("%0d events after the first filling", ingest_full_events[0]));
+
+    // release the barrier, drain to above half the depth and fill again
+    jobs_enabled = 1;
+    drain_to(1200);
+    records_auto = 1;
+    wait_refused("refilling from above half");
+    tb_check(ingest_full_events[0] == 1, $sformatf("%0d events after refilling from above half",
+                                                   ingest_full_events[0]));
+
+    // drain below half the depth and fill again
+    drain_to(900);
+    records_auto = 1;
+    wait_refused("refilling from below half");
+    tb_check(ingest_full_events[0] == 2, $sformatf("%0d events after refilling from below half",
+                                                   ingest_full_events[0]));
+
+    records_auto = 0;
+    ready_pct = 100;
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(100);
+    drain(100000);
+    report_pct = 80;
+    alloc_pct = 85;
     final_check();
   endtask
 
