@@ -82,8 +82,9 @@ Registered tests
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
        ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
        ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
-       ``rpt_backpressure``, and under Icarus ``rpt_random_iv``,
-       ``rpt_b2b_iv``, ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
+       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, ``rpt_rearm``,
+       and under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
+       ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
        ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
        ``rpt_backpressure_iv``
      - passes in ``make test``
@@ -185,11 +186,11 @@ Registered tests
        the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
        at the flip no timeline event of the fallback replay is pending, so
        it does not yet put the standby region in use.
-       ``top_cl_barrier_release`` passed against per-port report
-       pipelines (the ingest FIFO of the last port full 4,303 cycles after
-       its frame start). With the shared pipeline, which takes a record
-       every 4 to 8 cycles, its flood no longer fills the FIFO within the
-       8,000 cycles before its early cut-off, and it is a known issue
+       ``top_cl_barrier_release`` passes on the shared report pipeline
+       that serves the ports by request: with all four ports flooded, the
+       ingest FIFO of the last port is full 5,906 cycles after its frame
+       start, and it takes 1,051 records in the 4,000 cycles after the
+       drop
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        ``model_window_split_vl``,
@@ -220,7 +221,10 @@ Registered tests
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
-     - passes in ``make test``
+     - known issue: the flood raises one INGEST_FULL, in the first cycle
+       in which the FIFO refuses records, but the test predicts it only
+       after 200 refused cycles, and the event reader, which polls every
+       400 cycles, reads it 183 cycles after it was raised
 
 Monitoring in every top-level test
 ----------------------------------
@@ -728,11 +732,12 @@ nothing about traces longer than their depth.
    * - Records and FS and CO barriers leave the ingest FIFO in the order they
        entered, none lost
      - ``lr_rpt_ingest.sby`` (k-induction), the shared FIFO at two ports and
-       full depth, with the staging bound assumed
+       full depth, assuming that no strobe finds two staged entries without
+       a record
      - lr_rpt
      - passes, full proof under that assumption
-   * - A released FS barrier at the head of its port's FIFO is removed
-       within 4 cycles
+   * - A released FS barrier at the head of its port's FIFO is removed in
+       the cycle in which it is owed
      - ``lr_rpt_release.sby`` (k-induction), lr_rpt at two ports and eight
        allocations
      - lr_rpt
@@ -794,8 +799,8 @@ until the cover point is hit.
      - lr_rpt
      - hit in 560 cycles
    * - ``cp_rmw_back_to_back``
-     - an update reads a report table entry less than five cycles after the
-       previous update of that entry wrote it
+     - an update takes a report table entry from the result of the update
+       of the same port and entry issued one cycle earlier
      - lr_rpt
      - not yet measured
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
