@@ -10,6 +10,10 @@ localparam [1:0] LR_QWN_WAIT = 2'd0;
 localparam [1:0] LR_QWN_READY = 2'd1;
 localparam [1:0] LR_QWN_TAKEN = 2'd2;
 
+// Window request RAM of all ports. It has 32 rows although the ports use
+// 16, so that the RAM wrapper places it in a register-file macro.
+localparam integer LR_QWN_RAM_ROWS = 32;
+
 // window request payload: allocation, start, length
 localparam integer LR_QWN_QW_W = 42;
 localparam integer LR_QWN_QW_ALLOC_LSB = 0;

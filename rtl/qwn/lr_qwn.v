@@ -106,10 +106,11 @@ module lr_qwn #(
 
   localparam integer DEPTH = LR_QWN_DEPTH;
   localparam integer LEVEL_W = LR_QWN_LEVEL_W;
-  localparam integer QW_W = LR_QWN_QW_W;
   localparam integer ROW_W = LR_QWN_SLOT_W;
-  localparam integer RAM_ADDR_W = $clog2(NPORT * DEPTH);
+  localparam integer RAM_ADDR_W = $clog2(LR_QWN_RAM_ROWS);
   localparam integer WIN_W = LR_QW_MAX * LR_QWE_W;
+  localparam integer FIELD_W = LR_QWE_W - 1;
+  localparam integer PROF_ALL_W = LR_NPROF * LR_PCFG_PROF_W;
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
   localparam [LR_QWN_POS_W-1:0] FRAME_END = LR_FRAME_WORDS[LR_QWN_POS_W-1:0];
   localparam [LR_WORD_W-1:0] MIN_LENGTH = LR_PLOAM_WORDS[LR_WORD_W-1:0];
@@ -150,16 +151,20 @@ module lr_qwn #(
   reg [2:0] push_stage_q;
   reg push_kind_q;
   reg [LR_PORT_W-1:0] push_port_q;
-  reg [QW_W-1:0] push_data_q;
+  reg [ROW_W-1:0] push_row_q;
+  reg [LR_ALLOC_W-1:0] push_alloc_q;
 
   // job of the check and the lookup
   reg job_map_q;
   reg [LR_PORT_W-1:0] job_port_q;
+  reg job_bank_q;
   reg check_start_q;
   reg [NPORT*LR_FTAG_W-1:0] ev_ftag_q;
 
-  // accepted windows
-  reg [NPORT*WIN_W-1:0] win_q;
+  // accepted windows: valid bits, and fields kept past a clear
+  reg [NPORT*LR_QW_MAX-1:0] win_valid_q;
+  reg [NPORT*LR_QW_MAX*FIELD_W-1:0] win_field_q;
+  reg [NPORT-1:0] win_swap_q;
   reg [LR_WORD_W-1:0] job_win_words_q;
   reg [1:0] job_win_count_q;
 
@@ -176,26 +181,31 @@ module lr_qwn #(
   wire [DEPTH-1:0] check_accept;
   wire [DEPTH-1:0] check_reject;
   wire [1:0] check_win_count;
+  wire check_win_swap;
   wire [LR_WORD_W-1:0] check_win_words;
   wire [WIN_W-1:0] check_win_list;
   wire [DEPTH*LR_ALLOC_W-1:0] check_reject_alloc;
-  wire [LR_QW_MAX*LR_ALLOC_W-1:0] check_accept_alloc;
   wire check_ram_re;
   wire [ROW_W-1:0] check_ram_row;
-  wire [QW_W-1:0] win_ram_rdata;
-  // a cut-off in the cycle after the job start must stop the check before it begins
-  reg check_co;
-  integer co_port;
-  always @(*) begin
-    check_co = 1'b0;
-    for (co_port = 0; co_port < NPORT; co_port = co_port + 1) begin
-      if (job_port_q == co_port[LR_PORT_W-1:0]) begin
-        check_co = co[co_port];
-      end
+  wire [LR_QWN_QW_W-1:0] win_ram_rdata;
+  wire [2:0] check_eighth;
+
+  // one-hot ports of the register access, the job start and the running job
+  wire [NPORT-1:0] ur_port_hot;
+  wire [NPORT-1:0] start_port_hot;
+  wire [NPORT-1:0] job_port_hot;
+  genvar hot;
+  generate
+    for (hot = 0; hot < NPORT; hot = hot + 1) begin : g_hot
+      assign ur_port_hot[hot] = (csr_ur_port == hot);
+      assign start_port_hot[hot] = (job_port == hot);
+      assign job_port_hot[hot] = (job_port_q == hot);
     end
-  end
+  endgenerate
+
+  // a cut-off in the cycle after the job start must stop the check before it begins
+  wire check_co = |(co & job_port_hot);
   wire check_abandon = (check_busy || check_start_q) && check_co;
-  reg job_bank_q;
 
   // decode the access
   wire ur_req = csr_ur_req[LR_UR_QWN];
@@ -205,11 +215,44 @@ module lr_qwn #(
     {8{csr_ur_strb[3]}}, {8{csr_ur_strb[2]}}, {8{csr_ur_strb[1]}}, {8{csr_ur_strb[0]}}
   };
   wire [31:0] ur_value = csr_ur_wdata & ur_mask;
-  wire [LR_WORD_W-1:0] ur_qw_start = qw_start_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
-  wire [LR_WORD_W-1:0] ur_qw_length = qw_length_q[csr_ur_port*LR_WORD_W+:LR_WORD_W];
+  wire [LR_ALLOC_W-1:0] ur_alloc = ur_value[LR_ALLOC_W-1:0];
+
+  // registers and counts of the accessed port
+  reg [LR_WORD_W-1:0] ur_qw_start;
+  reg [LR_WORD_W-1:0] ur_qw_length;
+  reg [LEVEL_W-1:0] ur_qw_held;
+  reg [LEVEL_W-1:0] ur_qw_taken;
+  reg [LEVEL_W-1:0] ur_pl_held;
+  reg [LEVEL_W-1:0] ur_pl_taken;
+  reg [DEPTH-1:0] ur_rows_used;
+  integer ur_index;
+  integer ur_slot;
+  always @(*) begin
+    ur_qw_start = {LR_WORD_W{1'b0}};
+    ur_qw_length = {LR_WORD_W{1'b0}};
+    ur_qw_held = {LEVEL_W{1'b0}};
+    ur_qw_taken = {LEVEL_W{1'b0}};
+    ur_pl_held = {LEVEL_W{1'b0}};
+    ur_pl_taken = {LEVEL_W{1'b0}};
+    ur_rows_used = {DEPTH{1'b0}};
+    for (ur_index = 0; ur_index < NPORT; ur_index = ur_index + 1) begin
+      if (ur_port_hot[ur_index]) begin
+        ur_qw_start = ur_qw_start | qw_start_q[ur_index*LR_WORD_W+:LR_WORD_W];
+        ur_qw_length = ur_qw_length | qw_length_q[ur_index*LR_WORD_W+:LR_WORD_W];
+        ur_qw_held = ur_qw_held | qw_level[ur_index*LEVEL_W+:LEVEL_W];
+        ur_qw_taken = ur_qw_taken | qw_taken[ur_index*LEVEL_W+:LEVEL_W];
+        ur_pl_held = ur_pl_held | pl_level[ur_index*LEVEL_W+:LEVEL_W];
+        ur_pl_taken = ur_pl_taken | pl_taken[ur_index*LEVEL_W+:LEVEL_W];
+        for (ur_slot = 0; ur_slot < DEPTH; ur_slot = ur_slot + 1) begin
+          if (qw_valid[ur_index*DEPTH+ur_slot]) begin
+            ur_rows_used[qw_row[(ur_index*DEPTH+ur_slot)*ROW_W+:ROW_W]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
   wire [LR_WORD_W-1:0] ur_merge_start = (ur_qw_start & ~ur_mask[15:0]) | ur_value[15:0];
   wire [LR_WORD_W-1:0] ur_merge_length = (ur_qw_length & ~ur_mask[15:0]) | ur_value[15:0];
-  wire [LR_ALLOC_W-1:0] ur_alloc = ur_value[LR_ALLOC_W-1:0];
 
   // fields outside the register offsets and the frame tag
   wire ur_unused = |{csr_ur_addr[LR_UR_ADDR_W-1:8], csr_ur_addr[1:0], ur_value[31:LR_WORD_W],
@@ -217,10 +260,11 @@ module lr_qwn #(
 
   // levels with the push in flight
   wire push_busy = |push_stage_q;
-  wire [LEVEL_W-1:0] ur_qw_level = qw_level[csr_ur_port*LEVEL_W+:LEVEL_W] +
-      {{(LEVEL_W - 1) {1'b0}}, push_busy && (push_kind_q == PUSH_QW) && (push_port_q == csr_ur_port)};
-  wire [LEVEL_W-1:0] ur_pl_level = pl_level[csr_ur_port*LEVEL_W+:LEVEL_W] +
-      {{(LEVEL_W - 1) {1'b0}}, push_busy && (push_kind_q == PUSH_PLOAM) && (push_port_q == csr_ur_port)};
+  wire push_here = push_busy && (push_port_q == csr_ur_port);
+  wire [LEVEL_W-1:0] ur_qw_level = ur_qw_held +
+      {{(LEVEL_W - 1) {1'b0}}, push_here && (push_kind_q == PUSH_QW)};
+  wire [LEVEL_W-1:0] ur_pl_level = ur_pl_held +
+      {{(LEVEL_W - 1) {1'b0}}, push_here && (push_kind_q == PUSH_PLOAM)};
 
   // push checks
   wire ur_alloc_ok = ({1'b0, ur_alloc} < ALLOC_LIMIT);
@@ -259,9 +303,9 @@ module lr_qwn #(
           ur_err = csr_ur_write;
           if (!csr_ur_write) begin
             ur_rdata[LR_QWN_RS_QW_LEVEL_LSB+:LEVEL_W] = ur_qw_level;
-            ur_rdata[LR_QWN_RS_QW_TAKEN_LSB+:LEVEL_W] = qw_taken[csr_ur_port*LEVEL_W+:LEVEL_W];
+            ur_rdata[LR_QWN_RS_QW_TAKEN_LSB+:LEVEL_W] = ur_qw_taken;
             ur_rdata[LR_QWN_RS_PL_LEVEL_LSB+:LEVEL_W] = ur_pl_level;
-            ur_rdata[LR_QWN_RS_PL_TAKEN_LSB+:LEVEL_W] = pl_taken[csr_ur_port*LEVEL_W+:LEVEL_W];
+            ur_rdata[LR_QWN_RS_PL_TAKEN_LSB+:LEVEL_W] = ur_pl_taken;
           end
         end
         default: begin
@@ -292,27 +336,47 @@ module lr_qwn #(
     end
   end
 
-  // delay the push so that it lands after the APB access completes
+  // A window push is written to the lowest RAM row of its port that no held
+  // request uses, in the access cycle. Its queue entry follows three cycles
+  // later, after the APB access completes.
+  wire ur_push = ur_req && (ur_push_qw || ur_push_pl);
+  reg [ROW_W-1:0] ur_push_row;
+  integer row_slot;
+  always @(*) begin
+    ur_push_row = {ROW_W{1'b0}};
+    for (row_slot = DEPTH - 1; row_slot >= 0; row_slot = row_slot - 1) begin
+      if (!ur_rows_used[row_slot]) begin
+        ur_push_row = row_slot[ROW_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_stage_q <= 3'd0;
       push_kind_q  <= PUSH_QW;
       push_port_q  <= {LR_PORT_W{1'b0}};
-      push_data_q  <= {QW_W{1'b0}};
+      push_row_q   <= {ROW_W{1'b0}};
     end else begin
-      push_stage_q <= {push_stage_q[1:0], ur_req && (ur_push_qw || ur_push_pl)};
-      if (ur_req && (ur_push_qw || ur_push_pl)) begin
+      push_stage_q <= {push_stage_q[1:0], ur_push};
+      if (ur_push) begin
         push_kind_q <= ur_push_pl ? PUSH_PLOAM : PUSH_QW;
         push_port_q <= csr_ur_port;
-        push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W] <= ur_alloc;
-        push_data_q[LR_QWN_QW_START_LSB+:LR_WORD_W] <= ur_push_qw ? ur_qw_start : {LR_WORD_W{1'b0}};
-        push_data_q[LR_QWN_QW_LEN_LSB+:LR_WORD_W] <= ur_push_qw ? ur_qw_length : {LR_WORD_W{1'b0}};
+        push_row_q  <= ur_push_row;
       end
+    end
+  end
+
+  // allocation of a PLOAM push, data only
+  always @(posedge clk) begin
+    if (ur_push) begin
+      push_alloc_q <= ur_alloc;
     end
   end
 
   // latch the job and start the window check of a map job
   wire map_start = job_start && (job_kind == LR_JOB_MAP);
+  integer win_port;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_map_q <= 1'b0;
@@ -320,7 +384,8 @@ module lr_qwn #(
       job_bank_q <= 1'b0;
       check_start_q <= 1'b0;
       ev_ftag_q <= {NPORT * LR_FTAG_W{1'b0}};
-      win_q <= {NPORT * WIN_W{1'b0}};
+      win_valid_q <= {NPORT * LR_QW_MAX{1'b0}};
+      win_swap_q <= {NPORT{1'b0}};
       job_win_words_q <= {LR_WORD_W{1'b0}};
       job_win_count_q <= 2'd0;
     end else begin
@@ -329,29 +394,86 @@ module lr_qwn #(
         job_map_q <= (job_kind == LR_JOB_MAP);
         job_port_q <= job_port;
         job_bank_q <= job_bank;
-        win_q[job_port*WIN_W+:WIN_W] <= {WIN_W{1'b0}};
         job_win_words_q <= {LR_WORD_W{1'b0}};
         job_win_count_q <= 2'd0;
       end
-      if (map_start) begin
-        ev_ftag_q[job_port*LR_FTAG_W+:LR_FTAG_W] <= job_frame[LR_FTAG_W-1:0] + 1'b1;
+      for (win_port = 0; win_port < NPORT; win_port = win_port + 1) begin
+        if (job_start && start_port_hot[win_port]) begin
+          win_valid_q[win_port*LR_QW_MAX+:LR_QW_MAX] <= {LR_QW_MAX{1'b0}};
+        end
+        if (map_start && start_port_hot[win_port]) begin
+          ev_ftag_q[win_port*LR_FTAG_W+:LR_FTAG_W] <= job_frame[LR_FTAG_W-1:0] + 1'b1;
+        end
+        if (check_done && job_port_hot[win_port]) begin
+          win_valid_q[win_port*LR_QW_MAX] <= check_win_list[LR_QWE_VALID];
+          win_valid_q[win_port*LR_QW_MAX+1] <= check_win_list[LR_QWE_W+LR_QWE_VALID];
+          win_swap_q[win_port] <= check_win_swap;
+        end
       end
       if (check_done) begin
-        win_q[job_port_q*WIN_W+:WIN_W] <= check_win_list;
         job_win_words_q <= check_win_words;
         job_win_count_q <= check_win_count;
       end
     end
   end
 
-  // window check on the job's port and bank
-  wire [LR_PCFG_W-1:0] check_cfg = csr_pcfg[(job_port_q*2+job_bank_q)*LR_PCFG_W+:LR_PCFG_W];
+  // window fields, data only
+  integer field_port;
+  always @(posedge clk) begin
+    for (field_port = 0; field_port < NPORT; field_port = field_port + 1) begin
+      if (check_done && job_port_hot[field_port]) begin
+        win_field_q[(field_port*LR_QW_MAX)*FIELD_W+:FIELD_W] <= check_win_list[1+:FIELD_W];
+        win_field_q[(field_port*LR_QW_MAX+1)*FIELD_W+:FIELD_W] <=
+            check_win_list[LR_QWE_W+1+:FIELD_W];
+      end
+    end
+  end
+
+  // Select the job's port configuration once, as an AND-OR over the ports
+  // and banks, and the cluster length of the eighth the check places.
+  reg [PROF_ALL_W-1:0] cfg_prof;
+  reg [LR_WORD_W-1:0] cfg_cap;
+  reg [LR_WORD_W-1:0] cfg_cluster;
+  reg [LR_GCNT_W-1:0] job_room_grants;
+  reg [LR_GCNT_W-1:0] job_room_bursts;
   reg [DEPTH-1:0] check_ready;
-  integer slot;
+  reg [DEPTH*ROW_W-1:0] check_rows;
+  reg cfg_hit;
+  integer cfg_index;
+  integer cfg_eighth;
+  integer ready_slot;
   always @(*) begin
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      check_ready[slot] = qw_valid[job_port_q*DEPTH+slot] &&
-          (qw_state[(job_port_q*DEPTH+slot)*2+:2] == LR_QWN_READY);
+    cfg_prof = {PROF_ALL_W{1'b0}};
+    cfg_cap = {LR_WORD_W{1'b0}};
+    cfg_cluster = {LR_WORD_W{1'b0}};
+    for (cfg_index = 0; cfg_index < 2 * NPORT; cfg_index = cfg_index + 1) begin
+      cfg_hit = job_port_hot[cfg_index/2] && (job_bank_q == cfg_index[0]);
+      cfg_prof = cfg_prof | ({PROF_ALL_W{cfg_hit}} &
+          csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROF_ALL_W]);
+      cfg_cap = cfg_cap | ({LR_WORD_W{cfg_hit}} &
+          csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_CAP_LSB+:LR_WORD_W]);
+      for (cfg_eighth = 0; cfg_eighth < 8; cfg_eighth = cfg_eighth + 1) begin
+        cfg_cluster = cfg_cluster | ({LR_WORD_W{cfg_hit && (check_eighth == cfg_eighth[2:0])}} &
+            csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_CLUSTER_LSB+cfg_eighth*LR_WORD_W+:LR_WORD_W]);
+      end
+    end
+
+    // room and READY window requests of the job's port
+    job_room_grants = {LR_GCNT_W{1'b0}};
+    job_room_bursts = {LR_GCNT_W{1'b0}};
+    check_ready = {DEPTH{1'b0}};
+    check_rows = {DEPTH * ROW_W{1'b0}};
+    for (cfg_index = 0; cfg_index < NPORT; cfg_index = cfg_index + 1) begin
+      if (job_port_hot[cfg_index]) begin
+        job_room_grants = job_room_grants | csr_room_grants[cfg_index*LR_GCNT_W+:LR_GCNT_W];
+        job_room_bursts = job_room_bursts | csr_room_bursts[cfg_index*LR_GCNT_W+:LR_GCNT_W];
+        check_rows = check_rows | qw_row[cfg_index*DEPTH*ROW_W+:DEPTH*ROW_W];
+        for (ready_slot = 0; ready_slot < DEPTH; ready_slot = ready_slot + 1) begin
+          check_ready[ready_slot] = check_ready[ready_slot] |
+              (qw_valid[cfg_index*DEPTH+ready_slot] &&
+               (qw_state[(cfg_index*DEPTH+ready_slot)*2+:2] == LR_QWN_READY));
+        end
+      end
     end
   end
 
@@ -360,11 +482,14 @@ module lr_qwn #(
       .rst_n(rst_n),
       .start(check_start_q),
       .abandon(check_abandon),
-      .cfg(check_cfg),
-      .room_grants(csr_room_grants[job_port_q*LR_GCNT_W+:LR_GCNT_W]),
-      .room_bursts(csr_room_bursts[job_port_q*LR_GCNT_W+:LR_GCNT_W]),
+      .cfg_prof(cfg_prof),
+      .cfg_cap(cfg_cap),
+      .cfg_cluster(cfg_cluster),
+      .cfg_eighth(check_eighth),
+      .room_grants(job_room_grants),
+      .room_bursts(job_room_bursts),
       .cand_ready(check_ready),
-      .cand_row(qw_row[job_port_q*DEPTH*ROW_W+:DEPTH*ROW_W]),
+      .cand_row(check_rows),
       .ram_re(check_ram_re),
       .ram_row(check_ram_row),
       .cand_entry(win_ram_rdata),
@@ -372,59 +497,61 @@ module lr_qwn #(
       .done(check_done),
       .accept_mask(check_accept),
       .reject_mask(check_reject),
-      .accept_alloc(check_accept_alloc),
       .reject_alloc(check_reject_alloc),
       .win_count(check_win_count),
+      .win_swap(check_win_swap),
       .win_words(check_win_words),
       .win_list(check_win_list)
   );
 
-  // Window requests of every port sit in one RAM, four rows per port. A
-  // push takes a row that no held request of its port uses.
-  reg [DEPTH-1:0] push_rows_used;
-  reg [ROW_W-1:0] push_row;
-  integer row_slot;
+  // window requests of every port in one RAM, four rows per port
+  wire win_push = ur_req && ur_push_qw;
+  wire [LR_QWN_QW_W-1:0] win_wdata = {ur_qw_length, ur_qw_start, ur_alloc};
+  wire [RAM_ADDR_W-1:0] win_raddr = {{(RAM_ADDR_W - LR_PORT_W - ROW_W) {1'b0}}, job_port_q, check_ram_row};
+  wire [RAM_ADDR_W-1:0] win_waddr = {{(RAM_ADDR_W - LR_PORT_W - ROW_W) {1'b0}}, csr_ur_port, ur_push_row};
+
+  lr_tpram #(
+      .DEPTH(LR_QWN_RAM_ROWS),
+      .WIDTH(LR_QWN_QW_W)
+  ) u_win_ram (
+      .clk(clk),
+      .ram_re(check_ram_re),
+      .ram_raddr(win_raddr),
+      .ram_rdata(win_ram_rdata),
+      .ram_we(win_push),
+      .ram_waddr(win_waddr),
+      .ram_wdata(win_wdata)
+  );
+
+  // PLOAM requests of the job's port, and of the port a job starts on
+  reg [DEPTH-1:0] job_pl_valid;
+  reg [2*DEPTH-1:0] job_pl_state;
+  reg [DEPTH*LR_ALLOC_W-1:0] job_pl_data;
+  reg [DEPTH-1:0] start_pl_valid;
+  reg [2*DEPTH-1:0] start_pl_state;
+  reg [DEPTH*LR_ALLOC_W-1:0] start_pl_data;
+  integer pl_port;
   always @(*) begin
-    push_rows_used = {DEPTH{1'b0}};
-    for (row_slot = 0; row_slot < DEPTH; row_slot = row_slot + 1) begin
-      if (qw_valid[push_port_q*DEPTH+row_slot]) begin
-        push_rows_used[qw_row[(push_port_q*DEPTH+row_slot)*ROW_W+:ROW_W]] = 1'b1;
+    job_pl_valid = {DEPTH{1'b0}};
+    job_pl_state = {2 * DEPTH{1'b0}};
+    job_pl_data = {DEPTH * LR_ALLOC_W{1'b0}};
+    start_pl_valid = {DEPTH{1'b0}};
+    start_pl_state = {2 * DEPTH{1'b0}};
+    start_pl_data = {DEPTH * LR_ALLOC_W{1'b0}};
+    for (pl_port = 0; pl_port < NPORT; pl_port = pl_port + 1) begin
+      if (job_port_hot[pl_port]) begin
+        job_pl_valid = job_pl_valid | pl_valid[pl_port*DEPTH+:DEPTH];
+        job_pl_state = job_pl_state | pl_state[pl_port*2*DEPTH+:2*DEPTH];
+        job_pl_data = job_pl_data | pl_data[pl_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
       end
-    end
-    push_row = {ROW_W{1'b0}};
-    for (row_slot = DEPTH - 1; row_slot >= 0; row_slot = row_slot - 1) begin
-      if (!push_rows_used[row_slot]) begin
-        push_row = row_slot[ROW_W-1:0];
+      if (start_port_hot[pl_port]) begin
+        start_pl_valid = start_pl_valid | pl_valid[pl_port*DEPTH+:DEPTH];
+        start_pl_state = start_pl_state | pl_state[pl_port*2*DEPTH+:2*DEPTH];
+        start_pl_data = start_pl_data | pl_data[pl_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
       end
     end
   end
 
-  wire win_push = push_stage_q[2] && (push_kind_q == PUSH_QW);
-  wire [LR_PORT_W+ROW_W-1:0] win_raddr = {job_port_q, check_ram_row};
-  wire [LR_PORT_W+ROW_W-1:0] win_waddr = {push_port_q, push_row};
-
-  // the top port bit is unused in a two-port build
-  wire unused_win_addr = ^{win_raddr, win_waddr};
-  lr_tpram #(
-      .DEPTH(NPORT * DEPTH),
-      .WIDTH(QW_W)
-  ) u_win_ram (
-      .clk(clk),
-      .ram_re(check_ram_re),
-      .ram_raddr(win_raddr[RAM_ADDR_W-1:0]),
-      .ram_rdata(win_ram_rdata),
-      .ram_we(win_push),
-      .ram_waddr(win_waddr[RAM_ADDR_W-1:0]),
-      .ram_wdata(push_data_q)
-  );
-
-  // PLOAM requests of the job's port
-  wire [DEPTH-1:0] job_pl_valid = pl_valid[job_port_q*DEPTH+:DEPTH];
-  wire [2*DEPTH-1:0] job_pl_state = pl_state[job_port_q*2*DEPTH+:2*DEPTH];
-  wire [DEPTH*LR_ALLOC_W-1:0] job_pl_data = pl_data[job_port_q*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
-  wire [DEPTH-1:0] start_pl_valid = pl_valid[job_port*DEPTH+:DEPTH];
-  wire [2*DEPTH-1:0] start_pl_state = pl_state[job_port*2*DEPTH+:2*DEPTH];
-  wire [DEPTH*LR_ALLOC_W-1:0] start_pl_data = pl_data[job_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
   wire [DEPTH-1:0] job_pl_taken;
   wire [DEPTH-1:0] start_pl_ready;
   wire [DEPTH-1:0] job_plan_hit;
@@ -463,9 +590,9 @@ module lr_qwn #(
     end
   end
 
-  // rejected windows of the last check, one port at a time
+  // Rejected windows of the last check, one port at a time. The allocations
+  // stay in the check until its next result, long after the last event.
   reg [DEPTH-1:0] rej_mask_q;
-  reg [DEPTH*LR_ALLOC_W-1:0] rej_alloc_q;
   reg [LR_PORT_W-1:0] rej_port_q;
   wire [DEPTH-1:0] rej_first = rej_mask_q & (~rej_mask_q + 1'b1);
   reg [LR_ALLOC_W-1:0] rej_alloc;
@@ -474,22 +601,19 @@ module lr_qwn #(
     rej_alloc = {LR_ALLOC_W{1'b0}};
     for (rej_slot = 0; rej_slot < DEPTH; rej_slot = rej_slot + 1) begin
       if (rej_first[rej_slot]) begin
-        rej_alloc = rej_alloc | rej_alloc_q[rej_slot*LR_ALLOC_W+:LR_ALLOC_W];
+        rej_alloc = rej_alloc | check_reject_alloc[rej_slot*LR_ALLOC_W+:LR_ALLOC_W];
       end
     end
   end
-  wire [NPORT-1:0] rej_sent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rej_mask_q  <= {DEPTH{1'b0}};
-      rej_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
-      rej_port_q  <= {LR_PORT_W{1'b0}};
+      rej_mask_q <= {DEPTH{1'b0}};
+      rej_port_q <= {LR_PORT_W{1'b0}};
     end else if (check_done) begin
-      rej_mask_q  <= check_reject;
-      rej_alloc_q <= check_reject_alloc;
-      rej_port_q  <= job_port_q;
-    end else if (|rej_sent) begin
+      rej_mask_q <= check_reject;
+      rej_port_q <= job_port_q;
+    end else begin
       rej_mask_q <= rej_mask_q & ~rej_first;
     end
   end
@@ -506,21 +630,18 @@ module lr_qwn #(
       reg [2*DEPTH-1:0] pl_reason_q;
       wire [DEPTH-1:0] pl_done_mask = pl_taken_mask & pl_plan_q;
       wire [DEPTH-1:0] pl_dropped_mask = pl_taken_mask & pl_drop_q & ~pl_plan_q;
-      wire port_job = (job_port_q == port);
-      wire port_map_start = map_start && (job_port == port);
+      wire port_job = job_port_hot[port];
+      wire port_map_start = map_start && start_port_hot[port];
       wire port_check_done = check_done && port_job;
       wire co_used = map_co_valid[port] && map_co_used[port];
       wire co_unused = map_co_valid[port] && !map_co_used[port];
-      wire push_here = push_stage_q[2] && (push_port_q == port);
+      wire push_land = push_stage_q[2] && (push_port_q == port);
 
       // event buffers of done windows and done PLOAM requests
-      reg [LR_QW_MAX*LR_ALLOC_W-1:0] acc_alloc_q;
-      reg [LR_QW_MAX*LR_ALLOC_W-1:0] qwd_alloc_q;
-      reg [1:0] qwd_count_q;
+      reg [1:0] qwd_pend_q;
       reg [DEPTH-1:0] pld_mask_q;
       reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
       reg [DEPTH-1:0] pdr_mask_q;
-      reg [2*DEPTH-1:0] pdr_reason_q;
       reg [DEPTH-1:0] pdr_pick;
       reg [1:0] ev_aux;
       reg port_ev_valid_q;
@@ -543,19 +664,24 @@ module lr_qwn #(
       integer mark_slot;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pl_plan_q   <= {DEPTH{1'b0}};
-          pl_drop_q   <= {DEPTH{1'b0}};
-          pl_reason_q <= {2 * DEPTH{1'b0}};
+          pl_plan_q <= {DEPTH{1'b0}};
+          pl_drop_q <= {DEPTH{1'b0}};
         end else if (map_co_valid[port]) begin
           pl_plan_q <= {DEPTH{1'b0}};
           pl_drop_q <= {DEPTH{1'b0}};
         end else if (port_job) begin
           pl_plan_q <= pl_plan_q | job_plan_hit;
           pl_drop_q <= pl_drop_q | job_drop_hit;
-          for (mark_slot = 0; mark_slot < DEPTH; mark_slot = mark_slot + 1) begin
-            if (job_drop_hit[mark_slot]) begin
-              pl_reason_q[mark_slot*2+:2] <= asg_ploam_drop_reason;
-            end
+        end
+      end
+
+      // Drop reasons by slot, data only. They are read by the events of the
+      // cut-off, and the next drop mark comes no sooner than pass 2 of the
+      // port's next job.
+      always @(posedge clk) begin
+        for (mark_slot = 0; mark_slot < DEPTH; mark_slot = mark_slot + 1) begin
+          if (port_job && !map_co_valid[port] && job_drop_hit[mark_slot]) begin
+            pl_reason_q[mark_slot*2+:2] <= asg_ploam_drop_reason;
           end
         end
       end
@@ -565,8 +691,8 @@ module lr_qwn #(
       ) u_qw_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .push(push_here && (push_kind_q == PUSH_QW)),
-          .push_data(push_row),
+          .push(push_land && (push_kind_q == PUSH_QW)),
+          .push_data(push_row_q),
           .mark(fs[port]),
           .take_mask(port_check_done ? check_accept : {DEPTH{1'b0}}),
           .release_taken(co_unused),
@@ -584,8 +710,8 @@ module lr_qwn #(
       ) u_pl_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .push(push_here && (push_kind_q == PUSH_PLOAM)),
-          .push_data(push_data_q[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W]),
+          .push(push_land && (push_kind_q == PUSH_PLOAM)),
+          .push_data(push_alloc_q),
           .mark(fs[port]),
           .take_mask(port_map_start ? start_pl_take : {DEPTH{1'b0}}),
           .release_taken(map_co_valid[port]),
@@ -600,11 +726,16 @@ module lr_qwn #(
       // Pick the next event: rejections, then done windows, then done PLOAM
       // requests. The windows a used map carried are the ones that the
       // port's last check accepted, because no other check of the port
-      // runs before its cut-off.
+      // runs before its cut-off. Their fields outlive the clear of a
+      // fallback job, and the swap bit gives their queue order.
       wire rej_here = (rej_port_q == port) && (rej_mask_q != 0);
       wire [DEPTH-1:0] pld_first = pld_mask_q & (~pld_mask_q + 1'b1);
       wire [DEPTH-1:0] pdr_first = pdr_mask_q & (~pdr_mask_q + 1'b1);
       wire [DEPTH-1:0] pl_first = (pld_mask_q != 0) ? pld_first : pdr_first;
+      wire qwd_entry = qwd_pend_q[0] ? win_swap_q[port] : !win_swap_q[port];
+      wire [LR_ALLOC_W-1:0] qwd_alloc = qwd_entry ?
+          win_field_q[(port*LR_QW_MAX+1)*FIELD_W+:LR_ALLOC_W] :
+          win_field_q[(port*LR_QW_MAX)*FIELD_W+:LR_ALLOC_W];
       reg [LR_ALLOC_W-1:0] pl_alloc;
       reg [1:0] pl_reason;
       always @(*) begin
@@ -613,7 +744,7 @@ module lr_qwn #(
         for (pick_entry = 0; pick_entry < DEPTH; pick_entry = pick_entry + 1) begin
           if (pl_first[pick_entry]) begin
             pl_alloc  = pl_alloc | pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W];
-            pl_reason = pl_reason | pdr_reason_q[pick_entry*2+:2];
+            pl_reason = pl_reason | pl_reason_q[pick_entry*2+:2];
           end
         end
       end
@@ -626,9 +757,9 @@ module lr_qwn #(
         if (rej_here) begin
           ev_code  = LR_EV_QW_REJECT;
           ev_alloc = rej_alloc;
-        end else if (qwd_count_q != 2'd0) begin
+        end else if (qwd_pend_q != 2'd0) begin
           ev_code  = LR_EV_QW_DONE;
-          ev_alloc = qwd_alloc_q[LR_ALLOC_W-1:0];
+          ev_alloc = qwd_alloc;
         end else if (pld_mask_q != 0) begin
           ev_code  = LR_EV_PLOAM_DONE;
           ev_alloc = pl_alloc;
@@ -641,18 +772,13 @@ module lr_qwn #(
           ev_any   = (pdr_mask_q != 0);
         end
       end
-      assign rej_sent[port] = rej_here;
 
       // load the buffers at a decision, drain one event per cycle
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          acc_alloc_q <= {LR_QW_MAX * LR_ALLOC_W{1'b0}};
-          qwd_alloc_q <= {LR_QW_MAX * LR_ALLOC_W{1'b0}};
-          qwd_count_q <= 2'd0;
+          qwd_pend_q <= 2'd0;
           pld_mask_q <= {DEPTH{1'b0}};
-          pld_alloc_q <= {DEPTH * LR_ALLOC_W{1'b0}};
           pdr_mask_q <= {DEPTH{1'b0}};
-          pdr_reason_q <= {2 * DEPTH{1'b0}};
           port_ev_valid_q <= 1'b0;
           port_ev_data_q <= {LR_EV_W{1'b0}};
         end else begin
@@ -660,29 +786,37 @@ module lr_qwn #(
           port_ev_data_q <= ev_any ? event_word(
               ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc, ev_aux
           ) : {LR_EV_W{1'b0}};
-          if (!rej_here && (qwd_count_q != 2'd0)) begin
-            qwd_count_q <= qwd_count_q - 1'b1;
-            qwd_alloc_q <= qwd_alloc_q >> LR_ALLOC_W;
+          if (!rej_here) begin
+            qwd_pend_q <= {qwd_pend_q[1] && qwd_pend_q[0], 1'b0};
           end
           pld_mask_q <= pld_mask_q & ~pld_pick;
           pdr_mask_q <= pdr_mask_q & ~pdr_pick;
-          if (port_check_done) begin
-            acc_alloc_q <= check_accept_alloc;
-          end
           if (co_used) begin
-            qwd_alloc_q  <= acc_alloc_q;
-            qwd_count_q  <= qw_taken[port*LEVEL_W+:2];
-            pld_mask_q   <= pl_done_mask;
-            pdr_mask_q   <= pl_dropped_mask;
-            pdr_reason_q <= pl_reason_q;
-            pld_alloc_q  <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+            qwd_pend_q <= {qw_taken[port*LEVEL_W+1], |qw_taken[port*LEVEL_W+:2]};
+            pld_mask_q <= pl_done_mask;
+            pdr_mask_q <= pl_dropped_mask;
           end
         end
       end
 
+      // PLOAM allocations of the cut-off, data only
+      always @(posedge clk) begin
+        if (co_used) begin
+          pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
+        end
+      end
+
+      // accepted windows, zero while not valid
+      for (bit_index = 0; bit_index < LR_QW_MAX; bit_index = bit_index + 1) begin : g_win
+        wire entry_valid = win_valid_q[port*LR_QW_MAX+bit_index];
+        assign qwn_win[(port*LR_QW_MAX+bit_index)*LR_QWE_W+:LR_QWE_W] = {
+          {FIELD_W{entry_valid}} & win_field_q[(port*LR_QW_MAX+bit_index)*FIELD_W+:FIELD_W],
+          entry_valid
+        };
+      end
+
       assign qwn_ev_valid[port] = port_ev_valid_q;
       assign qwn_ev_data[port*LR_EV_W+:LR_EV_W] = port_ev_data_q;
-      assign qwn_win[port*WIN_W+:WIN_W] = win_q[port*WIN_W+:WIN_W];
     end
   endgenerate
 

@@ -4,7 +4,10 @@ module lr_qwn_check (
     rst_n,
     start,
     abandon,
-    cfg,
+    cfg_prof,
+    cfg_cap,
+    cfg_cluster,
+    cfg_eighth,
     room_grants,
     room_bursts,
     cand_ready,
@@ -16,9 +19,9 @@ module lr_qwn_check (
     done,
     accept_mask,
     reject_mask,
-    accept_alloc,
     reject_alloc,
     win_count,
+    win_swap,
     win_words,
     win_list
 );
@@ -31,8 +34,11 @@ module lr_qwn_check (
   input wire start;
   input wire abandon;
 
-  // port configuration of the job's bank, stable while busy
-  input wire [LR_PCFG_W-1:0] cfg;
+  // fields of the job's port configuration, selected outside
+  input wire [LR_NPROF*LR_PCFG_PROF_W-1:0] cfg_prof;
+  input wire [LR_WORD_W-1:0] cfg_cap;
+  input wire [LR_WORD_W-1:0] cfg_cluster;
+  output wire [2:0] cfg_eighth;
 
   // descriptors and bursts the committed table leaves
   input wire [LR_GCNT_W-1:0] room_grants;
@@ -51,21 +57,19 @@ module lr_qwn_check (
   output wire done;
   output wire [LR_QWN_DEPTH-1:0] accept_mask;
   output wire [LR_QWN_DEPTH-1:0] reject_mask;
-  output wire [LR_QW_MAX*LR_ALLOC_W-1:0] accept_alloc;
   output wire [LR_QWN_DEPTH*LR_ALLOC_W-1:0] reject_alloc;
   output wire [1:0] win_count;
+  output wire win_swap;
   output wire [LR_WORD_W-1:0] win_words;
   output wire [LR_QW_MAX*LR_QWE_W-1:0] win_list;
 
   localparam integer POS_W = LR_QWN_POS_W;
-  localparam integer NEIGHTH = 8;
   localparam [POS_W-1:0] FRAME_END = LR_FRAME_WORDS[POS_W-1:0];
+  localparam [POS_W-1:0] EIGHTH = LR_EIGHTH_WORDS[POS_W-1:0];
   localparam [POS_W-1:0] RESERVE_WORD = 1;
   localparam integer LAST_SLOT_INDEX = LR_QWN_DEPTH - 1;
-  localparam integer LAST_EIGHTH_INDEX = NEIGHTH - 1;
   localparam [LR_QWN_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[LR_QWN_SLOT_W-1:0];
   localparam [1:0] MAX_WINDOWS = LR_QW_MAX[1:0];
-  localparam [2:0] LAST_EIGHTH = LAST_EIGHTH_INDEX[2:0];
 
   // sequencer states
   localparam [2:0] CK_IDLE = 3'd0;
@@ -86,21 +90,16 @@ module lr_qwn_check (
   reg [LR_QWN_DEPTH-1:0] check_ready_q;
   reg [LR_QWN_SLOT_W-1:0] check_slot_q;
   reg [LR_QWN_OH_W-1:0] check_h_q;
+  reg [POS_W-1:0] check_space_q;
 
-  // accepted windows, sorted by start
+  // The first accepted window is kept here. The second one is the last
+  // request read from the RAM, whose output holds because no read follows.
   reg [1:0] acc_count_q;
-  reg [POS_W-1:0] acc_cost_q;
-  reg [LR_WORD_W-1:0] acc_start_q[0:LR_QW_MAX-1];
-  reg [LR_WORD_W-1:0] acc_len_q[0:LR_QW_MAX-1];
-  reg [LR_ALLOC_W-1:0] acc_alloc_q[0:LR_QW_MAX-1];
-
-  // trial list of the accepted windows and the candidate
-  reg [1:0] trial_count_q;
-  reg [POS_W-1:0] trial_cost_q;
-  reg [LR_WORD_W-1:0] trial_start_q[0:LR_QW_MAX-1];
-  reg [LR_WORD_W-1:0] trial_len_q[0:LR_QW_MAX-1];
-  reg [POS_W-1:0] trial_end_q[0:LR_QW_MAX-1];
-  reg [LR_ALLOC_W-1:0] trial_alloc_q[0:LR_QW_MAX-1];
+  reg [LR_WORD_W-1:0] acc_start_q;
+  reg [LR_WORD_W-1:0] acc_len_q;
+  reg [LR_ALLOC_W-1:0] acc_alloc_q;
+  reg acc_swap_q;
+  reg trial_swap_q;
 
   // cluster placement
   reg [2:0] pos_eighth_q;
@@ -109,24 +108,17 @@ module lr_qwn_check (
   reg [POS_W-1:0] pos_prev_q;
   reg pos_settled_q;
   reg pos_fail_q;
-
-  // cluster length and limit of the current eighth, taken in the base phase
-  reg [POS_W-1:0] clu_len_q;
-  reg [POS_W-1:0] clu_limit_q;
+  reg [LR_WORD_W-1:0] clu_len_q;
 
   reg [LR_QWN_DEPTH-1:0] accept_q;
   reg [LR_QWN_DEPTH-1:0] reject_q;
   reg [LR_ALLOC_W-1:0] reject_alloc_q[0:LR_QWN_DEPTH-1];
 
-  // accepted allocations in queue order
-  reg trial_swap_q;
-  reg acc_swap_q;
-
   // candidate fields
   wire [LR_ALLOC_W-1:0] cand_alloc = cand_entry[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
   wire [LR_WORD_W-1:0] cand_start = cand_entry[LR_QWN_QW_START_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] cand_len = cand_entry[LR_QWN_QW_LEN_LSB+:LR_WORD_W];
-  wire cand_first = (acc_count_q == 2'd0) || (cand_start < acc_start_q[0]);
+  wire acc_any = (acc_count_q != 2'd0);
   wire last_slot = (check_slot_q == LAST_SLOT);
 
   // largest profile overhead of the bank
@@ -136,75 +128,92 @@ module lr_qwn_check (
   always @(*) begin
     cfg_h = {LR_QWN_OH_W{1'b0}};
     for (prof = 0; prof < LR_NPROF; prof = prof + 1) begin
-      prof_oh = {2'b00, cfg[LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]} +
-          {2'b00, cfg[LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]} +
-          {2'b00, cfg[LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+      prof_oh = {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]} +
+          {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]} +
+          {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
       if (prof_oh > cfg_h) begin
         cfg_h = prof_oh;
       end
     end
   end
 
-  // space left outside CAPACITY
-  wire [POS_W-1:0] cfg_cap = {1'b0, cfg[LR_PCFG_CAP_LSB+:LR_WORD_W]};
-  wire space_ok = (cfg_cap <= FRAME_END) && (trial_cost_q <= FRAME_END - cfg_cap);
-  wire [LR_GCNT_W-1:0] room_need = {{(LR_GCNT_W - 3) {1'b0}}, trial_count_q, 1'b0};
+  // trial list: the accepted window and the candidate, by start
+  wire first_cand = !acc_any || trial_swap_q;
+  wire [LR_WORD_W-1:0] first_start = first_cand ? cand_start : acc_start_q;
+  wire [LR_WORD_W-1:0] first_len = first_cand ? cand_len : acc_len_q;
+  wire [LR_WORD_W-1:0] second_start = trial_swap_q ? acc_start_q : cand_start;
+  wire [LR_WORD_W-1:0] second_len = trial_swap_q ? acc_len_q : cand_len;
+  wire [POS_W-1:0] first_end = {1'b0, first_start} + {1'b0, first_len};
+  wire [POS_W-1:0] second_end = {1'b0, second_start} + {1'b0, second_len};
+
+  // room, space and overlap of the trial list
+  wire [POS_W-1:0] window_cost = {{(POS_W - LR_QWN_OH_W) {1'b0}}, check_h_q} + RESERVE_WORD;
+  wire [POS_W-1:0] trial_cost = {1'b0, cand_len} + window_cost +
+      (acc_any ? {1'b0, acc_len_q} + window_cost : {POS_W{1'b0}});
+  wire space_ok = (trial_cost <= check_space_q);
+  wire [LR_GCNT_W-1:0] room_need = {{(LR_GCNT_W - 3) {1'b0}}, acc_any, !acc_any, 1'b0};
   wire room_ok = (room_need <= room_grants) && (room_need <= room_bursts);
-  wire disjoint_ok = (trial_count_q == 2'd1) || (trial_end_q[0] <= {1'b0, trial_start_q[1]});
+  wire disjoint_ok = !acc_any || (first_end <= {1'b0, second_start});
+  wire test_ok = room_ok && space_ok && disjoint_ok;
 
-  // start point and cluster length of every eighth
-  wire [POS_W-1:0] eighth_point[0:NEIGHTH-1];
-  wire [NEIGHTH-1:0] eighth_used;
-  genvar point;
-  generate
-    for (point = 0; point < NEIGHTH; point = point + 1) begin : g_point
-      localparam integer START = point * LR_EIGHTH_WORDS;
-      assign eighth_point[point] = START[POS_W-1:0];
-      assign eighth_used[point]  = (cfg[LR_PCFG_CLUSTER_LSB+point*LR_WORD_W+:LR_WORD_W] != 0);
-    end
-  endgenerate
-
-  // cluster of the current eighth and its limit
-  wire [POS_W-1:0] cfg_len = {1'b0, cfg[LR_PCFG_CLUSTER_LSB+pos_eighth_q*LR_WORD_W+:LR_WORD_W]};
-  wire [POS_W-1:0] clu_point = eighth_point[pos_eighth_q];
-  reg [POS_W-1:0] cfg_limit;
+  // start point of the current eighth
+  reg [POS_W-1:0] clu_point;
   integer eighth;
   always @(*) begin
-    cfg_limit = FRAME_END;
-    for (eighth = NEIGHTH - 1; eighth > 0; eighth = eighth - 1) begin
-      if ((eighth > {29'd0, pos_eighth_q}) && eighth_used[eighth]) begin
-        cfg_limit = eighth_point[eighth];
+    clu_point = {POS_W{1'b0}};
+    for (eighth = 1; eighth < 8; eighth = eighth + 1) begin
+      if (pos_eighth_q == eighth[2:0]) begin
+        clu_point = EIGHTH * eighth[2:0];
       end
     end
   end
+  wire [POS_W-1:0] cfg_len = {1'b0, cfg_cluster};
+  wire [POS_W-1:0] clu_len = {1'b0, clu_len_q};
 
   // one window step: before the window when it fits, else after it
   wire pos_win = (pos_phase_q == PH_WIN1);
-  wire [POS_W-1:0] win_start = {1'b0, trial_start_q[pos_win]};
-  wire [POS_W-1:0] win_end = trial_end_q[pos_win];
-  wire [POS_W-1:0] win_lo = (pos_win && (trial_end_q[0] > pos_prev_q)) ? trial_end_q[0] : pos_prev_q;
-  wire win_overlap = (pos_start_q < win_end) && (pos_start_q + clu_len_q > win_start);
-  wire win_fits = (win_lo + clu_len_q <= win_start);
-  wire win_step = (clu_len_q != 0) && !pos_settled_q && ({1'b0, pos_win} < trial_count_q) &&
-      win_overlap;
-  wire [POS_W-1:0] clu_end = pos_start_q + clu_len_q;
+  wire [POS_W-1:0] win_start = pos_win ? {1'b0, second_start} : {1'b0, first_start};
+  wire [POS_W-1:0] win_end = pos_win ? second_end : first_end;
+  wire [POS_W-1:0] win_lo = (pos_win && (first_end > pos_prev_q)) ? first_end : pos_prev_q;
+  wire win_overlap = (pos_start_q < win_end) && (pos_start_q + clu_len > win_start);
+  wire win_fits = (win_lo + clu_len <= win_start);
+  wire win_step = (clu_len_q != 0) && !pos_settled_q && (!pos_win || acc_any) && win_overlap;
+  wire [POS_W-1:0] clu_end = pos_start_q + clu_len;
+  wire [POS_W-1:0] last_end = (clu_len_q != 0) ? clu_end : pos_prev_q;
 
-  // Read the next slot's request in the cycles that lead to CK_CAND.
+  // Read the next READY slot's request in the cycles that lead to CK_CAND,
+  // and nothing once the second window is taken.
   wire [LR_QWN_SLOT_W-1:0] next_slot = (check_state_q == CK_SETUP) ? {LR_QWN_SLOT_W{1'b0}} :
       check_slot_q + 1'b1;
   wire cand_skip = !check_ready_q[check_slot_q] || (acc_count_q == MAX_WINDOWS);
-  assign ram_re = (check_state_q == CK_SETUP) || ((check_state_q == CK_CAND) && cand_skip) ||
+  wire second_accept = (check_state_q == CK_RESULT) && !pos_fail_q && acc_any;
+  wire read_turn = (check_state_q == CK_SETUP) || ((check_state_q == CK_CAND) && cand_skip) ||
       (check_state_q == CK_RESULT);
+  assign ram_re = read_turn && check_ready_q[next_slot] && (acc_count_q != MAX_WINDOWS) &&
+      !second_accept && !((check_state_q != CK_SETUP) && last_slot);
   assign ram_row = cand_row[next_slot*LR_QWN_SLOT_W+:LR_QWN_SLOT_W];
+  assign cfg_eighth = pos_eighth_q;
 
-  integer reject_slot;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (reject_slot = 0; reject_slot < LR_QWN_DEPTH; reject_slot = reject_slot + 1) begin
-        reject_alloc_q[reject_slot] <= {LR_ALLOC_W{1'b0}};
-      end
-    end else if ((check_state_q == CK_RESULT) && !abandon) begin
+  // keep the rejected allocations by slot
+  always @(posedge clk) begin
+    if ((check_state_q == CK_RESULT) && !abandon) begin
       reject_alloc_q[check_slot_q] <= cand_alloc;
+    end
+  end
+
+  // accepted window and job settings, data only
+  always @(posedge clk) begin
+    if (check_state_q == CK_SETUP) begin
+      check_h_q <= cfg_h;
+      check_space_q <= ({1'b0, cfg_cap} <= FRAME_END) ? FRAME_END - {1'b0, cfg_cap} : {POS_W{1'b0}};
+    end
+    if ((check_state_q == CK_RESULT) && !pos_fail_q && !acc_any) begin
+      acc_start_q <= cand_start;
+      acc_len_q   <= cand_len;
+      acc_alloc_q <= cand_alloc;
+    end
+    if ((check_state_q == CK_POS) && (pos_phase_q == PH_BASE)) begin
+      clu_len_q <= cfg_cluster;
     end
   end
 
@@ -213,37 +222,17 @@ module lr_qwn_check (
       check_state_q <= CK_IDLE;
       check_ready_q <= {LR_QWN_DEPTH{1'b0}};
       check_slot_q <= {LR_QWN_SLOT_W{1'b0}};
-      check_h_q <= {LR_QWN_OH_W{1'b0}};
       acc_count_q <= 2'd0;
-      acc_cost_q <= {POS_W{1'b0}};
-      acc_start_q[0] <= {LR_WORD_W{1'b0}};
-      acc_start_q[1] <= {LR_WORD_W{1'b0}};
-      acc_len_q[0] <= {LR_WORD_W{1'b0}};
-      acc_len_q[1] <= {LR_WORD_W{1'b0}};
-      acc_alloc_q[0] <= {LR_ALLOC_W{1'b0}};
-      acc_alloc_q[1] <= {LR_ALLOC_W{1'b0}};
-      trial_count_q <= 2'd0;
-      trial_cost_q <= {POS_W{1'b0}};
-      trial_start_q[0] <= {LR_WORD_W{1'b0}};
-      trial_start_q[1] <= {LR_WORD_W{1'b0}};
-      trial_len_q[0] <= {LR_WORD_W{1'b0}};
-      trial_len_q[1] <= {LR_WORD_W{1'b0}};
-      trial_end_q[0] <= {POS_W{1'b0}};
-      trial_end_q[1] <= {POS_W{1'b0}};
-      trial_alloc_q[0] <= {LR_ALLOC_W{1'b0}};
-      trial_alloc_q[1] <= {LR_ALLOC_W{1'b0}};
+      acc_swap_q <= 1'b0;
+      trial_swap_q <= 1'b0;
       pos_eighth_q <= 3'd0;
       pos_phase_q <= PH_BASE;
       pos_start_q <= {POS_W{1'b0}};
       pos_prev_q <= {POS_W{1'b0}};
       pos_settled_q <= 1'b0;
       pos_fail_q <= 1'b0;
-      clu_len_q <= {POS_W{1'b0}};
-      clu_limit_q <= {POS_W{1'b0}};
       accept_q <= {LR_QWN_DEPTH{1'b0}};
       reject_q <= {LR_QWN_DEPTH{1'b0}};
-      trial_swap_q <= 1'b0;
-      acc_swap_q <= 1'b0;
     end else if (abandon) begin
       check_state_q <= CK_IDLE;
     end else begin
@@ -254,7 +243,6 @@ module lr_qwn_check (
             check_ready_q <= cand_ready;
             check_slot_q <= {LR_QWN_SLOT_W{1'b0}};
             acc_count_q <= 2'd0;
-            acc_cost_q <= {POS_W{1'b0}};
             acc_swap_q <= 1'b0;
             accept_q <= {LR_QWN_DEPTH{1'b0}};
             reject_q <= {LR_QWN_DEPTH{1'b0}};
@@ -262,67 +250,47 @@ module lr_qwn_check (
         end
 
         CK_SETUP: begin
-          check_h_q <= cfg_h;
           check_state_q <= CK_CAND;
         end
 
-        // skip empty and deferred slots, else form the trial list
+        // skip empty and deferred slots, else order the trial list
         CK_CAND: begin
           if (cand_skip) begin
             check_slot_q  <= check_slot_q + 1'b1;
             check_state_q <= last_slot ? CK_DONE : CK_CAND;
           end else begin
             check_state_q <= CK_TEST;
-            trial_count_q <= acc_count_q + 1'b1;
-            trial_swap_q <= cand_first && (acc_count_q != 2'd0);
-            trial_cost_q <= acc_cost_q + {1'b0, cand_len} + {{(POS_W - LR_QWN_OH_W) {1'b0}}, check_h_q} +
-                RESERVE_WORD;
-            if (cand_first) begin
-              trial_start_q[0] <= cand_start;
-              trial_len_q[0]   <= cand_len;
-              trial_end_q[0]   <= {1'b0, cand_start} + {1'b0, cand_len};
-              trial_alloc_q[0] <= cand_alloc;
-              trial_start_q[1] <= acc_start_q[0];
-              trial_len_q[1]   <= acc_len_q[0];
-              trial_end_q[1]   <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
-              trial_alloc_q[1] <= acc_alloc_q[0];
-            end else begin
-              trial_start_q[0] <= acc_start_q[0];
-              trial_len_q[0]   <= acc_len_q[0];
-              trial_end_q[0]   <= {1'b0, acc_start_q[0]} + {1'b0, acc_len_q[0]};
-              trial_alloc_q[0] <= acc_alloc_q[0];
-              trial_start_q[1] <= cand_start;
-              trial_len_q[1]   <= cand_len;
-              trial_end_q[1]   <= {1'b0, cand_start} + {1'b0, cand_len};
-              trial_alloc_q[1] <= cand_alloc;
-            end
+            trial_swap_q  <= acc_any && (cand_start < acc_start_q);
           end
         end
 
-        // space and overlap
+        // room, space and overlap
         CK_TEST: begin
           pos_eighth_q <= 3'd0;
           pos_phase_q <= PH_BASE;
           pos_prev_q <= {POS_W{1'b0}};
           pos_settled_q <= 1'b0;
-          pos_fail_q <= !(room_ok && space_ok && disjoint_ok);
-          check_state_q <= (room_ok && space_ok && disjoint_ok) ? CK_POS : CK_RESULT;
+          pos_fail_q <= !test_ok;
+          check_state_q <= test_ok ? CK_POS : CK_RESULT;
         end
 
-        // place the clusters around the trial windows
+        // Place the clusters around the trial windows. A cluster must end
+        // by the point of the next used eighth, which is checked when that
+        // eighth is reached, and the last one by the frame end.
         CK_POS: begin
           pos_phase_q <= pos_phase_q + 1'b1;
           case (pos_phase_q)
             PH_BASE: begin
               pos_start_q <= (clu_point > pos_prev_q) ? clu_point : pos_prev_q;
               pos_settled_q <= 1'b0;
-              clu_len_q <= cfg_len;
-              clu_limit_q <= cfg_limit;
+              if ((cfg_len != 0) && (pos_prev_q > clu_point)) begin
+                pos_fail_q <= 1'b1;
+              end
             end
             PH_WIN0, PH_WIN1: begin
               if (win_step) begin
                 if (win_fits) begin
-                  pos_start_q   <= win_start - clu_len_q;
+                  pos_start_q   <= win_start - clu_len;
                   pos_settled_q <= 1'b1;
                 end else begin
                   pos_start_q <= win_end;
@@ -330,15 +298,13 @@ module lr_qwn_check (
               end
             end
             PH_END: begin
-              if (clu_len_q != 0) begin
-                pos_prev_q <= clu_end;
-                if (clu_end > clu_limit_q) begin
+              pos_prev_q   <= last_end;
+              pos_eighth_q <= pos_eighth_q + 1'b1;
+              if (pos_eighth_q == 3'd7) begin
+                check_state_q <= CK_RESULT;
+                if (last_end > FRAME_END) begin
                   pos_fail_q <= 1'b1;
                 end
-              end
-              pos_eighth_q <= pos_eighth_q + 1'b1;
-              if (pos_eighth_q == LAST_EIGHTH) begin
-                check_state_q <= CK_RESULT;
               end
             end
           endcase
@@ -349,15 +315,8 @@ module lr_qwn_check (
             reject_q[check_slot_q] <= 1'b1;
           end else begin
             accept_q[check_slot_q] <= 1'b1;
-            acc_count_q <= trial_count_q;
-            acc_cost_q <= trial_cost_q;
+            acc_count_q <= acc_count_q + 1'b1;
             acc_swap_q <= trial_swap_q;
-            acc_start_q[0] <= trial_start_q[0];
-            acc_start_q[1] <= trial_start_q[1];
-            acc_len_q[0] <= trial_len_q[0];
-            acc_len_q[1] <= trial_len_q[1];
-            acc_alloc_q[0] <= trial_alloc_q[0];
-            acc_alloc_q[1] <= trial_alloc_q[1];
           end
           check_slot_q  <= check_slot_q + 1'b1;
           check_state_q <= last_slot ? CK_DONE : CK_CAND;
@@ -370,28 +329,28 @@ module lr_qwn_check (
     end
   end
 
-  // accepted list, valid entries first
-  genvar win;
-  generate
-    for (win = 0; win < LR_QW_MAX; win = win + 1) begin : g_win
-      assign win_list[win*LR_QWE_W+LR_QWE_VALID] = (win < acc_count_q);
-      assign win_list[win*LR_QWE_W+LR_QWE_ALLOC_LSB+:LR_ALLOC_W] =
-          (win < acc_count_q) ? acc_alloc_q[win] : {LR_ALLOC_W{1'b0}};
-      assign win_list[win*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W] =
-          (win < acc_count_q) ? acc_start_q[win] : {LR_WORD_W{1'b0}};
-      assign win_list[win*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W] =
-          (win < acc_count_q) ? acc_len_q[win] : {LR_WORD_W{1'b0}};
-    end
-  endgenerate
+  // accepted list by start, valid entries first
+  wire two = (acc_count_q == MAX_WINDOWS);
+  wire [LR_QWE_W-1:0] acc_entry;
+  wire [LR_QWE_W-1:0] cand_window;
+  assign acc_entry[LR_QWE_VALID] = acc_any;
+  assign acc_entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = acc_alloc_q;
+  assign acc_entry[LR_QWE_START_LSB+:LR_WORD_W] = acc_start_q;
+  assign acc_entry[LR_QWE_LEN_LSB+:LR_WORD_W] = acc_len_q;
+  assign cand_window[LR_QWE_VALID] = 1'b1;
+  assign cand_window[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = cand_alloc;
+  assign cand_window[LR_QWE_START_LSB+:LR_WORD_W] = cand_start;
+  assign cand_window[LR_QWE_LEN_LSB+:LR_WORD_W] = cand_len;
+  assign win_list[0+:LR_QWE_W] = !acc_any ? {LR_QWE_W{1'b0}} :
+      (two && acc_swap_q) ? cand_window : acc_entry;
+  assign win_list[LR_QWE_W+:LR_QWE_W] = !two ? {LR_QWE_W{1'b0}} :
+      acc_swap_q ? acc_entry : cand_window;
 
-  wire [LR_WORD_W-1:0] acc_words = ((acc_count_q != 0) ? acc_len_q[0] : {LR_WORD_W{1'b0}}) +
-      ((acc_count_q == 2'd2) ? acc_len_q[1] : {LR_WORD_W{1'b0}});
-
-  // accepted allocations, oldest first, and rejected ones by slot
-  assign accept_alloc = acc_swap_q ? {acc_alloc_q[0], acc_alloc_q[1]} : {acc_alloc_q[1], acc_alloc_q[0]};
+  // rejected allocations by slot
+  genvar slot;
   generate
-    for (win = 0; win < LR_QWN_DEPTH; win = win + 1) begin : g_reject
-      assign reject_alloc[win*LR_ALLOC_W+:LR_ALLOC_W] = reject_alloc_q[win];
+    for (slot = 0; slot < LR_QWN_DEPTH; slot = slot + 1) begin : g_reject
+      assign reject_alloc[slot*LR_ALLOC_W+:LR_ALLOC_W] = reject_alloc_q[slot];
     end
   endgenerate
 
@@ -401,6 +360,7 @@ module lr_qwn_check (
   assign accept_mask = done ? accept_q : {LR_QWN_DEPTH{1'b0}};
   assign reject_mask = done ? reject_q : {LR_QWN_DEPTH{1'b0}};
   assign win_count = acc_count_q;
-  assign win_words = acc_words;
+  assign win_swap = two && acc_swap_q;
+  assign win_words = (acc_any ? acc_len_q : {LR_WORD_W{1'b0}}) + (two ? cand_len : {LR_WORD_W{1'b0}});
 
 endmodule
