@@ -14,11 +14,12 @@ localparam [1:0] LR_QWN_TAKEN = 2'd2;
 // 16, so that the RAM wrapper places it in a register-file macro.
 localparam integer LR_QWN_RAM_ROWS = 32;
 
-// window request payload: allocation, start, length
-localparam integer LR_QWN_QW_W = 42;
+// window request payload: allocation, start, length and end
+localparam integer LR_QWN_QW_W = 58;
 localparam integer LR_QWN_QW_ALLOC_LSB = 0;
 localparam integer LR_QWN_QW_START_LSB = 10;
 localparam integer LR_QWN_QW_LEN_LSB = 26;
+localparam integer LR_QWN_QW_END_LSB = 42;
 
 // positions and sums, one bit wider than a word count
 localparam integer LR_QWN_POS_W = 17;

@@ -243,10 +243,10 @@ module lr_qwn #(
         ur_qw_taken = ur_qw_taken | qw_taken[ur_index*LEVEL_W+:LEVEL_W];
         ur_pl_held = ur_pl_held | pl_level[ur_index*LEVEL_W+:LEVEL_W];
         ur_pl_taken = ur_pl_taken | pl_taken[ur_index*LEVEL_W+:LEVEL_W];
-        for (ur_slot = 0; ur_slot < DEPTH; ur_slot = ur_slot + 1) begin
-          if (qw_valid[ur_index*DEPTH+ur_slot]) begin
-            ur_rows_used[qw_row[(ur_index*DEPTH+ur_slot)*ROW_W+:ROW_W]] = 1'b1;
-          end
+      end
+      for (ur_slot = 0; ur_slot < DEPTH; ur_slot = ur_slot + 1) begin
+        if (ur_port_hot[ur_index] && qw_valid[ur_index*DEPTH+ur_slot]) begin
+          ur_rows_used[qw_row[(ur_index*DEPTH+ur_slot)*ROW_W+:ROW_W]] = 1'b1;
         end
       end
     end
@@ -268,8 +268,9 @@ module lr_qwn #(
 
   // push checks
   wire ur_alloc_ok = ({1'b0, ur_alloc} < ALLOC_LIMIT);
+  wire [LR_WORD_W:0] ur_qw_end = {1'b0, ur_qw_start} + {1'b0, ur_qw_length};
   wire qw_push_ok = (ur_qw_level < FULL_LEVEL) && (ur_qw_length >= MIN_LENGTH) &&
-      ({1'b0, ur_qw_start} + {1'b0, ur_qw_length} <= FRAME_END) && ur_alloc_ok;
+      (ur_qw_end <= FRAME_END) && ur_alloc_ok;
   wire pl_push_ok = (ur_pl_level < FULL_LEVEL) && ur_alloc_ok;
 
   reg ur_err;
@@ -468,11 +469,11 @@ module lr_qwn #(
         job_room_grants = job_room_grants | csr_room_grants[cfg_index*LR_GCNT_W+:LR_GCNT_W];
         job_room_bursts = job_room_bursts | csr_room_bursts[cfg_index*LR_GCNT_W+:LR_GCNT_W];
         check_rows = check_rows | qw_row[cfg_index*DEPTH*ROW_W+:DEPTH*ROW_W];
-        for (ready_slot = 0; ready_slot < DEPTH; ready_slot = ready_slot + 1) begin
-          check_ready[ready_slot] = check_ready[ready_slot] |
-              (qw_valid[cfg_index*DEPTH+ready_slot] &&
-               (qw_state[(cfg_index*DEPTH+ready_slot)*2+:2] == LR_QWN_READY));
-        end
+      end
+      for (ready_slot = 0; ready_slot < DEPTH; ready_slot = ready_slot + 1) begin
+        check_ready[ready_slot] = check_ready[ready_slot] | (job_port_hot[cfg_index] &&
+            qw_valid[cfg_index*DEPTH+ready_slot] &&
+            (qw_state[(cfg_index*DEPTH+ready_slot)*2+:2] == LR_QWN_READY));
       end
     end
   end
@@ -506,7 +507,7 @@ module lr_qwn #(
 
   // window requests of every port in one RAM, four rows per port
   wire win_push = ur_req && ur_push_qw;
-  wire [LR_QWN_QW_W-1:0] win_wdata = {ur_qw_length, ur_qw_start, ur_alloc};
+  wire [LR_QWN_QW_W-1:0] win_wdata = {ur_qw_end[LR_WORD_W-1:0], ur_qw_length, ur_qw_start, ur_alloc};
   wire [RAM_ADDR_W-1:0] win_raddr = {{(RAM_ADDR_W - LR_PORT_W - ROW_W) {1'b0}}, job_port_q, check_ram_row};
   wire [RAM_ADDR_W-1:0] win_waddr = {{(RAM_ADDR_W - LR_PORT_W - ROW_W) {1'b0}}, csr_ur_port, ur_push_row};
 
@@ -523,34 +524,29 @@ module lr_qwn #(
       .ram_wdata(win_wdata)
   );
 
-  // PLOAM requests of the job's port, and of the port a job starts on
+  // PLOAM requests of the port a job starts on, and of the running job's
+  // port after that. Pass 1 reads, grant records and drops never come in a
+  // job start cycle, so one selection serves both.
+  wire [NPORT-1:0] pl_port_hot = job_start ? start_port_hot : job_port_hot;
   reg [DEPTH-1:0] job_pl_valid;
   reg [2*DEPTH-1:0] job_pl_state;
   reg [DEPTH*LR_ALLOC_W-1:0] job_pl_data;
-  reg [DEPTH-1:0] start_pl_valid;
-  reg [2*DEPTH-1:0] start_pl_state;
-  reg [DEPTH*LR_ALLOC_W-1:0] start_pl_data;
   integer pl_port;
   always @(*) begin
     job_pl_valid = {DEPTH{1'b0}};
     job_pl_state = {2 * DEPTH{1'b0}};
     job_pl_data = {DEPTH * LR_ALLOC_W{1'b0}};
-    start_pl_valid = {DEPTH{1'b0}};
-    start_pl_state = {2 * DEPTH{1'b0}};
-    start_pl_data = {DEPTH * LR_ALLOC_W{1'b0}};
     for (pl_port = 0; pl_port < NPORT; pl_port = pl_port + 1) begin
-      if (job_port_hot[pl_port]) begin
+      if (pl_port_hot[pl_port]) begin
         job_pl_valid = job_pl_valid | pl_valid[pl_port*DEPTH+:DEPTH];
         job_pl_state = job_pl_state | pl_state[pl_port*2*DEPTH+:2*DEPTH];
         job_pl_data = job_pl_data | pl_data[pl_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
       end
-      if (start_port_hot[pl_port]) begin
-        start_pl_valid = start_pl_valid | pl_valid[pl_port*DEPTH+:DEPTH];
-        start_pl_state = start_pl_state | pl_state[pl_port*2*DEPTH+:2*DEPTH];
-        start_pl_data = start_pl_data | pl_data[pl_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
-      end
     end
   end
+  wire [DEPTH-1:0] start_pl_valid = job_pl_valid;
+  wire [2*DEPTH-1:0] start_pl_state = job_pl_state;
+  wire [DEPTH*LR_ALLOC_W-1:0] start_pl_data = job_pl_data;
 
   wire [DEPTH-1:0] job_pl_taken;
   wire [DEPTH-1:0] start_pl_ready;

@@ -66,7 +66,7 @@ module lr_qwn_check (
   localparam integer POS_W = LR_QWN_POS_W;
   localparam [POS_W-1:0] FRAME_END = LR_FRAME_WORDS[POS_W-1:0];
   localparam [POS_W-1:0] EIGHTH = LR_EIGHTH_WORDS[POS_W-1:0];
-  localparam [POS_W-1:0] RESERVE_WORD = 1;
+  localparam [LR_QWN_OH_W:0] RESERVE_WORD = 1;
   localparam integer LAST_SLOT_INDEX = LR_QWN_DEPTH - 1;
   localparam [LR_QWN_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[LR_QWN_SLOT_W-1:0];
   localparam [1:0] MAX_WINDOWS = LR_QW_MAX[1:0];
@@ -89,14 +89,15 @@ module lr_qwn_check (
   reg [2:0] check_state_q;
   reg [LR_QWN_DEPTH-1:0] check_ready_q;
   reg [LR_QWN_SLOT_W-1:0] check_slot_q;
-  reg [LR_QWN_OH_W-1:0] check_h_q;
-  reg [POS_W-1:0] check_space_q;
+  reg [LR_QWN_OH_W:0] check_cost_q;
+  reg [POS_W-1:0] space_left_q;
 
   // The first accepted window is kept here. The second one is the last
   // request read from the RAM, whose output holds because no read follows.
   reg [1:0] acc_count_q;
   reg [LR_WORD_W-1:0] acc_start_q;
   reg [LR_WORD_W-1:0] acc_len_q;
+  reg [LR_WORD_W-1:0] acc_end_q;
   reg [LR_ALLOC_W-1:0] acc_alloc_q;
   reg acc_swap_q;
   reg trial_swap_q;
@@ -118,6 +119,7 @@ module lr_qwn_check (
   wire [LR_ALLOC_W-1:0] cand_alloc = cand_entry[LR_QWN_QW_ALLOC_LSB+:LR_ALLOC_W];
   wire [LR_WORD_W-1:0] cand_start = cand_entry[LR_QWN_QW_START_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] cand_len = cand_entry[LR_QWN_QW_LEN_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] cand_end = cand_entry[LR_QWN_QW_END_LSB+:LR_WORD_W];
   wire acc_any = (acc_count_q != 2'd0);
   wire last_slot = (check_slot_q == LAST_SLOT);
 
@@ -139,22 +141,25 @@ module lr_qwn_check (
 
   // trial list: the accepted window and the candidate, by start
   wire first_cand = !acc_any || trial_swap_q;
-  wire [LR_WORD_W-1:0] first_start = first_cand ? cand_start : acc_start_q;
-  wire [LR_WORD_W-1:0] first_len = first_cand ? cand_len : acc_len_q;
-  wire [LR_WORD_W-1:0] second_start = trial_swap_q ? acc_start_q : cand_start;
-  wire [LR_WORD_W-1:0] second_len = trial_swap_q ? acc_len_q : cand_len;
-  wire [POS_W-1:0] first_end = {1'b0, first_start} + {1'b0, first_len};
-  wire [POS_W-1:0] second_end = {1'b0, second_start} + {1'b0, second_len};
+  wire [POS_W-1:0] first_start = {1'b0, first_cand ? cand_start : acc_start_q};
+  wire [POS_W-1:0] first_end = {1'b0, first_cand ? cand_end : acc_end_q};
+  wire [POS_W-1:0] second_start = {1'b0, trial_swap_q ? acc_start_q : cand_start};
+  wire [POS_W-1:0] second_end = {1'b0, trial_swap_q ? acc_end_q : cand_end};
 
-  // room, space and overlap of the trial list
-  wire [POS_W-1:0] window_cost = {{(POS_W - LR_QWN_OH_W) {1'b0}}, check_h_q} + RESERVE_WORD;
-  wire [POS_W-1:0] trial_cost = {1'b0, cand_len} + window_cost +
-      (acc_any ? {1'b0, acc_len_q} + window_cost : {POS_W{1'b0}});
-  wire space_ok = (trial_cost <= check_space_q);
+  // Room, space and overlap of the trial list. The space left already has
+  // the cost of the accepted window taken off.
+  wire [POS_W-1:0] cand_cost = {1'b0, cand_len} + {{(POS_W - LR_QWN_OH_W - 1) {1'b0}}, check_cost_q};
+  wire space_ok = (cand_cost <= space_left_q);
   wire [LR_GCNT_W-1:0] room_need = {{(LR_GCNT_W - 3) {1'b0}}, acc_any, !acc_any, 1'b0};
   wire room_ok = (room_need <= room_grants) && (room_need <= room_bursts);
-  wire disjoint_ok = !acc_any || (first_end <= {1'b0, second_start});
+  wire disjoint_ok = !acc_any || (first_end <= second_start);
   wire test_ok = room_ok && space_ok && disjoint_ok;
+
+  // one subtractor for the space of the bank and the space after an accept
+  wire space_init = (check_state_q == CK_SETUP);
+  wire [POS_W:0] space_diff = {1'b0, space_init ? FRAME_END : space_left_q} -
+      {1'b0, space_init ? {1'b0, cfg_cap} : cand_cost};
+  wire [POS_W-1:0] space_next = space_diff[POS_W] ? {POS_W{1'b0}} : space_diff[POS_W-1:0];
 
   // start point of the current eighth
   reg [POS_W-1:0] clu_point;
@@ -170,15 +175,18 @@ module lr_qwn_check (
   wire [POS_W-1:0] cfg_len = {1'b0, cfg_cluster};
   wire [POS_W-1:0] clu_len = {1'b0, clu_len_q};
 
-  // one window step: before the window when it fits, else after it
+  // One window step: before the window when it fits, else after it. The
+  // cluster fits before the window when the room from the previous cluster,
+  // and in the second step from the first window, holds it.
   wire pos_win = (pos_phase_q == PH_WIN1);
-  wire [POS_W-1:0] win_start = pos_win ? {1'b0, second_start} : {1'b0, first_start};
+  wire [POS_W-1:0] win_start = pos_win ? second_start : first_start;
   wire [POS_W-1:0] win_end = pos_win ? second_end : first_end;
-  wire [POS_W-1:0] win_lo = (pos_win && (first_end > pos_prev_q)) ? first_end : pos_prev_q;
-  wire win_overlap = (pos_start_q < win_end) && (pos_start_q + clu_len > win_start);
-  wire win_fits = (win_lo + clu_len <= win_start);
-  wire win_step = (clu_len_q != 0) && !pos_settled_q && (!pos_win || acc_any) && win_overlap;
   wire [POS_W-1:0] clu_end = pos_start_q + clu_len;
+  wire [POS_W:0] win_before = {1'b0, win_start} - {1'b0, clu_len};
+  wire win_overlap = (pos_start_q < win_end) && (clu_end > win_start);
+  wire win_fits = !win_before[POS_W] && (pos_prev_q <= win_before[POS_W-1:0]) &&
+      (!pos_win || (first_end <= win_before[POS_W-1:0]));
+  wire win_step = (clu_len_q != 0) && !pos_settled_q && (!pos_win || acc_any) && win_overlap;
   wire [POS_W-1:0] last_end = (clu_len_q != 0) ? clu_end : pos_prev_q;
 
   // Read the next READY slot's request in the cycles that lead to CK_CAND,
@@ -204,12 +212,15 @@ module lr_qwn_check (
   // accepted window and job settings, data only
   always @(posedge clk) begin
     if (check_state_q == CK_SETUP) begin
-      check_h_q <= cfg_h;
-      check_space_q <= ({1'b0, cfg_cap} <= FRAME_END) ? FRAME_END - {1'b0, cfg_cap} : {POS_W{1'b0}};
+      check_cost_q <= {1'b0, cfg_h} + RESERVE_WORD;
+    end
+    if (space_init || ((check_state_q == CK_RESULT) && !pos_fail_q && !acc_any)) begin
+      space_left_q <= space_next;
     end
     if ((check_state_q == CK_RESULT) && !pos_fail_q && !acc_any) begin
       acc_start_q <= cand_start;
       acc_len_q   <= cand_len;
+      acc_end_q   <= cand_end;
       acc_alloc_q <= cand_alloc;
     end
     if ((check_state_q == CK_POS) && (pos_phase_q == PH_BASE)) begin
@@ -290,7 +301,7 @@ module lr_qwn_check (
             PH_WIN0, PH_WIN1: begin
               if (win_step) begin
                 if (win_fits) begin
-                  pos_start_q   <= win_start - clu_len;
+                  pos_start_q   <= win_before[POS_W-1:0];
                   pos_settled_q <= 1'b1;
                 end else begin
                   pos_start_q <= win_end;

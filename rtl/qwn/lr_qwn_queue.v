@@ -106,12 +106,15 @@ module lr_qwn_queue #(
     if (!rst_n) begin
       queue_valid_q <= {LR_QWN_DEPTH{1'b0}};
       queue_state_q <= {2 * LR_QWN_DEPTH{1'b0}};
-      queue_data_q  <= {LR_QWN_DEPTH * DATA_W{1'b0}};
     end else begin
       queue_valid_q <= queue_valid_nxt;
       queue_state_q <= queue_state_nxt;
-      queue_data_q  <= queue_data_nxt;
     end
+  end
+
+  // request data, meaningful only in valid slots
+  always @(posedge clk) begin
+    queue_data_q <= queue_data_nxt;
   end
 
   // count held and taken requests
