@@ -64,7 +64,8 @@ Units
    * - lr_qwn
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
-     - window request RAM shared by the ports, small flop queues
+     - window request RAM shared by the ports (one register-file macro),
+       small flop queues
      - in the release
    * - lr_tln
      - burst reset and enable events from the replay
@@ -866,6 +867,12 @@ input to the cycle its result is held, with the other three ports loaded.
      - 5 cycles from the buffer to the written counter, because the first
        choice moves to the next port every cycle. A counter read over APB
        goes ahead and can add one cycle.
+
+lr_qwn has one window check for the four ports, because only one job
+starts at a time. It reads the requests of the job's port from the shared
+window request RAM and selects the port configuration of the job's bank
+field by field, and it ends at most 143 cycles after the job start. The
+request queues, the accepted windows and the event buffers stay per port.
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
 per port, and lr_tme still has one update pipeline per port.

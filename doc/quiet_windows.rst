@@ -419,31 +419,58 @@ Implementation
 
 The queues are ordered flop arrays that close up when a request leaves. A
 PLOAM queue slot holds the request's allocation. A window queue slot holds
-only the row of a 16-word RAM, shared by the four ports with four rows per
-port, where the allocation, start and length of the request sit. A push
-writes the lowest row that no request of its port holds, and the row is free
-again as soon as its request leaves the queue.
+only the row of the window request RAM, where the allocation, start, length
+and end of the request sit. The RAM is one ``lr_tpram`` shared by the four
+ports, with four rows per port. It has 32 rows, of which the ports use 16,
+so that the RAM wrapper places it in a register-file macro instead of
+flops. A window push writes the lowest row of its port that no held request
+uses, in the cycle of the register access, and its queue slot follows when
+the push enters the queue. The row is free again as soon as its request
+leaves the queue.
 
 The check is one sequencer shared by the ports, because jobs run one at a
-time. It reads the RAM row of each slot one cycle ahead of the slot. Its last
-cycle is ``job_start`` plus 3 plus the cycles of the four queue slots. A slot
-takes 35 cycles when its request is placed against the clusters (one to form
-the trial list, one for the room, space and overlap tests, four per eighth
-and one for the result), 3 cycles when the request fails the room, space or
-overlap test, and one cycle when it holds no READY request or its request is
-deferred. The results apply at the end of the last cycle.
+time. It selects the fields it needs from the port configuration of the
+job's port and bank as an AND-OR over ``csr_pcfg``: the four profiles and
+CAPACITY once, in its first cycle, and the cluster length of each eighth
+when it places that eighth. The largest overhead, the space that CAPACITY
+leaves and the cluster length are held in registers. The check reads the
+RAM row of each READY slot one cycle ahead of the slot. Its last cycle is
+``job_start`` plus 3 plus the cycles of the four queue slots. A slot takes
+35 cycles when its request is placed against the clusters (one to order the
+trial list, one for the room, space and overlap tests, four per eighth and
+one for the result), 3 cycles when the request fails the room, space or
+overlap test, and one cycle when it holds no READY request or its request
+is deferred. The results apply at the end of the last cycle.
+
+The check keeps the first accepted window in registers. Once it has
+accepted a second window it reads the RAM no more, so the RAM output holds
+the second window until the results apply. The trial list, the window ends
+and the space left after the first window are formed from these two and
+the candidate, so the check needs no copy of the list. A cluster is
+checked against the point of the next used eighth when the placement
+reaches that eighth, and the last one against the frame end.
 
 The PLOAM take at a job start, the lookup of pass 1, the planned marks and
-the dropped marks all compare against the PLOAM entries of the job's port
-alone. The lookup is a two-stage pipeline. A planned mark is one flop per
-PLOAM queue slot, and a dropped mark one flop with two bits of reason. The
-queue does not close up between the take and the cut-off, so the marks stay
-with their slots.
+the dropped marks all compare against the PLOAM entries of one port, the
+starting port in a job start cycle and the job's port otherwise. The lookup
+is a two-stage pipeline. A planned mark is one flop per PLOAM queue slot,
+and a dropped mark one flop with two bits of reason. The queue does not
+close up between the take and the cut-off, so the marks stay with their
+slots.
 
 The events wait in small buffers that drain one event per port per cycle.
-The allocations that the check rejects are kept in one buffer with their
-port, because only one check runs at a time. The window events of a used
-cut-off take the allocations that the port's last check accepted, oldest
-first, which are the port's TAKEN windows, because a port runs at most one
-map job between two cut-offs. The done and dropped PLOAM requests are copied
-per port at the cut-off.
+The allocations that the check rejects stay in the check with their slots,
+because only one check runs at a time and the next one reaches its first
+result long after the last rejection event. The window events of a used
+cut-off take the allocations from the port's accepted windows, oldest
+first. Those are the port's TAKEN windows, because a port runs at most one
+map job between two cut-offs. The allocations are kept when a job start
+clears the window list, which then only reads as zero. The done and dropped
+PLOAM allocations are copied per port at the cut-off, and the drop reasons
+are read from the slots' marks, which change again no sooner than pass 2 of
+the port's next map job.
+
+Most of the cells of lr_qwn are the flops of the accepted window lists,
+the window registers, the PLOAM queues and their event copies, and the
+selection from ``csr_pcfg``, which reads 240 bits of each of the eight
+port and bank configurations.

@@ -5,7 +5,9 @@ module lr_qwn_sva #(
     parameter integer QWE_W = 43,
     parameter integer LEVEL_W = 3,
     parameter integer EV_W = 32,
-    parameter integer CHECK_CYCLES = 160
+    parameter integer CHECK_CYCLES = 160,
+    parameter integer ROWS = 4,
+    parameter integer ADDR_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +29,14 @@ module lr_qwn_sva #(
     input logic [NPORT*QW_MAX*QWE_W-1:0] qwn_win,
     input logic [NPORT-1:0] qwn_ev_valid,
     input logic [NPORT*EV_W-1:0] qwn_ev_data,
-    input logic qw_rejected
+    input logic qw_rejected,
+    input logic win_push,
+    input logic [ROWS-1:0] push_rows_used,
+    input logic [$clog2(ROWS)-1:0] push_row,
+    input logic ram_re,
+    input logic [ADDR_W-1:0] ram_raddr,
+    input logic [ADDR_W-1:0] ram_waddr,
+    input logic [1:0] check_win_count
 );
 
   // count the cycles of a check
@@ -70,6 +79,21 @@ module lr_qwn_sva #(
   a_check_done :
   assert property (@(posedge clk) disable iff (!rst_n) check_done |-> check_busy)
   else $error("check result without a check");
+
+  // a window push finds a free row, and no read meets the write of its row
+  a_push_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) win_push |-> !push_rows_used[push_row])
+  else $error("window push into a row that a held request uses");
+  a_ram_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_push && ram_re |-> ram_raddr != ram_waddr)
+  else $error("window check reads the row that a push writes");
+
+  // the second accepted window stays on the RAM output until the check ends
+  a_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_busy && check_win_count == 2'd2 |-> !ram_re)
+  else $error("window RAM read after the second window was accepted");
 
   // flags only answer pass 1 reads
   a_flags_read :
@@ -201,7 +225,9 @@ bind lr_qwn lr_qwn_sva #(
     .QW_MAX(LR_QW_MAX),
     .QWE_W(LR_QWE_W),
     .LEVEL_W(LR_QWN_LEVEL_W),
-    .EV_W(LR_EV_W)
+    .EV_W(LR_EV_W),
+    .ROWS(LR_QWN_DEPTH),
+    .ADDR_W($clog2(LR_QWN_RAM_ROWS))
 ) u_lr_qwn_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -223,7 +249,14 @@ bind lr_qwn lr_qwn_sva #(
     .qwn_win(qwn_win),
     .qwn_ev_valid(qwn_ev_valid),
     .qwn_ev_data(qwn_ev_data),
-    .qw_rejected(check_done && (|check_reject))
+    .qw_rejected(check_done && (|check_reject)),
+    .win_push(win_push),
+    .push_rows_used(ur_rows_used),
+    .push_row(ur_push_row),
+    .ram_re(check_ram_re),
+    .ram_raddr(win_raddr),
+    .ram_waddr(win_waddr),
+    .check_win_count(check_win_count)
 );
 
 bind lr_qwn_queue lr_qwn_queue_sva #(
