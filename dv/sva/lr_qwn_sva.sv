@@ -36,7 +36,9 @@ module lr_qwn_sva #(
     input logic ram_re,
     input logic [ADDR_W-1:0] ram_raddr,
     input logic [ADDR_W-1:0] ram_waddr,
-    input logic [1:0] check_win_count
+    input logic [1:0] check_win_count,
+    input logic job_map,
+    input logic job_ploam_event
 );
 
   // count the cycles of a check
@@ -94,6 +96,12 @@ module lr_qwn_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    check_busy && check_win_count == 2'd2 |-> !ram_re)
   else $error("window RAM read after the second window was accepted");
+
+  // The PLOAM requests of the running job are not compared in a job start
+  // cycle, because the comparison then serves the starting port.
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !(job_map && job_ploam_event))
+  else $error("PLOAM record, drop or lookup of the running job in a job start cycle");
 
   // flags only answer pass 1 reads
   a_flags_read :
@@ -256,7 +264,9 @@ bind lr_qwn lr_qwn_sva #(
     .ram_re(check_ram_re),
     .ram_raddr(win_raddr),
     .ram_waddr(win_waddr),
-    .check_win_count(check_win_count)
+    .check_win_count(check_win_count),
+    .job_map(job_map_q),
+    .job_ploam_event((asg_gr_valid && asg_gr_data[LR_GR_PLOAM]) || asg_ploam_drop_valid || look_rd_q)
 );
 
 bind lr_qwn_queue lr_qwn_queue_sva #(
