@@ -64,7 +64,8 @@ Units
    * - lr_qwn
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
-     - window request RAM shared by the ports, small flop queues
+     - window request RAM shared by the ports (one register-file macro),
+       small flop queues
      - in the release
    * - lr_tln
      - burst reset and enable events from the replay
@@ -938,6 +939,12 @@ input to the cycle its result is held, with the other three ports loaded.
        waits one more round of 4 cycles. While pass 1 reads the port's
        slice no update of the port starts, and an update caught in flight
        is parked until the pass ends, which adds up to 3 cycles after it.
+
+lr_qwn has one window check for the four ports, because only one job
+starts at a time. It reads the requests of the job's port from the shared
+window request RAM and selects the port configuration of the job's bank
+field by field, and it ends at most 143 cycles after the job start. The
+request queues, the accepted windows and the event buffers stay per port.
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
 per port.
