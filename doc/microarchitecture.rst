@@ -135,9 +135,15 @@ into one slice per port, and a slice serves one access per cycle.
      - passes 2 and 4 (X), pass 3 (Y)
    * - grant list
      - lr_bpl
-     - 1,024 records, one plan at a time
+     - 1,024 records in four banks of 256, one plan at a time
      - grant records in pass 4 or the fallback pass
      - the list walk
+   * - obstacle list
+     - lr_bpl
+     - up to 10 x 38 bits in a 32-entry register-file macro, one plan at
+       a time
+     - the layout
+     - the list walk, two entries ahead
    * - map regions
      - lr_map
      - 2,048 x 55 bits per port, four regions
@@ -172,7 +178,8 @@ are in a register-file RAM with eight ONUs to a word. A word that the job
 has not yet written reads as zero, which a flop per word records, so the RAM
 needs no clearing between jobs. The last write is forwarded to a read made
 in its cycle. The per-ONU tables of lr_bpl are one-read one-write RAMs
-(Planning, section "Implementation"). No per-allocation state is held in
+(Planning, section "Implementation"), and lr_bpl selects the burst profiles
+and quiet windows of the plan's port once per plan and registers them. No per-allocation state is held in
 flops. The per-ONU miss counts of lr_mon are in a small SRAM.
 
 Passes and divisions

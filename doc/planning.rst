@@ -385,8 +385,11 @@ plan beyond the budget does.
 Implementation
 --------------
 
-Records go into a 1,024-entry grant-list RAM with one write each. The planner
-keeps the following lists and sums:
+Records go into a 1,024-entry grant-list RAM with one write each. The RAM is
+built as four banks of 256 entries, one macro each, and a read takes its
+word from the bank named by a one-hot register set at the read. This costs
+fewer cells than the row multiplexer that the RAM wrapper builds for a deep
+array. The planner keeps the following lists and sums:
 
 * One regular list per ONU, linked forward. Each later record of an ONU is
   written into the entry that the ONU's previous record reserved, and reserves
@@ -402,7 +405,9 @@ keeps the following lists and sums:
   when e is 2 or 6 and the third when e is 0 or 4. Each anchored record stores
   its predecessor in every list it belongs to.
 * Per eighth, the cluster length and the number of anchored grants, summed in
-  flops while the records arrive.
+  flops while the records arrive. Every record can add to all eight sums in
+  one cycle, so they are not in RAM. They are cleared when a plan opens and
+  have no reset, because nothing reads them before that.
 
 Both tables are one-read one-write RAMs of 256 entries, and neither is
 cleared between plans or after reset. An ONU counts as seen in the plan when
@@ -426,12 +431,28 @@ is built (lr_bpl_layout). It takes one cycle for an empty eighth and two for
 an eighth with a cluster. When the plan has windows, a cluster takes one more
 cycle and then one cycle for each window that it is tested against, plus one
 when the window moves it past, and every window takes one cycle to enter the
-list. The list holds up to ten obstacles in start order. The walk then
-follows the ONU order. A regular grant takes two cycles, one read of the list
+list. The list holds up to ten obstacles in start order, in a register-file
+macro of 32 entries. The walk reads the list in order and needs the obstacle
+that it passes and the start of the next one, so the layout copies the first
+two entries into registers as it writes them. Each time the walk passes an
+obstacle, the registers move up by one and the entry two ahead is read from
+the macro. It arrives two cycles later, and the walk cannot pass the next
+obstacle in less than three. The walk then follows the ONU order. A regular grant takes two cycles, one read of the list
 and one placement. When the walk passes a cluster, the cluster's list is
 walked from its tail, with start words computed back from the cluster end, at
 two cycles per anchored grant. When it passes a window, it writes the
 window's descriptor in one cycle and resumes after the window in the next.
+
+The burst profiles of the plan's port and bank are selected once, when the
+plan opens, and the overhead of each profile is registered for the plan. The
+quiet windows of the plan's port are registered at the same time as lr_qwn
+gives them, and the layout looks at one window per cycle: the one it tests
+against a cluster, or else the next one to list, found as the n-th valid
+entry. Window end words are summed where they are used. The layout adds the
+cluster length to the cluster start or to the nearest end with one adder,
+and the walk moves the position and the room of a burst with one adder and
+one subtractor, whose borrow also decides whether a grant fits and whether
+the walk moves past an obstacle.
 
 Each record also stores the burst order of its ONU, so that the report
 request can be placed without a second pass. The walk keeps a flag per eighth

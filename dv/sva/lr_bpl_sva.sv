@@ -40,9 +40,7 @@ module lr_bpl_sva #(
     input logic [2:0] layout_state,
     input logic [16:0] layout_end,
     input logic [16:0] layout_eighth_start,
-    input logic [1:0] win_valid,
-    input logic [33:0] win_start,
-    input logic [33:0] win_end,
+    input logic [85:0] plan_windows,
     input logic window_overlap,
     input logic window_fit
 );
@@ -54,6 +52,26 @@ module lr_bpl_sva #(
   localparam [3:0] W_OPEN = 4'd5;
   localparam [3:0] W_PLACE = 4'd6;
   localparam [2:0] L_CLUSTER = 3'd1;
+
+  // plan windows, valid ones packed to the front
+  logic [1:0] win_valid;
+  logic [33:0] win_start;
+  logic [33:0] win_end;
+  always_comb begin
+    int slot;
+    win_valid = 2'b00;
+    win_start = '0;
+    win_end = '0;
+    slot = 0;
+    for (int w = 0; w < 2; w++) begin
+      if (plan_windows[w*43]) begin
+        win_valid[slot] = 1'b1;
+        win_start[slot*17+:17] = {1'b0, plan_windows[w*43+11+:16]};
+        win_end[slot*17+:17] = {1'b0, plan_windows[w*43+11+:16]} + {1'b0, plan_windows[w*43+27+:16]};
+        slot++;
+      end
+    end
+  end
 
   // descriptor fields
   logic [15:0] write_start;
@@ -339,9 +357,7 @@ bind lr_bpl lr_bpl_sva #(
     .layout_state(u_layout.st_q),
     .layout_end(u_layout.prev_end_q),
     .layout_eighth_start(u_layout.eighth_start[u_layout.eighth_q]),
-    .win_valid(win_valid_q),
-    .win_start(win_start_q),
-    .win_end(win_end_q),
+    .plan_windows(plan_win_q),
     .window_overlap(u_layout.overlap),
     .window_fit(u_layout.fit)
 );

@@ -71,6 +71,9 @@ module lr_bpl #(
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
   localparam integer GL_W = LR_BPL_REC_W + 2 * LINK_W + LR_BPL_NLIST * (LINK_W + 1) + ONU_IDX_W;
   localparam integer OH_W = LR_BPL_OH_W;
+  localparam integer LIST_BANK_DEPTH = (GL_DEPTH > 256) ? 256 : GL_DEPTH;
+  localparam integer LIST_BANKS = GL_DEPTH / LIST_BANK_DEPTH;
+  localparam integer BANK_SEL_W = (LIST_BANKS > 1) ? $clog2(LIST_BANKS) : 1;
   localparam integer LEN_W = LR_BPL_LEN_W;
 
   // plan states
@@ -86,10 +89,7 @@ module lr_bpl #(
   reg plan_kind_q;
   reg plan_bank_q;
   reg [LR_NPROF*OH_W-1:0] oh_table_q;
-  reg [LR_QW_MAX-1:0] win_valid_q;
-  reg [LR_QW_MAX*LR_ALLOC_W-1:0] win_alloc_q;
-  reg [LR_QW_MAX*LEN_W-1:0] win_start_q;
-  reg [LR_QW_MAX*LEN_W-1:0] win_end_q;
+  reg [LR_QW_MAX*LR_QWE_W-1:0] plan_win_q;
   reg skip_q;
   reg done_q;
   reg [LR_GCNT_W-1:0] done_len_q;
@@ -121,6 +121,7 @@ module lr_bpl #(
   wire lay_done;
   wire [3:0] lay_nobs;
   wire [3:0] walk_obs_index;
+  wire walk_obs_next;
   wire [LEN_W-1:0] lay_obs_start;
   wire [LEN_W-1:0] lay_obs_end;
   wire [LEN_W-1:0] lay_obs_next_start;
@@ -144,43 +145,43 @@ module lr_bpl #(
   wire ing_valid = asg_gr_valid && ((st_q == T_INGEST) || plan_open);
   wire walk_start = (st_q == T_DRAIN) && ing_idle && !abort;
 
+  // Select the profiles of the plan's port and bank, and the windows of its
+  // port, as one-hot AND-OR trees. Only the profile fields are selected.
+  localparam integer PROF_ALL_W = LR_NPROF * LR_PCFG_PROF_W;
+  localparam integer WIN_ALL_W = LR_QW_MAX * LR_QWE_W;
+  reg [PROF_ALL_W-1:0] plan_prof;
+  reg [ WIN_ALL_W-1:0] plan_win;
+  always @(*) begin
+    plan_prof = {PROF_ALL_W{1'b0}};
+    plan_win  = {WIN_ALL_W{1'b0}};
+    for (i = 0; i < NPORT * 2; i = i + 1) begin
+      plan_prof = plan_prof | (csr_pcfg[i*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROF_ALL_W]
+          & {PROF_ALL_W{{asg_plan_port, asg_plan_bank} == i[LR_PORT_W:0]}});
+    end
+    for (i = 0; i < NPORT; i = i + 1) begin
+      plan_win = plan_win | (qwn_win[i*WIN_ALL_W+:WIN_ALL_W] & {WIN_ALL_W{asg_plan_port == i[LR_PORT_W-1:0]}});
+    end
+  end
+
   // overheads of the plan's profiles
-  wire [LR_PCFG_W-1:0] plan_pcfg = csr_pcfg[(asg_plan_port*2+asg_plan_bank)*LR_PCFG_W+:LR_PCFG_W];
   reg [LR_NPROF*OH_W-1:0] plan_oh;
   always @(*) begin
     for (i = 0; i < LR_NPROF; i = i + 1) begin
       plan_oh[i*OH_W+:OH_W] =
-          {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]}
-          + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]}
-          + {2'b00, plan_pcfg[LR_PCFG_PROF_LSB+i*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+          {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]}
+          + {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]}
+          + {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
     end
   end
 
-  // Pack the valid windows of the plan's port to the front, in entry order.
-  // A fallback-kind plan has none.
-  wire [LR_QW_MAX*LR_QWE_W-1:0] plan_win = qwn_win[asg_plan_port*LR_QW_MAX*LR_QWE_W+:LR_QW_MAX*LR_QWE_W];
-  reg [LR_QW_MAX-1:0] pack_valid;
-  reg [LR_QW_MAX*LR_ALLOC_W-1:0] pack_alloc;
-  reg [LR_QW_MAX*LEN_W-1:0] pack_start;
-  reg [LR_QW_MAX*LEN_W-1:0] pack_end;
-  reg [LR_QWE_W-1:0] win_entry;
-  integer slot;
+  // Keep the windows as lr_qwn gives them. The layout takes the valid ones in
+  // entry order, and a fallback-kind plan has none.
+  reg [WIN_ALL_W-1:0] plan_win_live;
   always @(*) begin
-    pack_valid = {LR_QW_MAX{1'b0}};
-    pack_alloc = {LR_QW_MAX * LR_ALLOC_W{1'b0}};
-    pack_start = {LR_QW_MAX * LEN_W{1'b0}};
-    pack_end = {LR_QW_MAX * LEN_W{1'b0}};
-    slot = 0;
+    plan_win_live = plan_win;
     for (i = 0; i < LR_QW_MAX; i = i + 1) begin
-      win_entry = plan_win[i*LR_QWE_W+:LR_QWE_W];
-      if (win_entry[LR_QWE_VALID] && (asg_plan_kind == LR_JOB_MAP)) begin
-        pack_valid[slot] = 1'b1;
-        pack_alloc[slot*LR_ALLOC_W+:LR_ALLOC_W] = win_entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W];
-        pack_start[slot*LEN_W+:LEN_W] = {1'b0, win_entry[LR_QWE_START_LSB+:LR_WORD_W]};
-        pack_end[slot*LEN_W+:LEN_W] = {1'b0, win_entry[LR_QWE_START_LSB+:LR_WORD_W]}
-            + {1'b0, win_entry[LR_QWE_LEN_LSB+:LR_WORD_W]};
-        slot = slot + 1;
-      end
+      plan_win_live[i*LR_QWE_W+LR_QWE_VALID] = plan_win[i*LR_QWE_W+LR_QWE_VALID]
+          && (asg_plan_kind == LR_JOB_MAP);
     end
   end
 
@@ -242,26 +243,71 @@ module lr_bpl #(
   // profile overheads and windows, held for the plan
   always @(posedge clk) begin
     if (plan_open) begin
-      oh_table_q  <= plan_oh;
-      win_valid_q <= pack_valid;
-      win_alloc_q <= pack_alloc;
-      win_start_q <= pack_start;
-      win_end_q   <= pack_end;
+      oh_table_q <= plan_oh;
+      plan_win_q <= plan_win_live;
     end
   end
 
-  // grant-list RAM, written while records arrive and read by the walk
-  lr_spram #(
-      .DEPTH(GL_DEPTH),
-      .WIDTH(GL_W)
-  ) u_list (
-      .clk(clk),
-      .ram_ce(ing_ram_we || walk_ram_rd),
-      .ram_we(ing_ram_we),
-      .ram_addr(ing_ram_we ? ing_ram_addr : walk_ram_addr),
-      .ram_wdata(ing_ram_wdata),
-      .ram_rdata(ram_rdata)
-  );
+  // The grant list is written while records arrive and read by the walk.
+  // Past one macro depth it is split into banks of that depth here, so that
+  // the read select is a registered one-hot AND-OR rather than the row mux of
+  // the RAM wrapper.
+  wire list_ce = ing_ram_we || walk_ram_rd;
+  wire [LINK_W-1:0] list_addr = ing_ram_we ? ing_ram_addr : walk_ram_addr;
+
+  generate
+    if (LIST_BANKS == 1) begin : g_list
+      lr_spram #(
+          .DEPTH(GL_DEPTH),
+          .WIDTH(GL_W)
+      ) u_list (
+          .clk(clk),
+          .ram_ce(list_ce),
+          .ram_we(ing_ram_we),
+          .ram_addr(list_addr),
+          .ram_wdata(ing_ram_wdata),
+          .ram_rdata(ram_rdata)
+      );
+    end else begin : g_banks
+      localparam integer BANK_ADDR_W = LINK_W - BANK_SEL_W;
+      wire [BANK_SEL_W-1:0] bank_sel = list_addr[LINK_W-1:BANK_ADDR_W];
+      wire [LIST_BANKS*GL_W-1:0] bank_rdata;
+      reg [LIST_BANKS-1:0] read_bank_q;
+      reg [GL_W-1:0] list_rdata;
+      genvar bank;
+
+      for (bank = 0; bank < LIST_BANKS; bank = bank + 1) begin : g_bank
+        lr_spram #(
+            .DEPTH(LIST_BANK_DEPTH),
+            .WIDTH(GL_W)
+        ) u_list (
+            .clk(clk),
+            .ram_ce(list_ce && (bank_sel == bank)),
+            .ram_we(ing_ram_we),
+            .ram_addr(list_addr[BANK_ADDR_W-1:0]),
+            .ram_wdata(ing_ram_wdata),
+            .ram_rdata(bank_rdata[bank*GL_W+:GL_W])
+        );
+      end
+
+      // remember the bank of the last read
+      always @(posedge clk) begin
+        if (walk_ram_rd && !ing_ram_we) begin
+          for (i = 0; i < LIST_BANKS; i = i + 1) begin
+            read_bank_q[i] <= bank_sel == i[BANK_SEL_W-1:0];
+          end
+        end
+      end
+
+      always @(*) begin
+        list_rdata = {GL_W{1'b0}};
+        for (i = 0; i < LIST_BANKS; i = i + 1) begin
+          list_rdata = list_rdata | (bank_rdata[i*GL_W+:GL_W] & {GL_W{read_bank_q[i]}});
+        end
+      end
+      assign ram_rdata = list_rdata;
+    end
+  endgenerate
 
   lr_bpl_ingest #(
       .NONU  (NONU),
@@ -295,13 +341,11 @@ module lr_bpl #(
       .lay_start(walk_start),
       .ing_len(ing_len),
       .ing_cnt(ing_cnt),
-      .lay_win_valid(win_valid_q),
-      .lay_win_alloc(win_alloc_q),
-      .lay_win_start(win_start_q),
-      .lay_win_end(win_end_q),
+      .lay_win(plan_win_q),
       .lay_done(lay_done),
       .lay_nobs(lay_nobs),
       .lay_index(walk_obs_index),
+      .lay_advance(walk_obs_next),
       .lay_obs_start(lay_obs_start),
       .lay_obs_end(lay_obs_end),
       .lay_obs_next_start(lay_obs_next_start),
@@ -328,6 +372,7 @@ module lr_bpl #(
       .lay_done(lay_done),
       .lay_nobs(lay_nobs),
       .walk_obs_index(walk_obs_index),
+      .walk_obs_next(walk_obs_next),
       .lay_obs_start(lay_obs_start),
       .lay_obs_end(lay_obs_end),
       .lay_obs_next_start(lay_obs_next_start),

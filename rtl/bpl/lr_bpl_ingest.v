@@ -262,10 +262,6 @@ module lr_bpl_ingest #(
       free_q <= {{LINK_W{1'b0}}, 1'b1};
       head_slot_q <= {LINK_W{1'b0}};
       anc_tail_valid_q <= {LR_BPL_NLIST{1'b0}};
-      for (i = 0; i < 8; i = i + 1) begin
-        len_q[i] <= {LEN_W{1'b0}};
-        cnt_q[i] <= {LR_GCNT_W{1'b0}};
-      end
     end else if (ing_clear) begin
       s0_valid_q <= ing_valid;
       s1_valid_q <= 1'b0;
@@ -278,10 +274,6 @@ module lr_bpl_ingest #(
       free_q <= {{LINK_W{1'b0}}, 1'b1};
       head_slot_q <= {LINK_W{1'b0}};
       anc_tail_valid_q <= {LR_BPL_NLIST{1'b0}};
-      for (i = 0; i < 8; i = i + 1) begin
-        len_q[i] <= {LEN_W{1'b0}};
-        cnt_q[i] <= {LR_GCNT_W{1'b0}};
-      end
     end else begin
       s0_valid_q <= ing_valid;
       s1_valid_q <= s0_valid_q;
@@ -305,14 +297,19 @@ module lr_bpl_ingest #(
         end
       end
 
-      // add up the clusters
-      if (s3_valid_q) begin
-        for (i = 0; i < 8; i = i + 1) begin
-          if (s3_nonzero_q[i]) begin
-            len_q[i] <= len_q[i] + s3_add_q + {{(LEN_W - 1) {1'b0}}, s3_inc_q[i]};
-            cnt_q[i] <= cnt_q[i] + 1'b1;
-          end
-        end
+    end
+  end
+
+  // The cluster sums are cleared at every plan start before anything reads
+  // them, so they go without reset.
+  always @(posedge clk) begin
+    for (i = 0; i < 8; i = i + 1) begin
+      if (ing_clear) begin
+        len_q[i] <= {LEN_W{1'b0}};
+        cnt_q[i] <= {LR_GCNT_W{1'b0}};
+      end else if (s3_valid_q && s3_nonzero_q[i]) begin
+        len_q[i] <= len_q[i] + s3_add_q + {{(LEN_W - 1) {1'b0}}, s3_inc_q[i]};
+        cnt_q[i] <= cnt_q[i] + 1'b1;
       end
     end
   end

@@ -6,13 +6,11 @@ module lr_bpl_layout (
     lay_start,
     ing_len,
     ing_cnt,
-    lay_win_valid,
-    lay_win_alloc,
-    lay_win_start,
-    lay_win_end,
+    lay_win,
     lay_done,
     lay_nobs,
     lay_index,
+    lay_advance,
     lay_obs_start,
     lay_obs_end,
     lay_obs_next_start,
@@ -25,11 +23,11 @@ module lr_bpl_layout (
   `include "lr_bpl_defs.vh"
 
   localparam integer LEN_W = LR_BPL_LEN_W;
-  localparam integer NOBS = 8 + LR_QW_MAX;
   localparam integer WIN_W = $clog2(LR_QW_MAX + 1);
-  localparam integer WIN_N = 1 << WIN_W;
-  localparam integer LAST_OBS_INDEX = NOBS - 1;
-  localparam [3:0] LAST_OBS = LAST_OBS_INDEX[3:0];
+  localparam integer WIN_INDEX_W = (LR_QW_MAX > 1) ? $clog2(LR_QW_MAX) : 1;
+  localparam integer OBS_W = 2 * LEN_W + 4;
+  localparam integer OBS_DEPTH = 32;
+  localparam integer OBS_ADDR_W = $clog2(OBS_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -40,16 +38,14 @@ module lr_bpl_layout (
   input wire [8*LEN_W-1:0] ing_len;
   input wire [8*LR_GCNT_W-1:0] ing_cnt;
 
-  // quiet windows of the plan, valid ones first, ascending start
-  input wire [LR_QW_MAX-1:0] lay_win_valid;
-  input wire [LR_QW_MAX*LR_ALLOC_W-1:0] lay_win_alloc;
-  input wire [LR_QW_MAX*LEN_W-1:0] lay_win_start;
-  input wire [LR_QW_MAX*LEN_W-1:0] lay_win_end;
+  // quiet-window entries of the plan, valid ones in ascending start order
+  input wire [LR_QW_MAX*LR_QWE_W-1:0] lay_win;
 
   // obstacle list in start order, read by the walk
   output wire lay_done;
   output wire [3:0] lay_nobs;
   input wire [3:0] lay_index;
+  input wire lay_advance;
   output wire [LEN_W-1:0] lay_obs_start;
   output wire [LEN_W-1:0] lay_obs_end;
   output wire [LEN_W-1:0] lay_obs_next_start;
@@ -73,11 +69,12 @@ module lr_bpl_layout (
   reg [WIN_W-1:0] win_q;
   reg [WIN_W-1:0] insert_q;
   reg [LEN_W-1:0] prev_end_q;
-  reg [LEN_W-1:0] obs_start_q[0:NOBS-1];
-  reg [LEN_W-1:0] obs_end_q[0:NOBS-1];
-  reg [2:0] obs_eighth_q[0:NOBS-1];
-  reg obs_window_q[0:NOBS-1];
   reg [3:0] nobs_q;
+
+  // obstacle under the walk and the one after it
+  reg [OBS_W-1:0] obs_cur_q;
+  reg [OBS_W-1:0] obs_next_q;
+  reg obs_fetch_q;
 
   // per-eighth views
   wire [LEN_W-1:0] len_of[0:7];
@@ -93,43 +90,54 @@ module lr_bpl_layout (
     end
   endgenerate
 
-  // per-window views, padded to a power of two
-  wire [LR_ALLOC_W-1:0] win_alloc[0:WIN_N-1];
-  wire [LEN_W-1:0] win_start[0:WIN_N-1];
-  wire [LEN_W-1:0] win_end[0:WIN_N-1];
-  generate
-    for (e = 0; e < WIN_N; e = e + 1) begin : g_window
-      if (e < LR_QW_MAX) begin : g_entry
-        assign win_alloc[e] = lay_win_alloc[e*LR_ALLOC_W+:LR_ALLOC_W];
-        assign win_start[e] = lay_win_start[e*LEN_W+:LEN_W];
-        assign win_end[e]   = lay_win_end[e*LEN_W+:LEN_W];
-      end else begin : g_pad
-        assign win_alloc[e] = {LR_ALLOC_W{1'b0}};
-        assign win_start[e] = {LEN_W{1'b0}};
-        assign win_end[e]   = {LEN_W{1'b0}};
-      end
-    end
-  endgenerate
-
   reg [WIN_W-1:0] win_count;
   integer k;
   always @(*) begin
     win_count = {WIN_W{1'b0}};
     for (k = 0; k < LR_QW_MAX; k = k + 1) begin
-      win_count = win_count + {{(WIN_W - 1) {1'b0}}, lay_win_valid[k]};
+      win_count = win_count + {{(WIN_W - 1) {1'b0}}, lay_win[k*LR_QWE_W+LR_QWE_VALID]};
     end
   end
+
+  // One window is looked at per cycle: the one tested against the cluster
+  // in L_WINDOW, else the next one to list. Find its entry among the valid
+  // ones.
+  wire [WIN_W-1:0] pick = (st_q == L_WINDOW) ? win_q : insert_q;
+  reg  [WIN_W-1:0] pick_entry;
+  reg  [WIN_W-1:0] valid_before;
+  always @(*) begin
+    pick_entry   = {WIN_W{1'b0}};
+    valid_before = {WIN_W{1'b0}};
+    for (k = 0; k < LR_QW_MAX; k = k + 1) begin
+      if (lay_win[k*LR_QWE_W+LR_QWE_VALID]) begin
+        if (valid_before == pick) begin
+          pick_entry = k[WIN_W-1:0];
+        end
+        valid_before = valid_before + 1'b1;
+      end
+    end
+  end
+
+  wire [LR_WORD_W-1:0] pick_start = lay_win[pick_entry*LR_QWE_W+LR_QWE_START_LSB+:LR_WORD_W];
+  wire [LR_WORD_W-1:0] pick_len = lay_win[pick_entry*LR_QWE_W+LR_QWE_LEN_LSB+:LR_WORD_W];
+  wire [LEN_W-1:0] win_start = {1'b0, pick_start};
+  wire [LEN_W-1:0] win_end = win_start + {1'b0, pick_len};
+
+  // The cluster end in L_SPAN and L_LIST and the nearest end plus the cluster
+  // in L_WINDOW share one adder, and the window start one comparator.
+  wire [LEN_W-1:0] len = len_of[eighth_q];
+  wire [LEN_W-1:0] reach = ((st_q == L_WINDOW) ? near_q : start_q) + len;
+  wire starts_before = win_start < ((st_q == L_WINDOW) ? span_end_q : start_q);
 
   // A window that overlaps the cluster span moves the cluster before it when
   // the cluster fits after the nearest earlier obstacle, else after it.
   wire more_windows = win_q != win_count;
-  wire [LEN_W-1:0] len = len_of[eighth_q];
-  wire overlap = more_windows && (win_start[win_q] < span_end_q) && (win_end[win_q] > start_q);
-  wire fit = win_start[win_q] >= near_q + len;
-  wire [LEN_W-1:0] near_next = (win_end[win_q] > near_q) ? win_end[win_q] : near_q;
+  wire overlap = more_windows && starts_before && (win_end > start_q);
+  wire fit = win_start >= reach;
+  wire [LEN_W-1:0] near_next = (win_end > near_q) ? win_end : near_q;
 
   // a window that starts before the cluster goes into the list first
-  wire insert = (insert_q != win_count) && (win_start[insert_q] < start_q);
+  wire insert = (insert_q != win_count) && starts_before;
 
   // The list is complete in the cycle that handles eighth 7 or the last
   // window, so that the walk can start in the next cycle.
@@ -223,53 +231,87 @@ module lr_bpl_layout (
         near_q  <= prev_end_q;
       end
       L_SPAN: begin
-        span_end_q <= start_q + len;
+        span_end_q <= reach;
       end
       L_WINDOW: begin
         if (overlap && fit) begin
-          start_q <= win_start[win_q] - len;
+          start_q <= win_start - len;
         end else if (more_windows) begin
           near_q <= near_next;
           if (overlap) begin
-            start_q <= win_end[win_q];
+            start_q <= win_end;
           end
         end
       end
       L_LIST: begin
-        if (insert) begin
-          obs_start_q[nobs_q] <= win_start[insert_q];
-          obs_end_q[nobs_q] <= win_end[insert_q];
-          obs_eighth_q[nobs_q] <= {{(3 - WIN_W) {1'b0}}, insert_q};
-          obs_window_q[nobs_q] <= 1'b1;
-        end else begin
-          obs_start_q[nobs_q] <= start_q;
-          obs_end_q[nobs_q] <= start_q + len;
-          obs_eighth_q[nobs_q] <= eighth_q;
-          obs_window_q[nobs_q] <= 1'b0;
-          prev_end_q <= start_q + len;
+        if (!insert) begin
+          prev_end_q <= reach;
         end
-      end
-      L_TAIL: begin
-        obs_start_q[nobs_q] <= win_start[insert_q];
-        obs_end_q[nobs_q] <= win_end[insert_q];
-        obs_eighth_q[nobs_q] <= {{(3 - WIN_W) {1'b0}}, insert_q};
-        obs_window_q[nobs_q] <= 1'b1;
       end
       default: begin
       end
     endcase
   end
 
-  // read port of the walk
-  wire [3:0] next_index = (lay_index == LAST_OBS) ? lay_index : lay_index + 1'b1;
-  wire [2:0] tag = obs_eighth_q[lay_index];
+  // Assemble the listed obstacle, a window in L_TAIL or when one goes first
+  wire obs_window_entry = (st_q == L_TAIL) || insert;
+  wire obs_write = ((st_q == L_LIST) || ((st_q == L_TAIL) && !windows_listed)) && !lay_clear;
+  wire [OBS_W-1:0] obs_entry = obs_window_entry ?
+      {1'b1, {{(3 - WIN_W) {1'b0}}, pick_entry}, win_end, win_start} :
+      {1'b0, eighth_q, reach, start_q};
+
+  // The walk reads the list in order, so it sees two registered entries and
+  // the list itself sits in a register-file macro. The first two entries are
+  // copied on their way in, and every step of the walk fetches the entry two
+  // ahead, which arrives before the walk can step again.
+  wire [OBS_ADDR_W-1:0] fetch_index = {{(OBS_ADDR_W - 4) {1'b0}}, lay_index + 4'd2};
+  wire [OBS_W-1:0] obs_rdata;
+  wire obs_fetch = lay_advance && !lay_clear;
+
+  lr_tpram #(
+      .DEPTH(OBS_DEPTH),
+      .WIDTH(OBS_W)
+  ) u_obstacles (
+      .clk(clk),
+      .ram_re(obs_fetch),
+      .ram_raddr(fetch_index),
+      .ram_rdata(obs_rdata),
+      .ram_we(obs_write),
+      .ram_waddr({{(OBS_ADDR_W - 4) {1'b0}}, nobs_q}),
+      .ram_wdata(obs_entry)
+  );
+
+  // keep the two entries ahead of the walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      obs_fetch_q <= 1'b0;
+    end else begin
+      obs_fetch_q <= obs_fetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (obs_write && (nobs_q == 4'd0)) begin
+      obs_cur_q <= obs_entry;
+    end else if (obs_fetch) begin
+      obs_cur_q <= obs_next_q;
+    end
+    if (obs_write && (nobs_q == 4'd1)) begin
+      obs_next_q <= obs_entry;
+    end else if (obs_fetch_q) begin
+      obs_next_q <= obs_rdata;
+    end
+  end
+
+  // entry fields
+  wire [2:0] tag = obs_cur_q[2*LEN_W+:3];
 
   assign lay_nobs = nobs_q;
-  assign lay_obs_start = obs_start_q[lay_index];
-  assign lay_obs_end = obs_end_q[lay_index];
-  assign lay_obs_next_start = obs_start_q[next_index];
+  assign lay_obs_start = obs_cur_q[0+:LEN_W];
+  assign lay_obs_end = obs_cur_q[LEN_W+:LEN_W];
+  assign lay_obs_next_start = obs_next_q[0+:LEN_W];
   assign lay_obs_eighth = tag;
-  assign lay_obs_window = obs_window_q[lay_index];
-  assign lay_obs_alloc = win_alloc[tag[WIN_W-1:0]];
+  assign lay_obs_window = obs_cur_q[2*LEN_W+3];
+  assign lay_obs_alloc = lay_win[tag[WIN_INDEX_W-1:0]*LR_QWE_W+LR_QWE_ALLOC_LSB+:LR_ALLOC_W];
 
 endmodule

@@ -17,6 +17,7 @@ module lr_bpl_walk #(
     lay_done,
     lay_nobs,
     walk_obs_index,
+    walk_obs_next,
     lay_obs_start,
     lay_obs_end,
     lay_obs_next_start,
@@ -66,6 +67,7 @@ module lr_bpl_walk #(
   input wire lay_done;
   input wire [3:0] lay_nobs;
   output wire [3:0] walk_obs_index;
+  output wire walk_obs_next;
   input wire [LEN_W-1:0] lay_obs_start;
   input wire [LEN_W-1:0] lay_obs_end;
   input wire [LEN_W-1:0] lay_obs_next_start;
@@ -136,6 +138,7 @@ module lr_bpl_walk #(
   reg [1:0] x_list_q;
   reg [LEN_W-1:0] x_end_q;
   reg [LR_GCNT_W-1:0] x_addr_q;
+  reg [LR_GCNT_W-1:0] x_total_q;
   reg [LR_WORD_W-1:0] share_q;
   reg [OH_W-1:0] x_oh_q;
   reg [LR_ALLOC_W-1:0] x_alloc_q;
@@ -214,17 +217,35 @@ module lr_bpl_walk #(
   wire obs_window = lay_obs_window;
   // A burst opens with the overhead of its first record's profile.
   wire [OH_W-1:0] open_oh = (st_q == W_REC) ? overhead(rd_prof) : oh_q;
-  wire move_past = have_obs && (avail_q <= {{(LEN_W - OH_W) {1'b0}}, open_oh});
-  wire place_whole = !have_obs || ({{(LEN_W - LR_WORD_W) {1'b0}}, rem_q} <= avail_q);
+  wire [LEN_W-1:0] rem_long = {{(LEN_W - LR_WORD_W) {1'b0}}, rem_q};
+  wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, open_oh};
+
+  // A placed grant and an opened burst share one adder for the position and
+  // one subtractor for the room, whose borrow also gives the fit tests.
+  wire [LEN_W-1:0] step = (st_q == W_PLACE) ? rem_long : oh_long;
+  wire [LEN_W-1:0] cur_next = cur_q + step;
+  wire [LEN_W:0] room_diff = {1'b0, avail_q} - {1'b0, step};
+  wire [LEN_W-1:0] avail_next = room_diff[LEN_W-1:0];
+  wire room_short = room_diff[LEN_W];
+  wire move_past = have_obs && (room_short || (avail_next == {LEN_W{1'b0}}));
+  wire place_whole = !have_obs || !room_short;
   wire [LINK_W-1:0] burst_tail = tail_fresh_q ? ing_onu_tail : tail_q;
   wire burst_end = rec_next_q == burst_tail;
   wire more_bursts = order_index_q != ing_order_cnt;
-  wire [LEN_W-1:0] rem_long = {{(LEN_W - LR_WORD_W) {1'b0}}, rem_q};
-  wire [LEN_W-1:0] oh_long = {{(LEN_W - OH_W) {1'b0}}, open_oh};
   wire [LEN_W-1:0] share_long = {{(LEN_W - LR_WORD_W) {1'b0}}, share_q};
   wire [LEN_W-1:0] x_oh_long = {{(LEN_W - OH_W) {1'b0}}, x_oh_q};
+  wire [LEN_W-1:0] x_start = x_end_q - share_long;
   wire [2:0] x_eighth_next = lay_obs_eighth;
   wire [1:0] x_list_next = list_of(x_eighth_next[1:0]);
+  wire [LR_GCNT_W-1:0] x_total = count_q + cnt_of[x_eighth_next];
+
+  // A cluster is written downwards from the address after its last grant.
+  wire [LR_GCNT_W-1:0] x_addr_down = x_addr_q - 1'b1;
+
+  // The size of a window and the room after an obstacle share a subtractor.
+  wire [LEN_W-1:0] gap_end = (st_q == W_XDONE) ? lay_obs_next_start : lay_obs_end;
+  wire [LEN_W-1:0] gap_start = (st_q == W_XDONE) ? lay_obs_end : lay_obs_start;
+  wire [LEN_W-1:0] obs_gap = gap_end - gap_start;
 
   // The report request goes on the record's last descriptor. Along one ONU's
   // list the entry addresses rise, so a record of the current burst with a
@@ -240,6 +261,7 @@ module lr_bpl_walk #(
   assign walk_tail_rd = (st_q == W_REC) && rec_first_q;
   assign walk_onu = rd_onu;
   assign walk_obs_index = obs_index_q;
+  assign walk_obs_next = st_q == W_XDONE;
 
   // list reads
   always @(*) begin
@@ -396,7 +418,7 @@ module lr_bpl_walk #(
           if (x_window_q) begin
             count_q <= count_q + 1'b1;
           end else begin
-            count_q <= count_q + cnt_of[x_eighth_q];
+            count_q <= x_total_q;
             walked_q[x_eighth_q] <= 1'b1;
           end
           obs_index_q <= obs_index_q + 1'b1;
@@ -456,20 +478,20 @@ module lr_bpl_walk #(
           next_head_q <= rd_head;
         end
         if (rec_first_q && !move_past) begin
-          cur_q   <= cur_q + oh_long;
-          avail_q <= avail_q - oh_long;
+          cur_q   <= cur_next;
+          avail_q <= avail_next;
         end
       end
       W_OPEN: begin
         if (!move_past) begin
-          cur_q   <= cur_q + oh_long;
-          avail_q <= avail_q - oh_long;
+          cur_q   <= cur_next;
+          avail_q <= avail_next;
         end
       end
       W_PLACE: begin
         if (place_whole) begin
-          cur_q   <= cur_q + rem_long;
-          avail_q <= avail_q - rem_long;
+          cur_q   <= cur_next;
+          avail_q <= avail_next;
         end else begin
           rem_q   <= rem_q - avail_q[LR_WORD_W-1:0];
           ploam_q <= (avail_q != {LEN_W{1'b0}}) ? 1'b0 : ploam_q;
@@ -480,7 +502,8 @@ module lr_bpl_walk #(
         x_eighth_q <= x_eighth_next;
         x_list_q <= x_list_next;
         x_end_q <= lay_obs_end;
-        x_addr_q <= count_q + cnt_of[x_eighth_next] - 1'b1;
+        x_total_q <= x_total;
+        x_addr_q <= x_total;
       end
       W_XREC: begin
         share_q <= rd_share;
@@ -493,13 +516,13 @@ module lr_bpl_walk #(
       end
       W_XPLACE: begin
         if (share_q != {LR_WORD_W{1'b0}}) begin
-          x_end_q  <= x_end_q - share_long - x_oh_long;
-          x_addr_q <= x_addr_q - 1'b1;
+          x_end_q  <= x_start - x_oh_long;
+          x_addr_q <= x_addr_down;
         end
       end
       W_XDONE: begin
         cur_q   <= lay_obs_end;
-        avail_q <= lay_obs_next_start - lay_obs_end;
+        avail_q <= obs_gap;
       end
       default: begin
       end
@@ -524,16 +547,15 @@ module lr_bpl_walk #(
       walk_wr_addr <= count_q[LR_GIDX_W-1:0];
       walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= lay_obs_alloc;
       walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= lay_obs_start[LR_WORD_W-1:0];
-      walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= lay_obs_end[LR_WORD_W-1:0]
-          - lay_obs_start[LR_WORD_W-1:0];
+      walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= obs_gap[LR_WORD_W-1:0];
       walk_wr_data[LR_ME_PLOAM] <= 1'b1;
       walk_wr_data[LR_ME_WINDOW] <= 1'b1;
       walk_wr_first <= 1'b1;
       walk_wr_oh <= {OH_W{1'b0}};
     end else begin
-      walk_wr_addr <= x_addr_q[LR_GIDX_W-1:0];
+      walk_wr_addr <= x_addr_down[LR_GIDX_W-1:0];
       walk_wr_data[LR_ME_ALLOC_LSB+:LR_ALLOC_W] <= x_alloc_q;
-      walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= x_end_q[LR_WORD_W-1:0] - share_q;
+      walk_wr_data[LR_ME_START_LSB+:LR_WORD_W] <= x_start[LR_WORD_W-1:0];
       walk_wr_data[LR_ME_SIZE_LSB+:LR_WORD_W] <= share_q;
       walk_wr_data[LR_ME_PROF_LSB+:LR_PROF_W] <= x_prof_q;
       walk_wr_data[LR_ME_RREQ] <= x_flags_q[0];
