@@ -613,7 +613,8 @@ run alone on the model over every share table in two attempts. The model
 missed the share figure in 8 of 16 tables on the second attempt, so the
 engine was not rebuilt and rows 30 to 44 stay open under the sharing rules
 of this release. Rows 54 to 59 were found in the area work, where every
-unit moved to one pipeline shared by the four ports.
+unit moved to one pipeline shared by the four ports. Row 61 was found when
+the obstacle list of lr_bpl moved into a macro.
 
 .. list-table::
    :header-rows: 1
@@ -757,3 +758,19 @@ unit moved to one pipeline shared by the four ports.
      - ``mon_lone``, ``lr_tln_timeline.sby``
      - ``mon_lone`` measures 1.0 events per cycle; the counter slices
        raise the lr_mon cell count
+   * - 61
+     - With the obstacle list of lr_bpl in a register-file macro, the walk
+       needs the end of the obstacle that it passes and the start of the
+       next one in the same cycle, from a RAM with one read port whose data
+       come a cycle after the address.
+     - medium
+     - The layout copies the first two obstacles into registers as it
+       writes them. When the walk passes an obstacle the registers move up
+       and the entry two ahead is read, which is in place two cycles later.
+       The walk passes the next obstacle three cycles later at the earliest
+       (Planning, section "Implementation").
+     - ``bpl_*`` unit tests, ``lr_bpl_plan_bmc22.sby``,
+       ``lr_bpl_window_bmc24.sby``, and the count "obstacle three cycles
+       after the last" of the bound checker
+     - passes, the count is 5 in ``bpl_two_windows`` and 199 in
+       ``bpl_seed1_vl``

@@ -51,6 +51,7 @@ module lr_bpl_sva #(
   localparam [3:0] W_REC = 4'd4;
   localparam [3:0] W_OPEN = 4'd5;
   localparam [3:0] W_PLACE = 4'd6;
+  localparam [3:0] W_XDONE = 4'd10;
   localparam [2:0] L_CLUSTER = 3'd1;
 
   // plan windows, valid ones packed to the front
@@ -257,6 +258,16 @@ module lr_bpl_sva #(
   integer n_empty = 0;
   integer n_full_grants = 0;
   integer n_full_bursts = 0;
+  integer n_fetch_race = 0;
+
+  // The walk passes an obstacle three cycles after the previous one, the
+  // soonest it can, and uses the entry fetched from the obstacle macro.
+  logic [2:0] obstacle_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) obstacle_history <= 3'b000;
+    else obstacle_history <= {obstacle_history[1:0], walk_state == W_XDONE};
+  end
+  wire fetch_race = walk_state == W_XDONE && obstacle_history == 3'b100;
 
   c_split :
   cover property (@(posedge clk) walk_state == W_PLACE && !place_whole && room != 0);
@@ -274,6 +285,8 @@ module lr_bpl_sva #(
   cover property (@(posedge clk) bpl_done && 32'(bpl_done_len) == NGRANT);
   c_full_bursts :
   cover property (@(posedge clk) map_checked && map_bursts == NBURST);
+  c_fetch_race :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_race);
 
   // cover points of the test plan
   localparam [2:0] L_WINDOW = 3'd3;
@@ -304,14 +317,15 @@ module lr_bpl_sva #(
       if (bpl_done && bpl_done_ok && bpl_done_len == 0) n_empty <= n_empty + 1;
       if (bpl_done && 32'(bpl_done_len) == NGRANT) n_full_grants <= n_full_grants + 1;
       if (map_checked && map_bursts == NBURST) n_full_bursts <= n_full_bursts + 1;
+      if (fetch_race) n_fetch_race <= n_fetch_race + 1;
     end
   end
 
   final begin
     $display(
-        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d",
+        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d, obstacle three cycles after the last %0d",
         n_split, n_split_at_edge, n_move_past, n_collision, n_abort, n_empty, n_full_grants,
-        n_full_bursts);
+        n_full_bursts, n_fetch_race);
   end
 
 endmodule
