@@ -40,9 +40,7 @@ module lr_bpl_sva #(
     input logic [2:0] layout_state,
     input logic [16:0] layout_end,
     input logic [16:0] layout_eighth_start,
-    input logic [1:0] win_valid,
-    input logic [33:0] win_start,
-    input logic [33:0] win_end,
+    input logic [85:0] plan_windows,
     input logic window_overlap,
     input logic window_fit
 );
@@ -53,7 +51,28 @@ module lr_bpl_sva #(
   localparam [3:0] W_REC = 4'd4;
   localparam [3:0] W_OPEN = 4'd5;
   localparam [3:0] W_PLACE = 4'd6;
+  localparam [3:0] W_XDONE = 4'd10;
   localparam [2:0] L_CLUSTER = 3'd1;
+
+  // plan windows, valid ones packed to the front
+  logic [1:0] win_valid;
+  logic [33:0] win_start;
+  logic [33:0] win_end;
+  always_comb begin
+    int slot;
+    win_valid = 2'b00;
+    win_start = '0;
+    win_end = '0;
+    slot = 0;
+    for (int w = 0; w < 2; w++) begin
+      if (plan_windows[w*43]) begin
+        win_valid[slot] = 1'b1;
+        win_start[slot*17+:17] = {1'b0, plan_windows[w*43+11+:16]};
+        win_end[slot*17+:17] = {1'b0, plan_windows[w*43+11+:16]} + {1'b0, plan_windows[w*43+27+:16]};
+        slot++;
+      end
+    end
+  end
 
   // descriptor fields
   logic [15:0] write_start;
@@ -239,6 +258,16 @@ module lr_bpl_sva #(
   integer n_empty = 0;
   integer n_full_grants = 0;
   integer n_full_bursts = 0;
+  integer n_fetch_race = 0;
+
+  // The walk passes an obstacle three cycles after the previous one, the
+  // soonest it can, and uses the entry fetched from the obstacle macro.
+  logic [2:0] obstacle_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) obstacle_history <= 3'b000;
+    else obstacle_history <= {obstacle_history[1:0], walk_state == W_XDONE};
+  end
+  wire fetch_race = walk_state == W_XDONE && obstacle_history == 3'b100;
 
   c_split :
   cover property (@(posedge clk) walk_state == W_PLACE && !place_whole && room != 0);
@@ -256,6 +285,8 @@ module lr_bpl_sva #(
   cover property (@(posedge clk) bpl_done && 32'(bpl_done_len) == NGRANT);
   c_full_bursts :
   cover property (@(posedge clk) map_checked && map_bursts == NBURST);
+  c_fetch_race :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_race);
 
   // cover points of the test plan
   localparam [2:0] L_WINDOW = 3'd3;
@@ -286,14 +317,15 @@ module lr_bpl_sva #(
       if (bpl_done && bpl_done_ok && bpl_done_len == 0) n_empty <= n_empty + 1;
       if (bpl_done && 32'(bpl_done_len) == NGRANT) n_full_grants <= n_full_grants + 1;
       if (map_checked && map_bursts == NBURST) n_full_bursts <= n_full_bursts + 1;
+      if (fetch_race) n_fetch_race <= n_fetch_race + 1;
     end
   end
 
   final begin
     $display(
-        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d",
+        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d, obstacle three cycles after the last %0d",
         n_split, n_split_at_edge, n_move_past, n_collision, n_abort, n_empty, n_full_grants,
-        n_full_bursts);
+        n_full_bursts, n_fetch_race);
   end
 
 endmodule
@@ -339,9 +371,7 @@ bind lr_bpl lr_bpl_sva #(
     .layout_state(u_layout.st_q),
     .layout_end(u_layout.prev_end_q),
     .layout_eighth_start(u_layout.eighth_start[u_layout.eighth_q]),
-    .win_valid(win_valid_q),
-    .win_start(win_start_q),
-    .win_end(win_end_q),
+    .plan_windows(plan_win_q),
     .window_overlap(u_layout.overlap),
     .window_fit(u_layout.fit)
 );
