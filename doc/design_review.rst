@@ -751,9 +751,29 @@ unit moved to one pipeline shared by the four ports.
      - The builder, the reader and both counting pipelines serve the
        ports round robin by request. The reader reads an entry while the
        output register still sends the reset event and drops it if the
-       register cannot take it. The counter slices are one-read one-write
-       RAMs and the sum written is forwarded to a read of the same entry
-       in the write cycle.
-     - ``mon_lone``, ``lr_tln_timeline.sby``
-     - ``mon_lone`` measures 1.0 events per cycle; the counter slices
-       raise the lr_mon cell count
+       register cannot take it. Each counting pipeline writes its sum two
+       cycles after the read of the live-value table, into the bank that
+       the next update does not read (row 61).
+     - ``mon_lone``, ``mon_lone_ready``, ``mon_lone_iv``,
+       ``lr_tln_timeline.sby``
+     - passes; the three tests measure 1.000 events per cycle
+   * - 61
+     - lr_mon kept a matcher, an expected-burst FIFO and a miss-table
+       request per port, and each one-read one-write counter slice needed
+       a read multiplexer over eight register-file macros, so the unit
+       counted 12,739 cells in the hierarchical run of ``make synth``
+       against its budget of 8,000.
+     - medium
+     - One matcher serves the burst records and frame-start marks of the
+       four ports, one operation at a time, round robin by request, with
+       the expected-burst queues in regions of one SRAM, one push stage
+       and the miss counts in one SRAM. Each counter kind keeps its
+       values in two single-port banks and a live-value table that names
+       the bank of each entry, so a lone port still gets one update per
+       cycle and the sweep clears every port's counters of an allocation
+       in one cycle. The alarm threshold of the served port is selected
+       once per mark and registered.
+     - ``mon_full``, ``mon_full_busy``, ``mon_lone``, the other ``mon``
+       tests, the ``top_mon`` tests
+     - partly covered: the tests pass, and the cell count awaits a run
+       of ``make synth``

@@ -73,7 +73,8 @@ Units
    * - lr_mon
      - expected bursts, verdicts, miss alarms, rogue events, granted and
        used counters
-     - expected-burst FIFOs, counter tables, miss counts
+     - expected-burst queue RAM and miss counts shared by the ports,
+       counter banks and LVTs
      - in the release
    * - lr_evq
      - event queue per port, enables, overflow, interrupt
@@ -155,7 +156,8 @@ into one slice per port, and a slice serves one access per cycle.
      - APB through EVQ_DATA
    * - counters
      - lr_mon
-     - 1,024 x 2 x 48 bits
+     - per kind, two banks of 4,096 x 48 bits and an LVT of 1,024 x 8
+       bits
      - replay (granted), ingest (used)
      - APB with a high-half snapshot
    * - expected bursts, timeline
@@ -173,7 +175,8 @@ has not yet written reads as zero, which a flop per word records, so the RAM
 needs no clearing between jobs. The last write is forwarded to a read made
 in its cycle. The per-ONU tables of lr_bpl are one-read one-write RAMs
 (Planning, section "Implementation"). No per-allocation state is held in
-flops. The per-ONU miss counts of lr_mon are in a small SRAM.
+flops. The per-ONU miss counts of lr_mon are in a small SRAM shared by the
+ports.
 
 Passes and divisions
 ====================
@@ -871,12 +874,27 @@ input to the cycle its result is held, with the other three ports loaded.
        port's FIFO and its earlier entries sent
    * - lr_mon
      - one counting pipeline per counter kind (granted, used), which
-       starts one read-modify-write per cycle from the ports' buffers and
-       writes the sum back in the next cycle, forwarding that sum to a
-       read of the same entry in the write cycle
-     - ``NPORT`` + 1 cycles from the buffer to the written counter (5
-       cycles, 1 for a lone port), because a counter read over APB goes
+       starts one update per cycle from the ports' buffers, reads the
+       live-value table in that cycle and the bank it names in the next,
+       and writes the sum in the third cycle into the bank that the next
+       update does not read
+     - ``NPORT`` + 2 cycles from the buffer to the written counter (6
+       cycles, 2 for a lone port), because a counter read over APB goes
        ahead once and the other ports are served first at most once each
+   * - lr_mon
+     - one push stage, which writes one expected burst per cycle from the
+       ports' push registers into the port's region of the queue RAM
+     - ``NPORT`` cycles from the push register to the written burst (4
+       cycles, 1 for a lone port)
+   * - lr_mon
+     - one matcher, which runs one operation at a time (a frame close or
+       a burst record), reads the head of the port's queue, compares it
+       in the next cycle and writes the miss count in the cycle after
+     - 4 x ``NPORT`` cycles from the record or mark held to its first
+       verdict (16 cycles, 4 for a lone port) when every operation ahead
+       gives one verdict. Each further verdict of an operation ahead
+       adds 2 cycles, and each push that takes the queue RAM in a read
+       cycle adds one. A rogue record takes one cycle.
    * - lr_tme
      - one update pipeline for used-word and replay records, which starts
        one read-modify-write per cycle from the ports' buffers in
@@ -889,8 +907,25 @@ input to the cycle its result is held, with the other three ports loaded.
        slice no update of the port starts, and an update caught in flight
        is parked until the pass ends, which adds up to 3 cycles after it.
 
-Burst matching in lr_mon still has one matcher and one expected-burst FIFO
-per port.
+The matcher holds a port's replay while that port's burst record waits or
+walks the queue, and serves a port only after that port's pushes have
+landed, so a record always meets the bursts of the replays taken before
+it. The miss count of a verdict is read in the compare cycle and written in
+the next one, and the next verdict reads two cycles later at the earliest,
+so the miss table needs no forward.
+
+The counters of each kind are held in two single-port banks of ``NPORT`` x
+``NALLOC`` entries and a live-value table (LVT) of ``NALLOC`` rows, each
+with a two-bit code per port: zero, bank A or bank B. An update writes its
+sum into the bank that the update behind it does not read, so the banks
+serve one read and one write per cycle between them, and the LVT, a
+one-read one-write RAM, names the bank that holds the value. The LVT row
+read in the cycle of the last write and the row of the update ahead are
+forwarded, and the sum of the update ahead is forwarded to an update of the
+same entry. The clearing sweep writes the LVT rows to zero, which clears
+every port's counter of an allocation in one cycle. The banks hold twice
+the counter bits, which costs macro area but no read multiplexer wider than
+the two banks.
 
 Reset and initialization
 ========================

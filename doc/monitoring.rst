@@ -109,8 +109,8 @@ For every burst of a replay, lr_mon appends one expected burst to the port's
 expected-burst queue: the frame tag, the ONU and the start word. A window
 makes no expected burst, because the response can arrive anywhere in the
 window, and a replay of an empty map makes none. The queue holds
-4 x ``NBURST`` entries per port (1,024 with the default build) in
-single-port SRAM. Up to three frames of bursts can be open at once, plus the
+4 x ``NBURST`` entries per port (1,024 with the default build), in a
+region of one single-port SRAM shared by the ports. Up to three frames of bursts can be open at once, plus the
 frame being closed, so the queue never fills when the framers follow the
 interface specification. If it is full, the replay waits as described for
 the timeline.
@@ -223,7 +223,8 @@ Word counters
 -------------
 
 lr_mon keeps two 48-bit counters for every allocation of every port, in
-one-read one-write RAM with one slice per port and counter.
+single-port banks named per entry by a one-read one-write live-value table
+(see the Microarchitecture document).
 
 GRANTED
   Every replay record of size one or more adds its SIZE to the counter of
@@ -268,19 +269,30 @@ Throughput
 Each counter kind (granted, used) has one counting pipeline for the four
 ports. Each port has a one-record buffer for its replay records and one
 for its allocation records, and a buffer takes a record while it is empty
-or while its update starts. Each cycle a pipeline starts the update of one
-full buffer, round robin among the ports with a full buffer, reads the
-counter from the port's slice and writes the sum back in the next cycle.
-The slices are one-read one-write RAMs, so the next update reads in the
-cycle of that write. When the next update is of the same port and
-allocation, the read returns no defined value and the sum just written is
-used instead. A lone port therefore has its records taken at one per cycle
-per kind, and four busy ports at one every fourth cycle each. A counter
-read goes ahead of the updates of its kind in the next cycle, with the same
-forward.
-Burst records are handled one at a time, at two cycles or more per verdict,
-and the replay of the port waits while a burst record is being matched, so
-that the record never meets expected bursts of a later replay.
+or while its update starts. A replay record of size zero adds nothing and
+is not buffered. Each cycle a pipeline starts the update of one full
+buffer, round robin among the ports with a full buffer, and writes the sum
+two cycles later. The update behind it reads the same counter in time, or
+takes the sum just computed. A lone port therefore has its records taken at
+one per cycle per kind, and four busy ports at one every fourth cycle each.
+A counter read goes ahead of the updates of its kind in the next cycle and
+returns its value two cycles later.
+
+Each port has a push register for the expected burst of its last replay
+record, and one push per cycle is written into the queue RAM, round robin
+among the ports. A port's replay record is taken while its push register
+is empty or pushes in that cycle.
+
+One matcher serves the burst records and frame-start marks of the four
+ports, one operation at a time, round robin among the ports with a record
+or mark waiting. Each port has a one-record buffer for its burst records,
+which takes a record while it is empty and no mark of the port waits, and
+keeps it until the record's operation ends. An operation takes one cycle
+to read the head of the queue and two cycles per verdict, and a rogue
+record takes one cycle. A push takes the queue RAM ahead of a read, which
+then waits a cycle. The replay of a port waits while its burst record
+waits or is being matched, so that the record never meets expected bursts
+of a later replay, and a port is served only after its pushes have landed.
 These rates only slow the drain of the ingest FIFO, which carries at most
 1,280 records per frame, and the replay of at most 512 records.
 
@@ -290,9 +302,9 @@ Reset
 Reset empties the timeline FIFOs and the expected-burst queues, clears the
 snapshot mark and the mark counts, and sets every threshold to 0. While
 ``rst_n`` is asserted ``timeline_valid`` is low and no event is raised.
-After reset lr_mon clears its counter slices and the miss counts in
-parallel, one entry per cycle (``NALLOC`` or ``NPORT`` x ``NONU`` cycles,
-whichever is more). Until that sweep has finished it takes no replay record,
+After reset lr_mon clears its live-value tables (one allocation of every
+port per cycle) and the miss counts in parallel, one entry per cycle
+(``NALLOC`` or ``NPORT`` x ``NONU`` cycles, whichever is more). Until that sweep has finished it takes no replay record,
 no status record and completes no counter access, which then waits with
 PREADY low. lr_tln needs no sweep. A replay that a reset cuts short is lost
 with the rest of the frame's state, as the interface specification states

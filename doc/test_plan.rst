@@ -96,15 +96,19 @@ Registered tests
      - passes in ``make test``
    * - lr_mon, lr_tln
      - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
-       ``mon_full``, ``mon_lone``, ``mon_lone_ready``, and under Icarus
-       ``mon_directed_iv``, ``mon_random_iv``, ``mon_reset_iv``,
-       ``mon_lone_iv``. The ``mon_lone`` tests drive one port alone with no
-       replay gaps, print its timeline events per cycle counted over the
-       cycles in which at least 12 events are owed and ``timeline_ready``
-       is high, and fail below 0.9 or with fewer than 100 such cycles.
-     - passes in ``make test``, except ``mon_lone_ready`` and
-       ``mon_lone_iv`` (known issue): their maps hold too few bursts for
-       the timeline to fill, so they measure fewer than 100 cycles
+       ``mon_full``, ``mon_full_busy``, ``mon_lone``, ``mon_lone_ready``,
+       and under Icarus ``mon_directed_iv``, ``mon_random_iv``,
+       ``mon_reset_iv``, ``mon_lone_iv``. The ``mon_lone`` tests drive one
+       port alone with no replay gaps, print its timeline events per cycle
+       counted over the cycles in which at least 12 events are owed and
+       ``timeline_ready`` is high, and fail below 0.9 or with fewer than
+       100 such cycles. In ``mon_lone_ready`` and ``mon_lone_iv`` the
+       receiver holds ``timeline_ready`` low until 30 events are owed and
+       then drains the FIFO, so that the rate is measured on a full
+       timeline. ``mon_full_busy`` drives the four ports of the full build
+       with no gaps and fails with fewer than 500 cycles in which every
+       port offers a burst record.
+     - passes in ``make test``
    * - lr_qwn
      - ``qwn_directed_vl``, ``qwn_random_s1_vl``, ``qwn_random_s2_vl``,
        ``qwn_reset_s1_vl``, and under Icarus ``qwn_directed_iv``,

@@ -75,6 +75,8 @@ module lr_mon_tb;
   int tl_pct;
   int stall_pct;
   int stall_len;
+  int tl_fill;
+  int min_all_burst;
   int ur_random;
   int resets;
   int check_events;
@@ -202,6 +204,10 @@ module lr_mon_tb;
   int n_alarm;
   int n_timeline;
   int n_rp_stall_tln;
+  int n_all_burst;
+  // receiver that waits for a full timeline, then drains it
+  bit fill_hold[NPORT];
+  int fill_wait[NPORT];
 
   // rate of each port
   int active_ports;
@@ -857,7 +863,12 @@ module lr_mon_tb;
         if (check_events) check_outputs(p);
         port_step(p);
         other_ready[p] <= ($urandom % 100 < other_pct);
-        if (stall[p] > 0) begin
+        if (tl_fill > 0 && fill_hold[p]) begin
+          // hold until tl_fill events are owed, or give up after 2,000 cycles
+          tl_ready[p] <= 1'b0;
+          fill_wait[p]++;
+          if (tl_exp_count[p] >= tl_fill || fill_wait[p] >= 2000) fill_hold[p] = 0;
+        end else if (stall[p] > 0) begin
           stall[p]--;
           tl_ready[p] <= 1'b0;
         end else if ($urandom % 10000 < stall_pct) begin
@@ -866,7 +877,12 @@ module lr_mon_tb;
         end else begin
           tl_ready[p] <= ($urandom % 100 < tl_pct);
         end
+        if (tl_fill > 0 && !fill_hold[p] && tl_exp_count[p] == 0) begin
+          fill_hold[p] = 1;
+          fill_wait[p] = 0;
+        end
       end
+      if (check_events && &burst_valid) n_all_burst++;
     end
   end
 
@@ -1073,6 +1089,10 @@ module lr_mon_tb;
              n_received, n_missing, n_protocol, n_rogue, n_alarm);
     $display("timeline events %0d, replay cycles held by the timeline %0d, counter accesses %0d",
              n_timeline, n_rp_stall_tln, n_ur_reads);
+    $display("cycles with a burst record offered on every port: %0d", n_all_burst);
+    if (min_all_burst > 0)
+      tb_check(n_all_burst >= min_all_burst, $sformatf(
+               "%0d cycles with a burst record on every port, below %0d", n_all_burst, min_all_burst));
     for (int p = 0; p < active_ports; p++) begin
       real rate;
       rate = (n_tl_owed[p] == 0) ? 0.0 : real'(n_tl_xfer[p]) / real'(n_tl_owed[p]);
@@ -1279,6 +1299,8 @@ module lr_mon_tb;
     if (!$value$plusargs("tl=%d", tl_pct)) tl_pct = 70;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 2000;
+    if (!$value$plusargs("tl_fill=%d", tl_fill)) tl_fill = 0;
+    if (!$value$plusargs("min_all_burst=%d", min_all_burst)) min_all_burst = 0;
     if (!$value$plusargs("ur=%d", ur_random)) ur_random = 1;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;

@@ -1,56 +1,70 @@
 // Monitoring checks
 
-// SRAM FIFO with a registered head, used by lr_mon and lr_tln
+// Expected-burst queues of every port
 module lr_mon_fifo_sva #(
+    parameter int NPORT = 4,
     parameter int DEPTH = 1024,
     parameter int CNT_W = 11
 ) (
     input logic clk,
     input logic rst_n,
     input logic fifo_push,
+    input logic [1:0] fifo_push_port,
+    input logic fifo_read,
+    input logic [1:0] fifo_read_port,
     input logic fifo_pop,
-    input logic head_valid_q,
-    input logic rd_pending_q,
-    input logic [CNT_W-1:0] ram_count_q
+    input logic [NPORT*CNT_W-1:0] fifo_count
 );
 
-  // no overflow, no pop of an empty head, one read in flight
+  // no push into a full region, no pop of an empty one
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> int'(ram_count_q) < DEPTH);
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ram_count_q) <= DEPTH);
-  a_pop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> head_valid_q);
-  a_read_lands_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pending_q |-> !head_valid_q || fifo_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_push |-> int'(fifo_count[fifo_push_port*CNT_W+:CNT_W]) < DEPTH);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_pop |-> fifo_count[fifo_read_port*CNT_W+:CNT_W] != '0);
+  a_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_read |-> fifo_count[fifo_read_port*CNT_W+:CNT_W] != '0);
+  a_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fifo_push || int'(fifo_push_port) < NPORT) && (!fifo_read || int'(fifo_read_port) < NPORT));
 
 endmodule
 
 bind lr_mon_fifo lr_mon_fifo_sva #(
+    .NPORT(NPORT),
     .DEPTH(DEPTH),
     .CNT_W(CNT_W)
 ) u_lr_mon_fifo_sva (
     .clk(clk),
     .rst_n(rst_n),
     .fifo_push(fifo_push),
+    .fifo_push_port(fifo_push_port),
+    .fifo_read(fifo_read),
+    .fifo_read_port(fifo_read_port),
     .fifo_pop(fifo_pop),
-    .head_valid_q(head_valid_q),
-    .rd_pending_q(rd_pending_q),
-    .ram_count_q(ram_count_q)
+    .fifo_count(fifo_count)
 );
 
-// Matcher of one port
-module lr_mon_match_sva (
+// Shared matcher
+module lr_mon_match_sva #(
+    parameter int NPORT = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] state_q,
-    input logic [1:0] return_q,
-    input logic [2:0] marks_pending_q,
-    input logic fs_mark,
-    input logic rp_ready,
-    input logic burst_ready,
-    input logic miss_req,
-    input logic miss_done,
+    input logic op_rec_q,
+    input logic [1:0] op_port_q,
+    input logic [NPORT-1:0] rec_valid_q,
+    input logic [NPORT*3-1:0] marks_pending,
+    input logic [NPORT-1:0] fs_mark,
+    input logic [NPORT-1:0] rp_ready,
+    input logic [NPORT-1:0] burst_ready,
+    input logic [NPORT-1:0] push_valid_q,
+    input logic [NPORT-1:0] push_gnt,
+    input logic [NPORT-1:0] match_gnt,
+    input logic pop,
     input logic ev_valid,
     input logic [31:0] ev_data,
     input logic alarm_ev_valid,
@@ -58,28 +72,23 @@ module lr_mon_match_sva (
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
-  localparam logic [1:0] ST_REC = 2'd1;
-  localparam logic [1:0] ST_MISS = 2'd3;
+  localparam logic [1:0] ST_CMP = 2'd2;
 
-  // records wait for the matcher and for every pending mark
-  a_burst_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      burst_ready |-> state_q == ST_IDLE && marks_pending_q == 3'd0);
+  // one operation at a time, started only when idle
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_gnt));
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (|match_gnt) |-> state_q == ST_IDLE);
+  a_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(push_gnt) && (push_gnt & ~push_valid_q) == '0);
 
-  // the replay waits while a record walks the queue
-  a_replay_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q == ST_REC || (state_q == ST_MISS && return_q == ST_REC)) |-> !rp_ready);
+  // a port waits for its own push before it is served
+  a_push_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (match_gnt & push_valid_q) == '0);
 
-  // marks are never lost
-  a_marks_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fs_mark |-> marks_pending_q != 3'd7);
-
-  // a miss update is requested until it is done, and done only when asked
-  a_miss_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_req && !miss_done |=> miss_req);
-  a_miss_done_req :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_done |-> miss_req);
+  // a head leaves the queue only after its compare
+  a_pop_cmp :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> state_q == ST_CMP);
 
   // event codes of the two channels
   a_ev_code :
@@ -89,10 +98,30 @@ module lr_mon_match_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       alarm_ev_valid |-> alarm_ev_data[3:0] == 4'd9);
 
-  c_replay_held :
-  cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_REC && !rp_ready);
-  c_alarm :
-  cover property (@(posedge clk) disable iff (!rst_n) alarm_ev_valid);
+  generate
+    for (genvar p = 0; p < NPORT; p++) begin : g_port
+      // records wait for every pending mark and for the record held
+      a_burst_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          burst_ready[p] |-> !rec_valid_q[p] && marks_pending[p*3+:3] == 3'd0);
+
+      // the replay waits while a record waits or walks the queue
+      a_replay_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (rec_valid_q[p] || (state_q != ST_IDLE && op_rec_q && op_port_q == p)) |-> !rp_ready[p]);
+
+      // marks are never lost
+      a_marks_room :
+      assert property (@(posedge clk) disable iff (!rst_n) fs_mark[p] |-> marks_pending[p*3+:3] != 3'd7);
+
+      c_replay_held :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          state_q != ST_IDLE && op_rec_q && op_port_q == p && !rp_ready[p]);
+    end
+  endgenerate
+
+  c_all_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) (&(rec_valid_q | push_valid_q)));
 
   // cover points of the test plan
   cp_burst_missing :
@@ -104,17 +133,23 @@ module lr_mon_match_sva (
 
 endmodule
 
-bind lr_mon_match lr_mon_match_sva u_lr_mon_match_sva (
+bind lr_mon_match lr_mon_match_sva #(
+    .NPORT(NPORT)
+) u_lr_mon_match_sva (
     .clk(clk),
     .rst_n(rst_n),
     .state_q(state_q),
-    .return_q(return_q),
-    .marks_pending_q(marks_pending_q),
+    .op_rec_q(op_rec_q),
+    .op_port_q(op_port_q),
+    .rec_valid_q(rec_valid_q),
+    .marks_pending(marks_pending_q),
     .fs_mark(fs_mark),
     .rp_ready(rp_ready),
     .burst_ready(burst_ready),
-    .miss_req(miss_req),
-    .miss_done(miss_done),
+    .push_valid_q(push_valid_q),
+    .push_gnt(push_gnt),
+    .match_gnt(match_gnt),
+    .pop(pop),
     .ev_valid(ev_valid),
     .ev_data(ev_data),
     .alarm_ev_valid(alarm_ev_valid),
@@ -133,7 +168,6 @@ module lr_mon_count_sva #(
     input logic rd_wait_q,
     input logic rd_ack,
     input logic [2*NPORT-1:0] issue,
-    input logic [1:0] wb_valid_q,
     input logic [1:0] rd_take,
     input logic [NPORT-1:0] rp_ready,
     input logic [NPORT-1:0] used_ready
@@ -147,11 +181,13 @@ module lr_mon_count_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !run_en |-> rp_ready == '0 && used_ready == '0);
 
-  // one counter read at a time, each acknowledged once
+  // one counter read at a time, acknowledged two cycles after it is taken
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_start |-> !rd_wait_q);
   a_read_ack :
   assert property (@(posedge clk) disable iff (!rst_n) rd_wait_q |-> !rd_ack);
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) (|rd_take) |=> ##1 rd_ack);
 
   // one update per kind and cycle, never with a counter read of that kind
   a_one_granted :
@@ -159,8 +195,6 @@ module lr_mon_count_sva #(
   a_one_used :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(issue[2*NPORT-1:NPORT]) && !(rd_take[1] && |issue[2*NPORT-1:NPORT]));
-  a_write_back :
-  assert property (@(posedge clk) disable iff (!rst_n) (|issue[NPORT-1:0]) |=> wb_valid_q[0]);
 
 endmodule
 
@@ -175,21 +209,20 @@ bind lr_mon_count lr_mon_count_sva #(
     .rd_wait_q(rd_wait_q),
     .rd_ack(rd_ack),
     .issue(issue),
-    .wb_valid_q(wb_valid_q),
     .rd_take(rd_take),
     .rp_ready(rp_ready),
     .used_ready(used_ready)
 );
 
-// Shared miss table and the counter window
+// Events, sweep and the counter window
 module lr_mon_top_sva #(
     parameter int NPORT = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic run_en,
-    input logic [NPORT-1:0] miss_gnt,
-    input logic miss_busy_q,
+    input logic [NPORT-1:0] mon_ev_valid,
+    input logic [NPORT-1:0] mon_alarm_ev_valid,
     input logic ur_req,
     input logic [1:0] ur_state_q,
     input logic mon_ur_done,
@@ -198,11 +231,10 @@ module lr_mon_top_sva #(
     input logic [NPORT-1:0] mon_burst_ready
 );
 
-  // one port at a time in the miss table, never during its write-back
-  a_miss_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(miss_gnt));
-  a_miss_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_busy_q |-> miss_gnt == '0);
+  // one event per channel and cycle from the shared matcher
+  a_ev_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(mon_ev_valid) && $onehot0(mon_alarm_ev_valid));
 
   // one counter access at a time, one done for each
   a_ur_one :
@@ -223,8 +255,8 @@ bind lr_mon lr_mon_top_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .run_en(run_en),
-    .miss_gnt(miss_gnt),
-    .miss_busy_q(miss_busy_q),
+    .mon_ev_valid(mon_ev_valid),
+    .mon_alarm_ev_valid(mon_alarm_ev_valid),
     .ur_req(ur_req),
     .ur_state_q(ur_state_q),
     .mon_ur_done(mon_ur_done),

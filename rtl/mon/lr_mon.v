@@ -38,7 +38,6 @@ module lr_mon #(
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer MISS_DEPTH = NPORT * NONU;
   localparam integer MISS_ADDR_W = $clog2(MISS_DEPTH);
-  localparam integer ONU_ADDR_W = $clog2(NONU);
   localparam integer SWEEP = (NALLOC > MISS_DEPTH) ? NALLOC : MISS_DEPTH;
   localparam integer SWEEP_W = $clog2(SWEEP + 1);
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
@@ -99,26 +98,18 @@ module lr_mon #(
   wire count_rd_ack;
   wire [CNT_W-1:0] count_rd_data;
   wire [NPORT*LR_ALLOC_W-1:0] rp_alloc;
-  wire [NPORT*LR_WORD_W-1:0] rp_size;
+  wire [NPORT-1:0] rp_nonzero;
+  wire [NPORT*LR_WORD_W-1:0] rp_held_size;
 
-  // shared miss table
-  wire [NPORT-1:0] miss_req;
-  wire [NPORT-1:0] miss_inc;
-  wire [NPORT*LR_ONU_W-1:0] miss_onu;
-  wire [NPORT*8-1:0] miss_threshold;
-  wire [NPORT-1:0] miss_gnt;
-  wire [NPORT*MISS_ADDR_W-1:0] miss_addr_port;
-  reg [NPORT-1:0] miss_gnt_q;
-  reg miss_busy_q;
-  reg [MISS_ADDR_W-1:0] miss_addr_q;
-  reg miss_inc_q;
-  reg [7:0] miss_threshold_q;
-  reg [MISS_ADDR_W-1:0] miss_addr_sel;
-  reg miss_inc_sel;
+  // shared matcher
+  wire [NPORT-1:0] match_gnt;
   reg [7:0] miss_threshold_sel;
-  wire [7:0] miss_rdata;
-  wire [7:0] miss_next;
-  wire miss_alarm;
+  wire ev_valid;
+  wire [LR_PORT_W-1:0] ev_port;
+  wire [LR_EV_W-1:0] ev_data;
+  wire alarm_ev_valid;
+  wire [LR_PORT_W-1:0] alarm_ev_port;
+  wire [LR_EV_W-1:0] alarm_ev_data;
 
   // unit register target
   reg [1:0] ur_state_q;
@@ -144,7 +135,6 @@ module lr_mon #(
 
   // The request data are read on the request pulse only, so most address
   // bits and the other targets' requests are unused here.
-  wire unused_miss_onu = ^miss_onu;
   wire unused_ur_bits = ^{csr_ur_req[LR_UR_MON-1:0], csr_ur_addr[LR_UR_ADDR_W-1:14],
       csr_ur_addr[1:0]};
 
@@ -168,43 +158,57 @@ module lr_mon #(
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
       assign rp_alloc[p*LR_ALLOC_W+:LR_ALLOC_W] = map_rp_data[p*LR_RP_W+LR_ME_ALLOC_LSB+:LR_ALLOC_W];
-      assign rp_size[p*LR_WORD_W+:LR_WORD_W] = map_rp_data[p*LR_RP_W+LR_ME_SIZE_LSB+:LR_WORD_W];
-
-      lr_mon_match #(
-          .NBURST(NBURST)
-      ) u_match (
-          .clk(clk),
-          .rst_n(rst_n),
-          .run_en(run_en),
-          .rp_valid(mon_rp_valid[p] & count_rp_ready[p]),
-          .rp_ready(match_rp_ready[p]),
-          .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
-          .burst_valid(rpt_burst_valid[p]),
-          .burst_ready(mon_burst_ready[p]),
-          .burst_data(rpt_burst_data[p*LR_ST_W+:LR_ST_W]),
-          .fs_mark(rpt_fs_mark[p]),
-          .alarm_threshold(csr_pcfg[(p*2+csr_bank[p])*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8]),
-          .miss_req(miss_req[p]),
-          .miss_inc(miss_inc[p]),
-          .miss_onu(miss_onu[p*LR_ONU_W+:LR_ONU_W]),
-          .miss_threshold(miss_threshold[p*8+:8]),
-          .miss_done(miss_gnt_q[p]),
-          .miss_alarm(miss_alarm),
-          .miss_count(miss_next),
-          .ev_valid(mon_ev_valid[p]),
-          .ev_data(mon_ev_data[p*LR_EV_W+:LR_EV_W]),
-          .alarm_ev_valid(mon_alarm_ev_valid[p]),
-          .alarm_ev_data(mon_alarm_ev_data[p*LR_EV_W+:LR_EV_W])
-      );
-
-      localparam integer MISS_BASE_INT = p * NONU;
-      localparam [MISS_ADDR_W-1:0] MISS_BASE = MISS_BASE_INT[MISS_ADDR_W-1:0];
-
+      assign rp_nonzero[p] = map_rp_data[p*LR_RP_W+LR_ME_SIZE_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}};
       assign mon_rp_ready[p] = count_rp_ready[p] & match_rp_ready[p];
-      assign miss_addr_port[p*MISS_ADDR_W+:MISS_ADDR_W] = MISS_BASE +
-          {{(MISS_ADDR_W - ONU_ADDR_W) {1'b0}}, miss_onu[p*LR_ONU_W+:ONU_ADDR_W]};
+
+      // route the events to their port
+      assign mon_ev_valid[p] = ev_valid && (ev_port == p);
+      assign mon_ev_data[p*LR_EV_W+:LR_EV_W] = (ev_port == p) ? ev_data : {LR_EV_W{1'b0}};
+      assign mon_alarm_ev_valid[p] = alarm_ev_valid && (alarm_ev_port == p);
+      assign mon_alarm_ev_data[p*LR_EV_W+:LR_EV_W] = (alarm_ev_port == p) ? alarm_ev_data :
+          {LR_EV_W{1'b0}};
     end
   endgenerate
+
+  // The alarm threshold of the granted port is selected here once, and the
+  // matcher registers it when it starts a mark.
+  always @(*) begin
+    miss_threshold_sel = 8'd0;
+    for (miss_port = 0; miss_port < NPORT; miss_port = miss_port + 1) begin
+      if (match_gnt[miss_port]) begin
+        miss_threshold_sel = csr_pcfg[(miss_port*2+csr_bank[miss_port])*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8];
+      end
+    end
+  end
+
+  // expected bursts and verdicts of every port, one pipeline
+  lr_mon_match #(
+      .NPORT (NPORT),
+      .NONU  (NONU),
+      .NBURST(NBURST)
+  ) u_match (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_en(run_en),
+      .miss_init_wr(miss_init_wr),
+      .miss_init_addr(init_addr_q[MISS_ADDR_W-1:0]),
+      .rp_valid(mon_rp_valid & count_rp_ready),
+      .rp_ready(match_rp_ready),
+      .rp_data(map_rp_data),
+      .burst_valid(rpt_burst_valid),
+      .burst_ready(mon_burst_ready),
+      .burst_data(rpt_burst_data),
+      .fs_mark(rpt_fs_mark),
+      .rp_held_size(rp_held_size),
+      .match_gnt(match_gnt),
+      .threshold_sel(miss_threshold_sel),
+      .ev_valid(ev_valid),
+      .ev_port(ev_port),
+      .ev_data(ev_data),
+      .alarm_ev_valid(alarm_ev_valid),
+      .alarm_ev_port(alarm_ev_port),
+      .alarm_ev_data(alarm_ev_data)
+  );
 
   // counters of every port, one update pipeline per kind
   lr_mon_count #(
@@ -216,10 +220,10 @@ module lr_mon #(
       .run_en(run_en),
       .init_wr(count_init_wr),
       .init_addr(init_addr_q[ADDR_W-1:0]),
-      .rp_valid(mon_rp_valid & match_rp_ready),
+      .rp_valid(mon_rp_valid & match_rp_ready & rp_nonzero),
       .rp_ready(count_rp_ready),
       .rp_alloc(rp_alloc),
-      .rp_size(rp_size),
+      .rp_held_size(rp_held_size),
       .used_valid(rpt_used_valid),
       .used_ready(mon_used_ready),
       .used_data(rpt_used_data),
@@ -229,66 +233,6 @@ module lr_mon #(
       .rd_alloc(ur_alloc_q),
       .rd_ack(count_rd_ack),
       .rd_data(count_rd_data)
-  );
-
-  // grant the miss table to one port at a time
-  lr_arb_rr #(
-      .NREQ(NPORT)
-  ) u_miss_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rr_block(miss_busy_q || !run_en),
-      .rr_req(miss_req),
-      .rr_gnt(miss_gnt)
-  );
-
-  always @(*) begin
-    miss_addr_sel = {MISS_ADDR_W{1'b0}};
-    miss_inc_sel = 1'b0;
-    miss_threshold_sel = 8'd0;
-    for (miss_port = 0; miss_port < NPORT; miss_port = miss_port + 1) begin
-      if (miss_gnt[miss_port]) begin
-        miss_addr_sel = miss_addr_port[miss_port*MISS_ADDR_W+:MISS_ADDR_W];
-        miss_inc_sel = miss_inc[miss_port];
-        miss_threshold_sel = miss_threshold[miss_port*8+:8];
-      end
-    end
-  end
-
-  // read the count in the grant cycle and write it back in the next
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      miss_busy_q <= 1'b0;
-      miss_gnt_q  <= {NPORT{1'b0}};
-    end else begin
-      miss_busy_q <= |miss_gnt;
-      miss_gnt_q  <= miss_gnt;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|miss_gnt) begin
-      miss_addr_q <= miss_addr_sel;
-      miss_inc_q <= miss_inc_sel;
-      miss_threshold_q <= miss_threshold_sel;
-    end
-  end
-
-  assign miss_next = !miss_inc_q ? 8'd0 : (miss_rdata == 8'hFF) ? 8'hFF : miss_rdata + 8'd1;
-  assign miss_alarm = miss_inc_q && (miss_threshold_q != 8'd0) &&
-      (miss_rdata == miss_threshold_q - 8'd1);
-
-  lr_spram #(
-      .DEPTH(MISS_DEPTH),
-      .WIDTH(8)
-  ) u_miss (
-      .clk(clk),
-      .ram_ce(miss_init_wr | miss_busy_q | (|miss_gnt)),
-      .ram_we(miss_init_wr | miss_busy_q),
-      .ram_addr(miss_init_wr ? init_addr_q[MISS_ADDR_W-1:0] :
-          miss_busy_q ? miss_addr_q : miss_addr_sel),
-      .ram_wdata(miss_init_wr ? 8'd0 : miss_next),
-      .ram_rdata(miss_rdata)
   );
 
   // decode a counter access
