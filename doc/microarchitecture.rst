@@ -884,15 +884,16 @@ input to the cycle its result is held, with the other three ports loaded.
    * - lr_mon
      - one push stage, which writes one expected burst per cycle from the
        ports' push registers into the port's region of the queue RAM
-     - ``NPORT`` cycles from the push register to the written burst (4
-       cycles, 1 for a lone port)
+     - ``NPORT`` - 1 cycles from the push register loaded to the burst
+       written (3 cycles, none for a lone port), because the other ports
+       push first at most once each
    * - lr_mon
      - one matcher, which runs one operation at a time (a frame close or
        a burst record), reads the head of the port's queue, compares it
        in the next cycle and writes the miss count in the cycle after
-     - 4 x ``NPORT`` cycles from the record or mark held to its first
-       verdict (16 cycles, 4 for a lone port) when every operation ahead
-       gives one verdict. Each further verdict of an operation ahead
+     - 4 x ``NPORT`` - 2 cycles from the record or mark held to its
+       first verdict (14 cycles, 2 for a lone port) when every operation
+       ahead gives one verdict. Each further verdict of an operation ahead
        adds 2 cycles, and each push that takes the queue RAM in a read
        cycle adds one. A rogue record takes one cycle.
    * - lr_tme

@@ -76,6 +76,7 @@ module lr_mon_tb;
   int stall_pct;
   int stall_len;
   int tl_fill;
+  int hot_allocs;
   int min_all_burst;
   int ur_random;
   int resets;
@@ -441,12 +442,19 @@ module lr_mon_tb;
     return it;
   endfunction
 
+  // With +hot=N most records name one of N allocations, so that updates
+  // of one counter, or of one allocation on several ports, follow closely.
+  function automatic int pick_alloc();
+    if (hot_allocs > 0 && $urandom % 4 != 0) return $urandom % hot_allocs;
+    return $urandom % NALLOC;
+  endfunction
+
   task automatic push_used(int p, int n);
     for (int i = 0; i < n; i++) begin
       logic [25:0] u;
       int words;
       words = ($urandom % 4 == 0) ? $urandom % 65536 : $urandom % 200;
-      u = {words[15:0], 10'($urandom % NALLOC)};
+      u = {words[15:0], 10'(pick_alloc())};
       items_push(p, mk_item(K_USED, 64'(u)));
     end
   endtask
@@ -470,7 +478,7 @@ module lr_mon_tb;
       int onu;
       onu = $urandom % NONU;
       if ($urandom % 100 < window_pct) begin
-        rec_push(rp_record($urandom % NALLOC, pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu, 1, f, 0, 0
+        rec_push(rp_record(pick_alloc(), pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu, 1, f, 0, 0
                  ));
         pos += LR_PLOAM_WORDS + (($urandom % 4 == 0) ? 0 : $urandom % 40);
       end else begin
@@ -481,7 +489,7 @@ module lr_mon_tb;
           int size;
           size = 1 + $urandom % 24;
           rec_push(rp_record(
-                   $urandom % NALLOC, pos, size, onu_prof[p][onu], onu, 0, f, 0, $urandom % 2));
+                   pick_alloc(), pos, size, onu_prof[p][onu], onu, 0, f, 0, $urandom % 2));
           pos += size;
         end
       end
@@ -1300,6 +1308,7 @@ module lr_mon_tb;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 2000;
     if (!$value$plusargs("tl_fill=%d", tl_fill)) tl_fill = 0;
+    if (!$value$plusargs("hot=%d", hot_allocs)) hot_allocs = 0;
     if (!$value$plusargs("min_all_burst=%d", min_all_burst)) min_all_burst = 0;
     if (!$value$plusargs("ur=%d", ur_random)) ur_random = 1;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;

@@ -38,6 +38,7 @@ module lr_mon #(
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer MISS_DEPTH = NPORT * NONU;
   localparam integer MISS_ADDR_W = $clog2(MISS_DEPTH);
+  localparam integer PORT_SEL_W = (NPORT > 1) ? $clog2(NPORT) : 1;
   localparam integer SWEEP = (NALLOC > MISS_DEPTH) ? NALLOC : MISS_DEPTH;
   localparam integer SWEEP_W = $clog2(SWEEP + 1);
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
@@ -102,7 +103,7 @@ module lr_mon #(
   wire [NPORT*LR_WORD_W-1:0] rp_held_size;
 
   // shared matcher
-  wire [NPORT-1:0] match_gnt;
+  wire [LR_PORT_W-1:0] match_port;
   reg [7:0] miss_threshold_sel;
   wire ev_valid;
   wire [LR_PORT_W-1:0] ev_port;
@@ -138,6 +139,9 @@ module lr_mon #(
   wire unused_ur_bits = ^{csr_ur_req[LR_UR_MON-1:0], csr_ur_addr[LR_UR_ADDR_W-1:14],
       csr_ur_addr[1:0]};
 
+  // Builds of two ports use the low bit of the port index only.
+  wire unused_port_bits = ^match_port;
+
   // clear the counters and the miss counts after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,12 +174,12 @@ module lr_mon #(
     end
   endgenerate
 
-  // The alarm threshold of the granted port is selected here once, and the
-  // matcher registers it when it starts a mark.
+  // The alarm threshold of the port granted or served is selected here once,
+  // and the matcher registers it when it starts a mark.
   always @(*) begin
     miss_threshold_sel = 8'd0;
     for (miss_port = 0; miss_port < NPORT; miss_port = miss_port + 1) begin
-      if (match_gnt[miss_port]) begin
+      if (match_port[PORT_SEL_W-1:0] == miss_port[PORT_SEL_W-1:0]) begin
         miss_threshold_sel = csr_pcfg[(miss_port*2+csr_bank[miss_port])*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8];
       end
     end
@@ -200,7 +204,7 @@ module lr_mon #(
       .burst_data(rpt_burst_data),
       .fs_mark(rpt_fs_mark),
       .rp_held_size(rp_held_size),
-      .match_gnt(match_gnt),
+      .match_port(match_port),
       .threshold_sel(miss_threshold_sel),
       .ev_valid(ev_valid),
       .ev_port(ev_port),

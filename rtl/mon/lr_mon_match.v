@@ -17,7 +17,7 @@ module lr_mon_match #(
     burst_data,
     fs_mark,
     rp_held_size,
-    match_gnt,
+    match_port,
     threshold_sel,
     ev_valid,
     ev_port,
@@ -74,7 +74,7 @@ module lr_mon_match #(
   output wire [NPORT*LR_WORD_W-1:0] rp_held_size;
 
   // alarm threshold of the port granted now
-  output wire [NPORT-1:0] match_gnt;
+  output wire [LR_PORT_W-1:0] match_port;
   input wire [7:0] threshold_sel;
 
   // events with their port
@@ -102,6 +102,7 @@ module lr_mon_match #(
   reg [LR_FTAG_W-1:0] mark_q[0:NPORT-1];
   reg [7:0] threshold_q[0:NPORT-1];
   wire [NPORT-1:0] port_req;
+  wire [NPORT-1:0] match_gnt;
   wire [NPORT*CNT_W-1:0] fifo_count;
 
   // operation in the pipeline
@@ -331,6 +332,7 @@ module lr_mon_match #(
   end
 
   assign start = |match_gnt;
+  assign match_port = sel_port;
   assign start_rogue = start && sel_rec_valid && sel_rec[REC_ROGUE];
   assign start_rec = start && sel_rec_valid && !sel_rec[REC_ROGUE];
   assign start_mark = start && !sel_rec_valid;
