@@ -773,7 +773,7 @@ unit moved to one pipeline shared by the four ports.
        cycle and the sweep clears every port's counters of an allocation
        in one cycle. The alarm threshold of the served port is selected
        once per mark and registered.
-     - ``mon_full``, ``mon_full_busy``, ``mon_lone``, the other ``mon``
-       tests, the ``top_mon`` tests
+     - ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
+       ``mon_lone``, the other ``mon`` tests, the ``top_mon`` tests
      - partly covered: the tests pass, and the cell count awaits a run
        of ``make synth``

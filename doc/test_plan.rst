@@ -96,8 +96,8 @@ Registered tests
      - passes in ``make test``
    * - lr_mon, lr_tln
      - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
-       ``mon_full``, ``mon_full_busy``, ``mon_lone``, ``mon_lone_ready``,
-       and under Icarus ``mon_directed_iv``, ``mon_random_iv``,
+       ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
+       ``mon_lone``, ``mon_lone_ready``, and under Icarus ``mon_directed_iv``, ``mon_random_iv``,
        ``mon_reset_iv``, ``mon_lone_iv``. The ``mon_lone`` tests drive one
        port alone with no replay gaps, print its timeline events per cycle
        counted over the cycles in which at least 12 events are owed and
@@ -107,7 +107,10 @@ Registered tests
        then drains the FIFO, so that the rate is measured on a full
        timeline. ``mon_full_busy`` drives the four ports of the full build
        with no gaps and fails with fewer than 500 cycles in which every
-       port offers a burst record.
+       port offers a burst record. In the ``mon_hot`` tests three records
+       in four name one of two or three allocations, so that updates of
+       one counter and of one allocation on several ports follow each
+       other in the counting pipelines.
      - passes in ``make test``
    * - lr_qwn
      - ``qwn_directed_vl``, ``qwn_random_s1_vl``, ``qwn_random_s2_vl``,
