@@ -53,8 +53,7 @@ test with its unit.
        ``a_release_once`` and ``a_release_by_co`` of the lr_arb
        checker, proof ``lr_rpt_release.sby``, and at the top level
        ``top_cl_barrier_release`` (a dropped job with a full ingest FIFO)
-     - passes, except ``top_cl_barrier_release``, whose flood no longer
-       fills the FIFO before its early cut-off (known issue)
+     - passes
    * - 3
      - A fallback build started right after another port's pass 4 and
        sent records to lr_bpl while it was still walking the other
@@ -194,12 +193,16 @@ test with its unit.
        into it.
      - medium
      - lr_map drives ``map_standby_busy`` while the standby region is in
-       emission or replay, and a fallback-build job of that port waits
-       for it (Maps, section "Region ownership").
-     - ``arb_directed_vl``, ``map_directed_vl``, top-level case
-       ``top_cl_standby_stall``
-     - partly covered, ``top_cl_standby_stall`` does not yet hold the
-       standby region in use at the flip and is a known issue
+       emission, waits for its emission start or is in replay, and a
+       fallback-build job of that port waits for it (Maps, section "Region
+       ownership"). Now that a framer may stall a fallback map, the old
+       active region can stay in emission until the next cut-off stops it,
+       and the build waits that long.
+     - ``arb_directed_vl``, ``map_directed_vl``, ``map_stall_vl``,
+       top-level case ``top_cl_standby_stall``
+     - partly covered, ``map_stall_vl`` holds the region in emission
+       across the flip at unit level, ``top_cl_standby_stall`` does not
+       yet hold it at top level and is a known issue
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit
@@ -613,7 +616,8 @@ run alone on the model over every share table in two attempts. The model
 missed the share figure in 8 of 16 tables on the second attempt, so the
 engine was not rebuilt and rows 30 to 44 stay open under the sharing rules
 of this release. Rows 54 to 59 were found in the area work, where every
-unit moved to one pipeline shared by the four ports.
+unit moved to one pipeline shared by the four ports. Row 60 was found in
+the top-level tests of the shared report pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -699,9 +703,7 @@ unit moved to one pipeline shared by the four ports.
        window check rejects a window that does not fit in them.
      - ``top_cl_full_onus``, ``top_cl_timeline_full256``,
        ``csr_admit_vl``, ``qwn_random_s1_vl``
-     - passes, except ``top_cl_full_onus``, whose own check of the
-       assured rates fails with block and model in agreement (known
-       issue)
+     - passes
    * - 57
      - One event RAM shared by the four ports, written once per cycle
        from one waiting slot per port and source, loses a record while the
@@ -709,10 +711,19 @@ unit moved to one pipeline shared by the four ports.
        before their waiting records are written, for example the done
        events of several ports at aligned cut-offs.
      - medium
-     - The shared queue was not taken. lr_evq keeps one queue per port,
-       which takes every source of the port in the same cycle.
-     - ``evq_*`` unit tests, ``top_evq_sources``
-     - passes
+     - The shared queue was not taken. The offers of each source were
+       worked out from its RTL: six per port can come in one cycle, and a
+       status flood with a fibre cut offers about three records per cycle
+       over the ports for as long as it lasts, so a shared RAM with one
+       write per cycle would need a staging of 14 records per port. lr_evq
+       keeps one register-file RAM per port instead and writes one row per
+       cycle with a lane for each source, so every record that fits is in
+       the RAM at the end of its offer cycle.
+     - ``evq_aligned_vl`` and the other ``evq_*`` unit tests with
+       ``a_no_loss`` of the bound checker, ``lr_evq_queue.sby``,
+       ``top_evq_sources``
+     - passes, except ``top_evq_sources``, which fails on the report
+       pipeline's drain rate (known issue)
    * - 58
      - A random lr_map plan with quiet-window entries (seed 3) was seen to
        emit descriptors after the map had ended.
@@ -739,8 +750,9 @@ unit moved to one pipeline shared by the four ports.
      - ``tme_flood_vl``, ``tme_flood_iv``, ``top_evq_sources``
      - ``tme_flood_vl`` prints 1.000 records per cycle for a lone port on
        one entry, 0.503 on entries in turn and 1.004 for four ports;
-       ``top_evq_sources`` still fails on the report pipeline's drain rate
-       (known issue)
+       the flood of ``top_evq_sources`` now raises one INGEST_FULL with
+       the report pipeline of row 64, and the test fails on the time at
+       which it predicts that event (known issue, row 64)
    * - 60
      - A lone busy port of lr_tln got one builder and one reader turn in
        every four cycles, so it sent two timeline events every four
@@ -753,11 +765,75 @@ unit moved to one pipeline shared by the four ports.
        output register still sends the reset event and drops it if the
        register cannot take it. Each counting pipeline writes its sum two
        cycles after the read of the live-value table, into the bank that
-       the next update does not read (row 61).
+       the next update does not read (row 65).
      - ``mon_lone``, ``mon_lone_ready``, ``mon_lone_iv``,
        ``lr_tln_timeline.sby``
      - passes; the three tests measure 1.000 events per cycle
    * - 61
+     - The emission and replay readers gave each port a fixed slot in
+       every round of ``NPORT`` cycles whether or not the other ports had
+       work, so a lone port sent and replayed one descriptor every four
+       cycles, and a 512-entry map took 2,050 cycles to reach the framer.
+     - medium
+     - Each reader serves, round robin, the ports that have a read left
+       and room for it, and reads a port again in the next cycle. A read
+       that lands on a refused output is dropped and made again, and a
+       port whose framer refuses asks for no read. The filter snapshots
+       moved from flops into the filter RAM, with one emission start per
+       cycle (Maps, section "Emission").
+     - ``map_full_rate_vl`` (one descriptor and one replay record per
+       cycle for a lone port), ``map_random_*``, ``top_build_time``,
+       ``top_cl_slow_framer``
+     - passes
+   * - 62
+     - The interface asked the downstream framer to keep ``grant_ready``
+       high through a fallback map, which a valid/ready port cannot be
+       held to, and gave no outcome when it did not.
+     - medium
+     - The requirement is removed. A fallback map held by the framer is
+       stopped at the next cut-off like any emission, the map waiting
+       behind it is discarded and the fallback is sent again (interface
+       specification, "Cut-off and fallback").
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - passes at unit level, no top-level test yet
+   * - 63
+     - A model self-check with a shifted random sequence produced a map
+       whose grant and overhead words exceeded CAPACITY by 14 words, with
+       block and model following the same rules. Two windows split two
+       regular bursts and added 50 overhead words, of which the unused
+       cluster reserve took 36.
+     - low
+     - None in the block. The overhead of a burst split at a window is
+       paid from the window's reserve, which lies outside CAPACITY with
+       the window. Grant words never exceed CAPACITY, and grant plus
+       overhead words exceed it by at most the window count times the
+       largest overhead. Quiet windows (section "Window check") states
+       this bound, and the framer model checks it instead of CAPACITY
+       alone.
+     - ``model_window_split_vl``, ``top_cap_window_split``
+     - passes
+   * - 64
+     - The report pipeline shared by the four ports gave each port a fixed
+       slot in a round of four cycles, so a port that alone had records
+       took one every 4 to 8 cycles. The flood of ``top_evq_sources``
+       refilled the ingest FIFO after each record drained and raised
+       INGEST_FULL each time, and the flood of ``top_cl_barrier_release``
+       did not fill the FIFO within the 8,000 cycles before its early
+       cut-off.
+     - medium
+     - The ingest RAM and the RMW pipeline serve the ports that have work
+       round robin. The RAM has two banks by pointer parity, each port
+       reads ahead into its head, and the pipeline forwards the results of
+       older updates of the same entry and parks updates whose write is
+       refused. INGEST_FULL is armed again only at half the FIFO depth.
+     - ``rpt_rate``, ``rpt_rate_2``, ``rpt_b2b``, assertion ``a_entry``,
+       ``top_cl_barrier_release``, ``top_evq_sources``,
+       ``top_cl_status_rate``
+     - passes, except ``top_evq_sources``, which predicts its one
+       INGEST_FULL 200 cycles after the event and reads it before
+       (known issue)
+   * - 65
      - lr_mon kept a matcher, an expected-burst FIFO and a miss-table
        request per port, and each one-read one-write counter slice needed
        a read multiplexer over eight register-file macros, so the unit

@@ -64,7 +64,8 @@ Units
    * - lr_qwn
      - quiet-window and PLOAM request queues, window checks, removal at
        a used cut-off (the poll-due decision stays in lr_asg)
-     - window request RAM shared by the ports, small flop queues
+     - window request RAM shared by the ports (one register-file macro),
+       small flop queues
      - in the release
    * - lr_tln
      - burst reset and enable events from the replay
@@ -144,6 +145,12 @@ into one slice per port, and a slice serves one access per cycle.
      - 2,048 x 55 bits per port, four regions
      - lr_bpl
      - emission, replay
+   * - map filter
+     - lr_map
+     - two copies of one RAM of ``NPORT`` x 2 x ``NONU`` bits, two slots
+       per port
+     - emission start
+     - emission (first copy), replay (second copy)
    * - TM table
      - lr_tme
      - 1,024 entries
@@ -151,7 +158,7 @@ into one slice per port, and a slice serves one access per cycle.
      - pass 1 through lr_tme
    * - event queues
      - lr_evq
-     - 16 x 32 bits, a region of one ``lr_tpram`` of 64 records
+     - 16 rows x 198 bits per port, one ``lr_tpram`` per port
      - the queuing path
      - APB through EVQ_DATA
    * - counters
@@ -291,13 +298,12 @@ review, row 20).
 Shared report pipeline
 ======================
 
-
-lr_rpt serves the four ports with one ingest RAM and one RMW pipeline in a
-fixed round of four cycles, one slot per port (Reports, "RMW pipeline and
-slice access"). A port has one update in flight at a time. The worst-case
-latency per port, counted from the cycle in which a step can be made, is
-given below for an unrefused slice. Each refusal of a read or write during
-the port's own pass 1 adds the rest of that pass 1 and one round.
+lr_rpt serves the four ports with one ingest RAM in two banks and one RMW
+pipeline, each shared round robin among the ports that have work waiting
+(Reports, "Status ingest" and "RMW pipeline and slice access"). A port that
+is alone with work gets every cycle of both. The worst-case latency per
+port below is counted from the cycle in which the step can be made, with
+all four ports busy and no slice refused.
 
 .. list-table::
    :header-rows: 1
@@ -305,72 +311,99 @@ the port's own pass 1 adds the rest of that pass 1 and one round.
 
    * - Step of port p
      - Worst case
-     - Rate
+     - Rate of one port alone, of each of four
    * - FS barrier removed after its release is counted (mark given,
        ``tme_busy[p]`` low)
-     - 4 cycles
-     - one barrier per slot
+     - same cycle
+     - one per cycle
+   * - free head refilled from the ingest RAM
+     - 9 cycles
+     - one per cycle, one in four
    * - burst record, or allocation record without a report, handed on
+       from the head
+     - same cycle
+     - one per cycle, one in four
+   * - report issued to the RMW pipeline, and its record handed on
      - 4 cycles
-     - one every 4 cycles
-   * - report written and its record handed on
-     - 7 cycles
-     - one every 8 cycles
+     - one in two, one in four
+   * - report or grant update written
+     - 3 cycles after its issue
+     - one in two, one in four
    * - replay record of size zero applied
-     - 4 cycles
-     - one every 4 cycles
-   * - grant update written
-     - 7 cycles
-     - one every 8 cycles
-   * - record accepted on the status stream
-     - 4 to 8 cycles after the previous one
-     - at least 6,250 per frame
+     - 1 cycle after it is accepted
+     - one in two
 
-A frame needs at most 1,280 records and 512 grant updates per port, and
-the ports run in parallel, so the pipeline keeps up with every port at the
-rates of the specification.
+The status stream of a port is accepted at the rates that the interface
+specification states, which the unit test rpt_rate measures (Reports,
+"Verification"). A frame needs at most 1,280 records and 512 grant updates per port, so the
+pipeline keeps up with every port at the rates of the specification with a
+margin of more than ten.
 
-The ordering contract holds exactly as before. A record with a report stays
-at the head of its port's FIFO until its write, so an FS barrier reaches
-the head only after every record ahead of it has been written, and
-``rpt_fs_ready[p]`` then finds no report or grant update of the port in
-flight. The records behind the barrier stay in the FIFO until the release.
-The replay of a cut-off is taken only while its CO barrier is at the head,
-after every record ahead of it has been written and taken on the outputs,
-and the records behind it wait until the last replay record has been
-applied, so the grants of the used map take effect ahead of every record
-accepted at or after the cut-off.
+A write of port p is refused only during a pass 1 of port p, and only the
+pass 1 of a fallback-build job can find a report or grant update of the port
+in flight. That update and the later ones of the port wait in the park
+until the pass ends, about 1,030 cycles at most, and are written within a few
+cycles after it. While the park holds updates, the other ports issue an
+update only when every update in flight could still join the park, so with
+three parked updates the pipeline takes one update in three cycles for the
+rest of that pass.
+
+The ordering contract holds exactly as before. Updates of one port are
+issued in FIFO order, and an update that reads an entry with an older update
+of its port still to write takes the older result, so the report table
+goes through the same states as if every update were made alone. An FS
+barrier reaches the head only after every record ahead of it has been
+issued, and ``rpt_fs_ready[p]`` waits until none of the port's report and
+grant updates is in flight or parked. The records behind the barrier stay in
+the FIFO until the release. The replay of a cut-off is taken only while its
+CO barrier is at the head, after every record ahead of it has been issued
+and taken on the outputs, and the records behind it wait until the last
+replay record has been applied, so the grants of the used map take effect
+ahead of every record accepted at or after the cut-off.
 
 Shared emission and replay
 ==========================
 
-lr_map has one emission reader and one replay reader, and each serves the
-ports in turn, one port per cycle. The emission reader serves port
-(c mod ``NPORT``) in cycle c, and the replay reader runs half a turn behind
-it, so the two never read regions of the same port in one cycle. In its turn
-a reader issues one region read for the port. The entry returns in the next
-cycle, where the ONU filter decides whether it is kept. A kept entry waits in
-the port's look-ahead register until the next kept entry or the end of the
-region is known, and then moves to the port's output register with its last
-flag. A port therefore holds only its two registers per reader, its read
-pointer and length, and the region roles of Maps.
+lr_map has one emission reader and one replay reader. Each makes at most one
+region read per cycle and serves, round robin, the ports that ask for a read.
+A port asks while it has an entry left to read, its region RAM is free for
+that reader, and its registers will have room for the entry. The entry
+returns in the next cycle, where the ONU filter decides whether it is kept. A
+kept entry waits in the port's look-ahead register until the next kept entry
+or the end of the region is known, and then moves to the port's output
+register with its last flag. A port therefore holds only its two registers per
+reader, its read pointer and length, and the region roles of Maps.
 
-A read is issued only while the look-ahead or the output register of the
-port is free, counting an output record accepted in that cycle as free. The
-four regions of a port share one single-port RAM. A planner write takes the
-RAM of its port, and a reader whose turn falls on it reads in its next turn.
-This happens only while a fallback-kind plan of the port is written during
-an emission or replay of the port, or a map-kind plan during its fallback
-emission, and each write costs the reader at most one turn.
+At full rate a read is made while the output register and the look-ahead
+register are both full, because the output is taken in the same cycle and
+the returning entry lands as the look-ahead moves on. A port counts its
+registers and its read in flight, less an output taken in the current cycle,
+and asks when that sum is below two, or equal to two while its consumer is
+not refusing the output. If the consumer refuses in the cycle the entry
+returns, the entry is dropped and the read pointer steps back to it, so the
+entry is read again. A refusing consumer makes its port stop asking, so it
+costs the other ports at most the one dropped read per refusal.
 
-The enables are taken into the port's emission filter in the cycle in which
-the emission starts, as Maps requires. A replay needs the vector of the
-emission it replays, which a fallback emission may replace while an earlier
-replay of the port is still running. Every replay request therefore takes
-one of two filter slots of its port in a small RAM, and the emission filter
-is copied into that slot in the emission reader's next turn at the port. The
-replay reads no entry before its copy has landed, at most ``NPORT`` + 1
-cycles after the cut-off.
+The four regions of a port share one single-port RAM. A planner write takes
+it first, then the emission read, then the replay read, and the replay reader
+asks for port p only in cycles in which the emission reader has not taken it.
+A planner write meets a reader only while a fallback-kind plan of the port is
+written during an emission or replay of the port, or a map-kind plan during
+its fallback emission, and each write costs the reader that cycle.
+
+The enables are taken when the emission starts, as Maps requires. One
+emission start is granted per cycle, round robin among the ports that ask,
+and the granted port's enables are written into one of its two slots in the
+filter RAM. The filter RAM has one copy for each reader, both written with
+the same word, and each reader reads the port's slot together with the region
+entry. A replay reads the slot of the emission that sent its map. The replay
+of a fallback makes no read while the fallback start is still waiting for its
+grant.
+
+The figures below are worst cases per port at ``NPORT`` = 4, with no planner
+write to the port, a consumer that takes every record and no entry removed by
+the filter. A planner write to the port adds one cycle each, and a slower
+consumer sets the rate instead.
 
 .. list-table::
    :header-rows: 1
@@ -379,24 +412,42 @@ cycles after the cut-off.
    * - Worst case per port, ``NPORT`` = 4
      - Emission
      - Replay
-   * - first read after the start
+   * - start after the port asks
+     - 3 cycles
+     - the fallback start, as for the emission
+   * - first record offered after the start, lone port
      - 4 cycles
-     - 8 cycles, with the filter copy
-   * - one entry, consumer always ready
      - 4 cycles
-     - 4 cycles
-   * - 512-entry region, start to last record accepted
-     - 2,052 cycles
-     - 2,056 cycles
+   * - first record offered after the start, every port reading
+     - 10 cycles
+     - 10 cycles
+   * - records per cycle, lone port
+     - 1
+     - 1
+   * - records per cycle, every port reading
+     - at least 1 in 4 cycles
+     - at least 1 in 4 cycles
+   * - 512-entry region, start to last record accepted, lone port
+     - 515 cycles
+     - 515 cycles
+   * - 512-entry region, start to last record accepted, every port reading
+     - 2,051 cycles
+     - 2,051 cycles
 
-The figures assume no planner write to the port, and each write that meets a
-reader's turn adds four cycles. A consumer that is slower than one record in
-four cycles sets the rate instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
-after it is complete, which the cut-off must allow for, and a replay ends
-about 2,060 cycles after the cut-off when lr_rpt, lr_tme, lr_tln and lr_mon
-take every record at once. The cut-off rule, the ONU filter with one entry
-of look-ahead and the end-of-map marking are those of Maps and do not depend
-on the reader's rate.
+A replay of port p can also wait for the fallback emission of port p, which
+the region RAM serves first. That happens only for the replay of a cut-off
+that discarded its map, because the next map of the port is built only after
+the replay. Beside a fallback emission of 512 entries at full rate that replay
+ends at most about 2,570 cycles after the cut-off. The replay of a used map
+never meets its own emission, and with every consumer taking every record it
+ends at most about 2,055 cycles after the cut-off. A 512-entry map reaches the
+framer at most about 2,060 cycles after it is complete, and about 520 cycles
+after it when no other port is sending a map. The lone-port figures are measured by
+``map_full_rate_vl`` (``make test``), which prints 512 descriptors and 512
+replay records in 512 cycles each, the first descriptor 4 cycles after the
+start, and 0.5 descriptors per cycle for each of two ports sending together.
+The cut-off rule, the ONU filter with one entry of look-ahead and the
+end-of-map marking are those of Maps and do not depend on the reader's rate.
 
 Two-phase state
 ===============
@@ -908,6 +959,12 @@ input to the cycle its result is held, with the other three ports loaded.
        slice no update of the port starts, and an update caught in flight
        is parked until the pass ends, which adds up to 3 cycles after it.
 
+lr_qwn has one window check for the four ports, because only one job
+starts at a time. It reads the requests of the job's port from the shared
+window request RAM and selects the port configuration of the job's bank
+field by field, and it ends at most 143 cycles after the job start. The
+request queues, the accepted windows and the event buffers stay per port.
+
 The matcher holds a port's replay while that port's burst record waits or
 walks the queue, and serves a port only after that port's pushes have
 landed, so a record always meets the bursts of the replays taken before
@@ -927,6 +984,111 @@ same entry. The clearing sweep writes the LVT rows to zero, which clears
 every port's counter of an allocation in one cycle. The banks hold twice
 the counter bits, which costs macro area but no read multiplexer wider than
 the two banks.
+
+lr_evq has no shared write path, because its sources can offer more
+records in one cycle than one RAM write can take (`Event queues`_).
+
+Event queues
+============
+
+lr_evq keeps each port's queue in its own one-read one-write RAM of 16
+rows. A row holds the records that the port queued in one cycle: six
+32-bit lanes, one per source in source order, and a 6-bit mask of the
+lanes that hold a queued record. Every cycle in which at least one
+enabled record of the port fits writes one row at the tail, so every
+record that is queued is in the RAM at the edge that ends its offer
+cycle. Nothing waits for a write, and no record can be lost while the
+queue has room, whatever the pattern of offers. A row holds at least one
+record, so 16 rows always hold the 16 records of a full queue.
+
+The queue-full decision is taken at the input. The room is 16 less the
+level held at the start of the cycle, and the enabled records of the
+cycle take it in source order. The records that find no room are dropped
+and set the overflow flag, so a record is dropped only when the port's
+queue is full.
+
+A pop reads the head row in the request cycle. In the next cycle the
+record is the n-th set bit of the row's mask, where n counts the records
+of that row already read, and the head moves on to the next row once the
+last record of the row has been read. Because that step needs the mask
+read from the RAM, two pops of one port must be at least two cycles
+apart. The unit register bus of lr_csr issues one request and waits for
+its answer, so its requests are at least two cycles apart. The read
+answers in the cycle after the request, as the flop queues did.
+
+Offers per port
+---------------
+
+The table gives what the RTL of each source allows. A source offers at
+most one record per port in a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 30 32
+
+   * - Source
+     - When it offers
+     - Minimum spacing
+     - Longest run
+   * - lr_csr
+     - COMMIT_REJECT at the end of an admission scan, COMMIT_DONE at the
+       flip
+     - one commit per port at a time, each with a full scan of the
+       port's slice: ``NALLOC`` cycles or more
+     - one record
+   * - lr_map
+     - FALLBACK in the cycle after a cut-off that discards a map
+     - the strobes of a port alternate and FS(n+1) follows CO(n) by at
+       least 1,000 cycles, so 1,002 cycles
+     - one record
+   * - lr_qwn
+     - one record per cycle while its event buffers hold any: up to four
+       QW_REJECT after a window check, and after a used cut-off up to two
+       QW_DONE and up to four PLOAM_DONE or PLOAM_DROPPED
+     - 1 cycle
+     - 6 records in consecutive cycles after a cut-off
+   * - lr_mon (matcher)
+     - ROGUE or PROTOCOL for a burst record, MISSING for a burst without
+       one
+     - 1 cycle (a MISSING can follow a ROGUE). The shared matcher offers
+       at most one record per cycle over all ports, a port's burst
+       records end at most once per 2 cycles, and misses come at most
+       once per 2 cycles over all ports
+     - unbounded, as long as the status stream floods or bursts go
+       missing
+   * - lr_mon (alarm)
+     - ALARM after a miss count update
+     - 2 cycles
+     - unbounded, with the misses
+   * - lr_rpt
+     - INGEST_FULL when the port's ingest FIFO becomes full
+     - the FIFO fills again only after a pop, one per ``NPORT`` cycles
+     - unbounded while the framer floods the port
+
+Nothing keeps the six sources of a port apart, so the worst case is six
+records per port in one cycle, and 24 in one cycle when the cut-offs of
+the four ports are aligned. Over all ports the matcher, alarm and
+ingest sources together can offer about three records per cycle for as
+long as a status flood and a fibre cut last (one ROGUE and one
+INGEST_FULL per report pipeline slot, one MISSING and one ALARM per two
+cycles).
+
+With one RAM for the four ports and one write per cycle, a staging
+buffer of each port would have to hold every record that the port takes
+before its queue is full, less the writes it is granted. Take a port that
+receives six records in one cycle, then the lr_qwn run and the matcher,
+alarm and ingest records at their spacing, while the other ports keep the
+write busy. It can take its 16 records within seven cycles and is granted at
+most two writes in that time (one in four cycles, round robin), so its
+staging must hold 14 records. That bound is the queue itself. The
+per-port rows above need no staging, and the delay from offer to RAM is
+zero cycles.
+
+Each RAM is 16 x 198 bits, which the RAM wrapper maps onto five
+``fakeregfile_32x46`` macros, 20 for the four ports. The logic left in
+flops is the level, the row pointers, the count of records read from the
+head row, the overflow flag, the interrupt enable and ``irq`` of each
+port, and the unit register bus answer.
 
 Reset and initialization
 ========================
@@ -959,13 +1121,17 @@ measures it.
        divisions, near 4,200 cycles. With every frame start in the same
        cycle, four map jobs, four fallback builds, their waits for lr_bpl,
        the last plan and the barrier backlog take about 29,000 cycles. The
-       shared report pipeline applies a port's records and grant updates
-       at one every 8 cycles, all ports in parallel. The records held
-       behind FS(n) drain within about 4,000 cycles of their release, long
-       before FS(n+1), and a replay of 512 grant updates takes up to 4,096
-       cycles after CO(n), which can delay the job of FS(n+1) by about
-       3,100 cycles when FS(n+1) follows CO(n) by the minimum 1,000 cycles,
-       so about 32,100 cycles in all.
+       shared report pipeline applies the grant updates of a port at one in
+       two cycles alone and at one in four or faster with every port busy,
+       so a replay of 512 grant updates is applied within 2,048 cycles and
+       ends with the replay of lr_map, about 2,060 cycles after CO(n). When
+       FS(n+1) follows CO(n) by the minimum 1,000 cycles, its job waits
+       about 1,060 cycles for the replay, so about 30,100 cycles in all.
+       The records held behind FS(n), at most 1,280 per port, are applied
+       within about 5,200 cycles of their release with every port busy,
+       long before FS(n+1). A fallback build that parks updates holds the
+       pipeline back for at most the rest of its pass 1, while the engine
+       is busy with that pass anyway.
      - ``make test``
      - not yet measured
    * - single-port slices

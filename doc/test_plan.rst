@@ -73,21 +73,26 @@ Registered tests
      - passes in ``make test``
    * - lr_map
      - ``map_directed_vl``, ``map_race_vl``, ``map_random_s1_vl`` to
-       ``map_random_s3_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``
+       ``map_random_s3_vl``, ``map_random_win_s1_vl`` to
+       ``map_random_win_s8_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``,
+       ``map_full_rate_vl``, ``map_stall_vl``, ``map_random_stall_s1_vl``
+       to ``map_random_stall_s3_vl``
      - passes in ``make test``
    * - lr_rpt
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
        ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
        ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
-       ``rpt_backpressure``, and under Icarus ``rpt_random_iv``,
-       ``rpt_b2b_iv``, ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
+       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, ``rpt_rearm``,
+       and under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
+       ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
        ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
        ``rpt_backpressure_iv``
      - passes in ``make test``
    * - lr_evq
      - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
-       ``evq_first_vl``, and under Icarus ``evq_random_iv``,
-       ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
+       ``evq_first_vl``, ``evq_aligned_vl``, and under Icarus
+       ``evq_random_iv``, ``evq_order_iv``, ``evq_overflow_iv``,
+       ``evq_first_iv``, ``evq_aligned_iv``
      - passes in ``make test``
    * - lr_tme
      - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``,
@@ -97,8 +102,9 @@ Registered tests
    * - lr_mon, lr_tln
      - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
        ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
-       ``mon_lone``, ``mon_lone_ready``, and under Icarus ``mon_directed_iv``, ``mon_random_iv``,
-       ``mon_reset_iv``, ``mon_lone_iv``. The ``mon_lone`` tests drive one
+       ``mon_lone``, ``mon_lone_ready``, and under Icarus
+       ``mon_directed_iv``, ``mon_random_iv``, ``mon_reset_iv``,
+       ``mon_lone_iv``. The ``mon_lone`` tests drive one
        port alone with no replay gaps, print its timeline events per cycle
        counted over the cycles in which at least 12 events are owed and
        ``timeline_ready`` is high, and fail below 0.9 or with fewer than
@@ -155,10 +161,19 @@ Registered tests
        allocation without 12 words of excess room, each dropped with
        PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
        timeline filled with maps of 256 bursts)
-     - ``top_win_ploam``, ``top_cl_ploam_drop`` and
-       ``top_cl_timeline_full256`` pass. ``top_cl_full_onus`` is a known
-       issue: block and model agree on every map, but its own check that
-       every ONU receives its assured rate over 4 maps fails for all 256
+     - pass. ``top_cl_full_onus`` holds each map against min(demand,
+       assured rate), with the demand of the job that built the map. Its
+       earlier check expected the assured rate from allocations without a
+       poll interval, which never report and so have no demand, and the
+       test now polls them every 4 frames before it measures
+   * - top
+     - ``top_cap_window_split``: a full table with quiet windows and PLOAM
+       requests that spends its whole budget, every used map checked for
+       grant words within CAPACITY, grant and overhead words within
+       CAPACITY plus the overheads of bursts split at windows, and bursts
+       inside the frame
+     - passes: 9 of 14 maps above CAPACITY within the window reserve, by
+       up to 64 words, every map equal to the model's
    * - top
      - ``top_cl_profile_replay`` (a profile change that flips while the
        replays of all four ports run), ``top_cl_status_rate`` (four status
@@ -179,22 +194,28 @@ Registered tests
        the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
        at the flip no timeline event of the fallback replay is pending, so
        it does not yet put the standby region in use.
-       ``top_cl_barrier_release`` passed against per-port report
-       pipelines (the ingest FIFO of the last port full 4,303 cycles after
-       its frame start). With the shared pipeline, which takes a record
-       every 4 to 8 cycles, its flood no longer fills the FIFO within the
-       8,000 cycles before its early cut-off, and it is a known issue
+       ``top_cl_barrier_release`` passes on the shared report pipeline
+       that serves the ports by request: with all four ports flooded, the
+       ingest FIFO of the last port is full 5,906 cycles after its frame
+       start, and it takes 1,051 records in the 4,000 cycles after the
+       drop
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
+       ``model_window_split_vl``,
        random quiet windows and PLOAM requests in the model self-check,
-       every map checked by the framer model. ``model_ploam_drop_vl`` also
+       every map checked by the framer model. ``model_window_split_vl``
+       shifts the random sequence of ``model_ploam_vl`` by one spare draw
+       per window request and must find a map above CAPACITY within the
+       window reserve. ``model_ploam_drop_vl`` also
        pushes requests for invalid allocations and checks that a dropped
        request gets no grant and that every taken request of an invalid or
        disabled allocation is dropped with its reason
      - passes: 720 random maps each, about 570 to 590 of them with
        windows, 721 PLOAM grants and 22 drops in ``model_ploam_vl``, 746
        PLOAM grants and 210 drops in ``model_ploam_drop_vl``, every map
-       within the descriptor, burst, capacity and maximum-rate limits
+       within the descriptor, burst, capacity and maximum-rate limits.
+       ``model_window_split_vl`` has one map 14 words above CAPACITY
+       within the window reserve
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -208,7 +229,10 @@ Registered tests
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
-     - passes in ``make test``
+     - known issue: the flood raises one INGEST_FULL, in the first cycle
+       in which the FIFO refuses records, but the test predicts it only
+       after 200 refused cycles, and the event reader, which polls every
+       400 cycles, reads it 183 cycles after it was raised
 
 Monitoring in every top-level test
 ----------------------------------
@@ -291,6 +315,24 @@ the expected outcome of each under "Concurrent requests".
        emitted, and as the only ONU of a fallback map.
      - ``top_onu_disable``, ``map_directed_vl``
      - lr_map, top
+     - passes
+   * - A fallback map held by a stalled framer: the next map complete and
+       waiting at the next cut-off, which stops the fallback and sends it
+       again from its first descriptor with a fallback event, the same
+       fallback released before that cut-off so that the next map is sent
+       and used, and the old fallback region held in emission across a
+       flip while a fallback build waits for it. The random tests stall
+       each framer for 50 to 1,500 cycles at random.
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - lr_map
+     - passes at unit level
+   * - A lone port sends and replays a 512-entry map at one record per
+       cycle, two ports sending together share one descriptor per cycle,
+       and a port beside a stalled framer keeps one descriptor per cycle.
+       The test prints each rate.
+     - ``map_full_rate_vl``
+     - lr_map
      - passes
    * - Reset asserted in mid-traffic on every stream, with the framers
        reset with the block.
@@ -463,9 +505,9 @@ one.
    * - 15
      - a flip while the old fallback map is still emitted to a stalled
        framer, followed at once by another commit
-     - ``top_standby_busy`` (planned)
+     - ``map_stall_vl``, top level ``top_standby_busy`` (planned)
      - lr_map, lr_arb, top
-     - planned
+     - passes at unit level, top level planned
    * - 17
      - status records at the edge that samples a strobe, and a COMMIT
        write at the edge that samples a boundary frame start
@@ -623,8 +665,10 @@ target.
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
      - lines met (100.0%, 3,774 lines) and branches met (99.4%, 1,741 of
-       1,752). Cover points missed, known issue: 42 of 43 hit,
-       ``cp_wait_emission`` not hit
+       1,752). Cover points missed in that run, known issue: 42 of 43
+       hit, ``cp_wait_emission`` not hit. The lr_map stall tests now hit
+       it (cover point table), and ``make coverage`` has not been run
+       again
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -696,11 +740,12 @@ nothing about traces longer than their depth.
    * - Records and FS and CO barriers leave the ingest FIFO in the order they
        entered, none lost
      - ``lr_rpt_ingest.sby`` (k-induction), the shared FIFO at two ports and
-       full depth, with the staging bound assumed
+       full depth, assuming that no strobe finds two staged entries without
+       a record
      - lr_rpt
      - passes, full proof under that assumption
-   * - A released FS barrier at the head of its port's FIFO is removed
-       within 4 cycles
+   * - A released FS barrier at the head of its port's FIFO is removed in
+       the cycle in which it is owed
      - ``lr_rpt_release.sby`` (k-induction), lr_rpt at two ports and eight
        allocations
      - lr_rpt
@@ -762,8 +807,8 @@ until the cover point is hit.
      - lr_rpt
      - hit in 560 cycles
    * - ``cp_rmw_back_to_back``
-     - an update reads a report table entry less than five cycles after the
-       previous update of that entry wrote it
+     - an update takes a report table entry from the result of the update
+       of the same port and entry issued one cycle earlier
      - lr_rpt
      - not yet measured
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
@@ -807,8 +852,10 @@ until the cover point is hit.
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - not hit, missed target. Not reachable while the framers meet their
-       requirements (section "Not yet covered")
+     - hit once in ``map_stall_vl`` and 36 times in
+       ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
+       those two tests; ``make coverage`` over every test has not been run
+       since
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -912,7 +959,8 @@ The figures below come from ``make coverage`` over the data of all
 128 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
 of this release. Both totals are above the target of 90%. One cover
 point was not hit, ``cp_wait_emission``, so the cover point target is
-missed.
+missed. The lr_map tests added since then hit it, which only a new run can
+count here.
 
 .. list-table::
    :header-rows: 1
@@ -1043,9 +1091,10 @@ an early cut-off whose fallback map they filter. The status-record half is
 covered by ``top_report_during_pass1`` and the lr_rpt tests.
 ``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
 ``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15, with
-the stall on the timeline, because the framers must keep ``grant_ready``
-high through a fallback map (interface specification, "Requirements on
-the framers") and the downstream framer model does so.
+the stall on the timeline. The downstream framer may now also stall a
+fallback map (interface specification, "Cut-off and fallback"), and
+``map_stall_vl`` holds the old fallback region in emission across a flip at
+unit level.
 
 The block has one reset, ``rst_n``, so "each reset alone" is that one
 reset. ``top_reset_traffic`` asserts it twice in mid-traffic, and
@@ -1064,14 +1113,8 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* a case that reaches ``cp_wait_emission``, a complete map that waits at
-  its cut-off for a fallback emission held by a stalled framer. Within the
-  requirements on the framers no test can reach it: the framer must keep
-  ``grant_ready`` high through a fallback map, which then ends at most
-  about 520 cycles after the cut-off, while the next frame start comes
-  1,000 cycles or more after it and the next map is built only after that
-  frame start. Reaching it needs a framer that breaks that requirement,
-  for which the interface specification gives no outcome to check;
+* a top-level case that holds a fallback map in a stalled downstream
+  framer until the next cut-off (``cp_wait_emission`` at top level);
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
