@@ -851,5 +851,5 @@ the top-level tests of the shared report pipeline.
        once per mark and registered.
      - ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
        ``mon_lone``, the other ``mon`` tests, the ``top_mon`` tests
-     - partly covered: the tests pass, and the cell count awaits a run
-       of ``make synth``
+     - partly covered: the tests pass, the alarm-select mutant is proved
+       equivalent, and the cell count awaits a run of ``make synth``
