@@ -620,7 +620,8 @@ unit moved to one pipeline shared by the four ports. Rows 60, 61 and 64
 were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
 was removed, row 63 in the capacity check of the reference model, and
-row 65 when the obstacle list of lr_bpl moved into a macro.
+row 65 when the obstacle list of lr_bpl moved into a macro, and row 66
+when lr_mon moved to one shared matcher.
 
 .. list-table::
    :header-rows: 1
@@ -766,12 +767,12 @@ row 65 when the obstacle list of lr_bpl moved into a macro.
      - The builder, the reader and both counting pipelines serve the
        ports round robin by request. The reader reads an entry while the
        output register still sends the reset event and drops it if the
-       register cannot take it. The counter slices are one-read one-write
-       RAMs and the sum written is forwarded to a read of the same entry
-       in the write cycle.
-     - ``mon_lone``, ``lr_tln_timeline.sby``
-     - ``mon_lone`` measures 1.0 events per cycle; the counter slices
-       raise the lr_mon cell count
+       register cannot take it. Each counting pipeline writes its sum two
+       cycles after the read of the live-value table, into the bank that
+       the next update does not read (row 66).
+     - ``mon_lone``, ``mon_lone_ready``, ``mon_lone_iv``,
+       ``lr_tln_timeline.sby``
+     - passes; the three tests measure 1.000 events per cycle
    * - 61
      - The emission and replay readers gave each port a fixed slot in
        every round of ``NPORT`` cycles whether or not the other ports had
@@ -852,3 +853,23 @@ row 65 when the obstacle list of lr_bpl moved into a macro.
        after the last" of the bound checker
      - passes, the count is 5 in ``bpl_two_windows`` and 199 in
        ``bpl_seed1_vl``
+   * - 66
+     - lr_mon kept a matcher, an expected-burst FIFO and a miss-table
+       request per port, and each one-read one-write counter slice needed
+       a read multiplexer over eight register-file macros, so the unit
+       counted 12,739 cells in the hierarchical run of ``make synth``
+       against its budget of 8,000.
+     - medium
+     - One matcher serves the burst records and frame-start marks of the
+       four ports, one operation at a time, round robin by request, with
+       the expected-burst queues in regions of one SRAM, one push stage
+       and the miss counts in one SRAM. Each counter kind keeps its
+       values in two single-port banks and a live-value table that names
+       the bank of each entry, so a lone port still gets one update per
+       cycle and the sweep clears every port's counters of an allocation
+       in one cycle. The alarm threshold of the served port is selected
+       once per mark and registered.
+     - ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
+       ``mon_lone``, the other ``mon`` tests, the ``top_mon`` tests
+     - partly covered: the tests pass, the alarm-select mutant is proved
+       equivalent, and the cell count awaits a run of ``make synth``
