@@ -359,8 +359,18 @@ module lr_csr #(
   end
 
   // read the port registers
-  wire [FIELDS_W-1:0] fields = port_fields[reg_port*FIELDS_W+:FIELDS_W];
+  reg [FIELDS_W-1:0] fields;
   reg [31:0] port_value;
+  integer fp;
+
+  always @(*) begin
+    fields = port_fields[0+:FIELDS_W];
+    for (fp = 1; fp < NPORT; fp = fp + 1) begin
+      if (reg_port == fp[LR_PORT_W-1:0]) begin
+        fields = port_fields[fp*FIELDS_W+:FIELDS_W];
+      end
+    end
+  end
 
   always @(*) begin
     port_value = 32'd0;
@@ -436,7 +446,7 @@ module lr_csr #(
   wire apb_bank = (tbl_active_q || copy_phase_pad[tbl_port_q]) ? bank_pad[tbl_port_q] :
       !bank_pad[tbl_port_q];
   wire [31:0] apb_wdata = (tbl_col_q == 2'd2) ? {16'd0, pwdata[15:0]} : pwdata;
-  wire [LR_CFG_W-1:0] apb_entry = slice_rdata[tbl_port_q*LR_CFG_W+:LR_CFG_W];
+  wire [LR_CFG_W-1:0] apb_entry = port_entry(slice_rdata, tbl_port_q);
 
   // answer of the unit being served
   wire ur_done = |(ur_target_q & unit_onehot(qwn_ur_done, evq_ur_done, mon_ur_done));
@@ -611,15 +621,22 @@ module lr_csr #(
 
   // Feed the scan with the register view of its port, which is the shadow
   // copy because a queued or scanning port is not in the copy phase.
+  wire [VIEW_W-1:0] next_view = port_select_view(port_view, scan_next_port);
   integer s;
+  integer sp;
 
   always @(*) begin
     scan_overhead = 32'd0;
-    scan_capacity = port_view[scan_port_q*VIEW_W+LR_PCFG_CAP_LSB+:LR_WORD_W];
-    scan_rdata = slice_rdata[scan_port_q*LR_CFG_W+:LR_CFG_W];
+    scan_capacity = port_view[LR_PCFG_CAP_LSB+:LR_WORD_W];
+    for (sp = 1; sp < NPORT; sp = sp + 1) begin
+      if (scan_port_q == sp[LR_PORT_W-1:0]) begin
+        scan_capacity = port_view[sp*VIEW_W+LR_PCFG_CAP_LSB+:LR_WORD_W];
+      end
+    end
+    scan_rdata = port_entry(slice_rdata, scan_port_q);
     for (s = 0; s < 4; s = s + 1) begin
       scan_overhead[s*8+:8] = profile_overhead(
-          port_view[scan_next_port*VIEW_W+LR_PCFG_PROF_LSB+s*LR_PCFG_PROF_W+:LR_PCFG_PROF_W]);
+          next_view[LR_PCFG_PROF_LSB+s*LR_PCFG_PROF_W+:LR_PCFG_PROF_W]);
     end
   end
 
@@ -656,9 +673,11 @@ module lr_csr #(
   );
 
   // register pass 1 data twice after the RAM
+  wire [LR_CFG_W-1:0] p1_entry = port_entry(slice_rdata, p1_port_s1_q);
+
   always @(posedge clk) begin
     p1_port_s1_q <= asg_p1_port;
-    p1_cfg_s2_q  <= slice_rdata[p1_port_s1_q*LR_CFG_W+:LR_CFG_W];
+    p1_cfg_s2_q  <= p1_entry;
     p1_cfg_s3_q  <= p1_cfg_s2_q;
   end
 
@@ -713,6 +732,8 @@ module lr_csr #(
       wire copy_start = (state_q == CS_COPY_WAIT) && !arb_bank_use[p*2+(bank_q?0 : 1)] &&
           !map_bank_busy[p*2+(bank_q?0 : 1)];
       wire [ONU_PAD-1:0] onu_padded = {{(ONU_PAD - NONU) {1'b0}}, onu_en_q};
+      reg [31:0] onu_word;
+      integer ow;
 
       assign pending[p] = (state_q != CS_IDLE);
       assign queued[p] = (state_q == CS_QUEUED);
@@ -922,11 +943,22 @@ module lr_csr #(
           end
         end
       end
+
+      // select the addressed ONU enable word
+      always @(*) begin
+        onu_word = onu_padded[0+:32];
+        for (ow = 1; ow < LR_P_ONU_EN_WORDS; ow = ow + 1) begin
+          if (reg_word[2:0] == ow[2:0]) begin
+            onu_word = onu_padded[ow*32+:32];
+          end
+        end
+      end
+
       wire [2:0] status_phase = commit_phase(state_q);
       // Gather the readable fields of the port. ONU_EN0 is word 40, so the low
       // three bits of the word number select the ONU word.
       assign port_fields[p*FIELDS_W+:FIELDS_W] = {
-        onu_padded[reg_word[2:0]*32+:32],
+        onu_word,
         cluster_expand(bank_q ? cluster1_q : cluster0_q),
         total_q,
         fail_index_q,
@@ -1011,6 +1043,39 @@ module lr_csr #(
       end
     end
   endgenerate
+
+  // Select the slice data of one port. The reserved bits are zero in every
+  // slice, and are tied here so that no stage behind the slices keeps them.
+  function [LR_CFG_W-1:0] port_entry;
+    input [NPORT*LR_CFG_W-1:0] entries;
+    input [LR_PORT_W-1:0] port;
+    integer i;
+    begin
+      port_entry = entries[0+:LR_CFG_W];
+      for (i = 1; i < NPORT; i = i + 1) begin
+        if (port == i[LR_PORT_W-1:0]) begin
+          port_entry = entries[i*LR_CFG_W+:LR_CFG_W];
+        end
+      end
+      port_entry[LR_CFG_W-1:LR_CFG_RSVD_LSB] = {(LR_CFG_W - LR_CFG_RSVD_LSB) {1'b0}};
+    end
+  endfunction
+
+  // select the register view of one port
+
+  function [VIEW_W-1:0] port_select_view;
+    input [NPORT*VIEW_W-1:0] views;
+    input [LR_PORT_W-1:0] port;
+    integer i;
+    begin
+      port_select_view = views[0+:VIEW_W];
+      for (i = 1; i < NPORT; i = i + 1) begin
+        if (port == i[LR_PORT_W-1:0]) begin
+          port_select_view = views[i*VIEW_W+:VIEW_W];
+        end
+      end
+    end
+  endfunction
 
   // pack and unpack the cluster lengths of a bank
   function [CLUSTERS_W-1:0] cluster_trim;

@@ -32,6 +32,7 @@ module lr_csr_scan #(
   localparam [IDX_W-1:0] IDX_END = COUNT_END[IDX_W-1:0] - 1'b1;
   localparam integer SUM_W = 17;
   localparam integer TOTAL_W = SUM_W + 2;
+  localparam integer LOAD_W = SUM_W + 1;
   localparam integer CL_W = 14;
   localparam integer GCNT_W = 14;
   localparam integer ONU_IDX_W = (NONU > 1) ? $clog2(NONU) : 1;
@@ -80,15 +81,14 @@ module lr_csr_scan #(
   reg s3_fail_late_q;
   reg [3:0] s3_rule_early_q;
   reg [3:0] s3_rule_late_q;
-  reg [16:0] s3_words_q;
+  reg [LOAD_W-1:0] s3_load_q;
   reg [3:0] s3_anchors_q;
-  reg [11:0] s3_overhead_q;
   reg [7:0] s3_entry_overhead_q;
   reg s3_onu_ok_q;
   reg [ONU_IDX_W-1:0] s3_onu_q;
   reg [LR_PROF_W-1:0] s3_prof_q;
   reg s3_counted_q;
-  reg [16:0] s3_anchor_q;
+  reg [CL_W-1:0] s3_anchor_q;
   reg [7:0] s3_hit_q;
   reg [7:0] s3_plus_q;
   reg f1_valid_q;
@@ -108,8 +108,7 @@ module lr_csr_scan #(
   reg [FLAG_W-1:0] flag_fwd_data_q;
 
   // accumulators
-  reg [SUM_W-1:0] words_q;
-  reg [SUM_W-1:0] overhead_sum_q;
+  reg [SUM_W-1:0] load_q;
   reg [GCNT_W-1:0] grants_q;
   reg [GCNT_W-1:0] bursts_q;
   reg [CL_W-1:0] cluster_q[0:7];
@@ -251,16 +250,26 @@ module lr_csr_scan #(
     end
   end
 
+  // Saturate the anchor length once for the eight cluster adders, because a
+  // length beyond CL_W bits saturates every cluster that it reaches.
+  wire [16:0] anchor_sum = {1'b0, anchor_base} + {9'd0, entry_overhead};
+  wire [CL_W-1:0] anchor_length = (anchor_sum[16:CL_W] != {(17 - CL_W) {1'b0}}) ?
+      {CL_W{1'b1}} : anchor_sum[CL_W-1:0];
+
+  // add the rates and the anchor overheads of the entry
+  wire [11:0] anchor_overhead = anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0;
+  wire [LOAD_W-1:0] entry_load = entry_valid ? ({2'd0, entry_fixed} + {2'd0, entry_assured} +
+      {{(LOAD_W - 12) {1'b0}}, anchor_overhead}) : {LOAD_W{1'b0}};
+
   always @(posedge clk) begin
     s3_fail_early_q <= s2_valid_q && fail_early;
     s3_fail_late_q <= s2_valid_q && fail_late;
     s3_rule_early_q <= rule_early;
     s3_rule_late_q <= rule_onu ? LR_CSR_RULE_ONU : LR_CSR_RULE_OVERHEAD;
-    s3_words_q <= entry_valid ? ({1'b0, entry_fixed} + {1'b0, entry_assured}) : 17'd0;
+    s3_load_q <= entry_load;
     s3_anchors_q <= anchored ? spread_count : 4'd0;
-    s3_overhead_q <= anchored ? ({4'd0, entry_overhead} << entry_spread) : 12'd0;
     s3_entry_overhead_q <= entry_overhead;
-    s3_anchor_q <= {1'b0, anchor_base} + {9'd0, entry_overhead};
+    s3_anchor_q <= anchor_length;
     s3_hit_q <= eighth_hit;
     s3_plus_q <= eighth_plus;
     s3_onu_q <= onu_index;
@@ -325,7 +334,7 @@ module lr_csr_scan #(
       {{(GCNT_W - 1) {1'b0}}, new_onu} + {{(GCNT_W - 1) {1'b0}}, extra_descriptor};
   wire [GCNT_W-1:0] s3_bursts = {{(GCNT_W - 4) {1'b0}}, s3_anchors_q} +
       {{(GCNT_W - 1) {1'b0}}, new_burst};
-  wire [11:0] s3_overhead = s3_overhead_q + (new_onu ? {4'd0, s3_entry_overhead_q} : 12'd0);
+  wire [7:0] s3_onu_overhead = new_onu ? s3_entry_overhead_q : 8'd0;
 
   // update the flags, keeping the profile of the first entry of an ONU
   assign flag_we = clear_q || s3_onu_ok_q;
@@ -350,8 +359,7 @@ module lr_csr_scan #(
   // accumulate the load and keep the first failing entry
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      words_q <= {SUM_W{1'b0}};
-      overhead_sum_q <= {SUM_W{1'b0}};
+      load_q <= {SUM_W{1'b0}};
       grants_q <= {GCNT_W{1'b0}};
       bursts_q <= {GCNT_W{1'b0}};
       failed_q <= 1'b0;
@@ -361,8 +369,7 @@ module lr_csr_scan #(
         cluster_q[e] <= {CL_W{1'b0}};
       end
     end else if (scan_start) begin
-      words_q <= {SUM_W{1'b0}};
-      overhead_sum_q <= {SUM_W{1'b0}};
+      load_q <= {SUM_W{1'b0}};
       grants_q <= {GCNT_W{1'b0}};
       bursts_q <= {GCNT_W{1'b0}};
       failed_q <= 1'b0;
@@ -370,8 +377,7 @@ module lr_csr_scan #(
         cluster_q[e] <= {CL_W{1'b0}};
       end
     end else if (s3_valid_q) begin
-      words_q <= sum_saturate(words_q, s3_words_q);
-      overhead_sum_q <= sum_saturate(overhead_sum_q, {{(SUM_W - 12) {1'b0}}, s3_overhead});
+      load_q <= load_add(load_q, s3_load_q, s3_onu_overhead);
       grants_q <= grants_q + s3_grants;
       bursts_q <= bursts_q + s3_bursts;
       for (e = 0; e < 8; e = e + 1) begin
@@ -420,17 +426,20 @@ module lr_csr_scan #(
   wire [GCNT_W-1:0] bursts_used = bursts_q + {{(GCNT_W - 4) {1'b0}}, clusters_f1_q};
 
   // The room fits LR_GCNT_W bits whenever the GRANTS and BURSTS rules pass,
-  // and only an admitted result is taken.
-  wire [GCNT_W-1:0] room_grants = LR_CSR_MAX_GRANTS - grants_used;
-  wire [GCNT_W-1:0] room_bursts = LR_CSR_MAX_BURSTS - bursts_used;
+  // and only an admitted result is taken. The borrow of each subtraction
+  // is the rule.
+  wire [GCNT_W:0] grants_left = {1'b0, LR_CSR_MAX_GRANTS} - {1'b0, grants_used};
+  wire [GCNT_W:0] bursts_left = {1'b0, LR_CSR_MAX_BURSTS} - {1'b0, bursts_used};
+  wire [GCNT_W-1:0] room_grants = grants_left[GCNT_W-1:0];
+  wire [GCNT_W-1:0] room_bursts = bursts_left[GCNT_W-1:0];
   wire room_unused = ^{room_grants[GCNT_W-1:LR_GCNT_W], room_bursts[GCNT_W-1:LR_GCNT_W]};
 
   always @(posedge clk) begin
-    total_f2_q <= {2'd0, words_q} + {2'd0, overhead_sum_q} + {{(TOTAL_W - 12) {1'b0}}, reserve_f1_q};
+    total_f2_q <= {2'd0, load_q} + {{(TOTAL_W - 12) {1'b0}}, reserve_f1_q};
     eighth_fail_f2_q <= eighth_fail;
     eighth_index_f2_q <= eighth_index;
-    grants_fail_f2_q <= grants_used > LR_CSR_MAX_GRANTS;
-    bursts_fail_f2_q <= bursts_used > LR_CSR_MAX_BURSTS;
+    grants_fail_f2_q <= grants_left[GCNT_W];
+    bursts_fail_f2_q <= bursts_left[GCNT_W];
     room_grants_f2_q <= room_grants[LR_GCNT_W-1:0];
     room_bursts_f2_q <= room_bursts[LR_GCNT_W-1:0];
   end
@@ -474,24 +483,27 @@ module lr_csr_scan #(
 
   // Sums saturate, because any total above 65,535 words fails the capacity
   // rule and any cluster above 4,860 words fails the eighth rule alike.
-  function [SUM_W-1:0] sum_saturate;
+  // Rates and overheads share one sum, so its total is the same whether
+  // either part or only their sum reaches the bound.
+  function [SUM_W-1:0] load_add;
     input [SUM_W-1:0] sum;
-    input [SUM_W-1:0] add;
-    reg [SUM_W:0] wide;
+    input [LOAD_W-1:0] load;
+    input [7:0] overhead;
+    reg [SUM_W+1:0] wide;
     begin
-      wide = {1'b0, sum} + {1'b0, add};
-      sum_saturate = wide[SUM_W] ? {SUM_W{1'b1}} : wide[SUM_W-1:0];
+      wide = {2'd0, sum} + {1'b0, load} + {{(SUM_W - 6) {1'b0}}, overhead};
+      load_add = (wide[SUM_W+1:SUM_W] != 2'd0) ? {SUM_W{1'b1}} : wide[SUM_W-1:0];
     end
   endfunction
 
   function [CL_W-1:0] cluster_add;
     input [CL_W-1:0] cluster;
-    input [16:0] anchor;
+    input [CL_W-1:0] anchor;
     input plus;
-    reg [17:0] wide;
+    reg [CL_W:0] wide;
     begin
-      wide = {4'd0, cluster} + {1'b0, anchor} + {17'd0, plus};
-      cluster_add = (wide[17:CL_W] != {(18 - CL_W) {1'b0}}) ? {CL_W{1'b1}} : wide[CL_W-1:0];
+      wide = {1'b0, cluster} + {1'b0, anchor} + {{CL_W{1'b0}}, plus};
+      cluster_add = wide[CL_W] ? {CL_W{1'b1}} : wide[CL_W-1:0];
     end
   endfunction
 

@@ -31,6 +31,7 @@ module lr_csr_slice #(
   localparam integer IDX_W = $clog2(NALLOC);
   localparam integer CNT_W = $clog2(NALLOC + 1);
   localparam [CNT_W-1:0] COUNT_END = NALLOC[CNT_W-1:0];
+  localparam integer LAST_COL_W = LR_CFG_RSVD_LSB - 32 * (LR_CFG_COLS - 1);
 
   input wire clk;
   input wire rst_n;
@@ -136,6 +137,8 @@ module lr_csr_slice #(
   wire [LR_CFG_W-1:0] write_data = copy_wr_q ? slice_rdata :
       (init_active ? {LR_CFG_W{1'b0}} : {LR_CFG_COLS{apb_wdata}});
 
+  wire unused_reserved = &{1'b0, write_data[LR_CFG_W-1:LR_CFG_RSVD_LSB]};
+
   genvar bank;
   genvar col;
   generate
@@ -184,21 +187,28 @@ module lr_csr_slice #(
 
       // APB accesses one column, every other access the whole entry
       for (col = 0; col < LR_CFG_COLS; col = col + 1) begin : g_col
-        wire [31:0] ram_rdata;
+        localparam integer COL_W = (col == LR_CFG_COLS - 1) ? LAST_COL_W : 32;
+        wire [COL_W-1:0] ram_rdata;
 
         lr_spram #(
             .DEPTH(NALLOC),
-            .WIDTH(32)
+            .WIDTH(COL_W)
         ) u_ram (
             .clk(clk),
             .ram_ce(bank_ce && (!bank_apb || (apb_col == col))),
             .ram_we(bank_we),
             .ram_addr(bank_addr),
-            .ram_wdata(write_data[col*32+:32]),
+            .ram_wdata(write_data[col*32+:COL_W]),
             .ram_rdata(ram_rdata)
         );
 
-        assign rdata[col*32+:32] = ram_rdata;
+        // Bits 95:80 are reserved and written as zero, so the last column
+        // RAM holds only the low half of its word.
+        if (COL_W < 32) begin : g_half
+          assign rdata[col*32+:32] = {{(32 - COL_W) {1'b0}}, ram_rdata};
+        end else begin : g_full
+          assign rdata[col*32+:32] = ram_rdata;
+        end
       end
     end
   endgenerate
