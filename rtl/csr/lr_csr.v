@@ -672,6 +672,10 @@ module lr_csr #(
       .scan_room_bursts(scan_room_bursts)
   );
 
+  // place a shadowed register write in the port configuration
+  wire [VIEW_W-1:0] shadow_mask = shadow_place(24'hFF_FFFF, reg_word_q);
+  wire [VIEW_W-1:0] shadow_value = shadow_place(reg_wdata_q[23:0], reg_word_q);
+
   // register pass 1 data twice after the RAM
   wire [LR_CFG_W-1:0] p1_entry = port_entry(slice_rdata, p1_port_s1_q);
 
@@ -842,22 +846,23 @@ module lr_csr #(
         end
       end
 
-      // hold the port configuration in both banks
+      // Hold the port configuration in both banks. The copy and a register
+      // write only load the shadow bank, the copy taking every bit.
+      wire [VIEW_W-1:0] shadow_load = {VIEW_W{copy_start}} | ({VIEW_W{port_write}} & shadow_mask);
+      integer pbit;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pcfg0_q <= PCFG_RESET;
           pcfg1_q <= PCFG_RESET;
-        end else if (copy_start) begin
-          if (bank_q) begin
-            pcfg0_q <= pcfg1_q;
-          end else begin
-            pcfg1_q <= pcfg0_q;
-          end
-        end else if (port_write) begin
-          if (bank_q) begin
-            pcfg0_q <= shadow_next(pcfg0_q);
-          end else begin
-            pcfg1_q <= shadow_next(pcfg1_q);
+        end else begin
+          for (pbit = 0; pbit < VIEW_W; pbit = pbit + 1) begin
+            if (shadow_load[pbit] && bank_q) begin
+              pcfg0_q[pbit] <= copy_start ? pcfg1_q[pbit] : shadow_value[pbit];
+            end
+            if (shadow_load[pbit] && !bank_q) begin
+              pcfg1_q[pbit] <= copy_start ? pcfg0_q[pbit] : shadow_value[pbit];
+            end
           end
         end
       end
@@ -902,32 +907,6 @@ module lr_csr #(
           end
         end
       end
-
-      // apply a register write to the shadow copy
-      function [VIEW_W-1:0] shadow_next;
-        input [VIEW_W-1:0] current;
-        begin
-          shadow_next = current;
-          case (reg_word_q)
-            W_CAPACITY: shadow_next[LR_PCFG_CAP_LSB+:16] = reg_wdata_q[15:0];
-            W_DBA_CYCLE: shadow_next[LR_PCFG_DBA_LSB+:4] = reg_wdata_q[3:0];
-            W_PROFILE0: shadow_next[LR_PCFG_PROF_LSB+:24] = reg_wdata_q[23:0];
-            W_PROFILE1: shadow_next[LR_PCFG_PROF_LSB+24+:24] = reg_wdata_q[23:0];
-            W_PROFILE2: shadow_next[LR_PCFG_PROF_LSB+48+:24] = reg_wdata_q[23:0];
-            W_PROFILE3: shadow_next[LR_PCFG_PROF_LSB+72+:24] = reg_wdata_q[23:0];
-            W_AGING: shadow_next[LR_PCFG_AGING_LSB+:16] = reg_wdata_q[15:0];
-            W_HOLDOVER: shadow_next[LR_PCFG_HOLD_LSB+:8] = reg_wdata_q[7:0];
-            W_ALARM: shadow_next[LR_PCFG_ALARM_LSB+:8] = reg_wdata_q[7:0];
-            W_EVENT_EN: shadow_next[LR_PCFG_EVEN_LSB+:16] = reg_wdata_q[15:0];
-            W_TM_PROBE: begin
-              shadow_next[LR_PCFG_TMSIZE_LSB+:16] = reg_wdata_q[15:0];
-              shadow_next[LR_PCFG_TMPER_LSB+:4]   = reg_wdata_q[19:16];
-            end
-            W_TM_HIGH: shadow_next[LR_PCFG_TMHIGH_LSB+:8] = reg_wdata_q[7:0];
-            default: ;
-          endcase
-        end
-      endfunction
 
       // write the ONU enables, one word at a time
       integer onu;
@@ -1043,6 +1022,32 @@ module lr_csr #(
       end
     end
   endgenerate
+
+  function [VIEW_W-1:0] shadow_place;
+    input [23:0] value;
+    input [5:0] word;
+    begin
+      shadow_place = {VIEW_W{1'b0}};
+      case (word)
+        W_CAPACITY: shadow_place[LR_PCFG_CAP_LSB+:16] = value[15:0];
+        W_DBA_CYCLE: shadow_place[LR_PCFG_DBA_LSB+:4] = value[3:0];
+        W_PROFILE0: shadow_place[LR_PCFG_PROF_LSB+:24] = value[23:0];
+        W_PROFILE1: shadow_place[LR_PCFG_PROF_LSB+24+:24] = value[23:0];
+        W_PROFILE2: shadow_place[LR_PCFG_PROF_LSB+48+:24] = value[23:0];
+        W_PROFILE3: shadow_place[LR_PCFG_PROF_LSB+72+:24] = value[23:0];
+        W_AGING: shadow_place[LR_PCFG_AGING_LSB+:16] = value[15:0];
+        W_HOLDOVER: shadow_place[LR_PCFG_HOLD_LSB+:8] = value[7:0];
+        W_ALARM: shadow_place[LR_PCFG_ALARM_LSB+:8] = value[7:0];
+        W_EVENT_EN: shadow_place[LR_PCFG_EVEN_LSB+:16] = value[15:0];
+        W_TM_PROBE: begin
+          shadow_place[LR_PCFG_TMSIZE_LSB+:16] = value[15:0];
+          shadow_place[LR_PCFG_TMPER_LSB+:4]   = value[19:16];
+        end
+        W_TM_HIGH: shadow_place[LR_PCFG_TMHIGH_LSB+:8] = value[7:0];
+        default: ;
+      endcase
+    end
+  endfunction
 
   // Select the slice data of one port. The reserved bits are zero in every
   // slice, and are tied here so that no stage behind the slices keeps them.
