@@ -803,3 +803,22 @@ unit moved to one pipeline shared by the four ports.
        alone.
      - ``model_window_split_vl``, ``top_cap_window_split``
      - passes
+   * - 64
+     - lr_csr counted 41,608 cells in the hierarchical run of ``make
+       synth`` against its budget of 14,000. Port and word selects written
+       as part-selects at computed offsets were built as shifters, each
+       port and bank had its own copy of the shadow write, the reserved
+       bits 95:80 of every entry were stored and carried through the pass
+       1 pipeline, and the admission scan kept two sums where one does.
+     - medium
+     - The selects are multiplexers over whole fields, one write placement
+       serves every port and bank, the third column RAM holds 16 bits, and
+       the scan keeps one load sum and saturates an anchor length once for
+       its eight cluster adders. The flops of ``csr_pcfg``, the ONU enables
+       and the read multiplexer of the port registers stay, because eight
+       units read ``csr_pcfg`` combinationally, the enables act directly
+       and register reads complete without wait states. lr_csr stays above
+       its budget until ``csr_pcfg`` moves into a RAM.
+     - cell count of ``make synth``, the ``csr_*`` unit tests,
+       ``top_commit_traffic``, ``top_admission``
+     - open, not yet measured again with ``make synth``

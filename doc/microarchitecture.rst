@@ -109,7 +109,8 @@ into one slice per port, and a slice serves one access per cycle.
      - Read by
    * - configuration bank A and B
      - lr_csr
-     - 1,024 x 96 bits, as three 32-bit column RAMs per bank
+     - 1,024 x 80 bits, as two 32-bit column RAMs and one 16-bit column
+       RAM per bank
      - APB (shadow bank), post-commit copy
      - pass 1 (active bank), admission scan, APB
    * - report
@@ -850,17 +851,34 @@ Configuration storage and admission
 ===================================
 
 lr_csr keeps the allocation tables of each port in its own slice, two
-banks of three 1,024 x 32 column RAMs. The port registers of both banks,
-the anchor cluster lengths and the room of each bank are held in flops,
-because lr_asg, lr_bpl, lr_qwn, lr_rpt, lr_tme, lr_tln, lr_mon and lr_evq
-read ``csr_pcfg`` combinationally. These flops (about 2,500 of them, with
-the write and copy multiplexers) can move into a RAM once each of those
-units selects the configuration of its port and bank once per job or
-operation and registers it.
+banks of three column RAMs, one per APB word of an entry, so that an APB
+write never needs a read-modify-write. The third column RAM is 16 bits
+wide, because bits 95:80 of an entry are reserved and are written as zero
+by the APB, the sweep and the copy alike. The slice returns them as zero.
+
+The port registers of both banks, the anchor cluster lengths and the room
+of each bank are held in flops, because lr_asg, lr_bpl, lr_qwn, lr_rpt,
+lr_tme, lr_tln, lr_mon and lr_evq read ``csr_pcfg`` combinationally.
+These flops (about 2,500 of them, with the write and copy multiplexers)
+can move into a RAM once each of those units selects the configuration of
+its port and bank once per job or operation and registers it. Together
+with the 1,024 ONU enable flops and the read multiplexer of the port
+registers, they make up most of the area of lr_csr. The read multiplexer
+takes the setup-phase address straight to ``prdata``, because register
+accesses complete without wait states. Every port and word select in
+lr_csr is written as a multiplexer over whole fields, not as an indexed
+part-select with a computed offset, which synthesis builds as a much
+larger shifter. A shadowed register write is placed into the port
+configuration once, and the placed value and its mask load the shadow
+bank of the addressed port, so every port and bank shares one decoder.
 
 One admission scan serves the four ports. Commits wait in QUEUED and
 the lowest queued port is scanned next. The scan reads one entry per
-slice grant and forms the guaranteed load in a three-stage pipeline. Its
+slice grant and forms the guaranteed load in a three-stage pipeline. The
+rates and overheads of the load go into one saturating sum, which gives
+the same admission total as two sums would, because any sum that reaches
+the bound fails the capacity rule. An anchor length is saturated once to
+the cluster width before the eight cluster adders take it. Its
 per-ONU flags (seen, counted and the profile of the first entry) sit in
 a ``NONU`` x 4 one-read one-write RAM. The flags of an entry are read one
 stage ahead of their use and written in the stage that uses them, and

@@ -1057,8 +1057,8 @@ unreachable.
    * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
      - an anchored grant has a share of zero words in one of its eighths
      - an lr_bpl case with a spread allocation whose fixed rate is below its spread
-   * - ``lr_csr_scan.v`` lines 452, 483 and 494, ``?:`` true arms
-     - the admission total, a checked sum and a cluster length saturate
+   * - ``lr_csr_scan.v`` lines 256, 461, 495 and 506, ``?:`` true arms
+     - an anchor length, the admission total, the load sum and a cluster length saturate
      - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
    * - ``lr_rpt_update.v`` line 97, ``else``
      - the holdover count of a corrupted report is already at its limit of 255
