@@ -620,8 +620,9 @@ unit moved to one pipeline shared by the four ports. Rows 60, 61 and 64
 were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
 was removed, row 63 in the capacity check of the reference model, and
-row 65 when the obstacle list of lr_bpl moved into a macro, and row 66
-when lr_mon moved to one shared matcher.
+row 65 when the obstacle list of lr_bpl moved into a macro, row 66
+when lr_mon moved to one shared matcher, and row 67 in the area work on
+lr_csr.
 
 .. list-table::
    :header-rows: 1
@@ -873,3 +874,22 @@ when lr_mon moved to one shared matcher.
        ``mon_lone``, the other ``mon`` tests, the ``top_mon`` tests
      - partly covered: the tests pass, the alarm-select mutant is proved
        equivalent, and the cell count awaits a run of ``make synth``
+   * - 67
+     - lr_csr counted 41,608 cells in the hierarchical run of ``make
+       synth`` against its budget of 14,000. Port and word selects written
+       as part-selects at computed offsets were built as shifters, each
+       port and bank had its own copy of the shadow write, the reserved
+       bits 95:80 of every entry were stored and carried through the pass
+       1 pipeline, and the admission scan kept two sums where one does.
+     - medium
+     - The selects are multiplexers over whole fields, one write placement
+       serves every port and bank, the third column RAM holds 16 bits, and
+       the scan keeps one load sum and saturates an anchor length once for
+       its eight cluster adders. The flops of ``csr_pcfg``, the ONU enables
+       and the read multiplexer of the port registers stay, because eight
+       units read ``csr_pcfg`` combinationally, the enables act directly
+       and register reads complete without wait states. lr_csr stays above
+       its budget until ``csr_pcfg`` moves into a RAM.
+     - cell count of ``make synth``, the ``csr_*`` unit tests,
+       ``top_commit_traffic``, ``top_admission``
+     - open, not yet measured again with ``make synth``
