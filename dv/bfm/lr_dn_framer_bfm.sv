@@ -25,6 +25,17 @@ module lr_dn_framer_bfm #(
   reg [31:0] seed;
   reg force_ready;
 
+  // Hold the next fallback maps after a set number of descriptors, until a cycle. Without a hold
+  // grant_ready stays high while a fallback map is due.
+  integer hold_fallbacks;
+  integer hold_after;
+  integer hold_until;
+  reg holding;
+  reg fallback_held;
+  integer held_fallbacks;
+  integer discarded_fallbacks;
+  integer late_fallbacks;
+
   // map under reception
   reg [LR_GD_W-1:0] rx_desc[0:MAXD-1];
   integer rx_count;
@@ -88,6 +99,14 @@ module lr_dn_framer_bfm #(
     ready_percent = 100;
     seed = 32'h9E37_79B9 ^ (PORT * 32'h0101_0101);
     force_ready = 1'b0;
+    hold_fallbacks = 0;
+    hold_after = 0;
+    hold_until = 0;
+    holding = 1'b0;
+    fallback_held = 1'b0;
+    held_fallbacks = 0;
+    discarded_fallbacks = 0;
+    late_fallbacks = 0;
     rx_count = 0;
     rx_complete = 1'b0;
     rx_is_fallback = 1'b0;
@@ -160,8 +179,19 @@ module lr_dn_framer_bfm #(
       rx_count = 0;
       rx_complete = 1'b0;
       await_fallback = 1'b0;
+      holding = 1'b0;
+      fallback_held = 1'b0;
       frame_number = 0;
       valid_seen = 1'b0;
+    end
+  endtask
+
+  // end the hold of the fallback map under reception
+  task automatic end_hold;
+    begin
+      if (fallback_held) hold_fallbacks = hold_fallbacks - 1;
+      holding = 1'b0;
+      fallback_held = 1'b0;
     end
   endtask
 
@@ -187,8 +217,10 @@ module lr_dn_framer_bfm #(
           if (grant_data[LR_GD_EOM]) begin
             rx_done_cycle = cycle;
             if (await_fallback) begin
+              if (frame_number >= fallback_frame) late_fallbacks = late_fallbacks + 1;
               keep_used(fallback_frame, 1'b1);
               await_fallback = 1'b0;
+              end_hold;
               rx_count = 0;
               valid_seen = 1'b0;
             end else begin
@@ -204,12 +236,18 @@ module lr_dn_framer_bfm #(
       if (frame_start) begin
         frame_number = frame_number + 1;
         last_fs_cycle = cycle;
-        if (await_fallback) protocol_error("fallback map not complete at the next frame start");
+        if (await_fallback && !fallback_held) protocol_error("fallback map not complete at the next frame start");
       end
 
       // cut-off: use a complete map, else expect the fallback map
       if (cutoff) begin
-        if (await_fallback) protocol_error("cut-off while the previous fallback map is incomplete");
+        // discard a fallback map still incomplete, as any map without its end-of-map
+        if (await_fallback) begin
+          if (!fallback_held) protocol_error("cut-off while the previous fallback map is incomplete");
+          discarded_fallbacks = discarded_fallbacks + 1;
+          end_hold;
+          rx_count = 0;
+        end
         if (rx_complete && !(unit_edge_rule && eom_at_edge)) begin
           keep_used(frame_number + 1, 1'b0);
         end else begin
@@ -221,17 +259,24 @@ module lr_dn_framer_bfm #(
         rx_complete = 1'b0;
         valid_seen = 1'b0;
       end
-    end
-  end
 
-  // drive ready with seeded backpressure, held high while a fallback map is due
-  always @(posedge clk) begin
-    if (force_ready || await_fallback || ready_percent >= 100) grant_ready <= 1'b1;
+      // take up a requested hold once a fallback map is due
+      if (await_fallback && !fallback_held && hold_fallbacks > 0) begin
+        fallback_held = 1'b1;
+        held_fallbacks = held_fallbacks + 1;
+      end
+      holding = fallback_held && rx_count >= hold_after && cycle < hold_until;
+    end
+
+    // drive ready with seeded backpressure, high while a fallback map is due unless it is held
+    if (holding) grant_ready <= 1'b0;
+    else if (force_ready || await_fallback || ready_percent >= 100) grant_ready <= 1'b1;
     else grant_ready <= ((seed % 100) < ready_percent);
     seed = seed ^ (seed << 13);
     seed = seed ^ (seed >> 17);
     seed = seed ^ (seed << 5);
   end
+
 
   // check one used map against the invariants with the loaded context
   task automatic check_map(input integer slot);

@@ -176,6 +176,17 @@ module lr_model #(
   reg [LR_GD_W-1:0] cap_desc[0:NPORT*MAPD-1];
   integer cap_count[0:NPORT-1];
 
+  // A fallback map is the map of its frame whatever the framer accepts of it, so it takes effect
+  // at the next frame start or cut-off at the latest, and the rest of its emission is compared
+  // with the descriptors kept here.
+  reg fb_applied[0:NPORT-1];
+  reg fb_bad[0:NPORT-1];
+  reg [LR_GD_W-1:0] fb_expect[0:NPORT*MAPD-1];
+  integer fb_expect_count[0:NPORT-1];
+  integer fallbacks_early[0:NPORT-1];
+  integer fallbacks_stopped[0:NPORT-1];
+  reg compare_prefix;
+
   // used maps, for the tests
   integer used_maps[0:NPORT-1];
   integer fallback_maps[0:NPORT-1];
@@ -221,6 +232,7 @@ module lr_model #(
     cycle = 0;
     unit_edge_rule = 1'b1;
     quiet = 1'b0;
+    compare_prefix = 1'b0;
     void'($value$plusargs("debug_port=%d", debug_port));
     void'($value$plusargs("debug_alloc=%d", debug_alloc));
     model_reset;
@@ -297,6 +309,9 @@ module lr_model #(
         in_emission[p] = 1'b0;
         map_complete[p] = 1'b0;
         await_fallback[p] = 1'b0;
+        fb_applied[p] = 1'b0;
+        fb_bad[p] = 1'b0;
+        fb_expect_count[p] = 0;
         cap_count[p] = 0;
         eom_offered[p] = 1'b0;
         for (i = 0; i < NALLOC; i = i + 1) begin
@@ -327,6 +342,8 @@ module lr_model #(
       for (p = 0; p < nport_count; p = p + 1) begin
         used_maps[p] = 0;
         fallback_maps[p] = 0;
+        fallbacks_early[p] = 0;
+        fallbacks_stopped[p] = 0;
         compared_maps[p] = 0;
         mismatched_maps[p] = 0;
         eom_latency_worst[p] = 0;
@@ -803,6 +820,7 @@ module lr_model #(
     integer i;
     reg boundary;
     begin
+      if (await_fallback[p] && !fb_applied[p]) fallback_early(p);
       frame_num[p] = frame_num[p] + 1;
       last_fs_cycle[p] = cycle;
       if (frame_num[p] == 1) begin
@@ -818,9 +836,6 @@ module lr_model #(
       end
       mon_frame_start(p);
       if (job_pending[p]) model_check(1'b0, $sformatf("port %0d: flip of frame %0d never resolved", p, frame_num[p] - 1));
-      if (await_fallback[p])
-        model_check(1'b0, $sformatf("port %0d: fallback map of frame %0d not complete at the frame start", p,
-                                    fallback_frame[p]));
 
       // snapshot what the job reads, the enables as they were before this edge
       job_onu[p] = onu_at(p, cycle - 1);
@@ -872,21 +887,27 @@ module lr_model #(
     end
   endfunction
 
-  // compare the captured map with one filter vector
+  // descriptor k of a map of count kept entries, an empty map being one end-of-map descriptor
+  function automatic [LR_GD_W-1:0] expected_descriptor(input integer k, input integer count);
+    begin
+      if (count == 0) expected_descriptor = 47'd1 << LR_GD_EOM;
+      else expected_descriptor = to_descriptor(mp_entry[k], k == count - 1);
+    end
+  endfunction
+
+  // compare the captured map with one filter vector, or only what was captured of it
   function automatic integer map_differs(input integer p, input integer count);
     integer k;
-    reg [LR_GD_W-1:0] expected;
+    integer sent;
+    integer limit;
     begin
       map_differs = -1;
-      if (count == 0) begin
-        if (cap_count[p] != 1 || cap_desc[p*MAPD] != (47'd1 << LR_GD_EOM)) map_differs = 0;
-      end else begin
-        for (k = 0; k < count && k < MAPD; k = k + 1) begin
-          expected = to_descriptor(mp_entry[k], k == count - 1);
-          if (map_differs < 0 && (k >= cap_count[p] || cap_desc[p*MAPD+k] != expected)) map_differs = k;
-        end
-        if (map_differs < 0 && cap_count[p] != count) map_differs = count;
-      end
+      sent = (count == 0) ? 1 : count;
+      limit = (compare_prefix && cap_count[p] < sent) ? cap_count[p] : sent;
+      for (k = 0; k < limit && k < MAPD; k = k + 1)
+        if (map_differs < 0 && (k >= cap_count[p] || cap_desc[p*MAPD+k] != expected_descriptor(k, count)))
+          map_differs = k;
+      if (map_differs < 0 && (compare_prefix ? cap_count[p] > sent : cap_count[p] != sent)) map_differs = limit;
     end
   endfunction
 
@@ -923,8 +944,7 @@ module lr_model #(
       compared_maps[p] = compared_maps[p] + 1;
       if (first_bad >= 0) begin
         mismatched_maps[p] = mismatched_maps[p] + 1;
-        expected = (first_bad < count) ? to_descriptor(mp_entry[first_bad], first_bad == count - 1) :
-            ((count == 0 && first_bad == 0) ? (47'd1 << LR_GD_EOM) : 47'd0);
+        expected = (first_bad < ((count == 0) ? 1 : count)) ? expected_descriptor(first_bad, count) : 47'd0;
         got = (first_bad < cap_count[p]) ? cap_desc[p*MAPD+first_bad] : 47'd0;
         model_check(1'b0, $sformatf(
                     "port %0d frame %0d %s map, descriptor %0d of %0d (got %0d): expected alloc %0d start %0d size %0d prof %0d rreq %0d eom %0d, got alloc %0d start %0d size %0d prof %0d rreq %0d eom %0d",
@@ -933,6 +953,13 @@ module lr_model #(
                     got[9:0], got[25:10], got[41:26], got[43:42], got[44], got[46]));
       end else begin
         model_check(1'b1, "map");
+      end
+
+      // what the rest of a fallback emission must send
+      if (fallback) begin
+        fb_expect_count[p] = (count == 0) ? 1 : count;
+        for (k = 0; k < fb_expect_count[p] && k < MAPD; k = k + 1) fb_expect[p*MAPD+k] = expected_descriptor(k, count);
+        fb_bad[p] = (first_bad >= 0);
       end
 
       // grants of the map as the model predicts it
@@ -1014,16 +1041,56 @@ module lr_model #(
     end
   endtask
 
+  // take the fallback map in emission into effect before its end-of-map, comparing what was sent
+  task automatic fallback_early(input integer p);
+    begin
+      compare_prefix = 1'b1;
+      map_used(p, fallback_frame[p], 1'b1, fallback_co_cycle[p], in_emission[p] ? offer_cycle[p] : cycle);
+      compare_prefix = 1'b0;
+      fb_applied[p] = 1'b1;
+      fallbacks_early[p] = fallbacks_early[p] + 1;
+      if (!quiet)
+        $display("model: port %0d fallback map of frame %0d in effect with %0d descriptors accepted", p,
+                 fallback_frame[p], cap_count[p]);
+    end
+  endtask
+
+  // compare the rest of a fallback map taken into effect early, at its end-of-map or where it is stopped
+  task automatic fallback_rest(input integer p, input bit stopped);
+    integer k;
+    integer first_bad;
+    begin
+      first_bad = -1;
+      for (k = 0; k < cap_count[p] && k < MAPD; k = k + 1)
+        if (first_bad < 0 && (k >= fb_expect_count[p] || cap_desc[p*MAPD+k] != fb_expect[p*MAPD+k])) first_bad = k;
+      if (first_bad < 0 && (stopped ? cap_count[p] > fb_expect_count[p] : cap_count[p] != fb_expect_count[p]))
+        first_bad = cap_count[p];
+      if (first_bad >= 0 && !fb_bad[p]) begin
+        mismatched_maps[p] = mismatched_maps[p] + 1;
+        fb_bad[p] = 1'b1;
+      end
+      model_check(first_bad < 0, $sformatf("port %0d frame %0d fallback map %s: descriptor %0d of %0d (got %0d) differs",
+                                           p, fallback_frame[p], stopped ? "stopped" : "ended", first_bad,
+                                           fb_expect_count[p], cap_count[p]));
+    end
+  endtask
+
   // cut-off of a port
   task automatic cut_off(input integer p, input bit complete);
     integer frame;
     begin
       frame = frame_num[p] + 1;
       last_co_cycle[p] = cycle;
+
+      // a fallback emission still running is stopped, its map staying the map of its frame
+      if (await_fallback[p]) begin
+        if (!fb_applied[p]) fallback_early(p);
+        else fallback_rest(p, 1'b1);
+        fallbacks_stopped[p] = fallbacks_stopped[p] + 1;
+        await_fallback[p] = 1'b0;
+        if (!quiet) $display("model: port %0d fallback map of frame %0d stopped by the cut-off", p, fallback_frame[p]);
+      end
       mq_cut_off(p, complete && job_ready[p] && job_frame[p] == frame_num[p], frame);
-      if (await_fallback[p])
-        model_check(1'b0, $sformatf("port %0d: cut-off before the fallback map of frame %0d ended", p,
-                                    fallback_frame[p]));
       if (complete) begin
         if (!job_ready[p] || job_frame[p] != frame_num[p]) begin
           model_check(1'b0, $sformatf("port %0d frame %0d: a map was used but the model has no job for it", p, frame));
@@ -1038,6 +1105,7 @@ module lr_model #(
       end else begin
         st_apply[p] = 1'b0;
         await_fallback[p] = 1'b1;
+        fb_applied[p] = 1'b0;
         fallback_frame[p] = frame;
         fallback_co_cycle[p] = cycle;
         fallback_maps[p] = fallback_maps[p] + 1;
@@ -1099,7 +1167,11 @@ module lr_model #(
           cap_count[p] = cap_count[p] + 1;
           if (descriptor[LR_GD_EOM]) begin
             in_emission[p] = 1'b0;
-            if (await_fallback[p]) begin
+            if (await_fallback[p] && fb_applied[p]) begin
+              fallback_rest(p, 1'b0);
+              cap_count[p] = 0;
+              await_fallback[p] = 1'b0;
+            end else if (await_fallback[p]) begin
               use_due[p] = 1'b1;
               use_fallback[p] = 1'b1;
               use_frame[p] = fallback_frame[p];

@@ -16,6 +16,7 @@ integer evq_read[0:NPORT*16-1];
 integer evq_mismatch[0:NPORT-1];
 integer evq_pops[0:NPORT-1];
 integer evq_empty_reads[0:NPORT-1];
+integer evq_fallback_late[0:NPORT-1];
 reg evq_irq_en[0:NPORT-1];
 reg [31:0] evq_last_status[0:NPORT-1];
 
@@ -42,6 +43,7 @@ task automatic evq_clear_statistics;
       evq_mismatch[p] = 0;
       evq_pops[p] = 0;
       evq_empty_reads[p] = 0;
+      evq_fallback_late[p] = 0;
       for (k = 0; k < 16; k = k + 1) begin
         evq_offered[p*16+k] = 0;
         evq_masked[p*16+k] = 0;
@@ -164,6 +166,10 @@ task automatic evq_take(input integer p, input [LR_EV_W-1:0] got);
         end
         evq_head[q] = evq_head[q] + 1;
         evq_read[p*16+got[3:0]] = evq_read[p*16+got[3:0]] + 1;
+
+        // count the fallback events that name a complete map as late, for the tests that force one
+        if (got[LR_EV_CODE_LSB+:4] == LR_EV_FALLBACK && got[LR_EV_AUX_LSB+:14] == 14'd1)
+          evq_fallback_late[p] = evq_fallback_late[p] + 1;
       end
     end
   end

@@ -2,9 +2,16 @@
 
 integer framer_protocol[0:NPORT-1];
 
+// fallback maps that the upstream framer could not play, because the downstream framer held them
+// past their frame start or discarded them at the next cut-off
+integer framer_unplayed[0:NPORT-1];
+
 generate
   for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_protocol
-    always @(negedge clk) framer_protocol[gi] = g_port[gi].u_dn.protocol_errors;
+    always @(negedge clk) begin
+      framer_protocol[gi] = g_port[gi].u_dn.protocol_errors;
+      framer_unplayed[gi] = g_port[gi].u_dn.late_fallbacks + g_port[gi].u_dn.discarded_fallbacks;
+    end
   end
 endgenerate
 

@@ -14,10 +14,13 @@ function automatic bit closure_test_known(input string name);
   closure_test_known = (name == "cl_full_onus" || name == "cl_ploam_drop" || name == "cl_timeline_full256" ||
                         name == "cl_profile_replay" || name == "cl_status_rate" || name == "cl_slow_framer" ||
                         name == "cl_reset_offer" || name == "cl_apb_strobe_edge" ||
-                        name == "cl_barrier_release" || name == "cl_standby_stall");
+                        name == "cl_barrier_release" || name == "cl_standby_stall" ||
+                        name == "cl_wait_emission" || name == "cl_status_lone" || name == "cl_status_all");
 endfunction
 
 reg cl_inject[0:NPORT-1];
+reg cl_flood_one[0:NPORT-1];
+reg cl_force_ready[0:NPORT-1];
 
 // Hold status_valid high on every port with reports when no queued record is due, and count
 // the records taken and the cycles in which one waits.
@@ -27,12 +30,15 @@ generate
       cl_flood_stalled[gi] = 0;
       cl_status_accepted[gi] = 0;
       cl_inject[gi] = 1'b0;
+      cl_flood_one[gi] = 1'b0;
+      cl_force_ready[gi] = 1'b0;
     end
 
     always @(negedge clk) begin
       if (rst_n && status_valid[gi] && status_ready[gi]) cl_status_accepted[gi] = cl_status_accepted[gi] + 1;
-      g_port[gi].u_up.flood_on = cl_flood_on;
-      if (cl_flood_on && rst_n && status_valid[gi] && !status_ready[gi])
+      g_port[gi].u_up.flood_on = cl_flood_on || cl_flood_one[gi];
+      g_port[gi].u_dn.force_ready = cl_force_ready[gi];
+      if ((cl_flood_on || cl_flood_one[gi]) && rst_n && status_valid[gi] && !status_ready[gi])
         cl_flood_stalled[gi] = cl_flood_stalled[gi] + 1;
       if (cl_inject[gi]) begin
         g_port[gi].u_up.inject_report(1, 1000 + gi, 0);
@@ -393,9 +399,29 @@ task automatic test_cl_slow_framer;
   end
 endtask
 
+// accesses in the middle of the first cycle after reset, armed by the reset test
+// The check waits a quarter cycle past the falling edge, where the APB model drives the setup phase.
+reg cl_first_check = 1'b0;
+reg cl_first_checked = 1'b0;
+
+always @(negedge clk) begin
+  if (cl_first_check) begin
+    #0.25;
+    $display("cycle %0d: first cycle after reset: psel %b penable %b paddr %h, status_valid %b, grant_ready %b, timeline_ready %b",
+             tb_cycle, psel, penable, paddr, status_valid, grant_ready, timeline_ready);
+    tb_check(psel && !penable && paddr == port_reg(0, LR_P_EVQ_DATA) && (&status_valid) && (&grant_ready) &&
+             (&timeline_ready), "a stream port or the APB is not accessed in the first cycle after reset");
+    tb_check(!(|grant_valid) && !(|timeline_valid) && !(|status_ready),
+             "a stream offers or accepts a transfer in the first cycle after reset");
+    cl_first_check = 1'b0;
+    cl_first_checked = 1'b1;
+  end
+end
+
 // Reset asserted when port 0 offers a descriptor and a status record at the same edge. Nothing
-// is taken while the block is in reset, and in the first cycle after it leaves reset an APB
-// register read and a status record on every port are offered.
+// is taken while the block is in reset. In the first cycle after it leaves reset every stream
+// port is accessed: a status record offered and grant_ready and timeline_ready high on every
+// port, and the setup phase of an APB read of the event queue, which reset has emptied.
 task automatic test_cl_reset_offer;
   integer p;
   integer transfers;
@@ -438,6 +464,7 @@ task automatic test_cl_reset_offer;
                "an output is active while the block is in reset");
     end
     tb_check(transfers == 0, $sformatf("%0d transfers while the block was in reset", transfers));
+    for (p = 0; p < nports; p = p + 1) cl_force_ready[p] = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
 
@@ -446,9 +473,13 @@ task automatic test_cl_reset_offer;
     @(negedge clk);
     first_status_cycle = -1;
     @(posedge clk);
+    cl_first_check = 1'b1;
+    u_apb.apb_read(port_reg(0, LR_P_EVQ_DATA), value, error);
+    tb_check(error && value == 0, $sformatf("EVQ_DATA read in the first cycle after reset: %h, error %0d", value, error));
+    tb_check(cl_first_checked, "the first cycle after reset was not checked");
+    for (p = 0; p < nports; p = p + 1) cl_force_ready[p] = 1'b0;
     u_apb.apb_read(LR_REG_ID, value, error);
-    tb_check(!error && value == LR_ID_VALUE, $sformatf("ID read in the first cycle after reset: %h, error %0d", value,
-                                                       error));
+    tb_check(!error && value == LR_ID_VALUE, $sformatf("ID read after reset: %h, error %0d", value, error));
     value = 0;
     init_cycle = tb_cycle;
     while (!value[0]) begin
@@ -602,62 +633,302 @@ task automatic test_cl_barrier_release;
   end
 endtask
 
-// A flip while the old active fallback map, used after an early cut-off, is still replayed
-// behind a stalled timeline, so that the region is standby and busy. A second commit follows at
-// once, and its fallback build must wait for the replay. The downstream framer model keeps
-// grant_ready high for a fallback map, as the framers must, so the stall is on the timeline.
-task automatic test_cl_standby_stall;
-  integer step;
-  integer flips;
-  integer fallbacks;
+// The small table of port 0 with on-off traffic, running
+task automatic cl_small_port0;
+  integer i;
   begin
-    if (frames == 0) frames = 3;
     cl_port0_up(36000);
     load_small_table(0, 0);
     enable_onus(0, 8);
-    for (step = 0; step < 18; step = step + 1) begin
-      traffic_mode[step] = (step % 4 == 0 || step == 16) ? MODE_IDLE : MODE_ON_OFF;
-      traffic_rate[step] = 300;
+    for (i = 0; i < 18; i = i + 1) begin
+      traffic_mode[i] = (i % 4 == 0 || i == 16) ? MODE_IDLE : MODE_ON_OFF;
+      traffic_rate[i] = 300;
     end
     traffic_epoch = traffic_epoch + 1;
     cl_commit_admitted(0);
     u_model.clear_statistics;
     run_frames(0, 2);
+  end
+endtask
+
+// Hold the next fallback map of port 0 after some descriptors, until a framer cycle.
+task automatic cl_hold_fallback(input integer after, input integer end_cycle);
+  begin
+    g_port[0].u_dn.hold_after = after;
+    g_port[0].u_dn.hold_until = end_cycle;
+    g_port[0].u_dn.hold_fallbacks = 1;
+  end
+endtask
+
+// wait for the next cut-off of port 0
+task automatic cl_wait_cutoff;
+  integer target;
+  begin
+    target = u_strobe.co_count[0] + 1;
+    while (u_strobe.co_count[0] < target) @(posedge clk);
+  end
+endtask
+
+// framer cycle of the next frame start of port 0 plus an offset
+function automatic integer cl_after_next_fs(input integer offset);
+  cl_after_next_fs = g_port[0].u_dn.cycle + (u_strobe.next_fs[0] - u_strobe.cycle) + offset;
+endfunction
+
+// Fallback maps that the framer holds. The first is held after two descriptors past the next
+// cut-off, where the next map is complete and waits for it: the fallback is stopped, the waiting
+// map discarded, and the fallback sent again for the next frame with a second event. The second
+// is held until 20,000 cycles into the next frame, and the map that waited is used.
+task automatic test_cl_wait_emission;
+  integer fallbacks;
+  integer stopped;
+  integer discarded;
+  integer late;
+  integer late_events;
+  integer read;
+  integer count;
+  integer frame;
+  begin
+    if (frames == 0) frames = 3;
+    cl_small_port0;
+    $display("port 0: fallback map of %0d entries", u_model.fb_active_len[0]);
+    tb_check(u_model.fb_active_len[0] >= 3, "the fallback map is too short to be held after two descriptors");
+
+    // held past the next cut-off
+    wait_frames(0, 1);
+    repeat (4) @(posedge clk);
+    fallbacks = u_model.fallback_maps[0];
+    stopped = u_model.fallbacks_stopped[0];
+    discarded = g_port[0].u_dn.discarded_fallbacks;
+    cl_events_read(0, LR_EV_FALLBACK, read);
+    late_events = u_model.evq_fallback_late[0];
+    frame = u_model.frame_num[0];
+    cl_hold_fallback(2, g_port[0].u_dn.cycle + 3 * frame_cycles);
+    u_strobe.early_cutoff(0, 1500);
+    cl_wait_cutoff;
+    $display("cycle %0d: port 0 cut off early in frame %0d, fallback map held after 2 descriptors", tb_cycle, frame);
+    cl_wait_cutoff;
+    repeat (400) @(posedge clk);
+    $display("cycle %0d: next cut-off, %0d fallback maps, %0d stopped, %0d discarded by the framer", tb_cycle,
+             u_model.fallback_maps[0] - fallbacks, u_model.fallbacks_stopped[0] - stopped,
+             g_port[0].u_dn.discarded_fallbacks - discarded);
+    tb_check(u_model.fallback_maps[0] == fallbacks + 2,
+             $sformatf("%0d fallback maps around the held one, 2 expected", u_model.fallback_maps[0] - fallbacks));
+    tb_check(u_model.fallbacks_stopped[0] == stopped + 1, "the held fallback map was not stopped at the cut-off");
+    tb_check(g_port[0].u_dn.discarded_fallbacks == discarded + 1, "the framer did not discard the held fallback map");
+    tb_check(u_model.used_fallback_last[0] && u_model.used_frame_last[0] == frame + 2,
+             $sformatf("frame %0d: the fallback map was not sent again and used", frame + 2));
+    cl_events_read(0, LR_EV_FALLBACK, count);
+    $display("port 0: %0d FALLBACK events read, %0d of them for a complete map that waited", count - read,
+             u_model.evq_fallback_late[0] - late_events);
+    tb_check(count == read + 2, $sformatf("%0d FALLBACK events read, 2 expected", count - read));
+    tb_check(u_model.evq_fallback_late[0] == late_events + 1,
+             "no FALLBACK event names a complete map that waited for the held emission");
+    run_frames(0, 1);
+
+    // released in the next frame, so the map that waited is used
+    wait_frames(0, 1);
+    repeat (4) @(posedge clk);
+    fallbacks = u_model.fallback_maps[0];
+    stopped = u_model.fallbacks_stopped[0];
+    late = g_port[0].u_dn.late_fallbacks;
+    frame = u_model.frame_num[0];
+    cl_hold_fallback(1, 0);
+    u_strobe.early_cutoff(0, 1500);
+    cl_wait_cutoff;
+    g_port[0].u_dn.hold_until = cl_after_next_fs(20000);
+    $display("cycle %0d: port 0 cut off early in frame %0d, fallback map held until 20,000 cycles into the next frame",
+             tb_cycle, frame);
+    cl_wait_cutoff;
+    repeat (400) @(posedge clk);
+    tb_check(u_model.fallback_maps[0] == fallbacks + 1,
+             $sformatf("%0d fallback maps around the released one, 1 expected", u_model.fallback_maps[0] - fallbacks));
+    tb_check(u_model.fallbacks_stopped[0] == stopped, "the released fallback map was stopped");
+    tb_check(g_port[0].u_dn.late_fallbacks == late + 1, "the released fallback map did not end after its frame start");
+    tb_check(!u_model.used_fallback_last[0] && u_model.used_frame_last[0] == frame + 2,
+             $sformatf("frame %0d: the map that waited was not used", frame + 2));
+    $display("cycle %0d: released fallback map ended at framer cycle %0d, map of frame %0d used", tb_cycle,
+             g_port[0].u_dn.used_done_cycle[(g_port[0].u_dn.used_total - 2) % g_port[0].u_dn.RING], frame + 2);
+
+    run_frames(0, frames);
+    events_settle(0);
+    check_port(0, frames + 6, -1);
+  end
+endtask
+
+// A commit flips while the fallback map of the old configuration, sent after an early cut-off
+// from the active fallback region, is held by the framer, so that the region is standby and in
+// emission. The map of the flip frame is built before the commit's fallback build, so the framer
+// also refuses it until the cut-off. The commit stays in its copy phase until the emission ends, and the next commit's
+// fallback build, which writes that region, follows. The hold ends 10,000 cycles into the flip
+// frame in the first step and reaches the next cut-off in the second, which stops the emission
+// and sends the new fallback map.
+task automatic test_cl_standby_stall;
+  integer step;
+  integer flips;
+  integer fallbacks;
+  integer stopped;
+  integer copy_polls;
+  integer polls;
+  integer flip_fs;
+  reg [31:0] status;
+  begin
+    if (frames == 0) frames = 3;
+    cl_small_port0;
 
     for (step = 0; step < 2; step = step + 1) begin
       flips = u_model.flips[0];
       fallbacks = u_model.fallback_maps[0];
+      stopped = u_model.fallbacks_stopped[0];
 
-      // a commit that flips at the next frame start, after an early cut-off in this frame
+      // a commit built and waiting for its flip, then an early cut-off
       wait_frames(0, 1);
+      ready_percent[0] = 0;
       load_small_table(0, step + 1);
       wait_bus;
       commit_request(0);
-      u_strobe.early_cutoff(0, 1500);
-      while (!cutoff[0]) @(posedge clk);
+      status = 0;
+      while (status[3:1] != 4 && u_strobe.cycle < u_strobe.last_fs[0] + 30000) begin
+        repeat (100) @(posedge clk);
+        reg_read(port_reg(0, LR_P_COMMIT_STATUS), status);
+      end
+      $display("cycle %0d: step %0d commit in phase %0d, %0d cycles after the frame start", tb_cycle, step,
+               status[3:1], u_strobe.cycle - u_strobe.last_fs[0]);
+      tb_check(status[3:1] == 4, $sformatf("step %0d: the commit is not waiting for its flip", step));
+      cl_hold_fallback(2, 0);
+      u_strobe.early_cutoff(0, u_strobe.cycle - u_strobe.last_fs[0] + 200);
+      cl_wait_cutoff;
+      ready_percent[0] = 100;
+      g_port[0].u_dn.hold_until = (step == 0) ? cl_after_next_fs(10000) : cl_after_next_fs(3 * frame_cycles);
+      flip_fs = u_strobe.next_fs[0];
 
-      // fallback map replayed behind a timeline held past the flip
-      g_rx[0].u_rx.hold_until = g_rx[0].u_rx.cycle + frame_cycles;
-      wait_frames(0, 1);
-      @(negedge clk);
-      $display("cycle %0d: frame start with %0d timeline events of the fallback replay not yet taken", tb_cycle,
-               u_model.tln_tail[0] - g_rx[0].u_rx.rx_count);
-      tb_check(u_model.tln_tail[0] > g_rx[0].u_rx.rx_count, "the fallback replay had ended at the frame start");
-      commit_wait(0);
+      // the copy waits while the standby region is emitted
+      copy_polls = 0;
+      polls = 0;
+      while (u_strobe.cycle < flip_fs + 9000) begin
+        repeat (200) @(posedge clk);
+        if (u_strobe.cycle > flip_fs + 200) begin
+          polls = polls + 1;
+          reg_read(port_reg(0, LR_P_COMMIT_STATUS), status);
+          if (status[0] && status[3:1] == 5) copy_polls = copy_polls + 1;
+          else $display("cycle %0d: step %0d COMMIT_STATUS %h while the old fallback map is held", tb_cycle, step, status);
+        end
+      end
+      $display("cycle %0d: step %0d, %0d flips, %0d of %0d polls in the copy phase while the old fallback map is held",
+               tb_cycle, step, u_model.flips[0] - flips, copy_polls, polls);
       tb_check(u_model.flips[0] == flips + 1, $sformatf("step %0d: %0d flips", step, u_model.flips[0] - flips));
+      tb_check(g_port[0].u_dn.fallback_held && polls >= 20 && copy_polls == polls,
+               $sformatf("step %0d: the commit left its copy phase while the standby region was emitted", step));
+      commit_wait(0);
 
-      // the next commit's fallback build meets the busy standby region
+      // the next commit's fallback build writes the region that was held
       load_small_table(0, step + 5);
       commit(0);
+      $display("cycle %0d: step %0d second commit done, %0d fallback maps, %0d stopped", tb_cycle, step,
+               u_model.fallback_maps[0] - fallbacks, u_model.fallbacks_stopped[0] - stopped);
+      tb_check(u_model.fallbacks_stopped[0] == stopped + step,
+               $sformatf("step %0d: %0d fallback maps stopped", step, u_model.fallbacks_stopped[0] - stopped));
       run_frames(0, 1);
       wait_frames(0, 1);
       u_strobe.early_cutoff(0, 3000);
       run_frames(0, 2);
-      tb_check(u_model.fallback_maps[0] >= fallbacks + 2,
-               $sformatf("step %0d: %0d fallback maps, two expected", step, u_model.fallback_maps[0] - fallbacks));
+      tb_check(u_model.fallback_maps[0] >= fallbacks + 2 + step,
+               $sformatf("step %0d: %0d fallback maps", step, u_model.fallback_maps[0] - fallbacks));
     end
     events_settle(0);
     check_port(0, 8, -1);
+  end
+endtask
+
+// Status records offered in every cycle, on port 0 alone or on every port. Records are counted
+// from 20,000 cycles after each frame start of the port to 1,000 cycles before its cut-off,
+// where no barrier holds them, and the rate there is checked against the Streams figures of the
+// interface specification: one record per cycle for a lone busy port, and one per four cycles
+// for each of four busy ports.
+integer cl_window_cycles[0:NPORT-1];
+integer cl_window_records[0:NPORT-1];
+reg cl_window_on = 1'b0;
+
+generate
+  for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_cl_window
+    initial begin
+      cl_window_cycles[gi] = 0;
+      cl_window_records[gi] = 0;
+    end
+    always @(negedge clk) begin
+      if (cl_window_on && rst_n && status_valid[gi] && u_strobe.last_fs[gi] >= 0 &&
+          u_strobe.cycle >= u_strobe.last_fs[gi] + 20000 && u_strobe.cycle < u_strobe.last_fs[gi] + co_offset - 1000) begin
+        cl_window_cycles[gi] = cl_window_cycles[gi] + 1;
+        if (status_ready[gi]) cl_window_records[gi] = cl_window_records[gi] + 1;
+      end
+    end
+  end
+endgenerate
+
+task automatic test_cl_status_drain(input bit all_ports);
+  integer p;
+  integer busy;
+  integer accepted[0:NPORT-1];
+  integer stalled[0:NPORT-1];
+  integer start_cycle;
+  integer cycles;
+  begin
+    if (frames == 0) frames = 2;
+    busy = all_ports ? nports : 1;
+    if (all_ports) begin
+      cl_four_ports(1);
+    end else begin
+      reset_block(10);
+      repeat (20) @(posedge clk);
+      watchdog_enable = 1'b1;
+      u_strobe.frame_length = frame_cycles;
+      u_strobe.start_port(0, 200, co_offset, 0, 0);
+      wait_init;
+      set_port(0, 38000, 1, 64, 3);
+      load_full_table(0, 0);
+      enable_onus(0, NONU);
+      set_table_traffic(0, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
+      cl_commit_admitted(0);
+      u_model.clear_statistics;
+    end
+    run_frames(0, 2);
+
+    // every busy port offers a record in every cycle
+    for (p = 0; p < busy; p = p + 1) begin
+      accepted[p] = cl_status_accepted[p];
+      stalled[p] = cl_flood_stalled[p];
+      cl_window_cycles[p] = 0;
+      cl_window_records[p] = 0;
+      cl_flood_one[p] = 1'b1;
+    end
+    start_cycle = tb_cycle;
+    cl_window_on = 1'b1;
+    run_frames(0, frames);
+    cl_window_on = 1'b0;
+    for (p = 0; p < busy; p = p + 1) cl_flood_one[p] = 1'b0;
+    cycles = tb_cycle - start_cycle;
+
+    // drain rates
+    for (p = 0; p < busy; p = p + 1) begin
+      $display("port %0d of %0d busy: %0d records in %0d cycles with valid high (%0.3f a cycle)", p, busy,
+               cl_status_accepted[p] - accepted[p], cycles, 1.0 * (cl_status_accepted[p] - accepted[p]) / cycles);
+      $display("port %0d of %0d busy: %0d records in %0d cycles between barriers (%0.3f a cycle)", p, busy,
+               cl_window_records[p], cl_window_cycles[p], 1.0 * cl_window_records[p] / cl_window_cycles[p]);
+      tb_check(cl_window_cycles[p] >= frames * 20000,
+               $sformatf("port %0d: only %0d cycles measured between barriers", p, cl_window_cycles[p]));
+      if (all_ports)
+        tb_check(4 * cl_window_records[p] >= cl_window_cycles[p],
+                 $sformatf("port %0d: %0d records in %0d cycles, below one in four cycles with %0d busy ports", p,
+                           cl_window_records[p], cl_window_cycles[p], busy));
+      else
+        tb_check(cl_window_records[p] == cl_window_cycles[p],
+                 $sformatf("port %0d: %0d records in %0d cycles, below one a cycle for a lone busy port", p,
+                           cl_window_records[p], cl_window_cycles[p]));
+    end
+    run_frames(0, 2);
+    for (p = 0; p < busy; p = p + 1) begin
+      events_settle(p);
+      check_port(p, frames + 3, 0);
+    end
   end
 endtask
 
@@ -674,5 +945,8 @@ task automatic run_closure_test(input string name);
     else if (name == "cl_apb_strobe_edge") test_cl_apb_strobe_edge;
     else if (name == "cl_barrier_release") test_cl_barrier_release;
     else if (name == "cl_standby_stall") test_cl_standby_stall;
+    else if (name == "cl_wait_emission") test_cl_wait_emission;
+    else if (name == "cl_status_lone") test_cl_status_drain(1'b0);
+    else if (name == "cl_status_all") test_cl_status_drain(1'b1);
   end
 endtask

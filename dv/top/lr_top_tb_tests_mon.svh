@@ -172,13 +172,13 @@ task automatic monitor_finish;
       for (p = 0; p < nports; p = p + 1) begin
         missing = u_model.mon_missing_record[p] + u_model.mon_missing_skipped[p] + u_model.mon_missing_close[p];
         mon_summary(p);
-        $display("port %0d: upstream framer lost %0d bursts, sent %0d burst records in reception order (%0d late), %0d queued by the test",
+        $display("port %0d: upstream framer lost %0d bursts, sent %0d burst records in reception order (%0d late), %0d queued by the test, %0d fallback maps not played",
                  p, up_lost[p], up_ordered[p], up_late[p],
-                 up_injected[p]);
+                 up_injected[p], framer_unplayed[p]);
         tb_check(up_order_errors[p] == 0,
                  $sformatf("port %0d: %0d burst records sent out of reception order", p, up_order_errors[p]));
         if (up_lost[p] == 0 && up_injected[p] == 0 &&
-            up_late[p] == 0)
+            up_late[p] == 0 && framer_unplayed[p] == 0)
           tb_check(missing == 0 && u_model.mon_protocol[p] == 0 && u_model.mon_received[p] + 3 * NBURST >= u_model.mon_expected[p],
                    $sformatf("port %0d: no burst lost, but the model gave %0d missing verdicts and %0d protocol events for %0d expected and %0d received bursts",
                              p, missing, u_model.mon_protocol[p], u_model.mon_expected[p], u_model.mon_received[p]));
