@@ -244,9 +244,17 @@ module lr_top_tb;
 
       integer maps_done;
       integer epoch_seen;
+      integer early_seen;
+      integer discards_seen;
+      reg context_due;
+      reg context_held;
       initial begin
         maps_done = 0;
         epoch_seen = -1;
+        early_seen = 0;
+        discards_seen = 0;
+        context_due = 1'b0;
+        context_held = 1'b0;
         framer_maps[gi] = 0;
         framer_faults[gi] = 0;
         framer_fallbacks[gi] = 0;
@@ -271,28 +279,47 @@ module lr_top_tb;
           u_up.set_seed(seed * 4 + gi);
           epoch_seen = traffic_epoch;
         end
-        while (maps_done < u_dn.used_total) begin
+
+        // A fallback map that the model takes into effect before its end-of-map keeps the context
+        // of that moment, because a flip can come before the framer has the whole map.
+        if (u_model.fallbacks_early[gi] != early_seen) begin
+          if (u_model.fallbacks_early[gi] > early_seen) context_due = 1'b1;
+          early_seen = u_model.fallbacks_early[gi];
+        end
+        if (u_dn.discarded_fallbacks != discards_seen) begin
+          discards_seen = u_dn.discarded_fallbacks;
+          context_held = 1'b0;
+        end
+        while (maps_done < u_dn.used_total || context_due) begin
           slot = maps_done % u_dn.RING;
-          for (i = 0; i < NALLOC; i = i + 1) begin
-            u_dn.ctx_valid[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_VALID];
-            u_dn.ctx_onu[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_ONU_LSB+:LR_ONU_W];
-            u_dn.ctx_prof[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_PROF_LSB+:LR_PROF_W];
-            u_dn.ctx_fixed[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_FIXED_LSB+:LR_WORD_W];
-            u_dn.ctx_max[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_MAX_LSB+:LR_WORD_W];
+          if (!context_held || context_due) begin
+            for (i = 0; i < NALLOC; i = i + 1) begin
+              u_dn.ctx_valid[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_VALID];
+              u_dn.ctx_onu[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_ONU_LSB+:LR_ONU_W];
+              u_dn.ctx_prof[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_PROF_LSB+:LR_PROF_W];
+              u_dn.ctx_fixed[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_FIXED_LSB+:LR_WORD_W];
+              u_dn.ctx_max[i] = u_model.cfg_active[gi*NALLOC+i][LR_CFG_MAX_LSB+:LR_WORD_W];
+            end
+            for (i = 0; i < NONU; i = i + 1) begin
+              u_dn.ctx_onu_on[i] = u_model.used_vector[gi][i];
+              u_dn.ctx_onu_job[i] = u_model.used_job_vector[gi][i];
+            end
+            for (k = 0; k < nprofiles; k = k + 1) u_dn.ctx_overhead[k] = u_model.active_overhead(gi, k);
+            u_dn.ctx_capacity = u_model.reg_active[gi*12][15:0];
+            u_dn.ctx_dba_len = u_model.reg_active[gi*12+1][3:0];
+            u_dn.ctx_cycle_id = u_model.used_cycle_id[gi];
+            u_dn.ctx_qw_count = u_model.used_win_count[gi];
+            for (k = 0; k < u_model.used_win_count[gi]; k = k + 1) begin
+              u_dn.ctx_qw_start[k] = u_model.used_win_start[gi*LR_QW_MAX+k];
+              u_dn.ctx_qw_length[k] = u_model.used_win_length[gi*LR_QW_MAX+k];
+            end
           end
-          for (i = 0; i < NONU; i = i + 1) begin
-            u_dn.ctx_onu_on[i] = u_model.used_vector[gi][i];
-            u_dn.ctx_onu_job[i] = u_model.used_job_vector[gi][i];
+          if (context_due) begin
+            context_due = 1'b0;
+            context_held = 1'b1;
+            continue;
           end
-          for (k = 0; k < nprofiles; k = k + 1) u_dn.ctx_overhead[k] = u_model.active_overhead(gi, k);
-          u_dn.ctx_capacity = u_model.reg_active[gi*12][15:0];
-          u_dn.ctx_dba_len = u_model.reg_active[gi*12+1][3:0];
-          u_dn.ctx_cycle_id = u_model.used_cycle_id[gi];
-          u_dn.ctx_qw_count = u_model.used_win_count[gi];
-          for (k = 0; k < u_model.used_win_count[gi]; k = k + 1) begin
-            u_dn.ctx_qw_start[k] = u_model.used_win_start[gi*LR_QW_MAX+k];
-            u_dn.ctx_qw_length[k] = u_model.used_win_length[gi*LR_QW_MAX+k];
-          end
+          context_held = 1'b0;
           faults = u_dn.check_errors;
           u_dn.check_map(slot);
           framer_maps[gi] = framer_maps[gi] + 1;
