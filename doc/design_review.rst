@@ -198,8 +198,13 @@ test with its unit.
        for it (Maps, section "Region ownership").
      - ``arb_directed_vl``, ``map_directed_vl``, top-level case
        ``top_cl_standby_stall``
-     - partly covered, ``top_cl_standby_stall`` does not yet hold the
-       standby region in use at the flip and is a known issue
+     - partly covered. ``top_cl_standby_stall`` holds the old fallback
+       map in emission across the flip, so the standby region is in use,
+       and the commit then stays in its copy phase until the emission
+       ends, because the post-commit copy waits for every map of the old
+       bank (Configuration, section "Post-commit copy"). No commit, and so
+       no fallback build, can therefore meet the busy region at the pins.
+       The wait on ``map_standby_busy`` is covered by the unit tests only
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit

@@ -165,17 +165,34 @@ Registered tests
        ``top_cl_apb_strobe_edge`` (APB writes on the edge of a frame-start
        or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
        a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
-       region busy behind a stalled timeline)
+       region in emission at the flip, held by the framer)
      - ``top_cl_reset_offer`` (67 s) and ``top_cl_apb_strobe_edge``
        (264 s, writes completing from 5 cycles before to 4 cycles after
-       the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
-       at the flip no timeline event of the fallback replay is pending, so
-       it does not yet put the standby region in use.
+       the sampling edge) pass. ``top_cl_standby_stall``: see section
+       "Strobe edges, resets and the standby region".
        ``top_cl_barrier_release`` passed against per-port report
        pipelines (the ingest FIFO of the last port full 4,303 cycles after
        its frame start). With the shared pipeline, which takes a record
        every 4 to 8 cycles, its flood no longer fills the FIFO within the
        8,000 cycles before its early cut-off, and it is a known issue
+   * - top
+     - ``top_cl_wait_emission`` (a fallback map held by the framer past
+       the next cut-off, then one held into the next frame),
+       ``top_cl_standby_stall`` (the old fallback map held in emission
+       across a flip)
+     - pass: 59 s and 83 s. ``top_cl_wait_emission`` reads two FALLBACK
+       events at the held map's cut-off, the second with AUX 1, and the
+       map that waited behind the second hold is used. In
+       ``top_cl_standby_stall`` 44 and 45 polls in the two steps find the
+       commit in its copy phase while the old fallback map is held, and
+       all 18 maps equal the model's
+   * - top
+     - ``top_cl_status_lone`` (port 0 alone offers a status record in
+       every cycle), ``top_cl_status_all`` (all four ports do)
+     - known issue: between barriers the lone port gets 0.125 records a
+       cycle where the interface specification asks for one, and each of
+       four busy ports also 0.125 where it asks for at least 0.25. Block
+       and model agree on every map
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        random quiet windows and PLOAM requests in the model self-check,
@@ -1034,18 +1051,44 @@ after the edge that samples ``frame_start``, and ONU enable writes around
 an early cut-off whose fallback map they filter. The status-record half is
 covered by ``top_report_during_pass1`` and the lr_rpt tests.
 ``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
-``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15, with
-the stall on the timeline, because the framers must keep ``grant_ready``
-high through a fallback map (interface specification, "Requirements on
-the framers") and the downstream framer model does so.
+``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15. A
+commit waits for its flip while the framer refuses the map of that frame,
+so an early cut-off sends the fallback map from the active fallback
+region, and the framer holds that emission after two descriptors. The
+commit flips at the next frame start, so the held region is standby and
+in emission. The test checks that the commit stays in its copy phase
+while the region is held, then commits again, so that the next fallback
+build writes that region, and compares every map with the model. In the
+second step the hold reaches the next cut-off, which stops the emission
+and sends the new fallback map. Because the post-commit copy waits for
+every map of the old bank (Configuration, section "Post-commit copy"), no
+fallback build can start while the region is still emitted, so the wait
+on ``map_standby_busy`` is not reachable at the pins and is covered by
+the unit tests only.
+
+``top_cl_wait_emission`` reaches ``cp_wait_emission``. The framer holds a
+fallback map after two descriptors past the next cut-off, where the next
+map is complete and waits. The block stops the emission, discards the
+waiting map and sends the fallback map again for the next frame. The
+test checks the two fallback maps, the second FALLBACK event with AUX 1
+(a complete map was late), and the framer's discard of the held map. A
+second fallback map is held until 20,000 cycles into the next frame, and
+the map that waited is then sent and used. The held fallback maps reach
+the upstream framer too late to be played, so their bursts get the
+missing verdict, which block and model must agree on.
 
 The block has one reset, ``rst_n``, so "each reset alone" is that one
 reset. ``top_reset_traffic`` asserts it twice in mid-traffic, and
 ``top_cl_reset_offer`` asserts it at an edge where port 0 offers a
 descriptor and a status record (``cp_reset_traffic``), checks that no
 transfer is made and every control output is low while the block is in
-reset, and offers an APB read and a status record on every port in the
-first cycle after the block leaves reset.
+reset, and accesses every port in the first cycle after the block leaves
+reset. In that cycle every port offers a status record and holds
+``grant_ready`` and ``timeline_ready`` high, and the setup phase of an
+APB read of EVQ_DATA runs. The test checks all of these in the middle of
+the cycle, checks that no stream transfer is made in it, and checks that
+the read ends with PSLVERR and zero because reset emptied the event
+queue.
 
 Not yet covered
 ===============
@@ -1056,14 +1099,6 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* a case that reaches ``cp_wait_emission``, a complete map that waits at
-  its cut-off for a fallback emission held by a stalled framer. Within the
-  requirements on the framers no test can reach it: the framer must keep
-  ``grant_ready`` high through a fallback map, which then ends at most
-  about 520 cycles after the cut-off, while the next frame start comes
-  1,000 cycles or more after it and the next map is built only after that
-  frame start. Reaching it needs a framer that breaks that requirement,
-  for which the interface specification gives no outcome to check;
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
