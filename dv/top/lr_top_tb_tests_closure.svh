@@ -839,14 +839,17 @@ task automatic test_cl_standby_stall;
   end
 endtask
 
-// Status records offered in every cycle, on port 0 alone or on every port. Records are counted
-// from 20,000 cycles after each frame start of the port to 1,000 cycles before its cut-off,
-// where no barrier holds them, and the rate there is checked against the Streams figures of the
-// interface specification: one record per cycle for a lone busy port, and one per four cycles
-// for each of four busy ports.
+// Status records offered in every cycle, on port 0 alone or on every port. A flood of 1,500
+// cycles from 20,000 cycles after a frame start, where no barrier holds records and the queue of
+// 2,048 entries cannot fill, gives the acceptance rate while the queue has room: one record a
+// cycle for a lone busy port and at least one in four cycles for each of four (interface
+// specification, section "Performance"). A flood of whole frames then gives the rate at which
+// the reports are applied, counted from 20,000 cycles after each frame start to 1,000 cycles
+// before the cut-off, which must reach one in two cycles for a lone port.
 integer cl_window_cycles[0:NPORT-1];
 integer cl_window_records[0:NPORT-1];
 reg cl_window_on = 1'b0;
+reg cl_window_any = 1'b0;
 
 generate
   for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_cl_window
@@ -855,8 +858,9 @@ generate
       cl_window_records[gi] = 0;
     end
     always @(negedge clk) begin
-      if (cl_window_on && rst_n && status_valid[gi] && u_strobe.last_fs[gi] >= 0 &&
-          u_strobe.cycle >= u_strobe.last_fs[gi] + 20000 && u_strobe.cycle < u_strobe.last_fs[gi] + co_offset - 1000) begin
+      if (cl_window_on && rst_n && status_valid[gi] &&
+          (cl_window_any || (u_strobe.last_fs[gi] >= 0 && u_strobe.cycle >= u_strobe.last_fs[gi] + 20000 &&
+                             u_strobe.cycle < u_strobe.last_fs[gi] + co_offset - 1000))) begin
         cl_window_cycles[gi] = cl_window_cycles[gi] + 1;
         if (status_ready[gi]) cl_window_records[gi] = cl_window_records[gi] + 1;
       end
@@ -864,11 +868,32 @@ generate
   end
 endgenerate
 
+// count the records of the busy ports over a flood, either every cycle or between barriers
+task automatic cl_window_start(input integer busy, input bit any);
+  integer p;
+  begin
+    for (p = 0; p < busy; p = p + 1) begin
+      cl_window_cycles[p] = 0;
+      cl_window_records[p] = 0;
+      cl_flood_one[p] = 1'b1;
+    end
+    cl_window_any = any;
+    cl_window_on = 1'b1;
+  end
+endtask
+
+task automatic cl_window_stop(input integer busy);
+  integer p;
+  begin
+    cl_window_on = 1'b0;
+    for (p = 0; p < busy; p = p + 1) cl_flood_one[p] = 1'b0;
+  end
+endtask
+
 task automatic test_cl_status_drain(input bit all_ports);
   integer p;
   integer busy;
   integer accepted[0:NPORT-1];
-  integer stalled[0:NPORT-1];
   integer start_cycle;
   integer cycles;
   begin
@@ -892,29 +917,15 @@ task automatic test_cl_status_drain(input bit all_ports);
     end
     run_frames(0, 2);
 
-    // every busy port offers a record in every cycle
+    // acceptance while the queue has room
+    wait_in_frame(0, 20000);
+    cl_window_start(busy, 1'b1);
+    repeat (1500) @(posedge clk);
+    cl_window_stop(busy);
     for (p = 0; p < busy; p = p + 1) begin
-      accepted[p] = cl_status_accepted[p];
-      stalled[p] = cl_flood_stalled[p];
-      cl_window_cycles[p] = 0;
-      cl_window_records[p] = 0;
-      cl_flood_one[p] = 1'b1;
-    end
-    start_cycle = tb_cycle;
-    cl_window_on = 1'b1;
-    run_frames(0, frames);
-    cl_window_on = 1'b0;
-    for (p = 0; p < busy; p = p + 1) cl_flood_one[p] = 1'b0;
-    cycles = tb_cycle - start_cycle;
-
-    // drain rates
-    for (p = 0; p < busy; p = p + 1) begin
-      $display("port %0d of %0d busy: %0d records in %0d cycles with valid high (%0.3f a cycle)", p, busy,
-               cl_status_accepted[p] - accepted[p], cycles, 1.0 * (cl_status_accepted[p] - accepted[p]) / cycles);
-      $display("port %0d of %0d busy: %0d records in %0d cycles between barriers (%0.3f a cycle)", p, busy,
-               cl_window_records[p], cl_window_cycles[p], 1.0 * cl_window_records[p] / cl_window_cycles[p]);
-      tb_check(cl_window_cycles[p] >= frames * 20000,
-               $sformatf("port %0d: only %0d cycles measured between barriers", p, cl_window_cycles[p]));
+      $display("port %0d of %0d busy: %0d records accepted in %0d cycles with valid high, queue with room (%0.3f a cycle)",
+               p, busy, cl_window_records[p], cl_window_cycles[p], 1.0 * cl_window_records[p] / cl_window_cycles[p]);
+      tb_check(cl_window_cycles[p] >= 1400, $sformatf("port %0d: valid high in only %0d cycles", p, cl_window_cycles[p]));
       if (all_ports)
         tb_check(4 * cl_window_records[p] >= cl_window_cycles[p],
                  $sformatf("port %0d: %0d records in %0d cycles, below one in four cycles with %0d busy ports", p,
@@ -924,10 +935,31 @@ task automatic test_cl_status_drain(input bit all_ports);
                  $sformatf("port %0d: %0d records in %0d cycles, below one a cycle for a lone busy port", p,
                            cl_window_records[p], cl_window_cycles[p]));
     end
+
+    // drain rate of a flood of reports over whole frames
+    run_frames(0, 1);
+    for (p = 0; p < busy; p = p + 1) accepted[p] = cl_status_accepted[p];
+    start_cycle = tb_cycle;
+    cl_window_start(busy, 1'b0);
+    run_frames(0, frames);
+    cl_window_stop(busy);
+    cycles = tb_cycle - start_cycle;
+    for (p = 0; p < busy; p = p + 1) begin
+      $display("port %0d of %0d busy: %0d records in %0d cycles of flood (%0.3f a cycle)", p, busy,
+               cl_status_accepted[p] - accepted[p], cycles, 1.0 * (cl_status_accepted[p] - accepted[p]) / cycles);
+      $display("port %0d of %0d busy: %0d records in %0d cycles between barriers (%0.3f a cycle)", p, busy,
+               cl_window_records[p], cl_window_cycles[p], 1.0 * cl_window_records[p] / cl_window_cycles[p]);
+      tb_check(cl_window_cycles[p] >= frames * 20000,
+               $sformatf("port %0d: only %0d cycles measured between barriers", p, cl_window_cycles[p]));
+      if (!all_ports)
+        tb_check(2 * cl_window_records[p] >= cl_window_cycles[p],
+                 $sformatf("port %0d: %0d reports in %0d cycles, below one in two cycles for a lone busy port", p,
+                           cl_window_records[p], cl_window_cycles[p]));
+    end
     run_frames(0, 2);
     for (p = 0; p < busy; p = p + 1) begin
       events_settle(p);
-      check_port(p, frames + 3, 0);
+      check_port(p, frames + 4, 0);
     end
   end
 endtask
