@@ -194,17 +194,22 @@ test with its unit.
        into it.
      - medium
      - lr_map drives ``map_standby_busy`` while the standby region is in
-       emission or replay, and a fallback-build job of that port waits
-       for it (Maps, section "Region ownership").
-     - ``arb_directed_vl``, ``map_directed_vl``, top-level case
-       ``top_cl_standby_stall``
-     - partly covered. ``top_cl_standby_stall`` holds the old fallback
-       map in emission across the flip, so the standby region is in use,
-       and the commit then stays in its copy phase until the emission
-       ends, because the post-commit copy waits for every map of the old
-       bank (Configuration, section "Post-commit copy"). No commit, and so
-       no fallback build, can therefore meet the busy region at the pins.
-       The wait on ``map_standby_busy`` is covered by the unit tests only
+       emission, waits for its emission start or is in replay, and a
+       fallback-build job of that port waits for it (Maps, section "Region
+       ownership"). Now that a framer may stall a fallback map, the old
+       active region can stay in emission until the next cut-off stops it,
+       and the build waits that long.
+     - ``arb_directed_vl``, ``map_directed_vl``, ``map_stall_vl``,
+       top-level case ``top_cl_standby_stall``
+     - partly covered. ``map_stall_vl`` holds the region in emission
+       across the flip at unit level. ``top_cl_standby_stall`` holds the
+       old fallback map in emission across the flip at top level, so the
+       standby region is in use, and the commit then stays in its copy
+       phase until the emission ends, because the post-commit copy waits
+       for every map of the old bank (Configuration, section "Post-commit
+       copy"). No commit, and so no fallback build, can therefore meet the
+       busy region at the pins, and the wait on ``map_standby_busy`` is
+       covered by the unit tests only
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit
@@ -704,9 +709,7 @@ unit moved to one pipeline shared by the four ports.
        window check rejects a window that does not fit in them.
      - ``top_cl_full_onus``, ``top_cl_timeline_full256``,
        ``csr_admit_vl``, ``qwn_random_s1_vl``
-     - passes, except ``top_cl_full_onus``, whose own check of the
-       assured rates fails with block and model in agreement (known
-       issue)
+     - passes
    * - 57
      - One event RAM shared by the four ports, written once per cycle
        from one waiting slot per port and source, loses a record while the
@@ -714,10 +717,19 @@ unit moved to one pipeline shared by the four ports.
        before their waiting records are written, for example the done
        events of several ports at aligned cut-offs.
      - medium
-     - The shared queue was not taken. lr_evq keeps one queue per port,
-       which takes every source of the port in the same cycle.
-     - ``evq_*`` unit tests, ``top_evq_sources``
-     - passes
+     - The shared queue was not taken. The offers of each source were
+       worked out from its RTL: six per port can come in one cycle, and a
+       status flood with a fibre cut offers about three records per cycle
+       over the ports for as long as it lasts, so a shared RAM with one
+       write per cycle would need a staging of 14 records per port. lr_evq
+       keeps one register-file RAM per port instead and writes one row per
+       cycle with a lane for each source, so every record that fits is in
+       the RAM at the end of its offer cycle.
+     - ``evq_aligned_vl`` and the other ``evq_*`` unit tests with
+       ``a_no_loss`` of the bound checker, ``lr_evq_queue.sby``,
+       ``top_evq_sources``
+     - passes, except ``top_evq_sources``, which fails on the report
+       pipeline's drain rate (known issue)
    * - 58
      - A random lr_map plan with quiet-window entries (seed 3) was seen to
        emit descriptors after the map had ended.
@@ -734,12 +746,18 @@ unit moved to one pipeline shared by the four ports.
        too slowly and refills the ingest FIFO (41 INGEST_FULL events in
        ``top_evq_sources``).
      - medium
-     - The shared pipeline was not taken. lr_tme keeps its per-port
-       update pipelines, which take an update every second cycle.
-     - ``top_evq_sources``
-     - the flood of ``top_evq_sources`` raised no extra INGEST_FULL with
-       the per-port pipelines; the test now fails on the report pipeline's
-       drain rate (known issue)
+     - lr_tme has one pipeline shared by the ports, served round robin by
+       request. A lone port takes one update per cycle while its updates
+       hit the same entry, because the read stage forwards its result to
+       the younger update, and one every second cycle on different
+       entries, because its slice has one port. The ports together take
+       one update per cycle. An update caught by pass 1 is parked so that
+       the other ports go on.
+     - ``tme_flood_vl``, ``tme_flood_iv``, ``top_evq_sources``
+     - ``tme_flood_vl`` prints 1.000 records per cycle for a lone port on
+       one entry, 0.503 on entries in turn and 1.004 for four ports;
+       ``top_evq_sources`` still fails on the report pipeline's drain rate
+       (known issue)
    * - 60
      - A lone busy port of lr_tln got one builder and one reader turn in
        every four cycles, so it sent two timeline events every four
@@ -756,3 +774,47 @@ unit moved to one pipeline shared by the four ports.
      - ``mon_lone``, ``lr_tln_timeline.sby``
      - ``mon_lone`` measures 1.0 events per cycle; the counter slices
        raise the lr_mon cell count
+   * - 61
+     - The emission and replay readers gave each port a fixed slot in
+       every round of ``NPORT`` cycles whether or not the other ports had
+       work, so a lone port sent and replayed one descriptor every four
+       cycles, and a 512-entry map took 2,050 cycles to reach the framer.
+     - medium
+     - Each reader serves, round robin, the ports that have a read left
+       and room for it, and reads a port again in the next cycle. A read
+       that lands on a refused output is dropped and made again, and a
+       port whose framer refuses asks for no read. The filter snapshots
+       moved from flops into the filter RAM, with one emission start per
+       cycle (Maps, section "Emission").
+     - ``map_full_rate_vl`` (one descriptor and one replay record per
+       cycle for a lone port), ``map_random_*``, ``top_build_time``,
+       ``top_cl_slow_framer``
+     - passes
+   * - 62
+     - The interface asked the downstream framer to keep ``grant_ready``
+       high through a fallback map, which a valid/ready port cannot be
+       held to, and gave no outcome when it did not.
+     - medium
+     - The requirement is removed. A fallback map held by the framer is
+       stopped at the next cut-off like any emission, the map waiting
+       behind it is discarded and the fallback is sent again (interface
+       specification, "Cut-off and fallback").
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - passes at unit level, no top-level test yet
+   * - 63
+     - A model self-check with a shifted random sequence produced a map
+       whose grant and overhead words exceeded CAPACITY by 14 words, with
+       block and model following the same rules. Two windows split two
+       regular bursts and added 50 overhead words, of which the unused
+       cluster reserve took 36.
+     - low
+     - None in the block. The overhead of a burst split at a window is
+       paid from the window's reserve, which lies outside CAPACITY with
+       the window. Grant words never exceed CAPACITY, and grant plus
+       overhead words exceed it by at most the window count times the
+       largest overhead. Quiet windows (section "Window check") states
+       this bound, and the framer model checks it instead of CAPACITY
+       alone.
+     - ``model_window_split_vl``, ``top_cap_window_split``
+     - passes

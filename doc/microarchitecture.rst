@@ -143,6 +143,12 @@ into one slice per port, and a slice serves one access per cycle.
      - 2,048 x 55 bits per port, four regions
      - lr_bpl
      - emission, replay
+   * - map filter
+     - lr_map
+     - two copies of one RAM of ``NPORT`` x 2 x ``NONU`` bits, two slots
+       per port
+     - emission start
+     - emission (first copy), replay (second copy)
    * - TM table
      - lr_tme
      - 1,024 entries
@@ -150,7 +156,7 @@ into one slice per port, and a slice serves one access per cycle.
      - pass 1 through lr_tme
    * - event queues
      - lr_evq
-     - 16 x 32 bits, a region of one ``lr_tpram`` of 64 records
+     - 16 rows x 198 bits per port, one ``lr_tpram`` per port
      - the queuing path
      - APB through EVQ_DATA
    * - counters
@@ -341,33 +347,46 @@ accepted at or after the cut-off.
 Shared emission and replay
 ==========================
 
-lr_map has one emission reader and one replay reader, and each serves the
-ports in turn, one port per cycle. The emission reader serves port
-(c mod ``NPORT``) in cycle c, and the replay reader runs half a turn behind
-it, so the two never read regions of the same port in one cycle. In its turn
-a reader issues one region read for the port. The entry returns in the next
-cycle, where the ONU filter decides whether it is kept. A kept entry waits in
-the port's look-ahead register until the next kept entry or the end of the
-region is known, and then moves to the port's output register with its last
-flag. A port therefore holds only its two registers per reader, its read
-pointer and length, and the region roles of Maps.
+lr_map has one emission reader and one replay reader. Each makes at most one
+region read per cycle and serves, round robin, the ports that ask for a read.
+A port asks while it has an entry left to read, its region RAM is free for
+that reader, and its registers will have room for the entry. The entry
+returns in the next cycle, where the ONU filter decides whether it is kept. A
+kept entry waits in the port's look-ahead register until the next kept entry
+or the end of the region is known, and then moves to the port's output
+register with its last flag. A port therefore holds only its two registers per
+reader, its read pointer and length, and the region roles of Maps.
 
-A read is issued only while the look-ahead or the output register of the
-port is free, counting an output record accepted in that cycle as free. The
-four regions of a port share one single-port RAM. A planner write takes the
-RAM of its port, and a reader whose turn falls on it reads in its next turn.
-This happens only while a fallback-kind plan of the port is written during
-an emission or replay of the port, or a map-kind plan during its fallback
-emission, and each write costs the reader at most one turn.
+At full rate a read is made while the output register and the look-ahead
+register are both full, because the output is taken in the same cycle and
+the returning entry lands as the look-ahead moves on. A port counts its
+registers and its read in flight, less an output taken in the current cycle,
+and asks when that sum is below two, or equal to two while its consumer is
+not refusing the output. If the consumer refuses in the cycle the entry
+returns, the entry is dropped and the read pointer steps back to it, so the
+entry is read again. A refusing consumer makes its port stop asking, so it
+costs the other ports at most the one dropped read per refusal.
 
-The enables are taken into the port's emission filter in the cycle in which
-the emission starts, as Maps requires. A replay needs the vector of the
-emission it replays, which a fallback emission may replace while an earlier
-replay of the port is still running. Every replay request therefore takes
-one of two filter slots of its port in a small RAM, and the emission filter
-is copied into that slot in the emission reader's next turn at the port. The
-replay reads no entry before its copy has landed, at most ``NPORT`` + 1
-cycles after the cut-off.
+The four regions of a port share one single-port RAM. A planner write takes
+it first, then the emission read, then the replay read, and the replay reader
+asks for port p only in cycles in which the emission reader has not taken it.
+A planner write meets a reader only while a fallback-kind plan of the port is
+written during an emission or replay of the port, or a map-kind plan during
+its fallback emission, and each write costs the reader that cycle.
+
+The enables are taken when the emission starts, as Maps requires. One
+emission start is granted per cycle, round robin among the ports that ask,
+and the granted port's enables are written into one of its two slots in the
+filter RAM. The filter RAM has one copy for each reader, both written with
+the same word, and each reader reads the port's slot together with the region
+entry. A replay reads the slot of the emission that sent its map. The replay
+of a fallback makes no read while the fallback start is still waiting for its
+grant.
+
+The figures below are worst cases per port at ``NPORT`` = 4, with no planner
+write to the port, a consumer that takes every record and no entry removed by
+the filter. A planner write to the port adds one cycle each, and a slower
+consumer sets the rate instead.
 
 .. list-table::
    :header-rows: 1
@@ -376,24 +395,42 @@ cycles after the cut-off.
    * - Worst case per port, ``NPORT`` = 4
      - Emission
      - Replay
-   * - first read after the start
+   * - start after the port asks
+     - 3 cycles
+     - the fallback start, as for the emission
+   * - first record offered after the start, lone port
      - 4 cycles
-     - 8 cycles, with the filter copy
-   * - one entry, consumer always ready
      - 4 cycles
-     - 4 cycles
-   * - 512-entry region, start to last record accepted
-     - 2,052 cycles
-     - 2,056 cycles
+   * - first record offered after the start, every port reading
+     - 10 cycles
+     - 10 cycles
+   * - records per cycle, lone port
+     - 1
+     - 1
+   * - records per cycle, every port reading
+     - at least 1 in 4 cycles
+     - at least 1 in 4 cycles
+   * - 512-entry region, start to last record accepted, lone port
+     - 515 cycles
+     - 515 cycles
+   * - 512-entry region, start to last record accepted, every port reading
+     - 2,051 cycles
+     - 2,051 cycles
 
-The figures assume no planner write to the port, and each write that meets a
-reader's turn adds four cycles. A consumer that is slower than one record in
-four cycles sets the rate instead. A 512-entry map thus reaches the framer at most about 2,050 cycles
-after it is complete, which the cut-off must allow for, and a replay ends
-about 2,060 cycles after the cut-off when lr_rpt, lr_tme, lr_tln and lr_mon
-take every record at once. The cut-off rule, the ONU filter with one entry
-of look-ahead and the end-of-map marking are those of Maps and do not depend
-on the reader's rate.
+A replay of port p can also wait for the fallback emission of port p, which
+the region RAM serves first. That happens only for the replay of a cut-off
+that discarded its map, because the next map of the port is built only after
+the replay. Beside a fallback emission of 512 entries at full rate that replay
+ends at most about 2,570 cycles after the cut-off. The replay of a used map
+never meets its own emission, and with every consumer taking every record it
+ends at most about 2,055 cycles after the cut-off. A 512-entry map reaches the
+framer at most about 2,060 cycles after it is complete, and about 520 cycles
+after it when no other port is sending a map. The lone-port figures are measured by
+``map_full_rate_vl`` (``make test``), which prints 512 descriptors and 512
+replay records in 512 cycles each, the first descriptor 4 cycles after the
+start, and 0.5 descriptors per cycle for each of two ports sending together.
+The cut-off rule, the ONU filter with one entry of look-ahead and the
+end-of-map marking are those of Maps and do not depend on the reader's rate.
 
 Two-phase state
 ===============
@@ -877,9 +914,124 @@ input to the cycle its result is held, with the other three ports loaded.
      - ``NPORT`` + 1 cycles from the buffer to the written counter (5
        cycles, 1 for a lone port), because a counter read over APB goes
        ahead once and the other ports are served first at most once each
+   * - lr_tme
+     - one update pipeline for used-word and replay records, which starts
+       one read-modify-write per cycle from the ports' buffers in
+       round-robin order, forwards the result in its read stage to a
+       younger update of the same entry, and writes in the third cycle
+     - 6 cycles from the buffer to the written entry for the older record
+       of a port, because the three other ports can go first and the
+       write comes two cycles after the start. The port's other record
+       waits one more round of 4 cycles. While pass 1 reads the port's
+       slice no update of the port starts, and an update caught in flight
+       is parked until the pass ends, which adds up to 3 cycles after it.
 
 Burst matching in lr_mon still has one matcher and one expected-burst FIFO
-per port, and lr_tme still has one update pipeline per port.
+per port.
+lr_evq has no shared write path, because its sources can offer more
+records in one cycle than one RAM write can take (`Event queues`_).
+
+Event queues
+============
+
+lr_evq keeps each port's queue in its own one-read one-write RAM of 16
+rows. A row holds the records that the port queued in one cycle: six
+32-bit lanes, one per source in source order, and a 6-bit mask of the
+lanes that hold a queued record. Every cycle in which at least one
+enabled record of the port fits writes one row at the tail, so every
+record that is queued is in the RAM at the edge that ends its offer
+cycle. Nothing waits for a write, and no record can be lost while the
+queue has room, whatever the pattern of offers. A row holds at least one
+record, so 16 rows always hold the 16 records of a full queue.
+
+The queue-full decision is taken at the input. The room is 16 less the
+level held at the start of the cycle, and the enabled records of the
+cycle take it in source order. The records that find no room are dropped
+and set the overflow flag, so a record is dropped only when the port's
+queue is full.
+
+A pop reads the head row in the request cycle. In the next cycle the
+record is the n-th set bit of the row's mask, where n counts the records
+of that row already read, and the head moves on to the next row once the
+last record of the row has been read. Because that step needs the mask
+read from the RAM, two pops of one port must be at least two cycles
+apart. The unit register bus of lr_csr issues one request and waits for
+its answer, so its requests are at least two cycles apart. The read
+answers in the cycle after the request, as the flop queues did.
+
+Offers per port
+---------------
+
+The table gives what the RTL of each source allows. A source offers at
+most one record per port in a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 30 32
+
+   * - Source
+     - When it offers
+     - Minimum spacing
+     - Longest run
+   * - lr_csr
+     - COMMIT_REJECT at the end of an admission scan, COMMIT_DONE at the
+       flip
+     - one commit per port at a time, each with a full scan of the
+       port's slice: ``NALLOC`` cycles or more
+     - one record
+   * - lr_map
+     - FALLBACK in the cycle after a cut-off that discards a map
+     - the strobes of a port alternate and FS(n+1) follows CO(n) by at
+       least 1,000 cycles, so 1,002 cycles
+     - one record
+   * - lr_qwn
+     - one record per cycle while its event buffers hold any: up to four
+       QW_REJECT after a window check, and after a used cut-off up to two
+       QW_DONE and up to four PLOAM_DONE or PLOAM_DROPPED
+     - 1 cycle
+     - 6 records in consecutive cycles after a cut-off
+   * - lr_mon (matcher)
+     - ROGUE or PROTOCOL for a burst record, MISSING for a burst without
+       one
+     - 1 cycle (a MISSING can follow a ROGUE). A port's burst records
+       come at most once per ``NPORT`` cycles, and a port's misses at
+       most once per 3 cycles and at most one per 2 cycles over all
+       ports
+     - unbounded, as long as the status stream floods or bursts go
+       missing
+   * - lr_mon (alarm)
+     - ALARM after a miss count update
+     - 3 cycles
+     - unbounded, with the misses
+   * - lr_rpt
+     - INGEST_FULL when the port's ingest FIFO becomes full
+     - the FIFO fills again only after a pop, one per ``NPORT`` cycles
+     - unbounded while the framer floods the port
+
+Nothing keeps the six sources of a port apart, so the worst case is six
+records per port in one cycle, and 24 in one cycle when the cut-offs of
+the four ports are aligned. Over all ports the matcher, alarm and
+ingest sources together can offer about three records per cycle for as
+long as a status flood and a fibre cut last (one ROGUE and one
+INGEST_FULL per report pipeline slot, one MISSING and one ALARM per two
+cycles).
+
+With one RAM for the four ports and one write per cycle, a staging
+buffer of each port would have to hold every record that the port takes
+before its queue is full, less the writes it is granted. Take a port that
+receives six records in one cycle, then the lr_qwn run and the matcher,
+alarm and ingest records at their spacing, while the other ports keep the
+write busy. It can take its 16 records within seven cycles and is granted at
+most two writes in that time (one in four cycles, round robin), so its
+staging must hold 14 records. That bound is the queue itself. The
+per-port rows above need no staging, and the delay from offer to RAM is
+zero cycles.
+
+Each RAM is 16 x 198 bits, which the RAM wrapper maps onto five
+``fakeregfile_32x46`` macros, 20 for the four ports. The logic left in
+flops is the level, the row pointers, the count of records read from the
+head row, the overflow flag, the interrupt enable and ``irq`` of each
+port, and the unit register bus answer.
 
 Reset and initialization
 ========================

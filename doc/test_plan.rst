@@ -73,7 +73,10 @@ Registered tests
      - passes in ``make test``
    * - lr_map
      - ``map_directed_vl``, ``map_race_vl``, ``map_random_s1_vl`` to
-       ``map_random_s3_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``
+       ``map_random_s3_vl``, ``map_random_win_s1_vl`` to
+       ``map_random_win_s8_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``,
+       ``map_full_rate_vl``, ``map_stall_vl``, ``map_random_stall_s1_vl``
+       to ``map_random_stall_s3_vl``
      - passes in ``make test``
    * - lr_rpt
      - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
@@ -86,12 +89,14 @@ Registered tests
      - passes in ``make test``
    * - lr_evq
      - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
-       ``evq_first_vl``, and under Icarus ``evq_random_iv``,
-       ``evq_order_iv``, ``evq_overflow_iv``, ``evq_first_iv``
+       ``evq_first_vl``, ``evq_aligned_vl``, and under Icarus
+       ``evq_random_iv``, ``evq_order_iv``, ``evq_overflow_iv``,
+       ``evq_first_iv``, ``evq_aligned_iv``
      - passes in ``make test``
    * - lr_tme
-     - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``, and under
-       Icarus ``tme_random_iv``, ``tme_step_iv``, ``tme_table_iv``
+     - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``,
+       ``tme_flood_vl``, and under Icarus ``tme_random_iv``,
+       ``tme_step_iv``, ``tme_table_iv``, ``tme_flood_iv``
      - passes in ``make test``
    * - lr_mon, lr_tln
      - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
@@ -147,10 +152,19 @@ Registered tests
        allocation without 12 words of excess room, each dropped with
        PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
        timeline filled with maps of 256 bursts)
-     - ``top_win_ploam``, ``top_cl_ploam_drop`` and
-       ``top_cl_timeline_full256`` pass. ``top_cl_full_onus`` is a known
-       issue: block and model agree on every map, but its own check that
-       every ONU receives its assured rate over 4 maps fails for all 256
+     - pass. ``top_cl_full_onus`` holds each map against min(demand,
+       assured rate), with the demand of the job that built the map. Its
+       earlier check expected the assured rate from allocations without a
+       poll interval, which never report and so have no demand, and the
+       test now polls them every 4 frames before it measures
+   * - top
+     - ``top_cap_window_split``: a full table with quiet windows and PLOAM
+       requests that spends its whole budget, every used map checked for
+       grant words within CAPACITY, grant and overhead words within
+       CAPACITY plus the overheads of bursts split at windows, and bursts
+       inside the frame
+     - passes: 9 of 14 maps above CAPACITY within the window reserve, by
+       up to 64 words, every map equal to the model's
    * - top
      - ``top_cl_profile_replay`` (a profile change that flips while the
        replays of all four ports run), ``top_cl_status_rate`` (four status
@@ -195,15 +209,21 @@ Registered tests
        and model agree on every map
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
+       ``model_window_split_vl``,
        random quiet windows and PLOAM requests in the model self-check,
-       every map checked by the framer model. ``model_ploam_drop_vl`` also
+       every map checked by the framer model. ``model_window_split_vl``
+       shifts the random sequence of ``model_ploam_vl`` by one spare draw
+       per window request and must find a map above CAPACITY within the
+       window reserve. ``model_ploam_drop_vl`` also
        pushes requests for invalid allocations and checks that a dropped
        request gets no grant and that every taken request of an invalid or
        disabled allocation is dropped with its reason
      - passes: 720 random maps each, about 570 to 590 of them with
        windows, 721 PLOAM grants and 22 drops in ``model_ploam_vl``, 746
        PLOAM grants and 210 drops in ``model_ploam_drop_vl``, every map
-       within the descriptor, burst, capacity and maximum-rate limits
+       within the descriptor, burst, capacity and maximum-rate limits.
+       ``model_window_split_vl`` has one map 14 words above CAPACITY
+       within the window reserve
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree
@@ -300,6 +320,24 @@ the expected outcome of each under "Concurrent requests".
        emitted, and as the only ONU of a fallback map.
      - ``top_onu_disable``, ``map_directed_vl``
      - lr_map, top
+     - passes
+   * - A fallback map held by a stalled framer: the next map complete and
+       waiting at the next cut-off, which stops the fallback and sends it
+       again from its first descriptor with a fallback event, the same
+       fallback released before that cut-off so that the next map is sent
+       and used, and the old fallback region held in emission across a
+       flip while a fallback build waits for it. The random tests stall
+       each framer for 50 to 1,500 cycles at random.
+     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
+       ``map_random_stall_s3_vl``
+     - lr_map
+     - passes at unit level
+   * - A lone port sends and replays a 512-entry map at one record per
+       cycle, two ports sending together share one descriptor per cycle,
+       and a port beside a stalled framer keeps one descriptor per cycle.
+       The test prints each rate.
+     - ``map_full_rate_vl``
+     - lr_map
      - passes
    * - Reset asserted in mid-traffic on every stream, with the framers
        reset with the block.
@@ -472,9 +510,9 @@ one.
    * - 15
      - a flip while the old fallback map is still emitted to a stalled
        framer, followed at once by another commit
-     - ``top_standby_busy`` (planned)
+     - ``map_stall_vl``, top level ``top_standby_busy`` (planned)
      - lr_map, lr_arb, top
-     - planned
+     - passes at unit level, top level planned
    * - 17
      - status records at the edge that samples a strobe, and a COMMIT
        write at the edge that samples a boundary frame start
@@ -632,8 +670,10 @@ target.
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
      - lines met (100.0%, 3,774 lines) and branches met (99.4%, 1,741 of
-       1,752). Cover points missed, known issue: 42 of 43 hit,
-       ``cp_wait_emission`` not hit
+       1,752). Cover points missed in that run, known issue: 42 of 43
+       hit, ``cp_wait_emission`` not hit. The lr_map stall tests now hit
+       it (cover point table), and ``make coverage`` has not been run
+       again
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -816,8 +856,10 @@ until the cover point is hit.
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - not hit, missed target. Not reachable while the framers meet their
-       requirements (section "Not yet covered")
+     - hit once in ``map_stall_vl`` and 36 times in
+       ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
+       those two tests; ``make coverage`` over every test has not been run
+       since
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -921,7 +963,8 @@ The figures below come from ``make coverage`` over the data of all
 128 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
 of this release. Both totals are above the target of 90%. One cover
 point was not hit, ``cp_wait_emission``, so the cover point target is
-missed.
+missed. The lr_map tests added since then hit it, which only a new run can
+count here.
 
 .. list-table::
    :header-rows: 1
@@ -1064,7 +1107,8 @@ and sends the new fallback map. Because the post-commit copy waits for
 every map of the old bank (Configuration, section "Post-commit copy"), no
 fallback build can start while the region is still emitted, so the wait
 on ``map_standby_busy`` is not reachable at the pins and is covered by
-the unit tests only.
+the unit tests only. ``map_stall_vl`` holds the old fallback region in
+emission across a flip at unit level.
 
 ``top_cl_wait_emission`` reaches ``cp_wait_emission``. The framer holds a
 fallback map after two descriptors past the next cut-off, where the next
