@@ -859,7 +859,10 @@ until the cover point is hit.
      - hit once in ``map_stall_vl`` and 36 times in
        ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
        those two tests; ``make coverage`` over every test has not been run
-       since
+       since. At top level ``top_cl_wait_emission`` reaches it, which the
+       pins show as the FALLBACK event with AUX 1 at the held map's
+       cut-off. A coverage build of that test did not finish within the
+       20-minute compile limit, so its count is not measured
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -1110,7 +1113,8 @@ on ``map_standby_busy`` is not reachable at the pins and is covered by
 the unit tests only. ``map_stall_vl`` holds the old fallback region in
 emission across a flip at unit level.
 
-``top_cl_wait_emission`` reaches ``cp_wait_emission``. The framer holds a
+``top_cl_wait_emission`` reaches ``cp_wait_emission`` (see its cover
+point row for how that is seen). The framer holds a
 fallback map after two descriptors past the next cut-off, where the next
 map is complete and waits. The block stops the emission, discards the
 waiting map and sends the fallback map again for the next frame. The
