@@ -204,10 +204,14 @@ Registered tests
    * - top
      - ``top_cl_status_lone`` (port 0 alone offers a status record in
        every cycle), ``top_cl_status_all`` (all four ports do)
-     - known issue: between barriers the lone port gets 0.125 records a
-       cycle where the interface specification asks for one, and each of
-       four busy ports also 0.125 where it asks for at least 0.25. Block
-       and model agree on every map
+     - known issue. Before the report pipeline served the ports by
+       request, a flood of whole frames gave 0.125 records a cycle between
+       barriers on the lone port and on each of four busy ports, with block
+       and model in agreement on every map. The tests as they now stand
+       (1,500 cycles of records with the queue short of full, then a flood
+       of reports over two frames) have not been run to their end: their
+       builds on the current tree passed the 20-minute compile limit on a
+       loaded machine
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        ``model_window_split_vl``,
