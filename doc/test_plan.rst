@@ -204,14 +204,17 @@ Registered tests
    * - top
      - ``top_cl_status_lone`` (port 0 alone offers a status record in
        every cycle), ``top_cl_status_all`` (all four ports do)
-     - known issue. Before the report pipeline served the ports by
-       request, a flood of whole frames gave 0.125 records a cycle between
-       barriers on the lone port and on each of four busy ports, with block
-       and model in agreement on every map. The tests as they now stand
-       (1,500 cycles of records with the queue short of full, then a flood
-       of reports over two frames) have not been run to their end: their
-       builds on the current tree passed the 20-minute compile limit on a
-       loaded machine
+     - ``top_cl_status_all`` passes: with their queues short of full the
+       four ports take 378, 377, 376 and 376 records in 1,499 cycles
+       (0.251 to 0.252 a cycle), and a flood of reports over two frames
+       0.225 to 0.257 a cycle between barriers. ``top_cl_status_lone`` is
+       a known issue: the lone port takes 1,495 records in 1,499 cycles
+       with its queue short of full, and a flood of reports 24,931 in
+       50,000 cycles between barriers (0.499 a cycle), below one a cycle
+       and one in two cycles. Block and model agree on every map. Both ran
+       on an image whose build the test runner had stopped at its
+       20-minute compile limit on a loaded machine and that was finished
+       by hand
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        ``model_window_split_vl``,
