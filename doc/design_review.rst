@@ -200,9 +200,15 @@ test with its unit.
        and the build waits that long.
      - ``arb_directed_vl``, ``map_directed_vl``, ``map_stall_vl``,
        top-level case ``top_cl_standby_stall``
-     - partly covered, ``map_stall_vl`` holds the region in emission
-       across the flip at unit level, ``top_cl_standby_stall`` does not
-       yet hold it at top level and is a known issue
+     - partly covered. ``map_stall_vl`` holds the region in emission
+       across the flip at unit level. ``top_cl_standby_stall`` holds the
+       old fallback map in emission across the flip at top level, so the
+       standby region is in use, and the commit then stays in its copy
+       phase until the emission ends, because the post-commit copy waits
+       for every map of the old bank (Configuration, section "Post-commit
+       copy"). No commit, and so no fallback build, can therefore meet the
+       busy region at the pins, and the wait on ``map_standby_busy`` is
+       covered by the unit tests only
    * - 16
      - The ordering contract promised that a job sees the ONU enables at
        its frame start. Jobs start up to a frame later and no engine unit

@@ -188,17 +188,41 @@ Registered tests
        ``top_cl_apb_strobe_edge`` (APB writes on the edge of a frame-start
        or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
        a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
-       region busy behind a stalled timeline)
+       region in emission at the flip, held by the framer)
      - ``top_cl_reset_offer`` (67 s) and ``top_cl_apb_strobe_edge``
        (264 s, writes completing from 5 cycles before to 4 cycles after
-       the sampling edge) pass. ``top_cl_standby_stall`` is a known issue:
-       at the flip no timeline event of the fallback replay is pending, so
-       it does not yet put the standby region in use.
+       the sampling edge) pass. ``top_cl_standby_stall``: see section
+       "Strobe edges, resets and the standby region".
        ``top_cl_barrier_release`` passes on the shared report pipeline
        that serves the ports by request: with all four ports flooded, the
        ingest FIFO of the last port is full 5,906 cycles after its frame
        start, and it takes 1,051 records in the 4,000 cycles after the
        drop
+   * - top
+     - ``top_cl_wait_emission`` (a fallback map held by the framer past
+       the next cut-off, then one held into the next frame),
+       ``top_cl_standby_stall`` (the old fallback map held in emission
+       across a flip)
+     - pass: 59 s and 83 s. ``top_cl_wait_emission`` reads two FALLBACK
+       events at the held map's cut-off, the second with AUX 1, and the
+       map that waited behind the second hold is used. In
+       ``top_cl_standby_stall`` 44 and 45 polls in the two steps find the
+       commit in its copy phase while the old fallback map is held, and
+       all 18 maps equal the model's
+   * - top
+     - ``top_cl_status_lone`` (port 0 alone offers a status record in
+       every cycle), ``top_cl_status_all`` (all four ports do)
+     - ``top_cl_status_all`` passes: with their queues short of full the
+       four ports take 378, 377, 376 and 376 records in 1,499 cycles
+       (0.251 to 0.252 a cycle), and a flood of reports over two frames
+       0.225 to 0.257 a cycle between barriers. ``top_cl_status_lone`` is
+       a known issue: the lone port takes 1,495 records in 1,499 cycles
+       with its queue short of full, and a flood of reports 24,931 in
+       50,000 cycles between barriers (0.499 a cycle), below one a cycle
+       and one in two cycles. Block and model agree on every map. Both ran
+       on an image whose build the test runner had stopped at its
+       20-minute compile limit on a loaded machine and that was finished
+       by hand
    * - model
      - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
        ``model_window_split_vl``,
@@ -855,7 +879,10 @@ until the cover point is hit.
      - hit once in ``map_stall_vl`` and 36 times in
        ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
        those two tests; ``make coverage`` over every test has not been run
-       since
+       since. At top level ``top_cl_wait_emission`` reaches it, which the
+       pins show as the FALLBACK event with AUX 1 at the held map's
+       cut-off. A coverage build of that test did not finish within the
+       20-minute compile limit, so its count is not measured
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -1090,19 +1117,46 @@ after the edge that samples ``frame_start``, and ONU enable writes around
 an early cut-off whose fallback map they filter. The status-record half is
 covered by ``top_report_during_pass1`` and the lr_rpt tests.
 ``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
-``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15, with
-the stall on the timeline. The downstream framer may now also stall a
-fallback map (interface specification, "Cut-off and fallback"), and
-``map_stall_vl`` holds the old fallback region in emission across a flip at
-unit level.
+``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15. A
+commit waits for its flip while the framer refuses the map of that frame,
+so an early cut-off sends the fallback map from the active fallback
+region, and the framer holds that emission after two descriptors. The
+commit flips at the next frame start, so the held region is standby and
+in emission. The test checks that the commit stays in its copy phase
+while the region is held, then commits again, so that the next fallback
+build writes that region, and compares every map with the model. In the
+second step the hold reaches the next cut-off, which stops the emission
+and sends the new fallback map. Because the post-commit copy waits for
+every map of the old bank (Configuration, section "Post-commit copy"), no
+fallback build can start while the region is still emitted, so the wait
+on ``map_standby_busy`` is not reachable at the pins and is covered by
+the unit tests only. ``map_stall_vl`` holds the old fallback region in
+emission across a flip at unit level.
+
+``top_cl_wait_emission`` reaches ``cp_wait_emission`` (see its cover
+point row for how that is seen). The framer holds a
+fallback map after two descriptors past the next cut-off, where the next
+map is complete and waits. The block stops the emission, discards the
+waiting map and sends the fallback map again for the next frame. The
+test checks the two fallback maps, the second FALLBACK event with AUX 1
+(a complete map was late), and the framer's discard of the held map. A
+second fallback map is held until 20,000 cycles into the next frame, and
+the map that waited is then sent and used. The held fallback maps reach
+the upstream framer too late to be played, so their bursts get the
+missing verdict, which block and model must agree on.
 
 The block has one reset, ``rst_n``, so "each reset alone" is that one
 reset. ``top_reset_traffic`` asserts it twice in mid-traffic, and
 ``top_cl_reset_offer`` asserts it at an edge where port 0 offers a
 descriptor and a status record (``cp_reset_traffic``), checks that no
 transfer is made and every control output is low while the block is in
-reset, and offers an APB read and a status record on every port in the
-first cycle after the block leaves reset.
+reset, and accesses every port in the first cycle after the block leaves
+reset. In that cycle every port offers a status record and holds
+``grant_ready`` and ``timeline_ready`` high, and the setup phase of an
+APB read of EVQ_DATA runs. The test checks all of these in the middle of
+the cycle, checks that no stream transfer is made in it, and checks that
+the read ends with PSLVERR and zero because reset emptied the event
+queue.
 
 Not yet covered
 ===============
@@ -1113,8 +1167,6 @@ These planned tests do not exist yet:
   unit level;
 * ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
 * ``rpt_read_collision``, the report-during-pass-1 case at unit level;
-* a top-level case that holds a fallback map in a stalled downstream
-  framer until the next cut-off (``cp_wait_emission`` at top level);
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
