@@ -638,19 +638,28 @@ task automatic evq_status(input integer p, output [31:0] status);
 endtask
 
 // flood a port with allocation records while its frame-start barrier is held, until the ingest is full
-task automatic ingest_flood(input integer count, output bit full);
+// Flood the last port and report whether it refused records for 200 cycles in a row. The
+// INGEST_FULL of the flood is predicted at the first refused cycle, because the block raises it
+// then and the event reader may read it long before the 200 cycles have passed.
+task automatic ingest_flood(input integer count, input integer frame, output bit full);
   integer k;
   integer low;
   integer p;
+  bit predicted;
   begin
     p = NPORT - 1;
     for (k = 0; k < count; k = k + 1) g_port[NPORT-1].u_up.push_used_record(k % 16, 1, 0, 0);
     low = 0;
     full = 1'b0;
+    predicted = 1'b0;
     for (k = 0; k < 4 * count && !full; k = k + 1) begin
       @(posedge clk);
       if (status_valid[p] && !status_ready[p]) low = low + 1;
       else low = 0;
+      if (low == 1 && !predicted) begin
+        u_model.evq_offer(p, LR_EV_INGEST_FULL, frame, 0, 0, 0);
+        predicted = 1'b1;
+      end
       if (low >= 200) full = 1'b1;
     end
   end
@@ -713,9 +722,8 @@ task automatic test_evq_sources;
     while (!frame_start[p]) @(posedge clk);
     repeat (100) @(posedge clk);
     frame = u_model.frame_num[p];
-    ingest_flood(2200, full);
+    ingest_flood(2200, frame, full);
     tb_check(full, $sformatf("port %0d: the ingest FIFO never refused records for 200 cycles", p));
-    if (full) u_model.evq_offer(p, LR_EV_INGEST_FULL, frame, 0, 0, 0);
     $display("cycle %0d: port %0d ingest full %0d in frame %0d", tb_cycle, p, full, frame);
     run_frames(p, 2);
 
