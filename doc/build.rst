@@ -330,11 +330,21 @@ note that the run was not complete.
 
 The last step, ``scripts/gate_sim.sh``, synthesizes lr_top with the sizes
 of the Icarus testbench (2 ports, 64 allocations, 16 ONUs, 64 grants and
-32 bursts) in ``build/gate`` and runs ``top_smoke_iv`` in Icarus on the
-netlist, with the ASAP7 cell models of the flow and the macro models of
-``dv/macros``. Icarus starts every net unknown, and the testbench checks
-that every control output is known in the first cycle after each reset, so
-the run also shows that the netlist leaves reset in a known state.
+32 bursts) in ``build/gate`` and runs two tests on the netlist. The reset
+check (``+test=reset_state``) runs in Icarus with the ASAP7 cell models of
+the flow and the macro models of ``dv/macros``. Icarus starts every net
+unknown, and the test checks that every control output is known in each of
+the first 64 cycles after reset and after the initialization sweep, so it
+shows that the netlist leaves reset in a known state. The smoke test
+(``+test=smoke``) runs in Verilator, because Icarus takes hours over the
+netlist of about 130,000 cells. Verilator cannot run the user-defined
+primitives of the cell models, so Yosys first reads the cells' functions
+from their Liberty files and flattens the netlist onto its generic gates,
+with the macros kept as instances of their models. The Verilator run
+starts from random initial state like every Verilator test. Each step has a
+time limit (``LR_GATE_RESET_LIMIT`` and ``LR_GATE_SMOKE_LIMIT``, an hour
+each by default), and ``LR_GATE_NETLIST`` runs both on an existing
+netlist instead of synthesizing one.
 
 Proofs
 ------

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level run of the reduced lr_top
+# Gate-level runs of the reduced lr_top
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -7,64 +7,143 @@ root=$PWD
 export TMPDIR=/tmp
 work=$root/build/gate
 params="NPORT 2 NALLOC 64 NONU 16 NGRANT 64 NBURST 32"
-test_args=(+test=smoke +seed=1 +frame_cycles=10000 +co_offset=8000)
+smoke_args=(+test=smoke +seed=1 +frame_cycles=10000 +co_offset=8000)
+reset_args=(+test=reset_state +seed=1 +frame_cycles=10000 +co_offset=8000)
+reset_limit=${LR_GATE_RESET_LIMIT:-3600}
+smoke_limit=${LR_GATE_SMOKE_LIMIT:-3600}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "gate: FLOW_HOME does not point at the OpenROAD flow"
   exit 1
 fi
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-for tool in iverilog vvp; do
+platform=$FLOW_HOME/platforms/asap7
+cells=$platform/verilog/stdcell
+for tool in iverilog vvp verilator yosys; do
   if ! command -v $tool >/dev/null 2>&1; then
     echo "gate: $tool is missing"
     exit 1
   fi
 done
 
-# synthesize lr_top at the sizes of the Icarus testbench
-rm -rf "$work"
-mkdir -p "$work"
-echo "gate: synthesis of lr_top with $params, log in $work/flow.log"
-if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  LR_PARAMS="$params" synth >"$work/flow.log" 2>&1; then
-  echo "gate: synthesis failed"
-  tail -20 "$work/flow.log"
-  exit 1
+# synthesize lr_top at the sizes of the Icarus testbench, unless LR_GATE_NETLIST names one
+netlist=${LR_GATE_NETLIST:-}
+if [ -z "$netlist" ]; then
+  rm -rf "$work"
+  mkdir -p "$work"
+  echo "gate: synthesis of lr_top with $params, log in $work/flow.log"
+  if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+    LR_PARAMS="$params" synth >"$work/flow.log" 2>&1; then
+    echo "gate: synthesis failed"
+    tail -20 "$work/flow.log"
+    exit 1
+  fi
+  netlist=$work/results/asap7/lr_top/base/1_2_yosys.v
+  python3 scripts/cell_count.py "$work/reports/asap7/lr_top/base/synth_stat.txt" --top lr_top
 fi
-netlist=$work/results/asap7/lr_top/base/1_2_yosys.v
+mkdir -p "$work"
 if [ ! -s "$netlist" ]; then
   echo "gate: no netlist at $netlist"
   exit 1
 fi
-python3 scripts/cell_count.py "$work/reports/asap7/lr_top/base/synth_stat.txt" --top lr_top
 
-# build the testbench around the netlist, with the cell and macro models
+# collect the testbench sources of the reduced build, without the RTL
+incdirs=()
+defines=()
 sources=()
 while read -r line; do
   case $line in
     '' | '#'*) ;;
     -f*) ;;
-    +incdir+*) sources+=("-I${line#+incdir+}") ;;
-    +define+*) sources+=("-D${line#+define+}") ;;
+    +incdir+*) incdirs+=("${line#+incdir+}") ;;
+    +define+*) defines+=("${line#+define+}") ;;
     *) sources+=("$line") ;;
   esac
 done <dv/top/top_small.f
-echo "gate: compiling the testbench with the netlist"
-if ! iverilog -g2012 -gno-specify -o "$work/tb.vvp" -s lr_top_tb -DLR_TB_GATE \
-  "${sources[@]}" -f dv/macros/macros.f "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
-  >"$work/compile.log" 2>&1; then
-  echo "gate: compile failed"
-  tail -20 "$work/compile.log"
+incdirs+=(rtl/include)
+macros=()
+while read -r line; do
+  case $line in
+    '' | '#'*) ;;
+    *) macros+=("$line") ;;
+  esac
+done <dv/macros/macros.f
+
+# check that every control output is known after reset, from X, in Icarus with the cell models
+echo "gate: compiling the reset check in Icarus"
+if ! iverilog -g2012 -gno-specify -o "$work/reset.vvp" -s lr_top_tb -DLR_TB_GATE \
+  "${incdirs[@]/#/-I}" "${defines[@]/#/-D}" "${sources[@]}" "${macros[@]}" "$netlist" \
+  "$cells"/*RVT*.v "$cells/empty.v" >"$work/reset_compile.log" 2>&1; then
+  echo "gate: Icarus compile failed"
+  tail -20 "$work/reset_compile.log"
+  exit 1
+fi
+echo "gate: running the reset check, log in $work/reset.log"
+start=$(date +%s)
+timeout "$reset_limit" vvp -n "$work/reset.vvp" "${reset_args[@]}" >"$work/reset.log" 2>&1
+code=$?
+tail -2 "$work/reset.log"
+if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/reset.log" || grep -q '^ERROR' "$work/reset.log"; then
+  echo "gate: the reset check failed on the netlist (exit $code)"
+  exit 1
+fi
+echo "gate: the reset check passed on the netlist in $(($(date +%s) - start)) s"
+
+# map the cells onto generic gates from their Liberty functions, because Verilator
+# cannot run the user-defined primitives of the cell models
+libs=()
+for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_nldm_*.lib.gz \
+  "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib; do
+  name=$(basename "$lib" .gz)
+  if [[ $lib == *.gz ]]; then
+    gzip -dc "$lib" >"$work/$name"
+  else
+    cp "$lib" "$work/$name"
+  fi
+  libs+=("$work/$name")
+done
+echo "gate: flattening the netlist onto generic gates, log in $work/flatten.log"
+script="$work/flatten.ys"
+{
+  for lib in "${libs[@]}"; do
+    echo "read_liberty -ignore_miss_func $lib"
+  done
+  for macro in "${macros[@]}"; do
+    echo "read_verilog -lib $root/$macro"
+  done
+  echo "read_verilog $netlist"
+  echo "hierarchy -top lr_top"
+  echo "flatten"
+  echo "opt_clean"
+  echo "stat"
+  echo "write_verilog -noattr $work/flat.v"
+} >"$script"
+if ! yosys -q -l "$work/flatten.log" -s "$script" >/dev/null 2>&1; then
+  echo "gate: flattening failed"
+  tail -20 "$work/flatten.log"
   exit 1
 fi
 
-# run the smoke test from unknown state
-echo "gate: running the smoke test, log in $work/sim.log"
-vvp -n "$work/tb.vvp" "${test_args[@]}" >"$work/sim.log" 2>&1
-code=$?
-tail -3 "$work/sim.log"
-if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/sim.log"; then
-  echo "gate: the smoke test failed on the netlist"
+# run the smoke test on the flattened netlist in Verilator, from random initial state
+# Functions are split and built without optimization, because the evaluation of half a
+# million gates in one function takes gcc hours to optimize.
+echo "gate: compiling the smoke test in Verilator, log in $work/verilator.log"
+if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  -O1 --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+  --build-jobs "$(nproc)" --Mdir "$work/obj" --top-module lr_top_tb -o sim -DLR_TB_GATE \
+  "${incdirs[@]/#/+incdir+}" "${defines[@]/#/+define+}" "${sources[@]}" "${macros[@]}" \
+  "$work/flat.v" >"$work/verilator.log" 2>&1; then
+  echo "gate: Verilator compile failed"
+  tail -20 "$work/verilator.log"
   exit 1
 fi
-echo "gate: the smoke test passed on the netlist"
+echo "gate: running the smoke test, log in $work/smoke.log"
+start=$(date +%s)
+timeout "$smoke_limit" "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 "${smoke_args[@]}" \
+  >"$work/smoke.log" 2>&1
+code=$?
+tail -3 "$work/smoke.log"
+if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke.log" || grep -q '^ERROR' "$work/smoke.log"; then
+  echo "gate: the smoke test failed on the netlist (exit $code)"
+  exit 1
+fi
+echo "gate: the smoke test passed on the netlist in $(($(date +%s) - start)) s"
