@@ -51,9 +51,11 @@ The list names only what runs in this release.
   zero-overhead profiles, the flip at a DBA-cycle boundary after the fallback map is built, the
   post-commit copy, which also waits for the replay of the last map of the old bank, and a unit
   register bus to the quiet-window, event-queue and counter units (`lr_csr`).
-- Status ingest FIFOs of the four ports in one RAM with frame-start and cut-off barriers, one
-  report read-modify-write pipeline serving the ports in turn, aging, holdover, the correction of
-  reports by the grants of later used maps through frame tags, and used words and burst records
+- Status ingest FIFOs of the four ports in one two-bank RAM with frame-start and cut-off
+  barriers, one report read-modify-write pipeline that serves the ports with work round robin,
+  with forwarding between updates of one entry, so that one busy port is accepted at one record
+  per cycle, aging, holdover, the correction of reports by the grants of later used maps through
+  frame tags, INGEST_FULL armed again at half the FIFO depth, and used words and burst records
   handed on with backpressure (`lr_rpt`).
 - Job queue with drop and abort at cut-off, barrier release, and SRAM slice arbiters with a proved
   grant-latency bound (`lr_arb`).
@@ -69,22 +71,29 @@ The list names only what runs in this release.
   and splitting around anchor clusters and quiet windows, window grants, the report request on
   each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
   (`lr_bpl`).
-- Quiet-window and PLOAM request queues per port, the window requests of all ports in one RAM,
-  one window check against room, space and clusters, removal at a used cut-off (a PLOAM request
+- Quiet-window and PLOAM request queues per port, the window requests of all ports in one
+  register-file macro with their window ends, one window check against room, space and clusters, removal at a used cut-off (a PLOAM request
   when its grant was planned or it was dropped, with PLOAM_DROPPED and the reason) and re-offer
   after a discarded one, with events (`lr_qwn`).
 - Map regions of a port in one RAM, each recording the bank that built it, one emission and one
-  replay reader serving the ports in turn, early emission, the cut-off race with the fallback
-  map, the ONU filter (quiet-window entries pass it), and the replay of the used map (`lr_map`).
-- Burst timeline of two frames per port from one builder serving the ports in turn, the FIFOs
-  in one RAM, stamped with the profiles of the bank that built the map (`lr_tln`).
-- Expected bursts, verdicts matched on frame tag, ONU and start word, missing verdicts at the
-  frame close, consecutive-miss alarms, rogue and protocol events, and 48-bit granted and used
-  word counters per allocation, counted by one pipeline per counter kind and read through the
-  APB (`lr_mon`).
+  replay reader that serve the ports with work round robin at one descriptor per cycle for a lone
+  port, early emission, the cut-off race with the fallback map, a fallback map held by a stalled
+  framer stopped at the next cut-off and sent again, the ONU filter snapshots in a filter RAM
+  (quiet-window entries pass the filter), and the replay of the used map (`lr_map`).
+- Burst timeline of two frames per port from one builder and one reader that serve the ports
+  with work round robin, one event per cycle for a lone port, the FIFOs in one RAM, stamped with
+  the profiles of the bank that built the map (`lr_tln`).
+- Expected bursts in per-port regions of one RAM, verdicts from one matcher shared by the ports,
+  matched on frame tag, ONU and start word, missing verdicts at the frame close, consecutive-miss
+  alarms, rogue and protocol events, and 48-bit granted and used word counters per allocation,
+  counted by one pipeline per counter kind that serves the ports by request at one update per
+  cycle, in two single-port banks named by a live-value table, and read through the APB
+  (`lr_mon`).
 - Demand estimates of traffic-monitored allocations from moving averages of used and granted
-  words, with probe grants (`lr_tme`).
-- Event queue of 16 records per port with per-code enables, a sticky overflow flag and the
+  words, with probe grants, updated by one pipeline shared by the ports and served by request,
+  with forwarding to a younger update of the same entry (`lr_tme`).
+- Event queue of 16 records per port in a register-file RAM per port, whose rows take a record
+  from every source in the same cycle, with per-code enables, a sticky overflow flag and the
   interrupt (`lr_evq`).
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
   ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
