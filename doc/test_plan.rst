@@ -835,6 +835,11 @@ until the cover point is hit.
        of the same port and entry issued one cycle earlier
      - lr_rpt
      - not yet measured
+   * - ``cp_rmw_forward_two``
+     - an update takes a report table entry from the result of the update
+       of the same port and entry issued two cycles earlier
+     - lr_rpt
+     - not yet measured
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
      - a report is applied one, two and three used frames behind the newest
        used frame, so the grants of that many frames are taken off
