@@ -62,6 +62,9 @@ module lr_rpt_rmw #(
   reg [NPORT-1:0] sweep_pick;
   reg [NPORT-1:0] sweep_urgent;
   reg [NPORT-1:0] sweep_hold;
+  reg [NPORT-1:0] sweep_ask_q;
+  reg [NPORT-1:0] op_ask_q;
+  reg [NPORT-1:0] line_held;
   reg [NPORT-1:0] new_first;
   reg [NPORT-1:0] new_granted;
   reg [NPORT*2-1:0] new_kind;
@@ -214,7 +217,8 @@ module lr_rpt_rmw #(
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
       sweep_urgent[q] = sweep_wait_q[q*3+:3] == LR_RPT_SWEEP_WAIT[2:0];
-      sweep_pick[q] = sweep_due_q[q] && !sweep_busy_q[q] && (!op_want[q] || sweep_urgent[q]);
+      sweep_pick[q] = sweep_due_q[q] && !sweep_busy_q[q] &&
+          (sweep_ask_q[q] || !op_want[q] || (sweep_urgent[q] && !op_ask_q[q]));
       sweep_hold[q] = sweep_busy_q[q] &&
           (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
       new_want[q] = (op_want[q] && !sweep_hold[q]) || sweep_pick[q];
@@ -240,11 +244,23 @@ module lr_rpt_rmw #(
     end
   end
 
+  // A sweep visit whose request was not granted keeps its line until it is,
+  // ahead of the write back and the park head of its port, because the slice
+  // arbiter expects every request to be held. A write back refused this way
+  // joins the park.
+  always @(*) begin
+    for (q = 0; q < NPORT; q = q + 1) begin
+      line_held[q] = sweep_ask_q[q] && rmw_en && !init_wr;
+    end
+  end
+
   // one request line per port: the write back, the park head or a new read
   always @(*) begin
     rmw_req = {(NPORT * LR_RPT_NREQ) {1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (s3_write && (s3_port == q[1:0])) begin
+      if (line_held[q]) begin
+        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_SWEEP);
+      end else if (s3_write && (s3_port == q[1:0])) begin
         rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s3_line;
       end else if (park_issue && (park_port == q[1:0])) begin
         rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
@@ -276,7 +292,7 @@ module lr_rpt_rmw #(
   ) u_issue_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .rr_block(park_issue && port_bit(port_gnt, park_port)),
+      .rr_block(park_issue && port_bit(port_gnt & ~line_held, park_port)),
       .rr_req(new_granted),
       .rr_gnt(new_pick)
   );
@@ -289,7 +305,7 @@ module lr_rpt_rmw #(
     s0_payload = park_head[LR_RPT_PL_W-1:0];
     op_issue = {NPORT{1'b0}};
     sweep_issue = {NPORT{1'b0}};
-    if (park_issue && port_bit(port_gnt, park_port)) begin
+    if (park_issue && port_bit(port_gnt & ~line_held, park_port)) begin
       s0_issue = 1'b1;
     end
     for (q = 0; q < NPORT; q = q + 1) begin
@@ -301,6 +317,21 @@ module lr_rpt_rmw #(
         s0_payload = op_payload[q*LR_RPT_PL_W+:LR_RPT_PL_W];
         op_issue[q] = !sweep_pick[q];
         sweep_issue[q] = sweep_pick[q];
+      end
+    end
+  end
+
+  // remember requests that were not granted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ask_q <= {NPORT{1'b0}};
+      op_ask_q <= {NPORT{1'b0}};
+    end else begin
+      for (q = 0; q < NPORT; q = q + 1) begin
+        sweep_ask_q[q] <= rmw_req[q*LR_RPT_NREQ+LR_RPT_REQ_SWEEP] && !port_gnt[q];
+        op_ask_q[q] <= !line_held[q] && !(s3_write && (s3_port == q[1:0])) &&
+            !(park_issue && (park_port == q[1:0])) && read_ok[q] && new_want[q] &&
+            !sweep_pick[q] && !port_gnt[q];
       end
     end
   end
@@ -397,7 +428,7 @@ module lr_rpt_rmw #(
     s3_port_gnt = 1'b0;
     for (q = 0; q < NPORT; q = q + 1) begin
       if (s3_port == q[1:0]) begin
-        s3_port_gnt = port_gnt[q];
+        s3_port_gnt = port_gnt[q] && !line_held[q];
       end
     end
     s3_write = s3_valid && (s3_parked || !port_bit(park_has, s3_port)) && (!s3_sweep || s3_changes);
