@@ -627,8 +627,8 @@ were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
 was removed, row 63 in the capacity check of the reference model, and
 row 65 when the obstacle list of lr_bpl moved into a macro, row 66
-when lr_mon moved to one shared matcher, and row 67 in the area work on
-lr_csr.
+when lr_mon moved to one shared matcher, row 67 in the area work on
+lr_csr, and row 68 in the top-level tests of the merged units.
 
 .. list-table::
    :header-rows: 1
@@ -733,8 +733,7 @@ lr_csr.
      - ``evq_aligned_vl`` and the other ``evq_*`` unit tests with
        ``a_no_loss`` of the bound checker, ``lr_evq_queue.sby``,
        ``top_evq_sources``
-     - passes, except ``top_evq_sources``, which fails on the report
-       pipeline's drain rate (known issue)
+     - passes
    * - 58
      - A random lr_map plan with quiet-window entries (seed 3) was seen to
        emit descriptors after the map had ended.
@@ -761,9 +760,8 @@ lr_csr.
      - ``tme_flood_vl``, ``tme_flood_iv``, ``top_evq_sources``
      - ``tme_flood_vl`` prints 1.000 records per cycle for a lone port on
        one entry, 0.503 on entries in turn and 1.004 for four ports;
-       the flood of ``top_evq_sources`` now raises one INGEST_FULL with
-       the report pipeline of row 64, and the test fails on the time at
-       which it predicts that event (known issue, row 64)
+       the flood of ``top_evq_sources`` raises one INGEST_FULL with the
+       report pipeline of row 64, and the test passes
    * - 60
      - A lone busy port of lr_tln got one builder and one reader turn in
        every four cycles, so it sent two timeline events every four
@@ -841,9 +839,11 @@ lr_csr.
      - ``rpt_rate``, ``rpt_rate_2``, ``rpt_b2b``, assertion ``a_entry``,
        ``top_cl_barrier_release``, ``top_evq_sources``,
        ``top_cl_status_rate``
-     - passes, except ``top_evq_sources``, which predicts its one
-       INGEST_FULL 200 cycles after the event and reads it before
-       (known issue)
+     - passes. ``top_evq_sources`` first failed because it predicted its
+       one INGEST_FULL only after 200 refused cycles, while its event
+       reader could read the event before; it now predicts the event at
+       the first refused cycle, with its flood and its single predicted
+       event unchanged
    * - 65
      - With the obstacle list of lr_bpl in a register-file macro, the walk
        needs the end of the obstacle that it passes and the start of the
@@ -899,3 +899,19 @@ lr_csr.
      - cell count of ``make synth``, the ``csr_*`` unit tests,
        ``top_commit_traffic``, ``top_admission``
      - open, not yet measured again with ``make synth``
+   * - 68
+     - The report pipeline withdrew a sweep visit's request for its slice
+       when an update of the same port arrived before the grant, and its
+       write back took the request line of a port whose sweep was still
+       waiting. While a fallback-build pass 1 held a port's slice, the
+       arbiter's check that every request is held until granted failed in
+       ``top_commit_traffic``, ``top_admission`` and
+       ``top_fallback_order``.
+     - medium
+     - A sweep request that was not granted keeps its line until it is,
+       ahead of the port's write back (which then joins the park), and an
+       urgent sweep starts only when no update request of its port waits.
+     - ``top_commit_traffic``, ``top_admission``, ``top_fallback_order``,
+       ``rpt_*`` unit tests, ``lr_rpt_release.sby``, assertion
+       ``a_req_hold``
+     - passes

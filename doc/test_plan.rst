@@ -253,10 +253,10 @@ Registered tests
      - passes in ``make test``
    * - top, monitoring and events
      - ``top_evq_sources``
-     - known issue: the flood raises one INGEST_FULL, in the first cycle
-       in which the FIFO refuses records, but the test predicts it only
-       after 200 refused cycles, and the event reader, which polls every
-       400 cycles, reads it 183 cycles after it was raised
+     - passes: the flood raises one INGEST_FULL, in the first cycle in
+       which the FIFO refuses records, and the test predicts it in that
+       cycle, because its event reader, which polls every 400 cycles, can
+       read the event before 200 refused cycles have passed
 
 Monitoring in every top-level test
 ----------------------------------
