@@ -688,11 +688,8 @@ target.
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - lines met (100.0%, 3,774 lines) and branches met (99.4%, 1,741 of
-       1,752). Cover points missed in that run, known issue: 42 of 43
-       hit, ``cp_wait_emission`` not hit. The lr_map stall tests now hit
-       it (cover point table), and ``make coverage`` has not been run
-       again
+     - lines met (100.0%, 4,005 of 4,006) and branches met (99.4%, 1,862
+       of 1,874), and all 44 cover points hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -834,12 +831,12 @@ until the cover point is hit.
      - an update takes a report table entry from the result of the update
        of the same port and entry issued one cycle earlier
      - lr_rpt
-     - not yet measured
+     - hit in 2,124 cycles
    * - ``cp_rmw_forward_two``
      - an update takes a report table entry from the result of the update
        of the same port and entry issued two cycles earlier
      - lr_rpt
-     - not yet measured
+     - hit in 7,884 cycles
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
      - a report is applied one, two and three used frames behind the newest
        used frame, so the grants of that many frames are taken off
@@ -988,11 +985,11 @@ Coverage figures
 ----------------
 
 The figures below come from ``make coverage`` over the data of all
-128 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
-of this release. Both totals are above the target of 90%. One cover
-point was not hit, ``cp_wait_emission``, so the cover point target is
-missed. The lr_map tests added since then hit it, which only a new run can
-count here.
+148 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
+of this release. Both totals are above the target of 90%, and every cover
+point of the table above was hit. The one line missed is in the output
+stage of the lr_map readers (``lr_map_pipe.v``, line 221), and it is not
+excluded.
 
 .. list-table::
    :header-rows: 1
@@ -1011,56 +1008,56 @@ count here.
      - 848
      - 100.0%
      - 483
-     - 99.2%
-   * - lr_bpl
-     - 508
-     - 100.0%
-     - 218
      - 99.1%
-   * - lr_spram, lr_tpram, lr_rst_sync
+   * - lr_bpl
+     - 523
+     - 100.0%
+     - 239
+     - 99.1%
+   * - common
      - 35
      - 100.0%
      - 16
      - 100.0%
    * - lr_csr
-     - 644
+     - 670
      - 100.0%
-     - 288
+     - 304
      - 99.0%
    * - lr_evq
-     - 95
+     - 106
      - 100.0%
-     - 30
+     - 40
      - 100.0%
    * - lr_map
-     - 208
-     - 100.0%
-     - 101
-     - 100.0%
+     - 212
+     - 99.5%
+     - 100
+     - 99.0%
    * - lr_mon
-     - 263
+     - 296
      - 100.0%
-     - 127
+     - 145
      - 100.0%
    * - lr_qwn
-     - 423
+     - 430
      - 100.0%
-     - 154
+     - 178
      - 100.0%
    * - lr_rpt
-     - 374
+     - 449
      - 100.0%
-     - 172
+     - 189
      - 99.4%
    * - lr_tln
-     - 90
+     - 104
      - 100.0%
      - 45
-     - 97.8%
+     - 97.7%
    * - lr_tme
-     - 152
+     - 199
      - 100.0%
-     - 70
+     - 87
      - 100.0%
    * - lr_top
      - 7
@@ -1068,14 +1065,14 @@ count here.
      - 2
      - 100.0%
    * - total
-     - 3,774
-     - 100.0%
-     - 1,752
-     - 99.4%
+     - 4,006
+     - 99.9%
+     - 1,874
+     - 99.3%
 
-The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,302 points in
-six rows: the constant functions of the two RAM wrappers, which run only at
-elaboration, the default arms of three state cases that name every state
+The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,462 points in
+five rows: the constant functions of the two RAM wrappers, which run only at
+elaboration, the default arms of two state cases that name every state
 of a register that is never loaded with another value, and the end of an
 open plan at an abort, which lr_arb never raises for a job whose plan is
 open. No missed branch below is excluded, because none was shown to be

@@ -105,7 +105,8 @@ bash .ci/run
 ```
 
 This runs `make lint`, `make elab`, `make test COVERAGE=1` (the whole suite, collecting line,
-branch and cover-point coverage as it runs), `make formal`, `make coverage` and `make mutants`.
+branch and cover-point coverage as it runs), `make formal` beside the test run, `make coverage`
+and `make mutants`.
 The other targets are `make longrun` (the 2,000-frame no-fallback run), `make formal-long` (the
 window proof of `lr_bpl`), `make synth` (cell count, cells per unit and slow-corner timing) and
 `make pnr` (unit by unit layout and a gate-level run); `doc/build.rst` describes each. The Icarus
@@ -116,114 +117,110 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,206 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,882 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | not run to the end on this release (known issue) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% and 0.223% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
+| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, every map compared with the model, worst end-of-map 15,761 cycles, on the RTL at the start of this release's work (before the shared pipelines served the ports by request); and again none in 2,000 to 2,061 frames per port, worst end-of-map 13,854 cycles, on the merged RTL of this release before the area rebuilds of `lr_bpl`, `lr_mon` and `lr_csr` and the last `lr_rpt` change | `make longrun` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 3,774 of 3,774 (100.0%), branches 1,741 of 1,752 (99.4%), 42 of 43 cover points (known issue) | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass in 94 s with 8 jobs: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier within 4 cycles), `lr_bpl` to depth 22 and `lr_map` to depth 20; the `lr_bpl` window proof reached its depth of 24 at 8 grants and 8 bursts in 28 minutes in `make formal-long`, run on the planner before it passed the plan's bank on to `lr_map` | `make formal` |
-| Mutants | every drawn row killed or proved equivalent | 26 of 30 rows killed; M010 proved equivalent from reset by a miter with abc pdr and M028 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 18 control and 12 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 217,769 with 301 macros (known issue) | `make synth` |
-| Standard cells per unit, hierarchy kept | none | lr_asg 69,982; lr_csr 41,608; lr_qwn 22,246; lr_evq 20,988; lr_tme 19,018; lr_rpt 17,098; lr_bpl 15,264; lr_map 13,819; lr_mon 12,739; lr_tln 6,620; lr_arb 1,379; total 240,816 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +183.8 ps (lr_qwn); lr_asg +605.0 ps | `make synth` |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps, worst hold +16.6 ps; lr_tln as it was before its rebuild: 7,257 cells, 0 DRC violations, setup +1,050.4 ps, hold +1.4 ps; other units not run (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
+| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
+| Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 1,849 s beside the test run, most of it the `lr_map` proof | `make formal` |
+| Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
+| Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
+| Standard cells after synthesis, macros excluded | 120,000 | 178,576 with 315 macros (known issue) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,096 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,487 (6,000); lr_mon 8,163 (8,000); lr_tln 6,475 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,031 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +93.3 ps (lr_map replay reader); lr_asg +663.6 ps | `make synth` |
+| Gate-level reset check of the reduced lr_top, from X in Icarus | every control output known | passes on the netlist of 127,901 cells synthesized from the RTL at the start of this release's work | `make pnr` (`scripts/gate_sim.sh`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps, worst hold +16.6 ps; lr_tln as it was before its first rebuild: 7,257 cells, 0 DRC violations, setup +1,050.4 ps, hold +1.4 ps (both from the previous release); other units not laid out (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
-The synthesis figures come from a `make synth` run on the RTL of this release with the stock ABC
-speed mapping. The test, coverage, proof and mutant figures come from `bash .ci/run` on a clean clone of this
-release, which passed in 1,109 s (158 passed, 0 failed, 12 known issues failing) with the
-compiler cache left by an earlier run on the same machine. That earlier run, on the same RTL
-with a cold cache, took 2,346 s; it failed `top_evq_sources` and `top_cl_barrier_release`, now
-listed as known issues, and its coverage step stopped on an exclusion whose line had moved.
+The synthesis figures come from a `make synth` run with the stock ABC speed mapping, on the RTL
+of this release before its last change, which makes the sweep of `lr_rpt` hold its slice request
+(a few flops and gates). The test, coverage, proof and mutant figures come from `bash .ci/run` on a clean clone of
+this release, with an empty HOME and the compiler cache of earlier builds on the same machine,
+which passed in 2,374 s (185 passed, 0 failed, 9 known issues failing), with `make test
+COVERAGE=1` taking 1,807 s.
 
 ## Known issues
 
-- Cell count: `make synth` counts 217,769 standard cells against the 120,000 limit (it was
-  284,341). Ingest and report updates (`lr_rpt`), emission and replay (`lr_map`) and the timeline
-  (`lr_tln`) now run as one pipeline shared by the four ports, the map regions, timeline FIFOs and
-  per-ONU tables of `lr_bpl` and `lr_asg` sit in RAM, and every array of 32 entries or 1,024 bits
-  is a macro. Over their budgets are lr_asg (69,982 against 32,000: the phase balancer and group
-  sums stay until the sharing rules are rebuilt), lr_csr (41,608 against 14,000: the port
-  configuration of both banks stays in flops because eight units read `csr_pcfg`
-  combinationally), lr_qwn (22,246 against 8,000), lr_evq (20,988 against 3,000), lr_tme (19,018
-  against 6,000), lr_rpt (17,098 against 12,000), lr_bpl (15,264 against 12,000), lr_map (13,819
-  against 12,000), lr_mon (12,739 against 8,000) and lr_tln (6,620 against 3,000). A shared event
-  queue (5,614 cells) and a shared traffic-monitor pipeline (9,507 cells) were built and not
-  taken: the first lost records while its queue had room (design review row 57), and the second
-  drained a status flood too slowly (row 59).
+- Cell count: `make synth` counts 178,576 standard cells against the 120,000 limit (it was
+  217,769). The status ingest, report update, traffic-monitor update, verdict matching, counting,
+  timeline, emission and replay pipelines now serve the ports by request, and the event queues,
+  window requests, planner obstacle list and expected-burst queues sit in macros. Over their
+  budgets are lr_asg (69,612 against 32,000: the phase balancer and group sums stay until the
+  sharing rules are rebuilt in rounds), lr_csr (39,406 against 14,000: the port configuration of
+  both banks stays in flops because eight units read `csr_pcfg` combinationally, with the ONU
+  enables and the zero-wait register read multiplexer), lr_rpt (22,096 against 12,000: the
+  two-bank ingest RAM, the read-ahead heads and the forwarding pipeline that let one port run at
+  the full rate grew it from 17,098), lr_qwn (12,277 against 8,000: the selection from the
+  broadcast port configuration, the accepted window lists and the PLOAM event copies), lr_tme
+  (10,487 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier),
+  lr_tln (6,475 against 3,000), lr_evq (4,018 against 3,000, with 20 register-file macros, one
+  RAM per port, because a shared RAM with one write per cycle would need 14 records of staging
+  per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
+  lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
+  count; the best figure is 178,576.
 - Shares: the sharing rules miss 0.5% with random weights (`top_fair_share_random`) and with idle,
   demand-limited, capped, mixed-class or on-off allocations (`top_share_*`), with block and model
-  in agreement; the figures are in the results table (design review rows 30 to 44). The rebuilt
-  rules of proportional, conserved and periodic credit with fixed phases were written and run on
-  the reference model alone in two attempts. The second met 0.5% in 8 of 16 share tables
-  (`top_fair_share` 0.140%, `top_share_mixed` at DBA cycles 4 and 8 0.440% and 0.204%, the
-  capped table 0.236%) and missed 8: `top_fair_share_random` 1.657%, `top_share_mixed` 0.588%,
-  `top_share_on_off` 1.074%, `top_share_classes` 5.300% with 175 best-effort queues past 16
-  frames, the capped and demand-limited table 8.022%, and three more by under 1%, mostly
-  allocations whose ideal is below 200 words and whose deficit fraction differs at the two ends
-  of the window. The engine was therefore not rebuilt (rows 50 to 53 stay open). Whole-word
+  in agreement; the figures are in the results table (design review rows 30 to 44 and 50 to 53).
+  The rules of rounds with one credit per round and a lap over the ONUs, which replace the phase
+  balancer, are not yet written into the Assignment document, the model or the engine. Whole-word
   grants also put a floor under the error: an allocation whose ideal over the window is 70.4
   words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
   allocations.
-- Coverage (`make coverage`): lines and branches meet the 90% target, but `cp_wait_emission` (a
-  complete map waiting at its cut-off for a fallback emission held by a stalled framer) is not
-  hit. The framer must keep `grant_ready` high through a fallback map, so a fallback emission ends
-  before the next map is built, and no test that keeps the interface requirements reaches it.
-- `top_evq_sources` fails: it floods the ingest FIFO of one port and predicts one INGEST_FULL
-  event, but the shared report pipeline drains the FIFO one record every 4 to 8 cycles while the
-  framer model still offers the rest of the flood, so the FIFO is full again after each record
-  and raises the event each time. This passed before the pipeline was shared.
-- `top_cl_barrier_release` fails: at one record every 4 to 8 cycles its flood does not fill the
-  ingest FIFO within the 8,000 cycles before its early cut-off, so the dropped job with a full
-  FIFO is not reached.
-- `top_cl_full_onus` fails: block and model agree on every map of the 256-ONU table, but the
-  test's own check that each ONU receives its assured rate over 4 maps fails for all 256. The
-  cause is not found.
-- `top_cl_standby_stall` does not yet hold the standby fallback region in use at the flip, so the
-  top-level case of design review row 15 is not covered.
-- Timing of the shared pipelines: a port's emission and replay now advance one record every four
-  cycles, its timeline two events every four cycles and its status stream one record every 4 to
-  8 cycles. The build figure and `top_cl_slow_framer` (worst end-of-map 19,629 cycles with framers
-  taking one descriptor in four cycles) stay inside the 40,000-cycle budget.
-- Layout (`make pnr`, unit by unit): the port delays are now timed from the clock pin of one of
-  the unit's own flops, so no false hold is repaired at the inputs; lr_arb and lr_tln (before its
-  rebuild) are laid out clean at both corners. The other units, and lr_tln as rebuilt, have not
-  been run.
-- Gate-level run: with every array of 32 entries or 1,024 bits on macros, the netlist of the
-  reduced lr_top (synthesized from the RTL before the shared pipelines) has 141,726 cells and 44
-  macros and loads in Icarus, but its smoke test had not ended after more than two hours of
-  simulation. Neither the gate-level test nor the check that the netlist leaves reset in a known
-  state has been done, and the run was not repeated on this release's RTL; the same reset check
-  passes on the RTL in every top-level test.
-- `make longrun` was started on this release's RTL but not run to its end. At the rate of the
-  40-frame run of `top_no_fallback` it takes about 100 minutes.
-- CI time: `bash .ci/run` passed in 1,109 s with a warm compiler cache, but took 2,346 s with a
-  cold one (on a new machine), over the half-hour aim; `make test COVERAGE=1` then took 1,753 s,
-  about ten minutes of it the coverage compile of the top-level testbench, which most tests wait
-  for.
+- `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
+  ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
+  specification states one record per cycle and one report in two cycles. The ingest RAM has two
+  single-port banks and the report table one single-port slice per port, so a read and a write
+  of one bank now and then take turns, and the aging sweep takes a slot of the report pipeline.
+- A lone port's traffic-monitor updates of different entries run at one every second cycle, and
+  its reports at one every second cycle, because each takes a read and a write of the port's
+  single-port slice (interface specification, Performance).
+- The wait of a fallback build on `map_standby_busy` cannot be reached at the pins, because the
+  post-commit copy waits for every map of the old bank; `top_cl_standby_stall` holds the old
+  fallback region in emission across the flip and sees the commit wait in its copy, and the unit
+  tests of `lr_map` cover the wait itself (design review row 15).
+- The emission proof of `lr_map` took 19 minutes of processor time (43 minutes on a loaded
+  machine) since its readers serve the ports by request, against under 5 minutes before, so
+  `make formal` runs beside the test run in CI.
+- Layout (`make pnr`, unit by unit): a run of lr_bpl at the start of this release's work was
+  stopped by the machine's memory limit in detailed routing (1 hour 28 minutes, 2,167 violations
+  left at 90%), beside other builds. No unit was laid out to the end on this release's RTL;
+  lr_arb and lr_tln (before its first rebuild) were laid out clean in the previous release.
+- Gate-level run: the netlist of the reduced lr_top (127,901 cells, synthesized from the RTL at
+  the start of this release's work) passes the reset check in Icarus in 54 s. The smoke test now
+  runs in Verilator on the netlist mapped onto generic gates, because Icarus had not finished it
+  in two hours, but its Verilator build did not finish beside the other builds of this release
+  and was stopped, so no functional test has passed on a netlist yet. Neither step was run on
+  this release's final RTL.
+- CI time: `bash .ci/run` passed in 2,374 s, over the half-hour aim. `make test COVERAGE=1`
+  took 1,807 s, and single top-level share tests take up to 1,565 s (`top_share_mixed_dba8`,
+  with the coverage compile of the top-level testbench that it waits for), 1,101 s
+  (`top_share_mixed_dba4`) and 1,040 s (`top_fair_share_random`); they have not yet been split
+  into shorter tests of their cases. A long run of `make longrun` shared the machine during
+  that run.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
-  reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 18 control and 12
+  reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
 - The top-level tests compare every event the model predicts, but window, PLOAM and INGEST_FULL
   events only in the tests written for them. A received verdict shows only as the absence of a
   MISSING or PROTOCOL event.
 - Formal: the `lr_bpl` window proof runs at 8 grants and 8 bursts and only in `make formal-long`;
   the `lr_bpl` planner proof is bounded to depth 22 and the `lr_map` emission proof to depth 20,
-  and the timeline proof runs at one port. The `lr_rpt` ingest proof assumes that a port holds at
-  most two staged entries when a strobe arrives (checked only in simulation, by
-  `a_stage_overflow`) and a gap of 16 cycles from cut-off to frame start where the interface asks
-  for 1,000.
-- The reference model's self-check `model_ploam_vl`, run with one more random draw per request
-  (so a different random sequence), reports maps over CAPACITY by 1 to 13 words. The shipped
-  self-check passes; the fault lies in the model's engine or in its framer's capacity check and
-  is not found.
+  and the timeline proof runs at one port. The `lr_rpt` ingest proof assumes that no strobe finds
+  two staged entries without a record (checked only in simulation, by `a_strobe_staging`) and a
+  gap of 16 cycles from cut-off to frame start where the interface asks for 1,000.
+- A map with quiet windows can exceed CAPACITY in grant and overhead words by the overheads of
+  bursts split at windows, which the interface specification places outside CAPACITY with the
+  windows; grant words never exceed it (`model_window_split_vl`, `top_cap_window_split`, design
+  review row 63).
 - A coverage build draws different random stimulus under the same seed in 12 unit tests of
   `lr_csr` and `lr_mon`, so their printed figures differ from a plain `make test`; the verdicts do
   not. The cause is not known.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
-  `lr_qwn`, `lr_evq` and `lr_tme` use models written by the designers from their documents; the
-  top-level tests use the independent reference model.
+  `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models written by the designers from their
+  documents; the top-level tests use the independent reference model.
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
