@@ -350,7 +350,9 @@ states.
    counters. Emission of M(n+1) starts once the map is complete and the
    previous emission has ended, and at least 3 cycles before its first
    descriptor is offered. Emission of a fallback map starts in the cycle
-   after CO(n).
+   after CO(n), or up to ``NPORT`` − 1 cycles later when fallback
+   emissions of other ports start in the same cycles, because one
+   emission starts per cycle (Maps, section "Emission").
 
 The grant descriptor stream never waits for the status stream inside the
 block, and the framers must not make one wait for the other either.
