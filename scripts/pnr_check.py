@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Check a finished layout: routing, router DRC, and setup and hold slack"""
+"""Check a finished layout: routing, router DRC, port delays and slack per corner"""
 
 import argparse
 import glob
 import json
 import os
+import re
 import subprocess
 import sys
 import tempfile
@@ -32,11 +33,36 @@ for name in unrouted[:10]:
     print(f"UNROUTED {name}")
 """
 
+# time the final database at each corner with the parasitics of the flow's extraction
+CORNER_TIMING = """
+define_corners {*}$::env(LR_CORNERS)
+foreach corner $::env(LR_CORNERS) {
+  foreach lib $::env(LR_LIBS_$corner) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $::env(LR_ODB)
+read_sdc $::env(LR_SDC)
+read_spef $::env(LR_SPEF)
+foreach port [all_inputs -no_clocks] {
+  puts "INPUT [get_full_name $port]"
+}
+foreach port [all_outputs] {
+  puts "OUTPUT [get_full_name $port]"
+}
+foreach corner $::env(LR_CORNERS) {
+  puts "SLACK $corner [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]"
+}
+"""
+
 CHECKS = [
     ("detailedroute__route__drc_errors", lambda value: value == 0, "router DRC violations"),
     ("finish__timing__setup__ws", lambda value: value >= 0, "worst setup slack"),
     ("finish__timing__hold__ws", lambda value: value >= 0, "worst hold slack"),
 ]
+
+STAGE_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay .*-(min|max) .*\[get_ports \{(.*)\}\]\s*$")
 
 
 def read_metrics(logs):
@@ -51,8 +77,6 @@ def read_metrics(logs):
 
 def check_nets(odb):
     """Count signal nets of two or more pins that have no routed wire."""
-    if not os.path.isfile(odb):
-        return [f"no final database {odb}"]
     with tempfile.NamedTemporaryFile("w", suffix=".py", delete=False) as handle:
         handle.write(NET_CHECK)
         script = handle.name
@@ -77,10 +101,91 @@ def check_nets(odb):
     return [f"{unrouted} nets without a routed wire"] if unrouted else []
 
 
+def read_port_delays(sdc):
+    """Collect the ports that carry a minimum and a maximum delay in the written constraints."""
+    delays = {}
+    with open(sdc, encoding="utf-8") as handle:
+        for line in handle:
+            match = PORT_DELAY.match(line)
+            if match:
+                for port in match.group(3).split():
+                    delays.setdefault((match.group(1), port.strip("{}")), set()).add(match.group(2))
+    return delays
+
+
+def check_corners(odb, corners):
+    """Time every corner on its own and check that every port has a minimum and a maximum delay."""
+    results = os.path.dirname(odb)
+    sdc = os.path.join(results, "6_final.sdc")
+    spef = os.path.join(results, "6_final.spef")
+    for path in (sdc, spef):
+        if not os.path.isfile(path):
+            return [f"no {path}"]
+    env = dict(os.environ, LR_CORNERS=" ".join(name for name, _ in corners), LR_ODB=odb, LR_SDC=sdc, LR_SPEF=spef)
+    for name, libs in corners:
+        env[f"LR_LIBS_{name}"] = libs
+    with tempfile.NamedTemporaryFile("w", suffix=".tcl", delete=False) as handle:
+        handle.write(CORNER_TIMING)
+        script = handle.name
+    try:
+        result = subprocess.run(
+            ["openroad", "-exit", "-no_splash", script],
+            capture_output=True,
+            text=True,
+            stdin=subprocess.DEVNULL,
+            timeout=1800,
+            env=env,
+        )
+    finally:
+        os.unlink(script)
+    lines = [line.split() for line in result.stdout.splitlines()]
+    slacks = {line[1]: line[2:] for line in lines if line[:1] == ["SLACK"] and len(line) == 4}
+    ports = [(line[0].lower(), line[1]) for line in lines if line[:1] in (["INPUT"], ["OUTPUT"]) and len(line) == 2]
+    if result.returncode != 0 or sorted(slacks) != sorted(name for name, _ in corners) or not ports:
+        return [f"corner timing did not run (exit code {result.returncode})"]
+
+    failures = []
+    for name, _ in corners:
+        for label, text in zip(("setup", "hold"), slacks[name]):
+            try:
+                value = float(text)
+            except ValueError:
+                failures.append(f"{label} slack at {name} not a number: {text}")
+                continue
+            print(f"worst {label} slack at {name}: {value:.1f} ps {'ok' if value >= 0 else 'FAIL'}")
+            if value < 0:
+                failures.append(f"worst {label} slack at {name} = {value:.1f} ps")
+
+    delays = read_port_delays(sdc)
+    missing = [f"{kind} {port}" for kind, port in ports if delays.get((kind, port)) != {"min", "max"}]
+    print(f"ports with a minimum and a maximum delay: {len(ports) - len(missing)} of {len(ports)} "
+          f"{'ok' if not missing else 'FAIL'}")
+    for port in missing[:10]:
+        print(f"  MISSING {port}")
+    if missing:
+        failures.append(f"{len(missing)} ports without both a minimum and a maximum delay")
+    return failures
+
+
+def report_run(logs):
+    """Print the flow's run time and peak memory, summed and maximized over its stage logs."""
+    seconds = 0.0
+    peak = 0
+    for path in glob.glob(os.path.join(logs, "*.log")):
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for match in STAGE_TIME.finditer(handle.read()):
+                hours, minutes, rest, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                peak = max(peak, int(memory))
+    print(f"flow run time: {seconds / 60:.1f} min, peak memory: {peak / 1048576:.2f} GB")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("logs", help="log folder of the flow run, with its metric files")
     parser.add_argument("odb", help="final OpenROAD database of the run")
+    parser.add_argument("--corner", nargs=2, action="append", required=True, metavar=("NAME", "LIBS"),
+                        help="a timing corner and its Liberty files, separated by spaces")
     options = parser.parse_args()
 
     failures = []
@@ -89,7 +194,11 @@ def main():
     except (OSError, ValueError) as error:
         print(f"ERROR: metrics cannot be read: {error}")
         return 1
-    # the finish metrics are the worst over the slow and fast corners of the run
+    if not os.path.isfile(options.odb):
+        print(f"ERROR: no final database {options.odb}")
+        return 1
+
+    # the finish metrics are the worst over the corners, and each corner is timed again below
     for key, good, label in CHECKS:
         found = {name: value for name, value in metrics.items() if name == key or name.startswith(key + "__corner")}
         if not found:
@@ -100,7 +209,9 @@ def main():
             print(f"{label} ({name}): {value} {'ok' if ok else 'FAIL'}")
             if not ok:
                 failures.append(f"{label} ({name}) = {value}")
+    failures += check_corners(options.odb, options.corner)
     failures += check_nets(options.odb)
+    report_run(options.logs)
     for failure in failures:
         print(f"ERROR: {failure}")
     return 1 if failures else 0

@@ -99,5 +99,14 @@ if [ "$stage" = synth ]; then
 fi
 [ $count_code -eq 0 ] || exit 1
 
-# check routing and timing of the finished layout
-python3 scripts/pnr_check.py "$logs" "$work/results/asap7/$design/base/6_final.odb"
+# check routing and timing of the finished layout at every corner
+corners=()
+for corner in $("${flow[@]}" -s print-CORNERS | sed -n 's/^CORNERS: //p'); do
+  libs=$("${flow[@]}" -s "print-${corner}_LIB_FILES" | sed -n "s/^${corner}_LIB_FILES: //p")
+  corners+=(--corner "$corner" "$libs")
+done
+if [ ${#corners[@]} -eq 0 ]; then
+  echo "$stage: the flow names no timing corners"
+  exit 1
+fi
+python3 scripts/pnr_check.py "$logs" "$work/results/asap7/$design/base/6_final.odb" "${corners[@]}"
