@@ -310,7 +310,11 @@ lays out the block unit by unit. Every row of ``syn/pnr_units.tsv`` names
 a unit and the top-level parameters of its run, and every run uses the same
 ``syn/config.mk`` and ``syn/constraint.sdc`` with the unit as
 ``DESIGN_NAME``. Units of more than 40,000 cells at the shipped sizes
-(lr_asg, lr_rpt and lr_csr) run with one port. A unit laid out alone faces
+(lr_asg, lr_rpt and lr_csr) run with one port. The pin placer puts pins
+two tracks apart, and a unit with more ports than its die edge holds at
+that spacing stops in pin placement. ``LR_DENSE_PINS`` in ``syn/config.mk``
+names such units, which get pins one track apart (lr_qwn, whose 3,352 ports
+face 2,812 slots at two tracks). A unit laid out alone faces
 other units at every port, and several of its outputs are combinational
 from its inputs (the job fields of lr_arb, for example), so the constraint
 file gives each side 30% of the period in a unit run, against 40% at the
@@ -320,13 +324,26 @@ design's own flops. It stands for the flop at the other end of the port,
 which sits on the same clock tree, so once the clock is propagated the
 insertion delay is on both sides of a port path and no false hold is
 repaired at the inputs. Each run lands in ``build/pnr_<unit>``, and
-``scripts/pnr_check.py`` reads its metrics and final database: every signal
-net routed, no router DRC violation, and no negative setup or hold slack in
-the finishing metrics, which take the worst of the slow and fast corners.
-A missing metric, a database that cannot be read or a check that does not
-run fails the target.
+``scripts/pnr_check.py`` reads its metrics and final database. It checks
+that every signal net is routed, that the router left no DRC violation and
+that the finishing metrics, which take the worst of the slow and fast
+corners, show no negative setup or hold slack. It then times the final
+database again at each corner on its own, with the written constraints and
+the extracted parasitics of the flow, prints the worst setup and hold slack
+of each corner and fails on a negative one. It also fails when a port of
+the written constraints lacks a minimum or a maximum delay. It closes with
+the flow's run time, summed over its steps, and the peak memory of its
+largest step. A missing metric, a database that cannot be read or a check
+that does not run fails the target.
 ``PNR_UNITS=lr_arb,gate`` runs a subset, and the target then fails with a
 note that the run was not complete.
+
+Detailed routing takes most of the memory of a run, and far more in units
+whose die is mostly macros than the cell count suggests. lr_arb peaks at
+1.8 GB, but lr_tme (10,241 cells and 16 macros) had reached 7.9 GB in the
+first pass of detailed routing when the machine ran out of memory. Set
+``NUM_CORES`` to the cores a run may use, and run such units one at a time
+on a shared machine.
 
 The last step, ``scripts/gate_sim.sh``, synthesizes lr_top with the sizes
 of the Icarus testbench (2 ports, 64 allocations, 16 ONUs, 64 grants and
