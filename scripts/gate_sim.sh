@@ -4,6 +4,7 @@ set -uo pipefail
 
 cd "$(dirname "$0")/.."
 root=$PWD
+begin=$(date +%s)
 export TMPDIR=/tmp
 work=$root/build/gate
 params="NPORT 2 NALLOC 64 NONU 16 NGRANT 64 NBURST 32"
@@ -11,6 +12,10 @@ smoke_args=(+test=smoke +seed=1 +frame_cycles=10000 +co_offset=8000)
 reset_args=(+test=reset_state +seed=1 +frame_cycles=10000 +co_offset=8000)
 reset_limit=${LR_GATE_RESET_LIMIT:-3600}
 smoke_limit=${LR_GATE_SMOKE_LIMIT:-3600}
+build_limit=${LR_GATE_BUILD_LIMIT:-3600}
+
+# Synthesis and the Verilator build use two cores, because the layout runs share the machine.
+cores=2
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "gate: FLOW_HOME does not point at the OpenROAD flow"
@@ -25,18 +30,39 @@ for tool in iverilog vvp verilator yosys; do
   fi
 done
 
+# run a step under GNU time when it is installed, for its peak memory
+measure() {
+  local report=$1
+  shift
+  rm -f "$report"
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f %M -o "$report" "$@"
+  else
+    "$@"
+  fi
+}
+peak() {
+  if [ -s "$1" ]; then
+    echo "$(($(tail -1 "$1") / 1024)) MB"
+  else
+    echo "not measured"
+  fi
+}
+
 # synthesize lr_top at the sizes of the Icarus testbench, unless LR_GATE_NETLIST names one
 netlist=${LR_GATE_NETLIST:-}
 if [ -z "$netlist" ]; then
   rm -rf "$work"
   mkdir -p "$work"
-  echo "gate: synthesis of lr_top with $params, log in $work/flow.log"
+  echo "gate: synthesis of lr_top with $params on $cores cores, log in $work/flow.log"
+  start=$(date +%s)
   if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-    LR_PARAMS="$params" synth >"$work/flow.log" 2>&1; then
+    LR_PARAMS="$params" NUM_CORES=$cores synth >"$work/flow.log" 2>&1; then
     echo "gate: synthesis failed"
     tail -20 "$work/flow.log"
     exit 1
   fi
+  echo "gate: synthesis took $(($(date +%s) - start)) s"
   netlist=$work/results/asap7/lr_top/base/1_2_yosys.v
   python3 scripts/cell_count.py "$work/reports/asap7/lr_top/base/synth_stat.txt" --top lr_top
 fi
@@ -79,14 +105,15 @@ if ! iverilog -g2012 -gno-specify -o "$work/reset.vvp" -s lr_top_tb -DLR_TB_GATE
 fi
 echo "gate: running the reset check, log in $work/reset.log"
 start=$(date +%s)
-timeout "$reset_limit" vvp -n "$work/reset.vvp" "${reset_args[@]}" >"$work/reset.log" 2>&1
+measure "$work/reset.mem" timeout "$reset_limit" vvp -n "$work/reset.vvp" "${reset_args[@]}" \
+  >"$work/reset.log" 2>&1
 code=$?
 tail -2 "$work/reset.log"
 if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/reset.log" || grep -q '^ERROR' "$work/reset.log"; then
   echo "gate: the reset check failed on the netlist (exit $code)"
   exit 1
 fi
-echo "gate: the reset check passed on the netlist in $(($(date +%s) - start)) s"
+echo "gate: the reset check passed on the netlist in $(($(date +%s) - start)) s, peak memory $(peak "$work/reset.mem")"
 
 # map the cells onto generic gates from their Liberty functions, because Verilator
 # cannot run the user-defined primitives of the cell models
@@ -102,6 +129,7 @@ for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_nldm_*.
   libs+=("$work/$name")
 done
 echo "gate: flattening the netlist onto generic gates, log in $work/flatten.log"
+start=$(date +%s)
 script="$work/flatten.ys"
 {
   for lib in "${libs[@]}"; do
@@ -122,28 +150,37 @@ if ! yosys -q -l "$work/flatten.log" -s "$script" >/dev/null 2>&1; then
   tail -20 "$work/flatten.log"
   exit 1
 fi
+echo "gate: flattened in $(($(date +%s) - start)) s"
 
-# run the smoke test on the flattened netlist in Verilator, from random initial state
-# Functions are split and built without optimization, because the evaluation of half a
-# million gates in one function takes gcc hours to optimize.
-echo "gate: compiling the smoke test in Verilator, log in $work/verilator.log"
-if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -O1 --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-  --build-jobs "$(nproc)" --Mdir "$work/obj" --top-module lr_top_tb -o sim -DLR_TB_GATE \
+# build the testbench with the flattened netlist in Verilator
+# Files and functions are split, gcc runs without optimization and loops stay rolled, because
+# at these sizes the model's unrolled loops make the test process one coroutine of 600,000 lines.
+echo "gate: compiling the smoke test in Verilator with $cores jobs, log in $work/verilator.log"
+start=$(date +%s)
+rm -rf "$work/obj"
+if ! measure "$work/verilator.mem" timeout "$build_limit" verilator --binary --timing \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  -O1 --unroll-count 1 --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --build-jobs "$cores" --verilate-jobs 1 \
+  --Mdir "$work/obj" --top-module lr_top_tb -o sim -DLR_TB_GATE \
   "${incdirs[@]/#/+incdir+}" "${defines[@]/#/+define+}" "${sources[@]}" "${macros[@]}" \
   "$work/flat.v" >"$work/verilator.log" 2>&1; then
-  echo "gate: Verilator compile failed"
+  echo "gate: Verilator compile failed or passed its limit of $build_limit s"
   tail -20 "$work/verilator.log"
   exit 1
 fi
+echo "gate: Verilator compile took $(($(date +%s) - start)) s, peak memory $(peak "$work/verilator.mem")"
+
+# run the smoke test with the arguments of top_smoke_iv, from random initial state
 echo "gate: running the smoke test, log in $work/smoke.log"
 start=$(date +%s)
-timeout "$smoke_limit" "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 "${smoke_args[@]}" \
-  >"$work/smoke.log" 2>&1
+measure "$work/smoke.mem" timeout "$smoke_limit" "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 \
+  "${smoke_args[@]}" >"$work/smoke.log" 2>&1
 code=$?
-tail -3 "$work/smoke.log"
+grep -E '^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' "$work/smoke.log"
 if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke.log" || grep -q '^ERROR' "$work/smoke.log"; then
   echo "gate: the smoke test failed on the netlist (exit $code)"
   exit 1
 fi
-echo "gate: the smoke test passed on the netlist in $(($(date +%s) - start)) s"
+echo "gate: the smoke test passed on the netlist in $(($(date +%s) - start)) s, peak memory $(peak "$work/smoke.mem")"
+echo "gate: both tests passed, $(($(date +%s) - begin)) s in all"
