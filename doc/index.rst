@@ -34,6 +34,10 @@ Documents
        and budgets
    * - `Assignment engine <assignment.rst>`_
      - the four passes, sharing, service period and grant records
+   * - `Sharing in rounds <rounds.rst>`_
+     - the rounds, the lap over the ONUs and the every-frame set that
+       replace the phase groups, held by the reference model's rounds mode
+       until the engine follows them
    * - `Burst planning <planning.rst>`_
      - anchor clusters, regular bursts, obstacles and quiet windows
    * - `Quiet windows and PLOAM requests <quiet_windows.rst>`_

@@ -1,0 +1,597 @@
+Sharing in rounds
+=================
+
+In this release the engine still shares by the phase groups of the
+Assignment document. The rules below are held by the reference model's
+rounds mode and measured on the model alone by its share harness. The engine
+follows them in a later release.
+
+Each port shares its non-assured and best-effort words in rounds of
+``P = 2^E`` frames. In the first frame of a round every active sharing
+allocation is credited its whole share of the round at once, and the round
+then pays the credits in one lap over the port's ONUs in ONU order, so that
+the sharing allocations of an ONU pay one burst overhead per round. A lap
+that ends pays every saturated allocation exactly its weight times the
+round's quantum, wherever the lap reaches it, so over whole rounds the
+saturated allocations of a class receive words in proportion to their
+weights. The words of a frame no longer have to match the set of
+allocations that are due in it.
+
+A few allocations do not fit one payment per round and are served in every
+frame outside the lap: those whose maximum rate caps them below their share,
+and those whose round credit would not fit in their DBA-cycle room or would
+take a deficit past half of its bound.
+
+What the rounds replace
+-----------------------
+
+The rounds replace these parts of the Assignment document:
+
+* in section "Pass 2", everything from "Pass 2 then predicts the sharing"
+  to the end of the section, that is the phase, the due and owed tests, the
+  claims, the moves and the choice of ``E`` (the reservation of ``RS``
+  stays, in section "Pass 2 sharing terms" below);
+* sections "Quanta", "Passes 3 and 4", "Service period" and "Phase
+  balancing", with the capped-load table ``CG`` and the group claims ``G``;
+* in section "State", the port fields ``R3``, ``R4``, ``QN``, ``QB``,
+  ``MN``, ``MB``, ``ME``, ``SN``, ``DN``, ``AN``, ``SB``, ``DB`` and ``AB``
+  and the entry fields ``OWED`` and ``PO``, and the meaning of ``E``;
+* in sections "New state", "Integer widths" and "Implementation", the lines
+  of the fields and values above.
+
+Everything else in the Assignment document stands: the passes, the notation,
+the two-phase state with ``WROTE`` and ``APPLY``, the ONU enables, the frame
+budget and the guard, pass 1, pass 2 up to its sharing prediction with
+``R2``, the grant records, the fallback-build job and the job interface.
+The symbols of that document (``CL``, ``GL``, ``BL``, ``RS``, ``OPEN``,
+``REG``, ``DL2``, ``XR2``, ``L``, ``PG``, ``EXG`` and the rest) keep their
+meaning here.
+
+Notation
+--------
+
+All quantities are integers. A deficit, a credit and a quantum are in units
+of 1/256 word. For a value ``x`` in that unit:
+
+.. code-block:: text
+
+   wh(x)   = max(floor(x / 256), 0)        whole words, zero for a debt
+   frac(x) = x - 256 x floor(x / 256)      0 to 255, also for a negative x
+
+``floor`` rounds towards minus infinity. ``a mod b`` is 0 to ``b - 1``, also
+for a negative ``a``. The job carries the frame number ``f`` (``job_frame``,
+the frame number latched after FS(n)) and the bank ``b``. ``NONU`` is the
+build's ONU count (256) and ``NC`` the DBA cycle length of bank ``b``. The
+job of FS(n) builds the map of frame n+1, and the rounds count frames by the
+job's ``f``, so a round of ``P`` frames starting at ``f`` = n carries the maps
+of frames n+1 to n+P.
+
+A sharing entry is a valid entry of class 2 or 3 with ``WT`` above zero. For
+a sharing entry of ONU ``o`` and class ``c``:
+
+.. code-block:: text
+
+   MX = max(M - F - A, 0)        excess words per frame
+   RM = MX x NC                  DBA-cycle room
+
+``MX`` is the maximum less the fixed and assured rates, because assured
+words are granted in pass 2 and are no part of the share.
+
+State
+-----
+
+The rounds keep the following port state, with base and pending copies that
+follow the apply rule of the Assignment document (section "State"). All
+fields are zero after reset.
+
+===========  =====  ============================================================
+Port state   Bits   Meaning
+===========  =====  ============================================================
+``R2``       10     resume index of pass 2, unchanged
+``E``        3      exponent of the round in progress, ``P = 2^E``
+``ET``       3      exponent that the job's own map asks for
+``RV``       1      a round has been started since reset
+``RB``       1      configuration bank of the job that wrote the state
+``RF``       16     frame number of the first frame of the round in progress
+``RA``       22     sharing words of the round in progress so far
+``LS``       8      ONU at which the lap of the round in progress started
+``LD``       9      ONUs that the lap has passed, 0 to ``NONU``
+``CUT``      1      the ONU at the cursor was cut in the last frame
+``QN``       30     non-assured quantum of the round, 22.8
+``QB``       30     best-effort quantum of the round, 22.8
+===========  =====  ============================================================
+
+The lap cursor is the ONU ``(LS + LD) mod NONU``. The lap has ended when
+``LD`` is ``NONU``, and ONU ``o`` is still unpaid in the round when
+``(o - LS) mod NONU >= LD``.
+
+Each entry keeps:
+
+============  =====  =========================================================
+Entry state   Bits   Meaning
+============  =====  =========================================================
+``DEF``       25     deficit, signed 16.8, as in the Assignment document
+``ACC``       19     unchanged
+``TAG``       4      unchanged
+``AGE``       8      unchanged
+``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
+                     2 ``CAP``, 3 ``BIG``
+============  =====  =========================================================
+
+``KIND`` is decided in the round's first job and kept until the next round
+starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
+paid by the lap, and ``CAP`` and ``BIG`` entries form the every-frame set.
+
+A map job also keeps a per-ONU want RAM, one word per ONU, which is cleared
+(or marked unwritten) at the start of every job:
+
+============  =====  =========================================================
+Field         Bits   Meaning
+============  =====  =========================================================
+``WS(2)``     26     lap want of the ONU's non-assured entries, words
+``WS(3)``     26     lap want of the ONU's best-effort entries, words
+``ND(2)``     11     descriptors that the non-assured wants need
+``ND(3)``     11     descriptors that the best-effort wants need
+``PRF``       2      burst profile of the ONU
+``MEM``       1      the ONU has a lap member (section "Period choice")
+============  =====  =========================================================
+
+Round start
+-----------
+
+A map job starts a round unless the round of its state is still running.
+With ``st`` the current state of the job (the base or pending copy, as
+``APPLY`` selects):
+
+.. code-block:: text
+
+   RUNNING = st.RV and st.RB == b and ((f - st.RF) mod 65536) < 2^st.E
+   RSTART  = not RUNNING
+
+   if RUNNING:
+     EJ = st.E ; RF = st.RF
+   else:
+     EJ = st.E
+     if st.ET > st.E and f mod 2^st.ET == 0: EJ = st.ET
+     if st.ET < st.E and f mod 2^st.E == 0:  EJ = st.ET
+     RF = f - (f mod 2^EJ)
+   ONTIME = RSTART and st.RV and st.RB == b
+            and ((f - st.RF) mod 65536) == 2^st.E and f mod 2^EJ == 0
+   P  = 2^EJ
+   FL = P - ((f - RF) mod 65536)
+
+``EJ`` is the job's exponent and ``FL`` the frames left in the round, the
+job's own frame included. In ordinary operation a round starts in every job
+whose frame number is a multiple of ``P``, and ``ONTIME`` is set. A round
+also starts in the first job after reset (``RV`` clear), in the first job
+that uses a new configuration bank (``RB`` differs from ``b``), and in the
+first job after a round whose state was lost to discarded maps. Such a
+round is late: it keeps the alignment of ``RF`` and has fewer than ``P``
+frames.
+
+``P`` rises to ``2^ET`` at a round start whose frame number is a multiple of
+the new ``P``, and falls to ``2^ET`` at any round start that is on time. A
+late round never changes ``P``. Because ``P`` divides 64 x ``NC`` for every
+DBA cycle length, a window of 64 DBA cycles that starts on a round and
+DBA-cycle boundary holds whole rounds.
+
+Period choice
+-------------
+
+Every map job measures the room that the lap would have and stores the
+exponent that it asks for in ``ET`` of its pending state. The next round
+start uses ``ET`` of the state that it applies, so the measurement always
+comes from the last used map.
+
+In pass 3, an entry is a lap member when it is a sharing entry with ``L``
+above zero and ``KIND`` neither ``CAP`` nor ``BIG``. In visiting order:
+
+.. code-block:: text
+
+   if member:
+     if REG == 0: NDL = NDL + 1
+     if not MEM[ONU]:
+       MEM[ONU] = 1
+       if not OPEN[ONU]: NBL = NBL + 1
+
+``REG`` and ``OPEN`` are read as they stand when pass 3 visits the entry.
+``NDL`` is thus the descriptors and ``NBL`` the bursts of one lap. When pass 3
+ends, with ``GL`` and ``BL`` after the every-frame grants of pass 3 and
+``NW`` the windows of the job:
+
+.. code-block:: text
+
+   GR = max(GL + 2 x NW - 1, 0)
+   BR = max(BL + 2 x NW - 1, 0)
+   EF = smallest e in 0..6 with NDL <= 2^e x GR and NBL <= 2^e x BR, else 6
+   EH = smallest e in 0..6 with 2 x NDL <= 2^e x GR and 2 x NBL <= 2^e x BR,
+        else 6
+   ET = EF if EF >= EJ else min(EJ, EH)
+
+The one descriptor and one burst taken off ``GR`` and ``BR`` are the split of
+the ONU at which a frame runs out. The window terms are added back so that a
+round's first frame, which alone can hold windows, asks for the same period
+as the others. ``ET`` therefore grows as soon as a lap no longer fits, and
+falls only when half of the descriptors and bursts would still do.
+
+Pass 2 sharing terms
+--------------------
+
+Pass 2 is unchanged up to its grants and ``L``. For every sharing entry it
+then forms the entry's deficit before sharing and reserves the overhead of
+its ONU:
+
+.. code-block:: text
+
+   D0 = clamp(st.DEF - 256 x PG, -2^24, 2^24 - 1)
+   DZ = frac(D0) if RSTART and L == 0 else D0
+   if L > 0 and not OPEN[ONU] and not RSV[ONU]:
+     RSV[ONU] = 1 ; RS = RS + OH(PROF)
+
+``OPEN`` is read after the entry's own pass 2 grant. ``RS`` serves only the
+estimated ``R`` of section "Pool and quanta", as the overheads of the ONUs
+whose sharing allocations have no burst after pass 2.
+
+In a round's first job pass 2 also classifies every sharing entry and sums
+the terms of the pool. ``Qc`` is ``st.QN`` for class 2 and ``st.QB`` for
+class 3, that is the quantum of the previous round:
+
+.. code-block:: text
+
+   CRP = WT x Qc
+   if L == 0:
+     KIND = NONE
+   else if P > 1 and 256 x MX x P < CRP:
+     KIND = CAP ; CT = CT + P x min(MX, L)
+   else if P > 1 and (CRP > 256 x RM or CRP >= 2^23):
+     KIND = BIG ; W(c) = W(c) + WT
+   else if 256 x min(DL2, MX x P) < CRP:
+     KIND = LAP ; LM = 1 ; LT = LT + L
+   else:
+     KIND = LAP ; LM = 0 ; W(c) = W(c) + WT
+   DS = DS + DZ
+
+``CRP`` is the credit that the entry would get at the previous quantum. A
+``CAP`` entry is predicted capped, because its excess rate is below its share
+of one frame. A ``BIG`` entry has a round credit that exceeds its DBA-cycle
+room or reaches half of the deficit bound (2^23 is 32,768 words). An entry
+with ``LM`` set is predicted limited, because its demand, or at ``P`` = 1
+its maximum, is below its credit, and it is credited its limit instead of a
+share. ``W(c)`` is the weight of the entries that share the class by
+weight, ``BIG`` entries included. ``CT`` is what the capped entries will take
+in the round, ``LT`` the credits of the limited entries and ``DS`` every
+word that the deficits of the sharing entries hold, fractions and debts
+included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
+credits every active entry by weight.
+
+An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
+does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
+
+Pool and quanta
+---------------
+
+In a round's first job the engine forms the pool after pass 2 and divides it
+before pass 3. ``R`` is the sharing words of the previous round:
+
+.. code-block:: text
+
+   if ONTIME and EJ >= st.E: R = st.RA x 2^(EJ - st.E)
+   else if ONTIME:           R = floor(st.RA / 2^(st.E - EJ))
+   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
+
+   POOL = 256 x R - DS - 256 x CT - 256 x LT
+   N2   = max(POOL, 0)
+   if W(2) > 0: QN = floor(N2 / W(2)) ; N3 = N2 - W(2) x QN
+   else:        QN = st.QN           ; N3 = N2
+   if W(3) > 0: QB = floor(N3 / W(3))
+   else:        QB = st.QB
+
+``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
+its predecessor measured (section "Round words"), scaled by the new ``P``
+over the old when ``P`` changes. A round without a predecessor, which is the
+first after reset, after a commit or after discarded maps, estimates them
+from its own first frame: the frame's words less the split reserve, times
+the frames left, less one overhead for every ONU whose sharing allocations
+have no burst yet.
+
+The quiet windows of a round take no word of ``CL``, because a window and
+its reserve lie in the frame space that CAPACITY leaves free (Quiet windows,
+section "Window check"). The pool therefore has no window term. The
+windows take their descriptors and bursts from the lap of the round's first
+frame.
+
+``QN`` and ``QB`` are quotients of the iterative divider, one bit per cycle.
+``N2`` is below 2^30 because ``R`` is below 2^22, so both quanta fit in 30
+bits and ``WT x Q`` is exact in the deficit's unit. The remainder of each
+division is dropped: its words are not granted in this round and return in
+the next ``R``. Best effort shares what the non-assured credits leave, which
+is the whole pool when no non-assured entry shares by weight and otherwise
+the non-assured remainder. A class with no weight keeps its quantum, so that
+the next round can still predict caps and limits.
+
+Pass 3
+------
+
+Pass 3 visits the indexes from 0 to 1,023 (there is no ``R3``). For each
+sharing entry:
+
+.. code-block:: text
+
+   Q   = QN if class 2 else QB
+   D1  = DZ
+   if RSTART and KIND == LAP: D1 = D1 + (256 x L if LM else WT x Q)
+   if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
+   D1  = min(D1, 2^24 - 1)
+
+   if KIND == CAP:
+     w = min(MX, L) ; g = guard(w) ; D2 = frac(D1)
+   else if KIND == BIG:
+     w = min(wh(D1), L, MX) ; g = guard(w)
+     D2 = frac(D1) if g == L else D1 - 256 x g
+   else:
+     g = 0
+   EXG = EXG + g
+
+   UNPAID = ((ONU - LS) mod NONU) >= LD
+   WN  = min(wh(D1), L) if KIND == LAP and UNPAID else 0
+   if WN > 0:
+     if WS(2)[ONU] == 0 and WS(3)[ONU] == 0:
+       UO = UO + (0 if OPEN[ONU] else OH(PROF))
+     WS(c)[ONU] = WS(c)[ONU] + WN ; UW = UW + WN
+     if REG == 0: ND(c)[ONU] = ND(c)[ONU] + 1
+     PRF[ONU] = PROF
+
+``LS`` and ``LD`` are the job's lap start and passed count: at a round start
+``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts
+where its predecessor's cursor stopped, and otherwise both are taken from
+``st``. ``Q`` is the quantum of the round, which is the one just divided in
+a round's first job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
+the guard of the Assignment document (section "Frame budget and limits"),
+which charges the words, the descriptor and the overhead of each grant.
+
+A ``LAP`` entry is credited once, in the round's first job. A ``BIG`` entry is
+credited a ``P``-th of its round credit in every job of the round and granted
+the whole words of its deficit, within its limit and its excess rate. A
+``CAP`` entry is not credited and is granted its excess rate, within its
+limit, in every frame. Both every-frame kinds are served here, ahead of the
+lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
+passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
+still has to pay.
+
+A deficit that reaches 2^24 - 1 is a design fault: a lap credit stays below
+2^23 and a ``BIG`` credit below one frame. The model flags it, and the engine
+will carry an assertion.
+
+Shortfall spread
+----------------
+
+After pass 3 the engine checks whether the rest of the round can still pay
+the lap, if every frame left gives what this one gives:
+
+.. code-block:: text
+
+   SUP = FL x CL - UO
+   K   = 65536                          if UW == 0 or SUP >= UW
+         0                              if SUP <= 0
+         floor(SUP x 65536 / UW)        otherwise
+
+with ``CL`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
+the iterative divider. In this frame the lap pays every want scaled by
+``K``, in the scan and in pass 4. A frame with fewer words than the lap
+expected therefore spreads its shortfall over every allocation that the
+round has not yet paid, in proportion to its want, instead of leaving the
+tail of the lap unpaid. What an allocation is not paid stays in its deficit
+and is paid at its next visit, and the pool of the next round has already
+taken it off. In a static table ``K`` is 65,536 in every frame (section
+"Worked examples").
+
+Lap scan
+--------
+
+The scan walks the ONUs from the cursor, one per cycle, and takes whole ONUs
+while the frame has room for them. With ``CL``, ``GL`` and ``BL`` after
+pass 3:
+
+.. code-block:: text
+
+   S(c, o) = floor(WS(c)[o] x K / 65536)        for c = 2, 3
+   LW = CL ; GW = GL ; BW = BL ; NT = 0 ; CUTO = none
+   while LD + NT < NONU:
+     o   = (LS + LD + NT) mod NONU
+     w   = S(2, o) + S(3, o)
+     nb  = 0 if OPEN[o] else 1
+     ohc = OH(PRF[o]) x nb
+     nd  = ND(2)[o] + ND(3)[o]
+     if w == 0:
+       NT = NT + 1
+     else if w + ohc <= LW and nd <= GW and nb <= BW:
+       LW = LW - w - ohc ; GW = GW - nd ; BW = BW - nb ; NT = NT + 1
+     else:
+       CUTO = o ; stop
+
+The ONUs passed, ``NT`` of them from the cursor, are taken (an ONU without a
+want is passed at no cost). When the frame runs out at an ONU, that ONU is
+cut and receives the words left, non-assured first:
+
+.. code-block:: text
+
+   if nb <= BW and GW >= 1 and LW > ohc: WC = LW - ohc ; DC = GW
+   else:                                  WC = 0 ; DC = 0
+   if S(2, CUTO) <= WC and ND(2)[CUTO] <= DC:
+     CW(2) = S(2, CUTO) ; CD(2) = ND(2)[CUTO]
+     CW(3) = WC - S(2, CUTO) ; CD(3) = DC - ND(2)[CUTO]
+   else:
+     CW(2) = WC ; CD(2) = DC ; CW(3) = 0 ; CD(3) = 0
+
+The new ``LD`` is ``LD + NT``, so the cursor stops at the cut ONU, whose rest
+is paid in the next frame. The new ``CUT`` is set when the scan cut an ONU
+with ``WC`` above zero, and is clear otherwise. When the scan comes back to
+``LS`` without a cut, the lap has ended, and the round's later frames make no
+lap grants. A job whose lap has already ended makes no scan, takes no ONU
+(``NT`` = 0, no cut ONU) and writes ``CUT`` clear.
+
+Pass 4
+------
+
+Pass 4 visits the indexes from 0 to 1,023 (there is no ``R4``). For each
+sharing entry of ``KIND`` ``LAP``, with ``pos = (ONU - LS - LD) mod NONU``
+and ``LD`` as before the scan:
+
+.. code-block:: text
+
+   w0 = floor(WN x K / 65536)
+   nd = 1 if REG == 0 else 0
+   if pos < NT:
+     w = w0
+   else if ONU == CUTO:
+     w = min(w0, CW(c)) if CD(c) >= nd else 0
+   else:
+     w = 0
+   g = guard(w)
+   if ONU == CUTO and g > 0: CW(c) = CW(c) - g ; CD(c) = CD(c) - nd
+   if pos < NT or ONU == CUTO:
+     D2 = frac(D1) if g == L else D1 - 256 x g
+   else:
+     D2 = D1
+   EXG = EXG + g
+
+A sharing entry of ``KIND`` ``NONE`` keeps ``D2 = D1``, and ``CAP`` and ``BIG``
+entries keep ``D2`` of pass 3. The cut ONU's entries are thus paid in index
+order, its non-assured entries first, up to the words and descriptors left.
+
+A grant is the whole words of the deficit, and the fraction stays. A grant
+that reaches the entry's own limit ``L`` clears the deficit to its fraction,
+so idle and demand-limited allocations bank nothing and a poll debt is
+forgiven. The scan charges the words, descriptors and bursts of every taken
+ONU with sums that are never below what pass 4 grants, so the guard of pass
+4 never cuts a grant of a taken ONU. The guard still runs, and the engine
+will carry an assertion that it does not cut.
+
+Round words
+-----------
+
+Every map job adds its frame's sharing words to ``RA``:
+
+.. code-block:: text
+
+   SW = CL2 - OV3 - OV4 + OVC - H
+   RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
+
+``CL2`` is ``CL`` after pass 2, ``OV3`` and ``OV4`` the burst overheads that
+the guard charged in passes 3 and 4, and ``OVC`` the overhead charged in
+pass 4 for the ONU at the cursor when ``st.CUT`` is set, or zero. ``SW`` is
+thus the frame's words after passes 1 and 2, every-frame grants included,
+less the overheads of the every-frame bursts and of the lap's bursts, less
+one maximum overhead ``H`` for a split whether or not the frame made one.
+The overhead of a cut ONU's second burst is not counted twice. The next
+round on time takes ``RA`` as its ``R``. A discarded map writes no state, so
+a fallback frame adds nothing to ``RA``, which is right because it carried
+no sharing word.
+
+Discarded maps and fallback frames
+----------------------------------
+
+Every field above is in the two-phase state, so a discarded map moves neither
+the deficits nor the cursor nor the round. The next job starts from the same
+state and the same cursor, and the frame whose map was discarded is lost to
+the lap. When the discarded map was a round's first, the next job finds the
+round not started and starts it late, with the estimated ``R``. A round that
+loses frames may not end its lap. Its unpaid allocations keep their
+deficits, which the next pool takes off, and the next round starts at the
+cursor.
+
+Reset and commit
+----------------
+
+After reset every state field is zero, so the first map job starts a round
+with ``P`` = 1, the estimated ``R`` and zero quanta, and its lap starts at
+ONU 0. A commit keeps the deficits and the lap position, and the first job on
+the new bank starts a late round, with the estimated ``R``, because the
+previous round's words were measured on the old configuration. The
+``KIND`` of every entry is decided again in that job. A fallback-build job
+reads and writes no state, as before.
+
+Quiet windows
+-------------
+
+lr_qwn takes quiet windows into a map only in a job that starts a round.
+lr_asg offers, for the job that is starting, ``RSTART`` as computed above
+from the port state, ``job_frame`` and ``job_bank``, and the window check of
+a job that does not start a round takes no window, so its ``NW`` is 0. A
+window request stays READY until a round-start job takes it, which is at
+most ``P`` frames later than without rounds. PLOAM requests are taken by
+every job as before.
+
+New state
+---------
+
+Pass 4 writes, for each entry, the pending copy:
+
+============  =============================================================
+Field         Value
+============  =============================================================
+``DEF``       ``D2`` of the entry, zero for an entry that is not a sharing
+              entry
+``ACC``       ``ACC0 + EXG``, zero for an invalid entry
+``TAG``       ``t``
+``AGE``       as in the Assignment document
+``KIND``      the kind of the entry as decided in pass 2 of a round's first
+              job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
+              a sharing entry
+============  =============================================================
+
+The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
+``ET`` from the period choice, ``RV = 1``, ``RB = b``, ``RF``, ``RA``, ``LS``,
+``LD`` and ``CUT`` from the scan, and the quanta of the round.
+
+Integer widths
+--------------
+
+=================================  =====  ===============================
+Value                              Bits   Note
+=================================  =====  ===============================
+``D0``, ``DZ``, ``D1``, ``D2``     25     signed
+``DS``                             35     signed
+``POOL``                           36     signed
+``CRP``, ``WT x Q``                38
+``Q``, ``N2``, ``N3``              30
+``W(c)``                           18
+``CT``                             32
+``LT``, ``WS(c)``, ``UW``          26
+``R``, ``RA``                      22
+``RM``                             19
+``UO``                             17
+``SUP``                            29     signed
+``K``                              17
+``NDL``, ``NBL``, ``ND(c)``        11
+``LW``                             28     signed, as ``CL``
+``CW(c)``                          16
+=================================  =====  ===============================
+
+Implementation
+--------------
+
+The rounds need no group tables, claims, capped-load table or balancer. Per
+port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` joins
+the asg state table. The per-ONU want RAM is one one-read one-write
+register-file macro of ``NONU`` words, used by one job at a time, with the
+last write forwarded to a read of the same ONU in its cycle, because pass 3
+can add to one ONU in consecutive cycles. A flop per group of words records
+which words the job has written, as for the ONU flags, so the RAM needs no
+clearing pass.
+
+Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
+before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
+Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
+stages. The quanta are two 30-bit divisions of the iterative divider in a
+round's first job, and ``K`` a 17-bit division in every job with a lap. The
+scan reads one want word and one flag word per cycle and decides one ONU per
+cycle, so it takes at most ``NONU`` cycles and a read latency. The capacity
+and count guard remains the only loop that closes in one cycle of a pass,
+and the scan's own budget update is of the same depth.
+
+A map job therefore takes the four passes as before, the two quanta
+divisions in a round's first job instead of the two share divisions, the
+``K`` division and the scan. With 256 ONUs this is planned at about 4,500
+cycles, which has not been measured, because the engine does not implement
+the rounds in this release.
