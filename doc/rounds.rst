@@ -89,21 +89,34 @@ Port state   Bits   Meaning
 ===========  =====  ============================================================
 ``R2``       10     resume index of pass 2, unchanged
 ``E``        3      exponent of the round in progress, ``P = 2^E``
-``ET``       3      exponent that the job's own map asks for
+``XF``       3      exponent that the lap needs, largest asked since the
+                    last change of ``E``
+``XH``       3      exponent at which half the room would do, largest asked
+                    in the round
 ``RV``       1      a round has been started since reset
 ``RB``       1      configuration bank of the job that wrote the state
 ``RF``       16     frame number of the first frame of the round in progress
 ``RA``       22     sharing words of the round in progress so far
-``LS``       8      ONU at which the lap of the round in progress started
+``LS``       8      lap position at which the lap of the round in progress
+                    started
 ``LD``       9      ONUs that the lap has passed, 0 to ``NONU``
 ``CUT``      1      the ONU at the cursor was cut in the last frame
 ``QN``       30     non-assured quantum of the round, 22.8
 ``QB``       30     best-effort quantum of the round, 22.8
 ===========  =====  ============================================================
 
-The lap cursor is the ONU ``(LS + LD) mod NONU``. The lap has ended when
-``LD`` is ``NONU``, and ONU ``o`` is still unpaid in the round when
-``(o - LS) mod NONU >= LD``.
+The lap visits the ONUs in lap order. The lap position of ONU ``o`` is
+``LP(o)``, the ONU index with its ``log2(NONU)`` bits reversed (bit 0
+becomes bit 7 at 256 ONUs), and the ONU at lap position ``k`` is
+``LP(k)`` too. The lap cursor is position ``(LS + LD) mod NONU``. The lap
+has ended when ``LD`` is ``NONU``, and ONU ``o`` is still unpaid in the round
+when ``(LP(o) - LS) mod NONU >= LD``.
+
+The reversed order puts ONUs of distant indexes next to each other, so that a
+table whose weights or allocation counts follow the ONU index (a heavy and a
+light half, for example) gives every frame of the round a similar mix. In ONU
+order such a table makes one frame of the round run out of descriptors long
+before its words.
 
 Each entry keeps:
 
@@ -152,8 +165,8 @@ With ``st`` the current state of the job (the base or pending copy, as
      EJ = st.E ; RF = st.RF
    else:
      EJ = st.E
-     if st.ET > st.E and f mod 2^st.ET == 0: EJ = st.ET
-     if st.ET < st.E and f mod 2^st.E == 0:  EJ = st.ET
+     if st.XF > st.E and f mod 2^(st.E + 1) == 0: EJ = st.E + 1
+     if st.XF < st.E and st.XH < st.E and f mod 2^st.E == 0: EJ = st.XH
      RF = f - (f mod 2^EJ)
    ONTIME = RSTART and st.RV and st.RB == b
             and ((f - st.RF) mod 65536) == 2^st.E and f mod 2^EJ == 0
@@ -169,19 +182,26 @@ first job after a round whose state was lost to discarded maps. Such a
 round is late: it keeps the alignment of ``RF`` and has fewer than ``P``
 frames.
 
-``P`` rises to ``2^ET`` at a round start whose frame number is a multiple of
-the new ``P``, and falls to ``2^ET`` at any round start that is on time. A
-late round never changes ``P``. Because ``P`` divides 64 x ``NC`` for every
-DBA cycle length, a window of 64 DBA cycles that starts on a round and
-DBA-cycle boundary holds whole rounds.
+``P`` rises by one step at a round start whose frame number is a multiple of
+the doubled ``P``, and falls to ``2^XH`` at any round start that is on time.
+A late round never changes ``P``.
+
+``P`` divides 64 x ``NC`` for every DBA cycle length, so a window of 64 DBA
+cycles holds ``64 x NC / P`` rounds' worth of frames. A round and a DBA cycle
+start together only when the alignments allow it (with ``NC`` = 3 and ``P`` =
+4 never), so a window is taken from a DBA-cycle boundary. While ``P`` stays
+the same and the lap ends in every round, each allocation is paid at the
+same frame of every round, and a window of 64 DBA cycles pays it exactly
+``64 x NC / P`` times whatever its phase to the rounds: the frames that the
+window cuts off the first round are the ones that it adds from the last.
 
 Period choice
 -------------
 
-Every map job measures the room that the lap would have and stores the
-exponent that it asks for in ``ET`` of its pending state. The next round
-start uses ``ET`` of the state that it applies, so the measurement always
-comes from the last used map.
+Every map job measures the room that the lap has in its frame and records
+the exponent that it asks for in ``XF`` and ``XH`` of its pending state. The
+next round start uses ``XF`` and ``XH`` of the state that it applies, so the
+measurement comes from the used maps of the round.
 
 In pass 3, an entry is a lap member when it is a sharing entry with ``L``
 above zero and ``KIND`` neither ``CAP`` nor ``BIG``. In visiting order:
@@ -195,24 +215,48 @@ above zero and ``KIND`` neither ``CAP`` nor ``BIG``. In visiting order:
        if not OPEN[ONU]: NBL = NBL + 1
 
 ``REG`` and ``OPEN`` are read as they stand when pass 3 visits the entry.
-``NDL`` is thus the descriptors and ``NBL`` the bursts of one lap. When pass 3
-ends, with ``GL`` and ``BL`` after the every-frame grants of pass 3 and
-``NW`` the windows of the job:
+``NDL`` is thus the descriptors and ``NBL`` the bursts of one lap. The scan
+also counts ``NDW`` and ``NBW``, the descriptors and bursts of the ONUs that a
+whole frame of lap words would pay, and sets ``FULL`` when the lap still has
+ONUs beyond them (section "Lap scan"). When the scan ends, with ``GL`` and
+``BL`` after the every-frame grants of pass 3 and ``NW`` the windows of the
+job:
 
 .. code-block:: text
 
-   GR = max(GL + 2 x NW - 1, 0)
-   BR = max(BL + 2 x NW - 1, 0)
-   EF = smallest e in 0..6 with NDL <= 2^e x GR and NBL <= 2^e x BR, else 6
-   EH = smallest e in 0..6 with 2 x NDL <= 2^e x GR and 2 x NBL <= 2^e x BR,
-        else 6
-   ET = EF if EF >= EJ else min(EJ, EH)
+   GR  = max(GL + 2 x NW - 1, 0)
+   BR  = max(BL + 2 x NW - 1, 0)
+   NDX = max(NDL, P x NDW) if FULL else NDL
+   NBX = max(NBL, P x NBW) if FULL else NBL
+   EF  = smallest e in 0..6 with NDX <= 2^e x GR and NBX <= 2^e x BR, else 6
+   EH  = smallest e in 0..6 with 2 x NDX <= 2^e x GR and 2 x NBX <= 2^e x BR,
+         else 6
+   EC  = min(floor(log2(PM)), 6), or 6 when no entry sets PM
+
+   if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
+   else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
+   XF = min(XF, EC) ; XH = min(XH, EC)
 
 The one descriptor and one burst taken off ``GR`` and ``BR`` are the split of
 the ONU at which a frame runs out. The window terms are added back so that a
 round's first frame, which alone can hold windows, asks for the same period
-as the others. ``ET`` therefore grows as soon as a lap no longer fits, and
-falls only when half of the descriptors and bursts would still do.
+as the others. ``NDX`` and ``NBX`` are the counts of one lap, either on
+average or at the density of this frame's part of the lap, whichever is
+larger, because a lap that fits on average still leaves words unused in a
+frame whose ONUs have many descriptors per word.
+
+``XF`` keeps the largest ask of the round, and keeps an ask above ``E``
+across round starts until ``P`` has risen to it one step at a time. ``XH``
+keeps the largest ask of the round at which half of the room would do, so
+``P`` falls only when every frame of the round would still fit in half of
+its descriptors and bursts.
+
+``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
+sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
+above it, because a lap member whose payments lie further apart than its
+poll interval is polled between them, and the polls of every member cost
+more descriptors and bursts than the longer round saves. A poll frame would
+then ask for a still longer round.
 
 Pass 2 sharing terms
 --------------------
@@ -227,6 +271,7 @@ its ONU:
    DZ = frac(D0) if RSTART and L == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
+   if L > 0 and not TM and PI != 0: PM = min(PM, PI)
 
 ``OPEN`` is read after the entry's own pass 2 grant. ``RS`` serves only the
 estimated ``R`` of section "Pool and quanta", as the overheads of the ONUs
@@ -245,6 +290,8 @@ class 3, that is the quantum of the previous round:
      KIND = CAP ; CT = CT + P x min(MX, L)
    else if P > 1 and (CRP > 256 x RM or CRP >= 2^23):
      KIND = BIG ; W(c) = W(c) + WT
+   else if DZ >= 2^23:
+     KIND = LAP ; LZ = 1
    else if 256 x min(DL2, MX x P) < CRP:
      KIND = LAP ; LM = 1 ; LT = LT + L
    else:
@@ -257,8 +304,11 @@ of one frame. A ``BIG`` entry has a round credit that exceeds its DBA-cycle
 room or reaches half of the deficit bound (2^23 is 32,768 words). An entry
 with ``LM`` set is predicted limited, because its demand, or at ``P`` = 1
 its maximum, is below its credit, and it is credited its limit instead of a
-share. ``W(c)`` is the weight of the entries that share the class by
-weight, ``BIG`` entries included. ``CT`` is what the capped entries will take
+share. An entry with ``LZ`` set already holds half of the deficit bound,
+because the lap has not reached it for a while, and it is not credited in
+this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
+``W(c)`` is the weight of the entries that share the class by weight, ``BIG``
+entries included. ``CT`` is what the capped entries will take
 in the round, ``LT`` the credits of the limited entries and ``DS`` every
 word that the deficits of the sharing entries hold, fractions and debts
 included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
@@ -319,20 +369,20 @@ sharing entry:
 
    Q   = QN if class 2 else QB
    D1  = DZ
-   if RSTART and KIND == LAP: D1 = D1 + (256 x L if LM else WT x Q)
+   if RSTART and KIND == LAP and not LZ:
+     D1 = D1 + (256 x L if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    D1  = min(D1, 2^24 - 1)
 
    if KIND == CAP:
      w = min(MX, L) ; g = guard(w) ; D2 = frac(D1)
    else if KIND == BIG:
-     w = min(wh(D1), L, MX) ; g = guard(w)
-     D2 = frac(D1) if g == L else D1 - 256 x g
+     w = min(wh(D1), L, MX) ; g = guard(w) ; D2 = frac(D1)
    else:
      g = 0
    EXG = EXG + g
 
-   UNPAID = ((ONU - LS) mod NONU) >= LD
+   UNPAID = ((LP(ONU) - LS) mod NONU) >= LD
    WN  = min(wh(D1), L) if KIND == LAP and UNPAID else 0
    if WN > 0:
      if WS(2)[ONU] == 0 and WS(3)[ONU] == 0:
@@ -343,24 +393,30 @@ sharing entry:
 
 ``LS`` and ``LD`` are the job's lap start and passed count: at a round start
 ``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts
-where its predecessor's cursor stopped, and otherwise both are taken from
-``st``. ``Q`` is the quantum of the round, which is the one just divided in
+at its predecessor's cursor, and otherwise both are taken from ``st``. ``Q`` is the quantum of the round, which is the one just divided in
 a round's first job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
 the guard of the Assignment document (section "Frame budget and limits"),
 which charges the words, the descriptor and the overhead of each grant.
 
 A ``LAP`` entry is credited once, in the round's first job. A ``BIG`` entry is
 credited a ``P``-th of its round credit in every job of the round and granted
-the whole words of its deficit, within its limit and its excess rate. A
+the whole words of its deficit, within its limit and its excess rate. It
+keeps only the fraction, so a frame that cannot grant it (one whose
+descriptors the polls of pass 2 have taken, for example) costs it that
+frame's credit, and every ``BIG`` entry of the frame alike. A carried
+credit would instead be paid first to the entries of low index in the next
+frames, which leaves the shortfall to the last ones. A
 ``CAP`` entry is not credited and is granted its excess rate, within its
 limit, in every frame. Both every-frame kinds are served here, ahead of the
 lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
 passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
 still has to pay.
 
-A deficit that reaches 2^24 - 1 is a design fault: a lap credit stays below
-2^23 and a ``BIG`` credit below one frame. The model flags it, and the engine
-will carry an assertion.
+A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
+2^23 and is not added to a deficit of 2^23 or more, and a ``BIG`` entry
+carries only a fraction into the next frame, where its credit adds less than
+one frame of 38,880 words. The model flags a deficit at the
+bound, and the engine will carry an assertion.
 
 Shortfall spread
 ----------------
@@ -371,7 +427,7 @@ the lap, if every frame left gives what this one gives:
 .. code-block:: text
 
    SUP = FL x CL - UO
-   K   = 65536                          if UW == 0 or SUP >= UW
+   K   = 65536                          if RSTART or UW == 0 or SUP >= UW
          0                              if SUP <= 0
          floor(SUP x 65536 / UW)        otherwise
 
@@ -382,8 +438,14 @@ expected therefore spreads its shortfall over every allocation that the
 round has not yet paid, in proportion to its want, instead of leaving the
 tail of the lap unpaid. What an allocation is not paid stays in its deficit
 and is paid at its next visit, and the pool of the next round has already
-taken it off. In a static table ``K`` is 65,536 in every frame (section
-"Worked examples").
+taken it off.
+
+A round's first frame never spreads, because its pool was just formed from
+the words of the previous round and holds no shortfall yet. A first frame
+with fewer words than the others (one that carries the polls of many idle
+allocations, for example) would otherwise scale every payment of that
+frame, although the later frames make up for it. In a static table ``K`` is
+65,536 in every frame.
 
 Lap scan
 --------
@@ -397,7 +459,7 @@ pass 3:
    S(c, o) = floor(WS(c)[o] x K / 65536)        for c = 2, 3
    LW = CL ; GW = GL ; BW = BL ; NT = 0 ; CUTO = none
    while LD + NT < NONU:
-     o   = (LS + LD + NT) mod NONU
+     o   = LP((LS + LD + NT) mod NONU)
      w   = S(2, o) + S(3, o)
      nb  = 0 if OPEN[o] else 1
      ohc = OH(PRF[o]) x nb
@@ -423,6 +485,25 @@ cut and receives the words left, non-assured first:
    else:
      CW(2) = WC ; CD(2) = DC ; CW(3) = 0 ; CD(3) = 0
 
+The scan then walks on from the cursor for the period choice, with the words
+alone, and counts what a whole frame of lap words would need:
+
+.. code-block:: text
+
+   MW = CL ; NDW = 0 ; NBW = 0 ; FULL = 0 ; k = 0
+   while LD + k < NONU:
+     o  = LP((LS + LD + k) mod NONU)
+     w  = S(2, o) + S(3, o)
+     nb = 0 if OPEN[o] else 1
+     if w > 0 and w + OH(PRF[o]) x nb > MW: FULL = 1 ; stop
+     if w > 0:
+       MW = MW - w - OH(PRF[o]) x nb ; NDW = NDW + ND(2)[o] + ND(3)[o]
+       NBW = NBW + nb
+     k = k + 1
+
+The walk reads the same words as the scan and goes on past the cut ONU, so
+the scan and the walk take at most ``NONU - LD`` cycles together.
+
 The new ``LD`` is ``LD + NT``, so the cursor stops at the cut ONU, whose rest
 is paid in the next frame. The new ``CUT`` is set when the scan cut an ONU
 with ``WC`` above zero, and is clear otherwise. When the scan comes back to
@@ -434,7 +515,7 @@ Pass 4
 ------
 
 Pass 4 visits the indexes from 0 to 1,023 (there is no ``R4``). For each
-sharing entry of ``KIND`` ``LAP``, with ``pos = (ONU - LS - LD) mod NONU``
+sharing entry of ``KIND`` ``LAP``, with ``pos = (LP(ONU) - LS - LD) mod NONU``
 and ``LD`` as before the scan:
 
 .. code-block:: text
@@ -474,16 +555,23 @@ Every map job adds its frame's sharing words to ``RA``:
 
 .. code-block:: text
 
-   SW = CL2 - OV3 - OV4 + OVC - H
+   SW = CL2 - OV3 - OV4 + OVC - H - (CL4 if CC else 0)
    RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
 
 ``CL2`` is ``CL`` after pass 2, ``OV3`` and ``OV4`` the burst overheads that
 the guard charged in passes 3 and 4, and ``OVC`` the overhead charged in
-pass 4 for the ONU at the cursor when ``st.CUT`` is set, or zero. ``SW`` is
+pass 4 for the ONU at the cursor (``LP((LS + LD) mod NONU)`` with ``LD`` as
+before the scan) when ``st.CUT`` is set, or zero. ``CC`` is set when the
+guard of pass 3 cut an every-frame grant because ``GL`` or ``BL`` ran out,
+and ``CL4`` is ``CL`` after pass 4. ``SW`` is
 thus the frame's words after passes 1 and 2, every-frame grants included,
 less the overheads of the every-frame bursts and of the lap's bursts, less
 one maximum overhead ``H`` for a split whether or not the frame made one.
-The overhead of a cut ONU's second burst is not counted twice. The next
+The overhead of a cut ONU's second burst is not counted twice. A frame that
+ran out of descriptors or bursts before its every-frame grants could be made
+leaves out the words that remain after pass 4, because no sharing entry could
+be granted them, and a pool that promised them would credit the every-frame
+set more than the other frames can pay. The next
 round on time takes ``RA`` as its ``R``. A discarded map writes no state, so
 a fallback frame adds nothing to ``RA``, which is right because it carried
 no sharing word.
@@ -510,6 +598,28 @@ the new bank starts a late round, with the estimated ``R``, because the
 previous round's words were measured on the old configuration. The
 ``KIND`` of every entry is decided again in that job. A fallback-build job
 reads and writes no state, as before.
+
+Limits
+------
+
+The rounds meet the share figure only as far as the frames carry sharing
+grants. These cases are known to fall short of it, or of the bound on unused
+words, in the share tables:
+
+* Polls. Pass 2 grants polls before any sharing word. Allocations that are
+  idle, or starved by the other class, are polled together once per poll
+  interval, because their ages run in step from the commit. Such a frame can
+  be left with few descriptors, so its lap takes few ONUs and leaves most of
+  its words unused. The period choice counts the frame, up to the poll
+  interval cap, but no rule here can grant its words.
+* A class that receives only poll words. Its allocations get one word per
+  poll interval each, whatever their weights.
+* Whole words. An allocation with an ideal below 200 words carries a
+  fraction of up to one word at either end of a window, which is more than
+  0.5% of its ideal.
+* Changing traffic. A round credits the words of the previous round, so a
+  round with more words than its predecessor leaves the difference unused,
+  and one with fewer spreads the shortfall.
 
 Quiet windows
 -------------
@@ -564,6 +674,9 @@ Value                              Bits   Note
 ``SUP``                            29     signed
 ``K``                              17
 ``NDL``, ``NBL``, ``ND(c)``        11
+``NDW``, ``NBW``                   11
+``NDX``, ``NBX``                   17
+``PM``                             8
 ``LW``                             28     signed, as ``CL``
 ``CW(c)``                          16
 =================================  =====  ===============================
@@ -583,10 +696,12 @@ clearing pass.
 Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
 before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
 Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
-stages. The quanta are two 30-bit divisions of the iterative divider in a
+stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
+no logic. The quanta are two 30-bit divisions of the iterative divider in a
 round's first job, and ``K`` a 17-bit division in every job with a lap. The
 scan reads one want word and one flag word per cycle and decides one ONU per
-cycle, so it takes at most ``NONU`` cycles and a read latency. The capacity
+cycle. It keeps the budgets of the payment and of the period walk side by
+side, so the two take at most ``NONU`` cycles and a read latency together. The capacity
 and count guard remains the only loop that closes in one cycle of a pass,
 and the scan's own budget update is of the same depth.
 
