@@ -632,6 +632,123 @@ window request stays READY until a round-start job takes it, which is at
 most ``P`` frames later than without rounds. PLOAM requests are taken by
 every job as before.
 
+Worked examples
+---------------
+
+The examples use the profiles of the share tests (overheads 14, 7, 32 and 4
+words, so ``H`` is 32), a DBA cycle of one frame, no fixed grants, no
+windows and no polls (``PI`` = 0). Every allocation named is valid and all
+others are invalid, and every sharing allocation has a maximum of 38,880
+words and profile 1 (7 words).
+
+A round with a cut ONU
+~~~~~~~~~~~~~~~~~~~~~~
+
+CAPACITY is 300 words. Five best-effort allocations are saturated (demand
+65,535), and allocation 5 is assured (class 1, ``A`` = ``M`` = 93) with no
+demand yet:
+
+=====  =====  ======  =================
+Index  ONU    ``WT``  ``st.DEF``
+=====  =====  ======  =================
+0      0      1       128
+1      0      3       0
+2      1      2       64
+3      2      4       0
+4      3      6       200
+5      4      0       0 (class 1)
+=====  =====  ======  =================
+
+The port state before frame 100 holds ``E`` = 1, ``XF`` = ``XH`` = 1, ``RV`` =
+1, ``RF`` = 98, ``RA`` = 500, ``LS`` = 0, ``LD`` = 256, ``CUT`` = 0 and
+``QB`` = 8,000, and every ``KIND`` is ``LAP``. Lap positions 0, 64, 128 and
+192 hold ONUs 0, 2, 1 and 3.
+
+Frame 100 starts a round on time with ``P`` = 2 and ``FL`` = 2. ``CRP`` is at
+most 6 x 8,000, so every entry stays ``LAP`` without a limit, ``W(3)`` is 16
+and ``DS`` is 392. ``R`` is 500, ``POOL`` = 256 x 500 - 392 = 127,608 and
+``QB`` = floor(127,608 / 16) = 7,975, which drops a remainder of 8. The lap
+starts at position 0 with ``K`` = 65,536:
+
+=====  ===============  ===========  ====  ======  ===========
+Index  ``D1``           ``WN``       ONU   Grant   ``D2``
+=====  ===============  ===========  ====  ======  ===========
+0      128 + 7,975      31           0     31      167
+1      23,925           93           0     93      117
+2      64 + 15,950      62           1     31      8,078
+3      31,900           124          2     124     156
+4      200 + 47,850     187          3     0       48,050
+=====  ===============  ===========  ====  ======  ===========
+
+The scan takes ONU 0 (124 + 7 words, 169 left) and ONU 2 (124 + 7, 38 left),
+passes the empty positions between them at no cost, and stops at ONU 1, whose
+62 + 7 words do not fit. ONU 1 is cut with ``WC`` = 38 - 7 = 31 words, all of
+them best effort, so allocation 2 is paid 31 of its 62 words. ``NT`` is 128,
+the new ``LD`` 128 and ``CUT`` 1. The frame grants 279 words and 21 overhead
+words, so ``SW`` = 300 - 21 - 32 = 247 and ``RA`` = 247. The walk of the
+period choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
+``NBX`` = 4, and ``XF`` = ``XH`` = 0.
+
+Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
+31 + 187 = 218 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
+65,536. The scan takes ONU 1 (31 + 7) and ONU 3 (187 + 7), and the lap ends
+with 68 words unused. Allocation 2 now holds 142 and allocation 4 holds 178.
+ONU 1 was cut, so its second overhead is counted back (``OVC`` = 7): ``SW`` =
+300 - 14 + 7 - 32 = 261 and ``RA`` = 508. Over the round each allocation
+received the whole words of its credit: 31, 93, 62, 124 and 187.
+
+Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
+so ``P`` falls to 1 and ``R`` = floor(508 / 2) = 254. ``DS`` = 167 + 117 +
+142 + 156 + 178 = 760, ``POOL`` = 64,264 and ``QB`` = 4,016.
+
+A shortfall spread
+~~~~~~~~~~~~~~~~~~
+
+Take the same frame 100, but let allocation 5 report 93 words before frame
+101. Pass 2 of frame 101 grants them with ONU 4's overhead, so ``CL`` is 200
+after pass 3. ``SUP`` = 200 - 14 = 186 is below ``UW`` = 218, so ``K`` =
+floor(186 x 65,536 / 218) = 55,916. The scan pays ONU 1 floor(31 x 55,916 /
+65,536) = 26 words and ONU 3 floor(187 x 55,916 / 65,536) = 159 words, which
+leaves one word, and the lap ends. Allocation 2 keeps 1,422 (5.55 words) and
+allocation 4 keeps 7,346 (28.7 words) for the next round, whose pool takes
+them off first. ``SW`` = 200 - 14 + 7 - 32 = 161, so ``RA`` = 408.
+
+A period that rises and falls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A table of 700 saturated best-effort allocations on 200 ONUs, none with a
+burst of its own, measures ``NDL`` = 700 and ``NBL`` = 200 with ``GR`` = 511
+and ``BR`` = 255, and whose walk leaves ``FULL`` clear or finds no denser
+part. At ``P`` = 1 a job asks ``EF`` = 1 (700 <= 2 x 511) and ``EH`` = 2
+(1,400 <= 4 x 511). ``XF`` becomes 1, and the next job whose frame number is
+even starts a round with ``P`` = 2. With the same counts ``XF`` stays 1 and
+``XH`` 2, so ``P`` stays 2. When 500 of the allocations and 140 of the ONUs go
+idle, ``NDL`` is 200 and ``NBL`` 60, every job of a round asks ``EF`` = ``EH``
+= 0, and ``P`` falls to 1 at the next round start on time. With ``PI`` = 8 on the active entries ``EC`` is 3, and no ask takes
+``P`` above 8.
+
+Every-frame and large entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``NC`` = 1 and ``P`` = 4, an allocation of weight 200 with ``MX`` = 150
+and a previous quantum ``Qc`` of 297 (1.16 words per weight unit) has
+``CRP`` = 59,400, a round credit of 232 words. It is not ``CAP``, because
+256 x 150 x 4 = 153,600 is not below ``CRP``, but it is ``BIG``, because
+``CRP`` exceeds 256 x ``RM`` = 38,400. It is credited floor(59,400 / 4) =
+14,850 in every frame and granted 58 words a frame, with a 59th word
+whenever its fraction has grown past a word.
+With ``NC`` = 3 its room is 450 words, so it is an ordinary ``LAP`` entry
+paid 232 words once a round.
+
+An allocation whose ``MX`` is 40 and whose ``CRP`` is 59,400 at ``P`` = 4 is
+``CAP`` (40,960 < 59,400): it is granted 40 words in every frame, takes 160
+words of the pool and is not credited.
+
+A single non-assured allocation of weight 1 beside best-effort ones takes
+the whole pool as its credit, for example ``QN`` = 38,000,000 at ``P`` = 4.
+That is above 2^23, so at ``P`` above 1 it is ``BIG`` and credited
+9,500,000 (37,109 words) in every frame, which stays below the deficit bound.
+
 New state
 ---------
 
