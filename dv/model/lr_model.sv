@@ -153,6 +153,8 @@ module lr_model #(
   integer st_cg_v[0:NPORT*128-1];
   integer st_cg_e[0:NPORT*128-1];
   integer st_po[0:2*NPORT*NALLOC-1];
+  reg [MR_PORT_W-1:0] st_rounds_port[0:NPORT*2-1];
+  reg [MR_ENTRY_W-1:0] st_rounds_entry[0:2*NPORT*NALLOC-1];
   reg [255:0] job_onu[0:NPORT-1];
   reg [255:0] used_job_vector[0:NPORT-1];
 
@@ -239,6 +241,7 @@ module lr_model #(
     compare_prefix = 1'b0;
     void'($value$plusargs("debug_port=%d", debug_port));
     void'($value$plusargs("debug_alloc=%d", debug_alloc));
+    void'($value$plusargs("share_rounds=%d", ma_rounds));
     model_reset;
   end
 
@@ -299,6 +302,7 @@ module lr_model #(
         rt_v[p] = 0;
         rt_v_valid[p] = 1'b0;
         for (k = 0; k < 2 * NPS; k = k + 1) st_port[p*2*NPS+k] = 0;
+        for (k = 0; k < 2; k = k + 1) st_rounds_port[p*2+k] = {MR_PORT_W{1'b0}};
         for (k = 0; k < 128; k = k + 1) begin
           st_cg_v[p*128+k] = 0;
           st_cg_e[p*128+k] = 0;
@@ -332,6 +336,7 @@ module lr_model #(
             st_age[(k*NPORT+p)*NALLOC+i] = 0;
             st_owed[(k*NPORT+p)*NALLOC+i] = 1'b0;
             st_po[(k*NPORT+p)*NALLOC+i] = 0;
+            st_rounds_entry[(k*NPORT+p)*NALLOC+i] = {MR_ENTRY_W{1'b0}};
           end
         end
       end
@@ -709,6 +714,7 @@ module lr_model #(
         ma_sb[k] = st_port[base+12];
         ma_db[k] = st_port[base+13];
         ma_ab[k] = st_port[base+14];
+        mr_port_unpack(k, st_rounds_port[p*2+k]);
       end
     end
   endtask
@@ -738,6 +744,7 @@ module lr_model #(
         st_port[base+12] = ma_sb[k];
         st_port[base+13] = ma_db[k];
         st_port[base+14] = ma_ab[k];
+        st_rounds_port[p*2+k] = mr_port_pack(k);
       end
     end
   endtask
@@ -768,6 +775,7 @@ module lr_model #(
           ma_age[k*NALLOC+i] = st_age[(k*NPORT+p)*NALLOC+i];
           ma_owed[k*NALLOC+i] = st_owed[(k*NPORT+p)*NALLOC+i];
           ma_po[k*NALLOC+i] = st_po[(k*NPORT+p)*NALLOC+i];
+          mr_entry_unpack(k, i, st_rounds_entry[(k*NPORT+p)*NALLOC+i]);
         end
       end
       port_state_load(p);
@@ -793,6 +801,7 @@ module lr_model #(
           st_age[(k*NPORT+p)*NALLOC+i] = ma_age[k*NALLOC+i];
           st_owed[(k*NPORT+p)*NALLOC+i] = ma_owed[k*NALLOC+i];
           st_po[(k*NPORT+p)*NALLOC+i] = ma_po[k*NALLOC+i];
+          st_rounds_entry[(k*NPORT+p)*NALLOC+i] = mr_entry_pack(k, i);
         end
       end
       port_state_store(p);

@@ -83,7 +83,12 @@ longint ma_group[0:127];
 integer ma_carry;
 integer ma_sl;
 reg ma_tr;
+integer ma_al;
+integer ma_ad;
 integer ma_debug_index = -1;
+
+// sharing mode, 0 phase groups and 1 rounds, chosen by the including module
+integer ma_rounds = 0;
 
 // configuration fields
 function automatic integer ma_f_valid(input integer i);
@@ -186,6 +191,7 @@ task automatic ma_reset_state;
       ma_ab[i] = 0;
     end
     ma_apply = 1'b0;
+    mr_reset_state;
   end
 endtask
 
@@ -327,76 +333,18 @@ task automatic ma_balance(input integer base, input integer count, input integer
 endtask
 
 // one map job: four passes, new state and grant records
-task automatic ma_map_job;
-  integer src;
+// job budget and pass 1, guaranteed
+task automatic ma_pass1(input integer src);
   integer i;
-  integer j;
-  integer k;
   integer onu;
-  integer class_code;
   integer fixed;
   integer assured;
   integer maximum;
   integer spread_count;
   integer demand;
   integer ncycle;
-  integer granted;
-  integer poll_want;
-  integer ploam_want;
-  integer poll_excess;
-  integer extra_burst;
-  integer extra_desc;
-  integer free_words;
-  reg poll_room;
-  integer mask;
-  integer phase;
-  integer nsh;
-  integer w_na;
-  integer w_be;
-  integer lc_na;
-  integer lc_be;
-  longint bk_na;
-  longint bk_be;
-  longint banked;
-  longint quantum;
-  longint product;
-  longint claim;
-  longint budget_na;
-  longint budget_be;
-  integer assured_left;
-  integer assured_desc;
-  integer nb;
-  integer new_r2;
-  integer new_r3;
-  integer new_r4;
-  integer new_e;
-  longint new_qn;
-  longint new_qb;
-  longint new_mn;
-  longint new_mb;
-  integer new_sn;
-  integer new_dn;
-  integer new_an;
-  integer new_sb;
-  integer new_db;
-  integer new_ab;
-  integer sc;
-  integer e;
-  integer e_fall;
-  integer group_count;
-  longint numerator;
-  reg due;
-  reg poll_due;
-  reg regular_before;
-  reg ploam_flag;
-  bit cut;
-  reg [LR_GR_W-1:0] record;
   begin
-    src = ma_apply ? 1 : 0;
-    ma_port_terms;
     ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
-    mask = (1 << ma_e[src]) - 1;
-    group_count = 1 << ma_e[src];
 
     // budget, two descriptors and two bursts per window and no word, since windows lie outside CAPACITY
     ma_cl = ma_pcfg[LR_PCFG_CAP_LSB+:16] - ma_nobs * (ma_h + 1);
@@ -405,14 +353,13 @@ task automatic ma_map_job;
     ma_rs = 0;
     ma_ho = 0;
     ma_hb = 0;
-    assured_left = 0;
-    assured_desc = 0;
+    ma_al = 0;
+    ma_ad = 0;
     for (i = 0; i < MDL_NONU; i = i + 1) begin
       ma_open[i] = 1'b0;
       ma_rsv[i] = 1'b0;
       ma_hold[i] = 1'b0;
     end
-    for (k = 0; k < 128; k = k + 1) ma_group[k] = 0;
 
     // pass 1, guaranteed
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
@@ -465,8 +412,8 @@ task automatic ma_map_job;
         ma_acc0[i] = (ma_acc_tag[src*MDL_NALLOC+i] == ma_tag) ? ma_acc[src*MDL_NALLOC+i] : 0;
         ma_xr[i] = ma_min(ma_max(ma_max(maximum - fixed - assured, 0) * ncycle - ma_acc0[i], 0),
                           65535);
-        assured_left = assured_left + ma_aw[i];
-        if (ma_aw[i] > 0 && ma_reg[i] == 0) assured_desc = assured_desc + 1;
+        ma_al = ma_al + ma_aw[i];
+        if (ma_aw[i] > 0 && ma_reg[i] == 0) ma_ad = ma_ad + 1;
 
         // hold the overhead and burst of an ONU whose assured grant is pending
         if (ma_aw[i] > 0 && !ma_open[onu] && !ma_hold[onu]) begin
@@ -476,6 +423,163 @@ task automatic ma_map_job;
         end
       end
     end
+  end
+endtask
+
+// pass 2 grants of one valid entry: assured want, PLOAM or poll grant, and the sharing limit
+task automatic ma_pass2_grant(input integer i, input integer src, output bit cut);
+  integer onu;
+  integer class_code;
+  integer granted;
+  integer poll_want;
+  integer ploam_want;
+  integer poll_excess;
+  integer extra_burst;
+  integer extra_desc;
+  integer free_words;
+  integer nb;
+  reg poll_room;
+  reg poll_due;
+  reg regular_before;
+  reg ploam_flag;
+  begin
+    onu = ma_f_onu(i);
+    class_code = ma_f_class(i);
+    poll_due = !ma_f_tm(i) && !ma_off[i] && ma_f_poll(i) != 0 &&
+        (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
+    poll_room = ma_xr[i] >= 1 || (ma_f_assured(i) > 0 && ma_f_max(i) > (ma_off[i] ? 0 : ma_f_fixed(i)));
+    ploam_flag = ma_pf[i] && !ma_off[i];
+    nb = ma_open[onu] ? 0 : 1;
+
+    // what a PLOAM or poll grant may take beyond the pending assured wants
+    extra_burst = (nb && !ma_hold[onu]) ? 1 : 0;
+    extra_desc = (ma_reg[i] == 0 && ma_aw[i] == 0) ? 1 : 0;
+    free_words = ma_cl - ma_oh[ma_f_prof(i)] * extra_burst - ma_al - ma_ho;
+    ploam_want = (ploam_flag && ma_xr[i] >= LR_PLOAM_WORDS && free_words >= LR_PLOAM_WORDS &&
+                  ma_gl - ma_ad >= extra_desc && ma_bl - ma_hb >= extra_burst) ? LR_PLOAM_WORDS : 0;
+    poll_want = (poll_due && ploam_want == 0 && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 &&
+                 poll_room) ? 1 : 0;
+    if (ma_aw[i] > 0 || ploam_want > 0) begin
+      regular_before = (ma_reg[i] != 0);
+      ma_guard(i, ma_aw[i] + ploam_want, granted, cut);
+      ma_al = ma_al - ma_aw[i];
+      if (ma_aw[i] > 0 && !regular_before) ma_ad = ma_ad - 1;
+    end else if (poll_want && free_words >= 1 && ma_gl - ma_ad >= extra_desc &&
+                 ma_bl - ma_hb >= extra_burst) begin
+      ma_guard(i, 1, granted, cut);
+    end else begin
+      granted = 0;
+      cut = 1'b0;
+    end
+    ma_plw[i] = (ploam_want > 0 && granted >= ploam_want);
+
+    // poll and PLOAM words that count as excess, paid from the deficit of a sharing allocation
+    poll_excess = (poll_want && ma_xr[i] >= 1) ? granted : 0;
+    ma_pg[i] = poll_excess + ploam_want;
+    ma_dl[i] = ma_max(ma_dl[i] - (granted - ploam_want), 0);
+    ma_xr[i] = ma_xr[i] - ma_pg[i];
+    ma_exg[i] = ma_pg[i];
+    ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
+        ma_min(ma_dl[i], ma_xr[i]) : 0;
+  end
+endtask
+
+// pending entry state and grant record of one entry in pass 4
+task automatic ma_pass4_entry(input integer i, input integer src);
+  integer class_code;
+  reg [LR_GR_W-1:0] record;
+  begin
+    // base keeps the state read, pending takes the new state
+    ma_def[i] = ma_def[src*MDL_NALLOC+i];
+    ma_acc[i] = ma_acc[src*MDL_NALLOC+i];
+    ma_acc_tag[i] = ma_acc_tag[src*MDL_NALLOC+i];
+    ma_age[i] = ma_age[src*MDL_NALLOC+i];
+    ma_owed[i] = ma_owed[src*MDL_NALLOC+i];
+    ma_po[i] = ma_po[src*MDL_NALLOC+i];
+    ma_po[MDL_NALLOC+i] = ma_po2[i];
+    if (!ma_f_valid(i)) begin
+      ma_def[MDL_NALLOC+i] = 0;
+      ma_acc[MDL_NALLOC+i] = 0;
+      ma_age[MDL_NALLOC+i] = 0;
+      ma_owed[MDL_NALLOC+i] = 1'b0;
+    end else begin
+      class_code = ma_f_class(i);
+      if (class_code >= 2 && ma_f_weight(i) != 0) begin
+        ma_def[MDL_NALLOC+i] = ma_d2[i];
+        ma_owed[MDL_NALLOC+i] = ma_owed2[i];
+      end else begin
+        ma_def[MDL_NALLOC+i] = 0;
+        ma_owed[MDL_NALLOC+i] = 1'b0;
+      end
+      ma_acc[MDL_NALLOC+i] = ma_acc0[i] + ma_exg[i];
+      if (ma_f_tm(i) || ma_reg[i] > 0 || ma_anc[i] > 0) ma_age[MDL_NALLOC+i] = 0;
+      else ma_age[MDL_NALLOC+i] = ma_min(ma_age[i] + 1, 255);
+    end
+    ma_acc_tag[MDL_NALLOC+i] = ma_tag % 16;
+
+    // grant record
+    if (ma_f_valid(i) && (ma_reg[i] > 0 || ma_anc[i] > 0)) begin
+      record = {LR_GR_W{1'b0}};
+      record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = i;
+      record[LR_GR_ONU_LSB+:LR_ONU_W] = ma_f_onu(i);
+      record[LR_GR_PROF_LSB+:LR_PROF_W] = ma_f_prof(i);
+      record[LR_GR_SIZE_LSB+:LR_WORD_W] = ma_reg[i];
+      record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = ma_anc[i];
+      record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = (ma_anc[i] > 0) ? ma_f_spread(i) : 0;
+      record[LR_GR_RREQ] = !ma_f_tm(i);
+      record[LR_GR_PLOAM] = ma_plw[i];
+      ma_gr[ma_gr_count] = record;
+      ma_gr_count = ma_gr_count + 1;
+    end
+  end
+endtask
+
+// sharing by phase groups, passes 2 to 4 and the new port state
+task automatic ma_phase_job(input integer src);
+  integer i;
+  integer j;
+  integer k;
+  integer onu;
+  integer class_code;
+  integer mask;
+  integer phase;
+  integer nsh;
+  integer w_na;
+  integer w_be;
+  integer lc_na;
+  integer lc_be;
+  longint bk_na;
+  longint bk_be;
+  longint banked;
+  longint quantum;
+  longint product;
+  longint claim;
+  longint budget_na;
+  longint budget_be;
+  integer new_r2;
+  integer new_r3;
+  integer new_r4;
+  integer new_e;
+  longint new_qn;
+  longint new_qb;
+  longint new_mn;
+  longint new_mb;
+  integer new_sn;
+  integer new_dn;
+  integer new_an;
+  integer new_sb;
+  integer new_db;
+  integer new_ab;
+  integer sc;
+  integer e;
+  integer e_fall;
+  integer group_count;
+  reg due;
+  bit cut;
+  begin
+    mask = (1 << ma_e[src]) - 1;
+    group_count = 1 << ma_e[src];
+    for (k = 0; k < 128; k = k + 1) ma_group[k] = 0;
 
     // pass 2, assured and poll grants, sharing prediction and phase balancing
     nsh = 0;
@@ -493,43 +597,8 @@ task automatic ma_map_job;
       if (ma_f_valid(i)) begin
         onu = ma_f_onu(i);
         class_code = ma_f_class(i);
-        poll_due = !ma_f_tm(i) && !ma_off[i] && ma_f_poll(i) != 0 &&
-            (ma_age[src*MDL_NALLOC+i] + 1 >= ma_f_poll(i));
-        poll_room = ma_xr[i] >= 1 || (ma_f_assured(i) > 0 && ma_f_max(i) > (ma_off[i] ? 0 : ma_f_fixed(i)));
-        ploam_flag = ma_pf[i] && !ma_off[i];
-        nb = ma_open[onu] ? 0 : 1;
-
-        // what a PLOAM or poll grant may take beyond the pending assured wants
-        extra_burst = (nb && !ma_hold[onu]) ? 1 : 0;
-        extra_desc = (ma_reg[i] == 0 && ma_aw[i] == 0) ? 1 : 0;
-        free_words = ma_cl - ma_oh[ma_f_prof(i)] * extra_burst - assured_left - ma_ho;
-        ploam_want = (ploam_flag && ma_xr[i] >= LR_PLOAM_WORDS && free_words >= LR_PLOAM_WORDS &&
-                      ma_gl - assured_desc >= extra_desc && ma_bl - ma_hb >= extra_burst) ? LR_PLOAM_WORDS : 0;
-        poll_want = (poll_due && ploam_want == 0 && ma_reg[i] == 0 && ma_anc[i] == 0 && ma_aw[i] == 0 &&
-                     poll_room) ? 1 : 0;
-        if (ma_aw[i] > 0 || ploam_want > 0) begin
-          regular_before = (ma_reg[i] != 0);
-          ma_guard(i, ma_aw[i] + ploam_want, granted, cut);
-          assured_left = assured_left - ma_aw[i];
-          if (ma_aw[i] > 0 && !regular_before) assured_desc = assured_desc - 1;
-        end else if (poll_want && free_words >= 1 && ma_gl - assured_desc >= extra_desc &&
-                     ma_bl - ma_hb >= extra_burst) begin
-          ma_guard(i, 1, granted, cut);
-        end else begin
-          granted = 0;
-          cut = 1'b0;
-        end
+        ma_pass2_grant(i, src, cut);
         if (cut && new_r2 < 0) new_r2 = i;
-        ma_plw[i] = (ploam_want > 0 && granted >= ploam_want);
-
-        // poll and PLOAM words that count as excess, paid from the deficit of a sharing allocation
-        poll_excess = (poll_want && ma_xr[i] >= 1) ? granted : 0;
-        ma_pg[i] = poll_excess + ploam_want;
-        ma_dl[i] = ma_max(ma_dl[i] - (granted - ploam_want), 0);
-        ma_xr[i] = ma_xr[i] - ma_pg[i];
-        ma_exg[i] = ma_pg[i];
-        ma_limit[i] = ((class_code == 2 || class_code == 3) && ma_f_weight(i) != 0) ?
-            ma_min(ma_dl[i], ma_xr[i]) : 0;
 
         // predict the sharing of the allocation's class
         quantum = (class_code == 2) ? ma_qn[src] : ma_qb[src];
@@ -631,49 +700,7 @@ task automatic ma_map_job;
         ma_share(i, src, new_qb, cut);
         if (ma_el[i] && (cut || ma_tr) && new_r4 < 0) new_r4 = i;
       end
-
-      // base keeps the state read, pending takes the new state
-      ma_def[i] = ma_def[src*MDL_NALLOC+i];
-      ma_acc[i] = ma_acc[src*MDL_NALLOC+i];
-      ma_acc_tag[i] = ma_acc_tag[src*MDL_NALLOC+i];
-      ma_age[i] = ma_age[src*MDL_NALLOC+i];
-      ma_owed[i] = ma_owed[src*MDL_NALLOC+i];
-      ma_po[i] = ma_po[src*MDL_NALLOC+i];
-      ma_po[MDL_NALLOC+i] = ma_po2[i];
-      if (!ma_f_valid(i)) begin
-        ma_def[MDL_NALLOC+i] = 0;
-        ma_acc[MDL_NALLOC+i] = 0;
-        ma_age[MDL_NALLOC+i] = 0;
-        ma_owed[MDL_NALLOC+i] = 1'b0;
-      end else begin
-        class_code = ma_f_class(i);
-        if (class_code >= 2 && ma_f_weight(i) != 0) begin
-          ma_def[MDL_NALLOC+i] = ma_d2[i];
-          ma_owed[MDL_NALLOC+i] = ma_owed2[i];
-        end else begin
-          ma_def[MDL_NALLOC+i] = 0;
-          ma_owed[MDL_NALLOC+i] = 1'b0;
-        end
-        ma_acc[MDL_NALLOC+i] = ma_acc0[i] + ma_exg[i];
-        if (ma_f_tm(i) || ma_reg[i] > 0 || ma_anc[i] > 0) ma_age[MDL_NALLOC+i] = 0;
-        else ma_age[MDL_NALLOC+i] = ma_min(ma_age[i] + 1, 255);
-      end
-      ma_acc_tag[MDL_NALLOC+i] = ma_tag % 16;
-
-      // grant record
-      if (ma_f_valid(i) && (ma_reg[i] > 0 || ma_anc[i] > 0)) begin
-        record = {LR_GR_W{1'b0}};
-        record[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = i;
-        record[LR_GR_ONU_LSB+:LR_ONU_W] = ma_f_onu(i);
-        record[LR_GR_PROF_LSB+:LR_PROF_W] = ma_f_prof(i);
-        record[LR_GR_SIZE_LSB+:LR_WORD_W] = ma_reg[i];
-        record[LR_GR_ANCHOR_LSB+:LR_WORD_W] = ma_anc[i];
-        record[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = (ma_anc[i] > 0) ? ma_f_spread(i) : 0;
-        record[LR_GR_RREQ] = !ma_f_tm(i);
-        record[LR_GR_PLOAM] = ma_plw[i];
-        ma_gr[ma_gr_count] = record;
-        ma_gr_count = ma_gr_count + 1;
-      end
+      ma_pass4_entry(i, src);
     end
     if (new_r4 < 0) new_r4 = (ma_r4[src] + 1) % MDL_NALLOC;
 
@@ -722,6 +749,20 @@ task automatic ma_map_job;
     ma_sb[1] = new_sb;
     ma_db[1] = new_db;
     ma_ab[1] = new_ab;
+  end
+endtask
+
+`include "lr_model_rounds.svh"
+
+// one map job: four passes, new state and grant records
+task automatic ma_map_job;
+  integer src;
+  begin
+    src = ma_apply ? 1 : 0;
+    ma_port_terms;
+    ma_pass1(src);
+    if (ma_rounds) mr_rounds_job(src);
+    else ma_phase_job(src);
   end
 endtask
 

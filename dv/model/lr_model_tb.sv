@@ -47,6 +47,23 @@ module lr_model_tb;
   integer use_ploam;
   integer spare_draws;
   integer expect_reserve;
+  integer use_rounds;
+
+  // rounds: saturated allocations of the trial and the round being followed
+  reg saturated[0:MDL_NALLOC-1];
+  longint round_start_def[0:MDL_NALLOC-1];
+  longint round_paid[0:MDL_NALLOC-1];
+  longint round_quantum_na;
+  longint round_quantum_be;
+  longint round_class_words;
+  longint round_shared;
+  integer round_travel;
+  reg round_clean;
+  integer rounds_seen;
+  integer laps_ended;
+  integer laps_checked;
+  integer allocations_checked;
+  integer saturated_frames;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -137,6 +154,151 @@ module lr_model_tb;
           entry[LR_CFG_MAX_LSB+:LR_WORD_W] = maximum;
         end
         mc_cfg[i] = entry;
+      end
+    end
+  endtask
+
+  // Draw a table where most allocations share, about half of them saturated, with a few fixed,
+  // assured, capped and idle ones, and no polls, so that a saturated allocation's lap words are
+  // its credit alone.
+  task automatic random_share_table;
+    integer i;
+    integer onus;
+    integer class_code;
+    integer fixed;
+    integer assured;
+    integer maximum;
+    integer density;
+    integer kind;
+    reg [LR_CFG_W-1:0] entry;
+    begin
+      onus = 1 + draw(MDL_NONU);
+      density = 40 + draw(61);
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        entry = {LR_CFG_W{1'b0}};
+        saturated[i] = 1'b0;
+        if (draw(100) < density) begin
+          kind = draw(20);
+          class_code = (kind == 0) ? 0 : (kind == 1) ? 1 : 2 + draw(2);
+          fixed = (class_code == 0 || draw(10) == 0) ? 1 + draw(20) : 0;
+          assured = (class_code == 1) ? draw(60) : 0;
+          maximum = 65535;
+          if (class_code >= 2 && draw(8) == 0) maximum = fixed + draw(200);
+          if (class_code < 2) maximum = fixed + assured + draw(30);
+          saturated[i] = class_code >= 2 && maximum == 65535 && draw(2) == 0;
+          entry[LR_CFG_VALID] = 1'b1;
+          entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] = class_code;
+          entry[LR_CFG_ONU_LSB+:LR_ONU_W] = draw(onus);
+          entry[LR_CFG_PROF_LSB+:LR_PROF_W] = entry[LR_CFG_ONU_LSB+:2];
+          entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = (class_code >= 2 && draw(16) == 0) ? 0 : 1 + draw(255);
+          entry[LR_CFG_FIXED_LSB+:LR_WORD_W] = fixed;
+          entry[LR_CFG_ASSURED_LSB+:LR_WORD_W] = assured;
+          entry[LR_CFG_MAX_LSB+:LR_WORD_W] = maximum;
+          if (entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] == 0) saturated[i] = 1'b0;
+        end
+        mc_cfg[i] = entry;
+      end
+    end
+  endtask
+
+  // check the restoring divider against the division operator
+  task automatic check_divider;
+    integer k;
+    longint numerator;
+    longint divisor;
+    longint quotient;
+    longint expected;
+    begin
+      for (k = 0; k < 2000; k = k + 1) begin
+        numerator = {draw(1 << 16), draw(1 << 16)};
+        numerator = numerator >> draw(20);
+        divisor = 1 + draw((k % 3 == 0) ? 300 : 300000);
+        mr_divide(numerator, divisor, quotient);
+        expected = numerator / divisor;
+        if (expected > (64'sd1 <<< MR_Q_W) - 1) expected = (64'sd1 <<< MR_Q_W) - 1;
+        tb_check(quotient == expected, $sformatf("divider: %0d / %0d gives %0d, expected %0d", numerator, divisor,
+                                                 quotient, expected));
+      end
+    end
+  endtask
+
+  // Check the lap of one job: the taken ONUs are the ONUs with a want from the scan start up to
+  // the new cursor, in ONU order, and the cut ONU, when there is one, is where the cursor stops.
+  task automatic check_lap_scan(input integer frame);
+    integer o;
+    integer k;
+    integer distance;
+    integer granted;
+    reg in_scan;
+    begin
+      distance = mr_scan_walked;
+      for (k = 0; k < MDL_NONU; k = k + 1) begin
+        o = (mr_scan_from + k) % MDL_NONU;
+        in_scan = k < distance;
+        if (mr_taken[o])
+          tb_check(in_scan, $sformatf("frame %0d: ONU %0d taken outside the scan %0d to %0d", frame, o, mr_scan_from,
+                                     mr_scan_to));
+        if (in_scan && mr_want_na[o] + mr_want_be[o] > 0)
+          tb_check(mr_taken[o], $sformatf("frame %0d: ONU %0d skipped inside the scan %0d to %0d", frame, o,
+                                          mr_scan_from, mr_scan_to));
+      end
+      if (mr_cut_onu >= 0)
+        tb_check(mr_cut_onu == mr_scan_to, $sformatf("frame %0d: cut ONU %0d, cursor %0d", frame, mr_cut_onu, mr_scan_to));
+      granted = 0;
+      for (k = 0; k < MDL_NALLOC; k = k + 1) granted = granted + mr_lap_grant[k];
+      tb_check(granted == mr_shared, $sformatf("frame %0d: lap grants %0d, shared %0d", frame, granted, mr_shared));
+      tb_check(mr_shared <= mr_class_words, $sformatf("frame %0d: %0d words shared of %0d class words", frame,
+                                                      mr_shared, mr_class_words));
+      tb_check(mr_overflow == 0, $sformatf("frame %0d: %0d deficits passed the 16.8 bound", frame, mr_overflow));
+    end
+  endtask
+
+  // Follow the rounds of a trial. A round is checked only when every map of it was used, because
+  // a discarded map moves no state. In a round whose lap ends, every saturated allocation outside
+  // the every-frame set is paid the whole words of its deficit plus weight x Q, and keeps the
+  // fraction.
+  task automatic follow_round(input integer frame, input bit used);
+    integer i;
+    longint quantum;
+    longint expected;
+    begin
+      if (mr_round_start) begin
+        rounds_seen = rounds_seen + 1;
+        round_clean = used;
+        round_quantum_na = mr_qn[1];
+        round_quantum_be = mr_qb[1];
+        round_class_words = 0;
+        round_shared = 0;
+        round_travel = 0;
+        for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+          round_start_def[i] = ma_def[i];
+          round_paid[i] = 0;
+        end
+      end
+      check_lap_scan(frame);
+      if (!used) round_clean = 1'b0;
+      if (used) begin
+        round_travel = round_travel + mr_scan_walked;
+        round_class_words = round_class_words + mr_class_words;
+        round_shared = round_shared + mr_shared;
+        for (i = 0; i < MDL_NALLOC; i = i + 1) round_paid[i] = round_paid[i] + mr_lap_grant[i];
+        tb_check(round_shared <= round_class_words, $sformatf("frame %0d: round shared %0d of %0d class words", frame,
+                                                              round_shared, round_class_words));
+      end
+      tb_check(round_travel <= MDL_NONU, $sformatf("frame %0d: cursor moved %0d ONUs in one round", frame, round_travel));
+      if (mr_lap_end) laps_ended = laps_ended + 1;
+      if (mr_lap_end && used && round_clean && rounds_seen > 1) begin
+        laps_checked = laps_checked + 1;
+        for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+          if (saturated[i] && mr_active[i] && !mr_every[i]) begin
+            quantum = (ma_f_class(i) == 2) ? round_quantum_na : round_quantum_be;
+            expected = round_start_def[i] + ma_f_weight(i) * quantum;
+            allocations_checked = allocations_checked + 1;
+            tb_check(round_paid[i] == (expected >>> 8) && ma_def[MDL_NALLOC+i] == (expected & 255),
+                     $sformatf("frame %0d: saturated allocation %0d paid %0d words and keeps %0d, expected %0d and %0d",
+                               frame, i, round_paid[i], ma_def[MDL_NALLOC+i], expected >>> 8, expected & 255));
+          end
+        end
       end
     end
   endtask
@@ -364,22 +526,34 @@ module lr_model_tb;
     if ($value$plusargs("ploam=%d", use_ploam)) $display("random PLOAM requests %0d", use_ploam);
     spare_draws = 0;
     if ($value$plusargs("spare_draws=%d", spare_draws)) $display("spare draws after each window request %0d", spare_draws);
+    use_rounds = 0;
+    if ($value$plusargs("rounds=%d", use_rounds)) $display("sharing in rounds %0d", use_rounds);
+    ma_rounds = use_rounds;
+    rounds_seen = 0;
+    laps_ended = 0;
+    laps_checked = 0;
+    allocations_checked = 0;
+    saturated_frames = 0;
+    if (use_rounds != 0) frames = 96;
     expect_reserve = 0;
     if ($value$plusargs("expect_reserve=%d", expect_reserve))
       $display("maps that use the window reserve outside CAPACITY expected %0d", expect_reserve);
     check_phase;
     check_windows;
+    if (use_rounds != 0) check_divider;
 
     for (trials = 0; trials < ntrials; trials = trials + 1) begin
 
       // draw configurations until one is admitted
       random_port;
-      random_table;
+      if (use_rounds != 0) random_share_table;
+      else random_table;
       mc_check;
       while (mc_rule != 0) begin
         rejected = rejected + 1;
         random_port;
-        random_table;
+        if (use_rounds != 0) random_share_table;
+        else random_table;
         mc_check;
       end
       admitted = admitted + 1;
@@ -415,6 +589,8 @@ module lr_model_tb;
         end
         for (i = 0; i < MDL_NALLOC; i = i + 1)
           ma_demand[i] = (draw(4) == 0) ? 0 : ((draw(3) == 0) ? draw(16777216) : draw(800));
+        if (use_rounds != 0)
+          for (i = 0; i < MDL_NALLOC; i = i + 1) if (saturated[i]) ma_demand[i] = 16777216;
         space = LR_FRAME_WORDS - ma_pcfg[LR_PCFG_CAP_LSB+:16];
         for (k = use_windows ? draw(4) : 0; k > 0 && space > LR_PLOAM_WORDS; k = k - 1) begin
           length = LR_PLOAM_WORDS + draw(space - LR_PLOAM_WORDS + 1);
@@ -449,7 +625,8 @@ module lr_model_tb;
         maps = maps + 1;
         if (ma_nw > 0) window_maps = window_maps + 1;
         if (ma_gl <= 0 || ma_bl <= 0) busy_maps = busy_maps + 1;
-        used = (draw(6) != 0);
+        used = (use_rounds != 0) ? (draw(16) != 0) : (draw(6) != 0);
+        if (use_rounds != 0) follow_round(frame, used);
         if (used) check_plan(1'b0, frame, cycle_id);
         else discarded = discarded + 1;
         mq_cut_off(0, used, frame + 1);
@@ -465,6 +642,11 @@ module lr_model_tb;
              window_maps, ploam_grants, ploam_drops, window_rejects);
     $display("model self-check: %0d used maps over CAPACITY within the window reserve, by at most %0d words",
              u_check.window_reserve_maps, u_check.window_reserve_worst);
+    if (use_rounds != 0) begin
+      $display("model self-check: %0d rounds, %0d laps ended, %0d laps checked with %0d saturated allocations",
+               rounds_seen, laps_ended, laps_checked, allocations_checked);
+      tb_check(laps_checked > 0 && allocations_checked > 0, "no lap of a clean round ended with a saturated allocation");
+    end
     if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
     if (expect_reserve != 0) tb_check(u_check.window_reserve_maps > 0, "no used map split a burst into the window reserve");
     if (use_ploam != 0) tb_check(ploam_grants > 0, "no random map held a PLOAM grant");
