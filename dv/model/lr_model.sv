@@ -784,6 +784,7 @@ module lr_model #(
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
+      ma_bank = active_bank[p];
       for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = job_onu[p][i];
       ma_nw = mq_win_count[p];
       for (i = 0; i < NALLOC; i = i + 1) ma_pf[i] = mq_ploam[p*NALLOC+i];

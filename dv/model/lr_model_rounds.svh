@@ -2,49 +2,132 @@
 //
 // Included by lr_model_asg.svh after its own declarations.
 
+localparam integer MR_NONE = 0;
+localparam integer MR_LAP = 1;
+localparam integer MR_CAP = 2;
+localparam integer MR_BIG = 3;
+localparam longint MR_DEF_MAX = (64'sd1 <<< 24) - 1;
+localparam longint MR_DEF_MIN = -(64'sd1 <<< 24);
+localparam longint MR_RA_MAX = (64'sd1 <<< 22) - 1;
+localparam integer MR_Q_W = 30;
+localparam integer MR_K_ONE = 65536;
+
+// job input, configuration bank of the job
+integer ma_bank = 0;
+
 // port state, copy 0 base and copy 1 pending
 integer mr_e[0:1];
-integer mr_e_target[0:1];
+integer mr_et[0:1];
+reg mr_rv[0:1];
+integer mr_rb[0:1];
+integer mr_rf[0:1];
+longint mr_ra[0:1];
+integer mr_ls[0:1];
+integer mr_ld[0:1];
+reg mr_cut[0:1];
 longint mr_qn[0:1];
 longint mr_qb[0:1];
-longint mr_r[0:1];
-longint mr_sum[0:1];
-integer mr_cursor[0:1];
-integer mr_start[0:1];
-reg mr_lap[0:1];
 
 // entry state, copy 0 base and copy 1 pending
-reg mr_paid[0:2*MDL_NALLOC-1];
+integer mr_kind[0:2*MDL_NALLOC-1];
 
-// job outputs
-reg mr_round_start;
-reg mr_lap_end;
-integer mr_frame_period;
-integer mr_class_words;
-integer mr_lap_words;
-integer mr_shared;
+// job results beyond the grant records
+reg mr_rstart;
+reg mr_ontime;
+integer mr_ej;
+integer mr_fl;
+longint mr_r;
+longint mr_pool;
+longint mr_w_na;
+longint mr_w_be;
+longint mr_ds;
+longint mr_ct;
+longint mr_lt;
+integer mr_cl2;
+integer mr_ndl;
+integer mr_nbl;
+longint mr_uw;
+longint mr_uo;
+longint mr_sup;
+longint mr_k;
 integer mr_scan_from;
-integer mr_scan_to;
-integer mr_scan_taken;
-integer mr_scan_walked;
+integer mr_nt;
+integer mr_cuto;
+longint mr_wc;
+longint mr_sw;
+reg mr_lap_end;
+integer mr_faults;
+reg mr_lm[0:MDL_NALLOC-1];
 longint mr_credit[0:MDL_NALLOC-1];
+longint mr_d1[0:MDL_NALLOC-1];
+longint mr_wn[0:MDL_NALLOC-1];
+integer mr_every_grant[0:MDL_NALLOC-1];
 integer mr_lap_grant[0:MDL_NALLOC-1];
-reg mr_active[0:MDL_NALLOC-1];
-reg mr_every[0:MDL_NALLOC-1];
-integer mr_overflow;
+
+// per-ONU want RAM of the job
+longint mr_ws_na[0:MDL_NONU-1];
+longint mr_ws_be[0:MDL_NONU-1];
+integer mr_nd_na[0:MDL_NONU-1];
+integer mr_nd_be[0:MDL_NONU-1];
+integer mr_prf[0:MDL_NONU-1];
+reg mr_mem[0:MDL_NONU-1];
 
 // working values of one job
-integer mr_want_na[0:MDL_NONU-1];
-integer mr_want_be[0:MDL_NONU-1];
-reg mr_sharing_onu[0:MDL_NONU-1];
-integer mr_onu_desc[0:MDL_NONU-1];
-reg mr_taken[0:MDL_NONU-1];
-integer mr_cut_onu;
-integer mr_cut_words;
+integer mr_job_kind[0:MDL_NALLOC-1];
+longint mr_ov;
+integer mr_ov_onu;
+longint mr_ovc;
 
-// widths of the rounds values
-localparam integer MR_Q_W = 30;
-localparam integer MR_DEF_MAX = (1 << 24) - 1;
+// Port and entry state packed into one vector each, so that a caller that keeps the state of
+// several ports between jobs copies it without naming every field.
+localparam integer MR_PORT_W = 3 + 3 + 1 + 1 + 16 + 22 + 8 + 9 + 1 + 30 + 30;
+localparam integer MR_ENTRY_W = 2;
+
+function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
+  reg [2:0] e;
+  reg [2:0] et;
+  reg [15:0] rf;
+  reg [21:0] ra;
+  reg [7:0] ls;
+  reg [8:0] ld;
+  reg [29:0] qn;
+  reg [29:0] qb;
+  begin
+    e = mr_e[k];
+    et = mr_et[k];
+    rf = mr_rf[k];
+    ra = mr_ra[k];
+    ls = mr_ls[k];
+    ld = mr_ld[k];
+    qn = mr_qn[k];
+    qb = mr_qb[k];
+    mr_port_pack = {e, et, mr_rv[k], mr_rb[k][0], rf, ra, ls, ld, mr_cut[k], qn, qb};
+  end
+endfunction
+
+task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
+  begin
+    mr_e[k] = value[123:121];
+    mr_et[k] = value[120:118];
+    mr_rv[k] = value[117];
+    mr_rb[k] = value[116];
+    mr_rf[k] = value[115:100];
+    mr_ra[k] = value[99:78];
+    mr_ls[k] = value[77:70];
+    mr_ld[k] = value[69:61];
+    mr_cut[k] = value[60];
+    mr_qn[k] = value[59:30];
+    mr_qb[k] = value[29:0];
+  end
+endtask
+
+function automatic [MR_ENTRY_W-1:0] mr_entry_pack(input integer k, input integer i);
+  mr_entry_pack = mr_kind[k*MDL_NALLOC+i];
+endfunction
+
+task automatic mr_entry_unpack(input integer k, input integer i, input [MR_ENTRY_W-1:0] value);
+  mr_kind[k*MDL_NALLOC+i] = value;
+endtask
 
 // clear every rounds state copy, as after reset
 task automatic mr_reset_state;
@@ -52,62 +135,30 @@ task automatic mr_reset_state;
   begin
     for (i = 0; i < 2; i = i + 1) begin
       mr_e[i] = 0;
-      mr_e_target[i] = 0;
+      mr_et[i] = 0;
+      mr_rv[i] = 1'b0;
+      mr_rb[i] = 0;
+      mr_rf[i] = 0;
+      mr_ra[i] = 0;
+      mr_ls[i] = 0;
+      mr_ld[i] = 0;
+      mr_cut[i] = 1'b0;
       mr_qn[i] = 0;
       mr_qb[i] = 0;
-      mr_r[i] = 0;
-      mr_sum[i] = 0;
-      mr_cursor[i] = 0;
-      mr_start[i] = 0;
-      mr_lap[i] = 1'b0;
     end
-    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) mr_paid[i] = 1'b0;
+    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) mr_kind[i] = MR_NONE;
   end
 endtask
 
-// Port and entry state packed into one vector each, so that a caller that keeps the state of
-// several ports between jobs copies it without naming every field.
-localparam integer MR_PORT_FIELDS = 9;
-localparam integer MR_PORT_W = 64 * MR_PORT_FIELDS;
-localparam integer MR_ENTRY_W = 1;
-
-function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
-  begin
-    mr_port_pack = {longint'(mr_e[k]), longint'(mr_e_target[k]), mr_qn[k], mr_qb[k], mr_r[k], mr_sum[k],
-                    longint'(mr_cursor[k]), longint'(mr_start[k]), longint'(mr_lap[k])};
-  end
-endfunction
-
-task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
-  begin
-    mr_e[k] = value[8*64+:32];
-    mr_e_target[k] = value[7*64+:32];
-    mr_qn[k] = value[6*64+:64];
-    mr_qb[k] = value[5*64+:64];
-    mr_r[k] = value[4*64+:64];
-    mr_sum[k] = value[3*64+:64];
-    mr_cursor[k] = value[2*64+:32];
-    mr_start[k] = value[1*64+:32];
-    mr_lap[k] = value[0];
-  end
-endtask
-
-function automatic [MR_ENTRY_W-1:0] mr_entry_pack(input integer k, input integer i);
-  mr_entry_pack = mr_paid[k*MDL_NALLOC+i];
-endfunction
-
-task automatic mr_entry_unpack(input integer k, input integer i, input [MR_ENTRY_W-1:0] value);
-  mr_paid[k*MDL_NALLOC+i] = value[0];
-endtask
-
-// restoring divider, one quotient bit per step, quotient of MR_Q_W bits
-task automatic mr_divide(input longint numerator, input longint divisor, output longint quotient);
+// restoring divider, one quotient bit per step
+task automatic mr_divide(input longint numerator, input longint divisor, input integer bits,
+                         output longint quotient);
   integer k;
   longint partial;
   begin
     quotient = 0;
     partial = 0;
-    for (k = 63; k >= 0; k = k - 1) begin
+    for (k = 62; k >= 0; k = k - 1) begin
       partial = (partial << 1) | ((numerator >>> k) & 1);
       quotient = quotient << 1;
       if (partial >= divisor) begin
@@ -115,19 +166,73 @@ task automatic mr_divide(input longint numerator, input longint divisor, output 
         quotient = quotient | 1;
       end
     end
-    if (quotient > (64'sd1 <<< MR_Q_W) - 1) quotient = (64'sd1 <<< MR_Q_W) - 1;
+    if (quotient > (64'sd1 <<< bits) - 1) begin
+      mr_faults = mr_faults + 1;
+      quotient = (64'sd1 <<< bits) - 1;
+    end
   end
 endtask
 
-// Hold a deficit in its 16.8 bound and count every value that passes it, because the rules keep
-// every deficit below the bound and a value past it is a fault of the rules or of the model.
-function automatic longint mr_bound(input longint value);
+// whole words and fraction of a value in 1/256 word
+function automatic longint mr_wh(input longint value);
+  mr_wh = (value < 0) ? 0 : (value >>> 8);
+endfunction
+
+function automatic longint mr_frac(input longint value);
+  mr_frac = value & 255;
+endfunction
+
+function automatic longint mr_lmin(input longint a, input longint b);
+  mr_lmin = (a < b) ? a : b;
+endfunction
+
+function automatic longint mr_lmax(input longint a, input longint b);
+  mr_lmax = (a > b) ? a : b;
+endfunction
+
+// Count a value outside its width as a fault. The rules keep every value inside its width, so a
+// count above zero is a fault of the rules or of the model.
+task automatic mr_width(input longint value, input longint low, input longint high);
+  if (value < low || value > high) mr_faults = mr_faults + 1;
+endtask
+
+// excess words per frame of an entry
+function automatic longint mr_mx(input integer i);
+  mr_mx = ma_max(ma_f_max(i) - ma_f_fixed(i) - ma_f_assured(i), 0);
+endfunction
+
+function automatic bit mr_sharing(input integer i);
+  mr_sharing = ma_f_valid(i) && (ma_f_class(i) == 2 || ma_f_class(i) == 3) && ma_f_weight(i) != 0;
+endfunction
+
+// whether the next map job starts a round, for the window check of that job
+function automatic bit mr_round_starts;
+  integer src;
+  integer distance;
   begin
-    if (value < 0 || value > MR_DEF_MAX) mr_overflow = mr_overflow + 1;
-    if (value < 0) mr_bound = 0;
-    else if (value > MR_DEF_MAX) mr_bound = MR_DEF_MAX;
-    else mr_bound = value;
+    src = ma_apply ? 1 : 0;
+    distance = (ma_frame - mr_rf[src]) & 65535;
+    mr_round_starts = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
   end
+endfunction
+
+// grant through the guard and count the overheads that it charges
+task automatic mr_grant(input integer i, input longint want, output integer granted);
+  integer words_before;
+  bit cut;
+  begin
+    words_before = ma_cl;
+    ma_guard(i, want, granted, cut);
+    if (words_before - ma_cl - granted > 0) begin
+      mr_ov = mr_ov + (words_before - ma_cl - granted);
+      if (ma_f_onu(i) == mr_ov_onu) mr_ovc = mr_ovc + (words_before - ma_cl - granted);
+    end
+  end
+endtask
+
+// want scaled by the shortfall fraction
+function automatic longint mr_scale(input longint want);
+  mr_scale = (want * mr_k) >>> 16;
 endfunction
 
 // one map job in rounds: passes 2 to 4 and the new port state
@@ -135,200 +240,342 @@ task automatic mr_rounds_job(input integer src);
   integer i;
   integer j;
   integer o;
-  integer class_code;
-  integer period;
-  integer new_period;
-  integer lap_words;
-  integer lap_desc;
-  integer lap_bursts;
-  integer onu_cost;
-  integer want;
-  integer granted;
-  integer left;
-  integer nsh;
-  integer new_r2;
-  integer new_cursor;
-  integer new_start;
-  integer new_e;
-  integer new_target;
-  integer need;
   integer e;
-  integer w_na;
-  integer w_be;
-  longint pool;
-  longint held;
-  longint limited;
+  integer class_code;
+  integer distance;
+  integer period;
+  integer new_r2;
+  integer rf;
+  integer ls;
+  integer ld;
+  integer kind;
+  integer granted;
+  integer position;
+  integer nb;
+  integer nd;
+  integer et;
+  integer ef;
+  integer eh;
+  integer gr;
+  integer br;
+  integer gw;
+  integer bw;
+  integer cd_na;
+  integer cd_be;
+  integer dc;
+  integer ncycle;
+  longint cw_na;
+  longint cw_be;
+  longint lw;
+  longint ohc;
+  longint want;
+  longint crp;
+  longint mx;
+  longint quantum;
+  longint d0;
+  longint dz[0:MDL_NALLOC-1];
+  longint n3;
   longint new_qn;
   longint new_qb;
-  longint new_r;
-  longint new_sum;
-  longint deficit;
-  reg new_lap;
-  reg start;
+  longint new_ra;
+  longint s_na;
+  longint s_be;
   bit cut;
   begin
-    period = 1 << mr_e[src];
-    start = ((ma_frame % period) == 0);
-    new_e = mr_e[src];
-    if (start && (ma_frame % (1 << mr_e_target[src])) == 0) new_e = mr_e_target[src];
-    new_period = 1 << new_e;
-    if (start) period = new_period;
-    mr_round_start = start;
-    mr_frame_period = period;
-    mr_lap_end = 1'b0;
-    mr_overflow = 0;
+    mr_faults = 0;
+    mr_ov = 0;
+    mr_ovc = 0;
+    ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
+
+    // a window belongs only to a round's first map
+    if (ma_nw > 0 && !mr_round_starts()) mr_faults = mr_faults + 1;
+
+    // round start and the job's exponent
+    distance = (ma_frame - mr_rf[src]) & 65535;
+    mr_rstart = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
+    mr_ej = mr_e[src];
+    rf = mr_rf[src];
+    if (mr_rstart) begin
+      if (mr_et[src] > mr_e[src] && ma_frame % (1 << mr_et[src]) == 0) mr_ej = mr_et[src];
+      if (mr_et[src] < mr_e[src] && ma_frame % (1 << mr_e[src]) == 0) mr_ej = mr_et[src];
+      rf = ma_frame - (ma_frame % (1 << mr_ej));
+    end
+    mr_ontime = mr_rstart && mr_rv[src] && mr_rb[src] == ma_bank && distance == (1 << mr_e[src]) &&
+        ma_frame % (1 << mr_ej) == 0;
+    period = 1 << mr_ej;
+    mr_fl = period - ((ma_frame - rf) & 65535);
+
+    // lap position of the job
+    if (mr_rstart) begin
+      ls = (mr_ls[src] + mr_ld[src]) % MDL_NONU;
+      ld = 0;
+    end else begin
+      ls = mr_ls[src];
+      ld = mr_ld[src];
+    end
+    mr_scan_from = (ls + ld) % MDL_NONU;
+    mr_ov_onu = -1;
+
     for (o = 0; o < MDL_NONU; o = o + 1) begin
-      mr_want_na[o] = 0;
-      mr_want_be[o] = 0;
-      mr_sharing_onu[o] = 1'b0;
-      mr_onu_desc[o] = 0;
-      mr_taken[o] = 1'b0;
+      mr_ws_na[o] = 0;
+      mr_ws_be[o] = 0;
+      mr_nd_na[o] = 0;
+      mr_nd_be[o] = 0;
+      mr_prf[o] = 0;
+      mr_mem[o] = 1'b0;
     end
 
-    // pass 2, assured and poll grants, weight sums of the round
+    // pass 2, grants, sharing terms and, in a round's first job, the kinds and pool terms
     new_r2 = -1;
-    nsh = 0;
-    w_na = 0;
-    w_be = 0;
-    held = 0;
-    limited = 0;
+    mr_w_na = 0;
+    mr_w_be = 0;
+    mr_ds = 0;
+    mr_ct = 0;
+    mr_lt = 0;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r2[src] + j) % MDL_NALLOC;
-      mr_active[i] = 1'b0;
+      mr_lm[i] = 1'b0;
       mr_credit[i] = 0;
+      mr_d1[i] = 0;
+      mr_wn[i] = 0;
+      mr_every_grant[i] = 0;
       mr_lap_grant[i] = 0;
-      mr_every[i] = 1'b0;
+      dz[i] = 0;
+      kind = MR_NONE;
       if (ma_f_valid(i)) begin
         ma_pass2_grant(i, src, cut);
         if (cut && new_r2 < 0) new_r2 = i;
+      end
+      if (mr_sharing(i)) begin
         class_code = ma_f_class(i);
-        if (ma_limit[i] > 0) begin
-          mr_active[i] = 1'b1;
-          nsh = nsh + 1;
-          mr_sharing_onu[ma_f_onu(i)] = 1'b1;
-          held = held + ma_def[src*MDL_NALLOC+i];
-          if (class_code == 2) w_na = w_na + ma_f_weight(i);
-          else w_be = w_be + ma_f_weight(i);
+        o = ma_f_onu(i);
+        d0 = ma_def[src*MDL_NALLOC+i] - 256 * ma_pg[i];
+        if (d0 < MR_DEF_MIN) d0 = MR_DEF_MIN;
+        if (d0 > MR_DEF_MAX) d0 = MR_DEF_MAX;
+        dz[i] = (mr_rstart && ma_limit[i] == 0) ? mr_frac(d0) : d0;
+        if (ma_limit[i] > 0 && !ma_open[o] && !ma_rsv[o]) begin
+          ma_rsv[o] = 1'b1;
+          ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
+        end
+        if (mr_rstart) begin
+          quantum = (class_code == 2) ? mr_qn[src] : mr_qb[src];
+          crp = ma_f_weight(i) * quantum;
+          mr_width(crp, 0, (64'sd1 <<< 38) - 1);
+          mx = mr_mx(i);
+          if (ma_limit[i] == 0) begin
+            kind = MR_NONE;
+          end else if (period > 1 && 256 * mx * period < crp) begin
+            kind = MR_CAP;
+            mr_ct = mr_ct + period * mr_lmin(mx, ma_limit[i]);
+          end else if (period > 1 && (crp > 256 * mx * ncycle || crp >= (64'sd1 <<< 23))) begin
+            kind = MR_BIG;
+            if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
+            else mr_w_be = mr_w_be + ma_f_weight(i);
+          end else if (256 * mr_lmin(ma_dl[i], mx * period) < crp) begin
+            kind = MR_LAP;
+            mr_lm[i] = 1'b1;
+            mr_lt = mr_lt + ma_limit[i];
+          end else begin
+            kind = MR_LAP;
+            if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
+            else mr_w_be = mr_w_be + ma_f_weight(i);
+          end
+          mr_ds = mr_ds + dz[i];
+        end else begin
+          kind = mr_kind[src*MDL_NALLOC+i];
         end
       end
+      mr_job_kind[i] = kind;
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
+    mr_cl2 = ma_cl;
 
-    // class words of the frame and their sharing words
-    mr_class_words = ma_max(ma_cl, 0);
-    new_sum = start ? 0 : mr_sum[src];
-    new_sum = new_sum + ma_max(ma_cl - ma_h, 0);
-
-    // quanta of a round's first frame
+    // pool and quanta of a round's first job
     new_qn = mr_qn[src];
     new_qb = mr_qb[src];
-    new_r = mr_r[src];
-    if (start) begin
-      new_r = mr_sum[src] * new_period / (1 << mr_e[src]);
-      pool = new_r * 256 - held - limited;
-      if (pool < 0) pool = 0;
-      if (w_na != 0) mr_divide(pool, w_na, new_qn);
-      pool = pool - w_na * new_qn;
-      if (w_be != 0) mr_divide(pool, w_be, new_qb);
+    mr_r = 0;
+    mr_pool = 0;
+    if (mr_rstart) begin
+      if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
+      else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
+      else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - ma_rs, 0);
+      mr_width(mr_r, 0, MR_RA_MAX);
+      mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
+      n3 = mr_lmax(mr_pool, 0);
+      mr_width(n3, 0, (64'sd1 <<< 30) - 1);
+      if (mr_w_na > 0) begin
+        mr_divide(n3, mr_w_na, MR_Q_W, new_qn);
+        n3 = n3 - mr_w_na * new_qn;
+      end
+      if (mr_w_be > 0) mr_divide(n3, mr_w_be, MR_Q_W, new_qb);
     end
 
-    // pass 3, round credit and the wants of every ONU
+    // pass 3, credits, every-frame grants, lap wants and the lap's counts
+    mr_ndl = 0;
+    mr_nbl = 0;
+    mr_uw = 0;
+    mr_uo = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
-      ma_d2[i] = ma_def[src*MDL_NALLOC+i];
-      if (mr_active[i]) begin
+      if (mr_sharing(i)) begin
         class_code = ma_f_class(i);
-        if (start) mr_credit[i] = ma_f_weight(i) * ((class_code == 2) ? new_qn : new_qb);
-        ma_d2[i] = mr_bound(ma_d2[i] + mr_credit[i]);
-        want = ma_min(ma_d2[i] >>> 8, ma_limit[i]);
         o = ma_f_onu(i);
-        if (class_code == 2) mr_want_na[o] = mr_want_na[o] + want;
-        else mr_want_be[o] = mr_want_be[o] + want;
-        if (want > 0 && ma_reg[i] == 0) mr_onu_desc[o] = mr_onu_desc[o] + 1;
+        kind = mr_job_kind[i];
+        quantum = (class_code == 2) ? new_qn : new_qb;
+        mx = mr_mx(i);
+        mr_d1[i] = dz[i];
+        if (mr_rstart && kind == MR_LAP) mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
+        if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
+        mr_d1[i] = mr_d1[i] + mr_credit[i];
+        if (mr_d1[i] >= MR_DEF_MAX) begin
+          mr_faults = mr_faults + 1;
+          mr_d1[i] = MR_DEF_MAX;
+        end
+        ma_d2[i] = mr_d1[i];
+        if (kind == MR_CAP) begin
+          mr_grant(i, mr_lmin(mx, ma_limit[i]), granted);
+          ma_d2[i] = mr_frac(mr_d1[i]);
+          mr_every_grant[i] = granted;
+        end else if (kind == MR_BIG) begin
+          mr_grant(i, mr_lmin(mr_lmin(mr_wh(mr_d1[i]), ma_limit[i]), mx), granted);
+          ma_d2[i] = (granted == ma_limit[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
+          mr_every_grant[i] = granted;
+        end
+        ma_exg[i] = ma_exg[i] + mr_every_grant[i];
+
+        // lap want of an entry whose ONU the lap has not passed
+        if (kind == MR_LAP && ((o - ls + MDL_NONU) % MDL_NONU) >= ld)
+          mr_wn[i] = mr_lmin(mr_wh(mr_d1[i]), ma_limit[i]);
+        if (mr_wn[i] > 0) begin
+          if (mr_ws_na[o] == 0 && mr_ws_be[o] == 0) mr_uo = mr_uo + (ma_open[o] ? 0 : ma_oh[ma_f_prof(i)]);
+          if (class_code == 2) mr_ws_na[o] = mr_ws_na[o] + mr_wn[i];
+          else mr_ws_be[o] = mr_ws_be[o] + mr_wn[i];
+          mr_uw = mr_uw + mr_wn[i];
+          if (ma_reg[i] == 0 && class_code == 2) mr_nd_na[o] = mr_nd_na[o] + 1;
+          if (ma_reg[i] == 0 && class_code == 3) mr_nd_be[o] = mr_nd_be[o] + 1;
+          mr_prf[o] = ma_f_prof(i);
+        end
+
+        // descriptors and bursts of one lap
+        if (ma_limit[i] > 0 && kind != MR_CAP && kind != MR_BIG) begin
+          if (ma_reg[i] == 0) mr_ndl = mr_ndl + 1;
+          if (!mr_mem[o]) begin
+            mr_mem[o] = 1'b1;
+            if (!ma_open[o]) mr_nbl = mr_nbl + 1;
+          end
+        end
       end
     end
+
+    // period that this map asks for
+    gr = ma_max(ma_gl + 2 * ma_nw - 1, 0);
+    br = ma_max(ma_bl + 2 * ma_nw - 1, 0);
+    ef = 6;
+    eh = 6;
+    for (e = 6; e >= 0; e = e - 1) begin
+      if (mr_ndl <= (1 << e) * gr && mr_nbl <= (1 << e) * br) ef = e;
+      if (2 * mr_ndl <= (1 << e) * gr && 2 * mr_nbl <= (1 << e) * br) eh = e;
+    end
+    et = (ef >= mr_ej) ? ef : ma_min(mr_ej, eh);
+
+    mr_width(mr_uw, 0, (64'sd1 <<< 26) - 1);
+    mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
+
+    // shortfall fraction
+    mr_sup = mr_fl * ma_cl - mr_uo;
+    if (mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
+    else if (mr_sup <= 0) mr_k = 0;
+    else mr_divide(mr_sup * MR_K_ONE, mr_uw, 17, mr_k);
 
     // lap scan from the cursor over whole ONUs
-    new_lap = start ? 1'b1 : mr_lap[src];
-    new_start = start ? mr_cursor[src] : mr_start[src];
-    new_cursor = mr_cursor[src];
-    lap_words = ma_max(ma_cl - ma_rs, 0);
-    lap_desc = ma_gl;
-    lap_bursts = ma_bl;
-    mr_lap_words = lap_words;
-    mr_scan_from = new_cursor;
-    mr_scan_taken = 0;
-    mr_scan_walked = 0;
-    mr_cut_onu = -1;
-    mr_cut_words = 0;
-    for (j = 0; j < MDL_NONU && new_lap && mr_cut_onu < 0; j = j + 1) begin
-      o = (mr_cursor[src] + j) % MDL_NONU;
-      if (j > 0 && o == new_start) begin
-        new_lap = 1'b0;
-        mr_lap_end = 1'b1;
-      end else if (mr_want_na[o] + mr_want_be[o] > 0) begin
-        onu_cost = ma_open[o] ? 0 : ma_h;
-        need = mr_onu_desc[o];
-        if (mr_want_na[o] + mr_want_be[o] + onu_cost <= lap_words && need <= lap_desc &&
-            (ma_open[o] || lap_bursts > 0)) begin
-          mr_taken[o] = 1'b1;
-          lap_words = lap_words - mr_want_na[o] - mr_want_be[o] - onu_cost;
-          lap_desc = lap_desc - need;
-          if (!ma_open[o]) lap_bursts = lap_bursts - 1;
-          mr_scan_taken = mr_scan_taken + 1;
-          mr_scan_walked = mr_scan_walked + 1;
-          new_cursor = (o + 1) % MDL_NONU;
-        end else begin
-          mr_cut_onu = o;
-          mr_cut_words = ma_max(lap_words - onu_cost, 0);
-          new_cursor = o;
-        end
+    lw = ma_cl;
+    gw = ma_gl;
+    bw = ma_bl;
+    mr_nt = 0;
+    mr_cuto = -1;
+    mr_wc = 0;
+    cw_na = 0;
+    cw_be = 0;
+    cd_na = 0;
+    cd_be = 0;
+    while (ld + mr_nt < MDL_NONU && mr_cuto < 0) begin
+      o = (ls + ld + mr_nt) % MDL_NONU;
+      s_na = mr_scale(mr_ws_na[o]);
+      s_be = mr_scale(mr_ws_be[o]);
+      nb = ma_open[o] ? 0 : 1;
+      ohc = ma_oh[mr_prf[o]] * nb;
+      nd = mr_nd_na[o] + mr_nd_be[o];
+      if (s_na + s_be == 0) begin
+        mr_nt = mr_nt + 1;
+      end else if (s_na + s_be + ohc <= lw && nd <= gw && nb <= bw) begin
+        lw = lw - s_na - s_be - ohc;
+        gw = gw - nd;
+        bw = bw - nb;
+        mr_nt = mr_nt + 1;
       end else begin
-        mr_scan_walked = mr_scan_walked + 1;
-        new_cursor = (o + 1) % MDL_NONU;
-      end
-    end
-    if (new_lap && mr_cut_onu < 0 && new_cursor == new_start) begin
-      new_lap = 1'b0;
-      mr_lap_end = 1'b1;
-    end
-    mr_scan_to = new_cursor;
-
-    // pass 4, lap grants in index order, non-assured first, then state and records
-    left = mr_cut_words;
-    for (class_code = 2; class_code <= 3; class_code = class_code + 1) begin
-      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
-        if (mr_active[i] && ma_f_class(i) == class_code) begin
-          o = ma_f_onu(i);
-          want = ma_min(ma_d2[i] >>> 8, ma_limit[i]);
-          if (o == mr_cut_onu) want = ma_min(want, left);
-          else if (!mr_taken[o]) want = 0;
-          ma_guard(i, want, granted, cut);
-          if (o == mr_cut_onu) left = left - granted;
-          mr_lap_grant[i] = granted;
-          ma_exg[i] = ma_exg[i] + granted;
-          if (granted == ma_limit[i] && mr_taken[o]) ma_d2[i] = ma_d2[i] & 255;
-          else ma_d2[i] = mr_bound(ma_d2[i] - 256 * granted);
+        mr_cuto = o;
+        if (nb <= bw && gw >= 1 && lw > ohc) begin
+          mr_wc = lw - ohc;
+          dc = gw;
+        end else begin
+          mr_wc = 0;
+          dc = 0;
+        end
+        if (s_na <= mr_wc && mr_nd_na[o] <= dc) begin
+          cw_na = s_na;
+          cd_na = mr_nd_na[o];
+          cw_be = mr_wc - s_na;
+          cd_be = dc - mr_nd_na[o];
+        end else begin
+          cw_na = mr_wc;
+          cd_na = dc;
+          cw_be = 0;
+          cd_be = 0;
         end
       end
     end
-    mr_shared = 0;
+    mr_lap_end = (ld < MDL_NONU) && (ld + mr_nt == MDL_NONU);
+
+    // pass 4, lap grants in index order, then the entry state and the records
+    mr_ov_onu = mr_cut[src] ? mr_scan_from : -1;
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      if (mr_sharing(i) && mr_job_kind[i] == MR_LAP) begin
+        class_code = ma_f_class(i);
+        o = ma_f_onu(i);
+        position = (o - ls - ld + 2 * MDL_NONU) % MDL_NONU;
+        want = mr_scale(mr_wn[i]);
+        nd = (ma_reg[i] == 0) ? 1 : 0;
+        if (position >= mr_nt && o != mr_cuto) want = 0;
+        else if (position >= mr_nt && class_code == 2) want = (cd_na >= nd) ? mr_lmin(want, cw_na) : 0;
+        else if (position >= mr_nt) want = (cd_be >= nd) ? mr_lmin(want, cw_be) : 0;
+        mr_grant(i, want, granted);
+        if (o == mr_cuto && granted > 0 && class_code == 2) begin
+          cw_na = cw_na - granted;
+          cd_na = cd_na - nd;
+        end
+        if (o == mr_cuto && granted > 0 && class_code == 3) begin
+          cw_be = cw_be - granted;
+          cd_be = cd_be - nd;
+        end
+        if (position < mr_nt || o == mr_cuto)
+          ma_d2[i] = (granted == ma_limit[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
+        mr_lap_grant[i] = granted;
+        ma_exg[i] = ma_exg[i] + granted;
+      end
+    end
     ma_gr_count = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
-      mr_shared = mr_shared + mr_lap_grant[i];
-      mr_paid[i] = mr_paid[src*MDL_NALLOC+i];
-      mr_paid[MDL_NALLOC+i] = start ? 1'b0 : mr_paid[src*MDL_NALLOC+i];
-      if (mr_taken[ma_f_onu(i)] && mr_active[i]) mr_paid[MDL_NALLOC+i] = 1'b1;
+      ma_owed2[i] = 1'b0;
+      if (!mr_sharing(i)) ma_d2[i] = 0;
+      mr_width(ma_d2[i], MR_DEF_MIN, MR_DEF_MAX);
+      mr_kind[i] = mr_kind[src*MDL_NALLOC+i];
+      mr_kind[MDL_NALLOC+i] = mr_job_kind[i];
       ma_pass4_entry(i, src);
-      if (!mr_active[i] && ma_f_valid(i) && ma_f_class(i) >= 2 && ma_f_weight(i) != 0)
-        ma_def[MDL_NALLOC+i] = ma_def[i] & 255;
     end
 
-    // period for the next aligned start, from the descriptors and bursts that this frame left
-    new_target = 6;
-    for (e = 6; e >= 0; e = e - 1)
-    if ((nsh + (1 << e)) <= ma_max(ma_gl, 0) * (1 << e)) new_target = e;
-    if (new_target < new_e && 2 * (nsh + (1 << new_target)) > ma_max(ma_gl, 0) * (1 << new_target))
-      new_target = new_e;
+    // words of the round so far
+    mr_sw = mr_cl2 - mr_ov + mr_ovc - ma_h;
+    new_ra = (mr_rstart ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
+    if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 
     // port state
     ma_r2[0] = ma_r2[src];
@@ -338,22 +585,26 @@ task automatic mr_rounds_job(input integer src);
     ma_r4[0] = ma_r4[src];
     ma_r4[1] = ma_r4[src];
     mr_e[0] = mr_e[src];
-    mr_e_target[0] = mr_e_target[src];
+    mr_et[0] = mr_et[src];
+    mr_rv[0] = mr_rv[src];
+    mr_rb[0] = mr_rb[src];
+    mr_rf[0] = mr_rf[src];
+    mr_ra[0] = mr_ra[src];
+    mr_ls[0] = mr_ls[src];
+    mr_ld[0] = mr_ld[src];
+    mr_cut[0] = mr_cut[src];
     mr_qn[0] = mr_qn[src];
     mr_qb[0] = mr_qb[src];
-    mr_r[0] = mr_r[src];
-    mr_sum[0] = mr_sum[src];
-    mr_cursor[0] = mr_cursor[src];
-    mr_start[0] = mr_start[src];
-    mr_lap[0] = mr_lap[src];
-    mr_e[1] = new_e;
-    mr_e_target[1] = new_target;
+    mr_e[1] = mr_ej;
+    mr_et[1] = et;
+    mr_rv[1] = 1'b1;
+    mr_rb[1] = ma_bank;
+    mr_rf[1] = rf;
+    mr_ra[1] = new_ra;
+    mr_ls[1] = ls;
+    mr_ld[1] = ld + mr_nt;
+    mr_cut[1] = (mr_cuto >= 0) && (mr_wc > 0);
     mr_qn[1] = new_qn;
     mr_qb[1] = new_qb;
-    mr_r[1] = new_r;
-    mr_sum[1] = new_sum;
-    mr_cursor[1] = new_cursor;
-    mr_start[1] = new_start;
-    mr_lap[1] = new_lap;
   end
 endtask
