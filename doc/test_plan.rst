@@ -240,6 +240,21 @@ Registered tests
        within the descriptor, burst, capacity and maximum-rate limits.
        ``model_window_split_vl`` has one map 14 words above CAPACITY
        within the window reserve
+   * - model, sharing in rounds
+     - ``model_rounds_vl``, ``model_rounds_iv``
+     - the rounds mode of the model (Sharing in rounds) on random sharing
+       tables over 96 frames each, with one map in 16 discarded: the
+       divider against the division operator, every planned map through
+       the framer model, the lap in ONU order from the cursor, no cut of a
+       passed ONU, the sharing grants within the class words, no deficit
+       at its bound, and every saturated allocation of an ended lap paid
+       exactly its deficit plus ``WT x Q``
+     - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,276
+       rounds (94 late, 685 longer than one frame), 1,230 ended laps, of
+       which 985 checked with 116,232 saturated allocations, 199 frames
+       short of lap words and 629 with a cut ONU. ``model_rounds_iv``
+       (reduced build, one-frame rounds only) checked 507 laps with 5,657
+       saturated allocations
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree

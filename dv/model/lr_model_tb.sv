@@ -53,17 +53,26 @@ module lr_model_tb;
   reg saturated[0:MDL_NALLOC-1];
   longint round_start_def[0:MDL_NALLOC-1];
   longint round_paid[0:MDL_NALLOC-1];
+  longint round_credit[0:MDL_NALLOC-1];
+  integer round_kind[0:MDL_NALLOC-1];
+  reg round_lm[0:MDL_NALLOC-1];
+  integer onu_paid[0:MDL_NONU-1];
+  integer last_cut;
   longint round_quantum_na;
   longint round_quantum_be;
   longint round_class_words;
   longint round_shared;
-  integer round_travel;
   reg round_clean;
   integer rounds_seen;
   integer laps_ended;
   integer laps_checked;
   integer allocations_checked;
-  integer saturated_frames;
+  integer short_frames;
+  integer cut_frames;
+  integer late_rounds;
+  integer long_rounds;
+  integer every_frame_entries;
+  integer limited_entries;
 
   lr_dn_framer_bfm #(
       .PORT(0),
@@ -210,93 +219,127 @@ module lr_model_tb;
     longint expected;
     begin
       for (k = 0; k < 2000; k = k + 1) begin
-        numerator = {draw(1 << 16), draw(1 << 16)};
+        numerator = draw(1 << 30);
         numerator = numerator >> draw(20);
         divisor = 1 + draw((k % 3 == 0) ? 300 : 300000);
-        mr_divide(numerator, divisor, quotient);
+        mr_faults = 0;
+        mr_divide(numerator, divisor, MR_Q_W, quotient);
         expected = numerator / divisor;
-        if (expected > (64'sd1 <<< MR_Q_W) - 1) expected = (64'sd1 <<< MR_Q_W) - 1;
-        tb_check(quotient == expected, $sformatf("divider: %0d / %0d gives %0d, expected %0d", numerator, divisor,
-                                                 quotient, expected));
+        tb_check(quotient == expected && mr_faults == 0, $sformatf("divider: %0d / %0d gives %0d, expected %0d",
+                                                                   numerator, divisor, quotient, expected));
       end
     end
   endtask
 
-  // Check the lap of one job: the taken ONUs are the ONUs with a want from the scan start up to
-  // the new cursor, in ONU order, and the cut ONU, when there is one, is where the cursor stops.
+  // Check one rounds job: the lap pays only the ONUs that the scan passed from the cursor, in ONU
+  // order, and the cut ONU, the guard never cuts a taken ONU, and the sharing grants and their
+  // overheads stay within the class words that passes 1 and 2 left.
   task automatic check_lap_scan(input integer frame);
+    integer i;
     integer o;
-    integer k;
-    integer distance;
-    integer granted;
-    reg in_scan;
+    integer position;
+    integer shared;
+    integer passed_before;
     begin
-      distance = mr_scan_walked;
-      for (k = 0; k < MDL_NONU; k = k + 1) begin
-        o = (mr_scan_from + k) % MDL_NONU;
-        in_scan = k < distance;
-        if (mr_taken[o])
-          tb_check(in_scan, $sformatf("frame %0d: ONU %0d taken outside the scan %0d to %0d", frame, o, mr_scan_from,
-                                     mr_scan_to));
-        if (in_scan && mr_want_na[o] + mr_want_be[o] > 0)
-          tb_check(mr_taken[o], $sformatf("frame %0d: ONU %0d skipped inside the scan %0d to %0d", frame, o,
-                                          mr_scan_from, mr_scan_to));
+      shared = 0;
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        shared = shared + mr_lap_grant[i] + mr_every_grant[i];
+        o = ma_f_onu(i);
+        position = (o - mr_scan_from + MDL_NONU) % MDL_NONU;
+        if (mr_lap_grant[i] > 0)
+          tb_check(position < mr_nt || o == mr_cuto, $sformatf("frame %0d: allocation %0d of ONU %0d paid at %0d past the cursor %0d, %0d taken",
+                                                               frame, i, o, position, mr_scan_from, mr_nt));
+        if (mr_wn[i] > 0 && position < mr_nt)
+          tb_check(mr_lap_grant[i] == ((mr_wn[i] * mr_k) >>> 16),
+                   $sformatf("frame %0d: allocation %0d of a taken ONU paid %0d of its want %0d at K %0d", frame, i,
+                             mr_lap_grant[i], mr_wn[i], mr_k));
       end
-      if (mr_cut_onu >= 0)
-        tb_check(mr_cut_onu == mr_scan_to, $sformatf("frame %0d: cut ONU %0d, cursor %0d", frame, mr_cut_onu, mr_scan_to));
-      granted = 0;
-      for (k = 0; k < MDL_NALLOC; k = k + 1) granted = granted + mr_lap_grant[k];
-      tb_check(granted == mr_shared, $sformatf("frame %0d: lap grants %0d, shared %0d", frame, granted, mr_shared));
-      tb_check(mr_shared <= mr_class_words, $sformatf("frame %0d: %0d words shared of %0d class words", frame,
-                                                      mr_shared, mr_class_words));
-      tb_check(mr_overflow == 0, $sformatf("frame %0d: %0d deficits passed the 16.8 bound", frame, mr_overflow));
+      tb_check(shared + mr_ov <= mr_cl2, $sformatf("frame %0d: %0d words and %0d overhead shared of %0d class words",
+                                                   frame, shared, mr_ov, mr_cl2));
+      tb_check(mr_faults == 0, $sformatf("frame %0d: %0d values passed their bound or width", frame, mr_faults));
+      passed_before = mr_rstart ? 0 : mr_ld[0];
+      tb_check(mr_ld[1] == passed_before + mr_nt && mr_ld[1] <= MDL_NONU &&
+               (mr_ls[1] + mr_ld[1]) % MDL_NONU == (mr_scan_from + mr_nt) % MDL_NONU &&
+               (mr_rstart || mr_ls[1] == mr_ls[0]),
+               $sformatf("frame %0d: lap start %0d passed %0d after %0d taken from %0d", frame, mr_ls[1], mr_ld[1],
+                         mr_nt, mr_scan_from));
+      if (mr_rstart) tb_check(mr_ls[1] == (mr_ls[0] + mr_ld[0]) % MDL_NONU,
+                              $sformatf("frame %0d: round starts its lap at %0d, cursor was %0d", frame, mr_ls[1],
+                                        (mr_ls[0] + mr_ld[0]) % MDL_NONU));
     end
   endtask
 
   // Follow the rounds of a trial. A round is checked only when every map of it was used, because
-  // a discarded map moves no state. In a round whose lap ends, every saturated allocation outside
-  // the every-frame set is paid the whole words of its deficit plus weight x Q, and keeps the
-  // fraction.
+  // a discarded map moves no state, and only when no frame of it was short of words. In a round
+  // whose lap ends, every saturated allocation paid by the lap is paid the whole words of its
+  // deficit plus weight x Q, and keeps the fraction.
   task automatic follow_round(input integer frame, input bit used);
     integer i;
+    integer o;
     longint quantum;
     longint expected;
+    longint share;
     begin
-      if (mr_round_start) begin
+      if (mr_k != MR_K_ONE) short_frames = short_frames + 1;
+      if (mr_cuto >= 0) cut_frames = cut_frames + 1;
+      if (mr_rstart) begin
         rounds_seen = rounds_seen + 1;
+        if (!mr_ontime) late_rounds = late_rounds + 1;
+        if (mr_ej > 0) long_rounds = long_rounds + 1;
         round_clean = used;
         round_quantum_na = mr_qn[1];
         round_quantum_be = mr_qb[1];
         round_class_words = 0;
         round_shared = 0;
-        round_travel = 0;
         for (i = 0; i < MDL_NALLOC; i = i + 1) begin
-          round_start_def[i] = ma_def[i];
+          round_start_def[i] = mr_d1[i] - mr_credit[i];
+          round_credit[i] = mr_credit[i];
+          round_kind[i] = mr_kind[MDL_NALLOC+i];
+          round_lm[i] = mr_lm[i];
           round_paid[i] = 0;
+          if (round_kind[i] == MR_CAP || round_kind[i] == MR_BIG) every_frame_entries = every_frame_entries + 1;
+          if (mr_lm[i]) limited_entries = limited_entries + 1;
+          if (round_kind[i] == MR_LAP && !mr_lm[i]) begin
+            quantum = (ma_f_class(i) == 2) ? round_quantum_na : round_quantum_be;
+            tb_check(mr_credit[i] == ma_f_weight(i) * quantum,
+                     $sformatf("frame %0d: allocation %0d credited %0d, weight %0d x Q %0d", frame, i, mr_credit[i],
+                               ma_f_weight(i), quantum));
+          end
         end
+        for (o = 0; o < MDL_NONU; o = o + 1) onu_paid[o] = -1;
+        last_cut = -1;
       end
       check_lap_scan(frame);
-      if (!used) round_clean = 1'b0;
+      if (!used || mr_k != MR_K_ONE) round_clean = 1'b0;
       if (used) begin
-        round_travel = round_travel + mr_scan_walked;
-        round_class_words = round_class_words + mr_class_words;
-        round_shared = round_shared + mr_shared;
-        for (i = 0; i < MDL_NALLOC; i = i + 1) round_paid[i] = round_paid[i] + mr_lap_grant[i];
+        round_class_words = round_class_words + mr_cl2;
+        for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+          round_paid[i] = round_paid[i] + mr_lap_grant[i];
+          round_shared = round_shared + mr_lap_grant[i] + mr_every_grant[i];
+          o = ma_f_onu(i);
+          if (mr_lap_grant[i] > 0) begin
+            tb_check(onu_paid[o] < 0 || onu_paid[o] == frame || o == last_cut,
+                     $sformatf("frame %0d: ONU %0d paid again in one round", frame, o));
+            onu_paid[o] = frame;
+          end
+        end
+        last_cut = mr_cuto;
         tb_check(round_shared <= round_class_words, $sformatf("frame %0d: round shared %0d of %0d class words", frame,
                                                               round_shared, round_class_words));
       end
-      tb_check(round_travel <= MDL_NONU, $sformatf("frame %0d: cursor moved %0d ONUs in one round", frame, round_travel));
       if (mr_lap_end) laps_ended = laps_ended + 1;
       if (mr_lap_end && used && round_clean && rounds_seen > 1) begin
         laps_checked = laps_checked + 1;
         for (i = 0; i < MDL_NALLOC; i = i + 1) begin
-          if (saturated[i] && mr_active[i] && !mr_every[i]) begin
-            quantum = (ma_f_class(i) == 2) ? round_quantum_na : round_quantum_be;
-            expected = round_start_def[i] + ma_f_weight(i) * quantum;
-            allocations_checked = allocations_checked + 1;
-            tb_check(round_paid[i] == (expected >>> 8) && ma_def[MDL_NALLOC+i] == (expected & 255),
-                     $sformatf("frame %0d: saturated allocation %0d paid %0d words and keeps %0d, expected %0d and %0d",
-                               frame, i, round_paid[i], ma_def[MDL_NALLOC+i], expected >>> 8, expected & 255));
+          if (saturated[i] && round_kind[i] == MR_LAP && !round_lm[i] && round_credit[i] > 0) begin
+            expected = round_start_def[i] + round_credit[i];
+            share = expected >>> 8;
+            if (share > 0 && share <= ma_limit[i]) begin
+              allocations_checked = allocations_checked + 1;
+              tb_check(round_paid[i] == share && ma_def[MDL_NALLOC+i] == (expected & 255),
+                       $sformatf("frame %0d: saturated allocation %0d paid %0d words and keeps %0d, expected %0d and %0d",
+                                 frame, i, round_paid[i], ma_def[MDL_NALLOC+i], share, expected & 255));
+            end
           end
         end
       end
@@ -533,7 +576,12 @@ module lr_model_tb;
     laps_ended = 0;
     laps_checked = 0;
     allocations_checked = 0;
-    saturated_frames = 0;
+    short_frames = 0;
+    cut_frames = 0;
+    late_rounds = 0;
+    long_rounds = 0;
+    every_frame_entries = 0;
+    limited_entries = 0;
     if (use_rounds != 0) frames = 96;
     expect_reserve = 0;
     if ($value$plusargs("expect_reserve=%d", expect_reserve))
@@ -610,7 +658,12 @@ module lr_model_tb;
         for (i = 0; i < MDL_NALLOC; i = i + 1) ma_pf[i] = mq_ploam[i];
         ma_frame = frame;
         ma_tag = cycle_id % 16;
+
+        // a flip halfway through puts the same table in the other bank, which starts a late round
+        if (use_rounds != 0 && frame == frames / 2) ma_bank = 1 - ma_bank;
         ma_map_job;
+        if (use_rounds != 0 && frame == frames / 2)
+          tb_check(mr_rstart && !mr_ontime, $sformatf("frame %0d: the first job on a new bank starts no late round", frame));
         mp_rec_count = ma_gr_count;
         for (i = 0; i < ma_gr_count; i = i + 1) begin
           mp_rec[i] = ma_gr[i];
@@ -643,8 +696,10 @@ module lr_model_tb;
     $display("model self-check: %0d used maps over CAPACITY within the window reserve, by at most %0d words",
              u_check.window_reserve_maps, u_check.window_reserve_worst);
     if (use_rounds != 0) begin
-      $display("model self-check: %0d rounds, %0d laps ended, %0d laps checked with %0d saturated allocations",
-               rounds_seen, laps_ended, laps_checked, allocations_checked);
+      $display("model self-check: %0d rounds, %0d late, %0d longer than a frame, %0d laps ended, %0d laps checked with %0d saturated allocations",
+               rounds_seen, late_rounds, long_rounds, laps_ended, laps_checked, allocations_checked);
+      $display("model self-check: %0d frames short of lap words, %0d with a cut ONU, %0d every-frame and %0d limited credits",
+               short_frames, cut_frames, every_frame_entries, limited_entries);
       tb_check(laps_checked > 0 && allocations_checked > 0, "no lap of a clean round ended with a saturated allocation");
     end
     if (use_windows != 0) tb_check(window_maps > 0 && window_rejects > 0, "no random map held a window or rejected one");
