@@ -210,6 +210,62 @@ module lr_model_tb;
     end
   endtask
 
+  // Work two one-frame rounds by hand: one non-assured allocation of weight 1 on ONU 0 and two
+  // best-effort ones of weights 3 and 1 on ONUs 1 and 2, all saturated, 14-word overheads and a
+  // capacity of 1,000 words. The first round has no predecessor, so R = 1,000 - 14 - 3 x 14 = 944
+  // and Q_NA = 944 x 256. The second is on time with R = RA = 1,000 - 14 - 14 = 972. Best effort
+  // gets nothing, because the non-assured quantum takes the whole pool.
+  task automatic check_rounds_by_hand;
+    integer i;
+    integer k;
+    reg [LR_CFG_W-1:0] entry;
+    begin
+      ma_reset_state;
+      ma_pcfg = {LR_PCFG_W{1'b0}};
+      ma_pcfg[LR_PCFG_CAP_LSB+:16] = 1000;
+      ma_pcfg[LR_PCFG_DBA_LSB+:4] = 1;
+      for (k = 0; k < 4; k = k + 1) begin
+        ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] = 4;
+        ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] = 8;
+        ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8] = 2;
+      end
+      for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+        entry = {LR_CFG_W{1'b0}};
+        if (i < 3) begin
+          entry[LR_CFG_VALID] = 1'b1;
+          entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] = (i == 0) ? 2 : 3;
+          entry[LR_CFG_ONU_LSB+:LR_ONU_W] = i;
+          entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = (i == 1) ? 3 : 1;
+          entry[LR_CFG_MAX_LSB+:LR_WORD_W] = 65535;
+        end
+        ma_cfg[i] = entry;
+        ma_demand[i] = (i < 3) ? 100000 : 0;
+      end
+      ma_nw = 0;
+      ma_bank = 0;
+      ma_frame = 1;
+      ma_tag = 1;
+      ma_map_job;
+      tb_check(mr_rstart && !mr_ontime && mr_ej == 0 && mr_fl == 1 && mr_r == 944 && mr_w_na == 1 && mr_w_be == 4,
+               $sformatf("rounds by hand, job 1: start %0d on time %0d E %0d FL %0d R %0d W %0d %0d", mr_rstart,
+                         mr_ontime, mr_ej, mr_fl, mr_r, mr_w_na, mr_w_be));
+      tb_check(mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && mr_k == MR_K_ONE && mr_nt == MDL_NONU && mr_lap_end,
+               $sformatf("rounds by hand, job 1: QN %0d QB %0d K %0d NT %0d", mr_qn[1], mr_qb[1], mr_k, mr_nt));
+      tb_check(ma_reg[0] == 944 && ma_reg[1] == 0 && ma_reg[2] == 0 && ma_def[MDL_NALLOC] == 0 && mr_ra[1] == 972,
+               $sformatf("rounds by hand, job 1: grants %0d %0d %0d, deficit %0d, RA %0d", ma_reg[0], ma_reg[1],
+                         ma_reg[2], ma_def[MDL_NALLOC], mr_ra[1]));
+      ma_apply = 1'b1;
+      ma_frame = 2;
+      ma_tag = 2;
+      ma_map_job;
+      tb_check(mr_rstart && mr_ontime && mr_r == 972 && mr_qn[1] == 972 * 256 && mr_qb[1] == 0 && ma_reg[0] == 972 &&
+               ma_reg[1] == 0 && mr_ra[1] == 972 && mr_ls[1] == 0 && mr_ld[1] == MDL_NONU,
+               $sformatf("rounds by hand, job 2: on time %0d R %0d QN %0d QB %0d grant %0d RA %0d lap %0d+%0d",
+                         mr_ontime, mr_r, mr_qn[1], mr_qb[1], ma_reg[0], mr_ra[1], mr_ls[1], mr_ld[1]));
+      ma_apply = 1'b0;
+    end
+  endtask
+
   // check the restoring divider against the division operator
   task automatic check_divider;
     integer k;
@@ -588,7 +644,10 @@ module lr_model_tb;
       $display("maps that use the window reserve outside CAPACITY expected %0d", expect_reserve);
     check_phase;
     check_windows;
-    if (use_rounds != 0) check_divider;
+    if (use_rounds != 0) begin
+      check_divider;
+      check_rounds_by_hand;
+    end
 
     for (trials = 0; trials < ntrials; trials = trials + 1) begin
 
