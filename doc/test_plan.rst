@@ -245,14 +245,15 @@ Registered tests
      - the rounds mode of the model (Sharing in rounds) on random sharing
        tables over 96 frames each, with one map in 16 discarded: the
        divider against the division operator, every planned map through
-       the framer model, the lap in ONU order from the cursor, no cut of a
+       the framer model, two rounds worked by hand, a late round after a
+       flip, the lap in ONU order from the cursor, no cut of a
        passed ONU, the sharing grants within the class words, no deficit
        at its bound, and every saturated allocation of an ended lap paid
        exactly its deficit plus ``WT x Q``
      - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,276
-       rounds (94 late, 685 longer than one frame), 1,230 ended laps, of
-       which 985 checked with 116,232 saturated allocations, 199 frames
-       short of lap words and 629 with a cut ONU. ``model_rounds_iv``
+       rounds (113 late, 685 longer than one frame), 1,230 ended laps, of
+       which 992 checked with 116,977 saturated allocations, 191 frames
+       short of lap words and 631 with a cut ONU. ``model_rounds_iv``
        (reduced build, one-frame rounds only) checked 507 laps with 5,657
        saturated allocations
    * - top
