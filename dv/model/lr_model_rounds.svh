@@ -28,11 +28,14 @@ reg mr_cut[0:1];
 longint mr_qn[0:1];
 longint mr_qb[0:1];
 
+// lap of the copy still running, that is LD below NONU, kept beside the copies for callers
+reg mr_lap[0:1];
+
 // entry state, copy 0 base and copy 1 pending
 integer mr_kind[0:2*MDL_NALLOC-1];
 
 // job results beyond the grant records
-reg mr_rstart;
+reg mr_round_start;
 reg mr_ontime;
 integer mr_ej;
 integer mr_fl;
@@ -43,7 +46,7 @@ longint mr_w_be;
 longint mr_ds;
 longint mr_ct;
 longint mr_lt;
-integer mr_cl2;
+integer mr_class_words;
 integer mr_ndl;
 integer mr_nbl;
 longint mr_uw;
@@ -56,6 +59,7 @@ integer mr_cuto;
 longint mr_wc;
 longint mr_sw;
 reg mr_lap_end;
+integer mr_overflow;
 integer mr_faults;
 reg mr_lm[0:MDL_NALLOC-1];
 longint mr_credit[0:MDL_NALLOC-1];
@@ -118,6 +122,7 @@ task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
     mr_cut[k] = value[60];
     mr_qn[k] = value[59:30];
     mr_qb[k] = value[29:0];
+    mr_lap[k] = mr_ld[k] < MDL_NONU;
   end
 endtask
 
@@ -145,6 +150,7 @@ task automatic mr_reset_state;
       mr_cut[i] = 1'b0;
       mr_qn[i] = 0;
       mr_qb[i] = 0;
+      mr_lap[i] = 1'b1;
     end
     for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) mr_kind[i] = MR_NONE;
   end
@@ -206,13 +212,13 @@ function automatic bit mr_sharing(input integer i);
 endfunction
 
 // whether the next map job starts a round, for the window check of that job
-function automatic bit mr_round_starts;
+function automatic bit mr_job_starts_round;
   integer src;
   integer distance;
   begin
     src = ma_apply ? 1 : 0;
     distance = (ma_frame - mr_rf[src]) & 65535;
-    mr_round_starts = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
+    mr_job_starts_round = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
   end
 endfunction
 
@@ -283,30 +289,31 @@ task automatic mr_rounds_job(input integer src);
   bit cut;
   begin
     mr_faults = 0;
+    mr_overflow = 0;
     mr_ov = 0;
     mr_ovc = 0;
     ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
 
     // a window belongs only to a round's first map
-    if (ma_nw > 0 && !mr_round_starts()) mr_faults = mr_faults + 1;
+    if (ma_nw > 0 && !mr_job_starts_round()) mr_faults = mr_faults + 1;
 
     // round start and the job's exponent
     distance = (ma_frame - mr_rf[src]) & 65535;
-    mr_rstart = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
+    mr_round_start = !(mr_rv[src] && mr_rb[src] == ma_bank && distance < (1 << mr_e[src]));
     mr_ej = mr_e[src];
     rf = mr_rf[src];
-    if (mr_rstart) begin
+    if (mr_round_start) begin
       if (mr_et[src] > mr_e[src] && ma_frame % (1 << mr_et[src]) == 0) mr_ej = mr_et[src];
       if (mr_et[src] < mr_e[src] && ma_frame % (1 << mr_e[src]) == 0) mr_ej = mr_et[src];
       rf = ma_frame - (ma_frame % (1 << mr_ej));
     end
-    mr_ontime = mr_rstart && mr_rv[src] && mr_rb[src] == ma_bank && distance == (1 << mr_e[src]) &&
+    mr_ontime = mr_round_start && mr_rv[src] && mr_rb[src] == ma_bank && distance == (1 << mr_e[src]) &&
         ma_frame % (1 << mr_ej) == 0;
     period = 1 << mr_ej;
     mr_fl = period - ((ma_frame - rf) & 65535);
 
     // lap position of the job
-    if (mr_rstart) begin
+    if (mr_round_start) begin
       ls = (mr_ls[src] + mr_ld[src]) % MDL_NONU;
       ld = 0;
     end else begin
@@ -352,12 +359,12 @@ task automatic mr_rounds_job(input integer src);
         d0 = ma_def[src*MDL_NALLOC+i] - 256 * ma_pg[i];
         if (d0 < MR_DEF_MIN) d0 = MR_DEF_MIN;
         if (d0 > MR_DEF_MAX) d0 = MR_DEF_MAX;
-        dz[i] = (mr_rstart && ma_limit[i] == 0) ? mr_frac(d0) : d0;
+        dz[i] = (mr_round_start && ma_limit[i] == 0) ? mr_frac(d0) : d0;
         if (ma_limit[i] > 0 && !ma_open[o] && !ma_rsv[o]) begin
           ma_rsv[o] = 1'b1;
           ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
         end
-        if (mr_rstart) begin
+        if (mr_round_start) begin
           quantum = (class_code == 2) ? mr_qn[src] : mr_qb[src];
           crp = ma_f_weight(i) * quantum;
           mr_width(crp, 0, (64'sd1 <<< 38) - 1);
@@ -388,14 +395,14 @@ task automatic mr_rounds_job(input integer src);
       mr_job_kind[i] = kind;
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
-    mr_cl2 = ma_cl;
+    mr_class_words = ma_cl;
 
     // pool and quanta of a round's first job
     new_qn = mr_qn[src];
     new_qb = mr_qb[src];
     mr_r = 0;
     mr_pool = 0;
-    if (mr_rstart) begin
+    if (mr_round_start) begin
       if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
       else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
       else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - ma_rs, 0);
@@ -423,10 +430,11 @@ task automatic mr_rounds_job(input integer src);
         quantum = (class_code == 2) ? new_qn : new_qb;
         mx = mr_mx(i);
         mr_d1[i] = dz[i];
-        if (mr_rstart && kind == MR_LAP) mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
+        if (mr_round_start && kind == MR_LAP) mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
         mr_d1[i] = mr_d1[i] + mr_credit[i];
         if (mr_d1[i] >= MR_DEF_MAX) begin
+          mr_overflow = mr_overflow + 1;
           mr_faults = mr_faults + 1;
           mr_d1[i] = MR_DEF_MAX;
         end
@@ -573,8 +581,8 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // words of the round so far
-    mr_sw = mr_cl2 - mr_ov + mr_ovc - ma_h;
-    new_ra = (mr_rstart ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
+    mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h;
+    new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 
     // port state
@@ -606,5 +614,7 @@ task automatic mr_rounds_job(input integer src);
     mr_cut[1] = (mr_cuto >= 0) && (mr_wc > 0);
     mr_qn[1] = new_qn;
     mr_qb[1] = new_qb;
+    mr_lap[0] = mr_ld[0] < MDL_NONU;
+    mr_lap[1] = mr_ld[1] < MDL_NONU;
   end
 endtask

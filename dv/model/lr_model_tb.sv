@@ -48,6 +48,7 @@ module lr_model_tb;
   integer spare_draws;
   integer expect_reserve;
   integer use_rounds;
+  reg starts_round;
 
   // rounds: saturated allocations of the trial and the round being followed
   reg saturated[0:MDL_NALLOC-1];
@@ -246,8 +247,8 @@ module lr_model_tb;
       ma_frame = 1;
       ma_tag = 1;
       ma_map_job;
-      tb_check(mr_rstart && !mr_ontime && mr_ej == 0 && mr_fl == 1 && mr_r == 944 && mr_w_na == 1 && mr_w_be == 4,
-               $sformatf("rounds by hand, job 1: start %0d on time %0d E %0d FL %0d R %0d W %0d %0d", mr_rstart,
+      tb_check(mr_round_start && !mr_ontime && mr_ej == 0 && mr_fl == 1 && mr_r == 944 && mr_w_na == 1 && mr_w_be == 4,
+               $sformatf("rounds by hand, job 1: start %0d on time %0d E %0d FL %0d R %0d W %0d %0d", mr_round_start,
                          mr_ontime, mr_ej, mr_fl, mr_r, mr_w_na, mr_w_be));
       tb_check(mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && mr_k == MR_K_ONE && mr_nt == MDL_NONU && mr_lap_end,
                $sformatf("rounds by hand, job 1: QN %0d QB %0d K %0d NT %0d", mr_qn[1], mr_qb[1], mr_k, mr_nt));
@@ -258,7 +259,7 @@ module lr_model_tb;
       ma_frame = 2;
       ma_tag = 2;
       ma_map_job;
-      tb_check(mr_rstart && mr_ontime && mr_r == 972 && mr_qn[1] == 972 * 256 && mr_qb[1] == 0 && ma_reg[0] == 972 &&
+      tb_check(mr_round_start && mr_ontime && mr_r == 972 && mr_qn[1] == 972 * 256 && mr_qb[1] == 0 && ma_reg[0] == 972 &&
                ma_reg[1] == 0 && mr_ra[1] == 972 && mr_ls[1] == 0 && mr_ld[1] == MDL_NONU,
                $sformatf("rounds by hand, job 2: on time %0d R %0d QN %0d QB %0d grant %0d RA %0d lap %0d+%0d",
                          mr_ontime, mr_r, mr_qn[1], mr_qb[1], ma_reg[0], mr_ra[1], mr_ls[1], mr_ld[1]));
@@ -310,16 +311,16 @@ module lr_model_tb;
                    $sformatf("frame %0d: allocation %0d of a taken ONU paid %0d of its want %0d at K %0d", frame, i,
                              mr_lap_grant[i], mr_wn[i], mr_k));
       end
-      tb_check(shared + mr_ov <= mr_cl2, $sformatf("frame %0d: %0d words and %0d overhead shared of %0d class words",
-                                                   frame, shared, mr_ov, mr_cl2));
+      tb_check(shared + mr_ov <= mr_class_words, $sformatf("frame %0d: %0d words and %0d overhead shared of %0d class words",
+                                                   frame, shared, mr_ov, mr_class_words));
       tb_check(mr_faults == 0, $sformatf("frame %0d: %0d values passed their bound or width", frame, mr_faults));
-      passed_before = mr_rstart ? 0 : mr_ld[0];
+      passed_before = mr_round_start ? 0 : mr_ld[0];
       tb_check(mr_ld[1] == passed_before + mr_nt && mr_ld[1] <= MDL_NONU &&
                (mr_ls[1] + mr_ld[1]) % MDL_NONU == (mr_scan_from + mr_nt) % MDL_NONU &&
-               (mr_rstart || mr_ls[1] == mr_ls[0]),
+               (mr_round_start || mr_ls[1] == mr_ls[0]),
                $sformatf("frame %0d: lap start %0d passed %0d after %0d taken from %0d", frame, mr_ls[1], mr_ld[1],
                          mr_nt, mr_scan_from));
-      if (mr_rstart) tb_check(mr_ls[1] == (mr_ls[0] + mr_ld[0]) % MDL_NONU,
+      if (mr_round_start) tb_check(mr_ls[1] == (mr_ls[0] + mr_ld[0]) % MDL_NONU,
                               $sformatf("frame %0d: round starts its lap at %0d, cursor was %0d", frame, mr_ls[1],
                                         (mr_ls[0] + mr_ld[0]) % MDL_NONU));
     end
@@ -338,7 +339,7 @@ module lr_model_tb;
     begin
       if (mr_k != MR_K_ONE) short_frames = short_frames + 1;
       if (mr_cuto >= 0) cut_frames = cut_frames + 1;
-      if (mr_rstart) begin
+      if (mr_round_start) begin
         rounds_seen = rounds_seen + 1;
         if (!mr_ontime) late_rounds = late_rounds + 1;
         if (mr_ej > 0) long_rounds = long_rounds + 1;
@@ -368,7 +369,7 @@ module lr_model_tb;
       check_lap_scan(frame);
       if (!used || mr_k != MR_K_ONE) round_clean = 1'b0;
       if (used) begin
-        round_class_words = round_class_words + mr_cl2;
+        round_class_words = round_class_words + mr_class_words;
         for (i = 0; i < MDL_NALLOC; i = i + 1) begin
           round_paid[i] = round_paid[i] + mr_lap_grant[i];
           round_shared = round_shared + mr_lap_grant[i] + mr_every_grant[i];
@@ -720,9 +721,13 @@ module lr_model_tb;
 
         // a flip halfway through puts the same table in the other bank, which starts a late round
         if (use_rounds != 0 && frame == frames / 2) ma_bank = 1 - ma_bank;
+        starts_round = mr_job_starts_round();
         ma_map_job;
+        if (use_rounds != 0)
+          tb_check(starts_round == mr_round_start, $sformatf("frame %0d: round start %0d, foreseen %0d", frame,
+                                                             mr_round_start, starts_round));
         if (use_rounds != 0 && frame == frames / 2)
-          tb_check(mr_rstart && !mr_ontime, $sformatf("frame %0d: the first job on a new bank starts no late round", frame));
+          tb_check(mr_round_start && !mr_ontime, $sformatf("frame %0d: the first job on a new bank starts no late round", frame));
         mp_rec_count = ma_gr_count;
         for (i = 0; i < ma_gr_count; i = i + 1) begin
           mp_rec[i] = ma_gr[i];
