@@ -1,0 +1,1079 @@
+// Model-only share harness
+module lr_model_share_tb;
+
+`include "lr_defs.vh"
+`include "lr_tb_check.svh"
+
+  localparam integer MDL_NALLOC = 1024;
+  localparam integer MDL_NONU = 256;
+  localparam integer MDL_NGRANT = 512;
+  localparam integer MDL_NBURST = 256;
+  localparam integer NPORT = 4;
+  localparam integer NALLOC = MDL_NALLOC;
+  localparam integer NONU = MDL_NONU;
+
+`include "lr_model_asg.svh"
+`include "lr_model_bpl.svh"
+`include "lr_model_adm.svh"
+`include "lr_model_ideal.svh"
+
+  localparam integer ROLE_IDLE = 0;
+  localparam integer ROLE_LIMITED = 1;
+  localparam integer ROLE_SATURATED = 2;
+  localparam integer ROLE_ON_OFF = 3;
+  localparam integer ROLE_SWING = 4;
+  localparam integer ROLE_OTHER = 5;
+  localparam integer MODE_IDLE = 0;
+  localparam integer MODE_SATURATED = 1;
+  localparam integer MODE_ON_OFF = 2;
+  localparam integer SATURATED_RATE = 1 << 20;
+  localparam integer OCC_MAX = (1 << LR_OCC_W) - 1;
+  localparam integer RECORDS = 8192;
+  localparam integer MARKS = 16;
+
+  // options
+  string table_name;
+  integer seed;
+  integer dba;
+  integer capped_percent;
+  integer frame_cycles;
+  integer co_offset;
+  integer report_delay;
+  integer warm;
+  integer window_cycles;
+  integer share_rounds;
+  integer direct_demand;
+  integer all_members;
+  integer align_window;
+  integer first_frame;
+  integer window_shift;
+  reg [31:0] rng;
+
+  // tables of every port, drawn in the order of the top-level tests
+  reg [LR_CFG_W-1:0] table_cfg[0:NPORT*NALLOC-1];
+  reg [LR_CFG_W-1:0] commit_cfg[0:NPORT*NALLOC-1];
+  reg [LR_PCFG_W-1:0] table_pcfg[0:NPORT-1];
+  integer share_role[0:NPORT*NALLOC-1];
+  integer traffic_mode[0:NPORT*NALLOC-1];
+  integer traffic_rate[0:NPORT*NALLOC-1];
+  reg port_on[0:NPORT-1];
+  integer commit_frame;
+  integer window_every;
+  integer window_start;
+  integer window_length;
+  integer window_alloc;
+  integer swing_frames;
+  integer swing_onus;
+
+  // traffic and report table of the port under test
+  integer queue_words[0:NALLOC-1];
+  reg traffic_on[0:NALLOC-1];
+  longint drained[0:NALLOC-1];
+  integer rt_occ[0:NALLOC-1];
+  integer rt_stamp[0:NALLOC-1];
+  integer rt_hold[0:NALLOC-1];
+  reg rt_hvalid[0:4*NALLOC-1];
+  integer rt_hframe[0:4*NALLOC-1];
+  integer rt_hwords[0:4*NALLOC-1];
+  integer rt_v;
+  reg rt_v_valid;
+  integer snap_occ[0:NALLOC-1];
+  integer snap_stamp[0:NALLOC-1];
+  integer snap_hold[0:NALLOC-1];
+  reg [31:0] up_rng;
+
+  // status records in flight, by transfer cycle
+  longint rec_time[0:RECORDS-1];
+  integer rec_alloc[0:RECORDS-1];
+  integer rec_occ[0:RECORDS-1];
+  integer rec_tag[0:RECORDS-1];
+  longint rec_mark[0:RECORDS-1];
+  integer rec_head;
+  integer rec_tail;
+  longint rec_last;
+
+  // reports of demand-limited queues waiting to be served
+  longint mark_words[0:NALLOC*MARKS-1];
+  longint mark_time[0:NALLOC*MARKS-1];
+  integer mark_seen[0:NALLOC*MARKS-1];
+  integer mark_head[0:NALLOC-1];
+  integer mark_tail[0:NALLOC-1];
+  integer marks_dropped;
+  integer latency_worst;
+  integer latency_worst_index;
+  integer latency_bound;
+  integer latency_outside;
+  integer latency_count;
+
+  // map of the next frame, as planned
+  reg [LR_ME_W-1:0] next_map[0:MP_MAXD-1];
+  integer next_len;
+  integer next_frame;
+
+  // window figures
+  longint window_words[0:NALLOC-1];
+  integer window_maps;
+  integer window_first;
+  integer period_now;
+  integer period_low;
+  integer period_high;
+  reg measuring;
+
+  // verdict of the table
+  integer total_outside;
+  integer total_exceptions;
+  real total_worst;
+  reg class_na_open;
+  longint class_be_words;
+  longint class_na_words;
+  integer latency_total_outside;
+  integer latency_total_worst;
+  integer period_summary;
+
+  // draw a number below a bound, as the top-level testbench does
+  function automatic integer draw(input integer bound);
+    begin
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 17);
+      rng = rng ^ (rng << 5);
+      draw = (bound <= 1) ? 0 : (rng % bound);
+    end
+  endfunction
+
+  // draw of the upstream framer of the port under test
+  function automatic integer up_draw(input integer bound);
+    begin
+      up_rng = up_rng ^ (up_rng << 13);
+      up_rng = up_rng ^ (up_rng >> 17);
+      up_rng = up_rng ^ (up_rng << 5);
+      up_draw = (bound <= 1) ? 0 : (up_rng % bound);
+    end
+  endfunction
+
+  // port registers of the top-level tests: overheads 14, 7, 32 and 4 words
+  task automatic set_port(input integer p, input integer capacity, input integer dba_cycle,
+                          input integer aging, input integer holdover);
+    reg [LR_PCFG_W-1:0] pcfg;
+    begin
+      pcfg = {LR_PCFG_W{1'b0}};
+      pcfg[LR_PCFG_CAP_LSB+:16] = capacity;
+      pcfg[LR_PCFG_DBA_LSB+:4] = dba_cycle;
+      pcfg[LR_PCFG_PROF_LSB+0*LR_PCFG_PROF_W+:24] = {8'd2, 8'd8, 8'd4};
+      pcfg[LR_PCFG_PROF_LSB+1*LR_PCFG_PROF_W+:24] = {8'd1, 8'd4, 8'd2};
+      pcfg[LR_PCFG_PROF_LSB+2*LR_PCFG_PROF_W+:24] = {8'd4, 8'd20, 8'd8};
+      pcfg[LR_PCFG_PROF_LSB+3*LR_PCFG_PROF_W+:24] = {8'd1, 8'd2, 8'd1};
+      pcfg[LR_PCFG_AGING_LSB+:16] = aging;
+      pcfg[LR_PCFG_HOLD_LSB+:8] = holdover;
+      table_pcfg[p] = pcfg;
+      port_on[p] = 1'b1;
+    end
+  endtask
+
+  // profile of the unit testbench of lr_asg
+  task automatic set_profile(input integer p, input integer prof, input integer guard, input integer preamble,
+                             input integer delimiter);
+    begin
+      table_pcfg[p][LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] = guard;
+      table_pcfg[p][LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8] = preamble;
+      table_pcfg[p][LR_PCFG_PROF_LSB+prof*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8] = delimiter;
+    end
+  endtask
+
+  function automatic [31:0] ctrl_word(input integer class_code, input integer monitored, input integer onu,
+                                      input integer prof, input integer spread, input integer weight,
+                                      input integer poll);
+    reg [31:0] word;
+    begin
+      word = 32'd1;
+      word[LR_CFG_CLASS_LSB+:LR_CLASS_W] = class_code;
+      word[LR_CFG_TM] = monitored[0];
+      word[LR_CFG_ONU_LSB+:LR_ONU_W] = onu;
+      word[LR_CFG_PROF_LSB+:LR_PROF_W] = prof;
+      word[LR_CFG_SPREAD_LSB+:LR_SPREAD_W] = spread;
+      word[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = weight;
+      word[LR_CFG_POLL_LSB+:LR_POLL_W] = poll;
+      ctrl_word = word;
+    end
+  endfunction
+
+  task automatic write_entry(input integer p, input integer i, input [31:0] ctrl, input integer fixed,
+                             input integer assured, input integer maximum);
+    reg [LR_CFG_W-1:0] entry;
+    begin
+      entry = {LR_CFG_W{1'b0}};
+      entry[31:0] = ctrl;
+      entry[LR_CFG_FIXED_LSB+:LR_WORD_W] = fixed;
+      entry[LR_CFG_ASSURED_LSB+:LR_WORD_W] = assured;
+      entry[LR_CFG_MAX_LSB+:LR_WORD_W] = maximum;
+      table_cfg[p*NALLOC+i] = entry;
+      commit_cfg[p*NALLOC+i] = entry;
+    end
+  endtask
+
+  task automatic set_traffic(input integer p, input integer i, input integer role, input integer mode,
+                             input integer rate);
+    begin
+      share_role[p*NALLOC+i] = role;
+      traffic_mode[p*NALLOC+i] = mode;
+      traffic_rate[p*NALLOC+i] = rate;
+    end
+  endtask
+
+  // Draw a table of sharing allocations with random weights and roles, with the draws of the
+  // top-level share tests in their order.
+  task automatic share_table(input integer p, input integer dba_cycle, input integer na_percent,
+                             input integer limited_role, input bit na_limited, input integer capacity);
+    integer i;
+    integer per_onu;
+    integer class_code;
+    integer weight[0:NALLOC-1];
+    integer role;
+    integer active_weight;
+    integer rate;
+    integer maximum;
+    real level;
+    begin
+      per_onu = NALLOC / NONU;
+      set_port(p, capacity, dba_cycle, 1000, 10);
+      active_weight = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        weight[i] = 1 + draw(255);
+        role = draw(3);
+        share_role[p*NALLOC+i] = (role == 0) ? ROLE_IDLE : ((role == 1) ? limited_role : ROLE_SATURATED);
+        if (share_role[p*NALLOC+i] != ROLE_IDLE) active_weight = active_weight + weight[i];
+      end
+      level = (capacity - 2000.0) / active_weight;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        class_code = (draw(100) < na_percent) ? 2 : 3;
+        rate = $rtoi(level * weight[i] / 2.0);
+        if (class_code == 2 && na_limited && share_role[p*NALLOC+i] != ROLE_IDLE) begin
+          share_role[p*NALLOC+i] = limited_role;
+          if (rate < 1) rate = 1;
+        end
+        if (share_role[p*NALLOC+i] != ROLE_SATURATED && share_role[p*NALLOC+i] != ROLE_IDLE && rate < 1)
+          share_role[p*NALLOC+i] = ROLE_SATURATED;
+        maximum = 38880;
+        if (capped_percent > 0 && share_role[p*NALLOC+i] == ROLE_SATURATED && draw(100) < capped_percent) begin
+          maximum = rate;
+          if (maximum < 1) maximum = 1;
+        end
+        write_entry(p, i, ctrl_word(class_code, 0, i / per_onu, 1, 0, weight[i], 8), 0, 0, maximum);
+        case (share_role[p*NALLOC+i])
+          ROLE_IDLE: set_traffic(p, i, ROLE_IDLE, MODE_IDLE, 0);
+          ROLE_SATURATED: set_traffic(p, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          ROLE_ON_OFF: set_traffic(p, i, ROLE_ON_OFF, MODE_ON_OFF, rate);
+          default: set_traffic(p, i, ROLE_LIMITED, MODE_SATURATED, rate);
+        endcase
+      end
+      $display("port %0d: random weights, DBA cycle %0d frames, about %0d%% non-assured, even-split level %0.3f words per weight, %0d%% of the saturated held to a maximum rate",
+               p, dba_cycle, na_percent, level, capped_percent);
+    end
+  endtask
+
+  // saturated table of one class, with the weights that a function of the index or the draw gives
+  task automatic saturated_table(input integer p, input integer dba_cycle, input integer class_code,
+                                 input integer kind, input integer maximum);
+    integer i;
+    integer weight;
+    integer weight_sum;
+    begin
+      set_port(p, 38000, dba_cycle, 1000, 10);
+      weight_sum = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        case (kind)
+          0: weight = (i < NALLOC / 2) ? 10 : 1;
+          1: weight = i % 8 + 1;
+          2: weight = 1 + draw(255);
+          default: weight = (i % 2 == 1) ? 1 : 1 + draw(255);
+        endcase
+        weight_sum = weight_sum + weight;
+        write_entry(p, i, ctrl_word(class_code, 0, i / 4, 1, 0, weight, 8), 0, 0, maximum);
+        set_traffic(p, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+      end
+      $display("port %0d: %0d saturated allocations of class %0d, weight sum %0d, maximum %0d, DBA cycle %0d",
+               p, NALLOC, class_code, weight_sum, maximum, dba_cycle);
+    end
+  endtask
+
+  // Tables of the unit tests of lr_asg: demand written straight into the report table, every map
+  // used, one port. The random draws are those of the unit test in the same simulator.
+  task automatic asg_table(input integer mix, input integer asg_seed);
+    integer i;
+    integer weight[0:NALLOC-1];
+    integer kind[0:NALLOC-1];
+    real active_weight;
+    real fair;
+    begin
+      set_port(0, 38880, 1, 1000, 10);
+      table_pcfg[0][LR_PCFG_PROF_LSB+:4*LR_PCFG_PROF_W] = {4 * LR_PCFG_PROF_W{1'b0}};
+      direct_demand = 1;
+      if (mix < 0) begin
+        set_profile(0, 0, 20, 20, 20);
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          write_entry(0, i, ctrl_word(3, 0, i % 256, 0, 0, (i < 512) ? 10 : 1, 0), 0, 0, 65535);
+          set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
+      end else begin
+        void'($urandom(asg_seed));
+        set_profile(0, 0, 4, 3, 3);
+        active_weight = 0.0;
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          weight[i] = 1 + $urandom_range(254);
+          kind[i] = (mix != 0) ? $urandom_range(2) : 0;
+          write_entry(0, i, ctrl_word(3, 0, i / 4, 0, 0, weight[i], 0), 0, 0, 65535);
+          if (kind[i] != 1) active_weight = active_weight + weight[i];
+        end
+        fair = (38880.0 - 2560.0) / active_weight;
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (kind[i] == 0) set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          else if (kind[i] == 1) set_traffic(0, i, ROLE_IDLE, MODE_IDLE, 0);
+          else set_traffic(0, i, ROLE_LIMITED, MODE_SATURATED,
+                           $rtoi(fair * weight[i] * (10 + $urandom_range(50)) / 100.0));
+        end
+      end
+    end
+  endtask
+
+  // weights 1 to 255, a share near 36,000 words over the sum, and a value between two multiples of it
+  function automatic integer share_words(input integer weight, input integer weight_sum, input real factor);
+    share_words = $rtoi(36000.0 * weight * factor / weight_sum);
+  endfunction
+
+  // build the named table
+  task automatic build_table;
+    integer i;
+    integer p;
+    integer weight;
+    integer weight_sum;
+    integer heavy;
+    begin
+      for (i = 0; i < NPORT * NALLOC; i = i + 1) begin
+        table_cfg[i] = {LR_CFG_W{1'b0}};
+        commit_cfg[i] = {LR_CFG_W{1'b0}};
+        share_role[i] = ROLE_OTHER;
+        traffic_mode[i] = MODE_IDLE;
+        traffic_rate[i] = 0;
+      end
+      for (p = 0; p < NPORT; p = p + 1) begin
+        port_on[p] = 1'b0;
+        table_pcfg[p] = {LR_PCFG_W{1'b0}};
+      end
+      commit_frame = -1;
+      window_every = 0;
+      swing_frames = 0;
+      all_members = 0;
+      direct_demand = 0;
+      align_window = 1;
+      first_frame = 64;
+
+      // the strobe phases that the top-level tests draw before their tables
+      if (table_name == "fair_share" || table_name == "fair_share_random") begin
+        frame_cycles = 50000;
+        co_offset = 46000;
+        for (p = 0; p < NPORT; p = p + 1) void'(draw(frame_cycles));
+      end
+
+      if (table_name == "fair_share") begin
+        all_members = 1;
+        align_window = 0;
+        saturated_table(0, 1, 3, 0, 38880);
+        saturated_table(1, 1, 2, 1, 38880);
+      end else if (table_name == "fair_share_random") begin
+        all_members = 1;
+        align_window = 0;
+        saturated_table(2, 1, 3, 2, 38880);
+      end else if (table_name == "share_mixed") begin
+        void'(draw(frame_cycles));
+        share_table(3, dba, 0, ROLE_LIMITED, 1'b0, 38000);
+      end else if (table_name == "share_classes") begin
+        void'(draw(frame_cycles));
+        void'(draw(frame_cycles));
+        share_table(0, 1, 30, ROLE_LIMITED, 1'b1, 38000);
+        share_table(1, 1, 50, ROLE_LIMITED, 1'b0, 38000);
+      end else if (table_name == "share_on_off") begin
+        void'(draw(frame_cycles));
+        share_table(3, 1, 0, ROLE_ON_OFF, 1'b0, 38000);
+      end else if (table_name == "asg_share") begin
+        warm = 8;
+        align_window = 0;
+        all_members = 1;
+        first_frame = 1;
+        asg_table(-1, 0);
+      end else if (table_name == "asg_share_random") begin
+        first_frame = 1;
+        asg_table(0, seed);
+        align_window = 0;
+      end else if (table_name == "asg_share_mixed") begin
+        first_frame = 1;
+        asg_table(1, seed);
+        align_window = 0;
+
+      // a 10-word cap on a heavy non-assured allocation beside caps and demand-limited queues
+      end else if (table_name == "capped_limited") begin
+        share_table(0, dba, 50, ROLE_LIMITED, 1'b0, 38000);
+        write_entry(0, 0, ctrl_word(2, 0, 0, 1, 0, 200, 8), 0, 0, 10);
+        set_traffic(0, 0, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+
+      // a 200-word maximum above every share, random weights
+      end else if (table_name == "max_above") begin
+        saturated_table(0, dba, 3, 2, 200);
+
+      // weight 1 on every odd index
+      end else if (table_name == "weight_one") begin
+        saturated_table(0, dba, 3, 3, 38880);
+
+      // 448 fixed grants and 576 sharing allocations of weight 1, one raised to 255 by a commit
+      end else if (table_name == "heavy") begin
+        set_port(0, 38000, dba, 1000, 10);
+        for (i = 0; i < 448; i = i + 1) write_entry(0, i, ctrl_word(0, 0, i / 2, 1, 0, 0, 0), 20, 0, 20);
+        for (i = 448; i < NALLOC; i = i + 1) begin
+          write_entry(0, i, ctrl_word(3, 0, (i - 448) % 224, 1, 0, 1, 8), 0, 0, 38880);
+          set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
+        heavy = 448 + 100;
+        commit_cfg[heavy][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = 255;
+        commit_frame = 12;
+
+      // one ONU holds capped and demand-limited non-assured allocations and saturated best effort
+      end else if (table_name == "mixed_onu") begin
+        set_port(0, 38000, dba, 1000, 10);
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          weight = 1 + draw(255);
+          if (i % 4 == 0) begin
+            write_entry(0, i, ctrl_word(2, 0, i / 4, 1, 0, weight, 8), 0, 0, 5);
+            set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          end else if (i % 4 == 1) begin
+            write_entry(0, i, ctrl_word(2, 0, i / 4, 1, 0, weight, 8), 0, 0, 38880);
+            set_traffic(0, i, ROLE_LIMITED, MODE_SATURATED, 1 + draw(8));
+          end else begin
+            write_entry(0, i, ctrl_word(3, 0, i / 4, 1, 0, weight, 8), 0, 0, 38880);
+            set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          end
+        end
+
+      // a quarter held to a maximum between the share of a frame and the credit of a round of 4
+      end else if (table_name == "cap_between") begin
+        saturated_table(0, dba, 3, 2, 38880);
+        weight_sum = 0;
+        for (i = 0; i < NALLOC; i = i + 1) weight_sum = weight_sum + table_cfg[i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+        for (i = 0; i < NALLOC; i = i + 4) begin
+          weight = table_cfg[i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+          write_entry(0, i, ctrl_word(3, 0, i / 4, 1, 0, weight, 8), 0, 0,
+                      1 + share_words(weight, weight_sum, 1.5 + draw(200) / 100.0));
+        end
+
+      // four non-assured allocations of weight 100 beside saturated best effort
+      end else if (table_name == "heavy_na") begin
+        saturated_table(0, dba, 3, 2, 38880);
+        for (i = 0; i < 4; i = i + 1) write_entry(0, i * 256, ctrl_word(2, 0, i * 64, 1, 0, 100, 8), 0, 0, 12000);
+
+      // a ranging window of 10,000 words every 16 frames, outside a capacity of 28,000 words
+      end else if (table_name == "ranging") begin
+        share_table(0, dba, 0, ROLE_LIMITED, 1'b0, 28000);
+        window_every = 16;
+        window_start = 12000;
+        window_length = 10000;
+        window_alloc = 1023;
+        write_entry(0, 1023, ctrl_word(0, 0, 255, 1, 0, 0, 0), 4, 0, 4);
+        set_traffic(0, 1023, ROLE_OTHER, MODE_IDLE, 0);
+
+      // three quarters of the ONUs off and on again every 32 frames, so that the period swings
+      end else if (table_name == "period_swing") begin
+        saturated_table(0, dba, 3, 2, 38880);
+        for (i = 0; i < NALLOC; i = i + 1) if (i / 4 >= 64) share_role[i] = ROLE_SWING;
+        swing_frames = 32;
+        swing_onus = 64;
+
+      // assured allocations with on-off traffic beside saturated best effort
+      end else if (table_name == "assured_on_off") begin
+        saturated_table(0, dba, 3, 2, 38880);
+        for (i = 0; i < NALLOC; i = i + 8) begin
+          write_entry(0, i, ctrl_word(1, 0, i / 4, 1, 0, 0, 4), 0, 150, 150);
+          set_traffic(0, i, ROLE_OTHER, MODE_ON_OFF, 150);
+        end
+
+      // one non-assured allocation of weight 1 beside 1,023 best-effort ones
+      end else if (table_name == "small_weight") begin
+        saturated_table(0, dba, 3, 2, 38880);
+        write_entry(0, 0, ctrl_word(2, 0, 0, 1, 0, 1, 8), 0, 0, 38880);
+      end else begin
+        tb_error($sformatf("unknown table %s", table_name));
+      end
+    end
+  endtask
+
+  // admit the table of a port with the admission model and take its cluster lengths
+  task automatic admit(input integer p, input bit committed);
+    integer i;
+    integer e;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) mc_cfg[i] = committed ? commit_cfg[p*NALLOC+i] : table_cfg[p*NALLOC+i];
+      mc_pcfg = table_pcfg[p];
+      mc_check;
+      tb_check(mc_rule == 0, $sformatf("port %0d: table rejected, rule %0d index %0d total %0d", p, mc_rule,
+                                       mc_index, mc_total));
+      for (e = 0; e < 8; e = e + 1) table_pcfg[p][LR_PCFG_CLUSTER_LSB+e*16+:16] = mc_cluster[e];
+    end
+  endtask
+
+  // report table, as the Reports document gives it
+  task automatic grant_update(input integer i, input integer size, input integer frame);
+    integer slot;
+    begin
+      if (size > 0) begin
+        rt_occ[i] = (rt_occ[i] > size) ? rt_occ[i] - size : 0;
+        slot = i * 4 + frame % 4;
+        if (rt_hvalid[slot] && rt_hframe[slot] == frame)
+          rt_hwords[slot] = (rt_hwords[slot] + size > 65535) ? 65535 : rt_hwords[slot] + size;
+        else begin
+          rt_hvalid[slot] = 1'b1;
+          rt_hframe[slot] = frame;
+          rt_hwords[slot] = size;
+        end
+      end
+    end
+  endtask
+
+  task automatic report_record(input integer i, input integer occupancy, input integer tag, input integer frame_now);
+    integer distance;
+    integer subtract;
+    integer k;
+    begin
+      distance = rt_v_valid ? ((rt_v % 16) - tag + 16) % 16 : 0;
+      if (distance >= 4) begin
+        if (rt_hold[i] < 255) rt_hold[i] = rt_hold[i] + 1;
+      end else begin
+        subtract = 0;
+        for (k = 0; k < 4; k = k + 1)
+          if (rt_hvalid[i*4+k] && rt_v - rt_hframe[i*4+k] < distance && rt_v >= rt_hframe[i*4+k])
+            subtract = subtract + rt_hwords[i*4+k];
+        rt_occ[i] = (occupancy > subtract) ? occupancy - subtract : 0;
+        rt_stamp[i] = frame_now;
+        rt_hold[i] = 0;
+      end
+    end
+  endtask
+
+  function automatic integer snap_demand(input integer i, input integer frame_now);
+    integer age;
+    begin
+      age = frame_now - snap_stamp[i];
+      if (age > ma_pcfg[LR_PCFG_AGING_LSB+:16] || age >= 32768 || snap_hold[i] > ma_pcfg[LR_PCFG_HOLD_LSB+:8])
+        snap_demand = 0;
+      else snap_demand = snap_occ[i];
+    end
+  endfunction
+
+  // queue one record at the first free cycle of the stream from its due cycle
+  task automatic push_record(input longint due, input integer alloc, input integer occupancy, input integer tag,
+                             input longint mark);
+    begin
+      rec_last = (due + 1 > rec_last + 1) ? due + 1 : rec_last + 1;
+      if (rec_tail - rec_head >= RECORDS) begin
+        tb_error("record queue of the harness overflowed");
+      end else begin
+        rec_time[rec_tail%RECORDS] = rec_last;
+        rec_alloc[rec_tail%RECORDS] = alloc;
+        rec_occ[rec_tail%RECORDS] = occupancy;
+        rec_tag[rec_tail%RECORDS] = tag;
+        rec_mark[rec_tail%RECORDS] = mark;
+        rec_tail = rec_tail + 1;
+      end
+    end
+  endtask
+
+  // apply the records transferred before a cycle
+  task automatic apply_records(input longint limit, input integer frame_now);
+    integer k;
+    integer i;
+    begin
+      while (rec_head != rec_tail && rec_time[rec_head%RECORDS] < limit) begin
+        k = rec_head % RECORDS;
+        i = rec_alloc[k];
+        if (i >= 0) begin
+          report_record(i, rec_occ[k], rec_tag[k], frame_now);
+          if (rec_mark[k] >= 0 && mark_tail[i] - mark_head[i] < MARKS) begin
+            mark_words[i*MARKS+mark_tail[i]%MARKS] = rec_mark[k];
+            mark_time[i*MARKS+mark_tail[i]%MARKS] = rec_time[k];
+            mark_seen[i*MARKS+mark_tail[i]%MARKS] = -1;
+            mark_tail[i] = mark_tail[i] + 1;
+          end else if (rec_mark[k] >= 0) begin
+            marks_dropped = marks_dropped + 1;
+          end
+        end
+        rec_head = rec_head + 1;
+      end
+    end
+  endtask
+
+  // arrivals of one frame, then the map of the frame drains the queues and sends its records
+  task automatic play_frame(input integer p, input integer frame, input longint fs_cycle);
+    integer i;
+    integer k;
+    integer alloc;
+    integer start;
+    integer size;
+    integer used;
+    integer previous_onu;
+    integer previous_end;
+    integer onu;
+    longint due;
+    longint mark;
+    begin
+      if (direct_demand != 0) return;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        if (traffic_mode[p*NALLOC+i] == MODE_ON_OFF) begin
+          if (traffic_on[i] && up_draw(1000) < 200) traffic_on[i] = 1'b0;
+          else if (!traffic_on[i] && up_draw(1000) < 200) traffic_on[i] = 1'b1;
+        end
+        if (traffic_mode[p*NALLOC+i] != MODE_IDLE && traffic_on[i])
+          queue_words[i] = (queue_words[i] + traffic_rate[p*NALLOC+i] > OCC_MAX) ? OCC_MAX :
+              queue_words[i] + traffic_rate[p*NALLOC+i];
+      end
+      if (next_frame == frame) begin
+        previous_onu = -1;
+        previous_end = -1;
+        for (k = 0; k < next_len; k = k + 1) begin
+          alloc = next_map[k][LR_ME_ALLOC_LSB+:LR_ALLOC_W];
+          start = next_map[k][LR_ME_START_LSB+:LR_WORD_W];
+          size = next_map[k][LR_ME_SIZE_LSB+:LR_WORD_W];
+          onu = next_map[k][LR_ME_ONU_LSB+:LR_ONU_W];
+          if (size != 0) begin
+            due = fs_cycle + ((start + size) * frame_cycles) / LR_FRAME_WORDS + report_delay;
+
+            // one burst record ahead of the first grant of a burst
+            if (next_map[k][LR_ME_WINDOW]) begin
+              previous_onu = -1;
+              previous_end = -1;
+            end else begin
+              if (onu != previous_onu || start != previous_end) push_record(due, -1, 0, 0, -1);
+              previous_onu = onu;
+              previous_end = start + size;
+            end
+            used = (queue_words[alloc] < size) ? queue_words[alloc] : size;
+            queue_words[alloc] = queue_words[alloc] - used;
+            drained[alloc] = drained[alloc] + used;
+            mark = (share_role[p*NALLOC+alloc] == ROLE_LIMITED || share_role[p*NALLOC+alloc] == ROLE_ON_OFF) &&
+                queue_words[alloc] > 0 ? drained[alloc] + queue_words[alloc] : -1;
+            if (next_map[k][LR_ME_RREQ]) push_record(due, alloc, queue_words[alloc], frame % 16, mark);
+            else push_record(due, -1, 0, 0, -1);
+          end
+        end
+      end
+    end
+  endtask
+
+  // serve the reports of demand-limited queues whose words the drained total has passed
+  task automatic serve_marks(input integer frame, input integer period);
+    integer i;
+    integer k;
+    integer latency;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        while (mark_head[i] != mark_tail[i] && drained[i] >= mark_words[i*MARKS+mark_head[i]%MARKS]) begin
+          k = i * MARKS + mark_head[i] % MARKS;
+          if (measuring && mark_seen[k] >= window_first) begin
+            latency = frame - mark_seen[k];
+            latency_count = latency_count + 1;
+            if (latency > latency_worst) begin
+              latency_worst = latency;
+              latency_worst_index = i;
+            end
+            if (latency > 2 * period) begin
+              latency_outside = latency_outside + 1;
+              if (latency - 2 * period > latency_bound) latency_bound = latency - 2 * period;
+            end
+          end
+          mark_head[i] = mark_head[i] + 1;
+        end
+      end
+    end
+  endtask
+
+  // the job of a frame start marks the reports it sees
+  task automatic see_marks(input integer frame);
+    integer i;
+    integer k;
+    begin
+      for (i = 0; i < NALLOC; i = i + 1)
+        for (k = mark_head[i]; k != mark_tail[i]; k = k + 1)
+          if (mark_seen[i*MARKS+k%MARKS] < 0) mark_seen[i*MARKS+k%MARKS] = frame;
+    end
+  endtask
+
+  // ONU enables of the swing table
+  function automatic bit onu_enabled(input integer onu, input integer frame);
+    begin
+      if (swing_frames == 0) onu_enabled = 1'b1;
+      else onu_enabled = onu < swing_onus || (frame / swing_frames) % 2 == 0;
+    end
+  endfunction
+
+  // print and check one class of the window against the exact ideal
+  task automatic measure_class(input integer p, input integer class_code, input integer frames);
+    integer i;
+    integer compared;
+    integer outside;
+    integer exceptions;
+    integer capped;
+    integer capped_outside;
+    integer worst_index;
+    integer uncapped_saturated;
+    longint words;
+    longint difference;
+    longint ideal_scaled;
+    longint nearest;
+    longint distance;
+    real error;
+    real worst;
+    real ideal;
+    reg [LR_CFG_W-1:0] entry;
+    reg saturated;
+    begin
+      mi_clear;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        entry = ma_cfg[i];
+        if (entry[LR_CFG_VALID] && entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] == class_code &&
+            entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] != 0) begin
+          words = window_words[i] - frames * entry[LR_CFG_FIXED_LSB+:LR_WORD_W];
+          mi_member[i] = 1'b1;
+          mi_weight[i] = entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+          mi_words[i] = words;
+          saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
+          if (!saturated) mi_limit[i] = words;
+          else if (!all_members) mi_limit[i] = (entry[LR_CFG_MAX_LSB+:LR_WORD_W] - entry[LR_CFG_FIXED_LSB+:LR_WORD_W]) * frames;
+        end
+      end
+      mi_fill;
+
+      compared = 0;
+      outside = 0;
+      exceptions = 0;
+      worst = 0.0;
+      worst_index = -1;
+      capped = 0;
+      capped_outside = 0;
+      uncapped_saturated = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
+        if (mi_member[i] && saturated && mi_capped[i]) begin
+          capped = capped + 1;
+          difference = mi_words[i] - mi_limit[i];
+          if (difference < 0) difference = -difference;
+          error = (1.0 * difference) / mi_limit[i];
+          if (error > worst) begin
+            worst = error;
+            worst_index = i;
+          end
+          if (difference * 1000 > mi_limit[i] * 5) begin
+            capped_outside = capped_outside + 1;
+            if (capped_outside <= 5)
+              $display("  capped allocation %0d (weight %0d) got %0d words against its cap %0d (%0.3f%%)", i,
+                       mi_weight[i], mi_words[i], mi_limit[i], error * 100.0);
+          end
+        end else if (mi_member[i] && saturated) begin
+          compared = compared + 1;
+          uncapped_saturated = uncapped_saturated + 1;
+          error = mi_error(i, mi_words[i]);
+          if (error < 0.0) error = -error;
+
+          // whole-word exception: below 200 words and no whole number within 0.5%
+          ideal_scaled = mi_weight[i] * mi_num;
+          nearest = (mi_den > 0) ? (2 * ideal_scaled + mi_den) / (2 * mi_den) : 0;
+          distance = nearest * mi_den - ideal_scaled;
+          if (distance < 0) distance = -distance;
+          if (mi_den > 0 && ideal_scaled < 200 * mi_den && distance * 1000 > ideal_scaled * 5) begin
+            exceptions = exceptions + 1;
+            difference = mi_words[i] * mi_den - ideal_scaled;
+            if (difference < 0) difference = -difference;
+            ideal = mi_ideal(i);
+            $display("  whole-word exception: allocation %0d (weight %0d) got %0d words against %0.3f", i,
+                     mi_weight[i], mi_words[i], ideal);
+            if (difference > mi_den) begin
+              outside = outside + 1;
+              $display("  allocation %0d is more than one word from its ideal", i);
+            end
+          end else begin
+            if (error > worst) begin
+              worst = error;
+              worst_index = i;
+            end
+            if (mi_outside(i, mi_words[i], 5, 1000)) begin
+              outside = outside + 1;
+              if (outside <= 5)
+                $display("  allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%)", i, mi_weight[i],
+                         mi_words[i], mi_ideal(i), error * 100.0);
+            end
+          end
+        end
+      end
+      outside = outside + capped_outside;
+      if (worst_index >= 0)
+        $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
+                 p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
+                 mi_words[worst_index], mi_ideal(worst_index), worst * 100.0, outside, exceptions);
+      else
+        $display("port %0d class %0d: %0d class words, no saturated allocation", p, class_code, mi_total);
+      total_outside = total_outside + outside;
+      total_exceptions = total_exceptions + exceptions;
+      if (worst > total_worst) total_worst = worst;
+      if (class_code == 2) class_na_open = (uncapped_saturated > 0);
+      else class_be_words = mi_total;
+    end
+  endtask
+
+  // run one port: warm-up, then a window of 64 DBA cycles on a round and DBA-cycle boundary
+  task automatic run_port(input integer p);
+    integer f;
+    integer i;
+    integer k;
+    integer frames_total;
+    integer dba_index;
+    integer dba_tag;
+    integer window_frames;
+    integer window_end;
+    integer period;
+    integer size;
+    integer alloc;
+    integer jobs;
+    longint fs_cycle;
+    reg used;
+    reg committed;
+    reg [LR_QWE_W-1:0] window_entry;
+    begin
+      ma_reset_state;
+      admit(p, 1'b0);
+      if (commit_frame >= 0) admit(p, 1'b1);
+      up_rng = 32'h1234_5678 ^ (seed * 4 + p) ^ (p * 32'h0badcafe);
+      if (up_rng == 0) up_rng = 1;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        queue_words[i] = 0;
+        traffic_on[i] = (traffic_mode[p*NALLOC+i] == MODE_SATURATED);
+        drained[i] = 0;
+        rt_occ[i] = 0;
+        rt_stamp[i] = 0;
+        rt_hold[i] = 0;
+        for (k = 0; k < 4; k = k + 1) rt_hvalid[i*4+k] = 1'b0;
+        window_words[i] = 0;
+        mark_head[i] = 0;
+        mark_tail[i] = 0;
+        ma_cfg[i] = table_cfg[p*NALLOC+i];
+      end
+      rt_v = 0;
+      rt_v_valid = 1'b0;
+      rec_head = 0;
+      rec_tail = 0;
+      rec_last = 0;
+      next_frame = -1;
+      next_len = 0;
+      marks_dropped = 0;
+      latency_worst = 0;
+      latency_worst_index = -1;
+      latency_bound = 0;
+      latency_outside = 0;
+      latency_count = 0;
+      measuring = 1'b0;
+      window_first = -1;
+      window_maps = 0;
+      period_low = 64;
+      period_high = 1;
+      dba_index = 0;
+      dba_tag = 0;
+      committed = 1'b0;
+      used = 1'b0;
+      ma_pcfg = table_pcfg[p];
+      window_frames = 64 * ma_pcfg[LR_PCFG_DBA_LSB+:4];
+      window_end = -1;
+      frames_total = 0;
+      jobs = 0;
+
+      // Number the frames from 64, so that DBA cycles start on multiples of every period.
+      f = first_frame - 1;
+      while (window_end < 0 || f < window_end) begin
+        f = f + 1;
+        fs_cycle = longint'(f) * frame_cycles;
+        apply_records(fs_cycle, f);
+        if (window_end < 0 && f > first_frame + warm + 2 * window_frames) begin
+          tb_error($sformatf("port %0d: no DBA-cycle and round boundary by frame %0d", p, f));
+          break;
+        end
+
+        // DBA cycle of the frame start, and a commit that flips at its boundary
+        if (f == first_frame) begin
+          dba_index = 0;
+          dba_tag = 1;
+        end else begin
+          dba_index = (dba_index + 1 >= ma_pcfg[LR_PCFG_DBA_LSB+:4]) ? 0 : dba_index + 1;
+          if (dba_index == 0) dba_tag = (dba_tag + 1) % 16;
+        end
+        if (commit_frame >= 0 && !committed && f >= first_frame + commit_frame && dba_index == 0) begin
+          for (i = 0; i < NALLOC; i = i + 1) ma_cfg[i] = commit_cfg[p*NALLOC+i];
+          committed = 1'b1;
+          $display("frame %0d: committed table in force", f);
+        end
+
+        // traffic of the frame and the records of the map it plays
+        play_frame(p, f, fs_cycle);
+        period = 1 << ma_e[ma_apply ? 1 : 0];
+        serve_marks(f, period);
+
+        // job of the frame start
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          snap_occ[i] = rt_occ[i];
+          snap_stamp[i] = rt_stamp[i];
+          snap_hold[i] = rt_hold[i];
+        end
+        see_marks(f);
+        for (i = 0; i < NALLOC; i = i + 1) begin
+          if (direct_demand != 0) begin
+            if (share_role[p*NALLOC+i] == ROLE_SATURATED) ma_demand[i] = 24'hffffff;
+            else if (share_role[p*NALLOC+i] == ROLE_LIMITED) begin
+              queue_words[i] = queue_words[i] + traffic_rate[p*NALLOC+i];
+              ma_demand[i] = queue_words[i];
+            end else ma_demand[i] = 0;
+          end else begin
+            ma_demand[i] = snap_demand(i, f);
+          end
+        end
+        for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = onu_enabled(i, f);
+        ma_frame = f % 65536;
+        ma_tag = dba_tag;
+        ma_apply = used;
+        ma_nw = 0;
+        mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
+        if (window_every > 0 && f % window_every == 0) begin
+          window_entry = {LR_QWE_W{1'b0}};
+          window_entry[LR_QWE_VALID] = 1'b1;
+          window_entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = window_alloc;
+          window_entry[LR_QWE_START_LSB+:LR_WORD_W] = window_start;
+          window_entry[LR_QWE_LEN_LSB+:LR_WORD_W] = window_length;
+          mp_win[0+:LR_QWE_W] = window_entry;
+          ma_nw = 1;
+        end
+        ma_map_job;
+        jobs = jobs + 1;
+        for (k = 0; k < ma_gr_count; k = k + 1) mp_rec[k] = ma_gr[k];
+        mp_rec_count = ma_gr_count;
+        mp_pcfg = ma_pcfg;
+        mp_plan;
+        tb_check(mp_len <= MDL_NGRANT && mp_bursts <= MDL_NBURST,
+                 $sformatf("frame %0d: map of %0d descriptors in %0d bursts", f, mp_len, mp_bursts));
+
+        // the window opens on a DBA-cycle and round boundary after the warm-up
+        period = 1 << ma_e[1];
+        if (!measuring && window_end < 0 && f >= first_frame + warm && dba_index == window_shift &&
+            (align_window == 0 || f % period == 0)) begin
+          measuring = 1'b1;
+          window_first = f;
+          window_end = f + window_frames;
+          $display("frame %0d: window of %0d frames opens, period %0d", f, window_frames, period);
+        end
+        if (measuring) begin
+          if (period < period_low) period_low = period;
+          if (period > period_high) period_high = period;
+        end
+
+        // the records of the frame reach the report table before and after the cut-off
+        apply_records(fs_cycle + co_offset, f);
+        used = 1'b1;
+        for (k = 0; k < mp_len; k = k + 1) begin
+          next_map[k] = mp_entry[k];
+          alloc = mp_entry[k][LR_ME_ALLOC_LSB+:LR_ALLOC_W];
+          size = mp_entry[k][LR_ME_SIZE_LSB+:LR_WORD_W];
+          if (!mp_entry[k][LR_ME_WINDOW]) begin
+            grant_update(alloc, size, f + 1);
+            if (measuring) window_words[alloc] = window_words[alloc] + size;
+          end
+          if (direct_demand != 0 && share_role[p*NALLOC+alloc] == ROLE_LIMITED)
+            queue_words[alloc] = (queue_words[alloc] > size) ? queue_words[alloc] - size : 0;
+        end
+        next_len = mp_len;
+        next_frame = f + 1;
+        rt_v = f + 1;
+        rt_v_valid = 1'b1;
+        if (measuring) window_maps = window_maps + 1;
+        if (f % 100 == 0) $display("frame %0d: %0d jobs run, period %0d", f, jobs, period);
+        if (measuring && f + 1 >= window_end) measuring = 1'b0;
+      end
+
+      // the reports of the last maps of the window
+      for (k = 0; k < 2 * period_high + 2; k = k + 1) begin
+        f = f + 1;
+        measuring = 1'b1;
+        apply_records(longint'(f) * frame_cycles, f);
+        play_frame(p, f, longint'(f) * frame_cycles);
+        serve_marks(f, period_high);
+        see_marks(f);
+        measuring = 1'b0;
+        next_frame = -1;
+      end
+      $display("port %0d: window of %0d maps from frame %0d, period %0d to %0d", p, window_maps, window_first,
+               period_low, period_high);
+      tb_check(window_maps == window_frames, $sformatf("port %0d: %0d maps in the window of %0d frames", p,
+                                                       window_maps, window_frames));
+      measure_class(p, 2, window_maps);
+      class_na_words = mi_total;
+      measure_class(p, 3, window_maps);
+
+      // strict class order: best effort takes only what saturated non-assured allocations leave
+      if (class_na_open && class_be_words * 200 > class_na_words + class_be_words) begin
+        $display("port %0d: best effort got %0d of %0d sharing words beside saturated non-assured allocations below their caps",
+                 p, class_be_words, class_na_words + class_be_words);
+        total_outside = total_outside + 1;
+      end
+
+      // demand-limited queues within 2P frames of their reports
+      if (latency_count > 0)
+        $display("port %0d: %0d reports of demand-limited queues served, worst %0d frames (allocation %0d), %0d later than 2P, worst by %0d frames, %0d reports not tracked",
+                 p, latency_count, latency_worst, latency_worst_index, latency_outside, latency_bound, marks_dropped);
+      latency_total_outside = latency_total_outside + latency_outside;
+      if (latency_worst > latency_total_worst) latency_total_worst = latency_worst;
+      period_summary = period_high;
+    end
+  endtask
+
+  initial begin
+    integer p;
+    string mode_name;
+    table_name = "share_mixed";
+    seed = 1;
+    dba = 1;
+    capped_percent = 0;
+    frame_cycles = 20000;
+    co_offset = 17000;
+    report_delay = 2000;
+    warm = 24;
+    share_rounds = 0;
+    window_shift = 0;
+    void'($value$plusargs("table=%s", table_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("dba=%d", dba));
+    void'($value$plusargs("capped=%d", capped_percent));
+    void'($value$plusargs("share_rounds=%d", share_rounds));
+    rng = 32'h6A09_E667 ^ seed;
+    mode_name = (share_rounds != 0) ? "rounds" : "phase groups";
+    $display("share harness: table %s, seed %0d, DBA cycle %0d, %s", table_name, seed, dba, mode_name);
+
+    build_table;
+    void'($value$plusargs("warm=%d", warm));
+    void'($value$plusargs("window_shift=%d", window_shift));
+    void'($value$plusargs("first_frame=%d", first_frame));
+    void'($value$plusargs("frame_cycles=%d", frame_cycles));
+    void'($value$plusargs("co_offset=%d", co_offset));
+    total_outside = 0;
+    total_exceptions = 0;
+    total_worst = 0.0;
+    latency_total_outside = 0;
+    latency_total_worst = 0;
+    for (p = 0; p < NPORT; p = p + 1) if (port_on[p]) run_port(p);
+
+    $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, latency worst %0d frames (2P = %0d), %0d late",
+             table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions, latency_total_worst,
+             2 * period_summary, latency_total_outside);
+    tb_check(total_outside == 0, $sformatf("%0d saturated allocations outside their bounds", total_outside));
+    tb_check(latency_total_outside == 0, $sformatf("%0d reports of demand-limited queues served later than 2P frames",
+                                                   latency_total_outside));
+    tb_finish;
+  end
+
+endmodule
