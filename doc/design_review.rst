@@ -915,3 +915,79 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        ``rpt_*`` unit tests, ``lr_rpt_release.sby``, assertion
        ``a_req_hold``
      - passes
+   * - 69
+     - Laps did not end in a static table. The pool was the previous
+       round's words less the unpaid debt, but the lap pays whole words,
+       and the fractions left in 1,024 deficits swing together between
+       about 270 and 530 words. With random weights, a one-frame DBA
+       cycle, P = 4 and 8-word overheads, 211 of 400 laps fell short by up
+       to 783 words, and 27 allocation windows missed 0.5%, the worst by
+       6.3%.
+     - high
+     - The pool is the previous round's words less every word that the
+       deficits hold at the round start, fractions and debts included, and
+       one overhead per frame is kept for a split. The remainder of the
+       division is dropped (Sharing in rounds, sections "Pool and quanta"
+       and "Round words").
+     - ``model_share_fair_share_random``, which counts the laps that did
+       not end and the words left unused
+     - fails, known issue. The engine does not follow the rounds yet, and
+       the rule is measured on the model only by the named harness test.
+   * - 70
+     - Caps were tested against a round's credit. With a one-frame DBA
+       cycle and P = 4, an allocation of weight 200 with 150 words of
+       maximum less fixed and a share of 58 words a frame was predicted
+       capped, joined the every-frame set and took 150 words a frame, 2.6
+       times its ideal.
+     - high
+     - An allocation is capped only when its excess rate is below its
+       share of one frame. One whose round credit exceeds its DBA-cycle
+       room is credited a P-th of the credit in every frame and granted
+       within its maximum and room (section "Pass 2 sharing terms").
+     - ``model_share_cap_between``, ``model_share_cap_between_dba3``
+     - fails, known issue. The engine does not follow the rounds yet, and
+       the rule is measured on the model only by the named harness tests.
+   * - 71
+     - Every-frame grants were left out of the round's words and charged
+       again. Four non-assured allocations of weight 100 with credits above
+       half the deficit bound filled the frames from the every-frame set,
+       the next round's lap words fell to about 2,000 and about 151,000
+       best-effort words went unused. Capped limits were also taken off
+       twice, which left 1.6% of the class words unused in a static table.
+     - critical
+     - The round's words count the every-frame grants, allocations with
+       large credits stay in the weight sum, and each capped allocation is
+       charged once, by what it takes in the round.
+     - ``model_share_heavy_na``, ``model_share_capped_limited``, which print
+       and bound the words left unused
+     - fails, known issue. The engine does not follow the rounds yet, and
+       the rule is measured on the model only by the named harness tests.
+   * - 72
+     - A round with fewer words than the last left its tail unpaid. A
+       10,000-word ranging window in the last round of a share window left
+       16 ONUs unpaid, 6.25% below their ideal. P falling from 4 to 2
+       credited a 2-frame round with 4 frames of words, and assured demand
+       rising inside a round shortened its lap.
+     - critical
+     - The round's words are scaled by the new P over the old, quiet
+       windows are taken only in a round's first frame, and a frame short
+       of the words that the lap expected spreads the shortfall over the
+       unpaid allocations in proportion to their wants (section "Shortfall
+       spread").
+     - ``model_share_ranging``, ``model_share_period_swing``,
+       ``model_share_assured_on_off``
+     - fails, known issue. The engine does not follow the rounds yet, and
+       the rule is measured on the model only by the named harness tests.
+   * - 73
+     - A 16.8 quantum overflowed for a small weight sum. With a one-frame
+       DBA cycle and P = 4, one saturated non-assured allocation of weight
+       1 beside 1,023 best-effort ones should have a quantum of 153,440
+       words. Held at 65,535 words, it took 43% of what it should, and best
+       effort took the rest ahead of it.
+     - high
+     - The quantum is 22.8 and weight x quantum 30.8. Lap credits stay below
+       half the deficit bound, so the deficit stays 16.8.
+     - ``model_share_small_weight``, which also checks that best effort
+       takes only what the non-assured allocation leaves
+     - fails, known issue. The engine does not follow the rounds yet, and
+       the rule is measured on the model only by the named harness test.

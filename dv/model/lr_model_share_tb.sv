@@ -128,7 +128,21 @@ module lr_model_share_tb;
   longint class_na_words;
   integer latency_total_outside;
   integer latency_total_worst;
+  integer latency_total_count;
   integer period_summary;
+  reg static_table;
+
+  // round figures of the window
+  longint round_class_words;
+  longint round_unused;
+  integer laps_unended;
+  integer rounds_seen;
+  integer deficits_at_bound;
+  longint total_class_words;
+  longint total_unused;
+  integer total_unended;
+  integer total_rounds;
+  integer total_at_bound;
 
   // draw a number below a bound, as the top-level testbench does
   function automatic integer draw(input integer bound);
@@ -363,6 +377,7 @@ module lr_model_share_tb;
       swing_frames = 0;
       all_members = 0;
       direct_demand = 0;
+      static_table = 1'b1;
       align_window = 1;
       first_frame = 64;
 
@@ -392,6 +407,7 @@ module lr_model_share_tb;
         share_table(1, 1, 50, ROLE_LIMITED, 1'b0, 38000);
       end else if (table_name == "share_on_off") begin
         void'(draw(frame_cycles));
+        static_table = 1'b0;
         share_table(3, 1, 0, ROLE_ON_OFF, 1'b0, 38000);
       end else if (table_name == "asg_share") begin
         warm = 8;
@@ -470,6 +486,7 @@ module lr_model_share_tb;
       // a ranging window of 10,000 words every 16 frames, outside a capacity of 28,000 words
       end else if (table_name == "ranging") begin
         share_table(0, dba, 0, ROLE_LIMITED, 1'b0, 28000);
+        static_table = 1'b0;
         window_every = 16;
         window_start = 12000;
         window_length = 10000;
@@ -482,10 +499,12 @@ module lr_model_share_tb;
         saturated_table(0, dba, 3, 2, 38880);
         for (i = 0; i < NALLOC; i = i + 1) if (i / 4 >= 64) share_role[i] = ROLE_SWING;
         swing_frames = 32;
+        static_table = 1'b0;
         swing_onus = 64;
 
       // assured allocations with on-off traffic beside saturated best effort
       end else if (table_name == "assured_on_off") begin
+        static_table = 1'b0;
         saturated_table(0, dba, 3, 2, 38880);
         for (i = 0; i < NALLOC; i = i + 8) begin
           write_entry(0, i, ctrl_word(1, 0, i / 4, 1, 0, 0, 4), 0, 150, 150);
@@ -701,6 +720,11 @@ module lr_model_share_tb;
     end
   endtask
 
+  // period of a state copy in the mode of the run
+  function automatic integer period_of(input integer copy);
+    period_of = (share_rounds != 0) ? (1 << mr_e[copy]) : (1 << ma_e[copy]);
+  endfunction
+
   // ONU enables of the swing table
   function automatic bit onu_enabled(input integer onu, input integer frame);
     begin
@@ -839,6 +863,8 @@ module lr_model_share_tb;
     longint fs_cycle;
     reg used;
     reg committed;
+    reg lap_running;
+    reg window_now;
     reg [LR_QWE_W-1:0] window_entry;
     begin
       ma_reset_state;
@@ -886,6 +912,12 @@ module lr_model_share_tb;
       window_end = -1;
       frames_total = 0;
       jobs = 0;
+      round_class_words = 0;
+      round_unused = 0;
+      laps_unended = 0;
+      rounds_seen = 0;
+      deficits_at_bound = 0;
+      ma_rounds = share_rounds;
 
       // Number the frames from 64, so that DBA cycles start on multiples of every period.
       f = first_frame - 1;
@@ -914,7 +946,7 @@ module lr_model_share_tb;
 
         // traffic of the frame and the records of the map it plays
         play_frame(p, f, fs_cycle);
-        period = 1 << ma_e[ma_apply ? 1 : 0];
+        period = period_of(used ? 1 : 0);
         serve_marks(f, period);
 
         // job of the frame start
@@ -941,7 +973,11 @@ module lr_model_share_tb;
         ma_apply = used;
         ma_nw = 0;
         mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
-        if (window_every > 0 && f % window_every == 0) begin
+        // a round takes windows in its first frame only
+        window_now = window_every > 0 && f % window_every == 0;
+        if (share_rounds != 0 && f % period_of(used ? 1 : 0) != 0) window_now = 1'b0;
+        lap_running = mr_lap[used ? 1 : 0];
+        if (window_now) begin
           window_entry = {LR_QWE_W{1'b0}};
           window_entry[LR_QWE_VALID] = 1'b1;
           window_entry[LR_QWE_ALLOC_LSB+:LR_ALLOC_W] = window_alloc;
@@ -960,9 +996,9 @@ module lr_model_share_tb;
                  $sformatf("frame %0d: map of %0d descriptors in %0d bursts", f, mp_len, mp_bursts));
 
         // the window opens on a DBA-cycle and round boundary after the warm-up
-        period = 1 << ma_e[1];
+        period = period_of(1);
         if (!measuring && window_end < 0 && f >= first_frame + warm && dba_index == window_shift &&
-            (align_window == 0 || f % period == 0)) begin
+            ((align_window == 0 && share_rounds == 0) || f % period == 0)) begin
           measuring = 1'b1;
           window_first = f;
           window_end = f + window_frames;
@@ -971,6 +1007,19 @@ module lr_model_share_tb;
         if (measuring) begin
           if (period < period_low) period_low = period;
           if (period > period_high) period_high = period;
+          if (share_rounds != 0) begin
+            round_class_words = round_class_words + mr_class_words;
+            deficits_at_bound = deficits_at_bound + mr_overflow;
+            for (i = 0; i < NALLOC; i = i + 1) if (ma_def[NALLOC+i] >= MR_DEF_MAX) deficits_at_bound = deficits_at_bound + 1;
+            if (mr_round_start) rounds_seen = rounds_seen + 1;
+            if (mr_round_start && f > window_first && lap_running) begin
+              laps_unended = laps_unended + 1;
+              if (laps_unended <= 5) $display("frame %0d: the lap of the round before did not end", f);
+            end
+          end else begin
+            round_class_words = round_class_words + ma_max(ma_cl, 0);
+          end
+          round_unused = round_unused + ma_max(ma_cl, 0);
         end
 
         // the records of the frame reach the report table before and after the cut-off
@@ -1009,6 +1058,28 @@ module lr_model_share_tb;
       end
       $display("port %0d: window of %0d maps from frame %0d, period %0d to %0d", p, window_maps, window_first,
                period_low, period_high);
+
+      // reports still waiting count with the frames they have waited so far
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        for (k = mark_head[i]; k != mark_tail[i]; k = k + 1) begin
+          alloc = i * MARKS + k % MARKS;
+          if (mark_seen[alloc] >= window_first && f - mark_seen[alloc] > 2 * period_high) begin
+            latency_count = latency_count + 1;
+            latency_outside = latency_outside + 1;
+            if (f - mark_seen[alloc] > latency_worst) begin
+              latency_worst = f - mark_seen[alloc];
+              latency_worst_index = i;
+            end
+            if (f - mark_seen[alloc] - 2 * period_high > latency_bound) latency_bound = f - mark_seen[alloc] - 2 * period_high;
+          end
+        end
+      end
+
+      // the round in progress at the end of the window
+      if (share_rounds != 0 && mr_lap[1]) begin
+        laps_unended = laps_unended + 1;
+        $display("frame %0d: the last lap of the window did not end", f);
+      end
       tb_check(window_maps == window_frames, $sformatf("port %0d: %0d maps in the window of %0d frames", p,
                                                        window_maps, window_frames));
       measure_class(p, 2, window_maps);
@@ -1027,6 +1098,18 @@ module lr_model_share_tb;
         $display("port %0d: %0d reports of demand-limited queues served, worst %0d frames (allocation %0d), %0d later than 2P, worst by %0d frames, %0d reports not tracked",
                  p, latency_count, latency_worst, latency_worst_index, latency_outside, latency_bound, marks_dropped);
       latency_total_outside = latency_total_outside + latency_outside;
+      latency_total_count = latency_total_count + latency_count;
+      if (share_rounds != 0)
+        $display("port %0d: %0d rounds, %0d laps not ended, %0d of %0d class words unused (%0.3f%%), %0d deficits at their bound",
+                 p, rounds_seen, laps_unended, round_unused, round_class_words,
+                 round_class_words > 0 ? 100.0 * round_unused / round_class_words : 0.0, deficits_at_bound);
+      else
+        $display("port %0d: %0d words left in the frames after the grants", p, round_unused);
+      total_class_words = total_class_words + round_class_words;
+      total_unused = total_unused + round_unused;
+      total_unended = total_unended + laps_unended;
+      total_rounds = total_rounds + rounds_seen;
+      total_at_bound = total_at_bound + deficits_at_bound;
       if (latency_worst > latency_total_worst) latency_total_worst = latency_worst;
       period_summary = period_high;
     end
@@ -1055,6 +1138,9 @@ module lr_model_share_tb;
     $display("share harness: table %s, seed %0d, DBA cycle %0d, %s", table_name, seed, dba, mode_name);
 
     build_table;
+    // Let the period of the rounds settle first, because it rises only at a frame number that is a multiple
+    // of the new period.
+    if (share_rounds != 0 && warm < 128) warm = 128;
     void'($value$plusargs("warm=%d", warm));
     void'($value$plusargs("window_shift=%d", window_shift));
     void'($value$plusargs("first_frame=%d", first_frame));
@@ -1065,11 +1151,31 @@ module lr_model_share_tb;
     total_worst = 0.0;
     latency_total_outside = 0;
     latency_total_worst = 0;
+    latency_total_count = 0;
+    total_class_words = 0;
+    total_unused = 0;
+    total_unended = 0;
+    total_rounds = 0;
+    total_at_bound = 0;
     for (p = 0; p < NPORT; p = p + 1) if (port_on[p]) run_port(p);
 
-    $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, latency worst %0d frames (2P = %0d), %0d late",
-             table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions, latency_total_worst,
-             2 * period_summary, latency_total_outside);
+    if (share_rounds != 0)
+      $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, unused %0.3f%%, %0d laps not ended, %0d deficits at bound, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
+               table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions,
+               total_class_words > 0 ? 100.0 * total_unused / total_class_words : 0.0, total_unended, total_at_bound,
+               latency_total_count, latency_total_worst, 2 * period_summary, latency_total_outside);
+    else
+      $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
+               table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions, latency_total_count,
+               latency_total_worst, 2 * period_summary, latency_total_outside);
+    if (share_rounds != 0) begin
+      tb_check(total_unused * 100 < total_class_words,
+               $sformatf("%0d of %0d class words unused after the laps", total_unused, total_class_words));
+      tb_check(total_rounds > 0, "no round started in the window");
+      tb_check(total_at_bound == 0, $sformatf("%0d deficits reached their bound", total_at_bound));
+      if (static_table) tb_check(total_unended == 0, $sformatf("%0d laps did not end after the warm-up", total_unended));
+      else $display("laps not ended are printed, not checked, because the traffic of this table changes");
+    end
     tb_check(total_outside == 0, $sformatf("%0d saturated allocations outside their bounds", total_outside));
     tb_check(latency_total_outside == 0, $sformatf("%0d reports of demand-limited queues served later than 2P frames",
                                                    latency_total_outside));
