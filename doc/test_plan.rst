@@ -126,6 +126,16 @@ Registered tests
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
+   * - reference model, rounds mode
+     - the 26 ``model_share_*`` tests of the share harness: the tables of
+       the top-level and ``lr_asg`` share tests and the tables of design
+       review rows 50 to 53 and 69 to 73, run on the model alone with the
+       sharing rules in rounds, each with its exact max-min verdict, the
+       words left unused, the laps not ended, the deficits at their bound
+       and the wait of demand-limited reports (reference model guide,
+       section "Share harness")
+     - known issue, every table misses the figures of the Sharing in
+       rounds document on the present rounds mode
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,

@@ -309,8 +309,8 @@ module lr_model_share_tb;
     end
   endtask
 
-  // Tables of the unit tests of lr_asg: demand written straight into the report table, every map
-  // used, one port. The random draws are those of the unit test in the same simulator.
+  // Tables of the unit tests of lr_asg, whose demand goes straight into the job as those tests write
+  // it. The random draws are those of the unit test in the same simulator.
   task automatic asg_table(input integer mix, input integer asg_seed);
     integer i;
     integer weight[0:NALLOC-1];
@@ -348,7 +348,7 @@ module lr_model_share_tb;
     end
   endtask
 
-  // weights 1 to 255, a share near 36,000 words over the sum, and a value between two multiples of it
+  // words of a weight's share of about 36,000 words a frame, times a factor
   function automatic integer share_words(input integer weight, input integer weight_sum, input real factor);
     share_words = $rtoi(36000.0 * weight * factor / weight_sum);
   endfunction
