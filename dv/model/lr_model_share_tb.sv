@@ -46,6 +46,9 @@ module lr_model_share_tb;
   integer all_members;
   integer align_window;
   integer first_frame;
+  integer trace;
+  integer trace_alloc;
+  integer poll_interval;
   integer window_shift;
   reg [31:0] rng;
 
@@ -112,6 +115,7 @@ module lr_model_share_tb;
 
   // window figures
   longint window_words[0:NALLOC-1];
+  integer window_peak[0:NALLOC-1];
   integer window_maps;
   integer window_first;
   integer period_now;
@@ -138,6 +142,8 @@ module lr_model_share_tb;
   integer laps_unended;
   integer rounds_seen;
   integer deficits_at_bound;
+  integer model_faults;
+  integer total_faults;
   longint total_class_words;
   longint total_unused;
   integer total_unended;
@@ -426,7 +432,7 @@ module lr_model_share_tb;
 
       // a 10-word cap on a heavy non-assured allocation beside caps and demand-limited queues
       end else if (table_name == "capped_limited") begin
-        share_table(0, dba, 50, ROLE_LIMITED, 1'b0, 38000);
+        share_table(0, dba, 30, ROLE_LIMITED, 1'b1, 38000);
         write_entry(0, 0, ctrl_word(2, 0, 0, 1, 0, 200, 8), 0, 0, 10);
         set_traffic(0, 0, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
 
@@ -438,12 +444,14 @@ module lr_model_share_tb;
       end else if (table_name == "weight_one") begin
         saturated_table(0, dba, 3, 3, 38880);
 
-      // 448 fixed grants and 576 sharing allocations of weight 1, one raised to 255 by a commit
+      // 448 fixed grants and 576 sharing allocations of weight 1, one raised to 255 by a commit. The poll
+      // interval is 64 frames unless a plusarg sets it, because a poll that comes due before the next
+      // round takes a descriptor that the lap needs.
       end else if (table_name == "heavy") begin
         set_port(0, 38000, dba, 1000, 10);
         for (i = 0; i < 448; i = i + 1) write_entry(0, i, ctrl_word(0, 0, i / 2, 1, 0, 0, 0), 20, 0, 20);
         for (i = 448; i < NALLOC; i = i + 1) begin
-          write_entry(0, i, ctrl_word(3, 0, (i - 448) % 224, 1, 0, 1, 8), 0, 0, 38880);
+          write_entry(0, i, ctrl_word(3, 0, (i - 448) % 224, 1, 0, 1, poll_interval), 0, 0, 38880);
           set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
         end
         heavy = 448 + 100;
@@ -478,10 +486,13 @@ module lr_model_share_tb;
                       1 + share_words(weight, weight_sum, 1.5 + draw(200) / 100.0));
         end
 
-      // four non-assured allocations of weight 100 beside saturated best effort
+      // four non-assured allocations of weight 100, each fed 5,000 words a frame, beside saturated best effort
       end else if (table_name == "heavy_na") begin
         saturated_table(0, dba, 3, 2, 38880);
-        for (i = 0; i < 4; i = i + 1) write_entry(0, i * 256, ctrl_word(2, 0, i * 64, 1, 0, 100, 8), 0, 0, 12000);
+        for (i = 0; i < 4; i = i + 1) begin
+          write_entry(0, i * 256, ctrl_word(2, 0, i * 64, 1, 0, 100, 8), 0, 0, 12000);
+          set_traffic(0, i * 256, ROLE_LIMITED, MODE_SATURATED, 5000);
+        end
 
       // a ranging window of 10,000 words every 16 frames, outside a capacity of 28,000 words
       end else if (table_name == "ranging") begin
@@ -743,6 +754,8 @@ module lr_model_share_tb;
     integer capped_outside;
     integer worst_index;
     integer uncapped_saturated;
+    integer capped_first;
+    reg poll_only;
     longint words;
     longint difference;
     longint ideal_scaled;
@@ -770,6 +783,13 @@ module lr_model_share_tb;
       end
       mi_fill;
 
+      // A class whose saturated allocations got nothing but one-word poll grants had no share to divide.
+      poll_only = 1'b1;
+      for (i = 0; i < NALLOC; i = i + 1)
+        if (mi_member[i] && (all_members || share_role[p*NALLOC+i] == ROLE_SATURATED) &&
+            window_peak[i] - ma_cfg[i][LR_CFG_FIXED_LSB+:LR_WORD_W] > 1)
+          poll_only = 1'b0;
+
       compared = 0;
       outside = 0;
       exceptions = 0;
@@ -780,7 +800,12 @@ module lr_model_share_tb;
       uncapped_saturated = 0;
       for (i = 0; i < NALLOC; i = i + 1) begin
         saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
+
+        // a saturated allocation below its maximum could have taken more words
+        if (mi_member[i] && saturated && (mi_limit[i] < 0 || mi_words[i] * 1000 < mi_limit[i] * 995))
+          uncapped_saturated = uncapped_saturated + 1;
         if (mi_member[i] && saturated && mi_capped[i]) begin
+          if (capped == 0) capped_first = i;
           capped = capped + 1;
           difference = mi_words[i] - mi_limit[i];
           if (difference < 0) difference = -difference;
@@ -797,7 +822,6 @@ module lr_model_share_tb;
           end
         end else if (mi_member[i] && saturated) begin
           compared = compared + 1;
-          uncapped_saturated = uncapped_saturated + 1;
           error = mi_error(i, mi_words[i]);
           if (error < 0.0) error = -error;
 
@@ -832,6 +856,15 @@ module lr_model_share_tb;
         end
       end
       outside = outside + capped_outside;
+      if (poll_only && compared + capped > 0) begin
+        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words, so the class had no share to compare; %0d would be outside 0.5%%, worst %0.3f%%",
+                 p, class_code, mi_total, outside, worst * 100.0);
+        outside = 0;
+        exceptions = 0;
+        worst = 0.0;
+        worst_index = -1;
+      end
+      if (worst_index < 0 && capped > 0) worst_index = capped_first;
       if (worst_index >= 0)
         $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
                  p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
@@ -864,6 +897,7 @@ module lr_model_share_tb;
     reg used;
     reg committed;
     reg lap_running;
+    reg last_lap_open;
     reg window_now;
     reg [LR_QWE_W-1:0] window_entry;
     begin
@@ -881,6 +915,7 @@ module lr_model_share_tb;
         rt_hold[i] = 0;
         for (k = 0; k < 4; k = k + 1) rt_hvalid[i*4+k] = 1'b0;
         window_words[i] = 0;
+        window_peak[i] = 0;
         mark_head[i] = 0;
         mark_tail[i] = 0;
         ma_cfg[i] = table_cfg[p*NALLOC+i];
@@ -907,6 +942,7 @@ module lr_model_share_tb;
       dba_tag = 0;
       committed = 1'b0;
       used = 1'b0;
+      last_lap_open = 1'b0;
       ma_pcfg = table_pcfg[p];
       window_frames = 64 * ma_pcfg[LR_PCFG_DBA_LSB+:4];
       window_end = -1;
@@ -917,6 +953,7 @@ module lr_model_share_tb;
       laps_unended = 0;
       rounds_seen = 0;
       deficits_at_bound = 0;
+      model_faults = 0;
       ma_rounds = share_rounds;
 
       // Number the frames from 64, so that DBA cycles start on multiples of every period.
@@ -973,10 +1010,11 @@ module lr_model_share_tb;
         ma_apply = used;
         ma_nw = 0;
         mp_win = {LR_QW_MAX * LR_QWE_W{1'b0}};
-        // a round takes windows in its first frame only
+        // a round takes windows in its first job only
+        ma_bank = committed ? 1 : 0;
         window_now = window_every > 0 && f % window_every == 0;
-        if (share_rounds != 0 && f % period_of(used ? 1 : 0) != 0) window_now = 1'b0;
-        lap_running = mr_lap[used ? 1 : 0];
+        if (share_rounds != 0 && !mr_round_starts()) window_now = 1'b0;
+        lap_running = mr_ld[used ? 1 : 0] < NONU;
         if (window_now) begin
           window_entry = {LR_QWE_W{1'b0}};
           window_entry[LR_QWE_VALID] = 1'b1;
@@ -1008,11 +1046,17 @@ module lr_model_share_tb;
           if (period < period_low) period_low = period;
           if (period > period_high) period_high = period;
           if (share_rounds != 0) begin
-            round_class_words = round_class_words + mr_class_words;
-            deficits_at_bound = deficits_at_bound + mr_overflow;
-            for (i = 0; i < NALLOC; i = i + 1) if (ma_def[NALLOC+i] >= MR_DEF_MAX) deficits_at_bound = deficits_at_bound + 1;
-            if (mr_round_start) rounds_seen = rounds_seen + 1;
-            if (mr_round_start && f > window_first && lap_running) begin
+            round_class_words = round_class_words + ma_max(mr_cl2, 0);
+            model_faults = model_faults + mr_faults;
+            for (i = 0; i < NALLOC; i = i + 1)
+              if (ma_def[NALLOC+i] >= MR_DEF_MAX || ma_def[NALLOC+i] <= MR_DEF_MIN || mr_d1[i] >= MR_DEF_MAX) begin
+                deficits_at_bound = deficits_at_bound + 1;
+                if (deficits_at_bound <= 5)
+                  $display("frame %0d: deficit of allocation %0d at its bound, %0d after the credit, %0d written, kind %0d",
+                           f, i, mr_d1[i], ma_def[NALLOC+i], mr_kind[NALLOC+i]);
+              end
+            if (mr_rstart) rounds_seen = rounds_seen + 1;
+            if (mr_rstart && f > window_first && lap_running) begin
               laps_unended = laps_unended + 1;
               if (laps_unended <= 5) $display("frame %0d: the lap of the round before did not end", f);
             end
@@ -1040,9 +1084,21 @@ module lr_model_share_tb;
         next_frame = f + 1;
         rt_v = f + 1;
         rt_v_valid = 1'b1;
-        if (measuring) window_maps = window_maps + 1;
+        if (measuring) begin
+          window_maps = window_maps + 1;
+          for (i = 0; i < NALLOC; i = i + 1) if (ma_reg[i] > window_peak[i]) window_peak[i] = ma_reg[i];
+        end
         if (f % 100 == 0) $display("frame %0d: %0d jobs run, period %0d", f, jobs, period);
-        if (measuring && f + 1 >= window_end) measuring = 1'b0;
+        if (trace_alloc >= 0)
+          $display("trace alloc %0d frame %0d: demand %0d queue %0d drained %0d granted %0d kind %0d credit %0d def %0d -> %0d rstart %0d lm %0d marks %0d",
+                   trace_alloc, f, ma_demand[trace_alloc], queue_words[trace_alloc], drained[trace_alloc],
+                   ma_reg[trace_alloc], mr_kind[NALLOC+trace_alloc], mr_credit[trace_alloc], ma_def[trace_alloc],
+                   ma_def[NALLOC+trace_alloc], mr_rstart, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
+        if (trace != 0) $display("trace frame %0d: rstart %0d ld %0d -> %0d nt %0d cut %0d lap_end %0d cl2 %0d cl %0d k %0d", f, mr_rstart, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_lap_end, mr_cl2, ma_cl, mr_k);
+        if (measuring && f + 1 >= window_end) begin
+          measuring = 1'b0;
+          last_lap_open = share_rounds != 0 && mr_ld[1] < NONU;
+        end
       end
 
       // the reports of the last maps of the window
@@ -1059,11 +1115,12 @@ module lr_model_share_tb;
       $display("port %0d: window of %0d maps from frame %0d, period %0d to %0d", p, window_maps, window_first,
                period_low, period_high);
 
-      // reports still waiting count with the frames they have waited so far
+      // Count a report still waiting as late when the maps built after it covered 2P frames. The last
+      // map built is that of the job at the window end.
       for (i = 0; i < NALLOC; i = i + 1) begin
         for (k = mark_head[i]; k != mark_tail[i]; k = k + 1) begin
           alloc = i * MARKS + k % MARKS;
-          if (mark_seen[alloc] >= window_first && f - mark_seen[alloc] > 2 * period_high) begin
+          if (mark_seen[alloc] >= window_first && mark_seen[alloc] + 2 * period_high <= window_end) begin
             latency_count = latency_count + 1;
             latency_outside = latency_outside + 1;
             if (f - mark_seen[alloc] > latency_worst) begin
@@ -1076,9 +1133,9 @@ module lr_model_share_tb;
       end
 
       // the round in progress at the end of the window
-      if (share_rounds != 0 && mr_lap[1]) begin
+      if (last_lap_open) begin
         laps_unended = laps_unended + 1;
-        $display("frame %0d: the last lap of the window did not end", f);
+        $display("frame %0d: the last lap of the window did not end", window_end - 1);
       end
       tb_check(window_maps == window_frames, $sformatf("port %0d: %0d maps in the window of %0d frames", p,
                                                        window_maps, window_frames));
@@ -1100,9 +1157,10 @@ module lr_model_share_tb;
       latency_total_outside = latency_total_outside + latency_outside;
       latency_total_count = latency_total_count + latency_count;
       if (share_rounds != 0)
-        $display("port %0d: %0d rounds, %0d laps not ended, %0d of %0d class words unused (%0.3f%%), %0d deficits at their bound",
+        $display("port %0d: %0d rounds, %0d laps not ended, %0d of %0d class words unused (%0.3f%%), %0d deficits at their bound, %0d model faults",
                  p, rounds_seen, laps_unended, round_unused, round_class_words,
-                 round_class_words > 0 ? 100.0 * round_unused / round_class_words : 0.0, deficits_at_bound);
+                 round_class_words > 0 ? 100.0 * round_unused / round_class_words : 0.0, deficits_at_bound,
+                 model_faults);
       else
         $display("port %0d: %0d words left in the frames after the grants", p, round_unused);
       total_class_words = total_class_words + round_class_words;
@@ -1110,6 +1168,7 @@ module lr_model_share_tb;
       total_unended = total_unended + laps_unended;
       total_rounds = total_rounds + rounds_seen;
       total_at_bound = total_at_bound + deficits_at_bound;
+      total_faults = total_faults + model_faults;
       if (latency_worst > latency_total_worst) latency_total_worst = latency_worst;
       period_summary = period_high;
     end
@@ -1128,6 +1187,12 @@ module lr_model_share_tb;
     warm = 24;
     share_rounds = 0;
     window_shift = 0;
+    trace = 0;
+    trace_alloc = -1;
+    void'($value$plusargs("trace_alloc=%d", trace_alloc));
+    poll_interval = 64;
+    void'($value$plusargs("poll=%d", poll_interval));
+    void'($value$plusargs("trace=%d", trace));
     void'($value$plusargs("table=%s", table_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("dba=%d", dba));
@@ -1157,6 +1222,7 @@ module lr_model_share_tb;
     total_unended = 0;
     total_rounds = 0;
     total_at_bound = 0;
+    total_faults = 0;
     for (p = 0; p < NPORT; p = p + 1) if (port_on[p]) run_port(p);
 
     if (share_rounds != 0)
@@ -1173,6 +1239,7 @@ module lr_model_share_tb;
                $sformatf("%0d of %0d class words unused after the laps", total_unused, total_class_words));
       tb_check(total_rounds > 0, "no round started in the window");
       tb_check(total_at_bound == 0, $sformatf("%0d deficits reached their bound", total_at_bound));
+      tb_check(total_faults == 0, $sformatf("the model counted %0d values past their bound or width", total_faults));
       if (static_table) tb_check(total_unended == 0, $sformatf("%0d laps did not end after the warm-up", total_unended));
       else $display("laps not ended are printed, not checked, because the traffic of this table changes");
     end
