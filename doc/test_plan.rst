@@ -134,8 +134,11 @@ Registered tests
        words left unused, the laps not ended, the deficits at their bound
        and the wait of demand-limited reports (reference model guide,
        section "Share harness")
-     - known issue, every table misses the figures of the Sharing in
-       rounds document on the present rounds mode
+     - ``model_share_fair_share``, ``model_share_fair_share_random``,
+       ``model_share_asg_share``, ``model_share_max_above``,
+       ``model_share_weight_one_dba8``, ``model_share_heavy`` and
+       ``model_share_small_weight`` pass in ``make test``. The other 20 are
+       known issues, whose misses the test table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,

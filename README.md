@@ -170,6 +170,19 @@ COVERAGE=1` taking 1,807 s.
   grants also put a floor under the error: an allocation whose ideal over the window is 70.4
   words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
   allocations.
+- Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of
+  the reference model alone (the engine does not follow the rounds yet). Seven pass, among them
+  `model_share_fair_share_random` (worst 0.392%, every lap ended, 0.683% of the class words
+  unused). Twenty miss: more than 1% of the class words unused in the demand-limited, capped,
+  on-off, ranging and swinging tables (up to 3.5%, and 46.8% beside four large-credit
+  allocations that keep the whole pool), laps that do not end when every ONU also holds an
+  every-frame capped allocation (`model_share_mixed_onu`, 16 laps, 51.4% unused), allocations
+  outside 0.5% (worst 15.0% in `model_share_cap_between_dba3`), demand-limited reports served
+  later than 2P frames (5 frames against 4 in the `model_share_mixed` tables, and up to 73 frames
+  for best-effort queues beside saturated non-assured allocations in `model_share_classes`), and
+  polls that fill the lap's descriptors when the poll interval is shorter than the round
+  (`model_share_heavy_poll8`, P = 64, 87.6% unused). The figures are in the model guide, section
+  "Share harness", and come from `make test TESTS='model_share_*'`.
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
