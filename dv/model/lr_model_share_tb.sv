@@ -1013,7 +1013,7 @@ module lr_model_share_tb;
         // a round takes windows in its first job only
         ma_bank = committed ? 1 : 0;
         window_now = window_every > 0 && f % window_every == 0;
-        if (share_rounds != 0 && !mr_round_starts()) window_now = 1'b0;
+        if (share_rounds != 0 && !mr_job_starts_round()) window_now = 1'b0;
         lap_running = mr_ld[used ? 1 : 0] < NONU;
         if (window_now) begin
           window_entry = {LR_QWE_W{1'b0}};
@@ -1046,7 +1046,7 @@ module lr_model_share_tb;
           if (period < period_low) period_low = period;
           if (period > period_high) period_high = period;
           if (share_rounds != 0) begin
-            round_class_words = round_class_words + ma_max(mr_cl2, 0);
+            round_class_words = round_class_words + ma_max(mr_class_words, 0);
             model_faults = model_faults + mr_faults;
             for (i = 0; i < NALLOC; i = i + 1)
               if (ma_def[NALLOC+i] >= MR_DEF_MAX || ma_def[NALLOC+i] <= MR_DEF_MIN || mr_d1[i] >= MR_DEF_MAX) begin
@@ -1055,8 +1055,8 @@ module lr_model_share_tb;
                   $display("frame %0d: deficit of allocation %0d at its bound, %0d after the credit, %0d written, kind %0d",
                            f, i, mr_d1[i], ma_def[NALLOC+i], mr_kind[NALLOC+i]);
               end
-            if (mr_rstart) rounds_seen = rounds_seen + 1;
-            if (mr_rstart && f > window_first && lap_running) begin
+            if (mr_round_start) rounds_seen = rounds_seen + 1;
+            if (mr_round_start && f > window_first && lap_running) begin
               laps_unended = laps_unended + 1;
               if (laps_unended <= 5) $display("frame %0d: the lap of the round before did not end", f);
             end
@@ -1093,8 +1093,8 @@ module lr_model_share_tb;
           $display("trace alloc %0d frame %0d: demand %0d queue %0d drained %0d granted %0d kind %0d credit %0d def %0d -> %0d rstart %0d lm %0d marks %0d",
                    trace_alloc, f, ma_demand[trace_alloc], queue_words[trace_alloc], drained[trace_alloc],
                    ma_reg[trace_alloc], mr_kind[NALLOC+trace_alloc], mr_credit[trace_alloc], ma_def[trace_alloc],
-                   ma_def[NALLOC+trace_alloc], mr_rstart, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
-        if (trace != 0) $display("trace frame %0d: rstart %0d ld %0d -> %0d nt %0d cut %0d lap_end %0d cl2 %0d cl %0d k %0d", f, mr_rstart, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_lap_end, mr_cl2, ma_cl, mr_k);
+                   ma_def[NALLOC+trace_alloc], mr_round_start, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
+        if (trace != 0) $display("trace frame %0d: rstart %0d ld %0d -> %0d nt %0d cut %0d lap_end %0d cl2 %0d cl %0d k %0d", f, mr_round_start, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_lap_end, mr_class_words, ma_cl, mr_k);
         if (measuring && f + 1 >= window_end) begin
           measuring = 1'b0;
           last_lap_open = share_rounds != 0 && mr_ld[1] < NONU;
