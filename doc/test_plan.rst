@@ -126,6 +126,19 @@ Registered tests
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
+   * - reference model, rounds mode
+     - the 26 ``model_share_*`` tests of the share harness: the tables of
+       the top-level and ``lr_asg`` share tests and the tables of design
+       review rows 50 to 53 and 69 to 73, run on the model alone with the
+       sharing rules in rounds, each with its exact max-min verdict, the
+       words left unused, the laps not ended, the deficits at their bound
+       and the wait of demand-limited reports (reference model guide,
+       section "Share harness")
+     - ``model_share_fair_share``, ``model_share_fair_share_random``,
+       ``model_share_asg_share``, ``model_share_max_above``,
+       ``model_share_weight_one_dba8``, ``model_share_heavy`` and
+       ``model_share_small_weight`` pass in ``make test``. The other 20 are
+       known issues, whose misses the test table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,
