@@ -392,9 +392,10 @@ sharing entry:
      PRF[ONU] = PROF
 
 ``LS`` and ``LD`` are the job's lap start and passed count: at a round start
-``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts
-at its predecessor's cursor, and otherwise both are taken from ``st``. ``Q`` is the quantum of the round, which is the one just divided in
-a round's first job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
+``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts at
+its predecessor's cursor, and otherwise both are taken from ``st``. ``Q`` is
+the quantum of the round, which is the one just divided in a round's first
+job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
 the guard of the Assignment document (section "Frame budget and limits"),
 which charges the words, the descriptor and the overhead of each grant.
 
@@ -405,8 +406,8 @@ keeps only the fraction, so a frame that cannot grant it (one whose
 descriptors the polls of pass 2 have taken, for example) costs it that
 frame's credit, and every ``BIG`` entry of the frame alike. A carried
 credit would instead be paid first to the entries of low index in the next
-frames, which leaves the shortfall to the last ones. A
-``CAP`` entry is not credited and is granted its excess rate, within its
+frames, which leaves the shortfall to the last ones. A ``CAP`` entry is not
+credited and is granted its excess rate, within its
 limit, in every frame. Both every-frame kinds are served here, ahead of the
 lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
 passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
@@ -415,8 +416,8 @@ still has to pay.
 A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
 2^23 and is not added to a deficit of 2^23 or more, and a ``BIG`` entry
 carries only a fraction into the next frame, where its credit adds less than
-one frame of 38,880 words. The model flags a deficit at the
-bound, and the engine will carry an assertion.
+one frame of 38,880 words. The model flags a deficit at the bound, and the
+engine will carry an assertion.
 
 Shortfall spread
 ----------------
@@ -716,16 +717,16 @@ them off first. ``SW`` = 200 - 14 + 7 - 32 = 161, so ``RA`` = 408.
 A period that rises and falls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A table of 700 saturated best-effort allocations on 200 ONUs, none with a
-burst of its own, measures ``NDL`` = 700 and ``NBL`` = 200 with ``GR`` = 511
-and ``BR`` = 255, and whose walk leaves ``FULL`` clear or finds no denser
-part. At ``P`` = 1 a job asks ``EF`` = 1 (700 <= 2 x 511) and ``EH`` = 2
+Take a table of 700 saturated best-effort allocations on 200 ONUs, none with
+a burst of its own, which measures ``NDL`` = 700 and ``NBL`` = 200 with ``GR``
+= 511 and ``BR`` = 255, and whose walk finds no part denser than the average.
+At ``P`` = 1 a job asks ``EF`` = 1 (700 <= 2 x 511) and ``EH`` = 2
 (1,400 <= 4 x 511). ``XF`` becomes 1, and the next job whose frame number is
 even starts a round with ``P`` = 2. With the same counts ``XF`` stays 1 and
 ``XH`` 2, so ``P`` stays 2. When 500 of the allocations and 140 of the ONUs go
 idle, ``NDL`` is 200 and ``NBL`` 60, every job of a round asks ``EF`` = ``EH``
-= 0, and ``P`` falls to 1 at the next round start on time. With ``PI`` = 8 on the active entries ``EC`` is 3, and no ask takes
-``P`` above 8.
+= 0, and ``P`` falls to 1 at the next round start on time. With ``PI`` = 8
+on the active entries ``EC`` is 3, and no ask takes ``P`` above 8.
 
 Every-frame and large entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -818,9 +819,9 @@ no logic. The quanta are two 30-bit divisions of the iterative divider in a
 round's first job, and ``K`` a 17-bit division in every job with a lap. The
 scan reads one want word and one flag word per cycle and decides one ONU per
 cycle. It keeps the budgets of the payment and of the period walk side by
-side, so the two take at most ``NONU`` cycles and a read latency together. The capacity
-and count guard remains the only loop that closes in one cycle of a pass,
-and the scan's own budget update is of the same depth.
+side, so the two take at most ``NONU`` cycles and a read latency together.
+The capacity and count guard remains the only loop that closes in one
+cycle of a pass, and the scan's own budget update is of the same depth.
 
 A map job therefore takes the four passes as before, the two quanta
 divisions in a round's first job instead of the two share divisions, the
