@@ -286,25 +286,33 @@ class 3, that is the quantum of the previous round:
    CRP = WT x Qc
    if L == 0:
      KIND = NONE
-   else if P > 1 and 256 x MX x P < CRP:
+   else if 256 x DL2 < CRP and DL2 <= XR2:
+     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
+   else if 256 x MX x P < CRP and P > 1:
      KIND = CAP ; CT = CT + P x min(MX, L)
+   else if 256 x MX x P < CRP:
+     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
    else if P > 1 and (CRP > 256 x RM or CRP >= 2^23):
      KIND = BIG ; W(c) = W(c) + WT
    else if DZ >= 2^23:
      KIND = LAP ; LZ = 1
-   else if 256 x min(DL2, MX x P) < CRP:
-     KIND = LAP ; LM = 1 ; LT = LT + L
    else:
-     KIND = LAP ; LM = 0 ; W(c) = W(c) + WT
+     KIND = LAP ; W(c) = W(c) + WT
    DS = DS + DZ
 
-``CRP`` is the credit that the entry would get at the previous quantum. A
+``CRP`` is the credit that the entry would get at the previous quantum. An
+entry with ``LM`` set is predicted limited and is credited its limit instead
+of a share: its demand is below its credit and one payment can take all of
+it, or at ``P`` = 1 its excess rate is below its credit. The demand test
+comes first, so that an allocation with little demand is paid once a round
+whatever its maximum, and does not take a descriptor in every frame. A
 ``CAP`` entry is predicted capped, because its excess rate is below its share
-of one frame. A ``BIG`` entry has a round credit that exceeds its DBA-cycle
-room or reaches half of the deficit bound (2^23 is 32,768 words). An entry
-with ``LM`` set is predicted limited, because its demand, or at ``P`` = 1
-its maximum, is below its credit, and it is credited its limit instead of a
-share. An entry with ``LZ`` set already holds half of the deficit bound,
+of one frame while its demand is not. A ``BIG`` entry has a round credit
+that exceeds its DBA-cycle room or reaches half of the deficit bound (2^23
+is 32,768 words), and shares by weight, so a demand-limited allocation of
+large weight is never ``BIG``: it would keep the weight of the whole pool in
+``W(c)`` and leave its words unused. The credit of a limited entry is at most
+32,767 words, so that it cannot take a deficit to the bound. An entry with ``LZ`` set already holds half of the deficit bound,
 because the lap has not reached it for a while, and it is not credited in
 this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
 ``W(c)`` is the weight of the entries that share the class by weight, ``BIG``
@@ -370,7 +378,7 @@ sharing entry:
    Q   = QN if class 2 else QB
    D1  = DZ
    if RSTART and KIND == LAP and not LZ:
-     D1 = D1 + (256 x L if LM else WT x Q)
+     D1 = D1 + (256 x min(L, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    D1  = min(D1, 2^24 - 1)
 
