@@ -246,7 +246,7 @@ Registered tests
        tables over 96 frames each, with one map in 16 discarded: the
        divider against the division operator, every planned map through
        the framer model, two rounds worked by hand, a late round after a
-       flip, the lap in ONU order from the cursor, no cut of a
+       flip, the lap in lap order from the cursor, no cut of a
        passed ONU, the sharing grants within the class words, no deficit
        at its bound, and every saturated allocation of an ended lap paid
        exactly its deficit plus ``WT x Q``

@@ -17,7 +17,8 @@ integer ma_bank = 0;
 
 // port state, copy 0 base and copy 1 pending
 integer mr_e[0:1];
-integer mr_et[0:1];
+integer mr_xf[0:1];
+integer mr_xh[0:1];
 reg mr_rv[0:1];
 integer mr_rb[0:1];
 integer mr_rf[0:1];
@@ -49,6 +50,13 @@ longint mr_lt;
 integer mr_class_words;
 integer mr_ndl;
 integer mr_nbl;
+integer mr_ndw;
+integer mr_nbw;
+reg mr_full;
+integer mr_pm;
+integer mr_xf_new;
+integer mr_xh_new;
+reg mr_cc;
 longint mr_uw;
 longint mr_uo;
 longint mr_sup;
@@ -62,6 +70,7 @@ reg mr_lap_end;
 integer mr_overflow;
 integer mr_faults;
 reg mr_lm[0:MDL_NALLOC-1];
+reg mr_lz[0:MDL_NALLOC-1];
 longint mr_credit[0:MDL_NALLOC-1];
 longint mr_d1[0:MDL_NALLOC-1];
 longint mr_wn[0:MDL_NALLOC-1];
@@ -78,18 +87,20 @@ reg mr_mem[0:MDL_NONU-1];
 
 // working values of one job
 integer mr_job_kind[0:MDL_NALLOC-1];
+reg mr_count_cut;
 longint mr_ov;
 integer mr_ov_onu;
 longint mr_ovc;
 
 // Port and entry state packed into one vector each, so that a caller that keeps the state of
 // several ports between jobs copies it without naming every field.
-localparam integer MR_PORT_W = 3 + 3 + 1 + 1 + 16 + 22 + 8 + 9 + 1 + 30 + 30;
+localparam integer MR_PORT_W = 3 + 3 + 3 + 1 + 1 + 16 + 22 + 8 + 9 + 1 + 30 + 30;
 localparam integer MR_ENTRY_W = 2;
 
 function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
   reg [2:0] e;
-  reg [2:0] et;
+  reg [2:0] xf;
+  reg [2:0] xh;
   reg [15:0] rf;
   reg [21:0] ra;
   reg [7:0] ls;
@@ -98,21 +109,23 @@ function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
   reg [29:0] qb;
   begin
     e = mr_e[k];
-    et = mr_et[k];
+    xf = mr_xf[k];
+    xh = mr_xh[k];
     rf = mr_rf[k];
     ra = mr_ra[k];
     ls = mr_ls[k];
     ld = mr_ld[k];
     qn = mr_qn[k];
     qb = mr_qb[k];
-    mr_port_pack = {e, et, mr_rv[k], mr_rb[k][0], rf, ra, ls, ld, mr_cut[k], qn, qb};
+    mr_port_pack = {e, xf, xh, mr_rv[k], mr_rb[k][0], rf, ra, ls, ld, mr_cut[k], qn, qb};
   end
 endfunction
 
 task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
   begin
-    mr_e[k] = value[123:121];
-    mr_et[k] = value[120:118];
+    mr_e[k] = value[126:124];
+    mr_xf[k] = value[123:121];
+    mr_xh[k] = value[120:118];
     mr_rv[k] = value[117];
     mr_rb[k] = value[116];
     mr_rf[k] = value[115:100];
@@ -140,7 +153,8 @@ task automatic mr_reset_state;
   begin
     for (i = 0; i < 2; i = i + 1) begin
       mr_e[i] = 0;
-      mr_et[i] = 0;
+      mr_xf[i] = 0;
+      mr_xh[i] = 0;
       mr_rv[i] = 1'b0;
       mr_rb[i] = 0;
       mr_rf[i] = 0;
@@ -178,6 +192,18 @@ task automatic mr_divide(input longint numerator, input longint divisor, input i
     end
   end
 endtask
+
+// lap position of an ONU, its index with the address bits reversed, and the ONU at a position
+function automatic integer mr_lp(input integer value);
+  integer k;
+  integer bits;
+  begin
+    bits = 0;
+    while ((1 << bits) < MDL_NONU) bits = bits + 1;
+    mr_lp = 0;
+    for (k = 0; k < bits; k = k + 1) if ((value >> k) & 1) mr_lp = mr_lp | (1 << (bits - 1 - k));
+  end
+endfunction
 
 // whole words and fraction of a value in 1/256 word
 function automatic longint mr_wh(input longint value);
@@ -228,6 +254,7 @@ task automatic mr_grant(input integer i, input longint want, output integer gran
   bit cut;
   begin
     words_before = ma_cl;
+    mr_count_cut = want > 0 && (ma_gl < ((ma_reg[i] == 0) ? 1 : 0) || ma_bl < (ma_open[ma_f_onu(i)] ? 0 : 1));
     ma_guard(i, want, granted, cut);
     if (words_before - ma_cl - granted > 0) begin
       mr_ov = mr_ov + (words_before - ma_cl - granted);
@@ -259,7 +286,10 @@ task automatic mr_rounds_job(input integer src);
   integer position;
   integer nb;
   integer nd;
-  integer et;
+  integer ec;
+  integer k;
+  integer ndx;
+  integer nbx;
   integer ef;
   integer eh;
   integer gr;
@@ -273,6 +303,7 @@ task automatic mr_rounds_job(input integer src);
   longint cw_na;
   longint cw_be;
   longint lw;
+  longint mw;
   longint ohc;
   longint want;
   longint crp;
@@ -303,8 +334,8 @@ task automatic mr_rounds_job(input integer src);
     mr_ej = mr_e[src];
     rf = mr_rf[src];
     if (mr_round_start) begin
-      if (mr_et[src] > mr_e[src] && ma_frame % (1 << mr_et[src]) == 0) mr_ej = mr_et[src];
-      if (mr_et[src] < mr_e[src] && ma_frame % (1 << mr_e[src]) == 0) mr_ej = mr_et[src];
+      if (mr_xf[src] > mr_e[src] && ma_frame % (1 << (mr_e[src] + 1)) == 0) mr_ej = mr_e[src] + 1;
+      if (mr_xf[src] < mr_e[src] && mr_xh[src] < mr_e[src] && ma_frame % (1 << mr_e[src]) == 0) mr_ej = mr_xh[src];
       rf = ma_frame - (ma_frame % (1 << mr_ej));
     end
     mr_ontime = mr_round_start && mr_rv[src] && mr_rb[src] == ma_bank && distance == (1 << mr_e[src]) &&
@@ -339,9 +370,11 @@ task automatic mr_rounds_job(input integer src);
     mr_ds = 0;
     mr_ct = 0;
     mr_lt = 0;
+    mr_pm = 0;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r2[src] + j) % MDL_NALLOC;
       mr_lm[i] = 1'b0;
+      mr_lz[i] = 1'b0;
       mr_credit[i] = 0;
       mr_d1[i] = 0;
       mr_wn[i] = 0;
@@ -364,6 +397,8 @@ task automatic mr_rounds_job(input integer src);
           ma_rsv[o] = 1'b1;
           ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
         end
+        if (ma_limit[i] > 0 && !ma_f_tm(i) && ma_f_poll(i) != 0 && (mr_pm == 0 || ma_f_poll(i) < mr_pm))
+          mr_pm = ma_f_poll(i);
         if (mr_round_start) begin
           quantum = (class_code == 2) ? mr_qn[src] : mr_qb[src];
           crp = ma_f_weight(i) * quantum;
@@ -378,6 +413,9 @@ task automatic mr_rounds_job(input integer src);
             kind = MR_BIG;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
             else mr_w_be = mr_w_be + ma_f_weight(i);
+          end else if (dz[i] >= (64'sd1 <<< 23)) begin
+            kind = MR_LAP;
+            mr_lz[i] = 1'b1;
           end else if (256 * mr_lmin(ma_dl[i], mx * period) < crp) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
@@ -420,6 +458,7 @@ task automatic mr_rounds_job(input integer src);
     // pass 3, credits, every-frame grants, lap wants and the lap's counts
     mr_ndl = 0;
     mr_nbl = 0;
+    mr_cc = 1'b0;
     mr_uw = 0;
     mr_uo = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
@@ -430,7 +469,8 @@ task automatic mr_rounds_job(input integer src);
         quantum = (class_code == 2) ? new_qn : new_qb;
         mx = mr_mx(i);
         mr_d1[i] = dz[i];
-        if (mr_round_start && kind == MR_LAP) mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
+        if (mr_round_start && kind == MR_LAP && !mr_lz[i])
+          mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
         mr_d1[i] = mr_d1[i] + mr_credit[i];
         if (mr_d1[i] >= MR_DEF_MAX) begin
@@ -443,15 +483,17 @@ task automatic mr_rounds_job(input integer src);
           mr_grant(i, mr_lmin(mx, ma_limit[i]), granted);
           ma_d2[i] = mr_frac(mr_d1[i]);
           mr_every_grant[i] = granted;
+          if (mr_count_cut) mr_cc = 1'b1;
         end else if (kind == MR_BIG) begin
           mr_grant(i, mr_lmin(mr_lmin(mr_wh(mr_d1[i]), ma_limit[i]), mx), granted);
-          ma_d2[i] = (granted == ma_limit[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
+          ma_d2[i] = mr_frac(mr_d1[i]);
           mr_every_grant[i] = granted;
+          if (mr_count_cut) mr_cc = 1'b1;
         end
         ma_exg[i] = ma_exg[i] + mr_every_grant[i];
 
         // lap want of an entry whose ONU the lap has not passed
-        if (kind == MR_LAP && ((o - ls + MDL_NONU) % MDL_NONU) >= ld)
+        if (kind == MR_LAP && ((mr_lp(o) - ls + MDL_NONU) % MDL_NONU) >= ld)
           mr_wn[i] = mr_lmin(mr_wh(mr_d1[i]), ma_limit[i]);
         if (mr_wn[i] > 0) begin
           if (mr_ws_na[o] == 0 && mr_ws_be[o] == 0) mr_uo = mr_uo + (ma_open[o] ? 0 : ma_oh[ma_f_prof(i)]);
@@ -474,23 +516,12 @@ task automatic mr_rounds_job(input integer src);
       end
     end
 
-    // period that this map asks for
-    gr = ma_max(ma_gl + 2 * ma_nw - 1, 0);
-    br = ma_max(ma_bl + 2 * ma_nw - 1, 0);
-    ef = 6;
-    eh = 6;
-    for (e = 6; e >= 0; e = e - 1) begin
-      if (mr_ndl <= (1 << e) * gr && mr_nbl <= (1 << e) * br) ef = e;
-      if (2 * mr_ndl <= (1 << e) * gr && 2 * mr_nbl <= (1 << e) * br) eh = e;
-    end
-    et = (ef >= mr_ej) ? ef : ma_min(mr_ej, eh);
-
     mr_width(mr_uw, 0, (64'sd1 <<< 26) - 1);
     mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
 
     // shortfall fraction
     mr_sup = mr_fl * ma_cl - mr_uo;
-    if (mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
+    if (mr_round_start || mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
     else if (mr_sup <= 0) mr_k = 0;
     else mr_divide(mr_sup * MR_K_ONE, mr_uw, 17, mr_k);
 
@@ -506,7 +537,7 @@ task automatic mr_rounds_job(input integer src);
     cd_na = 0;
     cd_be = 0;
     while (ld + mr_nt < MDL_NONU && mr_cuto < 0) begin
-      o = (ls + ld + mr_nt) % MDL_NONU;
+      o = mr_lp((ls + ld + mr_nt) % MDL_NONU);
       s_na = mr_scale(mr_ws_na[o]);
       s_be = mr_scale(mr_ws_be[o]);
       nb = ma_open[o] ? 0 : 1;
@@ -543,13 +574,59 @@ task automatic mr_rounds_job(input integer src);
     end
     mr_lap_end = (ld < MDL_NONU) && (ld + mr_nt == MDL_NONU);
 
+    // walk on with the words alone for what a whole frame of lap words would need
+    mw = ma_cl;
+    mr_ndw = 0;
+    mr_nbw = 0;
+    mr_full = 1'b0;
+    for (k = 0; ld + k < MDL_NONU && !mr_full; k = k + 1) begin
+      o = mr_lp((ls + ld + k) % MDL_NONU);
+      s_na = mr_scale(mr_ws_na[o]);
+      s_be = mr_scale(mr_ws_be[o]);
+      nb = ma_open[o] ? 0 : 1;
+      ohc = ma_oh[mr_prf[o]] * nb;
+      if (s_na + s_be > 0 && s_na + s_be + ohc > mw) begin
+        mr_full = 1'b1;
+      end else if (s_na + s_be > 0) begin
+        mw = mw - s_na - s_be - ohc;
+        mr_ndw = mr_ndw + mr_nd_na[o] + mr_nd_be[o];
+        mr_nbw = mr_nbw + nb;
+      end
+    end
+
+    // period that this map asks for
+    gr = ma_max(ma_gl + 2 * ma_nw - 1, 0);
+    br = ma_max(ma_bl + 2 * ma_nw - 1, 0);
+    ndx = mr_full ? ma_max(mr_ndl, period * mr_ndw) : mr_ndl;
+    nbx = mr_full ? ma_max(mr_nbl, period * mr_nbw) : mr_nbl;
+    ef = 6;
+    eh = 6;
+    for (e = 6; e >= 0; e = e - 1) begin
+      if (ndx <= (1 << e) * gr && nbx <= (1 << e) * br) ef = e;
+      if (2 * ndx <= (1 << e) * gr && 2 * nbx <= (1 << e) * br) eh = e;
+    end
+    ec = 6;
+    if (mr_pm != 0) begin
+      ec = 0;
+      while (ec < 6 && (2 << ec) <= mr_pm) ec = ec + 1;
+    end
+    if (mr_round_start) begin
+      mr_xf_new = ma_max((mr_xf[src] > mr_ej) ? mr_xf[src] : 0, ef);
+      mr_xh_new = eh;
+    end else begin
+      mr_xf_new = ma_max(mr_xf[src], ef);
+      mr_xh_new = ma_max(mr_xh[src], eh);
+    end
+    mr_xf_new = ma_min(mr_xf_new, ec);
+    mr_xh_new = ma_min(mr_xh_new, ec);
+
     // pass 4, lap grants in index order, then the entry state and the records
-    mr_ov_onu = mr_cut[src] ? mr_scan_from : -1;
+    mr_ov_onu = mr_cut[src] ? mr_lp(mr_scan_from) : -1;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i) && mr_job_kind[i] == MR_LAP) begin
         class_code = ma_f_class(i);
         o = ma_f_onu(i);
-        position = (o - ls - ld + 2 * MDL_NONU) % MDL_NONU;
+        position = (mr_lp(o) - ls - ld + 2 * MDL_NONU) % MDL_NONU;
         want = mr_scale(mr_wn[i]);
         nd = (ma_reg[i] == 0) ? 1 : 0;
         if (position >= mr_nt && o != mr_cuto) want = 0;
@@ -581,7 +658,7 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // words of the round so far
-    mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h;
+    mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h - (mr_cc ? ma_cl : 0);
     new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 
@@ -593,7 +670,8 @@ task automatic mr_rounds_job(input integer src);
     ma_r4[0] = ma_r4[src];
     ma_r4[1] = ma_r4[src];
     mr_e[0] = mr_e[src];
-    mr_et[0] = mr_et[src];
+    mr_xf[0] = mr_xf[src];
+    mr_xh[0] = mr_xh[src];
     mr_rv[0] = mr_rv[src];
     mr_rb[0] = mr_rb[src];
     mr_rf[0] = mr_rf[src];
@@ -604,7 +682,8 @@ task automatic mr_rounds_job(input integer src);
     mr_qn[0] = mr_qn[src];
     mr_qb[0] = mr_qb[src];
     mr_e[1] = mr_ej;
-    mr_et[1] = et;
+    mr_xf[1] = mr_xf_new;
+    mr_xh[1] = mr_xh_new;
     mr_rv[1] = 1'b1;
     mr_rb[1] = ma_bank;
     mr_rf[1] = rf;

@@ -267,6 +267,24 @@ module lr_model_tb;
     end
   endtask
 
+  // check the lap order against worked values and that it visits every ONU once
+  task automatic check_lap_order;
+    integer k;
+    integer seen[0:MDL_NONU-1];
+    begin
+      if (MDL_NONU == 256)
+        tb_check(mr_lp(1) == 128 && mr_lp(2) == 64 && mr_lp(3) == 192 && mr_lp(100) == 38 && mr_lp(255) == 255,
+                 $sformatf("lap positions %0d %0d %0d %0d %0d", mr_lp(1), mr_lp(2), mr_lp(3), mr_lp(100), mr_lp(255)));
+      if (MDL_NONU == 16)
+        tb_check(mr_lp(1) == 8 && mr_lp(2) == 4 && mr_lp(3) == 12 && mr_lp(6) == 6 && mr_lp(11) == 13,
+                 $sformatf("lap positions %0d %0d %0d %0d %0d", mr_lp(1), mr_lp(2), mr_lp(3), mr_lp(6), mr_lp(11)));
+      for (k = 0; k < MDL_NONU; k = k + 1) seen[k] = 0;
+      for (k = 0; k < MDL_NONU; k = k + 1) seen[mr_lp(k)] = seen[mr_lp(k)] + 1;
+      for (k = 0; k < MDL_NONU; k = k + 1)
+        tb_check(seen[k] == 1 && mr_lp(mr_lp(k)) == k, $sformatf("lap position %0d taken %0d times", k, seen[k]));
+    end
+  endtask
+
   // check the restoring divider against the division operator
   task automatic check_divider;
     integer k;
@@ -302,7 +320,7 @@ module lr_model_tb;
       for (i = 0; i < MDL_NALLOC; i = i + 1) begin
         shared = shared + mr_lap_grant[i] + mr_every_grant[i];
         o = ma_f_onu(i);
-        position = (o - mr_scan_from + MDL_NONU) % MDL_NONU;
+        position = (mr_lp(o) - mr_scan_from + MDL_NONU) % MDL_NONU;
         if (mr_lap_grant[i] > 0)
           tb_check(position < mr_nt || o == mr_cuto, $sformatf("frame %0d: allocation %0d of ONU %0d paid at %0d past the cursor %0d, %0d taken",
                                                                frame, i, o, position, mr_scan_from, mr_nt));
@@ -320,6 +338,9 @@ module lr_model_tb;
                (mr_round_start || mr_ls[1] == mr_ls[0]),
                $sformatf("frame %0d: lap start %0d passed %0d after %0d taken from %0d", frame, mr_ls[1], mr_ld[1],
                          mr_nt, mr_scan_from));
+      tb_check(mr_ej == mr_e[0] || (mr_round_start && mr_ontime && (mr_ej == mr_e[0] + 1 || mr_ej < mr_e[0])),
+               $sformatf("frame %0d: exponent %0d after %0d, round start %0d on time %0d", frame, mr_ej, mr_e[0],
+                         mr_round_start, mr_ontime));
       if (mr_round_start) tb_check(mr_ls[1] == (mr_ls[0] + mr_ld[0]) % MDL_NONU,
                               $sformatf("frame %0d: round starts its lap at %0d, cursor was %0d", frame, mr_ls[1],
                                         (mr_ls[0] + mr_ld[0]) % MDL_NONU));
@@ -352,11 +373,11 @@ module lr_model_tb;
           round_start_def[i] = mr_d1[i] - mr_credit[i];
           round_credit[i] = mr_credit[i];
           round_kind[i] = mr_kind[MDL_NALLOC+i];
-          round_lm[i] = mr_lm[i];
+          round_lm[i] = mr_lm[i] || mr_lz[i];
           round_paid[i] = 0;
           if (round_kind[i] == MR_CAP || round_kind[i] == MR_BIG) every_frame_entries = every_frame_entries + 1;
           if (mr_lm[i]) limited_entries = limited_entries + 1;
-          if (round_kind[i] == MR_LAP && !mr_lm[i]) begin
+          if (round_kind[i] == MR_LAP && !mr_lm[i] && !mr_lz[i]) begin
             quantum = (ma_f_class(i) == 2) ? round_quantum_na : round_quantum_be;
             tb_check(mr_credit[i] == ma_f_weight(i) * quantum,
                      $sformatf("frame %0d: allocation %0d credited %0d, weight %0d x Q %0d", frame, i, mr_credit[i],
@@ -647,6 +668,7 @@ module lr_model_tb;
     check_windows;
     if (use_rounds != 0) begin
       check_divider;
+      check_lap_order;
       check_rounds_by_hand;
     end
 
