@@ -998,5 +998,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        half the deficit bound, so the deficit stays 16.8.
      - ``model_share_small_weight``, which also checks that best effort
        takes only what the non-assured allocation leaves
-     - passes on the model. The engine does not follow the rounds yet, and
-       the rule is measured on the model only by the named harness test.
+     - fails, known issue: over the window the non-assured allocation takes
+       every sharing word, but when it first reports its class quantum is
+       still 0 from reset, so it is credited as a lap member at the new
+       quantum and its deficit reaches the bound in that job. The engine
+       does not follow the rounds yet, and the rule is measured on the
+       model only by the named harness test.

@@ -135,10 +135,9 @@ Registered tests
        and the wait of demand-limited reports (reference model guide,
        section "Share harness")
      - ``model_share_fair_share``, ``model_share_fair_share_random``,
-       ``model_share_asg_share``, ``model_share_max_above``,
-       ``model_share_weight_one_dba8``, ``model_share_heavy`` and
-       ``model_share_small_weight`` pass in ``make test``. The other 20 are
-       known issues, whose misses the test table gives
+       ``model_share_asg_share``, ``model_share_max_above`` and
+       ``model_share_weight_one_dba8`` pass in ``make test``. The other 22
+       are known issues, whose misses the test table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,

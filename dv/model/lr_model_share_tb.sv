@@ -755,6 +755,7 @@ module lr_model_share_tb;
     integer worst_index;
     integer uncapped_saturated;
     integer capped_first;
+    integer compared_first;
     reg poll_only;
     longint words;
     longint difference;
@@ -821,6 +822,7 @@ module lr_model_share_tb;
                        mi_weight[i], mi_words[i], mi_limit[i], error * 100.0);
           end
         end else if (mi_member[i] && saturated) begin
+          if (compared == 0) compared_first = i;
           compared = compared + 1;
           error = mi_error(i, mi_words[i]);
           if (error < 0.0) error = -error;
@@ -865,6 +867,7 @@ module lr_model_share_tb;
         worst_index = -1;
       end
       if (worst_index < 0 && capped > 0) worst_index = capped_first;
+      if (worst_index < 0 && compared > 0) worst_index = compared_first;
       if (worst_index >= 0)
         $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
                  p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
@@ -1033,6 +1036,18 @@ module lr_model_share_tb;
         tb_check(mp_len <= MDL_NGRANT && mp_bursts <= MDL_NBURST,
                  $sformatf("frame %0d: map of %0d descriptors in %0d bursts", f, mp_len, mp_bursts));
 
+        // deficits of every job, the warm-up and the commit included
+        if (share_rounds != 0) begin
+          model_faults = model_faults + mr_faults;
+          for (i = 0; i < NALLOC; i = i + 1)
+            if (ma_def[NALLOC+i] >= MR_DEF_MAX || ma_def[NALLOC+i] <= MR_DEF_MIN || mr_d1[i] >= MR_DEF_MAX) begin
+              deficits_at_bound = deficits_at_bound + 1;
+              if (deficits_at_bound <= 5)
+                $display("frame %0d: deficit of allocation %0d at its bound, %0d after the credit, %0d written, kind %0d",
+                         f, i, mr_d1[i], ma_def[NALLOC+i], mr_kind[NALLOC+i]);
+            end
+        end
+
         // the window opens on a DBA-cycle and round boundary after the warm-up
         period = period_of(1);
         if (!measuring && window_end < 0 && f >= first_frame + warm && dba_index == window_shift &&
@@ -1047,14 +1062,6 @@ module lr_model_share_tb;
           if (period > period_high) period_high = period;
           if (share_rounds != 0) begin
             round_class_words = round_class_words + ma_max(mr_class_words, 0);
-            model_faults = model_faults + mr_faults;
-            for (i = 0; i < NALLOC; i = i + 1)
-              if (ma_def[NALLOC+i] >= MR_DEF_MAX || ma_def[NALLOC+i] <= MR_DEF_MIN || mr_d1[i] >= MR_DEF_MAX) begin
-                deficits_at_bound = deficits_at_bound + 1;
-                if (deficits_at_bound <= 5)
-                  $display("frame %0d: deficit of allocation %0d at its bound, %0d after the credit, %0d written, kind %0d",
-                           f, i, mr_d1[i], ma_def[NALLOC+i], mr_kind[NALLOC+i]);
-              end
             if (mr_round_start) rounds_seen = rounds_seen + 1;
             if (mr_round_start && f > window_first && lap_running) begin
               laps_unended = laps_unended + 1;

@@ -171,9 +171,12 @@ COVERAGE=1` taking 1,807 s.
   words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
   allocations.
 - Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of
-  the reference model alone (the engine does not follow the rounds yet). Seven pass, among them
+  the reference model alone (the engine does not follow the rounds yet). Five pass, among them
   `model_share_fair_share_random` (worst 0.392%, every lap ended, 0.683% of the class words
-  unused). Twenty miss: more than 1% of the class words unused in the demand-limited, capped,
+  unused). Twenty-two miss: a deficit reaches its bound when a round that raises P classes a
+  weight-255 allocation by the previous quantum (`model_share_heavy`, which is otherwise within
+  0.023%) and when a weight-1 non-assured allocation first reports while its class quantum is
+  still 0 (`model_share_small_weight`); more than 1% of the class words unused in the demand-limited, capped,
   on-off, ranging and swinging tables (up to 3.5%, and 46.8% beside four large-credit
   allocations that keep the whole pool), laps that do not end when every ONU also holds an
   every-frame capped allocation (`model_share_mixed_onu`, 16 laps, 51.4% unused), allocations
