@@ -173,19 +173,20 @@ COVERAGE=1` taking 1,807 s.
 - Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of
   the reference model alone (the engine does not follow the rounds yet). Five pass, among them
   `model_share_fair_share_random` (worst 0.392%, every lap ended, 0.683% of the class words
-  unused). Twenty-two miss: a deficit reaches its bound when a round that raises P classes a
-  weight-255 allocation by the previous quantum (`model_share_heavy`, which is otherwise within
-  0.023%) and when a weight-1 non-assured allocation first reports while its class quantum is
-  still 0 (`model_share_small_weight`); more than 1% of the class words unused in the demand-limited, capped,
-  on-off, ranging and swinging tables (up to 3.5%, and 46.8% beside four large-credit
-  allocations that keep the whole pool), laps that do not end when every ONU also holds an
-  every-frame capped allocation (`model_share_mixed_onu`, 16 laps, 51.4% unused), allocations
-  outside 0.5% (worst 15.0% in `model_share_cap_between_dba3`), demand-limited reports served
-  later than 2P frames (5 frames against 4 in the `model_share_mixed` tables, and up to 73 frames
-  for best-effort queues beside saturated non-assured allocations in `model_share_classes`), and
-  polls that fill the lap's descriptors when the poll interval is shorter than the round
-  (`model_share_heavy_poll8`, P = 64, 87.6% unused). The figures are in the model guide, section
-  "Share harness", and come from `make test TESTS='model_share_*'`.
+  unused). Twenty-two miss. A deficit reaches its bound when a round that raises P classes a
+  weight-255 allocation by the previous quantum (`model_share_heavy`, otherwise within 0.023%),
+  and when a weight-1 non-assured allocation first reports while its class quantum is still 0
+  (`model_share_small_weight`). More than 1% of the class words are unused in the
+  demand-limited, capped, on-off, ranging and swinging tables (up to 3.5%), and 46.8% beside
+  four large-credit allocations that keep the whole pool (`model_share_heavy_na`). Laps do not
+  end when every ONU also holds an every-frame capped allocation (`model_share_mixed_onu`, 16
+  laps, 51.4% unused). Allocations lie outside 0.5% (worst 15.0% in
+  `model_share_cap_between_dba3`). Demand-limited reports wait longer than 2P frames (5 frames
+  against 4 in the `model_share_mixed` tables, and up to 73 frames for best-effort queues beside
+  saturated non-assured allocations in `model_share_classes`). Polls fill the lap's descriptors
+  when the poll interval is shorter than the round (`model_share_heavy_poll8`, P = 64, 87.6%
+  unused). The figures are in the model guide, section "Share harness", and come from
+  `make test TESTS='model_share_*'`.
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
