@@ -292,7 +292,7 @@ class 3, that is the quantum of the previous round:
      KIND = CAP ; CT = CT + P x min(MX, L)
    else if 256 x MX x P < CRP:
      KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
-   else if P > 1 and (CRP > 256 x RM or CRP >= 2^23):
+   else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
    else if DZ >= 2^23:
      KIND = LAP ; LZ = 1
@@ -311,7 +311,11 @@ of one frame while its demand is not. A ``BIG`` entry has a round credit
 that exceeds its DBA-cycle room or reaches half of the deficit bound (2^23
 is 32,768 words), and shares by weight, so a demand-limited allocation of
 large weight is never ``BIG``: it would keep the weight of the whole pool in
-``W(c)`` and leave its words unused. The credit of a limited entry is at most
+``W(c)`` and leave its words unused. ``BIG`` applies at every ``P``, because
+at ``P`` = 1 a credit can be a whole frame of 38,880 words, which a deficit
+carried from the frame before would take past the bound. At ``P`` = 1 only
+the test on half of the bound can hold, since a credit above the DBA-cycle
+room has an excess rate below the credit. The credit of a limited entry is at most
 32,767 words, so that it cannot take a deficit to the bound. An entry with ``LZ`` set already holds half of the deficit bound,
 because the lap has not reached it for a while, and it is not credited in
 this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
@@ -482,12 +486,14 @@ pass 3:
 
 The ONUs passed, ``NT`` of them from the cursor, are taken (an ONU without a
 want is passed at no cost). When the frame runs out at an ONU, that ONU is
-cut and receives the words left, non-assured first:
+cut and receives the words left, non-assured first. With no descriptor left
+it can still pay its entries that already have one, such as those polled in
+pass 2:
 
 .. code-block:: text
 
-   if nb <= BW and GW >= 1 and LW > ohc: WC = LW - ohc ; DC = GW
-   else:                                  WC = 0 ; DC = 0
+   if nb <= BW and LW > ohc: WC = LW - ohc ; DC = GW
+   else:                      WC = 0 ; DC = 0
    if S(2, CUTO) <= WC and ND(2)[CUTO] <= DC:
      CW(2) = S(2, CUTO) ; CD(2) = ND(2)[CUTO]
      CW(3) = WC - S(2, CUTO) ; CD(3) = DC - ND(2)[CUTO]
@@ -620,7 +626,10 @@ words, in the share tables:
   interval, because their ages run in step from the commit. Such a frame can
   be left with few descriptors, so its lap takes few ONUs and leaves most of
   its words unused. The period choice counts the frame, up to the poll
-  interval cap, but no rule here can grant its words.
+  interval cap, but no rule here can grant its words. A table whose polls
+  alone need more descriptors than the frames leave (576 allocations polled
+  every 8 frames beside 448 fixed grants need 72 a frame where 64 are left)
+  cannot pay its lap at any period.
 * A class that receives only poll words. Its allocations get one word per
   poll interval each, whatever their weights.
 * Whole words. An allocation with an ideal below 200 words carries a
@@ -755,8 +764,10 @@ words of the pool and is not credited.
 
 A single non-assured allocation of weight 1 beside best-effort ones takes
 the whole pool as its credit, for example ``QN`` = 38,000,000 at ``P`` = 4.
-That is above 2^23, so at ``P`` above 1 it is ``BIG`` and credited
-9,500,000 (37,109 words) in every frame, which stays below the deficit bound.
+That is above 2^23, so it is ``BIG`` and credited 9,500,000 (37,109 words)
+in every frame, which stays below the deficit bound because the entry keeps
+only its fraction. At ``P`` = 1 the same entry is ``BIG`` with the credit of
+one frame.
 
 New state
 ---------
