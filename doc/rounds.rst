@@ -268,7 +268,8 @@ its ONU:
 .. code-block:: text
 
    D0 = clamp(st.DEF - 256 x PG, -2^24, 2^24 - 1)
-   DZ = frac(D0) if RSTART and L == 0 else D0
+   LR = min(DL2, RM)
+   DZ = frac(D0) if RSTART and LR == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
    if L > 0 and not TM and PI != 0: PM = min(PM, PI)
@@ -284,14 +285,14 @@ class 3, that is the quantum of the previous round:
 .. code-block:: text
 
    CRP = WT x Qc
-   if L == 0:
+   if LR == 0:
      KIND = NONE
-   else if 256 x DL2 < CRP and DL2 <= XR2:
-     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
+   else if 256 x DL2 < CRP and DL2 <= RM:
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1:
-     KIND = CAP ; CT = CT + P x min(MX, L)
+     KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
-     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
    else if DZ >= 2^23:
@@ -300,8 +301,12 @@ class 3, that is the quantum of the previous round:
      KIND = LAP ; W(c) = W(c) + WT
    DS = DS + DZ
 
-``CRP`` is the credit that the entry would get at the previous quantum. An
-entry with ``LM`` set is predicted limited and is credited its limit instead
+``LR`` is the entry's demand within the room of a whole DBA cycle. The
+classification uses it rather than ``L``, because ``L`` also holds the room
+left in the current cycle: an allocation whose cycle room is spent in the
+frame of a round start, but comes back in the next cycle inside the round,
+is still active and is credited. ``CRP`` is the credit that the entry would
+get at the previous quantum. An entry with ``LM`` set is predicted limited and is credited its limit instead
 of a share: its demand is below its credit and one payment can take all of
 it, or at ``P`` = 1 its excess rate is below its credit. The demand test
 comes first, so that an allocation with little demand is paid once a round
@@ -382,7 +387,7 @@ sharing entry:
    Q   = QN if class 2 else QB
    D1  = DZ
    if RSTART and KIND == LAP and not LZ:
-     D1 = D1 + (256 x min(L, 32767) if LM else WT x Q)
+     D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    D1  = min(D1, 2^24 - 1)
 
