@@ -257,7 +257,8 @@ Registered tests
      - the rounds mode of the model (Sharing in rounds) on random sharing
        tables over 96 frames each, with one map in 16 discarded: the
        divider against the division operator, every planned map through
-       the framer model, two rounds worked by hand, a late round after a
+       the framer model, the worked examples of Sharing in rounds value
+       by value, two rounds worked by hand, a late round after a
        flip, the lap in lap order from the cursor, no cut of a
        passed ONU, the sharing grants within the class words, no deficit
        at its bound, and every saturated allocation of an ended lap paid

@@ -71,6 +71,7 @@ integer mr_overflow;
 integer mr_faults;
 reg mr_lm[0:MDL_NALLOC-1];
 reg mr_lz[0:MDL_NALLOC-1];
+longint mr_lr[0:MDL_NALLOC-1];
 longint mr_credit[0:MDL_NALLOC-1];
 longint mr_d1[0:MDL_NALLOC-1];
 longint mr_wn[0:MDL_NALLOC-1];
@@ -307,6 +308,7 @@ task automatic mr_rounds_job(input integer src);
   longint ohc;
   longint want;
   longint crp;
+  longint lr;
   longint mx;
   longint quantum;
   longint d0;
@@ -375,6 +377,7 @@ task automatic mr_rounds_job(input integer src);
       i = (ma_r2[src] + j) % MDL_NALLOC;
       mr_lm[i] = 1'b0;
       mr_lz[i] = 1'b0;
+      mr_lr[i] = 0;
       mr_credit[i] = 0;
       mr_d1[i] = 0;
       mr_wn[i] = 0;
@@ -392,7 +395,10 @@ task automatic mr_rounds_job(input integer src);
         d0 = ma_def[src*MDL_NALLOC+i] - 256 * ma_pg[i];
         if (d0 < MR_DEF_MIN) d0 = MR_DEF_MIN;
         if (d0 > MR_DEF_MAX) d0 = MR_DEF_MAX;
-        dz[i] = (mr_round_start && ma_limit[i] == 0) ? mr_frac(d0) : d0;
+        mx = mr_mx(i);
+        lr = mr_lmin(ma_dl[i], mx * ncycle);
+        mr_lr[i] = lr;
+        dz[i] = (mr_round_start && lr == 0) ? mr_frac(d0) : d0;
         if (ma_limit[i] > 0 && !ma_open[o] && !ma_rsv[o]) begin
           ma_rsv[o] = 1'b1;
           ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
@@ -403,23 +409,26 @@ task automatic mr_rounds_job(input integer src);
           quantum = (class_code == 2) ? mr_qn[src] : mr_qb[src];
           crp = ma_f_weight(i) * quantum;
           mr_width(crp, 0, (64'sd1 <<< 38) - 1);
-          mx = mr_mx(i);
-          if (ma_limit[i] == 0) begin
+          if (lr == 0) begin
             kind = MR_NONE;
-          end else if (period > 1 && 256 * mx * period < crp) begin
+          end else if (256 * ma_dl[i] < crp && ma_dl[i] <= mx * ncycle) begin
+            kind = MR_LAP;
+            mr_lm[i] = 1'b1;
+            mr_lt = mr_lt + mr_lmin(lr, 32767);
+          end else if (256 * mx * period < crp && period > 1) begin
             kind = MR_CAP;
-            mr_ct = mr_ct + period * mr_lmin(mx, ma_limit[i]);
-          end else if (period > 1 && (crp > 256 * mx * ncycle || crp >= (64'sd1 <<< 23))) begin
+            mr_ct = mr_ct + period * mr_lmin(mx, lr);
+          end else if (256 * mx * period < crp) begin
+            kind = MR_LAP;
+            mr_lm[i] = 1'b1;
+            mr_lt = mr_lt + mr_lmin(lr, 32767);
+          end else if (crp > 256 * mx * ncycle || crp >= (64'sd1 <<< 23)) begin
             kind = MR_BIG;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
             else mr_w_be = mr_w_be + ma_f_weight(i);
           end else if (dz[i] >= (64'sd1 <<< 23)) begin
             kind = MR_LAP;
             mr_lz[i] = 1'b1;
-          end else if (256 * mr_lmin(ma_dl[i], mx * period) < crp) begin
-            kind = MR_LAP;
-            mr_lm[i] = 1'b1;
-            mr_lt = mr_lt + ma_limit[i];
           end else begin
             kind = MR_LAP;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
@@ -470,7 +479,7 @@ task automatic mr_rounds_job(input integer src);
         mx = mr_mx(i);
         mr_d1[i] = dz[i];
         if (mr_round_start && kind == MR_LAP && !mr_lz[i])
-          mr_credit[i] = mr_lm[i] ? 256 * ma_limit[i] : ma_f_weight(i) * quantum;
+          mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lr[i], 32767) : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
         mr_d1[i] = mr_d1[i] + mr_credit[i];
         if (mr_d1[i] >= MR_DEF_MAX) begin
@@ -552,7 +561,7 @@ task automatic mr_rounds_job(input integer src);
         mr_nt = mr_nt + 1;
       end else begin
         mr_cuto = o;
-        if (nb <= bw && gw >= 1 && lw > ohc) begin
+        if (nb <= bw && lw > ohc) begin
           mr_wc = lw - ohc;
           dc = gw;
         end else begin

@@ -267,6 +267,216 @@ module lr_model_tb;
     end
   endtask
 
+  // port of the worked examples: the profiles of the share tests (overheads 14, 7, 32 and 4 words)
+  task automatic example_port(input integer capacity, input integer ncycle);
+    integer k;
+    integer overhead[0:3];
+    begin
+      overhead[0] = 14;
+      overhead[1] = 7;
+      overhead[2] = 32;
+      overhead[3] = 4;
+      ma_pcfg = {LR_PCFG_W{1'b0}};
+      ma_pcfg[LR_PCFG_CAP_LSB+:16] = capacity;
+      ma_pcfg[LR_PCFG_DBA_LSB+:4] = ncycle;
+      for (k = 0; k < 4; k = k + 1) ma_pcfg[LR_PCFG_PROF_LSB+k*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8] = overhead[k];
+      for (k = 0; k < MDL_NALLOC; k = k + 1) begin
+        ma_cfg[k] = {LR_CFG_W{1'b0}};
+        ma_demand[k] = 0;
+      end
+      ma_nw = 0;
+      ma_bank = 0;
+    end
+  endtask
+
+  // one valid entry of the worked examples, on profile 1
+  task automatic example_entry(input integer i, input integer class_code, input integer onu, input integer weight,
+                               input integer assured, input integer maximum, input integer demand);
+    begin
+      ma_cfg[i] = {LR_CFG_W{1'b0}};
+      ma_cfg[i][LR_CFG_VALID] = 1'b1;
+      ma_cfg[i][LR_CFG_CLASS_LSB+:LR_CLASS_W] = class_code;
+      ma_cfg[i][LR_CFG_ONU_LSB+:LR_ONU_W] = onu;
+      ma_cfg[i][LR_CFG_PROF_LSB+:LR_PROF_W] = 1;
+      ma_cfg[i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = weight;
+      ma_cfg[i][LR_CFG_ASSURED_LSB+:LR_WORD_W] = assured;
+      ma_cfg[i][LR_CFG_MAX_LSB+:LR_WORD_W] = maximum;
+      ma_demand[i] = demand;
+    end
+  endtask
+
+  // base port state of the worked examples, with every sharing entry of the given kind
+  task automatic example_state(input integer e, input integer rf, input longint ra, input integer ld,
+                               input longint qn, input longint qb, input integer kind);
+    integer i;
+    begin
+      ma_reset_state;
+      mr_e[0] = e;
+      mr_xf[0] = e;
+      mr_xh[0] = e;
+      mr_rv[0] = 1'b1;
+      mr_rb[0] = 0;
+      mr_rf[0] = rf;
+      mr_ra[0] = ra;
+      mr_ls[0] = 0;
+      mr_ld[0] = ld;
+      mr_cut[0] = 1'b0;
+      mr_qn[0] = qn;
+      mr_qb[0] = qb;
+      for (i = 0; i < MDL_NALLOC; i = i + 1) mr_kind[i] = mr_sharing(i) ? kind : MR_NONE;
+      ma_apply = 1'b0;
+    end
+  endtask
+
+  // Check the worked examples of the Sharing in rounds document value by value.
+  task automatic check_rounds_examples;
+    integer i;
+    integer frame;
+    integer shortfall;
+    integer expect_def[0:4];
+    begin
+
+      // a round with a cut ONU, and the same round with a shortfall in its second frame
+      for (shortfall = 0; shortfall < 2; shortfall = shortfall + 1) begin
+        example_port(300, 1);
+        example_entry(0, 3, 0, 1, 0, 38880, 65535);
+        example_entry(1, 3, 0, 3, 0, 38880, 65535);
+        example_entry(2, 3, 1, 2, 0, 38880, 65535);
+        example_entry(3, 3, 2, 4, 0, 38880, 65535);
+        example_entry(4, 3, 3, 6, 0, 38880, 65535);
+        example_entry(5, 1, 4, 0, 93, 93, 0);
+        example_state(1, 98, 500, MDL_NONU, 0, 8000, MR_LAP);
+        ma_def[0] = 128;
+        ma_def[2] = 64;
+        ma_def[4] = 200;
+        ma_frame = 100;
+        ma_tag = 4;
+        ma_map_job;
+        tb_check(mr_round_start && mr_ontime && mr_ej == 1 && mr_fl == 2 && mr_w_be == 16 && mr_ds == 392 && mr_r == 500 &&
+                 mr_pool == 127608 && mr_qb[1] == 7975 && mr_k == MR_K_ONE,
+                 $sformatf("cut example, frame 100: start %0d on time %0d E %0d FL %0d W %0d DS %0d R %0d POOL %0d QB %0d K %0d",
+                           mr_round_start, mr_ontime, mr_ej, mr_fl, mr_w_be, mr_ds, mr_r, mr_pool, mr_qb[1], mr_k));
+        expect_def[0] = 167;
+        expect_def[1] = 117;
+        expect_def[2] = 8078;
+        expect_def[3] = 156;
+        expect_def[4] = 48050;
+        for (i = 0; i < 5; i = i + 1)
+          tb_check(ma_def[MDL_NALLOC+i] == expect_def[i] && mr_kind[MDL_NALLOC+i] == MR_LAP,
+                   $sformatf("cut example, frame 100: allocation %0d keeps %0d, expected %0d", i, ma_def[MDL_NALLOC+i],
+                             expect_def[i]));
+        tb_check(ma_reg[0] == 31 && ma_reg[1] == 93 && ma_reg[2] == 31 && ma_reg[3] == 124 && ma_reg[4] == 0 &&
+                 mr_wn[2] == 62 && mr_wn[4] == 187 && mr_cuto == 1 && mr_wc == 31 && mr_nt == MDL_NONU / 2 &&
+                 mr_ld[1] == MDL_NONU / 2 && mr_cut[1] && mr_sw == 247 && mr_ra[1] == 247,
+                 $sformatf("cut example, frame 100: grants %0d %0d %0d %0d %0d, cut ONU %0d WC %0d NT %0d SW %0d RA %0d",
+                           ma_reg[0], ma_reg[1], ma_reg[2], ma_reg[3], ma_reg[4], mr_cuto, mr_wc, mr_nt, mr_sw, mr_ra[1]));
+        tb_check(mr_full && mr_ndw == 3 && mr_nbw == 2 && mr_xf[1] == 0 && mr_xh[1] == 0,
+                 $sformatf("cut example, frame 100: FULL %0d NDW %0d NBW %0d XF %0d XH %0d", mr_full, mr_ndw, mr_nbw,
+                           mr_xf[1], mr_xh[1]));
+
+        // the round's last frame
+        ma_apply = 1'b1;
+        ma_frame = 101;
+        ma_tag = 5;
+        if (shortfall != 0) ma_demand[5] = 93;
+        ma_map_job;
+        if (shortfall == 0) begin
+          tb_check(!mr_round_start && mr_fl == 1 && mr_uw == 218 && mr_uo == 14 && mr_sup == 286 && mr_k == MR_K_ONE &&
+                   ma_reg[2] == 31 && ma_reg[4] == 187 && mr_lap_end && ma_cl == 68 && ma_def[MDL_NALLOC+2] == 142 &&
+                   ma_def[MDL_NALLOC+4] == 178 && mr_sw == 261 && mr_ra[1] == 508,
+                   $sformatf("cut example, frame 101: UW %0d UO %0d SUP %0d K %0d grants %0d %0d, %0d words left, keeps %0d %0d, SW %0d RA %0d",
+                             mr_uw, mr_uo, mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
+                             ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));
+
+          // the next round falls to one frame
+          ma_frame = 102;
+          ma_tag = 6;
+          ma_map_job;
+          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 254 && mr_ds == 760 && mr_pool == 64264 &&
+                   mr_qb[1] == 4016,
+                   $sformatf("cut example, frame 102: E %0d R %0d DS %0d POOL %0d QB %0d", mr_ej, mr_r, mr_ds, mr_pool,
+                             mr_qb[1]));
+        end else begin
+          tb_check(ma_reg[5] == 93 && mr_sup == 186 && mr_uw == 218 && mr_k == 55916 && ma_reg[2] == 26 &&
+                   ma_reg[4] == 159 && mr_lap_end && ma_cl == 1 && ma_def[MDL_NALLOC+2] == 1422 &&
+                   ma_def[MDL_NALLOC+4] == 7346 && mr_sw == 161 && mr_ra[1] == 408,
+                   $sformatf("shortfall example, frame 101: assured %0d SUP %0d K %0d grants %0d %0d, %0d left, keeps %0d %0d, SW %0d RA %0d",
+                             ma_reg[5], mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
+                             ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));
+        end
+      end
+
+      // a period that rises and falls: 700 allocations on 200 ONUs, then 500 of them on 140 ONUs idle
+      if (MDL_NALLOC >= 700 && MDL_NONU >= 200) begin
+        example_port(38000, 1);
+        for (i = 0; i < 700; i = i + 1)
+          example_entry(i, 3, (i < 200) ? i % 60 : 60 + (i - 200) % 140, 1, 0, 38880, 65535);
+        ma_reset_state;
+        for (frame = 1; frame <= 12; frame = frame + 1) begin
+          if (frame == 7) for (i = 200; i < 700; i = i + 1) ma_demand[i] = 0;
+          ma_frame = frame;
+          ma_tag = frame % 16;
+          ma_map_job;
+          ma_apply = 1'b1;
+          if (frame == 1)
+            tb_check(mr_ndl == 700 && mr_nbl == 200 && mr_xf[1] == 1 && mr_xh[1] == 2,
+                     $sformatf("period example, frame 1: NDL %0d NBL %0d XF %0d XH %0d", mr_ndl, mr_nbl, mr_xf[1],
+                               mr_xh[1]));
+          if (frame >= 2 && frame <= 8)
+            tb_check(mr_ej == 1 && mr_round_start == (frame % 2 == 0),
+                     $sformatf("period example, frame %0d: E %0d start %0d", frame, mr_ej, mr_round_start));
+          if (frame >= 2 && frame <= 6)
+            tb_check(mr_xf[1] == 1 && mr_xh[1] == 2, $sformatf("period example, frame %0d: XF %0d XH %0d", frame,
+                                                               mr_xf[1], mr_xh[1]));
+          if (frame == 8 || frame == 9)
+            tb_check(mr_ndl == 200 && mr_nbl == 60 && mr_xf[1] == 0 && mr_xh[1] == 0,
+                     $sformatf("period example, frame %0d: NDL %0d NBL %0d XF %0d XH %0d", frame, mr_ndl, mr_nbl,
+                               mr_xf[1], mr_xh[1]));
+          if (frame >= 10)
+            tb_check(mr_ej == 0 && mr_round_start, $sformatf("period example, frame %0d: E %0d start %0d", frame, mr_ej,
+                                                             mr_round_start));
+        end
+      end
+
+      // Every-frame and large entries at P = 4 with a previous quantum of 297, at DBA cycles 1 and 3.
+      // The lone non-assured entry is BIG only at cycle 1, because at cycle 3 its demand lies
+      // within the cycle's room and below its credit, so it is predicted limited.
+      for (i = 1; i <= 3; i = i + 2) begin
+        example_port(38000, i);
+        example_entry(0, 3, 0, 200, 0, 150, 65535);
+        example_entry(1, 3, 1, 200, 0, 40, 65535);
+        example_entry(2, 3, 2, 1, 0, 38880, 65535);
+        example_entry(3, 2, 3, 1, 0, 38880, 65535);
+        example_state(2, 96, 1000, MDL_NONU, 38000000, 297, MR_LAP);
+        ma_frame = 100;
+        ma_tag = 0;
+        ma_map_job;
+        tb_check(mr_round_start && mr_ontime && mr_ej == 2 && mr_kind[MDL_NALLOC] == ((i == 1) ? MR_BIG : MR_LAP) &&
+                 mr_kind[MDL_NALLOC+1] == MR_CAP && mr_ct == 160 && (i != 1 || mr_kind[MDL_NALLOC+3] == MR_BIG),
+                 $sformatf("large example, cycle %0d: E %0d kinds %0d %0d %0d, CT %0d", i, mr_ej, mr_kind[MDL_NALLOC],
+                           mr_kind[MDL_NALLOC+1], mr_kind[MDL_NALLOC+3], mr_ct));
+      end
+
+      // the same non-assured entry at P = 1 with the quantum of one frame
+      example_state(0, 99, 1000, MDL_NONU, 9500000, 297, MR_LAP);
+      ma_frame = 100;
+      ma_map_job;
+      tb_check(mr_round_start && mr_ej == 0 && mr_kind[MDL_NALLOC+3] == MR_BIG,
+               $sformatf("large example at P = 1: E %0d kind %0d", mr_ej, mr_kind[MDL_NALLOC+3]));
+
+      // a BIG entry inside a round is credited a quarter of 200 x 297 and granted 58 words
+      example_port(38000, 1);
+      example_entry(0, 3, 0, 200, 0, 150, 65535);
+      example_state(2, 100, 1000, 0, 0, 297, MR_BIG);
+      ma_frame = 101;
+      ma_map_job;
+      tb_check(!mr_round_start && mr_credit[0] == 14850 && mr_every_grant[0] == 58 && ma_def[MDL_NALLOC] == 2,
+               $sformatf("large example inside a round: credit %0d grant %0d keeps %0d", mr_credit[0], mr_every_grant[0],
+                         ma_def[MDL_NALLOC]));
+      ma_apply = 1'b0;
+    end
+  endtask
+
   // check the lap order against worked values and that it visits every ONU once
   task automatic check_lap_order;
     integer k;
@@ -670,6 +880,7 @@ module lr_model_tb;
       check_divider;
       check_lap_order;
       check_rounds_by_hand;
+      check_rounds_examples;
     end
 
     for (trials = 0; trials < ntrials; trials = trials + 1) begin
