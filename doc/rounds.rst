@@ -812,6 +812,7 @@ Value                              Bits   Note
 ``LT``, ``WS(c)``, ``UW``          26
 ``R``, ``RA``                      22
 ``RM``                             19
+``LR``                             16
 ``UO``                             17
 ``SUP``                            29     signed
 ``K``                              17
