@@ -397,6 +397,7 @@ task automatic mr_rounds_job(input integer src);
         if (d0 > MR_DEF_MAX) d0 = MR_DEF_MAX;
         mx = mr_mx(i);
         lr = mr_lmin(ma_dl[i], mx * ncycle);
+        mr_width(lr, 0, 65535);
         mr_lr[i] = lr;
         dz[i] = (mr_round_start && lr == 0) ? mr_frac(d0) : d0;
         if (ma_limit[i] > 0 && !ma_open[o] && !ma_rsv[o]) begin
