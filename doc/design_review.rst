@@ -931,9 +931,12 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        and "Round words").
      - ``model_share_fair_share_random``, which counts the laps that did
        not end and the words left unused
-     - passes on the model: every lap ends, worst 0.392%, 0.683% of the
-       class words unused. The engine does not follow the rounds yet, and
-       the rule is measured on the model only by the named harness test.
+     - fails, known issue: every lap ends and 0.705% of the class words are
+       unused, but 4 allocations lie outside 0.5% (worst 0.689%) since the
+       lap order and period choice were revised; before that revision the
+       test passed with a worst of 0.392%. The engine does not follow the
+       rounds yet, and the rule is measured on the model only by the named
+       harness test.
    * - 70
      - Caps were tested against a round's credit. With a one-frame DBA
        cycle and P = 4, an allocation of weight 200 with 150 words of
@@ -946,10 +949,10 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        room is credited a P-th of the credit in every frame and granted
        within its maximum and room (section "Pass 2 sharing terms").
      - ``model_share_cap_between``, ``model_share_cap_between_dba3``
-     - fails, known issue: one allocation 0.513% off at DBA cycle 1, six
-       outside 0.5% and the worst 15.0% off at DBA cycle 3. The engine does
-       not follow the rounds yet, and the rule is measured on the model
-       only by the named harness tests.
+     - fails, known issue: 3 allocations outside 0.5% at DBA cycle 1 (worst
+       1.5%) and 6 at DBA cycle 3 (worst 4.2%). The engine does not follow
+       the rounds yet, and the rule is measured on the model only by the
+       named harness tests.
    * - 71
      - Every-frame grants were left out of the round's words and charged
        again. Four non-assured allocations of weight 100 with credits above
@@ -963,12 +966,13 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        charged once, by what it takes in the round.
      - ``model_share_heavy_na``, ``model_share_capped_limited``, which print
        and bound the words left unused
-     - fails, known issue: beside four demand-limited allocations with large
-       credits, best effort gets only poll words and 46.8% of the class
-       words are unused, because the large credits stay in the weight sum
-       and take the whole pool. The capped table leaves 2.2% unused with 8
-       laps not ended. The engine does not follow the rounds yet, and the
-       rule is measured on the model only by the named harness tests.
+     - fails, known issue: ``model_share_capped_limited`` passes (worst
+       0.199%, 0.297% unused), but beside four demand-limited allocations
+       with large credits best effort gets only poll words and 46.8% of the
+       class words are unused, because the large credits stay in the weight
+       sum and take the whole pool. The engine does not follow the rounds
+       yet, and the rule is measured on the model only by the named harness
+       tests.
    * - 72
      - A round with fewer words than the last left its tail unpaid. A
        10,000-word ranging window in the last round of a share window left
@@ -983,10 +987,12 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        spread").
      - ``model_share_ranging``, ``model_share_period_swing``,
        ``model_share_assured_on_off``
-     - fails, known issue: 1.9%, 3.5% and 1.9% of the class words unused,
-       and up to 12 allocations outside 0.5% (worst 0.676%). The engine
-       does not follow the rounds yet, and the rule is measured on the
-       model only by the named harness tests.
+     - fails, known issue: ``model_share_ranging`` passes (worst 0.444%,
+       0.485% unused). ``model_share_period_swing`` leaves 3.8% of the class
+       words unused, and ``model_share_assured_on_off`` leaves 1.6% unused
+       with 15 allocations outside 0.5% (worst 6.3%). The engine does not
+       follow the rounds yet, and the rule is measured on the model only by
+       the named harness tests.
    * - 73
      - A 16.8 quantum overflowed for a small weight sum. With a one-frame
        DBA cycle and P = 4, one saturated non-assured allocation of weight

@@ -134,10 +134,13 @@ Registered tests
        words left unused, the laps not ended, the deficits at their bound
        and the wait of demand-limited reports (reference model guide,
        section "Share harness")
-     - ``model_share_fair_share``, ``model_share_fair_share_random``,
-       ``model_share_asg_share``, ``model_share_max_above`` and
-       ``model_share_weight_one_dba8`` pass in ``make test``. The other 22
-       are known issues, whose misses the test table gives
+     - ``model_share_fair_share``, ``model_share_mixed``,
+       ``model_share_mixed_dba8``, ``model_share_max_rate``,
+       ``model_share_asg_share``, ``model_share_asg_share_random``,
+       ``model_share_capped_limited``, ``model_share_max_above``,
+       ``model_share_weight_one_dba8``, ``model_share_heavy`` and
+       ``model_share_ranging`` pass in ``make test``. The other 16 are known
+       issues, whose misses the test table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,
