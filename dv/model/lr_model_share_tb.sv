@@ -1213,8 +1213,8 @@ module lr_model_share_tb;
     $display("share harness: table %s, seed %0d, DBA cycle %0d, %s", table_name, seed, dba, mode_name);
 
     build_table;
-    // Let the period of the rounds settle first, because it rises only at a frame number that is a multiple
-    // of the new period.
+    // Let the period of the rounds settle first, because it rises one step at a time and only at a frame
+    // number that is a multiple of the doubled period.
     if (share_rounds != 0 && warm < 128) warm = 128;
     void'($value$plusargs("warm=%d", warm));
     void'($value$plusargs("window_shift=%d", window_shift));
