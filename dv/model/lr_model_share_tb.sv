@@ -458,19 +458,20 @@ module lr_model_share_tb;
         commit_cfg[heavy][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] = 255;
         commit_frame = 12;
 
-      // one ONU holds capped and demand-limited non-assured allocations and saturated best effort
+      // Each of 128 ONUs holds two capped and two demand-limited non-assured allocations and four saturated
+      // best-effort ones. On 256 ONUs the every-frame grants alone would need every burst of the map.
       end else if (table_name == "mixed_onu") begin
         set_port(0, 38000, dba, 1000, 10);
         for (i = 0; i < NALLOC; i = i + 1) begin
           weight = 1 + draw(255);
-          if (i % 4 == 0) begin
-            write_entry(0, i, ctrl_word(2, 0, i / 4, 1, 0, weight, 8), 0, 0, 5);
+          if (i % 8 < 2) begin
+            write_entry(0, i, ctrl_word(2, 0, i / 8, 1, 0, weight, 8), 0, 0, 5);
             set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
-          end else if (i % 4 == 1) begin
-            write_entry(0, i, ctrl_word(2, 0, i / 4, 1, 0, weight, 8), 0, 0, 38880);
+          end else if (i % 8 < 4) begin
+            write_entry(0, i, ctrl_word(2, 0, i / 8, 1, 0, weight, 8), 0, 0, 38880);
             set_traffic(0, i, ROLE_LIMITED, MODE_SATURATED, 1 + draw(8));
           end else begin
-            write_entry(0, i, ctrl_word(3, 0, i / 4, 1, 0, weight, 8), 0, 0, 38880);
+            write_entry(0, i, ctrl_word(3, 0, i / 8, 1, 0, weight, 8), 0, 0, 38880);
             set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
           end
         end

@@ -171,15 +171,14 @@ COVERAGE=1` taking 1,807 s.
   words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
   allocations.
 - Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of
-  the reference model alone (the engine does not follow the rounds yet). Eleven pass, among them
-  the tables of `top_share_mixed`, `top_share_max_rate` and `top_fair_share`. Sixteen miss.
+  the reference model alone (the engine does not follow the rounds yet). Twelve pass, among them
+  the tables of `top_share_mixed`, `top_share_max_rate` and `top_fair_share`. Fifteen miss.
   `model_share_fair_share_random` has 4 allocations outside 0.5% (worst 0.689%), and the
   `max_above` tables at DBA cycles 3 to 5, the `cap_between` tables (worst 4.2%),
   `model_share_assured_on_off` (worst 6.3%) and `model_share_asg_share_mixed` (1.8%) have 1 to 15
   each. More than 1% of the class words are unused in `model_share_period_swing` (3.8%) and
   `model_share_assured_on_off` (1.6%), 46.8% beside four large-credit allocations that keep the
-  whole pool (`model_share_heavy_na`), 89.7% when every ONU also holds an every-frame capped
-  allocation (`model_share_mixed_onu`), and all of them when the polls of 576 allocations every
+  whole pool (`model_share_heavy_na`), and all of them when the polls of 576 allocations every
   8 frames take every spare descriptor (`model_share_heavy_poll8`). A deficit reaches its bound
   when a weight-1 non-assured allocation first reports while its class quantum is still 0
   (`model_share_small_weight`). Demand-limited reports wait longer than 2P frames in
