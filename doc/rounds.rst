@@ -268,7 +268,8 @@ its ONU:
 .. code-block:: text
 
    D0 = clamp(st.DEF - 256 x PG, -2^24, 2^24 - 1)
-   DZ = frac(D0) if RSTART and L == 0 else D0
+   LR = min(DL2, RM)
+   DZ = frac(D0) if RSTART and LR == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
    if L > 0 and not TM and PI != 0: PM = min(PM, PI)
@@ -284,15 +285,15 @@ class 3, that is the quantum of the previous round:
 .. code-block:: text
 
    CRP = WT x Qc
-   if L == 0:
+   if LR == 0:
      KIND = NONE
-   else if 256 x DL2 < CRP and DL2 <= XR2:
-     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
+   else if 256 x DL2 < CRP and DL2 <= RM:
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1:
-     KIND = CAP ; CT = CT + P x min(MX, L)
+     KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
-     KIND = LAP ; LM = 1 ; LT = LT + min(L, 32767)
-   else if P > 1 and (CRP > 256 x RM or CRP >= 2^23):
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+   else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
    else if DZ >= 2^23:
      KIND = LAP ; LZ = 1
@@ -300,8 +301,12 @@ class 3, that is the quantum of the previous round:
      KIND = LAP ; W(c) = W(c) + WT
    DS = DS + DZ
 
-``CRP`` is the credit that the entry would get at the previous quantum. An
-entry with ``LM`` set is predicted limited and is credited its limit instead
+``LR`` is the entry's demand within the room of a whole DBA cycle. The
+classification uses it rather than ``L``, because ``L`` also holds the room
+left in the current cycle: an allocation whose cycle room is spent in the
+frame of a round start, but comes back in the next cycle inside the round,
+is still active and is credited. ``CRP`` is the credit that the entry would
+get at the previous quantum. An entry with ``LM`` set is predicted limited and is credited its limit instead
 of a share: its demand is below its credit and one payment can take all of
 it, or at ``P`` = 1 its excess rate is below its credit. The demand test
 comes first, so that an allocation with little demand is paid once a round
@@ -311,7 +316,11 @@ of one frame while its demand is not. A ``BIG`` entry has a round credit
 that exceeds its DBA-cycle room or reaches half of the deficit bound (2^23
 is 32,768 words), and shares by weight, so a demand-limited allocation of
 large weight is never ``BIG``: it would keep the weight of the whole pool in
-``W(c)`` and leave its words unused. The credit of a limited entry is at most
+``W(c)`` and leave its words unused. ``BIG`` applies at every ``P``, because
+at ``P`` = 1 a credit can be a whole frame of 38,880 words, which a deficit
+carried from the frame before would take past the bound. At ``P`` = 1 only
+the test on half of the bound can hold, since a credit above the DBA-cycle
+room has an excess rate below the credit. The credit of a limited entry is at most
 32,767 words, so that it cannot take a deficit to the bound. An entry with ``LZ`` set already holds half of the deficit bound,
 because the lap has not reached it for a while, and it is not credited in
 this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
@@ -378,7 +387,7 @@ sharing entry:
    Q   = QN if class 2 else QB
    D1  = DZ
    if RSTART and KIND == LAP and not LZ:
-     D1 = D1 + (256 x min(L, 32767) if LM else WT x Q)
+     D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    D1  = min(D1, 2^24 - 1)
 
@@ -482,12 +491,14 @@ pass 3:
 
 The ONUs passed, ``NT`` of them from the cursor, are taken (an ONU without a
 want is passed at no cost). When the frame runs out at an ONU, that ONU is
-cut and receives the words left, non-assured first:
+cut and receives the words left, non-assured first. With no descriptor left
+it can still pay its entries that already have one, such as those polled in
+pass 2:
 
 .. code-block:: text
 
-   if nb <= BW and GW >= 1 and LW > ohc: WC = LW - ohc ; DC = GW
-   else:                                  WC = 0 ; DC = 0
+   if nb <= BW and LW > ohc: WC = LW - ohc ; DC = GW
+   else:                      WC = 0 ; DC = 0
    if S(2, CUTO) <= WC and ND(2)[CUTO] <= DC:
      CW(2) = S(2, CUTO) ; CD(2) = ND(2)[CUTO]
      CW(3) = WC - S(2, CUTO) ; CD(3) = DC - ND(2)[CUTO]
@@ -620,7 +631,10 @@ words, in the share tables:
   interval, because their ages run in step from the commit. Such a frame can
   be left with few descriptors, so its lap takes few ONUs and leaves most of
   its words unused. The period choice counts the frame, up to the poll
-  interval cap, but no rule here can grant its words.
+  interval cap, but no rule here can grant its words. A table whose polls
+  alone need more descriptors than the frames leave (576 allocations polled
+  every 8 frames beside 448 fixed grants need 72 a frame where 64 are left)
+  cannot pay its lap at any period.
 * A class that receives only poll words. Its allocations get one word per
   poll interval each, whatever their weights.
 * Whole words. An allocation with an ideal below 200 words carries a
@@ -755,8 +769,10 @@ words of the pool and is not credited.
 
 A single non-assured allocation of weight 1 beside best-effort ones takes
 the whole pool as its credit, for example ``QN`` = 38,000,000 at ``P`` = 4.
-That is above 2^23, so at ``P`` above 1 it is ``BIG`` and credited
-9,500,000 (37,109 words) in every frame, which stays below the deficit bound.
+That is above 2^23, so it is ``BIG`` and credited 9,500,000 (37,109 words)
+in every frame, which stays below the deficit bound because the entry keeps
+only its fraction. At ``P`` = 1 the same entry is ``BIG`` with the credit of
+one frame.
 
 New state
 ---------
