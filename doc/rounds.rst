@@ -290,7 +290,7 @@ class 3, that is the quantum of the previous round:
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1:
-     KIND = CAP ; CT = CT + P x min(MX, LR)
+     KIND = CAP ; CT = CT + min(P x MX, DL2)
    else if 256 x MX x P < CRP:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if CRP > 256 x RM or CRP >= 2^23:
@@ -325,10 +325,12 @@ room has an excess rate below the credit. The credit of a limited entry is at mo
 because the lap has not reached it for a while, and it is not credited in
 this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
 ``W(c)`` is the weight of the entries that share the class by weight, ``BIG``
-entries included. ``CT`` is what the capped entries will take
-in the round, ``LT`` the credits of the limited entries and ``DS`` every
-word that the deficits of the sharing entries hold, fractions and debts
-included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
+entries included. ``CT`` is what the capped entries will take in the round,
+at most their backlog, because a capped entry whose backlog drains inside
+the round takes less than its excess rate in the later frames and a larger
+reservation would leave those words unused. ``LT`` is the credits of the
+limited entries and ``DS`` every word that the deficits of the sharing
+entries hold, fractions and debts included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
 credits every active entry by weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
@@ -386,6 +388,9 @@ sharing entry:
 
    Q   = QN if class 2 else QB
    D1  = DZ
+   if RSTART and KIND == LAP and not LM and not LZ
+      and (WT x Q > 256 x RM or WT x Q >= 2^23):
+     KIND = BIG
    if RSTART and KIND == LAP and not LZ:
      D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
@@ -416,7 +421,11 @@ job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
 the guard of the Assignment document (section "Frame budget and limits"),
 which charges the words, the descriptor and the overhead of each grant.
 
-A ``LAP`` entry is credited once, in the round's first job. A ``BIG`` entry is
+A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
+for ``BIG`` with the previous quantum, which can be far below the new one
+(zero when the class had no weight), so pass 3 repeats the test with the new
+quantum and makes such an entry ``BIG``. It shares by weight either way, so
+the pool and the quanta do not change. A ``BIG`` entry is
 credited a ``P``-th of its round credit in every job of the round and granted
 the whole words of its deficit, within its limit and its excess rate. It
 keeps only the fraction, so a frame that cannot grant it (one whose
