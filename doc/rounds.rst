@@ -303,35 +303,37 @@ class 3, that is the quantum of the previous round:
 
 ``LR`` is the entry's demand within the room of a whole DBA cycle. The
 classification uses it rather than ``L``, because ``L`` also holds the room
-left in the current cycle: an allocation whose cycle room is spent in the
-frame of a round start, but comes back in the next cycle inside the round,
-is still active and is credited. ``CRP`` is the credit that the entry would
-get at the previous quantum. An entry with ``LM`` set is predicted limited and is credited its limit instead
-of a share: its demand is below its credit and one payment can take all of
-it, or at ``P`` = 1 its excess rate is below its credit. The demand test
-comes first, so that an allocation with little demand is paid once a round
-whatever its maximum, and does not take a descriptor in every frame. A
+left in the current cycle: an allocation whose cycle room is spent in the frame
+of a round start, but comes back in the next cycle inside the round, is still
+active and is credited. ``CRP`` is the credit that the entry would get at the
+previous quantum. An entry with ``LM`` set is predicted limited and is credited
+its limit instead of a share: its demand is below its credit and one payment
+can take all of it, or at ``P`` = 1 its excess rate is below its credit. The
+demand test comes first, so that an allocation with little demand is paid once
+a round whatever its maximum, and does not take a descriptor in every frame. A
 ``CAP`` entry is predicted capped, because its excess rate is below its share
-of one frame while its demand is not. A ``BIG`` entry has a round credit
-that exceeds its DBA-cycle room or reaches half of the deficit bound (2^23
-is 32,768 words), and shares by weight, so a demand-limited allocation of
-large weight is never ``BIG``: it would keep the weight of the whole pool in
-``W(c)`` and leave its words unused. ``BIG`` applies at every ``P``, because
-at ``P`` = 1 a credit can be a whole frame of 38,880 words, which a deficit
-carried from the frame before would take past the bound. At ``P`` = 1 only
-the test on half of the bound can hold, since a credit above the DBA-cycle
-room has an excess rate below the credit. The credit of a limited entry is at most
-32,767 words, so that it cannot take a deficit to the bound. An entry with ``LZ`` set already holds half of the deficit bound,
-because the lap has not reached it for a while, and it is not credited in
-this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
-``W(c)`` is the weight of the entries that share the class by weight, ``BIG``
-entries included. ``CT`` is what the capped entries will take in the round,
-at most their backlog, because a capped entry whose backlog drains inside
-the round takes less than its excess rate in the later frames and a larger
-reservation would leave those words unused. ``LT`` is the credits of the
-limited entries and ``DS`` every word that the deficits of the sharing
-entries hold, fractions and debts included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
-credits every active entry by weight.
+of one frame while its demand is not. A ``BIG`` entry has a round credit that
+exceeds its DBA-cycle room or reaches half of the deficit bound (2^23 is 32,768
+words), and shares by weight, so a demand-limited allocation of large weight is
+never ``BIG``: it would keep the weight of the whole pool in ``W(c)`` and leave
+its words unused. ``BIG`` applies at every ``P``, because at ``P`` = 1 a credit
+can be a whole frame of 38,880 words, which a deficit carried from the frame
+before would take past the bound. At ``P`` = 1 only the test on half of the
+bound can hold, since a credit above the DBA-cycle room has an excess rate
+below the credit. The credit of a limited entry is at most 32,767 words, so
+that it cannot take a deficit to the bound. An entry with ``LZ`` set already
+holds half of the deficit bound, because the lap has not reached it for a
+while, and it is not credited in this round.
+
+``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the weight of the entries that share
+the class by weight, ``BIG`` entries included. ``CT`` is what the capped
+entries will take in the round, at most their backlog, because a capped entry
+whose backlog drains inside the round takes less than its excess rate in the
+later frames and a larger reservation would leave those words unused. ``LT`` is
+the credits of the limited entries and ``DS`` every word that the deficits of
+the sharing entries hold, fractions and debts included. After reset ``st.QN``
+and ``st.QB`` are zero, so the first round credits every active entry by
+weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
 does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
