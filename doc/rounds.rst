@@ -9,8 +9,8 @@ follows them in a later release.
 Each port shares its non-assured and best-effort words in rounds of
 ``P = 2^E`` frames. In the first frame of a round every active sharing
 allocation is credited its whole share of the round at once, and the round
-then pays the credits in one lap over the port's ONUs in ONU order, so that
-the sharing allocations of an ONU pay one burst overhead per round. A lap
+then pays the credits in one lap over the port's ONUs in a fixed lap order,
+so that the sharing allocations of an ONU pay one burst overhead per round. A lap
 that ends pays every saturated allocation exactly its weight times the
 round's quantum, wherever the lap reaches it, so over whole rounds the
 saturated allocations of a class receive words in proportion to their
