@@ -464,6 +464,17 @@ module lr_model_tb;
       tb_check(mr_round_start && mr_ej == 0 && mr_kind[MDL_NALLOC+3] == MR_BIG,
                $sformatf("large example at P = 1: E %0d kind %0d", mr_ej, mr_kind[MDL_NALLOC+3]));
 
+      // a class without weight in the last round divides a large new quantum, so pass 3 makes it BIG
+      example_port(38000, 1);
+      example_entry(0, 3, 0, 1, 0, 38880, 65535);
+      example_state(2, 96, 40000, MDL_NONU, 0, 0, MR_LAP);
+      ma_frame = 100;
+      ma_map_job;
+      tb_check(mr_round_start && mr_qb[1] == 10240000 && mr_kind[MDL_NALLOC] == MR_BIG && mr_credit[0] == 2560000 &&
+               mr_every_grant[0] == 10000 && ma_def[MDL_NALLOC] == 0,
+               $sformatf("large new quantum: QB %0d kind %0d credit %0d grant %0d keeps %0d", mr_qb[1],
+                         mr_kind[MDL_NALLOC], mr_credit[0], mr_every_grant[0], ma_def[MDL_NALLOC]));
+
       // a BIG entry inside a round is credited a quarter of 200 x 297 and granted 58 words
       example_port(38000, 1);
       example_entry(0, 3, 0, 200, 0, 150, 65535);
