@@ -267,11 +267,11 @@ Registered tests
        passed ONU, the sharing grants within the class words, no deficit
        at its bound, and every saturated allocation of an ended lap paid
        exactly its deficit plus ``WT x Q``
-     - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,276
-       rounds (113 late, 685 longer than one frame), 1,230 ended laps, of
-       which 992 checked with 116,977 saturated allocations, 191 frames
-       short of lap words and 631 with a cut ONU. ``model_rounds_iv``
-       (reduced build, one-frame rounds only) checked 507 laps with 5,657
+     - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,258
+       rounds (112 late, 667 longer than one frame), 1,180 ended laps, of
+       which 1,103 checked with 131,142 saturated allocations, 5 frames
+       short of lap words and 682 with a cut ONU. ``model_rounds_iv``
+       (reduced build, one-frame rounds only) checked 523 laps with 5,858
        saturated allocations
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
