@@ -126,6 +126,22 @@ Registered tests
    * - reference model
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
+   * - reference model, rounds mode
+     - the 26 ``model_share_*`` tests of the share harness: the tables of
+       the top-level and ``lr_asg`` share tests and the tables of design
+       review rows 50 to 53 and 69 to 73, run on the model alone with the
+       sharing rules in rounds, each with its exact max-min verdict, the
+       words left unused, the laps not ended, the deficits at their bound
+       and the wait of demand-limited reports (reference model guide,
+       section "Share harness")
+     - ``model_share_fair_share``, ``model_share_mixed``,
+       ``model_share_mixed_dba8``, ``model_share_max_rate``,
+       ``model_share_asg_share``, ``model_share_asg_share_random``,
+       ``model_share_capped_limited``, ``model_share_max_above``,
+       ``model_share_weight_one_dba8``, ``model_share_heavy``,
+       ``model_share_mixed_onu`` and ``model_share_ranging`` pass in ``make
+       test``. The other 15 are known issues, whose misses the test table
+       gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,
@@ -240,6 +256,23 @@ Registered tests
        within the descriptor, burst, capacity and maximum-rate limits.
        ``model_window_split_vl`` has one map 14 words above CAPACITY
        within the window reserve
+   * - model, sharing in rounds
+     - ``model_rounds_vl``, ``model_rounds_iv``
+     - the rounds mode of the model (Sharing in rounds) on random sharing
+       tables over 96 frames each, with one map in 16 discarded: the
+       divider against the division operator, every planned map through
+       the framer model, the worked examples of Sharing in rounds value
+       by value, two rounds worked by hand, a late round after a
+       flip, the lap in lap order from the cursor, no cut of a
+       passed ONU, the sharing grants within the class words, no deficit
+       at its bound, and every saturated allocation of an ended lap paid
+       exactly its deficit plus ``WT x Q``
+     - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,258
+       rounds (112 late, 667 longer than one frame), 1,180 ended laps, of
+       which 1,103 checked with 131,142 saturated allocations, 5 frames
+       short of lap words and 682 with a cut ONU. ``model_rounds_iv``
+       (reduced build, one-frame rounds only) checked 523 laps with 5,858
+       saturated allocations
    * - top
      - ``top_no_fallback_2000``, run by ``make longrun``
      - not run on the current tree

@@ -1,0 +1,866 @@
+Sharing in rounds
+=================
+
+In this release the engine still shares by the phase groups of the
+Assignment document. The rules below are held by the reference model's
+rounds mode and measured on the model alone by its share harness. The engine
+follows them in a later release.
+
+Each port shares its non-assured and best-effort words in rounds of
+``P = 2^E`` frames. In the first frame of a round every active sharing
+allocation is credited its whole share of the round at once, and the round
+then pays the credits in one lap over the port's ONUs in a fixed lap order,
+so that the sharing allocations of an ONU pay one burst overhead per round. A lap
+that ends pays every saturated allocation exactly its weight times the
+round's quantum, wherever the lap reaches it, so over whole rounds the
+saturated allocations of a class receive words in proportion to their
+weights. The words of a frame no longer have to match the set of
+allocations that are due in it.
+
+A few allocations do not fit one payment per round and are served in every
+frame outside the lap: those whose maximum rate caps them below their share,
+and those whose round credit would not fit in their DBA-cycle room or would
+take a deficit past half of its bound.
+
+What the rounds replace
+-----------------------
+
+The rounds replace these parts of the Assignment document:
+
+* in section "Pass 2", everything from "Pass 2 then predicts the sharing"
+  to the end of the section, that is the phase, the due and owed tests, the
+  claims, the moves and the choice of ``E`` (the reservation of ``RS``
+  stays, in section "Pass 2 sharing terms" below);
+* sections "Quanta", "Passes 3 and 4", "Service period" and "Phase
+  balancing", with the capped-load table ``CG`` and the group claims ``G``;
+* in section "State", the port fields ``R3``, ``R4``, ``QN``, ``QB``,
+  ``MN``, ``MB``, ``ME``, ``SN``, ``DN``, ``AN``, ``SB``, ``DB`` and ``AB``
+  and the entry fields ``OWED`` and ``PO``, and the meaning of ``E``;
+* in sections "New state", "Integer widths" and "Implementation", the lines
+  of the fields and values above.
+
+Everything else in the Assignment document stands: the passes, the notation,
+the two-phase state with ``WROTE`` and ``APPLY``, the ONU enables, the frame
+budget and the guard, pass 1, pass 2 up to its sharing prediction with
+``R2``, the grant records, the fallback-build job and the job interface.
+The symbols of that document (``CL``, ``GL``, ``BL``, ``RS``, ``OPEN``,
+``REG``, ``DL2``, ``XR2``, ``L``, ``PG``, ``EXG`` and the rest) keep their
+meaning here.
+
+Notation
+--------
+
+All quantities are integers. A deficit, a credit and a quantum are in units
+of 1/256 word. For a value ``x`` in that unit:
+
+.. code-block:: text
+
+   wh(x)   = max(floor(x / 256), 0)        whole words, zero for a debt
+   frac(x) = x - 256 x floor(x / 256)      0 to 255, also for a negative x
+
+``floor`` rounds towards minus infinity. ``a mod b`` is 0 to ``b - 1``, also
+for a negative ``a``. The job carries the frame number ``f`` (``job_frame``,
+the frame number latched after FS(n)) and the bank ``b``. ``NONU`` is the
+build's ONU count (256) and ``NC`` the DBA cycle length of bank ``b``. The
+job of FS(n) builds the map of frame n+1, and the rounds count frames by the
+job's ``f``, so a round of ``P`` frames starting at ``f`` = n carries the maps
+of frames n+1 to n+P.
+
+A sharing entry is a valid entry of class 2 or 3 with ``WT`` above zero. For
+a sharing entry of ONU ``o`` and class ``c``:
+
+.. code-block:: text
+
+   MX = max(M - F - A, 0)        excess words per frame
+   RM = MX x NC                  DBA-cycle room
+
+``MX`` is the maximum less the fixed and assured rates, because assured
+words are granted in pass 2 and are no part of the share.
+
+State
+-----
+
+The rounds keep the following port state, with base and pending copies that
+follow the apply rule of the Assignment document (section "State"). All
+fields are zero after reset.
+
+===========  =====  ============================================================
+Port state   Bits   Meaning
+===========  =====  ============================================================
+``R2``       10     resume index of pass 2, unchanged
+``E``        3      exponent of the round in progress, ``P = 2^E``
+``XF``       3      exponent that the lap needs, largest asked since the
+                    last change of ``E``
+``XH``       3      exponent at which half the room would do, largest asked
+                    in the round
+``RV``       1      a round has been started since reset
+``RB``       1      configuration bank of the job that wrote the state
+``RF``       16     frame number of the first frame of the round in progress
+``RA``       22     sharing words of the round in progress so far
+``LS``       8      lap position at which the lap of the round in progress
+                    started
+``LD``       9      ONUs that the lap has passed, 0 to ``NONU``
+``CUT``      1      the ONU at the cursor was cut in the last frame
+``QN``       30     non-assured quantum of the round, 22.8
+``QB``       30     best-effort quantum of the round, 22.8
+===========  =====  ============================================================
+
+The lap visits the ONUs in lap order. The lap position of ONU ``o`` is
+``LP(o)``, the ONU index with its ``log2(NONU)`` bits reversed (bit 0
+becomes bit 7 at 256 ONUs), and the ONU at lap position ``k`` is
+``LP(k)`` too. The lap cursor is position ``(LS + LD) mod NONU``. The lap
+has ended when ``LD`` is ``NONU``, and ONU ``o`` is still unpaid in the round
+when ``(LP(o) - LS) mod NONU >= LD``.
+
+The reversed order puts ONUs of distant indexes next to each other, so that a
+table whose weights or allocation counts follow the ONU index (a heavy and a
+light half, for example) gives every frame of the round a similar mix. In ONU
+order such a table makes one frame of the round run out of descriptors long
+before its words.
+
+Each entry keeps:
+
+============  =====  =========================================================
+Entry state   Bits   Meaning
+============  =====  =========================================================
+``DEF``       25     deficit, signed 16.8, as in the Assignment document
+``ACC``       19     unchanged
+``TAG``       4      unchanged
+``AGE``       8      unchanged
+``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
+                     2 ``CAP``, 3 ``BIG``
+============  =====  =========================================================
+
+``KIND`` is decided in the round's first job and kept until the next round
+starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
+paid by the lap, and ``CAP`` and ``BIG`` entries form the every-frame set.
+
+A map job also keeps a per-ONU want RAM, one word per ONU, which is cleared
+(or marked unwritten) at the start of every job:
+
+============  =====  =========================================================
+Field         Bits   Meaning
+============  =====  =========================================================
+``WS(2)``     26     lap want of the ONU's non-assured entries, words
+``WS(3)``     26     lap want of the ONU's best-effort entries, words
+``ND(2)``     11     descriptors that the non-assured wants need
+``ND(3)``     11     descriptors that the best-effort wants need
+``PRF``       2      burst profile of the ONU
+``MEM``       1      the ONU has a lap member (section "Period choice")
+============  =====  =========================================================
+
+Round start
+-----------
+
+A map job starts a round unless the round of its state is still running.
+With ``st`` the current state of the job (the base or pending copy, as
+``APPLY`` selects):
+
+.. code-block:: text
+
+   RUNNING = st.RV and st.RB == b and ((f - st.RF) mod 65536) < 2^st.E
+   RSTART  = not RUNNING
+
+   if RUNNING:
+     EJ = st.E ; RF = st.RF
+   else:
+     EJ = st.E
+     if st.XF > st.E and f mod 2^(st.E + 1) == 0: EJ = st.E + 1
+     if st.XF < st.E and st.XH < st.E and f mod 2^st.E == 0: EJ = st.XH
+     RF = f - (f mod 2^EJ)
+   ONTIME = RSTART and st.RV and st.RB == b
+            and ((f - st.RF) mod 65536) == 2^st.E and f mod 2^EJ == 0
+   P  = 2^EJ
+   FL = P - ((f - RF) mod 65536)
+
+``EJ`` is the job's exponent and ``FL`` the frames left in the round, the
+job's own frame included. In ordinary operation a round starts in every job
+whose frame number is a multiple of ``P``, and ``ONTIME`` is set. A round
+also starts in the first job after reset (``RV`` clear), in the first job
+that uses a new configuration bank (``RB`` differs from ``b``), and in the
+first job after a round whose state was lost to discarded maps. Such a
+round is late: it keeps the alignment of ``RF`` and has fewer than ``P``
+frames.
+
+``P`` rises by one step at a round start whose frame number is a multiple of
+the doubled ``P``, and falls to ``2^XH`` at any round start that is on time.
+A late round never changes ``P``.
+
+``P`` divides 64 x ``NC`` for every DBA cycle length, so a window of 64 DBA
+cycles holds ``64 x NC / P`` rounds' worth of frames. A round and a DBA cycle
+start together only when the alignments allow it (with ``NC`` = 3 and ``P`` =
+4 never), so a window is taken from a DBA-cycle boundary. While ``P`` stays
+the same and the lap ends in every round, each allocation is paid at the
+same frame of every round, and a window of 64 DBA cycles pays it exactly
+``64 x NC / P`` times whatever its phase to the rounds: the frames that the
+window cuts off the first round are the ones that it adds from the last.
+
+Period choice
+-------------
+
+Every map job measures the room that the lap has in its frame and records
+the exponent that it asks for in ``XF`` and ``XH`` of its pending state. The
+next round start uses ``XF`` and ``XH`` of the state that it applies, so the
+measurement comes from the used maps of the round.
+
+In pass 3, an entry is a lap member when it is a sharing entry with ``L``
+above zero and ``KIND`` neither ``CAP`` nor ``BIG``. In visiting order:
+
+.. code-block:: text
+
+   if member:
+     if REG == 0: NDL = NDL + 1
+     if not MEM[ONU]:
+       MEM[ONU] = 1
+       if not OPEN[ONU]: NBL = NBL + 1
+
+``REG`` and ``OPEN`` are read as they stand when pass 3 visits the entry.
+``NDL`` is thus the descriptors and ``NBL`` the bursts of one lap. The scan
+also counts ``NDW`` and ``NBW``, the descriptors and bursts of the ONUs that a
+whole frame of lap words would pay, and sets ``FULL`` when the lap still has
+ONUs beyond them (section "Lap scan"). When the scan ends, with ``GL`` and
+``BL`` after the every-frame grants of pass 3 and ``NW`` the windows of the
+job:
+
+.. code-block:: text
+
+   GR  = max(GL + 2 x NW - 1, 0)
+   BR  = max(BL + 2 x NW - 1, 0)
+   NDX = max(NDL, P x NDW) if FULL else NDL
+   NBX = max(NBL, P x NBW) if FULL else NBL
+   EF  = smallest e in 0..6 with NDX <= 2^e x GR and NBX <= 2^e x BR, else 6
+   EH  = smallest e in 0..6 with 2 x NDX <= 2^e x GR and 2 x NBX <= 2^e x BR,
+         else 6
+   EC  = min(floor(log2(PM)), 6), or 6 when no entry sets PM
+
+   if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
+   else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
+   XF = min(XF, EC) ; XH = min(XH, EC)
+
+The one descriptor and one burst taken off ``GR`` and ``BR`` are the split of
+the ONU at which a frame runs out. The window terms are added back so that a
+round's first frame, which alone can hold windows, asks for the same period
+as the others. ``NDX`` and ``NBX`` are the counts of one lap, either on
+average or at the density of this frame's part of the lap, whichever is
+larger, because a lap that fits on average still leaves words unused in a
+frame whose ONUs have many descriptors per word.
+
+``XF`` keeps the largest ask of the round, and keeps an ask above ``E``
+across round starts until ``P`` has risen to it one step at a time. ``XH``
+keeps the largest ask of the round at which half of the room would do, so
+``P`` falls only when every frame of the round would still fit in half of
+its descriptors and bursts.
+
+``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
+sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
+above it, because a lap member whose payments lie further apart than its
+poll interval is polled between them, and the polls of every member cost
+more descriptors and bursts than the longer round saves. A poll frame would
+then ask for a still longer round.
+
+Pass 2 sharing terms
+--------------------
+
+Pass 2 is unchanged up to its grants and ``L``. For every sharing entry it
+then forms the entry's deficit before sharing and reserves the overhead of
+its ONU:
+
+.. code-block:: text
+
+   D0 = clamp(st.DEF - 256 x PG, -2^24, 2^24 - 1)
+   LR = min(DL2, RM)
+   DZ = frac(D0) if RSTART and LR == 0 else D0
+   if L > 0 and not OPEN[ONU] and not RSV[ONU]:
+     RSV[ONU] = 1 ; RS = RS + OH(PROF)
+   if L > 0 and not TM and PI != 0: PM = min(PM, PI)
+
+``OPEN`` is read after the entry's own pass 2 grant. ``RS`` serves only the
+estimated ``R`` of section "Pool and quanta", as the overheads of the ONUs
+whose sharing allocations have no burst after pass 2.
+
+In a round's first job pass 2 also classifies every sharing entry and sums
+the terms of the pool. ``Qc`` is ``st.QN`` for class 2 and ``st.QB`` for
+class 3, that is the quantum of the previous round:
+
+.. code-block:: text
+
+   CRP = WT x Qc
+   if LR == 0:
+     KIND = NONE
+   else if 256 x DL2 < CRP and DL2 <= RM:
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+   else if 256 x MX x P < CRP and P > 1:
+     KIND = CAP ; CT = CT + min(P x MX, DL2)
+   else if 256 x MX x P < CRP:
+     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+   else if CRP > 256 x RM or CRP >= 2^23:
+     KIND = BIG ; W(c) = W(c) + WT
+   else if DZ >= 2^23:
+     KIND = LAP ; LZ = 1
+   else:
+     KIND = LAP ; W(c) = W(c) + WT
+   DS = DS + DZ
+
+``LR`` is the entry's demand within the room of a whole DBA cycle. The
+classification uses it rather than ``L``, because ``L`` also holds the room
+left in the current cycle: an allocation whose cycle room is spent in the frame
+of a round start, but comes back in the next cycle inside the round, is still
+active and is credited. ``CRP`` is the credit that the entry would get at the
+previous quantum. An entry with ``LM`` set is predicted limited and is credited
+its limit instead of a share: its demand is below its credit and one payment
+can take all of it, or at ``P`` = 1 its excess rate is below its credit. The
+demand test comes first, so that an allocation with little demand is paid once
+a round whatever its maximum, and does not take a descriptor in every frame. A
+``CAP`` entry is predicted capped, because its excess rate is below its share
+of one frame while its demand is not. A ``BIG`` entry has a round credit that
+exceeds its DBA-cycle room or reaches half of the deficit bound (2^23 is 32,768
+words), and shares by weight, so a demand-limited allocation of large weight is
+never ``BIG``: it would keep the weight of the whole pool in ``W(c)`` and leave
+its words unused. ``BIG`` applies at every ``P``, because at ``P`` = 1 a credit
+can be a whole frame of 38,880 words, which a deficit carried from the frame
+before would take past the bound. At ``P`` = 1 only the test on half of the
+bound can hold, since a credit above the DBA-cycle room has an excess rate
+below the credit. The credit of a limited entry is at most 32,767 words, so
+that it cannot take a deficit to the bound. An entry with ``LZ`` set already
+holds half of the deficit bound, because the lap has not reached it for a
+while, and it is not credited in this round.
+
+``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the weight of the entries that share
+the class by weight, ``BIG`` entries included. ``CT`` is what the capped
+entries will take in the round, at most their backlog, because a capped entry
+whose backlog drains inside the round takes less than its excess rate in the
+later frames and a larger reservation would leave those words unused. ``LT`` is
+the credits of the limited entries and ``DS`` every word that the deficits of
+the sharing entries hold, fractions and debts included. After reset ``st.QN``
+and ``st.QB`` are zero, so the first round credits every active entry by
+weight.
+
+An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
+does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
+
+Pool and quanta
+---------------
+
+In a round's first job the engine forms the pool after pass 2 and divides it
+before pass 3. ``R`` is the sharing words of the previous round:
+
+.. code-block:: text
+
+   if ONTIME and EJ >= st.E: R = st.RA x 2^(EJ - st.E)
+   else if ONTIME:           R = floor(st.RA / 2^(st.E - EJ))
+   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
+
+   POOL = 256 x R - DS - 256 x CT - 256 x LT
+   N2   = max(POOL, 0)
+   if W(2) > 0: QN = floor(N2 / W(2)) ; N3 = N2 - W(2) x QN
+   else:        QN = st.QN           ; N3 = N2
+   if W(3) > 0: QB = floor(N3 / W(3))
+   else:        QB = st.QB
+
+``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
+its predecessor measured (section "Round words"), scaled by the new ``P``
+over the old when ``P`` changes. A round without a predecessor, which is the
+first after reset, after a commit or after discarded maps, estimates them
+from its own first frame: the frame's words less the split reserve, times
+the frames left, less one overhead for every ONU whose sharing allocations
+have no burst yet.
+
+The quiet windows of a round take no word of ``CL``, because a window and
+its reserve lie in the frame space that CAPACITY leaves free (Quiet windows,
+section "Window check"). The pool therefore has no window term. The
+windows take their descriptors and bursts from the lap of the round's first
+frame.
+
+``QN`` and ``QB`` are quotients of the iterative divider, one bit per cycle.
+``N2`` is below 2^30 because ``R`` is below 2^22, so both quanta fit in 30
+bits and ``WT x Q`` is exact in the deficit's unit. The remainder of each
+division is dropped: its words are not granted in this round and return in
+the next ``R``. Best effort shares what the non-assured credits leave, which
+is the whole pool when no non-assured entry shares by weight and otherwise
+the non-assured remainder. A class with no weight keeps its quantum, so that
+the next round can still predict caps and limits.
+
+Pass 3
+------
+
+Pass 3 visits the indexes from 0 to 1,023 (there is no ``R3``). For each
+sharing entry:
+
+.. code-block:: text
+
+   Q   = QN if class 2 else QB
+   D1  = DZ
+   if RSTART and KIND == LAP and not LM and not LZ
+      and (WT x Q > 256 x RM or WT x Q >= 2^23):
+     KIND = BIG
+   if RSTART and KIND == LAP and not LZ:
+     D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
+   if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
+   D1  = min(D1, 2^24 - 1)
+
+   if KIND == CAP:
+     w = min(MX, L) ; g = guard(w) ; D2 = frac(D1)
+   else if KIND == BIG:
+     w = min(wh(D1), L, MX) ; g = guard(w) ; D2 = frac(D1)
+   else:
+     g = 0
+   EXG = EXG + g
+
+   UNPAID = ((LP(ONU) - LS) mod NONU) >= LD
+   WN  = min(wh(D1), L) if KIND == LAP and UNPAID else 0
+   if WN > 0:
+     if WS(2)[ONU] == 0 and WS(3)[ONU] == 0:
+       UO = UO + (0 if OPEN[ONU] else OH(PROF))
+     WS(c)[ONU] = WS(c)[ONU] + WN ; UW = UW + WN
+     if REG == 0: ND(c)[ONU] = ND(c)[ONU] + 1
+     PRF[ONU] = PROF
+
+``LS`` and ``LD`` are the job's lap start and passed count: at a round start
+``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts at
+its predecessor's cursor, and otherwise both are taken from ``st``. ``Q`` is
+the quantum of the round, which is the one just divided in a round's first
+job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
+the guard of the Assignment document (section "Frame budget and limits"),
+which charges the words, the descriptor and the overhead of each grant.
+
+A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
+for ``BIG`` with the previous quantum, which can be far below the new one
+(zero when the class had no weight), so pass 3 repeats the test with the new
+quantum and makes such an entry ``BIG``. It shares by weight either way, so
+the pool and the quanta do not change. A ``BIG`` entry is
+credited a ``P``-th of its round credit in every job of the round and granted
+the whole words of its deficit, within its limit and its excess rate. It
+keeps only the fraction, so a frame that cannot grant it (one whose
+descriptors the polls of pass 2 have taken, for example) costs it that
+frame's credit, and every ``BIG`` entry of the frame alike. A carried
+credit would instead be paid first to the entries of low index in the next
+frames, which leaves the shortfall to the last ones. A ``CAP`` entry is not
+credited and is granted its excess rate, within its
+limit, in every frame. Both every-frame kinds are served here, ahead of the
+lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
+passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
+still has to pay.
+
+A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
+2^23 and is not added to a deficit of 2^23 or more, and a ``BIG`` entry
+carries only a fraction into the next frame, where its credit adds less than
+one frame of 38,880 words. The model flags a deficit at the bound, and the
+engine will carry an assertion.
+
+Shortfall spread
+----------------
+
+After pass 3 the engine checks whether the rest of the round can still pay
+the lap, if every frame left gives what this one gives:
+
+.. code-block:: text
+
+   SUP = FL x CL - UO
+   K   = 65536                          if RSTART or UW == 0 or SUP >= UW
+         0                              if SUP <= 0
+         floor(SUP x 65536 / UW)        otherwise
+
+with ``CL`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
+the iterative divider. In this frame the lap pays every want scaled by
+``K``, in the scan and in pass 4. A frame with fewer words than the lap
+expected therefore spreads its shortfall over every allocation that the
+round has not yet paid, in proportion to its want, instead of leaving the
+tail of the lap unpaid. What an allocation is not paid stays in its deficit
+and is paid at its next visit, and the pool of the next round has already
+taken it off.
+
+A round's first frame never spreads, because its pool was just formed from
+the words of the previous round and holds no shortfall yet. A first frame
+with fewer words than the others (one that carries the polls of many idle
+allocations, for example) would otherwise scale every payment of that
+frame, although the later frames make up for it. In a static table ``K`` is
+65,536 in every frame.
+
+Lap scan
+--------
+
+The scan walks the ONUs from the cursor, one per cycle, and takes whole ONUs
+while the frame has room for them. With ``CL``, ``GL`` and ``BL`` after
+pass 3:
+
+.. code-block:: text
+
+   S(c, o) = floor(WS(c)[o] x K / 65536)        for c = 2, 3
+   LW = CL ; GW = GL ; BW = BL ; NT = 0 ; CUTO = none
+   while LD + NT < NONU:
+     o   = LP((LS + LD + NT) mod NONU)
+     w   = S(2, o) + S(3, o)
+     nb  = 0 if OPEN[o] else 1
+     ohc = OH(PRF[o]) x nb
+     nd  = ND(2)[o] + ND(3)[o]
+     if w == 0:
+       NT = NT + 1
+     else if w + ohc <= LW and nd <= GW and nb <= BW:
+       LW = LW - w - ohc ; GW = GW - nd ; BW = BW - nb ; NT = NT + 1
+     else:
+       CUTO = o ; stop
+
+The ONUs passed, ``NT`` of them from the cursor, are taken (an ONU without a
+want is passed at no cost). When the frame runs out at an ONU, that ONU is
+cut and receives the words left, non-assured first. With no descriptor left
+it can still pay its entries that already have one, such as those polled in
+pass 2:
+
+.. code-block:: text
+
+   if nb <= BW and LW > ohc: WC = LW - ohc ; DC = GW
+   else:                      WC = 0 ; DC = 0
+   if S(2, CUTO) <= WC and ND(2)[CUTO] <= DC:
+     CW(2) = S(2, CUTO) ; CD(2) = ND(2)[CUTO]
+     CW(3) = WC - S(2, CUTO) ; CD(3) = DC - ND(2)[CUTO]
+   else:
+     CW(2) = WC ; CD(2) = DC ; CW(3) = 0 ; CD(3) = 0
+
+The scan then walks on from the cursor for the period choice, with the words
+alone, and counts what a whole frame of lap words would need:
+
+.. code-block:: text
+
+   MW = CL ; NDW = 0 ; NBW = 0 ; FULL = 0 ; k = 0
+   while LD + k < NONU:
+     o  = LP((LS + LD + k) mod NONU)
+     w  = S(2, o) + S(3, o)
+     nb = 0 if OPEN[o] else 1
+     if w > 0 and w + OH(PRF[o]) x nb > MW: FULL = 1 ; stop
+     if w > 0:
+       MW = MW - w - OH(PRF[o]) x nb ; NDW = NDW + ND(2)[o] + ND(3)[o]
+       NBW = NBW + nb
+     k = k + 1
+
+The walk reads the same words as the scan and goes on past the cut ONU, so
+the scan and the walk take at most ``NONU - LD`` cycles together.
+
+The new ``LD`` is ``LD + NT``, so the cursor stops at the cut ONU, whose rest
+is paid in the next frame. The new ``CUT`` is set when the scan cut an ONU
+with ``WC`` above zero, and is clear otherwise. When the scan comes back to
+``LS`` without a cut, the lap has ended, and the round's later frames make no
+lap grants. A job whose lap has already ended makes no scan, takes no ONU
+(``NT`` = 0, no cut ONU) and writes ``CUT`` clear.
+
+Pass 4
+------
+
+Pass 4 visits the indexes from 0 to 1,023 (there is no ``R4``). For each
+sharing entry of ``KIND`` ``LAP``, with ``pos = (LP(ONU) - LS - LD) mod NONU``
+and ``LD`` as before the scan:
+
+.. code-block:: text
+
+   w0 = floor(WN x K / 65536)
+   nd = 1 if REG == 0 else 0
+   if pos < NT:
+     w = w0
+   else if ONU == CUTO:
+     w = min(w0, CW(c)) if CD(c) >= nd else 0
+   else:
+     w = 0
+   g = guard(w)
+   if ONU == CUTO and g > 0: CW(c) = CW(c) - g ; CD(c) = CD(c) - nd
+   if pos < NT or ONU == CUTO:
+     D2 = frac(D1) if g == L else D1 - 256 x g
+   else:
+     D2 = D1
+   EXG = EXG + g
+
+A sharing entry of ``KIND`` ``NONE`` keeps ``D2 = D1``, and ``CAP`` and ``BIG``
+entries keep ``D2`` of pass 3. The cut ONU's entries are thus paid in index
+order, its non-assured entries first, up to the words and descriptors left.
+
+A grant is the whole words of the deficit, and the fraction stays. A grant
+that reaches the entry's own limit ``L`` clears the deficit to its fraction,
+so idle and demand-limited allocations bank nothing and a poll debt is
+forgiven. The scan charges the words, descriptors and bursts of every taken
+ONU with sums that are never below what pass 4 grants, so the guard of pass
+4 never cuts a grant of a taken ONU. The guard still runs, and the engine
+will carry an assertion that it does not cut.
+
+Round words
+-----------
+
+Every map job adds its frame's sharing words to ``RA``:
+
+.. code-block:: text
+
+   SW = CL2 - OV3 - OV4 + OVC - H - (CL4 if CC else 0)
+   RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
+
+``CL2`` is ``CL`` after pass 2, ``OV3`` and ``OV4`` the burst overheads that
+the guard charged in passes 3 and 4, and ``OVC`` the overhead charged in
+pass 4 for the ONU at the cursor (``LP((LS + LD) mod NONU)`` with ``LD`` as
+before the scan) when ``st.CUT`` is set, or zero. ``CC`` is set when the
+guard of pass 3 cut an every-frame grant because ``GL`` or ``BL`` ran out,
+and ``CL4`` is ``CL`` after pass 4. ``SW`` is
+thus the frame's words after passes 1 and 2, every-frame grants included,
+less the overheads of the every-frame bursts and of the lap's bursts, less
+one maximum overhead ``H`` for a split whether or not the frame made one.
+The overhead of a cut ONU's second burst is not counted twice. A frame that
+ran out of descriptors or bursts before its every-frame grants could be made
+leaves out the words that remain after pass 4, because no sharing entry could
+be granted them, and a pool that promised them would credit the every-frame
+set more than the other frames can pay. The next
+round on time takes ``RA`` as its ``R``. A discarded map writes no state, so
+a fallback frame adds nothing to ``RA``, which is right because it carried
+no sharing word.
+
+Discarded maps and fallback frames
+----------------------------------
+
+Every field above is in the two-phase state, so a discarded map moves neither
+the deficits nor the cursor nor the round. The next job starts from the same
+state and the same cursor, and the frame whose map was discarded is lost to
+the lap. When the discarded map was a round's first, the next job finds the
+round not started and starts it late, with the estimated ``R``. A round that
+loses frames may not end its lap. Its unpaid allocations keep their
+deficits, which the next pool takes off, and the next round starts at the
+cursor.
+
+Reset and commit
+----------------
+
+After reset every state field is zero, so the first map job starts a round
+with ``P`` = 1, the estimated ``R`` and zero quanta, and its lap starts at
+ONU 0. A commit keeps the deficits and the lap position, and the first job on
+the new bank starts a late round, with the estimated ``R``, because the
+previous round's words were measured on the old configuration. The
+``KIND`` of every entry is decided again in that job. A fallback-build job
+reads and writes no state, as before.
+
+Limits
+------
+
+The rounds meet the share figure only as far as the frames carry sharing
+grants. These cases are known to fall short of it, or of the bound on unused
+words, in the share tables:
+
+* Polls. Pass 2 grants polls before any sharing word. Allocations that are
+  idle, or starved by the other class, are polled together once per poll
+  interval, because their ages run in step from the commit. Such a frame can
+  be left with few descriptors, so its lap takes few ONUs and leaves most of
+  its words unused. The period choice counts the frame, up to the poll
+  interval cap, but no rule here can grant its words. A table whose polls
+  alone need more descriptors than the frames leave (576 allocations polled
+  every 8 frames beside 448 fixed grants need 72 a frame where 64 are left)
+  cannot pay its lap at any period.
+* A class that receives only poll words. Its allocations get one word per
+  poll interval each, whatever their weights.
+* Whole words. An allocation with an ideal below 200 words carries a
+  fraction of up to one word at either end of a window, which is more than
+  0.5% of its ideal.
+* Changing traffic. A round credits the words of the previous round, so a
+  round with more words than its predecessor leaves the difference unused,
+  and one with fewer spreads the shortfall.
+
+Quiet windows
+-------------
+
+lr_qwn takes quiet windows into a map only in a job that starts a round.
+lr_asg offers, for the job that is starting, ``RSTART`` as computed above
+from the port state, ``job_frame`` and ``job_bank``, and the window check of
+a job that does not start a round takes no window, so its ``NW`` is 0. A
+window request stays READY until a round-start job takes it, which is at
+most ``P`` frames later than without rounds. PLOAM requests are taken by
+every job as before.
+
+Worked examples
+---------------
+
+The examples use the profiles of the share tests (overheads 14, 7, 32 and 4
+words, so ``H`` is 32), a DBA cycle of one frame, no fixed grants, no
+windows and no polls (``PI`` = 0). Every allocation named is valid and all
+others are invalid, and every sharing allocation has a maximum of 38,880
+words and profile 1 (7 words).
+
+A round with a cut ONU
+~~~~~~~~~~~~~~~~~~~~~~
+
+CAPACITY is 300 words. Five best-effort allocations are saturated (demand
+65,535), and allocation 5 is assured (class 1, ``A`` = ``M`` = 93) with no
+demand yet:
+
+=====  =====  ======  =================
+Index  ONU    ``WT``  ``st.DEF``
+=====  =====  ======  =================
+0      0      1       128
+1      0      3       0
+2      1      2       64
+3      2      4       0
+4      3      6       200
+5      4      0       0 (class 1)
+=====  =====  ======  =================
+
+The port state before frame 100 holds ``E`` = 1, ``XF`` = ``XH`` = 1, ``RV`` =
+1, ``RF`` = 98, ``RA`` = 500, ``LS`` = 0, ``LD`` = 256, ``CUT`` = 0 and
+``QB`` = 8,000, and every ``KIND`` is ``LAP``. Lap positions 0, 64, 128 and
+192 hold ONUs 0, 2, 1 and 3.
+
+Frame 100 starts a round on time with ``P`` = 2 and ``FL`` = 2. ``CRP`` is at
+most 6 x 8,000, so every entry stays ``LAP`` without a limit, ``W(3)`` is 16
+and ``DS`` is 392. ``R`` is 500, ``POOL`` = 256 x 500 - 392 = 127,608 and
+``QB`` = floor(127,608 / 16) = 7,975, which drops a remainder of 8. The lap
+starts at position 0 with ``K`` = 65,536:
+
+=====  ===============  ===========  ====  ======  ===========
+Index  ``D1``           ``WN``       ONU   Grant   ``D2``
+=====  ===============  ===========  ====  ======  ===========
+0      128 + 7,975      31           0     31      167
+1      23,925           93           0     93      117
+2      64 + 15,950      62           1     31      8,078
+3      31,900           124          2     124     156
+4      200 + 47,850     187          3     0       48,050
+=====  ===============  ===========  ====  ======  ===========
+
+The scan takes ONU 0 (124 + 7 words, 169 left) and ONU 2 (124 + 7, 38 left),
+passes the empty positions between them at no cost, and stops at ONU 1, whose
+62 + 7 words do not fit. ONU 1 is cut with ``WC`` = 38 - 7 = 31 words, all of
+them best effort, so allocation 2 is paid 31 of its 62 words. ``NT`` is 128,
+the new ``LD`` 128 and ``CUT`` 1. The frame grants 279 words and 21 overhead
+words, so ``SW`` = 300 - 21 - 32 = 247 and ``RA`` = 247. The walk of the
+period choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
+``NBX`` = 4, and ``XF`` = ``XH`` = 0.
+
+Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
+31 + 187 = 218 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
+65,536. The scan takes ONU 1 (31 + 7) and ONU 3 (187 + 7), and the lap ends
+with 68 words unused. Allocation 2 now holds 142 and allocation 4 holds 178.
+ONU 1 was cut, so its second overhead is counted back (``OVC`` = 7): ``SW`` =
+300 - 14 + 7 - 32 = 261 and ``RA`` = 508. Over the round each allocation
+received the whole words of its credit: 31, 93, 62, 124 and 187.
+
+Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
+so ``P`` falls to 1 and ``R`` = floor(508 / 2) = 254. ``DS`` = 167 + 117 +
+142 + 156 + 178 = 760, ``POOL`` = 64,264 and ``QB`` = 4,016.
+
+A shortfall spread
+~~~~~~~~~~~~~~~~~~
+
+Take the same frame 100, but let allocation 5 report 93 words before frame
+101. Pass 2 of frame 101 grants them with ONU 4's overhead, so ``CL`` is 200
+after pass 3. ``SUP`` = 200 - 14 = 186 is below ``UW`` = 218, so ``K`` =
+floor(186 x 65,536 / 218) = 55,916. The scan pays ONU 1 floor(31 x 55,916 /
+65,536) = 26 words and ONU 3 floor(187 x 55,916 / 65,536) = 159 words, which
+leaves one word, and the lap ends. Allocation 2 keeps 1,422 (5.55 words) and
+allocation 4 keeps 7,346 (28.7 words) for the next round, whose pool takes
+them off first. ``SW`` = 200 - 14 + 7 - 32 = 161, so ``RA`` = 408.
+
+A period that rises and falls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a table of 700 saturated best-effort allocations on 200 ONUs, none with
+a burst of its own, which measures ``NDL`` = 700 and ``NBL`` = 200 with ``GR``
+= 511 and ``BR`` = 255, and whose walk finds no part denser than the average.
+At ``P`` = 1 a job asks ``EF`` = 1 (700 <= 2 x 511) and ``EH`` = 2
+(1,400 <= 4 x 511). ``XF`` becomes 1, and the next job whose frame number is
+even starts a round with ``P`` = 2. With the same counts ``XF`` stays 1 and
+``XH`` 2, so ``P`` stays 2. When 500 of the allocations and 140 of the ONUs go
+idle, ``NDL`` is 200 and ``NBL`` 60, every job of a round asks ``EF`` = ``EH``
+= 0, and ``P`` falls to 1 at the next round start on time. With ``PI`` = 8
+on the active entries ``EC`` is 3, and no ask takes ``P`` above 8.
+
+Every-frame and large entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``NC`` = 1 and ``P`` = 4, an allocation of weight 200 with ``MX`` = 150
+and a previous quantum ``Qc`` of 297 (1.16 words per weight unit) has
+``CRP`` = 59,400, a round credit of 232 words. It is not ``CAP``, because
+256 x 150 x 4 = 153,600 is not below ``CRP``, but it is ``BIG``, because
+``CRP`` exceeds 256 x ``RM`` = 38,400. It is credited floor(59,400 / 4) =
+14,850 in every frame and granted 58 words a frame, with a 59th word
+whenever its fraction has grown past a word.
+With ``NC`` = 3 its room is 450 words, so it is an ordinary ``LAP`` entry
+paid 232 words once a round.
+
+An allocation whose ``MX`` is 40 and whose ``CRP`` is 59,400 at ``P`` = 4 is
+``CAP`` (40,960 < 59,400): it is granted 40 words in every frame, takes 160
+words of the pool and is not credited.
+
+A single non-assured allocation of weight 1 beside best-effort ones takes
+the whole pool as its credit, for example ``QN`` = 38,000,000 at ``P`` = 4.
+That is above 2^23, so it is ``BIG`` and credited 9,500,000 (37,109 words)
+in every frame, which stays below the deficit bound because the entry keeps
+only its fraction. At ``P`` = 1 the same entry is ``BIG`` with the credit of
+one frame.
+
+New state
+---------
+
+Pass 4 writes, for each entry, the pending copy:
+
+============  =============================================================
+Field         Value
+============  =============================================================
+``DEF``       ``D2`` of the entry, zero for an entry that is not a sharing
+              entry
+``ACC``       ``ACC0 + EXG``, zero for an invalid entry
+``TAG``       ``t``
+``AGE``       as in the Assignment document
+``KIND``      the kind of the entry as decided in pass 2 of a round's first
+              job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
+              a sharing entry
+============  =============================================================
+
+The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
+``ET`` from the period choice, ``RV = 1``, ``RB = b``, ``RF``, ``RA``, ``LS``,
+``LD`` and ``CUT`` from the scan, and the quanta of the round.
+
+Integer widths
+--------------
+
+=================================  =====  ===============================
+Value                              Bits   Note
+=================================  =====  ===============================
+``D0``, ``DZ``, ``D1``, ``D2``     25     signed
+``DS``                             35     signed
+``POOL``                           36     signed
+``CRP``, ``WT x Q``                38
+``Q``, ``N2``, ``N3``              30
+``W(c)``                           18
+``CT``                             32
+``LT``, ``WS(c)``, ``UW``          26
+``R``, ``RA``                      22
+``RM``                             19
+``LR``                             16
+``UO``                             17
+``SUP``                            29     signed
+``K``                              17
+``NDL``, ``NBL``, ``ND(c)``        11
+``NDW``, ``NBW``                   11
+``NDX``, ``NBX``                   17
+``PM``                             8
+``LW``                             28     signed, as ``CL``
+``CW(c)``                          16
+=================================  =====  ===============================
+
+Implementation
+--------------
+
+The rounds need no group tables, claims, capped-load table or balancer. Per
+port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` joins
+the asg state table. The per-ONU want RAM is one one-read one-write
+register-file macro of ``NONU`` words, used by one job at a time, with the
+last write forwarded to a read of the same ONU in its cycle, because pass 3
+can add to one ONU in consecutive cycles. A flop per group of words records
+which words the job has written, as for the ONU flags, so the RAM needs no
+clearing pass.
+
+Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
+before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
+Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
+stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
+no logic. The quanta are two 30-bit divisions of the iterative divider in a
+round's first job, and ``K`` a 17-bit division in every job with a lap. The
+scan reads one want word and one flag word per cycle and decides one ONU per
+cycle. It keeps the budgets of the payment and of the period walk side by
+side, so the two take at most ``NONU`` cycles and a read latency together.
+The capacity and count guard remains the only loop that closes in one
+cycle of a pass, and the scan's own budget update is of the same depth.
+
+A map job therefore takes the four passes as before, the two quanta
+divisions in a round's first job instead of the two share divisions, the
+``K`` division and the scan. With 256 ONUs this is planned at about 4,500
+cycles, which has not been measured, because the engine does not implement
+the rounds in this release.
