@@ -40,7 +40,6 @@ module lr_model_share_tb;
   integer co_offset;
   integer report_delay;
   integer warm;
-  integer window_cycles;
   integer share_rounds;
   integer direct_demand;
   integer all_members;
@@ -97,7 +96,6 @@ module lr_model_share_tb;
 
   // reports of demand-limited queues waiting to be served
   longint mark_words[0:NALLOC*MARKS-1];
-  longint mark_time[0:NALLOC*MARKS-1];
   integer mark_seen[0:NALLOC*MARKS-1];
   integer mark_head[0:NALLOC-1];
   integer mark_tail[0:NALLOC-1];
@@ -118,7 +116,6 @@ module lr_model_share_tb;
   integer window_peak[0:NALLOC-1];
   integer window_maps;
   integer window_first;
-  integer period_now;
   integer period_low;
   integer period_high;
   reg measuring;
@@ -625,7 +622,6 @@ module lr_model_share_tb;
           report_record(i, rec_occ[k], rec_tag[k], frame_now);
           if (rec_mark[k] >= 0 && mark_tail[i] - mark_head[i] < MARKS) begin
             mark_words[i*MARKS+mark_tail[i]%MARKS] = rec_mark[k];
-            mark_time[i*MARKS+mark_tail[i]%MARKS] = rec_time[k];
             mark_seen[i*MARKS+mark_tail[i]%MARKS] = -1;
             mark_tail[i] = mark_tail[i] + 1;
           end else if (rec_mark[k] >= 0) begin
@@ -888,7 +884,6 @@ module lr_model_share_tb;
     integer f;
     integer i;
     integer k;
-    integer frames_total;
     integer dba_index;
     integer dba_tag;
     integer window_frames;
@@ -950,7 +945,6 @@ module lr_model_share_tb;
       ma_pcfg = table_pcfg[p];
       window_frames = 64 * ma_pcfg[LR_PCFG_DBA_LSB+:4];
       window_end = -1;
-      frames_total = 0;
       jobs = 0;
       round_class_words = 0;
       round_unused = 0;
