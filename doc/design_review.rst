@@ -950,7 +950,7 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        within its maximum and room (section "Pass 2 sharing terms").
      - ``model_share_cap_between``, ``model_share_cap_between_dba3``
      - fails, known issue: 3 allocations outside 0.5% at DBA cycle 1 (worst
-       1.5%) and 6 at DBA cycle 3 (worst 4.2%). The engine does not follow
+       1.5%) and 6 at DBA cycle 3 (worst 0.565%). The engine does not follow
        the rounds yet, and the rule is measured on the model only by the
        named harness tests.
    * - 71
@@ -968,9 +968,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        and bound the words left unused
      - fails, known issue: ``model_share_capped_limited`` passes (worst
        0.199%, 0.297% unused), but beside four demand-limited allocations
-       with large credits best effort gets only poll words and 46.8% of the
-       class words are unused, because the large credits stay in the weight
-       sum and take the whole pool. The engine does not follow the rounds
+       with large credits 16.1% of the class words are unused and 29
+       best-effort allocations lie outside 0.5% (worst 1.95%). The engine does not follow the rounds
        yet, and the rule is measured on the model only by the named harness
        tests.
    * - 72

@@ -170,22 +170,22 @@ COVERAGE=1` taking 1,807 s.
   grants also put a floor under the error: an allocation whose ideal over the window is 70.4
   words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
   allocations.
-- Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of
-  the reference model alone (the engine does not follow the rounds yet). Twelve pass, among them
-  the tables of `top_share_mixed`, `top_share_max_rate` and `top_fair_share`. Fifteen miss.
+- Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of the
+  reference model alone (the engine does not follow the rounds yet). Twelve pass, among them the
+  tables of `top_share_mixed`, `top_share_max_rate` and `top_fair_share`. Fifteen miss.
   `model_share_fair_share_random` has 4 allocations outside 0.5% (worst 0.689%), and the
-  `max_above` tables at DBA cycles 3 to 5, the `cap_between` tables (worst 4.2%),
-  `model_share_assured_on_off` (worst 6.3%) and `model_share_asg_share_mixed` (1.8%) have 1 to 15
-  each. More than 1% of the class words are unused in `model_share_period_swing` (3.8%) and
-  `model_share_assured_on_off` (1.6%), 46.8% beside four large-credit allocations that keep the
-  whole pool (`model_share_heavy_na`), and all of them when the polls of 576 allocations every
-  8 frames take every spare descriptor (`model_share_heavy_poll8`). A deficit reaches its bound
-  when a weight-1 non-assured allocation first reports while its class quantum is still 0
-  (`model_share_small_weight`). Demand-limited reports wait longer than 2P frames in
-  `model_share_mixed_dba4` (5 frames against 4), `model_share_on_off` (11 against 4) and
-  `model_share_classes`, whose best-effort queues wait up to 73 frames beside saturated
-  non-assured allocations. The figures are in the model guide, section "Share harness", and come
-  from `make test TESTS='model_share_*'`.
+  `max_above` tables at DBA cycles 3 to 5, the `cap_between` tables (worst 1.5%),
+  `model_share_classes`, `model_share_heavy_na`, `model_share_assured_on_off` (worst 6.3%) and
+  `model_share_asg_share_mixed` (1.8%) have 1 to 29 each. More than 1% of the class words are
+  unused in `model_share_period_swing` (3.8%) and `model_share_assured_on_off` (1.6%), 16.1%
+  beside four demand-limited allocations with large credits (`model_share_heavy_na`), and 99.97%
+  when the polls of 576 allocations every 8 frames take every spare descriptor
+  (`model_share_heavy_poll8`). A deficit reaches its bound when a weight-1 non-assured allocation
+  first reports while its class quantum is still 0 (`model_share_small_weight`). Demand-limited
+  reports wait longer than 2P frames in `model_share_mixed_dba4` (5 frames against 4),
+  `model_share_on_off` (11 against 4) and `model_share_classes`, whose best-effort queues wait up
+  to 73 frames beside saturated non-assured allocations. The figures are in the model guide,
+  section "Share harness", and come from `make test TESTS='model_share_*'`.
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
