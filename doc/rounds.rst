@@ -9,8 +9,8 @@ follows them in a later release.
 Each port shares its non-assured and best-effort words in rounds of
 ``P = 2^E`` frames. In the first frame of a round every active sharing
 allocation is credited its whole share of the round at once, and the round
-then pays the credits in one lap over the port's ONUs in ONU order, so that
-the sharing allocations of an ONU pay one burst overhead per round. A lap
+then pays the credits in one lap over the port's ONUs in a fixed lap order,
+so that the sharing allocations of an ONU pay one burst overhead per round. A lap
 that ends pays every saturated allocation exactly its weight times the
 round's quantum, wherever the lap reaches it, so over whole rounds the
 saturated allocations of a class receive words in proportion to their
@@ -290,7 +290,7 @@ class 3, that is the quantum of the previous round:
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1:
-     KIND = CAP ; CT = CT + P x min(MX, LR)
+     KIND = CAP ; CT = CT + min(P x MX, DL2)
    else if 256 x MX x P < CRP:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if CRP > 256 x RM or CRP >= 2^23:
@@ -303,33 +303,37 @@ class 3, that is the quantum of the previous round:
 
 ``LR`` is the entry's demand within the room of a whole DBA cycle. The
 classification uses it rather than ``L``, because ``L`` also holds the room
-left in the current cycle: an allocation whose cycle room is spent in the
-frame of a round start, but comes back in the next cycle inside the round,
-is still active and is credited. ``CRP`` is the credit that the entry would
-get at the previous quantum. An entry with ``LM`` set is predicted limited and is credited its limit instead
-of a share: its demand is below its credit and one payment can take all of
-it, or at ``P`` = 1 its excess rate is below its credit. The demand test
-comes first, so that an allocation with little demand is paid once a round
-whatever its maximum, and does not take a descriptor in every frame. A
+left in the current cycle: an allocation whose cycle room is spent in the frame
+of a round start, but comes back in the next cycle inside the round, is still
+active and is credited. ``CRP`` is the credit that the entry would get at the
+previous quantum. An entry with ``LM`` set is predicted limited and is credited
+its limit instead of a share: its demand is below its credit and one payment
+can take all of it, or at ``P`` = 1 its excess rate is below its credit. The
+demand test comes first, so that an allocation with little demand is paid once
+a round whatever its maximum, and does not take a descriptor in every frame. A
 ``CAP`` entry is predicted capped, because its excess rate is below its share
-of one frame while its demand is not. A ``BIG`` entry has a round credit
-that exceeds its DBA-cycle room or reaches half of the deficit bound (2^23
-is 32,768 words), and shares by weight, so a demand-limited allocation of
-large weight is never ``BIG``: it would keep the weight of the whole pool in
-``W(c)`` and leave its words unused. ``BIG`` applies at every ``P``, because
-at ``P`` = 1 a credit can be a whole frame of 38,880 words, which a deficit
-carried from the frame before would take past the bound. At ``P`` = 1 only
-the test on half of the bound can hold, since a credit above the DBA-cycle
-room has an excess rate below the credit. The credit of a limited entry is at most
-32,767 words, so that it cannot take a deficit to the bound. An entry with ``LZ`` set already holds half of the deficit bound,
-because the lap has not reached it for a while, and it is not credited in
-this round. ``LM`` and ``LZ`` are flags of the job, clear unless set here.
-``W(c)`` is the weight of the entries that share the class by weight, ``BIG``
-entries included. ``CT`` is what the capped entries will take
-in the round, ``LT`` the credits of the limited entries and ``DS`` every
-word that the deficits of the sharing entries hold, fractions and debts
-included. After reset ``st.QN`` and ``st.QB`` are zero, so the first round
-credits every active entry by weight.
+of one frame while its demand is not. A ``BIG`` entry has a round credit that
+exceeds its DBA-cycle room or reaches half of the deficit bound (2^23 is 32,768
+words), and shares by weight, so a demand-limited allocation of large weight is
+never ``BIG``: it would keep the weight of the whole pool in ``W(c)`` and leave
+its words unused. ``BIG`` applies at every ``P``, because at ``P`` = 1 a credit
+can be a whole frame of 38,880 words, which a deficit carried from the frame
+before would take past the bound. At ``P`` = 1 only the test on half of the
+bound can hold, since a credit above the DBA-cycle room has an excess rate
+below the credit. The credit of a limited entry is at most 32,767 words, so
+that it cannot take a deficit to the bound. An entry with ``LZ`` set already
+holds half of the deficit bound, because the lap has not reached it for a
+while, and it is not credited in this round.
+
+``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the weight of the entries that share
+the class by weight, ``BIG`` entries included. ``CT`` is what the capped
+entries will take in the round, at most their backlog, because a capped entry
+whose backlog drains inside the round takes less than its excess rate in the
+later frames and a larger reservation would leave those words unused. ``LT`` is
+the credits of the limited entries and ``DS`` every word that the deficits of
+the sharing entries hold, fractions and debts included. After reset ``st.QN``
+and ``st.QB`` are zero, so the first round credits every active entry by
+weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
 does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
@@ -386,6 +390,9 @@ sharing entry:
 
    Q   = QN if class 2 else QB
    D1  = DZ
+   if RSTART and KIND == LAP and not LM and not LZ
+      and (WT x Q > 256 x RM or WT x Q >= 2^23):
+     KIND = BIG
    if RSTART and KIND == LAP and not LZ:
      D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
@@ -416,7 +423,11 @@ job and ``st.QN`` or ``st.QB`` in the others. ``guard`` is
 the guard of the Assignment document (section "Frame budget and limits"),
 which charges the words, the descriptor and the overhead of each grant.
 
-A ``LAP`` entry is credited once, in the round's first job. A ``BIG`` entry is
+A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
+for ``BIG`` with the previous quantum, which can be far below the new one
+(zero when the class had no weight), so pass 3 repeats the test with the new
+quantum and makes such an entry ``BIG``. It shares by weight either way, so
+the pool and the quanta do not change. A ``BIG`` entry is
 credited a ``P``-th of its round credit in every job of the round and granted
 the whole words of its deficit, within its limit and its excess rate. It
 keeps only the fraction, so a frame that cannot grant it (one whose
