@@ -10,8 +10,8 @@ Each port shares its non-assured and best-effort words in rounds of
 ``P = 2^E`` frames. In the first frame of a round every active sharing
 allocation is credited its whole share of the round at once, and the round
 then pays the credits in one lap over the port's ONUs in a fixed lap order,
-so that the sharing allocations of an ONU pay one burst overhead per round. A lap
-that ends pays every saturated allocation exactly its weight times the
+so that the sharing allocations of an ONU pay one burst overhead per round.
+A lap that ends pays every saturated allocation exactly its weight times the
 round's quantum, wherever the lap reaches it, so over whole rounds the
 saturated allocations of a class receive words in proportion to their
 weights. The words of a frame no longer have to match the set of
@@ -290,7 +290,7 @@ class 3, that is the quantum of the previous round:
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1:
-     KIND = CAP ; CT = CT + min(P x MX, DL2)
+     KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if CRP > 256 x RM or CRP >= 2^23:
@@ -325,15 +325,17 @@ that it cannot take a deficit to the bound. An entry with ``LZ`` set already
 holds half of the deficit bound, because the lap has not reached it for a
 while, and it is not credited in this round.
 
-``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the weight of the entries that share
-the class by weight, ``BIG`` entries included. ``CT`` is what the capped
-entries will take in the round, at most their backlog, because a capped entry
-whose backlog drains inside the round takes less than its excess rate in the
-later frames and a larger reservation would leave those words unused. ``LT`` is
-the credits of the limited entries and ``DS`` every word that the deficits of
-the sharing entries hold, fractions and debts included. After reset ``st.QN``
-and ``st.QB`` are zero, so the first round credits every active entry by
-weight.
+``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the
+weight of the entries that share the class by weight, ``BIG`` entries included.
+``CT`` is what the capped entries will take in the round at their present
+limit. A capped entry whose backlog drains inside the round takes less, and the
+words that it leaves go unused, but a smaller reservation would shorten every
+lap of such a table and spread the shortfall over the late part of each lap
+only, which favours the allocations early in the lap round after round. ``LT``
+is the credits of the limited entries and ``DS`` every word that the deficits
+of the sharing entries hold, fractions and debts included. After reset
+``st.QN`` and ``st.QB`` are zero, so the first round credits every active entry
+by weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
 does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
@@ -390,8 +392,7 @@ sharing entry:
 
    Q   = QN if class 2 else QB
    D1  = DZ
-   if RSTART and KIND == LAP and not LM and not LZ
-      and (WT x Q > 256 x RM or WT x Q >= 2^23):
+   if RSTART and KIND == LAP and not LM and not LZ and WT x Q >= 2^23:
      KIND = BIG
    if RSTART and KIND == LAP and not LZ:
      D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
@@ -425,9 +426,13 @@ which charges the words, the descriptor and the overhead of each grant.
 
 A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
 for ``BIG`` with the previous quantum, which can be far below the new one
-(zero when the class had no weight), so pass 3 repeats the test with the new
-quantum and makes such an entry ``BIG``. It shares by weight either way, so
-the pool and the quanta do not change. A ``BIG`` entry is
+(zero when the class had no weight), so pass 3 repeats the test on half of
+the bound with the new quantum and makes such an entry ``BIG``. It shares by
+weight either way, so the pool and the quanta do not change. Pass 3 does not
+repeat the test on the room: a table whose maximum lies a little above every
+share would then put most entries in the every-frame set in the round after
+a rise of ``P``, and their grants would take every descriptor of every frame
+from the lap. A ``BIG`` entry is
 credited a ``P``-th of its round credit in every job of the round and granted
 the whole words of its deficit, within its limit and its excess rate. It
 keeps only the fraction, so a frame that cannot grant it (one whose
