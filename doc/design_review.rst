@@ -949,7 +949,7 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        room is credited a P-th of the credit in every frame and granted
        within its maximum and room (section "Pass 2 sharing terms").
      - ``model_share_cap_between``, ``model_share_cap_between_dba3``
-     - fails, known issue: 3 allocations outside 0.5% at DBA cycle 1 (worst
+     - fails, known issue: 6 allocations outside 0.5% at DBA cycle 1 (worst
        1.5%) and 6 at DBA cycle 3 (worst 0.565%). The engine does not follow
        the rounds yet, and the rule is measured on the model only by the
        named harness tests.
@@ -967,9 +967,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - ``model_share_heavy_na``, ``model_share_capped_limited``, which print
        and bound the words left unused
      - fails, known issue: ``model_share_capped_limited`` passes (worst
-       0.199%, 0.297% unused), but beside four demand-limited allocations
-       with large credits 16.1% of the class words are unused and 29
-       best-effort allocations lie outside 0.5% (worst 1.95%). The engine does not follow the rounds
+       0.285%, 0.270% unused). Beside four demand-limited allocations with
+       large credits only 0.131% of the class words are unused, but 861
+       best-effort allocations lie outside 0.5% (worst 14.0%). The engine does not follow the rounds
        yet, and the rule is measured on the model only by the named harness
        tests.
    * - 72
@@ -1003,9 +1003,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        half the deficit bound, so the deficit stays 16.8.
      - ``model_share_small_weight``, which also checks that best effort
        takes only what the non-assured allocation leaves
-     - fails, known issue: over the window the non-assured allocation takes
-       every sharing word, but when it first reports its class quantum is
-       still 0 from reset, so it is credited as a lap member at the new
-       quantum and its deficit reaches the bound in that job. The engine
-       does not follow the rounds yet, and the rule is measured on the
-       model only by the named harness test.
+     - passes on the model: the non-assured allocation takes every sharing
+       word and no deficit reaches its bound, also when it first reports
+       while its class quantum is still 0 from reset. The engine does not
+       follow the rounds yet, and the rule is measured on the model only by
+       the named harness test.

@@ -137,11 +137,11 @@ Registered tests
      - ``model_share_fair_share``, ``model_share_mixed``,
        ``model_share_mixed_dba8``, ``model_share_max_rate``,
        ``model_share_asg_share``, ``model_share_asg_share_random``,
-       ``model_share_capped_limited``, ``model_share_max_above``,
-       ``model_share_weight_one_dba8``, ``model_share_heavy``,
-       ``model_share_mixed_onu`` and ``model_share_ranging`` pass in ``make
-       test``. The other 15 are known issues, whose misses the test table
-       gives
+       ``model_share_capped_limited``, ``model_share_weight_one_dba8``,
+       ``model_share_heavy``, ``model_share_mixed_onu``,
+       ``model_share_ranging`` and ``model_share_small_weight`` pass in
+       ``make test``. The other 15 are known issues, whose misses the test
+       table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,
