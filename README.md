@@ -174,17 +174,18 @@ COVERAGE=1` taking 1,807 s.
   reference model alone (the engine does not follow the rounds yet). Twelve pass, among them the
   tables of `top_share_mixed`, `top_share_max_rate`, `top_fair_share` and design review row 73.
   Fifteen miss. `model_share_max_above` leaves 48.4% of the class words unused with every
-  allocation outside 0.5% (worst 74.2%). It passed with a worst of 0.000% before the model's last
-  change of the every-frame rules, and the cause has not been traced yet. `model_share_heavy_na`
-  has 861 allocations outside 0.5% (worst 14.0%), and `model_share_fair_share_random` (worst
-  0.689%), the `max_above` tables at DBA cycles 3 to 5, the `cap_between` tables (worst 1.5%),
-  `model_share_classes`, `model_share_on_off`, `model_share_period_swing`,
-  `model_share_assured_on_off` (worst 6.3%) and `model_share_asg_share_mixed` (1.8%) have 1 to 15
-  each. More than 1% of the class words are unused in `model_share_period_swing` (3.8%) and
-  `model_share_assured_on_off` (1.6%), and 99.98% when the polls of 576 allocations every 8 frames
-  take every spare descriptor (`model_share_heavy_poll8`). Demand-limited reports wait longer than
-  2P frames in `model_share_mixed_dba4` (5 frames against 4), `model_share_on_off` (11 against 4)
-  and `model_share_classes`, whose best-effort queues wait up to 73 frames beside saturated non-
+  allocation outside 0.5% (worst 74.2%). It passed with a worst of 0.000% before the model's
+  revision of the every-frame rules in pass 3, and still misses after the partial return of that
+  revision. The cause has not been traced yet. `model_share_heavy_na` has 861 allocations outside
+  0.5% (worst 14.0%), and `model_share_fair_share_random` (worst 0.689%), the `max_above` tables
+  at DBA cycles 3 to 5, the `cap_between` tables (worst 1.5%), `model_share_classes`,
+  `model_share_on_off`, `model_share_period_swing`, `model_share_assured_on_off` (worst 6.3%) and
+  `model_share_asg_share_mixed` (1.8%) have 1 to 15 each. More than 1% of the class words are
+  unused in `model_share_period_swing` (3.8%) and `model_share_assured_on_off` (1.6%), and 99.98%
+  when the polls of 576 allocations every 8 frames take every spare descriptor
+  (`model_share_heavy_poll8`). Demand-limited reports wait longer than 2P frames in
+  `model_share_mixed_dba4` (5 frames against 4), `model_share_on_off` (11 against 4) and
+  `model_share_classes`, whose best-effort queues wait up to 73 frames beside saturated non-
   assured allocations. The figures are in the model guide, section "Share harness", and come from
   `make test TESTS='model_share_*'`.
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
