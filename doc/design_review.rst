@@ -968,8 +968,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        and bound the words left unused
      - fails, known issue: ``model_share_capped_limited`` passes (worst
        0.285%, 0.270% unused). Beside four demand-limited allocations with
-       large credits only 0.131% of the class words are unused, but 861
-       best-effort allocations lie outside 0.5% (worst 14.0%). The engine does not follow the rounds
+       large credits 16.1% of the class words are unused and 29
+       best-effort allocations lie outside 0.5% (worst 1.95%). The engine does not follow the rounds
        yet, and the rule is measured on the model only by the named harness
        tests.
    * - 72

@@ -127,7 +127,7 @@ Registered tests
      - ``model_selfcheck_vl``, ``model_selfcheck_iv``
      - passes in ``make test``
    * - reference model, rounds mode
-     - the 26 ``model_share_*`` tests of the share harness: the tables of
+     - the 28 ``model_share_*`` tests of the share harness: the tables of
        the top-level and ``lr_asg`` share tests and the tables of design
        review rows 50 to 53 and 69 to 73, run on the model alone with the
        sharing rules in rounds, each with its exact max-min verdict, the
@@ -139,9 +139,9 @@ Registered tests
        ``model_share_asg_share``, ``model_share_asg_share_random``,
        ``model_share_capped_limited``, ``model_share_weight_one_dba8``,
        ``model_share_heavy``, ``model_share_mixed_onu``,
-       ``model_share_ranging`` and ``model_share_small_weight`` pass in
-       ``make test``. The other 15 are known issues, whose misses the test
-       table gives
+       ``model_share_max_above``, ``model_share_ranging`` and
+       ``model_share_small_weight`` pass in ``make test``. The other 15 are
+       known issues, whose misses the test table gives
    * - top
      - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
        ``top_no_fallback``, ``top_commit_traffic``,

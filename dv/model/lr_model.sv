@@ -313,6 +313,8 @@ module lr_model #(
         st_apply[p] = 1'b0;
         job_pending[p] = 1'b0;
         job_ready[p] = 1'b0;
+        job_due[p] = 1'b0;
+        use_due[p] = 1'b0;
         job_frame[p] = -1;
         in_emission[p] = 1'b0;
         map_complete[p] = 1'b0;

@@ -418,7 +418,7 @@ task automatic mr_rounds_job(input integer src);
             mr_lt = mr_lt + mr_lmin(lr, 32767);
           end else if (256 * mx * period < crp && period > 1) begin
             kind = MR_CAP;
-            mr_ct = mr_ct + mr_lmin(period * mx, ma_dl[i]);
+            mr_ct = mr_ct + period * mr_lmin(mx, lr);
           end else if (256 * mx * period < crp) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
@@ -480,9 +480,9 @@ task automatic mr_rounds_job(input integer src);
         mx = mr_mx(i);
         mr_d1[i] = dz[i];
 
-        // the new quantum can make a round credit too large for one payment
+        // the new quantum can take a round credit past half the bound
         if (mr_round_start && kind == MR_LAP && !mr_lm[i] && !mr_lz[i] &&
-            (ma_f_weight(i) * quantum > 256 * mx * ncycle || ma_f_weight(i) * quantum >= (64'sd1 <<< 23))) begin
+            ma_f_weight(i) * quantum >= (64'sd1 <<< 23)) begin
           kind = MR_BIG;
           mr_job_kind[i] = MR_BIG;
         end

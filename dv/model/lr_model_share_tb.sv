@@ -48,6 +48,7 @@ module lr_model_share_tb;
   integer trace;
   integer trace_alloc;
   integer poll_interval;
+  integer onu_group;
   integer window_shift;
   reg [31:0] rng;
 
@@ -456,19 +457,20 @@ module lr_model_share_tb;
         commit_frame = 12;
 
       // Each of 128 ONUs holds two capped and two demand-limited non-assured allocations and four saturated
-      // best-effort ones. On 256 ONUs the every-frame grants alone would need every burst of the map.
+      // best-effort ones. With +onu_group=4 each of 256 ONUs holds one, one and two, and the every-frame
+      // grants alone need every burst of the map.
       end else if (table_name == "mixed_onu") begin
         set_port(0, 38000, dba, 1000, 10);
         for (i = 0; i < NALLOC; i = i + 1) begin
           weight = 1 + draw(255);
-          if (i % 8 < 2) begin
-            write_entry(0, i, ctrl_word(2, 0, i / 8, 1, 0, weight, 8), 0, 0, 5);
+          if (i % onu_group < onu_group / 4) begin
+            write_entry(0, i, ctrl_word(2, 0, i / onu_group, 1, 0, weight, 8), 0, 0, 5);
             set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
-          end else if (i % 8 < 4) begin
-            write_entry(0, i, ctrl_word(2, 0, i / 8, 1, 0, weight, 8), 0, 0, 38880);
+          end else if (i % onu_group < onu_group / 2) begin
+            write_entry(0, i, ctrl_word(2, 0, i / onu_group, 1, 0, weight, 8), 0, 0, 38880);
             set_traffic(0, i, ROLE_LIMITED, MODE_SATURATED, 1 + draw(8));
           end else begin
-            write_entry(0, i, ctrl_word(3, 0, i / 8, 1, 0, weight, 8), 0, 0, 38880);
+            write_entry(0, i, ctrl_word(3, 0, i / onu_group, 1, 0, weight, 8), 0, 0, 38880);
             set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
           end
         end
@@ -1196,7 +1198,9 @@ module lr_model_share_tb;
     trace_alloc = -1;
     void'($value$plusargs("trace_alloc=%d", trace_alloc));
     poll_interval = 64;
+    onu_group = 8;
     void'($value$plusargs("poll=%d", poll_interval));
+    void'($value$plusargs("onu_group=%d", onu_group));
     void'($value$plusargs("trace=%d", trace));
     void'($value$plusargs("table=%s", table_name));
     void'($value$plusargs("seed=%d", seed));
