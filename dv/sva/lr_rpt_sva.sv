@@ -58,10 +58,16 @@ module lr_rpt_ingest_sva #(
     end
   end
 
+  // Read the head entry outside the property, so that Verilator samples one
+  // entry in each cycle instead of copying the whole reference queue. The
+  // public flag stops Verilator from folding the entry back into the property.
+  logic [59:0] model_head_entry  /* verilator public_flat_rd */;
+  assign model_head_entry = model_q[model_head];
+
   // entries leave in order with their record and barriers
   a_model_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> model_level != 0 && head_data == model_q[model_head]);
+      head_valid |-> model_level != 0 && head_data == model_head_entry);
 
   // the record queue, the staging and the region never over- or underflow
   a_record_overflow :
@@ -330,11 +336,18 @@ module lr_rpt_rmw_sva #(
     end
   end
 
+  // Read the table entry outside the property, so that Verilator samples
+  // one entry in each cycle instead of copying the whole table.
+  logic [E_W-1:0] shadow_entry;
+  logic shadow_known;
+  assign shadow_entry = shadow[s3_port][s3_addr];
+  assign shadow_known = shadow_valid[s3_port][s3_addr];
+
   a_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_gnt && shadow_valid[s3_port][s3_addr] |-> s3_entry == shadow[s3_port][s3_addr])
+      s3_gnt && shadow_known |-> s3_entry == shadow_entry)
   else $error("a_entry: port %0d entry %0d kind %0d parked %0d: read %h, table %h", s3_port, s3_addr, s3_kind,
-                s3_parked, s3_entry, shadow[s3_port][s3_addr]);
+                s3_parked, s3_entry, shadow_entry);
 
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) s3_park);

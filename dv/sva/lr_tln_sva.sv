@@ -81,13 +81,18 @@ module lr_tln_port_sva #(
     end
   end
 
+  // Read the head entry outside the property, so that Verilator samples one
+  // entry in each cycle instead of copying the whole reference queue.
+  logic [45:0] model_head_entry;
+  assign model_head_entry = model_q[model_head];
+
   // every burst leaves in replay order as its two events, within the bound
   a_tl_owed :
   assert property (@(posedge clk) disable iff (!rst_n) tl_valid |-> model_count != 0);
   a_tl_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tl_valid && model_count != 0 |-> tl_data == {model_q[model_head][45:32],
-      model_phase ? model_q[model_head][31:16] : model_q[model_head][15:0], model_phase});
+      tl_valid && model_count != 0 |-> tl_data == {model_head_entry[45:32],
+      model_phase ? model_head_entry[31:16] : model_head_entry[15:0], model_phase});
   a_tl_progress :
   assert property (@(posedge clk) disable iff (!rst_n) idle < BOUND);
 
