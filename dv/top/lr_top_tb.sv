@@ -74,6 +74,15 @@ module lr_top_tb;
   integer nprofiles = LR_NPROF;
 
   // options
+  localparam integer GROUP_NONE = 0;
+  localparam integer GROUP_CORE = 1;
+  localparam integer GROUP_FAIR = 2;
+  localparam integer GROUP_SHARE = 3;
+  localparam integer GROUP_WIN = 4;
+  localparam integer GROUP_CLOSURE = 5;
+  localparam integer GROUP_CAP = 6;
+  localparam integer GROUP_MON = 7;
+  integer test_group = GROUP_NONE;
   string test_name;
   integer seed;
   integer frames;
@@ -418,6 +427,21 @@ module lr_top_tb;
 
     // start after the falling edge of the reset pulse
     #0.5;
+    if (share_test_known(test_name)) test_group = GROUP_SHARE;
+    else if (win_test_known(test_name)) test_group = GROUP_WIN;
+    else if (closure_test_known(test_name)) test_group = GROUP_CLOSURE;
+    else if (cap_test_known(test_name)) test_group = GROUP_CAP;
+    else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
+             test_name.substr(0, 3) == "tme_") test_group = GROUP_MON;
+    else if (test_name == "fair_share" || test_name == "fair_share_random") test_group = GROUP_FAIR;
+    else test_group = GROUP_CORE;
+  end
+
+  // Each group of tests runs in a process of its own. Verilator inlines every
+  // task into the process that calls it, and one process holding every test
+  // becomes a single C++ function that takes the compiler many minutes.
+  initial begin : run_core
+    wait (test_group == GROUP_CORE);
     if (test_name == "smoke") test_smoke;
     else if (test_name == "build_time") test_loaded(1'b1);
     else if (test_name == "no_fallback") test_loaded(1'b0);
@@ -428,15 +452,44 @@ module lr_top_tb;
     else if (test_name == "onu_disable") test_onu_disable;
     else if (test_name == "reset_traffic") test_reset_traffic;
     else if (test_name == "reset_state") test_reset_state;
-    else if (test_name == "fair_share") test_fair_share;
-    else if (test_name == "fair_share_random") test_fair_share_random;
-    else if (share_test_known(test_name)) run_share_test(test_name);
-    else if (win_test_known(test_name)) run_win_test(test_name);
-    else if (closure_test_known(test_name)) run_closure_test(test_name);
-    else if (cap_test_known(test_name)) run_cap_test(test_name);
-    else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
-             test_name.substr(0, 3) == "tme_") run_mon_test(test_name);
     else tb_error($sformatf("unknown test %s", test_name));
+    finish_test;
+  end
+
+  initial begin : run_fair
+    wait (test_group == GROUP_FAIR);
+    if (test_name == "fair_share") test_fair_share;
+    else test_fair_share_random;
+    finish_test;
+  end
+
+  initial begin : run_share
+    wait (test_group == GROUP_SHARE);
+    run_share_test(test_name);
+    finish_test;
+  end
+
+  initial begin : run_win
+    wait (test_group == GROUP_WIN);
+    run_win_test(test_name);
+    finish_test;
+  end
+
+  initial begin : run_closure
+    wait (test_group == GROUP_CLOSURE);
+    run_closure_test(test_name);
+    finish_test;
+  end
+
+  initial begin : run_cap
+    wait (test_group == GROUP_CAP);
+    run_cap_test(test_name);
+    finish_test;
+  end
+
+  initial begin : run_mon
+    wait (test_group == GROUP_MON);
+    run_mon_test(test_name);
     finish_test;
   end
 
