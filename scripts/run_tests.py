@@ -186,6 +186,16 @@ def compile_environment():
 
 def run_logged(command, log_path, timeout, cwd, env=None):
     """Run a command into a log; return exit code (None on time-out) and seconds."""
+    code, seconds, _ = run_measured(command, log_path, timeout, cwd, env)
+    return code, seconds
+
+
+def run_measured(command, log_path, timeout, cwd, env=None):
+    """Run a command into a log; return exit code (None on time-out), wall and CPU seconds.
+
+    The CPU seconds are the user and system time of the command and its children,
+    which depends far less on the load of the machine than the wall time.
+    """
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("$ " + " ".join(command) + "\n")
@@ -202,15 +212,23 @@ def run_logged(command, log_path, timeout, cwd, env=None):
             )
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            return 127, time.monotonic() - start
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            log.write(f"\nkilled after {timeout:.0f} s\n")
-            return None, time.monotonic() - start
-    return code, time.monotonic() - start
+            return 127, time.monotonic() - start, 0.0
+        # reap the process here rather than through Popen, to get its resource use
+        pause = 0.05
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                return process.returncode, time.monotonic() - start, cpu
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, 9)
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = -9
+                log.write(f"\nkilled after {timeout:.0f} s\n")
+                return None, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+            time.sleep(pause)
+            pause = min(1.0, pause * 1.5)
 
 
 def judge(log_path, code):
@@ -234,14 +252,13 @@ def judge(log_path, code):
 
 
 class Compiles:
-    """Share one compiled image among tests with the same simulator, top and sources."""
+    """Compile one image per simulator, top and sources, shared by its tests."""
 
     def __init__(self, build_root, coverage=False):
         self.build_root = build_root
         self.coverage = coverage
         self.image_jobs = {}
-        self.lock = threading.Lock()
-        self.entries = {}
+        self.results = {}
 
     def key(self, test, root):
         incdirs, defines, files = flatten_filelist(test.filelist, root)
@@ -250,43 +267,30 @@ class Compiles:
             text += "\n" + " ".join(COVERAGE_FLAGS)
         return f"{test.top}_{test.sim}_{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
-    def build(self, test, root, build_jobs):
-        """Compile once per key; return the run command, or an error text."""
-        key = self.key(test, root)
-        with self.lock:
-            entry = self.entries.setdefault(key, {"lock": threading.Lock(), "result": None})
-        with entry["lock"]:
-            if entry["result"] is None:
-                workdir = os.path.join(self.build_root, "_compile", key)
-                shutil.rmtree(workdir, ignore_errors=True)
-                os.makedirs(workdir)
-                jobs = self.image_jobs.get(key, build_jobs)
-                command, run = compile_command(test, root, workdir, jobs, self.coverage)
-                log = os.path.join(workdir, "compile.log")
-                # Verilator runs from the tree root with relative source paths,
-                # so that copies of the tree generate the same C++ for ccache.
-                code, _ = run_logged(command, log, COMPILE_TIMEOUT, root, compile_environment())
-                if code != 0:
-                    reason = "compile time-out" if code is None else "compile error"
-                    entry["result"] = (None, f"{reason}, see {os.path.relpath(log, root)}")
-                else:
-                    entry["result"] = (run[: len(run) - len(test.args)], None)
-        return entry["result"]
+    def build(self, key, test, root, build_jobs):
+        """Compile the image of a key; return (run command or None, problem, wall s, CPU s)."""
+        workdir = os.path.join(self.build_root, "_compile", key)
+        shutil.rmtree(workdir, ignore_errors=True)
+        os.makedirs(workdir)
+        jobs = self.image_jobs.get(key, build_jobs)
+        command, run = compile_command(test, root, workdir, jobs, self.coverage)
+        log = os.path.join(workdir, "compile.log")
+        # Verilator runs from the tree root with relative source paths,
+        # so that copies of the tree generate the same C++ for ccache.
+        code, seconds, cpu = run_measured(command, log, COMPILE_TIMEOUT, root, compile_environment())
+        if code != 0:
+            reason = "compile time-out" if code is None else "compile error"
+            return None, f"{reason}, see {os.path.relpath(log, root)}", seconds, cpu
+        return run[: len(run) - len(test.args)], None, seconds, cpu
 
 
-def run_test(test, root, compiles, build_jobs):
+def run_test(test, root, compiles, run):
+    """Run one test from its compiled image; return (passed, reason, wall s, CPU s)."""
     workdir = os.path.join(compiles.build_root, test.name)
     shutil.rmtree(workdir, ignore_errors=True)
     os.makedirs(workdir)
-    start = time.monotonic()
-    try:
-        run, problem = compiles.build(test, root, build_jobs)
-    except FileListError as error:
-        return False, f"file list: {error}", time.monotonic() - start
-    if problem:
-        return False, problem, time.monotonic() - start
     run_log = os.path.join(workdir, "run.log")
-    code, _ = run_logged(run + test.args, run_log, test.timeout, workdir)
+    code, seconds, cpu = run_measured(run + test.args, run_log, test.timeout, workdir)
     passed, reason = judge(run_log, code)
     # Fail a coverage run that wrote no data, so that make coverage never
     # works from a silently shorter set of tests.
@@ -295,7 +299,7 @@ def run_test(test, root, compiles, build_jobs):
             passed, reason = False, f"no {COVERAGE_FILE} written"
     if not passed:
         reason += f", see {os.path.relpath(run_log, root)}"
-    return passed, reason, time.monotonic() - start
+    return passed, reason, seconds, cpu
 
 
 def select(tests, patterns, unit):
@@ -349,59 +353,99 @@ def main():
     jobs = max(1, min(options.jobs, len(tests)))
     build_root = os.path.abspath(options.build)
     compiles = Compiles(build_root, options.coverage)
-    try:
-        images = len({compiles.key(test, root) for test in tests})
-    except FileListError:
-        images = len(tests)
-    build_jobs = max(1, (os.cpu_count() or 1) // min(jobs, images))
+    keys = {}
+    problems = {}
+    for test in tests:
+        try:
+            keys[test.name] = compiles.key(test, root)
+        except FileListError as error:
+            problems[test.name] = f"file list: {error}"
+    images = {}
+    for test in tests:
+        if test.name in keys:
+            images.setdefault(keys[test.name], []).append(test)
+    build_jobs = max(1, (os.cpu_count() or 1) // max(1, min(jobs, len(images))))
     # Build the image that carries the most test time with every core,
     # because most tests wait for it, and the others with a share each.
-    try:
-        weight = {}
-        for test in tests:
-            key = compiles.key(test, root)
-            weight[key] = weight.get(key, 0.0) + test.timeout
+    weight = {key: sum(test.timeout for test in members) for key, members in images.items()}
+    if weight:
         compiles.image_jobs = {max(weight, key=weight.get): os.cpu_count() or 1}
-    except FileListError:
-        pass
     os.makedirs(build_root, exist_ok=True)
     mode = ", with coverage" if options.coverage else ""
-    say(f"running {len(tests)} tests from {images} compiled images, {jobs} at a time{mode}")
+    say(f"running {len(tests)} tests from {len(images)} compiled images, {jobs} at a time{mode}")
 
+    # Start the longest tests first, judged by their time-outs and then by
+    # their order in the tables, so that the run does not end on one long
+    # test. A test starts only once its image is built, and a free slot with
+    # no such test compiles the next image, the image of the longest test
+    # first. No slot waits for a compile.
+    queue = sorted(tests, key=lambda test: -test.timeout)
+    image_order = sorted(images, key=lambda key: (-max(test.timeout for test in images[key]), -weight[key]))
+    runs = {}
     results = {}
+    totals = {"test": 0.0, "test_cpu": 0.0, "compile": 0.0, "compile_cpu": 0.0}
     finished = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        # queue the first test of every image ahead of the rest, so that
-        # workers compile different images instead of waiting on one
-        firsts, repeats, keys = [], [], set()
-        for test in tests:
-            try:
-                key = compiles.key(test, root)
-            except FileListError:
-                key = test.name
-            (repeats if key in keys else firsts).append(test)
-            keys.add(key)
-        # start the longest tests first, judged by their time-outs, so that
-        # the run does not end on one long test
-        firsts.sort(key=lambda test: -test.timeout)
-        repeats.sort(key=lambda test: -test.timeout)
-        futures = {
-            pool.submit(run_test, test, root, compiles, build_jobs): test
-            for test in firsts + repeats
-        }
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                passed, reason, seconds = future.result()
-            except Exception as error:  # a runner fault fails the test
-                passed, reason, seconds = False, f"runner error: {error!r}", 0.0
-            results[test.name] = (test, passed)
-            finished += 1
-            verdict = "PASS" if passed else "FAIL"
-            tag = " (known issue)" if test.known else ""
-            detail = "" if passed else f": {reason}"
-            say(f"[{finished}/{len(tests)}] {verdict} {test.name}{tag} {seconds:.1f} s{detail}")
 
+    def report(test, passed, reason, seconds, cpu):
+        nonlocal finished
+        results[test.name] = (test, passed)
+        finished += 1
+        verdict = "PASS" if passed else "FAIL"
+        tag = " (known issue)" if test.known else ""
+        detail = "" if passed else f": {reason}"
+        say(f"[{finished}/{len(tests)}] {verdict} {test.name}{tag} {seconds:.1f} s, cpu {cpu:.1f} s{detail}")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = {}
+        while queue or running:
+            while len(running) < jobs:
+                # tests whose image failed, or that have no image, fail at once
+                for test in [item for item in queue if item.name in problems or runs.get(keys.get(item.name), ()) is None]:
+                    queue.remove(test)
+                    reason = problems.get(test.name) or compiles.results[keys[test.name]]
+                    report(test, False, reason, 0.0, 0.0)
+                ready = next((test for test in queue if keys[test.name] in runs), None)
+                if ready:
+                    queue.remove(ready)
+                    future = pool.submit(run_test, ready, root, compiles, runs[keys[ready.name]])
+                    running[future] = ("test", ready)
+                    continue
+                waiting = {keys[test.name] for test in queue}
+                image = next((key for key in image_order if key in waiting and key not in compiles.results), None)
+                if image is None:
+                    break
+                compiles.results[image] = "compiling"
+                future = pool.submit(compiles.build, image, images[image][0], root, build_jobs)
+                running[future] = ("compile", image)
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = running.pop(future)
+                if kind == "compile":
+                    try:
+                        run, problem, seconds, cpu = future.result()
+                    except Exception as error:  # a runner fault fails the image
+                        run, problem, seconds, cpu = None, f"runner error: {error!r}", 0.0, 0.0
+                    totals["compile"] += seconds
+                    totals["compile_cpu"] += cpu
+                    runs[item] = run
+                    compiles.results[item] = problem
+                    state = "compiled" if run else "FAILED to compile"
+                    say(f"{state} {item} in {seconds:.1f} s, cpu {cpu:.1f} s, for {len(images[item])} tests")
+                    continue
+                try:
+                    passed, reason, seconds, cpu = future.result()
+                except Exception as error:  # a runner fault fails the test
+                    passed, reason, seconds, cpu = False, f"runner error: {error!r}", 0.0, 0.0
+                totals["test"] += seconds
+                totals["test_cpu"] += cpu
+                report(item, passed, reason, seconds, cpu)
+
+    say(
+        f"test runs took {totals['test']:.0f} s and {totals['test_cpu']:.0f} CPU s in total, "
+        f"compiles {totals['compile']:.0f} s and {totals['compile_cpu']:.0f} CPU s"
+    )
     counted = [item for item in results.values() if not item[0].known]
     known = [item for item in results.values() if item[0].known]
     passed = sum(1 for _, ok in counted if ok)
