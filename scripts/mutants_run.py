@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 import mutants_lib
 import run_tests
@@ -47,13 +48,67 @@ def make_tree(name, row=None):
     return tree, None
 
 
+def kill_line(line):
+    return line.startswith(CHECK_FAILURES) or bool(ASSERTION.match(line))
+
+
 def failed_by_checks(log_path):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = log.read().splitlines()[1:]
     for line in lines:
-        if line.startswith(CHECK_FAILURES) or ASSERTION.match(line):
+        if kill_line(line):
             return line.strip()
     return None
+
+
+def run_until_killed(command, log_path, timeout, cwd):
+    """Run a simulation into a log and stop it at the first line that kills the mutant.
+
+    Return (exit code, stopped), the code None on a time-out. A stopped run has
+    already failed by its own checks, so the rest of it cannot change the verdict.
+    """
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(
+                command,
+                cwd=cwd,
+                stdin=subprocess.DEVNULL,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                start_new_session=True,
+            )
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            return 127, False
+    with open(log_path, encoding="utf-8", errors="replace") as reader:
+        reader.readline()
+        pending = ""
+        while True:
+            code = process.poll()
+            pending += reader.read()
+            *complete, pending = pending.split("\n")
+            if code is not None:
+                complete.append(pending)
+            if any(kill_line(line) for line in complete):
+                if code is None:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    with open(log_path, "a", encoding="utf-8") as log:
+                        log.write("\nstopped at the first failed check\n")
+                    return process.returncode, True
+                return code, False
+            if code is not None:
+                return code, False
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                with open(log_path, "a", encoding="utf-8") as log:
+                    log.write(f"\nkilled after {timeout:.0f} s\n")
+                return None, False
+            time.sleep(0.5)
 
 
 def run_one(test, name, row):
@@ -74,7 +129,10 @@ def run_one(test, name, row):
     if code != 0:
         return "build error", os.path.relpath(compile_log, ROOT)
     run_log = os.path.join(workdir, "run.log")
-    code, _ = run_tests.run_logged(run, run_log, test.timeout, workdir)
+    if row is None:
+        code, _ = run_tests.run_logged(run, run_log, test.timeout, workdir)
+    else:
+        code, _ = run_until_killed(run, run_log, test.timeout, workdir)
     if code is None:
         return "time-out", os.path.relpath(run_log, ROOT)
     reason = failed_by_checks(run_log)
@@ -129,41 +187,45 @@ def main():
         print(f"ERROR: tests not in any tests.tsv: {', '.join(missing)}")
         return 1
 
-    # run the unmutated tests first, a kill means nothing if they fail already
-    names = sorted({row["test"] for row in rows})
-    print(f"{len(rows)} mutants, {len(names)} tests, {options.jobs} at a time")
+    # Run the unmutated tests first, a kill means nothing if they fail already.
+    # The rows of a test start as soon as its own baseline passes, longest tests
+    # first, so that the run does not wait for the slowest baseline.
+    names = sorted({row["test"] for row in rows}, key=lambda name: -tests[name].timeout)
+    print(f"{len(rows)} mutants, {len(names)} tests, {options.jobs} at a time", flush=True)
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        baseline = {pool.submit(run_one, tests[name], f"baseline_{name}", None): name for name in names}
-        broken = set()
-        for future in concurrent.futures.as_completed(baseline):
-            name = baseline[future]
-            outcome, detail = future.result()
-            if outcome != "survived":
-                broken.add(name)
-                print(f"baseline {name}: FAILS without a mutant ({outcome}: {detail})")
-            else:
-                print(f"baseline {name}: passes")
-
-        futures = {}
-        for row in rows:
-            if row["test"] in broken:
-                outcomes[row["id"]] = ("not run", f"test {row['test']} fails without a mutant")
-                continue
-            futures[pool.submit(run_one, tests[row["test"]], row["id"], row)] = row
+        pending = {pool.submit(run_one, tests[name], f"baseline_{name}", None): ("baseline", name) for name in names}
         done = 0
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            try:
-                outcomes[row["id"]] = future.result()
-            except Exception as error:  # a runner fault is no kill
-                outcomes[row["id"]] = ("runner error", repr(error))
-            done += 1
-            outcome, detail = outcomes[row["id"]]
-            print(
-                f"[{done}/{len(futures)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                f"{row['class']}: {outcome.upper()} ({detail})"
-            )
+        total = len(rows)
+        while pending:
+            finished, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                kind, item = pending.pop(future)
+                if kind == "baseline":
+                    outcome, detail = future.result()
+                    mine = [row for row in rows if row["test"] == item]
+                    if outcome != "survived":
+                        print(f"baseline {item}: FAILS without a mutant ({outcome}: {detail})", flush=True)
+                        for row in mine:
+                            outcomes[row["id"]] = ("not run", f"test {item} fails without a mutant")
+                        total -= len(mine)
+                        continue
+                    print(f"baseline {item}: passes", flush=True)
+                    for row in mine:
+                        pending[pool.submit(run_one, tests[item], row["id"], row)] = ("row", row)
+                    continue
+                row = item
+                try:
+                    outcomes[row["id"]] = future.result()
+                except Exception as error:  # a runner fault is no kill
+                    outcomes[row["id"]] = ("runner error", repr(error))
+                done += 1
+                outcome, detail = outcomes[row["id"]]
+                print(
+                    f"[{done}/{total}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                    f"{row['class']}: {outcome.upper()} ({detail})",
+                    flush=True,
+                )
 
     # prove the listed survivors equivalent, a survivor without a proof stays not killed
     killed = [row for row in rows if outcomes[row["id"]][0] == "killed"]
