@@ -35,6 +35,13 @@ VERILATOR_FLAGS = [
     "-O2",
 ]
 
+# The full-size top-level testbench takes most of the CPU time of the suite,
+# so its C++ is built at -O2, which runs it about a third faster than the
+# default -Os. Every other image keeps -Os, because it compiles faster and
+# its tests are short.
+OPTIMIZED_FILELISTS = ("dv/top/top.f",)
+OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
 # line points, which also cover every arm of if, case and ?:, and the
 # cover properties of the bound checkers
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -149,6 +156,8 @@ def compile_command(test, root, workdir, build_jobs, coverage=False):
     if test.sim == "verilator":
         files = unique(files + sva_files(root))
         command = ["verilator"] + VERILATOR_FLAGS
+        if test.filelist in OPTIMIZED_FILELISTS:
+            command += OPTIMIZED_FLAGS
         if coverage:
             command += COVERAGE_FLAGS
         command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
