@@ -36,9 +36,9 @@ VERILATOR_FLAGS = [
 ]
 
 # The full-size top-level testbench takes most of the CPU time of the suite,
-# so its C++ is built at -O2, which runs it about a third faster than the
-# default -Os. Every other image keeps -Os, because it compiles faster and
-# its tests are short.
+# so its C++ is built at -O2, which cuts its CPU time by about 30% against the
+# default -Os. Every other image keeps -Os, because it compiles faster and its
+# tests are short.
 OPTIMIZED_FILELISTS = ("dv/top/top.f",)
 OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
