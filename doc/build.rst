@@ -64,9 +64,7 @@ through it with the cache in ``$XDG_CACHE_HOME/linarite-ccache`` (or
 ``/var/tmp/linarite-ccache``), outside the tree, which makes the mutant
 builds, each a copy of the tree with one line changed, mostly cache hits and
 lets a fresh clone on the same machine reuse earlier objects. The CI script
-installs ccache for that reason. The test runner starts the tests in order
-of their time-outs, longest first, so that a run does not end on one long
-test.
+installs ccache for that reason.
 
 Tests
 -----
@@ -100,12 +98,51 @@ paths, all relative to the repository root. Nested lists are expanded.
 
 Verilator builds with ``--binary --timing --assert -Wno-fatal --x-initial
 unique --x-assign unique -O2`` and adds every bound checker in ``dv/sva``.
+The C++ of an image is compiled at the ``-Os`` of Verilator's makefiles,
+except for the full-size top-level testbench (``dv/top/top.f``), whose C++
+is compiled at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``). Its tests take most
+of the CPU time of the suite, and ``-O2`` cuts their CPU time by about 30%
+for about half again the compile time. The printed figures are the same at
+either level.
+
+A concurrent property that indexes an array makes Verilator copy the whole
+array into its sampled state at every evaluation, whatever the index. In a
+bound checker, read the element the property compares through a signal of
+its own, assigned outside the property. Verilator can fold a narrow signal
+of that kind back into the property, so give it the
+``/* verilator public_flat_rd */`` comment and check that the generated
+header holds no ``__Vsampled`` array of the reference table. Copies of the
+reference tables of the ``lr_rpt`` and ``lr_tln`` checkers took about 30% of
+the run time of a top-level test.
 The run gets ``+verilator+rand+reset+2`` and a fixed seed, so every test
 starts from the same random initial state. Icarus builds with ``iverilog
 -g2012`` and runs under ``vvp``. Icarus has no concurrent assertions, so
 the files under ``dv/sva`` are left out of Icarus builds and the bound
 checkers run only in Verilator tests. Tests that share the simulator, top
 and sources share one compiled image.
+
+Scheduling
+~~~~~~~~~~
+
+The runner compiles each image once and runs all of its tests from that
+image. It keeps ``JOBS`` slots busy. A free slot starts the longest waiting
+test whose image is built, judged by the time-outs and then by the order of
+the tables, or else compiles the next image, the image of the longest test
+first. No slot waits for a compile. The image that carries the most test
+time, the top-level testbench in a full run, builds with one make job per
+core, and every other image with a share of the cores.
+
+Each finished test prints its wall and CPU seconds, each image its compile
+time, and the run closes with the sums over all tests and all compiles.
+Compare runs by the CPU seconds, because the wall times grow with the load
+of the machine. The wall time of a test counts its run only, never the wait
+for its image.
+
+A test of the top-level testbench that runs for more than about five
+minutes on the build machine is split into tests of its cases or seeds
+where it runs several cases. The long share tests measure one window of
+consecutive DBA cycles each, so they cannot be split without changing the
+figure, and they stay whole.
 
 A test passes when its output has a line starting ``TEST PASSED``, no line
 starting ``ERROR``, ``TEST FAILED``, ``%Error`` or ``%Fatal``, it exits
@@ -381,10 +418,15 @@ every partition or by abc pdr on a miter of both copies from reset, and
 only when the proof flow first gives the expected verdict on its own check
 faults.
 
-A full run of ``make mutants JOBS=2`` over the 30 rows took 39 minutes on
-an 8-core machine shared with other jobs (load average near 30). The proof
-checks and the two equivalence proofs took about 6 minutes of that, most of
-it the eqy proof of M028.
+The baselines of the longest tests start first, and the rows of a test
+start as soon as that test has passed on the unmutated RTL, without waiting
+for the other baselines. The simulation of a mutant stops at the first line
+that kills it (a ``TEST FAILED`` or ``ERROR`` line, a failed assertion or a
+``$fatal``), because the rest of the run cannot change the verdict, and its
+log then ends with ``stopped at the first failed check``. A mutant whose
+test would hang after such a line is therefore killed, not timed out. A run
+without such a line goes to its end, so a survivor, a crash or a time-out
+is judged on its whole run.
 
 CI
 --
@@ -397,3 +439,16 @@ its coverage run gives both the test results and the coverage data. Every
 target runs even when an earlier one fails, and the script fails at the end
 when any of them failed. A passing run closes with the summary line of
 ``make test``.
+
+The whole run must take less than half an hour on the 8-core build machine.
+``make formal`` and ``make mutants`` start in the background before
+``make lint`` and run beside the test run, each into its own log
+(``build/ci_formal.log`` and ``build/ci_mutants.log``), and the script
+prints both logs and their own run times once the test run and the coverage
+report are done. The proofs run at normal priority, because the ``lr_map``
+proof alone takes about as long as the test run. The mutants run under
+``nice -n 10``, so that they use the cores that the test run leaves idle
+while its last long tests finish and do not slow those tests down. The
+longest top-level test and the compile of the top-level image before it set
+the shortest possible test run, and the CPU time of the suite divided by
+the cores sets the other bound.
