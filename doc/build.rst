@@ -99,11 +99,14 @@ paths, all relative to the repository root. Nested lists are expanded.
 Verilator builds with ``--binary --timing --assert -Wno-fatal --x-initial
 unique --x-assign unique -O2`` and adds every bound checker in ``dv/sva``.
 The C++ of an image is compiled at the ``-Os`` of Verilator's makefiles,
-except for the full-size top-level testbench (``dv/top/top.f``), whose C++
-is compiled at ``-O2`` (``OPT_FAST`` and ``OPT_GLOBAL``). Its tests take most
-of the CPU time of the suite, and ``-O2`` cuts their CPU time by about 30%
-for about half again the compile time. The printed figures are the same at
-either level.
+except for the full-size top-level testbench (``dv/top/top.f``) without
+coverage, whose C++ is compiled at ``-O2`` (``OPT_FAST`` and
+``OPT_GLOBAL``). Its tests take most of the CPU time of the suite, and
+``-O2`` cuts their CPU time by about 30% for about half again the compile
+time. With the counters of ``COVERAGE=1`` the ``-O2`` code of the block runs
+about 40% slower than the ``-Os`` code, so every coverage image, the one of
+CI included, keeps ``-Os``. The printed figures are the same at either
+level.
 
 A concurrent property that indexes an array makes Verilator copy the whole
 array into its sampled state at every evaluation, whatever the index. In a

@@ -38,7 +38,8 @@ VERILATOR_FLAGS = [
 # The full-size top-level testbench takes most of the CPU time of the suite,
 # so its C++ is built at -O2, which cuts its CPU time by about 30% against the
 # default -Os. Every other image keeps -Os, because it compiles faster and its
-# tests are short.
+# tests are short. Coverage images keep -Os too: with the coverage counters
+# the -O2 code of the block runs about 40% slower than at -Os.
 OPTIMIZED_FILELISTS = ("dv/top/top.f",)
 OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
@@ -156,7 +157,7 @@ def compile_command(test, root, workdir, build_jobs, coverage=False):
     if test.sim == "verilator":
         files = unique(files + sva_files(root))
         command = ["verilator"] + VERILATOR_FLAGS
-        if test.filelist in OPTIMIZED_FILELISTS:
+        if test.filelist in OPTIMIZED_FILELISTS and not coverage:
             command += OPTIMIZED_FLAGS
         if coverage:
             command += COVERAGE_FLAGS
