@@ -137,9 +137,10 @@ core, and every other image with a share of the cores.
 
 Each finished test prints its wall and CPU seconds, each image its compile
 time, and the run closes with the sums over all tests and all compiles.
-Compare runs by the CPU seconds, because the wall times grow with the load
-of the machine. The wall time of a test counts its run only, never the wait
-for its image.
+Compare runs by the CPU seconds, and at a similar load. On a machine loaded
+to three or four times its cores, the wall times of the tests grew three- to
+fourfold and their CPU seconds by up to half. The wall time of a test counts
+its run only, never the wait for its image.
 
 A test of the top-level testbench that runs for more than about five
 minutes on the build machine is split into tests of its cases or seeds

@@ -204,7 +204,7 @@ def run_measured(command, log_path, timeout, cwd, env=None):
     """Run a command into a log; return exit code (None on time-out), wall and CPU seconds.
 
     The CPU seconds are the user and system time of the command and its children,
-    which depends far less on the load of the machine than the wall time.
+    which grows less with the load of the machine than the wall time.
     """
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
