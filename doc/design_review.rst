@@ -9,14 +9,23 @@ finding below was fixed in the plan or, where a row says so, is still
 open. A second review of the fixed plan found rows 10 to 14, and rows 15
 to 22 were found while the specification was written.
 
-A row names the tests or the run that cover it, and a planned name where
-no test exists yet. Its status is "passes" when the named tests pass in
+A row names the registered tests, proofs or runs that cover it, under
+their names in the test tables. Where no test covers a case, the row says
+so and names none. Its status is "passes" when the named tests pass in
 ``make test``, "fails, known issue" when a named test or run fails and is
 listed as a known issue, and "partly covered" when a part of the case has
-no test yet. A row is "planned" while its test does not exist, "not built
-yet" while the unit that carries the fix is missing, and "open" while the
-fix itself is not yet in the unit documents. The test plan lists every
-test with its unit.
+no test. A row is "open" while the fix itself is not in the unit
+documents or not in the RTL. The test plan lists every test with what it
+checks.
+
+The engine of this release shares by the phase groups of the Assignment
+document. The rows about sharing (10, 30 to 44, 50 to 53 and 69 to 73)
+are therefore open in the engine, and each of them also says what the
+rules of Sharing in rounds do with the fault. Those rules are held only by
+the rounds mode of the reference model, and the ``model_share_*`` tests of
+its share harness measure them on the model alone. Every figure of such a
+test in this document comes from one run of ``make test
+TESTS='model_share_*'`` on this release.
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +48,13 @@ test with its unit.
        discards an unterminated map. A replay of the used map after the
        cut-off is the only source of timeline, expected bursts, grant
        updates and counts.
-     - ``top_early_cutoff``, ``map_race_vl``
-     - passes
+     - ``top_early_cutoff`` (a job cut off while queued, in passes 1 to
+       4 and during a slow emission, the fallback map and every later map
+       compared with the model, the timeline checked in every test) and
+       ``map_race_vl`` (cut-offs from 2 cycles before to 3 cycles after the
+       accepted end-of-map, only a used map replayed)
+     - passes. No top-level test reads the word counters after an early
+       cut-off. They count only the replay, which ``map_race_vl`` checks
    * - 2
      - An early cut-off dropped a job that was still queued. Its
        frame-start barrier waited for a pass 1 that never ran, the next
@@ -127,7 +141,8 @@ test with its unit.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
      - cell count of ``make synth``
-     - fails, known issue (182,613 cells against 120,000)
+     - fails, known issue (178,576 cells against 120,000 in the last
+       ``make synth`` run of this release)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut
@@ -139,12 +154,25 @@ test with its unit.
        the phase groups of each class by load, moving allocations with
        their credit, until the table has settled (Assignment, sections
        "Service period" and "Phase balancing"). The cases in which the
-       scheme can still miss the share are listed there.
-     - ``asg_share_vl``, ``asg_share_random_vl``, ``asg_share_mixed_vl``,
-       ``top_fair_share``, ``top_fair_share_random``
-     - partly covered: ``asg_share_mixed_vl`` keeps every saturated
-       allocation within 0.5%, ``asg_share_random_vl`` misses it for 14
-       allocations of weight 12 or less by up to 2.3 words (known issue)
+       scheme can still miss the share are listed there. The review of the
+       rebuilt sharing rules withdrew this fix (rows 50 to 53), and the
+       rounds of Sharing in rounds replace it, but the engine still
+       balances the phase groups.
+     - engine: ``asg_share_vl``, ``asg_share_random_vl``,
+       ``asg_share_mixed_vl``, ``top_fair_share``,
+       ``top_fair_share_random``, ``top_share_mixed`` (a third idle and a
+       third demand-limited), ``top_share_on_off`` (on-off traffic). Rounds
+       on the model: ``model_share_fair_share_random``,
+       ``model_share_mixed``, ``model_share_on_off``
+     - open in the engine. ``asg_share_vl``, ``asg_share_mixed_vl`` and
+       ``top_fair_share`` pass. ``asg_share_random_vl``,
+       ``top_fair_share_random``, ``top_share_mixed`` and
+       ``top_share_on_off`` fail, known issues, with the figures of the
+       test plan. Under the rounds ``model_share_mixed`` passes (worst
+       0.242%), and ``model_share_fair_share_random`` (4 allocations
+       outside 0.5%, worst 0.689%) and ``model_share_on_off`` (2 outside,
+       worst 0.534%, and demand-limited reports served up to 11 frames
+       after they were seen, against 2P = 4) fail, known issues
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -221,9 +249,10 @@ test with its unit.
        so their capacity goes to enabled ONUs. Emission still removes the
        descriptors of ONUs disabled when it starts (interface
        specification, "Ordering contract", rules 1 and 4).
-     - ``asg_directed_vl`` (disabled case), ``top_onu_disable``
-     - the unit case passes its hand results; ``top_onu_disable`` waits
-       for the reference model
+     - ``asg_directed_vl`` (its disabled case against hand results),
+       ``top_onu_skip`` (four ONUs disabled in mid-frame and enabled again
+       at the frame-start edge), ``top_onu_disable``
+     - passes
    * - 17
      - A status record transferred at the same edge that samples a strobe
        had no defined side of the barrier, so the model and the block
@@ -234,8 +263,10 @@ test with its unit.
        descriptor alike (interface specification, "Ordering contract").
      - ``top_report_during_pass1``, ``rpt_random_s1``,
        ``rpt_random_s2_resets``, ``top_commit_boundary``,
-       ``top_cl_apb_strobe_edge`` (APB writes completing from 5 cycles
-       before to 4 cycles after a frame-start or cut-off edge)
+       ``top_cl_apb_strobe_edge`` (ONU enable writes and PLOAM pushes
+       aimed from 3 cycles before to 3 cycles after a frame-start edge,
+       which must complete on both sides of it, and ONU enable writes
+       around an early cut-off)
      - passes
    * - 18
      - A spread-8 allocation with assured words reports in its first grant
@@ -244,12 +275,15 @@ test with its unit.
        the frames after f, so the next job grants those words again. A
        regular grant split at an obstacle has the same effect.
      - medium
-     - Proposed: lr_bpl sets the report-request flag on the allocation's
-       last descriptor of the frame in start-word order, so that the
-       report describes the queue after every grant of frame f. Planning
-       still places it on the first descriptor.
-     - ``rpt_frame_tag_subtract`` (planned)
-     - open
+     - lr_bpl sets the report-request flag on the allocation's last
+       descriptor of the frame in start-word order, so that the report
+       describes the queue after every grant of frame f (Planning, section
+       "Grant records").
+     - ``top_rreq_last`` (split bursts and spread allocations with regular
+       words, the flag on each allocation's last descriptor, and every
+       granted word used)
+     - passes at top level. No unit test of lr_rpt or lr_bpl covers the
+       case
    * - 19
      - A burst profile with zero overhead lets two bursts of one ONU touch,
        so the framer, the timeline and the expected bursts cannot tell
@@ -259,9 +293,11 @@ test with its unit.
      - The admission check rejects a valid entry whose profile has zero
        overhead with rule OVERHEAD (Configuration and commit, "Admission
        rules").
-     - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``;
-       ``top_zero_overhead`` (planned)
-     - partly covered
+     - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``,
+       ``top_zero_overhead`` (zero-overhead profiles named and not named by
+       valid, invalid and spread entries, each commit against its worked
+       rule and total, and maps compared with the model)
+     - passes
    * - 20
      - A burst record of frame f accepted just before FS(f+2) waits behind
        that frame-start barrier until the port's pass 1 has run, up to
@@ -287,8 +323,12 @@ test with its unit.
        frame n covers the maps used for frames n+1 to n+L ("Frame
        numbering").
      - maximum-rate check of the framer model in every top-level
-       test
-     - partly covered, DBA cycles of 1 to 3 frames only
+       test, ``top_commit_traffic`` (DBA cycles of 1 to 3 frames changed
+       at each commit), ``top_share_mixed_dba4`` and
+       ``top_share_mixed_dba8``
+     - partly covered. The DBA cycles of 4 and 8 frames run only in the
+       two share tests, whose maxima of 38,880 words never bind, and no
+       test changes the cycle length to 8 frames at a flip
    * - 22
      - A quiet-window grant has no overhead, and the map entry and replay
        record cannot tell it from a PLOAM grant inside a regular burst.
@@ -368,7 +408,8 @@ monitoring and traffic-monitor units were built.
        while half of the descriptors stay spare (Assignment, "Service
        period").
      - ``top_fair_share_random``, ``asg_random_vl``
-     - fails, known issue
+     - ``asg_random_vl`` passes. ``top_fair_share_random`` fails, known
+       issue (row 10)
    * - 27
      - A window descriptor carries ONU 0 and profile 0, so the emission
        filter drops it while ONU 0 is disabled.
@@ -457,16 +498,21 @@ The new text of the sharing sections of the Assignment document (service
 period, phase balancing, quanta and the capped prediction) was reviewed by
 a reviewer who had only the requirements and that text. The reviewer
 worked the cases below by hand and with a scratch model of the text's
-rules, outside the project. None of the fixes is in the specification yet,
-so every row is open. Rows 30 to 33 are the reason why the share targets
-are still missed. A rework of the rules for rows 30 to 43 was written,
-built and modelled, but not taken: block and model agreed on every map,
-yet ``top_share_mixed`` grew to 128% and two unit share tests that pass
-moved outside 0.5%, so the rules of this release are unchanged.
+rules, outside the project. A rework of the rules for rows 30 to 43 was
+written, built and modelled, but not taken: block and model agreed on every
+map, yet ``top_share_mixed`` grew to 128% and two unit share tests that pass
+moved outside 0.5%. None of the proposed fixes is in the Assignment
+document or the engine, so every row is open in the engine, and rows 30 to
+33 are the reason why the share targets are still missed there.
+
+The rounds of Sharing in rounds drop the phase groups, the claims, the
+moves and the per-frame quanta that most of these rows are about. Each row
+says whether the rounds remove the fault, and which ``model_share_*`` test
+measures the case on the model, with its verdict.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 32 8 30 14 12
+   :widths: 4 28 8 30 16 14
 
    * - Row
      - Failing case
@@ -481,81 +527,147 @@ moved outside 0.5%, so the rules of this release are unchanged.
        words, so it receives 20 words per frame against an ideal of
        29.3, and a third of the class words go unused.
      - critical
-     - Proposed: an allocation whose cycle room is below its period
-       credit is eligible in every frame while it has room, and is
-       credited a period share each frame.
-     - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
-     - open
+     - Proposed for the phase groups: an allocation whose cycle room is
+       below its period credit is eligible in every frame while it has
+       room, and is credited a period share each frame. The rounds remove
+       the fault: such an allocation is ``BIG``, because its round credit
+       exceeds its DBA-cycle room, and is credited and granted in every
+       frame (section "Pass 2 sharing terms").
+     - engine: ``top_share_mixed_dba4``, ``top_share_mixed_dba8``. Rounds:
+       ``model_share_max_above`` (a 200-word maximum above every share
+       of a frame), ``model_share_cap_between`` and
+       ``model_share_cap_between_dba3`` (maxima between the share of a
+       frame and the round credit)
+     - open in the engine, both tests known issues. Rounds:
+       ``model_share_max_above`` passes (worst 0.000%), and
+       ``model_share_cap_between`` (3 outside 0.5%, worst 1.500%) and
+       ``model_share_cap_between_dba3`` (6 outside, worst 0.565%) fail,
+       known issues
    * - 31
      - When no due allocation of a class has a limit, the class weight
        is zero, the quantum becomes zero, every claim of the next job is
        zero and the phase moves stop for good (half of the groups idle
        gives 50% less).
      - critical
-     - Proposed: keep the previous quantum and remainder when the
-       weight is zero.
-     - ``top_share_mixed``
-     - open
+     - Proposed for the phase groups: keep the previous quantum and
+       remainder when the weight is zero. The rounds remove the fault: a
+       class with no weight keeps its quantum, the rounds make no moves,
+       and pass 3 repeats the test on half of the deficit bound with the
+       new quantum (sections "Pool and quanta" and "Pass 3").
+     - engine: ``top_share_mixed``. Rounds: ``model_share_classes`` (a
+       non-assured class with no saturated allocation on port 0) and
+       ``model_share_small_weight`` (a non-assured class that starts from
+       a quantum of zero)
+     - open in the engine, known issue. Rounds:
+       ``model_share_small_weight`` passes. ``model_share_classes`` fails,
+       known issue: 4 best-effort allocations of port 0 outside 0.5%
+       (worst 0.593%), demand-limited reports of port 0 served up to one
+       frame beyond 2P, and best-effort reports of port 1, beside saturated
+       non-assured allocations, up to 73 frames after they were seen
+       against 2P = 8
    * - 32
      - With a DBA cycle of several frames, a group served earlier in the
        cycle is predicted capped and looks empty, so allocations move
        into it and the phases never settle.
      - critical
-     - Proposed: keep each entry's capped flag and limit from its last
-       due frame in the state word and measure loads from them.
-     - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
-     - open
+     - Proposed for the phase groups: keep each entry's capped flag and
+       limit from its last due frame in the state word and measure loads
+       from them. The rounds remove the fault: they make no moves, and an
+       entry is classified by its demand within the room of a whole DBA
+       cycle, so an entry whose room is spent for the rest of a cycle is
+       still credited (section "Pass 2 sharing terms").
+     - engine: ``top_share_mixed_dba4``, ``top_share_mixed_dba8``. Rounds:
+       ``model_share_mixed_dba4``, ``model_share_mixed_dba8``,
+       ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
+       ``model_share_max_above_dba5``
+     - open in the engine, both tests known issues. Rounds:
+       ``model_share_mixed_dba8`` passes (worst 0.150%).
+       ``model_share_mixed_dba4`` keeps every saturated allocation within
+       0.5% (worst 0.364%) but fails, known issue, on demand-limited
+       reports served up to 5 frames after they were seen against
+       2P = 4. ``model_share_max_above_dba3`` (4 outside, worst 0.561%),
+       ``_dba4`` (1 outside, worst 1.060%) and ``_dba5`` (5 outside, worst
+       0.800%) fail, known issues
    * - 33
      - The move budget is measured with one quantum and spent with the
        next, so a third idle and a third demand-limited never settle
        (shares from -56% to +31%).
      - critical
-     - Proposed: move with the quantum of the measurement, and predict
-       capping with the due group's own last quantum.
-     - ``top_share_mixed``, ``top_share_on_off``
-     - open
+     - Proposed for the phase groups: move with the quantum of the
+       measurement, and predict capping with the due group's own last
+       quantum. The rounds remove the fault, because they make no moves
+       and credit every entry once per round with the quantum of that
+       round.
+     - engine: ``top_share_mixed``, ``top_share_on_off``. Rounds:
+       ``model_share_mixed``, ``model_share_on_off``
+     - open in the engine, both tests known issues. Rounds:
+       ``model_share_mixed`` passes (worst 0.242%).
+       ``model_share_on_off`` fails, known issue: 2 outside 0.5% (worst
+       0.534%), and demand-limited reports served up to 11 frames after
+       they were seen against 2P = 4
    * - 34
      - Balancing stops while two groups are still more than one claim
        apart (equal weights with two allocations idle: +0.59%).
      - high
-     - Proposed: allow one move below the gap after a job that moved
-       nothing.
-     - ``asg_share_random_vl``
-     - open
+     - Proposed for the phase groups: allow one move below the gap after
+       a job that moved nothing. The rounds remove the fault, because they
+       do not balance groups: a lap that ends pays every saturated entry
+       its weight times the round's quantum.
+     - engine: ``asg_share_random_vl``. Rounds:
+       ``model_share_asg_share_random``, ``model_share_fair_share``
+     - open in the engine, known issue. Rounds: both pass (worst 0.371%
+       and 0.073%)
    * - 35
      - Capped grants are not bounded by the class words after a change
        of weights, so the guard lets them take the sharing reserve and
        the best-effort words.
      - high
-     - Proposed: a capped budget of the class words less the reserve.
-     - none yet
+     - Proposed for the phase groups: a capped budget of the class words
+       less the reserve. In the rounds every capped entry is charged once
+       in the pool at its present limit and granted through the guard of
+       pass 3, but no table changes weights under caps, so whether the
+       rounds remove the fault is not measured.
+     - no test
      - open
    * - 36
      - The service period counts sharing allocations that already hold
        a descriptor, so 480 assured non-assured allocations get a period
        of 32 where 1 fits.
      - high
-     - Proposed: count only sharing allocations without a regular
-       grant.
-     - none yet
+     - Proposed for the phase groups: count only sharing allocations
+       without a regular grant. The period choice of the rounds counts a
+       descriptor only for a lap member with no regular grant and a burst
+       only for an ONU without an open burst (section "Period choice"),
+       which removes the fault by its rule.
+     - no test. No ``model_share_*`` table holds assured non-assured
+       allocations
      - open
    * - 37
      - The service period has no hysteresis, so one on-off allocation
        at the boundary moves it every few frames.
      - high
-     - Proposed: raise the period at once and lower it only with a
-       margin.
-     - ``top_share_on_off``
-     - open
+     - Proposed for the phase groups: raise the period at once and lower
+       it only with a margin. The rounds remove the fault: ``P`` rises by
+       one step at a round start whose frame number is a multiple of the
+       doubled ``P``, and falls only when every frame of the round would
+       fit in half of its descriptors and bursts.
+     - engine: ``top_share_on_off``. Rounds: ``model_share_on_off``,
+       ``model_share_period_swing``
+     - open in the engine, known issue. Rounds: both fail, known issues.
+       ``model_share_on_off`` as in row 33. ``model_share_period_swing``
+       leaves 3.818% of the class words unused, 3 laps do not end and 1
+       allocation lies outside 0.5% (worst 0.526%)
    * - 38
      - The sharing overhead reserve can be taken under one profile and
        released under another of the same ONU, so it wraps and empties
        the best-effort words.
      - high
-     - Proposed: reserve the maximum overhead per ONU. The admission
-       check already requires one profile per ONU, which the review did
-       not have.
-     - none yet
+     - Proposed for the phase groups: reserve the maximum overhead per
+       ONU. The admission check already requires one profile per ONU,
+       which the review did not have. The rounds form their overhead
+       reserve anew in pass 2 of every job and never release it, so it
+       cannot wrap.
+     - no test
      - open
    * - 39
      - The reviewer read the admission reserve as one descriptor per ONU
@@ -563,46 +675,70 @@ moved outside 0.5%, so the rules of this release are unchanged.
        ONU.
      - high
      - None needed: the Configuration document reserves one descriptor
-       per allocation with fixed or assured words.
+       per allocation with fixed or assured words. The rounds do not
+       change admission.
      - ``csr_admit_vl``
      - passes
    * - 40
      - Overheads reserved for ONUs that are not due in the frame go
        unused.
      - medium
-     - Proposed: reserve only for ONUs with an eligible allocation.
-     - none yet
-     - open
+     - Proposed for the phase groups: reserve only for ONUs with an
+       eligible allocation. The rounds reserve no overhead in the frame
+       budget for ONUs that the lap does not pay. The lap scan charges the
+       overhead of each burst that it opens, and the reserve of pass 2
+       only serves to estimate the words of a round without a
+       predecessor.
+     - words left unused after the laps, printed and bounded below 1% of
+       the class words by every ``model_share_*`` test
+     - open in the engine. Rounds: below 1% in every test except
+       ``model_share_heavy_na``, ``model_share_period_swing``,
+       ``model_share_assured_on_off`` and ``model_share_heavy_poll8``
+       (rows 71 and 72)
    * - 41
      - Capped loads that jitter from frame to frame keep the phases of
        light allocations moving.
      - medium
-     - Proposed: a capped-count term in the move threshold and a
-       settled-state hysteresis.
-     - ``top_share_mixed``
-     - open
+     - Proposed for the phase groups: a capped-count term in the move
+       threshold and a settled-state hysteresis. The rounds remove the
+       fault, because they have no phases to move.
+     - engine: ``top_share_mixed``, ``top_share_max_rate``. Rounds:
+       ``model_share_max_rate``, ``model_share_capped_limited``
+     - open in the engine, both tests known issues. Rounds: both pass
+       (worst 0.260% and 0.199%)
    * - 42
      - The truncated fraction of each credit is not carried, so light
        weights in a class with few words are never credited.
      - low
-     - Proposed: carry the truncated low byte through the pass.
-     - none yet
-     - open
+     - Proposed for the phase groups: carry the truncated low byte
+       through the pass. The rounds remove the fault: the quantum is in
+       the deficit's own unit, so weight times quantum is exact, and the
+       dropped remainder of the division returns in the next round's
+       words.
+     - Rounds: ``model_share_weight_one_dba8``,
+       ``model_share_small_weight``
+     - open in the engine, no engine test. Rounds: both pass (worst
+       0.150% and 0.000%)
    * - 43
      - The text misstates the unit of the remainder and claims that
        every move lowers the sum of squared group weights.
      - low
-     - Correct the text with the fixes above.
-     - none
-     - open
+     - Correct the text with the fixes above. Sharing in rounds has no
+       moves and states its own units.
+     - none, a fault of the text
+     - open. The Assignment document still claims that every move lowers
+       the sum of the squared group weights
    * - 44
      - A discarded map costs the due group a whole service, and the DBA
        cycle tag aliases after 16 cycles without a used map.
      - low
      - None. Both follow from the two-phase state and are stated as
-       limits.
-     - none
-     - open
+       limits. The rounds keep them: a discarded map loses the state of
+       its round, and the next job starts a late round.
+     - ``model_rounds_vl`` and ``model_rounds_iv`` discard one map in 16
+       and check the late rounds. The share harness makes no fallback
+       frame, so no share figure covers the case
+     - open, stated as a limit
 
 The reviewer also listed ambiguities that stop a bit-exact model: the
 names GL, T and E are each used twice, whether the due test uses the
@@ -615,13 +751,16 @@ measurement is below about 400 words can miss 0.5% by one word.
 Review of the area plan and the rebuilt sharing rules
 =====================================================
 
-Rows 50 to 53 are findings 11 to 14 of the review of the rebuilt sharing
-rules (proportional, conserved and periodic credit with fixed phases). The
-rules with their fixes were written and put into the reference model, and
-run alone on the model over every share table in two attempts. The model
+Rows 50 to 53 come from the review of the rebuilt sharing rules
+(proportional, conserved and periodic credit with fixed phases). The rules
+with their fixes were written and put into the reference model, and run
+alone on the model over every share table in two attempts. The model
 missed the share figure in 8 of 16 tables on the second attempt, so the
-engine was not rebuilt and rows 30 to 44 stay open under the sharing rules
-of this release. Rows 54 to 59 were found in the area work, where every
+engine was not rebuilt, and rows 30 to 44 stay open under the phase groups
+that the engine still follows. The rounds of Sharing in rounds replace the
+fixed phases, and rows 50 to 53 give the rule of the rounds for each case
+and the ``model_share_*`` test that runs its table on the model. No engine
+test runs these tables. Rows 54 to 59 were found in the area work, where every
 unit moved to one pipeline shared by the four ports. Rows 60, 61 and 64
 were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
@@ -648,9 +787,17 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - critical
      - An eligible predicted-capped allocation is granted the limit that
        was taken off the class words, and its deficit is cleared to its
-       fraction.
-     - planned ``top_share_capped``
-     - open, the rebuilt rules missed the share figure on the model
+       fraction. In the rounds a capped entry (``CAP``) is granted its
+       excess rate within its limit in every frame and charged once in the
+       round's pool, and a demand-limited entry is credited its limit
+       (section "Pass 2 sharing terms"), which removes the fault.
+     - Rounds: ``model_share_capped_limited`` (that allocation beside
+       demand-limited and capped ones, every capped allocation held within
+       0.5% of its cap and every demand-limited report served within 2P
+       frames)
+     - open in the engine, no engine test. Rounds: passes (worst 0.199%,
+       0.297% of the class words unused, reports served within 7 frames
+       against 2P = 8)
    * - 51
      - With a 200-word maximum above every share, every saturated
        allocation has its room as its limit and is eligible every frame,
@@ -659,17 +806,34 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - critical
      - An allocation is eligible every frame only when its remaining room
        is below its deficit plus the credit it gains before its next due
-       frame.
-     - planned ``top_share_max_above`` at DBA cycles 1 and 4
-     - open, as row 50
+       frame. In the rounds only an entry whose round credit exceeds its
+       DBA-cycle room at the previous quantum is served in every frame
+       (``BIG``), and pass 3 does not repeat that test with the new
+       quantum, so that a maximum a little above every share leaves most
+       entries in the lap.
+     - Rounds: ``model_share_max_above`` (DBA cycle 1),
+       ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
+       ``model_share_max_above_dba5``, each counting the laps that did not
+       end in place of the phase slips
+     - open in the engine, no engine test. Rounds: every lap ends in all
+       four. ``model_share_max_above`` passes (worst 0.000%). At DBA
+       cycles 3, 4 and 5 the tests fail, known issues, with 4 (worst
+       0.561%), 1 (worst 1.060%) and 5 (worst 0.800%) allocations outside
+       0.5%
    * - 52
      - A quantum of 0.3 word kept as 16.16 becomes 76/256 in the 16.8
        deficit for weight 1 and loses 1.6 words over a 512-frame window.
      - high
      - The quantum is 16.8 in the deficit's own unit with its remainder
-       carried, so weight times quantum is exact.
-     - planned ``top_share_weight_one_dba8``
-     - open, as row 50
+       carried, so weight times quantum is exact. In the rounds the
+       quantum is 22.8 in the deficit's unit, so weight times quantum is
+       exact too, and the dropped remainder of the division returns in the
+       next round's words.
+     - Rounds: ``model_share_weight_one_dba8`` (weight 1 on every odd
+       index, DBA cycle 8), and ``model_rounds_vl``, which checks the
+       divider against the division operator
+     - open in the engine, no engine test. Rounds: both pass
+       (``model_share_weight_one_dba8`` worst 0.150%)
    * - 53
      - With 448 fixed grants the period is 16, and a weight-255
        allocation among 575 of weight 1 would bank 69,120 words before its
@@ -677,8 +841,17 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - high
      - An allocation whose credit over one period would pass half the
        bound is served in every frame, and the period choice counts it.
-     - planned ``top_share_heavy``
-     - open, as row 50
+       The rounds keep this rule: an entry whose round credit reaches half
+       of the deficit bound is ``BIG`` and is served in every frame.
+     - Rounds: ``model_share_heavy`` (that table, the weight raised to
+       255 by a commit after 12 frames, no deficit allowed at its bound)
+       and ``model_share_heavy_poll8`` (the same with polls every 8
+       frames)
+     - open in the engine, no engine test. Rounds:
+       ``model_share_heavy`` passes (worst 0.030%, no deficit at its
+       bound). ``model_share_heavy_poll8`` fails, known issue: the polls
+       take every spare descriptor, 99.982% of the class words are unused
+       and 8 laps do not end
    * - 54
      - Four aligned ports replay 512-descriptor maps through one shared
        pipeline that ends after the next frame start, where one port flips
@@ -803,9 +976,12 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        stopped at the next cut-off like any emission, the map waiting
        behind it is discarded and the fallback is sent again (interface
        specification, "Cut-off and fallback").
-     - ``map_stall_vl``, ``map_random_stall_s1_vl`` to
-       ``map_random_stall_s3_vl``
-     - passes at unit level, no top-level test yet
+     - ``map_stall_vl``, ``map_random_stall_s1_vl``,
+       ``map_random_stall_s2_vl``, ``map_random_stall_s3_vl`` at unit
+       level, ``top_cl_wait_emission`` at top level (a fallback map held
+       past the next cut-off, the waiting map discarded and the fallback
+       map sent again with a second FALLBACK event)
+     - passes
    * - 63
      - A model self-check with a shifted random sequence produced a map
        whose grant and overhead words exceeded CAPACITY by 14 words, with
@@ -877,9 +1053,10 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        in one cycle. The alarm threshold of the served port is selected
        once per mark and registered.
      - ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
-       ``mon_lone``, the other ``mon`` tests, the ``top_mon`` tests
-     - partly covered: the tests pass, the alarm-select mutant is proved
-       equivalent, and the cell count awaits a run of ``make synth``
+       ``mon_lone``, the other ``mon_*`` tests, the ``top_mon_*`` tests
+     - partly covered: the tests pass and the alarm-select mutant is
+       proved equivalent, but the hierarchical run of ``make synth``
+       counts lr_mon at 8,163 cells against its budget of 8,000
    * - 67
      - lr_csr counted 41,608 cells in the hierarchical run of ``make
        synth`` against its budget of 14,000. Port and word selects written
@@ -898,7 +1075,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        its budget until ``csr_pcfg`` moves into a RAM.
      - cell count of ``make synth``, the ``csr_*`` unit tests,
        ``top_commit_traffic``, ``top_admission``
-     - open, not yet measured again with ``make synth``
+     - open: the hierarchical run of ``make synth`` counts lr_csr at
+       39,406 cells against its budget of 14,000
    * - 68
      - The report pipeline withdrew a sweep visit's request for its slice
        when an update of the same port arrived before the grant, and its
@@ -915,14 +1093,35 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        ``rpt_*`` unit tests, ``lr_rpt_release.sby``, assertion
        ``a_req_hold``
      - passes
+
+Review of the sharing rounds
+============================
+
+Rows 69 to 73 come from the review of the rounds that replace the fixed
+phases (Sharing in rounds). The reviewer had only the requirements and the
+plan, and ran the rules on a scratch model of the lap outside the project:
+a 1,024-entry best-effort table with random weights from 1 to 255, a
+one-frame DBA cycle, ``P`` = 4 and overheads of 8 words. Every fix is in
+Sharing in rounds and in the rounds mode of the reference model. The engine
+still follows the phase groups, so each row is open in the engine, and the
+named ``model_share_*`` tests measure the rule on the model only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 8 28 16 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
    * - 69
      - Laps did not end in a static table. The pool was the previous
        round's words less the unpaid debt, but the lap pays whole words,
        and the fractions left in 1,024 deficits swing together between
-       about 270 and 530 words. With random weights, a one-frame DBA
-       cycle, P = 4 and 8-word overheads, 211 of 400 laps fell short by up
-       to 783 words, and 27 allocation windows missed 0.5%, the worst by
-       6.3%.
+       about 270 and 530 words. 211 of 400 laps fell short by up to 783
+       words, and 27 allocation windows missed 0.5%, the worst by 6.3%.
      - high
      - The pool is the previous round's words less every word that the
        deficits hold at the round start, fractions and debts included, and
@@ -931,12 +1130,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        and "Round words").
      - ``model_share_fair_share_random``, which counts the laps that did
        not end and the words left unused
-     - fails, known issue: every lap ends and 0.705% of the class words are
-       unused, but 4 allocations lie outside 0.5% (worst 0.689%) since the
-       lap order and period choice were revised; before that revision the
-       test passed with a worst of 0.392%. The engine does not follow the
-       rounds yet, and the rule is measured on the model only by the named
-       harness test.
+     - open in the engine. Rounds: fails, known issue. Every lap ends and
+       0.705% of the class words are unused, but 4 allocations lie
+       outside 0.5% (worst 0.689%), beside 16 whole-word exceptions
    * - 70
      - Caps were tested against a round's credit. With a one-frame DBA
        cycle and P = 4, an allocation of weight 200 with 150 words of
@@ -949,10 +1145,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        room is credited a P-th of the credit in every frame and granted
        within its maximum and room (section "Pass 2 sharing terms").
      - ``model_share_cap_between``, ``model_share_cap_between_dba3``
-     - fails, known issue: 6 allocations outside 0.5% at DBA cycle 1 (worst
-       1.5%) and 6 at DBA cycle 3 (worst 0.565%). The engine does not follow
-       the rounds yet, and the rule is measured on the model only by the
-       named harness tests.
+     - open in the engine. Rounds: both fail, known issues, with 3
+       allocations outside 0.5% at DBA cycle 1 (worst 1.500%) and 6 at
+       DBA cycle 3 (worst 0.565%)
    * - 71
      - Every-frame grants were left out of the round's words and charged
        again. Four non-assured allocations of weight 100 with credits above
@@ -964,14 +1159,13 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - The round's words count the every-frame grants, allocations with
        large credits stay in the weight sum, and each capped allocation is
        charged once, by what it takes in the round.
-     - ``model_share_heavy_na``, ``model_share_capped_limited``, which print
-       and bound the words left unused
-     - fails, known issue: ``model_share_capped_limited`` passes (worst
-       0.285%, 0.270% unused). Beside four demand-limited allocations with
-       large credits 16.1% of the class words are unused and 29
-       best-effort allocations lie outside 0.5% (worst 1.95%). The engine does not follow the rounds
-       yet, and the rule is measured on the model only by the named harness
-       tests.
+     - ``model_share_heavy_na``, ``model_share_capped_limited``, which
+       print and bound the words left unused
+     - open in the engine. Rounds: ``model_share_capped_limited`` passes
+       (worst 0.199%, 0.297% unused). ``model_share_heavy_na`` fails,
+       known issue: beside four demand-limited non-assured allocations
+       with large credits, 16.121% of the class words are unused and 29
+       best-effort allocations lie outside 0.5% (worst 1.953%)
    * - 72
      - A round with fewer words than the last left its tail unpaid. A
        10,000-word ranging window in the last round of a share window left
@@ -986,12 +1180,12 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        spread").
      - ``model_share_ranging``, ``model_share_period_swing``,
        ``model_share_assured_on_off``
-     - fails, known issue: ``model_share_ranging`` passes (worst 0.444%,
-       0.485% unused). ``model_share_period_swing`` leaves 3.8% of the class
-       words unused, and ``model_share_assured_on_off`` leaves 1.6% unused
-       with 15 allocations outside 0.5% (worst 6.3%). The engine does not
-       follow the rounds yet, and the rule is measured on the model only by
-       the named harness tests.
+     - open in the engine. Rounds: ``model_share_ranging`` passes (worst
+       0.444%, 0.485% unused). ``model_share_period_swing`` fails, known
+       issue: 3.818% of the class words unused, 3 laps not ended and 1
+       allocation outside 0.5% (worst 0.526%).
+       ``model_share_assured_on_off`` fails, known issue: 1.642% unused
+       and 15 allocations outside 0.5% (worst 6.297%)
    * - 73
      - A 16.8 quantum overflowed for a small weight sum. With a one-frame
        DBA cycle and P = 4, one saturated non-assured allocation of weight
@@ -1002,9 +1196,7 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - The quantum is 22.8 and weight x quantum 30.8. Lap credits stay below
        half the deficit bound, so the deficit stays 16.8.
      - ``model_share_small_weight``, which also checks that best effort
-       takes only what the non-assured allocation leaves
-     - passes on the model: the non-assured allocation takes every sharing
-       word and no deficit reaches its bound, also when it first reports
-       while its class quantum is still 0 from reset. The engine does not
-       follow the rounds yet, and the rule is measured on the model only by
-       the named harness test.
+       takes at most 0.5% of the sharing words while the non-assured
+       allocation is below its cap
+     - open in the engine. Rounds: passes (worst 0.000%, no deficit at its
+       bound)
