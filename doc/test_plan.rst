@@ -17,279 +17,696 @@ failure is reported as a known issue and does not fail the run. You can
 print every registered test with its status by running
 ``python3 scripts/run_tests.py --list``.
 
-Each row below names the registered tests that cover a case and their
-status. A status is "passes" when the tests pass in ``make test``, "known
-issue" when a test fails and is listed as one, "planned" while no test
-exists, and "not built yet" while a unit that the test needs is missing.
+Each row below names the registered tests that cover a case, under their
+names in the test tables, and their status. A status is "passes" when the
+tests pass in ``make test`` and "known issue" when a test fails and is
+listed as one. Where no test covers a case, the row says so. The rules of
+Sharing in rounds are measured on the reference model only, by the
+``model_share_*`` tests, because the engine of this release still shares
+by the phase groups of the Assignment document.
 
 Registered tests
 ================
 
+The tables below name every registered test of ``dv/*/tests.tsv`` and of
+the long-run table ``dv/top/long.tsv``. A name ending in ``_iv`` runs under
+Icarus, and the other names run under Verilator. Tests that share a row run
+the same testbench and differ in seed, length or size, as their test table
+gives. A known issue runs in ``make test`` like any other test, and the row
+says why it fails.
+
+Unit tests
+----------
+
 .. list-table::
    :header-rows: 1
-   :widths: 14 58 28
+   :widths: 30 48 22
 
-   * - Unit
-     - Tests
+   * - Tests
+     - What they check
      - Status
-   * - lr_arb
-     - ``arb_directed_vl``, ``arb_random_s1_vl`` to ``arb_random_s3_vl``,
-       ``arb_saturate_s1_vl``, ``arb_saturate_s2_vl``, ``arb_reset_s1_vl``,
-       ``arb_reset_s2_vl``, and under Icarus ``arb_directed_iv``,
-       ``arb_random_s1_iv``, ``arb_saturate_s1_iv``, ``arb_reset_s1_iv``
-     - passes in ``make test``
-   * - lr_asg
-     - ``asg_directed_vl``, ``asg_random_vl``, ``asg_share_vl``,
-       ``asg_remainder_vl``, ``asg_share_mixed_vl``, ``asg_directed_iv``,
-       ``asg_random_iv``
-     - passes in ``make test``
-   * - lr_asg
-     - ``asg_share_random_vl``
-     - known issue
-   * - lr_asg
-     - ``asg_ploam_vl``, ``asg_ploam_iv``: PLOAM grants with and without
-       assured words, a PLOAM grant that just fits and one that does not,
-       one without excess room, a poll that keeps the overhead of a later
-       assured-only ONU, a poll from the assured rate, the descriptor
-       and burst limits with windows, and the PLOAM requests dropped for an
-       invalid entry, a disabled ONU and too little excess room, each
-       against records and drops worked by hand
-     - passes in ``make test``
-   * - lr_bpl
-     - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``,
-       ``bpl_window_placement``, ``bpl_two_windows``
-     - passes in ``make test``
-   * - lr_spram
-     - ``spram_behav_vl``, ``spram_macro_vl``, ``spram_behav_iv``,
+   * - ``arb_directed_vl``, ``arb_directed_iv``
+     - job queue and slice arbiters of lr_arb against a cycle model of the
+       queue: frame starts together and staggered, an early cut-off while
+       a job is queued, in pass 1 and in pass 3, a cut-off in pass 4, and
+       a fallback-build job that waits for ``bpl_busy`` and for the standby
+       region
+     - passes
+   * - ``arb_random_s1_vl``, ``arb_random_s2_vl``, ``arb_random_s3_vl``,
+       ``arb_random_s1_iv``
+     - random frames, early cut-offs, fallback-build requests and standby
+       flags on every port, every start, abort, release and grant against
+       the model, and the longest grant wait against the bound
+     - passes
+   * - ``arb_saturate_s1_vl``, ``arb_saturate_s2_vl``,
+       ``arb_saturate_s1_iv``
+     - the same with every slice requester asking in every cycle
+     - passes
+   * - ``arb_reset_s1_vl``, ``arb_reset_s2_vl``, ``arb_reset_s1_iv``
+     - reset in mid-traffic, then frame starts and a fallback-build request
+       in the first cycle after it, whose jobs must run
+     - passes
+   * - ``asg_directed_vl``, ``asg_directed_iv``
+     - map jobs and fallback-build jobs of lr_asg against the model and
+       against hand results: mixed classes, resume rotation, deficit carry
+       and a discarded map, the descriptor, burst and capacity limits, one
+       allocation that takes the whole budget, deficit saturation under a
+       binding burst limit, polls, aborts in passes 1 to 3, the fallback
+       build and disabled ONUs. It prints the cycles of a full-table job
+     - passes
+   * - ``asg_random_vl``, ``asg_random_iv``
+     - random jobs on random tables, with fallback builds on the other bank
+       and aborted map jobs, every grant record against the model
+     - passes
+   * - ``asg_share_vl``
+     - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
+       frames with the grant limit binding, every share within 0.5%
+     - passes
+   * - ``asg_share_mixed_vl``
+     - random weights from 1 to 255 with a third idle and a third
+       rate-limited, every saturated allocation within 0.5% of its exact
+       share after a 24-frame warm-up
+     - passes, worst 0.490%
+   * - ``asg_share_random_vl``
+     - the same with every allocation saturated
+     - known issue: 14 of 1,024 saturated allocations lie outside 0.5%,
+       by at most 2.33 words (worst 2.732%). The engine shares by the
+       phase groups (design review row 10)
+   * - ``asg_remainder_vl``
+     - 400 allocations of weight 255 sharing 390 words, the words of every
+       frame against the rounding bound over 40 frames
+     - passes
+   * - ``asg_ploam_vl``, ``asg_ploam_iv``
+     - PLOAM grants with and without assured words, a PLOAM grant that
+       just fits and one that does not, one without excess room, a poll
+       that keeps the overhead of a later assured-only ONU, a poll from the
+       assured rate, the descriptor and burst limits with windows, and the
+       PLOAM requests dropped for an invalid entry, a disabled ONU and too
+       little excess room, each against records and drops worked by hand
+     - passes
+   * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
+     - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
+       map against the planner model and the map invariants, with resets
+       and aborts inside plans
+     - passes
+   * - ``bpl_window_placement``
+     - quiet windows at mid-frame, at the frame end and over a cluster span
+     - passes
+   * - ``bpl_two_windows``
+     - two windows in one frame with a cluster between them, and the
+       WINDOW bit of the map entry
+     - passes
+   * - ``spram_behav_vl``, ``spram_macro_vl``, ``spram_behav_iv``,
        ``spram_macro_iv``
-     - passes in ``make test``
-   * - lr_csr
-     - ``csr_regs_vl``, ``csr_admit_vl``, ``csr_flip_vl``,
-       ``csr_random_vl``, and at the small size ``csr_small_regs_vl``,
-       ``csr_small_admit_vl``, ``csr_small_flip_vl``,
-       ``csr_small_random_vl``, ``csr_small_all_vl``,
-       ``csr_small_regs_iv``, ``csr_small_admit_iv``,
-       ``csr_small_flip_iv``, ``csr_small_random_iv``
-     - passes in ``make test``
-   * - lr_map
-     - ``map_directed_vl``, ``map_race_vl``, ``map_random_s1_vl`` to
-       ``map_random_s3_vl``, ``map_random_win_s1_vl`` to
-       ``map_random_win_s8_vl``, ``map_reset_s1_vl``, ``map_reset_s2_vl``,
-       ``map_full_rate_vl``, ``map_stall_vl``, ``map_random_stall_s1_vl``
-       to ``map_random_stall_s3_vl``
-     - passes in ``make test``
-   * - lr_rpt
-     - ``rpt_random_s1``, ``rpt_random_s2_resets``, ``rpt_b2b``,
-       ``rpt_fifo_full``, ``rpt_drop``, ``rpt_wrap``, ``rpt_hold``,
-       ``rpt_tag``, ``rpt_first``, ``rpt_full_size``, ``rpt_alias``,
-       ``rpt_backpressure``, ``rpt_rate``, ``rpt_rate_2``, ``rpt_rearm``,
-       and under Icarus ``rpt_random_iv``, ``rpt_b2b_iv``,
-       ``rpt_fifo_full_iv``, ``rpt_drop_iv``,
-       ``rpt_hold_iv``, ``rpt_tag_iv``, ``rpt_alias_iv``, ``rpt_first_iv``,
-       ``rpt_backpressure_iv``
-     - passes in ``make test``
-   * - lr_evq
-     - ``evq_random_vl``, ``evq_order_vl``, ``evq_overflow_vl``,
-       ``evq_first_vl``, ``evq_aligned_vl``, and under Icarus
-       ``evq_random_iv``, ``evq_order_iv``, ``evq_overflow_iv``,
-       ``evq_first_iv``, ``evq_aligned_iv``
-     - passes in ``make test``
-   * - lr_tme
-     - ``tme_random_vl``, ``tme_step_vl``, ``tme_table_vl``,
-       ``tme_flood_vl``, and under Icarus ``tme_random_iv``,
-       ``tme_step_iv``, ``tme_table_iv``, ``tme_flood_iv``
-     - passes in ``make test``
-   * - lr_mon, lr_tln
-     - ``mon_directed``, ``mon_random_s1``, ``mon_stall``, ``mon_reset``,
-       ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
-       ``mon_lone``, ``mon_lone_ready``, and under Icarus
-       ``mon_directed_iv``, ``mon_random_iv``, ``mon_reset_iv``,
-       ``mon_lone_iv``. The ``mon_lone`` tests drive one
-       port alone with no replay gaps, print its timeline events per cycle
+     - the single-port RAM wrapper in every configuration of the design,
+       behavioural and macro branch, random reads and writes against a
+       reference array, and the macro chosen for each large array
+     - passes
+   * - ``tpram_behav_vl``, ``tpram_macro_vl``, ``tpram_behav_iv``,
+       ``tpram_macro_iv``
+     - the same for the one-read one-write wrapper
+     - passes
+   * - ``csr_regs_vl``, ``csr_small_regs_vl``, ``csr_small_regs_iv``
+     - registers, reset values and the PSLVERR cases of lr_csr against its
+       model, at full size and at the small size
+     - passes
+   * - ``csr_admit_vl``, ``csr_small_admit_vl``, ``csr_small_admit_iv``
+     - every admission rule, each commit against the rule, index and total
+       worked from the Configuration document, with every one of 256 ONUs
+       served and with spread allocations
+     - passes
+   * - ``csr_flip_vl``, ``csr_small_flip_vl``, ``csr_small_flip_iv``
+     - flip timing, a commit in the cycle of a boundary, refused writes
+       while a commit is pending, and the post-commit copy, which waits for
+       the old bank
+     - passes
+   * - ``csr_random_vl``, ``csr_small_random_vl``,
+       ``csr_small_random_iv``, ``csr_small_all_vl``
+     - random APB traffic with commits, flips, fallback builds and pass 1
+       reads against the model, and (``csr_small_all_vl``) the four cases
+       above in one run
+     - passes
+   * - ``evq_random_vl``, ``evq_random_iv``
+     - random offers of every source and reads, with resets, against the
+       queue model of the Event queue document
+     - passes
+   * - ``evq_order_vl``, ``evq_order_iv``
+     - one record per source in one cycle, read back in source order
+     - passes
+   * - ``evq_overflow_vl``, ``evq_overflow_iv``
+     - a full queue, the overflow flag, the interrupt, its enable and the
+       clear
+     - passes
+   * - ``evq_first_vl``, ``evq_first_iv``
+     - offers and an access in the first cycle after reset
+     - passes
+   * - ``evq_aligned_vl``, ``evq_aligned_iv``
+     - every source of every port offering in the same cycle, in runs and
+       with short gaps, with ``a_no_loss`` of the bound checker
+     - passes
+   * - ``map_directed_vl``
+     - normal frames with backpressure, empty and 512-entry maps, a
+       fallback after a map that was never built, a new fallback map and
+       its flip, early cut-offs before the map is complete and in
+       emission, ONUs disabled before and during emission and the only ONU
+       of a fallback map, and a fallback build that waits while the old
+       fallback region is read
+     - passes
+   * - ``map_race_vl``
+     - cut-offs from 2 cycles before to 3 cycles after the accepted
+       end-of-map, with the end-of-map held 0 to 2 cycles: used only when
+       accepted before the cut-off
+     - passes
+   * - ``map_random_s1_vl``, ``map_random_s2_vl``, ``map_random_s3_vl``
+     - random plans and strobes on both ports, every descriptor, replay
+       record, verdict and busy flag against the scoreboard
+     - passes
+   * - ``map_random_win_s1_vl``, ``map_random_win_s2_vl``,
+       ``map_random_win_s3_vl``, ``map_random_win_s4_vl``,
+       ``map_random_win_s5_vl``, ``map_random_win_s6_vl``,
+       ``map_random_win_s7_vl``, ``map_random_win_s8_vl``
+     - the same with quiet-window entries, kept whatever the enables
+     - passes
+   * - ``map_random_stall_s1_vl``, ``map_random_stall_s2_vl``,
+       ``map_random_stall_s3_vl``
+     - the same with framers that stall for 50 to 1,500 cycles
+     - passes
+   * - ``map_reset_s1_vl``, ``map_reset_s2_vl``
+     - reset in mid-traffic, then a frame start and plans in the first
+       cycle after it
+     - passes
+   * - ``map_full_rate_vl``
+     - a lone port at one descriptor and one replay record per cycle, two
+       ports together, and one port beside a stalled framer, each rate
+       printed
+     - passes
+   * - ``map_stall_vl``
+     - a fallback map held by a stalled framer around the next cut-off,
+       and the old fallback region held in emission across a flip
+     - passes
+   * - ``mon_directed``, ``mon_directed_iv``
+     - frame-tag matching, alarm thresholds, the counter snapshot across a
+       carry, and records for a closed frame, repeated, without a map and
+       with rogue energy
+     - passes
+   * - ``mon_random_s1``, ``mon_random_iv``, ``mon_stall``, ``mon_full``,
+       ``mon_reset``, ``mon_reset_iv``
+     - random replays, marks and records against the model of the
+       monitoring specification, with long timeline stalls in
+       ``mon_stall``, ``mon_full`` and ``mon_random_iv``, the full-size
+       build in ``mon_full``, and resets in mid-traffic in ``mon_reset``
+       and ``mon_reset_iv``
+     - passes
+   * - ``mon_lone``, ``mon_lone_ready``, ``mon_lone_iv``
+     - one port alone with no replay gaps, its timeline events per cycle
        counted over the cycles in which at least 12 events are owed and
-       ``timeline_ready`` is high, and fail below 0.9 or with fewer than
-       100 such cycles. In ``mon_lone_ready`` and ``mon_lone_iv`` the
-       receiver holds ``timeline_ready`` low until 30 events are owed and
-       then drains the FIFO, so that the rate is measured on a full
-       timeline. ``mon_full_busy`` drives the four ports of the full build
-       with no gaps and fails with fewer than 500 cycles in which every
-       port offers a burst record. In the ``mon_hot`` tests three records
-       in four name one of two or three allocations, so that updates of
-       one counter and of one allocation on several ports follow each
-       other in the counting pipelines.
-     - passes in ``make test``
-   * - lr_qwn
-     - ``qwn_directed_vl``, ``qwn_random_s1_vl``, ``qwn_random_s2_vl``,
-       ``qwn_reset_s1_vl``, and under Icarus ``qwn_directed_iv``,
-       ``qwn_random_s3_iv``, ``qwn_reset_s2_iv``
-     - passes in ``make test``
-   * - reference model
-     - ``model_selfcheck_vl``, ``model_selfcheck_iv``
-     - passes in ``make test``
-   * - reference model, rounds mode
-     - the 28 ``model_share_*`` tests of the share harness: the tables of
-       the top-level and ``lr_asg`` share tests and the tables of design
-       review rows 50 to 53 and 69 to 73, run on the model alone with the
-       sharing rules in rounds, each with its exact max-min verdict, the
-       words left unused, the laps not ended, the deficits at their bound
-       and the wait of demand-limited reports (reference model guide,
-       section "Share harness")
-     - ``model_share_fair_share``, ``model_share_mixed``,
-       ``model_share_mixed_dba8``, ``model_share_max_rate``,
-       ``model_share_asg_share``, ``model_share_asg_share_random``,
-       ``model_share_capped_limited``, ``model_share_weight_one_dba8``,
-       ``model_share_heavy``, ``model_share_mixed_onu``,
-       ``model_share_max_above``, ``model_share_ranging`` and
-       ``model_share_small_weight`` pass in ``make test``. The other 15 are
-       known issues, whose misses the test table gives
-   * - top
-     - ``top_smoke_vl``, ``top_smoke_iv``, ``top_build_time``,
-       ``top_no_fallback``, ``top_commit_traffic``,
-       ``top_commit_boundary``, ``top_report_during_pass1``,
-       ``top_early_cutoff``, ``top_onu_disable``, ``top_reset_traffic``,
-       ``top_fair_share``
-     - passes in ``make test``
-   * - top
-     - ``top_fair_share_random``
-     - known issue
-   * - top
-     - ``top_fallback_order``, ``top_onu_skip``, ``top_rreq_last``,
-       ``top_polls``, ``top_zero_overhead``, ``top_admission``
-     - passes in ``make test``
-   * - top
-     - ``top_share_mixed``, ``top_share_mixed_dba4``,
-       ``top_share_mixed_dba8``, ``top_share_max_rate``,
-       ``top_share_classes``, ``top_share_on_off``
-     - known issue, the block and the model agree and both miss the
-       target
-   * - top
-     - ``top_windows``, ``top_qwn_discarded_request``,
-       ``top_win_ranging``
-     - passes: every map equal to the model's, no burst or grant in a
-       quiet window, and every window and PLOAM event read as the model
-       predicts
-   * - top
-     - ``top_win_ploam``, which now expects the request of a disabled ONU
-       to be dropped, ``top_cl_full_onus`` (256 ONUs with assured words
-       served every frame, a window rejected for want of room and accepted
-       after a commit that frees it), ``top_cl_ploam_drop`` (PLOAM
-       requests for an invalid allocation, a disabled ONU and an
-       allocation without 12 words of excess room, each dropped with
-       PLOAM_DROPPED and its reason) and ``top_cl_timeline_full256`` (the
-       timeline filled with maps of 256 bursts)
-     - pass. ``top_cl_full_onus`` holds each map against min(demand,
-       assured rate), with the demand of the job that built the map. Its
-       earlier check expected the assured rate from allocations without a
-       poll interval, which never report and so have no demand, and the
-       test now polls them every 4 frames before it measures
-   * - top
-     - ``top_cap_window_split``: a full table with quiet windows and PLOAM
-       requests that spends its whole budget, every used map checked for
-       grant words within CAPACITY, grant and overhead words within
-       CAPACITY plus the overheads of bursts split at windows, and bursts
-       inside the frame
-     - passes: 9 of 14 maps above CAPACITY within the window reserve, by
-       up to 64 words, every map equal to the model's
-   * - top
-     - ``top_cl_profile_replay`` (a profile change that flips while the
-       replays of all four ports run), ``top_cl_status_rate`` (four status
-       streams held valid for two frames), ``top_cl_slow_framer`` (four
-       framers that take one descriptor in four cycles)
-     - pass: 69 s, 138 s and 85 s. In ``top_cl_profile_replay`` about 470
-       timeline events of the last replay of every port wait at the flip
-       frame start, and all 14 maps of every port equal the model's
-   * - top
-     - ``top_cl_reset_offer`` (reset with a descriptor and a status record
-       on offer, and accesses in the first cycle after it),
-       ``top_cl_apb_strobe_edge`` (APB writes on the edge of a frame-start
-       or cut-off strobe), ``top_cl_barrier_release`` (a dropped job with
-       a full ingest FIFO), ``top_cl_standby_stall`` (the standby fallback
-       region in emission at the flip, held by the framer)
-     - ``top_cl_reset_offer`` (67 s) and ``top_cl_apb_strobe_edge``
-       (264 s, writes completing from 5 cycles before to 4 cycles after
-       the sampling edge) pass. ``top_cl_standby_stall``: see section
-       "Strobe edges, resets and the standby region".
-       ``top_cl_barrier_release`` passes on the shared report pipeline
-       that serves the ports by request: with all four ports flooded, the
-       ingest FIFO of the last port is full 5,906 cycles after its frame
-       start, and it takes 1,051 records in the 4,000 cycles after the
-       drop
-   * - top
-     - ``top_cl_wait_emission`` (a fallback map held by the framer past
-       the next cut-off, then one held into the next frame),
-       ``top_cl_standby_stall`` (the old fallback map held in emission
-       across a flip)
-     - pass: 59 s and 83 s. ``top_cl_wait_emission`` reads two FALLBACK
-       events at the held map's cut-off, the second with AUX 1, and the
-       map that waited behind the second hold is used. In
-       ``top_cl_standby_stall`` 44 and 45 polls in the two steps find the
-       commit in its copy phase while the old fallback map is held, and
-       all 18 maps equal the model's
-   * - top
-     - ``top_cl_status_lone`` (port 0 alone offers a status record in
-       every cycle), ``top_cl_status_all`` (all four ports do)
-     - ``top_cl_status_all`` passes: with their queues short of full the
-       four ports take 378, 377, 376 and 376 records in 1,499 cycles
-       (0.251 to 0.252 a cycle), and a flood of reports over two frames
-       0.225 to 0.257 a cycle between barriers. ``top_cl_status_lone`` is
-       a known issue: the lone port takes 1,495 records in 1,499 cycles
-       with its queue short of full, and a flood of reports 24,931 in
-       50,000 cycles between barriers (0.499 a cycle), below one a cycle
-       and one in two cycles. Block and model agree on every map. Both ran
-       on an image whose build the test runner had stopped at its
-       20-minute compile limit on a loaded machine and that was finished
-       by hand
-   * - model
-     - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
-       ``model_window_split_vl``,
-       random quiet windows and PLOAM requests in the model self-check,
-       every map checked by the framer model. ``model_window_split_vl``
-       shifts the random sequence of ``model_ploam_vl`` by one spare draw
-       per window request and must find a map above CAPACITY within the
-       window reserve. ``model_ploam_drop_vl`` also
-       pushes requests for invalid allocations and checks that a dropped
-       request gets no grant and that every taken request of an invalid or
-       disabled allocation is dropped with its reason
-     - passes: 720 random maps each, about 570 to 590 of them with
-       windows, 721 PLOAM grants and 22 drops in ``model_ploam_vl``, 746
-       PLOAM grants and 210 drops in ``model_ploam_drop_vl``, every map
-       within the descriptor, burst, capacity and maximum-rate limits.
-       ``model_window_split_vl`` has one map 14 words above CAPACITY
-       within the window reserve
-   * - model, sharing in rounds
-     - ``model_rounds_vl``, ``model_rounds_iv``
-     - the rounds mode of the model (Sharing in rounds) on random sharing
-       tables over 96 frames each, with one map in 16 discarded: the
-       divider against the division operator, every planned map through
-       the framer model, the worked examples of Sharing in rounds value
-       by value, two rounds worked by hand, a late round after a
-       flip, the lap in lap order from the cursor, no cut of a
-       passed ONU, the sharing grants within the class words, no deficit
-       at its bound, and every saturated allocation of an ended lap paid
-       exactly its deficit plus ``WT x Q``
-     - passes: ``model_rounds_vl`` ran 1,920 maps on 20 tables, 1,258
-       rounds (112 late, 667 longer than one frame), 1,180 ended laps, of
-       which 1,103 checked with 131,142 saturated allocations, 5 frames
-       short of lap words and 682 with a cut ONU. ``model_rounds_iv``
-       (reduced build, one-frame rounds only) checked 523 laps with 5,858
-       saturated allocations
-   * - top
-     - ``top_no_fallback_2000``, run by ``make longrun``
-     - not run on the current tree
-   * - top, monitoring and events
-     - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``,
-       ``top_mon_miss_alarm``, ``top_mon_rogue``, ``top_mon_late_records``,
-       ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``,
-       ``top_mon_counters``, ``top_mon_timeline_full``,
-       ``top_evq_overflow``, ``top_evq_irq``, ``top_tme_probe``,
-       ``top_tme_step``
-     - passes in ``make test``
-   * - top, monitoring and events
-     - ``top_evq_sources``
-     - passes: the flood raises one INGEST_FULL, in the first cycle in
-       which the FIFO refuses records, and the test predicts it in that
-       cycle, because its event reader, which polls every 400 cycles, can
-       read the event before 200 refused cycles have passed
+       ``timeline_ready`` is high. The test fails below 0.9 or with fewer
+       than 100 such cycles. In ``mon_lone_ready`` and ``mon_lone_iv`` the
+       receiver holds ``timeline_ready`` low until 30 events are owed, so
+       the rate is measured on a full timeline
+     - passes
+   * - ``mon_full_busy``
+     - the four ports of the full build with no gaps, failing with fewer
+       than 500 cycles in which every port offers a burst record
+     - passes
+   * - ``mon_hot``, ``mon_hot_full``
+     - three records in four naming one of two or three allocations, so
+       that updates of one counter and of one allocation on several ports
+       follow each other in the counting pipelines
+     - passes
+   * - ``qwn_directed_vl``, ``qwn_directed_iv``
+     - register rules and an access in the first cycle after reset, push
+       errors, rejection by space, overlap and cluster position, requests
+       offered again after a discarded map and removed by a used one, a
+       second window measured from the first, and cut-offs that abandon
+       the window check
+     - passes
+   * - ``qwn_random_s1_vl``, ``qwn_random_s2_vl``, ``qwn_random_s3_iv``
+     - random window and PLOAM requests, jobs and cut-offs against the
+       request model, with PLOAM drops and windows rejected for room
+     - passes
+   * - ``qwn_reset_s1_vl``, ``qwn_reset_s2_iv``
+     - the same with resets in mid-traffic
+     - passes
+   * - ``rpt_random_s1``, ``rpt_random_iv``, ``rpt_full_size``,
+       ``rpt_random_s2_resets``, ``rpt_backpressure``,
+       ``rpt_backpressure_iv``
+     - random records, barriers, grant updates and pass 1 reads against the
+       model of the Reports document, with resets in mid-traffic
+       (``rpt_random_s2_resets``, ``rpt_random_iv``, ``rpt_full_size`` at
+       full size, ``rpt_backpressure``), and with the used-word and burst
+       outputs ready 55% of the time and lr_tme busy 20% of the time
+       (``rpt_backpressure``, ``rpt_backpressure_iv``)
+     - passes
+   * - ``rpt_b2b``, ``rpt_b2b_iv``
+     - heavy traffic on two entries, every order of updates back to back
+     - passes
+   * - ``rpt_fifo_full``, ``rpt_fifo_full_iv``
+     - a frame-start barrier held until the ingest FIFO is full, then
+       released
+     - passes
+   * - ``rpt_drop``, ``rpt_drop_iv``
+     - a backlog ahead of a frame-start barrier that a dropped job releases
+       early
+     - passes
+   * - ``rpt_wrap``
+     - short frames until the 16-bit stamp wraps
+     - passes
+   * - ``rpt_hold``, ``rpt_hold_iv``
+     - the holdover count against its limit
+     - passes
+   * - ``rpt_tag``, ``rpt_tag_iv``
+     - reports one frame behind the newest used frame, of the newest used
+       frame and four frames behind
+     - passes
+   * - ``rpt_alias``, ``rpt_alias_iv``
+     - a history slot 16 frames old that must not count for a new frame of
+       its tag
+     - passes
+   * - ``rpt_first``, ``rpt_first_iv``
+     - a record offered from the first cycle after reset
+     - passes
+   * - ``rpt_rate``, ``rpt_rate_2``
+     - one port offering a record in every cycle while the others are idle,
+       then every port, behind a held barrier and while the records drain
+     - passes
+   * - ``rpt_rearm``
+     - INGEST_FULL raised when the FIFO fills and armed again only at half
+       its depth
+     - passes
+   * - ``tme_random_vl``, ``tme_random_iv``
+     - random traffic on both ports with resets, every estimate against the
+       traffic-monitor model
+     - passes
+   * - ``tme_step_vl``, ``tme_step_iv``
+     - the estimate after a step up and a step down against the bounds of
+       Traffic monitoring
+     - passes
+   * - ``tme_table_vl``, ``tme_table_iv``
+     - the averages and estimates of a worked table, frame by frame
+     - passes
+   * - ``tme_flood_vl``, ``tme_flood_iv``
+     - update rates of a lone port on one entry, on entries in turn and of
+       four ports, and updates parked during pass 1
+     - passes
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Tests
+     - What they check
+     - Status
+   * - ``model_selfcheck_vl``, ``model_selfcheck_iv``
+     - the model alone: service phases worked by hand, the window examples
+       of Planning, then random admitted tables under random demand with
+       discarded maps, every planned map through the invariant checker of
+       the framer model
+     - passes
+   * - ``model_windows_vl``, ``model_ploam_vl``, ``model_ploam_drop_vl``,
+       ``model_window_split_vl``
+     - the same with random quiet windows and PLOAM requests.
+       ``model_ploam_drop_vl`` also pushes requests for invalid
+       allocations and checks that a dropped request gets no grant and
+       that every taken request of an invalid or disabled allocation is
+       dropped with its reason. ``model_window_split_vl`` shifts the random
+       sequence of ``model_ploam_vl`` by one spare draw per window request
+       and must find a map above CAPACITY within the window reserve
+     - passes
+   * - ``model_rounds_vl``, ``model_rounds_iv``
+     - the rounds mode (Sharing in rounds) on random sharing tables over
+       96 frames each, with one map in 16 discarded: the divider against
+       the division operator, the worked examples value by value, two
+       rounds worked by hand, a late round after a flip, the lap order, no
+       cut of a passed ONU, the sharing grants within the class words, no
+       deficit at its bound, and every saturated allocation of an ended lap
+       paid exactly its deficit plus ``WT x Q``. The Icarus test runs the
+       reduced build, one-frame rounds only
+     - passes
+
+The 28 ``model_share_*`` tests run the share tables of the share harness
+(reference model guide, section "Share harness") on the rounds mode of the
+model alone. Each checks every saturated allocation against its exact
+max-min ideal or its cap within 0.5%, prints whole-word exceptions apart,
+bounds the words left unused after the laps below 1% of the class words,
+requires every lap to end in a static table, allows no deficit at its
+bound, and requires every demand-limited report to be served within 2P
+frames. The figures are those of one run of ``make test
+TESTS='model_share_*'`` on this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Table
+     - Status
+   * - ``model_share_fair_share``
+     - ``top_fair_share``
+     - passes, worst 0.073%
+   * - ``model_share_fair_share_random``
+     - ``top_fair_share_random`` (design review row 69)
+     - known issue: 4 allocations outside 0.5%, worst 0.689%
+   * - ``model_share_mixed``
+     - ``top_share_mixed``
+     - passes, worst 0.242%
+   * - ``model_share_mixed_dba4``
+     - ``top_share_mixed_dba4``
+     - known issue: every allocation within 0.5% (worst 0.364%), but
+       4,898 demand-limited reports served later than 2P = 4 frames, at
+       worst after 5
+   * - ``model_share_mixed_dba8``
+     - ``top_share_mixed_dba8``
+     - passes, worst 0.150%
+   * - ``model_share_max_rate``
+     - ``top_share_max_rate``
+     - passes, worst 0.260%
+   * - ``model_share_classes``
+     - ``top_share_classes``
+     - known issue: 4 best-effort allocations outside 0.5% (worst
+       0.593%), and 1,546 demand-limited reports served later than 2P, at
+       worst after 73 frames
+   * - ``model_share_on_off``
+     - ``top_share_on_off``
+     - known issue: 2 allocations outside 0.5% (worst 0.534%), and 41
+       reports served later than 2P = 4 frames, at worst after 11
+   * - ``model_share_asg_share``
+     - ``asg_share_vl``
+     - passes, worst 0.000%
+   * - ``model_share_asg_share_random``
+     - ``asg_share_random_vl``
+     - passes, worst 0.371%
+   * - ``model_share_asg_share_mixed``
+     - ``asg_share_mixed_vl``
+     - known issue: 1 allocation outside 0.5% (worst 1.828%)
+   * - ``model_share_capped_limited``
+     - capped and demand-limited non-assured allocations (design review
+       row 50)
+     - passes, worst 0.199%
+   * - ``model_share_max_above``
+     - a 200-word maximum above every share (row 51)
+     - passes, worst 0.000%
+   * - ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
+       ``model_share_max_above_dba5``
+     - the same at DBA cycles of 3, 4 and 5 frames (row 51)
+     - known issues: 4 (worst 0.561%), 1 (worst 1.060%) and 5 (worst
+       0.800%) allocations outside 0.5%
+   * - ``model_share_weight_one_dba8``
+     - weight 1 on every odd index, DBA cycle 8 (row 52)
+     - passes, worst 0.150%
+   * - ``model_share_heavy``
+     - 448 fixed grants and a weight raised to 255 by a commit (row 53)
+     - passes, worst 0.030%
+   * - ``model_share_heavy_poll8``
+     - the same with polls every 8 frames (row 53)
+     - known issue: the polls take every spare descriptor, 99.982% of the
+       class words are unused, 8 laps do not end and 576 allocations lie
+       outside 0.5%
+   * - ``model_share_mixed_onu``
+     - capped, demand-limited and saturated allocations on each of 128
+       ONUs
+     - passes, worst 0.000%
+   * - ``model_share_mixed_onu256``
+     - the same on each of 256 ONUs
+     - known issue: 2 allocations outside 0.5% (worst 0.780%)
+   * - ``model_share_cap_between``, ``model_share_cap_between_dba3``
+     - maxima between the share of a frame and the round credit (row 70)
+     - known issues: 3 (worst 1.500%) and 6 (worst 0.565%) allocations
+       outside 0.5%
+   * - ``model_share_heavy_na``
+     - four demand-limited non-assured allocations with large credits
+       (row 71)
+     - known issue: 16.121% of the class words unused, 29 allocations
+       outside 0.5% (worst 1.953%)
+   * - ``model_share_ranging``
+     - a 10,000-word ranging window every 16 frames (row 72)
+     - passes, worst 0.444%
+   * - ``model_share_period_swing``
+     - three quarters of the ONUs disabled and enabled every 32 frames
+       (row 72)
+     - known issue: 3.818% of the class words unused, 3 laps not ended, 1
+       allocation outside 0.5% (worst 0.526%)
+   * - ``model_share_assured_on_off``
+     - assured allocations with on-off traffic (row 72)
+     - known issue: 1.642% of the class words unused, 15 allocations
+       outside 0.5% (worst 6.297%)
+   * - ``model_share_small_weight``
+     - one non-assured allocation of weight 1 beside 1,023 best-effort
+       ones (row 73)
+     - passes, worst 0.000%
+
+Top-level tests
+---------------
+
+Every top-level test compares every used map with the model descriptor
+by descriptor, checks it against the invariants of the framer model, and
+checks the timeline and the events of every configured port (section
+"Monitoring in every top-level test").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Tests
+     - What they check
+     - Status
+   * - ``top_smoke_vl``, ``top_smoke_iv``
+     - reset, initialization, register reads and writes, a small table
+       committed on port 0, then ten frames on every port
+     - passes
+   * - ``top_reset_state_iv``
+     - every control output known from reset through the initialization
+       sweep, the ID and STATUS registers, and no output active without a
+       strobe
+     - passes
+   * - ``top_build_time``
+     - a full table on each port, every port oversubscribed 2:1, frame
+       starts in one cycle and then drifting apart, every end-of-map
+       within 40,000 cycles of its frame start
+     - passes
+   * - ``top_no_fallback``
+     - the same load with random phases and corrupted reports over 40
+       frames per port, failing on any fallback map
+     - passes
+   * - ``top_no_fallback_2000`` (``dv/top/long.tsv``, ``make longrun``)
+     - the same over 2,000 frames on every port
+     - not run on this release
+   * - ``top_commit_traffic``
+     - three commits with new tables, DBA cycles of 1 to 3 frames and
+       capacities on two ports under traffic and backpressure
+     - passes
+   * - ``top_commit_boundary``
+     - a COMMIT write completing at the edge that samples a DBA-cycle
+       boundary frame start, at a one-frame and a three-frame DBA cycle
+     - passes
+   * - ``top_report_during_pass1``
+     - reports for all 1,024 allocations streamed across each frame start,
+       at least one transferred at the edge that samples a strobe
+     - passes
+   * - ``top_early_cutoff``
+     - cut-offs while a job is queued, in passes 1 to 3, in pass 4 or
+       planning, and during a slow emission, each followed by normal frames
+     - passes
+   * - ``top_onu_disable``
+     - an ONU disabled with grants in the map being built, one disabled
+       while its map is emitted, and the only ONU of a fallback map
+       disabled before an early cut-off
+     - passes
+   * - ``top_onu_skip``
+     - four of sixteen ONUs disabled in mid-frame and skipped by the next
+       job, and enabled again at the frame-start edge, which that frame's
+       job must not see
+     - passes
+   * - ``top_reset_traffic``
+     - reset twice while a map is sent, then a register access or a table
+       access and a status record in the first cycle after reset
+     - passes
+   * - ``top_fair_share``
+     - weights 10 and 1 by index half on port 0 and weights 1 to 8 on
+       port 1, every allocation within 0.5% over 64 DBA cycles
+     - passes
+   * - ``top_fair_share_random``
+     - random weights from 1 to 255 on port 2
+     - known issue: 21 of 1,024 allocations outside 0.5%, worst 13.4%, in
+       the CI run of this release, block and model in agreement (design
+       review row 10)
+   * - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``
+     - random weights with a third idle and a third demand-limited, DBA
+       cycles of 1, 4 and 8 frames
+     - known issues, block and model in agreement: worst 6.73% (8
+       outside), 0.576% (65 outside) and 0.654% (3 outside) in the CI run
+       of this release (design review rows 10 and 30 to 33)
+   * - ``top_share_max_rate``
+     - the same with about 30% of the saturated allocations held to a
+       maximum rate
+     - known issue: worst 75.0%, 338 outside, block and model in agreement
+   * - ``top_share_classes``
+     - non-assured and best-effort allocations mixed on ports 0 and 1
+     - known issue: the best-effort class of port 1 receives only poll
+       words, block and model in agreement
+   * - ``top_share_on_off``
+     - on-off traffic in place of the demand-limited allocations
+     - known issue: worst 13.3%, block and model in agreement
+   * - ``top_fallback_order``
+     - nine commits on port 1 whose fallback builds follow port 0's pass 3
+       to the end of its plan, and an early cut-off after each flip
+     - passes
+   * - ``top_rreq_last``
+     - split bursts and spread allocations with regular words, the report
+       request on each allocation's last descriptor and every granted word
+       used
+     - passes
+   * - ``top_admission``
+     - one hundred assured-only ONUs filling a capacity of 30,000 words,
+       every assured word granted, then commits rejected by the capacity,
+       overhead and burst rules against worked values
+     - passes
+   * - ``top_zero_overhead``
+     - zero-overhead profiles named and not named by valid, invalid and
+       spread entries, each commit against its worked rule and total
+     - passes
+   * - ``top_polls``
+     - idle allocations with poll intervals of 1 to 13 frames and two
+       assured allocations without excess room, each polled exactly every
+       interval
+     - passes
+   * - ``top_windows``
+     - windows at the frame start and end, over the clusters of two
+       eighths, two in one frame, one rejected, one taken by a job whose
+       map is discarded and offered again
+     - passes
+   * - ``top_qwn_discarded_request``
+     - a window and a PLOAM request taken by jobs whose maps are
+       discarded at three points, then carried by the next used map with
+       their done events
+     - passes
+   * - ``top_win_ranging``
+     - 2,000-word ranging windows over interval-one fixed grants and a
+       spread-8 allocation: clusters moved before and after a window,
+       windows at the frame start and end, and one rejected because its
+       cluster would pass the frame end
+     - passes
+   * - ``top_win_ploam``
+     - PLOAM grants in regular bursts and in a window, a request for a
+       disabled ONU dropped with PLOAM_DROPPED, and a window sent while
+       ONU 0 is disabled
+     - passes
+   * - ``top_mon_frame_tag_match_vl``, ``top_mon_frame_tag_match_iv``
+     - lost bursts whose next-frame records carry the same ONU and start
+       word, verdicts and one alarm through the events
+     - passes
+   * - ``top_mon_miss_alarm``
+     - runs of two to five lost bursts on three ONUs with an alarm
+       threshold of 3
+     - passes
+   * - ``top_mon_rogue``
+     - rogue energy, records that match nothing, a record of a closed
+       frame, a repeated record and a record with an empty queue
+     - passes
+   * - ``top_mon_counters``
+     - granted and used counters read right after every cut-off and
+       exactly after the traffic stops, and the accesses that end with
+       PSLVERR
+     - passes
+   * - ``top_mon_timeline_full``
+     - maps of ``NBURST`` - 4 bursts with the timeline held by the
+       receiver
+     - passes
+   * - ``top_mon_late_records``
+     - records of the last port delayed by 1.75 frames behind a held
+       frame-start barrier
+     - passes
+   * - ``top_mon_out_of_order_vl``, ``top_mon_out_of_order_iv``
+     - the first two burst records of a frame swapped, in two frames
+     - passes
+   * - ``top_evq_sources``
+     - every event source, with an ingest FIFO flooded while the
+       frame-start barrier of the last port is held. The flood raises one
+       INGEST_FULL, in the first cycle in which the FIFO refuses records,
+       and the test predicts it in that cycle
+     - passes
+   * - ``top_evq_overflow``
+     - lost bursts and rogue energy that overflow the queue with the reader
+       stopped: LEVEL, OVERFLOW, ``irq``, the 16 oldest events kept, the
+       clear, and no fallback map
+     - passes
+   * - ``top_evq_irq``
+     - IRQ_EN, reads of the empty queue and of an unmapped offset, and a
+       disabled code
+     - passes
+   * - ``top_tme_step``
+     - a traffic-monitored allocation after a step up and a step down,
+       against the bounds of Traffic monitoring
+     - passes
+   * - ``top_tme_probe``
+     - probe grants of traffic-monitored allocations
+     - passes
+   * - ``top_cl_full_onus``
+     - one assured allocation on each of 256 ONUs, polled every 4 frames
+       and held against min(demand, assured rate), and a window rejected
+       for want of room and accepted after a commit that frees it
+     - passes
+   * - ``top_cl_ploam_drop``
+     - PLOAM requests dropped with their reasons, and a dropped request
+       kept through a discarded map
+     - passes
+   * - ``top_cl_timeline_full256``
+     - the timeline filled with maps of ``NBURST`` bursts
+     - passes
+   * - ``top_cl_profile_replay``
+     - a profile change that flips while the replays of all four ports
+       run, with timeline, verdicts, events and a sample of counters
+     - passes
+   * - ``top_cl_status_rate``
+     - four status streams held valid for two frames
+     - passes
+   * - ``top_cl_slow_framer``
+     - four framers that take one descriptor in four cycles, every map
+       complete before its cut-off
+     - passes
+   * - ``top_cl_reset_offer``
+     - reset with a descriptor and a status record on offer, no transfer
+       during reset, and accesses on every port in the first cycle after
+       it
+     - passes
+   * - ``top_cl_apb_strobe_edge``
+     - ONU enable writes and PLOAM pushes aimed from 3 cycles before to 3
+       cycles after a frame-start edge, completing on both sides of it,
+       and ONU enable writes around an early cut-off
+     - passes
+   * - ``top_cl_barrier_release``
+     - the last port's queued job dropped by an early cut-off while its
+       ingest FIFO is full behind its barrier
+     - passes
+   * - ``top_cl_standby_stall``
+     - the old fallback map held in emission across a flip, the commit
+       held in its copy phase, then a second commit
+     - passes
+   * - ``top_cl_wait_emission``
+     - a fallback map held past the next cut-off, the waiting map
+       discarded and the fallback sent again, then one held into the next
+       frame
+     - passes
+   * - ``top_cl_status_all``
+     - all four ports offering a status record in every cycle, at least
+       one record in four cycles per port
+     - passes
+   * - ``top_cl_status_lone``
+     - port 0 alone offering a status record in every cycle, one record a
+       cycle required
+     - known issue: the lone port takes 1,495 records in 1,499 cycles
+       with its queue short of full, and reports at 0.499 a cycle in a
+       flood, below one a cycle and one in two cycles. Block and model
+       agree on every map
+   * - ``top_cap_window_split``
+     - a full table with quiet windows and PLOAM requests, every used map
+       within CAPACITY for grant words and within CAPACITY plus the split
+       overheads for grant and overhead words
+     - passes
 
 Monitoring in every top-level test
 ----------------------------------
@@ -345,10 +762,10 @@ the expected outcome of each under "Concurrent requests".
    * - A report written to an allocation while pass 1 of its port reads
        it, in the cycles just before, at and after the read. The report
        must apply to the next job only.
-     - ``top_report_during_pass1``, unit case ``rpt_read_collision``
-       planned
+     - ``top_report_during_pass1``
      - lr_rpt, top
-     - passes at top level, unit case planned
+     - passes at top level. No directed unit test of lr_rpt covers the
+       case
    * - A ranging window landing where interval-one fixed grants must fit,
        at mid-frame, at the frame end and overlapping a cluster span.
      - ``bpl_window_placement``, ``top_win_ranging``, ``top_windows``
@@ -411,8 +828,11 @@ two accesses are never offered in the same cycle.
 Design review rows
 ==================
 
-Every row of the design review has a test or run, or names the planned
-one.
+The table gives the tests of the first 22 rows of the design review, with
+what each test checks of its row. The later rows name their tests in the
+design review itself, and rows 10, 30 to 44, 50 to 53 and 69 to 73 also
+give the ``model_share_*`` tests that measure the rules of Sharing in
+rounds on the model.
 
 .. list-table::
    :header-rows: 1
@@ -424,17 +844,21 @@ one.
      - Unit
      - Status
    * - 1
-     - every used map complete before its cut-off, no trace of a
-       discarded map
+     - every used map complete before its cut-off, and no trace of a
+       discarded map in the later maps or the timeline
      - ``top_early_cutoff``, ``map_race_vl``
      - lr_map, top
-     - passes
+     - passes. No top-level test reads the word counters after an early
+       cut-off
    * - 2
      - every frame-start barrier released by two cycles after its
        cut-off and never more often than set, normal frames after a
-       dropped job
-     - ``top_early_cutoff``, ``rpt_drop``, assertions
-       ``a_release_once`` and ``a_release_by_co`` of the lr_arb checker
+       dropped job, a dropped job with a full ingest FIFO, and the release
+       of a barrier in the cycle in which it is owed
+     - ``top_early_cutoff``, ``top_cl_barrier_release``, ``rpt_drop``,
+       ``rpt_fifo_full``, assertions ``a_release_once`` and
+       ``a_release_by_co`` of the lr_arb checker, proof
+       ``lr_rpt_release.sby``
      - lr_arb, lr_rpt, top
      - passes
    * - 3
@@ -449,61 +873,24 @@ one.
      - lr_arb, top
      - passes
    * - 4
-     - windows at mid-frame, at the frame end and over a cluster span
-     - ``bpl_window_placement``
-     - lr_bpl, lr_qwn
-     - passes at unit level, the window check of lr_qwn is not built yet
-   * - 5, 10
-     - full table with the grant limit binding, weights 10 and 1 and
-       weights 1 to 8, deficit saturation
-     - ``asg_share_vl``, ``top_fair_share``, ``asg_directed_vl``
-     - lr_asg, top
+     - windows at mid-frame, at the frame end and over a cluster span,
+       and a window rejected because the cluster it moves would pass the
+       frame end
+     - ``bpl_window_placement``, ``top_win_ranging``
+     - lr_bpl, lr_qwn, top
      - passes
-   * - 10
-     - full table with random weights from 1 to 255, alone and with a
-       third idle and a third fed below its share
-     - ``asg_share_random_vl``, ``asg_share_mixed_vl``,
-       ``top_fair_share_random``
-     - lr_asg, top
-     - known issue
-   * - 10
-     - random weights with a third of the allocations idle and a third
-       demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
-       classes and with on-off traffic, against the exact ideal
-     - ``top_share_mixed``, ``top_share_mixed_dba4``,
-       ``top_share_mixed_dba8``, ``top_share_classes``,
-       ``top_share_on_off``
-     - lr_asg, top
-     - known issue, worst errors of 0.58% to 71.3% (block and model agree)
-   * - 16
-     - an ONU disabled after a frame start is skipped by the next job and
-       its words go to the enabled ONUs, an enable write at the frame-start
-       edge is not seen by that job
-     - ``top_onu_skip``
-     - lr_asg, top
-     - passes
-   * - 18
-     - a split grant and a spread allocation with regular words, with the
-       report request on the last descriptor and every granted word used
-     - ``top_rreq_last``
-     - lr_bpl, top
-     - passes
-   * - 19
-     - a valid entry naming a zero-overhead profile is rejected, a
-       zero-overhead profile named by no entry is not, assured-only ONUs
-       reserve their overhead and every assured word is granted
-     - ``top_admission``
-     - lr_csr, lr_asg, top
-     - passes. The engine holds the overhead and burst of every ONU whose
-       assured grant is pending, so every assured word is granted, and the
-       table of 256 sharing-only ONUs with a spread allocation is admitted
-       under the narrower burst reserve
    * - 4, 13, 14
      - windows at the frame start and end and over the clusters of two
        eighths, two in one frame, one rejected, one taken by a job whose
        map is discarded and offered again
      - ``top_windows``, ``top_win_ranging``
      - lr_qwn, lr_bpl, top
+     - passes
+   * - 5, 10
+     - full table with the grant limit binding, weights 10 and 1 and
+       weights 1 to 8, deficit saturation
+     - ``asg_share_vl``, ``top_fair_share``, ``asg_directed_vl``
+     - lr_asg, top
      - passes
    * - 6
      - class weight sum far above the class words
@@ -528,6 +915,22 @@ one.
      - cell count of ``make synth``
      - whole design
      - known issue
+   * - 10
+     - full table with random weights from 1 to 255, alone and with a
+       third idle and a third fed below its share
+     - ``asg_share_random_vl``, ``asg_share_mixed_vl``,
+       ``top_fair_share_random``
+     - lr_asg, top
+     - ``asg_share_mixed_vl`` passes, the other two are known issues
+   * - 10
+     - random weights with a third of the allocations idle and a third
+       demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
+       classes and with on-off traffic, against the exact ideal
+     - ``top_share_mixed``, ``top_share_mixed_dba4``,
+       ``top_share_mixed_dba8``, ``top_share_classes``,
+       ``top_share_on_off``
+     - lr_asg, top
+     - known issues, block and model in agreement (see Targets)
    * - 11
      - reports one frame behind the newest used frame, of the newest
        used frame and four frames behind
@@ -547,12 +950,12 @@ one.
      - ``qwn_directed_vl``, ``qwn_random_s1_vl``,
        ``top_qwn_discarded_request``, ``top_windows``
      - lr_qwn, top
-     - passes at unit level and at top level
+     - passes
    * - 14
      - two windows in one frame with a cluster between them
      - ``bpl_two_windows``, ``top_win_ranging``
      - lr_bpl, lr_qwn, top
-     - passes at unit level and at top level
+     - passes
    * - 15
      - a fallback-build job that waits for the standby region, and a
        fallback build that waits while the old fallback region is read
@@ -560,11 +963,21 @@ one.
      - lr_arb, lr_map
      - passes
    * - 15
-     - a flip while the old fallback map is still emitted to a stalled
-       framer, followed at once by another commit
-     - ``map_stall_vl``, top level ``top_standby_busy`` (planned)
+     - the old fallback map held in emission across a flip by a stalled
+       framer, followed by another commit
+     - ``map_stall_vl``, ``top_cl_standby_stall``
      - lr_map, lr_arb, top
-     - passes at unit level, top level planned
+     - passes. At top level the commit waits in its copy phase while the
+       region is held, so the wait on ``map_standby_busy`` is reached by
+       the unit tests only (section "Strobe edges, resets and the standby
+       region")
+   * - 16
+     - an ONU disabled after a frame start is skipped by the next job and
+       its words go to the enabled ONUs, an enable write at the frame-start
+       edge is not seen by that job
+     - ``top_onu_skip``, ``asg_directed_vl``
+     - lr_asg, top
+     - passes
    * - 17
      - status records at the edge that samples a strobe, and a COMMIT
        write at the edge that samples a boundary frame start
@@ -573,16 +986,25 @@ one.
      - lr_rpt, lr_csr, top
      - passes
    * - 17
-     - status records and APB writes at the edge that samples a strobe
-       in one top-level case
-     - ``top_strobe_edge`` (planned)
-     - lr_rpt, top
-     - planned
+     - ONU enable writes and PLOAM pushes around the edge that samples a
+       frame start, completing on both sides of it, and ONU enable writes
+       around an early cut-off
+     - ``top_cl_apb_strobe_edge``
+     - lr_csr, top
+     - passes
    * - 18
-     - reports of spread and split allocations
-     - ``rpt_frame_tag_subtract`` (planned)
-     - lr_rpt, lr_bpl
-     - planned, fix open
+     - a split grant and a spread allocation with regular words, with the
+       report request on the last descriptor and every granted word used
+     - ``top_rreq_last``
+     - lr_bpl, top
+     - passes. No unit test covers the case
+   * - 19
+     - a valid entry naming a zero-overhead profile is rejected, a
+       zero-overhead profile named by no entry is not, assured-only ONUs
+       reserve their overhead and every assured word is granted
+     - ``top_zero_overhead``, ``top_admission``, ``csr_admit_vl``
+     - lr_csr, lr_asg, top
+     - passes
    * - 20
      - burst records of frame f accepted late in frame f+1 while the
        frame-start barrier is held by a long job backlog
@@ -596,29 +1018,26 @@ one.
      - maximum-rate check of the framer model in every top-level test,
        ``top_commit_traffic``
      - lr_asg, top
-     - passes
-   * - 21
-     - maximum rate over a DBA cycle of 8 frames, across a flip that
-       changes the cycle length
-     - ``top_max_rate_cycle`` (planned)
-     - lr_asg, top
-     - planned
+     - passes. DBA cycles of 4 and 8 frames run only in
+       ``top_share_mixed_dba4`` and ``top_share_mixed_dba8``, whose maxima
+       never bind, and no test flips to a cycle of 8 frames
    * - 22
      - the map entry, replay record and timeline events of a quiet window
-     - ``mon_random_s1`` and ``mon_stall`` for the timeline events of
-       window records, ``bpl_two_windows`` for the map entry
-     - lr_bpl, lr_tln
-     - map entry and timeline pass at unit level, the top level waits for
-       lr_asg and lr_bpl to take the outputs of lr_qwn
+     - ``bpl_two_windows`` for the map entry, ``mon_random_s1`` and
+       ``mon_stall`` for the timeline events of window records,
+       ``top_windows`` at top level
+     - lr_bpl, lr_tln, top
+     - passes
 
-``asg_share_random_vl`` misses 0.5% for 14 of its 1,024 saturated
-allocations, all of weight 12 or less, by up to 2.3 words. Their ideal share
-over 64 frames is below 470 words, and an allocation's words over a window
-can differ from its credit by up to two words (Assignment, section "Phase
-balancing"). Where the ideal share is 1,000 words or more the worst error
-is 0.151%. ``asg_share_mixed_vl`` keeps all 338 saturated allocations
-within 0.5% (worst 0.490%), and the phases stop moving in frame 15 of a
-24-frame warm-up.
+In ``make test`` on this release, ``asg_share_random_vl`` misses 0.5% for
+14 of its 1,024 saturated allocations, by at most 2.33 words. The worst is
+2.732% (weight 2, 35 words against 36.0). Where the ideal share over 64
+frames is 200 words or more, one allocation lies outside (0.510%), and
+where it is 1,000 words or more the worst error is 0.151%. An allocation's
+words over a window can differ from its credit by up to two words
+(Assignment, section "Phase balancing"). ``asg_share_mixed_vl`` keeps all
+338 saturated allocations within 0.5% (worst 0.490%), and the phases stop
+moving in frame 15 of a 24-frame warm-up.
 
 ``top_fair_share_random`` and the top-level share tests of mixed demand
 fail with the block and the model in agreement (see the Targets table). In
@@ -645,10 +1064,10 @@ Targets
 =======
 
 The targets are the requirements' figures. Each test or run measures its
-figure against the target, and a test fails when it is not met. Four
-targets are missed: the cell count, the setup slack of ``make synth``, the
-share outside index-patterned weights, and two cover points of the coverage
-target.
+figure against the target, and a test fails when it is not met. Two
+targets are missed: the cell count and the share outside index-patterned
+weights. The layout runs only partly meet theirs, and the 2,000-frame run
+was not run on this release.
 
 .. list-table::
    :header-rows: 1
@@ -702,19 +1121,25 @@ target.
        75.0% (338 outside, ``top_share_max_rate``); in
        ``top_share_classes`` the best-effort class of port 1 receives only
        poll words
+   * - The same share targets under the rules of Sharing in rounds, on the
+       reference model alone
+     - the 28 ``model_share_*`` tests
+     - ``make test``
+     - 13 pass and 15 fail as known issues, with the figures of section
+       "Reference model" above. The engine does not follow these rules yet
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 217,769 standard cells and 301 macros with
-       every unit present (284,341 before the shared pipelines). No
+     - missed, known issue. 178,576 standard cells and 315 macros with
+       every unit present, in the last run of this release. No
        per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
      - ``make pnr``
      - partly met. Before placement, ``make synth`` gives a worst setup
-       slack of +183.8 ps at the slow corner on data pins. After layout
+       slack of +93.3 ps at the slow corner on data pins. After layout
        lr_arb (worst setup +313.2 ps, worst hold +16.6 ps) and lr_tln
        before its rebuild have been run to the end; the other units have
        not been laid out
@@ -1017,8 +1442,8 @@ until the cover point is hit.
 Coverage figures
 ----------------
 
-The figures below come from ``make coverage`` over the data of all
-148 Verilator tests, collected with ``make test COVERAGE=1`` in one CI run
+The figures below come from ``make coverage`` over the data of the 148
+Verilator tests registered at the time, collected with ``make test COVERAGE=1`` in one CI run
 of this release. Both totals are above the target of 90%, and every cover
 point of the table above was hit. The one line missed is in the output
 stage of the lr_map readers (``lr_map_pipe.v``, line 221), and it is not
@@ -1151,8 +1576,8 @@ and PLOAM pushes that complete from three cycles before to three cycles
 after the edge that samples ``frame_start``, and ONU enable writes around
 an early cut-off whose fallback map they filter. The status-record half is
 covered by ``top_report_during_pass1`` and the lr_rpt tests.
-``top_cl_barrier_release`` is the planned ``top_barrier_release`` of row 2.
-``top_cl_standby_stall`` is the planned ``top_standby_busy`` of row 15. A
+``top_cl_barrier_release`` covers row 2 at top level, and
+``top_cl_standby_stall`` covers row 15. In ``top_cl_standby_stall`` a
 commit waits for its flip while the framer refuses the map of that frame,
 so an early cut-off sends the fallback map from the active fallback
 region, and the framer holds that emission after two descriptors. The
@@ -1196,12 +1621,17 @@ queue.
 Not yet covered
 ===============
 
-These planned tests do not exist yet:
+No test covers these cases:
 
-* ``rpt_frame_tag_subtract`` for spread and split allocations (row 18) at
-  unit level;
-* ``top_max_rate_cycle``, a DBA cycle of 8 frames (row 21);
-* ``rpt_read_collision``, the report-during-pass-1 case at unit level;
+* a report of a spread or split allocation at unit level (design review
+  row 18, covered at top level by ``top_rreq_last``);
+* a DBA cycle of 8 frames with binding maxima, or a flip to a cycle of 8
+  frames (row 21);
+* the report-during-pass-1 case as a directed unit test of lr_rpt;
+* the word counters read after an early cut-off at top level (row 1);
+* a change of weights under caps, assured non-assured allocations in the
+  period choice and mixed profiles in the overhead reserve (rows 35, 36
+  and 38), neither in the engine nor on the model;
 * the cases listed under "Coverage figures" for the missed branches.
 
 The lr_bpl proofs are bounded to 22 and 24 cycles and the lr_map proof to 20
