@@ -56,9 +56,11 @@ Documents
    * - `Traffic monitoring <traffic_monitor.rst>`_
      - demand estimates of traffic-monitored allocations and probe grants
    * - `Design review <design_review.rst>`_
-     - the faults found in review, their fixes and covering tests
+     - the faults found in review, their fixes, covering tests and status,
+       and for the sharing faults what the rounds do with them
    * - `Test plan <test_plan.rst>`_
-     - corner cases, targets, formal proofs and cover points
+     - every registered test with what it checks, corner cases, targets,
+       formal proofs and cover points
    * - `Build and verification flow <build.rst>`_
      - make targets, the test runner, mutants, formal and synthesis
 
