@@ -87,7 +87,10 @@ TESTS='model_share_*'`` on this release.
        window when it fits and right after it otherwise. lr_qwn checks each
        window, when a job takes it, against the space and the cluster
        positions with its own reserve, and rejects it with an event.
-     - ``bpl_window_placement``, ``top_win_ranging``, ``top_windows``
+     - ``bpl_window_placement``, ``top_win_ranging``, ``top_windows``,
+       and ``qwn_directed_vl`` for the window check (a window that fills
+       the space exactly and one a word over it, and rejections by
+       overlap and cluster position)
      - passes
    * - 5
      - With 1,024 saturated best-effort allocations of equal weight and
@@ -833,7 +836,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        index, DBA cycle 8), and ``model_rounds_vl``, which checks the
        divider against the division operator
      - open in the engine, no engine test. Rounds: both pass
-       (``model_share_weight_one_dba8`` worst 0.150%)
+       (``model_share_weight_one_dba8`` worst 0.150%). No test follows the
+       dropped remainder over many frames, but the words left unused are
+       bounded in every ``model_share_*`` test
    * - 53
      - With 448 fixed grants the period is 16, and a weight-255
        allocation among 575 of weight 1 would bank 69,120 words before its

@@ -643,7 +643,9 @@ checks the timeline and the events of every configured port (section
        against the bounds of Traffic monitoring
      - passes
    * - ``top_tme_probe``
-     - probe grants of traffic-monitored allocations
+     - an idle traffic-monitored allocation that must receive exactly four
+       probe grants in 16 frames, each in its frame, then new traffic that
+       the estimate takes over from the probes
      - passes
    * - ``top_cl_full_onus``
      - one assured allocation on each of 256 ONUs, polled every 4 frames
@@ -874,9 +876,9 @@ rounds on the model.
      - passes
    * - 4
      - windows at mid-frame, at the frame end and over a cluster span,
-       and a window rejected because the cluster it moves would pass the
-       frame end
-     - ``bpl_window_placement``, ``top_win_ranging``
+       a window rejected because the cluster it moves would pass the
+       frame end, and the space check at its exact boundary
+     - ``bpl_window_placement``, ``top_win_ranging``, ``qwn_directed_vl``
      - lr_bpl, lr_qwn, top
      - passes
    * - 4, 13, 14
