@@ -68,6 +68,18 @@ else
   status=1
 fi
 
+# check the test plan and design review against the test tables
+echo "lint: test documents"
+python3 scripts/check_docs.py >"$out/docs.log" 2>&1
+code=$?
+if [ $code -eq 0 ]; then
+  echo "  clean"
+else
+  echo "  FAIL: scripts/check_docs.py exit code $code"
+  head -40 "$out/docs.log" | sed 's/^/  /'
+  status=1
+fi
+
 if [ $status -ne 0 ]; then
   echo "lint failed, logs in $out"
 else
