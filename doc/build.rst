@@ -276,6 +276,28 @@ warning. Waivers live only in ``rtl/lint/verilator.vlt``, each with its
 reason. The synthesis build lints the macro branch of the RAM wrapper with
 the macro simulation models from ``dv/macros`` in place of the macros.
 
+``make lint`` also runs ``scripts/check_docs.py``, which checks the test
+plan and the design review against the test tables, the bound checkers and
+the proofs. Every test of ``dv/**/tests.tsv`` and ``dv/top/long.tsv`` must be
+named in exactly one row of the tables under "Registered tests" in the test
+plan, and a row's status begins with "known issue" exactly when its tests
+have status ``known``. In both documents a double-backquoted name that
+starts with a unit prefix (a folder name under ``dv/`` or the first word of a
+registered test) and an underscore must be a registered test. A pattern
+such as ``evq_*``, also one in ``TESTS='...'``, must match at least one, and
+a count written as "the N ``PATTERN`` tests" must equal the number of tests
+that the pattern matches. A name that
+is an identifier in the RTL (``map_standby_busy``) is taken as a signal and
+skipped, except in the registered-test tables. Every ``cp_`` name must label
+a cover property in ``dv/sva``, and every such label must be in the cover
+point table of the test plan. Every ``dv/formal/*.sby`` file must be named in
+the test plan or in this guide, and every proof file named must exist. The
+check prints a count for each kind of check and one line per mismatch. It
+exits with 1 on a mismatch and with 2 when a file is missing or a line
+cannot be parsed, and either fails the lint. ``python3 scripts/check_docs.py
+--help`` gives the rules in full. When you add, rename or remove a test, a
+cover point or a proof, change the documents in the same commit.
+
 Elaboration reads the fakeram Liberty files of the platform as blackboxes,
 so the macro branch of the RAM wrapper is elaborated. It fails on a latch
 after ``proc``, on an undriven net that is read anywhere in the design, and
