@@ -23,12 +23,7 @@ module lr_spram_check #(
   reg [WIDTH-1:0] ram_wdata;
   wire [WIDTH-1:0] ram_rdata;
 
-  reg [WIDTH-1:0] ref_mem[0:DEPTH-1];
-  reg ref_written[0:DEPTH-1];
-  reg [WIDTH-1:0] expect_data;
-  reg expect_known;
   reg [ADDR_W-1:0] hot[0:NHOT-1];
-  reg [31:0] rng;
   integer cycle;
   integer index;
   integer choice;
@@ -45,23 +40,12 @@ module lr_spram_check #(
       .ram_rdata(ram_rdata)
   );
 
-  // step the xorshift generator
-  task automatic step;
-    begin
-      rng = rng ^ (rng << 13);
-      rng = rng ^ (rng >> 17);
-      rng = rng ^ (rng << 5);
-    end
-  endtask
+  `include "lr_tb_ram_ref.svh"
 
-  // draw a random word of any width
+  // draw a random word of any width, inverted at random
   task automatic random_word(output reg [WIDTH-1:0] word);
-    integer bit_index;
     begin
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 32) begin
-        step();
-        word = (word << 32) | WIDTH'(rng);
-      end
+      fill_word(word);
       step();
       word = word ^ {WIDTH{rng[7]}};
     end
@@ -82,18 +66,11 @@ module lr_spram_check #(
 
   initial begin
     done = 1'b0;
-    compares = 0;
-    errors = 0;
-    rng = 32'h9e3779b9 ^ SEED;
+    ref_reset(32'h9e3779b9 ^ SEED);
     ram_ce = 1'b0;
     ram_we = 1'b0;
     ram_addr = '0;
     ram_wdata = '0;
-    expect_known = 1'b0;
-    expect_data = '0;
-    for (index = 0; index < DEPTH; index = index + 1) begin
-      ref_written[index] = 1'b0;
-    end
     for (index = 0; index < NHOT; index = index + 1) begin
       step();
       hot[index] = ADDR_W'(rng % DEPTH);
@@ -105,16 +82,7 @@ module lr_spram_check #(
       @(negedge clk);
 
       // compare the output of the previous cycles
-      if (expect_known) begin
-        compares = compares + 1;
-        if (ram_rdata !== expect_data) begin
-          errors = errors + 1;
-          if (errors <= 10) begin
-            $display("ERROR %0t: %0dx%0d read data %h, expected %h", $time, DEPTH, WIDTH,
-                     ram_rdata, expect_data);
-          end
-        end
-      end
+      compare_read(ram_rdata);
 
       // choose this cycle's access
       step();
@@ -148,13 +116,7 @@ module lr_spram_tb;
 
   localparam integer NCONFIG = 8;
 
-  reg clk = 1'b0;
-  wire [NCONFIG-1:0] done;
-  integer compares[0:NCONFIG-1];
-  integer errors[0:NCONFIG-1];
-  integer index;
-
-  always #1 clk = ~clk;
+  `include "lr_tb_ram_top.svh"
 
   // sizes used in the design, macro expected under synthesis
   lr_spram_check #(
@@ -295,13 +257,7 @@ module lr_spram_tb;
     tb_check(u_1024x32.u_ram.USE_MACRO == 0, "simulation uses the behavioural array");
 `endif
 
-    // check every configuration compared enough reads
-    for (index = 0; index < NCONFIG; index = index + 1) begin
-      $display("configuration %0d: %0d reads compared, %0d mismatches", index, compares[index],
-               errors[index]);
-      tb_check(compares[index] > 2000, "too few reads compared");
-      tb_check(errors[index] == 0, "read data mismatch");
-    end
+    check_configs();
     tb_finish();
   end
 

@@ -21,13 +21,7 @@ module lr_tpram_check #(
   reg [ADDR_W-1:0] ram_waddr;
   reg [WIDTH-1:0] ram_wdata;
 
-  reg [WIDTH-1:0] ref_mem[0:DEPTH-1];
-  reg ref_written[0:DEPTH-1];
-  reg [WIDTH-1:0] expect_data;
-  reg expect_known;
-  reg [31:0] rng;
   integer cycle;
-  integer index;
 
   lr_tpram #(
       .DEPTH(DEPTH),
@@ -42,56 +36,22 @@ module lr_tpram_check #(
       .ram_wdata(ram_wdata)
   );
 
-  // step the xorshift generator
-  task automatic step;
-    begin
-      rng = rng ^ (rng << 13);
-      rng = rng ^ (rng >> 17);
-      rng = rng ^ (rng << 5);
-    end
-  endtask
-
-  // draw a random word of any width
-  task automatic random_word(output reg [WIDTH-1:0] word);
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 32) begin
-        step();
-        word = (word << 32) | WIDTH'(rng);
-      end
-    end
-  endtask
+  `include "lr_tb_ram_ref.svh"
 
   initial begin
     done = 1'b0;
-    compares = 0;
-    errors = 0;
-    rng = 32'h7f4a7c15 ^ SEED;
+    ref_reset(32'h7f4a7c15 ^ SEED);
     ram_re = 1'b0;
     ram_we = 1'b0;
     ram_raddr = '0;
     ram_waddr = '0;
     ram_wdata = '0;
-    expect_known = 1'b0;
-    expect_data = '0;
-    for (index = 0; index < DEPTH; index = index + 1) begin
-      ref_written[index] = 1'b0;
-    end
 
     for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
 
       // compare the read of the previous cycle, held while no read is made
-      if (expect_known) begin
-        compares = compares + 1;
-        if (ram_rdata !== expect_data) begin
-          errors = errors + 1;
-          if (errors <= 10) begin
-            $display("ERROR %0t: %0dx%0d read data %h, expected %h", $time, DEPTH, WIDTH,
-                     ram_rdata, expect_data);
-          end
-        end
-      end
+      compare_read(ram_rdata);
 
       // choose a read and a write, never of the same word
       step();
@@ -107,7 +67,7 @@ module lr_tpram_check #(
           ram_waddr = '0;
         end
       end
-      random_word(ram_wdata);
+      fill_word(ram_wdata);
 
       // apply the read, then the write, to the reference
       if (ram_re) begin
@@ -134,13 +94,7 @@ module lr_tpram_tb;
 
   localparam integer NCONFIG = 5;
 
-  reg clk = 1'b0;
-  wire [NCONFIG-1:0] done;
-  integer compares[0:NCONFIG-1];
-  integer errors[0:NCONFIG-1];
-  integer index;
-
-  always #1 clk = ~clk;
+  `include "lr_tb_ram_top.svh"
 
   lr_tpram_check #(
       .DEPTH(64),
@@ -221,13 +175,7 @@ module lr_tpram_tb;
     tb_check(u_64x40.u_ram.USE_MACRO == 0, "simulation uses the behavioural array");
 `endif
 
-    // check every configuration compared enough reads
-    for (index = 0; index < NCONFIG; index = index + 1) begin
-      $display("configuration %0d: %0d reads compared, %0d mismatches", index, compares[index],
-               errors[index]);
-      tb_check(compares[index] > 2000, "too few reads compared");
-      tb_check(errors[index] == 0, "read data mismatch");
-    end
+    check_configs();
     tb_finish();
   end
 
