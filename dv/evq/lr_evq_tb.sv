@@ -76,22 +76,7 @@ module lr_evq_tb;
   );
 
   // random numbers
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_below(int limit);
-    return (limit <= 1) ? 0 : int'(rnd() % limit);
-  endfunction
-
-  function automatic bit chance(int percent);
-    return rnd_below(100) < percent;
-  endfunction
+  `include "lr_tb_random.svh"
 
   // ---------------------------------------------------------------------
   // model of the queues, from the event queue specification
@@ -658,12 +643,7 @@ module lr_evq_tb;
   end
 
   // stop a hung test
-  initial begin
-    int limit;
-    if (!$value$plusargs("watchdog=%d", limit)) limit = 5000000;
-    repeat (limit) @(posedge clk);
-    tb_error($sformatf("watchdog: %0d cycles", limit));
-    tb_finish();
-  end
+  `include "lr_tb_watchdog.svh"
+  initial run_watchdog(5000000);
 
 endmodule
