@@ -86,22 +86,7 @@ module lr_tme_tb;
   );
 
   // random numbers
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_below(int limit);
-    return (limit <= 1) ? 0 : int'(rnd() % limit);
-  endfunction
-
-  function automatic bit chance(int percent);
-    return rnd_below(100) < percent;
-  endfunction
+  `include "lr_tb_random.svh"
 
   // ---------------------------------------------------------------------
   // model of the TM table, from the traffic monitoring specification
@@ -498,6 +483,18 @@ module lr_tme_tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // now and then, redraw the probe and high-value settings of one bank per port
+  task automatic vary_probes();
+    if (chance(5)) begin
+      for (int p = 0; p < NPORT; p++) begin
+        int b = rnd_below(2);
+        probe_size[p][b] = chance(30) ? 0 : rnd_below(300);
+        probe_period[p][b] = rnd_below(4);
+        high[p][b] = chance(20) ? 0 : 150 + rnd_below(106);
+      end
+    end
+  endtask
+
   // random traffic on both ports
   task automatic run_random();
     int segment = frames / (mid_resets + 1);
@@ -507,14 +504,7 @@ module lr_tme_tb;
       auto_used = 1;
       while (frames_done[0] < segment * (r + 1)) begin
         wait_cycles(100);
-        if (chance(5)) begin
-          for (int p = 0; p < NPORT; p++) begin
-            int b = rnd_below(2);
-            probe_size[p][b] = chance(30) ? 0 : rnd_below(300);
-            probe_period[p][b] = rnd_below(4);
-            high[p][b] = chance(20) ? 0 : 150 + rnd_below(106);
-          end
-        end
+        vary_probes();
       end
       if (r < mid_resets) begin
         $display("random: reset in mid-traffic at %0t", $time);
@@ -799,14 +789,7 @@ module lr_tme_tb;
     auto_used = 1;
     while (frames_done[0] < frames) begin
       wait_cycles(100);
-      if (chance(5)) begin
-        for (int p = 0; p < NPORT; p++) begin
-          int b = rnd_below(2);
-          probe_size[p][b] = chance(30) ? 0 : rnd_below(300);
-          probe_period[p][b] = rnd_below(4);
-          high[p][b] = chance(20) ? 0 : 150 + rnd_below(106);
-        end
-      end
+      vary_probes();
     end
     auto_frames = 0;
     auto_used = 0;
@@ -869,12 +852,7 @@ module lr_tme_tb;
   end
 
   // stop a hung test
-  initial begin
-    int limit;
-    if (!$value$plusargs("watchdog=%d", limit)) limit = 5000000;
-    repeat (limit) @(posedge clk);
-    tb_error($sformatf("watchdog: %0d cycles", limit));
-    tb_finish();
-  end
+  `include "lr_tb_watchdog.svh"
+  initial run_watchdog(5000000);
 
 endmodule
