@@ -196,22 +196,7 @@ module lr_rpt_tb #(
 
   // ---------------------------------------------------------------------
   // random numbers
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_below(int limit);
-    return (limit <= 1) ? 0 : int'(rnd() % limit);
-  endfunction
-
-  function automatic bit chance(int percent);
-    return rnd_below(100) < percent;
-  endfunction
+  `include "lr_tb_random.svh"
 
   // ---------------------------------------------------------------------
   // reference model of the report state, applied in pin order
@@ -1053,6 +1038,16 @@ module lr_rpt_tb #(
     tb_check(same_edge_fs > 0 && same_edge_co > 0, "records transferred at strobe edges");
   endtask
 
+  // records on every cycle for the first cycles of each period, then few
+  task automatic record_bursts(int period, int burst, int low_pct);
+    for (int c = 0; c < cycles; c += period) begin
+      rec_pct = 100;
+      wait_cycles(burst);
+      rec_pct = low_pct;
+      wait_cycles(period - burst);
+    end
+  endtask
+
   // heavy traffic on two entries, every order of updates back to back
   task automatic run_b2b();
     hot_allocs = 2;
@@ -1062,12 +1057,7 @@ module lr_rpt_tb #(
     lag_pct = 40;
     corrupt_pct = 25;
     wait_init();
-    for (int c = 0; c < cycles; c += 500) begin
-      rec_pct = 100;
-      wait_cycles(40);
-      rec_pct = 3;
-      wait_cycles(460);
-    end
+    record_bursts(500, 40, 3);
     final_check();
     $display("back-to-back pairs (older, younger): report/report %0d, report/grant %0d",
              pair_count[LR_RPT_OP_REPORT][LR_RPT_OP_REPORT],
@@ -1135,12 +1125,7 @@ module lr_rpt_tb #(
     max_replay = 4;
     start_delay_max = 400;
     wait_init();
-    for (int c = 0; c < cycles; c += 1000) begin
-      rec_pct = 100;
-      wait_cycles(80);
-      rec_pct = 2;
-      wait_cycles(920);
-    end
+    record_bursts(1000, 80, 2);
     gnt_pct = 60;
     start_delay_max = 10;
     final_check();
@@ -1209,18 +1194,46 @@ module lr_rpt_tb #(
     return rec;
   endfunction
 
-  // demand expected by the model for port 0 after the next FS
-  task automatic frame_and_check(int a, longint hand_value, string what);
+  // one directed report on port 0, given time to reach the table
+  task automatic send_report(int a, int occ, int tag, bit corrupt);
+    directed_records_push(0, report(a, occ, tag, corrupt));
+    wait_cycles(50);
+  endtask
+
+  // FS on every port, with time for the job to finish
+  task automatic frame_open();
     for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
     wait_cycles(3 * NALLOC + 100);
+  endtask
+
+  // CO on every port
+  task automatic frame_close();
+    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
+    wait_cycles(100);
+  endtask
+
+  // demand expected by the model for port 0 after the next FS
+  task automatic frame_and_check(int a, longint hand_value, string what);
+    frame_open();
     tb_check(pipe_valid[0] == 0 && !engine_busy, "job finished");
     begin
       longint m = model_demand(0, a, m_fs_applied[0], int'(csr_bank[0]));
       tb_check(m == hand_value, $sformatf(
                "%s: model demand %0d, worked example %0d", what, m, hand_value));
     end
-    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
-    wait_cycles(100);
+    frame_close();
+  endtask
+
+  // directed knobs for one allocation on port 0, and its first report
+  task automatic start_single(int a);
+    strobes_auto = 0;
+    records_auto = 0;
+    max_replay = 1;
+    zero_size_pct = 100;
+    aging_limit[0] = 1000;
+    hold_limit[0] = 10;
+    wait_init();
+    send_report(a, 1000, 0, 0);
   endtask
 
   // holdover count against its limit
@@ -1231,16 +1244,13 @@ module lr_rpt_tb #(
     aging_limit[0] = 100;
     zero_size_pct  = 100;
     wait_init();
-    directed_records_push(0, report(3, 100, 0, 0));
-    wait_cycles(50);
+    send_report(3, 100, 0, 0);
     frame_and_check(3, 100, "good report");
     for (int i = 0; i < 3; i++) begin
-      directed_records_push(0, report(3, 999, 1 + i, 1));
-      wait_cycles(50);
+      send_report(3, 999, 1 + i, 1);
       frame_and_check(3, (i < 2) ? 100 : 0, $sformatf("corrupted report %0d", i + 1));
     end
-    directed_records_push(0, report(3, 50, 4, 0));
-    wait_cycles(50);
+    send_report(3, 50, 4, 0);
     frame_and_check(3, 50, "good report after holdover");
     final_check();
   endtask
@@ -1248,33 +1258,20 @@ module lr_rpt_tb #(
   // grants of the cut-off before a late report are not given back
   task automatic run_tag();
     logic [LR_RP_W-1:0] r = '0;
-    strobes_auto = 0;
-    records_auto = 0;
-    max_replay = 1;
-    zero_size_pct = 100;
-    aging_limit[0] = 1000;
-    hold_limit[0] = 10;
-    wait_init();
-    directed_records_push(0, report(5, 1000, 0, 0));
-    wait_cycles(50);
+    start_single(5);
     frame_and_check(5, 1000, "first report");
     // the map used for frame 3 grants 300 words to allocation 5
-    for (int p = 0; p < NPORT; p++) fs_request[p] = 1;
-    wait_cycles(3 * NALLOC + 100);
+    frame_open();
     r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 5;
     r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 300;
     directed_replay_push(0, r);
-    for (int p = 0; p < NPORT; p++) co_request[p] = 1;
-    wait_cycles(100);
+    frame_close();
     // a report of frame 2 that arrives after that cut-off
-    directed_records_push(0, report(5, 900, 2, 0));
-    wait_cycles(50);
+    send_report(5, 900, 2, 0);
     frame_and_check(5, 600, "report one frame behind");
-    directed_records_push(0, report(5, 900, 4, 0));
-    wait_cycles(50);
+    send_report(5, 900, 4, 0);
     frame_and_check(5, 900, "report of the newest used frame");
-    directed_records_push(0, report(5, 400, 1, 0));
-    wait_cycles(50);
+    send_report(5, 400, 1, 0);
     frame_and_check(5, 900, "report four frames behind counts as corrupted");
     final_check();
   endtask
@@ -1282,23 +1279,14 @@ module lr_rpt_tb #(
   // a history slot 16 frames old must not count for a new frame of its tag
   task automatic run_alias();
     logic [LR_RP_W-1:0] r = '0;
-    strobes_auto = 0;
-    records_auto = 0;
-    max_replay = 1;
-    zero_size_pct = 100;
-    aging_limit[0] = 1000;
-    hold_limit[0] = 10;
-    wait_init();
-    directed_records_push(0, report(6, 1000, 0, 0));
-    wait_cycles(50);
+    start_single(6);
     r[LR_ME_ALLOC_LSB+:LR_ALLOC_W] = 6;
     r[LR_ME_SIZE_LSB+:LR_WORD_W]   = 500;
     directed_replay_push(0, r);
     frame_and_check(6, 1000, "report before the grant");
     for (int f = 0; f < 16; f++) frame_manual(3 * NALLOC + 100);
     // v is now frame 18, which has the tag of the granted frame 2
-    directed_records_push(0, report(6, 900, 1, 0));
-    wait_cycles(50);
+    send_report(6, 900, 1, 0);
     frame_and_check(6, 900, "report one frame behind a frame without grants");
     final_check();
   endtask
@@ -1547,12 +1535,7 @@ module lr_rpt_tb #(
   end
 
   // stop a hung test
-  initial begin
-    int limit;
-    if (!$value$plusargs("watchdog=%d", limit)) limit = 20000000;
-    repeat (limit) @(posedge clk);
-    tb_error($sformatf("watchdog: %0d cycles", limit));
-    tb_finish();
-  end
+  `include "lr_tb_watchdog.svh"
+  initial run_watchdog(20000000);
 
 endmodule
