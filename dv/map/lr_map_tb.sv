@@ -294,29 +294,34 @@ module lr_map_tb;
   integer stat_window_kept = 0;
   integer stat_tie = 0;
 
+  // clear the expected state of one port
+  task automatic clear_port(input integer p);
+    fb_active_bank[p] = 1'b0;
+    fb_standby_bank[p] = 1'b0;
+    bank_expect_q[p] = 2'b00;
+    frame_count[p] = 0;
+    armed[p] = 1'b0;
+    done_stage[p] = 1'b0;
+    done_seen[p] = 1'b0;
+    fb_plan_open[p] = 1'b0;
+    pend[p] = 1'b0;
+    pend_started[p] = 1'b0;
+    eom_cycle[p] = -100;
+    emit_active[p] = 1'b0;
+    fb_req[p] = 1'b0;
+    held_valid[p] = 1'b0;
+    verdict_due[p] = 1'b0;
+    event_due[p] = 1'b0;
+    replay_due[p] = 1'b0;
+    replay_fb_wait[p] = 1'b0;
+    replay_index[p] = 0;
+  endtask
+
   initial begin
     for (int p = 0; p < NPORT; p++) begin
-      frame_count[p] = 0;
-      armed[p] = 1'b0;
-      done_seen[p] = 1'b0;
-      done_stage[p] = 1'b0;
-      fb_plan_open[p] = 1'b0;
-      pend[p] = 1'b0;
-      pend_started[p] = 1'b0;
-      eom_cycle[p] = -100;
-      emit_active[p] = 1'b0;
-      fb_req[p] = 1'b0;
-      held_valid[p] = 1'b0;
-      verdict_due[p] = 1'b0;
-      event_due[p] = 1'b0;
-      replay_due[p] = 1'b0;
-      replay_fb_wait[p] = 1'b0;
-      replay_index[p] = 0;
+      clear_port(p);
       emit_count[p] = 0;
       replay_count[p] = 0;
-      fb_active_bank[p] = 1'b0;
-      fb_standby_bank[p] = 1'b0;
-      bank_expect_q[p] = 2'b00;
     end
   end
 
@@ -678,32 +683,14 @@ module lr_map_tb;
     flip_due = '0;
     start_last = NPORT - 1;
     for (int p = 0; p < NPORT; p++) begin
+      clear_port(p);
       fb_active[p].delete();
       fb_standby[p].delete();
-      fb_active_bank[p] = 1'b0;
-      fb_standby_bank[p] = 1'b0;
-      bank_expect_q[p] = 2'b00;
-      frame_count[p] = 0;
-      armed[p] = 1'b0;
-      done_stage[p] = 1'b0;
-      done_seen[p] = 1'b0;
-      fb_plan_open[p] = 1'b0;
-      pend[p] = 1'b0;
-      pend_started[p] = 1'b0;
-      eom_cycle[p] = -100;
-      emit_active[p] = 1'b0;
       emit_expect[p].delete();
-      fb_req[p] = 1'b0;
-      held_valid[p] = 1'b0;
-      verdict_due[p] = 1'b0;
-      event_due[p] = 1'b0;
-      replay_due[p] = 1'b0;
-      replay_fb_wait[p] = 1'b0;
       replay_expect[p].delete();
       replay_last_count[p].delete();
       replay_tags[p].delete();
       replay_banks[p].delete();
-      replay_index[p] = 0;
     end
   endtask
 
@@ -786,6 +773,14 @@ module lr_map_tb;
     wait_quiet(p);
   endtask
 
+  // one frame without a map, so the fallback map goes out
+  task automatic fallback_frame(input integer p, input integer gap);
+    pulse_fs(p);
+    step(gap);
+    pulse_co(p);
+    wait_quiet(p);
+  endtask
+
   // build a new fallback map and flip to it at the next FS
   task automatic new_fallback(input integer p, input integer length, input logic [NONU-1:0] onus);
     fb_plan_open[p] = 1'b1;
@@ -814,10 +809,7 @@ module lr_map_tb;
 
     $display("fallback after a map that was never built");
     count_before = stat_fallback;
-    pulse_fs(0);
-    step(30);
-    pulse_co(0);
-    wait_quiet(0);
+    fallback_frame(0, 30);
     tb_check(stat_fallback == count_before + 1, "missing map gives the fallback");
     normal_frame(0, 10);
 
@@ -825,10 +817,7 @@ module lr_map_tb;
     new_fallback(0, 6, '1);
     normal_frame(0, 8);
     count_before = stat_fallback;
-    pulse_fs(0);
-    step(5);
-    pulse_co(0);
-    wait_quiet(0);
+    fallback_frame(0, 5);
     tb_check(stat_fallback == count_before + 1, "the new fallback map is sent");
 
     $display("early cut-off before the map is complete");
@@ -880,10 +869,7 @@ module lr_map_tb;
     normal_frame(1, 4);
     set_enable(1, 8, 1'b0);
     count_before = stat_empty;
-    pulse_fs(1);
-    step(3);
-    pulse_co(1);
-    wait_quiet(1);
+    fallback_frame(1, 3);
     tb_check(stat_empty == count_before + 1,
              "emptied fallback map is sent as one empty descriptor");
     set_enable(1, 8, 1'b1);
@@ -914,10 +900,7 @@ module lr_map_tb;
     pulse_co(0);
     wait_quiet(0);
     normal_frame(0, 4);
-    pulse_fs(0);
-    step(3);
-    pulse_co(0);
-    wait_quiet(0);
+    fallback_frame(0, 3);
     tb_check(stat_fallback == count_before + 2, "both fallback maps are sent");
   endtask
 
@@ -1102,6 +1085,24 @@ module lr_map_tb;
     normal_frame(1, 20);
   endtask
 
+  // send the fallback map on port 0, stalling the framer once some descriptors are out
+  task automatic stall_fallback(input integer sent);
+    pulse_fs(0);
+    step(10);
+    port_ready_pct[0] = 30;
+    pulse_co(0);
+    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= sent)) step(1);
+  endtask
+
+  // build a complete map on port 0 behind the stalled fallback map
+  task automatic map_behind_stall;
+    port_ready_pct[0] = 0;
+    pulse_fs(0);
+    queue_plan(0, LR_JOB_MAP, 12, '1, 2);
+    while (!pend[0]) step(1);
+    step(30);
+  endtask
+
   // the fallback map held by a stalled framer around the next cut-off
   task automatic run_stall;
     integer used_before;
@@ -1116,16 +1117,8 @@ module lr_map_tb;
     used_before = stat_used;
     fallback_before = stat_fallback;
     wait_before = stat_wait_emission;
-    pulse_fs(0);
-    step(10);
-    port_ready_pct[0] = 30;
-    pulse_co(0);
-    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 4)) step(1);
-    port_ready_pct[0] = 0;
-    pulse_fs(0);
-    queue_plan(0, LR_JOB_MAP, 12, '1, 2);
-    while (!pend[0]) step(1);
-    step(30);
+    stall_fallback(4);
+    map_behind_stall();
     tb_check(pend[0] && !pend_started[0] && emit_active[0] && emit_fallback[0],
              "the complete map waits for the fallback emission");
     pulse_co(0);
@@ -1142,16 +1135,8 @@ module lr_map_tb;
     $display("stalled fallback released before the next cut-off");
     used_before = stat_used;
     fallback_before = stat_fallback;
-    pulse_fs(0);
-    step(10);
-    port_ready_pct[0] = 30;
-    pulse_co(0);
-    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 4)) step(1);
-    port_ready_pct[0] = 0;
-    pulse_fs(0);
-    queue_plan(0, LR_JOB_MAP, 12, '1, 2);
-    while (!pend[0]) step(1);
-    step(30);
+    stall_fallback(4);
+    map_behind_stall();
     tb_check(pend[0] && !pend_started[0] && emit_active[0], "the complete map waits again");
     port_ready_pct[0] = -1;
     wait_sent(0);
@@ -1163,11 +1148,7 @@ module lr_map_tb;
 
     $display("fallback region stalled in emission across a flip");
     fallback_before = stat_fallback;
-    pulse_fs(0);
-    step(10);
-    port_ready_pct[0] = 30;
-    pulse_co(0);
-    while (!(emit_active[0] && emit_fallback[0] && emit_index[0] >= 3)) step(1);
+    stall_fallback(3);
     port_ready_pct[0] = 2;
     new_fallback(0, 20, '1);
     pulse_fs(0);
@@ -1184,10 +1165,7 @@ module lr_map_tb;
     tb_check(plan_start_cycle > co_cycle, "the build starts after the cut-off stopped the emission");
     port_ready_pct[0] = -1;
     wait_quiet(0);
-    pulse_fs(0);
-    step(5);
-    pulse_co(0);
-    wait_quiet(0);
+    fallback_frame(0, 5);
     tb_check(stat_fallback == fallback_before + 3, "every fallback map is sent");
     normal_frame(0, 6);
   endtask
