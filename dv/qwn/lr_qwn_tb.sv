@@ -886,6 +886,20 @@ module lr_qwn_tb;
     tick();
   endtask
 
+  // start a map job some cycles after a frame start, noting the counters first
+  integer reject_base;
+  integer defer_base;
+  integer abandon_base;
+
+  task automatic frame_job(input integer port, input integer bank, input integer lead);
+    frame_start(port);
+    ticks(lead);
+    reject_base = st_reject;
+    defer_base = st_defer;
+    abandon_base = st_abandon;
+    start_job(port, LR_JOB_MAP, bank);
+  endtask
+
   task automatic pass1(input integer port, input integer reads);
     integer k;
     for (k = 0; k < reads; k = k + 1) begin
@@ -896,6 +910,13 @@ module lr_qwn_tb;
     end
     ticks(4);
     plan_records(port);
+  endtask
+
+  // let the window check end, read pass 1 and cut off with the map used
+  task automatic used_map(input integer port, input integer reads);
+    ticks(CHECK_WAIT);
+    pass1(port, reads);
+    cutoff(port, 1'b1);
   endtask
 
   // send the grant records of the job, most of them with the PLOAM grant
@@ -1008,12 +1029,8 @@ module lr_qwn_tb;
     // frame 1: W3 at 0 and three that fail, then the full queue refuses W4
     access (1'b1, 0, LR_P_QW_START, 0, 4'hF);
     access (1'b1, 0, LR_P_QW_LENGTH, 0, 4'hF);
-    frame_start(0);
-    ticks(3);
-    start_job(0, LR_JOB_MAP, 0);
-    ticks(CHECK_WAIT);
-    pass1(0, 16);
-    cutoff(0, 1'b1);
+    frame_job(0, 0, 3);
+    used_map(0, 16);
     settle();
 
     push_window(0, 0, 100, 3);
@@ -1031,12 +1048,9 @@ module lr_qwn_tb;
     tb_check(err === 1'b1, "push into a full PLOAM queue accepted");
 
     $display("directed: rejection by space, overlap and cluster position");
-    frame_start(0);
-    ticks(5);
-    base = st_reject;
-    start_job(0, LR_JOB_MAP, 0);
+    frame_job(0, 0, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_reject - base == 3, "the three failing windows were not all rejected");
+    tb_check(st_reject - reject_base == 3, "the three failing windows were not all rejected");
     read_status(0);
     pass1(0, 32);
     tb_check(st_flags >= 3, "PLOAM flags not seen in pass 1");
@@ -1047,9 +1061,7 @@ module lr_qwn_tb;
     tb_check(st_reoffer - base == 1, "taken window not offered again");
     read_status(0);
     push_window(0, 29000, 600, 4);
-    frame_start(0);
-    ticks(5);
-    start_job(0, LR_JOB_MAP, 0);
+    frame_job(0, 0, 5);
     ticks(CHECK_WAIT);
     tb_check(m_win_n[0] == 2, "two windows with displaced clusters not accepted");
     pass1(0, 16);
@@ -1069,55 +1081,42 @@ module lr_qwn_tb;
     push_window(0, 5000, 4000, 20);
     push_window(0, 9500, 9500, 21);
     push_window(0, 9500, 500, 22);
-    frame_start(0);
-    ticks(5);
-    base = st_reject;
-    start_job(0, LR_JOB_MAP, 0);
+    frame_job(0, 0, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_reject - base == 1, "window that pushes a cluster past its eighth not rejected");
+    tb_check(st_reject - reject_base == 1,
+             "window that pushes a cluster past its eighth not rejected");
     tb_check(m_win_n[0] == 2, "window after the first one not accepted");
     cutoff(0, 1'b1);
     settle();
 
     $display("directed: a port without room outside CAPACITY rejects every window");
     push_window(0, 20000, 100, 30);
-    frame_start(0);
-    ticks(5);
-    base = st_reject;
-    start_job(0, LR_JOB_MAP, 1);
+    frame_job(0, 1, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_reject - base == 1, "window accepted with CAPACITY at the frame length");
+    tb_check(st_reject - reject_base == 1, "window accepted with CAPACITY at the frame length");
     cutoff(0, 1'b1);
     settle();
 
     $display("directed: space boundary and windows deferred");
     push_window(1, 0, 8859, 60);
-    frame_start(1);
-    ticks(5);
-    base = st_reject;
-    start_job(1, LR_JOB_MAP, 1);
+    frame_job(1, 1, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_reject - base == 0 && m_win_n[1] == 1, "window filling the space exactly refused");
+    tb_check(st_reject - reject_base == 0 && m_win_n[1] == 1,
+             "window filling the space exactly refused");
     cutoff(1, 1'b1);
     push_window(1, 0, 8860, 61);
-    frame_start(1);
-    ticks(5);
-    base = st_reject;
-    start_job(1, LR_JOB_MAP, 1);
+    frame_job(1, 1, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_reject - base == 1 && m_win_n[1] == 0, "window one word over the space accepted");
+    tb_check(st_reject - reject_base == 1 && m_win_n[1] == 0,
+             "window one word over the space accepted");
     cutoff(1, 1'b1);
     for (k = 0; k < 4; k = k + 1) push_window(1, k * 1000, 100, 62 + k);
-    frame_start(1);
-    ticks(5);
-    base = st_defer;
-    start_job(1, LR_JOB_MAP, 0);
+    frame_job(1, 0, 5);
     ticks(CHECK_WAIT);
-    tb_check(st_defer - base == 2 && m_win_n[1] == 2, "third and fourth windows not deferred");
+    tb_check(st_defer - defer_base == 2 && m_win_n[1] == 2,
+             "third and fourth windows not deferred");
     cutoff(1, 1'b1);
-    frame_start(1);
-    ticks(5);
-    start_job(1, LR_JOB_MAP, 0);
+    frame_job(1, 0, 5);
     ticks(CHECK_WAIT);
     tb_check(m_win_n[1] == 2, "deferred windows not taken by the next job");
     cutoff(1, 1'b1);
@@ -1128,53 +1127,35 @@ module lr_qwn_tb;
       access_fs(1'b1, 1, LR_P_PLOAM_PUSH, 40 + k, 4'hF, 1, k, err, rdata);
       ticks(2);
       start_job(1, LR_JOB_MAP, 0);
-      ticks(CHECK_WAIT);
-      pass1(1, 48);
-      cutoff(1, 1'b1);
+      used_map(1, 48);
       read_status(1);
     end
-    frame_start(1);
-    ticks(3);
-    start_job(1, LR_JOB_MAP, 0);
-    ticks(CHECK_WAIT);
-    pass1(1, 48);
-    cutoff(1, 1'b1);
+    frame_job(1, 0, 3);
+    used_map(1, 48);
     settle();
 
     $display("directed: cut-off right after the job start abandons the check");
     push_window(1, 5000, 100, 50);
     push_window(1, 5050, 100, 51);
     push_ploam(1, 52);
-    frame_start(1);
-    ticks(3);
-    base = st_abandon;
-    start_job(1, LR_JOB_MAP, 0);
+    frame_job(1, 0, 3);
     cutoff(1, 1'b0);
-    tb_check(st_abandon - base == 1, "check not abandoned");
+    tb_check(st_abandon - abandon_base == 1, "check not abandoned");
     read_status(1);
-    frame_start(1);
-    ticks(3);
-    start_job(1, LR_JOB_MAP, 0);
-    ticks(CHECK_WAIT);
-    pass1(1, 64);
-    cutoff(1, 1'b1);
+    frame_job(1, 0, 3);
+    used_map(1, 64);
     settle();
     $display("directed: cut-off in the last cycle of the check and one cycle later");
     push_window(1, 7000, 100, 53);
-    frame_start(1);
-    ticks(3);
-    base = st_abandon;
-    start_job(1, LR_JOB_MAP, 0);
+    frame_job(1, 0, 3);
     ticks(m_pend_end - cycle);
     cutoff(1, 1'b0);
-    tb_check(st_abandon - base == 1, "cut-off in the last check cycle did not abandon the check");
-    frame_start(1);
-    ticks(3);
-    base = st_abandon;
-    start_job(1, LR_JOB_MAP, 0);
+    tb_check(st_abandon - abandon_base == 1,
+             "cut-off in the last check cycle did not abandon the check");
+    frame_job(1, 0, 3);
     ticks(m_pend_end - cycle + 1);
     cutoff(1, 1'b1);
-    tb_check(st_abandon - base == 0 && st_done > 0, "check abandoned after its last cycle");
+    tb_check(st_abandon - abandon_base == 0 && st_done > 0, "check abandoned after its last cycle");
     settle();
   endtask
 
