@@ -631,6 +631,19 @@ module lr_arb_tb;
     if (log_release_cycle[i] >= from && log_release_port[i] == p) releases_after++;
   endfunction
 
+  // FS on some ports, then CO on them once the job has reached a pass and
+  // run some cycles in it; returns the FS cycle and the abort count before the CO
+  task automatic co_in_pass(input logic [NPORT-1:0] ports, input logic [2:0] pass,
+                            input integer delay, output integer from, output integer aborts);
+    from = cycle;
+    pulse_fs(ports);
+    while (!(asg_busy && asg_pass == pass)) step(1);
+    step(delay);
+    aborts = log_abort_cycle.size();
+    pulse_co(ports);
+    wait_idle();
+  endtask
+
   // ---------------------------------------------------------------------
   // Directed scenarios
 
@@ -674,35 +687,19 @@ module lr_arb_tb;
     step(80);
 
     $display("early CO in pass 1");
-    t0 = cycle;
-    pulse_fs(4'b0100);
-    while (!(asg_busy && asg_pass == LR_PASS_1)) step(1);
-    step(5);
-    a0 = log_abort_cycle.size();
-    pulse_co(4'b0100);
-    wait_idle();
+    co_in_pass(4'b0100, LR_PASS_1, 5, t0, a0);
     tb_check(log_abort_cycle.size() == a0 + 1, "job in pass 1 is aborted");
     tb_check(releases_after(t0, 2) == 1, "abort in pass 1 releases once");
     step(80);
 
     $display("early CO in pass 3");
-    t0 = cycle;
-    pulse_fs(4'b1000);
-    while (!(asg_busy && asg_pass == LR_PASS_3)) step(1);
-    a0 = log_abort_cycle.size();
-    pulse_co(4'b1000);
-    wait_idle();
+    co_in_pass(4'b1000, LR_PASS_3, 0, t0, a0);
     tb_check(log_abort_cycle.size() == a0 + 1, "job in pass 3 is aborted");
     tb_check(releases_after(t0, 3) == 1, "abort after pass 1 adds no release");
     step(80);
 
     $display("CO in pass 4");
-    t0 = cycle;
-    pulse_fs(4'b0001);
-    while (!(asg_busy && asg_pass == LR_PASS_4)) step(1);
-    a0 = log_abort_cycle.size();
-    pulse_co(4'b0001);
-    wait_idle();
+    co_in_pass(4'b0001, LR_PASS_4, 0, t0, a0);
     tb_check(log_abort_cycle.size() == a0, "job in pass 4 is not aborted");
     tb_check(releases_after(t0, 0) == 1, "pass 4 job released once");
     step(80);
