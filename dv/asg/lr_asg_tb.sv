@@ -280,16 +280,7 @@ module lr_asg_tb;
     end
   endtask
 
-  task automatic set_profile(input integer port, input integer bank, input integer prof,
-                             input integer guard, input integer preamble, input integer delim);
-    integer base;
-    begin
-      base = (port * 2 + bank) * LR_PCFG_W + LR_PCFG_PROF_LSB + prof * LR_PCFG_PROF_W;
-      csr_pcfg[base+LR_PROF_GUARD_LSB+:8] = guard[7:0];
-      csr_pcfg[base+LR_PROF_PRE_LSB+:8] = preamble[7:0];
-      csr_pcfg[base+LR_PROF_DELIM_LSB+:8] = delim[7:0];
-    end
-  endtask
+  `include "lr_tb_profile.svh"
 
   task automatic set_cluster(input integer port, input integer bank, input integer eighth,
                              input integer length);
@@ -511,10 +502,39 @@ module lr_asg_tb;
     end
   endtask
 
+  // compare the records of the last job with the hand result or the model,
+  // printing the first five that differ
+  task automatic compare_records(input bit hand, input string label, input string source);
+    integer k;
+    integer count;
+    integer bad;
+    reg [LR_GR_W-1:0] expected;
+    begin
+      count = hand ? hand_n : expect_n;
+      bad = 0;
+      tb_check(got_n == count, $sformatf("%0s: %0d records, %0s %0d", req_what, got_n, label, count
+               ));
+      for (k = 0; k < got_n && k < count; k = k + 1) begin
+        expected = hand ? hand_rec[k] : expect_rec[k];
+        if (got[k] !== expected) begin
+          if (bad < 5) begin
+            $display(
+                "  record %0d: got alloc %0d size %0d anchor %0d, %0s alloc %0d size %0d anchor %0d",
+                k, got[k][LR_GR_ALLOC_LSB+:10], got[k][LR_GR_SIZE_LSB+:16],
+                got[k][LR_GR_ANCHOR_LSB+:16], label, expected[LR_GR_ALLOC_LSB+:10],
+                expected[LR_GR_SIZE_LSB+:16], expected[LR_GR_ANCHOR_LSB+:16]);
+          end
+          bad = bad + 1;
+        end
+      end
+      tb_check(bad == 0, $sformatf("%0s: %0d records differ from %0s", req_what, bad, source));
+      records_checked = records_checked + got_n;
+    end
+  endtask
+
   // compare the records of the last job with the model
   task automatic check_model_body;
     integer k;
-    integer bad;
     reg [62:0] word;
     reg signed [24:0] deficit;
     begin
@@ -532,30 +552,14 @@ module lr_asg_tb;
             got[k][LR_GR_RREQ]
         );
         for (k = 0; k < NALLOC; k = k + 1) begin
-          word = dut_state[req_port*NALLOC+k];
+          word = dut_word(req_port, k);
           deficit = word[24:0];
           $fdisplay(dump_fd, "s %0d %0d %0d %0d %0d %0d %0d", k, deficit, word[43:25], word[47:44],
                     word[55:48], word[56], word[62:57]);
         end
         $fdisplay(dump_fd, "end %s", req_what);
       end
-      bad = 0;
-      tb_check(got_n == expect_n, $sformatf("%0s: %0d records, model %0d", req_what, got_n, expect_n
-               ));
-      for (k = 0; k < got_n && k < expect_n; k = k + 1) begin
-        if (got[k] !== expect_rec[k]) begin
-          if (bad < 5) begin
-            $display(
-                "  record %0d: got alloc %0d size %0d anchor %0d, model alloc %0d size %0d anchor %0d",
-                k, got[k][LR_GR_ALLOC_LSB+:10], got[k][LR_GR_SIZE_LSB+:16],
-                got[k][LR_GR_ANCHOR_LSB+:16], expect_rec[k][LR_GR_ALLOC_LSB+:10],
-                expect_rec[k][LR_GR_SIZE_LSB+:16], expect_rec[k][LR_GR_ANCHOR_LSB+:16]);
-          end
-          bad = bad + 1;
-        end
-      end
-      tb_check(bad == 0, $sformatf("%0s: %0d records differ from the model", req_what, bad));
-      records_checked = records_checked + got_n;
+      compare_records(1'b0, "model", "the model");
     end
   endtask
 
@@ -596,25 +600,8 @@ module lr_asg_tb;
 
   task automatic check_hand_body;
     integer k;
-    integer bad;
     begin
-      bad = 0;
-      tb_check(got_n == hand_n, $sformatf("%0s: %0d records, expected %0d", req_what, got_n, hand_n
-               ));
-      for (k = 0; k < got_n && k < hand_n; k = k + 1) begin
-        if (got[k] !== hand_rec[k]) begin
-          if (bad < 5) begin
-            $display(
-                "  record %0d: got alloc %0d size %0d anchor %0d, expected alloc %0d size %0d anchor %0d",
-                k, got[k][LR_GR_ALLOC_LSB+:10], got[k][LR_GR_SIZE_LSB+:16],
-                got[k][LR_GR_ANCHOR_LSB+:16], hand_rec[k][LR_GR_ALLOC_LSB+:10],
-                hand_rec[k][LR_GR_SIZE_LSB+:16], hand_rec[k][LR_GR_ANCHOR_LSB+:16]);
-          end
-          bad = bad + 1;
-        end
-      end
-      tb_check(bad == 0, $sformatf("%0s: %0d records differ from the hand result", req_what, bad));
-      records_checked = records_checked + got_n;
+      compare_records(1'b1, "expected", "the hand result");
 
       // compare the dropped PLOAM requests
       tb_check(drop_n == hand_drop_n, $sformatf(
@@ -719,36 +706,25 @@ module lr_asg_tb;
   endtask
 
 
+  // fields of the state word the design last wrote
+  function automatic [62:0] dut_word(input integer port, input integer index);
+    dut_word = dut_state[port*NALLOC+index];
+  endfunction
+
   function automatic [24:0] dut_def(input integer port, input integer index);
-    reg [62:0] word;
-    begin
-      word = dut_state[port*NALLOC+index];
-      dut_def = word[24:0];
-    end
+    dut_def = 25'(dut_word(port, index));
   endfunction
 
   function automatic [18:0] dut_acc(input integer port, input integer index);
-    reg [62:0] word;
-    begin
-      word = dut_state[port*NALLOC+index];
-      dut_acc = word[43:25];
-    end
+    dut_acc = 19'(dut_word(port, index) >> 25);
   endfunction
 
   function automatic [7:0] dut_age(input integer port, input integer index);
-    reg [62:0] word;
-    begin
-      word = dut_state[port*NALLOC+index];
-      dut_age = word[55:48];
-    end
+    dut_age = 8'(dut_word(port, index) >> 48);
   endfunction
 
   function automatic dut_owed(input integer port, input integer index);
-    reg [62:0] word;
-    begin
-      word = dut_state[port*NALLOC+index];
-      dut_owed = word[56];
-    end
+    dut_owed = 1'(dut_word(port, index) >> 56);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -817,17 +793,25 @@ module lr_asg_tb;
     end
   endtask
 
-  // Every count limit and the capacity binding in turn.
-  task automatic test_limits;
+  // 520 assured entries of one word on port 0, over the descriptor limit
+  task automatic descriptor_table;
     integer i;
     begin
-      $display("limits: descriptor limit");
       set_port(0, 0, 38880, 1);
       set_profile(0, 0, 0, 4, 3, 3);
       for (i = 0; i < 520; i = i + 1) begin
         set_entry(0, 0, i, LR_CLASS_ASSURED, i / 4, 0, 0, 0, 1, 1);
         rpt_mem[i] = 5;
       end
+    end
+  endtask
+
+  // Every count limit and the capacity binding in turn.
+  task automatic test_limits;
+    integer i;
+    begin
+      $display("limits: descriptor limit");
+      descriptor_table;
       hand_clear;
       for (i = 0; i < 512; i = i + 1) hand_add(0, 0, i, 1, 0);
       used_job(0, 0, 1, 1, 1, "descriptor limit job 1");
@@ -840,9 +824,7 @@ module lr_asg_tb;
       used_job(0, 0, 2, 2, 1, "descriptor limit job 2");
 
       $display("limits: burst limit with anchored grants and obstacles");
-      clear_tables;
-      model_reset;
-      do_reset;
+      restart;
       set_port(0, 0, 38880, 1);
       set_profile(0, 0, 0, 4, 3, 3);
       for (i = 0; i < 8; i = i + 1) set_cluster(0, 0, i, 100);
@@ -860,9 +842,7 @@ module lr_asg_tb;
       used_job(0, 0, 1, 1, 1, "burst limit");
 
       $display("limits: capacity");
-      clear_tables;
-      model_reset;
-      do_reset;
+      restart;
       set_port(0, 0, 1000, 1);
       set_profile(0, 0, 0, 4, 3, 3);
       for (i = 0; i < 10; i = i + 1) begin
@@ -1575,12 +1555,7 @@ module lr_asg_tb;
       $display("ploam: two windows take four descriptors and four bursts");
       restart;
       win_count = 2'd2;
-      set_port(0, 0, 38880, 1);
-      set_profile(0, 0, 0, 4, 3, 3);
-      for (i = 0; i < 520; i = i + 1) begin
-        set_entry(0, 0, i, LR_CLASS_ASSURED, i / 4, 0, 0, 0, 1, 1);
-        rpt_mem[i] = 5;
-      end
+      descriptor_table;
       hand_clear;
       for (i = 0; i < 508; i = i + 1) hand_add(0, 0, i, 1, 0);
       hand_job(1, "descriptor limit with two windows");
@@ -1759,9 +1734,7 @@ module lr_asg_tb;
     $display("test %0s", test_name);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
-    clear_tables;
-    model_reset;
-    do_reset;
+    restart;
     case (test_name)
       "basic": test_basic;
       "limits": test_limits;
