@@ -168,16 +168,7 @@ module lr_bpl_tb;
     end
   endfunction
 
-  task automatic set_profile(input integer port, input integer bank, input integer prof,
-                             input integer guard, input integer pre, input integer delim);
-    integer base;
-    begin
-      base = (port * 2 + bank) * LR_PCFG_W + LR_PCFG_PROF_LSB + prof * LR_PCFG_PROF_W;
-      csr_pcfg[base+LR_PROF_GUARD_LSB+:8] = guard[7:0];
-      csr_pcfg[base+LR_PROF_PRE_LSB+:8] = pre[7:0];
-      csr_pcfg[base+LR_PROF_DELIM_LSB+:8] = delim[7:0];
-    end
-  endtask
+  `include "lr_tb_profile.svh"
 
   // fill every profile of every port and bank with a distinct overhead
   task automatic scramble_profiles;
@@ -192,6 +183,16 @@ module lr_bpl_tb;
           end
         end
       end
+    end
+  endtask
+
+  // scramble the profiles, then give profiles 0 and 1 of one port and bank
+  // the overheads the hand-worked cases use
+  task automatic two_profiles(input integer port, input integer bank);
+    begin
+      scramble_profiles();
+      set_profile(port, bank, 0, 4, 8, 2);
+      set_profile(port, bank, 1, 10, 20, 3);
     end
   endtask
 
@@ -210,6 +211,14 @@ module lr_bpl_tb;
       win_start[nwin] = start;
       win_len[nwin] = len;
       nwin = nwin + 1;
+    end
+  endtask
+
+  // a new plan with one window so far
+  task automatic first_window(input integer alloc, input integer start, input integer len);
+    begin
+      clear_plan();
+      add_window(alloc, start, len);
     end
   endtask
 
@@ -943,9 +952,7 @@ module lr_bpl_tb;
   // planning rules
   task automatic case_simple;
     begin
-      scramble_profiles();
-      set_profile(0, 0, 0, 4, 8, 2);
-      set_profile(0, 0, 1, 10, 20, 3);
+      two_profiles(0, 0);
       clear_plan();
       add_rec(5, 1, 0, 100, 0, 0, 0, 0);
       add_rec(7, 2, 1, 50, 0, 0, 0, 0);
@@ -1015,9 +1022,7 @@ module lr_bpl_tb;
                               input integer gaps, input integer abort_port, input integer abort_at,
                               input string name);
     begin
-      scramble_profiles();
-      set_profile(port, bank, 0, 4, 8, 2);
-      set_profile(port, bank, 1, 10, 20, 3);
+      two_profiles(port, bank);
       clear_plan();
       add_rec(20, 10, 0, 0, 11, LR_SPREAD_4, 1, 0);
       add_rec(1, 1, 0, 4000, 0, 0, 0, 0);
@@ -1078,9 +1083,7 @@ module lr_bpl_tb;
   // clusters of eighths 0 and 4 run past the starts of eighths 1 and 5
   task automatic case_collide;
     begin
-      scramble_profiles();
-      set_profile(3, 0, 0, 4, 8, 2);
-      set_profile(3, 0, 1, 10, 20, 3);
+      two_profiles(3, 0);
       clear_plan();
       add_rec(32, 22, 0, 9000, 0, 0, 0, 0);
       add_rec(30, 20, 0, 0, 9800, LR_SPREAD_2, 0, 1);
@@ -1228,9 +1231,7 @@ module lr_bpl_tb;
                              input integer eighth, input integer cluster_start,
                              input integer anchor, input integer fill);
     begin
-      scramble_profiles();
-      set_profile(port, 0, 0, 4, 8, 2);
-      set_profile(port, 0, 1, 10, 20, 3);
+      two_profiles(port, 0);
       add_rec(40, 30, 0, 0, anchor, LR_SPREAD_8, 1, 1);
       if (fill > 0) begin
         add_rec(1, 1, 0, fill, 0, 0, 1, 0);
@@ -1259,52 +1260,41 @@ module lr_bpl_tb;
   task automatic case_window_placement;
     begin
       $display("window placement");
-      clear_plan();
-      add_window(900, 0, 100);
+      first_window(900, 0, 100);
       win_skip = 1;
       window_case("window at the frame start", 0, LR_JOB_MAP, 0, 100, 80, 0);
 
-      clear_plan();
-      add_window(901, 0, 100);
+      first_window(901, 0, 100);
       window_case("window at the frame start with regular bursts", 1, LR_JOB_MAP, 0, 100, 80, 9000);
 
-      clear_plan();
-      add_window(902, 9700, 40);
+      first_window(902, 9700, 40);
       window_case("window over the span of cluster 2", 2, LR_JOB_MAP, 2, 9676, 80, 6000);
 
-      clear_plan();
-      add_window(909, 4836, 24);
+      first_window(909, 4836, 24);
       window_case("window ending at the cluster start", 0, LR_JOB_MAP, 1, 4860, 80, 3000);
 
-      clear_plan();
-      add_window(909, 4884, 16);
+      first_window(909, 4884, 16);
       window_case("window starting at the cluster end", 1, LR_JOB_MAP, 1, 4860, 80, 3000);
 
-      clear_plan();
-      add_window(903, 4900, 501);
+      first_window(903, 4900, 501);
       window_case("window over a cluster that starts before it", 3, LR_JOB_MAP, 1, 4740, 1168,
                   4000);
 
-      clear_plan();
-      add_window(904, 38400, 480);
+      first_window(904, 38400, 480);
       window_case("window at the frame end", 0, LR_JOB_MAP, 7, 34020, 80, 20000);
 
-      clear_plan();
-      add_window(905, 38800, 80);
+      first_window(905, 38800, 80);
       window_case("window at the frame end, regular bursts ending before it", 1, LR_JOB_MAP, 7,
                   34020, 80, 12000);
 
-      clear_plan();
-      add_window(40, 20000, 300);
+      first_window(40, 20000, 300);
       window_case("window for an allocation with its own record", 2, LR_JOB_MAP, 4, 19440, 80,
                   5000);
 
-      clear_plan();
-      add_window(906, 9700, 40);
+      first_window(906, 9700, 40);
       window_case("fallback-kind plan ignores the windows", 3, LR_JOB_FALLBACK, 2, 9720, 80, 6000);
 
-      clear_plan();
-      add_window(907, 300, 200);
+      first_window(907, 300, 200);
       add_window(908, 20000, 1000);
       drive_plan(1, LR_JOB_MAP, 0, 0, 0, -1);
       check_invariants("windows without records", 1, 0);
@@ -1316,38 +1306,31 @@ module lr_bpl_tb;
   task automatic case_two_windows;
     begin
       $display("two windows");
-      clear_plan();
-      add_window(910, 10, 20);
+      first_window(910, 10, 20);
       add_window(911, 40, 100);
       window_case("cluster 0 moved past two windows", 0, LR_JOB_MAP, 0, 140, 80, 6000);
 
-      clear_plan();
-      add_window(912, 10, 20);
+      first_window(912, 10, 20);
       add_window(913, 60, 100);
       window_case("cluster 0 between two windows", 1, LR_JOB_MAP, 0, 30, 80, 6000);
 
-      clear_plan();
-      add_window(914, 4800, 30);
+      first_window(914, 4800, 30);
       add_window(915, 4870, 100);
       window_case("cluster 1 fits between two windows", 2, LR_JOB_MAP, 1, 4846, 80, 7000);
 
-      clear_plan();
-      add_window(922, 4800, 22);
+      first_window(922, 4800, 22);
       add_window(923, 4846, 100);
       window_case("cluster 1 fits exactly between two windows", 3, LR_JOB_MAP, 1, 4822, 80, 7000);
 
-      clear_plan();
-      add_window(916, 4800, 50);
+      first_window(916, 4800, 50);
       add_window(917, 4870, 100);
       window_case("cluster 1 moved past two windows", 3, LR_JOB_MAP, 1, 4970, 80, 7000);
 
-      clear_plan();
-      add_window(918, 5000, 3000);
+      first_window(918, 5000, 3000);
       add_window(919, 14000, 200);
       window_case("regular bursts split at two windows", 0, LR_JOB_MAP, 3, 14580, 80, 16000);
 
-      clear_plan();
-      add_window(920, 2000, 20);
+      first_window(920, 2000, 20);
       add_window(921, 2020, 30);
       window_case("two touching windows", 1, LR_JOB_MAP, 0, 0, 80, 4000);
     end
