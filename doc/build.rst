@@ -148,17 +148,24 @@ where it runs several cases. The long share tests measure one window of
 consecutive DBA cycles each, so they cannot be split without changing the
 figure, and they stay whole.
 
-A test passes when its output has a line starting ``TEST PASSED``, no line
-starting ``ERROR``, ``TEST FAILED``, ``%Error`` or ``%Fatal``, it exits
-with status 0, and it finishes within its timeout. A compile error, a
-missing file, a crash or a time-out is a failure. A compile is given 20
-minutes on its own.
+A test passes when its output has exactly one verdict line, and that line
+reads ``TEST PASSED: N checks`` with N at least 1, when no line starts with
+``ERROR``, ``TEST FAILED``, ``FATAL``, ``%Error`` or ``%Fatal``, when it
+exits with status 0, and when it finishes within its timeout. A compile
+error, a missing file, a crash, a time-out or a run without a verdict is a
+failure. A compile is given 20 minutes on its own.
 
-The runner prints a line as each test finishes and closes with
-``N passed, N failed``. Tests marked ``known`` run and are reported on
-their own lines, and their result does not fail the target. The target
-fails when any other test fails or when no test outside the known-issue
-list ran. You select tests by name pattern or by ``dv`` folder::
+The runner prints a line as each test finishes. It closes with the number
+of selected tests that ran and with ``N passed, N failed``, and a selected
+test that never ran counts as failed. Tests marked ``known`` run and are
+reported on their own lines. A known test that fails a check (an ``ERROR``
+or ``TEST FAILED`` line, a failed assertion or a ``$fatal``) in a run that
+ends on its own does not fail the target. A known test that times out,
+crashes, ends without a verdict, has no file list or no image fails the
+target like any other test, because its issue was never reached, and one
+that passes is reported as ``known issue now passes``. The target fails
+when any other test fails or when no test outside the known-issue list ran.
+You select tests by name pattern or by ``dv`` folder::
 
     make test TESTS='bpl_*'
     make test UNIT=arb
@@ -174,8 +181,8 @@ Coverage
 but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A Verilator test that
-passes without writing the file fails. Icarus tests run unchanged and add
-no data. Under the same seed, a coverage image can draw another random
+ends without writing the file fails, a known test included. Icarus tests
+run unchanged and add no data. Under the same seed, a coverage image can draw another random
 stimulus than the normal image of the same test, so some unit tests with
 random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
 under ``make test``. Their checks and the pass rule are the same, and the

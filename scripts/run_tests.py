@@ -48,8 +48,15 @@ OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 
-FAIL_PREFIXES = ("ERROR", "TEST FAILED")
+FAIL_PREFIXES = ("ERROR", "TEST FAILED", "FATAL")
 SIMULATOR_ERROR = re.compile(r"^(\[[^\]]*\]\s*)?%(Error|Fatal)")
+VERDICT_PREFIXES = ("TEST PASSED", "TEST FAILED")
+PASSED_VERDICT = re.compile(r"TEST PASSED: ([1-9][0-9]*) checks")
+
+# lines by which a testbench reports a failed check: its verdict, an ERROR
+# line (the cycle watchdog included), a failed assertion or a $fatal
+CHECK_PREFIXES = ("TEST FAILED", "ERROR", "FATAL")
+ASSERTION = re.compile(r"^(\[[^\]]*\]\s*)?(%Error: .*Assertion failed|%Fatal:)")
 
 print_lock = threading.Lock()
 
@@ -79,7 +86,8 @@ class Test:
         ) = fields
         self.args = [] if args == "-" else args.split()
         where = f"{table}:{line}"
-        if not re.fullmatch(r"[A-Za-z0-9_.-]+", self.name):
+        # a leading underscore would clash with the image folder _compile
+        if not re.fullmatch(r"[A-Za-z0-9][A-Za-z0-9_.-]*", self.name):
             raise TableError(f"{where}: bad test name '{self.name}'")
         if self.sim not in SIMULATORS:
             raise TableError(f"{where}: unknown simulator '{self.sim}'")
@@ -124,6 +132,10 @@ def discover(root):
     tests = []
     for table in tables:
         tests.extend(read_table(table))
+    return unique_names(tests)
+
+
+def unique_names(tests):
     names = {}
     for test in tests:
         if test.name in names:
@@ -241,11 +253,16 @@ def run_measured(command, log_path, timeout, cwd, env=None):
             pause = min(1.0, pause * 1.5)
 
 
+def read_log(log_path):
+    """Return the lines of a run log after its command line."""
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        return log.read().splitlines()[1:]
+
+
 def judge(log_path, code):
     """Apply the pass rule to a finished simulation."""
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        lines = log.read().splitlines()[1:]
-    passed_line = any(line.startswith("TEST PASSED") for line in lines)
+    lines = read_log(log_path)
+    verdicts = [line for line in lines if line.startswith(VERDICT_PREFIXES)]
     failed_line = next(
         (line for line in lines if line.startswith(FAIL_PREFIXES) or SIMULATOR_ERROR.match(line)),
         None,
@@ -256,9 +273,28 @@ def judge(log_path, code):
         return False, failed_line.strip()[:120]
     if code != 0:
         return False, f"exit code {code}"
-    if not passed_line:
+    if not verdicts:
         return False, "no TEST PASSED line"
+    if len(verdicts) > 1:
+        return False, f"{len(verdicts)} verdict lines"
+    if not PASSED_VERDICT.fullmatch(verdicts[0].rstrip()):
+        return False, f"verdict without a count of checks: {verdicts[0].strip()[:80]!r}"
     return True, "passed"
+
+
+def check_line(line):
+    return line.startswith(CHECK_PREFIXES) or bool(ASSERTION.match(line))
+
+
+def failed_by_check(log_path, code):
+    """Tell whether a failed run ended on its own after a failed check.
+
+    A run that timed out, was ended by a signal or could not start did not
+    finish its checks, whatever it printed before.
+    """
+    if code is None or code < 0 or code == 127:
+        return False
+    return any(check_line(line) for line in read_log(log_path))
 
 
 class Compiles:
@@ -295,21 +331,23 @@ class Compiles:
 
 
 def run_test(test, root, compiles, run):
-    """Run one test from its compiled image; return (passed, reason, wall s, CPU s)."""
+    """Run one test from its compiled image; return (passed, by check, reason, wall s, CPU s)."""
     workdir = os.path.join(compiles.build_root, test.name)
     shutil.rmtree(workdir, ignore_errors=True)
     os.makedirs(workdir)
     run_log = os.path.join(workdir, "run.log")
     code, seconds, cpu = run_measured(run + test.args, run_log, test.timeout, workdir)
     passed, reason = judge(run_log, code)
-    # Fail a coverage run that wrote no data, so that make coverage never
-    # works from a silently shorter set of tests.
-    if passed and compiles.coverage and test.sim == "verilator":
+    by_check = not passed and failed_by_check(run_log, code)
+    # Fail a coverage run that wrote no data, known issues included, so that
+    # make coverage never works from a silently shorter set of tests.
+    if compiles.coverage and test.sim == "verilator" and code is not None:
         if not os.path.isfile(os.path.join(workdir, COVERAGE_FILE)):
-            passed, reason = False, f"no {COVERAGE_FILE} written"
+            missing = f"no {COVERAGE_FILE} written"
+            passed, by_check, reason = False, False, missing if passed else f"{reason}, {missing}"
     if not passed:
         reason += f", see {os.path.relpath(run_log, root)}"
-    return passed, reason, seconds, cpu
+    return passed, by_check, reason, seconds, cpu
 
 
 def select(tests, patterns, unit):
@@ -345,7 +383,7 @@ def main():
 
     root = os.path.abspath(options.root)
     try:
-        tests = read_table(os.path.join(root, options.table)) if options.table else discover(root)
+        tests = unique_names(read_table(os.path.join(root, options.table))) if options.table else discover(root)
     except (TableError, OSError) as error:
         say(f"ERROR: {error}")
         say("0 passed, 1 failed")
@@ -396,9 +434,11 @@ def main():
     totals = {"test": 0.0, "test_cpu": 0.0, "compile": 0.0, "compile_cpu": 0.0}
     finished = 0
 
-    def report(test, passed, reason, seconds, cpu):
+    def report(test, passed, reason, seconds, cpu, by_check=False):
         nonlocal finished
-        results[test.name] = (test, passed)
+        if test.name in results:
+            raise RuntimeError(f"{test.name} finished twice")
+        results[test.name] = (test, passed, by_check, reason)
         finished += 1
         verdict = "PASS" if passed else "FAIL"
         tag = " (known issue)" if test.known else ""
@@ -413,6 +453,8 @@ def main():
                 for test in [item for item in queue if item.name in problems or runs.get(keys.get(item.name), ()) is None]:
                     queue.remove(test)
                     reason = problems.get(test.name) or compiles.results[keys[test.name]]
+                    # drop the folder of an earlier run, so no old coverage data stays behind
+                    shutil.rmtree(os.path.join(build_root, test.name), ignore_errors=True)
                     report(test, False, reason, 0.0, 0.0)
                 ready = next((test for test in queue if keys[test.name] in runs), None)
                 if ready:
@@ -445,33 +487,45 @@ def main():
                     say(f"{state} {item} in {seconds:.1f} s, cpu {cpu:.1f} s, for {len(images[item])} tests")
                     continue
                 try:
-                    passed, reason, seconds, cpu = future.result()
+                    passed, by_check, reason, seconds, cpu = future.result()
                 except Exception as error:  # a runner fault fails the test
-                    passed, reason, seconds, cpu = False, f"runner error: {error!r}", 0.0, 0.0
+                    passed, by_check, reason, seconds, cpu = False, False, f"runner error: {error!r}", 0.0, 0.0
                 totals["test"] += seconds
                 totals["test_cpu"] += cpu
-                report(item, passed, reason, seconds, cpu)
+                report(item, passed, reason, seconds, cpu, by_check)
 
     say(
         f"test runs took {totals['test']:.0f} s and {totals['test_cpu']:.0f} CPU s in total, "
         f"compiles {totals['compile']:.0f} s and {totals['compile_cpu']:.0f} CPU s"
     )
-    counted = [item for item in results.values() if not item[0].known]
-    known = [item for item in results.values() if item[0].known]
-    passed = sum(1 for _, ok in counted if ok)
+    # A known issue is a test that runs to its checks and fails one. A known
+    # test that times out, crashes, gives no verdict or has no image counts
+    # as failed like any other, because its own issue was not reached.
+    unfinished = [test.name for test in tests if test.name not in results]
+    known = [item for item in results.values() if item[0].known and (item[1] or item[2])]
+    counted = [item for item in results.values() if item not in known]
+    passed = sum(1 for _, ok, _, _ in counted if ok)
     failed = len(counted) - passed
-    for test, ok in sorted(known, key=lambda item: item[0].name):
-        say(f"known issue: {test.name} {'passed' if ok else 'failed'}")
+    for test, ok, _, _ in sorted(known, key=lambda item: item[0].name):
+        if ok:
+            say(f"known issue now passes: {test.name}")
+        else:
+            say(f"known issue: {test.name} failed")
     if known:
-        known_failed = sum(1 for _, ok in known if not ok)
+        known_failed = sum(1 for _, ok, _, _ in known if not ok)
         say(f"{known_failed} known issues failed, {len(known) - known_failed} known issues passed")
-    for test, ok in sorted(counted, key=lambda item: item[0].name):
-        if not ok:
+    for test, ok, _, reason in sorted(counted, key=lambda item: item[0].name):
+        if not ok and test.known:
+            say(f"failed: {test.name} (known issue that did not reach its checks: {reason})")
+        elif not ok:
             say(f"failed: {test.name}")
-    if not counted:
+    for name in unfinished:
+        say(f"ERROR: {name} was selected but never ran")
+    if not any(not item[0].known for item in counted):
         say("ERROR: no test outside the known-issue list ran")
-    say(f"{passed} passed, {failed} failed")
-    if not counted:
+    say(f"{len(results)} of {len(tests)} selected tests ran, {len(known)} of them known issues")
+    say(f"{passed} passed, {failed + len(unfinished)} failed")
+    if unfinished or not any(not item[0].known for item in counted):
         return 1
     return 1 if failed else 0
 
