@@ -193,10 +193,10 @@ coverage run::
     make test COVERAGE=1 TESTS='top_*'
     make coverage
 
-``make coverage`` merges the data of every registered Verilator test with
-``verilator_coverage``, keeps the points under ``rtl/``, removes the
-exclusions of ``dv/coverage/exclusions.tsv`` and prints, per unit and in
-total, the line and branch figures, the largest runs of missed lines and
+``make coverage`` checks that every registered Verilator test left data,
+merges the data with ``verilator_coverage``, keeps the points under
+``rtl/``, removes the exclusions of ``dv/coverage/exclusions.tsv`` and
+prints, per unit and in total, the line and branch figures, the largest runs of missed lines and
 the count of each cover point of the test plan. Its output is in
 ``build/coverage``: the merged data, an lcov file, the annotated sources
 in ``annotate/`` (a missed point is marked ``%000000``), and the missed
@@ -265,10 +265,12 @@ calls the script directly to tell the codes apart.
        point (``cp_wait_emission``) or the figure as printed
        (``line coverage 88.5%``, ``branch coverage 89.2%``).
    * - 1
-     - the check cannot run: no data, a data or lcov line that does not
-       parse, an unknown kind of point, an exclusion without a reason or
-       matching no point, a cover point of the test plan that is in no
-       checker, or a failing ``verilator_coverage``
+     - the check cannot run: a registered Verilator test without data, a
+       data file without points, a data or lcov line that does not parse,
+       an unknown kind of point, no line or no branch point left after the
+       exclusions, an exclusion without a reason or matching no point, a
+       cover point of the test plan that is in no checker, or a failing
+       ``verilator_coverage``
 
 CI fails on exit code 1 always. It passes exit code 2 only when the
 known-issues section of the README quotes every line of ``misses.txt``, so

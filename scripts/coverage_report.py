@@ -37,6 +37,25 @@ def run_tool(command, cwd):
         raise CannotRun(f"{command[0]} failed: {tail}")
 
 
+POINT = re.compile(r"C '(.*)' (\d+)")
+
+
+def check_points(path):
+    """Check that every line of a coverage data file is a point; return their number."""
+    count = 0
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage"):
+                continue
+            if not POINT.fullmatch(text):
+                raise CannotRun(f"{path}:{number}: unparsed line")
+            count += 1
+    if not count:
+        raise CannotRun(f"{path} holds no point")
+    return count
+
+
 def read_points(path):
     """Return (fields, count) for every point of a coverage data file."""
     points = []
@@ -45,7 +64,7 @@ def read_points(path):
             text = raw.rstrip("\n")
             if number == 1 and text.startswith("# SystemC::Coverage"):
                 continue
-            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            match = POINT.fullmatch(text)
             if not match:
                 raise CannotRun(f"{path}:{number}: unparsed line")
             fields = {}
@@ -142,6 +161,9 @@ def report(options):
     data_dir = os.path.abspath(options.data)
     out = os.path.abspath(options.out)
     os.makedirs(out, exist_ok=True)
+    misses_path = os.path.join(out, "misses.txt")
+    if os.path.exists(misses_path):
+        os.remove(misses_path)
 
     # take the data of the registered tests only
     try:
@@ -157,10 +179,13 @@ def report(options):
             say(f"coverage: ignored {os.path.relpath(path, root)}, no such test")
     if not files:
         raise CannotRun(f"no coverage.dat under {os.path.relpath(data_dir, root)}, run make test COVERAGE=1")
-    say(f"coverage: merging the data of {len(files)} of {len(names)} Verilator tests")
     missing = sorted(names - {os.path.basename(os.path.dirname(path)) for path in files})
     if missing:
-        say(f"coverage: {len(missing)} Verilator tests gave no data: {', '.join(missing)}")
+        raise CannotRun(f"{len(missing)} of {len(names)} Verilator tests gave no data: {', '.join(missing)}")
+    # verilator_coverage skips a line it cannot read, so check every file first
+    for path in files:
+        check_points(path)
+    say(f"coverage: merging the data of {len(files)} Verilator tests")
 
     merged = os.path.join(out, "merged.dat")
     run_tool(["verilator_coverage", "--write", merged] + files, root)
@@ -258,6 +283,10 @@ def report(options):
         for key in total:
             total[key] += unit[key]
         rows.append((name, unit))
+    # a figure over no points would read as 100%
+    for kind, label in (("lines", "line"), ("branches", "branch")):
+        if not total[kind]:
+            raise CannotRun(f"no {label} point under rtl/ is left after the exclusions")
     say()
     say(f"{'unit':<10} {'lines':>15} {'':>7} {'branches':>15} {'':>7}")
     for name, unit in rows + [("total", total)]:
@@ -324,7 +353,7 @@ def report(options):
 
     # Name every miss by the text that a known issue must quote, so that CI can
     # pass a listed miss without passing a different one.
-    with open(os.path.join(out, "misses.txt"), "w", encoding="utf-8") as handle:
+    with open(misses_path, "w", encoding="utf-8") as handle:
         for key, _ in misses:
             handle.write(f"{key}\n")
     say()
