@@ -31,7 +31,7 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
      - yes, after ``make test COVERAGE=1``
    * - ``make mutants``
      - runs every row of the mutant table against its test
-     - once the table has rows
+     - yes
    * - ``make formal``
      - runs every proof in ``dv/formal`` that ``long.txt`` does not name
      - yes
@@ -56,8 +56,8 @@ The flow expects Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with
 platform at ``$FLOW_HOME``. The CI script puts ``/usr/local/bin`` ahead of
 the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
 tool from Debian where one is packaged, and fails when a tool that cannot be
-installed (slang, a Yosys with ``read_slang``, SymbiYosys, the
-``yices-smt2`` solver) is missing. Scripts set
+installed (slang, a Yosys with ``read_slang``, SymbiYosys, eqy, the
+``yices-smt2`` and ``bitwuzla`` solvers) is missing. Scripts set
 ``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
 path. When ccache is installed, the C++ of every Verilator image is built
 through it with the cache in ``$XDG_CACHE_HOME/linarite-ccache`` (or
@@ -272,10 +272,12 @@ calls the script directly to tell the codes apart.
        cover point of the test plan that is in no checker, or a failing
        ``verilator_coverage``
 
-CI fails on exit code 1 always. It passes exit code 2 only when the
-known-issues section of the README quotes every line of ``misses.txt``, so
-a listed miss passes while a new miss, or a fall to another figure, fails
-the run.
+CI fails on exit code 1 always. It removes ``misses.txt`` before the
+report runs, and it passes exit code 2 only when the report printed as many
+misses as ``misses.txt`` holds and the known-issues section of the README
+quotes every line of ``misses.txt`` as a whole word, so a listed miss
+passes while a new miss, a fall to another figure or a cover point whose
+name only begins like a listed one fails the run.
 
 Lint and elaboration
 --------------------
@@ -522,12 +524,13 @@ CI
 
 ``bash .ci/run`` works from a fresh clone with an empty ``HOME`` and no
 input. It checks the tools, then runs ``make lint``, ``make elab``,
-``make test COVERAGE=1``, ``make formal`` and ``make coverage``, and
-``make mutants`` once the mutant table has rows. The suite runs once, and
-its coverage run gives both the test results and the coverage data. Every
-target runs even when an earlier one fails, and the script fails at the end
-when any of them failed. A passing run closes with the summary line of
-``make test``.
+``make test COVERAGE=1``, ``make formal``, ``make coverage`` and
+``make mutants``. The suite runs once, and its coverage run gives both the
+test results and the coverage data. Every target runs even when an earlier
+one fails, and the script fails at the end when any of them failed. An
+empty or missing mutant table fails ``make mutants`` and with it the run.
+The script prints the time of every target, and a passing run closes with
+the summary line of ``make test``.
 
 The whole run must take less than half an hour on the 8-core build machine.
 ``make formal`` and ``make mutants`` start in the background before
