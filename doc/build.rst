@@ -503,7 +503,12 @@ to the table in ``dv/mutants``. ``make mutants`` runs ``JOBS`` builds at a
 time and gives each equivalence proof the same number of solver jobs, so
 you set ``JOBS`` to the cores that the run may use. It closes with
 ``N killed, N proved equivalent, N waived, N not killed`` and fails on a
-survivor that is neither proved equivalent in the same run nor waived. A
+survivor that is neither proved equivalent in the same run nor waived.
+A survivor is a row whose test ran to a pass on its mutant. A row whose
+line has moved, whose mutant does not build, or whose test timed out or
+crashed fails even when it is waived or listed for a proof, and the message
+of a moved row gives the line that now holds its text, so that the row can
+be renumbered. A
 proof counts only when it is unbounded, either by eqy with k-induction on
 every partition or by abc pdr on a miter of both copies from reset, and
 only when the proof flow first gives the expected verdict on its own check

@@ -239,10 +239,16 @@ def read_table(path=TABLE):
     rows = []
     if not os.path.exists(path):
         return rows
+    seen = set()
     for number, fields in tsv_rows(path):
         if len(fields) != len(COLUMNS):
             raise row_error(path, number, f"expected {len(COLUMNS)} columns")
         row = dict(zip(COLUMNS, fields))
+        if row["id"] in seen:
+            raise row_error(path, number, f"id {row['id']} is used twice")
+        seen.add(row["id"])
+        if not row["line"].isdigit() or int(row["line"]) < 1:
+            raise row_error(path, number, f"bad line number '{row['line']}'")
         row["line"] = int(row["line"])
         rows.append(row)
     return rows
@@ -270,6 +276,11 @@ def read_equivalent(path=EQUIVALENT):
         options = [] if fields[1].strip() == "-" else fields[1].split()
         rows[fields[0]] = (options, fields[2].strip())
     return rows
+
+
+def moved_to(lines, row):
+    """Return the numbers of the lines that now read the row's old text."""
+    return [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
 
 
 def mutate_lines(lines, row):

@@ -42,7 +42,9 @@ def make_tree(name, row=None):
         lines = handle.read().split("\n")
     mutated = mutants_lib.mutate_lines(lines, row)
     if mutated is None:
-        return tree, f"line {row['file']}:{row['line']} no longer reads '{row['old']}'"
+        places = mutants_lib.moved_to(lines, row)
+        where = f", the text is now at line {', '.join(map(str, places))}, renumber the row" if places else ""
+        return tree, f"line {row['file']}:{row['line']} no longer reads '{row['old']}'{where}"
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(mutated))
     return tree, None
@@ -174,6 +176,10 @@ def main():
         return 1
     if options.ids:
         wanted = options.ids.split(",")
+        unknown = sorted(set(wanted) - {row["id"] for row in rows})
+        if unknown:
+            print(f"ERROR: ids not in the table: {', '.join(unknown)}")
+            return 1
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("no unit has drawn mutant rows yet")
@@ -202,7 +208,10 @@ def main():
             for future in finished:
                 kind, item = pending.pop(future)
                 if kind == "baseline":
-                    outcome, detail = future.result()
+                    try:
+                        outcome, detail = future.result()
+                    except Exception as error:  # a runner fault fails the baseline
+                        outcome, detail = "runner error", repr(error)
                     mine = [row for row in rows if row["test"] == item]
                     if outcome != "survived":
                         print(f"baseline {item}: FAILS without a mutant ({outcome}: {detail})", flush=True)
@@ -227,10 +236,13 @@ def main():
                     flush=True,
                 )
 
-    # prove the listed survivors equivalent, a survivor without a proof stays not killed
+    # Prove the listed survivors equivalent, a survivor without a proof stays
+    # not killed. Only a row whose test ran to a pass on its mutant is a
+    # survivor: a moved line, a build error or a time-out is neither proved nor waived.
     killed = [row for row in rows if outcomes[row["id"]][0] == "killed"]
+    survived = [row for row in rows if outcomes[row["id"]][0] == "survived"]
     proved = []
-    candidates = [row for row in rows if row not in killed and row["id"] in equivalent]
+    candidates = [row for row in survived if row["id"] in equivalent]
 
     # check the proof flow on known faults first, no proof counts when it gives a wrong verdict
     if candidates:
@@ -257,7 +269,7 @@ def main():
             print(f"proved equivalent {method}: {row['id']}, {equivalent[row['id']][1]}")
 
     # summarize
-    waived = [row for row in rows if row not in killed and row not in proved and row["id"] in waivers]
+    waived = [row for row in survived if row not in proved and row["id"] in waivers]
     failed = [row for row in rows if row not in killed and row not in proved and row not in waived]
     for row in waived:
         print(f"waived: {row['id']} {outcomes[row['id']][0]}, {waivers[row['id']]}")
