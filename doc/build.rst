@@ -385,10 +385,14 @@ the extracted parasitics of the flow, prints the worst setup and hold slack
 of each corner and fails on a negative one. It also fails when a port of
 the written constraints lacks a minimum or a maximum delay. It closes with
 the flow's run time, summed over its steps, and the peak memory of its
-largest step. A missing metric, a database that cannot be read or a check
-that does not run fails the target.
+largest step. A missing metric, a database that cannot be read, a corner
+without Liberty files, a check that does not run or a line of its output
+that does not parse fails the target, and so does a slack that is not a
+finite number, which OpenSTA prints as ``INF`` when no path is timed. A
+missing or empty layout table fails the target too.
 ``PNR_UNITS=lr_arb,gate`` runs a subset, and the target then fails with a
-note that the run was not complete.
+note that the run was not complete. A name in ``PNR_UNITS`` that is not in
+the table also fails it.
 
 Detailed routing takes most of the memory of a run, and far more in units
 whose die is mostly macros than the cell count suggests. lr_arb peaks at

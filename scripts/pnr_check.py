@@ -4,6 +4,7 @@
 import argparse
 import glob
 import json
+import math
 import os
 import re
 import subprocess
@@ -61,12 +62,32 @@ CHECKS = [
     ("finish__timing__hold__ws", lambda value: value >= 0, "worst hold slack"),
 ]
 
+OPENROAD_TIMEOUT = 1800
 STAGE_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 PORT_DELAY = re.compile(r"^set_(input|output)_delay .*-(min|max) .*\[get_ports \{(.*)\}\]\s*$")
 
 
+def is_number(value):
+    return isinstance(value, (int, float)) and not isinstance(value, bool) and math.isfinite(value)
+
+
+def run_openroad(command, env=None):
+    """Run OpenROAD on a script; return its result, or None with a reason when it could not run."""
+    try:
+        result = subprocess.run(
+            command, capture_output=True, text=True, stdin=subprocess.DEVNULL, timeout=OPENROAD_TIMEOUT, env=env
+        )
+    except subprocess.TimeoutExpired:
+        return None, f"no result within {OPENROAD_TIMEOUT} s"
+    except OSError as error:
+        return None, str(error)
+    return result, None
+
+
 def read_metrics(logs):
     metrics = {}
+    if not os.path.isdir(logs):
+        raise OSError(f"no log folder {logs}")
     for path in sorted(glob.glob(os.path.join(logs, "*.json"))):
         with open(path, encoding="utf-8") as handle:
             data = json.load(handle)
@@ -81,19 +102,19 @@ def check_nets(odb):
         handle.write(NET_CHECK)
         script = handle.name
     try:
-        result = subprocess.run(
-            ["openroad", "-python", "-exit", "-no_splash", script, odb],
-            capture_output=True,
-            text=True,
-            stdin=subprocess.DEVNULL,
-            timeout=1800,
-        )
+        result, problem = run_openroad(["openroad", "-python", "-exit", "-no_splash", script, odb])
     finally:
         os.unlink(script)
+    if problem:
+        return [f"net check did not run: {problem}"]
     counts = [line.split() for line in result.stdout.splitlines() if line.startswith("NETS ")]
     if result.returncode != 0 or len(counts) != 1:
         return [f"net check did not run (exit code {result.returncode})"]
+    if len(counts[0]) != 3 or not all(item.isdigit() for item in counts[0][1:]):
+        return [f"unparsed line of the net check: {' '.join(counts[0])}"]
     total, unrouted = int(counts[0][1]), int(counts[0][2])
+    if total == 0:
+        return ["the net check found no signal net"]
     print(f"nets routed: {total - unrouted} of {total} {'ok' if unrouted == 0 else 'FAIL'}")
     for line in result.stdout.splitlines():
         if line.startswith("UNROUTED "):
@@ -121,6 +142,12 @@ def check_corners(odb, corners):
     for path in (sdc, spef):
         if not os.path.isfile(path):
             return [f"no {path}"]
+    for name, libs in corners:
+        if not libs.split():
+            return [f"corner {name} has no Liberty file"]
+        absent = [lib for lib in libs.split() if not os.path.isfile(lib)]
+        if absent:
+            return [f"corner {name}: no Liberty file {absent[0]}"]
     env = dict(os.environ, LR_CORNERS=" ".join(name for name, _ in corners), LR_ODB=odb, LR_SDC=sdc, LR_SPEF=spef)
     for name, libs in corners:
         env[f"LR_LIBS_{name}"] = libs
@@ -128,21 +155,21 @@ def check_corners(odb, corners):
         handle.write(CORNER_TIMING)
         script = handle.name
     try:
-        result = subprocess.run(
-            ["openroad", "-exit", "-no_splash", script],
-            capture_output=True,
-            text=True,
-            stdin=subprocess.DEVNULL,
-            timeout=1800,
-            env=env,
-        )
+        result, problem = run_openroad(["openroad", "-exit", "-no_splash", script], env)
     finally:
         os.unlink(script)
+    if problem:
+        return [f"corner timing did not run: {problem}"]
     lines = [line.split() for line in result.stdout.splitlines()]
-    slacks = {line[1]: line[2:] for line in lines if line[:1] == ["SLACK"] and len(line) == 4}
-    ports = [(line[0].lower(), line[1]) for line in lines if line[:1] in (["INPUT"], ["OUTPUT"]) and len(line) == 2]
+    unparsed = [line for line in lines if line[:1] in (["SLACK"], ["INPUT"], ["OUTPUT"]) and len(line) != (4 if line[0] == "SLACK" else 2)]
+    if unparsed:
+        return [f"unparsed line of the corner timing: {' '.join(unparsed[0])}"]
+    slacks = {line[1]: line[2:] for line in lines if line[:1] == ["SLACK"]}
+    ports = [(line[0].lower(), line[1]) for line in lines if line[:1] in (["INPUT"], ["OUTPUT"])]
     if result.returncode != 0 or sorted(slacks) != sorted(name for name, _ in corners) or not ports:
-        return [f"corner timing did not run (exit code {result.returncode})"]
+        missing = sorted({name for name, _ in corners} - set(slacks))
+        where = f", no slack for {', '.join(missing)}" if missing else ""
+        return [f"corner timing did not run (exit code {result.returncode}{where})"]
 
     failures = []
     for name, _ in corners:
@@ -150,7 +177,10 @@ def check_corners(odb, corners):
             try:
                 value = float(text)
             except ValueError:
-                failures.append(f"{label} slack at {name} not a number: {text}")
+                value = math.nan
+            # OpenSTA gives INF when no path is constrained, which times nothing
+            if not math.isfinite(value):
+                failures.append(f"{label} slack at {name} not a finite number: {text}")
                 continue
             print(f"worst {label} slack at {name}: {value:.1f} ps {'ok' if value >= 0 else 'FAIL'}")
             if value < 0:
@@ -177,6 +207,9 @@ def report_run(logs):
                 hours, minutes, rest, memory = match.groups()
                 seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
                 peak = max(peak, int(memory))
+    if not peak:
+        print("flow run time and peak memory: no step time found in the logs")
+        return
     print(f"flow run time: {seconds / 60:.1f} min, peak memory: {peak / 1048576:.2f} GB")
 
 
@@ -205,7 +238,7 @@ def main():
             failures.append(f"{label}: metric {key} missing")
             continue
         for name, value in sorted(found.items()):
-            ok = isinstance(value, (int, float)) and good(value)
+            ok = is_number(value) and good(value)
             print(f"{label} ({name}): {value} {'ok' if ok else 'FAIL'}")
             if not ok:
                 failures.append(f"{label} ({name}) = {value}")
