@@ -483,11 +483,17 @@ Proofs
 
 ``make formal`` runs each ``dv/formal/*.sby`` file with SymbiYosys in
 ``build/formal``, ``JOBS`` files at a time, and passes only when every task
-of every file ends in PASS. SymbiYosys runs the tasks of one file (the proof
-and its cover) side by side. A failed, undecided or unknown result, a
-missing status file, a proof that runs past one hour or an empty selection
-fails the target. The runner prints a line as each proof starts and ends,
-with its wall time, and closes with ``N passed, N failed``.
+that the file names ends in PASS. SymbiYosys runs the tasks of one file (the
+proof and its cover) side by side. A failed, undecided or unknown result, a
+task without a status file, a proof that runs past one hour or an empty
+selection fails the target. The runner prints a line as each proof starts
+and ends, with its wall time and the verdict of each task, and each verdict
+states whether the proof is unbounded (mode ``prove``), bounded to a depth
+(mode ``bmc``) or a cover within a depth. A file whose name ends in ``_bmc``
+and a number must hold bounded proofs to exactly that depth, and any other
+file must hold no bounded proof, otherwise the file fails. You run a
+subset with the runner's ``--proofs`` option, for example
+``python3 scripts/run_formal.py --proofs lr_qwn_queue.sby``.
 
 The files named in ``dv/formal/long.txt`` are left out of ``make formal``
 and run with ``make formal-long`` instead, under the same rules. Only

@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -13,14 +15,87 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TIMEOUT = 3600
+SBY_DEPTH = 20
+MODES = ("bmc", "prove", "cover")
+
+
+class ProofError(Exception):
+    pass
+
+
+def read_tasks(path):
+    """Return the mode and depth of every task of a .sby file, in file order."""
+    sections = {}
+    section = None
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            text = raw.split("#")[0].strip()
+            match = re.fullmatch(r"\[(\w+)\]", text)
+            if match:
+                section = match.group(1)
+                sections.setdefault(section, [])
+            elif text and section:
+                sections[section].append(text)
+    tasks = sections.get("tasks") or [""]
+    for task in tasks:
+        if not re.fullmatch(r"\w*", task):
+            raise ProofError(f"task line '{task}' is not a plain task name")
+    settings = {task: {} for task in tasks}
+    for text in sections.get("options", []):
+        match = re.fullmatch(r"(?:([\w ]+):\s*)?(\w+)\s+(\S+)", text)
+        if not match:
+            raise ProofError(f"option line '{text}' not understood")
+        names = match.group(1).split() if match.group(1) else tasks
+        for name in names:
+            if name not in settings:
+                raise ProofError(f"option line '{text}' names no task of the file")
+            settings[name][match.group(2)] = match.group(3)
+    result = []
+    for task in tasks:
+        mode = settings[task].get("mode")
+        if mode not in MODES:
+            raise ProofError(f"task '{task}' has mode {mode}, not one of {', '.join(MODES)}")
+        depth = settings[task].get("depth", str(SBY_DEPTH))
+        if not depth.isdigit():
+            raise ProofError(f"task '{task}' has depth {depth}")
+        result.append((task, mode, int(depth)))
+    return result
+
+
+def check_bound(path, tasks):
+    """A file named _bmcN holds bounded proofs to depth N, every other file unbounded ones."""
+    match = re.search(r"_bmc(\d+)$", os.path.splitext(os.path.basename(path))[0])
+    for task, mode, depth in tasks:
+        if mode == "bmc" and not match:
+            raise ProofError(f"task '{task}' is bounded, but the file name does not end in _bmc and its depth")
+        if mode == "bmc" and depth != int(match.group(1)):
+            raise ProofError(f"task '{task}' runs to depth {depth}, but the file name says {match.group(1)}")
+        if mode == "prove" and match:
+            raise ProofError(f"task '{task}' is unbounded, but the file name says it is bounded")
+    if not any(mode != "cover" for _, mode, _ in tasks):
+        raise ProofError("no task proves anything, only covers")
+
+
+def describe(mode, depth):
+    if mode == "prove":
+        return "unbounded"
+    if mode == "bmc":
+        return f"bounded to depth {depth}"
+    return f"cover within depth {depth}"
 
 
 def run_proof(path, build):
     """Run one .sby file; return its verdict and a detail line per task."""
     name = os.path.splitext(os.path.basename(path))[0]
     prefix = os.path.join(build, name)
-    for old in glob.glob(prefix) + glob.glob(prefix + "_*"):
-        shutil.rmtree(old, ignore_errors=True)
+    try:
+        tasks = read_tasks(path)
+        check_bound(path, tasks)
+    except (ProofError, OSError) as error:
+        return False, [f"{os.path.basename(path)}: {error}"]
+    folders = {task: prefix + (f"_{task}" if task else "") for task, _, _ in tasks}
+    for folder in [prefix] + list(folders.values()):
+        shutil.rmtree(folder, ignore_errors=True)
     log_path = prefix + ".log"
     env = dict(os.environ, TMPDIR="/tmp")
     print(f"start {os.path.basename(path)}", flush=True)
@@ -42,18 +117,19 @@ def run_proof(path, build):
             process.wait()
             return False, [f"time-out after {TIMEOUT} s"]
 
-    # read the status of every task
+    # read the status of every task the file names
     details = []
-    statuses = sorted(glob.glob(os.path.join(prefix, "status")) + glob.glob(prefix + "_*/status"))
-    for status_path in statuses:
-        with open(status_path, encoding="utf-8") as handle:
-            words = handle.read().split()
-        verdict = words[0] if words else "EMPTY"
-        details.append(f"{os.path.basename(os.path.dirname(status_path))}: {verdict}")
-    passed = code == 0 and bool(statuses) and all(item.endswith(": PASS") for item in details)
-    if not statuses:
-        details.append(f"no status file, sby exit code {code}, see {os.path.relpath(log_path, ROOT)}")
-    elif code != 0:
+    passed = code == 0
+    for task, mode, depth in tasks:
+        status_path = os.path.join(folders[task], "status")
+        words = []
+        if os.path.isfile(status_path):
+            with open(status_path, encoding="utf-8") as handle:
+                words = handle.read().split()
+        verdict = words[0] if words else "no status file"
+        passed = passed and verdict == "PASS"
+        details.append(f"{task or name}: {verdict} ({describe(mode, depth)})")
+    if not passed:
         details.append(f"sby exit code {code}, see {os.path.relpath(log_path, ROOT)}")
     return passed, details
 
@@ -79,10 +155,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--root", default=ROOT)
     parser.add_argument("--long", action="store_true", help="run only the proofs in long.txt")
+    parser.add_argument("--proofs", default="", help="file name glob(s) of the proofs, comma separated")
     options = parser.parse_args()
 
     # split the proofs into the regular and the long set
-    folder = os.path.join(options.root, "dv", "formal")
+    root = os.path.abspath(options.root)
+    folder = os.path.join(root, "dv", "formal")
     every = sorted(glob.glob(os.path.join(folder, "*.sby")))
     long_names = long_proofs(folder)
     unknown = long_names - {os.path.basename(path) for path in every}
@@ -91,7 +169,10 @@ def main():
         print("0 passed, 1 failed")
         return 1
     proofs = [path for path in every if (os.path.basename(path) in long_names) == options.long]
-    build = os.path.join(options.root, "build", "formal")
+    if options.proofs:
+        patterns = options.proofs.split(",")
+        proofs = [path for path in proofs if any(fnmatch.fnmatchcase(os.path.basename(path), item) for item in patterns)]
+    build = os.path.join(root, "build", "formal")
     os.makedirs(build, exist_ok=True)
     if not proofs:
         print("ERROR: no proof selected, nothing was proved")
