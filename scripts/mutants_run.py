@@ -154,7 +154,7 @@ def run_proof(command):
     try:
         output, _ = process.communicate(timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        run_tests.kill_session(process.pid)
         output, _ = process.communicate()
         return None, output + f"\nERROR: no verdict within {PROOF_TIMEOUT} s, the proof was stopped"
     return process.returncode, output

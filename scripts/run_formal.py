@@ -8,10 +8,11 @@ import glob
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
+
+from run_tests import kill_session
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TIMEOUT = 3600
@@ -113,7 +114,7 @@ def run_proof(path, build):
             code = process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
             # end the solvers too, which run in the session of sby
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_session(process.pid)
             process.wait()
             return False, [f"time-out after {TIMEOUT} s"]
 

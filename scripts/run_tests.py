@@ -206,6 +206,27 @@ def compile_environment():
     return env
 
 
+def kill_session(session):
+    """Kill every process of a session, each process group of it included.
+
+    Tools such as sby and eqy start their solvers in process groups of their
+    own, which a kill of the leader's group alone would leave running.
+    """
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8", errors="replace") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            try:
+                os.kill(int(entry), 9)
+            except OSError:
+                pass
+
+
 def run_logged(command, log_path, timeout, cwd, env=None):
     """Run a command into a log; return exit code (None on time-out) and seconds."""
     code, seconds, _ = run_measured(command, log_path, timeout, cwd, env)
