@@ -182,9 +182,9 @@ but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A Verilator test that
 ends without writing the file fails, a known test included. Icarus tests
-run unchanged and add no data. Under the same seed, a coverage image can draw another random
-stimulus than the normal image of the same test, so some unit tests with
-random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
+run unchanged and add no data. Under the same seed, a coverage image can
+draw another random stimulus than the normal image of the same test, so
+some unit tests with random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
 under ``make test``. Their checks and the pass rule are the same, and the
 figures of the README come from ``make test``. You can add tests to the data with
 further runs, because each test folder keeps the data of the test's latest
@@ -196,8 +196,8 @@ coverage run::
 ``make coverage`` checks that every registered Verilator test left data,
 merges the data with ``verilator_coverage``, keeps the points under
 ``rtl/``, removes the exclusions of ``dv/coverage/exclusions.tsv`` and
-prints, per unit and in total, the line and branch figures, the largest runs of missed lines and
-the count of each cover point of the test plan. Its output is in
+prints, per unit and in total, the line and branch figures, the largest
+runs of missed lines and the count of each cover point of the test plan. Its output is in
 ``build/coverage``: the merged data, an lcov file, the annotated sources
 in ``annotate/`` (a missed point is marked ``%000000``), and the missed
 lines and branches in ``missed_lines.txt`` and ``missed_branches.txt``.
@@ -513,16 +513,15 @@ to the table in ``dv/mutants``. ``make mutants`` runs ``JOBS`` builds at a
 time and gives each equivalence proof the same number of solver jobs, so
 you set ``JOBS`` to the cores that the run may use. It closes with
 ``N killed, N proved equivalent, N waived, N not killed`` and fails on a
-survivor that is neither proved equivalent in the same run nor waived.
-A survivor is a row whose test ran to a pass on its mutant. A row whose
-line has moved, whose mutant does not build, or whose test timed out or
-crashed fails even when it is waived or listed for a proof, and the message
-of a moved row gives the line that now holds its text, so that the row can
-be renumbered. A
-proof counts only when it is unbounded, either by eqy with k-induction on
-every partition or by abc pdr on a miter of both copies from reset, and
-only when the proof flow first gives the expected verdict on its own check
-faults.
+survivor that is neither proved equivalent in the same run nor waived. A
+survivor is a row whose test ran to a pass on its mutant. A row whose line
+has moved, whose mutant does not build, or whose test timed out or crashed
+fails even when it is waived or listed for a proof, and the message of a
+moved row gives the line that now holds its text, so that the row can be
+renumbered. A proof counts only when it is unbounded, either by eqy with
+k-induction on every partition or by abc pdr on a miter of both copies from
+reset, and only when the proof flow first gives the expected verdict on its
+own check faults.
 
 The baselines of the longest tests start first, and the rows of a test
 start as soon as that test has passed on the unmutated RTL, without waiting
