@@ -31,7 +31,7 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
      - yes, after ``make test COVERAGE=1``
    * - ``make mutants``
      - runs every row of the mutant table against its test
-     - once the table has rows
+     - yes
    * - ``make formal``
      - runs every proof in ``dv/formal`` that ``long.txt`` does not name
      - yes
@@ -56,8 +56,8 @@ The flow expects Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with
 platform at ``$FLOW_HOME``. The CI script puts ``/usr/local/bin`` ahead of
 the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
 tool from Debian where one is packaged, and fails when a tool that cannot be
-installed (slang, a Yosys with ``read_slang``, SymbiYosys, the
-``yices-smt2`` solver) is missing. Scripts set
+installed (slang, a Yosys with ``read_slang``, SymbiYosys, eqy, the
+``yices-smt2`` and ``bitwuzla`` solvers) is missing. Scripts set
 ``TMPDIR=/tmp`` because the ABC step in Yosys can hang on a long temporary
 path. When ccache is installed, the C++ of every Verilator image is built
 through it with the cache in ``$XDG_CACHE_HOME/linarite-ccache`` (or
@@ -148,17 +148,24 @@ where it runs several cases. The long share tests measure one window of
 consecutive DBA cycles each, so they cannot be split without changing the
 figure, and they stay whole.
 
-A test passes when its output has a line starting ``TEST PASSED``, no line
-starting ``ERROR``, ``TEST FAILED``, ``%Error`` or ``%Fatal``, it exits
-with status 0, and it finishes within its timeout. A compile error, a
-missing file, a crash or a time-out is a failure. A compile is given 20
-minutes on its own.
+A test passes when its output has exactly one verdict line, and that line
+reads ``TEST PASSED: N checks`` with N at least 1, when no line starts with
+``ERROR``, ``TEST FAILED``, ``FATAL``, ``%Error`` or ``%Fatal``, when it
+exits with status 0, and when it finishes within its timeout. A compile
+error, a missing file, a crash, a time-out or a run without a verdict is a
+failure. A compile is given 20 minutes on its own.
 
-The runner prints a line as each test finishes and closes with
-``N passed, N failed``. Tests marked ``known`` run and are reported on
-their own lines, and their result does not fail the target. The target
-fails when any other test fails or when no test outside the known-issue
-list ran. You select tests by name pattern or by ``dv`` folder::
+The runner prints a line as each test finishes. It closes with the number
+of selected tests that ran and with ``N passed, N failed``, and a selected
+test that never ran counts as failed. Tests marked ``known`` run and are
+reported on their own lines. A known test that fails a check (an ``ERROR``
+or ``TEST FAILED`` line, a failed assertion or a ``$fatal``) in a run that
+ends on its own does not fail the target. A known test that times out,
+crashes, ends without a verdict, has no file list or no image fails the
+target like any other test, because its issue was never reached, and one
+that passes is reported as ``known issue now passes``. The target fails
+when any other test fails or when no test outside the known-issue list ran.
+You select tests by name pattern or by ``dv`` folder::
 
     make test TESTS='bpl_*'
     make test UNIT=arb
@@ -174,10 +181,10 @@ Coverage
 but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A Verilator test that
-passes without writing the file fails. Icarus tests run unchanged and add
-no data. Under the same seed, a coverage image can draw another random
-stimulus than the normal image of the same test, so some unit tests with
-random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
+ends without writing the file fails, a known test included. Icarus tests
+run unchanged and add no data. Under the same seed, a coverage image can
+draw another random stimulus than the normal image of the same test, so
+some unit tests with random stimulus (in ``dv/csr`` and ``dv/mon``) print other figures than
 under ``make test``. Their checks and the pass rule are the same, and the
 figures of the README come from ``make test``. You can add tests to the data with
 further runs, because each test folder keeps the data of the test's latest
@@ -186,11 +193,11 @@ coverage run::
     make test COVERAGE=1 TESTS='top_*'
     make coverage
 
-``make coverage`` merges the data of every registered Verilator test with
-``verilator_coverage``, keeps the points under ``rtl/``, removes the
-exclusions of ``dv/coverage/exclusions.tsv`` and prints, per unit and in
-total, the line and branch figures, the largest runs of missed lines and
-the count of each cover point of the test plan. Its output is in
+``make coverage`` checks that every registered Verilator test left data,
+merges the data with ``verilator_coverage``, keeps the points under
+``rtl/``, removes the exclusions of ``dv/coverage/exclusions.tsv`` and
+prints, per unit and in total, the line and branch figures, the largest
+runs of missed lines and the count of each cover point of the test plan. Its output is in
 ``build/coverage``: the merged data, an lcov file, the annotated sources
 in ``annotate/`` (a missed point is marked ``%000000``), and the missed
 lines and branches in ``missed_lines.txt`` and ``missed_branches.txt``.
@@ -258,15 +265,19 @@ calls the script directly to tell the codes apart.
        point (``cp_wait_emission``) or the figure as printed
        (``line coverage 88.5%``, ``branch coverage 89.2%``).
    * - 1
-     - the check cannot run: no data, a data or lcov line that does not
-       parse, an unknown kind of point, an exclusion without a reason or
-       matching no point, a cover point of the test plan that is in no
-       checker, or a failing ``verilator_coverage``
+     - the check cannot run: a registered Verilator test without data, a
+       data file without points, a data or lcov line that does not parse,
+       an unknown kind of point, no line or no branch point left after the
+       exclusions, an exclusion without a reason or matching no point, a
+       cover point of the test plan that is in no checker, or a failing
+       ``verilator_coverage``
 
-CI fails on exit code 1 always. It passes exit code 2 only when the
-known-issues section of the README quotes every line of ``misses.txt``, so
-a listed miss passes while a new miss, or a fall to another figure, fails
-the run.
+CI fails on exit code 1 always. It removes ``misses.txt`` before the
+report runs, and it passes exit code 2 only when the report printed as many
+misses as ``misses.txt`` holds and the known-issues section of the README
+quotes every line of ``misses.txt`` as a whole word, so a listed miss
+passes while a new miss, a fall to another figure or a cover point whose
+name only begins like a listed one fails the run.
 
 Lint and elaboration
 --------------------
@@ -396,10 +407,14 @@ the extracted parasitics of the flow, prints the worst setup and hold slack
 of each corner and fails on a negative one. It also fails when a port of
 the written constraints lacks a minimum or a maximum delay. It closes with
 the flow's run time, summed over its steps, and the peak memory of its
-largest step. A missing metric, a database that cannot be read or a check
-that does not run fails the target.
+largest step. A missing metric, a database that cannot be read, a corner
+without Liberty files, a check that does not run or a line of its output
+that does not parse fails the target, and so does a slack that is not a
+finite number, which OpenSTA prints as ``INF`` when no path is timed. A
+missing or empty layout table fails the target too.
 ``PNR_UNITS=lr_arb,gate`` runs a subset, and the target then fails with a
-note that the run was not complete.
+note that the run was not complete. A name in ``PNR_UNITS`` that is not in
+the table also fails it.
 
 Detailed routing takes most of the memory of a run, and far more in units
 whose die is mostly macros than the cell count suggests. lr_arb peaks at
@@ -490,11 +505,17 @@ Proofs
 
 ``make formal`` runs each ``dv/formal/*.sby`` file with SymbiYosys in
 ``build/formal``, ``JOBS`` files at a time, and passes only when every task
-of every file ends in PASS. SymbiYosys runs the tasks of one file (the proof
-and its cover) side by side. A failed, undecided or unknown result, a
-missing status file, a proof that runs past one hour or an empty selection
-fails the target. The runner prints a line as each proof starts and ends,
-with its wall time, and closes with ``N passed, N failed``.
+that the file names ends in PASS. SymbiYosys runs the tasks of one file (the
+proof and its cover) side by side. A failed, undecided or unknown result, a
+task without a status file, a proof that runs past one hour or an empty
+selection fails the target. The runner prints a line as each proof starts
+and ends, with its wall time and the verdict of each task, and each verdict
+states whether the proof is unbounded (mode ``prove``), bounded to a depth
+(mode ``bmc``) or a cover within a depth. A file whose name ends in ``_bmc``
+and a number must hold bounded proofs to exactly that depth, and any other
+file must hold no bounded proof, otherwise the file fails. You run a
+subset with the runner's ``--proofs`` option, for example
+``python3 scripts/run_formal.py --proofs lr_qwn_queue.sby``.
 
 The files named in ``dv/formal/long.txt`` are left out of ``make formal``
 and run with ``make formal-long`` instead, under the same rules. Only
@@ -515,10 +536,14 @@ time and gives each equivalence proof the same number of solver jobs, so
 you set ``JOBS`` to the cores that the run may use. It closes with
 ``N killed, N proved equivalent, N waived, N not killed`` and fails on a
 survivor that is neither proved equivalent in the same run nor waived. A
-proof counts only when it is unbounded, either by eqy with k-induction on
-every partition or by abc pdr on a miter of both copies from reset, and
-only when the proof flow first gives the expected verdict on its own check
-faults.
+survivor is a row whose test ran to a pass on its mutant. A row whose line
+has moved, whose mutant does not build, or whose test timed out or crashed
+fails even when it is waived or listed for a proof, and the message of a
+moved row gives the line that now holds its text, so that the row can be
+renumbered. A proof counts only when it is unbounded, either by eqy with
+k-induction on every partition or by abc pdr on a miter of both copies from
+reset, and only when the proof flow first gives the expected verdict on its
+own check faults.
 
 The baselines of the longest tests start first, and the rows of a test
 start as soon as that test has passed on the unmutated RTL, without waiting
@@ -535,12 +560,13 @@ CI
 
 ``bash .ci/run`` works from a fresh clone with an empty ``HOME`` and no
 input. It checks the tools, then runs ``make lint``, ``make elab``,
-``make test COVERAGE=1``, ``make formal`` and ``make coverage``, and
-``make mutants`` once the mutant table has rows. The suite runs once, and
-its coverage run gives both the test results and the coverage data. Every
-target runs even when an earlier one fails, and the script fails at the end
-when any of them failed. A passing run closes with the summary line of
-``make test``.
+``make test COVERAGE=1``, ``make formal``, ``make coverage`` and
+``make mutants``. The suite runs once, and its coverage run gives both the
+test results and the coverage data. Every target runs even when an earlier
+one fails, and the script fails at the end when any of them failed. An
+empty or missing mutant table fails ``make mutants`` and with it the run.
+The script prints the time of every target, and a passing run closes with
+the summary line of ``make test``.
 
 The whole run must take less than half an hour on the 8-core build machine.
 ``make formal`` and ``make mutants`` start in the background before
