@@ -783,7 +783,7 @@ module lr_model_share_tb;
       end
       mi_fill;
 
-      // A class whose saturated allocations got nothing but one-word poll grants had no share to divide.
+      // note a class whose saturated allocations got nothing but one-word poll grants
       poll_only = 1'b1;
       for (i = 0; i < NALLOC; i = i + 1)
         if (mi_member[i] && (all_members || share_role[p*NALLOC+i] == ROLE_SATURATED) &&
@@ -857,14 +857,9 @@ module lr_model_share_tb;
         end
       end
       outside = outside + capped_outside;
-      if (poll_only && compared + capped > 0) begin
-        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words, so the class had no share to compare; %0d would be outside 0.5%%, worst %0.3f%%",
-                 p, class_code, mi_total, outside, worst * 100.0);
-        outside = 0;
-        exceptions = 0;
-        worst = 0.0;
-        worst_index = -1;
-      end
+      if (poll_only && compared + capped > 0)
+        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words", p, class_code,
+                 mi_total);
       if (worst_index < 0 && capped > 0) worst_index = capped_first;
       if (worst_index < 0 && compared > 0) worst_index = compared_first;
       if (worst_index >= 0)
