@@ -129,10 +129,12 @@ Entry state   Bits   Meaning
 ``AGE``       8      unchanged
 ``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
                      2 ``CAP``, 3 ``BIG``
+``LIM``       1      the entry is a ``LAP`` entry credited its limit in this
+                     round
 ============  =====  =========================================================
 
-``KIND`` is decided in the round's first job and kept until the next round
-starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
+``KIND`` and ``LIM`` are decided in the round's first job and kept until the
+next round starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
 paid by the lap, and ``CAP`` and ``BIG`` entries form the every-frame set.
 
 A map job also keeps a per-ONU want RAM, one word per ONU, which is cleared
@@ -145,6 +147,8 @@ Field         Bits   Meaning
 ``WS(3)``     26     lap want of the ONU's best-effort entries, words
 ``ND(2)``     11     descriptors that the non-assured wants need
 ``ND(3)``     11     descriptors that the best-effort wants need
+``WL(2)``     26     part of ``WS(2)`` that limited entries want
+``WL(3)``     26     part of ``WS(3)`` that limited entries want
 ``PRF``       2      burst profile of the ONU
 ``MEM``       1      the ONU has a lap member (section "Period choice")
 ============  =====  =========================================================
@@ -325,7 +329,8 @@ that it cannot take a deficit to the bound. An entry with ``LZ`` set already
 holds half of the deficit bound, because the lap has not reached it for a
 while, and it is not credited in this round.
 
-``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the
+``LM`` and ``LZ`` are flags of the job, clear unless set here, and ``LIM``
+is ``LM`` of a ``LAP`` entry. ``W(c)`` is the
 weight of the entries that share the class by weight, ``BIG`` entries included.
 ``CT`` is what the capped entries will take in the round at their present
 limit. A capped entry whose backlog drains inside the round takes less, and the
@@ -338,7 +343,8 @@ of the sharing entries hold, fractions and debts included. After reset
 by weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
-does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
+does not start a round, ``KIND`` and ``LIM`` are ``st.KIND`` and ``st.LIM``
+and pass 2 makes no sums.
 
 Pool and quanta
 ---------------
@@ -413,6 +419,7 @@ sharing entry:
      if WS(2)[ONU] == 0 and WS(3)[ONU] == 0:
        UO = UO + (0 if OPEN[ONU] else OH(PROF))
      WS(c)[ONU] = WS(c)[ONU] + WN ; UW = UW + WN
+     if LIM: WL(c)[ONU] = WL(c)[ONU] + WN ; UL = UL + WN
      if REG == 0: ND(c)[ONU] = ND(c)[ONU] + 1
      PRF[ONU] = PROF
 
@@ -461,18 +468,26 @@ the lap, if every frame left gives what this one gives:
 .. code-block:: text
 
    SUP = FL x CL - UO
-   K   = 65536                          if RSTART or UW == 0 or SUP >= UW
-         0                              if SUP <= 0
-         floor(SUP x 65536 / UW)        otherwise
+   K   = 65536                                  if RSTART or UW == 0 or SUP >= UW
+         0                                      if SUP <= UL
+         floor((SUP - UL) x 65536 / (UW - UL))  otherwise
 
 with ``CL`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
-the iterative divider. In this frame the lap pays every want scaled by
-``K``, in the scan and in pass 4. A frame with fewer words than the lap
-expected therefore spreads its shortfall over every allocation that the
-round has not yet paid, in proportion to its want, instead of leaving the
-tail of the lap unpaid. What an allocation is not paid stays in its deficit
-and is paid at its next visit, and the pool of the next round has already
-taken it off.
+the iterative divider. In this frame the lap pays the want of every entry
+that is not limited scaled by ``K``, in the scan and in pass 4, and the want
+of a limited entry (``LIM`` set) in full. A frame with fewer words than the
+lap expected therefore spreads its shortfall over the saturated allocations
+that the round has not yet paid, in proportion to their wants, instead of
+leaving the tail of the lap unpaid. What an allocation is not paid stays in
+its deficit and is paid at its next visit, and the pool of the next round
+has already taken it off.
+
+A limited entry is credited its demand and is paid in full, because a
+scaled payment leaves the last words of its report to the next round, two
+rounds after the report. Its demand can rise inside the round, so ``LIM``
+rather than ``WN == L`` marks it in the later frames. When the limited wants
+alone exceed the words left, ``K`` is 0 and the scan pays the limited wants
+in lap order until the frame runs out.
 
 A round's first frame never spreads, because its pool was just formed from
 the words of the previous round and holds no shortfall yet. A first frame
@@ -490,7 +505,7 @@ pass 3:
 
 .. code-block:: text
 
-   S(c, o) = floor(WS(c)[o] x K / 65536)        for c = 2, 3
+   S(c, o) = WL(c)[o] + floor((WS(c)[o] - WL(c)[o]) x K / 65536)   for c = 2, 3
    LW = CL ; GW = GL ; BW = BL ; NT = 0 ; CUTO = none
    while LD + NT < NONU:
      o   = LP((LS + LD + NT) mod NONU)
@@ -556,7 +571,7 @@ and ``LD`` as before the scan:
 
 .. code-block:: text
 
-   w0 = floor(WN x K / 65536)
+   w0 = WN if LIM else floor(WN x K / 65536)
    nd = 1 if REG == 0 else 0
    if pos < NT:
      w = w0
@@ -806,6 +821,8 @@ Field         Value
 ``KIND``      the kind of the entry as decided in pass 2 of a round's first
               job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
               a sharing entry
+``LIM``       ``LM`` of a ``LAP`` entry in a round's first job, ``st.LIM``
+              otherwise, zero for an entry that is not a ``LAP`` entry
 ============  =============================================================
 
 The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
@@ -825,7 +842,8 @@ Value                              Bits   Note
 ``Q``, ``N2``, ``N3``              30
 ``W(c)``                           18
 ``CT``                             32
-``LT``, ``WS(c)``, ``UW``          26
+``LT``, ``WS(c)``, ``WL(c)``       26
+``UW``, ``UL``                     26
 ``R``, ``RA``                      22
 ``RM``                             19
 ``LR``                             16
@@ -844,7 +862,7 @@ Implementation
 --------------
 
 The rounds need no group tables, claims, capped-load table or balancer. Per
-port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` joins
+port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and ``LIM`` join
 the asg state table. The per-ONU want RAM is one one-read one-write
 register-file macro of ``NONU`` words, used by one job at a time, with the
 last write forwarded to a read of the same ONU in its cycle, because pass 3

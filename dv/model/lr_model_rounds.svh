@@ -34,6 +34,7 @@ reg mr_lap[0:1];
 
 // entry state, copy 0 base and copy 1 pending
 integer mr_kind[0:2*MDL_NALLOC-1];
+reg mr_lim[0:2*MDL_NALLOC-1];
 
 // job results beyond the grant records
 reg mr_round_start;
@@ -58,6 +59,7 @@ integer mr_xf_new;
 integer mr_xh_new;
 reg mr_cc;
 longint mr_uw;
+longint mr_ul;
 longint mr_uo;
 longint mr_sup;
 longint mr_k;
@@ -81,6 +83,8 @@ integer mr_lap_grant[0:MDL_NALLOC-1];
 // per-ONU want RAM of the job
 longint mr_ws_na[0:MDL_NONU-1];
 longint mr_ws_be[0:MDL_NONU-1];
+longint mr_wl_na[0:MDL_NONU-1];
+longint mr_wl_be[0:MDL_NONU-1];
 integer mr_nd_na[0:MDL_NONU-1];
 integer mr_nd_be[0:MDL_NONU-1];
 integer mr_prf[0:MDL_NONU-1];
@@ -88,6 +92,7 @@ reg mr_mem[0:MDL_NONU-1];
 
 // working values of one job
 integer mr_job_kind[0:MDL_NALLOC-1];
+reg mr_job_lim[0:MDL_NALLOC-1];
 reg mr_count_cut;
 longint mr_ov;
 integer mr_ov_onu;
@@ -96,7 +101,7 @@ longint mr_ovc;
 // Port and entry state packed into one vector each, so that a caller that keeps the state of
 // several ports between jobs copies it without naming every field.
 localparam integer MR_PORT_W = 3 + 3 + 3 + 1 + 1 + 16 + 22 + 8 + 9 + 1 + 30 + 30;
-localparam integer MR_ENTRY_W = 2;
+localparam integer MR_ENTRY_W = 3;
 
 function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
   reg [2:0] e;
@@ -141,11 +146,14 @@ task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
 endtask
 
 function automatic [MR_ENTRY_W-1:0] mr_entry_pack(input integer k, input integer i);
-  mr_entry_pack = mr_kind[k*MDL_NALLOC+i];
+  mr_entry_pack = {mr_lim[k*MDL_NALLOC+i], mr_kind[k*MDL_NALLOC+i][1:0]};
 endfunction
 
 task automatic mr_entry_unpack(input integer k, input integer i, input [MR_ENTRY_W-1:0] value);
-  mr_kind[k*MDL_NALLOC+i] = value;
+  begin
+    mr_kind[k*MDL_NALLOC+i] = value[1:0];
+    mr_lim[k*MDL_NALLOC+i] = value[2];
+  end
 endtask
 
 // clear every rounds state copy, as after reset
@@ -167,7 +175,10 @@ task automatic mr_reset_state;
       mr_qb[i] = 0;
       mr_lap[i] = 1'b1;
     end
-    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) mr_kind[i] = MR_NONE;
+    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) begin
+      mr_kind[i] = MR_NONE;
+      mr_lim[i] = 1'b0;
+    end
   end
 endtask
 
@@ -269,6 +280,11 @@ function automatic longint mr_scale(input longint want);
   mr_scale = (want * mr_k) >>> 16;
 endfunction
 
+// want of one class of an ONU in the frame, its limited part unscaled
+function automatic longint mr_onu_want(input longint want, input longint limited);
+  mr_onu_want = limited + mr_scale(want - limited);
+endfunction
+
 // one map job in rounds: passes 2 to 4 and the new port state
 task automatic mr_rounds_job(input integer src);
   integer i;
@@ -359,6 +375,8 @@ task automatic mr_rounds_job(input integer src);
     for (o = 0; o < MDL_NONU; o = o + 1) begin
       mr_ws_na[o] = 0;
       mr_ws_be[o] = 0;
+      mr_wl_na[o] = 0;
+      mr_wl_be[o] = 0;
       mr_nd_na[o] = 0;
       mr_nd_be[o] = 0;
       mr_prf[o] = 0;
@@ -441,6 +459,7 @@ task automatic mr_rounds_job(input integer src);
         end
       end
       mr_job_kind[i] = kind;
+      mr_job_lim[i] = (kind == MR_LAP) && (mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i]);
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
     mr_class_words = ma_cl;
@@ -470,6 +489,7 @@ task automatic mr_rounds_job(input integer src);
     mr_nbl = 0;
     mr_cc = 1'b0;
     mr_uw = 0;
+    mr_ul = 0;
     mr_uo = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i)) begin
@@ -517,6 +537,13 @@ task automatic mr_rounds_job(input integer src);
           if (class_code == 2) mr_ws_na[o] = mr_ws_na[o] + mr_wn[i];
           else mr_ws_be[o] = mr_ws_be[o] + mr_wn[i];
           mr_uw = mr_uw + mr_wn[i];
+
+          // the want of a limited entry is paid unscaled
+          if (mr_job_lim[i]) begin
+            if (class_code == 2) mr_wl_na[o] = mr_wl_na[o] + mr_wn[i];
+            else mr_wl_be[o] = mr_wl_be[o] + mr_wn[i];
+            mr_ul = mr_ul + mr_wn[i];
+          end
           if (ma_reg[i] == 0 && class_code == 2) mr_nd_na[o] = mr_nd_na[o] + 1;
           if (ma_reg[i] == 0 && class_code == 3) mr_nd_be[o] = mr_nd_be[o] + 1;
           mr_prf[o] = ma_f_prof(i);
@@ -539,8 +566,8 @@ task automatic mr_rounds_job(input integer src);
     // shortfall fraction
     mr_sup = mr_fl * ma_cl - mr_uo;
     if (mr_round_start || mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
-    else if (mr_sup <= 0) mr_k = 0;
-    else mr_divide(mr_sup * MR_K_ONE, mr_uw, 17, mr_k);
+    else if (mr_sup <= mr_ul) mr_k = 0;
+    else mr_divide((mr_sup - mr_ul) * MR_K_ONE, mr_uw - mr_ul, 17, mr_k);
 
     // lap scan from the cursor over whole ONUs
     lw = ma_cl;
@@ -555,8 +582,8 @@ task automatic mr_rounds_job(input integer src);
     cd_be = 0;
     while (ld + mr_nt < MDL_NONU && mr_cuto < 0) begin
       o = mr_lp((ls + ld + mr_nt) % MDL_NONU);
-      s_na = mr_scale(mr_ws_na[o]);
-      s_be = mr_scale(mr_ws_be[o]);
+      s_na = mr_onu_want(mr_ws_na[o], mr_wl_na[o]);
+      s_be = mr_onu_want(mr_ws_be[o], mr_wl_be[o]);
       nb = ma_open[o] ? 0 : 1;
       ohc = ma_oh[mr_prf[o]] * nb;
       nd = mr_nd_na[o] + mr_nd_be[o];
@@ -598,8 +625,8 @@ task automatic mr_rounds_job(input integer src);
     mr_full = 1'b0;
     for (k = 0; ld + k < MDL_NONU && !mr_full; k = k + 1) begin
       o = mr_lp((ls + ld + k) % MDL_NONU);
-      s_na = mr_scale(mr_ws_na[o]);
-      s_be = mr_scale(mr_ws_be[o]);
+      s_na = mr_onu_want(mr_ws_na[o], mr_wl_na[o]);
+      s_be = mr_onu_want(mr_ws_be[o], mr_wl_be[o]);
       nb = ma_open[o] ? 0 : 1;
       ohc = ma_oh[mr_prf[o]] * nb;
       if (s_na + s_be > 0 && s_na + s_be + ohc > mw) begin
@@ -644,7 +671,7 @@ task automatic mr_rounds_job(input integer src);
         class_code = ma_f_class(i);
         o = ma_f_onu(i);
         position = (mr_lp(o) - ls - ld + 2 * MDL_NONU) % MDL_NONU;
-        want = mr_scale(mr_wn[i]);
+        want = mr_job_lim[i] ? mr_wn[i] : mr_scale(mr_wn[i]);
         nd = (ma_reg[i] == 0) ? 1 : 0;
         if (position >= mr_nt && o != mr_cuto) want = 0;
         else if (position >= mr_nt && class_code == 2) want = (cd_na >= nd) ? mr_lmin(want, cw_na) : 0;
@@ -671,6 +698,8 @@ task automatic mr_rounds_job(input integer src);
       mr_width(ma_d2[i], MR_DEF_MIN, MR_DEF_MAX);
       mr_kind[i] = mr_kind[src*MDL_NALLOC+i];
       mr_kind[MDL_NALLOC+i] = mr_job_kind[i];
+      mr_lim[i] = mr_lim[src*MDL_NALLOC+i];
+      mr_lim[MDL_NALLOC+i] = mr_job_lim[i];
       ma_pass4_entry(i, src);
     end
 

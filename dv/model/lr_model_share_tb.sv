@@ -709,6 +709,9 @@ module lr_model_share_tb;
               latency_worst_index = i;
             end
             if (latency > 2 * period) begin
+              if (trace != 0)
+                $display("trace late report: allocation %0d seen in frame %0d served in frame %0d, %0d words", i,
+                         mark_seen[k], frame, mark_words[k]);
               latency_outside = latency_outside + 1;
               if (latency - 2 * period > latency_bound) latency_bound = latency - 2 * period;
             end

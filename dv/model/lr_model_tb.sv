@@ -546,9 +546,9 @@ module lr_model_tb;
           tb_check(position < mr_nt || o == mr_cuto, $sformatf("frame %0d: allocation %0d of ONU %0d paid at %0d past the cursor %0d, %0d taken",
                                                                frame, i, o, position, mr_scan_from, mr_nt));
         if (mr_wn[i] > 0 && position < mr_nt)
-          tb_check(mr_lap_grant[i] == ((mr_wn[i] * mr_k) >>> 16),
-                   $sformatf("frame %0d: allocation %0d of a taken ONU paid %0d of its want %0d at K %0d", frame, i,
-                             mr_lap_grant[i], mr_wn[i], mr_k));
+          tb_check(mr_lap_grant[i] == (mr_lim[MDL_NALLOC+i] ? mr_wn[i] : ((mr_wn[i] * mr_k) >>> 16)),
+                   $sformatf("frame %0d: allocation %0d of a taken ONU paid %0d of its want %0d at K %0d, limited %0d",
+                             frame, i, mr_lap_grant[i], mr_wn[i], mr_k, mr_lim[MDL_NALLOC+i]));
       end
       tb_check(shared + mr_ov <= mr_class_words, $sformatf("frame %0d: %0d words and %0d overhead shared of %0d class words",
                                                    frame, shared, mr_ov, mr_class_words));
