@@ -1097,9 +1097,9 @@ module lr_model_share_tb;
                    ma_reg[trace_alloc], mr_kind[NALLOC+trace_alloc], mr_credit[trace_alloc], ma_def[trace_alloc],
                    ma_def[NALLOC+trace_alloc], mr_round_start, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
         if (trace != 0)
-          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d", f,
+          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d r %0d pool %0d ds %0d ct %0d lt %0d sw %0d overhead %0d", f,
                    mr_round_start, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_wc, mr_lap_end, mr_class_words, ma_cl, ma_gl, ma_bl, mr_k,
-                   mr_ndl, 1 << mr_ej);
+                   mr_ndl, 1 << mr_ej, mr_r, mr_pool, mr_ds, mr_ct, mr_lt, mr_sw, mr_ov);
         if (measuring && f + 1 >= window_end) begin
           measuring = 1'b0;
           last_lap_open = share_rounds != 0 && mr_ld[1] < NONU;
