@@ -293,6 +293,8 @@ class 3, that is the quantum of the previous round:
      KIND = NONE
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+   else if 256 x MX x P < CRP and P > 1 and DL2 < min(P x MX, 65535):
+     KIND = CAP ; LM = 1 ; CT = CT + DL2
    else if 256 x MX x P < CRP and P > 1:
      KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
@@ -316,7 +318,10 @@ can take all of it, or at ``P`` = 1 its excess rate is below its credit. The
 demand test comes first, so that an allocation with little demand is paid once
 a round whatever its maximum, and does not take a descriptor in every frame. A
 ``CAP`` entry is predicted capped, because its excess rate is below its share
-of one frame while its demand is not. A ``BIG`` entry has a round credit that
+of one frame while its demand is not. A ``CAP`` entry with ``LM`` set is
+limited as well: its demand would drain within the round at its excess rate,
+so it is credited that demand once and granted at most its excess rate in
+each frame until the credit is spent. A ``BIG`` entry has a round credit that
 exceeds its DBA-cycle room or reaches half of the deficit bound (2^23 is 32,768
 words), and shares by weight, so a demand-limited allocation of large weight is
 never ``BIG``: it would keep the weight of the whole pool in ``W(c)`` and leave
@@ -330,13 +335,15 @@ holds half of the deficit bound, because the lap has not reached it for a
 while, and it is not credited in this round.
 
 ``LM`` and ``LZ`` are flags of the job, clear unless set here, and ``LIM``
-is ``LM`` of a ``LAP`` entry. ``W(c)`` is the
+is ``LM`` of a ``LAP`` or ``CAP`` entry. ``W(c)`` is the
 weight of the entries that share the class by weight, ``BIG`` entries included.
-``CT`` is what the capped entries will take in the round at their present
-limit. A capped entry whose backlog drains inside the round takes less, and the
-words that it leaves go unused, but a smaller reservation would shorten every
-lap of such a table and spread the shortfall over the late part of each lap
-only, which favours the allocations early in the lap round after round. ``LT``
+``CT`` is what the capped entries will take in the round: a limited one its
+demand, which its credit bounds, and any other one its present limit in every
+frame. A capped entry reserved at its excess rate whose backlog drains inside
+the round would take less and leave the rest of its reservation unused, and
+one reserved at its backlog and granted its excess rate would take the words
+that arrive inside the round as well and shorten the lap of every round.
+``LT``
 is the credits of the limited entries and ``DS`` every word that the deficits
 of the sharing entries hold, fractions and debts included. After reset
 ``st.QN`` and ``st.QB`` are zero, so the first round credits every active entry
@@ -403,9 +410,15 @@ sharing entry:
    if RSTART and KIND == LAP and not LZ:
      D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
+   if RSTART and KIND == CAP and LIM:
+     D1 = min(D1, frac(D1)) + 256 x DL2
    D1  = min(D1, 2^24 - 1)
 
-   if KIND == CAP:
+   if KIND == CAP and LIM:
+     w = min(MX, L, wh(D1)) ; g = guard(w)
+     D2 = frac(D1) if g >= DL2 else D1 - 256 x g
+     ER = ER + FL x g - min(wh(D1), FL x MX)
+   else if KIND == CAP:
      w = min(MX, L) ; g = guard(w) ; D2 = frac(D1)
    else if KIND == BIG:
      w = min(wh(D1), L, MX) ; g = guard(w) ; D2 = frac(D1)
@@ -448,15 +461,22 @@ frame's credit, and every ``BIG`` entry of the frame alike. A carried
 credit would instead be paid first to the entries of low index in the next
 frames, which leaves the shortfall to the last ones. A ``CAP`` entry is not
 credited and is granted its excess rate, within its
-limit, in every frame. Both every-frame kinds are served here, ahead of the
+limit, in every frame. A limited ``CAP`` entry drops the whole words that its
+deficit still holds at the round start, is credited its demand after pass 2
+(``DL2``, at most 65,534 words, so the deficit stays below its bound), and
+keeps the rest of its credit from frame to frame until a grant reaches that
+demand. Because its credit drains in the first frames of the round, ``ER``
+counts the words that the later frames of the round gain over this one, for
+the spread test below. Both every-frame kinds are served here, ahead of the
 lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
 passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
 still has to pay.
 
 A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
-2^23 and is not added to a deficit of 2^23 or more, and a ``BIG`` entry
+2^23 and is not added to a deficit of 2^23 or more, a ``BIG`` entry
 carries only a fraction into the next frame, where its credit adds less than
-one frame of 38,880 words. The model flags a deficit at the bound, and the
+one frame of 38,880 words, and a limited ``CAP`` entry starts its round from
+a fraction or a debt and a credit of at most 65,534 words. The model flags a deficit at the bound, and the
 engine will carry an assertion.
 
 Shortfall spread
@@ -467,12 +487,12 @@ the lap, if every frame left gives what this one gives:
 
 .. code-block:: text
 
-   SUP = FL x CL - UO
+   SUP = FL x CL + ER - UO
    K   = 65536                                  if RSTART or UW == 0 or SUP >= UW
          0                                      if SUP <= UL
          floor((SUP - UL) x 65536 / (UW - UL))  otherwise
 
-with ``CL`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
+with ``CL`` and ``ER`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
 the iterative divider. In this frame the lap pays the want of every entry
 that is not limited scaled by ``K``, in the scan and in pass 4, and the want
 of a limited entry (``LIM`` set) in full. A frame with fewer words than the
@@ -849,6 +869,7 @@ Value                              Bits   Note
 ``LR``                             16
 ``UO``                             17
 ``SUP``                            29     signed
+``ER``                             24     signed
 ``K``                              17
 ``NDL``, ``NBL``, ``ND(c)``        11
 ``NDW``, ``NBW``                   11

@@ -60,6 +60,7 @@ integer mr_xh_new;
 reg mr_cc;
 longint mr_uw;
 longint mr_ul;
+longint mr_er;
 longint mr_uo;
 longint mr_sup;
 longint mr_k;
@@ -434,6 +435,10 @@ task automatic mr_rounds_job(input integer src);
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
             mr_lt = mr_lt + mr_lmin(lr, 32767);
+          end else if (256 * mx * period < crp && period > 1 && ma_dl[i] < mx * period && ma_dl[i] < 65535) begin
+            kind = MR_CAP;
+            mr_lm[i] = 1'b1;
+            mr_ct = mr_ct + ma_dl[i];
           end else if (256 * mx * period < crp && period > 1) begin
             kind = MR_CAP;
             mr_ct = mr_ct + period * mr_lmin(mx, lr);
@@ -459,7 +464,7 @@ task automatic mr_rounds_job(input integer src);
         end
       end
       mr_job_kind[i] = kind;
-      mr_job_lim[i] = (kind == MR_LAP) && (mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i]);
+      mr_job_lim[i] = (kind == MR_LAP || kind == MR_CAP) && (mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i]);
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
     mr_class_words = ma_cl;
@@ -490,6 +495,7 @@ task automatic mr_rounds_job(input integer src);
     mr_cc = 1'b0;
     mr_uw = 0;
     mr_ul = 0;
+    mr_er = 0;
     mr_uo = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i)) begin
@@ -509,6 +515,12 @@ task automatic mr_rounds_job(input integer src);
         if (mr_round_start && kind == MR_LAP && !mr_lz[i])
           mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lr[i], 32767) : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
+
+        // a limited capped entry is credited its demand once, over whole words it still held
+        if (mr_round_start && kind == MR_CAP && mr_job_lim[i]) begin
+          mr_d1[i] = mr_lmin(mr_d1[i], mr_frac(mr_d1[i]));
+          mr_credit[i] = 256 * ma_dl[i];
+        end
         mr_d1[i] = mr_d1[i] + mr_credit[i];
         if (mr_d1[i] >= MR_DEF_MAX) begin
           mr_overflow = mr_overflow + 1;
@@ -516,7 +528,15 @@ task automatic mr_rounds_job(input integer src);
           mr_d1[i] = MR_DEF_MAX;
         end
         ma_d2[i] = mr_d1[i];
-        if (kind == MR_CAP) begin
+        if (kind == MR_CAP && mr_job_lim[i]) begin
+          mr_grant(i, mr_lmin(mr_lmin(mx, ma_limit[i]), mr_wh(mr_d1[i])), granted);
+          ma_d2[i] = (granted >= ma_dl[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
+          mr_every_grant[i] = granted;
+
+          // words that the later frames of the round gain as the credit drains
+          mr_er = mr_er + mr_fl * granted - mr_lmin(mr_wh(mr_d1[i]), mr_fl * mx);
+          if (mr_count_cut) mr_cc = 1'b1;
+        end else if (kind == MR_CAP) begin
           mr_grant(i, mr_lmin(mx, ma_limit[i]), granted);
           ma_d2[i] = mr_frac(mr_d1[i]);
           mr_every_grant[i] = granted;
@@ -564,7 +584,7 @@ task automatic mr_rounds_job(input integer src);
     mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
 
     // shortfall fraction
-    mr_sup = mr_fl * ma_cl - mr_uo;
+    mr_sup = mr_fl * ma_cl + mr_er - mr_uo;
     if (mr_round_start || mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
     else if (mr_sup <= mr_ul) mr_k = 0;
     else mr_divide((mr_sup - mr_ul) * MR_K_ONE, mr_uw - mr_ul, 17, mr_k);
