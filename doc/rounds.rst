@@ -687,13 +687,26 @@ words, in the share tables:
   every 8 frames beside 448 fixed grants need 72 a frame where 64 are left)
   cannot pay its lap at any period.
 * A class that receives only poll words. Its allocations get one word per
-  poll interval each, whatever their weights.
-* Whole words. An allocation with an ideal below 200 words carries a
-  fraction of up to one word at either end of a window, which is more than
-  0.5% of its ideal.
+  poll interval each, whatever their weights, and the share tests hold them
+  to their weighted ideal like any other.
+* Whole words. Over ``N`` rounds at a steady credit of ``x`` words a round,
+  whole-word grants pay ``floor(N x)`` or ``ceil(N x)`` words, as the
+  fraction that the deficit holds when the window opens decides, and a static
+  table has windows of both. Below 200 words of ideal, often only one of the
+  two lies within 0.5%, so the figure holds in some windows and misses in
+  others, whatever the rule. Allocations of equal weight carry the same
+  fraction and miss together.
 * Changing traffic. A round credits the words of the previous round, so a
   round with more words than its predecessor leaves the difference unused,
-  and one with fewer spreads the shortfall.
+  and one with fewer spreads the shortfall. A spread in the last frames of a
+  window leaves more than a word in the deficits of the late part of the lap.
+* Idle fractions. The pool takes off the fraction that the deficit of an
+  idle or limited entry keeps, although no lap pays it, so about half a word
+  per such entry and round is unused.
+* Reports above a round's credit. A queue whose report exceeds its credit of
+  one round, because it waited for a poll or because its class has no share
+  beside a saturated class ahead of it, is paid over more than one round and
+  waits longer than ``2P`` frames.
 
 Quiet windows
 -------------
