@@ -627,7 +627,12 @@ module lr_model_share_tb;
             mark_seen[i*MARKS+mark_tail[i]%MARKS] = -1;
             mark_tail[i] = mark_tail[i] + 1;
           end else if (rec_mark[k] >= 0) begin
+            // count a report that finds its queue's marks full as late, because 16 wait before it
             marks_dropped = marks_dropped + 1;
+            if (measuring) begin
+              latency_count = latency_count + 1;
+              latency_outside = latency_outside + 1;
+            end
           end
         end
         rec_head = rec_head + 1;
