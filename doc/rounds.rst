@@ -129,13 +129,14 @@ Entry state   Bits   Meaning
 ``AGE``       8      unchanged
 ``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
                      2 ``CAP``, 3 ``BIG``
-``LIM``       1      the entry is a ``LAP`` entry credited its limit in this
-                     round
+``LIM``       1      the entry is a ``LAP`` or ``CAP`` entry credited its
+                     demand in this round
 ============  =====  =========================================================
 
-``KIND`` and ``LIM`` are decided in the round's first job and kept until the
-next round starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
-paid by the lap, and ``CAP`` and ``BIG`` entries form the every-frame set.
+``KIND`` and ``LIM`` are decided in the round's first job and kept until
+the next round starts. ``NONE`` entries are not credited in the round,
+``LAP`` entries are paid by the lap, and ``CAP`` and ``BIG`` entries form the
+every-frame set.
 
 A map job also keeps a per-ONU want RAM, one word per ONU, which is cleared
 (or marked unwritten) at the start of every job:
@@ -476,8 +477,8 @@ A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
 2^23 and is not added to a deficit of 2^23 or more, a ``BIG`` entry
 carries only a fraction into the next frame, where its credit adds less than
 one frame of 38,880 words, and a limited ``CAP`` entry starts its round from
-a fraction or a debt and a credit of at most 65,534 words. The model flags a deficit at the bound, and the
-engine will carry an assertion.
+a fraction or a debt and a credit of at most 65,534 words. The model flags a
+deficit at the bound, and the engine will carry an assertion.
 
 Shortfall spread
 ----------------
@@ -492,8 +493,8 @@ the lap, if every frame left gives what this one gives:
          0                                      if SUP <= UL
          floor((SUP - UL) x 65536 / (UW - UL))  otherwise
 
-with ``CL`` and ``ER`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
-the iterative divider. In this frame the lap pays the want of every entry
+with ``CL`` and ``ER`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for
+one, found by the iterative divider. In this frame the lap pays the want of every entry
 that is not limited scaled by ``K``, in the scan and in pass 4, and the want
 of a limited entry (``LIM`` set) in full. A frame with fewer words than the
 lap expected therefore spreads its shortfall over the saturated allocations
@@ -502,7 +503,7 @@ leaving the tail of the lap unpaid. What an allocation is not paid stays in
 its deficit and is paid at its next visit, and the pool of the next round
 has already taken it off.
 
-A limited entry is credited its demand and is paid in full, because a
+A limited lap entry is credited its demand and is paid in full, because a
 scaled payment leaves the last words of its report to the next round, two
 rounds after the report. Its demand can rise inside the round, so ``LIM``
 rather than ``WN == L`` marks it in the later frames. When the limited wants
@@ -701,8 +702,8 @@ words, in the share tables:
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
 * Idle fractions. The pool takes off the fraction that the deficit of an
-  idle or limited entry keeps, although no lap pays it, so about half a word
-  per such entry and round is unused.
+  idle, limited or capped entry keeps, although no lap pays it, so about
+  half a word per such entry and round is unused.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
@@ -854,8 +855,8 @@ Field         Value
 ``KIND``      the kind of the entry as decided in pass 2 of a round's first
               job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
               a sharing entry
-``LIM``       ``LM`` of a ``LAP`` entry in a round's first job, ``st.LIM``
-              otherwise, zero for an entry that is not a ``LAP`` entry
+``LIM``       ``LM`` of a ``LAP`` or ``CAP`` entry in a round's first job,
+              ``st.LIM`` otherwise, zero for any other entry
 ============  =============================================================
 
 The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
@@ -896,8 +897,9 @@ Implementation
 --------------
 
 The rounds need no group tables, claims, capped-load table or balancer. Per
-port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and ``LIM`` join
-the asg state table. The per-ONU want RAM is one one-read one-write
+port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and
+``LIM`` join the asg state table, and pass 3 reads ``DL2`` from the scratch
+table that pass 2 writes. The per-ONU want RAM is one one-read one-write
 register-file macro of ``NONU`` words, used by one job at a time, with the
 last write forwarded to a read of the same ONU in its cycle, because pass 3
 can add to one ONU in consecutive cycles. A flop per group of words records
@@ -906,6 +908,8 @@ clearing pass.
 
 Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
 before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
+The ``ER`` term of a limited ``CAP`` entry takes two 7 x 16 multiplies by
+``FL`` in pass 3, and ``P x MX`` in pass 2 is a shift.
 Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
 stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
 no logic. The quanta are two 30-bit divisions of the iterative divider in a
