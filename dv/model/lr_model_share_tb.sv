@@ -757,6 +757,7 @@ module lr_model_share_tb;
     integer compared;
     integer outside;
     integer exceptions;
+    integer near_outside;
     integer capped;
     integer capped_outside;
     integer worst_index;
@@ -801,6 +802,7 @@ module lr_model_share_tb;
       compared = 0;
       outside = 0;
       exceptions = 0;
+      near_outside = 0;
       worst = 0.0;
       worst_index = -1;
       capped = 0;
@@ -857,6 +859,9 @@ module lr_model_share_tb;
             end
             if (mi_outside(i, mi_words[i], 5, 1000)) begin
               outside = outside + 1;
+              difference = mi_words[i] * mi_den - ideal_scaled;
+              if (difference < 0) difference = -difference;
+              if (difference < mi_den) near_outside = near_outside + 1;
               if (outside <= 5)
                 $display("  allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%)", i, mi_weight[i],
                          mi_words[i], mi_ideal(i), error * 100.0);
@@ -870,6 +875,9 @@ module lr_model_share_tb;
                  mi_total);
       if (worst_index < 0 && capped > 0) worst_index = capped_first;
       if (worst_index < 0 && compared > 0) worst_index = compared_first;
+      if (outside > 0)
+        $display("port %0d class %0d: %0d of the saturated allocations outside 0.5%% lie within one word of their ideal",
+                 p, class_code, near_outside);
       if (worst_index >= 0)
         $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
                  p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
