@@ -129,11 +129,14 @@ Entry state   Bits   Meaning
 ``AGE``       8      unchanged
 ``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
                      2 ``CAP``, 3 ``BIG``
+``LIM``       1      the entry is a ``LAP`` or ``CAP`` entry credited its
+                     demand in this round
 ============  =====  =========================================================
 
-``KIND`` is decided in the round's first job and kept until the next round
-starts. ``NONE`` entries are not credited in the round, ``LAP`` entries are
-paid by the lap, and ``CAP`` and ``BIG`` entries form the every-frame set.
+``KIND`` and ``LIM`` are decided in the round's first job and kept until
+the next round starts. ``NONE`` entries are not credited in the round,
+``LAP`` entries are paid by the lap, and ``CAP`` and ``BIG`` entries form the
+every-frame set.
 
 A map job also keeps a per-ONU want RAM, one word per ONU, which is cleared
 (or marked unwritten) at the start of every job:
@@ -145,6 +148,8 @@ Field         Bits   Meaning
 ``WS(3)``     26     lap want of the ONU's best-effort entries, words
 ``ND(2)``     11     descriptors that the non-assured wants need
 ``ND(3)``     11     descriptors that the best-effort wants need
+``WL(2)``     26     part of ``WS(2)`` that limited entries want
+``WL(3)``     26     part of ``WS(3)`` that limited entries want
 ``PRF``       2      burst profile of the ONU
 ``MEM``       1      the ONU has a lap member (section "Period choice")
 ============  =====  =========================================================
@@ -289,6 +294,8 @@ class 3, that is the quantum of the previous round:
      KIND = NONE
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+   else if 256 x MX x P < CRP and P > 1 and DL2 < min(P x MX, 65535):
+     KIND = CAP ; LM = 1 ; CT = CT + DL2
    else if 256 x MX x P < CRP and P > 1:
      KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
@@ -312,7 +319,10 @@ can take all of it, or at ``P`` = 1 its excess rate is below its credit. The
 demand test comes first, so that an allocation with little demand is paid once
 a round whatever its maximum, and does not take a descriptor in every frame. A
 ``CAP`` entry is predicted capped, because its excess rate is below its share
-of one frame while its demand is not. A ``BIG`` entry has a round credit that
+of one frame while its demand is not. A ``CAP`` entry with ``LM`` set is
+limited as well: its demand would drain within the round at its excess rate,
+so it is credited that demand once and granted at most its excess rate in
+each frame until the credit is spent. A ``BIG`` entry has a round credit that
 exceeds its DBA-cycle room or reaches half of the deficit bound (2^23 is 32,768
 words), and shares by weight, so a demand-limited allocation of large weight is
 never ``BIG``: it would keep the weight of the whole pool in ``W(c)`` and leave
@@ -325,20 +335,24 @@ that it cannot take a deficit to the bound. An entry with ``LZ`` set already
 holds half of the deficit bound, because the lap has not reached it for a
 while, and it is not credited in this round.
 
-``LM`` and ``LZ`` are flags of the job, clear unless set here. ``W(c)`` is the
+``LM`` and ``LZ`` are flags of the job, clear unless set here, and ``LIM``
+is ``LM`` of a ``LAP`` or ``CAP`` entry. ``W(c)`` is the
 weight of the entries that share the class by weight, ``BIG`` entries included.
-``CT`` is what the capped entries will take in the round at their present
-limit. A capped entry whose backlog drains inside the round takes less, and the
-words that it leaves go unused, but a smaller reservation would shorten every
-lap of such a table and spread the shortfall over the late part of each lap
-only, which favours the allocations early in the lap round after round. ``LT``
+``CT`` is what the capped entries will take in the round: a limited one its
+demand, which its credit bounds, and any other one its present limit in every
+frame. A capped entry reserved at its excess rate whose backlog drains inside
+the round would take less and leave the rest of its reservation unused, and
+one reserved at its backlog and granted its excess rate would take the words
+that arrive inside the round as well and shorten the lap of every round.
+``LT``
 is the credits of the limited entries and ``DS`` every word that the deficits
 of the sharing entries hold, fractions and debts included. After reset
 ``st.QN`` and ``st.QB`` are zero, so the first round credits every active entry
 by weight.
 
 An entry that is not a sharing entry has ``KIND`` ``NONE``. In a job that
-does not start a round, ``KIND`` is ``st.KIND`` and pass 2 makes no sums.
+does not start a round, ``KIND`` and ``LIM`` are ``st.KIND`` and ``st.LIM``
+and pass 2 makes no sums.
 
 Pool and quanta
 ---------------
@@ -397,9 +411,15 @@ sharing entry:
    if RSTART and KIND == LAP and not LZ:
      D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
+   if RSTART and KIND == CAP and LIM:
+     D1 = min(D1, frac(D1)) + 256 x DL2
    D1  = min(D1, 2^24 - 1)
 
-   if KIND == CAP:
+   if KIND == CAP and LIM:
+     w = min(MX, L, wh(D1)) ; g = guard(w)
+     D2 = frac(D1) if g >= DL2 else D1 - 256 x g
+     ER = ER + FL x g - min(wh(D1), FL x MX)
+   else if KIND == CAP:
      w = min(MX, L) ; g = guard(w) ; D2 = frac(D1)
    else if KIND == BIG:
      w = min(wh(D1), L, MX) ; g = guard(w) ; D2 = frac(D1)
@@ -413,6 +433,7 @@ sharing entry:
      if WS(2)[ONU] == 0 and WS(3)[ONU] == 0:
        UO = UO + (0 if OPEN[ONU] else OH(PROF))
      WS(c)[ONU] = WS(c)[ONU] + WN ; UW = UW + WN
+     if LIM: WL(c)[ONU] = WL(c)[ONU] + WN ; UL = UL + WN
      if REG == 0: ND(c)[ONU] = ND(c)[ONU] + 1
      PRF[ONU] = PROF
 
@@ -441,16 +462,23 @@ frame's credit, and every ``BIG`` entry of the frame alike. A carried
 credit would instead be paid first to the entries of low index in the next
 frames, which leaves the shortfall to the last ones. A ``CAP`` entry is not
 credited and is granted its excess rate, within its
-limit, in every frame. Both every-frame kinds are served here, ahead of the
+limit, in every frame. A limited ``CAP`` entry drops the whole words that its
+deficit still holds at the round start, is credited its demand after pass 2
+(``DL2``, at most 65,534 words, so the deficit stays below its bound), and
+keeps the rest of its credit from frame to frame until a grant reaches that
+demand. Because its credit drains in the first frames of the round, ``ER``
+counts the words that the later frames of the round gain over this one, for
+the spread test below. Both every-frame kinds are served here, ahead of the
 lap. ``WN`` is the lap want of a ``LAP`` entry whose ONU the lap has not yet
 passed, and ``UW`` and ``UO`` the words and the new overheads that the lap
 still has to pay.
 
 A deficit that reaches 2^24 - 1 is a design fault. A lap credit stays below
-2^23 and is not added to a deficit of 2^23 or more, and a ``BIG`` entry
+2^23 and is not added to a deficit of 2^23 or more, a ``BIG`` entry
 carries only a fraction into the next frame, where its credit adds less than
-one frame of 38,880 words. The model flags a deficit at the bound, and the
-engine will carry an assertion.
+one frame of 38,880 words, and a limited ``CAP`` entry starts its round from
+a fraction or a debt and a credit of at most 65,534 words. The model flags a
+deficit at the bound, and the engine will carry an assertion.
 
 Shortfall spread
 ----------------
@@ -460,19 +488,27 @@ the lap, if every frame left gives what this one gives:
 
 .. code-block:: text
 
-   SUP = FL x CL - UO
-   K   = 65536                          if RSTART or UW == 0 or SUP >= UW
-         0                              if SUP <= 0
-         floor(SUP x 65536 / UW)        otherwise
+   SUP = FL x CL + ER - UO
+   K   = 65536                                  if RSTART or UW == 0 or SUP >= UW
+         0                                      if SUP <= UL
+         floor((SUP - UL) x 65536 / (UW - UL))  otherwise
 
-with ``CL`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for one, found by
-the iterative divider. In this frame the lap pays every want scaled by
-``K``, in the scan and in pass 4. A frame with fewer words than the lap
-expected therefore spreads its shortfall over every allocation that the
-round has not yet paid, in proportion to its want, instead of leaving the
-tail of the lap unpaid. What an allocation is not paid stays in its deficit
-and is paid at its next visit, and the pool of the next round has already
-taken it off.
+with ``CL`` and ``ER`` after pass 3. ``K`` is a 0.16 fraction, 65,536 for
+one, found by the iterative divider. In this frame the lap pays the want of every entry
+that is not limited scaled by ``K``, in the scan and in pass 4, and the want
+of a limited entry (``LIM`` set) in full. A frame with fewer words than the
+lap expected therefore spreads its shortfall over the saturated allocations
+that the round has not yet paid, in proportion to their wants, instead of
+leaving the tail of the lap unpaid. What an allocation is not paid stays in
+its deficit and is paid at its next visit, and the pool of the next round
+has already taken it off.
+
+A limited lap entry is credited its demand and is paid in full, because a
+scaled payment leaves the last words of its report to the next round, two
+rounds after the report. Its demand can rise inside the round, so ``LIM``
+rather than ``WN == L`` marks it in the later frames. When the limited wants
+alone exceed the words left, ``K`` is 0 and the scan pays the limited wants
+in lap order until the frame runs out.
 
 A round's first frame never spreads, because its pool was just formed from
 the words of the previous round and holds no shortfall yet. A first frame
@@ -490,7 +526,7 @@ pass 3:
 
 .. code-block:: text
 
-   S(c, o) = floor(WS(c)[o] x K / 65536)        for c = 2, 3
+   S(c, o) = WL(c)[o] + floor((WS(c)[o] - WL(c)[o]) x K / 65536)   for c = 2, 3
    LW = CL ; GW = GL ; BW = BL ; NT = 0 ; CUTO = none
    while LD + NT < NONU:
      o   = LP((LS + LD + NT) mod NONU)
@@ -556,7 +592,7 @@ and ``LD`` as before the scan:
 
 .. code-block:: text
 
-   w0 = floor(WN x K / 65536)
+   w0 = WN if LIM else floor(WN x K / 65536)
    nd = 1 if REG == 0 else 0
    if pos < NT:
      w = w0
@@ -652,13 +688,26 @@ words, in the share tables:
   every 8 frames beside 448 fixed grants need 72 a frame where 64 are left)
   cannot pay its lap at any period.
 * A class that receives only poll words. Its allocations get one word per
-  poll interval each, whatever their weights.
-* Whole words. An allocation with an ideal below 200 words carries a
-  fraction of up to one word at either end of a window, which is more than
-  0.5% of its ideal.
+  poll interval each, whatever their weights, and the share tests hold them
+  to their weighted ideal like any other.
+* Whole words. Over ``N`` rounds at a steady credit of ``x`` words a round,
+  whole-word grants pay ``floor(N x)`` or ``ceil(N x)`` words, as the
+  fraction that the deficit holds when the window opens decides, and a static
+  table has windows of both. Below 200 words of ideal, often only one of the
+  two lies within 0.5%, so the figure holds in some windows and misses in
+  others, whatever the rule. Allocations of equal weight carry the same
+  fraction and miss together.
 * Changing traffic. A round credits the words of the previous round, so a
   round with more words than its predecessor leaves the difference unused,
-  and one with fewer spreads the shortfall.
+  and one with fewer spreads the shortfall. A spread in the last frames of a
+  window leaves more than a word in the deficits of the late part of the lap.
+* Idle fractions. The pool takes off the fraction that the deficit of an
+  idle, limited or capped entry keeps, although no lap pays it, so about
+  half a word per such entry and round is unused.
+* Reports above a round's credit. A queue whose report exceeds its credit of
+  one round, because it waited for a poll or because its class has no share
+  beside a saturated class ahead of it, is paid over more than one round and
+  waits longer than ``2P`` frames.
 
 Quiet windows
 -------------
@@ -806,6 +855,8 @@ Field         Value
 ``KIND``      the kind of the entry as decided in pass 2 of a round's first
               job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
               a sharing entry
+``LIM``       ``LM`` of a ``LAP`` or ``CAP`` entry in a round's first job,
+              ``st.LIM`` otherwise, zero for any other entry
 ============  =============================================================
 
 The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
@@ -825,12 +876,14 @@ Value                              Bits   Note
 ``Q``, ``N2``, ``N3``              30
 ``W(c)``                           18
 ``CT``                             32
-``LT``, ``WS(c)``, ``UW``          26
+``LT``, ``WS(c)``, ``WL(c)``       26
+``UW``, ``UL``                     26
 ``R``, ``RA``                      22
 ``RM``                             19
 ``LR``                             16
 ``UO``                             17
 ``SUP``                            29     signed
+``ER``                             24     signed
 ``K``                              17
 ``NDL``, ``NBL``, ``ND(c)``        11
 ``NDW``, ``NBW``                   11
@@ -844,8 +897,9 @@ Implementation
 --------------
 
 The rounds need no group tables, claims, capped-load table or balancer. Per
-port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` joins
-the asg state table. The per-ONU want RAM is one one-read one-write
+port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and
+``LIM`` join the asg state table, and pass 3 reads ``DL2`` from the scratch
+table that pass 2 writes. The per-ONU want RAM is one one-read one-write
 register-file macro of ``NONU`` words, used by one job at a time, with the
 last write forwarded to a read of the same ONU in its cycle, because pass 3
 can add to one ONU in consecutive cycles. A flop per group of words records
@@ -854,6 +908,8 @@ clearing pass.
 
 Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
 before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
+The ``ER`` term of a limited ``CAP`` entry takes two 7 x 16 multiplies by
+``FL`` in pass 3, and ``P x MX`` in pass 2 is a shift.
 Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
 stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
 no logic. The quanta are two 30-bit divisions of the iterative divider in a

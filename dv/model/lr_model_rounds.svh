@@ -34,6 +34,7 @@ reg mr_lap[0:1];
 
 // entry state, copy 0 base and copy 1 pending
 integer mr_kind[0:2*MDL_NALLOC-1];
+reg mr_lim[0:2*MDL_NALLOC-1];
 
 // job results beyond the grant records
 reg mr_round_start;
@@ -58,6 +59,8 @@ integer mr_xf_new;
 integer mr_xh_new;
 reg mr_cc;
 longint mr_uw;
+longint mr_ul;
+longint mr_er;
 longint mr_uo;
 longint mr_sup;
 longint mr_k;
@@ -81,6 +84,8 @@ integer mr_lap_grant[0:MDL_NALLOC-1];
 // per-ONU want RAM of the job
 longint mr_ws_na[0:MDL_NONU-1];
 longint mr_ws_be[0:MDL_NONU-1];
+longint mr_wl_na[0:MDL_NONU-1];
+longint mr_wl_be[0:MDL_NONU-1];
 integer mr_nd_na[0:MDL_NONU-1];
 integer mr_nd_be[0:MDL_NONU-1];
 integer mr_prf[0:MDL_NONU-1];
@@ -88,6 +93,7 @@ reg mr_mem[0:MDL_NONU-1];
 
 // working values of one job
 integer mr_job_kind[0:MDL_NALLOC-1];
+reg mr_job_lim[0:MDL_NALLOC-1];
 reg mr_count_cut;
 longint mr_ov;
 integer mr_ov_onu;
@@ -96,7 +102,7 @@ longint mr_ovc;
 // Port and entry state packed into one vector each, so that a caller that keeps the state of
 // several ports between jobs copies it without naming every field.
 localparam integer MR_PORT_W = 3 + 3 + 3 + 1 + 1 + 16 + 22 + 8 + 9 + 1 + 30 + 30;
-localparam integer MR_ENTRY_W = 2;
+localparam integer MR_ENTRY_W = 3;
 
 function automatic [MR_PORT_W-1:0] mr_port_pack(input integer k);
   reg [2:0] e;
@@ -141,11 +147,14 @@ task automatic mr_port_unpack(input integer k, input [MR_PORT_W-1:0] value);
 endtask
 
 function automatic [MR_ENTRY_W-1:0] mr_entry_pack(input integer k, input integer i);
-  mr_entry_pack = mr_kind[k*MDL_NALLOC+i];
+  mr_entry_pack = {mr_lim[k*MDL_NALLOC+i], mr_kind[k*MDL_NALLOC+i][1:0]};
 endfunction
 
 task automatic mr_entry_unpack(input integer k, input integer i, input [MR_ENTRY_W-1:0] value);
-  mr_kind[k*MDL_NALLOC+i] = value;
+  begin
+    mr_kind[k*MDL_NALLOC+i] = value[1:0];
+    mr_lim[k*MDL_NALLOC+i] = value[2];
+  end
 endtask
 
 // clear every rounds state copy, as after reset
@@ -167,7 +176,10 @@ task automatic mr_reset_state;
       mr_qb[i] = 0;
       mr_lap[i] = 1'b1;
     end
-    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) mr_kind[i] = MR_NONE;
+    for (i = 0; i < 2 * MDL_NALLOC; i = i + 1) begin
+      mr_kind[i] = MR_NONE;
+      mr_lim[i] = 1'b0;
+    end
   end
 endtask
 
@@ -269,6 +281,11 @@ function automatic longint mr_scale(input longint want);
   mr_scale = (want * mr_k) >>> 16;
 endfunction
 
+// want of one class of an ONU in the frame, its limited part unscaled
+function automatic longint mr_onu_want(input longint want, input longint limited);
+  mr_onu_want = limited + mr_scale(want - limited);
+endfunction
+
 // one map job in rounds: passes 2 to 4 and the new port state
 task automatic mr_rounds_job(input integer src);
   integer i;
@@ -359,6 +376,8 @@ task automatic mr_rounds_job(input integer src);
     for (o = 0; o < MDL_NONU; o = o + 1) begin
       mr_ws_na[o] = 0;
       mr_ws_be[o] = 0;
+      mr_wl_na[o] = 0;
+      mr_wl_be[o] = 0;
       mr_nd_na[o] = 0;
       mr_nd_be[o] = 0;
       mr_prf[o] = 0;
@@ -416,6 +435,10 @@ task automatic mr_rounds_job(input integer src);
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
             mr_lt = mr_lt + mr_lmin(lr, 32767);
+          end else if (256 * mx * period < crp && period > 1 && ma_dl[i] < mx * period && ma_dl[i] < 65535) begin
+            kind = MR_CAP;
+            mr_lm[i] = 1'b1;
+            mr_ct = mr_ct + ma_dl[i];
           end else if (256 * mx * period < crp && period > 1) begin
             kind = MR_CAP;
             mr_ct = mr_ct + period * mr_lmin(mx, lr);
@@ -441,6 +464,7 @@ task automatic mr_rounds_job(input integer src);
         end
       end
       mr_job_kind[i] = kind;
+      mr_job_lim[i] = (kind == MR_LAP || kind == MR_CAP) && (mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i]);
     end
     if (new_r2 < 0) new_r2 = (ma_r2[src] + 1) % MDL_NALLOC;
     mr_class_words = ma_cl;
@@ -470,6 +494,8 @@ task automatic mr_rounds_job(input integer src);
     mr_nbl = 0;
     mr_cc = 1'b0;
     mr_uw = 0;
+    mr_ul = 0;
+    mr_er = 0;
     mr_uo = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i)) begin
@@ -489,6 +515,12 @@ task automatic mr_rounds_job(input integer src);
         if (mr_round_start && kind == MR_LAP && !mr_lz[i])
           mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lr[i], 32767) : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
+
+        // a limited capped entry is credited its demand once, over whole words it still held
+        if (mr_round_start && kind == MR_CAP && mr_job_lim[i]) begin
+          mr_d1[i] = mr_lmin(mr_d1[i], mr_frac(mr_d1[i]));
+          mr_credit[i] = 256 * ma_dl[i];
+        end
         mr_d1[i] = mr_d1[i] + mr_credit[i];
         if (mr_d1[i] >= MR_DEF_MAX) begin
           mr_overflow = mr_overflow + 1;
@@ -496,7 +528,15 @@ task automatic mr_rounds_job(input integer src);
           mr_d1[i] = MR_DEF_MAX;
         end
         ma_d2[i] = mr_d1[i];
-        if (kind == MR_CAP) begin
+        if (kind == MR_CAP && mr_job_lim[i]) begin
+          mr_grant(i, mr_lmin(mr_lmin(mx, ma_limit[i]), mr_wh(mr_d1[i])), granted);
+          ma_d2[i] = (granted >= ma_dl[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
+          mr_every_grant[i] = granted;
+
+          // words that the later frames of the round gain as the credit drains
+          mr_er = mr_er + mr_fl * granted - mr_lmin(mr_wh(mr_d1[i]), mr_fl * mx);
+          if (mr_count_cut) mr_cc = 1'b1;
+        end else if (kind == MR_CAP) begin
           mr_grant(i, mr_lmin(mx, ma_limit[i]), granted);
           ma_d2[i] = mr_frac(mr_d1[i]);
           mr_every_grant[i] = granted;
@@ -517,6 +557,13 @@ task automatic mr_rounds_job(input integer src);
           if (class_code == 2) mr_ws_na[o] = mr_ws_na[o] + mr_wn[i];
           else mr_ws_be[o] = mr_ws_be[o] + mr_wn[i];
           mr_uw = mr_uw + mr_wn[i];
+
+          // the want of a limited entry is paid unscaled
+          if (mr_job_lim[i]) begin
+            if (class_code == 2) mr_wl_na[o] = mr_wl_na[o] + mr_wn[i];
+            else mr_wl_be[o] = mr_wl_be[o] + mr_wn[i];
+            mr_ul = mr_ul + mr_wn[i];
+          end
           if (ma_reg[i] == 0 && class_code == 2) mr_nd_na[o] = mr_nd_na[o] + 1;
           if (ma_reg[i] == 0 && class_code == 3) mr_nd_be[o] = mr_nd_be[o] + 1;
           mr_prf[o] = ma_f_prof(i);
@@ -535,12 +582,14 @@ task automatic mr_rounds_job(input integer src);
 
     mr_width(mr_uw, 0, (64'sd1 <<< 26) - 1);
     mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
+    mr_width(mr_ul, 0, (64'sd1 <<< 26) - 1);
+    mr_width(mr_er, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
 
     // shortfall fraction
-    mr_sup = mr_fl * ma_cl - mr_uo;
+    mr_sup = mr_fl * ma_cl + mr_er - mr_uo;
     if (mr_round_start || mr_uw == 0 || mr_sup >= mr_uw) mr_k = MR_K_ONE;
-    else if (mr_sup <= 0) mr_k = 0;
-    else mr_divide(mr_sup * MR_K_ONE, mr_uw, 17, mr_k);
+    else if (mr_sup <= mr_ul) mr_k = 0;
+    else mr_divide((mr_sup - mr_ul) * MR_K_ONE, mr_uw - mr_ul, 17, mr_k);
 
     // lap scan from the cursor over whole ONUs
     lw = ma_cl;
@@ -555,8 +604,8 @@ task automatic mr_rounds_job(input integer src);
     cd_be = 0;
     while (ld + mr_nt < MDL_NONU && mr_cuto < 0) begin
       o = mr_lp((ls + ld + mr_nt) % MDL_NONU);
-      s_na = mr_scale(mr_ws_na[o]);
-      s_be = mr_scale(mr_ws_be[o]);
+      s_na = mr_onu_want(mr_ws_na[o], mr_wl_na[o]);
+      s_be = mr_onu_want(mr_ws_be[o], mr_wl_be[o]);
       nb = ma_open[o] ? 0 : 1;
       ohc = ma_oh[mr_prf[o]] * nb;
       nd = mr_nd_na[o] + mr_nd_be[o];
@@ -598,8 +647,8 @@ task automatic mr_rounds_job(input integer src);
     mr_full = 1'b0;
     for (k = 0; ld + k < MDL_NONU && !mr_full; k = k + 1) begin
       o = mr_lp((ls + ld + k) % MDL_NONU);
-      s_na = mr_scale(mr_ws_na[o]);
-      s_be = mr_scale(mr_ws_be[o]);
+      s_na = mr_onu_want(mr_ws_na[o], mr_wl_na[o]);
+      s_be = mr_onu_want(mr_ws_be[o], mr_wl_be[o]);
       nb = ma_open[o] ? 0 : 1;
       ohc = ma_oh[mr_prf[o]] * nb;
       if (s_na + s_be > 0 && s_na + s_be + ohc > mw) begin
@@ -644,7 +693,7 @@ task automatic mr_rounds_job(input integer src);
         class_code = ma_f_class(i);
         o = ma_f_onu(i);
         position = (mr_lp(o) - ls - ld + 2 * MDL_NONU) % MDL_NONU;
-        want = mr_scale(mr_wn[i]);
+        want = mr_job_lim[i] ? mr_wn[i] : mr_scale(mr_wn[i]);
         nd = (ma_reg[i] == 0) ? 1 : 0;
         if (position >= mr_nt && o != mr_cuto) want = 0;
         else if (position >= mr_nt && class_code == 2) want = (cd_na >= nd) ? mr_lmin(want, cw_na) : 0;
@@ -671,6 +720,8 @@ task automatic mr_rounds_job(input integer src);
       mr_width(ma_d2[i], MR_DEF_MIN, MR_DEF_MAX);
       mr_kind[i] = mr_kind[src*MDL_NALLOC+i];
       mr_kind[MDL_NALLOC+i] = mr_job_kind[i];
+      mr_lim[i] = mr_lim[src*MDL_NALLOC+i];
+      mr_lim[MDL_NALLOC+i] = mr_job_lim[i];
       ma_pass4_entry(i, src);
     end
 

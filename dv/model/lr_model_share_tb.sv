@@ -627,7 +627,12 @@ module lr_model_share_tb;
             mark_seen[i*MARKS+mark_tail[i]%MARKS] = -1;
             mark_tail[i] = mark_tail[i] + 1;
           end else if (rec_mark[k] >= 0) begin
+            // count a report that finds its queue's marks full as late, because 16 wait before it
             marks_dropped = marks_dropped + 1;
+            if (measuring) begin
+              latency_count = latency_count + 1;
+              latency_outside = latency_outside + 1;
+            end
           end
         end
         rec_head = rec_head + 1;
@@ -709,6 +714,9 @@ module lr_model_share_tb;
               latency_worst_index = i;
             end
             if (latency > 2 * period) begin
+              if (trace != 0)
+                $display("trace late report: allocation %0d seen in frame %0d served in frame %0d, %0d words", i,
+                         mark_seen[k], frame, mark_words[k]);
               latency_outside = latency_outside + 1;
               if (latency - 2 * period > latency_bound) latency_bound = latency - 2 * period;
             end
@@ -749,6 +757,7 @@ module lr_model_share_tb;
     integer compared;
     integer outside;
     integer exceptions;
+    integer near_outside;
     integer capped;
     integer capped_outside;
     integer worst_index;
@@ -783,7 +792,7 @@ module lr_model_share_tb;
       end
       mi_fill;
 
-      // A class whose saturated allocations got nothing but one-word poll grants had no share to divide.
+      // note a class whose saturated allocations got nothing but one-word poll grants
       poll_only = 1'b1;
       for (i = 0; i < NALLOC; i = i + 1)
         if (mi_member[i] && (all_members || share_role[p*NALLOC+i] == ROLE_SATURATED) &&
@@ -793,6 +802,7 @@ module lr_model_share_tb;
       compared = 0;
       outside = 0;
       exceptions = 0;
+      near_outside = 0;
       worst = 0.0;
       worst_index = -1;
       capped = 0;
@@ -849,6 +859,9 @@ module lr_model_share_tb;
             end
             if (mi_outside(i, mi_words[i], 5, 1000)) begin
               outside = outside + 1;
+              difference = mi_words[i] * mi_den - ideal_scaled;
+              if (difference < 0) difference = -difference;
+              if (difference < mi_den) near_outside = near_outside + 1;
               if (outside <= 5)
                 $display("  allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%)", i, mi_weight[i],
                          mi_words[i], mi_ideal(i), error * 100.0);
@@ -857,16 +870,14 @@ module lr_model_share_tb;
         end
       end
       outside = outside + capped_outside;
-      if (poll_only && compared + capped > 0) begin
-        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words, so the class had no share to compare; %0d would be outside 0.5%%, worst %0.3f%%",
-                 p, class_code, mi_total, outside, worst * 100.0);
-        outside = 0;
-        exceptions = 0;
-        worst = 0.0;
-        worst_index = -1;
-      end
+      if (poll_only && compared + capped > 0)
+        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words", p, class_code,
+                 mi_total);
       if (worst_index < 0 && capped > 0) worst_index = capped_first;
       if (worst_index < 0 && compared > 0) worst_index = compared_first;
+      if (outside > 0)
+        $display("port %0d class %0d: %0d of the saturated allocations outside 0.5%% lie within one word of their ideal",
+                 p, class_code, near_outside);
       if (worst_index >= 0)
         $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
                  p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
@@ -1099,9 +1110,9 @@ module lr_model_share_tb;
                    ma_reg[trace_alloc], mr_kind[NALLOC+trace_alloc], mr_credit[trace_alloc], ma_def[trace_alloc],
                    ma_def[NALLOC+trace_alloc], mr_round_start, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
         if (trace != 0)
-          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d", f,
+          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d r %0d pool %0d ds %0d ct %0d lt %0d sw %0d overhead %0d", f,
                    mr_round_start, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_wc, mr_lap_end, mr_class_words, ma_cl, ma_gl, ma_bl, mr_k,
-                   mr_ndl, 1 << mr_ej);
+                   mr_ndl, 1 << mr_ej, mr_r, mr_pool, mr_ds, mr_ct, mr_lt, mr_sw, mr_ov);
         if (measuring && f + 1 >= window_end) begin
           measuring = 1'b0;
           last_lap_open = share_rounds != 0 && mr_ld[1] < NONU;
