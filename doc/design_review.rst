@@ -173,9 +173,10 @@ TESTS='model_share_*'`` on this release.
        ``top_share_on_off`` fail, known issues, with the figures of the
        test plan. Under the rounds ``model_share_mixed`` passes (worst
        0.242%), and ``model_share_fair_share_random`` (4 allocations
-       outside 0.5%, worst 0.689%) and ``model_share_on_off`` (2 outside,
-       worst 0.534%, and demand-limited reports served up to 11 frames
-       after they were seen, against 2P = 4) fail, known issues
+       outside 0.5%, worst 0.689%) and ``model_share_on_off`` (every
+       allocation within 0.5%, worst 0.414%, but demand-limited reports
+       served up to 5 frames after they were seen, against 2P = 4) fail,
+       known issues
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -561,13 +562,14 @@ measures the case on the model, with its verdict.
        non-assured class with no saturated allocation on port 0) and
        ``model_share_small_weight`` (a non-assured class that starts from
        a quantum of zero)
-     - open in the engine, known issue. Rounds:
-       ``model_share_small_weight`` passes. ``model_share_classes`` fails,
-       known issue: 4 best-effort allocations of port 0 outside 0.5%
-       (worst 0.593%), demand-limited reports of port 0 served up to one
-       frame beyond 2P, and best-effort reports of port 1, beside saturated
-       non-assured allocations, up to 73 frames after they were seen
-       against 2P = 8
+     - open in the engine, known issue. Rounds: the non-assured
+       allocation of ``model_share_small_weight`` gets its share, but the
+       test fails, known issue, because its best-effort allocations get
+       only one-word poll grants (911 outside 0.5%, worst 59.561%).
+       ``model_share_classes`` passes on port 0 and fails on port 1, known
+       issue: its best-effort allocations beside saturated non-assured
+       ones get only poll words, so 156 lie outside 0.5% (worst 61.727%)
+       and their reports wait up to 73 frames against 2P = 8
    * - 32
      - With a DBA cycle of several frames, a group served earlier in the
        cycle is predicted capped and looks empty, so allocations move
@@ -585,10 +587,8 @@ measures the case on the model, with its verdict.
        ``model_share_max_above_dba5``
      - open in the engine, both tests known issues. Rounds:
        ``model_share_mixed_dba8`` passes (worst 0.150%).
-       ``model_share_mixed_dba4`` keeps every saturated allocation within
-       0.5% (worst 0.364%) but fails, known issue, on demand-limited
-       reports served up to 5 frames after they were seen against
-       2P = 4. ``model_share_max_above_dba3`` (4 outside, worst 0.561%),
+       ``model_share_mixed_dba4`` passes (worst 0.296%, reports served
+       within 3 frames against 2P = 4). ``model_share_max_above_dba3`` (4 outside, worst 0.561%),
        ``_dba4`` (1 outside, worst 1.060%) and ``_dba5`` (5 outside, worst
        0.800%) fail, known issues
    * - 33
@@ -605,9 +605,9 @@ measures the case on the model, with its verdict.
        ``model_share_mixed``, ``model_share_on_off``
      - open in the engine, both tests known issues. Rounds:
        ``model_share_mixed`` passes (worst 0.242%).
-       ``model_share_on_off`` fails, known issue: 2 outside 0.5% (worst
-       0.534%), and demand-limited reports served up to 11 frames after
-       they were seen against 2P = 4
+       ``model_share_on_off`` fails, known issue: every allocation within
+       0.5% (worst 0.414%), but demand-limited reports served up to 5
+       frames after they were seen against 2P = 4
    * - 34
      - Balancing stops while two groups are still more than one claim
        apart (equal weights with two allocations idle: +0.59%).
@@ -708,7 +708,7 @@ measures the case on the model, with its verdict.
      - engine: ``top_share_mixed``, ``top_share_max_rate``. Rounds:
        ``model_share_max_rate``, ``model_share_capped_limited``
      - open in the engine, both tests known issues. Rounds: both pass
-       (worst 0.260% and 0.199%)
+       (worst 0.260% and 0.380%)
    * - 42
      - The truncated fraction of each credit is not carried, so light
        weights in a class with few words are never credited.
@@ -720,8 +720,11 @@ measures the case on the model, with its verdict.
        words.
      - Rounds: ``model_share_weight_one_dba8``,
        ``model_share_small_weight``
-     - open in the engine, no engine test. Rounds: both pass (worst
-       0.150% and 0.000%)
+     - open in the engine, no engine test. Rounds:
+       ``model_share_weight_one_dba8`` passes (worst 0.150%). The
+       non-assured allocation of ``model_share_small_weight`` gets its
+       share, and the test fails on its best-effort allocations, which get
+       only poll grants (row 31)
    * - 43
      - The text misstates the unit of the remainder and claims that
        every move lowers the sum of squared group weights.
@@ -798,8 +801,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        demand-limited and capped ones, every capped allocation held within
        0.5% of its cap and every demand-limited report served within 2P
        frames)
-     - open in the engine, no engine test. Rounds: passes (worst 0.199%,
-       0.297% of the class words unused, reports served within 7 frames
+     - open in the engine, no engine test. Rounds: passes (worst 0.380%,
+       0.321% of the class words unused, reports served within 7 frames
        against 2P = 8)
    * - 51
      - With a 200-word maximum above every share, every saturated
@@ -1167,10 +1170,11 @@ named ``model_share_*`` tests measure the rule on the model only.
      - ``model_share_heavy_na``, ``model_share_capped_limited``, which
        print and bound the words left unused
      - open in the engine. Rounds: ``model_share_capped_limited`` passes
-       (worst 0.199%, 0.297% unused). ``model_share_heavy_na`` fails,
+       (worst 0.380%, 0.321% unused). ``model_share_heavy_na`` fails,
        known issue: beside four demand-limited non-assured allocations
-       with large credits, 16.121% of the class words are unused and 29
-       best-effort allocations lie outside 0.5% (worst 1.953%)
+       with large credits, 0.638% of the class words are unused and 14
+       best-effort allocations lie outside 0.5% (worst 1.463%), each
+       within one word of an ideal below 200 words
    * - 72
      - A round with fewer words than the last left its tail unpaid. A
        10,000-word ranging window in the last round of a share window left
@@ -1186,7 +1190,7 @@ named ``model_share_*`` tests measure the rule on the model only.
      - ``model_share_ranging``, ``model_share_period_swing``,
        ``model_share_assured_on_off``
      - open in the engine. Rounds: ``model_share_ranging`` passes (worst
-       0.444%, 0.485% unused). ``model_share_period_swing`` fails, known
+       0.455%, 0.476% unused). ``model_share_period_swing`` fails, known
        issue: 3.818% of the class words unused, 3 laps not ended and 1
        allocation outside 0.5% (worst 0.526%).
        ``model_share_assured_on_off`` fails, known issue: 1.642% unused
@@ -1203,5 +1207,7 @@ named ``model_share_*`` tests measure the rule on the model only.
      - ``model_share_small_weight``, which also checks that best effort
        takes at most 0.5% of the sharing words while the non-assured
        allocation is below its cap
-     - open in the engine. Rounds: passes (worst 0.000%, no deficit at its
-       bound)
+     - open in the engine. Rounds: the non-assured allocation gets its
+       share and no deficit reaches its bound, but the test fails, known
+       issue, because the best-effort allocations get only one-word poll
+       grants (911 outside 0.5%, worst 59.561%)

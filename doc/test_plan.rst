@@ -375,9 +375,8 @@ TESTS='model_share_*'`` on this release.
      - passes, worst 0.242%
    * - ``model_share_mixed_dba4``
      - ``top_share_mixed_dba4``
-     - known issue: every allocation within 0.5% (worst 0.364%), but
-       4,898 demand-limited reports served later than 2P = 4 frames, at
-       worst after 5
+     - passes, worst 0.296%, every demand-limited report served within
+       3 frames against 2P = 4
    * - ``model_share_mixed_dba8``
      - ``top_share_mixed_dba8``
      - passes, worst 0.150%
@@ -386,13 +385,15 @@ TESTS='model_share_*'`` on this release.
      - passes, worst 0.260%
    * - ``model_share_classes``
      - ``top_share_classes``
-     - known issue: 4 best-effort allocations outside 0.5% (worst
-       0.593%), and 1,546 demand-limited reports served later than 2P, at
-       worst after 73 frames
+     - known issue: port 0 passes. On port 1 the best-effort
+       allocations beside saturated non-assured ones receive only poll
+       words, so 156 lie outside 0.5% (worst 61.727%) and 1,491 of their
+       reports are served later than 2P, at worst after 73 frames
    * - ``model_share_on_off``
      - ``top_share_on_off``
-     - known issue: 2 allocations outside 0.5% (worst 0.534%), and 41
-       reports served later than 2P = 4 frames, at worst after 11
+     - known issue: every allocation within 0.5% (worst 0.414%), but 21
+       reports served later than 2P = 4 frames, at worst after 5, because
+       a report that waits for a poll can grow above one round's credit
    * - ``model_share_asg_share``
      - ``asg_share_vl``
      - passes, worst 0.000%
@@ -405,7 +406,7 @@ TESTS='model_share_*'`` on this release.
    * - ``model_share_capped_limited``
      - capped and demand-limited non-assured allocations (design review
        row 50)
-     - passes, worst 0.199%
+     - passes, worst 0.380%
    * - ``model_share_max_above``
      - a 200-word maximum above every share (row 51)
      - passes, worst 0.000%
@@ -439,11 +440,12 @@ TESTS='model_share_*'`` on this release.
    * - ``model_share_heavy_na``
      - four demand-limited non-assured allocations with large credits
        (row 71)
-     - known issue: 16.121% of the class words unused, 29 allocations
-       outside 0.5% (worst 1.953%)
+     - known issue: 14 allocations outside 0.5% (worst 1.463%), every
+       one within a word of an ideal below 200 words, with 0.638% of the
+       class words unused
    * - ``model_share_ranging``
      - a 10,000-word ranging window every 16 frames (row 72)
-     - passes, worst 0.444%
+     - passes, worst 0.455%
    * - ``model_share_period_swing``
      - three quarters of the ONUs disabled and enabled every 32 frames
        (row 72)
@@ -456,7 +458,9 @@ TESTS='model_share_*'`` on this release.
    * - ``model_share_small_weight``
      - one non-assured allocation of weight 1 beside 1,023 best-effort
        ones (row 73)
-     - passes, worst 0.000%
+     - known issue: the best-effort allocations receive only one-word
+       poll grants, every 8 frames whatever their weight, so 911 lie
+       outside 0.5% (worst 59.561%)
 
 Top-level tests
 ---------------
