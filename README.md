@@ -95,6 +95,9 @@ The list names only what runs in this release.
 - Event queue of 16 records per port in a register-file RAM per port, whose rows take a record
   from every source in the same cycle, with per-code enables, a sticky overflow flag and the
   interrupt (`lr_evq`).
+- A reference model written from the documents, which predicts every map, descriptor, burst,
+  timeline event and event record at the pins, with a rounds mode that follows the Sharing in
+  rounds document and a share harness that runs the share tables on the model alone.
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
   ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
 
@@ -162,32 +165,34 @@ COVERAGE=1` taking 1,807 s.
   per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
   lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
   count; the best figure is 178,576.
-- Shares: the sharing rules miss 0.5% with random weights (`top_fair_share_random`) and with idle,
-  demand-limited, capped, mixed-class or on-off allocations (`top_share_*`), with block and model
-  in agreement; the figures are in the results table (design review rows 30 to 44 and 50 to 53).
-  The rules of rounds with one credit per round and a lap over the ONUs, which replace the phase
-  balancer, are not yet written into the Assignment document, the model or the engine. Whole-word
-  grants also put a floor under the error: an allocation whose ideal over the window is 70.4
-  words cannot come closer than 70 words, 0.57% off, and `top_fair_share_random` holds such
-  allocations.
-- Rounds on the model: the 27 `model_share_*` tests run the share tables on the rounds mode of the
-  reference model alone (the engine does not follow the rounds yet). Twelve pass, among them the
-  tables of `top_share_mixed`, `top_share_max_rate`, `top_fair_share` and design review row 73.
-  Fifteen miss. `model_share_max_above` leaves 48.4% of the class words unused with every
-  allocation outside 0.5% (worst 74.2%). It passed with a worst of 0.000% before the model's
-  revision of the every-frame rules in pass 3, and still misses after the partial return of that
-  revision. The cause has not been traced yet. `model_share_heavy_na` has 861 allocations outside
-  0.5% (worst 14.0%), and `model_share_fair_share_random` (worst 0.689%), the `max_above` tables
-  at DBA cycles 3 to 5, the `cap_between` tables (worst 1.5%), `model_share_classes`,
-  `model_share_on_off`, `model_share_period_swing`, `model_share_assured_on_off` (worst 6.3%) and
-  `model_share_asg_share_mixed` (1.8%) have 1 to 15 each. More than 1% of the class words are
-  unused in `model_share_period_swing` (3.8%) and `model_share_assured_on_off` (1.6%), and 99.98%
-  when the polls of 576 allocations every 8 frames take every spare descriptor
-  (`model_share_heavy_poll8`). Demand-limited reports wait longer than 2P frames in
-  `model_share_mixed_dba4` (5 frames against 4), `model_share_on_off` (11 against 4) and
-  `model_share_classes`, whose best-effort queues wait up to 73 frames beside saturated non-
-  assured allocations. The figures are in the model guide, section "Share harness", and come from
-  `make test TESTS='model_share_*'`.
+- Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
+  weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
+  allocations (`top_share_*`), with block and model in agreement; the figures are in the results
+  table (design review rows 30 to 44 and 50 to 53). The rules of sharing in rounds, which replace
+  the phase balancer and its group sums, are written in the Sharing in rounds document and held by
+  the reference model's rounds mode, but not built into `lr_asg`, because the model does not meet
+  the figure with them (next item). Whole-word grants also put a floor under the error: an
+  allocation whose ideal over the window is 70.4 words cannot come closer than 70 words, 0.57% off.
+- Rounds on the model: the 28 `model_share_*` tests run the share tables on the rounds mode of the
+  reference model alone (`make test TESTS='model_share_*'`). After three attempts at the rules,
+  13 pass and 15 miss, with these best figures. Nine miss only by allocations that lie within one
+  word of an ideal below 200 words, which whole-word grants pay as the floor or the ceiling of
+  their credit depending on where the window opens: `fair_share_random` (4 outside, worst
+  0.689%), `max_above_dba3`, `_dba4` and `_dba5` (4, 1 and 5 outside, worst 1.060%),
+  `cap_between` and `cap_between_dba3` (3 and 6, worst 1.500%), `mixed_onu256` (2, 0.780%),
+  `asg_share_mixed` (1, 1.828%) and `heavy_na` (14, 1.463%). `fair_share_random` has 0 to 10
+  allocations outside as the warm-up moves from 128 to 256 frames. In `small_weight` and on port 1
+  of `classes` the best-effort allocations beside a saturated non-assured one receive only
+  one-word poll grants, 911 and 156 outside (worst 59.6% and 61.7%), and their reports wait up to
+  73 frames against 2P = 8; the verdict has no exemption for such a class. `on_off` holds every
+  allocation within 0.5% but serves 21 reports later than 2P = 4 frames (at worst after 5),
+  because a report that waits for a poll can grow above one round's credit. `assured_on_off`
+  (15 outside, worst 6.297%, 1.642% of the class words unused) carries changing assured traffic
+  in its rounds, `period_swing` leaves 3.818% unused when the polls of 768 returning allocations
+  take every descriptor of two frames, and in `heavy_poll8` the polls of 576 allocations every 8
+  frames take every spare descriptor (99.98% unused). The harness makes no fallback and discards
+  no map, and the `heavy` table polls every 64 frames unless `+poll` is given. The figures are in
+  the reference model guide, section "Share harness".
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
