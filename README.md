@@ -95,7 +95,7 @@ The list names only what runs in this release.
 - Event queue of 16 records per port in a register-file RAM per port, whose rows take a record
   from every source in the same cycle, with per-code enables, a sticky overflow flag and the
   interrupt (`lr_evq`).
-- A reference model written from the documents, which predicts every map, descriptor, burst,
+- A reference model written from the documents, which predicts the maps, descriptors, bursts,
   timeline event and event record at the pins, with a rounds mode that follows the Sharing in
   rounds document and a share harness that runs the share tables on the model alone.
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
