@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/include
++incdir+dv/csr
 rtl/common/lr_spram.v
 rtl/common/lr_tpram.v
 rtl/csr/lr_csr_slice.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/include
++incdir+dv/csr
 +define+CSR_TB_SMALL
 rtl/common/lr_spram.v
 rtl/common/lr_tpram.v

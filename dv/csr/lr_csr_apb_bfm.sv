@@ -1,6 +1,7 @@
 // APB4 master for unit tests
 module lr_csr_apb_bfm #(
-    parameter integer MAX_WAIT = 20000
+    parameter integer MAX_WAIT = 20000,
+    parameter integer STREAM = 0
 ) (
     input wire clk,
     output reg psel,
@@ -15,9 +16,23 @@ module lr_csr_apb_bfm #(
     input wire pslverr
 );
 
+  `include "lr_csr_stream.svh"
+
   integer last_waits = 0;
   integer timeouts = 0;
   reg early_start = 1'b0;
+  bit [63:0] stream_state;
+  bit stream_ready = 0;
+
+  // draw from the stream of this model, started by its first draw
+  function automatic int unsigned draw();
+    bit [63:0] z;
+    if (!stream_ready) stream_state = stream_start(stream_seed(), STREAM);
+    stream_ready = 1;
+    stream_state = stream_state + STREAM_STEP;
+    z = stream_mix(stream_state);
+    return z[63:32];
+  endfunction
 
   initial begin
     psel = 1'b0;
@@ -38,7 +53,7 @@ module lr_csr_apb_bfm #(
       paddr = addr;
       pwdata = data;
       pstrb = strb;
-      pprot = 3'($urandom);
+      pprot = 3'(draw());
       early_start = 1'b1;
     end
   endtask
@@ -56,7 +71,7 @@ module lr_csr_apb_bfm #(
         paddr <= addr;
         pwdata <= data;
         pstrb <= strb;
-        pprot <= 3'($urandom);
+        pprot <= 3'(draw());
       end
       early_start = 1'b0;
       @(posedge clk);

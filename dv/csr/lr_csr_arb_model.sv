@@ -1,7 +1,8 @@
 // Slice grant model with random delays
 module lr_csr_arb_model #(
     parameter integer NPORT = 4,
-    parameter integer NREQ  = 3
+    parameter integer NREQ  = 3,
+    parameter integer STREAM = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,6 +11,8 @@ module lr_csr_arb_model #(
     output reg [NPORT*NREQ-1:0] gnt
 );
 
+  `include "lr_csr_stream.svh"
+
   integer grant_percent = 50;
   reg [NPORT-1:0] slot_q;
   reg [7:0] pointer_q[0:NPORT-1];
@@ -17,6 +20,18 @@ module lr_csr_arb_model #(
   integer r;
   integer k;
   integer pick;
+  bit [63:0] stream_state;
+  bit stream_ready = 0;
+
+  // draw from the stream of this model, started by its first draw
+  function automatic int unsigned draw();
+    bit [63:0] z;
+    if (!stream_ready) stream_state = stream_start(stream_seed(), STREAM);
+    stream_ready = 1;
+    stream_state = stream_state + STREAM_STEP;
+    z = stream_mix(stream_state);
+    return z[63:32];
+  endfunction
 
   // draw the cycles in which a slice has a free slot
   always @(posedge clk or negedge rst_n) begin
@@ -27,7 +42,7 @@ module lr_csr_arb_model #(
       end
     end else begin
       for (p = 0; p < NPORT; p = p + 1) begin
-        slot_q[p] <= ($urandom % 100) < grant_percent;
+        slot_q[p] <= (draw() % 100) < grant_percent;
         for (r = 0; r < NREQ; r = r + 1) begin
           if (gnt[p*NREQ+r]) begin
             pointer_q[p] <= 8'((r + 1) % NREQ);

@@ -6,6 +6,7 @@ module lr_csr_tb;
   `include "lr_defs.vh"
   `include "lr_regs.vh"
   `include "lr_tb_check.svh"
+  `include "lr_csr_stream.svh"
 
 `ifdef CSR_TB_SMALL
   localparam integer NALLOC = 64;
@@ -30,6 +31,30 @@ module lr_csr_tb;
   localparam integer W_EVQ_FIRST = 32;
   localparam integer W_EVQ_LAST = 35;
   localparam integer W_ONU_EN = 40;
+
+  // random streams, one for every process that draws
+  localparam integer S_MAIN = 0;
+  localparam integer S_READER = 1;
+  localparam integer S_RACE = 2;
+  localparam integer S_HOLD = 3;
+  localparam integer S_BUILD = 4;
+  localparam integer S_APB = S_BUILD + NPORT;
+  localparam integer S_UR = S_APB + 1;
+  localparam integer S_ARB = S_APB + 2;
+  localparam integer STREAMS = S_BUILD + NPORT;
+
+  bit [63:0] stream_state[STREAMS];
+  bit stream_ready[STREAMS];
+
+  // draw from one stream, started by its first draw
+  function automatic int unsigned draw(input int stream);
+    bit [63:0] z;
+    if (!stream_ready[stream]) stream_state[stream] = stream_start(stream_seed(), stream);
+    stream_ready[stream] = 1;
+    stream_state[stream] = stream_state[stream] + STREAM_STEP;
+    z = stream_mix(stream_state[stream]);
+    return z[63:32];
+  endfunction
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -153,8 +178,9 @@ module lr_csr_tb;
   );
 
   lr_csr_ur_bfm #(
-      .NTGT(LR_UR_NTGT),
-      .MON (LR_UR_MON)
+      .NTGT  (LR_UR_NTGT),
+      .MON   (LR_UR_MON),
+      .STREAM(S_UR)
   ) u_ur (
       .clk(clk),
       .rst_n(rst_n),
@@ -170,7 +196,9 @@ module lr_csr_tb;
       .err(ur_err)
   );
 
-  lr_csr_apb_bfm u_apb (
+  lr_csr_apb_bfm #(
+      .STREAM(S_APB)
+  ) u_apb (
       .clk(clk),
       .psel(psel),
       .penable(penable),
@@ -185,8 +213,9 @@ module lr_csr_tb;
   );
 
   lr_csr_arb_model #(
-      .NPORT(NPORT),
-      .NREQ (NREQ)
+      .NPORT (NPORT),
+      .NREQ  (NREQ),
+      .STREAM(S_ARB)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
@@ -856,7 +885,8 @@ module lr_csr_tb;
   end
 
   // read n entries of one bank over the pass 1 bus
-  task automatic p1_pass(input int p, input bit shadow, input int n, input bit sequential);
+  task automatic p1_pass(input int p, input bit shadow, input int n, input bit sequential,
+                         input int stream);
     bit bank;
     while (p1_busy) @(negedge clk);
     p1_busy = 1'b1;
@@ -869,11 +899,12 @@ module lr_csr_tb;
       asg_p1_rd = 1'b1;
       asg_p1_port = LR_PORT_W'(p);
       asg_p1_bank = bank;
-      asg_p1_index = LR_ALLOC_W'(sequential ? (k % NALLOC) : ($urandom % NALLOC));
+      if (sequential) asg_p1_index = LR_ALLOC_W'(k % NALLOC);
+      else asg_p1_index = LR_ALLOC_W'(draw(stream) % NALLOC);
       @(negedge clk);
     end
     asg_p1_rd = 1'b0;
-    asg_p1_index = LR_ALLOC_W'($urandom);
+    asg_p1_index = LR_ALLOC_W'(draw(stream));
     block[p] = 1'b0;
     reader_use[p*2+bank] = 1'b0;
     p1_busy = 1'b0;
@@ -888,7 +919,7 @@ module lr_csr_tb;
   initial begin
     forever begin
       wait (reader_request);
-      p1_pass(reader_port, 0, reader_count, reader_sequential);
+      p1_pass(reader_port, 0, reader_count, reader_sequential, S_READER);
       reader_request = 0;
     end
   end
@@ -913,9 +944,9 @@ module lr_csr_tb;
         wait (build_req[g] > 0);
         build_req[g]--;
         start_epoch = epoch;
-        repeat ($urandom % build_delay_max + 1) @(posedge clk);
-        if (epoch == start_epoch) p1_pass(g, 1, NALLOC, 1);
-        repeat ($urandom % 8) @(posedge clk);
+        repeat (draw(S_BUILD + g) % build_delay_max + 1) @(posedge clk);
+        if (epoch == start_epoch) p1_pass(g, 1, NALLOC, 1, S_BUILD + g);
+        repeat (draw(S_BUILD + g) % 8) @(posedge clk);
         ok = 1;
         if (fail_builds[g] > 0) begin
           fail_builds[g]--;
@@ -955,10 +986,10 @@ module lr_csr_tb;
   int replay_left[NPORT];
 
   task automatic hold_old_bank(input int p, input bit bank);
-    hold_left[p] = $urandom % (flip_use_max + 1);
+    hold_left[p] = draw(S_HOLD) % (flip_use_max + 1);
     hold_bank[p] = bank;
     if (hold_left[p] > 0) flip_use[p*2+bank] = 1'b1;
-    replay_left[p] = $urandom % (replay_busy_max + 1);
+    replay_left[p] = draw(S_HOLD) % (replay_busy_max + 1);
     if (replay_left[p] > 0) map_bank_busy[p*2+bank] = 1'b1;
   endtask
 
@@ -1118,11 +1149,11 @@ module lr_csr_tb;
   task automatic compare_tables(input int p, input int samples);
     for (int k = 0; k < samples; k++) begin
       int i;
-      i = $urandom % NALLOC;
-      rd_check(tab_addr(0, p, i, $urandom % 3));
-      rd_check(tab_addr(1, p, i, $urandom % 3));
+      i = draw(S_MAIN) % NALLOC;
+      rd_check(tab_addr(0, p, i, draw(S_MAIN) % 3));
+      rd_check(tab_addr(1, p, i, draw(S_MAIN) % 3));
     end
-    p1_pass(p, 0, NALLOC, 1);
+    p1_pass(p, 0, NALLOC, 1, S_MAIN);
   endtask
 
   // early access kinds in the first cycle after reset
@@ -1224,13 +1255,26 @@ module lr_csr_tb;
       for (int w = 0; w < 48; w++) begin
         if (w < 12 || (w >= W_QWN_FIRST && w <= W_EVQ_LAST) || (w >= W_ONU_EN && w < W_ONU_EN + 8)) begin
           for (int k = 0; k < 4; k++) begin
-            reg [31:0] value;
+            reg [31:0] value, low, middle, high;
             reg [ 3:0] strb;
-            value = $urandom;
-            if (w == 1) value = 32'($urandom % 8 + 1) | ($urandom & 32'hFFFF_FFF0);
-            if (w >= 2 && w <= 5) value = {$urandom, 8'd0, 8'($urandom % 80), 8'($urandom % 80)};
-            if (w == 0) value = 32'($urandom % 38881) | ($urandom & 32'hFFFF_0000);
-            strb = (k == 0) ? 4'hF : 4'($urandom);
+            value = draw(S_MAIN);
+            if (w == 1) begin
+              low = draw(S_MAIN);
+              high = draw(S_MAIN);
+              value = 32'(low % 8 + 1) | (high & 32'hFFFF_FFF0);
+            end
+            if (w >= 2 && w <= 5) begin
+              high = draw(S_MAIN);
+              middle = draw(S_MAIN);
+              low = draw(S_MAIN);
+              value = {high[7:0], 8'd0, 8'(middle % 80), 8'(low % 80)};
+            end
+            if (w == 0) begin
+              low = draw(S_MAIN);
+              high = draw(S_MAIN);
+              value = 32'(low % 38881) | (high & 32'hFFFF_0000);
+            end
+            strb = (k == 0) ? 4'hF : 4'(draw(S_MAIN));
             access (1, reg_addr(p, w), value, strb, data, e);
             rd_check(reg_addr(p, w));
           end
@@ -1290,17 +1334,23 @@ module lr_csr_tb;
 
     $display("regs: unit register bus with random latency, errors and data");
     for (int k = 0; k < 400; k++) begin
-      int p;
+      int p, target, index, word;
+      bit write;
       reg [3:0] strb;
-      p = $urandom % NPORT;
-      strb = 4'($urandom);
-      u_ur.lat_max = (k < 200) ? 1 : 1 + $urandom % 12;
-      case ($urandom % 3)
-        0: access ($urandom % 2, reg_addr(p, W_QWN_FIRST + $urandom % 6), $urandom, strb, data, e);
-        1: access ($urandom % 2, reg_addr(p, W_EVQ_FIRST + $urandom % 4), $urandom, strb, data, e);
-        default:
-        access ($urandom % 2, cnt_addr(p, $urandom % NALLOC, $urandom % 4), $urandom, strb, data,
-                e);
+      reg [31:0] value;
+      p = draw(S_MAIN) % NPORT;
+      strb = 4'(draw(S_MAIN));
+      u_ur.lat_max = 1;
+      if (k >= 200) u_ur.lat_max = 1 + draw(S_MAIN) % 12;
+      target = draw(S_MAIN) % 3;
+      write = 1'(draw(S_MAIN) % 2);
+      if (target == 2) index = draw(S_MAIN) % NALLOC;
+      word = draw(S_MAIN) % ((target == 0) ? 6 : 4);
+      value = draw(S_MAIN);
+      case (target)
+        0: access (write, reg_addr(p, W_QWN_FIRST + word), value, strb, data, e);
+        1: access (write, reg_addr(p, W_EVQ_FIRST + word), value, strb, data, e);
+        default: access (write, cnt_addr(p, index, word), value, strb, data, e);
       endcase
     end
     u_ur.lat_max = 6;
@@ -1310,10 +1360,10 @@ module lr_csr_tb;
     $display("regs: tables");
     for (int k = 0; k < 200; k++) begin
       int p, i, c;
-      p = $urandom % NPORT;
-      i = $urandom % NALLOC;
-      c = $urandom % 3;
-      wr(tab_addr(0, p, i, c), $urandom);
+      p = draw(S_MAIN) % NPORT;
+      i = draw(S_MAIN) % NALLOC;
+      c = draw(S_MAIN) % 3;
+      wr(tab_addr(0, p, i, c), draw(S_MAIN));
       rd_check(tab_addr(0, p, i, c));
       rd_check(tab_addr(1, p, i, c));
     end
@@ -1711,13 +1761,17 @@ module lr_csr_tb;
     tb_check(m_copy[p], "copy phase for the race");
     fork
       begin
-        for (int k = 0; k < 30; k++) rd_check(tab_addr(1, p, $urandom % 16, $urandom % 3));
+        for (int k = 0; k < 30; k++) begin
+          int index;
+          index = draw(S_MAIN) % 16;
+          rd_check(tab_addr(1, p, index, draw(S_MAIN) % 3));
+        end
         tb_check(m_copy[p], "active reads ended after the copy");
         rd_check(tab_addr(0, p, 4, 1));
       end
       begin
         repeat (7) @(posedge clk);
-        p1_pass(p, 0, 64, 0);
+        p1_pass(p, 0, 64, 0, S_RACE);
       end
     join
     u_arb.grant_percent = 50;
@@ -1772,18 +1826,21 @@ module lr_csr_tb;
 
   task automatic random_entry(input int p, input int i);
     int cls, onu, prof, spread, fixed, assured, maxr;
-    onu = $urandom % NONU;
+    onu = draw(S_MAIN) % NONU;
     prof = onu % 4;
-    cls = $urandom % 4;
-    spread = (($urandom % 40) == 0) ? ($urandom % 3 + 1) : 0;
-    fixed = ($urandom % 3 == 0) ? $urandom % 6 : 0;
-    if (spread != 0) fixed = (1 << spread) + $urandom % 20;
-    assured = (cls == 0) ? 0 : $urandom % 6;
-    maxr = fixed + assured + $urandom % 10;
-    if (($urandom % 300) == 0) maxr = 0;
-    wr(tab_addr(0, p, i, $urandom % 3), 32'd0);
+    cls = draw(S_MAIN) % 4;
+    spread = 0;
+    if (draw(S_MAIN) % 40 == 0) spread = draw(S_MAIN) % 3 + 1;
+    fixed = 0;
+    if (draw(S_MAIN) % 3 == 0) fixed = draw(S_MAIN) % 6;
+    if (spread != 0) fixed = (1 << spread) + draw(S_MAIN) % 20;
+    assured = 0;
+    if (cls != 0) assured = draw(S_MAIN) % 6;
+    maxr = fixed + assured + draw(S_MAIN) % 10;
+    if ((draw(S_MAIN) % 300) == 0) maxr = 0;
+    wr(tab_addr(0, p, i, draw(S_MAIN) % 3), 32'd0);
     set_entry(p, i, ctrl_word(cls, onu, prof, spread
-              ) & (($urandom % 10 == 0) ? 32'hFFFF_FFFE : 32'hFFFF_FFFF), {16'(assured), 16'(fixed)
+              ) & ((draw(S_MAIN) % 10 == 0) ? 32'hFFFF_FFFE : 32'hFFFF_FFFF), {16'(assured), 16'(fixed)
               }, 32'(maxr));
   endtask
 
@@ -1791,35 +1848,50 @@ module lr_csr_tb;
     int kind, p;
     reg [31:0] data;
     bit e;
-    kind = $urandom % 100;
-    p = $urandom % NPORT;
+    kind = draw(S_MAIN) % 100;
+    p = draw(S_MAIN) % NPORT;
     if (kind < 35) begin
-      random_entry(p, $urandom % NALLOC);
+      random_entry(p, draw(S_MAIN) % NALLOC);
     end else if (kind < 60) begin
-      rd_check(tab_addr($urandom % 2, p, $urandom % NALLOC, $urandom % 4));
+      int index;
+      bit bank;
+      bank = 1'(draw(S_MAIN) % 2);
+      index = draw(S_MAIN) % NALLOC;
+      rd_check(tab_addr(bank, p, index, draw(S_MAIN) % 4));
     end else if (kind < 70) begin
       int w;
-      w = $urandom % 48;
+      reg [31:0] value;
+      w = draw(S_MAIN) % 48;
       if (w == W_COMMIT) w = 0;
-      if (w == 1) access (1, reg_addr(p, w), $urandom % 10, 4'hF, data, e);
-      else if (w == 0) access (1, reg_addr(p, w), 38000 + $urandom % 1000, 4'($urandom), data, e);
-      else access (1, reg_addr(p, w), $urandom, 4'($urandom), data, e);
+      if (w == 1) begin
+        access (1, reg_addr(p, w), draw(S_MAIN) % 10, 4'hF, data, e);
+      end else begin
+        value = draw(S_MAIN);
+        if (w == 0) value = 38000 + value % 1000;
+        access (1, reg_addr(p, w), value, 4'(draw(S_MAIN)), data, e);
+      end
     end else if (kind < 80) begin
-      rd_check(reg_addr(p, $urandom % 48));
+      rd_check(reg_addr(p, draw(S_MAIN) % 48));
     end else if (kind < 82) begin
-      access ($urandom % 2, cnt_addr(p, $urandom % NALLOC, $urandom % 4), $urandom, 4'($urandom),
-              data, e);
+      int index, word;
+      bit write;
+      reg [31:0] value;
+      write = 1'(draw(S_MAIN) % 2);
+      index = draw(S_MAIN) % NALLOC;
+      word = draw(S_MAIN) % 4;
+      value = draw(S_MAIN);
+      access (write, cnt_addr(p, index, word), value, 4'(draw(S_MAIN)), data, e);
     end else if (kind < 84) begin
       if (!m_unsure[p]) access (1, reg_addr(p, W_COMMIT), 32'd1, 4'hF, data, e);
     end else if (kind < 90) begin
       if (!p1_busy && !reader_request) begin
         reader_port = p;
-        reader_count = $urandom % 200 + 1;
-        reader_sequential = 1'($urandom % 2);
+        reader_count = draw(S_MAIN) % 200 + 1;
+        reader_sequential = 1'(draw(S_MAIN) % 2);
         reader_request = 1;
       end
     end else begin
-      repeat ($urandom % 50) @(posedge clk);
+      repeat (draw(S_MAIN) % 50) @(posedge clk);
     end
   endtask
 
@@ -1827,15 +1899,18 @@ module lr_csr_tb;
     $display("random: %0d operations with frame starts on every port", ops);
     for (int p = 0; p < NPORT; p++) begin
       wr(reg_addr(p, 0), 38880);
-      for (int k = 0; k < 4; k++)
-      wr(reg_addr(p, 2 + k), 32'($urandom % 60) | (32'($urandom % 60) << 8));
-      fs_period[p] = 300 + $urandom % 1500;
-      fs_count[p]  = $urandom % fs_period[p];
+      for (int k = 0; k < 4; k++) begin
+        int low;
+        low = draw(S_MAIN) % 60;
+        wr(reg_addr(p, 2 + k), 32'(low) | (32'(draw(S_MAIN) % 60) << 8));
+      end
+      fs_period[p] = 300 + draw(S_MAIN) % 1500;
+      fs_count[p]  = draw(S_MAIN) % fs_period[p];
       fs_auto[p]   = 1;
     end
     for (int n = 0; n < ops; n++) begin
       if (n % 500 == 0) begin
-        u_arb.grant_percent = 10 + $urandom % 90;
+        u_arb.grant_percent = 10 + draw(S_MAIN) % 90;
         $display("random: %0d operations done, grant rate %0d%%", n, u_arb.grant_percent);
       end
       random_op();
@@ -1857,8 +1932,11 @@ module lr_csr_tb;
 
   // random profiles with overheads of 1 to 119 words
   task automatic set_profiles(input int p);
-    for (int k = 0; k < 4; k++)
-      wr(reg_addr(p, 2 + k), 32'($urandom % 60 + 1) | (32'($urandom % 60) << 8));
+    for (int k = 0; k < 4; k++) begin
+      int low;
+      low = draw(S_MAIN) % 60 + 1;
+      wr(reg_addr(p, 2 + k), 32'(low) | (32'(draw(S_MAIN) % 60) << 8));
+    end
   endtask
 
   task automatic test_reset_traffic;
@@ -1868,7 +1946,7 @@ module lr_csr_tb;
     for (int p = 0; p < NPORT; p++) begin
       wr(reg_addr(p, 0), 38880);
       set_profiles(p);
-      fs_period[p] = 200 + $urandom % 300;
+      fs_period[p] = 200 + draw(S_MAIN) % 300;
       fs_auto[p]   = 1;
     end
     for (int n = 0; n < 150; n++) random_op();
@@ -1918,7 +1996,8 @@ module lr_csr_tb;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
-    $display("lr_csr_tb: test %s, %0d allocations, %0d ONUs", test_name, NALLOC, NONU);
+    $display("lr_csr_tb: test %s, seed %0d, %0d allocations, %0d ONUs", test_name, stream_seed(),
+             NALLOC, NONU);
     do_reset(EARLY_NONE);
     wait (csr_init_done);
     @(posedge clk);

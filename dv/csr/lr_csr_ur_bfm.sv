@@ -1,7 +1,8 @@
 // Unit register responder for unit tests
 module lr_csr_ur_bfm #(
     parameter integer NTGT = 3,
-    parameter integer MON  = 2
+    parameter integer MON  = 2,
+    parameter integer STREAM = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,8 @@ module lr_csr_ur_bfm #(
     output reg [NTGT*32-1:0] rdata,
     output reg [NTGT-1:0] err
 );
+
+  `include "lr_csr_stream.svh"
 
   // answer latency 1 to lat_max cycles, error in err_percent of the answers
   integer lat_max = 6;
@@ -35,6 +38,19 @@ module lr_csr_ur_bfm #(
   reg [3:0] seen_strb;
   bit answer_err;
   reg [31:0] answer_rdata;
+
+  bit [63:0] stream_state;
+  bit stream_ready = 0;
+
+  // draw from the stream of this model, started by its first draw
+  function automatic int unsigned draw();
+    bit [63:0] z;
+    if (!stream_ready) stream_state = stream_start(stream_seed(), STREAM);
+    stream_ready = 1;
+    stream_state = stream_state + STREAM_STEP;
+    z = stream_mix(stream_state);
+    return z[63:32];
+  endfunction
 
   initial begin
     done  = '0;
@@ -58,15 +74,15 @@ module lr_csr_ur_bfm #(
         if (req[MON] && !init_done) fail("counter request before initialization");
         requests = requests + 1;
         busy = 1;
-        left = 1 + ($urandom % lat_max);
+        left = 1 + (draw() % lat_max);
         for (int t = 0; t < NTGT; t++) if (req[t]) target = t;
         seen_write = write;
         seen_port = port;
         seen_addr = addr;
         seen_wdata = wdata;
         seen_strb = strb;
-        answer_err = ($urandom % 100) < err_percent;
-        answer_rdata = $urandom;
+        answer_err = (draw() % 100) < err_percent;
+        answer_rdata = draw();
       end else if (busy) begin
         if (write !== seen_write || port !== seen_port || addr !== seen_addr ||
             (seen_write && (wdata !== seen_wdata || strb !== seen_strb))) begin
