@@ -48,6 +48,18 @@ module lr_mon_tb;
   localparam int TL_RING = 8 * NBURST + 16;
   localparam int XB_RING = 8 * NBURST + 16;
 
+  // Draw from a seeded stream of each process, never from $urandom. Verilator
+  // reorders and merges $urandom calls differently in a coverage image, so
+  // the shared generator gave the coverage and plain images different
+  // stimulus. Keep each draw in a statement of its own, because the order of
+  // two calls in one expression is not defined.
+  localparam int S_GEN = 0;
+  localparam int S_DRIVE = NPORT;
+  localparam int S_UR = NPORT + 1;
+  localparam int S_MAIN = NPORT + 2;
+  localparam int STREAMS = NPORT + 3;
+  localparam bit [63:0] STREAM_STEP = 64'h9E37_79B9_7F4A_7C15;
+
   // stimulus items in ingest order
   localparam int K_MARK = 0;
   localparam int K_CO = 1;
@@ -82,6 +94,27 @@ module lr_mon_tb;
   int resets;
   int check_events;
   int trace;
+
+  bit [63:0] stream_state[STREAMS];
+  bit stream_ready[STREAMS];
+
+  // scramble a stream state into a draw
+  function automatic bit [63:0] stream_mix(input bit [63:0] state);
+    bit [63:0] z;
+    z = (state ^ (state >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // draw from one stream, started by its first draw
+  function automatic int unsigned draw(input int stream);
+    bit [63:0] z;
+    if (!stream_ready[stream]) stream_state[stream] = stream_mix({seed, 32'(stream)});
+    stream_ready[stream] = 1;
+    stream_state[stream] = stream_state[stream] + STREAM_STEP;
+    z = stream_mix(stream_state[stream]);
+    return z[63:32];
+  endfunction
 
   // clock and reset
   logic clk = 1'b0;
@@ -444,17 +477,20 @@ module lr_mon_tb;
 
   // With +hot=N most records name one of N allocations, so that updates
   // of one counter, or of one allocation on several ports, follow closely.
-  function automatic int pick_alloc();
-    if (hot_allocs > 0 && $urandom % 4 != 0) return $urandom % hot_allocs;
-    return $urandom % NALLOC;
+  function automatic int pick_alloc(int p);
+    if (hot_allocs > 0) begin
+      if (draw(S_GEN + p) % 4 != 0) return draw(S_GEN + p) % hot_allocs;
+    end
+    return draw(S_GEN + p) % NALLOC;
   endfunction
 
   task automatic push_used(int p, int n);
     for (int i = 0; i < n; i++) begin
       logic [25:0] u;
       int words;
-      words = ($urandom % 4 == 0) ? $urandom % 65536 : $urandom % 200;
-      u = {words[15:0], 10'(pick_alloc())};
+      if (draw(S_GEN + p) % 4 == 0) words = draw(S_GEN + p) % 65536;
+      else words = draw(S_GEN + p) % 200;
+      u = {words[15:0], 10'(pick_alloc(p))};
       items_push(p, mk_item(K_USED, 64'(u)));
     end
   endtask
@@ -472,24 +508,27 @@ module lr_mon_tb;
   task automatic gen_map(int p, int f);
     int nb, pos;
     nrec = 0;
-    nb   = ($urandom % 100 < empty_pct) ? 0 : 1 + $urandom % NBURST;
-    pos  = $urandom % 64;
+    nb = 0;
+    if (draw(S_GEN + p) % 100 >= empty_pct) nb = 1 + draw(S_GEN + p) % NBURST;
+    pos = draw(S_GEN + p) % 64;
     for (int b = 0; b < nb && nrec < 2 * NBURST; b++) begin
       int onu;
-      onu = $urandom % NONU;
-      if ($urandom % 100 < window_pct) begin
-        rec_push(rp_record(pick_alloc(), pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu, 1, f, 0, 0
+      onu = draw(S_GEN + p) % NONU;
+      if (draw(S_GEN + p) % 100 < window_pct) begin
+        rec_push(rp_record(pick_alloc(p), pos, LR_PLOAM_WORDS, onu_prof[p][onu], onu, 1, f, 0, 0
                  ));
-        pos += LR_PLOAM_WORDS + (($urandom % 4 == 0) ? 0 : $urandom % 40);
+        pos += LR_PLOAM_WORDS;
+        if (draw(S_GEN + p) % 4 != 0) pos += draw(S_GEN + p) % 40;
       end else begin
         int ng;
-        ng = 1 + $urandom % 3;
-        pos += ($urandom % 8 == 0) ? 0 : $urandom % 48;
+        ng = 1 + draw(S_GEN + p) % 3;
+        if (draw(S_GEN + p) % 8 != 0) pos += draw(S_GEN + p) % 48;
         for (int g = 0; g < ng && nrec < 2 * NBURST; g++) begin
-          int size;
-          size = 1 + $urandom % 24;
+          int size, alloc;
+          size = 1 + draw(S_GEN + p) % 24;
+          alloc = pick_alloc(p);
           rec_push(rp_record(
-                   pick_alloc(), pos, size, onu_prof[p][onu], onu, 0, f, 0, $urandom % 2));
+                   alloc, pos, size, onu_prof[p][onu], onu, 0, f, 0, 1'(draw(S_GEN + p) % 2)));
           pos += size;
         end
       end
@@ -554,43 +593,42 @@ module lr_mon_tb;
       xb_t x;
       int  r;
       x = map_bursts[p][b];
-      if ($urandom % 100 < rogue_pct) begin
-        seg_push(mk_item(
-                 K_BURST,
-                 64'(burst_record(
-                     $urandom % NONU,
-                     $urandom % 65536,
-                     2,
-                     ($urandom % 100 < 80) ? f : $urandom % 16))
-                 ));
+      if (draw(S_GEN + p) % 100 < rogue_pct) begin
+        int onu, start, tag;
+        onu = draw(S_GEN + p) % NONU;
+        start = draw(S_GEN + p) % 65536;
+        tag = f;
+        if (draw(S_GEN + p) % 100 >= 80) tag = draw(S_GEN + p) % 16;
+        seg_push(mk_item(K_BURST, 64'(burst_record(onu, start, 2, tag))));
       end
       // records that match nothing: a closed frame, another ONU at this
       // start word, and rarely anything at all, which may skip bursts
-      if ($urandom % 100 < junk_pct) begin
+      if (draw(S_GEN + p) % 100 < junk_pct) begin
         int kind, verdict;
-        kind = $urandom % 200;
-        verdict = ($urandom % 4 == 3) ? 3 : $urandom % 2;
+        kind = draw(S_GEN + p) % 200;
+        if (draw(S_GEN + p) % 4 == 3) verdict = 3;
+        else verdict = draw(S_GEN + p) % 2;
         if (kind < 99) begin
           seg_push(mk_item(K_BURST, 64'(burst_record(x.onu, x.start, verdict, (f - 3) & 15))));
         end else if (kind < 198) begin
           seg_push(mk_item(K_BURST, 64'(burst_record((x.onu + 1) % NONU, x.start, verdict, x.ftag))
                    ));
         end else begin
-          seg_push(
-              mk_item(
-              K_BURST, 64'(burst_record($urandom % NONU, $urandom % 65536, verdict, $urandom % 16))
-              ));
+          int onu, start;
+          onu = draw(S_GEN + p) % NONU;
+          start = draw(S_GEN + p) % 65536;
+          seg_push(mk_item(K_BURST, 64'(burst_record(onu, start, verdict, draw(S_GEN + p) % 16))));
         end
       end
-      r = $urandom % 100;
+      r = draw(S_GEN + p) % 100;
       if (r >= dropped_pct) begin
-        r = $urandom % 100;
+        r = draw(S_GEN + p) % 100;
         seg_push(mk_item(
                  K_BURST,
                  64'(burst_record(
                      x.onu, x.start, (r < missing_pct) ? 1 : (r < missing_pct + 2) ? 3 : 0, x.ftag))
                  ));
-        if ($urandom % 100 < dup_pct) begin
+        if (draw(S_GEN + p) % 100 < dup_pct) begin
           seg_push(mk_item(K_BURST, 64'(burst_record(x.onu, x.start, 0, x.ftag))));
         end
       end
@@ -603,7 +641,7 @@ module lr_mon_tb;
     int k;
     gen_frame[p] = gen_frame[p] + 1;
     k = gen_frame[p];
-    items_push(p, mk_item(K_MARK, 64'($urandom % 100 < flip_pct)));
+    items_push(p, mk_item(K_MARK, 64'(draw(S_GEN + p) % 100 < flip_pct)));
     for (int i = 0; i < carry_count[p]; i++) items_push(p, carry[p][i]);
     carry_count[p] = 0;
     if (k > gen_last[p]) begin
@@ -616,18 +654,18 @@ module lr_mon_tb;
   task automatic gen_frame_body(int p, int k);
     int split_a, split_c;
     gen_records(p, k);
-    split_a = $urandom % (seg_count + 1);
-    split_c = ($urandom % 100 < late_pct) ? split_a + $urandom % (seg_count - split_a + 1) :
-        seg_count;
+    split_a = draw(S_GEN + p) % (seg_count + 1);
+    split_c = seg_count;
+    if (draw(S_GEN + p) % 100 < late_pct) split_c = split_a + draw(S_GEN + p) % (seg_count - split_a + 1);
     for (int i = 0; i < split_a; i++) begin
       items_push(p, seg_recs[i]);
-      if ($urandom % 4 == 0) push_used(p, 1);
+      if (draw(S_GEN + p) % 4 == 0) push_used(p, 1);
     end
-    push_used(p, $urandom % 4);
+    push_used(p, draw(S_GEN + p) % 4);
     gen_map(p, (k + 1) & 15);
     for (int i = split_a; i < split_c; i++) begin
       items_push(p, seg_recs[i]);
-      if ($urandom % 4 == 0) push_used(p, 1);
+      if (draw(S_GEN + p) % 4 == 0) push_used(p, 1);
     end
     for (int i = split_c; i < seg_count; i++) begin
       carry[p][carry_count[p]] = seg_recs[i];
@@ -761,7 +799,8 @@ module lr_mon_tb;
       if (done) begin
         active[p] = 0;
         last_progress = cycle;
-        gap[p] = ($urandom % 100 < gap_pct) ? 1 + $urandom % 6 : 0;
+        gap[p] = 0;
+        if (draw(S_DRIVE) % 100 < gap_pct) gap[p] = 1 + draw(S_DRIVE) % 6;
       end
     end
     if (!active[p] && drive_en) begin
@@ -870,7 +909,7 @@ module lr_mon_tb;
       for (int p = 0; p < NPORT; p++) begin
         if (check_events) check_outputs(p);
         port_step(p);
-        other_ready[p] <= ($urandom % 100 < other_pct);
+        other_ready[p] <= (draw(S_DRIVE) % 100 < other_pct);
         if (tl_fill > 0 && fill_hold[p]) begin
           // hold until tl_fill events are owed, or give up after 2,000 cycles
           tl_ready[p] <= 1'b0;
@@ -879,11 +918,11 @@ module lr_mon_tb;
         end else if (stall[p] > 0) begin
           stall[p]--;
           tl_ready[p] <= 1'b0;
-        end else if ($urandom % 10000 < stall_pct) begin
+        end else if (draw(S_DRIVE) % 10000 < stall_pct) begin
           stall[p] = stall_len;
           tl_ready[p] <= 1'b0;
         end else begin
-          tl_ready[p] <= ($urandom % 100 < tl_pct);
+          tl_ready[p] <= (draw(S_DRIVE) % 100 < tl_pct);
         end
         if (tl_fill > 0 && !fill_hold[p] && tl_exp_count[p] == 0) begin
           fill_hold[p] = 1;
@@ -971,20 +1010,21 @@ module lr_mon_tb;
         logic [31:0] data;
         bit err;
         ur_in_access = 1;
-        p = $urandom % NPORT;
-        a = $urandom % NALLOC;
-        r = $urandom % 10;
+        p = draw(S_UR) % NPORT;
+        a = draw(S_UR) % NALLOC;
+        r = draw(S_UR) % 10;
         if (r == 0) begin
-          ur_access(1, p, a, $urandom % 4, data, err);
+          ur_access(1, p, a, draw(S_UR) % 4, data, err);
           tb_check(err && data == 0, "counter write completes with an error");
         end else if (r == 1 && NALLOC < 1024) begin
-          ur_access(0, p, NALLOC + $urandom % (1024 - NALLOC), $urandom % 4, data, err);
+          a = NALLOC + draw(S_UR) % (1024 - NALLOC);
+          ur_access(0, p, a, draw(S_UR) % 4, data, err);
           tb_check(err && data == 0, "allocation beyond the table completes with an error");
         end else begin
-          read_pair_check(p, a, $urandom % 2);
+          read_pair_check(p, a, 1'(draw(S_UR) % 2));
         end
         ur_in_access = 0;
-        repeat ($urandom % 20) @(posedge clk);
+        repeat (draw(S_UR) % 20) @(posedge clk);
       end
     end
   end
@@ -1000,18 +1040,20 @@ module lr_mon_tb;
   endtask
 
   task automatic randomize_pcfg();
-    for (int i = 0; i < NPORT * 2 * LR_PCFG_W / 32; i++) csr_pcfg[i*32+:32] = $urandom;
+    for (int i = 0; i < NPORT * 2 * LR_PCFG_W / 32; i++) csr_pcfg[i*32+:32] = draw(S_MAIN);
     for (int p = 0; p < NPORT; p++) begin
       for (int b = 0; b < 2; b++) begin
         for (int k = 0; k < 4; k++) begin
           logic [23:0] prof;
-          prof = {8'($urandom % 8), 8'($urandom % 24), 8'($urandom % 12)};
+          prof[23:16] = 8'(draw(S_MAIN) % 8);
+          prof[15:8] = 8'(draw(S_MAIN) % 24);
+          prof[7:0] = 8'(draw(S_MAIN) % 12);
           csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_PROF_LSB+k*24+:24] = prof;
         end
-        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8] = ($urandom % 4 == 0) ? 0 :
-            1 + $urandom % 4;
+        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8] = 0;
+        if (draw(S_MAIN) % 4 != 0) csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8] = 8'(1 + draw(S_MAIN) % 4);
       end
-      for (int o = 0; o < NONU; o++) onu_prof[p][o] = $urandom % 4;
+      for (int o = 0; o < NONU; o++) onu_prof[p][o] = draw(S_MAIN) % 4;
     end
   endtask
 
@@ -1335,7 +1377,6 @@ module lr_mon_tb;
     check_events = 1;
     $display("lr_mon_tb: test %s, seed %0d, %0d ports, %0d allocations, %0d ONUs, %0d bursts",
              test_name, seed, NPORT, NALLOC, NONU, NBURST);
-    void'($urandom(seed));
 
     csr_ur_req = '0;
     csr_ur_write = 1'b0;
@@ -1383,9 +1424,9 @@ module lr_mon_tb;
           gen_start(p);
         end
         drive_en = 1;
-        repeat (2000 + $urandom % 20000) @(posedge clk);
+        repeat (2000 + draw(S_MAIN) % 20000) @(posedge clk);
         ur_pause();
-        apply_reset(2 + $urandom % 5);
+        apply_reset(2 + draw(S_MAIN) % 5);
         $display("reset %0d at cycle %0d", r, cycle);
         check_sweep();
       end
