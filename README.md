@@ -239,9 +239,12 @@ COVERAGE=1` taking 1,807 s.
   bursts split at windows, which the interface specification places outside CAPACITY with the
   windows; grant words never exceed it (`model_window_split_vl`, `top_cap_window_split`, design
   review row 63).
-- A coverage build draws different random stimulus under the same seed in 12 unit tests of
-  `lr_csr` and `lr_mon`, so their printed figures differ from a plain `make test`; the verdicts do
-  not. The cause is not known.
+- Verilator may reorder or merge `$urandom` calls, and the coverage counters block some of those
+  optimizations, so a coverage image can draw a shared random stream in another order than a
+  plain one. The unit testbenches of `lr_csr` and `lr_mon`, where this changed the stimulus, now
+  draw from a seeded stream per process and give the same figures in both images. The other unit
+  testbenches, the share harness and the strobe model still draw from `$urandom`, so their printed
+  figures can differ between a coverage run and a plain run under one seed.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
   `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models written by the designers from their
   documents; the top-level tests use the independent reference model.
