@@ -122,7 +122,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,882 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, every map compared with the model, worst end-of-map 15,761 cycles, on the RTL at the start of this release's work (before the shared pipelines served the ports by request); and again none in 2,000 to 2,061 frames per port, worst end-of-map 13,854 cycles, on the merged RTL of this release before the area rebuilds of `lr_bpl`, `lr_mon` and `lr_csr` and the last `lr_rpt` change | `make longrun` |
+| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
