@@ -132,39 +132,37 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 1,849 s beside the test run, most of it the `lr_map` proof | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 178,576 with 315 macros (known issue) | `make synth` |
-| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,096 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,487 (6,000); lr_mon 8,163 (8,000); lr_tln 6,475 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,031 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +93.3 ps (lr_map replay reader); lr_asg +663.6 ps | `make synth` |
+| Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,134 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,674 (6,000); lr_mon 8,163 (8,000); lr_tln 6,489 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,270 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn port selection); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
 | Gate-level reset check of the reduced lr_top, from X in Icarus | every control output known | passes on the netlist of 127,901 cells synthesized from the RTL at the start of this release's work | `make pnr` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps, worst hold +16.6 ps; lr_tln as it was before its first rebuild: 7,257 cells, 0 DRC violations, setup +1,050.4 ps, hold +1.4 ps (both from the previous release); other units not laid out (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
-The synthesis figures come from a `make synth` run with the stock ABC speed mapping, on the RTL
-of this release before its last change, which makes the sweep of `lr_rpt` hold its slice request
-(a few flops and gates). The test, coverage, proof and mutant figures come from `bash .ci/run` on a clean clone of
-this release, with an empty HOME and the compiler cache of earlier builds on the same machine,
-which passed in 2,374 s (185 passed, 0 failed, 9 known issues failing), with `make test
-COVERAGE=1` taking 1,807 s.
+The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
+release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
+mutant figures come from `bash .ci/run` on a clean clone of this release, with an empty HOME:
+@@CI@@
 
 ## Known issues
 
-- Cell count: `make synth` counts 178,576 standard cells against the 120,000 limit (it was
+- Cell count: `make synth` counts 179,149 standard cells against the 120,000 limit (it was
   217,769). The status ingest, report update, traffic-monitor update, verdict matching, counting,
   timeline, emission and replay pipelines now serve the ports by request, and the event queues,
   window requests, planner obstacle list and expected-burst queues sit in macros. Over their
   budgets are lr_asg (69,612 against 32,000: the phase balancer and group sums stay until the
   sharing rules are rebuilt in rounds), lr_csr (39,406 against 14,000: the port configuration of
   both banks stays in flops because eight units read `csr_pcfg` combinationally, with the ONU
-  enables and the zero-wait register read multiplexer), lr_rpt (22,096 against 12,000: the
+  enables and the zero-wait register read multiplexer), lr_rpt (22,134 against 12,000: the
   two-bank ingest RAM, the read-ahead heads and the forwarding pipeline that let one port run at
   the full rate grew it from 17,098), lr_qwn (12,277 against 8,000: the selection from the
   broadcast port configuration, the accepted window lists and the PLOAM event copies), lr_tme
-  (10,487 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier),
-  lr_tln (6,475 against 3,000), lr_evq (4,018 against 3,000, with 20 register-file macros, one
+  (10,674 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier),
+  lr_tln (6,489 against 3,000), lr_evq (4,018 against 3,000, with 20 register-file macros, one
   RAM per port, because a shared RAM with one write per cycle would need 14 records of staging
   per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
   lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
-  count; the best figure is 178,576.
+  count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`.
 - Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
   weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
   allocations (`top_share_*`), with block and model in agreement; the figures are in the results
