@@ -13,6 +13,10 @@ reset_args=(+test=reset_state +seed=1 +frame_cycles=10000 +co_offset=8000)
 reset_limit=${LR_GATE_RESET_LIMIT:-3600}
 smoke_limit=${LR_GATE_SMOKE_LIMIT:-3600}
 build_limit=${LR_GATE_BUILD_LIMIT:-3600}
+x_frames=${LR_GATE_X_FRAMES:-0}
+x_limit=${LR_GATE_X_LIMIT:-14400}
+power_up_seed=${LR_GATE_POWER_UP_SEED:-1}
+run_verilator=${LR_GATE_VERILATOR:-1}
 
 # Synthesis and the Verilator build use two cores, because the layout runs share the machine.
 cores=2
@@ -94,18 +98,25 @@ while read -r line; do
   esac
 done <dv/macros/macros.f
 
+# write the power-up values of the unreset arrays, which only the smoke test from X applies
+if ! python3 dv/gate/power_up.py "$netlist" dv/gate/power_up.tsv "$work/power_up.v" \
+  --seed "$power_up_seed"; then
+  echo "gate: no power-up values for the arrays of dv/gate/power_up.tsv"
+  exit 1
+fi
+
 # check that every control output is known after reset, from X, in Icarus with the cell models
-echo "gate: compiling the reset check in Icarus"
-if ! iverilog -g2012 -gno-specify -o "$work/reset.vvp" -s lr_top_tb -DLR_TB_GATE \
+echo "gate: compiling the netlist in Icarus"
+if ! iverilog -g2012 -gno-specify -o "$work/icarus.vvp" -s lr_top_tb -s lr_gate_power_up -DLR_TB_GATE \
   "${incdirs[@]/#/-I}" "${defines[@]/#/-D}" "${sources[@]}" "${macros[@]}" "$netlist" \
-  "$cells"/*RVT*.v "$cells/empty.v" >"$work/reset_compile.log" 2>&1; then
+  "$cells"/*RVT*.v "$cells/empty.v" "$work/power_up.v" >"$work/icarus_compile.log" 2>&1; then
   echo "gate: Icarus compile failed"
-  tail -20 "$work/reset_compile.log"
+  tail -20 "$work/icarus_compile.log"
   exit 1
 fi
 echo "gate: running the reset check, log in $work/reset.log"
 start=$(date +%s)
-measure "$work/reset.mem" timeout "$reset_limit" vvp -n "$work/reset.vvp" "${reset_args[@]}" \
+measure "$work/reset.mem" timeout "$reset_limit" vvp -n "$work/icarus.vvp" "${reset_args[@]}" \
   >"$work/reset.log" 2>&1
 code=$?
 tail -2 "$work/reset.log"
@@ -114,6 +125,29 @@ if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/reset.log" || grep -q '^ER
   exit 1
 fi
 echo "gate: the reset check passed on the netlist in $(($(date +%s) - start)) s, peak memory $(peak "$work/reset.mem")"
+
+# run the smoke test from X in Icarus, with power-up values in the unreset arrays
+# It takes about three hours at 10 frames, so it runs only when LR_GATE_X_FRAMES asks for it.
+if [ "$x_frames" -gt 0 ]; then
+  echo "gate: running the smoke test from X in Icarus for $x_frames frames, log in $work/smoke_x.log"
+  start=$(date +%s)
+  measure "$work/smoke_x.mem" timeout "$x_limit" stdbuf -oL vvp -n "$work/icarus.vvp" +power_up \
+    "${smoke_args[@]}" +frames="$x_frames" >"$work/smoke_x.log" 2>&1
+  code=$?
+  grep -E '^power-up|^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' \
+    "$work/smoke_x.log"
+  if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke_x.log" || grep -q '^ERROR' "$work/smoke_x.log"; then
+    echo "gate: the smoke test from X failed on the netlist (exit $code)"
+    exit 1
+  fi
+  echo "gate: the smoke test from X passed on the netlist in $(($(date +%s) - start)) s, peak memory $(peak "$work/smoke_x.mem")"
+else
+  echo "gate: the smoke test from X in Icarus was not run, LR_GATE_X_FRAMES is 0"
+fi
+if [ "$run_verilator" -eq 0 ]; then
+  echo "gate: the smoke test in Verilator was not run, LR_GATE_VERILATOR is 0, so the run is not complete"
+  exit 1
+fi
 
 # map the cells onto generic gates from their Liberty functions, because Verilator
 # cannot run the user-defined primitives of the cell models
@@ -183,4 +217,8 @@ if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke.log" || grep -q '^ER
   exit 1
 fi
 echo "gate: the smoke test passed on the netlist in $(($(date +%s) - start)) s, peak memory $(peak "$work/smoke.mem")"
-echo "gate: both tests passed, $(($(date +%s) - begin)) s in all"
+if [ "$x_frames" -gt 0 ]; then
+  echo "gate: the three tests passed, $(($(date +%s) - begin)) s in all"
+else
+  echo "gate: both tests passed, $(($(date +%s) - begin)) s in all"
+fi
