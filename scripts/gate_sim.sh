@@ -16,6 +16,7 @@ build_limit=${LR_GATE_BUILD_LIMIT:-3600}
 x_frames=${LR_GATE_X_FRAMES:-0}
 x_limit=${LR_GATE_X_LIMIT:-14400}
 power_up_seed=${LR_GATE_POWER_UP_SEED:-1}
+power_up=${LR_GATE_POWER_UP:-1}
 run_verilator=${LR_GATE_VERILATOR:-1}
 
 # Synthesis and the Verilator build use two cores, because the layout runs share the machine.
@@ -129,12 +130,17 @@ echo "gate: the reset check passed on the netlist in $(($(date +%s) - start)) s,
 # run the smoke test from X in Icarus, with power-up values in the unreset arrays
 # It takes about three hours at 10 frames, so it runs only when LR_GATE_X_FRAMES asks for it.
 if [ "$x_frames" -gt 0 ]; then
+  power_up_args=(+power_up)
+  if [ "$power_up" -eq 0 ]; then
+    power_up_args=()
+    echo "gate: the arrays of dv/gate/power_up.tsv start unknown as well, LR_GATE_POWER_UP is 0"
+  fi
   echo "gate: running the smoke test from X in Icarus for $x_frames frames, log in $work/smoke_x.log"
   start=$(date +%s)
-  measure "$work/smoke_x.mem" timeout "$x_limit" stdbuf -oL vvp -n "$work/icarus.vvp" +power_up \
+  measure "$work/smoke_x.mem" timeout "$x_limit" stdbuf -oL vvp -n "$work/icarus.vvp" "${power_up_args[@]}" \
     "${smoke_args[@]}" +frames="$x_frames" >"$work/smoke_x.log" 2>&1
   code=$?
-  grep -E '^power-up|^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' \
+  grep -E '^power-up|^ERROR|^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' \
     "$work/smoke_x.log"
   if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke_x.log" || grep -q '^ERROR' "$work/smoke_x.log"; then
     echo "gate: the smoke test from X failed on the netlist (exit $code)"
