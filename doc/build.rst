@@ -388,15 +388,17 @@ on a shared machine.
 
 The last step, ``scripts/gate_sim.sh``, synthesizes lr_top with the sizes
 of the Icarus testbench (2 ports, 64 allocations, 16 ONUs, 64 grants and
-32 bursts) in ``build/gate`` and runs two tests on the netlist. Synthesis
-and the Verilator build use two cores, because the layout runs share the
-machine.
+32 bursts) in ``build/gate`` and runs two tests on the netlist, and a third
+on request. Synthesis and the Verilator build use two cores, because the
+layout runs share the machine.
 
 The reset check (``+test=reset_state``) runs in Icarus with the ASAP7 cell
 models of the flow and the macro models of ``dv/macros``. Icarus starts
 every net unknown, and the test checks that every control output is known
 in each of the first 64 cycles after reset and after the initialization
-sweep, so it shows that the netlist leaves reset in a known state.
+sweep, so it shows that the netlist leaves reset in a known state. Every
+flop and macro starts unknown in this test, those of the power-up list
+below included.
 
 The smoke test runs with the arguments of ``top_smoke_iv`` (seed 1,
 frames of 10,000 cycles with the cut-off at cycle 8,000) for the test's
@@ -416,12 +418,6 @@ initial state with the seed of every other Verilator test (7). With seed 1
 the same build fails in the first cycle after reset, in the reference
 model: the flag of a pending used map (``use_due``) is not cleared at
 reset, and the model checks a map that does not exist.
-
-Note that the smoke test does not pass on the netlist from all X. Run in
-Icarus with the cell models, the first read of ``COMMIT_STATUS`` after the
-commit returns unknown bits. The cause was not traced. The likely one is
-that the synthesized read multiplexers pass X from fields that are not
-reset where the case statements of the RTL do not.
 
 The figures below were measured by ``make pnr`` with ``PNR_UNITS=gate``,
 which took 43 minutes in all beside two layout runs and other builds that
@@ -459,9 +455,78 @@ memory of synthesis is the flow's own figure for its Yosys step.
 
 Each step has a time limit (``LR_GATE_RESET_LIMIT``,
 ``LR_GATE_BUILD_LIMIT`` for the Verilator build and
-``LR_GATE_SMOKE_LIMIT``, an hour each by default), and
-``LR_GATE_NETLIST`` runs both tests on an existing netlist instead of
-synthesizing one.
+``LR_GATE_SMOKE_LIMIT``, an hour each by default, and ``LR_GATE_X_LIMIT``
+for the smoke test from X, four hours by default), and ``LR_GATE_NETLIST``
+runs the tests on an existing netlist instead of synthesizing one.
+``LR_GATE_VERILATOR=0`` leaves out the flattening, the Verilator build and
+its smoke test. The script then fails after the Icarus tests with a note
+that the run is not complete.
+
+Smoke test from X
+~~~~~~~~~~~~~~~~~
+
+Set ``LR_GATE_X_FRAMES`` to a number of frames to run the smoke test in
+Icarus as well, with the image and the cell models of the reset check, for
+that many frames. Every flop and macro starts unknown, except the flops of
+the arrays in ``dv/gate/power_up.tsv``. ``dv/gate/power_up.py`` finds them
+in the netlist and forces the D pin of each to a seeded 0 or 1 for the
+first clock edge (``LR_GATE_POWER_UP_SEED``, 1 by default), which is what
+a flop holds on a chip after power-up. The script fails when an array of
+the list has no flop in the netlist.
+
+The list holds the ONU table and the order table of the planner ingest
+(``lr_bpl_ingest``), which the RTL never clears. An ONU counts as seen in
+a plan only when the burst order stored in its ONU-table entry is below the
+plan's count of bursts and the order-table entry at that order names the
+ONU back. Every order-table entry below the count was written in the same
+plan, so the test gives the same answer whatever the tables held after
+power-up. The netlist cannot show that from X, because its comparator
+returns X for an entry that was never written, even while the count is 0.
+With ``LR_GATE_POWER_UP=0`` the arrays start unknown as well, and the smoke
+test fails as follows. The cycles are those of the test log, and the steps
+between them were traced through the netlist from a waveform of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - What becomes unknown
+   * - 575
+     - the first record of the first fallback-build plan after the commit
+       reads unwritten entries of both tables, and the list head
+       (``head_slot_q``), the free pointer and the order count of the
+       ingest become unknown
+   * - 652 to 661
+     - the walk of that plan (``lr_bpl_walk``)
+   * - 662
+     - ``bpl_done`` and ``bpl_done_ok`` of lr_bpl
+   * - 663
+     - the commit state of port 0 in lr_csr (``state_q``), so the
+       ``PENDING``, ``PHASE`` and ``RESULT`` fields of ``COMMIT_STATUS``
+   * - 671
+     - the level, overflow flag and interrupt of the event queue of port 0
+   * - 696
+     - the first poll of ``COMMIT_STATUS`` returns unknown phase and result
+   * - 904
+     - ``EVQ_STATUS`` of port 0 reads ``00000XXx``
+
+The RTL simulation does not show this, because an ``if`` statement takes
+the unknown comparison as false, which is the answer that every power-up
+state gives. The block does not depend on state that reset leaves
+undefined here, and the read multiplexers of the register file are not
+involved. The tables are flops in the netlist, not macros, so the macro
+models are unchanged. Add an array to the list only when no 0 or 1 that
+it holds after power-up can change what the block does, and give that
+reason in its row.
+
+``make pnr`` with ``PNR_UNITS=gate``, ``LR_GATE_X_FRAMES=2`` and
+``LR_GATE_VERILATOR=0``, on the netlist of the table above and with the
+power-up values of seed 1, ran the smoke test from X at 4 to 8 cycles a
+second beside two layout runs and a CI run. The commit was admitted and
+read back with a known result, and the 2 maps of port 0 in those frames
+were compared with the reference model without an error by cycle 22,742.
+The run had not yet finished reading the remaining events of the ports,
+so it has no verdict here. The full 10 frames were not run in Icarus.
 
 Proofs
 ------
