@@ -521,12 +521,13 @@ reason in its row.
 
 ``make pnr`` with ``PNR_UNITS=gate``, ``LR_GATE_X_FRAMES=2`` and
 ``LR_GATE_VERILATOR=0``, on the netlist of the table above and with the
-power-up values of seed 1, ran the smoke test from X at 4 to 8 cycles a
-second beside two layout runs and a CI run. The commit was admitted and
-read back with a known result, and the 2 maps of port 0 in those frames
-were compared with the reference model without an error by cycle 22,742.
-The run had not yet finished reading the remaining events of the ports,
-so it has no verdict here. The full 10 frames were not run in Icarus.
+power-up values of seed 1, passed the reset check in 85 s and the smoke
+test from X in 5,476 s (38,750 cycles, about 7 a second beside two layout
+runs and a CI run, peak memory 528 MB). The test made 413 checks, the
+commit was admitted and read back with a known result, and 3 maps of each
+port were compared with the reference model, none mismatched. The target
+itself failed, as it must, with the note that the Verilator step was left
+out. The full 10 frames were not run in Icarus.
 
 Proofs
 ------
