@@ -121,7 +121,7 @@ measure "$work/reset.mem" timeout "$reset_limit" vvp -n "$work/icarus.vvp" "${re
   >"$work/reset.log" 2>&1
 code=$?
 tail -2 "$work/reset.log"
-if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/reset.log" || grep -q '^ERROR' "$work/reset.log"; then
+if [ $code -ne 0 ] || ! grep -Eq '^TEST PASSED: [1-9][0-9]* checks' "$work/reset.log" || grep -q '^ERROR' "$work/reset.log"; then
   echo "gate: the reset check failed on the netlist (exit $code)"
   exit 1
 fi
@@ -142,7 +142,7 @@ if [ "$x_frames" -gt 0 ]; then
   code=$?
   grep -E '^power-up|^ERROR|^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' \
     "$work/smoke_x.log"
-  if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke_x.log" || grep -q '^ERROR' "$work/smoke_x.log"; then
+  if [ $code -ne 0 ] || ! grep -Eq '^TEST PASSED: [1-9][0-9]* checks' "$work/smoke_x.log" || grep -q '^ERROR' "$work/smoke_x.log"; then
     echo "gate: the smoke test from X failed on the netlist (exit $code)"
     exit 1
   fi
@@ -218,7 +218,7 @@ measure "$work/smoke.mem" timeout "$smoke_limit" "$work/obj/sim" +verilator+rand
   "${smoke_args[@]}" >"$work/smoke.log" 2>&1
 code=$?
 grep -E '^cycle [0-9]+: [0-9]+ of [0-9]+ frames|^port [0-9]+: [0-9]+ maps compared|^TEST' "$work/smoke.log"
-if [ $code -ne 0 ] || ! grep -q '^TEST PASSED' "$work/smoke.log" || grep -q '^ERROR' "$work/smoke.log"; then
+if [ $code -ne 0 ] || ! grep -Eq '^TEST PASSED: [1-9][0-9]* checks' "$work/smoke.log" || grep -q '^ERROR' "$work/smoke.log"; then
   echo "gate: the smoke test failed on the netlist (exit $code)"
   exit 1
 fi

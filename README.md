@@ -136,7 +136,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,134 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,674 (6,000); lr_mon 8,163 (8,000); lr_tln 6,489 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,270 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn port selection); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
 | Gate-level reset check of the reduced lr_top, from X in Icarus | every control output known | passes on the netlist of 127,901 cells synthesized from the RTL at the start of this release's work | `make pnr` (`scripts/gate_sim.sh`) |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps, worst hold +16.6 ps; lr_tln as it was before its first rebuild: 7,257 cells, 0 DRC violations, setup +1,050.4 ps, hold +1.4 ps (both from the previous release); other units not laid out (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln: 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
@@ -206,10 +206,16 @@ mutant figures come from `bash .ci/run` on a clean clone of this release, with a
 - The emission proof of `lr_map` took 19 minutes of processor time (43 minutes on a loaded
   machine) since its readers serve the ports by request, against under 5 minutes before, so
   `make formal` runs beside the test run in CI.
-- Layout (`make pnr`, unit by unit): a run of lr_bpl at the start of this release's work was
-  stopped by the machine's memory limit in detailed routing (1 hour 28 minutes, 2,167 violations
-  left at 90%), beside other builds. No unit was laid out to the end on this release's RTL;
-  lr_arb and lr_tln (before its first rebuild) were laid out clean in the previous release.
+- Layout (`make pnr`, unit by unit, on this release's RTL): lr_arb and lr_tln are laid out clean
+  (results table). lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
+  another layout run); its best figure, after global routing, is a worst setup slack of +0.5 ps
+  and a worst hold slack of +28.2 ps. lr_map and lr_qwn reach global routing with worst setup
+  slacks of +4.25 ps and +111.97 ps and hold slacks of +6.31 ps and +5.46 ps, and had not
+  finished detailed routing when this release was closed (@@PNR@@). lr_mon, lr_bpl, lr_evq and
+  the one-port runs of lr_csr, lr_rpt and lr_asg were not laid out on this release's RTL, and
+  the whole lr_top was never laid out. A layout run of a unit of about 10,000 cells takes about
+  two hours on the build machine beside other work. This was the second attempt at the layout
+  figure.
 - Gate-level run: the netlist of the reduced lr_top (127,901 cells, synthesized from the RTL at
   the start of this release's work) passes the reset check in Icarus in 54 s. The smoke test now
   runs in Verilator on the netlist mapped onto generic gates, because Icarus had not finished it
