@@ -135,7 +135,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,134 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,674 (6,000); lr_mon 8,163 (8,000); lr_tln 6,489 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,270 | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn port selection); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
-| Gate-level reset check of the reduced lr_top, from X in Icarus | every control output known | passes on the netlist of 127,901 cells synthesized from the RTL at the start of this release's work | `make pnr` (`scripts/gate_sim.sh`) |
+| Gate-level run of the reduced lr_top (116,352 cells and 50 macros) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 99 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 1,007 checks; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks (known issue) | `make pnr` (`PNR_UNITS=gate`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln: 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
@@ -216,12 +216,15 @@ mutant figures come from `bash .ci/run` on a clean clone of this release, with a
   the whole lr_top was never laid out. A layout run of a unit of about 10,000 cells takes about
   two hours on the build machine beside other work. This was the second attempt at the layout
   figure.
-- Gate-level run: the netlist of the reduced lr_top (127,901 cells, synthesized from the RTL at
-  the start of this release's work) passes the reset check in Icarus in 54 s. The smoke test now
-  runs in Verilator on the netlist mapped onto generic gates, because Icarus had not finished it
-  in two hours, but its Verilator build did not finish beside the other builds of this release
-  and was stopped, so no functional test has passed on a netlist yet. Neither step was run on
-  this release's final RTL.
+- Gate-level run: the smoke test runs its full 10 frames only in Verilator, on the netlist
+  flattened onto generic gates from random initial state. From all X in Icarus it passes over 2
+  frames (`LR_GATE_X_FRAMES=2`, 38,750 cycles, 413 checks, about 90 minutes), with the 240 flops of
+  two planner tables that are never cleared given seeded power-up values for the first clock
+  edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
+  value gives the same answer, and the unknown spreads to the commit state; the build guide,
+  section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
+  The reset check and the Verilator smoke test were run on this release's RTL before the last
+  change of the gate-level script, and the test from X after it.
 - CI time: `bash .ci/run` passed in 2,374 s, over the half-hour aim. `make test COVERAGE=1`
   took 1,807 s, and single top-level share tests take up to 1,565 s (`top_share_mixed_dba8`,
   with the coverage compile of the top-level testbench that it waits for), 1,101 s
