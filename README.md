@@ -223,8 +223,8 @@ mutant figures come from `bash .ci/run` on a clean clone of this release, with a
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  The reset check and the Verilator smoke test were run on this release's RTL before the last
-  change of the gate-level script, and the test from X after it.
+  Every step ran on this release's RTL; the Verilator smoke test ran before the power-up option
+  was added to the gate-level script, and was not run again after it.
 - CI time: `bash .ci/run` passed in 2,374 s, over the half-hour aim. `make test COVERAGE=1`
   took 1,807 s, and single top-level share tests take up to 1,565 s (`top_share_mixed_dba8`,
   with the coverage compile of the top-level testbench that it waits for), 1,101 s
