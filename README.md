@@ -129,7 +129,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 1,849 s beside the test run, most of it the `lr_map` proof | `make formal` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 2,196 s beside the test run, most of it the `lr_map` proof | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
@@ -142,7 +142,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
 release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
 mutant figures come from `bash .ci/run` on a clean clone of this release, with an empty HOME:
-@@CI@@
+it passed in 2,196 s (224 tests run, 200 passed, 0 failed, 24 known issues failing), with
+`make test COVERAGE=1` taking 1,649 s, `make formal` 2,196 s and `make mutants` 1,614 s beside it,
+on the 8-core build machine with no other work for all but its last 8 minutes.
 
 ## Known issues
 
@@ -203,15 +205,15 @@ mutant figures come from `bash .ci/run` on a clean clone of this release, with a
   post-commit copy waits for every map of the old bank; `top_cl_standby_stall` holds the old
   fallback region in emission across the flip and sees the commit wait in its copy, and the unit
   tests of `lr_map` cover the wait itself (design review row 15).
-- The emission proof of `lr_map` took 19 minutes of processor time (43 minutes on a loaded
-  machine) since its readers serve the ports by request, against under 5 minutes before, so
-  `make formal` runs beside the test run in CI.
+- The emission proof of `lr_map` takes about 30 minutes of processor time (1,785 s in one CI
+  run, 2,196 s of wall time in another) since its readers serve the ports by request, against
+  under 5 minutes before, so `make formal` runs beside the test run in CI.
 - Layout (`make pnr`, unit by unit, on this release's RTL): lr_arb and lr_tln are laid out clean
   (results table). lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
   another layout run); its best figure, after global routing, is a worst setup slack of +0.5 ps
   and a worst hold slack of +28.2 ps. lr_map and lr_qwn reach global routing with worst setup
   slacks of +4.25 ps and +111.97 ps and hold slacks of +6.31 ps and +5.46 ps, and had not
-  finished detailed routing when this release was closed (@@PNR@@). lr_mon, lr_bpl, lr_evq and
+  finished detailed routing when this release was closed. lr_mon, lr_bpl, lr_evq and
   the one-port runs of lr_csr, lr_rpt and lr_asg were not laid out on this release's RTL, and
   the whole lr_top was never laid out. A layout run of a unit of about 10,000 cells takes about
   two hours on the build machine beside other work. This was the second attempt at the layout
@@ -225,12 +227,14 @@ mutant figures come from `bash .ci/run` on a clean clone of this release, with a
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
   Every step ran on this release's RTL; the Verilator smoke test ran before the power-up option
   was added to the gate-level script, and was not run again after it.
-- CI time: `bash .ci/run` passed in 2,374 s, over the half-hour aim. `make test COVERAGE=1`
-  took 1,807 s, and single top-level share tests take up to 1,565 s (`top_share_mixed_dba8`,
-  with the coverage compile of the top-level testbench that it waits for), 1,101 s
-  (`top_share_mixed_dba4`) and 1,040 s (`top_fair_share_random`); they have not yet been split
-  into shorter tests of their cases. A long run of `make longrun` shared the machine during
-  that run.
+- CI time: `bash .ci/run` passed in 2,196 s, over the half-hour aim, after the second attempt at
+  it. Each testbench configuration is compiled once and its tests run from that image, the
+  longest first, and the proofs and mutants run beside the test run. The `lr_map` emission proof
+  (`lr_map_emit_bmc20.sby`, depth 20) alone takes about 30 minutes of processor time and sets
+  the time of the run; `make test COVERAGE=1` takes 1,649 s. The top-level share tests, which
+  each take one 64-DBA-cycle window, were not split. The coverage image of the top-level
+  testbench compiles in about 200 s with a warm compiler cache, but took 1,158 s on a cold cache
+  beside other builds, close to the 1,200 s limit of a compile.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
