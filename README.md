@@ -124,6 +124,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
+| Same, sharing in rounds on the reference model alone (the engine does not follow these rules yet) | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
