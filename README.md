@@ -135,7 +135,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,134 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,674 (6,000); lr_mon 8,163 (8,000); lr_tln 6,489 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,270 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn port selection); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn, at `push_port_q`); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
 | Gate-level run of the reduced lr_top (116,352 cells and 50 macros) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 99 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 1,007 checks; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks (known issue) | `make pnr` (`PNR_UNITS=gate`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln: 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
@@ -260,5 +260,17 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
   `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models written by the designers from their
   documents; the top-level tests use the independent reference model.
+- Testbench and runner weaknesses found by reading them: the runner fails a test on any line
+  that starts with `ERROR`, a tool's own included, and cannot tell a known test's real failure
+  from a mistyped argument, because an unknown test name is itself a failed check; a row whose
+  arguments end a test early with a few passing checks would pass. The top-level polling loops
+  that wait for the commit and drain the event queue stop without a message on an unknown
+  status, and only the checks after them catch it. In the `lr_csr` and `lr_mon` unit testbenches
+  two processes still meet in one time step (the reader and build threads on the pass-1
+  handshake, the main process and the driver on `drive_en`) in an order the language does not
+  fix.
+- No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
+  a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
+  claims that every phase move lowers the sum of the squared group weights (row 43).
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
   which was measured, not proved.
