@@ -260,8 +260,9 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
   `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models written by the designers from their
   documents; the top-level tests use the independent reference model.
-- Testbench and runner weaknesses found by reading them: the runner fails a test on any line
-  that starts with `ERROR`, a tool's own included, and cannot tell a known test's real failure
+- Testbench and runner weaknesses found by reading them: the runner counts any line that
+  starts with `ERROR` as a failed check, a tool's own included, so a tool's error message could
+  count as the kill of a mutant, and it cannot tell a known test's real failure
   from a mistyped argument, because an unknown test name is itself a failed check; a row whose
   arguments end a test early with a few passing checks would pass. The top-level polling loops
   that wait for the commit and drain the event queue stop without a message on an unknown
