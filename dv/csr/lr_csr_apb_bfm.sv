@@ -21,18 +21,7 @@ module lr_csr_apb_bfm #(
   integer last_waits = 0;
   integer timeouts = 0;
   reg early_start = 1'b0;
-  bit [63:0] stream_state;
-  bit stream_ready = 0;
-
-  // draw from the stream of this model, started by its first draw
-  function automatic int unsigned draw();
-    bit [63:0] z;
-    if (!stream_ready) stream_state = stream_start(stream_seed(), STREAM);
-    stream_ready = 1;
-    stream_state = stream_state + STREAM_STEP;
-    z = stream_mix(stream_state);
-    return z[63:32];
-  endfunction
+  `include "lr_csr_stream_draw.svh"
 
   initial begin
     psel = 1'b0;
