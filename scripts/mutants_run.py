@@ -4,16 +4,14 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import shutil
-import signal
 import subprocess
 import sys
-import time
 
 import mutants_lib
 import run_tests
 from mutants_lib import ROOT
+from run_command import kill_session, run_measured
 
 BUILD = os.path.join(ROOT, "build", "mutants")
 
@@ -24,7 +22,6 @@ CHECK_FAILURES = ("TEST FAILED", "ERROR")
 
 # wall-clock limit of one equivalence proof or of the proof checks, in seconds
 PROOF_TIMEOUT = 3600
-ASSERTION = re.compile(r"^(\[[^\]]*\]\s*)?(%Error: .*Assertion failed|%Fatal:)")
 
 
 def make_tree(name, row=None):
@@ -51,66 +48,14 @@ def make_tree(name, row=None):
 
 
 def kill_line(line):
-    return line.startswith(CHECK_FAILURES) or bool(ASSERTION.match(line))
+    return line.startswith(CHECK_FAILURES) or bool(run_tests.ASSERTION.match(line))
 
 
 def failed_by_checks(log_path):
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        lines = log.read().splitlines()[1:]
-    for line in lines:
+    for line in run_tests.read_log(log_path):
         if kill_line(line):
             return line.strip()
     return None
-
-
-def run_until_killed(command, log_path, timeout, cwd):
-    """Run a simulation into a log and stop it at the first line that kills the mutant.
-
-    Return (exit code, stopped), the code None on a time-out. A stopped run has
-    already failed by its own checks, so the rest of it cannot change the verdict.
-    """
-    start = time.monotonic()
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            process = subprocess.Popen(
-                command,
-                cwd=cwd,
-                stdin=subprocess.DEVNULL,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                start_new_session=True,
-            )
-        except OSError as error:
-            log.write(f"cannot start: {error}\n")
-            return 127, False
-    with open(log_path, encoding="utf-8", errors="replace") as reader:
-        reader.readline()
-        pending = ""
-        while True:
-            code = process.poll()
-            pending += reader.read()
-            *complete, pending = pending.split("\n")
-            if code is not None:
-                complete.append(pending)
-            if any(kill_line(line) for line in complete):
-                if code is None:
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
-                    with open(log_path, "a", encoding="utf-8") as log:
-                        log.write("\nstopped at the first failed check\n")
-                    return process.returncode, True
-                return code, False
-            if code is not None:
-                return code, False
-            if time.monotonic() - start > timeout:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                with open(log_path, "a", encoding="utf-8") as log:
-                    log.write(f"\nkilled after {timeout:.0f} s\n")
-                return None, False
-            time.sleep(0.5)
 
 
 def run_one(test, name, row):
@@ -125,16 +70,11 @@ def run_one(test, name, row):
     except run_tests.FileListError as error:
         return "build error", str(error)
     compile_log = os.path.join(workdir, "compile.log")
-    code, _ = run_tests.run_logged(
-        command, compile_log, run_tests.COMPILE_TIMEOUT, tree, run_tests.compile_environment()
-    )
+    code, _, _, _ = run_measured(command, compile_log, run_tests.COMPILE_TIMEOUT, tree, run_tests.compile_environment())
     if code != 0:
         return "build error", os.path.relpath(compile_log, ROOT)
     run_log = os.path.join(workdir, "run.log")
-    if row is None:
-        code, _ = run_tests.run_logged(run, run_log, test.timeout, workdir)
-    else:
-        code, _ = run_until_killed(run, run_log, test.timeout, workdir)
+    code, _, _, _ = run_measured(run, run_log, test.timeout, workdir, stop_at=None if row is None else kill_line)
     if code is None:
         return "time-out", os.path.relpath(run_log, ROOT)
     reason = failed_by_checks(run_log)
@@ -154,7 +94,7 @@ def run_proof(command):
     try:
         output, _ = process.communicate(timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
-        run_tests.kill_session(process.pid)
+        kill_session(process.pid)
         output, _ = process.communicate()
         return None, output + f"\nERROR: no verdict within {PROOF_TIMEOUT} s, the proof was stopped"
     return process.returncode, output

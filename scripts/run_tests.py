@@ -9,12 +9,12 @@ import hashlib
 import os
 import re
 import shutil
-import subprocess
 import sys
 import threading
-import time
 
 from filelist import FileListError, flatten_filelist
+# the proof runner takes kill_session from here
+from run_command import kill_session, run_measured  # noqa: F401
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COLUMNS = ["name", "sim", "top", "filelist", "args", "timeout", "status"]
@@ -206,74 +206,6 @@ def compile_environment():
     return env
 
 
-def kill_session(session):
-    """Kill every process of a session, each process group of it included.
-
-    Tools such as sby and eqy start their solvers in process groups of their
-    own, which a kill of the leader's group alone would leave running.
-    """
-    for entry in os.listdir("/proc"):
-        if not entry.isdigit():
-            continue
-        try:
-            with open(f"/proc/{entry}/stat", encoding="utf-8", errors="replace") as handle:
-                fields = handle.read().rsplit(")", 1)[1].split()
-        except OSError:
-            continue
-        if int(fields[3]) == session:
-            try:
-                os.kill(int(entry), 9)
-            except OSError:
-                pass
-
-
-def run_logged(command, log_path, timeout, cwd, env=None):
-    """Run a command into a log; return exit code (None on time-out) and seconds."""
-    code, seconds, _ = run_measured(command, log_path, timeout, cwd, env)
-    return code, seconds
-
-
-def run_measured(command, log_path, timeout, cwd, env=None):
-    """Run a command into a log; return exit code (None on time-out), wall and CPU seconds.
-
-    The CPU seconds are the user and system time of the command and its children,
-    which grows less with the load of the machine than the wall time.
-    """
-    start = time.monotonic()
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            process = subprocess.Popen(
-                command,
-                cwd=cwd,
-                env=env,
-                stdin=subprocess.DEVNULL,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                start_new_session=True,
-            )
-        except OSError as error:
-            log.write(f"cannot start: {error}\n")
-            return 127, time.monotonic() - start, 0.0
-        # reap the process here rather than through Popen, to get its resource use
-        pause = 0.05
-        while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                process.returncode = os.waitstatus_to_exitcode(status)
-                cpu = usage.ru_utime + usage.ru_stime
-                return process.returncode, time.monotonic() - start, cpu
-            if time.monotonic() - start > timeout:
-                os.killpg(process.pid, 9)
-                _, _, usage = os.wait4(process.pid, 0)
-                process.returncode = -9
-                log.write(f"\nkilled after {timeout:.0f} s\n")
-                return None, time.monotonic() - start, usage.ru_utime + usage.ru_stime
-            time.sleep(pause)
-            pause = min(1.0, pause * 1.5)
-
-
 def read_log(log_path):
     """Return the lines of a run log after its command line."""
     with open(log_path, encoding="utf-8", errors="replace") as log:
@@ -344,7 +276,7 @@ class Compiles:
         log = os.path.join(workdir, "compile.log")
         # Verilator runs from the tree root with relative source paths,
         # so that copies of the tree generate the same C++ for ccache.
-        code, seconds, cpu = run_measured(command, log, COMPILE_TIMEOUT, root, compile_environment())
+        code, seconds, cpu, _ = run_measured(command, log, COMPILE_TIMEOUT, root, compile_environment())
         if code != 0:
             reason = "compile time-out" if code is None else "compile error"
             return None, f"{reason}, see {os.path.relpath(log, root)}", seconds, cpu
@@ -357,7 +289,7 @@ def run_test(test, root, compiles, run):
     shutil.rmtree(workdir, ignore_errors=True)
     os.makedirs(workdir)
     run_log = os.path.join(workdir, "run.log")
-    code, seconds, cpu = run_measured(run + test.args, run_log, test.timeout, workdir)
+    code, seconds, cpu, _ = run_measured(run + test.args, run_log, test.timeout, workdir)
     passed, reason = judge(run_log, code)
     by_check = not passed and failed_by_check(run_log, code)
     # Fail a coverage run that wrote no data, known issues included, so that
