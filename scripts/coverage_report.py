@@ -14,6 +14,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
 CANNOT_RUN = 1
 TARGET_MISSED = 2
+EXCLUSIONS = "dv/coverage/exclusions.tsv"
+PLAN = "doc/test_plan.rst"
+
+# missed regions printed per unit
+REGIONS = 3
 
 # Verilator comments of the points that are arms of an if, case or ?:
 BRANCH_COMMENTS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
@@ -157,7 +162,7 @@ def missed_runs(lines):
 
 
 def report(options):
-    root = os.path.abspath(options.root)
+    root = ROOT
     data_dir = os.path.abspath(options.data)
     out = os.path.abspath(options.out)
     os.makedirs(out, exist_ok=True)
@@ -205,7 +210,7 @@ def report(options):
         raise CannotRun("the data hold no point under rtl/")
 
     # apply the exclusions, each of which must remove a point
-    exclusions = read_exclusions(os.path.join(root, options.exclusions), root)
+    exclusions = read_exclusions(os.path.join(root, EXCLUSIONS), root)
     kept = []
     excluded = 0
     for fields, count, text in code:
@@ -322,7 +327,7 @@ def report(options):
     if not any(unit["missed"] for _, unit in rows):
         say("  none")
     for name, unit in rows:
-        largest = sorted(unit["missed"], key=lambda item: (-item[0], item[1], item[2]))[: options.regions]
+        largest = sorted(unit["missed"], key=lambda item: (-item[0], item[1], item[2]))[: REGIONS]
         if largest:
             text = ", ".join(f"{source}:{first}-{last}" for _, source, first, last in largest)
             say(f"  {name}: {text}")
@@ -332,11 +337,11 @@ def report(options):
     for name, unit in rows:
         listed = missed_branches.get(name, [])
         if listed:
-            more = f" and {len(listed) - options.regions} more" if len(listed) > options.regions else ""
-            say(f"  {name}: {', '.join(listed[: options.regions])}{more}")
+            more = f" and {len(listed) - REGIONS} more" if len(listed) > REGIONS else ""
+            say(f"  {name}: {', '.join(listed[: REGIONS])}{more}")
 
     # check the cover points of the test plan
-    planned = read_plan_points(os.path.join(root, options.plan))
+    planned = read_plan_points(os.path.join(root, PLAN))
     absent = [name for name in planned if name not in covers]
     if absent:
         raise CannotRun(f"cover points of the test plan not in the data: {', '.join(absent)}")
@@ -370,10 +375,6 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", default=os.path.join(ROOT, "build", "coverage", "test"), help="test folders of the coverage run")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
-    parser.add_argument("--root", default=ROOT)
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
-    parser.add_argument("--plan", default="doc/test_plan.rst")
-    parser.add_argument("--regions", type=int, default=3, help="missed regions printed per unit")
     options = parser.parse_args()
     try:
         return report(options)
