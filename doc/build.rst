@@ -99,8 +99,8 @@ paths, all relative to the repository root. Nested lists are expanded.
 Verilator builds with ``--binary --timing --assert -Wno-fatal --x-initial
 unique --x-assign unique -O2`` and adds every bound checker in ``dv/sva``.
 The C++ of an image is compiled at the ``-Os`` of Verilator's makefiles,
-except for the full-size top-level testbench (``dv/top/top.f``) without
-coverage, whose C++ is compiled at ``-O2`` (``OPT_FAST`` and
+except for the full-size top-level testbench without coverage (``dv/top/top.f``
+and the four image lists below), whose C++ is compiled at ``-O2`` (``OPT_FAST`` and
 ``OPT_GLOBAL``). Its tests take most of the CPU time of the suite, and
 ``-O2`` cuts their CPU time by about 30% for about half again the compile
 time. With the counters of ``COVERAGE=1`` the ``-O2`` code of the block runs
@@ -131,12 +131,17 @@ The runner compiles each image once and runs all of its tests from that
 image. It keeps ``JOBS`` slots busy. A free slot starts the longest waiting
 test whose image is built, judged by the time-outs and then by the order of
 the tables, or else compiles the next image, the image of the longest test
-first. No slot waits for a compile. The image that carries the most test
-time, the top-level testbench in a full run, builds with one make job per
-core, and every other image with a share of the cores.
+first. No slot waits for a compile. Every image builds its C++ with the
+cores divided by the number of compiles that can run at once, and the images
+that carry at least half the test time of the heaviest one share all cores
+among them. In a full run at ``JOBS=8`` on 8 cores, that gives 2 make jobs to
+each of the four top-level images and 1 to every other image.
 
-Each finished test prints its wall and CPU seconds, each image its compile
-time, and the run closes with the sums over all tests and all compiles.
+Each finished test prints its wall and CPU seconds. Each image prints its
+file list, its compile time in wall and CPU seconds, its make jobs and the
+one-minute load average of the machine at the start and at the end of the
+compile. The run closes with the sums over all tests and all compiles and
+with the slowest compile, against its limit of 1,200 s.
 Compare runs by the CPU seconds, and at a similar load. On a machine loaded
 to three or four times its cores, the wall times of the tests grew three- to
 fourfold and their CPU seconds by up to half. The wall time of a test counts
@@ -153,7 +158,7 @@ reads ``TEST PASSED: N checks`` with N at least 1, when no line starts with
 ``ERROR``, ``TEST FAILED``, ``FATAL``, ``%Error`` or ``%Fatal``, when it
 exits with status 0, and when it finishes within its timeout. A compile
 error, a missing file, a crash, a time-out or a run without a verdict is a
-failure. A compile is given 20 minutes on its own.
+failure, and so is a compile that runs past its limit.
 
 The runner prints a line as each test finishes. It closes with the number
 of selected tests that ran and with ``N passed, N failed``, and a selected
@@ -180,7 +185,11 @@ Coverage
 ``make test COVERAGE=1`` runs the selected tests as ``make test`` does,
 but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
-Verilator test writes its own ``coverage.dat`` there. A Verilator test that
+Verilator test writes its own ``coverage.dat`` there. A coverage image also
+reads ``dv/coverage/testbench.vlt``, which turns the counters off in every
+file under ``dv/`` except the bound checkers in ``dv/sva``. The report reads
+only the points under ``rtl/`` and the cover properties, and counters in the
+testbench processes made their C++ about 9% larger. A Verilator test that
 ends without writing the file fails, a known test included. Icarus tests
 run unchanged and add no data. Under the same seed, a coverage image can
 draw another random stimulus than the normal image of the same test, so

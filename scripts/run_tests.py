@@ -40,12 +40,19 @@ VERILATOR_FLAGS = [
 # default -Os. Every other image keeps -Os, because it compiles faster and its
 # tests are short. Coverage images keep -Os too: with the coverage counters
 # the -O2 code of the block runs about 40% slower than at -Os.
-OPTIMIZED_FILELISTS = ("dv/top/top.f",)
+OPTIMIZED_FILELISTS = (
+    "dv/top/top.f",
+    "dv/top/top_core_win.f",
+    "dv/top/top_share_fair.f",
+    "dv/top/top_mon_cap.f",
+    "dv/top/top_closure.f",
+)
 OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
 # line points, which also cover every arm of if, case and ?:, and the
 # cover properties of the bound checkers
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_CONFIG = "dv/coverage/testbench.vlt"
 COVERAGE_FILE = "coverage.dat"
 
 FAIL_PREFIXES = ("ERROR", "TEST FAILED", "FATAL")
@@ -172,7 +179,7 @@ def compile_command(test, root, workdir, build_jobs, coverage=False):
         if test.filelist in OPTIMIZED_FILELISTS and not coverage:
             command += OPTIMIZED_FLAGS
         if coverage:
-            command += COVERAGE_FLAGS
+            command += COVERAGE_FLAGS + [COVERAGE_CONFIG]
         command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
         command += ["--top-module", test.top, "-o", "sim"]
         command += [f"+incdir+{item}" for item in incdirs]
@@ -258,12 +265,13 @@ class Compiles:
         self.coverage = coverage
         self.image_jobs = {}
         self.results = {}
+        self.loads = {}
 
     def key(self, test, root):
         incdirs, defines, files = flatten_filelist(test.filelist, root)
         text = "\n".join([test.sim, test.top] + incdirs + defines + files)
         if self.coverage and test.sim == "verilator":
-            text += "\n" + " ".join(COVERAGE_FLAGS)
+            text += "\n" + " ".join(COVERAGE_FLAGS + [COVERAGE_CONFIG])
         return f"{test.top}_{test.sim}_{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def build(self, key, test, root, build_jobs):
@@ -276,7 +284,9 @@ class Compiles:
         log = os.path.join(workdir, "compile.log")
         # Verilator runs from the tree root with relative source paths,
         # so that copies of the tree generate the same C++ for ccache.
+        before = os.getloadavg()[0]
         code, seconds, cpu, _ = run_measured(command, log, COMPILE_TIMEOUT, root, compile_environment())
+        self.loads[key] = (before, os.getloadavg()[0])
         if code != 0:
             reason = "compile time-out" if code is None else "compile error"
             return None, f"{reason}, see {os.path.relpath(log, root)}", seconds, cpu
@@ -320,11 +330,10 @@ def select(tests, patterns, unit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="name glob(s), comma separated")
-    parser.add_argument("--unit", default=os.environ.get("UNIT", ""), help="dv folder of one unit")
+    parser.add_argument("--tests", default="", help="name glob(s), comma separated")
+    parser.add_argument("--unit", default="", help="dv folder of one unit")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
-    parser.add_argument("--root", default=ROOT, help="tree whose rtl/ and dv/ are used")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
     parser.add_argument("--table", default="", help="read this test table instead of every dv/**/tests.tsv")
     parser.add_argument(
@@ -334,7 +343,7 @@ def main():
     )
     options = parser.parse_args()
 
-    root = os.path.abspath(options.root)
+    root = ROOT
     try:
         tests = unique_names(read_table(os.path.join(root, options.table))) if options.table else discover(root)
     except (TableError, OSError) as error:
@@ -365,12 +374,14 @@ def main():
     for test in tests:
         if test.name in keys:
             images.setdefault(keys[test.name], []).append(test)
-    build_jobs = max(1, (os.cpu_count() or 1) // max(1, min(jobs, len(images))))
-    # Build the image that carries the most test time with every core,
-    # because most tests wait for it, and the others with a share each.
+    # Share the cores among the images that compile at once. The images that
+    # carry at least half the test time of the heaviest one, the top-level
+    # images in a full run, share all cores among them, because most tests wait for them.
+    cores = os.cpu_count() or 1
+    build_jobs = max(1, cores // max(1, min(jobs, len(images))))
     weight = {key: sum(test.timeout for test in members) for key, members in images.items()}
-    if weight:
-        compiles.image_jobs = {max(weight, key=weight.get): os.cpu_count() or 1}
+    heavy = [key for key in weight if weight[key] * 2 >= max(weight.values())]
+    compiles.image_jobs = {key: max(build_jobs, cores // len(heavy)) for key in heavy}
     os.makedirs(build_root, exist_ok=True)
     mode = ", with coverage" if options.coverage else ""
     say(f"running {len(tests)} tests from {len(images)} compiled images, {jobs} at a time{mode}")
@@ -385,6 +396,7 @@ def main():
     runs = {}
     results = {}
     totals = {"test": 0.0, "test_cpu": 0.0, "compile": 0.0, "compile_cpu": 0.0}
+    compile_seconds = {}
     finished = 0
 
     def report(test, passed, reason, seconds, cpu, by_check=False):
@@ -436,8 +448,14 @@ def main():
                     totals["compile_cpu"] += cpu
                     runs[item] = run
                     compiles.results[item] = problem
+                    compile_seconds[item] = seconds
                     state = "compiled" if run else "FAILED to compile"
-                    say(f"{state} {item} in {seconds:.1f} s, cpu {cpu:.1f} s, for {len(images[item])} tests")
+                    before, after = compiles.loads.get(item, (0.0, 0.0))
+                    say(
+                        f"{state} {item} ({images[item][0].filelist}) in {seconds:.1f} s, cpu {cpu:.1f} s, "
+                        f"{compiles.image_jobs.get(item, build_jobs)} make jobs, load {before:.1f} to {after:.1f}, "
+                        f"for {len(images[item])} tests"
+                    )
                     continue
                 try:
                     passed, by_check, reason, seconds, cpu = future.result()
@@ -451,6 +469,12 @@ def main():
         f"test runs took {totals['test']:.0f} s and {totals['test_cpu']:.0f} CPU s in total, "
         f"compiles {totals['compile']:.0f} s and {totals['compile_cpu']:.0f} CPU s"
     )
+    if compile_seconds:
+        slowest = max(compile_seconds, key=compile_seconds.get)
+        say(
+            f"slowest compile: {slowest} ({images[slowest][0].filelist}) in {compile_seconds[slowest]:.1f} s "
+            f"of the {COMPILE_TIMEOUT} s limit"
+        )
     # A known issue is a test that runs to its checks and fails one. A known
     # test that times out, crashes, gives no verdict or has no image counts
     # as failed like any other, because its own issue was not reached.

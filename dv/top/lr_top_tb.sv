@@ -378,6 +378,19 @@ module lr_top_tb;
     end
   end
 
+  // A split image (LR_TB_SPLIT) runs only the test groups that its file list defines, and every
+  // other image runs them all. Verilator inlines each task into every process that calls it, so
+  // the processes of the groups make up most of the C++ of this testbench.
+`ifndef LR_TB_SPLIT
+`define LR_TB_GROUP_CORE
+`define LR_TB_GROUP_FAIR
+`define LR_TB_GROUP_SHARE
+`define LR_TB_GROUP_WIN
+`define LR_TB_GROUP_CLOSURE
+`define LR_TB_GROUP_CAP
+`define LR_TB_GROUP_MON
+`endif
+
 `include "lr_top_tb_tasks.svh"
 `include "lr_top_tb_tests.svh"
 `include "lr_top_tb_tests_share.svh"
@@ -437,11 +450,17 @@ module lr_top_tb;
     else test_group = GROUP_CORE;
   end
 
+  // fail a test whose group this image leaves out
+  task automatic group_missing;
+    tb_error($sformatf("test %s is not compiled into this image, see LR_TB_SPLIT", test_name));
+  endtask
+
   // Each group of tests runs in a process of its own. Verilator inlines every
   // task into the process that calls it, and one process holding every test
   // becomes a single C++ function that takes the compiler many minutes.
   initial begin : run_core
     wait (test_group == GROUP_CORE);
+`ifdef LR_TB_GROUP_CORE
     if (test_name == "smoke") test_smoke;
     else if (test_name == "build_time") test_loaded(1'b1);
     else if (test_name == "no_fallback") test_loaded(1'b0);
@@ -453,43 +472,70 @@ module lr_top_tb;
     else if (test_name == "reset_traffic") test_reset_traffic;
     else if (test_name == "reset_state") test_reset_state;
     else tb_error($sformatf("unknown test %s", test_name));
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_fair
     wait (test_group == GROUP_FAIR);
+`ifdef LR_TB_GROUP_FAIR
     if (test_name == "fair_share") test_fair_share;
     else test_fair_share_random;
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_share
     wait (test_group == GROUP_SHARE);
+`ifdef LR_TB_GROUP_SHARE
     run_share_test(test_name);
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_win
     wait (test_group == GROUP_WIN);
+`ifdef LR_TB_GROUP_WIN
     run_win_test(test_name);
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_closure
     wait (test_group == GROUP_CLOSURE);
+`ifdef LR_TB_GROUP_CLOSURE
     run_closure_test(test_name);
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_cap
     wait (test_group == GROUP_CAP);
+`ifdef LR_TB_GROUP_CAP
     run_cap_test(test_name);
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
   initial begin : run_mon
     wait (test_group == GROUP_MON);
+`ifdef LR_TB_GROUP_MON
     run_mon_test(test_name);
+`else
+    group_missing;
+`endif
     finish_test;
   end
 
