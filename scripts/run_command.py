@@ -52,7 +52,7 @@ def run_measured(command, log_path, timeout, cwd, env=None, stop_at=None):
             log.write(f"cannot start: {error}\n")
             return 127, time.monotonic() - start, 0.0, False
 
-    # reap the process here rather than through Popen, to get its resource use
+    # end the run early, with a note at the end of its log
     def stop(note):
         os.killpg(process.pid, 9)
         _, _, usage = os.wait4(process.pid, 0)
@@ -61,6 +61,7 @@ def run_measured(command, log_path, timeout, cwd, env=None, stop_at=None):
             log.write(f"\n{note}\n")
         return time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
+    # reap the process here rather than through Popen, to get its resource use
     with open(log_path, encoding="utf-8", errors="replace") as reader:
         reader.readline()
         pending = ""
@@ -68,7 +69,7 @@ def run_measured(command, log_path, timeout, cwd, env=None, stop_at=None):
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
 
-            # scan the complete lines written so far, and the last one at the end
+            # stop at the first matching line while the run lasts
             if stop_at and not pid:
                 pending += reader.read()
                 *complete, pending = pending.split("\n")

@@ -156,11 +156,7 @@ def unique_names(tests):
 
 
 def unique(items):
-    result = []
-    for item in items:
-        if item not in result:
-            result.append(item)
-    return result
+    return list(dict.fromkeys(items))
 
 
 def sva_files(root):
