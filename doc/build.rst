@@ -124,6 +124,140 @@ the files under ``dv/sva`` are left out of Icarus builds and the bound
 checkers run only in Verilator tests. Tests that share the simulator, top
 and sources share one compiled image.
 
+Top-level images
+~~~~~~~~~~~~~~~~
+
+Verilator inlines every task of the top-level testbench into the process of
+each test group that calls it, and these processes make up about 60% of the
+C++ of a full-size image. The Verilator tests of ``dv/top/tests.tsv`` are
+therefore compiled into four images of a few groups each, with a file list
+each in ``dv/top`` (``top_core_win.f``, ``top_share_fair.f``,
+``top_mon_cap.f`` and ``top_closure.f``). The top-level testbench guide
+lists the groups of each image. An image holds 56% to 64% of the C++ of a
+coverage image with every group, and the four compile side by side.
+
+The table gives the compile time of every Verilator image of
+``make test COVERAGE=1`` from an empty compiler cache, measured by
+``make test COVERAGE=1 JOBS=3`` with ``HOME`` set to an empty folder,
+``CCACHE_DISABLE=1`` and ``TESTS`` set to the test with the shortest time-out
+of each image (24 tests, all passed). Every image built with 2 make jobs.
+The machine's 8 cores were shared with other builds and tests, and the load
+column gives its one-minute load average at the start and the end of each
+compile. The two model images were measured again in a second run of their
+two tests (``JOBS=2``, 4 and 8 make jobs), after their testbenches got their
+coverage counters back. The limit of a compile is 1,200 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Image (file list)
+     - Wall (s)
+     - CPU (s)
+     - Load
+   * - ``dv/top/top_core_win.f``
+     - 498.9
+     - 269.9
+     - 47 to 49
+   * - ``dv/top/top_closure.f``
+     - 451.9
+     - 241.8
+     - 47 to 46
+   * - ``dv/top/top_mon_cap.f``
+     - 316.7
+     - 197.2
+     - 32 to 46
+   * - ``dv/csr/csr_small.f``
+     - 303.8
+     - 169.8
+     - 39 to 52
+   * - ``dv/model/model.f``
+     - 291.8
+     - 138.1
+     - 58 to 62
+   * - ``dv/top/top_share_fair.f``
+     - 287.7
+     - 179.2
+     - 32 to 47
+   * - ``dv/bpl/bpl.f``
+     - 269.2
+     - 129.2
+     - 57 to 56
+   * - ``dv/csr/csr.f``
+     - 206.6
+     - 132.3
+     - 32 to 39
+   * - ``dv/asg/asg.f``
+     - 175.8
+     - 93.5
+     - 52 to 60
+   * - ``dv/mon/mon_full.f``
+     - 144.2
+     - 70.4
+     - 60 to 54
+   * - ``dv/mon/mon.f``
+     - 121.7
+     - 57.6
+     - 49 to 57
+   * - ``dv/tme/tme_ports4.f``
+     - 118.4
+     - 52.4
+     - 57 to 58
+   * - ``dv/qwn/qwn.f``
+     - 112.9
+     - 53.1
+     - 50 to 57
+   * - ``dv/map/map.f``
+     - 103.7
+     - 60.5
+     - 45 to 49
+   * - ``dv/tme/tme.f``
+     - 72.5
+     - 39.2
+     - 56 to 55
+   * - ``dv/common/spram.f``
+     - 69.7
+     - 27.2
+     - 57 to 64
+   * - ``dv/model/share.f``
+     - 68.6
+     - 32.6
+     - 58 to 63
+   * - ``dv/evq/evq.f``
+     - 67.6
+     - 31.0
+     - 58 to 57
+   * - ``dv/rpt/rpt.f``
+     - 59.6
+     - 32.9
+     - 57 to 55
+   * - ``dv/rpt/rpt_full.f``
+     - 57.6
+     - 40.6
+     - 52 to 45
+   * - ``dv/arb/arb.f``
+     - 51.5
+     - 34.9
+     - 47 to 42
+   * - ``dv/common/spram_macro.f``
+     - 37.6
+     - 18.0
+     - 64 to 60
+   * - ``dv/common/tpram_macro.f``
+     - 37.5
+     - 18.1
+     - 58 to 58
+   * - ``dv/common/tpram.f``
+     - 36.5
+     - 18.9
+     - 60 to 58
+
+Under the same kind of load, the C++ of one coverage image of every group,
+with the testbench counters still in, took 642 s with 2 make jobs. Its
+largest file, the process of one test group, took 54 CPU seconds at ``-Os``
+and 30 at ``-O1``. The
+coverage images stay at ``-Os``, because the run time of their tests at
+``-O1`` was not measured.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -187,9 +321,11 @@ but builds every Verilator image with ``--coverage-line --coverage-user``
 in ``build/coverage/test``, apart from the normal images, and each
 Verilator test writes its own ``coverage.dat`` there. A coverage image also
 reads ``dv/coverage/testbench.vlt``, which turns the counters off in every
-file under ``dv/`` except the bound checkers in ``dv/sva``. The report reads
-only the points under ``rtl/`` and the cover properties, and counters in the
-testbench processes made their C++ about 9% larger. A Verilator test that
+file under ``dv/`` except the bound checkers in ``dv/sva`` and the two model
+testbenches. The report reads only the points under ``rtl/`` and the cover
+properties, and counters in the testbench processes made the C++ of the
+top-level image about 9% larger. The model tests run no RTL, so their
+testbenches keep their counters to avoid a data file without a point. A Verilator test that
 ends without writing the file fails, a known test included. Icarus tests
 run unchanged and add no data. Under the same seed, a coverage image can
 draw another random stimulus than the normal image of the same test, so

@@ -447,10 +447,11 @@ def main():
                     compile_seconds[item] = seconds
                     state = "compiled" if run else "FAILED to compile"
                     before, after = compiles.loads.get(item, (0.0, 0.0))
+                    first = images[item][0]
+                    jobs_text = f"{compiles.image_jobs.get(item, build_jobs)} make jobs, " if first.sim == "verilator" else ""
                     say(
-                        f"{state} {item} ({images[item][0].filelist}) in {seconds:.1f} s, cpu {cpu:.1f} s, "
-                        f"{compiles.image_jobs.get(item, build_jobs)} make jobs, load {before:.1f} to {after:.1f}, "
-                        f"for {len(images[item])} tests"
+                        f"{state} {item} ({first.filelist}) in {seconds:.1f} s, cpu {cpu:.1f} s, "
+                        f"{jobs_text}load {before:.1f} to {after:.1f}, for {len(images[item])} tests"
                     )
                     continue
                 try:

@@ -130,6 +130,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 498.9 s (270 CPU s, 2 make jobs) for the top-level image of the core and window tests, with the load average of the 8-core machine at 47 to 49; 288 to 452 s for the other three top-level images and 304 s or less for every other image | `make test COVERAGE=1` (one test per image, `JOBS=3`) |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 2,196 s beside the test run, most of it the `lr_map` proof | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
@@ -142,10 +143,13 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
 release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
-mutant figures come from `bash .ci/run` on a clean clone of this release, with an empty HOME:
+mutant figures come from `bash .ci/run` on a clean clone of this release before its top-level
+tests were compiled into four images, with an empty HOME:
 it passed in 2,196 s (224 tests run, 200 passed, 0 failed, 24 known issues failing), with
 `make test COVERAGE=1` taking 1,649 s, `make formal` 2,196 s and `make mutants` 1,614 s beside it,
-on the 8-core build machine with no other work for all but its last 8 minutes.
+on the 8-core build machine with no other work for all but its last 8 minutes. The compile
+figure comes from a run of one test for each Verilator image with no compiler cache, on the build
+machine shared with other work, which the build guide describes (section "Top-level images").
 
 ## Known issues
 
@@ -233,9 +237,11 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   longest first, and the proofs and mutants run beside the test run. The `lr_map` emission proof
   (`lr_map_emit_bmc20.sby`, depth 20) alone takes about 30 minutes of processor time and sets
   the time of the run; `make test COVERAGE=1` takes 1,649 s. The top-level share tests, which
-  each take one 64-DBA-cycle window, were not split. The coverage image of the top-level
-  testbench compiles in about 200 s with a warm compiler cache, but took 1,158 s on a cold cache
-  beside other builds, close to the 1,200 s limit of a compile.
+  each take one 64-DBA-cycle window, were not split. The coverage image of the whole top-level
+  testbench took 1,158 s on a cold compiler cache beside other builds, close to the 1,200 s limit
+  of a compile, so the top-level tests now compile into four images of a few test groups each,
+  the slowest in 498.9 s (results table). `bash .ci/run` has not been run since that change, so
+  its time with the four images is not known.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
