@@ -37,19 +37,25 @@ def read_tasks(path):
                 sections.setdefault(section, [])
             elif text and section:
                 sections[section].append(text)
-    tasks = sections.get("tasks") or [""]
-    for task in tasks:
-        if not re.fullmatch(r"\w*", task):
-            raise ProofError(f"task line '{task}' is not a plain task name")
+    # a task line is a task name, optionally followed by tags that option lines can name
+    tasks = []
+    tags = {}
+    for text in sections.get("tasks") or [""]:
+        words = text.split()
+        if not all(re.fullmatch(r"\w+", word) for word in words):
+            raise ProofError(f"task line '{text}' is not a task name with plain tags")
+        task = words[0] if words else ""
+        tasks.append(task)
+        for name in [task] + words[1:]:
+            tags.setdefault(name, []).append(task)
     settings = {task: {} for task in tasks}
     for text in sections.get("options", []):
-        match = re.fullmatch(r"(?:([\w ]+):\s*)?(\w+)\s+(\S+)", text)
+        match = re.fullmatch(r"(?:(\w+):\s*)?(\w+)\s+(\S+)", text)
         if not match:
             raise ProofError(f"option line '{text}' not understood")
-        names = match.group(1).split() if match.group(1) else tasks
-        for name in names:
-            if name not in settings:
-                raise ProofError(f"option line '{text}' names no task of the file")
+        if match.group(1) and match.group(1) not in tags:
+            raise ProofError(f"option line '{text}' names no task or tag of the file")
+        for name in tags[match.group(1)] if match.group(1) else tasks:
             settings[name][match.group(2)] = match.group(3)
     result = []
     for task in tasks:

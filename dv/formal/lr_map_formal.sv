@@ -2,7 +2,10 @@
 module lr_map_formal #(
     parameter integer NPORT  = 2,
     parameter integer NONU   = 8,
-    parameter integer NGRANT = 4
+    parameter integer NGRANT = 4,
+    parameter [NPORT-1:0] CHECK_PORTS = {NPORT{1'b1}},
+    parameter [4:0] CHECK_GROUPS = 5'b11111,
+    parameter [1:0] ASSUME_LEMMAS = 2'b00
 ) (
     input wire clk,
     input wire [NPORT-1:0] fs,
@@ -33,6 +36,24 @@ module lr_map_formal #(
   // compared fields, the low allocation bits and the ONU
   localparam integer TAG_W = 4;
   localparam integer KEY_W = TAG_W + OW;
+
+  // property groups and the lemmas that a task may assume
+  localparam integer GROUP_ORDER = 0;
+  localparam integer GROUP_CUTOFF = 1;
+  localparam integer GROUP_REPLAY = 2;
+  localparam integer GROUP_REGION = 3;
+  localparam integer GROUP_READER = 4;
+  localparam integer LEMMA_REGION = 0;
+  localparam integer LEMMA_READER = 1;
+
+  // A lemma is assumed only in a task that does not check it, and the reader
+  // lemma only on top of the region lemma, so that no proof rests on itself.
+  if (CHECK_GROUPS[GROUP_REGION] && ASSUME_LEMMAS != 2'b00) begin : g_region_alone
+    $error("the region lemma is checked without assumed lemmas");
+  end
+  if (CHECK_GROUPS[GROUP_READER] && ASSUME_LEMMAS[LEMMA_READER]) begin : g_reader_alone
+    $error("the reader lemma is assumed where it is checked");
+  end
 
   // reset for the first cycle only
   reg rst_n = 1'b0;
@@ -406,13 +427,21 @@ module lr_map_formal #(
         end
       end
 
-      // emission and cut-off
+      wire check = rst_n && CHECK_PORTS[gport];
+
+      // emission order
       always @(*) begin
-        if (rst_n) begin
-          assert (!co[gport] || !gd_v);
+        if (check && CHECK_GROUPS[GROUP_ORDER]) begin
           assert (!gd_v || em_q);
           assert (!gd_take || em_found || !em_sent_q);
           assert (!gd_take || gd_key == gd_expect);
+        end
+      end
+
+      // cut-off, held descriptor and region writes
+      always @(*) begin
+        if (check && CHECK_GROUPS[GROUP_CUTOFF]) begin
+          assert (!co[gport] || !gd_v);
           assert (!gd_wait_q || co[gport] || (gd_v && gd_key == gd_hold_q));
           assert (!co_q || (map_co_valid[gport] && map_co_used[gport] == used_q));
           assert (!map_co_valid[gport] || co_q);
@@ -423,12 +452,56 @@ module lr_map_formal #(
 
       // replay
       always @(*) begin
-        if (rst_n) begin
+        if (check && CHECK_GROUPS[GROUP_REPLAY]) begin
           assert (!rp_v || (rp_q && !rp_filter_late_q));
           assert (!rp_take || rp_found || !rp_sent_q);
           assert (!rp_take || rp_key == rp_expect);
           assert (map_replay_busy[gport] == (rp_q || co[gport]));
         end
+      end
+
+      // Every written word of the reference regions is in the unit's region
+      // RAM, or in its write register for the write still on its way. Unwritten
+      // words start free in both and are left out.
+      reg [4*NGRANT-1:0] written_q = {4*NGRANT{1'b0}};
+      always @(posedge clk) begin
+        if (!rst_n) written_q <= {4*NGRANT{1'b0}};
+        else if (bpl_wr_en && mine) written_q[wr_region*NGRANT+bpl_wr_addr[AW-1:0]] <= 1'b1;
+      end
+
+      wire ram_pending = dut.map_wr_en_q && dut.map_wr_port_q == PORT;
+      wire [AW+1:0] ram_pending_word = {dut.wr_region, dut.map_wr_addr_q[AW-1:0]};
+      wire [KEY_W:0] ram_pending_key = {
+        dut.map_wr_data_q[54], dut.map_wr_data_q[46+:OW], dut.map_wr_data_q[TAG_W-1:0]
+      };
+      reg region_equal;
+      integer word;
+      always @(*) begin
+        region_equal = 1'b1;
+        for (word = 0; word < 4 * NGRANT; word = word + 1) begin
+          if (written_q[word] && {shadow_window_q[word], shadow_q[word]} != (
+              (ram_pending && ram_pending_word == word) ? ram_pending_key : {
+            dut.g_region[gport].u_region.g_flop.ram_array[word][54],
+            dut.g_region[gport].u_region.g_flop.ram_array[word][46+:OW],
+            dut.g_region[gport].u_region.g_flop.ram_array[word][TAG_W-1:0]
+          }))
+            region_equal = 1'b0;
+        end
+      end
+
+      // The reader of a port in emission holds the reference's region, length
+      // and filter.
+      wire reader_equal = em_q == dut.u_emit.pipe_busy_q[gport] && (!em_q ||
+          (dut.u_emit.pipe_region_q[gport] == em_region_q &&
+           dut.u_emit.pipe_len_q[gport] == em_len_q &&
+           dut.u_emit_filter.g_flop.ram_array[{PORT[0], dut.emit_slot[gport]}] == em_filter_q));
+
+      // lemmas
+      always @(*) begin
+        if (check && CHECK_GROUPS[GROUP_REGION]) assert (region_equal);
+        if (check && CHECK_GROUPS[GROUP_READER]) assert (reader_equal);
+        if (rst_n && ASSUME_LEMMAS[LEMMA_REGION]) assume (region_equal);
+        if (rst_n && ASSUME_LEMMAS[LEMMA_READER]) assume (reader_equal);
       end
 
       // reachable emissions and replays
