@@ -571,8 +571,12 @@ Proofs
 
 ``make formal`` runs each ``dv/formal/*.sby`` file with SymbiYosys in
 ``build/formal``, ``JOBS`` files at a time, and passes only when every task
-that the file names ends in PASS. SymbiYosys runs the tasks of one file (the
-proof and its cover) side by side. A failed, undecided or unknown result, a
+that the file names ends in PASS. SymbiYosys runs the tasks of one file side
+by side, whether a file holds one proof task and its cover or splits its
+properties over several proof tasks. A task line may name tags after the
+task, and an option line that begins with a tag applies to every task that
+carries it, so the runner reads the mode and depth of each task through its
+tags. A failed, undecided or unknown result, a
 task without a status file, a proof that runs past one hour or an empty
 selection fails the target. The runner prints a line as each proof starts
 and ends, with its wall time and the verdict of each task, and each verdict
