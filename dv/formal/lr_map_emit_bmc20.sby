@@ -23,7 +23,7 @@ order_port0: read_slang -I . -G CHECK_GROUPS=5'b00001 -G CHECK_PORTS=2'b01 -G AS
 order_port1: read_slang -I . -G CHECK_GROUPS=5'b00001 -G CHECK_PORTS=2'b10 -G ASSUME_LEMMAS=2'b11 --top lr_map_formal lr_spram.v lr_tpram.v lr_arb_rr.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
 replay: read_slang -I . -G CHECK_GROUPS=5'b00100 -G ASSUME_LEMMAS=2'b11 --top lr_map_formal lr_spram.v lr_tpram.v lr_arb_rr.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
 cutoff: read_slang -I . -G CHECK_GROUPS=5'b00010 -G ASSUME_LEMMAS=2'b11 --top lr_map_formal lr_spram.v lr_tpram.v lr_arb_rr.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
-cover: read_slang -I . --top lr_map_formal lr_spram.v lr_tpram.v lr_arb_rr.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
+cover: read_slang -I . -G CHECK_GROUPS=5'b00000 --top lr_map_formal lr_spram.v lr_tpram.v lr_arb_rr.v lr_map_pipe.v lr_map_port.v lr_map.v lr_map_formal.sv
 prep -top lr_map_formal
 memory_map
 techmap
