@@ -130,7 +130,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 2,196 s beside the test run, most of it the `lr_map` proof | `make formal` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 545 s in `make formal JOBS=4` at a load of 41 to 68 on 8 cores, all of it set by the `lr_map` proof, whose longest task took 9 min 4 s (2,196 s in CI before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
@@ -141,11 +141,13 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
-release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
+release's RTL; the target fails because the count is over its limit. The test, coverage and
 mutant figures come from `bash .ci/run` on a clean clone of this release, with an empty HOME:
 it passed in 2,196 s (224 tests run, 200 passed, 0 failed, 24 known issues failing), with
 `make test COVERAGE=1` taking 1,649 s, `make formal` 2,196 s and `make mutants` 1,614 s beside it,
-on the 8-core build machine with no other work for all but its last 8 minutes.
+on the 8-core build machine with no other work for all but its last 8 minutes. The proof
+figures come from a later `make formal JOBS=4` run with the emission proof split into tasks,
+on the shared machine at the load given in the table.
 
 ## Known issues
 
@@ -206,9 +208,16 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   post-commit copy waits for every map of the old bank; `top_cl_standby_stall` holds the old
   fallback region in emission across the flip and sees the commit wait in its copy, and the unit
   tests of `lr_map` cover the wait itself (design review row 15).
-- The emission proof of `lr_map` takes about 30 minutes of processor time (1,785 s in one CI
-  run, 2,196 s of wall time in another) since its readers serve the ports by request, against
-  under 5 minutes before, so `make formal` runs beside the test run in CI.
+- The emission proof of `lr_map` grew from about a minute of processor time to about 30 minutes
+  when its readers began to serve the ports by request, because a port now sends and replays a
+  map in fewer cycles and 20 cycles hold more of a frame. It now runs as six bounded tasks and a
+  cover side by side, and the tasks that check the properties assume two lemmas that the other
+  tasks prove to the same depth. Its longest task took 9 min 4 s at a load of 41 to 68 (`make
+  formal JOBS=4`, 545 s for the set), but 19 min 46 s in a run at a load of 85 to 112 with the
+  machine short of memory, nearly all of it in building the model. The seven tasks used 26 min
+  29 s of process time together, more than the 20 min 10 s of the single task and its cover
+  before, so the split saves wall time, not processor time. The lemmas have no twin in the bound checkers, and the two planted bugs were run only
+  against the tasks that rest on the reader.
 - Layout (`make pnr`, unit by unit, on this release's RTL): lr_arb and lr_tln are laid out clean
   (results table). lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
   another layout run); its best figure, after global routing, is a worst setup slack of +0.5 ps
@@ -231,8 +240,9 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
 - CI time: `bash .ci/run` passed in 2,196 s, over the half-hour aim, after the second attempt at
   it. Each testbench configuration is compiled once and its tests run from that image, the
   longest first, and the proofs and mutants run beside the test run. The `lr_map` emission proof
-  (`lr_map_emit_bmc20.sby`, depth 20) alone takes about 30 minutes of processor time and sets
-  the time of the run; `make test COVERAGE=1` takes 1,649 s. The top-level share tests, which
+  (`lr_map_emit_bmc20.sby`, depth 20) set the time of that run. It is now split into parallel
+  tasks and took 545 s for the whole `make formal` set on its own, so `make test COVERAGE=1`
+  (1,649 s) should set the time, but `bash .ci/run` was not run again with the split proof. The top-level share tests, which
   each take one 64-DBA-cycle window, were not split. The coverage image of the top-level
   testbench compiles in about 200 s with a warm compiler cache, but took 1,158 s on a cold cache
   beside other builds, close to the 1,200 s limit of a compile.
@@ -244,7 +254,9 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   MISSING or PROTOCOL event.
 - Formal: the `lr_bpl` window proof runs at 8 grants and 8 bursts and only in `make formal-long`;
   the `lr_bpl` planner proof is bounded to depth 22 and the `lr_map` emission proof to depth 20,
-  and the timeline proof runs at one port. The `lr_rpt` ingest proof assumes that no strobe finds
+  and the timeline proof runs at one port. The order, replay and cut-off tasks of the emission
+  proof assume a region lemma and a reader lemma, which its `region` and `reader` tasks prove to
+  depth 20, the first under the input rules alone and the second on top of the first. The `lr_rpt` ingest proof assumes that no strobe finds
   two staged entries without a record (checked only in simulation, by `a_strobe_staging`) and a
   gap of 16 cycles from cut-off to frame start where the interface asks for 1,000.
 - A map with quiet windows can exceed CAPACITY in grant and overhead words by the overheads of
