@@ -46,10 +46,10 @@ module lr_map_formal #(
   localparam integer LEMMA_REGION = 0;
   localparam integer LEMMA_READER = 1;
 
-  // A lemma is assumed only in a task that does not check it, and the reader
-  // lemma only on top of the region lemma, so that no proof rests on itself.
+  // Stop a task that assumes a lemma it checks, or that checks the region
+  // lemma on top of any lemma, so that no lemma rests on itself.
   if (CHECK_GROUPS[GROUP_REGION] && ASSUME_LEMMAS != 2'b00) begin : g_region_alone
-    $error("the region lemma is checked without assumed lemmas");
+    $error("the region lemma is checked with a lemma assumed");
   end
   if (CHECK_GROUPS[GROUP_READER] && ASSUME_LEMMAS[LEMMA_READER]) begin : g_reader_alone
     $error("the reader lemma is assumed where it is checked");
