@@ -176,7 +176,8 @@ into one slice per port, and a slice serves one access per cycle.
      - APB with a high-half snapshot
    * - expected bursts, timeline
      - lr_mon, lr_tln
-     - FIFOs of two frames
+     - FIFOs of two frames, the timeline in one ``lr_tpram`` of 512 x 46
+       bits per port
      - replay
      - burst matching, timeline stream
 
@@ -942,9 +943,9 @@ input to the cycle its result is held, with the other three ports loaded.
      - Worst-case latency per port
    * - lr_tln
      - one builder, which takes one replay record per cycle and writes
-       the stamped burst into the port's region of the timeline RAM in
-       the next cycle, and one reader, which reads one entry per cycle
-       into the port's output register
+       the stamped burst into the port's timeline RAM in the next cycle,
+       and one reader, which reads one entry per cycle onto the output of
+       the port's RAM
      - 2 x ``NPORT`` + 2 cycles from the input register to the reset
        event offered (10 cycles, 4 for a lone port), with room in the
        port's FIFO and its earlier entries sent

@@ -64,11 +64,11 @@ frame tag. A replay of an empty map sends no event. The format is given in
 the interface specification, section "Timeline events".
 
 Each port has a timeline FIFO of 2 x ``NBURST`` entries (512 with the
-default build, two frames of 256 bursts). The FIFOs of all ports are regions
-of one one-read one-write RAM. An entry holds one burst or window and gives
-both of its events. ``timeline_valid`` and ``timeline_data`` are driven from
-a register, so they depend on no input of the same cycle, and an offered
-event stays until it is taken.
+default build, two frames of 256 bursts) in a one-read one-write RAM of its
+own. An entry holds one burst or window and gives both of its events.
+``timeline_valid`` and ``timeline_data`` are driven from the registered
+output of that RAM and a valid and phase flop, so they depend on no input
+of the same cycle, and an offered event stays until it is taken.
 
 One builder and one reader serve the ports by request, round robin among
 the ports that have work waiting, so a lone busy port has the whole of both.
@@ -79,13 +79,12 @@ room for one more entry. The granted record is cut into bursts, the burst
 profile of the port and of the bank named in the record is selected and
 registered with it, and one cycle later the stamped entry is written into
 the port's FIFO. A port requests the reader while its FIFO holds an entry
-and its output register is free, sends its enable event or sends its reset
-event in that cycle. The entry read is taken into the output register in
-the next cycle if the register is then free or sends its enable event, and
-is otherwise dropped and read again, because the read pointer moves only
-when an entry is taken. A lone port thus sends one event per cycle for as
-long as the receiver takes them, and four busy ports share one read per
-cycle, two events each.
+and it offers no event or its enable event is taken in that cycle. The
+read moves the entry onto the RAM output, which offers its reset event in
+the next cycle. A port whose enable event is taken without a read offers
+nothing for a cycle and then requests again. A lone port thus sends one
+event per cycle for as long as the receiver takes them, and four busy
+ports share one read per cycle, two events each.
 
 An event is offered at most 2 x ``NPORT`` + 2 cycles after its replay record
 entered the input register (10 cycles with four ports, 4 with one busy port),

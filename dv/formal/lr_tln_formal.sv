@@ -204,7 +204,6 @@ module lr_tln_formal #(
   wire [15:0] exp_prev_end = (in_valid && in_nonzero) ? in_start + in_size : dut.tln_prev_end_q[0];
 
   wire out_valid = dut.tln_out_valid_q[0];
-  wire load = dut.tln_load_q;
   wire s1_valid = dut.tln_s1_valid_q;
   wire [2:0] fifo_count = dut.tln_count_q[0];
   wire [3:0] in_flight = {3'd0, out_valid} + {1'd0, fifo_count} + {3'd0, s1_valid} + {3'd0, in_new};
@@ -215,7 +214,6 @@ module lr_tln_formal #(
   wire in_ram = !in_out && (past_head < {1'd0, fifo_count});
   wire in_s1 = !in_out && !in_ram && (past_head == {1'd0, fifo_count}) && s1_valid;
   wire in_in = !in_out && !in_ram && !in_s1;
-  wire [45:0] head_entry = dut.u_fifo.g_flop.ram_array[dut.tln_rd_ptr_q[0]];
 
   // stamps of the tracked burst from the fixed profiles of its bank
   wire [319:0] track_pcfg = track_bank_q ? pcfg_bank1 : pcfg_bank0;
@@ -228,18 +226,17 @@ module lr_tln_formal #(
   always @(*) begin
     if (rst_n) begin
       assert (dut.tln_phase_q[0] == ref_phase);
-      assert (dut.tln_s1_port_q == 1'b0 && dut.tln_load_port_q == 1'b0);
+      assert (dut.tln_s1_port_q == 1'b0);
       assert (out_valid || !dut.tln_phase_q[0]);
       assert (exp_prev_valid == ref_prev_valid);
       assert (!ref_prev_valid || (exp_prev_window == ref_prev_window &&
                                   exp_prev_onu == ref_prev_onu && exp_prev_end == ref_prev_end));
       assert (fifo_count <= 3'd4);
-      assert (!load || (fifo_count != 3'd0 && dut.u_fifo.ram_rdata == head_entry));
       assert (dut.tln_wr_ptr_q[0] - dut.tln_rd_ptr_q[0] == fifo_count[1:0]);
       assert (in_flight == ref_pending);
       assert (!tracking_q || track_ahead_q < ref_pending);
-      assert (!tracking_q || !in_out || dut.tln_out_q[0] == track_entry);
-      assert (!tracking_q || !in_ram || dut.u_fifo.g_flop.ram_array[track_addr] == track_entry);
+      assert (!tracking_q || !in_out || dut.g_fifo[0].u_fifo.ram_rdata == track_entry);
+      assert (!tracking_q || !in_ram || dut.g_fifo[0].u_fifo.g_flop.ram_array[track_addr] == track_entry);
       assert (!tracking_q || (track_event_q[15:0] == track_reset && track_enable_q == track_enable));
       assert (!tracking_q || !in_s1 || dut.s1_entry == track_entry);
       assert (!tracking_q || !in_in || (in_new && in_ftag == track_event_q[29:26] &&

@@ -22,8 +22,6 @@ module lr_tln #(
   localparam integer FIFO_DEPTH = 2 * NBURST;
   localparam integer PTR_W = $clog2(FIFO_DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer RAM_DEPTH = NPORT * FIFO_DEPTH;
-  localparam integer RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam integer OVH_W = 10;
   localparam integer PROFS_W = LR_NPROF * LR_PCFG_PROF_W;
 
@@ -88,36 +86,30 @@ module lr_tln #(
   reg [PTR_W-1:0] tln_rd_ptr_q[0:NPORT-1];
   reg [CNT_W-1:0] tln_count_q[0:NPORT-1];
 
-  // output register of each port
+  // event on offer, read from the port's FIFO
   reg [NPORT-1:0] tln_out_valid_q;
   reg [NPORT-1:0] tln_phase_q;
-  reg [TE_W-1:0] tln_out_q[0:NPORT-1];
+  wire [TE_W-1:0] tln_out[0:NPORT-1];
 
-  // build stage and read stage, shared by the ports
+  // build stage, shared by the ports
   reg tln_s1_valid_q;
   reg [PORT_W-1:0] tln_s1_port_q;
   reg [S1_W-1:0] tln_s1_q;
   reg [LR_PCFG_PROF_W-1:0] tln_s1_profile_q;
-  reg tln_load_q;
-  reg [PORT_W-1:0] tln_load_port_q;
 
   wire [NPORT-1:0] build_req;
   wire [NPORT-1:0] build_gnt;
   wire [NPORT-1:0] read_req;
   wire [NPORT-1:0] read_gnt;
   wire [NPORT-1:0] port_write;
-  wire [NPORT-1:0] port_load;
-  wire [NPORT-1:0] port_accept;
+  wire [NPORT-1:0] port_free;
 
   reg [PORT_W-1:0] build;
-  reg [PORT_W-1:0] read;
   reg [IN_W-1:0] take_in;
   reg take_prev_valid;
   reg take_prev_window;
   reg [LR_ONU_W-1:0] take_prev_onu;
   reg [LR_WORD_W-1:0] take_prev_end;
-  reg [PTR_W-1:0] read_ptr;
-  reg [PTR_W-1:0] write_ptr;
 
   // request the builder with a record and room for its burst
   generate
@@ -130,15 +122,11 @@ module lr_tln #(
       assign tln_rp_ready[gport] = !tln_in_valid_q[gport] || build_gnt[gport];
       assign port_write[gport] = tln_s1_valid_q && (tln_s1_port_q == PORT);
 
-      // The head entry is read one cycle before the output register can
-      // take it, so it is taken only if the register is free or sends its
-      // enable event in the load cycle. Otherwise it is dropped and read
-      // again, because the read pointer moves only when an entry is taken.
-      assign port_load[gport] = tln_load_q && (tln_load_port_q == PORT);
-      assign port_accept[gport] = port_load[gport] &&
-          (!tln_out_valid_q[gport] || (tln_phase_q[gport] && tl_ready[gport]));
-      assign read_req[gport] = (tln_count_q[gport] != {CNT_W{1'b0}}) &&
-          !port_accept[gport] && (!tln_out_valid_q[gport] || tln_phase_q[gport] || tl_ready[gport]);
+      // The FIFO output is the event register, so the head entry is read
+      // only while nothing is on offer or the enable event leaves in this
+      // cycle. A port not granted then shows no event for a cycle.
+      assign port_free[gport] = !tln_out_valid_q[gport] || (tln_phase_q[gport] && tl_ready[gport]);
+      assign read_req[gport] = (tln_count_q[gport] != {CNT_W{1'b0}}) && port_free[gport];
     end
   endgenerate
 
@@ -171,19 +159,15 @@ module lr_tln #(
   endgenerate
 
   wire take = |build_gnt;
-  wire read_issue = |read_gnt;
 
-  // select the granted port's record, cut state and profiles
+  // select the granted port's record and cut state
   always @(*) begin
     build = {PORT_W{1'b0}};
-    read = {PORT_W{1'b0}};
     take_in = {IN_W{1'b0}};
     take_prev_valid = 1'b0;
     take_prev_window = 1'b0;
     take_prev_onu = {LR_ONU_W{1'b0}};
     take_prev_end = {LR_WORD_W{1'b0}};
-    read_ptr = {PTR_W{1'b0}};
-    write_ptr = {PTR_W{1'b0}};
     for (p = 0; p < NPORT; p = p + 1) begin
       if (build_gnt[p]) begin
         build = p[PORT_W-1:0];
@@ -192,13 +176,6 @@ module lr_tln #(
         take_prev_window = tln_prev_window_q[p];
         take_prev_onu = tln_prev_onu_q[p];
         take_prev_end = tln_prev_end_q[p];
-      end
-      if (read_gnt[p]) begin
-        read = p[PORT_W-1:0];
-        read_ptr = tln_rd_ptr_q[p];
-      end
-      if (port_write[p]) begin
-        write_ptr = tln_wr_ptr_q[p];
       end
     end
   end
@@ -238,39 +215,33 @@ module lr_tln #(
     s1_start - s1_overhead
   };
 
-  // port regions of the FIFO RAM
-  wire [PORT_W+PTR_W-1:0] read_addr = {read, read_ptr};
-  wire [PORT_W+PTR_W-1:0] write_addr = {tln_s1_port_q, write_ptr};
-  wire [TE_W-1:0] ram_rdata;
+  // timeline FIFO of each port
+  generate
+    for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_fifo
+      lr_tpram #(
+          .DEPTH(FIFO_DEPTH),
+          .WIDTH(TE_W)
+      ) u_fifo (
+          .clk(clk),
+          .ram_re(read_gnt[gport]),
+          .ram_raddr(tln_rd_ptr_q[gport]),
+          .ram_rdata(tln_out[gport]),
+          .ram_we(port_write[gport]),
+          .ram_waddr(tln_wr_ptr_q[gport]),
+          .ram_wdata(s1_entry)
+      );
+    end
+  endgenerate
 
-  lr_tpram #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(TE_W)
-  ) u_fifo (
-      .clk(clk),
-      .ram_re(read_issue),
-      .ram_raddr(read_addr[RAM_ADDR_W-1:0]),
-      .ram_rdata(ram_rdata),
-      .ram_we(tln_s1_valid_q),
-      .ram_waddr(write_addr[RAM_ADDR_W-1:0]),
-      .ram_wdata(s1_entry)
-  );
-
-  // build and read stages
+  // build stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tln_s1_valid_q <= 1'b0;
-      tln_s1_port_q <= {PORT_W{1'b0}};
-      tln_load_q <= 1'b0;
-      tln_load_port_q <= {PORT_W{1'b0}};
+      tln_s1_port_q  <= {PORT_W{1'b0}};
     end else begin
       tln_s1_valid_q <= take_push;
       if (take_push) begin
         tln_s1_port_q <= build;
-      end
-      tln_load_q <= read_issue;
-      if (read_issue) begin
-        tln_load_port_q <= read;
       end
     end
   end
@@ -318,14 +289,14 @@ module lr_tln #(
         if (port_write[p]) begin
           tln_wr_ptr_q[p] <= tln_wr_ptr_q[p] + 1'b1;
         end
-        if (port_accept[p]) begin
+        if (read_gnt[p]) begin
           tln_rd_ptr_q[p] <= tln_rd_ptr_q[p] + 1'b1;
         end
         tln_count_q[p] <= tln_count_q[p] + {{(CNT_W - 1) {1'b0}}, port_write[p]} -
-            {{(CNT_W - 1) {1'b0}}, port_accept[p]};
+            {{(CNT_W - 1) {1'b0}}, read_gnt[p]};
 
         // send the reset event, then the enable event
-        if (port_accept[p]) begin
+        if (read_gnt[p]) begin
           tln_out_valid_q[p] <= 1'b1;
           tln_phase_q[p] <= 1'b0;
         end else if (tln_out_valid_q[p] && tl_ready[p]) begin
@@ -338,7 +309,7 @@ module lr_tln #(
     end
   end
 
-  // record, burst and entry storage
+  // record and burst storage
   always @(posedge clk) begin
     for (p = 0; p < NPORT; p = p + 1) begin
       if (tln_rp_valid[p] && tln_rp_ready[p]) begin
@@ -357,9 +328,6 @@ module lr_tln #(
         tln_prev_onu_q[p] <= take_onu;
         tln_prev_end_q[p] <= take_start + take_size;
       end
-      if (port_accept[p]) begin
-        tln_out_q[p] <= ram_rdata;
-      end
     end
   end
 
@@ -367,11 +335,11 @@ module lr_tln #(
     for (gport = 0; gport < NPORT; gport = gport + 1) begin : g_out
       assign tl_valid[gport] = tln_out_valid_q[gport];
       assign tl_data[gport*LR_TL_W+:LR_TL_W] = !tln_out_valid_q[gport] ? {LR_TL_W{1'b0}} : {
-        tln_out_q[gport][TE_FTAG_LSB+:LR_FTAG_W],
-        tln_out_q[gport][TE_PROF_LSB+:LR_PROF_W],
-        tln_out_q[gport][TE_ONU_LSB+:LR_ONU_W],
-        tln_phase_q[gport] ? tln_out_q[gport][TE_ENABLE_LSB+:LR_WORD_W] :
-            tln_out_q[gport][TE_RESET_LSB+:LR_WORD_W],
+        tln_out[gport][TE_FTAG_LSB+:LR_FTAG_W],
+        tln_out[gport][TE_PROF_LSB+:LR_PROF_W],
+        tln_out[gport][TE_ONU_LSB+:LR_ONU_W],
+        tln_phase_q[gport] ? tln_out[gport][TE_ENABLE_LSB+:LR_WORD_W] :
+            tln_out[gport][TE_RESET_LSB+:LR_WORD_W],
         tln_phase_q[gport]
       };
     end

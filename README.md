@@ -81,8 +81,9 @@ The list names only what runs in this release.
   framer stopped at the next cut-off and sent again, the ONU filter snapshots in a filter RAM
   (quiet-window entries pass the filter), and the replay of the used map (`lr_map`).
 - Burst timeline of two frames per port from one builder and one reader that serve the ports
-  with work round robin, one event per cycle for a lone port, the FIFOs in one RAM, stamped with
-  the profiles of the bank that built the map (`lr_tln`).
+  with work round robin, one event per cycle for a lone port, the FIFO of each port in a RAM of
+  its own whose output holds the event on offer, stamped with the profiles of the bank that
+  built the map (`lr_tln`).
 - Expected bursts in per-port regions of one RAM, verdicts from one matcher shared by the ports,
   matched on frame tag, ONU and start word, missing verdicts at the frame close, consecutive-miss
   alarms, rogue and protocol events, and 48-bit granted and used word counters per allocation,
