@@ -951,9 +951,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        was written back in the cycle after each read.
      - medium
      - The builder, the reader and both counting pipelines serve the
-       ports round robin by request. The reader reads an entry while the
-       output register still sends the reset event and drops it if the
-       register cannot take it. Each counting pipeline writes its sum two
+       ports round robin by request. The reader reads the next entry onto
+       the output of the port's RAM in the cycle that the enable event
+       leaves. Each counting pipeline writes its sum two
        cycles after the read of the live-value table, into the bank that
        the next update does not read (row 66).
      - ``mon_lone``, ``mon_lone_ready``, ``mon_lone_iv``,
