@@ -138,7 +138,9 @@ module lr_tme #(
   reg s1_fold;
   reg [SUM_W-1:0] used_sum;
   reg [SUM_W-1:0] grant_sum;
+  reg [LR_WORD_W-1:0] add_base;
   reg [LR_WORD_W:0] add_sum;
+  reg [LR_WORD_W-1:0] add_sat;
   reg [LR_TME_E_W-1:0] s2_entry;
   reg [LR_TME_AVG_W+LR_TME_HIGH_W-1:0] used_scaled;
   reg [LR_TME_AVG_W+LR_TME_HIGH_W-1:0] grant_scaled;
@@ -371,15 +373,14 @@ module lr_tme #(
         {1'b0, base_entry[LR_TME_E_USED_LSB+:LR_WORD_W], 4'd0};
     grant_sum = {1'b0, base_entry[LR_TME_E_AVGG_LSB+:LR_TME_AVG_W]} +
         {1'b0, base_entry[LR_TME_E_GNT_LSB+:LR_WORD_W], 4'd0};
-    add_sum = {1'b0, rd_words_q};
+    add_base = rd_grant_q ? base_entry[LR_TME_E_GNT_LSB+:LR_WORD_W] :
+        base_entry[LR_TME_E_USED_LSB+:LR_WORD_W];
+    add_sum = {1'b0, add_base} + {1'b0, rd_words_q};
+    add_sat = add_sum[LR_WORD_W] ? {LR_WORD_W{1'b1}} : add_sum[LR_WORD_W-1:0];
     if (!rd_grant_q) begin
-      add_sum = {1'b0, base_entry[LR_TME_E_USED_LSB+:LR_WORD_W]} + {1'b0, rd_words_q};
-      s1_entry[LR_TME_E_USED_LSB+:LR_WORD_W] = add_sum[LR_WORD_W] ? {LR_WORD_W{1'b1}} :
-          add_sum[LR_WORD_W-1:0];
+      s1_entry[LR_TME_E_USED_LSB+:LR_WORD_W] = add_sat;
     end else if (base_entry[LR_TME_E_SEQ_LSB+:LR_TME_SEQ_W] == rd_seq_q) begin
-      add_sum = {1'b0, base_entry[LR_TME_E_GNT_LSB+:LR_WORD_W]} + {1'b0, rd_words_q};
-      s1_entry[LR_TME_E_GNT_LSB+:LR_WORD_W] = add_sum[LR_WORD_W] ? {LR_WORD_W{1'b1}} :
-          add_sum[LR_WORD_W-1:0];
+      s1_entry[LR_TME_E_GNT_LSB+:LR_WORD_W] = add_sat;
     end else begin
       s1_fold = 1'b1;
       s1_entry[LR_TME_E_AVGU_LSB+:LR_TME_AVG_W] = used_sum[SUM_W-1:1];
