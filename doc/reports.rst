@@ -67,9 +67,12 @@ most 1,280 records (1,024 allocation records and 256 burst records), so a
 full frame of records fits behind an FS barrier that is held for the longest
 job backlog (about 30,000 cycles) with room to spare.
 
-Each bank makes one access per cycle. When writes and reads both wait for a
-bank, they take the bank by turns, and the ports take turns within the
-writes and within the reads. A port reads its next entry while its head is
+Each bank makes one access per cycle. A write goes ahead of a read, unless a
+read lost that bank in the previous cycle, and the ports take turns within
+the writes and within the reads. A port writes its entries to the two banks
+by turns, so a read that lost a bank to the write of its own port gets it
+in the next cycle, and a port that is the only one with records never waits
+to write. A port reads its next entry while its head is
 free or is being taken. The read lands in the next cycle and is kept only if
 the head is free then. Otherwise it is dropped and made again later, so a
 head that stalls costs one read.
@@ -246,25 +249,37 @@ An entry that was never reported has occupancy zero, so its demand is zero.
 Aging sweep
 -----------
 
-A background sweep visits one entry of each port every 32 cycles, in index
-order. A due visit is issued in a cycle in which no port has a report or
-grant update ready to issue, or, once it has waited 7 more periods of 32
-cycles, ahead of the updates of its port. Every port keeps its own sweep
-address, and a visit that cannot be made (a slice refused during the
-port's pass 1) stays due without holding back the other ports. It sets the
-stale flag of an entry whose age is 32,768 or more, so that the 16-bit stamp
-can wrap without a stale entry looking fresh, and it clears every history
-slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
-taken for a frame 16 frames later. Neither change alters a result of the
-rules above. The sweep writes an entry only when it changes it.
+A background sweep visits the entries of each port in index order. It sets
+the stale flag of an entry whose age is 32,768 or more, so that the 16-bit
+stamp can wrap without a stale entry looking fresh, and it clears every
+history slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is
+never taken for a frame 16 frames later. Neither change alters a result of
+the rules above. The sweep writes an entry only when it changes it.
 
-A round of the sweep takes 32,768 cycles when the port is otherwise idle and
-at most about 262,000 cycles (5.3 frames) under a flood that never leaves
-an idle cycle, plus the time the port's slice is held by pass 1. The rules
-above hold as long as every entry is visited within 12 frames. The longest round seen in the
-full-size unit test (``make test UNIT=rpt``, test rpt_full_size), with far
-more records per cycle than the specification allows, is printed by the
-test, and the test fails a round longer than two frames (100,000 cycles).
+A port makes a visit in every cycle in which it has no report or grant
+update to issue and its slice is free, so the sweep takes no cycle from the
+reports and grant updates. A visit whose write would fall in a cycle in
+which a new update of its port waits gives the write up and is made again
+later. Every port keeps its own sweep address, and a visit that cannot be
+made (a slice refused during the port's pass 1) is made again without
+holding back the other ports.
+
+Each port also counts the visits it owes at a pace of one per 256 cycles
+(``LR_RPT_SWEEP_GAP``), less the visits it has made. Once it owes 1,024
+visits (``LR_RPT_SWEEP_LAG``), its visits go ahead of its updates and keep
+their writes until the count falls below 1,024. A port whose records never
+leave an idle cycle therefore loses one slice cycle in 256 to the sweep,
+and only after 262,144 cycles without an idle cycle.
+
+The history rules above need every entry to be visited within 12 frames. A
+round of the sweep (1,024 visits) takes at most (1,024 + 1,024) x 256 =
+524,288 cycles, 10.5 frames of 50,000 cycles, plus the cycles in which the
+port's slice is held by pass 1. Assertion ``a_sweep_round`` checks every
+round against 528,384 cycles in every Verilator test. The longest round
+seen in the full-size unit test (``make test UNIT=rpt``, test
+rpt_full_size), with far more records per cycle than the specification
+allows, is printed by the test, and the test fails a round longer than two
+frames (100,000 cycles).
 
 RMW pipeline and slice access
 -----------------------------
@@ -272,8 +287,8 @@ RMW pipeline and slice access
 One RMW pipeline serves reports, grant updates and sweep visits of every
 port and issues at most one update per cycle. In each cycle it takes one
 update from the ports that have one ready, in round-robin order, and a
-report or grant update goes ahead of a sweep visit that has not waited its
-7 periods. Each update is one read and one write of the port's slice,
+report or grant update goes ahead of a sweep visit of a port that owes
+fewer than 1,024 visits. Each update is one read and one write of the port's slice,
 requested on ``rpt_req`` with the requester of the update
 (``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and
 made in the cycle of its grant.
@@ -296,7 +311,7 @@ writes it, so a single port issues at most three updates in six cycles, one
 every two cycles on average. An update is not issued while a sweep visit
 of the same entry and port is in flight, because a visit can be dropped
 after its result was computed. A sweep visit that changes nothing completes
-at t + 3 without a write.
+at t + 3 without a write, and its port may read its slice in that cycle.
 
 An issued report or grant update always completes. When its write is
 refused, it joins a park of four updates, and every later report or grant
@@ -306,7 +321,7 @@ update is issued again, from the read, once no update of its port is in the
 pipeline, and leaves the park when its write is granted. While the park
 holds an update, a new update is issued only when every report and grant
 update in flight could still join the park. A refused sweep visit is
-dropped and stays due. Only the port's own pass 1 refuses its slice,
+dropped and made again. Only the port's own pass 1 refuses its slice,
 because lr_rpt is the only other requester and raises one request per port
 at a time.
 

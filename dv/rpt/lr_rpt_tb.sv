@@ -1361,9 +1361,12 @@ module lr_rpt_tb #(
              "one port without reports took %0.3f and handed on %0.3f per cycle", rate_in[0], rate_out[0]));
     report_pct = 100;
     alloc_pct = 100;
+    measure_rate("one port, reports, FIFO with room", 1500);
+    tb_check(rate_in[0] >= 1.0, $sformatf(
+             "one port accepted %0.3f reports per cycle while its FIFO had room", rate_in[0]));
     wait_cycles(3000);
     measure_rate("one port, reports only", 2000);
-    tb_check(rate_out[0] >= 0.45, $sformatf(
+    tb_check(rate_out[0] >= 0.5, $sformatf(
              "one port applied %0.3f reports per cycle", rate_out[0]));
     records_auto = 0;
     for (int p = 0; p < NPORT; p++) co_request[p] = 1;

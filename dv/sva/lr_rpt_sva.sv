@@ -241,8 +241,10 @@ endmodule
 // shared RMW pipeline and the report slices
 module lr_rpt_rmw_sva #(
     parameter int NPORT  = 4,
-    parameter int NALLOC = 1024,
-    parameter int E_W    = 133
+    parameter int NALLOC    = 1024,
+    parameter int E_W       = 133,
+    parameter int SWEEP_GAP = 256,
+    parameter int SWEEP_LAG = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -274,10 +276,18 @@ module lr_rpt_rmw_sva #(
     input logic s3_gnt,
     input logic s3_park,
     input logic s3_unpark,
-    input logic [2:0] park_count_q
+    input logic [2:0] park_count_q,
+    input logic rmw_en,
+    input logic [NPORT-1:0] sweep_done,
+    input logic [NPORT*$clog2(NALLOC)-1:0] sweep_addr_q
 );
 
+  // A round of the sweep may fall SWEEP_LAG visits behind its pace before
+  // its visits go first. The margin covers a pass 1 and refused requests.
+  localparam int SWEEP_ROUND_MAX = (NALLOC + SWEEP_LAG) * SWEEP_GAP + 4096;
+
   logic [E_W-1:0] shadow[NPORT][NALLOC];
+  int sweep_round[NPORT];
   logic [NALLOC-1:0] shadow_valid[NPORT];
   logic [E_W-1:0] s3_entry;
   int issued[NPORT];
@@ -296,6 +306,20 @@ module lr_rpt_rmw_sva #(
           p1_rd && p1_port == g |-> !(|(rmw_gnt[g*3+:3] & rmw_req[g*3+:3])));
       a_init_alone :
       assert property (@(posedge clk) disable iff (!rst_n) init_wr |-> !(|rmw_req[g*3+:3]));
+
+      // time the sweep rounds, each ending with the visit of the last entry
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sweep_round[g] <= 0;
+        end else if (sweep_done[g] && sweep_addr_q[g*$clog2(NALLOC)+:$clog2(NALLOC)] == NALLOC - 1) begin
+          sweep_round[g] <= 0;
+        end else if (rmw_en) begin
+          sweep_round[g] <= sweep_round[g] + 1;
+        end
+      end
+
+      a_sweep_round :
+      assert property (@(posedge clk) disable iff (!rst_n) sweep_round[g] <= SWEEP_ROUND_MAX);
 
       // every report and grant update issued is written exactly once
       a_written :
@@ -511,8 +535,10 @@ bind lr_rpt_port lr_rpt_port_sva u_lr_rpt_port_sva (
 );
 
 bind lr_rpt_rmw lr_rpt_rmw_sva #(
-    .NPORT (NPORT),
-    .NALLOC(NALLOC)
+    .NPORT(NPORT),
+    .NALLOC(NALLOC),
+    .SWEEP_GAP(LR_RPT_SWEEP_GAP),
+    .SWEEP_LAG(LR_RPT_SWEEP_LAG)
 ) u_lr_rpt_rmw_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -544,5 +570,8 @@ bind lr_rpt_rmw lr_rpt_rmw_sva #(
     .s3_gnt(s3_gnt),
     .s3_park(s3_park),
     .s3_unpark(s3_unpark),
-    .park_count_q(park_count_q)
+    .park_count_q(park_count_q),
+    .rmw_en(rmw_en),
+    .sweep_done(sweep_done),
+    .sweep_addr_q(sweep_addr_q)
 );

@@ -46,6 +46,6 @@ localparam integer LR_RPT_PL_UTAG_LSB = 44;
 localparam integer LR_RPT_PL_SIZE_LSB = 0;
 localparam integer LR_RPT_PL_TAG_LSB = 24;
 
-// sweep pacing in cycles, and the periods a due visit waits for an idle cycle
-localparam integer LR_RPT_SWEEP_GAP = 32;
-localparam integer LR_RPT_SWEEP_WAIT = 7;
+// sweep pace in cycles per visit, and the visits owed before a visit goes first
+localparam integer LR_RPT_SWEEP_GAP = 256;
+localparam integer LR_RPT_SWEEP_LAG = 1024;

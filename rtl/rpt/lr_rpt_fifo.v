@@ -95,8 +95,9 @@ module lr_rpt_fifo #(
     end
 
     // Each bank holds the entries of one pointer parity of every region and
-    // makes one access per cycle. Writes and reads take turns when both
-    // wait, and the ports take turns within each.
+    // makes one access per cycle. A write goes ahead of a read unless the
+    // read lost the bank in the last cycle, so the pointers of a lone port
+    // fall out of step after one lost read and its writes never wait.
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       localparam [0:0] BANK_ID = b;
 
@@ -105,7 +106,7 @@ module lr_rpt_fifo #(
       wire [NPORT-1:0] write_gnt;
       wire [NPORT-1:0] read_gnt;
       wire write_turn;
-      reg write_last_q;
+      reg read_waited_q;
       reg ram_write;
       reg [BANK_ADDR_W-1:0] ram_addr;
       reg [LR_RPT_FE_W-1:0] ram_wdata;
@@ -116,7 +117,7 @@ module lr_rpt_fifo #(
         assign read_req[p]  = rd_want[p] && (rd_bank[p] == BANK_ID);
       end
 
-      assign write_turn = (|write_req) && (!(|read_req) || !write_last_q);
+      assign write_turn = (|write_req) && !((|read_req) && read_waited_q);
 
       lr_arb_rr #(
           .NREQ(NPORT)
@@ -143,9 +144,9 @@ module lr_rpt_fifo #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          write_last_q <= 1'b0;
-        end else if ((|write_req) || (|read_req)) begin
-          write_last_q <= write_turn;
+          read_waited_q <= 1'b0;
+        end else begin
+          read_waited_q <= (|read_req) && write_turn;
         end
       end
 

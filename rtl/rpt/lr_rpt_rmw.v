@@ -30,6 +30,7 @@ module lr_rpt_rmw #(
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer TIMER_W = $clog2(LR_RPT_SWEEP_GAP);
+  localparam integer LAG_W = $clog2(LR_RPT_SWEEP_LAG) + 1;
   localparam integer PARK_W = $clog2(LR_RPT_PARK_DEPTH);
   localparam integer OP_W = 2 + 2 + ADDR_W + LR_RPT_PL_W;
 
@@ -115,6 +116,7 @@ module lr_rpt_rmw #(
   reg [LR_RPT_E_W-1:0] s3_result;
   reg s3_changes;
   reg s3_sweep;
+  reg s3_yield;
   reg s3_write;
   reg s3_port_gnt;
   reg [LR_RPT_NREQ-1:0] s3_line;
@@ -136,9 +138,8 @@ module lr_rpt_rmw #(
 
   // aging sweep
   reg [TIMER_W-1:0] sweep_timer_q;
-  reg [NPORT-1:0] sweep_due_q;
   reg [NPORT-1:0] sweep_busy_q;
-  reg [NPORT*3-1:0] sweep_wait_q;
+  reg [NPORT*LAG_W-1:0] sweep_lag_q;
   reg [NPORT*ADDR_W-1:0] sweep_addr_q;
   reg [NPORT-1:0] sweep_issue;
   reg [NPORT-1:0] sweep_done;
@@ -210,14 +211,15 @@ module lr_rpt_rmw #(
     new_room = !park_any || (({1'b0, park_count_q} + {1'b0, new_flight}) < LR_RPT_PARK_DEPTH[3:0]);
   end
 
-  // A due sweep visit waits for a cycle without an update of its port, up to
-  // LR_RPT_SWEEP_WAIT periods, and then goes first. An update never follows a
-  // sweep visit of its entry closely, because a refused visit is dropped and
-  // its result must not have been forwarded.
+  // Sweep visits take the cycles in which the port has no update to issue.
+  // Once a port falls LR_RPT_SWEEP_LAG visits behind one visit per
+  // LR_RPT_SWEEP_GAP cycles, its visits go first, which bounds a round. An
+  // update never follows a sweep visit of its entry closely, because a
+  // refused visit is dropped and its result must not have been forwarded.
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
-      sweep_urgent[q] = sweep_wait_q[q*3+:3] == LR_RPT_SWEEP_WAIT[2:0];
-      sweep_pick[q] = sweep_due_q[q] && !sweep_busy_q[q] &&
+      sweep_urgent[q] = sweep_lag_q[q*LAG_W+:LAG_W] >= LR_RPT_SWEEP_LAG[LAG_W-1:0];
+      sweep_pick[q] = !sweep_busy_q[q] &&
           (sweep_ask_q[q] || !op_want[q] || (sweep_urgent[q] && !op_ask_q[q]));
       sweep_hold[q] = sweep_busy_q[q] &&
           (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
@@ -240,7 +242,7 @@ module lr_rpt_rmw #(
     park_line = kind_line(park_kind);
     for (q = 0; q < NPORT; q = q + 1) begin
       read_ok[q] = rmw_en && !init_wr && new_room && !park_has[q] &&
-          !(s3_valid && (s3_port == q[1:0]));
+          !(s3_write && (s3_port == q[1:0]));
     end
   end
 
@@ -421,17 +423,21 @@ module lr_rpt_rmw #(
 
   // A report or grant update whose port has an update in the park joins the
   // park behind it. A sweep visit in that case, or one refused, is dropped
-  // and stays due, because a later visit does the same.
+  // and made again, because a later visit does the same. A sweep visit that
+  // is not late also gives its write up to a new update of its port.
   always @(*) begin
     s3_sweep = s3_kind == LR_RPT_OP_SWEEP;
     s3_line = kind_line(s3_kind);
     s3_port_gnt = 1'b0;
+    s3_yield = 1'b0;
     for (q = 0; q < NPORT; q = q + 1) begin
       if (s3_port == q[1:0]) begin
         s3_port_gnt = port_gnt[q] && !line_held[q];
+        s3_yield = op_want[q] && !sweep_urgent[q];
       end
     end
-    s3_write = s3_valid && (s3_parked || !port_bit(park_has, s3_port)) && (!s3_sweep || s3_changes);
+    s3_write = s3_valid && (s3_parked || !port_bit(park_has, s3_port)) &&
+        (!s3_sweep || (s3_changes && !s3_yield));
   end
 
   assign s3_gnt = s3_write && s3_port_gnt;
@@ -458,8 +464,7 @@ module lr_rpt_rmw #(
     end
   end
 
-  // Visit one entry of every port each LR_RPT_SWEEP_GAP cycles. A visit is
-  // done when its write lands or it has nothing to change.
+  // A visit is done when its write lands or it has nothing to change
   always @(*) begin
     sweep_end  = {NPORT{1'b0}};
     sweep_done = {NPORT{1'b0}};
@@ -471,13 +476,13 @@ module lr_rpt_rmw #(
     end
   end
 
+  // count the visits owed, one per LR_RPT_SWEEP_GAP cycles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_timer_q <= {TIMER_W{1'b0}};
-      sweep_due_q <= {NPORT{1'b0}};
-      sweep_busy_q <= {NPORT{1'b0}};
-      sweep_wait_q <= {(NPORT * 3) {1'b0}};
-      sweep_addr_q <= {(NPORT * ADDR_W) {1'b0}};
+      sweep_busy_q  <= {NPORT{1'b0}};
+      sweep_lag_q   <= {(NPORT * LAG_W) {1'b0}};
+      sweep_addr_q  <= {(NPORT * ADDR_W) {1'b0}};
     end else if (rmw_en) begin
       sweep_timer_q <= sweep_timer_q + 1'b1;
       for (q = 0; q < NPORT; q = q + 1) begin
@@ -487,16 +492,16 @@ module lr_rpt_rmw #(
           sweep_busy_q[q] <= 1'b0;
         end
         if (sweep_done[q]) begin
-          sweep_due_q[q] <= 1'b0;
-          sweep_wait_q[q*3+:3] <= 3'd0;
           sweep_addr_q[q*ADDR_W+:ADDR_W] <=
               (sweep_addr_q[q*ADDR_W+:ADDR_W] == NALLOC[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} :
               sweep_addr_q[q*ADDR_W+:ADDR_W] + 1'b1;
-        end else if (sweep_timer_q == {TIMER_W{1'b1}}) begin
-          sweep_due_q[q] <= 1'b1;
-          if (sweep_due_q[q] && (sweep_wait_q[q*3+:3] != LR_RPT_SWEEP_WAIT[2:0])) begin
-            sweep_wait_q[q*3+:3] <= sweep_wait_q[q*3+:3] + 3'd1;
-          end
+        end
+        if ((sweep_timer_q == {TIMER_W{1'b1}}) && !sweep_done[q] &&
+            !(&sweep_lag_q[q*LAG_W+:LAG_W])) begin
+          sweep_lag_q[q*LAG_W+:LAG_W] <= sweep_lag_q[q*LAG_W+:LAG_W] + 1'b1;
+        end else if ((sweep_timer_q != {TIMER_W{1'b1}}) && sweep_done[q] &&
+                     (sweep_lag_q[q*LAG_W+:LAG_W] != {LAG_W{1'b0}})) begin
+          sweep_lag_q[q*LAG_W+:LAG_W] <= sweep_lag_q[q*LAG_W+:LAG_W] - 1'b1;
         end
       end
     end
