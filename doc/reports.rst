@@ -23,7 +23,7 @@ Report table
 ------------
 
 The report table holds one entry per allocation and port (1,024 entries of
-133 bits per port). Every entry is zero after initialization.
+121 bits per port). Every entry is zero after initialization.
 
 ============  =====  ============================================================
 Field         Bits   Meaning
@@ -32,12 +32,14 @@ occupancy     24     reported occupancy in words, less the grants applied since
 stamp         16     frame number of the last report taken
 holdover      8      corrupted reports since the last good one, saturating at 255
 stale         1      set by the aging sweep, cleared by a report
-history       4x21   granted words of the four newest used frames (see below)
+history       4x18   granted words of the four newest used frames (see below)
 ============  =====  ============================================================
 
-A history slot holds a valid bit, a 4-bit frame tag and 16 bits of granted
-words. The slot of frame tag t is slot t mod 4, so the four slots always
-belong to four different frames.
+The slot of frame tag t is slot t mod 4, so the four slots always belong to
+four different frames. A slot holds the upper two bits of its frame tag
+(bits 1:0) and 16 bits of granted words (bits 17:2). Its number gives the
+lower two bits of the tag, and a slot with zero words is empty. Every grant
+update adds at least one word, so no filled slot looks empty.
 
 Each port also keeps the tag of its newest used frame, v. It is set by every
 replay record that is accepted, and it has no value until the first replay
@@ -193,7 +195,7 @@ Report
   is still at the head, so a replay that follows the record in FIFO order
   never changes d. When the corrupted flag is set, or when d is 4 or more, the
   report is corrupted. Otherwise the new occupancy is the record's occupancy
-  less the sum of the granted words of every valid history slot whose tag t
+  less the sum of the granted words of every filled history slot whose tag t
   satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
   v. Because the sweep clears older slots, the sum equals the words granted
   to the allocation in the d newest used frames. The stamp is set to the ingest frame number, the holdover count and the
@@ -205,7 +207,7 @@ Corrupted report
 
 Grant update
   A replay record of size s > 0 and frame tag u lowers the occupancy by s,
-  clamped at zero. When history slot u mod 4 is valid with tag u, s is added
+  clamped at zero. When history slot u mod 4 holds tag u, s is added
   to its words, saturating at 65,535. Otherwise the slot is set to tag u and
   words s. The stamp, holdover count and stale flag are kept.
 
@@ -251,8 +253,8 @@ Aging sweep
 
 A background sweep visits the entries of each port in index order. It sets
 the stale flag of an entry whose age is 32,768 or more, so that the 16-bit
-stamp can wrap without a stale entry looking fresh, and it clears every
-history slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is
+stamp can wrap without a stale entry looking fresh, and it empties every
+filled history slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is
 never taken for a frame 16 frames later. Neither change alters a result of
 the rules above. The sweep writes an entry only when it changes it.
 
@@ -268,8 +270,9 @@ Each port also counts the visits it owes at a pace of one per 256 cycles
 (``LR_RPT_SWEEP_GAP``), less the visits it has made. Once it owes 1,024
 visits (``LR_RPT_SWEEP_LAG``), its visits go ahead of its updates and keep
 their writes until the count falls below 1,024. A port whose records never
-leave an idle cycle therefore loses one slice cycle in 256 to the sweep,
-and only after 262,144 cycles without an idle cycle.
+leave an idle cycle therefore gives the sweep one visit (a read, and a
+write when the visit changes the entry) in 256 cycles, and only after
+262,144 cycles without an idle cycle.
 
 The history rules above need every entry to be visited within 12 frames. A
 round of the sweep (1,024 visits) takes at most (1,024 + 1,024) x 256 =
@@ -413,9 +416,10 @@ the tests with ``make test UNIT=rpt``.
        offering a record in every cycle while the others are idle, and then
        every port doing so. Each phase prints the records accepted and
        handed on per cycle. The test fails below one record per cycle
-       accepted by the lone port behind a held barrier, 0.95 taken and
-       handed on while it drains records without a report, 0.45 reports
-       applied, 0.25 accepted by each of four ports behind held barriers,
+       accepted by the lone port behind a held barrier (0.99) and while it
+       takes reports into a FIFO with room (1.0), 0.95 taken and handed on
+       while it drains records without a report, 0.5 reports applied from
+       a full FIFO, 0.25 accepted by each of four ports behind held barriers,
        0.24 handed on by each of four draining ports, and 0.2 reports
        applied by each of four ports
    * - rpt_rate_2
@@ -432,17 +436,18 @@ records per cycle per busy port.
 Phase                                       Accepted  Handed on
 ==========================================  ========  ==========
 one port, barrier held                      1.000     0
-one port, records without a report          1.000     1.000
-one port, reports only                      0.496     0.496
+one port, records without a report          1.000     0.999
+one port, reports into a FIFO with room     1.000     1.000
+one port, reports only, FIFO full           0.500     0.500
 four ports, barriers held                   0.500     0
 four ports, records without a report        0.250     0.250
-four ports, reports only                    0.250     0.234
+four ports, reports only                    0.250     0.250
 ==========================================  ========  ==========
 
-In the last phase the FIFOs still had room, so each port was accepted at a
-quarter of the cycles while the shared pipeline applied 0.234 reports per
-port and cycle. A FIFO that fills then takes records at the rate at which
-they are applied.
+While the lone port takes reports into a FIFO with room, the head still
+hands on one record per cycle because the RMW pipeline has not filled yet.
+Once the FIFO is full, it takes records at the rate at which they are
+applied.
 
 Every test except rpt_wrap, rpt_full_size, the rate tests and rpt_rearm also
 runs under Icarus, with

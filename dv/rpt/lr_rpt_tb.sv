@@ -1359,8 +1359,14 @@ module lr_rpt_tb #(
     measure_rate("one port, no reports", 1500);
     tb_check(rate_in[0] >= 0.95 && rate_out[0] >= 0.95, $sformatf(
              "one port without reports took %0.3f and handed on %0.3f per cycle", rate_in[0], rate_out[0]));
+    // empty the FIFO, then offer reports, which drain at one in two cycles
+    records_auto = 0;
+    for (int n = 0; n < 20000 && accepted[0] != sent[0]; n++) @(negedge clk);
+    tb_check(accepted[0] == sent[0], "port 0 drained before the reports");
     report_pct = 100;
     alloc_pct = 100;
+    records_auto = 1;
+    wait_cycles(50);
     measure_rate("one port, reports, FIFO with room", 1500);
     tb_check(rate_in[0] >= 1.0, $sformatf(
              "one port accepted %0.3f reports per cycle while its FIFO had room", rate_in[0]));

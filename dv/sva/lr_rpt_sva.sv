@@ -242,7 +242,7 @@ endmodule
 module lr_rpt_rmw_sva #(
     parameter int NPORT  = 4,
     parameter int NALLOC    = 1024,
-    parameter int E_W       = 133,
+    parameter int E_W       = 121,
     parameter int SWEEP_GAP = 256,
     parameter int SWEEP_LAG = 1024
 ) (

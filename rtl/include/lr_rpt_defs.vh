@@ -1,7 +1,7 @@
 // lr_rpt local formats
 
 // report table entry
-localparam integer LR_RPT_E_W = 133;
+localparam integer LR_RPT_E_W = 121;
 localparam integer LR_RPT_E_OCC_LSB = 0;
 localparam integer LR_RPT_E_STAMP_LSB = 24;
 localparam integer LR_RPT_E_HOLD_LSB = 40;
@@ -10,11 +10,12 @@ localparam integer LR_RPT_E_STALE = 48;
 localparam integer LR_RPT_E_SLOT_LSB = 49;
 localparam integer LR_RPT_NSLOT = 4;
 
-// history slot inside the entry
-localparam integer LR_RPT_SLOT_W = 21;
-localparam integer LR_RPT_SLOT_VALID = 0;
-localparam integer LR_RPT_SLOT_TAG_LSB = 1;
-localparam integer LR_RPT_SLOT_WORDS_LSB = 5;
+// History slot inside the entry. Slot k holds only tags whose low bits are k,
+// so it keeps the upper tag bits, and a slot of zero words is empty.
+localparam integer LR_RPT_SLOT_W = 18;
+localparam integer LR_RPT_SLOT_TAG_LSB = 0;
+localparam integer LR_RPT_SLOT_TAG_W = 2;
+localparam integer LR_RPT_SLOT_WORDS_LSB = 2;
 
 // ingest FIFO entry: one record and the barriers seen in its cycle
 localparam integer LR_RPT_FE_W = 60;

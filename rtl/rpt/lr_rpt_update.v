@@ -74,8 +74,8 @@ module lr_rpt_update (
           slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
           slot_back = upd_payload[LR_RPT_PL_UTAG_LSB+:2] - k[1:0];
           slot_tag  = upd_payload[LR_RPT_PL_UTAG_LSB+:LR_FTAG_W] - {2'b00, slot_back};
-          if (upd_payload[LR_RPT_PL_WANT_LSB+k] && slot_word[LR_RPT_SLOT_VALID] &&
-              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == slot_tag)) begin
+          if (upd_payload[LR_RPT_PL_WANT_LSB+k] &&
+              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] == slot_tag[LR_FTAG_W-1:2])) begin
             report_words[k*LR_WORD_W+:LR_WORD_W] = slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
           end
         end
@@ -105,14 +105,12 @@ module lr_rpt_update (
         upd_result[LR_RPT_E_OCC_LSB+:LR_OCC_W] = grant_diff[LR_OCC_W] ? {LR_OCC_W{1'b0}} :
             grant_diff[LR_OCC_W-1:0];
         slot_word = upd_entry[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
-        if (slot_word[LR_RPT_SLOT_VALID] &&
-            (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == grant_tag)) begin
+        if (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] == grant_tag[LR_FTAG_W-1:2]) begin
           grant_sum = {1'b0, slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W]} + {1'b0, grant_size};
           slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_sum[LR_WORD_W] ?
               {LR_WORD_W{1'b1}} : grant_sum[LR_WORD_W-1:0];
         end else begin
-          slot_word[LR_RPT_SLOT_VALID] = 1'b1;
-          slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] = grant_tag;
+          slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] = grant_tag[LR_FTAG_W-1:2];
           slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_size;
         end
         upd_result[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = slot_word;
@@ -126,9 +124,11 @@ module lr_rpt_update (
         end
         for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
           slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
-          slot_age  = upd_used_tag - slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W];
-          if (upd_used_tag_valid && slot_word[LR_RPT_SLOT_VALID] && (slot_age > 4'd3)) begin
-            upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_VALID] = 1'b0;
+          slot_age  = upd_used_tag - {slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]};
+          if (upd_used_tag_valid && (slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) &&
+              (slot_age > 4'd3)) begin
+            upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] =
+                {LR_WORD_W{1'b0}};
             upd_changes = 1'b1;
           end
         end

@@ -194,11 +194,6 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   frames take every spare descriptor (99.98% unused). The harness makes no fallback and discards
   no map, and the `heavy` table polls every 64 frames unless `+poll` is given. The figures are in
   the reference model guide, section "Share harness".
-- `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
-  ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
-  specification states one record per cycle and one report in two cycles. The ingest RAM has two
-  single-port banks and the report table one single-port slice per port, so a read and a write
-  of one bank now and then take turns, and the aging sweep takes a slot of the report pipeline.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
@@ -273,5 +268,7 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
 - No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
   a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
   claims that every phase move lowers the sum of the squared group weights (row 43).
-- The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
-  which was measured, not proved.
+- The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames.
+  The bound of a sweep round (528,384 cycles, 10.6 frames) is checked by the assertion
+  `a_sweep_round` in every Verilator test, but not proved, and no test runs a flood long enough
+  to bring a round near it. The longest round seen is 16,294 cycles (`rpt_full_size`).
