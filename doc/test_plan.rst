@@ -704,10 +704,7 @@ checks the timeline and the events of every configured port (section
    * - ``top_cl_status_lone``
      - port 0 alone offering a status record in every cycle, one record a
        cycle required
-     - known issue: the lone port takes 1,495 records in 1,499 cycles
-       with its queue short of full, and reports at 0.499 a cycle in a
-       flood, below one a cycle and one in two cycles. Block and model
-       agree on every map
+     - passes
    * - ``top_cap_window_split``
      - a full table with quiet windows and PLOAM requests, every used map
        within CAPACITY for grant words and within CAPACITY plus the split

@@ -75,7 +75,7 @@ module lr_rpt_update (
           slot_back = upd_payload[LR_RPT_PL_UTAG_LSB+:2] - k[1:0];
           slot_tag  = upd_payload[LR_RPT_PL_UTAG_LSB+:LR_FTAG_W] - {2'b00, slot_back};
           if (upd_payload[LR_RPT_PL_WANT_LSB+k] &&
-              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] == slot_tag[LR_FTAG_W-1:2])) begin
+              ({slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]} == slot_tag)) begin
             report_words[k*LR_WORD_W+:LR_WORD_W] = slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
           end
         end
