@@ -346,11 +346,13 @@ specification states, which the unit test rpt_rate measures (Reports,
 "Verification"). Two choices keep a lone port at those rates. In each
 ingest bank a write goes ahead of a read unless a read lost the bank in the
 previous cycle, so a port's own read-ahead never costs it an accepted
-record. The aging sweep uses only cycles in which the port has no update to
-issue, and goes ahead of the port's updates only once it owes 1,024 visits
-at its pace of one per 256 cycles, so a flood of reports runs at one report
-in two cycles for 262,144 cycles before the sweep takes one visit in 256
-cycles (Reports, "Aging sweep"). A frame needs at most 1,280 records and
+record. The aging sweep counts a pass 1 read of the entry it visits next as
+the visit when it has nothing to change there, and every update empties the
+old history slots of its entry as the sweep would. Other visits use only
+cycles in which the port has no update to issue, and go ahead of the port's
+updates only once it owes 1,024 visits at its pace of one per 256 cycles
+(Reports, "Aging sweep"). A port flooded with reports through its frames
+therefore keeps one report in two cycles (unit test rpt_sweep_flood). A frame needs at most 1,280 records and
 512 grant updates per port, so the pipeline keeps up with every port at
 the rates of the specification with a margin of more than ten.
 

@@ -187,7 +187,9 @@ Updates
 
 Every update reads one entry, computes the new value and writes it back. The
 result of each update depends only on the entry as left by the updates
-before it in FIFO order (and the sweep, which changes no result).
+before it in FIFO order (and the sweep, which changes no result). Every
+update also empties the old history slots of its entry, as the sweep does
+(Aging sweep), which the rules below leave out.
 
 Report
   Let f be the record's frame tag and d = (v - f) mod 16, or d = 0 while the
@@ -254,35 +256,46 @@ Aging sweep
 A background sweep visits the entries of each port in index order. It sets
 the stale flag of an entry whose age is 32,768 or more, so that the 16-bit
 stamp can wrap without a stale entry looking fresh, and it empties every
-filled history slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is
-never taken for a frame 16 frames later. Neither change alters a result of
-the rules above. The sweep writes an entry only when it changes it.
+filled history slot whose tag t has (v - t) mod 16 of 4 or more, so that a
+slot is never taken for a frame 16 frames later. Every report, corrupted
+report and grant update also empties such slots in the entry it writes
+(except the slot that a grant update fills). None of these changes alters a
+result of the rules above. The sweep writes an entry only when it changes
+it.
 
-A port makes a visit in every cycle in which it has no report or grant
-update to issue and its slice is free, so the sweep takes no cycle from the
-reports and grant updates. A visit whose write would fall in a cycle in
-which a new update of its port waits gives the write up and is made again
-later. Every port keeps its own sweep address, and a visit that cannot be
-made (a slice refused during the port's pass 1) is made again without
-holding back the other ports.
+A visit is made in one of three ways, and each takes the next entry of the
+port's own sweep address:
 
-Each port also counts the visits it owes at a pace of one per 256 cycles
-(``LR_RPT_SWEEP_GAP``), less the visits it has made. Once it owes 1,024
-visits (``LR_RPT_SWEEP_LAG``), its visits go ahead of its updates and keep
-their writes until the count falls below 1,024. A port whose records never
-leave an idle cycle therefore gives the sweep one visit (a read, and a
-write when the visit changes the entry) in 256 cycles, and only after
-262,144 cycles without an idle cycle.
+* A pass 1 read of the entry counts as its visit when the sweep would not
+  change the entry. During a pass 1 of port p no report or grant update of
+  port p writes its slice, so the read shows the entry as it stands. A
+  pass 1 reads the entries in index order, so a sweep that meets no entry
+  to change follows the whole pass without a slice cycle of its own.
+* The port makes a visit through the RMW pipeline in a cycle in which it has
+  no report or grant update to issue and its slice is free. A visit whose
+  write would fall in a cycle in which a new update of its port waits gives
+  the write up and is made again later.
+* Each port counts the visits it owes at a pace of one per 256 cycles
+  (``LR_RPT_SWEEP_GAP``), less the visits it has made. Once it owes 1,024
+  visits (``LR_RPT_SWEEP_LAG``), its RMW visits go ahead of its updates and
+  keep their writes until the count falls below 1,024.
+
+A visit that cannot be made (a slice refused during the port's pass 1) is
+made again without holding back the other ports. The sweep therefore takes
+a cycle from the reports of a port only when the port has owed 1,024 visits,
+which needs 262,144 cycles in which neither a pass 1 nor an idle cycle
+visited an entry, and then one visit (a read, and a write when it changes
+the entry) in 256 cycles.
 
 The history rules above need every entry to be visited within 12 frames. A
 round of the sweep (1,024 visits) takes at most (1,024 + 1,024) x 256 =
 524,288 cycles, 10.5 frames of 50,000 cycles, plus the cycles in which the
 port's slice is held by pass 1. Assertion ``a_sweep_round`` checks every
-round against 528,384 cycles in every Verilator test. The longest round
-seen in the full-size unit test (``make test UNIT=rpt``, test
-rpt_full_size), with far more records per cycle than the specification
-allows, is printed by the test, and the test fails a round longer than two
-frames (100,000 cycles).
+round against 528,384 cycles in every Verilator test. The unit tests print
+the longest round they see (``make test UNIT=rpt``). rpt_full_size, with
+far more records per cycle than the specification allows, fails a round
+longer than two frames (100,000 cycles), and rpt_sweep_flood fails one
+longer than 528,384 cycles.
 
 RMW pipeline and slice access
 -----------------------------
@@ -428,6 +441,15 @@ the tests with ``make test UNIT=rpt``.
      - one port filled behind a held barrier, drained to about 1,200
        records and filled again with no second INGEST_FULL, then drained
        to about 900 records and filled again with a second one
+   * - rpt_sweep_flood
+     - at 4 ports and 1,024 allocations, one port offering a report in
+       every cycle through 14 frames of 50,000 cycles with its jobs and
+       replays. Every window from 20,000 cycles after an FS to 1,000 cycles
+       before its CO must take at least half as many reports as it has
+       cycles, rounded down, and no sweep round may exceed 528,384 cycles
+   * - rpt_sweep_flood_hot
+     - the same with the reports of allocations 0 to 63 only, so that the
+       grants of the others leave history slots for the sweep to empty
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.

@@ -294,6 +294,12 @@ Unit tests
      - INGEST_FULL raised when the FIFO fills and armed again only at half
        its depth
      - passes
+   * - ``rpt_sweep_flood``, ``rpt_sweep_flood_hot``
+     - one port offering a report in every cycle through 14 frames of
+       50,000 cycles with its jobs, at least one report in two cycles
+       taken between the barriers, and the longest sweep round against
+       its bound, with reports of every allocation and of 64 of them
+     - passes
    * - ``tme_random_vl``, ``tme_random_iv``
      - random traffic on both ports with resets, every estimate against the
        traffic-monitor model

@@ -43,6 +43,7 @@ module lr_rpt_tb #(
   localparam int USED_W = LR_ALLOC_W + LR_WORD_W;
   localparam int HIST = 8;
   localparam int SPAN = 16;
+  localparam int SWEEP_ROUND_MAX = 528384;
 
   // test knobs
   string test_name;
@@ -934,8 +935,13 @@ module lr_rpt_tb #(
     if (ready_pct < 100 && (test_name == "random" || test_name == "b2b" || test_name == "drop")) begin
       tb_check(held_cycles > 0, "backpressure held an output");
     end
-    // the sweep must revisit every entry within two 50,000-cycle frames
-    tb_check(sweep_gap_max < 100000, "sweep round within two frames");
+    // The sweep must revisit every entry within two 50,000-cycle frames. A
+    // flood that leaves the slice no idle cycle holds it to its own bound.
+    if (test_name == "sweep_flood") begin
+      tb_check(sweep_gap_max <= SWEEP_ROUND_MAX, $sformatf("sweep round within %0d cycles", SWEEP_ROUND_MAX));
+    end else begin
+      tb_check(sweep_gap_max < 100000, "sweep round within two frames");
+    end
   endtask
 
   task automatic default_knobs();
@@ -1011,6 +1017,7 @@ module lr_rpt_tb #(
     else if (test_name == "alias") run_alias();
     else if (test_name == "rate") run_rate();
     else if (test_name == "rearm") run_rearm();
+    else if (test_name == "sweep_flood") run_sweep_flood();
     else tb_error({"unknown test ", test_name});
     print_summary();
     tb_finish();
@@ -1542,6 +1549,70 @@ module lr_rpt_tb #(
       end
     end
   end
+
+  // count the flood of port 0 from 20,000 cycles after its FS to 1,000 before its CO
+  bit flood_count_on;
+  longint flood_cycles;
+  longint flood_taken;
+  longint forced_visits;
+
+  always @(posedge clk) begin
+    if (rst_n && flood_count_on) begin
+      if (!next_is_fs[0] && strobe_timer[0] <= fs_to_co - 20000 && strobe_timer[0] >= 1000 && st_valid[0]) begin
+        flood_cycles++;
+        if (st_ready[0]) flood_taken++;
+      end
+      if (dut.u_rmw.sweep_issue[0] && dut.u_rmw.sweep_urgent[0]) forced_visits++;
+    end
+  end
+
+  // One port offers a report in every cycle through frames of 50,000 cycles,
+  // so that its slice is idle only around the barriers. Each window from
+  // 20,000 cycles after an FS to 1,000 cycles before its CO must take at
+  // least half as many reports as it has cycles, rounded down. With +hot=N
+  // the reports come from allocations 0 to N-1 only, and the grants of the
+  // others leave history for the sweep to empty.
+  task automatic run_sweep_flood();
+    longint window_start_cycles;
+    longint window_start_taken;
+    int short_windows = 0;
+    gnt_pct = 100;
+    ready_pct = 100;
+    busy_pct = 0;
+    rec_pct = 100;
+    report_pct = 100;
+    alloc_pct = 100;
+    corrupt_pct = 0;
+    lag_pct = 0;
+    start_delay_max = 0;
+    phase_jitter = 0;
+    fs_to_co = 45000;
+    co_to_fs = 5000;
+    if (!$value$plusargs("hot=%d", hot_allocs)) hot_allocs = NALLOC;
+    for (int p = 0; p < NPORT; p++) port_busy[p] = (p == 0);
+    flood_cycles = 0;
+    flood_taken = 0;
+    forced_visits = 0;
+    wait_init();
+    flood_count_on = 1;
+    for (int f = 0; f < 14; f++) begin
+      window_start_cycles = flood_cycles;
+      window_start_taken = flood_taken;
+      wait_cycles(50000);
+      $display("sweep_flood: frame %0d, %0d of %0d cycles took a report (%0.4f), %0d late sweep visits so far",
+               f + 1, flood_taken - window_start_taken, flood_cycles - window_start_cycles,
+               real'(flood_taken - window_start_taken) / real'(flood_cycles - window_start_cycles),
+               forced_visits);
+      if (flood_taken - window_start_taken < (flood_cycles - window_start_cycles) / 2) short_windows++;
+    end
+    flood_count_on = 0;
+    $display("sweep_flood: %0d reports in %0d cycles (%0.4f), %0d windows below one in two, %0d late sweep visits",
+             flood_taken, flood_cycles, real'(flood_taken) / real'(flood_cycles), short_windows,
+             forced_visits);
+    tb_check(short_windows == 0, $sformatf("%0d windows took fewer reports than one in two cycles",
+                                           short_windows));
+    final_check();
+  endtask
 
   // stop a hung test
   `include "lr_tb_watchdog.svh"

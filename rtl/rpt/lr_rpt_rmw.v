@@ -145,6 +145,22 @@ module lr_rpt_rmw #(
   reg [NPORT-1:0] sweep_done;
   reg [NPORT-1:0] sweep_end;
 
+  // pass 1 reads that stand for sweep visits
+  reg ride_valid_s1;
+  reg [1:0] ride_port_s1;
+  reg [ADDR_W-1:0] ride_addr_s1;
+  reg ride_valid_s2;
+  reg [1:0] ride_port_s2;
+  reg [ADDR_W-1:0] ride_addr_s2;
+  reg [LR_RPT_E_W-1:0] ride_entry_s1;
+  reg [LR_RPT_E_W-1:0] ride_entry_s2;
+  reg [LR_FNUM_W-1:0] ride_frame;
+  reg [LR_FTAG_W-1:0] ride_used_tag;
+  reg ride_used_tag_valid;
+  wire [LR_RPT_E_W-1:0] ride_result;
+  wire ride_changes;
+  reg [NPORT-1:0] ride;
+
   integer q;
   integer k;
   genvar p;
@@ -464,14 +480,80 @@ module lr_rpt_rmw #(
     end
   end
 
-  // A visit is done when its write lands or it has nothing to change
+  // Every pass 1 read of a port's slice finds the entry as it stands, because
+  // no report or grant update of the port can write it during the pass until
+  // the parked ones that would leave it unchanged for the sweep. A read of the
+  // entry that the sweep visits next therefore counts as its visit when the
+  // sweep has nothing to change there, so that a flood of reports costs the
+  // sweep no slice cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ride_valid_s1 <= 1'b0;
+      ride_valid_s2 <= 1'b0;
+    end else begin
+      ride_valid_s1 <= p1_rd;
+      ride_valid_s2 <= ride_valid_s1;
+    end
+  end
+
+  always @(*) begin
+    ride_entry_s1 = table_rdata[LR_RPT_E_W-1:0];
+    for (q = 0; q < NPORT; q = q + 1) begin
+      if (ride_port_s1 == q[1:0]) begin
+        ride_entry_s1 = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ride_port_s1  <= p1_port[1:0];
+    ride_addr_s1  <= p1_index;
+    ride_port_s2  <= ride_port_s1;
+    ride_addr_s2  <= ride_addr_s1;
+    ride_entry_s2 <= ride_entry_s1;
+  end
+
+  always @(*) begin
+    ride_frame = cur_frame[LR_FNUM_W-1:0];
+    ride_used_tag = used_tag[LR_FTAG_W-1:0];
+    ride_used_tag_valid = used_tag_valid[0];
+    for (q = 0; q < NPORT; q = q + 1) begin
+      if (ride_port_s2 == q[1:0]) begin
+        ride_frame = cur_frame[q*LR_FNUM_W+:LR_FNUM_W];
+        ride_used_tag = used_tag[q*LR_FTAG_W+:LR_FTAG_W];
+        ride_used_tag_valid = used_tag_valid[q];
+      end
+    end
+  end
+
+  lr_rpt_update u_ride_check (
+      .upd_entry(ride_entry_s2),
+      .upd_kind(LR_RPT_OP_SWEEP),
+      .upd_payload({LR_RPT_PL_W{1'b0}}),
+      .upd_frame(ride_frame),
+      .upd_used_tag(ride_used_tag),
+      .upd_used_tag_valid(ride_used_tag_valid),
+      .upd_result(ride_result),
+      .upd_changes(ride_changes)
+  );
+
+  // only the change flag of the check is used
+  wire unused_ride_result = ^ride_result;
+
+  // A visit is done when its write lands, it has nothing to change, or a
+  // pass 1 read stood for it
   always @(*) begin
     sweep_end  = {NPORT{1'b0}};
     sweep_done = {NPORT{1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
+      ride[q] = ride_valid_s2 && (ride_port_s2 == q[1:0]) && !ride_changes &&
+          (ride_addr_s2 == sweep_addr_q[q*ADDR_W+:ADDR_W]) && !sweep_busy_q[q] && !sweep_issue[q];
       if (s3_valid && s3_sweep && (s3_port == q[1:0])) begin
         sweep_end[q]  = 1'b1;
         sweep_done[q] = s3_gnt || (!s3_changes && !park_has[q]);
+      end
+      if (ride[q]) begin
+        sweep_done[q] = 1'b1;
       end
     end
   end

@@ -116,24 +116,28 @@ module lr_rpt_update (
         upd_result[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = slot_word;
       end
 
-      // mark old entries stale and drop history older than four frames
+      // mark old entries stale
       default: begin
         if (age[LR_FNUM_W-1] && !stale) begin
           upd_result[LR_RPT_E_STALE] = 1'b1;
           upd_changes = 1'b1;
         end
-        for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
-          slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
-          slot_age  = upd_used_tag - {slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]};
-          if (upd_used_tag_valid && (slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) &&
-              (slot_age > 4'd3)) begin
-            upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] =
-                {LR_WORD_W{1'b0}};
-            upd_changes = 1'b1;
-          end
-        end
       end
     endcase
+
+    // Every update empties the history slots older than four frames, as the
+    // sweep does, so that a port whose reports keep its slice busy leaves the
+    // sweep little to write. The slot of a grant update is new.
+    for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+      slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+      slot_age  = upd_used_tag - {slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]};
+      if (upd_used_tag_valid && (slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) &&
+          (slot_age > 4'd3) && !((upd_kind == LR_RPT_OP_GRANT) && (grant_slot == k[1:0]))) begin
+        upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] =
+            {LR_WORD_W{1'b0}};
+        upd_changes = 1'b1;
+      end
+    end
   end
 
 endmodule
