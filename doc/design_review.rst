@@ -1211,3 +1211,42 @@ named ``model_share_*`` tests measure the rule on the model only.
        share and no deficit reaches its bound, but the test fails, known
        issue, because the best-effort allocations get only one-word poll
        grants (911 outside 0.5%, worst 59.561%)
+
+Report rate and the aging sweep
+===============================
+
+Row 74 was found when a lone port's status stream was brought to the rates
+of the interface specification. The plan gave the aging sweep idle slots
+of the report pipeline, but a port flooded with reports through its frames
+leaves its slice no idle cycle between the barriers, while the report
+history needs every entry visited within 12 frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 74
+     - A lone port offered a report in every cycle. A sweep visit that
+       had waited 7 periods of 32 cycles went ahead of the reports, one
+       slot in 256 cycles, so ``top_cl_status_lone`` took 0.499 reports
+       per cycle against one in two. A sweep held to idle slots alone
+       would never finish a round under the same flood. The port's
+       read-ahead also met its writes on one ingest bank now and then, so
+       it took 1,495 records in 1,499 cycles against one per cycle.
+     - medium
+     - Every update empties the old history slots of its entry, a pass 1
+       read of the entry that the sweep visits next counts as the visit
+       when the sweep has nothing to change there, other visits use idle
+       cycles, and a port's visits go first only once it owes 1,024 of
+       them at one per 256 cycles, which bounds a round to 528,384
+       cycles. In each ingest bank a write goes ahead of a read unless a
+       read lost the bank in the previous cycle.
+     - ``top_cl_status_lone``, ``rpt_rate``, ``rpt_sweep_flood``,
+       ``rpt_sweep_flood_hot``, assertion ``a_sweep_round``
+     - passes

@@ -269,6 +269,7 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
   claims that every phase move lowers the sum of the squared group weights (row 43).
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames.
-  The bound of a sweep round (528,384 cycles, 10.6 frames) is checked by the assertion
-  `a_sweep_round` in every Verilator test, but not proved, and no test runs a flood long enough
-  to bring a round near it. The longest round seen is 16,294 cycles (`rpt_full_size`).
+  The bound of a sweep round (528,384 cycles, 10.6 frames of 50,000 cycles) is checked by the
+  assertion `a_sweep_round` in every Verilator test, but not proved. No test makes a port owe
+  the 1,024 visits after which its sweep goes ahead of its reports, so that path runs in no test;
+  the longest round seen is 143,998 cycles (`rpt_sweep_flood`).
