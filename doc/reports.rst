@@ -448,8 +448,9 @@ the tests with ``make test UNIT=rpt``.
        before its CO must take at least half as many reports as it has
        cycles, rounded down, and no sweep round may exceed 528,384 cycles
    * - rpt_sweep_flood_hot
-     - the same with the reports of allocations 0 to 63 only, so that the
-       grants of the others leave history slots for the sweep to empty
+     - the same with the reports of allocations 0 to 15 only and up to 500
+       replay records per cut-off, so that the grants of the others leave
+       history slots for the sweep to empty
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.

@@ -298,7 +298,8 @@ Unit tests
      - one port offering a report in every cycle through 14 frames of
        50,000 cycles with its jobs, at least one report in two cycles
        taken between the barriers, and the longest sweep round against
-       its bound, with reports of every allocation and of 64 of them
+       its bound, with reports of every allocation, and of 16 of them
+       beside up to 500 grants per cut-off
      - passes
    * - ``tme_random_vl``, ``tme_random_iv``
      - random traffic on both ports with resets, every estimate against the

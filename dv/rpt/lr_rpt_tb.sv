@@ -1571,7 +1571,7 @@ module lr_rpt_tb #(
   // 20,000 cycles after an FS to 1,000 cycles before its CO must take at
   // least half as many reports as it has cycles, rounded down. With +hot=N
   // the reports come from allocations 0 to N-1 only, and the grants of the
-  // others leave history for the sweep to empty.
+  // others (up to +replay=N per cut-off) leave history for the sweep to empty.
   task automatic run_sweep_flood();
     longint window_start_cycles;
     longint window_start_taken;
@@ -1589,6 +1589,7 @@ module lr_rpt_tb #(
     fs_to_co = 45000;
     co_to_fs = 5000;
     if (!$value$plusargs("hot=%d", hot_allocs)) hot_allocs = NALLOC;
+    if (!$value$plusargs("replay=%d", max_replay)) max_replay = max_replay;
     for (int p = 0; p < NPORT; p++) port_busy[p] = (p == 0);
     flood_cycles = 0;
     flood_taken = 0;
