@@ -258,6 +258,7 @@ module lr_rpt #(
       .p1_rd(asg_p1_rd),
       .p1_port(asg_p1_port),
       .p1_index(asg_p1_index[ADDR_W-1:0]),
+      .p1_entry(p1_entry_s2),
       .table_rdata(table_rdata)
   );
 

@@ -22,6 +22,7 @@ module lr_rpt_rmw #(
     p1_rd,
     p1_port,
     p1_index,
+    p1_entry,
     table_rdata
 );
 
@@ -56,6 +57,7 @@ module lr_rpt_rmw #(
   input wire p1_rd;
   input wire [LR_PORT_W-1:0] p1_port;
   input wire [ADDR_W-1:0] p1_index;
+  input wire [LR_RPT_E_W-1:0] p1_entry;
   output wire [NPORT*LR_RPT_E_W-1:0] table_rdata;
 
   // issue: one update per cycle, read from its port's slice
@@ -152,8 +154,6 @@ module lr_rpt_rmw #(
   reg ride_valid_s2;
   reg [1:0] ride_port_s2;
   reg [ADDR_W-1:0] ride_addr_s2;
-  reg [LR_RPT_E_W-1:0] ride_entry_s1;
-  reg [LR_RPT_E_W-1:0] ride_entry_s2;
   reg [LR_FNUM_W-1:0] ride_frame;
   reg [LR_FTAG_W-1:0] ride_used_tag;
   reg ride_used_tag_valid;
@@ -496,21 +496,12 @@ module lr_rpt_rmw #(
     end
   end
 
-  always @(*) begin
-    ride_entry_s1 = table_rdata[LR_RPT_E_W-1:0];
-    for (q = 0; q < NPORT; q = q + 1) begin
-      if (ride_port_s1 == q[1:0]) begin
-        ride_entry_s1 = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
-      end
-    end
-  end
-
+  // the entry of a pass 1 read comes back registered, two cycles after it
   always @(posedge clk) begin
-    ride_port_s1  <= p1_port[1:0];
-    ride_addr_s1  <= p1_index;
-    ride_port_s2  <= ride_port_s1;
-    ride_addr_s2  <= ride_addr_s1;
-    ride_entry_s2 <= ride_entry_s1;
+    ride_port_s1 <= p1_port[1:0];
+    ride_addr_s1 <= p1_index;
+    ride_port_s2 <= ride_port_s1;
+    ride_addr_s2 <= ride_addr_s1;
   end
 
   always @(*) begin
@@ -526,8 +517,10 @@ module lr_rpt_rmw #(
     end
   end
 
-  lr_rpt_update u_ride_check (
-      .upd_entry(ride_entry_s2),
+  lr_rpt_update #(
+      .SWEEP_ONLY(1)
+  ) u_ride_check (
+      .upd_entry(p1_entry),
       .upd_kind(LR_RPT_OP_SWEEP),
       .upd_payload({LR_RPT_PL_W{1'b0}}),
       .upd_frame(ride_frame),

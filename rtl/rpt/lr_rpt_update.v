@@ -1,5 +1,7 @@
 // Report table entry update
-module lr_rpt_update (
+module lr_rpt_update #(
+    parameter integer SWEEP_ONLY = 0
+) (
     upd_entry,
     upd_kind,
     upd_payload,
@@ -31,6 +33,7 @@ module lr_rpt_update (
   wire [LR_FTAG_W-1:0] grant_tag;
   wire [1:0] grant_slot;
   wire [LR_FNUM_W-1:0] age;
+  wire [1:0] kind;
 
   reg [LR_RPT_NSLOT*LR_WORD_W-1:0] report_words;
   reg [LR_OCC_W:0] report_diff;
@@ -52,6 +55,9 @@ module lr_rpt_update (
   assign grant_slot = grant_tag[1:0];
   assign age = upd_frame - stamp;
 
+  // An instance that only checks for the sweep's changes drops the other kinds
+  assign kind = (SWEEP_ONLY != 0) ? LR_RPT_OP_SWEEP : upd_kind;
+
   always @(*) begin
     upd_result = upd_entry;
     upd_changes = 1'b0;
@@ -64,7 +70,7 @@ module lr_rpt_update (
     slot_back = 2'd0;
     slot_tag = {LR_FTAG_W{1'b0}};
     k = 0;
-    case (upd_kind)
+    case (kind)
 
       // Take a good report, less the grants of the frames after its tag. The
       // frame wanted in slot k is the newest one up to the used tag of the
@@ -132,7 +138,7 @@ module lr_rpt_update (
       slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
       slot_age  = upd_used_tag - {slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]};
       if (upd_used_tag_valid && (slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) &&
-          (slot_age > 4'd3) && !((upd_kind == LR_RPT_OP_GRANT) && (grant_slot == k[1:0]))) begin
+          (slot_age > 4'd3) && !((kind == LR_RPT_OP_GRANT) && (grant_slot == k[1:0]))) begin
         upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] =
             {LR_WORD_W{1'b0}};
         upd_changes = 1'b1;
