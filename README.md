@@ -127,7 +127,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Same, sharing in rounds on the reference model alone (the engine does not follow these rules yet) | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
+| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20; the set took 2,196 s beside the test run, most of it the `lr_map` proof | `make formal` |
