@@ -1248,5 +1248,10 @@ history needs every entry visited within 12 frames.
        cycles. In each ingest bank a write goes ahead of a read unless a
        read lost the bank in the previous cycle.
      - ``top_cl_status_lone``, ``rpt_rate``, ``rpt_sweep_flood``,
-       ``rpt_sweep_flood_hot``, assertion ``a_sweep_round``
-     - passes
+       ``rpt_sweep_flood_hot``, ``top_evq_sources``, assertion
+       ``a_sweep_round``
+     - passes. ``top_evq_sources`` then failed because the last port's
+       job started first in the frame of its flood and released the
+       barrier before the FIFO filled. The job whose barrier is ready
+       first runs first, so the test now waits for a frame in which
+       another port's job starts first

@@ -717,10 +717,22 @@ task automatic test_evq_sources;
     g_port[1].u_up.push_burst_record(6, 0, LR_VERDICT_RECEIVED, g_port[1].u_up.frame_number % 16, 0);
     run_frames(1, 4);
 
-    // a full ingest FIFO on the last port, whose job waits behind the others
+    // A full ingest FIFO on the last port, whose job waits behind the others.
+    // The job of the port whose FS barrier is ready first starts first, so a
+    // frame in which the last port's job starts first is skipped.
     p = nports - 1;
-    while (!frame_start[p]) @(posedge clk);
-    repeat (100) @(posedge clk);
+    f = 0;
+    code = p;
+    while (code == p && f < 10) begin
+      while (!frame_start[p]) @(posedge clk);
+      @(posedge clk);
+      while (!u_dut.job_start) @(posedge clk);
+      code = u_dut.job_port;
+      f = f + 1;
+    end
+    tb_check(code != p, $sformatf("port %0d: its job started first in %0d frames", p, f));
+    $display("cycle %0d: port %0d job starts first, after %0d frames", tb_cycle, code, f);
+    repeat (95) @(posedge clk);
     frame = u_model.frame_num[p];
     ingest_flood(2200, frame, full);
     tb_check(full, $sformatf("port %0d: the ingest FIFO never refused records for 200 cycles", p));
