@@ -23,7 +23,7 @@ Report table
 ------------
 
 The report table holds one entry per allocation and port (1,024 entries of
-133 bits per port). Every entry is zero after initialization.
+121 bits per port). Every entry is zero after initialization.
 
 ============  =====  ============================================================
 Field         Bits   Meaning
@@ -32,12 +32,14 @@ occupancy     24     reported occupancy in words, less the grants applied since
 stamp         16     frame number of the last report taken
 holdover      8      corrupted reports since the last good one, saturating at 255
 stale         1      set by the aging sweep, cleared by a report
-history       4x21   granted words of the four newest used frames (see below)
+history       4x18   granted words of the four newest used frames (see below)
 ============  =====  ============================================================
 
-A history slot holds a valid bit, a 4-bit frame tag and 16 bits of granted
-words. The slot of frame tag t is slot t mod 4, so the four slots always
-belong to four different frames.
+The slot of frame tag t is slot t mod 4, so the four slots always belong to
+four different frames. A slot holds the upper two bits of its frame tag
+(bits 1:0) and 16 bits of granted words (bits 17:2). Its number gives the
+lower two bits of the tag, and a slot with zero words is empty. Every grant
+update adds at least one word, so no filled slot looks empty.
 
 Each port also keeps the tag of its newest used frame, v. It is set by every
 replay record that is accepted, and it has no value until the first replay
@@ -67,9 +69,12 @@ most 1,280 records (1,024 allocation records and 256 burst records), so a
 full frame of records fits behind an FS barrier that is held for the longest
 job backlog (about 30,000 cycles) with room to spare.
 
-Each bank makes one access per cycle. When writes and reads both wait for a
-bank, they take the bank by turns, and the ports take turns within the
-writes and within the reads. A port reads its next entry while its head is
+Each bank makes one access per cycle. A write goes ahead of a read, unless a
+read lost that bank in the previous cycle, and the ports take turns within
+the writes and within the reads. A port writes its entries to the two banks
+by turns, so a read that lost a bank to the write of its own port gets it
+in the next cycle, and a port that is the only one with records never waits
+to write. A port reads its next entry while its head is
 free or is being taken. The read lands in the next cycle and is kept only if
 the head is free then. Otherwise it is dropped and made again later, so a
 head that stalls costs one read.
@@ -182,7 +187,9 @@ Updates
 
 Every update reads one entry, computes the new value and writes it back. The
 result of each update depends only on the entry as left by the updates
-before it in FIFO order (and the sweep, which changes no result).
+before it in FIFO order (and the sweep, which changes no result). Every
+update also empties the old history slots of its entry, as the sweep does
+(Aging sweep), which the rules below leave out.
 
 Report
   Let f be the record's frame tag and d = (v - f) mod 16, or d = 0 while the
@@ -190,7 +197,7 @@ Report
   is still at the head, so a replay that follows the record in FIFO order
   never changes d. When the corrupted flag is set, or when d is 4 or more, the
   report is corrupted. Otherwise the new occupancy is the record's occupancy
-  less the sum of the granted words of every valid history slot whose tag t
+  less the sum of the granted words of every filled history slot whose tag t
   satisfies (v - t) mod 16 < d, clamped at zero. These are the frames f+1 to
   v. Because the sweep clears older slots, the sum equals the words granted
   to the allocation in the d newest used frames. The stamp is set to the ingest frame number, the holdover count and the
@@ -202,7 +209,7 @@ Corrupted report
 
 Grant update
   A replay record of size s > 0 and frame tag u lowers the occupancy by s,
-  clamped at zero. When history slot u mod 4 is valid with tag u, s is added
+  clamped at zero. When history slot u mod 4 holds tag u, s is added
   to its words, saturating at 65,535. Otherwise the slot is set to tag u and
   words s. The stamp, holdover count and stale flag are kept.
 
@@ -246,25 +253,49 @@ An entry that was never reported has occupancy zero, so its demand is zero.
 Aging sweep
 -----------
 
-A background sweep visits one entry of each port every 32 cycles, in index
-order. A due visit is issued in a cycle in which no port has a report or
-grant update ready to issue, or, once it has waited 7 more periods of 32
-cycles, ahead of the updates of its port. Every port keeps its own sweep
-address, and a visit that cannot be made (a slice refused during the
-port's pass 1) stays due without holding back the other ports. It sets the
-stale flag of an entry whose age is 32,768 or more, so that the 16-bit stamp
-can wrap without a stale entry looking fresh, and it clears every history
-slot whose tag t has (v - t) mod 16 of 4 or more, so that a slot is never
-taken for a frame 16 frames later. Neither change alters a result of the
-rules above. The sweep writes an entry only when it changes it.
+A background sweep visits the entries of each port in index order. It sets
+the stale flag of an entry whose age is 32,768 or more, so that the 16-bit
+stamp can wrap without a stale entry looking fresh, and it empties every
+filled history slot whose tag t has (v - t) mod 16 of 4 or more, so that a
+slot is never taken for a frame 16 frames later. Every report, corrupted
+report and grant update also empties such slots in the entry it writes
+(except the slot that a grant update fills). None of these changes alters a
+result of the rules above. The sweep writes an entry only when it changes
+it.
 
-A round of the sweep takes 32,768 cycles when the port is otherwise idle and
-at most about 262,000 cycles (5.3 frames) under a flood that never leaves
-an idle cycle, plus the time the port's slice is held by pass 1. The rules
-above hold as long as every entry is visited within 12 frames. The longest round seen in the
-full-size unit test (``make test UNIT=rpt``, test rpt_full_size), with far
-more records per cycle than the specification allows, is printed by the
-test, and the test fails a round longer than two frames (100,000 cycles).
+A visit is made in one of three ways, and each takes the next entry of the
+port's own sweep address:
+
+* A pass 1 read of the entry counts as its visit when the sweep would not
+  change the entry. During a pass 1 of port p no report or grant update of
+  port p writes its slice, so the read shows the entry as it stands. A
+  pass 1 reads the entries in index order, so a sweep that meets no entry
+  to change follows the whole pass without a slice cycle of its own.
+* The port makes a visit through the RMW pipeline in a cycle in which it has
+  no report or grant update to issue and its slice is free. A visit whose
+  write would fall in a cycle in which a new update of its port waits gives
+  the write up and is made again later.
+* Each port counts the visits it owes at a pace of one per 256 cycles
+  (``LR_RPT_SWEEP_GAP``), less the visits it has made. Once it owes 1,024
+  visits (``LR_RPT_SWEEP_LAG``), its RMW visits go ahead of its updates and
+  keep their writes until the count falls below 1,024.
+
+A visit that cannot be made (a slice refused during the port's pass 1) is
+made again without holding back the other ports. The sweep therefore takes
+a cycle from the reports of a port only when the port has owed 1,024 visits,
+which needs 262,144 cycles in which neither a pass 1 nor an idle cycle
+visited an entry, and then one visit (a read, and a write when it changes
+the entry) in 256 cycles.
+
+The history rules above need every entry to be visited within 12 frames. A
+round of the sweep (1,024 visits) takes at most (1,024 + 1,024) x 256 =
+524,288 cycles, 10.5 frames of 50,000 cycles, plus the cycles in which the
+port's slice is held by pass 1. Assertion ``a_sweep_round`` checks every
+round against 528,384 cycles in every Verilator test. The unit tests print
+the longest round they see (``make test UNIT=rpt``). rpt_full_size, with
+far more records per cycle than the specification allows, fails a round
+longer than two frames (100,000 cycles), and rpt_sweep_flood fails one
+longer than 528,384 cycles.
 
 RMW pipeline and slice access
 -----------------------------
@@ -272,8 +303,8 @@ RMW pipeline and slice access
 One RMW pipeline serves reports, grant updates and sweep visits of every
 port and issues at most one update per cycle. In each cycle it takes one
 update from the ports that have one ready, in round-robin order, and a
-report or grant update goes ahead of a sweep visit that has not waited its
-7 periods. Each update is one read and one write of the port's slice,
+report or grant update goes ahead of a sweep visit of a port that owes
+fewer than 1,024 visits. Each update is one read and one write of the port's slice,
 requested on ``rpt_req`` with the requester of the update
 (``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and
 made in the cycle of its grant.
@@ -296,7 +327,7 @@ writes it, so a single port issues at most three updates in six cycles, one
 every two cycles on average. An update is not issued while a sweep visit
 of the same entry and port is in flight, because a visit can be dropped
 after its result was computed. A sweep visit that changes nothing completes
-at t + 3 without a write.
+at t + 3 without a write, and its port may read its slice in that cycle.
 
 An issued report or grant update always completes. When its write is
 refused, it joins a park of four updates, and every later report or grant
@@ -306,7 +337,7 @@ update is issued again, from the read, once no update of its port is in the
 pipeline, and leaves the park when its write is granted. While the park
 holds an update, a new update is issued only when every report and grant
 update in flight could still join the park. A refused sweep visit is
-dropped and stays due. Only the port's own pass 1 refuses its slice,
+dropped and made again. Only the port's own pass 1 refuses its slice,
 because lr_rpt is the only other requester and raises one request per port
 at a time.
 
@@ -398,9 +429,10 @@ the tests with ``make test UNIT=rpt``.
        offering a record in every cycle while the others are idle, and then
        every port doing so. Each phase prints the records accepted and
        handed on per cycle. The test fails below one record per cycle
-       accepted by the lone port behind a held barrier, 0.95 taken and
-       handed on while it drains records without a report, 0.45 reports
-       applied, 0.25 accepted by each of four ports behind held barriers,
+       accepted by the lone port behind a held barrier (0.99) and while it
+       takes reports into a FIFO with room (1.0), 0.95 taken and handed on
+       while it drains records without a report, 0.5 reports applied from
+       a full FIFO, 0.25 accepted by each of four ports behind held barriers,
        0.24 handed on by each of four draining ports, and 0.2 reports
        applied by each of four ports
    * - rpt_rate_2
@@ -409,6 +441,16 @@ the tests with ``make test UNIT=rpt``.
      - one port filled behind a held barrier, drained to about 1,200
        records and filled again with no second INGEST_FULL, then drained
        to about 900 records and filled again with a second one
+   * - rpt_sweep_flood
+     - at 4 ports and 1,024 allocations, one port offering a report in
+       every cycle through 14 frames of 50,000 cycles with its jobs and
+       replays. Every window from 20,000 cycles after an FS to 1,000 cycles
+       before its CO must take at least half as many reports as it has
+       cycles, rounded down, and no sweep round may exceed 528,384 cycles
+   * - rpt_sweep_flood_hot
+     - the same with the reports of allocations 0 to 15 only and up to 500
+       replay records per cut-off, so that the grants of the others leave
+       history slots for the sweep to empty
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.
@@ -417,17 +459,18 @@ records per cycle per busy port.
 Phase                                       Accepted  Handed on
 ==========================================  ========  ==========
 one port, barrier held                      1.000     0
-one port, records without a report          1.000     1.000
-one port, reports only                      0.496     0.496
+one port, records without a report          1.000     0.999
+one port, reports into a FIFO with room     1.000     1.000
+one port, reports only, FIFO full           0.500     0.500
 four ports, barriers held                   0.500     0
 four ports, records without a report        0.250     0.250
-four ports, reports only                    0.250     0.234
+four ports, reports only                    0.250     0.250
 ==========================================  ========  ==========
 
-In the last phase the FIFOs still had room, so each port was accepted at a
-quarter of the cycles while the shared pipeline applied 0.234 reports per
-port and cycle. A FIFO that fills then takes records at the rate at which
-they are applied.
+While the lone port takes reports into a FIFO with room, the head still
+hands on one record per cycle because the RMW pipeline has not filled yet.
+Once the FIFO is full, it takes records at the rate at which they are
+applied.
 
 Every test except rpt_wrap, rpt_full_size, the rate tests and rpt_rearm also
 runs under Icarus, with

@@ -294,6 +294,13 @@ Unit tests
      - INGEST_FULL raised when the FIFO fills and armed again only at half
        its depth
      - passes
+   * - ``rpt_sweep_flood``, ``rpt_sweep_flood_hot``
+     - one port offering a report in every cycle through 14 frames of
+       50,000 cycles with its jobs, at least one report in two cycles
+       taken between the barriers, and the longest sweep round against
+       its bound, with reports of every allocation, and of 16 of them
+       beside up to 500 grants per cut-off
+     - passes
    * - ``tme_random_vl``, ``tme_random_iv``
      - random traffic on both ports with resets, every estimate against the
        traffic-monitor model
@@ -704,10 +711,7 @@ checks the timeline and the events of every configured port (section
    * - ``top_cl_status_lone``
      - port 0 alone offering a status record in every cycle, one record a
        cycle required
-     - known issue: the lone port takes 1,495 records in 1,499 cycles
-       with its queue short of full, and reports at 0.499 a cycle in a
-       flood, below one a cycle and one in two cycles. Block and model
-       agree on every map
+     - passes
    * - ``top_cap_window_split``
      - a full table with quiet windows and PLOAM requests, every used map
        within CAPACITY for grant words and within CAPACITY plus the split

@@ -1,5 +1,7 @@
 // Report table entry update
-module lr_rpt_update (
+module lr_rpt_update #(
+    parameter integer SWEEP_ONLY = 0
+) (
     upd_entry,
     upd_kind,
     upd_payload,
@@ -31,6 +33,7 @@ module lr_rpt_update (
   wire [LR_FTAG_W-1:0] grant_tag;
   wire [1:0] grant_slot;
   wire [LR_FNUM_W-1:0] age;
+  wire [1:0] kind;
 
   reg [LR_RPT_NSLOT*LR_WORD_W-1:0] report_words;
   reg [LR_OCC_W:0] report_diff;
@@ -52,6 +55,9 @@ module lr_rpt_update (
   assign grant_slot = grant_tag[1:0];
   assign age = upd_frame - stamp;
 
+  // An instance that only checks for the sweep's changes drops the other kinds
+  assign kind = (SWEEP_ONLY != 0) ? LR_RPT_OP_SWEEP : upd_kind;
+
   always @(*) begin
     upd_result = upd_entry;
     upd_changes = 1'b0;
@@ -64,7 +70,7 @@ module lr_rpt_update (
     slot_back = 2'd0;
     slot_tag = {LR_FTAG_W{1'b0}};
     k = 0;
-    case (upd_kind)
+    case (kind)
 
       // Take a good report, less the grants of the frames after its tag. The
       // frame wanted in slot k is the newest one up to the used tag of the
@@ -74,8 +80,8 @@ module lr_rpt_update (
           slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
           slot_back = upd_payload[LR_RPT_PL_UTAG_LSB+:2] - k[1:0];
           slot_tag  = upd_payload[LR_RPT_PL_UTAG_LSB+:LR_FTAG_W] - {2'b00, slot_back};
-          if (upd_payload[LR_RPT_PL_WANT_LSB+k] && slot_word[LR_RPT_SLOT_VALID] &&
-              (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == slot_tag)) begin
+          if (upd_payload[LR_RPT_PL_WANT_LSB+k] &&
+              ({slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]} == slot_tag)) begin
             report_words[k*LR_WORD_W+:LR_WORD_W] = slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
           end
         end
@@ -105,35 +111,39 @@ module lr_rpt_update (
         upd_result[LR_RPT_E_OCC_LSB+:LR_OCC_W] = grant_diff[LR_OCC_W] ? {LR_OCC_W{1'b0}} :
             grant_diff[LR_OCC_W-1:0];
         slot_word = upd_entry[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
-        if (slot_word[LR_RPT_SLOT_VALID] &&
-            (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] == grant_tag)) begin
+        if (slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] == grant_tag[LR_FTAG_W-1:2]) begin
           grant_sum = {1'b0, slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W]} + {1'b0, grant_size};
           slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_sum[LR_WORD_W] ?
               {LR_WORD_W{1'b1}} : grant_sum[LR_WORD_W-1:0];
         end else begin
-          slot_word[LR_RPT_SLOT_VALID] = 1'b1;
-          slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W] = grant_tag;
+          slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W] = grant_tag[LR_FTAG_W-1:2];
           slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] = grant_size;
         end
         upd_result[LR_RPT_E_SLOT_LSB+grant_slot*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = slot_word;
       end
 
-      // mark old entries stale and drop history older than four frames
+      // mark old entries stale
       default: begin
         if (age[LR_FNUM_W-1] && !stale) begin
           upd_result[LR_RPT_E_STALE] = 1'b1;
           upd_changes = 1'b1;
         end
-        for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
-          slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
-          slot_age  = upd_used_tag - slot_word[LR_RPT_SLOT_TAG_LSB+:LR_FTAG_W];
-          if (upd_used_tag_valid && slot_word[LR_RPT_SLOT_VALID] && (slot_age > 4'd3)) begin
-            upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_VALID] = 1'b0;
-            upd_changes = 1'b1;
-          end
-        end
       end
     endcase
+
+    // Every update empties the history slots older than four frames, as the
+    // sweep does, so that a port whose reports keep its slice busy leaves the
+    // sweep little to write. The slot of a grant update is new.
+    for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+      slot_word = upd_entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+:LR_RPT_SLOT_W];
+      slot_age  = upd_used_tag - {slot_word[LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W], k[1:0]};
+      if (upd_used_tag_valid && (slot_word[LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) &&
+          (slot_age > 4'd3) && !((kind == LR_RPT_OP_GRANT) && (grant_slot == k[1:0]))) begin
+        upd_result[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W] =
+            {LR_WORD_W{1'b0}};
+        upd_changes = 1'b1;
+      end
+    end
   end
 
 endmodule

@@ -128,7 +128,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Same, sharing in rounds on the reference model alone (the engine does not follow these rules yet) | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
-| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
+| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
 | Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 498.9 s (270 CPU s, 2 make jobs) for the top-level image of the core and window tests, with the load average of the 8-core machine at 47 to 49; 288 to 452 s for the other three top-level images and 304 s or less for every other image | `make test COVERAGE=1` (one test per image, `JOBS=3`) |
@@ -201,11 +201,6 @@ tasks, on the shared machine at the load given in the table.
   frames take every spare descriptor (99.98% unused). The harness makes no fallback and discards
   no map, and the `heavy` table polls every 64 frames unless `+poll` is given. The figures are in
   the reference model guide, section "Share harness".
-- `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
-  ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
-  specification states one record per cycle and one report in two cycles. The ingest RAM has two
-  single-port banks and the report table one single-port slice per port, so a read and a write
-  of one bank now and then take turns, and the aging sweep takes a slot of the report pipeline.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
@@ -291,5 +286,8 @@ tasks, on the shared machine at the load given in the table.
 - No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
   a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
   claims that every phase move lowers the sum of the squared group weights (row 43).
-- The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames,
-  which was measured, not proved.
+- The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames.
+  The bound of a sweep round (528,384 cycles, 10.6 frames of 50,000 cycles) is checked by the
+  assertion `a_sweep_round` in every Verilator test, but not proved. No test makes a port owe
+  the 1,024 visits after which its sweep goes ahead of its reports, so that path runs in no test;
+  the longest round seen is 143,998 cycles (`rpt_sweep_flood`).
