@@ -784,14 +784,15 @@ The script prints the time of every target, and a passing run closes with
 the summary line of ``make test``.
 
 The whole run must take less than half an hour on the 8-core build machine.
-``make formal`` and ``make mutants`` start in the background before
-``make lint`` and run beside the test run, each into its own log
-(``build/ci_formal.log`` and ``build/ci_mutants.log``), and the script
-prints both logs and their own run times once the test run and the coverage
-report are done. The proofs run at normal priority, because the ``lr_map``
-proof alone takes about as long as the test run. The mutants run under
-``nice -n 10``, so that they use the cores that the test run leaves idle
-while its last long tests finish and do not slow those tests down. The
+``make lint``, ``make elab``, ``make formal`` and ``make mutants`` start in
+the background and run beside the test run, each into its own log
+(``build/ci_lint.log`` and so on), and the script prints the logs and their
+own run times once the test run and the coverage report are done. The test
+run compiles its images first, and every compile has its limit of 1,200 s,
+so everything beside it runs at a lower priority: lint, elaboration and the
+proofs under ``nice -n 5``, and the mutants under ``nice -n 10``, so that
+they use the cores that the test run leaves idle while its last long tests
+finish and do not slow those tests down. The
 longest top-level test and the compile of the top-level image before it set
 the shortest possible test run, and the CPU time of the suite divided by
 the cores sets the other bound.
