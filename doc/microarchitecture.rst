@@ -522,11 +522,35 @@ Strobes and frame state
      - ``NPORT``
      - lr_csr
      - pulse in the cycle after ``fs[p]`` when the banks flipped
-   * - ``csr_pcfg``
-     - ``NPORT`` x 2 x 320
+   * - ``csr_job_cfg``
+     - 156
      - lr_csr
-     - port configuration of port p and bank b at
-       ``[(p*2+b)*LR_PCFG_W +: LR_PCFG_W]``
+     - configuration of the job's port and bank (``LR_JC_*`` fields:
+       CAPACITY, DBA_CYCLE, the four profile overheads and the eight
+       cluster lengths), from the cycle after ``job_start`` until the next
+       ``job_start``
+   * - ``csr_rpt_cfg``
+     - ``NPORT`` x 24
+     - lr_csr
+     - AGING and HOLDOVER of the active bank
+   * - ``csr_tme_probe``
+     - ``NPORT`` x 20
+     - lr_csr
+     - TM_PROBE of the active bank
+   * - ``csr_mon_alarm``
+     - ``NPORT`` x 8
+     - lr_csr
+     - ALARM of the active bank
+   * - ``csr_evq_en``
+     - ``NPORT`` x 16
+     - lr_csr
+     - EVENT_EN of the active bank
+   * - ``csr_rp_cfg``
+     - ``NPORT`` x 2 x 72
+     - lr_csr
+     - replay fields of port p and bank b at ``[(p*2+b)*LR_RPC_W +:
+       LR_RPC_W]``: per profile the lead (preamble and delimiter) and the
+       overhead, and TM_HIGH
    * - ``csr_onu_en``
      - ``NPORT`` x ``NONU``
      - lr_csr
@@ -880,21 +904,42 @@ write never needs a read-modify-write. The third column RAM is 16 bits
 wide, because bits 95:80 of an entry are reserved and are written as zero
 by the APB, the sweep and the copy alike. The slice returns them as zero.
 
-The port registers of both banks, the anchor cluster lengths and the room
-of each bank are held in flops, because lr_asg, lr_bpl, lr_qwn, lr_rpt,
-lr_tme, lr_tln, lr_mon and lr_evq read ``csr_pcfg`` combinationally.
-These flops (about 2,500 of them, with the write and copy multiplexers)
-can move into a RAM once each of those units selects the configuration of
-its port and bank once per job or operation and registers it. Together
-with the 1,024 ONU enable flops and the read multiplexer of the port
-registers, they make up most of the area of lr_csr. The read multiplexer
-takes the setup-phase address straight to ``prdata``, because register
-accesses complete without wait states. Every port and word select in
-lr_csr is written as a multiplexer over whole fields, not as an indexed
-part-select with a computed offset, which synthesis builds as a much
-larger shifter. A shadowed register write is placed into the port
-configuration once, and the placed value and its mask load the shadow
-bank of the addressed port, so every port and bank shares one decoder.
+The port configuration of both banks sits in one single-port RAM with a
+row per port and bank (CAPACITY, DBA_CYCLE, the four profiles and the
+eight cluster lengths). A second RAM, a one-read one-write macro, holds
+the job row of every port and bank (CAPACITY, DBA_CYCLE, the overhead of
+each profile and the cluster lengths) and is written with every write of
+the first. Its read port belongs to the job start. lr_csr reads the row of
+``job_port`` and ``job_bank`` when ``job_start`` is asserted, and the RAM
+output holds it as ``csr_job_cfg`` until the next job start, because
+nothing else reads that RAM. lr_asg takes it in its setup cycle, lr_bpl
+registers the overheads when its plan opens, and the window check of
+lr_qwn reads it during the job.
+
+The fields that a shared pipeline applies to the port it serves at the
+moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE) and the replay fields
+(the profile lead and overhead, TM_HIGH) are kept in flops for both banks,
+76 bits per port and bank. The first group reaches the units as the
+active bank's value per port and switches in the cycle ``csr_bank``
+changes. The replay fields reach lr_tln and lr_tme for both banks, and
+each selects by the bank recorded with the replay record, because a
+replay can run past the flip. The room of each bank stays in flops too.
+
+An APB register write merges its byte lanes with the row read in the
+setup cycle and writes the row at the end of the access cycle, so a write
+still completes without wait states. The APB takes the first RAM in both
+cycles, and the admission write and the post-commit copy, which each read
+a row and write it in the next cycle, wait or start again when the APB
+takes the RAM between the two. An APB register read takes one wait state.
+The setup cycle registers the address group, port and word and reads the
+row, the first access cycle selects the value from the registered
+selects, and ``pready`` is asserted in the second access cycle. The read
+multiplexer is split into groups (global, RAM row, flop fields, commit
+state, ONU enables), each selected by registered address bits.
+
+The admission scan reads the capacity and the profile overheads of the
+shadow row before it starts and holds them for the scan. An admitted
+scan writes the cluster lengths into the shadow row.
 
 One admission scan serves the four ports. Commits wait in QUEUED and
 the lowest queued port is scanned next. The scan reads one entry per
