@@ -8,11 +8,11 @@ APB interface
 
 The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are ignored and PPROT is accepted and ignored. Every access takes a setup cycle followed by at least one access cycle.
 
-Accesses to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. A register read returns the value that the register held in the setup cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
+Writes to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. Reads of them take exactly one wait state, so PREADY rises in the second access cycle. CAPACITY, DBA_CYCLE, PROFILE0 to PROFILE3 and CLUSTER01 to CLUSTER67 return the value held in the setup cycle, because they are read from the configuration RAM in that cycle, and every other register returns the value held in the first access cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
 Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
 
-An access that completes with PSLVERR changes nothing. Accesses that lr_csr itself rejects complete in the first access cycle, and the read data of an errored read is zero.
+An access that completes with PSLVERR changes nothing. Writes that lr_csr itself rejects complete in the first access cycle, reads of the register block that it rejects take the same wait state as any register read, and the read data of an errored read is zero.
 
 Unit registers
 --------------
@@ -351,7 +351,7 @@ Writing 1 to COMMIT makes the port's commit pending. The commit stays pending un
 
 COMMIT_STATUS.RESULT is 0 before the first scan result, 1 when the last scan admitted the configuration and 2 when it rejected it. It is cleared when a new commit is accepted. COMMIT_DETAIL holds the rule and index of a rejection and the admission total of the last scan, which is the left side of the capacity rule below, saturated at 65,535.
 
-The scan always reads the whole slice, one entry per slice grant. Its result (COMMIT_STATUS and COMMIT_DETAIL, the reject event or the fallback-build request) appears eight cycles after the slice grant of the last entry. A rejected commit is no longer pending from that cycle. An admitted commit writes the anchor cluster lengths and the room into the shadow copy of the port configuration and requests a fallback-build job. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
+The scan always reads the whole slice, one entry per slice grant. Its result (COMMIT_STATUS and COMMIT_DETAIL, the reject event or the fallback-build request) appears eight cycles after the slice grant of the last entry. A rejected commit is no longer pending from that cycle. An admitted commit writes the anchor cluster lengths and the room into the shadow copy of the port configuration and requests a fallback-build job once the cluster lengths are in the configuration RAM, two cycles after the result at the earliest, because the job reads them when it starts. Before the scan starts, lr_csr reads CAPACITY and the profiles of the shadow row, which adds at least three cycles between the start of SCAN and the first slice request. A rejected commit ends there and leaves the shadow bank as it was, so you can correct it and commit again.
 
 Admission rules
 ---------------
@@ -457,7 +457,7 @@ The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after 
 Post-commit copy
 ----------------
 
-After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts. The commit stays pending, in phase COPY, until the last entry has been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them.
+After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts for the registers held in flops, and a few cycles later for those held in the configuration RAM (CAPACITY, DBA_CYCLE, the profiles and the cluster lengths), whose row is read and written while the APB leaves the RAM free. The commit stays pending, in phase COPY, until the last entry and the row have been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them, unless APB register writes keep the configuration RAM busy in every other cycle until then, which delays the row and the end of the phase.
 
 While the copy phase lasts, shadow-window reads of the port wait and shadow writes complete with PSLVERR. A shadow read granted between the flip and the start of the table copy returns the active value, which is the value the copy will write. Active-window reads of the port are served during the copy.
 

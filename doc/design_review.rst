@@ -1076,11 +1076,11 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - The selects are multiplexers over whole fields, one write placement
        serves every port and bank, the third column RAM holds 16 bits, and
        the scan keeps one load sum and saturates an anchor length once for
-       its eight cluster adders. The flops of ``csr_pcfg``, the ONU enables
-       and the read multiplexer of the port registers stay, because eight
-       units read ``csr_pcfg`` combinationally, the enables act directly
-       and register reads complete without wait states. lr_csr stays above
-       its budget until ``csr_pcfg`` moves into a RAM.
+       its eight cluster adders. The port configuration of both banks then
+       moved into a RAM read once per job, with narrow per-port fields for
+       the shared pipelines and the replay, and register reads take one
+       wait state through a registered read multiplexer. The ONU enables
+       stay in flops.
      - cell count of ``make synth``, the ``csr_*`` unit tests,
        ``top_commit_traffic``, ``top_admission``
      - open: the hierarchical run of ``make synth`` counts lr_csr at

@@ -173,8 +173,9 @@ APB
 ---
 
 The APB slave follows AMBA APB4. An access may be extended by any number
-of wait states with ``pready`` low. Accesses to the registers that the
-register file holds complete without wait states. Accesses to the
+of wait states with ``pready`` low. Writes to the registers that the
+register file holds complete without wait states, and reads of them take
+exactly one wait state (Configuration and commit, APB interface). Accesses to the
 registers of the quiet-window and event-queue units and to the counter
 window wait until that unit answers. Table accesses wait while the table
 slice is busy, as `Concurrent requests`_ describes. ``pslverr`` is valid only in the cycle

@@ -917,9 +917,11 @@ registers the overheads when its plan opens, and the window check of
 lr_qwn reads it during the job.
 
 The fields that a shared pipeline applies to the port it serves at the
-moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE) and the replay fields
-(the profile lead and overhead, TM_HIGH) are kept in flops for both banks,
-76 bits per port and bank. The first group reaches the units as the
+moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE), the replay fields
+(the profile lead and overhead, TM_HIGH) and DBA_CYCLE, which the frame
+counter of the port needs at every FS, are kept in flops for both banks,
+144 bits per port and bank. DBA_CYCLE is the one value held twice, in
+the RAM row for the job row and in flops for the counter. The first group reaches the units as the
 active bank's value per port and switches in the cycle ``csr_bank``
 changes. The replay fields reach lr_tln and lr_tme for both banks, and
 each selects by the bank recorded with the replay record, because a
@@ -930,7 +932,12 @@ setup cycle and writes the row at the end of the access cycle, so a write
 still completes without wait states. The APB takes the first RAM in both
 cycles, and the admission write and the post-commit copy, which each read
 a row and write it in the next cycle, wait or start again when the APB
-takes the RAM between the two. An APB register read takes one wait state.
+takes the RAM between the two. A run of APB register writes in every
+other cycle would hold them off, which delays the fallback build or the
+end of the COPY phase but loses nothing. After reset a sweep writes the
+reset row into every row that no APB write has reached, and a row that no
+write has reached reads as the reset row, so that APB accesses in the
+first cycles need no wait. An APB register read takes one wait state.
 The setup cycle registers the address group, port and word and reads the
 row, the first access cycle selects the value from the registered
 selects, and ``pready`` is asserted in the second access cycle. The read
@@ -939,7 +946,12 @@ state, ONU enables), each selected by registered address bits.
 
 The admission scan reads the capacity and the profile overheads of the
 shadow row before it starts and holds them for the scan. An admitted
-scan writes the cluster lengths into the shadow row.
+scan writes the cluster lengths into the shadow row, and the fallback
+build is requested only when they are there, because its job start reads
+the row. The job RAM is never read and written at the same row in one
+cycle: a job reads the active row or, for a fallback build, the shadow
+row after its admission write, and the copy writes the old bank only
+once no job uses it.
 
 One admission scan serves the four ports. Commits wait in QUEUED and
 the lowest queued port is scanned next. The scan reads one entry per

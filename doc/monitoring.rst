@@ -323,8 +323,8 @@ Signal             Width           Dir     Meaning
 =================  ==============  ======  ====================================
 ``co``             ``NPORT``       in      cut-off, not used
 ``csr_bank``       ``NPORT``       in      active bank, not used
-``csr_pcfg``       ``NPORT`` x     in      port configuration of both banks
-                   2 x 320
+``csr_rp_cfg``     ``NPORT`` x     in      profile lead and overhead of every
+                   2 x 72                  port and bank (``LR_RPC_*`` fields)
 ``tln_rp_valid``   ``NPORT``       in      replay valid, gated by lr_top
 ``tln_rp_ready``   ``NPORT``       out     replay ready, independent of valid
 ``map_rp_data``    ``NPORT`` x 61  in      replay record
@@ -351,9 +351,8 @@ Signal               Width           Dir     Meaning
 ``mon_burst_ready``  ``NPORT``       out     burst record ready
 ``rpt_burst_data``   ``NPORT`` x 57  in      burst record as received
 ``rpt_fs_mark``      ``NPORT``       in      FS barrier reached the head
-``csr_bank``,        ``NPORT``,      in      alarm thresholds
-``csr_pcfg``         ``NPORT`` x
-                     2 x 320
+``csr_bank``         ``NPORT``       in      active bank, not used
+``csr_mon_alarm``    ``NPORT`` x 8   in      ALARM of the active bank
 ``csr_ur_*``         section below   in      unit register request
 ``mon_ur_done``      1               out     access done, pulse
 ``mon_ur_rdata``     32              out     read data with done

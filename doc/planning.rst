@@ -41,7 +41,8 @@ asg_gr_valid       in     one grant record in ``asg_gr_data``
 asg_gr_data        in     grant record (``LR_GR_*`` fields)
 asg_plan_end       in     closes the plan, one-cycle pulse
 co                 in     cut-off strobes of the ports
-csr_pcfg           in     port configuration of every port and bank
+csr_job_cfg        in     job row that lr_csr holds for the job of lr_asg
+                          (``LR_JC_*`` fields)
 qwn_win            in     accepted quiet windows of every port, ``LR_QW_MAX``
                           entries per port (``LR_QWE_*`` fields)
 bpl_busy           out    high from the cycle after ``asg_plan_start`` up to
@@ -58,8 +59,9 @@ bpl_done_len       out    number of entries written, 0 to 512
 bpl_done_ok        out    1 when the map is complete, 0 when the plan was aborted
 =================  =====  ====================================================
 
-The burst profiles are taken from ``csr_pcfg`` of the plan's port and bank in
-the cycle of ``asg_plan_start`` and held for the whole plan. The quiet windows
+The profile overheads are taken from ``csr_job_cfg`` in the cycle of
+``asg_plan_start`` and held for the whole plan. lr_asg opens the plan while
+it runs the plan's job, so the row is that of the plan's port and bank. The quiet windows
 of a map-kind plan are taken from ``qwn_win`` of the plan's port in the same
 cycle. A fallback-kind plan has no window, and ignores ``qwn_win``. The overhead of
 profile p is its guard plus its preamble plus its delimiter, in words.

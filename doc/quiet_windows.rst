@@ -377,10 +377,11 @@ Unit interfaces
      - ``NPORT`` each
      - in
      - cut-off decision of lr_map, one cycle after ``co[p]``
-   * - ``csr_pcfg``
-     - ``NPORT`` x 2 x 320
+   * - ``csr_job_cfg``
+     - 156
      - in
-     - port configuration of both banks
+     - job row of the job's port and bank (``LR_JC_*`` fields), from the
+       cycle after ``job_start``
    * - ``csr_room_grants``, ``csr_room_bursts``
      - ``NPORT`` x ``LR_GCNT_W`` each
      - in
@@ -441,10 +442,9 @@ the push enters the queue. The row is free again as soon as its request
 leaves the queue.
 
 The check is one sequencer shared by the ports, because jobs run one at a
-time. It selects the fields it needs from the port configuration of the
-job's port and bank as an AND-OR over ``csr_pcfg``: the four profiles and
-CAPACITY once, in its first cycle, and the cluster length of each eighth
-when it places that eighth. The largest overhead, the space that CAPACITY
+time. It takes the fields it needs from the job row that lr_csr reads at the
+job start (``csr_job_cfg``): the four profile overheads and CAPACITY, and
+the cluster length of each eighth when it places that eighth. The largest overhead, the space that CAPACITY
 leaves and the cluster length are held in registers. The check reads the
 RAM row of each READY slot one cycle ahead of the slot. Its last cycle is
 ``job_start`` plus 3 plus the cycles of the four queue slots. A slot takes
@@ -483,6 +483,4 @@ are read from the slots' marks, which change again no sooner than pass 2 of
 the port's next map job.
 
 Most of the cells of lr_qwn are the flops of the accepted window lists,
-the window registers, the PLOAM queues and their event copies, and the
-selection from ``csr_pcfg``, which reads 240 bits of each of the eight
-port and bank configurations.
+the window registers, the PLOAM queues and their event copies.

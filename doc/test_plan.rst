@@ -140,6 +140,19 @@ Unit tests
        while a commit is pending, and the post-commit copy, which waits for
        the old bank
      - passes
+   * - ``csr_waits_vl``, ``csr_small_waits_iv``
+     - a read of one register of every read group (global, configuration
+       RAM, flop fields, commit state, cluster lengths, ONU enables) of
+       every port, each with exactly one wait state, and register writes
+       with none
+     - passes
+   * - ``csr_copywrite_vl``, ``csr_small_copywrite_iv``
+     - register writes of another port's shadow bank set up in the cycle
+       after the post-commit copy of a port is queued and continued through
+       it, so that they take the configuration RAM from the row copy; both
+       ports' registers, job rows and unit fields compared with the model
+       afterwards
+     - passes
    * - ``csr_random_vl``, ``csr_small_random_vl``,
        ``csr_small_random_iv``, ``csr_small_all_vl``
      - random APB traffic with commits, flips, fallback builds and pass 1
@@ -1549,10 +1562,10 @@ unreachable.
    * - Missed branch
      - Condition
      - Test that would reach it
-   * - ``lr_asg.v`` line 531, ``?:`` true arm
+   * - ``lr_asg.v`` line 534, ``?:`` true arm
      - the descriptor count of a job ends below zero when the next service period is chosen
      - an lr_asg case whose poll and window reserves exceed the descriptors left; not shown to be reachable
-   * - ``lr_asg.v`` line 696, ``else``
+   * - ``lr_asg.v`` line 699, ``else``
      - pass 4 waits because lr_bpl still plans the previous job
      - an lr_asg case that holds ``bpl_busy`` past the end of pass 3
    * - ``lr_asg_bal.v`` line 130, ``?:`` true arm

@@ -6,6 +6,9 @@ rtl/arb/lr_arb_rr.v
 rtl/arb/lr_arb.v
 rtl/csr/lr_csr_slice.v
 rtl/csr/lr_csr_scan.v
+rtl/csr/lr_csr_store.v
+rtl/csr/lr_csr_port.v
+rtl/csr/lr_csr_read.v
 rtl/csr/lr_csr.v
 rtl/rpt/lr_rpt.v
 rtl/rpt/lr_rpt_port.v
@@ -26,6 +29,7 @@ rtl/map/lr_map_port.v
 rtl/map/lr_map.v
 rtl/qwn/lr_qwn_queue.v
 rtl/qwn/lr_qwn_check.v
+rtl/qwn/lr_qwn_port.v
 rtl/qwn/lr_qwn.v
 rtl/tme/lr_tme_port.v
 rtl/tme/lr_tme.v

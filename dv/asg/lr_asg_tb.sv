@@ -30,6 +30,7 @@ module lr_asg_tb;
   logic [NPORT-1:0] map_co_used = '0;
   logic bpl_hold = 1'b0;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  logic [LR_JC_W-1:0] csr_job_cfg = '0;
   logic [NPORT-1:0] fs = '0;
   logic [NPORT*NONU-1:0] onu_en = '1;
   logic [NPORT*NONU-1:0] onu_flip_after_fs = '0;
@@ -168,7 +169,7 @@ module lr_asg_tb;
       .tme_p1_demand(p1_tme_d[3]),
       .qwn_p1_flags(p1_ploam_d[3]),
       .qwn_job_win_count(win_count),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .fs(fs),
@@ -281,6 +282,14 @@ module lr_asg_tb;
   endtask
 
   `include "lr_tb_profile.svh"
+  `include "lr_tb_pcfg.svh"
+
+  // read the job row at the job start and hold it, as lr_csr does
+  always @(posedge clk) begin
+    if (job_start && !asg_busy) begin
+      csr_job_cfg <= tb_job_row(csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W]);
+    end
+  end
 
   task automatic set_cluster(input integer port, input integer bank, input integer eighth,
                              input integer length);

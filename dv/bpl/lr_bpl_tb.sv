@@ -31,6 +31,7 @@ module lr_bpl_tb;
   reg [LR_GR_W-1:0] asg_gr_data = '0;
   reg asg_plan_end = 1'b0;
   reg [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  wire [LR_JC_W-1:0] csr_job_cfg;
   reg [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win = '0;
   wire bpl_busy;
   wire bpl_wr_en;
@@ -63,7 +64,7 @@ module lr_bpl_tb;
       .asg_gr_valid(asg_gr_valid),
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),
@@ -157,6 +158,11 @@ module lr_bpl_tb;
   always @(posedge clk) begin
     if (co != 0) co_seen_cycle = cycle;
   end
+
+  // present the job row of the plan's port and bank, as lr_csr holds it for
+  // the job that lr_asg runs while it opens the plan
+  `include "lr_tb_pcfg.svh"
+  assign csr_job_cfg = tb_job_row(csr_pcfg[{asg_plan_port, asg_plan_bank}*LR_PCFG_W+:LR_PCFG_W]);
 
   // profile overheads
   function automatic integer overhead(input integer port, input integer bank, input integer prof);
@@ -781,12 +787,17 @@ module lr_bpl_tb;
     integer cost;
     integer start;
     integer first;
+    integer guard;
+    integer preamble;
     begin
       clear_plan();
       for (prof = 0; prof < LR_NPROF; prof++) begin
         if ($urandom_range(0, 7) == 0) begin
-          set_profile(port, bank, prof, $urandom_range(0, 255), $urandom_range(0, 255),
-                      $urandom_range(0, 255));
+          // A long profile still adds up to 255 words at most, because the
+          // APB refuses a larger one and the job row carries 8 bits.
+          guard = $urandom_range(0, 255);
+          preamble = $urandom_range(0, 255 - guard);
+          set_profile(port, bank, prof, guard, preamble, $urandom_range(0, 255 - guard - preamble));
         end else begin
           set_profile(port, bank, prof, $urandom_range(0, 16), $urandom_range(0, 40),
                       $urandom_range(0, 8));

@@ -20,6 +20,7 @@ module lr_csr_tb;
   localparam integer WATCHDOG = 3000000;
 
   // register words of a port block
+  localparam integer REG_READ_WAITS = 1;
   localparam integer W_COMMIT = 16;
   localparam integer W_STATUS = 17;
   localparam integer W_DETAIL = 18;
@@ -98,7 +99,15 @@ module lr_csr_tb;
   wire [NPORT*LR_FNUM_W-1:0] csr_frame_num;
   wire [NPORT*LR_DTAG_W-1:0] csr_dba_tag;
   wire [NPORT-1:0] csr_dba_first;
-  wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  reg job_start = 1'b0;
+  reg [LR_PORT_W-1:0] job_port = '0;
+  reg job_bank = 1'b0;
+  wire [LR_JC_W-1:0] csr_job_cfg;
+  wire [NPORT*LR_RPTC_W-1:0] csr_rpt_cfg;
+  wire [NPORT*LR_TMP_W-1:0] csr_tme_probe;
+  wire [NPORT*8-1:0] csr_mon_alarm;
+  wire [NPORT*16-1:0] csr_evq_en;
+  wire [NPORT*2*LR_RPC_W-1:0] csr_rp_cfg;
   wire [NPORT*NONU-1:0] csr_onu_en;
   wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
   wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
@@ -154,7 +163,15 @@ module lr_csr_tb;
       .csr_frame_num(csr_frame_num),
       .csr_dba_tag(csr_dba_tag),
       .csr_dba_first(csr_dba_first),
-      .csr_pcfg(csr_pcfg),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_bank(job_bank),
+      .csr_job_cfg(csr_job_cfg),
+      .csr_rpt_cfg(csr_rpt_cfg),
+      .csr_tme_probe(csr_tme_probe),
+      .csr_mon_alarm(csr_mon_alarm),
+      .csr_evq_en(csr_evq_en),
+      .csr_rp_cfg(csr_rp_cfg),
       .csr_onu_en(csr_onu_en),
       .csr_room_grants(csr_room_grants),
       .csr_room_bursts(csr_room_bursts),
@@ -1195,15 +1212,92 @@ module lr_csr_tb;
   endtask
 
   // ---------------------------------------------------------------------
-  // test: registers, reset values and PSLVERR cases
+  // Read one register of every read group and check the one wait state,
+  // and that a register write takes none.
+  task automatic test_read_waits;
+    $display("waits: wait states of every register read group");
+    for (int p = 0; p < NPORT; p++) begin
+      int words[6] = '{0, 6, W_STATUS, W_FRAME, W_CLUSTER, W_ONU_EN};
+      for (int k = 0; k < 6; k++) begin
+        rd_check(reg_addr(p, words[k]));
+        tb_check(u_apb.last_waits == REG_READ_WAITS,
+                 $sformatf("port %0d word %0d read waits %0d", p, words[k], u_apb.last_waits));
+      end
+      wr(reg_addr(p, 6), 32'd0);
+      tb_check(u_apb.last_waits == 0, $sformatf("port %0d write waits %0d", p, u_apb.last_waits));
+    end
+    rd_check(LR_REG_ID);
+    tb_check(u_apb.last_waits == REG_READ_WAITS, $sformatf("global read waits %0d", u_apb.last_waits));
+  endtask
 
+  // Commit port p and write the shadow registers of another port in the
+  // cycles of the post-commit row copy of p.
+  task automatic test_copy_write(input int p);
+    reg [31:0] data;
+    bit e;
+    $display("copywrite: shadow writes of another port in the cycles of the row copy");
+    begin
+      int q;
+      int collisions_start;
+      q = (p + 1) % NPORT;
+      collisions_start = copy_collisions;
+      wr(reg_addr(p, 0), 32'd30000);
+      wr(reg_addr(p, 2), 32'h0004_0302);
+      wr(reg_addr(p, 6), 32'd77);
+      wr_expect(reg_addr(p, W_COMMIT), 32'd1, 0, "commit for the row copy");
+      wait (m_armed[p]);
+      flip_use[p*2+m_bank[p]] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        repeat (3) @(posedge clk);
+        fire_fs(p);
+      end
+      repeat (2) @(posedge clk);
+      tb_check(m_copy[p], "flipped and waiting for the row copy");
+      fork
+        begin
+          // Set up a write of the other port as soon as the row copy is
+          // queued, so that its setup and access cycles meet the row read,
+          // then keep writing. The first write repeats the value the model
+          // holds.
+          do @(negedge clk); while (!dut.u_store.copy_busy[p]);
+          u_apb.xfer(1, reg_addr(q, 0), m_sreg[q][0], 4'hF, data, e);
+          tb_check(!e && u_apb.last_waits == 0,
+                   $sformatf("write in the copy cycle err %0d waits %0d", e, u_apb.last_waits));
+          for (int k = 0; k < 24; k++) begin
+            case (k % 4)
+              0: wr(reg_addr(q, 0), 32'(1000 + k));
+              1: wr(reg_addr(q, 2 + (k / 4) % 4), {8'd0, 8'(k), 8'd2, 8'd1});
+              2: access (1, reg_addr(q, 0), 32'(k), 4'h1, data, e);
+              default: wr(reg_addr(q, 1), 32'(1 + k % 8));
+            endcase
+          end
+        end
+        begin
+          repeat (6) @(posedge clk);
+          @(negedge clk);
+          flip_use[p*2+!m_bank[p]] = 1'b0;
+        end
+      join
+      wait_idle(p);
+      tb_check(copy_collisions > collisions_start,
+               $sformatf("APB writes met the row copy in %0d cycles", copy_collisions - collisions_start));
+      for (int w = 0; w < 12; w++) begin
+        rd_check(reg_addr(p, w));
+        rd_check(reg_addr(q, w));
+      end
+      check_unit_fields(p);
+      check_unit_fields(q);
+    end
+  endtask
+
+  // test: registers, reset values and PSLVERR cases
   task automatic test_regs;
     reg [31:0] data;
     bit e;
     $display("regs: access in the first cycle after reset");
     do_reset(EARLY_REG);
     u_apb.xfer(0, LR_REG_ID, 32'd0, 4'h0, data, e);
-    tb_check(data == LR_ID_VALUE && !e && u_apb.last_waits == 0, $sformatf(
+    tb_check(data == LR_ID_VALUE && !e && u_apb.last_waits == REG_READ_WAITS, $sformatf(
              "first-cycle ID read %h err %0d waits %0d", data, e, u_apb.last_waits));
     do_reset(EARLY_TABLE);
     u_apb.xfer(0, tab_addr(0, 1, 5, 1), 32'd0, 4'h0, data, e);
@@ -1226,7 +1320,7 @@ module lr_csr_tb;
     $display("regs: reset values");
     do_reset(EARLY_NONE);
     u_apb.xfer(0, LR_REG_STATUS, 32'd0, 4'h0, data, e);
-    tb_check(data == 32'd0 && u_apb.last_waits == 0, $sformatf("STATUS during init %h", data));
+    tb_check(data == 32'd0 && u_apb.last_waits == REG_READ_WAITS, $sformatf("STATUS during init %h", data));
     wait (csr_init_done);
     @(posedge clk);
     u_apb.xfer(0, LR_REG_STATUS, 32'd0, 4'h0, data, e);
@@ -1243,12 +1337,16 @@ module lr_csr_tb;
       end
     end
     for (int p = 0; p < NPORT; p++) begin
-      tb_check(
-          csr_pcfg[(p*2)*LR_PCFG_W+LR_PCFG_DBA_LSB+:4] == 1 &&
-               csr_pcfg[(p*2+1)*LR_PCFG_W+LR_PCFG_DBA_LSB+:4] == 1,
-          "DBA cycle reset value");
+      reg [LR_JC_W-1:0] row0, row1;
+      read_job_row(p, 0, row0);
+      read_job_row(p, 1, row1);
+      tb_check(row0 == {{(LR_JC_W - 20) {1'b0}}, 4'd1, 16'd0} &&
+                   row1 == {{(LR_JC_W - 20) {1'b0}}, 4'd1, 16'd0},
+               $sformatf("port %0d job rows reset value %h %h", p, row0, row1));
       tb_check(csr_onu_en[p*NONU+:NONU] == 0, "ONU enables reset value");
     end
+
+    test_read_waits();
 
     $display("regs: read and write with byte lanes");
     for (int p = 0; p < NPORT; p++) begin
@@ -1281,9 +1379,7 @@ module lr_csr_tb;
         end
       end
       tb_check(csr_onu_en[p*NONU+:NONU] == onu_vector(p), "ONU enable output");
-      tb_check(csr_pcfg[(p*2+1)*LR_PCFG_W+LR_PCFG_CAP_LSB+:16] == m_sreg[p][0][15:0],
-               "shadow capacity on csr_pcfg");
-      tb_check(csr_pcfg[(p*2)*LR_PCFG_W+LR_PCFG_CAP_LSB+:16] == 0, "active capacity unchanged");
+      check_unit_fields(p);
     end
     access (1, LR_REG_SCRATCH, 32'hDEAD_BEEF, 4'hF, data, e);
     access (1, LR_REG_SCRATCH, 32'h1234_5678, 4'h5, data, e);
@@ -1578,12 +1674,93 @@ module lr_csr_tb;
     for (int q = 0; q < NPORT; q++) compare_tables(q, 20);
   endtask
 
+  // count cycles in which an APB write takes the RAM from the row copy
+  int copy_collisions = 0;
+  always @(posedge clk) begin
+    if (dut.u_store.seq_state_q != 2'd0 && dut.u_store.seq_job_q == 2'd2 && dut.u_store.apb_ram) begin
+      copy_collisions <= copy_collisions + 1;
+    end
+  end
+
+  // read the job row of a port and bank as a job start does
+  task automatic read_job_row(input int p, input bit b, output reg [LR_JC_W-1:0] row);
+    @(negedge clk);
+    job_start = 1'b1;
+    job_port = LR_PORT_W'(p);
+    job_bank = b;
+    @(negedge clk);
+    job_start = 1'b0;
+    row = csr_job_cfg;
+  endtask
+
+  // register word of the active or the shadow bank in the model
+  function automatic reg [31:0] model_reg(input int p, input bit shadow, input int w);
+    return shadow ? m_sreg[p][w] : m_areg[p][w];
+  endfunction
+
+  // job row and replay fields of one bank, expected from its register values
+  function automatic reg [LR_JC_W-1:0] job_row_of(input int p, input bit shadow);
+    reg [LR_JC_W-1:0] row;
+    reg [31:0] prof;
+    row = '0;
+    row[LR_JC_CAP_LSB+:16] = model_reg(p, shadow, 0) & 32'hFFFF;
+    row[LR_JC_DBA_LSB+:4] = model_reg(p, shadow, 1) & 32'hF;
+    for (int i = 0; i < 4; i++) begin
+      prof = model_reg(p, shadow, 2 + i);
+      row[LR_JC_OH_LSB+i*8+:8] = prof[7:0] + prof[15:8] + prof[23:16];
+    end
+    for (int e = 0; e < 8; e++) begin
+      row[LR_JC_CLUSTER_LSB+e*LR_JC_CLUSTER_W+:LR_JC_CLUSTER_W] =
+          shadow ? '0 : m_clus[p][e][LR_JC_CLUSTER_W-1:0];
+    end
+    return row;
+  endfunction
+
+  function automatic reg [LR_RPC_W-1:0] replay_fields_of(input int p, input bit shadow);
+    reg [LR_RPC_W-1:0] fields;
+    reg [31:0] prof;
+    reg [31:0] high;
+    fields = '0;
+    for (int i = 0; i < 4; i++) begin
+      prof = model_reg(p, shadow, 2 + i);
+      fields[i*LR_RPC_PROF_W+LR_RPC_LEAD_LSB+:8] = prof[15:8] + prof[23:16];
+      fields[i*LR_RPC_PROF_W+LR_RPC_OH_LSB+:8] = prof[7:0] + prof[15:8] + prof[23:16];
+    end
+    high = model_reg(p, shadow, 11);
+    fields[LR_RPC_TMHIGH_LSB+:8] = high[7:0];
+    return fields;
+  endfunction
+
+  // Check the fields that the units see against the register model: the
+  // job row of the active bank, the active fields of the shared pipelines
+  // and the replay fields of both banks. The shadow job row is checked only
+  // where its clusters are known to be clear.
+  task automatic check_unit_fields(input int p);
+    reg [LR_JC_W-1:0] row;
+    reg [LR_JC_W-1:0] expect_row;
+    int a;
+    a = m_bank[p];
+    read_job_row(p, a, row);
+    expect_row = job_row_of(p, 0);
+    tb_check(row == expect_row, $sformatf("port %0d active job row %h, expected %h", p, row, expect_row));
+    read_job_row(p, !a, row);
+    expect_row = job_row_of(p, 1);
+    tb_check(row[0+:LR_JC_CLUSTER_LSB] == expect_row[0+:LR_JC_CLUSTER_LSB],
+             $sformatf("port %0d shadow job row %h, expected %h", p, row, expect_row));
+    tb_check(csr_rpt_cfg[p*LR_RPTC_W+:LR_RPTC_W] == {m_areg[p][7][7:0], m_areg[p][6][15:0]},
+             $sformatf("port %0d aging and holdover %h", p, csr_rpt_cfg[p*LR_RPTC_W+:LR_RPTC_W]));
+    tb_check(csr_mon_alarm[p*8+:8] == m_areg[p][8][7:0], $sformatf("port %0d alarm", p));
+    tb_check(csr_evq_en[p*16+:16] == m_areg[p][9][15:0], $sformatf("port %0d event enables", p));
+    tb_check(csr_tme_probe[p*LR_TMP_W+:LR_TMP_W] == m_areg[p][10][19:0], $sformatf("port %0d probe", p));
+    tb_check(csr_rp_cfg[(p*2+a)*LR_RPC_W+:LR_RPC_W] == replay_fields_of(p, 0),
+             $sformatf("port %0d active replay fields", p));
+    tb_check(csr_rp_cfg[(p*2+1-a)*LR_RPC_W+:LR_RPC_W] == replay_fields_of(p, 1),
+             $sformatf("port %0d shadow replay fields", p));
+  endtask
+
   task automatic check_clusters(input int p);
     for (int w = 0; w < 4; w++) rd_check(reg_addr(p, W_CLUSTER + w));
-    for (int e = 0; e < 8; e++) begin
-      tb_check(csr_pcfg[(p*2+m_bank[p])*LR_PCFG_W+LR_PCFG_CLUSTER_LSB+e*16+:16] == m_clus[p][e],
-               $sformatf("port %0d cluster %0d on csr_pcfg", p, e));
-    end
+    check_unit_fields(p);
   endtask
 
   // n spread allocations, one word per anchor
@@ -1725,6 +1902,8 @@ module lr_csr_tb;
     tb_check(data == {16'd12, 16'd42} && waits > 100, $sformatf(
              "shadow read during the copy %h after %0d waits", data, waits));
     wait_idle(p);
+
+    test_copy_write(p);
 
     $display("flip: copy waits for the replay of the old bank");
     replay_busy_max = 0;
@@ -1925,8 +2104,8 @@ module lr_csr_tb;
       check_result(p);
       compare_tables(p, 40);
       for (int w = 0; w < 12; w++) rd_check(reg_addr(p, w));
-      tb_check(csr_pcfg[(p*2+m_bank[p])*LR_PCFG_W+LR_PCFG_DBA_LSB+:4] == m_len[p],
-               "active DBA cycle");
+      check_unit_fields(p);
+      tb_check(csr_job_cfg[LR_JC_DBA_LSB+:4] == m_len[p], "active DBA cycle");
     end
   endtask
 
@@ -1957,7 +2136,7 @@ module lr_csr_tb;
     fs = '0;
     do_reset(EARLY_REG);
     u_apb.xfer(0, LR_REG_ID, 32'd0, 4'h0, data, e);
-    tb_check(data == LR_ID_VALUE && u_apb.last_waits == 0,
+    tb_check(data == LR_ID_VALUE && u_apb.last_waits == REG_READ_WAITS,
              "ID read in the first cycle after reset");
     wait (csr_init_done);
     repeat (2) @(posedge clk);
@@ -2011,6 +2190,13 @@ module lr_csr_tb;
       do_reset(EARLY_NONE);
       wait (csr_init_done);
       test_flip();
+    end
+    if (test_name == "waits") begin
+      test_read_waits();
+    end
+    if (test_name == "copywrite") begin
+      test_copy_write(0);
+      test_copy_write(NPORT - 1);
     end
     if (test_name == "random" || test_name == "all") begin
       do_reset(EARLY_NONE);

@@ -41,7 +41,7 @@ module lr_evq_tb;
   logic [NPORT*NSRC-1:0] ev_valid_d;
   logic [NPORT*NSRC*LR_EV_W-1:0] ev_data_d;
   logic [NPORT-1:0] csr_bank_d;
-  logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg_d;
+  logic [NPORT*16-1:0] csr_evq_en_d;
   logic [LR_UR_NTGT-1:0] csr_ur_req_d;
   logic csr_ur_write_d;
   logic [LR_PORT_W-1:0] csr_ur_port_d;
@@ -59,7 +59,7 @@ module lr_evq_tb;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .csr_pcfg(csr_pcfg_d),
+      .csr_evq_en(csr_evq_en_d),
       .csr_bank(csr_bank_d),
       .ev_valid(ev_valid_d),
       .ev_data(ev_data_d),
@@ -236,10 +236,7 @@ module lr_evq_tb;
     ev_data_d <= ev_data;
     csr_bank_d <= csr_bank;
     for (int p = 0; p < NPORT; p++) begin
-      for (int b = 0; b < 2; b++) begin
-        csr_pcfg_d[(p*2+b)*LR_PCFG_W+:LR_PCFG_W] <= {
-          LR_PCFG_W{1'b1}} ^ ({{(LR_PCFG_W - 16) {1'b0}}, ~enable[p][b]} << LR_PCFG_EVEN_LSB);
-      end
+      csr_evq_en_d[p*16+:16] <= enable[p][csr_bank[p]];
     end
     csr_ur_req_d <= ur_req ? (LR_UR_NTGT'(1) << LR_UR_EVQ) : '0;
     csr_ur_write_d <= ur_write;

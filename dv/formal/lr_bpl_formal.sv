@@ -52,6 +52,20 @@ module lr_bpl_formal #(
     end
   end
 
+  // job row of the plan's port and bank, overheads only, as lr_csr holds it
+  reg [155:0] csr_job_cfg;
+  always @(*) begin
+    csr_job_cfg = 156'd0;
+    for (i = 0; i < NPORT * 2; i = i + 1) begin
+      if (i == asg_plan_port * 2 + asg_plan_bank) begin
+        for (j = 0; j < 4; j = j + 1) begin
+          csr_job_cfg[20+j*8+:8] = csr_pcfg[i*320+20+j*24+:8] + csr_pcfg[i*320+20+j*24+8+:8] +
+              csr_pcfg[i*320+20+j*24+16+:8];
+        end
+      end
+    end
+  end
+
   wire bpl_busy;
   wire bpl_wr_en;
   wire [1:0] bpl_wr_port;
@@ -81,7 +95,7 @@ module lr_bpl_formal #(
       .asg_gr_valid(asg_gr_valid),
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),

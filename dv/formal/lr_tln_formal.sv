@@ -17,6 +17,41 @@ module lr_tln_formal #(
   localparam integer PROF_LSB = 20;
   localparam integer PROF_W = 24;
 
+  // Form the replay fields that lr_csr presents. The APB refuses a profile
+  // whose bytes add up past 255, so the harness assumes none.
+  function [71:0] replay_fields;
+    input [319:0] pcfg;
+    integer k;
+    reg [7:0] lead;
+    begin
+      replay_fields = 72'd0;
+      for (k = 0; k < 4; k = k + 1) begin
+        lead = pcfg[PROF_LSB+k*PROF_W+8+:8] + pcfg[PROF_LSB+k*PROF_W+16+:8];
+        replay_fields[k*16+:8] = lead;
+        replay_fields[k*16+8+:8] = lead + pcfg[PROF_LSB+k*PROF_W+:8];
+      end
+      replay_fields[64+:8] = pcfg[184+:8];
+    end
+  endfunction
+
+  function profile_ok;
+    input [319:0] pcfg;
+    integer k;
+    begin
+      profile_ok = 1'b1;
+      for (k = 0; k < 4; k = k + 1) begin
+        if ({2'd0, pcfg[PROF_LSB+k*PROF_W+:8]} + {2'd0, pcfg[PROF_LSB+k*PROF_W+8+:8]} +
+            {2'd0, pcfg[PROF_LSB+k*PROF_W+16+:8]} > 10'd255) begin
+          profile_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  always @(*) begin
+    assume (profile_ok(pcfg_bank0) && profile_ok(pcfg_bank1));
+  end
+
   // reset for the first cycle only
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -33,7 +68,7 @@ module lr_tln_formal #(
       .rst_n(rst_n),
       .co(co),
       .csr_bank(csr_bank),
-      .csr_pcfg({pcfg_bank1, pcfg_bank0}),
+      .csr_rp_cfg({replay_fields(pcfg_bank1), replay_fields(pcfg_bank0)}),
       .tln_rp_valid(rp_valid),
       .tln_rp_ready(rp_ready),
       .map_rp_data(rp_data),

@@ -139,6 +139,8 @@ module lr_mon_tb;
   logic [NPORT-1:0] co;
   logic [NPORT-1:0] csr_bank;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  wire [NPORT*8-1:0] csr_mon_alarm;
+  wire [NPORT*2*LR_RPC_W-1:0] csr_rp_cfg;
   logic [LR_UR_NTGT-1:0] csr_ur_req;
   logic csr_ur_write;
   logic [LR_PORT_W-1:0] csr_ur_port;
@@ -153,6 +155,22 @@ module lr_mon_tb;
   wire [NPORT-1:0] tl_valid;
   logic [NPORT-1:0] tl_ready;
   wire [NPORT*LR_TL_W-1:0] tl_data;
+
+  // form the alarm threshold of each active bank and the replay fields of
+  // every bank, as lr_csr presents them
+  `include "lr_tb_pcfg.svh"
+  genvar cfg_port;
+  genvar cfg_bank;
+  generate
+    for (cfg_port = 0; cfg_port < NPORT; cfg_port = cfg_port + 1) begin : g_cfg
+      assign csr_mon_alarm[cfg_port*8+:8] =
+          csr_pcfg[(cfg_port*2+csr_bank[cfg_port])*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8];
+      for (cfg_bank = 0; cfg_bank < 2; cfg_bank = cfg_bank + 1) begin : g_bank
+        assign csr_rp_cfg[(cfg_port*2+cfg_bank)*LR_RPC_W+:LR_RPC_W] =
+            tb_replay_fields(csr_pcfg[(cfg_port*2+cfg_bank)*LR_PCFG_W+:LR_PCFG_W]);
+      end
+    end
+  endgenerate
 
   // hand the replay to both units in one cycle, as lr_top does
   assign mon_rp_valid = tb_rp_valid & other_ready & tln_rp_ready;
@@ -176,7 +194,7 @@ module lr_mon_tb;
       .mon_burst_ready(mon_burst_ready),
       .rpt_burst_data(burst_data),
       .rpt_fs_mark(fs_mark),
-      .csr_pcfg(csr_pcfg),
+      .csr_mon_alarm(csr_mon_alarm),
       .csr_bank(csr_bank),
       .csr_ur_req(csr_ur_req),
       .csr_ur_write(csr_ur_write),
@@ -199,7 +217,7 @@ module lr_mon_tb;
       .rst_n(rst_n),
       .co(co),
       .csr_bank(csr_bank),
-      .csr_pcfg(csr_pcfg),
+      .csr_rp_cfg(csr_rp_cfg),
       .tln_rp_valid(tln_rp_valid),
       .tln_rp_ready(tln_rp_ready),
       .map_rp_data(map_rp_data),

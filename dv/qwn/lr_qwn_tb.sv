@@ -41,6 +41,7 @@ module lr_qwn_tb;
   logic asg_gr_valid = 1'b0;
   logic [LR_GR_W-1:0] asg_gr_data = '0;
   logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg = '0;
+  logic [LR_JC_W-1:0] csr_job_cfg = '0;
   logic [NPORT*LR_GCNT_W-1:0] csr_room_grants = '0;
   logic [NPORT*LR_GCNT_W-1:0] csr_room_bursts = '0;
   logic asg_ploam_drop_valid = 1'b0;
@@ -88,7 +89,7 @@ module lr_qwn_tb;
       .asg_gr_data(asg_gr_data),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .csr_room_grants(csr_room_grants),
       .csr_room_bursts(csr_room_bursts),
       .asg_ploam_drop_valid(asg_ploam_drop_valid),
@@ -113,6 +114,12 @@ module lr_qwn_tb;
   integer cfg_pre[NPORT*NBANK*4];
   integer cfg_delim[NPORT*NBANK*4];
   integer cfg_clu[NPORT*NBANK*8];
+
+  // read the job row at the job start and hold it, as lr_csr does
+  `include "lr_tb_pcfg.svh"
+  always @(posedge clk) begin
+    if (job_start) csr_job_cfg <= tb_job_row(csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W]);
+  end
 
   // write the configuration arrays into csr_pcfg
   task automatic apply_cfg;

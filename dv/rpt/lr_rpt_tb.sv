@@ -84,7 +84,7 @@ module lr_rpt_tb #(
   logic [NPORT-1:0] co_q;
   logic [NPORT*LR_FNUM_W-1:0] frame_num;
   logic [NPORT-1:0] csr_bank;
-  logic [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  logic [NPORT*LR_RPTC_W-1:0] csr_rpt_cfg;
 
   logic [NPORT-1:0] st_valid;
   logic [NPORT-1:0] st_ready;
@@ -160,7 +160,7 @@ module lr_rpt_tb #(
       .rpt_p1_demand(rpt_p1_demand),
       .rpt_req(rpt_req),
       .rpt_gnt(rpt_gnt),
-      .csr_pcfg(csr_pcfg),
+      .csr_rpt_cfg(csr_rpt_cfg),
       .csr_bank(csr_bank_d),
       .csr_frame_num(frame_num),
       .rpt_burst_valid(rpt_burst_valid),
@@ -183,14 +183,12 @@ module lr_rpt_tb #(
     end
   end
 
-  // port configuration of both banks
+  // aging and holdover of each port's active bank
   always_comb begin
-    csr_pcfg = '0;
+    csr_rpt_cfg = '0;
     for (int p = 0; p < NPORT; p++) begin
-      for (int b = 0; b < 2; b++) begin
-        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_AGING_LSB+:16] = aging_limit[b][15:0];
-        csr_pcfg[(p*2+b)*LR_PCFG_W+LR_PCFG_HOLD_LSB+:8]   = hold_limit[b][7:0];
-      end
+      csr_rpt_cfg[p*LR_RPTC_W+LR_RPTC_AGING_LSB+:16] = aging_limit[csr_bank_d[p]][15:0];
+      csr_rpt_cfg[p*LR_RPTC_W+LR_RPTC_HOLD_LSB+:8]   = hold_limit[csr_bank_d[p]][7:0];
     end
   end
 

@@ -63,10 +63,16 @@ module lr_csr_sva #(
   // port offsets 0x68 to 0x8C and the counter window go to other units
   wire unit_offset = (paddr[15:12] == 4'd1) && (paddr[7:2] >= 6'd26) && (paddr[7:2] <= 6'd35);
 
-  a_register_no_wait :
+  a_register_write_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   psel && !penable && !pready && (paddr[17:16] == 2'd0) && !unit_offset |=> pready)
-  else $error("register access took a wait state");
+                   psel && !penable && !pready && pwrite && (paddr[17:16] == 2'd0) && !unit_offset |=> pready)
+  else $error("register write took a wait state");
+
+  a_register_read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && !penable && !pready && !pwrite && (paddr[17:16] == 2'd0) && !unit_offset
+                   |=> !pready ##1 pready)
+  else $error("register read did not take exactly one wait state");
 
   // unit register bus, one request at a time
   logic ur_open_q;

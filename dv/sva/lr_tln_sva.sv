@@ -14,7 +14,7 @@ module lr_tln_port_sva #(
     input logic rp_valid,
     input logic rp_ready,
     input logic [RP_W-1:0] rp_data,
-    input logic [2*320-1:0] pcfg
+    input logic [2*72-1:0] rp_cfg
 );
 
   // reference burst cut, stamps and event order, with the profiles of the
@@ -48,11 +48,12 @@ module lr_tln_port_sva #(
         automatic logic [7:0] onu = rp_data[53:46];
         automatic logic window = rp_data[54];
         automatic logic last = rp_data[59];
-        automatic logic [95:0] profiles = pcfg[rp_data[60]*320+20+:96];
-        automatic logic [23:0] profile = profiles[prof*24+:24];
-        automatic logic [15:0] lead = 16'(profile[15:8]) + 16'(profile[23:16]);
+        automatic logic [71:0] fields = rp_cfg[rp_data[60]*72+:72];
+        automatic logic [15:0] profile = fields[prof*16+:16];
+        automatic logic [15:0] lead = 16'(profile[7:0]);
+        automatic logic [15:0] overhead = 16'(profile[15:8]);
         automatic logic [15:0] enable = window ? start : start - lead;
-        automatic logic [15:0] reset = window ? start : enable - 16'(profile[7:0]);
+        automatic logic [15:0] reset = window ? start : start - overhead;
         if (size != 0) begin
           if (!model_prev_valid || window || model_prev_window || onu != model_prev_onu ||
               start != model_prev_end) begin
@@ -139,7 +140,7 @@ module lr_tln_sva #(
     input logic [NPORT-1:0] rp_valid,
     input logic [NPORT-1:0] rp_ready,
     input logic [NPORT*61-1:0] rp_data,
-    input logic [NPORT*2*320-1:0] pcfg
+    input logic [NPORT*2*72-1:0] rp_cfg
 );
 
   for (genvar gport = 0; gport < NPORT; gport++) begin : g_port
@@ -156,7 +157,7 @@ module lr_tln_sva #(
         .rp_valid(rp_valid[gport]),
         .rp_ready(rp_ready[gport]),
         .rp_data(rp_data[gport*61+:61]),
-        .pcfg(pcfg[gport*640+:640])
+        .rp_cfg(rp_cfg[gport*144+:144])
     );
   end
 
@@ -175,5 +176,5 @@ bind lr_tln lr_tln_sva #(
     .rp_valid(tln_rp_valid),
     .rp_ready(tln_rp_ready),
     .rp_data(map_rp_data),
-    .pcfg(csr_pcfg)
+    .rp_cfg(csr_rp_cfg)
 );

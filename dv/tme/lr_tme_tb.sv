@@ -54,6 +54,26 @@ module lr_tme_tb;
   logic [NPORT-1:0] bank_d;
   logic [NPORT*LR_FNUM_W-1:0] frame_d;
   logic [NPORT*2*LR_PCFG_W-1:0] pcfg_d;
+  wire [NPORT*LR_TMP_W-1:0] tme_probe_d;
+  wire [NPORT*2*LR_RPC_W-1:0] rp_cfg_d;
+
+  // form the probe fields of each active bank and the replay fields of
+  // every bank, as lr_csr presents them
+  `include "lr_tb_pcfg.svh"
+  genvar cfg_port;
+  genvar cfg_bank;
+  generate
+    for (cfg_port = 0; cfg_port < NPORT; cfg_port = cfg_port + 1) begin : g_cfg
+      assign tme_probe_d[cfg_port*LR_TMP_W+LR_TMP_SIZE_LSB+:16] =
+          pcfg_d[(cfg_port*2+bank_d[cfg_port])*LR_PCFG_W+LR_PCFG_TMSIZE_LSB+:16];
+      assign tme_probe_d[cfg_port*LR_TMP_W+LR_TMP_PER_LSB+:4] =
+          pcfg_d[(cfg_port*2+bank_d[cfg_port])*LR_PCFG_W+LR_PCFG_TMPER_LSB+:4];
+      for (cfg_bank = 0; cfg_bank < 2; cfg_bank = cfg_bank + 1) begin : g_bank
+        assign rp_cfg_d[(cfg_port*2+cfg_bank)*LR_RPC_W+:LR_RPC_W] =
+            tb_replay_fields(pcfg_d[(cfg_port*2+cfg_bank)*LR_PCFG_W+:LR_PCFG_W]);
+      end
+    end
+  endgenerate
 
   logic tme_init_done;
   logic [NPORT-1:0] tme_rp_ready;
@@ -79,7 +99,8 @@ module lr_tme_tb;
       .asg_p1_port(p1_port_d),
       .asg_p1_index(p1_index_d),
       .tme_p1_demand(tme_p1_demand),
-      .csr_pcfg(pcfg_d),
+      .csr_tme_probe(tme_probe_d),
+      .csr_rp_cfg(rp_cfg_d),
       .csr_bank(bank_d),
       .csr_frame_num(frame_d),
       .tme_busy(tme_busy)

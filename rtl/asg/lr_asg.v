@@ -31,7 +31,7 @@ module lr_asg #(
     tme_p1_demand,
     qwn_p1_flags,
     qwn_job_win_count,
-    csr_pcfg,
+    csr_job_cfg,
     map_co_valid,
     map_co_used,
     fs,
@@ -81,7 +81,7 @@ module lr_asg #(
   input wire [LR_CFG_W-1:0] csr_p1_cfg;
   input wire [LR_OCC_W-1:0] rpt_p1_demand;
   input wire [LR_OCC_W-1:0] tme_p1_demand;
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [LR_JC_W-1:0] csr_job_cfg;
 
   // PLOAM flags and window count from lr_qwn
   input wire [LR_QF_W-1:0] qwn_p1_flags;
@@ -162,10 +162,8 @@ module lr_asg #(
   reg  [LR_FNUM_W-1:0] job_frame_q;
   reg  [LR_DTAG_W-1:0] job_tag_q;
   reg                  job_apply_q;
-  reg  [LR_WORD_W-1:0] job_cap_q;
   reg  [ LR_DBA_W-1:0] job_cycle_q;
   reg  [   4*OH_W-1:0] job_overhead_q;
-  reg  [          7:0] job_cluster_q;
   reg  [     PS_W-1:0] job_cur_q;
 
   // new port state
@@ -190,18 +188,19 @@ module lr_asg #(
   // Job context
   // ---------------------------------------------------------------------
 
-  wire [LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
+  // Take the job's configuration in the setup cycle. lr_csr reads it at
+  // the job start and holds it until the next one.
+  wire [LR_JC_W-1:0] start_pcfg = csr_job_cfg;
   wire [   4*OH_W-1:0] start_overhead;
   wire [          7:0] start_cluster;
   genvar gp;
   generate
     for (gp = 0; gp < LR_NPROF; gp = gp + 1) begin : g_overhead
-      localparam integer BASE = LR_PCFG_PROF_LSB + gp * LR_PCFG_PROF_W;
-      assign start_overhead[gp*OH_W+:OH_W] = {2'b00, start_pcfg[BASE+LR_PROF_GUARD_LSB+:8]} +
-          {2'b00, start_pcfg[BASE+LR_PROF_PRE_LSB+:8]} + {2'b00, start_pcfg[BASE+LR_PROF_DELIM_LSB+:8]};
+      assign start_overhead[gp*OH_W+:OH_W] = {{(OH_W - LR_JC_OH_W) {1'b0}},
+          start_pcfg[LR_JC_OH_LSB+gp*LR_JC_OH_W+:LR_JC_OH_W]};
     end
     for (gp = 0; gp < 8; gp = gp + 1) begin : g_cluster
-      assign start_cluster[gp] = |start_pcfg[LR_PCFG_CLUSTER_LSB+gp*16+:16];
+      assign start_cluster[gp] = |start_pcfg[LR_JC_CLUSTER_LSB+gp*LR_JC_CLUSTER_W+:LR_JC_CLUSTER_W];
     end
   endgenerate
 
@@ -216,10 +215,6 @@ module lr_asg #(
       job_frame_q <= {LR_FNUM_W{1'b0}};
       job_tag_q <= {LR_DTAG_W{1'b0}};
       job_apply_q <= 1'b0;
-      job_cap_q <= {LR_WORD_W{1'b0}};
-      job_cycle_q <= {LR_DBA_W{1'b0}};
-      job_overhead_q <= {4 * OH_W{1'b0}};
-      job_cluster_q <= 8'd0;
     end else if (job_go) begin
       job_port_q <= job_port;
       job_kind_q <= job_kind;
@@ -227,10 +222,17 @@ module lr_asg #(
       job_frame_q <= job_frame;
       job_tag_q <= job_dba_tag;
       job_apply_q <= port_apply_q[start_port];
-      job_cap_q <= start_pcfg[LR_PCFG_CAP_LSB+:LR_WORD_W];
-      job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
+    end
+  end
+
+  // register the job's configuration in the setup cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cycle_q <= {LR_DBA_W{1'b0}};
+      job_overhead_q <= {4 * OH_W{1'b0}};
+    end else if (asg_state_q == ST_SETUP) begin
+      job_cycle_q <= start_pcfg[LR_JC_DBA_LSB+:LR_DBA_W];
       job_overhead_q <= start_overhead;
-      job_cluster_q <= start_cluster;
     end
   end
 
@@ -251,16 +253,17 @@ module lr_asg #(
     setup_hmax = {OH_W{1'b0}};
     setup_obstacles = 4'd0;
     for (m = 0; m < LR_NPROF; m = m + 1) begin
-      if (job_overhead_q[m*OH_W+:OH_W] > setup_hmax) begin
-        setup_hmax = job_overhead_q[m*OH_W+:OH_W];
+      if (start_overhead[m*OH_W+:OH_W] > setup_hmax) begin
+        setup_hmax = start_overhead[m*OH_W+:OH_W];
       end
     end
     for (m = 0; m < 8; m = m + 1) begin
-      setup_obstacles = setup_obstacles + {3'd0, job_cluster_q[m]};
+      setup_obstacles = setup_obstacles + {3'd0, start_cluster[m]};
     end
   end
   wire [CL_W-1:0] setup_reserve = setup_obstacles * ({{(CL_W - OH_W) {1'b0}}, setup_hmax} + 1'b1);
-  wire [CL_W-1:0] setup_cl = {{(CL_W - LR_WORD_W) {1'b0}}, job_cap_q} - setup_reserve;
+  wire [CL_W-1:0] setup_cl = {{(CL_W - LR_WORD_W) {1'b0}}, start_pcfg[LR_JC_CAP_LSB+:LR_WORD_W]} -
+      setup_reserve;
   wire [CNT_W-1:0] setup_gl = NGRANT[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
   wire [CNT_W-1:0] setup_bl = NBURST[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
 
@@ -922,7 +925,7 @@ module lr_asg #(
 
   // The frame-start flag of the job and the port configuration fields that
   // other units own are not needed by the engine.
-  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg, start_pcfg, bal_scan_done};
+  wire asg_unused = ^{job_dba_first, div_busy, start_pcfg, bal_scan_done};
 
 
 endmodule

@@ -16,7 +16,7 @@ module lr_bpl #(
     asg_gr_valid,
     asg_gr_data,
     asg_plan_end,
-    csr_pcfg,
+    csr_job_cfg,
     qwn_win,
     bpl_busy,
     bpl_wr_en,
@@ -48,7 +48,7 @@ module lr_bpl #(
   input wire asg_gr_valid;
   input wire [LR_GR_W-1:0] asg_gr_data;
   input wire asg_plan_end;
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [LR_JC_W-1:0] csr_job_cfg;
   input wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
   output wire bpl_busy;
 
@@ -145,19 +145,13 @@ module lr_bpl #(
   wire ing_valid = asg_gr_valid && ((st_q == T_INGEST) || plan_open);
   wire walk_start = (st_q == T_DRAIN) && ing_idle && !abort;
 
-  // Select the profiles of the plan's port and bank, and the windows of its
-  // port, as one-hot AND-OR trees. Only the profile fields are selected.
-  localparam integer PROF_ALL_W = LR_NPROF * LR_PCFG_PROF_W;
+  // Select the windows of the plan's port as a one-hot AND-OR tree. The
+  // profile overheads come with the job row that lr_csr holds for the job
+  // of lr_asg, which is the job being planned.
   localparam integer WIN_ALL_W = LR_QW_MAX * LR_QWE_W;
-  reg [PROF_ALL_W-1:0] plan_prof;
   reg [ WIN_ALL_W-1:0] plan_win;
   always @(*) begin
-    plan_prof = {PROF_ALL_W{1'b0}};
     plan_win  = {WIN_ALL_W{1'b0}};
-    for (i = 0; i < NPORT * 2; i = i + 1) begin
-      plan_prof = plan_prof | (csr_pcfg[i*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROF_ALL_W]
-          & {PROF_ALL_W{{asg_plan_port, asg_plan_bank} == i[LR_PORT_W:0]}});
-    end
     for (i = 0; i < NPORT; i = i + 1) begin
       plan_win = plan_win | (qwn_win[i*WIN_ALL_W+:WIN_ALL_W] & {WIN_ALL_W{asg_plan_port == i[LR_PORT_W-1:0]}});
     end
@@ -167,10 +161,8 @@ module lr_bpl #(
   reg [LR_NPROF*OH_W-1:0] plan_oh;
   always @(*) begin
     for (i = 0; i < LR_NPROF; i = i + 1) begin
-      plan_oh[i*OH_W+:OH_W] =
-          {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]}
-          + {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]}
-          + {2'b00, plan_prof[i*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+      plan_oh[i*OH_W+:OH_W] = {{(OH_W - LR_JC_OH_W) {1'b0}},
+          csr_job_cfg[LR_JC_OH_LSB+i*LR_JC_OH_W+:LR_JC_OH_W]};
     end
   end
 

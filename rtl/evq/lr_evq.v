@@ -4,7 +4,7 @@ module lr_evq #(
 ) (
     clk,
     rst_n,
-    csr_pcfg,
+    csr_evq_en,
     csr_bank,
     ev_valid,
     ev_data,
@@ -30,7 +30,7 @@ module lr_evq #(
   input wire rst_n;
 
   // port configuration
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*16-1:0] csr_evq_en;
   input wire [NPORT-1:0] csr_bank;
 
   // event records, element p*NSRC+s
@@ -79,7 +79,7 @@ module lr_evq #(
 
   // Only the port register offset, byte lane 0, the control bits and the
   // EVENT_EN fields are used.
-  wire unused_inputs = ^{csr_ur_addr[LR_UR_ADDR_W-1:8], csr_ur_strb[3:1], csr_ur_wdata[31:2], csr_pcfg};
+  wire unused_inputs = ^{csr_ur_addr[LR_UR_ADDR_W-1:8], csr_ur_strb[3:1], csr_ur_wdata[31:2], csr_bank};
 
   // decode the request
   assign req = csr_ur_req[LR_UR_EVQ];
@@ -92,8 +92,7 @@ module lr_evq #(
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
       wire port_sel = csr_ur_port == p;
-      wire [15:0] enable = csr_bank[p] ? csr_pcfg[(p*2+1)*LR_PCFG_W+LR_PCFG_EVEN_LSB+:16] :
-          csr_pcfg[p*2*LR_PCFG_W+LR_PCFG_EVEN_LSB+:16];
+      wire [15:0] enable = csr_evq_en[p*16+:16];
 
       lr_evq_port u_port (
           .clk(clk),

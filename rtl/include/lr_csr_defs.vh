@@ -35,3 +35,29 @@ localparam [3:0] LR_CSR_MAX_DBA = 4'd8;
 
 // an admitted cluster length is at most 4,860 words
 localparam integer LR_CSR_CLUSTER_W = 13;
+
+// configuration RAM row of one port and bank
+localparam integer LR_CSR_ROW_CAP_LSB = 0;
+localparam integer LR_CSR_ROW_DBA_LSB = 16;
+localparam integer LR_CSR_ROW_PROF_LSB = 20;
+localparam integer LR_CSR_ROW_CLUSTER_LSB = 116;
+localparam integer LR_CSR_ROW_W = 220;
+
+// flop fields of one port and bank, kept beside the RAM
+localparam integer LR_CSR_FF_AGING_LSB = 0;
+localparam integer LR_CSR_FF_HOLD_LSB = 16;
+localparam integer LR_CSR_FF_ALARM_LSB = 24;
+localparam integer LR_CSR_FF_EVEN_LSB = 32;
+localparam integer LR_CSR_FF_TMSIZE_LSB = 48;
+localparam integer LR_CSR_FF_TMPER_LSB = 64;
+localparam integer LR_CSR_FF_TMHIGH_LSB = 68;
+localparam integer LR_CSR_FF_LEAD_LSB = 76;
+localparam integer LR_CSR_FF_DBA_LSB = 140;
+localparam integer LR_CSR_FF_W = 144;
+
+// read groups of a register access
+localparam [2:0] LR_CSR_RG_GLOBAL = 3'd0;
+localparam [2:0] LR_CSR_RG_ROW = 3'd1;
+localparam [2:0] LR_CSR_RG_FIELD = 3'd2;
+localparam [2:0] LR_CSR_RG_STATE = 3'd3;
+localparam [2:0] LR_CSR_RG_ONU = 3'd4;

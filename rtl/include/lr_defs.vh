@@ -71,6 +71,30 @@ localparam integer LR_PCFG_TMHIGH_LSB = 184;
 localparam integer LR_PCFG_CLUSTER_LSB = 192;
 localparam integer LR_PCFG_W = 320;
 
+// job row of the configuration, read at the job start
+localparam integer LR_JC_CAP_LSB = 0;
+localparam integer LR_JC_DBA_LSB = 16;
+localparam integer LR_JC_OH_LSB = 20;
+localparam integer LR_JC_OH_W = 8;
+localparam integer LR_JC_CLUSTER_LSB = 52;
+localparam integer LR_JC_CLUSTER_W = 13;
+localparam integer LR_JC_W = 156;
+
+// replay fields of one port and bank, lead and overhead per profile
+localparam integer LR_RPC_PROF_W = 16;
+localparam integer LR_RPC_LEAD_LSB = 0;
+localparam integer LR_RPC_OH_LSB = 8;
+localparam integer LR_RPC_TMHIGH_LSB = 64;
+localparam integer LR_RPC_W = 72;
+
+// active-bank fields of the shared pipelines, per port
+localparam integer LR_RPTC_AGING_LSB = 0;
+localparam integer LR_RPTC_HOLD_LSB = 16;
+localparam integer LR_RPTC_W = 24;
+localparam integer LR_TMP_SIZE_LSB = 0;
+localparam integer LR_TMP_PER_LSB = 16;
+localparam integer LR_TMP_W = 20;
+
 // burst profile fields inside LR_PCFG_PROF_W
 localparam integer LR_PROF_GUARD_LSB = 0;
 localparam integer LR_PROF_PRE_LSB = 8;

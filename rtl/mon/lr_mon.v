@@ -17,7 +17,7 @@ module lr_mon #(
     mon_burst_ready,
     rpt_burst_data,
     rpt_fs_mark,
-    csr_pcfg,
+    csr_mon_alarm,
     csr_bank,
     csr_ur_req,
     csr_ur_write,
@@ -63,7 +63,7 @@ module lr_mon #(
   input wire [NPORT-1:0] rpt_fs_mark;
 
   // alarm thresholds
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*8-1:0] csr_mon_alarm;
   input wire [NPORT-1:0] csr_bank;
 
   // counter window on the unit register bus
@@ -140,7 +140,7 @@ module lr_mon #(
       csr_ur_addr[1:0]};
 
   // Builds of two ports use the low bit of the port index only.
-  wire unused_port_bits = ^match_port;
+  wire unused_port_bits = ^{match_port, csr_bank};
 
   // clear the counters and the miss counts after reset
   always @(posedge clk or negedge rst_n) begin
@@ -180,7 +180,7 @@ module lr_mon #(
     miss_threshold_sel = 8'd0;
     for (miss_port = 0; miss_port < NPORT; miss_port = miss_port + 1) begin
       if (match_port[PORT_SEL_W-1:0] == miss_port[PORT_SEL_W-1:0]) begin
-        miss_threshold_sel = csr_pcfg[(miss_port*2+csr_bank[miss_port])*LR_PCFG_W+LR_PCFG_ALARM_LSB+:8];
+        miss_threshold_sel = csr_mon_alarm[miss_port*8+:8];
       end
     end
   end

@@ -28,7 +28,7 @@ module lr_qwn #(
     asg_gr_data,
     map_co_valid,
     map_co_used,
-    csr_pcfg,
+    csr_job_cfg,
     csr_room_grants,
     csr_room_bursts,
     asg_ploam_drop_valid,
@@ -82,7 +82,7 @@ module lr_qwn #(
   // cut-off decisions and configuration
   input wire [NPORT-1:0] map_co_valid;
   input wire [NPORT-1:0] map_co_used;
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [LR_JC_W-1:0] csr_job_cfg;
 
   // descriptors and bursts the committed table leaves, per port
   input wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
@@ -110,7 +110,6 @@ module lr_qwn #(
   localparam integer RAM_ADDR_W = $clog2(LR_QWN_RAM_ROWS);
   localparam integer WIN_W = LR_QW_MAX * LR_QWE_W;
   localparam integer FIELD_W = LR_QWE_W - 1;
-  localparam integer PROF_ALL_W = LR_NPROF * LR_PCFG_PROF_W;
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
   localparam [LR_QWN_POS_W-1:0] FRAME_END = LR_FRAME_WORDS[LR_QWN_POS_W-1:0];
   localparam [LR_WORD_W-1:0] MIN_LENGTH = LR_PLOAM_WORDS[LR_WORD_W-1:0];
@@ -157,7 +156,6 @@ module lr_qwn #(
   // job of the check and the lookup
   reg job_map_q;
   reg [LR_PORT_W-1:0] job_port_q;
-  reg job_bank_q;
   reg check_start_q;
   reg [NPORT*LR_FTAG_W-1:0] ev_ftag_q;
 
@@ -254,9 +252,9 @@ module lr_qwn #(
   wire [LR_WORD_W-1:0] ur_merge_start = (ur_qw_start & ~ur_mask[15:0]) | ur_value[15:0];
   wire [LR_WORD_W-1:0] ur_merge_length = (ur_qw_length & ~ur_mask[15:0]) | ur_value[15:0];
 
-  // fields outside the register offsets and the frame tag
+  // fields outside the register offsets, the frame tag and the job row
   wire ur_unused = |{csr_ur_addr[LR_UR_ADDR_W-1:8], csr_ur_addr[1:0], ur_value[31:LR_WORD_W],
-                     job_frame[LR_FNUM_W-1:LR_FTAG_W]};
+                     job_frame[LR_FNUM_W-1:LR_FTAG_W], job_bank, csr_job_cfg[LR_JC_DBA_LSB+:LR_DBA_W]};
 
   // levels with the push in flight
   wire push_busy = |push_stage_q;
@@ -382,7 +380,6 @@ module lr_qwn #(
     if (!rst_n) begin
       job_map_q <= 1'b0;
       job_port_q <= {LR_PORT_W{1'b0}};
-      job_bank_q <= 1'b0;
       check_start_q <= 1'b0;
       ev_ftag_q <= {NPORT * LR_FTAG_W{1'b0}};
       win_valid_q <= {NPORT * LR_QW_MAX{1'b0}};
@@ -394,7 +391,6 @@ module lr_qwn #(
       if (job_start) begin
         job_map_q <= (job_kind == LR_JOB_MAP);
         job_port_q <= job_port;
-        job_bank_q <= job_bank;
         job_win_words_q <= {LR_WORD_W{1'b0}};
         job_win_count_q <= 2'd0;
       end
@@ -430,32 +426,24 @@ module lr_qwn #(
     end
   end
 
-  // Select the job's port configuration once, as an AND-OR over the ports
-  // and banks, and the cluster length of the eighth the check places.
-  reg [PROF_ALL_W-1:0] cfg_prof;
-  reg [LR_WORD_W-1:0] cfg_cap;
+  // Take the job's configuration from the row that lr_csr holds for the
+  // job, and the cluster length of the eighth the check places.
+  wire [LR_NPROF*LR_JC_OH_W-1:0] cfg_oh = csr_job_cfg[LR_JC_OH_LSB+:LR_NPROF*LR_JC_OH_W];
+  wire [LR_WORD_W-1:0] cfg_cap = csr_job_cfg[LR_JC_CAP_LSB+:LR_WORD_W];
   reg [LR_WORD_W-1:0] cfg_cluster;
   reg [LR_GCNT_W-1:0] job_room_grants;
   reg [LR_GCNT_W-1:0] job_room_bursts;
   reg [DEPTH-1:0] check_ready;
   reg [DEPTH*ROW_W-1:0] check_rows;
-  reg cfg_hit;
   integer cfg_index;
   integer cfg_eighth;
   integer ready_slot;
   always @(*) begin
-    cfg_prof = {PROF_ALL_W{1'b0}};
-    cfg_cap = {LR_WORD_W{1'b0}};
     cfg_cluster = {LR_WORD_W{1'b0}};
-    for (cfg_index = 0; cfg_index < 2 * NPORT; cfg_index = cfg_index + 1) begin
-      cfg_hit = job_port_hot[cfg_index/2] && (job_bank_q == cfg_index[0]);
-      cfg_prof = cfg_prof | ({PROF_ALL_W{cfg_hit}} &
-          csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROF_ALL_W]);
-      cfg_cap = cfg_cap | ({LR_WORD_W{cfg_hit}} &
-          csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_CAP_LSB+:LR_WORD_W]);
-      for (cfg_eighth = 0; cfg_eighth < 8; cfg_eighth = cfg_eighth + 1) begin
-        cfg_cluster = cfg_cluster | ({LR_WORD_W{cfg_hit && (check_eighth == cfg_eighth[2:0])}} &
-            csr_pcfg[cfg_index*LR_PCFG_W+LR_PCFG_CLUSTER_LSB+cfg_eighth*LR_WORD_W+:LR_WORD_W]);
+    for (cfg_eighth = 0; cfg_eighth < 8; cfg_eighth = cfg_eighth + 1) begin
+      if (check_eighth == cfg_eighth[2:0]) begin
+        cfg_cluster[0+:LR_JC_CLUSTER_W] =
+            csr_job_cfg[LR_JC_CLUSTER_LSB+cfg_eighth*LR_JC_CLUSTER_W+:LR_JC_CLUSTER_W];
       end
     end
 
@@ -483,7 +471,7 @@ module lr_qwn #(
       .rst_n(rst_n),
       .start(check_start_q),
       .abandon(check_abandon),
-      .cfg_prof(cfg_prof),
+      .cfg_oh(cfg_oh),
       .cfg_cap(cfg_cap),
       .cfg_cluster(cfg_cluster),
       .cfg_eighth(check_eighth),
@@ -616,217 +604,49 @@ module lr_qwn #(
 
   // per-port queues and event buffers
   genvar port;
-  genvar bit_index;
   generate
     for (port = 0; port < NPORT; port = port + 1) begin : g_port
-      wire [DEPTH-1:0] qw_taken_mask;
-      wire [DEPTH-1:0] pl_taken_mask;
-      reg [DEPTH-1:0] pl_plan_q;
-      reg [DEPTH-1:0] pl_drop_q;
-      reg [2*DEPTH-1:0] pl_reason_q;
-      wire [DEPTH-1:0] pl_done_mask = pl_taken_mask & pl_plan_q;
-      wire [DEPTH-1:0] pl_dropped_mask = pl_taken_mask & pl_drop_q & ~pl_plan_q;
-      wire port_job = job_port_hot[port];
-      wire port_map_start = map_start && start_port_hot[port];
-      wire port_check_done = check_done && port_job;
-      wire co_used = map_co_valid[port] && map_co_used[port];
-      wire co_unused = map_co_valid[port] && !map_co_used[port];
-      wire push_land = push_stage_q[2] && (push_port_q == port);
-
-      // event buffers of done windows and done PLOAM requests
-      reg [1:0] qwd_pend_q;
-      reg [DEPTH-1:0] pld_mask_q;
-      reg [DEPTH*LR_ALLOC_W-1:0] pld_alloc_q;
-      reg [DEPTH-1:0] pdr_mask_q;
-      reg [DEPTH-1:0] pdr_pick;
-      reg [1:0] ev_aux;
-      reg port_ev_valid_q;
-      reg [LR_EV_W-1:0] port_ev_data_q;
-      reg [DEPTH-1:0] pld_pick;
-      reg [3:0] ev_code;
-      reg [LR_ALLOC_W-1:0] ev_alloc;
-      reg ev_any;
-      integer pick_entry;
-
-      // TAKEN masks
-      for (bit_index = 0; bit_index < DEPTH; bit_index = bit_index + 1) begin : g_mask
-        assign qw_taken_mask[bit_index] = qw_valid[port*DEPTH+bit_index] &&
-            (qw_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
-        assign pl_taken_mask[bit_index] = pl_valid[port*DEPTH+bit_index] &&
-            (pl_state[(port*DEPTH+bit_index)*2+:2] == LR_QWN_TAKEN);
-      end
-
-      // mark the taken PLOAM requests that the job planned or dropped
-      integer mark_slot;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pl_plan_q <= {DEPTH{1'b0}};
-          pl_drop_q <= {DEPTH{1'b0}};
-        end else if (map_co_valid[port]) begin
-          pl_plan_q <= {DEPTH{1'b0}};
-          pl_drop_q <= {DEPTH{1'b0}};
-        end else if (port_job) begin
-          pl_plan_q <= pl_plan_q | job_plan_hit;
-          pl_drop_q <= pl_drop_q | job_drop_hit;
-        end
-      end
-
-      // Drop reasons by slot, data only. They are read by the events of the
-      // cut-off, and the next drop mark comes no sooner than pass 2 of the
-      // port's next job.
-      always @(posedge clk) begin
-        for (mark_slot = 0; mark_slot < DEPTH; mark_slot = mark_slot + 1) begin
-          if (port_job && !map_co_valid[port] && job_drop_hit[mark_slot]) begin
-            pl_reason_q[mark_slot*2+:2] <= asg_ploam_drop_reason;
-          end
-        end
-      end
-
-      lr_qwn_queue #(
-          .DATA_W(ROW_W)
-      ) u_qw_queue (
+      lr_qwn_port u_port (
           .clk(clk),
           .rst_n(rst_n),
-          .push(push_land && (push_kind_q == PUSH_QW)),
-          .push_data(push_row_q),
-          .mark(fs[port]),
-          .take_mask(port_check_done ? check_accept : {DEPTH{1'b0}}),
-          .release_taken(co_unused),
-          .remove_mask((port_check_done ? check_reject : {DEPTH{1'b0}}) |
-                       (co_used ? qw_taken_mask : {DEPTH{1'b0}})),
-          .q_valid(qw_valid[port*DEPTH+:DEPTH]),
-          .q_state(qw_state[port*2*DEPTH+:2*DEPTH]),
-          .q_data(qw_row[port*DEPTH*ROW_W+:DEPTH*ROW_W]),
-          .q_level(qw_level[port*LEVEL_W+:LEVEL_W]),
-          .q_taken_count(qw_taken[port*LEVEL_W+:LEVEL_W])
+          .fs(fs[port]),
+          .job_here(job_port_hot[port]),
+          .map_start_here(map_start && start_port_hot[port]),
+          .check_done(check_done && job_port_hot[port]),
+          .check_accept(check_accept),
+          .check_reject(check_reject),
+          .co_valid(map_co_valid[port]),
+          .co_is_used(map_co_used[port]),
+          .push_land(push_stage_q[2] && (push_port_q == port)),
+          .push_kind(push_kind_q),
+          .push_row(push_row_q),
+          .push_alloc(push_alloc_q),
+          .start_pl_take(start_pl_take),
+          .job_plan_hit(job_plan_hit),
+          .job_drop_hit(job_drop_hit),
+          .drop_reason(asg_ploam_drop_reason),
+          .rej_here((rej_port_q == port) && (rej_mask_q != 0)),
+          .rej_alloc(rej_alloc),
+          .win_swap(win_swap_q[port]),
+          .win_valid(win_valid_q[port*LR_QW_MAX+:LR_QW_MAX]),
+          .win_field(win_field_q[port*LR_QW_MAX*FIELD_W+:LR_QW_MAX*FIELD_W]),
+          .ev_ftag(ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W]),
+          .qw_valid(qw_valid[port*DEPTH+:DEPTH]),
+          .qw_state(qw_state[port*2*DEPTH+:2*DEPTH]),
+          .qw_row(qw_row[port*DEPTH*ROW_W+:DEPTH*ROW_W]),
+          .qw_level(qw_level[port*LEVEL_W+:LEVEL_W]),
+          .qw_taken(qw_taken[port*LEVEL_W+:LEVEL_W]),
+          .pl_valid(pl_valid[port*DEPTH+:DEPTH]),
+          .pl_state(pl_state[port*2*DEPTH+:2*DEPTH]),
+          .pl_data(pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W]),
+          .pl_level(pl_level[port*LEVEL_W+:LEVEL_W]),
+          .pl_taken(pl_taken[port*LEVEL_W+:LEVEL_W]),
+          .win(qwn_win[port*LR_QW_MAX*LR_QWE_W+:LR_QW_MAX*LR_QWE_W]),
+          .ev_valid(qwn_ev_valid[port]),
+          .ev_data(qwn_ev_data[port*LR_EV_W+:LR_EV_W])
       );
-
-      lr_qwn_queue #(
-          .DATA_W(LR_ALLOC_W)
-      ) u_pl_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(push_land && (push_kind_q == PUSH_PLOAM)),
-          .push_data(push_alloc_q),
-          .mark(fs[port]),
-          .take_mask(port_map_start ? start_pl_take : {DEPTH{1'b0}}),
-          .release_taken(map_co_valid[port]),
-          .remove_mask(co_used ? (pl_done_mask | pl_dropped_mask) : {DEPTH{1'b0}}),
-          .q_valid(pl_valid[port*DEPTH+:DEPTH]),
-          .q_state(pl_state[port*2*DEPTH+:2*DEPTH]),
-          .q_data(pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W]),
-          .q_level(pl_level[port*LEVEL_W+:LEVEL_W]),
-          .q_taken_count(pl_taken[port*LEVEL_W+:LEVEL_W])
-      );
-
-      // Pick the next event: rejections, then done windows, then done PLOAM
-      // requests. The windows a used map carried are the ones that the
-      // port's last check accepted, because no other check of the port
-      // runs before its cut-off. Their fields outlive the clear of a
-      // fallback job, and the swap bit gives their queue order.
-      wire rej_here = (rej_port_q == port) && (rej_mask_q != 0);
-      wire [DEPTH-1:0] pld_first = pld_mask_q & (~pld_mask_q + 1'b1);
-      wire [DEPTH-1:0] pdr_first = pdr_mask_q & (~pdr_mask_q + 1'b1);
-      wire [DEPTH-1:0] pl_first = (pld_mask_q != 0) ? pld_first : pdr_first;
-      wire qwd_entry = qwd_pend_q[0] ? win_swap_q[port] : !win_swap_q[port];
-      wire [LR_ALLOC_W-1:0] qwd_alloc = qwd_entry ?
-          win_field_q[(port*LR_QW_MAX+1)*FIELD_W+:LR_ALLOC_W] :
-          win_field_q[(port*LR_QW_MAX)*FIELD_W+:LR_ALLOC_W];
-      reg [LR_ALLOC_W-1:0] pl_alloc;
-      reg [1:0] pl_reason;
-      always @(*) begin
-        pl_alloc  = {LR_ALLOC_W{1'b0}};
-        pl_reason = 2'd0;
-        for (pick_entry = 0; pick_entry < DEPTH; pick_entry = pick_entry + 1) begin
-          if (pl_first[pick_entry]) begin
-            pl_alloc  = pl_alloc | pld_alloc_q[pick_entry*LR_ALLOC_W+:LR_ALLOC_W];
-            pl_reason = pl_reason | pl_reason_q[pick_entry*2+:2];
-          end
-        end
-      end
-
-      always @(*) begin
-        ev_any   = 1'b1;
-        ev_aux   = 2'd0;
-        pld_pick = {DEPTH{1'b0}};
-        pdr_pick = {DEPTH{1'b0}};
-        if (rej_here) begin
-          ev_code  = LR_EV_QW_REJECT;
-          ev_alloc = rej_alloc;
-        end else if (qwd_pend_q != 2'd0) begin
-          ev_code  = LR_EV_QW_DONE;
-          ev_alloc = qwd_alloc;
-        end else if (pld_mask_q != 0) begin
-          ev_code  = LR_EV_PLOAM_DONE;
-          ev_alloc = pl_alloc;
-          pld_pick = pld_first;
-        end else begin
-          ev_code  = LR_EV_PLOAM_DROPPED;
-          ev_alloc = pl_alloc;
-          ev_aux   = pl_reason;
-          pdr_pick = pdr_first;
-          ev_any   = (pdr_mask_q != 0);
-        end
-      end
-
-      // load the buffers at a decision, drain one event per cycle
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          qwd_pend_q <= 2'd0;
-          pld_mask_q <= {DEPTH{1'b0}};
-          pdr_mask_q <= {DEPTH{1'b0}};
-          port_ev_valid_q <= 1'b0;
-          port_ev_data_q <= {LR_EV_W{1'b0}};
-        end else begin
-          port_ev_valid_q <= ev_any;
-          port_ev_data_q <= ev_any ? event_word(
-              ev_code, ev_ftag_q[port*LR_FTAG_W+:LR_FTAG_W], ev_alloc, ev_aux
-          ) : {LR_EV_W{1'b0}};
-          if (!rej_here) begin
-            qwd_pend_q <= {qwd_pend_q[1] && qwd_pend_q[0], 1'b0};
-          end
-          pld_mask_q <= pld_mask_q & ~pld_pick;
-          pdr_mask_q <= pdr_mask_q & ~pdr_pick;
-          if (co_used) begin
-            qwd_pend_q <= {qw_taken[port*LEVEL_W+1], |qw_taken[port*LEVEL_W+:2]};
-            pld_mask_q <= pl_done_mask;
-            pdr_mask_q <= pl_dropped_mask;
-          end
-        end
-      end
-
-      // PLOAM allocations of the cut-off, data only
-      always @(posedge clk) begin
-        if (co_used) begin
-          pld_alloc_q <= pl_data[port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
-        end
-      end
-
-      // accepted windows, zero while not valid
-      for (bit_index = 0; bit_index < LR_QW_MAX; bit_index = bit_index + 1) begin : g_win
-        wire entry_valid = win_valid_q[port*LR_QW_MAX+bit_index];
-        assign qwn_win[(port*LR_QW_MAX+bit_index)*LR_QWE_W+:LR_QWE_W] = {
-          {FIELD_W{entry_valid}} & win_field_q[(port*LR_QW_MAX+bit_index)*FIELD_W+:FIELD_W],
-          entry_valid
-        };
-      end
-
-      assign qwn_ev_valid[port] = port_ev_valid_q;
-      assign qwn_ev_data[port*LR_EV_W+:LR_EV_W] = port_ev_data_q;
     end
   endgenerate
-
-  // event record
-  function automatic [LR_EV_W-1:0] event_word(input [3:0] code, input [LR_FTAG_W-1:0] ftag,
-                                              input [LR_ALLOC_W-1:0] alloc, input [1:0] aux);
-    begin
-      event_word = {LR_EV_W{1'b0}};
-      event_word[LR_EV_CODE_LSB+:4] = code;
-      event_word[LR_EV_FTAG_LSB+:LR_FTAG_W] = ftag;
-      event_word[LR_EV_INDEX_LSB+:LR_ALLOC_W] = alloc;
-      event_word[LR_EV_AUX_LSB+:2] = aux;
-    end
-  endfunction
 
   // look up the PLOAM requests taken by the running map job
   reg look_match;

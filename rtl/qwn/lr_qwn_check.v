@@ -4,7 +4,7 @@ module lr_qwn_check (
     rst_n,
     start,
     abandon,
-    cfg_prof,
+    cfg_oh,
     cfg_cap,
     cfg_cluster,
     cfg_eighth,
@@ -35,7 +35,7 @@ module lr_qwn_check (
   input wire abandon;
 
   // fields of the job's port configuration, selected outside
-  input wire [LR_NPROF*LR_PCFG_PROF_W-1:0] cfg_prof;
+  input wire [LR_NPROF*LR_JC_OH_W-1:0] cfg_oh;
   input wire [LR_WORD_W-1:0] cfg_cap;
   input wire [LR_WORD_W-1:0] cfg_cluster;
   output wire [2:0] cfg_eighth;
@@ -130,9 +130,7 @@ module lr_qwn_check (
   always @(*) begin
     cfg_h = {LR_QWN_OH_W{1'b0}};
     for (prof = 0; prof < LR_NPROF; prof = prof + 1) begin
-      prof_oh = {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_GUARD_LSB+:8]} +
-          {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_PRE_LSB+:8]} +
-          {2'b00, cfg_prof[prof*LR_PCFG_PROF_W+LR_PROF_DELIM_LSB+:8]};
+      prof_oh = {{(LR_QWN_OH_W - LR_JC_OH_W) {1'b0}}, cfg_oh[prof*LR_JC_OH_W+:LR_JC_OH_W]};
       if (prof_oh > cfg_h) begin
         cfg_h = prof_oh;
       end

@@ -25,7 +25,7 @@ module lr_rpt #(
     rpt_p1_demand,
     rpt_req,
     rpt_gnt,
-    csr_pcfg,
+    csr_rpt_cfg,
     csr_bank,
     csr_frame_num,
     rpt_burst_valid,
@@ -76,7 +76,7 @@ module lr_rpt #(
   input wire [NPORT*LR_RPT_NREQ-1:0] rpt_gnt;
 
   // port configuration and frame state
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*LR_RPTC_W-1:0] csr_rpt_cfg;
   input wire [NPORT-1:0] csr_bank;
   input wire [NPORT*LR_FNUM_W-1:0] csr_frame_num;
 
@@ -140,7 +140,7 @@ module lr_rpt #(
   wire p1_zero;
 
   // Reduced builds use only the low bits of the pass 1 index.
-  wire unused_p1_index = ^asg_p1_index;
+  wire unused_p1_index = ^{asg_p1_index, csr_bank};
 
   genvar p;
   integer q;
@@ -275,19 +275,14 @@ module lr_rpt #(
   always @(*) begin
     p1_entry_sel = table_rdata[LR_RPT_E_W-1:0];
     p1_frame_sel = csr_frame_num[LR_FNUM_W-1:0];
-    p1_aging_sel = csr_pcfg[LR_PCFG_AGING_LSB+:LR_FNUM_W];
-    p1_hold_sel  = csr_pcfg[LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
+    p1_aging_sel = csr_rpt_cfg[LR_RPTC_AGING_LSB+:LR_FNUM_W];
+    p1_hold_sel  = csr_rpt_cfg[LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
     for (q = 0; q < NPORT; q = q + 1) begin
       if (p1_port_s1 == q[LR_PORT_W-1:0]) begin
         p1_entry_sel = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
         p1_frame_sel = csr_frame_num[q*LR_FNUM_W+:LR_FNUM_W];
-        if (csr_bank[q]) begin
-          p1_aging_sel = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_AGING_LSB+:LR_FNUM_W];
-          p1_hold_sel  = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
-        end else begin
-          p1_aging_sel = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_AGING_LSB+:LR_FNUM_W];
-          p1_hold_sel  = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_HOLD_LSB+:LR_RPT_E_HOLD_W];
-        end
+        p1_aging_sel = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_AGING_LSB+:LR_FNUM_W];
+        p1_hold_sel  = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
       end
     end
   end

@@ -7,7 +7,7 @@ module lr_tln #(
     rst_n,
     co,
     csr_bank,
-    csr_pcfg,
+    csr_rp_cfg,
     tln_rp_valid,
     tln_rp_ready,
     map_rp_data,
@@ -25,7 +25,6 @@ module lr_tln #(
   localparam integer RAM_DEPTH = NPORT * FIFO_DEPTH;
   localparam integer RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam integer OVH_W = 10;
-  localparam integer PROFS_W = LR_NPROF * LR_PCFG_PROF_W;
 
   // timeline entry, both stamps of one burst
   localparam integer TE_W = 2 * LR_WORD_W + LR_ONU_W + LR_PROF_W + LR_FTAG_W;
@@ -58,7 +57,7 @@ module lr_tln #(
   input wire rst_n;
   input wire [NPORT-1:0] co;
   input wire [NPORT-1:0] csr_bank;
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*2*LR_RPC_W-1:0] csr_rp_cfg;
 
   // replay, valid gated by the other consumers in lr_top
   input wire [NPORT-1:0] tln_rp_valid;
@@ -97,7 +96,7 @@ module lr_tln #(
   reg tln_s1_valid_q;
   reg [PORT_W-1:0] tln_s1_port_q;
   reg [S1_W-1:0] tln_s1_q;
-  reg [LR_PCFG_PROF_W-1:0] tln_s1_profile_q;
+  reg [LR_RPC_PROF_W-1:0] tln_s1_profile_q;
   reg tln_load_q;
   reg [PORT_W-1:0] tln_load_port_q;
 
@@ -217,14 +216,14 @@ module lr_tln #(
 
   // select the profile of the port and of the bank that built the map
   wire [PORT_W:0] take_config = {build, take_in[IN_BANK]};
-  wire [PROFS_W-1:0] take_profiles = csr_pcfg[take_config*LR_PCFG_W+LR_PCFG_PROF_LSB+:PROFS_W];
-  wire [LR_PCFG_PROF_W-1:0] take_profile = take_profiles[take_prof*LR_PCFG_PROF_W+:LR_PCFG_PROF_W];
+  wire [LR_RPC_W-1:0] take_fields = csr_rp_cfg[take_config*LR_RPC_W+:LR_RPC_W];
+  wire [LR_RPC_PROF_W-1:0] take_profile = take_fields[take_prof*LR_RPC_PROF_W+:LR_RPC_PROF_W];
 
   // Stamp both events of the burst from the profile registered with it. A
   // window has no overhead.
-  wire [LR_PCFG_PROF_W-1:0] profile = tln_s1_profile_q;
-  wire [OVH_W-1:0] lead = {2'b00, profile[LR_PROF_PRE_LSB+:8]} + {2'b00, profile[LR_PROF_DELIM_LSB+:8]};
-  wire [OVH_W-1:0] overhead = lead + {2'b00, profile[LR_PROF_GUARD_LSB+:8]};
+  wire [LR_RPC_PROF_W-1:0] profile = tln_s1_profile_q;
+  wire [OVH_W-1:0] lead = {{(OVH_W - 8) {1'b0}}, profile[LR_RPC_LEAD_LSB+:8]};
+  wire [OVH_W-1:0] overhead = {{(OVH_W - 8) {1'b0}}, profile[LR_RPC_OH_LSB+:8]};
   wire s1_window = tln_s1_q[S1_WINDOW];
   wire [LR_WORD_W-1:0] s1_start = tln_s1_q[S1_START_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] s1_lead = s1_window ? {LR_WORD_W{1'b0}} : {{(LR_WORD_W - OVH_W) {1'b0}}, lead};
@@ -379,6 +378,6 @@ module lr_tln #(
 
   // The profiles are chosen by the bank in each replay record, so the live
   // bank, the cut-off and the other fields of the records are not needed.
-  wire tln_unused = ^{co, csr_bank, map_rp_data, csr_pcfg};
+  wire tln_unused = ^{co, csr_bank, map_rp_data, csr_rp_cfg};
 
 endmodule

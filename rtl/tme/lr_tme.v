@@ -17,7 +17,8 @@ module lr_tme #(
     asg_p1_port,
     asg_p1_index,
     tme_p1_demand,
-    csr_pcfg,
+    csr_tme_probe,
+    csr_rp_cfg,
     csr_bank,
     csr_frame_num,
     tme_busy
@@ -52,7 +53,8 @@ module lr_tme #(
   output wire [LR_OCC_W-1:0] tme_p1_demand;
 
   // port configuration and frame state
-  input wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  input wire [NPORT*LR_TMP_W-1:0] csr_tme_probe;
+  input wire [NPORT*2*LR_RPC_W-1:0] csr_rp_cfg;
   input wire [NPORT-1:0] csr_bank;
   input wire [NPORT*LR_FNUM_W-1:0] csr_frame_num;
 
@@ -156,7 +158,7 @@ module lr_tme #(
   integer q;
 
   // Only the probe and high fields of the configuration are used.
-  wire unused_pcfg = ^csr_pcfg;
+  wire unused_cfg = ^{csr_bank, csr_rp_cfg};
 
   // clear the TM table after reset
   always @(posedge clk or negedge rst_n) begin
@@ -178,8 +180,8 @@ module lr_tme #(
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
       wire [LR_TME_HIGH_W-1:0] high = map_rp_data[p*LR_RP_W+LR_RP_BANK] ?
-          csr_pcfg[(p*2+1)*LR_PCFG_W+LR_PCFG_TMHIGH_LSB+:LR_TME_HIGH_W] :
-          csr_pcfg[p*2*LR_PCFG_W+LR_PCFG_TMHIGH_LSB+:LR_TME_HIGH_W];
+          csr_rp_cfg[(p*2+1)*LR_RPC_W+LR_RPC_TMHIGH_LSB+:LR_TME_HIGH_W] :
+          csr_rp_cfg[p*2*LR_RPC_W+LR_RPC_TMHIGH_LSB+:LR_TME_HIGH_W];
 
       lr_tme_port #(
           .NALLOC(NALLOC)
@@ -218,18 +220,13 @@ module lr_tme #(
   // pass 1 request: decide the probe from the frame and the index
   always @(*) begin
     probe_frame  = csr_frame_num[LR_FNUM_W-1:0];
-    probe_size   = csr_pcfg[LR_PCFG_TMSIZE_LSB+:LR_WORD_W];
-    probe_period = csr_pcfg[LR_PCFG_TMPER_LSB+:LR_TME_PER_W];
+    probe_size   = csr_tme_probe[LR_TMP_SIZE_LSB+:LR_WORD_W];
+    probe_period = csr_tme_probe[LR_TMP_PER_LSB+:LR_TME_PER_W];
     for (q = 0; q < NPORT; q = q + 1) begin
       if (asg_p1_port == q[LR_PORT_W-1:0]) begin
         probe_frame = csr_frame_num[q*LR_FNUM_W+:LR_FNUM_W];
-        if (csr_bank[q]) begin
-          probe_size   = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_TMSIZE_LSB+:LR_WORD_W];
-          probe_period = csr_pcfg[(q*2+1)*LR_PCFG_W+LR_PCFG_TMPER_LSB+:LR_TME_PER_W];
-        end else begin
-          probe_size   = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_TMSIZE_LSB+:LR_WORD_W];
-          probe_period = csr_pcfg[q*2*LR_PCFG_W+LR_PCFG_TMPER_LSB+:LR_TME_PER_W];
-        end
+        probe_size   = csr_tme_probe[q*LR_TMP_W+LR_TMP_SIZE_LSB+:LR_WORD_W];
+        probe_period = csr_tme_probe[q*LR_TMP_W+LR_TMP_PER_LSB+:LR_TME_PER_W];
       end
     end
     probe_phase = probe_frame + {{(LR_FNUM_W - LR_ALLOC_W) {1'b0}}, asg_p1_index};

@@ -90,7 +90,12 @@ module lr_top #(
   wire [NPORT*LR_DTAG_W-1:0] csr_dba_tag;
   wire [NPORT-1:0] csr_dba_first;
   wire [NPORT-1:0] csr_fbj_req;
-  wire [NPORT*2*LR_PCFG_W-1:0] csr_pcfg;
+  wire [LR_JC_W-1:0] csr_job_cfg;
+  wire [NPORT*LR_RPTC_W-1:0] csr_rpt_cfg;
+  wire [NPORT*LR_TMP_W-1:0] csr_tme_probe;
+  wire [NPORT*8-1:0] csr_mon_alarm;
+  wire [NPORT*16-1:0] csr_evq_en;
+  wire [NPORT*2*LR_RPC_W-1:0] csr_rp_cfg;
   wire [NPORT*NONU-1:0] csr_onu_en;
   wire [NPORT*LR_GCNT_W-1:0] csr_room_grants;
   wire [NPORT*LR_GCNT_W-1:0] csr_room_bursts;
@@ -368,7 +373,15 @@ module lr_top #(
       .csr_frame_num(csr_frame_num),
       .csr_dba_tag(csr_dba_tag),
       .csr_dba_first(csr_dba_first),
-      .csr_pcfg(csr_pcfg),
+      .job_start(job_start),
+      .job_port(job_port),
+      .job_bank(job_bank),
+      .csr_job_cfg(csr_job_cfg),
+      .csr_rpt_cfg(csr_rpt_cfg),
+      .csr_tme_probe(csr_tme_probe),
+      .csr_mon_alarm(csr_mon_alarm),
+      .csr_evq_en(csr_evq_en),
+      .csr_rp_cfg(csr_rp_cfg),
       .csr_onu_en(csr_onu_en),
       .csr_room_grants(csr_room_grants),
       .csr_room_bursts(csr_room_bursts),
@@ -399,7 +412,7 @@ module lr_top #(
       .rst_n(rst_sync_n),
       .co(co_q),
       .csr_bank(csr_bank),
-      .csr_pcfg(csr_pcfg),
+      .csr_rp_cfg(csr_rp_cfg),
       .tln_rp_valid(tln_rp_valid),
       .tln_rp_ready(tln_rp_ready),
       .map_rp_data(map_rp_data),
@@ -426,7 +439,7 @@ module lr_top #(
       .mon_burst_ready(mon_burst_ready),
       .rpt_burst_data(rpt_burst_data),
       .rpt_fs_mark(rpt_fs_mark),
-      .csr_pcfg(csr_pcfg),
+      .csr_mon_alarm(csr_mon_alarm),
       .csr_bank(csr_bank),
       .csr_ur_req(csr_ur_req),
       .csr_ur_write(csr_ur_write),
@@ -470,7 +483,7 @@ module lr_top #(
       .asg_gr_data(asg_gr_data),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .csr_room_grants(csr_room_grants),
       .csr_room_bursts(csr_room_bursts),
       .asg_ploam_drop_valid(asg_ploam_drop_valid),
@@ -509,7 +522,7 @@ module lr_top #(
       .rpt_p1_demand(rpt_p1_demand),
       .rpt_req(rpt_req),
       .rpt_gnt(rpt_gnt),
-      .csr_pcfg(csr_pcfg),
+      .csr_rpt_cfg(csr_rpt_cfg),
       .csr_bank(csr_bank),
       .csr_frame_num(csr_frame_num),
       .rpt_burst_valid(rpt_burst_valid),
@@ -542,7 +555,8 @@ module lr_top #(
       .asg_p1_port(asg_p1_port),
       .asg_p1_index(asg_p1_index),
       .tme_p1_demand(tme_p1_demand),
-      .csr_pcfg(csr_pcfg),
+      .csr_tme_probe(csr_tme_probe),
+      .csr_rp_cfg(csr_rp_cfg),
       .csr_bank(csr_bank),
       .csr_frame_num(csr_frame_num),
       .tme_busy(tme_busy)
@@ -553,7 +567,7 @@ module lr_top #(
   ) u_evq (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .csr_pcfg(csr_pcfg),
+      .csr_evq_en(csr_evq_en),
       .csr_bank(csr_bank),
       .ev_valid(evq_ev_valid),
       .ev_data(evq_ev_data),
@@ -601,7 +615,7 @@ module lr_top #(
       .tme_p1_demand(tme_p1_demand),
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_count(qwn_job_win_count),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
       .fs(frame_start),
@@ -638,7 +652,7 @@ module lr_top #(
       .asg_gr_valid(asg_gr_valid),
       .asg_gr_data(asg_gr_data),
       .asg_plan_end(asg_plan_end),
-      .csr_pcfg(csr_pcfg),
+      .csr_job_cfg(csr_job_cfg),
       .qwn_win(qwn_win),
       .bpl_busy(bpl_busy),
       .bpl_wr_en(bpl_wr_en),
