@@ -8,7 +8,7 @@ APB interface
 
 The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are ignored and PPROT is accepted and ignored. Every access takes a setup cycle followed by at least one access cycle.
 
-Writes to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. Reads of them take exactly one wait state, so PREADY rises in the second access cycle. CAPACITY, DBA_CYCLE, PROFILE0 to PROFILE3 and CLUSTER01 to CLUSTER67 return the value held in the setup cycle, because they are read from the configuration RAM in that cycle, and every other register returns the value held in the first access cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
+Writes to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. Reads of them take exactly one wait state, so PREADY rises in the second access cycle. The shadowed registers (CAPACITY to TM_HIGH) and CLUSTER01 to CLUSTER67 return the value held in the setup cycle, because they are read from the configuration RAM in that cycle, and every other register returns the value held in the first access cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
 Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
 
@@ -457,7 +457,7 @@ The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after 
 Post-commit copy
 ----------------
 
-After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts for the registers held in flops, and a few cycles later for those held in the configuration RAM (CAPACITY, DBA_CYCLE, the profiles and the cluster lengths), whose row is read and written while the APB leaves the RAM free. The commit stays pending, in phase COPY, until the last entry and the row have been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them, unless APB register writes keep the configuration RAM busy in every other cycle until then, which delays the row and the end of the phase.
+After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts for the fields that the units read, and a few cycles later in the configuration RAM, which holds the register values and the cluster lengths and whose row is read and written while the APB leaves the RAM free. The commit stays pending, in phase COPY, until the last entry and the row have been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them, unless APB register writes keep the configuration RAM busy in every other cycle until then, which delays the row and the end of the phase.
 
 While the copy phase lasts, shadow-window reads of the port wait and shadow writes complete with PSLVERR. A shadow read granted between the flip and the start of the table copy returns the active value, which is the value the copy will write. Active-window reads of the port are served during the copy.
 

@@ -1211,3 +1211,58 @@ named ``model_share_*`` tests measure the rule on the model only.
        share and no deficit reaches its bound, but the test fails, known
        issue, because the best-effort allocations get only one-word poll
        grants (911 outside 0.5%, worst 59.561%)
+
+Configuration in a RAM
+======================
+
+Rows 74 to 76 were found while the port configuration moved into a RAM
+read once per job (Microarchitecture, Configuration storage and
+admission). They come from working the plan through by hand, not from a
+separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 8 28 16 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 74
+     - One copy of the replay fields per port, loaded at the flip, is
+       wrong for a replay that runs past the flip. In the case of row 15,
+       port 3's last old-bank replay ends about 2,000 cycles after CO(n),
+       past FS(n+1), where port 3 flips to a profile with a longer guard,
+       and a copy loaded at the flip would stamp those bursts with the new
+       guard.
+     - high
+     - The replay fields (lead and overhead of each profile, TM_HIGH) are
+       kept in flops for both banks, and lr_tln and lr_tme select them by
+       the bank of each replay record.
+     - ``top_cl_profile_replay``, the ``mon_*`` unit tests with lr_tln,
+       the bound timeline checker
+     - passes
+   * - 75
+     - The fallback build of an admitted commit could read its job row
+       before the cluster lengths reached it. The scan result comes at t,
+       the build request at t+1 and its job start at t+3, while the
+       admission write of the row waits for two cycles in which the APB
+       leaves the RAM free, so the build would reserve the obstacles of
+       the previous table.
+     - high
+     - The build is requested only when the admission write has landed.
+     - ``csr_admit_vl``, ``top_commit_traffic``, ``top_admission``
+     - passes
+   * - 76
+     - The admission write and the post-commit row copy each need two
+       free RAM cycles in a row, so an unbroken run of APB register writes
+       in every other cycle holds them off, which delays a fallback build
+       or the end of a COPY phase.
+     - low
+     - None. Nothing is lost, the phase ends once the writes pause, and
+       software does not write in every other cycle for long. Configuration
+       and commit, Post-commit copy, states the delay.
+     - ``csr_copywrite_vl``, ``csr_small_copywrite_iv``
+     - passes

@@ -905,8 +905,8 @@ wide, because bits 95:80 of an entry are reserved and are written as zero
 by the APB, the sweep and the copy alike. The slice returns them as zero.
 
 The port configuration of both banks sits in one single-port RAM with a
-row per port and bank (CAPACITY, DBA_CYCLE, the four profiles and the
-eight cluster lengths). A second RAM, a one-read one-write macro, holds
+row per port and bank (every shadowed register and the eight cluster
+lengths). A second RAM, a one-read one-write macro, holds
 the job row of every port and bank (CAPACITY, DBA_CYCLE, the overhead of
 each profile and the cluster lengths) and is written with every write of
 the first. Its read port belongs to the job start. lr_csr reads the row of
@@ -919,9 +919,10 @@ lr_qwn reads it during the job.
 The fields that a shared pipeline applies to the port it serves at the
 moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE), the replay fields
 (the profile lead and overhead, TM_HIGH) and DBA_CYCLE, which the frame
-counter of the port needs at every FS, are kept in flops for both banks,
-144 bits per port and bank. DBA_CYCLE is the one value held twice, in
-the RAM row for the job row and in flops for the counter. The first group reaches the units as the
+counter of the port needs at every FS, are also kept in flops for both
+banks, 144 bits per port and bank, and are written together with the
+row. The flops feed only the units. The APB reads every shadowed register
+from the row, so that the read multiplexer does not reach the flops. The first group reaches the units as the
 active bank's value per port and switches in the cycle ``csr_bank``
 changes. The replay fields reach lr_tln and lr_tme for both banks, and
 each selects by the bank recorded with the replay record, because a
@@ -941,8 +942,8 @@ first cycles need no wait. An APB register read takes one wait state.
 The setup cycle registers the address group, port and word and reads the
 row, the first access cycle selects the value from the registered
 selects, and ``pready`` is asserted in the second access cycle. The read
-multiplexer is split into groups (global, RAM row, flop fields, commit
-state, ONU enables), each selected by registered address bits.
+multiplexer is split into groups (global, RAM row, commit state, ONU
+enables), each selected by registered address bits.
 
 The admission scan reads the capacity and the profile overheads of the
 shadow row before it starts and holds them for the scan. An admitted

@@ -1212,6 +1212,14 @@ module lr_csr_tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // count cycles in which an APB write takes the RAM from the row copy
+  int copy_collisions = 0;
+  always @(posedge clk) begin
+    if (dut.u_store.seq_state_q != 2'd0 && dut.u_store.seq_job_q == 2'd2 && dut.u_store.apb_ram) begin
+      copy_collisions <= copy_collisions + 1;
+    end
+  end
+
   // Read one register of every read group and check the one wait state,
   // and that a register write takes none.
   task automatic test_read_waits;
@@ -1673,14 +1681,6 @@ module lr_csr_tb;
     clear_shadow(p, 16);
     for (int q = 0; q < NPORT; q++) compare_tables(q, 20);
   endtask
-
-  // count cycles in which an APB write takes the RAM from the row copy
-  int copy_collisions = 0;
-  always @(posedge clk) begin
-    if (dut.u_store.seq_state_q != 2'd0 && dut.u_store.seq_job_q == 2'd2 && dut.u_store.apb_ram) begin
-      copy_collisions <= copy_collisions + 1;
-    end
-  end
 
   // read the job row of a port and bank as a job start does
   task automatic read_job_row(input int p, input bit b, output reg [LR_JC_W-1:0] row);

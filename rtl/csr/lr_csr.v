@@ -156,10 +156,8 @@ module lr_csr #(
 
   localparam integer IDX_W = $clog2(NALLOC);
   localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
-  localparam integer ROWS = 2 * NPORT;
   localparam integer ROW_A_W = LR_PORT_W + 1;
   localparam integer ROW_W = LR_CSR_ROW_W;
-  localparam integer FF_W = LR_CSR_FF_W;
   localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
 
   // APB states
@@ -171,7 +169,6 @@ module lr_csr #(
   localparam [2:0] AS_REG = 3'd5;
 
   // per-port register words
-  localparam [5:0] W_PROFILE3 = LR_P_PROFILE3[7:2];
   localparam [5:0] W_TM_HIGH = LR_P_TM_HIGH[7:2];
   localparam [5:0] W_COMMIT = LR_P_COMMIT[7:2];
   localparam [5:0] W_COMMIT_STATUS = LR_P_COMMIT_STATUS[7:2];
@@ -211,7 +208,6 @@ module lr_csr #(
   reg [5:0] reg_word_q;
   reg [9:0] glob_word_q;
   reg [2:0] read_group_q;
-  reg view_bank_q;
   reg [31:0] reg_wdata_q;
   reg reg_err_q;
   reg [3:0] reg_strb_q;
@@ -276,7 +272,6 @@ module lr_csr #(
   wire [LR_MAX_PORTS-1:0] copy_phase_pad;
   wire [LR_MAX_PORTS-1:0] bank_pad;
   wire [ROW_W-1:0] row_rdata;
-  wire [ROWS*FF_W-1:0] field_q;
 
   // clear every table after reset
   always @(posedge clk or negedge rst_n) begin
@@ -337,14 +332,10 @@ module lr_csr #(
     port_write_ok = 1'b0;
     port_shadowed = 1'b0;
     port_group    = LR_CSR_RG_STATE;
-    if (reg_word <= W_PROFILE3) begin
+    if (reg_word <= W_TM_HIGH) begin
       port_write_ok = 1'b1;
       port_shadowed = 1'b1;
       port_group    = LR_CSR_RG_ROW;
-    end else if (reg_word <= W_TM_HIGH) begin
-      port_write_ok = 1'b1;
-      port_shadowed = 1'b1;
-      port_group    = LR_CSR_RG_FIELD;
     end else if (reg_word == W_COMMIT) begin
       port_write_ok = 1'b1;
     end else if ((reg_word >= W_ONU_EN0) && (reg_word <= W_ONU_EN7)) begin
@@ -420,7 +411,6 @@ module lr_csr #(
       .reg_port(reg_port_q),
       .reg_word(reg_word_q),
       .glob_word(glob_word_q),
-      .view_bank(view_bank_q),
       .reg_wdata(reg_wdata_q),
       .reg_strb(reg_strb_q),
       .init_done(init_done),
@@ -428,7 +418,6 @@ module lr_csr #(
       .bank(csr_bank),
       .scratch(scratch_q),
       .row_rdata(row_rdata),
-      .field_q(field_q),
       .status_words(status_words),
       .detail_words(detail_words),
       .frame_words(frame_words),
@@ -452,7 +441,6 @@ module lr_csr #(
       reg_word_q <= 6'd0;
       glob_word_q <= 10'd0;
       read_group_q <= LR_CSR_RG_GLOBAL;
-      view_bank_q <= 1'b0;
       reg_wdata_q <= 32'd0;
       reg_err_q <= 1'b0;
       reg_strb_q <= 4'd0;
@@ -474,7 +462,6 @@ module lr_csr #(
             reg_word_q <= reg_word;
             glob_word_q <= glob_word;
             read_group_q <= glob_hit ? LR_CSR_RG_GLOBAL : port_group;
-            view_bank_q <= setup_view;
             reg_wdata_q <= pwdata;
             reg_strb_q <= pstrb;
             glob_write_q <= pwrite && !setup_err && glob_hit;
@@ -671,7 +658,6 @@ module lr_csr #(
       .wr_word(reg_word_q),
       .wr_value(merged[23:0]),
       .row_rdata(row_rdata),
-      .field_q(field_q),
       .admit_req(admit_req),
       .admit_cluster(cluster_trim(scan_cluster)),
       .admit_done(admit_done),

@@ -8,7 +8,6 @@ module lr_csr_read #(
     reg_port,
     reg_word,
     glob_word,
-    view_bank,
     reg_wdata,
     reg_strb,
     init_done,
@@ -16,7 +15,6 @@ module lr_csr_read #(
     bank,
     scratch,
     row_rdata,
-    field_q,
     status_words,
     detail_words,
     frame_words,
@@ -31,8 +29,6 @@ module lr_csr_read #(
   `include "lr_csr_defs.vh"
 
   localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
-  localparam integer ROWS = 2 * NPORT;
-  localparam integer FF_W = LR_CSR_FF_W;
   localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
   localparam [31:0] PARAMS_VALUE = (NPORT & 32'hF) | ((NALLOC & 32'hFFF) << 4) | ((NONU & 32'h1FF) << 16);
 
@@ -48,6 +44,7 @@ module lr_csr_read #(
   localparam [5:0] W_ALARM = LR_P_ALARM[7:2];
   localparam [5:0] W_EVENT_EN = LR_P_EVENT_EN[7:2];
   localparam [5:0] W_TM_PROBE = LR_P_TM_PROBE[7:2];
+  localparam [5:0] W_TM_HIGH = LR_P_TM_HIGH[7:2];
   localparam [5:0] W_COMMIT_STATUS = LR_P_COMMIT_STATUS[7:2];
   localparam [5:0] W_COMMIT_DETAIL = LR_P_COMMIT_DETAIL[7:2];
   localparam [5:0] W_FRAME = LR_P_FRAME[7:2];
@@ -63,7 +60,6 @@ module lr_csr_read #(
   input wire [LR_PORT_W-1:0] reg_port;
   input wire [5:0] reg_word;
   input wire [9:0] glob_word;
-  input wire view_bank;
   input wire [31:0] reg_wdata;
   input wire [3:0] reg_strb;
 
@@ -73,7 +69,6 @@ module lr_csr_read #(
   input wire [NPORT-1:0] bank;
   input wire [31:0] scratch;
   input wire [LR_CSR_ROW_W-1:0] row_rdata;
-  input wire [ROWS*FF_W-1:0] field_q;
   input wire [NPORT*6-1:0] status_words;
   input wire [NPORT*32-1:0] detail_words;
   input wire [NPORT*23-1:0] frame_words;
@@ -96,24 +91,20 @@ module lr_csr_read #(
     end
   end
 
-  reg [LR_CSR_FF_LEAD_LSB-1:0] view_field;
   reg [5:0] view_status;
   reg [31:0] view_detail;
   reg [22:0] view_frame;
   reg [ONU_PAD-1:0] view_onu;
   integer vp;
 
-  // select the addressed port, and its bank for the flop fields
+  // select the addressed port
   always @(*) begin
-    view_field  = field_q[0+:LR_CSR_FF_LEAD_LSB];
     view_status = status_words[0+:6];
     view_detail = detail_words[0+:32];
     view_frame  = frame_words[0+:23];
     view_onu    = onu_words[0+:ONU_PAD];
     for (vp = 0; vp < NPORT; vp = vp + 1) begin
       if (reg_port == vp[LR_PORT_W-1:0]) begin
-        view_field  = view_bank ? field_q[(vp*2+1)*FF_W+:LR_CSR_FF_LEAD_LSB] :
-            field_q[vp*2*FF_W+:LR_CSR_FF_LEAD_LSB];
         view_status = status_words[vp*6+:6];
         view_detail = detail_words[vp*32+:32];
         view_frame  = frame_words[vp*23+:23];
@@ -123,7 +114,6 @@ module lr_csr_read #(
   end
   reg [31:0] glob_value;
   reg [31:0] row_value;
-  reg [31:0] field_value;
   reg [31:0] state_value;
   reg [31:0] onu_value;
   integer ow;
@@ -151,19 +141,15 @@ module lr_csr_read #(
       W_PROFILE1: row_value[23:0] = row_rdata[LR_CSR_ROW_PROF_LSB+24+:24];
       W_PROFILE2: row_value[23:0] = row_rdata[LR_CSR_ROW_PROF_LSB+48+:24];
       W_PROFILE3: row_value[23:0] = row_rdata[LR_CSR_ROW_PROF_LSB+72+:24];
+      W_AGING: row_value[15:0] = row_rdata[LR_CSR_ROW_AGING_LSB+:16];
+      W_HOLDOVER: row_value[7:0] = row_rdata[LR_CSR_ROW_HOLD_LSB+:8];
+      W_ALARM: row_value[7:0] = row_rdata[LR_CSR_ROW_ALARM_LSB+:8];
+      W_EVENT_EN: row_value[15:0] = row_rdata[LR_CSR_ROW_EVEN_LSB+:16];
+      W_TM_PROBE: row_value[19:0] = row_rdata[LR_CSR_ROW_TMPROBE_LSB+:20];
+      W_TM_HIGH: row_value[7:0] = row_rdata[LR_CSR_ROW_TMHIGH_LSB+:8];
       default: begin
         row_value = cluster_pair(row_rdata[LR_CSR_ROW_CLUSTER_LSB+:CLUSTERS_W], reg_word[1:0] + 2'd3);
       end
-    endcase
-
-    field_value = 32'd0;
-    case (reg_word)
-      W_AGING: field_value[15:0] = view_field[LR_CSR_FF_AGING_LSB+:16];
-      W_HOLDOVER: field_value[7:0] = view_field[LR_CSR_FF_HOLD_LSB+:8];
-      W_ALARM: field_value[7:0] = view_field[LR_CSR_FF_ALARM_LSB+:8];
-      W_EVENT_EN: field_value[15:0] = view_field[LR_CSR_FF_EVEN_LSB+:16];
-      W_TM_PROBE: field_value[19:0] = view_field[LR_CSR_FF_TMSIZE_LSB+:20];
-      default: field_value[7:0] = view_field[LR_CSR_FF_TMHIGH_LSB+:8];
     endcase
 
     state_value = 32'd0;
@@ -185,7 +171,6 @@ module lr_csr_read #(
     case (read_group)
       LR_CSR_RG_GLOBAL: reg_value = glob_value;
       LR_CSR_RG_ROW: reg_value = row_value;
-      LR_CSR_RG_FIELD: reg_value = field_value;
       LR_CSR_RG_ONU: reg_value = onu_value;
       default: reg_value = state_value;
     endcase

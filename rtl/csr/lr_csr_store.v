@@ -13,7 +13,6 @@ module lr_csr_store #(
     wr_word,
     wr_value,
     row_rdata,
-    field_q,
     admit_req,
     admit_cluster,
     admit_done,
@@ -51,7 +50,6 @@ module lr_csr_store #(
   localparam [5:0] W_CAPACITY = LR_P_CAPACITY[7:2];
   localparam [5:0] W_DBA_CYCLE = LR_P_DBA_CYCLE[7:2];
   localparam [5:0] W_PROFILE0 = LR_P_PROFILE0[7:2];
-  localparam [5:0] W_PROFILE3 = LR_P_PROFILE3[7:2];
   localparam [5:0] W_AGING = LR_P_AGING[7:2];
   localparam [5:0] W_HOLDOVER = LR_P_HOLDOVER[7:2];
   localparam [5:0] W_ALARM = LR_P_ALARM[7:2];
@@ -82,7 +80,6 @@ module lr_csr_store #(
   input wire [5:0] wr_word;
   input wire [23:0] wr_value;
   output wire [ROW_W-1:0] row_rdata;
-  output wire [ROWS*FF_W-1:0] field_q;
 
   // admission write, post-commit copy and scan fetch
   input wire [NPORT-1:0] admit_req;
@@ -126,8 +123,7 @@ module lr_csr_store #(
 
   // merge the shadowed write into the row read in the setup cycle
   wire [ROW_A_W-1:0] wr_row = {wr_port, !bank_bit(bank, wr_port)};
-  wire wr_is_ram = (wr_word <= W_PROFILE3);
-  wire wr_ram = wr_fire && wr_is_ram;
+  wire wr_ram = wr_fire;
   reg [ROW_W-1:0] wr_merged;
   integer pr;
 
@@ -136,6 +132,12 @@ module lr_csr_store #(
     case (wr_word)
       W_CAPACITY: wr_merged[LR_CSR_ROW_CAP_LSB+:16] = wr_value[15:0];
       W_DBA_CYCLE: wr_merged[LR_CSR_ROW_DBA_LSB+:4] = wr_value[3:0];
+      W_AGING: wr_merged[LR_CSR_ROW_AGING_LSB+:16] = wr_value[15:0];
+      W_HOLDOVER: wr_merged[LR_CSR_ROW_HOLD_LSB+:8] = wr_value[7:0];
+      W_ALARM: wr_merged[LR_CSR_ROW_ALARM_LSB+:8] = wr_value[7:0];
+      W_EVENT_EN: wr_merged[LR_CSR_ROW_EVEN_LSB+:16] = wr_value[15:0];
+      W_TM_PROBE: wr_merged[LR_CSR_ROW_TMPROBE_LSB+:20] = wr_value[19:0];
+      W_TM_HIGH: wr_merged[LR_CSR_ROW_TMHIGH_LSB+:8] = wr_value[7:0];
       default: begin
         for (pr = 0; pr < LR_NPROF; pr = pr + 1) begin
           if (wr_word == W_PROFILE0 + pr[5:0]) begin
@@ -154,8 +156,9 @@ module lr_csr_store #(
   wire [ROW_A_W-1:0] seq_dst_row = {seq_port_q, !bank_bit(bank, seq_port_q)};
   wire seq_read = (seq_state_q == SQ_READ) && seq_free;
   wire seq_write = (seq_state_q == SQ_USE) && (seq_job_q != SJ_FETCH) && seq_free;
-  wire [ROW_W-1:0] seq_wdata = (seq_job_q == SJ_ADMIT) ? {admit_cluster, row_rdata[0+:LR_CSR_ROW_CLUSTER_LSB]} :
-      row_rdata;
+  wire [ROW_W-1:0] seq_wdata = (seq_job_q == SJ_ADMIT) ? {
+    row_rdata[ROW_W-1:LR_CSR_ROW_AGING_LSB], admit_cluster, row_rdata[0+:LR_CSR_ROW_CLUSTER_LSB]
+  } : row_rdata;
 
   // pick the RAM access of the cycle
   reg ram_ce;
@@ -419,7 +422,6 @@ module lr_csr_store #(
     end
   endgenerate
 
-  assign field_q = field_r;
 
   function bank_bit;
     input [NPORT-1:0] banks;

@@ -41,7 +41,13 @@ localparam integer LR_CSR_ROW_CAP_LSB = 0;
 localparam integer LR_CSR_ROW_DBA_LSB = 16;
 localparam integer LR_CSR_ROW_PROF_LSB = 20;
 localparam integer LR_CSR_ROW_CLUSTER_LSB = 116;
-localparam integer LR_CSR_ROW_W = 220;
+localparam integer LR_CSR_ROW_AGING_LSB = 220;
+localparam integer LR_CSR_ROW_HOLD_LSB = 236;
+localparam integer LR_CSR_ROW_ALARM_LSB = 244;
+localparam integer LR_CSR_ROW_EVEN_LSB = 252;
+localparam integer LR_CSR_ROW_TMPROBE_LSB = 268;
+localparam integer LR_CSR_ROW_TMHIGH_LSB = 288;
+localparam integer LR_CSR_ROW_W = 296;
 
 // flop fields of one port and bank, kept beside the RAM
 localparam integer LR_CSR_FF_AGING_LSB = 0;
@@ -58,6 +64,5 @@ localparam integer LR_CSR_FF_W = 144;
 // read groups of a register access
 localparam [2:0] LR_CSR_RG_GLOBAL = 3'd0;
 localparam [2:0] LR_CSR_RG_ROW = 3'd1;
-localparam [2:0] LR_CSR_RG_FIELD = 3'd2;
 localparam [2:0] LR_CSR_RG_STATE = 3'd3;
 localparam [2:0] LR_CSR_RG_ONU = 3'd4;

@@ -45,12 +45,14 @@ The list names only what runs in this release.
 
 - Four ports, 1,024 allocations, 256 ONUs, 512 grants and 256 bursts per map, set by module
   parameters of `lr_top`; a build of 2 ports and 8 allocations elaborates and lints.
-- APB4 register file with shadow and active configuration banks, one admission scan shared by
-  the ports that reserves an overhead and a descriptor for every served ONU and a burst for every
-  ONU with fixed or assured words, hands the room left for quiet windows to `lr_qwn`, and rejects
-  zero-overhead profiles, the flip at a DBA-cycle boundary after the fallback map is built, the
-  post-commit copy, which also waits for the replay of the last map of the old bank, and a unit
-  register bus to the quiet-window, event-queue and counter units (`lr_csr`).
+- APB4 register file with shadow and active configuration banks, the port configuration of both
+  banks in a RAM that is read once per job for the units, register reads with one wait state, one
+  admission scan shared by the ports that reserves an overhead and a descriptor for every served
+  ONU and a burst for every ONU with fixed or assured words, hands the room left for quiet windows
+  to `lr_qwn`, and rejects zero-overhead profiles, the flip at a DBA-cycle boundary after the
+  fallback map is built, the post-commit copy, which also waits for the replay of the last map of
+  the old bank, and a unit register bus to the quiet-window, event-queue and counter units
+  (`lr_csr`).
 - Status ingest FIFOs of the four ports in one two-bank RAM with frame-start and cut-off
   barriers, one report read-modify-write pipeline that serves the ports with work round robin,
   with forwarding between updates of one entry, so that one busy port is accepted at one record
@@ -154,18 +156,21 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   timeline, emission and replay pipelines now serve the ports by request, and the event queues,
   window requests, planner obstacle list and expected-burst queues sit in macros. Over their
   budgets are lr_asg (69,612 against 32,000: the phase balancer and group sums stay until the
-  sharing rules are rebuilt in rounds), lr_csr (39,406 against 14,000: the port configuration of
-  both banks stays in flops because eight units read `csr_pcfg` combinationally, with the ONU
-  enables and the zero-wait register read multiplexer), lr_rpt (22,134 against 12,000: the
+  sharing rules are rebuilt in rounds), lr_csr (39,406 against 14,000, counted before the port
+  configuration moved into a RAM read once per job; the ONU enables and the register read
+  multiplexer over them, the flops of the fields that the shared pipelines and the replay read in
+  both banks, the admission scan and the slice wrappers remain), lr_rpt (22,134 against 12,000: the
   two-bank ingest RAM, the read-ahead heads and the forwarding pipeline that let one port run at
-  the full rate grew it from 17,098), lr_qwn (12,277 against 8,000: the selection from the
-  broadcast port configuration, the accepted window lists and the PLOAM event copies), lr_tme
+  the full rate grew it from 17,098), lr_qwn (12,277 against 8,000, counted before its selection
+  from the broadcast port configuration was removed; the accepted window lists and the PLOAM event
+  copies remain), lr_tme
   (10,674 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier),
   lr_tln (6,489 against 3,000), lr_evq (4,018 against 3,000, with 20 register-file macros, one
   RAM per port, because a shared RAM with one write per cycle would need 14 records of staging
   per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
   lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
-  count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`.
+  count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`. `make synth`
+  has not been run since the port configuration moved into a RAM.
 - Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
   weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
   allocations (`top_share_*`), with block and model in agreement; the figures are in the results
