@@ -1253,7 +1253,9 @@ module lr_csr_tb;
       wr(reg_addr(p, 2), 32'h0004_0302);
       wr(reg_addr(p, 6), 32'd77);
       wr_expect(reg_addr(p, W_COMMIT), 32'd1, 0, "commit for the row copy");
-      wait (m_armed[p]);
+      // Poll, because Icarus fails on a wait for an element picked by a
+      // task argument.
+      while (!m_armed[p]) @(posedge clk);
       flip_use[p*2+m_bank[p]] = 1'b1;
       for (int k = 0; k < 3; k++) begin
         repeat (3) @(posedge clk);
@@ -2195,6 +2197,9 @@ module lr_csr_tb;
       test_read_waits();
     end
     if (test_name == "copywrite") begin
+      for (int q = 0; q < NPORT; q++) fs_auto[q] = 0;
+      @(negedge clk);
+      fs = '0;
       test_copy_write(0);
       test_copy_write(NPORT - 1);
     end
