@@ -1044,8 +1044,9 @@ input to the cycle its result is held, with the other three ports loaded.
 
 lr_qwn has one window check for the four ports, because only one job
 starts at a time. It reads the requests of the job's port from the shared
-window request RAM and selects the port configuration of the job's bank
-field by field, and it ends at most 143 cycles after the job start. The
+window request RAM and takes CAPACITY, the profile overheads and the
+cluster lengths from the job row (``csr_job_cfg``), and it ends at most
+143 cycles after the job start. The
 request queues, the accepted windows and the event buffers stay per port.
 
 The matcher holds a port's replay while that port's burst record waits or

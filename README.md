@@ -171,6 +171,13 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
   count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`. `make synth`
   has not been run since the port configuration moved into a RAM.
+- Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the
+  RAM presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a
+  16-bit difference), and PSLVERR of a register write is formed from the row read in the setup
+  cycle. Neither path has been timed, because `make synth` was not run on this change. The
+  admission write and the post-commit row copy wait while APB register writes take the RAM in
+  every other cycle (design review row 76), and no assertion checks that the job RAM is never read
+  and written at one row in a cycle, which the job and copy order guarantee.
 - Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
   weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
   allocations (`top_share_*`), with block and model in agreement; the figures are in the results
