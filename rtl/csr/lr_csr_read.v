@@ -112,6 +112,8 @@ module lr_csr_read #(
       end
     end
   end
+  wire [31:0] cluster_value = cluster_pair(row_rdata[LR_CSR_ROW_CLUSTER_LSB+:CLUSTERS_W],
+                                           reg_word[1:0] + 2'd3);
   reg [31:0] glob_value;
   reg [31:0] row_value;
   reg [31:0] state_value;
@@ -147,9 +149,7 @@ module lr_csr_read #(
       W_EVENT_EN: row_value[15:0] = row_rdata[LR_CSR_ROW_EVEN_LSB+:16];
       W_TM_PROBE: row_value[19:0] = row_rdata[LR_CSR_ROW_TMPROBE_LSB+:20];
       W_TM_HIGH: row_value[7:0] = row_rdata[LR_CSR_ROW_TMHIGH_LSB+:8];
-      default: begin
-        row_value = cluster_pair(row_rdata[LR_CSR_ROW_CLUSTER_LSB+:CLUSTERS_W], reg_word[1:0] + 2'd3);
-      end
+      default: row_value = cluster_value;
     endcase
 
     state_value = 32'd0;

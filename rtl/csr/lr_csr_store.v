@@ -138,14 +138,13 @@ module lr_csr_store #(
       W_EVENT_EN: wr_merged[LR_CSR_ROW_EVEN_LSB+:16] = wr_value[15:0];
       W_TM_PROBE: wr_merged[LR_CSR_ROW_TMPROBE_LSB+:20] = wr_value[19:0];
       W_TM_HIGH: wr_merged[LR_CSR_ROW_TMHIGH_LSB+:8] = wr_value[7:0];
-      default: begin
-        for (pr = 0; pr < LR_NPROF; pr = pr + 1) begin
-          if (wr_word == W_PROFILE0 + pr[5:0]) begin
-            wr_merged[LR_CSR_ROW_PROF_LSB+pr*LR_PCFG_PROF_W+:LR_PCFG_PROF_W] = wr_value;
-          end
-        end
-      end
+      default: ;
     endcase
+    for (pr = 0; pr < LR_NPROF; pr = pr + 1) begin
+      if (wr_word == W_PROFILE0 + pr[5:0]) begin
+        wr_merged[LR_CSR_ROW_PROF_LSB+pr*LR_PCFG_PROF_W+:LR_PCFG_PROF_W] = wr_value;
+      end
+    end
   end
 
   // sequencer turn: the APB has the RAM in the setup and write cycles
@@ -347,6 +346,7 @@ module lr_csr_store #(
   wire [LR_RPC_PROF_W-1:0] wr_pair = profile_pair(wr_value);
   reg [FF_W-1:0] wr_field_value;
   reg [FF_W-1:0] wr_field_mask;
+  integer pm;
 
   always @(*) begin
     wr_field_value = {FF_W{1'b0}};
@@ -367,14 +367,13 @@ module lr_csr_store #(
       W_TM_PROBE: wr_field_mask[LR_CSR_FF_TMSIZE_LSB+:20] = {20{1'b1}};
       W_TM_HIGH: wr_field_mask[LR_CSR_FF_TMHIGH_LSB+:8] = {8{1'b1}};
       W_DBA_CYCLE: wr_field_mask[LR_CSR_FF_DBA_LSB+:4] = {4{1'b1}};
-      default: begin
-        for (pr = 0; pr < LR_NPROF; pr = pr + 1) begin
-          if (wr_word == W_PROFILE0 + pr[5:0]) begin
-            wr_field_mask[LR_CSR_FF_LEAD_LSB+pr*LR_RPC_PROF_W+:LR_RPC_PROF_W] = {LR_RPC_PROF_W{1'b1}};
-          end
-        end
-      end
+      default: ;
     endcase
+    for (pm = 0; pm < LR_NPROF; pm = pm + 1) begin
+      if (wr_word == W_PROFILE0 + pm[5:0]) begin
+        wr_field_mask[LR_CSR_FF_LEAD_LSB+pm*LR_RPC_PROF_W+:LR_RPC_PROF_W] = {LR_RPC_PROF_W{1'b1}};
+      end
+    end
   end
 
   genvar p;
