@@ -31,7 +31,7 @@ Units
    * - lr_csr
      - APB4 slave, register file, shadow and commit, post-commit copy,
        admission check, ONU enables, frame counters
-     - configuration banks A and B
+     - configuration banks A and B, port configuration RAM and job RAM
      - in the release
    * - lr_rpt
      - status ingest FIFO with barriers, report table with one RMW
