@@ -31,7 +31,7 @@ Units
    * - lr_csr
      - APB4 slave, register file, shadow and commit, post-commit copy,
        admission check, ONU enables, frame counters
-     - configuration banks A and B
+     - configuration banks A and B, port configuration RAM and job RAM
      - in the release
    * - lr_rpt
      - status ingest FIFO with barriers, report table with one RMW
@@ -532,11 +532,35 @@ Strobes and frame state
      - ``NPORT``
      - lr_csr
      - pulse in the cycle after ``fs[p]`` when the banks flipped
-   * - ``csr_pcfg``
-     - ``NPORT`` x 2 x 320
+   * - ``csr_job_cfg``
+     - 156
      - lr_csr
-     - port configuration of port p and bank b at
-       ``[(p*2+b)*LR_PCFG_W +: LR_PCFG_W]``
+     - configuration of the job's port and bank (``LR_JC_*`` fields:
+       CAPACITY, DBA_CYCLE, the four profile overheads and the eight
+       cluster lengths), from the cycle after ``job_start`` until the next
+       ``job_start``
+   * - ``csr_rpt_cfg``
+     - ``NPORT`` x 24
+     - lr_csr
+     - AGING and HOLDOVER of the active bank
+   * - ``csr_tme_probe``
+     - ``NPORT`` x 20
+     - lr_csr
+     - TM_PROBE of the active bank
+   * - ``csr_mon_alarm``
+     - ``NPORT`` x 8
+     - lr_csr
+     - ALARM of the active bank
+   * - ``csr_evq_en``
+     - ``NPORT`` x 16
+     - lr_csr
+     - EVENT_EN of the active bank
+   * - ``csr_rp_cfg``
+     - ``NPORT`` x 2 x 72
+     - lr_csr
+     - replay fields of port p and bank b at ``[(p*2+b)*LR_RPC_W +:
+       LR_RPC_W]``: per profile the lead (preamble and delimiter) and the
+       overhead, and TM_HIGH
    * - ``csr_onu_en``
      - ``NPORT`` x ``NONU``
      - lr_csr
@@ -890,21 +914,55 @@ write never needs a read-modify-write. The third column RAM is 16 bits
 wide, because bits 95:80 of an entry are reserved and are written as zero
 by the APB, the sweep and the copy alike. The slice returns them as zero.
 
-The port registers of both banks, the anchor cluster lengths and the room
-of each bank are held in flops, because lr_asg, lr_bpl, lr_qwn, lr_rpt,
-lr_tme, lr_tln, lr_mon and lr_evq read ``csr_pcfg`` combinationally.
-These flops (about 2,500 of them, with the write and copy multiplexers)
-can move into a RAM once each of those units selects the configuration of
-its port and bank once per job or operation and registers it. Together
-with the 1,024 ONU enable flops and the read multiplexer of the port
-registers, they make up most of the area of lr_csr. The read multiplexer
-takes the setup-phase address straight to ``prdata``, because register
-accesses complete without wait states. Every port and word select in
-lr_csr is written as a multiplexer over whole fields, not as an indexed
-part-select with a computed offset, which synthesis builds as a much
-larger shifter. A shadowed register write is placed into the port
-configuration once, and the placed value and its mask load the shadow
-bank of the addressed port, so every port and bank shares one decoder.
+The port configuration of both banks sits in one single-port RAM with a
+row per port and bank (every shadowed register and the eight cluster
+lengths). A second RAM, a one-read one-write macro, holds
+the job row of every port and bank (CAPACITY, DBA_CYCLE, the overhead of
+each profile and the cluster lengths) and is written with every write of
+the first. Its read port belongs to the job start. lr_csr reads the row of
+``job_port`` and ``job_bank`` when ``job_start`` is asserted, and the RAM
+output holds it as ``csr_job_cfg`` until the next job start, because
+nothing else reads that RAM. lr_asg takes it in its setup cycle, lr_bpl
+registers the overheads when its plan opens, and the window check of
+lr_qwn reads it during the job.
+
+The fields that a shared pipeline applies to the port it serves at the
+moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE), the replay fields
+(the profile lead and overhead, TM_HIGH) and DBA_CYCLE, which the frame
+counter of the port needs at every FS, are also kept in flops for both
+banks, 144 bits per port and bank, and are written together with the
+row. The flops feed only the units. The APB reads every shadowed register
+from the row, so that the read multiplexer does not reach the flops. The first group reaches the units as the
+active bank's value per port and switches in the cycle ``csr_bank``
+changes. The replay fields reach lr_tln and lr_tme for both banks, and
+each selects by the bank recorded with the replay record, because a
+replay can run past the flip. The room of each bank stays in flops too.
+
+An APB register write merges its byte lanes with the row read in the
+setup cycle and writes the row at the end of the access cycle, so a write
+still completes without wait states. The APB takes the first RAM in both
+cycles, and the admission write and the post-commit copy, which each read
+a row and write it in the next cycle, wait or start again when the APB
+takes the RAM between the two. A run of APB register writes in every
+other cycle would hold them off, which delays the fallback build or the
+end of the COPY phase but loses nothing. After reset a sweep writes the
+reset row into every row that no APB write has reached, and a row that no
+write has reached reads as the reset row, so that APB accesses in the
+first cycles need no wait. An APB register read takes one wait state.
+The setup cycle registers the address group, port and word and reads the
+row, the first access cycle selects the value from the registered
+selects, and ``pready`` is asserted in the second access cycle. The read
+multiplexer is split into groups (global, RAM row, commit state, ONU
+enables), each selected by registered address bits.
+
+The admission scan reads the capacity and the profile overheads of the
+shadow row before it starts and holds them for the scan. An admitted
+scan writes the cluster lengths into the shadow row, and the fallback
+build is requested only when they are there, because its job start reads
+the row. The job RAM is never read and written at the same row in one
+cycle: a job reads the active row or, for a fallback build, the shadow
+row after its admission write, and the copy writes the old bank only
+once no job uses it.
 
 One admission scan serves the four ports. Commits wait in QUEUED and
 the lowest queued port is scanned next. The scan reads one entry per
@@ -996,8 +1054,9 @@ input to the cycle its result is held, with the other three ports loaded.
 
 lr_qwn has one window check for the four ports, because only one job
 starts at a time. It reads the requests of the job's port from the shared
-window request RAM and selects the port configuration of the job's bank
-field by field, and it ends at most 143 cycles after the job start. The
+window request RAM and takes CAPACITY, the profile overheads and the
+cluster lengths from the job row (``csr_job_cfg``), and it ends at most
+143 cycles after the job start. The
 request queues, the accepted windows and the event buffers stay per port.
 
 The matcher holds a port's replay while that port's burst record waits or
