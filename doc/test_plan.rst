@@ -713,6 +713,23 @@ checks the timeline and the events of every configured port (section
        within CAPACITY for grant words and within CAPACITY plus the split
        overheads for grant and overhead words
      - passes
+   * - ``top_apb_read_wait``
+     - reads of every register group, the table windows and the counters,
+       back to back with PSEL held and after idle cycles, at points of the
+       frame where the jobs read the tables and where they do not, and
+       reads of the tables and counters in the first cycles after reset.
+       Each read is checked against what the test wrote or the model
+       predicts, and its wait states against the bound of its group. The
+       tally of wait states per group is printed, and every count allowed
+       for the register groups, a free table slice and a busy one must
+       occur
+     - passes
+   * - ``top_apb_copy_write``
+     - writes to the shadow bank of a port while its commit is pending, a
+       few cycles before the flip, in the cycle after COMMIT_STATUS first
+       reads COPY and just after the copy, each read back, then a commit
+       of the last write with the maps of the following frames compared
+     - passes
 
 Monitoring in every top-level test
 ----------------------------------
