@@ -709,7 +709,7 @@ task automatic test_apb_copy_write;
 
     // Let the flip follower read the bank before the copy read holds the bus. The specification
     // bounds no shadow read during the copy, so this one gets a longer limit of its own.
-    repeat (3) @(negedge clk);
+    while (u_model.flips[0] == flips && u_strobe.cycle < flip_fs + 400) @(negedge clk);
     wait_bus;
     as_clear;
     as_add(1'b0, entry_address(LR_WIN_CFG_SHADOW, 0, 8, LR_E_RATES), 0, 1, AG_NONE, AX_DATA, rates_old);
