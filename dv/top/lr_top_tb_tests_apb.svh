@@ -33,6 +33,7 @@ localparam integer INIT_WAIT_MAX = 1100 + TABLE_WAIT_MAX;
 localparam integer ACCESS_LIMIT = 4000;
 localparam integer COPY_LIMIT = 20000;
 localparam integer SEQ_SLOTS = 64;
+localparam integer WRITE_FIRST = 32;
 localparam [31:0] STATUS_PENDING = 32'h1;
 localparam [31:0] STATUS_PHASE_MASK = 32'hF;
 localparam integer PHASE_FLIP = 4;
@@ -378,8 +379,8 @@ task automatic as_read(input integer group, input integer p, input integer gap);
       end
       AG_SHADOW, AG_ACTIVE: begin
 
-        // Shadow entries 64 and up are written in the same sequences, so only the active reads go there.
-        i = (draw(4) == 0 && group == AG_ACTIVE) ? draw(NALLOC) : draw((group == AG_SHADOW) ? 64 : 24);
+        // Shadow entries from WRITE_FIRST up are written in the same sequences, so only the active reads go there.
+        i = (draw(4) == 0 && group == AG_ACTIVE) ? draw(NALLOC) : draw((group == AG_SHADOW) ? WRITE_FIRST : 24);
         column = draw(3);
         address = entry_address((group == AG_SHADOW) ? LR_WIN_CFG_SHADOW : LR_WIN_CFG_ACTIVE, p, i, column * 4);
         value = (group == AG_SHADOW) ? u_model.cfg_shadow[p*NALLOC+i][column*32+:32] :
@@ -435,8 +436,8 @@ task automatic as_write(input integer p, input integer gap);
       end
       default: begin
 
-        // entries 64 and up stay out of every committed table
-        i = 64 + draw(NALLOC - 64);
+        // entries from WRITE_FIRST up stay out of every committed table
+        i = WRITE_FIRST + draw(NALLOC - WRITE_FIRST);
         column = draw(3);
         value = apb_word();
         if (column == 2) value[31:16] = 16'd0;
@@ -490,6 +491,7 @@ task automatic ag_report;
   integer g;
   integer b;
   string counts;
+  string bound;
   begin
     $display("wait states of %0d reads and %0d writes in %0d sequences:", ag_reads[0] + ag_reads[1] + ag_reads[2] +
              ag_reads[3] + ag_reads[4] + ag_reads[5] + ag_reads[6] + ag_reads[7] + ag_reads[8] + ag_reads[9] +
@@ -498,11 +500,12 @@ task automatic ag_report;
       counts = "";
       for (b = 0; b < AG_BINS; b = b + 1)
         if (ag_tally[g*AG_BINS+b] != 0)
-          counts = {counts, $sformatf(" %0d%s:%0d", b, (b == AG_BINS - 1) ? "+" : "", ag_tally[g*AG_BINS+b])};
+          counts = {counts, $sformatf(" %0d%s%0d", b, (b == AG_BINS - 1) ? "+:" : ":", ag_tally[g*AG_BINS+b])};
+      bound = "no bound";
+      if (ag_max_allowed[g] >= 0) bound = $sformatf("%0d", ag_max_allowed[g]);
       $display("  %s: %0d reads, %0d data checked, %0d back to back, %0d after idle, allowed %0d to %s, seen %0d to %0d, tally%s",
-               ag_name(g), ag_reads[g], ag_checked[g], ag_back_to_back[g], ag_after_idle[g], ag_min_allowed[g],
-               (ag_max_allowed[g] < 0) ? "no bound" : $sformatf("%0d", ag_max_allowed[g]), ag_least[g], ag_most[g],
-               counts);
+               ag_name(g), ag_reads[g], ag_checked[g], ag_back_to_back[g], ag_after_idle[g], ag_min_allowed[g], bound,
+               ag_least[g], ag_most[g], counts);
       tb_check(ag_reads[g] > 0, $sformatf("no read of the %s", ag_name(g)));
       if (g != AG_INIT)
         tb_check(ag_back_to_back[g] > 0 && ag_after_idle[g] > 0,
@@ -544,9 +547,9 @@ task automatic test_apb_read_wait;
     offsets[0] = 8;
     offsets[1] = 300;
     offsets[2] = 1200;
-    offsets[3] = 4300;
-    offsets[4] = 8600;
-    offsets[5] = 12900;
+    offsets[3] = frame_cycles * 43 / 500;
+    offsets[4] = frame_cycles * 86 / 500;
+    offsets[5] = frame_cycles * 129 / 500;
     offsets[6] = frame_cycles / 2;
     offsets[7] = co_offset + 200;
 
@@ -601,9 +604,10 @@ task automatic test_apb_read_wait;
       as_clear;
 
       // The aligned ports run their jobs in turn, so each early offset finds one port in pass 1.
+      // Only the first read of the train meets the pass, so the window it reads alternates.
       if (offset < offsets[6])
         for (k = 0; k < 4; k = k + 1)
-          as_read((k % 2) ? AG_ACTIVE : AG_SHADOW, (offset / 4300) % nports, (k == 0) ? 1 : 0);
+          as_read(((k + round + round / 8) % 2) ? AG_ACTIVE : AG_SHADOW, (offset / offsets[3]) % nports, (k == 0) ? 1 : 0);
       while (as_count < SEQ_SLOTS - 2) begin
         if (draw(6) == 0) as_write(p, draw(2) ? 0 : 1 + draw(3));
         else as_read(draw(AG_INIT), draw(3) ? p : draw(nports), (draw(2) == 0) ? 0 : 1 + draw(3));
