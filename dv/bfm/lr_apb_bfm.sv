@@ -46,6 +46,7 @@ module lr_apb_bfm #(
   reg [31:0] seq_read_data[0:SEQ_MAX-1];
   reg seq_error[0:SEQ_MAX-1];
   integer seq_waits[0:SEQ_MAX-1];
+  integer seq_wait_total;
   integer seq_count;
   integer seq_index;
   integer seq_idle;
@@ -80,6 +81,7 @@ module lr_apb_bfm #(
     wait_cycles = 0;
     timeouts = 0;
     seq_count = 0;
+    seq_wait_total = 0;
     seq_index = 0;
     seq_idle = 0;
     seq_limit = WAIT_LIMIT;
@@ -159,6 +161,7 @@ module lr_apb_bfm #(
             seq_timeout = 1'b1;
             seq_error[seq_index] = 1'b1;
             seq_waits[seq_index] = waited;
+            seq_wait_total = seq_wait_total + waited;
           end
           completed = 1'b0;
           seq_advance;
@@ -208,6 +211,7 @@ module lr_apb_bfm #(
         seq_read_data[seq_index] = prdata;
         seq_error[seq_index] = pslverr;
         seq_waits[seq_index] = waited;
+        seq_wait_total = seq_wait_total + waited;
         if (seq_index == seq_poll_index) seq_polls = seq_polls + 1;
       end else begin
         response_data = prdata;
@@ -249,6 +253,7 @@ module lr_apb_bfm #(
       seq_timeout = 1'b0;
       seq_polls = 0;
       seq_poll_missed = 1'b0;
+      seq_wait_total = 0;
       done = 1'b0;
       seq_request = (count > 0);
       while (seq_request) @(posedge clk);

@@ -189,7 +189,6 @@ endtask
 task automatic as_run(input string label, input integer limit);
   integer k;
   integer pins;
-  integer sum;
   integer group;
   integer waits;
   bit error;
@@ -208,13 +207,11 @@ task automatic as_run(input string label, input integer limit);
     tb_check(!u_apb.seq_poll_missed, $sformatf("%s: the polled register never matched in %0d reads", label,
                                                u_apb.seq_polls));
 
-    sum = 0;
     for (k = 0; k < as_count; k = k + 1) begin
       waits = u_apb.seq_waits[k];
       error = u_apb.seq_error[k];
       data = u_apb.seq_read_data[k];
       group = as_group[k];
-      sum = sum + waits;
 
       // wait states of the group
       if (group != AG_NONE && !u_apb.seq_write[k]) begin
@@ -247,8 +244,9 @@ task automatic as_run(input string label, input integer limit);
         default: ;
       endcase
     end
-    tb_check(apb_pin_waits - pins == sum, $sformatf("%s: %0d wait states at the pins, %0d counted by the bus model",
-                                                    label, apb_pin_waits - pins, sum));
+    tb_check(apb_pin_waits - pins == u_apb.seq_wait_total,
+             $sformatf("%s: %0d wait states at the pins, %0d counted by the bus model", label, apb_pin_waits - pins,
+                       u_apb.seq_wait_total));
   end
 endtask
 
