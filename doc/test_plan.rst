@@ -713,7 +713,7 @@ checks the timeline and the events of every configured port (section
        within CAPACITY for grant words and within CAPACITY plus the split
        overheads for grant and overhead words
      - passes
-   * - ``top_apb_read_wait``
+   * - ``top_apb_read_wait``, ``top_apb_read_wait_iv``
      - reads of every register group, the table windows and the counters,
        back to back with PSEL held and after idle cycles, at points of the
        frame where the jobs read the tables and where they do not, and
@@ -724,7 +724,7 @@ checks the timeline and the events of every configured port (section
        for the register groups, a free table slice and a busy one must
        occur
      - passes
-   * - ``top_apb_copy_write``
+   * - ``top_apb_copy_write``, ``top_apb_copy_write_iv``
      - writes to the shadow bank of a port while its commit is pending, a
        few cycles before the flip, in the cycle after COMMIT_STATUS first
        reads COPY and just after the copy, each read back, then a commit
