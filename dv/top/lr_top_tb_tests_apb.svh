@@ -498,7 +498,8 @@ task automatic ag_report;
       counts = "";
       for (b = 0; b < AG_BINS; b = b + 1)
         if (ag_tally[g*AG_BINS+b] != 0)
-          counts = {counts, $sformatf(" %0d%s%0d", b, (b == AG_BINS - 1) ? "+:" : ":", ag_tally[g*AG_BINS+b])};
+          counts = {counts, (b == AG_BINS - 1) ? $sformatf(" %0d+:%0d", b, ag_tally[g*AG_BINS+b]) :
+                    $sformatf(" %0d:%0d", b, ag_tally[g*AG_BINS+b])};
       bound = "no bound";
       if (ag_max_allowed[g] >= 0) bound = $sformatf("%0d", ag_max_allowed[g]);
       $display("  %s: %0d reads, %0d data checked, %0d back to back, %0d after idle, allowed %0d to %s, seen %0d to %0d, tally%s",
