@@ -723,13 +723,15 @@ checks the timeline and the events of every configured port (section
        tally of wait states per group is printed, and every count allowed
        for the register groups, a free table slice and a busy one must
        occur
-     - passes
+     - passes under Icarus. The Verilator run passed on an earlier
+       revision of the test and was not run again on this one
    * - ``top_apb_copy_write``, ``top_apb_copy_write_iv``
      - writes to the shadow bank of a port while its commit is pending, a
        few cycles before the flip, in the cycle after COMMIT_STATUS first
        reads COPY and just after the copy, each read back, then a commit
        of the last write with the maps of the following frames compared
-     - passes
+     - passes under Icarus. The Verilator run passed on an earlier
+       revision of the test and was not run again on this one
 
 Monitoring in every top-level test
 ----------------------------------
