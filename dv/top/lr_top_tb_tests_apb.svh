@@ -497,9 +497,9 @@ task automatic ag_report;
     for (g = 0; g < AG_GROUPS; g = g + 1) begin
       counts = "";
       for (b = 0; b < AG_BINS; b = b + 1)
-        if (ag_tally[g*AG_BINS+b] != 0)
-          counts = {counts, (b == AG_BINS - 1) ? $sformatf(" %0d+:%0d", b, ag_tally[g*AG_BINS+b]) :
-                    $sformatf(" %0d:%0d", b, ag_tally[g*AG_BINS+b])};
+        if (ag_tally[g*AG_BINS+b] != 0 && b == AG_BINS - 1)
+          counts = {counts, $sformatf(" %0d+:%0d", b, ag_tally[g*AG_BINS+b])};
+        else if (ag_tally[g*AG_BINS+b] != 0) counts = {counts, $sformatf(" %0d:%0d", b, ag_tally[g*AG_BINS+b])};
       bound = "no bound";
       if (ag_max_allowed[g] >= 0) bound = $sformatf("%0d", ag_max_allowed[g]);
       $display("  %s: %0d reads, %0d data checked, %0d back to back, %0d after idle, allowed %0d to %s, seen %0d to %0d, tally%s",
