@@ -1,5 +1,6 @@
-// Top-level image of the share and fair-share tests
+// Top-level image of the share, fair-share and APB tests
 +define+LR_TB_SPLIT
 +define+LR_TB_GROUP_SHARE
 +define+LR_TB_GROUP_FAIR
++define+LR_TB_GROUP_APB
 -f dv/top/top.f
