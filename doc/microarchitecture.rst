@@ -242,6 +242,87 @@ burst overhead, and the guard forms the words left and the poll room of
 every outcome in parallel and only selects among them. The guard is thus one
 adder deep.
 
+Engine modules and state
+========================
+
+lr_asg follows the Sharing in rounds document. It is split by function into
+the modules below, one per file under ``rtl/asg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Function
+   * - lr_asg
+     - job context (the job-start configuration selection), sequencer,
+       port state in flops, round start, scratch and state tables
+   * - lr_asg_p1
+     - pass 1 stages: configuration, demand, fixed grants, assured want
+   * - lr_asg_pipe
+     - passes 2 to 4 at one allocation per cycle: grants through the guard,
+       pass 2 classification and pool sums, pass 3 credits, every-frame
+       grants and lap wants, pass 4 lap grants, new entry state, records
+   * - lr_asg_onu
+     - per-job ONU flag RAM and want RAM with their written marks and
+       forwarding
+   * - lr_asg_lap
+     - lap scan and period walk over the want RAM from the lap cursor
+   * - lr_asg_round
+     - pool, quanta and shortfall fraction through the divider, period
+       choice, round words, new port state
+   * - lr_asg_div
+     - restoring divider, one quotient bit per cycle
+
+The port state of the Sharing in rounds document is held in flops, a base
+and a pending copy per port, so that the round start of a job (``RSTART``)
+is known in the cycle of ``job_start``. lr_asg sends it to lr_qwn as
+``asg_job_round``, which gates the window check of that job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Storage
+     - Size per port
+     - Contents
+   * - port state (flops)
+     - 2 x 137 bits
+     - ``R2``, ``E``, ``XF``, ``XH``, ``RV``, ``RB``, ``RF``, ``RA``,
+       ``LS``, ``LD``, ``CUT``, ``QN``, ``QB``
+   * - asg state (RAM)
+     - 1,024 x 118 bits
+     - base and pending copies of ``DEF``, ``ACC``, ``TAG``, ``AGE``,
+       ``KIND`` and ``LIM``
+   * - scratch X and Y (RAM, shared)
+     - 1,024 x 252 bits
+     - configuration fields, grants and the view that one pass hands to
+       the next
+   * - ONU flags (RAM, shared)
+     - 32 x 40 bits
+     - open burst, held and reserved overhead, lap member and want
+       written, eight ONUs to a word
+   * - want RAM (RAM, shared)
+     - 256 x 128 bits
+     - ``WS``, ``WL`` and ``ND`` of both classes and ``PRF``
+
+The want RAM needs no clearing pass. A row counts as written only while
+the want-written flag of its ONU is set in the flag RAM, whose words are
+themselves marked unwritten by one flop per word at every job start. The
+last write of each RAM is forwarded to a read of the same word made in its
+cycle, because pass 3 can add to one ONU in consecutive cycles.
+
+A map job runs pass 1, pass 2, the two quanta divisions (round start only),
+pass 3, the division of the shortfall fraction ``K`` (only when a spread
+is needed), the lap scan and pass 4. The scan streams the rows of the want
+RAM in lap order from the cursor, one per cycle, scales them by ``K`` with
+two 26 x 17 multiplies in two stages, and closes the scan and the walk
+budgets in one stage each. The period choice is found one exponent per
+cycle while pass 4 runs. The products ``WT x Q`` and ``WN x K`` share one
+two-stage multiply in the pass pipeline. The capacity and count guard
+stays the only loop of a pass cycle. The share words left (``CW`` of the
+cut ONU in pass 4) and the scan budgets close beside it at the same depth.
+
 Job queue and start conditions
 ==============================
 
