@@ -14,7 +14,12 @@ rtl/rpt/lr_rpt_ingest.v
 rtl/rpt/lr_rpt_rmw.v
 rtl/rpt/lr_rpt_update.v
 rtl/asg/lr_asg_div.v
-rtl/asg/lr_asg_bal.v
+rtl/asg/lr_asg_onu.v
+rtl/asg/lr_asg_p1.v
+rtl/asg/lr_asg_kind.v
+rtl/asg/lr_asg_lapsum.v
+rtl/asg/lr_asg_lap.v
+rtl/asg/lr_asg_round.v
 rtl/asg/lr_asg_pipe.v
 rtl/asg/lr_asg.v
 rtl/bpl/lr_bpl_ingest.v

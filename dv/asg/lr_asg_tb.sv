@@ -55,6 +55,7 @@ module lr_asg_tb;
   wire [LR_PORT_W-1:0] asg_ploam_drop_port;
   wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
   wire [1:0] asg_ploam_drop_reason;
+  wire asg_job_round;
 
   // configuration, demand and pass 1 read responder
   logic [LR_CFG_W-1:0] cfg_mem[0:NPORT*2*NALLOC-1];
@@ -185,7 +186,8 @@ module lr_asg_tb;
       .asg_ploam_drop_valid(asg_ploam_drop_valid),
       .asg_ploam_drop_port(asg_ploam_drop_port),
       .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
-      .asg_ploam_drop_reason(asg_ploam_drop_reason)
+      .asg_ploam_drop_reason(asg_ploam_drop_reason),
+      .asg_job_round(asg_job_round)
   );
 
   // one reference model per port
@@ -294,9 +296,9 @@ module lr_asg_tb;
   // ---------------------------------------------------------------------
 
   // entry state of the design, pending copy, as written by pass 4
-  reg [62:0] dut_state[0:NPORT*NALLOC-1];
+  reg [58:0] dut_state[0:NPORT*NALLOC-1];
   always @(posedge clk) begin
-    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[117:59];
   end
 
   reg model_apply[0:NPORT-1];
@@ -307,6 +309,8 @@ module lr_asg_tb;
       if (dump_fd != 0) $fdisplay(dump_fd, "reset");
       model0.ma_reset_state;
       model1.ma_reset_state;
+      model0.ma_rounds = 1;
+      model1.ma_rounds = 1;
       model_apply[0] = 1'b0;
       model_apply[1] = 1'b0;
     end
@@ -383,6 +387,8 @@ module lr_asg_tb;
         model0.ma_frame = frame;
         model0.ma_tag   = tag;
         model0.ma_apply = model_apply[port];
+        model0.ma_bank = bank;
+        model0.ma_nw = (kind == LR_JOB_MAP) ? win_count : 0;
         if (kind == LR_JOB_MAP) model0.ma_map_job;
         else model0.ma_fallback_job;
         expect_n = model0.ma_gr_count;
@@ -392,6 +398,8 @@ module lr_asg_tb;
         model1.ma_frame = frame;
         model1.ma_tag   = tag;
         model1.ma_apply = model_apply[port];
+        model1.ma_bank = bank;
+        model1.ma_nw = (kind == LR_JOB_MAP) ? win_count : 0;
         if (kind == LR_JOB_MAP) model1.ma_map_job;
         else model1.ma_fallback_job;
         expect_n = model1.ma_gr_count;
@@ -535,7 +543,7 @@ module lr_asg_tb;
   // compare the records of the last job with the model
   task automatic check_model_body;
     integer k;
-    reg [62:0] word;
+    reg [58:0] word;
     reg signed [24:0] deficit;
     begin
       if (dump_fd != 0) begin
@@ -555,9 +563,30 @@ module lr_asg_tb;
           word = dut_word(req_port, k);
           deficit = word[24:0];
           $fdisplay(dump_fd, "s %0d %0d %0d %0d %0d %0d %0d", k, deficit, word[43:25], word[47:44],
-                    word[55:48], word[56], word[62:57]);
+                    word[55:48], word[57:56], word[58]);
         end
         $fdisplay(dump_fd, "end %s", req_what);
+      end
+      if ($test$plusargs("rtrace") && req_port == 0) begin
+        $display("  model: start %0d ontime %0d ej %0d fl %0d r %0d pool %0d w %0d/%0d ds %0d ct %0d lt %0d qn %0d qb %0d",
+                 model0.mr_round_start, model0.mr_ontime, model0.mr_ej, model0.mr_fl, model0.mr_r,
+                 model0.mr_pool, model0.mr_w_na, model0.mr_w_be, model0.mr_ds, model0.mr_ct,
+                 model0.mr_lt, model0.mr_qn[1], model0.mr_qb[1]);
+        $display("  model: uw %0d ul %0d uo %0d er %0d sup %0d k %0d nt %0d cuto %0d wc %0d ndl %0d nbl %0d ndw %0d nbw %0d full %0d xf %0d xh %0d ra %0d sw %0d ld %0d cut %0d",
+                 model0.mr_uw, model0.mr_ul, model0.mr_uo, model0.mr_er, model0.mr_sup, model0.mr_k,
+                 model0.mr_nt, model0.mr_cuto, model0.mr_wc, model0.mr_ndl, model0.mr_nbl,
+                 model0.mr_ndw, model0.mr_nbw, model0.mr_full, model0.mr_xf_new, model0.mr_xh_new,
+                 model0.mr_ra[1], model0.mr_sw, model0.mr_ld[1], model0.mr_cut[1]);
+        $display("  dut:   start %0d ontime %0d ej %0d fl %0d qn %0d qb %0d k %0d nt %0d cut %0d cuto %0d ndw %0d nbw %0d full %0d xf %0d xh %0d ra %0d",
+                 dut.job_rstart_q, dut.job_ontime_q, dut.job_ej_q, dut.job_fl_q, dut.job_qn,
+                 dut.job_qb, dut.round_k, dut.lap_scan[8:0], dut.lap_scan[9], dut.lap_scan[17:10],
+                 dut.lap_ndw, dut.lap_nbw, dut.lap_full, dut.round_xf, dut.round_xh, dut.round_ra);
+        $display("  dut:   w %0d/%0d ds %0d ct %0d lt %0d uw %0d ul %0d uo %0d ndl %0d nbl %0d er %0d ov %0d ovc %0d cc %0d",
+                 dut.pipe_sums[17:0], dut.pipe_sums[35:18], $signed(dut.pipe_sums[70:36]),
+                 dut.pipe_sums[102:71], dut.pipe_sums[128:103], dut.pipe_sums[162:137],
+                 dut.pipe_sums[188:163], dut.pipe_sums[205:189], dut.pipe_sums[216:206],
+                 dut.pipe_sums[227:217], $signed(dut.pipe_sums[292:269]), dut.pipe_sums[248:229],
+                 dut.pipe_sums[268:249], dut.pipe_sums[228]);
       end
       compare_records(1'b0, "model", "the model");
     end
@@ -707,7 +736,7 @@ module lr_asg_tb;
 
 
   // fields of the state word the design last wrote
-  function automatic [62:0] dut_word(input integer port, input integer index);
+  function automatic [58:0] dut_word(input integer port, input integer index);
     dut_word = dut_state[port*NALLOC+index];
   endfunction
 
@@ -723,8 +752,8 @@ module lr_asg_tb;
     dut_age = 8'(dut_word(port, index) >> 48);
   endfunction
 
-  function automatic dut_owed(input integer port, input integer index);
-    dut_owed = 1'(dut_word(port, index) >> 56);
+  function automatic [1:0] dut_kind(input integer port, input integer index);
+    dut_kind = 2'(dut_word(port, index) >> 56);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -871,60 +900,37 @@ module lr_asg_tb;
     end
   endtask
 
-  // A capped non-assured allocation cut by the burst limit is credited in
-  // every frame and its deficit reaches the saturation bound. Lifting the
-  // limit grants its limit and cuts the deficit back to the fraction.
+  // A saturated best-effort allocation on an ONU that never gets a burst
+  // holds its credit round after round. The rounds stop crediting it at half
+  // the bound, and the checker asserts that no credit reaches the bound.
   task automatic test_saturate;
     integer i;
+    integer f;
+    integer deficit;
+    integer highest;
     begin
-      $display("saturate: deficit saturation under a binding burst limit");
+      $display("saturate: a starved deficit stays below its bound");
       set_port(0, 0, 38880, 1);
-      set_port(0, 1, 38880, 1);
       set_profile(0, 0, 0, 4, 3, 3);
-      set_profile(0, 1, 0, 4, 3, 3);
-      for (i = 0; i < 31; i = i + 1) begin
-        set_entry(0, 0, i, LR_CLASS_FIXED, 100 + i, 0, 0, 8, 0, 8);
-        set_field(0, 0, i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      for (i = 0; i < 8; i = i + 1) set_cluster(0, 0, i, 100);
+      for (i = 1; i < 249; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
       end
-      for (i = 31; i < 39; i = i + 1) set_entry(0, 0, i, LR_CLASS_FIXED, i - 30, 0, 0, 1, 0, 1);
-      set_entry(0, 0, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
-      set_entry(0, 0, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
-      set_entry(0, 1, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
-      set_entry(0, 1, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
-      rpt_mem[600] = 100;
+      set_entry(0, 0, 600, LR_CLASS_BESTEFFORT, 0, 0, 255, 0, 0, 65535);
+      set_entry(0, 0, 601, LR_CLASS_BESTEFFORT, 1, 0, 1, 0, 0, 65535);
+      rpt_mem[600] = 24'hffffff;
       rpt_mem[601] = 24'hffffff;
-
-      hand_clear;
-      for (i = 0; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 141, 0);
-      used_job(0, 0, 1, 1, 1, "saturate job 1");
-      tb_check(dut_def(0, 600) == 9193770, "saturate: credit after job 1");
-      tb_check(dut_owed(0, 600) == 1'b1, "saturate: owed after job 1");
-      tb_check($signed(dut_def(0, 601)) == -42, "saturate: rounding debt of the served allocation");
-      hand_clear;
-      for (i = 1; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 35954, 0);
-      hand_add(0, 0, 0, 0, 8);
-      used_job(0, 0, 2, 2, 1, "saturate job 2");
-      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit at the bound after job 2");
-      hand_clear;
-      for (i = 2; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 35954, 0);
-      hand_add(0, 0, 0, 0, 8);
-      hand_add(0, 0, 1, 0, 8);
-      used_job(0, 0, 3, 3, 1, "saturate job 3");
-      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit held at the bound");
-
-      // bank 1 has no fixed load, so the burst limit no longer binds
-      hand_clear;
-      hand_add(0, 1, 600, 100, 0);
-      hand_add(0, 1, 601, 38760, 0);
-      used_job(0, 1, 4, 4, 1, "saturate job 4");
-      tb_check(dut_def(0, 600) == 0, "saturate: deficit cleared by the limited grant");
-      tb_check(dut_owed(0, 600) == 1'b0, "saturate: no longer owed");
+      highest = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        used_job(0, 0, f, f, 0, $sformatf("saturate frame %0d", f));
+        deficit = $signed(dut_def(0, 600));
+        if (deficit > highest) highest = deficit;
+      end
+      $display("saturate: highest deficit of the starved allocation %0d (bound %0d)", highest,
+               (1 << 24) - 1);
+      tb_check(highest >= (1 << 22), "saturate: the starved allocation held a large credit");
+      tb_check(highest < (1 << 24) - 1, "saturate: the deficit stayed below its bound");
     end
   endtask
 
@@ -1019,7 +1025,7 @@ module lr_asg_tb;
               "frame %0d: %0d records, period %0d, cut %0d at %0d, words left %0d",
               f,
               got_n,
-              dut.new_period_q,
+              dut.job_ej_q,
               dut.u_pipe.cut_found_q,
               dut.u_pipe.cut_index_q,
               dut.u_pipe.cl_q
@@ -1740,6 +1746,7 @@ module lr_asg_tb;
       "limits": test_limits;
       "full": test_full;
       "saturate": test_saturate;
+      "basic_only": test_basic;
       "remainder": test_remainder;
       "share": test_share;
       "share_random": test_share_random(0, seed);

@@ -35,9 +35,7 @@ module lr_asg_sva #(
     input logic                   reserve_release,
     input logic        [    16:0] reserve_sum,
     input logic        [     9:0] reserve_overhead,
-    input logic                   move,
-    input logic        [    28:0] move_left,
-    input logic        [    28:0] move_claim,
+    input logic                   lap_grant,
     input logic                   grant_count_cut,
     input logic                   burst_count_cut,
     input logic                   capacity_cut,
@@ -149,12 +147,17 @@ module lr_asg_sva #(
   // a PLOAM grant is never cut, because it is made only where it fits
   assert property (@(posedge clk) disable iff (!rst_n) ploam_grant |-> guard_grant == guard_want);
 
-  // a sharing grant never exceeds the share words left, a released overhead
-  // was reserved, and a move never spends more than the budget left
+  // a cut ONU's grant never exceeds the words the scan left it, and a
+  // released overhead was reserved
   assert property (@(posedge clk) disable iff (!rst_n) share_on |-> guard_grant <= share_left);
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_release |-> reserve_sum >= {7'd0, reserve_overhead});
-  assert property (@(posedge clk) disable iff (!rst_n) move |-> move_claim <= move_left);
+
+  // the scan charged every lap grant, so the guard never cuts one
+  assert property (@(posedge clk) disable iff (!rst_n) lap_grant |-> guard_grant == guard_want);
+
+  // no credit takes a deficit to its bound
+  assert property (@(posedge clk) disable iff (!rst_n) !deficit_high);
 
   // records only inside a plan, and a plan opens only when the planner is free
   assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> plan_open_q);
@@ -190,8 +193,6 @@ module lr_asg_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && burst_count_cut);
   cp_capacity_cut :
   cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && capacity_cut);
-  cp_deficit_saturate :
-  cover property (@(posedge clk) disable iff (!rst_n) sharing_pass && deficit_high);
   cp_max_rate :
   cover property (@(posedge clk) disable iff (!rst_n) max_rate_cut);
 
@@ -233,23 +234,21 @@ bind lr_asg lr_asg_sva #(
     .reserve_release(u_pipe.s5_release),
     .reserve_sum(u_pipe.rsum_q),
     .reserve_overhead(u_pipe.s5_oh_q),
-    .move(u_bal.move),
-    .move_left(u_bal.left),
-    .move_claim(u_bal.claim_ext),
+    .lap_grant(u_pipe.sv_q[5] && u_pipe.s5_lapped_q && !u_pipe.s5_poll_skip),
     .grant_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_desc && (u_pipe.gl_q <= 0)),
     .burst_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_burst && (u_pipe.bl_q <= 0)),
     .capacity_cut(u_pipe.s5_cut && u_pipe.s5_counts_ok),
     .deficit_high(u_pipe.sv_q[3] && u_pipe.s3_high),
-    .max_rate_cut(u_pipe.q2_valid_q && u_pipe.q2_rec_q[LR_SC_VALID] && (u_pipe.q2_acc0_q != 0) &&
-                  (u_pipe.q2_xr < u_pipe.q2_dl_q)),
+    .max_rate_cut(u_p1.q2_valid_q && u_p1.q2_rec_q[LR_SC_VALID] && (u_p1.q2_acc0_q != 0) &&
+                  (u_p1.q2_xr < u_p1.q2_dl_q)),
     .ploam_drop(asg_ploam_drop_valid),
     .flag_clear(u_pipe.pipe_job_init),
-    .flag_q2_on(u_pipe.q2_valid_q),
-    .flag_q2_onu(8'(u_pipe.q2_onu)),
-    .flag_q2_read(u_pipe.q2_flags),
-    .flag_q2_set({1'b0, u_pipe.q2_hold_set, u_pipe.q2_open_new}),
+    .flag_q2_on(u_p1.q2_valid_q),
+    .flag_q2_onu(8'(u_p1.q2_onu)),
+    .flag_q2_read(u_p1.p1_flags[2:0]),
+    .flag_q2_set({1'b0, u_p1.q2_hold_set, u_p1.q2_open_new}),
     .flag_s5_on(u_pipe.sv_q[5]),
     .flag_s5_onu(8'(u_pipe.s5_onu)),
-    .flag_s5_read(u_pipe.s5_flags),
+    .flag_s5_read(u_pipe.s5_flags[2:0]),
     .flag_s5_set({u_pipe.s5_reserve, 1'b0, u_pipe.s5_open_new})
 );

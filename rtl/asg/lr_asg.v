@@ -48,7 +48,8 @@ module lr_asg #(
     asg_ploam_drop_valid,
     asg_ploam_drop_port,
     asg_ploam_drop_alloc,
-    asg_ploam_drop_reason
+    asg_ploam_drop_reason,
+    asg_job_round
 );
 
   `include "lr_defs.vh"
@@ -112,40 +113,40 @@ module lr_asg #(
   output wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
   output wire [1:0] asg_ploam_drop_reason;
 
+  // round start of the job that starts, for the window check
+  output wire asg_job_round;
+
   localparam integer IW = $clog2(NALLOC);
+  localparam integer OW = $clog2(NONU);
   localparam integer OH_W = 10;
   localparam integer PI = (NPORT > 1) ? $clog2(NPORT) : 1;
   localparam integer PS_W = LR_PS_W;
   localparam integer Q_W = LR_AS_Q_W;
-  localparam integer REM_W = LR_AS_REM_W;
   localparam integer CL_W = LR_AS_CL_W;
   localparam integer CNT_W = LR_AS_CNT_W;
-  localparam integer PW = LR_AS_PH_W;
-  localparam integer MW = LR_AS_MOVE_W;
-  localparam integer NUM_W = LR_AS_BSUM_W + 10;
   localparam [IW-1:0] LAST_INDEX = {IW{1'b1}};
-  localparam integer NROW = 2 * NPORT;
-  localparam [IW:0] PORT_ROWS = NROW[IW:0];
 
   // sequencer states
-  localparam [3:0] ST_INIT = 4'd0;
-  localparam [3:0] ST_IDLE = 4'd1;
-  localparam [3:0] ST_SETUP = 4'd2;
-  localparam [3:0] ST_FBWAIT = 4'd3;
-  localparam [3:0] ST_P1 = 4'd4;
-  localparam [3:0] ST_P1END = 4'd5;
-  localparam [3:0] ST_P2 = 4'd6;
-  localparam [3:0] ST_P2END = 4'd7;
-  localparam [3:0] ST_DIVN = 4'd8;
-  localparam [3:0] ST_P3 = 4'd9;
-  localparam [3:0] ST_P3END = 4'd10;
-  localparam [3:0] ST_DIVB = 4'd11;
-  localparam [3:0] ST_P4WAIT = 4'd12;
-  localparam [3:0] ST_P4 = 4'd13;
-  localparam [3:0] ST_P4END = 4'd14;
-  localparam [3:0] ST_DONE = 4'd15;
+  localparam [4:0] ST_INIT = 5'd0;
+  localparam [4:0] ST_IDLE = 5'd1;
+  localparam [4:0] ST_SETUP = 5'd2;
+  localparam [4:0] ST_FBWAIT = 5'd3;
+  localparam [4:0] ST_P1 = 5'd4;
+  localparam [4:0] ST_P1END = 5'd5;
+  localparam [4:0] ST_P2 = 5'd6;
+  localparam [4:0] ST_P2END = 5'd7;
+  localparam [4:0] ST_POOL = 5'd8;
+  localparam [4:0] ST_P3 = 5'd9;
+  localparam [4:0] ST_P3END = 5'd10;
+  localparam [4:0] ST_SPREAD = 5'd11;
+  localparam [4:0] ST_SCAN = 5'd12;
+  localparam [4:0] ST_PERIOD = 5'd13;
+  localparam [4:0] ST_P4WAIT = 5'd14;
+  localparam [4:0] ST_P4 = 5'd15;
+  localparam [4:0] ST_P4END = 5'd16;
+  localparam [4:0] ST_DONE = 5'd17;
 
-  reg  [          3:0] asg_state_q;
+  reg  [          4:0] asg_state_q;
   reg  [         IW:0] asg_count_q;
   reg                  asg_init_q;
   reg                  asg_p1_seen_q;
@@ -161,35 +162,27 @@ module lr_asg #(
   reg                  job_bank_q;
   reg  [LR_FNUM_W-1:0] job_frame_q;
   reg  [LR_DTAG_W-1:0] job_tag_q;
-  reg                  job_apply_q;
   reg  [LR_WORD_W-1:0] job_cap_q;
   reg  [ LR_DBA_W-1:0] job_cycle_q;
   reg  [   4*OH_W-1:0] job_overhead_q;
   reg  [          7:0] job_cluster_q;
   reg  [     PS_W-1:0] job_cur_q;
-
-  // new port state
   reg  [       IW-1:0] new_r2_q;
-  reg  [       IW-1:0] new_r3_q;
-  reg  [       IW-1:0] new_r4_q;
-  reg  [          2:0] new_period_q;
-  reg  [      Q_W-1:0] new_qn_q;
-  reg  [      Q_W-1:0] new_qb_q;
-  reg  [    REM_W-1:0] new_mn_q;
-  reg  [    REM_W-1:0] new_mb_q;
+  reg  [     CL_W-1:0] job_cl2_q;
 
-  // map-use flags and the port state read at the job start
+  // map-use flags and the port state copies
   reg  [    NPORT-1:0] port_apply_q;
-  wire [     PS_W-1:0] port_rdata;
   reg  [    NPORT-1:0] port_wrote_q;
+  reg  [     PS_W-1:0] port_base_q     [0:NPORT-1];
+  reg  [     PS_W-1:0] port_pend_q     [0:NPORT-1];
+  reg                  port_apply_job_q;
+  wire                 round_done;
 
   wire                 job_go = job_start && init_done && (asg_state_q == ST_IDLE);
   wire                 job_map = job_kind_q == LR_JOB_MAP;
+  wire                 job_init = asg_state_q == ST_SETUP;
 
-  // ---------------------------------------------------------------------
-  // Job context
-  // ---------------------------------------------------------------------
-
+  // select the job-start configuration fields
   wire [LR_PCFG_W-1:0] start_pcfg = csr_pcfg[{job_port, job_bank}*LR_PCFG_W+:LR_PCFG_W];
   wire [   4*OH_W-1:0] start_overhead;
   wire [          7:0] start_cluster;
@@ -206,6 +199,8 @@ module lr_asg #(
   endgenerate
 
   wire [PI-1:0] start_port = job_port[PI-1:0];
+  wire [PS_W-1:0] start_st = port_apply_q[start_port] ? port_pend_q[start_port] :
+      port_base_q[start_port];
 
   // latch the job
   always @(posedge clk or negedge rst_n) begin
@@ -215,33 +210,30 @@ module lr_asg #(
       job_bank_q <= 1'b0;
       job_frame_q <= {LR_FNUM_W{1'b0}};
       job_tag_q <= {LR_DTAG_W{1'b0}};
-      job_apply_q <= 1'b0;
       job_cap_q <= {LR_WORD_W{1'b0}};
       job_cycle_q <= {LR_DBA_W{1'b0}};
       job_overhead_q <= {4 * OH_W{1'b0}};
       job_cluster_q <= 8'd0;
+      job_cur_q <= {PS_W{1'b0}};
     end else if (job_go) begin
       job_port_q <= job_port;
       job_kind_q <= job_kind;
       job_bank_q <= job_bank;
       job_frame_q <= job_frame;
       job_tag_q <= job_dba_tag;
-      job_apply_q <= port_apply_q[start_port];
       job_cap_q <= start_pcfg[LR_PCFG_CAP_LSB+:LR_WORD_W];
       job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
       job_overhead_q <= start_overhead;
       job_cluster_q <= start_cluster;
+      job_cur_q <= start_st;
     end
   end
 
-  // take the port state read at the job start
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_cur_q <= {PS_W{1'b0}};
-    end else if (asg_state_q == ST_SETUP) begin
-      job_cur_q <= port_rdata;
-    end
-  end
+  // tell lr_qwn whether the starting job starts a round
+  wire [LR_FNUM_W-1:0] start_distance = job_frame - start_st[LR_PS_RF_LSB+:LR_FNUM_W];
+  wire [2:0] start_e = start_st[LR_PS_E_LSB+:3];
+  assign asg_job_round = !(start_st[LR_PS_RV] && (start_st[LR_PS_RB] == job_bank) &&
+      (start_distance < (16'd1 << start_e)));
 
   // form the frame budget and limits
   reg [OH_W-1:0] setup_hmax;
@@ -264,19 +256,61 @@ module lr_asg #(
   wire [CNT_W-1:0] setup_gl = NGRANT[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
   wire [CNT_W-1:0] setup_bl = NBURST[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
 
+  // port state of the job
   wire [IW-1:0] cur_r2 = job_cur_q[LR_PS_R2_LSB+:IW];
-  wire [IW-1:0] cur_r3 = job_cur_q[LR_PS_R3_LSB+:IW];
-  wire [IW-1:0] cur_r4 = job_cur_q[LR_PS_R4_LSB+:IW];
-  wire [2:0] cur_period = job_cur_q[LR_PS_E_LSB+:3];
+  wire [2:0] cur_e = job_cur_q[LR_PS_E_LSB+:3];
+  wire [2:0] cur_xf = job_cur_q[LR_PS_XF_LSB+:3];
+  wire [2:0] cur_xh = job_cur_q[LR_PS_XH_LSB+:3];
+  wire cur_rv = job_cur_q[LR_PS_RV];
+  wire cur_rb = job_cur_q[LR_PS_RB];
+  wire [LR_FNUM_W-1:0] cur_rf = job_cur_q[LR_PS_RF_LSB+:LR_FNUM_W];
+  wire [OW-1:0] cur_ls = job_cur_q[LR_PS_LS_LSB+:OW];
+  wire [OW:0] cur_ld = job_cur_q[LR_PS_LD_LSB+:OW+1];
+  wire cur_cut = job_cur_q[LR_PS_CUT];
   wire [Q_W-1:0] cur_qn = job_cur_q[LR_PS_QN_LSB+:Q_W];
   wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
-  wire [REM_W-1:0] cur_mn = job_cur_q[LR_PS_MN_LSB+:REM_W];
-  wire [REM_W-1:0] cur_mb = job_cur_q[LR_PS_MB_LSB+:REM_W];
-  wire [2:0] cur_me = job_cur_q[LR_PS_ME_LSB+:3];
-  wire [PW-1:0] cur_sn = job_cur_q[LR_PS_SN_LSB+:PW];
-  wire [PW-1:0] cur_dn = job_cur_q[LR_PS_DN_LSB+:PW];
-  wire [PW-1:0] cur_sb = job_cur_q[LR_PS_SB_LSB+:PW];
-  wire [PW-1:0] cur_db = job_cur_q[LR_PS_DB_LSB+:PW];
+
+  // decide the round of the job
+  wire [LR_FNUM_W-1:0] setup_distance = job_frame_q - cur_rf;
+  wire [6:0] cur_period = 7'd1 << cur_e;
+  wire running = cur_rv && (cur_rb == job_bank_q) && (setup_distance < {9'd0, cur_period});
+  wire [6:0] frame_low = job_frame_q[6:0];
+  wire rise_aligned = (frame_low & ((7'd2 << cur_e) - 7'd1)) == 7'd0;
+  wire fall_aligned = (frame_low & (cur_period - 7'd1)) == 7'd0;
+  reg [2:0] setup_ej;
+  always @(*) begin
+    setup_ej = cur_e;
+    if (!running && (cur_xf > cur_e) && rise_aligned) setup_ej = cur_e + 1'b1;
+    if (!running && (cur_xf < cur_e) && (cur_xh < cur_e) && fall_aligned) setup_ej = cur_xh;
+  end
+  wire [6:0] setup_period = 7'd1 << setup_ej;
+  wire [6:0] setup_offset = running ? setup_distance[6:0] : frame_low & (setup_period - 7'd1);
+  wire [LR_FNUM_W-1:0] setup_rf = running ? cur_rf : job_frame_q - {9'd0, setup_offset};
+  wire setup_ontime = !running && cur_rv && (cur_rb == job_bank_q) &&
+      (setup_distance == {9'd0, cur_period}) && ((frame_low & (setup_period - 7'd1)) == 7'd0);
+  wire [OW-1:0] setup_ls = running ? cur_ls : cur_ls + cur_ld[OW-1:0];
+  wire [OW:0] setup_ld = running ? cur_ld : {(OW + 1) {1'b0}};
+
+  reg job_rstart_q;
+  reg job_ontime_q;
+  reg [2:0] job_ej_q;
+  reg [6:0] job_fl_q;
+  reg [LR_FNUM_W-1:0] job_rf_q;
+  reg [OW-1:0] job_ls_q;
+  reg [OW:0] job_ld_q;
+  reg [OH_W-1:0] job_hmax_q;
+  always @(posedge clk) begin
+    if (job_init) begin
+      job_rstart_q <= !running;
+      job_ontime_q <= setup_ontime;
+      job_ej_q <= setup_ej;
+      job_fl_q <= setup_period - setup_offset;
+      job_rf_q <= setup_rf;
+      job_ls_q <= setup_ls;
+      job_ld_q <= setup_ld;
+      job_hmax_q <= setup_hmax;
+    end
+  end
 
   // latch the ONU enables of each port at its frame start
   reg [NPORT*NONU-1:0] onu_en_q;
@@ -292,45 +326,6 @@ module lr_asg #(
   end
   wire [NONU-1:0] job_onu_en = onu_en_q[job_port_q*NONU+:NONU];
 
-  // ---------------------------------------------------------------------
-  // Pipeline and divider
-  // ---------------------------------------------------------------------
-
-  wire pipe_idle;
-  wire [CL_W-1:0] pipe_cl;
-  wire [CNT_W-1:0] pipe_gl;
-  wire [LR_AS_WSUM_W-1:0] pipe_wsum_n;
-  wire [LR_AS_WSUM_W-1:0] pipe_wsum_b;
-  wire [LR_AS_LSUM_W-1:0] pipe_lsum_n;
-  wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
-  wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
-  wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
-  wire [LR_AS_RSUM_W-1:0] pipe_rsum;
-  wire pipe_bal_valid;
-  wire pipe_bal_best;
-  wire [PW-1:0] pipe_bal_phase;
-  wire [LR_AS_CLM_W-1:0] pipe_bal_claim;
-  wire [PW-1:0] bal_flip;
-  wire [LR_WORD_W-1:0] sl_init;
-  wire [LR_AS_NSH_W-1:0] pipe_nshare;
-  wire pipe_cut_found;
-  wire [IW-1:0] pipe_cut_index;
-  wire wr_valid;
-  wire [IW-1:0] wr_index;
-  wire [LR_SC_W-1:0] wr_scratch;
-  wire [LR_AST_W-1:0] wr_state;
-  wire [LR_SC_W-1:0] x_rdata;
-  wire [LR_SC_W-1:0] y_rdata;
-  wire [NPORT*LR_AST_W-1:0] state_rdata;
-
-  reg [2:0] pipe_pass;
-  wire abort_go;
-  wire pass_init;
-  wire job_init = asg_state_q == ST_SETUP;
-  wire bal_ready;
-  wire port_commit;
-  wire [IW-1:0] drop_index;
-
   // pass 1 read delay line
   reg [3:1] p1_valid_q;
   reg [IW-1:0] p1_index1_q;
@@ -341,33 +336,66 @@ module lr_asg #(
   reg rd_valid_q;
   reg [IW-1:0] rd_index_q;
 
-  lr_asg_pipe #(
+  reg [2:0] pipe_pass;
+  wire abort_go;
+  wire pass_init;
+  wire [LR_SC_W-1:0] x_rdata;
+  wire [LR_SC_W-1:0] y_rdata;
+  wire [NPORT*LR_AST_W-1:0] state_rdata;
+
+  // shared ONU RAM ports
+  wire p1_flag_re;
+  wire [OW-1:0] p1_flag_read_onu;
+  wire p1_flag_use;
+  wire [OW-1:0] p1_flag_use_onu;
+  wire [LR_AF_W-1:0] p1_flag_set;
+  wire pipe_flag_re;
+  wire [OW-1:0] pipe_flag_read_onu;
+  wire [OW-1:0] pipe_flag_use_onu;
+  wire pipe_flag_we;
+  wire [LR_AF_W-1:0] pipe_flag_set;
+  wire pipe_want_re;
+  wire [OW-1:0] pipe_want_read_onu;
+  wire [OW-1:0] pipe_want_use_onu;
+  wire pipe_want_we;
+  wire [LR_WR_W-1:0] pipe_want_wdata;
+  wire lap_flag_re;
+  wire [OW-1:0] lap_flag_read_onu;
+  wire [OW-1:0] lap_flag_use_onu;
+  wire lap_want_re;
+  wire [OW-1:0] lap_want_read_onu;
+  wire [OW-1:0] lap_want_use_onu;
+  wire [LR_AF_W-1:0] onu_flags;
+  wire [LR_WR_W-1:0] onu_want;
+
+  // pass 1
+  wire p1_charge;
+  wire [CL_W-1:0] p1_charge_cost;
+  wire [3:0] p1_charge_desc;
+  wire [3:0] p1_charge_burst;
+  wire p1_out_valid;
+  wire [IW-1:0] p1_out_index;
+  wire [LR_SC_W-1:0] p1_out_rec;
+  wire p1_busy;
+  wire [LR_AS_ASUM_W-1:0] p1_al;
+  wire [CNT_W-1:0] p1_ad;
+  wire [LR_AS_RSUM_W-1:0] p1_ho;
+  wire [CNT_W-1:0] p1_hb;
+
+  lr_asg_p1 #(
       .NALLOC(NALLOC),
       .NONU  (NONU)
-  ) u_pipe (
+  ) u_p1 (
       .clk(clk),
       .rst_n(rst_n),
-      .pipe_pass(pipe_pass),
-      .pipe_kind(job_kind_q),
-      .pipe_apply(job_apply_q),
-      .pipe_frame(job_frame_q[PW-1:0]),
-      .pipe_tag(job_tag_q),
-      .pipe_period(cur_period),
-      .pipe_cycle(job_cycle_q),
-      .pipe_overhead(job_overhead_q),
-      .pipe_qn_prev(cur_qn),
-      .pipe_qb_prev(cur_qb),
-      .pipe_qn_new(new_qn_q),
-      .pipe_qb_new(new_qb_q),
-      .pipe_job_init(job_init),
-      .pipe_cl_init(setup_cl),
-      .pipe_gl_init(setup_gl),
-      .pipe_bl_init(setup_bl),
-      .pipe_pass_init(pass_init),
-      .pipe_sl_init(sl_init),
-      .pipe_flush(abort_go),
-      .pipe_onu_en(job_onu_en),
-      .pipe_win_count(qwn_job_win_count),
+      .p1_kind(job_kind_q),
+      .p1_apply(port_apply_job_q),
+      .p1_tag(job_tag_q),
+      .p1_cycle(job_cycle_q),
+      .p1_overhead(job_overhead_q),
+      .p1_onu_en(job_onu_en),
+      .p1_init(job_init),
+      .p1_flush(abort_go),
       .p1_valid(p1_valid_q[3]),
       .p1_index(p1_index3_q),
       .p1_cfg(csr_p1_cfg),
@@ -375,203 +403,248 @@ module lr_asg #(
       .p1_tme_demand(tme_p1_demand),
       .p1_state(state_rdata[job_port_q*LR_AST_W+:LR_AST_W]),
       .p1_ploam(qwn_p1_flags[LR_QF_PLOAM]),
+      .p1_flag_re(p1_flag_re),
+      .p1_flag_read_onu(p1_flag_read_onu),
+      .p1_flag_use(p1_flag_use),
+      .p1_flag_use_onu(p1_flag_use_onu),
+      .p1_flags(onu_flags),
+      .p1_flag_set(p1_flag_set),
+      .p1_charge(p1_charge),
+      .p1_charge_cost(p1_charge_cost),
+      .p1_charge_desc(p1_charge_desc),
+      .p1_charge_burst(p1_charge_burst),
+      .p1_out_valid(p1_out_valid),
+      .p1_out_index(p1_out_index),
+      .p1_out_rec(p1_out_rec),
+      .p1_busy(p1_busy),
+      .p1_al(p1_al),
+      .p1_ad(p1_ad),
+      .p1_ho(p1_ho),
+      .p1_hb(p1_hb)
+  );
+
+  // passes 2 to 4
+  wire pipe_idle;
+  wire [CL_W-1:0] pipe_cl;
+  wire [CNT_W-1:0] pipe_gl;
+  wire [CNT_W-1:0] pipe_bl;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum;
+  wire [LR_SUMS_W-1:0] pipe_sums;
+  wire pipe_cut_found;
+  wire [IW-1:0] pipe_cut_index;
+  wire pipe_wr_valid;
+  wire [IW-1:0] pipe_wr_index;
+  wire [LR_SC_W-1:0] pipe_wr_scratch;
+  wire [LR_AST_W-1:0] wr_state;
+  wire pipe_gr_valid;
+  wire [LR_GR_W-1:0] pipe_gr_data;
+  wire [IW-1:0] drop_index;
+  wire [Q_W-1:0] round_qn;
+  wire [Q_W-1:0] round_qb;
+  wire [LR_AS_K_W-1:0] round_k;
+  wire [LR_SCAN_W-1:0] lap_scan;
+
+  wire [Q_W-1:0] job_qn = job_rstart_q ? round_qn : cur_qn;
+  wire [Q_W-1:0] job_qb = job_rstart_q ? round_qb : cur_qb;
+  wire [LR_RD_W-1:0] job_round;
+  assign job_round[LR_RD_E_LSB+:3] = job_ej_q;
+  assign job_round[LR_RD_FL_LSB+:7] = job_fl_q;
+  assign job_round[LR_RD_QNP_LSB+:Q_W] = cur_qn;
+  assign job_round[LR_RD_QBP_LSB+:Q_W] = cur_qb;
+  assign job_round[LR_RD_QN_LSB+:Q_W] = job_qn;
+  assign job_round[LR_RD_QB_LSB+:Q_W] = job_qb;
+  assign job_round[LR_RD_K_LSB+:LR_AS_K_W] = round_k;
+  wire [OW-1:0] cursor_position = job_ls_q + job_ld_q[OW-1:0];
+  wire [LR_LAP_W-1:0] job_lap;
+  assign job_lap[LR_LAP_LS_LSB+:8] = {{(8 - OW) {1'b0}}, job_ls_q};
+  assign job_lap[LR_LAP_LD_LSB+:9] = {{(8 - OW) {1'b0}}, job_ld_q};
+  assign job_lap[LR_LAP_OVON] = cur_cut;
+  assign job_lap[LR_LAP_OVONU_LSB+:8] = {{(8 - OW) {1'b0}}, reverse(cursor_position)};
+
+  lr_asg_pipe #(
+      .NALLOC(NALLOC),
+      .NONU  (NONU)
+  ) u_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_pass(pipe_pass),
+      .pipe_tag(job_tag_q),
+      .pipe_overhead(job_overhead_q),
+      .pipe_job_init(job_init),
+      .pipe_cl_init(setup_cl),
+      .pipe_gl_init(setup_gl),
+      .pipe_bl_init(setup_bl),
+      .pipe_pass_init(pass_init),
+      .pipe_flush(abort_go),
+      .pipe_win_count(qwn_job_win_count),
+      .pipe_round(job_round),
+      .pipe_round_start(job_rstart_q),
+      .pipe_lap(job_lap),
+      .pipe_scan(lap_scan),
+      .p1_charge(p1_charge),
+      .p1_charge_cost(p1_charge_cost),
+      .p1_charge_desc(p1_charge_desc),
+      .p1_charge_burst(p1_charge_burst),
+      .p1_al(p1_al),
+      .p1_ad(p1_ad),
+      .p1_ho(p1_ho),
+      .p1_hb(p1_hb),
       .sc_valid(rd_valid_q),
       .sc_index(rd_index_q),
       .sc_rdata(pipe_pass == LR_PASS_3 ? y_rdata : x_rdata),
-      .wr_valid(wr_valid),
-      .wr_index(wr_index),
-      .wr_scratch(wr_scratch),
+      .flag_re(pipe_flag_re),
+      .flag_read_onu(pipe_flag_read_onu),
+      .flag_use_onu(pipe_flag_use_onu),
+      .flag_data(onu_flags),
+      .flag_we(pipe_flag_we),
+      .flag_set(pipe_flag_set),
+      .want_re(pipe_want_re),
+      .want_read_onu(pipe_want_read_onu),
+      .want_use_onu(pipe_want_use_onu),
+      .want_data(onu_want),
+      .want_we(pipe_want_we),
+      .want_wdata(pipe_want_wdata),
+      .wr_valid(pipe_wr_valid),
+      .wr_index(pipe_wr_index),
+      .wr_scratch(pipe_wr_scratch),
       .wr_state(wr_state),
-      .gr_valid(asg_gr_valid),
-      .gr_data(asg_gr_data),
+      .gr_valid(pipe_gr_valid),
+      .gr_data(pipe_gr_data),
       .pipe_idle(pipe_idle),
       .pipe_cl(pipe_cl),
       .pipe_gl(pipe_gl),
-      .pipe_wsum_n(pipe_wsum_n),
-      .pipe_wsum_b(pipe_wsum_b),
-      .pipe_lsum_n(pipe_lsum_n),
-      .pipe_lsum_b(pipe_lsum_b),
-      .pipe_bsum_n(pipe_bsum_n),
-      .pipe_bsum_b(pipe_bsum_b),
+      .pipe_bl(pipe_bl),
       .pipe_rsum(pipe_rsum),
-      .pipe_nshare(pipe_nshare),
+      .pipe_sums(pipe_sums),
       .pipe_cut_found(pipe_cut_found),
       .pipe_cut_index(pipe_cut_index),
-      .pipe_bal_valid(pipe_bal_valid),
-      .pipe_bal_best(pipe_bal_best),
-      .pipe_bal_phase(pipe_bal_phase),
-      .pipe_bal_claim(pipe_bal_claim),
-      .pipe_bal_flip(bal_flip),
       .pipe_drop_valid(asg_ploam_drop_valid),
       .pipe_drop_index(drop_index),
       .pipe_drop_reason(asg_ploam_drop_reason)
   );
 
+  // per-ONU flags and wants of the job
+  wire sel_p1 = pipe_pass == LR_PASS_1;
+  wire sel_lap = asg_state_q == ST_SCAN;
+
+  lr_asg_onu #(
+      .NONU(NONU)
+  ) u_onu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .onu_init(job_init),
+      .flag_re(p1_flag_re || pipe_flag_re || lap_flag_re),
+      .flag_read_onu(sel_p1 ? p1_flag_read_onu : sel_lap ? lap_flag_read_onu : pipe_flag_read_onu),
+      .flag_use_onu(sel_p1 ? p1_flag_use_onu : sel_lap ? lap_flag_use_onu : pipe_flag_use_onu),
+      .flag_data(onu_flags),
+      .flag_we(sel_p1 ? (p1_flag_use && (|p1_flag_set)) : pipe_flag_we),
+      .flag_set(sel_p1 ? p1_flag_set : pipe_flag_set),
+      .want_re(pipe_want_re || lap_want_re),
+      .want_read_onu(sel_lap ? lap_want_read_onu : pipe_want_read_onu),
+      .want_use_onu(sel_lap ? lap_want_use_onu : pipe_want_use_onu),
+      .want_data(onu_want),
+      .want_we(pipe_want_we),
+      .want_wdata(pipe_want_wdata)
+  );
+
+  // lap scan and the round arithmetic
+  wire lap_start = (asg_state_q == ST_SPREAD) && round_done;
+  wire lap_done;
+  wire lap_busy;
+  wire lap_cut_words;
+  wire [LR_AS_ND_W-1:0] lap_ndw;
+  wire [LR_AS_ND_W-1:0] lap_nbw;
+  wire lap_full;
+
+  lr_asg_lap #(
+      .NONU(NONU)
+  ) u_lap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lap_start(lap_start),
+      .lap_ls(job_ls_q),
+      .lap_ld(job_ld_q),
+      .lap_k(round_k),
+      .lap_cl(pipe_cl),
+      .lap_gl(pipe_gl),
+      .lap_bl(pipe_bl),
+      .lap_overhead(job_overhead_q),
+      .flag_re(lap_flag_re),
+      .flag_read_onu(lap_flag_read_onu),
+      .flag_use_onu(lap_flag_use_onu),
+      .flag_data(onu_flags),
+      .want_re(lap_want_re),
+      .want_read_onu(lap_want_read_onu),
+      .want_use_onu(lap_want_use_onu),
+      .want_data(onu_want),
+      .lap_busy(lap_busy),
+      .lap_done(lap_done),
+      .lap_scan(lap_scan),
+      .lap_cut_words(lap_cut_words),
+      .lap_ndw(lap_ndw),
+      .lap_nbw(lap_nbw),
+      .lap_full(lap_full)
+  );
+
   wire issuing = (asg_state_q == ST_P1) || (asg_state_q == ST_P2) || (asg_state_q == ST_P3) ||
       (asg_state_q == ST_P4);
   wire last_issue = asg_count_q[IW-1:0] == LAST_INDEX;
-  wire drained = pipe_idle && !rd_valid_q && (p1_valid_q == 3'd0);
+  wire drained = pipe_idle && !p1_busy && !rd_valid_q && (p1_valid_q == 3'd0);
+  wire [2:0] round_xf;
+  wire [2:0] round_xh;
+  wire [LR_AS_RA_W-1:0] round_ra;
+  wire pool_start = (asg_state_q == ST_P2END) && drained && job_rstart_q;
+  wire spread_start = (asg_state_q == ST_P3END) && drained;
+  wire period_start = (asg_state_q == ST_SCAN) && lap_done;
 
-  // class words left for sharing
-  wire best_pass = (asg_state_q == ST_P3END) || (asg_state_q == ST_DIVB);
-  wire signed [CL_W+1:0] share_words = $signed(
-      {pipe_cl[CL_W-1], pipe_cl[CL_W-1], pipe_cl}
-  ) - $signed(
-      {{(CL_W + 2 - LR_AS_RSUM_W) {1'b0}}, pipe_rsum}
-  ) - $signed(
-      {{(CL_W + 2 - LR_AS_LSUM_W) {1'b0}}, best_pass ? pipe_lsum_b : pipe_lsum_n}
-  );
-  wire [LR_WORD_W-1:0] share_clip = (share_words <= 0) ? {LR_WORD_W{1'b0}} :
-      (|share_words[CL_W:LR_WORD_W]) ? {LR_WORD_W{1'b1}} : share_words[LR_WORD_W-1:0];
-
-  // register the class words, then the numerator, before the division starts
-  reg [LR_WORD_W-1:0] share_clip_q;
-  reg [Q_W-1:0] div_num_q;
-  reg [LR_AS_WSUM_W-1:0] div_den_q;
-  reg [1:0] div_prep_q;
-
-  // numerator in 1/65,536 word, clamped to the divider width
-  wire signed [LR_AS_BSUM_W-1:0] share_banked = best_pass ? pipe_bsum_b : pipe_bsum_n;
-  wire signed [NUM_W-1:0] share_num = $signed(
-      {{(NUM_W - LR_WORD_W - 16) {1'b0}}, share_clip_q, 16'd0}
-  ) + $signed(
-      {{(NUM_W - REM_W) {1'b0}}, best_pass ? cur_mb : cur_mn}
-  ) - $signed(
-      {share_banked[LR_AS_BSUM_W-1], share_banked[LR_AS_BSUM_W-1], share_banked, 8'd0}
-  );
-  wire share_num_big = share_num > $signed({{(NUM_W - Q_W) {1'b0}}, {Q_W{1'b1}}});
-  wire [Q_W-1:0] div_num = (share_num <= 0) ? {Q_W{1'b0}} : share_num_big ? {Q_W{1'b1}} :
-      share_num[Q_W-1:0];
-  wire [LR_AS_WSUM_W-1:0] div_den = best_pass ? pipe_wsum_b : pipe_wsum_n;
-
-  always @(posedge clk) begin
-    share_clip_q <= share_clip;
-    div_num_q <= div_num;
-    div_den_q <= div_den;
-  end
-
-  wire div_skip = div_den_q == {LR_AS_WSUM_W{1'b0}};
-  wire div_decide = ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) && (div_prep_q == 2'd1);
-  wire div_start = div_decide && !div_skip;
-
-  // keep the class words of each pass, passed on at once if the division is skipped
-  reg [LR_WORD_W-1:0] share_n_q;
-  reg [LR_WORD_W-1:0] share_b_q;
-  always @(posedge clk) begin
-    if (div_decide && (asg_state_q == ST_DIVN)) share_n_q <= share_clip_q;
-    if (div_decide && (asg_state_q == ST_DIVB)) share_b_q <= share_clip_q;
-  end
-  assign sl_init = div_decide ? share_clip_q : (asg_state_q == ST_DIVN) ? share_n_q : share_b_q;
-
-  // balance the phase groups of both classes
-  wire bal_scan_start = (asg_state_q == ST_P2END) && drained;
-  wire bal_scan_done;
-  wire [PW-1:0] bal_new_sn;
-  wire [PW-1:0] bal_new_dn;
-  wire [MW-1:0] bal_new_an;
-  wire [PW-1:0] bal_new_sb;
-  wire [PW-1:0] bal_new_db;
-  wire [MW-1:0] bal_new_ab;
-
-  lr_asg_bal #(
-      .NPORT(NPORT)
-  ) u_bal (
+  lr_asg_round #(
+      .NONU(NONU)
+  ) u_round (
       .clk(clk),
       .rst_n(rst_n),
-      .bal_ready(bal_ready),
-      .bal_port(job_port_q),
-      .bal_frame(job_frame_q[PW-1:0]),
-      .bal_lc_n(pipe_lsum_n),
-      .bal_lc_b(pipe_lsum_b),
-      .bal_commit(port_commit),
-      .bal_clear(job_init),
-      .bal_period(cur_period),
-      .bal_enable(cur_period == cur_me),
-      .bal_src_n(cur_sn),
-      .bal_dst_n(cur_dn),
-      .bal_amt_n(port_rdata[LR_PS_AN_LSB+:MW]),
-      .bal_src_b(cur_sb),
-      .bal_dst_b(cur_db),
-      .bal_amt_b(port_rdata[LR_PS_AB_LSB+:MW]),
-      .bal_valid(pipe_bal_valid),
-      .bal_best(pipe_bal_best),
-      .bal_phase(pipe_bal_phase),
-      .bal_claim(pipe_bal_claim),
-      .bal_flip(bal_flip),
-      .bal_scan_start(bal_scan_start),
-      .bal_scan_done(bal_scan_done),
-      .bal_new_src_n(bal_new_sn),
-      .bal_new_dst_n(bal_new_dn),
-      .bal_new_amt_n(bal_new_an),
-      .bal_new_src_b(bal_new_sb),
-      .bal_new_dst_b(bal_new_db),
-      .bal_new_amt_b(bal_new_ab)
-  );
-  wire div_done;
-  wire div_busy;
-  wire [Q_W-1:0] div_quot;
-  wire [REM_W-1:0] div_rem;
-
-  lr_asg_div #(
-      .NUM_W(Q_W),
-      .DEN_W(REM_W)
-  ) u_div (
-      .clk(clk),
-      .rst_n(rst_n),
-      .div_start(div_start),
-      .div_num(div_num_q),
-      .div_den(div_den_q),
-      .div_busy(div_busy),
-      .div_done(div_done),
-      .div_quot(div_quot),
-      .div_rem(div_rem)
+      .round_flush(abort_go),
+      .round_pool_start(pool_start),
+      .round_spread_start(spread_start),
+      .round_period_start(period_start),
+      .round_done(round_done),
+      .round_start(job_rstart_q),
+      .round_ontime(job_ontime_q),
+      .round_ej(job_ej_q),
+      .round_fl(job_fl_q),
+      .round_hmax(job_hmax_q),
+      .round_nw(qwn_job_win_count),
+      .round_cur(job_cur_q),
+      .round_cl(pipe_cl),
+      .round_cl2(job_cl2_q),
+      .round_gl(pipe_gl),
+      .round_bl(pipe_bl),
+      .round_rsum(pipe_rsum),
+      .round_sums(pipe_sums),
+      .round_ndw(lap_ndw),
+      .round_nbw(lap_nbw),
+      .round_full(lap_full),
+      .round_qn(round_qn),
+      .round_qb(round_qb),
+      .round_k(round_k),
+      .round_xf(round_xf),
+      .round_xh(round_xh),
+      .round_ra(round_ra)
   );
 
-  // service period for the next job, lowered only with half the descriptors spare
-  wire [CNT_W-2:0] slots = pipe_gl[CNT_W-1] ? {(CNT_W - 1) {1'b0}} : pipe_gl[CNT_W-2:0];
-  reg [2:0] period_fit;
-  reg [2:0] period_spare;
-  integer e;
-  always @(*) begin
-    period_fit   = 3'd6;
-    period_spare = 3'd6;
-    for (e = 6; e >= 0; e = e - 1) begin
-      if ({{(CNT_W + 5 - LR_AS_NSH_W) {1'b0}}, pipe_nshare, 1'b0} <= ({7'd0, slots} << e)) begin
-        period_fit = e[2:0];
-      end
-      if ({{(CNT_W + 4 - LR_AS_NSH_W) {1'b0}}, pipe_nshare, 2'b00} <= ({7'd0, slots} << e)) begin
-        period_spare = e[2:0];
-      end
-    end
-  end
-  wire [2:0] period_next = (period_fit >= cur_period) ? period_fit :
-      (period_spare < cur_period) ? period_spare : cur_period;
-
-  // ---------------------------------------------------------------------
-  // Sequencer
-  // ---------------------------------------------------------------------
-
+  // step the job
   wire abortable = (asg_state_q != ST_INIT) && (asg_state_q != ST_IDLE) &&
       (asg_state_q != ST_P4) && (asg_state_q != ST_P4END) && (asg_state_q != ST_DONE);
   assign abort_go = job_abort && abortable;
   wire p4_go = (asg_state_q == ST_P4WAIT) && !bpl_busy && !abort_go;
   wire fb_go = (asg_state_q == ST_FBWAIT) && !bpl_busy && !abort_go;
   assign pass_init = ((asg_state_q == ST_P1END) && drained && job_map) ||
-      ((asg_state_q == ST_DIVN) && div_decide && div_skip) || ((asg_state_q == ST_DIVN) && div_done) ||
-      p4_go;
+      ((asg_state_q == ST_P2END) && drained && !job_rstart_q) ||
+      ((asg_state_q == ST_POOL) && round_done) || p4_go;
 
   // current pass index
-  reg [IW-1:0] issue_index;
-  always @(*) begin
-    case (asg_state_q)
-      ST_P2:   issue_index = cur_r2 + asg_count_q[IW-1:0];
-      ST_P3:   issue_index = cur_r3 + asg_count_q[IW-1:0];
-      ST_P4:   issue_index = cur_r4 + asg_count_q[IW-1:0];
-      default: issue_index = asg_count_q[IW-1:0];
-    endcase
-  end
+  wire [IW-1:0] issue_index = (asg_state_q == ST_P2) ? cur_r2 + asg_count_q[IW-1:0] :
+      asg_count_q[IW-1:0];
 
-  // step the job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asg_state_q <= ST_INIT;
@@ -582,24 +655,12 @@ module lr_asg #(
       asg_plan_start_q <= 1'b0;
       asg_plan_end_q <= 1'b0;
       asg_job_done_q <= 1'b0;
-      div_prep_q <= 2'd0;
       new_r2_q <= {IW{1'b0}};
-      new_r3_q <= {IW{1'b0}};
-      new_r4_q <= {IW{1'b0}};
-      new_period_q <= 3'd0;
-      new_qn_q <= {Q_W{1'b0}};
-      new_qb_q <= {Q_W{1'b0}};
-      new_mn_q <= {REM_W{1'b0}};
-      new_mb_q <= {REM_W{1'b0}};
+      job_cl2_q <= {CL_W{1'b0}};
     end else begin
       asg_plan_start_q <= 1'b0;
       asg_plan_end_q   <= 1'b0;
       asg_job_done_q   <= 1'b0;
-      if ((asg_state_q == ST_DIVN) || (asg_state_q == ST_DIVB)) begin
-        if (div_prep_q != 2'd3) div_prep_q <= div_prep_q + 1'b1;
-      end else begin
-        div_prep_q <= 2'd0;
-      end
       if (issuing) begin
         asg_count_q <= asg_count_q + 1'b1;
       end
@@ -616,7 +677,7 @@ module lr_asg #(
       end else begin
         case (asg_state_q)
           ST_INIT: begin
-            if (last_issue && bal_ready) begin
+            if (last_issue) begin
               asg_state_q <= ST_IDLE;
               asg_init_q  <= 1'b1;
             end
@@ -660,37 +721,24 @@ module lr_asg #(
           ST_P2END: begin
             if (drained) begin
               new_r2_q <= pipe_cut_found ? pipe_cut_index : cur_r2 + 1'b1;
-              new_period_q <= period_next;
-              asg_state_q <= ST_DIVN;
+              job_cl2_q <= pipe_cl;
+              asg_state_q <= job_rstart_q ? ST_POOL : ST_P3;
             end
           end
-          ST_DIVN: begin
-            if (div_decide && div_skip) begin
-              new_qn_q <= {Q_W{1'b0}};
-              new_mn_q <= {REM_W{1'b0}};
-              asg_state_q <= ST_P3;
-            end else if (div_done) begin
-              new_qn_q <= div_quot;
-              new_mn_q <= div_rem;
-              asg_state_q <= ST_P3;
-            end
+          ST_POOL: begin
+            if (round_done) asg_state_q <= ST_P3;
           end
           ST_P3END: begin
-            if (drained) begin
-              new_r3_q <= pipe_cut_found ? pipe_cut_index : cur_r3 + 1'b1;
-              asg_state_q <= ST_DIVB;
-            end
+            if (drained) asg_state_q <= ST_SPREAD;
           end
-          ST_DIVB: begin
-            if (div_decide && div_skip) begin
-              new_qb_q <= {Q_W{1'b0}};
-              new_mb_q <= {REM_W{1'b0}};
-              asg_state_q <= ST_P4WAIT;
-            end else if (div_done) begin
-              new_qb_q <= div_quot;
-              new_mb_q <= div_rem;
-              asg_state_q <= ST_P4WAIT;
-            end
+          ST_SPREAD: begin
+            if (round_done) asg_state_q <= ST_SCAN;
+          end
+          ST_SCAN: begin
+            if (lap_done) asg_state_q <= ST_PERIOD;
+          end
+          ST_PERIOD: begin
+            if (round_done) asg_state_q <= ST_P4WAIT;
           end
           ST_P4WAIT: begin
             if (p4_go) begin
@@ -701,7 +749,6 @@ module lr_asg #(
           end
           ST_P4END: begin
             if (drained) begin
-              new_r4_q <= pipe_cut_found ? pipe_cut_index : cur_r4 + 1'b1;
               asg_state_q <= ST_DONE;
               asg_job_done_q <= 1'b1;
               asg_plan_end_q <= 1'b1;
@@ -719,8 +766,8 @@ module lr_asg #(
   // follow the pass of the data in flight
   always @(*) begin
     case (asg_state_q)
-      ST_P2, ST_P2END, ST_DIVN: pipe_pass = LR_PASS_2;
-      ST_P3, ST_P3END, ST_DIVB, ST_P4WAIT: pipe_pass = LR_PASS_3;
+      ST_P2, ST_P2END, ST_POOL: pipe_pass = LR_PASS_2;
+      ST_P3, ST_P3END, ST_SPREAD, ST_SCAN, ST_PERIOD, ST_P4WAIT: pipe_pass = LR_PASS_3;
       ST_P4, ST_P4END: pipe_pass = LR_PASS_4;
       default: pipe_pass = LR_PASS_1;
     endcase
@@ -747,28 +794,24 @@ module lr_asg #(
     rd_index_q  <= issue_index;
   end
 
-  // ---------------------------------------------------------------------
-  // Port state
-  // ---------------------------------------------------------------------
-
+  // new port state of the job
+  wire [OW:0] new_ld = job_ld_q + lap_scan[LR_SCAN_NT_LSB+:OW+1];
   wire [PS_W-1:0] port_new;
   assign port_new[LR_PS_R2_LSB+:10] = {{(10 - IW) {1'b0}}, new_r2_q};
-  assign port_new[LR_PS_R3_LSB+:10] = {{(10 - IW) {1'b0}}, new_r3_q};
-  assign port_new[LR_PS_R4_LSB+:10] = {{(10 - IW) {1'b0}}, new_r4_q};
-  assign port_new[LR_PS_E_LSB+:3] = new_period_q;
-  assign port_new[LR_PS_QN_LSB+:Q_W] = new_qn_q;
-  assign port_new[LR_PS_QB_LSB+:Q_W] = new_qb_q;
-  assign port_new[LR_PS_MN_LSB+:REM_W] = new_mn_q;
-  assign port_new[LR_PS_MB_LSB+:REM_W] = new_mb_q;
-  assign port_new[LR_PS_ME_LSB+:3] = cur_period;
-  assign port_new[LR_PS_SN_LSB+:PW] = bal_new_sn;
-  assign port_new[LR_PS_DN_LSB+:PW] = bal_new_dn;
-  assign port_new[LR_PS_AN_LSB+:MW] = bal_new_an;
-  assign port_new[LR_PS_SB_LSB+:PW] = bal_new_sb;
-  assign port_new[LR_PS_DB_LSB+:PW] = bal_new_db;
-  assign port_new[LR_PS_AB_LSB+:MW] = bal_new_ab;
+  assign port_new[LR_PS_E_LSB+:3] = job_ej_q;
+  assign port_new[LR_PS_XF_LSB+:3] = round_xf;
+  assign port_new[LR_PS_XH_LSB+:3] = round_xh;
+  assign port_new[LR_PS_RV] = 1'b1;
+  assign port_new[LR_PS_RB] = job_bank_q;
+  assign port_new[LR_PS_RF_LSB+:LR_FNUM_W] = job_rf_q;
+  assign port_new[LR_PS_RA_LSB+:LR_AS_RA_W] = round_ra;
+  assign port_new[LR_PS_LS_LSB+:8] = {{(8 - OW) {1'b0}}, job_ls_q};
+  assign port_new[LR_PS_LD_LSB+:9] = {{(8 - OW) {1'b0}}, new_ld};
+  assign port_new[LR_PS_CUT] = lap_scan[LR_SCAN_CUT] && lap_cut_words;
+  assign port_new[LR_PS_QN_LSB+:Q_W] = job_qn;
+  assign port_new[LR_PS_QB_LSB+:Q_W] = job_qb;
 
-  assign port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
+  wire port_commit = (asg_state_q == ST_DONE) && asg_job_done_q && job_map && !asg_aborted_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asg_aborted_q <= 1'b0;
@@ -779,47 +822,31 @@ module lr_asg #(
     end
   end
 
-  // Keep the base and pending copies of each port in a small RAM. The base
-  // copy is written when pass 4 starts, the job being past its abort point,
-  // and the pending copy when the job ends.
-  wire port_init = (asg_state_q == ST_INIT) && (asg_count_q < PORT_ROWS);
-  wire port_read = job_go;
-  wire port_base_write = p4_go;
-  reg [PI:0] port_addr;
-  reg [PS_W-1:0] port_wdata;
-  always @(*) begin
-    port_addr  = {job_port_q[PI-1:0], 1'b0};
-    port_wdata = job_cur_q;
-    if (port_init) begin
-      port_addr  = asg_count_q[PI:0];
-      port_wdata = {PS_W{1'b0}};
-    end else if (port_read) begin
-      port_addr = {start_port, port_apply_q[start_port]};
-    end else if (port_commit) begin
-      port_addr  = {job_port_q[PI-1:0], 1'b1};
-      port_wdata = port_new;
+  // Write the base copy when pass 4 starts, the job being past its abort
+  // point, and the pending copy when the job ends.
+  integer p;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < NPORT; p = p + 1) begin
+        port_base_q[p] <= {PS_W{1'b0}};
+        port_pend_q[p] <= {PS_W{1'b0}};
+      end
+    end else begin
+      for (p = 0; p < NPORT; p = p + 1) begin
+        if (p4_go && (job_port_q == p[LR_PORT_W-1:0])) port_base_q[p] <= job_cur_q;
+        if (port_commit && (job_port_q == p[LR_PORT_W-1:0])) port_pend_q[p] <= port_new;
+      end
     end
   end
 
-  lr_spram #(
-      .DEPTH(2 * NPORT),
-      .WIDTH(PS_W)
-  ) u_port_state (
-      .clk(clk),
-      .ram_ce(port_init || port_read || port_base_write || port_commit),
-      .ram_we(port_init || port_base_write || port_commit),
-      .ram_addr(port_addr),
-      .ram_wdata(port_wdata),
-      .ram_rdata(port_rdata)
-  );
-
   // keep the map-use flags
-  integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_apply_q <= {NPORT{1'b0}};
       port_wrote_q <= {NPORT{1'b0}};
+      port_apply_job_q <= 1'b0;
     end else begin
+      if (job_go) port_apply_job_q <= port_apply_q[start_port];
       for (p = 0; p < NPORT; p = p + 1) begin
         if (map_co_valid[p] && (port_wrote_q[p] || (p4_go && (job_port_q == p[LR_PORT_W-1:0])))) begin
           port_apply_q[p] <= map_co_used[p];
@@ -831,16 +858,16 @@ module lr_asg #(
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Tables
-  // ---------------------------------------------------------------------
-
-  wire x_write = wr_valid && ((pipe_pass == LR_PASS_1) || (pipe_pass == LR_PASS_3));
+  // tables
+  wire p1_write = p1_out_valid && job_map;
+  wire x_write = p1_write || (pipe_wr_valid && (pipe_pass == LR_PASS_3));
   wire x_read = (asg_state_q == ST_P2) || (asg_state_q == ST_P4);
-  wire y_write = wr_valid && (pipe_pass == LR_PASS_2);
+  wire y_write = pipe_wr_valid && (pipe_pass == LR_PASS_2);
   wire y_read = asg_state_q == ST_P3;
-  wire state_write = wr_valid && (pipe_pass == LR_PASS_4);
+  wire state_write = pipe_wr_valid && (pipe_pass == LR_PASS_4);
   wire state_read = p1_valid_q[2] && job_map;
+  wire [IW-1:0] wr_index = p1_out_valid ? p1_out_index : pipe_wr_index;
+  wire [LR_SC_W-1:0] wr_scratch = p1_out_valid ? p1_out_rec : pipe_wr_scratch;
 
   lr_spram #(
       .DEPTH(NALLOC),
@@ -886,22 +913,23 @@ module lr_asg #(
     end
   endgenerate
 
-  // ---------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------
-
+  // outputs
   reg [2:0] pass_shown;
   always @(*) begin
     case (asg_state_q)
       ST_SETUP, ST_FBWAIT, ST_P1: pass_shown = LR_PASS_1;
       ST_P1END: pass_shown = (asg_p1_seen_q && job_map) ? LR_PASS_2 : LR_PASS_1;
-      ST_P2, ST_P2END, ST_DIVN: pass_shown = LR_PASS_2;
-      ST_P3, ST_P3END, ST_DIVB, ST_P4WAIT: pass_shown = LR_PASS_3;
+      ST_P2, ST_P2END, ST_POOL: pass_shown = LR_PASS_2;
+      ST_P3, ST_P3END, ST_SPREAD, ST_SCAN, ST_PERIOD, ST_P4WAIT: pass_shown = LR_PASS_3;
       ST_P4, ST_P4END: pass_shown = LR_PASS_4;
       default: pass_shown = LR_PASS_IDLE;
     endcase
   end
 
+  wire p1_record = p1_out_rec[LR_SC_VALID] && ((p1_out_rec[LR_SC_REG_LSB+:LR_WORD_W] != 0) ||
+      (p1_out_rec[LR_SC_ANC_LSB+:LR_WORD_W] != 0));
+  assign asg_gr_valid = (p1_out_valid && !job_map && p1_record) || pipe_gr_valid;
+  assign asg_gr_data = p1_out_valid ? record_of(p1_out_index, p1_out_rec) : pipe_gr_data;
   assign asg_init_done = asg_init_q;
   assign asg_busy = (asg_state_q != ST_INIT) && (asg_state_q != ST_IDLE);
   assign asg_pass = pass_shown;
@@ -920,9 +948,37 @@ module lr_asg #(
   assign asg_ploam_drop_port = job_port_q;
   assign asg_ploam_drop_alloc = {{(LR_ALLOC_W - IW) {1'b0}}, drop_index};
 
+  // ONU at a lap position, its address bits reversed
+  function automatic [OW-1:0] reverse;
+    input [OW-1:0] position;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < OW; bit_index = bit_index + 1) begin
+        reverse[bit_index] = position[OW-1-bit_index];
+      end
+    end
+  endfunction
+
+  function automatic [LR_GR_W-1:0] record_of;
+    input [IW-1:0] index;
+    input [LR_SC_W-1:0] rec;
+    begin
+      record_of = {LR_GR_W{1'b0}};
+      record_of[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = {{(LR_ALLOC_W - IW) {1'b0}}, index};
+      record_of[LR_GR_ONU_LSB+:LR_ONU_W] = rec[LR_SC_ONU_LSB+:LR_ONU_W];
+      record_of[LR_GR_PROF_LSB+:LR_PROF_W] = rec[LR_SC_PROF_LSB+:LR_PROF_W];
+      record_of[LR_GR_SIZE_LSB+:LR_WORD_W] = rec[LR_SC_REG_LSB+:LR_WORD_W];
+      record_of[LR_GR_ANCHOR_LSB+:LR_WORD_W] = rec[LR_SC_ANC_LSB+:LR_WORD_W];
+      if (rec[LR_SC_ANC_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}}) begin
+        record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
+      end
+      record_of[LR_GR_RREQ]  = !rec[LR_SC_TM];
+      record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
+    end
+  endfunction
+
   // The frame-start flag of the job and the port configuration fields that
   // other units own are not needed by the engine.
-  wire asg_unused = ^{job_dba_first, div_busy, csr_pcfg, start_pcfg, bal_scan_done};
-
+  wire asg_unused = ^{job_dba_first, csr_pcfg, start_pcfg, lap_busy};
 
 endmodule

@@ -1,4 +1,4 @@
-// Assignment engine allocation pipeline
+// Assignment engine passes 2 to 4
 module lr_asg_pipe #(
     parameter integer NALLOC = 1024,
     parameter integer NONU   = 256
@@ -6,36 +6,42 @@ module lr_asg_pipe #(
     clk,
     rst_n,
     pipe_pass,
-    pipe_kind,
-    pipe_apply,
-    pipe_frame,
     pipe_tag,
-    pipe_period,
-    pipe_cycle,
     pipe_overhead,
-    pipe_qn_prev,
-    pipe_qb_prev,
-    pipe_qn_new,
-    pipe_qb_new,
     pipe_job_init,
     pipe_cl_init,
     pipe_gl_init,
     pipe_bl_init,
     pipe_pass_init,
-    pipe_sl_init,
     pipe_flush,
-    pipe_onu_en,
     pipe_win_count,
-    p1_valid,
-    p1_index,
-    p1_cfg,
-    p1_rpt_demand,
-    p1_tme_demand,
-    p1_state,
-    p1_ploam,
+    pipe_round,
+    pipe_round_start,
+    pipe_lap,
+    pipe_scan,
+    p1_charge,
+    p1_charge_cost,
+    p1_charge_desc,
+    p1_charge_burst,
+    p1_al,
+    p1_ad,
+    p1_ho,
+    p1_hb,
     sc_valid,
     sc_index,
     sc_rdata,
+    flag_re,
+    flag_read_onu,
+    flag_use_onu,
+    flag_data,
+    flag_we,
+    flag_set,
+    want_re,
+    want_read_onu,
+    want_use_onu,
+    want_data,
+    want_we,
+    want_wdata,
     wr_valid,
     wr_index,
     wr_scratch,
@@ -45,21 +51,11 @@ module lr_asg_pipe #(
     pipe_idle,
     pipe_cl,
     pipe_gl,
-    pipe_wsum_n,
-    pipe_wsum_b,
-    pipe_lsum_n,
-    pipe_lsum_b,
-    pipe_bsum_n,
-    pipe_bsum_b,
+    pipe_bl,
     pipe_rsum,
-    pipe_nshare,
+    pipe_sums,
     pipe_cut_found,
     pipe_cut_index,
-    pipe_bal_valid,
-    pipe_bal_best,
-    pipe_bal_phase,
-    pipe_bal_claim,
-    pipe_bal_flip,
     pipe_drop_valid,
     pipe_drop_index,
     pipe_drop_reason
@@ -71,40 +67,62 @@ module lr_asg_pipe #(
   localparam integer IW = $clog2(NALLOC);
   localparam integer OW = $clog2(NONU);
   localparam integer OH_W = 10;
+  localparam integer CL_W = LR_AS_CL_W;
+  localparam integer CNT_W = LR_AS_CNT_W;
+  localparam integer DEF_W = LR_AS_DEF_W;
+  localparam integer ACC_W = LR_AS_ACC_W;
+  localparam integer Q_W = LR_AS_Q_W;
+  localparam integer WD = LR_WORD_W;
+  localparam integer K_W = LR_AS_K_W;
+  localparam integer PROD_W = LR_AS_PROD_W;
+  localparam integer MUL_W = Q_W + 16;
+  localparam integer YW = WD + 3;
+  localparam integer WS_W = LR_AS_WS_W;
+  localparam integer ND_W = LR_AS_ND_W;
+  localparam integer RM_W = LR_SC_RM_W;
+  localparam signed [DEF_W-1:0] DEF_MAX = {1'b0, {(DEF_W - 1) {1'b1}}};
+  localparam signed [DEF_W-1:0] DEF_MIN = {1'b1, {(DEF_W - 1) {1'b0}}};
+  localparam integer ROUND_W = LR_RD_W;
 
   input wire clk;
   input wire rst_n;
   input wire [2:0] pipe_pass;
-  input wire pipe_kind;
-  input wire pipe_apply;
-  input wire [LR_AS_PH_W-1:0] pipe_frame;
   input wire [LR_DTAG_W-1:0] pipe_tag;
-  input wire [2:0] pipe_period;
-  input wire [LR_DBA_W-1:0] pipe_cycle;
   input wire [4*OH_W-1:0] pipe_overhead;
-  input wire [LR_AS_Q_W-1:0] pipe_qn_prev;
-  input wire [LR_AS_Q_W-1:0] pipe_qb_prev;
-  input wire [LR_AS_Q_W-1:0] pipe_qn_new;
-  input wire [LR_AS_Q_W-1:0] pipe_qb_new;
   input wire pipe_job_init;
-  input wire [LR_AS_CL_W-1:0] pipe_cl_init;
-  input wire [LR_AS_CNT_W-1:0] pipe_gl_init;
-  input wire [LR_AS_CNT_W-1:0] pipe_bl_init;
+  input wire [CL_W-1:0] pipe_cl_init;
+  input wire [CNT_W-1:0] pipe_gl_init;
+  input wire [CNT_W-1:0] pipe_bl_init;
   input wire pipe_pass_init;
-  input wire [LR_WORD_W-1:0] pipe_sl_init;
   input wire pipe_flush;
-  input wire [NONU-1:0] pipe_onu_en;
   input wire [1:0] pipe_win_count;
-  input wire p1_valid;
-  input wire [IW-1:0] p1_index;
-  input wire [LR_CFG_W-1:0] p1_cfg;
-  input wire [LR_OCC_W-1:0] p1_rpt_demand;
-  input wire [LR_OCC_W-1:0] p1_tme_demand;
-  input wire [LR_AST_W-1:0] p1_state;
-  input wire p1_ploam;
+  input wire [ROUND_W-1:0] pipe_round;
+  input wire pipe_round_start;
+  input wire [LR_LAP_W-1:0] pipe_lap;
+  input wire [LR_SCAN_W-1:0] pipe_scan;
+  input wire p1_charge;
+  input wire [CL_W-1:0] p1_charge_cost;
+  input wire [3:0] p1_charge_desc;
+  input wire [3:0] p1_charge_burst;
+  input wire [LR_AS_ASUM_W-1:0] p1_al;
+  input wire [CNT_W-1:0] p1_ad;
+  input wire [LR_AS_RSUM_W-1:0] p1_ho;
+  input wire [CNT_W-1:0] p1_hb;
   input wire sc_valid;
   input wire [IW-1:0] sc_index;
   input wire [LR_SC_W-1:0] sc_rdata;
+  output wire flag_re;
+  output wire [OW-1:0] flag_read_onu;
+  output wire [OW-1:0] flag_use_onu;
+  input wire [LR_AF_W-1:0] flag_data;
+  output wire flag_we;
+  output wire [LR_AF_W-1:0] flag_set;
+  output wire want_re;
+  output wire [OW-1:0] want_read_onu;
+  output wire [OW-1:0] want_use_onu;
+  input wire [LR_WR_W-1:0] want_data;
+  output wire want_we;
+  output reg [LR_WR_W-1:0] want_wdata;
   output reg wr_valid;
   output reg [IW-1:0] wr_index;
   output reg [LR_SC_W-1:0] wr_scratch;
@@ -112,234 +130,53 @@ module lr_asg_pipe #(
   output reg gr_valid;
   output reg [LR_GR_W-1:0] gr_data;
   output wire pipe_idle;
-  output wire [LR_AS_CL_W-1:0] pipe_cl;
-  output wire [LR_AS_CNT_W-1:0] pipe_gl;
-  output wire [LR_AS_WSUM_W-1:0] pipe_wsum_n;
-  output wire [LR_AS_WSUM_W-1:0] pipe_wsum_b;
-  output wire [LR_AS_LSUM_W-1:0] pipe_lsum_n;
-  output wire [LR_AS_LSUM_W-1:0] pipe_lsum_b;
-  output wire [LR_AS_BSUM_W-1:0] pipe_bsum_n;
-  output wire [LR_AS_BSUM_W-1:0] pipe_bsum_b;
+  output wire [CL_W-1:0] pipe_cl;
+  output wire [CNT_W-1:0] pipe_gl;
+  output wire [CNT_W-1:0] pipe_bl;
   output wire [LR_AS_RSUM_W-1:0] pipe_rsum;
-  output wire [LR_AS_NSH_W-1:0] pipe_nshare;
+  output wire [LR_SUMS_W-1:0] pipe_sums;
   output wire pipe_cut_found;
   output wire [IW-1:0] pipe_cut_index;
-  output wire pipe_bal_valid;
-  output wire pipe_bal_best;
-  output wire [LR_AS_PH_W-1:0] pipe_bal_phase;
-  output wire [LR_AS_CLM_W-1:0] pipe_bal_claim;
-  input wire [LR_AS_PH_W-1:0] pipe_bal_flip;
   output reg pipe_drop_valid;
   output reg [IW-1:0] pipe_drop_index;
   output reg [1:0] pipe_drop_reason;
 
-  localparam integer CL_W = LR_AS_CL_W;
-  localparam integer CNT_W = LR_AS_CNT_W;
-  localparam integer DEF_W = LR_AS_DEF_W;
-  localparam integer ACC_W = LR_AS_ACC_W;
-  localparam integer Q_W = LR_AS_Q_W;
-  localparam integer WD = LR_WORD_W;
-  localparam integer PW = LR_AS_PH_W;
-  localparam integer AS_W = LR_AS_ASUM_W;
-  localparam integer PROD_W = LR_WEIGHT_W + Q_W;
-  localparam integer CLM_W = LR_AS_CLM_W;
-  localparam integer YW = WD + 3;
-  localparam [WD-1:0] WORD_MAX = {WD{1'b1}};
-  localparam signed [DEF_W-1:0] DEF_MAX = {1'b0, {(DEF_W - 1) {1'b1}}};
-  localparam signed [DEF_W-1:0] DEF_MIN = {1'b1, {(DEF_W - 1) {1'b0}}};
-  localparam signed [DEF_W:0] ROUND_HALF = 128;
-
-  // job counters
-  reg signed [        CL_W-1:0] cl_q;
-  reg signed [       CNT_W-1:0] gl_q;
-  reg signed [       CNT_W-1:0] bl_q;
-  reg        [LR_AS_RSUM_W-1:0] ho_q;
-  reg signed [       CNT_W-1:0] hb_q;
-  reg signed [       CNT_W-1:0] bd_q;
-  reg        [LR_AS_WSUM_W-1:0] wsum_n_q;
-  reg        [LR_AS_WSUM_W-1:0] wsum_b_q;
-  reg        [LR_AS_LSUM_W-1:0] lsum_n_q;
-  reg        [LR_AS_LSUM_W-1:0] lsum_b_q;
-  reg signed [LR_AS_BSUM_W-1:0] bsum_n_q;
-  reg signed [LR_AS_BSUM_W-1:0] bsum_b_q;
-  reg        [LR_AS_RSUM_W-1:0] rsum_q;
-  reg        [        AS_W-1:0] al_q;
-  reg signed [       CNT_W-1:0] ad_q;
-  reg signed [        CL_W-1:0] pr_q;
-  reg signed [       CNT_W-1:0] gd_q;
-  reg        [          WD-1:0] sl_q;
-  reg signed [             8:0] carry_q;
-  reg        [ LR_AS_NSH_W-1:0] nshare_q;
-  reg                           cut_found_q;
-  reg        [          IW-1:0] cut_index_q;
-
-
-  // ---------------------------------------------------------------------
-  // Pass 1
-  // ---------------------------------------------------------------------
-
-  reg                           q1_valid_q;
-  reg        [          IW-1:0] q1_index_q;
-  reg        [    LR_CFG_W-1:0] q1_cfg_q;
-  reg        [    LR_OCC_W-1:0] q1_rpt_q;
-  reg        [    LR_OCC_W-1:0] q1_tme_q;
-  reg        [    LR_AST_W-1:0] q1_state_q;
-  reg                           q1_ploam_q;
-
-  // capture the pass 1 reads
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q1_valid_q <= 1'b0;
-    end else begin
-      q1_valid_q <= p1_valid && !pipe_flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p1_valid) begin
-      q1_index_q <= p1_index;
-      q1_cfg_q   <= p1_cfg;
-      q1_rpt_q   <= p1_rpt_demand;
-      q1_tme_q   <= p1_tme_demand;
-      q1_state_q <= p1_state;
-      q1_ploam_q <= p1_ploam;
-    end
-  end
-
-  wire q1_cvalid = q1_cfg_q[LR_CFG_VALID];
-  wire [LR_CLASS_W-1:0] q1_class = q1_cfg_q[LR_CFG_CLASS_LSB+:LR_CLASS_W];
-  wire q1_tm = q1_cfg_q[LR_CFG_TM];
-  wire [LR_ONU_W-1:0] q1_onu = q1_cfg_q[LR_CFG_ONU_LSB+:LR_ONU_W];
-  wire [LR_PROF_W-1:0] q1_prof = q1_cfg_q[LR_CFG_PROF_LSB+:LR_PROF_W];
-  wire [LR_SPREAD_W-1:0] q1_spread = q1_cfg_q[LR_CFG_SPREAD_LSB+:LR_SPREAD_W];
-  wire [LR_WEIGHT_W-1:0] q1_wt = q1_cfg_q[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
-  wire [LR_POLL_W-1:0] q1_poll = q1_cfg_q[LR_CFG_POLL_LSB+:LR_POLL_W];
-  wire [WD-1:0] q1_fixed_cfg = q1_cfg_q[LR_CFG_FIXED_LSB+:WD];
-  wire [WD-1:0] q1_assured = q1_cfg_q[LR_CFG_ASSURED_LSB+:WD];
-  wire [WD-1:0] q1_max = q1_cfg_q[LR_CFG_MAX_LSB+:WD];
-  wire [LR_AS_W-1:0] q1_st = pipe_apply ? q1_state_q[LR_AST_W-1:LR_AS_W] : q1_state_q[LR_AS_W-1:0];
-
-  // skip the allocations of disabled ONUs in a map job
-  wire q1_off = (pipe_kind == LR_JOB_MAP) && !pipe_onu_en[q1_onu[OW-1:0]];
-  wire [WD-1:0] q1_fixed = q1_off ? {WD{1'b0}} : q1_fixed_cfg;
-
-  // select demand and fixed words
-  wire [LR_OCC_W-1:0] q1_occ = q1_tm ? q1_tme_q : q1_rpt_q;
-  wire [WD-1:0] q1_dm = q1_off ? {WD{1'b0}} : (|q1_occ[LR_OCC_W-1:WD]) ? WORD_MAX : q1_occ[WD-1:0];
-  wire q1_has_fixed = q1_cvalid && (q1_fixed != {WD{1'b0}});
-  wire q1_spread_on = q1_spread != LR_SPREAD_NONE;
-  wire [WD-1:0] q1_reg = (q1_has_fixed && !q1_spread_on) ? q1_fixed : {WD{1'b0}};
-  wire [WD-1:0] q1_anc = (q1_has_fixed && q1_spread_on) ? q1_fixed : {WD{1'b0}};
-  wire [3:0] q1_count = 4'd1 << q1_spread;
-  wire [OH_W-1:0] q1_oh = pipe_overhead[(q1_prof)*OH_W+:OH_W];
-
-  // cost the fixed grant both ways, the ONU flags being read for stage 2
-  wire [CL_W-1:0] q1_cost_open = q1_spread_on ? {{(CL_W - WD) {1'b0}}, q1_fixed} +
-      ({{(CL_W - OH_W) {1'b0}}, q1_oh} << q1_spread) : {{(CL_W - WD) {1'b0}}, q1_fixed};
-  wire [CL_W-1:0] q1_cost_new = {{(CL_W - WD) {1'b0}}, q1_fixed} + {{(CL_W - OH_W) {1'b0}}, q1_oh};
-  wire [3:0] q1_slots = q1_spread_on ? q1_count : 4'd1;
-
-  // form the pass 1 quantities
-  wire [WD-1:0] q1_dl = (q1_dm > q1_fixed) ? q1_dm - q1_fixed : {WD{1'b0}};
-  wire [WD-1:0] q1_mf = (q1_max > q1_fixed) ? q1_max - q1_fixed : {WD{1'b0}};
-  wire [WD:0] q1_fa = {1'b0, q1_fixed} + {1'b0, q1_assured};
-  wire [WD-1:0] q1_mfa = ({1'b0, q1_max} > q1_fa) ? q1_max - q1_fa[WD-1:0] : {WD{1'b0}};
-  wire [ACC_W-1:0] q1_acc0 = (q1_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
-      q1_st[LR_AS_ACC_LSB+:ACC_W] : {ACC_W{1'b0}};
-  wire [LR_POLL_W:0] q1_age1 = {1'b0, q1_st[LR_AS_AGE_LSB+:LR_POLL_W]} + 1'b1;
-  wire q1_pd = !q1_tm && !q1_off && (q1_poll != {LR_POLL_W{1'b0}}) &&
-      (q1_age1 >= {1'b0, q1_poll}) && (pipe_kind == LR_JOB_MAP);
-
-  reg q2_valid_q;
-  reg [IW-1:0] q2_index_q;
-  reg [LR_SC_W-1:0] q2_rec_q;
-  reg [WD-1:0] q2_dl_q;
-  reg [WD-1:0] q2_mf_q;
-  reg [WD-1:0] q2_assured_q;
-  reg [WD-1:0] q2_mfa_q;
-  reg [ACC_W-1:0] q2_acc0_q;
-  reg q2_fixed_q;
-  reg q2_spread_q;
-  reg [CL_W-1:0] q2_cost_open_q;
-  reg [CL_W-1:0] q2_cost_new_q;
-  reg [3:0] q2_slots_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q2_valid_q <= 1'b0;
-    end else begin
-      q2_valid_q <= q1_valid_q && !pipe_flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q1_valid_q) begin
-      q2_index_q <= q1_index_q;
-      q2_rec_q <= {LR_SC_W{1'b0}};
-      q2_rec_q[LR_SC_VALID] <= q1_cvalid;
-      q2_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W] <= q1_class;
-      q2_rec_q[LR_SC_TM] <= q1_tm;
-      q2_rec_q[LR_SC_ONU_LSB+:LR_ONU_W] <= q1_onu;
-      q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W] <= q1_prof;
-      q2_rec_q[LR_SC_SPREAD_LSB+:LR_SPREAD_W] <= q1_spread;
-      q2_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] <= q1_wt;
-      q2_rec_q[LR_SC_REG_LSB+:WD] <= q1_reg;
-      q2_rec_q[LR_SC_ANC_LSB+:WD] <= q1_anc;
-      q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
-      q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
-      q2_rec_q[LR_SC_PLOAM] <= q1_cvalid && q1_ploam_q && !q1_off && (pipe_kind == LR_JOB_MAP);
-      q2_rec_q[LR_SC_PLREQ] <= q1_ploam_q && (pipe_kind == LR_JOB_MAP);
-      q2_dl_q <= q1_dl;
-      q2_mf_q <= q1_mf;
-      q2_assured_q <= q1_assured;
-      q2_mfa_q <= q1_mfa;
-      q2_acc0_q <= q1_acc0;
-      q2_fixed_q <= q1_has_fixed;
-      q2_spread_q <= q1_spread_on;
-      q2_cost_open_q <= q1_cost_open;
-      q2_cost_new_q <= q1_cost_new;
-      q2_slots_q <= q1_slots;
-    end
-  end
-
-  // limit assured and excess words
-  wire [WD-1:0] q2_aw1 = (q2_dl_q < q2_assured_q) ? q2_dl_q : q2_assured_q;
-  wire [WD-1:0] q2_aw = (q2_aw1 < q2_mf_q) ? q2_aw1 : q2_mf_q;
-  wire [WD+LR_DBA_W-1:0] q2_room = q2_mfa_q * pipe_cycle;
-  wire [WD+LR_DBA_W:0] q2_xr_full = {1'b0, q2_room} - {{(WD + LR_DBA_W + 1 - ACC_W) {1'b0}}, q2_acc0_q};
-  wire [WD-1:0] q2_xr = q2_xr_full[WD+LR_DBA_W] ? {WD{1'b0}} :
-      (|q2_xr_full[WD+LR_DBA_W-1:WD]) ? WORD_MAX : q2_xr_full[WD-1:0];
-
-  reg q3_valid_q;
-  reg [IW-1:0] q3_index_q;
-  reg [LR_SC_W-1:0] q3_rec_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q3_valid_q <= 1'b0;
-    end else begin
-      q3_valid_q <= q2_valid_q && !pipe_flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q2_valid_q) begin
-      q3_index_q <= q2_index_q;
-      q3_rec_q <= q2_rec_q;
-      q3_rec_q[LR_SC_DL_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_dl_q : {WD{1'b0}};
-      q3_rec_q[LR_SC_AW_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_aw : {WD{1'b0}};
-      q3_rec_q[LR_SC_XR_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_xr : {WD{1'b0}};
-      q3_rec_q[LR_SC_PA] <= (q2_assured_q != {WD{1'b0}}) && (q2_mf_q != {WD{1'b0}});
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Passes 2 to 4
-  // ---------------------------------------------------------------------
-
   wire pass2 = pipe_pass == LR_PASS_2;
   wire pass3 = pipe_pass == LR_PASS_3;
   wire pass4 = pipe_pass == LR_PASS_4;
+
+  // round context of the job
+  wire [2:0] rd_e = pipe_round[LR_RD_E_LSB+:3];
+  wire [6:0] rd_fl = pipe_round[LR_RD_FL_LSB+:7];
+  wire [Q_W-1:0] rd_qn_prev = pipe_round[LR_RD_QNP_LSB+:Q_W];
+  wire [Q_W-1:0] rd_qb_prev = pipe_round[LR_RD_QBP_LSB+:Q_W];
+  wire [Q_W-1:0] rd_qn = pipe_round[LR_RD_QN_LSB+:Q_W];
+  wire [Q_W-1:0] rd_qb = pipe_round[LR_RD_QB_LSB+:Q_W];
+  wire [K_W-1:0] rd_k = pipe_round[LR_RD_K_LSB+:K_W];
+  wire [OW-1:0] lap_ls = pipe_lap[LR_LAP_LS_LSB+:OW];
+  wire [OW:0] lap_ld = pipe_lap[LR_LAP_LD_LSB+:OW+1];
+  wire lap_ov_on = pipe_lap[LR_LAP_OVON];
+  wire [OW-1:0] lap_ov_onu = pipe_lap[LR_LAP_OVONU_LSB+:OW];
+  wire [OW:0] scan_nt = pipe_scan[LR_SCAN_NT_LSB+:OW+1];
+  wire scan_cut = pipe_scan[LR_SCAN_CUT];
+  wire [OW-1:0] scan_cuto = pipe_scan[LR_SCAN_CUTO_LSB+:OW];
+
+  // job counters
+  reg signed [CL_W-1:0] cl_q;
+  reg signed [CNT_W-1:0] gl_q;
+  reg signed [CNT_W-1:0] bl_q;
+  reg signed [CNT_W-1:0] bd_q;
+  reg [LR_AS_RSUM_W-1:0] rsum_q;
+  reg signed [CL_W-1:0] pr_q;
+  reg signed [CNT_W-1:0] gd_q;
+  reg cut_found_q;
+  reg [IW-1:0] cut_index_q;
+
+  // share words and descriptors left to the cut ONU in pass 4
+  reg [WD-1:0] cw2_q;
+  reg [WD-1:0] cw3_q;
+  reg signed [CNT_W-1:0] cd2_q;
+  reg signed [CNT_W-1:0] cd3_q;
 
   reg [7:1] sv_q;
   reg [IW-1:0] s1_index_q, s2_index_q, s3_index_q, s4_index_q, s5_index_q, s6_index_q, s7_index_q;
@@ -372,81 +209,108 @@ module lr_asg_pipe #(
     s5_rec_q   <= s4_rec_q;
   end
 
-  // stage 1: poll want and first product half
+  // stage 1: poll want and product operands
   wire s1_valid = s1_rec_q[LR_SC_VALID];
-  wire [LR_CLASS_W-1:0] s1_class = s1_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W];
+  wire s1_best = s1_rec_q[LR_SC_CLASS_LSB+1] & s1_rec_q[LR_SC_CLASS_LSB];
   wire [LR_WEIGHT_W-1:0] s1_wt = s1_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
   wire s1_poll = s1_rec_q[LR_SC_PD] && (s1_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) &&
       (s1_rec_q[LR_SC_ANC_LSB+:WD] == {WD{1'b0}}) && (s1_rec_q[LR_SC_AW_LSB+:WD] == {WD{1'b0}}) &&
       ((s1_rec_q[LR_SC_XR_LSB+:WD] != {WD{1'b0}}) || s1_rec_q[LR_SC_PA]);
-  reg [Q_W-1:0] s1_quantum;
+  reg [WD-1:0] s1_mul_a;
+  reg [Q_W-1:0] s1_mul_b;
   always @(*) begin
+    s1_mul_a = {{(WD - LR_WEIGHT_W) {1'b0}}, s1_wt};
     if (pass2) begin
-      s1_quantum = (s1_class == LR_CLASS_BESTEFFORT) ? pipe_qb_prev : pipe_qn_prev;
+      s1_mul_b = s1_best ? rd_qb_prev : rd_qn_prev;
     end else if (pass3) begin
-      s1_quantum = pipe_qn_new;
+      s1_mul_b = s1_best ? rd_qb : rd_qn;
     end else begin
-      s1_quantum = pipe_qb_new;
+      s1_mul_a = s1_rec_q[LR_SC_WN_LSB+:WD];
+      s1_mul_b = {{(Q_W - K_W) {1'b0}}, rd_k};
     end
   end
-  wire s1_match = s1_valid && (s1_wt != {LR_WEIGHT_W{1'b0}}) &&
-      ((pass3 && (s1_class == LR_CLASS_NONASSURED)) || (pass4 && (s1_class == LR_CLASS_BESTEFFORT)));
 
-  reg [LR_WEIGHT_W+16-1:0] s2_prod_lo_q;
-  reg [LR_WEIGHT_W+16-1:0] s2_prod_hi_q;
+  // stage 2: partial products, WT x Q or WN x K
+  reg [Q_W+7:0] s2_prod_lo_q;
+  reg [Q_W+7:0] s2_prod_hi_q;
   reg s2_poll_q;
-  reg s2_match_q;
   always @(posedge clk) begin
-    s2_prod_lo_q <= s1_wt * s1_quantum[15:0];
-    s2_prod_hi_q <= s1_wt * s1_quantum[31:16];
+    s2_prod_lo_q <= s1_mul_a[7:0] * s1_mul_b;
+    s2_prod_hi_q <= s1_mul_a[15:8] * s1_mul_b;
     s2_poll_q <= s1_valid && s1_poll;
-    s2_match_q <= s1_match;
   end
 
-  // stage 2: product sum
-  reg [PROD_W-1:0] s3_prod_q;
-  reg              s3_poll_q;
-  reg              s3_match_q;
+  reg [MUL_W-1:0] s3_prod_q;
+  reg s3_poll_q;
   always @(posedge clk) begin
-    s3_prod_q  <= {16'd0, s2_prod_lo_q} + {s2_prod_hi_q, 16'd0};
-    s3_poll_q  <= s2_poll_q;
-    s3_match_q <= s2_match_q;
+    s3_prod_q <= {8'd0, s2_prod_lo_q} + {s2_prod_hi_q, 8'd0};
+    s3_poll_q <= s2_poll_q;
   end
 
-  // stage 3: deficit credit, saturating both ways
-  wire signed [DEF_W-1:0] s3_def = s3_rec_q[LR_SC_ST_LSB+LR_AS_DEF_LSB+:DEF_W];
-  wire [Q_W-1:0] s3_crd = s3_rec_q[LR_SC_CREDIT] ? s3_prod_q[PROD_W-1:8] : {Q_W{1'b0}};
-  wire [WD-1:0] s3_poll_words = s3_rec_q[LR_SC_EXG_LSB+:WD];
-  wire signed [Q_W+1:0] s3_sum = {{(Q_W + 2 - DEF_W) {s3_def[DEF_W-1]}}, s3_def} + $signed(
-      {2'b00, s3_crd}
-  ) - $signed(
-      {{(Q_W + 2 - WD - 8) {1'b0}}, s3_poll_words, 8'd0}
-  );
-  wire s3_high = (s3_sum > $signed({{(Q_W + 2 - DEF_W) {1'b0}}, DEF_MAX}));
-  wire s3_low = (s3_sum < $signed({{(Q_W + 2 - DEF_W) {1'b1}}, DEF_MIN}));
-  reg [PROD_W-1:0] s4_prod_q;
+  // stage 3: credit of pass 3, saturating at the deficit bound
+  wire s3_sharing = s3_rec_q[LR_SC_VALID] && s3_rec_q[LR_SC_CLASS_LSB+1] &&
+      (s3_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
+  wire [1:0] s3_kind_in = s3_rec_q[LR_SC_KIND_LSB+:2];
+  wire s3_lim = s3_rec_q[LR_SC_LIM];
+  wire s3_lz = s3_rec_q[LR_SC_LZ];
+  wire signed [DEF_W-1:0] s3_dz = s3_rec_q[LR_SC_D_LSB+:DEF_W];
+  wire [WD-1:0] s3_lr = s3_rec_q[LR_SC_LR_LSB+:WD];
+  wire [WD-1:0] s3_dl2 = s3_rec_q[LR_SC_DL2_LSB+:WD];
+  wire [PROD_W-1:0] s3_wq = s3_prod_q[PROD_W-1:0];
+  wire s3_wq_half = |s3_prod_q[MUL_W-1:23];
+  wire s3_lap_start = pass3 && pipe_round_start && (s3_kind_in == LR_KIND_LAP);
+  wire [1:0] s3_kind = (s3_lap_start && !s3_lim && !s3_lz && s3_wq_half) ? LR_KIND_BIG : s3_kind_in;
+  wire [WD-1:0] s3_lr_cap = s3_lr[15] ? 16'd32767 : s3_lr;
+  wire s3_cap_lim = pass3 && pipe_round_start && (s3_kind == LR_KIND_CAP) && s3_lim;
+  reg [PROD_W-1:0] s3_credit;
+  always @(*) begin
+    s3_credit = {PROD_W{1'b0}};
+    if (s3_lap_start && (s3_kind == LR_KIND_LAP) && !s3_lz) begin
+      s3_credit = s3_lim ? {{(PROD_W - WD - 8) {1'b0}}, s3_lr_cap, 8'd0} : s3_wq;
+    end
+    if (s3_kind == LR_KIND_BIG) s3_credit = s3_wq >> rd_e;
+    if (s3_cap_lim) s3_credit = {{(PROD_W - WD - 8) {1'b0}}, s3_dl2, 8'd0};
+  end
+  wire signed [DEF_W-1:0] s3_frac = {{(DEF_W - 8) {1'b0}}, s3_dz[7:0]};
+  wire signed [DEF_W-1:0] s3_base = (s3_cap_lim && (s3_dz > s3_frac)) ? s3_frac : s3_dz;
+  wire signed [PROD_W+1:0] s3_sum = {{(PROD_W + 2 - DEF_W) {s3_base[DEF_W-1]}}, s3_base} +
+      $signed({2'b00, s3_credit});
+  wire s3_high = pass3 && s3_sharing &&
+      (s3_sum >= $signed({{(PROD_W + 2 - DEF_W) {1'b0}}, DEF_MAX}));
+  wire signed [DEF_W-1:0] s3_d1 = !pass3 ? s3_dz : s3_high ? DEF_MAX : s3_sum[DEF_W-1:0];
+  wire [WD-1:0] s3_w0 = s3_lim ? s3_rec_q[LR_SC_WN_LSB+:WD] : s3_prod_q[31:16];
+
   reg signed [DEF_W-1:0] s4_d1_q;
+  reg [1:0] s4_kind_q;
+  reg [WD-1:0] s4_w0_q;
+  reg [PROD_W-1:0] s4_prod_q;
   reg s4_poll_q;
-  reg s4_match_q;
   always @(posedge clk) begin
-    s4_prod_q <= s3_prod_q;
-    s4_d1_q <= s3_high ? DEF_MAX : s3_low ? DEF_MIN : s3_sum[DEF_W-1:0];
+    s4_d1_q <= s3_d1;
+    s4_kind_q <= s3_kind;
+    s4_w0_q <= s3_w0;
+    s4_prod_q <= s3_wq;
     s4_poll_q <= s3_poll_q;
-    s4_match_q <= s3_match_q;
   end
 
-  // stage 4: rounded credit with the carry of the pass
+  // stage 4: wants of every pass
+  wire s4_sharing = s4_rec_q[LR_SC_VALID] && s4_rec_q[LR_SC_CLASS_LSB+1] &&
+      (s4_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
   wire [WD-1:0] s4_limit = s4_rec_q[LR_SC_L_LSB+:WD];
-  wire s4_share = s4_match_q && s4_rec_q[LR_SC_EL] && !s4_rec_q[LR_SC_CAPD];
-  wire signed [DEF_W:0] s4_total = {s4_d1_q[DEF_W-1], s4_d1_q} +
-      {{(DEF_W - 8) {carry_q[8]}}, carry_q} + ROUND_HALF;
-  wire signed [DEF_W-8:0] s4_rounded = s4_total[DEF_W:8];
-  wire s4_rounded_neg = s4_rounded[DEF_W-8];
-  wire s4_rounded_big = !s4_rounded_neg && (|s4_rounded[DEF_W-9:WD]);
-  wire [WD-1:0] s4_rounded_pos = s4_rounded_neg ? {WD{1'b0}} : s4_rounded_big ? WORD_MAX :
-      s4_rounded[WD-1:0];
-  wire s4_over = s4_rounded_big || (s4_limit < s4_rounded_pos);
-  wire signed [8:0] s4_carry_next = $signed({1'b0, s4_total[7:0]}) - 9'sd128;
+  wire [WD-1:0] s4_mx = s4_rec_q[LR_SC_MX_LSB+:WD];
+  wire [WD-1:0] s4_whole = s4_d1_q[DEF_W-1] ? {WD{1'b0}} : s4_d1_q[DEF_W-2:8];
+  wire [WD-1:0] s4_mx_l = (s4_mx < s4_limit) ? s4_mx : s4_limit;
+  wire [WD-1:0] s4_wh_l = (s4_whole < s4_limit) ? s4_whole : s4_limit;
+  wire [WD-1:0] s4_all3 = (s4_whole < s4_mx_l) ? s4_whole : s4_mx_l;
+  wire [OW-1:0] s4_onu = s4_rec_q[LR_SC_ONU_LSB+:OW];
+  wire [OW-1:0] s4_lp = reverse(s4_onu);
+  wire [OW-1:0] s4_from_ls = s4_lp - lap_ls;
+  wire [OW-1:0] s4_pos = s4_from_ls - lap_ld[OW-1:0];
+  wire s4_unpaid = {1'b0, s4_from_ls} >= lap_ld;
+  wire s4_lap = s4_sharing && (s4_kind_q == LR_KIND_LAP);
+  wire s4_taken = pass4 && s4_lap && ({1'b0, s4_pos} < scan_nt);
+  wire s4_cut_onu = pass4 && s4_lap && !s4_taken && scan_cut && (s4_onu == scan_cuto);
+  wire [WD-1:0] s4_wn = (pass3 && s4_lap && s4_unpaid) ? s4_wh_l : {WD{1'b0}};
   reg [WD-1:0] s4_want;
   always @(*) begin
     s4_want = {WD{1'b0}};
@@ -454,62 +318,12 @@ module lr_asg_pipe #(
       if (s4_rec_q[LR_SC_VALID]) begin
         s4_want = s4_rec_q[LR_SC_AW_LSB+:WD] | {{(WD - 1) {1'b0}}, s4_poll_q};
       end
-    end else if (s4_match_q && s4_rec_q[LR_SC_EL]) begin
-      if (s4_rec_q[LR_SC_CAPD] || s4_over) begin
-        s4_want = s4_limit;
-      end else begin
-        s4_want = s4_rounded_pos;
-      end
+    end else if (pass3 && s4_sharing) begin
+      if (s4_kind_q == LR_KIND_CAP) s4_want = s4_rec_q[LR_SC_LIM] ? s4_all3 : s4_mx_l;
+      if (s4_kind_q == LR_KIND_BIG) s4_want = s4_all3;
+    end else if (s4_taken || s4_cut_onu) begin
+      s4_want = s4_w0_q;
     end
-  end
-
-  // Each RAM word holds the open, hold and reserve flags of eight ONUs. A
-  // word not yet written in the job reads as zero, because the RAM cannot be
-  // cleared at the job start.
-  localparam integer FL_ONUS = 8;
-  localparam integer FL_SEL_W = 3;
-  localparam integer FL_W = 3 * FL_ONUS;
-  localparam integer FL_IW = OW - FL_SEL_W;
-  localparam integer FL_WORDS = NONU / FL_ONUS;
-  localparam integer FL_OPEN = 0;
-  localparam integer FL_HOLD = 1;
-  localparam integer FL_RSV = 2;
-
-  reg [FL_WORDS-1:0] fl_written_q;
-  reg fl_read_written_q;
-  reg fl_fwd_valid_q;
-  reg [FL_IW-1:0] fl_fwd_word_q;
-  reg [FL_W-1:0] fl_fwd_data_q;
-  wire [FL_W-1:0] fl_rdata;
-
-  // read one stage ahead of the use
-  wire fl_re = q1_valid_q || sv_q[4];
-  wire [FL_IW-1:0] fl_read_word = q1_valid_q ? q1_onu[OW-1:FL_SEL_W] :
-      s4_rec_q[LR_SC_ONU_LSB+FL_SEL_W+:FL_IW];
-
-  // forward the last write to a read made in its cycle
-  wire [OW-1:0] q2_onu = q2_rec_q[LR_SC_ONU_LSB+:OW];
-  wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
-  wire [FL_W-1:0] fl_read_data = fl_read_written_q ? fl_rdata : {FL_W{1'b0}};
-  wire [FL_W-1:0] q2_flag_word = (fl_fwd_valid_q && (fl_fwd_word_q == q2_onu[OW-1:FL_SEL_W])) ?
-      fl_fwd_data_q : fl_read_data;
-  wire [FL_W-1:0] s5_flag_word = (fl_fwd_valid_q && (fl_fwd_word_q == s5_onu[OW-1:FL_SEL_W])) ?
-      fl_fwd_data_q : fl_read_data;
-  wire [2:0] q2_flags = q2_flag_word[q2_onu[FL_SEL_W-1:0]*3+:3];
-  wire [2:0] s5_flags = s5_flag_word[s5_onu[FL_SEL_W-1:0]*3+:3];
-
-  // set the pass 1 flags
-  wire q2_charge = q2_valid_q && q2_fixed_q;
-  wire q2_open_new = q2_charge && !q2_spread_q && !q2_flags[FL_OPEN];
-  wire q2_open_after = q2_flags[FL_OPEN] || (q2_charge && !q2_spread_q);
-  wire q2_hold_set = q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}}) &&
-      !q2_open_after && !q2_flags[FL_HOLD];
-  wire q2_hold_drop = q2_open_new && q2_flags[FL_HOLD];
-  reg [FL_W-1:0] q2_flag_new;
-  always @(*) begin
-    q2_flag_new = q2_flag_word;
-    if (q2_open_new) q2_flag_new[q2_onu[FL_SEL_W-1:0]*3+FL_OPEN] = 1'b1;
-    if (q2_hold_set) q2_flag_new[q2_onu[FL_SEL_W-1:0]*3+FL_HOLD] = 1'b1;
   end
 
   // cost every want of stage 5 with and without a burst overhead
@@ -524,12 +338,16 @@ module lr_asg_pipe #(
   wire signed [YW-1:0] s4_want_y = $signed({{(YW - WD) {1'b0}}, s4_want_on});
   wire signed [YW-1:0] s4_pl_y = $signed({{(YW - WD) {1'b0}}, s4_want_pl});
 
-  reg [PROD_W-1:0] s5_prod_q;
   reg signed [DEF_W-1:0] s5_d1_q;
+  reg [1:0] s5_kind_q;
+  reg [PROD_W-1:0] s5_prod_q;
+  reg [WD-1:0] s5_whole_q;
+  reg [WD-1:0] s5_wn_q;
+  reg s5_member_q;
+  reg s5_every_q;
+  reg s5_cut_onu_q;
+  reg s5_lapped_q;
   reg s5_poll_q;
-  reg s5_match_q;
-  reg s5_share_q;
-  reg s5_over_q;
   reg [WD-1:0] s5_want_q;
   reg [WD-1:0] s5_want_pl_q;
   reg [OH_W-1:0] s5_oh_q;
@@ -547,12 +365,16 @@ module lr_asg_pipe #(
   reg signed [YW-1:0] s5_spent_pl_oh_q;
   reg signed [YW-1:0] s5_aw_oh_q;
   always @(posedge clk) begin
-    s5_prod_q <= s4_prod_q;
     s5_d1_q <= s4_d1_q;
+    s5_kind_q <= s4_kind_q;
+    s5_prod_q <= s4_prod_q;
+    s5_whole_q <= s4_whole;
+    s5_wn_q <= s4_wn;
+    s5_member_q <= pass3 && s4_sharing && (s4_limit != {WD{1'b0}}) && !s4_kind_q[1];
+    s5_every_q <= pass3 && s4_sharing && s4_kind_q[1];
+    s5_cut_onu_q <= s4_cut_onu;
+    s5_lapped_q <= s4_taken || s4_cut_onu;
     s5_poll_q <= s4_poll_q;
-    s5_match_q <= s4_match_q;
-    s5_share_q <= sv_q[4] && s4_share && !pass2;
-    s5_over_q <= s4_over;
     s5_want_q <= s4_want_on;
     s5_want_pl_q <= s4_want_pl;
     s5_oh_q <= s4_oh;
@@ -571,8 +393,11 @@ module lr_asg_pipe #(
     s5_aw_oh_q <= s4_aw_y + s4_oh_y;
   end
 
-  // stage 5: share words, poll room, and the capacity and count guard
-  wire s5_open = s5_flags[FL_OPEN];
+  // stage 5: poll room, cut-ONU words and the capacity and count guard
+  wire [OW-1:0] s5_onu = s5_rec_q[LR_SC_ONU_LSB+:OW];
+  wire [LR_AF_W-1:0] s5_flags = flag_data;
+  wire s5_open = s5_flags[LR_AF_OPEN];
+  wire s5_best = s5_rec_q[LR_SC_CLASS_LSB];
   wire s5_need_desc = s5_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}};
   wire s5_need_burst = !s5_open;
   wire [WD-1:0] s5_aw = s5_rec_q[LR_SC_AW_LSB+:WD];
@@ -580,7 +405,7 @@ module lr_asg_pipe #(
   wire signed [CL_W-1:0] s5_oh_new = s5_need_burst ? s5_oh_ext : {CL_W{1'b0}};
 
   // fit a PLOAM or poll grant beside the pending assured grants
-  wire s5_burst_extra = s5_need_burst && !s5_flags[FL_HOLD];
+  wire s5_burst_extra = s5_need_burst && !s5_flags[LR_AF_HOLD];
   wire s5_desc_extra = s5_need_desc && (s5_aw == {WD{1'b0}});
   wire s5_fit_counts = (gd_q >= $signed(
       {{(CNT_W - 1) {1'b0}}, s5_desc_extra}
@@ -596,8 +421,14 @@ module lr_asg_pipe #(
   wire s5_ploam_ok = pass2 && s5_rec_q[LR_SC_PLOAM] && s5_fit_counts && s5_pl_room_q && s5_pl_free;
   wire s5_poll_ok = s5_poll_free && s5_fit_counts;
   wire s5_poll_only = pass2 && s5_poll_q && (s5_aw == {WD{1'b0}}) && !s5_ploam_ok;
+
+  // pay the cut ONU only what the scan left it, non-assured first
+  wire [WD-1:0] sl_q = s5_best ? cw3_q : cw2_q;
+  wire signed [CNT_W-1:0] s5_cd = s5_best ? cd3_q : cd2_q;
+  wire s5_cd_short = s5_cd < $signed({{(CNT_W - 1) {1'b0}}, s5_need_desc});
+  wire s5_share_q = s5_cut_onu_q && !s5_cd_short;
   wire s5_trim = s5_share_q && (sl_q < s5_want_q);
-  wire s5_poll_skip = s5_poll_only && !s5_poll_ok;
+  wire s5_poll_skip = (s5_poll_only && !s5_poll_ok) || (s5_cut_onu_q && s5_cd_short);
   reg [WD-1:0] s5_want_eff;
   reg s5_want_nz;
   always @(*) begin
@@ -649,12 +480,13 @@ module lr_asg_pipe #(
   wire [WD-1:0] s5_grant = !s5_room_pos ? {WD{1'b0}} : s5_room_short ? s5_avail[WD-1:0] : s5_want_eff;
   wire s5_take = sv_q[5] && s5_room_pos && (s5_room_short || s5_want_nz);
   wire s5_cut = sv_q[5] && (s5_room_pos ? s5_room_short : s5_want_nz);
+  wire s5_count_cut = sv_q[5] && s5_every_q && s5_want_nz && !s5_counts_ok;
 
   // form the poll room after each outcome
   wire signed [CL_W-1:0] s5_aw_ext = $signed({{(CL_W - WD) {1'b0}}, s5_aw});
   wire signed [YW-1:0] s5_spent_want = s5_burst_extra ? s5_spent_want_oh_q : s5_spent_want_q;
   wire signed [YW-1:0] s5_spent_pl = s5_burst_extra ? s5_spent_pl_oh_q : s5_spent_pl_q;
-  wire signed [YW-1:0] s5_short_back = (s5_need_burst && s5_flags[FL_HOLD]) ? s5_aw_oh_q : $signed(
+  wire signed [YW-1:0] s5_short_back = (s5_need_burst && s5_flags[LR_AF_HOLD]) ? s5_aw_oh_q : $signed(
       {{(YW - WD) {1'b0}}, s5_aw}
   );
   wire signed [CL_W-1:0] s5_pr_idle = pr_q + s5_aw_ext;
@@ -670,7 +502,7 @@ module lr_asg_pipe #(
   wire signed [CL_W-1:0] s5_pr_next = !s5_take ? s5_pr_idle : s5_room_short ? s5_pr_short :
       s5_ploam_ok ? s5_pr_pl : s5_pr_want;
 
-  // form the share words left after each outcome
+  // form the cut-ONU words left after each outcome
   wire [WD-1:0] s5_sl_short = sl_q - s5_avail[WD-1:0];
   wire [WD-1:0] s5_sl_full = s5_trim ? {WD{1'b0}} : sl_q - s5_want_q;
   wire [WD-1:0] s5_sl_next = !s5_take ? sl_q : s5_room_short ? s5_sl_short : s5_sl_full;
@@ -679,121 +511,177 @@ module lr_asg_pipe #(
   wire s5_sharing = s5_rec_q[LR_SC_VALID] && s5_rec_q[LR_SC_CLASS_LSB+1] &&
       (s5_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
   wire [WD-1:0] s5_grant_core = s5_ploam_ok ? s5_aw : s5_grant;
-  wire s5_release = s5_take && s5_need_burst && s5_flags[FL_RSV];
+  wire s5_open_new = s5_take && s5_need_burst;
+  wire s5_release = s5_open_new && s5_flags[LR_AF_RSV];
   wire s5_reserve = sv_q[5] && pass2 && s5_sharing && s5_need_burst && !s5_take &&
-      !s5_flags[FL_RSV] && (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
-  reg [PROD_W-1:0] s6_prod_q;
+      !s5_flags[LR_AF_RSV] && (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
+
+  // add the lap want to the ONU's row, and mark a lap member
+  wire s5_wn_on = sv_q[5] && (s5_wn_q != {WD{1'b0}});
+  wire s5_lim = s5_rec_q[LR_SC_LIM];
+  wire s5_mem_new = sv_q[5] && s5_member_q && !s5_flags[LR_AF_MEM];
+  wire [WS_W-1:0] s5_wn_ext = {{(WS_W - WD) {1'b0}}, s5_wn_q};
+  always @(*) begin
+    want_wdata = want_data;
+    want_wdata[LR_WR_PRF_LSB+:LR_PROF_W] = s5_rec_q[LR_SC_PROF_LSB+:LR_PROF_W];
+    if (s5_best) begin
+      want_wdata[LR_WR_WS3_LSB+:WS_W] = want_data[LR_WR_WS3_LSB+:WS_W] + s5_wn_ext;
+      if (s5_lim) want_wdata[LR_WR_WL3_LSB+:WS_W] = want_data[LR_WR_WL3_LSB+:WS_W] + s5_wn_ext;
+      if (s5_need_desc) want_wdata[LR_WR_ND3_LSB+:ND_W] = want_data[LR_WR_ND3_LSB+:ND_W] + 1'b1;
+    end else begin
+      want_wdata[LR_WR_WS2_LSB+:WS_W] = want_data[LR_WR_WS2_LSB+:WS_W] + s5_wn_ext;
+      if (s5_lim) want_wdata[LR_WR_WL2_LSB+:WS_W] = want_data[LR_WR_WL2_LSB+:WS_W] + s5_wn_ext;
+      if (s5_need_desc) want_wdata[LR_WR_ND2_LSB+:ND_W] = want_data[LR_WR_ND2_LSB+:ND_W] + 1'b1;
+    end
+  end
+
+  assign flag_re = sv_q[4];
+  assign flag_read_onu = s4_onu;
+  assign flag_use_onu = s5_onu;
+  assign flag_set = {s5_wn_on, s5_mem_new, s5_reserve, 1'b0, s5_open_new};
+  assign flag_we = s5_wn_on || s5_mem_new || s5_reserve || s5_open_new;
+  assign want_re = sv_q[4] && pass3;
+  assign want_read_onu = s4_onu;
+  assign want_use_onu = s5_onu;
+  assign want_we = s5_wn_on;
+
   reg signed [DEF_W-1:0] s6_d1_q;
+  reg [1:0] s6_kind_q;
+  reg [PROD_W-1:0] s6_prod_q;
+  reg [WD-1:0] s6_whole_q;
+  reg [WD-1:0] s6_wn_q;
+  reg s6_lapped_q;
   reg s6_poll_q;
-  reg s6_match_q;
-  reg s6_over_q;
   reg [WD-1:0] s6_grant_q;
   reg [WD-1:0] s6_core_q;
   reg s6_ploam_q;
-  reg s6_cut_q;
   always @(posedge clk) begin
     s6_rec_q <= s5_rec_q;
-    s6_prod_q <= s5_prod_q;
     s6_d1_q <= s5_d1_q;
+    s6_kind_q <= s5_kind_q;
+    s6_prod_q <= s5_prod_q;
+    s6_whole_q <= s5_whole_q;
+    s6_wn_q <= s5_wn_q;
+    s6_lapped_q <= s5_lapped_q;
     s6_poll_q <= s5_poll_only;
-    s6_match_q <= s5_match_q;
-    s6_over_q <= s5_over_q;
     s6_grant_q <= s5_grant;
     s6_core_q <= s5_grant_core;
     s6_ploam_q <= s5_ploam_ok;
-    s6_cut_q <= s5_cut;
   end
 
-  // stage 6: limits, eligibility, claim and new deficit
+  // stage 6: limit of pass 2 and new deficits
   wire s6_valid = s6_rec_q[LR_SC_VALID];
-  wire s6_share_class = s6_rec_q[LR_SC_CLASS_LSB+1];
   wire [WD-1:0] s6_reg = s6_rec_q[LR_SC_REG_LSB+:WD];
   wire [WD-1:0] s6_exg = s6_rec_q[LR_SC_EXG_LSB+:WD];
   wire [LR_AS_W-1:0] s6_st = s6_rec_q[LR_SC_ST_LSB+:LR_AS_W];
   wire [WD-1:0] s6_dl = s6_rec_q[LR_SC_DL_LSB+:WD];
   wire [WD-1:0] s6_xr = s6_rec_q[LR_SC_XR_LSB+:WD];
+  wire [RM_W-1:0] s6_rm = s6_rec_q[LR_SC_RM_LSB+:RM_W];
   wire [WD-1:0] s6_pg = s6_ploam_q ? LR_PLOAM_WORDS[WD-1:0] :
       (s6_poll_q && (s6_xr != {WD{1'b0}})) ? s6_grant_q : {WD{1'b0}};
   wire [WD-1:0] s6_dl2 = (s6_dl > s6_core_q) ? s6_dl - s6_core_q : {WD{1'b0}};
   wire [WD-1:0] s6_xr2 = s6_xr - s6_pg;
-  wire s6_sharing = s6_valid && s6_share_class && (s6_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != 8'd0);
+  wire s6_sharing = s6_valid && s6_rec_q[LR_SC_CLASS_LSB+1] &&
+      (s6_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != 8'd0);
   wire [WD-1:0] s6_l2 = !s6_sharing ? {WD{1'b0}} : (s6_dl2 < s6_xr2) ? s6_dl2 : s6_xr2;
-  wire [PW-1:0] s6_phase = home_phase(s6_index_q) ^ s6_st[LR_AS_PO_LSB+:PW];
-  wire [PW-1:0] s6_mask = ~({PW{1'b1}} << pipe_period);
-  wire s6_due = ((s6_phase ^ pipe_frame) & s6_mask) == {PW{1'b0}};
-  wire s6_el2 = (s6_due || s6_st[LR_AS_OWED]) && (s6_l2 != {WD{1'b0}});
-  wire [Q_W-1:0] s6_pr = s6_prod_q[PROD_W-1:8];
-  wire [Q_W-1:0] s6_lw = {{(Q_W - WD - 8) {1'b0}}, s6_l2, 8'd0};
-  wire s6_capd2 = s6_lw < s6_pr;
-  wire [CLM_W-1:0] s6_claim = s6_capd2 ? {CLM_W{1'b0}} : s6_pr[CLM_W-1:0];
-  wire [WD-1:0] s6_limit = s6_rec_q[LR_SC_L_LSB+:WD];
-  wire s6_limited = (s6_grant_q == s6_limit) &&
-      (!s6_rec_q[LR_SC_EL] || s6_rec_q[LR_SC_CAPD] || s6_over_q);
-  wire signed [DEF_W+1:0] s6_spent = {{(DEF_W + 2 - WD - 8) {1'b0}}, s6_grant_q, 8'd0};
-  wire signed [DEF_W+1:0] s6_left = {{2{s6_d1_q[DEF_W-1]}}, s6_d1_q} - s6_spent;
-  wire s6_deep = s6_left < $signed({2'b11, DEF_MIN});
-  wire signed [DEF_W-1:0] s6_d2 = s6_limited ? {DEF_W{1'b0}} : s6_deep ? DEF_MIN :
-      s6_left[DEF_W-1:0];
+  wire [WD-1:0] s6_lr = ({{(RM_W - WD) {1'b0}}, s6_dl2} < s6_rm) ? s6_dl2 : s6_rm[WD-1:0];
 
-  reg [DEF_W-1:0] s7_d2_q;
-  reg s7_owed_q;
-  reg [PW-1:0] s7_phase_q;
-  reg [CLM_W-1:0] s7_claim_q;
+  // take the poll words of pass 2 off the deficit, down to its bound
+  wire signed [DEF_W-1:0] s6_def = s6_st[LR_AS_DEF_LSB+:DEF_W];
+  wire signed [DEF_W:0] s6_d0_full = {s6_def[DEF_W-1], s6_def} - $signed(
+      {{(DEF_W + 1 - WD - 8) {1'b0}}, s6_pg, 8'd0}
+  );
+  wire signed [DEF_W-1:0] s6_d0 = (s6_d0_full < $signed({1'b1, DEF_MIN})) ? DEF_MIN :
+      s6_d0_full[DEF_W-1:0];
+
+  // settle the deficit of a grant of pass 3 or 4
+  wire signed [DEF_W-1:0] s6_frac = {{(DEF_W - 8) {1'b0}}, s6_d1_q[7:0]};
+  wire signed [DEF_W:0] s6_spent = {s6_d1_q[DEF_W-1], s6_d1_q} - $signed(
+      {{(DEF_W + 1 - WD - 8) {1'b0}}, s6_grant_q, 8'd0}
+  );
+  wire [WD-1:0] s6_limit = s6_rec_q[LR_SC_L_LSB+:WD];
+  wire [WD-1:0] s6_dl2_in = s6_rec_q[LR_SC_DL2_LSB+:WD];
+  reg signed [DEF_W-1:0] s6_d2;
+  always @(*) begin
+    s6_d2 = s6_d1_q;
+    if (pass3 && s6_kind_q[1]) begin
+      s6_d2 = s6_frac;
+      if (s6_kind_q == LR_KIND_CAP && s6_rec_q[LR_SC_LIM] && (s6_grant_q < s6_dl2_in)) begin
+        s6_d2 = s6_spent[DEF_W-1:0];
+      end
+    end
+    if (s6_lapped_q) s6_d2 = (s6_grant_q == s6_limit) ? s6_frac : s6_spent[DEF_W-1:0];
+  end
+
+  // words that the later frames of the round gain over this one
+  wire [WD-1:0] s6_mx = s6_rec_q[LR_SC_MX_LSB+:WD];
+  wire [WD+6:0] s6_er_gain = rd_fl * s6_grant_q;
+  wire [WD+6:0] s6_er_rate = rd_fl * s6_mx;
+
+  reg [DEF_W-1:0] s7_d_q;
+  reg [WD+6:0] s7_er_gain_q;
+  reg [WD+6:0] s7_er_rate_q;
+  reg [WD-1:0] s7_whole_q;
+  reg s7_er_on_q;
+  reg [PROD_W-1:0] s7_prod_q;
+  reg signed [DEF_W-1:0] s7_d0_q;
+  reg [WD-1:0] s7_lr_q;
+  reg [1:0] s7_kind_q;
   always @(posedge clk) begin
     s7_rec_q <= s6_rec_q;
     s7_rec_q[LR_SC_REG_LSB+:WD] <= s6_reg + s6_grant_q;
-    s7_d2_q <= s6_d2;
-    s7_owed_q <= s6_rec_q[LR_SC_EL] && s6_cut_q;
-    s7_phase_q <= s6_phase;
-    s7_claim_q <= s6_claim;
+    s7_d_q <= s6_d2;
+    s7_er_gain_q <= s6_er_gain;
+    s7_er_rate_q <= s6_er_rate;
+    s7_whole_q <= s6_whole_q;
+    s7_er_on_q <= pass3 && (s6_kind_q == LR_KIND_CAP) && s6_rec_q[LR_SC_LIM] && s6_sharing;
+    s7_prod_q <= s6_prod_q;
+    s7_d0_q <= s6_d0;
+    s7_lr_q <= s6_lr;
+    s7_kind_q <= s6_kind_q;
     if (pass2) begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_pg;
       s7_rec_q[LR_SC_PLOAM] <= s6_ploam_q;
       s7_rec_q[LR_SC_L_LSB+:WD] <= s6_l2;
-      s7_rec_q[LR_SC_EL] <= s6_el2;
-      s7_rec_q[LR_SC_CAPD] <= s6_capd2;
-      s7_rec_q[LR_SC_CREDIT] <= s6_due && (s6_l2 != {WD{1'b0}});
-      s7_rec_q[LR_SC_NOWED] <= 1'b0;
-      s7_rec_q[LR_SC_NDEF_LSB+:DEF_W] <= {DEF_W{1'b0}};
-      s7_rec_q[LR_SC_PO_LSB+:PW] <= s6_st[LR_AS_PO_LSB+:PW];
+      s7_rec_q[LR_SC_DL2_LSB+:WD] <= s6_dl2;
+      s7_rec_q[LR_SC_LR_LSB+:WD] <= s6_lr;
     end else begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_exg + s6_grant_q;
-      if (pass3 && s6_match_q) begin
-        s7_rec_q[LR_SC_NOWED] <= s6_rec_q[LR_SC_EL] && s6_cut_q;
-        s7_rec_q[LR_SC_NDEF_LSB+:DEF_W] <= s6_d2;
-      end
     end
+    if (pass3) s7_rec_q[LR_SC_WN_LSB+:WD] <= s6_wn_q;
   end
 
-  // stage 7: sums, balance request, writes and records
+  // stage 7: kinds and pool terms of pass 2, writes and records
   wire s7_on = sv_q[7];
   wire s7_valid = s7_rec_q[LR_SC_VALID];
-  wire [LR_CLASS_W-1:0] s7_class = s7_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W];
-  wire [LR_WEIGHT_W-1:0] s7_wt = s7_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
-  wire [WD-1:0] s7_l = s7_rec_q[LR_SC_L_LSB+:WD];
-  wire s7_has_l = s7_l != {WD{1'b0}};
-  wire s7_el = s7_rec_q[LR_SC_EL];
-  wire s7_capd = s7_rec_q[LR_SC_CAPD];
-  wire s7_best = s7_class == LR_CLASS_BESTEFFORT;
+  wire s7_sharing = s7_valid && s7_rec_q[LR_SC_CLASS_LSB+1] &&
+      (s7_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
   wire [WD-1:0] s7_reg = s7_rec_q[LR_SC_REG_LSB+:WD];
   wire [WD-1:0] s7_anc = s7_rec_q[LR_SC_ANC_LSB+:WD];
   wire s7_record = s7_valid && ((s7_reg != {WD{1'b0}}) || (s7_anc != {WD{1'b0}}));
   wire [LR_AS_W-1:0] s7_st = s7_rec_q[LR_SC_ST_LSB+:LR_AS_W];
+  wire [LR_AS_CLASS_W-1:0] s7_class_terms;
 
-  // hold back the banked credit of an uncapped allocation, debts included
-  wire signed [DEF_W-1:0] s7_def = s7_st[LR_AS_DEF_LSB+:DEF_W];
-  wire signed [DEF_W:0] s7_def_ext = {s7_def[DEF_W-1], s7_def} - $signed(
-      {{(DEF_W + 1 - WD - 8) {1'b0}}, s7_rec_q[LR_SC_EXG_LSB+:WD], 8'd0}
+  lr_asg_kind #(
+      .NALLOC(NALLOC)
+  ) u_kind (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kind_init(pipe_job_init),
+      .kind_on(s7_on && pass2),
+      .kind_round_start(pipe_round_start),
+      .kind_e(rd_e),
+      .kind_rec(s7_rec_q),
+      .kind_crp(s7_prod_q),
+      .kind_d0(s7_d0_q),
+      .kind_lr(s7_lr_q),
+      .kind_terms(s7_class_terms),
+      .kind_sums(pipe_sums[LR_SUM_KIND_LSB+:LR_SUM_KIND_W])
   );
-  wire signed [DEF_W:0] s7_lw = {{(DEF_W + 1 - WD - 8) {1'b0}}, s7_l, 8'd0};
-  wire signed [DEF_W:0] s7_banked = (s7_def_ext < s7_lw) ? s7_def_ext : s7_lw;
-
-  // ask the balancer about every sharing allocation with a limit
-  wire s7_sharing = s7_valid && s7_class[1] && (s7_wt != 8'd0);
-  assign pipe_bal_valid = s7_on && pass2 && s7_sharing && s7_has_l;
-  assign pipe_bal_best  = s7_best;
-  assign pipe_bal_phase = s7_phase_q;
-  assign pipe_bal_claim = s7_claim_q;
+  wire [1:0] s7_job_kind = s7_class_terms[LR_AK_KIND_LSB+:2];
+  wire s7_job_lim = s7_class_terms[LR_AK_LIM];
+  wire s7_job_lz = s7_class_terms[LR_AK_LZ];
+  wire signed [DEF_W-1:0] s7_dz = s7_class_terms[LR_AK_DZ_LSB+:DEF_W];
 
   // build the new entry state
   wire [ACC_W-1:0] s7_acc0 = (s7_st[LR_AS_TAG_LSB+:LR_DTAG_W] == pipe_tag) ?
@@ -803,70 +691,45 @@ module lr_asg_pipe #(
   always @(*) begin
     s7_new = {LR_AS_W{1'b0}};
     s7_new[LR_AS_TAG_LSB+:LR_DTAG_W] = pipe_tag;
-    s7_new[LR_AS_PO_LSB+:PW] = s7_rec_q[LR_SC_PO_LSB+:PW];
     if (s7_valid) begin
       s7_new[LR_AS_ACC_LSB+:ACC_W] = s7_acc0 + {{(ACC_W - WD) {1'b0}}, s7_rec_q[LR_SC_EXG_LSB+:WD]};
       if (!s7_rec_q[LR_SC_TM] && !s7_record) begin
         s7_new[LR_AS_AGE_LSB+:LR_POLL_W] = s7_age1[LR_POLL_W] ? {LR_POLL_W{1'b1}} :
             s7_age1[LR_POLL_W-1:0];
       end
-      if (s7_sharing && s7_best) begin
-        s7_new[LR_AS_DEF_LSB+:DEF_W] = s7_d2_q;
-        s7_new[LR_AS_OWED] = s7_owed_q;
-      end else if (s7_sharing) begin
-        s7_new[LR_AS_DEF_LSB+:DEF_W] = s7_rec_q[LR_SC_NDEF_LSB+:DEF_W];
-        s7_new[LR_AS_OWED] = s7_rec_q[LR_SC_NOWED];
+      if (s7_sharing) begin
+        s7_new[LR_AS_DEF_LSB+:DEF_W] = s7_d_q;
+        s7_new[LR_AS_KIND_LSB+:2] = s7_rec_q[LR_SC_KIND_LSB+:2];
+        s7_new[LR_AS_LIM] = s7_rec_q[LR_SC_LIM];
       end
     end
   end
 
-  // write the moved phase offset of pass 2
+  // write the job's kind, limit flag and deficit into the record
   reg [LR_SC_W-1:0] s7_write;
   always @(*) begin
     s7_write = s7_rec_q;
-    if (pass2) s7_write[LR_SC_PO_LSB+:PW] = s7_rec_q[LR_SC_PO_LSB+:PW] ^ pipe_bal_flip;
+    if (pass2) begin
+      s7_write[LR_SC_KIND_LSB+:2] = s7_job_kind;
+      s7_write[LR_SC_LIM] = s7_job_lim;
+      s7_write[LR_SC_LZ] = s7_job_lz;
+      s7_write[LR_SC_D_LSB+:DEF_W] = s7_dz;
+    end
+    if (pass3) begin
+      s7_write[LR_SC_KIND_LSB+:2] = s7_kind_q;
+      s7_write[LR_SC_D_LSB+:DEF_W] = s7_d_q;
+    end
   end
 
   // drive the table write and the grant record
   always @(*) begin
-    wr_valid = 1'b0;
+    wr_valid = s7_on;
     wr_index = s7_index_q;
-    wr_scratch = s7_rec_q;
+    wr_scratch = s7_write;
     wr_state = {s7_new, s7_st};
-    gr_valid = 1'b0;
-    gr_data = {LR_GR_W{1'b0}};
-    if (q3_valid_q) begin
-      wr_valid = pipe_kind == LR_JOB_MAP;
-      wr_index = q3_index_q;
-      wr_scratch = q3_rec_q;
-      gr_valid = (pipe_kind == LR_JOB_FALLBACK) && q3_rec_q[LR_SC_VALID] &&
-          ((q3_rec_q[LR_SC_REG_LSB+:WD] != {WD{1'b0}}) || (q3_rec_q[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}));
-      gr_data = record_of(q3_index_q, q3_rec_q);
-    end else if (s7_on) begin
-      wr_valid = 1'b1;
-      wr_scratch = s7_write;
-      gr_valid = pass4 && s7_record;
-      gr_data = record_of(s7_index_q, s7_rec_q);
-    end
+    gr_valid = s7_on && pass4 && s7_record;
+    gr_data = record_of(s7_index_q, s7_rec_q);
   end
-
-  function automatic [LR_GR_W-1:0] record_of;
-    input [IW-1:0] index;
-    input [LR_SC_W-1:0] rec;
-    begin
-      record_of = {LR_GR_W{1'b0}};
-      record_of[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = {{(LR_ALLOC_W - IW) {1'b0}}, index};
-      record_of[LR_GR_ONU_LSB+:LR_ONU_W] = rec[LR_SC_ONU_LSB+:LR_ONU_W];
-      record_of[LR_GR_PROF_LSB+:LR_PROF_W] = rec[LR_SC_PROF_LSB+:LR_PROF_W];
-      record_of[LR_GR_SIZE_LSB+:WD] = rec[LR_SC_REG_LSB+:WD];
-      record_of[LR_GR_ANCHOR_LSB+:WD] = rec[LR_SC_ANC_LSB+:WD];
-      if (rec[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}) begin
-        record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
-      end
-      record_of[LR_GR_RREQ]  = !rec[LR_SC_TM];
-      record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
-    end
-  endfunction
 
   // drop a PLOAM request that no later job could grant
   wire s5_drop_invalid = !s5_rec_q[LR_SC_VALID];
@@ -889,68 +752,9 @@ module lr_asg_pipe #(
     end
   end
 
-  // ---------------------------------------------------------------------
-  // ONU flag writes
-  // ---------------------------------------------------------------------
-
-  // set the flags of passes 2 to 4
-  wire s5_open_new = s5_take && s5_need_burst;
-  reg [FL_W-1:0] s5_flag_new;
-  always @(*) begin
-    s5_flag_new = s5_flag_word;
-    if (s5_open_new) s5_flag_new[s5_onu[FL_SEL_W-1:0]*3+FL_OPEN] = 1'b1;
-    if (s5_reserve) s5_flag_new[s5_onu[FL_SEL_W-1:0]*3+FL_RSV] = 1'b1;
-  end
-
-  wire fl_q2_we = q2_open_new || q2_hold_set;
-  wire fl_s5_we = s5_open_new || s5_reserve;
-  wire fl_pipe_we = fl_q2_we || fl_s5_we;
-  wire [FL_IW-1:0] fl_pipe_word = fl_q2_we ? q2_onu[OW-1:FL_SEL_W] : s5_onu[OW-1:FL_SEL_W];
-  wire [FL_W-1:0] fl_pipe_data = fl_q2_we ? q2_flag_new : s5_flag_new;
-
-  lr_tpram #(
-      .DEPTH(FL_WORDS),
-      .WIDTH(FL_W)
-  ) u_flags (
-      .clk(clk),
-      .ram_re(fl_re),
-      .ram_raddr(fl_read_word),
-      .ram_rdata(fl_rdata),
-      .ram_we(fl_pipe_we),
-      .ram_waddr(fl_pipe_word),
-      .ram_wdata(fl_pipe_data)
-  );
-
-  // mark the words written in the job
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fl_written_q <= {FL_WORDS{1'b0}};
-      fl_read_written_q <= 1'b0;
-      fl_fwd_valid_q <= 1'b0;
-    end else if (pipe_job_init) begin
-      fl_written_q <= {FL_WORDS{1'b0}};
-      fl_read_written_q <= 1'b0;
-      fl_fwd_valid_q <= 1'b0;
-    end else begin
-      if (fl_pipe_we) fl_written_q[fl_pipe_word] <= 1'b1;
-      if (fl_re) fl_read_written_q <= fl_written_q[fl_read_word];
-      if (fl_pipe_we) fl_fwd_valid_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fl_pipe_we) begin
-      fl_fwd_word_q <= fl_pipe_word;
-      fl_fwd_data_q <= fl_pipe_data;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Counters and sums
-  // ---------------------------------------------------------------------
-
   // take two descriptors and two bursts per window when pass 2 starts
   wire p2_init = pipe_pass_init && (pipe_pass == LR_PASS_1);
+  wire p4_init = pipe_pass_init && (pipe_pass == LR_PASS_3);
   wire signed [CNT_W-1:0] win_cost = $signed({{(CNT_W - 3) {1'b0}}, pipe_win_count, 1'b0});
 
   always @(posedge clk or negedge rst_n) begin
@@ -965,49 +769,14 @@ module lr_asg_pipe #(
     end else if (p2_init) begin
       gl_q <= gl_q - win_cost;
       bl_q <= bl_q - win_cost;
-    end else if (q2_charge) begin
-      cl_q <= cl_q - $signed(q2_open_new ? q2_cost_new_q : q2_cost_open_q);
-      gl_q <= gl_q - $signed({{(CNT_W - 4) {1'b0}}, q2_slots_q});
-      bl_q <= bl_q - $signed(
-          q2_spread_q ? {{(CNT_W - 4) {1'b0}}, q2_slots_q} : {{(CNT_W - 1) {1'b0}}, q2_open_new}
-      );
+    end else if (p1_charge) begin
+      cl_q <= cl_q - $signed(p1_charge_cost);
+      gl_q <= gl_q - $signed({{(CNT_W - 4) {1'b0}}, p1_charge_desc});
+      bl_q <= bl_q - $signed({{(CNT_W - 4) {1'b0}}, p1_charge_burst});
     end else if (s5_take) begin
       cl_q <= s5_room_short ? {CL_W{1'b0}} : s5_left;
       if (s5_need_desc) gl_q <= gl_q - 1'b1;
       if (s5_need_burst) bl_q <= bl_q - 1'b1;
-    end
-  end
-
-  // hold the overhead and burst of ONUs with an assured want and no burst
-  wire [OH_W-1:0] q2_oh = pipe_overhead[(q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W])*OH_W+:OH_W];
-  wire [LR_AS_RSUM_W-1:0] q2_oh_sum = {{(LR_AS_RSUM_W - OH_W) {1'b0}}, q2_oh};
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ho_q <= {LR_AS_RSUM_W{1'b0}};
-      hb_q <= {CNT_W{1'b0}};
-    end else if (pipe_job_init) begin
-      ho_q <= {LR_AS_RSUM_W{1'b0}};
-      hb_q <= {CNT_W{1'b0}};
-    end else if (q2_hold_set) begin
-      ho_q <= ho_q + q2_oh_sum;
-      hb_q <= hb_q + 1'b1;
-    end else if (q2_hold_drop) begin
-      ho_q <= ho_q - q2_oh_sum;
-      hb_q <= hb_q - 1'b1;
-    end
-  end
-
-  // sum the assured want of pass 1
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_q <= {AS_W{1'b0}};
-      ad_q <= {CNT_W{1'b0}};
-    end else if (pipe_job_init) begin
-      al_q <= {AS_W{1'b0}};
-      ad_q <= {CNT_W{1'b0}};
-    end else if (q2_valid_q && q2_rec_q[LR_SC_VALID] && (q2_aw != {WD{1'b0}})) begin
-      al_q <= al_q + {{(AS_W - WD) {1'b0}}, q2_aw};
-      if (q2_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) ad_q <= ad_q + 1'b1;
     end
   end
 
@@ -1018,7 +787,7 @@ module lr_asg_pipe #(
     if (!rst_n) begin
       bd_q <= {CNT_W{1'b0}};
     end else if (p2_init) begin
-      bd_q <= bl_q - win_cost - hb_q;
+      bd_q <= bl_q - win_cost - $signed(p1_hb);
     end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID] && s5_take && s5_burst_extra) begin
       bd_q <= bd_q - 1'b1;
     end
@@ -1028,13 +797,13 @@ module lr_asg_pipe #(
     if (!rst_n) begin
       pr_q <= {CL_W{1'b0}};
       gd_q <= {CNT_W{1'b0}};
-    end else if (pipe_pass_init && (pipe_pass == LR_PASS_1)) begin
+    end else if (p2_init) begin
       pr_q <= cl_q - $signed(
-          {{(CL_W - AS_W) {1'b0}}, al_q}
+          {{(CL_W - LR_AS_ASUM_W) {1'b0}}, p1_al}
       ) - $signed(
-          {{(CL_W - LR_AS_RSUM_W) {1'b0}}, ho_q}
+          {{(CL_W - LR_AS_RSUM_W) {1'b0}}, p1_ho}
       );
-      gd_q <= gl_q - win_cost - ad_q;
+      gd_q <= gl_q - win_cost - $signed(p1_ad);
     end else if (sv_q[5] && pass2 && s5_rec_q[LR_SC_VALID]) begin
       pr_q <= s5_pr_next;
       if (s5_desc_owed && !s5_desc_taken) gd_q <= gd_q + 1'b1;
@@ -1042,29 +811,37 @@ module lr_asg_pipe #(
     end
   end
 
-  // share words and rounding carry of passes 3 and 4
+  // words and descriptors left to the cut ONU
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sl_q <= {WD{1'b0}};
-      carry_q <= 9'sd0;
-    end else if (pipe_pass_init) begin
-      sl_q <= pipe_sl_init;
-      carry_q <= 9'sd0;
-    end else begin
-      if (sv_q[5] && s5_share_q) sl_q <= s5_sl_next;
-      if (sv_q[4] && s4_share && !pass2) carry_q <= s4_carry_next;
+      cw2_q <= {WD{1'b0}};
+      cw3_q <= {WD{1'b0}};
+      cd2_q <= {CNT_W{1'b0}};
+      cd3_q <= {CNT_W{1'b0}};
+    end else if (p4_init) begin
+      cw2_q <= pipe_scan[LR_SCAN_CW2_LSB+:WD];
+      cw3_q <= pipe_scan[LR_SCAN_CW3_LSB+:WD];
+      cd2_q <= pipe_scan[LR_SCAN_CD2_LSB+:CNT_W];
+      cd3_q <= pipe_scan[LR_SCAN_CD3_LSB+:CNT_W];
+    end else if (s5_share_q && sv_q[5] && s5_take) begin
+      if (s5_best) begin
+        cw3_q <= s5_sl_next;
+        if (s5_need_desc) cd3_q <= cd3_q - 1'b1;
+      end else begin
+        cw2_q <= s5_sl_next;
+        if (s5_need_desc) cd2_q <= cd2_q - 1'b1;
+      end
     end
   end
 
-  // note the first cut or trim of the pass
-  wire s5_first = sv_q[5] && (s5_cut || s5_trim);
+  // note the first cut of pass 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_found_q <= 1'b0;
       cut_index_q <= {IW{1'b0}};
     end else if (pipe_pass_init) begin
       cut_found_q <= 1'b0;
-    end else if (s5_first && !cut_found_q) begin
+    end else if (s5_cut && pass2 && !cut_found_q) begin
       cut_found_q <= 1'b1;
       cut_index_q <= s5_index_q;
     end
@@ -1084,80 +861,69 @@ module lr_asg_pipe #(
     end
   end
 
-  // sum the sharing prediction
-  wire [LR_AS_BSUM_W-1:0] s7_banked_ext = {
-    {(LR_AS_BSUM_W - DEF_W - 1) {s7_banked[DEF_W]}}, s7_banked
-  };
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
-      wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
-      lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
-      lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
-      bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
-      bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
-      nshare_q <= {LR_AS_NSH_W{1'b0}};
-    end else if (pipe_job_init) begin
-      wsum_n_q <= {LR_AS_WSUM_W{1'b0}};
-      wsum_b_q <= {LR_AS_WSUM_W{1'b0}};
-      lsum_n_q <= {LR_AS_LSUM_W{1'b0}};
-      lsum_b_q <= {LR_AS_LSUM_W{1'b0}};
-      bsum_n_q <= {LR_AS_BSUM_W{1'b0}};
-      bsum_b_q <= {LR_AS_BSUM_W{1'b0}};
-      nshare_q <= {LR_AS_NSH_W{1'b0}};
-    end else if (s7_on && pass2 && s7_valid && s7_has_l) begin
-      nshare_q <= nshare_q + 1'b1;
-      if (!s7_capd && s7_rec_q[LR_SC_CREDIT]) begin
-        if (s7_best) begin
-          wsum_b_q <= wsum_b_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
-        end else begin
-          wsum_n_q <= wsum_n_q + {{(LR_AS_WSUM_W - LR_WEIGHT_W) {1'b0}}, s7_wt};
-        end
-      end
-      if (s7_el && s7_capd) begin
-        if (s7_best) begin
-          lsum_b_q <= lsum_b_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
-        end else begin
-          lsum_n_q <= lsum_n_q + {{(LR_AS_LSUM_W - WD) {1'b0}}, s7_l};
-        end
-      end
-      if (s7_el && !s7_capd) begin
-        if (s7_best) begin
-          bsum_b_q <= bsum_b_q + $signed(s7_banked_ext);
-        end else begin
-          bsum_n_q <= bsum_n_q + $signed(s7_banked_ext);
-        end
-      end
-    end
-  end
+  lr_asg_lapsum u_lapsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sum_init(pipe_job_init),
+      .sum_on(sv_q[5]),
+      .sum_pass3(pass3),
+      .sum_pass4(pass4),
+      .sum_wn(s5_wn_q),
+      .sum_lim(s5_lim),
+      .sum_first(!s5_flags[LR_AF_WANT]),
+      .sum_open(s5_open),
+      .sum_oh(s5_oh_q),
+      .sum_member(s5_member_q),
+      .sum_mem(s5_flags[LR_AF_MEM]),
+      .sum_need_desc(s5_need_desc),
+      .sum_count_cut(s5_count_cut),
+      .sum_charged(s5_open_new),
+      .sum_ov_hit(lap_ov_on && (s5_onu == lap_ov_onu)),
+      .sum_er_on(sv_q[7] && s7_er_on_q),
+      .sum_er_gain(s7_er_gain_q),
+      .sum_er_rate(s7_er_rate_q),
+      .sum_er_whole(s7_whole_q),
+      .sum_out(pipe_sums[LR_SUM_LAP_LSB+:LR_SUM_LAP_W])
+  );
 
-  // The low product bits are below the 1/256 word of the claim.
-  wire pipe_unused = ^{s6_prod_q[7:0]};
-
-  assign pipe_idle = !q1_valid_q && !q2_valid_q && !q3_valid_q && (sv_q == 7'd0);
+  assign pipe_idle = (sv_q == 7'd0);
   assign pipe_cl = cl_q;
   assign pipe_gl = gl_q;
-  assign pipe_wsum_n = wsum_n_q;
-  assign pipe_wsum_b = wsum_b_q;
-  assign pipe_lsum_n = lsum_n_q;
-  assign pipe_lsum_b = lsum_b_q;
-  assign pipe_bsum_n = bsum_n_q;
-  assign pipe_bsum_b = bsum_b_q;
+  assign pipe_bl = bl_q;
   assign pipe_rsum = rsum_q;
-  assign pipe_nshare = nshare_q;
   assign pipe_cut_found = cut_found_q;
   assign pipe_cut_index = cut_index_q;
 
-  // fold index bits 9, 8 and 7 into phase bits 0, 1 and 2
-  function automatic [PW-1:0] home_phase;
-    input [IW-1:0] index;
-    reg [LR_ALLOC_W-1:0] wide;
+  // The rest of the entry state reaches stage 7 unchanged, and a grant never
+  // takes a deficit below its bound.
+  wire pipe_unused = ^{s6_st[LR_AS_W-1:DEF_W], s6_spent[DEF_W]};
+
+  // ONU index with its address bits reversed
+  function automatic [OW-1:0] reverse;
+    input [OW-1:0] onu;
+    integer bit_index;
     begin
-      wide = {LR_ALLOC_W{1'b0}};
-      wide[IW-1:0] = index;
-      home_phase = wide[PW-1:0];
-      wide = wide >> 7;
-      home_phase = home_phase ^ {3'b000, wide[0], wide[1], wide[2]};
+      for (bit_index = 0; bit_index < OW; bit_index = bit_index + 1) begin
+        reverse[bit_index] = onu[OW-1-bit_index];
+      end
+    end
+  endfunction
+
+  function automatic [LR_GR_W-1:0] record_of;
+    input [IW-1:0] index;
+    input [LR_SC_W-1:0] rec;
+    begin
+      record_of = {LR_GR_W{1'b0}};
+      record_of[LR_GR_ALLOC_LSB+:LR_ALLOC_W] = {{(LR_ALLOC_W - IW) {1'b0}}, index};
+      record_of[LR_GR_ONU_LSB+:LR_ONU_W] = rec[LR_SC_ONU_LSB+:LR_ONU_W];
+      record_of[LR_GR_PROF_LSB+:LR_PROF_W] = rec[LR_SC_PROF_LSB+:LR_PROF_W];
+      record_of[LR_GR_SIZE_LSB+:WD] = rec[LR_SC_REG_LSB+:WD];
+      record_of[LR_GR_ANCHOR_LSB+:WD] = rec[LR_SC_ANC_LSB+:WD];
+      if (rec[LR_SC_ANC_LSB+:WD] != {WD{1'b0}}) begin
+        record_of[LR_GR_SPREAD_LSB+:LR_SPREAD_W] = rec[LR_SC_SPREAD_LSB+:LR_SPREAD_W];
+      end
+      record_of[LR_GR_RREQ]  = !rec[LR_SC_TM];
+      record_of[LR_GR_PLOAM] = rec[LR_SC_PLOAM];
     end
   endfunction
 

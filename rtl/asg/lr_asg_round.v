@@ -1,0 +1,392 @@
+// Round pool, quanta, shortfall and period
+module lr_asg_round #(
+    parameter integer NONU = 256
+) (
+    clk,
+    rst_n,
+    round_flush,
+    round_pool_start,
+    round_spread_start,
+    round_period_start,
+    round_done,
+    round_start,
+    round_ontime,
+    round_ej,
+    round_fl,
+    round_hmax,
+    round_nw,
+    round_cur,
+    round_cl,
+    round_cl2,
+    round_gl,
+    round_bl,
+    round_rsum,
+    round_sums,
+    round_ndw,
+    round_nbw,
+    round_full,
+    round_qn,
+    round_qb,
+    round_k,
+    round_xf,
+    round_xh,
+    round_ra
+);
+
+  `include "lr_defs.vh"
+  `include "lr_asg_defs.vh"
+
+  localparam integer OH_W = 10;
+  localparam integer CL_W = LR_AS_CL_W;
+  localparam integer CNT_W = LR_AS_CNT_W;
+  localparam integer Q_W = LR_AS_Q_W;
+  localparam integer K_W = LR_AS_K_W;
+  localparam integer RA_W = LR_AS_RA_W;
+  localparam integer WSUM_W = LR_AS_WSUM_W;
+  localparam integer DS_W = LR_AS_DS_W;
+  localparam integer CT_W = LR_AS_CT_W;
+  localparam integer WS_W = LR_AS_WS_W;
+  localparam integer ND_W = LR_AS_ND_W;
+  localparam integer ER_W = LR_AS_ER_W;
+  localparam integer NUM_W = WS_W + 16;
+  localparam integer DEN_W = WS_W;
+  localparam integer R_W = RA_W + 2;
+  localparam integer POOL_W = 40;
+  localparam integer FLP_W = CL_W + 7;
+  localparam integer SUP_W = FLP_W + 2;
+  localparam integer NX_W = ND_W + 6;
+  localparam integer ROOM_W = CNT_W + 7;
+
+  input wire clk;
+  input wire rst_n;
+  input wire round_flush;
+  input wire round_pool_start;
+  input wire round_spread_start;
+  input wire round_period_start;
+  output reg round_done;
+  input wire round_start;
+  input wire round_ontime;
+  input wire [2:0] round_ej;
+  input wire [6:0] round_fl;
+  input wire [OH_W-1:0] round_hmax;
+  input wire [1:0] round_nw;
+  input wire [LR_PS_W-1:0] round_cur;
+  input wire [CL_W-1:0] round_cl;
+  input wire [CL_W-1:0] round_cl2;
+  input wire [CNT_W-1:0] round_gl;
+  input wire [CNT_W-1:0] round_bl;
+  input wire [LR_AS_RSUM_W-1:0] round_rsum;
+  input wire [LR_SUMS_W-1:0] round_sums;
+  input wire [ND_W-1:0] round_ndw;
+  input wire [ND_W-1:0] round_nbw;
+  input wire round_full;
+  output reg [Q_W-1:0] round_qn;
+  output reg [Q_W-1:0] round_qb;
+  output reg [K_W-1:0] round_k;
+  output reg [2:0] round_xf;
+  output reg [2:0] round_xh;
+  output wire [RA_W-1:0] round_ra;
+
+  wire [2:0] cur_e = round_cur[LR_PS_E_LSB+:3];
+  wire [2:0] cur_xf = round_cur[LR_PS_XF_LSB+:3];
+  wire [2:0] cur_xh = round_cur[LR_PS_XH_LSB+:3];
+  wire [RA_W-1:0] cur_ra = round_cur[LR_PS_RA_LSB+:RA_W];
+  wire [Q_W-1:0] cur_qn = round_cur[LR_PS_QN_LSB+:Q_W];
+  wire [Q_W-1:0] cur_qb = round_cur[LR_PS_QB_LSB+:Q_W];
+  wire [WSUM_W-1:0] sum_w2 = round_sums[LR_SUM_W2_LSB+:WSUM_W];
+  wire [WSUM_W-1:0] sum_w3 = round_sums[LR_SUM_W3_LSB+:WSUM_W];
+  wire signed [DS_W-1:0] sum_ds = round_sums[LR_SUM_DS_LSB+:DS_W];
+  wire [CT_W-1:0] sum_ct = round_sums[LR_SUM_CT_LSB+:CT_W];
+  wire [WS_W-1:0] sum_lt = round_sums[LR_SUM_LT_LSB+:WS_W];
+  wire [LR_POLL_W-1:0] sum_pm = round_sums[LR_SUM_PM_LSB+:LR_POLL_W];
+  wire [WS_W-1:0] sum_uw = round_sums[LR_SUM_UW_LSB+:WS_W];
+  wire [WS_W-1:0] sum_ul = round_sums[LR_SUM_UL_LSB+:WS_W];
+  wire [LR_AS_RSUM_W-1:0] sum_uo = round_sums[LR_SUM_UO_LSB+:LR_AS_RSUM_W];
+  wire [ND_W-1:0] sum_ndl = round_sums[LR_SUM_NDL_LSB+:ND_W];
+  wire [ND_W-1:0] sum_nbl = round_sums[LR_SUM_NBL_LSB+:ND_W];
+  wire signed [ER_W-1:0] sum_er = round_sums[LR_SUM_ER_LSB+:ER_W];
+
+  // steps of the round work
+  localparam [3:0] RS_IDLE = 4'd0;
+  localparam [3:0] RS_POOL = 4'd1;
+  localparam [3:0] RS_NUM = 4'd2;
+  localparam [3:0] RS_DIVN = 4'd3;
+  localparam [3:0] RS_DIVB = 4'd4;
+  localparam [3:0] RS_SUP = 4'd5;
+  localparam [3:0] RS_K = 4'd6;
+  localparam [3:0] RS_DIVK = 4'd7;
+  localparam [3:0] RS_PERIOD = 4'd8;
+  reg [3:0] rs_state_q;
+
+  // frames left times the words of the frame
+  wire signed [CL_W-1:0] cl_signed = round_cl;
+  wire signed [CL_W:0] cl_less_h = {cl_signed[CL_W-1], cl_signed} -
+      $signed({{(CL_W + 1 - OH_W) {1'b0}}, round_hmax});
+  wire [CL_W-1:0] fl_operand = round_spread_start ? ((cl_signed < 0) ? {CL_W{1'b0}} : round_cl) :
+      (cl_less_h < 0) ? {CL_W{1'b0}} : cl_less_h[CL_W-1:0];
+  reg [FLP_W-1:0] fl_product_q;
+
+  // estimated words of a late round, or the words its predecessor measured
+  wire [2:0] rise = round_ej - cur_e;
+  wire [2:0] fall = cur_e - round_ej;
+  wire signed [FLP_W+1:0] late_words = $signed({2'b00, fl_product_q}) -
+      $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum});
+  reg [R_W-1:0] r_words;
+  always @(*) begin
+    if (round_ontime && (round_ej >= cur_e)) begin
+      r_words = {2'b00, cur_ra} << rise;
+    end else if (round_ontime) begin
+      r_words = {2'b00, cur_ra} >> fall;
+    end else if (late_words < 0) begin
+      r_words = {R_W{1'b0}};
+    end else if (|late_words[FLP_W:R_W]) begin
+      r_words = {R_W{1'b1}};
+    end else begin
+      r_words = late_words[R_W-1:0];
+    end
+  end
+
+  // pool less every deficit, capped take and limited credit
+  reg signed [POOL_W-1:0] pool_q;
+  wire signed [POOL_W-1:0] pool = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words, 8'd0}) -
+      $signed({{(POOL_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
+      $signed({{(POOL_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0}) -
+      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt, 8'd0});
+  wire [Q_W-1:0] n2 = (pool_q < 0) ? {Q_W{1'b0}} : (|pool_q[POOL_W-2:Q_W]) ? {Q_W{1'b1}} :
+      pool_q[Q_W-1:0];
+
+  // what the rest of the round can give the lap
+  reg signed [SUP_W-1:0] sup_q;
+  wire signed [SUP_W-1:0] sup = $signed({1'b0, fl_product_q}) +
+      $signed({{(SUP_W - ER_W) {sum_er[ER_W-1]}}, sum_er}) -
+      $signed({{(SUP_W - LR_AS_RSUM_W) {1'b0}}, sum_uo});
+  wire sup_full = sup_q >= $signed({{(SUP_W - WS_W) {1'b0}}, sum_uw});
+  wire sup_short = sup_q <= $signed({{(SUP_W - WS_W) {1'b0}}, sum_ul});
+  wire [WS_W-1:0] sup_free = sup_q[WS_W-1:0] - sum_ul;
+
+  // one divider for the quanta and the shortfall fraction
+  reg div_start;
+  reg [NUM_W-1:0] div_num;
+  reg [DEN_W-1:0] div_den;
+  wire div_done;
+  wire div_busy;
+  wire [NUM_W-1:0] div_quot;
+  wire [DEN_W-1:0] div_rem;
+
+  lr_asg_div #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W)
+  ) u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .div_start(div_start),
+      .div_num(div_num),
+      .div_den(div_den),
+      .div_busy(div_busy),
+      .div_done(div_done),
+      .div_quot(div_quot),
+      .div_rem(div_rem)
+  );
+
+  wire w2_zero = sum_w2 == {WSUM_W{1'b0}};
+  wire w3_zero = sum_w3 == {WSUM_W{1'b0}};
+  reg [2:0] e_q;
+
+  always @(*) begin
+    div_start = 1'b0;
+    div_num   = {NUM_W{1'b0}};
+    div_den   = {DEN_W{1'b0}};
+    case (rs_state_q)
+      RS_NUM: begin
+        div_start = !w2_zero;
+        div_num = {{(NUM_W - Q_W) {1'b0}}, n2};
+        div_den = {{(DEN_W - WSUM_W) {1'b0}}, sum_w2};
+      end
+      RS_DIVN: begin
+        div_start = (w2_zero || div_done) && !w3_zero;
+        div_num = w2_zero ? {{(NUM_W - Q_W) {1'b0}}, n2} : {{(NUM_W - DEN_W) {1'b0}}, div_rem};
+        div_den = {{(DEN_W - WSUM_W) {1'b0}}, sum_w3};
+      end
+      RS_K: begin
+        div_start = !sup_full && !sup_short && !round_start && (sum_uw != {WS_W{1'b0}});
+        div_num = {sup_free, 16'd0};
+        div_den = sum_uw - sum_ul;
+      end
+      default: begin
+        div_start = 1'b0;
+      end
+    endcase
+  end
+
+  // step through the pool, the spread and the period choice
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_state_q <= RS_IDLE;
+      round_done <= 1'b0;
+      round_qn <= {Q_W{1'b0}};
+      round_qb <= {Q_W{1'b0}};
+      round_k <= {K_W{1'b0}};
+      e_q <= 3'd0;
+    end else if (round_flush) begin
+      rs_state_q <= RS_IDLE;
+      round_done <= 1'b0;
+    end else begin
+      round_done <= 1'b0;
+      case (rs_state_q)
+        RS_IDLE: begin
+          if (round_pool_start) rs_state_q <= RS_POOL;
+          if (round_spread_start) rs_state_q <= RS_SUP;
+          if (round_period_start) begin
+            rs_state_q <= RS_PERIOD;
+            e_q <= 3'd0;
+          end
+        end
+        RS_POOL: rs_state_q <= RS_NUM;
+        RS_NUM: begin
+          round_qn <= cur_qn;
+          round_qb <= cur_qb;
+          rs_state_q <= RS_DIVN;
+        end
+        RS_DIVN: begin
+          if (w2_zero || div_done) begin
+            if (!w2_zero) round_qn <= div_quot[Q_W-1:0];
+            if (w3_zero) begin
+              rs_state_q <= RS_IDLE;
+              round_done <= 1'b1;
+            end else begin
+              rs_state_q <= RS_DIVB;
+            end
+          end
+        end
+        RS_DIVB: begin
+          if (div_done) begin
+            round_qb <= div_quot[Q_W-1:0];
+            rs_state_q <= RS_IDLE;
+            round_done <= 1'b1;
+          end
+        end
+        RS_SUP: rs_state_q <= RS_K;
+        RS_K: begin
+          if (div_start) begin
+            rs_state_q <= RS_DIVK;
+          end else begin
+            round_k <= (sup_short && !round_start && (sum_uw != {WS_W{1'b0}}) && !sup_full) ?
+                {K_W{1'b0}} : {1'b1, {(K_W - 1) {1'b0}}};
+            rs_state_q <= RS_IDLE;
+            round_done <= 1'b1;
+          end
+        end
+        RS_DIVK: begin
+          if (div_done) begin
+            round_k <= div_quot[K_W-1:0];
+            rs_state_q <= RS_IDLE;
+            round_done <= 1'b1;
+          end
+        end
+        RS_PERIOD: begin
+          e_q <= e_q + 1'b1;
+          if (e_q == 3'd6) begin
+            rs_state_q <= RS_IDLE;
+            round_done <= 1'b1;
+          end
+        end
+        default: rs_state_q <= RS_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    fl_product_q <= round_fl * fl_operand;
+    if (rs_state_q == RS_POOL) pool_q <= pool;
+    if (rs_state_q == RS_SUP) sup_q <= sup;
+  end
+
+  // room of the frame, less the split of the cut ONU
+  wire signed [CNT_W-1:0] win_terms = $signed({{(CNT_W - 3) {1'b0}}, round_nw, 1'b0}) -
+      $signed({{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire signed [CNT_W-1:0] gr_full = $signed(round_gl) + win_terms;
+  wire signed [CNT_W-1:0] br_full = $signed(round_bl) + win_terms;
+  wire [CNT_W-1:0] gr = gr_full[CNT_W-1] ? {CNT_W{1'b0}} : gr_full;
+  wire [CNT_W-1:0] br = br_full[CNT_W-1] ? {CNT_W{1'b0}} : br_full;
+
+  // descriptors and bursts of one lap, at the density of this frame if higher
+  wire [NX_W-1:0] ndw_period = {6'd0, round_ndw} << round_ej;
+  wire [NX_W-1:0] nbw_period = {6'd0, round_nbw} << round_ej;
+  wire [NX_W-1:0] ndl_ext = {6'd0, sum_ndl};
+  wire [NX_W-1:0] nbl_ext = {6'd0, sum_nbl};
+  wire [NX_W-1:0] ndx = (round_full && (ndw_period > ndl_ext)) ? ndw_period : ndl_ext;
+  wire [NX_W-1:0] nbx = (round_full && (nbw_period > nbl_ext)) ? nbw_period : nbl_ext;
+
+  // test one exponent per cycle, keeping the smallest that fits
+  wire [ROOM_W-1:0] gr_room = {7'd0, gr} << e_q;
+  wire [ROOM_W-1:0] br_room = {7'd0, br} << e_q;
+  wire fit = ({{(ROOM_W - NX_W) {1'b0}}, ndx} <= gr_room) && ({{(ROOM_W - NX_W) {1'b0}}, nbx} <= br_room);
+  wire fit_half = ({{(ROOM_W - NX_W - 1) {1'b0}}, ndx, 1'b0} <= gr_room) &&
+      ({{(ROOM_W - NX_W - 1) {1'b0}}, nbx, 1'b0} <= br_room);
+  reg [2:0] ef_q;
+  reg [2:0] eh_q;
+  reg ef_found_q;
+  reg eh_found_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ef_q <= 3'd6;
+      eh_q <= 3'd6;
+      ef_found_q <= 1'b0;
+      eh_found_q <= 1'b0;
+    end else if (round_period_start) begin
+      ef_q <= 3'd6;
+      eh_q <= 3'd6;
+      ef_found_q <= 1'b0;
+      eh_found_q <= 1'b0;
+    end else if (rs_state_q == RS_PERIOD) begin
+      if (fit && !ef_found_q) begin
+        ef_q <= e_q;
+        ef_found_q <= 1'b1;
+      end
+      if (fit_half && !eh_found_q) begin
+        eh_q <= e_q;
+        eh_found_q <= 1'b1;
+      end
+    end
+  end
+
+  // cap the period at the smallest poll interval of the lap members
+  reg [2:0] ec;
+  integer bit_index;
+  always @(*) begin
+    ec = 3'd6;
+    if (sum_pm != {LR_POLL_W{1'b0}}) begin
+      ec = 3'd0;
+      for (bit_index = 1; bit_index < 7; bit_index = bit_index + 1) begin
+        if (sum_pm >= (8'd1 << bit_index)) ec = bit_index[2:0];
+      end
+    end
+  end
+
+  // keep the largest ask of the round
+  wire [2:0] xf_kept = round_start ? ((cur_xf > round_ej) ? cur_xf : 3'd0) : cur_xf;
+  wire [2:0] xf_ask = (xf_kept > ef_q) ? xf_kept : ef_q;
+  wire [2:0] xh_ask = (!round_start && (cur_xh > eh_q)) ? cur_xh : eh_q;
+  always @(*) begin
+    round_xf = (xf_ask < ec) ? xf_ask : ec;
+    round_xh = (xh_ask < ec) ? xh_ask : ec;
+  end
+
+  // add the sharing words of this frame to the round
+  wire [LR_AS_OV_W-1:0] sum_ov = round_sums[LR_SUM_OV_LSB+:LR_AS_OV_W];
+  wire [LR_AS_OV_W-1:0] sum_ovc = round_sums[LR_SUM_OVC_LSB+:LR_AS_OV_W];
+  wire sum_cc = round_sums[LR_SUM_CC];
+  wire signed [CL_W+1:0] frame_words = $signed({{2{round_cl2[CL_W-1]}}, round_cl2}) -
+      $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ov}) +
+      $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ovc}) -
+      $signed({{(CL_W + 2 - OH_W) {1'b0}}, round_hmax}) -
+      (sum_cc ? $signed({{2{cl_signed[CL_W-1]}}, cl_signed}) : $signed({(CL_W + 2) {1'b0}}));
+  wire [CL_W+1:0] ra_sum = {{(CL_W + 2 - RA_W) {1'b0}}, round_start ? {RA_W{1'b0}} : cur_ra} +
+      ((frame_words < 0) ? {(CL_W + 2) {1'b0}} : frame_words);
+  assign round_ra = (|ra_sum[CL_W+1:RA_W]) ? {RA_W{1'b1}} : ra_sum[RA_W-1:0];
+
+  // The quotient of a quantum fits its field because the pool is clamped to it.
+  wire round_unused = ^{div_busy, round_cur[LR_PS_LS_LSB+:18], round_cur[LR_PS_RV+:18],
+      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], pool_q[POOL_W-1], late_words[FLP_W+1]};
+
+endmodule
