@@ -782,41 +782,47 @@ module lr_asg_tb;
 
   task automatic test_basic;
     begin
-      $display("basic: mixed classes, resume rotation, deficit carry, discarded map");
+      $display("basic: mixed classes, rounds of one frame, deficit carry, discarded map");
       basic_table(0);
 
-      // job 1 from reset state
+      // Job 1 starts a late round. R is 800 words less 10 reserved, so the
+      // non-assured quantum is 197.5 words per weight unit.
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
+      hand_add(0, 0, 2, 217, 0);
+      hand_add(0, 0, 3, 592, 0);
       used_job(0, 0, 1, 1, 1, "basic job 1");
-      tb_check(dut_def(0, 2) == 0, "basic: deficit of entry 2 after job 1");
-      tb_check(dut_def(0, 3) == 0, "basic: deficit of entry 3 after job 1");
-      tb_check(dut_acc(0, 3) == 600, "basic: excess words of entry 3 after job 1");
+      tb_check(dut_def(0, 2) == 128, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_def(0, 3) == 128, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_acc(0, 3) == 592, "basic: excess words of entry 3 after job 1");
 
-      // job 2, its map is discarded
+      // job 2 is on time with R = 795, its map is discarded
       hand_clear;
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 596, 0);
       model_job(0, LR_JOB_MAP, 0, 2, 2);
       run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
       check_model("basic job 2");
       check_hand("basic job 2");
       cutoff(0, 0, 1);
 
-      // job 3 starts from the same state as job 2
-      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
-
-      // job 4 continues from job 3
+      // job 3 starts from the state of job 1 and is late, because frame 2 is lost
       hand_clear;
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 217, 0);
+      hand_add(0, 0, 3, 592, 0);
+      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
+
+      // job 4 continues from job 3 on time
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 595, 0);
       used_job(0, 0, 4, 4, 1, "basic job 4");
       $display("basic: full-table job took %0d cycles", job_cycles);
     end
@@ -847,9 +853,9 @@ module lr_asg_tb;
       run_job(0, LR_JOB_MAP, 0, 2, 2, 3, 100, 0);
       cutoff(0, 0, 0);
       hand_clear;
+      hand_add(0, 0, 0, 1, 0);
       for (i = 1; i < 504; i = i + 1) hand_add(0, 0, i, 1, 0);
       for (i = 512; i < 520; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 0, 1, 0);
       used_job(0, 0, 2, 2, 1, "descriptor limit job 2");
 
       $display("limits: burst limit with anchored grants and obstacles");
@@ -888,15 +894,15 @@ module lr_asg_tb;
   // One best-effort allocation fills the frame to the last word.
   task automatic test_full;
     begin
-      $display("full: one allocation takes the whole budget");
+      $display("full: one allocation takes the frame less the split reserve");
       set_port(0, 0, 500, 1);
       set_profile(0, 0, 1, 2, 2, 1);
       set_entry(0, 0, 10, LR_CLASS_BESTEFFORT, 7, 1, 1, 0, 0, 1000);
       rpt_mem[10] = 2000;
       hand_clear;
-      hand_add(0, 0, 10, 495, 0);
+      hand_add(0, 0, 10, 490, 0);
       used_job(0, 0, 1, 1, 1, "full frame");
-      tb_check(dut.u_pipe.cl_q == 0, "full: no word left in the frame");
+      tb_check(dut.u_pipe.cl_q == 5, "full: only the split reserve left in the frame");
     end
   endtask
 
@@ -1268,26 +1274,28 @@ module lr_asg_tb;
 
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
-      hand_add(0, 0, 3, 850, 0);
+      hand_add(0, 0, 3, 840, 0);
       hand_add(0, 0, 4, 30, 0);
       used_job(0, 0, 1, 1, 1, "disabled job 1");
 
+      // ONU 1 is cut with the 750 words left, 90 words stay in the deficit
       onu_en[2] = 1'b1;
       hand_clear;
+      hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
       hand_add(0, 0, 2, 40, 0);
       hand_add(0, 0, 3, 750, 0);
       hand_add(0, 0, 4, 30, 0);
-      hand_add(0, 0, 0, 100, 0);
       used_job(0, 0, 2, 2, 1, "disabled job 2, ONU enabled");
 
+      // the next round credits 650 words, so the deficit holds 740
       onu_flip_after_fs[2] = 1'b1;
       hand_clear;
-      hand_add(0, 0, 2, 40, 0);
-      hand_add(0, 0, 3, 750, 0);
-      hand_add(0, 0, 4, 30, 0);
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 740, 0);
+      hand_add(0, 0, 4, 30, 0);
       used_job(0, 0, 3, 3, 1, "disabled job 3, disabled after the frame start");
       tb_check(onu_en[2] == 1'b0, "disabled: ONU 2 disabled after the frame start");
       onu_en = '1;
@@ -1312,22 +1320,12 @@ module lr_asg_tb;
   endtask
 
   // expected records of the poll table, by resume index and poll
-  task automatic poll_expect(input integer r4, input integer polled);
+  task automatic poll_expect(input integer polled);
     begin
       hand_clear;
-      if (r4 == 0 || r4 == 1) begin
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-        hand_add(0, 0, 2, 5, 0);
-      end else if (r4 == 2) begin
-        hand_add(0, 0, 2, 5, 0);
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-      end else begin
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-        hand_add(0, 0, 2, 5, 0);
-      end
+      if (polled != 0) hand_add(0, 0, 0, 1, 0);
+      hand_add(0, 0, 1, 2, 0);
+      hand_add(0, 0, 2, 5, 0);
     end
   endtask
 
@@ -1338,7 +1336,7 @@ module lr_asg_tb;
       $display("poll: interval 3 polls an idle reporting allocation");
       poll_table;
       for (f = 1; f <= 6; f = f + 1) begin
-        poll_expect(f - 1, (f % 3) == 0);
+        poll_expect((f % 3) == 0);
         used_job(0, 0, f, f, 1, $sformatf("poll frame %0d", f));
         if (f == 2) tb_check(dut_age(0, 0) == 2, "poll: age counts frames without a grant");
         if (f == 3) tb_check(dut_age(0, 0) == 0, "poll: age cleared by the poll grant");
@@ -1354,15 +1352,15 @@ module lr_asg_tb;
     begin
       $display("abort: passes 1 to 3");
       poll_table;
-      poll_expect(0, 0);
+      poll_expect(0);
       used_job(0, 0, 1, 1, 1, "abort frame 1");
-      poll_expect(1, 0);
+      poll_expect(0);
       used_job(0, 0, 2, 2, 1, "abort frame 2");
       for (pass = 1; pass <= 3; pass = pass + 1) begin
         run_job(0, LR_JOB_MAP, 0, 3, 3, pass, 300, 0);
         cutoff(0, 0, 0);
       end
-      poll_expect(2, 1);
+      poll_expect(1);
       used_job(0, 0, 3, 3, 1, "job after three aborts");
 
       // an abort in the first cycle of each pass, and near its end
@@ -1372,19 +1370,19 @@ module lr_asg_tb;
         run_job(0, LR_JOB_MAP, 0, 4, 4, pass, (pass == 1) ? 1020 : 1030, 0);
         cutoff(0, 0, 0);
       end
-      poll_expect(3, 0);
+      poll_expect(0);
       used_job(0, 0, 4, 4, 1, "job after early and late aborts");
 
       // a cut-off in pass 4 discards the map but keeps the state writes
-      poll_expect(4, 0);
+      poll_expect(0);
       model_job(0, LR_JOB_MAP, 0, 5, 5);
       run_job(0, LR_JOB_MAP, 0, 5, 5, 0, 0, 1);
       check_model("job with a cut-off in pass 4");
       check_hand("job with a cut-off in pass 4");
       model_apply[0] = 1'b0;
-      poll_expect(4, 0);
+      poll_expect(0);
       used_job(0, 0, 5, 5, 1, "job after a cut-off in pass 4");
-      poll_expect(5, 1);
+      poll_expect(1);
       used_job(0, 0, 6, 6, 1, "job after that");
     end
   endtask
@@ -1407,7 +1405,7 @@ module lr_asg_tb;
       set_field(0, 1, 3, LR_CFG_VALID, 1, 0);
       rpt_mem[9] = 100;
 
-      poll_expect(0, 0);
+      poll_expect(0);
       used_job(0, 0, 1, 1, 1, "map job before the fallback build");
       hand_clear;
       hand_add(0, 1, 0, 100, 0);
@@ -1427,9 +1425,9 @@ module lr_asg_tb;
       check_hand("fallback build");
 
       // the state is untouched by the fallback build
-      poll_expect(1, 0);
+      poll_expect(0);
       used_job(0, 0, 2, 2, 1, "map job after the fallback build");
-      poll_expect(2, 1);
+      poll_expect(1);
       used_job(0, 0, 3, 3, 1, "second map job after the fallback build");
     end
   endtask
