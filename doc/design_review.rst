@@ -18,14 +18,13 @@ no test. A row is "open" while the fix itself is not in the unit
 documents or not in the RTL. The test plan lists every test with what it
 checks.
 
-The engine of this release shares by the phase groups of the Assignment
-document. The rows about sharing (10, 30 to 44, 50 to 53 and 69 to 73)
-are therefore open in the engine, and each of them also says what the
-rules of Sharing in rounds do with the fault. Those rules are held only by
-the rounds mode of the reference model, and the ``model_share_*`` tests of
-its share harness measure them on the model alone. Every figure of such a
-test in this document comes from one run of ``make test
-TESTS='model_share_*'`` on this release.
+The engine now shares by the rules of Sharing in rounds. The rows about
+sharing (10, 30 to 44, 50 to 53 and 69 to 73) say what those rules do
+with each fault, measured on the rounds mode of the reference model by the
+``model_share_*`` tests of its share harness. Every figure of such a test
+in this document comes from one run of ``make test TESTS='model_share_*'``
+on this release. A row still reads "open in the engine" until the
+top-level share tests have been run against the engine in rounds.
 
 .. list-table::
    :header-rows: 1
@@ -1211,3 +1210,18 @@ named ``model_share_*`` tests measure the rule on the model only.
        share and no deficit reaches its bound, but the test fails, known
        issue, because the best-effort allocations get only one-word poll
        grants (911 outside 0.5%, worst 59.561%)
+   * - 74
+     - The Sharing in rounds document said that a late round never changes
+       ``P`` and that the fall waits for a round start on time, but its own
+       round-start rule tests only the alignment of the frame number. After
+       a commit on frame 8 with ``XF`` above ``E`` = 2, the rule raises
+       ``P`` to 8 in a late round. The section "New state" also named a
+       field ``ET`` that the state does not have.
+     - low
+     - The prose now follows the rule, which the reference model and the
+       engine already used: a late round at an aligned frame changes ``P``
+       and one between aligned frames keeps it. The new state names ``XF``
+       and ``XH``.
+     - ``asg_random_vl``, whose bank changes start late rounds compared
+       with the model
+     - passes

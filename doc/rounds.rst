@@ -1,10 +1,8 @@
 Sharing in rounds
 =================
 
-In this release the engine still shares by the phase groups of the
-Assignment document. The rules below are held by the reference model's
-rounds mode and measured on the model alone by its share harness. The engine
-follows them in a later release.
+The engine shares the non-assured and best-effort words of a port by the
+rules below, and the reference model follows them in its rounds mode.
 
 Each port shares its non-assured and best-effort words in rounds of
 ``P = 2^E`` frames. In the first frame of a round every active sharing
@@ -188,8 +186,10 @@ round is late: it keeps the alignment of ``RF`` and has fewer than ``P``
 frames.
 
 ``P`` rises by one step at a round start whose frame number is a multiple of
-the doubled ``P``, and falls to ``2^XH`` at any round start that is on time.
-A late round never changes ``P``.
+the doubled ``P``, and falls to ``2^XH`` at a round start whose frame number
+is a multiple of ``P``. The rule does not ask whether the round is on time,
+so a late round that starts at such a frame changes ``P`` too, and a late
+round that starts between them keeps ``P``.
 
 ``P`` divides 64 x ``NC`` for every DBA cycle length, so a window of 64 DBA
 cycles holds ``64 x NC / P`` rounds' worth of frames. A round and a DBA cycle
@@ -860,7 +860,7 @@ Field         Value
 ============  =============================================================
 
 The new port state is ``R2`` as in the Assignment document, ``E = EJ``,
-``ET`` from the period choice, ``RV = 1``, ``RB = b``, ``RF``, ``RA``, ``LS``,
+``XF`` and ``XH`` from the period choice, ``RV = 1``, ``RB = b``, ``RF``, ``RA``, ``LS``,
 ``LD`` and ``CUT`` from the scan, and the quanta of the round.
 
 Integer widths
@@ -902,9 +902,10 @@ port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and
 table that pass 2 writes. The per-ONU want RAM is one one-read one-write
 register-file macro of ``NONU`` words, used by one job at a time, with the
 last write forwarded to a read of the same ONU in its cycle, because pass 3
-can add to one ONU in consecutive cycles. A flop per group of words records
-which words the job has written, as for the ONU flags, so the RAM needs no
-clearing pass.
+can add to one ONU in consecutive cycles. A want-written flag per ONU, kept
+in the ONU flag RAM whose words are marked unwritten at every job start,
+records which rows the job has written, so the want RAM needs no clearing
+pass.
 
 Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
 before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.

@@ -940,6 +940,208 @@ module lr_asg_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Rounds
+  // ---------------------------------------------------------------------
+
+  // A model job of port 0, the block's run of it and the record compare,
+  // with the map used.
+  task automatic round_job(input integer bank, input integer frame, input string what);
+    begin
+      used_job(0, bank, frame, frame, 0, what);
+    end
+  endtask
+
+  // ONU 5 holds two non-assured and two best-effort allocations. Fixed
+  // one-word allocations take all but k descriptors, so the scan cuts ONU 5
+  // and pays its first k allocations, non-assured first.
+  task automatic test_lap_cut;
+    integer i;
+    integer k;
+    integer f;
+    integer cuts;
+    begin
+      for (k = 0; k <= 4; k = k + 1) begin
+        restart;
+        $display("lap cut: %0d descriptors left for the four allocations of ONU 5", k);
+        set_port(0, 0, 38880, 1);
+        set_profile(0, 0, 0, 4, 3, 3);
+        for (i = 0; i < 512 - k; i = i + 1) begin
+          set_entry(0, 0, 100 + i, LR_CLASS_FIXED, 16 + i / 8, 0, 0, 1, 0, 1);
+        end
+        set_entry(0, 0, 10, LR_CLASS_NONASSURED, 5, 0, 3, 0, 0, 65535);
+        set_entry(0, 0, 11, LR_CLASS_BESTEFFORT, 5, 0, 1, 0, 0, 65535);
+        set_entry(0, 0, 12, LR_CLASS_NONASSURED, 5, 0, 2, 0, 0, 65535);
+        set_entry(0, 0, 13, LR_CLASS_BESTEFFORT, 5, 0, 4, 0, 0, 65535);
+        for (i = 10; i < 14; i = i + 1) rpt_mem[i] = 24'hffffff;
+        cuts = 0;
+        for (f = 1; f <= 6; f = f + 1) begin
+          round_job(0, f, $sformatf("lap cut %0d frame %0d", k, f));
+          if (model0.mr_cuto == 5) cuts = cuts + 1;
+        end
+        $display("lap cut: ONU 5 cut in %0d of 6 frames", cuts);
+        if (k < 4) tb_check(cuts > 0, $sformatf("lap cut: ONU 5 cut with %0d descriptors left", k));
+      end
+    end
+  endtask
+
+  // Assured demand that rises inside a round of two frames leaves the lap
+  // fewer words than it expected, so the second frame spreads the shortfall.
+  task automatic test_spread;
+    integer i;
+    integer f;
+    integer spreads;
+    begin
+      $display("spread: assured demand rises inside a round");
+      set_port(0, 0, 20000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 7, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      set_entry(0, 0, 900, LR_CLASS_ASSURED, 250, 0, 0, 0, 12000, 12000);
+      rpt_mem[900] = 0;
+      spreads = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        rpt_mem[900] = (f >= 8 && f % 2 == 1) ? 12000 : 0;
+        round_job(0, f, $sformatf("spread frame %0d", f));
+        if (model0.mr_k > 0 && model0.mr_k < 65536) spreads = spreads + 1;
+      end
+      $display("spread: %0d frames spread a shortfall", spreads);
+      tb_check(spreads > 0, "spread: a frame scaled the lap wants");
+    end
+  endtask
+
+  // 700 saturated allocations on 200 ONUs need two frames per lap. When 500
+  // of them and 140 ONUs go idle, one frame does again.
+  task automatic test_period;
+    integer i;
+    integer f;
+    integer rose;
+    integer fell;
+    begin
+      $display("period: P rises to 2 and falls back to 1");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      rose = 0;
+      fell = 0;
+      for (f = 1; f <= 16; f = f + 1) begin
+        round_job(0, f, $sformatf("period frame %0d", f));
+        if (model0.mr_ej > 0) rose = 1;
+      end
+      for (i = 0; i < 700; i = i + 1) if (i % 200 >= 60 || i >= 200) rpt_mem[i] = 0;
+      for (f = 17; f <= 40; f = f + 1) begin
+        round_job(0, f, $sformatf("period frame %0d", f));
+        if (rose != 0 && model0.mr_ej == 0) fell = 1;
+      end
+      tb_check(rose != 0, "period: P rose");
+      tb_check(fell != 0, "period: P fell");
+    end
+  endtask
+
+  // A bank change and a discarded round-start map each start a late round.
+  task automatic test_late;
+    integer i;
+    integer f;
+    integer late;
+    integer done;
+    begin
+      $display("late: rounds after a bank change and after a discarded map");
+      for (i = 0; i < 2; i = i + 1) begin
+        set_port(0, i, 30000, 1);
+        set_profile(0, i, 0, 4, 3, 3);
+      end
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        set_entry(0, 1, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 3, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      late = 0;
+      for (f = 1; f <= 12; f = f + 1) round_job(0, f, $sformatf("late frame %0d", f));
+      for (f = 13; f <= 20; f = f + 1) begin
+        round_job(1, f, $sformatf("late frame %0d on bank 1", f));
+        if (f == 13 && model0.mr_round_start && !model0.mr_ontime) late = late + 1;
+      end
+      // discard the map of the next round start
+      f = 21;
+      done = 0;
+      while (done == 0 && f < 60) begin
+        model_job(0, LR_JOB_MAP, 1, f, f);
+        run_job(0, LR_JOB_MAP, 1, f, f, 0, 0, 0);
+        check_model($sformatf("late frame %0d", f));
+        done = model0.mr_round_start ? 1 : 0;
+        cutoff(0, (done != 0) ? 0 : 1, 1);
+        f = f + 1;
+      end
+      round_job(1, f, $sformatf("late frame %0d after a discarded map", f));
+      if (model0.mr_round_start && !model0.mr_ontime) late = late + 1;
+      round_job(1, f + 1, $sformatf("late frame %0d", f + 1));
+      tb_check(late == 2, "late: both late rounds seen");
+    end
+  endtask
+
+  // A capped and a large non-assured allocation are served in every frame
+  // beside a lap of best-effort allocations at P = 2.
+  task automatic test_every;
+    integer i;
+    integer f;
+    integer capped;
+    integer big;
+    begin
+      $display("every: capped and large allocations beside the lap");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      set_entry(0, 0, 800, LR_CLASS_NONASSURED, 220, 0, 200, 0, 0, 40);
+      set_entry(0, 0, 801, LR_CLASS_NONASSURED, 221, 0, 1, 0, 0, 60000);
+      rpt_mem[800] = 24'hffffff;
+      rpt_mem[801] = 24'hffffff;
+      capped = 0;
+      big = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        round_job(0, f, $sformatf("every frame %0d", f));
+        if (model0.mr_job_kind[800] == model0.MR_CAP) capped = capped + 1;
+        if (model0.mr_job_kind[801] == model0.MR_BIG) big = big + 1;
+      end
+      $display("every: capped in %0d frames, large in %0d frames", capped, big);
+      tb_check(capped > 0, "every: the capped allocation joined the every-frame set");
+      tb_check(big > 0, "every: the large allocation joined the every-frame set");
+    end
+  endtask
+
+  // Four allocations of one ONU at consecutive indexes add to its want row
+  // in consecutive cycles of pass 3, before the previous write has landed.
+  task automatic test_want_forward;
+    integer i;
+    integer f;
+    begin
+      $display("want forward: consecutive lap wants of one ONU");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 400; i = i + 1) begin
+        set_entry(0, 0, i, (i % 3 == 0) ? LR_CLASS_NONASSURED : LR_CLASS_BESTEFFORT, i / 4, 0,
+                  1 + i % 9, 0, 0, 65535);
+        rpt_mem[i] = (i % 11 == 0) ? 40 : 24'hffffff;
+      end
+      for (f = 1; f <= 8; f = f + 1) begin
+        round_job(0, f, $sformatf("want forward frame %0d", f));
+        tb_check(dut.pipe_sums[162:137] == model0.mr_uw, $sformatf(
+                 "want forward frame %0d: lap wants %0d, model %0d", f, dut.pipe_sums[162:137],
+                 model0.mr_uw));
+        tb_check(dut.pipe_sums[216:206] == model0.mr_ndl, $sformatf(
+                 "want forward frame %0d: lap descriptors %0d, model %0d", f,
+                 dut.pipe_sums[216:206], model0.mr_ndl));
+      end
+    end
+  endtask
+
   // 400 allocations of weight 255 share 390 words: the quantum is below
   // one word per allocation, so only exact rounding serves them all. Every
   // frame must grant at least SC - ceil((n + 64) / 128) words, with at most
@@ -1744,7 +1946,12 @@ module lr_asg_tb;
       "limits": test_limits;
       "full": test_full;
       "saturate": test_saturate;
-      "basic_only": test_basic;
+      "lap_cut": test_lap_cut;
+      "spread": test_spread;
+      "period": test_period;
+      "late": test_late;
+      "every": test_every;
+      "want_forward": test_want_forward;
       "remainder": test_remainder;
       "share": test_share;
       "share_random": test_share_random(0, seed);

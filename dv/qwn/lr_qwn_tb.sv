@@ -77,6 +77,7 @@ module lr_qwn_tb;
       .fs(fs),
       .co(co),
       .job_start(job_start),
+      .asg_job_round(1'b1),
       .job_port(job_port),
       .job_kind(job_kind),
       .job_bank(job_bank),

@@ -164,6 +164,7 @@ module lr_top #(
   wire [LR_PORT_W-1:0] asg_ploam_drop_port;
   wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
   wire [1:0] asg_ploam_drop_reason;
+  wire asg_job_round;
   wire bpl_busy;
   wire bpl_wr_en;
   wire [LR_PORT_W-1:0] bpl_wr_port;
@@ -459,6 +460,7 @@ module lr_top #(
       .fs(fs_q),
       .co(co_q),
       .job_start(job_start),
+      .asg_job_round(asg_job_round),
       .job_port(job_port),
       .job_kind(job_kind),
       .job_bank(job_bank),
@@ -618,7 +620,8 @@ module lr_top #(
       .asg_ploam_drop_valid(asg_ploam_drop_valid),
       .asg_ploam_drop_port(asg_ploam_drop_port),
       .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
-      .asg_ploam_drop_reason(asg_ploam_drop_reason)
+      .asg_ploam_drop_reason(asg_ploam_drop_reason),
+      .asg_job_round(asg_job_round)
   );
 
   lr_bpl #(
