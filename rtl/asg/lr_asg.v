@@ -162,6 +162,7 @@ module lr_asg #(
   reg                  job_bank_q;
   reg  [LR_FNUM_W-1:0] job_frame_q;
   reg  [LR_DTAG_W-1:0] job_tag_q;
+  reg                  job_apply_q;
   reg  [LR_WORD_W-1:0] job_cap_q;
   reg  [ LR_DBA_W-1:0] job_cycle_q;
   reg  [   4*OH_W-1:0] job_overhead_q;
@@ -175,7 +176,6 @@ module lr_asg #(
   reg  [    NPORT-1:0] port_wrote_q;
   reg  [     PS_W-1:0] port_base_q     [0:NPORT-1];
   reg  [     PS_W-1:0] port_pend_q     [0:NPORT-1];
-  reg                  port_apply_job_q;
   wire                 round_done;
 
   wire                 job_go = job_start && init_done && (asg_state_q == ST_IDLE);
@@ -210,6 +210,7 @@ module lr_asg #(
       job_bank_q <= 1'b0;
       job_frame_q <= {LR_FNUM_W{1'b0}};
       job_tag_q <= {LR_DTAG_W{1'b0}};
+      job_apply_q <= 1'b0;
       job_cap_q <= {LR_WORD_W{1'b0}};
       job_cycle_q <= {LR_DBA_W{1'b0}};
       job_overhead_q <= {4 * OH_W{1'b0}};
@@ -221,6 +222,7 @@ module lr_asg #(
       job_bank_q <= job_bank;
       job_frame_q <= job_frame;
       job_tag_q <= job_dba_tag;
+      job_apply_q <= port_apply_q[start_port];
       job_cap_q <= start_pcfg[LR_PCFG_CAP_LSB+:LR_WORD_W];
       job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
       job_overhead_q <= start_overhead;
@@ -389,7 +391,7 @@ module lr_asg #(
       .clk(clk),
       .rst_n(rst_n),
       .p1_kind(job_kind_q),
-      .p1_apply(port_apply_job_q),
+      .p1_apply(job_apply_q),
       .p1_tag(job_tag_q),
       .p1_cycle(job_cycle_q),
       .p1_overhead(job_overhead_q),
@@ -844,9 +846,7 @@ module lr_asg #(
     if (!rst_n) begin
       port_apply_q <= {NPORT{1'b0}};
       port_wrote_q <= {NPORT{1'b0}};
-      port_apply_job_q <= 1'b0;
     end else begin
-      if (job_go) port_apply_job_q <= port_apply_q[start_port];
       for (p = 0; p < NPORT; p = p + 1) begin
         if (map_co_valid[p] && (port_wrote_q[p] || (p4_go && (job_port_q == p[LR_PORT_W-1:0])))) begin
           port_apply_q[p] <= map_co_used[p];
