@@ -775,13 +775,10 @@ that no RAM is read and written in the same pass: pass 1 writes X, pass 2 reads
 X and writes Y, pass 3 reads Y and writes X, and pass 4 reads X and writes the
 state table. Pass 1 reads the state table. The weight times quantum product is
 a two-stage multiply, the divider produces one quotient bit per cycle, and the
-guard, the rounding carry and the move budget are the only loops that close
-within one cycle. The group claims ``G`` of both classes are 128 flop
-accumulators, the capped-load table is a RAM of 64 entries per port with both
-classes in one word, and the engine scans both for the heaviest and lightest
-group while pass 3 runs, one group per cycle.
+guard is the only loop that closes within one cycle. The sharing passes follow
+Sharing in rounds, section "Implementation".
 
-A map job with both divisions takes 4,203 cycles from job_start to
+A map job that starts a round takes 4,496 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
 (``make test TESTS=asg_directed_vl``).
 

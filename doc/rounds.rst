@@ -923,6 +923,5 @@ cycle of a pass, and the scan's own budget update is of the same depth.
 
 A map job therefore takes the four passes as before, the two quanta
 divisions in a round's first job instead of the two share divisions, the
-``K`` division and the scan. With 256 ONUs this is planned at about 4,500
-cycles, which has not been measured, because the engine does not implement
-the rounds in this release.
+``K`` division and the scan. With 256 ONUs a job that starts a round takes
+4,496 cycles (``asg_directed_vl``, ``make test TESTS=asg_directed_vl``).

@@ -67,12 +67,13 @@ Unit tests
        in the first cycle after it, whose jobs must run
      - passes
    * - ``asg_directed_vl``, ``asg_directed_iv``
-     - map jobs and fallback-build jobs of lr_asg against the model and
-       against hand results: mixed classes, resume rotation, deficit carry
-       and a discarded map, the descriptor, burst and capacity limits, one
-       allocation that takes the whole budget, deficit saturation under a
-       binding burst limit, polls, aborts in passes 1 to 3, the fallback
-       build and disabled ONUs. It prints the cycles of a full-table job
+     - map jobs and fallback-build jobs of lr_asg against the model in
+       rounds and against hand results worked from Sharing in rounds: mixed
+       classes in rounds of one frame, deficit carry and a discarded map,
+       the descriptor, burst and capacity limits, one allocation that takes
+       the frame less the split reserve, a starved deficit that stays below
+       its bound, polls, aborts in passes 1 to 3, the fallback build and
+       disabled ONUs. It prints the cycles of a full-table job
      - passes
    * - ``asg_random_vl``, ``asg_random_iv``
      - random jobs on random tables, with fallback builds on the other bank
@@ -89,12 +90,47 @@ Unit tests
      - passes, worst 0.490%
    * - ``asg_share_random_vl``
      - the same with every allocation saturated
-     - known issue: 14 of 1,024 saturated allocations lie outside 0.5%,
-       by at most 2.33 words (worst 2.732%). The engine shares by the
-       phase groups (design review row 10)
+     - known issue: 9 of 1,024 saturated allocations lie outside 0.5%, by
+       at most 5.58 words (worst 1.825%), none of them with an ideal of 200
+       words or more (worst there 0.346%)
    * - ``asg_remainder_vl``
      - 400 allocations of weight 255 sharing 390 words, the words of every
        frame against the rounding bound over 40 frames
+     - known issue: the round's pool (99,840 in 1/256 word) is below the
+       weight sum (102,000), so the quantum is 0 and no frame grants a
+       word. The dropped remainder never returns, because the next round
+       has the same words
+   * - ``asg_lap_cut_vl``
+     - fixed grants leave 0 to 4 descriptors for an ONU with two
+       non-assured and two best-effort allocations, so the scan cuts it at
+       every position, records against the model
+     - passes
+   * - ``asg_spread_vl``
+     - assured demand of 12,000 words that appears in the second frame of
+       rounds of two, a shortfall spread in at least one frame, records
+       against the model
+     - passes
+   * - ``asg_period_vl``
+     - 700 saturated allocations on 200 ONUs raise ``P`` to 2, and ``P``
+       falls to 1 when 500 of them and 140 ONUs go idle
+     - passes
+   * - ``asg_late_vl``
+     - a late round after a bank change and one after a discarded map of
+       a round's first frame, records against the model
+     - passes
+   * - ``asg_every_vl``
+     - a capped and a large non-assured allocation in the every-frame set
+       beside a lap at ``P`` = 2, records against the model
+     - passes
+   * - ``asg_bound_vl``
+     - a best-effort allocation on an ONU that never gets a burst holds a
+       large credit, which stays below the deficit bound, with the
+       checker's bound assertion on
+     - passes
+   * - ``asg_want_forward_vl``
+     - four allocations per ONU at consecutive indexes add to one want row
+       in consecutive cycles of pass 3, the lap wants and descriptors
+       against the model
      - passes
    * - ``asg_ploam_vl``, ``asg_ploam_iv``
      - PLOAM grants with and without assured words, a PLOAM grant that
@@ -1374,10 +1410,6 @@ until the cover point is hit.
      - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg
      - hit in 714 cycles
-   * - ``cp_deficit_saturate``
-     - a deficit in pass 3 or 4 reaches its upper saturation bound
-     - lr_asg
-     - hit in 401 cycles
    * - ``cp_max_rate``
      - the demand of an allocation exceeds what its maximum rate leaves in
        the DBA cycle after words granted earlier in the cycle

@@ -599,9 +599,7 @@ module lr_asg #(
   wire spread_start = (asg_state_q == ST_P3END) && drained;
   wire period_start = (asg_state_q == ST_SCAN) && lap_done;
 
-  lr_asg_round #(
-      .NONU(NONU)
-  ) u_round (
+  lr_asg_round u_round (
       .clk(clk),
       .rst_n(rst_n),
       .round_flush(abort_go),

@@ -1,7 +1,5 @@
 // Round kinds and pool terms of pass 2
-module lr_asg_kind #(
-    parameter integer NALLOC = 1024
-) (
+module lr_asg_kind (
     clk,
     rst_n,
     kind_init,

@@ -662,9 +662,7 @@ module lr_asg_pipe #(
   wire [LR_AS_W-1:0] s7_st = s7_rec_q[LR_SC_ST_LSB+:LR_AS_W];
   wire [LR_AS_CLASS_W-1:0] s7_class_terms;
 
-  lr_asg_kind #(
-      .NALLOC(NALLOC)
-  ) u_kind (
+  lr_asg_kind u_kind (
       .clk(clk),
       .rst_n(rst_n),
       .kind_init(pipe_job_init),

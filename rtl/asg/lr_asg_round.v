@@ -1,7 +1,5 @@
 // Round pool, quanta, shortfall and period
-module lr_asg_round #(
-    parameter integer NONU = 256
-) (
+module lr_asg_round (
     clk,
     rst_n,
     round_flush,

@@ -124,9 +124,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
-| Same, sharing in rounds on the reference model alone (the engine does not follow these rules yet) | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
+| Same, sharing in rounds on the reference model alone | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
-| Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
+| Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
@@ -169,10 +169,11 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
 - Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
   weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
   allocations (`top_share_*`), with block and model in agreement; the figures are in the results
-  table (design review rows 30 to 44 and 50 to 53). The rules of sharing in rounds, which replace
-  the phase balancer and its group sums, are written in the Sharing in rounds document and held by
-  the reference model's rounds mode, but not built into `lr_asg`, because the model does not meet
-  the figure with them (next item). Whole-word grants also put a floor under the error: an
+  table (design review rows 30 to 44 and 50 to 53). Those figures were measured on the phase
+  groups. `lr_asg` now follows the Sharing in rounds document, and its unit tests compare every
+  record with the rounds mode of the model, but the top-level tests still compare the block with
+  the model's phase groups, so every top-level test whose table has a sharing allocation fails
+  until the model's top-level path follows the rounds too. Whole-word grants also put a floor under the error: an
   allocation whose ideal over the window is 70.4 words cannot come closer than 70 words, 0.57% off.
 - Rounds on the model: the 28 `model_share_*` tests run the share tables on the rounds mode of the
   reference model alone (`make test TESTS='model_share_*'`). After three attempts at the rules,
@@ -194,6 +195,13 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   frames take every spare descriptor (99.98% unused). The harness makes no fallback and discards
   no map, and the `heavy` table polls every 64 frames unless `+poll` is given. The figures are in
   the reference model guide, section "Share harness".
+- `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words, the pool of a round
+  (99,840 in 1/256 word) is below the weight sum (102,000), so the quantum is 0 and no frame grants
+  a word. The Sharing in rounds document drops the remainder of the division because its words
+  return in the next round, but the next round has the same words and drops them again.
+- `lr_asg` cell count: a quick Yosys run on `lr_asg` alone (generic cells, RAMs as macros) counts
+  52,254 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
+  the cell-count item come from `make synth`, which was not run).
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
