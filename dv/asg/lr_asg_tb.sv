@@ -932,6 +932,9 @@ module lr_asg_tb;
         used_job(0, 0, f, f, 0, $sformatf("saturate frame %0d", f));
         deficit = $signed(dut_def(0, 600));
         if (deficit > highest) highest = deficit;
+        if ($test$plusargs("trace"))
+          $display("saturate frame %0d: kind %0d, credit %0d, deficit %0d", f,
+                   model0.mr_job_kind[600], model0.mr_credit[600], deficit);
       end
       $display("saturate: highest deficit of the starved allocation %0d (bound %0d)", highest,
                (1 << 24) - 1);

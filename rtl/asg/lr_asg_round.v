@@ -349,17 +349,9 @@ module lr_asg_round (
   end
 
   // cap the period at the smallest poll interval of the lap members
-  reg [2:0] ec;
-  integer bit_index;
-  always @(*) begin
-    ec = 3'd6;
-    if (sum_pm != {LR_POLL_W{1'b0}}) begin
-      ec = 3'd0;
-      for (bit_index = 1; bit_index < 7; bit_index = bit_index + 1) begin
-        if (sum_pm >= (8'd1 << bit_index)) ec = bit_index[2:0];
-      end
-    end
-  end
+  wire [2:0] ec = (sum_pm == {LR_POLL_W{1'b0}}) ? 3'd6 : (sum_pm >= 8'd64) ? 3'd6 :
+      (sum_pm >= 8'd32) ? 3'd5 : (sum_pm >= 8'd16) ? 3'd4 : (sum_pm >= 8'd8) ? 3'd3 :
+      (sum_pm >= 8'd4) ? 3'd2 : (sum_pm >= 8'd2) ? 3'd1 : 3'd0;
 
   // keep the largest ask of the round
   wire [2:0] xf_kept = round_start ? ((cur_xf > round_ej) ? cur_xf : 3'd0) : cur_xf;
