@@ -295,7 +295,7 @@ is known in the cycle of ``job_start``. lr_asg sends it to lr_qwn as
      - base and pending copies of ``DEF``, ``ACC``, ``TAG``, ``AGE``,
        ``KIND`` and ``LIM``
    * - scratch X and Y (RAM, shared)
-     - 1,024 x 252 bits
+     - 1,024 x 247 bits
      - configuration fields, grants and the view that one pass hands to
        the next
    * - ONU flags (RAM, shared)
@@ -317,8 +317,8 @@ pass 3, the division of the shortfall fraction ``K`` (only when a spread
 is needed), the lap scan and pass 4. The scan streams the rows of the want
 RAM in lap order from the cursor, one per cycle, scales them by ``K`` with
 two 26 x 17 multiplies in two stages, and closes the scan and the walk
-budgets in one stage each. The period choice is found one exponent per
-cycle while pass 4 runs. The products ``WT x Q`` and ``WN x K`` share one
+budgets in one stage each. The period choice then tests one exponent per
+cycle for seven cycles before pass 4. The products ``WT x Q`` and ``WN x K`` share one
 two-stage multiply in the pass pipeline. The capacity and count guard
 stays the only loop of a pass cycle. The share words left (``CW`` of the
 cut ONU in pass 4) and the scan budgets close beside it at the same depth.

@@ -125,7 +125,9 @@ Unit tests
    * - ``asg_bound_vl``
      - a best-effort allocation on an ONU that never gets a burst holds a
        large credit, which stays below the deficit bound, with the
-       checker's bound assertion on
+       checker's bound assertion on. Run on a copy of the RTL whose bound
+       is lowered to 2^23 - 1 (a deliberate test bug, never in the
+       product), the assertion fires 9.4 us into the test
      - passes
    * - ``asg_want_forward_vl``
      - four allocations per ONU at consecutive indexes add to one want row
