@@ -36,6 +36,8 @@ module lr_asg_sva #(
     input logic        [    16:0] reserve_sum,
     input logic        [     9:0] reserve_overhead,
     input logic                   lap_grant,
+    input logic                   div_done,
+    input logic                   div_busy,
     input logic                   grant_count_cut,
     input logic                   burst_count_cut,
     input logic                   capacity_cut,
@@ -159,6 +161,9 @@ module lr_asg_sva #(
   // no credit takes a deficit to its bound
   assert property (@(posedge clk) disable iff (!rst_n) !deficit_high);
 
+  // the divider is idle once it reports its quotient
+  assert property (@(posedge clk) disable iff (!rst_n) div_done |-> !div_busy);
+
   // records only inside a plan, and a plan opens only when the planner is free
   assert property (@(posedge clk) disable iff (!rst_n) asg_gr_valid |-> plan_open_q);
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> !plan_open_q && !bpl_busy);
@@ -235,6 +240,8 @@ bind lr_asg lr_asg_sva #(
     .reserve_sum(u_pipe.rsum_q),
     .reserve_overhead(u_pipe.s5_oh_q),
     .lap_grant(u_pipe.sv_q[5] && u_pipe.s5_lapped_q && !u_pipe.s5_poll_skip),
+    .div_done(u_round.div_done),
+    .div_busy(u_round.div_busy),
     .grant_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_desc && (u_pipe.gl_q <= 0)),
     .burst_count_cut(u_pipe.sv_q[5] && (u_pipe.s5_want_eff != 0) && u_pipe.s5_need_burst && (u_pipe.bl_q <= 0)),
     .capacity_cut(u_pipe.s5_cut && u_pipe.s5_counts_ok),
