@@ -256,7 +256,7 @@ the modules below, one per file under ``rtl/asg``.
      - Function
    * - lr_asg
      - job context (the job-start configuration selection), sequencer,
-       port state in flops, round start, scratch and state tables
+       port state RAM, round start, scratch and state tables
    * - lr_asg_p1
      - pass 1 stages: configuration, demand, fixed grants, assured want
    * - lr_asg_pipe
@@ -274,10 +274,12 @@ the modules below, one per file under ``rtl/asg``.
    * - lr_asg_div
      - restoring divider, one quotient bit per cycle
 
-The port state of the Sharing in rounds document is held in flops, a base
-and a pending copy per port, so that the round start of a job (``RSTART``)
-is known in the cycle of ``job_start``. lr_asg sends it to lr_qwn as
-``asg_job_round``, which gates the window check of that job.
+The port state of the Sharing in rounds document is held in a small RAM, a
+base and a pending copy per port, read at ``job_start``. The round start of
+the job (``RSTART``) is therefore known in the setup cycle that follows,
+which is the cycle in which lr_qwn samples the window candidates of its
+check. lr_asg drives it on ``asg_job_round`` from then until the next job,
+and lr_qwn offers no candidate to a job that starts no round.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +288,7 @@ is known in the cycle of ``job_start``. lr_asg sends it to lr_qwn as
    * - Storage
      - Size per port
      - Contents
-   * - port state (flops)
+   * - port state (RAM, shared)
      - 2 x 137 bits
      - ``R2``, ``E``, ``XF``, ``XH``, ``RV``, ``RB``, ``RF``, ``RA``,
        ``LS``, ``LD``, ``CUT``, ``QN``, ``QB``

@@ -897,7 +897,8 @@ Implementation
 --------------
 
 The rounds need no group tables, claims, capped-load table or balancer. Per
-port, lr_asg keeps the port state above in flops. Per entry, ``KIND`` and
+port, lr_asg keeps the port state above in a small RAM with a base and a
+pending row per port. Per entry, ``KIND`` and
 ``LIM`` join the asg state table, and pass 3 reads ``DL2`` from the scratch
 table that pass 2 writes. The per-ONU want RAM is one one-read one-write
 register-file macro of ``NONU`` words, used by one job at a time, with the

@@ -125,6 +125,8 @@ module lr_asg #(
   localparam integer CL_W = LR_AS_CL_W;
   localparam integer CNT_W = LR_AS_CNT_W;
   localparam [IW-1:0] LAST_INDEX = {IW{1'b1}};
+  localparam integer NROW = 2 * NPORT;
+  localparam [IW:0] PORT_ROWS = NROW[IW:0];
 
   // sequencer states
   localparam [4:0] ST_INIT = 5'd0;
@@ -174,8 +176,7 @@ module lr_asg #(
   // map-use flags and the port state copies
   reg  [    NPORT-1:0] port_apply_q;
   reg  [    NPORT-1:0] port_wrote_q;
-  reg  [     PS_W-1:0] port_base_q     [0:NPORT-1];
-  reg  [     PS_W-1:0] port_pend_q     [0:NPORT-1];
+  wire [     PS_W-1:0] port_rdata;
   wire                 round_done;
 
   wire                 job_go = job_start && init_done && (asg_state_q == ST_IDLE);
@@ -199,8 +200,6 @@ module lr_asg #(
   endgenerate
 
   wire [PI-1:0] start_port = job_port[PI-1:0];
-  wire [PS_W-1:0] start_st = port_apply_q[start_port] ? port_pend_q[start_port] :
-      port_base_q[start_port];
 
   // latch the job
   always @(posedge clk or negedge rst_n) begin
@@ -215,7 +214,6 @@ module lr_asg #(
       job_cycle_q <= {LR_DBA_W{1'b0}};
       job_overhead_q <= {4 * OH_W{1'b0}};
       job_cluster_q <= 8'd0;
-      job_cur_q <= {PS_W{1'b0}};
     end else if (job_go) begin
       job_port_q <= job_port;
       job_kind_q <= job_kind;
@@ -227,15 +225,17 @@ module lr_asg #(
       job_cycle_q <= start_pcfg[LR_PCFG_DBA_LSB+:LR_DBA_W];
       job_overhead_q <= start_overhead;
       job_cluster_q <= start_cluster;
-      job_cur_q <= start_st;
     end
   end
 
-  // tell lr_qwn whether the starting job starts a round
-  wire [LR_FNUM_W-1:0] start_distance = job_frame - start_st[LR_PS_RF_LSB+:LR_FNUM_W];
-  wire [2:0] start_e = start_st[LR_PS_E_LSB+:3];
-  assign asg_job_round = !(start_st[LR_PS_RV] && (start_st[LR_PS_RB] == job_bank) &&
-      (start_distance < (16'd1 << start_e)));
+  // take the port state read at the job start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cur_q <= {PS_W{1'b0}};
+    end else if (job_init) begin
+      job_cur_q <= port_rdata;
+    end
+  end
 
   // form the frame budget and limits
   reg [OH_W-1:0] setup_hmax;
@@ -258,16 +258,17 @@ module lr_asg #(
   wire [CNT_W-1:0] setup_gl = NGRANT[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
   wire [CNT_W-1:0] setup_bl = NBURST[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
 
-  // port state of the job
+  // port state of the job, straight from the RAM in the setup cycle
+  wire [PS_W-1:0] job_st = job_init ? port_rdata : job_cur_q;
   wire [IW-1:0] cur_r2 = job_cur_q[LR_PS_R2_LSB+:IW];
-  wire [2:0] cur_e = job_cur_q[LR_PS_E_LSB+:3];
-  wire [2:0] cur_xf = job_cur_q[LR_PS_XF_LSB+:3];
-  wire [2:0] cur_xh = job_cur_q[LR_PS_XH_LSB+:3];
-  wire cur_rv = job_cur_q[LR_PS_RV];
-  wire cur_rb = job_cur_q[LR_PS_RB];
-  wire [LR_FNUM_W-1:0] cur_rf = job_cur_q[LR_PS_RF_LSB+:LR_FNUM_W];
-  wire [OW-1:0] cur_ls = job_cur_q[LR_PS_LS_LSB+:OW];
-  wire [OW:0] cur_ld = job_cur_q[LR_PS_LD_LSB+:OW+1];
+  wire [2:0] cur_e = job_st[LR_PS_E_LSB+:3];
+  wire [2:0] cur_xf = job_st[LR_PS_XF_LSB+:3];
+  wire [2:0] cur_xh = job_st[LR_PS_XH_LSB+:3];
+  wire cur_rv = job_st[LR_PS_RV];
+  wire cur_rb = job_st[LR_PS_RB];
+  wire [LR_FNUM_W-1:0] cur_rf = job_st[LR_PS_RF_LSB+:LR_FNUM_W];
+  wire [OW-1:0] cur_ls = job_st[LR_PS_LS_LSB+:OW];
+  wire [OW:0] cur_ld = job_st[LR_PS_LD_LSB+:OW+1];
   wire cur_cut = job_cur_q[LR_PS_CUT];
   wire [Q_W-1:0] cur_qn = job_cur_q[LR_PS_QN_LSB+:Q_W];
   wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
@@ -293,7 +294,10 @@ module lr_asg #(
   wire [OW-1:0] setup_ls = running ? cur_ls : cur_ls + cur_ld[OW-1:0];
   wire [OW:0] setup_ld = running ? cur_ld : {(OW + 1) {1'b0}};
 
+  // tell lr_qwn whether the job starts a round, from the setup cycle on
   reg job_rstart_q;
+  assign asg_job_round = !running;
+
   reg job_ontime_q;
   reg [2:0] job_ej_q;
   reg [6:0] job_fl_q;
@@ -822,24 +826,40 @@ module lr_asg #(
     end
   end
 
-  // Write the base copy when pass 4 starts, the job being past its abort
-  // point, and the pending copy when the job ends.
-  integer p;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (p = 0; p < NPORT; p = p + 1) begin
-        port_base_q[p] <= {PS_W{1'b0}};
-        port_pend_q[p] <= {PS_W{1'b0}};
-      end
-    end else begin
-      for (p = 0; p < NPORT; p = p + 1) begin
-        if (p4_go && (job_port_q == p[LR_PORT_W-1:0])) port_base_q[p] <= job_cur_q;
-        if (port_commit && (job_port_q == p[LR_PORT_W-1:0])) port_pend_q[p] <= port_new;
-      end
+  // Keep the base and pending copies of each port in a small RAM. The base
+  // copy is written when pass 4 starts, the job being past its abort point,
+  // and the pending copy when the job ends.
+  wire port_init = (asg_state_q == ST_INIT) && (asg_count_q < PORT_ROWS);
+  reg [PI:0] port_addr;
+  reg [PS_W-1:0] port_wdata;
+  always @(*) begin
+    port_addr  = {job_port_q[PI-1:0], 1'b0};
+    port_wdata = job_cur_q;
+    if (port_init) begin
+      port_addr  = asg_count_q[PI:0];
+      port_wdata = {PS_W{1'b0}};
+    end else if (job_go) begin
+      port_addr = {start_port, port_apply_q[start_port]};
+    end else if (port_commit) begin
+      port_addr  = {job_port_q[PI-1:0], 1'b1};
+      port_wdata = port_new;
     end
   end
 
+  lr_spram #(
+      .DEPTH(NROW),
+      .WIDTH(PS_W)
+  ) u_port_state (
+      .clk(clk),
+      .ram_ce(port_init || job_go || p4_go || port_commit),
+      .ram_we(port_init || p4_go || port_commit),
+      .ram_addr(port_addr),
+      .ram_wdata(port_wdata),
+      .ram_rdata(port_rdata)
+  );
+
   // keep the map-use flags
+  integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_apply_q <= {NPORT{1'b0}};

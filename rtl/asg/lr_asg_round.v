@@ -114,6 +114,7 @@ module lr_asg_round (
   localparam [3:0] RS_K = 4'd6;
   localparam [3:0] RS_DIVK = 4'd7;
   localparam [3:0] RS_PERIOD = 4'd8;
+  localparam [3:0] RS_RWORDS = 4'd9;
   reg [3:0] rs_state_q;
 
   // frames left times the words of the frame
@@ -144,9 +145,11 @@ module lr_asg_round (
     end
   end
 
-  // pool less every deficit, capped take and limited credit
+  // Register the round's words before the pool, to keep the shift and the
+  // four-term sum out of one cycle.
+  reg [R_W-1:0] r_words_q;
   reg signed [POOL_W-1:0] pool_q;
-  wire signed [POOL_W-1:0] pool = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words, 8'd0}) -
+  wire signed [POOL_W-1:0] pool = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words_q, 8'd0}) -
       $signed({{(POOL_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
       $signed({{(POOL_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0}) -
       $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt, 8'd0});
@@ -232,13 +235,14 @@ module lr_asg_round (
       round_done <= 1'b0;
       case (rs_state_q)
         RS_IDLE: begin
-          if (round_pool_start) rs_state_q <= RS_POOL;
+          if (round_pool_start) rs_state_q <= RS_RWORDS;
           if (round_spread_start) rs_state_q <= RS_SUP;
           if (round_period_start) begin
             rs_state_q <= RS_PERIOD;
             e_q <= 3'd0;
           end
         end
+        RS_RWORDS: rs_state_q <= RS_POOL;
         RS_POOL: rs_state_q <= RS_NUM;
         RS_NUM: begin
           round_qn <= cur_qn;
@@ -295,6 +299,7 @@ module lr_asg_round (
 
   always @(posedge clk) begin
     fl_product_q <= round_fl * fl_operand;
+    if (rs_state_q == RS_RWORDS) r_words_q <= r_words;
     if (rs_state_q == RS_POOL) pool_q <= pool;
     if (rs_state_q == RS_SUP) sup_q <= sup;
   end

@@ -161,7 +161,6 @@ module lr_qwn #(
   reg [LR_PORT_W-1:0] job_port_q;
   reg job_bank_q;
   reg check_start_q;
-  reg job_round_q;
   reg [NPORT*LR_FTAG_W-1:0] ev_ftag_q;
 
   // accepted windows: valid bits, and fields kept past a clear
@@ -481,12 +480,6 @@ module lr_qwn #(
     end
   end
 
-  // take window requests only into a job that starts a round
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) job_round_q <= 1'b0;
-    else if (job_start) job_round_q <= asg_job_round;
-  end
-
   lr_qwn_check u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -498,7 +491,7 @@ module lr_qwn #(
       .cfg_eighth(check_eighth),
       .room_grants(job_room_grants),
       .room_bursts(job_room_bursts),
-      .cand_ready(check_ready & {DEPTH{job_round_q}}),
+      .cand_ready(check_ready & {DEPTH{asg_job_round}}),
       .cand_row(check_rows),
       .ram_re(check_ram_re),
       .ram_row(check_ram_row),
