@@ -231,16 +231,14 @@ module lr_asg_round (
     end else if (round_flush) begin
       rs_state_q <= RS_IDLE;
       round_done <= 1'b0;
+      e_q <= 3'd0;
     end else begin
       round_done <= 1'b0;
       case (rs_state_q)
         RS_IDLE: begin
           if (round_pool_start) rs_state_q <= RS_RWORDS;
           if (round_spread_start) rs_state_q <= RS_SUP;
-          if (round_period_start) begin
-            rs_state_q <= RS_PERIOD;
-            e_q <= 3'd0;
-          end
+          if (round_period_start) rs_state_q <= RS_PERIOD;
         end
         RS_RWORDS: rs_state_q <= RS_POOL;
         RS_POOL: rs_state_q <= RS_NUM;
@@ -288,6 +286,7 @@ module lr_asg_round (
         RS_PERIOD: begin
           e_q <= e_q + 1'b1;
           if (e_q == 3'd6) begin
+            e_q <= 3'd0;
             rs_state_q <= RS_IDLE;
             round_done <= 1'b1;
           end

@@ -200,7 +200,7 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   a word. The Sharing in rounds document drops the remainder of the division because its words
   return in the next round, but the next round has the same words and drops them again.
 - `lr_asg` cell count: a quick Yosys run on `lr_asg` alone (generic cells, RAMs as macros) counts
-  52,254 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
+  50,664 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
   the cell-count item come from `make synth`, which was not run).
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
