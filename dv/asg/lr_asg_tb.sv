@@ -1810,6 +1810,7 @@ module lr_asg_tb;
   task automatic random_table(input integer port, input integer bank);
     integer i;
     integer k;
+    integer polls;
     integer class_code;
     integer onu;
     integer fixed;
@@ -1818,6 +1819,9 @@ module lr_asg_tb;
     integer spread;
     begin
       set_port(port, bank, 8000 + $urandom_range(30880), 1 + $urandom_range(7));
+
+      // half the tables poll nobody, so that the poll interval does not cap the period
+      polls = $urandom_range(1);
       for (k = 0; k < 4; k = k + 1)
       set_profile(port, bank, k, $urandom_range(12), $urandom_range(12), $urandom_range(6));
       for (k = 0; k < 8; k = k + 1)
@@ -1838,8 +1842,8 @@ module lr_asg_tb;
           set_entry(port, bank, i, class_code, onu, onu % 4, $urandom_range(255), fixed, assured,
                     maximum);
           set_field(port, bank, i, LR_CFG_SPREAD_LSB, 2, spread);
-          set_field(port, bank, i, LR_CFG_POLL_LSB, 8, ($urandom_range(3) == 0) ? $urandom_range(8
-                    ) : 0);
+          set_field(port, bank, i, LR_CFG_POLL_LSB, 8, (polls != 0 && $urandom_range(3) == 0) ?
+                    $urandom_range(8) : 0);
           set_field(port, bank, i, LR_CFG_TM, 1, ($urandom_range(7) == 0) ? 1 : 0);
         end
       end
@@ -1866,6 +1870,7 @@ module lr_asg_tb;
   endtask
 
   task automatic test_random(input integer seed);
+    integer widest;
     integer n;
     integer port;
     integer frame  [0:NPORT-1];
@@ -1880,6 +1885,7 @@ module lr_asg_tb;
       random_table(1, 1);
       frame[0] = 1;
       frame[1] = 1;
+      widest = 0;
       for (n = 0; n < 24; n = n + 1) begin
         port = $urandom_range(1);
         random_demand(port);
@@ -1906,10 +1912,12 @@ module lr_asg_tb;
           model_job(port, LR_JOB_MAP, bank, frame[port], frame[port]);
           run_job(port, LR_JOB_MAP, bank, frame[port], frame[port], 0, 0, 0);
           check_model($sformatf("random job %0d port %0d", n, port));
+          if (port == 0 && model0.mr_ej > widest) widest = model0.mr_ej;
           cutoff(port, (choice == 2) ? 0 : 1, 1);
           frame[port] = frame[port] + 1;
         end
       end
+      $display("random: largest period exponent on port 0 %0d", widest);
     end
   endtask
 
