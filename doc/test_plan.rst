@@ -77,7 +77,9 @@ Unit tests
      - passes
    * - ``asg_random_vl``, ``asg_random_iv``
      - random jobs on random tables, with fallback builds on the other bank
-       and aborted map jobs, every grant record against the model
+       and aborted map jobs, every grant record against the model. Half of
+       the tables poll nobody, so that the period can rise above one frame,
+       and the test prints the largest period exponent it reached
      - passes
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
