@@ -1225,3 +1225,17 @@ named ``model_share_*`` tests measure the rule on the model only.
      - ``asg_random_vl``, whose bank changes start late rounds compared
        with the model
      - passes
+   * - 75
+     - A class whose pool is below its weight sum gets nothing. With 400
+       non-assured allocations of weight 255 sharing 390 words in rounds of
+       one frame, the pool is 99,840 in 1/256 word against a weight sum of
+       102,000, so the quantum is 0. The remainder of the division is
+       dropped on the promise that it returns in the next round's words,
+       but the next round has the same words, so no frame grants a word.
+     - high
+     - None yet. Carrying each class's remainder into the next round's
+       pool, as the phase rules carried theirs, would credit the class
+       once the carried words reach a quantum, and needs the document, the
+       model and the engine changed together.
+     - ``asg_remainder_vl``, engine and model in agreement on every record
+     - fails, known issue
