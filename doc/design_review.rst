@@ -18,14 +18,13 @@ no test. A row is "open" while the fix itself is not in the unit
 documents or not in the RTL. The test plan lists every test with what it
 checks.
 
-The engine of this release shares by the phase groups of the Assignment
-document. The rows about sharing (10, 30 to 44, 50 to 53 and 69 to 73)
-are therefore open in the engine, and each of them also says what the
-rules of Sharing in rounds do with the fault. Those rules are held only by
-the rounds mode of the reference model, and the ``model_share_*`` tests of
-its share harness measure them on the model alone. Every figure of such a
-test in this document comes from one run of ``make test
-TESTS='model_share_*'`` on this release.
+The engine now shares by the rules of Sharing in rounds. The rows about
+sharing (10, 30 to 44, 50 to 53 and 69 to 73) say what those rules do
+with each fault, measured on the rounds mode of the reference model by the
+``model_share_*`` tests of its share harness. Every figure of such a test
+in this document comes from one run of ``make test TESTS='model_share_*'``
+on this release. A row still reads "open in the engine" until the
+top-level share tests have been run against the engine in rounds.
 
 .. list-table::
    :header-rows: 1
@@ -1213,7 +1212,24 @@ named ``model_share_*`` tests measure the rule on the model only.
        grants (911 outside 0.5%, worst 59.561%)
 
 Report rate and the aging sweep
-===============================
+========================
+
+Rounds in the engine
+====================
+
+Rows 78 and 79 were found while the rounds were built into the engine and
+its unit tests compared every record with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
 
 Row 74 was found when a lone port's status stream was brought to the rates
 of the interface specification. The plan gave the aging sweep idle slots
@@ -1231,7 +1247,7 @@ history needs every entry visited within 12 frames.
      - Fix or reason for none
      - Covering test or run
      - Status
-   * - 74
+   * - 78
      - A lone port offered a report in every cycle. A sweep visit that
        had waited 7 periods of 32 cycles went ahead of the reports, one
        slot in 256 cycles, so ``top_cl_status_lone`` took 0.499 reports
@@ -1274,7 +1290,7 @@ separate review.
      - Fix or reason for none
      - Covering test or run
      - Status
-   * - 75
+   * - 79
      - One copy of the replay fields per port, loaded at the flip, is
        wrong for a replay that runs past the flip. In the case of row 15,
        port 3's last old-bank replay ends about 2,000 cycles after CO(n),
@@ -1310,3 +1326,33 @@ separate review.
        and commit, Post-commit copy, states the delay.
      - ``csr_copywrite_vl``, ``csr_small_copywrite_iv``
      - passes
+=======
+   * - 74
+     - The Sharing in rounds document said that a late round never changes
+       ``P`` and that the fall waits for a round start on time, but its own
+       round-start rule tests only the alignment of the frame number. After
+       a commit on frame 8 with ``XF`` above ``E`` = 2, the rule raises
+       ``P`` to 8 in a late round. The section "New state" also named a
+       field ``ET`` that the state does not have.
+     - low
+     - The prose now follows the rule, which the reference model and the
+       engine already used: a late round at an aligned frame changes ``P``
+       and one between aligned frames keeps it. The new state names ``XF``
+       and ``XH``.
+     - ``asg_random_vl``, whose bank changes start late rounds compared
+       with the model
+     - passes
+   * - 75
+     - A class whose pool is below its weight sum gets nothing. With 400
+       non-assured allocations of weight 255 sharing 390 words in rounds of
+       one frame, the pool is 99,840 in 1/256 word against a weight sum of
+       102,000, so the quantum is 0. The remainder of the division is
+       dropped on the promise that it returns in the next round's words,
+       but the next round has the same words, so no frame grants a word.
+     - high
+     - None yet. Carrying each class's remainder into the next round's
+       pool, as the phase rules carried theirs, would credit the class
+       once the carried words reach a quantum, and needs the document, the
+       model and the engine changed together.
+     - ``asg_remainder_vl``, engine and model in agreement on every record
+     - fails, known issue

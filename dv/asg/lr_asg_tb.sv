@@ -56,6 +56,7 @@ module lr_asg_tb;
   wire [LR_PORT_W-1:0] asg_ploam_drop_port;
   wire [LR_ALLOC_W-1:0] asg_ploam_drop_alloc;
   wire [1:0] asg_ploam_drop_reason;
+  wire asg_job_round;
 
   // configuration, demand and pass 1 read responder
   logic [LR_CFG_W-1:0] cfg_mem[0:NPORT*2*NALLOC-1];
@@ -186,7 +187,8 @@ module lr_asg_tb;
       .asg_ploam_drop_valid(asg_ploam_drop_valid),
       .asg_ploam_drop_port(asg_ploam_drop_port),
       .asg_ploam_drop_alloc(asg_ploam_drop_alloc),
-      .asg_ploam_drop_reason(asg_ploam_drop_reason)
+      .asg_ploam_drop_reason(asg_ploam_drop_reason),
+      .asg_job_round(asg_job_round)
   );
 
   // one reference model per port
@@ -303,9 +305,9 @@ module lr_asg_tb;
   // ---------------------------------------------------------------------
 
   // entry state of the design, pending copy, as written by pass 4
-  reg [62:0] dut_state[0:NPORT*NALLOC-1];
+  reg [58:0] dut_state[0:NPORT*NALLOC-1];
   always @(posedge clk) begin
-    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[125:63];
+    if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[117:59];
   end
 
   reg model_apply[0:NPORT-1];
@@ -316,6 +318,8 @@ module lr_asg_tb;
       if (dump_fd != 0) $fdisplay(dump_fd, "reset");
       model0.ma_reset_state;
       model1.ma_reset_state;
+      model0.ma_rounds = 1;
+      model1.ma_rounds = 1;
       model_apply[0] = 1'b0;
       model_apply[1] = 1'b0;
     end
@@ -392,6 +396,8 @@ module lr_asg_tb;
         model0.ma_frame = frame;
         model0.ma_tag   = tag;
         model0.ma_apply = model_apply[port];
+        model0.ma_bank = bank;
+        model0.ma_nw = (kind == LR_JOB_MAP) ? win_count : 0;
         if (kind == LR_JOB_MAP) model0.ma_map_job;
         else model0.ma_fallback_job;
         expect_n = model0.ma_gr_count;
@@ -401,6 +407,8 @@ module lr_asg_tb;
         model1.ma_frame = frame;
         model1.ma_tag   = tag;
         model1.ma_apply = model_apply[port];
+        model1.ma_bank = bank;
+        model1.ma_nw = (kind == LR_JOB_MAP) ? win_count : 0;
         if (kind == LR_JOB_MAP) model1.ma_map_job;
         else model1.ma_fallback_job;
         expect_n = model1.ma_gr_count;
@@ -544,7 +552,7 @@ module lr_asg_tb;
   // compare the records of the last job with the model
   task automatic check_model_body;
     integer k;
-    reg [62:0] word;
+    reg [58:0] word;
     reg signed [24:0] deficit;
     begin
       if (dump_fd != 0) begin
@@ -564,9 +572,30 @@ module lr_asg_tb;
           word = dut_word(req_port, k);
           deficit = word[24:0];
           $fdisplay(dump_fd, "s %0d %0d %0d %0d %0d %0d %0d", k, deficit, word[43:25], word[47:44],
-                    word[55:48], word[56], word[62:57]);
+                    word[55:48], word[57:56], word[58]);
         end
         $fdisplay(dump_fd, "end %s", req_what);
+      end
+      if ($test$plusargs("rtrace") && req_port == 0) begin
+        $display("  model: start %0d ontime %0d ej %0d fl %0d r %0d pool %0d w %0d/%0d ds %0d ct %0d lt %0d qn %0d qb %0d",
+                 model0.mr_round_start, model0.mr_ontime, model0.mr_ej, model0.mr_fl, model0.mr_r,
+                 model0.mr_pool, model0.mr_w_na, model0.mr_w_be, model0.mr_ds, model0.mr_ct,
+                 model0.mr_lt, model0.mr_qn[1], model0.mr_qb[1]);
+        $display("  model: uw %0d ul %0d uo %0d er %0d sup %0d k %0d nt %0d cuto %0d wc %0d ndl %0d nbl %0d ndw %0d nbw %0d full %0d xf %0d xh %0d ra %0d sw %0d ld %0d cut %0d",
+                 model0.mr_uw, model0.mr_ul, model0.mr_uo, model0.mr_er, model0.mr_sup, model0.mr_k,
+                 model0.mr_nt, model0.mr_cuto, model0.mr_wc, model0.mr_ndl, model0.mr_nbl,
+                 model0.mr_ndw, model0.mr_nbw, model0.mr_full, model0.mr_xf_new, model0.mr_xh_new,
+                 model0.mr_ra[1], model0.mr_sw, model0.mr_ld[1], model0.mr_cut[1]);
+        $display("  dut:   start %0d ontime %0d ej %0d fl %0d qn %0d qb %0d k %0d nt %0d cut %0d cuto %0d ndw %0d nbw %0d full %0d xf %0d xh %0d ra %0d",
+                 dut.job_rstart_q, dut.job_ontime_q, dut.job_ej_q, dut.job_fl_q, dut.job_qn,
+                 dut.job_qb, dut.round_k, dut.lap_scan[8:0], dut.lap_scan[9], dut.lap_scan[17:10],
+                 dut.lap_ndw, dut.lap_nbw, dut.lap_full, dut.round_xf, dut.round_xh, dut.round_ra);
+        $display("  dut:   w %0d/%0d ds %0d ct %0d lt %0d uw %0d ul %0d uo %0d ndl %0d nbl %0d er %0d ov %0d ovc %0d cc %0d",
+                 dut.pipe_sums[17:0], dut.pipe_sums[35:18], $signed(dut.pipe_sums[70:36]),
+                 dut.pipe_sums[102:71], dut.pipe_sums[128:103], dut.pipe_sums[162:137],
+                 dut.pipe_sums[188:163], dut.pipe_sums[205:189], dut.pipe_sums[216:206],
+                 dut.pipe_sums[227:217], $signed(dut.pipe_sums[292:269]), dut.pipe_sums[248:229],
+                 dut.pipe_sums[268:249], dut.pipe_sums[228]);
       end
       compare_records(1'b0, "model", "the model");
     end
@@ -716,7 +745,7 @@ module lr_asg_tb;
 
 
   // fields of the state word the design last wrote
-  function automatic [62:0] dut_word(input integer port, input integer index);
+  function automatic [58:0] dut_word(input integer port, input integer index);
     dut_word = dut_state[port*NALLOC+index];
   endfunction
 
@@ -732,8 +761,8 @@ module lr_asg_tb;
     dut_age = 8'(dut_word(port, index) >> 48);
   endfunction
 
-  function automatic dut_owed(input integer port, input integer index);
-    dut_owed = 1'(dut_word(port, index) >> 56);
+  function automatic [1:0] dut_kind(input integer port, input integer index);
+    dut_kind = 2'(dut_word(port, index) >> 56);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -762,41 +791,47 @@ module lr_asg_tb;
 
   task automatic test_basic;
     begin
-      $display("basic: mixed classes, resume rotation, deficit carry, discarded map");
+      $display("basic: mixed classes, rounds of one frame, deficit carry, discarded map");
       basic_table(0);
 
-      // job 1 from reset state
+      // Job 1 starts a late round. R is 800 words less 10 reserved, so the
+      // non-assured quantum is 197.5 words per weight unit.
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
+      hand_add(0, 0, 2, 217, 0);
+      hand_add(0, 0, 3, 592, 0);
       used_job(0, 0, 1, 1, 1, "basic job 1");
-      tb_check(dut_def(0, 2) == 0, "basic: deficit of entry 2 after job 1");
-      tb_check(dut_def(0, 3) == 0, "basic: deficit of entry 3 after job 1");
-      tb_check(dut_acc(0, 3) == 600, "basic: excess words of entry 3 after job 1");
+      tb_check(dut_def(0, 2) == 128, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_def(0, 3) == 128, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_acc(0, 3) == 592, "basic: excess words of entry 3 after job 1");
 
-      // job 2, its map is discarded
+      // job 2 is on time with R = 795, its map is discarded
       hand_clear;
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 596, 0);
       model_job(0, LR_JOB_MAP, 0, 2, 2);
       run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
       check_model("basic job 2");
       check_hand("basic job 2");
       cutoff(0, 0, 1);
 
-      // job 3 starts from the same state as job 2
-      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
-
-      // job 4 continues from job 3
+      // job 3 starts from the state of job 1 and is late, because frame 2 is lost
       hand_clear;
-      hand_add(0, 0, 2, 220, 0);
-      hand_add(0, 0, 3, 600, 0);
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 217, 0);
+      hand_add(0, 0, 3, 592, 0);
+      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
+
+      // job 4 continues from job 3 on time
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 595, 0);
       used_job(0, 0, 4, 4, 1, "basic job 4");
       $display("basic: full-table job took %0d cycles", job_cycles);
     end
@@ -827,9 +862,9 @@ module lr_asg_tb;
       run_job(0, LR_JOB_MAP, 0, 2, 2, 3, 100, 0);
       cutoff(0, 0, 0);
       hand_clear;
+      hand_add(0, 0, 0, 1, 0);
       for (i = 1; i < 504; i = i + 1) hand_add(0, 0, i, 1, 0);
       for (i = 512; i < 520; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 0, 1, 0);
       used_job(0, 0, 2, 2, 1, "descriptor limit job 2");
 
       $display("limits: burst limit with anchored grants and obstacles");
@@ -868,72 +903,254 @@ module lr_asg_tb;
   // One best-effort allocation fills the frame to the last word.
   task automatic test_full;
     begin
-      $display("full: one allocation takes the whole budget");
+      $display("full: one allocation takes the frame less the split reserve");
       set_port(0, 0, 500, 1);
       set_profile(0, 0, 1, 2, 2, 1);
       set_entry(0, 0, 10, LR_CLASS_BESTEFFORT, 7, 1, 1, 0, 0, 1000);
       rpt_mem[10] = 2000;
       hand_clear;
-      hand_add(0, 0, 10, 495, 0);
+      hand_add(0, 0, 10, 490, 0);
       used_job(0, 0, 1, 1, 1, "full frame");
-      tb_check(dut.u_pipe.cl_q == 0, "full: no word left in the frame");
+      tb_check(dut.u_pipe.cl_q == 5, "full: only the split reserve left in the frame");
     end
   endtask
 
-  // A capped non-assured allocation cut by the burst limit is credited in
-  // every frame and its deficit reaches the saturation bound. Lifting the
-  // limit grants its limit and cuts the deficit back to the fraction.
+  // A saturated best-effort allocation on an ONU that never gets a burst
+  // holds its credit round after round. The rounds stop crediting it at half
+  // the bound, and the checker asserts that no credit reaches the bound.
   task automatic test_saturate;
     integer i;
+    integer f;
+    integer deficit;
+    integer highest;
     begin
-      $display("saturate: deficit saturation under a binding burst limit");
+      $display("saturate: a starved deficit stays below its bound");
       set_port(0, 0, 38880, 1);
-      set_port(0, 1, 38880, 1);
       set_profile(0, 0, 0, 4, 3, 3);
-      set_profile(0, 1, 0, 4, 3, 3);
-      for (i = 0; i < 31; i = i + 1) begin
-        set_entry(0, 0, i, LR_CLASS_FIXED, 100 + i, 0, 0, 8, 0, 8);
-        set_field(0, 0, i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      for (i = 0; i < 8; i = i + 1) set_cluster(0, 0, i, 100);
+      for (i = 1; i < 249; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
       end
-      for (i = 31; i < 39; i = i + 1) set_entry(0, 0, i, LR_CLASS_FIXED, i - 30, 0, 0, 1, 0, 1);
-      set_entry(0, 0, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
-      set_entry(0, 0, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
-      set_entry(0, 1, 600, LR_CLASS_NONASSURED, 0, 0, 255, 0, 0, 65535);
-      set_entry(0, 1, 601, LR_CLASS_NONASSURED, 1, 0, 1, 0, 0, 65535);
-      rpt_mem[600] = 100;
+      set_entry(0, 0, 600, LR_CLASS_BESTEFFORT, 0, 0, 255, 0, 0, 65535);
+      set_entry(0, 0, 601, LR_CLASS_BESTEFFORT, 1, 0, 1, 0, 0, 65535);
+      rpt_mem[600] = 24'hffffff;
       rpt_mem[601] = 24'hffffff;
+      highest = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        used_job(0, 0, f, f, 0, $sformatf("saturate frame %0d", f));
+        deficit = $signed(dut_def(0, 600));
+        if (deficit > highest) highest = deficit;
+        if ($test$plusargs("trace"))
+          $display("saturate frame %0d: kind %0d, credit %0d, deficit %0d", f,
+                   model0.mr_job_kind[600], model0.mr_credit[600], deficit);
+      end
+      $display("saturate: highest deficit of the starved allocation %0d (bound %0d)", highest,
+               (1 << 24) - 1);
+      tb_check(highest >= (1 << 22), "saturate: the starved allocation held a large credit");
+      tb_check(highest < (1 << 24) - 1, "saturate: the deficit stayed below its bound");
+    end
+  endtask
 
-      hand_clear;
-      for (i = 0; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 141, 0);
-      used_job(0, 0, 1, 1, 1, "saturate job 1");
-      tb_check(dut_def(0, 600) == 9193770, "saturate: credit after job 1");
-      tb_check(dut_owed(0, 600) == 1'b1, "saturate: owed after job 1");
-      tb_check($signed(dut_def(0, 601)) == -42, "saturate: rounding debt of the served allocation");
-      hand_clear;
-      for (i = 1; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 35954, 0);
-      hand_add(0, 0, 0, 0, 8);
-      used_job(0, 0, 2, 2, 1, "saturate job 2");
-      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit at the bound after job 2");
-      hand_clear;
-      for (i = 2; i < 31; i = i + 1) hand_add(0, 0, i, 0, 8);
-      for (i = 31; i < 39; i = i + 1) hand_add(0, 0, i, 1, 0);
-      hand_add(0, 0, 601, 35954, 0);
-      hand_add(0, 0, 0, 0, 8);
-      hand_add(0, 0, 1, 0, 8);
-      used_job(0, 0, 3, 3, 1, "saturate job 3");
-      tb_check(dut_def(0, 600) == 24'hffffff, "saturate: credit held at the bound");
+  // ---------------------------------------------------------------------
+  // Rounds
+  // ---------------------------------------------------------------------
 
-      // bank 1 has no fixed load, so the burst limit no longer binds
-      hand_clear;
-      hand_add(0, 1, 600, 100, 0);
-      hand_add(0, 1, 601, 38760, 0);
-      used_job(0, 1, 4, 4, 1, "saturate job 4");
-      tb_check(dut_def(0, 600) == 0, "saturate: deficit cleared by the limited grant");
-      tb_check(dut_owed(0, 600) == 1'b0, "saturate: no longer owed");
+  // A model job of port 0, the block's run of it and the record compare,
+  // with the map used.
+  task automatic round_job(input integer bank, input integer frame, input string what);
+    begin
+      used_job(0, bank, frame, frame, 0, what);
+    end
+  endtask
+
+  // ONU 5 holds two non-assured and two best-effort allocations. Fixed
+  // one-word allocations take all but k descriptors, so the scan cuts ONU 5
+  // and pays its first k allocations, non-assured first.
+  task automatic test_lap_cut;
+    integer i;
+    integer k;
+    integer f;
+    integer cuts;
+    begin
+      for (k = 0; k <= 4; k = k + 1) begin
+        restart;
+        $display("lap cut: %0d descriptors left for the four allocations of ONU 5", k);
+        set_port(0, 0, 38880, 1);
+        set_profile(0, 0, 0, 4, 3, 3);
+        for (i = 0; i < 512 - k; i = i + 1) begin
+          set_entry(0, 0, 100 + i, LR_CLASS_FIXED, 16 + i / 8, 0, 0, 1, 0, 1);
+        end
+        set_entry(0, 0, 10, LR_CLASS_NONASSURED, 5, 0, 3, 0, 0, 65535);
+        set_entry(0, 0, 11, LR_CLASS_BESTEFFORT, 5, 0, 1, 0, 0, 65535);
+        set_entry(0, 0, 12, LR_CLASS_NONASSURED, 5, 0, 2, 0, 0, 65535);
+        set_entry(0, 0, 13, LR_CLASS_BESTEFFORT, 5, 0, 4, 0, 0, 65535);
+        for (i = 10; i < 14; i = i + 1) rpt_mem[i] = 24'hffffff;
+        cuts = 0;
+        for (f = 1; f <= 6; f = f + 1) begin
+          round_job(0, f, $sformatf("lap cut %0d frame %0d", k, f));
+          if (model0.mr_cuto == 5) cuts = cuts + 1;
+        end
+        $display("lap cut: ONU 5 cut in %0d of 6 frames", cuts);
+        if (k < 4) tb_check(cuts > 0, $sformatf("lap cut: ONU 5 cut with %0d descriptors left", k));
+      end
+    end
+  endtask
+
+  // Assured demand that rises inside a round of two frames leaves the lap
+  // fewer words than it expected, so the second frame spreads the shortfall.
+  task automatic test_spread;
+    integer i;
+    integer f;
+    integer spreads;
+    begin
+      $display("spread: assured demand rises inside a round");
+      set_port(0, 0, 20000, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 7, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      set_entry(0, 0, 900, LR_CLASS_ASSURED, 250, 0, 0, 0, 12000, 12000);
+      rpt_mem[900] = 0;
+      spreads = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        rpt_mem[900] = (f >= 8 && f % 2 == 1) ? 12000 : 0;
+        round_job(0, f, $sformatf("spread frame %0d", f));
+        if (model0.mr_k > 0 && model0.mr_k < 65536) spreads = spreads + 1;
+      end
+      $display("spread: %0d frames spread a shortfall", spreads);
+      tb_check(spreads > 0, "spread: a frame scaled the lap wants");
+    end
+  endtask
+
+  // 700 saturated allocations on 200 ONUs need two frames per lap. When 500
+  // of them and 140 ONUs go idle, one frame does again.
+  task automatic test_period;
+    integer i;
+    integer f;
+    integer rose;
+    integer fell;
+    begin
+      $display("period: P rises to 2 and falls back to 1");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      rose = 0;
+      fell = 0;
+      for (f = 1; f <= 16; f = f + 1) begin
+        round_job(0, f, $sformatf("period frame %0d", f));
+        if (model0.mr_ej > 0) rose = 1;
+      end
+      for (i = 0; i < 700; i = i + 1) if (i % 200 >= 60 || i >= 200) rpt_mem[i] = 0;
+      for (f = 17; f <= 40; f = f + 1) begin
+        round_job(0, f, $sformatf("period frame %0d", f));
+        if (rose != 0 && model0.mr_ej == 0) fell = 1;
+      end
+      tb_check(rose != 0, "period: P rose");
+      tb_check(fell != 0, "period: P fell");
+    end
+  endtask
+
+  // A bank change and a discarded round-start map each start a late round.
+  task automatic test_late;
+    integer i;
+    integer f;
+    integer late;
+    integer done;
+    begin
+      $display("late: rounds after a bank change and after a discarded map");
+      for (i = 0; i < 2; i = i + 1) begin
+        set_port(0, i, 30000, 1);
+        set_profile(0, i, 0, 4, 3, 3);
+      end
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        set_entry(0, 1, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 3, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      late = 0;
+      for (f = 1; f <= 12; f = f + 1) round_job(0, f, $sformatf("late frame %0d", f));
+      for (f = 13; f <= 20; f = f + 1) begin
+        round_job(1, f, $sformatf("late frame %0d on bank 1", f));
+        if (f == 13 && model0.mr_round_start && !model0.mr_ontime) late = late + 1;
+      end
+      // discard the map of the next round start
+      f = 21;
+      done = 0;
+      while (done == 0 && f < 60) begin
+        model_job(0, LR_JOB_MAP, 1, f, f);
+        run_job(0, LR_JOB_MAP, 1, f, f, 0, 0, 0);
+        check_model($sformatf("late frame %0d", f));
+        done = model0.mr_round_start ? 1 : 0;
+        cutoff(0, (done != 0) ? 0 : 1, 1);
+        f = f + 1;
+      end
+      round_job(1, f, $sformatf("late frame %0d after a discarded map", f));
+      if (model0.mr_round_start && !model0.mr_ontime) late = late + 1;
+      round_job(1, f + 1, $sformatf("late frame %0d", f + 1));
+      tb_check(late == 2, "late: both late rounds seen");
+    end
+  endtask
+
+  // A capped and a large non-assured allocation are served in every frame
+  // beside a lap of best-effort allocations at P = 2.
+  task automatic test_every;
+    integer i;
+    integer f;
+    integer capped;
+    integer big;
+    begin
+      $display("every: capped and large allocations beside the lap");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 700; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 200, 0, 1 + i % 5, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      set_entry(0, 0, 800, LR_CLASS_NONASSURED, 220, 0, 200, 0, 0, 40);
+      set_entry(0, 0, 801, LR_CLASS_NONASSURED, 221, 0, 1, 0, 0, 60000);
+      rpt_mem[800] = 24'hffffff;
+      rpt_mem[801] = 24'hffffff;
+      capped = 0;
+      big = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        round_job(0, f, $sformatf("every frame %0d", f));
+        if (model0.mr_job_kind[800] == model0.MR_CAP) capped = capped + 1;
+        if (model0.mr_job_kind[801] == model0.MR_BIG) big = big + 1;
+      end
+      $display("every: capped in %0d frames, large in %0d frames", capped, big);
+      tb_check(capped > 0, "every: the capped allocation joined the every-frame set");
+      tb_check(big > 0, "every: the large allocation joined the every-frame set");
+    end
+  endtask
+
+  // Four allocations of one ONU at consecutive indexes add to its want row
+  // in consecutive cycles of pass 3, before the previous write has landed.
+  task automatic test_want_forward;
+    integer i;
+    integer f;
+    begin
+      $display("want forward: consecutive lap wants of one ONU");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < 400; i = i + 1) begin
+        set_entry(0, 0, i, (i % 3 == 0) ? LR_CLASS_NONASSURED : LR_CLASS_BESTEFFORT, i / 4, 0,
+                  1 + i % 9, 0, 0, 65535);
+        rpt_mem[i] = (i % 11 == 0) ? 40 : 24'hffffff;
+      end
+      for (f = 1; f <= 8; f = f + 1) begin
+        round_job(0, f, $sformatf("want forward frame %0d", f));
+        tb_check(dut.pipe_sums[162:137] == model0.mr_uw, $sformatf(
+                 "want forward frame %0d: lap wants %0d, model %0d", f, dut.pipe_sums[162:137],
+                 model0.mr_uw));
+        tb_check(dut.pipe_sums[216:206] == model0.mr_ndl, $sformatf(
+                 "want forward frame %0d: lap descriptors %0d, model %0d", f,
+                 dut.pipe_sums[216:206], model0.mr_ndl));
+      end
     end
   endtask
 
@@ -1028,7 +1245,7 @@ module lr_asg_tb;
               "frame %0d: %0d records, period %0d, cut %0d at %0d, words left %0d",
               f,
               got_n,
-              dut.new_period_q,
+              dut.job_ej_q,
               dut.u_pipe.cut_found_q,
               dut.u_pipe.cut_index_q,
               dut.u_pipe.cl_q
@@ -1271,26 +1488,28 @@ module lr_asg_tb;
 
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
-      hand_add(0, 0, 3, 850, 0);
+      hand_add(0, 0, 3, 840, 0);
       hand_add(0, 0, 4, 30, 0);
       used_job(0, 0, 1, 1, 1, "disabled job 1");
 
+      // ONU 1 is cut with the 750 words left, 90 words stay in the deficit
       onu_en[2] = 1'b1;
       hand_clear;
+      hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
       hand_add(0, 0, 2, 40, 0);
       hand_add(0, 0, 3, 750, 0);
       hand_add(0, 0, 4, 30, 0);
-      hand_add(0, 0, 0, 100, 0);
       used_job(0, 0, 2, 2, 1, "disabled job 2, ONU enabled");
 
+      // the next round credits 650 words, so the deficit holds 740
       onu_flip_after_fs[2] = 1'b1;
       hand_clear;
-      hand_add(0, 0, 2, 40, 0);
-      hand_add(0, 0, 3, 750, 0);
-      hand_add(0, 0, 4, 30, 0);
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 40, 0);
+      hand_add(0, 0, 3, 740, 0);
+      hand_add(0, 0, 4, 30, 0);
       used_job(0, 0, 3, 3, 1, "disabled job 3, disabled after the frame start");
       tb_check(onu_en[2] == 1'b0, "disabled: ONU 2 disabled after the frame start");
       onu_en = '1;
@@ -1315,22 +1534,12 @@ module lr_asg_tb;
   endtask
 
   // expected records of the poll table, by resume index and poll
-  task automatic poll_expect(input integer r4, input integer polled);
+  task automatic poll_expect(input integer polled);
     begin
       hand_clear;
-      if (r4 == 0 || r4 == 1) begin
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-        hand_add(0, 0, 2, 5, 0);
-      end else if (r4 == 2) begin
-        hand_add(0, 0, 2, 5, 0);
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-      end else begin
-        if (polled != 0) hand_add(0, 0, 0, 1, 0);
-        hand_add(0, 0, 1, 2, 0);
-        hand_add(0, 0, 2, 5, 0);
-      end
+      if (polled != 0) hand_add(0, 0, 0, 1, 0);
+      hand_add(0, 0, 1, 2, 0);
+      hand_add(0, 0, 2, 5, 0);
     end
   endtask
 
@@ -1341,7 +1550,7 @@ module lr_asg_tb;
       $display("poll: interval 3 polls an idle reporting allocation");
       poll_table;
       for (f = 1; f <= 6; f = f + 1) begin
-        poll_expect(f - 1, (f % 3) == 0);
+        poll_expect((f % 3) == 0);
         used_job(0, 0, f, f, 1, $sformatf("poll frame %0d", f));
         if (f == 2) tb_check(dut_age(0, 0) == 2, "poll: age counts frames without a grant");
         if (f == 3) tb_check(dut_age(0, 0) == 0, "poll: age cleared by the poll grant");
@@ -1357,15 +1566,15 @@ module lr_asg_tb;
     begin
       $display("abort: passes 1 to 3");
       poll_table;
-      poll_expect(0, 0);
+      poll_expect(0);
       used_job(0, 0, 1, 1, 1, "abort frame 1");
-      poll_expect(1, 0);
+      poll_expect(0);
       used_job(0, 0, 2, 2, 1, "abort frame 2");
       for (pass = 1; pass <= 3; pass = pass + 1) begin
         run_job(0, LR_JOB_MAP, 0, 3, 3, pass, 300, 0);
         cutoff(0, 0, 0);
       end
-      poll_expect(2, 1);
+      poll_expect(1);
       used_job(0, 0, 3, 3, 1, "job after three aborts");
 
       // an abort in the first cycle of each pass, and near its end
@@ -1375,19 +1584,19 @@ module lr_asg_tb;
         run_job(0, LR_JOB_MAP, 0, 4, 4, pass, (pass == 1) ? 1020 : 1030, 0);
         cutoff(0, 0, 0);
       end
-      poll_expect(3, 0);
+      poll_expect(0);
       used_job(0, 0, 4, 4, 1, "job after early and late aborts");
 
       // a cut-off in pass 4 discards the map but keeps the state writes
-      poll_expect(4, 0);
+      poll_expect(0);
       model_job(0, LR_JOB_MAP, 0, 5, 5);
       run_job(0, LR_JOB_MAP, 0, 5, 5, 0, 0, 1);
       check_model("job with a cut-off in pass 4");
       check_hand("job with a cut-off in pass 4");
       model_apply[0] = 1'b0;
-      poll_expect(4, 0);
+      poll_expect(0);
       used_job(0, 0, 5, 5, 1, "job after a cut-off in pass 4");
-      poll_expect(5, 1);
+      poll_expect(1);
       used_job(0, 0, 6, 6, 1, "job after that");
     end
   endtask
@@ -1410,7 +1619,7 @@ module lr_asg_tb;
       set_field(0, 1, 3, LR_CFG_VALID, 1, 0);
       rpt_mem[9] = 100;
 
-      poll_expect(0, 0);
+      poll_expect(0);
       used_job(0, 0, 1, 1, 1, "map job before the fallback build");
       hand_clear;
       hand_add(0, 1, 0, 100, 0);
@@ -1430,9 +1639,9 @@ module lr_asg_tb;
       check_hand("fallback build");
 
       // the state is untouched by the fallback build
-      poll_expect(1, 0);
+      poll_expect(0);
       used_job(0, 0, 2, 2, 1, "map job after the fallback build");
-      poll_expect(2, 1);
+      poll_expect(1);
       used_job(0, 0, 3, 3, 1, "second map job after the fallback build");
     end
   endtask
@@ -1610,6 +1819,7 @@ module lr_asg_tb;
   task automatic random_table(input integer port, input integer bank);
     integer i;
     integer k;
+    integer polls;
     integer class_code;
     integer onu;
     integer fixed;
@@ -1618,6 +1828,9 @@ module lr_asg_tb;
     integer spread;
     begin
       set_port(port, bank, 8000 + $urandom_range(30880), 1 + $urandom_range(7));
+
+      // half the tables poll nobody, so that the poll interval does not cap the period
+      polls = $urandom_range(1);
       for (k = 0; k < 4; k = k + 1)
       set_profile(port, bank, k, $urandom_range(12), $urandom_range(12), $urandom_range(6));
       for (k = 0; k < 8; k = k + 1)
@@ -1638,8 +1851,8 @@ module lr_asg_tb;
           set_entry(port, bank, i, class_code, onu, onu % 4, $urandom_range(255), fixed, assured,
                     maximum);
           set_field(port, bank, i, LR_CFG_SPREAD_LSB, 2, spread);
-          set_field(port, bank, i, LR_CFG_POLL_LSB, 8, ($urandom_range(3) == 0) ? $urandom_range(8
-                    ) : 0);
+          set_field(port, bank, i, LR_CFG_POLL_LSB, 8, (polls != 0 && $urandom_range(3) == 0) ?
+                    $urandom_range(8) : 0);
           set_field(port, bank, i, LR_CFG_TM, 1, ($urandom_range(7) == 0) ? 1 : 0);
         end
       end
@@ -1666,6 +1879,7 @@ module lr_asg_tb;
   endtask
 
   task automatic test_random(input integer seed);
+    integer widest;
     integer n;
     integer port;
     integer frame  [0:NPORT-1];
@@ -1680,6 +1894,7 @@ module lr_asg_tb;
       random_table(1, 1);
       frame[0] = 1;
       frame[1] = 1;
+      widest = 0;
       for (n = 0; n < 24; n = n + 1) begin
         port = $urandom_range(1);
         random_demand(port);
@@ -1706,10 +1921,12 @@ module lr_asg_tb;
           model_job(port, LR_JOB_MAP, bank, frame[port], frame[port]);
           run_job(port, LR_JOB_MAP, bank, frame[port], frame[port], 0, 0, 0);
           check_model($sformatf("random job %0d port %0d", n, port));
+          if (port == 0 && model0.mr_ej > widest) widest = model0.mr_ej;
           cutoff(port, (choice == 2) ? 0 : 1, 1);
           frame[port] = frame[port] + 1;
         end
       end
+      $display("random: largest period exponent on port 0 %0d", widest);
     end
   endtask
 
@@ -1749,6 +1966,12 @@ module lr_asg_tb;
       "limits": test_limits;
       "full": test_full;
       "saturate": test_saturate;
+      "lap_cut": test_lap_cut;
+      "spread": test_spread;
+      "period": test_period;
+      "late": test_late;
+      "every": test_every;
+      "want_forward": test_want_forward;
       "remainder": test_remainder;
       "share": test_share;
       "share_random": test_share_random(0, seed);

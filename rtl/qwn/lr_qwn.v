@@ -17,6 +17,7 @@ module lr_qwn #(
     fs,
     co,
     job_start,
+    asg_job_round,
     job_port,
     job_kind,
     job_bank,
@@ -65,6 +66,7 @@ module lr_qwn #(
   input wire [NPORT-1:0] fs;
   input wire [NPORT-1:0] co;
   input wire job_start;
+  input wire asg_job_round;
   input wire [LR_PORT_W-1:0] job_port;
   input wire job_kind;
   input wire job_bank;
@@ -477,7 +479,7 @@ module lr_qwn #(
       .cfg_eighth(check_eighth),
       .room_grants(job_room_grants),
       .room_bursts(job_room_bursts),
-      .cand_ready(check_ready),
+      .cand_ready(check_ready & {DEPTH{asg_job_round}}),
       .cand_row(check_rows),
       .ram_re(check_ram_re),
       .ram_row(check_ram_row),
