@@ -7,6 +7,7 @@ reg mi_member[0:MDL_NALLOC-1];
 integer mi_weight[0:MDL_NALLOC-1];
 longint mi_words[0:MDL_NALLOC-1];
 longint mi_limit[0:MDL_NALLOC-1];
+reg mi_judged[0:MDL_NALLOC-1];
 
 // results: every uncapped member's ideal is weight x mi_num / mi_den words
 reg mi_capped[0:MDL_NALLOC-1];
@@ -25,6 +26,7 @@ task automatic mi_clear;
       mi_words[i] = 0;
       mi_limit[i] = -1;
       mi_capped[i] = 1'b0;
+      mi_judged[i] = 1'b0;
     end
   end
 endtask
@@ -104,3 +106,127 @@ function automatic bit mi_outside(input integer i, input longint words, input in
     mi_outside = (difference * bound_den > ideal_scaled * bound_num);
   end
 endfunction
+
+// share verdict of a table
+integer mi_v_large;
+real mi_v_large_worst;
+integer mi_v_small;
+real mi_v_small_worst;
+real mi_v_small_sum;
+integer mi_v_outside;
+integer mi_v_zero;
+integer mi_v_zero_outside;
+
+task automatic mi_verdict_clear;
+  begin
+    mi_v_large = 0;
+    mi_v_outside = 0;
+    mi_v_large_worst = 0.0;
+    mi_v_small = 0;
+    mi_v_small_worst = 0.0;
+    mi_v_small_sum = 0.0;
+    mi_v_zero = 0;
+    mi_v_zero_outside = 0;
+  end
+endtask
+
+// judge the selected members of one class, returning how many miss their bound
+task automatic mi_judge(input string label, output integer outside);
+  integer i;
+  integer above;
+  integer below;
+  integer printed;
+  longint ideal;
+  longint difference;
+  longint scale;
+  real error;
+  real words_off;
+  real above_worst;
+  real below_worst;
+  real below_sum;
+  begin
+    outside = 0;
+    above = 0;
+    below = 0;
+    printed = 0;
+    above_worst = 0.0;
+    below_worst = 0.0;
+    below_sum = 0.0;
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      if (mi_member[i] && mi_judged[i] && mi_weight[i] > 0 && (mi_den > 0 || mi_capped[i])) begin
+
+        // exact integers in 1/scale word
+        scale = mi_capped[i] ? 1 : mi_den;
+        ideal = mi_capped[i] ? mi_limit[i] : mi_weight[i] * mi_num;
+        difference = mi_words[i] * scale - ideal;
+        words_off = (1.0 * difference) / scale;
+        if (ideal >= 200 * scale) begin
+          above = above + 1;
+          error = (ideal == 0) ? 0.0 : (1.0 * difference) / ideal;
+          if (error < 0.0) error = -error;
+          if (error > above_worst) above_worst = error;
+          if ((difference < 0 ? -difference : difference) * 1000 > ideal * 5) begin
+            outside = outside + 1;
+            if (printed < 5)
+              $display("  %s: allocation %0d (weight %0d%s) got %0d words against %0.3f (%0.3f%%)", label, i,
+                       mi_weight[i], mi_capped[i] ? ", capped" : "", mi_words[i], (1.0 * ideal) / scale,
+                       error * 100.0);
+            printed = printed + 1;
+          end
+        end else begin
+          below = below + 1;
+          below_sum = below_sum + words_off;
+          if ((words_off < 0.0 ? -words_off : words_off) > below_worst)
+            below_worst = words_off < 0.0 ? -words_off : words_off;
+          if ((difference < 0 ? -difference : difference) > scale) begin
+            outside = outside + 1;
+            if (printed < 5)
+              $display("  %s: allocation %0d (weight %0d%s) got %0d words against %0.3f, more than one word off",
+                       label, i, mi_weight[i], mi_capped[i] ? ", capped" : "", mi_words[i], (1.0 * ideal) / scale);
+            printed = printed + 1;
+          end
+        end
+      end
+    end
+    $display("%s: %0d class words, %0d allocations with an ideal of 200 words or more, worst %0.3f%%; %0d below 200 words, worst %0.3f words, mean signed error %0.4f words; %0d outside their bound",
+             label, mi_total, above, above_worst * 100.0, below, below_worst, below > 0 ? below_sum / below : 0.0,
+             outside);
+    mi_v_large = mi_v_large + above;
+    mi_v_small = mi_v_small + below;
+    mi_v_small_sum = mi_v_small_sum + below_sum;
+    if (above_worst > mi_v_large_worst) mi_v_large_worst = above_worst;
+    if (below_worst > mi_v_small_worst) mi_v_small_worst = below_worst;
+    mi_v_outside = mi_v_outside + outside;
+  end
+endtask
+
+// A class that the rules leave no share words has an ideal of zero and may take at most 0.5% of
+// the sharing words of its port.
+task automatic mi_judge_zero(input string label, input longint class_words, input longint sharing_words,
+                             output integer outside);
+  begin
+    outside = (class_words * 200 > sharing_words) ? 1 : 0;
+    mi_v_zero = mi_v_zero + 1;
+    mi_v_zero_outside = mi_v_zero_outside + outside;
+    $display("%s: ideal zero beside a saturated non-assured allocation below its cap, %0d of %0d sharing words (%0.3f%%, at most 0.5%%)",
+             label, class_words, sharing_words, sharing_words > 0 ? 100.0 * class_words / sharing_words : 0.0);
+  end
+endtask
+
+// mean signed error in words of the members below 200 words
+function automatic real mi_small_mean;
+  mi_small_mean = (mi_v_small > 0) ? mi_v_small_sum / mi_v_small : 0.0;
+endfunction
+
+// the verdict of the table: every bound met and the mean within a tenth of a word
+function automatic bit mi_verdict_met;
+  mi_verdict_met = mi_v_outside == 0 && mi_v_zero_outside == 0 &&
+      mi_small_mean() <= 0.1 && mi_small_mean() >= -0.1;
+endfunction
+
+// one line of figures for the table
+task automatic mi_verdict_print(input string label);
+  $display("%s: %0d allocations of 200 words or more, worst %0.3f%% (0.5%%); %0d below 200 words, worst %0.3f words (1), mean signed error %0.4f words (0.1); %0d outside their bound; %0d classes of ideal zero, %0d over 0.5%%",
+           label, mi_v_large, mi_v_large_worst * 100.0, mi_v_small, mi_v_small_worst, mi_small_mean(),
+           mi_v_outside, mi_v_zero, mi_v_zero_outside);
+endtask

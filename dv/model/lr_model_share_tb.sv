@@ -101,11 +101,13 @@ module lr_model_share_tb;
   integer mark_head[0:NALLOC-1];
   integer mark_tail[0:NALLOC-1];
   integer marks_dropped;
-  integer latency_worst;
-  integer latency_worst_index;
-  integer latency_bound;
-  integer latency_outside;
-  integer latency_count;
+
+  // their latency per class, 0 non-assured and 1 best effort
+  integer latency_worst[0:1];
+  integer latency_worst_index[0:1];
+  integer latency_bound[0:1];
+  integer latency_outside[0:1];
+  integer latency_count[0:1];
 
   // map of the next frame, as planned
   reg [LR_ME_W-1:0] next_map[0:MP_MAXD-1];
@@ -114,7 +116,7 @@ module lr_model_share_tb;
 
   // window figures
   longint window_words[0:NALLOC-1];
-  integer window_peak[0:NALLOC-1];
+  longint window_poll[0:NALLOC-1];
   integer window_maps;
   integer window_first;
   integer period_low;
@@ -123,9 +125,8 @@ module lr_model_share_tb;
 
   // verdict of the table
   integer total_outside;
-  integer total_exceptions;
-  real total_worst;
   reg class_na_open;
+  reg class_be_zero;
   longint class_be_words;
   longint class_na_words;
   integer latency_total_outside;
@@ -629,10 +630,7 @@ module lr_model_share_tb;
           end else if (rec_mark[k] >= 0) begin
             // count a report that finds its queue's marks full as late, because 16 wait before it
             marks_dropped = marks_dropped + 1;
-            if (measuring) begin
-              latency_count = latency_count + 1;
-              latency_outside = latency_outside + 1;
-            end
+            if (measuring) count_report(i, 0, 0, 1'b1);
           end
         end
         rec_head = rec_head + 1;
@@ -697,6 +695,23 @@ module lr_model_share_tb;
     end
   endtask
 
+  // count one report of a demand-limited queue in its class
+  task automatic count_report(input integer i, input integer latency, input integer period, input bit late);
+    integer c;
+    begin
+      c = (ma_cfg[i][LR_CFG_CLASS_LSB+:LR_CLASS_W] == 3) ? 1 : 0;
+      latency_count[c] = latency_count[c] + 1;
+      if (latency > latency_worst[c]) begin
+        latency_worst[c] = latency;
+        latency_worst_index[c] = i;
+      end
+      if (late || latency > 2 * period) begin
+        latency_outside[c] = latency_outside[c] + 1;
+        if (latency - 2 * period > latency_bound[c]) latency_bound[c] = latency - 2 * period;
+      end
+    end
+  endtask
+
   // serve the reports of demand-limited queues whose words the drained total has passed
   task automatic serve_marks(input integer frame, input integer period);
     integer i;
@@ -708,18 +723,10 @@ module lr_model_share_tb;
           k = i * MARKS + mark_head[i] % MARKS;
           if (measuring && mark_seen[k] >= window_first) begin
             latency = frame - mark_seen[k];
-            latency_count = latency_count + 1;
-            if (latency > latency_worst) begin
-              latency_worst = latency;
-              latency_worst_index = i;
-            end
-            if (latency > 2 * period) begin
-              if (trace != 0)
-                $display("trace late report: allocation %0d seen in frame %0d served in frame %0d, %0d words", i,
-                         mark_seen[k], frame, mark_words[k]);
-              latency_outside = latency_outside + 1;
-              if (latency - 2 * period > latency_bound) latency_bound = latency - 2 * period;
-            end
+            if (latency > 2 * period && trace != 0)
+              $display("trace late report: allocation %0d seen in frame %0d served in frame %0d, %0d words", i,
+                       mark_seen[k], frame, mark_words[k]);
+            count_report(i, latency, period, 1'b0);
           end
           mark_head[i] = mark_head[i] + 1;
         end
@@ -751,28 +758,13 @@ module lr_model_share_tb;
     end
   endfunction
 
-  // print and check one class of the window against the exact ideal
+  // Judge one class of the window against the exact ideal. Fixed, poll and PLOAM words are no
+  // share words. A best-effort class beside a saturated non-assured one is only summed here.
   task automatic measure_class(input integer p, input integer class_code, input integer frames);
     integer i;
-    integer compared;
     integer outside;
-    integer exceptions;
-    integer near_outside;
-    integer capped;
-    integer capped_outside;
-    integer worst_index;
-    integer uncapped_saturated;
-    integer capped_first;
-    integer compared_first;
-    reg poll_only;
     longint words;
-    longint difference;
-    longint ideal_scaled;
-    longint nearest;
-    longint distance;
-    real error;
-    real worst;
-    real ideal;
+    longint limit;
     reg [LR_CFG_W-1:0] entry;
     reg saturated;
     begin
@@ -781,114 +773,32 @@ module lr_model_share_tb;
         entry = ma_cfg[i];
         if (entry[LR_CFG_VALID] && entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] == class_code &&
             entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] != 0) begin
-          words = window_words[i] - frames * entry[LR_CFG_FIXED_LSB+:LR_WORD_W];
+          words = window_words[i] - frames * entry[LR_CFG_FIXED_LSB+:LR_WORD_W] - window_poll[i];
+          limit = (entry[LR_CFG_MAX_LSB+:LR_WORD_W] - entry[LR_CFG_FIXED_LSB+:LR_WORD_W]) * frames - window_poll[i];
+          saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
           mi_member[i] = 1'b1;
+          mi_judged[i] = saturated;
           mi_weight[i] = entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
           mi_words[i] = words;
-          saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
           if (!saturated) mi_limit[i] = words;
-          else if (!all_members) mi_limit[i] = (entry[LR_CFG_MAX_LSB+:LR_WORD_W] - entry[LR_CFG_FIXED_LSB+:LR_WORD_W]) * frames;
+          else if (!all_members) mi_limit[i] = limit;
         end
       end
       mi_fill;
 
-      // note a class whose saturated allocations got nothing but one-word poll grants
-      poll_only = 1'b1;
-      for (i = 0; i < NALLOC; i = i + 1)
-        if (mi_member[i] && (all_members || share_role[p*NALLOC+i] == ROLE_SATURATED) &&
-            window_peak[i] - ma_cfg[i][LR_CFG_FIXED_LSB+:LR_WORD_W] > 1)
-          poll_only = 1'b0;
-
-      compared = 0;
-      outside = 0;
-      exceptions = 0;
-      near_outside = 0;
-      worst = 0.0;
-      worst_index = -1;
-      capped = 0;
-      capped_outside = 0;
-      uncapped_saturated = 0;
-      for (i = 0; i < NALLOC; i = i + 1) begin
-        saturated = all_members || share_role[p*NALLOC+i] == ROLE_SATURATED;
-
-        // a saturated allocation below its maximum could have taken more words
-        if (mi_member[i] && saturated && (mi_limit[i] < 0 || mi_words[i] * 1000 < mi_limit[i] * 995))
-          uncapped_saturated = uncapped_saturated + 1;
-        if (mi_member[i] && saturated && mi_capped[i]) begin
-          if (capped == 0) capped_first = i;
-          capped = capped + 1;
-          difference = mi_words[i] - mi_limit[i];
-          if (difference < 0) difference = -difference;
-          error = (1.0 * difference) / mi_limit[i];
-          if (error > worst) begin
-            worst = error;
-            worst_index = i;
-          end
-          if (difference * 1000 > mi_limit[i] * 5) begin
-            capped_outside = capped_outside + 1;
-            if (capped_outside <= 5)
-              $display("  capped allocation %0d (weight %0d) got %0d words against its cap %0d (%0.3f%%)", i,
-                       mi_weight[i], mi_words[i], mi_limit[i], error * 100.0);
-          end
-        end else if (mi_member[i] && saturated) begin
-          if (compared == 0) compared_first = i;
-          compared = compared + 1;
-          error = mi_error(i, mi_words[i]);
-          if (error < 0.0) error = -error;
-
-          // whole-word exception: below 200 words and no whole number within 0.5%
-          ideal_scaled = mi_weight[i] * mi_num;
-          nearest = (mi_den > 0) ? (2 * ideal_scaled + mi_den) / (2 * mi_den) : 0;
-          distance = nearest * mi_den - ideal_scaled;
-          if (distance < 0) distance = -distance;
-          if (mi_den > 0 && ideal_scaled < 200 * mi_den && distance * 1000 > ideal_scaled * 5) begin
-            exceptions = exceptions + 1;
-            difference = mi_words[i] * mi_den - ideal_scaled;
-            if (difference < 0) difference = -difference;
-            ideal = mi_ideal(i);
-            $display("  whole-word exception: allocation %0d (weight %0d) got %0d words against %0.3f", i,
-                     mi_weight[i], mi_words[i], ideal);
-            if (difference > mi_den) begin
-              outside = outside + 1;
-              $display("  allocation %0d is more than one word from its ideal", i);
-            end
-          end else begin
-            if (error > worst) begin
-              worst = error;
-              worst_index = i;
-            end
-            if (mi_outside(i, mi_words[i], 5, 1000)) begin
-              outside = outside + 1;
-              difference = mi_words[i] * mi_den - ideal_scaled;
-              if (difference < 0) difference = -difference;
-              if (difference < mi_den) near_outside = near_outside + 1;
-              if (outside <= 5)
-                $display("  allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%)", i, mi_weight[i],
-                         mi_words[i], mi_ideal(i), error * 100.0);
-            end
-          end
-        end
+      // a saturated non-assured allocation below its cap takes every word that best effort could have
+      if (class_code == 2) begin
+        class_na_open = 1'b0;
+        for (i = 0; i < NALLOC; i = i + 1)
+          if (mi_member[i] && mi_judged[i] && (mi_limit[i] < 0 || mi_words[i] * 1000 < mi_limit[i] * 995))
+            class_na_open = 1'b1;
+      end else begin
+        class_be_words = mi_total;
       end
-      outside = outside + capped_outside;
-      if (poll_only && compared + capped > 0)
-        $display("port %0d class %0d: the saturated allocations got only poll grants, %0d words", p, class_code,
-                 mi_total);
-      if (worst_index < 0 && capped > 0) worst_index = capped_first;
-      if (worst_index < 0 && compared > 0) worst_index = compared_first;
-      if (outside > 0)
-        $display("port %0d class %0d: %0d of the saturated allocations outside 0.5%% lie within one word of their ideal",
-                 p, class_code, near_outside);
-      if (worst_index >= 0)
-        $display("port %0d class %0d: %0d class words, level %0d/%0d per weight, %0d saturated compared, %0d capped, worst allocation %0d (weight %0d) %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%, %0d whole-word exceptions",
-                 p, class_code, mi_total, mi_num, mi_den, compared, capped, worst_index, mi_weight[worst_index],
-                 mi_words[worst_index], mi_ideal(worst_index), worst * 100.0, outside, exceptions);
-      else
-        $display("port %0d class %0d: %0d class words, no saturated allocation", p, class_code, mi_total);
+      if (class_code == 3 && class_be_zero) return;
+
+      mi_judge($sformatf("port %0d class %0d", p, class_code), outside);
       total_outside = total_outside + outside;
-      total_exceptions = total_exceptions + exceptions;
-      if (worst > total_worst) total_worst = worst;
-      if (class_code == 2) class_na_open = (uncapped_saturated > 0);
-      else class_be_words = mi_total;
     end
   endtask
 
@@ -912,6 +822,7 @@ module lr_model_share_tb;
     reg last_lap_open;
     reg window_now;
     reg [LR_QWE_W-1:0] window_entry;
+    integer outside;
     begin
       ma_reset_state;
       admit(p, 1'b0);
@@ -927,7 +838,7 @@ module lr_model_share_tb;
         rt_hold[i] = 0;
         for (k = 0; k < 4; k = k + 1) rt_hvalid[i*4+k] = 1'b0;
         window_words[i] = 0;
-        window_peak[i] = 0;
+        window_poll[i] = 0;
         mark_head[i] = 0;
         mark_tail[i] = 0;
         ma_cfg[i] = table_cfg[p*NALLOC+i];
@@ -940,11 +851,13 @@ module lr_model_share_tb;
       next_frame = -1;
       next_len = 0;
       marks_dropped = 0;
-      latency_worst = 0;
-      latency_worst_index = -1;
-      latency_bound = 0;
-      latency_outside = 0;
-      latency_count = 0;
+      for (k = 0; k < 2; k = k + 1) begin
+        latency_worst[k] = 0;
+        latency_worst_index[k] = -1;
+        latency_bound[k] = 0;
+        latency_outside[k] = 0;
+        latency_count[k] = 0;
+      end
       measuring = 1'b0;
       window_first = -1;
       window_maps = 0;
@@ -1101,7 +1014,7 @@ module lr_model_share_tb;
         rt_v_valid = 1'b1;
         if (measuring) begin
           window_maps = window_maps + 1;
-          for (i = 0; i < NALLOC; i = i + 1) if (ma_reg[i] > window_peak[i]) window_peak[i] = ma_reg[i];
+          for (i = 0; i < NALLOC; i = i + 1) window_poll[i] = window_poll[i] + ma_pg[i];
         end
         if (f % 100 == 0) $display("frame %0d: %0d jobs run, period %0d", f, jobs, period);
         if (trace_alloc >= 0)
@@ -1138,15 +1051,8 @@ module lr_model_share_tb;
       for (i = 0; i < NALLOC; i = i + 1) begin
         for (k = mark_head[i]; k != mark_tail[i]; k = k + 1) begin
           alloc = i * MARKS + k % MARKS;
-          if (mark_seen[alloc] >= window_first && mark_seen[alloc] + 2 * period_high <= window_end) begin
-            latency_count = latency_count + 1;
-            latency_outside = latency_outside + 1;
-            if (f - mark_seen[alloc] > latency_worst) begin
-              latency_worst = f - mark_seen[alloc];
-              latency_worst_index = i;
-            end
-            if (f - mark_seen[alloc] - 2 * period_high > latency_bound) latency_bound = f - mark_seen[alloc] - 2 * period_high;
-          end
+          if (mark_seen[alloc] >= window_first && mark_seen[alloc] + 2 * period_high <= window_end)
+            count_report(i, f - mark_seen[alloc], period_high, 1'b1);
         end
       end
 
@@ -1157,23 +1063,29 @@ module lr_model_share_tb;
       end
       tb_check(window_maps == window_frames, $sformatf("port %0d: %0d maps in the window of %0d frames", p,
                                                        window_maps, window_frames));
+      class_be_zero = 1'b0;
       measure_class(p, 2, window_maps);
       class_na_words = mi_total;
+      class_be_zero = class_na_open;
       measure_class(p, 3, window_maps);
-
-      // strict class order: best effort takes only what saturated non-assured allocations leave
-      if (class_na_open && class_be_words * 200 > class_na_words + class_be_words) begin
-        $display("port %0d: best effort got %0d of %0d sharing words beside saturated non-assured allocations below their caps",
-                 p, class_be_words, class_na_words + class_be_words);
-        total_outside = total_outside + 1;
+      if (class_be_zero) begin
+        mi_judge_zero($sformatf("port %0d class 3", p), class_be_words, class_na_words + class_be_words, outside);
+        total_outside = total_outside + outside;
       end
 
-      // demand-limited queues within 2P frames of their reports
-      if (latency_count > 0)
-        $display("port %0d: %0d reports of demand-limited queues served, worst %0d frames (allocation %0d), %0d later than 2P, worst by %0d frames, %0d reports not tracked",
-                 p, latency_count, latency_worst, latency_worst_index, latency_outside, latency_bound, marks_dropped);
-      latency_total_outside = latency_total_outside + latency_outside;
-      latency_total_count = latency_total_count + latency_count;
+      // demand-limited queues within 2P frames of their reports, best effort exempt beside a saturated class
+      for (k = 0; k < 2; k = k + 1) begin
+        if (latency_count[k] > 0)
+          $display("port %0d class %0d: %0d reports of demand-limited queues served, worst %0d frames (allocation %0d), %0d later than 2P, worst by %0d frames%s",
+                   p, k + 2, latency_count[k], latency_worst[k], latency_worst_index[k], latency_outside[k],
+                   latency_bound[k], (k == 1 && class_be_zero) ? ", exempt" : "");
+        if (k == 0 || !class_be_zero) begin
+          latency_total_outside = latency_total_outside + latency_outside[k];
+          latency_total_count = latency_total_count + latency_count[k];
+          if (latency_worst[k] > latency_total_worst) latency_total_worst = latency_worst[k];
+        end
+      end
+      if (marks_dropped > 0) $display("port %0d: %0d reports not tracked", p, marks_dropped);
       if (share_rounds != 0)
         $display("port %0d: %0d rounds, %0d laps not ended, %0d of %0d class words unused (%0.3f%%), %0d deficits at their bound, %0d model faults",
                  p, rounds_seen, laps_unended, round_unused, round_class_words,
@@ -1187,7 +1099,6 @@ module lr_model_share_tb;
       total_rounds = total_rounds + rounds_seen;
       total_at_bound = total_at_bound + deficits_at_bound;
       total_faults = total_faults + model_faults;
-      if (latency_worst > latency_total_worst) latency_total_worst = latency_worst;
       period_summary = period_high;
     end
   endtask
@@ -1232,8 +1143,7 @@ module lr_model_share_tb;
     void'($value$plusargs("frame_cycles=%d", frame_cycles));
     void'($value$plusargs("co_offset=%d", co_offset));
     total_outside = 0;
-    total_exceptions = 0;
-    total_worst = 0.0;
+    mi_verdict_clear;
     latency_total_outside = 0;
     latency_total_worst = 0;
     latency_total_count = 0;
@@ -1245,14 +1155,13 @@ module lr_model_share_tb;
     total_faults = 0;
     for (p = 0; p < NPORT; p = p + 1) if (port_on[p]) run_port(p);
 
+    mi_verdict_print($sformatf("summary: table %s, %s", table_name, mode_name));
     if (share_rounds != 0)
-      $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, unused %0.3f%%, %0d laps not ended, %0d deficits at bound, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
-               table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions,
+      $display("summary: unused %0.3f%%, %0d laps not ended, %0d deficits at bound, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
                total_class_words > 0 ? 100.0 * total_unused / total_class_words : 0.0, total_unended, total_at_bound,
                latency_total_count, latency_total_worst, 2 * period_summary, latency_total_outside);
     else
-      $display("summary: table %s, %s: worst %0.3f%%, %0d outside, %0d whole-word exceptions, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
-               table_name, mode_name, total_worst * 100.0, total_outside, total_exceptions, latency_total_count,
+      $display("summary: %0d reports, latency worst %0d frames (2P = %0d), %0d late", latency_total_count,
                latency_total_worst, 2 * period_summary, latency_total_outside);
     if (share_rounds != 0) begin
       tb_check(total_unused * 100 < total_class_words,
@@ -1263,7 +1172,9 @@ module lr_model_share_tb;
       if (static_table) tb_check(total_unended == 0, $sformatf("%0d laps did not end after the warm-up", total_unended));
       else $display("laps not ended are printed, not checked, because the traffic of this table changes");
     end
-    tb_check(total_outside == 0, $sformatf("%0d saturated allocations outside their bounds", total_outside));
+    tb_check(total_outside == 0, $sformatf("%0d saturated allocations or classes outside their bounds", total_outside));
+    tb_check(mi_small_mean() <= 0.1 && mi_small_mean() >= -0.1,
+             $sformatf("mean signed error %0.4f words of the allocations below 200 words", mi_small_mean()));
     tb_check(latency_total_outside == 0, $sformatf("%0d reports of demand-limited queues served later than 2P frames",
                                                    latency_total_outside));
     tb_finish;
