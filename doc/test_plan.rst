@@ -349,118 +349,183 @@ Reference model
 
 The 28 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
-model alone. Each checks every saturated allocation against its exact
-max-min ideal or its cap within 0.5%, prints whole-word exceptions apart,
-bounds the words left unused after the laps below 1% of the class words,
-requires every lap to end in a static table, allows no deficit at its
-bound, and requires every demand-limited report to be served within 2P
-frames. The figures are those of one run of ``make test
-TESTS='model_share_*'`` on this release.
+model alone, with the share verdict of the Sharing in rounds document.
+Fixed, poll and PLOAM words are taken out of the words before the ideal.
+Every saturated allocation whose ideal is 200 words or more must lie within
+0.5% of it, one below 200 words within one word, and the mean signed error
+of those below within a tenth of a word over the table. A best-effort
+class beside a saturated non-assured allocation below its cap has an ideal
+of zero and may take at most 0.5% of the sharing words, and its reports are
+exempt from the 2P bound. Each test also bounds the words left unused after
+the laps below 1% of the class words, requires every lap to end in a static
+table, allows no deficit at its bound, and requires every other
+demand-limited report to be served within 2P frames. The figures are those
+of one run of ``make test TESTS='model_share_*'`` on this release.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 35 35
 
    * - Test
      - Table
      - Status
    * - ``model_share_fair_share``
      - ``top_fair_share``
-     - passes, worst 0.073%
+     - known issue: worst 1.225% over 2048 allocations of 200 words or
+       more, 0 below with worst 0.000 words and a mean signed error of
+       0.0000 words, 0.534% unused, 127 allocations outside their bound.
+       On port 1 the weight-1 allocations are polled, and their poll
+       words, which the rounds charge to their deficits, are taken out of
+       their words
    * - ``model_share_fair_share_random``
      - ``top_fair_share_random`` (design review row 69)
-     - known issue: 4 allocations outside 0.5%, worst 0.689%
+     - passes, worst 0.321% over 977 allocations of 200 words or more, 47
+       below with worst 0.875 words and a mean signed error of -0.0047
+       words, 0.705% unused
    * - ``model_share_mixed``
      - ``top_share_mixed``
-     - passes, worst 0.242%
+     - known issue: worst 0.242% over 309 allocations of 200 words or
+       more, 7 below with worst 0.251 words and a mean signed error of
+       0.1525 words, 0.323% unused
    * - ``model_share_mixed_dba4``
      - ``top_share_mixed_dba4``
-     - passes, worst 0.296%, every demand-limited report served within
-       3 frames against 2P = 4
+     - known issue: worst 0.100% over 309 allocations of 200 words or
+       more, 3 below with worst 0.504 words and a mean signed error of
+       0.5041 words, 0.661% unused
    * - ``model_share_mixed_dba8``
      - ``top_share_mixed_dba8``
-     - passes, worst 0.150%
+     - passes, worst 0.150% over 343 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.322% unused
    * - ``model_share_max_rate``
      - ``top_share_max_rate``
-     - passes, worst 0.260%
+     - known issue: worst 0.141% over 321 allocations of 200 words or
+       more, 17 below with worst 0.657 words and a mean signed error of
+       0.2080 words, 0.335% unused
    * - ``model_share_classes``
      - ``top_share_classes``
-     - known issue: port 0 passes. On port 1 the best-effort
-       allocations beside saturated non-assured ones receive only poll
-       words, so 156 lie outside 0.5% (worst 61.727%) and 1,491 of their
-       reports are served later than 2P, at worst after 73 frames
+     - known issue: worst 0.260% over 412 allocations of 200 words or
+       more, 6 below with worst 0.625 words and a mean signed error of
+       0.2253 words, 0.322% unused. The best-effort class of port 1 has
+       an ideal of zero and takes none of the sharing words
    * - ``model_share_on_off``
      - ``top_share_on_off``
-     - known issue: every allocation within 0.5% (worst 0.414%), but 21
-       reports served later than 2P = 4 frames, at worst after 5, because
-       a report that waits for a poll can grow above one round's credit
+     - known issue: worst 0.338% over 349 allocations of 200 words or
+       more, 9 below with worst 0.771 words and a mean signed error of
+       0.1917 words, 0.669% unused, 21 reports later than 2P
    * - ``model_share_asg_share``
      - ``asg_share_vl``
-     - passes, worst 0.000%
+     - passes, worst 0.000% over 1024 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.378% unused
    * - ``model_share_asg_share_random``
      - ``asg_share_random_vl``
-     - passes, worst 0.371%
+     - known issue: worst 0.326% over 985 allocations of 200 words or
+       more, 39 below with worst 0.629 words and a mean signed error of
+       -0.1232 words, 0.475% unused
    * - ``model_share_asg_share_mixed``
      - ``asg_share_mixed_vl``
-     - known issue: 1 allocation outside 0.5% (worst 1.828%)
+     - known issue: worst 0.157% over 334 allocations of 200 words or
+       more, 4 below with worst 0.875 words and a mean signed error of
+       -0.5942 words, 0.508% unused
    * - ``model_share_capped_limited``
      - capped and demand-limited non-assured allocations (design review
        row 50)
-     - passes, worst 0.380%
+     - known issue: worst 0.157% over 231 allocations of 200 words or
+       more, 8 below with worst 0.708 words and a mean signed error of
+       0.1525 words, 0.321% unused
    * - ``model_share_max_above``
      - a 200-word maximum above every share (row 51)
-     - passes, worst 0.000%
-   * - ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
-       ``model_share_max_above_dba5``
-     - the same at DBA cycles of 3, 4 and 5 frames (row 51)
-     - known issues: 4 (worst 0.561%), 1 (worst 1.060%) and 5 (worst
-       0.800%) allocations outside 0.5%
+     - passes, worst 0.000% over 981 allocations of 200 words or more, 43
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.575% unused
+   * - ``model_share_max_above_dba3``
+     - the same at a DBA cycle of 3 frames (row 51)
+     - known issue: worst 0.202% over 1013 allocations of 200 words or
+       more, 11 below with worst 0.625 words and a mean signed error of
+       0.3582 words, 0.461% unused
+   * - ``model_share_max_above_dba4``
+     - the same at 4 frames (row 51)
+     - known issue: worst 0.353% over 1019 allocations of 200 words or
+       more, 5 below with worst 0.750 words and a mean signed error of
+       -0.2501 words, 0.676% unused
+   * - ``model_share_max_above_dba5``
+     - the same at 5 frames (row 51)
+     - known issue: worst 0.160% over 1016 allocations of 200 words or
+       more, 8 below with worst 0.750 words and a mean signed error of
+       -0.4686 words, 0.620% unused
    * - ``model_share_weight_one_dba8``
      - weight 1 on every odd index, DBA cycle 8 (row 52)
-     - passes, worst 0.150%
+     - passes, worst 0.150% over 1024 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.470% unused
    * - ``model_share_heavy``
      - 448 fixed grants and a weight raised to 255 by a commit (row 53)
-     - passes, worst 0.030%
+     - passes, worst 0.077% over 576 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.127% unused
    * - ``model_share_heavy_poll8``
      - the same with polls every 8 frames (row 53)
-     - known issue: the polls take every spare descriptor, 99.982% of the
-       class words are unused, 8 laps do not end and 576 allocations lie
-       outside 0.5%
+     - known issue: worst 0.000% over 0 allocations of 200 words or more,
+       576 below with worst 286.611 words and a mean signed error of
+       0.0000 words, 99.982% unused, 8 laps not ended, 3 allocations
+       outside their bound. The polls take every spare descriptor
    * - ``model_share_mixed_onu``
      - capped, demand-limited and saturated allocations on each of 128
        ONUs
-     - passes, worst 0.000%
+     - passes, worst 0.000% over 756 allocations of 200 words or more, 12
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.411% unused
    * - ``model_share_mixed_onu256``
      - the same on each of 256 ONUs
-     - known issue: 2 allocations outside 0.5% (worst 0.780%)
-   * - ``model_share_cap_between``, ``model_share_cap_between_dba3``
+     - known issue: worst 0.281% over 751 allocations of 200 words or
+       more, 17 below with worst 0.782 words and a mean signed error of
+       0.3349 words, 0.409% unused
+   * - ``model_share_cap_between``
      - maxima between the share of a frame and the round credit (row 70)
-     - known issues: 3 (worst 1.500%) and 6 (worst 0.565%) allocations
-       outside 0.5%
+     - known issue: worst 3.512% over 985 allocations of 200 words or
+       more, 39 below with worst 8.719 words and a mean signed error of
+       -5.3579 words, 0.587% unused, 162 allocations outside their bound,
+       most of them polled allocations whose poll words the rounds charge
+       to their deficits
+   * - ``model_share_cap_between_dba3``
+     - the same at a DBA cycle of 3 frames (row 70)
+     - known issue: worst 0.264% over 1012 allocations of 200 words or
+       more, 12 below with worst 0.937 words and a mean signed error of
+       -0.4634 words, 0.638% unused
    * - ``model_share_heavy_na``
      - four demand-limited non-assured allocations with large credits
        (row 71)
-     - known issue: 14 allocations outside 0.5% (worst 1.463%), every
-       one within a word of an ideal below 200 words, with 0.638% of the
-       class words unused
+     - known issue: worst 3.184% over 925 allocations of 200 words or
+       more, 95 below with worst 8.780 words and a mean signed error of
+       -7.3373 words, 0.638% unused, 311 allocations outside their bound,
+       most of them polled allocations whose poll words the rounds charge
+       to their deficits
    * - ``model_share_ranging``
      - a 10,000-word ranging window every 16 frames (row 72)
-     - passes, worst 0.455%
+     - passes, worst 0.213% over 322 allocations of 200 words or more, 20
+       below with worst 0.704 words and a mean signed error of 0.0218
+       words, 0.476% unused
    * - ``model_share_period_swing``
      - three quarters of the ONUs disabled and enabled every 32 frames
        (row 72)
-     - known issue: 3.818% of the class words unused, 3 laps not ended, 1
-       allocation outside 0.5% (worst 0.526%)
+     - known issue: worst 1.103% over 249 allocations of 200 words or
+       more, 7 below with worst 3.851 words and a mean signed error of
+       -3.4348 words, 3.818% unused, 3 laps not ended, 10 allocations
+       outside their bound
    * - ``model_share_assured_on_off``
      - assured allocations with on-off traffic (row 72)
-     - known issue: 1.642% of the class words unused, 15 allocations
-       outside 0.5% (worst 6.297%)
+     - known issue: worst 0.406% over 852 allocations of 200 words or
+       more, 44 below with worst 5.941 words and a mean signed error of
+       -0.5324 words, 1.642% unused, 8 allocations outside their bound
    * - ``model_share_small_weight``
      - one non-assured allocation of weight 1 beside 1,023 best-effort
        ones (row 73)
-     - known issue: the best-effort allocations receive only one-word
-       poll grants, every 8 frames whatever their weight, so 911 lie
-       outside 0.5% (worst 59.561%)
+     - passes, worst 0.000% over 1 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000
+       words, 0.000% unused. The best-effort class has an ideal of zero
+       beside the saturated non-assured allocation and takes none of the
+       sharing words
 
 Top-level tests
 ---------------
@@ -555,6 +620,21 @@ checks the timeline and the events of every configured port (section
    * - ``top_share_on_off``
      - on-off traffic in place of the demand-limited allocations
      - known issue: worst 13.3%, block and model in agreement
+   * - ``top_rounds_p_change``
+     - P rising, falling and rising again on four loaded ports with
+       drifting phases, as three quarters of the ONUs leave and return,
+       with a commit on port 1 and on port 2 landing while P changes
+     - not yet run against an engine in rounds
+   * - ``top_rounds_window_hold``
+     - a quiet window pushed in each frame of a round, taken by the next
+       round start, at most P frames after the next job, and seen in that
+       job's map
+     - not yet run against an engine in rounds
+   * - ``top_rounds_engine_reset``
+     - reset 1,500 cycles into the second frame of a round on two loaded
+       ports, then the same traffic, with a first job that starts a round
+       of P = 1 and P rising again
+     - not yet run against an engine in rounds
    * - ``top_fallback_order``
      - nine commits on port 1 whose fallback builds follow port 0's pass 3
        to the end of its plan, and an early cut-off after each flip

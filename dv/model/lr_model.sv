@@ -241,7 +241,7 @@ module lr_model #(
     compare_prefix = 1'b0;
     void'($value$plusargs("debug_port=%d", debug_port));
     void'($value$plusargs("debug_alloc=%d", debug_alloc));
-    void'($value$plusargs("share_rounds=%d", ma_rounds));
+    ma_rounds = 1;
     model_reset;
   end
 
@@ -308,6 +308,15 @@ module lr_model #(
           st_cg_e[p*128+k] = 0;
         end
         job_onu[p] = 256'd0;
+        sw_armed[p] = 1'b0;
+        sw_first[p] = -1;
+        rounds_jobs[p] = 0;
+        rounds_started[p] = 0;
+        rounds_late[p] = 0;
+        rounds_rises[p] = 0;
+        rounds_falls[p] = 0;
+        rounds_period[p] = 1;
+        window_job_frame[p] = -1;
         job_win[p] = {LR_QW_MAX * LR_QWE_W{1'b0}};
         used_win_count[p] = 0;
         st_apply[p] = 1'b0;
@@ -751,20 +760,160 @@ module lr_model #(
     end
   endtask
 
-  // phase of an allocation after the moves of the last job
-  function automatic integer pending_phase(input integer p, input integer i);
-    pending_phase = ma_phase(i) ^ st_po[(NPORT+p)*NALLOC+i];
+  // rounds seen per port since reset, for the tests of the rounds
+  integer rounds_jobs[0:NPORT-1];
+  integer rounds_started[0:NPORT-1];
+  integer rounds_late[0:NPORT-1];
+  integer rounds_rises[0:NPORT-1];
+  integer rounds_falls[0:NPORT-1];
+  integer rounds_period[0:NPORT-1];
+  integer rounds_first_period[0:NPORT-1];
+  reg rounds_first_start[0:NPORT-1];
+  integer window_job_frame[0:NPORT-1];
+
+  task automatic rounds_record(input integer p);
+    begin
+      if (rounds_jobs[p] == 0) begin
+        rounds_first_start[p] = mr_round_start;
+        rounds_first_period[p] = 1 << mr_ej;
+      end else if ((1 << mr_ej) > rounds_period[p]) begin
+        rounds_rises[p] = rounds_rises[p] + 1;
+      end else if ((1 << mr_ej) < rounds_period[p]) begin
+        rounds_falls[p] = rounds_falls[p] + 1;
+      end
+      rounds_jobs[p] = rounds_jobs[p] + 1;
+      rounds_period[p] = 1 << mr_ej;
+      if (mr_round_start) rounds_started[p] = rounds_started[p] + 1;
+      if (mr_round_start && !mr_ontime) rounds_late[p] = rounds_late[p] + 1;
+      if (mq_win_count[p] > 0) window_job_frame[p] = frame_num[p];
+    end
+  endtask
+
+  // share window of a port, counted in job frames
+  reg sw_armed[0:NPORT-1];
+  integer sw_open_from[0:NPORT-1];
+  integer sw_length[0:NPORT-1];
+  integer sw_first[0:NPORT-1];
+  integer sw_jobs[0:NPORT-1];
+  integer sw_maps[0:NPORT-1];
+  integer sw_fallbacks[0:NPORT-1];
+  integer sw_rounds[0:NPORT-1];
+  integer sw_unended[0:NPORT-1];
+  integer sw_period_low[0:NPORT-1];
+  integer sw_period_high[0:NPORT-1];
+  integer sw_faults[0:NPORT-1];
+  longint sw_class_words[0:NPORT-1];
+  longint sw_unused[0:NPORT-1];
+  longint sw_model_words[0:NPORT*NALLOC-1];
+  longint sw_block_words[0:NPORT*NALLOC-1];
+  longint sw_poll_words[0:NPORT*NALLOC-1];
+
+  // Open the window at the first job from frame open_from that starts a round on time, on a
+  // DBA-cycle boundary, with the period settled.
+  task automatic share_window_arm(input integer p, input integer open_from, input integer length);
+    integer i;
+    begin
+      sw_armed[p] = 1'b1;
+      sw_open_from[p] = open_from;
+      sw_length[p] = length;
+      sw_first[p] = -1;
+      sw_jobs[p] = 0;
+      sw_maps[p] = 0;
+      sw_fallbacks[p] = 0;
+      sw_rounds[p] = 0;
+      sw_unended[p] = 0;
+      sw_period_low[p] = 64;
+      sw_period_high[p] = 1;
+      sw_faults[p] = 0;
+      sw_class_words[p] = 0;
+      sw_unused[p] = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        sw_model_words[p*NALLOC+i] = 0;
+        sw_block_words[p*NALLOC+i] = 0;
+        sw_poll_words[p*NALLOC+i] = 0;
+      end
+    end
+  endtask
+
+  // whether every map of the window has been used or discarded
+  function automatic bit share_window_done(input integer p);
+    share_window_done = sw_first[p] >= 0 && sw_maps[p] + sw_fallbacks[p] >= sw_length[p];
   endfunction
 
-  // service period exponent of the pending port state
-  function automatic integer pending_period_exponent(input integer p);
-    pending_period_exponent = st_port[(p*2+1)*NPS+3];
-  endfunction
+  // round figures of a job, the window opening included
+  task automatic share_window_job(input integer p, input bit lap_before, input integer period_before);
+    integer f;
+    integer i;
+    integer period;
+    begin
+      f = frame_num[p];
+      period = 1 << mr_ej;
+      if (sw_armed[p] && sw_first[p] < 0 && f >= sw_open_from[p] && mr_round_start && mr_ontime &&
+          dba_index[p] == 0 && f % period == 0 && mr_ej == period_before && mr_xf_new <= mr_ej) begin
+        sw_first[p] = f;
+        if (!quiet) $display("model: port %0d share window of %0d frames opens at frame %0d, period %0d", p,
+                             sw_length[p], f, period);
+      end
+      if (sw_first[p] >= 0 && f < sw_first[p] + sw_length[p]) begin
+        sw_jobs[p] = sw_jobs[p] + 1;
+        if (period < sw_period_low[p]) sw_period_low[p] = period;
+        if (period > sw_period_high[p]) sw_period_high[p] = period;
+        sw_class_words[p] = sw_class_words[p] + ((mr_class_words > 0) ? mr_class_words : 0);
+        sw_unused[p] = sw_unused[p] + ((ma_cl > 0) ? ma_cl : 0);
+        sw_faults[p] = sw_faults[p] + mr_faults;
+        if (mr_round_start) sw_rounds[p] = sw_rounds[p] + 1;
+        if (mr_round_start && f > sw_first[p] && lap_before) begin
+          sw_unended[p] = sw_unended[p] + 1;
+          if (!quiet) $display("model: port %0d frame %0d: the lap of the round before did not end", p, f);
+        end
+        if (f == sw_first[p] + sw_length[p] - 1 && mr_ld[1] < NONU) begin
+          sw_unended[p] = sw_unended[p] + 1;
+          if (!quiet) $display("model: port %0d frame %0d: the last lap of the window did not end", p, f);
+        end
+        for (i = 0; i < NALLOC; i = i + 1) sw_poll_words[p*NALLOC+i] = sw_poll_words[p*NALLOC+i] + ma_pg[i];
+      end
+    end
+  endtask
+
+  // words of a used map of the window, predicted and sent, quiet-window grants left out
+  task automatic share_window_map(input integer p, input integer frame, input bit fallback, input integer count);
+    integer k;
+    integer w;
+    integer alloc;
+    reg window_grant;
+    reg [LR_GD_W-1:0] descriptor;
+    begin
+      if (sw_first[p] >= 0 && frame > sw_first[p] && frame <= sw_first[p] + sw_length[p]) begin
+        if (fallback) begin
+          sw_fallbacks[p] = sw_fallbacks[p] + 1;
+        end else begin
+          sw_maps[p] = sw_maps[p] + 1;
+          for (k = 0; k < count; k = k + 1) begin
+            alloc = mp_entry[k][LR_ME_ALLOC_LSB+:LR_ALLOC_W];
+            if (!mp_entry[k][LR_ME_WINDOW])
+              sw_model_words[p*NALLOC+alloc] = sw_model_words[p*NALLOC+alloc] + mp_entry[k][LR_ME_SIZE_LSB+:LR_WORD_W];
+          end
+          for (k = 0; k < cap_count[p] && k < MAPD; k = k + 1) begin
+            descriptor = cap_desc[p*MAPD+k];
+            alloc = descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W];
+            window_grant = 1'b0;
+            for (w = 0; w < used_win_count[p]; w = w + 1)
+              if (descriptor[LR_GD_PLOAM] && descriptor[LR_GD_START_LSB+:LR_WORD_W] == used_win_start[p*LR_QW_MAX+w])
+                window_grant = 1'b1;
+            if (!window_grant && alloc < NALLOC)
+              sw_block_words[p*NALLOC+alloc] = sw_block_words[p*NALLOC+alloc] + descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
+          end
+        end
+      end
+    end
+  endtask
 
   // run the map job of the latest frame start
   task automatic run_job(input integer p);
     integer i;
     integer k;
+    reg lap_before;
+    integer period_before;
     begin
       for (i = 0; i < NALLOC; i = i + 1) begin
         ma_cfg[i] = cfg_active[p*NALLOC+i];
@@ -782,16 +931,24 @@ module lr_model #(
       end
       port_state_load(p);
       ma_pcfg = make_pcfg(p, 1'b1);
-      mq_job(p, ma_pcfg, frame_num[p]);
       ma_frame = frame_num[p] % 65536;
       ma_tag = dba_tag[p];
       ma_apply = st_apply[p];
       ma_bank = active_bank[p];
+      lap_before = mr_ld[st_apply[p] ? 1 : 0] < NONU;
+      period_before = mr_e[st_apply[p] ? 1 : 0];
+
+      // windows wait for the first job of a round
+      mq_windows_open = mr_job_starts_round();
+      mq_job(p, ma_pcfg, frame_num[p]);
+      mq_windows_open = 1'b1;
       for (i = 0; i < NONU; i = i + 1) ma_onu_en[i] = job_onu[p][i];
       ma_nw = mq_win_count[p];
       for (i = 0; i < NALLOC; i = i + 1) ma_pf[i] = mq_ploam[p*NALLOC+i];
       ma_debug_index = (p == debug_port) ? debug_alloc : -1;
       ma_map_job;
+      share_window_job(p, lap_before, period_before);
+      rounds_record(p);
       for (i = 0; i < ma_gr_count; i = i + 1) mq_record(p, ma_gr[i]);
       mq_ploam_drops(p);
 
@@ -959,6 +1116,7 @@ module lr_model #(
       for (alloc = 0; alloc < NALLOC; alloc = alloc + 1)
         used_demand[p*NALLOC+alloc] = fallback ? -1 : job_demand[p*NALLOC+alloc];
       set_used_windows(p, fallback);
+      share_window_map(p, frame, fallback, count);
       used_job_vector[p] = job_onu[p];
       compared_maps[p] = compared_maps[p] + 1;
       if (first_bad >= 0) begin

@@ -50,6 +50,9 @@ integer mq_drops[0:MDL_NPORT-1];
 // Tests that offer window events themselves leave it clear.
 reg mq_offer_events = 1'b0;
 
+// window requests taken only by a job that starts a round
+reg mq_windows_open = 1'b1;
+
 // window check scratch, sorted by start
 integer mq_t_start[0:LR_QW_MAX];
 integer mq_t_end[0:LR_QW_MAX];
@@ -264,7 +267,7 @@ task automatic mq_job(input integer p, input [LR_PCFG_W-1:0] pcfg, input integer
     k = 0;
     while (k < mq_w_count[p]) begin
       q = p * MQ_DEPTH + k;
-      if (mq_w_state[q] == MQ_READY && accepted < LR_QW_MAX) begin
+      if (mq_w_state[q] == MQ_READY && accepted < LR_QW_MAX && mq_windows_open) begin
 
         // trial list sorted by start
         mq_t_count = 0;

@@ -82,6 +82,7 @@ module lr_top_tb;
   localparam integer GROUP_CLOSURE = 5;
   localparam integer GROUP_CAP = 6;
   localparam integer GROUP_MON = 7;
+  localparam integer GROUP_ROUNDS = 8;
   integer test_group = GROUP_NONE;
   string test_name;
   integer seed;
@@ -385,6 +386,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_win.svh"
 `include "lr_top_tb_tests_closure.svh"
 `include "lr_top_tb_tests_cap.svh"
+`include "lr_top_tb_tests_rounds.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -431,6 +433,7 @@ module lr_top_tb;
     else if (win_test_known(test_name)) test_group = GROUP_WIN;
     else if (closure_test_known(test_name)) test_group = GROUP_CLOSURE;
     else if (cap_test_known(test_name)) test_group = GROUP_CAP;
+    else if (rounds_test_known(test_name)) test_group = GROUP_ROUNDS;
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") test_group = GROUP_MON;
     else if (test_name == "fair_share" || test_name == "fair_share_random") test_group = GROUP_FAIR;
@@ -484,6 +487,12 @@ module lr_top_tb;
   initial begin : run_cap
     wait (test_group == GROUP_CAP);
     run_cap_test(test_name);
+    finish_test;
+  end
+
+  initial begin : run_rounds
+    wait (test_group == GROUP_ROUNDS);
+    run_rounds_test(test_name);
     finish_test;
   end
 

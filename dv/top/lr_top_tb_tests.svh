@@ -549,39 +549,6 @@ task automatic test_reset_traffic;
   end
 endtask
 
-// share error of every allocation of a port against its exact weighted max-min share
-task automatic share_error(input integer p, input bit from_model, output integer violations);
-  integer i;
-  real error;
-  real worst;
-  integer worst_index;
-  begin
-    u_model.mi_clear;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      u_model.mi_member[i] = 1'b1;
-      u_model.mi_weight[i] = u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
-      u_model.mi_words[i] = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
-    end
-    u_model.mi_fill;
-    violations = 0;
-    worst = 0.0;
-    worst_index = 0;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      error = u_model.mi_error(i, u_model.mi_words[i]);
-      if (error < 0.0) error = -error;
-      if (error > worst) begin
-        worst = error;
-        worst_index = i;
-      end
-      if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) violations = violations + 1;
-    end
-    $display("port %0d, %s: %0d words, worst allocation %0d got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
-             p, from_model ? "model prediction" : "block", u_model.mi_total, worst_index,
-             u_model.mi_words[worst_index], u_model.mi_ideal(worst_index), worst * 100.0, violations);
-    share_fine_figures($sformatf("port %0d, %s", p, from_model ? "model prediction" : "block"), p, 1'b1);
-  end
-endtask
-
 // weighted shares of saturated sharing allocations over 64 DBA cycles
 task automatic test_fair_share;
   integer p;
@@ -590,10 +557,10 @@ task automatic test_fair_share;
   integer per_onu;
   integer warm;
   integer weight;
-  integer violations;
+  integer failures;
   begin
     if (frames == 0) frames = 64;
-    warm = 24;
+    warm = 32;
     void'($value$plusargs("warm=%d", warm));
     ports = (NPORT > 1) ? 2 : 1;
     per_onu = NALLOC / NONU;
@@ -606,6 +573,7 @@ task automatic test_fair_share;
         write_entry(p, i, ctrl_word((p == 0) ? 3 : 2, 0, i / per_onu, 1, 0, weight, 8), 0, 0, 38880);
         traffic_mode[p*NALLOC+i] = MODE_SATURATED;
         traffic_rate[p*NALLOC+i] = 1 << 20;
+        share_role[p*NALLOC+i] = ROLE_SATURATED;
       end
       enable_onus(p, NONU);
     end
@@ -614,21 +582,8 @@ task automatic test_fair_share;
       commit(0);
       if (ports > 1) commit(1);
     join
-    run_frames(0, warm);
     u_model.clear_statistics;
-    measure = 1'b1;
-    run_frames(0, frames);
-    measure = 1'b0;
-
-    for (p = 0; p < ports; p = p + 1) begin
-      check_port(p, frames - 1, 0);
-      tb_check(observed_maps[p] >= frames - 1, $sformatf("port %0d: %0d maps measured", p, observed_maps[p]));
-
-      // the block's words, then the model's own words over the same frames
-      share_error(p, 1'b0, violations);
-      tb_check(violations == 0, $sformatf("port %0d: %0d allocations outside 0.5%% of their share", p, violations));
-      share_error(p, 1'b1, violations);
-    end
+    share_window((ports > 1) ? 3 : 1, 0, warm, frames, 1'b1, failures);
   end
 endtask
 
@@ -640,15 +595,10 @@ task automatic test_fair_share_random;
   integer warm;
   integer weight;
   integer weight_sum;
-  integer violations;
-  integer period;
-  integer k;
-  integer group[0:63];
-  integer lightest;
-  integer heaviest;
+  integer failures;
   begin
     if (frames == 0) frames = 64;
-    warm = 24;
+    warm = 32;
     void'($value$plusargs("warm=%d", warm));
     p = (NPORT > 2) ? 2 : NPORT - 1;
     per_onu = NALLOC / NONU;
@@ -663,40 +613,13 @@ task automatic test_fair_share_random;
       write_entry(p, i, ctrl_word(3, 0, i / per_onu, 1, 0, weight, 8), 0, 0, 38880);
       traffic_mode[p*NALLOC+i] = MODE_SATURATED;
       traffic_rate[p*NALLOC+i] = 1 << 20;
+      share_role[p*NALLOC+i] = ROLE_SATURATED;
     end
     enable_onus(p, NONU);
     traffic_epoch = traffic_epoch + 1;
     $display("port %0d: %0d allocations, random weights 1 to 255, sum %0d", p, NALLOC, weight_sum);
     commit(p);
-
-    // warm up, then measure
-    run_frames(p, warm);
     u_model.clear_statistics;
-    measure = 1'b1;
-    run_frames(p, frames);
-    measure = 1'b0;
-
-    check_port(p, frames - 1, 0);
-    tb_check(observed_maps[p] >= frames - 1, $sformatf("port %0d: %0d maps measured", p, observed_maps[p]));
-    share_error(p, 1'b0, violations);
-    tb_check(violations == 0, $sformatf("port %0d: %0d allocations outside 0.5%% of their share", p, violations));
-    share_error(p, 1'b1, violations);
-
-    // show the phase group weights behind the error
-    period = 1 << u_model.pending_period_exponent(p);
-    for (k = 0; k < 64; k = k + 1) group[k] = 0;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      k = u_model.pending_phase(p, i) % period;
-      group[k] = group[k] + u_model.cfg_active[p*NALLOC+i][LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
-    end
-    lightest = group[0];
-    heaviest = group[0];
-    for (k = 1; k < period; k = k + 1) begin
-      if (group[k] < lightest) lightest = group[k];
-      if (group[k] > heaviest) heaviest = group[k];
-    end
-    $display("port %0d: service period %0d, phase group weights %0d to %0d, so shares %0.2f%% to %0.2f%% of the ideal",
-             p, period, lightest, heaviest, 100.0 * weight_sum / (period * heaviest),
-             100.0 * weight_sum / (period * lightest));
+    share_window(1 << p, p, warm, frames, 1'b1, failures);
   end
 endtask

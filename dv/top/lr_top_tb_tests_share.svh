@@ -80,139 +80,140 @@ task automatic share_bring_up(input integer port_mask);
   end
 endtask
 
-// Print the share error of the members that a role filter selects after mi_fill: the worst over
-// those whose ideal is 200 words or more, how many lie below that, and how many cannot reach
-// 0.5% with whole words because their ideal x lies more than 0.005x from the nearest integer.
-// Nothing here changes a verdict.
-task automatic share_fine_figures(input string label, input integer p, input bit every_member);
+// Judge the words of the block or of the model over the share window of a port, class by class.
+// Fixed, poll and PLOAM words are no share words.
+task automatic share_judge(input integer p, input bit from_model, output integer outside, output bit be_zero);
+  integer class_code;
   integer i;
-  integer below;
-  integer above;
-  integer above_outside;
-  integer unreachable;
-  longint ideal_scaled;
-  longint nearest;
-  longint distance;
-  real error;
-  real above_worst;
+  integer count;
+  integer members;
+  longint words;
+  longint limit;
+  longint na_words;
+  reg [LR_CFG_W-1:0] entry;
+  reg saturated;
+  string label;
   begin
-    below = 0;
-    above = 0;
-    above_outside = 0;
-    unreachable = 0;
-    above_worst = 0.0;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      if (u_model.mi_member[i] && u_model.mi_weight[i] > 0 && !u_model.mi_capped[i] && u_model.mi_den > 0 &&
-          (every_member || share_role[p*NALLOC+i] == ROLE_SATURATED)) begin
-        ideal_scaled = u_model.mi_weight[i] * u_model.mi_num;
-        nearest = (2 * ideal_scaled + u_model.mi_den) / (2 * u_model.mi_den);
-        distance = nearest * u_model.mi_den - ideal_scaled;
-        if (distance < 0) distance = -distance;
-        if (distance * 1000 > ideal_scaled * 5) unreachable = unreachable + 1;
-        if (ideal_scaled < 200 * u_model.mi_den) begin
-          below = below + 1;
-        end else begin
-          above = above + 1;
-          error = u_model.mi_error(i, u_model.mi_words[i]);
-          if (error < 0.0) error = -error;
-          if (error > above_worst) above_worst = error;
-          if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) above_outside = above_outside + 1;
+    outside = 0;
+    be_zero = 1'b0;
+    na_words = 0;
+    for (class_code = 2; class_code <= 3; class_code = class_code + 1) begin
+      u_model.mi_clear;
+      members = 0;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        entry = u_model.cfg_active[p*NALLOC+i];
+        if (entry[LR_CFG_VALID] && entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] == class_code &&
+            entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] != 0) begin
+          words = from_model ? u_model.sw_model_words[p*NALLOC+i] : u_model.sw_block_words[p*NALLOC+i];
+          words = words - u_model.sw_maps[p] * entry[LR_CFG_FIXED_LSB+:LR_WORD_W] - u_model.sw_poll_words[p*NALLOC+i];
+          limit = (entry[LR_CFG_MAX_LSB+:LR_WORD_W] - entry[LR_CFG_FIXED_LSB+:LR_WORD_W]) * u_model.sw_maps[p] -
+              u_model.sw_poll_words[p*NALLOC+i];
+          saturated = share_role[p*NALLOC+i] == ROLE_SATURATED;
+          members = members + 1;
+          u_model.mi_member[i] = 1'b1;
+          u_model.mi_judged[i] = saturated;
+          u_model.mi_weight[i] = entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
+          u_model.mi_words[i] = words;
+          u_model.mi_limit[i] = saturated ? limit : words;
         end
       end
+      u_model.mi_fill;
+      label = $sformatf("port %0d class %0d, %s", p, class_code, from_model ? "model prediction" : "block");
+
+      // best effort has no share beside a saturated non-assured allocation below its cap
+      if (class_code == 2) begin
+        na_words = u_model.mi_total;
+        for (i = 0; i < NALLOC; i = i + 1)
+          if (u_model.mi_member[i] && u_model.mi_judged[i] && u_model.mi_words[i] * 1000 < u_model.mi_limit[i] * 995)
+            be_zero = 1'b1;
+      end
+      if (members == 0) continue;
+      if (class_code == 3 && be_zero) u_model.mi_judge_zero(label, u_model.mi_total, na_words + u_model.mi_total, count);
+      else u_model.mi_judge(label, count);
+      outside = outside + count;
     end
-    $display("%s: %0d saturated allocations with an ideal of 200 words or more, worst %0.3f%%, %0d outside 0.5%%; %0d with an ideal below 200 words; %0d whose ideal no whole number of words meets within 0.5%%",
-             label, above, above_worst * 100.0, above_outside, below, unreachable);
   end
 endtask
 
-// Compare the class words of every saturated allocation of a port with its exact weighted
-// max-min share. Allocations that are not saturated are capped at the words they received,
-// and a saturated allocation with a maximum rate below its level is capped at that rate.
-task automatic share_measure(input integer p, input integer class_code, input bit from_model,
-                             input integer window_frames, input integer window_cycles,
-                             output integer violations, output integer compared, output real worst);
-  integer i;
-  integer worst_index;
-  integer capped;
-  integer capped_outside;
-  longint words;
-  longint limit;
-  longint difference;
-  real error;
-  real capped_worst;
-  reg [LR_CFG_W-1:0] entry;
+// Measure one window of the ports in the mask and apply the share verdict: every saturated
+// allocation near its ideal, few words unused after the laps, and every lap ended where the
+// traffic is static.
+task automatic share_window(input integer port_mask, input integer first, input integer warm, input integer window,
+                            input bit static_traffic, output integer failures);
+  integer p;
+  integer waited;
+  integer outside;
+  integer limit;
+  bit done;
+  bit be_zero;
   begin
-    u_model.mi_clear;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      entry = u_model.cfg_active[p*NALLOC+i];
-      words = from_model ? u_model.used_words[p*NALLOC+i] : observed_words[p*NALLOC+i];
-      words = words - window_frames * entry[LR_CFG_FIXED_LSB+:LR_WORD_W];
-      if (entry[LR_CFG_VALID] && entry[LR_CFG_CLASS_LSB+:LR_CLASS_W] == class_code &&
-          entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W] != 0) begin
-        u_model.mi_member[i] = 1'b1;
-        u_model.mi_weight[i] = entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W];
-        u_model.mi_words[i] = words;
-        limit = (entry[LR_CFG_MAX_LSB+:LR_WORD_W] - entry[LR_CFG_FIXED_LSB+:LR_WORD_W]) * window_cycles *
-            u_model.reg_active[p*12+1][3:0];
-        if (share_role[p*NALLOC+i] != ROLE_SATURATED) u_model.mi_limit[i] = words;
-        else u_model.mi_limit[i] = limit;
-      end
-    end
-    u_model.mi_fill;
+    failures = 0;
+    for (p = 0; p < nports; p = p + 1)
+      if (port_mask[p]) u_model.share_window_arm(p, u_model.frame_num[p] + warm, window);
 
-    // saturated allocations left uncapped must be within 0.5%
-    violations = 0;
-    compared = 0;
-    worst = 0.0;
-    worst_index = -1;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && !u_model.mi_capped[i]) begin
-        compared = compared + 1;
-        error = u_model.mi_error(i, u_model.mi_words[i]);
-        if (error < 0.0) error = -error;
-        if (worst_index < 0 || error > worst) begin
-          worst = error;
-          worst_index = i;
+    // wait for every window, with a bound on how long one may take to open
+    limit = warm + window + 128;
+    waited = 0;
+    done = 1'b0;
+    while (!done && waited < limit) begin
+      wait_frames(first, 1);
+      waited = waited + 1;
+      done = 1'b1;
+      for (p = 0; p < nports; p = p + 1) if (port_mask[p] && !u_model.share_window_done(p)) done = 1'b0;
+      if (waited % 10 == 0)
+        $display("cycle %0d: %0d frames on port %0d, window opened at frame %0d, %0d of %0d maps", tb_cycle, waited,
+                 first, u_model.sw_first[first], u_model.sw_maps[first], window);
+    end
+    repeat (10) @(posedge clk);
+
+    // model figures for comparison
+    u_model.mi_verdict_clear;
+    for (p = 0; p < nports; p = p + 1) if (port_mask[p] && u_model.share_window_done(p)) share_judge(p, 1'b1, outside, be_zero);
+    u_model.mi_verdict_print("model prediction");
+
+    // block figures, which decide
+    u_model.mi_verdict_clear;
+    for (p = 0; p < nports; p = p + 1) begin
+      if (port_mask[p]) begin
+        tb_check(u_model.share_window_done(p),
+                 $sformatf("port %0d: share window incomplete after %0d frames, opened at frame %0d, %0d of %0d maps",
+                           p, waited, u_model.sw_first[p], u_model.sw_maps[p], window));
+        if (u_model.share_window_done(p)) begin
+          $display("port %0d: window of %0d maps from frame %0d, period %0d to %0d, %0d rounds", p, u_model.sw_maps[p],
+                   u_model.sw_first[p], u_model.sw_period_low[p], u_model.sw_period_high[p], u_model.sw_rounds[p]);
+          check_port(p, window, 0);
+          tb_check(u_model.sw_fallbacks[p] == 0, $sformatf("port %0d: %0d fallback maps in the window", p,
+                                                           u_model.sw_fallbacks[p]));
+          share_judge(p, 1'b0, outside, be_zero);
+          failures = failures + outside;
+          tb_check(outside == 0, $sformatf("port %0d: %0d saturated allocations or classes outside their bounds", p,
+                                           outside));
+          share_check_served(p, be_zero);
+
+          // words left after the laps and laps that did not end
+          $display("port %0d: %0d of %0d class words unused after the laps (%0.3f%%, below 1%%), %0d laps not ended, %0d model faults",
+                   p, u_model.sw_unused[p], u_model.sw_class_words[p],
+                   u_model.sw_class_words[p] > 0 ? 100.0 * u_model.sw_unused[p] / u_model.sw_class_words[p] : 0.0,
+                   u_model.sw_unended[p], u_model.sw_faults[p]);
+          tb_check(u_model.sw_unused[p] * 100 < u_model.sw_class_words[p],
+                   $sformatf("port %0d: %0d of %0d class words unused", p, u_model.sw_unused[p], u_model.sw_class_words[p]));
+          if (static_traffic)
+            tb_check(u_model.sw_unended[p] == 0, $sformatf("port %0d: %0d laps did not end", p, u_model.sw_unended[p]));
+          tb_check(u_model.sw_faults[p] == 0, $sformatf("port %0d: %0d model values past their bound", p,
+                                                        u_model.sw_faults[p]));
         end
-        if (u_model.mi_outside(i, u_model.mi_words[i], 5, 1000)) violations = violations + 1;
       end
     end
-
-    // saturated allocations capped by their maximum rate must take it to within 0.5%
-    capped = 0;
-    capped_worst = 0.0;
-    capped_outside = 0;
-    for (i = 0; i < NALLOC; i = i + 1) begin
-      if (u_model.mi_member[i] && share_role[p*NALLOC+i] == ROLE_SATURATED && u_model.mi_capped[i]) begin
-        capped = capped + 1;
-        difference = u_model.mi_words[i] - u_model.mi_limit[i];
-        if (difference < 0) difference = -difference;
-        error = (1.0 * difference) / u_model.mi_limit[i];
-        if (error > capped_worst) capped_worst = error;
-        if (difference * 1000 > u_model.mi_limit[i] * 5) capped_outside = capped_outside + 1;
-      end
-    end
-    violations = violations + capped_outside;
-    if (capped_worst > worst) worst = capped_worst;
-    if (capped > 0)
-      $display("port %0d class %0d, %s: %0d saturated allocations capped by their maximum rate, worst %0.3f%% below or above it, %0d outside 0.5%%",
-               p, class_code, from_model ? "model prediction" : "block", capped, capped_worst * 100.0, capped_outside);
-    if (worst_index >= 0)
-      $display("port %0d class %0d, %s: %0d class words, level %0d/%0d per weight, %0d saturated, worst allocation %0d (weight %0d) got %0d words against %0.1f (%0.3f%%), %0d outside 0.5%%",
-               p, class_code, from_model ? "model prediction" : "block", u_model.mi_total, u_model.mi_num,
-               u_model.mi_den, compared, worst_index, u_model.mi_weight[worst_index],
-               u_model.mi_words[worst_index], u_model.mi_ideal(worst_index), worst * 100.0, violations);
-    else
-      $display("port %0d class %0d, %s: %0d class words, no saturated allocation", p, class_code,
-               from_model ? "model prediction" : "block", u_model.mi_total);
-    share_fine_figures($sformatf("port %0d class %0d, %s", p, class_code, from_model ? "model prediction" : "block"),
-                       p, 1'b0);
+    u_model.mi_verdict_print("block");
+    tb_check(u_model.mi_small_mean() <= 0.1 && u_model.mi_small_mean() >= -0.1,
+             $sformatf("mean signed error %0.4f words of the allocations below 200 words", u_model.mi_small_mean()));
+    if (u_model.mi_small_mean() > 0.1 || u_model.mi_small_mean() < -0.1) failures = failures + 1;
   end
 endtask
 
 // The allocations that are not saturated must have been served their demand: their queues may
 // hold at most 16 frames of their arrivals at the end of the window.
-task automatic share_check_served(input integer p);
+task automatic share_check_served(input integer p, input bit be_exempt);
   integer i;
   integer starved;
   integer worst;
@@ -227,7 +228,8 @@ task automatic share_check_served(input integer p);
     worst = 0;
     worst_index = -1;
     for (i = 0; i < NALLOC; i = i + 1) begin
-      if (share_role[p*NALLOC+i] == ROLE_LIMITED) begin
+      if (share_role[p*NALLOC+i] == ROLE_LIMITED &&
+          !(be_exempt && u_model.cfg_active[p*NALLOC+i][LR_CFG_CLASS_LSB+:LR_CLASS_W] == 3)) begin
         backlog = share_backlog[p*NALLOC+i];
         if (worst_index < 0 || backlog > worst) begin
           worst = backlog;
@@ -313,57 +315,28 @@ task automatic share_table(input integer p, input integer dba_cycle, input integ
   end
 endtask
 
-// Run the warm-up and 64 DBA cycles, then compare both classes of each port with the ideal.
-task automatic share_run(input integer port_mask, input integer dba_cycle, input bit known_miss,
+// Commit, then measure 64 DBA cycles on a round and DBA-cycle boundary after the warm-up. A
+// longer DBA cycle is committed so that it flips at a frame number that is a multiple of 8,
+// because its boundaries must meet those of the rounds.
+task automatic share_run(input integer port_mask, input integer dba_cycle, input bit static_traffic,
                          output integer violations);
   integer p;
   integer first;
   integer warm;
   integer window;
-  integer class_code;
-  integer count;
-  integer compared;
-  real worst;
-  real worst_all;
   begin
-    warm = 24;
+    warm = 32;
     void'($value$plusargs("warm=%d", warm));
     window = (frames == 0) ? 64 * dba_cycle : frames;
     first = -1;
     for (p = 0; p < nports; p = p + 1) if (port_mask[p] && first < 0) first = p;
     traffic_epoch = traffic_epoch + 1;
+    wait_bus;
+    if (dba_cycle > 1)
+      while (u_model.frame_num[first] % 8 != 7) wait_frames(first, 1);
     for (p = 0; p < nports; p = p + 1) if (port_mask[p]) commit_admitted(p);
-    run_frames(first, warm);
-
-    // start on a DBA-cycle boundary of the first port
-    while (u_model.dba_index[first] != dba_cycle - 1) wait_frames(first, 1);
     u_model.clear_statistics;
-    for (p = 0; p < nports; p = p + 1) observed_maps[p] = 0;
-    measure = 1'b1;
-    run_frames(first, window);
-    measure = 1'b0;
-    repeat (10) @(posedge clk);
-
-    violations = 0;
-    worst_all = 0.0;
-    for (p = 0; p < nports; p = p + 1) begin
-      if (port_mask[p]) begin
-        check_port(p, observed_maps[p] - 1, 0);
-        tb_check(observed_maps[p] >= window - 2, $sformatf("port %0d: %0d maps measured of %0d frames", p,
-                                                           observed_maps[p], window));
-        for (class_code = 2; class_code <= 3; class_code = class_code + 1) begin
-          share_measure(p, class_code, 1'b0, observed_maps[p], observed_maps[p] / dba_cycle, count, compared,
-                        worst);
-          violations = violations + count;
-          if (worst > worst_all) worst_all = worst;
-          share_measure(p, class_code, 1'b1, u_model.used_maps[p], u_model.used_maps[p] / dba_cycle, count,
-                        compared, worst);
-        end
-        share_check_served(p);
-      end
-    end
-    $display("worst share error of a saturated allocation against the exact ideal: %0.3f%%, %0d outside 0.5%%",
-             worst_all * 100.0, violations);
+    share_window(port_mask, first, warm, window, static_traffic, violations);
   end
 endtask
 
@@ -379,8 +352,7 @@ task automatic test_share_mixed;
     share_ideal_selfcheck;
     share_bring_up(1 << p);
     share_table(p, dba_cycle, 0, ROLE_LIMITED, 1'b0, 38000);
-    share_run(1 << p, dba_cycle, 1'b0, violations);
-    tb_check(violations == 0, $sformatf("%0d saturated allocations outside 0.5%% of the exact ideal", violations));
+    share_run(1 << p, dba_cycle, 1'b1, violations);
   end
 endtask
 
@@ -394,8 +366,7 @@ task automatic test_share_classes;
     share_bring_up(3);
     share_table(0, 1, 30, ROLE_LIMITED, 1'b1, 38000);
     share_table(1, 1, 50, ROLE_LIMITED, 1'b0, 38000);
-    share_run(3, 1, 1'b0, violations);
-    tb_check(violations == 0, $sformatf("%0d saturated allocations outside 0.5%% of the exact ideal", violations));
+    share_run(3, 1, 1'b1, violations);
   end
 endtask
 
@@ -408,8 +379,7 @@ task automatic test_share_on_off;
     share_ideal_selfcheck;
     share_bring_up(1 << p);
     share_table(p, 1, 0, ROLE_ON_OFF, 1'b0, 38000);
-    share_run(1 << p, 1, 1'b1, violations);
-    tb_check(violations == 0, $sformatf("%0d saturated allocations outside 0.5%% of the exact ideal", violations));
+    share_run(1 << p, 1, 1'b0, violations);
   end
 endtask
 
