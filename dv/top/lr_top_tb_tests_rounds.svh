@@ -32,6 +32,9 @@ endtask
 // commit new weights
 task automatic test_rounds_p_change;
   integer p;
+  integer rises[0:NPORT-1];
+  integer falls[0:NPORT-1];
+  integer late[0:NPORT-1];
   begin
     if (frames == 0) frames = 16;
     bring_up(1'b0, 100);
@@ -48,33 +51,44 @@ task automatic test_rounds_p_change;
     join
     u_model.clear_statistics;
     run_frames(0, 2 * frames);
-    for (p = 0; p < nports; p = p + 1) rounds_print(p);
+    for (p = 0; p < nports; p = p + 1) begin
+      rounds_print(p);
+      tb_check(u_model.rounds_period[p] >= 4, $sformatf("port %0d: P is %0d, at least 4 expected", p,
+                                                         u_model.rounds_period[p]));
+    end
 
     // three quarters of the ONUs leave every port, and port 1 commits in the same frames
     $display("cycle %0d: ONUs %0d and above disabled on every port, commit on port 1", tb_cycle, NONU / 4);
-    for (p = 0; p < nports; p = p + 1) enable_onus(p, NONU / 4);
+    for (p = 0; p < nports; p = p + 1) begin
+      falls[p] = u_model.rounds_falls[p];
+      late[p] = u_model.rounds_late[p];
+      enable_onus(p, NONU / 4);
+    end
     rounds_table(1 % nports, 38000);
     commit_admitted(1 % nports);
     run_frames(0, frames);
-    for (p = 0; p < nports; p = p + 1) rounds_print(p);
+    for (p = 0; p < nports; p = p + 1) begin
+      rounds_print(p);
+      tb_check(u_model.rounds_falls[p] > falls[p], $sformatf("port %0d: P did not fall", p));
+    end
+    tb_check(u_model.rounds_late[1%nports] > late[1%nports], "the commit on port 1 started no late round");
 
     // they come back, and port 2 commits while P rises
     $display("cycle %0d: every ONU enabled again, commit on port 2", tb_cycle);
-    for (p = 0; p < nports; p = p + 1) enable_onus(p, NONU);
+    for (p = 0; p < nports; p = p + 1) begin
+      rises[p] = u_model.rounds_rises[p];
+      late[p] = u_model.rounds_late[p];
+      enable_onus(p, NONU);
+    end
     rounds_table(2 % nports, 38000);
     commit_admitted(2 % nports);
     run_frames(0, 2 * frames);
-
     for (p = 0; p < nports; p = p + 1) begin
       rounds_print(p);
       check_port(p, 5 * frames - 4, 0);
-      tb_check(u_model.rounds_rises[p] >= 2 && u_model.rounds_falls[p] >= 1,
-               $sformatf("port %0d: P rose %0d and fell %0d times, at least 2 and 1 expected", p,
-                         u_model.rounds_rises[p], u_model.rounds_falls[p]));
+      tb_check(u_model.rounds_rises[p] > rises[p], $sformatf("port %0d: P did not rise again", p));
     end
-    tb_check(u_model.rounds_late[1%nports] >= 2 && u_model.rounds_late[2%nports] >= 2,
-             $sformatf("the commits started %0d and %0d late rounds on ports 1 and 2, at least 2 expected",
-                       u_model.rounds_late[1%nports], u_model.rounds_late[2%nports]));
+    tb_check(u_model.rounds_late[2%nports] > late[2%nports], "the commit on port 2 started no late round");
   end
 endtask
 

@@ -124,7 +124,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
-| Same, sharing in rounds on the reference model alone (the engine does not follow these rules yet) | within 0.5%, reports served within 2P frames, under 1% of the class words unused | 13 of 28 share tables pass; 9 others miss only by allocations within one word of an ideal below 200 words (worst 1.828%, `model_share_asg_share_mixed`); known issues | `make test TESTS='model_share_*'` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 9 of 28 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,495 records in 1,499 cycles (0.997, known issue) and 0.499 reports per cycle in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate` | `make test` |
@@ -175,25 +175,20 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   the figure with them (next item). Whole-word grants also put a floor under the error: an
   allocation whose ideal over the window is 70.4 words cannot come closer than 70 words, 0.57% off.
 - Rounds on the model: the 28 `model_share_*` tests run the share tables on the rounds mode of the
-  reference model alone (`make test TESTS='model_share_*'`). After three attempts at the rules,
-  13 pass and 15 miss, with these best figures. Nine miss only by allocations that lie within one
-  word of an ideal below 200 words, which whole-word grants pay as the floor or the ceiling of
-  their credit depending on where the window opens: `fair_share_random` (4 outside, worst
-  0.689%), `max_above_dba3`, `_dba4` and `_dba5` (4, 1 and 5 outside, worst 1.060%),
-  `cap_between` and `cap_between_dba3` (3 and 6, worst 1.500%), `mixed_onu256` (2, 0.780%),
-  `asg_share_mixed` (1, 1.828%) and `heavy_na` (14, 1.463%). `fair_share_random` has 0 to 10
-  allocations outside as the warm-up moves from 128 to 256 frames. In `small_weight` and on port 1
-  of `classes` the best-effort allocations beside a saturated non-assured one receive only
-  one-word poll grants, 911 and 156 outside (worst 59.6% and 61.7%), and their reports wait up to
-  73 frames against 2P = 8; the verdict has no exemption for such a class. `on_off` holds every
-  allocation within 0.5% but serves 21 reports later than 2P = 4 frames (at worst after 5),
-  because a report that waits for a poll can grow above one round's credit. `assured_on_off`
-  (15 outside, worst 6.297%, 1.642% of the class words unused) carries changing assured traffic
-  in its rounds, `period_swing` leaves 3.818% unused when the polls of 768 returning allocations
-  take every descriptor of two frames, and in `heavy_poll8` the polls of 576 allocations every 8
-  frames take every spare descriptor (99.98% unused). The harness makes no fallback and discards
-  no map, and the `heavy` table polls every 64 frames unless `+poll` is given. The figures are in
-  the reference model guide, section "Share harness".
+  reference model alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed,
+  poll and PLOAM words out of the words, 0.5% from 200 words of ideal, one word below and a mean
+  signed error of those below within a tenth of a word, and an ideal of zero for best effort beside
+  a saturated non-assured allocation below its cap. Nine pass, `small_weight` and port 1 of
+  `classes` now settling by the zero ideal. In 13 tables every allocation is within its bound but
+  the mean signed error of the 3 to 39 allocations below 200 words lies between 0.12 and 0.59
+  words. The rounds charge a poll word of a sharing allocation to its deficit while the verdict
+  takes it out of its words, so polled saturated allocations lie one word below their ideal per
+  poll: 127 allocations of port 1 of `fair_share` (worst 1.225%), 162 of `cap_between` (3.512%)
+  and 311 of `heavy_na` (3.184%) miss. With the poll words left in their words (the harness
+  changed for one run), every one of them is within its bound.
+  `heavy_poll8` leaves 99.982% of its class words unused, `period_swing` 3.818% and
+  `assured_on_off` 1.642%, and `on_off` serves 21 reports later than 2P. The figures are in the
+  reference model guide, section "Share harness".
 - `top_cl_status_lone` fails: a lone busy port takes 1,495 records in 1,499 cycles with its
   ingest FIFO short of full, and a flood of reports at 0.499 per cycle, where the interface
   specification states one record per cycle and one report in two cycles. The ingest RAM has two
