@@ -187,7 +187,11 @@ task automatic test_rounds_engine_reset;
 
     // reset at the second frame of a round of port 0
     wait_frames(0, 1);
-    while (period >= 2 && u_model.frame_num[0] % period != 1) wait_frames(0, 1);
+    @(negedge clk);
+    while (period >= 2 && u_model.frame_num[0] % period != 1) begin
+      wait_frames(0, 1);
+      @(negedge clk);
+    end
     while (u_strobe.cycle < u_strobe.last_fs[0] + 1500) @(negedge clk);
     flip_follow_enable = 1'b0;
     wait_bus;
@@ -199,9 +203,10 @@ task automatic test_rounds_engine_reset;
     for (p = 0; p < nports; p = p + 1) u_strobe.stop_port(p);
     repeat (17) @(negedge clk);
     rst_n = 1'b1;
-    flip_follow_enable = 1'b1;
 
-    // traffic again on the same tables
+    // traffic again on the same tables, once the block has left reset
+    repeat (20) @(posedge clk);
+    flip_follow_enable = 1'b1;
     start_strobes(1'b0, 0);
     wait_init;
     for (p = 0; p < ports; p = p + 1) begin
