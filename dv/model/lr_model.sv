@@ -208,6 +208,36 @@ module lr_model #(
   integer used_cycle_id[0:NPORT-1];
   integer job_cycle_id[0:NPORT-1];
 
+  // rounds seen per port since reset, for the tests of the rounds
+  integer rounds_jobs[0:NPORT-1];
+  integer rounds_started[0:NPORT-1];
+  integer rounds_late[0:NPORT-1];
+  integer rounds_rises[0:NPORT-1];
+  integer rounds_falls[0:NPORT-1];
+  integer rounds_period[0:NPORT-1];
+  integer rounds_first_period[0:NPORT-1];
+  reg rounds_first_start[0:NPORT-1];
+  integer window_job_frame[0:NPORT-1];
+
+  // share window of a port, counted in job frames
+  reg sw_armed[0:NPORT-1];
+  integer sw_open_from[0:NPORT-1];
+  integer sw_length[0:NPORT-1];
+  integer sw_first[0:NPORT-1];
+  integer sw_jobs[0:NPORT-1];
+  integer sw_maps[0:NPORT-1];
+  integer sw_fallbacks[0:NPORT-1];
+  integer sw_rounds[0:NPORT-1];
+  integer sw_unended[0:NPORT-1];
+  integer sw_period_low[0:NPORT-1];
+  integer sw_period_high[0:NPORT-1];
+  integer sw_faults[0:NPORT-1];
+  longint sw_class_words[0:NPORT-1];
+  longint sw_unused[0:NPORT-1];
+  longint sw_model_words[0:NPORT*NALLOC-1];
+  longint sw_block_words[0:NPORT*NALLOC-1];
+  longint sw_poll_words[0:NPORT*NALLOC-1];
+
   // demand of every allocation in the job of the map used last, -1 for a fallback map
   integer used_demand[0:NPORT*NALLOC-1];
 
@@ -760,17 +790,6 @@ module lr_model #(
     end
   endtask
 
-  // rounds seen per port since reset, for the tests of the rounds
-  integer rounds_jobs[0:NPORT-1];
-  integer rounds_started[0:NPORT-1];
-  integer rounds_late[0:NPORT-1];
-  integer rounds_rises[0:NPORT-1];
-  integer rounds_falls[0:NPORT-1];
-  integer rounds_period[0:NPORT-1];
-  integer rounds_first_period[0:NPORT-1];
-  reg rounds_first_start[0:NPORT-1];
-  integer window_job_frame[0:NPORT-1];
-
   task automatic rounds_record(input integer p);
     begin
       if (rounds_jobs[p] == 0) begin
@@ -788,25 +807,6 @@ module lr_model #(
       if (mq_win_count[p] > 0) window_job_frame[p] = frame_num[p];
     end
   endtask
-
-  // share window of a port, counted in job frames
-  reg sw_armed[0:NPORT-1];
-  integer sw_open_from[0:NPORT-1];
-  integer sw_length[0:NPORT-1];
-  integer sw_first[0:NPORT-1];
-  integer sw_jobs[0:NPORT-1];
-  integer sw_maps[0:NPORT-1];
-  integer sw_fallbacks[0:NPORT-1];
-  integer sw_rounds[0:NPORT-1];
-  integer sw_unended[0:NPORT-1];
-  integer sw_period_low[0:NPORT-1];
-  integer sw_period_high[0:NPORT-1];
-  integer sw_faults[0:NPORT-1];
-  longint sw_class_words[0:NPORT-1];
-  longint sw_unused[0:NPORT-1];
-  longint sw_model_words[0:NPORT*NALLOC-1];
-  longint sw_block_words[0:NPORT*NALLOC-1];
-  longint sw_poll_words[0:NPORT*NALLOC-1];
 
   // Open the window at the first job from frame open_from that starts a round on time, on a
   // DBA-cycle boundary, with the period settled.

@@ -340,6 +340,81 @@ task automatic share_run(input integer port_mask, input integer dba_cycle, input
   end
 endtask
 
+// weighted shares of saturated sharing allocations over 64 DBA cycles
+task automatic test_fair_share;
+  integer p;
+  integer ports;
+  integer i;
+  integer per_onu;
+  integer warm;
+  integer weight;
+  integer failures;
+  begin
+    if (frames == 0) frames = 64;
+    warm = 32;
+    void'($value$plusargs("warm=%d", warm));
+    ports = (NPORT > 1) ? 2 : 1;
+    per_onu = NALLOC / NONU;
+    bring_up(1'b0, 0);
+    for (p = 0; p < ports; p = p + 1) begin
+      set_port(p, 38000, 1, 1000, 10);
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        if (p == 0) weight = (i < NALLOC / 2) ? 10 : 1;
+        else weight = i % 8 + 1;
+        write_entry(p, i, ctrl_word((p == 0) ? 3 : 2, 0, i / per_onu, 1, 0, weight, 8), 0, 0, 38880);
+        traffic_mode[p*NALLOC+i] = MODE_SATURATED;
+        traffic_rate[p*NALLOC+i] = 1 << 20;
+        share_role[p*NALLOC+i] = ROLE_SATURATED;
+      end
+      enable_onus(p, NONU);
+    end
+    traffic_epoch = traffic_epoch + 1;
+    fork
+      commit(0);
+      if (ports > 1) commit(1);
+    join
+    u_model.clear_statistics;
+    share_window((ports > 1) ? 3 : 1, 0, warm, frames, 1'b1, failures);
+  end
+endtask
+
+// weighted shares of saturated best-effort allocations with random weights
+task automatic test_fair_share_random;
+  integer p;
+  integer i;
+  integer per_onu;
+  integer warm;
+  integer weight;
+  integer weight_sum;
+  integer failures;
+  begin
+    if (frames == 0) frames = 64;
+    warm = 32;
+    void'($value$plusargs("warm=%d", warm));
+    p = (NPORT > 2) ? 2 : NPORT - 1;
+    per_onu = NALLOC / NONU;
+    bring_up(1'b0, 0);
+
+    // draw the weights from the test seed
+    set_port(p, 38000, 1, 1000, 10);
+    weight_sum = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      weight = 1 + draw(255);
+      weight_sum = weight_sum + weight;
+      write_entry(p, i, ctrl_word(3, 0, i / per_onu, 1, 0, weight, 8), 0, 0, 38880);
+      traffic_mode[p*NALLOC+i] = MODE_SATURATED;
+      traffic_rate[p*NALLOC+i] = 1 << 20;
+      share_role[p*NALLOC+i] = ROLE_SATURATED;
+    end
+    enable_onus(p, NONU);
+    traffic_epoch = traffic_epoch + 1;
+    $display("port %0d: %0d allocations, random weights 1 to 255, sum %0d", p, NALLOC, weight_sum);
+    commit(p);
+    u_model.clear_statistics;
+    share_window(1 << p, p, warm, frames, 1'b1, failures);
+  end
+endtask
+
 // random weights, a third idle and a third demand-limited, best-effort only
 task automatic test_share_mixed;
   integer p;
