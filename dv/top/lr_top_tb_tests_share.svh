@@ -325,18 +325,31 @@ task automatic share_run(input integer port_mask, input integer dba_cycle, input
   integer warm;
   integer window;
   begin
-    warm = 32;
+    warm = 128;
     void'($value$plusargs("warm=%d", warm));
     window = (frames == 0) ? 64 * dba_cycle : frames;
     first = -1;
     for (p = 0; p < nports; p = p + 1) if (port_mask[p] && first < 0) first = p;
     traffic_epoch = traffic_epoch + 1;
     wait_bus;
-    if (dba_cycle > 1)
-      while (u_model.frame_num[first] % 8 != 7) wait_frames(first, 1);
+
+    // read the frame number after the model has counted the frame start
+    if (dba_cycle > 1) begin
+      @(negedge clk);
+      while (u_model.frame_num[first] % 8 != 7) begin
+        wait_frames(first, 1);
+        @(negedge clk);
+      end
+    end
     for (p = 0; p < nports; p = p + 1) if (port_mask[p]) commit_admitted(p);
-    u_model.clear_statistics;
-    share_window(port_mask, first, warm, window, static_traffic, violations);
+    if (dba_cycle > 1 && u_model.last_flip_frame[first] % 8 != 0) begin
+      tb_error($sformatf("port %0d: the commit flipped at frame %0d, so no DBA-cycle boundary meets a round",
+                         first, u_model.last_flip_frame[first]));
+      violations = 1;
+    end else begin
+      u_model.clear_statistics;
+      share_window(port_mask, first, warm, window, static_traffic, violations);
+    end
   end
 endtask
 
@@ -351,7 +364,7 @@ task automatic test_fair_share;
   integer failures;
   begin
     if (frames == 0) frames = 64;
-    warm = 32;
+    warm = 128;
     void'($value$plusargs("warm=%d", warm));
     ports = (NPORT > 1) ? 2 : 1;
     per_onu = NALLOC / NONU;
@@ -389,7 +402,7 @@ task automatic test_fair_share_random;
   integer failures;
   begin
     if (frames == 0) frames = 64;
-    warm = 32;
+    warm = 128;
     void'($value$plusargs("warm=%d", warm));
     p = (NPORT > 2) ? 2 : NPORT - 1;
     per_onu = NALLOC / NONU;
