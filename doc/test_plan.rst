@@ -595,46 +595,54 @@ checks the timeline and the events of every configured port (section
      - passes
    * - ``top_fair_share``
      - weights 10 and 1 by index half on port 0 and weights 1 to 8 on
-       port 1, every allocation within 0.5% over 64 DBA cycles
-     - passes
+       port 1, with the share verdict over a window of 64 DBA cycles
+     - passes: worst 0.193% over 2,048 allocations, none below 200 words,
+       0.43% unused, every lap ended
    * - ``top_fair_share_random``
      - random weights from 1 to 255 on port 2
-     - known issue: 21 of 1,024 allocations outside 0.5%, worst 13.4%, in
-       the CI run of this release, block and model in agreement (design
-       review row 10)
-   * - ``top_share_mixed``, ``top_share_mixed_dba4``,
-       ``top_share_mixed_dba8``
-     - random weights with a third idle and a third demand-limited, DBA
-       cycles of 1, 4 and 8 frames
-     - known issues, block and model in agreement: worst 6.73% (8
-       outside), 0.576% (65 outside) and 0.654% (3 outside) in the CI run
-       of this release (design review rows 10 and 30 to 33)
+     - known issue, block and model in agreement: worst 0.263% over 977
+       allocations, 47 below 200 words with worst 0.712 words and a mean
+       signed error of -0.178 words, 0.683% unused
+   * - ``top_share_mixed``
+     - random weights with a third idle and a third demand-limited
+     - known issue, block and model in agreement: worst 0.266% over 309
+       allocations, 7 below 200 words with worst 0.938 words and a mean
+       signed error of 0.210 words, 0.863% unused
+   * - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
+     - the same at DBA cycles of 4 and 8 frames
+     - pass: worst 0.216% and 0.097%, 3 and 0 allocations below 200 words
+       (mean 0.042 words), 0.374% and 0.370% unused
    * - ``top_share_max_rate``
      - the same with about 30% of the saturated allocations held to a
        maximum rate
-     - known issue: worst 75.0%, 338 outside, block and model in agreement
+     - passes: worst 0.156%, 17 below 200 words with worst 0.187 words and
+       a mean of -0.072 words, 0.610% unused
    * - ``top_share_classes``
      - non-assured and best-effort allocations mixed on ports 0 and 1
-     - known issue: the best-effort class of port 1 receives only poll
-       words, block and model in agreement
+     - known issue, block and model in agreement: worst 0.365%, 6 below
+       200 words with worst 0.843 words and a mean signed error of 0.550
+       words. The best-effort class of port 1 has an ideal of zero and
+       takes none of the sharing words
    * - ``top_share_on_off``
      - on-off traffic in place of the demand-limited allocations
-     - known issue: worst 13.3%, block and model in agreement
+     - known issue, block and model in agreement: 2 allocations outside
+       (0.540%, and 1.355 words below 200), mean signed error 0.444 words,
+       0.656% unused
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,
        with a commit on port 1 and on port 2 landing while P changes
-     - not yet run against an engine in rounds
+     - passes
    * - ``top_rounds_window_hold``
      - a quiet window pushed in each frame of a round, taken by the next
        round start, at most P frames after the next job, and seen in that
        job's map
-     - not yet run against an engine in rounds
+     - passes
    * - ``top_rounds_engine_reset``
      - reset 1,500 cycles into the second frame of a round on two loaded
        ports, then the same traffic, with a first job that starts a round
        of P = 1 and P rising again
-     - not yet run against an engine in rounds
+     - passes
    * - ``top_fallback_order``
      - nine commits on port 1 whose fallback builds follow port 0's pass 3
        to the end of its plan, and an early cut-off after each flip

@@ -92,8 +92,8 @@ task automatic test_rounds_p_change;
   end
 endtask
 
-// Quiet windows pushed at every frame of a round wait for the round's next start, at most P
-// frames later than the next job
+// Quiet windows pushed so that the next job lies at each position of a round in turn wait for
+// the round's next start, at most P frames later than the next job
 task automatic test_rounds_window_hold;
   integer k;
   integer period;
@@ -123,11 +123,16 @@ task automatic test_rounds_window_hold;
     held = 0;
     for (k = 0; k < frames; k = k + 1) begin
 
-      // push in the middle of a frame, so that the next job is the first that may take it
+      // push in the middle of a frame whose next job lies at round position k mod P
+      period = u_model.rounds_period[0];
       wait_frames(0, 1);
+      @(negedge clk);
+      while ((u_model.frame_num[0] + 1) % period != k % period) begin
+        wait_frames(0, 1);
+        @(negedge clk);
+      end
       while (u_strobe.cycle < u_strobe.last_fs[0] + frame_cycles / 2) @(negedge clk);
       pushed = u_model.frame_num[0];
-      period = u_model.rounds_period[0];
       windows = g_port[0].u_dn.windows_seen;
       push_window(2000 + 3000 * k, 300, 4 * k + 1);
       $display("cycle %0d: window %0d pushed in frame %0d, next job at round position %0d of P = %0d", tb_cycle, k,

@@ -123,7 +123,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,882 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal | within 0.5% | 0.376% worst with index-patterned weights (`top_fair_share`); with random weights 13.4%, 21 of 1,024 allocations outside, 11 of them with an ideal that no whole number of words meets within 0.5% (`top_fair_share_random`); 0.576% (DBA cycle 4), 0.654% (DBA cycle 8), 6.7% (one frame), 13.3% (on-off) and 75% (capped) with idle, demand-limited and capped allocations (`top_share_*`); known issues | `make test` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); block and model equal on every map; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 9 of 28 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,200 (plan) | 4,203 (`asg_directed_vl`) | `make test` |
@@ -166,14 +166,16 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
   lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
   count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`.
-- Shares: the engine's sharing rules (phase groups balanced during the jobs) miss 0.5% with random
-  weights (`top_fair_share_random`) and with idle, demand-limited, capped, mixed-class or on-off
-  allocations (`top_share_*`), with block and model in agreement; the figures are in the results
-  table (design review rows 30 to 44 and 50 to 53). The rules of sharing in rounds, which replace
-  the phase balancer and its group sums, are written in the Sharing in rounds document and held by
-  the reference model's rounds mode, but not built into `lr_asg`, because the model does not meet
-  the figure with them (next item). Whole-word grants also put a floor under the error: an
-  allocation whose ideal over the window is 70.4 words cannot come closer than 70 words, 0.57% off.
+- Shares: the top-level share tests apply the verdict of the rounds over a window of 64 DBA cycles
+  that opens on a round and DBA-cycle boundary after 128 frames of warm-up. Against the engine in
+  rounds, block and model agree on every map. `top_fair_share_random`, `top_share_mixed` and
+  `top_share_classes` hold every allocation within its bound but miss the mean signed error of the
+  47, 7 and 6 allocations below 200 words (-0.178, 0.210 and 0.550 words against 0.1), and
+  `top_share_on_off` puts allocation 600 0.540% and allocation 653 1.355 words from their ideals.
+  With 6 to 47 allocations below 200 words, each up to a word off, their mean can pass a tenth of a
+  word while every one of them is within its bound. Whole-word grants also put a floor under the
+  error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
+  0.57% off.
 - Rounds on the model: the 28 `model_share_*` tests run the share tables on the rounds mode of the
   reference model alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed,
   poll and PLOAM words out of the words, 0.5% from 200 words of ideal, one word below and a mean
