@@ -5,8 +5,8 @@ function automatic bit rounds_test_known(input string name);
   rounds_test_known = (name == "rounds_p_change" || name == "rounds_window_hold" || name == "rounds_engine_reset");
 endfunction
 
-// Four saturated best-effort allocations of random weight on each ONU, polled every 8 frames. A
-// lap of 1,024 descriptors needs P = 4, and a quarter of the ONUs fits one frame.
+// Four saturated best-effort allocations of random weight on each ONU, polled every 8 frames, so
+// that a lap of 1,024 descriptors needs P = 4
 task automatic rounds_table(input integer p, input integer capacity);
   integer i;
   integer per_onu;
