@@ -79,8 +79,21 @@ Unit tests
      - random jobs on random tables, with fallback builds on the other bank
        and aborted map jobs, every grant record against the model. Half of
        the tables poll nobody, so that the period can rise above one frame,
-       and the test prints the largest period exponent it reached
+       and the test prints the largest period exponent it reached. After
+       the reset at the start and a reset applied before job 8, three used
+       jobs run on bank 1 with a small table whose lap fits in one frame,
+       and the model must ask for ``P`` = 1 in the first of them, so that
+       a period walk that does not start from zero after reset doubles
+       ``P`` at the next even frame. The block is reset again before the
+       random jobs go on
      - passes
+   * - ``asg_random_commit_vl``
+     - seed 3 of the random test without the reset after each small-table
+       opening, so that the random jobs on bank 0 follow a commit from the
+       small table with its deficits and lap position
+     - known issue: a lap grant is cut by the guard (the ``lr_asg``
+       assertion that the scan charged every lap grant fails) in the
+       random jobs after the opening
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%

@@ -1869,7 +1869,76 @@ module lr_asg_tb;
     end
   endtask
 
-  task automatic test_random(input integer seed);
+  integer opening_ask = 0;
+
+  // Draw a table whose lap fits in one frame at P = 1 and which polls nobody,
+  // so that its first period walk after reset must ask for P = 1.
+  task automatic light_table(input integer port, input integer bank);
+    integer i;
+    integer k;
+    integer count;
+    integer onu;
+    begin
+      set_port(port, bank, 20000 + $urandom_range(18880), 1 + $urandom_range(7));
+      for (k = 0; k < 4; k = k + 1)
+      set_profile(port, bank, k, $urandom_range(12), $urandom_range(12), $urandom_range(6));
+      for (k = 0; k < 8; k = k + 1) set_cluster(port, bank, k, 0);
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        cfg_mem[(port*2+bank)*NALLOC+i] = '0;
+        rpt_mem[port*NALLOC+i] = 0;
+        tme_mem[port*NALLOC+i] = 0;
+      end
+
+      count = 8 + $urandom_range(56);
+      for (i = 0; i < count; i = i + 1) begin
+        onu = $urandom_range(255);
+        set_entry(port, bank, i, ($urandom_range(1) == 0) ? LR_CLASS_NONASSURED :
+                  LR_CLASS_BESTEFFORT, onu, onu % 4, 1 + $urandom_range(254), 0, 0,
+                  300 + $urandom_range(3000));
+        rpt_mem[port*NALLOC+i] = 1 + $urandom_range(300);
+      end
+    end
+  endtask
+
+  // Open the traffic after a reset with three used jobs on a light table of
+  // bank 1. The first job holds the first period walk since reset, and the
+  // second starts its round at an even frame, where a walk that skipped P = 1
+  // would double P. Bank 1 is drawn again afterwards.
+  task automatic light_opening(input integer port, input integer first);
+    integer f;
+    begin
+      $display("random: light opening on port %0d at frame %0d", port, first);
+      light_table(port, 1);
+      for (f = first; f < first + 3; f = f + 1) begin
+        model_job(port, LR_JOB_MAP, 1, f, f);
+        run_job(port, LR_JOB_MAP, 1, f, f, 0, 0, 0);
+        check_model($sformatf("random opening frame %0d port %0d", f, port));
+        if (f == first) begin
+          if (port == 0) opening_ask = model0.mr_xf_new;
+          else opening_ask = model1.mr_xf_new;
+        end
+        cutoff(port, 1, 1);
+      end
+      tb_check(opening_ask == 0, $sformatf("random: light opening asks P = 1, model asks 2^%0d",
+                                           opening_ask));
+      random_table(port, 1);
+    end
+  endtask
+
+  // Reset again after a light opening unless commit is set. A commit from the
+  // light table to a large one can fire the lap guard assertion, which is a
+  // known issue kept in its own test.
+  task automatic opening_end(input integer commit);
+    begin
+      if (commit == 0) begin
+        $display("random: reset after the opening");
+        model_reset;
+        do_reset;
+      end
+    end
+  endtask
+
+  task automatic test_random(input integer seed, input integer commit);
     integer widest;
     integer n;
     integer port;
@@ -1886,8 +1955,26 @@ module lr_asg_tb;
       frame[0] = 1;
       frame[1] = 1;
       widest = 0;
+      port = $urandom_range(1);
+      light_opening(port, frame[port]);
+      opening_end(commit);
+      frame[port] = frame[port] + 3;
       for (n = 0; n < 24; n = n + 1) begin
         port = $urandom_range(1);
+
+        // reset in the middle of the traffic on bank 0
+        if (n == 8) begin
+          $display("random: reset before job %0d", n);
+          restart;
+          random_table(0, 0);
+          random_table(1, 0);
+          if (frame[port] % 2 == 0) frame[port] = frame[port] + 1;
+          light_opening(port, frame[port]);
+          opening_end(commit);
+          random_table(1 - port, 1);
+          frame[port] = frame[port] + 3;
+        end
+
         random_demand(port);
         bank = (n >= 12) ? 1 : 0;
         if (n == 12) begin
@@ -1973,13 +2060,14 @@ module lr_asg_tb;
       "fallback": test_fallback;
       "disabled": test_disabled;
       "ploam": test_ploam;
-      "random": test_random(seed);
+      "random": test_random(seed, 0);
+      "random_commit": test_random(seed, 1);
       "randoms": begin
-        test_random(1);
+        test_random(1, 0);
         restart;
-        test_random(2);
+        test_random(2, 0);
         restart;
-        test_random(3);
+        test_random(3, 0);
       end
       default: tb_error($sformatf("unknown test %0s", test_name));
     endcase

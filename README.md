@@ -199,12 +199,12 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   (99,840 in 1/256 word) is below the weight sum (102,000), so the quantum is 0 and no frame grants
   a word. The Sharing in rounds document drops the remainder of the division because its words
   return in the next round, but the next round has the same words and drops them again.
-- Mutant M205 (the reset value of the period step counter in `lr_asg_round`) survives its test
-  `asg_random_vl`, so `make mutants` fails on it. The counter returns to zero after every walk,
-  so only the first walk after reset sees the reset value, and it changes the period only when
-  that first lap fits in one frame with no poll interval capping it. `asg_directed_vl` kills the
-  mutant on a copy of the RTL, a reset-miter proof with abc pdr gave no verdict within 25 minutes,
-  and the two waivers are taken.
+- `asg_random_commit_vl` fails: after three jobs on a small table of bank 1, whose lap fits
+  in one frame, the random jobs on bank 0 start a late round from the kept deficits and lap
+  position, and the `lr_asg` assertion that the scan charged every lap grant fails (the guard
+  cuts a lap grant). The same opening fails seeds 3, 9, 10 and 12 of the first 15 seeds. The
+  cause was not traced. `asg_random_vl` resets the block after its opening, so it does not reach
+  this case.
 - `lr_asg` cell count: a quick Yosys run on `lr_asg` alone (generic cells, RAMs as macros) counts
   50,664 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
   the cell-count item come from `make synth`, which was not run).
