@@ -62,19 +62,22 @@ The list names only what runs in this release.
 - Job queue with drop and abort at cut-off, barrier release, and SRAM slice arbiters with a proved
   grant-latency bound (`lr_arb`).
 - Four-pass assignment engine at one allocation per cycle: fixed, assured, non-assured and
-  best-effort words, maximum rate over the DBA cycle, 16.16 quanta with carried remainders and a
-  rounding carry, phase groups of a power-of-two service period balanced by active weight during
-  the jobs, signed deficits, resume indexes, polls (from the assured rate where the maximum leaves
-  no excess room), PLOAM grants and the drop of PLOAM requests that cannot be granted, the
-  overheads and bursts of pending assured grants held against polls, two descriptors and two
-  bursts per quiet window off the limits, the ONU enables of the frame start, per-job ONU flags
-  and port state in RAM, and two-phase state (`lr_asg`).
+  best-effort words, maximum rate over the DBA cycle, polls (from the assured rate where the
+  maximum leaves no excess room), PLOAM grants and the drop of PLOAM requests that cannot be
+  granted, and sharing in rounds of a power-of-two number of frames: a credit once per round from
+  22.8 quanta of an iterative divider, a lap over the ONUs in bit-reversed order from a cursor
+  carried between frames with a per-ONU want RAM and a scan of up to 256 cycles, the cut ONU paid
+  in the next frame, the shortfall spread, the every-frame set of capped and large allocations,
+  late rounds after a bank change or a discarded map, and quiet windows taken in the first job of
+  a round; the ONU enables of the frame start, per-job ONU flags and port state in RAM, and
+  two-phase state (`lr_asg`).
 - Burst planner: one burst per ONU, anchored low-latency grants in evenly spaced eighths, packing
   and splitting around anchor clusters and quiet windows, window grants, the report request on
   each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
   (`lr_bpl`).
 - Quiet-window and PLOAM request queues per port, the window requests of all ports in one
-  register-file macro with their window ends, one window check against room, space and clusters, removal at a used cut-off (a PLOAM request
+  register-file macro with their window ends, a window held until the first job of a round, one
+  window check against room, space and clusters, removal at a used cut-off (a PLOAM request
   when its grant was planned or it was dropped, with PLOAM_DROPPED and the reason) and re-offer
   after a discarded one, with events (`lr_qwn`).
 - Map regions of a port in one RAM, each recording the bank that built it, one emission and one
@@ -99,8 +102,8 @@ The list names only what runs in this release.
   from every source in the same cycle, with per-code enables, a sticky overflow flag and the
   interrupt (`lr_evq`).
 - A reference model written from the documents, which predicts the maps, descriptors, bursts,
-  timeline event and event record at the pins, with a rounds mode that follows the Sharing in
-  rounds document and a share harness that runs the share tables on the model alone.
+  timeline event and event record at the pins with the sharing in rounds, and a share harness
+  that runs the share tables on the model alone.
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
   ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
 
