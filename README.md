@@ -199,12 +199,18 @@ on the 8-core build machine with no other work for all but its last 8 minutes.
   (99,840 in 1/256 word) is below the weight sum (102,000), so the quantum is 0 and no frame grants
   a word. The Sharing in rounds document drops the remainder of the division because its words
   return in the next round, but the next round has the same words and drops them again.
-- `asg_random_commit_vl` fails: after three jobs on a small table of bank 1, whose lap fits
-  in one frame, the random jobs on bank 0 start a late round from the kept deficits and lap
-  position, and the `lr_asg` assertion that the scan charged every lap grant fails (the guard
-  cuts a lap grant). The same opening fails seeds 3, 9, 10 and 12 of the first 15 seeds. The
-  cause was not traced. `asg_random_vl` resets the block after its opening, so it does not reach
-  this case.
+- `asg_random_commit_vl` fails: the `lr_asg` assertion that no credit takes a deficit to its bound
+  fires, and the reference model flags a deficit at the bound in the same job (with seed 3 on the
+  same entry), so the engine follows the Sharing in rounds document here. With seed 3 the small
+  table of bank 1 leaves a best-effort quantum of 427,312, which the commit keeps. The first round
+  on bank 0 classifies with it, so the saturated best-effort entries become limited `LAP` entries
+  credited their DBA-cycle room (up to about 29,000 words each) while a frame carries about 6,000
+  sharing words. The class then has no weight and keeps the old quantum in every round. Because the
+  test on half of the deficit bound (`LZ`) comes after the limited cases in section "Pass 2 sharing
+  terms", an unpaid limited entry is credited again in every round, and two credits reach the
+  bound. Seeds 3, 9, 10 and 12 of the first 15 fail, each with the model at the bound in the
+  failing job and a pool far below zero. A fix needs a change of the document and the model.
+  `asg_random_vl` resets the block after its opening, so it does not reach this case.
 - `lr_asg` cell count: a quick Yosys run on `lr_asg` alone (generic cells, RAMs as macros) counts
   50,664 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
   the cell-count item come from `make synth`, which was not run).
