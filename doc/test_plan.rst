@@ -91,9 +91,11 @@ Unit tests
      - seed 3 of the random test without the reset after each small-table
        opening, so that the random jobs on bank 0 follow a commit from the
        small table with its deficits and lap position
-     - known issue: a lap grant is cut by the guard (the ``lr_asg``
-       assertion that the scan charged every lap grant fails) in the
-       random jobs after the opening
+     - known issue: a deficit reaches its bound (the ``lr_asg``
+       assertion that no credit takes a deficit to the bound fails), in
+       the engine and the model alike, because the first rounds on the
+       new bank classify with the best-effort quantum of the small table
+       and credit unpaid limited entries again in every round
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%
