@@ -126,9 +126,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 10,882 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on this release's RTL (4,610 s of simulation) | `make longrun` |
+| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); block and model equal on every map; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 9 of 28 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
@@ -140,11 +140,11 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 545 s in `make formal JOBS=4` at a load of 41 to 68 on 8 cores, all of it set by the `lr_map` proof, whose longest task took 9 min 4 s (2,196 s in CI before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 179,149 with 315 macros (known issue) | `make synth` |
-| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 69,612 (32,000); lr_csr 39,406 (14,000); lr_rpt 22,134 (12,000); lr_qwn 12,277 (8,000); lr_bpl 11,514 (12,000); lr_map 10,549 (12,000); lr_tme 10,674 (6,000); lr_mon 8,163 (8,000); lr_tln 6,489 (3,000); lr_evq 4,018 (3,000); lr_arb 1,379 (2,000); total 196,270 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +185.2 ps (lr_qwn, at `push_port_q`); lr_map +217.8 ps; lr_asg +705.6 ps | `make synth` |
-| Gate-level run of the reduced lr_top (116,352 cells and 50 macros) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 99 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 1,007 checks; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks (known issue) | `make pnr` (`PNR_UNITS=gate`) |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln: 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
+| Standard cells after synthesis, macros excluded | 120,000 | 157,513 with 276 macros (known issue; 179,149 in the previous release) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 61,307 (32,000); lr_csr 33,226 (14,000); lr_rpt 22,798 (12,000); lr_qwn 11,016 (8,000); lr_map 10,733 (12,000); lr_tme 10,184 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,155 (8,000); lr_tln 5,206 (3,000); lr_evq 3,462 (3,000); lr_arb 1,379 (2,000); total 177,477 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +62.4 ps (lr_evq, at the interrupt flop of port 2); lr_csr +80.6 ps (job RAM write data); lr_qwn +101.2 ps; lr_asg +512.6 ps | `make synth` |
+| Gate-level run of the reduced lr_top (116,352 cells and 50 macros, previous release's RTL; not run on this release's RTL, known issue) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 99 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 1,007 checks; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks (known issue) | `make pnr` (`PNR_UNITS=gate`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln (before its FIFOs moved into a RAM per port in this release): 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
@@ -161,30 +161,27 @@ tasks, on the shared machine at the load given in the table.
 
 ## Known issues
 
-- Cell count: `make synth` counts 179,149 standard cells against the 120,000 limit (it was
-  217,769). The status ingest, report update, traffic-monitor update, verdict matching, counting,
-  timeline, emission and replay pipelines now serve the ports by request, and the event queues,
-  window requests, planner obstacle list and expected-burst queues sit in macros. Over their
-  budgets are lr_asg (69,612 against 32,000: the phase balancer and group sums stay until the
-  sharing rules are rebuilt in rounds), lr_csr (39,406 against 14,000, counted before the port
-  configuration moved into a RAM read once per job; the ONU enables and the register read
-  multiplexer over them, the flops of the fields that the shared pipelines and the replay read in
-  both banks, the admission scan and the slice wrappers remain), lr_rpt (22,134 against 12,000: the
-  two-bank ingest RAM, the read-ahead heads and the forwarding pipeline that let one port run at
-  the full rate grew it from 17,098), lr_qwn (12,277 against 8,000, counted before its selection
-  from the broadcast port configuration was removed; the accepted window lists and the PLOAM event
-  copies remain), lr_tme
-  (10,674 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier),
-  lr_tln (6,489 against 3,000), lr_evq (4,018 against 3,000, with 20 register-file macros, one
-  RAM per port, because a shared RAM with one write per cycle would need 14 records of staging
-  per port) and lr_mon (8,163 against 8,000). Macros rose from 301 to 315, and the counters of
-  lr_mon now take two banks of 2048x39 macros per kind. This was the second attempt at the cell
-  count; the best figure is 178,576, on the RTL before the last change of `lr_rpt`. `make synth`
-  has not been run since the port configuration moved into a RAM.
+- Cell count: `make synth` counts 157,513 standard cells against the 120,000 limit (179,149 in
+  the previous release, 217,769 before it), with 276 macros. This release replaced the phase
+  balancer of `lr_asg` with the sharing in rounds, moved the port configuration of both banks into
+  a RAM of `lr_csr` read once per job, and narrowed `lr_tln`, `lr_qwn` and `lr_tme`. Per unit,
+  hierarchy kept, the units over their budgets are lr_asg (61,307 against 32,000: the pass
+  pipeline, the lap scan and the round arithmetic), lr_csr (33,226 against 14,000: the ONU enables
+  and the register read multiplexer over them, the flops of the fields that the shared pipelines
+  and the replay read in both banks, the admission scan and the slice wrappers), lr_rpt (22,798
+  against 12,000: the two-bank ingest RAM, the read-ahead heads, the forwarding pipeline and the
+  sweep visits that let one port run at the full rate), lr_qwn (11,016 against 8,000: the accepted
+  window lists and the PLOAM event copies), lr_tme (10,184 against 6,000: the row multiplexers of
+  its four RAM wrappers and the multiplier), lr_tln (5,206 against 3,000) and lr_evq (3,462
+  against 3,000, with one register-file RAM per port, because a shared RAM with one write per
+  cycle would need 14 records of staging per port); lr_mon (8,155) now fits its budget. This was
+  the third attempt at the cell count, and the first at the budgets of `lr_asg`, `lr_csr` and
+  the units beside them after the rounds; the best figure is 157,513.
 - Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the
   RAM presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a
   16-bit difference), and PSLVERR of a register write is formed from the row read in the setup
-  cycle. Neither path has been timed, because `make synth` was not run on this change. The
+  cycle. `make synth` times them with positive slack at the slow corner (lr_csr +80.6 ps at the
+  write data of the job RAM, lr_asg +512.6 ps). The
   admission write and the post-commit row copy wait while APB register writes take the RAM in
   every other cycle (design review row 77), and no assertion checks that the job RAM is never read
   and written at one row in a cycle, which the job and copy order guarantee.
@@ -229,9 +226,6 @@ tasks, on the shared machine at the load given in the table.
   bound. Seeds 3, 9, 10 and 12 of the first 15 fail, each with the model at the bound in the
   failing job and a pool far below zero. A fix needs a change of the document and the model.
   `asg_random_vl` resets the block after its opening, so it does not reach this case.
-- `lr_asg` cell count: a quick Yosys run on `lr_asg` alone (generic cells, RAMs as macros) counts
-  50,664 cells against 56,079 for the phase balancer, while the budget is 32,000 (the 69,612 of
-  the cell-count item come from `make synth`, which was not run).
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
@@ -249,16 +243,22 @@ tasks, on the shared machine at the load given in the table.
   29 s of process time together, more than the 20 min 10 s of the single task and its cover
   before, so the split saves wall time, not processor time. The lemmas have no twin in the bound checkers, and the two planted bugs were run only
   against the tasks that rest on the reader.
-- Layout (`make pnr`, unit by unit, on this release's RTL): lr_arb and lr_tln are laid out clean
-  (results table). lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
+- Layout (`make pnr`, unit by unit): lr_arb, which this release did not change, is laid out clean,
+  and lr_tln was laid out clean before this release moved its FIFOs into a RAM per port (results table). In
+  this release a run of lr_map, which it did not change, reached detailed routing and was killed by
+  the machine's memory limit at 8.6 GB beside the other builds of the release; run again from its
+  global routing with two routing threads, it was stopped at half of its first routing iteration
+  (1,681 violations left to repair) to free memory for the test runs, so no unit was laid out on
+  this release's RTL. Every unit that this release changed (lr_asg, lr_csr, lr_qwn, lr_rpt, lr_tme,
+  lr_tln, lr_evq and, through their configuration inputs, lr_bpl and lr_mon) needs its layout
+  again. Before this release: lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
   another layout run); its best figure, after global routing, is a worst setup slack of +0.5 ps
   and a worst hold slack of +28.2 ps. lr_map and lr_qwn reach global routing with worst setup
   slacks of +4.25 ps and +111.97 ps and hold slacks of +6.31 ps and +5.46 ps, and had not
-  finished detailed routing when this release was closed. lr_mon, lr_bpl, lr_evq and
-  the one-port runs of lr_csr, lr_rpt and lr_asg were not laid out on this release's RTL, and
-  the whole lr_top was never laid out. A layout run of a unit of about 10,000 cells takes about
-  two hours on the build machine beside other work. This was the second attempt at the layout
-  figure.
+  finished detailed routing when that release was closed. lr_mon, lr_bpl, lr_evq and the one-port
+  runs of lr_csr, lr_rpt and lr_asg were never laid out, nor was the whole lr_top. A layout run of
+  a unit of about 10,000 cells takes about two hours and up to 9 GB on the build machine, so it
+  must run with no other large build beside it. This was the third attempt at the layout figure.
 - Gate-level run: the smoke test runs its full 10 frames only in Verilator, on the netlist
   flattened onto generic gates from random initial state. From all X in Icarus it passes over 2
   frames (`LR_GATE_X_FRAMES=2`, 38,750 cycles, 413 checks, about 90 minutes), with the 240 flops of
@@ -266,8 +266,11 @@ tasks, on the shared machine at the load given in the table.
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  Every step ran on this release's RTL; the Verilator smoke test ran before the power-up option
-  was added to the gate-level script, and was not run again after it.
+  Every step ran on the previous release's RTL; the Verilator smoke test ran before the power-up
+  option was added to the gate-level script, and was not run again after it. No gate-level step
+  and no `make longrun` ran on this release's RTL, whose engine now shares in rounds and whose
+  configuration sits in a RAM, because the layout, gate-level and long runs each need the machine
+  with no other large build beside it.
 - CI time: `bash .ci/run` passed in 2,196 s, over the half-hour aim, after the second attempt at
   it. Each testbench configuration is compiled once and its tests run from that image, the
   longest first, and the proofs and mutants run beside the test run. The `lr_map` emission proof
@@ -314,6 +317,19 @@ tasks, on the shared machine at the load given in the table.
   two processes still meet in one time step (the reader and build threads on the pass-1
   handshake, the main process and the driver on `drive_en`) in an order the language does not
   fix.
+- Weaknesses found in this release by reading and probing: the mean signed error check of the
+  share verdict cannot fail for a class whose allocations below 200 words are all saturated and
+  uncapped, because the ideal splits exactly the words they were granted, so it would not catch a
+  truncated quantum there. `top_evq_sources` picks its flood frame by reading the job start and
+  port inside `lr_top` and gives up after 10 frames. `top_apb_copy_write` writes 2 to 3 cycles
+  after COMMIT_STATUS shows the copy, not in the first cycle of it, and the interface
+  specification says both that shadow accesses wait during the copy and that a write while a
+  commit is pending completes at once with PSLVERR; the block and the test follow the second.
+  The wait states of quiet-window, event-queue and counter reads have no stated upper bound, so
+  `top_apb_read_wait` holds them only to its own limit. The unit testbenches of the units whose
+  configuration inputs changed model what `lr_csr` presents with a task written by its designer,
+  and the `lr_asg` unit testbench does not check the fault counter of the model. The lemmas of
+  the `lr_map` proof name signals inside the unit, so a rename stops the proof from building.
 - No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
   a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
   claims that every phase move lowers the sum of the squared group weights (row 43).
