@@ -23,8 +23,10 @@ sharing (10, 30 to 44, 50 to 53 and 69 to 73) say what those rules do
 with each fault, measured on the rounds mode of the reference model by the
 ``model_share_*`` tests of its share harness. Every figure of such a test
 in this document comes from one run of ``make test TESTS='model_share_*'``
-on this release. A row still reads "open in the engine" until the
-top-level share tests have been run against the engine in rounds.
+on this release. The engine shares in rounds as well, and each of these
+rows also names the engine tests that cover it, with their results in
+``make test`` on this release. Block and model agree on every map in every
+top-level share test.
 
 .. list-table::
    :header-rows: 1
@@ -158,24 +160,28 @@ top-level share tests have been run against the engine in rounds.
        "Service period" and "Phase balancing"). The cases in which the
        scheme can still miss the share are listed there. The review of the
        rebuilt sharing rules withdrew this fix (rows 50 to 53), and the
-       rounds of Sharing in rounds replace it, but the engine still
-       balances the phase groups.
+       rounds of Sharing in rounds replace it, and the engine now shares
+       in rounds.
      - engine: ``asg_share_vl``, ``asg_share_random_vl``,
        ``asg_share_mixed_vl``, ``top_fair_share``,
        ``top_fair_share_random``, ``top_share_mixed`` (a third idle and a
        third demand-limited), ``top_share_on_off`` (on-off traffic). Rounds
        on the model: ``model_share_fair_share_random``,
        ``model_share_mixed``, ``model_share_on_off``
-     - open in the engine. ``asg_share_vl``, ``asg_share_mixed_vl`` and
-       ``top_fair_share`` pass. ``asg_share_random_vl``,
-       ``top_fair_share_random``, ``top_share_mixed`` and
-       ``top_share_on_off`` fail, known issues, with the figures of the
-       test plan. Under the rounds ``model_share_mixed`` passes (worst
-       0.242%), and ``model_share_fair_share_random`` (4 allocations
-       outside 0.5%, worst 0.689%) and ``model_share_on_off`` (every
-       allocation within 0.5%, worst 0.414%, but demand-limited reports
-       served up to 5 frames after they were seen, against 2P = 4) fail,
-       known issues
+     - fails, known issues, with block and model in agreement on every
+       map. Against the engine in rounds ``asg_share_vl``,
+       ``asg_share_mixed_vl`` (worst 0.490%) and ``top_fair_share``
+       (0.193%) pass. ``top_fair_share_random`` and ``top_share_mixed``
+       hold every allocation within its bound but miss the mean signed
+       error of the allocations below 200 words (-0.178 and 0.210 words
+       against 0.1). ``top_share_on_off`` has 2 allocations outside
+       (0.540%, and 1.355 words below 200), and ``asg_share_random_vl``
+       has 9 outside 0.5% (worst 1.825%), none with an ideal of 200
+       words or more. On the model ``model_share_fair_share_random``
+       passes (worst 0.321%). ``model_share_mixed`` misses the mean
+       signed error (0.153 words), and ``model_share_on_off`` serves
+       demand-limited reports up to 5 frames after they were seen
+       against 2P = 4, known issues
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -504,14 +510,14 @@ worked the cases below by hand and with a scratch model of the text's
 rules, outside the project. A rework of the rules for rows 30 to 43 was
 written, built and modelled, but not taken: block and model agreed on every
 map, yet ``top_share_mixed`` grew to 128% and two unit share tests that pass
-moved outside 0.5%. None of the proposed fixes is in the Assignment
-document or the engine, so every row is open in the engine, and rows 30 to
-33 are the reason why the share targets are still missed there.
+moved outside 0.5%. None of the proposed fixes went into the Assignment
+document or the engine, which now shares in rounds instead.
 
 The rounds of Sharing in rounds drop the phase groups, the claims, the
 moves and the per-frame quanta that most of these rows are about. Each row
-says whether the rounds remove the fault, and which ``model_share_*`` test
-measures the case on the model, with its verdict.
+says whether the rounds remove the fault, which ``model_share_*`` test
+measures the case on the model and which engine tests cover it, with their
+verdicts.
 
 .. list-table::
    :header-rows: 1
@@ -541,11 +547,12 @@ measures the case on the model, with its verdict.
        of a frame), ``model_share_cap_between`` and
        ``model_share_cap_between_dba3`` (maxima between the share of a
        frame and the round credit)
-     - open in the engine, both tests known issues. Rounds:
-       ``model_share_max_above`` passes (worst 0.000%), and
-       ``model_share_cap_between`` (3 outside 0.5%, worst 1.500%) and
-       ``model_share_cap_between_dba3`` (6 outside, worst 0.565%) fail,
-       known issues
+     - fails on the model, known issues. The engine tests pass,
+       ``top_share_mixed_dba4`` at 0.216% and ``top_share_mixed_dba8`` at
+       0.097%. Rounds: ``model_share_max_above`` passes (worst 0.000%).
+       ``model_share_cap_between`` (162 polled allocations outside,
+       worst 3.512%) and ``model_share_cap_between_dba3`` (none outside,
+       mean signed error -0.463 words) fail, known issues
    * - 31
      - When no due allocation of a class has a limit, the class weight
        is zero, the quantum becomes zero, every claim of the next job is
@@ -557,18 +564,19 @@ measures the case on the model, with its verdict.
        class with no weight keeps its quantum, the rounds make no moves,
        and pass 3 repeats the test on half of the deficit bound with the
        new quantum (sections "Pool and quanta" and "Pass 3").
-     - engine: ``top_share_mixed``. Rounds: ``model_share_classes`` (a
-       non-assured class with no saturated allocation on port 0) and
-       ``model_share_small_weight`` (a non-assured class that starts from
-       a quantum of zero)
-     - open in the engine, known issue. Rounds: the non-assured
-       allocation of ``model_share_small_weight`` gets its share, but the
-       test fails, known issue, because its best-effort allocations get
-       only one-word poll grants (911 outside 0.5%, worst 59.561%).
-       ``model_share_classes`` passes on port 0 and fails on port 1, known
-       issue: its best-effort allocations beside saturated non-assured
-       ones get only poll words, so 156 lie outside 0.5% (worst 61.727%)
-       and their reports wait up to 73 frames against 2P = 8
+     - engine: ``top_share_mixed``, ``top_share_classes`` (non-assured
+       and best-effort allocations mixed on ports 0 and 1). Rounds:
+       ``model_share_classes`` (a non-assured class with no saturated
+       allocation on port 0) and ``model_share_small_weight`` (a
+       non-assured class that starts from a quantum of zero)
+     - fails, known issues, with block and model in agreement on every
+       map. ``top_share_mixed`` and ``top_share_classes`` hold every
+       allocation within its bound but miss the mean signed error of the
+       allocations below 200 words (0.210 and 0.550 words against 0.1).
+       Rounds: ``model_share_small_weight`` passes, and its best-effort
+       class settles by its ideal of zero. ``model_share_classes`` holds
+       every allocation within its bound but misses the mean signed
+       error (0.225 words), known issue
    * - 32
      - With a DBA cycle of several frames, a group served earlier in the
        cycle is predicted capped and looks empty, so allocations move
@@ -584,12 +592,13 @@ measures the case on the model, with its verdict.
        ``model_share_mixed_dba4``, ``model_share_mixed_dba8``,
        ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
        ``model_share_max_above_dba5``
-     - open in the engine, both tests known issues. Rounds:
-       ``model_share_mixed_dba8`` passes (worst 0.150%).
-       ``model_share_mixed_dba4`` passes (worst 0.296%, reports served
-       within 3 frames against 2P = 4). ``model_share_max_above_dba3`` (4 outside, worst 0.561%),
-       ``_dba4`` (1 outside, worst 1.060%) and ``_dba5`` (5 outside, worst
-       0.800%) fail, known issues
+     - fails on the model, known issues. The engine tests pass,
+       ``top_share_mixed_dba4`` at 0.216% and ``top_share_mixed_dba8`` at
+       0.097%. Rounds: ``model_share_mixed_dba8`` passes (worst 0.150%).
+       ``model_share_mixed_dba4``, ``model_share_max_above_dba3``,
+       ``model_share_max_above_dba4`` and ``model_share_max_above_dba5``
+       hold every allocation within its bound but miss the mean signed
+       error (0.504, 0.358, -0.250 and -0.469 words), known issues
    * - 33
      - The move budget is measured with one quantum and spent with the
        next, so a third idle and a third demand-limited never settle
@@ -602,11 +611,15 @@ measures the case on the model, with its verdict.
        round.
      - engine: ``top_share_mixed``, ``top_share_on_off``. Rounds:
        ``model_share_mixed``, ``model_share_on_off``
-     - open in the engine, both tests known issues. Rounds:
-       ``model_share_mixed`` passes (worst 0.242%).
-       ``model_share_on_off`` fails, known issue: every allocation within
-       0.5% (worst 0.414%), but demand-limited reports served up to 5
-       frames after they were seen against 2P = 4
+     - fails, known issues, with block and model in agreement on every
+       map. ``top_share_mixed`` holds every allocation within its bound
+       but misses the mean signed error (0.210 words against 0.1), and
+       ``top_share_on_off`` has 2 allocations outside (0.540%, and 1.355
+       words below 200). Rounds: ``model_share_mixed`` misses the mean
+       signed error (0.153 words), and ``model_share_on_off`` holds
+       every allocation within its bound but serves demand-limited
+       reports up to 5 frames after they were seen against 2P = 4, known
+       issues
    * - 34
      - Balancing stops while two groups are still more than one claim
        apart (equal weights with two allocations idle: +0.59%).
@@ -617,8 +630,11 @@ measures the case on the model, with its verdict.
        its weight times the round's quantum.
      - engine: ``asg_share_random_vl``. Rounds:
        ``model_share_asg_share_random``, ``model_share_fair_share``
-     - open in the engine, known issue. Rounds: both pass (worst 0.371%
-       and 0.073%)
+     - fails, known issues. ``asg_share_random_vl`` has 9 allocations
+       outside 0.5% (worst 1.825%), none with an ideal of 200 words or
+       more. Rounds: ``model_share_asg_share_random`` (none outside,
+       mean signed error -0.123 words) and ``model_share_fair_share``
+       (127 polled allocations outside, worst 1.225%) fail, known issues
    * - 35
      - Capped grants are not bounded by the class words after a change
        of weights, so the guard lets them take the sharing reserve and
@@ -653,12 +669,17 @@ measures the case on the model, with its verdict.
        one step at a round start whose frame number is a multiple of the
        doubled ``P``, and falls only when every frame of the round would
        fit in half of its descriptors and bursts.
-     - engine: ``top_share_on_off``. Rounds: ``model_share_on_off``,
-       ``model_share_period_swing``
-     - open in the engine, known issue. Rounds: both fail, known issues.
-       ``model_share_on_off`` as in row 33. ``model_share_period_swing``
-       leaves 3.818% of the class words unused, 3 laps do not end and 1
-       allocation lies outside 0.5% (worst 0.526%)
+     - engine: ``top_share_on_off``, ``asg_period_vl`` and
+       ``top_rounds_p_change`` (P rising and falling). Rounds:
+       ``model_share_on_off``, ``model_share_period_swing``
+     - fails, known issues. ``asg_period_vl`` and
+       ``top_rounds_p_change`` pass. ``top_share_on_off`` has 2
+       allocations outside (0.540%, and 1.355 words below 200), with
+       block and model in agreement on every map. Rounds: both fail,
+       known issues. ``model_share_on_off`` as in row 33.
+       ``model_share_period_swing`` leaves 3.818% of the class words
+       unused, 3 laps do not end and 10 allocations lie outside their
+       bounds (worst 1.103%)
    * - 38
      - The sharing overhead reserve can be taken under one profile and
        released under another of the same ONU, so it wraps and empties
@@ -693,10 +714,11 @@ measures the case on the model, with its verdict.
        predecessor.
      - words left unused after the laps, printed and bounded below 1% of
        the class words by every ``model_share_*`` test
-     - open in the engine. Rounds: below 1% in every test except
-       ``model_share_heavy_na``, ``model_share_period_swing``,
-       ``model_share_assured_on_off`` and ``model_share_heavy_poll8``
-       (rows 71 and 72)
+     - fails, known issues. Rounds: below 1% in every test except
+       ``model_share_heavy_poll8`` (99.982%, row 53),
+       ``model_share_period_swing`` (3.818%) and
+       ``model_share_assured_on_off`` (1.642%, both row 72). Against the
+       engine, ``top_share_on_off`` leaves 0.656% unused
    * - 41
      - Capped loads that jitter from frame to frame keep the phases of
        light allocations moving.
@@ -706,8 +728,14 @@ measures the case on the model, with its verdict.
        fault, because they have no phases to move.
      - engine: ``top_share_mixed``, ``top_share_max_rate``. Rounds:
        ``model_share_max_rate``, ``model_share_capped_limited``
-     - open in the engine, both tests known issues. Rounds: both pass
-       (worst 0.260% and 0.380%)
+     - fails, known issues. ``top_share_max_rate`` passes (0.156%), and
+       ``top_share_mixed`` holds every allocation within its bound but
+       misses the mean signed error (0.210 words against 0.1), with
+       block and model in agreement on every map. Rounds:
+       ``model_share_max_rate`` (worst 0.141%) and
+       ``model_share_capped_limited`` (worst 0.157%) hold every
+       allocation within its bound but miss the mean signed error (0.208
+       and 0.153 words), known issues
    * - 42
      - The truncated fraction of each credit is not carried, so light
        weights in a class with few words are never credited.
@@ -719,11 +747,10 @@ measures the case on the model, with its verdict.
        words.
      - Rounds: ``model_share_weight_one_dba8``,
        ``model_share_small_weight``
-     - open in the engine, no engine test. Rounds:
-       ``model_share_weight_one_dba8`` passes (worst 0.150%). The
-       non-assured allocation of ``model_share_small_weight`` gets its
-       share, and the test fails on its best-effort allocations, which get
-       only poll grants (row 31)
+     - passes, no engine test. Rounds: ``model_share_weight_one_dba8``
+       (worst 0.150%) and ``model_share_small_weight`` pass. The dropped
+       remainder does not return while a class's pool stays below its
+       weight sum (row 79)
    * - 43
      - The text misstates the unit of the remainder and claims that
        every move lowers the sum of squared group weights.
@@ -761,11 +788,11 @@ Rows 50 to 53 come from the review of the rebuilt sharing rules
 with their fixes were written and put into the reference model, and run
 alone on the model over every share table in two attempts. The model
 missed the share figure in 8 of 16 tables on the second attempt, so the
-engine was not rebuilt, and rows 30 to 44 stay open under the phase groups
-that the engine still follows. The rounds of Sharing in rounds replace the
-fixed phases, and rows 50 to 53 give the rule of the rounds for each case
-and the ``model_share_*`` test that runs its table on the model. No engine
-test runs these tables. Rows 54 to 59 were found in the area work, where every
+engine was not rebuilt on them. The rounds of Sharing in rounds replace the
+fixed phases in the document, the model and the engine, and rows 50 to 53
+give the rule of the rounds for each case, the ``model_share_*`` test that
+runs its table on the model and the unit tests of the engine that cover
+it. No engine test runs these tables. Rows 54 to 59 were found in the area work, where every
 unit moved to one pipeline shared by the four ports. Rows 60, 61 and 64
 were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
@@ -796,13 +823,17 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        excess rate within its limit in every frame and charged once in the
        round's pool, and a demand-limited entry is credited its limit
        (section "Pass 2 sharing terms"), which removes the fault.
-     - Rounds: ``model_share_capped_limited`` (that allocation beside
-       demand-limited and capped ones, every capped allocation held within
-       0.5% of its cap and every demand-limited report served within 2P
-       frames)
-     - open in the engine, no engine test. Rounds: passes (worst 0.380%,
-       0.321% of the class words unused, reports served within 7 frames
-       against 2P = 8)
+     - engine: ``asg_every_vl`` (a capped allocation in the every-frame
+       set beside a lap, records against the model). Rounds:
+       ``model_share_capped_limited`` (that allocation beside
+       demand-limited and capped ones, every capped allocation held
+       within 0.5% of its cap and every demand-limited report served
+       within 2P frames)
+     - fails, known issue. ``asg_every_vl`` passes. Rounds:
+       ``model_share_capped_limited`` holds every allocation within its
+       bound (worst 0.157%, 0.321% of the class words unused, reports
+       served within 7 frames against 2P = 8) but misses the mean signed
+       error (0.153 words)
    * - 51
      - With a 200-word maximum above every share, every saturated
        allocation has its room as its limit and is eligible every frame,
@@ -816,15 +847,17 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        (``BIG``), and pass 3 does not repeat that test with the new
        quantum, so that a maximum a little above every share leaves most
        entries in the lap.
-     - Rounds: ``model_share_max_above`` (DBA cycle 1),
+     - engine: ``asg_every_vl`` (a large non-assured allocation in the
+       every-frame set, records against the model). Rounds:
+       ``model_share_max_above`` (DBA cycle 1),
        ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
-       ``model_share_max_above_dba5``, each counting the laps that did not
-       end in place of the phase slips
-     - open in the engine, no engine test. Rounds: every lap ends in all
-       four. ``model_share_max_above`` passes (worst 0.000%). At DBA
-       cycles 3, 4 and 5 the tests fail, known issues, with 4 (worst
-       0.561%), 1 (worst 1.060%) and 5 (worst 0.800%) allocations outside
-       0.5%
+       ``model_share_max_above_dba5``, each counting the laps that did
+       not end in place of the phase slips
+     - fails, known issues. ``asg_every_vl`` passes. Rounds: every lap
+       ends in all four. ``model_share_max_above`` passes (worst
+       0.000%). At DBA cycles 3, 4 and 5 every allocation is within its
+       bound, but the mean signed error is missed (0.358, -0.250 and
+       -0.469 words), known issues
    * - 52
      - A quantum of 0.3 word kept as 16.16 becomes 76/256 in the 16.8
        deficit for weight 1 and loses 1.6 words over a 512-frame window.
@@ -837,10 +870,11 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - Rounds: ``model_share_weight_one_dba8`` (weight 1 on every odd
        index, DBA cycle 8), and ``model_rounds_vl``, which checks the
        divider against the division operator
-     - open in the engine, no engine test. Rounds: both pass
-       (``model_share_weight_one_dba8`` worst 0.150%). No test follows the
-       dropped remainder over many frames, but the words left unused are
-       bounded in every ``model_share_*`` test
+     - passes, no engine test. Rounds: ``model_share_weight_one_dba8``
+       (worst 0.150%) and ``model_rounds_vl`` pass. No test follows the
+       dropped remainder over many frames, and ``asg_remainder_vl``
+       shows that it never returns while a class's pool stays below its
+       weight sum (row 79)
    * - 53
      - With 448 fixed grants the period is 16, and a weight-255
        allocation among 575 of weight 1 would bank 69,120 words before its
@@ -850,15 +884,22 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        bound is served in every frame, and the period choice counts it.
        The rounds keep this rule: an entry whose round credit reaches half
        of the deficit bound is ``BIG`` and is served in every frame.
-     - Rounds: ``model_share_heavy`` (that table, the weight raised to
-       255 by a commit after 12 frames, no deficit allowed at its bound)
-       and ``model_share_heavy_poll8`` (the same with polls every 8
-       frames)
-     - open in the engine, no engine test. Rounds:
-       ``model_share_heavy`` passes (worst 0.030%, no deficit at its
-       bound). ``model_share_heavy_poll8`` fails, known issue: the polls
-       take every spare descriptor, 99.982% of the class words are unused
-       and 8 laps do not end
+     - engine: ``asg_bound_vl`` (a large credit held below the bound
+       with the bound assertion on) and ``asg_random_commit_vl`` (the
+       same assertion across a commit). Rounds: ``model_share_heavy``
+       (that table, the weight raised to 255 by a commit after 12
+       frames, no deficit allowed at its bound) and
+       ``model_share_heavy_poll8`` (the same with polls every 8 frames)
+     - fails, known issues. ``asg_bound_vl`` passes.
+       ``asg_random_commit_vl`` fails with seed 3, engine and model
+       alike: the first rounds after the commit classify with the
+       best-effort quantum of the small table, and unpaid limited
+       entries are credited again in every round because the half-bound
+       test comes after the limited cases, so two credits reach the
+       bound. Rounds: ``model_share_heavy`` passes (worst 0.077%, no
+       deficit at its bound). ``model_share_heavy_poll8`` fails: the
+       polls take every spare descriptor, 99.982% of the class words are
+       unused and 8 laps do not end
    * - 54
      - Four aligned ports replay 512-descriptor maps through one shared
        pipeline that ends after the next frame start, where one port flips
@@ -1109,9 +1150,9 @@ phases (Sharing in rounds). The reviewer had only the requirements and the
 plan, and ran the rules on a scratch model of the lap outside the project:
 a 1,024-entry best-effort table with random weights from 1 to 255, a
 one-frame DBA cycle, ``P`` = 4 and overheads of 8 words. Every fix is in
-Sharing in rounds and in the rounds mode of the reference model. The engine
-still follows the phase groups, so each row is open in the engine, and the
-named ``model_share_*`` tests measure the rule on the model only.
+Sharing in rounds, in the rounds mode of the reference model and in the
+engine. Each row names the ``model_share_*`` tests that measure the rule on
+the model and the engine tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -1135,11 +1176,16 @@ named ``model_share_*`` tests measure the rule on the model only.
        one overhead per frame is kept for a split. The remainder of the
        division is dropped (Sharing in rounds, sections "Pool and quanta"
        and "Round words").
-     - ``model_share_fair_share_random``, which counts the laps that did
+     - engine: ``top_fair_share_random``. Rounds:
+       ``model_share_fair_share_random``, which counts the laps that did
        not end and the words left unused
-     - open in the engine. Rounds: fails, known issue. Every lap ends and
-       0.705% of the class words are unused, but 4 allocations lie
-       outside 0.5% (worst 0.689%), beside 16 whole-word exceptions
+     - fails, known issue. ``top_fair_share_random`` holds every
+       allocation within its bound (worst 0.263%) but misses the mean
+       signed error of the 47 allocations below 200 words (-0.178 words
+       against 0.1), with block and model in agreement on every map.
+       Rounds: ``model_share_fair_share_random`` passes. Every lap ends,
+       0.705% of the class words are unused and the worst allocation
+       lies 0.321% from its ideal
    * - 70
      - Caps were tested against a round's credit. With a one-frame DBA
        cycle and P = 4, an allocation of weight 200 with 150 words of
@@ -1151,10 +1197,13 @@ named ``model_share_*`` tests measure the rule on the model only.
        share of one frame. One whose round credit exceeds its DBA-cycle
        room is credited a P-th of the credit in every frame and granted
        within its maximum and room (section "Pass 2 sharing terms").
-     - ``model_share_cap_between``, ``model_share_cap_between_dba3``
-     - open in the engine. Rounds: both fail, known issues, with 3
-       allocations outside 0.5% at DBA cycle 1 (worst 1.500%) and 6 at
-       DBA cycle 3 (worst 0.565%)
+     - engine: ``asg_every_vl`` (a capped allocation in the every-frame
+       set). Rounds: ``model_share_cap_between``,
+       ``model_share_cap_between_dba3``
+     - fails, known issues. ``asg_every_vl`` passes. Rounds:
+       ``model_share_cap_between`` has 162 polled allocations outside
+       their bounds (worst 3.512%), and ``model_share_cap_between_dba3``
+       has none outside but misses the mean signed error (-0.463 words)
    * - 71
      - Every-frame grants were left out of the round's words and charged
        again. Four non-assured allocations of weight 100 with credits above
@@ -1166,14 +1215,16 @@ named ``model_share_*`` tests measure the rule on the model only.
      - The round's words count the every-frame grants, allocations with
        large credits stay in the weight sum, and each capped allocation is
        charged once, by what it takes in the round.
-     - ``model_share_heavy_na``, ``model_share_capped_limited``, which
-       print and bound the words left unused
-     - open in the engine. Rounds: ``model_share_capped_limited`` passes
-       (worst 0.380%, 0.321% unused). ``model_share_heavy_na`` fails,
-       known issue: beside four demand-limited non-assured allocations
-       with large credits, 0.638% of the class words are unused and 14
-       best-effort allocations lie outside 0.5% (worst 1.463%), each
-       within one word of an ideal below 200 words
+     - engine: ``asg_every_vl`` (a large non-assured allocation in the
+       every-frame set). Rounds: ``model_share_heavy_na``,
+       ``model_share_capped_limited``, which print and bound the words
+       left unused
+     - fails, known issues. ``asg_every_vl`` passes. Rounds:
+       ``model_share_capped_limited`` leaves 0.321% of the class words
+       unused and holds every allocation within its bound, but misses
+       the mean signed error (0.153 words). ``model_share_heavy_na``
+       leaves 0.638% unused, and 311 polled allocations lie outside
+       their bounds (worst 3.184%)
    * - 72
      - A round with fewer words than the last left its tail unpaid. A
        10,000-word ranging window in the last round of a share window left
@@ -1186,14 +1237,17 @@ named ``model_share_*`` tests measure the rule on the model only.
        of the words that the lap expected spreads the shortfall over the
        unpaid allocations in proportion to their wants (section "Shortfall
        spread").
-     - ``model_share_ranging``, ``model_share_period_swing``,
+     - engine: ``asg_spread_vl`` (a shortfall spread),
+       ``asg_period_vl``, ``top_rounds_p_change`` (P falling and rising)
+       and ``top_rounds_window_hold`` (windows taken at a round start).
+       Rounds: ``model_share_ranging``, ``model_share_period_swing``,
        ``model_share_assured_on_off``
-     - open in the engine. Rounds: ``model_share_ranging`` passes (worst
-       0.455%, 0.476% unused). ``model_share_period_swing`` fails, known
-       issue: 3.818% of the class words unused, 3 laps not ended and 1
-       allocation outside 0.5% (worst 0.526%).
-       ``model_share_assured_on_off`` fails, known issue: 1.642% unused
-       and 15 allocations outside 0.5% (worst 6.297%)
+     - fails, known issues. The four engine tests pass. Rounds:
+       ``model_share_ranging`` passes (worst 0.213%, 0.476% unused).
+       ``model_share_period_swing`` leaves 3.818% of the class words
+       unused, 3 laps do not end and 10 allocations lie outside their
+       bounds (worst 1.103%). ``model_share_assured_on_off`` leaves
+       1.642% unused with 8 allocations outside
    * - 73
      - A 16.8 quantum overflowed for a small weight sum. With a one-frame
        DBA cycle and P = 4, one saturated non-assured allocation of weight
@@ -1206,30 +1260,12 @@ named ``model_share_*`` tests measure the rule on the model only.
      - ``model_share_small_weight``, which also checks that best effort
        takes at most 0.5% of the sharing words while the non-assured
        allocation is below its cap
-     - open in the engine. Rounds: the non-assured allocation gets its
-       share and no deficit reaches its bound, but the test fails, known
-       issue, because the best-effort allocations get only one-word poll
-       grants (911 outside 0.5%, worst 59.561%)
+     - passes, no engine test. Rounds: in ``model_share_small_weight``
+       the non-assured allocation gets its share, no deficit reaches its
+       bound, and the best-effort class settles by its ideal of zero
 
 Report rate and the aging sweep
-========================
-
-Rounds in the engine
-====================
-
-Rows 78 and 79 were found while the rounds were built into the engine and
-its unit tests compared every record with the reference model.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 32 8 30 14 12
-
-   * - Row
-     - Failing case
-     - Severity
-     - Fix or reason for none
-     - Covering test or run
-     - Status
+===============================
 
 Row 74 was found when a lone port's status stream was brought to the rates
 of the interface specification. The plan gave the aging sweep idle slots
@@ -1247,7 +1283,7 @@ history needs every entry visited within 12 frames.
      - Fix or reason for none
      - Covering test or run
      - Status
-   * - 78
+   * - 74
      - A lone port offered a report in every cycle. A sweep visit that
        had waited 7 periods of 32 cycles went ahead of the reports, one
        slot in 256 cycles, so ``top_cl_status_lone`` took 0.499 reports
@@ -1290,7 +1326,7 @@ separate review.
      - Fix or reason for none
      - Covering test or run
      - Status
-   * - 79
+   * - 75
      - One copy of the replay fields per port, loaded at the flip, is
        wrong for a replay that runs past the flip. In the case of row 15,
        port 3's last old-bank replay ends about 2,000 cycles after CO(n),
@@ -1326,8 +1362,24 @@ separate review.
        and commit, Post-commit copy, states the delay.
      - ``csr_copywrite_vl``, ``csr_small_copywrite_iv``
      - passes
-=======
-   * - 74
+
+Rounds in the engine
+====================
+
+Rows 78 and 79 were found while the rounds were built into the engine and
+its unit tests compared every record with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 78
      - The Sharing in rounds document said that a late round never changes
        ``P`` and that the fall waits for a round start on time, but its own
        round-start rule tests only the alignment of the frame number. After
@@ -1342,7 +1394,7 @@ separate review.
      - ``asg_random_vl``, whose bank changes start late rounds compared
        with the model
      - passes
-   * - 75
+   * - 79
      - A class whose pool is below its weight sum gets nothing. With 400
        non-assured allocations of weight 255 sharing 390 words in rounds of
        one frame, the pool is 99,840 in 1/256 word against a weight sum of
