@@ -36,8 +36,8 @@ Documents
      - the four passes, sharing, service period and grant records
    * - `Sharing in rounds <rounds.rst>`_
      - the rounds, the lap over the ONUs and the every-frame set that
-       replace the phase groups, held by the reference model's rounds mode
-       until the engine follows them
+       replace the phase groups, followed by the engine and the reference
+       model
    * - `Burst planning <planning.rst>`_
      - anchor clusters, regular bursts, obstacles and quiet windows
    * - `Quiet windows and PLOAM requests <quiet_windows.rst>`_

@@ -21,9 +21,9 @@ Each row below names the registered tests that cover a case, under their
 names in the test tables, and their status. A status is "passes" when the
 tests pass in ``make test`` and "known issue" when a test fails and is
 listed as one. Where no test covers a case, the row says so. The rules of
-Sharing in rounds are measured on the reference model only, by the
-``model_share_*`` tests, because the engine of this release still shares
-by the phase groups of the Assignment document.
+Sharing in rounds are measured on the engine by the top-level share tests
+and the ``asg_*`` unit tests, and on the reference model alone by the
+``model_share_*`` tests.
 
 Registered tests
 ================
@@ -1214,29 +1214,15 @@ rounds on the model.
      - lr_bpl, lr_tln, top
      - passes
 
-In ``make test`` on this release, ``asg_share_random_vl`` misses 0.5% for
-14 of its 1,024 saturated allocations, by at most 2.33 words. The worst is
-2.732% (weight 2, 35 words against 36.0). Where the ideal share over 64
-frames is 200 words or more, one allocation lies outside (0.510%), and
-where it is 1,000 words or more the worst error is 0.151%. An allocation's
-words over a window can differ from its credit by up to two words
-(Assignment, section "Phase balancing"). ``asg_share_mixed_vl`` keeps all
-338 saturated allocations within 0.5% (worst 0.490%), and the phases stop
-moving in frame 15 of a 24-frame warm-up.
-
-``top_fair_share_random`` and the top-level share tests of mixed demand
-fail with the block and the model in agreement (see the Targets table). In
-``top_fair_share_random`` the service period now stays at 8 once it has
-grown, and the phase groups balance to within 0.1%. The period grows from 4
-to 8 in the job of frame 22, so phases still move during the first frames
-of the 64-frame window that follows the 24-frame warm-up. The worst
-allocation (weight 4, ideal 70.4 words) moved in frame 30 and was served 7
-times in the window instead of 8. A model trace of the 24-frame run shows
-the balance fields of the port state constant from frame 31 to frame 89,
-so no phase moved in that stretch. With a 40-frame warm-up (``+warm=40``,
-run by hand) 20 allocations still miss 0.5%, the worst by 9.1% (16 words
-against an ideal of 17.6), because an allocation's words over a window can
-differ from its credit by up to two words.
+The share figures of this release, measured against the engine in rounds
+with block and model in agreement on every map, are in the Targets table
+below and in the README. ``top_fair_share_random``, ``top_share_mixed`` and
+``top_share_classes`` hold every allocation within its bound and miss only
+the mean signed error of the allocations below 200 words, and
+``top_share_on_off`` puts two allocations outside. An allocation is paid
+whole words from a deficit that keeps its fraction, so its words over a
+window can differ from its credits by up to one word at each end of the
+window (Sharing in rounds).
 
 ``top_tme_step`` checks the bounds of Traffic monitoring, section
 "Following a step", with a probe of 50 words in every frame. The grant
@@ -1281,17 +1267,16 @@ was not run on this release.
        exactly by the model
      - ``top_fair_share``
      - ``make test``
-     - met with weights 10 and 1 by index half (worst error 0.376%) and
-       weights 1 to 8 by index (worst error 0.223%), against the exact
-       weighted max-min ideal
+     - met against the engine in rounds, worst error 0.193% with
+       index-patterned weights, against the exact weighted max-min ideal
    * - The same share target with random weights from 1 to 255 on one
        port
      - ``top_fair_share_random``
      - ``make test``
-     - missed, known issue. The worst error is 13.4% (an allocation
-       whose ideal is 70.4 words), and 21 of the 1,024 allocations are
-       outside 0.5%. The service period settles at 8 and the phase groups
-       weigh 16,450 to 16,460. The model predicts the same on every map
+     - missed, known issue. Every allocation is within its bound (worst
+       0.263% from 200 words of ideal, 0.712 words below), but the mean
+       signed error of the 47 allocations below 200 words is -0.178 words
+       against 0.1. The model predicts the same on every map
    * - The same share target with random weights, a third of the
        allocations idle and a third demand-limited or on-off, DBA cycles of
        1, 4 and 8 frames, and mixed classes
@@ -1299,26 +1284,28 @@ was not run on this release.
        ``top_share_mixed_dba8``, ``top_share_classes``,
        ``top_share_on_off``
      - ``make test``
-     - missed, known issue, with block and model in agreement on every
-       map. Worst errors of every saturated allocation in the CI run:
-       6.73% (8 outside 0.5%), 0.576% (65 outside, DBA cycle 4), 0.654%
-       (3 outside, DBA cycle 8), 13.3% (32 outside, on-off traffic) and
-       75.0% (338 outside, ``top_share_max_rate``); in
-       ``top_share_classes`` the best-effort class of port 1 receives only
-       poll words
+     - with block and model in agreement on every map, the DBA-cycle 4
+       and 8 tables (0.216% and 0.097%) and ``top_share_max_rate``
+       (0.156%) meet the target; ``top_share_mixed`` and
+       ``top_share_classes`` miss only the mean signed error below 200
+       words (0.210 and 0.550 words), and ``top_share_on_off`` puts two
+       allocations outside (0.540% and 1.355 words), known issues; in
+       ``top_share_classes`` the best-effort class of port 1 takes no
+       sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
      - the 28 ``model_share_*`` tests
      - ``make test``
-     - 13 pass and 15 fail as known issues, with the figures of section
-       "Reference model" above. The engine does not follow these rules yet
+     - 9 pass and 19 fail as known issues under the verdict of the
+       rounds, with the figures of the reference model guide, section
+       "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 178,576 standard cells and 315 macros with
-       every unit present, in the last run of this release. No
-       per-allocation flop array was found
+     - missed, known issue. 157,513 standard cells and 276 macros with
+       every unit present, in the run of this release. No per-allocation
+       flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing report
