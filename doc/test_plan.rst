@@ -850,7 +850,9 @@ checks the timeline and the events of every configured port (section
    * - ``top_cl_barrier_release``
      - the last port's queued job dropped by an early cut-off while its
        ingest FIFO is full behind its barrier
-     - passes
+     - known issue: the barrier is released and the maps match the model,
+       but the flooded port takes 998 records in the 4,000 cycles after
+       the drop against the 1,000 of one record in four cycles
    * - ``top_cl_standby_stall``
      - the old fallback map held in emission across a flip, the commit
        held in its copy phase, then a second commit

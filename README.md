@@ -226,6 +226,13 @@ tasks, on the shared machine at the load given in the table.
   bound. Seeds 3, 9, 10 and 12 of the first 15 fail, each with the model at the bound in the
   failing job and a pool far below zero. A fix needs a change of the document and the model.
   `asg_random_vl` resets the block after its opening, so it does not reach this case.
+- `top_cl_barrier_release` fails: after the early cut-off drops the last port's queued job, the
+  barrier is released and every map matches the model, but the flooded port takes 998 records in
+  the 4,000 cycles after the drop, where one record in four cycles for each of four busy ports
+  (interface specification, Performance) gives 1,000. On the RTL before the engine in rounds the
+  same test took 1,001, so the count sits on the bound and moves with the traffic of the other
+  three ports, which the rounds changed. The rate of four busy ports is not otherwise short
+  (`top_cl_status_all` 0.251 to 0.252 per port).
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
