@@ -135,9 +135,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,005 of 4,006 (100.0%), branches 1,862 of 1,874 (99.4%), 44 of 44 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 498.9 s (270 CPU s, 2 make jobs) for the top-level image of the core and window tests, with the load average of the 8-core machine at 47 to 49; 288 to 452 s for the other three top-level images and 304 s or less for every other image | `make test COVERAGE=1` (one test per image, `JOBS=3`) |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 545 s in `make formal JOBS=4` at a load of 41 to 68 on 8 cores, all of it set by the `lr_map` proof, whose longest task took 9 min 4 s (2,196 s in CI before the split) | `make formal` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,390 of 4,393 (99.9%), branches 2,065 of 2,082 (99.2%), 43 of 43 cover points hit | `make coverage` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 542.9 s (244 CPU s, 2 make jobs) for the top-level image of the core and window tests in `bash .ci/run`, with lint, elaboration, the proofs and the mutants beside it (load average up to 21 on 8 cores); 507 to 519 s for the other three top-level images | `make test COVERAGE=1` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 658 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 157,513 with 276 macros (known issue; 179,149 in the previous release) | `make synth` |
@@ -148,16 +148,14 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
-release's RTL; the target fails because the count is over its limit. The test, coverage and
-mutant figures come from `bash .ci/run` on a clean clone of this release before its top-level
-tests were compiled into four images and before the emission proof was split, with an empty HOME:
-it passed in 2,196 s (224 tests run, 200 passed, 0 failed, 24 known issues failing), with
-`make test COVERAGE=1` taking 1,649 s, `make formal` 2,196 s and `make mutants` 1,614 s beside it,
-on the 8-core build machine with no other work for all but its last 8 minutes. The compile
-figure comes from a run of one test for each Verilator image with no compiler cache, on the build
-machine shared with other work, which the build guide describes (section "Top-level images").
-The proof figures come from a later `make formal JOBS=4` run with the emission proof split into
-tasks, on the shared machine at the load given in the table.
+release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
+mutant figures come from `bash .ci/run` on a clean clone of this release's RTL and tests, with an
+empty HOME and an empty compiler cache and nothing else on the 8-core build machine: 245 tests
+ran, 218 passed, 0 failed and 27 known issues failed, in 1,616 s for `make test COVERAGE=1`, with
+`make formal` (658 s), `make mutants` (1,361 s), `make lint` (69 s) and `make elab` (66 s) beside
+it, 1,618 s in all. That run stopped at `make coverage`, because one coverage exclusion still named
+the line of `lr_asg.v` where its text stood before the engine moved to rounds; with the exclusion
+moved to its new line, the coverage report of the same data meets every target (results table).
 
 ## Known issues
 
@@ -278,16 +276,10 @@ tasks, on the shared machine at the load given in the table.
   and no `make longrun` ran on this release's RTL, whose engine now shares in rounds and whose
   configuration sits in a RAM, because the layout, gate-level and long runs each need the machine
   with no other large build beside it.
-- CI time: `bash .ci/run` passed in 2,196 s, over the half-hour aim, after the second attempt at
-  it. Each testbench configuration is compiled once and its tests run from that image, the
-  longest first, and the proofs and mutants run beside the test run. The `lr_map` emission proof
-  (`lr_map_emit_bmc20.sby`, depth 20) set the time of that run. It is now split into parallel
-  tasks and took 545 s for the whole `make formal` set on its own. The top-level share tests, which
-  each take one 64-DBA-cycle window, were not split. The coverage image of the whole top-level
-  testbench took 1,158 s on a cold compiler cache beside other builds, close to the 1,200 s limit
-  of a compile, so the top-level tests now compile into four images of a few test groups each,
-  the slowest in 498.9 s (results table). `bash .ci/run` has not been run since these changes, so
-  its time with them is not known.
+- CI time: `bash .ci/run` ran in 1,618 s, inside the half hour, on this release's RTL and tests
+  from an empty compiler cache, with the slowest compile at 542.9 s of its 1,200 s limit (results
+  table). The run after the exclusion was moved to its new line was not repeated, so the whole
+  run has not yet passed end to end on the final tree; the landing run is the first to do so.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
