@@ -10,9 +10,9 @@ The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are
 
 Writes to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. Reads of them take exactly one wait state, so PREADY rises in the second access cycle. The shadowed registers (CAPACITY to TM_HIGH) and CLUSTER01 to CLUSTER67 return the value held in the setup cycle, because they are read from the configuration RAM in that cycle, and every other register returns the value held in the first access cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
-Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
+Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window reads of a port wait while that port's post-commit copy runs, and writes complete at once with PSLVERR because the commit is still pending. A table write completes one cycle after its grant and a table read two cycles after it.
 
-An access that completes with PSLVERR changes nothing. Writes that lr_csr itself rejects complete in the first access cycle, reads of the register block that it rejects take the same wait state as any register read, and the read data of an errored read is zero.
+An access that completes with PSLVERR changes nothing. Writes that lr_csr itself rejects complete in the first access cycle, reads of the register block that it rejects take the same wait state as any register read and accesses to a table or counter window that it rejects complete in the first access cycle, and the read data of an errored read is zero.
 
 Unit registers
 --------------
@@ -434,7 +434,7 @@ When an admitted commit's fallback-build job has been planned, lr_bpl reports th
 * a COMMIT write that completes in the cycle of a boundary FS is accepted normally, and its flip comes at a later boundary, after its scan and fallback build;
 * the job started by the flip FS already uses the new configuration, and the new DBA cycle length counts from that FS.
 
-The frame state of a port changes at every FS. In the cycle after the FS, the frame number is one higher (the first FS after reset begins frame 1), the frame index is 0 at a boundary and one higher otherwise, and the DBA cycle tag (the DBA cycle count modulo 16) is one higher at a boundary. The first FS after reset is always a boundary. The frame index uses the DBA cycle length of the active configuration, which is 1 after reset.
+The frame state of a port changes at every FS. FRAME and BANK take their new values at the first rising edge after the one that samples frame_start, so a read whose first access cycle starts at that edge or later returns them. The frame number is then one higher (the first FS after reset begins frame 1), the frame index is 0 at a boundary and one higher otherwise, and the DBA cycle tag (the DBA cycle count modulo 16) is one higher at a boundary. The first FS after reset is always a boundary. The frame index uses the DBA cycle length of the active configuration, which is 1 after reset.
 
 The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after the flip FS. A rejection raises LR_EV_COMMIT_REJECT in the cycle that COMMIT_STATUS shows the result.
 

@@ -162,7 +162,9 @@ Concurrent requests
      - They are dropped and set the overflow flag. The read makes room from
        the next cycle.
    * - Records offered while EVENT_EN changes at a flip
-     - The enables of the bank active in the cycle of the offer apply.
+     - Either bank's EVENT_EN may apply to a record whose cause precedes or
+       is the flip FS, and the order is free. A record whose cause follows
+       the flip FS meets the new bank's.
 
 Unit register bus
 -----------------

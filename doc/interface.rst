@@ -177,7 +177,9 @@ of wait states with ``pready`` low. Writes to the registers that the
 register file holds complete without wait states, and reads of them take
 exactly one wait state (Configuration and commit, APB interface). Accesses to the
 registers of the quiet-window and event-queue units and to the counter
-window wait until that unit answers. Table accesses wait while the table
+window wait until that unit answers. PREADY rises by the fourth access
+cycle for a quiet-window or event-queue register and, after initialization,
+by the eighth for a counter. Table accesses wait while the table
 slice is busy, as `Concurrent requests`_ describes. ``pslverr`` is valid only in the cycle
 in which ``pready`` is high. The address map, the reset values, the write
 strobes and the cases that end in ``pslverr`` are given in `Registers`_.
@@ -374,8 +376,16 @@ following:
   allowed and produces fallback maps.
 * The phases of the four ports are arbitrary.
 * The receiver wrapper accepts the timeline events of the map used for
-  frame n+1 before ``cutoff`` (n+1). The replay of a cut-off can then
-  always finish before the next one.
+  frame n+1 before ``cutoff`` (n+1).
+* ``cutoff`` (n+1) follows ``cutoff`` (n) by at least
+  4 x (2,048 + NGRANT) + NALLOC + 100 cycles (11,364 cycles at the
+  default sizes), so that the replay of a cut-off ends before the next one
+  whatever the status traffic. The replay waits until the records ahead of
+  its CO barrier have been applied. A full ingest queue of 2,048 entries
+  takes up to 8,192 cycles at one report in four cycles with four busy
+  ports, the grant updates of the replay up to 4 x NGRANT more, and a
+  pass 1 that holds the report slice up to NALLOC + 100. A 125-us frame of
+  50,000 cycles meets this with a wide margin.
 * The downstream framer discards at its cut-off a map whose end-of-map it
   has not accepted, and neither framer makes the grant stream wait on the
   status stream.

@@ -214,9 +214,12 @@ record of size zero, with every entry field zero and last set.
 
 ``map_replay_busy[p]`` is high from the cycle in which ``co[p]`` is high until
 the cycle in which the last replay record is accepted. The replay of a
-cut-off must end before the next cut-off of its port. If it has not, the next
-replay is queued behind it, and a third cut-off in that state is not
-supported.
+cut-off ends before the next cut-off of its port when the two cut-offs are at
+least 4 x (2,048 + NGRANT) + NALLOC + 100 cycles apart (11,364 cycles at the
+default sizes), the distance that the interface specification asks of the
+framers (section "Requirements on the framers"). If a replay has not
+ended at the next cut-off, the next replay is queued behind it, and a third
+cut-off in that state is not supported.
 
 The ports also share one replay reader, which serves the ports round robin
 like the emission reader. The region RAM of a port takes one access per

@@ -76,7 +76,11 @@ QW_LEVEL and PLOAM_LEVEL count the requests held in the port's queues,
 whatever their state, and a push counts from its done pulse on the unit
 register bus. QW_TAKEN and PLOAM_TAKEN count the requests that a job has taken
 and that wait for the port's cut-off. A read returns the counts of the cycle
-in which lr_csr forwards the access.
+in which lr_csr forwards the access. A read that completes between FS(n) and
+the first descriptor of M(n+1), or CO(n) if that comes first, may show each
+field before or after the job of FS(n) takes its requests, and a read within
+8 cycles after CO(n) before or after that cut-off's removals. The order is
+free.
 
 .. list-table:: PSLVERR cases
    :header-rows: 1

@@ -209,7 +209,8 @@ next round start uses ``XF`` and ``XH`` of the state that it applies, so the
 measurement comes from the used maps of the round.
 
 In pass 3, an entry is a lap member when it is a sharing entry with ``L``
-above zero and ``KIND`` neither ``CAP`` nor ``BIG``. In visiting order:
+above zero and ``KIND``, after the ``BIG`` test of pass 3, neither ``CAP``
+nor ``BIG``. In visiting order:
 
 .. code-block:: text
 
@@ -852,7 +853,7 @@ Field         Value
 ``ACC``       ``ACC0 + EXG``, zero for an invalid entry
 ``TAG``       ``t``
 ``AGE``       as in the Assignment document
-``KIND``      the kind of the entry as decided in pass 2 of a round's first
+``KIND``      the kind of the entry after pass 3 of a round's first
               job, ``st.KIND`` otherwise, ``NONE`` for an entry that is not
               a sharing entry
 ``LIM``       ``LM`` of a ``LAP`` or ``CAP`` entry in a round's first job,
