@@ -1728,7 +1728,7 @@ unreachable.
    * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
      - an anchored grant has a share of zero words in one of its eighths
      - an lr_bpl case with a spread allocation whose fixed rate is below its spread
-   * - ``lr_csr_scan.v`` lines 256, 461, 495 and 506, ``?:`` true arms
+   * - ``lr_csr_scan.v`` lines 258, 463, 497 and 508, ``?:`` true arms
      - an anchor length, the admission total, the load sum and a cluster length saturate
      - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
    * - ``lr_rpt_update.v`` line 97, ``else``

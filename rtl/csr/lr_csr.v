@@ -2,7 +2,9 @@
 module lr_csr #(
     parameter integer NPORT  = 4,
     parameter integer NALLOC = 1024,
-    parameter integer NONU   = 256
+    parameter integer NONU   = 256,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256
 ) (
     clk,
     rst_n,
@@ -622,7 +624,9 @@ module lr_csr #(
 
   lr_csr_scan #(
       .NALLOC(NALLOC),
-      .NONU  (NONU)
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
   ) u_scan (
       .clk(clk),
       .rst_n(rst_n),
@@ -717,7 +721,9 @@ module lr_csr #(
       wire copy_done;
 
       lr_csr_port #(
-          .NONU(NONU)
+          .NONU  (NONU),
+          .NGRANT(NGRANT),
+          .NBURST(NBURST)
       ) u_port (
           .clk(clk),
           .rst_n(rst_n),

@@ -1,6 +1,8 @@
 // Commit and frame state of one port
 module lr_csr_port #(
-    parameter integer NONU = 256
+    parameter integer NONU   = 256,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256
 ) (
     clk,
     rst_n,
@@ -51,9 +53,7 @@ module lr_csr_port #(
   `include "lr_csr_defs.vh"
 
   localparam [5:0] W_ONU_EN0 = LR_P_ONU_EN0[7:2];
-  localparam [2*LR_GCNT_W-1:0] ROOM_RESET = {
-    LR_CSR_MAX_BURSTS[LR_GCNT_W-1:0], LR_CSR_MAX_GRANTS[LR_GCNT_W-1:0]
-  };
+  localparam [2*LR_GCNT_W-1:0] ROOM_RESET = {NBURST[LR_GCNT_W-1:0], NGRANT[LR_GCNT_W-1:0]};
 
   // commit states, PHASE shows COPY_WAIT and COPY alike
   localparam [2:0] CS_IDLE = 3'd0;

@@ -1,7 +1,9 @@
 // Admission scan of a shadow slice
 module lr_csr_scan #(
     parameter integer NALLOC = 1024,
-    parameter integer NONU   = 256
+    parameter integer NONU   = 256,
+    parameter integer NGRANT = 512,
+    parameter integer NBURST = 256
 ) (
     clk,
     rst_n,
@@ -428,8 +430,8 @@ module lr_csr_scan #(
   // The room fits LR_GCNT_W bits whenever the GRANTS and BURSTS rules pass,
   // and only an admitted result is taken. The borrow of each subtraction
   // is the rule.
-  wire [GCNT_W:0] grants_left = {1'b0, LR_CSR_MAX_GRANTS} - {1'b0, grants_used};
-  wire [GCNT_W:0] bursts_left = {1'b0, LR_CSR_MAX_BURSTS} - {1'b0, bursts_used};
+  wire [GCNT_W:0] grants_left = {1'b0, NGRANT[GCNT_W-1:0]} - {1'b0, grants_used};
+  wire [GCNT_W:0] bursts_left = {1'b0, NBURST[GCNT_W-1:0]} - {1'b0, bursts_used};
   wire [GCNT_W-1:0] room_grants = grants_left[GCNT_W-1:0];
   wire [GCNT_W-1:0] room_bursts = bursts_left[GCNT_W-1:0];
   wire room_unused = ^{room_grants[GCNT_W-1:LR_GCNT_W], room_bursts[GCNT_W-1:LR_GCNT_W]};

@@ -27,8 +27,6 @@ localparam [1:0] LR_CSR_RESULT_ADMITTED = 2'd1;
 localparam [1:0] LR_CSR_RESULT_REJECTED = 2'd2;
 
 // admission limits
-localparam [13:0] LR_CSR_MAX_GRANTS = 14'd512;
-localparam [13:0] LR_CSR_MAX_BURSTS = 14'd256;
 localparam [27:0] LR_CSR_EIGHTH_LIMIT = 28'd4860;
 localparam [15:0] LR_CSR_MAX_CAPACITY = 16'd38880;
 localparam [3:0] LR_CSR_MAX_DBA = 4'd8;

@@ -338,7 +338,9 @@ module lr_top #(
   lr_csr #(
       .NPORT (NPORT),
       .NALLOC(NALLOC),
-      .NONU  (NONU)
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_sync_n),
