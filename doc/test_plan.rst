@@ -214,6 +214,13 @@ Unit tests
        reads against the model, and (``csr_small_all_vl``) the four cases
        above in one run
      - passes
+   * - ``csr_reduced_limits_vl``, ``csr_reduced_limits_iv``
+     - lr_csr built with 64 descriptors and 32 bursts per map: the GRANTS
+       and BURSTS rules at each limit and one past it, 9 spread-8
+       allocations on 9 ONUs rejected by GRANTS and 4 by BURSTS, and the
+       room after reset and after each admitted commit, one burst with 15
+       assured ONUs and a spread-8 allocation
+     - passes
    * - ``evq_random_vl``, ``evq_random_iv``
      - random offers of every source and reads, with resets, against the
        queue model of the Event queue document

@@ -15,6 +15,13 @@ module lr_csr_tb;
   localparam integer NALLOC = 1024;
   localparam integer NONU = 256;
 `endif
+`ifdef CSR_TB_REDUCED
+  localparam integer NGRANT = 64;
+  localparam integer NBURST = 32;
+`else
+  localparam integer NGRANT = 512;
+  localparam integer NBURST = 256;
+`endif
   localparam integer NPORT = 4;
   localparam integer NREQ = LR_CFG_NREQ;
   localparam integer WATCHDOG = 3000000;
@@ -127,7 +134,9 @@ module lr_csr_tb;
   lr_csr #(
       .NPORT (NPORT),
       .NALLOC(NALLOC),
-      .NONU  (NONU)
+      .NONU  (NONU),
+      .NGRANT(NGRANT),
+      .NBURST(NBURST)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -333,8 +342,8 @@ module lr_csr_tb;
         m_clus[p][e] = 16'd0;
         m_onu[p][e]  = 32'd0;
       end
-      m_room_grants[p] = 512;
-      m_room_bursts[p] = 256;
+      m_room_grants[p] = NGRANT;
+      m_room_bursts[p] = NBURST;
       m_pend[p] = 1'b0;
       m_unsure[p] = 1'b0;
       m_copy[p] = 1'b0;
@@ -452,8 +461,8 @@ module lr_csr_tb;
     e_total[p] = (total > 65535) ? 65535 : int'(total);
     for (int e = 0; e < 8; e++) e_clus[p][e] = len[e][15:0];
     // the room that the table leaves for quiet windows
-    e_room_grants[p] = 512 - int'(grants) - clusters;
-    e_room_bursts[p] = 256 - int'(bursts) - clusters;
+    e_room_grants[p] = NGRANT - int'(grants) - clusters;
+    e_room_bursts[p] = NBURST - int'(bursts) - clusters;
     e_ok[p] = 0;
     e_index[p] = 0;
     if (first >= 0) begin
@@ -470,8 +479,8 @@ module lr_csr_tb;
         end
       end
       if (e_rule[p] == 0) begin
-        if (grants + clusters > 512) e_rule[p] = 8;
-        else if (bursts + clusters > 256) e_rule[p] = 9;
+        if (grants + clusters > NGRANT) e_rule[p] = 8;
+        else if (bursts + clusters > NBURST) e_rule[p] = 9;
         else e_ok[p] = 1;
       end
     end
@@ -1788,6 +1797,91 @@ module lr_csr_tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // test: descriptor and burst limits of a reduced build
+
+  // room of port p as lr_csr presents it to lr_qwn
+  task automatic check_room(input int p, input int grants, input int bursts, input string what);
+    int room_grants;
+    int room_bursts;
+    room_grants = int'(csr_room_grants[p*LR_GCNT_W+:LR_GCNT_W]);
+    room_bursts = int'(csr_room_bursts[p*LR_GCNT_W+:LR_GCNT_W]);
+    $display("limits: port %0d room %0d descriptors %0d bursts, %s", p, room_grants,
+             room_bursts, what);
+    tb_check(room_grants == grants && room_bursts == bursts,
+             $sformatf("port %0d room %0d %0d %s, expected %0d %0d", p, room_grants, room_bursts,
+                       what, grants, bursts));
+  endtask
+
+  // The cases count descriptors (G), bursts (B) and clusters (C) as the
+  // admission rules do, for NGRANT 64 and NBURST 32.
+  task automatic test_limits;
+    int p;
+    if (NGRANT != 64 || NBURST != 32 || NONU != 16 || NALLOC != 64) begin
+      tb_error($sformatf("limits: needs the reduced build, not NALLOC %0d NONU %0d NGRANT %0d NBURST %0d",
+                         NALLOC, NONU, NGRANT, NBURST));
+      return;
+    end
+    for (int q = 0; q < NPORT; q++) begin
+      fs_period[q] = 150 + q * 70;
+      fs_auto[q]   = 1;
+    end
+    // profile 2 has an overhead of 5
+    for (int q = 0; q < NPORT; q++) begin
+      wr(reg_addr(q, 0), 38880);
+      wr(reg_addr(q, 4), 32'h0000_0302);
+    end
+
+    $display("limits: room after reset");
+    for (int q = 0; q < NPORT; q++) check_room(q, 64, 32, "after reset");
+
+    $display("limits: rule GRANTS");
+    p = 0;
+    // 9 spread-8 allocations on 9 ONUs: G + C = 81 + 8 = 89
+    fill_spread(p, 9, 3);
+    commit_and_check(p, 8);
+    clear_shadow(p, NALLOC);
+    // 2 spread-8 allocations and 38 fixed allocations of ONU 2: G + C = 56 + 8 = 64, B + C = 17 + 8
+    fill_spread(p, 2, 3);
+    for (int i = 2; i < 40; i++) set_entry(p, i, ctrl_word(0, 2, 2, 0), {16'd0, 16'd1}, 32'd1);
+    commit_and_check(p, 0);
+    check_room(p, 0, 7, "at the descriptor limit");
+    set_entry(p, 40, ctrl_word(0, 2, 2, 0), {16'd0, 16'd1}, 32'd1);
+    commit_and_check(p, 8);
+    clear_shadow(p, NALLOC);
+
+    $display("limits: rule BURSTS");
+    p = 1;
+    // 4 spread-8 allocations: B + C = 32 + 8 = 40, G + C = 36 + 8 = 44
+    fill_spread(p, 4, 3);
+    commit_and_check(p, 9);
+    // 3 spread-8 allocations: B + C = 24 + 8 = 32
+    clear_shadow(p, NALLOC);
+    fill_spread(p, 3, 3);
+    commit_and_check(p, 0);
+    check_room(p, 29, 0, "at the burst limit");
+    // 2 spread-8 allocations and 8 assured ONUs: B + C = 24 + 8 = 32, then one ONU more
+    clear_shadow(p, NALLOC);
+    fill_spread(p, 2, 3);
+    for (int i = 2; i < 10; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
+    commit_and_check(p, 0);
+    check_room(p, 30, 0, "with regular bursts at the burst limit");
+    set_entry(p, 10, ctrl_word(1, 10, 2, 0), {16'd1, 16'd0}, 32'd1);
+    commit_and_check(p, 9);
+    clear_shadow(p, NALLOC);
+
+    $display("limits: room of 15 assured ONUs and a spread-8 allocation");
+    p = 2;
+    // G = 15 + 1 + 8 and B = 15 + 8, with C = 8
+    for (int i = 0; i < 15; i++) set_entry(p, i, ctrl_word(1, i, 2, 0), {16'd1, 16'd0}, 32'd1);
+    set_entry(p, 15, ctrl_word(0, 15, 2, 3), {16'd0, 16'd8}, 32'd8);
+    commit_and_check(p, 0);
+    check_room(p, 32, 1, "one burst left");
+    check_room(3, 64, 32, "no commit");
+    clear_shadow(p, NALLOC);
+    for (int q = 0; q < NPORT; q++) compare_tables(q, 20);
+  endtask
+
+  // ---------------------------------------------------------------------
   // test: flip timing, pending writes and the copy
 
   task automatic test_flip;
@@ -2177,8 +2271,8 @@ module lr_csr_tb;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
-    $display("lr_csr_tb: test %s, seed %0d, %0d allocations, %0d ONUs", test_name, stream_seed(),
-             NALLOC, NONU);
+    $display("lr_csr_tb: test %s, seed %0d, %0d allocations, %0d ONUs, %0d descriptors, %0d bursts",
+             test_name, stream_seed(), NALLOC, NONU, NGRANT, NBURST);
     do_reset(EARLY_NONE);
     wait (csr_init_done);
     @(posedge clk);
@@ -2192,6 +2286,9 @@ module lr_csr_tb;
       do_reset(EARLY_NONE);
       wait (csr_init_done);
       test_flip();
+    end
+    if (test_name == "limits") begin
+      test_limits();
     end
     if (test_name == "waits") begin
       test_read_waits();
