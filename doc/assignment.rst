@@ -152,8 +152,8 @@ A map job keeps these counters and three flags per ONU.
 Counter     Start value                           Meaning
 ==========  ====================================  ================================
 ``CL``      ``CAP - NOBS x (H + 1)``              words left in the frame
-``GL``      ``512 - NOBS - 2 x NW``               descriptors left
-``BL``      ``256 - NOBS - 2 x NW``               bursts left
+``GL``      ``NGRANT - NOBS - 2 x NW``            descriptors left
+``BL``      ``NBURST - NOBS - 2 x NW``            bursts left
 ``RS``      0                                     overheads reserved for sharing
                                                   bursts
 ``AL``      0                                     assured words not yet granted

@@ -396,7 +396,7 @@ The scan then forms the guaranteed load of the frame from the valid entries:
 * G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
 * B, one burst for every served ONU o with N(o) above zero, plus S for every spread allocation.
 
-Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules keep nothing for quiet windows, so a port can admit 256 ONUs with fixed or assured words. What an admitted table leaves, 512 - G - C descriptors and 256 - B - C bursts, is its room. The room flips with the bank, and the window check of each job takes two descriptors and two bursts of it for every window that it accepts (Quiet windows, section "Window check").
+Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules keep nothing for quiet windows, so a port can admit as many ONUs with fixed or assured words as a map has bursts. What an admitted table leaves, ``NGRANT`` - G - C descriptors and ``NBURST`` - B - C bursts, is its room. The room flips with the bank, and the window check of each job takes two descriptors and two bursts of it for every window that it accepts (Quiet windows, section "Window check").
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 
@@ -416,12 +416,12 @@ The aggregate rules are then checked in this order.
      - L(e) exceeds 4,860 words for some eighth e
    * - 8
      - GRANTS
-     - G + C exceeds 512
+     - G + C exceeds ``NGRANT``
    * - 9
      - BURSTS
-     - B + C exceeds 256
+     - B + C exceeds ``NBURST``
 
-The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
+``NGRANT`` and ``NBURST`` are the build's descriptors and bursts per map (interface specification, section "Clock and sizes"). The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
 
 A rejection reports the first failure. When any entry fails an entry rule, INDEX is the lowest such entry and RULE the lowest rule that entry fails. Otherwise RULE is the first aggregate rule that fails in the order above, and INDEX is the lowest failing eighth for EIGHTH and zero for the others. An admitted commit reports RULE 0 and INDEX 0.
 

@@ -295,11 +295,11 @@ for it and a fallback event is queued.
 Map contents
 ------------
 
-A map holds at most 512 descriptors in at most 256 bursts, sent in order
-of ascending start word. The last descriptor has the end-of-map flag set.
-A map with no grant, including one whose every descriptor was removed by
-the ONU filter, is sent as a single end-of-map descriptor whose fields
-are all zero apart from the flag. Every other descriptor has a size of at
+A map holds at most ``NGRANT`` descriptors in at most ``NBURST`` bursts,
+sent in order of ascending start word. The last descriptor has the
+end-of-map flag set. A map with no grant, including one whose every
+descriptor was removed by the ONU filter, is sent as a single end-of-map
+descriptor whose fields are all zero apart from the flag. Every other descriptor has a size of at
 least one word.
 
 Descriptors of one burst are contiguous. A descriptor starts a new burst
@@ -865,9 +865,10 @@ accepted, checked and removed by their own unit, accepted windows are
 placed in the map with their grant, and the assignment engine makes the
 PLOAM grants outside windows and keeps two descriptors and two bursts for
 each window of the job. Admission keeps no descriptor or burst for quiet
-windows, so a port serves 256 ONUs with fixed or assured words, and a
-window that the committed table leaves no room for is rejected. A PLOAM
-request that can never be granted is dropped with an event.
+windows, so a port can serve as many ONUs with fixed or assured words as
+a map has bursts, and a window that the committed table leaves no room
+for is rejected. A PLOAM request that can never be granted is dropped
+with an event.
 
 Registers
 =========

@@ -3,9 +3,9 @@ Map regions, emission and job arbitration
 
 Every port owns four map regions in lr_map. Two of them alternate between
 building and emitting the per-frame map, and two hold the fallback map, one
-active and one standby. Each region holds 512 map entries (``LR_ME_W`` bits:
-the descriptor fields and the ONU), and the four regions of a port share one
-single-port RAM. lr_bpl writes a
+active and one standby. Each region holds ``NGRANT`` map entries
+(``LR_ME_W`` bits: the descriptor fields and the ONU), and the four regions
+of a port share one single-port RAM. lr_bpl writes a
 map into a region, lr_map sends it to the downstream framer on the grant
 descriptor stream and, after the port's cut-off, replays the map that was used
 to the units that account for it.
@@ -35,9 +35,9 @@ Region    Use
 2, 3      Fallback regions, one active and one standby
 ========  ==============================================================
 
-Every region has a length register (0 to 512 entries). The length registers
-are reset to zero, so every region holds a valid empty map after reset and no
-RAM needs clearing. The fallback regions start with region 2 active.
+Every region has a length register (0 to ``NGRANT`` entries). The length
+registers are reset to zero, so every region holds a valid empty map after
+reset and no RAM needs clearing. The fallback regions start with region 2 active.
 
 When lr_bpl writes a map, lr_map picks the region from the plan's kind
 (``bpl_wr_kind``):

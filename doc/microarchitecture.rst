@@ -656,7 +656,7 @@ Strobes and frame state
      - ``NPORT`` x 10 each
      - lr_csr
      - descriptors and bursts that the committed table of the active bank
-       leaves for quiet windows, 512 and 256 after reset
+       leaves for quiet windows, ``NGRANT`` and ``NBURST`` after reset
    * - ``map_bank_busy``
      - 2 x ``NPORT``
      - lr_map
@@ -903,7 +903,7 @@ Plan and map writes
    * - ``bpl_done_len``
      - 10
      - lr_bpl
-     - number of entries, 0 to 512
+     - number of entries, 0 to ``NGRANT``
    * - ``bpl_done_ok``
      - 1
      - lr_bpl
@@ -1063,9 +1063,9 @@ after each scan, the scan clears the flag RAM, one ONU per cycle, so the
 next port's scan starts ``NONU`` cycles after the previous result at the
 earliest.
 
-An admitted scan also gives the room of the table, 512 - G - C
-descriptors and 256 - B - C bursts. It is kept per bank with the cluster
-lengths and reaches lr_qwn as ``csr_room_grants`` and ``csr_room_bursts``
+An admitted scan also gives the room of the table, ``NGRANT`` - G - C
+descriptors and ``NBURST`` - B - C bursts. It is kept per bank with the
+cluster lengths and reaches lr_qwn as ``csr_room_grants`` and ``csr_room_bursts``
 of the active bank.
 
 After a flip, the copy of port p waits until lr_arb no longer shows the

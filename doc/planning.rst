@@ -50,12 +50,12 @@ bpl_busy           out    high from the cycle after ``asg_plan_start`` up to
 bpl_wr_en          out    writes ``bpl_wr_data`` at ``bpl_wr_addr``
 bpl_wr_port        out    port of the plan
 bpl_wr_kind        out    kind of the plan
-bpl_wr_addr        out    entry address in the region, 0 to 511
+bpl_wr_addr        out    entry address in the region, 0 to ``NGRANT`` - 1
 bpl_wr_data        out    map entry (``LR_ME_*`` fields)
 bpl_done           out    one-cycle pulse at the end of the plan
 bpl_done_port      out    port of the plan
 bpl_done_kind      out    kind of the plan
-bpl_done_len       out    number of entries written, 0 to 512
+bpl_done_len       out    number of entries written, 0 to ``NGRANT``
 bpl_done_ok        out    1 when the map is complete, 0 when the plan was aborted
 =================  =====  ====================================================
 
@@ -218,7 +218,8 @@ overhead.
   after word 38,880. In particular, nothing but its own descriptor enters a
   quiet window.
 * Start words are strictly increasing with the address.
-* The plan has at most 512 descriptors and at most 256 burst windows.
+* The plan has at most ``NGRANT`` descriptors and at most ``NBURST`` burst
+  windows.
 * Every valid window of a map-kind plan has its descriptor, at its start and
   with its length.
 

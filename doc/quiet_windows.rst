@@ -234,16 +234,16 @@ Symbol     Value
 ``H``      the largest overhead (guard + preamble + delimiter) of the four
            profiles
 ``L(e)``   the committed anchor cluster length of eighth ``e``, 0 to 7
-``RG``     the descriptors that the committed table leaves, 512 - G - C
-           (``csr_room_grants``)
-``RB``     the bursts that the committed table leaves, 256 - B - C
+``RG``     the descriptors that the committed table leaves,
+           ``NGRANT`` - G - C (``csr_room_grants``)
+``RB``     the bursts that the committed table leaves, ``NBURST`` - B - C
            (``csr_room_bursts``)
 =========  ==============================================================
 
 ``G``, ``B`` and ``C`` are the admission terms of the committed table
-(Configuration, section "Admission rules"), and 512 and 256 are the build's
-descriptor and burst limits of a map. After reset no allocation is valid, so
-the room is 512 and 256.
+(Configuration, section "Admission rules"), and ``NGRANT`` and ``NBURST``
+are the build's descriptor and burst limits of a map. After reset no
+allocation is valid, so the room is ``NGRANT`` and ``NBURST``.
 
 The windows accepted so far by the job form the list ``A``, which starts
 empty and holds at most ``LR_QW_MAX`` (2) windows. A window ``w`` occupies the
@@ -313,10 +313,10 @@ two bursts off its limits for each window, one for the window descriptor and
 one for the split of a regular burst at the window (Assignment, section
 "Frame budget and limits"). Admission keeps nothing for windows, so ``room``
 makes sure that what the committed table leaves holds these descriptors and
-bursts for every window of ``A``. A port whose table uses all 256 bursts
-therefore rejects every window until a commit frees room. The window
-words, the sum of ``w.len`` over ``A``, are also output and are not used by
-the engine.
+bursts for every window of ``A``. A port whose table uses all ``NBURST``
+bursts therefore rejects every window until a commit frees room. The
+window words, the sum of ``w.len`` over ``A``, are also output and are not
+used by the engine.
 
 The check ends at most 143 cycles after ``job_start``, far less than pass 1
 (Implementation gives the exact cycle). When ``co[p]`` of the job's port is
