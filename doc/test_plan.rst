@@ -214,6 +214,13 @@ Unit tests
        reads against the model, and (``csr_small_all_vl``) the four cases
        above in one run
      - passes
+   * - ``csr_reduced_limits_vl``, ``csr_reduced_limits_iv``
+     - lr_csr built with 64 descriptors and 32 bursts per map: the GRANTS
+       and BURSTS rules at each limit and one past it, 9 spread-8
+       allocations on 9 ONUs rejected by GRANTS and 4 by BURSTS, and the
+       room after reset and after each admitted commit, one burst with 15
+       assured ONUs and a spread-8 allocation
+     - passes
    * - ``evq_random_vl``, ``evq_random_iv``
      - random offers of every source and reads, with resets, against the
        queue model of the Event queue document
@@ -1728,7 +1735,7 @@ unreachable.
    * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
      - an anchored grant has a share of zero words in one of its eighths
      - an lr_bpl case with a spread allocation whose fixed rate is below its spread
-   * - ``lr_csr_scan.v`` lines 256, 461, 495 and 506, ``?:`` true arms
+   * - ``lr_csr_scan.v`` lines 258, 463, 497 and 508, ``?:`` true arms
      - an anchor length, the admission total, the load sum and a cluster length saturate
      - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
    * - ``lr_rpt_update.v`` line 97, ``else``
