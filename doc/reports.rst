@@ -280,8 +280,9 @@ port's own sweep address:
   visits (``LR_RPT_SWEEP_LAG``), its RMW visits go ahead of its updates and
   keep their writes until the count falls below 1,024.
 
-A visit that cannot be made (a slice refused during the port's pass 1) is
-made again without holding back the other ports. The sweep therefore takes
+A visit that cannot be made (a slice refused during the port's pass 1)
+keeps its request until it is granted, without holding back the other
+ports. The sweep therefore takes
 a cycle from the reports of a port only when the port has owed 1,024 visits,
 which needs 262,144 cycles in which neither a pass 1 nor an idle cycle
 visited an entry, and then one visit (a read, and a write when it changes
@@ -341,6 +342,14 @@ dropped and made again. Only the port's own pass 1 refuses its slice,
 because lr_rpt is the only other requester and raises one request per port
 at a time.
 
+A request that is refused is raised again on the same line in every cycle
+until it is granted, ahead of every other access of its port, because the
+grant bound of Maps ("Slice arbitration") holds only for held requests. The
+grant serves the access that the port picks in that cycle when that access
+uses the same line, and the slice cycle is left unused otherwise. A write
+back that meets a held request of another line therefore joins the park,
+and a new read waits for the next cycle.
+
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
 in flight or parked when its map job starts. Only a sweep visit may be in
@@ -370,7 +379,9 @@ The unit testbench (``dv/rpt``) drives lr_rpt alone. It stands in for lr_arb
 and lr_asg with a job engine that runs one pass 1 at a time, drops a job that
 is still queued at its cut-off and aborts one that is in pass 1, and grants
 the report slice with a random delay and never during the port's pass 1,
-so refused writes fill the park. It
+so refused writes fill the park. On request it also runs fallback-build
+jobs, which hold a port's slice through a pass 1 without waiting for its FS
+barrier. It
 stands in for lr_map with a replay driver that sets the bank bit of the
 replay records at random. A reference model in the
 testbench applies records, barriers and replays in pin order with the rules
@@ -378,8 +389,9 @@ above, using true frame numbers instead of the 16-bit stamp and four-slot
 history, and predicts the demand of every entry at every pass 1 read and the
 used-word and burst streams. Every test also checks that an output holds
 its record until taken, that each FS mark comes when exactly the records
-accepted ahead of its barrier have been taken, and the format of every
-INGEST_FULL event. Traffic is random on fixed seeds, and every test holds
+accepted ahead of its barrier have been taken, that every refused slice
+request is raised again on its line until it is granted, and the format of
+every INGEST_FULL event. Traffic is random on fixed seeds, and every test holds
 the used-word and burst outputs with ``used_ready`` and ``burst_ready`` low
 in 15% of cycles and ``tme_busy`` high in 5% unless it says otherwise. The
 random tests offer a record in 4% of cycles per port and around every
@@ -451,6 +463,11 @@ the tests with ``make test UNIT=rpt``.
      - the same with the reports of allocations 0 to 15 only and up to 500
        replay records per cut-off, so that the grants of the others leave
        history slots for the sweep to empty
+   * - rpt_req_hold
+     - reports on both ports while fallback-build jobs take a port's slice
+       with its updates in flight, with slices granted at once outside
+       pass 1 as lr_arb does. The test fails unless refused requests were
+       held while their port parked a write
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.

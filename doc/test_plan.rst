@@ -369,6 +369,12 @@ Unit tests
        its bound, with reports of every allocation, and of 16 of them
        beside up to 500 grants per cut-off
      - passes
+   * - ``rpt_req_hold``
+     - reports on both ports while fallback-build jobs hold a port's slice
+       with its updates in flight, so that refused writes fill the park,
+       and every refused slice request raised again on its line until it
+       is granted
+     - passes
    * - ``tme_random_vl``, ``tme_random_iv``
      - random traffic on both ports with resets, every estimate against the
        traffic-monitor model

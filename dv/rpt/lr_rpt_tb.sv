@@ -72,6 +72,7 @@ module lr_rpt_tb #(
   bit jobs_enabled;
   int aging_limit[2];
   int hold_limit[2];
+  int fallback_permille;
 
   // clock and reset
   logic clk = 1'b0;
@@ -435,6 +436,7 @@ module lr_rpt_tb #(
   bit job_pending[NPORT];
   int job_wait[NPORT];
   bit engine_busy;
+  bit engine_fallback;
   int engine_port;
   int engine_index;
   int engine_tail;
@@ -443,6 +445,8 @@ module lr_rpt_tb #(
   int jobs_run[NPORT];
   int jobs_dropped[NPORT];
   int jobs_aborted[NPORT];
+  int fallbacks_run[NPORT];
+  int fallbacks_busy[NPORT];
   int early_releases;
   bit pipe_valid[3];
   longint pipe_expect[3];
@@ -456,6 +460,10 @@ module lr_rpt_tb #(
   int pair_count[4][4];
   int forwarded;
   int parked;
+  logic [NPORT*LR_RPT_NREQ-1:0] refused_q;
+  int requests_withdrawn;
+  int requests_held;
+  int held_while_parking;
   longint sweep_last[NPORT];
   longint sweep_gap_max;
   longint cycle_count;
@@ -490,6 +498,7 @@ module lr_rpt_tb #(
       flip_pending[p] = 0;
     end
     engine_busy = 0;
+    engine_fallback = 0;
     for (int s = 0; s < 3; s++) pipe_valid[s] = 0;
     fs_pin = '0;
     co_pin = '0;
@@ -556,7 +565,7 @@ module lr_rpt_tb #(
     pipe_expect[1] = pipe_expect[0];
     pipe_port[1]   = pipe_port[0];
     pipe_index[1]  = pipe_index[0];
-    pipe_valid[0]  = asg_p1_rd;
+    pipe_valid[0]  = asg_p1_rd && !engine_fallback;
     pipe_port[0]   = int'(asg_p1_port);
     pipe_index[0]  = int'(asg_p1_index);
     pipe_expect[0] = asg_p1_rd ? engine_expect[asg_p1_index] : 0;
@@ -751,7 +760,7 @@ module lr_rpt_tb #(
     end
     for (int p = 0; p < NPORT; p++) begin
       if (co_q[p]) begin
-        if (engine_busy && engine_port == p && engine_index < NALLOC) begin
+        if (engine_busy && !engine_fallback && engine_port == p && engine_index < NALLOC) begin
           engine_index = NALLOC;
           engine_tail  = 0;
           jobs_aborted[p]++;
@@ -782,8 +791,10 @@ module lr_rpt_tb #(
       end else begin
         engine_busy = 0;
         pass1_block[engine_port] = 1'b0;
-        release_next[engine_port] = 1;
+        if (!engine_fallback) release_next[engine_port] = 1;
       end
+    end else if (jobs_enabled && fallback_permille > 0 && rnd_below(1000) < fallback_permille) begin
+      start_fallback(rnd_below(NPORT));
     end else if (jobs_enabled) begin
       for (int p = 0; p < NPORT; p++) begin
         if (!engine_busy && job_pending[p]) begin
@@ -812,11 +823,26 @@ module lr_rpt_tb #(
     for (int a = 0; a < NALLOC; a++) engine_expect[a] = model_demand(p, a, m_fs_applied[p], bank);
     job_pending[p] = 0;
     engine_busy = 1;
+    engine_fallback = 0;
     engine_port = p;
     engine_index = 0;
     engine_tail = LR_P1_LAT;
     pass1_block[p] = 1'b1;
     jobs_run[p]++;
+  endtask
+
+  // A fallback-build job holds the port's slice through its pass 1 without
+  // waiting for the FS barrier, so updates of the port may be in flight. Its
+  // reads are not checked, because its fixed grants need no demand.
+  task automatic start_fallback(int p);
+    engine_busy = 1;
+    engine_fallback = 1;
+    engine_port = p;
+    engine_index = 0;
+    engine_tail = LR_P1_LAT + 5;
+    pass1_block[p] = 1'b1;
+    fallbacks_run[p]++;
+    if (dut.op_busy[p]) fallbacks_busy[p]++;
   endtask
 
   // ---------------------------------------------------------------------
@@ -927,6 +953,9 @@ module lr_rpt_tb #(
     end
     $display("outputs held by backpressure for %0d cycles", held_cycles);
     $display("updates parked after a refused write: %0d", parked);
+    $display("refused requests raised again: %0d (%0d while their port parked a write), withdrawn: %0d",
+             requests_held, held_while_parking, requests_withdrawn);
+    tb_check(requests_withdrawn == 0, $sformatf("%0d refused requests withdrawn", requests_withdrawn));
     if (gnt_pct < 100 && (test_name == "random" || test_name == "b2b")) begin
       tb_check(parked > 0, "refused writes parked");
     end
@@ -968,6 +997,7 @@ module lr_rpt_tb #(
     aging_limit[1] = 40000;
     hold_limit[0] = 2;
     hold_limit[1] = 0;
+    fallback_permille = 0;
   endtask
 
   initial begin
@@ -988,6 +1018,8 @@ module lr_rpt_tb #(
       jobs_run[p] = 0;
       jobs_dropped[p] = 0;
       jobs_aborted[p] = 0;
+      fallbacks_run[p] = 0;
+      fallbacks_busy[p] = 0;
     end
     early_releases = 0;
     same_edge_fs = 0;
@@ -1001,6 +1033,9 @@ module lr_rpt_tb #(
     for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pair_count[i][j] = 0;
     forwarded = 0;
     parked = 0;
+    requests_withdrawn = 0;
+    requests_held = 0;
+    held_while_parking = 0;
     $display("lr_rpt_tb: test %s, seed %0d, %0d ports, %0d allocations", test_name, seed, NPORT,
              NALLOC);
     apply_reset(5);
@@ -1016,6 +1051,8 @@ module lr_rpt_tb #(
     else if (test_name == "rate") run_rate();
     else if (test_name == "rearm") run_rearm();
     else if (test_name == "sweep_flood") run_sweep_flood();
+    else if (test_name == "req_hold") run_req_hold();
+    else if (test_name == "barrier_rate") run_barrier_rate();
     else tb_error({"unknown test ", test_name});
     print_summary();
     tb_finish();
@@ -1548,6 +1585,30 @@ module lr_rpt_tb #(
     end
   end
 
+  // A slice request that is refused must be raised again on the same line in
+  // the next cycle, until it is granted, as the slice arbiter's bound assumes.
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+    end else begin
+      for (int line = 0; line < NPORT * LR_RPT_NREQ; line++) begin
+        if (refused_q[line] && !rpt_req[line]) begin
+          requests_withdrawn++;
+          if (requests_withdrawn <= 10) begin
+            $display("ERROR %0t: port %0d: request line %0d withdrawn without a grant", $time,
+                     line / LR_RPT_NREQ, line % LR_RPT_NREQ);
+          end
+        end
+        if (refused_q[line] && rpt_req[line]) begin
+          requests_held++;
+          if (dut.u_rmw.s3_park && int'(dut.u_rmw.s3_port) == line / LR_RPT_NREQ) held_while_parking++;
+        end
+      end
+      refused_q <= rpt_req & ~rpt_gnt;
+    end
+  end
+
   // count the flood of port 0 from 20,000 cycles after its FS to 1,000 before its CO
   bit flood_count_on;
   longint flood_cycles;
@@ -1610,6 +1671,126 @@ module lr_rpt_tb #(
              forced_visits);
     tb_check(short_windows == 0, $sformatf("%0d windows took fewer reports than one in two cycles",
                                            short_windows));
+    final_check();
+  endtask
+
+  // Reports flow on every port while fallback-build jobs hold a port's slice
+  // with its updates in flight, so that refused writes fill the park while a
+  // new read of the port waits for its grant. Slices are granted at once
+  // outside pass 1, as lr_arb does.
+  task automatic run_req_hold();
+    gnt_pct = 100;
+    rec_pct = 30;
+    report_pct = 100;
+    alloc_pct = 90;
+    max_replay = 20;
+    fallback_permille = 20;
+    wait_init();
+    for (int c = 0; c < cycles; c += 1000) wait_cycles(1000);
+    fallback_permille = 0;
+    final_check();
+    for (int p = 0; p < NPORT; p++) begin
+      $display("req_hold: port %0d: %0d fallback-build jobs, %0d with updates in flight", p,
+               fallbacks_run[p], fallbacks_busy[p]);
+      tb_check(fallbacks_busy[p] > 0, "fallback-build jobs started with updates in flight");
+    end
+    tb_check(requests_held > 0, "refused requests seen");
+    tb_check(held_while_parking > 0, "refused requests held while their port parked a write");
+  endtask
+
+  // Sliding windows of 4,000 cycles, per port: the records accepted, and
+  // whether the FIFO filled or a barrier entered in the window.
+  localparam int RATE_WINDOW = 4000;
+  bit rate_count_on;
+  bit rate_ring[NPORT][RATE_WINDOW];
+  int rate_sum[NPORT];
+  longint rate_cycles;
+  longint rate_full_last[NPORT];
+  longint rate_fs_last[NPORT];
+  longint rate_co_last[NPORT];
+  int rate_min[NPORT];
+  int rate_windows[NPORT];
+  int rate_short[NPORT];
+  int rate_fs_windows[NPORT];
+  int rate_co_windows[NPORT];
+
+  always @(posedge clk) begin
+    if (rst_n && rate_count_on) begin
+      for (int p = 0; p < NPORT; p++) begin
+        bit taken_now;
+        int slot;
+        taken_now = st_valid_d[p] && st_ready[p];
+        slot = int'(rate_cycles % RATE_WINDOW);
+        rate_sum[p] += int'(taken_now) - int'(rate_ring[p][slot]);
+        rate_ring[p][slot] = taken_now;
+        if (dut.fifo_full[p]) rate_full_last[p] = rate_cycles;
+        if (fs_q[p]) rate_fs_last[p] = rate_cycles;
+        if (co_q[p]) rate_co_last[p] = rate_cycles;
+        if (rate_cycles >= RATE_WINDOW - 1 && rate_cycles - rate_full_last[p] >= RATE_WINDOW) begin
+          rate_windows[p]++;
+          if (rate_sum[p] < rate_min[p]) rate_min[p] = rate_sum[p];
+          if (rate_sum[p] < RATE_WINDOW / 4) begin
+            rate_short[p]++;
+            if (rate_short[p] <= 5) begin
+              $display("barrier_rate: port %0d: %0d records in the window ending at cycle %0d (FS %0d, CO %0d cycles before)",
+                       p, rate_sum[p], rate_cycles, rate_cycles - rate_fs_last[p],
+                       rate_cycles - rate_co_last[p]);
+            end
+          end
+          if (rate_cycles - rate_fs_last[p] < RATE_WINDOW) rate_fs_windows[p]++;
+          if (rate_cycles - rate_co_last[p] < RATE_WINDOW) rate_co_windows[p]++;
+        end
+      end
+      rate_cycles++;
+    end
+  end
+
+  // Every port offers a used-word record in every cycle through frames with
+  // their jobs and replays. Every window of 4,000 cycles in which the port's
+  // FIFO did not fill must take at least one record in four cycles, also the
+  // windows that hold the port's FS or CO barrier.
+  task automatic run_barrier_rate();
+    gnt_pct = 100;
+    ready_pct = 100;
+    busy_pct = 0;
+    rec_pct = 100;
+    report_pct = 0;
+    alloc_pct = 100;
+    start_delay_max = 0;
+    fs_to_co = 12000;
+    co_to_fs = 3000;
+    phase_jitter = 4000;
+    max_replay = 40;
+    for (int p = 0; p < NPORT; p++) begin
+      rate_sum[p] = 0;
+      rate_full_last[p] = -RATE_WINDOW;
+      rate_fs_last[p] = -RATE_WINDOW;
+      rate_co_last[p] = -RATE_WINDOW;
+      rate_min[p] = RATE_WINDOW;
+      rate_windows[p] = 0;
+      rate_short[p] = 0;
+      rate_fs_windows[p] = 0;
+      rate_co_windows[p] = 0;
+      for (int c = 0; c < RATE_WINDOW; c++) rate_ring[p][c] = 0;
+    end
+    rate_cycles = 0;
+    wait_init();
+    wait_cycles(2000);
+    rate_count_on = 1;
+    for (int c = 0; c < cycles; c += 10000) begin
+      wait_cycles(10000);
+      $display("barrier_rate: %0d cycles", c + 10000);
+    end
+    rate_count_on = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      $display("barrier_rate: port %0d: %0d windows without a full FIFO (%0d with an FS, %0d with a CO), fewest records %0d, %0d windows below %0d",
+               p, rate_windows[p], rate_fs_windows[p], rate_co_windows[p], rate_min[p], rate_short[p],
+               RATE_WINDOW / 4);
+      tb_check(rate_fs_windows[p] > 0 && rate_co_windows[p] > 0, $sformatf(
+               "port %0d: windows with an FS and with a CO measured", p));
+      tb_check(rate_short[p] == 0, $sformatf("port %0d: %0d windows below %0d records", p,
+                                              rate_short[p], RATE_WINDOW / 4));
+    end
     final_check();
   endtask
 

@@ -296,9 +296,12 @@ module lr_rpt_rmw_sva #(
   genvar g;
   generate
     for (g = 0; g < NPORT; g++) begin : g_port
-      // one request line at a time
+      // one request line at a time, held until granted
       a_req_onehot :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req[g*3+:3]));
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (rmw_req[g*3+:3] & ~rmw_gnt[g*3+:3]) != 3'd0 |=> rmw_req[g*3+:3] == $past(rmw_req[g*3+:3]));
 
       // no background access during a pass 1 read or initialization
       a_pass1_alone :

@@ -65,9 +65,12 @@ module lr_rpt_rmw #(
   reg [NPORT-1:0] sweep_pick;
   reg [NPORT-1:0] sweep_urgent;
   reg [NPORT-1:0] sweep_hold;
-  reg [NPORT-1:0] sweep_ask_q;
-  reg [NPORT-1:0] op_ask_q;
+  reg [NPORT*LR_RPT_NREQ-1:0] ask_line_q;
+  reg [NPORT-1:0] sweep_ask;
+  reg [NPORT-1:0] op_ask;
   reg [NPORT-1:0] line_held;
+  reg [NPORT*LR_RPT_NREQ-1:0] want_line;
+  reg [NPORT-1:0] slice_ok;
   reg [NPORT-1:0] new_first;
   reg [NPORT-1:0] new_granted;
   reg [NPORT*2-1:0] new_kind;
@@ -236,7 +239,7 @@ module lr_rpt_rmw #(
     for (q = 0; q < NPORT; q = q + 1) begin
       sweep_urgent[q] = sweep_lag_q[q*LAG_W+:LAG_W] >= LR_RPT_SWEEP_LAG[LAG_W-1:0];
       sweep_pick[q] = !sweep_busy_q[q] &&
-          (sweep_ask_q[q] || !op_want[q] || (sweep_urgent[q] && !op_ask_q[q]));
+          (sweep_ask[q] || !op_want[q] || (sweep_urgent[q] && !op_ask[q]));
       sweep_hold[q] = sweep_busy_q[q] &&
           (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
       new_want[q] = (op_want[q] && !sweep_hold[q]) || sweep_pick[q];
@@ -262,29 +265,39 @@ module lr_rpt_rmw #(
     end
   end
 
-  // A sweep visit whose request was not granted keeps its line until it is,
-  // ahead of the write back and the park head of its port, because the slice
-  // arbiter expects every request to be held. A write back refused this way
+  // A request that was not granted is raised again on its line until it is,
+  // ahead of every other access of its port, because the slice arbiter
+  // expects every request to be held. The grant then serves the access that
+  // the port would pick anyway only when that access uses the same line.
+  // Otherwise the slice cycle goes unused, and a write back refused this way
   // joins the park.
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
-      line_held[q] = sweep_ask_q[q] && rmw_en && !init_wr;
+      line_held[q] = |ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ];
+      sweep_ask[q] = ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_SWEEP];
+      op_ask[q] = ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_INGEST] ||
+          ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_GRANT];
     end
   end
 
-  // one request line per port: the write back, the park head or a new read
+  // the line of the access picked: the write back, the park head or a new read
   always @(*) begin
-    rmw_req = {(NPORT * LR_RPT_NREQ) {1'b0}};
+    want_line = {(NPORT * LR_RPT_NREQ) {1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
-      if (line_held[q]) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_SWEEP);
-      end else if (s3_write && (s3_port == q[1:0])) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s3_line;
+      if (s3_write && (s3_port == q[1:0])) begin
+        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s3_line;
       end else if (park_issue && (park_port == q[1:0])) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
+        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
       end else if (read_ok[q] && new_want[q]) begin
-        rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(new_kind[q*2+:2]);
+        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(new_kind[q*2+:2]);
       end
+    end
+  end
+
+  always @(*) begin
+    for (q = 0; q < NPORT; q = q + 1) begin
+      rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = line_held[q] ?
+          ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] : want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ];
     end
   end
 
@@ -292,6 +305,8 @@ module lr_rpt_rmw #(
     for (p = 0; p < NPORT; p = p + 1) begin : g_gnt
       always @(*) begin
         port_gnt[p] = |(rmw_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ] & rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
+        slice_ok[p] = port_gnt[p] && (rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ] ==
+            want_line[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
       end
     end
   endgenerate
@@ -299,7 +314,7 @@ module lr_rpt_rmw #(
   // Take turns among the ports whose new read was granted. Reports and grant
   // updates go ahead of sweep visits that are not yet late.
   always @(*) begin
-    new_granted = read_ok & new_want & port_gnt;
+    new_granted = read_ok & new_want & slice_ok;
     if (|(new_granted & new_first)) begin
       new_granted = new_granted & new_first;
     end
@@ -310,7 +325,7 @@ module lr_rpt_rmw #(
   ) u_issue_rr (
       .clk(clk),
       .rst_n(rst_n),
-      .rr_block(park_issue && port_bit(port_gnt & ~line_held, park_port)),
+      .rr_block(park_issue && port_bit(slice_ok, park_port)),
       .rr_req(new_granted),
       .rr_gnt(new_pick)
   );
@@ -323,7 +338,7 @@ module lr_rpt_rmw #(
     s0_payload = park_head[LR_RPT_PL_W-1:0];
     op_issue = {NPORT{1'b0}};
     sweep_issue = {NPORT{1'b0}};
-    if (park_issue && port_bit(port_gnt & ~line_held, park_port)) begin
+    if (park_issue && port_bit(slice_ok, park_port)) begin
       s0_issue = 1'b1;
     end
     for (q = 0; q < NPORT; q = q + 1) begin
@@ -342,14 +357,11 @@ module lr_rpt_rmw #(
   // remember requests that were not granted
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_ask_q <= {NPORT{1'b0}};
-      op_ask_q <= {NPORT{1'b0}};
+      ask_line_q <= {(NPORT * LR_RPT_NREQ) {1'b0}};
     end else begin
       for (q = 0; q < NPORT; q = q + 1) begin
-        sweep_ask_q[q] <= rmw_req[q*LR_RPT_NREQ+LR_RPT_REQ_SWEEP] && !port_gnt[q];
-        op_ask_q[q] <= !line_held[q] && !(s3_write && (s3_port == q[1:0])) &&
-            !(park_issue && (park_port == q[1:0])) && read_ok[q] && new_want[q] &&
-            !sweep_pick[q] && !port_gnt[q];
+        ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] <= port_gnt[q] ? {LR_RPT_NREQ{1'b0}} :
+            rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ];
       end
     end
   end
@@ -448,7 +460,7 @@ module lr_rpt_rmw #(
     s3_yield = 1'b0;
     for (q = 0; q < NPORT; q = q + 1) begin
       if (s3_port == q[1:0]) begin
-        s3_port_gnt = port_gnt[q] && !line_held[q];
+        s3_port_gnt = slice_ok[q];
         s3_yield = op_want[q] && !sweep_urgent[q];
       end
     end
