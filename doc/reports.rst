@@ -58,6 +58,15 @@ form one FIFO entry (60 bits with the record), and they are applied in the
 order CO, FS, record. The interface specification does not allow both
 strobes of a port in one cycle.
 
+A barrier that arrives without a record waits in a tail register while the
+port offers a record (``st_valid`` high in the previous cycle), and shares
+the entry of the next record that comes without a barrier. The barriers of
+a port that keeps sending records therefore take no RAM write or read of
+their own, and the port's records keep their rate across its FS and CO. The
+barrier is written alone in the cycle after the offer ends, or when an entry
+in any other form arrives behind it. Such an entry waits one cycle in the
+tail itself when it carries a record.
+
 Each port has a region of 2,048 entries in the FIFO RAM. The RAM is split
 into two banks of ``NPORT`` x 1,024 entries of 60 bits. Entry k of a region
 is held in bank k mod 2, so a port writes and reads its entries in the two
@@ -82,11 +91,11 @@ head that stalls costs one read.
 ``st_ready`` comes from a register. It is high in the cycle after an edge
 that leaves the port with at most one record waiting for its entry and with
 fewer than 2,040 entries (``DEPTH`` - 8), counting its region, its staged
-entries and a record accepted at that edge. It is low during reset and
+entries, its tail and a record accepted at that edge. It is low during reset and
 until ``init_done`` is high. Barriers are never
 refused, and the 8 spare entries take the strobes that arrive while the FIFO
 is full. The spacing rules of the interface specification let no strobe
-find two staged entries without a record.
+find two entries without a record in the staging and the tail together.
 
 The interface specification states the rates at which the status stream is
 accepted. A port that is the only one with records accepts one record in
@@ -468,6 +477,12 @@ the tests with ``make test UNIT=rpt``.
        with its updates in flight, with slices granted at once outside
        pass 1 as lr_arb does. The test fails unless refused requests were
        held while their port parked a write
+   * - rpt_barrier_rate
+     - at 4 ports and 1,024 allocations, every port offering a used-word
+       record in every cycle through frames of 15,000 cycles with their
+       jobs and replays. Every window of 4,000 cycles in which the port's
+       FIFO did not fill must take at least 1,000 records, and windows
+       with the port's FS and with its CO must be among them
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.

@@ -375,6 +375,12 @@ Unit tests
        and every refused slice request raised again on its line until it
        is granted
      - passes
+   * - ``rpt_barrier_rate``
+     - every port offering a used-word record in every cycle through frames
+       with their jobs and replays, at least 1,000 records taken in every
+       window of 4,000 cycles in which the port's FIFO did not fill, the
+       windows with its FS and CO barriers included
+     - passes
    * - ``tme_random_vl``, ``tme_random_iv``
      - random traffic on both ports with resets, every estimate against the
        traffic-monitor model
@@ -856,9 +862,7 @@ checks the timeline and the events of every configured port (section
    * - ``top_cl_barrier_release``
      - the last port's queued job dropped by an early cut-off while its
        ingest FIFO is full behind its barrier
-     - known issue: the barrier is released and the maps match the model,
-       but the flooded port takes 998 records in the 4,000 cycles after
-       the drop against the 1,000 of one record in four cycles
+     - passes
    * - ``top_cl_standby_stall``
      - the old fallback map held in emission across a flip, the commit
        held in its copy phase, then a second commit

@@ -46,13 +46,28 @@ module lr_rpt_formal (
       .fifo_rearm(fifo_rearm)
   );
 
-  // reference entries per port: the record of the last cycle with the barriers of this one
+  // Reference entries per port: the record of the last cycle with the
+  // barriers of this one. A barrier without a record waits in a tail while a
+  // record was offered in the last cycle and shares the entry of the next
+  // record without a barrier. Any other entry behind it pushes it out, and
+  // waits a cycle itself when it carries a record.
   reg [1:0] ref_rec_valid = 2'b00;
   reg [56:0] ref_rec_data[0:1];
   reg [11:0] ref_level[0:1];
   reg [1:0] strobe_last = 2'b00;
   reg [4:0] since_co[0:1];
-  wire [1:0] ref_entry = co | fs | ref_rec_valid;
+  reg [1:0] ref_offer = 2'b00;
+  reg [1:0] ref_tail_valid = 2'b00;
+  reg [2:0] ref_tail_flags[0:1];
+  reg [56:0] ref_tail_rec[0:1];
+  wire [1:0] ref_slot = co | fs | ref_rec_valid;
+  wire [1:0] ref_plain = ref_rec_valid & ~co & ~fs;
+  wire [1:0] ref_tail_bare = ref_tail_valid & ~{ref_tail_flags[1][0], ref_tail_flags[0][0]};
+  wire [1:0] ref_merge = ref_tail_bare & ref_plain;
+  wire [1:0] ref_push = ref_tail_valid & ~ref_merge &
+      ({ref_tail_flags[1][0], ref_tail_flags[0][0]} | ref_slot | ~ref_offer);
+  wire [1:0] ref_load = ref_slot & ~ref_merge & (ref_tail_valid | ~ref_rec_valid);
+  wire [1:0] ref_entry = ref_merge | ref_push | (ref_slot & ~ref_tail_valid & ref_rec_valid);
   wire [1:0] ref_pop = fifo_head_pop & fifo_head_valid;
 
   integer i;
@@ -60,6 +75,8 @@ module lr_rpt_formal (
     if (!rst_n) begin
       ref_rec_valid <= 2'b00;
       strobe_last <= 2'b00;
+      ref_offer <= 2'b00;
+      ref_tail_valid <= 2'b00;
       for (i = 0; i < NPORT; i = i + 1) begin
         ref_level[i] <= 12'd0;
         since_co[i]  <= CO_GAP[4:0];
@@ -67,7 +84,13 @@ module lr_rpt_formal (
     end else begin
       ref_rec_valid <= st_valid & st_ready;
       strobe_last <= fs | co;
+      ref_offer <= st_valid;
+      ref_tail_valid <= ref_load | (ref_tail_valid & ~ref_push & ~ref_merge);
       for (i = 0; i < NPORT; i = i + 1) begin
+        if (ref_load[i]) begin
+          ref_tail_flags[i] <= {co[i], fs[i], ref_rec_valid[i]};
+          ref_tail_rec[i] <= ref_rec_valid[i] ? ref_rec_data[i] : 57'd0;
+        end
         ref_rec_data[i] <= st_data[i*57+:57];
         ref_level[i] <= ref_level[i] + {11'd0, ref_entry[i]} - {11'd0, ref_pop[i]};
         if (co[i]) begin
@@ -83,8 +106,8 @@ module lr_rpt_formal (
   reg [2:0] strobe_only[0:1];
   integer j;
   always @(*) begin
-    strobe_only[0] = 3'd0;
-    strobe_only[1] = 3'd0;
+    strobe_only[0] = {2'd0, ref_tail_bare[0]};
+    strobe_only[1] = {2'd0, ref_tail_bare[1]};
     for (j = 0; j < 4; j = j + 1) begin
       if ((j < dut.g_port[0].u_ingest.stage_count_q) &&
           !dut.g_port[0].u_ingest.stage_q[dut.g_port[0].u_ingest.stage_rd_q+j[1:0]][0]) begin
@@ -108,11 +131,12 @@ module lr_rpt_formal (
         assume (!(fs[i] && co[i]));
         assume (!(fs[i] || co[i]) || !strobe_last[i]);
         assume (!fs[i] || since_co[i] == CO_GAP[4:0]);
-        assume (!(fs[i] || co[i]) || ref_level[i] < DEPTH);
+        assume (!(fs[i] || co[i]) || ref_level[i] + {11'd0, ref_tail_valid[i]} < DEPTH);
       end
 
-      // The spacing rules let no strobe find two staged strobe-only entries,
-      // which the checker asserts in simulation. The proof takes it as given.
+      // The spacing rules let no strobe find two entries without a record in
+      // the staging and the tail, which the checker asserts in simulation.
+      // The proof takes it as given.
       for (i = 0; i < NPORT; i = i + 1) begin
         assume (!(fs[i] || co[i]) || strobe_only[i] <= 3'd1);
       end
@@ -124,12 +148,12 @@ module lr_rpt_formal (
   reg track_port_q = 1'b0;
   reg [11:0] track_ahead_q = 12'd0;
   reg [FE_W-1:0] track_data_q = {FE_W{1'b0}};
-  wire [FE_W-1:0] ref_entry_data0 = {
-    co[0], fs[0], ref_rec_valid[0], ref_rec_valid[0] ? ref_rec_data[0] : 57'd0
-  };
-  wire [FE_W-1:0] ref_entry_data1 = {
-    co[1], fs[1], ref_rec_valid[1], ref_rec_valid[1] ? ref_rec_data[1] : 57'd0
-  };
+  wire [FE_W-1:0] ref_entry_data0 = ref_merge[0] ? {ref_tail_flags[0][2:1], 1'b1, ref_rec_data[0]} :
+      ref_push[0] ? {ref_tail_flags[0], ref_tail_flags[0][0] ? ref_tail_rec[0] : 57'd0} :
+      {co[0], fs[0], ref_rec_valid[0], ref_rec_valid[0] ? ref_rec_data[0] : 57'd0};
+  wire [FE_W-1:0] ref_entry_data1 = ref_merge[1] ? {ref_tail_flags[1][2:1], 1'b1, ref_rec_data[1]} :
+      ref_push[1] ? {ref_tail_flags[1], ref_tail_flags[1][0] ? ref_tail_rec[1] : 57'd0} :
+      {co[1], fs[1], ref_rec_valid[1], ref_rec_valid[1] ? ref_rec_data[1] : 57'd0};
   wire track_pop = track_port_q ? ref_pop[1] : ref_pop[0];
   wire track_head_valid = track_port_q ? fifo_head_valid[1] : fifo_head_valid[0];
   wire [FE_W-1:0] track_head_data = track_port_q ? fifo_head_data[FE_W+:FE_W] : fifo_head_data[0+:FE_W];
@@ -235,14 +259,21 @@ module lr_rpt_formal (
         end
       end
 
+      wire tail_rec = ref_tail_valid[p] && ref_tail_flags[p][0];
+
       always @(*) begin
         if (rst_n) begin
           assert (dut.g_port[p].u_ingest.rec_valid_s1 == ref_rec_valid[p]);
+          assert (dut.g_port[p].u_ingest.offer_q == ref_offer[p]);
+          assert (dut.g_port[p].u_ingest.tail_valid_q == ref_tail_valid[p]);
+          assert (!ref_tail_valid[p] || dut.g_port[p].u_ingest.tail_q == ref_tail_flags[p]);
           assert (rec_count <= 2'd2);
-          assert ({1'b0, rec_count} == held_records + {2'd0, ref_rec_valid[p]});
+          assert ({1'b0, rec_count} == held_records + {2'd0, ref_rec_valid[p]} + {2'd0, tail_rec});
           assert ((dut.g_port[p].u_ingest.rec_wr_q ^ rec_rd) == rec_count[0]);
+          assert (!tail_rec ||
+                  dut.g_port[p].u_ingest.rec_q[rec_rd^held_records[0]] == ref_tail_rec[p]);
           assert (!ref_rec_valid[p] ||
-                  dut.g_port[p].u_ingest.rec_q[rec_rd^held_records[0]] == ref_rec_data[p]);
+                  dut.g_port[p].u_ingest.rec_q[rec_rd^held_records[0]^tail_rec] == ref_rec_data[p]);
           assert (!dut.g_port[p].u_ingest.st_ready_q || rec_count <= 2'd1);
           assert (stage_count <= 3'd4);
           assert (strobe_only[p] <= 3'd2);

@@ -24,16 +24,27 @@ module lr_rpt_ingest_sva #(
     input logic co,
     input logic [56:0] st_data,
     input logic [59:0] head_data,
+    input logic tail_valid_q,
+    input logic [2:0] tail_q,
     input logic full
 );
 
-  // reference entries, the record of the last cycle with the barriers of this one
+  // Reference entries, the record of the last cycle with the barriers of
+  // this one. A barrier without a record waits while a record was offered in
+  // the last cycle, and shares the entry of the next record without a
+  // barrier. An entry arriving behind it in any other form pushes it out,
+  // and waits a cycle itself if it carries a record.
   localparam int MODEL_DEPTH = DEPTH + 16;
   logic [59:0] model_q[MODEL_DEPTH];
   int model_head;
   int model_level;
   logic model_rec_valid;
   logic [56:0] model_rec_data;
+  logic model_tail_valid;
+  logic [2:0] model_tail_flags;
+  logic [56:0] model_tail_rec;
+  logic model_offer;
+  int model_merged;
   logic st_xfer;
 
   assign st_xfer = st_valid && st_ready;
@@ -43,20 +54,49 @@ module lr_rpt_ingest_sva #(
       model_head <= 0;
       model_level <= 0;
       model_rec_valid <= 1'b0;
+      model_tail_valid <= 1'b0;
+      model_offer <= 1'b0;
+      model_merged <= 0;
     end else begin
-      automatic logic entry = co || fs || model_rec_valid;
+      automatic logic slot = co || fs || model_rec_valid;
+      automatic logic [2:0] slot_flags = {co, fs, model_rec_valid};
+      automatic logic [56:0] slot_rec = model_rec_valid ? model_rec_data : 57'd0;
+      automatic logic entry = 1'b0;
+      automatic logic [59:0] entry_data = '0;
       automatic logic pop = head_pop && head_valid;
-      if (entry) begin
-        model_q[(model_head+model_level)%MODEL_DEPTH] <= {
-          co, fs, model_rec_valid, model_rec_valid ? model_rec_data : 57'd0
-        };
+      if (model_tail_valid && !model_tail_flags[0] && slot_flags == 3'b001) begin
+        entry = 1'b1;
+        entry_data = {model_tail_flags[2:1], 1'b1, slot_rec};
+        model_tail_valid <= 1'b0;
+        model_merged <= model_merged + 1;
+      end else if (model_tail_valid &&
+                   (model_tail_flags[0] || slot || !model_offer)) begin
+        entry = 1'b1;
+        entry_data = {model_tail_flags, model_tail_rec};
+        model_tail_valid <= slot;
+        model_tail_flags <= slot_flags;
+        model_tail_rec <= slot_rec;
+      end else if (slot && model_rec_valid) begin
+        entry = 1'b1;
+        entry_data = {slot_flags, slot_rec};
+      end else if (slot) begin
+        model_tail_valid <= 1'b1;
+        model_tail_flags <= slot_flags;
+        model_tail_rec <= slot_rec;
       end
+      if (entry) model_q[(model_head+model_level)%MODEL_DEPTH] <= entry_data;
       if (pop) model_head <= (model_head + 1) % MODEL_DEPTH;
       model_level <= model_level + int'(entry) - int'(pop);
       model_rec_valid <= st_xfer;
       model_rec_data <= st_data;
+      model_offer <= st_valid;
     end
   end
+
+  // the tail of the unit holds what the reference holds
+  a_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_valid_q == model_tail_valid && (!tail_valid_q || tail_q == model_tail_flags));
 
   // Read the head entry outside the property, so that Verilator samples one
   // entry in each cycle instead of copying the whole reference queue. The
@@ -82,11 +122,11 @@ module lr_rpt_ingest_sva #(
   a_head_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
 
-  // A strobe never finds two staged entries without a record, which the
-  // ingest proof takes as given.
+  // A strobe never finds two entries without a record in the staging and the
+  // tail together, which the ingest proof takes as given.
   int strobe_only;
   always_comb begin
-    strobe_only = 0;
+    strobe_only = int'(tail_valid_q && !tail_q[0]);
     for (int k = 0; k < 4; k++) begin
       if (k < int'(stage_count_q) && !stage_q[(int'(stage_rd_q)+k)%4][0]) strobe_only++;
     end
@@ -109,6 +149,12 @@ module lr_rpt_ingest_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) head_pop ##1 head_pop ##1 head_pop);
   cp_ingest_full :
   cover property (@(posedge clk) disable iff (!rst_n) st_valid && !st_ready && full);
+  c_barrier_rides :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_valid_q && !tail_q[0] && !fs && !co &&
+                  model_rec_valid);
+  c_barrier_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_valid_q && !tail_q[0] && !fs && !co &&
+                  !model_rec_valid && !model_offer);
 
 endmodule
 
@@ -495,6 +541,8 @@ bind lr_rpt_ingest lr_rpt_ingest_sva #(
     .co(co),
     .st_data(st_data),
     .head_data(head_data),
+    .tail_valid_q(tail_valid_q),
+    .tail_q(tail_q),
     .full(full)
 );
 

@@ -74,6 +74,9 @@ module lr_rpt_ingest #(
   reg [1:0] stage_rd_q;
   reg [1:0] stage_wr_q;
   reg [2:0] stage_count_q;
+  reg offer_q;
+  reg tail_valid_q;
+  reg [FLAG_W-1:0] tail_q;
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [CNT_W-1:0] ram_count_q;
@@ -87,6 +90,14 @@ module lr_rpt_ingest #(
   wire st_xfer;
   wire [FLAG_W-1:0] slot_flags;
   wire slot_valid;
+  wire slot_plain;
+  wire tail_bare;
+  wire tail_merge;
+  wire tail_push;
+  wire tail_load;
+  wire tail_valid_next;
+  wire [FLAG_W-1:0] form_flags;
+  wire form_valid;
   wire stage_empty;
   wire [FLAG_W-1:0] write_flags;
   wire write_valid;
@@ -130,20 +141,52 @@ module lr_rpt_ingest #(
   end
 
   // Form one entry from the strobes and the record of the last transfer, which
-  // lines up with the registered strobes. An entry goes straight to the RAM
-  // when nothing is staged ahead of it and its bank is granted.
+  // lines up with the registered strobes.
   assign slot_flags = {co, fs, rec_valid_s1};
   assign slot_valid = co | fs | rec_valid_s1;
+  assign slot_plain = rec_valid_s1 && !co && !fs;
+
+  // A barrier without a record waits in the tail while the port offers a
+  // record, and rides in the entry of that record, so that it takes no RAM
+  // write or read of its own while the port sends records. It is pushed out
+  // in the cycle after the offer ends, or by any other entry arriving behind
+  // it, and an entry that pushes it out while carrying a record takes the
+  // tail for one cycle.
+  assign tail_bare = tail_valid_q && !tail_q[0];
+  assign tail_merge = tail_bare && slot_plain;
+  assign tail_push = tail_valid_q && !tail_merge && (tail_q[0] || slot_valid || !offer_q);
+  assign tail_load = slot_valid && !tail_merge && (tail_valid_q || !rec_valid_s1);
+  assign tail_valid_next = tail_load || (tail_valid_q && !tail_push && !tail_merge);
+
+  assign form_flags = tail_merge ? {tail_q[2:1], 1'b1} : tail_push ? tail_q : slot_flags;
+  assign form_valid = tail_merge || tail_push || (slot_valid && !tail_valid_q && rec_valid_s1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+      tail_valid_q <= 1'b0;
+      tail_q <= {FLAG_W{1'b0}};
+    end else begin
+      offer_q <= st_valid;
+      tail_valid_q <= tail_valid_next;
+      if (tail_load) begin
+        tail_q <= slot_flags;
+      end
+    end
+  end
+
+  // An entry goes straight to the RAM when nothing is staged ahead of it and
+  // its bank is granted.
   assign stage_empty = (stage_count_q == 3'd0);
-  assign write_flags = stage_empty ? slot_flags : stage_q[stage_rd_q];
-  assign write_valid = !stage_empty || slot_valid;
+  assign write_flags = stage_empty ? form_flags : stage_q[stage_rd_q];
+  assign write_valid = !stage_empty || form_valid;
 
   assign wr_want = write_valid && (ram_count_q != DEPTH[CNT_W-1:0]);
   assign wr_bank = wr_ptr_q[0];
   assign wr_row = wr_ptr_q[PTR_W-1:1];
   assign wr_entry = {write_flags, write_flags[0] ? rec_q[rec_rd_q] : {LR_ST_W{1'b0}}};
 
-  assign stage_push = slot_valid && !(stage_empty && wr_gnt);
+  assign stage_push = form_valid && !(stage_empty && wr_gnt);
   assign stage_pop = !stage_empty && wr_gnt;
   assign rec_pop = wr_gnt && write_flags[0];
 
@@ -169,7 +212,7 @@ module lr_rpt_ingest #(
 
   always @(posedge clk) begin
     if (stage_push) begin
-      stage_q[stage_wr_q] <= slot_flags;
+      stage_q[stage_wr_q] <= form_flags;
     end
   end
 
@@ -218,12 +261,12 @@ module lr_rpt_ingest #(
   assign head_valid = head_valid_q;
   assign head_data = head_q;
 
-  // The level counts the region, the staged entries and the record whose
-  // entry forms in the next cycle. A record is taken only while the queue has
-  // room and the level stays within LEVEL_MAX. Barriers are never refused,
-  // and the spare entries take them.
+  // The level counts the region, the staged entries, the tail and the record
+  // whose entry forms in the next cycle. A record is taken only while the
+  // queue has room and the level stays within LEVEL_MAX. Barriers are never
+  // refused, and the spare entries take them.
   assign level_next = {1'b0, ram_count_next} + {{(CNT_W - 2) {1'b0}}, stage_count_next} +
-      {{CNT_W{1'b0}}, st_xfer};
+      {{CNT_W{1'b0}}, tail_valid_next} + {{CNT_W{1'b0}}, st_xfer};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
