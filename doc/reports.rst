@@ -58,6 +58,15 @@ form one FIFO entry (60 bits with the record), and they are applied in the
 order CO, FS, record. The interface specification does not allow both
 strobes of a port in one cycle.
 
+A barrier that arrives without a record waits in a tail register while the
+port offers a record (``st_valid`` high in the previous cycle), and shares
+the entry of the next record that comes without a barrier. The barriers of
+a port that keeps sending records therefore take no RAM write or read of
+their own, and the port's records keep their rate across its FS and CO. The
+barrier is written alone in the cycle after the offer ends, or when an entry
+in any other form arrives behind it. Such an entry waits one cycle in the
+tail itself when it carries a record.
+
 Each port has a region of 2,048 entries in the FIFO RAM. The RAM is split
 into two banks of ``NPORT`` x 1,024 entries of 60 bits. Entry k of a region
 is held in bank k mod 2, so a port writes and reads its entries in the two
@@ -82,11 +91,11 @@ head that stalls costs one read.
 ``st_ready`` comes from a register. It is high in the cycle after an edge
 that leaves the port with at most one record waiting for its entry and with
 fewer than 2,040 entries (``DEPTH`` - 8), counting its region, its staged
-entries and a record accepted at that edge. It is low during reset and
+entries, its tail and a record accepted at that edge. It is low during reset and
 until ``init_done`` is high. Barriers are never
 refused, and the 8 spare entries take the strobes that arrive while the FIFO
 is full. The spacing rules of the interface specification let no strobe
-find two staged entries without a record.
+find two entries without a record in the staging and the tail together.
 
 The interface specification states the rates at which the status stream is
 accepted. A port that is the only one with records accepts one record in
@@ -280,8 +289,9 @@ port's own sweep address:
   visits (``LR_RPT_SWEEP_LAG``), its RMW visits go ahead of its updates and
   keep their writes until the count falls below 1,024.
 
-A visit that cannot be made (a slice refused during the port's pass 1) is
-made again without holding back the other ports. The sweep therefore takes
+A visit that cannot be made (a slice refused during the port's pass 1)
+keeps its request until it is granted, without holding back the other
+ports. The sweep therefore takes
 a cycle from the reports of a port only when the port has owed 1,024 visits,
 which needs 262,144 cycles in which neither a pass 1 nor an idle cycle
 visited an entry, and then one visit (a read, and a write when it changes
@@ -341,6 +351,14 @@ dropped and made again. Only the port's own pass 1 refuses its slice,
 because lr_rpt is the only other requester and raises one request per port
 at a time.
 
+A request that is refused is raised again on the same line in every cycle
+until it is granted, ahead of every other access of its port, because the
+grant bound of Maps ("Slice arbitration") holds only for held requests. The
+grant serves the access that the port picks in that cycle when that access
+uses the same line, and the slice cycle is left unused otherwise. A write
+back that meets a held request of another line therefore joins the park,
+and a new read waits for the next cycle.
+
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is
 in flight or parked when its map job starts. Only a sweep visit may be in
@@ -370,7 +388,9 @@ The unit testbench (``dv/rpt``) drives lr_rpt alone. It stands in for lr_arb
 and lr_asg with a job engine that runs one pass 1 at a time, drops a job that
 is still queued at its cut-off and aborts one that is in pass 1, and grants
 the report slice with a random delay and never during the port's pass 1,
-so refused writes fill the park. It
+so refused writes fill the park. On request it also runs fallback-build
+jobs, which hold a port's slice through a pass 1 without waiting for its FS
+barrier. It
 stands in for lr_map with a replay driver that sets the bank bit of the
 replay records at random. A reference model in the
 testbench applies records, barriers and replays in pin order with the rules
@@ -378,8 +398,9 @@ above, using true frame numbers instead of the 16-bit stamp and four-slot
 history, and predicts the demand of every entry at every pass 1 read and the
 used-word and burst streams. Every test also checks that an output holds
 its record until taken, that each FS mark comes when exactly the records
-accepted ahead of its barrier have been taken, and the format of every
-INGEST_FULL event. Traffic is random on fixed seeds, and every test holds
+accepted ahead of its barrier have been taken, that every refused slice
+request is raised again on its line until it is granted, and the format of
+every INGEST_FULL event. Traffic is random on fixed seeds, and every test holds
 the used-word and burst outputs with ``used_ready`` and ``burst_ready`` low
 in 15% of cycles and ``tme_busy`` high in 5% unless it says otherwise. The
 random tests offer a record in 4% of cycles per port and around every
@@ -451,6 +472,17 @@ the tests with ``make test UNIT=rpt``.
      - the same with the reports of allocations 0 to 15 only and up to 500
        replay records per cut-off, so that the grants of the others leave
        history slots for the sweep to empty
+   * - rpt_req_hold
+     - reports on both ports while fallback-build jobs take a port's slice
+       with its updates in flight, with slices granted at once outside
+       pass 1 as lr_arb does. The test fails unless refused requests were
+       held while their port parked a write
+   * - rpt_barrier_rate
+     - at 4 ports and 1,024 allocations, every port offering a used-word
+       record in every cycle through frames of 15,000 cycles with their
+       jobs and replays. Every window of 4,000 cycles in which the port's
+       FIFO did not fill must take at least 1,000 records, and windows
+       with the port's FS and with its CO must be among them
 
 The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
 records per cycle per busy port.
