@@ -66,6 +66,12 @@ Unit tests
      - reset in mid-traffic, then frame starts and a fallback-build request
        in the first cycle after it, whose jobs must run
      - passes
+   * - ``arb_rr_random_vl``, ``arb_rr_random_iv``
+     - the round-robin slice arbiter built with one, two and three
+       requesters, under random requests and blocks, every grant against a
+       reference arbiter that searches from the requester after the last
+       winner
+     - passes
    * - ``asg_directed_vl``, ``asg_directed_iv``
      - map jobs and fallback-build jobs of lr_asg against the model in
        rounds and against hand results worked from Sharing in rounds: mixed

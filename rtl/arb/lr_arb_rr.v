@@ -28,7 +28,13 @@ module lr_arb_rr #(
   assign rr_gnt = rr_block ? {NREQ{1'b0}} : (|rr_masked) ? rr_first_masked : rr_first_any;
 
   // move the mask past the winner
-  assign rr_below = {rr_gnt[NREQ-2:0], 1'b0} - 1'b1;
+  generate
+    if (NREQ > 1) begin : g_mask
+      assign rr_below = {rr_gnt[NREQ-2:0], 1'b0} - 1'b1;
+    end else begin : g_single
+      assign rr_below = 1'b1;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
