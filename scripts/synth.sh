@@ -91,7 +91,44 @@ if [ "$stage" = synth ]; then
     echo "synth: no worst slack line in the timing log"
     exit 1
   fi
+  failed=0
   if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "synth: negative setup slack at the slow corner"
+    failed=1
+  fi
+
+  # time each unit of the hierarchical netlist alone with its port budgets
+  hier_netlist=$hier/results/asap7/lr_top/base/1_2_yosys.v
+  units=$(sed -n 's/^\(lr_[a-z]*\)\t.*/\1/p' syn/pnr_units.tsv)
+  if [ -z "$units" ]; then
+    echo "synth: syn/pnr_units.tsv names no unit"
+    exit 1
+  fi
+  echo "synth: slow-corner timing of each unit with its port budgets, logs in $hier/timing_<unit>.log"
+  for unit in $units; do
+    module=$(grep -o "^module \\\\$unit\\\$lr_top\.u_[a-z]*" "$hier_netlist" | sed 's/^module \\//')
+    if [ "$(printf '%s\n' "$module" | grep -c .)" -ne 1 ]; then
+      echo "synth: no single module of $unit in $hier_netlist"
+      exit 1
+    fi
+    LR_NETLIST=$hier_netlist LR_TOP=$module LR_UNIT=$unit DESIGN_NAME=$unit \
+      sta -no_init -exit scripts/synth_timing.tcl >"$hier/timing_$unit.log" 2>&1 &
+  done
+  wait
+  for unit in $units; do
+    line=$(grep "^timing: unit $unit " "$hier/timing_$unit.log")
+    if [ -z "$line" ]; then
+      echo "synth: timing run of $unit failed"
+      tail -5 "$hier/timing_$unit.log"
+      exit 1
+    fi
+    echo "$line"
+    unit_slack=$(printf '%s\n' "$line" | awk '{ print $4 }')
+    if awk -v slack="$unit_slack" 'BEGIN { exit !(slack < 0) }'; then
+      failed=1
+    fi
+  done
+  if [ $failed -ne 0 ]; then
     echo "synth: negative setup slack at the slow corner"
     exit 1
   fi

@@ -25,6 +25,14 @@ if {[llength $paths] == 0} {
 }
 puts [format "timing: worst setup slack %.1f ps" [get_property [lindex $paths 0] slack]]
 
+# a unit run names its worst path and stops there
+if {[info exists ::env(LR_UNIT)]} {
+  set worst [lindex $paths 0]
+  puts [format "timing: unit %-10s %9.1f ps  from %s to %s" $::env(LR_UNIT) [get_property $worst slack] \
+    [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
+  exit 0
+}
+
 # group the worst endpoints by unit instance
 set units [dict create]
 set last ""

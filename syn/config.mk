@@ -15,6 +15,8 @@ export PLATFORM = asap7
 export VERILOG_FILES := $(shell python3 $(LR_ROOT)/scripts/filelist.py rtl/lr_top.f --root $(LR_ROOT) --absolute)
 export VERILOG_INCLUDE_DIRS := $(shell python3 $(LR_ROOT)/scripts/filelist.py rtl/lr_top.f --root $(LR_ROOT) --part incdirs --absolute)
 export SDC_FILE = $(LR_ROOT)/syn/constraint.sdc
+# read the constraints again before clock tree synthesis for the uncertainty of a built tree
+export PRE_CTS_TCL = $(SDC_FILE)
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
