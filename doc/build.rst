@@ -504,8 +504,35 @@ Synthesis and layout
 ``syn/config.mk`` and ``syn/constraint.sdc`` drive the stock OpenROAD flow
 on asap7 at 400 MHz (2,500 ps), with the slang front end, ``-noabc``, the
 slow and fast corners (WC and BC) and the fakeram macros as additional
-LEF and Liberty files. Input and output delays have separate minimum and
-maximum values on every port. The sources come from ``rtl/lr_top.f``.
+LEF and Liberty files. The sources come from ``rtl/lr_top.f``.
+
+The clock carries an uncertainty of 25 ps of jitter for setup and, until
+the clock tree is built, 60 ps of skew for setup and hold. The flow reads
+the constraint file a second time before clock tree synthesis
+(``PRE_CTS_TCL``), and that read leaves only the jitter, because the
+propagated clock then carries the real skew. Every input except the clock
+is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries a load of
+2.04 fF, four input pins of that buffer, for its fanout in the next unit.
+
+The ports of lr_top face the line card with 40% of the period outside the
+block on each side. A unit laid out alone faces other units, and the
+constraint file gives every connection between two units the time after
+the clock edge at which the driving port is valid. The driver's output
+delay is the period less that time, and the receiver's input delay is that
+time plus 60 ps of wire less the jitter, because both unit runs charge the
+jitter and the assembled path pays it once. The two delays of a connection
+therefore add up to 2,535 ps, and a path from a flop in one unit to a flop
+in the next fits in the period when both runs meet their budgets. A
+connection without an entry in the table of the file splits the period
+evenly (valid at 1,232 ps). Several outputs are combinational from inputs
+(the job fields and slice grants of lr_arb, the unit register bus and slice
+requests of lr_csr, the busy flags of lr_map, the slice request and FS
+ready of lr_rpt and the replay and used-word readies of lr_tme), so the
+table gives the ports along each such chain their own valid times, split in
+proportion to each unit's delay in the hierarchical synthesis, with the
+reason for every row. Unit ports that are wired to ports of lr_top take the
+block's delays. Every port also has a minimum input delay of 50 ps and a
+minimum output delay of -50 ps.
 
 ``make synth`` runs the flow up to synthesis twice at the same time. The
 run in ``build/synth`` flattens the design as the flow does by default, and
@@ -518,28 +545,26 @@ boundaries. OpenSTA then times the flat netlist at the slow corner (WC) at
 data pins are timed, because the reset tree is buffered only after
 placement, so the path from ``rst_n`` is false and recovery and removal
 checks are off. The target prints the worst setup slack and the worst
-endpoint of each unit among the 5,000 worst endpoints. It fails when either
+endpoint of each unit among the 5,000 worst endpoints. It then times each
+unit of the hierarchical netlist alone, with the port budgets of its layout
+run, and prints its worst setup slack and path. It fails when either
 flow fails, the count is over the limit, the report has no cell count,
-cells are left unmapped, the timing run fails or the worst setup slack is
-negative.
+cells are left unmapped, a timing run fails or a worst setup slack, of the
+flat netlist or of a unit, is negative.
 
 At about 280,000 cells the whole block is too large for the flow on the
 build machines, which route about 30,000 cells an hour, so ``make pnr``
 lays out the block unit by unit. Every row of ``syn/pnr_units.tsv`` names
 a unit and the top-level parameters of its run, and every run uses the same
 ``syn/config.mk`` and ``syn/constraint.sdc`` with the unit as
-``DESIGN_NAME``. Units of more than 40,000 cells at the shipped sizes
-(lr_asg, lr_rpt and lr_csr) run with one port. The pin placer puts pins
+``DESIGN_NAME``. Units of more than 40,000 cells at the shipped sizes,
+counted by ``make synth`` with the hierarchy kept, run with one port (lr_asg
+only). The pin placer puts pins
 two tracks apart, and a unit with more ports than its die edge holds at
 that spacing stops in pin placement. ``LR_DENSE_PINS`` in ``syn/config.mk``
 names such units, which get pins one track apart (lr_qwn, whose 3,352 ports
-face 2,812 slots at two tracks). A unit laid out alone faces
-other units at every port, and several of its outputs are combinational
-from its inputs (the job fields of lr_arb, for example), so the constraint
-file gives each side 30% of the period in a unit run, against 40% at the
-ports of lr_top. Port delays, the 50 ps minimum input delay and the -50 ps
-minimum output delay among them, are timed from the clock pin of one of the
-design's own flops. It stands for the flop at the other end of the port,
+face 2,812 slots at two tracks). Port delays are timed from the clock
+pin of one of the design's own flops. It stands for the flop at the other end of the port,
 which sits on the same clock tree, so once the clock is propagated the
 insertion delay is on both sides of a port path and no false hold is
 repaired at the inputs. Each run lands in ``build/pnr_<unit>``, and
