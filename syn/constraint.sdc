@@ -43,6 +43,8 @@ set_clock_uncertainty -hold $clock_skew [get_clocks clk]
 # combinational from its inputs takes the valid time of its input, the wire
 # and the unit's own share.
 set block_delay [expr {$clk_period * 0.4}]
+# The wire delay is an estimate for a buffered route between two units of
+# the assembled block, the gates of lr_top on the way included.
 set wire_delay 60
 set default_valid_at [expr {($clk_period - $wire_delay + $clock_jitter) / 2}]
 
