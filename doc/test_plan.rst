@@ -870,6 +870,36 @@ checks the timeline and the events of every configured port (section
      - port 0 alone offering a status record in every cycle, one record a
        cycle required
      - passes
+   * - ``top_cl_status_windows``
+     - four loaded ports with random phases drifting apart, each offering
+       a used-word record in every cycle for six frames, every window of
+       4,000 cycles in which the port's queue had room counted, at least
+       1,000 records required in each
+     - known issue: 3,530 to 8,804 windows per port take 997 to 999
+       records, each around a frame-start or cut-off barrier
+   * - ``top_rd_admission_limits``, ``top_rd_admission_limits_iv``
+     - reduced build: 9 spread-8 allocations (G + C = 89) rejected with
+       RULE 8, 4 (B + C = 40) with RULE 9, then 15 assured ONUs and a
+       spread-8 allocation leaving a room of one burst, where a window of
+       100 words must get QW_REJECT
+     - known issue: both tables are admitted (RESULT 1, RULE 0), the
+       planner checker fires on the first map, and the window gets no
+       QW_REJECT
+   * - ``top_rd_window_budget``, ``top_rd_window_budget_iv``
+     - reduced build: two spread-8 and four fixed allocations leaving a
+       room of exactly four bursts, best-effort allocations with full
+       queues, and two windows pushed whenever the queue has room
+     - known issue: the jobs grant as if they had no window, maps differ
+       from the model from frame 10 and one has 33 bursts
+   * - ``top_rd_commit_slices_s1``, ``top_rd_commit_slices_s2``,
+       ``top_rd_commit_slices_s3``, ``top_rd_commit_slices_s4``,
+       ``top_cl_commit_slices_s1``, ``top_cl_commit_slices_s2``,
+       ``top_cl_commit_slices_s3``, ``top_cl_commit_slices_s4``
+     - a random table and a report offered in every free cycle on port 0,
+       and 16 commits written 0 to 180 cycles after a frame start, in the
+       reduced and the default build, with the slice checker on
+     - known issue: ``a_req_hold`` fails for the ingest requester of the
+       port's report slice in every seed of both builds
    * - ``top_cap_window_split``
      - a full table with quiet windows and PLOAM requests, every used map
        within CAPACITY for grant words and within CAPACITY plus the split

@@ -60,8 +60,10 @@ module lr_up_framer_bfm #(
   integer records_sent;
 
   // Reports of random allocations offered whenever no queued record is due, so that a test can
-  // hold status_valid high. Allocation records may come anywhere between burst records.
+  // hold status_valid high. Allocation records may come anywhere between burst records. With
+  // flood_used set the flood carries used words without a report instead.
   reg flood_on;
+  reg flood_used;
   reg flood_offer;
   integer flood_sent;
   integer records_dropped;
@@ -105,6 +107,7 @@ module lr_up_framer_bfm #(
     cycle = 0;
     records_sent = 0;
     flood_on = 1'b0;
+    flood_used = 1'b0;
     flood_offer = 1'b0;
     flood_sent = 0;
     records_dropped = 0;
@@ -419,8 +422,12 @@ module lr_up_framer_bfm #(
       record = {LR_ST_W{1'b0}};
       record[LR_ST_KIND] = LR_ST_KIND_ALLOC;
       record[LR_ST_ALLOC_LSB+:LR_ALLOC_W] = draw(NALLOC);
-      record[LR_ST_RPRES] = 1'b1;
-      record[LR_ST_OCC_LSB+:LR_OCC_W] = 1 + draw(4000);
+      if (flood_used) begin
+        record[LR_ST_USED_LSB+:LR_WORD_W] = 1 + draw(8);
+      end else begin
+        record[LR_ST_RPRES] = 1'b1;
+        record[LR_ST_OCC_LSB+:LR_OCC_W] = 1 + draw(4000);
+      end
       record[LR_ST_FTAG_LSB+:LR_FTAG_W] = frame % 16;
       flood_record = record;
     end

@@ -84,6 +84,7 @@ module lr_top_tb;
   localparam integer GROUP_MON = 7;
   localparam integer GROUP_APB = 8;
   localparam integer GROUP_ROUNDS = 9;
+  localparam integer GROUP_REDUCED = 10;
   integer test_group = GROUP_NONE;
   string test_name;
   integer seed;
@@ -393,6 +394,7 @@ module lr_top_tb;
 `define LR_TB_GROUP_MON
 `define LR_TB_GROUP_APB
 `define LR_TB_GROUP_ROUNDS
+`define LR_TB_GROUP_REDUCED
 `endif
 
 `include "lr_top_tb_tasks.svh"
@@ -404,6 +406,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_cap.svh"
 `include "lr_top_tb_tests_apb.svh"
 `include "lr_top_tb_tests_rounds.svh"
+`include "lr_top_tb_tests_reduced.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -452,6 +455,7 @@ module lr_top_tb;
     else if (cap_test_known(test_name)) test_group = GROUP_CAP;
     else if (apb_test_known(test_name)) test_group = GROUP_APB;
     else if (rounds_test_known(test_name)) test_group = GROUP_ROUNDS;
+    else if (reduced_test_known(test_name)) test_group = GROUP_REDUCED;
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") test_group = GROUP_MON;
     else if (test_name == "fair_share" || test_name == "fair_share_random") test_group = GROUP_FAIR;
@@ -551,6 +555,16 @@ module lr_top_tb;
     wait (test_group == GROUP_MON);
 `ifdef LR_TB_GROUP_MON
     run_mon_test(test_name);
+`else
+    group_missing;
+`endif
+    finish_test;
+  end
+
+  initial begin : run_reduced
+    wait (test_group == GROUP_REDUCED);
+`ifdef LR_TB_GROUP_REDUCED
+    run_reduced_test(test_name);
 `else
     group_missing;
 `endif

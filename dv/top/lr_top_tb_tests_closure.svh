@@ -6,6 +6,7 @@ localparam [15:0] CL_EVENTS = EVENTS_PREDICTED | (16'd1 << LR_EV_QW_REJECT) | (1
 
 // status flood of every port, passed on to the upstream framer models
 reg cl_flood_on = 1'b0;
+reg cl_flood_used = 1'b0;
 integer cl_flood_stalled[0:NPORT-1];
 integer cl_status_accepted[0:NPORT-1];
 
@@ -15,7 +16,8 @@ function automatic bit closure_test_known(input string name);
                         name == "cl_profile_replay" || name == "cl_status_rate" || name == "cl_slow_framer" ||
                         name == "cl_reset_offer" || name == "cl_apb_strobe_edge" ||
                         name == "cl_barrier_release" || name == "cl_standby_stall" ||
-                        name == "cl_wait_emission" || name == "cl_status_lone" || name == "cl_status_all");
+                        name == "cl_wait_emission" || name == "cl_status_lone" || name == "cl_status_all" ||
+                        name == "cl_status_windows");
 endfunction
 
 reg cl_inject[0:NPORT-1];
@@ -37,6 +39,7 @@ generate
     always @(negedge clk) begin
       if (rst_n && status_valid[gi] && status_ready[gi]) cl_status_accepted[gi] = cl_status_accepted[gi] + 1;
       g_port[gi].u_up.flood_on = cl_flood_on || cl_flood_one[gi];
+      g_port[gi].u_up.flood_used = cl_flood_used;
       g_port[gi].u_dn.force_ready = cl_force_ready[gi];
       if ((cl_flood_on || cl_flood_one[gi]) && rst_n && status_valid[gi] && !status_ready[gi])
         cl_flood_stalled[gi] = cl_flood_stalled[gi] + 1;
@@ -1034,6 +1037,144 @@ task automatic test_cl_status_drain(input bit all_ports);
   end
 endtask
 
+// Acceptance of every busy port in every window of 4,000 cycles in which its valid stayed high
+// and its ingest queue never filled, counted at each cycle for the window that ends there. The
+// queue's full flag comes from the ingest probe, because the pins do not show it.
+localparam integer CW_SPAN = 4000;
+reg cw_on = 1'b0;
+reg cw_bits[0:NPORT*CW_SPAN-1];
+integer cw_count[0:NPORT-1];
+integer cw_sum[0:NPORT-1];
+integer cw_clean_from[0:NPORT-1];
+integer cw_windows[0:NPORT-1];
+integer cw_excluded[0:NPORT-1];
+integer cw_short[0:NPORT-1];
+integer cw_worst[0:NPORT-1];
+integer cw_worst_end[0:NPORT-1];
+integer cw_worst_fs[0:NPORT-1];
+integer cw_full_cycles[0:NPORT-1];
+integer cw_full_ready[0:NPORT-1];
+
+generate
+  for (gi = 0; gi < NPORT; gi = gi + 1) begin : g_cl_windows
+    initial begin
+      cw_count[gi] = 0;
+      cw_windows[gi] = 0;
+    end
+    always @(negedge clk) begin : count
+      reg taken;
+      reg full;
+      integer slot;
+      if (cw_on) begin
+`ifdef LR_TB_INGEST_PROBE
+        full = lr_tb_probe_pkg::ingest_full[gi];
+`else
+        full = 1'b1;
+`endif
+        taken = status_valid[gi] && status_ready[gi];
+        slot = gi * CW_SPAN + cw_count[gi] % CW_SPAN;
+        if (cw_count[gi] >= CW_SPAN) cw_sum[gi] = cw_sum[gi] - cw_bits[slot];
+        cw_bits[slot] = taken;
+        cw_sum[gi] = cw_sum[gi] + taken;
+        if (full || !status_valid[gi] || !rst_n) cw_clean_from[gi] = cw_count[gi] + 1;
+        if (full) cw_full_cycles[gi] = cw_full_cycles[gi] + 1;
+        if (full && status_ready[gi]) cw_full_ready[gi] = cw_full_ready[gi] + 1;
+        cw_count[gi] = cw_count[gi] + 1;
+        if (cw_count[gi] >= CW_SPAN) begin
+          if (cw_count[gi] - cw_clean_from[gi] >= CW_SPAN) begin
+            cw_windows[gi] = cw_windows[gi] + 1;
+            if (4 * cw_sum[gi] < CW_SPAN) cw_short[gi] = cw_short[gi] + 1;
+            if (cw_sum[gi] < cw_worst[gi]) begin
+              cw_worst[gi] = cw_sum[gi];
+              cw_worst_end[gi] = u_strobe.cycle;
+              cw_worst_fs[gi] = u_strobe.last_fs[gi];
+            end
+          end else begin
+            cw_excluded[gi] = cw_excluded[gi] + 1;
+          end
+        end
+      end
+    end
+  end
+endgenerate
+
+// Four loaded ports with random phases that drift apart, every port offering a used-word record
+// in every cycle over many frame starts, cut-offs, jobs and replays. Each port must take at least
+// one record in four cycles in every window in which its queue had room (interface
+// specification, section "Performance").
+task automatic test_cl_status_windows;
+  integer p;
+  integer i;
+  integer accepted[0:NPORT-1];
+  integer start_cycle;
+  begin
+    if (frames == 0) frames = 6;
+    bring_up(1'b0, 300);
+    for (p = 0; p < nports; p = p + 1) begin
+      set_port(p, 38000, 1, 64, 3);
+      load_full_table(p, p);
+      enable_onus(p, NONU);
+      set_table_traffic(p, MODE_SATURATED, (2 * 38000) / NALLOC + 1);
+    end
+    traffic_epoch = traffic_epoch + 1;
+    fork
+      cl_commit_admitted(0);
+      if (NPORT > 1) cl_commit_admitted(1);
+      if (NPORT > 2) cl_commit_admitted(2);
+      if (NPORT > 3) cl_commit_admitted(3);
+    join
+    u_model.clear_statistics;
+    run_frames(0, 2);
+`ifdef LR_TB_INGEST_PROBE
+    for (p = 0; p < nports; p = p + 1)
+      tb_check(lr_tb_probe_pkg::ingest_probes[p] == 1,
+               $sformatf("port %0d: %0d ingest probes bound, 1 expected", p, lr_tb_probe_pkg::ingest_probes[p]));
+`else
+    tb_error("the ingest probe is not compiled into this image, see LR_TB_INGEST_PROBE");
+`endif
+
+    // used-word records offered in every cycle on every port
+    for (p = 0; p < nports; p = p + 1) begin
+      cw_count[p] = 0;
+      cw_sum[p] = 0;
+      cw_clean_from[p] = 0;
+      cw_windows[p] = 0;
+      cw_excluded[p] = 0;
+      cw_short[p] = 0;
+      cw_worst[p] = CW_SPAN;
+      cw_worst_end[p] = -1;
+      cw_worst_fs[p] = -1;
+      cw_full_cycles[p] = 0;
+      cw_full_ready[p] = 0;
+      accepted[p] = cl_status_accepted[p];
+    end
+    start_cycle = tb_cycle;
+    cl_flood_used = 1'b1;
+    cl_flood_on = 1'b1;
+    cw_on = 1'b1;
+    run_frames(0, frames);
+    cw_on = 1'b0;
+    cl_flood_on = 1'b0;
+    cl_flood_used = 1'b0;
+    for (p = 0; p < nports; p = p + 1) begin
+      $display("port %0d: %0d records in %0d cycles, %0d frame starts, %0d windows with room and %0d in which the queue was full (%0d full cycles, %0d of them ready)",
+               p, cl_status_accepted[p] - accepted[p], tb_cycle - start_cycle, u_strobe.fs_count[p],
+               cw_windows[p], cw_excluded[p], cw_full_cycles[p], cw_full_ready[p]);
+      $display("port %0d: %0d windows below %0d records, fewest %0d in the window ending at cycle %0d, %0d cycles after the port's frame start",
+               p, cw_short[p], CW_SPAN / 4, cw_worst[p], cw_worst_end[p], cw_worst_end[p] - cw_worst_fs[p]);
+      tb_check(cw_windows[p] >= frame_cycles,
+               $sformatf("port %0d: only %0d windows with room measured", p, cw_windows[p]));
+      tb_check(cw_short[p] == 0, $sformatf("port %0d: %0d windows of %0d cycles with room took fewer than %0d records, fewest %0d",
+                                           p, cw_short[p], CW_SPAN, CW_SPAN / 4, cw_worst[p]));
+    end
+    run_frames(0, 2);
+    for (p = 0; p < nports; p = p + 1) begin
+      events_settle(p);
+      check_port(p, frames + 3, 0);
+    end
+  end
+endtask
+
 // run one test of this file
 task automatic run_closure_test(input string name);
   begin
@@ -1050,5 +1191,6 @@ task automatic run_closure_test(input string name);
     else if (name == "cl_wait_emission") test_cl_wait_emission;
     else if (name == "cl_status_lone") test_cl_status_drain(1'b0);
     else if (name == "cl_status_all") test_cl_status_drain(1'b1);
+    else if (name == "cl_status_windows") test_cl_status_windows;
   end
 endtask
