@@ -10,9 +10,9 @@ The slave has a 32-bit data bus and an 18-bit byte address. Address bits 1:0 are
 
 Writes to the registers that lr_csr holds (the global block and the per-port registers outside the unit ranges below) complete in the first access cycle, without wait states. Reads of them take exactly one wait state, so PREADY rises in the second access cycle. The shadowed registers (CAPACITY to TM_HIGH) and CLUSTER01 to CLUSTER67 return the value held in the setup cycle, because they are read from the configuration RAM in that cycle, and every other register returns the value held in the first access cycle. A register write takes effect at the end of the access cycle and honours the PSTRB byte lanes. Range checks are made on the value after the byte lanes are merged with the current contents.
 
-Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window accesses of a port wait while that port's post-commit copy runs. A table write completes one cycle after its grant and a table read two cycles after it.
+Table accesses hold PREADY low until the port's configuration slice is granted to the APB requester. They also wait until initialization has finished (STATUS.INIT_DONE), and shadow-window reads of a port wait while that port's post-commit copy runs, and writes complete at once with PSLVERR because the commit is still pending. A table write completes one cycle after its grant and a table read two cycles after it.
 
-An access that completes with PSLVERR changes nothing. Writes that lr_csr itself rejects complete in the first access cycle, reads of the register block that it rejects take the same wait state as any register read, and the read data of an errored read is zero.
+An access that completes with PSLVERR changes nothing. Writes that lr_csr itself rejects complete in the first access cycle, reads of the register block that it rejects take the same wait state as any register read and accesses to a table or counter window that it rejects complete in the first access cycle, and the read data of an errored read is zero.
 
 Unit registers
 --------------
@@ -396,7 +396,7 @@ The scan then forms the guaranteed load of the frame from the valid entries:
 * G, max(1, N(o)) descriptors for every served ONU o, plus S for every spread allocation;
 * B, one burst for every served ONU o with N(o) above zero, plus S for every spread allocation.
 
-Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules keep nothing for quiet windows, so a port can admit 256 ONUs with fixed or assured words. What an admitted table leaves, 512 - G - C descriptors and 256 - B - C bursts, is its room. The room flips with the bank, and the window check of each job takes two descriptors and two bursts of it for every window that it accepts (Quiet windows, section "Window check").
+Every served ONU thus has its overhead and at least one descriptor reserved, assured-only ONUs and ONUs with only sharing allocations included, every ONU that can receive regular fixed or assured words has its burst reserved, and every allocation that can receive regular fixed or assured words has a descriptor of its own. An admitted table therefore leaves room in every frame for the fixed rate and the full assured rate of every allocation, together with the overhead, descriptor and burst of the regular burst of every ONU that receives them. An ONU with only sharing or spread allocations has no regular burst reserved, so a frame whose bursts run out serves its sharing words later (Assignment, section "Frame budget and limits"). The GRANTS and BURSTS rules keep nothing for quiet windows, so a port can admit as many ONUs with fixed or assured words as a map has bursts. What an admitted table leaves, ``NGRANT`` - G - C descriptors and ``NBURST`` - B - C bursts, is its room. The room flips with the bank, and the window check of each job takes two descriptors and two bursts of it for every window that it accepts (Quiet windows, section "Window check").
 
 A spread allocation with fixed rate F places S anchored grants in the eighths e = k x 8 / S for k = 0 to S-1. The grant in eighth k x 8 / S has floor(F / S) words, plus one word when k is below F mod S. The anchor cluster length L(e) of eighth e is the sum, over the anchored grants placed in it, of their words plus the overhead of their profile. An eighth with L(e) above zero holds an anchor cluster, and C is the number of such eighths.
 
@@ -416,12 +416,12 @@ The aggregate rules are then checked in this order.
      - L(e) exceeds 4,860 words for some eighth e
    * - 8
      - GRANTS
-     - G + C exceeds 512
+     - G + C exceeds ``NGRANT``
    * - 9
      - BURSTS
-     - B + C exceeds 256
+     - B + C exceeds ``NBURST``
 
-The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
+``NGRANT`` and ``NBURST`` are the build's descriptors and bursts per map (interface specification, section "Clock and sizes"). The left side of the CAPACITY rule is the admission total shown in COMMIT_DETAIL.TOTAL. Each anchor cluster is an obstacle, and C x (H + 1) with the C extra grants and bursts is its reserve. The budget that the assignment engine starts a frame with is formed from the same terms, so every fixed grant and its overhead fits in every frame, fallback frames included.
 
 A rejection reports the first failure. When any entry fails an entry rule, INDEX is the lowest such entry and RULE the lowest rule that entry fails. Otherwise RULE is the first aggregate rule that fails in the order above, and INDEX is the lowest failing eighth for EIGHTH and zero for the others. An admitted commit reports RULE 0 and INDEX 0.
 
@@ -434,7 +434,7 @@ When an admitted commit's fallback-build job has been planned, lr_bpl reports th
 * a COMMIT write that completes in the cycle of a boundary FS is accepted normally, and its flip comes at a later boundary, after its scan and fallback build;
 * the job started by the flip FS already uses the new configuration, and the new DBA cycle length counts from that FS.
 
-The frame state of a port changes at every FS. In the cycle after the FS, the frame number is one higher (the first FS after reset begins frame 1), the frame index is 0 at a boundary and one higher otherwise, and the DBA cycle tag (the DBA cycle count modulo 16) is one higher at a boundary. The first FS after reset is always a boundary. The frame index uses the DBA cycle length of the active configuration, which is 1 after reset.
+The frame state of a port changes at every FS. FRAME and BANK take their new values at the first rising edge after the one that samples frame_start, so a read whose first access cycle starts at that edge or later returns them. The frame number is then one higher (the first FS after reset begins frame 1), the frame index is 0 at a boundary and one higher otherwise, and the DBA cycle tag (the DBA cycle count modulo 16) is one higher at a boundary. The first FS after reset is always a boundary. The frame index uses the DBA cycle length of the active configuration, which is 1 after reset.
 
 The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after the flip FS. A rejection raises LR_EV_COMMIT_REJECT in the cycle that COMMIT_STATUS shows the result.
 

@@ -177,7 +177,9 @@ of wait states with ``pready`` low. Writes to the registers that the
 register file holds complete without wait states, and reads of them take
 exactly one wait state (Configuration and commit, APB interface). Accesses to the
 registers of the quiet-window and event-queue units and to the counter
-window wait until that unit answers. Table accesses wait while the table
+window wait until that unit answers. PREADY rises by the fourth access
+cycle for a quiet-window or event-queue register and, after initialization,
+by the eighth for a counter. Table accesses wait while the table
 slice is busy, as `Concurrent requests`_ describes. ``pslverr`` is valid only in the cycle
 in which ``pready`` is high. The address map, the reset values, the write
 strobes and the cases that end in ``pslverr`` are given in `Registers`_.
@@ -295,11 +297,11 @@ for it and a fallback event is queued.
 Map contents
 ------------
 
-A map holds at most 512 descriptors in at most 256 bursts, sent in order
-of ascending start word. The last descriptor has the end-of-map flag set.
-A map with no grant, including one whose every descriptor was removed by
-the ONU filter, is sent as a single end-of-map descriptor whose fields
-are all zero apart from the flag. Every other descriptor has a size of at
+A map holds at most ``NGRANT`` descriptors in at most ``NBURST`` bursts,
+sent in order of ascending start word. The last descriptor has the
+end-of-map flag set. A map with no grant, including one whose every
+descriptor was removed by the ONU filter, is sent as a single end-of-map
+descriptor whose fields are all zero apart from the flag. Every other descriptor has a size of at
 least one word.
 
 Descriptors of one burst are contiguous. A descriptor starts a new burst
@@ -374,8 +376,16 @@ following:
   allowed and produces fallback maps.
 * The phases of the four ports are arbitrary.
 * The receiver wrapper accepts the timeline events of the map used for
-  frame n+1 before ``cutoff`` (n+1). The replay of a cut-off can then
-  always finish before the next one.
+  frame n+1 before ``cutoff`` (n+1).
+* ``cutoff`` (n+1) follows ``cutoff`` (n) by at least
+  4 x (2,048 + NGRANT) + NALLOC + 100 cycles (11,364 cycles at the
+  default sizes), so that the replay of a cut-off ends before the next one
+  whatever the status traffic. The replay waits until the records ahead of
+  its CO barrier have been applied. A full ingest queue of 2,048 entries
+  takes up to 8,192 cycles at one report in four cycles with four busy
+  ports, the grant updates of the replay up to 4 x NGRANT more, and a
+  pass 1 that holds the report slice up to NALLOC + 100. A 125-us frame of
+  50,000 cycles meets this with a wide margin.
 * The downstream framer discards at its cut-off a map whose end-of-map it
   has not accepted, and neither framer makes the grant stream wait on the
   status stream.
@@ -865,9 +875,10 @@ accepted, checked and removed by their own unit, accepted windows are
 placed in the map with their grant, and the assignment engine makes the
 PLOAM grants outside windows and keeps two descriptors and two bursts for
 each window of the job. Admission keeps no descriptor or burst for quiet
-windows, so a port serves 256 ONUs with fixed or assured words, and a
-window that the committed table leaves no room for is rejected. A PLOAM
-request that can never be granted is dropped with an event.
+windows, so a port can serve as many ONUs with fixed or assured words as
+a map has bursts, and a window that the committed table leaves no room
+for is rejected. A PLOAM request that can never be granted is dropped
+with an event.
 
 Registers
 =========
