@@ -889,9 +889,7 @@ checks the timeline and the events of every configured port (section
        RULE 8, 4 (B + C = 40) with RULE 9, then 15 assured ONUs and a
        spread-8 allocation leaving a room of one burst, where a window of
        100 words must get QW_REJECT
-     - known issue: both tables are admitted (RESULT 1, RULE 0), the
-       planner checker fires on the first map, and the window gets no
-       QW_REJECT
+     - passes
    * - ``top_rd_window_budget``, ``top_rd_window_budget_iv``
      - reduced build: two spread-8 and four fixed allocations leaving a
        room of exactly four bursts, best-effort allocations with full
