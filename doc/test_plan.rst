@@ -703,6 +703,39 @@ checks the timeline and the events of every configured port (section
      - known issue, block and model in agreement: 2 allocations outside
        (0.540%, and 1.355 words below 200), mean signed error 0.444 words,
        0.656% unused
+   * - ``top_share_starve``, ``top_share_starve_small``
+     - three best-effort allocations on a capacity of 3,000 words, in the
+       default and the reduced build: allocation 0 of weight 1 alone on
+       ONU 0 reports 30,000 words, and three frames later allocations 1 and
+       2 of weight 100 on ONU 1 take over, allocation 2 reporting 20,000
+       words after every frame. Allocation 2 must receive words within 2P
+       maps of each report, and no deficit may reach its bound
+     - known issue: block and model equal on every map. The lr_asg
+       deficit-bound assertion fires in the third job after allocations 1
+       and 2 report, and allocation 2 gets no grant within 2P maps after
+       20 of its 32 reports, the model counting 49 deficits at the bound.
+       An unpaid limited entry is credited again in every round, and a
+       class without weight keeps its quantum
+   * - ``top_share_stale_quantum``, ``top_share_stale_quantum_small``
+     - 80 (default build) or 30 (reduced build) non-assured allocations on
+       a capacity of 2,000 or 600 words, maxima of 10 to 60 words and
+       random weights, allocation 0 of weight 1 alone with a full queue for
+       three frames before every queue is full, with the share verdict
+       over 64 frames
+     - known issue: block and model equal on every map. 80 of 80 and 30
+       of 30 allocations lie outside their bounds (allocation 0, weight 1,
+       receives 1,260 and 945 words against ideals of 12.3 and 10.0),
+       because the quantum formed for allocation 0 alone is kept
+   * - ``top_share_capped_dba4``, ``top_share_capped_dba4_small``
+     - 100 (default build) or 40 (reduced build) non-assured allocations
+       with full queues, random weights, maxima of 1 to 120 words whose sum
+       exceeds a capacity drawn from 3,000 to 13,000 or 1,000 to 2,500
+       words, and a DBA cycle of four frames, with the share verdict over
+       64 DBA cycles
+     - known issue: block and model equal on every map. In the reduced
+       build 36 of 40 allocations lie outside their bounds (worst 37.7%)
+       and 37.4% of the class words are unused, because allocations of
+       high weight and low maximum take their whole DBA-cycle room
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,

@@ -84,6 +84,7 @@ module lr_top_tb;
   localparam integer GROUP_MON = 7;
   localparam integer GROUP_APB = 8;
   localparam integer GROUP_ROUNDS = 9;
+  localparam integer GROUP_STARVE = 10;
   integer test_group = GROUP_NONE;
   string test_name;
   integer seed;
@@ -393,6 +394,7 @@ module lr_top_tb;
 `define LR_TB_GROUP_MON
 `define LR_TB_GROUP_APB
 `define LR_TB_GROUP_ROUNDS
+`define LR_TB_GROUP_STARVE
 `endif
 
 `include "lr_top_tb_tasks.svh"
@@ -404,6 +406,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_cap.svh"
 `include "lr_top_tb_tests_apb.svh"
 `include "lr_top_tb_tests_rounds.svh"
+`include "lr_top_tb_tests_starve.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -447,6 +450,7 @@ module lr_top_tb;
     // start after the falling edge of the reset pulse
     #0.5;
     if (share_test_known(test_name)) test_group = GROUP_SHARE;
+    else if (starve_test_known(test_name)) test_group = GROUP_STARVE;
     else if (win_test_known(test_name)) test_group = GROUP_WIN;
     else if (closure_test_known(test_name)) test_group = GROUP_CLOSURE;
     else if (cap_test_known(test_name)) test_group = GROUP_CAP;
@@ -541,6 +545,16 @@ module lr_top_tb;
     wait (test_group == GROUP_ROUNDS);
 `ifdef LR_TB_GROUP_ROUNDS
     run_rounds_test(test_name);
+`else
+    group_missing;
+`endif
+    finish_test;
+  end
+
+  initial begin : run_starve
+    wait (test_group == GROUP_STARVE);
+`ifdef LR_TB_GROUP_STARVE
+    run_starve_test(test_name);
 `else
     group_missing;
 `endif

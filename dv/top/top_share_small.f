@@ -1,0 +1,5 @@
+// Top-level image of the reduced build for the starved-share tests
++define+LR_TB_SMALL
++define+LR_TB_SPLIT
++define+LR_TB_GROUP_STARVE
+-f dv/top/top.f
