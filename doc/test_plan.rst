@@ -732,9 +732,9 @@ checks the timeline and the events of every configured port (section
        exceeds a capacity drawn from 3,000 to 13,000 or 1,000 to 2,500
        words, and a DBA cycle of four frames, with the share verdict over
        64 DBA cycles
-     - known issue: block and model equal on every map. In the reduced
-       build 36 of 40 allocations lie outside their bounds (worst 37.7%)
-       and 37.4% of the class words are unused, because allocations of
+     - known issue: block and model equal on every map. 82 of 100 and 36
+       of 40 allocations lie outside their bounds (worst 60.4% and 37.7%),
+       and 41.4% and 37.4% of the class words are unused, because allocations of
        high weight and low maximum take their whole DBA-cycle room
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
