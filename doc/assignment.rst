@@ -172,9 +172,11 @@ so far in the job and ``ANC(i)`` its anchored words.
 
 Each window takes two descriptors and two bursts: its own descriptor, which
 is a burst window of its own, and the continuation of a regular burst that is
-split at it. Because ``NW`` is known only when pass 1 ends, the engine may take
-the window terms off ``GL`` and ``BL`` at the end of pass 1. Pass 1 makes no
-check against them, so the result is the same.
+split at it. ``NW`` is known only when the window check of lr_qwn ends, which
+can be after pass 1 in a build with few allocations. The engine takes the
+window terms off ``GL`` and ``BL`` when pass 2 starts, and a map job whose
+check has not ended by then waits between the passes until it has. Pass 1
+makes no check against them, so the result is the same.
 
 Pass 1 charges fixed grants without a check, because the admission check
 guarantees that they fit. Passes 2 to 4 grant through the guard. For
@@ -748,6 +750,10 @@ Job interface
    * - qwn_job_win_count
      - in
      - the window count ``NW`` of the job, taken when pass 2 starts
+   * - qwn_job_win_valid
+     - in
+     - high once the window check of the job has ended. A map job does not
+       start pass 2 before it is high
    * - asg_ploam_drop_valid, asg_ploam_drop_port, asg_ploam_drop_alloc,
        asg_ploam_drop_reason
      - out

@@ -318,8 +318,12 @@ therefore rejects every window until a commit frees room. The window
 words, the sum of ``w.len`` over ``A``, are also output and are not used by
 the engine.
 
-The check ends at most 143 cycles after ``job_start``, far less than pass 1
-(Implementation gives the exact cycle). When ``co[p]`` of the job's port is
+The check ends at most 143 cycles after ``job_start`` (Implementation gives
+the exact cycle). That is far less than pass 1 of a build of 1,024
+allocations, but pass 1 of a build with fewer than about 140 allocations
+can end first. The engine therefore starts pass 2 of a map job only when
+``qwn_job_win_valid`` is high, so that the job's budget holds its windows in
+every build. When ``co[p]`` of the job's port is
 high in a cycle from the one after ``job_start`` up to the last cycle of the
 check, the check is abandoned: no
 request is rejected or taken, and every window request stays READY for the
@@ -401,6 +405,11 @@ Unit interfaces
      - out
      - window words and count of the last checked job, from the end of its
        check until the next job starts
+   * - ``qwn_job_win_valid``
+     - 1
+     - out
+     - high from the cycle after the check of a map job ends until the next
+       job starts, low otherwise. An abandoned check leaves it low
    * - ``qwn_win``
      - ``NPORT`` x 2 x 43
      - out

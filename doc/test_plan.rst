@@ -159,6 +159,13 @@ Unit tests
        PLOAM requests dropped for an invalid entry, a disabled ONU and too
        little excess room, each against records and drops worked by hand
      - passes
+   * - ``asg_win_late_vl``
+     - the reduced build (64 allocations, 16 ONUs, 64 grants, 32 bursts)
+       with window counts that arrive 143 and 120 cycles after the job
+       start, after pass 1 has read every entry, at the descriptor limit
+       with two windows and the burst limit with one, and once inside
+       pass 1, records against the model and worked by hand
+     - passes
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
        map against the planner model and the map invariants, with resets

@@ -3,11 +3,19 @@
 
 module lr_asg_tb;
 
+`ifdef LR_TB_SMALL
+  localparam integer NPORT = 2;
+  localparam integer NALLOC = 64;
+  localparam integer NONU = 16;
+  localparam integer NGRANT = 64;
+  localparam integer NBURST = 32;
+`else
   localparam integer NPORT = 2;
   localparam integer NALLOC = 1024;
   localparam integer NONU = 256;
   localparam integer NGRANT = 512;
   localparam integer NBURST = 256;
+`endif
   localparam integer MAXREC = 2048;
 
   `include "lr_defs.vh"
@@ -69,6 +77,24 @@ module lr_asg_tb;
   logic p1_ploam_d[1:3];
   logic [1:0] win_count = 2'd0;
   integer p1_reads = 0;
+
+  // Window check of lr_qwn: a map job's count shows win_delay cycles after
+  // its start and holds until the next job starts.
+  integer win_delay = 7;
+  integer win_wait = -1;
+  logic win_valid = 1'b0;
+  wire [1:0] win_shown = win_valid ? win_count : 2'd0;
+  always @(posedge clk) begin
+    if (job_start && !asg_busy) begin
+      win_valid <= 1'b0;
+      win_wait  <= (job_kind == LR_JOB_MAP) ? win_delay - 1 : -1;
+    end else if (win_wait > 0) begin
+      win_wait <= win_wait - 1;
+    end else if (win_wait == 0) begin
+      win_valid <= 1'b1;
+      win_wait  <= -1;
+    end
+  end
 
   always @(posedge clk) begin
     if (asg_p1_rd) begin
@@ -169,7 +195,8 @@ module lr_asg_tb;
       .rpt_p1_demand(p1_rpt_d[3]),
       .tme_p1_demand(p1_tme_d[3]),
       .qwn_p1_flags(p1_ploam_d[3]),
-      .qwn_job_win_count(win_count),
+      .qwn_job_win_count(win_shown),
+      .qwn_job_win_valid(win_valid),
       .csr_job_cfg(csr_job_cfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
@@ -1792,6 +1819,63 @@ module lr_asg_tb;
     end
   endtask
 
+  // Window counts that arrive after pass 1 in the reduced build, where the
+  // check can outlast the 64 reads of pass 1. Each window takes two
+  // descriptors and two bursts, so the job must wait for the count.
+  task automatic test_win_late;
+    integer i;
+    begin
+      $display("win_late: two windows at the descriptor limit, count after pass 1");
+      win_count = 2'd2;
+      win_delay = 143;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i % NONU, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      hand_clear;
+      for (i = 0; i < NGRANT - 4; i = i + 1) hand_add(0, 0, i, 1, 0);
+      used_job(0, 0, 1, 1, 1, "descriptor limit, two windows after pass 1");
+      $display("win_late: job took %0d cycles", job_cycles);
+
+      $display("win_late: one window at the burst limit, count after pass 1");
+      restart;
+      win_count = 2'd1;
+      win_delay = 120;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < NONU; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      for (i = 40; i < 42; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_FIXED, NONU - 42 + i, 0, 0, 8, 0, 8);
+        set_field(0, 0, i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      end
+      hand_clear;
+      for (i = 0; i < NBURST - 2 - 16; i = i + 1) hand_add(0, 0, i, 1, 0);
+      for (i = 40; i < 42; i = i + 1) hand_add(0, 0, i, 0, 8);
+      used_job(0, 0, 1, 1, 1, "burst limit, one window after pass 1");
+
+      $display("win_late: two windows, count inside pass 1");
+      restart;
+      win_count = 2'd2;
+      win_delay = 40;
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_ASSURED, i % NONU, 0, 0, 0, 1, 1);
+        rpt_mem[i] = 5;
+      end
+      hand_clear;
+      for (i = 0; i < NGRANT - 4; i = i + 1) hand_add(0, 0, i, 1, 0);
+      used_job(0, 0, 1, 1, 1, "descriptor limit, two windows inside pass 1");
+      win_count = 2'd0;
+      win_delay = 7;
+    end
+  endtask
+
   task automatic test_directed;
     begin
       test_basic;
@@ -2069,6 +2153,7 @@ module lr_asg_tb;
       "fallback": test_fallback;
       "disabled": test_disabled;
       "ploam": test_ploam;
+      "win_late": test_win_late;
       "random": test_random(seed, 0);
       "random_commit": test_random(seed, 1);
       "randoms": begin

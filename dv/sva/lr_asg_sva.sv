@@ -17,6 +17,8 @@ module lr_asg_sva #(
     input logic                   asg_plan_start,
     input logic                   asg_plan_end,
     input logic                   asg_gr_valid,
+    input logic                   win_valid,
+    input logic                   win_wait,
     input logic        [     2:0] pipe_pass,
     input logic                   x_read,
     input logic                   x_write,
@@ -127,6 +129,17 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) asg_job_done |-> job_open_q);
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> asg_pass inside {P1, P2, P3});
 
+  // Pass 2 reads only once the job's window count is known, and the wait for
+  // it never outlasts the check, which ends within 143 cycles of the start.
+  localparam int WIN_WAIT_MAX = 143;
+  int win_wait_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_wait_q <= 0;
+    else win_wait_q <= win_wait ? win_wait_q + 1 : 0;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) x_read && pipe_pass == P2 |-> win_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) win_wait_q < WIN_WAIT_MAX);
+
   // one access per table per cycle, and no table read and written in one pass
   assert property (@(posedge clk) disable iff (!rst_n) !(x_read && x_write));
   assert property (@(posedge clk) disable iff (!rst_n) !(y_read && y_write));
@@ -221,6 +234,8 @@ bind lr_asg lr_asg_sva #(
     .asg_plan_start(asg_plan_start),
     .asg_plan_end(asg_plan_end),
     .asg_gr_valid(asg_gr_valid),
+    .win_valid(qwn_job_win_valid),
+    .win_wait(asg_state_q == ST_P1WIN),
     .pipe_pass(pipe_pass),
     .x_read(x_read),
     .x_write(x_write),

@@ -31,6 +31,7 @@ module lr_asg #(
     tme_p1_demand,
     qwn_p1_flags,
     qwn_job_win_count,
+    qwn_job_win_valid,
     csr_job_cfg,
     map_co_valid,
     map_co_used,
@@ -87,6 +88,7 @@ module lr_asg #(
   // PLOAM flags and window count from lr_qwn
   input wire [LR_QF_W-1:0] qwn_p1_flags;
   input wire [1:0] qwn_job_win_count;
+  input wire qwn_job_win_valid;
 
   // map use at cut-off
   input wire [NPORT-1:0] map_co_valid;
@@ -147,6 +149,7 @@ module lr_asg #(
   localparam [4:0] ST_P4 = 5'd15;
   localparam [4:0] ST_P4END = 5'd16;
   localparam [4:0] ST_DONE = 5'd17;
+  localparam [4:0] ST_P1WIN = 5'd18;
 
   reg  [          4:0] asg_state_q;
   reg  [         IW:0] asg_count_q;
@@ -710,11 +713,22 @@ module lr_asg #(
               asg_plan_open_q <= 1'b1;
             end
           end
-          ST_P1, ST_P2, ST_P3, ST_P4: begin
+          // Hold a map job whose window check is still running, because
+          // pass 2 takes the window count off its limits.
+          ST_P1: begin
+            if (last_issue) begin
+              asg_state_q <= (job_map && !qwn_job_win_valid) ? ST_P1WIN : ST_P1END;
+              asg_count_q <= {(IW + 1) {1'b0}};
+            end
+          end
+          ST_P2, ST_P3, ST_P4: begin
             if (last_issue) begin
               asg_state_q <= asg_state_q + 1'b1;
               asg_count_q <= {(IW + 1) {1'b0}};
             end
+          end
+          ST_P1WIN: begin
+            if (qwn_job_win_valid) asg_state_q <= ST_P1END;
           end
           ST_P1END: begin
             if (drained) begin
@@ -942,7 +956,7 @@ module lr_asg #(
   always @(*) begin
     case (asg_state_q)
       ST_SETUP, ST_FBWAIT, ST_P1: pass_shown = LR_PASS_1;
-      ST_P1END: pass_shown = (asg_p1_seen_q && job_map) ? LR_PASS_2 : LR_PASS_1;
+      ST_P1WIN, ST_P1END: pass_shown = (asg_p1_seen_q && job_map) ? LR_PASS_2 : LR_PASS_1;
       ST_P2, ST_P2END, ST_POOL: pass_shown = LR_PASS_2;
       ST_P3, ST_P3END, ST_SPREAD, ST_SCAN, ST_PERIOD, ST_P4WAIT: pass_shown = LR_PASS_3;
       ST_P4, ST_P4END: pass_shown = LR_PASS_4;

@@ -39,6 +39,7 @@ module lr_qwn #(
     qwn_p1_flags,
     qwn_job_win_words,
     qwn_job_win_count,
+    qwn_job_win_valid,
     qwn_win,
     qwn_ev_valid,
     qwn_ev_data
@@ -100,6 +101,7 @@ module lr_qwn #(
   output wire [LR_QF_W-1:0] qwn_p1_flags;
   output wire [LR_WORD_W-1:0] qwn_job_win_words;
   output wire [1:0] qwn_job_win_count;
+  output wire qwn_job_win_valid;
   output wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
 
   // events
@@ -167,6 +169,7 @@ module lr_qwn #(
   reg [NPORT-1:0] win_swap_q;
   reg [LR_WORD_W-1:0] job_win_words_q;
   reg [1:0] job_win_count_q;
+  reg job_win_valid_q;
 
   // PLOAM lookup pipeline
   reg look_rd_q;
@@ -388,6 +391,7 @@ module lr_qwn #(
       win_swap_q <= {NPORT{1'b0}};
       job_win_words_q <= {LR_WORD_W{1'b0}};
       job_win_count_q <= 2'd0;
+      job_win_valid_q <= 1'b0;
     end else begin
       check_start_q <= map_start;
       if (job_start) begin
@@ -395,6 +399,7 @@ module lr_qwn #(
         job_port_q <= job_port;
         job_win_words_q <= {LR_WORD_W{1'b0}};
         job_win_count_q <= 2'd0;
+        job_win_valid_q <= 1'b0;
       end
       for (win_port = 0; win_port < NPORT; win_port = win_port + 1) begin
         if (job_start && start_port_hot[win_port]) begin
@@ -412,6 +417,7 @@ module lr_qwn #(
       if (check_done) begin
         job_win_words_q <= check_win_words;
         job_win_count_q <= check_win_count;
+        job_win_valid_q <= 1'b1;
       end
     end
   end
@@ -685,5 +691,6 @@ module lr_qwn #(
   assign qwn_p1_flags = {{(LR_QF_W - 1) {1'b0}}, look_flag_q} << LR_QF_PLOAM;
   assign qwn_job_win_words = job_win_words_q;
   assign qwn_job_win_count = job_win_count_q;
+  assign qwn_job_win_valid = job_win_valid_q;
 
 endmodule

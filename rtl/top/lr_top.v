@@ -123,6 +123,7 @@ module lr_top #(
   wire [LR_QF_W-1:0] qwn_p1_flags;
   wire [LR_WORD_W-1:0] qwn_job_win_words;
   wire [1:0] qwn_job_win_count;
+  wire qwn_job_win_valid;
   wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
 
   // jobs
@@ -495,6 +496,7 @@ module lr_top #(
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_words(qwn_job_win_words),
       .qwn_job_win_count(qwn_job_win_count),
+      .qwn_job_win_valid(qwn_job_win_valid),
       .qwn_win(qwn_win),
       .qwn_ev_valid(qwn_ev_valid),
       .qwn_ev_data(qwn_ev_data)
@@ -617,6 +619,7 @@ module lr_top #(
       .tme_p1_demand(tme_p1_demand),
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_count(qwn_job_win_count),
+      .qwn_job_win_valid(qwn_job_win_valid),
       .csr_job_cfg(csr_job_cfg),
       .map_co_valid(map_co_valid),
       .map_co_used(map_co_used),
