@@ -166,6 +166,22 @@ Unit tests
        with two windows and the burst limit with one, and once inside
        pass 1, records against the model and worked by hand
      - passes
+   * - ``asg_starve_vl``, ``asg_starve_small_vl``
+     - CAPACITY 3,000 in the default and the reduced build. A best-effort
+       allocation of weight 1 drains a 30,000-word report alone for three
+       frames, then two allocations of weight 100 on one ONU report 60,000
+       and 20,000 words, the second again after every frame. Records
+       against the model over 32 frames, both heavy allocations paid and
+       no deficit at its bound
+     - passes
+   * - ``asg_stale_vl``, ``asg_stale_small_vl``
+     - 80 (reduced build 30) non-assured allocations on CAPACITY 2,000
+       (600) with maxima of 10 to 60 words and weights of 1 to 255, one of
+       them alone with a full queue for three frames, then all of them.
+       Records against the model, and the words of frames 17 to 80 against
+       the capped weighted share: 0.5% at 200 words of ideal or more, one
+       word below, and a mean error below 200 words within a tenth of a word
+     - passes
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
        map against the planner model and the map invariants, with resets

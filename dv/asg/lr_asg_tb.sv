@@ -983,6 +983,207 @@ module lr_asg_tb;
   // Rounds
   // ---------------------------------------------------------------------
 
+  // profiles of the share tables: overheads 14, 7, 32 and 4 words
+  task automatic share_profiles(input integer port, input integer bank);
+    begin
+      set_profile(port, bank, 0, 6, 4, 4);
+      set_profile(port, bank, 1, 2, 2, 3);
+      set_profile(port, bank, 2, 12, 12, 8);
+      set_profile(port, bank, 3, 1, 1, 2);
+    end
+  endtask
+
+  // Words of a window, weights and caps of the allocations judged by
+  // share_judge, which water-fills the words by weight up to each cap.
+  integer share_words[0:NALLOC-1];
+  integer share_weight[0:NALLOC-1];
+  real share_cap[0:NALLOC-1];
+
+  // Hold every allocation of ideal 200 words or more within 0.5% of its
+  // capped weighted share, every other one within one word, and the mean
+  // signed error of those within a tenth of a word.
+  task automatic share_judge(input string label, input integer count);
+    integer i;
+    integer j;
+    integer k;
+    integer order[0:NALLOC-1];
+    integer filled;
+    integer outside;
+    integer below;
+    integer worst_index;
+    real ideal[0:NALLOC-1];
+    real total;
+    real left;
+    real weight_left;
+    real level;
+    real error;
+    real worst;
+    real below_sum;
+    real below_worst;
+    begin
+      total = 0.0;
+      weight_left = 0.0;
+      for (i = 0; i < count; i = i + 1) begin
+        total = total + share_words[i];
+        weight_left = weight_left + share_weight[i];
+        order[i] = i;
+      end
+      for (i = 0; i < count; i = i + 1) begin
+        for (j = i + 1; j < count; j = j + 1) begin
+          if (share_cap[order[j]] / share_weight[order[j]] <
+              share_cap[order[i]] / share_weight[order[i]]) begin
+            k = order[i];
+            order[i] = order[j];
+            order[j] = k;
+          end
+        end
+      end
+      left   = total;
+      level  = left / weight_left;
+      filled = 0;
+      for (i = 0; i < count; i = i + 1) begin
+        k = order[i];
+        if (!filled && share_cap[k] <= share_weight[k] * level) begin
+          left = left - share_cap[k];
+          weight_left = weight_left - share_weight[k];
+          if (weight_left > 0.0) level = left / weight_left;
+        end else begin
+          filled = 1;
+        end
+      end
+      outside = 0;
+      below = 0;
+      below_sum = 0.0;
+      below_worst = 0.0;
+      worst = 0.0;
+      worst_index = 0;
+      for (i = 0; i < count; i = i + 1) begin
+        ideal[i] = (share_cap[i] < share_weight[i] * level) ? share_cap[i] :
+            share_weight[i] * level;
+        error = share_words[i] - ideal[i];
+        if (ideal[i] < 200.0) begin
+          below = below + 1;
+          below_sum = below_sum + error;
+          if (error < 0.0) error = -error;
+          if (error > below_worst) below_worst = error;
+          if (error > 1.0) outside = outside + 1;
+        end else begin
+          error = error / ideal[i];
+          if (error < 0.0) error = -error;
+          if (error > worst) begin
+            worst = error;
+            worst_index = i;
+          end
+          if (error > 0.005) outside = outside + 1;
+        end
+      end
+      $display("%0s: %0.0f words, fill level %0.3f words per weight unit", label, total, level);
+      $display("%0s: worst error %0.3f%% (allocation %0d, weight %0d, %0d words against %0.1f)",
+               label, worst * 100.0, worst_index, share_weight[worst_index],
+               share_words[worst_index], ideal[worst_index]);
+      $display("%0s: %0d allocations below 200 words, worst %0.2f words, mean %0.3f words", label,
+               below, below_worst, (below > 0) ? below_sum / below : 0.0);
+      $display("%0s: %0d of %0d allocations outside their bound", label, outside, count);
+      tb_check(outside == 0, $sformatf("%0s: every allocation within its bound", label));
+      tb_check(below == 0 || (below_sum / below <= 0.1 && below_sum / below >= -0.1), $sformatf(
+               "%0s: mean error below 200 words within a tenth of a word", label));
+    end
+  endtask
+
+  // Allocation 0 (weight 1, ONU 0) drains a 30,000-word report alone, then
+  // allocations 1 and 2 (weight 100, both on ONU 1) report 60,000 and 20,000
+  // words, and allocation 2 reports 20,000 again after every frame. Both
+  // must be paid and no deficit may reach its bound.
+  task automatic test_starve;
+    integer i;
+    integer f;
+    integer k;
+    integer demand[0:2];
+    integer granted[0:2];
+    integer paid[0:2];
+    integer highest;
+    begin
+      $display("starve: two heavy allocations of one ONU after a light one drained alone");
+      set_port(0, 0, 3000, 1);
+      share_profiles(0, 0);
+      set_entry(0, 0, 0, LR_CLASS_BESTEFFORT, 0, 1, 1, 0, 0, 38880);
+      set_entry(0, 0, 1, LR_CLASS_BESTEFFORT, 1, 1, 100, 0, 0, 38880);
+      set_entry(0, 0, 2, LR_CLASS_BESTEFFORT, 1, 1, 100, 0, 0, 38880);
+      demand[0] = 30000;
+      demand[1] = 0;
+      demand[2] = 0;
+      for (i = 0; i < 3; i = i + 1) paid[i] = 0;
+      highest = 0;
+      for (f = 1; f <= 32; f = f + 1) begin
+        if (f == 4) begin
+          demand[0] = 0;
+          demand[1] = 60000;
+        end
+        if (f >= 4) demand[2] = 20000;
+        for (i = 0; i < 3; i = i + 1) rpt_mem[i] = demand[i];
+        used_job(0, 0, f, f, 0, $sformatf("starve frame %0d", f));
+        for (i = 0; i < 3; i = i + 1) granted[i] = 0;
+        for (k = 0; k < got_n; k = k + 1) begin
+          i = got[k][LR_GR_ALLOC_LSB+:10];
+          if (i < 3) granted[i] = granted[i] + got[k][LR_GR_SIZE_LSB+:16];
+        end
+        for (i = 0; i < 3; i = i + 1) begin
+          demand[i] = (demand[i] > granted[i]) ? demand[i] - granted[i] : 0;
+          if (f >= 4) paid[i] = paid[i] + granted[i];
+          if ($signed(dut_def(0, i)) > highest) highest = $signed(dut_def(0, i));
+        end
+        if ($test$plusargs("trace"))
+          $display("starve frame %0d: grants %0d %0d %0d, deficits %0d %0d %0d", f, granted[0],
+                   granted[1], granted[2], $signed(dut_def(0, 0)), $signed(dut_def(0, 1)),
+                   $signed(dut_def(0, 2)));
+      end
+      $display("starve: frames 4 to 32 paid allocation 1 %0d and allocation 2 %0d words", paid[1],
+               paid[2]);
+      $display("starve: highest deficit %0d (bound %0d)", highest, (1 << 24) - 1);
+      tb_check(paid[1] > 0 && paid[2] > 0, "starve: both heavy allocations paid");
+      tb_check(highest < (1 << 24) - 1, "starve: every deficit stayed below its bound");
+    end
+  endtask
+
+  // Non-assured allocations k on ONU k with maxima of 10 to 60 words and
+  // weights of 1 to 255, allocation 0 of weight 1 and maximum 47. For three
+  // frames only allocation 0 reports a full queue, then every allocation
+  // does, and the words of 64 frames after the warm-up are judged against
+  // the capped weighted share.
+  task automatic test_stale(input integer seed);
+    integer i;
+    integer f;
+    integer k;
+    integer count;
+    integer maximum[0:NALLOC-1];
+    begin
+      void'($urandom(seed));
+      count = (NALLOC > 64) ? 80 : 30;
+      $display("stale: %0d non-assured allocations on %0d words, one alone for three frames",
+               count, (NALLOC > 64) ? 2000 : 600);
+      set_port(0, 0, (NALLOC > 64) ? 2000 : 600, 1);
+      share_profiles(0, 0);
+      for (i = 0; i < count; i = i + 1) begin
+        maximum[i] = (i == 0) ? 47 : 10 + $urandom_range(50);
+        share_weight[i] = (i == 0) ? 1 : 1 + $urandom_range(254);
+        set_entry(0, 0, i, LR_CLASS_NONASSURED, i % NONU, 1, share_weight[i], 0, 0, maximum[i]);
+        share_words[i] = 0;
+        share_cap[i] = 64.0 * maximum[i];
+      end
+      for (f = 1; f <= 80; f = f + 1) begin
+        for (i = 0; i < count; i = i + 1) rpt_mem[i] = (i == 0 || f > 3) ? 24'hffffff : 0;
+        used_job(0, 0, f, f, 0, $sformatf("stale frame %0d", f));
+        if (f > 16) begin
+          for (k = 0; k < got_n; k = k + 1) begin
+            i = got[k][LR_GR_ALLOC_LSB+:10];
+            share_words[i] = share_words[i] + got[k][LR_GR_SIZE_LSB+:16];
+          end
+        end
+      end
+      share_judge("stale", count);
+    end
+  endtask
+
   // A model job of port 0, the block's run of it and the record compare,
   // with the map used.
   task automatic round_job(input integer bank, input integer frame, input string what);
@@ -2154,6 +2355,8 @@ module lr_asg_tb;
       "disabled": test_disabled;
       "ploam": test_ploam;
       "win_late": test_win_late;
+      "starve": test_starve;
+      "stale": test_stale(seed);
       "random": test_random(seed, 0);
       "random_commit": test_random(seed, 1);
       "randoms": begin
