@@ -292,6 +292,8 @@ class 3, that is the quantum of the previous round:
    CRP = WT x Qc
    if LR == 0:
      KIND = NONE
+   else if DZ >= 2^23:
+     KIND = LAP ; LZ = 1
    else if 256 x DL2 < CRP and DL2 <= RM:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if 256 x MX x P < CRP and P > 1 and DL2 < min(P x MX, 65535):
@@ -302,8 +304,6 @@ class 3, that is the quantum of the previous round:
      KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
    else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
-   else if DZ >= 2^23:
-     KIND = LAP ; LZ = 1
    else:
      KIND = LAP ; W(c) = W(c) + WT
    DS = DS + DZ
@@ -330,10 +330,14 @@ its words unused. ``BIG`` applies at every ``P``, because at ``P`` = 1 a credit
 can be a whole frame of 38,880 words, which a deficit carried from the frame
 before would take past the bound. At ``P`` = 1 only the test on half of the
 bound can hold, since a credit above the DBA-cycle room has an excess rate
-below the credit. The credit of a limited entry is at most 32,767 words, so
-that it cannot take a deficit to the bound. An entry with ``LZ`` set already
-holds half of the deficit bound, because the lap has not reached it for a
-while, and it is not credited in this round.
+below the credit. An entry with ``LZ`` set already holds half of the deficit
+bound, because the lap has not reached it for a while, and it is not
+credited in this round, whatever its kind would otherwise be. The test comes
+ahead of the limited cases, because a limited entry whose ONU the lap does
+not reach (one cut in every frame, for example) would otherwise be credited
+its demand again in every round. The credit of a limited entry is at most
+32,767 words, so that together with a deficit below 2^23 it stays below the
+bound.
 
 ``LM`` and ``LZ`` are flags of the job, clear unless set here, and ``LIM``
 is ``LM`` of a ``LAP`` or ``CAP`` entry. ``W(c)`` is the
@@ -368,10 +372,12 @@ before pass 3. ``R`` is the sharing words of the previous round:
 
    POOL = 256 x R - DS - 256 x CT - 256 x LT
    N2   = max(POOL, 0)
-   if W(2) > 0: QN = floor(N2 / W(2)) ; N3 = N2 - W(2) x QN
-   else:        QN = st.QN           ; N3 = N2
-   if W(3) > 0: QB = floor(N3 / W(3))
-   else:        QB = st.QB
+   if W(2) > 0:                    QN = floor(N2 / W(2)) ; N3 = N2 - W(2) x QN
+   else if POOL < 0:               QN = 0                ; N3 = 0
+   else:                           QN = st.QN            ; N3 = N2
+   if W(3) > 0:                    QB = floor(N3 / W(3))
+   else if POOL < 0 or W(2) > 0:   QB = 0
+   else:                           QB = st.QB
 
 ``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
 its predecessor measured (section "Round words"), scaled by the new ``P``
@@ -393,8 +399,18 @@ bits and ``WT x Q`` is exact in the deficit's unit. The remainder of each
 division is dropped: its words are not granted in this round and return in
 the next ``R``. Best effort shares what the non-assured credits leave, which
 is the whole pool when no non-assured entry shares by weight and otherwise
-the non-assured remainder. A class with no weight keeps its quantum, so that
-the next round can still predict caps and limits.
+the non-assured remainder.
+
+A class with no weight has every active entry predicted limited or capped.
+It keeps its quantum while that prediction holds, that is while the pool
+covers every limit and cap (``POOL`` not negative) and, for best effort,
+while no non-assured entry shares by weight, so that the next round can
+still predict the same limits and caps. When the prediction fails, the
+quantum is 0. The next round then credits every active entry of the class
+by weight and forms its quantum afresh. A kept quantum that was formed when
+the class had fewer active entries would otherwise predict every entry
+limited in every later round and share the class in lap order up to each
+entry's limit instead of by weight.
 
 Pass 3
 ------
@@ -447,7 +463,8 @@ which charges the words, the descriptor and the overhead of each grant.
 
 A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
 for ``BIG`` with the previous quantum, which can be far below the new one
-(zero when the class had no weight), so pass 3 repeats the test on half of
+(zero after reset or after a round whose pool did not cover its limits and
+caps), so pass 3 repeats the test on half of
 the bound with the new quantum and makes such an entry ``BIG``. It shares by
 weight either way, so the pool and the quanta do not change. Pass 3 does not
 repeat the test on the room: a table whose maximum lies a little above every

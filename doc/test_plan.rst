@@ -422,7 +422,7 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 28 ``model_share_*`` tests run the share tables of the share harness
+The 31 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
 model alone, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
@@ -432,7 +432,10 @@ of those below within a tenth of a word over the table. A best-effort
 class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
-the laps below 1% of the class words, requires every lap to end in a static
+the laps below 1% of the class words (except the three tables of a few
+thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
+split reserve and the fractions of the deficits alone exceed 1%, so the
+figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -601,6 +604,25 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
        words, 0.000% unused. The best-effort class has an ideal of zero
        beside the saturated non-assured allocation and takes none of the
        sharing words
+   * - ``model_share_starve``
+     - three best-effort allocations at 3,000 words, of which the one of
+       weight 1 reports alone for three frames before two of weight 100 on
+       one ONU take over
+     - passes, no deficit at its bound, worst 0.000% over 1 allocation of
+       200 words or more, 1.100% unused
+   * - ``model_share_stale_quantum``
+     - 80 saturated non-assured allocations with maxima of 10 to 60 words
+       at 2,000 words, of which one of weight 1 reports alone for three
+       frames
+     - passes, worst 0.271% over 69 allocations of 200 words or more, 11
+       below with worst 0.652 words and a mean signed error of 0.0751
+       words, 4.220% unused
+   * - ``model_share_cap_dba4``
+     - 100 saturated non-assured allocations with maxima of 1 to 120
+       words whose sum exceeds the capacity, DBA cycle 4
+     - known issue: worst 51.874% over 100 allocations of 200 words or
+       more, 41.193% unused, 77 laps not ended, 71 allocations outside
+       their bound
 
 Top-level tests
 ---------------
@@ -1296,9 +1318,9 @@ was not run on this release.
        sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 28 ``model_share_*`` tests
+     - the 31 ``model_share_*`` tests
      - ``make test``
-     - 9 pass and 19 fail as known issues under the verdict of the
+     - 11 pass and 20 fail as known issues under the verdict of the
        rounds, with the figures of the reference model guide, section
        "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no

@@ -431,6 +431,9 @@ task automatic mr_rounds_job(input integer src);
           mr_width(crp, 0, (64'sd1 <<< 38) - 1);
           if (lr == 0) begin
             kind = MR_NONE;
+          end else if (dz[i] >= (64'sd1 <<< 23)) begin
+            kind = MR_LAP;
+            mr_lz[i] = 1'b1;
           end else if (256 * ma_dl[i] < crp && ma_dl[i] <= mx * ncycle) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
@@ -450,9 +453,6 @@ task automatic mr_rounds_job(input integer src);
             kind = MR_BIG;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
             else mr_w_be = mr_w_be + ma_f_weight(i);
-          end else if (dz[i] >= (64'sd1 <<< 23)) begin
-            kind = MR_LAP;
-            mr_lz[i] = 1'b1;
           end else begin
             kind = MR_LAP;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
@@ -482,11 +482,17 @@ task automatic mr_rounds_job(input integer src);
       mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
       n3 = mr_lmax(mr_pool, 0);
       mr_width(n3, 0, (64'sd1 <<< 30) - 1);
+
+      // A class without weight keeps its quantum only while the pool covers its limits and caps, and
+      // best effort only while non-assured leaves it the pool.
       if (mr_w_na > 0) begin
         mr_divide(n3, mr_w_na, MR_Q_W, new_qn);
         n3 = n3 - mr_w_na * new_qn;
+      end else if (mr_pool < 0) begin
+        new_qn = 0;
       end
       if (mr_w_be > 0) mr_divide(n3, mr_w_be, MR_Q_W, new_qb);
+      else if (mr_pool < 0 || mr_w_na > 0) new_qb = 0;
     end
 
     // pass 3, credits, every-frame grants, lap wants and the lap's counts

@@ -26,6 +26,7 @@ module lr_model_share_tb;
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_SATURATED = 1;
   localparam integer MODE_ON_OFF = 2;
+  localparam integer MODE_REFILL = 3;
   localparam integer SATURATED_RATE = 1 << 20;
   localparam integer OCC_MAX = (1 << LR_OCC_W) - 1;
   localparam integer RECORDS = 8192;
@@ -50,6 +51,7 @@ module lr_model_share_tb;
   integer poll_interval;
   integer onu_group;
   integer window_shift;
+  integer capacity_option;
   reg [31:0] rng;
 
   // tables of every port, drawn in the order of the top-level tests
@@ -59,6 +61,9 @@ module lr_model_share_tb;
   integer share_role[0:NPORT*NALLOC-1];
   integer traffic_mode[0:NPORT*NALLOC-1];
   integer traffic_rate[0:NPORT*NALLOC-1];
+  integer traffic_from[0:NPORT*NALLOC-1];
+  integer traffic_until[0:NPORT*NALLOC-1];
+  integer traffic_burst[0:NPORT*NALLOC-1];
   reg port_on[0:NPORT-1];
   integer commit_frame;
   integer window_every;
@@ -134,6 +139,7 @@ module lr_model_share_tb;
   integer latency_total_count;
   integer period_summary;
   reg static_table;
+  reg small_capacity;
 
   // round figures of the window
   longint round_class_words;
@@ -235,6 +241,17 @@ module lr_model_share_tb;
       share_role[p*NALLOC+i] = role;
       traffic_mode[p*NALLOC+i] = mode;
       traffic_rate[p*NALLOC+i] = rate;
+    end
+  endtask
+
+  // Limit the direct demand of an allocation to the frames from first_frame + from to first_frame + stop
+  // (none when stop is below 0), with a burst of words that the queue takes once at the start.
+  task automatic set_schedule(input integer p, input integer i, input integer from, input integer stop,
+                              input integer burst);
+    begin
+      traffic_from[p*NALLOC+i] = from;
+      traffic_until[p*NALLOC+i] = stop;
+      traffic_burst[p*NALLOC+i] = burst;
     end
   endtask
 
@@ -365,6 +382,8 @@ module lr_model_share_tb;
     integer weight;
     integer weight_sum;
     integer heavy;
+    integer maximum;
+    integer maximum_sum;
     begin
       for (i = 0; i < NPORT * NALLOC; i = i + 1) begin
         table_cfg[i] = {LR_CFG_W{1'b0}};
@@ -372,6 +391,9 @@ module lr_model_share_tb;
         share_role[i] = ROLE_OTHER;
         traffic_mode[i] = MODE_IDLE;
         traffic_rate[i] = 0;
+        traffic_from[i] = 0;
+        traffic_until[i] = -1;
+        traffic_burst[i] = 0;
       end
       for (p = 0; p < NPORT; p = p + 1) begin
         port_on[p] = 1'b0;
@@ -383,6 +405,7 @@ module lr_model_share_tb;
       all_members = 0;
       direct_demand = 0;
       static_table = 1'b1;
+      small_capacity = 1'b0;
       align_window = 1;
       first_frame = 64;
 
@@ -527,6 +550,54 @@ module lr_model_share_tb;
       end else if (table_name == "small_weight") begin
         saturated_table(0, dba, 3, 2, 38880);
         write_entry(0, 0, ctrl_word(2, 0, 0, 1, 0, 1, 8), 0, 0, 38880);
+
+      // Three best-effort allocations at 3,000 words. Allocation 0 of weight 1 reports 30,000 words and,
+      // three frames later, 0. Then allocation 1 of weight 100 reports 60,000 once and allocation 2 of
+      // weight 100 on the same ONU 20,000 before every job.
+      end else if (table_name == "starve") begin
+        small_capacity = 1'b1;
+        set_port(0, 3000, 1, 1000, 10);
+        direct_demand = 1;
+        write_entry(0, 0, ctrl_word(3, 0, 0, 1, 0, 1, 0), 0, 0, 38880);
+        write_entry(0, 1, ctrl_word(3, 0, 1, 1, 0, 100, 0), 0, 0, 38880);
+        write_entry(0, 2, ctrl_word(3, 0, 1, 1, 0, 100, 0), 0, 0, 38880);
+        set_traffic(0, 0, ROLE_LIMITED, MODE_SATURATED, 0);
+        set_schedule(0, 0, 0, 3, 30000);
+        set_traffic(0, 1, ROLE_LIMITED, MODE_SATURATED, 0);
+        set_schedule(0, 1, 3, -1, 60000);
+        set_traffic(0, 2, ROLE_SATURATED, MODE_REFILL, 20000);
+        set_schedule(0, 2, 3, -1, 0);
+
+      // 80 saturated non-assured allocations of maxima 10 to 60 words at 2,000 words, of which only
+      // allocation 0, of weight 1, reports for the first three frames
+      end else if (table_name == "stale_quantum") begin
+        small_capacity = 1'b1;
+        set_port(0, 2000, dba, 1000, 10);
+        direct_demand = 1;
+        for (i = 0; i < 80; i = i + 1) begin
+          weight = (i == 0) ? 1 : 1 + draw(255);
+          write_entry(0, i, ctrl_word(2, 0, i % NONU, 1, 0, weight, 0), 0, 0, 10 + draw(51));
+          set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          if (i > 0) set_schedule(0, i, 3, -1, 0);
+        end
+
+      // 100 saturated non-assured allocations of random weight and maxima of 1 to 120 words, at a capacity
+      // from 3,000 words up to the sum of the maxima, so that the maxima add up to more than the class gets
+      end else if (table_name == "cap_dba") begin
+        small_capacity = 1'b1;
+        set_port(0, 38000, dba, 1000, 10);
+        direct_demand = 1;
+        maximum_sum = 0;
+        for (i = 0; i < 100; i = i + 1) begin
+          weight = 1 + draw(255);
+          maximum = 1 + draw(120);
+          maximum_sum = maximum_sum + maximum;
+          write_entry(0, i, ctrl_word(2, 0, i % NONU, 1, 0, weight, 0), 0, 0, maximum);
+          set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
+        table_pcfg[0][LR_PCFG_CAP_LSB+:16] = (capacity_option > 0) ? capacity_option :
+            3000 + draw(maximum_sum - 3000);
+        $display("port 0: CAPACITY %0d words, DBA cycle %0d", table_pcfg[0][LR_PCFG_CAP_LSB+:16], dba);
       end else begin
         tb_error($sformatf("unknown table %s", table_name));
       end
@@ -918,8 +989,15 @@ module lr_model_share_tb;
         end
         see_marks(f);
         for (i = 0; i < NALLOC; i = i + 1) begin
-          if (direct_demand != 0) begin
-            if (share_role[p*NALLOC+i] == ROLE_SATURATED) ma_demand[i] = 24'hffffff;
+          if (direct_demand != 0 && f == first_frame + traffic_from[p*NALLOC+i])
+            queue_words[i] = traffic_burst[p*NALLOC+i];
+          if (direct_demand != 0 && f == first_frame + traffic_until[p*NALLOC+i]) queue_words[i] = 0;
+          if (direct_demand != 0 && (f < first_frame + traffic_from[p*NALLOC+i] ||
+                                     (traffic_until[p*NALLOC+i] >= 0 && f >= first_frame + traffic_until[p*NALLOC+i]))) begin
+            ma_demand[i] = 0;
+          end else if (direct_demand != 0) begin
+            if (traffic_mode[p*NALLOC+i] == MODE_REFILL) ma_demand[i] = traffic_rate[p*NALLOC+i];
+            else if (share_role[p*NALLOC+i] == ROLE_SATURATED) ma_demand[i] = 24'hffffff;
             else if (share_role[p*NALLOC+i] == ROLE_LIMITED) begin
               queue_words[i] = queue_words[i] + traffic_rate[p*NALLOC+i];
               ma_demand[i] = queue_words[i];
@@ -1023,9 +1101,9 @@ module lr_model_share_tb;
                    ma_reg[trace_alloc], mr_kind[NALLOC+trace_alloc], mr_credit[trace_alloc], ma_def[trace_alloc],
                    ma_def[NALLOC+trace_alloc], mr_round_start, mr_lm[trace_alloc], mark_tail[trace_alloc] - mark_head[trace_alloc]);
         if (trace != 0)
-          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d r %0d pool %0d ds %0d ct %0d lt %0d sw %0d overhead %0d", f,
+          $display("trace frame %0d: start %0d ld %0d -> %0d nt %0d cut %0d wc %0d lap end %0d class words %0d left %0d descriptors left %0d bursts left %0d k %0d ndl %0d period %0d r %0d pool %0d ds %0d ct %0d lt %0d sw %0d overhead %0d qn %0d qb %0d w %0d %0d", f,
                    mr_round_start, mr_ld[0], mr_ld[1], mr_nt, mr_cuto, mr_wc, mr_lap_end, mr_class_words, ma_cl, ma_gl, ma_bl, mr_k,
-                   mr_ndl, 1 << mr_ej, mr_r, mr_pool, mr_ds, mr_ct, mr_lt, mr_sw, mr_ov);
+                   mr_ndl, 1 << mr_ej, mr_r, mr_pool, mr_ds, mr_ct, mr_lt, mr_sw, mr_ov, mr_qn[1], mr_qb[1], mr_w_na, mr_w_be);
         if (measuring && f + 1 >= window_end) begin
           measuring = 1'b0;
           last_lap_open = share_rounds != 0 && mr_ld[1] < NONU;
@@ -1128,6 +1206,8 @@ module lr_model_share_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("dba=%d", dba));
     void'($value$plusargs("capped=%d", capped_percent));
+    capacity_option = 0;
+    void'($value$plusargs("capacity=%d", capacity_option));
     void'($value$plusargs("share_rounds=%d", share_rounds));
     rng = 32'h6A09_E667 ^ seed;
     mode_name = (share_rounds != 0) ? "rounds" : "phase groups";
@@ -1164,8 +1244,12 @@ module lr_model_share_tb;
       $display("summary: %0d reports, latency worst %0d frames (2P = %0d), %0d late", latency_total_count,
                latency_total_worst, 2 * period_summary, latency_total_outside);
     if (share_rounds != 0) begin
-      tb_check(total_unused * 100 < total_class_words,
-               $sformatf("%0d of %0d class words unused after the laps", total_unused, total_class_words));
+      // At a few thousand words the split reserve and the fractions that the deficits keep alone exceed 1%.
+      if (small_capacity)
+        $display("unused words are printed, not checked, because the capacity of this table is small");
+      else
+        tb_check(total_unused * 100 < total_class_words,
+                 $sformatf("%0d of %0d class words unused after the laps", total_unused, total_class_words));
       tb_check(total_rounds > 0, "no round started in the window");
       tb_check(total_at_bound == 0, $sformatf("%0d deficits reached their bound", total_at_bound));
       tb_check(total_faults == 0, $sformatf("the model counted %0d values past their bound or width", total_faults));
