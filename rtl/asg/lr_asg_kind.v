@@ -78,12 +78,12 @@ module lr_asg_kind (
   reg [2:0] rule;
   always @(*) begin
     if (lr_zero) rule = RULE_NONE;
+    else if (held_half) rule = RULE_HELD;
     else if (demand_below && demand_fits) rule = RULE_LIMITED;
     else if (rate_below && period_long && drains) rule = RULE_CAP_LIMITED;
     else if (rate_below && period_long) rule = RULE_CAP;
     else if (rate_below) rule = RULE_LIMITED;
     else if (over_room || over_half) rule = RULE_BIG;
-    else if (held_half) rule = RULE_HELD;
     else rule = RULE_SHARE;
   end
 

@@ -191,6 +191,7 @@ module lr_asg_round (
 
   wire w2_zero = sum_w2 == {WSUM_W{1'b0}};
   wire w3_zero = sum_w3 == {WSUM_W{1'b0}};
+  wire pool_short = pool_q < 0;
   reg [2:0] e_q;
 
   always @(*) begin
@@ -242,9 +243,12 @@ module lr_asg_round (
         end
         RS_RWORDS: rs_state_q <= RS_POOL;
         RS_POOL: rs_state_q <= RS_NUM;
+        // A class without weight keeps its quantum only while the pool covers
+        // every limit and cap, and best effort only while no non-assured
+        // entry shares by weight.
         RS_NUM: begin
-          round_qn <= cur_qn;
-          round_qb <= cur_qb;
+          round_qn <= (w2_zero && pool_short) ? {Q_W{1'b0}} : cur_qn;
+          round_qb <= (w3_zero && (pool_short || !w2_zero)) ? {Q_W{1'b0}} : cur_qb;
           rs_state_q <= RS_DIVN;
         end
         RS_DIVN: begin
@@ -381,6 +385,6 @@ module lr_asg_round (
 
   // The quotient of a quantum fits its field because the pool is clamped to it.
   wire round_unused = ^{div_busy, round_cur[LR_PS_LS_LSB+:18], round_cur[LR_PS_RV+:18],
-      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], pool_q[POOL_W-1], late_words[FLP_W+1]};
+      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], late_words[FLP_W+1]};
 
 endmodule
