@@ -91,11 +91,7 @@ Unit tests
      - seed 3 of the random test without the reset after each small-table
        opening, so that the random jobs on bank 0 follow a commit from the
        small table with its deficits and lap position
-     - known issue: a deficit reaches its bound (the ``lr_asg``
-       assertion that no credit takes a deficit to the bound fails), in
-       the engine and the model alike, because the first rounds on the
-       new bank classify with the best-effort quantum of the small table
-       and credit unpaid limited entries again in every round
+     - passes
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%
@@ -178,10 +174,13 @@ Unit tests
      - 80 (reduced build 30) non-assured allocations on CAPACITY 2,000
        (600) with maxima of 10 to 60 words and weights of 1 to 255, one of
        them alone with a full queue for three frames, then all of them.
-       Records against the model, and the words of frames 17 to 80 against
+       Records against the model, and the words of frames 32 to 95 against
        the capped weighted share: 0.5% at 200 words of ideal or more, one
        word below, and a mean error below 200 words within a tenth of a word
-     - passes
+     - known issue: every allocation lies within its bound (default build
+       worst 0.165%, reduced build 0.162% with frames 17 to 80), but the
+       mean error of the allocations below 200 words is +0.384 words over 7
+       allocations (reduced build -0.129 words over 4 with frames 17 to 80)
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
        map against the planner model and the map invariants, with resets

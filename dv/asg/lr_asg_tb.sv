@@ -1148,8 +1148,9 @@ module lr_asg_tb;
   // Non-assured allocations k on ONU k with maxima of 10 to 60 words and
   // weights of 1 to 255, allocation 0 of weight 1 and maximum 47. For three
   // frames only allocation 0 reports a full queue, then every allocation
-  // does, and the words of 64 frames after the warm-up are judged against
-  // the capped weighted share.
+  // does. The words of frames 32 to 95, which start on a round boundary
+  // for every period up to 32 frames, are judged against the capped
+  // weighted share.
   task automatic test_stale(input integer seed);
     integer i;
     integer f;
@@ -1170,10 +1171,10 @@ module lr_asg_tb;
         share_words[i] = 0;
         share_cap[i] = 64.0 * maximum[i];
       end
-      for (f = 1; f <= 80; f = f + 1) begin
+      for (f = 1; f <= 95; f = f + 1) begin
         for (i = 0; i < count; i = i + 1) rpt_mem[i] = (i == 0 || f > 3) ? 24'hffffff : 0;
         used_job(0, 0, f, f, 0, $sformatf("stale frame %0d", f));
-        if (f > 16) begin
+        if (f >= 32) begin
           for (k = 0; k < got_n; k = k + 1) begin
             i = got[k][LR_GR_ALLOC_LSB+:10];
             share_words[i] = share_words[i] + got[k][LR_GR_SIZE_LSB+:16];
