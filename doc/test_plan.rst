@@ -177,10 +177,10 @@ Unit tests
        Records against the model, and the words of frames 32 to 95 against
        the capped weighted share: 0.5% at 200 words of ideal or more, one
        word below, and a mean error below 200 words within a tenth of a word
-     - known issue: every allocation lies within its bound (default build
-       worst 0.165%, reduced build 0.162% with frames 17 to 80), but the
-       mean error of the allocations below 200 words is +0.384 words over 7
-       allocations (reduced build -0.129 words over 4 with frames 17 to 80)
+     - known issue: every allocation lies within its bound (worst 0.165%,
+       reduced build 0.081%), but the mean error of the allocations below
+       200 words is +0.384 words over 7 allocations (reduced build +0.616
+       words over 4)
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
        map against the planner model and the map invariants, with resets
