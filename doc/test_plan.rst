@@ -97,11 +97,7 @@ Unit tests
      - seed 3 of the random test without the reset after each small-table
        opening, so that the random jobs on bank 0 follow a commit from the
        small table with its deficits and lap position
-     - known issue: a deficit reaches its bound (the ``lr_asg``
-       assertion that no credit takes a deficit to the bound fails), in
-       the engine and the model alike, because the first rounds on the
-       new bank classify with the best-effort quantum of the small table
-       and credit unpaid limited entries again in every round
+     - passes
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%
@@ -165,6 +161,32 @@ Unit tests
        PLOAM requests dropped for an invalid entry, a disabled ONU and too
        little excess room, each against records and drops worked by hand
      - passes
+   * - ``asg_win_late_vl``
+     - the reduced build (64 allocations, 16 ONUs, 64 grants, 32 bursts)
+       with window counts that arrive 143 and 120 cycles after the job
+       start, after pass 1 has read every entry, at the descriptor limit
+       with two windows and the burst limit with one, and once inside
+       pass 1, records against the model and worked by hand
+     - passes
+   * - ``asg_starve_vl``, ``asg_starve_small_vl``
+     - CAPACITY 3,000 in the default and the reduced build. A best-effort
+       allocation of weight 1 drains a 30,000-word report alone for three
+       frames, then two allocations of weight 100 on one ONU report 60,000
+       and 20,000 words, the second again after every frame. Records
+       against the model over 32 frames, both heavy allocations paid and
+       no deficit at its bound
+     - passes
+   * - ``asg_stale_vl``, ``asg_stale_small_vl``
+     - 80 (reduced build 30) non-assured allocations on CAPACITY 2,000
+       (600) with maxima of 10 to 60 words and weights of 1 to 255, one of
+       them alone with a full queue for three frames, then all of them.
+       Records against the model, and the words of frames 32 to 95 against
+       the capped weighted share: 0.5% at 200 words of ideal or more, one
+       word below, and a mean error below 200 words within a tenth of a word
+     - known issue: every allocation lies within its bound (worst 0.165%,
+       reduced build 0.081%), but the mean error of the allocations below
+       200 words is +0.384 words over 7 allocations (reduced build +0.616
+       words over 4)
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
        map against the planner model and the map invariants, with resets
@@ -447,7 +469,7 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 28 ``model_share_*`` tests run the share tables of the share harness
+The 31 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
 model alone, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
@@ -457,7 +479,10 @@ of those below within a tenth of a word over the table. A best-effort
 class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
-the laps below 1% of the class words, requires every lap to end in a static
+the laps below 1% of the class words (except the three tables of a few
+thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
+split reserve and the fractions of the deficits alone exceed 1%, so the
+figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -626,6 +651,25 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
        words, 0.000% unused. The best-effort class has an ideal of zero
        beside the saturated non-assured allocation and takes none of the
        sharing words
+   * - ``model_share_starve``
+     - three best-effort allocations at 3,000 words, of which the one of
+       weight 1 reports alone for three frames before two of weight 100 on
+       one ONU take over
+     - passes, no deficit at its bound, worst 0.000% over 1 allocation of
+       200 words or more, 1.100% unused
+   * - ``model_share_stale_quantum``
+     - 80 saturated non-assured allocations with maxima of 10 to 60 words
+       at 2,000 words, of which one of weight 1 reports alone for three
+       frames
+     - passes, worst 0.271% over 69 allocations of 200 words or more, 11
+       below with worst 0.652 words and a mean signed error of 0.0751
+       words, 4.220% unused
+   * - ``model_share_cap_dba4``
+     - 100 saturated non-assured allocations with maxima of 1 to 120
+       words whose sum exceeds the capacity, DBA cycle 4
+     - known issue: worst 51.874% over 100 allocations of 200 words or
+       more, 41.193% unused, 77 laps not ended, 71 allocations outside
+       their bound
 
 Top-level tests
 ---------------
@@ -1380,9 +1424,9 @@ was not run on this release.
        sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 28 ``model_share_*`` tests
+     - the 31 ``model_share_*`` tests
      - ``make test``
-     - 9 pass and 19 fail as known issues under the verdict of the
+     - 11 pass and 20 fail as known issues under the verdict of the
        rounds, with the figures of the reference model guide, section
        "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
