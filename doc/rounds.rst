@@ -274,6 +274,7 @@ its ONU:
 
    D0 = clamp(st.DEF - 256 x PG, -2^24, 2^24 - 1)
    LR = min(DL2, RM)
+   LC = min(LR, P x MX, 32767)
    DZ = frac(D0) if RSTART and LR == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
@@ -295,13 +296,13 @@ class 3, that is the quantum of the previous round:
    else if DZ >= 2^23:
      KIND = LAP ; LZ = 1
    else if 256 x DL2 < CRP and DL2 <= RM:
-     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+     KIND = LAP ; LM = 1 ; LT = LT + LC
    else if 256 x MX x P < CRP and P > 1 and DL2 < min(P x MX, 65535):
      KIND = CAP ; LM = 1 ; CT = CT + DL2
    else if 256 x MX x P < CRP and P > 1:
      KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
-     KIND = LAP ; LM = 1 ; LT = LT + min(LR, 32767)
+     KIND = LAP ; LM = 1 ; LT = LT + LC
    else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
    else:
@@ -330,14 +331,20 @@ its words unused. ``BIG`` applies at every ``P``, because at ``P`` = 1 a credit
 can be a whole frame of 38,880 words, which a deficit carried from the frame
 before would take past the bound. At ``P`` = 1 only the test on half of the
 bound can hold, since a credit above the DBA-cycle room has an excess rate
-below the credit. An entry with ``LZ`` set already holds half of the deficit
-bound, because the lap has not reached it for a while, and it is not
+below the credit. A limited ``LAP`` entry is credited ``LC``, its demand
+within the room of ``P`` frames at its excess rate. When the round is
+shorter than the DBA cycle, ``LR`` can hold the room of the whole cycle,
+which the entry's limit lets one frame pay, and a credit of ``LR`` in every
+round would give a capped allocation its whole DBA-cycle room and take that
+room off the pool in every round of the cycle, although only one of them can
+pay it. When ``P`` is at least ``NC``, ``P x MX`` is at least ``RM`` and
+``LC`` is ``min(LR, 32767)``. An entry with ``LZ`` set already holds half of
+the deficit bound, because the lap has not reached it for a while, and it is not
 credited in this round, whatever its kind would otherwise be. The test comes
 ahead of the limited cases, because a limited entry whose ONU the lap does
 not reach (one cut in every frame, for example) would otherwise be credited
-its demand again in every round. The credit of a limited entry is at most
-32,767 words, so that together with a deficit below 2^23 it stays below the
-bound.
+its demand again in every round. ``LC`` is at most 32,767 words, so that
+together with a deficit below 2^23 it stays below the bound.
 
 ``LM`` and ``LZ`` are flags of the job, clear unless set here, and ``LIM``
 is ``LM`` of a ``LAP`` or ``CAP`` entry. ``W(c)`` is the
@@ -425,7 +432,7 @@ sharing entry:
    if RSTART and KIND == LAP and not LM and not LZ and WT x Q >= 2^23:
      KIND = BIG
    if RSTART and KIND == LAP and not LZ:
-     D1 = D1 + (256 x min(LR, 32767) if LM else WT x Q)
+     D1 = D1 + (256 x LC if LM else WT x Q)
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    if RSTART and KIND == CAP and LIM:
      D1 = min(D1, frac(D1)) + 256 x DL2
@@ -898,6 +905,7 @@ Value                              Bits   Note
 ``R``, ``RA``                      22
 ``RM``                             19
 ``LR``                             16
+``LC``                             15
 ``UO``                             17
 ``SUP``                            29     signed
 ``ER``                             24     signed

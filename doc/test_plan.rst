@@ -620,9 +620,8 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
    * - ``model_share_cap_dba4``
      - 100 saturated non-assured allocations with maxima of 1 to 120
        words whose sum exceeds the capacity, DBA cycle 4
-     - known issue: worst 51.874% over 100 allocations of 200 words or
-       more, 41.193% unused, 77 laps not ended, 71 allocations outside
-       their bound
+     - passes, worst 0.024% over 100 allocations of 200 words or more,
+       1.290% unused
 
 Top-level tests
 ---------------
@@ -1320,7 +1319,7 @@ was not run on this release.
        reference model alone
      - the 31 ``model_share_*`` tests
      - ``make test``
-     - 11 pass and 20 fail as known issues under the verdict of the
+     - 12 pass and 19 fail as known issues under the verdict of the
        rounds, with the figures of the reference model guide, section
        "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no

@@ -437,7 +437,7 @@ task automatic mr_rounds_job(input integer src);
           end else if (256 * ma_dl[i] < crp && ma_dl[i] <= mx * ncycle) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
-            mr_lt = mr_lt + mr_lmin(lr, 32767);
+            mr_lt = mr_lt + mr_lmin(mr_lmin(lr, period * mx), 32767);
           end else if (256 * mx * period < crp && period > 1 && ma_dl[i] < mx * period && ma_dl[i] < 65535) begin
             kind = MR_CAP;
             mr_lm[i] = 1'b1;
@@ -448,7 +448,7 @@ task automatic mr_rounds_job(input integer src);
           end else if (256 * mx * period < crp) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
-            mr_lt = mr_lt + mr_lmin(lr, 32767);
+            mr_lt = mr_lt + mr_lmin(mr_lmin(lr, period * mx), 32767);
           end else if (crp > 256 * mx * ncycle || crp >= (64'sd1 <<< 23)) begin
             kind = MR_BIG;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
@@ -519,7 +519,7 @@ task automatic mr_rounds_job(input integer src);
           mr_job_kind[i] = MR_BIG;
         end
         if (mr_round_start && kind == MR_LAP && !mr_lz[i])
-          mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lr[i], 32767) : ma_f_weight(i) * quantum;
+          mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lmin(mr_lr[i], period * mx), 32767) : ma_f_weight(i) * quantum;
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
 
         // a limited capped entry is credited its demand once, over whole words it still held
