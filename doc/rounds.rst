@@ -936,7 +936,7 @@ pass.
 Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
 before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
 The ``ER`` term of a limited ``CAP`` entry takes two 7 x 16 multiplies by
-``FL`` in pass 3, and ``P x MX`` in pass 2 is a shift.
+``FL`` in pass 3, and ``P x MX`` in passes 2 and 3 is a shift.
 Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
 stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
 no logic. The quanta are two 30-bit divisions of the iterative divider in a
