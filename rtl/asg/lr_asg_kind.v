@@ -127,6 +127,9 @@ module lr_asg_kind (
   reg [LR_POLL_W-1:0] pm_q;
   wire sums_on = kind_on && sharing && kind_round_start;
   wire [WD-1:0] lr_cap = kind_lr[15] ? 16'd32767 : kind_lr;
+
+  // hold a limited credit to the maximum of the round
+  wire [WD-1:0] lr_round = ({{(MXP_W - WD) {1'b0}}, lr_cap} > mx_period) ? mx_period[WD-1:0] : lr_cap;
   wire [WD-1:0] mx_lr = (mx < kind_lr) ? mx : kind_lr;
   wire [WS_W-1:0] weight_ext = {{(WS_W - LR_WEIGHT_W) {1'b0}}, weight};
   wire by_weight = (rule == RULE_BIG) || (rule == RULE_SHARE);
@@ -147,7 +150,7 @@ module lr_asg_kind (
       ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz};
       if (by_weight && best) w3_q <= w3_q + weight_ext;
       if (by_weight && !best) w2_q <= w2_q + weight_ext;
-      if (rule == RULE_LIMITED) lt_q <= lt_q + {{(LT_W - WD) {1'b0}}, lr_cap};
+      if (rule == RULE_LIMITED) lt_q <= lt_q + {{(LT_W - WD) {1'b0}}, lr_round};
       if (rule == RULE_CAP_LIMITED) ct_q <= ct_q + {{(CT_W - WD) {1'b0}}, dl2};
       if (rule == RULE_CAP) ct_q <= ct_q + ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
     end

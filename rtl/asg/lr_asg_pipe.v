@@ -261,12 +261,17 @@ module lr_asg_pipe #(
   wire s3_lap_start = pass3 && pipe_round_start && (s3_kind_in == LR_KIND_LAP);
   wire [1:0] s3_kind = (s3_lap_start && !s3_lim && !s3_lz && s3_wq_half) ? LR_KIND_BIG : s3_kind_in;
   wire [WD-1:0] s3_lr_cap = s3_lr[15] ? 16'd32767 : s3_lr;
+
+  // hold a limited credit to the maximum of the round
+  wire [WD-1:0] s3_mx = s3_rec_q[LR_SC_MX_LSB+:WD];
+  wire [WD+5:0] s3_mx_period = {6'd0, s3_mx} << rd_e;
+  wire [WD-1:0] s3_lr_round = ({6'd0, s3_lr_cap} > s3_mx_period) ? s3_mx_period[WD-1:0] : s3_lr_cap;
   wire s3_cap_lim = pass3 && pipe_round_start && (s3_kind == LR_KIND_CAP) && s3_lim;
   reg [PROD_W-1:0] s3_credit;
   always @(*) begin
     s3_credit = {PROD_W{1'b0}};
     if (s3_lap_start && (s3_kind == LR_KIND_LAP) && !s3_lz) begin
-      s3_credit = s3_lim ? {{(PROD_W - WD - 8) {1'b0}}, s3_lr_cap, 8'd0} : s3_wq;
+      s3_credit = s3_lim ? {{(PROD_W - WD - 8) {1'b0}}, s3_lr_round, 8'd0} : s3_wq;
     end
     if (s3_kind == LR_KIND_BIG) s3_credit = s3_wq >> rd_e;
     if (s3_cap_lim) s3_credit = {{(PROD_W - WD - 8) {1'b0}}, s3_dl2, 8'd0};
