@@ -159,6 +159,36 @@ moved to its new line, the coverage report of the same data meets every target (
 
 ## Known issues
 
+- This release's changes were measured only by the tests named here, not by a whole run:
+  `bash .ci/run` was started on the final tree but had not finished when the release was closed.
+  The sharing rules of Sharing in rounds changed (the half-bound test first, a failed quantum
+  dropped, a limited lap credit held to the maximum of its round); the reference model and
+  `lr_asg` follow them and the `asg_*` unit tests pass against the model, but the top-level share
+  tests were not rerun on the new engine, so the share figures of the results table are those of
+  the previous rules.
+- `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.165%
+  and 0.081%) but miss the mean signed error of the allocations below 200 words (+0.384 and
+  +0.616 words against 0.1). `asg_remainder_vl` still grants no word when the pool is below the
+  weight sum.
+- The top-level tests of a starved best-effort allocation, a stale quantum and binding maxima at a
+  four-frame DBA cycle (`top_share_starve`, `top_share_stale_quantum`, `top_share_capped_dba4` and
+  their `_small` twins of the reduced build) fail on the previous rules (deficit at its bound;
+  80 of 80 and 82 of 100 allocations outside) and stay known until they are run on the new engine.
+  `top_rd_window_budget` and `top_rd_window_budget_iv` stay known for the same reason: the job now
+  waits for the window check (`asg_win_late_vl` passes), but the top-level test was not rerun.
+- Timing with the new constraints (one budget per unit connection that adds up to the period,
+  85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive and a 2.04 fF
+  load): `make synth` fails with a flat worst setup slack of -45.1 ps (lr_evq interrupt flop of
+  port 2 from `paddr`), and the units timed alone with their budgets give lr_rpt -718.5, lr_tme
+  -537.9, lr_asg -225.8, lr_qwn -141.8, lr_map -106.6, lr_arb -63.3 and lr_csr -37.6 ps. Chains
+  that are combinational through four units in one cycle (lr_tme to lr_rpt to lr_arb to lr_rpt
+  or lr_qwn) fit no budget split and need a register stage in the RTL. Layout with these
+  constraints (`make pnr`, one unit at a time): lr_bpl is clean (11,813 of 11,813 nets routed,
+  0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_arb and lr_map route with 0 DRC
+  but miss setup at the slow corner (-85.1 and -60.3 ps); lr_evq stopped in global routing on
+  congestion, lr_tln in clock tree placement and lr_mon in detailed placement; lr_tme, lr_qwn,
+  lr_csr, lr_rpt, lr_asg and lr_top were not laid out. No gate-level step and no `make longrun`
+  ran on this release's RTL.
 - Cell count: `make synth` counts 157,513 standard cells against the 120,000 limit (179,149 in
   the previous release, 217,769 before it), with 276 macros. This release replaced the phase
   balancer of `lr_asg` with the sharing in rounds, moved the port configuration of both banks into
@@ -212,25 +242,6 @@ moved to its new line, the coverage report of the same data meets every target (
   (99,840 in 1/256 word) is below the weight sum (102,000), so the quantum is 0 and no frame grants
   a word. The Sharing in rounds document drops the remainder of the division because its words
   return in the next round, but the next round has the same words and drops them again.
-- `asg_random_commit_vl` fails: the `lr_asg` assertion that no credit takes a deficit to its bound
-  fires, and the reference model flags a deficit at the bound in the same job (with seed 3 on the
-  same entry), so the engine follows the Sharing in rounds document here. With seed 3 the small
-  table of bank 1 leaves a best-effort quantum of 427,312, which the commit keeps. The first round
-  on bank 0 classifies with it, so the saturated best-effort entries become limited `LAP` entries
-  credited their DBA-cycle room (up to about 29,000 words each) while a frame carries about 6,000
-  sharing words. The class then has no weight and keeps the old quantum in every round. Because the
-  test on half of the deficit bound (`LZ`) comes after the limited cases in section "Pass 2 sharing
-  terms", an unpaid limited entry is credited again in every round, and two credits reach the
-  bound. Seeds 3, 9, 10 and 12 of the first 15 fail, each with the model at the bound in the
-  failing job and a pool far below zero. A fix needs a change of the document and the model.
-  `asg_random_vl` resets the block after its opening, so it does not reach this case.
-- `top_cl_barrier_release` fails: after the early cut-off drops the last port's queued job, the
-  barrier is released and every map matches the model, but the flooded port takes 998 records in
-  the 4,000 cycles after the drop, where one record in four cycles for each of four busy ports
-  (interface specification, Performance) gives 1,000. On the RTL before the engine in rounds the
-  same test took 1,001, so the count sits on the bound and moves with the traffic of the other
-  three ports, which the rounds changed. The rate of four busy ports is not otherwise short
-  (`top_cl_status_all` 0.251 to 0.252 per port).
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
