@@ -335,8 +335,8 @@ moved to its new line, the coverage report of the same data meets every target (
   after COMMIT_STATUS shows the copy, not in the first cycle of it, and the interface
   specification says both that shadow accesses wait during the copy and that a write while a
   commit is pending completes at once with PSLVERR; the block and the test follow the second.
-  The wait states of quiet-window, event-queue and counter reads have no stated upper bound, so
-  `top_apb_read_wait` holds them only to its own limit. The unit testbenches of the units whose
+  `top_apb_read_wait` holds the waits of quiet-window, event-queue and counter reads to its own
+  limit, not to the fourth and eighth access cycle that the interface specification now gives. The unit testbenches of the units whose
   configuration inputs changed model what `lr_csr` presents with a task written by its designer,
   and the `lr_asg` unit testbench does not check the fault counter of the model. The lemmas of
   the `lr_map` proof name signals inside the unit, so a rename stops the proof from building.
