@@ -778,32 +778,32 @@ checks the timeline and the events of every configured port (section
        2 of weight 100 on ONU 1 take over, allocation 2 reporting 20,000
        words after every frame. Allocation 2 must receive words within 2P
        maps of each report, and no deficit may reach its bound
-     - known issue: block and model equal on every map. The lr_asg
-       deficit-bound assertion fires in the third job after allocations 1
-       and 2 report, and allocation 2 gets no grant within 2P maps after
-       20 of its 32 reports, the model counting 49 deficits at the bound.
-       An unpaid limited entry is credited again in every round, and a
-       class without weight keeps its quantum
+     - known issue: block and model equal on every map, and no deficit
+       reaches its bound (largest 7,622,144 in 1/256 word). Allocation 2
+       is paid (41,263 words in frames 8 to 40) but gets no grant within
+       2P maps after 10 of its 32 reports, with runs of up to 11 maps
+       without a grant
    * - ``top_share_stale_quantum``, ``top_share_stale_quantum_small``
      - 80 (default build) or 30 (reduced build) non-assured allocations on
        a capacity of 2,000 or 600 words, maxima of 10 to 60 words and
        random weights, allocation 0 of weight 1 alone with a full queue for
        three frames before every queue is full, with the share verdict
        over 64 frames
-     - known issue: block and model equal on every map. 80 of 80 and 30
-       of 30 allocations lie outside their bounds (allocation 0, weight 1,
-       receives 1,260 and 945 words against ideals of 12.3 and 10.0),
-       because the quantum formed for allocation 0 alone is kept
+     - known issue: block and model equal on every map. In the default
+       build every allocation is within its bound (worst 0.309%), but 4.224%
+       of the class words stay unused and the 4 allocations below 200 words
+       have a mean signed error of 0.286 words. In the reduced build one
+       allocation below 200 words is 7.751 words off and 8.913% of the
+       class words stay unused
    * - ``top_share_capped_dba4``, ``top_share_capped_dba4_small``
      - 100 (default build) or 40 (reduced build) non-assured allocations
        with full queues, random weights, maxima of 1 to 120 words whose sum
        exceeds a capacity drawn from 3,000 to 13,000 or 1,000 to 2,500
        words, and a DBA cycle of four frames, with the share verdict over
        64 DBA cycles
-     - known issue: block and model equal on every map. 82 of 100 and 36
-       of 40 allocations lie outside their bounds (worst 60.4% and 37.7%),
-       and 41.4% and 37.4% of the class words are unused, because allocations of
-       high weight and low maximum take their whole DBA-cycle room
+     - known issue: block and model equal on every map. Every allocation
+       is within its bound (worst 0.044% and 0.089%), but 1.690% and 4.103%
+       of the class words stay unused, against 1%
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,
@@ -986,8 +986,7 @@ checks the timeline and the events of every configured port (section
      - reduced build: two spread-8 and four fixed allocations leaving a
        room of exactly four bursts, best-effort allocations with full
        queues, and two windows pushed whenever the queue has room
-     - known issue: the jobs grant as if they had no window, maps differ
-       from the model from frame 10 and one has 33 bursts
+     - passes
    * - ``top_rd_commit_slices_s1``, ``top_rd_commit_slices_s2``,
        ``top_rd_commit_slices_s3``, ``top_rd_commit_slices_s4``,
        ``top_cl_commit_slices_s1``, ``top_cl_commit_slices_s2``,
