@@ -994,8 +994,8 @@ checks the timeline and the events of every configured port (section
      - a random table and a report offered in every free cycle on port 0,
        and 16 commits written 0 to 180 cycles after a frame start, in the
        reduced and the default build, with the slice checker on
-     - the reduced-build seeds pass, the default-build seeds are still
-       registered as known issues and were not rerun on the held requests
+     - known issue: ``a_req_hold`` fails for the ingest requester of the
+       port's report slice in every seed of both builds
    * - ``top_cap_window_split``
      - a full table with quiet windows and PLOAM requests, every used map
        within CAPACITY for grant words and within CAPACITY plus the split
