@@ -129,7 +129,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); `top_share_starve`, `top_share_stale_quantum` and `top_share_capped_dba4` and their reduced-build twins hold every allocation within its bound (worst 0.309%) but miss by unused class words (up to 8.913%), the mean signed error or the 2P service of reports; block and model equal on every map; known issues | `make test` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); `top_share_starve`, `top_share_stale_quantum` and `top_share_capped_dba4` and their reduced-build twins hold every allocation of 200 words or more within its bound (worst 0.309%) but miss by unused class words (up to 8.913%), an allocation below 200 words (7.751 words off), the mean signed error or the 2P service of reports; block and model equal on every map; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 9 of 28 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%); known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
@@ -164,8 +164,8 @@ moved to its new line, the coverage report of the same data meets every target (
   rules, and `bash .ci/run` passed on that RTL in 1,790 s from a clean clone. The older top-level
   share tables give the same figures as under the previous rules (results table). The tests of a
   starved best-effort allocation, a stale quantum and binding maxima at a four-frame DBA cycle,
-  block and model equal on every map, now hold every allocation within its bound and keep every
-  deficit below its bound, but stay known: `top_share_stale_quantum` and
+  block and model equal on every map, now hold every allocation of 200 words or more within its
+  bound and keep every deficit below its bound, but stay known: `top_share_stale_quantum` and
   `top_share_capped_dba4` leave 4.224% and 1.690% of the class words unused (1% allowed), and
   their reduced-build twins 8.913% and 4.103%; `top_share_stale_quantum` misses the mean signed
   error of its 4 allocations below 200 words (0.286 words) and `top_share_stale_quantum_small`
