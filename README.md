@@ -260,22 +260,11 @@ moved to its new line, the coverage report of the same data meets every target (
   29 s of process time together, more than the 20 min 10 s of the single task and its cover
   before, so the split saves wall time, not processor time. The lemmas have no twin in the bound checkers, and the two planted bugs were run only
   against the tasks that rest on the reader.
-- Layout (`make pnr`, unit by unit): lr_arb, which this release did not change, is laid out clean,
-  and lr_tln was laid out clean before this release moved its FIFOs into a RAM per port (results table). In
-  this release a run of lr_map, which it did not change, reached detailed routing and was killed by
-  the machine's memory limit at 8.6 GB beside the other builds of the release; run again from its
-  global routing with two routing threads, it was stopped at half of its first routing iteration
-  (1,681 violations left to repair) to free memory for the test runs, so no unit was laid out on
-  this release's RTL. Every unit that this release changed (lr_asg, lr_csr, lr_qwn, lr_rpt, lr_tme,
-  lr_tln, lr_evq and, through their configuration inputs, lr_bpl and lr_mon) needs its layout
-  again. Before this release: lr_tme ran out of the machine's memory in detailed routing (7.9 GB, beside
-  another layout run); its best figure, after global routing, is a worst setup slack of +0.5 ps
-  and a worst hold slack of +28.2 ps. lr_map and lr_qwn reach global routing with worst setup
-  slacks of +4.25 ps and +111.97 ps and hold slacks of +6.31 ps and +5.46 ps, and had not
-  finished detailed routing when that release was closed. lr_mon, lr_bpl, lr_evq and the one-port
-  runs of lr_csr, lr_rpt and lr_asg were never laid out, nor was the whole lr_top. A layout run of
-  a unit of about 10,000 cells takes about two hours and up to 9 GB on the build machine, so it
-  must run with no other large build beside it. This was the third attempt at the layout figure.
+- Layout (`make pnr`, unit by unit): the layout row of the results table (lr_arb, and lr_tln
+  before its FIFOs moved into a RAM per port) was measured with the earlier constraints, which
+  had no unit budgets that add up to the period and no clock uncertainty, drive or load. The runs with the present constraints are listed in the timing entry above. A layout run
+  of a unit of about 10,000 cells takes about two hours and up to 9 GB on the build machine, so it
+  must run with no other large build beside it.
 - Gate-level run: the smoke test runs its full 10 frames only in Verilator, on the netlist
   flattened onto generic gates from random initial state. From all X in Icarus it passes over 2
   frames (`LR_GATE_X_FRAMES=2`, 38,750 cycles, 413 checks, about 90 minutes), with the 240 flops of
