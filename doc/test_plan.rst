@@ -1740,10 +1740,11 @@ Coverage figures
 
 The figures below come from ``make coverage`` over the data of the 148
 Verilator tests registered at the time, collected with ``make test COVERAGE=1`` in one CI run
-of this release. Both totals are above the target of 90%, and every cover
-point of the table above was hit. The one line missed is in the output
-stage of the lr_map readers (``lr_map_pipe.v``, line 221), and it is not
-excluded.
+before the engine shared in rounds and the port configuration moved into a
+RAM. They have not been measured again by unit on the present RTL. In that
+run both totals were above the target of 90%, every cover point of the
+table above was hit, and the one line missed was in the output stage of
+the lr_map readers.
 
 .. list-table::
    :header-rows: 1
@@ -1824,45 +1825,17 @@ excluded.
      - 1,874
      - 99.3%
 
-The exclusions in ``dv/coverage/exclusions.tsv`` remove 1,462 points in
-five rows: the constant functions of the two RAM wrappers, which run only at
-elaboration, the default arms of two state cases that name every state
-of a register that is never loaded with another value, and the end of an
-open plan at an abort, which lr_arb never raises for a job whose plan is
-open. No missed branch below is excluded, because none was shown to be
-unreachable.
+The exclusions in ``dv/coverage/exclusions.tsv`` remove the constant
+functions of the two RAM wrappers, which run only at elaboration, the
+default arms of two state cases that name every state of a register that
+is never loaded with another value, and the end of an open plan at an
+abort, which lr_arb never raises for a job whose plan is open. A branch is
+excluded only when it was shown to be unreachable.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 36 34
-
-   * - Missed branch
-     - Condition
-     - Test that would reach it
-   * - ``lr_asg.v`` line 534, ``?:`` true arm
-     - the descriptor count of a job ends below zero when the next service period is chosen
-     - an lr_asg case whose poll and window reserves exceed the descriptors left; not shown to be reachable
-   * - ``lr_asg.v`` line 699, ``else``
-     - pass 4 waits because lr_bpl still plans the previous job
-     - an lr_asg case that holds ``bpl_busy`` past the end of pass 3
-   * - ``lr_asg_bal.v`` line 130, ``?:`` true arm
-     - the active weight of a phase group saturates
-     - an lr_asg case with claims whose group sum passes the sum width
-   * - ``lr_asg_pipe.v`` line 810, ``?:`` true arm
-     - the poll age of an allocation saturates at 255 frames
-     - a run of more than 255 frames with a polled allocation that is never polled
-   * - ``lr_bpl_walk.v`` lines 390 and 495, ``else``
-     - an anchored grant has a share of zero words in one of its eighths
-     - an lr_bpl case with a spread allocation whose fixed rate is below its spread
-   * - ``lr_csr_scan.v`` lines 258, 463, 497 and 508, ``?:`` true arms
-     - an anchor length, the admission total, the load sum and a cluster length saturate
-     - an lr_csr admission case with rates that sum past 16 bits and anchored words past the cluster width
-   * - ``lr_rpt_update.v`` line 97, ``else``
-     - the holdover count of a corrupted report is already at its limit of 255
-     - an lr_rpt case with more than 255 corrupted reports in a row for one allocation
-   * - ``lr_tln.v`` line 240, ``else``
-     - a replay record of size zero that is not the last of its map
-     - a replay whose map holds a zero-size entry before its end, which the planner does not write
+The missed branches of a run are listed by file, line and arm in
+``build/coverage/missed_branches.txt``, which ``make coverage`` writes.
+The table of them, with the condition of each and a test that would reach
+it, is written from that report of the present RTL and is not given yet.
 
 Strobe edges, resets and the standby region
 ===========================================
