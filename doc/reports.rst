@@ -484,25 +484,25 @@ the tests with ``make test UNIT=rpt``.
        FIFO did not fill must take at least 1,000 records, and windows
        with the port's FS and with its CO must be among them
 
-The rates that ``make test UNIT=rpt`` printed for rpt_rate are below, in
-records per cycle per busy port.
+The rates that rpt_rate printed in ``make test`` are below, in records
+per cycle per busy port.
 
 ==========================================  ========  ==========
 Phase                                       Accepted  Handed on
 ==========================================  ========  ==========
 one port, barrier held                      1.000     0
 one port, records without a report          1.000     0.999
-one port, reports into a FIFO with room     1.000     1.000
+one port, reports into a FIFO with room     1.000     0.500
 one port, reports only, FIFO full           0.500     0.500
 four ports, barriers held                   0.500     0
-four ports, records without a report        0.250     0.250
+four ports, records without a report        0.250     0.249
 four ports, reports only                    0.250     0.250
 ==========================================  ========  ==========
 
-While the lone port takes reports into a FIFO with room, the head still
-hands on one record per cycle because the RMW pipeline has not filled yet.
-Once the FIFO is full, it takes records at the rate at which they are
-applied.
+While the lone port takes reports into a FIFO with room, it accepts one
+record per cycle but applies and hands on one report every two cycles, so
+the FIFO fills. Once the FIFO is full, it takes records at the rate at which
+they are applied.
 
 Every test except rpt_wrap, rpt_full_size, the rate tests and rpt_rearm also
 runs under Icarus, with
