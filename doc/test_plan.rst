@@ -974,8 +974,7 @@ checks the timeline and the events of every configured port (section
        a used-word record in every cycle for six frames, every window of
        4,000 cycles in which the port's queue had room counted, at least
        1,000 records required in each
-     - known issue: 3,530 to 8,804 windows per port take 997 to 999
-       records, each around a frame-start or cut-off barrier
+     - passes, fewest 1,000 records in a window on every port
    * - ``top_rd_admission_limits``, ``top_rd_admission_limits_iv``
      - reduced build: 9 spread-8 allocations (G + C = 89) rejected with
        RULE 8, 4 (B + C = 40) with RULE 9, then 15 assured ONUs and a
@@ -994,8 +993,7 @@ checks the timeline and the events of every configured port (section
      - a random table and a report offered in every free cycle on port 0,
        and 16 commits written 0 to 180 cycles after a frame start, in the
        reduced and the default build, with the slice checker on
-     - known issue: ``a_req_hold`` fails for the ingest requester of the
-       port's report slice in every seed of both builds
+     - passes
    * - ``top_cap_window_split``
      - a full table with quiet windows and PLOAM requests, every used map
        within CAPACITY for grant words and within CAPACITY plus the split
