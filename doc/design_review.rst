@@ -13,15 +13,16 @@ A row names the registered tests, proofs or runs that cover it, under
 their names in the test tables. Where no test covers a case, the row says
 so and names none. Its status is "passes" when the named tests pass in
 ``make test``, "fails, known issue" when a named test or run fails and is
-listed as a known issue, and "partly covered" when a part of the case has
-no test. A row is "open" while the fix itself is not in the unit
+listed as a known issue, "partly covered" when a part of the case has
+no test, and "not covered" when the fix is in place but no test covers
+the case. A row is "open" while the fix itself is not in the unit
 documents or not in the RTL. The test plan lists every test with what it
 checks.
 
 The engine now shares by the rules of Sharing in rounds. The rows about
-sharing (10, 30 to 44, 50 to 53 and 69 to 73) say what those rules do
-with each fault, measured on the rounds mode of the reference model by the
-``model_share_*`` tests of its share harness. Every figure of such a test
+sharing (10, 30 to 44, 50 to 53, 69 to 73 and 80 to 82) say what those
+rules do with each fault, measured on the rounds mode of the reference
+model by the ``model_share_*`` tests of its share harness. Every figure of such a test
 in this document comes from one run of ``make test TESTS='model_share_*'``
 on this release. The engine shares in rounds as well, and each of these
 rows also names the engine tests that cover it, with their results in
@@ -112,9 +113,11 @@ top-level share test.
      - The quantum has 16 fraction bits and carries its division
        remainder, and each sharing pass grants the deficits rounded with
        a carry, so every frame grants the class words less a rounding
-       bound that Assignment, section "Service period", states.
+       bound that Assignment, section "Service period", states. Sharing
+       in rounds drops the remainder of its division instead, and a class
+       whose pool stays below its weight sum gets no word (row 79).
      - ``asg_remainder_vl``
-     - passes (fewest words in a frame 389 of 390, bound 386)
+     - fails, known issue (row 79)
    * - 7
      - A storm of missing-burst events, masked but still queued, filled
        the event queue. A source that waited for room stopped lr_mon, then
@@ -561,9 +564,13 @@ verdicts.
      - critical
      - Proposed for the phase groups: keep the previous quantum and
        remainder when the weight is zero. The rounds remove the fault: a
-       class with no weight keeps its quantum, the rounds make no moves,
-       and pass 3 repeats the test on half of the deficit bound with the
-       new quantum (sections "Pool and quanta" and "Pass 3").
+       class with no weight keeps its quantum while the pool covers every
+       limit and cap of the round, and best effort only while no
+       non-assured entry shares by weight. Otherwise the quantum is 0 and
+       the next round credits every active entry of the class by weight
+       (row 80). The rounds make no moves, and pass 3 repeats the test on
+       half of the deficit bound with the new quantum (sections "Pool and
+       quanta" and "Pass 3").
      - engine: ``top_share_mixed``, ``top_share_classes`` (non-assured
        and best-effort allocations mixed on ports 0 and 1). Rounds:
        ``model_share_classes`` (a non-assured class with no saturated
@@ -890,14 +897,11 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        (that table, the weight raised to 255 by a commit after 12
        frames, no deficit allowed at its bound) and
        ``model_share_heavy_poll8`` (the same with polls every 8 frames)
-     - fails, known issues. ``asg_bound_vl`` passes.
-       ``asg_random_commit_vl`` fails with seed 3, engine and model
-       alike: the first rounds after the commit classify with the
-       best-effort quantum of the small table, and unpaid limited
-       entries are credited again in every round because the half-bound
-       test comes after the limited cases, so two credits reach the
-       bound. Rounds: ``model_share_heavy`` passes (worst 0.077%, no
-       deficit at its bound). ``model_share_heavy_poll8`` fails: the
+     - fails, known issue. ``asg_bound_vl`` passes, and
+       ``asg_random_commit_vl`` passes since the half-bound test comes
+       ahead of the limited cases and a quantum that the pool does not
+       cover is dropped (row 80). Rounds: ``model_share_heavy`` passes
+       (worst 0.077%, no deficit at its bound). ``model_share_heavy_poll8`` fails: the
        polls take every spare descriptor, 99.982% of the class words are
        unused and 8 laps do not end
    * - 54
@@ -1408,3 +1412,197 @@ its unit tests compared every record with the reference model.
        model and the engine changed together.
      - ``asg_remainder_vl``, engine and model in agreement on every record
      - fails, known issue
+
+Faults found in the block
+=========================
+
+Rows 80 to 86 were found by running worked cases on the block and on the
+reference model after the engine moved to rounds, and row 87 by a case of
+closely spaced cut-offs held against the interface specification. In rows 80
+to 82 block and model agreed on every map, so the rules of Sharing in
+rounds caused the fault, and the document, the model and the engine changed
+together. The share figures of the top-level tests come from their last
+run on the engine of the present rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 14 12
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 80
+     - Three best-effort allocations on a capacity of 3,000 words and a
+       one-frame DBA cycle: allocation 0 of weight 1 alone on ONU 0 drains
+       a 30,000-word report, then allocations 1 and 2 of weight 100 on
+       ONU 1 report 60,000 and 20,000 words, allocation 2 after every
+       frame. The quantum formed while allocation 0 was alone was kept,
+       because every entry was now predicted limited and the class had no
+       weight. Allocations 1 and 2 were credited their demand in every
+       round, the lap stayed at ONU 1, which was cut in every frame, and
+       allocation 2 was never paid until its deficit reached 2^24 - 1 in
+       the job of frame 8.
+     - critical
+     - Pass 2 tests the half-bound deficit (``LZ``) right after an entry
+       without demand, ahead of the limited cases, so an unpaid limited
+       entry is not credited again. A class without weight keeps its
+       quantum only while the pool covers every limit and cap, and best
+       effort only while no non-assured entry shares by weight. Otherwise
+       the quantum is 0 and the next round credits the class by weight
+       (Sharing in rounds, sections "Pass 2 sharing terms" and "Pool and
+       quanta").
+     - engine: ``asg_starve_vl``, ``asg_starve_small_vl``,
+       ``asg_random_commit_vl`` (the same credits after a commit),
+       ``top_share_starve``, ``top_share_starve_small``, with the
+       deficit-bound assertion of the lr_asg checker. Rounds:
+       ``model_share_starve``
+     - fails, known issues. ``asg_starve_vl``, ``asg_starve_small_vl``,
+       ``asg_random_commit_vl`` and ``model_share_starve`` pass. In
+       ``top_share_starve`` and ``top_share_starve_small`` block and model
+       are equal on every map and no deficit reaches its bound (largest
+       7,622,144 in 1/256 word). Allocation 2 is paid, 41,263 words in
+       frames 8 to 40, but gets no grant within 2P maps after 10 of its
+       32 reports, known issues
+   * - 81
+     - 80 (reduced build 30) non-assured allocations with maxima of 10 to
+       60 words and weights of 1 to 255 on a capacity of 2,000 (600) words,
+       of which allocation 0 of weight 1 has a full queue alone for three
+       frames before every queue is full. The quantum became the whole
+       pool and was never formed again, because every entry was predicted
+       limited at it, so the words went in lap order up to each maximum.
+       Over 64 frames allocation 0 (maximum 47) received 1,504 words
+       against an ideal of 10.4, and 79 of 80 (30 of 30) allocations lay
+       outside 0.5%.
+     - high
+     - As in row 80, a quantum that the pool does not cover is dropped,
+       so the next round credits every active entry by weight and forms
+       the quantum afresh.
+     - engine: ``asg_stale_vl``, ``asg_stale_small_vl``,
+       ``top_share_stale_quantum``, ``top_share_stale_quantum_small``.
+       Rounds: ``model_share_stale_quantum``
+     - fails, known issues, with block and model in agreement on every
+       map. ``model_share_stale_quantum`` passes (worst 0.271%). The unit
+       tests hold every allocation within its bound (worst 0.165%, reduced
+       build 0.081%) but miss the mean signed error below 200 words
+       (+0.384 and +0.616 words). ``top_share_stale_quantum`` holds every
+       allocation within its bound (worst 0.309%) but leaves 4.224% of the
+       class words unused and misses the mean signed error of its 4
+       allocations below 200 words (0.286 words).
+       ``top_share_stale_quantum_small`` leaves 8.913% unused and puts one
+       allocation below 200 words 7.751 words off
+   * - 82
+     - 40 (reduced build) or 100 non-assured allocations with full queues,
+       weights of 1 to 255 and maxima of 1 to 120 words whose sum exceeds
+       the class words, at a DBA cycle of four frames. A round shorter than
+       the DBA cycle credited a limited entry its whole DBA-cycle room, so
+       allocations of high weight and low maximum took that room above
+       their share (weight 229, maximum 52: 13,312 words over 256 frames
+       against 9,197, +44.7%), and every round took it off the pool of the
+       others, which received about 8% less. 28 to 36 of 40 and 64 to 81 of
+       100 allocations lay outside 0.5%, the worst by 60%. With a
+       one-frame DBA cycle the same tables passed.
+     - high
+     - A limited lap entry is credited ``LC``, its demand within the room
+       of ``P`` frames at its maximum and at most 32,767 words, in the pool
+       and in pass 3 (Sharing in rounds, section "Pass 2 sharing terms").
+     - engine: ``top_share_capped_dba4``, ``top_share_capped_dba4_small``.
+       Rounds: ``model_share_cap_dba4``
+     - fails, known issues, with block and model in agreement on every
+       map. ``model_share_cap_dba4`` passes (worst 0.024%, 1.290% of the
+       class words unused). ``top_share_capped_dba4`` and
+       ``top_share_capped_dba4_small`` hold every allocation within its
+       bound (worst 0.044% and 0.089%) but leave 1.690% and 4.103% of the
+       class words unused against 1%
+   * - 83
+     - In a build of 64 descriptors and 32 bursts, nine spread-8 fixed
+       allocations on nine ONUs (G + C = 89) and four spread-8 allocations
+       (B + C = 40) were admitted, and the planner's bound checker fired
+       once the first table was in force. 15 ONUs with assured words and
+       one spread-8 allocation left a room of one burst, yet a window of
+       100 words, which needs two, was accepted. lr_csr formed the GRANTS
+       and BURSTS rules and the room from fixed limits of 512 and 256.
+     - high
+     - lr_csr takes NGRANT and NBURST from lr_top and forms the rules, the
+       room and its reset value from them. Configuration, Quiet windows
+       and Assignment write NGRANT and NBURST for the limits.
+     - ``csr_reduced_limits_vl``, ``csr_reduced_limits_iv`` (every
+       limit, one past it and the room against hand-counted figures),
+       ``top_rd_admission_limits``, ``top_rd_admission_limits_iv`` (RULE 8,
+       RULE 9 and QW_REJECT at the pins)
+     - passes
+   * - 84
+     - In the reduced build, two spread-8 and four fixed allocations left
+       room for exactly four bursts and two windows were pushed in every
+       frame. The windows were placed but the job granted as if it had
+       none, for example a new burst of 4,785 words for a best-effort
+       allocation that the burst budget did not hold. lr_asg took the
+       window count when pass 2 started, and the window check, which ends
+       up to 143 cycles after the job start, outlasts pass 1 of any build
+       with fewer than about 140 allocations.
+     - high
+     - lr_qwn raises ``qwn_job_win_valid`` from the end of a map job's
+       check until the next job starts, and lr_asg waits after pass 1
+       while it is low. A cut-off that abandons the check also aborts the
+       job (Quiet windows, section "Window check"; Assignment, section
+       "Frame budget and limits").
+     - ``asg_win_late_vl`` (counts that arrive 143 and 120 cycles after
+       the job start, records against the model), ``top_rd_window_budget``,
+       ``top_rd_window_budget_iv``
+     - passes
+   * - 85
+     - A port with a random table and its upstream framer's reports, and a
+       COMMIT written 0 to 180 cycles after its frame start, so that the
+       fallback-build job runs beside the port's map job and report
+       updates. The report pipeline raised a new read while pass 1 of the
+       fallback-build job held the port's slices. In the next cycle the
+       port's refused write back joined the park, the read permission
+       fell and the request line dropped without a grant, against the
+       held requests that the slice arbiter's bound assumes. Nothing wrong
+       was seen at the pins.
+     - medium
+     - Every refused request line of a port is registered and raised
+       again, ahead of every other access of the port, until it is
+       granted (Status ingest and report table, section "RMW pipeline and
+       slice access").
+     - ``rpt_req_hold``, ``top_rd_commit_slices_s1``,
+       ``top_rd_commit_slices_s2``, ``top_rd_commit_slices_s3``,
+       ``top_rd_commit_slices_s4`` (reduced build),
+       ``top_cl_commit_slices_s1``, ``top_cl_commit_slices_s2``,
+       ``top_cl_commit_slices_s3``, ``top_cl_commit_slices_s4`` (default
+       build, 16 commits each), assertion ``a_req_hold`` of the lr_arb and
+       lr_rpt checkers
+     - passes, the top-level tests in plain and coverage images
+   * - 86
+     - With all four ports offering a record in every cycle, a window of
+       4,000 cycles around a port's frame start took 999 records, with a
+       gap of 8 cycles 15 cycles after the FS edge. The FS barrier, which
+       came without a record, took a write turn of its own in the ingest
+       RAM, and the record behind it waited for the next turn.
+     - medium
+     - A barrier without a record waits in a tail register while the port
+       offered a record in the last cycle and is written as a flag of the
+       next record's entry. It is written alone in the cycle after the
+       offer ends or when an entry of another form arrives behind it, so
+       the order of entries is unchanged (Status ingest and report table,
+       section "Status ingest").
+     - ``rpt_barrier_rate``, ``top_cl_barrier_release``,
+       ``top_cl_status_windows``, proof ``lr_rpt_ingest.sby``
+     - passes. ``top_cl_status_windows`` counts at least 1,000 records in
+       every window with room on each of the four ports
+   * - 87
+     - The interface specification said that the replay of a cut-off
+       could always finish before the next one. The replay waits until
+       the records ahead of its CO barrier have been applied, and a
+       fallback map of 480 grants every 1,140 cycles showed that it can
+       run past the next cut-off.
+     - low
+     - The interface specification asks for cut-offs of a port at least
+       4 x (2,048 + NGRANT) + NALLOC + 100 cycles apart (11,364 cycles at
+       the default sizes), and Maps, section "Replay", states that a
+       replay ends before the next cut-off at that spacing.
+     - no test
+     - not covered. No test checks the end of a replay against the stated
+       spacing

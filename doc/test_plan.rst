@@ -1141,8 +1141,8 @@ Design review rows
 
 The table gives the tests of the first 22 rows of the design review, with
 what each test checks of its row. The later rows name their tests in the
-design review itself, and rows 10, 30 to 44, 50 to 53 and 69 to 73 also
-give the ``model_share_*`` tests that measure the rules of Sharing in
+design review itself, and rows 10, 30 to 44, 50 to 53, 69 to 73 and 80
+to 82 also give the ``model_share_*`` tests that measure the rules of Sharing in
 rounds on the model.
 
 .. list-table::
