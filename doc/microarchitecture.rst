@@ -795,7 +795,8 @@ Slice arbitration
    * - ``rpt_req``
      - ``NPORT`` x 3
      - lr_rpt
-     - as ``cfg_req`` for the report slice (ingest, grant, sweep)
+     - as ``cfg_req`` for the report slice (ingest, grant, sweep), driven
+       from a register of lr_rpt
    * - ``rpt_gnt``
      - ``NPORT`` x 3
      - lr_arb

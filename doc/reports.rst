@@ -351,13 +351,19 @@ dropped and made again. Only the port's own pass 1 refuses its slice,
 because lr_rpt is the only other requester and raises one request per port
 at a time.
 
+``rpt_req`` is driven from a register, so no input of lr_rpt reaches lr_arb
+in the same cycle. Each port raises one line at a time, chosen one cycle
+ahead for the access that the port is expected to pick: the write back of
+the update that reaches t + 3, else the oldest parked update of the port,
+else a late sweep visit, else the report or grant update at its head, else
+a sweep visit. A port with none of these raises the ingest line while it
+runs, so a record that reaches the head finds the request already raised.
+A grant on any line of the port serves whatever access the port picks in
+that cycle, and a cycle with nothing to do is left unused.
+
 A request that is refused is raised again on the same line in every cycle
-until it is granted, ahead of every other access of its port, because the
-grant bound of Maps ("Slice arbitration") holds only for held requests. The
-grant serves the access that the port picks in that cycle when that access
-uses the same line, and the slice cycle is left unused otherwise. A write
-back that meets a held request of another line therefore joins the park,
-and a new read waits for the next cycle.
+until it is granted, because the grant bound of Maps ("Slice arbitration")
+holds only for held requests. A write back refused this way joins the park.
 
 lr_arb grants no access of port p while a job of port p is in pass 1, and
 ``rpt_fs_ready[p]`` guarantees that no report or grant update of the port is

@@ -113,6 +113,7 @@ module lr_rpt #(
   reg [NPORT-1:0] full_armed_q;
 
   wire [NPORT-1:0] op_want;
+  wire [NPORT-1:0] op_pending;
   wire [NPORT*2-1:0] op_kind;
   wire [NPORT*ADDR_W-1:0] op_addr;
   wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
@@ -202,6 +203,7 @@ module lr_rpt #(
           .rp_ready(rpt_rp_ready[p]),
           .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
           .op_want(op_want[p]),
+          .op_pending(op_pending[p]),
           .op_kind(op_kind[p*2+:2]),
           .op_addr(op_addr[p*ADDR_W+:ADDR_W]),
           .op_payload(op_payload[p*LR_RPT_PL_W+:LR_RPT_PL_W]),
@@ -248,6 +250,7 @@ module lr_rpt #(
       .used_tag(used_tag),
       .used_tag_valid(used_tag_valid),
       .op_want(op_want),
+      .op_pending(op_pending),
       .op_kind(op_kind),
       .op_addr(op_addr),
       .op_payload(op_payload),

@@ -16,6 +16,7 @@ module lr_rpt_port #(
     rp_ready,
     rp_data,
     op_want,
+    op_pending,
     op_kind,
     op_addr,
     op_payload,
@@ -55,6 +56,7 @@ module lr_rpt_port #(
   input wire [LR_RP_W-1:0] rp_data;
 
   output wire op_want;
+  output wire op_pending;
   output wire [1:0] op_kind;
   output wire [ADDR_W-1:0] op_addr;
   output reg [LR_RPT_PL_W-1:0] op_payload;
@@ -206,8 +208,9 @@ module lr_rpt_port #(
   assign rec_lag = used_tag_valid_q ? used_tag_q - rec_tag : {LR_FTAG_W{1'b0}};
   assign rec_corrupt = head_rec[LR_ST_CORRUPT] || (rec_lag > 4'd3);
 
-  // ask the shared pipeline for an update
+  // ask the shared pipeline for an update, pending also while the used output is full
   assign op_want = grant_want || report_want;
+  assign op_pending = grant_want || (step_rec && rec_update);
   assign op_kind = step_co ? LR_RPT_OP_GRANT : rec_corrupt ? LR_RPT_OP_CORRUPT : LR_RPT_OP_REPORT;
   assign op_addr = step_co ? skid_alloc_q : head_rec[LR_ST_ALLOC_LSB+:ADDR_W];
 

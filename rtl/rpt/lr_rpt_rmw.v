@@ -12,6 +12,7 @@ module lr_rpt_rmw #(
     used_tag,
     used_tag_valid,
     op_want,
+    op_pending,
     op_kind,
     op_addr,
     op_payload,
@@ -45,6 +46,7 @@ module lr_rpt_rmw #(
   input wire [NPORT-1:0] used_tag_valid;
 
   input wire [NPORT-1:0] op_want;
+  input wire [NPORT-1:0] op_pending;
   input wire [NPORT*2-1:0] op_kind;
   input wire [NPORT*ADDR_W-1:0] op_addr;
   input wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
@@ -66,10 +68,11 @@ module lr_rpt_rmw #(
   reg [NPORT-1:0] sweep_urgent;
   reg [NPORT-1:0] sweep_hold;
   reg [NPORT*LR_RPT_NREQ-1:0] ask_line_q;
-  reg [NPORT-1:0] sweep_ask;
   reg [NPORT-1:0] op_ask;
   reg [NPORT-1:0] line_held;
-  reg [NPORT*LR_RPT_NREQ-1:0] want_line;
+  reg [NPORT*LR_RPT_NREQ-1:0] next_line;
+  reg [NPORT-1:0] write_next;
+  reg [NPORT-1:0] issued_last;
   reg [NPORT-1:0] slice_ok;
   reg [NPORT-1:0] new_first;
   reg [NPORT-1:0] new_granted;
@@ -124,7 +127,6 @@ module lr_rpt_rmw #(
   reg s3_yield;
   reg s3_write;
   reg s3_port_gnt;
-  reg [LR_RPT_NREQ-1:0] s3_line;
   wire s3_gnt;
   wire s3_park;
   wire s3_unpark;
@@ -239,7 +241,7 @@ module lr_rpt_rmw #(
     for (q = 0; q < NPORT; q = q + 1) begin
       sweep_urgent[q] = sweep_lag_q[q*LAG_W+:LAG_W] >= LR_RPT_SWEEP_LAG[LAG_W-1:0];
       sweep_pick[q] = !sweep_busy_q[q] &&
-          (sweep_ask[q] || !op_want[q] || (sweep_urgent[q] && !op_ask[q]));
+          (!op_want[q] || (sweep_urgent[q] && !op_ask[q]));
       sweep_hold[q] = sweep_busy_q[q] &&
           (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
       new_want[q] = (op_want[q] && !sweep_hold[q]) || sweep_pick[q];
@@ -265,39 +267,51 @@ module lr_rpt_rmw #(
     end
   end
 
-  // A request that was not granted is raised again on its line until it is,
-  // ahead of every other access of its port, because the slice arbiter
-  // expects every request to be held. The grant then serves the access that
-  // the port would pick anyway only when that access uses the same line.
-  // Otherwise the slice cycle goes unused, and a write back refused this way
-  // joins the park.
+  // The request on rpt_req comes from ask_line_q alone, so that no input of
+  // the cycle reaches lr_arb through it. A request that was not granted is
+  // raised again on its line until it is, because the slice arbiter expects
+  // every request to be held. A grant on any line of the port serves the
+  // access that the port picks in that cycle, because the port raises one
+  // line at a time and the line only names the access it expected.
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
       line_held[q] = |ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ];
-      sweep_ask[q] = ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_SWEEP];
       op_ask[q] = ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_INGEST] ||
           ask_line_q[q*LR_RPT_NREQ+LR_RPT_REQ_GRANT];
     end
   end
 
-  // the line of the access picked: the write back, the park head or a new read
   always @(*) begin
-    want_line = {(NPORT * LR_RPT_NREQ) {1'b0}};
-    for (q = 0; q < NPORT; q = q + 1) begin
-      if (s3_write && (s3_port == q[1:0])) begin
-        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = s3_line;
-      end else if (park_issue && (park_port == q[1:0])) begin
-        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
-      end else if (read_ok[q] && new_want[q]) begin
-        want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(new_kind[q*2+:2]);
-      end
-    end
+    rmw_req = ask_line_q;
   end
 
+  // Ask for the access that the port is expected to pick in the next cycle:
+  // the write back of the update now in s2, else the park head of the port,
+  // else a late sweep visit, else a report or grant update pending at the
+  // head, else the sweep visit wanted now. The head is empty for a cycle
+  // after an update leaves it, so the line of that update is asked for then.
+  // An idle port asks on the ingest line, so that a record reaching the head
+  // finds the slice granted.
   always @(*) begin
+    next_line = {(NPORT * LR_RPT_NREQ) {1'b0}};
     for (q = 0; q < NPORT; q = q + 1) begin
-      rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ] = line_held[q] ?
-          ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] : want_line[q*LR_RPT_NREQ+:LR_RPT_NREQ];
+      issued_last[q] = s1_valid && (s1_port == q[1:0]) && (s1_kind != LR_RPT_OP_SWEEP);
+      write_next[q] = s2_valid && (s2_port == q[1:0]) && ((s2_kind != LR_RPT_OP_SWEEP) || s2_changes);
+      if (write_next[q]) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(s2_kind);
+      end else if (park_any && (park_port == q[1:0])) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
+      end else if (rmw_en && !init_wr && sweep_urgent[q] && !sweep_busy_q[q] && !sweep_issue[q]) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_SWEEP);
+      end else if (rmw_en && !init_wr && op_pending[q]) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(op_kind[q*2+:2]);
+      end else if (rmw_en && !init_wr && issued_last[q]) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(s1_kind);
+      end else if (rmw_en && !init_wr && sweep_pick[q] && !sweep_issue[q]) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_SWEEP);
+      end else if (rmw_en && !init_wr) begin
+        next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_REPORT);
+      end
     end
   end
 
@@ -305,8 +319,7 @@ module lr_rpt_rmw #(
     for (p = 0; p < NPORT; p = p + 1) begin : g_gnt
       always @(*) begin
         port_gnt[p] = |(rmw_gnt[p*LR_RPT_NREQ+:LR_RPT_NREQ] & rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
-        slice_ok[p] = port_gnt[p] && (rmw_req[p*LR_RPT_NREQ+:LR_RPT_NREQ] ==
-            want_line[p*LR_RPT_NREQ+:LR_RPT_NREQ]);
+        slice_ok[p] = port_gnt[p];
       end
     end
   endgenerate
@@ -354,14 +367,14 @@ module lr_rpt_rmw #(
     end
   end
 
-  // remember requests that were not granted
+  // hold a request until granted, else ask for the next access
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ask_line_q <= {(NPORT * LR_RPT_NREQ) {1'b0}};
     end else begin
       for (q = 0; q < NPORT; q = q + 1) begin
-        ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] <= port_gnt[q] ? {LR_RPT_NREQ{1'b0}} :
-            rmw_req[q*LR_RPT_NREQ+:LR_RPT_NREQ];
+        ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] <= (line_held[q] && !port_gnt[q]) ?
+            ask_line_q[q*LR_RPT_NREQ+:LR_RPT_NREQ] : next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ];
       end
     end
   end
@@ -455,7 +468,6 @@ module lr_rpt_rmw #(
   // is not late also gives its write up to a new update of its port.
   always @(*) begin
     s3_sweep = s3_kind == LR_RPT_OP_SWEEP;
-    s3_line = kind_line(s3_kind);
     s3_port_gnt = 1'b0;
     s3_yield = 1'b0;
     for (q = 0; q < NPORT; q = q + 1) begin
