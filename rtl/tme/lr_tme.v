@@ -108,6 +108,8 @@ module lr_tme #(
   // read stage: entry read or forwarded
   reg rd_q;
   reg [LR_PORT_W-1:0] rd_port_q;
+  reg [NPORT-1:0] rd_busy_q;
+  reg [NPORT-1:0] s1_busy_q;
   reg rd_grant_q;
   reg rd_forward_q;
   reg [ADDR_W-1:0] rd_addr_q;
@@ -326,10 +328,14 @@ module lr_tme #(
     if (!rst_n) begin
       rd_q <= 1'b0;
       s1_q <= 1'b0;
+      rd_busy_q <= {NPORT{1'b0}};
+      s1_busy_q <= {NPORT{1'b0}};
       park_q <= 1'b0;
     end else begin
       rd_q <= issue_any;
       s1_q <= rd_q;
+      rd_busy_q <= issue;
+      s1_busy_q <= rd_busy_q;
       if (s1_park) begin
         park_q <= 1'b1;
       end else if (park_pop) begin
@@ -456,11 +462,12 @@ module lr_tme #(
     end
   end
 
-  // a port is busy while any update of it is buffered, in flight or parked
+  // A port is busy while any update of it is buffered, in flight or parked.
+  // The stages keep a flag per port for it, because the port fields of the
+  // stages drive every entry multiplexer and come late.
   always @(*) begin
     for (q = 0; q < NPORT; q = q + 1) begin
-      tme_busy[q] = op_valid[q] || (rd_q && (rd_port_q == q[LR_PORT_W-1:0])) ||
-          (s1_q && (s1_port_q == q[LR_PORT_W-1:0])) ||
+      tme_busy[q] = op_valid[q] || rd_busy_q[q] || s1_busy_q[q] ||
           (park_q && (park_port_q == q[LR_PORT_W-1:0]));
     end
   end
