@@ -63,15 +63,19 @@ set port_valid_at {
   * {csr_init_done rpt_init_done asg_init_done tme_init_done init_done} 300
 
   * {asg_p1_rd asg_p1_port asg_p1_bank asg_p1_index} 210
-  * {rpt_used_valid tme_used_ready mon_used_ready used_ready} 750
-  * {rpt_req cfg_req} 1150
-  * {rpt_gnt cfg_gnt} 1360
+  * {tme_used_ready used_ready rpt_used_valid} 1030
+  * {mon_used_ready} 750
+  * {rpt_req} 250
+  * {asg_pass} 530
+  * {rpt_gnt} 940
+  * {cfg_req} 1150
+  * {cfg_gnt} 1360
   * {map_rp_valid rpt_rp_ready tme_rp_ready tln_rp_ready mon_rp_ready map_rp_ready tln_rp_valid
      mon_rp_valid} 1300
 
-  * {tme_busy} 950
-  * {rpt_fs_ready} 1130
-  * {asg_busy asg_pass asg_pass1_done asg_job_done bpl_busy map_replay_busy map_standby_busy
+  * {tme_busy} 400
+  * {rpt_fs_ready} 950
+  * {asg_busy asg_pass1_done asg_job_done bpl_busy map_replay_busy map_standby_busy
      csr_bank csr_frame_num csr_dba_tag csr_dba_first csr_fbj_req} 800
   * {job_start job_port job_kind job_bank job_frame job_dba_tag job_dba_first job_abort} 1620
 
@@ -84,25 +88,28 @@ set port_valid_at {
 #   strobe registers). lr_asg takes frame_start straight from the block port.
 # - The init flags leave flops of four units and meet in one AND gate of
 #   lr_top, which the wire delay covers.
-# - Used-word handshake and slice grants: lr_tme forms its used-word ready
-#   combinationally from the pass 1 read address of lr_asg, lr_top gates the
-#   valid and the readies of lr_tme and lr_mon with each other, lr_rpt forms
-#   its slice request combinationally from the ready, and lr_arb grants it in
-#   the same cycle back into lr_rpt. The period less four wires is split
-#   along that chain in proportion to each unit's delay in the hierarchical
-#   synthesis (lr_asg 344 ps, lr_tme 776 ps, lr_rpt 546 ps before the
-#   request and 1,731 ps after the grant), with 150 ps for the grant of
-#   lr_arb. The configuration requests of lr_csr take the same times.
+# - Used-word handshake: lr_tme forms its used-word ready combinationally
+#   from the pass 1 read address of lr_asg, and lr_top gates it with the
+#   ready of lr_mon and gates the valid of lr_rpt with both readies. lr_rpt
+#   takes the ready into the issue of its updates and the pop of its ingest
+#   FIFO, so the ready splits what is left of the period after the pass 1
+#   address between lr_tme and lr_rpt.
+# - Report slice grants: lr_rpt drives its slice request from a register,
+#   and lr_arb grants it combinationally with the pass of lr_asg, which
+#   leaves flops of lr_asg through its state decode. The grant then leaves
+#   lr_rpt most of the period for the issue of its updates.
+# - Configuration slice grants: lr_csr forms its requests combinationally and
+#   takes the grant back in the same cycle, with 150 ps for the grant of
+#   lr_arb.
 # - Replay handshake: the replay readies of lr_tme are combinational from the
 #   same read address, and lr_top gates each valid and ready with the other
 #   consumers' readies. The readies (lr_tme 1,259 ps) and lr_map after
 #   map_rp_ready (1,103 ps) share what is left of the period.
 # - Job fields: lr_arb forms the job start and fields combinationally from the
 #   busy flags and passes of the units and the frame state of lr_csr (up to
-#   492 ps), and lr_rpt forms its FS ready combinationally from tme_busy. The
-#   chain from tme_busy (1,076 ps in lr_tme) to the job start in lr_qwn
-#   (897 ps) is split in proportion to the same delays, and the other inputs
-#   of the job fields are valid at 800 ps.
+#   492 ps), and lr_rpt forms its FS ready combinationally from tme_busy and
+#   its own pipeline state. tme_busy leaves per-port flags of lr_tme through
+#   one OR gate. The other inputs of the job fields are valid at 800 ps.
 # - The job configuration and the window count feed the pass 1 arithmetic of
 #   lr_asg (1,586 ps after csr_job_cfg) and leave flops of lr_csr and lr_qwn.
 # - lr_csr passes the APB address, data and strobes combinationally onto the
