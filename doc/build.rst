@@ -526,11 +526,11 @@ in the next fits in the period when both runs meet their budgets. A
 connection without an entry in the table of the file splits the period
 evenly (valid at 1,232 ps). Several outputs are combinational from inputs
 (the job fields and slice grants of lr_arb, the unit register bus and slice
-requests of lr_csr, the busy flags of lr_map, the slice request and FS
-ready of lr_rpt and the replay and used-word readies of lr_tme), so the
-table gives the ports along each such chain their own valid times, split in
-proportion to each unit's delay in the hierarchical synthesis, with the
-reason for every row. Unit ports that are wired to ports of lr_top take the
+requests of lr_csr, the busy flags of lr_map, the FS ready of lr_rpt and
+the replay and used-word readies of lr_tme), so the table gives the ports
+along each such chain their own valid times, with the reason for every row.
+The report slice request of lr_rpt leaves a register, so the used-word
+ready and the report slice grant meet in lr_rpt and not in lr_arb. Unit ports that are wired to ports of lr_top take the
 block's delays. Every port also has a minimum input delay of 50 ps and a
 minimum output delay of -50 ps.
 
@@ -550,7 +550,10 @@ unit of the hierarchical netlist alone, with the port budgets of its layout
 run, and prints its worst setup slack and path. It fails when either
 flow fails, the count is over the limit, the report has no cell count,
 cells are left unmapped, a timing run fails or a worst setup slack, of the
-flat netlist or of a unit, is negative.
+flat netlist or of a unit, is negative. To time one unit without the whole
+block, ``scripts/unit_timing.sh lr_rpt`` synthesizes that unit alone
+(flattened, in ``build/ut_lr_rpt``) and prints its cell count and its
+worst setup slack with the same budgets.
 
 At about 280,000 cells the whole block is too large for the flow on the
 build machines, which route about 30,000 cells an hour, so ``make pnr``
