@@ -5,6 +5,8 @@ module lr_qwn_tb;
 
   localparam integer NPORT = 2;
   localparam integer NALLOC = 1024;
+  localparam integer NGRANT = 512;
+  localparam integer NBURST = 256;
 
   `include "lr_defs.vh"
   `include "lr_regs.vh"
@@ -56,6 +58,7 @@ module lr_qwn_tb;
   wire [LR_QF_W-1:0] qwn_p1_flags;
   wire [LR_WORD_W-1:0] qwn_job_win_words;
   wire [1:0] qwn_job_win_count;
+  wire qwn_job_win_valid;
   wire [NPORT*LR_QW_MAX*LR_QWE_W-1:0] qwn_win;
   wire [NPORT-1:0] qwn_ev_valid;
   wire [NPORT*LR_EV_W-1:0] qwn_ev_data;
@@ -100,6 +103,7 @@ module lr_qwn_tb;
       .qwn_p1_flags(qwn_p1_flags),
       .qwn_job_win_words(qwn_job_win_words),
       .qwn_job_win_count(qwn_job_win_count),
+      .qwn_job_win_valid(qwn_job_win_valid),
       .qwn_win(qwn_win),
       .qwn_ev_valid(qwn_ev_valid),
       .qwn_ev_data(qwn_ev_data)
@@ -232,6 +236,7 @@ module lr_qwn_tb;
   integer m_win_len[NPORT*2];
   integer m_words;
   integer m_count;
+  integer m_win_valid;
 
   // check result waiting for the end of the check time
   integer m_pend;
@@ -294,6 +299,7 @@ module lr_qwn_tb;
     m_job_port = 0;
     m_words = 0;
     m_count = 0;
+    m_win_valid = 0;
     m_pend = 0;
     flag_pipe1 = 1'b0;
     flag_pipe2 = 1'b0;
@@ -597,6 +603,7 @@ module lr_qwn_tb;
       m_words = m_words + m_acc_len[k];
     end
     m_count = m_acc_n;
+    m_win_valid = 1;
   endtask
 
   // job start: PLOAM requests taken at once, windows checked
@@ -610,6 +617,7 @@ module lr_qwn_tb;
     m_win_n[port] = 0;
     m_words = 0;
     m_count = 0;
+    m_win_valid = 0;
     if (kind == LR_JOB_MAP) begin
       m_ftag[port] = (frame + 1) % 16;
       for (k = 0; k < m_pl_n[port]; k = k + 1) begin
@@ -784,13 +792,16 @@ module lr_qwn_tb;
 
     // window lists, words and count
     for (port = 0; port < NPORT; port = port + 1) check_windows(port);
-    if (qwn_job_win_words !== m_words[15:0] || qwn_job_win_count !== m_count[1:0]) begin
+    if (qwn_job_win_words !== m_words[15:0] || qwn_job_win_count !== m_count[1:0] ||
+        qwn_job_win_valid !== m_win_valid[0]) begin
       tb_error($sformatf(
-               "job window words %0d count %0d, expected %0d and %0d",
+               "job window words %0d count %0d valid %b, expected %0d, %0d and %0d",
                qwn_job_win_words,
                qwn_job_win_count,
+               qwn_job_win_valid,
                m_words,
-               m_count
+               m_count,
+               m_win_valid
                ));
     end
   endtask
@@ -1224,7 +1235,7 @@ module lr_qwn_tb;
     end
     if ($urandom_range(0, 5) == 0) random_cfg(port, $urandom_range(0, 1));
     if ($urandom_range(0, 3) == 0) set_room(port, $urandom_range(0, 5), $urandom_range(0, 5));
-    else set_room(port, 512, 256);
+    else set_room(port, NGRANT, NBURST);
     ticks($urandom_range(1, 8));
     maybe_reset();
     pick = $urandom_range(0, 19);
@@ -1294,7 +1305,7 @@ module lr_qwn_tb;
       set_cfg(k / NBANK, k % NBANK, 30000, 10, 10, 10, 10, 0, 0, 0, 0, 0, 0, 0, 0);
     end
     m_reset();
-    for (k = 0; k < NPORT; k = k + 1) set_room(k, 512, 256);
+    for (k = 0; k < NPORT; k = k + 1) set_room(k, NGRANT, NBURST);
 
     // leave reset in the middle of a cycle and access in the first cycle
     repeat (3) @(negedge clk);

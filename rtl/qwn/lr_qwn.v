@@ -520,10 +520,9 @@ module lr_qwn #(
       .ram_wdata(win_wdata)
   );
 
-  // PLOAM requests of the port a job starts on, and of the running job's
-  // port after that. Pass 1 reads, grant records and drops never come in a
-  // job start cycle, so one selection serves both.
-  wire [NPORT-1:0] pl_port_hot = job_start ? start_port_hot : job_port_hot;
+  // PLOAM requests of the running job's port. Pass 1 reads, grant records
+  // and drops never come in a job start cycle, and each port takes its own
+  // requests at its map start.
   reg [DEPTH-1:0] job_pl_valid;
   reg [2*DEPTH-1:0] job_pl_state;
   reg [DEPTH*LR_ALLOC_W-1:0] job_pl_data;
@@ -533,32 +532,23 @@ module lr_qwn #(
     job_pl_state = {2 * DEPTH{1'b0}};
     job_pl_data = {DEPTH * LR_ALLOC_W{1'b0}};
     for (pl_port = 0; pl_port < NPORT; pl_port = pl_port + 1) begin
-      if (pl_port_hot[pl_port]) begin
+      if (job_port_hot[pl_port]) begin
         job_pl_valid = job_pl_valid | pl_valid[pl_port*DEPTH+:DEPTH];
         job_pl_state = job_pl_state | pl_state[pl_port*2*DEPTH+:2*DEPTH];
         job_pl_data = job_pl_data | pl_data[pl_port*DEPTH*LR_ALLOC_W+:DEPTH*LR_ALLOC_W];
       end
     end
   end
-  wire [DEPTH-1:0] start_pl_valid = job_pl_valid;
-  wire [2*DEPTH-1:0] start_pl_state = job_pl_state;
-  wire [DEPTH*LR_ALLOC_W-1:0] start_pl_data = job_pl_data;
 
   wire [DEPTH-1:0] job_pl_taken;
-  wire [DEPTH-1:0] start_pl_ready;
   wire [DEPTH-1:0] job_plan_hit;
   wire [DEPTH-1:0] job_drop_hit;
-  reg [DEPTH-1:0] start_pl_take;
-  integer take_entry;
-  integer take_older;
 
   genvar pl_slot;
   generate
     for (pl_slot = 0; pl_slot < DEPTH; pl_slot = pl_slot + 1) begin : g_job_pl
       assign job_pl_taken[pl_slot] = job_pl_valid[pl_slot] &&
           (job_pl_state[pl_slot*2+:2] == LR_QWN_TAKEN);
-      assign start_pl_ready[pl_slot] = start_pl_valid[pl_slot] &&
-          (start_pl_state[pl_slot*2+:2] == LR_QWN_READY);
       assign job_plan_hit[pl_slot] = job_pl_taken[pl_slot] && asg_gr_valid &&
           asg_gr_data[LR_GR_PLOAM] && job_map_q &&
           (asg_gr_data[LR_GR_ALLOC_LSB+:LR_ALLOC_W] == job_pl_data[pl_slot*LR_ALLOC_W+:LR_ALLOC_W]);
@@ -567,20 +557,6 @@ module lr_qwn #(
           (asg_ploam_drop_alloc == job_pl_data[pl_slot*LR_ALLOC_W+:LR_ALLOC_W]);
     end
   endgenerate
-
-  // take the oldest PLOAM request of each allocation
-  always @(*) begin
-    for (take_entry = 0; take_entry < DEPTH; take_entry = take_entry + 1) begin
-      start_pl_take[take_entry] = start_pl_ready[take_entry];
-      for (take_older = 0; take_older < take_entry; take_older = take_older + 1) begin
-        if (start_pl_ready[take_older] &&
-            (start_pl_data[take_older*LR_ALLOC_W+:LR_ALLOC_W] ==
-             start_pl_data[take_entry*LR_ALLOC_W+:LR_ALLOC_W])) begin
-          start_pl_take[take_entry] = 1'b0;
-        end
-      end
-    end
-  end
 
   // Rejected windows of the last check, one port at a time. The allocations
   // stay in the check until its next result, long after the last event.
@@ -629,7 +605,6 @@ module lr_qwn #(
           .push_kind(push_kind_q),
           .push_row(push_row_q),
           .push_alloc(push_alloc_q),
-          .start_pl_take(start_pl_take),
           .job_plan_hit(job_plan_hit),
           .job_drop_hit(job_drop_hit),
           .drop_reason(asg_ploam_drop_reason),

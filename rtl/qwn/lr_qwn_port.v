@@ -14,7 +14,6 @@ module lr_qwn_port (
     push_kind,
     push_row,
     push_alloc,
-    start_pl_take,
     job_plan_hit,
     job_drop_hit,
     drop_reason,
@@ -70,8 +69,7 @@ module lr_qwn_port (
   input wire [ROW_W-1:0] push_row;
   input wire [LR_ALLOC_W-1:0] push_alloc;
 
-  // PLOAM requests taken, planned and dropped by the running job
-  input wire [DEPTH-1:0] start_pl_take;
+  // PLOAM requests planned and dropped by the running job
   input wire [DEPTH-1:0] job_plan_hit;
   input wire [DEPTH-1:0] job_drop_hit;
   input wire [1:0] drop_reason;
@@ -139,6 +137,24 @@ module lr_qwn_port (
         (pl_state[bit_index*2+:2] == LR_QWN_TAKEN);
   end
 
+  // Take the oldest READY PLOAM request of each allocation at a map start.
+  // The take is formed from the queue alone every cycle, so that the late
+  // job start only gates it.
+  reg [DEPTH-1:0] pl_take;
+  integer take_entry;
+  integer take_older;
+  always @(*) begin
+    for (take_entry = 0; take_entry < DEPTH; take_entry = take_entry + 1) begin
+      pl_take[take_entry] = pl_valid[take_entry] && (pl_state[take_entry*2+:2] == LR_QWN_READY);
+      for (take_older = 0; take_older < take_entry; take_older = take_older + 1) begin
+        if (pl_valid[take_older] && (pl_state[take_older*2+:2] == LR_QWN_READY) &&
+            (pl_data[take_older*LR_ALLOC_W+:LR_ALLOC_W] == pl_data[take_entry*LR_ALLOC_W+:LR_ALLOC_W])) begin
+          pl_take[take_entry] = 1'b0;
+        end
+      end
+    end
+  end
+
   // mark the taken PLOAM requests that the job planned or dropped
   integer mark_slot;
   always @(posedge clk or negedge rst_n) begin
@@ -192,7 +208,7 @@ module lr_qwn_port (
       .push(push_land && (push_kind == PUSH_PLOAM)),
       .push_data(push_alloc),
       .mark(fs),
-      .take_mask(port_map_start ? start_pl_take : {DEPTH{1'b0}}),
+      .take_mask(port_map_start ? pl_take : {DEPTH{1'b0}}),
       .release_taken(co_valid),
       .remove_mask(co_used ? (pl_done_mask | pl_dropped_mask) : {DEPTH{1'b0}}),
       .q_valid(pl_valid),
