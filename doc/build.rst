@@ -525,8 +525,8 @@ therefore add up to 2,535 ps, and a path from a flop in one unit to a flop
 in the next fits in the period when both runs meet their budgets. A
 connection without an entry in the table of the file splits the period
 evenly (valid at 1,232 ps). Several outputs are combinational from inputs
-(the job fields and slice grants of lr_arb, the unit register bus and slice
-requests of lr_csr, the busy flags of lr_map, the slice request and FS
+(the job fields and slice grants of lr_arb, the slice requests of lr_csr,
+the busy flags of lr_map, the slice request and FS
 ready of lr_rpt and the replay and used-word readies of lr_tme), so the
 table gives the ports along each such chain their own valid times, split in
 proportion to each unit's delay in the hierarchical synthesis, with the

@@ -55,7 +55,7 @@ Some registers belong to other units: port offsets 0x68 to 0x7C to the quiet-win
      - in
      - read data and error, valid with done
 
-The request fields hold from the request until the answer.
+The request fields leave flops that lr_csr loads in the setup phase of the APB access, one cycle before the earliest request, and hold from the request until the answer.
 
 Address map
 -----------

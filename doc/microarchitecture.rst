@@ -1038,6 +1038,13 @@ selects, and ``pready`` is asserted in the second access cycle. The read
 multiplexer is split into groups (global, RAM row, commit state, ONU
 enables), each selected by registered address bits.
 
+An access to a unit register is forwarded on the unit register bus from
+flops that the setup cycle loads with the port, the address, the write
+flag, the data and the strobes. The request follows at the earliest in
+the second access cycle, so every field is stable from the request until
+the answer, and no APB input reaches another unit in the cycle it
+arrives.
+
 The admission scan reads the capacity and the profile overheads of the
 shadow row before it starts and holds them for the scan. An admitted
 scan writes the cluster lengths into the shadow row, and the fallback

@@ -77,7 +77,7 @@ set port_valid_at {
 
   * {csr_job_cfg qwn_job_win_count qwn_job_win_words} 600
 
-  * {csr_ur_req csr_ur_write csr_ur_port csr_ur_addr csr_ur_wdata csr_ur_strb} 1200
+  * {csr_ur_req csr_ur_write csr_ur_port csr_ur_addr csr_ur_wdata csr_ur_strb} 1000
 }
 # Reasons for the valid times of the table
 # - rst_n, fs and co leave flops of lr_top (the reset synchronizer and the
@@ -105,8 +105,10 @@ set port_valid_at {
 #   of the job fields are valid at 800 ps.
 # - The job configuration and the window count feed the pass 1 arithmetic of
 #   lr_asg (1,586 ps after csr_job_cfg) and leave flops of lr_csr and lr_qwn.
-# - lr_csr passes the APB address, data and strobes combinationally onto the
-#   unit register bus, which is valid 200 ps after the block input delay.
+# - The unit register bus leaves flops of lr_csr that take the APB access in
+#   its setup phase. Synthesis merges them with the flops of the register
+#   access, whose fanout inside lr_csr brings the bus to about 700 ps, and
+#   the receivers only decode it.
 
 # port delays of the block or of one unit
 proc port_valid_time {design port} {

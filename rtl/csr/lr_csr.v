@@ -223,6 +223,8 @@ module lr_csr #(
   reg [LR_UR_NTGT-1:0] ur_target_q;
   reg [LR_UR_NTGT-1:0] ur_req_q;
   reg ur_issue_q;
+  reg [LR_PORT_W-1:0] ur_port_q;
+  reg [LR_UR_ADDR_W-1:0] ur_addr_q;
 
   // admission scan
   reg scan_port_valid_q;
@@ -455,6 +457,8 @@ module lr_csr #(
       ur_target_q <= {LR_UR_NTGT{1'b0}};
       ur_req_q <= {LR_UR_NTGT{1'b0}};
       ur_issue_q <= 1'b0;
+      ur_port_q <= {LR_PORT_W{1'b0}};
+      ur_addr_q <= {LR_UR_ADDR_W{1'b0}};
     end else begin
       ur_req_q <= {LR_UR_NTGT{1'b0}};
       case (apb_state_q)
@@ -476,6 +480,8 @@ module lr_csr #(
             tbl_write_q <= pwrite;
             ur_target_q <= unit_hit;
             ur_issue_q <= (unit_hit != {LR_UR_NTGT{1'b0}});
+            ur_port_q <= unit_hit[LR_UR_MON] ? paddr[14+:LR_PORT_W] : paddr[8+:LR_PORT_W];
+            ur_addr_q <= paddr[LR_UR_ADDR_W-1:0];
             if (unit_hit != {LR_UR_NTGT{1'b0}}) begin
               apb_state_q <= AS_UNIT;
             end else if (!setup_err && tbl_access) begin
@@ -549,14 +555,14 @@ module lr_csr #(
   assign pslverr = pslverr_q || value_err;
   assign prdata = prdata_q;
 
-  // The master holds address, data and strobes until PREADY, so the unit bus
-  // takes them straight from the APB inputs.
+  // The unit register bus takes the access from the flops of the setup
+  // phase, so that no APB input reaches another unit in the same cycle.
   assign csr_ur_req = ur_req_q;
-  assign csr_ur_write = pwrite;
-  assign csr_ur_port = ur_target_q[LR_UR_MON] ? paddr[14+:LR_PORT_W] : paddr[8+:LR_PORT_W];
-  assign csr_ur_addr = paddr[LR_UR_ADDR_W-1:0];
-  assign csr_ur_wdata = pwdata;
-  assign csr_ur_strb = pstrb;
+  assign csr_ur_write = tbl_write_q;
+  assign csr_ur_port = ur_port_q;
+  assign csr_ur_addr = ur_addr_q;
+  assign csr_ur_wdata = reg_wdata_q;
+  assign csr_ur_strb = reg_strb_q;
 
   // write the scratch register
   always @(posedge clk or negedge rst_n) begin
