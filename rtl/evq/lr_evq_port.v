@@ -61,29 +61,27 @@ module lr_evq_port (
   wire irq_en_next;
   integer s;
 
-  // fit the enabled records into the room in source order
+  // Fit the enabled records into the room in source order. Each source
+  // counts the enabled sources ahead of it, so that no insert waits on the
+  // decision of the one ahead.
+  reg [LR_EVQ_COUNT_W-1:0] ahead;
   always @(*) begin
     room   = LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0] - level;
-    count  = {LR_EVQ_LEVEL_W{1'b0}};
     accept = {NSRC{1'b0}};
     insert = {NSRC{1'b0}};
-    drop   = 1'b0;
+    ahead = {LR_EVQ_COUNT_W{1'b0}};
     for (s = 0; s < NSRC; s = s + 1) begin
       accept[s] = ev_valid[s] && ev_enable[ev_data[s*LR_EV_W+LR_EV_CODE_LSB+:4]];
-      if (accept[s]) begin
-        if (count < room) begin
-          insert[s] = 1'b1;
-          count = count + 1'b1;
-        end else begin
-          drop = 1'b1;
-        end
-      end
+      insert[s] = accept[s] && ({{(LR_EVQ_LEVEL_W - LR_EVQ_COUNT_W) {1'b0}}, ahead} < room);
+      ahead = ahead + {{(LR_EVQ_COUNT_W - 1) {1'b0}}, accept[s]};
     end
+    drop  = {{(LR_EVQ_LEVEL_W - LR_EVQ_COUNT_W) {1'b0}}, ahead} > room;
+    count = drop ? room : {{(LR_EVQ_LEVEL_W - LR_EVQ_COUNT_W) {1'b0}}, ahead};
   end
 
   // A cycle with records writes one row, every source in its own lane and
   // the inserted lanes as a mask, so that no record ever waits for a write.
-  assign row_write = insert != {NSRC{1'b0}};
+  assign row_write = (accept != {NSRC{1'b0}}) && (level != LR_EVQ_DEPTH[LR_EVQ_LEVEL_W-1:0]);
 
   // read the head row for the oldest record
   assign do_pop = pop && (level != {LR_EVQ_LEVEL_W{1'b0}});
