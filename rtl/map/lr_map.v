@@ -240,13 +240,22 @@ module lr_map #(
       .ram_wdata(filter_wdata)
   );
 
+  // Select the replay's filter row straight from the one-hot grant.
+  reg [PORT_W:0] rp_filter_raddr;
+  always @(*) begin
+    rp_filter_raddr = {(PORT_W + 1) {1'b0}};
+    for (port = 0; port < NPORT; port = port + 1) begin
+      if (rp_rd_gnt[port]) rp_filter_raddr = rp_filter_raddr | {port[PORT_W-1:0], rp_slot[port]};
+    end
+  end
+
   lr_tpram #(
       .DEPTH(2 * NPORT),
       .WIDTH(NONU)
   ) u_rp_filter (
       .clk(clk),
       .ram_re(rp_rd_req),
-      .ram_raddr({rp_rd_port, rp_slot[rp_rd_port]}),
+      .ram_raddr(rp_filter_raddr),
       .ram_rdata(rp_filter),
       .ram_we(filter_we),
       .ram_waddr(filter_waddr),
