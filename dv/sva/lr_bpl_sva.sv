@@ -323,9 +323,9 @@ module lr_bpl_sva #(
 
   final begin
     $display(
-        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, 512 grants %0d, 256 bursts %0d, obstacle three cycles after the last %0d",
-        n_split, n_split_at_edge, n_move_past, n_collision, n_abort, n_empty, n_full_grants,
-        n_full_bursts, n_fetch_race);
+        "lr_bpl_sva cover: split %0d, split at obstacle start %0d, move past %0d, collision %0d, abort %0d, empty %0d, %0d grants %0d, %0d bursts %0d, obstacle three cycles after the last %0d",
+        n_split, n_split_at_edge, n_move_past, n_collision, n_abort, n_empty, NGRANT, n_full_grants,
+        NBURST, n_full_bursts, n_fetch_race);
   end
 
 endmodule
