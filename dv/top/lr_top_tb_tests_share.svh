@@ -8,6 +8,7 @@ localparam integer SATURATED_RATE = 1 << 20;
 
 integer share_role[0:NPORT*NALLOC-1];
 integer share_backlog[0:NPORT*NALLOC-1];
+integer share_warm = 128;
 reg share_sample = 1'b0;
 
 // copy the queue backlogs of the upstream framers on request
@@ -325,7 +326,7 @@ task automatic share_run(input integer port_mask, input integer dba_cycle, input
   integer warm;
   integer window;
   begin
-    warm = 128;
+    warm = share_warm;
     void'($value$plusargs("warm=%d", warm));
     window = (frames == 0) ? 64 * dba_cycle : frames;
     first = -1;

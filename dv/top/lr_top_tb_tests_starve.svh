@@ -1,4 +1,4 @@
-// Top-level tests of starved and stale sharing
+// Top-level tests of starved, stale and weighted sharing
 
 localparam integer STARVE_FRAMES = 512;
 localparam integer QUEUE_FULL = (1 << LR_OCC_W) - 1;
@@ -6,7 +6,9 @@ localparam integer DEFICIT_BOUND = (1 << 24) - 1;
 
 // names of the tests in this file
 function automatic bit starve_test_known(input string name);
-  starve_test_known = (name == "share_starve" || name == "share_stale_quantum" || name == "share_capped_dba4");
+  starve_test_known = (name == "share_starve" || name == "share_stale_quantum" || name == "share_capped_dba4" ||
+                       name == "share_fail_limits" || name == "share_heavy_weights" ||
+                       name == "share_full_credit");
 endfunction
 
 // words of allocations 0 to 2 in every used map of port 0, by frame
@@ -303,11 +305,345 @@ task automatic test_share_capped_dba4;
   end
 endtask
 
+// Tables of the sharing rules: weights in rounds whose limits fail, a class of large total weight,
+// and best effort paid its full credit. Port 0 alone, every sharing allocation saturated and no poll.
+localparam integer RULES_FRAMES = 1024;
+integer rules_map_words[0:RULES_FRAMES-1];
+integer rules_map_overhead[0:RULES_FRAMES-1];
+
+// add up the grant and overhead words of every used map of port 0, by frame
+initial begin : rules_maps
+  integer seen_total;
+  integer slot;
+  integer frame;
+  integer k;
+  integer onu;
+  integer previous_onu;
+  integer previous_end;
+  reg [LR_GD_W-1:0] descriptor;
+  for (k = 0; k < RULES_FRAMES; k = k + 1) begin
+    rules_map_words[k] = 0;
+    rules_map_overhead[k] = 0;
+  end
+  seen_total = 0;
+  forever begin
+    @(negedge clk);
+    while (seen_total < g_port[0].u_dn.used_total) begin
+      slot = seen_total % g_port[0].u_dn.RING;
+      seen_total = seen_total + 1;
+      frame = g_port[0].u_dn.used_frame[slot];
+      if (frame >= 0 && frame < RULES_FRAMES) begin
+        previous_onu = -1;
+        previous_end = -1;
+        rules_map_words[frame] = 0;
+        rules_map_overhead[frame] = 0;
+        for (k = 0; k < g_port[0].u_dn.used_count[slot]; k = k + 1) begin
+          descriptor = g_port[0].u_dn.used_desc[slot*g_port[0].u_dn.MAXD+k];
+          onu = u_model.cfg_active[descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W]][LR_CFG_ONU_LSB+:LR_ONU_W];
+          if (descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0) begin
+            rules_map_words[frame] = rules_map_words[frame] + descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
+            if (onu != previous_onu || descriptor[LR_GD_START_LSB+:LR_WORD_W] != previous_end)
+              rules_map_overhead[frame] = rules_map_overhead[frame] +
+                  u_model.active_overhead(0, descriptor[LR_GD_PROF_LSB+:LR_PROF_W]);
+            previous_onu = onu;
+            previous_end = descriptor[LR_GD_START_LSB+:LR_WORD_W] + descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
+          end
+        end
+      end
+    end
+  end
+end
+
+// clear port 0 of every allocation role and its traffic
+task automatic rules_clear;
+  integer i;
+  begin
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      share_role[i] = ROLE_IDLE;
+      traffic_mode[i] = MODE_IDLE;
+      traffic_rate[i] = 0;
+    end
+  end
+endtask
+
+// write one allocation of port 0, a sharing one saturated
+task automatic rules_entry(input integer index, input integer class_code, input integer onu, input integer prof,
+                           input integer rate, input integer weight, input integer maximum);
+  begin
+    if (class_code == 0) begin
+      write_entry(0, index, ctrl_word(0, 0, onu, prof, 0, 0, 0), rate, 0, maximum);
+    end else begin
+      write_entry(0, index, ctrl_word(class_code, 0, onu, prof, 0, weight, 0), 0, 0, maximum);
+      share_role[index] = ROLE_SATURATED;
+      traffic_mode[index] = MODE_SATURATED;
+      traffic_rate[index] = SATURATED_RATE;
+    end
+  end
+endtask
+
+// Write the entries of one class from a list such as "0 73/0 48:242, 38 118/3 39:146" (index,
+// ONU/profile, maximum:weight), or "171 207/0 17" (index, ONU/profile, fixed rate) for fixed
+// allocations, whose maximum is 100.
+task automatic rules_entries(input integer class_code, input string text);
+  integer start;
+  integer stop;
+  integer fields;
+  integer index;
+  integer onu;
+  integer prof;
+  integer value;
+  integer weight;
+  string item;
+  begin
+    start = 0;
+    while (start < text.len()) begin
+      stop = start;
+      while (stop < text.len() && text.getc(stop) != 8'h2c) stop = stop + 1;
+      item = text.substr(start, stop - 1);
+      weight = 0;
+      if (class_code == 0) fields = $sscanf(item, "%d %d/%d %d", index, onu, prof, value) + 1;
+      else fields = $sscanf(item, "%d %d/%d %d:%d", index, onu, prof, value, weight);
+      tb_check(fields == 5 && index >= 0 && index < NALLOC, $sformatf("table entry '%s' not read", item));
+      if (class_code == 0) rules_entry(index, 0, onu, prof, value, 0, 100);
+      else rules_entry(index, class_code, onu, prof, 0, weight, value);
+      start = stop + 1;
+    end
+  end
+endtask
+
+// Report a full queue for every sharing allocation once the commit is in force, because no
+// allocation is polled and none would report before its first grant.
+task automatic rules_report_after_commit(input integer flips_before);
+  integer i;
+  integer count;
+  integer last;
+  begin
+    last = u_strobe.fs_count[0] + 32;
+    while (u_model.flips[0] == flips_before && u_strobe.fs_count[0] < last) @(negedge clk);
+    tb_check(u_model.flips[0] != flips_before, "port 0: no flip within 32 frames of the commit");
+    count = 0;
+    for (i = 0; i < NALLOC; i = i + 1) begin
+      if (share_role[i] == ROLE_SATURATED) begin
+        starve_report(i, QUEUE_FULL);
+        count = count + 1;
+      end
+    end
+    $display("cycle %0d: frame %0d, %0d sharing allocations report a full queue after the flip", tb_cycle,
+             g_port[0].u_up.frame_number, count);
+  end
+endtask
+
+// Commit the table of port 0 and measure 64 DBA cycles with the share verdict, then print the
+// class words and the words of CAPACITY left without a grant or an overhead in the maps of the
+// window. The warm-up counts the flip frame as its first frame, so at a DBA cycle of one frame
+// the window holds the maps of frames 49 to 112 counted from there.
+task automatic rules_run(input integer dba_cycle, input integer capacity);
+  integer i;
+  integer f;
+  integer first;
+  integer last;
+  integer flips_before;
+  integer violations;
+  integer class_code;
+  longint class_words[0:3];
+  longint idle;
+  longint granted;
+  longint overhead;
+  begin
+    enable_onus(0, NONU);
+    traffic_epoch = traffic_epoch + 1;
+    share_warm = 47;
+    flips_before = u_model.flips[0];
+    fork
+      share_run(1, dba_cycle, 1'b1, violations);
+      rules_report_after_commit(flips_before);
+    join
+
+    // class words and idle words of CAPACITY over the window
+    if (u_model.share_window_done(0)) begin
+      for (class_code = 0; class_code < 4; class_code = class_code + 1) class_words[class_code] = 0;
+      for (i = 0; i < NALLOC; i = i + 1)
+        if (u_model.cfg_active[i][LR_CFG_VALID])
+          class_words[u_model.cfg_active[i][LR_CFG_CLASS_LSB+:LR_CLASS_W]] =
+              class_words[u_model.cfg_active[i][LR_CFG_CLASS_LSB+:LR_CLASS_W]] + u_model.sw_block_words[i];
+      first = u_model.sw_first[0] + 1;
+      last = u_model.sw_first[0] + u_model.sw_length[0];
+      granted = 0;
+      overhead = 0;
+      for (f = first; f <= last && f < RULES_FRAMES; f = f + 1) begin
+        granted = granted + rules_map_words[f];
+        overhead = overhead + rules_map_overhead[f];
+      end
+      idle = capacity * u_model.sw_maps[0] - granted - overhead;
+      $display("port 0: maps of frames %0d to %0d (%0d to %0d from the flip frame), fixed %0d words, non-assured %0d, best effort %0d (%0.3f%% of the sharing words)",
+               first, last, first - u_model.last_flip_frame[0] + 1, last - u_model.last_flip_frame[0] + 1,
+               class_words[0], class_words[2], class_words[3], (class_words[2] + class_words[3] > 0) ?
+               100.0 * class_words[3] / (class_words[2] + class_words[3]) : 0.0);
+      $display("port 0: %0d of %0d words of CAPACITY without a grant or an overhead (%0.3f%%), %0d overhead words",
+               idle, capacity * u_model.sw_maps[0], 100.0 * idle / (capacity * u_model.sw_maps[0]), overhead);
+    end
+  end
+endtask
+
+// print the words of chosen allocations over the window
+task automatic rules_show(input integer index);
+  reg [LR_CFG_W-1:0] entry;
+  begin
+    entry = u_model.cfg_active[index];
+    $display("port 0: allocation %0d (class %0d, ONU %0d, weight %0d, maximum %0d) received %0d words, model %0d",
+             index, entry[LR_CFG_CLASS_LSB+:LR_CLASS_W], entry[LR_CFG_ONU_LSB+:LR_ONU_W],
+             entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W], entry[LR_CFG_MAX_LSB+:LR_WORD_W], u_model.sw_block_words[index],
+             u_model.sw_model_words[index]);
+  end
+endtask
+
+// fail a table that the reduced build cannot hold
+task automatic rules_full_size(input string name, output bit fits);
+  begin
+    fits = (NALLOC >= 1024 && NONU >= 256);
+    if (!fits) tb_error($sformatf("%s needs the default build of 1,024 allocations and 256 ONUs", name));
+  end
+endtask
+
+// Ten fixed, 100 non-assured and 100 best-effort allocations drawn by formula, ONU profile ONU mod
+// 4. At a DBA cycle of one frame the capacity is 5,513 words, at four frames (+dba=4) 4,933.
+task automatic test_share_fail_limits;
+  integer k;
+  integer onu;
+  integer maxima;
+  integer dba_cycle;
+  integer capacity;
+  bit fits;
+  begin
+    dba_cycle = 1;
+    void'($value$plusargs("dba=%d", dba_cycle));
+    capacity = (dba_cycle == 1) ? 5513 : 4933;
+    rules_full_size("share_fail_limits", fits);
+    if (fits) begin
+      share_ideal_selfcheck;
+      share_bring_up(1);
+      set_port(0, capacity, dba_cycle, 65535, 255);
+      rules_clear;
+      maxima = 0;
+      for (k = 0; k < 10; k = k + 1) begin
+        onu = 7 * k + 1;
+        rules_entry(k, 0, onu, onu % 4, 1 + (11 * k) % 30, 0, 100);
+      end
+      for (k = 0; k < 100; k = k + 1) begin
+        onu = (53 * k + 3) % 256;
+        rules_entry(10 + k, 2, onu, onu % 4, 0, 1 + (37 * k) % 255, 1 + (29 * k) % 60);
+        maxima = maxima + 1 + (29 * k) % 60;
+        onu = (101 * k + 5) % 256;
+        rules_entry(110 + k, 3, onu, onu % 4, 0, 1 + (91 * k) % 255, 1 + (23 * k) % 60);
+      end
+      $display("port 0: capacity %0d, DBA cycle %0d frames, 10 fixed, 100 non-assured with maxima of %0d words a frame, 100 best-effort allocations",
+               capacity, dba_cycle, maxima);
+      rules_run(dba_cycle, capacity);
+      rules_show(86);
+      rules_show(79);
+      rules_show(11);
+      rules_show(12);
+    end
+  end
+endtask
+
+// Best-effort allocations of weight 255 and maximum 38,880, four to an ONU of profile 3: 400 on a
+// capacity of 430 words, or 64 on 80 words in the reduced build.
+task automatic test_share_heavy_weights;
+  integer i;
+  integer count;
+  integer capacity;
+  begin
+    count = (NALLOC > 64) ? 400 : 64;
+    capacity = (NALLOC > 64) ? 430 : 80;
+    share_ideal_selfcheck;
+    share_bring_up(1);
+    set_port(0, capacity, 1, 65535, 255);
+    rules_clear;
+    for (i = 0; i < count; i = i + 1) rules_entry(i, 3, i / 4, 3, 0, 255, 38880);
+    $display("port 0: capacity %0d, %0d best-effort allocations of weight 255 on ONUs 0 to %0d, weight sum %0d",
+             capacity, count, count / 4 - 1, 255 * count);
+    rules_run(1, capacity);
+    rules_show(0);
+    rules_show(count - 1);
+  end
+endtask
+
+// The listed table of 10 fixed, 100 non-assured and 100 best-effort allocations on a capacity of
+// 5,924 words, at a DBA cycle of four frames or of one (+dba=1).
+task automatic test_share_full_credit;
+  integer dba_cycle;
+  bit fits;
+  begin
+    dba_cycle = 4;
+    void'($value$plusargs("dba=%d", dba_cycle));
+    rules_full_size("share_full_credit", fits);
+    if (fits) begin
+      share_ideal_selfcheck;
+      share_bring_up(1);
+      set_port(0, 5924, dba_cycle, 65535, 255);
+      rules_clear;
+      rules_entries(0, "171 207/0 17, 193 202/3 28, 274 8/3 2, 308 202/3 19, 551 104/1 20, 557 117/1 4");
+      rules_entries(0, "646 1/1 29, 651 95/3 13, 686 176/3 30, 1010 2/1 30");
+      rules_entries(2, "0 73/0 48:242, 38 118/3 39:146, 52 132/1 50:232, 67 64/0 51:97, 78 83/0 60:214");
+      rules_entries(2, "81 213/2 49:85, 87 186/3 18:48, 95 96/0 6:73, 106 185/1 27:27, 126 230/0 24:74");
+      rules_entries(2, "140 133/1 11:165, 161 28/2 37:129, 176 49/2 53:154, 177 180/3 19:69, 178 104/1 56:193");
+      rules_entries(2, "196 51/1 37:105, 198 150/3 21:127, 204 218/0 46:220, 209 134/0 24:94, 211 201/3 32:89");
+      rules_entries(2, "216 137/1 38:200, 240 21/2 44:92, 241 196/3 19:74, 249 14/1 55:237, 263 57/0 23:97");
+      rules_entries(2, "267 161/1 23:147, 268 42/1 7:207, 269 236/2 32:142, 270 171/1 8:79, 286 12/3 11:142");
+      rules_entries(2, "291 243/2 42:191, 318 196/3 42:34, 355 230/0 35:57, 389 66/0 55:141, 394 81/1 52:166");
+      rules_entries(2, "406 51/1 35:61, 407 125/0 53:210, 411 147/3 33:105, 413 120/1 17:130, 422 2/1 2:11");
+      rules_entries(2, "427 113/3 24:169, 437 34/0 31:92, 442 89/3 31:118, 462 166/3 1:243, 472 120/1 9:18");
+      rules_entries(2, "474 128/3 1:212, 485 52/0 35:142, 497 182/0 60:77, 498 160/2 42:72, 502 86/0 41:168");
+      rules_entries(2, "503 22/2 30:53, 505 144/1 38:41, 509 236/2 5:112, 537 184/0 23:241, 568 198/2 43:31");
+      rules_entries(2, "571 2/1 29:114, 580 49/2 58:79, 582 5/3 13:212, 589 95/3 44:79, 592 85/3 13:30");
+      rules_entries(2, "628 16/0 36:11, 644 116/0 36:140, 661 176/3 51:175, 665 126/1 13:164, 670 224/2 28:118");
+      rules_entries(2, "711 85/3 50:64, 719 175/3 27:161, 736 224/2 48:199, 740 214/1 11:241, 741 246/2 25:219");
+      rules_entries(2, "747 180/3 60:51, 752 241/3 50:201, 776 244/3 16:209, 785 105/2 39:217, 793 238/1 19:227");
+      rules_entries(2, "798 197/2 8:230, 802 131/3 53:48, 815 71/0 27:166, 820 20/3 17:79, 827 9/2 17:71");
+      rules_entries(2, "830 212/0 56:79, 845 70/2 19:164, 849 47/1 9:134, 852 84/1 45:77, 871 245/0 18:17");
+      rules_entries(2, "879 133/1 60:105, 880 116/0 50:88, 894 253/0 18:211, 906 239/2 44:239, 910 236/2 25:248");
+      rules_entries(2, "911 139/3 26:130, 919 44/2 21:220, 925 41/2 28:1, 937 161/1 31:204, 942 105/2 32:116");
+      rules_entries(2, "952 102/0 29:75, 988 67/0 57:255, 1006 124/0 36:159, 1021 6/1 31:253, 1022 155/3 12:148");
+      rules_entries(3, "14 24/2 50:251, 15 233/2 19:124, 20 102/0 31:78, 22 66/0 6:235, 25 222/2 32:104");
+      rules_entries(3, "27 176/3 46:98, 33 43/1 7:105, 49 216/3 43:207, 51 4/1 48:2, 77 84/1 1:229");
+      rules_entries(3, "115 34/0 34:181, 136 156/2 4:111, 147 245/0 36:113, 187 190/2 35:147, 189 186/3 22:198");
+      rules_entries(3, "197 32/3 44:107, 206 17/2 13:76, 214 233/2 2:37, 232 45/3 20:179, 260 136/2 28:94");
+      rules_entries(3, "273 83/0 50:163, 292 3/1 45:101, 310 179/0 32:153, 315 179/0 40:89, 319 121/2 58:4");
+      rules_entries(3, "320 241/3 25:235, 325 218/0 4:48, 348 210/0 13:92, 354 81/1 32:223, 363 96/0 55:68");
+      rules_entries(3, "366 176/3 30:51, 369 181/3 48:136, 370 65/2 26:174, 379 83/0 2:191, 383 47/1 5:17");
+      rules_entries(3, "384 191/1 41:33, 400 144/1 59:104, 415 243/2 30:64, 420 77/1 51:177, 426 246/2 37:196");
+      rules_entries(3, "430 150/3 1:249, 435 83/0 7:40, 447 139/3 14:141, 468 201/3 52:119, 482 5/3 48:123");
+      rules_entries(3, "484 41/2 35:116, 488 137/1 2:59, 490 9/2 17:227, 492 87/2 25:192, 496 49/2 57:222");
+      rules_entries(3, "499 146/3 39:135, 504 183/1 9:75, 519 123/0 10:174, 525 184/0 18:105, 546 71/0 25:220");
+      rules_entries(3, "565 178/2 48:211, 577 212/0 26:85, 590 1/1 34:114, 595 232/3 33:80, 611 131/3 4:235");
+      rules_entries(3, "615 85/3 33:151, 625 19/1 53:92, 631 227/2 52:170, 645 225/3 40:131, 655 153/1 25:186");
+      rules_entries(3, "675 130/1 20:7, 677 110/1 46:125, 678 219/0 17:19, 682 162/2 3:70, 685 96/0 18:10");
+      rules_entries(3, "700 136/2 58:109, 703 127/2 32:188, 716 220/0 41:110, 735 85/3 36:61, 748 185/1 44:6");
+      rules_entries(3, "770 137/1 8:102, 774 205/1 21:250, 781 149/3 11:65, 788 251/3 51:27, 795 250/1 55:38");
+      rules_entries(3, "796 90/1 32:200, 821 253/0 27:247, 843 78/3 21:73, 847 225/3 22:95, 866 170/3 30:250");
+      rules_entries(3, "867 39/2 24:86, 870 82/0 57:30, 878 144/1 15:183, 881 233/2 19:38, 882 164/3 2:146");
+      rules_entries(3, "913 220/0 57:132, 928 239/2 54:70, 964 39/2 43:116, 967 107/2 4:166, 984 108/2 30:16");
+      rules_entries(3, "985 219/0 54:168, 999 10/3 37:147, 1008 58/2 33:233, 1016 61/0 6:81, 1019 134/0 43:243");
+      $display("port 0: capacity 5924, DBA cycle %0d frames, the listed table of 10 fixed, 100 non-assured and 100 best-effort allocations",
+               dba_cycle);
+      rules_run(dba_cycle, 5924);
+      rules_show(682);
+      rules_show(51);
+      rules_show(319);
+      rules_show(748);
+    end
+  end
+endtask
+
 // run one test of this file
 task automatic run_starve_test(input string name);
   begin
     if (name == "share_starve") test_share_starve;
     else if (name == "share_stale_quantum") test_share_stale_quantum;
     else if (name == "share_capped_dba4") test_share_capped_dba4;
+    else if (name == "share_fail_limits") test_share_fail_limits;
+    else if (name == "share_heavy_weights") test_share_heavy_weights;
+    else if (name == "share_full_credit") test_share_full_credit;
   end
 endtask
