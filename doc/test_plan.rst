@@ -804,6 +804,37 @@ checks the timeline and the events of every configured port (section
      - known issue: block and model equal on every map. Every allocation
        is within its bound (worst 0.044% and 0.089%), but 1.690% and 4.103%
        of the class words stay unused, against 1%
+   * - ``top_share_fail_limits``, ``top_share_fail_limits_dba4``
+     - a formula table of 10 fixed, 100 non-assured and 100 best-effort
+       allocations whose non-assured maxima add up to 3,130 words a frame,
+       on a capacity of 5,513 words at a DBA cycle of one frame and 4,933
+       at four, every sharing allocation saturated, with the share verdict
+       over 64 DBA cycles after 48 frames of warm-up
+     - known issue: block and model equal on every map. At one frame, 97
+       of 100 non-assured allocations are outside their bounds (allocation
+       86, weight 8, receives 1,804 words, worst 281.4%; allocations 11 and
+       12 receive 1,643 and 3,298 words against caps of 1,920 and 3,776),
+       best effort takes 3.564% of the sharing words beside them and
+       15.085% of the class words stay unused. At four frames, 36 are
+       outside (worst 179.8%) and 8.203% stay unused
+   * - ``top_share_heavy_weights``, ``top_share_heavy_weights_small``
+     - 400 best-effort allocations of weight 255 on a capacity of 430
+       words, or 64 on 80 words in the reduced build, four to an ONU, so
+       that the weight sum passes 256 times the words of a round
+     - known issue: block and model equal on every map. No allocation
+       receives a word in the window, and every class word stays unused
+       (27,520 and 5,120 words)
+   * - ``top_share_full_credit_dba4``, ``top_share_full_credit``
+     - a listed table of 10 fixed, 100 non-assured and 100 best-effort
+       allocations on a capacity of 5,924 words at DBA cycles of four
+       frames and one, in which every non-assured allocation reaches its
+       maximum and best effort shares the rest
+     - known issue: block and model equal on every map. Best-effort
+       allocation 682 (weight 70, maximum 3) receives 700 words against an
+       ideal of 692.7 (1.058%) at four frames and 175 against 173.4 at one,
+       and 2.718% and 2.706% of the class words stay unused. At four frames
+       the 8 allocations below 200 words also miss the mean signed error
+       (0.185 words)
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,

@@ -173,6 +173,16 @@ moved to its new line, the coverage report of the same data meets every target (
   allocation 2 is paid (41,263 words in frames 8 to 40) but 10 of its 32 reports get no grant
   within 2P maps. A dropped quantum returns its words only in the next round, which is the likely
   source of the unused words; this was not traced further.
+- Three top-level share tables fail on the rules of Sharing in rounds, block and model equal on
+  every map. In `top_share_fail_limits` and `_dba4` the rounds in which the predicted limits add
+  up to more than the pool credit every entry its limit, so the lap pays by lap order and not by
+  weight: 97 and 36 of 100 non-assured allocations lie outside their bounds (worst 281.4% and
+  179.8%), and best effort takes 3.564% of the sharing words at a DBA cycle of one frame. In
+  `top_share_heavy_weights` and `_small` the weights add up to more than the pool of a round, the
+  quantum is 0 in every round and no allocation receives a word, as in `asg_remainder_vl`. In
+  `top_share_full_credit_dba4` and `top_share_full_credit` best-effort allocation 682 is paid its
+  whole credit and lies 1.058% (7.3 words) and 1.649 words above its ideal, and 2.7% of the class
+  words stay unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.165%
   and 0.081%) but miss the mean signed error of the allocations below 200 words (+0.384 and
   +0.616 words against 0.1). `asg_remainder_vl` still grants no word when the pool is below the
