@@ -398,7 +398,7 @@ task automatic rules_entries(input integer class_code, input string text);
     start = 0;
     while (start < text.len()) begin
       stop = start;
-      while (stop < text.len() && text.getc(stop) != 8'h2c) stop = stop + 1;
+      while (stop < text.len() && text.substr(stop, stop) != ",") stop = stop + 1;
       item = text.substr(start, stop - 1);
       weight = 0;
       if (class_code == 0) fields = $sscanf(item, "%d %d/%d %d", index, onu, prof, value) + 1;
