@@ -617,12 +617,13 @@ module lr_asg_tb;
                  dut.job_rstart_q, dut.job_ontime_q, dut.job_ej_q, dut.job_fl_q, dut.job_qn,
                  dut.job_qb, dut.round_k, dut.lap_scan[8:0], dut.lap_scan[9], dut.lap_scan[17:10],
                  dut.lap_ndw, dut.lap_nbw, dut.lap_full, dut.round_xf, dut.round_xh, dut.round_ra);
-        $display("  dut:   w %0d/%0d ds %0d ct %0d lt %0d uw %0d ul %0d uo %0d ndl %0d nbl %0d er %0d ov %0d ovc %0d cc %0d",
+        $display("  dut:   w %0d/%0d ds %0d ct %0d lt %0d/%0d wm %0d/%0d uw %0d ul %0d uo %0d ndl %0d nbl %0d er %0d ov %0d cc %0d",
                  dut.pipe_sums[17:0], dut.pipe_sums[35:18], $signed(dut.pipe_sums[70:36]),
                  dut.pipe_sums[102:71], dut.pipe_sums[128:103], dut.pipe_sums[162:137],
-                 dut.pipe_sums[188:163], dut.pipe_sums[205:189], dut.pipe_sums[216:206],
-                 dut.pipe_sums[227:217], $signed(dut.pipe_sums[292:269]), dut.pipe_sums[248:229],
-                 dut.pipe_sums[268:249], dut.pipe_sums[228]);
+                 dut.pipe_sums[180:163], dut.pipe_sums[198:181], dut.pipe_sums[224:199],
+                 dut.pipe_sums[250:225], dut.pipe_sums[267:251], dut.pipe_sums[278:268],
+                 dut.pipe_sums[289:279], $signed(dut.pipe_sums[334:311]), dut.pipe_sums[310:291],
+                 dut.pipe_sums[290]);
       end
       compare_records(1'b0, "model", "the model");
     end
@@ -1373,12 +1374,12 @@ module lr_asg_tb;
       end
       for (f = 1; f <= 8; f = f + 1) begin
         round_job(0, f, $sformatf("want forward frame %0d", f));
-        tb_check(dut.pipe_sums[162:137] == model0.mr_uw, $sformatf(
-                 "want forward frame %0d: lap wants %0d, model %0d", f, dut.pipe_sums[162:137],
+        tb_check(dut.pipe_sums[224:199] == model0.mr_uw, $sformatf(
+                 "want forward frame %0d: lap wants %0d, model %0d", f, dut.pipe_sums[224:199],
                  model0.mr_uw));
-        tb_check(dut.pipe_sums[216:206] == model0.mr_ndl, $sformatf(
+        tb_check(dut.pipe_sums[278:268] == model0.mr_ndl, $sformatf(
                  "want forward frame %0d: lap descriptors %0d, model %0d", f,
-                 dut.pipe_sums[216:206], model0.mr_ndl));
+                 dut.pipe_sums[278:268], model0.mr_ndl));
       end
     end
   endtask

@@ -278,7 +278,6 @@ module lr_asg #(
   wire [LR_FNUM_W-1:0] cur_rf = job_st[LR_PS_RF_LSB+:LR_FNUM_W];
   wire [OW-1:0] cur_ls = job_st[LR_PS_LS_LSB+:OW];
   wire [OW:0] cur_ld = job_st[LR_PS_LD_LSB+:OW+1];
-  wire cur_cut = job_cur_q[LR_PS_CUT];
   wire [Q_W-1:0] cur_qn = job_cur_q[LR_PS_QN_LSB+:Q_W];
   wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
 
@@ -456,6 +455,8 @@ module lr_asg #(
   wire [IW-1:0] drop_index;
   wire [Q_W-1:0] round_qn;
   wire [Q_W-1:0] round_qb;
+  wire round_f2;
+  wire round_f3;
   wire [LR_AS_K_W-1:0] round_k;
   wire [LR_SCAN_W-1:0] lap_scan;
 
@@ -469,12 +470,11 @@ module lr_asg #(
   assign job_round[LR_RD_QN_LSB+:Q_W] = job_qn;
   assign job_round[LR_RD_QB_LSB+:Q_W] = job_qb;
   assign job_round[LR_RD_K_LSB+:LR_AS_K_W] = round_k;
-  wire [OW-1:0] cursor_position = job_ls_q + job_ld_q[OW-1:0];
+  assign job_round[LR_RD_F2] = round_f2;
+  assign job_round[LR_RD_F3] = round_f3;
   wire [LR_LAP_W-1:0] job_lap;
   assign job_lap[LR_LAP_LS_LSB+:8] = {{(8 - OW) {1'b0}}, job_ls_q};
   assign job_lap[LR_LAP_LD_LSB+:9] = {{(8 - OW) {1'b0}}, job_ld_q};
-  assign job_lap[LR_LAP_OVON] = cur_cut;
-  assign job_lap[LR_LAP_OVONU_LSB+:8] = {{(8 - OW) {1'b0}}, reverse(cursor_position)};
 
   lr_asg_pipe #(
       .NALLOC(NALLOC),
@@ -638,6 +638,8 @@ module lr_asg #(
       .round_full(lap_full),
       .round_qn(round_qn),
       .round_qb(round_qb),
+      .round_f2(round_f2),
+      .round_f3(round_f3),
       .round_k(round_k),
       .round_xf(round_xf),
       .round_xh(round_xh),
@@ -985,17 +987,6 @@ module lr_asg #(
   assign asg_plan_end = asg_plan_end_q;
   assign asg_ploam_drop_port = job_port_q;
   assign asg_ploam_drop_alloc = {{(LR_ALLOC_W - IW) {1'b0}}, drop_index};
-
-  // ONU at a lap position, its address bits reversed
-  function automatic [OW-1:0] reverse;
-    input [OW-1:0] position;
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < OW; bit_index = bit_index + 1) begin
-        reverse[bit_index] = position[OW-1-bit_index];
-      end
-    end
-  endfunction
 
   function automatic [LR_GR_W-1:0] record_of;
     input [IW-1:0] index;

@@ -113,23 +113,27 @@ module lr_asg_kind (
     end
   end
 
+  // hold a limited credit to the maximum of the round
+  wire [WD-1:0] lr_cap = kind_lr[15] ? 16'd32767 : kind_lr;
+  wire [WD-1:0] lr_round = ({{(MXP_W - WD) {1'b0}}, lr_cap} > mx_period) ? mx_period[WD-1:0] : lr_cap;
+
   assign kind_terms[LR_AK_KIND_LSB+:2] = kind;
   assign kind_terms[LR_AK_LIM] = lim;
   assign kind_terms[LR_AK_LZ] = sharing && kind_round_start && (rule == RULE_HELD);
   assign kind_terms[LR_AK_DZ_LSB+:DEF_W] = dz;
+  assign kind_terms[LR_AK_LC_LSB+:WD] = lr_round;
 
   // sum the pool terms of a round's first job
   reg [WS_W-1:0] w2_q;
   reg [WS_W-1:0] w3_q;
   reg signed [DS_W-1:0] ds_q;
   reg [CT_W-1:0] ct_q;
-  reg [LT_W-1:0] lt_q;
+  reg [LT_W-1:0] lt2_q;
+  reg [LT_W-1:0] lt3_q;
+  reg [WS_W-1:0] wm2_q;
+  reg [WS_W-1:0] wm3_q;
   reg [LR_POLL_W-1:0] pm_q;
   wire sums_on = kind_on && sharing && kind_round_start;
-  wire [WD-1:0] lr_cap = kind_lr[15] ? 16'd32767 : kind_lr;
-
-  // hold a limited credit to the maximum of the round
-  wire [WD-1:0] lr_round = ({{(MXP_W - WD) {1'b0}}, lr_cap} > mx_period) ? mx_period[WD-1:0] : lr_cap;
   wire [WD-1:0] mx_lr = (mx < kind_lr) ? mx : kind_lr;
   wire [WS_W-1:0] weight_ext = {{(WS_W - LR_WEIGHT_W) {1'b0}}, weight};
   wire by_weight = (rule == RULE_BIG) || (rule == RULE_SHARE);
@@ -139,18 +143,27 @@ module lr_asg_kind (
       w3_q <= {WS_W{1'b0}};
       ds_q <= {DS_W{1'b0}};
       ct_q <= {CT_W{1'b0}};
-      lt_q <= {LT_W{1'b0}};
+      lt2_q <= {LT_W{1'b0}};
+      lt3_q <= {LT_W{1'b0}};
+      wm2_q <= {WS_W{1'b0}};
+      wm3_q <= {WS_W{1'b0}};
     end else if (kind_init) begin
       w2_q <= {WS_W{1'b0}};
       w3_q <= {WS_W{1'b0}};
       ds_q <= {DS_W{1'b0}};
       ct_q <= {CT_W{1'b0}};
-      lt_q <= {LT_W{1'b0}};
+      lt2_q <= {LT_W{1'b0}};
+      lt3_q <= {LT_W{1'b0}};
+      wm2_q <= {WS_W{1'b0}};
+      wm3_q <= {WS_W{1'b0}};
     end else if (sums_on) begin
       ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz};
       if (by_weight && best) w3_q <= w3_q + weight_ext;
       if (by_weight && !best) w2_q <= w2_q + weight_ext;
-      if (rule == RULE_LIMITED) lt_q <= lt_q + {{(LT_W - WD) {1'b0}}, lr_round};
+      if ((rule == RULE_LIMITED) && best) lt3_q <= lt3_q + {{(LT_W - WD) {1'b0}}, lr_round};
+      if ((rule == RULE_LIMITED) && !best) lt2_q <= lt2_q + {{(LT_W - WD) {1'b0}}, lr_round};
+      if ((rule == RULE_LIMITED) && best) wm3_q <= wm3_q + weight_ext;
+      if ((rule == RULE_LIMITED) && !best) wm2_q <= wm2_q + weight_ext;
       if (rule == RULE_CAP_LIMITED) ct_q <= ct_q + {{(CT_W - WD) {1'b0}}, dl2};
       if (rule == RULE_CAP) ct_q <= ct_q + ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
     end
@@ -173,7 +186,10 @@ module lr_asg_kind (
   assign kind_sums[LR_SUM_W3_LSB+:WS_W] = w3_q;
   assign kind_sums[LR_SUM_DS_LSB+:DS_W] = ds_q;
   assign kind_sums[LR_SUM_CT_LSB+:CT_W] = ct_q;
-  assign kind_sums[LR_SUM_LT_LSB+:LT_W] = lt_q;
+  assign kind_sums[LR_SUM_LT2_LSB+:LT_W] = lt2_q;
   assign kind_sums[LR_SUM_PM_LSB+:LR_POLL_W] = pm_q;
+  assign kind_sums[LR_SUM_LT3_LSB+:LT_W] = lt3_q;
+  assign kind_sums[LR_SUM_WM2_LSB+:WS_W] = wm2_q;
+  assign kind_sums[LR_SUM_WM3_LSB+:WS_W] = wm3_q;
 
 endmodule

@@ -5,7 +5,6 @@ module lr_asg_lapsum (
     sum_init,
     sum_on,
     sum_pass3,
-    sum_pass4,
     sum_wn,
     sum_lim,
     sum_first,
@@ -16,7 +15,6 @@ module lr_asg_lapsum (
     sum_need_desc,
     sum_count_cut,
     sum_charged,
-    sum_ov_hit,
     sum_er_on,
     sum_er_gain,
     sum_er_rate,
@@ -40,7 +38,6 @@ module lr_asg_lapsum (
   input wire sum_init;
   input wire sum_on;
   input wire sum_pass3;
-  input wire sum_pass4;
   input wire [WD-1:0] sum_wn;
   input wire sum_lim;
   input wire sum_first;
@@ -51,7 +48,6 @@ module lr_asg_lapsum (
   input wire sum_need_desc;
   input wire sum_count_cut;
   input wire sum_charged;
-  input wire sum_ov_hit;
   input wire sum_er_on;
   input wire [WD+6:0] sum_er_gain;
   input wire [WD+6:0] sum_er_rate;
@@ -65,7 +61,6 @@ module lr_asg_lapsum (
   reg [ND_W-1:0] nbl_q;
   reg cc_q;
   reg [OV_W-1:0] ov_q;
-  reg [OV_W-1:0] ovc_q;
   reg signed [ER_W-1:0] er_q;
 
   wire want_on = sum_on && (sum_wn != {WD{1'b0}});
@@ -101,17 +96,14 @@ module lr_asg_lapsum (
     end
   end
 
-  // count the overheads that the guard charges in passes 3 and 4
+  // count the overheads that the guard charges for the every-frame grants
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ov_q  <= {OV_W{1'b0}};
-      ovc_q <= {OV_W{1'b0}};
+      ov_q <= {OV_W{1'b0}};
     end else if (sum_init) begin
-      ov_q  <= {OV_W{1'b0}};
-      ovc_q <= {OV_W{1'b0}};
-    end else if (sum_on && sum_charged && (sum_pass3 || sum_pass4)) begin
+      ov_q <= {OV_W{1'b0}};
+    end else if (sum_on && sum_charged && sum_pass3) begin
       ov_q <= ov_q + oh_ext;
-      if (sum_pass4 && sum_ov_hit) ovc_q <= ovc_q + oh_ext;
     end
   end
 
@@ -133,7 +125,6 @@ module lr_asg_lapsum (
   assign sum_out[LR_SUM_NBL_LSB-LR_SUM_LAP_LSB+:ND_W] = nbl_q;
   assign sum_out[LR_SUM_CC-LR_SUM_LAP_LSB] = cc_q;
   assign sum_out[LR_SUM_OV_LSB-LR_SUM_LAP_LSB+:OV_W] = ov_q;
-  assign sum_out[LR_SUM_OVC_LSB-LR_SUM_LAP_LSB+:OV_W] = ovc_q;
   assign sum_out[LR_SUM_ER_LSB-LR_SUM_LAP_LSB+:ER_W] = er_q;
 
 endmodule

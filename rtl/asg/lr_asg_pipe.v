@@ -153,10 +153,10 @@ module lr_asg_pipe #(
   wire [Q_W-1:0] rd_qn = pipe_round[LR_RD_QN_LSB+:Q_W];
   wire [Q_W-1:0] rd_qb = pipe_round[LR_RD_QB_LSB+:Q_W];
   wire [K_W-1:0] rd_k = pipe_round[LR_RD_K_LSB+:K_W];
+  wire rd_f2 = pipe_round[LR_RD_F2];
+  wire rd_f3 = pipe_round[LR_RD_F3];
   wire [OW-1:0] lap_ls = pipe_lap[LR_LAP_LS_LSB+:OW];
   wire [OW:0] lap_ld = pipe_lap[LR_LAP_LD_LSB+:OW+1];
-  wire lap_ov_on = pipe_lap[LR_LAP_OVON];
-  wire [OW-1:0] lap_ov_onu = pipe_lap[LR_LAP_OVONU_LSB+:OW];
   wire [OW:0] scan_nt = pipe_scan[LR_SCAN_NT_LSB+:OW+1];
   wire scan_cut = pipe_scan[LR_SCAN_CUT];
   wire [OW-1:0] scan_cuto = pipe_scan[LR_SCAN_CUTO_LSB+:OW];
@@ -254,24 +254,22 @@ module lr_asg_pipe #(
   wire s3_lim = s3_rec_q[LR_SC_LIM];
   wire s3_lz = s3_rec_q[LR_SC_LZ];
   wire signed [DEF_W-1:0] s3_dz = s3_rec_q[LR_SC_D_LSB+:DEF_W];
-  wire [WD-1:0] s3_lr = s3_rec_q[LR_SC_LR_LSB+:WD];
   wire [WD-1:0] s3_dl2 = s3_rec_q[LR_SC_DL2_LSB+:WD];
   wire [PROD_W-1:0] s3_wq = s3_prod_q[PROD_W-1:0];
   wire s3_wq_half = |s3_prod_q[MUL_W-1:23];
   wire s3_lap_start = pass3 && pipe_round_start && (s3_kind_in == LR_KIND_LAP);
   wire [1:0] s3_kind = (s3_lap_start && !s3_lim && !s3_lz && s3_wq_half) ? LR_KIND_BIG : s3_kind_in;
-  wire [WD-1:0] s3_lr_cap = s3_lr[15] ? 16'd32767 : s3_lr;
-
-  // hold a limited credit to the maximum of the round
-  wire [WD-1:0] s3_mx = s3_rec_q[LR_SC_MX_LSB+:WD];
-  wire [WD+5:0] s3_mx_period = {6'd0, s3_mx} << rd_e;
-  wire [WD-1:0] s3_lr_round = ({6'd0, s3_lr_cap} > s3_mx_period) ? s3_mx_period[WD-1:0] : s3_lr_cap;
   wire s3_cap_lim = pass3 && pipe_round_start && (s3_kind == LR_KIND_CAP) && s3_lim;
+
+  // credit a limited entry of a class whose limits failed at most its weighted share
+  wire [PROD_W-1:0] s3_lc = {{(PROD_W - WD - 8) {1'b0}}, s3_rec_q[LR_SC_LC_LSB+:WD], 8'd0};
+  wire s3_failed = s3_rec_q[LR_SC_CLASS_LSB] ? rd_f3 : rd_f2;
+  wire [PROD_W-1:0] s3_limited = (s3_failed && (s3_wq < s3_lc)) ? s3_wq : s3_lc;
   reg [PROD_W-1:0] s3_credit;
   always @(*) begin
     s3_credit = {PROD_W{1'b0}};
     if (s3_lap_start && (s3_kind == LR_KIND_LAP) && !s3_lz) begin
-      s3_credit = s3_lim ? {{(PROD_W - WD - 8) {1'b0}}, s3_lr_round, 8'd0} : s3_wq;
+      s3_credit = s3_lim ? s3_limited : s3_wq;
     end
     if (s3_kind == LR_KIND_BIG) s3_credit = s3_wq >> rd_e;
     if (s3_cap_lim) s3_credit = {{(PROD_W - WD - 8) {1'b0}}, s3_dl2, 8'd0};
@@ -649,7 +647,6 @@ module lr_asg_pipe #(
       s7_rec_q[LR_SC_PLOAM] <= s6_ploam_q;
       s7_rec_q[LR_SC_L_LSB+:WD] <= s6_l2;
       s7_rec_q[LR_SC_DL2_LSB+:WD] <= s6_dl2;
-      s7_rec_q[LR_SC_LR_LSB+:WD] <= s6_lr;
     end else begin
       s7_rec_q[LR_SC_EXG_LSB+:WD] <= s6_exg + s6_grant_q;
     end
@@ -717,6 +714,7 @@ module lr_asg_pipe #(
       s7_write[LR_SC_LIM] = s7_job_lim;
       s7_write[LR_SC_LZ] = s7_job_lz;
       s7_write[LR_SC_D_LSB+:DEF_W] = s7_dz;
+      s7_write[LR_SC_LC_LSB+:WD] = s7_class_terms[LR_AK_LC_LSB+:WD];
     end
     if (pass3) begin
       s7_write[LR_SC_KIND_LSB+:2] = s7_kind_q;
@@ -870,7 +868,6 @@ module lr_asg_pipe #(
       .sum_init(pipe_job_init),
       .sum_on(sv_q[5]),
       .sum_pass3(pass3),
-      .sum_pass4(pass4),
       .sum_wn(s5_wn_q),
       .sum_lim(s5_lim),
       .sum_first(!s5_flags[LR_AF_WANT]),
@@ -881,7 +878,6 @@ module lr_asg_pipe #(
       .sum_need_desc(s5_need_desc),
       .sum_count_cut(s5_count_cut),
       .sum_charged(s5_open_new),
-      .sum_ov_hit(lap_ov_on && (s5_onu == lap_ov_onu)),
       .sum_er_on(sv_q[7] && s7_er_on_q),
       .sum_er_gain(s7_er_gain_q),
       .sum_er_rate(s7_er_rate_q),

@@ -25,6 +25,8 @@ module lr_asg_round (
     round_full,
     round_qn,
     round_qb,
+    round_f2,
+    round_f3,
     round_k,
     round_xf,
     round_xh,
@@ -80,6 +82,8 @@ module lr_asg_round (
   input wire round_full;
   output reg [Q_W-1:0] round_qn;
   output reg [Q_W-1:0] round_qb;
+  output reg round_f2;
+  output reg round_f3;
   output reg [K_W-1:0] round_k;
   output reg [2:0] round_xf;
   output reg [2:0] round_xh;
@@ -95,7 +99,10 @@ module lr_asg_round (
   wire [WSUM_W-1:0] sum_w3 = round_sums[LR_SUM_W3_LSB+:WSUM_W];
   wire signed [DS_W-1:0] sum_ds = round_sums[LR_SUM_DS_LSB+:DS_W];
   wire [CT_W-1:0] sum_ct = round_sums[LR_SUM_CT_LSB+:CT_W];
-  wire [WS_W-1:0] sum_lt = round_sums[LR_SUM_LT_LSB+:WS_W];
+  wire [WS_W-1:0] sum_lt2 = round_sums[LR_SUM_LT2_LSB+:WS_W];
+  wire [WS_W-1:0] sum_lt3 = round_sums[LR_SUM_LT3_LSB+:WS_W];
+  wire [WSUM_W-1:0] sum_wm2 = round_sums[LR_SUM_WM2_LSB+:WSUM_W];
+  wire [WSUM_W-1:0] sum_wm3 = round_sums[LR_SUM_WM3_LSB+:WSUM_W];
   wire [LR_POLL_W-1:0] sum_pm = round_sums[LR_SUM_PM_LSB+:LR_POLL_W];
   wire [WS_W-1:0] sum_uw = round_sums[LR_SUM_UW_LSB+:WS_W];
   wire [WS_W-1:0] sum_ul = round_sums[LR_SUM_UL_LSB+:WS_W];
@@ -115,6 +122,7 @@ module lr_asg_round (
   localparam [3:0] RS_DIVK = 4'd7;
   localparam [3:0] RS_PERIOD = 4'd8;
   localparam [3:0] RS_RWORDS = 4'd9;
+  localparam [3:0] RS_NUM3 = 4'd10;
   reg [3:0] rs_state_q;
 
   // frames left times the words of the frame
@@ -125,36 +133,47 @@ module lr_asg_round (
       (cl_less_h < 0) ? {CL_W{1'b0}} : cl_less_h[CL_W-1:0];
   reg [FLP_W-1:0] fl_product_q;
 
-  // estimated words of a late round, or the words its predecessor measured
+  // words its predecessor measured, or the estimate of a late round, less
+  // the overheads of the ONUs still without a burst
   wire [2:0] rise = round_ej - cur_e;
   wire [2:0] fall = cur_e - round_ej;
-  wire signed [FLP_W+1:0] late_words = $signed({2'b00, fl_product_q}) -
+  wire [R_W-1:0] measured = (round_ej >= cur_e) ? {2'b00, cur_ra} << rise : {2'b00, cur_ra} >> fall;
+  wire signed [FLP_W+1:0] words_before = round_ontime ? $signed({{(FLP_W + 2 - R_W) {1'b0}}, measured}) :
+      $signed({2'b00, fl_product_q});
+  wire signed [FLP_W+1:0] words_left = words_before -
       $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum});
   reg [R_W-1:0] r_words;
   always @(*) begin
-    if (round_ontime && (round_ej >= cur_e)) begin
-      r_words = {2'b00, cur_ra} << rise;
-    end else if (round_ontime) begin
-      r_words = {2'b00, cur_ra} >> fall;
-    end else if (late_words < 0) begin
+    if (words_left < 0) begin
       r_words = {R_W{1'b0}};
-    end else if (|late_words[FLP_W:R_W]) begin
+    end else if (|words_left[FLP_W:R_W]) begin
       r_words = {R_W{1'b1}};
     end else begin
-      r_words = late_words[R_W-1:0];
+      r_words = words_left[R_W-1:0];
     end
   end
 
   // Register the round's words before the pool, to keep the shift and the
   // four-term sum out of one cycle.
   reg [R_W-1:0] r_words_q;
-  reg signed [POOL_W-1:0] pool_q;
-  wire signed [POOL_W-1:0] pool = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words_q, 8'd0}) -
+  reg signed [POOL_W-1:0] base2_q;
+  reg signed [POOL_W-1:0] pool2_q;
+  wire signed [POOL_W-1:0] base2 = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words_q, 8'd0}) -
       $signed({{(POOL_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
-      $signed({{(POOL_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0}) -
-      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt, 8'd0});
-  wire [Q_W-1:0] n2 = (pool_q < 0) ? {Q_W{1'b0}} : (|pool_q[POOL_W-2:Q_W]) ? {Q_W{1'b1}} :
-      pool_q[Q_W-1:0];
+      $signed({{(POOL_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0});
+  wire signed [POOL_W-1:0] pool2 = base2 -
+      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt2, 8'd0});
+  wire fail2 = pool2_q < 0;
+  wire signed [POOL_W-1:0] num2_full = fail2 ? base2_q : pool2_q;
+  wire [Q_W-1:0] num2 = (num2_full < 0) ? {Q_W{1'b0}} :
+      (|num2_full[POOL_W-2:Q_W]) ? {Q_W{1'b1}} : num2_full[Q_W-1:0];
+
+  // best effort, from what non-assured leaves
+  reg [Q_W-1:0] n3_q;
+  wire signed [POOL_W-1:0] pool3 = $signed({{(POOL_W - Q_W) {1'b0}}, n3_q}) -
+      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt3, 8'd0});
+  wire fail3 = pool3 < 0;
+  wire [Q_W-1:0] num3 = fail3 ? n3_q : pool3[Q_W-1:0];
 
   // what the rest of the round can give the lap
   reg signed [SUP_W-1:0] sup_q;
@@ -191,7 +210,10 @@ module lr_asg_round (
 
   wire w2_zero = sum_w2 == {WSUM_W{1'b0}};
   wire w3_zero = sum_w3 == {WSUM_W{1'b0}};
-  wire pool_short = pool_q < 0;
+  wire [WSUM_W-1:0] den2 = fail2 ? sum_w2 + sum_wm2 : sum_w2;
+  wire [WSUM_W-1:0] den3 = fail3 ? sum_w3 + sum_wm3 : sum_w3;
+  wire den2_zero = den2 == {WSUM_W{1'b0}};
+  wire den3_zero = den3 == {WSUM_W{1'b0}};
   reg [2:0] e_q;
 
   always @(*) begin
@@ -200,14 +222,14 @@ module lr_asg_round (
     div_den   = {DEN_W{1'b0}};
     case (rs_state_q)
       RS_NUM: begin
-        div_start = !w2_zero;
-        div_num = {{(NUM_W - Q_W) {1'b0}}, n2};
-        div_den = {{(DEN_W - WSUM_W) {1'b0}}, sum_w2};
+        div_start = !den2_zero;
+        div_num = {{(NUM_W - Q_W) {1'b0}}, num2};
+        div_den = {{(DEN_W - WSUM_W) {1'b0}}, den2};
       end
-      RS_DIVN: begin
-        div_start = (w2_zero || div_done) && !w3_zero;
-        div_num = w2_zero ? {{(NUM_W - Q_W) {1'b0}}, n2} : {{(NUM_W - DEN_W) {1'b0}}, div_rem};
-        div_den = {{(DEN_W - WSUM_W) {1'b0}}, sum_w3};
+      RS_NUM3: begin
+        div_start = !den3_zero;
+        div_num = {{(NUM_W - Q_W) {1'b0}}, num3};
+        div_den = {{(DEN_W - WSUM_W) {1'b0}}, den3};
       end
       RS_K: begin
         div_start = !sup_full && !sup_short && !round_start && (sum_uw != {WS_W{1'b0}});
@@ -227,6 +249,8 @@ module lr_asg_round (
       round_done <= 1'b0;
       round_qn <= {Q_W{1'b0}};
       round_qb <= {Q_W{1'b0}};
+      round_f2 <= 1'b0;
+      round_f3 <= 1'b0;
       round_k <= {K_W{1'b0}};
       e_q <= 3'd0;
     end else if (round_flush) begin
@@ -243,23 +267,27 @@ module lr_asg_round (
         end
         RS_RWORDS: rs_state_q <= RS_POOL;
         RS_POOL: rs_state_q <= RS_NUM;
-        // A class without weight keeps its quantum only while the pool covers
-        // every limit and cap, and best effort only while no non-assured
-        // entry shares by weight.
+        // A class without weight keeps its quantum while its limits fit, and
+        // best effort only while no non-assured entry shares by weight.
         RS_NUM: begin
-          round_qn <= (w2_zero && pool_short) ? {Q_W{1'b0}} : cur_qn;
-          round_qb <= (w3_zero && (pool_short || !w2_zero)) ? {Q_W{1'b0}} : cur_qb;
-          rs_state_q <= RS_DIVN;
+          round_f2 <= fail2;
+          round_qn <= (fail2 || !w2_zero) ? {Q_W{1'b0}} : cur_qn;
+          rs_state_q <= den2_zero ? RS_NUM3 : RS_DIVN;
         end
         RS_DIVN: begin
-          if (w2_zero || div_done) begin
-            if (!w2_zero) round_qn <= div_quot[Q_W-1:0];
-            if (w3_zero) begin
-              rs_state_q <= RS_IDLE;
-              round_done <= 1'b1;
-            end else begin
-              rs_state_q <= RS_DIVB;
-            end
+          if (div_done) begin
+            round_qn <= div_quot[Q_W-1:0];
+            rs_state_q <= RS_NUM3;
+          end
+        end
+        RS_NUM3: begin
+          round_f3 <= fail3;
+          round_qb <= (fail3 || !w3_zero || !w2_zero) ? {Q_W{1'b0}} : cur_qb;
+          if (den3_zero) begin
+            rs_state_q <= RS_IDLE;
+            round_done <= 1'b1;
+          end else begin
+            rs_state_q <= RS_DIVB;
           end
         end
         RS_DIVB: begin
@@ -303,7 +331,12 @@ module lr_asg_round (
   always @(posedge clk) begin
     fl_product_q <= round_fl * fl_operand;
     if (rs_state_q == RS_RWORDS) r_words_q <= r_words;
-    if (rs_state_q == RS_POOL) pool_q <= pool;
+    if (rs_state_q == RS_POOL) begin
+      base2_q <= base2;
+      pool2_q <= pool2;
+    end
+    if (rs_state_q == RS_NUM) n3_q <= fail2 ? {Q_W{1'b0}} : num2;
+    if ((rs_state_q == RS_DIVN) && div_done && !fail2) n3_q <= {{(Q_W - DEN_W) {1'b0}}, div_rem};
     if (rs_state_q == RS_SUP) sup_q <= sup;
   end
 
@@ -365,18 +398,25 @@ module lr_asg_round (
   wire [2:0] xf_kept = round_start ? ((cur_xf > round_ej) ? cur_xf : 3'd0) : cur_xf;
   wire [2:0] xf_ask = (xf_kept > ef_q) ? xf_kept : ef_q;
   wire [2:0] xh_ask = (!round_start && (cur_xh > eh_q)) ? cur_xh : eh_q;
+
+  // Ask for a longer round when a class with weight got a zero quantum,
+  // because only more frames can hold the words of its weight.
+  wire qn_zero = round_qn == {Q_W{1'b0}};
+  wire qb_zero = round_qb == {Q_W{1'b0}};
+  wire zero_ask = round_start && ((!w2_zero && qn_zero) || (w2_zero && !w3_zero && qb_zero));
+  wire [2:0] e_longer = round_ej + 1'b1;
+  wire [2:0] xf_zero = (zero_ask && (e_longer > xf_ask)) ? e_longer : xf_ask;
+  wire [2:0] xh_zero = (zero_ask && (e_longer > xh_ask)) ? e_longer : xh_ask;
   always @(*) begin
-    round_xf = (xf_ask < ec) ? xf_ask : ec;
-    round_xh = (xh_ask < ec) ? xh_ask : ec;
+    round_xf = (xf_zero < ec) ? xf_zero : ec;
+    round_xh = (xh_zero < ec) ? xh_zero : ec;
   end
 
   // add the sharing words of this frame to the round
   wire [LR_AS_OV_W-1:0] sum_ov = round_sums[LR_SUM_OV_LSB+:LR_AS_OV_W];
-  wire [LR_AS_OV_W-1:0] sum_ovc = round_sums[LR_SUM_OVC_LSB+:LR_AS_OV_W];
   wire sum_cc = round_sums[LR_SUM_CC];
   wire signed [CL_W+1:0] frame_words = $signed({{2{round_cl2[CL_W-1]}}, round_cl2}) -
-      $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ov}) +
-      $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ovc}) -
+      $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ov}) -
       $signed({{(CL_W + 2 - OH_W) {1'b0}}, round_hmax}) -
       (sum_cc ? $signed({{2{cl_signed[CL_W-1]}}, cl_signed}) : $signed({(CL_W + 2) {1'b0}}));
   wire [CL_W+1:0] ra_sum = {{(CL_W + 2 - RA_W) {1'b0}}, round_start ? {RA_W{1'b0}} : cur_ra} +
@@ -385,6 +425,6 @@ module lr_asg_round (
 
   // The quotient of a quantum fits its field because the pool is clamped to it.
   wire round_unused = ^{div_busy, round_cur[LR_PS_LS_LSB+:18], round_cur[LR_PS_RV+:18],
-      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], late_words[FLP_W+1]};
+      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], words_left[FLP_W+1]};
 
 endmodule

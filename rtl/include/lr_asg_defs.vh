@@ -52,7 +52,7 @@ localparam integer LR_SC_RM_W = 19;
 // scratch record, pass 2 to pass 3 view
 localparam integer LR_SC_L_LSB = 131;
 localparam integer LR_SC_DL2_LSB = 147;
-localparam integer LR_SC_LR_LSB = 163;
+localparam integer LR_SC_LC_LSB = 163;
 localparam integer LR_SC_D_LSB = 217;
 localparam integer LR_SC_KIND_LSB = 242;
 localparam integer LR_SC_LIM = 244;
@@ -129,14 +129,14 @@ localparam integer LR_RD_QBP_LSB = 40;
 localparam integer LR_RD_QN_LSB = 70;
 localparam integer LR_RD_QB_LSB = 100;
 localparam integer LR_RD_K_LSB = 130;
-localparam integer LR_RD_W = 147;
+localparam integer LR_RD_F2 = 147;
+localparam integer LR_RD_F3 = 148;
+localparam integer LR_RD_W = 149;
 
 // lap position of a job
 localparam integer LR_LAP_LS_LSB = 0;
 localparam integer LR_LAP_LD_LSB = 8;
-localparam integer LR_LAP_OVON = 17;
-localparam integer LR_LAP_OVONU_LSB = 18;
-localparam integer LR_LAP_W = 26;
+localparam integer LR_LAP_W = 17;
 
 // scan result, taken ONUs and what the cut ONU may still take
 localparam integer LR_SCAN_NT_LSB = 0;
@@ -153,7 +153,8 @@ localparam integer LR_AK_KIND_LSB = 0;
 localparam integer LR_AK_LIM = 2;
 localparam integer LR_AK_LZ = 3;
 localparam integer LR_AK_DZ_LSB = 4;
-localparam integer LR_AS_CLASS_W = 29;
+localparam integer LR_AK_LC_LSB = 29;
+localparam integer LR_AS_CLASS_W = 45;
 
 // job sums of passes 2 to 4
 localparam integer LR_SUM_KIND_LSB = 0;
@@ -161,18 +162,20 @@ localparam integer LR_SUM_W2_LSB = 0;
 localparam integer LR_SUM_W3_LSB = 18;
 localparam integer LR_SUM_DS_LSB = 36;
 localparam integer LR_SUM_CT_LSB = 71;
-localparam integer LR_SUM_LT_LSB = 103;
+localparam integer LR_SUM_LT2_LSB = 103;
 localparam integer LR_SUM_PM_LSB = 129;
-localparam integer LR_SUM_KIND_W = 137;
-localparam integer LR_SUM_LAP_LSB = 137;
-localparam integer LR_SUM_UW_LSB = 137;
-localparam integer LR_SUM_UL_LSB = 163;
-localparam integer LR_SUM_UO_LSB = 189;
-localparam integer LR_SUM_NDL_LSB = 206;
-localparam integer LR_SUM_NBL_LSB = 217;
-localparam integer LR_SUM_CC = 228;
-localparam integer LR_SUM_OV_LSB = 229;
-localparam integer LR_SUM_OVC_LSB = 249;
-localparam integer LR_SUM_ER_LSB = 269;
-localparam integer LR_SUM_LAP_W = 156;
-localparam integer LR_SUMS_W = 293;
+localparam integer LR_SUM_LT3_LSB = 137;
+localparam integer LR_SUM_WM2_LSB = 163;
+localparam integer LR_SUM_WM3_LSB = 181;
+localparam integer LR_SUM_KIND_W = 199;
+localparam integer LR_SUM_LAP_LSB = 199;
+localparam integer LR_SUM_UW_LSB = 199;
+localparam integer LR_SUM_UL_LSB = 225;
+localparam integer LR_SUM_UO_LSB = 251;
+localparam integer LR_SUM_NDL_LSB = 268;
+localparam integer LR_SUM_NBL_LSB = 279;
+localparam integer LR_SUM_CC = 290;
+localparam integer LR_SUM_OV_LSB = 291;
+localparam integer LR_SUM_ER_LSB = 311;
+localparam integer LR_SUM_LAP_W = 136;
+localparam integer LR_SUMS_W = 335;
