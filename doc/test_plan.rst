@@ -469,9 +469,9 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 31 ``model_share_*`` tests run the share tables of the share harness
+The 37 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
-model alone, with the share verdict of the Sharing in rounds document.
+model alone, under share rule 1 unless the row names rule 2, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
 Every saturated allocation whose ideal is 200 words or more must lie within
 0.5% of it, one below 200 words within one word, and the mean signed error
@@ -480,9 +480,9 @@ class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
 the laps below 1% of the class words (except the three tables of a few
-thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
-split reserve and the fractions of the deficits alone exceed 1%, so the
-figure is only printed), requires every lap to end in a static
+thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
+``full_credit``, where the split reserve and the fractions of the deficits
+alone exceed 1%, so the figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -669,6 +669,28 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
        words whose sum exceeds the capacity, DBA cycle 4
      - passes, worst 0.024% over 100 allocations of 200 words or more,
        1.290% unused
+   * - ``model_share_unfit``, ``model_share_unfit_dba4``
+     - share rule 2. 10 fixed, 100 saturated non-assured allocations whose
+       maxima add up to 3,130 words and 100 saturated best-effort ones, at
+       5,513 words and a DBA cycle of one frame, or 4,933 words and four
+     - passes, every allocation within its bound (worst 0.000% and
+       0.168%), best effort 0 of the sharing words beside non-assured
+       allocations below their caps, 16.888% and 19.038% unused
+   * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
+     - share rule 2. 10 fixed, 100 saturated non-assured allocations that
+       reach their maxima and 100 saturated best-effort ones, some of
+       weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
+     - passes, worst 0.136% and 0.375% over 192 and 161 allocations of 200
+       words or more, below 200 words worst 0.079 and 0.732 words, 3.437%
+       unused
+   * - ``model_share_remainder``, ``model_share_remainder_small``
+     - share rule 2. 400 saturated best-effort allocations of weight 255,
+       four to an ONU of profile 3, at 430 words, or in the reduced build
+       64 at 80 words, so the weights exceed 256 times the words of a frame
+     - known issue: every allocation within one word of the equal split
+       (worst 0.000 words, 0 outside), but 30.000% and 60.000% of the class
+       words unused, because every allocation holds the same fraction of a
+       word and the pool takes the fractions off
 
 Top-level tests
 ---------------
@@ -1422,9 +1444,9 @@ was not run on this release.
        sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 31 ``model_share_*`` tests
+     - the 37 ``model_share_*`` tests
      - ``make test``
-     - 12 pass and 19 fail as known issues under the verdict of the
+     - 16 pass and 21 fail as known issues under the verdict of the
        rounds, with the figures of the reference model guide, section
        "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no

@@ -12,6 +12,12 @@ localparam longint MR_RA_MAX = (64'sd1 <<< 22) - 1;
 localparam integer MR_Q_W = 30;
 localparam integer MR_K_ONE = 65536;
 
+// Sharing rule of the rounds. Rule 2 shares a class whose limits fail by weight over all its lap
+// entries, takes the lap's burst overheads off the pool of every round rather than out of the round
+// words, and asks for a longer round while a class with weight gets a zero quantum.
+localparam integer MR_RULE_DEFAULT = 1;
+integer mr_rule = MR_RULE_DEFAULT;
+
 // job input, configuration bank of the job
 integer ma_bank = 0;
 
@@ -48,6 +54,12 @@ longint mr_w_be;
 longint mr_ds;
 longint mr_ct;
 longint mr_lt;
+longint mr_lt_na;
+longint mr_lt_be;
+longint mr_wm_na;
+longint mr_wm_be;
+reg mr_fail_na;
+reg mr_fail_be;
 integer mr_class_words;
 integer mr_ndl;
 integer mr_nbl;
@@ -98,6 +110,7 @@ reg mr_count_cut;
 longint mr_ov;
 integer mr_ov_onu;
 longint mr_ovc;
+longint mr_ov3;
 
 // Port and entry state packed into one vector each, so that a caller that keeps the state of
 // several ports between jobs copies it without naming every field.
@@ -286,6 +299,49 @@ function automatic longint mr_onu_want(input longint want, input longint limited
   mr_onu_want = limited + mr_scale(want - limited);
 endfunction
 
+// Quanta of a round's first job in rule 2, non-assured first. A class whose limits do not fit its
+// pool shares by weight over all its lap entries, limited ones included, and a failed non-assured
+// class leaves best effort nothing.
+task automatic mr_rounds_quanta(input integer src, output longint new_qn, output longint new_qb);
+  longint a2;
+  longint a3;
+  longint n3;
+  begin
+    new_qn = mr_qn[src];
+    new_qb = mr_qb[src];
+
+    // non-assured share of the pool
+    a2 = mr_pool + 256 * mr_lt_be;
+    mr_fail_na = a2 < 0;
+    n3 = 0;
+    if (!mr_fail_na) begin
+      mr_width(a2, 0, (64'sd1 <<< 30) - 1);
+      n3 = a2;
+      if (mr_w_na > 0) begin
+        mr_divide(a2, mr_w_na, MR_Q_W, new_qn);
+        n3 = a2 - mr_w_na * new_qn;
+      end
+    end else begin
+      new_qn = 0;
+      if (mr_w_na + mr_wm_na > 0)
+        mr_divide(mr_lmax(a2 + 256 * mr_lt_na, 0), mr_w_na + mr_wm_na, MR_Q_W, new_qn);
+    end
+
+    // best-effort share of what non-assured leaves
+    a3 = n3 - 256 * mr_lt_be;
+    mr_fail_be = a3 < 0;
+    if (!mr_fail_be && mr_w_be > 0) begin
+      mr_divide(a3, mr_w_be, MR_Q_W, new_qb);
+    end else if (!mr_fail_be) begin
+      if (mr_w_na > 0) new_qb = 0;
+    end else begin
+      new_qb = 0;
+      if (mr_w_be + mr_wm_be > 0)
+        mr_divide(mr_lmax(a3 + 256 * mr_lt_be, 0), mr_w_be + mr_wm_be, MR_Q_W, new_qb);
+    end
+  end
+endtask
+
 // one map job in rounds: passes 2 to 4 and the new port state
 task automatic mr_rounds_job(input integer src);
   integer i;
@@ -334,6 +390,7 @@ task automatic mr_rounds_job(input integer src);
   longint new_qn;
   longint new_qb;
   longint new_ra;
+  longint lc;
   longint s_na;
   longint s_be;
   bit cut;
@@ -391,6 +448,12 @@ task automatic mr_rounds_job(input integer src);
     mr_ds = 0;
     mr_ct = 0;
     mr_lt = 0;
+    mr_lt_na = 0;
+    mr_lt_be = 0;
+    mr_wm_na = 0;
+    mr_wm_be = 0;
+    mr_fail_na = 1'b0;
+    mr_fail_be = 1'b0;
     mr_pm = 0;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r2[src] + j) % MDL_NALLOC;
@@ -437,7 +500,6 @@ task automatic mr_rounds_job(input integer src);
           end else if (256 * ma_dl[i] < crp && ma_dl[i] <= mx * ncycle) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
-            mr_lt = mr_lt + mr_lmin(mr_lmin(lr, period * mx), 32767);
           end else if (256 * mx * period < crp && period > 1 && ma_dl[i] < mx * period && ma_dl[i] < 65535) begin
             kind = MR_CAP;
             mr_lm[i] = 1'b1;
@@ -448,7 +510,6 @@ task automatic mr_rounds_job(input integer src);
           end else if (256 * mx * period < crp) begin
             kind = MR_LAP;
             mr_lm[i] = 1'b1;
-            mr_lt = mr_lt + mr_lmin(mr_lmin(lr, period * mx), 32767);
           end else if (crp > 256 * mx * ncycle || crp >= (64'sd1 <<< 23)) begin
             kind = MR_BIG;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
@@ -457,6 +518,19 @@ task automatic mr_rounds_job(input integer src);
             kind = MR_LAP;
             if (class_code == 2) mr_w_na = mr_w_na + ma_f_weight(i);
             else mr_w_be = mr_w_be + ma_f_weight(i);
+          end
+
+          // limits and limited weight of each class
+          if (kind == MR_LAP && mr_lm[i]) begin
+            lc = mr_lmin(mr_lmin(lr, period * mx), 32767);
+            mr_lt = mr_lt + lc;
+            if (class_code == 2) begin
+              mr_lt_na = mr_lt_na + lc;
+              mr_wm_na = mr_wm_na + ma_f_weight(i);
+            end else begin
+              mr_lt_be = mr_lt_be + lc;
+              mr_wm_be = mr_wm_be + ma_f_weight(i);
+            end
           end
           mr_ds = mr_ds + dz[i];
         end else begin
@@ -478,21 +552,26 @@ task automatic mr_rounds_job(input integer src);
       if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
       else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
       else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - ma_rs, 0);
+      if (mr_rule >= 2 && mr_ontime) mr_r = mr_lmax(mr_r - ma_rs, 0);
       mr_width(mr_r, 0, MR_RA_MAX);
       mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
-      n3 = mr_lmax(mr_pool, 0);
-      mr_width(n3, 0, (64'sd1 <<< 30) - 1);
+      if (mr_rule >= 2) begin
+        mr_rounds_quanta(src, new_qn, new_qb);
+      end else begin
+        n3 = mr_lmax(mr_pool, 0);
+        mr_width(n3, 0, (64'sd1 <<< 30) - 1);
 
-      // A class without weight keeps its quantum only while the pool covers its limits and caps, and
-      // best effort only while non-assured leaves it the pool.
-      if (mr_w_na > 0) begin
-        mr_divide(n3, mr_w_na, MR_Q_W, new_qn);
-        n3 = n3 - mr_w_na * new_qn;
-      end else if (mr_pool < 0) begin
-        new_qn = 0;
+        // A class without weight keeps its quantum only while the pool covers its limits and caps, and
+        // best effort only while non-assured leaves it the pool.
+        if (mr_w_na > 0) begin
+          mr_divide(n3, mr_w_na, MR_Q_W, new_qn);
+          n3 = n3 - mr_w_na * new_qn;
+        end else if (mr_pool < 0) begin
+          new_qn = 0;
+        end
+        if (mr_w_be > 0) mr_divide(n3, mr_w_be, MR_Q_W, new_qb);
+        else if (mr_pool < 0 || mr_w_na > 0) new_qb = 0;
       end
-      if (mr_w_be > 0) mr_divide(n3, mr_w_be, MR_Q_W, new_qb);
-      else if (mr_pool < 0 || mr_w_na > 0) new_qb = 0;
     end
 
     // pass 3, credits, every-frame grants, lap wants and the lap's counts
@@ -520,6 +599,11 @@ task automatic mr_rounds_job(input integer src);
         end
         if (mr_round_start && kind == MR_LAP && !mr_lz[i])
           mr_credit[i] = mr_lm[i] ? 256 * mr_lmin(mr_lmin(mr_lr[i], period * mx), 32767) : ma_f_weight(i) * quantum;
+
+        // a limited entry of a class whose limits failed is credited by weight up to its limit
+        if (mr_round_start && kind == MR_LAP && !mr_lz[i] && mr_lm[i] &&
+            ((class_code == 2) ? mr_fail_na : mr_fail_be))
+          mr_credit[i] = mr_lmin(mr_credit[i], ma_f_weight(i) * quantum);
         if (kind == MR_BIG) mr_credit[i] = (ma_f_weight(i) * quantum) >>> mr_ej;
 
         // a limited capped entry is credited its demand once, over whole words it still held
@@ -590,6 +674,8 @@ task automatic mr_rounds_job(input integer src);
     mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
     mr_width(mr_ul, 0, (64'sd1 <<< 26) - 1);
     mr_width(mr_er, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
+
+    mr_ov3 = mr_ov;
 
     // shortfall fraction
     mr_sup = mr_fl * ma_cl + mr_er - mr_uo;
@@ -689,6 +775,14 @@ task automatic mr_rounds_job(input integer src);
       mr_xf_new = ma_max(mr_xf[src], ef);
       mr_xh_new = ma_max(mr_xh[src], eh);
     end
+
+    // A class with weight but a zero quantum asks for a longer round. Best effort beside non-assured
+    // with weight is left out, because its quantum is zero whenever non-assured takes the pool.
+    if (mr_rule >= 2 && mr_round_start &&
+        ((mr_w_na > 0 && new_qn == 0) || (mr_w_na == 0 && mr_w_be > 0 && new_qb == 0))) begin
+      mr_xf_new = ma_max(mr_xf_new, mr_ej + 1);
+      mr_xh_new = ma_max(mr_xh_new, mr_ej + 1);
+    end
     mr_xf_new = ma_min(mr_xf_new, ec);
     mr_xh_new = ma_min(mr_xh_new, ec);
 
@@ -732,7 +826,8 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // words of the round so far
-    mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h - (mr_cc ? ma_cl : 0);
+    if (mr_rule >= 2) mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
+    else mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h - (mr_cc ? ma_cl : 0);
     new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 

@@ -4,11 +4,19 @@ module lr_model_share_tb;
 `include "lr_defs.vh"
 `include "lr_tb_check.svh"
 
+`ifdef LR_TB_SMALL
+  localparam integer MDL_NALLOC = 64;
+  localparam integer MDL_NONU = 16;
+  localparam integer MDL_NGRANT = 64;
+  localparam integer MDL_NBURST = 32;
+  localparam integer NPORT = 2;
+`else
   localparam integer MDL_NALLOC = 1024;
   localparam integer MDL_NONU = 256;
   localparam integer MDL_NGRANT = 512;
   localparam integer MDL_NBURST = 256;
   localparam integer NPORT = 4;
+`endif
   localparam integer NALLOC = MDL_NALLOC;
   localparam integer NONU = MDL_NONU;
 
@@ -154,6 +162,50 @@ module lr_model_share_tb;
   integer total_unended;
   integer total_rounds;
   integer total_at_bound;
+
+  // table of the full_credit test: index, ONU, profile and fixed rate, or index, ONU, profile, maximum and weight
+  integer full_fixed[0:39] = '{
+      171, 207, 0, 17, 193, 202, 3, 28, 274, 8, 3, 2, 308, 202, 3, 19, 551, 104, 1, 20, 557, 117, 1, 4,
+      646, 1, 1, 29, 651, 95, 3, 13, 686, 176, 3, 30, 1010, 2, 1, 30
+  };
+  integer full_na[0:499] = '{
+      0, 73, 0, 48, 242, 38, 118, 3, 39, 146, 52, 132, 1, 50, 232, 67, 64, 0, 51, 97, 78, 83, 0, 60, 214, 81, 213, 2, 49, 85,
+      87, 186, 3, 18, 48, 95, 96, 0, 6, 73, 106, 185, 1, 27, 27, 126, 230, 0, 24, 74, 140, 133, 1, 11, 165, 161, 28, 2, 37, 129,
+      176, 49, 2, 53, 154, 177, 180, 3, 19, 69, 178, 104, 1, 56, 193, 196, 51, 1, 37, 105, 198, 150, 3, 21, 127, 204, 218, 0, 46, 220,
+      209, 134, 0, 24, 94, 211, 201, 3, 32, 89, 216, 137, 1, 38, 200, 240, 21, 2, 44, 92, 241, 196, 3, 19, 74, 249, 14, 1, 55, 237,
+      263, 57, 0, 23, 97, 267, 161, 1, 23, 147, 268, 42, 1, 7, 207, 269, 236, 2, 32, 142, 270, 171, 1, 8, 79, 286, 12, 3, 11, 142,
+      291, 243, 2, 42, 191, 318, 196, 3, 42, 34, 355, 230, 0, 35, 57, 389, 66, 0, 55, 141, 394, 81, 1, 52, 166, 406, 51, 1, 35, 61,
+      407, 125, 0, 53, 210, 411, 147, 3, 33, 105, 413, 120, 1, 17, 130, 422, 2, 1, 2, 11, 427, 113, 3, 24, 169, 437, 34, 0, 31, 92,
+      442, 89, 3, 31, 118, 462, 166, 3, 1, 243, 472, 120, 1, 9, 18, 474, 128, 3, 1, 212, 485, 52, 0, 35, 142, 497, 182, 0, 60, 77,
+      498, 160, 2, 42, 72, 502, 86, 0, 41, 168, 503, 22, 2, 30, 53, 505, 144, 1, 38, 41, 509, 236, 2, 5, 112, 537, 184, 0, 23, 241,
+      568, 198, 2, 43, 31, 571, 2, 1, 29, 114, 580, 49, 2, 58, 79, 582, 5, 3, 13, 212, 589, 95, 3, 44, 79, 592, 85, 3, 13, 30,
+      628, 16, 0, 36, 11, 644, 116, 0, 36, 140, 661, 176, 3, 51, 175, 665, 126, 1, 13, 164, 670, 224, 2, 28, 118, 711, 85, 3, 50, 64,
+      719, 175, 3, 27, 161, 736, 224, 2, 48, 199, 740, 214, 1, 11, 241, 741, 246, 2, 25, 219, 747, 180, 3, 60, 51, 752, 241, 3, 50, 201,
+      776, 244, 3, 16, 209, 785, 105, 2, 39, 217, 793, 238, 1, 19, 227, 798, 197, 2, 8, 230, 802, 131, 3, 53, 48, 815, 71, 0, 27, 166,
+      820, 20, 3, 17, 79, 827, 9, 2, 17, 71, 830, 212, 0, 56, 79, 845, 70, 2, 19, 164, 849, 47, 1, 9, 134, 852, 84, 1, 45, 77,
+      871, 245, 0, 18, 17, 879, 133, 1, 60, 105, 880, 116, 0, 50, 88, 894, 253, 0, 18, 211, 906, 239, 2, 44, 239, 910, 236, 2, 25, 248,
+      911, 139, 3, 26, 130, 919, 44, 2, 21, 220, 925, 41, 2, 28, 1, 937, 161, 1, 31, 204, 942, 105, 2, 32, 116, 952, 102, 0, 29, 75,
+      988, 67, 0, 57, 255, 1006, 124, 0, 36, 159, 1021, 6, 1, 31, 253, 1022, 155, 3, 12, 148
+  };
+  integer full_be[0:499] = '{
+      14, 24, 2, 50, 251, 15, 233, 2, 19, 124, 20, 102, 0, 31, 78, 22, 66, 0, 6, 235, 25, 222, 2, 32, 104, 27, 176, 3, 46, 98,
+      33, 43, 1, 7, 105, 49, 216, 3, 43, 207, 51, 4, 1, 48, 2, 77, 84, 1, 1, 229, 115, 34, 0, 34, 181, 136, 156, 2, 4, 111,
+      147, 245, 0, 36, 113, 187, 190, 2, 35, 147, 189, 186, 3, 22, 198, 197, 32, 3, 44, 107, 206, 17, 2, 13, 76, 214, 233, 2, 2, 37,
+      232, 45, 3, 20, 179, 260, 136, 2, 28, 94, 273, 83, 0, 50, 163, 292, 3, 1, 45, 101, 310, 179, 0, 32, 153, 315, 179, 0, 40, 89,
+      319, 121, 2, 58, 4, 320, 241, 3, 25, 235, 325, 218, 0, 4, 48, 348, 210, 0, 13, 92, 354, 81, 1, 32, 223, 363, 96, 0, 55, 68,
+      366, 176, 3, 30, 51, 369, 181, 3, 48, 136, 370, 65, 2, 26, 174, 379, 83, 0, 2, 191, 383, 47, 1, 5, 17, 384, 191, 1, 41, 33,
+      400, 144, 1, 59, 104, 415, 243, 2, 30, 64, 420, 77, 1, 51, 177, 426, 246, 2, 37, 196, 430, 150, 3, 1, 249, 435, 83, 0, 7, 40,
+      447, 139, 3, 14, 141, 468, 201, 3, 52, 119, 482, 5, 3, 48, 123, 484, 41, 2, 35, 116, 488, 137, 1, 2, 59, 490, 9, 2, 17, 227,
+      492, 87, 2, 25, 192, 496, 49, 2, 57, 222, 499, 146, 3, 39, 135, 504, 183, 1, 9, 75, 519, 123, 0, 10, 174, 525, 184, 0, 18, 105,
+      546, 71, 0, 25, 220, 565, 178, 2, 48, 211, 577, 212, 0, 26, 85, 590, 1, 1, 34, 114, 595, 232, 3, 33, 80, 611, 131, 3, 4, 235,
+      615, 85, 3, 33, 151, 625, 19, 1, 53, 92, 631, 227, 2, 52, 170, 645, 225, 3, 40, 131, 655, 153, 1, 25, 186, 675, 130, 1, 20, 7,
+      677, 110, 1, 46, 125, 678, 219, 0, 17, 19, 682, 162, 2, 3, 70, 685, 96, 0, 18, 10, 700, 136, 2, 58, 109, 703, 127, 2, 32, 188,
+      716, 220, 0, 41, 110, 735, 85, 3, 36, 61, 748, 185, 1, 44, 6, 770, 137, 1, 8, 102, 774, 205, 1, 21, 250, 781, 149, 3, 11, 65,
+      788, 251, 3, 51, 27, 795, 250, 1, 55, 38, 796, 90, 1, 32, 200, 821, 253, 0, 27, 247, 843, 78, 3, 21, 73, 847, 225, 3, 22, 95,
+      866, 170, 3, 30, 250, 867, 39, 2, 24, 86, 870, 82, 0, 57, 30, 878, 144, 1, 15, 183, 881, 233, 2, 19, 38, 882, 164, 3, 2, 146,
+      913, 220, 0, 57, 132, 928, 239, 2, 54, 70, 964, 39, 2, 43, 116, 967, 107, 2, 4, 166, 984, 108, 2, 30, 16, 985, 219, 0, 54, 168,
+      999, 10, 3, 37, 147, 1008, 58, 2, 33, 233, 1016, 61, 0, 6, 81, 1019, 134, 0, 43, 243
+  };
 
   // draw a number below a bound, as the top-level testbench does
   function automatic integer draw(input integer bound);
@@ -378,6 +430,8 @@ module lr_model_share_tb;
   // build the named table
   task automatic build_table;
     integer i;
+    integer k;
+    integer onu;
     integer p;
     integer weight;
     integer weight_sum;
@@ -598,6 +652,51 @@ module lr_model_share_tb;
         table_pcfg[0][LR_PCFG_CAP_LSB+:16] = (capacity_option > 0) ? capacity_option :
             3000 + draw(maximum_sum - 3000);
         $display("port 0: CAPACITY %0d words, DBA cycle %0d", table_pcfg[0][LR_PCFG_CAP_LSB+:16], dba);
+
+      // Limits that fail: 10 fixed allocations, 100 saturated non-assured allocations whose maxima add up
+      // to 3,130 words and 100 saturated best-effort ones, with weights and maxima that follow the index.
+      end else if (table_name == "unfit") begin
+        direct_demand = 1;
+        small_capacity = 1'b1;
+        set_port(0, (capacity_option > 0) ? capacity_option : 5513, dba, 65535, 255);
+        for (i = 0; i < 10; i = i + 1)
+          write_entry(0, i, ctrl_word(0, 0, 7 * i + 1, (7 * i + 1) % 4, 0, 0, 0), 1 + (11 * i) % 30, 0, 100);
+        for (k = 0; k < 100; k = k + 1) begin
+          onu = (53 * k + 3) % 256;
+          write_entry(0, 10 + k, ctrl_word(2, 0, onu, onu % 4, 0, 1 + (37 * k) % 255, 0), 0, 0, 1 + (29 * k) % 60);
+          set_traffic(0, 10 + k, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          onu = (101 * k + 5) % 256;
+          write_entry(0, 110 + k, ctrl_word(3, 0, onu, onu % 4, 0, 1 + (91 * k) % 255, 0), 0, 0, 1 + (23 * k) % 60);
+          set_traffic(0, 110 + k, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
+
+      // Best effort whose weights add up to more than 256 times the words of a round: every allocation of
+      // the build, at most 400, of weight 255, four to an ONU of profile 3
+      end else if (table_name == "remainder") begin
+        direct_demand = 1;
+        set_port(0, (NALLOC >= 400) ? 430 : 80, 1, 65535, 255);
+        for (i = 0; i < NALLOC && i < 400; i = i + 1) begin
+          write_entry(0, i, ctrl_word(3, 0, i / 4, 3, 0, 255, 0), 0, 0, 38880);
+          set_traffic(0, i, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
+
+      // 10 fixed, 100 saturated non-assured allocations that all reach their maxima and 100 saturated
+      // best-effort ones with a few of small weight
+      end else if (table_name == "full_credit") begin
+        direct_demand = 1;
+        small_capacity = 1'b1;
+        set_port(0, 5924, dba, 65535, 255);
+        for (k = 0; k < 10; k = k + 1)
+          write_entry(0, full_fixed[4*k], ctrl_word(0, 0, full_fixed[4*k+1], full_fixed[4*k+2], 0, 0, 0),
+                      full_fixed[4*k+3], 0, 100);
+        for (k = 0; k < 100; k = k + 1) begin
+          write_entry(0, full_na[5*k], ctrl_word(2, 0, full_na[5*k+1], full_na[5*k+2], 0, full_na[5*k+4], 0),
+                      0, 0, full_na[5*k+3]);
+          set_traffic(0, full_na[5*k], ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          write_entry(0, full_be[5*k], ctrl_word(3, 0, full_be[5*k+1], full_be[5*k+2], 0, full_be[5*k+4], 0),
+                      0, 0, full_be[5*k+3]);
+          set_traffic(0, full_be[5*k], ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+        end
       end else begin
         tb_error($sformatf("unknown table %s", table_name));
       end
@@ -1209,8 +1308,9 @@ module lr_model_share_tb;
     capacity_option = 0;
     void'($value$plusargs("capacity=%d", capacity_option));
     void'($value$plusargs("share_rounds=%d", share_rounds));
+    void'($value$plusargs("share_rule=%d", mr_rule));
     rng = 32'h6A09_E667 ^ seed;
-    mode_name = (share_rounds != 0) ? "rounds" : "phase groups";
+    mode_name = (share_rounds != 0) ? $sformatf("rounds, rule %0d", mr_rule) : "phase groups";
     $display("share harness: table %s, seed %0d, DBA cycle %0d, %s", table_name, seed, dba, mode_name);
 
     build_table;
