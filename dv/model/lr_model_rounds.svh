@@ -15,7 +15,7 @@ localparam integer MR_K_ONE = 65536;
 // Sharing rule of the rounds. Rule 2 shares a class whose limits fail by weight over all its lap
 // entries, takes the lap's burst overheads off the pool of every round rather than out of the round
 // words, and asks for a longer round while a class with weight gets a zero quantum.
-localparam integer MR_RULE_DEFAULT = 1;
+localparam integer MR_RULE_DEFAULT = 2;
 integer mr_rule = MR_RULE_DEFAULT;
 
 // job input, configuration bank of the job
