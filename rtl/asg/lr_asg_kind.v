@@ -123,7 +123,9 @@ module lr_asg_kind (
   assign kind_terms[LR_AK_DZ_LSB+:DEF_W] = dz;
   assign kind_terms[LR_AK_LC_LSB+:WD] = lr_round;
 
-  // sum the pool terms of a round's first job
+  // Sum the pool terms of a round's first job. Only the whole words of the
+  // deficits come off the pool, so the fractions that no lap pays yet are
+  // lent to the round.
   reg [WS_W-1:0] w2_q;
   reg [WS_W-1:0] w3_q;
   reg signed [DS_W-1:0] ds_q;
@@ -157,7 +159,7 @@ module lr_asg_kind (
       wm2_q <= {WS_W{1'b0}};
       wm3_q <= {WS_W{1'b0}};
     end else if (sums_on) begin
-      ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz};
+      ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz[DEF_W-1:8], 8'd0};
       if (by_weight && best) w3_q <= w3_q + weight_ext;
       if (by_weight && !best) w2_q <= w2_q + weight_ext;
       if ((rule == RULE_LIMITED) && best) lt3_q <= lt3_q + {{(LT_W - WD) {1'b0}}, lr_round};
