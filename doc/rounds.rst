@@ -20,6 +20,12 @@ frame outside the lap: those whose maximum rate caps them below their share,
 and those whose round credit would not fit in their DBA-cycle room or would
 take a deficit past half of its bound.
 
+Two share rules are defined. lr_asg follows share rule 1, which the sections
+below give. Share rule 2 (section "Share rule 2") changes how a round forms
+its quanta when a class's limits do not fit, which words a round counts, and
+the period that a class without quantum asks for. It is the rule that the
+engine is to follow, and the reference model runs either.
+
 What the rounds replace
 -----------------------
 
@@ -673,6 +679,89 @@ round on time takes ``RA`` as its ``R``. A discarded map writes no state, so
 a fallback frame adds nothing to ``RA``, which is right because it carried
 no sharing word.
 
+Share rule 2
+------------
+
+Share rule 2 keeps every section above except the four parts below.
+
+Pass 2 sums the limits and the weight of the limited ``LAP`` entries per
+class. In a round's first job, every entry that sets ``LM`` with ``KIND``
+``LAP`` adds:
+
+.. code-block:: text
+
+   LT(c) = LT(c) + LC ; WM(c) = WM(c) + WT
+
+``LT`` remains ``LT(2) + LT(3)``, and ``CAP`` entries are in neither sum.
+
+Pool and quanta. A round on time takes the reserve ``RS`` off its words, as a
+late round does, and the classes divide the pool in turn:
+
+.. code-block:: text
+
+   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS, 0)
+   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS, 0)
+   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
+
+   POOL = 256 x R - DS - 256 x CT - 256 x LT
+   A2   = POOL + 256 x LT(3)
+   F2   = A2 < 0
+   if not F2 and W(2) > 0:  QN = floor(A2 / W(2)) ; N3 = A2 - W(2) x QN
+   else if not F2:          QN = st.QN            ; N3 = A2
+   else:                    QN = floor(max(A2 + 256 x LT(2), 0) / (W(2) + WM(2))) ; N3 = 0
+   A3   = N3 - 256 x LT(3)
+   F3   = A3 < 0
+   if not F3 and W(3) > 0:  QB = floor(A3 / W(3))
+   else if not F3:          QB = 0 if W(2) > 0 else st.QB
+   else:                    QB = floor(max(A3 + 256 x LT(3), 0) / (W(3) + WM(3)))
+
+A quotient whose divisor is zero is 0. ``F2`` and ``F3`` are flags of the
+job. The limits of a class fail (``F2`` or ``F3`` set) when the pool left to
+the class does not cover them. The class then shares by weight over all its
+lap entries, the limited ones included, and in pass 3 a limited ``LAP``
+entry of a failed class is credited ``min(256 x LC, WT x Q)`` instead of
+``256 x LC``. Such a quantum lies at or below the exact water-filling level of
+the class, so the next round's prediction approaches that level from below,
+where a zeroed quantum would share the failed round in lap order up to each
+limit. Non-assured words come first, so a failed non-assured class leaves
+best effort nothing in that round. A class without weight whose limits fit
+keeps its quantum as in rule 1.
+
+Round words. The lap's burst overheads are no part of a frame's sharing
+words:
+
+.. code-block:: text
+
+   SW = CL2 - OV3 - H - (CL4 if CC else 0)
+
+The round words of rule 1 are measured after the overheads of the ONUs that
+the previous round's lap paid. When the new credits reach ONUs that it did
+not pay (best effort, once the non-assured limits fit), their overheads are
+missing from ``R``, the lap does not end and the unpaid credits turn the next
+pool negative. Rule 2 counts the words before the lap's overheads and takes
+one overhead for every ONU that holds an active sharing entry without a
+burst (``RS``) off every round instead.
+
+Period choice. A class with weight whose quantum is zero asks for a longer
+round, in a round's first job after the quanta and before the cap by
+``EC``:
+
+.. code-block:: text
+
+   if (W(2) > 0 and QN == 0) or (W(2) == 0 and W(3) > 0 and QB == 0):
+     XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
+
+A pool below the weight of its class gives a zero quantum whatever the
+division, and only a longer round holds enough words for it. Best effort
+beside a non-assured class with weight is left out, because its quantum is
+zero whenever non-assured takes the whole pool.
+
+Rule 2 adds no state field and no division. ``WM(c)`` has the 18 bits of
+``W(c)``, and ``LT(c)`` the 26 bits of ``LT``. ``A2`` and ``A3`` have the 36
+bits of ``POOL``. The divisor ``W(c) + WM(c)`` fits in 18 bits, because an
+entry is in one of the two sums at most. The limited credit takes a
+comparator per entry, the period ask two zero tests on the quanta.
+
 Discarded maps and fallback frames
 ----------------------------------
 
@@ -729,6 +818,17 @@ words, in the share tables:
 * Idle fractions. The pool takes off the fraction that the deficit of an
   idle, limited or capped entry keeps, although no lap pays it, so about
   half a word per such entry and round is unused.
+* Equal fractions. Allocations of equal weight in a round of a few words
+  each hold the same fraction of a word, and the pool takes every fraction
+  off, so a table whose weights all match leaves up to a word per allocation
+  and round unused. Under rule 2, 400 allocations of weight 255 at 430 words
+  share exactly equally with 30% of the words unused, and 64 at 80 words in
+  the reduced build with 60% unused.
+* The reserve of rule 2. ``RS`` holds an overhead for every ONU with an
+  active sharing entry, also when its class receives no word in the round
+  (best effort beside non-assured allocations below their caps). Those
+  words stay unused, 17% to 19% of the class words in the share table whose
+  non-assured maxima add up to 3,130 words at 4,933 to 5,513 words.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
