@@ -22,8 +22,9 @@ take a deficit past half of its bound.
 
 Two share rules are defined. lr_asg follows share rule 1, which the sections
 below give. Share rule 2 (section "Share rule 2") changes how a round forms
-its quanta when a class's limits do not fit, which words a round counts, and
-the period that a class without quantum asks for. It is the rule that the
+its quanta when a class's limits do not fit, which words a round counts and
+which deficit words its pool takes off, and the period that a class without
+quantum asks for. It is the rule that the
 engine is to follow, and the reference model runs either.
 
 What the rounds replace
@@ -682,17 +683,25 @@ no sharing word.
 Share rule 2
 ------------
 
-Share rule 2 keeps every section above except the four parts below.
+Share rule 2 keeps every section above except the parts below.
 
 Pass 2 sums the limits and the weight of the limited ``LAP`` entries per
-class. In a round's first job, every entry that sets ``LM`` with ``KIND``
-``LAP`` adds:
+class, and only the whole words of the deficits. In a round's first job,
+every entry that sets ``LM`` with ``KIND`` ``LAP`` adds:
 
 .. code-block:: text
 
    LT(c) = LT(c) + LC ; WM(c) = WM(c) + WT
 
+and every sharing entry adds ``DZ - frac(DZ)`` to ``DS`` instead of ``DZ``.
 ``LT`` remains ``LT(2) + LT(3)``, and ``CAP`` entries are in neither sum.
+The pool of rule 1 takes the fraction of every deficit off, although no lap
+pays a fraction, so a round pays ``R`` less the fractions of its saturated
+entries, about half a word each, and leaves those words unused. When the
+weights are equal the fractions are equal too and no entry reaches a whole
+word. Rule 2 lends the fractions, so the credits of a round add up to ``R``
+and the fractions, and whole-word grants pay them as each fraction crosses a
+word.
 
 Pool and quanta. A round on time takes the reserve ``RS`` off its words, as a
 late round does, and the classes divide the pool in turn:
@@ -756,7 +765,8 @@ division, and only a longer round holds enough words for it. Best effort
 beside a non-assured class with weight is left out, because its quantum is
 zero whenever non-assured takes the whole pool.
 
-Rule 2 adds no state field and no division. ``WM(c)`` has the 18 bits of
+Rule 2 adds no state field and no division, and ``DS`` drops the low 8 bits
+of each term. ``WM(c)`` has the 18 bits of
 ``W(c)``, and ``LT(c)`` the 26 bits of ``LT``. ``A2`` and ``A3`` have the 36
 bits of ``POOL``. The divisor ``W(c) + WM(c)`` fits in 18 bits, because an
 entry is in one of the two sums at most. The limited credit takes a
@@ -815,20 +825,26 @@ words, in the share tables:
   round with more words than its predecessor leaves the difference unused,
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
-* Idle fractions. The pool takes off the fraction that the deficit of an
-  idle, limited or capped entry keeps, although no lap pays it, so about
-  half a word per such entry and round is unused.
-* Equal fractions. Allocations of equal weight in a round of a few words
-  each hold the same fraction of a word, and the pool takes every fraction
-  off, so a table whose weights all match leaves up to a word per allocation
-  and round unused. Under rule 2, 400 allocations of weight 255 at 430 words
-  share exactly equally with 30% of the words unused, and 64 at 80 words in
-  the reduced build with 60% unused.
+* Idle fractions. Under rule 1 the pool takes off the fraction that the
+  deficit of an idle, limited or capped entry keeps, although no lap pays
+  it, so about half a word per such entry and round is unused.
+* Dropped remainders. The remainder of each division is dropped, up to
+  ``W(c) / 256`` words per round. Under rule 2, 400 allocations of weight
+  255 at 430 words share exactly equally at ``P`` = 4 with 30% of the words
+  unused, and 64 at 80 words in the reduced build with 38.75% unused. A carry
+  of the remainder into the next round leaves 6.5% unused there, but puts
+  allocations below 200 words out of their bound in eight other share
+  tables, so neither rule carries it.
+* A period of 8 frames with maxima of 200 words. The share table of 1,024
+  best-effort allocations with a 200-word maximum at a DBA cycle of one frame
+  holds ``P`` at 4 under rule 1 and rises to 8 under rule 2. At 8 most of its
+  entries are ``BIG`` or ``CAP``, the every-frame grants take the descriptors
+  and about 1,020 allocations miss their share.
 * The reserve of rule 2. ``RS`` holds an overhead for every ONU with an
   active sharing entry, also when its class receives no word in the round
   (best effort beside non-assured allocations below their caps). Those
-  words stay unused, 17% to 19% of the class words in the share table whose
-  non-assured maxima add up to 3,130 words at 4,933 to 5,513 words.
+  words stay unused, 15.9% and 18.0% of the class words in the share tables
+  whose non-assured maxima add up to 3,130 words at 5,513 and 4,933 words.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and

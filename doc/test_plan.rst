@@ -673,24 +673,23 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
      - share rule 2. 10 fixed, 100 saturated non-assured allocations whose
        maxima add up to 3,130 words and 100 saturated best-effort ones, at
        5,513 words and a DBA cycle of one frame, or 4,933 words and four
-     - passes, every allocation within its bound (worst 0.000% and
-       0.168%), best effort 0 of the sharing words beside non-assured
-       allocations below their caps, 16.888% and 19.038% unused
+     - passes, every allocation within its bound (worst 0.081% and
+       0.000%), best effort 0 of the sharing words beside non-assured
+       allocations below their caps, 15.882% and 17.961% unused
    * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - share rule 2. 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of
        weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
-     - passes, worst 0.136% and 0.375% over 192 and 161 allocations of 200
-       words or more, below 200 words worst 0.079 and 0.732 words, 3.437%
+     - passes, worst 0.000% and 0.285% over 193 and 169 allocations of 200
+       words or more, below 200 words worst 0.000 and 0.754 words, 1.833%
        unused
    * - ``model_share_remainder``, ``model_share_remainder_small``
      - share rule 2. 400 saturated best-effort allocations of weight 255,
        four to an ONU of profile 3, at 430 words, or in the reduced build
        64 at 80 words, so the weights exceed 256 times the words of a frame
      - known issue: every allocation within one word of the equal split
-       (worst 0.000 words, 0 outside), but 30.000% and 60.000% of the class
-       words unused, because every allocation holds the same fraction of a
-       word and the pool takes the fractions off
+       (worst 0.000 words, 0 outside), but 30.000% and 38.750% of the class
+       words unused, because the remainder of each division is dropped
 
 Top-level tests
 ---------------

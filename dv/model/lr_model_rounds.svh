@@ -14,7 +14,8 @@ localparam integer MR_K_ONE = 65536;
 
 // Sharing rule of the rounds. Rule 2 shares a class whose limits fail by weight over all its lap
 // entries, takes the lap's burst overheads off the pool of every round rather than out of the round
-// words, and asks for a longer round while a class with weight gets a zero quantum.
+// words, takes only the whole words of the deficits off the pool, and asks for a longer round while
+// a class with weight gets a zero quantum.
 localparam integer MR_RULE_DEFAULT = 1;
 integer mr_rule = MR_RULE_DEFAULT;
 
@@ -532,7 +533,8 @@ task automatic mr_rounds_job(input integer src);
               mr_wm_be = mr_wm_be + ma_f_weight(i);
             end
           end
-          mr_ds = mr_ds + dz[i];
+          // rule 2 takes whole words off the pool and lends the fractions that no lap pays yet
+          mr_ds = mr_ds + ((mr_rule >= 2) ? dz[i] - mr_frac(dz[i]) : dz[i]);
         end else begin
           kind = mr_kind[src*MDL_NALLOC+i];
         end
