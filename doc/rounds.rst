@@ -766,8 +766,8 @@ beside a non-assured class with weight is left out, because its quantum is
 zero whenever non-assured takes the whole pool.
 
 Rule 2 adds no state field and no division, and ``DS`` drops the low 8 bits
-of each term. ``WM(c)`` has the 18 bits of
-``W(c)``, and ``LT(c)`` the 26 bits of ``LT``. ``A2`` and ``A3`` have the 36
+of each term. ``WM(c)`` has the 18 bits of ``W(c)``, and ``LT(c)`` the 26
+bits of ``LT``. ``A2`` and ``A3`` have the 36
 bits of ``POOL``. The divisor ``W(c) + WM(c)`` fits in 18 bits, because an
 entry is in one of the two sums at most. The limited credit takes a
 comparator per entry, the period ask two zero tests on the quanta.
