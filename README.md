@@ -130,7 +130,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); `top_share_starve`, `top_share_stale_quantum` and `top_share_capped_dba4` and their reduced-build twins hold every allocation of 200 words or more within its bound (worst 0.309%) but miss by unused class words (up to 8.913%), an allocation below 200 words (7.751 words off), the mean signed error or the 2P service of reports; block and model equal on every map; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 1, which `lr_asg` implements: 12 of 31 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%). Share rule 2, on the model only: 21 of 37 pass, among them the tables whose limits fail and the best-effort table paid its whole credit; `max_above` puts 1,020 allocations outside and the equal-weight `remainder` tables leave 30.000% and 38.750% unused; known issues | `make test TESTS='model_share_*'` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 1, which `lr_asg` implements: 12 of 31 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%). Share rule 2, on the model only: 21 of 37 pass, among them the tables whose limits fail and the best-effort table paid its whole credit; `max_above` puts 1,020 allocations outside, `ranging` misses the mean signed error (0.347 words), and the equal-weight `remainder` tables leave 30.000% and 38.750% unused; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -232,8 +232,9 @@ moved to its new line, the coverage report of the same data meets every target (
   outside under rule 1, none under rule 2) and the best-effort table paid its whole credit, and
   it gives 400 allocations of weight 255 at 430 words an exact equal split where rule 1 grants
   no word, but leaves 30.000% of those words unused (38.750% in the reduced build), 15.9% and
-  18.0% in the limits-fail tables, and puts 1,020 allocations of `model_share_max_above` outside
-  (its period rises from 4 to 8 frames). The figures are in the reference model guide, section
+  18.0% in the limits-fail tables, puts 1,020 allocations of `model_share_max_above` outside
+  (its period rises from 4 to 8 frames) and fails `model_share_ranging` by the mean signed error
+  below 200 words (0.347 words). The figures are in the reference model guide, section
   "Share harness".
 - Rounds on the model: the 31 rule-1 `model_share_*` tests run the share tables on the rounds mode of the
   reference model alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed,
