@@ -834,32 +834,36 @@ module lr_asg_tb;
       tb_check(dut_def(0, 3) == 128, "basic: deficit of entry 3 after job 1");
       tb_check(dut_acc(0, 3) == 592, "basic: excess words of entry 3 after job 1");
 
-      // job 2 is on time with R = 795, its map is discarded
+      // Job 2 is on time. Job 1 measured 800 words without the lap's overhead,
+      // and the 10 reserved words come off again, so R is 790. The pool takes
+      // no fraction off, and the two half words of job 1 become whole words.
+      // Its map is discarded.
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 219, 0);
-      hand_add(0, 0, 3, 596, 0);
+      hand_add(0, 0, 2, 218, 0);
+      hand_add(0, 0, 3, 593, 0);
       model_job(0, LR_JOB_MAP, 0, 2, 2);
       run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
       check_model("basic job 2");
       check_hand("basic job 2");
       cutoff(0, 0, 1);
 
-      // job 3 starts from the state of job 1 and is late, because frame 2 is lost
+      // Job 3 starts from the state of job 1 and is late, because frame 2 is
+      // lost. R is 790 as in job 1, with the same half words carried.
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 218, 0);
+      hand_add(0, 0, 3, 593, 0);
+      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
+
+      // job 4 continues from job 3 on time, with R = 790 and no fraction left
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
       hand_add(0, 0, 2, 217, 0);
       hand_add(0, 0, 3, 592, 0);
-      used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
-
-      // job 4 continues from job 3 on time
-      hand_clear;
-      hand_add(0, 0, 0, 100, 0);
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 219, 0);
-      hand_add(0, 0, 3, 595, 0);
       used_job(0, 0, 4, 4, 1, "basic job 4");
       $display("basic: full-table job took %0d cycles", job_cycles);
     end
