@@ -101,7 +101,8 @@ Unit tests
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%
-     - passes
+     - known issue: the block and the model agree on every record, but the
+       largest error is 3.183%
    * - ``asg_share_mixed_vl``
      - random weights from 1 to 255 with a third idle and a third
        rate-limited, every saturated allocation within 0.5% of its exact
@@ -109,16 +110,13 @@ Unit tests
      - passes, worst 0.490%
    * - ``asg_share_random_vl``
      - the same with every allocation saturated
-     - known issue: 9 of 1,024 saturated allocations lie outside 0.5%, by
-       at most 5.58 words (worst 1.825%), none of them with an ideal of 200
-       words or more (worst there 0.346%)
+     - passes, every saturated allocation within its bound (worst 0.384%)
    * - ``asg_remainder_vl``
      - 400 allocations of weight 255 sharing 390 words, the words of every
        frame against the rounding bound over 40 frames
-     - known issue: the round's pool (99,840 in 1/256 word) is below the
-       weight sum (102,000), so the quantum is 0 and no frame grants a
-       word. The dropped remainder never returns, because the next round
-       has the same words
+     - known issue: the class now receives 7,590 words over the 40 frames,
+       18 or 19 words for every allocation, but most frames grant no word
+       and about half of the words stay unused
    * - ``asg_lap_cut_vl``
      - fixed grants leave 0 to 4 descriptors for an ONU with two
        non-assured and two best-effort allocations, so the scan cuts it at
@@ -147,7 +145,8 @@ Unit tests
        checker's bound assertion on. Run on a copy of the RTL whose bound
        is lowered to 2^23 - 1 (a deliberate test bug, never in the
        product), the assertion fires 9.4 us into the test
-     - passes
+     - known issue: the starved deficit now peaks at 282,063, below the
+       2^22 that the test asks for, so the bound is not approached
    * - ``asg_want_forward_vl``
      - four allocations per ONU at consecutive indexes add to one want row
        in consecutive cycles of pass 3, the lap wants and descriptors
