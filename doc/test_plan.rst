@@ -80,7 +80,9 @@ Unit tests
        the frame less the split reserve, a starved deficit that stays below
        its bound, polls, aborts in passes 1 to 3, the fallback build and
        disabled ONUs. It prints the cycles of a full-table job
-     - passes
+     - known issue: every record agrees with the model and the hand
+       results, but the starved deficit peaks at 282,063, below the 2^22
+       that the saturate case asks for
    * - ``asg_random_vl``, ``asg_random_iv``
      - random jobs on random tables, with fallback builds on the other bank
        and aborted map jobs, every grant record against the model. Half of
