@@ -129,8 +129,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); `top_share_starve`, `top_share_stale_quantum` and `top_share_capped_dba4` and their reduced-build twins hold every allocation of 200 words or more within its bound (worst 0.309%) but miss by unused class words (up to 8.913%), an allocation below 200 words (7.751 words off), the mean signed error or the 2P service of reports; block and model equal on every map; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 1, which `lr_asg` implements: 12 of 31 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%). Share rule 2, on the model only: 21 of 37 pass, among them the tables whose limits fail and the best-effort table paid its whole credit; `max_above` puts 1,020 allocations outside, `ranging` misses the mean signed error (0.347 words), and the equal-weight `remainder` tables leave 30.000% and 38.750% unused; known issues | `make test TESTS='model_share_*'` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.193%, `top_share_mixed_dba4` 0.216%, `_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); under share rule 2 `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass, and `top_share_stale_quantum`, `top_share_stale_quantum_small` and `top_share_capped_dba4_small` miss by unused class words (up to 6.461%) or an allocation below 200 words (8.029 words off); block and model equal on every map; the other figures of this row are of share rule 1; known issues | `make test` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 1 (`+share_rule=1`): 12 of 31 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%). Share rule 2, the model's default and the rule of `lr_asg`: 21 of 37 pass, among them the tables whose limits fail and the best-effort table paid its whole credit; `max_above` puts 1,020 allocations outside, `ranging` misses the mean signed error (0.347 words), and the equal-weight `remainder` tables leave 30.000% and 38.750% unused; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -159,24 +159,22 @@ moved to its new line, the coverage report of the same data meets every target (
 
 ## Known issues
 
-- Sharing in rounds now tests the half-bound deficit first, drops a failed quantum and holds a
-  limited lap credit to the maximum of its round; the reference model and `lr_asg` follow these
-  rules, and `bash .ci/run` passed on that RTL in 1,790 s from a clean clone. The older top-level
-  share tables give the same figures as under the previous rules (results table). The tests of a
-  starved best-effort allocation, a stale quantum and binding maxima at a four-frame DBA cycle,
-  block and model equal on every map, now hold every allocation of 200 words or more within its
-  bound and keep every deficit below its bound, but stay known: `top_share_stale_quantum` and
-  `top_share_capped_dba4` leave 4.224% and 1.690% of the class words unused (1% allowed), and
-  their reduced-build twins 8.913% and 4.103%; `top_share_stale_quantum` misses the mean signed
-  error of its 4 allocations below 200 words (0.286 words) and `top_share_stale_quantum_small`
-  puts one such allocation 7.751 words off; in `top_share_starve` and `top_share_starve_small`
-  allocation 2 is paid (41,263 words in frames 8 to 40) but 10 of its 32 reports get no grant
-  within 2P maps. A dropped quantum returns its words only in the next round, which is the likely
-  source of the unused words; this was not traced further.
-- `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.165%
-  and 0.081%) but miss the mean signed error of the allocations below 200 words (+0.384 and
-  +0.616 words against 0.1). `asg_remainder_vl` still grants no word when the pool is below the
-  weight sum.
+- `lr_asg` follows share rule 2 of the Sharing in rounds document, and the reference model takes
+  it as its default, so the unit and top-level tests compare block and model under it. Block and
+  model agree on every map of `top_share_starve`, `top_share_stale_quantum`,
+  `top_share_capped_dba4`, their reduced-build twins, `top_fair_share` and `top_share_mixed_dba4`.
+  `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_fair_share` and
+  `top_share_mixed_dba4` pass. `top_share_stale_quantum` holds every allocation within its bound
+  but leaves 2.727% of the class words unused (1% allowed), `top_share_capped_dba4_small` leaves
+  3.056% unused, and `top_share_stale_quantum_small` puts allocation 0 (weight 1) 8.029 words
+  below its ideal and leaves 6.461% unused. The other top-level share tables were not run on this
+  RTL, and their figures in the results table are those of share rule 1.
+- `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
+  and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
+  -0.253 words against 0.1). Under share rule 2, block and model in agreement, `asg_share_vl`
+  puts an allocation 3.183% from its share, and the saturate case of `asg_bound_vl`,
+  `asg_directed_vl` and `asg_directed_iv` no longer drives the starved deficit to 2^22 (it peaks
+  at 282,063), so the deficit bound is not approached there.
 - Timing with the new constraints (one budget per unit connection that adds up to the period,
   85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive and a 2.04 fF
   load): `make synth` fails with a flat worst setup slack of -45.1 ps (lr_evq interrupt flop of
@@ -227,7 +225,7 @@ moved to its new line, the coverage report of the same data meets every target (
 - Share rule 2 of the Sharing in rounds document (failed limits shared by weight, round words
   without the lap's overheads and the reserve taken off every round, whole deficit words off the
   pool, a longer round for a class with weight and a zero quantum) is in the reference model
-  behind `+share_rule=2` and not yet in `lr_asg`, so the top-level tests compare under rule 1.
+  behind `+share_rule=2`, which is now its default and the rule of `lr_asg`.
   On the model it mends the share tables whose non-assured limits fail (98 and 36 allocations
   outside under rule 1, none under rule 2) and the best-effort table paid its whole credit, and
   it gives 400 allocations of weight 255 at 430 words an exact equal split where rule 1 grants
@@ -251,10 +249,9 @@ moved to its new line, the coverage report of the same data meets every target (
   `heavy_poll8` leaves 99.982% of its class words unused, `period_swing` 3.818% and
   `assured_on_off` 1.642%, and `on_off` serves 21 reports later than 2P. The figures are in the
   reference model guide, section "Share harness".
-- `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words, the pool of a round
-  (99,840 in 1/256 word) is below the weight sum (102,000), so the quantum is 0 and no frame grants
-  a word. The Sharing in rounds document drops the remainder of the division because its words
-  return in the next round, but the next round has the same words and drops them again.
+- `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
+  the class receives 7,590 words over 40 frames, 18 or 19 words for every allocation, but most
+  frames grant no word, so about half of the words stay unused.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
