@@ -80,7 +80,9 @@ Unit tests
        the frame less the split reserve, a starved deficit that stays below
        its bound, polls, aborts in passes 1 to 3, the fallback build and
        disabled ONUs. It prints the cycles of a full-table job
-     - passes
+     - known issue: every record agrees with the model and the hand
+       results, but the starved deficit peaks at 282,063, below the 2^22
+       that the saturate case asks for
    * - ``asg_random_vl``, ``asg_random_iv``
      - random jobs on random tables, with fallback builds on the other bank
        and aborted map jobs, every grant record against the model. Half of
@@ -101,7 +103,8 @@ Unit tests
    * - ``asg_share_vl``
      - 1,024 saturated best-effort allocations of weights 10 and 1 over 64
        frames with the grant limit binding, every share within 0.5%
-     - passes
+     - known issue: the block and the model agree on every record, but the
+       largest error is 3.183%
    * - ``asg_share_mixed_vl``
      - random weights from 1 to 255 with a third idle and a third
        rate-limited, every saturated allocation within 0.5% of its exact
@@ -109,16 +112,13 @@ Unit tests
      - passes, worst 0.490%
    * - ``asg_share_random_vl``
      - the same with every allocation saturated
-     - known issue: 9 of 1,024 saturated allocations lie outside 0.5%, by
-       at most 5.58 words (worst 1.825%), none of them with an ideal of 200
-       words or more (worst there 0.346%)
+     - passes, every saturated allocation within its bound (worst 0.384%)
    * - ``asg_remainder_vl``
      - 400 allocations of weight 255 sharing 390 words, the words of every
        frame against the rounding bound over 40 frames
-     - known issue: the round's pool (99,840 in 1/256 word) is below the
-       weight sum (102,000), so the quantum is 0 and no frame grants a
-       word. The dropped remainder never returns, because the next round
-       has the same words
+     - known issue: the class now receives 7,590 words over the 40 frames,
+       18 or 19 words for every allocation, but most frames grant no word
+       and about half of the words stay unused
    * - ``asg_lap_cut_vl``
      - fixed grants leave 0 to 4 descriptors for an ONU with two
        non-assured and two best-effort allocations, so the scan cuts it at
@@ -147,7 +147,8 @@ Unit tests
        checker's bound assertion on. Run on a copy of the RTL whose bound
        is lowered to 2^23 - 1 (a deliberate test bug, never in the
        product), the assertion fires 9.4 us into the test
-     - passes
+     - known issue: the starved deficit now peaks at 282,063, below the
+       2^22 that the test asks for, so the bound is not approached
    * - ``asg_want_forward_vl``
      - four allocations per ONU at consecutive indexes add to one want row
        in consecutive cycles of pass 3, the lap wants and descriptors
@@ -469,9 +470,9 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 31 ``model_share_*`` tests run the share tables of the share harness
+The 37 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
-model alone, with the share verdict of the Sharing in rounds document.
+model alone, under share rule 1 unless the row names rule 2, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
 Every saturated allocation whose ideal is 200 words or more must lie within
 0.5% of it, one below 200 words within one word, and the mean signed error
@@ -480,9 +481,9 @@ class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
 the laps below 1% of the class words (except the three tables of a few
-thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
-split reserve and the fractions of the deficits alone exceed 1%, so the
-figure is only printed), requires every lap to end in a static
+thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
+``full_credit``, where the split reserve and the fractions of the deficits
+alone exceed 1%, so the figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -669,6 +670,27 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
        words whose sum exceeds the capacity, DBA cycle 4
      - passes, worst 0.024% over 100 allocations of 200 words or more,
        1.290% unused
+   * - ``model_share_unfit``, ``model_share_unfit_dba4``
+     - share rule 2. 10 fixed, 100 saturated non-assured allocations whose
+       maxima add up to 3,130 words and 100 saturated best-effort ones, at
+       5,513 words and a DBA cycle of one frame, or 4,933 words and four
+     - passes, every allocation within its bound (worst 0.081% and
+       0.000%), best effort 0 of the sharing words beside non-assured
+       allocations below their caps, 15.882% and 17.961% unused
+   * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
+     - share rule 2. 10 fixed, 100 saturated non-assured allocations that
+       reach their maxima and 100 saturated best-effort ones, some of
+       weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
+     - passes, worst 0.000% and 0.285% over 193 and 169 allocations of 200
+       words or more, below 200 words worst 0.000 and 0.754 words, 1.833%
+       unused
+   * - ``model_share_remainder``, ``model_share_remainder_small``
+     - share rule 2. 400 saturated best-effort allocations of weight 255,
+       four to an ONU of profile 3, at 430 words, or in the reduced build
+       64 at 80 words, so the weights exceed 256 times the words of a frame
+     - known issue: every allocation within one word of the equal split
+       (worst 0.000 words, 0 outside), but 30.000% and 38.750% of the class
+       words unused, because the remainder of each division is dropped
 
 Top-level tests
 ---------------
@@ -1451,9 +1473,9 @@ was not run on this release.
        sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 31 ``model_share_*`` tests
+     - the 37 ``model_share_*`` tests
      - ``make test``
-     - 12 pass and 19 fail as known issues under the verdict of the
+     - 16 pass and 21 fail as known issues under the verdict of the
        rounds, with the figures of the reference model guide, section
        "Share harness"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
