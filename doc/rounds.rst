@@ -20,13 +20,6 @@ frame outside the lap: those whose maximum rate caps them below their share,
 and those whose round credit would not fit in their DBA-cycle room or would
 take a deficit past half of its bound.
 
-Two share rules are defined. lr_asg follows share rule 1, which the sections
-below give. Share rule 2 (section "Share rule 2") changes how a round forms
-its quanta when a class's limits do not fit, which words a round counts and
-which deficit words its pool takes off, and the period that a class without
-quantum asks for. It is the rule that the
-engine is to follow, and the reference model runs either.
-
 What the rounds replace
 -----------------------
 
@@ -248,6 +241,8 @@ job:
 
    if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
    else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
+   if RSTART and ((W(2) > 0 and QN == 0) or (W(2) == 0 and W(3) > 0 and QB == 0)):
+     XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
    XF = min(XF, EC) ; XH = min(XH, EC)
 
 The one descriptor and one burst taken off ``GR`` and ``BR`` are the split of
@@ -263,6 +258,12 @@ across round starts until ``P`` has risen to it one step at a time. ``XH``
 keeps the largest ask of the round at which half of the room would do, so
 ``P`` falls only when every frame of the round would still fit in half of
 its descriptors and bursts.
+
+A class with weight whose new quantum is zero asks for a longer round. A pool
+below the weight of its class gives a zero quantum whatever the division,
+and only a longer round holds enough words for it. Best effort beside a
+non-assured class with weight is left out, because its quantum is zero
+whenever non-assured takes the whole pool.
 
 ``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
 sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
@@ -304,18 +305,18 @@ class 3, that is the quantum of the previous round:
    else if DZ >= 2^23:
      KIND = LAP ; LZ = 1
    else if 256 x DL2 < CRP and DL2 <= RM:
-     KIND = LAP ; LM = 1 ; LT = LT + LC
+     KIND = LAP ; LM = 1 ; LT(c) = LT(c) + LC ; WM(c) = WM(c) + WT
    else if 256 x MX x P < CRP and P > 1 and DL2 < min(P x MX, 65535):
      KIND = CAP ; LM = 1 ; CT = CT + DL2
    else if 256 x MX x P < CRP and P > 1:
      KIND = CAP ; CT = CT + P x min(MX, LR)
    else if 256 x MX x P < CRP:
-     KIND = LAP ; LM = 1 ; LT = LT + LC
+     KIND = LAP ; LM = 1 ; LT(c) = LT(c) + LC ; WM(c) = WM(c) + WT
    else if CRP > 256 x RM or CRP >= 2^23:
      KIND = BIG ; W(c) = W(c) + WT
    else:
      KIND = LAP ; W(c) = W(c) + WT
-   DS = DS + DZ
+   DS = DS + DZ - frac(DZ)
 
 ``LR`` is the entry's demand within the room of a whole DBA cycle. The
 classification uses it rather than ``L``, because ``L`` also holds the room
@@ -363,9 +364,16 @@ frame. A capped entry reserved at its excess rate whose backlog drains inside
 the round would take less and leave the rest of its reservation unused, and
 one reserved at its backlog and granted its excess rate would take the words
 that arrive inside the round as well and shorten the lap of every round.
-``LT``
-is the credits of the limited entries and ``DS`` every word that the deficits
-of the sharing entries hold, fractions and debts included. After reset
+``LT(c)``
+is the credits of the limited ``LAP`` entries of class ``c`` and ``WM(c)``
+their weight, ``LT`` is ``LT(2) + LT(3)``, and ``CAP`` entries are in neither
+sum. ``DS`` is the whole words that the deficits of the sharing entries hold,
+debts included. The fractions are lent to the round: no lap pays a fraction,
+so a pool that took them off would leave about half a word per saturated
+entry unused in every round, and with equal weights the fractions would be
+equal and no entry would reach a whole word. With the fractions lent, the
+credits of a round add up to ``R`` and the fractions, and whole-word grants
+pay them as each fraction crosses a word. After reset
 ``st.QN`` and ``st.QB`` are zero, so the first round credits every active entry
 by weight.
 
@@ -381,26 +389,34 @@ before pass 3. ``R`` is the sharing words of the previous round:
 
 .. code-block:: text
 
-   if ONTIME and EJ >= st.E: R = st.RA x 2^(EJ - st.E)
-   else if ONTIME:           R = floor(st.RA / 2^(st.E - EJ))
+   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS, 0)
+   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS, 0)
    else:                     R = max(FL x max(CL - H, 0) - RS, 0)
 
    POOL = 256 x R - DS - 256 x CT - 256 x LT
-   N2   = max(POOL, 0)
-   if W(2) > 0:                    QN = floor(N2 / W(2)) ; N3 = N2 - W(2) x QN
-   else if POOL < 0:               QN = 0                ; N3 = 0
-   else:                           QN = st.QN            ; N3 = N2
-   if W(3) > 0:                    QB = floor(N3 / W(3))
-   else if POOL < 0 or W(2) > 0:   QB = 0
-   else:                           QB = st.QB
+   A2   = POOL + 256 x LT(3)
+   F2   = A2 < 0
+   if not F2 and W(2) > 0:  QN = floor(A2 / W(2)) ; N3 = A2 - W(2) x QN
+   else if not F2:          QN = st.QN            ; N3 = A2
+   else:                    QN = floor(max(A2 + 256 x LT(2), 0) / (W(2) + WM(2))) ; N3 = 0
+   A3   = N3 - 256 x LT(3)
+   F3   = A3 < 0
+   if not F3 and W(3) > 0:  QB = floor(A3 / W(3))
+   else if not F3:          QB = 0 if W(2) > 0 else st.QB
+   else:                    QB = floor(max(A3 + 256 x LT(3), 0) / (W(3) + WM(3)))
 
 ``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
 its predecessor measured (section "Round words"), scaled by the new ``P``
 over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
 from its own first frame: the frame's words less the split reserve, times
-the frames left, less one overhead for every ONU whose sharing allocations
-have no burst yet.
+the frames left. Every round then takes off one overhead for every ONU that
+holds an active sharing entry without a burst after pass 2 (``RS``). The
+measured words do not hold the overheads of the lap's bursts (section "Round
+words"), because a round whose new credits reach ONUs that the previous lap
+did not pay (best effort, once the non-assured limits fit) would otherwise
+find their overheads missing from ``R``, leave its lap unended and turn the
+next pool negative with the unpaid credits.
 
 The quiet windows of a round take no word of ``CL``, because a window and
 its reserve lie in the frame space that CAPACITY leaves free (Quiet windows,
@@ -408,24 +424,32 @@ section "Window check"). The pool therefore has no window term. The
 windows take their descriptors and bursts from the lap of the round's first
 frame.
 
-``QN`` and ``QB`` are quotients of the iterative divider, one bit per cycle.
-``N2`` is below 2^30 because ``R`` is below 2^22, so both quanta fit in 30
-bits and ``WT x Q`` is exact in the deficit's unit. The remainder of each
-division is dropped: its words are not granted in this round and return in
-the next ``R``. Best effort shares what the non-assured credits leave, which
-is the whole pool when no non-assured entry shares by weight and otherwise
-the non-assured remainder.
+``QN`` and ``QB`` are quotients of the iterative divider, one bit per cycle,
+and a quotient whose divisor is zero is 0. The divisor ``W(c) + WM(c)`` fits
+in the 18 bits of ``W(c)``, because an entry is in one of the two sums at
+most. The dividends are below 2^30
+because ``R`` is below 2^22, so both quanta fit in 30 bits and ``WT x Q`` is
+exact in the deficit's unit. The remainder of each division is dropped: its
+words are not granted in this round and return in the next ``R``. The
+classes divide the pool in turn, non-assured first. Best effort shares what
+the non-assured credits leave, which is the whole pool less the non-assured
+limits when no non-assured entry shares by weight and otherwise the
+non-assured remainder.
 
-A class with no weight has every active entry predicted limited or capped.
-It keeps its quantum while that prediction holds, that is while the pool
-covers every limit and cap (``POOL`` not negative) and, for best effort,
-while no non-assured entry shares by weight, so that the next round can
-still predict the same limits and caps. When the prediction fails, the
-quantum is 0. The next round then credits every active entry of the class
-by weight and forms its quantum afresh. A kept quantum that was formed when
-the class had fewer active entries would otherwise predict every entry
-limited in every later round and share the class in lap order up to each
-entry's limit instead of by weight.
+``F2`` and ``F3`` are flags of the job. The limits of a class fail (``F2`` or
+``F3`` set) when the pool left to the class does not cover them. The class
+then shares by weight over all its ``LAP`` entries, the limited ones
+included, and pass 3 credits a limited entry of the failed class at most its
+weight times the quantum. Such a quantum lies at or below the exact
+water-filling level of the class, so the next round's prediction approaches
+that level from below, where a zeroed quantum would share the failed round in
+lap order up to each limit. A failed non-assured class leaves best effort
+nothing in that round.
+
+A class with no weight whose limits fit has every active entry predicted
+limited or capped. It keeps its quantum, so that the next round can still
+predict the same limits and caps, except that best effort beside a
+non-assured class with weight gets 0.
 
 Pass 3
 ------
@@ -439,8 +463,12 @@ sharing entry:
    D1  = DZ
    if RSTART and KIND == LAP and not LM and not LZ and WT x Q >= 2^23:
      KIND = BIG
-   if RSTART and KIND == LAP and not LZ:
-     D1 = D1 + (256 x LC if LM else WT x Q)
+   if RSTART and KIND == LAP and not LZ and LM and F(c):
+     D1 = D1 + min(256 x LC, WT x Q)
+   else if RSTART and KIND == LAP and not LZ and LM:
+     D1 = D1 + 256 x LC
+   else if RSTART and KIND == LAP and not LZ:
+     D1 = D1 + WT x Q
    if KIND == BIG:            D1 = D1 + floor(WT x Q / P)
    if RSTART and KIND == CAP and LIM:
      D1 = min(D1, frac(D1)) + 256 x DL2
@@ -468,6 +496,7 @@ sharing entry:
      if REG == 0: ND(c)[ONU] = ND(c)[ONU] + 1
      PRF[ONU] = PROF
 
+``F(c)`` is ``F2`` for class 2 and ``F3`` for class 3.
 ``LS`` and ``LD`` are the job's lap start and passed count: at a round start
 ``LS = (st.LS + st.LD) mod NONU`` and ``LD = 0``, so that a round starts at
 its predecessor's cursor, and otherwise both are taken from ``st``. ``Q`` is
@@ -478,8 +507,7 @@ which charges the words, the descriptor and the overhead of each grant.
 
 A ``LAP`` entry is credited once, in the round's first job. Pass 2 tests
 for ``BIG`` with the previous quantum, which can be far below the new one
-(zero after reset or after a round whose pool did not cover its limits and
-caps), so pass 3 repeats the test on half of
+(zero after reset, for example), so pass 3 repeats the test on half of
 the bound with the new quantum and makes such an entry ``BIG``. It shares by
 weight either way, so the pool and the quanta do not change. Pass 3 does not
 repeat the test on the room: a table whose maximum lies a little above every
@@ -659,118 +687,24 @@ Every map job adds its frame's sharing words to ``RA``:
 
 .. code-block:: text
 
-   SW = CL2 - OV3 - OV4 + OVC - H - (CL4 if CC else 0)
+   SW = CL2 - OV3 - H - (CL4 if CC else 0)
    RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
 
-``CL2`` is ``CL`` after pass 2, ``OV3`` and ``OV4`` the burst overheads that
-the guard charged in passes 3 and 4, and ``OVC`` the overhead charged in
-pass 4 for the ONU at the cursor (``LP((LS + LD) mod NONU)`` with ``LD`` as
-before the scan) when ``st.CUT`` is set, or zero. ``CC`` is set when the
-guard of pass 3 cut an every-frame grant because ``GL`` or ``BL`` ran out,
-and ``CL4`` is ``CL`` after pass 4. ``SW`` is
-thus the frame's words after passes 1 and 2, every-frame grants included,
-less the overheads of the every-frame bursts and of the lap's bursts, less
-one maximum overhead ``H`` for a split whether or not the frame made one.
-The overhead of a cut ONU's second burst is not counted twice. A frame that
+``CL2`` is ``CL`` after pass 2 and ``OV3`` the burst overheads that the
+guard charged in pass 3. ``CC`` is set when the guard of pass 3 cut an
+every-frame grant because ``GL`` or ``BL`` ran out, and ``CL4`` is ``CL``
+after pass 4. ``SW`` is thus the frame's words after passes 1 and 2,
+every-frame grants included, less the overheads of the every-frame bursts,
+less one maximum overhead ``H`` for a split whether or not the frame made
+one. The overheads of the lap's bursts are left in, and the next pool takes
+them off as ``RS``. A frame that
 ran out of descriptors or bursts before its every-frame grants could be made
 leaves out the words that remain after pass 4, because no sharing entry could
 be granted them, and a pool that promised them would credit the every-frame
 set more than the other frames can pay. The next
-round on time takes ``RA`` as its ``R``. A discarded map writes no state, so
-a fallback frame adds nothing to ``RA``, which is right because it carried
+round on time takes ``RA``, less ``RS``, as its ``R``. A discarded map writes
+no state, so a fallback frame adds nothing to ``RA``, which is right because it carried
 no sharing word.
-
-Share rule 2
-------------
-
-Share rule 2 keeps every section above except the parts below.
-
-Pass 2 sums the limits and the weight of the limited ``LAP`` entries per
-class, and only the whole words of the deficits. In a round's first job,
-every entry that sets ``LM`` with ``KIND`` ``LAP`` adds:
-
-.. code-block:: text
-
-   LT(c) = LT(c) + LC ; WM(c) = WM(c) + WT
-
-and every sharing entry adds ``DZ - frac(DZ)`` to ``DS`` instead of ``DZ``.
-``LT`` remains ``LT(2) + LT(3)``, and ``CAP`` entries are in neither sum.
-The pool of rule 1 takes the fraction of every deficit off, although no lap
-pays a fraction, so a round pays ``R`` less the fractions of its saturated
-entries, about half a word each, and leaves those words unused. When the
-weights are equal the fractions are equal too and no entry reaches a whole
-word. Rule 2 lends the fractions, so the credits of a round add up to ``R``
-and the fractions, and whole-word grants pay them as each fraction crosses a
-word.
-
-Pool and quanta. A round on time takes the reserve ``RS`` off its words, as a
-late round does, and the classes divide the pool in turn:
-
-.. code-block:: text
-
-   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS, 0)
-   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS, 0)
-   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
-
-   POOL = 256 x R - DS - 256 x CT - 256 x LT
-   A2   = POOL + 256 x LT(3)
-   F2   = A2 < 0
-   if not F2 and W(2) > 0:  QN = floor(A2 / W(2)) ; N3 = A2 - W(2) x QN
-   else if not F2:          QN = st.QN            ; N3 = A2
-   else:                    QN = floor(max(A2 + 256 x LT(2), 0) / (W(2) + WM(2))) ; N3 = 0
-   A3   = N3 - 256 x LT(3)
-   F3   = A3 < 0
-   if not F3 and W(3) > 0:  QB = floor(A3 / W(3))
-   else if not F3:          QB = 0 if W(2) > 0 else st.QB
-   else:                    QB = floor(max(A3 + 256 x LT(3), 0) / (W(3) + WM(3)))
-
-A quotient whose divisor is zero is 0. ``F2`` and ``F3`` are flags of the
-job. The limits of a class fail (``F2`` or ``F3`` set) when the pool left to
-the class does not cover them. The class then shares by weight over all its
-lap entries, the limited ones included, and in pass 3 a limited ``LAP``
-entry of a failed class is credited ``min(256 x LC, WT x Q)`` instead of
-``256 x LC``. Such a quantum lies at or below the exact water-filling level of
-the class, so the next round's prediction approaches that level from below,
-where a zeroed quantum would share the failed round in lap order up to each
-limit. Non-assured words come first, so a failed non-assured class leaves
-best effort nothing in that round. A class without weight whose limits fit
-keeps its quantum as in rule 1.
-
-Round words. The lap's burst overheads are no part of a frame's sharing
-words:
-
-.. code-block:: text
-
-   SW = CL2 - OV3 - H - (CL4 if CC else 0)
-
-The round words of rule 1 are measured after the overheads of the ONUs that
-the previous round's lap paid. When the new credits reach ONUs that it did
-not pay (best effort, once the non-assured limits fit), their overheads are
-missing from ``R``, the lap does not end and the unpaid credits turn the next
-pool negative. Rule 2 counts the words before the lap's overheads and takes
-one overhead for every ONU that holds an active sharing entry without a
-burst (``RS``) off every round instead.
-
-Period choice. A class with weight whose quantum is zero asks for a longer
-round, in a round's first job after the quanta and before the cap by
-``EC``:
-
-.. code-block:: text
-
-   if (W(2) > 0 and QN == 0) or (W(2) == 0 and W(3) > 0 and QB == 0):
-     XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
-
-A pool below the weight of its class gives a zero quantum whatever the
-division, and only a longer round holds enough words for it. Best effort
-beside a non-assured class with weight is left out, because its quantum is
-zero whenever non-assured takes the whole pool.
-
-Rule 2 adds no state field and no division, and ``DS`` drops the low 8 bits
-of each term. ``WM(c)`` has the 18 bits of ``W(c)``, and ``LT(c)`` the 26
-bits of ``LT``. ``A2`` and ``A3`` have the 36
-bits of ``POOL``. The divisor ``W(c) + WM(c)`` fits in 18 bits, because an
-entry is in one of the two sums at most. The limited credit takes a
-comparator per entry, the period ask two zero tests on the quanta.
 
 Discarded maps and fallback frames
 ----------------------------------
@@ -825,22 +759,19 @@ words, in the share tables:
   round with more words than its predecessor leaves the difference unused,
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
-* Idle fractions. Under rule 1 the pool takes off the fraction that the
-  deficit of an idle, limited or capped entry keeps, although no lap pays
-  it, so about half a word per such entry and round is unused.
 * Dropped remainders. The remainder of each division is dropped, up to
-  ``W(c) / 256`` words per round. Under rule 2, 400 allocations of weight
+  ``W(c) / 256`` words per round. 400 allocations of weight
   255 at 430 words share exactly equally at ``P`` = 4 with 30% of the words
   unused, and 64 at 80 words in the reduced build with 38.75% unused. A carry
   of the remainder into the next round leaves 6.5% unused there, but puts
   allocations below 200 words out of their bound in eight other share
-  tables, so neither rule carries it.
+  tables, so the rounds do not carry it.
 * A period of 8 frames with maxima of 200 words. The share table of 1,024
   best-effort allocations with a 200-word maximum at a DBA cycle of one frame
-  holds ``P`` at 4 under rule 1 and rises to 8 under rule 2. At 8 most of its
+  rises to ``P`` = 8. At 8 most of its
   entries are ``BIG`` or ``CAP``, the every-frame grants take the descriptors
   and about 1,020 allocations miss their share.
-* The reserve of rule 2. ``RS`` holds an overhead for every ONU with an
+* The reserve. ``RS`` holds an overhead for every ONU with an
   active sharing entry, also when its class receives no word in the round
   (best effort beside non-assured allocations below their caps). Those
   words stay unused, 15.9% and 18.0% of the class words in the share tables
@@ -894,53 +825,53 @@ The port state before frame 100 holds ``E`` = 1, ``XF`` = ``XH`` = 1, ``RV`` =
 192 hold ONUs 0, 2, 1 and 3.
 
 Frame 100 starts a round on time with ``P`` = 2 and ``FL`` = 2. ``CRP`` is at
-most 6 x 8,000, so every entry stays ``LAP`` without a limit, ``W(3)`` is 16
-and ``DS`` is 392. ``R`` is 500, ``POOL`` = 256 x 500 - 392 = 127,608 and
-``QB`` = floor(127,608 / 16) = 7,975, which drops a remainder of 8. The lap
-starts at position 0 with ``K`` = 65,536:
+most 6 x 8,000, so every entry stays ``LAP`` without a limit and ``W(3)`` is
+16. The deficits hold no whole word, so ``DS`` is 0, and ONUs 0 to 3 have no
+burst after pass 2, so ``RS`` is 28. ``R`` is 500 - 28 = 472, ``POOL`` = 256 x
+472 = 120,832 and ``QB`` = 120,832 / 16 = 7,552. The lap starts at position 0
+with ``K`` = 65,536:
 
 =====  ===============  ===========  ====  ======  ===========
 Index  ``D1``           ``WN``       ONU   Grant   ``D2``
 =====  ===============  ===========  ====  ======  ===========
-0      128 + 7,975      31           0     31      167
-1      23,925           93           0     93      117
-2      64 + 15,950      62           1     31      8,078
-3      31,900           124          2     124     156
-4      200 + 47,850     187          3     0       48,050
+0      128 + 7,552      30           0     30      0
+1      22,656           88           0     88      128
+2      64 + 15,104      59           1     43      4,160
+3      30,208           118          2     118     0
+4      200 + 45,312     177          3     0       45,512
 =====  ===============  ===========  ====  ======  ===========
 
-The scan takes ONU 0 (124 + 7 words, 169 left) and ONU 2 (124 + 7, 38 left),
+The scan takes ONU 0 (118 + 7 words, 175 left) and ONU 2 (118 + 7, 50 left),
 passes the empty positions between them at no cost, and stops at ONU 1, whose
-62 + 7 words do not fit. ONU 1 is cut with ``WC`` = 38 - 7 = 31 words, all of
-them best effort, so allocation 2 is paid 31 of its 62 words. ``NT`` is 128,
+59 + 7 words do not fit. ONU 1 is cut with ``WC`` = 50 - 7 = 43 words, all of
+them best effort, so allocation 2 is paid 43 of its 59 words. ``NT`` is 128,
 the new ``LD`` 128 and ``CUT`` 1. The frame grants 279 words and 21 overhead
-words, so ``SW`` = 300 - 21 - 32 = 247 and ``RA`` = 247. The walk of the
-period choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
+words, and ``SW`` = 300 - 32 = 268, so ``RA`` = 268. The walk of the period
+choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
 ``NBX`` = 4, and ``XF`` = ``XH`` = 0.
 
 Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
-31 + 187 = 218 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
-65,536. The scan takes ONU 1 (31 + 7) and ONU 3 (187 + 7), and the lap ends
-with 68 words unused. Allocation 2 now holds 142 and allocation 4 holds 178.
-ONU 1 was cut, so its second overhead is counted back (``OVC`` = 7): ``SW`` =
-300 - 14 + 7 - 32 = 261 and ``RA`` = 508. Over the round each allocation
-received the whole words of its credit: 31, 93, 62, 124 and 187.
+16 + 177 = 193 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
+65,536. The scan takes ONU 1 (16 + 7) and ONU 3 (177 + 7), and the lap ends
+with 93 words unused. Allocation 2 now holds 64 and allocation 4 holds 200.
+``SW`` = 300 - 32 = 268 and ``RA`` = 536. Over the round each allocation
+received the whole words of its deficit: 30, 88, 59, 118 and 177.
 
 Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
-so ``P`` falls to 1 and ``R`` = floor(508 / 2) = 254. ``DS`` = 167 + 117 +
-142 + 156 + 178 = 760, ``POOL`` = 64,264 and ``QB`` = 4,016.
+so ``P`` falls to 1 and ``R`` = floor(536 / 2) - 28 = 240. Every deficit
+holds less than a word, so ``DS`` = 0, ``POOL`` = 61,440 and ``QB`` = 3,840.
 
 A shortfall spread
 ~~~~~~~~~~~~~~~~~~
 
 Take the same frame 100, but let allocation 5 report 93 words before frame
 101. Pass 2 of frame 101 grants them with ONU 4's overhead, so ``CL`` is 200
-after pass 3. ``SUP`` = 200 - 14 = 186 is below ``UW`` = 218, so ``K`` =
-floor(186 x 65,536 / 218) = 55,916. The scan pays ONU 1 floor(31 x 55,916 /
-65,536) = 26 words and ONU 3 floor(187 x 55,916 / 65,536) = 159 words, which
-leaves one word, and the lap ends. Allocation 2 keeps 1,422 (5.55 words) and
-allocation 4 keeps 7,346 (28.7 words) for the next round, whose pool takes
-them off first. ``SW`` = 200 - 14 + 7 - 32 = 161, so ``RA`` = 408.
+after pass 3. ``SUP`` = 200 - 14 = 186 is below ``UW`` = 193, so ``K`` =
+floor(186 x 65,536 / 193) = 63,159. The scan pays ONU 1 floor(16 x 63,159 /
+65,536) = 15 words and ONU 3 floor(177 x 63,159 / 65,536) = 170 words, which
+leaves one word, and the lap ends. Allocation 2 keeps 320 (1.25 words) and
+allocation 4 keeps 1,992 (7.78 words) for the next round, whose pool takes
+their whole words off first. ``SW`` = 200 - 32 = 168, so ``RA`` = 436.
 
 A period that rises and falls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1012,12 +943,13 @@ Value                              Bits   Note
 =================================  =====  ===============================
 ``D0``, ``DZ``, ``D1``, ``D2``     25     signed
 ``DS``                             35     signed
-``POOL``                           36     signed
+``POOL``, ``A2``, ``A3``           36     signed
 ``CRP``, ``WT x Q``                38
-``Q``, ``N2``, ``N3``              30
-``W(c)``                           18
+``Q``, ``N3``                      30
+``W(c)``, ``WM(c)``                18
 ``CT``                             32
-``LT``, ``WS(c)``, ``WL(c)``       26
+``LT``, ``LT(c)``, ``WS(c)``       26
+``WL(c)``                          26
 ``UW``, ``UL``                     26
 ``R``, ``RA``                      22
 ``RM``                             19
