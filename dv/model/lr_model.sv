@@ -272,7 +272,6 @@ module lr_model #(
     void'($value$plusargs("debug_port=%d", debug_port));
     void'($value$plusargs("debug_alloc=%d", debug_alloc));
     ma_rounds = 1;
-    void'($value$plusargs("share_rule=%d", mr_rule));
     model_reset;
   end
 

@@ -12,13 +12,6 @@ localparam longint MR_RA_MAX = (64'sd1 <<< 22) - 1;
 localparam integer MR_Q_W = 30;
 localparam integer MR_K_ONE = 65536;
 
-// Sharing rule of the rounds. Rule 2 shares a class whose limits fail by weight over all its lap
-// entries, takes the lap's burst overheads off the pool of every round rather than out of the round
-// words, takes only the whole words of the deficits off the pool, and asks for a longer round while
-// a class with weight gets a zero quantum.
-localparam integer MR_RULE_DEFAULT = 2;
-integer mr_rule = MR_RULE_DEFAULT;
-
 // job input, configuration bank of the job
 integer ma_bank = 0;
 
@@ -109,8 +102,6 @@ integer mr_job_kind[0:MDL_NALLOC-1];
 reg mr_job_lim[0:MDL_NALLOC-1];
 reg mr_count_cut;
 longint mr_ov;
-integer mr_ov_onu;
-longint mr_ovc;
 longint mr_ov3;
 
 // Port and entry state packed into one vector each, so that a caller that keeps the state of
@@ -285,7 +276,6 @@ task automatic mr_grant(input integer i, input longint want, output integer gran
     ma_guard(i, want, granted, cut);
     if (words_before - ma_cl - granted > 0) begin
       mr_ov = mr_ov + (words_before - ma_cl - granted);
-      if (ma_f_onu(i) == mr_ov_onu) mr_ovc = mr_ovc + (words_before - ma_cl - granted);
     end
   end
 endtask
@@ -300,7 +290,7 @@ function automatic longint mr_onu_want(input longint want, input longint limited
   mr_onu_want = limited + mr_scale(want - limited);
 endfunction
 
-// Quanta of a round's first job in rule 2, non-assured first. A class whose limits do not fit its
+// Quanta of a round's first job, non-assured first. A class whose limits do not fit its
 // pool shares by weight over all its lap entries, limited ones included, and a failed non-assured
 // class leaves best effort nothing.
 task automatic mr_rounds_quanta(input integer src, output longint new_qn, output longint new_qb);
@@ -387,7 +377,6 @@ task automatic mr_rounds_job(input integer src);
   longint quantum;
   longint d0;
   longint dz[0:MDL_NALLOC-1];
-  longint n3;
   longint new_qn;
   longint new_qb;
   longint new_ra;
@@ -399,7 +388,6 @@ task automatic mr_rounds_job(input integer src);
     mr_faults = 0;
     mr_overflow = 0;
     mr_ov = 0;
-    mr_ovc = 0;
     ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
 
     // a window belongs only to a round's first map
@@ -429,7 +417,6 @@ task automatic mr_rounds_job(input integer src);
       ld = mr_ld[src];
     end
     mr_scan_from = (ls + ld) % MDL_NONU;
-    mr_ov_onu = -1;
 
     for (o = 0; o < MDL_NONU; o = o + 1) begin
       mr_ws_na[o] = 0;
@@ -533,8 +520,8 @@ task automatic mr_rounds_job(input integer src);
               mr_wm_be = mr_wm_be + ma_f_weight(i);
             end
           end
-          // rule 2 takes whole words off the pool and lends the fractions that no lap pays yet
-          mr_ds = mr_ds + ((mr_rule >= 2) ? dz[i] - mr_frac(dz[i]) : dz[i]);
+          // take whole words off the pool and lend the fractions that no lap pays yet
+          mr_ds = mr_ds + dz[i] - mr_frac(dz[i]);
         end else begin
           kind = mr_kind[src*MDL_NALLOC+i];
         end
@@ -554,26 +541,10 @@ task automatic mr_rounds_job(input integer src);
       if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
       else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
       else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - ma_rs, 0);
-      if (mr_rule >= 2 && mr_ontime) mr_r = mr_lmax(mr_r - ma_rs, 0);
+      if (mr_ontime) mr_r = mr_lmax(mr_r - ma_rs, 0);
       mr_width(mr_r, 0, MR_RA_MAX);
       mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
-      if (mr_rule >= 2) begin
-        mr_rounds_quanta(src, new_qn, new_qb);
-      end else begin
-        n3 = mr_lmax(mr_pool, 0);
-        mr_width(n3, 0, (64'sd1 <<< 30) - 1);
-
-        // A class without weight keeps its quantum only while the pool covers its limits and caps, and
-        // best effort only while non-assured leaves it the pool.
-        if (mr_w_na > 0) begin
-          mr_divide(n3, mr_w_na, MR_Q_W, new_qn);
-          n3 = n3 - mr_w_na * new_qn;
-        end else if (mr_pool < 0) begin
-          new_qn = 0;
-        end
-        if (mr_w_be > 0) mr_divide(n3, mr_w_be, MR_Q_W, new_qb);
-        else if (mr_pool < 0 || mr_w_na > 0) new_qb = 0;
-      end
+      mr_rounds_quanta(src, new_qn, new_qb);
     end
 
     // pass 3, credits, every-frame grants, lap wants and the lap's counts
@@ -780,7 +751,7 @@ task automatic mr_rounds_job(input integer src);
 
     // A class with weight but a zero quantum asks for a longer round. Best effort beside non-assured
     // with weight is left out, because its quantum is zero whenever non-assured takes the pool.
-    if (mr_rule >= 2 && mr_round_start &&
+    if (mr_round_start &&
         ((mr_w_na > 0 && new_qn == 0) || (mr_w_na == 0 && mr_w_be > 0 && new_qb == 0))) begin
       mr_xf_new = ma_max(mr_xf_new, mr_ej + 1);
       mr_xh_new = ma_max(mr_xh_new, mr_ej + 1);
@@ -789,7 +760,6 @@ task automatic mr_rounds_job(input integer src);
     mr_xh_new = ma_min(mr_xh_new, ec);
 
     // pass 4, lap grants in index order, then the entry state and the records
-    mr_ov_onu = mr_cut[src] ? mr_lp(mr_scan_from) : -1;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i) && mr_job_kind[i] == MR_LAP) begin
         class_code = ma_f_class(i);
@@ -828,8 +798,7 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // words of the round so far
-    if (mr_rule >= 2) mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
-    else mr_sw = mr_class_words - mr_ov + mr_ovc - ma_h - (mr_cc ? ma_cl : 0);
+    mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
     new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 

@@ -1308,9 +1308,8 @@ module lr_model_share_tb;
     capacity_option = 0;
     void'($value$plusargs("capacity=%d", capacity_option));
     void'($value$plusargs("share_rounds=%d", share_rounds));
-    void'($value$plusargs("share_rule=%d", mr_rule));
     rng = 32'h6A09_E667 ^ seed;
-    mode_name = (share_rounds != 0) ? $sformatf("rounds, rule %0d", mr_rule) : "phase groups";
+    mode_name = (share_rounds != 0) ? "rounds" : "phase groups";
     $display("share harness: table %s, seed %0d, DBA cycle %0d, %s", table_name, seed, dba, mode_name);
 
     build_table;

@@ -252,15 +252,15 @@ module lr_model_tb;
                          mr_ontime, mr_ej, mr_fl, mr_r, mr_w_na, mr_w_be));
       tb_check(mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && mr_k == MR_K_ONE && mr_nt == MDL_NONU && mr_lap_end,
                $sformatf("rounds by hand, job 1: QN %0d QB %0d K %0d NT %0d", mr_qn[1], mr_qb[1], mr_k, mr_nt));
-      tb_check(ma_reg[0] == 944 && ma_reg[1] == 0 && ma_reg[2] == 0 && ma_def[MDL_NALLOC] == 0 && mr_ra[1] == 972,
+      tb_check(ma_reg[0] == 944 && ma_reg[1] == 0 && ma_reg[2] == 0 && ma_def[MDL_NALLOC] == 0 && mr_ra[1] == 986,
                $sformatf("rounds by hand, job 1: grants %0d %0d %0d, deficit %0d, RA %0d", ma_reg[0], ma_reg[1],
                          ma_reg[2], ma_def[MDL_NALLOC], mr_ra[1]));
       ma_apply = 1'b1;
       ma_frame = 2;
       ma_tag = 2;
       ma_map_job;
-      tb_check(mr_round_start && mr_ontime && mr_r == 972 && mr_qn[1] == 972 * 256 && mr_qb[1] == 0 && ma_reg[0] == 972 &&
-               ma_reg[1] == 0 && mr_ra[1] == 972 && mr_ls[1] == 0 && mr_ld[1] == MDL_NONU,
+      tb_check(mr_round_start && mr_ontime && mr_r == 944 && mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && ma_reg[0] == 944 &&
+               ma_reg[1] == 0 && mr_ra[1] == 986 && mr_ls[1] == 0 && mr_ld[1] == MDL_NONU,
                $sformatf("rounds by hand, job 2: on time %0d R %0d QN %0d QB %0d grant %0d RA %0d lap %0d+%0d",
                          mr_ontime, mr_r, mr_qn[1], mr_qb[1], ma_reg[0], mr_ra[1], mr_ls[1], mr_ld[1]));
       ma_apply = 1'b0;
@@ -352,22 +352,22 @@ module lr_model_tb;
         ma_frame = 100;
         ma_tag = 4;
         ma_map_job;
-        tb_check(mr_round_start && mr_ontime && mr_ej == 1 && mr_fl == 2 && mr_w_be == 16 && mr_ds == 392 && mr_r == 500 &&
-                 mr_pool == 127608 && mr_qb[1] == 7975 && mr_k == MR_K_ONE,
+        tb_check(mr_round_start && mr_ontime && mr_ej == 1 && mr_fl == 2 && mr_w_be == 16 && mr_ds == 0 && mr_r == 472 &&
+                 mr_pool == 120832 && mr_qb[1] == 7552 && mr_k == MR_K_ONE,
                  $sformatf("cut example, frame 100: start %0d on time %0d E %0d FL %0d W %0d DS %0d R %0d POOL %0d QB %0d K %0d",
                            mr_round_start, mr_ontime, mr_ej, mr_fl, mr_w_be, mr_ds, mr_r, mr_pool, mr_qb[1], mr_k));
-        expect_def[0] = 167;
-        expect_def[1] = 117;
-        expect_def[2] = 8078;
-        expect_def[3] = 156;
-        expect_def[4] = 48050;
+        expect_def[0] = 0;
+        expect_def[1] = 128;
+        expect_def[2] = 4160;
+        expect_def[3] = 0;
+        expect_def[4] = 45512;
         for (i = 0; i < 5; i = i + 1)
           tb_check(ma_def[MDL_NALLOC+i] == expect_def[i] && mr_kind[MDL_NALLOC+i] == MR_LAP,
                    $sformatf("cut example, frame 100: allocation %0d keeps %0d, expected %0d", i, ma_def[MDL_NALLOC+i],
                              expect_def[i]));
-        tb_check(ma_reg[0] == 31 && ma_reg[1] == 93 && ma_reg[2] == 31 && ma_reg[3] == 124 && ma_reg[4] == 0 &&
-                 mr_wn[2] == 62 && mr_wn[4] == 187 && mr_cuto == 1 && mr_wc == 31 && mr_nt == MDL_NONU / 2 &&
-                 mr_ld[1] == MDL_NONU / 2 && mr_cut[1] && mr_sw == 247 && mr_ra[1] == 247,
+        tb_check(ma_reg[0] == 30 && ma_reg[1] == 88 && ma_reg[2] == 43 && ma_reg[3] == 118 && ma_reg[4] == 0 &&
+                 mr_wn[2] == 59 && mr_wn[4] == 177 && mr_cuto == 1 && mr_wc == 43 && mr_nt == MDL_NONU / 2 &&
+                 mr_ld[1] == MDL_NONU / 2 && mr_cut[1] && mr_sw == 268 && mr_ra[1] == 268,
                  $sformatf("cut example, frame 100: grants %0d %0d %0d %0d %0d, cut ONU %0d WC %0d NT %0d SW %0d RA %0d",
                            ma_reg[0], ma_reg[1], ma_reg[2], ma_reg[3], ma_reg[4], mr_cuto, mr_wc, mr_nt, mr_sw, mr_ra[1]));
         tb_check(mr_full && mr_ndw == 3 && mr_nbw == 2 && mr_xf[1] == 0 && mr_xh[1] == 0,
@@ -381,9 +381,9 @@ module lr_model_tb;
         if (shortfall != 0) ma_demand[5] = 93;
         ma_map_job;
         if (shortfall == 0) begin
-          tb_check(!mr_round_start && mr_fl == 1 && mr_uw == 218 && mr_uo == 14 && mr_sup == 286 && mr_k == MR_K_ONE &&
-                   ma_reg[2] == 31 && ma_reg[4] == 187 && mr_lap_end && ma_cl == 68 && ma_def[MDL_NALLOC+2] == 142 &&
-                   ma_def[MDL_NALLOC+4] == 178 && mr_sw == 261 && mr_ra[1] == 508,
+          tb_check(!mr_round_start && mr_fl == 1 && mr_uw == 193 && mr_uo == 14 && mr_sup == 286 && mr_k == MR_K_ONE &&
+                   ma_reg[2] == 16 && ma_reg[4] == 177 && mr_lap_end && ma_cl == 93 && ma_def[MDL_NALLOC+2] == 64 &&
+                   ma_def[MDL_NALLOC+4] == 200 && mr_sw == 268 && mr_ra[1] == 536,
                    $sformatf("cut example, frame 101: UW %0d UO %0d SUP %0d K %0d grants %0d %0d, %0d words left, keeps %0d %0d, SW %0d RA %0d",
                              mr_uw, mr_uo, mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
                              ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));
@@ -392,14 +392,14 @@ module lr_model_tb;
           ma_frame = 102;
           ma_tag = 6;
           ma_map_job;
-          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 254 && mr_ds == 760 && mr_pool == 64264 &&
-                   mr_qb[1] == 4016,
+          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 240 && mr_ds == 0 && mr_pool == 61440 &&
+                   mr_qb[1] == 3840,
                    $sformatf("cut example, frame 102: E %0d R %0d DS %0d POOL %0d QB %0d", mr_ej, mr_r, mr_ds, mr_pool,
                              mr_qb[1]));
         end else begin
-          tb_check(ma_reg[5] == 93 && mr_sup == 186 && mr_uw == 218 && mr_k == 55916 && ma_reg[2] == 26 &&
-                   ma_reg[4] == 159 && mr_lap_end && ma_cl == 1 && ma_def[MDL_NALLOC+2] == 1422 &&
-                   ma_def[MDL_NALLOC+4] == 7346 && mr_sw == 161 && mr_ra[1] == 408,
+          tb_check(ma_reg[5] == 93 && mr_sup == 186 && mr_uw == 193 && mr_k == 63159 && ma_reg[2] == 15 &&
+                   ma_reg[4] == 170 && mr_lap_end && ma_cl == 1 && ma_def[MDL_NALLOC+2] == 320 &&
+                   ma_def[MDL_NALLOC+4] == 1992 && mr_sw == 168 && mr_ra[1] == 436,
                    $sformatf("shortfall example, frame 101: assured %0d SUP %0d K %0d grants %0d %0d, %0d left, keeps %0d %0d, SW %0d RA %0d",
                              ma_reg[5], mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
                              ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));
@@ -470,8 +470,8 @@ module lr_model_tb;
       example_state(2, 96, 40000, MDL_NONU, 0, 0, MR_LAP);
       ma_frame = 100;
       ma_map_job;
-      tb_check(mr_round_start && mr_qb[1] == 10240000 && mr_kind[MDL_NALLOC] == MR_BIG && mr_credit[0] == 2560000 &&
-               mr_every_grant[0] == 10000 && ma_def[MDL_NALLOC] == 0,
+      tb_check(mr_round_start && mr_qb[1] == 10238208 && mr_kind[MDL_NALLOC] == MR_BIG && mr_credit[0] == 2559552 &&
+               mr_every_grant[0] == 9998 && ma_def[MDL_NALLOC] == 64,
                $sformatf("large new quantum: QB %0d kind %0d credit %0d grant %0d keeps %0d", mr_qb[1],
                          mr_kind[MDL_NALLOC], mr_credit[0], mr_every_grant[0], ma_def[MDL_NALLOC]));
 
