@@ -472,7 +472,7 @@ Reference model
 
 The 37 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
-model alone, under share rule 1 unless the row names rule 2, with the share verdict of the Sharing in rounds document.
+model alone, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
 Every saturated allocation whose ideal is 200 words or more must lie within
 0.5% of it, one below 200 words within one word, and the mean signed error
@@ -480,10 +480,10 @@ of those below within a tenth of a word over the table. A best-effort
 class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
-the laps below 1% of the class words (except the three tables of a few
+the laps below 1% of the class words (except the tables of a few
 thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
-``full_credit``, where the split reserve and the fractions of the deficits
-alone exceed 1%, so the figure is only printed), requires every lap to end in a static
+``full_credit``, where the split reserve alone takes about 1%, so the
+figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -497,195 +497,187 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
      - Status
    * - ``model_share_fair_share``
      - ``top_fair_share``
-     - known issue: worst 1.225% over 2048 allocations of 200 words or
-       more, 0 below with worst 0.000 words and a mean signed error of
-       0.0000 words, 0.534% unused, 127 allocations outside their bound.
-       On port 1 the weight-1 allocations are polled, and their poll
-       words, which the rounds charge to their deficits, are taken out of
-       their words
+     - passes, worst 0.275% over 2048 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000 words,
+       0.169% unused
    * - ``model_share_fair_share_random``
      - ``top_fair_share_random`` (design review row 69)
-     - passes, worst 0.321% over 977 allocations of 200 words or more, 47
-       below with worst 0.875 words and a mean signed error of -0.0047
-       words, 0.705% unused
+     - passes, worst 0.263% over 982 allocations of 200 words or more, 42
+       below with worst 0.750 words and a mean signed error of -0.0489 words,
+       0.366% unused
    * - ``model_share_mixed``
      - ``top_share_mixed``
-     - known issue: worst 0.242% over 309 allocations of 200 words or
-       more, 7 below with worst 0.251 words and a mean signed error of
-       0.1525 words, 0.323% unused
+     - passes, worst 0.122% over 309 allocations of 200 words or more, 7 below
+       with worst 0.907 words and a mean signed error of 0.0678 words, 0.159%
+       unused
    * - ``model_share_mixed_dba4``
      - ``top_share_mixed_dba4``
-     - known issue: worst 0.100% over 309 allocations of 200 words or
-       more, 3 below with worst 0.504 words and a mean signed error of
-       0.5041 words, 0.661% unused
+     - known issue: worst 0.073% over 309 allocations of 200 words or more, 3
+       below with worst 0.125 words and a mean signed error of -0.1249 words,
+       0.407% unused
    * - ``model_share_mixed_dba8``
      - ``top_share_mixed_dba8``
-     - passes, worst 0.150% over 343 allocations of 200 words or more, 0
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.322% unused
+     - passes, worst 0.224% over 343 allocations of 200 words or more, 0 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 0.153%
+       unused
    * - ``model_share_max_rate``
      - ``top_share_max_rate``
-     - known issue: worst 0.141% over 321 allocations of 200 words or
-       more, 17 below with worst 0.657 words and a mean signed error of
-       0.2080 words, 0.335% unused
+     - passes, worst 0.190% over 321 allocations of 200 words or more, 17
+       below with worst 0.719 words and a mean signed error of 0.0791 words,
+       0.396% unused
    * - ``model_share_classes``
      - ``top_share_classes``
-     - known issue: worst 0.260% over 412 allocations of 200 words or
-       more, 6 below with worst 0.625 words and a mean signed error of
-       0.2253 words, 0.322% unused. The best-effort class of port 1 has
-       an ideal of zero and takes none of the sharing words
+     - known issue: worst 0.320% over 412 allocations of 200 words or more, 6
+       below with worst 0.578 words and a mean signed error of -0.2460 words,
+       0.198% unused
    * - ``model_share_on_off``
      - ``top_share_on_off``
-     - known issue: worst 0.338% over 349 allocations of 200 words or
-       more, 9 below with worst 0.771 words and a mean signed error of
-       0.1917 words, 0.669% unused, 21 reports later than 2P
+     - known issue: worst 0.288% over 349 allocations of 200 words or more, 9
+       below with worst 0.669 words and a mean signed error of 0.2636 words,
+       0.464% unused, 21 reports served later than 2P
    * - ``model_share_asg_share``
      - ``asg_share_vl``
-     - passes, worst 0.000% over 1024 allocations of 200 words or more, 0
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.378% unused
+     - passes, worst 0.046% over 1024 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000 words,
+       0.200% unused
    * - ``model_share_asg_share_random``
      - ``asg_share_random_vl``
-     - known issue: worst 0.326% over 985 allocations of 200 words or
-       more, 39 below with worst 0.629 words and a mean signed error of
-       -0.1232 words, 0.475% unused
+     - passes, worst 0.121% over 985 allocations of 200 words or more, 39
+       below with worst 0.859 words and a mean signed error of -0.0956 words,
+       0.052% unused
    * - ``model_share_asg_share_mixed``
      - ``asg_share_mixed_vl``
-     - known issue: worst 0.157% over 334 allocations of 200 words or
-       more, 4 below with worst 0.875 words and a mean signed error of
-       -0.5942 words, 0.508% unused
+     - known issue: worst 0.156% over 334 allocations of 200 words or more, 4
+       below with worst 0.499 words and a mean signed error of -0.4057 words,
+       0.090% unused
    * - ``model_share_capped_limited``
      - capped and demand-limited non-assured allocations (design review
        row 50)
-     - known issue: worst 0.157% over 231 allocations of 200 words or
-       more, 8 below with worst 0.708 words and a mean signed error of
-       0.1525 words, 0.321% unused
+     - known issue: worst 0.201% over 231 allocations of 200 words or more, 8
+       below with worst 0.375 words and a mean signed error of -0.1252 words,
+       0.309% unused
    * - ``model_share_max_above``
      - a 200-word maximum above every share (row 51)
-     - passes, worst 0.000% over 981 allocations of 200 words or more, 43
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.575% unused
+     - known issue: worst 60.815% over 937 allocations of 200 words or more,
+       87 below with worst 66.603 words and a mean signed error of 31.8192
+       words, 50.057% unused, 2 laps not ended, 1020 allocations outside their
+       bound
    * - ``model_share_max_above_dba3``
      - the same at a DBA cycle of 3 frames (row 51)
-     - known issue: worst 0.202% over 1013 allocations of 200 words or
-       more, 11 below with worst 0.625 words and a mean signed error of
-       0.3582 words, 0.461% unused
+     - passes, worst 0.224% over 1013 allocations of 200 words or more, 11
+       below with worst 0.875 words and a mean signed error of -0.0570 words,
+       0.129% unused
    * - ``model_share_max_above_dba4``
      - the same at 4 frames (row 51)
-     - known issue: worst 0.353% over 1019 allocations of 200 words or
-       more, 5 below with worst 0.750 words and a mean signed error of
-       -0.2501 words, 0.676% unused
+     - passes, worst 0.000% over 1019 allocations of 200 words or more, 5
+       below with worst 0.000 words and a mean signed error of 0.0000 words,
+       0.329% unused
    * - ``model_share_max_above_dba5``
      - the same at 5 frames (row 51)
-     - known issue: worst 0.160% over 1016 allocations of 200 words or
-       more, 8 below with worst 0.750 words and a mean signed error of
-       -0.4686 words, 0.620% unused
+     - passes, worst 0.146% over 1016 allocations of 200 words or more, 8
+       below with worst 0.125 words and a mean signed error of -0.0702 words,
+       0.293% unused
    * - ``model_share_weight_one_dba8``
      - weight 1 on every odd index, DBA cycle 8 (row 52)
-     - passes, worst 0.150% over 1024 allocations of 200 words or more, 0
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.470% unused
+     - passes, worst 0.266% over 1024 allocations of 200 words or more, 0
+       below with worst 0.000 words and a mean signed error of 0.0000 words,
+       0.260% unused
    * - ``model_share_heavy``
      - 448 fixed grants and a weight raised to 255 by a commit (row 53)
-     - passes, worst 0.077% over 576 allocations of 200 words or more, 0
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.127% unused
+     - passes, worst 0.088% over 576 allocations of 200 words or more, 0 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 0.115%
+       unused
    * - ``model_share_heavy_poll8``
      - the same with polls every 8 frames (row 53)
-     - known issue: worst 0.000% over 0 allocations of 200 words or more,
-       576 below with worst 286.611 words and a mean signed error of
-       0.0000 words, 99.982% unused, 8 laps not ended, 3 allocations
-       outside their bound. The polls take every spare descriptor
+     - known issue: worst 0.000% over 0 allocations of 200 words or more, 576
+       below with worst 329.540 words and a mean signed error of 0.0000 words,
+       99.978% unused, 8 laps not ended, 4 allocations outside their bound
    * - ``model_share_mixed_onu``
      - capped, demand-limited and saturated allocations on each of 128
        ONUs
-     - passes, worst 0.000% over 756 allocations of 200 words or more, 12
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.411% unused
+     - passes, worst 0.287% over 756 allocations of 200 words or more, 12
+       below with worst 0.625 words and a mean signed error of 0.0628 words,
+       0.745% unused
    * - ``model_share_mixed_onu256``
      - the same on each of 256 ONUs
-     - known issue: worst 0.281% over 751 allocations of 200 words or
-       more, 17 below with worst 0.782 words and a mean signed error of
-       0.3349 words, 0.409% unused
+     - known issue: worst 0.108% over 750 allocations of 200 words or more, 18
+       below with worst 0.186 words and a mean signed error of -0.0965 words,
+       1.405% unused
    * - ``model_share_cap_between``
      - maxima between the share of a frame and the round credit (row 70)
-     - known issue: worst 3.512% over 985 allocations of 200 words or
-       more, 39 below with worst 8.719 words and a mean signed error of
-       -5.3579 words, 0.587% unused, 162 allocations outside their bound,
-       most of them polled allocations whose poll words the rounds charge
-       to their deficits
+     - known issue: worst 3.646% over 985 allocations of 200 words or more, 39
+       below with worst 8.595 words and a mean signed error of -5.0421 words,
+       0.928% unused, 159 allocations outside their bound
    * - ``model_share_cap_between_dba3``
      - the same at a DBA cycle of 3 frames (row 70)
-     - known issue: worst 0.264% over 1012 allocations of 200 words or
-       more, 12 below with worst 0.937 words and a mean signed error of
-       -0.4634 words, 0.638% unused
+     - known issue: worst 0.180% over 1012 allocations of 200 words or more,
+       12 below with worst 0.500 words and a mean signed error of -0.1251
+       words, 0.305% unused
    * - ``model_share_heavy_na``
      - four demand-limited non-assured allocations with large credits
        (row 71)
-     - known issue: worst 3.184% over 925 allocations of 200 words or
-       more, 95 below with worst 8.780 words and a mean signed error of
-       -7.3373 words, 0.638% unused, 311 allocations outside their bound,
-       most of them polled allocations whose poll words the rounds charge
-       to their deficits
+     - known issue: worst 3.099% over 922 allocations of 200 words or more, 98
+       below with worst 8.686 words and a mean signed error of -7.1751 words,
+       1.131% unused, 300 allocations outside their bound
    * - ``model_share_ranging``
      - a 10,000-word ranging window every 16 frames (row 72)
-     - passes, worst 0.213% over 322 allocations of 200 words or more, 20
-       below with worst 0.704 words and a mean signed error of 0.0218
-       words, 0.476% unused
+     - known issue: worst 0.372% over 322 allocations of 200 words or more, 20
+       below with worst 0.972 words and a mean signed error of 0.3467 words,
+       0.266% unused
    * - ``model_share_period_swing``
      - three quarters of the ONUs disabled and enabled every 32 frames
        (row 72)
-     - known issue: worst 1.103% over 249 allocations of 200 words or
-       more, 7 below with worst 3.851 words and a mean signed error of
-       -3.4348 words, 3.818% unused, 3 laps not ended, 10 allocations
-       outside their bound
+     - known issue: worst 1.332% over 249 allocations of 200 words or more, 7
+       below with worst 3.430 words and a mean signed error of -2.9347 words,
+       3.191% unused, 3 laps not ended, 12 allocations outside their bound
    * - ``model_share_assured_on_off``
      - assured allocations with on-off traffic (row 72)
-     - known issue: worst 0.406% over 852 allocations of 200 words or
-       more, 44 below with worst 5.941 words and a mean signed error of
-       -0.5324 words, 1.642% unused, 8 allocations outside their bound
+     - known issue: worst 0.614% over 852 allocations of 200 words or more, 44
+       below with worst 5.949 words and a mean signed error of -0.7274 words,
+       1.599% unused, 12 allocations outside their bound
    * - ``model_share_small_weight``
      - one non-assured allocation of weight 1 beside 1,023 best-effort
        ones (row 73)
-     - passes, worst 0.000% over 1 allocations of 200 words or more, 0
-       below with worst 0.000 words and a mean signed error of 0.0000
-       words, 0.000% unused. The best-effort class has an ideal of zero
-       beside the saturated non-assured allocation and takes none of the
-       sharing words
+     - passes, worst 0.000% over 1 allocation of 200 words or more, 0 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 0.000%
+       unused. The best-effort class has an ideal of zero beside the saturated
+       non-assured allocation and takes none of the sharing words
    * - ``model_share_starve``
      - three best-effort allocations at 3,000 words, of which the one of
        weight 1 reports alone for three frames before two of weight 100 on
        one ONU take over
-     - passes, no deficit at its bound, worst 0.000% over 1 allocation of
-       200 words or more, 1.100% unused
+     - passes, worst 0.000% over 1 allocation of 200 words or more, 0 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 1.069%
+       unused
    * - ``model_share_stale_quantum``
      - 80 saturated non-assured allocations with maxima of 10 to 60 words
        at 2,000 words, of which one of weight 1 reports alone for three
        frames
-     - passes, worst 0.271% over 69 allocations of 200 words or more, 11
-       below with worst 0.652 words and a mean signed error of 0.0751
-       words, 4.220% unused
+     - passes, worst 0.000% over 69 allocations of 200 words or more, 11 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 2.514%
+       unused
    * - ``model_share_cap_dba4``
      - 100 saturated non-assured allocations with maxima of 1 to 120
        words whose sum exceeds the capacity, DBA cycle 4
-     - passes, worst 0.024% over 100 allocations of 200 words or more,
-       1.290% unused
+     - passes, worst 0.000% over 100 allocations of 200 words or more, 0 below
+       with worst 0.000 words and a mean signed error of 0.0000 words, 0.534%
+       unused
    * - ``model_share_unfit``, ``model_share_unfit_dba4``
-     - share rule 2. 10 fixed, 100 saturated non-assured allocations whose
+     - 10 fixed, 100 saturated non-assured allocations whose
        maxima add up to 3,130 words and 100 saturated best-effort ones, at
        5,513 words and a DBA cycle of one frame, or 4,933 words and four
      - passes, every allocation within its bound (worst 0.081% and
        0.000%), best effort 0 of the sharing words beside non-assured
        allocations below their caps, 15.882% and 17.961% unused
    * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
-     - share rule 2. 10 fixed, 100 saturated non-assured allocations that
+     - 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of
        weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
      - passes, worst 0.000% and 0.285% over 193 and 169 allocations of 200
        words or more, below 200 words worst 0.000 and 0.754 words, 1.833%
        unused
    * - ``model_share_remainder``, ``model_share_remainder_small``
-     - share rule 2. 400 saturated best-effort allocations of weight 255,
+     - 400 saturated best-effort allocations of weight 255,
        four to an ONU of profile 3, at 430 words, or in the reduced build
        64 at 80 words, so the weights exceed 256 times the words of a frame
      - known issue: every allocation within one word of the equal split
