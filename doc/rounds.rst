@@ -341,7 +341,8 @@ can be a whole frame of 38,880 words, which a deficit carried from the frame
 before would take past the bound. At ``P`` = 1 only the test on half of the
 bound can hold, since a credit above the DBA-cycle room has an excess rate
 below the credit. A limited ``LAP`` entry is credited ``LC``, its demand
-within the room of ``P`` frames at its excess rate. When the round is
+within the room of ``P`` frames at its excess rate, or less when the limits
+of its class fail (section "Pool and quanta"). When the round is
 shorter than the DBA cycle, ``LR`` can hold the room of the whole cycle,
 which the entry's limit lets one frame pay, and a credit of ``LR`` in every
 round would give a capped allocation its whole DBA-cycle room and take that
