@@ -140,11 +140,11 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 658 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 157,513 with 276 macros (known issue; 179,149 in the previous release) | `make synth` |
-| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 61,307 (32,000); lr_csr 33,226 (14,000); lr_rpt 22,798 (12,000); lr_qwn 11,016 (8,000); lr_map 10,733 (12,000); lr_tme 10,184 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,155 (8,000); lr_tln 5,206 (3,000); lr_evq 3,462 (3,000); lr_arb 1,379 (2,000); total 177,477 | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | +62.4 ps (lr_evq, at the interrupt flop of port 2); lr_csr +80.6 ps (job RAM write data); lr_qwn +101.2 ps; lr_asg +512.6 ps | `make synth` |
+| Standard cells after synthesis, macros excluded | 120,000 | 157,699 with 276 macros, on the RTL before the lr_rpt register stage and share rule 2 (known issue; 157,513 before this release's timing changes, 179,149 in the previous release) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 61,575 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,917 (12,000); lr_qwn 11,299 (8,000); lr_map 10,545 (12,000); lr_tme 10,225 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,155 (8,000); lr_tln 5,206 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000). lr_asg, lr_rpt and lr_tme from the unit synthesized alone with its hierarchy kept on the final RTL, lr_csr, lr_qwn, lr_map and lr_evq from the `make synth` run above, the others from the run before (known issue) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -31.3 ps flat (lr_csr, `paddr[16]` to the job RAM write data) in the `make synth` run above; units alone on the final RTL: lr_asg -259.1 ps, lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `scripts/unit_timing.sh` |
 | Gate-level run of the reduced lr_top (116,352 cells and 50 macros, previous release's RTL; not run on this release's RTL, known issue) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 99 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 1,007 checks; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks (known issue) | `make pnr` (`PNR_UNITS=gate`) |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | lr_arb: 1,366 cells, 1,778 of 1,778 nets routed, 0 router DRC violations, worst setup +313.2 ps (slow) and +693.5 ps (fast), worst hold +42.3 ps (slow) and +16.6 ps (fast); lr_tln (before its FIFOs moved into a RAM per port in this release): 6,197 cells and 16 macros, 10,549 of 10,549 nets routed, 0 DRC violations, setup +862.7 ps and +1,301.4 ps, hold +31.5 ps and +2.6 ps; other units not laid out to the end (known issue) | `make pnr` (`PNR_UNITS=lr_arb,lr_tln`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | with the present constraints, on the RTL before this release's last timing and sharing changes: lr_bpl clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_tln 8,887 of 8,887 nets routed, 0 DRC, setup +422.5 and +882.7 ps, hold +59.1 ps and -3.5 ps at the fast corner; lr_arb and lr_map routed with 0 DRC but -85.1 and -60.3 ps setup; lr_evq and lr_mon not finished; the other units not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
@@ -185,19 +185,38 @@ moved to its new line, the coverage report of the same data meets every target (
   puts an allocation 3.183% from its share, and the saturate case of `asg_bound_vl`,
   `asg_directed_vl` and `asg_directed_iv` no longer drives the starved deficit to 2^22 (it peaks
   at 282,063), so the deficit bound is not approached there.
-- Timing with the new constraints (one budget per unit connection that adds up to the period,
-  85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive and a 2.04 fF
-  load): `make synth` fails with a flat worst setup slack of -45.1 ps (lr_evq interrupt flop of
-  port 2 from `paddr`), and the units timed alone with their budgets give lr_rpt -718.5, lr_tme
-  -537.9, lr_asg -225.8, lr_qwn -141.8, lr_map -106.6, lr_arb -63.3 and lr_csr -37.6 ps. Chains
-  that are combinational through four units in one cycle (lr_tme to lr_rpt to lr_arb to lr_rpt
-  or lr_qwn) fit no budget split and need a register stage in the RTL. Layout with these
-  constraints (`make pnr`, one unit at a time): lr_bpl is clean (11,813 of 11,813 nets routed,
-  0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_arb and lr_map route with 0 DRC
-  but miss setup at the slow corner (-85.1 and -60.3 ps); lr_evq stopped in global routing on
-  congestion, lr_tln in clock tree placement and lr_mon in detailed placement; lr_tme, lr_qwn,
-  lr_csr, lr_rpt, lr_asg and lr_top were not laid out. No gate-level step and no `make longrun`
-  ran on this release's RTL.
+- Timing with the constraints of the build guide (one budget per unit connection that adds up to
+  the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive
+  and a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the
+  chain that was combinational through lr_tme, lr_top, lr_rpt and lr_arb, and the ports along it
+  have new valid times. Units synthesized alone by the flow's synth stage and timed with their
+  budgets (`scripts/unit_timing.sh`) give lr_rpt +20.1, lr_tme +39.0, lr_qwn +323.8, lr_csr
+  +106.2, lr_evq +225.1 and lr_map +153.5 ps, but lr_arb -83.1 ps (`cfg_req` of lr_csr to
+  `cfg_gnt`, because the configuration slice requests of lr_csr are still combinational) and
+  lr_asg -259.1 ps (the `asg_state_q` flop to `asg_p1_rd` against an output budget of 210 ps;
+  `asg_p1_port` -252.5 ps). Synthesized with the hierarchy kept, lr_csr gives -17.5 to -23.4 ps
+  (`cfg_gnt` to a slice RAM read select, and a write-value check to `pslverr`, which only an
+  extra APB wait state would register). One `make synth` ran on the lr_map, lr_qwn, lr_csr and
+  lr_evq changes before the lr_rpt register stage and share rule 2 were merged: 157,699 standard
+  cells and 276 macros, flat worst setup slack -31.3 ps (lr_csr, `paddr[16]` to the job RAM
+  write data; -45.1 ps before these changes). `make synth` did not run on the final RTL. This
+  was the second attempt at the unit budgets, and the misses above stay.
+- Layout with these constraints (`make pnr`, one unit at a time, floorplan settings per unit in
+  `syn/config.mk`), on the RTL before this release's last timing and sharing changes: lr_bpl is
+  clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and
+  +3.3 ps at the slow and fast corners). lr_tln routes every net (8,887) with 0 DRC and setup
+  +422.5 and +882.7 ps, but misses hold at the fast corner by 3.5 ps at the read address of a
+  FIFO macro, whose single Liberty view keeps its hold time at that corner. lr_arb and lr_map
+  route with 0 DRC but miss setup at the slow corner (-85.1 and -60.3 ps). lr_evq passes global
+  routing but leaves 86 violations in detailed routing at the read pins of its register-file
+  macros (setup -69.4 ps and hold -8.1 ps after global routing), and a wider macro halo leaves
+  no valid macro placement. lr_mon passes placement, clock tree synthesis and global routing
+  (setup +87.4 ps, hold +25.2 ps) and its detailed routing was killed by the machine's memory
+  limit at 10.7 GB beside the test run. lr_tme, lr_qwn, lr_csr, lr_rpt, lr_asg and lr_top were
+  not laid out with these constraints, and no unit was laid out on the final RTL. A layout run
+  of a unit of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run
+  with no other large build beside it. No gate-level step and no `make longrun` ran on this
+  release's RTL.
 - Cell count: `make synth` counts 157,513 standard cells against the 120,000 limit (179,149 in
   the previous release, 217,769 before it), with 276 macros. This release replaced the phase
   balancer of `lr_asg` with the sharing in rounds, moved the port configuration of both banks into
@@ -279,11 +298,6 @@ moved to its new line, the coverage report of the same data meets every target (
   29 s of process time together, more than the 20 min 10 s of the single task and its cover
   before, so the split saves wall time, not processor time. The lemmas have no twin in the bound checkers, and the two planted bugs were run only
   against the tasks that rest on the reader.
-- Layout (`make pnr`, unit by unit): the layout row of the results table (lr_arb, and lr_tln
-  before its FIFOs moved into a RAM per port) was measured with the earlier constraints, which
-  had no unit budgets that add up to the period and no clock uncertainty, drive or load. The runs with the present constraints are listed in the timing entry above. A layout run
-  of a unit of about 10,000 cells takes about two hours and up to 9 GB on the build machine, so it
-  must run with no other large build beside it.
 - Gate-level run: the smoke test runs its full 10 frames only in Verilator, on the netlist
   flattened onto generic gates from random initial state. From all X in Icarus it passes over 2
   frames (`LR_GATE_X_FRAMES=2`, 38,750 cycles, 413 checks, about 90 minutes), with the 240 flops of
