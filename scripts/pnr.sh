@@ -30,7 +30,7 @@ while IFS=$'\t' read -r unit params reason <&3 || [ -n "$unit" ]; do
     continue
   fi
   [ "$params" = - ] && params=
-  echo "pnr: $unit (${params:-shipped sizes}, $reason)"
+  echo "pnr: $unit (${params:-shipped sizes}${params:+, $reason})"
   if LR_DESIGN=$unit LR_PARAMS=$params bash scripts/synth.sh pnr </dev/null; then
     ran+=("$unit")
   else
