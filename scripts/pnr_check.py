@@ -91,8 +91,9 @@ def read_metrics(logs):
     for path in sorted(glob.glob(os.path.join(logs, "*.json"))):
         with open(path, encoding="utf-8") as handle:
             data = json.load(handle)
-        if isinstance(data, dict):
-            metrics.update(data)
+        if not isinstance(data, dict):
+            raise ValueError(f"{path} holds no metric table")
+        metrics.update(data)
     return metrics
 
 
@@ -123,15 +124,18 @@ def check_nets(odb):
 
 
 def read_port_delays(sdc):
-    """Collect the ports that carry a minimum and a maximum delay in the written constraints."""
+    """Collect the ports that carry a minimum and a maximum delay, and the port delay lines that do not parse."""
     delays = {}
+    unparsed = []
     with open(sdc, encoding="utf-8") as handle:
         for line in handle:
             match = PORT_DELAY.match(line)
             if match:
                 for port in match.group(3).split():
                     delays.setdefault((match.group(1), port.strip("{}")), set()).add(match.group(2))
-    return delays
+            elif re.match(r"\s*set_(input|output)_delay\b", line):
+                unparsed.append(line.strip())
+    return delays, unparsed
 
 
 def check_corners(odb, corners):
@@ -164,7 +168,10 @@ def check_corners(odb, corners):
     unparsed = [line for line in lines if line[:1] in (["SLACK"], ["INPUT"], ["OUTPUT"]) and len(line) != (4 if line[0] == "SLACK" else 2)]
     if unparsed:
         return [f"unparsed line of the corner timing: {' '.join(unparsed[0])}"]
-    slacks = {line[1]: line[2:] for line in lines if line[:1] == ["SLACK"]}
+    slack_lines = [line for line in lines if line[:1] == ["SLACK"]]
+    slacks = {line[1]: line[2:] for line in slack_lines}
+    if len(slacks) != len(slack_lines):
+        return ["the corner timing gave a corner more than one slack line"]
     ports = [(line[0].lower(), line[1]) for line in lines if line[:1] in (["INPUT"], ["OUTPUT"])]
     if result.returncode != 0 or sorted(slacks) != sorted(name for name, _ in corners) or not ports:
         missing = sorted({name for name, _ in corners} - set(slacks))
@@ -186,7 +193,9 @@ def check_corners(odb, corners):
             if value < 0:
                 failures.append(f"worst {label} slack at {name} = {value:.1f} ps")
 
-    delays = read_port_delays(sdc)
+    delays, unparsed = read_port_delays(sdc)
+    if unparsed:
+        failures.append(f"{len(unparsed)} unparsed port delay lines in {sdc}, first: {unparsed[0]}")
     missing = [f"{kind} {port}" for kind, port in ports if delays.get((kind, port)) != {"min", "max"}]
     print(f"ports with a minimum and a maximum delay: {len(ports) - len(missing)} of {len(ports)} "
           f"{'ok' if not missing else 'FAIL'}")
@@ -201,16 +210,23 @@ def report_run(logs):
     """Print the flow's run time and peak memory, summed and maximized over its stage logs."""
     seconds = 0.0
     peak = 0
-    for path in glob.glob(os.path.join(logs, "*.log")):
+    steps = 0
+    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
         with open(path, encoding="utf-8", errors="replace") as handle:
-            for match in STAGE_TIME.finditer(handle.read()):
+            for line in handle:
+                if "Elapsed time:" not in line:
+                    continue
+                match = STAGE_TIME.search(line)
+                if not match:
+                    return [f"unparsed step time in {path}: {line.strip()}"]
                 hours, minutes, rest, memory = match.groups()
                 seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
                 peak = max(peak, int(memory))
-    if not peak:
-        print("flow run time and peak memory: no step time found in the logs")
-        return
-    print(f"flow run time: {seconds / 60:.1f} min, peak memory: {peak / 1048576:.2f} GB")
+                steps += 1
+    if not steps:
+        return [f"no step time in the logs of {logs}"]
+    print(f"flow run time: {seconds / 60:.1f} min over {steps} steps, peak memory: {peak / 1048576:.2f} GB")
+    return []
 
 
 def main():
@@ -244,7 +260,7 @@ def main():
                 failures.append(f"{label} ({name}) = {value}")
     failures += check_corners(options.odb, options.corner)
     failures += check_nets(options.odb)
-    report_run(options.logs)
+    failures += report_run(options.logs)
     for failure in failures:
         print(f"ERROR: {failure}")
     return 1 if failures else 0
