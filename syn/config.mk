@@ -43,6 +43,23 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Spread lr_evq, whose global route overflowed at the default density. Its
+# 20 register-file macros fill most of the core, so a halo of 5 um leaves the
+# macro placer no tiling.
+ifeq ($(LR_DESIGN),lr_evq)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+endif
+
+# Give lr_tln room around its RAMs for the clock buffers, which found no legal
+# site beside the macros at the default density and halo. A wider halo leaves
+# the macro placer no tiling once the macros and halos fill half the core.
+ifeq ($(LR_DESIGN),lr_tln)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 3 3
+endif
+
 # place pins one track apart on units with more ports than their die edge holds
 # lr_qwn takes the port configuration of both banks, 3,352 pins on a die edge
 # that holds 2,812 pins at the default of two tracks, so the pin placer fails.
