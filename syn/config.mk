@@ -60,6 +60,14 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 3 3
 endif
 
+# give the 23,048 cells of lr_mon room beside its RAMs, where the legalizer
+# found no site for some at the default density and halo
+ifeq ($(LR_DESIGN),lr_mon)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 3 3
+endif
+
 # place pins one track apart on units with more ports than their die edge holds
 # lr_qwn takes the port configuration of both banks, 3,352 pins on a die edge
 # that holds 2,812 pins at the default of two tracks, so the pin placer fails.
