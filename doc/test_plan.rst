@@ -782,9 +782,8 @@ checks the timeline and the events of every configured port (section
        takes none of the sharing words
    * - ``top_share_on_off``
      - on-off traffic in place of the demand-limited allocations
-     - known issue, block and model in agreement: 2 allocations outside
-       (0.540%, and 1.355 words below 200), mean signed error 0.444 words,
-       0.656% unused
+     - passes under share rule 2 in the coverage image of ``bash .ci/run``,
+       block and model in agreement
    * - ``top_share_starve``, ``top_share_starve_small``
      - three best-effort allocations on a capacity of 3,000 words, in the
        default and the reduced build: allocation 0 of weight 1 alone on
@@ -792,11 +791,9 @@ checks the timeline and the events of every configured port (section
        2 of weight 100 on ONU 1 take over, allocation 2 reporting 20,000
        words after every frame. Allocation 2 must receive words within 2P
        maps of each report, and no deficit may reach its bound
-     - known issue: block and model equal on every map, and no deficit
-       reaches its bound (largest 7,622,144 in 1/256 word). Allocation 2
-       is paid (41,263 words in frames 8 to 40) but gets no grant within
-       2P maps after 10 of its 32 reports, with runs of up to 11 maps
-       without a grant
+     - passes in both builds under share rule 2 in the coverage image of
+       ``bash .ci/run``: block and model equal on every map, allocation 2
+       served within 2P maps of every report, no deficit at its bound
    * - ``top_share_stale_quantum``, ``top_share_stale_quantum_small``
      - 80 (default build) or 30 (reduced build) non-assured allocations on
        a capacity of 2,000 or 600 words, maxima of 10 to 60 words and
