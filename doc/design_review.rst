@@ -20,7 +20,7 @@ documents or not in the RTL. The test plan lists every test with what it
 checks.
 
 The engine now shares by the rules of Sharing in rounds. The rows about
-sharing (10, 30 to 44, 50 to 53, 69 to 73 and 80 to 82) say what those
+sharing (10, 30 to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 90) say what those
 rules do with each fault, measured on the rounds mode of the reference
 model by the ``model_share_*`` tests of its share harness. Every figure of such a test
 in this document comes from one run of ``make test TESTS='model_share_*'``
@@ -1406,20 +1406,22 @@ its unit tests compared every record with the reference model.
        dropped on the promise that it returns in the next round's words,
        but the next round has the same words, so no frame grants a word.
      - high
-     - None yet. Carrying each class's remainder into the next round's
-       pool, as the phase rules carried theirs, would credit the class
-       once the carried words reach a quantum, and needs the document, the
-       model and the engine changed together.
+     - Share rule 2: a class with weight and a quantum of 0 asks for a
+       longer round, and the pool lends the fractions of the deficits
+       (row 89). Carrying the remainder into the next pool was measured on
+       the model and left out, because the equal credits then stop at the
+       same fraction of a word.
      - ``asg_remainder_vl``, engine and model in agreement on every record
-     - fails, known issue
+     - fails, known issue: the class now receives words, 18 or 19 for
+       every allocation over 40 frames, but most frames grant none
 
 Faults found in the block
 =========================
 
-Rows 80 to 86 were found by running worked cases on the block and on the
+Rows 80 to 86 and 88 to 90 were found by running worked cases on the block and on the
 reference model after the engine moved to rounds, and row 87 by a case of
 closely spaced cut-offs held against the interface specification. In rows 80
-to 82 block and model agreed on every map, so the rules of Sharing in
+to 82 and 88 to 90 block and model agreed on every map, so the rules of Sharing in
 rounds caused the fault, and the document, the model and the engine changed
 together. The share figures of the top-level tests come from their last
 run on the engine of the present rules.
@@ -1459,13 +1461,11 @@ run on the engine of the present rules.
        ``top_share_starve``, ``top_share_starve_small``, with the
        deficit-bound assertion of the lr_asg checker. Rounds:
        ``model_share_starve``
-     - fails, known issues. ``asg_starve_vl``, ``asg_starve_small_vl``,
-       ``asg_random_commit_vl`` and ``model_share_starve`` pass. In
-       ``top_share_starve`` and ``top_share_starve_small`` block and model
-       are equal on every map and no deficit reaches its bound (largest
-       7,622,144 in 1/256 word). Allocation 2 is paid, 41,263 words in
-       frames 8 to 40, but gets no grant within 2P maps after 10 of its
-       32 reports, known issues
+     - passes. ``top_share_starve`` and ``top_share_starve_small`` pass
+       under share rule 2 (block and model equal on every map, allocation 2
+       served within 2P maps of every report, no deficit at its bound), as
+       do ``asg_starve_vl``, ``asg_starve_small_vl``,
+       ``asg_random_commit_vl`` and ``model_share_starve``
    * - 81
      - 80 (reduced build 30) non-assured allocations with maxima of 10 to
        60 words and weights of 1 to 255 on a capacity of 2,000 (600) words,
@@ -1484,15 +1484,12 @@ run on the engine of the present rules.
        ``top_share_stale_quantum``, ``top_share_stale_quantum_small``.
        Rounds: ``model_share_stale_quantum``
      - fails, known issues, with block and model in agreement on every
-       map. ``model_share_stale_quantum`` passes (worst 0.271%). The unit
-       tests hold every allocation within its bound (worst 0.165%, reduced
-       build 0.081%) but miss the mean signed error below 200 words
-       (+0.384 and +0.616 words). ``top_share_stale_quantum`` holds every
-       allocation within its bound (worst 0.309%) but leaves 4.224% of the
-       class words unused and misses the mean signed error of its 4
-       allocations below 200 words (0.286 words).
-       ``top_share_stale_quantum_small`` leaves 8.913% unused and puts one
-       allocation below 200 words 7.751 words off
+       map under share rule 2. ``model_share_stale_quantum`` passes.
+       ``top_share_stale_quantum`` holds every allocation within its bound
+       but leaves 3,490 of 128,000 class words unused (2.727%, 1% allowed),
+       ``top_share_stale_quantum_small`` puts one allocation below 200 words
+       outside its bound and leaves 6.461% unused, and ``asg_stale_vl``
+       misses the mean signed error of the allocations below 200 words
    * - 82
      - 40 (reduced build) or 100 non-assured allocations with full queues,
        weights of 1 to 255 and maxima of 1 to 120 words whose sum exceeds
@@ -1510,12 +1507,11 @@ run on the engine of the present rules.
        and in pass 3 (Sharing in rounds, section "Pass 2 sharing terms").
      - engine: ``top_share_capped_dba4``, ``top_share_capped_dba4_small``.
        Rounds: ``model_share_cap_dba4``
-     - fails, known issues, with block and model in agreement on every
-       map. ``model_share_cap_dba4`` passes (worst 0.024%, 1.290% of the
-       class words unused). ``top_share_capped_dba4`` and
-       ``top_share_capped_dba4_small`` hold every allocation within its
-       bound (worst 0.044% and 0.089%) but leave 1.690% and 4.103% of the
-       class words unused against 1%
+     - fails, known issue, with block and model in agreement on every map
+       under share rule 2. ``model_share_cap_dba4`` and
+       ``top_share_capped_dba4`` pass, and ``top_share_capped_dba4_small``
+       holds every allocation within its bound but leaves 10,711 of 350,464
+       class words unused (3.056%, 1% allowed)
    * - 83
      - In a build of 64 descriptors and 32 bursts, nine spread-8 fixed
        allocations on nine ONUs (G + C = 89) and four spread-8 allocations
@@ -1606,3 +1602,64 @@ run on the engine of the present rules.
      - no test
      - not covered. No test checks the end of a replay against the stated
        spacing
+   * - 88
+     - 100 non-assured allocations of weights 1 to 255 and maxima of 1 to
+       60 words beside 10 fixed and 100 best-effort allocations on a
+       capacity of 5,513 words. The credits alternated between rounds that
+       credited by weight and rounds in which the quantum of the round
+       before predicted every entry limited, where the limits added up to
+       more than the pool and the lap paid the entries in lap order up to
+       their maxima. 97 of 100 allocations lay outside 0.5% (worst 281%),
+       and best effort took 3.6% of the sharing words while non-assured
+       allocations were below their maxima. At a DBA cycle of four frames
+       36 of 100 lay outside.
+     - critical
+     - Share rule 2 (Sharing in rounds, sections "Pool and quanta", "Pass
+       3" and "Round words"): the pool is split by class, non-assured
+       first, and a class whose limits do not fit its pool forms its
+       quantum by weight over all its lap entries, a limited entry taking
+       the smaller of its limit and its weighted credit. The round words
+       no longer count the lap's overheads, and every round takes the
+       overhead reserve of the ONUs without a burst off its words.
+     - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``.
+       Rounds: ``model_share_unfit``, ``model_share_unfit_dba4``
+     - fails, known issues, with block and model in agreement on every
+       map. Every allocation now lies within its bound (worst 0.024% and
+       0.000%) and best effort takes none of the sharing words, but 15.9%
+       and 18.0% of the class words stay unused (1% allowed), the reserve
+       of best-effort ONUs that receive no word. The model tables pass
+   * - 89
+     - 400 best-effort allocations of weight 255, four to an ONU, on a
+       capacity of 430 words (reduced build 64 on 80 words). The weights
+       added up to more than 256 times the words of a round, so the
+       quantum was 0 in every round and no allocation received a word
+       (row 79 at the top level).
+     - high
+     - Share rule 2: a class with weight and a quantum of 0 asks for a
+       longer round (section "Period choice"), and the pool takes only the
+       whole words of the deficits off (section "Pass 2 sharing terms"),
+       so the fractions that equal credits hold are lent to the round.
+     - engine: ``top_share_heavy_weights``, ``top_share_heavy_weights_small``,
+       ``asg_remainder_vl``. Rounds: ``model_share_remainder``,
+       ``model_share_remainder_small``
+     - fails, known issues, with block and model in agreement on every
+       map. Every allocation now receives its equal share within a word,
+       but 30.0% (reduced build 38.75%) of the class words stay unused,
+       and ``asg_remainder_vl`` still finds frames that grant nothing
+   * - 90
+     - A table of 10 fixed, 100 non-assured and 100 best-effort
+       allocations on 5,924 words at a DBA cycle of four frames. The class
+       was credited more words than its frames paid, so the four
+       best-effort allocations paid their whole credit lay above their
+       share of what the class received (allocation 682: 700 words
+       against 692.9, +1.02%).
+     - medium
+     - Share rule 2 (round words without the lap's overheads and the
+       reserve taken off every round, whole deficit words off the pool),
+       as in rows 88 and 89.
+     - engine: ``top_share_full_credit_dba4``, ``top_share_full_credit``.
+       Rounds: ``model_share_full_credit``, ``model_share_full_credit_dba1``
+     - fails, known issues, with block and model in agreement on every
+       map. Every allocation now lies within its bound (worst 0.000% and
+       0.313%), but 1.83% of the class words stay unused (1% allowed).
+       The model tables pass
