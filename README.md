@@ -129,8 +129,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word) | within 0.5% | measured against the engine in rounds: `top_fair_share` 0.125% and `top_share_mixed_dba4` 0.050% (share rule 2), `top_share_mixed_dba8` 0.097% and `top_share_max_rate` 0.156% pass; `top_fair_share_random` (0.263%), `top_share_mixed` (0.266%) and `top_share_classes` (0.365%) hold every allocation within its bound but miss the mean signed error (-0.178, 0.210 and 0.550 words), and `top_share_on_off` has 2 allocations outside (0.540%, 1.355 words); under share rule 2 `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass, and `top_share_stale_quantum`, `top_share_stale_quantum_small` and `top_share_capped_dba4_small` miss by unused class words (up to 6.461%) or an allocation below 200 words (8.029 words off); block and model equal on every map; the other figures of this row are of share rule 1; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 1 (`+share_rule=1`): 12 of 31 share tables pass; 13 others miss only by the mean signed error (0.12 to 0.59 words), and `fair_share`, `cap_between` and `heavy_na` by polled allocations (worst 3.512%). Share rule 2, the model's default and the rule of `lr_asg`: 21 of 37 pass, among them the tables whose limits fail and the best-effort table paid its whole credit; `max_above` puts 1,020 allocations outside, `ranging` misses the mean signed error (0.347 words), and the equal-weight `remainder` tables leave 30.000% and 38.750% unused; known issues | `make test TESTS='model_share_*'` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words unused) | within 0.5% | engine in rounds, share rule 2, block and model equal on every map: `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.234 words); `top_share_stale_quantum`, `top_share_capped_dba4_small`, `top_share_fail_limits` (and `_dba4`), `top_share_heavy_weights` (and `_small`) and `top_share_full_credit` (and `_dba4`) hold every allocation of 200 words or more within its bound but leave 1.83% to 38.75% of the class words unused, and `top_share_stale_quantum_small` puts one allocation below 200 words outside; known issues | `make test` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2: 21 of 37 share tables pass, among them the tables whose limits fail and the best-effort table paid its whole credit; 7 miss only by the mean signed error (0.10 to 0.41 words), `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 6 leave over 1% of their class words unused; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -159,32 +159,33 @@ moved to its new line, the coverage report of the same data meets every target (
 
 ## Known issues
 
-- `lr_asg` follows share rule 2 of the Sharing in rounds document, and the reference model takes
-  it as its default, so the unit and top-level tests compare block and model under it. Block and
-  model agree on every map of `top_share_starve`, `top_share_stale_quantum`,
-  `top_share_capped_dba4`, their reduced-build twins, `top_fair_share` and `top_share_mixed_dba4`.
-  `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_fair_share` and
-  `top_share_mixed_dba4` pass. `top_share_stale_quantum` holds every allocation within its bound
-  but leaves 2.727% of the class words unused (1% allowed), `top_share_capped_dba4_small` leaves
-  3.056% unused, and `top_share_stale_quantum_small` puts allocation 0 (weight 1) 8.029 words
-  below its ideal and leaves 6.461% unused. The other top-level share tables were not run on this
-  RTL, and their figures in the results table are those of share rule 1.
-- Three top-level share tables fail on the rules of Sharing in rounds, block and model equal on
-  every map. In `top_share_fail_limits` and `_dba4` the rounds in which the predicted limits add
-  up to more than the pool credit every entry its limit, so the lap pays by lap order and not by
-  weight: 97 and 36 of 100 non-assured allocations lie outside their bounds (worst 281.4% and
-  179.8%), and best effort takes 3.564% of the sharing words at a DBA cycle of one frame. In
-  `top_share_heavy_weights` and `_small` the weights add up to more than the pool of a round, the
-  quantum is 0 in every round and no allocation receives a word, as in `asg_remainder_vl`. In
-  `top_share_full_credit_dba4` and `top_share_full_credit` best-effort allocation 682 is paid its
-  whole credit and lies 1.058% (7.3 words) and 1.649 words above its ideal, and 2.7% of the class
-  words stay unused.
+- `lr_asg` and the reference model share by share rule 2 of Sharing in rounds (a class whose
+  limits do not fit its pool shares by weight over all its lap entries, round words without the
+  lap's overheads and the reserve taken off every round, whole deficit words off the pool, and a
+  longer round for a class with weight and a zero quantum). Block and model agree on every map of
+  every top-level share test in `bash .ci/run`. `top_share_starve`, `top_share_starve_small`,
+  `top_share_capped_dba4` and `top_share_on_off` now pass (`top_share_capped_dba4` stays
+  registered known because its test-plan row holds its reduced-build twin). `top_share_stale_quantum`
+  holds every allocation within its bound but leaves 2.727% of the class words unused (1%
+  allowed), `top_share_capped_dba4_small` leaves 3.056% unused, and
+  `top_share_stale_quantum_small` puts one allocation below 200 words outside its bound and
+  leaves 6.461% unused.
+- The share tests of the three faults of the earlier rules now hold every allocation within its
+  bound, block and model equal on every map, but miss by unused class words (1% allowed):
+  `top_share_fail_limits` and `_dba4` (weights ignored in rounds whose limits failed; worst
+  0.024% and 0.000%, best effort none of the sharing words) leave 15.9% and 18.0% unused, the
+  reserve of best-effort ONUs that receive no word; `top_share_heavy_weights` and `_small` (a
+  weight sum above 256 times the words of a round, which gave no word at all) give every
+  allocation its equal share within a word but leave 30.0% and 38.75% unused; and
+  `top_share_full_credit_dba4` and `top_share_full_credit` (a best-effort allocation paid its
+  whole credit above its share; worst 0.000% and 0.313%) leave 1.83% unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
   and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
-  -0.253 words against 0.1). Under share rule 2, block and model in agreement, `asg_share_vl`
-  puts an allocation 3.183% from its share, and the saturate case of `asg_bound_vl`,
-  `asg_directed_vl` and `asg_directed_iv` no longer drives the starved deficit to 2^22 (it peaks
-  at 282,063), so the deficit bound is not approached there.
+  -0.253 words against 0.1). Four unit tests that passed under the earlier rule fail under share
+  rule 2, block and model in agreement, and were registered known with it: `asg_share_vl` puts an
+  allocation 3.183% from its share, and the saturate case of `asg_bound_vl`, `asg_directed_vl`
+  and `asg_directed_iv` no longer drives the starved deficit to 2^22 (it peaks at 282,063 in
+  1/256 word), so that case no longer approaches the deficit bound and needs a new stimulus.
 - Timing with the constraints of the build guide (one budget per unit connection that adds up to
   the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive
   and a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the
@@ -212,8 +213,11 @@ moved to its new line, the coverage report of the same data meets every target (
   macros (setup -69.4 ps and hold -8.1 ps after global routing), and a wider macro halo leaves
   no valid macro placement. lr_mon passes placement, clock tree synthesis and global routing
   (setup +87.4 ps, hold +25.2 ps) and its detailed routing was killed by the machine's memory
-  limit at 10.7 GB beside the test run. lr_tme, lr_qwn, lr_csr, lr_rpt, lr_asg and lr_top were
-  not laid out with these constraints, and no unit was laid out on the final RTL. A layout run
+  limit at 10.7 GB beside the test run. lr_qwn, on the RTL of its own timing change, passes
+  global routing (setup +162.5 ps, hold +7.2 ps) and was stopped 40% into its first detailed
+  routing pass. lr_tme, lr_csr, lr_rpt, lr_asg and lr_top were not laid out with these
+  constraints, and no unit was laid out on the final RTL. This was the second attempt at the
+  layout with these constraints. A layout run
   of a unit of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run
   with no other large build beside it. No gate-level step and no `make longrun` ran on this
   release's RTL.
@@ -244,40 +248,28 @@ moved to its new line, the coverage report of the same data meets every target (
 - Shares: the top-level share tests apply the verdict of the rounds over a window of 64 DBA cycles
   that opens on a round and DBA-cycle boundary after 128 frames of warm-up. Against the engine in
   rounds, block and model agree on every map. `top_fair_share_random`, `top_share_mixed` and
-  `top_share_classes` hold every allocation within its bound but miss the mean signed error of the
-  47, 7 and 6 allocations below 200 words (-0.178, 0.210 and 0.550 words against 0.1), and
-  `top_share_on_off` puts allocation 600 0.540% and allocation 653 1.355 words from their ideals.
+  `top_share_classes` hold every allocation within its bound but miss the mean signed error of
+  their allocations below 200 words (0.140, -0.113 and -0.234 words against 0.1) under share
+  rule 2.
   With 6 to 47 allocations below 200 words, each up to a word off, their mean can pass a tenth of a
   word while every one of them is within its bound. Whole-word grants also put a floor under the
   error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
   0.57% off.
-- Share rule 2 of the Sharing in rounds document (failed limits shared by weight, round words
-  without the lap's overheads and the reserve taken off every round, whole deficit words off the
-  pool, a longer round for a class with weight and a zero quantum) is in the reference model
-  behind `+share_rule=2`, which is now its default and the rule of `lr_asg`.
-  On the model it mends the share tables whose non-assured limits fail (98 and 36 allocations
-  outside under rule 1, none under rule 2) and the best-effort table paid its whole credit, and
-  it gives 400 allocations of weight 255 at 430 words an exact equal split where rule 1 grants
-  no word, but leaves 30.000% of those words unused (38.750% in the reduced build), 15.9% and
-  18.0% in the limits-fail tables, puts 1,020 allocations of `model_share_max_above` outside
-  (its period rises from 4 to 8 frames) and fails `model_share_ranging` by the mean signed error
-  below 200 words (0.347 words). The figures are in the reference model guide, section
-  "Share harness".
-- Rounds on the model: the 31 rule-1 `model_share_*` tests run the share tables on the rounds mode of the
-  reference model alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed,
-  poll and PLOAM words out of the words, 0.5% from 200 words of ideal, one word below and a mean
-  signed error of those below within a tenth of a word, and an ideal of zero for best effort beside
-  a saturated non-assured allocation below its cap. Twelve pass, `small_weight` and port 1 of
-  `classes` now settling by the zero ideal. In 13 tables every allocation is within its bound but
-  the mean signed error of the 3 to 39 allocations below 200 words lies between 0.12 and 0.59
-  words. The rounds charge a poll word of a sharing allocation to its deficit while the verdict
-  takes it out of its words, so polled saturated allocations lie one word below their ideal per
-  poll: 127 allocations of port 1 of `fair_share` (worst 1.225%), 162 of `cap_between` (3.512%)
-  and 311 of `heavy_na` (3.184%) miss. With the poll words left in their words (the harness
-  changed for one run), every one of them is within its bound.
-  `heavy_poll8` leaves 99.982% of its class words unused, `period_swing` 3.818% and
-  `assured_on_off` 1.642%, and `on_off` serves 21 reports later than 2P. The figures are in the
-  reference model guide, section "Share harness".
+- Rounds on the model: the 37 `model_share_*` tests run the share tables on the reference model
+  alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed, poll and PLOAM
+  words out of the words, 0.5% from 200 words of ideal, one word below and a mean signed error of
+  those below within a tenth of a word, and an ideal of zero for best effort beside a saturated
+  non-assured allocation below its cap. Under share rule 2, 21 pass (12 of the 31 older tables
+  passed under the earlier rule). Of the 16 that fail, `mixed_dba4`, `classes`, `on_off`,
+  `asg_share_mixed`, `capped_limited`, `cap_between_dba3` and `ranging` hold every allocation
+  within its bound but miss the mean signed error (0.10 to 0.41 words); `max_above` puts 1,020
+  allocations outside, because its period rises from 4 to 8 frames, where most entries serve in
+  every frame and take the descriptors of the lap; `cap_between` (159) and `heavy_na` (300) miss
+  by polled allocations, which the rounds charge a poll word that the verdict takes out of their
+  words; `mixed_onu256`, `period_swing`, `assured_on_off` and the two `remainder` tables leave
+  1.4% to 38.75% of their class words unused; and `heavy_poll8` leaves 99.978% unused, because
+  its polls alone take the descriptors of every frame. The figures are in the reference model
+  guide.
 - `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
   the class receives 7,590 words over 40 frames, 18 or 19 words for every allocation, but most
   frames grant no word, so about half of the words stay unused.
