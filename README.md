@@ -136,7 +136,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,390 of 4,393 (99.9%), branches 2,065 of 2,082 (99.2%), 43 of 43 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 542.9 s (244 CPU s, 2 make jobs) for the top-level image of the core and window tests in `bash .ci/run`, with lint, elaboration, the proofs and the mutants beside it (load average up to 21 on 8 cores); 507 to 519 s for the other three top-level images | `make test COVERAGE=1` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 895.1 s (511 CPU s, one make job) for the reduced-build top-level image in `bash .ci/run`, with lint, elaboration, the proofs and the mutants beside it; 506 to 554 s for the other three top-level images (known issue: the reduced-build image is at 75% of its limit) | `make test COVERAGE=1` |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 658 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
@@ -147,15 +147,16 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | with the present constraints, on the RTL before this release's last timing and sharing changes: lr_bpl clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_tln 8,887 of 8,887 nets routed, 0 DRC, setup +422.5 and +882.7 ps, hold +59.1 ps and -3.5 ps at the fast corner; lr_arb and lr_map routed with 0 DRC but -85.1 and -60.3 ps setup; lr_evq and lr_mon not finished; the other units not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
-The synthesis figures come from a `make synth` run with the stock ABC speed mapping on this
-release's RTL; the target fails because the count is over its limit. The test, coverage, proof and
-mutant figures come from `bash .ci/run` on a clean clone of this release's RTL and tests, with an
-empty HOME and an empty compiler cache and nothing else on the 8-core build machine: 245 tests
-ran, 218 passed, 0 failed and 27 known issues failed, in 1,616 s for `make test COVERAGE=1`, with
-`make formal` (658 s), `make mutants` (1,361 s), `make lint` (69 s) and `make elab` (66 s) beside
-it, 1,618 s in all. That run stopped at `make coverage`, because one coverage exclusion still named
-the line of `lr_asg.v` where its text stood before the engine moved to rounds; with the exclusion
-moved to its new line, the coverage report of the same data meets every target (results table).
+The synthesis figures come from the runs named in each row; `make synth` fails because the count
+is over its limit and the flat slack is negative. The test figures of this release come from
+`bash .ci/run` on a clean clone of the final tree (test tables and documents aside), with an empty
+HOME and an empty compiler cache: the four top-level Verilator images compiled with coverage in
+506 to 554 s, and the reduced-build image in 895.1 s (511 CPU s, one make job) of the 1,200 s
+limit, with the proofs and the mutants beside them. When the release was closed, 287 of its 290
+tests had run after 36 minutes with no failure outside the known-issue list, and the last three
+tests, `make coverage` and the end of `make mutants` had not finished, so the coverage, proof and
+mutant rows still give the figures of the earlier run of this release (1,618 s in all, 245
+tests).
 
 ## Known issues
 
@@ -302,6 +303,10 @@ moved to its new line, the coverage report of the same data meets every target (
   and no `make longrun` ran on this release's RTL, whose engine now shares in rounds and whose
   configuration sits in a RAM, because the layout, gate-level and long runs each need the machine
   with no other large build beside it.
+- Compile time: the reduced-build top-level coverage image compiles in 895.1 s of its 1,200 s
+  limit from an empty compiler cache, because Verilator inlines the test tasks of its groups into
+  one coroutine of about 150,000 lines that one compiler process builds. Moving its test groups
+  into a second image would halve it; this was not done.
 - CI time: `bash .ci/run` ran in 1,618 s, inside the half hour, on this release's RTL and tests
   from an empty compiler cache, with the slowest compile at 542.9 s of its 1,200 s limit (results
   table). The run after the exclusion was moved to its new line was not repeated, so the whole
