@@ -152,11 +152,10 @@ is over its limit and the flat slack is negative. The test figures of this relea
 `bash .ci/run` on a clean clone of the final tree (test tables and documents aside), with an empty
 HOME and an empty compiler cache: the four top-level Verilator images compiled with coverage in
 506 to 554 s, and the reduced-build image in 895.1 s (511 CPU s, one make job) of the 1,200 s
-limit, with the proofs and the mutants beside them. When the release was closed, 287 of its 290
-tests had run after 36 minutes with no failure outside the known-issue list, and the last three
-tests, `make coverage` and the end of `make mutants` had not finished, so the coverage, proof and
-mutant rows still give the figures of the earlier run of this release (1,618 s in all, 245
-tests).
+limit, with the proofs and the mutants beside them. All 290 tests ran in 2,198 s for `make test
+COVERAGE=1`: 254 passed, 0 failed, 35 known issues failed and 1 known issue passed. When the
+release was closed, `make coverage` and the end of `make mutants` had not finished, so the
+coverage, proof and mutant rows still give the figures of the earlier run of this release.
 
 ## Known issues
 
@@ -305,12 +304,12 @@ tests).
   with no other large build beside it.
 - Compile time: the reduced-build top-level coverage image compiles in 895.1 s of its 1,200 s
   limit from an empty compiler cache, because Verilator inlines the test tasks of its groups into
-  one coroutine of about 150,000 lines that one compiler process builds. Moving its test groups
-  into a second image would halve it; this was not done.
-- CI time: `bash .ci/run` ran in 1,618 s, inside the half hour, on this release's RTL and tests
-  from an empty compiler cache, with the slowest compile at 542.9 s of its 1,200 s limit (results
-  table). The run after the exclusion was moved to its new line was not repeated, so the whole
-  run has not yet passed end to end on the final tree; the landing run is the first to do so.
+  one coroutine of about 150,000 lines that one compiler process builds. Splitting its test groups
+  over two images was not tried.
+- CI time: `make test COVERAGE=1` took 2,198 s in `bash .ci/run` on the final tree from an empty
+  compiler cache, over the half hour that CI aims at, with the slowest compile at 895.1 s. The
+  coverage report and the mutant table of that run had not finished when the release was closed,
+  so the whole run has not yet been seen to pass end to end on the final tree.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
