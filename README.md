@@ -135,9 +135,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,390 of 4,393 (99.9%), branches 2,065 of 2,082 (99.2%), 43 of 43 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,443 of 4,446 (99.9%), branches 2,115 of 2,132 (99.2%), 43 of 43 cover points hit | `make coverage` |
 | Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 895.1 s (511 CPU s, one make job) for the reduced-build top-level image in `bash .ci/run`, with lint, elaboration, the proofs and the mutants beside it; 506 to 554 s for the other three top-level images (known issue: the reduced-build image is at 75% of its limit) | `make test COVERAGE=1` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 658 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 669 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 157,699 with 276 macros, on the RTL before the lr_rpt register stage and share rule 2 (known issue; 157,513 before this release's timing changes, 179,149 in the previous release) | `make synth` |
@@ -152,10 +152,10 @@ is over its limit and the flat slack is negative. The test figures of this relea
 `bash .ci/run` on a clean clone of the final tree (test tables and documents aside), with an empty
 HOME and an empty compiler cache: the four top-level Verilator images compiled with coverage in
 506 to 554 s, and the reduced-build image in 895.1 s (511 CPU s, one make job) of the 1,200 s
-limit, with the proofs and the mutants beside them. All 290 tests ran in 2,198 s for `make test
-COVERAGE=1`: 254 passed, 0 failed, 35 known issues failed and 1 known issue passed. When the
-release was closed, `make coverage` and the end of `make mutants` had not finished, so the
-coverage, proof and mutant rows still give the figures of the earlier run of this release.
+limit, with the proofs and the mutants beside them. The run passed in 2,201 s: all 290 tests ran in 2,198 s for
+`make test COVERAGE=1` (254 passed, 0 failed, 35 known issues failed, 1 known issue passed), with
+`make formal` (669 s), `make mutants` (1,386 s), `make lint` (84 s) and `make elab` (74 s)
+beside it, and `make coverage` met every target.
 
 ## Known issues
 
@@ -307,9 +307,8 @@ coverage, proof and mutant rows still give the figures of the earlier run of thi
   one coroutine of about 150,000 lines that one compiler process builds. Splitting its test groups
   over two images was not tried.
 - CI time: `make test COVERAGE=1` took 2,198 s in `bash .ci/run` on the final tree from an empty
-  compiler cache, over the half hour that CI aims at, with the slowest compile at 895.1 s. The
-  coverage report and the mutant table of that run had not finished when the release was closed,
-  so the whole run has not yet been seen to pass end to end on the final tree.
+  compiler cache, and the whole run passed in 2,201 s, over the half hour that CI aims at, with
+  the slowest compile at 895.1 s.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
