@@ -311,6 +311,17 @@ localparam integer RULES_FRAMES = 1024;
 integer rules_map_words[0:RULES_FRAMES-1];
 integer rules_map_overhead[0:RULES_FRAMES-1];
 
+// Write the used maps of port 0 and the table to the file named by +share_dump=FILE, for the
+// share audit script. No file is written without the plusarg.
+integer rules_dump = 0;
+initial begin : rules_dump_open
+  string name;
+  if ($value$plusargs("share_dump=%s", name)) begin
+    rules_dump = $fopen(name, "w");
+    tb_check(rules_dump != 0, $sformatf("share dump %s not opened", name));
+  end
+end
+
 // add up the grant and overhead words of every used map of port 0, by frame
 initial begin : rules_maps
   integer seen_total;
@@ -337,8 +348,15 @@ initial begin : rules_maps
         previous_end = -1;
         rules_map_words[frame] = 0;
         rules_map_overhead[frame] = 0;
+        if (rules_dump != 0)
+          $fdisplay(rules_dump, "map %0d %0d %0d", frame, g_port[0].u_dn.used_fallback[slot],
+                    g_port[0].u_dn.used_count[slot]);
         for (k = 0; k < g_port[0].u_dn.used_count[slot]; k = k + 1) begin
           descriptor = g_port[0].u_dn.used_desc[slot*g_port[0].u_dn.MAXD+k];
+          if (rules_dump != 0 && descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0)
+            $fdisplay(rules_dump, "grant %0d %0d %0d %0d %0d %0d %0d", frame, descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W],
+                      descriptor[LR_GD_START_LSB+:LR_WORD_W], descriptor[LR_GD_SIZE_LSB+:LR_WORD_W],
+                      descriptor[LR_GD_PROF_LSB+:LR_PROF_W], descriptor[LR_GD_RREQ], descriptor[LR_GD_PLOAM]);
           onu = u_model.cfg_active[descriptor[LR_GD_ALLOC_LSB+:LR_ALLOC_W]][LR_CFG_ONU_LSB+:LR_ONU_W];
           if (descriptor[LR_GD_SIZE_LSB+:LR_WORD_W] != 0) begin
             rules_map_words[frame] = rules_map_words[frame] + descriptor[LR_GD_SIZE_LSB+:LR_WORD_W];
@@ -449,6 +467,7 @@ task automatic rules_run(input integer dba_cycle, input integer capacity);
   longint idle;
   longint granted;
   longint overhead;
+  reg [LR_CFG_W-1:0] entry;
   begin
     enable_onus(0, NONU);
     traffic_epoch = traffic_epoch + 1;
@@ -481,6 +500,25 @@ task automatic rules_run(input integer dba_cycle, input integer capacity);
                100.0 * class_words[3] / (class_words[2] + class_words[3]) : 0.0);
       $display("port 0: %0d of %0d words of CAPACITY without a grant or an overhead (%0.3f%%), %0d overhead words",
                idle, capacity * u_model.sw_maps[0], 100.0 * idle / (capacity * u_model.sw_maps[0]), overhead);
+    end
+
+    // write the table and the window beside the dumped maps
+    if (rules_dump != 0) begin
+      $fdisplay(rules_dump, "port %0d %0d %0d", capacity, dba_cycle, u_model.last_flip_frame[0]);
+      if (u_model.share_window_done(0))
+        $fdisplay(rules_dump, "window %0d %0d", u_model.sw_first[0] + 1, u_model.sw_first[0] + u_model.sw_length[0]);
+      for (i = 0; i < 4; i = i + 1) $fdisplay(rules_dump, "profile %0d %0d", i, u_model.active_overhead(0, i));
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        entry = u_model.cfg_active[i];
+        if (entry[LR_CFG_VALID])
+          $fdisplay(rules_dump, "alloc %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", i, entry[LR_CFG_CLASS_LSB+:LR_CLASS_W],
+                    entry[LR_CFG_ONU_LSB+:LR_ONU_W], entry[LR_CFG_PROF_LSB+:LR_PROF_W],
+                    entry[LR_CFG_FIXED_LSB+:LR_WORD_W], entry[LR_CFG_ASSURED_LSB+:LR_WORD_W],
+                    entry[LR_CFG_MAX_LSB+:LR_WORD_W], entry[LR_CFG_WEIGHT_LSB+:LR_WEIGHT_W],
+                    entry[LR_CFG_POLL_LSB+:LR_POLL_W], entry[LR_CFG_TM]);
+      end
+      $fclose(rules_dump);
+      rules_dump = 0;
     end
   end
 endtask
