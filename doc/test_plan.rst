@@ -1927,6 +1927,105 @@ the cycle, checks that no stream transfer is made in it, and checks that
 the read ends with PSLVERR and zero because reset emptied the event
 queue.
 
+Share audit
+===========
+
+``scripts/share_audit.py`` judges the share of a top-level run a second
+time, from the maps that the downstream framer used and from the committed
+table, without the arithmetic of the testbench or the model. It takes its
+input from a dump that the sharing-rules tests (``share_fail_limits``,
+``share_heavy_weights`` and ``share_full_credit``) write when you add
+``+share_dump=FILE`` to their arguments. The dump holds every grant
+descriptor of every used map of port 0 and, at the end of the run,
+CAPACITY, the DBA cycle, the flip frame, the window that the model opened,
+the four profile overheads and every valid entry of the active table.
+Without the plusarg nothing is written. With it, the run adds one check
+that the file was opened and is otherwise unchanged.
+
+To audit a test, run it once with ``make test``, then run its image again
+from the test's build folder with the dump added. The first line of the
+test's ``run.log`` is the command. For example::
+
+   make test TESTS='top_share_full_credit' TEST_BUILD=build/test
+   cd build/test/top_share_full_credit
+   $(head -1 run.log | sed 's/^\$ //') +share_dump=share_dump.txt
+   python3 ../../../scripts/share_audit.py share_dump.txt --window bench --show 682
+
+The script adds up the words of every allocation over the window, leaving
+PLOAM grants out, and splits the words that each sharing class received by
+an exact weighted max-min in rational arithmetic, with each allocation
+capped at its maximum times the frames of the window. It then applies the
+share verdict:
+
+* an allocation with an ideal of 200 words or more within 0.5% of it, and
+  one below 200 words within one word;
+* the mean signed error of the allocations below 200 words over the whole
+  table within a tenth of a word;
+* while a saturated non-assured allocation is below 99.5% of its cap, an
+  ideal of zero for best effort, which may then take at most 0.5% of the
+  sharing words;
+* the words of CAPACITY left without a grant or an overhead below 1% of
+  the words granted to the sharing classes.
+
+Bursts are told apart as the interface specification states, and each
+burst is charged the overhead of its profile. The script also counts
+fallback maps and fixed grants that differ from their rate, and prints the
+words and the ideal of any allocation named with ``--show``. It treats
+every sharing allocation as saturated, which holds in the tests above, and
+it stops with an error when a sharing allocation has a fixed, assured, poll
+or traffic-monitoring setting, or when a map of the window is missing. It
+exits with 0 when the verdict passes, 1 when it fails and 2 when it cannot
+judge.
+
+With ``--window rule``, the default, the window holds the maps of 64 DBA
+cycles, the first of which starts with the first job at or after 48 frames
+from the flip frame, the flip frame's own job counted. With ``--window
+bench`` it holds the maps of the window that the model opened. At a
+one-frame DBA cycle the model opens its window one frame earlier, and the
+run ends with it, so those runs can be judged only with ``--window
+bench``.
+
+Note that the testbench gives the unused words as a share of the class
+words of the rounds (CAPACITY less the fixed words and the overheads of
+the fixed bursts), and the script as a share of the words granted to the
+sharing classes. The unused words agree, but the percentages differ.
+
+The script is not part of any registered test. On the RTL of this
+release, with ``--window bench``, it gives the figures below, which equal
+the testbench's own for every allocation and class that the testbench
+prints. Every run fails the verdict by its unused words alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Run
+     - Outside their bound
+     - Unused, of CAPACITY and of the sharing words
+     - Other figures
+   * - ``top_share_fail_limits``
+     - 0 of 100 non-assured
+     - 15.076%, 27.235%
+     - worst 0.024%, best effort 0 words beside 6 non-assured allocations
+       below 99.5% of their caps
+   * - ``top_share_heavy_weights``
+     - 0 of 400
+     - 30.000%, 64.500%
+     - 32 words to every allocation
+   * - ``top_share_heavy_weights_small``
+     - 0 of 64
+     - 38.750%, 96.875%
+     - 32 words to every allocation
+   * - ``top_share_full_credit_dba4``
+     - 0 of 200
+     - 1.756%, 2.828%
+     - worst 0.000%, allocation 682 receives its cap of 768 words
+   * - ``top_share_full_credit``
+     - 0 of 200
+     - 1.756%, 2.828%
+     - worst 0.313%, mean signed error -0.035 words over 31 allocations
+       below 200 words, allocation 682 receives its cap of 192 words
+
 Not yet covered
 ===============
 
