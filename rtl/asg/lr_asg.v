@@ -443,6 +443,7 @@ module lr_asg #(
   wire [CNT_W-1:0] pipe_gl;
   wire [CNT_W-1:0] pipe_bl;
   wire [LR_AS_RSUM_W-1:0] pipe_rsum;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum2;
   wire [LR_SUMS_W-1:0] pipe_sums;
   wire pipe_cut_found;
   wire [IW-1:0] pipe_cut_index;
@@ -530,6 +531,7 @@ module lr_asg #(
       .pipe_gl(pipe_gl),
       .pipe_bl(pipe_bl),
       .pipe_rsum(pipe_rsum),
+      .pipe_rsum2(pipe_rsum2),
       .pipe_sums(pipe_sums),
       .pipe_cut_found(pipe_cut_found),
       .pipe_cut_index(pipe_cut_index),
@@ -567,6 +569,7 @@ module lr_asg #(
   wire lap_done;
   wire lap_busy;
   wire lap_cut_words;
+  wire [LR_WORD_W-1:0] lap_split;
   wire [LR_AS_ND_W-1:0] lap_ndw;
   wire [LR_AS_ND_W-1:0] lap_nbw;
   wire lap_full;
@@ -596,6 +599,7 @@ module lr_asg #(
       .lap_done(lap_done),
       .lap_scan(lap_scan),
       .lap_cut_words(lap_cut_words),
+      .lap_split(lap_split),
       .lap_ndw(lap_ndw),
       .lap_nbw(lap_nbw),
       .lap_full(lap_full)
@@ -625,6 +629,7 @@ module lr_asg #(
       .round_ej(job_ej_q),
       .round_fl(job_fl_q),
       .round_hmax(job_hmax_q),
+      .round_split(lap_split),
       .round_nw(qwn_job_win_count),
       .round_cur(job_cur_q),
       .round_cl(pipe_cl),
@@ -632,6 +637,7 @@ module lr_asg #(
       .round_gl(pipe_gl),
       .round_bl(pipe_bl),
       .round_rsum(pipe_rsum),
+      .round_rsum2(pipe_rsum2),
       .round_sums(pipe_sums),
       .round_ndw(lap_ndw),
       .round_nbw(lap_nbw),

@@ -24,6 +24,7 @@ module lr_asg_lap #(
     lap_done,
     lap_scan,
     lap_cut_words,
+    lap_split,
     lap_ndw,
     lap_nbw,
     lap_full
@@ -67,6 +68,7 @@ module lr_asg_lap #(
   output reg lap_done;
   output wire [LR_SCAN_W-1:0] lap_scan;
   output wire lap_cut_words;
+  output reg [WD-1:0] lap_split;
   output reg [ND_W-1:0] lap_ndw;
   output reg [ND_W-1:0] lap_nbw;
   output reg lap_full;
@@ -286,14 +288,17 @@ module lr_asg_lap #(
       cd2_q <= {CNT_W{1'b0}};
       cd3_q <= {CNT_W{1'b0}};
       wc_pos_q <= 1'b0;
+      lap_split <= {WD{1'b0}};
     end else if (lap_start) begin
       cw2_q <= {WD{1'b0}};
       cw3_q <= {WD{1'b0}};
       cd2_q <= {CNT_W{1'b0}};
       cd3_q <= {CNT_W{1'b0}};
       wc_pos_q <= 1'b0;
+      lap_split <= {WD{1'b0}};
     end else if (cut_calc_q) begin
       wc_pos_q <= wc > 0;
+      lap_split <= cut_room ? {{(WD - OH_W) {1'b0}}, cut_ohc_q} : lw_q[WD-1:0];
       if (na_fits) begin
         cw2_q <= cut_s2_q[WD-1:0];
         cd2_q <= $signed({{(CNT_W - ND_W) {1'b0}}, cut_nd2_q});

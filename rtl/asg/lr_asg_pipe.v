@@ -53,6 +53,7 @@ module lr_asg_pipe #(
     pipe_gl,
     pipe_bl,
     pipe_rsum,
+    pipe_rsum2,
     pipe_sums,
     pipe_cut_found,
     pipe_cut_index,
@@ -134,6 +135,7 @@ module lr_asg_pipe #(
   output wire [CNT_W-1:0] pipe_gl;
   output wire [CNT_W-1:0] pipe_bl;
   output wire [LR_AS_RSUM_W-1:0] pipe_rsum;
+  output wire [LR_AS_RSUM_W-1:0] pipe_rsum2;
   output wire [LR_SUMS_W-1:0] pipe_sums;
   output wire pipe_cut_found;
   output wire [IW-1:0] pipe_cut_index;
@@ -167,6 +169,7 @@ module lr_asg_pipe #(
   reg signed [CNT_W-1:0] bl_q;
   reg signed [CNT_W-1:0] bd_q;
   reg [LR_AS_RSUM_W-1:0] rsum_q;
+  reg [LR_AS_RSUM_W-1:0] rsum2_q;
   reg signed [CL_W-1:0] pr_q;
   reg signed [CNT_W-1:0] gd_q;
   reg cut_found_q;
@@ -516,8 +519,11 @@ module lr_asg_pipe #(
   wire [WD-1:0] s5_grant_core = s5_ploam_ok ? s5_aw : s5_grant;
   wire s5_open_new = s5_take && s5_need_burst;
   wire s5_release = s5_open_new && s5_flags[LR_AF_RSV];
-  wire s5_reserve = sv_q[5] && pass2 && s5_sharing && s5_need_burst && !s5_take &&
-      !s5_flags[LR_AF_RSV] && (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
+  wire s5_release2 = s5_open_new && s5_flags[LR_AF_RSV2];
+  wire s5_reserve_on = sv_q[5] && pass2 && s5_sharing && s5_need_burst && !s5_take &&
+      (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
+  wire s5_reserve = s5_reserve_on && !s5_flags[LR_AF_RSV];
+  wire s5_reserve2 = s5_reserve_on && !s5_best && !s5_flags[LR_AF_RSV2];
 
   // add the lap want to the ONU's row, and mark a lap member
   wire s5_wn_on = sv_q[5] && (s5_wn_q != {WD{1'b0}});
@@ -541,8 +547,8 @@ module lr_asg_pipe #(
   assign flag_re = sv_q[4];
   assign flag_read_onu = s4_onu;
   assign flag_use_onu = s5_onu;
-  assign flag_set = {s5_wn_on, s5_mem_new, s5_reserve, 1'b0, s5_open_new};
-  assign flag_we = s5_wn_on || s5_mem_new || s5_reserve || s5_open_new;
+  assign flag_set = {s5_reserve2, s5_wn_on, s5_mem_new, s5_reserve, 1'b0, s5_open_new};
+  assign flag_we = s5_wn_on || s5_mem_new || s5_reserve || s5_reserve2 || s5_open_new;
   assign want_re = sv_q[4] && pass3;
   assign want_read_onu = s4_onu;
   assign want_use_onu = s5_onu;
@@ -862,6 +868,19 @@ module lr_asg_pipe #(
     end
   end
 
+  // keep the part of the reserve that ONUs with a non-assured entry hold
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsum2_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (pipe_job_init) begin
+      rsum2_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (s5_reserve2) begin
+      rsum2_q <= rsum2_q + s5_oh_rsum;
+    end else if (s5_release2) begin
+      rsum2_q <= rsum2_q - s5_oh_rsum;
+    end
+  end
+
   lr_asg_lapsum u_lapsum (
       .clk(clk),
       .rst_n(rst_n),
@@ -890,6 +909,7 @@ module lr_asg_pipe #(
   assign pipe_gl = gl_q;
   assign pipe_bl = bl_q;
   assign pipe_rsum = rsum_q;
+  assign pipe_rsum2 = rsum2_q;
   assign pipe_cut_found = cut_found_q;
   assign pipe_cut_index = cut_index_q;
 

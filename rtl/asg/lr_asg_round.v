@@ -12,6 +12,7 @@ module lr_asg_round (
     round_ej,
     round_fl,
     round_hmax,
+    round_split,
     round_nw,
     round_cur,
     round_cl,
@@ -19,6 +20,7 @@ module lr_asg_round (
     round_gl,
     round_bl,
     round_rsum,
+    round_rsum2,
     round_sums,
     round_ndw,
     round_nbw,
@@ -69,6 +71,7 @@ module lr_asg_round (
   input wire [2:0] round_ej;
   input wire [6:0] round_fl;
   input wire [OH_W-1:0] round_hmax;
+  input wire [LR_WORD_W-1:0] round_split;
   input wire [1:0] round_nw;
   input wire [LR_PS_W-1:0] round_cur;
   input wire [CL_W-1:0] round_cl;
@@ -76,6 +79,7 @@ module lr_asg_round (
   input wire [CNT_W-1:0] round_gl;
   input wire [CNT_W-1:0] round_bl;
   input wire [LR_AS_RSUM_W-1:0] round_rsum;
+  input wire [LR_AS_RSUM_W-1:0] round_rsum2;
   input wire [LR_SUMS_W-1:0] round_sums;
   input wire [ND_W-1:0] round_ndw;
   input wire [ND_W-1:0] round_nbw;
@@ -134,14 +138,14 @@ module lr_asg_round (
   reg [FLP_W-1:0] fl_product_q;
 
   // words its predecessor measured, or the estimate of a late round, less
-  // the overheads of the ONUs still without a burst
+  // the overheads of the ONUs with a non-assured entry and still no burst
   wire [2:0] rise = round_ej - cur_e;
   wire [2:0] fall = cur_e - round_ej;
   wire [R_W-1:0] measured = (round_ej >= cur_e) ? {2'b00, cur_ra} << rise : {2'b00, cur_ra} >> fall;
   wire signed [FLP_W+1:0] words_before = round_ontime ? $signed({{(FLP_W + 2 - R_W) {1'b0}}, measured}) :
       $signed({2'b00, fl_product_q});
   wire signed [FLP_W+1:0] words_left = words_before -
-      $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum});
+      $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum2});
   reg [R_W-1:0] r_words;
   always @(*) begin
     if (words_left < 0) begin
@@ -168,12 +172,19 @@ module lr_asg_round (
   wire [Q_W-1:0] num2 = (num2_full < 0) ? {Q_W{1'b0}} :
       (|num2_full[POOL_W-2:Q_W]) ? {Q_W{1'b1}} : num2_full[Q_W-1:0];
 
-  // best effort, from what non-assured leaves
+  // Take the overheads of the ONUs that only best effort opens off what
+  // non-assured leaves. Both terms are registered with the pool, so that each
+  // best-effort subtract stays two terms wide.
+  wire [LR_AS_RSUM_W-1:0] rsum_be = round_rsum - round_rsum2;
+  reg [LR_AS_RSUM_W-1:0] rsum_be_q;
+  reg [WS_W:0] lt3_be_q;
   reg [Q_W-1:0] n3_q;
+  wire signed [POOL_W-1:0] n3_be = $signed({{(POOL_W - Q_W) {1'b0}}, n3_q}) -
+      $signed({{(POOL_W - LR_AS_RSUM_W - 8) {1'b0}}, rsum_be_q, 8'd0});
   wire signed [POOL_W-1:0] pool3 = $signed({{(POOL_W - Q_W) {1'b0}}, n3_q}) -
-      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt3, 8'd0});
+      $signed({{(POOL_W - WS_W - 9) {1'b0}}, lt3_be_q, 8'd0});
   wire fail3 = pool3 < 0;
-  wire [Q_W-1:0] num3 = fail3 ? n3_q : pool3[Q_W-1:0];
+  wire [Q_W-1:0] num3 = !fail3 ? pool3[Q_W-1:0] : (n3_be < 0) ? {Q_W{1'b0}} : n3_be[Q_W-1:0];
 
   // what the rest of the round can give the lap
   reg signed [SUP_W-1:0] sup_q;
@@ -334,6 +345,8 @@ module lr_asg_round (
     if (rs_state_q == RS_POOL) begin
       base2_q <= base2;
       pool2_q <= pool2;
+      rsum_be_q <= rsum_be;
+      lt3_be_q <= {1'b0, sum_lt3} + {{(WS_W + 1 - LR_AS_RSUM_W) {1'b0}}, rsum_be};
     end
     if (rs_state_q == RS_NUM) n3_q <= fail2 ? {Q_W{1'b0}} : num2;
     if ((rs_state_q == RS_DIVN) && div_done && !fail2) n3_q <= {{(Q_W - DEN_W) {1'b0}}, div_rem};
@@ -400,10 +413,13 @@ module lr_asg_round (
   wire [2:0] xh_ask = (!round_start && (cur_xh > eh_q)) ? cur_xh : eh_q;
 
   // Ask for a longer round when a class with weight got a zero quantum,
-  // because only more frames can hold the words of its weight.
+  // because only more frames can hold the words of its weight. Best effort
+  // beside limited non-assured entries does not ask, because a longer round
+  // would turn those entries capped and the period would swing back.
   wire qn_zero = round_qn == {Q_W{1'b0}};
   wire qb_zero = round_qb == {Q_W{1'b0}};
-  wire zero_ask = round_start && ((!w2_zero && qn_zero) || (w2_zero && !w3_zero && qb_zero));
+  wire lt2_zero = sum_lt2 == {WS_W{1'b0}};
+  wire zero_ask = round_start && ((!w2_zero && qn_zero) || (w2_zero && lt2_zero && !w3_zero && qb_zero));
   wire [2:0] e_longer = round_ej + 1'b1;
   wire [2:0] xf_zero = (zero_ask && (e_longer > xf_ask)) ? e_longer : xf_ask;
   wire [2:0] xh_zero = (zero_ask && (e_longer > xh_ask)) ? e_longer : xh_ask;
@@ -412,12 +428,24 @@ module lr_asg_round (
     round_xh = (xh_zero < ec) ? xh_zero : ec;
   end
 
+  // Charge a round of two frames or more what its split cost, unless the
+  // full reserve is at most 1% of the frame's words. The choice is
+  // registered, because the round words are taken only at the job's end.
+  wire [OH_W+6:0] h_hundred = {1'b0, round_hmax, 6'd0} + {2'b00, round_hmax, 5'd0} +
+      {5'd0, round_hmax, 2'd0};
+  wire split_own = (round_ej != 3'd0) &&
+      ($signed({{(CL_W - OH_W - 7) {1'b0}}, h_hundred}) > $signed(round_cl2));
+  reg [LR_WORD_W-1:0] split_term_q;
+  always @(posedge clk) begin
+    split_term_q <= split_own ? round_split : {{(LR_WORD_W - OH_W) {1'b0}}, round_hmax};
+  end
+
   // add the sharing words of this frame to the round
   wire [LR_AS_OV_W-1:0] sum_ov = round_sums[LR_SUM_OV_LSB+:LR_AS_OV_W];
   wire sum_cc = round_sums[LR_SUM_CC];
   wire signed [CL_W+1:0] frame_words = $signed({{2{round_cl2[CL_W-1]}}, round_cl2}) -
       $signed({{(CL_W + 2 - LR_AS_OV_W) {1'b0}}, sum_ov}) -
-      $signed({{(CL_W + 2 - OH_W) {1'b0}}, round_hmax}) -
+      $signed({{(CL_W + 2 - LR_WORD_W) {1'b0}}, split_term_q}) -
       (sum_cc ? $signed({{2{cl_signed[CL_W-1]}}, cl_signed}) : $signed({(CL_W + 2) {1'b0}}));
   wire [CL_W+1:0] ra_sum = {{(CL_W + 2 - RA_W) {1'b0}}, round_start ? {RA_W{1'b0}} : cur_ra} +
       ((frame_words < 0) ? {(CL_W + 2) {1'b0}} : frame_words);
