@@ -822,27 +822,29 @@ module lr_asg_tb;
       $display("basic: mixed classes, rounds of one frame, deficit carry, discarded map");
       basic_table(0);
 
-      // Job 1 starts a late round. R is 800 words less 10 reserved, so the
-      // non-assured quantum is 197.5 words per weight unit.
-      hand_clear;
-      hand_add(0, 0, 0, 100, 0);
-      hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 217, 0);
-      hand_add(0, 0, 3, 592, 0);
-      used_job(0, 0, 1, 1, 1, "basic job 1");
-      tb_check(dut_def(0, 2) == 128, "basic: deficit of entry 2 after job 1");
-      tb_check(dut_def(0, 3) == 128, "basic: deficit of entry 3 after job 1");
-      tb_check(dut_acc(0, 3) == 592, "basic: excess words of entry 3 after job 1");
-
-      // Job 2 is on time. Job 1 measured 800 words without the lap's overhead,
-      // and the 10 reserved words come off again, so R is 790. The pool takes
-      // no fraction off, and the two half words of job 1 become whole words.
-      // Its map is discarded.
+      // Job 1 starts a late round. R is 800 words less the 5 reserved for
+      // ONU 3, the one ONU with a non-assured entry and no burst, so the
+      // non-assured quantum is 198.75 words per weight unit. The 5 words that
+      // best effort reserves for ONU 4 fail its class, which gets nothing.
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
       hand_add(0, 0, 2, 218, 0);
-      hand_add(0, 0, 3, 593, 0);
+      hand_add(0, 0, 3, 596, 0);
+      used_job(0, 0, 1, 1, 1, "basic job 1");
+      tb_check(dut_def(0, 2) == 192, "basic: deficit of entry 2 after job 1");
+      tb_check(dut_def(0, 3) == 64, "basic: deficit of entry 3 after job 1");
+      tb_check(dut_acc(0, 3) == 596, "basic: excess words of entry 3 after job 1");
+
+      // Job 2 is on time. Job 1 measured 800 words without the lap's overhead,
+      // and the 5 reserved words come off again, so R is 795. The pool takes
+      // no fraction off, so the fractions of job 1 add to the new credits
+      // (199.5 and 596.5 words). Its map is discarded.
+      hand_clear;
+      hand_add(0, 0, 0, 100, 0);
+      hand_add(0, 0, 1, 50, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 596, 0);
       model_job(0, LR_JOB_MAP, 0, 2, 2);
       run_job(0, LR_JOB_MAP, 0, 2, 2, 0, 0, 0);
       check_model("basic job 2");
@@ -850,20 +852,20 @@ module lr_asg_tb;
       cutoff(0, 0, 1);
 
       // Job 3 starts from the state of job 1 and is late, because frame 2 is
-      // lost. R is 790 as in job 1, with the same half words carried.
+      // lost. R is 795 as in job 2, with the same fractions carried.
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 218, 0);
-      hand_add(0, 0, 3, 593, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 596, 0);
       used_job(0, 0, 3, 3, 1, "basic job 3 after a discarded map");
 
-      // job 4 continues from job 3 on time, with R = 790 and no fraction left
+      // job 4 continues from job 3 on time, with R = 795 and half a word left
       hand_clear;
       hand_add(0, 0, 0, 100, 0);
       hand_add(0, 0, 1, 50, 0);
-      hand_add(0, 0, 2, 217, 0);
-      hand_add(0, 0, 3, 592, 0);
+      hand_add(0, 0, 2, 219, 0);
+      hand_add(0, 0, 3, 596, 0);
       used_job(0, 0, 4, 4, 1, "basic job 4");
       $display("basic: full-table job took %0d cycles", job_cycles);
     end
