@@ -1627,7 +1627,8 @@ run on the engine of the present rules.
        map. Every allocation now lies within its bound (worst 0.024% and
        0.000%) and best effort takes none of the sharing words, but 15.9%
        and 18.0% of the class words stay unused (1% allowed), the reserve
-       of best-effort ONUs that receive no word. The model tables pass
+       of best-effort ONUs that receive no word. The model tables give the
+       same figures (15.882% and 17.961%) and are known issues too
    * - 89
      - 400 best-effort allocations of weight 255, four to an ONU, on a
        capacity of 430 words (reduced build 64 on 80 words). The weights

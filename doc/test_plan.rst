@@ -481,7 +481,7 @@ class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
 the laps below 1% of the class words (except the tables of a few
-thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
+thousand words, ``starve``, ``stale_quantum``, ``cap_dba4`` and
 ``full_credit``, where the split reserve alone takes about 1%, so the
 figure is only printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
@@ -666,9 +666,10 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
      - 10 fixed, 100 saturated non-assured allocations whose
        maxima add up to 3,130 words and 100 saturated best-effort ones, at
        5,513 words and a DBA cycle of one frame, or 4,933 words and four
-     - passes, every allocation within its bound (worst 0.081% and
+     - known issue: every allocation within its bound (worst 0.081% and
        0.000%), best effort 0 of the sharing words beside non-assured
-       allocations below their caps, 15.882% and 17.961% unused
+       allocations below their caps, but 15.882% and 17.961% of the class
+       words unused, the figures of the top-level tests of the same table
    * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of

@@ -657,7 +657,6 @@ module lr_model_share_tb;
       // to 3,130 words and 100 saturated best-effort ones, with weights and maxima that follow the index.
       end else if (table_name == "unfit") begin
         direct_demand = 1;
-        small_capacity = 1'b1;
         set_port(0, (capacity_option > 0) ? capacity_option : 5513, dba, 65535, 255);
         for (i = 0; i < 10; i = i + 1)
           write_entry(0, i, ctrl_word(0, 0, 7 * i + 1, (7 * i + 1) % 4, 0, 0, 0), 1 + (11 * i) % 30, 0, 100);
