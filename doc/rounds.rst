@@ -241,7 +241,8 @@ job:
 
    if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
    else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
-   if RSTART and ((W(2) > 0 and QN == 0) or (W(2) == 0 and W(3) > 0 and QB == 0)):
+   if RSTART and ((W(2) > 0 and QN == 0) or
+                  (W(2) == 0 and LT(2) == 0 and W(3) > 0 and QB == 0)):
      XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
    XF = min(XF, EC) ; XH = min(XH, EC)
 
@@ -263,7 +264,12 @@ A class with weight whose new quantum is zero asks for a longer round. A pool
 below the weight of its class gives a zero quantum whatever the division,
 and only a longer round holds enough words for it. Best effort beside a
 non-assured class with weight is left out, because its quantum is zero
-whenever non-assured takes the whole pool.
+whenever non-assured takes the whole pool. Best effort beside non-assured
+limits is left out too. Its quantum is zero there when the words above the
+limits do not cover ``RX``, and a longer round would turn the capped
+non-assured entries into ``CAP`` entries, whose every-frame overheads the
+``R`` scaled from the shorter round does not hold, so the lap would not end
+and the period would fall back in the next round.
 
 ``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
 sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
@@ -287,11 +293,21 @@ its ONU:
    DZ = frac(D0) if RSTART and LR == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
+   if L > 0 and class 2 and not OPEN[ONU] and not RSV2[ONU]:
+     RSV2[ONU] = 1 ; RS(2) = RS(2) + OH(PROF)
    if L > 0 and not TM and PI != 0: PM = min(PM, PI)
 
-``OPEN`` is read after the entry's own pass 2 grant. ``RS`` serves only the
-estimated ``R`` of section "Pool and quanta", as the overheads of the ONUs
-whose sharing allocations have no burst after pass 2.
+``OPEN`` is read after the entry's own pass 2 grant. ``RS`` and ``RS(2)``
+serve only section "Pool and quanta". ``RS`` holds the overheads of the ONUs
+whose sharing allocations have no burst after pass 2, and ``RS(2)`` those of
+the ONUs among them that hold an active non-assured allocation, so ``RS(2)``
+is never above ``RS``. ``RSV2`` is a flag of the ONU beside ``RSV``, cleared
+with it at the start of the job, and the guard releases an ONU from
+``RS(2)`` as it does from ``RS``:
+
+.. code-block:: text
+
+   if nb and RSV2[o]: RS(2) = RS(2) - OH(PROF)
 
 In a round's first job pass 2 also classifies every sharing entry and sums
 the terms of the pool. ``Qc`` is ``st.QN`` for class 2 and ``st.QB`` for
@@ -390,17 +406,18 @@ before pass 3. ``R`` is the sharing words of the previous round:
 
 .. code-block:: text
 
-   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS, 0)
-   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS, 0)
-   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
+   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS(2), 0)
+   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS(2), 0)
+   else:                     R = max(FL x max(CL - H, 0) - RS(2), 0)
 
+   RX   = RS - RS(2)
    POOL = 256 x R - DS - 256 x CT - 256 x LT
    A2   = POOL + 256 x LT(3)
    F2   = A2 < 0
    if not F2 and W(2) > 0:  QN = floor(A2 / W(2)) ; N3 = A2 - W(2) x QN
    else if not F2:          QN = st.QN            ; N3 = A2
    else:                    QN = floor(max(A2 + 256 x LT(2), 0) / (W(2) + WM(2))) ; N3 = 0
-   A3   = N3 - 256 x LT(3)
+   A3   = N3 - 256 x RX - 256 x LT(3)
    F3   = A3 < 0
    if not F3 and W(3) > 0:  QB = floor(A3 / W(3))
    else if not F3:          QB = 0 if W(2) > 0 else st.QB
@@ -411,13 +428,17 @@ its predecessor measured (section "Round words"), scaled by the new ``P``
 over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
 from its own first frame: the frame's words less the split reserve, times
-the frames left. Every round then takes off one overhead for every ONU that
-holds an active sharing entry without a burst after pass 2 (``RS``). The
-measured words do not hold the overheads of the lap's bursts (section "Round
-words"), because a round whose new credits reach ONUs that the previous lap
-did not pay (best effort, once the non-assured limits fit) would otherwise
-find their overheads missing from ``R``, leave its lap unended and turn the
-next pool negative with the unpaid credits.
+the frames left. Every round then keeps one overhead for every ONU that
+holds an active sharing entry without a burst after pass 2, because a round
+whose new credits reach ONUs that the previous lap did not pay (best effort,
+once the non-assured limits fit) would otherwise find their overheads
+missing from ``R``, leave its lap unended and turn the next pool negative
+with the unpaid credits. The overheads of the ONUs with a non-assured entry
+(``RS(2)``) come off ``R``, and those of the ONUs that only best effort
+would open (``RX``) come off the best-effort share. When best effort
+receives no word, because non-assured shares by weight or its limits fail,
+the words of ``RX`` thus go to the non-assured class instead of staying
+unused.
 
 The quiet windows of a round take no word of ``CL``, because a window and
 its reserve lie in the frame space that CAPACITY leaves free (Quiet windows,
@@ -451,6 +472,14 @@ A class with no weight whose limits fit has every active entry predicted
 limited or capped. It keeps its quantum, so that the next round can still
 predict the same limits and caps, except that best effort beside a
 non-assured class with weight gets 0.
+
+When non-assured has no weight and its limits fit beside ``RS(2)`` but not
+beside the whole reserve (``N3`` below ``256 x (RX + LT(3))``), every
+non-assured limit is credited in full, and best effort shares only what is
+left above ``RX`` and its own limits. The words that best effort cannot use
+are held back, at most ``RX + W(3) / 256`` words a round, because it could
+pay the overheads of its own ONUs only in a longer round (section
+"Limits").
 
 Pass 3
 ------
@@ -698,12 +727,12 @@ after pass 4. ``SW`` is thus the frame's words after passes 1 and 2,
 every-frame grants included, less the overheads of the every-frame bursts,
 less one maximum overhead ``H`` for a split whether or not the frame made
 one. The overheads of the lap's bursts are left in, and the next pool takes
-them off as ``RS``. A frame that
+them off as ``RS(2)`` and ``RX``. A frame that
 ran out of descriptors or bursts before its every-frame grants could be made
 leaves out the words that remain after pass 4, because no sharing entry could
 be granted them, and a pool that promised them would credit the every-frame
 set more than the other frames can pay. The next
-round on time takes ``RA``, less ``RS``, as its ``R``. A discarded map writes
+round on time takes ``RA``, less ``RS(2)``, as its ``R``. A discarded map writes
 no state, so a fallback frame adds nothing to ``RA``, which is right because it carried
 no sharing word.
 
@@ -772,11 +801,16 @@ words, in the share tables:
   rises to ``P`` = 8. At 8 most of its
   entries are ``BIG`` or ``CAP``, the every-frame grants take the descriptors
   and about 1,020 allocations miss their share.
-* The reserve. ``RS`` holds an overhead for every ONU with an
-  active sharing entry, also when its class receives no word in the round
-  (best effort beside non-assured allocations below their caps). Those
-  words stay unused, 15.9% and 18.0% of the class words in the share tables
-  whose non-assured maxima add up to 3,130 words at 5,513 and 4,933 words.
+* Best effort that cannot pay its own ONUs. When the non-assured limits fit
+  beside ``RS(2)`` but the words left above them do not cover ``RX``, best
+  effort receives no word and those words stay unused, up to ``RX`` a
+  round. A longer round would pay them, but the rounds do not ask for one
+  there (section "Period choice"). In the share tables whose non-assured
+  maxima add up to 3,130 words, every non-assured allocation reaches its
+  cap, and 721 words a frame are held back at 5,513 words and 141 at 4,933
+  words, 14.4% and 3.7% of the class words (Reference model, section
+  "Reserve of the ONUs that a round can pay"). In that table the band runs
+  from about 4,850 to 5,800 words of CAPACITY.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
@@ -828,8 +862,10 @@ The port state before frame 100 holds ``E`` = 1, ``XF`` = ``XH`` = 1, ``RV`` =
 Frame 100 starts a round on time with ``P`` = 2 and ``FL`` = 2. ``CRP`` is at
 most 6 x 8,000, so every entry stays ``LAP`` without a limit and ``W(3)`` is
 16. The deficits hold no whole word, so ``DS`` is 0, and ONUs 0 to 3 have no
-burst after pass 2, so ``RS`` is 28. ``R`` is 500 - 28 = 472, ``POOL`` = 256 x
-472 = 120,832 and ``QB`` = 120,832 / 16 = 7,552. The lap starts at position 0
+burst after pass 2, so ``RS`` is 28. None of them holds a non-assured
+allocation, so ``RS(2)`` is 0 and ``RX`` 28. ``R`` is 500, ``POOL`` = 256 x
+500 = 128,000, ``A3`` = 128,000 - 256 x 28 = 120,832 and ``QB`` = 120,832 /
+16 = 7,552. The lap starts at position 0
 with ``K`` = 65,536:
 
 =====  ===============  ===========  ====  ======  ===========
@@ -859,8 +895,9 @@ with 93 words unused. Allocation 2 now holds 64 and allocation 4 holds 200.
 received the whole words of its deficit: 30, 88, 59, 118 and 177.
 
 Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
-so ``P`` falls to 1 and ``R`` = floor(536 / 2) - 28 = 240. Every deficit
-holds less than a word, so ``DS`` = 0, ``POOL`` = 61,440 and ``QB`` = 3,840.
+so ``P`` falls to 1 and ``R`` = floor(536 / 2) = 268. Every deficit
+holds less than a word, so ``DS`` = 0, ``POOL`` = 68,608, ``A3`` = 61,440
+and ``QB`` = 3,840.
 
 A shortfall spread
 ~~~~~~~~~~~~~~~~~~
@@ -950,6 +987,7 @@ Value                              Bits   Note
 ``W(c)``, ``WM(c)``                18
 ``CT``                             32
 ``LT``, ``LT(c)``, ``WS(c)``       26
+``RS(2)``, ``RX``                  17     like ``RS``
 ``WL(c)``                          26
 ``UW``, ``UL``                     26
 ``R``, ``RA``                      22

@@ -15,6 +15,11 @@ localparam integer MR_K_ONE = 65536;
 // job input, configuration bank of the job
 integer ma_bank = 0;
 
+// Reserve of the ONUs that the round can pay (+share_reserve=1), off by default until lr_asg follows
+localparam integer MR_RESERVE_DEFAULT = 0;
+reg mr_reserve_read = 1'b0;
+integer mr_reserve;
+
 // port state, copy 0 base and copy 1 pending
 integer mr_e[0:1];
 integer mr_xf[0:1];
@@ -42,6 +47,8 @@ reg mr_ontime;
 integer mr_ej;
 integer mr_fl;
 longint mr_r;
+longint mr_rs_pool;
+longint mr_rx;
 longint mr_pool;
 longint mr_w_na;
 longint mr_w_be;
@@ -318,8 +325,8 @@ task automatic mr_rounds_quanta(input integer src, output longint new_qn, output
         mr_divide(mr_lmax(a2 + 256 * mr_lt_na, 0), mr_w_na + mr_wm_na, MR_Q_W, new_qn);
     end
 
-    // best-effort share of what non-assured leaves
-    a3 = n3 - 256 * mr_lt_be;
+    // best-effort share of what non-assured leaves, less the overheads of the ONUs that only it opens
+    a3 = n3 - 256 * mr_rx - 256 * mr_lt_be;
     mr_fail_be = a3 < 0;
     if (!mr_fail_be && mr_w_be > 0) begin
       mr_divide(a3, mr_w_be, MR_Q_W, new_qb);
@@ -388,6 +395,11 @@ task automatic mr_rounds_job(input integer src);
     mr_faults = 0;
     mr_overflow = 0;
     mr_ov = 0;
+    if (!mr_reserve_read) begin
+      mr_reserve = MR_RESERVE_DEFAULT;
+      void'($value$plusargs("share_reserve=%d", mr_reserve));
+      mr_reserve_read = 1'b1;
+    end
     ncycle = ma_pcfg[LR_PCFG_DBA_LSB+:4];
 
     // a window belongs only to a round's first map
@@ -474,6 +486,10 @@ task automatic mr_rounds_job(input integer src);
           ma_rsv[o] = 1'b1;
           ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
         end
+        if (ma_limit[i] > 0 && class_code == 2 && !ma_open[o] && !ma_rsv2[o]) begin
+          ma_rsv2[o] = 1'b1;
+          ma_rs2 = ma_rs2 + ma_oh[ma_f_prof(i)];
+        end
         if (ma_limit[i] > 0 && !ma_f_tm(i) && ma_f_poll(i) != 0 && (mr_pm == 0 || ma_f_poll(i) < mr_pm))
           mr_pm = ma_f_poll(i);
         if (mr_round_start) begin
@@ -536,12 +552,19 @@ task automatic mr_rounds_job(input integer src);
     new_qn = mr_qn[src];
     new_qb = mr_qb[src];
     mr_r = 0;
+    mr_rs_pool = ma_rs;
+    mr_rx = 0;
     mr_pool = 0;
     if (mr_round_start) begin
+      // reserve the non-assured ONUs in R and the others in the best-effort share
+      if (mr_reserve != 0) begin
+        mr_rs_pool = ma_rs2;
+        mr_rx = ma_rs - ma_rs2;
+      end
       if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
       else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
-      else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - ma_rs, 0);
-      if (mr_ontime) mr_r = mr_lmax(mr_r - ma_rs, 0);
+      else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - mr_rs_pool, 0);
+      if (mr_ontime) mr_r = mr_lmax(mr_r - mr_rs_pool, 0);
       mr_width(mr_r, 0, MR_RA_MAX);
       mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
       mr_rounds_quanta(src, new_qn, new_qb);
@@ -750,9 +773,12 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // A class with weight but a zero quantum asks for a longer round. Best effort beside non-assured
-    // with weight is left out, because its quantum is zero whenever non-assured takes the pool.
+    // with weight is left out, because its quantum is zero whenever non-assured takes the pool. With
+    // the reserve split, best effort beside non-assured limits is left out too, because a longer round
+    // makes the capped non-assured entries CAP and the period swings back.
     if (mr_round_start &&
-        ((mr_w_na > 0 && new_qn == 0) || (mr_w_na == 0 && mr_w_be > 0 && new_qb == 0))) begin
+        ((mr_w_na > 0 && new_qn == 0) ||
+         (mr_w_na == 0 && (mr_reserve == 0 || mr_lt_na == 0) && mr_w_be > 0 && new_qb == 0))) begin
       mr_xf_new = ma_max(mr_xf_new, mr_ej + 1);
       mr_xh_new = ma_max(mr_xh_new, mr_ej + 1);
     end

@@ -219,6 +219,7 @@ module lr_model_tb;
   task automatic check_rounds_by_hand;
     integer i;
     integer k;
+    integer hand_r;
     reg [LR_CFG_W-1:0] entry;
     begin
       ma_reset_state;
@@ -247,19 +248,22 @@ module lr_model_tb;
       ma_frame = 1;
       ma_tag = 1;
       ma_map_job;
-      tb_check(mr_round_start && !mr_ontime && mr_ej == 0 && mr_fl == 1 && mr_r == 944 && mr_w_na == 1 && mr_w_be == 4,
+      // under the reserve split the two best-effort ONUs, which get no word, leave their overheads to R
+      hand_r = (mr_reserve != 0) ? 972 : 944;
+      tb_check(mr_round_start && !mr_ontime && mr_ej == 0 && mr_fl == 1 && mr_r == hand_r && mr_w_na == 1 && mr_w_be == 4,
                $sformatf("rounds by hand, job 1: start %0d on time %0d E %0d FL %0d R %0d W %0d %0d", mr_round_start,
                          mr_ontime, mr_ej, mr_fl, mr_r, mr_w_na, mr_w_be));
-      tb_check(mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && mr_k == MR_K_ONE && mr_nt == MDL_NONU && mr_lap_end,
+      tb_check(mr_qn[1] == hand_r * 256 && mr_qb[1] == 0 && mr_k == MR_K_ONE && mr_nt == MDL_NONU && mr_lap_end,
                $sformatf("rounds by hand, job 1: QN %0d QB %0d K %0d NT %0d", mr_qn[1], mr_qb[1], mr_k, mr_nt));
-      tb_check(ma_reg[0] == 944 && ma_reg[1] == 0 && ma_reg[2] == 0 && ma_def[MDL_NALLOC] == 0 && mr_ra[1] == 986,
+      tb_check(ma_reg[0] == hand_r && ma_reg[1] == 0 && ma_reg[2] == 0 && ma_def[MDL_NALLOC] == 0 && mr_ra[1] == 986,
                $sformatf("rounds by hand, job 1: grants %0d %0d %0d, deficit %0d, RA %0d", ma_reg[0], ma_reg[1],
                          ma_reg[2], ma_def[MDL_NALLOC], mr_ra[1]));
       ma_apply = 1'b1;
       ma_frame = 2;
       ma_tag = 2;
       ma_map_job;
-      tb_check(mr_round_start && mr_ontime && mr_r == 944 && mr_qn[1] == 944 * 256 && mr_qb[1] == 0 && ma_reg[0] == 944 &&
+      tb_check(mr_round_start && mr_ontime && mr_r == hand_r && mr_qn[1] == hand_r * 256 && mr_qb[1] == 0 &&
+               ma_reg[0] == hand_r &&
                ma_reg[1] == 0 && mr_ra[1] == 986 && mr_ls[1] == 0 && mr_ld[1] == MDL_NONU,
                $sformatf("rounds by hand, job 2: on time %0d R %0d QN %0d QB %0d grant %0d RA %0d lap %0d+%0d",
                          mr_ontime, mr_r, mr_qn[1], mr_qb[1], ma_reg[0], mr_ra[1], mr_ls[1], mr_ld[1]));
@@ -333,6 +337,7 @@ module lr_model_tb;
     integer i;
     integer frame;
     integer shortfall;
+    integer example_r;
     integer expect_def[0:4];
     begin
 
@@ -352,8 +357,10 @@ module lr_model_tb;
         ma_frame = 100;
         ma_tag = 4;
         ma_map_job;
-        tb_check(mr_round_start && mr_ontime && mr_ej == 1 && mr_fl == 2 && mr_w_be == 16 && mr_ds == 0 && mr_r == 472 &&
-                 mr_pool == 120832 && mr_qb[1] == 7552 && mr_k == MR_K_ONE,
+        // the reserve split keeps the 28 reserved words out of R and takes them off the best-effort share
+        example_r = (mr_reserve != 0) ? 500 : 472;
+        tb_check(mr_round_start && mr_ontime && mr_ej == 1 && mr_fl == 2 && mr_w_be == 16 && mr_ds == 0 &&
+                 mr_r == example_r && mr_pool == 256 * example_r && mr_qb[1] == 7552 && mr_k == MR_K_ONE,
                  $sformatf("cut example, frame 100: start %0d on time %0d E %0d FL %0d W %0d DS %0d R %0d POOL %0d QB %0d K %0d",
                            mr_round_start, mr_ontime, mr_ej, mr_fl, mr_w_be, mr_ds, mr_r, mr_pool, mr_qb[1], mr_k));
         expect_def[0] = 0;
@@ -392,8 +399,9 @@ module lr_model_tb;
           ma_frame = 102;
           ma_tag = 6;
           ma_map_job;
-          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 240 && mr_ds == 0 && mr_pool == 61440 &&
-                   mr_qb[1] == 3840,
+          example_r = (mr_reserve != 0) ? 268 : 240;
+          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == example_r && mr_ds == 0 &&
+                   mr_pool == 256 * example_r && mr_qb[1] == 3840,
                    $sformatf("cut example, frame 102: E %0d R %0d DS %0d POOL %0d QB %0d", mr_ej, mr_r, mr_ds, mr_pool,
                              mr_qb[1]));
         end else begin
