@@ -423,7 +423,7 @@ before pass 3. ``R`` is the sharing words of the previous round:
    else if not F3:          QB = 0 if W(2) > 0 else st.QB
    else:                    QB = floor(max(A3 + 256 x LT(3), 0) / (W(3) + WM(3)))
 
-``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
+``CL``, ``RS`` and ``RS(2)`` are taken after pass 2. A round on time takes the words that
 its predecessor measured (section "Round words"), scaled by the new ``P``
 over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
@@ -476,9 +476,9 @@ non-assured class with weight gets 0.
 When non-assured has no weight and its limits fit beside ``RS(2)`` but not
 beside the whole reserve (``N3`` below ``256 x (RX + LT(3))``), every
 non-assured limit is credited in full, and best effort shares only what is
-left above ``RX`` and its own limits. The words that best effort cannot use
-are held back, at most ``RX + W(3) / 256`` words a round, because it could
-pay the overheads of its own ONUs only in a longer round (section
+left above ``RX``. The words that best effort cannot use are held back, at
+most ``RX`` words a round and the remainder of its division, because it
+could pay the overheads of its own ONUs only in a longer round (section
 "Limits").
 
 Pass 3
@@ -803,14 +803,15 @@ words, in the share tables:
   and about 1,020 allocations miss their share.
 * Best effort that cannot pay its own ONUs. When the non-assured limits fit
   beside ``RS(2)`` but the words left above them do not cover ``RX``, best
-  effort receives no word and those words stay unused, up to ``RX`` a
-  round. A longer round would pay them, but the rounds do not ask for one
+  effort receives no word and those words stay unused, up to ``RX`` words
+  a round. A longer round would pay them, but the rounds do not ask for one
   there (section "Period choice"). In the share tables whose non-assured
   maxima add up to 3,130 words, every non-assured allocation reaches its
   cap, and 721 words a frame are held back at 5,513 words and 141 at 4,933
-  words, 14.4% and 3.7% of the class words (Reference model, section
-  "Reserve of the ONUs that a round can pay"). In that table the band runs
-  from about 4,850 to 5,800 words of CAPACITY.
+  words, so that with the split reserve 14.4% and 3.7% of the class words
+  stay unused (Reference model, section "Reserve of the ONUs that a round
+  can pay"). In that table the band runs from about 4,850 to 5,800 words of
+  CAPACITY.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
