@@ -481,9 +481,9 @@ class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
 the laps below 1% of the class words (except the tables of a few
-thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
-``full_credit``, where the split reserve alone takes about 1%, so the
-figure is only printed), requires every lap to end in a static
+thousand words, ``starve``, ``stale_quantum``, ``cap_dba4`` and ``unfit``,
+where the split reserve alone takes about 1%, so the figure is only
+printed), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -673,8 +673,9 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
      - 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of
        weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
-     - passes, worst 0.000% and 0.285% over 193 and 169 allocations of 200
-       words or more, below 200 words worst 0.000 and 0.754 words, 1.833%
+     - known issue: every allocation within its bound (worst 0.000% and
+       0.285% over 193 and 169 allocations of 200 words or more, below 200
+       words worst 0.000 and 0.754 words), but 1.833% of the class words
        unused
    * - ``model_share_remainder``, ``model_share_remainder_small``
      - 400 saturated best-effort allocations of weight 255,

@@ -684,7 +684,6 @@ module lr_model_share_tb;
       // best-effort ones with a few of small weight
       end else if (table_name == "full_credit") begin
         direct_demand = 1;
-        small_capacity = 1'b1;
         set_port(0, 5924, dba, 65535, 255);
         for (k = 0; k < 10; k = k + 1)
           write_entry(0, full_fixed[4*k], ctrl_word(0, 0, full_fixed[4*k+1], full_fixed[4*k+2], 0, 0, 0),
