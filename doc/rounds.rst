@@ -410,7 +410,7 @@ before pass 3. ``R`` is the sharing words of the previous round:
 its predecessor measured (section "Round words"), scaled by the new ``P``
 over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
-from its own first frame: the frame's words less the split reserve, times
+from its own first frame: the frame's words less one maximum overhead ``H``, times
 the frames left. Every round then takes off one overhead for every ONU that
 holds an active sharing entry without a burst after pass 2 (``RS``). The
 measured words do not hold the overheads of the lap's bursts (section "Round
@@ -430,8 +430,9 @@ and a quotient whose divisor is zero is 0. The divisor ``W(c) + WM(c)`` fits
 in the 18 bits of ``W(c)``, because an entry is in one of the two sums at
 most. The dividends are below 2^30
 because ``R`` is below 2^22, so both quanta fit in 30 bits and ``WT x Q`` is
-exact in the deficit's unit. The remainder of each division is dropped: its
-words are not granted in this round and return in the next ``R``. The
+exact in the deficit's unit. The remainder of each division is dropped. Its
+words are not granted and do not return, because the next ``R`` is measured
+on the frames (section "Limits"). The
 classes divide the pool in turn, non-assured first. Best effort shares what
 the non-assured credits leave, which is the whole pool less the non-assured
 limits when no non-assured entry shares by weight and otherwise the
@@ -688,24 +689,42 @@ Every map job adds its frame's sharing words to ``RA``:
 
 .. code-block:: text
 
-   SW = CL2 - OV3 - H - (CL4 if CC else 0)
+   SP = 0                    if the scan cut no ONU
+        OH(PRF[CUTO]) x nb   if the scan cut ONU CUTO with WC > 0
+        LW                   if the scan cut ONU CUTO with WC = 0
+   if EJ > 0 and 100 x H > CL2: SW = CL2 - OV3 - SP - (CL4 if CC else 0)
+   else:                        SW = CL2 - OV3 - H - (CL4 if CC else 0)
    RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
 
 ``CL2`` is ``CL`` after pass 2 and ``OV3`` the burst overheads that the
 guard charged in pass 3. ``CC`` is set when the guard of pass 3 cut an
 every-frame grant because ``GL`` or ``BL`` ran out, and ``CL4`` is ``CL``
-after pass 4. ``SW`` is thus the frame's words after passes 1 and 2,
-every-frame grants included, less the overheads of the every-frame bursts,
-less one maximum overhead ``H`` for a split whether or not the frame made
-one. The overheads of the lap's bursts are left in, and the next pool takes
-them off as ``RS``. A frame that
-ran out of descriptors or bursts before its every-frame grants could be made
-leaves out the words that remain after pass 4, because no sharing entry could
-be granted them, and a pool that promised them would credit the every-frame
-set more than the other frames can pay. The next
-round on time takes ``RA``, less ``RS``, as its ``R``. A discarded map writes
-no state, so a fallback frame adds nothing to ``RA``, which is right because it carried
-no sharing word.
+after pass 4. ``LW`` and ``nb`` are the values of the scan when it stops at
+the cut ONU (section "Lap scan"). ``SW`` is thus the frame's words after
+passes 1 and 2, every-frame grants included, less the overheads of the
+every-frame bursts, less a split reserve. The overheads of the lap's bursts
+are left in, and the next pool takes them off as ``RS``.
+
+A frame that ran out of descriptors or bursts before its every-frame grants
+could be made leaves out the words that remain after pass 4, because no
+sharing entry could be granted them, and a pool that promised them would
+credit the every-frame set more than the other frames can pay. The next round
+on time takes ``RA``, less ``RS``, as its ``R``. A discarded map writes no
+state, so a fallback frame adds nothing to ``RA``, which is right because it
+carried no sharing word.
+
+The split reserve ``SP`` is what the frame's split cost: the second
+overhead of a cut ONU that was paid part of its want, or the words left in
+front of a cut ONU that could take none. A round makes at most ``P - 1``
+splits, and a later frame of a round that comes up short spreads the
+shortfall (section "Shortfall spread"), so the lap needs no further margin.
+A round of one frame has no frame that spreads, so its lap keeps one maximum
+overhead ``H`` in every frame whether or not the frame made a split. The
+frames of longer rounds keep ``H`` too where it is at most 1% of their class
+words, which is within the bound on unused words and leaves the lap of a
+large frame its margin. In a frame of a few hundred words ``H`` would leave
+much of the frame unused: with 80 words and ``H`` = 32, 38.75% of the class
+words.
 
 Discarded maps and fallback frames
 ----------------------------------
@@ -761,12 +780,24 @@ words, in the share tables:
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
 * Dropped remainders. The remainder of each division is dropped, up to
-  ``W(c) / 256`` words per round. 400 allocations of weight
-  255 at 430 words share exactly equally at ``P`` = 4 with 30% of the words
-  unused, and 64 at 80 words in the reduced build with 38.75% unused. A carry
-  of the remainder into the next round leaves 6.5% unused there, but puts
-  allocations below 200 words out of their bound in eight other share
-  tables, so the rounds do not carry it.
+  ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
+  class's pool for a quantum ``Q`` in 1/256 word. 400 allocations of weight
+  255 at 430 words share exactly equally at ``P`` = 2 with ``QB`` = 1, and
+  6.5% of the words stay unused. A quantum with 8 more fraction bits, whose
+  credit ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused there,
+  because the 400 equal fractions then cross a word in the same rounds. It
+  also moves the mean signed error below 200 words past a tenth of a word in
+  seven share tables that pass with the present quanta, which credit exactly
+  by weight, so the quanta keep 8 fraction bits. A carry of the remainder
+  into the next round puts allocations below 200 words out of their bound in
+  eight other share tables, so the rounds do not carry it.
+* Rounds of one frame. Such a round keeps the split reserve ``H`` in every
+  frame, and an entry credited less than a word per round holds the
+  overhead of its ONU in ``RS`` in every round, although the lap pays it only
+  every few rounds. A table with best-effort weights of 2 to 6 beside
+  larger ones at ``QB`` = 11 and 5,924 words leaves 1.83% of its class
+  words unused: 0.56% for ``H``, 0.43% for the dropped remainders and about
+  0.8% for the reserve.
 * A period of 8 frames with maxima of 200 words. The share table of 1,024
   best-effort allocations with a 200-word maximum at a DBA cycle of one frame
   rises to ``P`` = 8. At 8 most of its
@@ -847,7 +878,9 @@ passes the empty positions between them at no cost, and stops at ONU 1, whose
 59 + 7 words do not fit. ONU 1 is cut with ``WC`` = 50 - 7 = 43 words, all of
 them best effort, so allocation 2 is paid 43 of its 59 words. ``NT`` is 128,
 the new ``LD`` 128 and ``CUT`` 1. The frame grants 279 words and 21 overhead
-words, and ``SW`` = 300 - 32 = 268, so ``RA`` = 268. The walk of the period
+words. ``H`` is more than 1% of the 300 class words, so the split reserve is
+ONU 1's second overhead, ``SP`` = 7, and ``SW`` = 300 - 7 = 293, so ``RA`` =
+293. The walk of the period
 choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
 ``NBX`` = 4, and ``XF`` = ``XH`` = 0.
 
@@ -855,12 +888,12 @@ Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
 16 + 177 = 193 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
 65,536. The scan takes ONU 1 (16 + 7) and ONU 3 (177 + 7), and the lap ends
 with 93 words unused. Allocation 2 now holds 64 and allocation 4 holds 200.
-``SW`` = 300 - 32 = 268 and ``RA`` = 536. Over the round each allocation
+No ONU is cut, so ``SP`` = 0, ``SW`` = 300 and ``RA`` = 593. Over the round each allocation
 received the whole words of its deficit: 30, 88, 59, 118 and 177.
 
 Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
-so ``P`` falls to 1 and ``R`` = floor(536 / 2) - 28 = 240. Every deficit
-holds less than a word, so ``DS`` = 0, ``POOL`` = 61,440 and ``QB`` = 3,840.
+so ``P`` falls to 1 and ``R`` = floor(593 / 2) - 28 = 268. Every deficit
+holds less than a word, so ``DS`` = 0, ``POOL`` = 68,608 and ``QB`` = 4,288.
 
 A shortfall spread
 ~~~~~~~~~~~~~~~~~~
@@ -872,7 +905,8 @@ floor(186 x 65,536 / 193) = 63,159. The scan pays ONU 1 floor(16 x 63,159 /
 65,536) = 15 words and ONU 3 floor(177 x 63,159 / 65,536) = 170 words, which
 leaves one word, and the lap ends. Allocation 2 keeps 320 (1.25 words) and
 allocation 4 keeps 1,992 (7.78 words) for the next round, whose pool takes
-their whole words off first. ``SW`` = 200 - 32 = 168, so ``RA`` = 436.
+their whole words off first. The lap ended without a cut, so ``SW`` = 200 and
+``RA`` = 493.
 
 A period that rises and falls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -957,6 +991,7 @@ Value                              Bits   Note
 ``LR``                             16
 ``LC``                             15
 ``UO``                             17
+``SP``                             16     0 to CAPACITY
 ``SUP``                            29     signed
 ``ER``                             24     signed
 ``K``                              17

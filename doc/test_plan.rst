@@ -488,6 +488,12 @@ table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
 
+These tests, ``model_rounds_vl`` and ``model_rounds_iv`` run the round words
+of the Sharing in rounds document with the split words
+(``+split_words=1``). The model that the engine is compared with still
+takes the split reserve ``H`` from every frame, because lr_asg does not take
+the split words yet, so the block-level share tests measure that rule.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
@@ -677,13 +683,17 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
        0.285% over 193 and 169 allocations of 200 words or more, below 200
        words worst 0.000 and 0.754 words), but 1.833% of the class words
        unused
-   * - ``model_share_remainder``, ``model_share_remainder_small``
+   * - ``model_share_remainder``
      - 400 saturated best-effort allocations of weight 255,
-       four to an ONU of profile 3, at 430 words, or in the reduced build
-       64 at 80 words, so the weights exceed 256 times the words of a frame
+       four to an ONU of profile 3, at 430 words, so the weights exceed 256
+       times the words of a frame
      - known issue: every allocation within one word of the equal split
-       (worst 0.000 words, 0 outside), but 30.000% and 38.750% of the class
-       words unused, because the remainder of each division is dropped
+       (worst 0.000 words, 0 outside), but 6.512% of the class words
+       unused, because the remainder of each division is dropped
+   * - ``model_share_remainder_small``
+     - the same table in the reduced build, 64 allocations at 80 words
+     - passes, every allocation within one word of the equal split (worst
+       0.000 words), 0.000% unused
 
 Top-level tests
 ---------------

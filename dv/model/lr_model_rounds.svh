@@ -12,6 +12,12 @@ localparam longint MR_RA_MAX = (64'sd1 <<< 22) - 1;
 localparam integer MR_Q_W = 30;
 localparam integer MR_K_ONE = 65536;
 
+// Split words in the round words. Flip this line to 1 when lr_asg takes them; +split_words=N
+// overrides it.
+localparam integer MR_SPLIT_DEFAULT = 0;
+reg mr_options_read = 1'b0;
+integer mr_split;
+
 // job input, configuration bank of the job
 integer ma_bank = 0;
 
@@ -75,6 +81,7 @@ integer mr_nt;
 integer mr_cuto;
 longint mr_wc;
 longint mr_sw;
+longint mr_sp;
 reg mr_lap_end;
 integer mr_overflow;
 integer mr_faults;
@@ -240,6 +247,15 @@ function automatic longint mr_lmax(input longint a, input longint b);
   mr_lmax = (a > b) ? a : b;
 endfunction
 
+// read the rule option once
+task automatic mr_read_options;
+  if (!mr_options_read) begin
+    mr_split = MR_SPLIT_DEFAULT;
+    void'($value$plusargs("split_words=%d", mr_split));
+    mr_options_read = 1'b1;
+  end
+endtask
+
 // Count a value outside its width as a fault. The rules keep every value inside its width, so a
 // count above zero is a fault of the rules or of the model.
 task automatic mr_width(input longint value, input longint low, input longint high);
@@ -385,6 +401,7 @@ task automatic mr_rounds_job(input integer src);
   longint s_be;
   bit cut;
   begin
+    mr_read_options;
     mr_faults = 0;
     mr_overflow = 0;
     mr_ov = 0;
@@ -663,6 +680,7 @@ task automatic mr_rounds_job(input integer src);
     mr_nt = 0;
     mr_cuto = -1;
     mr_wc = 0;
+    mr_sp = 0;
     cw_na = 0;
     cw_be = 0;
     cd_na = 0;
@@ -685,9 +703,11 @@ task automatic mr_rounds_job(input integer src);
         mr_cuto = o;
         if (nb <= bw && lw > ohc) begin
           mr_wc = lw - ohc;
+          mr_sp = ohc;
           dc = gw;
         end else begin
           mr_wc = 0;
+          mr_sp = lw;
           dc = 0;
         end
         if (s_na <= mr_wc && mr_nd_na[o] <= dc) begin
@@ -798,7 +818,13 @@ task automatic mr_rounds_job(input integer src);
     end
 
     // words of the round so far
-    mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
+    // Take off what the split cost instead of H in a frame of a longer round where H is over 1% of
+    // the words, because a later frame spreads a short lap and a small frame loses H in every frame.
+    mr_width(mr_sp, 0, 65535);
+    if (mr_split != 0 && mr_ej > 0 && 100 * ma_h > mr_class_words)
+      mr_sw = mr_class_words - mr_ov3 - mr_sp - (mr_cc ? ma_cl : 0);
+    else
+      mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
     new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 

@@ -367,7 +367,7 @@ module lr_model_tb;
                              expect_def[i]));
         tb_check(ma_reg[0] == 30 && ma_reg[1] == 88 && ma_reg[2] == 43 && ma_reg[3] == 118 && ma_reg[4] == 0 &&
                  mr_wn[2] == 59 && mr_wn[4] == 177 && mr_cuto == 1 && mr_wc == 43 && mr_nt == MDL_NONU / 2 &&
-                 mr_ld[1] == MDL_NONU / 2 && mr_cut[1] && mr_sw == 268 && mr_ra[1] == 268,
+                 mr_ld[1] == MDL_NONU / 2 && mr_cut[1] && mr_sw == 293 && mr_ra[1] == 293,
                  $sformatf("cut example, frame 100: grants %0d %0d %0d %0d %0d, cut ONU %0d WC %0d NT %0d SW %0d RA %0d",
                            ma_reg[0], ma_reg[1], ma_reg[2], ma_reg[3], ma_reg[4], mr_cuto, mr_wc, mr_nt, mr_sw, mr_ra[1]));
         tb_check(mr_full && mr_ndw == 3 && mr_nbw == 2 && mr_xf[1] == 0 && mr_xh[1] == 0,
@@ -383,7 +383,7 @@ module lr_model_tb;
         if (shortfall == 0) begin
           tb_check(!mr_round_start && mr_fl == 1 && mr_uw == 193 && mr_uo == 14 && mr_sup == 286 && mr_k == MR_K_ONE &&
                    ma_reg[2] == 16 && ma_reg[4] == 177 && mr_lap_end && ma_cl == 93 && ma_def[MDL_NALLOC+2] == 64 &&
-                   ma_def[MDL_NALLOC+4] == 200 && mr_sw == 268 && mr_ra[1] == 536,
+                   ma_def[MDL_NALLOC+4] == 200 && mr_sw == 300 && mr_ra[1] == 593,
                    $sformatf("cut example, frame 101: UW %0d UO %0d SUP %0d K %0d grants %0d %0d, %0d words left, keeps %0d %0d, SW %0d RA %0d",
                              mr_uw, mr_uo, mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
                              ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));
@@ -392,14 +392,14 @@ module lr_model_tb;
           ma_frame = 102;
           ma_tag = 6;
           ma_map_job;
-          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 240 && mr_ds == 0 && mr_pool == 61440 &&
-                   mr_qb[1] == 3840,
+          tb_check(mr_round_start && mr_ontime && mr_ej == 0 && mr_r == 268 && mr_ds == 0 && mr_pool == 68608 &&
+                   mr_qb[1] == 4288,
                    $sformatf("cut example, frame 102: E %0d R %0d DS %0d POOL %0d QB %0d", mr_ej, mr_r, mr_ds, mr_pool,
                              mr_qb[1]));
         end else begin
           tb_check(ma_reg[5] == 93 && mr_sup == 186 && mr_uw == 193 && mr_k == 63159 && ma_reg[2] == 15 &&
                    ma_reg[4] == 170 && mr_lap_end && ma_cl == 1 && ma_def[MDL_NALLOC+2] == 320 &&
-                   ma_def[MDL_NALLOC+4] == 1992 && mr_sw == 168 && mr_ra[1] == 436,
+                   ma_def[MDL_NALLOC+4] == 1992 && mr_sw == 200 && mr_ra[1] == 493,
                    $sformatf("shortfall example, frame 101: assured %0d SUP %0d K %0d grants %0d %0d, %0d left, keeps %0d %0d, SW %0d RA %0d",
                              ma_reg[5], mr_sup, mr_k, ma_reg[2], ma_reg[4], ma_cl, ma_def[MDL_NALLOC+2],
                              ma_def[MDL_NALLOC+4], mr_sw, mr_ra[1]));

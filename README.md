@@ -130,7 +130,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words unused) | within 0.5% | engine in rounds, share rule 2, block and model equal on every map: `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.234 words); `top_share_stale_quantum`, `top_share_capped_dba4_small`, `top_share_fail_limits` (and `_dba4`), `top_share_heavy_weights` (and `_small`) and `top_share_full_credit` (and `_dba4`) hold every allocation of 200 words or more within its bound but leave 1.83% to 38.75% of the class words unused, and `top_share_stale_quantum_small` puts one allocation below 200 words outside; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2: 19 of 37 share tables pass, among them the tables whose limits fail; 7 miss only by the mean signed error (0.10 to 0.41 words), `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 8 leave over 1% of their class words unused; known issues | `make test TESTS='model_share_*'` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2 with the split words of the round words: 20 of 37 share tables pass, among them the tables whose limits fail and the reduced-build table whose weights exceed 256 times its words; 7 miss only by the mean signed error (0.10 to 0.41 words), `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 7 leave over 1% of their class words unused; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -176,7 +176,8 @@ beside it, and `make coverage` met every target.
   0.024% and 0.000%, best effort none of the sharing words) leave 15.9% and 18.0% unused, the
   reserve of best-effort ONUs that receive no word; `top_share_heavy_weights` and `_small` (a
   weight sum above 256 times the words of a round, which gave no word at all) give every
-  allocation its equal share within a word but leave 30.0% and 38.75% unused; and
+  allocation its equal share within a word but leave 30.0% and 38.75% unused (on the model alone
+  with the split words of the round words, which `lr_asg` does not take yet, 6.5% and 0.0%); and
   `top_share_full_credit_dba4` and `top_share_full_credit` (a best-effort allocation paid its
   whole credit above its share; worst 0.000% and 0.313%) leave 1.83% unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
@@ -259,15 +260,17 @@ beside it, and `make coverage` met every target.
   alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed, poll and PLOAM
   words out of the words, 0.5% from 200 words of ideal, one word below and a mean signed error of
   those below within a tenth of a word, and an ideal of zero for best effort beside a saturated
-  non-assured allocation below its cap. Under share rule 2, 19 pass (12 of the 31 older tables
-  passed under the earlier rule). Of the 18 that fail, `mixed_dba4`, `classes`, `on_off`,
+  non-assured allocation below its cap. They run share rule 2 with the split words of the round
+  words (`+split_words=1`), which `lr_asg` does not take yet; the model that the block is compared
+  with runs without them. 20 pass (12 of the 31 older tables passed under the earlier rule). Of
+  the 17 that fail, `mixed_dba4`, `classes`, `on_off`,
   `asg_share_mixed`, `capped_limited`, `cap_between_dba3` and `ranging` hold every allocation
   within its bound but miss the mean signed error (0.10 to 0.41 words); `max_above` puts 1,020
   allocations outside, because its period rises from 4 to 8 frames, where most entries serve in
   every frame and take the descriptors of the lap; `cap_between` (159) and `heavy_na` (300) miss
   by polled allocations, which the rounds charge a poll word that the verdict takes out of their
-  words; `mixed_onu256`, `period_swing`, `assured_on_off`, the two `full_credit` tables and the two
-  `remainder` tables leave 1.4% to 38.75% of their class words unused; and `heavy_poll8` leaves 99.978% unused, because
+  words; `mixed_onu256`, `period_swing`, `assured_on_off`, the two `full_credit` tables and
+  `remainder` leave 1.4% to 6.5% of their class words unused; and `heavy_poll8` leaves 99.978% unused, because
   its polls alone take the descriptors of every frame. The figures are in the reference model
   guide.
 - `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
