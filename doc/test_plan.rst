@@ -492,7 +492,7 @@ These tests, ``model_rounds_vl`` and ``model_rounds_iv`` run the round words
 of the Sharing in rounds document with the split words
 (``+split_words=1``). The model that the engine is compared with still
 takes the split reserve ``H`` from every frame, because lr_asg does not take
-the split words yet, so the block-level share tests measure that rule.
+the split words yet, so the top-level share tests measure that rule.
 
 .. list-table::
    :header-rows: 1
