@@ -1177,7 +1177,9 @@ the model and the engine tests that cover it.
      - high
      - The pool is the previous round's words less every word that the
        deficits hold at the round start, fractions and debts included, and
-       one overhead per frame is kept for a split. The remainder of the
+       one overhead per frame is kept for a split (a frame of a longer
+       round in which that overhead is over 1% of the class words keeps
+       only what its split cost). The remainder of the
        division is dropped (Sharing in rounds, sections "Pool and quanta"
        and "Round words").
      - engine: ``top_fair_share_random``. Rounds:
