@@ -12,17 +12,17 @@ localparam longint MR_RA_MAX = (64'sd1 <<< 22) - 1;
 localparam integer MR_Q_W = 30;
 localparam integer MR_K_ONE = 65536;
 
-// Split words in the round words. Flip this line to 1 when lr_asg takes them; +split_words=N
-// overrides it.
-localparam integer MR_SPLIT_DEFAULT = 0;
+// Split words in the round words, as lr_asg takes them; +split_words=0 selects H in every frame.
+localparam integer MR_SPLIT_DEFAULT = 1;
 reg mr_options_read = 1'b0;
 integer mr_split;
 
 // job input, configuration bank of the job
 integer ma_bank = 0;
 
-// Reserve of the ONUs that the round can pay (+share_reserve=1), off by default until lr_asg follows
-localparam integer MR_RESERVE_DEFAULT = 0;
+// Reserve of the ONUs that the round can pay, as lr_asg keeps it; +share_reserve=0 selects one
+// reserve for every sharing ONU.
+localparam integer MR_RESERVE_DEFAULT = 1;
 reg mr_reserve_read = 1'b0;
 integer mr_reserve;
 
