@@ -302,9 +302,9 @@ and lr_qwn offers no candidate to a job that starts no round.
      - configuration fields, grants and the view that one pass hands to
        the next
    * - ONU flags (RAM, shared)
-     - 32 x 40 bits
-     - open burst, held and reserved overhead, lap member and want
-       written, eight ONUs to a word
+     - 32 x 48 bits
+     - open burst, held overhead, reserved overhead in ``RS`` and in
+       ``RS(2)``, lap member and want written, eight ONUs to a word
    * - want RAM (RAM, shared)
      - 256 x 128 bits
      - ``WS``, ``WL`` and ``ND`` of both classes and ``PRF``
