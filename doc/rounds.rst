@@ -812,6 +812,15 @@ words, in the share tables:
   stay unused (Reference model, section "Reserve of the ONUs that a round
   can pay"). In that table the band runs from about 4,850 to 5,800 words of
   CAPACITY.
+* Every-frame ONUs in the reserve. ``RS`` and ``RS(2)`` also hold ONUs whose
+  entries are ``CAP`` or ``BIG``, although the round words already leave
+  their overheads out as ``OV3``, so the pool takes them off twice. The
+  share table with one capped and one demand-limited non-assured entry and
+  two best-effort entries on each of 256 ONUs leaves 1.405% of its class
+  words unused for this reason. Leaving such ONUs out of the reserve when
+  their entries were every-frame entries in the measured round too gives
+  0.244%, but moves the mean signed error below 200 words of the table with
+  two of each on 128 ONUs past a tenth of a word, so the rounds keep them.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
