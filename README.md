@@ -170,6 +170,12 @@ beside it, and `make coverage` met every target.
   allowed), `top_share_capped_dba4_small` leaves 3.056% unused, and
   `top_share_stale_quantum_small` puts one allocation below 200 words outside its bound and
   leaves 6.461% unused.
+- Sharing in rounds states the reserve of the ONUs that a round can pay (the overheads of the
+  ONUs with a non-assured entry off `R`, those of the other sharing ONUs off the best-effort
+  share), which `lr_asg` does not implement yet. The reference model has it behind
+  `+share_reserve=1` and keeps share rule 2 by default. On the model alone it takes the unused
+  class words of the `unfit` tables from 15.882% and 17.961% to 14.389% and 3.718%, every
+  non-assured allocation at its cap, and changes no other share table.
 - The share tests of the three faults of the earlier rules now hold every allocation within its
   bound, block and model equal on every map, but miss by unused class words (1% allowed):
   `top_share_fail_limits` and `_dba4` (weights ignored in rounds whose limits failed; worst
