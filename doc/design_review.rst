@@ -1622,15 +1622,18 @@ run on the engine of the present rules.
        quantum by weight over all its lap entries, a limited entry taking
        the smaller of its limit and its weighted credit. The round words
        no longer count the lap's overheads, and every round takes the
-       overhead reserve of the ONUs without a burst off its words.
+       overhead reserve of the ONUs without a burst off its words. The
+       reserve is split (section "Pool and quanta"): ``R`` keeps only that
+       of the ONUs with a non-assured entry, and the best-effort share
+       takes off that of the ONUs that only best effort opens.
      - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``.
        Rounds: ``model_share_unfit``, ``model_share_unfit_dba4``
      - fails, known issues, with block and model in agreement on every
-       map. Every allocation now lies within its bound (worst 0.024% and
-       0.000%) and best effort takes none of the sharing words, but 15.9%
-       and 18.0% of the class words stay unused (1% allowed), the reserve
-       of best-effort ONUs that receive no word. The model tables give the
-       same figures (15.882% and 17.961%) and are known issues too
+       map. Every allocation now lies within its bound (worst 0.000%) and
+       every non-assured allocation reaches its cap, but best effort cannot
+       pay its own ONUs' overheads and receives no word, so 14.389% and
+       3.718% of the class words stay unused (1% allowed). The model tables
+       give the same figures and are known issues too
    * - 89
      - 400 best-effort allocations of weight 255, four to an ONU, on a
        capacity of 430 words (reduced build 64 on 80 words). The weights
@@ -1641,14 +1644,19 @@ run on the engine of the present rules.
      - Share rule 2: a class with weight and a quantum of 0 asks for a
        longer round (section "Period choice"), and the pool takes only the
        whole words of the deficits off (section "Pass 2 sharing terms"),
-       so the fractions that equal credits hold are lent to the round.
+       so the fractions that equal credits hold are lent to the round. A
+       round of two frames or more takes what its split cost off its words
+       instead of ``H`` when ``H`` is over 1% of a frame's words (section
+       "Round words").
      - engine: ``top_share_heavy_weights``, ``top_share_heavy_weights_small``,
        ``asg_remainder_vl``. Rounds: ``model_share_remainder``,
        ``model_share_remainder_small``
-     - fails, known issues, with block and model in agreement on every
-       map. Every allocation now receives its equal share within a word,
-       but 30.0% (reduced build 38.75%) of the class words stay unused,
-       and ``asg_remainder_vl`` still finds frames that grant nothing
+     - the reduced-build tests pass, the others fail, known issues, with
+       block and model in agreement on every map. Every allocation now
+       receives its equal share within a word, but the dropped remainders
+       leave 6.512% of the class words unused in the default build (0.000%
+       in the reduced build), and ``asg_remainder_vl`` still finds frames
+       that grant nothing
    * - 90
      - A table of 10 fixed, 100 non-assured and 100 best-effort
        allocations on 5,924 words at a DBA cycle of four frames. The class
@@ -1664,5 +1672,5 @@ run on the engine of the present rules.
        Rounds: ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - fails, known issues, with block and model in agreement on every
        map. Every allocation now lies within its bound (worst 0.000% and
-       0.313%), but 1.83% of the class words stay unused (1% allowed).
-       The model tables pass
+       0.313%), but 1.833% of the class words stay unused (1% allowed).
+       The model tables give the same figures and are known issues too

@@ -807,11 +807,10 @@ checks the timeline and the events of every configured port (section
        three frames before every queue is full, with the share verdict
        over 64 frames
      - known issue: block and model equal on every map. In the default
-       build every allocation is within its bound (worst 0.309%), but 4.224%
-       of the class words stay unused and the 4 allocations below 200 words
-       have a mean signed error of 0.286 words. In the reduced build one
-       allocation below 200 words is 7.751 words off and 8.913% of the
-       class words stay unused
+       build every allocation is within its bound (worst 0.283%), but 2.727%
+       of the class words stay unused. In the reduced build one allocation
+       below 200 words is 8.029 words off and 6.461% of the class words
+       stay unused
    * - ``top_share_capped_dba4``, ``top_share_capped_dba4_small``
      - 100 (default build) or 40 (reduced build) non-assured allocations
        with full queues, random weights, maxima of 1 to 120 words whose sum
@@ -819,39 +818,42 @@ checks the timeline and the events of every configured port (section
        words, and a DBA cycle of four frames, with the share verdict over
        64 DBA cycles
      - known issue: block and model equal on every map. Every allocation
-       is within its bound (worst 0.044% and 0.089%), but 1.690% and 4.103%
-       of the class words stay unused, against 1%
+       is within its bound (worst 0.000% in both builds). The default build
+       passes with 0.893% of the class words unused, and the reduced build
+       leaves 3.056% unused, against 1%
    * - ``top_share_fail_limits``, ``top_share_fail_limits_dba4``
      - a formula table of 10 fixed, 100 non-assured and 100 best-effort
        allocations whose non-assured maxima add up to 3,130 words a frame,
        on a capacity of 5,513 words at a DBA cycle of one frame and 4,933
        at four, every sharing allocation saturated, with the share verdict
        over 64 DBA cycles after 48 frames of warm-up
-     - known issue: block and model equal on every map. At one frame, 97
-       of 100 non-assured allocations are outside their bounds (allocation
-       86, weight 8, receives 1,804 words, worst 281.4%; allocations 11 and
-       12 receive 1,643 and 3,298 words against caps of 1,920 and 3,776),
-       best effort takes 3.564% of the sharing words beside them and
-       15.085% of the class words stay unused. At four frames, 36 are
-       outside (worst 179.8%) and 8.203% stay unused
-   * - ``top_share_heavy_weights``, ``top_share_heavy_weights_small``
+     - known issue: block and model equal on every map. Every allocation
+       is within its bound (worst 0.000% at both DBA cycles) and every
+       non-assured allocation reaches its cap, but the words above the caps
+       do not cover the overheads of the best-effort ONUs, so best effort
+       receives no word and 14.389% and 3.718% of the class words stay
+       unused
+   * - ``top_share_heavy_weights``
      - 400 best-effort allocations of weight 255 on a capacity of 430
-       words, or 64 on 80 words in the reduced build, four to an ONU, so
-       that the weight sum passes 256 times the words of a round
-     - known issue: block and model equal on every map. No allocation
-       receives a word in the window, and every class word stays unused
-       (27,520 and 5,120 words)
+       words, four to an ONU, so that the weight sum passes 256 times the
+       words of a round
+     - known issue: block and model equal on every map. Every allocation
+       receives its equal share within a word (worst 0.000 words), but the
+       dropped division remainders leave 6.512% of the class words unused
+   * - ``top_share_heavy_weights_small``
+     - the same table in the reduced build, 64 allocations on 80 words
+     - passes: block and model equal on every map, every allocation within
+       a word of its equal share (worst 0.000 words), 0.000% of the class
+       words unused
    * - ``top_share_full_credit_dba4``, ``top_share_full_credit``
      - a listed table of 10 fixed, 100 non-assured and 100 best-effort
        allocations on a capacity of 5,924 words at DBA cycles of four
        frames and one, in which every non-assured allocation reaches its
        maximum and best effort shares the rest
-     - known issue: block and model equal on every map. Best-effort
-       allocation 682 (weight 70, maximum 3) receives 700 words against an
-       ideal of 692.7 (1.058%) at four frames and 175 against 173.4 at one,
-       and 2.718% and 2.706% of the class words stay unused. At four frames
-       the 8 allocations below 200 words also miss the mean signed error
-       (0.185 words)
+     - known issue: block and model equal on every map. Every allocation
+       is within its bound (worst 0.000% at four frames and 0.313% at one,
+       below 200 words 0.000 and 0.761 words), but 1.833% of the class
+       words stay unused at both
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,

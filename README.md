@@ -129,7 +129,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words unused) | within 0.5% | engine in rounds, share rule 2, block and model equal on every map: `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.234 words); `top_share_stale_quantum`, `top_share_capped_dba4_small`, `top_share_fail_limits` (and `_dba4`), `top_share_heavy_weights` (and `_small`) and `top_share_full_credit` (and `_dba4`) hold every allocation of 200 words or more within its bound but leave 1.83% to 38.75% of the class words unused, and `top_share_stale_quantum_small` puts one allocation below 200 words outside; known issues | `make test` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words unused) | within 0.5% | engine in rounds, share rule 2 with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map: `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words); `top_share_stale_quantum`, `top_share_capped_dba4_small`, `top_share_fail_limits` (and `_dba4`), `top_share_heavy_weights` and `top_share_full_credit` (and `_dba4`) hold every allocation of 200 words or more within its bound but leave 1.83% to 14.39% of the class words unused, and `top_share_stale_quantum_small` puts one allocation below 200 words outside; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2 with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times its words; 7 miss only by the mean signed error (0.10 to 0.41 words), `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,496 in a job that starts a round (`asg_directed_vl`) | `make test` |
@@ -162,24 +162,29 @@ beside it, and `make coverage` met every target.
 - `lr_asg` and the reference model share by share rule 2 of Sharing in rounds (a class whose
   limits do not fit its pool shares by weight over all its lap entries, round words without the
   lap's overheads and the reserve taken off every round, whole deficit words off the pool, and a
-  longer round for a class with weight and a zero quantum). Block and model agree on every map of
-  every top-level share test in `bash .ci/run`. `top_share_starve`, `top_share_starve_small`,
+  longer round for a class with weight and a zero quantum), with the reserve of the ONUs a round
+  can pay (`R` keeps the overheads of the ONUs with a non-assured entry, the best-effort share
+  takes off those of the others) and the split words (a round of two frames or more takes off
+  what its split cost instead of `H`). Block and model agree on every map of every top-level
+  share test (`make test TESTS='top_share_*,top_fair*'`). `top_share_starve`, `top_share_starve_small`,
   `top_share_capped_dba4` and `top_share_on_off` now pass (`top_share_capped_dba4` stays
   registered known because its test-plan row holds its reduced-build twin). `top_share_stale_quantum`
   holds every allocation within its bound but leaves 2.727% of the class words unused (1%
   allowed), `top_share_capped_dba4_small` leaves 3.056% unused, and
   `top_share_stale_quantum_small` puts one allocation below 200 words outside its bound and
   leaves 6.461% unused.
-- The share tests of the three faults of the earlier rules now hold every allocation within its
-  bound, block and model equal on every map, but miss by unused class words (1% allowed):
+- The share tests of the three faults of the earlier rules hold every allocation within its
+  bound, block and model equal on every map, under share rule 2 with the reserve of the ONUs a
+  round can pay and the split words of the round words. `top_share_heavy_weights_small` now
+  passes (0.000% unused). The others miss by unused class words (1% allowed):
   `top_share_fail_limits` and `_dba4` (weights ignored in rounds whose limits failed; worst
-  0.024% and 0.000%, best effort none of the sharing words) leave 15.9% and 18.0% unused, the
-  reserve of best-effort ONUs that receive no word; `top_share_heavy_weights` and `_small` (a
-  weight sum above 256 times the words of a round, which gave no word at all) give every
-  allocation its equal share within a word but leave 30.0% and 38.75% unused (on the model alone
-  with the split words of the round words, which `lr_asg` does not take yet, 6.5% and 0.0%); and
-  `top_share_full_credit_dba4` and `top_share_full_credit` (a best-effort allocation paid its
-  whole credit above its share; worst 0.000% and 0.313%) leave 1.83% unused.
+  0.000%, every non-assured allocation at its cap) leave 14.389% and 3.718% unused, because the
+  words above the caps do not cover the overheads of the best-effort ONUs, which then receive no
+  word; `top_share_heavy_weights` (a weight sum above 256 times the words of a round, which gave
+  no word at all) gives every allocation its equal share within a word but leaves 6.512% unused
+  by the dropped remainders; and `top_share_full_credit_dba4` and `top_share_full_credit` (a
+  best-effort allocation paid its whole credit above its share; worst 0.000% and 0.313%) leave
+  1.833% unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
   and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
   -0.253 words against 0.1). Four unit tests that passed under the earlier rule fail under share
@@ -250,7 +255,7 @@ beside it, and `make coverage` met every target.
   that opens on a round and DBA-cycle boundary after 128 frames of warm-up. Against the engine in
   rounds, block and model agree on every map. `top_fair_share_random`, `top_share_mixed` and
   `top_share_classes` hold every allocation within its bound but miss the mean signed error of
-  their allocations below 200 words (0.140, -0.113 and -0.234 words against 0.1) under share
+  their allocations below 200 words (0.140, -0.113 and -0.235 words against 0.1) under share
   rule 2.
   With 6 to 47 allocations below 200 words, each up to a word off, their mean can pass a tenth of a
   word while every one of them is within its bound. Whole-word grants also put a floor under the
