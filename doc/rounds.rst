@@ -241,7 +241,8 @@ job:
 
    if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
    else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
-   if RSTART and ((W(2) > 0 and QN == 0) or (W(2) == 0 and W(3) > 0 and QB == 0)):
+   if RSTART and ((W(2) > 0 and QN == 0) or
+                  (W(2) == 0 and LT(2) == 0 and W(3) > 0 and QB == 0)):
      XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
    XF = min(XF, EC) ; XH = min(XH, EC)
 
@@ -263,7 +264,12 @@ A class with weight whose new quantum is zero asks for a longer round. A pool
 below the weight of its class gives a zero quantum whatever the division,
 and only a longer round holds enough words for it. Best effort beside a
 non-assured class with weight is left out, because its quantum is zero
-whenever non-assured takes the whole pool.
+whenever non-assured takes the whole pool. Best effort beside non-assured
+limits is left out too. Its quantum is zero there when the words above the
+limits do not cover ``RX``, and a longer round would turn the capped
+non-assured entries into ``CAP`` entries, whose every-frame overheads the
+``R`` scaled from the shorter round does not hold, so the lap would not end
+and the period would fall back in the next round.
 
 ``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
 sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
@@ -287,11 +293,21 @@ its ONU:
    DZ = frac(D0) if RSTART and LR == 0 else D0
    if L > 0 and not OPEN[ONU] and not RSV[ONU]:
      RSV[ONU] = 1 ; RS = RS + OH(PROF)
+   if L > 0 and class 2 and not OPEN[ONU] and not RSV2[ONU]:
+     RSV2[ONU] = 1 ; RS(2) = RS(2) + OH(PROF)
    if L > 0 and not TM and PI != 0: PM = min(PM, PI)
 
-``OPEN`` is read after the entry's own pass 2 grant. ``RS`` serves only the
-estimated ``R`` of section "Pool and quanta", as the overheads of the ONUs
-whose sharing allocations have no burst after pass 2.
+``OPEN`` is read after the entry's own pass 2 grant. ``RS`` and ``RS(2)``
+serve only section "Pool and quanta". ``RS`` holds the overheads of the ONUs
+whose sharing allocations have no burst after pass 2, and ``RS(2)`` those of
+the ONUs among them that hold an active non-assured allocation, so ``RS(2)``
+is never above ``RS``. ``RSV2`` is a flag of the ONU beside ``RSV``, cleared
+with it at the start of the job, and the guard releases an ONU from
+``RS(2)`` as it does from ``RS``:
+
+.. code-block:: text
+
+   if nb and RSV2[o]: RS(2) = RS(2) - OH(PROF)
 
 In a round's first job pass 2 also classifies every sharing entry and sums
 the terms of the pool. ``Qc`` is ``st.QN`` for class 2 and ``st.QB`` for
@@ -390,34 +406,40 @@ before pass 3. ``R`` is the sharing words of the previous round:
 
 .. code-block:: text
 
-   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS, 0)
-   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS, 0)
-   else:                     R = max(FL x max(CL - H, 0) - RS, 0)
+   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS(2), 0)
+   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS(2), 0)
+   else:                     R = max(FL x max(CL - H, 0) - RS(2), 0)
 
+   RX   = RS - RS(2)
    POOL = 256 x R - DS - 256 x CT - 256 x LT
    A2   = POOL + 256 x LT(3)
    F2   = A2 < 0
    if not F2 and W(2) > 0:  QN = floor(A2 / W(2)) ; N3 = A2 - W(2) x QN
    else if not F2:          QN = st.QN            ; N3 = A2
    else:                    QN = floor(max(A2 + 256 x LT(2), 0) / (W(2) + WM(2))) ; N3 = 0
-   A3   = N3 - 256 x LT(3)
+   A3   = N3 - 256 x RX - 256 x LT(3)
    F3   = A3 < 0
    if not F3 and W(3) > 0:  QB = floor(A3 / W(3))
    else if not F3:          QB = 0 if W(2) > 0 else st.QB
    else:                    QB = floor(max(A3 + 256 x LT(3), 0) / (W(3) + WM(3)))
 
-``CL`` and ``RS`` are taken after pass 2. A round on time takes the words that
+``CL``, ``RS`` and ``RS(2)`` are taken after pass 2. A round on time takes the words that
 its predecessor measured (section "Round words"), scaled by the new ``P``
 over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
-from its own first frame: the frame's words less the split reserve, times
-the frames left. Every round then takes off one overhead for every ONU that
-holds an active sharing entry without a burst after pass 2 (``RS``). The
-measured words do not hold the overheads of the lap's bursts (section "Round
-words"), because a round whose new credits reach ONUs that the previous lap
-did not pay (best effort, once the non-assured limits fit) would otherwise
-find their overheads missing from ``R``, leave its lap unended and turn the
-next pool negative with the unpaid credits.
+from its own first frame: the frame's words less one maximum overhead ``H``, times
+the frames left. Every round then keeps one overhead for every ONU that
+holds an active sharing entry without a burst after pass 2. The measured
+words do not hold the overheads of the lap's bursts (section "Round
+words"), and a round whose new credits reach ONUs that the previous lap did
+not pay (best effort, once the non-assured limits fit) would otherwise find
+their overheads missing from ``R``, leave its lap unended and turn the next
+pool negative with the unpaid credits. The overheads of the ONUs with a
+non-assured entry (``RS(2)``) come off ``R``, and those of the ONUs that
+only best effort would open (``RX``) come off the best-effort share. When
+best effort receives no word, because non-assured shares by weight or its
+limits fail, the words of ``RX`` thus go to the non-assured class instead of
+staying unused.
 
 The quiet windows of a round take no word of ``CL``, because a window and
 its reserve lie in the frame space that CAPACITY leaves free (Quiet windows,
@@ -430,8 +452,9 @@ and a quotient whose divisor is zero is 0. The divisor ``W(c) + WM(c)`` fits
 in the 18 bits of ``W(c)``, because an entry is in one of the two sums at
 most. The dividends are below 2^30
 because ``R`` is below 2^22, so both quanta fit in 30 bits and ``WT x Q`` is
-exact in the deficit's unit. The remainder of each division is dropped: its
-words are not granted in this round and return in the next ``R``. The
+exact in the deficit's unit. The remainder of each division is dropped. Its
+words are not granted and do not return, because the next ``R`` is measured
+on the frames (section "Limits"). The
 classes divide the pool in turn, non-assured first. Best effort shares what
 the non-assured credits leave, which is the whole pool less the non-assured
 limits when no non-assured entry shares by weight and otherwise the
@@ -451,6 +474,14 @@ A class with no weight whose limits fit has every active entry predicted
 limited or capped. It keeps its quantum, so that the next round can still
 predict the same limits and caps, except that best effort beside a
 non-assured class with weight gets 0.
+
+When non-assured has no weight and its limits fit beside ``RS(2)`` but not
+beside the whole reserve (``N3`` below ``256 x (RX + LT(3))``), every
+non-assured limit is credited in full, and best effort shares only what is
+left above ``RX``. The words that best effort cannot use are held back, at
+most ``RX`` words a round and the remainder of its division, because it
+could pay the overheads of its own ONUs only in a longer round (section
+"Limits").
 
 Pass 3
 ------
@@ -688,24 +719,42 @@ Every map job adds its frame's sharing words to ``RA``:
 
 .. code-block:: text
 
-   SW = CL2 - OV3 - H - (CL4 if CC else 0)
+   SP = 0                    if the scan cut no ONU
+        OH(PRF[CUTO]) x nb   if the scan cut ONU CUTO with WC > 0
+        LW                   if the scan cut ONU CUTO with WC = 0
+   if EJ > 0 and 100 x H > CL2: SW = CL2 - OV3 - SP - (CL4 if CC else 0)
+   else:                        SW = CL2 - OV3 - H - (CL4 if CC else 0)
    RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
 
 ``CL2`` is ``CL`` after pass 2 and ``OV3`` the burst overheads that the
 guard charged in pass 3. ``CC`` is set when the guard of pass 3 cut an
 every-frame grant because ``GL`` or ``BL`` ran out, and ``CL4`` is ``CL``
-after pass 4. ``SW`` is thus the frame's words after passes 1 and 2,
-every-frame grants included, less the overheads of the every-frame bursts,
-less one maximum overhead ``H`` for a split whether or not the frame made
-one. The overheads of the lap's bursts are left in, and the next pool takes
-them off as ``RS``. A frame that
-ran out of descriptors or bursts before its every-frame grants could be made
-leaves out the words that remain after pass 4, because no sharing entry could
-be granted them, and a pool that promised them would credit the every-frame
-set more than the other frames can pay. The next
-round on time takes ``RA``, less ``RS``, as its ``R``. A discarded map writes
-no state, so a fallback frame adds nothing to ``RA``, which is right because it carried
-no sharing word.
+after pass 4. ``LW`` and ``nb`` are the values of the scan when it stops at
+the cut ONU (section "Lap scan"). ``SW`` is thus the frame's words after
+passes 1 and 2, every-frame grants included, less the overheads of the
+every-frame bursts, less a split reserve. The overheads of the lap's bursts
+are left in, and the next pool takes them off as ``RS(2)`` and ``RX``.
+
+A frame that ran out of descriptors or bursts before its every-frame grants
+could be made leaves out the words that remain after pass 4, because no
+sharing entry could be granted them, and a pool that promised them would
+credit the every-frame set more than the other frames can pay. The next round
+on time takes ``RA``, less ``RS(2)``, as its ``R``. A discarded map writes no
+state, so a fallback frame adds nothing to ``RA``, which is right because it
+carried no sharing word.
+
+The split reserve ``SP`` is what the frame's split cost: the second
+overhead of a cut ONU that was paid part of its want, or the words left in
+front of a cut ONU that could take none. A round makes at most ``P - 1``
+splits, and a later frame of a round that comes up short spreads the
+shortfall (section "Shortfall spread"), so the lap needs no further margin.
+A round of one frame has no frame that spreads, so its lap keeps one maximum
+overhead ``H`` in every frame whether or not the frame made a split. The
+frames of longer rounds keep ``H`` too where it is at most 1% of their class
+words, which is within the bound on unused words and leaves the lap of a
+large frame its margin. In a frame of a few hundred words ``H`` would leave
+much of the frame unused: with 80 words and ``H`` = 32, 38.75% of the class
+words.
 
 Discarded maps and fallback frames
 ----------------------------------
@@ -761,22 +810,49 @@ words, in the share tables:
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
 * Dropped remainders. The remainder of each division is dropped, up to
-  ``W(c) / 256`` words per round. 400 allocations of weight
-  255 at 430 words share exactly equally at ``P`` = 4 with 30% of the words
-  unused, and 64 at 80 words in the reduced build with 38.75% unused. A carry
-  of the remainder into the next round leaves 6.5% unused there, but puts
-  allocations below 200 words out of their bound in eight other share
-  tables, so the rounds do not carry it.
+  ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
+  class's pool for a quantum ``Q`` in 1/256 word. 400 allocations of weight
+  255 at 430 words share exactly equally at ``P`` = 2 with ``QB`` = 1, and
+  6.5% of the words stay unused. A quantum with 8 more fraction bits, whose
+  credit ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused there,
+  because the 400 equal fractions then cross a word in the same rounds. It
+  also moves the mean signed error below 200 words past a tenth of a word in
+  seven share tables that pass with the present quanta, which credit exactly
+  by weight, so the quanta keep 8 fraction bits. A carry of the remainder
+  into the next round puts allocations below 200 words out of their bound in
+  eight other share tables, so the rounds do not carry it.
+* Rounds of one frame. Such a round keeps the split reserve ``H`` in every
+  frame, and an entry credited less than a word per round holds the
+  overhead of its ONU in ``RS`` in every round, although the lap pays it only
+  every few rounds. A table with best-effort weights of 2 to 6 beside
+  larger ones at ``QB`` = 11 and 5,924 words leaves 1.83% of its class
+  words unused: 0.56% for ``H``, 0.43% for the dropped remainders and about
+  0.8% for the reserve.
 * A period of 8 frames with maxima of 200 words. The share table of 1,024
   best-effort allocations with a 200-word maximum at a DBA cycle of one frame
   rises to ``P`` = 8. At 8 most of its
   entries are ``BIG`` or ``CAP``, the every-frame grants take the descriptors
   and about 1,020 allocations miss their share.
-* The reserve. ``RS`` holds an overhead for every ONU with an
-  active sharing entry, also when its class receives no word in the round
-  (best effort beside non-assured allocations below their caps). Those
-  words stay unused, 15.9% and 18.0% of the class words in the share tables
-  whose non-assured maxima add up to 3,130 words at 5,513 and 4,933 words.
+* Best effort that cannot pay its own ONUs. When the non-assured limits fit
+  beside ``RS(2)`` but the words left above them do not cover ``RX``, best
+  effort receives no word and those words stay unused, up to ``RX`` words
+  a round. A longer round would pay them, but the rounds do not ask for one
+  there (section "Period choice"). In the share tables whose non-assured
+  maxima add up to 3,130 words, every non-assured allocation reaches its
+  cap, and 721 words a frame are held back at 5,513 words and 141 at 4,933
+  words, so that with the split reserve 14.4% and 3.7% of the class words
+  stay unused (Reference model, section "Reserve of the ONUs that a round
+  can pay"). In that table the band runs from about 4,850 to 5,800 words of
+  CAPACITY.
+* Every-frame ONUs in the reserve. ``RS`` and ``RS(2)`` also hold ONUs whose
+  entries are ``CAP`` or ``BIG``, although the round words already leave
+  their overheads out as ``OV3``, so the pool takes them off twice. The
+  share table with one capped and one demand-limited non-assured entry and
+  two best-effort entries on each of 256 ONUs leaves 1.405% of its class
+  words unused for this reason. Leaving such ONUs out of the reserve when
+  their entries were every-frame entries in the measured round too gives
+  0.244%, but moves the mean signed error below 200 words of the table with
+  two of each on 128 ONUs past a tenth of a word, so the rounds keep them.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
@@ -828,8 +904,10 @@ The port state before frame 100 holds ``E`` = 1, ``XF`` = ``XH`` = 1, ``RV`` =
 Frame 100 starts a round on time with ``P`` = 2 and ``FL`` = 2. ``CRP`` is at
 most 6 x 8,000, so every entry stays ``LAP`` without a limit and ``W(3)`` is
 16. The deficits hold no whole word, so ``DS`` is 0, and ONUs 0 to 3 have no
-burst after pass 2, so ``RS`` is 28. ``R`` is 500 - 28 = 472, ``POOL`` = 256 x
-472 = 120,832 and ``QB`` = 120,832 / 16 = 7,552. The lap starts at position 0
+burst after pass 2, so ``RS`` is 28. None of them holds a non-assured
+allocation, so ``RS(2)`` is 0 and ``RX`` 28. ``R`` is 500, ``POOL`` = 256 x
+500 = 128,000, ``A3`` = 128,000 - 256 x 28 = 120,832 and ``QB`` = 120,832 /
+16 = 7,552. The lap starts at position 0
 with ``K`` = 65,536:
 
 =====  ===============  ===========  ====  ======  ===========
@@ -847,7 +925,9 @@ passes the empty positions between them at no cost, and stops at ONU 1, whose
 59 + 7 words do not fit. ONU 1 is cut with ``WC`` = 50 - 7 = 43 words, all of
 them best effort, so allocation 2 is paid 43 of its 59 words. ``NT`` is 128,
 the new ``LD`` 128 and ``CUT`` 1. The frame grants 279 words and 21 overhead
-words, and ``SW`` = 300 - 32 = 268, so ``RA`` = 268. The walk of the period
+words. ``H`` is more than 1% of the 300 class words, so the split reserve is
+ONU 1's second overhead, ``SP`` = 7, and ``SW`` = 300 - 7 = 293, so ``RA`` =
+293. The walk of the period
 choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
 ``NBX`` = 4, and ``XF`` = ``XH`` = 0.
 
@@ -855,12 +935,13 @@ Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
 16 + 177 = 193 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
 65,536. The scan takes ONU 1 (16 + 7) and ONU 3 (177 + 7), and the lap ends
 with 93 words unused. Allocation 2 now holds 64 and allocation 4 holds 200.
-``SW`` = 300 - 32 = 268 and ``RA`` = 536. Over the round each allocation
+No ONU is cut, so ``SP`` = 0, ``SW`` = 300 and ``RA`` = 593. Over the round each allocation
 received the whole words of its deficit: 30, 88, 59, 118 and 177.
 
 Frame 102 starts the next round on time. ``XF`` and ``XH`` are 0, below ``E``,
-so ``P`` falls to 1 and ``R`` = floor(536 / 2) - 28 = 240. Every deficit
-holds less than a word, so ``DS`` = 0, ``POOL`` = 61,440 and ``QB`` = 3,840.
+so ``P`` falls to 1 and ``R`` = floor(593 / 2) = 296. Every deficit
+holds less than a word, so ``DS`` = 0, ``POOL`` = 75,776, ``A3`` = 68,608
+and ``QB`` = 4,288.
 
 A shortfall spread
 ~~~~~~~~~~~~~~~~~~
@@ -872,7 +953,8 @@ floor(186 x 65,536 / 193) = 63,159. The scan pays ONU 1 floor(16 x 63,159 /
 65,536) = 15 words and ONU 3 floor(177 x 63,159 / 65,536) = 170 words, which
 leaves one word, and the lap ends. Allocation 2 keeps 320 (1.25 words) and
 allocation 4 keeps 1,992 (7.78 words) for the next round, whose pool takes
-their whole words off first. ``SW`` = 200 - 32 = 168, so ``RA`` = 436.
+their whole words off first. The lap ended without a cut, so ``SW`` = 200 and
+``RA`` = 493.
 
 A period that rises and falls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -950,6 +1032,7 @@ Value                              Bits   Note
 ``W(c)``, ``WM(c)``                18
 ``CT``                             32
 ``LT``, ``LT(c)``, ``WS(c)``       26
+``RS(2)``, ``RX``                  17     like ``RS``
 ``WL(c)``                          26
 ``UW``, ``UL``                     26
 ``R``, ``RA``                      22
@@ -957,6 +1040,7 @@ Value                              Bits   Note
 ``LR``                             16
 ``LC``                             15
 ``UO``                             17
+``SP``                             16     0 to CAPACITY
 ``SUP``                            29     signed
 ``ER``                             24     signed
 ``K``                              17
