@@ -80,9 +80,7 @@ Unit tests
        the frame less the split reserve, a starved deficit that stays below
        its bound, polls, aborts in passes 1 to 3, the fallback build and
        disabled ONUs. It prints the cycles of a full-table job
-     - known issue: every record agrees with the model and the hand
-       results, but the starved deficit peaks at 282,063, below the 2^22
-       that the saturate case asks for
+     - passes
    * - ``asg_random_vl``, ``asg_random_iv``
      - random jobs on random tables, with fallback builds on the other bank
        and aborted map jobs, every grant record against the model. Half of
@@ -142,13 +140,19 @@ Unit tests
        beside a lap at ``P`` = 2, records against the model
      - passes
    * - ``asg_bound_vl``
-     - a best-effort allocation on an ONU that never gets a burst holds a
-       large credit, which stays below the deficit bound, with the
-       checker's bound assertion on. Run on a copy of the RTL whose bound
-       is lowered to 2^23 - 1 (a deliberate test bug, never in the
-       product), the assertion fires 9.4 us into the test
-     - known issue: the starved deficit now peaks at 282,063, below the
-       2^22 that the test asks for, so the bound is not approached
+     - a best-effort allocation alone in its class, on an ONU that never
+       gets a burst, is credited the pool of two rounds, which takes its
+       deficit past half the bound (10,265,025). It must reach 2^22, pass
+       half the bound by frame 16, get no credit there and stay below the
+       bound, with the checker's bound assertion on. These are deliberate
+       test bugs, each applied to a copy of the RTL and never to the
+       product: with the bound lowered to 2^23 - 1 the assertion fires at
+       20.5 us; with the pass-3 credit ignoring the stop at half the bound
+       it fires at 87.1 us, and under Icarus the deficit reaches 16,777,215
+       after two credits past half the bound. A copy without the
+       saturation at the bound passes, because no credit of the rules
+       reaches the bound while the stop at half of it works
+     - passes
    * - ``asg_want_forward_vl``
      - four allocations per ONU at consecutive indexes add to one want row
        in consecutive cycles of pass 3, the lap wants and descriptors

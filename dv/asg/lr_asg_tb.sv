@@ -947,17 +947,23 @@ module lr_asg_tb;
     end
   endtask
 
-  // A saturated best-effort allocation on an ONU that never gets a burst
-  // holds its credit round after round. The rounds stop crediting it at half
-  // the bound, and the checker asserts that no credit reaches the bound.
+  // A saturated best-effort allocation alone in its class, on an ONU that the
+  // lap never pays because 248 assured bursts and 8 clusters take every burst,
+  // is credited the whole pool in each round. A CAPACITY of 22,880 words keeps
+  // the first credit near 20,000 words, below the BIG test at half the bound,
+  // and P doubles every round because the lap asks for more, so the second
+  // credit takes the deficit past half the bound. From then on the rounds stop
+  // crediting it, and the checker asserts that no credit reaches the bound.
   task automatic test_saturate;
     integer i;
     integer f;
     integer deficit;
     integer highest;
+    integer held;
+    integer raised;
     begin
       $display("saturate: a starved deficit stays below its bound");
-      set_port(0, 0, 38880, 1);
+      set_port(0, 0, 22880, 1);
       set_profile(0, 0, 0, 4, 3, 3);
       for (i = 0; i < 8; i = i + 1) set_cluster(0, 0, i, 100);
       for (i = 1; i < 249; i = i + 1) begin
@@ -965,13 +971,19 @@ module lr_asg_tb;
         rpt_mem[i] = 5;
       end
       set_entry(0, 0, 600, LR_CLASS_BESTEFFORT, 0, 0, 255, 0, 0, 65535);
-      set_entry(0, 0, 601, LR_CLASS_BESTEFFORT, 1, 0, 1, 0, 0, 65535);
       rpt_mem[600] = 24'hffffff;
-      rpt_mem[601] = 24'hffffff;
       highest = 0;
+      held = 0;
+      raised = 0;
       for (f = 1; f <= 24; f = f + 1) begin
         used_job(0, 0, f, f, 0, $sformatf("saturate frame %0d", f));
         deficit = $signed(dut_def(0, 600));
+
+        // count the frames held past half the bound and any rise there
+        if (highest >= (1 << 23)) begin
+          held = held + 1;
+          if (deficit > highest) raised = raised + 1;
+        end
         if (deficit > highest) highest = deficit;
         if ($test$plusargs("trace"))
           $display("saturate frame %0d: kind %0d, credit %0d, deficit %0d", f,
@@ -979,7 +991,11 @@ module lr_asg_tb;
       end
       $display("saturate: highest deficit of the starved allocation %0d (bound %0d)", highest,
                (1 << 24) - 1);
+      $display("saturate: %0d frames held past half the bound, %0d of them credited", held,
+               raised);
       tb_check(highest >= (1 << 22), "saturate: the starved allocation held a large credit");
+      tb_check(held >= 8, "saturate: the deficit passed half the bound in time to be held");
+      tb_check(raised == 0, "saturate: no credit past half the bound");
       tb_check(highest < (1 << 24) - 1, "saturate: the deficit stayed below its bound");
     end
   endtask
