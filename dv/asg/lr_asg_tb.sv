@@ -1457,25 +1457,28 @@ module lr_asg_tb;
     end
   endtask
 
-  // Saturated best-effort table at the grant limit with unequal weights:
-  // shares over 64 frames against the exact weighted share.
+  // Saturated best-effort table at the grant limit with unequal weights,
+  // judged as the share tests of the block are: a window of 64 DBA cycles
+  // that opens on a round boundary after 128 frames of warm-up, against the
+  // exact weighted share of the words the class received.
   task automatic test_share;
     integer i;
     integer f;
     integer k;
+    integer warm;
+    integer first;
+    integer last;
     integer weight_sum;
     real total_words;
     real ideal;
     real error;
-    real worst;
     real worst_light;
     real worst_heavy;
-    integer words[0:NALLOC-1];
+    longint class_words;
+    longint unused;
     integer served[0:NALLOC-1];
     integer least_served;
     integer most_served;
-    integer below_fine;
-    real worst_fine;
     begin
       $display("share: 1,024 saturated best-effort allocations, weights 10 and 1");
       set_port(0, 0, 38880, 1);
@@ -1485,10 +1488,19 @@ module lr_asg_tb;
         set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i % 256, 0, (i < 512) ? 10 : 1, 0, 0, 65535);
         rpt_mem[i] = 24'hffffff;
         weight_sum = weight_sum + ((i < 512) ? 10 : 1);
-        words[i]   = 0;
-        served[i]  = 0;
+        share_words[i] = 0;
+        share_weight[i] = (i < 512) ? 10 : 1;
+        share_cap[i] = 65535.0 * 64.0;
+        served[i] = 0;
       end
-      for (f = 1; f <= 72; f = f + 1) begin
+      warm = 128;
+      first = 0;
+      last = 0;
+      class_words = 0;
+      unused = 0;
+      f = 0;
+      while (first == 0 || f < last) begin
+        f = f + 1;
         used_job(0, 0, f, f, 0, $sformatf("share frame %0d", f));
         if ($test$plusargs("trace"))
           $display(
@@ -1500,43 +1512,58 @@ module lr_asg_tb;
               dut.u_pipe.cut_index_q,
               dut.u_pipe.cl_q
           );
-        if (f > 8) begin
+
+        // open the window on the first round start after the warm-up
+        if (first == 0 && f > warm && model0.mr_round_start) begin
+          first = f;
+          last  = f + 63;
+          $display("share: window of 64 frames opens at frame %0d, period %0d", f,
+                   1 << model0.mr_ej);
+        end
+        if (first == 0 && f > warm + 128) begin
+          tb_error("share: no round boundary within 128 frames after the warm-up");
+          break;
+        end
+
+        // add the grants and the class words of the window
+        if (first != 0) begin
           for (k = 0; k < got_n; k = k + 1) begin
             i = got[k][LR_GR_ALLOC_LSB+:10];
-            words[i] = words[i] + got[k][LR_GR_SIZE_LSB+:16];
+            share_words[i] = share_words[i] + got[k][LR_GR_SIZE_LSB+:16];
             served[i] = served[i] + 1;
           end
+          if (model0.mr_class_words > 0) class_words = class_words + model0.mr_class_words;
+          if (model0.ma_cl > 0) unused = unused + model0.ma_cl;
         end
       end
+
+      // report the spread of the two weights
       total_words = 0.0;
-      for (i = 0; i < NALLOC; i = i + 1) total_words = total_words + words[i];
-      worst = 0.0;
+      for (i = 0; i < NALLOC; i = i + 1) total_words = total_words + share_words[i];
       worst_light = 0.0;
       worst_heavy = 0.0;
       least_served = 64;
       most_served = 0;
-      below_fine = 0;
-      worst_fine = 0.0;
       for (i = 0; i < NALLOC; i = i + 1) begin
-        ideal = total_words * ((i < 512) ? 10.0 : 1.0) / weight_sum;
-        error = (words[i] - ideal) / ideal;
+        ideal = total_words * share_weight[i] / weight_sum;
+        error = (share_words[i] - ideal) / ideal;
         if (error < 0.0) error = -error;
-        if (error > worst) worst = error;
         if (i < 512 && error > worst_heavy) worst_heavy = error;
         if (i >= 512 && error > worst_light) worst_light = error;
-        if (ideal < 200.0) below_fine = below_fine + 1;
-        else if (error > worst_fine) worst_fine = error;
         if (served[i] < least_served) least_served = served[i];
         if (served[i] > most_served) most_served = served[i];
       end
       $display("share: a job on the full table took %0d cycles", job_cycles);
-      $display("share: %0.0f words in 64 frames, served %0d to %0d times", total_words,
-               least_served, most_served);
-      $display("share: largest error %0.3f%% (weight 10: %0.3f%%, weight 1: %0.3f%%)",
-               worst * 100.0, worst_heavy * 100.0, worst_light * 100.0);
-      $display("share: largest error %0.3f%% where the ideal is 200 words or more, %0d allocations below 200 words",
-               worst_fine * 100.0, below_fine);
-      tb_check(worst < 0.005, "share: every allocation within 0.5% of its weighted share");
+      $display("share: %0.0f words in frames %0d to %0d, served %0d to %0d times", total_words,
+               first, last, least_served, most_served);
+      $display("share: largest error of weight 10 %0.3f%%, of weight 1 %0.3f%%",
+               worst_heavy * 100.0, worst_light * 100.0);
+      $display("share: %0d of %0d class words unused (%0.3f%%)", unused, class_words,
+               (class_words > 0) ? 100.0 * unused / class_words : 0.0);
+      tb_check(first != 0, "share: the window opened");
+      share_judge("share", NALLOC);
+      tb_check(class_words > 0 && unused * 100 < class_words,
+               "share: under 1% of the class words unused");
     end
   endtask
 

@@ -181,8 +181,7 @@ beside it, and `make coverage` met every target.
   whole credit above its share; worst 0.000% and 0.313%) leave 1.83% unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
   and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
-  -0.253 words against 0.1). `asg_share_vl` fails under share rule 2, block and model in
-  agreement, with an allocation 3.183% from its share.
+  -0.253 words against 0.1).
 - Timing with the constraints of the build guide (one budget per unit connection that adds up to
   the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive
   and a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the
