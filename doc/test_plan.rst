@@ -115,9 +115,9 @@ Unit tests
    * - ``asg_remainder_vl``
      - 400 allocations of weight 255 sharing 390 words, the words of every
        frame against the rounding bound over 40 frames
-     - known issue: the class now receives 7,590 words over the 40 frames,
-       18 or 19 words for every allocation, but most frames grant no word
-       and about half of the words stay unused
+     - known issue: the class receives 7,590 of the 15,600 words of the
+       40 frames, 18 or 19 words for every allocation, but frames 1 to 3
+       grant no word and every odd frame from frame 5 grants only 10
    * - ``asg_lap_cut_vl``
      - fixed grants leave 0 to 4 descriptors for an ONU with two
        non-assured and two best-effort allocations, so the scan cuts it at

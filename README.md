@@ -267,8 +267,10 @@ beside it, and `make coverage` met every target.
   its polls alone take the descriptors of every frame. The figures are in the reference model
   guide.
 - `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
-  the class receives 7,590 words over 40 frames, 18 or 19 words for every allocation, but most
-  frames grant no word, so about half of the words stay unused.
+  the class receives 7,590 of the 15,600 words of 40 frames, 18 or 19 words for every
+  allocation, but frames 1 to 3 grant no word and every odd frame from frame 5 grants only 10.
+  The test holds every frame from the first to 386 words or more, a bound of the earlier rules,
+  and not to the share verdict of the rounds.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
