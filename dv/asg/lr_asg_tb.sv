@@ -959,6 +959,7 @@ module lr_asg_tb;
     integer f;
     integer deficit;
     integer highest;
+    integer last;
     integer held;
     integer raised;
     begin
@@ -973,6 +974,7 @@ module lr_asg_tb;
       set_entry(0, 0, 600, LR_CLASS_BESTEFFORT, 0, 0, 255, 0, 0, 65535);
       rpt_mem[600] = 24'hffffff;
       highest = 0;
+      last = 0;
       held = 0;
       raised = 0;
       for (f = 1; f <= 24; f = f + 1) begin
@@ -980,10 +982,11 @@ module lr_asg_tb;
         deficit = $signed(dut_def(0, 600));
 
         // count the frames held past half the bound and any rise there
-        if (highest >= (1 << 23)) begin
+        if (last >= (1 << 23)) begin
           held = held + 1;
-          if (deficit > highest) raised = raised + 1;
+          if (deficit > last) raised = raised + 1;
         end
+        last = deficit;
         if (deficit > highest) highest = deficit;
         if ($test$plusargs("trace"))
           $display("saturate frame %0d: kind %0d, credit %0d, deficit %0d", f,
