@@ -1177,7 +1177,9 @@ the model and the engine tests that cover it.
      - high
      - The pool is the previous round's words less every word that the
        deficits hold at the round start, fractions and debts included, and
-       one overhead per frame is kept for a split. The remainder of the
+       one overhead per frame is kept for a split (a frame of a longer
+       round in which that overhead is over 1% of the class words keeps
+       only what its split cost). The remainder of the
        division is dropped (Sharing in rounds, sections "Pool and quanta"
        and "Round words").
      - engine: ``top_fair_share_random``. Rounds:
@@ -1627,7 +1629,8 @@ run on the engine of the present rules.
        map. Every allocation now lies within its bound (worst 0.024% and
        0.000%) and best effort takes none of the sharing words, but 15.9%
        and 18.0% of the class words stay unused (1% allowed), the reserve
-       of best-effort ONUs that receive no word. The model tables pass
+       of best-effort ONUs that receive no word. The model tables give the
+       same figures (15.882% and 17.961%) and are known issues too
    * - 89
      - 400 best-effort allocations of weight 255, four to an ONU, on a
        capacity of 430 words (reduced build 64 on 80 words). The weights

@@ -486,9 +486,9 @@ class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
 the laps below 1% of the class words (except the tables of a few
-thousand words, ``starve``, ``stale_quantum``, ``cap_dba4``, ``unfit`` and
-``full_credit``, where the split reserve alone takes about 1%, so the
-figure is only printed), requires every lap to end in a static
+thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
+split reserve alone takes about 1%, so the figure is only printed), requires
+every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of one run of ``make test TESTS='model_share_*'`` on this release.
@@ -671,23 +671,29 @@ of one run of ``make test TESTS='model_share_*'`` on this release.
      - 10 fixed, 100 saturated non-assured allocations whose
        maxima add up to 3,130 words and 100 saturated best-effort ones, at
        5,513 words and a DBA cycle of one frame, or 4,933 words and four
-     - passes, every allocation within its bound (worst 0.081% and
-       0.000%), best effort 0 of the sharing words beside non-assured
-       allocations below their caps, 15.882% and 17.961% unused
+     - known issue: every allocation within its bound (worst 0.000% in
+       both), every non-assured allocation at its cap and best effort given
+       no word, because the frames cannot pay its ONUs' overheads, so 14.389%
+       and 3.718% of the class words unused
    * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of
        weight 2 to 6, at 5,924 words and a DBA cycle of four frames or one
-     - passes, worst 0.000% and 0.285% over 193 and 169 allocations of 200
-       words or more, below 200 words worst 0.000 and 0.754 words, 1.833%
+     - known issue: every allocation within its bound (worst 0.000% and
+       0.285% over 193 and 169 allocations of 200 words or more, below 200
+       words worst 0.000 and 0.754 words), but 1.833% of the class words
        unused
-   * - ``model_share_remainder``, ``model_share_remainder_small``
+   * - ``model_share_remainder``
      - 400 saturated best-effort allocations of weight 255,
-       four to an ONU of profile 3, at 430 words, or in the reduced build
-       64 at 80 words, so the weights exceed 256 times the words of a frame
+       four to an ONU of profile 3, at 430 words, so the weights exceed 256
+       times the words of a frame
      - known issue: every allocation within one word of the equal split
-       (worst 0.000 words, 0 outside), but 30.000% and 38.750% of the class
-       words unused, because the remainder of each division is dropped
+       (worst 0.000 words, 0 outside), but 6.512% of the class words
+       unused, because the remainder of each division is dropped
+   * - ``model_share_remainder_small``
+     - the same table in the reduced build, 64 allocations at 80 words
+     - passes, every allocation within one word of the equal split (worst
+       0.000 words), 0.000% unused
 
 Top-level tests
 ---------------
