@@ -1415,7 +1415,8 @@ its unit tests compared every record with the reference model.
        same fraction of a word.
      - ``asg_remainder_vl``, engine and model in agreement on every record
      - fails, known issue: the class now receives words, 18 or 19 for
-       every allocation over 40 frames, but most frames grant none
+       every allocation over 40 frames, but frames 1 to 3 grant none and
+       every odd frame from frame 5 grants only 10 of 390
 
 Faults found in the block
 =========================
