@@ -187,11 +187,7 @@ beside it, and `make coverage` met every target.
   1.833% unused.
 - `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
   and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
-  -0.253 words against 0.1). Four unit tests that passed under the earlier rule fail under share
-  rule 2, block and model in agreement, and were registered known with it: `asg_share_vl` puts an
-  allocation 3.183% from its share, and the saturate case of `asg_bound_vl`, `asg_directed_vl`
-  and `asg_directed_iv` no longer drives the starved deficit to 2^22 (it peaks at 282,063 in
-  1/256 word), so that case no longer approaches the deficit bound and needs a new stimulus.
+  -0.253 words against 0.1).
 - Timing with the constraints of the build guide (one budget per unit connection that adds up to
   the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive
   and a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the
@@ -278,8 +274,10 @@ beside it, and `make coverage` met every target.
   their class words unused; and `heavy_poll8` leaves 99.978% unused, because its polls alone take
   the descriptors of every frame. The figures are in the reference model guide.
 - `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
-  the class receives 7,590 words over 40 frames, 18 or 19 words for every allocation, but most
-  frames grant no word, so about half of the words stay unused.
+  the class receives 7,590 of the 15,600 words of 40 frames, 18 or 19 words for every
+  allocation, but frames 1 to 3 grant no word and every odd frame from frame 5 grants only 10.
+  The test holds every frame from the first to 386 words or more, a bound of the earlier rules,
+  and not to the share verdict of the rounds.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
