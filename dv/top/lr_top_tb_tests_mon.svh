@@ -723,6 +723,10 @@ task automatic test_evq_sources;
     p = nports - 1;
     f = 0;
     code = p;
+`ifdef LR_TB_GATE
+    // Fail here in the gate-level build, because its netlist keeps no job signals to watch.
+    tb_check(1'b0, "the job signals of lr_top are not in the gate-level netlist");
+`else
     while (code == p && f < 10) begin
       while (!frame_start[p]) @(posedge clk);
       @(posedge clk);
@@ -730,6 +734,7 @@ task automatic test_evq_sources;
       code = u_dut.job_port;
       f = f + 1;
     end
+`endif
     tb_check(code != p, $sformatf("port %0d: its job started first in %0d frames", p, f));
     $display("cycle %0d: port %0d job starts first, after %0d frames", tb_cycle, code, f);
     repeat (95) @(posedge clk);
