@@ -148,8 +148,8 @@ top-level share test.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
      - cell count of ``make synth``
-     - fails, known issue (178,576 cells against 120,000 in the last
-       ``make synth`` run of this release)
+     - fails, known issue (158,867 standard cells against 120,000 in
+       ``make synth`` on commit 55ebd91)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut
@@ -1107,8 +1107,9 @@ lr_csr, and row 68 in the top-level tests of the merged units.
      - ``mon_full``, ``mon_full_busy``, ``mon_hot``, ``mon_hot_full``,
        ``mon_lone``, the other ``mon_*`` tests, the ``top_mon_*`` tests
      - partly covered: the tests pass and the alarm-select mutant is
-       proved equivalent, but the hierarchical run of ``make synth``
-       counts lr_mon at 8,163 cells against its budget of 8,000
+       proved equivalent, but the hierarchical run of ``make synth`` on
+       commit 55ebd91 counts lr_mon at 8,132 cells against its budget of
+       8,000
    * - 67
      - lr_csr counted 41,608 cells in the hierarchical run of ``make
        synth`` against its budget of 14,000. Port and word selects written
@@ -1127,8 +1128,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        stay in flops.
      - cell count of ``make synth``, the ``csr_*`` unit tests,
        ``top_commit_traffic``, ``top_admission``
-     - open: the hierarchical run of ``make synth`` counts lr_csr at
-       39,406 cells against its budget of 14,000
+     - open: the hierarchical run of ``make synth`` on commit 55ebd91
+       counts lr_csr at 33,185 cells against its budget of 14,000
    * - 68
      - The report pipeline withdrew a sweep visit's request for its slice
        when an update of the same port arrived before the grant, and its
