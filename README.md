@@ -128,7 +128,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 13,854 cycles after frame start, 5,807,624 checks, on the RTL of the previous release, before the engine in rounds and the configuration RAM (4,610 s of simulation); not run on this release's RTL (known issue) | `make longrun` |
+| Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks, on commit 2fd410f, whose RTL is that of 55ebd91 (1,539 s of simulation, 194 s of compile) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words unused) | within 0.5% | engine in rounds, share rule 2, block and model equal on every map: `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small` and `top_share_capped_dba4` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.234 words); `top_share_stale_quantum`, `top_share_capped_dba4_small`, `top_share_fail_limits` (and `_dba4`), `top_share_heavy_weights` (and `_small`) and `top_share_full_credit` (and `_dba4`) hold every allocation of 200 words or more within its bound but leave 1.83% to 38.75% of the class words unused, and `top_share_stale_quantum_small` puts one allocation below 200 words outside; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2: 21 of 37 share tables pass, among them the tables whose limits fail and the best-effort table paid its whole credit; 7 miss only by the mean signed error (0.10 to 0.41 words), `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 6 leave over 1% of their class words unused; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
@@ -203,8 +203,9 @@ beside it, and `make coverage` met every target.
   -190.2 ps (the `asg_p1_port` flop to its own output), lr_tme -98.9 ps (`rd_port_q` to
   `tme_used_ready`), lr_arb -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4 ps
   (`read_valid_q` of its store to `pslverr`), and the other units +114.3 ps or more. The
-  lr_rpt and lr_tme figures are 580 and 138 ps below those of the same units synthesized alone
-  and flattened, and the cause of that gap was not looked into. This was the second attempt at
+  lr_rpt and lr_tme figures are 580 and 138 ps below those that `scripts/unit_timing.sh` gave
+  for the same units synthesized alone and flattened, and the cause of that gap was not looked
+  into. This was the second attempt at
   the unit budgets, and the misses above stay.
 - Layout with these constraints (`make pnr`, one unit at a time, floorplan settings per unit in
   `syn/config.mk`), on the RTL before this release's last timing and sharing changes: lr_bpl is
