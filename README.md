@@ -196,17 +196,16 @@ beside it, and `make coverage` met every target.
   `cfg_gnt`, because the configuration slice requests of lr_csr are still combinational) and
   lr_asg -259.1 ps (the `asg_state_q` flop to `asg_p1_rd` against an output budget of 210 ps;
   `asg_p1_port` -252.5 ps). `make synth` on commit 55ebd91 gives a flat worst setup slack of
-  -18.6 ps (lr_csr, `paddr[16]` to the write data of the job RAM) and then times each unit of
-  its hierarchical netlist alone with the same budgets. There lr_rpt gives -559.8 ps
-  (`used_ready[1]` through the issue arbiter of the report pipeline, the ingest of port 3 and
-  the write arbiter of the ingest RAM to the `st_ready` flop of the ingest of port 2), lr_asg
-  -190.2 ps (the `asg_p1_port` flop to its own output), lr_tme -98.9 ps (`rd_port_q` to
-  `tme_used_ready`), lr_arb -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4 ps
-  (`read_valid_q` of its store to `pslverr`), and the other units +114.3 ps or more. The
-  lr_rpt and lr_tme figures are 580 and 138 ps below those that `scripts/unit_timing.sh` gave
-  for the same units synthesized alone and flattened, and the cause of that gap was not looked
-  into. This was the second attempt at
-  the unit budgets, and the misses above stay.
+  -18.6 ps (lr_csr, `paddr[16]` to the write data of the job RAM) and then times each unit of its
+  hierarchical netlist alone with the same budgets. There lr_rpt gives -559.8 ps (`used_ready[1]`
+  through the issue arbiter of the report pipeline, the ingest of port 3 and the write arbiter of
+  the ingest RAM to the `st_ready` flop of the ingest of port 2), lr_asg -190.2 ps (the
+  `asg_p1_port` flop to its own output), lr_tme -98.9 ps (`rd_port_q` to `tme_used_ready`), lr_arb
+  -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4 ps (`read_valid_q` of its store to
+  `pslverr`), and the other units +114.3 ps or more. The lr_rpt and lr_tme figures are 580 and
+  138 ps below those that `scripts/unit_timing.sh` gave for the same units synthesized alone and
+  flattened, and the cause of that gap was not looked into. This was the second attempt at the
+  unit budgets, and the misses above stay.
 - Layout with these constraints (`make pnr`, one unit at a time, floorplan settings per unit in
   `syn/config.mk`), on the RTL before this release's last timing and sharing changes: lr_bpl is
   clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and
@@ -228,21 +227,21 @@ beside it, and `make coverage` met every target.
   release's RTL.
 - Cell count: `make synth` on commit 55ebd91 counts 158,867 standard cells against the 120,000
   limit (179,149 in the previous release, 217,769 before it), with 276 macros. This release
-  replaced the phase balancer of `lr_asg` with the sharing in rounds, moved the port
-  configuration of both banks into a RAM of `lr_csr` read once per job, and narrowed `lr_tln`,
-  `lr_qwn` and `lr_tme`. Per unit,
-  hierarchy kept, the units over their budgets are lr_asg (62,699 against 32,000: the pass
-  pipeline, the lap scan and the round arithmetic), lr_csr (33,185 against 14,000: the ONU enables
-  and the register read multiplexer over them, the flops of the fields that the shared pipelines
-  and the replay read in both banks, the admission scan and the slice wrappers), lr_rpt (22,908
-  against 12,000: the two-bank ingest RAM, the read-ahead heads, the forwarding pipeline and the
-  sweep visits that let one port run at the full rate), lr_qwn (11,249 against 8,000: the accepted
-  window lists and the PLOAM event copies), lr_tme (10,336 against 6,000: the row multiplexers of
-  its four RAM wrappers and the multiplier), lr_tln (5,243 against 3,000), lr_evq (3,563
-  against 3,000, with one register-file RAM per port, because a shared RAM with one write per
-  cycle would need 14 records of staging per port) and lr_mon (8,132 against 8,000). This was
-  the third attempt at the cell count, and the first at the budgets of `lr_asg`, `lr_csr` and
-  the units beside them after the rounds; the best figure is 157,513.
+  replaced the phase balancer of `lr_asg` with the sharing in rounds, moved the port configuration
+  of both banks into a RAM of `lr_csr` read once per job, and narrowed `lr_tln`, `lr_qwn` and
+  `lr_tme`. Per unit, hierarchy kept, the units over their budgets are lr_asg (62,699 against
+  32,000: the pass pipeline, the lap scan and the round arithmetic), lr_csr (33,185 against
+  14,000: the ONU enables and the register read multiplexer over them, the flops of the fields
+  that the shared pipelines and the replay read in both banks, the admission scan and the slice
+  wrappers), lr_rpt (22,908 against 12,000: the two-bank ingest RAM, the read-ahead heads, the
+  forwarding pipeline and the sweep visits that let one port run at the full rate), lr_qwn
+  (11,249 against 8,000: the accepted window lists and the PLOAM event copies), lr_tme
+  (10,336 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier), lr_tln
+  (5,243 against 3,000), lr_evq (3,563 against 3,000, with one register-file RAM per port, because
+  a shared RAM with one write per cycle would need 14 records of staging per port) and lr_mon
+  (8,132 against 8,000). This was the third attempt at the cell count, and the first at the
+  budgets of `lr_asg`, `lr_csr` and the units beside them after the rounds; the best figure is
+  157,513.
 - Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the
   RAM presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a
   16-bit difference), and PSLVERR of a register write is formed from the row read in the setup
