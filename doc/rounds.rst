@@ -12,8 +12,7 @@ so that the sharing allocations of an ONU pay one burst overhead per round.
 A lap that ends pays every saturated allocation exactly its weight times the
 round's quantum, wherever the lap reaches it, so over whole rounds the
 saturated allocations of a class receive words in proportion to their
-weights. The words of a frame no longer have to match the set of
-allocations that are due in it.
+weights.
 
 A few allocations do not fit one payment per round and are served in every
 frame outside the lap: those whose maximum rate caps them below their share,
@@ -85,7 +84,7 @@ fields are zero after reset.
 ===========  =====  ============================================================
 Port state   Bits   Meaning
 ===========  =====  ============================================================
-``R2``       10     resume index of pass 2, unchanged
+``R2``       10     resume index of pass 2
 ``E``        3      exponent of the round in progress, ``P = 2^E``
 ``XF``       3      exponent that the lap needs, largest asked since the
                     last change of ``E``
@@ -122,9 +121,9 @@ Each entry keeps:
 Entry state   Bits   Meaning
 ============  =====  =========================================================
 ``DEF``       25     deficit, signed 16.8, as in the Assignment document
-``ACC``       19     unchanged
-``TAG``       4      unchanged
-``AGE``       8      unchanged
+``ACC``       19     as in the Assignment document
+``TAG``       4      as in the Assignment document
+``AGE``       8      as in the Assignment document
 ``KIND``      2      how the round serves the entry: 0 ``NONE``, 1 ``LAP``,
                      2 ``CAP``, 3 ``BIG``
 ``LIM``       1      the entry is a ``LAP`` or ``CAP`` entry credited its
@@ -281,7 +280,7 @@ then ask for a still longer round.
 Pass 2 sharing terms
 --------------------
 
-Pass 2 is unchanged up to its grants and ``L``. For every sharing entry it
+Pass 2 follows the Assignment document up to its grants and ``L``. For every sharing entry it
 then forms the entry's deficit before sharing and reserves the overhead of
 its ONU:
 
@@ -753,8 +752,8 @@ overhead ``H`` in every frame whether or not the frame made a split. The
 frames of longer rounds keep ``H`` too where it is at most 1% of their class
 words, which is within the bound on unused words and leaves the lap of a
 large frame its margin. In a frame of a few hundred words ``H`` would leave
-much of the frame unused: with 80 words and ``H`` = 32, 38.75% of the class
-words.
+much of the frame unused: with 80 class words and ``H`` = 32, two fifths of
+every frame.
 
 Discarded maps and fallback frames
 ----------------------------------
@@ -777,14 +776,16 @@ ONU 0. A commit keeps the deficits and the lap position, and the first job on
 the new bank starts a late round, with the estimated ``R``, because the
 previous round's words were measured on the old configuration. The
 ``KIND`` of every entry is decided again in that job. A fallback-build job
-reads and writes no state, as before.
+reads and writes none of this state.
 
 Limits
 ------
 
 The rounds meet the share figure only as far as the frames carry sharing
-grants. These cases are known to fall short of it, or of the bound on unused
-words, in the share tables:
+grants. The cases below fall short of it, or of the bound on unused words,
+in the share tables. Their figures come from the share tables of the
+reference model (``make test TESTS='model_share_*'``), and the top-level
+tests named beside them give the same unused words (``make test``).
 
 * Polls. Pass 2 grants polls before any sharing word. Allocations that are
   idle, or starved by the other class, are polled together once per poll
@@ -809,54 +810,70 @@ words, in the share tables:
   round with more words than its predecessor leaves the difference unused,
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
-* Dropped remainders. The remainder of each division is dropped, up to
-  ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
-  class's pool for a quantum ``Q`` in 1/256 word. 400 allocations of weight
-  255 at 430 words share exactly equally at ``P`` = 2 with ``QB`` = 1, and
-  6.5% of the words stay unused. A quantum with 8 more fraction bits, whose
-  credit ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused there,
-  because the 400 equal fractions then cross a word in the same rounds. It
-  also moves the mean signed error below 200 words past a tenth of a word in
-  seven share tables that pass with the present quanta, which credit exactly
-  by weight, so the quanta keep 8 fraction bits. A carry of the remainder
-  into the next round puts allocations below 200 words out of their bound in
-  eight other share tables, so the rounds do not carry it.
-* Rounds of one frame. Such a round keeps the split reserve ``H`` in every
-  frame, and an entry credited less than a word per round holds the
-  overhead of its ONU in ``RS`` in every round, although the lap pays it only
-  every few rounds. A table with best-effort weights of 2 to 6 beside
-  larger ones at ``QB`` = 11 and 5,924 words leaves 1.83% of its class
-  words unused: 0.56% for ``H``, 0.43% for the dropped remainders and about
-  0.8% for the reserve.
-* A period of 8 frames with maxima of 200 words. The share table of 1,024
-  best-effort allocations with a 200-word maximum at a DBA cycle of one frame
-  rises to ``P`` = 8. At 8 most of its
-  entries are ``BIG`` or ``CAP``, the every-frame grants take the descriptors
-  and about 1,020 allocations miss their share.
 * Best effort that cannot pay its own ONUs. When the non-assured limits fit
   beside ``RS(2)`` but the words left above them do not cover ``RX``, best
-  effort receives no word and those words stay unused, up to ``RX`` words
-  a round. A longer round would pay them, but the rounds do not ask for one
-  there (section "Period choice"). In the share tables whose non-assured
-  maxima add up to 3,130 words, every non-assured allocation reaches its
-  cap, and 721 words a frame are held back at 5,513 words and 141 at 4,933
-  words, so that with the split reserve 14.4% and 3.7% of the class words
-  stay unused (Reference model, section "Reserve of the ONUs that a round
-  can pay"). In that table the band runs from about 4,850 to 5,800 words of
-  CAPACITY.
+  effort receives no word and those words stay unused, up to ``RX`` words a
+  round. A longer round would pay them, but the rounds do not ask for one
+  there (section "Period choice"), so ``P`` stays at 1. The held-back words
+  rise one for one with CAPACITY across a band as wide as ``RX``. In the
+  fail-limits table, whose non-assured maxima add up to 3,130 words, every
+  non-assured allocation reaches its cap, 721 words a frame are held back at
+  5,513 words of CAPACITY and 141 at 4,933, and with the split reserve
+  14.389% and 3.718% of the class words stay unused (``model_share_unfit``
+  and ``model_share_unfit_dba4``, ``top_share_fail_limits`` and
+  ``top_share_fail_limits_dba4``). In that table the band runs from about
+  4,800 to 5,600 words of CAPACITY (Reference model, section "Reserve of the
+  ONUs that a round can pay").
+* Dropped remainders. The remainder of each division is dropped, up to
+  ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
+  class's pool for a quantum ``Q`` in 1/256 word. 400 best-effort
+  allocations of weight 255 at 430 words share exactly equally at ``P`` = 2
+  with ``QB`` = 1, and 6.512% of the class words stay unused
+  (``model_share_remainder``, ``top_share_heavy_weights``).
+* Rounds of one frame. Such a round keeps the split reserve ``H`` in every
+  frame, and an entry credited less than a word per round holds the overhead
+  of its ONU in ``RS`` in every round, although the lap pays it only every
+  few rounds. The full-credit table, with best-effort weights of 2 to 6
+  beside larger ones at ``QB`` = 11 and 5,924 words, leaves 1.833% of its
+  class words unused (``model_share_full_credit`` and
+  ``model_share_full_credit_dba1``, ``top_share_full_credit`` and
+  ``top_share_full_credit_dba4``): about 0.56% for ``H``, 0.43% for the
+  dropped remainders and about 0.8% for the reserve of the ONUs that the lap
+  pays every few rounds.
 * Every-frame ONUs in the reserve. ``RS`` and ``RS(2)`` also hold ONUs whose
   entries are ``CAP`` or ``BIG``, although the round words already leave
   their overheads out as ``OV3``, so the pool takes them off twice. The
   share table with one capped and one demand-limited non-assured entry and
-  two best-effort entries on each of 256 ONUs leaves 1.405% of its class
-  words unused for this reason. Leaving such ONUs out of the reserve when
-  their entries were every-frame entries in the measured round too gives
-  0.244%, but moves the mean signed error below 200 words of the table with
-  two of each on 128 ONUs past a tenth of a word, so the rounds keep them.
+  two best-effort entries on each of 256 ONUs (``model_share_mixed_onu256``)
+  leaves over 1% of its class words unused for this reason. Leaving such
+  ONUs out of the reserve when their entries were every-frame entries in the
+  measured round too brings it below 1%, but moves the mean signed error
+  below 200 words of the table with two of each on 128 ONUs past a tenth of
+  a word, so the reserve keeps them.
+* A period of 8 frames with maxima of 200 words. The share table of 1,024
+  best-effort allocations with a 200-word maximum at a DBA cycle of one frame
+  rises to ``P`` = 8 (``model_share_max_above``). At 8 most of its entries
+  are ``BIG`` or ``CAP``, the every-frame grants take the descriptors of the
+  lap, and most allocations miss their share.
 * Reports above a round's credit. A queue whose report exceeds its credit of
   one round, because it waited for a poll or because its class has no share
   beside a saturated class ahead of it, is paid over more than one round and
   waits longer than ``2P`` frames.
+
+Two further rules for the remainders were measured on the share tables of
+the reference model (``make test TESTS='model_share_*'``) and are not part
+of the rounds:
+
+* Finer quanta. A quantum with 8 more fraction bits, whose credit
+  ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused in the
+  equal-weight table above, because the 400 equal fractions then cross a
+  word in the same rounds. It also moves the mean signed error below 200
+  words past a tenth of a word in seven share tables that pass with the
+  present quanta, which credit exactly by weight, so the quanta keep 8
+  fraction bits.
+* A carry of the remainder into the next round. It puts allocations below
+  200 words out of their bound in eight other share tables, so the rounds
+  do not carry it.
 
 Quiet windows
 -------------
@@ -865,9 +882,9 @@ lr_qwn takes quiet windows into a map only in a job that starts a round.
 lr_asg offers, for the job that is starting, ``RSTART`` as computed above
 from the port state, ``job_frame`` and ``job_bank``, and the window check of
 a job that does not start a round takes no window, so its ``NW`` is 0. A
-window request stays READY until a round-start job takes it, which is at
-most ``P`` frames later than without rounds. PLOAM requests are taken by
-every job as before.
+window request stays READY until a round-start job takes it, at most ``P``
+frames after the first job that could take it. PLOAM requests are taken by
+every job.
 
 Worked examples
 ---------------
@@ -934,7 +951,7 @@ choice finds ``FULL`` with ``NDW`` = 3 and ``NBW`` = 2, so ``NDX`` = 6,
 Frame 101 is the round's last (``FL`` = 1). ONUs 1 and 3 are unpaid, ``UW`` =
 16 + 177 = 193 and ``UO`` = 14, and ``SUP`` = 300 - 14 = 286 leaves ``K`` at
 65,536. The scan takes ONU 1 (16 + 7) and ONU 3 (177 + 7), and the lap ends
-with 93 words unused. Allocation 2 now holds 64 and allocation 4 holds 200.
+with 93 words unused. Allocation 2 is left with 64 and allocation 4 with 200.
 No ONU is cut, so ``SP`` = 0, ``SW`` = 300 and ``RA`` = 593. Over the round each allocation
 received the whole words of its deficit: 30, 88, 59, 118 and 177.
 
@@ -1067,8 +1084,8 @@ in the ONU flag RAM whose words are marked unwritten at every job start,
 records which rows the job has written, so the want RAM needs no clearing
 pass.
 
-Pass 2 forms ``CRP`` with the two-stage multiply that formed ``WT x Q``
-before, and pass 3 forms ``WT x Q`` and its ``P``-th part, which is a shift.
+Pass 2 forms ``CRP`` with a two-stage multiply, and pass 3 forms ``WT x Q``
+and its ``P``-th part, which is a shift.
 The ``ER`` term of a limited ``CAP`` entry takes two 7 x 16 multiplies by
 ``FL`` in pass 3, and ``P x MX`` in passes 2 and 3 is a shift.
 Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
@@ -1081,7 +1098,5 @@ side, so the two take at most ``NONU`` cycles and a read latency together.
 The capacity and count guard remains the only loop that closes in one
 cycle of a pass, and the scan's own budget update is of the same depth.
 
-A map job therefore takes the four passes as before, the two quanta
-divisions in a round's first job instead of the two share divisions, the
-``K`` division and the scan. With 256 ONUs a job that starts a round takes
-4,496 cycles (``asg_directed_vl``, ``make test TESTS=asg_directed_vl``).
+A map job therefore takes the four passes, the two quanta divisions in a
+round's first job, the ``K`` division and the scan.
