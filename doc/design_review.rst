@@ -19,15 +19,15 @@ the case. A row is "open" while the fix itself is not in the unit
 documents or not in the RTL. The test plan lists every test with what it
 checks.
 
-The engine now shares by the rules of Sharing in rounds. The rows about
-sharing (10, 30 to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 90) say what those
-rules do with each fault, measured on the rounds mode of the reference
-model by the ``model_share_*`` tests of its share harness. Every figure of such a test
-in this document comes from one run of ``make test TESTS='model_share_*'``
-on this release. The engine shares in rounds as well, and each of these
+The engine and the rounds mode of the reference model share by the rules
+of Sharing in rounds, among them the reserve of the ONUs that a round can
+pay and the split words of the round words. The rows about sharing (10, 30
+to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 90) say what those rules do
+with each fault. Every figure of a ``model_share_*`` test in this document
+comes from one run of ``make test TESTS='model_share_*'``. Each of these
 rows also names the engine tests that cover it, with their results in
-``make test`` on this release. Block and model agree on every map in every
-top-level share test.
+``make test``. Block and model agree on every map in every top-level share
+test.
 
 .. list-table::
    :header-rows: 1
@@ -1409,15 +1409,16 @@ its unit tests compared every record with the reference model.
        dropped on the promise that it returns in the next round's words,
        but the next round has the same words, so no frame grants a word.
      - high
-     - Share rule 2: a class with weight and a quantum of 0 asks for a
-       longer round, and the pool lends the fractions of the deficits
-       (row 89). Carrying the remainder into the next pool was measured on
-       the model and left out, because the equal credits then stop at the
-       same fraction of a word.
+     - A class with weight and a quantum of 0 asks for a longer round
+       (Sharing in rounds, section "Period choice"), and the pool lends
+       the fractions of the deficits (row 89). A carry of the remainder
+       into the next pool was measured on the model and is not part of the
+       rules (Sharing in rounds, section "Limits").
      - ``asg_remainder_vl``, engine and model in agreement on every record
-     - fails, known issue: the class now receives words, 18 or 19 for
-       every allocation over 40 frames, but frames 1 to 3 grant none and
-       every odd frame from frame 5 grants only 10 of 390
+     - fails, known issue: the class receives 18 or 19 words for every
+       allocation over 40 frames, but frames 1 to 3 grant none and every
+       odd frame from frame 5 grants only 10 of 390. The test holds every
+       frame to 386 words or more, which the rounds do not promise
 
 Faults found in the block
 =========================
@@ -1466,9 +1467,9 @@ run on the engine of the present rules.
        deficit-bound assertion of the lr_asg checker. Rounds:
        ``model_share_starve``
      - passes. ``top_share_starve`` and ``top_share_starve_small`` pass
-       under share rule 2 (block and model equal on every map, allocation 2
-       served within 2P maps of every report, no deficit at its bound), as
-       do ``asg_starve_vl``, ``asg_starve_small_vl``,
+       (block and model equal on every map, allocation 2 served within 2P
+       maps of every report, no deficit at its bound), as do
+       ``asg_starve_vl``, ``asg_starve_small_vl``,
        ``asg_random_commit_vl`` and ``model_share_starve``
    * - 81
      - 80 (reduced build 30) non-assured allocations with maxima of 10 to
@@ -1488,12 +1489,13 @@ run on the engine of the present rules.
        ``top_share_stale_quantum``, ``top_share_stale_quantum_small``.
        Rounds: ``model_share_stale_quantum``
      - fails, known issues, with block and model in agreement on every
-       map under share rule 2. ``model_share_stale_quantum`` passes.
+       map. ``model_share_stale_quantum`` passes.
        ``top_share_stale_quantum`` holds every allocation within its bound
        but leaves 3,490 of 128,000 class words unused (2.727%, 1% allowed),
        ``top_share_stale_quantum_small`` puts one allocation below 200 words
-       outside its bound and leaves 6.461% unused, and ``asg_stale_vl``
-       misses the mean signed error of the allocations below 200 words
+       outside its bound and leaves 6.461% unused, and ``asg_stale_vl`` and
+       ``asg_stale_small_vl`` miss the mean signed error of the allocations
+       below 200 words (+0.144 and -0.253 words)
    * - 82
      - 40 (reduced build) or 100 non-assured allocations with full queues,
        weights of 1 to 255 and maxima of 1 to 120 words whose sum exceeds
@@ -1511,8 +1513,8 @@ run on the engine of the present rules.
        and in pass 3 (Sharing in rounds, section "Pass 2 sharing terms").
      - engine: ``top_share_capped_dba4``, ``top_share_capped_dba4_small``.
        Rounds: ``model_share_cap_dba4``
-     - fails, known issue, with block and model in agreement on every map
-       under share rule 2. ``model_share_cap_dba4`` and
+     - fails, known issue, with block and model in agreement on every
+       map. ``model_share_cap_dba4`` and
        ``top_share_capped_dba4`` pass, and ``top_share_capped_dba4_small``
        holds every allocation within its bound but leaves 10,711 of 350,464
        class words unused (3.056%, 1% allowed)
@@ -1618,24 +1620,24 @@ run on the engine of the present rules.
        allocations were below their maxima. At a DBA cycle of four frames
        36 of 100 lay outside.
      - critical
-     - Share rule 2 (Sharing in rounds, sections "Pool and quanta", "Pass
-       3" and "Round words"): the pool is split by class, non-assured
-       first, and a class whose limits do not fit its pool forms its
-       quantum by weight over all its lap entries, a limited entry taking
-       the smaller of its limit and its weighted credit. The round words
-       no longer count the lap's overheads, and every round takes the
-       overhead reserve of the ONUs without a burst off its words. The
-       reserve is split (section "Pool and quanta"): ``R`` keeps only that
-       of the ONUs with a non-assured entry, and the best-effort share
-       takes off that of the ONUs that only best effort opens.
+     - The pool is split by class, non-assured first, and a class whose
+       limits do not fit its pool forms its quantum by weight over all its
+       lap entries, a limited entry taking the smaller of its limit and its
+       weighted credit (Sharing in rounds, sections "Pool and quanta" and
+       "Pass 3"). The round words leave out the lap's overheads (section
+       "Round words"), and every round reserves the overheads of the ONUs
+       that it can pay: ``R`` takes off those of the ONUs with a
+       non-assured entry, and the best-effort share those of the ONUs
+       that only best effort opens (section "Pool and quanta").
      - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``.
        Rounds: ``model_share_unfit``, ``model_share_unfit_dba4``
      - fails, known issues, with block and model in agreement on every
-       map. Every allocation now lies within its bound (worst 0.000%) and
+       map. Every allocation lies within its bound (worst 0.000%) and
        every non-assured allocation reaches its cap, but best effort cannot
        pay its own ONUs' overheads and receives no word, so 14.389% and
-       3.718% of the class words stay unused (1% allowed). The model tables
-       give the same figures and are known issues too
+       3.718% of the class words stay unused (1% allowed, Sharing in
+       rounds, section "Limits"). The model tables give the same figures
+       and are known issues too
    * - 89
      - 400 best-effort allocations of weight 255, four to an ONU, on a
        capacity of 430 words (reduced build 64 on 80 words). The weights
@@ -1643,22 +1645,22 @@ run on the engine of the present rules.
        quantum was 0 in every round and no allocation received a word
        (row 79 at the top level).
      - high
-     - Share rule 2: a class with weight and a quantum of 0 asks for a
-       longer round (section "Period choice"), and the pool takes only the
-       whole words of the deficits off (section "Pass 2 sharing terms"),
-       so the fractions that equal credits hold are lent to the round. A
-       round of two frames or more takes what its split cost off its words
-       instead of ``H`` when ``H`` is over 1% of a frame's words (section
-       "Round words").
+     - A class with weight and a quantum of 0 asks for a longer round
+       (Sharing in rounds, section "Period choice"), and the pool takes
+       only the whole words of the deficits off (section "Pass 2 sharing
+       terms"), so the fractions that equal credits hold are lent to the
+       round. A round of two frames or more takes what its split cost off
+       its words instead of ``H`` when ``H`` is over 1% of a frame's class
+       words (section "Round words").
      - engine: ``top_share_heavy_weights``, ``top_share_heavy_weights_small``,
        ``asg_remainder_vl``. Rounds: ``model_share_remainder``,
        ``model_share_remainder_small``
      - the reduced-build tests pass, the others fail, known issues, with
-       block and model in agreement on every map. Every allocation now
+       block and model in agreement on every map. Every allocation
        receives its equal share within a word, but the dropped remainders
        leave 6.512% of the class words unused in the default build (0.000%
-       in the reduced build), and ``asg_remainder_vl`` still finds frames
-       that grant nothing
+       in the reduced build), and ``asg_remainder_vl`` finds frames that
+       grant nothing (row 79)
    * - 90
      - A table of 10 fixed, 100 non-assured and 100 best-effort
        allocations on 5,924 words at a DBA cycle of four frames. The class
@@ -1667,12 +1669,15 @@ run on the engine of the present rules.
        share of what the class received (allocation 682: 700 words
        against 692.9, +1.02%).
      - medium
-     - Share rule 2 (round words without the lap's overheads and the
-       reserve taken off every round, whole deficit words off the pool),
-       as in rows 88 and 89.
+     - Round words without the lap's overheads, the reserve of the ONUs
+       that a round can pay taken off every round, and only the whole
+       words of the deficits off the pool, as in rows 88 and 89.
      - engine: ``top_share_full_credit_dba4``, ``top_share_full_credit``.
        Rounds: ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - fails, known issues, with block and model in agreement on every
-       map. Every allocation now lies within its bound (worst 0.000% and
-       0.313%), but 1.833% of the class words stay unused (1% allowed).
-       The model tables give the same figures and are known issues too
+       map. Every allocation lies within its bound (worst 0.000% and
+       0.313%), but 1.833% of the class words stay unused (1% allowed),
+       about 0.56% for ``H``, 0.43% for the dropped remainders and 0.8% for
+       the reserve of ONUs that the lap pays every few rounds (Sharing in
+       rounds, section "Limits"). The model tables give the same figures
+       and are known issues too
