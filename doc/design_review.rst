@@ -1679,5 +1679,5 @@ run on the engine of the present rules.
        0.313%), but 1.833% of the class words stay unused (1% allowed),
        about 0.56% for ``H``, 0.43% for the dropped remainders and 0.8% for
        the reserve of ONUs that the lap pays every few rounds (Sharing in
-       rounds, section "Limits"). The model tables give the same figures
-       and are known issues too
+       rounds, section "Limits"). The model tables leave the same 1.833%
+       unused (worst 0.000% and 0.285%) and are known issues too
