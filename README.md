@@ -62,15 +62,18 @@ The list names only what runs in this release.
 - Job queue with drop and abort at cut-off, barrier release, and SRAM slice arbiters with a proved
   grant-latency bound (`lr_arb`).
 - Four-pass assignment engine at one allocation per cycle: fixed, assured, non-assured and
-  best-effort words, maximum rate over the DBA cycle, polls (from the assured rate where the
-  maximum leaves no excess room), PLOAM grants and the drop of PLOAM requests that cannot be
-  granted, and sharing in rounds of a power-of-two number of frames: a credit once per round from
-  22.8 quanta of an iterative divider, a lap over the ONUs in bit-reversed order from a cursor
-  carried between frames with a per-ONU want RAM and a scan of up to 256 cycles, the cut ONU paid
-  in the next frame, the shortfall spread, the every-frame set of capped and large allocations,
-  late rounds after a bank change or a discarded map, and quiet windows taken in the first job of
-  a round; the ONU enables of the frame start, per-job ONU flags and port state in RAM, and
-  two-phase state (`lr_asg`).
+  best-effort words, maximum rate over the DBA cycle, polls (from the assured rate where the maximum
+  leaves no excess room), PLOAM grants and the drop of PLOAM requests that cannot be granted, and
+  sharing in rounds of a power-of-two number of frames: a credit once per round from 22.8 quanta of
+  an iterative divider, a lap over the ONUs in bit-reversed order from a cursor carried between
+  frames with a per-ONU want RAM and a scan of up to 256 cycles, the cut ONU paid in the next frame,
+  the shortfall spread, the every-frame set of capped and large allocations, an overhead reserve of
+  the ONUs that a round can pay (those with a non-assured entry off the round words, the others off
+  the best-effort share), round words that, in rounds of two frames or more, take off only what a
+  frame's split cost where one maximum overhead is over 1% of the frame's class words, late rounds
+  after a bank change or a discarded map, and quiet windows taken in the first job of a round; the
+  ONU enables of the frame start, per-job ONU flags and port state in RAM, and two-phase state
+  (`lr_asg`).
 - Burst planner: one burst per ONU, anchored low-latency grants in evenly spaced eighths, packing
   and splitting around anchor clusters and quiet windows, window grants, the report request on
   each allocation's last descriptor, descriptors in start-word order, and per-ONU tables in SRAM
@@ -104,6 +107,18 @@ The list names only what runs in this release.
 - A reference model written from the documents, which predicts the maps, descriptors, bursts,
   timeline event and event record at the pins with the sharing in rounds, and a share harness
   that runs the share tables on the model alone.
+- Share tests at the top level and on the model alone, with the verdict of the rounds over a window
+  of 64 DBA cycles that opens on a round and DBA-cycle boundary after at least 128 frames of
+  warm-up: every saturated allocation whose ideal is 200 words or more within 0.5% of the exact
+  weighted max-min ideal, those below 200 words within one word and their mean signed error within
+  0.1 word, fixed, poll and PLOAM words left out, reports of demand-limited queues served within 2P
+  frames, and under 1% of the class words unused. The class words of a frame are the words that
+  CAPACITY leaves after passes 1 and 2, that is CAPACITY less the fixed, assured, poll and PLOAM
+  grants, their burst overheads and the obstacle reserve. The unused words are those of CAPACITY
+  that no grant or overhead takes once the map is built. Both are summed over the frames of the
+  window on the model's prediction of each map, which the block's map must match, and block and
+  model agree on every map of every top-level share test (`make test
+  TESTS='top_share_*,top_fair*'`).
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
   ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
 
@@ -159,35 +174,59 @@ beside it, and `make coverage` met every target.
 
 ## Known issues
 
-- `lr_asg` and the reference model share by share rule 2 of Sharing in rounds (a class whose
-  limits do not fit its pool shares by weight over all its lap entries, round words without the
-  lap's overheads and the reserve taken off every round, whole deficit words off the pool, and a
-  longer round for a class with weight and a zero quantum), with the reserve of the ONUs a round
-  can pay (`R` keeps the overheads of the ONUs with a non-assured entry, the best-effort share
-  takes off those of the others) and the split words (a round of two frames or more takes off
-  what its split cost instead of `H`). Block and model agree on every map of every top-level
-  share test (`make test TESTS='top_share_*,top_fair*'`). `top_share_starve`, `top_share_starve_small`,
-  `top_share_capped_dba4` and `top_share_on_off` now pass (`top_share_capped_dba4` stays
-  registered known because its test-plan row holds its reduced-build twin). `top_share_stale_quantum`
-  holds every allocation within its bound but leaves 2.727% of the class words unused (1%
-  allowed), `top_share_capped_dba4_small` leaves 3.056% unused, and
-  `top_share_stale_quantum_small` puts one allocation below 200 words outside its bound and
-  leaves 6.461% unused.
-- The share tests of the three faults of the earlier rules hold every allocation within its
-  bound, block and model equal on every map, under share rule 2 with the reserve of the ONUs a
-  round can pay and the split words of the round words. `top_share_heavy_weights_small` now
-  passes (0.000% unused). The others miss by unused class words (1% allowed):
-  `top_share_fail_limits` and `_dba4` (weights ignored in rounds whose limits failed; worst
-  0.000%, every non-assured allocation at its cap) leave 14.389% and 3.718% unused, because the
-  words above the caps do not cover the overheads of the best-effort ONUs, which then receive no
-  word; `top_share_heavy_weights` (a weight sum above 256 times the words of a round, which gave
-  no word at all) gives every allocation its equal share within a word but leaves 6.512% unused
-  by the dropped remainders; and `top_share_full_credit_dba4` and `top_share_full_credit` (a
-  best-effort allocation paid its whole credit above its share; worst 0.000% and 0.313%) leave
-  1.833% unused.
-- `asg_stale_vl` and `asg_stale_small_vl` hold every allocation within its bound (worst 0.211%
-  and 0.105%) but miss the mean signed error of the allocations below 200 words (+0.144 and
-  -0.253 words against 0.1).
+- Share tests, mean signed error below 200 words: every allocation of these tables lies within its
+  bound, but the mean signed error of the allocations below 200 words passes a tenth of a word. At
+  the top level (`make test`) `top_fair_share_random` gives 0.140, `top_share_mixed` -0.113 and
+  `top_share_classes` -0.235 words, and in the unit tests of `lr_asg` `asg_stale_vl` gives +0.144
+  and `asg_stale_small_vl` -0.253 words (worst 0.211% and 0.105% from 200 words). On the model alone
+  (`make test TESTS='model_share_*'`) `model_share_asg_share_mixed`, `model_share_cap_between_dba3`,
+  `model_share_capped_limited`, `model_share_classes`, `model_share_mixed_dba4`,
+  `model_share_on_off` and `model_share_ranging` give 0.12 to 0.41 words. With 6 to 47 allocations
+  below 200 words in the top-level tables, each up to a word off, their mean can pass a tenth of a
+  word while every one of them is within its bound. Whole-word grants also put a floor under the
+  error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
+  0.57% off.
+- Share tests, best effort that cannot pay its own ONUs (Sharing in rounds, section "Limits"):
+  `top_share_fail_limits` and `top_share_fail_limits_dba4`, like `model_share_unfit` and
+  `model_share_unfit_dba4`, hold every allocation within its bound and bring every non-assured
+  allocation to its cap, but the words above the caps do not cover the overheads of the ONUs that
+  only best effort holds. Best effort receives no word, and 14.389% and 3.718% of the class words
+  stay unused (1% allowed).
+- Share tests, dropped remainders: `top_share_heavy_weights` and `model_share_remainder` (400
+  best-effort allocations of weight 255 at 430 words) give every allocation its equal share within a
+  word, but the remainders of the quantum divisions leave 6.512% of the class words unused. The
+  reduced-build tables of 64 allocations at 80 words pass.
+- Share tests, rounds of one frame: `top_share_full_credit` and `top_share_full_credit_dba4`, like
+  `model_share_full_credit` and `model_share_full_credit_dba1`, hold every allocation within its
+  bound (worst 0.000% and 0.313% at the top level) but leave 1.833% of the class words unused, about
+  0.56% for the split reserve `H`, 0.43% for the dropped remainders and 0.8% for the reserve of the
+  ONUs that the lap pays only every few rounds.
+- Share tests, unused words of the stale-quantum and capped tables: `top_share_stale_quantum` holds
+  every allocation within its bound but leaves 2.727% of the class words unused,
+  `top_share_capped_dba4_small` leaves 3.056%, and `top_share_stale_quantum_small` puts one
+  allocation below 200 words outside its bound and leaves 6.461% unused. Their unused words have not
+  been broken down by cause. `top_share_capped_dba4` passes but is registered as a known issue,
+  because its test-plan row also holds `top_share_capped_dba4_small`.
+- Share tests on the model alone, poll words: the rounds charge a poll word of a sharing allocation
+  to its deficit, while the verdict takes the poll word out of its words, so an allocation polled k
+  times in the window lies k words below its ideal. 159 allocations of `model_share_cap_between` and
+  300 of `model_share_heavy_na` lie outside their bounds.
+- Share tests on the model alone, polls that take the descriptors: `model_share_heavy_poll8` leaves
+  99.978% of its class words unused, because its polls alone take the descriptors of every frame.
+- Share tests on the model alone, reserve of ONUs that the lap does not pay in the round:
+  `model_share_mixed_onu256` leaves 1.405% and `model_share_heavy_na` 1.131% of their class words
+  unused. In `model_share_mixed_onu256` these are ONUs whose entries serve in every frame, whose
+  overheads the round words already leave out.
+- Share tests on the model alone, a period of 8 frames: `model_share_max_above` rises to 8 frames,
+  where most entries serve in every frame and take the descriptors of the lap, and 1,020 allocations
+  lie outside their bounds.
+- Share tests on the model alone, changing traffic: `model_share_period_swing` puts 12 allocations
+  outside their bounds and leaves 3.191% of its class words unused, `model_share_assured_on_off` 12
+  and 1.599%, and `model_share_on_off` serves 21 reports later than 2P frames.
+- `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. The class receives 7,590
+  of the 15,600 words of 40 frames, 18 or 19 words for every allocation, but frames 1 to 3 grant no
+  word and every odd frame from frame 5 grants only 10. The test holds every frame from the first to
+  386 words or more, which the rounds do not promise, and does not apply their share verdict.
 - Timing with the constraints of the build guide (one budget per unit connection that adds up to
   the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive
   and a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the
@@ -253,37 +292,6 @@ beside it, and `make coverage` met every target.
   admission write and the post-commit row copy wait while APB register writes take the RAM in
   every other cycle (design review row 77), and no assertion checks that the job RAM is never read
   and written at one row in a cycle, which the job and copy order guarantee.
-- Shares: the top-level share tests apply the verdict of the rounds over a window of 64 DBA cycles
-  that opens on a round and DBA-cycle boundary after 128 frames of warm-up. Against the engine in
-  rounds, block and model agree on every map. `top_fair_share_random`, `top_share_mixed` and
-  `top_share_classes` hold every allocation within its bound but miss the mean signed error of
-  their allocations below 200 words (0.140, -0.113 and -0.235 words against 0.1) under share
-  rule 2.
-  With 6 to 47 allocations below 200 words, each up to a word off, their mean can pass a tenth of a
-  word while every one of them is within its bound. Whole-word grants also put a floor under the
-  error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
-  0.57% off.
-- Rounds on the model: the 37 `model_share_*` tests run the share tables on the reference model
-  alone (`make test TESTS='model_share_*'`) with the verdict of the rounds: fixed, poll and PLOAM
-  words out of the words, 0.5% from 200 words of ideal, one word below and a mean signed error of
-  those below within a tenth of a word, and an ideal of zero for best effort beside a saturated
-  non-assured allocation below its cap. Under share rule 2 with the reserve of the ONUs that a
-  round can pay and the split words of the round words, 18 pass (12 of the 31 older tables passed
-  under the earlier rule). Of the 19 that fail, `mixed_dba4`, `classes`, `on_off`,
-  `asg_share_mixed`, `capped_limited`, `cap_between_dba3` and `ranging` hold every allocation
-  within its bound but miss the mean signed error (0.10 to 0.41 words); `max_above` puts 1,020
-  allocations outside, because its period rises from 4 to 8 frames, where most entries serve in
-  every frame and take the descriptors of the lap; `cap_between` (159) and `heavy_na` (300) miss
-  by polled allocations, which the rounds charge a poll word that the verdict takes out of their
-  words; `mixed_onu256`, `period_swing`, `assured_on_off`, the two `unfit` tables (14.389% and
-  3.718%), the two `full_credit` tables (1.833%) and `remainder` (6.512%) leave 1.4% to 14.4% of
-  their class words unused; and `heavy_poll8` leaves 99.978% unused, because its polls alone take
-  the descriptors of every frame. The figures are in the reference model guide.
-- `asg_remainder_vl` fails: 400 allocations of weight 255 share 390 words. Under share rule 2
-  the class receives 7,590 of the 15,600 words of 40 frames, 18 or 19 words for every
-  allocation, but frames 1 to 3 grant no word and every odd frame from frame 5 grants only 10.
-  The test holds every frame from the first to 386 words or more, a bound of the earlier rules,
-  and not to the share verdict of the rounds.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
