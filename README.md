@@ -108,8 +108,8 @@ The list names only what runs in this release.
   timeline event and event record at the pins with the sharing in rounds, and a share harness
   that runs the share tables on the model alone.
 - Share tests at the top level and on the model alone, with the verdict of the rounds over a window
-  of 64 DBA cycles that opens on a round and DBA-cycle boundary after 128 frames of warm-up (47
-  frames after the flip frame in the `top_share_fail_limits`, `top_share_heavy_weights` and
+  of 64 DBA cycles that opens on a round and DBA-cycle boundary after 128 frames of warm-up (48
+  frames, the flip frame counted as the first, in the `top_share_fail_limits`, `top_share_heavy_weights` and
   `top_share_full_credit` tests, so that a window of one-frame DBA cycles holds the maps of frames
   49 to 112 counted from the flip frame): every saturated allocation whose ideal is 200 words or more within 0.5% of the exact
   weighted max-min ideal, those below 200 words within one word and their mean signed error within
