@@ -109,18 +109,18 @@ The list names only what runs in this release.
   that runs the share tables on the model alone.
 - Share tests at the top level and on the model alone, with the verdict of the rounds over a window
   of 64 DBA cycles that opens on a round and DBA-cycle boundary after 128 frames of warm-up (48
-  frames, the flip frame counted as the first, in the `top_share_fail_limits`, `top_share_heavy_weights` and
-  `top_share_full_credit` tests, so that a window of one-frame DBA cycles holds the maps of frames
-  49 to 112 counted from the flip frame): every saturated allocation whose ideal is 200 words or more within 0.5% of the exact
-  weighted max-min ideal, those below 200 words within one word and their mean signed error within
-  0.1 word, fixed, poll and PLOAM words left out, reports of demand-limited queues served within 2P
-  frames, and under 1% of the class words unused. The class words of a frame are the words that
-  CAPACITY leaves after passes 1 and 2, that is CAPACITY less the fixed, assured, poll and PLOAM
-  grants, their burst overheads and the obstacle reserve. The unused words are those of CAPACITY
-  that no grant or overhead takes once the map is built. Both are summed over the frames of the
-  window on the model's prediction of each map, which the block's map must match, and block and
-  model agree on every map of every top-level share test (`make test
-  TESTS='top_share_*,top_fair*'`).
+  frames, the flip frame counted as the first, in the `top_share_fail_limits`,
+  `top_share_heavy_weights` and `top_share_full_credit` tests, so that a window of one-frame DBA
+  cycles holds the maps of frames 49 to 112 counted from the flip frame): every saturated allocation
+  whose ideal is 200 words or more within 0.5% of the exact weighted max-min ideal, those below 200
+  words within one word and their mean signed error within 0.1 word, fixed, poll and PLOAM words
+  left out, reports of demand-limited queues served within 2P frames, and under 1% of the class
+  words unused. The class words of a frame are the words that CAPACITY leaves after passes 1 and 2,
+  that is CAPACITY less the fixed, assured, poll and PLOAM grants, their burst overheads and the
+  obstacle reserve. The unused words are those of CAPACITY that no grant or overhead takes once the
+  map is built. Both are summed over the frames of the window on the model's prediction of each map,
+  which the block's map must match, and block and model agree on every map of every top-level share
+  test (`make test TESTS='top_share_*,top_fair*'`).
 - Single-port and one-read one-write RAM wrappers with behavioural models and the tiling onto
   ASAP7 fakeram and register-file macros of every array of 32 entries or 1,024 bits and more.
 
