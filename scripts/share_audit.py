@@ -75,8 +75,13 @@ def read_dump(path):
     return dump
 
 
-def window_frames(dump, choice):
+def window_frames(dump, choice, first_counted=None):
     """First and last frame of the used maps in the window."""
+    if first_counted is not None:
+        if first_counted < 1:
+            raise DumpError(f"--first {first_counted} is before the flip frame")
+        first = dump.flip_frame + first_counted - 1
+        return first, first + WINDOW_CYCLES * dump.dba_cycle - 1
     if choice == "bench":
         if dump.bench_window is None:
             raise DumpError("the dump has no window line")
@@ -89,19 +94,31 @@ def window_frames(dump, choice):
 
 
 def map_words(dump, grants):
-    """Grant words and overhead words of one map, bursts told apart as at the pins."""
+    """Grant words and overhead words of one map, bursts told apart as at the pins, and the
+    overhead words of the bursts that hold a fixed grant."""
     words = 0
     overhead = 0
+    fixed_overhead = 0
     previous_onu = None
     previous_end = None
-    for alloc, start, size, profile, _, _ in sorted(grants, key=lambda grant: grant[1]):
+    burst_profile = None
+    burst_fixed = False
+    for alloc, start, size, profile, _, ploam in sorted(grants, key=lambda grant: grant[1]):
         onu = dump.allocs[alloc]["onu"] if alloc in dump.allocs else None
         words += size
         if onu != previous_onu or start != previous_end:
+            if burst_fixed:
+                fixed_overhead += dump.overhead[burst_profile]
             overhead += dump.overhead[profile]
+            burst_profile = profile
+            burst_fixed = False
+        if not ploam and alloc in dump.allocs and dump.allocs[alloc]["class"] == FIXED:
+            burst_fixed = True
         previous_onu = onu
         previous_end = start + size
-    return words, overhead
+    if burst_fixed:
+        fixed_overhead += dump.overhead[burst_profile]
+    return words, overhead, fixed_overhead
 
 
 def weighted_max_min(total, entries):
@@ -143,12 +160,14 @@ def main():
     parser.add_argument("dump", help="file written by the top-level testbench with +share_dump=FILE")
     parser.add_argument("--window", choices=("rule", "bench"), default="rule",
                         help="window from the warm-up rule (default) or as the testbench opened it")
+    parser.add_argument("--first", type=int, default=None,
+                        help="first used map of a 64-DBA-cycle window, counting the flip frame as 1 (overrides --window)")
     parser.add_argument("--show", type=int, nargs="*", default=[], help="allocations to print")
     args = parser.parse_args()
 
     try:
         dump = read_dump(args.dump)
-        first, last = window_frames(dump, args.window)
+        first, last = window_frames(dump, args.window, args.first)
     except (OSError, DumpError) as problem:
         print(f"ERROR: {problem}")
         return 2
@@ -177,17 +196,20 @@ def main():
     # add up the words of the window
     words = {alloc: 0 for alloc in dump.allocs}
     fixed_short = 0
+    fixed_words = 0
     unknown = 0
     ploam_words = 0
     fallbacks = 0
     granted = 0
     overhead = 0
+    fixed_overhead = 0
     for frame in range(first, last + 1):
         used = dump.maps[frame]
         fallbacks += used["fallback"]
-        frame_words, frame_overhead = map_words(dump, used["grants"])
+        frame_words, frame_overhead, frame_fixed_overhead = map_words(dump, used["grants"])
         granted += frame_words
         overhead += frame_overhead
+        fixed_overhead += frame_fixed_overhead
         per_alloc = {}
         for alloc, _, size, _, _, ploam in used["grants"]:
             if ploam:
@@ -198,6 +220,7 @@ def main():
                 per_alloc[alloc] = per_alloc.get(alloc, 0) + size
         for alloc, size in per_alloc.items():
             words[alloc] += size
+        fixed_words += sum(size for alloc, size in per_alloc.items() if dump.allocs[alloc]["class"] == FIXED)
         for alloc, entry in dump.allocs.items():
             if entry["class"] == FIXED and per_alloc.get(alloc, 0) != entry["fixed"]:
                 fixed_short += 1
@@ -220,7 +243,8 @@ def main():
     # A non-assured allocation below 99.5% of its cap gives best effort an ideal of zero.
     below_cap = [alloc for alloc in ideals[NON_ASSURED]
                  if words[alloc] < CAP_FILL * dump.allocs[alloc]["maximum"] * frames]
-    failed = False
+    bound_failed = False
+    zero_failed = False
     small_errors = []
     for klass, name in CLASS_NAMES.items():
         if not ideals[klass]:
@@ -228,15 +252,17 @@ def main():
         if klass == BEST_EFFORT and below_cap:
             share = Fraction(class_words[klass], sharing_words) if sharing_words else Fraction(0)
             verdict = "within" if share <= BOUND else "above"
-            failed |= share > BOUND
+            zero_failed = share > BOUND
             print(f"{name}: {len(ideals[klass])} allocations, {class_words[klass]} words, ideal 0 while "
                   f"{len(below_cap)} non-assured allocations are below 99.5% of their caps, "
                   f"{float(100 * share):.3f}% of the sharing words, {verdict} 0.5%")
             continue
+        if klass == BEST_EFFORT:
+            print(f"{name}: judged by the split, because no non-assured allocation is below 99.5% of its cap")
         outside, large_worst, small, mean = judge_class(words, ideals[klass])
         worst_words = max((abs(error) for error in small), default=Fraction(0))
         small_errors += small
-        failed |= bool(outside)
+        bound_failed |= bool(outside)
         print(f"{name}: {len(ideals[klass])} allocations, {class_words[klass]} words, "
               f"{len(outside)} outside their bounds, worst {float(100 * large_worst):.3f}% over "
               f"{len(ideals[klass]) - len(small)} of 200 words or more, {len(small)} below with worst "
@@ -250,7 +276,7 @@ def main():
 
     # hold the mean signed error below 200 words over the whole table
     mean = sum(small_errors, Fraction(0)) / len(small_errors) if small_errors else Fraction(0)
-    failed |= abs(mean) > MEAN_BOUND
+    mean_failed = abs(mean) > MEAN_BOUND
     print(f"table: {len(small_errors)} allocations below 200 words of ideal, mean signed error "
           f"{float(mean):.4f} words ({'within' if abs(mean) <= MEAN_BOUND else 'above'} 0.1)")
 
@@ -258,14 +284,21 @@ def main():
     unused = dump.capacity * frames - granted - overhead
     if sharing_words:
         unused_share = Fraction(unused, sharing_words)
-        failed |= unused_share >= UNUSED_BOUND
         share_text = f"{float(100 * unused_share):.3f}% of the {sharing_words} sharing words"
     else:
         # With no sharing word granted, any unused word of CAPACITY misses the bound.
-        failed |= unused > 0
+        unused_share = Fraction(1) if unused > 0 else Fraction(0)
         share_text = "no sharing word granted"
     print(f"unused: {unused} of {dump.capacity * frames} words of CAPACITY without a grant or an overhead "
           f"({float(100 * Fraction(unused, dump.capacity * frames)):.3f}%), {share_text}")
+
+    # Take the class words as CAPACITY less the fixed words and the overheads of the bursts that
+    # hold a fixed grant, because the sharing classes pay only the overheads of their own bursts.
+    class_total = dump.capacity * frames - fixed_words - fixed_overhead - ploam_words
+    class_share = Fraction(unused, class_total) if class_total > 0 else Fraction(1)
+    print(f"class words: {class_total} ({fixed_words} fixed words and {fixed_overhead} overhead words of "
+          f"fixed bursts taken off), {float(100 * class_share):.3f}% of them unused")
+    unused_failed = unused_share >= UNUSED_BOUND or class_share >= UNUSED_BOUND
 
     for alloc in args.show:
         entry = dump.allocs.get(alloc)
@@ -277,6 +310,11 @@ def main():
         print(f"allocation {alloc} (class {entry['class']}, ONU {entry['onu']}, weight {entry['weight']}, "
               f"maximum {entry['maximum']}): {words[alloc]} words, {ideal_text}")
 
+    # give each rule its own result
+    results = [("bound", bound_failed), ("best effort", zero_failed), ("mean", mean_failed),
+               ("unused", unused_failed)]
+    print("rules: " + ", ".join(f"{name} {'FAIL' if failed else 'PASS'}" for name, failed in results))
+    failed = any(failed for _, failed in results)
     print("share verdict: " + ("FAIL" if failed else "PASS"))
     return 1 if failed else 0
 
