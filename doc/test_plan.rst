@@ -1962,82 +1962,160 @@ test's ``run.log`` is the command. For example::
    make test TESTS='top_share_full_credit' TEST_BUILD=build/test
    cd build/test/top_share_full_credit
    $(head -1 run.log | sed 's/^\$ //') +share_dump=share_dump.txt
-   python3 ../../../scripts/share_audit.py share_dump.txt --window bench --show 682
+   python3 ../../../scripts/share_audit.py share_dump.txt --first 49 --show 682
 
 The script adds up the words of every allocation over the window, leaving
 PLOAM grants out, and splits the words that each sharing class received by
 an exact weighted max-min in rational arithmetic, with each allocation
 capped at its maximum times the frames of the window. It then applies the
-share verdict:
+share verdict and prints the result of each rule on its own line:
 
-* an allocation with an ideal of 200 words or more within 0.5% of it, and
-  one below 200 words within one word;
-* the mean signed error of the allocations below 200 words over the whole
-  table within a tenth of a word;
-* while a saturated non-assured allocation is below 99.5% of its cap, an
-  ideal of zero for best effort, which may then take at most 0.5% of the
-  sharing words;
-* the words of CAPACITY left without a grant or an overhead below 1% of
-  the words granted to the sharing classes.
+* bound: an allocation with an ideal of 200 words or more within 0.5% of
+  it, and one below 200 words within one word;
+* best effort: while a saturated non-assured allocation is below 99.5% of
+  its cap, an ideal of zero for best effort, which may then take at most
+  0.5% of the sharing words;
+* mean: the mean signed error of the allocations below 200 words over the
+  whole table within a tenth of a word;
+* unused: the words of CAPACITY left without a grant or an overhead below
+  1% of the words granted to the sharing classes and below 1% of the class
+  words.
 
-Bursts are told apart as the interface specification states, and each
-burst is charged the overhead of its profile. The script also counts
-fallback maps and fixed grants that differ from their rate, and prints the
-words and the ideal of any allocation named with ``--show``. It treats
-every sharing allocation as saturated, which holds in the tests above, and
-it stops with an error when a sharing allocation has a fixed, assured, poll
-or traffic-monitoring setting, or when a map of the window is missing. It
-exits with 0 when the verdict passes, 1 when it fails and 2 when it cannot
-judge.
+The class words are CAPACITY less the fixed words and the overheads of the
+bursts that hold a fixed grant, taken from the maps. In these tables they
+equal the class words that the testbench prints, and the unused shares of
+them agree to the last digit. Bursts are told apart as the interface
+specification states, and each burst is charged the overhead of its
+profile. The script also counts fallback maps and fixed grants that differ
+from their rate, and prints the words and the ideal of any allocation named
+with ``--show``. It treats every sharing allocation as saturated, which
+holds in the tests above, and it stops with an error when a sharing
+allocation has a fixed, assured, poll or traffic-monitoring setting, or
+when a map of the window is missing. It exits with 0 when the verdict
+passes, 1 when it fails and 2 when it cannot judge.
 
-With ``--window rule``, the default, the window holds the maps of 64 DBA
-cycles, the first of which starts with the first job at or after 48 frames
-from the flip frame, the flip frame's own job counted. With ``--window
-bench`` it holds the maps of the window that the model opened. At a
-one-frame DBA cycle the model opens its window one frame earlier, and the
-run ends with it, so those runs can be judged only with ``--window
-bench``.
+The window holds the maps of 64 DBA cycles. With ``--first N`` it starts
+with the map used in frame ``N``, the flip frame counted as 1. With
+``--window rule``, the default, it starts with the map built by the first
+job at or after 48 frames from the flip frame, the flip frame's own job
+counted, which is the map used in frame 50. With ``--window bench`` it is
+the window that the model opened. At a DBA cycle of four frames all three
+give frames 50 to 305. At one frame the model opens its window one frame
+earlier, on frames 49 to 112, and the run ends with it, so those runs are
+judged with ``--first 49`` (or ``--window bench``). The default window would
+need the map of frame 113, which the dump does not hold, and the script
+stops with an error.
 
-Note that the testbench gives the unused words as a share of the class
-words of the rounds (CAPACITY less the fixed words and the overheads of
-the fixed bursts), and the script as a share of the words granted to the
-sharing classes. The unused words agree, but the percentages differ.
+Set-up of the audited runs
+--------------------------
 
-The script is not part of any registered test. On the RTL of this
-release, with ``--window bench``, it gives the figures below, which equal
-the testbench's own for every allocation and class that the testbench
-prints. Every run fails the verdict by its unused words alone.
+The share cases that these tests stand for assume the default build with one port, the
+burst profiles 4/8/2, 2/3/2, 8/20/4 and 1/2/1 words (overheads 14, 7, 32 and
+4), AGING 65,535, HOLDOVER 255, every ONU enabled, no poll, no traffic
+monitoring, no quiet window or PLOAM request, a frame start every 11,564
+cycles with the cut-off 10,364 cycles after it, one report of 2^24-1 words
+from every sharing allocation after the commit and a report of 2^24-1 words
+on every grant that requests one. The tests follow this set-up except in
+these points, which were read from the testbench:
+
+* Profile 1 is written as guard 2, preamble 4 and delimiter 1 words. Its
+  overhead is 7 words, as defined.
+* The first reports are sent once the model has seen the flip, not at the
+  commit. Each sharing allocation then reports 2^24-1 words with the tag of
+  the current frame. At a DBA cycle of one frame the flip and these reports
+  fall in frame 1.
+* The upstream framer adds 2^20 words to every saturated queue at each frame
+  start, up to 2^24-1, and drains the words used, so a later report carries
+  2^24-1 less the words that the allocation used in that map. Every sharing
+  queue stays saturated.
+* The fixed allocations have idle queues, so their requested reports carry
+  0 words instead of 2^24-1. Fixed words do not depend on reports.
+* Each record of a map is sent 2,000 cycles after the cycle that
+  corresponds to the end word of its grant. The cases give no timing.
+* At a DBA cycle of four frames the commit is placed so that the flip falls
+  on a frame number that is a multiple of 8 (frame 8 in both runs), so that
+  the DBA-cycle boundaries meet those of the rounds.
+* ``top_share_heavy_weights_small`` runs the reduced build with a frame
+  start every 10,000 cycles and the cut-off 8,000 cycles after it.
+
+The tables of ``share_fail_limits`` (both DBA cycles) and
+``share_heavy_weights`` (both builds) equal the defining formulas entry for
+entry, which was checked against the active table in each dump.
+``share_full_credit`` uses the table listed in the testbench, which is
+entry for entry the ``full_credit`` table of the share harness. Its ONUs
+each have one profile, but the profile is not the ONU number modulo 4.
+
+Audit figures
+-------------
+
+The figures below come from one run of each test's image with its
+registered arguments and ``+share_dump=FILE`` added, judged with
+``python3 scripts/share_audit.py FILE --first 49`` at a DBA cycle of one
+frame and ``python3 scripts/share_audit.py FILE`` at four frames. No
+non-assured allocation is below 99.5% of its cap in any window, so best
+effort is judged by the split everywhere and no run has best-effort words
+under the zero-ideal rule. Every run has 0 fallback maps, 0 PLOAM words and
+every fixed grant equal to its rate. Every run passes the bound, best-effort
+and mean rules. Every run except ``top_share_heavy_weights_small`` fails the
+unused rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 24 14 12 20 12 18
 
-   * - Run
+   * - Test
+     - Window (flip frame as 1)
      - Outside their bound
-     - Unused, of CAPACITY and of the sharing words
-     - Other figures
+     - Worst error
+     - Best-effort words (every non-assured allocation at 99.5% of its cap or more)
+     - Unused words of CAPACITY (of the class words)
    * - ``top_share_fail_limits``
-     - 0 of 100 non-assured
-     - 15.076%, 27.235%
-     - worst 0.024%, best effort 0 words beside 6 non-assured allocations
-       below 99.5% of their caps
+     - 49 to 112
+     - 0 of 200
+     - 0.000%, 0.000 words below 200
+     - 0
+     - 48,192 (14.389%)
+   * - ``top_share_fail_limits_dba4``
+     - 50 to 305
+     - 0 of 200
+     - 0.000%, 0.000 words below 200
+     - 0
+     - 44,288 (3.718%)
    * - ``top_share_heavy_weights``
+     - 49 to 112
      - 0 of 400
-     - 30.000%, 64.500%
-     - 32 words to every allocation
+     - 0.000 words, all below 200
+     - 12,800
+     - 1,792 (6.512%)
    * - ``top_share_heavy_weights_small``
+     - 49 to 112
      - 0 of 64
-     - 38.750%, 96.875%
-     - 32 words to every allocation
-   * - ``top_share_full_credit_dba4``
-     - 0 of 200
-     - 1.756%, 2.828%
-     - worst 0.000%, allocation 682 receives its cap of 768 words
+     - 0.000 words, all below 200
+     - 4,096
+     - 0 (0.000%)
    * - ``top_share_full_credit``
+     - 49 to 112
      - 0 of 200
-     - 1.756%, 2.828%
-     - worst 0.313%, mean signed error -0.035 words over 31 allocations
-       below 200 words, allocation 682 receives its cap of 192 words
+     - 0.313%, 0.761 words below 200
+     - 31,727
+     - 6,658 (1.833%)
+   * - ``top_share_full_credit_dba4``
+     - 50 to 305
+     - 0 of 200
+     - 0.000%, 0.000 words below 200
+     - 126,917
+     - 26,630 (1.833%)
+
+In ``top_share_fail_limits`` and its four-frame run every non-assured
+allocation receives its cap, and best effort receives no word. The split of
+the words that a class received then gives best effort an ideal of zero
+too, so the bound and best-effort rules cannot see that the class is
+starved. Only the unused rule reports it. Every allocation of
+``top_share_heavy_weights`` receives 32 words and every allocation of the
+small run 64 words. Allocation 682 of ``top_share_full_credit`` receives
+its cap of 192 words, and 768 words in the four-frame run. The mean signed
+error below 200 words is -0.035 words in ``top_share_full_credit`` and 0 in
+the other runs.
 
 Not yet covered
 ===============
