@@ -184,11 +184,9 @@ into one slice per port, and a slice serves one access per cycle.
 The ONU enables are held in flops. lr_asg keeps one copy of the enables per
 port, latched at the port's frame start, because a job can start long after
 its frame start and the other ports' frame starts fall while it waits. The
-per-job ONU flags of lr_asg (open burst, reserved overhead, held overhead)
-are in a register-file RAM with eight ONUs to a word. A word that the job
-has not yet written reads as zero, which a flop per word records, so the RAM
-needs no clearing between jobs. The last write is forwarded to a read made
-in its cycle. The per-ONU tables of lr_bpl are one-read one-write RAMs
+per-job ONU flags of lr_asg are in a register-file RAM with eight ONUs to
+a word, which needs no clearing between jobs (section "Engine modules and
+state"). The per-ONU tables of lr_bpl are one-read one-write RAMs
 (Planning, section "Implementation"), and lr_bpl selects the burst profiles
 and quiet windows of the plan's port once per plan and registers them. No
 per-allocation state is held in flops. The per-ONU miss counts of lr_mon
@@ -216,23 +214,26 @@ slice is read and written in the same pass.
    * - 2
      - scratch X
      - scratch Y
-     - assured words, PLOAM and poll grants, capped prediction
+     - assured words, PLOAM and poll grants, the reserved overheads and, in
+       a round's first job, the kind of each sharing entry and the pool sums
    * - 3
      - scratch Y
      - scratch X
-     - non-assured share
+     - round credits, every-frame grants, lap wants
    * - 4
      - scratch X
      - asg state, grant records
-     - best-effort share, new state, one record per granted allocation
+     - lap grants, new state, one record per granted allocation
 
-Passes 2, 3 and 4 start at their port's resume index. A divider that
-yields one quotient bit per cycle runs between passes 2 and 3 and between
-passes 3 and 4, and the weight times quantum product is a two-stage
-multiply. Pass 1 holds both slices of its port, so lr_arb grants them to
-no one else while ``asg_pass`` is ``LR_PASS_1``. A fallback-build job runs
-pass 1 alone on the shadow bank, with fixed grants only, and sends its
-records during that pass. The rules of every pass are in Assignment.
+Pass 2 starts at its port's resume index, and passes 3 and 4 start at
+index 0. A divider that yields one quotient bit per cycle forms the quanta
+between passes 2 and 3 of a round's first job and the shortfall fraction
+after pass 3, and the weight times quantum product is a two-stage
+multiply. Pass 1 holds both
+slices of its port, so lr_arb grants them to no one else while
+``asg_pass`` is ``LR_PASS_1``. A fallback-build job runs pass 1 alone on
+the shadow bank, with fixed grants only, and sends its records during that
+pass. The rules of the passes are in Assignment and in Sharing in rounds.
 
 The guard of passes 2 to 4 is the one loop that closes within a cycle: the
 words left, the descriptors and bursts left, the poll room of pass 2 and the
@@ -262,13 +263,15 @@ the modules below, one per file under ``rtl/asg``.
      - pass 1 stages: configuration, demand, fixed grants, assured want
    * - lr_asg_pipe
      - passes 2 to 4 at one allocation per cycle: grants through the guard,
-       pass 2 classification and pool sums, pass 3 credits, every-frame
-       grants and lap wants, pass 4 lap grants, new entry state, records
+       the reserves ``RS`` and ``RS(2)``, pass 2 classification and pool
+       sums, pass 3 credits, every-frame grants and lap wants, pass 4 lap
+       grants, new entry state, records
    * - lr_asg_onu
      - per-job ONU flag RAM and want RAM with their written marks and
        forwarding
    * - lr_asg_lap
-     - lap scan and period walk over the want RAM from the lap cursor
+     - lap scan and period walk over the want RAM from the lap cursor, and
+       the split cost ``SP`` of the cut ONU
    * - lr_asg_round
      - pool, quanta and shortfall fraction through the divider, period
        choice, round words, new port state
@@ -304,10 +307,12 @@ and lr_qwn offers no candidate to a job that starts no round.
    * - ONU flags (RAM, shared)
      - 32 x 48 bits
      - open burst, held overhead, reserved overhead in ``RS`` and in
-       ``RS(2)``, lap member and want written, eight ONUs to a word
+       ``RS(2)`` (``RSV`` and ``RSV2``), lap member and want written,
+       eight ONUs to a word, on one ``fakeregfile_64x64`` macro
    * - want RAM (RAM, shared)
      - 256 x 128 bits
-     - ``WS``, ``WL`` and ``ND`` of both classes and ``PRF``
+     - ``WS``, ``WL`` and ``ND`` of both classes and ``PRF``, on four
+       ``fakeregfile_128x64`` macros
 
 The want RAM needs no clearing pass. A row counts as written only while
 the want-written flag of its ONU is set in the flag RAM, whose words are
@@ -556,9 +561,9 @@ Two-phase state
 A map's effect on the engine state must vanish when the map is
 discarded. Pass 4 therefore writes, for every entry, a base copy (the
 state the job started from) and a pending copy (after the job's grants),
-and the port state (resume indexes, service period, quanta and division
-remainders) is kept the same way in a RAM of two words per port. The job
-reads one word when it starts. It writes the base copy when pass 4 starts,
+and the port state (the resume index of pass 2, the round, the lap
+position and the quanta) is kept the same way in a RAM of two words per
+port. The job reads one word when it starts. It writes the base copy when pass 4 starts,
 because the job can no longer be aborted then, and the pending copy when it
 ends. lr_asg learns at every
 cut-off, from ``map_co_valid`` and ``map_co_used``, whether the map of the
@@ -1327,7 +1332,7 @@ measures it.
      - not yet measured
    * - 120,000 standard cells without macros
      - No per-allocation flops. Per-ONU flops (enables, lr_bpl job flags
-       and list heads) come to about 4,200, because the 768 job flags of
+       and list heads) come to about 4,200, because the 1,536 job flags of
        lr_asg are in a RAM.
      - ``make synth``
      - not yet measured
