@@ -428,9 +428,10 @@ module lr_asg_round (
     round_xh = (xh_zero < ec) ? xh_zero : ec;
   end
 
-  // Charge a round of two frames or more what its split cost, unless the
-  // full reserve is at most 1% of the frame's words. The choice is
-  // registered, because the round words are taken only at the job's end.
+  // Charge a frame of a round of two frames or more what its split cost,
+  // unless one maximum overhead H is at most 1% of the frame's words. The
+  // choice is registered, because the round words are taken only at the
+  // job's end.
   wire [OH_W+6:0] h_hundred = {1'b0, round_hmax, 6'd0} + {2'b00, round_hmax, 5'd0} +
       {5'd0, round_hmax, 2'd0};
   wire split_own = (round_ej != 3'd0) &&
