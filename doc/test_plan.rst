@@ -108,7 +108,7 @@ Unit tests
      - random weights from 1 to 255 with a third idle and a third
        rate-limited, every saturated allocation within 0.5% of its exact
        share after a 24-frame warm-up
-     - passes, worst 0.490%
+     - passes, worst 0.269%
    * - ``asg_share_random_vl``
      - the same with every allocation saturated
      - passes, every saturated allocation within its bound (worst 0.384%)
@@ -189,9 +189,9 @@ Unit tests
        Records against the model, and the words of frames 32 to 95 against
        the capped weighted share: 0.5% at 200 words of ideal or more, one
        word below, and a mean error below 200 words within a tenth of a word
-     - known issue: every allocation lies within its bound (worst 0.165%,
-       reduced build 0.081%), but the mean error of the allocations below
-       200 words is +0.384 words over 7 allocations (reduced build +0.616
+     - known issue: every allocation lies within its bound (worst 0.211%,
+       reduced build 0.105%), but the mean error of the allocations below
+       200 words is +0.144 words over 7 allocations (reduced build -0.253
        words over 4)
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
@@ -1262,7 +1262,7 @@ rounds on the model.
      - class weight sum far above the class words
      - ``asg_remainder_vl``
      - lr_asg
-     - passes
+     - known issue, given with the test under Registered tests
    * - 7
      - event storm under traffic that overflows the queue, overflow
        interrupt seen, the oldest events of each source kept, no fallback
@@ -1287,7 +1287,8 @@ rounds on the model.
      - ``asg_share_random_vl``, ``asg_share_mixed_vl``,
        ``top_fair_share_random``
      - lr_asg, top
-     - ``asg_share_mixed_vl`` passes, the other two are known issues
+     - ``asg_share_random_vl`` and ``asg_share_mixed_vl`` pass,
+       ``top_fair_share_random`` is a known issue
    * - 10
      - random weights with a third of the allocations idle and a third
        demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
