@@ -159,6 +159,15 @@ Unit tests
        in consecutive cycles of pass 3, the lap wants and descriptors
        against the model
      - passes
+   * - ``asg_split_vl``, ``asg_split_iv``
+     - one saturated best-effort allocation on each of 256 ONUs, which
+       needs one burst more than a frame leaves and raises ``P`` to 2, on
+       3,000 words where ``H`` is over 1% of the frame, so that the frames
+       of a longer round add their words less their split cost to ``RA``.
+       Records and the new ``RA`` of every frame against the model over
+       32 frames, with at least one frame that made a split
+     - passes, 31 frames took their split cost instead of ``H``, 16 of
+       them a split above zero
    * - ``asg_ploam_vl``, ``asg_ploam_iv``
      - PLOAM grants with and without assured words, a PLOAM grant that
        just fits and one that does not, one without excess room, a poll

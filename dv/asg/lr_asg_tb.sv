@@ -337,6 +337,12 @@ module lr_asg_tb;
     if (dut.state_write) dut_state[dut.job_port_q*NALLOC+dut.wr_index] <= dut.wr_state[117:59];
   end
 
+  // round words of the design, pending copy, as written at the job end
+  reg [21:0] dut_ra[0:NPORT-1];
+  always @(posedge clk) begin
+    if (dut.port_commit) dut_ra[dut.job_port_q] <= dut.round_ra;
+  end
+
   reg model_apply[0:NPORT-1];
   integer dump_fd = 0;
 
@@ -1383,6 +1389,43 @@ module lr_asg_tb;
     end
   endtask
 
+  // One saturated best-effort allocation on each of the 256 ONUs needs a
+  // burst per ONU, one more than a frame leaves beside the split, so P rises
+  // to 2. At 3,000 words the 32-word H is over 1% of the frame, so a frame of
+  // a longer round adds its words less what its split cost to RA.
+  task automatic test_split;
+    integer i;
+    integer f;
+    integer own;
+    integer charged;
+    begin
+      $display("split: 256 ONUs on 3,000 words, rounds of two frames");
+      set_port(0, 0, 3000, 1);
+      share_profiles(0, 0);
+      for (i = 0; i < 256; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_BESTEFFORT, i, 1, 1 + i % 5, 0, 0, 65535);
+        rpt_mem[i] = 24'hffffff;
+      end
+      own = 0;
+      charged = 0;
+      for (f = 1; f <= 32; f = f + 1) begin
+        round_job(0, f, $sformatf("split frame %0d", f));
+        tb_check(dut_ra[0] == model0.mr_ra[1], $sformatf(
+                 "split frame %0d: round words %0d, model %0d", f, dut_ra[0], model0.mr_ra[1]));
+
+        // count the frames that took the split cost instead of H
+        if (model0.mr_ej > 0 && 100 * model0.ma_h > model0.mr_class_words) begin
+          own = own + 1;
+          if (model0.mr_sp > 0) charged = charged + 1;
+        end
+      end
+      $display("split: %0d frames took their split cost instead of H, %0d of them above zero", own,
+               charged);
+      tb_check(own > 0, "split: a frame of a longer round took its split cost");
+      tb_check(charged > 0, "split: a frame made a split");
+    end
+  endtask
+
   // Four allocations of one ONU at consecutive indexes add to its want row
   // in consecutive cycles of pass 3, before the previous write has landed.
   task automatic test_want_forward;
@@ -2398,6 +2441,7 @@ module lr_asg_tb;
       "late": test_late;
       "every": test_every;
       "want_forward": test_want_forward;
+      "split": test_split;
       "remainder": test_remainder;
       "share": test_share;
       "share_random": test_share_random(0, seed);
