@@ -108,7 +108,7 @@ Unit tests
      - random weights from 1 to 255 with a third idle and a third
        rate-limited, every saturated allocation within 0.5% of its exact
        share after a 24-frame warm-up
-     - passes, worst 0.490%
+     - passes, worst 0.269%
    * - ``asg_share_random_vl``
      - the same with every allocation saturated
      - passes, every saturated allocation within its bound (worst 0.384%)
@@ -159,6 +159,15 @@ Unit tests
        in consecutive cycles of pass 3, the lap wants and descriptors
        against the model
      - passes
+   * - ``asg_split_vl``, ``asg_split_iv``
+     - one saturated best-effort allocation on each of 256 ONUs, which
+       needs one burst more than a frame leaves and raises ``P`` to 2, on
+       3,000 words where ``H`` is over 1% of the frame, so that the frames
+       of a longer round add their words less their split cost to ``RA``.
+       Records and the new ``RA`` of every frame against the model over
+       32 frames, with at least one frame that made a split
+     - passes, 31 frames took their split cost instead of ``H``, 16 of
+       them a split above zero
    * - ``asg_ploam_vl``, ``asg_ploam_iv``
      - PLOAM grants with and without assured words, a PLOAM grant that
        just fits and one that does not, one without excess room, a poll
@@ -189,9 +198,9 @@ Unit tests
        Records against the model, and the words of frames 32 to 95 against
        the capped weighted share: 0.5% at 200 words of ideal or more, one
        word below, and a mean error below 200 words within a tenth of a word
-     - known issue: every allocation lies within its bound (worst 0.165%,
-       reduced build 0.081%), but the mean error of the allocations below
-       200 words is +0.384 words over 7 allocations (reduced build +0.616
+     - known issue: every allocation lies within its bound (worst 0.211%,
+       reduced build 0.105%), but the mean error of the allocations below
+       200 words is +0.144 words over 7 allocations (reduced build -0.253
        words over 4)
    * - ``bpl_seed1_vl``, ``bpl_seed2_vl``, ``bpl_seed3_iv``
      - directed cases, then 1,000 (Icarus 60) random plans of lr_bpl, every
@@ -1262,7 +1271,7 @@ rounds on the model.
      - class weight sum far above the class words
      - ``asg_remainder_vl``
      - lr_asg
-     - passes
+     - known issue, given with the test under Registered tests
    * - 7
      - event storm under traffic that overflows the queue, overflow
        interrupt seen, the oldest events of each source kept, no fallback
@@ -1287,7 +1296,8 @@ rounds on the model.
      - ``asg_share_random_vl``, ``asg_share_mixed_vl``,
        ``top_fair_share_random``
      - lr_asg, top
-     - ``asg_share_mixed_vl`` passes, the other two are known issues
+     - ``asg_share_random_vl`` and ``asg_share_mixed_vl`` pass,
+       ``top_fair_share_random`` is a known issue
    * - 10
      - random weights with a third of the allocations idle and a third
        demand-limited, with DBA cycles of 1, 4 and 8 frames, with mixed
