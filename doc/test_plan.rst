@@ -764,37 +764,40 @@ checks the timeline and the events of every configured port (section
    * - ``top_fair_share``
      - weights 10 and 1 by index half on port 0 and weights 1 to 8 on
        port 1, with the share verdict over a window of 64 DBA cycles
-     - passes: worst 0.193% over 2,048 allocations, none below 200 words,
-       0.43% unused, every lap ended
+     - passes: worst 0.125% over 2,048 allocations, none below 200 words,
+       0.177% and 0.157% of the class words unused on ports 0 and 1, every
+       lap ended
    * - ``top_fair_share_random``
      - random weights from 1 to 255 on port 2
-     - known issue, block and model in agreement: worst 0.263% over 977
-       allocations, 47 below 200 words with worst 0.712 words and a mean
-       signed error of -0.178 words, 0.683% unused
+     - known issue, block and model in agreement: worst 0.343% over 982
+       allocations, 42 below 200 words with worst 0.874 words and a mean
+       signed error of 0.140 words, 0.365% unused
    * - ``top_share_mixed``
      - random weights with a third idle and a third demand-limited
-     - known issue, block and model in agreement: worst 0.266% over 309
-       allocations, 7 below 200 words with worst 0.938 words and a mean
-       signed error of 0.210 words, 0.863% unused
+     - known issue, block and model in agreement: worst 0.225% over 309
+       allocations, 7 below 200 words with worst 0.684 words and a mean
+       signed error of -0.113 words, 0.761% unused
    * - ``top_share_mixed_dba4``, ``top_share_mixed_dba8``
      - the same at DBA cycles of 4 and 8 frames
-     - pass: worst 0.216% and 0.097%, 3 and 0 allocations below 200 words
-       (mean 0.042 words), 0.374% and 0.370% unused
+     - pass: worst 0.050% and 0.008%, 3 and 0 allocations below 200 words
+       (mean -0.004 words), 0.212% and 0.215% unused
    * - ``top_share_max_rate``
      - the same with about 30% of the saturated allocations held to a
        maximum rate
-     - passes: worst 0.156%, 17 below 200 words with worst 0.187 words and
-       a mean of -0.072 words, 0.610% unused
+     - passes: worst 0.116%, 17 below 200 words with worst 0.250 words and
+       a mean of 0.096 words, 0.847% unused
    * - ``top_share_classes``
      - non-assured and best-effort allocations mixed on ports 0 and 1
-     - known issue, block and model in agreement: worst 0.365%, 6 below
-       200 words with worst 0.843 words and a mean signed error of 0.550
-       words. The best-effort class of port 1 has an ideal of zero and
-       takes none of the sharing words
+     - known issue, block and model in agreement: worst 0.274%, 6 below
+       200 words with worst 0.288 words and a mean signed error of -0.235
+       words, 0.701% and 0.020% unused on ports 0 and 1. The best-effort
+       class of port 1 has an ideal of zero and takes none of its 2,391,446
+       sharing words
    * - ``top_share_on_off``
      - on-off traffic in place of the demand-limited allocations
-     - passes under share rule 2 in the coverage image of ``bash .ci/run``,
-       block and model in agreement
+     - passes, block and model in agreement: worst 0.341%, 9 below 200
+       words with worst 0.564 words and a mean of 0.015 words, 0.479%
+       unused
    * - ``top_share_starve``, ``top_share_starve_small``
      - three best-effort allocations on a capacity of 3,000 words, in the
        default and the reduced build: allocation 0 of weight 1 alone on
@@ -802,9 +805,9 @@ checks the timeline and the events of every configured port (section
        2 of weight 100 on ONU 1 take over, allocation 2 reporting 20,000
        words after every frame. Allocation 2 must receive words within 2P
        maps of each report, and no deficit may reach its bound
-     - passes in both builds under share rule 2 in the coverage image of
-       ``bash .ci/run``: block and model equal on every map, allocation 2
-       served within 2P maps of every report, no deficit at its bound
+     - passes in both builds: block and model equal on every map,
+       allocation 2 served within 2P maps of every report (longest run
+       without a grant one map), no deficit at its bound
    * - ``top_share_stale_quantum``, ``top_share_stale_quantum_small``
      - 80 (default build) or 30 (reduced build) non-assured allocations on
        a capacity of 2,000 or 600 words, maxima of 10 to 60 words and
@@ -816,16 +819,19 @@ checks the timeline and the events of every configured port (section
        of the class words stay unused. In the reduced build one allocation
        below 200 words is 8.029 words off and 6.461% of the class words
        stay unused
-   * - ``top_share_capped_dba4``, ``top_share_capped_dba4_small``
-     - 100 (default build) or 40 (reduced build) non-assured allocations
-       with full queues, random weights, maxima of 1 to 120 words whose sum
-       exceeds a capacity drawn from 3,000 to 13,000 or 1,000 to 2,500
-       words, and a DBA cycle of four frames, with the share verdict over
-       64 DBA cycles
-     - known issue: block and model equal on every map. Every allocation
-       is within its bound (worst 0.000% in both builds). The default build
-       passes with 0.893% of the class words unused, and the reduced build
-       leaves 3.056% unused, against 1%
+   * - ``top_share_capped_dba4``
+     - 100 non-assured allocations with full queues, random weights,
+       maxima of 1 to 120 words whose sum exceeds a capacity drawn from
+       3,000 to 13,000 words, and a DBA cycle of four frames, with the
+       share verdict over 64 DBA cycles
+     - passes: block and model equal on every map, every allocation within
+       its bound (worst 0.000%), 0.893% of the class words unused
+   * - ``top_share_capped_dba4_small``
+     - the same table in the reduced build, 40 allocations on a capacity
+       drawn from 1,000 to 2,500 words
+     - known issue: block and model equal on every map and every
+       allocation within its bound (worst 0.000%), but 3.056% of the class
+       words stay unused, against 1%
    * - ``top_share_fail_limits``, ``top_share_fail_limits_dba4``
      - a formula table of 10 fixed, 100 non-assured and 100 best-effort
        allocations whose non-assured maxima add up to 3,130 words a frame,
@@ -1296,7 +1302,8 @@ rounds on the model.
        ``top_share_mixed_dba8``, ``top_share_classes``,
        ``top_share_on_off``
      - lr_asg, top
-     - known issues, block and model in agreement (see Targets)
+     - ``top_share_mixed`` and ``top_share_classes`` are known issues and
+       the others pass, block and model in agreement (see Targets)
    * - 11
      - reports one frame behind the newest used frame, of the newest
        used frame and four frames behind
@@ -1448,15 +1455,15 @@ was not run on this release.
        exactly by the model
      - ``top_fair_share``
      - ``make test``
-     - met against the engine in rounds, worst error 0.193% with
+     - met against the engine in rounds, worst error 0.125% with
        index-patterned weights, against the exact weighted max-min ideal
    * - The same share target with random weights from 1 to 255 on one
        port
      - ``top_fair_share_random``
      - ``make test``
      - missed, known issue. Every allocation is within its bound (worst
-       0.263% from 200 words of ideal, 0.712 words below), but the mean
-       signed error of the 47 allocations below 200 words is -0.178 words
+       0.343% from 200 words of ideal, 0.874 words below), but the mean
+       signed error of the 42 allocations below 200 words is 0.140 words
        against 0.1. The model predicts the same on every map
    * - The same share target with random weights, a third of the
        allocations idle and a third demand-limited or on-off, DBA cycles of
@@ -1466,20 +1473,19 @@ was not run on this release.
        ``top_share_on_off``
      - ``make test``
      - with block and model in agreement on every map, the DBA-cycle 4
-       and 8 tables (0.216% and 0.097%) and ``top_share_max_rate``
-       (0.156%) meet the target; ``top_share_mixed`` and
-       ``top_share_classes`` miss only the mean signed error below 200
-       words (0.210 and 0.550 words), and ``top_share_on_off`` puts two
-       allocations outside (0.540% and 1.355 words), known issues; in
-       ``top_share_classes`` the best-effort class of port 1 takes no
-       sharing word by the zero-ideal rule
+       and 8 tables (0.050% and 0.008%), ``top_share_on_off`` (0.341%) and
+       ``top_share_max_rate`` (0.116%) meet the target;
+       ``top_share_mixed`` and ``top_share_classes`` miss only the mean
+       signed error below 200 words (-0.113 and -0.235 words), known
+       issues; in ``top_share_classes`` the best-effort class of port 1
+       takes no sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
      - the 37 ``model_share_*`` tests
      - ``make test``
-     - 16 pass and 21 fail as known issues under the verdict of the
-       rounds, with the figures of the reference model guide, section
-       "Share harness"
+     - 18 pass and 19 fail as known issues under the verdict of the
+       rounds, with the figures of the table in section "Reference
+       model"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
