@@ -1416,8 +1416,7 @@ The share figures of this release, measured against the engine in rounds
 with block and model in agreement on every map, are in the Targets table
 below and in the README. ``top_fair_share_random``, ``top_share_mixed`` and
 ``top_share_classes`` hold every allocation within its bound and miss only
-the mean signed error of the allocations below 200 words, and
-``top_share_on_off`` puts two allocations outside. An allocation is paid
+the mean signed error of the allocations below 200 words. An allocation is paid
 whole words from a deficit that keeps its fraction, so its words over a
 window can differ from its credits by up to one word at each end of the
 window (Sharing in rounds).

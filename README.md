@@ -146,8 +146,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks, on commit 2fd410f, whose RTL is that of 55ebd91 (1,539 s of simulation, 194 s of compile) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds, share rule 2 with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | share rule 2 with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times its words, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | sharing in rounds with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times its words, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -207,8 +207,7 @@ beside it, and `make coverage` met every target.
   every allocation within its bound but leaves 2.727% of the class words unused,
   `top_share_capped_dba4_small` leaves 3.056%, and `top_share_stale_quantum_small` puts one
   allocation below 200 words outside its bound and leaves 6.461% unused. Their unused words have not
-  been broken down by cause. `top_share_capped_dba4` passes but is registered as a known issue,
-  because its test-plan row also holds `top_share_capped_dba4_small`.
+  been broken down by cause.
 - Share tests on the model alone, poll words: the rounds charge a poll word of a sharing allocation
   to its deficit, while the verdict takes the poll word out of its words, so an allocation polled k
   times in the window lies k words below its ideal. 159 allocations of `model_share_cap_between` and
