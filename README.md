@@ -143,7 +143,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells after synthesis, macros excluded | 120,000 | 159,507 with 276 macros, on commit 2124fb0 (known issue; 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 63,299 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,911 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,343 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 180,233 in all, from the hierarchical run on commit 2124fb0 (known issue: eight units over their budgets) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -37.0 ps flat (lr_tme, `s1_high_q[4]` to the write data of its table RAMs) on commit 2124fb0; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -225.8 ps, lr_tme -173.9 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0 -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `scripts/unit_timing.sh` |
-| Gate-level run of the reduced lr_top (99,626 standard cells and 59 macros, on commit 2fd410f, whose RTL is that of 55ebd91) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 498 s for the whole script; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `scripts/gate_sim.sh` |
+| Gate-level run of the reduced lr_top (101,090 standard cells and 59 macros, on commit 2124fb0) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,081 s for the whole script beside `make longrun` and a layout run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `scripts/gate_sim.sh` |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | with the present constraints, on the RTL before this release's last timing and sharing changes: lr_bpl clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_tln 8,887 of 8,887 nets routed, 0 DRC, setup +422.5 and +882.7 ps, hold +59.1 ps and -3.5 ps at the fast corner; lr_arb and lr_map routed with 0 DRC but -85.1 and -60.3 ps setup; lr_evq and lr_mon not finished; the other units not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
@@ -314,9 +314,9 @@ beside it, and `make coverage` met every target.
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  `scripts/gate_sim.sh` on commit 2fd410f ran the reset check and the Verilator smoke test on
-  this release's RTL, but the smoke test from X ran on the previous release's RTL only and was
-  not run again.
+  `scripts/gate_sim.sh` on commit 2124fb0 ran the reset check and the Verilator smoke test on
+  the final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
+  again, because its 2 frames take about 90 minutes.
 - Compile time: the reduced-build top-level coverage image compiles in 895.1 s of its 1,200 s
   limit from an empty compiler cache, because Verilator inlines the test tasks of its groups into
   one coroutine of about 150,000 lines that one compiler process builds. Splitting its test groups
