@@ -161,7 +161,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 63,299 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,911 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,343 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 180,233 in all, from the hierarchical run on commit 2124fb0 (known issue: eight units over their budgets) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -37.0 ps flat (lr_tme, `s1_high_q[4]` to the write data of its table RAMs) on commit 2124fb0; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -225.8 ps, lr_tme -173.9 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0 -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `scripts/unit_timing.sh` |
 | Gate-level run of the reduced lr_top (101,090 standard cells and 59 macros, on commit 2124fb0) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,081 s for the whole script beside `make longrun` and a layout run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `scripts/gate_sim.sh` |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | with the present constraints, on the RTL before this release's last timing and sharing changes: lr_bpl clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and +3.3 ps); lr_tln 8,887 of 8,887 nets routed, 0 DRC, setup +422.5 and +882.7 ps, hold +59.1 ps and -3.5 ps at the fast corner; lr_arb and lr_map routed with 0 DRC but -85.1 and -60.3 ps setup; lr_evq and lr_mon not finished; the other units not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on commit 2124fb0 (final logic): lr_arb 1,836 of 1,836 nets routed, 0 DRC, setup -54.3 and +57.0 ps, hold +48.0 and +20.3 ps; lr_qwn 11,628 of 11,628 nets routed, 2 DRC, setup +199.3 and +494.3 ps, hold +43.7 and +4.7 ps; lr_map stops in global routing with congestion; on commit 55ebd91 (final RTL of these units): lr_tme passes, lr_rpt fails detailed placement; lr_asg (one port, before this release's sharing changes) fails detailed placement; earlier RTL: lr_bpl clean, lr_tln hold -3.5 ps at the fast corner, lr_evq 86 DRC, lr_mon not finished; lr_csr and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
@@ -254,24 +254,31 @@ beside it, and `make coverage` met every target.
   figures are 580 and 213 ps below those that `scripts/unit_timing.sh` gave for the same units
   synthesized alone and flattened, and the cause of that gap was not looked into either. This was
   the second attempt at the unit budgets, and the misses above stay.
-- Layout with these constraints (`make pnr`, one unit at a time, floorplan settings per unit in
-  `syn/config.mk`), on the RTL before this release's last timing and sharing changes: lr_bpl is
-  clean (11,813 of 11,813 nets routed, 0 DRC, setup +529.7 and +664.0 ps, hold +63.2 and
-  +3.3 ps at the slow and fast corners). lr_tln routes every net (8,887) with 0 DRC and setup
-  +422.5 and +882.7 ps, but misses hold at the fast corner by 3.5 ps at the read address of a
-  FIFO macro, whose single Liberty view keeps its hold time at that corner. lr_arb and lr_map
-  route with 0 DRC but miss setup at the slow corner (-85.1 and -60.3 ps). lr_evq passes global
-  routing but leaves 86 violations in detailed routing at the read pins of its register-file
-  macros (setup -69.4 ps and hold -8.1 ps after global routing), and a wider macro halo leaves
-  no valid macro placement. lr_mon passes placement, clock tree synthesis and global routing
-  (setup +87.4 ps, hold +25.2 ps) and its detailed routing was killed by the machine's memory
-  limit at 10.7 GB beside the test run. lr_qwn, on the RTL of its own timing change, passes
-  global routing (setup +162.5 ps, hold +7.2 ps) and was stopped 40% into its first detailed
-  routing pass. lr_tme, lr_csr, lr_rpt, lr_asg and lr_top were not laid out with these
-  constraints, and no unit was laid out on the final RTL. This was the second attempt at the
-  layout with these constraints. A layout run
-  of a unit of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run
-  with no other large build beside it.
+- Layout with these constraints (`make pnr PNR_UNITS=<unit>`, one unit at a time, floorplan
+  settings per unit in `syn/config.mk`). No unit passes on the final RTL, and lr_asg, lr_csr,
+  lr_evq, lr_mon and lr_top were not laid out on it. On commit 2124fb0, whose logic is that of the
+  final tree: lr_arb routes its 1,836 nets with 0 DRC but misses setup at the slow corner by
+  54.3 ps (+57.0 ps at the fast corner, hold +48.0 and +20.3 ps) on the path from the input
+  `cfg_req[7]` through the unit to the output `cfg_gnt[8]`. lr_qwn routes its 11,628 nets with
+  setup +199.3 and +494.3 ps and hold +43.7 and +4.7 ps, but leaves 2 metal-spacing violations on
+  M5 at the clock pin, which the pin placer put one track from its neighbours under the dense pin
+  spacing that lr_qwn needs for its 949 ports. lr_map (10,303 cells, 20 macros, 274.5 um die)
+  stops in global routing with congestion (overflow 166 after 30 extra iterations, at 9.23% track
+  usage, most of the congested regions at the bottom edge near its pins). On commit 55ebd91, whose
+  RTL of these units is the final one: lr_tme passes `scripts/pnr_check.py` (every net routed,
+  0 DRC, no negative slack at either corner; its slack figures were not kept), and lr_rpt (20,282
+  cells, 24 macros) fails detailed placement (DPL-0036) at the default floorplan. lr_asg at one
+  port on commit 55ebd91, before the reserve of the ONUs a round can pay and the split words,
+  fails detailed placement (DPL-0036, 51,312 cells, 17 macros). On the RTL before this release's
+  last timing and sharing changes, lr_bpl is clean (11,813 of 11,813 nets routed, 0 DRC, setup
+  +529.7 and +664.0 ps, hold +63.2 and +3.3 ps at the slow and fast corners), lr_tln routes every
+  net (8,887) with 0 DRC but misses hold at the fast corner by 3.5 ps at the read address of a
+  FIFO macro, whose single Liberty view keeps its hold time at that corner, lr_evq leaves 86
+  violations in detailed routing at the read pins of its register-file macros, and the detailed
+  routing of lr_mon was killed by the machine's memory limit at 10.7 GB. This was the second
+  attempt at the layout with these constraints, and the misses above stay. A layout run of a unit
+  of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run with no
+  other large build beside it.
 - Cell count: `make synth` on commit 2124fb0 counts 159,507 standard cells against the 120,000
   limit (179,149 in the previous release, 217,769 before it), with 276 macros. This release
   replaced the phase balancer of `lr_asg` with the sharing in rounds, moved the port configuration
