@@ -262,7 +262,7 @@ beside it, and `make coverage` met every target.
   `cfg_req[7]` through the unit to the output `cfg_gnt[8]`. lr_qwn routes its 11,628 nets with
   setup +199.3 and +494.3 ps and hold +43.7 and +4.7 ps, but leaves 2 metal-spacing violations on
   M5 at the clock pin, which the pin placer put one track from its neighbours under the dense pin
-  spacing that lr_qwn needs for its 949 ports. lr_map (10,303 cells, 20 macros, 274.5 um die)
+  spacing that lr_qwn needs for its pins. lr_map (10,303 cells, 20 macros, 274.5 um die)
   stops in global routing with congestion (overflow 166 after 30 extra iterations, at 9.23% track
   usage, most of the congested regions at the bottom edge near its pins). On commit 55ebd91, whose
   RTL of these units is the final one: lr_tme passes `scripts/pnr_check.py` (every net routed,
