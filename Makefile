@@ -20,7 +20,7 @@ endif
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage longrun mutants formal formal-long synth pnr clean
+.PHONY: all ci lint elab test coverage longrun mutants formal formal-long synth unit-timing pnr clean
 
 all: lint elab test
 
@@ -53,6 +53,10 @@ formal-long:
 
 synth:
 	bash scripts/synth.sh synth
+
+unit-timing:
+	$(if $(UNIT),,$(error unit-timing needs UNIT=lr_<unit>))
+	bash scripts/unit_timing.sh $(UNIT)
 
 pnr:
 	bash scripts/pnr.sh

@@ -42,6 +42,10 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
      - OpenROAD flow synthesis of lr_top on ASAP7, with the standard cell
        count checked against the limit of 120,000
      - no
+   * - ``make unit-timing UNIT=<unit>``
+     - synthesis of one unit alone, flattened, timed with its port budgets
+       (``scripts/unit_timing.sh``)
+     - no
    * - ``make pnr``
      - the OpenROAD flow of each unit of ``syn/pnr_units.tsv`` with the
        router and timing checks, then the reset check and the smoke test
@@ -53,7 +57,8 @@ Tools
 
 The flow expects Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with
 ``read_slang``, slang, SymbiYosys and the OpenROAD flow with the asap7
-platform at ``$FLOW_HOME``. The CI script puts ``/usr/local/bin`` ahead of
+platform at ``$FLOW_HOME``, which the CI script sets to ``/opt/orfs/flow``
+when it is unset. The CI script puts ``/usr/local/bin`` ahead of
 the older Verilator and Icarus Verilog in ``/usr/bin``, installs a missing
 tool from Debian where one is packaged, and fails when a tool that cannot be
 installed (slang, a Yosys with ``read_slang``, SymbiYosys, eqy, the

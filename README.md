@@ -114,8 +114,11 @@ The list names only what runs in this release.
   cycles holds the maps of frames 49 to 112 counted from the flip frame): every saturated allocation
   whose ideal is 200 words or more within 0.5% of the exact weighted max-min ideal, those below 200
   words within one word and their mean signed error within 0.1 word, fixed, poll and PLOAM words
-  left out, reports of demand-limited queues served within 2P frames, and under 1% of the class
-  words unused. The class words of a frame are the words that CAPACITY leaves after passes 1 and 2,
+  left out, best effort given an ideal of zero and held to 0.5% of the sharing words while a
+  saturated non-assured allocation is below 99.5% of its cap, and under 1% of the class words
+  unused. On the model alone the reports of demand-limited queues must be served within 2P frames.
+  At the top level `top_share_starve` checks that bound, and the other share tests check only that
+  a demand-limited queue holds at most 16 frames of its arrivals when the window closes. The class words of a frame are the words that CAPACITY leaves after passes 1 and 2,
   that is CAPACITY less the fixed, assured, poll and PLOAM grants, their burst overheads and the
   obstacle reserve. The unused words are those of CAPACITY that no grant or overhead takes once the
   map is built. Both are summed over the frames of the window on the model's prediction of each map,
@@ -147,7 +150,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | on commit 2124fb0 stopped after 1,680 of 2,000 frames on every port, with no fallback map and no failed check up to there, in 3,267 s of simulation after a 538 s compile, so its end checks did not run (known issue); on commit 2fd410f, whose RTL is that of 55ebd91: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,539 s of simulation, 194 s of compile) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | sharing in rounds with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times its words, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | sharing in rounds with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 others leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -159,8 +162,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 159,507 with 276 macros, on commit 2124fb0 (known issue; 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 63,299 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,911 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,343 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 180,233 in all, from the hierarchical run on commit 2124fb0 (known issue: eight units over their budgets) | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -37.0 ps flat (lr_tme, `s1_high_q[4]` to the write data of its table RAMs) on commit 2124fb0; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -225.8 ps, lr_tme -173.9 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0 -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `scripts/unit_timing.sh` |
-| Gate-level run of the reduced lr_top (101,090 standard cells and 59 macros, on commit 2124fb0) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,081 s for the whole script beside `make longrun` and a layout run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `scripts/gate_sim.sh` |
+| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -37.0 ps flat (lr_tme, `s1_high_q[4]` to the write data of its table RAMs) on commit 2124fb0; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -225.8 ps, lr_tme -173.9 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0 -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
+| Gate-level run of the reduced lr_top (101,090 standard cells and 59 macros, on commit 2124fb0) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,081 s for the whole script beside `make longrun` and a layout run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on commit 2124fb0 (final logic): lr_arb 1,836 of 1,836 nets routed, 0 DRC, setup -54.3 and +57.0 ps, hold +48.0 and +20.3 ps; lr_qwn 11,628 of 11,628 nets routed, 2 DRC, setup +199.3 and +494.3 ps, hold +43.7 and +4.7 ps; lr_map stops in global routing with congestion; on commit 55ebd91 (final RTL of these units): lr_tme passes, lr_rpt fails detailed placement; lr_asg (one port, before this release's sharing changes) fails detailed placement; earlier RTL: lr_bpl clean, lr_tln hold -3.5 ps at the fast corner, lr_evq 86 DRC, lr_mon not finished; lr_csr and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
@@ -183,7 +186,7 @@ beside it, and `make coverage` met every target.
   and `asg_stale_small_vl` -0.253 words (worst 0.211% and 0.105% from 200 words). On the model alone
   (`make test TESTS='model_share_*'`) `model_share_asg_share_mixed`, `model_share_cap_between_dba3`,
   `model_share_capped_limited`, `model_share_classes`, `model_share_mixed_dba4`,
-  `model_share_on_off` and `model_share_ranging` give 0.12 to 0.41 words. With 6 to 47 allocations
+  `model_share_on_off` and `model_share_ranging` give 0.12 to 0.41 words. With 6 to 42 allocations
   below 200 words in the top-level tables, each up to a word off, their mean can pass a tenth of a
   word while every one of them is within its bound. Whole-word grants also put a floor under the
   error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
@@ -200,7 +203,7 @@ beside it, and `make coverage` met every target.
   reduced-build tables of 64 allocations at 80 words pass.
 - Share tests, rounds of one frame: `top_share_full_credit` and `top_share_full_credit_dba4`, like
   `model_share_full_credit` and `model_share_full_credit_dba1`, hold every allocation within its
-  bound (worst 0.000% and 0.313% at the top level) but leave 1.833% of the class words unused, about
+  bound (worst 0.313% and 0.000% at the top level) but leave 1.833% of the class words unused, about
   0.56% for the split reserve `H`, 0.43% for the dropped remainders and 0.8% for the reserve of the
   ONUs that the lap pays only every few rounds.
 - Share tests, unused words of the stale-quantum and capped tables: `top_share_stale_quantum` holds
@@ -213,7 +216,8 @@ beside it, and `make coverage` met every target.
   times in the window lies k words below its ideal. 159 allocations of `model_share_cap_between` and
   300 of `model_share_heavy_na` lie outside their bounds.
 - Share tests on the model alone, polls that take the descriptors: `model_share_heavy_poll8` leaves
-  99.978% of its class words unused, because its polls alone take the descriptors of every frame.
+  99.978% of its class words unused, 8 of its laps do not end and 4 allocations lie outside their
+  bounds, because its polls alone take the descriptors of every frame.
 - Share tests on the model alone, reserve of ONUs that the lap does not pay in the round:
   `model_share_mixed_onu256` leaves 1.405% and `model_share_heavy_na` 1.131% of their class words
   unused. In `model_share_mixed_onu256` these are ONUs whose entries serve in every frame, whose
@@ -233,7 +237,7 @@ beside it, and `make coverage` met every target.
   a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the chain
   that was combinational through lr_tme, lr_top, lr_rpt and lr_arb, and the ports along it have new
   valid times. Units synthesized alone by the flow's synth stage and timed with their budgets
-  (`scripts/unit_timing.sh`), in an earlier run of this release, give lr_rpt +20.1, lr_tme +39.0,
+  (`make unit-timing UNIT=<unit>`, which runs `scripts/unit_timing.sh`), in an earlier run of this release, give lr_rpt +20.1, lr_tme +39.0,
   lr_qwn +323.8, lr_csr +106.2, lr_evq +225.1 and lr_map +153.5 ps, but lr_arb -83.1 ps (`cfg_req`
   of lr_csr to `cfg_gnt`, because the configuration slice requests of lr_csr are still
   combinational). lr_asg, the one unit whose RTL changed after that run, gives -343.6 ps alone on
@@ -255,8 +259,8 @@ beside it, and `make coverage` met every target.
   synthesized alone and flattened, and the cause of that gap was not looked into either. This was
   the second attempt at the unit budgets, and the misses above stay.
 - Layout with these constraints (`make pnr PNR_UNITS=<unit>`, one unit at a time, floorplan
-  settings per unit in `syn/config.mk`). No unit passes on the final RTL, and lr_asg, lr_csr,
-  lr_evq, lr_mon and lr_top were not laid out on it. On commit 2124fb0, whose logic is that of the
+  settings per unit in `syn/config.mk`). Only lr_tme passes on its final RTL, and lr_asg, lr_csr,
+  lr_evq, lr_mon and lr_top were not laid out on theirs. On commit 2124fb0, whose logic is that of the
   final tree: lr_arb routes its 1,836 nets with 0 DRC but misses setup at the slow corner by
   54.3 ps (+57.0 ps at the fast corner, hold +48.0 and +20.3 ps) on the path from the input
   `cfg_req[7]` through the unit to the output `cfg_gnt[8]`. lr_qwn routes its 11,628 nets with
@@ -369,7 +373,7 @@ beside it, and `make coverage` met every target.
   testbenches, the share harness and the strobe model still draw from `$urandom`, so their printed
   figures can differ between a coverage run and a plain run under one seed.
 - The `lr_map` unit testbench runs under Verilator only, and the unit testbenches of `lr_mon`,
-  `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models written by the designers from their
+  `lr_qwn`, `lr_evq`, `lr_tme` and `lr_map` use models of their own written from the unit
   documents; the top-level tests use the independent reference model.
 - Testbench and runner weaknesses found by reading them: the runner counts any line that
   starts with `ERROR` as a failed check, a tool's own included, so a tool's error message could
@@ -384,14 +388,18 @@ beside it, and `make coverage` met every target.
 - Weaknesses found in this release by reading and probing: the mean signed error check of the
   share verdict cannot fail for a class whose allocations below 200 words are all saturated and
   uncapped, because the ideal splits exactly the words they were granted, so it would not catch a
-  truncated quantum there. `top_evq_sources` picks its flood frame by reading the job start and
+  truncated quantum there. For the same reason the bound and best-effort rules cannot see a class
+  that receives no word while the other class is at its caps, and in `top_share_fail_limits` only
+  the unused rule reports the starved best-effort class. The backlog check of the top-level share
+  tests looks only at demand-limited allocations, so it checks nothing in `top_share_on_off`,
+  whose on-off allocations are the ones that `model_share_on_off` serves later than 2P. `top_evq_sources` picks its flood frame by reading the job start and
   port inside `lr_top` and gives up after 10 frames. `top_apb_copy_write` writes 2 to 3 cycles
   after COMMIT_STATUS shows the copy, not in the first cycle of it, and the interface
   specification says both that shadow accesses wait during the copy and that a write while a
   commit is pending completes at once with PSLVERR; the block and the test follow the second.
   `top_apb_read_wait` holds the waits of quiet-window, event-queue and counter reads to its own
   limit, not to the fourth and eighth access cycle that the interface specification now gives. The unit testbenches of the units whose
-  configuration inputs changed model what `lr_csr` presents with a task written by its designer,
+  configuration inputs changed model what `lr_csr` presents with a task of their own,
   and the `lr_asg` unit testbench does not check the fault counter of the model. The lemmas of
   the `lr_map` proof name signals inside the unit, so a rename stops the proof from building.
 - No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
