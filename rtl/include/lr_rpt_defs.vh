@@ -23,8 +23,6 @@ localparam integer LR_RPT_FE_REC_LSB = 0;
 localparam integer LR_RPT_FE_RV = 57;
 localparam integer LR_RPT_FE_FS = 58;
 localparam integer LR_RPT_FE_CO = 59;
-localparam integer LR_RPT_FIFO_DEPTH = 2048;
-localparam integer LR_RPT_FIFO_SPARE = 8;
 
 // entries staged ahead of the ingest RAM, per port
 localparam integer LR_RPT_STAGE_DEPTH = 4;
