@@ -500,7 +500,9 @@ split reserve alone takes about 1%, so the figure is only printed), requires
 every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
-of one run of ``make test TESTS='model_share_*'`` on this release.
+of the ``make test COVERAGE=1`` step of the CI run (``bash .ci/run``) on a
+clean clone of commit 03f2761, which match those of an earlier
+``make test TESTS='model_share_*'`` run on this release.
 
 .. list-table::
    :header-rows: 1
@@ -739,7 +741,9 @@ checks the timeline and the events of every configured port (section
      - passes
    * - ``top_no_fallback_2000`` (``dv/top/long.tsv``, ``make longrun``)
      - the same over 2,000 frames on every port
-     - not run on this release
+     - stopped after 1,680 of 2,000 frames on the final logic with no
+       fallback map up to there, so its end checks did not run (a known
+       issue, see Targets)
    * - ``top_commit_traffic``
      - three commits with new tables, DBA cycles of 1 to 3 frames and
        capacities on two ports under traffic and backpressure
@@ -825,9 +829,10 @@ checks the timeline and the events of every configured port (section
        over 64 frames
      - known issue: block and model equal on every map. In the default
        build every allocation is within its bound (worst 0.283%), but 2.727%
-       of the class words stay unused. In the reduced build one allocation
-       below 200 words is 8.029 words off and 6.461% of the class words
-       stay unused
+       of the class words stay unused. In the reduced build the worst
+       allocation of 200 words or more is 0.365% off, but the one
+       allocation below 200 words is 8.029 words off and 6.461% of the
+       class words stay unused
    * - ``top_share_capped_dba4``
      - 100 non-assured allocations with full queues, random weights,
        maxima of 1 to 120 words whose sum exceeds a capacity drawn from
@@ -1079,15 +1084,13 @@ checks the timeline and the events of every configured port (section
        tally of wait states per group is printed, and every count allowed
        for the register groups, a free table slice and a busy one must
        occur
-     - passes under Icarus. The Verilator run passed on an earlier
-       revision of the test and was not run again on this one
+     - passes
    * - ``top_apb_copy_write``, ``top_apb_copy_write_iv``
      - writes to the shadow bank of a port while its commit is pending, a
        few cycles before the flip, in the cycle after COMMIT_STATUS first
        reads COPY and just after the copy, each read back, then a commit
        of the last write with the maps of the following frames compared
-     - passes under Icarus. The Verilator run passed on an earlier
-       revision of the test and was not run again on this one
+     - passes
 
 Monitoring in every top-level test
 ----------------------------------
@@ -1401,9 +1404,11 @@ rounds on the model.
      - maximum-rate check of the framer model in every top-level test,
        ``top_commit_traffic``
      - lr_asg, top
-     - passes. DBA cycles of 4 and 8 frames run only in
-       ``top_share_mixed_dba4`` and ``top_share_mixed_dba8``, whose maxima
-       never bind, and no test flips to a cycle of 8 frames
+     - passes. A DBA cycle of 4 frames with binding maxima runs in
+       ``top_share_capped_dba4``, ``top_share_fail_limits_dba4`` and
+       ``top_share_full_credit_dba4``. A DBA cycle of 8 frames runs only in
+       ``top_share_mixed_dba8``, whose maxima never bind, and no test
+       changes the cycle length to 8 frames at a flip
    * - 22
      - the map entry, replay record and timeline events of a quiet window
      - ``bpl_two_windows`` for the map entry, ``mon_random_s1`` and
@@ -1432,10 +1437,12 @@ Targets
 =======
 
 The targets are the requirements' figures. Each test or run measures its
-figure against the target, and a test fails when it is not met. Two
-targets are missed: the cell count and the share outside index-patterned
-weights. The layout runs only partly meet theirs, and the 2,000-frame run
-was not run on this release.
+figure against the target, and a test fails when it is not met. Four
+targets are missed: the cell count, the share outside index-patterned
+weights, the timing at 400 MHz and the coverage target, whose report could
+not run on the final tree and whose data leave one cover point unhit. The
+2,000-frame run on the final logic was stopped before its end, so it
+neither meets nor misses its target.
 
 .. list-table::
    :header-rows: 1
@@ -1450,15 +1457,19 @@ was not run on this release.
        in one cycle
      - ``top_build_time``
      - ``make test``
-     - met. The worst end-of-map was offered 10,883 cycles after its
+     - met. The worst end-of-map was offered 11,983 cycles after its
        frame start
    * - No fallback map in 2,000 frames with a full table and every port
        oversubscribed 2:1
      - ``top_no_fallback``, ``top_no_fallback_2000``
      - ``make test``, ``make longrun``
-     - 40 frames per port pass in ``make test``. ``make longrun``, which
-       now runs until every port has completed its frames, was not run on
-       this release
+     - 40 frames per port pass in ``make test``. ``make longrun`` on
+       commit 2124fb0, whose logic is that of the final tree, was stopped
+       after 1,680 of 2,000 frames on every port with no fallback map and
+       no failed check up to there, so its end checks did not run (known
+       issue). On commit 2fd410f, whose RTL is that of 55ebd91, it
+       completed with no fallback map in 2,000 to 2,061 frames per port and
+       no mismatched map
    * - Saturated non-assured and best-effort allocations within 0.5% of
        their ideal weighted share over 64 DBA cycles, the share computed
        exactly by the model
@@ -1499,23 +1510,32 @@ was not run on this release.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 157,513 standard cells and 276 macros with
-       every unit present, in the run of this release. No per-allocation
-       flop array was found
+     - missed, known issue. 159,507 standard cells and 276 macros on
+       commit 2124fb0, whose logic is that of the final tree (157,513 at
+       best in this release). No per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
-     - timing report
-     - ``make pnr``
-     - partly met. Before placement, ``make synth`` gives a worst setup
-       slack of +93.3 ps at the slow corner on data pins. After layout
-       lr_arb (worst setup +313.2 ps, worst hold +16.6 ps) and lr_tln
-       before its rebuild have been run to the end; the other units have
-       not been laid out
+     - timing reports of the synthesized netlist and of the unit layouts
+     - ``make synth``, ``make pnr``
+     - missed, known issue. Before placement, ``make synth`` on commit
+       2124fb0 gives a flat worst setup slack of -37.0 ps at the slow
+       corner, and lr_rpt is the worst unit of its hierarchical netlist at
+       -559.8 ps. Of the units laid out, only lr_tme passes on its final
+       RTL. On the final logic lr_arb misses setup at the slow corner by
+       54.3 ps after layout. lr_csr and lr_top were not laid out
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - lines met (100.0%, 4,005 of 4,006) and branches met (99.4%, 1,862
-       of 1,874), and all 44 cover points hit
+     - missed. In the CI run on commit 03f2761 ``make coverage`` could
+       not run, because its exclusion of the plan end at an abort
+       (``dv/coverage/exclusions.tsv``) still names lines 688 to 691 of
+       ``lr_asg.v``, where that statement now begins at line 694, so the
+       run failed. The coverage data of its ``make test COVERAGE=1`` step
+       hit 42 of the 43 cover points and leave ``cp_burst_limit`` unhit
+       (see Cover points). The last complete report, which the README gives
+       from a CI run on the RTL of commit 55ebd91 before the final changes
+       to lr_asg, had lines at 99.9% (4,443 of 4,446), branches at 99.2%
+       (2,115 of 2,132) and all 43 cover points hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -1622,6 +1642,12 @@ that was not hit as a missed target, and cannot run when a name below is
 in no checker. A directed test that reaches a condition does not count
 until the cover point is hit.
 
+The counts below are the hits of each point over the coverage data that
+``make test COVERAGE=1`` wrote for the 236 Verilator tests in the CI run
+(``bash .ci/run``) on a clean clone of commit 03f2761, added up by point as
+``make coverage`` does. ``make coverage`` itself could not run in that run
+(see Targets).
+
 .. list-table::
    :header-rows: 1
    :widths: 24 46 12 18
@@ -1634,64 +1660,64 @@ until the cover point is hit.
      - a COMMIT write completes at the edge that samples a boundary
        ``frame_start`` of its port
      - lr_csr
-     - hit in 4 cycles
+     - hit in 5 cycles
    * - ``cp_shadow_pending``
      - a shadow register or shadow table write is refused with PSLVERR
        because its port has a commit pending
      - lr_csr
-     - hit in 6,832 cycles
+     - hit in 6,797 cycles
    * - ``cp_apb_wait_pass1``
      - an APB table access waits while its port is in pass 1
      - lr_arb
-     - hit in 80,213 cycles
+     - hit in 123,786 cycles
    * - ``cp_copy_wait``
      - a shadow table read waits for the post-commit copy
      - lr_csr
-     - hit in 49,098 cycles
+     - hit in 42,495 cycles
    * - ``cp_report_at_read``
      - a report for allocation i is accepted on the status stream in the
        cycle that pass 1 of its port reads i
      - lr_rpt
-     - hit in 560 cycles
+     - hit in 1,045 cycles
    * - ``cp_rmw_back_to_back``
      - an update takes a report table entry from the result of the update
        of the same port and entry issued one cycle earlier
      - lr_rpt
-     - hit in 2,124 cycles
+     - hit in 8,146 cycles
    * - ``cp_rmw_forward_two``
      - an update takes a report table entry from the result of the update
        of the same port and entry issued two cycles earlier
      - lr_rpt
-     - hit in 7,884 cycles
+     - hit in 55,857 cycles
    * - ``cp_tag_subtract1``, ``cp_tag_subtract2``, ``cp_tag_subtract3``
      - a report is applied one, two and three used frames behind the newest
        used frame, so the grants of that many frames are taken off
      - lr_rpt
-     - hit, cycles: ``cp_tag_subtract1`` 277,684, ``cp_tag_subtract2``
-       23,515, ``cp_tag_subtract3`` 23,576
+     - hit, cycles: ``cp_tag_subtract1`` 707,879, ``cp_tag_subtract2``
+       7,492, ``cp_tag_subtract3`` 7,693
    * - ``cp_tag_stale``
      - a report four or more used frames behind is handled as corrupted
      - lr_rpt
-     - hit in 78,069 cycles
+     - hit in 25,908 cycles
    * - ``cp_ingest_full``
      - ``status_ready`` is low while a record is offered and the ingest FIFO
        is full
      - lr_rpt
-     - hit in 13,373 cycles
+     - hit in 5,733,823 cycles
    * - ``cp_fs_same_cycle``
      - all ports see ``frame_start`` in the same cycle
      - lr_arb
-     - hit in 67 cycles
+     - hit in 173 cycles
    * - ``cp_co_queued``
      - a queued map job is dropped at its cut-off
      - lr_arb
-     - hit in 49 cycles
+     - hit in 52 cycles
    * - ``cp_co_pass1``, ``cp_co_pass2``, ``cp_co_pass3``, ``cp_co_pass4``
      - a map job is aborted by its cut-off in pass 1, 2 and 3, and a map job
        in pass 4 meets its cut-off and finishes
      - lr_arb
-     - hit, cycles: ``cp_co_pass1`` 46, ``cp_co_pass2`` 40, ``cp_co_pass3``
-       30, ``cp_co_pass4`` 34
+     - hit, cycles: ``cp_co_pass1`` 46, ``cp_co_pass2`` 42, ``cp_co_pass3``
+       41, ``cp_co_pass4`` 35
    * - ``cp_co_plan``
      - a map-kind plan ends aborted
      - lr_bpl
@@ -1700,17 +1726,16 @@ until the cover point is hit.
      - emission is stopped by a cut-off, and a cut-off comes in the cycle
        after the framer refused the end-of-map
      - lr_map
-     - hit, cycles: ``cp_co_emit`` 74, ``cp_co_emit_eom`` 9
+     - hit, cycles: ``cp_co_emit`` 580, ``cp_co_emit_eom`` 52
    * - ``cp_wait_emission``
      - a complete map still waits for the previous emission at its cut-off
      - lr_map
-     - hit once in ``map_stall_vl`` and 36 times in
-       ``map_random_stall_s1_vl``, counted by ``make test COVERAGE=1`` on
-       those two tests; ``make coverage`` over every test has not been run
-       since. At top level ``top_cl_wait_emission`` reaches it, which the
-       pins show as the FALLBACK event with AUX 1 at the held map's
-       cut-off. A coverage build of that test did not finish within the
-       20-minute compile limit, so its count is not measured
+     - hit in 106 cycles: once in ``map_stall_vl``, 36, 42 and 25 times in
+       ``map_random_stall_s1_vl``, ``map_random_stall_s2_vl`` and
+       ``map_random_stall_s3_vl``, and once each in
+       ``top_cl_standby_stall`` and ``top_cl_wait_emission``. The pins
+       show it in ``top_cl_wait_emission`` as the FALLBACK event with
+       AUX 1 at the held map's cut-off
    * - ``cp_standby_busy``
      - a fallback-build job waits while ``map_standby_busy`` is set
      - lr_arb
@@ -1718,76 +1743,76 @@ until the cover point is hit.
    * - ``cp_fallback_after_plan``
      - a fallback-build job waits for ``bpl_busy`` while the engine is idle
      - lr_arb
-     - hit in 29,384 cycles
+     - hit in 37,008 cycles
    * - ``cp_onu_filter_empty``
      - every entry of a non-empty region is filtered and a zero-size
        end-of-map is sent, in emission or replay
      - lr_map
-     - hit in 24 cycles
+     - hit in 67 cycles
    * - ``cp_grant_limit``
      - a grant in pass 3 or 4 is cut because no descriptor is left
      - lr_asg
-     - hit in 4,163 cycles
+     - hit in 13 cycles
    * - ``cp_burst_limit``
      - a grant in pass 3 or 4 is cut because no burst is left
      - lr_asg
-     - hit in 695 cycles
+     - not hit, a missed target
    * - ``cp_capacity_cut``
      - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg
-     - hit in 714 cycles
+     - hit in 2 cycles
    * - ``cp_max_rate``
      - the demand of an allocation exceeds what its maximum rate leaves in
        the DBA cycle after words granted earlier in the cycle
      - lr_asg
-     - hit in 3,337 cycles
+     - hit in 114,713 cycles
    * - ``cp_split_burst``
      - a regular burst is split at an obstacle
      - lr_bpl
-     - hit in 8,368 cycles
+     - hit in 10,430 cycles
    * - ``cp_move_burst``
      - a regular burst is moved past an obstacle
      - lr_bpl
-     - hit in 2,097 cycles
+     - hit in 2,202 cycles
    * - ``cp_cluster_chain``
      - an anchor cluster starts at the end of an earlier cluster that runs
        past its eighth's start
      - lr_bpl
-     - hit in 631 cycles
+     - hit in 671 cycles
    * - ``cp_window_before``
      - a cluster is placed right before a quiet window that overlaps its
        span
      - lr_bpl
-     - hit in 249 cycles
+     - hit in 185 cycles
    * - ``cp_window_after``
      - a cluster is placed right after a quiet window that overlaps its span
      - lr_bpl
-     - hit in 319 cycles
+     - hit in 304 cycles
    * - ``cp_qw_reject``
      - a quiet-window request fails the space or the position check
      - lr_qwn
-     - hit in 570 cycles
+     - hit in 537 cycles
    * - ``cp_qw_reoffered``
      - a job takes requests from a queue that still holds a request released
        by a discarded map
      - lr_qwn
-     - hit in 549 cycles
+     - hit in 1,056 cycles
    * - ``cp_burst_missing``
      - an expected burst gets the missing verdict
      - lr_mon
-     - hit in 4,873 cycles
+     - hit in 8,288 cycles
    * - ``cp_burst_protocol``
      - a burst record matches nothing or repeats a verdict
      - lr_mon
-     - hit in 1,338 cycles
+     - hit in 1,722 cycles
    * - ``cp_alarm``
      - an ONU reaches its consecutive-miss alarm
      - lr_mon
-     - hit in 723 cycles
+     - hit in 1,305 cycles
    * - ``cp_timeline_full``
      - the timeline FIFO is full and the replay waits
      - lr_tln
-     - hit in 406,145 cycles
+     - hit in 340,162 cycles
    * - ``cp_reset_traffic``
      - the block enters reset while a descriptor is on offer and a status
        record is offered
@@ -1797,11 +1822,11 @@ until the cover point is hit.
      - an APB access and a status record are offered in the first cycle
        after the block leaves reset
      - top
-     - hit in 2 cycles
+     - hit in 3 cycles
    * - ``cp_evq_overflow``
      - an event is dropped on a full queue, which sets the overflow flag
      - lr_evq
-     - hit in 86,975 cycles
+     - hit in 197,181 cycles
 
 Coverage figures
 ----------------
@@ -2141,6 +2166,8 @@ No test covers these cases:
   row 18, covered at top level by ``top_rreq_last``);
 * a DBA cycle of 8 frames with binding maxima, or a flip to a cycle of 8
   frames (row 21);
+* a grant of pass 3 or 4 cut because no burst is left (``cp_burst_limit``),
+  which no test reached in the CI run on commit 03f2761;
 * the report-during-pass-1 case as a directed unit test of lr_rpt;
 * the word counters read after an early cut-off at top level (row 1);
 * a change of weights under caps, assured non-assured allocations in the
