@@ -2,12 +2,13 @@
 Design review
 =============
 
-The architecture was reviewed before design work began. The reviewers
-worked concrete cases through the plan, recomputed its budgets and
-reported only faults that they could show with a failing case. Every
-finding below was fixed in the plan or, where a row says so, is still
-open. A second review of the fixed plan found rows 10 to 14, and rows 15
-to 22 were found while the specification was written.
+The architecture was reviewed before design work began. Concrete cases
+were worked through the plan, its budgets were recomputed, and only faults
+that a failing case could show were reported. Every finding below was
+fixed in the plan or, where a row says so, is still open. Row 10 was found
+at the top level after the first landing, a second review of the fixed
+plan found rows 11 to 14, and rows 15 to 22 were found while the
+specification was written.
 
 A row names the registered tests, proofs or runs that cover it, under
 their names in the test tables. Where no test covers a case, the row says
@@ -22,12 +23,13 @@ checks.
 The engine and the rounds mode of the reference model share by the rules
 of Sharing in rounds, among them the reserve of the ONUs that a round can
 pay and the split words of the round words. The rows about sharing (10, 30
-to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 90) say what those rules do
-with each fault. Every figure of a ``model_share_*`` test in this document
-comes from one run of ``make test TESTS='model_share_*'``. Each of these
-rows also names the engine tests that cover it, with their results in
-``make test``. Block and model agree on every map in every top-level share
-test.
+to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 93) say what those rules do
+with each fault. Each of these rows also names the engine tests that
+cover it. Every figure of a ``model_share_*`` test or of an engine share
+test in this document comes from the run of ``make test COVERAGE=1`` in
+one CI run of this release (``bash .ci/run``), and the statuses are those
+of the test tables. Block and model agree on every map in every top-level
+share test.
 
 .. list-table::
    :header-rows: 1
@@ -114,8 +116,9 @@ test.
        remainder, and each sharing pass grants the deficits rounded with
        a carry, so every frame grants the class words less a rounding
        bound that Assignment, section "Service period", states. Sharing
-       in rounds drops the remainder of its division instead, and a class
-       whose pool stays below its weight sum gets no word (row 79).
+       in rounds drops the remainder of its division instead. A class whose
+       pool stays below its weight sum gets no word until it asks for a
+       longer round, and some frames still grant none (row 79).
      - ``asg_remainder_vl``
      - fails, known issue (row 79)
    * - 7
@@ -172,19 +175,18 @@ test.
        on the model: ``model_share_fair_share_random``,
        ``model_share_mixed``, ``model_share_on_off``
      - fails, known issues, with block and model in agreement on every
-       map. Against the engine in rounds ``asg_share_vl``,
-       ``asg_share_mixed_vl`` (worst 0.490%) and ``top_fair_share``
-       (0.193%) pass. ``top_fair_share_random`` and ``top_share_mixed``
-       hold every allocation within its bound but miss the mean signed
-       error of the allocations below 200 words (-0.178 and 0.210 words
-       against 0.1). ``top_share_on_off`` has 2 allocations outside
-       (0.540%, and 1.355 words below 200), and ``asg_share_random_vl``
-       has 9 outside 0.5% (worst 1.825%), none with an ideal of 200
-       words or more. On the model ``model_share_fair_share_random``
-       passes (worst 0.321%). ``model_share_mixed`` misses the mean
-       signed error (0.153 words), and ``model_share_on_off`` serves
-       demand-limited reports up to 5 frames after they were seen
-       against 2P = 4, known issues
+       map. Against the engine in rounds ``asg_share_vl`` (worst
+       0.046%), ``asg_share_random_vl`` (0.384%),
+       ``asg_share_mixed_vl`` (0.269%), ``top_fair_share``
+       (0.125%) and ``top_share_on_off`` (0.341%) pass.
+       ``top_fair_share_random`` and ``top_share_mixed`` hold every
+       allocation within its bound but miss the mean signed error of the
+       allocations below 200 words (0.140 and -0.113 words
+       against 0.1). On the model ``model_share_fair_share_random`` (worst
+       0.263%) and ``model_share_mixed`` (worst 0.122%) pass.
+       ``model_share_on_off`` holds every allocation within its bound but
+       misses the mean signed error (0.264 words) and serves
+       21 demand-limited reports later than 2P, known issue
    * - 11
      - A report accepted after the cut-off overwrote the occupancy from
        which the grants of the used but not yet sent map had been
@@ -363,9 +365,9 @@ test.
 Found while the units were built
 ================================
 
-Rows 23 to 29 and row 45 were found by the designers and verifiers while
-the engine sharing rules, the admission reserve and the quiet-window,
-monitoring and traffic-monitor units were built.
+Rows 23 to 29 and row 45 were found while the engine sharing rules, the
+admission reserve and the quiet-window, monitoring and traffic-monitor
+units were built.
 
 .. list-table::
    :header-rows: 1
@@ -507,10 +509,10 @@ Review of the sharing rules
 ===========================
 
 The new text of the sharing sections of the Assignment document (service
-period, phase balancing, quanta and the capped prediction) was reviewed by
-a reviewer who had only the requirements and that text. The reviewer
-worked the cases below by hand and with a scratch model of the text's
-rules, outside the project. A rework of the rules for rows 30 to 43 was
+period, phase balancing, quanta and the capped prediction) was reviewed
+with only the requirements and that text at hand. The cases below were
+worked by hand and with a scratch model of the text's rules, outside the
+project. A rework of the rules for rows 30 to 43 was
 written, built and modelled, but not taken: block and model agreed on every
 map, yet ``top_share_mixed`` grew to 128% and two unit share tests that pass
 moved outside 0.5%. None of the proposed fixes went into the Assignment
@@ -551,11 +553,15 @@ verdicts.
        ``model_share_cap_between_dba3`` (maxima between the share of a
        frame and the round credit)
      - fails on the model, known issues. The engine tests pass,
-       ``top_share_mixed_dba4`` at 0.216% and ``top_share_mixed_dba8`` at
-       0.097%. Rounds: ``model_share_max_above`` passes (worst 0.000%).
-       ``model_share_cap_between`` (162 polled allocations outside,
-       worst 3.512%) and ``model_share_cap_between_dba3`` (none outside,
-       mean signed error -0.463 words) fail, known issues
+       ``top_share_mixed_dba4`` at 0.050% and ``top_share_mixed_dba8`` at
+       0.008%. Rounds: ``model_share_max_above`` rises to a period of 8
+       frames and puts 1,020 allocations outside their bounds (worst
+       60.815%), with 50.057% of the class words unused (Sharing in
+       rounds, section "Limits"). ``model_share_cap_between`` has 159
+       polled allocations outside (worst 3.646%), and
+       ``model_share_cap_between_dba3`` has none outside but misses the
+       mean signed error (-0.125 words). All three are known
+       issues
    * - 31
      - When no due allocation of a class has a limit, the class weight
        is zero, the quantum becomes zero, every claim of the next job is
@@ -563,12 +569,10 @@ verdicts.
        gives 50% less).
      - critical
      - Proposed for the phase groups: keep the previous quantum and
-       remainder when the weight is zero. The rounds remove the fault: a
-       class with no weight keeps its quantum while the pool covers every
-       limit and cap of the round, and best effort only while no
-       non-assured entry shares by weight. Otherwise the quantum is 0 and
-       the next round credits every active entry of the class by weight
-       (row 80). The rounds make no moves, and pass 3 repeats the test on
+       remainder when the weight is zero. The rounds remove the fault. A
+       class with no weight keeps its quantum only while its limits fit
+       the pool (row 80), and otherwise shares by weight in the same round
+       (row 88). The rounds make no moves, and pass 3 repeats the test on
        half of the deficit bound with the new quantum (sections "Pool and
        quanta" and "Pass 3").
      - engine: ``top_share_mixed``, ``top_share_classes`` (non-assured
@@ -579,11 +583,12 @@ verdicts.
      - fails, known issues, with block and model in agreement on every
        map. ``top_share_mixed`` and ``top_share_classes`` hold every
        allocation within its bound but miss the mean signed error of the
-       allocations below 200 words (0.210 and 0.550 words against 0.1).
+       allocations below 200 words (-0.113 and -0.235 words against 0.1).
        Rounds: ``model_share_small_weight`` passes, and its best-effort
-       class settles by its ideal of zero. ``model_share_classes`` holds
-       every allocation within its bound but misses the mean signed
-       error (0.225 words), known issue
+       class has an ideal of zero and takes none of the sharing words
+       (row 92). ``model_share_classes`` holds every allocation within its
+       bound but misses the mean signed error (-0.246 words), known
+       issue
    * - 32
      - With a DBA cycle of several frames, a group served earlier in the
        cycle is predicted capped and looks empty, so allocations move
@@ -599,13 +604,13 @@ verdicts.
        ``model_share_mixed_dba4``, ``model_share_mixed_dba8``,
        ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
        ``model_share_max_above_dba5``
-     - fails on the model, known issues. The engine tests pass,
-       ``top_share_mixed_dba4`` at 0.216% and ``top_share_mixed_dba8`` at
-       0.097%. Rounds: ``model_share_mixed_dba8`` passes (worst 0.150%).
-       ``model_share_mixed_dba4``, ``model_share_max_above_dba3``,
-       ``model_share_max_above_dba4`` and ``model_share_max_above_dba5``
-       hold every allocation within its bound but miss the mean signed
-       error (0.504, 0.358, -0.250 and -0.469 words), known issues
+     - fails on the model, known issue. The engine tests pass,
+       ``top_share_mixed_dba4`` at 0.050% and ``top_share_mixed_dba8`` at
+       0.008%. Rounds: ``model_share_mixed_dba8`` (worst 0.224%),
+       ``model_share_max_above_dba3``, ``model_share_max_above_dba4`` and
+       ``model_share_max_above_dba5`` pass. ``model_share_mixed_dba4``
+       holds every allocation within its bound but misses the mean signed
+       error (-0.125 words), known issue
    * - 33
      - The move budget is measured with one quantum and spent with the
        next, so a third idle and a third demand-limited never settle
@@ -620,13 +625,12 @@ verdicts.
        ``model_share_mixed``, ``model_share_on_off``
      - fails, known issues, with block and model in agreement on every
        map. ``top_share_mixed`` holds every allocation within its bound
-       but misses the mean signed error (0.210 words against 0.1), and
-       ``top_share_on_off`` has 2 allocations outside (0.540%, and 1.355
-       words below 200). Rounds: ``model_share_mixed`` misses the mean
-       signed error (0.153 words), and ``model_share_on_off`` holds
-       every allocation within its bound but serves demand-limited
-       reports up to 5 frames after they were seen against 2P = 4, known
-       issues
+       but misses the mean signed error (-0.113 words against 0.1), and
+       ``top_share_on_off`` passes (worst 0.341%). Rounds:
+       ``model_share_mixed`` passes. ``model_share_on_off`` holds every
+       allocation within its bound but misses the mean signed error
+       (0.264 words) and serves 21 demand-limited reports later than
+       2P, known issue
    * - 34
      - Balancing stops while two groups are still more than one claim
        apart (equal weights with two allocations idle: +0.59%).
@@ -637,11 +641,9 @@ verdicts.
        its weight times the round's quantum.
      - engine: ``asg_share_random_vl``. Rounds:
        ``model_share_asg_share_random``, ``model_share_fair_share``
-     - fails, known issues. ``asg_share_random_vl`` has 9 allocations
-       outside 0.5% (worst 1.825%), none with an ideal of 200 words or
-       more. Rounds: ``model_share_asg_share_random`` (none outside,
-       mean signed error -0.123 words) and ``model_share_fair_share``
-       (127 polled allocations outside, worst 1.225%) fail, known issues
+     - passes. ``asg_share_random_vl`` passes (worst 0.384%). Rounds:
+       ``model_share_asg_share_random`` (worst 0.121%) and
+       ``model_share_fair_share`` (worst 0.275%) pass
    * - 35
      - Capped grants are not bounded by the class words after a change
        of weights, so the guard lets them take the sharing reserve and
@@ -679,14 +681,12 @@ verdicts.
      - engine: ``top_share_on_off``, ``asg_period_vl`` and
        ``top_rounds_p_change`` (P rising and falling). Rounds:
        ``model_share_on_off``, ``model_share_period_swing``
-     - fails, known issues. ``asg_period_vl`` and
-       ``top_rounds_p_change`` pass. ``top_share_on_off`` has 2
-       allocations outside (0.540%, and 1.355 words below 200), with
-       block and model in agreement on every map. Rounds: both fail,
-       known issues. ``model_share_on_off`` as in row 33.
-       ``model_share_period_swing`` leaves 3.818% of the class words
-       unused, 3 laps do not end and 10 allocations lie outside their
-       bounds (worst 1.103%)
+     - fails, known issues. ``asg_period_vl``, ``top_rounds_p_change``
+       and ``top_share_on_off`` pass, the last with block and model in
+       agreement on every map. Rounds: both fail, known issues.
+       ``model_share_on_off`` as in row 33. ``model_share_period_swing``
+       leaves 3.191% of the class words unused, 3 laps do not end
+       and 12 allocations lie outside their bounds (worst 1.332%)
    * - 38
      - The sharing overhead reserve can be taken under one profile and
        released under another of the same ONU, so it wraps and empties
@@ -695,13 +695,14 @@ verdicts.
      - Proposed for the phase groups: reserve the maximum overhead per
        ONU. The admission check already requires one profile per ONU,
        which the review did not have. The rounds form their overhead
-       reserve anew in pass 2 of every job and never release it, so it
-       cannot wrap.
+       reserve anew in pass 2 of every job, and the guard releases an ONU
+       under the one profile that admission allows it, so the reserve
+       cannot wrap (section "Pass 2 sharing terms").
      - no test
      - open
    * - 39
-     - The reviewer read the admission reserve as one descriptor per ONU
-       and found assured grants cut with three assured allocations per
+     - The admission reserve was read as one descriptor per ONU, and
+       assured grants were found cut with three assured allocations per
        ONU.
      - high
      - None needed: the Configuration document reserves one descriptor
@@ -715,17 +716,38 @@ verdicts.
      - medium
      - Proposed for the phase groups: reserve only for ONUs with an
        eligible allocation. The rounds reserve no overhead in the frame
-       budget for ONUs that the lap does not pay. The lap scan charges the
-       overhead of each burst that it opens, and the reserve of pass 2
-       only serves to estimate the words of a round without a
-       predecessor.
-     - words left unused after the laps, printed and bounded below 1% of
-       the class words by every ``model_share_*`` test
-     - fails, known issues. Rounds: below 1% in every test except
-       ``model_share_heavy_poll8`` (99.982%, row 53),
-       ``model_share_period_swing`` (3.818%) and
-       ``model_share_assured_on_off`` (1.642%, both row 72). Against the
-       engine, ``top_share_on_off`` leaves 0.656% unused
+       budget for ONUs that the lap does not pay, and the lap scan charges
+       the overhead of each burst that it opens. Every round takes the
+       overheads of the ONUs that it can pay off its pool, those with a
+       non-assured entry off ``R`` and the others off the best-effort
+       share (section "Pool and quanta"). That reserve also holds ONUs
+       that the lap pays only every few rounds and ONUs whose entries
+       serve in every frame (section "Limits").
+     - the words left unused after the laps, which every
+       ``model_share_*`` test and every top-level test with the share
+       verdict print and bound below 1% of the class words.
+       ``model_share_starve``, ``model_share_stale_quantum`` and
+       ``model_share_cap_dba4`` only print them, because their
+       capacities are small
+     - fails, known issues. Over 1% on the model:
+       ``model_share_heavy_poll8`` (99.978%, row 93),
+       ``model_share_max_above`` (50.057%, row 51),
+       ``model_share_unfit`` (14.389%) and ``model_share_unfit_dba4``
+       (3.718%, row 88), ``model_share_remainder`` (6.512%, row 89),
+       ``model_share_period_swing`` (3.191%) and
+       ``model_share_assured_on_off`` (1.599%, row 72),
+       ``model_share_full_credit`` and ``model_share_full_credit_dba1``
+       (1.833%, row 90), ``model_share_mixed_onu256`` (1.405%) and
+       ``model_share_heavy_na`` (1.131%, row 71). Against the engine
+       ``top_share_on_off`` leaves 0.479% unused. Over 1% are
+       ``top_share_stale_quantum`` (2.727%) and
+       ``top_share_stale_quantum_small`` (6.461%, row 81),
+       ``top_share_capped_dba4_small`` (3.056%, row 82),
+       ``top_share_fail_limits`` (14.389%) and
+       ``top_share_fail_limits_dba4`` (3.718%, row 88),
+       ``top_share_heavy_weights`` (6.512%, row 89), and
+       ``top_share_full_credit`` and ``top_share_full_credit_dba4``
+       (1.833%, row 90)
    * - 41
      - Capped loads that jitter from frame to frame keep the phases of
        light allocations moving.
@@ -735,29 +757,28 @@ verdicts.
        fault, because they have no phases to move.
      - engine: ``top_share_mixed``, ``top_share_max_rate``. Rounds:
        ``model_share_max_rate``, ``model_share_capped_limited``
-     - fails, known issues. ``top_share_max_rate`` passes (0.156%), and
+     - fails, known issues. ``top_share_max_rate`` passes (0.116%), and
        ``top_share_mixed`` holds every allocation within its bound but
-       misses the mean signed error (0.210 words against 0.1), with
+       misses the mean signed error (-0.113 words against 0.1), with
        block and model in agreement on every map. Rounds:
-       ``model_share_max_rate`` (worst 0.141%) and
-       ``model_share_capped_limited`` (worst 0.157%) hold every
-       allocation within its bound but miss the mean signed error (0.208
-       and 0.153 words), known issues
+       ``model_share_max_rate`` passes (worst 0.190%), and
+       ``model_share_capped_limited`` (worst 0.201%) holds every allocation
+       within its bound but misses the mean signed error (-0.125 words),
+       known issue
    * - 42
      - The truncated fraction of each credit is not carried, so light
        weights in a class with few words are never credited.
      - low
      - Proposed for the phase groups: carry the truncated low byte
        through the pass. The rounds remove the fault: the quantum is in
-       the deficit's own unit, so weight times quantum is exact, and the
-       dropped remainder of the division returns in the next round's
-       words.
+       the deficit's own unit, so weight times quantum is exact. The
+       remainder of the division is dropped and does not return (section
+       "Limits").
      - Rounds: ``model_share_weight_one_dba8``,
        ``model_share_small_weight``
      - passes, no engine test. Rounds: ``model_share_weight_one_dba8``
-       (worst 0.150%) and ``model_share_small_weight`` pass. The dropped
-       remainder does not return while a class's pool stays below its
-       weight sum (row 79)
+       (worst 0.266%) and ``model_share_small_weight`` pass. The dropped
+       remainders leave words unused, as rows 79 and 89 give
    * - 43
      - The text misstates the unit of the remainder and claims that
        every move lowers the sum of squared group weights.
@@ -772,20 +793,21 @@ verdicts.
        cycle tag aliases after 16 cycles without a used map.
      - low
      - None. Both follow from the two-phase state and are stated as
-       limits. The rounds keep them: a discarded map loses the state of
-       its round, and the next job starts a late round.
+       limits. The rounds keep them. A discarded map loses its frame to
+       the lap, and when it was a round's first the next job starts a late
+       round (section "Discarded maps and fallback frames").
      - ``model_rounds_vl`` and ``model_rounds_iv`` discard one map in 16
        and check the late rounds. The share harness makes no fallback
        frame, so no share figure covers the case
      - open, stated as a limit
 
-The reviewer also listed ambiguities that stop a bit-exact model: the
+The review also listed ambiguities that stop a bit-exact model: the
 names GL, T and E are each used twice, whether the due test uses the
 period of the last job or the new one, whether the ideal share is taken
 before or after the sharing reserve, which profile a merged burst pays,
 and the per-entry fields carried between passes. Whole words also put a
 floor under the share error: an allocation whose ideal share over the
-measurement is below about 400 words can miss 0.5% by one word.
+measurement is below about 400 words can miss 0.5% by one word (row 91).
 
 Review of the area plan and the rebuilt sharing rules
 =====================================================
@@ -799,8 +821,9 @@ engine was not rebuilt on them. The rounds of Sharing in rounds replace the
 fixed phases in the document, the model and the engine, and rows 50 to 53
 give the rule of the rounds for each case, the ``model_share_*`` test that
 runs its table on the model and the unit tests of the engine that cover
-it. No engine test runs these tables. Rows 54 to 59 were found in the area work, where every
-unit moved to one pipeline shared by the four ports. Rows 60, 61 and 64
+it. No engine test runs these tables. Row 54 comes from the review of the
+area plan, and rows 55 to 59 were found in the area work, where every unit
+moved to one pipeline shared by the four ports. Rows 60, 61 and 64
 were found when the shared pipelines were made to serve the ports by
 request, row 62 when the requirement on the framer during a fallback map
 was removed, row 63 in the capacity check of the reference model, and
@@ -838,9 +861,10 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        within 2P frames)
      - fails, known issue. ``asg_every_vl`` passes. Rounds:
        ``model_share_capped_limited`` holds every allocation within its
-       bound (worst 0.157%, 0.321% of the class words unused, reports
-       served within 7 frames against 2P = 8) but misses the mean signed
-       error (0.153 words)
+       bound (worst 0.201%, 0.309% of the class words unused) and
+       serves every demand-limited report within
+       7 frames against 2P = 8, but misses the mean signed error
+       (-0.125 words)
    * - 51
      - With a 200-word maximum above every share, every saturated
        allocation has its room as its limit and is eligible every frame,
@@ -860,28 +884,32 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        ``model_share_max_above_dba3``, ``model_share_max_above_dba4``,
        ``model_share_max_above_dba5``, each counting the laps that did
        not end in place of the phase slips
-     - fails, known issues. ``asg_every_vl`` passes. Rounds: every lap
-       ends in all four. ``model_share_max_above`` passes (worst
-       0.000%). At DBA cycles 3, 4 and 5 every allocation is within its
-       bound, but the mean signed error is missed (0.358, -0.250 and
-       -0.469 words), known issues
+     - fails, known issue. ``asg_every_vl`` passes. Rounds:
+       ``model_share_max_above`` rises to a period of 8 frames, where most
+       entries serve in every frame, leaves 2 laps unended and puts
+       1,020 allocations outside their bounds (worst 60.815%), known issue
+       (Sharing in rounds, section "Limits"). ``model_share_max_above_dba3``,
+       ``model_share_max_above_dba4`` and ``model_share_max_above_dba5``
+       pass, and every lap ends in all three
    * - 52
      - A quantum of 0.3 word kept as 16.16 becomes 76/256 in the 16.8
        deficit for weight 1 and loses 1.6 words over a 512-frame window.
      - high
      - The quantum is 16.8 in the deficit's own unit with its remainder
-       carried, so weight times quantum is exact. In the rounds the
+       carried, so weight times quantum is exact. The one-word allowance
+       below 200 words was tightened at the same time, so that an
+       allocation was held to 0.5% wherever a whole number of words lay
+       within it, and row 91 later replaced that rule. In the rounds the
        quantum is 22.8 in the deficit's unit, so weight times quantum is
-       exact too, and the dropped remainder of the division returns in the
-       next round's words.
+       exact too. The remainder of the division is dropped and does not
+       return (Sharing in rounds, section "Limits").
      - Rounds: ``model_share_weight_one_dba8`` (weight 1 on every odd
        index, DBA cycle 8), and ``model_rounds_vl``, which checks the
        divider against the division operator
      - passes, no engine test. Rounds: ``model_share_weight_one_dba8``
-       (worst 0.150%) and ``model_rounds_vl`` pass. No test follows the
-       dropped remainder over many frames, and ``asg_remainder_vl``
-       shows that it never returns while a class's pool stays below its
-       weight sum (row 79)
+       (worst 0.266%) and ``model_rounds_vl`` pass. The rounds carry no
+       remainder, so no test follows one over many frames, and what the
+       dropped remainders leave unused is given in rows 79 and 89
    * - 53
      - With 448 fixed grants the period is 16, and a weight-255
        allocation among 575 of weight 1 would bank 69,120 words before its
@@ -897,13 +925,11 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        (that table, the weight raised to 255 by a commit after 12
        frames, no deficit allowed at its bound) and
        ``model_share_heavy_poll8`` (the same with polls every 8 frames)
-     - fails, known issue. ``asg_bound_vl`` passes, and
-       ``asg_random_commit_vl`` passes since the half-bound test comes
-       ahead of the limited cases and a quantum that the pool does not
-       cover is dropped (row 80). Rounds: ``model_share_heavy`` passes
-       (worst 0.077%, no deficit at its bound). ``model_share_heavy_poll8`` fails: the
-       polls take every spare descriptor, 99.982% of the class words are
-       unused and 8 laps do not end
+     - fails, known issue. ``asg_bound_vl`` and ``asg_random_commit_vl``
+       pass. Rounds: ``model_share_heavy`` passes (worst 0.088%, no
+       deficit at its bound). ``model_share_heavy_poll8`` fails, known
+       issue (row 93). Its polls take every spare descriptor, so
+       99.978% of the class words stay unused and 8 laps do not end
    * - 54
      - Four aligned ports replay 512-descriptor maps through one shared
        pipeline that ends after the next frame start, where one port flips
@@ -1151,13 +1177,13 @@ Review of the sharing rounds
 ============================
 
 Rows 69 to 73 come from the review of the rounds that replace the fixed
-phases (Sharing in rounds). The reviewer had only the requirements and the
-plan, and ran the rules on a scratch model of the lap outside the project:
-a 1,024-entry best-effort table with random weights from 1 to 255, a
-one-frame DBA cycle, ``P`` = 4 and overheads of 8 words. Every fix is in
-Sharing in rounds, in the rounds mode of the reference model and in the
-engine. Each row names the ``model_share_*`` tests that measure the rule on
-the model and the engine tests that cover it.
+phases (Sharing in rounds). The review had only the requirements and the
+plan at hand, and the rules were run on a scratch model of the lap outside
+the project, with a 1,024-entry best-effort table of random weights from 1
+to 255, a one-frame DBA cycle, ``P`` = 4 and overheads of 8 words. Every
+fix is in Sharing in rounds, in the rounds mode of the reference model and
+in the engine. Each row names the ``model_share_*`` tests that measure the
+rule on the model and the engine tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -1176,23 +1202,24 @@ the model and the engine tests that cover it.
        about 270 and 530 words. 211 of 400 laps fell short by up to 783
        words, and 27 allocation windows missed 0.5%, the worst by 6.3%.
      - high
-     - The pool is the previous round's words less every word that the
-       deficits hold at the round start, fractions and debts included, and
-       one overhead per frame is kept for a split (a frame of a longer
-       round in which that overhead is over 1% of the class words keeps
-       only what its split cost). The remainder of the
-       division is dropped (Sharing in rounds, sections "Pool and quanta"
-       and "Round words").
+     - The pool is the previous round's words less the overheads of the
+       ONUs that the round can pay (row 88) and less the whole words that
+       the deficits hold at the round start, debts included. The
+       fractions are lent to the round (row 89). One overhead per frame is
+       kept for a split (a frame of a longer round in which that overhead
+       is over 1% of the class words keeps only what its split cost). The
+       remainder of the division is dropped (Sharing in rounds, sections
+       "Pass 2 sharing terms", "Pool and quanta" and "Round words").
      - engine: ``top_fair_share_random``. Rounds:
        ``model_share_fair_share_random``, which counts the laps that did
        not end and the words left unused
      - fails, known issue. ``top_fair_share_random`` holds every
-       allocation within its bound (worst 0.263%) but misses the mean
-       signed error of the 47 allocations below 200 words (-0.178 words
+       allocation within its bound (worst 0.343%) but misses the mean
+       signed error of the 42 allocations below 200 words (0.140 words
        against 0.1), with block and model in agreement on every map.
        Rounds: ``model_share_fair_share_random`` passes. Every lap ends,
-       0.705% of the class words are unused and the worst allocation
-       lies 0.321% from its ideal
+       0.366% of the class words are unused and the worst allocation
+       lies 0.263% from its ideal
    * - 70
      - Caps were tested against a round's credit. With a one-frame DBA
        cycle and P = 4, an allocation of weight 200 with 150 words of
@@ -1208,9 +1235,9 @@ the model and the engine tests that cover it.
        set). Rounds: ``model_share_cap_between``,
        ``model_share_cap_between_dba3``
      - fails, known issues. ``asg_every_vl`` passes. Rounds:
-       ``model_share_cap_between`` has 162 polled allocations outside
-       their bounds (worst 3.512%), and ``model_share_cap_between_dba3``
-       has none outside but misses the mean signed error (-0.463 words)
+       ``model_share_cap_between`` has 159 polled allocations outside
+       their bounds (worst 3.646%), and ``model_share_cap_between_dba3``
+       has none outside but misses the mean signed error (-0.125 words)
    * - 71
      - Every-frame grants were left out of the round's words and charged
        again. Four non-assured allocations of weight 100 with credits above
@@ -1227,11 +1254,11 @@ the model and the engine tests that cover it.
        ``model_share_capped_limited``, which print and bound the words
        left unused
      - fails, known issues. ``asg_every_vl`` passes. Rounds:
-       ``model_share_capped_limited`` leaves 0.321% of the class words
+       ``model_share_capped_limited`` leaves 0.309% of the class words
        unused and holds every allocation within its bound, but misses
-       the mean signed error (0.153 words). ``model_share_heavy_na``
-       leaves 0.638% unused, and 311 polled allocations lie outside
-       their bounds (worst 3.184%)
+       the mean signed error (-0.125 words). ``model_share_heavy_na``
+       leaves 1.131% unused, over the bound of 1%, and 300 polled
+       allocations lie outside their bounds (worst 3.099%)
    * - 72
      - A round with fewer words than the last left its tail unpaid. A
        10,000-word ranging window in the last round of a share window left
@@ -1250,11 +1277,12 @@ the model and the engine tests that cover it.
        Rounds: ``model_share_ranging``, ``model_share_period_swing``,
        ``model_share_assured_on_off``
      - fails, known issues. The four engine tests pass. Rounds:
-       ``model_share_ranging`` passes (worst 0.213%, 0.476% unused).
-       ``model_share_period_swing`` leaves 3.818% of the class words
-       unused, 3 laps do not end and 10 allocations lie outside their
-       bounds (worst 1.103%). ``model_share_assured_on_off`` leaves
-       1.642% unused with 8 allocations outside
+       ``model_share_ranging`` holds every allocation within its bound
+       (worst 0.372%, 0.266% unused) but misses the mean signed error
+       (0.347 words). ``model_share_period_swing`` leaves 3.191% of the
+       class words unused, 3 laps do not end and 12 allocations lie
+       outside their bounds (worst 1.332%). ``model_share_assured_on_off``
+       leaves 1.599% unused with 12 allocations outside
    * - 73
      - A 16.8 quantum overflowed for a small weight sum. With a one-frame
        DBA cycle and P = 4, one saturated non-assured allocation of weight
@@ -1269,7 +1297,8 @@ the model and the engine tests that cover it.
        allocation is below its cap
      - passes, no engine test. Rounds: in ``model_share_small_weight``
        the non-assured allocation gets its share, no deficit reaches its
-       bound, and the best-effort class settles by its ideal of zero
+       bound, and the best-effort class, whose ideal is zero (row 92),
+       takes none of the sharing words
 
 Report rate and the aging sweep
 ===============================
@@ -1428,8 +1457,8 @@ reference model after the engine moved to rounds, and row 87 by a case of
 closely spaced cut-offs held against the interface specification. In rows 80
 to 82 and 88 to 90 block and model agreed on every map, so the rules of Sharing in
 rounds caused the fault, and the document, the model and the engine changed
-together. The share figures of the top-level tests come from their last
-run on the engine of the present rules.
+together. The share figures of the top-level tests come from the CI run
+that the introduction names.
 
 .. list-table::
    :header-rows: 1
@@ -1456,11 +1485,11 @@ run on the engine of the present rules.
      - Pass 2 tests the half-bound deficit (``LZ``) right after an entry
        without demand, ahead of the limited cases, so an unpaid limited
        entry is not credited again. A class without weight keeps its
-       quantum only while the pool covers every limit and cap, and best
-       effort only while no non-assured entry shares by weight. Otherwise
-       the quantum is 0 and the next round credits the class by weight
-       (Sharing in rounds, sections "Pass 2 sharing terms" and "Pool and
-       quanta").
+       quantum only while its limits fit the pool left to it, and best
+       effort beside a non-assured class with weight gets a quantum of 0.
+       A class whose limits do not fit forms its quantum in the same round
+       by weight, as row 88 gives (Sharing in rounds, sections "Pass 2
+       sharing terms" and "Pool and quanta").
      - engine: ``asg_starve_vl``, ``asg_starve_small_vl``,
        ``asg_random_commit_vl`` (the same credits after a commit),
        ``top_share_starve``, ``top_share_starve_small``, with the
@@ -1482,18 +1511,22 @@ run on the engine of the present rules.
        against an ideal of 10.4, and 79 of 80 (30 of 30) allocations lay
        outside 0.5%.
      - high
-     - As in row 80, a quantum that the pool does not cover is dropped,
-       so the next round credits every active entry by weight and forms
-       the quantum afresh.
+     - As in row 80, the class keeps its quantum only while its limits
+       fit its pool. When they do not, the class forms its quantum in the
+       same round by weight over all its lap entries, and a limited
+       entry is credited the smaller of its limit and its weighted credit
+       (row 88).
      - engine: ``asg_stale_vl``, ``asg_stale_small_vl``,
        ``top_share_stale_quantum``, ``top_share_stale_quantum_small``.
        Rounds: ``model_share_stale_quantum``
      - fails, known issues, with block and model in agreement on every
-       map. ``model_share_stale_quantum`` passes.
-       ``top_share_stale_quantum`` holds every allocation within its bound
-       but leaves 3,490 of 128,000 class words unused (2.727%, 1% allowed),
-       ``top_share_stale_quantum_small`` puts one allocation below 200 words
-       outside its bound and leaves 6.461% unused, and ``asg_stale_vl`` and
+       map. ``model_share_stale_quantum`` passes, and its
+       2.514% of the class words unused are printed but not checked at its
+       small capacity. ``top_share_stale_quantum`` holds every allocation
+       within its bound but leaves 3,490 of 128,000 class words unused
+       (2.727%, 1% allowed), ``top_share_stale_quantum_small`` puts one
+       allocation below 200 words outside its bound (8.029 words off) and
+       leaves 6.461% unused, and ``asg_stale_vl`` and
        ``asg_stale_small_vl`` miss the mean signed error of the allocations
        below 200 words (+0.144 and -0.253 words)
    * - 82
@@ -1509,8 +1542,9 @@ run on the engine of the present rules.
        one-frame DBA cycle the same tables passed.
      - high
      - A limited lap entry is credited ``LC``, its demand within the room
-       of ``P`` frames at its maximum and at most 32,767 words, in the pool
-       and in pass 3 (Sharing in rounds, section "Pass 2 sharing terms").
+       of ``P`` frames at its excess rate and at most 32,767 words, in the
+       pool and in pass 3, or less when the limits of its class fail
+       (Sharing in rounds, section "Pass 2 sharing terms", and row 88).
      - engine: ``top_share_capped_dba4``, ``top_share_capped_dba4_small``.
        Rounds: ``model_share_cap_dba4``
      - fails, known issue, with block and model in agreement on every
@@ -1624,11 +1658,11 @@ run on the engine of the present rules.
        limits do not fit its pool forms its quantum by weight over all its
        lap entries, a limited entry taking the smaller of its limit and its
        weighted credit (Sharing in rounds, sections "Pool and quanta" and
-       "Pass 3"). The round words leave out the lap's overheads (section
-       "Round words"), and every round reserves the overheads of the ONUs
-       that it can pay: ``R`` takes off those of the ONUs with a
-       non-assured entry, and the best-effort share those of the ONUs
-       that only best effort opens (section "Pool and quanta").
+       "Pass 3"). The round words are counted before the lap's overheads
+       (section "Round words"), and every round reserves the overheads of
+       the ONUs that it can pay. Those of the ONUs with a non-assured entry
+       come off ``R``, and those of the ONUs that only best effort opens
+       come off the best-effort share (section "Pool and quanta").
      - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``.
        Rounds: ``model_share_unfit``, ``model_share_unfit_dba4``
      - fails, known issues, with block and model in agreement on every
@@ -1669,8 +1703,8 @@ run on the engine of the present rules.
        share of what the class received (allocation 682: 700 words
        against 692.9, +1.02%).
      - medium
-     - Round words without the lap's overheads, the reserve of the ONUs
-       that a round can pay taken off every round, and only the whole
+     - Round words counted before the lap's overheads, the reserve of the
+       ONUs that a round can pay taken off every round, and only the whole
        words of the deficits off the pool, as in rows 88 and 89.
      - engine: ``top_share_full_credit_dba4``, ``top_share_full_credit``.
        Rounds: ``model_share_full_credit``, ``model_share_full_credit_dba1``
@@ -1681,3 +1715,92 @@ run on the engine of the present rules.
        the reserve of ONUs that the lap pays every few rounds (Sharing in
        rounds, section "Limits"). The model tables leave the same 1.833%
        unused (worst 0.000% and 0.285%) and are known issues too
+
+Rounds on the reference model
+=============================
+
+Rows 91 to 93 were found when an early model of the rounds, written from the
+plan, passed 13 of 28 share tables and its failures were read against the
+plan. They are faults of the plan itself. The fixes of rows 91 and 92 are in
+the share verdict of the model and the top-level tests (test plan, section
+"Reference model"), and the fix proposed for row 93 was taken only in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 8 28 16 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 91
+     - Row 52 held an allocation whose ideal lies below 200 words to 0.5%
+       wherever a whole number of words lies within it.
+       ``model_share_fair_share_random`` then had 0 to 10 allocations
+       outside 0.5% as the warm-up moved from 128 to 256 frames, each
+       within one word of an ideal of 100 to 200 words. An allocation paid
+       whole words from a deficit that keeps its fraction receives its
+       credits plus the fraction held when the window opens less the
+       fraction held when it closes, anywhere within one word either way,
+       and the engine cannot know where a window opens.
+     - high
+     - An allocation whose ideal is below 200 words is held within one
+       word of it, and the mean signed error of those allocations in a
+       table within a tenth of a word, which still catches the truncated
+       quantum of row 52 (Sharing in rounds, section "Limits", states why
+       whole words miss).
+     - ``model_share_fair_share_random`` and ``top_fair_share_random``,
+       which print the allocations outside, the worst error below 200
+       words and the mean signed error
+     - partly covered. No registered test varies the warm-up, which stays
+       at 128 frames in both tables, so the random-weight tables run at
+       one warm-up length only. ``model_share_fair_share_random`` passes
+       (42 allocations below 200 words, worst 0.750 words, mean
+       signed error -0.049 words), and ``top_fair_share_random`` misses
+       the mean signed error (0.140 words), known issue (row 10)
+   * - 92
+     - In ``model_share_small_weight`` (one saturated non-assured
+       allocation of weight 1 beside 1,023 saturated best-effort ones)
+       the non-assured allocation rightly takes every share word, and best
+       effort receives only one-word polls. An ideal that split those poll
+       words by weight put 911 best-effort allocations outside their
+       bounds (worst 59.6%). Port 1 of ``model_share_classes`` failed in
+       the same way.
+     - high
+     - Poll and PLOAM words are taken out of each allocation's words and
+       its class's words before the ideal, as fixed words are. A class
+       that the rules leave no share words (best effort beside a saturated
+       non-assured allocation below its cap) has an ideal of zero, may
+       take at most 0.5% of the sharing words of its port, and its reports
+       are exempt from the 2P bound.
+     - ``model_share_small_weight``, ``model_share_classes``, and
+       ``top_share_classes`` at the top level
+     - fails, known issues. ``model_share_small_weight`` passes, and its
+       best-effort class takes none of the sharing words.
+       ``model_share_classes`` holds every allocation within its bound but
+       misses the mean signed error (-0.246 words). ``top_share_classes``
+       misses it too (-0.235 words), with block and model in agreement on
+       every map, and the best-effort class of its port 1 takes none of
+       its 2,391,446 sharing words
+   * - 93
+     - In ``model_share_heavy_poll8`` (448 fixed grants and 576 best-effort
+       allocations on the same ONUs, polled every 8 frames) the polls take
+       every spare descriptor, and 99.98% of the class words go unused.
+     - high
+     - Proposed: an allocation that the lap pays in a frame is polled by
+       that grant, and a poll grant made for an allocation that holds
+       whole words of credit carries them. Only the first part holds. A lap
+       payment is a grant with the report-request flag and clears the
+       allocation's poll age like any other grant (Assignment, section
+       "New state"). The second part was not taken. A poll stays a
+       one-word grant of pass 2 paid from the deficit, and no rule of
+       Sharing in rounds lets it carry credit, so the polls of this table
+       take the descriptors that the lap needs and pay none of its words.
+       Sharing in rounds, section "Limits", states the case but records no
+       reason for leaving the rule out.
+     - ``model_share_heavy_poll8``
+     - open. ``model_share_heavy_poll8`` fails, known issue. It leaves
+       99.978% of the class words unused, 8 laps do not end and 4
+       allocations lie outside their bounds

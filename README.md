@@ -394,9 +394,10 @@ beside it, and `make coverage` met every target.
   configuration inputs changed model what `lr_csr` presents with a task written by its designer,
   and the `lr_asg` unit testbench does not check the fault counter of the model. The lemmas of
   the `lr_map` proof name signals inside the unit, so a rename stops the proof from building.
-- No test covers design review rows 35, 36 and 38, the word counters after an early cut-off, or
-  a DBA cycle of 8 frames with binding maxima or a flip to it, and the Assignment document still
-  claims that every phase move lowers the sum of the squared group weights (row 43).
+- No test covers design review rows 35, 36, 38 and 87 (the end of a replay against the stated
+  cut-off spacing), the word counters after an early cut-off, or a DBA cycle of 8 frames with
+  binding maxima or a flip to it, and the Assignment document still claims that every phase move
+  lowers the sum of the squared group weights (row 43).
 - The report history of `lr_rpt` relies on the aging sweep visiting every entry within 12 frames.
   The bound of a sweep round (528,384 cycles, 10.6 frames of 50,000 cycles) is checked by the
   assertion `a_sweep_round` in every Verilator test, but not proved. No test makes a port owe
