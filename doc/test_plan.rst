@@ -1214,9 +1214,9 @@ Design review rows
 
 The table gives the tests of the first 22 rows of the design review, with
 what each test checks of its row. The later rows name their tests in the
-design review itself, and rows 10, 30 to 44, 50 to 53, 69 to 73 and 80
-to 82 also give the ``model_share_*`` tests that measure the rules of Sharing in
-rounds on the model.
+design review itself, and rows 10, 30 to 34, 36, 37, 40 to 42, 44, 49 to
+53, 68 to 73, 80 to 82 and 88 to 93 also give the ``model_share_*`` tests
+that measure the rules of Sharing in rounds on the model.
 
 .. list-table::
    :header-rows: 1
