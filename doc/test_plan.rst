@@ -140,6 +140,14 @@ Unit tests
      - a capped and a large non-assured allocation in the every-frame set
        beside a lap at ``P`` = 2, records against the model
      - passes
+   * - ``asg_burst_cut_vl``
+     - 30 fixed allocations anchored in all eight eighths leave 8 bursts
+       after pass 1 for 16 saturated non-assured allocations capped at 40
+       words, each on an ONU of its own. They are ``CAP`` entries while
+       ``P`` is 2 or 4, and pass 3 must grant exactly 8 of their ONUs and
+       cut the rest for want of a burst, with the model's count-cut flag
+       set. Records against the model over 24 frames
+     - passes, 18 frames cut
    * - ``asg_bound_vl``
      - a best-effort allocation alone in its class, on an ONU that never
        gets a burst, is credited the pool of two rounds, which takes its
@@ -1731,7 +1739,8 @@ until the cover point is hit.
    * - ``cp_burst_limit``
      - a grant in pass 3 or 4 is cut because no burst is left
      - lr_asg
-     - hit in 695 cycles
+     - hit in 144 cycles by ``asg_burst_cut_vl`` alone (``make test
+       TESTS=asg_burst_cut_vl COVERAGE=1``)
    * - ``cp_capacity_cut``
      - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg

@@ -1389,6 +1389,80 @@ module lr_asg_tb;
     end
   endtask
 
+  // Thirty fixed allocations anchored in all eight eighths take 240 bursts
+  // in pass 1 and the clusters 8 more, so 8 bursts are left. Sixteen capped
+  // non-assured allocations on ONUs of their own then join the every-frame
+  // set once P rises, and pass 3 finds a burst for the first 8 of them only.
+  task automatic test_burst_cut;
+    integer i;
+    integer k;
+    integer f;
+    integer onu;
+    integer asked;
+    integer granted;
+    integer every_frames;
+    integer cut_frames;
+    integer spread_bursts;
+    reg onu_granted[0:15];
+    begin
+      $display("burst cut: 8 bursts left after pass 1 for 16 capped allocations");
+      set_port(0, 0, 38880, 1);
+      set_profile(0, 0, 0, 4, 3, 3);
+
+      // anchor each fixed allocation in every eighth, one word and a 10-word overhead
+      for (i = 0; i < 30; i = i + 1) begin
+        set_entry(0, 0, 900 + i, LR_CLASS_FIXED, 200 + i, 0, 0, 8, 0, 8);
+        set_field(0, 0, 900 + i, LR_CFG_SPREAD_LSB, 2, LR_SPREAD_8);
+      end
+      for (k = 0; k < 8; k = k + 1) set_cluster(0, 0, k, 30 * (1 + 10));
+      spread_bursts = 30 * 8;
+
+      // cap the saturated non-assured allocations at 40 words a frame
+      for (i = 0; i < 16; i = i + 1) begin
+        set_entry(0, 0, i, LR_CLASS_NONASSURED, i, 0, 1 + i % 4, 0, 0, 40);
+        rpt_mem[i] = 24'hffffff;
+      end
+
+      every_frames = 0;
+      cut_frames = 0;
+      for (f = 1; f <= 24; f = f + 1) begin
+        round_job(0, f, $sformatf("burst cut frame %0d", f));
+
+        // count the capped allocations that asked and the ONUs the records grant
+        asked = 0;
+        for (i = 0; i < 16; i = i + 1) begin
+          onu_granted[i] = 1'b0;
+          if (model0.mr_job_kind[i] == model0.MR_CAP && model0.ma_limit[i] > 0) asked = asked + 1;
+        end
+        for (k = 0; k < got_n; k = k + 1) begin
+          onu = got[k][LR_GR_ONU_LSB+:LR_ONU_W];
+          if (onu < 16 && got[k][LR_GR_SIZE_LSB+:16] != 0) onu_granted[onu] = 1'b1;
+        end
+        granted = 0;
+        for (i = 0; i < 16; i = i + 1) if (onu_granted[i]) granted = granted + 1;
+        $display("burst cut frame %0d: P %0d, %0d capped asked, %0d ONUs granted, count cut %0d", f,
+                 1 << model0.mr_ej, asked, granted, model0.mr_cc);
+        tb_check(dut.pipe_sums[290] == model0.mr_cc, $sformatf(
+                 "burst cut frame %0d: count cut flag %0d, model %0d", f, dut.pipe_sums[290],
+                 model0.mr_cc));
+
+        // stop every capped frame at the bursts that pass 1 left
+        if (asked == 16) begin
+          every_frames = every_frames + 1;
+          tb_check(granted == NBURST - 8 - spread_bursts, $sformatf(
+                   "burst cut frame %0d: %0d ONUs granted, %0d bursts left after pass 1", f,
+                   granted, NBURST - 8 - spread_bursts));
+          tb_check(model0.mr_cc == 1'b1 && model0.ma_bl == 0, $sformatf(
+                   "burst cut frame %0d: the model cut no every-frame grant for bursts", f));
+          if (granted < asked && model0.mr_cc) cut_frames = cut_frames + 1;
+        end
+      end
+      $display("burst cut: %0d frames with all 16 in the every-frame set, %0d of them cut",
+               every_frames, cut_frames);
+      tb_check(cut_frames > 0, "burst cut: an every-frame grant was cut for want of a burst");
+    end
+  endtask
+
   // One saturated best-effort allocation on each of the 256 ONUs needs a
   // burst per ONU, one more than a frame leaves beside the split, so P rises
   // to 2. At 3,000 words the 32-word H is over 1% of the frame, so a frame of
@@ -2440,6 +2514,7 @@ module lr_asg_tb;
       "period": test_period;
       "late": test_late;
       "every": test_every;
+      "burst_cut": test_burst_cut;
       "want_forward": test_want_forward;
       "split": test_split;
       "remainder": test_remainder;
