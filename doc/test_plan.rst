@@ -2002,12 +2002,15 @@ equal the class words that the testbench prints, and the unused shares of
 them agree to the last digit. Bursts are told apart as the interface
 specification states, and each burst is charged the overhead of its
 profile. The script also counts fallback maps and fixed grants that differ
-from their rate, and prints the words and the ideal of any allocation named
-with ``--show``. It treats every sharing allocation as saturated, which
-holds in the tests above, and it stops with an error when a sharing
-allocation has a fixed, assured, poll or traffic-monitoring setting, or
-when a map of the window is missing. It exits with 0 when the verdict
-passes, 1 when it fails and 2 when it cannot judge.
+from their rate, and prints the words and the ideal of any allocation
+named with ``--show``. It treats every sharing allocation as saturated,
+which holds in the tests above. An allocation of weight 0 is not a sharing
+entry (Sharing in rounds), so it is left out of the split, as in the
+testbench. The script stops with an error when an allocation of a sharing
+class has a fixed, assured, poll or traffic-monitoring setting, when a map
+of the window is missing, when the profile lines are not those of profiles
+0 to 3, or when a grant names a profile without a line. It exits with 0
+when the verdict passes, 1 when it fails and 2 when it cannot judge.
 
 The window holds the maps of 64 DBA cycles. With ``--first N`` it starts
 with the map used in frame ``N``, the flip frame counted as 1. With

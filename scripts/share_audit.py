@@ -70,8 +70,10 @@ def read_dump(path):
                 dump.allocs[index] = {"class": klass, "onu": onu, "profile": profile, "fixed": fixed,
                                       "assured": assured, "maximum": maximum, "weight": weight,
                                       "poll": poll, "monitored": monitored}
-    if dump.capacity is None or not dump.allocs or len(dump.overhead) != 4:
+    if dump.capacity is None or not dump.allocs or not dump.overhead:
         raise DumpError(f"{path}: no port, profile or alloc lines (did the test end before its table?)")
+    if sorted(dump.overhead) != [0, 1, 2, 3]:
+        raise DumpError(f"{path}: profile lines {sorted(dump.overhead)}, not 0 to 3")
     return dump
 
 
@@ -183,8 +185,14 @@ def main():
     missing = [frame for frame in range(first, last + 1) if frame not in dump.maps]
     if missing:
         problems.append(f"{len(missing)} maps of the window not in the dump (first {missing[0]})")
-    sharing = [alloc for alloc, entry in dump.allocs.items() if entry["class"] in CLASS_NAMES]
-    for alloc in sharing:
+    unlisted = [(frame, alloc, profile) for frame in range(first, last + 1) if frame in dump.maps
+                for alloc, _, _, profile, _, _ in dump.maps[frame]["grants"] if profile not in dump.overhead]
+    if unlisted:
+        frame, alloc, profile = unlisted[0]
+        problems.append(f"{len(unlisted)} grants of the window name a profile without a profile line "
+                        f"(first allocation {alloc} in frame {frame} on profile {profile})")
+    in_class = [alloc for alloc, entry in dump.allocs.items() if entry["class"] in CLASS_NAMES]
+    for alloc in in_class:
         entry = dump.allocs[alloc]
         if entry["fixed"] or entry["assured"] or entry["poll"] or entry["monitored"]:
             problems.append(f"sharing allocation {alloc} has fixed, assured, poll or monitored settings")
@@ -192,6 +200,13 @@ def main():
         for problem in problems:
             print(f"ERROR: {problem}")
         return 2
+
+    # leave weight 0 out of the split
+    sharing = [alloc for alloc in in_class if dump.allocs[alloc]["weight"] > 0]
+    weightless = [alloc for alloc in in_class if dump.allocs[alloc]["weight"] == 0]
+    if weightless:
+        print(f"{len(weightless)} non-assured or best-effort allocations of weight 0 left out of the split "
+              f"(first {weightless[0]})")
 
     # add up the words of the window
     words = {alloc: 0 for alloc in dump.allocs}

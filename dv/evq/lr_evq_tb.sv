@@ -437,14 +437,16 @@ module lr_evq_tb;
     @(negedge clk);
     ev_valid = '0;
     wait_cycles(2);
-    for (int s = 0; s < NSRC; s++) push_request(0, 0, LR_P_EVQ_DATA, 0, 0);
+
+    // read one record at a time, against the model and by hand
     for (int s = 0; s < NSRC; s++) begin
+      push_request(0, 0, LR_P_EVQ_DATA, 0, 0);
       wait_bus();
-      // the model checks the data, here the order is also checked by hand
+      tb_check(last_rdata == record(NSRC - s, s + 1),
+               $sformatf("read %0d returned %h, the record of source %0d is %h", s, last_rdata, s,
+                         record(NSRC - s, s + 1)));
     end
-    wait_bus();
     tb_check(reads_ok == NSRC, "six records read");
-    tb_check(last_rdata == record(NSRC - (NSRC - 1), NSRC), "last record is from the last source");
   endtask
 
   // fill the queue, overflow, the interrupt, its enable and the clear

@@ -207,14 +207,14 @@ task automatic set_onu(input integer p, input integer onu, input bit on);
   end
 endtask
 
-// request a commit and wait until it is in force or rejected
+// request a commit
 task automatic commit_request(input integer p);
   begin
     reg_write(port_reg(p, LR_P_COMMIT), 32'd1);
   end
 endtask
 
-// A commit must be in force within twelve frames: the tests use DBA cycles of at most three frames.
+// wait up to twelve frames for a commit to be in force or rejected
 task automatic commit_wait(input integer p);
   reg [31:0] status;
   reg [31:0] detail;
@@ -241,6 +241,7 @@ task automatic commit_wait(input integer p);
   end
 endtask
 
+// request a commit and wait until it is in force or rejected
 task automatic commit(input integer p);
   begin
     commit_request(p);

@@ -243,5 +243,6 @@ endtask
 task automatic run_cap_test(input string name);
   begin
     if (name == "cap_window_split") test_cap_window_split;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask

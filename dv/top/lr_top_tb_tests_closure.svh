@@ -1192,5 +1192,6 @@ task automatic run_closure_test(input string name);
     else if (name == "cl_status_lone") test_cl_status_drain(1'b0);
     else if (name == "cl_status_all") test_cl_status_drain(1'b1);
     else if (name == "cl_status_windows") test_cl_status_windows;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask

@@ -291,5 +291,6 @@ task automatic run_reduced_test(input string name);
     if (name == "rd_admission_limits") test_rd_admission_limits;
     else if (name == "rd_window_budget") test_rd_window_budget;
     else if (name == "rd_commit_slices") test_rd_commit_slices;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask

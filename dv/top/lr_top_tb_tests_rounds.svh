@@ -242,5 +242,6 @@ task automatic run_rounds_test(input string name);
     if (name == "rounds_p_change") test_rounds_p_change;
     else if (name == "rounds_window_hold") test_rounds_window_hold;
     else if (name == "rounds_engine_reset") test_rounds_engine_reset;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask

@@ -483,6 +483,7 @@ task automatic run_share_test(input string name);
     else if (name == "rreq_last") test_rreq_last;
     else if (name == "admission") test_admission;
     else if (name == "zero_overhead") test_zero_overhead;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask
 
@@ -917,7 +918,7 @@ task automatic test_admission;
     tb_check(short == 0, $sformatf("%0d assured grants of 293 words were not made in full over 6 frames", short));
     check_port(0, 8, 0);
 
-    // seven more words break the capacity rule, 30,000 + 7 x 100 / 100
+    // seven more words break the capacity rule, 30,000 + 7 x 100
     for (i = 0; i < 100; i = i + 1) write_entry(0, i, ctrl_word(1, 0, i, 1, 0, 0, 4), 0, 300, 308);
     admission_case("assured rates without room for the overheads", 2, 6, 0, 30700);
 

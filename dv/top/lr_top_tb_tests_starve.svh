@@ -684,12 +684,14 @@ task automatic run_starve_test(input string name);
     if (name == "share_starve") test_share_starve;
     else if (name == "share_stale_quantum") test_share_stale_quantum;
     else if (name == "share_capped_dba4") test_share_capped_dba4;
-`ifndef LR_TB_SMALL
-    else if (name == "share_fail_limits") test_share_fail_limits;
-`endif
     else if (name == "share_heavy_weights") test_share_heavy_weights;
 `ifndef LR_TB_SMALL
+    else if (name == "share_fail_limits") test_share_fail_limits;
     else if (name == "share_full_credit") test_share_full_credit;
+`else
+    else if (name == "share_fail_limits" || name == "share_full_credit")
+      tb_error($sformatf("test %s needs the default build of 1,024 allocations and 256 ONUs", name));
 `endif
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask

@@ -628,5 +628,6 @@ task automatic run_win_test(input string name);
     else if (name == "qwn_discarded_request") test_qwn_discarded_request;
     else if (name == "win_ranging") test_win_ranging;
     else if (name == "win_ploam") test_win_ploam;
+    else tb_error($sformatf("unknown test %s", name));
   end
 endtask
