@@ -628,7 +628,7 @@ module lr_asg_tb;
                  dut.pipe_sums[102:71], dut.pipe_sums[128:103], dut.pipe_sums[162:137],
                  dut.pipe_sums[180:163], dut.pipe_sums[198:181], dut.pipe_sums[224:199],
                  dut.pipe_sums[250:225], dut.pipe_sums[267:251], dut.pipe_sums[278:268],
-                 dut.pipe_sums[289:279], $signed(dut.pipe_sums[334:311]), dut.pipe_sums[310:291],
+                 dut.pipe_sums[289:279], $signed(dut.pipe_sums[337:311]), dut.pipe_sums[310:291],
                  dut.pipe_sums[290]);
       end
       compare_records(1'b0, "model", "the model");

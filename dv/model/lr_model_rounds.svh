@@ -686,7 +686,7 @@ task automatic mr_rounds_job(input integer src);
     mr_width(mr_uw, 0, (64'sd1 <<< 26) - 1);
     mr_width(mr_uo, 0, (64'sd1 <<< 17) - 1);
     mr_width(mr_ul, 0, (64'sd1 <<< 26) - 1);
-    mr_width(mr_er, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
+    mr_width(mr_er, -(64'sd1 <<< 26), (64'sd1 <<< 26) - 1);
 
     mr_ov3 = mr_ov;
 

@@ -306,6 +306,14 @@ module lr_asg #(
   reg job_rstart_q;
   assign asg_job_round = !running;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rstart_q <= 1'b0;
+    end else if (job_init) begin
+      job_rstart_q <= !running;
+    end
+  end
+
   reg job_ontime_q;
   reg [2:0] job_ej_q;
   reg [6:0] job_fl_q;
@@ -315,7 +323,6 @@ module lr_asg #(
   reg [OH_W-1:0] job_hmax_q;
   always @(posedge clk) begin
     if (job_init) begin
-      job_rstart_q <= !running;
       job_ontime_q <= setup_ontime;
       job_ej_q <= setup_ej;
       job_fl_q <= setup_period - setup_offset;
@@ -567,7 +574,6 @@ module lr_asg #(
   // lap scan and the round arithmetic
   wire lap_start = (asg_state_q == ST_SPREAD) && round_done;
   wire lap_done;
-  wire lap_busy;
   wire lap_cut_words;
   wire [LR_WORD_W-1:0] lap_split;
   wire [LR_AS_ND_W-1:0] lap_ndw;
@@ -595,7 +601,6 @@ module lr_asg #(
       .want_read_onu(lap_want_read_onu),
       .want_use_onu(lap_want_use_onu),
       .want_data(onu_want),
-      .lap_busy(lap_busy),
       .lap_done(lap_done),
       .lap_scan(lap_scan),
       .lap_cut_words(lap_cut_words),
@@ -1012,9 +1017,8 @@ module lr_asg #(
     end
   endfunction
 
-  // The frame-start flag of the job and the port configuration fields that
-  // other units own are not needed by the engine.
-  wire asg_unused = ^{job_dba_first, start_pcfg, lap_busy};
+  // The engine does not use the DBA-cycle start flag of the job.
+  wire asg_unused = job_dba_first;
 
 
 endmodule

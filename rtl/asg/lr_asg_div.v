@@ -1,4 +1,4 @@
-// Quantum divider
+// Restoring divider
 module lr_asg_div #(
     parameter integer NUM_W = 24,
     parameter integer DEN_W = 18

@@ -20,7 +20,6 @@ module lr_asg_lap #(
     want_read_onu,
     want_use_onu,
     want_data,
-    lap_busy,
     lap_done,
     lap_scan,
     lap_cut_words,
@@ -64,7 +63,6 @@ module lr_asg_lap #(
   output wire [OW-1:0] want_read_onu;
   output wire [OW-1:0] want_use_onu;
   input wire [LR_WR_W-1:0] want_data;
-  output wire lap_busy;
   output reg lap_done;
   output wire [LR_SCAN_W-1:0] lap_scan;
   output wire lap_cut_words;
@@ -261,8 +259,15 @@ module lr_asg_lap #(
   end
 
   // keep the cut ONU's wants for the words it may still take
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_calc_q <= 1'b0;
+    end else begin
+      cut_calc_q <= step && scan_on_q && want_any && !fits;
+    end
+  end
+
   always @(posedge clk) begin
-    cut_calc_q <= step && scan_on_q && want_any && !fits;
     if (step && scan_on_q && want_any && !fits) begin
       cut_s2_q  <= s2_4_q;
       cut_nd2_q <= nd2_4_q;
@@ -330,7 +335,6 @@ module lr_asg_lap #(
     end
   end
 
-  assign lap_busy = draining_q;
   assign lap_cut_words = wc_pos_q;
   assign lap_scan[LR_SCAN_NT_LSB+:9] = {{(8 - OW) {1'b0}}, nt_q};
   assign lap_scan[LR_SCAN_CUT] = cut_q;

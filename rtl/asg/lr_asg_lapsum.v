@@ -1,4 +1,4 @@
-// Lap sums of passes 3 and 4
+// Lap sums of pass 3
 module lr_asg_lapsum (
     clk,
     rst_n,

@@ -459,7 +459,7 @@ module lr_asg_pipe #(
       {{(CNT_W - 1) {1'b0}}, s5_need_burst}
   ));
 
-  // form the words left for every want at once, so that the guard is one adder deep
+  // form the words left for every want at once
   wire signed [CL_W-1:0] s5_want_cost = s5_need_burst ? $signed(
       {{(CL_W - YW) {s5_want_oh_q[YW-1]}}, s5_want_oh_q}
   ) : $signed(

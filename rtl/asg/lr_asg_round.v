@@ -53,7 +53,7 @@ module lr_asg_round (
   localparam integer NUM_W = WS_W + 16;
   localparam integer DEN_W = WS_W;
   localparam integer R_W = RA_W + 2;
-  localparam integer POOL_W = 40;
+  localparam integer POOL_W = 42;
   localparam integer FLP_W = CL_W + 7;
   localparam integer SUP_W = FLP_W + 2;
   localparam integer NX_W = ND_W + 6;
@@ -402,7 +402,7 @@ module lr_asg_round (
     end
   end
 
-  // cap the period at the smallest poll interval of the lap members
+  // cap the period at the smallest poll interval PM
   wire [2:0] ec = (sum_pm == {LR_POLL_W{1'b0}}) ? 3'd6 : (sum_pm >= 8'd64) ? 3'd6 :
       (sum_pm >= 8'd32) ? 3'd5 : (sum_pm >= 8'd16) ? 3'd4 : (sum_pm >= 8'd8) ? 3'd3 :
       (sum_pm >= 8'd4) ? 3'd2 : (sum_pm >= 8'd2) ? 3'd1 : 3'd0;
@@ -452,8 +452,10 @@ module lr_asg_round (
       ((frame_words < 0) ? {(CL_W + 2) {1'b0}} : frame_words);
   assign round_ra = (|ra_sum[CL_W+1:RA_W]) ? {RA_W{1'b1}} : ra_sum[RA_W-1:0];
 
-  // The quotient of a quantum fits its field because the pool is clamped to it.
+  // Only the checker reads the divider's busy flag, and the round uses a few
+  // of the port-state fields. A quantum's dividend is clamped to its field
+  // and a divided K stays below one, so the upper quotient bits are zero.
   wire round_unused = ^{div_busy, round_cur[LR_PS_LS_LSB+:18], round_cur[LR_PS_RV+:18],
-      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W], words_left[FLP_W+1]};
+      round_cur[LR_PS_R2_LSB+:10], div_quot[NUM_W-1:Q_W]};
 
 endmodule

@@ -98,7 +98,7 @@ localparam integer LR_AS_DS_W = 35;
 localparam integer LR_AS_CT_W = 32;
 localparam integer LR_AS_WS_W = 26;
 localparam integer LR_AS_ND_W = 11;
-localparam integer LR_AS_ER_W = 24;
+localparam integer LR_AS_ER_W = 27;
 localparam integer LR_AS_RA_W = 22;
 localparam integer LR_AS_K_W = 17;
 localparam integer LR_AS_OV_W = 20;
@@ -122,7 +122,7 @@ localparam integer LR_WR_ND3_LSB = 115;
 localparam integer LR_WR_PRF_LSB = 126;
 localparam integer LR_WR_W = 128;
 
-// round context of a job, from the port state to the pipeline
+// round context of a job, from the port state and lr_asg_round to the pipeline
 localparam integer LR_RD_E_LSB = 0;
 localparam integer LR_RD_FL_LSB = 3;
 localparam integer LR_RD_QNP_LSB = 10;
@@ -157,7 +157,7 @@ localparam integer LR_AK_DZ_LSB = 4;
 localparam integer LR_AK_LC_LSB = 29;
 localparam integer LR_AS_CLASS_W = 45;
 
-// job sums of passes 2 to 4
+// job sums of passes 2 and 3
 localparam integer LR_SUM_KIND_LSB = 0;
 localparam integer LR_SUM_W2_LSB = 0;
 localparam integer LR_SUM_W3_LSB = 18;
@@ -178,5 +178,5 @@ localparam integer LR_SUM_NBL_LSB = 279;
 localparam integer LR_SUM_CC = 290;
 localparam integer LR_SUM_OV_LSB = 291;
 localparam integer LR_SUM_ER_LSB = 311;
-localparam integer LR_SUM_LAP_W = 136;
-localparam integer LR_SUMS_W = 335;
+localparam integer LR_SUM_LAP_W = 139;
+localparam integer LR_SUMS_W = 338;
