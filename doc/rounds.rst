@@ -24,22 +24,34 @@ What the rounds replace
 
 The rounds replace these parts of the Assignment document:
 
+* in section "Passes", the resume indexes of passes 3 and 4, their work in
+  the pass table and the places of the divisions (passes 3 and 4 visit the
+  indexes from 0 to 1,023, and sections "Pool and quanta" to "Pass 4" below
+  give their work and the divisions);
+* in section "Notation", the 16.16 format of the quantum, because the
+  quanta below are 22.8;
+* in section "State", the port fields ``R3``, ``R4``, ``QN``, ``QB``,
+  ``MN``, ``MB``, ``ME``, ``SN``, ``DN``, ``AN``, ``SB``, ``DB`` and ``AB``,
+  the entry fields ``OWED`` and ``PO``, the meaning of ``E`` and the flops
+  that hold the port state (section "Implementation" below);
+* in section "Frame budget and limits", the list of the counters and the
+  three flags per ONU, to which the rounds add the reserve ``RS(2)`` and the
+  flags ``RSV2`` and ``MEM``;
 * in section "Pass 2", everything from "Pass 2 then predicts the sharing"
-  to the end of the section, that is the phase, the due and owed tests, the
-  claims, the moves and the choice of ``E`` (the reservation of ``RS``
-  stays, in section "Pass 2 sharing terms" below);
+  to the end of the section except the rule for the new ``R2``, that is the
+  phase, the due and owed tests, the claims, the moves and the choice of
+  ``E`` (the reservation of ``RS`` stays, in section "Pass 2 sharing terms"
+  below);
 * sections "Quanta", "Passes 3 and 4", "Service period" and "Phase
   balancing", with the capped-load table ``CG`` and the group claims ``G``;
-* in section "State", the port fields ``R3``, ``R4``, ``QN``, ``QB``,
-  ``MN``, ``MB``, ``ME``, ``SN``, ``DN``, ``AN``, ``SB``, ``DB`` and ``AB``
-  and the entry fields ``OWED`` and ``PO``, and the meaning of ``E``;
 * in sections "New state", "Integer widths" and "Implementation", the lines
   of the fields and values above.
 
-Everything else in the Assignment document stands: the passes, the notation,
-the two-phase state with ``WROTE`` and ``APPLY``, the ONU enables, the frame
-budget and the guard, pass 1, pass 2 up to its sharing prediction with
-``R2``, the grant records, the fallback-build job and the job interface.
+Everything else in the Assignment document stands: the order of the passes,
+the rest of the notation, the two-phase state with ``WROTE`` and ``APPLY``,
+the ONU enables, the frame budget and the guard, pass 1, pass 2 up to its
+sharing prediction and its rule for the new ``R2``, the grant records, the
+fallback-build job and the job interface.
 The symbols of that document (``CL``, ``GL``, ``BL``, ``RS``, ``OPEN``,
 ``REG``, ``DL2``, ``XR2``, ``L``, ``PG``, ``EXG`` and the rest) keep their
 meaning here.
@@ -148,8 +160,11 @@ Field         Bits   Meaning
 ``WL(2)``     26     part of ``WS(2)`` that limited entries want
 ``WL(3)``     26     part of ``WS(3)`` that limited entries want
 ``PRF``       2      burst profile of the ONU
-``MEM``       1      the ONU has a lap member (section "Period choice")
 ============  =====  =========================================================
+
+The lap-member flag ``MEM`` of each ONU (section "Period choice") is a flag
+of the job beside ``OPEN`` and ``RSV``, clear at the start of every job, and
+is kept in the ONU flag RAM (section "Implementation").
 
 Round start
 -----------
@@ -193,11 +208,12 @@ round that starts between them keeps ``P``.
 ``P`` divides 64 x ``NC`` for every DBA cycle length, so a window of 64 DBA
 cycles holds ``64 x NC / P`` rounds' worth of frames. A round and a DBA cycle
 start together only when the alignments allow it (with ``NC`` = 3 and ``P`` =
-4 never), so a window is taken from a DBA-cycle boundary. While ``P`` stays
-the same and the lap ends in every round, each allocation is paid at the
-same frame of every round, and a window of 64 DBA cycles pays it exactly
-``64 x NC / P`` times whatever its phase to the rounds: the frames that the
-window cuts off the first round are the ones that it adds from the last.
+4 in every third round), so a window is taken from a DBA-cycle boundary.
+While ``P`` stays the same and the lap ends in every round, each allocation
+is paid at the same frame of every round, and a window of 64 DBA cycles pays
+it exactly ``64 x NC / P`` times whatever its phase to the rounds: the frames
+that the window cuts off the first round are the ones that it adds from the
+last.
 
 Period choice
 -------------
@@ -429,11 +445,11 @@ first after reset, after a commit or after discarded maps, estimates them
 from its own first frame: the frame's words less one maximum overhead ``H``, times
 the frames left. Every round then keeps one overhead for every ONU that
 holds an active sharing entry without a burst after pass 2. The measured
-words do not hold the overheads of the lap's bursts (section "Round
-words"), and a round whose new credits reach ONUs that the previous lap did
-not pay (best effort, once the non-assured limits fit) would otherwise find
-their overheads missing from ``R``, leave its lap unended and turn the next
-pool negative with the unpaid credits. The overheads of the ONUs with a
+words are taken before the overheads of the lap's bursts (section "Round
+words"), because a round whose new credits reach ONUs that the previous lap
+did not pay (best effort, once the non-assured limits fit) would otherwise
+find their overheads missing from ``R``, leave its lap unended and turn the
+next pool negative with the unpaid credits. The overheads of the ONUs with a
 non-assured entry (``RS(2)``) come off ``R``, and those of the ONUs that
 only best effort would open (``RX``) come off the best-effort share. When
 best effort receives no word, because non-assured shares by weight or its
@@ -799,6 +815,12 @@ tests named beside them give the same unused words (``make test``).
 * A class that receives only poll words. Its allocations get one word per
   poll interval each, whatever their weights, and the share tests hold them
   to their weighted ideal like any other.
+* Poll words of a sharing allocation. The allocation pays for them from its
+  deficit (``D0``), so the lap pays it one word less for each, while the
+  share tests take the poll words out of its words. A saturated allocation
+  polled k times in a window therefore lies k words below its ideal, and
+  ``model_share_cap_between`` and ``model_share_heavy_na`` put 159 and 300
+  allocations outside their bounds for this reason.
 * Whole words. Over ``N`` rounds at a steady credit of ``x`` words a round,
   whole-word grants pay ``floor(N x)`` or ``ceil(N x)`` words, as the
   fraction that the deficit holds when the window opens decides, and a static
@@ -848,8 +870,11 @@ tests named beside them give the same unused words (``make test``).
   leaves over 1% of its class words unused for this reason. Leaving such
   ONUs out of the reserve when their entries were every-frame entries in the
   measured round too brings it below 1%, but moves the mean signed error
-  below 200 words of the table with two of each on 128 ONUs past a tenth of
-  a word, so the reserve keeps them.
+  below 200 words of the table with twice as many on each of 128 ONUs
+  (``model_share_mixed_onu``) past a tenth of a word, so the reserve keeps
+  them. These two figures were measured on a copy of the reference model
+  with that rule changed, which the tree does not hold, so no make target
+  reproduces them.
 * A period of 8 frames with maxima of 200 words. The share table of 1,024
   best-effort allocations with a 200-word maximum at a DBA cycle of one frame
   rises to ``P`` = 8 (``model_share_max_above``). At 8 most of its entries
@@ -860,9 +885,10 @@ tests named beside them give the same unused words (``make test``).
   beside a saturated class ahead of it, is paid over more than one round and
   waits longer than ``2P`` frames.
 
-Two further rules for the remainders were measured on the share tables of
-the reference model (``make test TESTS='model_share_*'``) and are not part
-of the rounds:
+Two further rules for the remainders are not part of the rounds. Their
+figures were measured on the share tables of ``model_share_*`` run on copies
+of the reference model with the rule changed, which the tree does not hold,
+so no make target reproduces them:
 
 * Finer quanta. A quantum with 8 more fraction bits, whose credit
   ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused in the
@@ -1043,13 +1069,14 @@ Value                              Bits   Note
 =================================  =====  ===============================
 ``D0``, ``DZ``, ``D1``, ``D2``     25     signed
 ``DS``                             35     signed
-``POOL``, ``A2``, ``A3``           36     signed
+``POOL``, ``A2``, ``A3``           42     signed
 ``CRP``, ``WT x Q``                38
 ``Q``, ``N3``                      30
 ``W(c)``, ``WM(c)``                18
 ``CT``                             32
 ``LT``, ``LT(c)``, ``WS(c)``       26
-``RS(2)``, ``RX``                  17     like ``RS``
+``S(c, o)``                        26
+``RS(2)``, ``RX``, ``OV3``         17     like ``RS``
 ``WL(c)``                          26
 ``UW``, ``UL``                     26
 ``R``, ``RA``                      22
@@ -1059,15 +1086,26 @@ Value                              Bits   Note
 ``UO``                             17
 ``SP``                             16     0 to CAPACITY
 ``SUP``                            29     signed
-``ER``                             24     signed
+``ER``                             27     signed
 ``K``                              17
 ``NDL``, ``NBL``, ``ND(c)``        11
 ``NDW``, ``NBW``                   11
 ``NDX``, ``NBX``                   17
 ``PM``                             8
-``LW``                             28     signed, as ``CL``
+``EF``, ``EH``, ``EC``             3
+``NT``                             9
+``LW``, ``MW``, ``WC``             28     signed, as ``CL``
+``SW``                             28     signed, as ``CL``
+``GW``, ``BW``, ``DC``, ``CD(c)``  16     signed, as ``GL``
+``GR``, ``BR``                     16
 ``CW(c)``                          16
 =================================  =====  ===============================
+
+``POOL`` takes 42 bits because ``CT`` can reach 1,024 x 64 x 65,535 words,
+so that ``256 x CT`` alone lies just below 2^40 before ``DS`` and ``LT`` add
+to it. ``ER`` takes 27 bits because each limited ``CAP`` entry can take up
+to 65,534 words off it, which 1,024 entries bring just below 2^26, while its
+gains stay below 64 times CAPACITY.
 
 Implementation
 --------------
@@ -1077,7 +1115,7 @@ port, lr_asg keeps the port state above in a small RAM with a base and a
 pending row per port. Per entry, ``KIND`` and
 ``LIM`` join the asg state table, and pass 3 reads ``DL2`` from the scratch
 table that pass 2 writes. The per-ONU want RAM is one one-read one-write
-register-file macro of ``NONU`` words, used by one job at a time, with the
+register-file RAM of ``NONU`` words, used by one job at a time, with the
 last write forwarded to a read of the same ONU in its cycle, because pass 3
 can add to one ONU in consecutive cycles. A want-written flag per ONU, kept
 in the ONU flag RAM whose words are marked unwritten at every job start,
@@ -1085,18 +1123,23 @@ records which rows the job has written, so the want RAM needs no clearing
 pass.
 
 Pass 2 forms ``CRP`` with a two-stage multiply, and pass 3 forms ``WT x Q``
-and its ``P``-th part, which is a shift.
-The ``ER`` term of a limited ``CAP`` entry takes two 7 x 16 multiplies by
-``FL`` in pass 3, and ``P x MX`` in passes 2 and 3 is a shift.
-Pass 4 and the scan scale the wants by ``K`` with a 26 x 17 multiply in two
-stages. The lap order ``LP`` is a reversal of the ONU address bits and costs
-no logic. The quanta are two 30-bit divisions of the iterative divider in a
-round's first job, and ``K`` a 17-bit division in every job with a lap. The
-scan reads one want word and one flag word per cycle and decides one ONU per
-cycle. It keeps the budgets of the payment and of the period walk side by
-side, so the two take at most ``NONU`` cycles and a read latency together.
-The capacity and count guard remains the only loop that closes in one
-cycle of a pass, and the scan's own budget update is of the same depth.
+and its ``P``-th part, which is a shift. The ``ER`` term of a limited
+``CAP`` entry takes two 7 x 16 multiplies by ``FL`` in pass 3, and
+``P x MX`` in pass 2 is a shift. Pass 4 scales ``WN`` by ``K`` in the same
+two-stage multiply, and the scan scales the wants with two 26 x 17
+multiplies in two stages. The lap order ``LP`` is a reversal of the ONU
+address bits and costs no logic.
 
-A map job therefore takes the four passes, the two quanta divisions in a
-round's first job, the ``K`` division and the scan.
+The quanta are at most two divisions of the iterative divider in a round's
+first job, and ``K`` is one more in a later job whose frame falls short
+(``UL`` < ``SUP`` < ``UW``). Every division forms 42 quotient bits, one per
+cycle. The scan reads one want word and one flag word per cycle and decides
+one ONU per cycle. It keeps the budgets of the payment and of the period
+walk side by side, so the two take one cycle per ONU from the cursor and
+seven more for the read and the scan pipeline. The capacity and count guard
+remains the only loop that closes in one cycle of a pass, and the scan's own
+budget update is of the same depth.
+
+A map job therefore takes the four passes, the quanta divisions in a round's
+first job, the ``K`` division in a frame that falls short, the scan and the
+seven cycles of the period choice.
