@@ -5,9 +5,12 @@ lr_asg turns the configuration and demand of one port into the grant records of
 one map. It is shared by the four ports in time and runs one job at a time. A
 map job makes four passes over the port's 1,024 allocations at one allocation
 per cycle, and sends one grant record per granted allocation to lr_bpl in its
-last pass. A fallback-build job makes the first pass alone. This document gives
-every rule that decides a grant record, so that a model written from it
-reproduces the records bit for bit.
+last pass. A fallback-build job makes the first pass alone. This document and
+Sharing in rounds together give every rule that decides a grant record, so that
+a model written from them reproduces the records bit for bit. lr_asg shares the
+non-assured and best-effort words by the rules of Sharing in rounds, which
+replace the parts of this document that its section "What the rounds replace"
+names.
 
 Passes
 ------
@@ -412,6 +415,9 @@ back and forth.
 Quanta
 ------
 
+lr_asg does not use this section, which Sharing in rounds replaces. It
+describes the phase-group mode of the reference model.
+
 The quantum of a class is a 16.16 share per weight unit, that is an integer
 in units of 1/65,536 word, computed by an iterative restoring divider.
 
@@ -439,6 +445,9 @@ Whatever the non-assured pass leaves is shared by the best-effort pass.
 
 Passes 3 and 4
 --------------
+
+lr_asg does not use this section, which Sharing in rounds replaces. It
+describes the phase-group mode of the reference model.
 
 Pass 3 visits from ``R3`` and shares ``QN`` (the new one) among class 2. Pass 4
 visits from ``R4`` and shares ``QB`` among class 3. Each pass keeps a signed
@@ -492,6 +501,9 @@ pass 2.
 Service period
 --------------
 
+lr_asg does not use this section, which Sharing in rounds replaces. It
+describes the phase-group mode of the reference model.
+
 At the grant limit not every sharing allocation can be served in every frame.
 A sharing allocation is therefore due once per service period ``P = 2^E``, in
 the frames whose low ``E`` bits equal the low ``E`` bits of its phase ``PH``.
@@ -526,6 +538,9 @@ allocations, for example, every frame grants at least ``SC - 3`` words.
 
 Phase balancing
 ---------------
+
+lr_asg does not use this section, which Sharing in rounds replaces. It
+describes the phase-group mode of the reference model.
 
 A phase group is the set of sharing allocations of one class with equal low
 ``E`` bits of the phase. The frames of a group share the class words left
@@ -655,7 +670,7 @@ Value                           Bits   Note
 ``PR``, ``CRD``                 32
 ``CLM``                         24
 ``G``                           30
-``GL``                          35
+``GL(class, j)``                35
 ``N``, ``Qn``                   32
 ``D1``, ``D2``                  25     signed
 ``C``                           9      signed
@@ -781,8 +796,8 @@ that no RAM is read and written in the same pass: pass 1 writes X, pass 2 reads
 X and writes Y, pass 3 reads Y and writes X, and pass 4 reads X and writes the
 state table. Pass 1 reads the state table. The weight times quantum product is
 a two-stage multiply, the divider produces one quotient bit per cycle, and the
-guard is the only loop that closes within one cycle. The sharing passes follow
-Sharing in rounds, section "Implementation".
+guard is the only loop of a pass that closes within one cycle. The sharing
+passes follow Sharing in rounds, section "Implementation".
 
 A map job that starts a round takes 4,498 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
