@@ -95,10 +95,13 @@ windows lie outside CAPACITY.
 Tables and SRAM slices
 ======================
 
-Every RAM is an ``lr_spram`` instance, whose read data are valid in the
-cycle after the read and undefined after a write. Arrays above 4,096 bits
-map onto ASAP7 macros in synthesis. Every per-allocation table is split
-into one slice per port, and a slice serves one access per cycle.
+Every RAM is an ``lr_spram`` (single port) or ``lr_tpram`` (one read and
+one write port) instance, whose read data are valid in the cycle after the
+read. The read data of an ``lr_spram`` are undefined after a write, and an
+``lr_tpram`` read of the word written in the same cycle returns undefined
+data. Arrays of 32 entries or 1,024 bits and more map onto ASAP7 macros in
+synthesis. Every per-allocation state table is split into one slice per
+port, and a slice serves one access per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -235,14 +238,15 @@ slices of its port, so lr_arb grants them to no one else while
 the shadow bank, with fixed grants only, and sends its records during that
 pass. The rules of the passes are in Assignment and in Sharing in rounds.
 
-The guard of passes 2 to 4 is the one loop that closes within a cycle: the
-words left, the descriptors and bursts left, the poll room of pass 2 and the
-share words left all depend on the previous allocation's grant. The stage
-before the guard therefore costs each possible want (the assured or share
-want, the want with a PLOAM grant, the share words left) with and without a
+The guard of passes 2 to 4 is the one loop of a pass that closes within a
+cycle: the words left, the descriptors and bursts left, the poll room of
+pass 2 and the share words left all depend on the previous allocation's
+grant. The stage before the guard therefore costs each possible want (the
+assured or share want and the want with a PLOAM grant) with and without a
 burst overhead, and the guard forms the words left and the poll room of
 every outcome in parallel and only selects among them. The guard is thus one
-adder deep.
+adder deep, except for the cut ONU of pass 4, whose share words left take a
+three-operand sum.
 
 Engine modules and state
 ========================
@@ -257,8 +261,9 @@ the modules below, one per file under ``rtl/asg``.
    * - Module
      - Function
    * - lr_asg
-     - job context (the job-start configuration selection), sequencer,
-       port state RAM, round start, scratch and state tables
+     - job context (the job-start configuration taken from lr_csr),
+       sequencer, port state RAM and new port state, round start, scratch
+       and state tables
    * - lr_asg_p1
      - pass 1 stages: configuration, demand, fixed grants, assured want
    * - lr_asg_pipe
@@ -266,6 +271,13 @@ the modules below, one per file under ``rtl/asg``.
        the reserves ``RS`` and ``RS(2)``, pass 2 classification and pool
        sums, pass 3 credits, every-frame grants and lap wants, pass 4 lap
        grants, new entry state, records
+   * - lr_asg_kind
+     - pass 2 kinds (``KIND``, ``LM``, ``LZ``), ``DZ``, ``LC`` and the pool
+       sums ``W``, ``WM``, ``LT``, ``CT`` and ``DS``, and ``PM``, within
+       lr_asg_pipe
+   * - lr_asg_lapsum
+     - pass 3 sums ``UW``, ``UL``, ``UO``, ``NDL``, ``NBL``, ``ER``,
+       ``OV3`` and ``CC``, within lr_asg_pipe
    * - lr_asg_onu
      - per-job ONU flag RAM and want RAM with their written marks and
        forwarding
@@ -274,7 +286,7 @@ the modules below, one per file under ``rtl/asg``.
        the split cost ``SP`` of the cut ONU
    * - lr_asg_round
      - pool, quanta and shortfall fraction through the divider, period
-       choice, round words, new port state
+       choice (``XF``, ``XH``), round words (``RA``)
    * - lr_asg_div
      - restoring divider, one quotient bit per cycle
 
@@ -329,7 +341,8 @@ budgets in one stage each. The period choice then tests one exponent per
 cycle for seven cycles before pass 4. The products ``WT x Q`` and ``WN x K`` share one
 two-stage multiply in the pass pipeline. The capacity and count guard
 stays the only loop of a pass cycle. The share words left (``CW`` of the
-cut ONU in pass 4) and the scan budgets close beside it at the same depth.
+cut ONU in pass 4) close beside it through two adders, and the scan budgets
+at the depth of one adder.
 
 Job queue and start conditions
 ==============================
@@ -1295,50 +1308,47 @@ Budgets
 =======
 
 The budgets below are design targets. Each names the make target that
-measures it.
+measures it, and the measured figures are in the results table of the
+README (section "Measured results").
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 15 15
+   :widths: 25 55 20
 
    * - Budget
      - Plan
      - Make target
-     - Result
    * - map written within 40,000 cycles of FS, all ports loaded,
        arbitrary phases
-     - A map job takes about 4 x 1,024 cycles plus pipeline fill and two
-       divisions, near 4,200 cycles. With every frame start in the same
-       cycle, four map jobs, four fallback builds, their waits for lr_bpl,
-       the last plan and the barrier backlog take about 29,000 cycles. The
+     - A map job takes about 4 x 1,024 cycles plus pipeline fill, up to
+       three divisions, the lap scan and the period choice, about 4,500
+       cycles. With every frame start in the same cycle, four map jobs,
+       four fallback builds, their waits for lr_bpl, the last plan and the
+       barrier backlog take about 30,000 cycles. The
        shared report pipeline applies the grant updates of a port at one in
        two cycles alone and at one in four or faster with every port busy,
        so a replay of 512 grant updates is applied within 2,048 cycles and
        ends with the replay of lr_map, about 2,060 cycles after CO(n). When
        FS(n+1) follows CO(n) by the minimum 1,000 cycles, its job waits
-       about 1,060 cycles for the replay, so about 30,100 cycles in all.
+       about 1,060 cycles for the replay, so about 31,100 cycles in all.
        The records held behind FS(n), at most 1,280 per port, are applied
        within about 5,200 cycles of their release with every port busy,
        long before FS(n+1). A fallback build that parks updates holds the
        pipeline back for at most the rest of its pass 1, while the engine
        is busy with that pass anyway.
      - ``make test``
-     - not yet measured
    * - single-port slices
      - Every pass uses each slice at most once per cycle. The report slice
        of a port sees about 3,100 other accesses per frame, and every
        requester is granted within one pass plus the number of requesters.
      - ``make test``, ``make formal``
-     - not yet measured
    * - 120,000 standard cells without macros
      - No per-allocation flops. Per-ONU flops (enables, lr_bpl job flags
        and list heads) come to about 4,200, because the 1,536 job flags of
        lr_asg are in a RAM.
      - ``make synth``
-     - not yet measured
    * - 400 MHz at the slow corner
      - SRAM outputs are registered, the weight times quantum product takes
        two stages, the capacity and count guard is the only loop closed in
        one pass cycle, and lr_bpl may take two cycles per descriptor.
      - ``make synth``, ``make pnr``
-     - not yet measured
