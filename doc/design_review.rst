@@ -1441,7 +1441,8 @@ its unit tests compared every record with the reference model.
      - A class with weight and a quantum of 0 asks for a longer round
        (Sharing in rounds, section "Period choice"), and the pool lends
        the fractions of the deficits (row 89). A carry of the remainder
-       into the next pool was measured on the model and is not part of the
+       into the next pool was measured on a copy of the model with that
+       rule added, which the tree does not hold, and is not part of the
        rules (Sharing in rounds, section "Limits").
      - ``asg_remainder_vl``, engine and model in agreement on every record
      - fails, known issue: the class receives 18 or 19 words for every

@@ -66,7 +66,7 @@ The list names only what runs in this release.
   leaves no excess room), PLOAM grants and the drop of PLOAM requests that cannot be granted, and
   sharing in rounds of a power-of-two number of frames: a credit once per round from 22.8 quanta of
   an iterative divider, a lap over the ONUs in bit-reversed order from a cursor carried between
-  frames with a per-ONU want RAM and a scan of up to 256 cycles, the cut ONU paid in the next frame,
+  frames with a per-ONU want RAM and a scan of up to 256 ONUs, the cut ONU paid in the next frame,
   the shortfall spread, the every-frame set of capped and large allocations, an overhead reserve of
   the ONUs that a round can pay (those with a non-assured entry off the round words, the others off
   the best-effort share), round words that, in rounds of two frames or more, take off only what a
