@@ -1795,12 +1795,11 @@ the share verdict of the model and the top-level tests (test plan, section
        whole words of credit carries them. Only the first part holds. A lap
        payment is a grant with the report-request flag and clears the
        allocation's poll age like any other grant (Assignment, section
-       "New state"). The second part was not taken. A poll stays a
-       one-word grant of pass 2 paid from the deficit, and no rule of
-       Sharing in rounds lets it carry credit, so the polls of this table
-       take the descriptors that the lap needs and pay none of its words.
-       Sharing in rounds, section "Limits", states the case but records no
-       reason for leaving the rule out.
+       "New state"). The second part is not in the rules of this release.
+       A poll stays a one-word grant of pass 2 paid from the deficit, and
+       no rule of Sharing in rounds lets it carry credit, so the polls of
+       this table take the descriptors that the lap needs and pay none of
+       its words. Sharing in rounds, section "Limits", states the case.
      - ``model_share_heavy_poll8``
      - open. ``model_share_heavy_poll8`` fails, known issue. It leaves
        99.978% of the class words unused, 8 laps do not end and 4

@@ -217,7 +217,9 @@ beside it, and `make coverage` met every target.
   300 of `model_share_heavy_na` lie outside their bounds.
 - Share tests on the model alone, polls that take the descriptors: `model_share_heavy_poll8` leaves
   99.978% of its class words unused, 8 of its laps do not end and 4 allocations lie outside their
-  bounds, because its polls alone take the descriptors of every frame.
+  bounds, because its polls alone take the descriptors of every frame. A lap payment polls its
+  allocation as any grant does, but a poll grant does not carry the whole words of credit that
+  the allocation holds, which design review row 93 proposes and this release does not do.
 - Share tests on the model alone, reserve of ONUs that the lap does not pay in the round:
   `model_share_mixed_onu256` leaves 1.405% and `model_share_heavy_na` 1.131% of their class words
   unused. In `model_share_mixed_onu256` these are ONUs whose entries serve in every frame, whose
@@ -402,6 +404,13 @@ beside it, and `make coverage` met every target.
   configuration inputs changed model what `lr_csr` presents with a task of their own,
   and the `lr_asg` unit testbench does not check the fault counter of the model. The lemmas of
   the `lr_map` proof name signals inside the unit, so a rename stops the proof from building.
+  The exponent check of `lr_model_tb` accepts a change of `P` only at a round start on time,
+  where Sharing in rounds also lets a late round at an aligned frame change it, so the check can
+  fail on a correct job (a late round after a discarded first map while `XF` is above `E`); no
+  present seed reaches that case. The widths of `POOL` (42 bits) and `ER` (27 bits) of `lr_asg`
+  were set from the bounds of Sharing in rounds, section "Integer widths", and no test reaches
+  the ranges that needed them. Neither the share verdict nor the share audit looks at the words
+  of a sharing allocation of weight 0, which only the map comparison with the model checks.
 - No test covers design review rows 35, 36, 38 and 87 (the end of a replay against the stated
   cut-off spacing), the word counters after an early cut-off, or a DBA cycle of 8 frames with
   binding maxima or a flip to it, and the Assignment document still claims that every phase move
