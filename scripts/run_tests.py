@@ -49,6 +49,17 @@ OPTIMIZED_FILELISTS = (
 )
 OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
+# Verilator unrolls every loop of up to 64 passes by default. In the reduced
+# top-level build the loops over the 64 allocations of a port are unrolled,
+# and the model's share arithmetic, inlined into every call of the share
+# verdict, grows the process of a test group past 150,000 lines of C++. A
+# lower limit keeps those loops rolled. The simulation is the same.
+REDUCED_FILELISTS = (
+    "dv/top/top_reduced.f",
+    "dv/top/top_starve_small.f",
+)
+REDUCED_FLAGS = ["--unroll-count", "16"]
+
 # line points, which also cover every arm of if, case and ?:, and the
 # cover properties of the bound checkers
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -174,6 +185,8 @@ def compile_command(test, root, workdir, build_jobs, coverage=False):
         command = ["verilator"] + VERILATOR_FLAGS
         if test.filelist in OPTIMIZED_FILELISTS and not coverage:
             command += OPTIMIZED_FLAGS
+        if test.filelist in REDUCED_FILELISTS:
+            command += REDUCED_FLAGS
         if coverage:
             command += COVERAGE_FLAGS + [COVERAGE_CONFIG]
         command += ["--build-jobs", str(build_jobs), "--Mdir", os.path.join(workdir, "obj")]
