@@ -163,7 +163,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells after synthesis, macros excluded | 120,000 | 159,158 with 276 macros, on commit f0be56a, whose RTL is final (known issue; 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 63,016 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,911 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,390 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 179,997 in all, from the hierarchical run on commit f0be56a (known issue: eight units over their budgets) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | +6.0 ps flat (lr_csr, the write data of its job RAM) on commit f0be56a; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -190.2 ps, lr_tme -81.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
-| Gate-level run of the reduced lr_top (101,090 standard cells and 59 macros, on commit 2124fb0, before the last change to lr_asg) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,081 s for the whole script beside `make longrun` and a layout run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
+| Gate-level run of the reduced lr_top (100,568 standard cells and 59 macros, on commit 281a8ea, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,483 s for the whole script beside `bash .ci/run`; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on commit 2124fb0 (final RTL of these units): lr_arb 1,836 of 1,836 nets routed, 0 DRC, setup -54.3 and +57.0 ps, hold +48.0 and +20.3 ps; lr_qwn 11,628 of 11,628 nets routed, 2 DRC, setup +199.3 and +494.3 ps, hold +43.7 and +4.7 ps; lr_map stops in global routing with congestion; on commit 55ebd91 (final RTL of these units): lr_tme passes, lr_rpt fails detailed placement; lr_asg (one port, before this release's sharing changes) fails detailed placement; earlier RTL: lr_bpl clean, lr_tln hold -3.5 ps at the fast corner, lr_evq 86 DRC, lr_mon not finished; lr_csr and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
@@ -335,7 +335,7 @@ beside it, and `make coverage` met every target.
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  `scripts/gate_sim.sh` on commit 2124fb0 ran the reset check and the Verilator smoke test on
+  `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test on
   the final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
   again, because its 2 frames take about 90 minutes.
 - Long run: `make longrun` on commit 2124fb0 ran at about 31 frames a minute beside a layout run,
