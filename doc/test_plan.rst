@@ -509,8 +509,9 @@ every lap to end in a static
 table, allows no deficit at its bound, and requires every other
 demand-limited report to be served within 2P frames. The figures are those
 of the ``make test COVERAGE=1`` step of the CI run (``bash .ci/run``) on a
-clean clone of commit 03f2761, which match those of an earlier
-``make test TESTS='model_share_*'`` run on this release.
+clean clone of commit 281a8ea, which match those of the run on commit
+03f2761 and of an earlier ``make test TESTS='model_share_*'`` run on this
+release.
 
 .. list-table::
    :header-rows: 1
@@ -1445,10 +1446,9 @@ Targets
 =======
 
 The targets are the requirements' figures. Each test or run measures its
-figure against the target, and a test fails when it is not met. Four
+figure against the target, and a test fails when it is not met. Three
 targets are missed: the cell count, the share outside index-patterned
-weights, the timing at 400 MHz and the coverage target, whose report could
-not run on the final tree and whose data leave one cover point unhit. The
+weights and the timing at 400 MHz. The
 2,000-frame run on the final logic was stopped before its end, so it
 neither meets nor misses its target.
 
@@ -1518,32 +1518,25 @@ neither meets nor misses its target.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 159,507 standard cells and 276 macros on
-       commit 2124fb0, whose logic is that of the final tree (157,513 at
-       best in this release). No per-allocation flop array was found
+     - missed, known issue. 159,158 standard cells and 276 macros on
+       commit f0be56a, whose RTL is final (157,513 at best in this
+       release). No per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing reports of the synthesized netlist and of the unit layouts
      - ``make synth``, ``make pnr``
      - missed, known issue. Before placement, ``make synth`` on commit
-       2124fb0 gives a flat worst setup slack of -37.0 ps at the slow
-       corner, and lr_rpt is the worst unit of its hierarchical netlist at
-       -559.8 ps. Of the units laid out, only lr_tme passes on its final
-       RTL. On the final logic lr_arb misses setup at the slow corner by
-       54.3 ps after layout. lr_csr and lr_top were not laid out
+       f0be56a, whose RTL is final, gives a flat worst setup slack of +6.0
+       ps at the slow corner, and lr_rpt is the worst unit of its
+       hierarchical netlist at -559.8 ps. Of the units laid out, only
+       lr_tme passes on its final RTL. On its final RTL lr_arb misses setup
+       at the slow corner by 54.3 ps after layout. lr_csr and lr_top were not laid out
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - missed. In the CI run on commit 03f2761 ``make coverage`` could
-       not run, because its exclusion of the plan end at an abort
-       (``dv/coverage/exclusions.tsv``) still names lines 688 to 691 of
-       ``lr_asg.v``, where that statement now begins at line 694, so the
-       run failed. The coverage data of its ``make test COVERAGE=1`` step
-       hit 42 of the 43 cover points and leave ``cp_burst_limit`` unhit
-       (see Cover points). The last complete report, which the README gives
-       from a CI run on the RTL of commit 55ebd91 before the final changes
-       to lr_asg, had lines at 99.9% (4,443 of 4,446), branches at 99.2%
-       (2,115 of 2,132) and all 43 cover points hit
+     - met. In the CI run on commit 281a8ea lines are at 99.9% (4,467 of
+       4,470), branches at 99.3% (2,132 of 2,148), and all 43 cover points
+       are hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
 than the ten-minute budget of ``make test`` allows. It is registered in
@@ -1651,10 +1644,9 @@ in no checker. A directed test that reaches a condition does not count
 until the cover point is hit.
 
 The counts below are the hits of each point over the coverage data that
-``make test COVERAGE=1`` wrote for the 236 Verilator tests in the CI run
-(``bash .ci/run``) on a clean clone of commit 03f2761, added up by point as
-``make coverage`` does. ``make coverage`` itself could not run in that run
-(see Targets).
+``make test COVERAGE=1`` wrote for the 237 Verilator tests in the CI run
+(``bash .ci/run``) on a clean clone of commit 281a8ea, as ``make coverage``
+reports them.
 
 .. list-table::
    :header-rows: 1
@@ -1764,8 +1756,7 @@ The counts below are the hits of each point over the coverage data that
    * - ``cp_burst_limit``
      - a grant in pass 3 or 4 is cut because no burst is left
      - lr_asg
-     - hit in 144 cycles by ``asg_burst_cut_vl`` alone (``make test
-       TESTS=asg_burst_cut_vl COVERAGE=1``)
+     - hit in 144 cycles, all of them in ``asg_burst_cut_vl``
    * - ``cp_capacity_cut``
      - a grant in pass 3 or 4 is cut by the capacity left
      - lr_asg
@@ -1840,13 +1831,10 @@ The counts below are the hits of each point over the coverage data that
 Coverage figures
 ----------------
 
-The figures below come from ``make coverage`` over the data of the 148
-Verilator tests registered at the time, collected with ``make test COVERAGE=1`` in one CI run
-before the engine shared in rounds and the port configuration moved into a
-RAM. They have not been measured again by unit on the present RTL. In that
-run both totals were above the target of 90%, every cover point of the
-table above was hit, and the one line missed was in the output stage of
-the lr_map readers.
+The figures below come from ``make coverage`` over the data of the 237
+Verilator tests of ``make test COVERAGE=1`` in the CI run on commit 281a8ea.
+Both totals are above the target of 90%, and every cover point of the table
+above is hit.
 
 .. list-table::
    :header-rows: 1
@@ -1862,34 +1850,34 @@ the lr_map readers.
      - 46
      - 100.0%
    * - lr_asg
-     - 848
-     - 100.0%
-     - 483
-     - 99.1%
+     - 1,148
+     - 99.9%
+     - 712
+     - 99.2%
    * - lr_bpl
-     - 523
+     - 518
      - 100.0%
      - 239
-     - 99.1%
+     - 99.2%
    * - common
      - 35
      - 100.0%
      - 16
      - 100.0%
    * - lr_csr
-     - 670
-     - 100.0%
-     - 304
-     - 99.0%
+     - 821
+     - 99.9%
+     - 343
+     - 98.5%
    * - lr_evq
-     - 106
+     - 101
      - 100.0%
-     - 40
+     - 36
      - 100.0%
    * - lr_map
-     - 212
+     - 216
      - 99.5%
-     - 100
+     - 102
      - 99.0%
    * - lr_mon
      - 296
@@ -1897,24 +1885,24 @@ the lr_map readers.
      - 145
      - 100.0%
    * - lr_qwn
-     - 430
+     - 423
      - 100.0%
      - 178
      - 100.0%
    * - lr_rpt
-     - 449
+     - 492
      - 100.0%
-     - 189
-     - 99.4%
+     - 207
+     - 99.5%
    * - lr_tln
-     - 104
+     - 89
      - 100.0%
-     - 45
-     - 97.7%
+     - 37
+     - 97.3%
    * - lr_tme
-     - 199
+     - 197
      - 100.0%
-     - 87
+     - 85
      - 100.0%
    * - lr_top
      - 7
@@ -1922,9 +1910,9 @@ the lr_map readers.
      - 2
      - 100.0%
    * - total
-     - 4,006
+     - 4,470
      - 99.9%
-     - 1,874
+     - 2,148
      - 99.3%
 
 The exclusions in ``dv/coverage/exclusions.tsv`` remove the constant
@@ -2178,8 +2166,6 @@ No test covers these cases:
   row 18, covered at top level by ``top_rreq_last``);
 * a DBA cycle of 8 frames with binding maxima, or a flip to a cycle of 8
   frames (row 21);
-* a grant of pass 3 or 4 cut because no burst is left (``cp_burst_limit``),
-  which no test reached in the CI run on commit 03f2761;
 * the report-during-pass-1 case as a directed unit test of lr_rpt;
 * the word counters read after an early cut-off at top level (row 1);
 * a change of weights under caps, assured non-assured allocations in the

@@ -146,7 +146,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,982 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,983 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | on commit 2124fb0 stopped after 1,680 of 2,000 frames on every port, with no fallback map and no failed check up to there, in 3,267 s of simulation after a 538 s compile, so its end checks did not run (known issue); on commit 2fd410f, whose RTL is that of 55ebd91: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,539 s of simulation, 194 s of compile) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
@@ -155,8 +155,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,443 of 4,446 (99.9%), branches 2,115 of 2,132 (99.2%), 43 of 43 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 895.1 s (511 CPU s, one make job) for the reduced-build top-level image in `bash .ci/run`, with lint, elaboration, the proofs and the mutants beside it; 506 to 554 s for the other three top-level images (known issue: the reduced-build image is at 75% of its limit) | `make test COVERAGE=1` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,467 of 4,470 (99.9%), branches 2,132 of 2,148 (99.3%), 43 of 43 cover points hit | `make coverage` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 752.1 s (323.6 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run`, with lint, elaboration, the proofs, the mutants, the gate-level run and `make longrun` beside it; 673.9 and 745.0 s for the other two full-size images of the three group sets, 256.5 s for the closure image, and 350.5 and 128.5 s for the two reduced-build images (known issue) | `make test COVERAGE=1` |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 669 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
@@ -169,12 +169,11 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
 is over its limit and units of the hierarchical netlist have negative slack. The test figures of this release come from
-`bash .ci/run` on a clean clone of the final tree (test tables and documents aside), with an empty
-HOME and an empty compiler cache: the four top-level Verilator images compiled with coverage in
-506 to 554 s, and the reduced-build image in 895.1 s (511 CPU s, one make job) of the 1,200 s
-limit, with the proofs and the mutants beside them. The run passed in 2,201 s: all 290 tests ran in 2,198 s for
-`make test COVERAGE=1` (254 passed, 0 failed, 35 known issues failed, 1 known issue passed), with
-`make formal` (669 s), `make mutants` (1,386 s), `make lint` (84 s) and `make elab` (74 s)
+`bash .ci/run` on a clean clone of commit 281a8ea, the final tree but for documents, with an empty
+HOME and an empty compiler cache, beside the gate-level run of `scripts/gate_sim.sh` for its first
+half hour and `make longrun` after it. The run passed in 2,517 s. All 293 tests ran in 2,513 s for
+`make test COVERAGE=1` (260 passed, 0 failed, 33 known issues failed, 0 known issues passed), with
+`make formal` (910 s), `make mutants` (1,677 s), `make lint` (221 s) and `make elab` (182 s)
 beside it, and `make coverage` met every target.
 
 ## Known issues
@@ -344,13 +343,15 @@ beside it, and `make coverage` met every target.
   time it had. Up to there no port built a fallback map and no check failed, but the counts of
   maps compared and mismatched, the worst end-of-map and the check total are printed only at the
   end, so they are not known for this RTL.
-- Compile time: the reduced-build top-level coverage image compiles in 895.1 s of its 1,200 s
-  limit from an empty compiler cache, because Verilator inlines the test tasks of its groups into
-  one coroutine of about 150,000 lines that one compiler process builds. Splitting its test groups
-  over two images was not tried.
-- CI time: `make test COVERAGE=1` took 2,198 s in `bash .ci/run` on the final tree from an empty
-  compiler cache, and the whole run passed in 2,201 s, over the half hour that CI aims at, with
-  the slowest compile at 895.1 s.
+- Compile time: the slowest coverage image, the full-size share image, compiled in 752.1 s of its
+  1,200 s limit from an empty compiler cache in the landing-style run above, with the gate-level
+  run and `make longrun` beside it, so a loaded machine takes it to about two thirds of the limit.
+  The reduced-build images now hold one test group each and are compiled with a loop unroll limit
+  of 16, because Verilator unrolled the loops over the 64 allocations of a port and the image of
+  both groups took 1,074.3 s (601.4 CPU s) in an earlier run.
+- CI time: `make test COVERAGE=1` took 2,513 s in `bash .ci/run` on the final tree from an empty
+  compiler cache, and the whole run passed in 2,517 s, over the half hour that CI aims at, with
+  the slowest compile at 752.1 s and two sign-off runs beside it.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
