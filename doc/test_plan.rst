@@ -750,9 +750,8 @@ checks the timeline and the events of every configured port (section
      - passes
    * - ``top_no_fallback_2000`` (``dv/top/long.tsv``, ``make longrun``)
      - the same over 2,000 frames on every port
-     - stopped after 1,680 of 2,000 frames on the final logic with no
-       fallback map up to there, so its end checks did not run (a known
-       issue, see Targets)
+     - passes on the final RTL, with no fallback map in 2,000 to 2,061
+       frames per port and no mismatched map
    * - ``top_commit_traffic``
      - three commits with new tables, DBA cycles of 1 to 3 frames and
        capacities on two ports under traffic and backpressure
@@ -1448,9 +1447,7 @@ Targets
 The targets are the requirements' figures. Each test or run measures its
 figure against the target, and a test fails when it is not met. Three
 targets are missed: the cell count, the share outside index-patterned
-weights and the timing at 400 MHz. The
-2,000-frame run on the final logic was stopped before its end, so it
-neither meets nor misses its target.
+weights and the timing at 400 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -1471,13 +1468,11 @@ neither meets nor misses its target.
        oversubscribed 2:1
      - ``top_no_fallback``, ``top_no_fallback_2000``
      - ``make test``, ``make longrun``
-     - 40 frames per port pass in ``make test``. ``make longrun`` on
-       commit 2124fb0, whose logic is that of the final tree, was stopped
-       after 1,680 of 2,000 frames on every port with no fallback map and
-       no failed check up to there, so its end checks did not run (known
-       issue). On commit 2fd410f, whose RTL is that of 55ebd91, it
-       completed with no fallback map in 2,000 to 2,061 frames per port and
-       no mismatched map
+     - met. 40 frames per port pass in ``make test``. ``make longrun`` on
+       commit 281a8ea, whose RTL is final, gives no fallback map in 2,000
+       to 2,061 frames per port, 2,001 to 2,063 maps compared on each port
+       and none mismatched, with the worst end-of-map 14,369 cycles after
+       frame start
    * - Saturated non-assured and best-effort allocations within 0.5% of
        their ideal weighted share over 64 DBA cycles, the share computed
        exactly by the model

@@ -148,7 +148,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,983 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | on commit 2124fb0 stopped after 1,680 of 2,000 frames on every port, with no fallback map and no failed check up to there, in 3,267 s of simulation after a 538 s compile, so its end checks did not run (known issue); on commit 2fd410f, whose RTL is that of 55ebd91: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,539 s of simulation, 194 s of compile) | `make longrun` |
+| Same, long run | none in 2,000 frames | on commit 281a8ea, whose RTL is final: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,570 s of simulation, 477 s of compile, beside `bash .ci/run` for its first minutes) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | sharing in rounds with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 others leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
@@ -337,12 +337,6 @@ beside it, and `make coverage` met every target.
   `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test on
   the final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
   again, because its 2 frames take about 90 minutes.
-- Long run: `make longrun` on commit 2124fb0 ran at about 31 frames a minute beside a layout run,
-  under half the speed of the complete run on the RTL of 55ebd91, and was stopped after 1,680 of
-  its 2,000 frames on every port, before its time limit, because it would not have ended in the
-  time it had. Up to there no port built a fallback map and no check failed, but the counts of
-  maps compared and mismatched, the worst end-of-map and the check total are printed only at the
-  end, so they are not known for this RTL.
 - Compile time: the slowest coverage image, the full-size share image, compiled in 752.1 s of its
   1,200 s limit from an empty compiler cache in the landing-style run above, with the gate-level
   run and `make longrun` beside it, so a loaded machine takes it to about two thirds of the limit.
