@@ -50,14 +50,11 @@ OPTIMIZED_FILELISTS = (
 OPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
 # Verilator unrolls every loop of up to 64 passes by default. In the reduced
-# top-level build the loops over the 64 allocations of a port are unrolled,
-# and the model's share arithmetic, inlined into every call of the share
-# verdict, grows the process of a test group past 150,000 lines of C++. A
-# lower limit keeps those loops rolled. The simulation is the same.
-REDUCED_FILELISTS = (
-    "dv/top/top_reduced.f",
-    "dv/top/top_starve_small.f",
-)
+# build (LR_TB_SMALL) the loops over the 64 allocations of a port are
+# unrolled, and the model's share arithmetic, inlined into every call of the
+# share verdict, grows the process of a test group past 150,000 lines of C++.
+# A lower limit keeps those loops rolled. The simulation is the same.
+REDUCED_DEFINE = "LR_TB_SMALL"
 REDUCED_FLAGS = ["--unroll-count", "16"]
 
 # line points, which also cover every arm of if, case and ?:, and the
@@ -185,7 +182,7 @@ def compile_command(test, root, workdir, build_jobs, coverage=False):
         command = ["verilator"] + VERILATOR_FLAGS
         if test.filelist in OPTIMIZED_FILELISTS and not coverage:
             command += OPTIMIZED_FLAGS
-        if test.filelist in REDUCED_FILELISTS:
+        if REDUCED_DEFINE in defines:
             command += REDUCED_FLAGS
         if coverage:
             command += COVERAGE_FLAGS + [COVERAGE_CONFIG]

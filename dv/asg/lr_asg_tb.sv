@@ -19,6 +19,7 @@ module lr_asg_tb;
   localparam integer MAXREC = 2048;
 
   `include "lr_defs.vh"
+  `include "lr_asg_defs.vh"
   `include "lr_tb_check.svh"
 
   logic clk = 1'b0;
@@ -628,8 +629,8 @@ module lr_asg_tb;
                  dut.pipe_sums[102:71], dut.pipe_sums[128:103], dut.pipe_sums[162:137],
                  dut.pipe_sums[180:163], dut.pipe_sums[198:181], dut.pipe_sums[224:199],
                  dut.pipe_sums[250:225], dut.pipe_sums[267:251], dut.pipe_sums[278:268],
-                 dut.pipe_sums[289:279], $signed(dut.pipe_sums[337:311]), dut.pipe_sums[310:291],
-                 dut.pipe_sums[290]);
+                 dut.pipe_sums[289:279], $signed(dut.pipe_sums[LR_SUMS_W-1:LR_SUM_ER_LSB]), dut.pipe_sums[310:291],
+                 dut.pipe_sums[LR_SUM_CC]);
       end
       compare_records(1'b0, "model", "the model");
     end
@@ -1442,8 +1443,8 @@ module lr_asg_tb;
         for (i = 0; i < 16; i = i + 1) if (onu_granted[i]) granted = granted + 1;
         $display("burst cut frame %0d: P %0d, %0d capped asked, %0d ONUs granted, count cut %0d", f,
                  1 << model0.mr_ej, asked, granted, model0.mr_cc);
-        tb_check(dut.pipe_sums[290] == model0.mr_cc, $sformatf(
-                 "burst cut frame %0d: count cut flag %0d, model %0d", f, dut.pipe_sums[290],
+        tb_check(dut.pipe_sums[LR_SUM_CC] == model0.mr_cc, $sformatf(
+                 "burst cut frame %0d: count cut flag %0d, model %0d", f, dut.pipe_sums[LR_SUM_CC],
                  model0.mr_cc));
 
         // stop every capped frame at the bursts that pass 1 left

@@ -340,9 +340,11 @@ beside it, and `make coverage` met every target.
 - Compile time: the slowest coverage image, the full-size share image, compiled in 752.1 s of its
   1,200 s limit from an empty compiler cache in the landing-style run above, with the gate-level
   run and `make longrun` beside it, so a loaded machine takes it to about two thirds of the limit.
-  The reduced-build images now hold one test group each and are compiled with a loop unroll limit
-  of 16, because Verilator unrolled the loops over the 64 allocations of a port and the image of
-  both groups took 1,074.3 s (601.4 CPU s) in an earlier run.
+  The reduced-build top-level images now hold one test group each, and every Verilator image of
+  the reduced build (`LR_TB_SMALL`) is compiled with a loop unroll limit of 16, because Verilator
+  unrolled the loops over the 64 allocations of a port. The top-level image of both groups took
+  1,074.3 s (601.4 CPU s) and the reduced-build `lr_asg` unit image 518.6 s (490.8 CPU s) in
+  earlier runs.
 - CI time: `make test COVERAGE=1` took 2,513 s in `bash .ci/run` on the final tree from an empty
   compiler cache, and the whole run passed in 2,517 s, over the half hour that CI aims at, with
   the slowest compile at 752.1 s and two sign-off runs beside it.
