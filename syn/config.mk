@@ -68,6 +68,16 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 3 3
 endif
 
+# Give lr_map, lr_rpt and lr_asg the floorplan of lr_mon: at the defaults lr_map
+# stopped in global routing with congestion at the bottom edge near its pins, and
+# the legalizer of lr_rpt and lr_asg found no site for some cells beside their
+# RAMs (DPL-0036).
+ifneq ($(filter $(LR_DESIGN),lr_map lr_rpt lr_asg),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 3 3
+endif
+
 # place pins one track apart on units with more ports than their die edge holds
 # lr_qwn takes the port configuration of both banks, 3,352 pins on a die edge
 # that holds 2,812 pins at the default of two tracks, so the pin placer fails.
