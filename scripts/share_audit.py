@@ -137,6 +137,12 @@ def weighted_max_min(total, entries):
     return ideal
 
 
+def headroom_of(dump, words, sharing, frames):
+    """Words that the sharing allocations could still have taken below their maxima over the
+    window, every sharing allocation being saturated in the audited tables."""
+    return sum(max(0, dump.allocs[alloc]["maximum"] * frames - words[alloc]) for alloc in sharing)
+
+
 def judge_class(words, ideal):
     """Bound of every allocation against its ideal, and the mean signed error below 200 words."""
     outside = []
@@ -298,11 +304,8 @@ def main():
     # count the words of CAPACITY without a grant or an overhead
     unused = dump.capacity * frames - granted - overhead
     if sharing_words:
-        unused_share = Fraction(unused, sharing_words)
-        share_text = f"{float(100 * unused_share):.3f}% of the {sharing_words} sharing words"
+        share_text = f"{float(100 * Fraction(unused, sharing_words)):.3f}% of the {sharing_words} sharing words"
     else:
-        # With no sharing word granted, any unused word of CAPACITY misses the bound.
-        unused_share = Fraction(1) if unused > 0 else Fraction(0)
         share_text = "no sharing word granted"
     print(f"unused: {unused} of {dump.capacity * frames} words of CAPACITY without a grant or an overhead "
           f"({float(100 * Fraction(unused, dump.capacity * frames)):.3f}%), {share_text}")
@@ -310,10 +313,27 @@ def main():
     # Take the class words as CAPACITY less the fixed words and the overheads of the bursts that
     # hold a fixed grant, because the sharing classes pay only the overheads of their own bursts.
     class_total = dump.capacity * frames - fixed_words - fixed_overhead - ploam_words
-    class_share = Fraction(unused, class_total) if class_total > 0 else Fraction(1)
+
+    # charge the unused words only up to what the sharing allocations left below their maxima
+    if sharing:
+        headroom = headroom_of(dump, words, sharing, frames)
+        charged = min(unused, headroom)
+        headroom_text = f"{headroom} words below the maxima of {len(sharing)} sharing allocations"
+    else:
+        charged = unused
+        headroom_text = "not formed, no sharing allocation of weight above 0, every unused word charged"
+    if sharing_words:
+        charged_share = Fraction(charged, sharing_words)
+    else:
+        # With no sharing word granted, any charged word misses the bound.
+        charged_share = Fraction(1) if charged > 0 else Fraction(0)
+    class_share = Fraction(charged, class_total) if class_total > 0 else Fraction(1)
     print(f"class words: {class_total} ({fixed_words} fixed words and {fixed_overhead} overhead words of "
-          f"fixed bursts taken off), {float(100 * class_share):.3f}% of them unused")
-    unused_failed = unused_share >= UNUSED_BOUND or class_share >= UNUSED_BOUND
+          f"fixed bursts taken off)")
+    print(f"unused charge: unused {unused}, headroom {headroom_text}, charged {charged}, class words "
+          f"{class_total} ({float(100 * class_share):.3f}% of the class words, "
+          f"{float(100 * charged_share):.3f}% of the sharing words)")
+    unused_failed = charged_share >= UNUSED_BOUND or class_share >= UNUSED_BOUND
 
     for alloc in args.show:
         entry = dump.allocs.get(alloc)

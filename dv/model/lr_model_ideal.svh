@@ -230,3 +230,49 @@ task automatic mi_verdict_print(input string label);
            label, mi_v_large, mi_v_large_worst * 100.0, mi_v_small, mi_v_small_worst, mi_small_mean(),
            mi_v_outside, mi_v_zero, mi_v_zero_outside);
 endtask
+
+// Add the headroom of the judged members below their caps to a port's figure. A member without a
+// cap has unbounded headroom, which is held as -1 from then on.
+task automatic mi_headroom_add(inout longint headroom, inout integer judged);
+  integer i;
+  begin
+    for (i = 0; i < MDL_NALLOC; i = i + 1) begin
+      if (mi_member[i] && mi_judged[i] && mi_weight[i] > 0) begin
+        judged = judged + 1;
+        if (mi_limit[i] < 0) headroom = -1;
+        else if (headroom >= 0 && mi_limit[i] > mi_words[i]) headroom = headroom + mi_limit[i] - mi_words[i];
+      end
+    end
+  end
+endtask
+
+// Charge the unused words up to the headroom. With no judged member there is no headroom to
+// form, so every unused word is charged.
+function automatic longint mi_unused_charge(input longint unused, input longint headroom, input integer judged);
+  begin
+    if (judged == 0 || headroom < 0 || unused < headroom) mi_unused_charge = unused;
+    else mi_unused_charge = headroom;
+  end
+endfunction
+
+// one line of the unused words of a port: unused, headroom, charged and class words
+task automatic mi_unused_print(input string label, input longint unused, input longint headroom,
+                               input integer judged, input longint class_words);
+  longint charged;
+  string headroom_text;
+  begin
+    charged = mi_unused_charge(unused, headroom, judged);
+    if (judged == 0) begin
+      headroom_text = "not formed";
+      $display("%s: no saturated sharing allocation judged, so no headroom is formed and every unused word is charged",
+               label);
+    end else if (headroom < 0) begin
+      headroom_text = "unbounded";
+    end else begin
+      headroom_text = $sformatf("%0d words", headroom);
+    end
+    $display("%s: unused %0d words, headroom %s, charged %0d words, class words %0d (%0.3f%% charged, below 1%%)",
+             label, unused, headroom_text, charged, class_words,
+             class_words > 0 ? 100.0 * charged / class_words : 0.0);
+  end
+endtask

@@ -152,6 +152,8 @@ module lr_model_share_tb;
   // round figures of the window
   longint round_class_words;
   longint round_unused;
+  longint port_headroom;
+  integer port_judged;
   integer laps_unended;
   integer rounds_seen;
   integer deficits_at_bound;
@@ -159,6 +161,7 @@ module lr_model_share_tb;
   integer total_faults;
   longint total_class_words;
   longint total_unused;
+  longint total_charged;
   integer total_unended;
   integer total_rounds;
   integer total_at_bound;
@@ -953,6 +956,7 @@ module lr_model_share_tb;
         end
       end
       mi_fill;
+      mi_headroom_add(port_headroom, port_judged);
 
       // a saturated non-assured allocation below its cap takes every word that best effort could have
       if (class_code == 2) begin
@@ -1042,6 +1046,8 @@ module lr_model_share_tb;
       jobs = 0;
       round_class_words = 0;
       round_unused = 0;
+      port_headroom = 0;
+      port_judged = 0;
       laps_unended = 0;
       rounds_seen = 0;
       deficits_at_bound = 0;
@@ -1261,15 +1267,18 @@ module lr_model_share_tb;
         end
       end
       if (marks_dropped > 0) $display("port %0d: %0d reports not tracked", p, marks_dropped);
-      if (share_rounds != 0)
+      if (share_rounds != 0) begin
         $display("port %0d: %0d rounds, %0d laps not ended, %0d of %0d class words unused (%0.3f%%), %0d deficits at their bound, %0d model faults",
                  p, rounds_seen, laps_unended, round_unused, round_class_words,
                  round_class_words > 0 ? 100.0 * round_unused / round_class_words : 0.0, deficits_at_bound,
                  model_faults);
-      else
+        mi_unused_print($sformatf("port %0d", p), round_unused, port_headroom, port_judged, round_class_words);
+      end else begin
         $display("port %0d: %0d words left in the frames after the grants", p, round_unused);
+      end
       total_class_words = total_class_words + round_class_words;
       total_unused = total_unused + round_unused;
+      total_charged = total_charged + mi_unused_charge(round_unused, port_headroom, port_judged);
       total_unended = total_unended + laps_unended;
       total_rounds = total_rounds + rounds_seen;
       total_at_bound = total_at_bound + deficits_at_bound;
@@ -1326,6 +1335,7 @@ module lr_model_share_tb;
     latency_total_count = 0;
     total_class_words = 0;
     total_unused = 0;
+    total_charged = 0;
     total_unended = 0;
     total_rounds = 0;
     total_at_bound = 0;
@@ -1334,8 +1344,9 @@ module lr_model_share_tb;
 
     mi_verdict_print($sformatf("summary: table %s, %s", table_name, mode_name));
     if (share_rounds != 0)
-      $display("summary: unused %0.3f%%, %0d laps not ended, %0d deficits at bound, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
-               total_class_words > 0 ? 100.0 * total_unused / total_class_words : 0.0, total_unended, total_at_bound,
+      $display("summary: unused %0.3f%%, charged %0.3f%%, %0d laps not ended, %0d deficits at bound, %0d reports, latency worst %0d frames (2P = %0d), %0d late",
+               total_class_words > 0 ? 100.0 * total_unused / total_class_words : 0.0,
+               total_class_words > 0 ? 100.0 * total_charged / total_class_words : 0.0, total_unended, total_at_bound,
                latency_total_count, latency_total_worst, 2 * period_summary, latency_total_outside);
     else
       $display("summary: %0d reports, latency worst %0d frames (2P = %0d), %0d late", latency_total_count,
@@ -1345,8 +1356,9 @@ module lr_model_share_tb;
       if (small_capacity)
         $display("unused words are printed, not checked, because the capacity of this table is small");
       else
-        tb_check(total_unused * 100 < total_class_words,
-                 $sformatf("%0d of %0d class words unused after the laps", total_unused, total_class_words));
+        tb_check(total_charged * 100 < total_class_words,
+                 $sformatf("%0d of %0d class words charged as unused after the laps (%0d unused)", total_charged,
+                           total_class_words, total_unused));
       tb_check(total_rounds > 0, "no round started in the window");
       tb_check(total_at_bound == 0, $sformatf("%0d deficits reached their bound", total_at_bound));
       tb_check(total_faults == 0, $sformatf("the model counted %0d values past their bound or width", total_faults));

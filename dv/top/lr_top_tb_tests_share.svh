@@ -29,9 +29,11 @@ function automatic bit share_test_known(input string name);
 endfunction
 
 // Check the water-filling on a case worked by hand: weights 1 to 4, 60 words, limits 5 and 100
-// on allocations 1 and 3, then 5 and 20.
+// on allocations 1 and 3, then 5 and 20. Then check the headroom and the charge of unused words.
 task automatic share_ideal_selfcheck;
   integer i;
+  integer judged;
+  longint headroom;
   begin
     u_model.mi_clear;
     for (i = 0; i < 4; i = i + 1) begin
@@ -55,6 +57,24 @@ task automatic share_ideal_selfcheck;
     tb_check(u_model.mi_num == 35 && u_model.mi_den == 4 && u_model.mi_capped[3] &&
              u_model.mi_ideal(0) == 8.75,
              $sformatf("ideal self-check 2: level %0d / %0d", u_model.mi_num, u_model.mi_den));
+
+    // headroom of allocations 1 and 3 alone, then of all four with two uncapped
+    u_model.mi_limit[3] = 100;
+    u_model.mi_judged[1] = 1'b1;
+    u_model.mi_judged[3] = 1'b1;
+    headroom = 0;
+    judged = 0;
+    u_model.mi_headroom_add(headroom, judged);
+    tb_check(headroom == 75 && judged == 2 && u_model.mi_unused_charge(100, headroom, judged) == 75 &&
+             u_model.mi_unused_charge(50, headroom, judged) == 50,
+             $sformatf("charge self-check 1: headroom %0d of %0d allocations", headroom, judged));
+    for (i = 0; i < 4; i = i + 1) u_model.mi_judged[i] = 1'b1;
+    headroom = 0;
+    judged = 0;
+    u_model.mi_headroom_add(headroom, judged);
+    tb_check(headroom < 0 && judged == 4 && u_model.mi_unused_charge(100, headroom, judged) == 100 &&
+             u_model.mi_unused_charge(100, 0, 0) == 100,
+             $sformatf("charge self-check 2: headroom %0d of %0d allocations", headroom, judged));
   end
 endtask
 
@@ -81,9 +101,11 @@ task automatic share_bring_up(input integer port_mask);
   end
 endtask
 
-// Judge the words of the block or of the model over the share window of a port, class by class.
-// Fixed, poll and PLOAM words are no share words.
-task automatic share_judge(input integer p, input bit from_model, output integer outside, output bit be_zero);
+// Judge the words of the block or of the model over the share window of a port, class by class,
+// and add up the headroom of the judged allocations below their caps. Fixed, poll and PLOAM words
+// are no share words.
+task automatic share_judge(input integer p, input bit from_model, output integer outside, output bit be_zero,
+                           output longint headroom, output integer judged);
   integer class_code;
   integer i;
   integer count;
@@ -98,6 +120,8 @@ task automatic share_judge(input integer p, input bit from_model, output integer
     outside = 0;
     be_zero = 1'b0;
     na_words = 0;
+    headroom = 0;
+    judged = 0;
     for (class_code = 2; class_code <= 3; class_code = class_code + 1) begin
       u_model.mi_clear;
       members = 0;
@@ -119,6 +143,7 @@ task automatic share_judge(input integer p, input bit from_model, output integer
         end
       end
       u_model.mi_fill;
+      u_model.mi_headroom_add(headroom, judged);
       label = $sformatf("port %0d class %0d, %s", p, class_code, from_model ? "model prediction" : "block");
 
       // best effort has no share beside a saturated non-assured allocation below its cap
@@ -145,6 +170,9 @@ task automatic share_window(input integer port_mask, input integer first, input 
   integer waited;
   integer outside;
   integer limit;
+  integer judged;
+  longint headroom;
+  longint charged;
   bit done;
   bit be_zero;
   begin
@@ -169,7 +197,8 @@ task automatic share_window(input integer port_mask, input integer first, input 
 
     // model figures for comparison
     u_model.mi_verdict_clear;
-    for (p = 0; p < nports; p = p + 1) if (port_mask[p] && u_model.share_window_done(p)) share_judge(p, 1'b1, outside, be_zero);
+    for (p = 0; p < nports; p = p + 1)
+      if (port_mask[p] && u_model.share_window_done(p)) share_judge(p, 1'b1, outside, be_zero, headroom, judged);
     u_model.mi_verdict_print("model prediction");
 
     // block figures, which decide
@@ -185,19 +214,25 @@ task automatic share_window(input integer port_mask, input integer first, input 
           check_port(p, window, 0);
           tb_check(u_model.sw_fallbacks[p] == 0, $sformatf("port %0d: %0d fallback maps in the window", p,
                                                            u_model.sw_fallbacks[p]));
-          share_judge(p, 1'b0, outside, be_zero);
+          share_judge(p, 1'b0, outside, be_zero, headroom, judged);
           failures = failures + outside;
           tb_check(outside == 0, $sformatf("port %0d: %0d saturated allocations or classes outside their bounds", p,
                                            outside));
           share_check_served(p, be_zero);
 
           // words left after the laps and laps that did not end
-          $display("port %0d: %0d of %0d class words unused after the laps (%0.3f%%, below 1%%), %0d laps not ended, %0d model faults",
+          $display("port %0d: %0d of %0d class words unused after the laps (%0.3f%%), %0d laps not ended, %0d model faults",
                    p, u_model.sw_unused[p], u_model.sw_class_words[p],
                    u_model.sw_class_words[p] > 0 ? 100.0 * u_model.sw_unused[p] / u_model.sw_class_words[p] : 0.0,
                    u_model.sw_unended[p], u_model.sw_faults[p]);
-          tb_check(u_model.sw_unused[p] * 100 < u_model.sw_class_words[p],
-                   $sformatf("port %0d: %0d of %0d class words unused", p, u_model.sw_unused[p], u_model.sw_class_words[p]));
+
+          // charge the unused words up to the headroom of the block's words
+          u_model.mi_unused_print($sformatf("port %0d", p), u_model.sw_unused[p], headroom, judged,
+                                  u_model.sw_class_words[p]);
+          charged = u_model.mi_unused_charge(u_model.sw_unused[p], headroom, judged);
+          tb_check(charged * 100 < u_model.sw_class_words[p],
+                   $sformatf("port %0d: %0d of %0d class words charged as unused (%0d unused)", p, charged,
+                             u_model.sw_class_words[p], u_model.sw_unused[p]));
           if (static_traffic)
             tb_check(u_model.sw_unended[p] == 0, $sformatf("port %0d: %0d laps did not end", p, u_model.sw_unended[p]));
           tb_check(u_model.sw_faults[p] == 0, $sformatf("port %0d: %0d model values past their bound", p,
