@@ -502,12 +502,36 @@ of those below within a tenth of a word over the table. A best-effort
 class beside a saturated non-assured allocation below its cap has an ideal
 of zero and may take at most 0.5% of the sharing words, and its reports are
 exempt from the 2P bound. Each test also bounds the words left unused after
-the laps below 1% of the class words (except the tables of a few
-thousand words, ``starve``, ``stale_quantum`` and ``cap_dba4``, where the
-split reserve alone takes about 1%, so the figure is only printed), requires
-every lap to end in a static
+the laps (below), requires every lap to end in a static
 table, allows no deficit at its bound, and requires every other
-demand-limited report to be served within 2P frames. The figures are those
+demand-limited report to be served within 2P frames.
+
+The unused words U of a window are the words of CAPACITY that no grant or
+overhead takes once the map is built, and the class words C are the class
+words of the same jobs, both summed over the window. Unused words are
+charged only as far as the saturated allocations could still have taken
+them. The headroom HR is the sum, over every saturated non-assured and
+best-effort allocation of weight above 0 that the verdict judges, of its cap
+less its words where that is positive. The cap is the one that the exact
+weighted max-min ideal gives the allocation (its maximum less fixed words
+over the window's frames, less its poll words), and its words are those
+that the verdict counts. An allocation without a cap has unlimited headroom,
+which makes HR unbounded, as in the harness tables that judge every member
+uncapped. The charge UC is the smaller of U and HR, and 100 x UC must be
+below C. A table whose maxima all bind is therefore not charged for the
+words that it cannot grant. When the verdict judges no allocation, HR cannot
+be formed, the test prints so, and UC is U. Every judged port prints U, HR,
+UC and C. The top-level share tests apply the same charge, with HR taken
+from the block's words. The tables of a few thousand words (``starve``,
+``stale_quantum`` and ``cap_dba4``) only print the charge, because the split
+reserve alone takes about 1% of their class words.
+
+In a run of ``make test TESTS='model_share_*'`` HR was larger than U in
+every table, so UC equals the unused figure given below and no table changed
+its verdict. The same held in the top-level share tests that were run with
+the charge (``top_share_stale_quantum``, ``top_share_capped_dba4``, their
+reduced-build runs and the six tests of section "Share audit"). The other
+top-level share tests were not run with it. The figures are those
 of the ``make test COVERAGE=1`` step of the CI run (``bash .ci/run``) on a
 clean clone of commit 281a8ea, which match those of the run on commit
 03f2761 and of an earlier ``make test TESTS='model_share_*'`` run on this
@@ -2009,11 +2033,17 @@ share verdict and prints the result of each rule on its own line:
   0.5% of the sharing words;
 * mean: the mean signed error of the allocations below 200 words over the
   whole table within a tenth of a word;
-* unused: the words of CAPACITY left without a grant or an overhead below
-  1% of the words granted to the sharing classes and below 1% of the class
-  words.
+* unused: the words of CAPACITY left without a grant or an overhead,
+  charged up to the headroom as in section "Reference model", below 1% of
+  the words granted to the sharing classes and below 1% of the class words.
 
-The class words are CAPACITY less the fixed words and the overheads of the
+The script forms the headroom itself, from the dumped maxima and the words
+of the window: each sharing allocation of weight above 0 is capped at its
+maximum times the frames of the window, because the audited tables give
+sharing allocations no fixed or poll words. With no such allocation it
+prints that the headroom is not formed and charges every unused word. It
+prints the unused words, the headroom, the charge and the class words on one
+line. The class words are CAPACITY less the fixed words and the overheads of the
 bursts that hold a fixed grant, taken from the maps. In these tables they
 equal the class words that the testbench prints, and the unused shares of
 them agree to the last digit. Bursts are told apart as the interface
@@ -2151,6 +2181,42 @@ small run 64 words. Allocation 682 of ``top_share_full_credit`` receives
 its cap of 192 words, and 768 words in the four-frame run. The mean signed
 error below 200 words is -0.035 words in ``top_share_full_credit`` and 0 in
 the other runs.
+
+A later run of the same six tests and audits, with the unused words charged
+up to the headroom, gave the unused words above and the headroom below. In
+every run the script and the testbench formed the same headroom, and it
+exceeds the unused words, so the charge is the unused words and no verdict
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Unused words
+     - Headroom
+   * - ``top_share_fail_limits``
+     - 48,192
+     - 196,480
+   * - ``top_share_fail_limits_dba4``
+     - 44,288
+     - 785,920
+   * - ``top_share_heavy_weights``
+     - 1,792
+     - 995,315,200
+   * - ``top_share_heavy_weights_small``
+     - 0
+     - 159,248,384
+   * - ``top_share_full_credit``
+     - 6,658
+     - 159,121
+   * - ``top_share_full_credit_dba4``
+     - 26,630
+     - 636,475
+
+In ``top_share_fail_limits`` the headroom is the best-effort maxima over the
+window (64 times 3,070 words), because every non-assured allocation is at
+its cap and best effort receives no word.
 
 Not yet covered
 ===============
