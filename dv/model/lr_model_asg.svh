@@ -59,6 +59,7 @@ integer ma_bl;
 reg ma_open[0:MDL_NONU-1];
 reg ma_rsv[0:MDL_NONU-1];
 reg ma_rsv2[0:MDL_NONU-1];
+reg ma_evf[0:MDL_NONU-1];
 reg ma_hold[0:MDL_NONU-1];
 integer ma_ho;
 integer ma_hb;
@@ -81,6 +82,7 @@ integer ma_h;
 integer ma_nobs;
 integer ma_rs;
 integer ma_rs2;
+integer ma_re;
 longint ma_group[0:127];
 integer ma_carry;
 integer ma_sl;
@@ -237,6 +239,7 @@ task automatic ma_guard(input integer i, input integer want, output integer gran
         ma_bl = ma_bl - nb;
         if (nb && ma_rsv[onu]) ma_rs = ma_rs - ma_oh[ma_f_prof(i)];
         if (nb && ma_rsv2[onu]) ma_rs2 = ma_rs2 - ma_oh[ma_f_prof(i)];
+        if (nb && ma_evf[onu]) ma_re = ma_re - ma_oh[ma_f_prof(i)];
         if (nb && ma_hold[onu]) begin
           ma_ho = ma_ho - ma_oh[ma_f_prof(i)];
           ma_hb = ma_hb - 1;
@@ -355,6 +358,7 @@ task automatic ma_pass1(input integer src);
     ma_bl = MDL_NBURST - ma_nobs - 2 * ma_nw;
     ma_rs = 0;
     ma_rs2 = 0;
+    ma_re = 0;
     ma_ho = 0;
     ma_hb = 0;
     ma_al = 0;
@@ -363,6 +367,7 @@ task automatic ma_pass1(input integer src);
       ma_open[i] = 1'b0;
       ma_rsv[i] = 1'b0;
       ma_rsv2[i] = 1'b0;
+      ma_evf[i] = 1'b0;
       ma_hold[i] = 1'b0;
     end
 

@@ -67,6 +67,8 @@ longint mr_wm_na;
 longint mr_wm_be;
 reg mr_fail_na;
 reg mr_fail_be;
+longint mr_a3;
+longint mr_ov3l;
 integer mr_class_words;
 integer mr_ndl;
 integer mr_nbl;
@@ -343,6 +345,7 @@ task automatic mr_rounds_quanta(input integer src, output longint new_qn, output
 
     // best-effort share of what non-assured leaves, less the overheads of the ONUs that only it opens
     a3 = n3 - 256 * mr_rx - 256 * mr_lt_be;
+    mr_a3 = a3;
     mr_fail_be = a3 < 0;
     if (!mr_fail_be && mr_w_be > 0) begin
       mr_divide(a3, mr_w_be, MR_Q_W, new_qb);
@@ -406,6 +409,9 @@ task automatic mr_rounds_job(input integer src);
   longint lc;
   longint s_na;
   longint s_be;
+  longint ov_before;
+  bit every;
+  bit lim;
   bit cut;
   begin
     mr_read_options;
@@ -471,6 +477,7 @@ task automatic mr_rounds_job(input integer src);
     mr_wm_be = 0;
     mr_fail_na = 1'b0;
     mr_fail_be = 1'b0;
+    mr_a3 = 0;
     mr_pm = 0;
     for (j = 0; j < MDL_NALLOC; j = j + 1) begin
       i = (ma_r2[src] + j) % MDL_NALLOC;
@@ -499,14 +506,6 @@ task automatic mr_rounds_job(input integer src);
         mr_width(lr, 0, 65535);
         mr_lr[i] = lr;
         dz[i] = (mr_round_start && lr == 0) ? mr_frac(d0) : d0;
-        if (ma_limit[i] > 0 && !ma_open[o] && !ma_rsv[o]) begin
-          ma_rsv[o] = 1'b1;
-          ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
-        end
-        if (ma_limit[i] > 0 && class_code == 2 && !ma_open[o] && !ma_rsv2[o]) begin
-          ma_rsv2[o] = 1'b1;
-          ma_rs2 = ma_rs2 + ma_oh[ma_f_prof(i)];
-        end
         if (ma_limit[i] > 0 && !ma_f_tm(i) && ma_f_poll(i) != 0 && (mr_pm == 0 || ma_f_poll(i) < mr_pm))
           mr_pm = ma_f_poll(i);
         if (mr_round_start) begin
@@ -558,6 +557,30 @@ task automatic mr_rounds_job(input integer src);
         end else begin
           kind = mr_kind[src*MDL_NALLOC+i];
         end
+
+        // reserve the overhead of the ONU once, in the every-frame reserve where an every-frame entry opens it
+        lim = mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i];
+        every = ma_limit[i] > 0 && ((kind == MR_CAP && !lim) || kind == MR_BIG);
+        if (every && !ma_open[o] && !ma_evf[o]) begin
+          ma_evf[o] = 1'b1;
+          ma_re = ma_re + ma_oh[ma_f_prof(i)];
+          if (ma_rsv[o]) begin
+            ma_rsv[o] = 1'b0;
+            ma_rs = ma_rs - ma_oh[ma_f_prof(i)];
+          end
+          if (ma_rsv2[o]) begin
+            ma_rsv2[o] = 1'b0;
+            ma_rs2 = ma_rs2 - ma_oh[ma_f_prof(i)];
+          end
+        end
+        if (ma_limit[i] > 0 && !every && !ma_open[o] && !ma_evf[o] && !ma_rsv[o]) begin
+          ma_rsv[o] = 1'b1;
+          ma_rs = ma_rs + ma_oh[ma_f_prof(i)];
+        end
+        if (ma_limit[i] > 0 && !every && class_code == 2 && !ma_open[o] && !ma_evf[o] && !ma_rsv2[o]) begin
+          ma_rsv2[o] = 1'b1;
+          ma_rs2 = ma_rs2 + ma_oh[ma_f_prof(i)];
+        end
       end
       mr_job_kind[i] = kind;
       mr_job_lim[i] = (kind == MR_LAP || kind == MR_CAP) && (mr_round_start ? mr_lm[i] : mr_lim[src*MDL_NALLOC+i]);
@@ -580,8 +603,8 @@ task automatic mr_rounds_job(input integer src);
       end
       if (mr_ontime && mr_ej >= mr_e[src]) mr_r = mr_ra[src] << (mr_ej - mr_e[src]);
       else if (mr_ontime) mr_r = mr_ra[src] >>> (mr_e[src] - mr_ej);
-      else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - mr_rs_pool, 0);
-      if (mr_ontime) mr_r = mr_lmax(mr_r - mr_rs_pool, 0);
+      else mr_r = mr_lmax(mr_fl * mr_lmax(ma_cl - ma_h, 0) - mr_rs_pool - mr_fl * ma_re, 0);
+      if (mr_ontime) mr_r = mr_lmax(mr_r - mr_rs_pool - period * ma_re, 0);
       mr_width(mr_r, 0, MR_RA_MAX);
       mr_pool = 256 * mr_r - mr_ds - 256 * mr_ct - 256 * mr_lt;
       mr_rounds_quanta(src, new_qn, new_qb);
@@ -595,6 +618,7 @@ task automatic mr_rounds_job(input integer src);
     mr_ul = 0;
     mr_er = 0;
     mr_uo = 0;
+    mr_ov3l = 0;
     for (i = 0; i < MDL_NALLOC; i = i + 1) begin
       if (mr_sharing(i)) begin
         class_code = ma_f_class(i);
@@ -632,7 +656,9 @@ task automatic mr_rounds_job(input integer src);
         end
         ma_d2[i] = mr_d1[i];
         if (kind == MR_CAP && mr_job_lim[i]) begin
+          ov_before = mr_ov;
           mr_grant(i, mr_lmin(mr_lmin(mx, ma_limit[i]), mr_wh(mr_d1[i])), granted);
+          mr_ov3l = mr_ov3l + mr_ov - ov_before;
           ma_d2[i] = (granted >= ma_dl[i]) ? mr_frac(mr_d1[i]) : mr_d1[i] - 256 * granted;
           mr_every_grant[i] = granted;
 
@@ -792,16 +818,21 @@ task automatic mr_rounds_job(input integer src);
       mr_xh_new = ma_max(mr_xh[src], eh);
     end
 
-    // A class with weight but a zero quantum asks for a longer round. Best effort beside non-assured
-    // with weight is left out, because its quantum is zero whenever non-assured takes the pool. With
-    // the reserve split, best effort beside non-assured limits is left out too, because a longer round
-    // makes the capped non-assured entries CAP and the period swings back.
+    // A class with weight whose pool, the carried whole words apart, is below its weight asks for a
+    // longer round. Best effort beside non-assured with weight is left out, because its quantum is
+    // zero whenever non-assured takes the pool.
     if (mr_round_start &&
-        ((mr_w_na > 0 && new_qn == 0) ||
-         (mr_w_na == 0 && (mr_reserve == 0 || mr_lt_na == 0) && mr_w_be > 0 && new_qb == 0))) begin
+        ((mr_w_na > 0 && mr_pool + 256 * mr_lt_be + mr_ds < mr_w_na) ||
+         (mr_w_na == 0 && mr_w_be > 0 && mr_a3 + mr_ds < mr_w_be))) begin
       mr_xf_new = ma_max(mr_xf_new, mr_ej + 1);
       mr_xh_new = ma_max(mr_xh_new, mr_ej + 1);
     end
+
+    // keep the period where half of it would leave a class with weight a zero quantum
+    if (mr_round_start &&
+        ((mr_w_na > 0 && !mr_fail_na && new_qn < 2) ||
+         (mr_w_na == 0 && mr_w_be > 0 && mr_a3 < 256 * (mr_rx + mr_lt_be) + 2 * mr_w_be)))
+      mr_xh_new = ma_max(mr_xh_new, mr_ej);
     mr_xf_new = ma_min(mr_xf_new, ec);
     mr_xh_new = ma_min(mr_xh_new, ec);
 
@@ -848,9 +879,9 @@ task automatic mr_rounds_job(input integer src);
     // the words, because a later frame spreads a short lap and a small frame loses H in every frame.
     mr_width(mr_sp, 0, 65535);
     if (mr_split != 0 && mr_ej > 0 && 100 * ma_h > mr_class_words)
-      mr_sw = mr_class_words - mr_ov3 - mr_sp - (mr_cc ? ma_cl : 0);
+      mr_sw = mr_class_words - mr_ov3l - mr_sp - (mr_cc ? ma_cl : 0);
     else
-      mr_sw = mr_class_words - mr_ov3 - ma_h - (mr_cc ? ma_cl : 0);
+      mr_sw = mr_class_words - mr_ov3l - ma_h - (mr_cc ? ma_cl : 0);
     new_ra = (mr_round_start ? 0 : mr_ra[src]) + mr_lmax(mr_sw, 0);
     if (new_ra > MR_RA_MAX) new_ra = MR_RA_MAX;
 
