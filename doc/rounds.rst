@@ -35,8 +35,8 @@ The rounds replace these parts of the Assignment document:
   the entry fields ``OWED`` and ``PO``, the meaning of ``E`` and the flops
   that hold the port state (section "Implementation" below);
 * in section "Frame budget and limits", the list of the counters and the
-  three flags per ONU, to which the rounds add the reserve ``RS(2)`` and the
-  flags ``RSV2`` and ``MEM``;
+  three flags per ONU, to which the rounds add the reserves ``RS(2)`` and
+  ``RE`` and the flags ``RSV2``, ``EVF`` and ``MEM``;
 * in section "Pass 2", everything from "Pass 2 then predicts the sharing"
   to the end of the section except the rule for the new ``R2``, that is the
   phase, the due and owed tests, the claims, the moves and the choice of
@@ -256,9 +256,12 @@ job:
 
    if RSTART: XF = max(st.XF if st.XF > EJ else 0, EF) ; XH = EH
    else:      XF = max(st.XF, EF) ; XH = max(st.XH, EH)
-   if RSTART and ((W(2) > 0 and QN == 0) or
-                  (W(2) == 0 and LT(2) == 0 and W(3) > 0 and QB == 0)):
+   if RSTART and ((W(2) > 0 and A2 + DS < W(2)) or
+                  (W(2) == 0 and W(3) > 0 and A3 + DS < W(3))):
      XF = max(XF, EJ + 1) ; XH = max(XH, EJ + 1)
+   if RSTART and ((W(2) > 0 and not F2 and QN < 2) or
+                  (W(2) == 0 and W(3) > 0 and A3 < 256 x (RX + LT(3)) + 2 x W(3))):
+     XH = max(XH, EJ)
    XF = min(XF, EC) ; XH = min(XH, EC)
 
 The one descriptor and one burst taken off ``GR`` and ``BR`` are the split of
@@ -275,16 +278,21 @@ keeps the largest ask of the round at which half of the room would do, so
 ``P`` falls only when every frame of the round would still fit in half of
 its descriptors and bursts.
 
-A class with weight whose new quantum is zero asks for a longer round. A pool
-below the weight of its class gives a zero quantum whatever the division,
-and only a longer round holds enough words for it. Best effort beside a
+A class with weight whose pool is below its weight asks for a longer round,
+because its quantum is zero whatever the division and only a longer round
+holds enough words for it. The pool is taken with the whole words that the
+deficits carry added back (``DS``), so a round whose pool the carried words
+of an unended lap have emptied does not ask. Best effort beside a
 non-assured class with weight is left out, because its quantum is zero
 whenever non-assured takes the whole pool. Best effort beside non-assured
-limits is left out too. Its quantum is zero there when the words above the
-limits do not cover ``RX``, and a longer round would turn the capped
-non-assured entries into ``CAP`` entries, whose every-frame overheads the
-``R`` scaled from the shorter round does not hold, so the lap would not end
-and the period would fall back in the next round.
+limits asks like any other class: a round of one frame cannot pay the
+overheads of the ONUs that only best effort holds when the words above the
+limits do not cover ``RX``, and a round of several frames pays each of them
+once. A round whose class with weight would be left a zero quantum by half
+its period keeps its period: the non-assured quantum is below 2, or the
+best-effort share is below twice its weight above the reserve and limits that
+a half round would still carry. Without that hold, ``XH`` would let ``P``
+fall back in the next round and the class would lose every other round.
 
 ``PM`` is the smallest poll interval ``PI`` (not zero) of the reporting
 sharing entries with ``L`` above zero, found in pass 2. ``P`` never rises
@@ -306,23 +314,43 @@ its ONU:
    LR = min(DL2, RM)
    LC = min(LR, P x MX, 32767)
    DZ = frac(D0) if RSTART and LR == 0 else D0
-   if L > 0 and not OPEN[ONU] and not RSV[ONU]:
-     RSV[ONU] = 1 ; RS = RS + OH(PROF)
-   if L > 0 and class 2 and not OPEN[ONU] and not RSV2[ONU]:
-     RSV2[ONU] = 1 ; RS(2) = RS(2) + OH(PROF)
    if L > 0 and not TM and PI != 0: PM = min(PM, PI)
 
-``OPEN`` is read after the entry's own pass 2 grant. ``RS`` and ``RS(2)``
-serve only section "Pool and quanta". ``RS`` holds the overheads of the ONUs
-whose sharing allocations have no burst after pass 2, and ``RS(2)`` those of
-the ONUs among them that hold an active non-assured allocation, so ``RS(2)``
-is never above ``RS``. ``RSV2`` is a flag of the ONU beside ``RSV``, cleared
-with it at the start of the job, and the guard releases an ONU from
-``RS(2)`` as it does from ``RS``:
+It then reserves the overhead of the entry's ONU once, with ``KIND`` and
+``LIM`` of the entry as the job has them (decided below in a round's first
+job, ``st.KIND`` and ``st.LIM`` in the others):
+
+.. code-block:: text
+
+   EV = L > 0 and ((KIND == CAP and not LIM) or KIND == BIG)
+   if EV and not OPEN[ONU] and not EVF[ONU]:
+     EVF[ONU] = 1 ; RE = RE + OH(PROF)
+     if RSV[ONU]:  RSV[ONU] = 0 ; RS = RS - OH(PROF)
+     if RSV2[ONU]: RSV2[ONU] = 0 ; RS(2) = RS(2) - OH(PROF)
+   if L > 0 and not EV and not OPEN[ONU] and not EVF[ONU] and not RSV[ONU]:
+     RSV[ONU] = 1 ; RS = RS + OH(PROF)
+   if L > 0 and not EV and class 2 and not OPEN[ONU] and not EVF[ONU]
+            and not RSV2[ONU]:
+     RSV2[ONU] = 1 ; RS(2) = RS(2) + OH(PROF)
+
+``OPEN`` is read after the entry's own pass 2 grant. ``RS``, ``RS(2)`` and
+``RE`` serve only section "Pool and quanta". ``RE`` holds the overheads of
+the ONUs that an every-frame entry opens in every frame of the round (a
+``CAP`` entry without a limit, or a ``BIG`` entry), and ``RS`` those of the
+other ONUs whose sharing allocations have no burst after pass 2, which the
+lap opens once a round. ``RS(2)`` holds those of the ``RS`` ONUs that hold an
+active non-assured allocation, so ``RS(2)`` is never above ``RS``. ``RSV2``
+and ``EVF`` are flags of the ONU beside ``RSV``, cleared with it at the
+start of the job, and the guard releases an ONU from ``RS(2)`` and ``RE`` as
+it does from ``RS``:
 
 .. code-block:: text
 
    if nb and RSV2[o]: RS(2) = RS(2) - OH(PROF)
+   if nb and EVF[o]:  RE = RE - OH(PROF)
+
+A limited ``CAP`` entry is reserved in ``RS`` like a lap entry, because its
+credit drains within the round and its bursts stop when it does.
 
 In a round's first job pass 2 also classifies every sharing entry and sums
 the terms of the pool. ``Qc`` is ``st.QN`` for class 2 and ``st.QB`` for
@@ -421,9 +449,9 @@ before pass 3. ``R`` is the sharing words of the previous round:
 
 .. code-block:: text
 
-   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS(2), 0)
-   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS(2), 0)
-   else:                     R = max(FL x max(CL - H, 0) - RS(2), 0)
+   if ONTIME and EJ >= st.E: R = max(st.RA x 2^(EJ - st.E) - RS(2) - P x RE, 0)
+   else if ONTIME:           R = max(floor(st.RA / 2^(st.E - EJ)) - RS(2) - P x RE, 0)
+   else:                     R = max(FL x max(CL - H, 0) - RS(2) - FL x RE, 0)
 
    RX   = RS - RS(2)
    POOL = 256 x R - DS - 256 x CT - 256 x LT
@@ -444,7 +472,12 @@ over the old when ``P`` changes. A round without a predecessor, which is the
 first after reset, after a commit or after discarded maps, estimates them
 from its own first frame: the frame's words less one maximum overhead ``H``, times
 the frames left. Every round then keeps one overhead for every ONU that
-holds an active sharing entry without a burst after pass 2. The measured
+holds an active sharing entry without a burst after pass 2, and one in every
+frame of the round for every ONU that an every-frame entry opens (``RE``),
+because the round words keep the overheads of those bursts (section "Round
+words"). Taking the every-frame overheads off the new round rather than off
+the measured frames keeps ``R`` right when entries change kind, as when a
+longer round turns rate-capped lap entries into ``CAP`` entries. The measured
 words are taken before the overheads of the lap's bursts (section "Round
 words"), because a round whose new credits reach ONUs that the previous lap
 did not pay (best effort, once the non-assured limits fit) would otherwise
@@ -492,11 +525,10 @@ non-assured class with weight gets 0.
 
 When non-assured has no weight and its limits fit beside ``RS(2)`` but not
 beside the whole reserve (``N3`` below ``256 x (RX + LT(3))``), every
-non-assured limit is credited in full, and best effort shares only what is
-left above ``RX``. The words that best effort cannot use are held back, at
-most ``RX`` words a round and the remainder of its division, because it
-could pay the overheads of its own ONUs only in a longer round (section
-"Limits").
+non-assured limit is credited in full and best effort fails its own share.
+The round then asks for a longer one (section "Period choice"), in which the
+words above the limits of several frames pay the overheads of the ONUs that
+only best effort holds.
 
 Pass 3
 ------
@@ -737,24 +769,26 @@ Every map job adds its frame's sharing words to ``RA``:
    SP = 0                    if the scan cut no ONU
         OH(PRF[CUTO]) x nb   if the scan cut ONU CUTO with WC > 0
         LW                   if the scan cut ONU CUTO with WC = 0
-   if EJ > 0 and 100 x H > CL2: SW = CL2 - OV3 - SP - (CL4 if CC else 0)
-   else:                        SW = CL2 - OV3 - H - (CL4 if CC else 0)
+   if EJ > 0 and 100 x H > CL2: SW = CL2 - OV3L - SP - (CL4 if CC else 0)
+   else:                        SW = CL2 - OV3L - H - (CL4 if CC else 0)
    RA = min((0 if RSTART else st.RA) + max(SW, 0), 2^22 - 1)
 
-``CL2`` is ``CL`` after pass 2 and ``OV3`` the burst overheads that the
-guard charged in pass 3. ``CC`` is set when the guard of pass 3 cut an
+``CL2`` is ``CL`` after pass 2 and ``OV3L`` the burst overheads that the
+guard charged in pass 3 to the grants of limited ``CAP`` entries. ``CC`` is set when the guard of pass 3 cut an
 every-frame grant because ``GL`` or ``BL`` ran out, and ``CL4`` is ``CL``
 after pass 4. ``LW`` and ``nb`` are the values of the scan when it stops at
 the cut ONU (section "Lap scan"). ``SW`` is thus the frame's words after
 passes 1 and 2, every-frame grants included, less the overheads of the
-every-frame bursts, less a split reserve. The overheads of the lap's bursts
-are left in, and the next pool takes them off as ``RS(2)`` and ``RX``.
+bursts of limited ``CAP`` entries, less a split reserve. The overheads of the
+lap's bursts and of the other every-frame bursts are left in, and the next
+pool takes them off as ``RS(2)``, ``RX`` and ``RE``.
 
 A frame that ran out of descriptors or bursts before its every-frame grants
 could be made leaves out the words that remain after pass 4, because no
 sharing entry could be granted them, and a pool that promised them would
 credit the every-frame set more than the other frames can pay. The next round
-on time takes ``RA``, less ``RS(2)``, as its ``R``. A discarded map writes no
+on time takes ``RA``, less ``RS(2)`` and the every-frame reserve, as its
+``R``. A discarded map writes no
 state, so a fallback frame adds nothing to ``RA``, which is right because it
 carried no sharing word.
 
@@ -832,20 +866,19 @@ tests named beside them give the same unused words (``make test``).
   round with more words than its predecessor leaves the difference unused,
   and one with fewer spreads the shortfall. A spread in the last frames of a
   window leaves more than a word in the deficits of the late part of the lap.
-* Best effort that cannot pay its own ONUs. When the non-assured limits fit
-  beside ``RS(2)`` but the words left above them do not cover ``RX``, best
-  effort receives no word and those words stay unused, up to ``RX`` words a
-  round. A longer round would pay them, but the rounds do not ask for one
-  there (section "Period choice"), so ``P`` stays at 1. The held-back words
-  rise one for one with CAPACITY across a band as wide as ``RX``. In the
-  fail-limits table, whose non-assured maxima add up to 3,130 words, every
-  non-assured allocation reaches its cap, 721 words a frame are held back at
-  5,513 words of CAPACITY and 141 at 4,933, and with the split reserve
-  14.389% and 3.718% of the class words stay unused (``model_share_unfit``
-  and ``model_share_unfit_dba4``, ``top_share_fail_limits`` and
-  ``top_share_fail_limits_dba4``). In that table the band runs from about
-  4,800 to 5,600 words of CAPACITY (Reference model, section "Reserve of the
-  ONUs that a round can pay").
+* Best effort beside non-assured caps. When the non-assured limits fit
+  beside ``RS(2)`` but the words above them do not cover ``RX``, the rounds
+  rise to ``P`` = 2, where the words above the caps of two frames pay the
+  overheads of the ONUs that only best effort holds. The fail-limits table,
+  whose non-assured maxima add up to 3,130 words a frame, brings every
+  non-assured allocation to its cap and every best-effort allocation within
+  its bound, and leaves 1.098% of its class words unused at 5,513 words of
+  CAPACITY and a DBA cycle of one frame, and 0.865% at 4,933 words and four
+  frames (``model_share_unfit`` and ``model_share_unfit_dba4``,
+  ``top_share_fail_limits`` and ``top_share_fail_limits_dba4``). At one
+  frame the words left are the split reserve ``H`` of both frames (0.6%),
+  the words in front of the ONU cut in the first frame and the dropped
+  remainder of the best-effort division.
 * Dropped remainders. The remainder of each division is dropped, up to
   ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
   class's pool for a quantum ``Q`` in 1/256 word. 400 best-effort
@@ -862,19 +895,6 @@ tests named beside them give the same unused words (``make test``).
   ``top_share_full_credit_dba4``): about 0.56% for ``H``, 0.43% for the
   dropped remainders and about 0.8% for the reserve of the ONUs that the lap
   pays every few rounds.
-* Every-frame ONUs in the reserve. ``RS`` and ``RS(2)`` also hold ONUs whose
-  entries are ``CAP`` or ``BIG``, although the round words already leave
-  their overheads out as ``OV3``, so the pool takes them off twice. The
-  share table with one capped and one demand-limited non-assured entry and
-  two best-effort entries on each of 256 ONUs (``model_share_mixed_onu256``)
-  leaves over 1% of its class words unused for this reason. Leaving such
-  ONUs out of the reserve when their entries were every-frame entries in the
-  measured round too brings it below 1%, but moves the mean signed error
-  below 200 words of the table with twice as many on each of 128 ONUs
-  (``model_share_mixed_onu``) past a tenth of a word, so the reserve keeps
-  them. These two figures were measured on a copy of the reference model
-  with that rule changed, which the tree does not hold, so no make target
-  reproduces them.
 * A period of 8 frames with maxima of 200 words. The share table of 1,024
   best-effort allocations with a 200-word maximum at a DBA cycle of one frame
   rises to ``P`` = 8 (``model_share_max_above``). At 8 most of its entries
@@ -885,10 +905,10 @@ tests named beside them give the same unused words (``make test``).
   beside a saturated class ahead of it, is paid over more than one round and
   waits longer than ``2P`` frames.
 
-Two further rules for the remainders are not part of the rounds. Their
-figures were measured on the share tables of ``model_share_*`` run on copies
-of the reference model with the rule changed, which the tree does not hold,
-so no make target reproduces them:
+The rules below are not part of the rounds. Their figures were measured on
+the share tables of ``model_share_*`` run on copies of the reference model
+with the rule changed, which the tree does not hold, so no make target
+reproduces them:
 
 * Finer quanta. A quantum with 8 more fraction bits, whose credit
   ``WT x Q`` is rounded to 1/256 word, leaves 6.2% unused in the
@@ -900,6 +920,29 @@ so no make target reproduces them:
 * A carry of the remainder into the next round. It puts allocations below
   200 words out of their bound in eight other share tables, so the rounds
   do not carry it.
+* The remainder spread by weight. Entries from a rotating start, each
+  credited one more unit of the quantum while the remainder lasts, leave
+  0.86% unused in the fail-limits table but put 17 of its best-effort
+  allocations out of their bound, and leave 17.4% unused in the equal-weight
+  table, whose fractions no longer cross a word together in every round.
+  Whole words handed out by a weight accumulator keep those fractions, but
+  put allocations out of their bound in 16 tables that hold every allocation
+  within it without them.
+* Rounded-up shortfall scaling. A scaled want of one word becomes zero
+  under the floor of section "Shortfall spread", so a frame a few words short
+  pays none of its one-word wants. Rounding the scaled wants up keeps them,
+  but then a short frame cuts its lap, and laps end late in 11 tables whose
+  laps all end without it.
+* The split cost instead of ``H`` in every frame of a round of two frames or
+  more. It brings the fail-limits table to 0.72% unused, but puts two of its
+  best-effort allocations out of their bound and moves the mean signed
+  error below 200 words of ``model_share_mixed`` and ``model_share_mixed_onu``
+  past a tenth of a word.
+* A reserve only for the ONUs that the round pays, judged by whether the
+  entry's deficit and its credit at the previous quantum reach a word. It
+  brings the full-credit table to 0.96% unused, but its laps end late, and
+  at a DBA cycle of four frames the fail-limits table then leaves 11.5%
+  unused.
 
 Quiet windows
 -------------
@@ -1076,7 +1119,9 @@ Value                              Bits   Note
 ``CT``                             32
 ``LT``, ``LT(c)``, ``WS(c)``       26
 ``S(c, o)``                        26
-``RS(2)``, ``RX``, ``OV3``         17     like ``RS``
+``RS(2)``, ``RX``, ``RE``          17     like ``RS``
+``OV3L``                           20
+``P x RE``, ``FL x RE``            23
 ``WL(c)``                          26
 ``UW``, ``UL``                     26
 ``R``, ``RA``                      22
