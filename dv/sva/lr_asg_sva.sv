@@ -3,7 +3,8 @@ module lr_asg_sva #(
     parameter integer CL_W  = 28,
     parameter integer CNT_W = 16,
     parameter integer WD    = 16,
-    parameter integer NONU  = 256
+    parameter integer NONU  = 256,
+    parameter integer FLAG_W = 7
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -36,7 +37,15 @@ module lr_asg_sva #(
     input logic        [  WD-1:0] share_left,
     input logic                   reserve_release,
     input logic        [    16:0] reserve_sum,
+    input logic                   reserve_release2,
+    input logic        [    16:0] reserve_sum2,
+    input logic                   every_release,
+    input logic        [    16:0] every_sum,
     input logic        [     9:0] reserve_overhead,
+    input logic                   every_reserve_on,
+    input logic                   every_predicted,
+    input logic                   every_kind_on,
+    input logic                   every_kind,
     input logic                   lap_grant,
     input logic                   div_done,
     input logic                   div_busy,
@@ -49,12 +58,12 @@ module lr_asg_sva #(
     input logic                   flag_clear,
     input logic                   flag_q2_on,
     input logic        [     7:0] flag_q2_onu,
-    input logic        [     2:0] flag_q2_read,
-    input logic        [     2:0] flag_q2_set,
+    input logic        [FLAG_W-1:0] flag_q2_read,
+    input logic        [FLAG_W-1:0] flag_q2_set,
     input logic                   flag_s5_on,
     input logic        [     7:0] flag_s5_onu,
-    input logic        [     2:0] flag_s5_read,
-    input logic        [     2:0] flag_s5_set
+    input logic        [FLAG_W-1:0] flag_s5_read,
+    input logic        [FLAG_W-1:0] flag_s5_set
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -167,6 +176,17 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) share_on |-> guard_grant <= share_left);
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_release |-> reserve_sum >= {7'd0, reserve_overhead});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_release2 |-> reserve_sum2 >= {7'd0, reserve_overhead});
+
+  // the every-frame reserve RE never falls below zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+      every_release |-> every_sum >= {7'd0, reserve_overhead});
+
+  // Stage 5 predicts the every-frame kind of an entry without a grant two
+  // stages before lr_asg_kind decides it, and the two must agree.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      every_kind_on && $past(every_reserve_on, 2) |-> every_kind == $past(every_predicted, 2));
 
   // the scan charged every lap grant, so the guard never cuts one
   assert property (@(posedge clk) disable iff (!rst_n) lap_grant |-> guard_grant == guard_want);
@@ -184,11 +204,11 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) asg_plan_start |-> asg_pass inside {P1, P4});
 
   // Keep the per-job ONU flags in flops beside the engine, and check that the
-  // RAM with its forwarding returns the same open, hold and reserve flags.
-  logic [2:0] flag_ref_q[NONU];
+  // RAM with its forwarding returns the same flags.
+  logic [FLAG_W-1:0] flag_ref_q[NONU];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || flag_clear) begin
-      for (int onu = 0; onu < NONU; onu++) flag_ref_q[onu] <= 3'b000;
+      for (int onu = 0; onu < NONU; onu++) flag_ref_q[onu] <= '0;
     end else begin
       if (flag_q2_on) flag_ref_q[flag_q2_onu] <= flag_ref_q[flag_q2_onu] | flag_q2_set;
       if (flag_s5_on) flag_ref_q[flag_s5_onu] <= flag_ref_q[flag_s5_onu] | flag_s5_set;
@@ -220,7 +240,8 @@ bind lr_asg lr_asg_sva #(
     .CL_W (LR_AS_CL_W),
     .CNT_W(LR_AS_CNT_W),
     .WD   (LR_WORD_W),
-    .NONU (NONU)
+    .NONU (NONU),
+    .FLAG_W(LR_AF_W)
 ) u_asg_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -253,7 +274,16 @@ bind lr_asg lr_asg_sva #(
     .share_left(u_pipe.sl_q),
     .reserve_release(u_pipe.s5_release),
     .reserve_sum(u_pipe.rsum_q),
+    .reserve_release2(u_pipe.s5_release2),
+    .reserve_sum2(u_pipe.rsum2_q),
+    .every_release(u_pipe.s5_release_every),
+    .every_sum(u_pipe.rsum_every_q),
     .reserve_overhead(u_pipe.s5_oh_q),
+    .every_reserve_on(u_pipe.s5_reserve_on),
+    .every_predicted(u_pipe.s5_every_entry),
+    .every_kind_on(u_pipe.sv_q[7] && u_pipe.pass2),
+    .every_kind((u_pipe.s7_job_kind == LR_KIND_BIG) ||
+                ((u_pipe.s7_job_kind == LR_KIND_CAP) && !u_pipe.s7_job_lim)),
     .lap_grant(u_pipe.sv_q[5] && u_pipe.s5_lapped_q && !u_pipe.s5_poll_skip),
     .div_done(u_round.div_done),
     .div_busy(u_round.div_busy),
@@ -267,10 +297,10 @@ bind lr_asg lr_asg_sva #(
     .flag_clear(u_pipe.pipe_job_init),
     .flag_q2_on(u_p1.q2_valid_q),
     .flag_q2_onu(8'(u_p1.q2_onu)),
-    .flag_q2_read(u_p1.p1_flags[2:0]),
-    .flag_q2_set({1'b0, u_p1.q2_hold_set, u_p1.q2_open_new}),
+    .flag_q2_read(u_p1.p1_flags),
+    .flag_q2_set(u_p1.p1_flag_set),
     .flag_s5_on(u_pipe.sv_q[5]),
     .flag_s5_onu(8'(u_pipe.s5_onu)),
-    .flag_s5_read(u_pipe.s5_flags[2:0]),
-    .flag_s5_set({u_pipe.s5_reserve, 1'b0, u_pipe.s5_open_new})
+    .flag_s5_read(u_pipe.s5_flags),
+    .flag_s5_set(u_pipe.flag_set)
 );

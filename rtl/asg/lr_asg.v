@@ -451,6 +451,7 @@ module lr_asg #(
   wire [CNT_W-1:0] pipe_bl;
   wire [LR_AS_RSUM_W-1:0] pipe_rsum;
   wire [LR_AS_RSUM_W-1:0] pipe_rsum2;
+  wire [LR_AS_RSUM_W-1:0] pipe_rsum_every;
   wire [LR_SUMS_W-1:0] pipe_sums;
   wire pipe_cut_found;
   wire [IW-1:0] pipe_cut_index;
@@ -539,6 +540,7 @@ module lr_asg #(
       .pipe_bl(pipe_bl),
       .pipe_rsum(pipe_rsum),
       .pipe_rsum2(pipe_rsum2),
+      .pipe_rsum_every(pipe_rsum_every),
       .pipe_sums(pipe_sums),
       .pipe_cut_found(pipe_cut_found),
       .pipe_cut_index(pipe_cut_index),
@@ -643,6 +645,7 @@ module lr_asg #(
       .round_bl(pipe_bl),
       .round_rsum(pipe_rsum),
       .round_rsum2(pipe_rsum2),
+      .round_rsum_every(pipe_rsum_every),
       .round_sums(pipe_sums),
       .round_ndw(lap_ndw),
       .round_nbw(lap_nbw),

@@ -54,6 +54,7 @@ module lr_asg_pipe #(
     pipe_bl,
     pipe_rsum,
     pipe_rsum2,
+    pipe_rsum_every,
     pipe_sums,
     pipe_cut_found,
     pipe_cut_index,
@@ -136,6 +137,7 @@ module lr_asg_pipe #(
   output wire [CNT_W-1:0] pipe_bl;
   output wire [LR_AS_RSUM_W-1:0] pipe_rsum;
   output wire [LR_AS_RSUM_W-1:0] pipe_rsum2;
+  output wire [LR_AS_RSUM_W-1:0] pipe_rsum_every;
   output wire [LR_SUMS_W-1:0] pipe_sums;
   output wire pipe_cut_found;
   output wire [IW-1:0] pipe_cut_index;
@@ -170,6 +172,7 @@ module lr_asg_pipe #(
   reg signed [CNT_W-1:0] bd_q;
   reg [LR_AS_RSUM_W-1:0] rsum_q;
   reg [LR_AS_RSUM_W-1:0] rsum2_q;
+  reg [LR_AS_RSUM_W-1:0] rsum_every_q;
   reg signed [CL_W-1:0] pr_q;
   reg signed [CNT_W-1:0] gd_q;
   reg cut_found_q;
@@ -344,6 +347,33 @@ module lr_asg_pipe #(
   wire signed [YW-1:0] s4_want_y = $signed({{(YW - WD) {1'b0}}, s4_want_on});
   wire signed [YW-1:0] s4_pl_y = $signed({{(YW - WD) {1'b0}}, s4_want_pl});
 
+  // Predict the every-frame kind of an entry that pass 2 leaves without a
+  // grant, once with its PLOAM grant and once without, because the guard
+  // decides the PLOAM grant only in stage 5. Without a grant DL2 and D0 are
+  // known here, so the prediction repeats the rules of lr_asg_kind exactly.
+  wire [LR_AS_W-1:0] s4_st = s4_rec_q[LR_SC_ST_LSB+:LR_AS_W];
+  wire [1:0] s4_st_kind = s4_st[LR_AS_KIND_LSB+:2];
+  wire s4_every_kept = (s4_st_kind == LR_KIND_BIG) ||
+      ((s4_st_kind == LR_KIND_CAP) && !s4_st[LR_AS_LIM]);
+  wire [RM_W-1:0] s4_rm = s4_rec_q[LR_SC_RM_LSB+:RM_W];
+  wire [WD+5:0] s4_mx_period = {6'd0, s4_mx} << rd_e;
+  wire s4_rate_below = {{(PROD_W - WD - 14) {1'b0}}, s4_mx_period, 8'd0} < s4_prod_q;
+  wire s4_over = (s4_prod_q > {{(PROD_W - RM_W - 8) {1'b0}}, s4_rm, 8'd0}) ||
+      (|s4_prod_q[PROD_W-1:23]);
+  wire signed [DEF_W-1:0] s4_def = s4_st[LR_AS_DEF_LSB+:DEF_W];
+  wire signed [DEF_W:0] s4_def_pl = {s4_def[DEF_W-1], s4_def} - $signed(
+      {{(DEF_W + 1 - WD - 8) {1'b0}}, LR_PLOAM_WORDS[WD-1:0], 8'd0}
+  );
+  wire s4_held = !s4_def[DEF_W-1] && s4_def[DEF_W-2];
+  wire s4_held_pl = !s4_def_pl[DEF_W] && s4_def_pl[DEF_W-2];
+  wire [WD-1:0] s4_dl_pl = (s4_dl > s4_aw) ? s4_dl - s4_aw : {WD{1'b0}};
+  wire s4_every_base = pipe_round_start ? every_rule(
+      s4_dl, s4_held, s4_rm, s4_mx_period, s4_prod_q, s4_rate_below, s4_over, rd_e != 3'd0
+  ) : s4_every_kept;
+  wire s4_every_pl = pipe_round_start ? every_rule(
+      s4_dl_pl, s4_held_pl, s4_rm, s4_mx_period, s4_prod_q, s4_rate_below, s4_over, rd_e != 3'd0
+  ) : s4_every_kept;
+
   reg signed [DEF_W-1:0] s5_d1_q;
   reg [1:0] s5_kind_q;
   reg [PROD_W-1:0] s5_prod_q;
@@ -362,6 +392,8 @@ module lr_asg_pipe #(
   reg s5_pl_room_q;
   reg s5_reserve_pl_q;
   reg s5_reserve_base_q;
+  reg s5_every_pl_q;
+  reg s5_every_base_q;
   reg [OH_W:0] s5_pl_need_q;
   reg signed [YW-1:0] s5_want_oh_q;
   reg signed [YW-1:0] s5_pl_oh_q;
@@ -389,6 +421,8 @@ module lr_asg_pipe #(
     s5_pl_room_q <= s4_xr >= LR_PLOAM_WORDS[WD-1:0];
     s5_reserve_pl_q <= (s4_dl > s4_aw) && (s4_xr > LR_PLOAM_WORDS[WD-1:0]);
     s5_reserve_base_q <= (s4_dl != {WD{1'b0}}) && (s4_xr != {WD{1'b0}});
+    s5_every_pl_q <= s4_every_pl;
+    s5_every_base_q <= s4_every_base;
     s5_pl_need_q <= {1'b0, s4_oh} + LR_PLOAM_WORDS[OH_W:0];
     s5_want_oh_q <= s4_want_y + s4_oh_y;
     s5_pl_oh_q <= s4_pl_y + s4_oh_y;
@@ -513,17 +547,24 @@ module lr_asg_pipe #(
   wire [WD-1:0] s5_sl_full = s5_trim ? {WD{1'b0}} : sl_q - s5_want_q;
   wire [WD-1:0] s5_sl_next = !s5_take ? sl_q : s5_room_short ? s5_sl_short : s5_sl_full;
 
-  // reserve a sharing overhead, or release it when the burst opens
+  // Reserve a sharing overhead, or release it when the burst opens. An
+  // every-frame entry moves its ONU out of RS and RS(2) into RE. The flags are
+  // never cleared inside a job, so EVF marks RSV and RSV2 as moved.
   wire s5_sharing = s5_rec_q[LR_SC_VALID] && s5_rec_q[LR_SC_CLASS_LSB+1] &&
       (s5_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] != {LR_WEIGHT_W{1'b0}});
   wire [WD-1:0] s5_grant_core = s5_ploam_ok ? s5_aw : s5_grant;
   wire s5_open_new = s5_take && s5_need_burst;
-  wire s5_release = s5_open_new && s5_flags[LR_AF_RSV];
-  wire s5_release2 = s5_open_new && s5_flags[LR_AF_RSV2];
   wire s5_reserve_on = sv_q[5] && pass2 && s5_sharing && s5_need_burst && !s5_take &&
       (s5_ploam_ok ? s5_reserve_pl_q : s5_reserve_base_q);
-  wire s5_reserve = s5_reserve_on && !s5_flags[LR_AF_RSV];
-  wire s5_reserve2 = s5_reserve_on && !s5_best && !s5_flags[LR_AF_RSV2];
+  wire s5_every_entry = s5_ploam_ok ? s5_every_pl_q : s5_every_base_q;
+  wire s5_every_flag = s5_flags[LR_AF_EVF];
+  wire s5_reserve_every = s5_reserve_on && s5_every_entry && !s5_every_flag;
+  wire s5_reserve = s5_reserve_on && !s5_every_entry && !s5_every_flag && !s5_flags[LR_AF_RSV];
+  wire s5_reserve2 = s5_reserve_on && !s5_every_entry && !s5_every_flag && !s5_best &&
+      !s5_flags[LR_AF_RSV2];
+  wire s5_release = (s5_open_new || s5_reserve_every) && s5_flags[LR_AF_RSV] && !s5_every_flag;
+  wire s5_release2 = (s5_open_new || s5_reserve_every) && s5_flags[LR_AF_RSV2] && !s5_every_flag;
+  wire s5_release_every = s5_open_new && s5_every_flag;
 
   // add the lap want to the ONU's row, and mark a lap member
   wire s5_wn_on = sv_q[5] && (s5_wn_q != {WD{1'b0}});
@@ -547,8 +588,11 @@ module lr_asg_pipe #(
   assign flag_re = sv_q[4];
   assign flag_read_onu = s4_onu;
   assign flag_use_onu = s5_onu;
-  assign flag_set = {s5_reserve2, s5_wn_on, s5_mem_new, s5_reserve, 1'b0, s5_open_new};
-  assign flag_we = s5_wn_on || s5_mem_new || s5_reserve || s5_reserve2 || s5_open_new;
+  assign flag_set = {
+    s5_reserve_every, s5_reserve2, s5_wn_on, s5_mem_new, s5_reserve, 1'b0, s5_open_new
+  };
+  assign flag_we = s5_wn_on || s5_mem_new || s5_reserve || s5_reserve2 || s5_reserve_every ||
+      s5_open_new;
   assign want_re = sv_q[4] && pass3;
   assign want_read_onu = s4_onu;
   assign want_use_onu = s5_onu;
@@ -881,6 +925,19 @@ module lr_asg_pipe #(
     end
   end
 
+  // keep the every-frame reserve RE apart
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsum_every_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (pipe_job_init) begin
+      rsum_every_q <= {LR_AS_RSUM_W{1'b0}};
+    end else if (s5_reserve_every) begin
+      rsum_every_q <= rsum_every_q + s5_oh_rsum;
+    end else if (s5_release_every) begin
+      rsum_every_q <= rsum_every_q - s5_oh_rsum;
+    end
+  end
+
   lr_asg_lapsum u_lapsum (
       .clk(clk),
       .rst_n(rst_n),
@@ -910,12 +967,35 @@ module lr_asg_pipe #(
   assign pipe_bl = bl_q;
   assign pipe_rsum = rsum_q;
   assign pipe_rsum2 = rsum2_q;
+  assign pipe_rsum_every = rsum_every_q;
   assign pipe_cut_found = cut_found_q;
   assign pipe_cut_index = cut_index_q;
 
   // The rest of the entry state reaches stage 7 unchanged, and a grant never
   // takes a deficit below its bound.
   wire pipe_unused = ^{s6_st[LR_AS_W-1:DEF_W], s6_spent[DEF_W]};
+
+  // every-frame kind of a round's first job, as lr_asg_kind decides it
+  function automatic every_rule;
+    input [WD-1:0] dl2;
+    input held;
+    input [RM_W-1:0] rm;
+    input [WD+5:0] mx_period;
+    input [PROD_W-1:0] crp;
+    input rate_below;
+    input over;
+    input period_long;
+    reg lr_zero;
+    reg limited;
+    reg drains;
+    begin
+      lr_zero = (dl2 == {WD{1'b0}}) || (rm == {RM_W{1'b0}});
+      limited = ({{(PROD_W - WD - 8) {1'b0}}, dl2, 8'd0} < crp) &&
+          ({{(RM_W - WD) {1'b0}}, dl2} <= rm);
+      drains = ({6'd0, dl2} < mx_period) && (dl2 != {WD{1'b1}});
+      every_rule = !lr_zero && !held && !limited && (rate_below ? (period_long && !drains) : over);
+    end
+  endfunction
 
   // ONU index with its address bits reversed
   function automatic [OW-1:0] reverse;

@@ -21,6 +21,7 @@ module lr_asg_round (
     round_bl,
     round_rsum,
     round_rsum2,
+    round_rsum_every,
     round_sums,
     round_ndw,
     round_nbw,
@@ -58,6 +59,7 @@ module lr_asg_round (
   localparam integer SUP_W = FLP_W + 2;
   localparam integer NX_W = ND_W + 6;
   localparam integer ROOM_W = CNT_W + 7;
+  localparam integer RE_H_W = LR_AS_RSUM_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -80,6 +82,7 @@ module lr_asg_round (
   input wire [CNT_W-1:0] round_bl;
   input wire [LR_AS_RSUM_W-1:0] round_rsum;
   input wire [LR_AS_RSUM_W-1:0] round_rsum2;
+  input wire [LR_AS_RSUM_W-1:0] round_rsum_every;
   input wire [LR_SUMS_W-1:0] round_sums;
   input wire [ND_W-1:0] round_ndw;
   input wire [ND_W-1:0] round_nbw;
@@ -129,23 +132,38 @@ module lr_asg_round (
   localparam [3:0] RS_NUM3 = 4'd10;
   reg [3:0] rs_state_q;
 
+  // Add the every-frame reserve RE to the terms that R takes off, registered
+  // in every cycle like the product below. The reserves settle when pass 2
+  // drains, before the pool starts, and the registers keep both subtracts of
+  // R two terms wide. A late round takes RE off the words of each frame left.
+  reg [RE_H_W-1:0] hmax_every_q;
+  reg [R_W-1:0] reserve_pool_q;
+  wire [R_W-1:0] every_period = {{(R_W - LR_AS_RSUM_W) {1'b0}}, round_rsum_every} << round_ej;
+  always @(posedge clk) begin
+    hmax_every_q <= {{(RE_H_W - OH_W) {1'b0}}, round_hmax} +
+        {{(RE_H_W - LR_AS_RSUM_W) {1'b0}}, round_rsum_every};
+    reserve_pool_q <= {{(R_W - LR_AS_RSUM_W) {1'b0}}, round_rsum2} +
+        (round_ontime ? every_period : {R_W{1'b0}});
+  end
+
   // frames left times the words of the frame
   wire signed [CL_W-1:0] cl_signed = round_cl;
   wire signed [CL_W:0] cl_less_h = {cl_signed[CL_W-1], cl_signed} -
-      $signed({{(CL_W + 1 - OH_W) {1'b0}}, round_hmax});
+      $signed({{(CL_W + 1 - RE_H_W) {1'b0}}, hmax_every_q});
   wire [CL_W-1:0] fl_operand = round_spread_start ? ((cl_signed < 0) ? {CL_W{1'b0}} : round_cl) :
       (cl_less_h < 0) ? {CL_W{1'b0}} : cl_less_h[CL_W-1:0];
   reg [FLP_W-1:0] fl_product_q;
 
   // words its predecessor measured, or the estimate of a late round, less
-  // the overheads of the ONUs with a non-assured entry and still no burst
+  // the overheads of the ONUs with a non-assured entry and still no burst and
+  // those of the ONUs opened in every frame
   wire [2:0] rise = round_ej - cur_e;
   wire [2:0] fall = cur_e - round_ej;
   wire [R_W-1:0] measured = (round_ej >= cur_e) ? {2'b00, cur_ra} << rise : {2'b00, cur_ra} >> fall;
   wire signed [FLP_W+1:0] words_before = round_ontime ? $signed({{(FLP_W + 2 - R_W) {1'b0}}, measured}) :
       $signed({2'b00, fl_product_q});
   wire signed [FLP_W+1:0] words_left = words_before -
-      $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum2});
+      $signed({{(FLP_W + 2 - R_W) {1'b0}}, reserve_pool_q});
   reg [R_W-1:0] r_words;
   always @(*) begin
     if (words_left < 0) begin

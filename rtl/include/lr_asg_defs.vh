@@ -110,7 +110,8 @@ localparam integer LR_AF_RSV = 2;
 localparam integer LR_AF_MEM = 3;
 localparam integer LR_AF_WANT = 4;
 localparam integer LR_AF_RSV2 = 5;
-localparam integer LR_AF_W = 6;
+localparam integer LR_AF_EVF = 6;
+localparam integer LR_AF_W = 7;
 
 // want RAM row
 localparam integer LR_WR_WS2_LSB = 0;
