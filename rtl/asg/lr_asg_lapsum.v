@@ -96,7 +96,7 @@ module lr_asg_lapsum (
     end
   end
 
-  // count the overheads that the guard charges for the every-frame grants
+  // count the overheads that the guard charges for the limited capped grants
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ov_q <= {OV_W{1'b0}};

@@ -569,6 +569,7 @@ module lr_asg_pipe #(
   // add the lap want to the ONU's row, and mark a lap member
   wire s5_wn_on = sv_q[5] && (s5_wn_q != {WD{1'b0}});
   wire s5_lim = s5_rec_q[LR_SC_LIM];
+  wire s5_cap_lim = (s5_kind_q == LR_KIND_CAP) && s5_lim;
   wire s5_mem_new = sv_q[5] && s5_member_q && !s5_flags[LR_AF_MEM];
   wire [WS_W-1:0] s5_wn_ext = {{(WS_W - WD) {1'b0}}, s5_wn_q};
   always @(*) begin
@@ -953,7 +954,7 @@ module lr_asg_pipe #(
       .sum_mem(s5_flags[LR_AF_MEM]),
       .sum_need_desc(s5_need_desc),
       .sum_count_cut(s5_count_cut),
-      .sum_charged(s5_open_new),
+      .sum_charged(s5_open_new && s5_cap_lim),
       .sum_er_on(sv_q[7] && s7_er_on_q),
       .sum_er_gain(s7_er_gain_q),
       .sum_er_rate(s7_er_rate_q),
