@@ -371,6 +371,35 @@ module lr_asg_round (
     if (rs_state_q == RS_SUP) sup_q <= sup;
   end
 
+  // A class with weight asks for a longer round when its pool with the whole
+  // deficit words added back is below its weight, and keeps the period when
+  // half of it would leave the class a zero quantum. The tests are taken at
+  // RS_NUM3, where the QN division and N3 are final, and held to the period
+  // choice.
+  reg zero_ask_q;
+  reg hold_ask_q;
+  wire signed [POOL_W:0] ask2_margin = $signed({pool2_q[POOL_W-1], pool2_q}) +
+      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
+      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w2});
+  wire signed [POOL_W:0] ask3_margin = $signed({pool3[POOL_W-1], pool3}) +
+      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
+      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w3});
+  wire signed [POOL_W:0] hold3_margin = $signed({pool3[POOL_W-1], pool3}) -
+      $signed({{(POOL_W - WS_W - 8) {1'b0}}, lt3_be_q, 8'd0}) -
+      $signed({{(POOL_W - WSUM_W) {1'b0}}, sum_w3, 1'b0});
+  wire qn_small = round_qn[Q_W-1:1] == {(Q_W - 1) {1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_ask_q <= 1'b0;
+      hold_ask_q <= 1'b0;
+    end else if (rs_state_q == RS_NUM3) begin
+      zero_ask_q <= (!w2_zero && ask2_margin[POOL_W]) ||
+          (w2_zero && !w3_zero && ask3_margin[POOL_W]);
+      hold_ask_q <= (!w2_zero && !round_f2 && qn_small) ||
+          (w2_zero && !w3_zero && hold3_margin[POOL_W]);
+    end
+  end
+
   // room of the frame, less the split of the cut ONU
   wire signed [CNT_W-1:0] win_terms = $signed({{(CNT_W - 3) {1'b0}}, round_nw, 1'b0}) -
       $signed({{(CNT_W - 1) {1'b0}}, 1'b1});
@@ -430,20 +459,16 @@ module lr_asg_round (
   wire [2:0] xf_ask = (xf_kept > ef_q) ? xf_kept : ef_q;
   wire [2:0] xh_ask = (!round_start && (cur_xh > eh_q)) ? cur_xh : eh_q;
 
-  // Ask for a longer round when a class with weight got a zero quantum,
-  // because only more frames can hold the words of its weight. Best effort
-  // beside limited non-assured entries does not ask, because a longer round
-  // would turn those entries capped and the period would swing back.
-  wire qn_zero = round_qn == {Q_W{1'b0}};
-  wire qb_zero = round_qb == {Q_W{1'b0}};
-  wire lt2_zero = sum_lt2 == {WS_W{1'b0}};
-  wire zero_ask = round_start && ((!w2_zero && qn_zero) || (w2_zero && lt2_zero && !w3_zero && qb_zero));
+  // ask for a longer round, or keep this one, for the class with weight
+  wire zero_ask = round_start && zero_ask_q;
+  wire hold_ask = round_start && hold_ask_q;
   wire [2:0] e_longer = round_ej + 1'b1;
   wire [2:0] xf_zero = (zero_ask && (e_longer > xf_ask)) ? e_longer : xf_ask;
   wire [2:0] xh_zero = (zero_ask && (e_longer > xh_ask)) ? e_longer : xh_ask;
+  wire [2:0] xh_hold = (hold_ask && (round_ej > xh_zero)) ? round_ej : xh_zero;
   always @(*) begin
     round_xf = (xf_zero < ec) ? xf_zero : ec;
-    round_xh = (xh_zero < ec) ? xh_zero : ec;
+    round_xh = (xh_hold < ec) ? xh_hold : ec;
   end
 
   // Charge a frame of a round of two frames or more what its split cost,
