@@ -248,6 +248,18 @@ every outcome in parallel and only selects among them. The guard is thus one
 adder deep, except for the cut ONU of pass 4, whose share words left take a
 three-operand sum.
 
+The guard stage also keeps the reserves ``RS``, ``RS(2)`` and ``RE``,
+because they follow the ONU flags that it reads and writes. Whether an
+entry reserves in ``RE`` depends on its kind, which lr_asg_kind decides two
+stages later. Only an entry that pass 2 leaves without a grant can reserve,
+and for such an entry ``DL2`` and ``D0`` do not depend on the guard, so the
+stage before the guard repeats the every-frame tests of the kind rules
+(``CAP`` without ``LM``, and ``BIG``) and registers the result. It does so
+twice, with and without the PLOAM words of the entry, and the guard selects
+by its PLOAM test. The bound checker compares every such prediction with the
+kind that lr_asg_kind decides. The flags are never cleared inside a job, so
+a set ``EVF`` marks the ``RSV`` and ``RSV2`` of its ONU as moved to ``RE``.
+
 Engine modules and state
 ========================
 
@@ -268,7 +280,7 @@ the modules below, one per file under ``rtl/asg``.
      - pass 1 stages: configuration, demand, fixed grants, assured want
    * - lr_asg_pipe
      - passes 2 to 4 at one allocation per cycle: grants through the guard,
-       the reserves ``RS`` and ``RS(2)``, pass 2 classification and pool
+       the reserves ``RS``, ``RS(2)`` and ``RE``, pass 2 classification and pool
        sums, pass 3 credits, every-frame grants and lap wants, pass 4 lap
        grants, new entry state, records
    * - lr_asg_kind
@@ -277,7 +289,7 @@ the modules below, one per file under ``rtl/asg``.
        lr_asg_pipe
    * - lr_asg_lapsum
      - pass 3 sums ``UW``, ``UL``, ``UO``, ``NDL``, ``NBL``, ``ER``,
-       ``OV3`` and ``CC``, within lr_asg_pipe
+       ``OV3L`` and ``CC``, within lr_asg_pipe
    * - lr_asg_onu
      - per-job ONU flag RAM and want RAM with their written marks and
        forwarding
@@ -317,10 +329,11 @@ and lr_qwn offers no candidate to a job that starts no round.
      - configuration fields, grants and the view that one pass hands to
        the next
    * - ONU flags (RAM, shared)
-     - 32 x 48 bits
-     - open burst, held overhead, reserved overhead in ``RS`` and in
-       ``RS(2)`` (``RSV`` and ``RSV2``), lap member and want written,
-       eight ONUs to a word, on one ``fakeregfile_64x64`` macro
+     - 32 x 56 bits
+     - open burst, held overhead, reserved overhead in ``RS``, in
+       ``RS(2)`` and in ``RE`` (``RSV``, ``RSV2`` and ``EVF``), lap member
+       and want written, eight ONUs to a word, on one ``fakeregfile_64x64``
+       macro
    * - want RAM (RAM, shared)
      - 256 x 128 bits
      - ``WS``, ``WL`` and ``ND`` of both classes and ``PRF``, on four
@@ -338,7 +351,11 @@ is needed), the lap scan and pass 4. The scan streams the rows of the want
 RAM in lap order from the cursor, one per cycle, scales them by ``K`` with
 two 26 x 17 multiplies in two stages, and closes the scan and the walk
 budgets in one stage each. The period choice then tests one exponent per
-cycle for seven cycles before pass 4. The products ``WT x Q`` and ``WN x K`` share one
+cycle for seven cycles before pass 4. Its two tests on the pool of a class
+with weight, the ask for a longer round and the hold of the present one, are
+registered in the cycle after the ``QN`` division, when ``N3`` is final,
+and the pool terms that take ``RE`` off ``R`` are registered before the pool
+starts, so neither adds a cycle to the job. The products ``WT x Q`` and ``WN x K`` share one
 two-stage multiply in the pass pipeline. The capacity and count guard
 stays the only loop of a pass cycle. The share words left (``CW`` of the
 cut ONU in pass 4) close beside it through two adders, and the scan budgets
@@ -1344,7 +1361,7 @@ README (section "Measured results").
      - ``make test``, ``make formal``
    * - 120,000 standard cells without macros
      - No per-allocation flops. Per-ONU flops (enables, lr_bpl job flags
-       and list heads) come to about 4,200, because the 1,536 job flags of
+       and list heads) come to about 4,200, because the 1,792 job flags of
        lr_asg are in a RAM.
      - ``make synth``
    * - 400 MHz at the slow corner
