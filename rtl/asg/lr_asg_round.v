@@ -21,6 +21,7 @@ module lr_asg_round (
     round_bl,
     round_rsum,
     round_rsum2,
+    round_rsum_every,
     round_sums,
     round_ndw,
     round_nbw,
@@ -58,6 +59,7 @@ module lr_asg_round (
   localparam integer SUP_W = FLP_W + 2;
   localparam integer NX_W = ND_W + 6;
   localparam integer ROOM_W = CNT_W + 7;
+  localparam integer RE_H_W = LR_AS_RSUM_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -80,6 +82,7 @@ module lr_asg_round (
   input wire [CNT_W-1:0] round_bl;
   input wire [LR_AS_RSUM_W-1:0] round_rsum;
   input wire [LR_AS_RSUM_W-1:0] round_rsum2;
+  input wire [LR_AS_RSUM_W-1:0] round_rsum_every;
   input wire [LR_SUMS_W-1:0] round_sums;
   input wire [ND_W-1:0] round_ndw;
   input wire [ND_W-1:0] round_nbw;
@@ -129,23 +132,38 @@ module lr_asg_round (
   localparam [3:0] RS_NUM3 = 4'd10;
   reg [3:0] rs_state_q;
 
+  // Add the every-frame reserve RE to the terms that R takes off, registered
+  // in every cycle like the product below. The reserves settle when pass 2
+  // drains, before the pool starts, and the registers keep both subtracts of
+  // R two terms wide. A late round takes RE off the words of each frame left.
+  reg [RE_H_W-1:0] hmax_every_q;
+  reg [R_W-1:0] reserve_pool_q;
+  wire [R_W-1:0] every_period = {{(R_W - LR_AS_RSUM_W) {1'b0}}, round_rsum_every} << round_ej;
+  always @(posedge clk) begin
+    hmax_every_q <= {{(RE_H_W - OH_W) {1'b0}}, round_hmax} +
+        {{(RE_H_W - LR_AS_RSUM_W) {1'b0}}, round_rsum_every};
+    reserve_pool_q <= {{(R_W - LR_AS_RSUM_W) {1'b0}}, round_rsum2} +
+        (round_ontime ? every_period : {R_W{1'b0}});
+  end
+
   // frames left times the words of the frame
   wire signed [CL_W-1:0] cl_signed = round_cl;
   wire signed [CL_W:0] cl_less_h = {cl_signed[CL_W-1], cl_signed} -
-      $signed({{(CL_W + 1 - OH_W) {1'b0}}, round_hmax});
+      $signed({{(CL_W + 1 - RE_H_W) {1'b0}}, hmax_every_q});
   wire [CL_W-1:0] fl_operand = round_spread_start ? ((cl_signed < 0) ? {CL_W{1'b0}} : round_cl) :
       (cl_less_h < 0) ? {CL_W{1'b0}} : cl_less_h[CL_W-1:0];
   reg [FLP_W-1:0] fl_product_q;
 
   // words its predecessor measured, or the estimate of a late round, less
-  // the overheads of the ONUs with a non-assured entry and still no burst
+  // the overheads of the ONUs with a non-assured entry and still no burst and
+  // those of the ONUs opened in every frame
   wire [2:0] rise = round_ej - cur_e;
   wire [2:0] fall = cur_e - round_ej;
   wire [R_W-1:0] measured = (round_ej >= cur_e) ? {2'b00, cur_ra} << rise : {2'b00, cur_ra} >> fall;
   wire signed [FLP_W+1:0] words_before = round_ontime ? $signed({{(FLP_W + 2 - R_W) {1'b0}}, measured}) :
       $signed({2'b00, fl_product_q});
   wire signed [FLP_W+1:0] words_left = words_before -
-      $signed({{(FLP_W + 2 - LR_AS_RSUM_W) {1'b0}}, round_rsum2});
+      $signed({{(FLP_W + 2 - R_W) {1'b0}}, reserve_pool_q});
   reg [R_W-1:0] r_words;
   always @(*) begin
     if (words_left < 0) begin
@@ -353,6 +371,35 @@ module lr_asg_round (
     if (rs_state_q == RS_SUP) sup_q <= sup;
   end
 
+  // A class with weight asks for a longer round when its pool with the whole
+  // deficit words added back is below its weight, and keeps the period when
+  // half of it would leave the class a zero quantum. The tests are taken at
+  // RS_NUM3, where the QN division and N3 are final, and held to the period
+  // choice.
+  reg zero_ask_q;
+  reg hold_ask_q;
+  wire signed [POOL_W:0] ask2_margin = $signed({pool2_q[POOL_W-1], pool2_q}) +
+      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
+      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w2});
+  wire signed [POOL_W:0] ask3_margin = $signed({pool3[POOL_W-1], pool3}) +
+      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
+      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w3});
+  wire signed [POOL_W:0] hold3_margin = $signed({pool3[POOL_W-1], pool3}) -
+      $signed({{(POOL_W - WS_W - 8) {1'b0}}, lt3_be_q, 8'd0}) -
+      $signed({{(POOL_W - WSUM_W) {1'b0}}, sum_w3, 1'b0});
+  wire qn_small = round_qn[Q_W-1:1] == {(Q_W - 1) {1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_ask_q <= 1'b0;
+      hold_ask_q <= 1'b0;
+    end else if (rs_state_q == RS_NUM3) begin
+      zero_ask_q <= (!w2_zero && ask2_margin[POOL_W]) ||
+          (w2_zero && !w3_zero && ask3_margin[POOL_W]);
+      hold_ask_q <= (!w2_zero && !round_f2 && qn_small) ||
+          (w2_zero && !w3_zero && hold3_margin[POOL_W]);
+    end
+  end
+
   // room of the frame, less the split of the cut ONU
   wire signed [CNT_W-1:0] win_terms = $signed({{(CNT_W - 3) {1'b0}}, round_nw, 1'b0}) -
       $signed({{(CNT_W - 1) {1'b0}}, 1'b1});
@@ -412,20 +459,16 @@ module lr_asg_round (
   wire [2:0] xf_ask = (xf_kept > ef_q) ? xf_kept : ef_q;
   wire [2:0] xh_ask = (!round_start && (cur_xh > eh_q)) ? cur_xh : eh_q;
 
-  // Ask for a longer round when a class with weight got a zero quantum,
-  // because only more frames can hold the words of its weight. Best effort
-  // beside limited non-assured entries does not ask, because a longer round
-  // would turn those entries capped and the period would swing back.
-  wire qn_zero = round_qn == {Q_W{1'b0}};
-  wire qb_zero = round_qb == {Q_W{1'b0}};
-  wire lt2_zero = sum_lt2 == {WS_W{1'b0}};
-  wire zero_ask = round_start && ((!w2_zero && qn_zero) || (w2_zero && lt2_zero && !w3_zero && qb_zero));
+  // ask for a longer round, or keep this one, for the class with weight
+  wire zero_ask = round_start && zero_ask_q;
+  wire hold_ask = round_start && hold_ask_q;
   wire [2:0] e_longer = round_ej + 1'b1;
   wire [2:0] xf_zero = (zero_ask && (e_longer > xf_ask)) ? e_longer : xf_ask;
   wire [2:0] xh_zero = (zero_ask && (e_longer > xh_ask)) ? e_longer : xh_ask;
+  wire [2:0] xh_hold = (hold_ask && (round_ej > xh_zero)) ? round_ej : xh_zero;
   always @(*) begin
     round_xf = (xf_zero < ec) ? xf_zero : ec;
-    round_xh = (xh_zero < ec) ? xh_zero : ec;
+    round_xh = (xh_hold < ec) ? xh_hold : ec;
   end
 
   // Charge a frame of a round of two frames or more what its split cost,
