@@ -853,7 +853,7 @@ tests named beside them give the same unused words (``make test``).
   deficit (``D0``), so the lap pays it one word less for each, while the
   share tests take the poll words out of its words. A saturated allocation
   polled k times in a window therefore lies k words below its ideal, and
-  ``model_share_cap_between`` and ``model_share_heavy_na`` put 159 and 300
+  ``model_share_cap_between`` and ``model_share_heavy_na`` put 166 and 300
   allocations outside their bounds for this reason.
 * Whole words. Over ``N`` rounds at a steady credit of ``x`` words a round,
   whole-word grants pay ``floor(N x)`` or ``ceil(N x)`` words, as the
@@ -878,7 +878,12 @@ tests named beside them give the same unused words (``make test``).
   ``top_share_fail_limits`` and ``top_share_fail_limits_dba4``). At one
   frame the words left are the split reserve ``H`` of both frames (0.6%),
   the words in front of the ONU cut in the first frame and the dropped
-  remainder of the best-effort division.
+  remainder of the best-effort division. Where the words above the caps are
+  only a small part of ``RX``, the round must be much longer. The same table
+  at 4,800 words, and at 4,933 words with a DBA cycle of one frame, climbs
+  step by step to ``P`` = 32 and falls back again, and at 4,933 words and
+  one frame 99 non-assured allocations end outside their bound (Reference
+  model, section "Reserve of the ONUs that a round can pay").
 * Dropped remainders. The remainder of each division is dropped, up to
   ``W(c) / 256`` words per round, which is less than ``1 / Q`` of the
   class's pool for a quantum ``Q`` in 1/256 word. 400 best-effort
