@@ -874,8 +874,9 @@ tests named beside them give the same unused words (``make test``).
   non-assured allocation to its cap and every best-effort allocation within
   its bound, and leaves 1.098% of its class words unused at 5,513 words of
   CAPACITY and a DBA cycle of one frame, and 0.865% at 4,933 words and four
-  frames (``model_share_unfit`` and ``model_share_unfit_dba4``,
-  ``top_share_fail_limits`` and ``top_share_fail_limits_dba4``). At one
+  frames (``model_share_unfit`` and ``model_share_unfit_dba4``; 1.088% and
+  0.862% in the windows of ``top_share_fail_limits`` and
+  ``top_share_fail_limits_dba4``). At one
   frame the words left are the split reserve ``H`` of both frames (0.6%),
   the words in front of the ONU cut in the first frame and the dropped
   remainder of the best-effort division. Where the words above the caps are
