@@ -492,7 +492,7 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 37 ``model_share_*`` tests run the share tables of the share harness
+The 45 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
 model alone, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
@@ -511,7 +511,8 @@ demand-limited report to be served within 2P frames. The figures are those
 of the ``make test COVERAGE=1`` step of the CI run (``bash .ci/run``) on a
 clean clone of commit 281a8ea, which match those of the run on commit
 03f2761 and of an earlier ``make test TESTS='model_share_*'`` run on this
-release.
+release. The ``binding_max`` rows came later, and their figures are those of
+``make test TESTS='model_share_binding_max*'``.
 
 .. list-table::
    :header-rows: 1
@@ -714,6 +715,37 @@ release.
      - the same table in the reduced build, 64 allocations at 80 words
      - passes, every allocation within one word of the equal split (worst
        0.000 words), 0.000% unused
+   * - ``model_share_binding_max_3000``
+     - 100 saturated non-assured allocations at drawn indexes, each on an
+       ONU of its own with profile ONU mod 4, weights of 1 to 255 and
+       maxima of 1 to 120 words adding up to 5,331 words, no poll, at 3,000
+       words and a DBA cycle of four frames. The seed gives the table of
+       ``top_share_binding_max_3000``
+     - known issue: worst 0.000% over 97 allocations of 200 words or more, 3
+       below with worst 0.000 words and a mean signed error of 0.0000 words,
+       P = 1 throughout, but 2.533% unused
+   * - ``model_share_binding_max_6000``
+     - the same generator at 6,000 words, maxima adding up to 5,920 words
+     - passes, worst 0.000% over 100 allocations of 200 words or more, 0
+       below, P = 1 throughout, 0.663% unused
+   * - ``model_share_binding_max_8000``,
+       ``model_share_binding_max_10000``,
+       ``model_share_binding_max_13000``
+     - the same at 8,000, 10,000 and 13,000 words, maxima adding up to
+       6,138, 6,289 and 6,021 words, so that the class receives exactly the
+       maxima
+     - known issue: worst 0.000% over 100 allocations of 200 words or more,
+       P = 1 throughout, but 5.463%, 22.860% and 42.723% unused, the words
+       that no maximum lets the class take
+   * - ``model_share_binding_max_small_1000``,
+       ``model_share_binding_max_small_1750``,
+       ``model_share_binding_max_small_2500``
+     - the generator in the reduced build, 40 allocations on its 16 ONUs,
+       two or three to an ONU, at 1,000, 1,750 and 2,500 words, maxima
+       adding up to 2,361, 2,464 and 2,780 words
+     - known issue: worst 0.000% over 38, 39 and 40 allocations of 200
+       words or more (2, 1 and 0 below, worst 0.000 words), P = 1
+       throughout, but 3.637%, 2.332% and 1.287% unused
 
 Top-level tests
 ---------------
@@ -887,6 +919,42 @@ checks the timeline and the events of every configured port (section
        is within its bound (worst 0.000% at four frames and 0.313% at one,
        below 200 words 0.000 and 0.761 words), but 1.833% of the class
        words stay unused at both
+   * - ``top_share_binding_max_3000``
+     - 100 non-assured allocations with full queues at drawn indexes, each
+       on an ONU of its own with profile ONU mod 4, weights of 1 to 255 and
+       maxima of 1 to 120 words (5,331 words in all), no poll, on a
+       capacity of 3,000 words (``+capacity``) at a DBA cycle of four
+       frames, with the set-up and window of ``top_share_fail_limits``. The
+       test also prints how far the allocations stay below their maxima
+       over the window
+     - known issue, figures of ``make test
+       TESTS='top_share_binding_max*'``: block and model equal on every
+       map, P = 1 throughout, every allocation within its bound (worst
+       0.000%, 3 below 200 words with worst 0.000 words), but 2.533% of the
+       class words stay unused while 82 allocations stay below their
+       maxima, by 976,960 words in all
+   * - ``top_share_binding_max_6000``
+     - the same generator on 6,000 words, maxima of 5,920 words in all
+     - passes: block and model equal on every map, P = 1, worst 0.000%,
+       0.663% unused, 33 allocations below their maxima
+   * - ``top_share_binding_max_8000``, ``top_share_binding_max_10000``,
+       ``top_share_binding_max_13000``
+     - the same on 8,000, 10,000 and 13,000 words, maxima of 6,138, 6,289
+       and 6,021 words in all, so that every maximum binds
+     - known issue: block and model equal on every map, P = 1, every
+       allocation at its maximum (worst 0.000%), but 5.463%, 22.860% and
+       42.723% of the class words stay unused, because the maxima leave
+       them to no allocation
+   * - ``top_share_binding_max_small_1000``,
+       ``top_share_binding_max_small_1750``,
+       ``top_share_binding_max_small_2500``
+     - the generator in the reduced build, 40 allocations on its 16 ONUs,
+       two or three to an ONU, on 1,000, 1,750 and 2,500 words, with the
+       frame and cut-off of ``top_share_heavy_weights_small``
+     - known issue: block and model equal on every map, P = 1, every
+       allocation within its bound (worst 0.000%), but 3.637%, 2.332% and
+       1.287% of the class words stay unused while 36, 29 and 10
+       allocations stay below their maxima
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,
@@ -1413,8 +1481,9 @@ that measure the rules of Sharing in rounds on the model.
        ``top_commit_traffic``
      - lr_asg, top
      - passes. A DBA cycle of 4 frames with binding maxima runs in
-       ``top_share_capped_dba4``, ``top_share_fail_limits_dba4`` and
-       ``top_share_full_credit_dba4``. A DBA cycle of 8 frames runs only in
+       ``top_share_capped_dba4``, ``top_share_fail_limits_dba4``,
+       ``top_share_full_credit_dba4`` and the ``top_share_binding_max*``
+       tests. A DBA cycle of 8 frames runs only in
        ``top_share_mixed_dba8``, whose maxima never bind, and no test
        changes the cycle length to 8 frames at a flip
    * - 22
@@ -1504,9 +1573,9 @@ weights and the timing at 400 MHz.
        takes no sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 37 ``model_share_*`` tests
+     - the 45 ``model_share_*`` tests
      - ``make test``
-     - 18 pass and 19 fail as known issues under the verdict of the
+     - 19 pass and 26 fail as known issues under the verdict of the
        rounds, with the figures of the table in section "Reference
        model"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
@@ -1979,7 +2048,8 @@ Share audit
 time, from the maps that the downstream framer used and from the committed
 table, without the arithmetic of the testbench or the model. It takes its
 input from a dump that the sharing-rules tests (``share_fail_limits``,
-``share_heavy_weights`` and ``share_full_credit``) write when you add
+``share_heavy_weights``, ``share_full_credit`` and ``share_binding_max``)
+write when you add
 ``+share_dump=FILE`` to their arguments. The dump holds every grant
 descriptor of every used map of port 0 and, at the end of the run,
 CAPACITY, the DBA cycle, the flip frame, the window that the model opened,
@@ -2151,6 +2221,14 @@ small run 64 words. Allocation 682 of ``top_share_full_credit`` receives
 its cap of 192 words, and 768 words in the four-frame run. The mean signed
 error below 200 words is -0.035 words in ``top_share_full_credit`` and 0 in
 the other runs.
+
+The ``top_share_binding_max*`` rows were audited the same way, with the
+default window (frames 50 to 305 from the flip frame). Their tables hold no
+best-effort allocation. In each run the script finds 0 fallback maps, the
+grant, overhead and unused words that the testbench prints to the last word,
+and no allocation outside its bound (worst 0.000%). The bound, best-effort
+and mean rules pass in all eight, and the unused rule fails in all but
+``top_share_binding_max_6000``.
 
 Not yet covered
 ===============

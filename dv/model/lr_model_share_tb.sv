@@ -438,6 +438,10 @@ module lr_model_share_tb;
     integer heavy;
     integer maximum;
     integer maximum_sum;
+    integer count;
+    integer index;
+    integer index_sum;
+    reg taken[0:NALLOC-1];
     begin
       for (i = 0; i < NPORT * NALLOC; i = i + 1) begin
         table_cfg[i] = {LR_CFG_W{1'b0}};
@@ -695,6 +699,36 @@ module lr_model_share_tb;
                       0, 0, full_be[5*k+3]);
           set_traffic(0, full_be[5*k], ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
         end
+
+      // Non-assured allocations at drawn indexes with weights of 1 to 255 and maxima of 1 to 120 words,
+      // ONU 37k + 11 of the build's ONUs for the k-th drawn, of profile ONU mod 4: 100 on ONUs of their
+      // own, or 40 in the reduced build, two or three to each of its 16 ONUs. The strobe phase that
+      // the top-level test draws first is drawn and dropped, so that a seed gives both the same table.
+      end else if (table_name == "binding_max") begin
+        direct_demand = 1;
+        if (capacity_option <= 0) tb_error("table binding_max needs +capacity=WORDS");
+        set_port(0, capacity_option, dba, 65535, 255);
+        void'(draw(frame_cycles));
+        count = (NALLOC > 64) ? 100 : 40;
+        for (i = 0; i < NALLOC; i = i + 1) taken[i] = 1'b0;
+        weight_sum = 0;
+        maximum_sum = 0;
+        index_sum = 0;
+        for (k = 0; k < count; k = k + 1) begin
+          index = draw(NALLOC);
+          while (taken[index]) index = (index + 1) % NALLOC;
+          taken[index] = 1'b1;
+          onu = (37 * k + 11) % NONU;
+          weight = 1 + draw(255);
+          maximum = 1 + draw(120);
+          write_entry(0, index, ctrl_word(2, 0, onu, onu % 4, 0, weight, 0), 0, 0, maximum);
+          set_traffic(0, index, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          weight_sum = weight_sum + weight;
+          maximum_sum = maximum_sum + maximum;
+          index_sum = index_sum + index;
+        end
+        $display("port 0: CAPACITY %0d words, DBA cycle %0d, %0d non-assured allocations, weights adding up to %0d, maxima to %0d words a frame, indexes to %0d",
+                 capacity_option, dba, count, weight_sum, maximum_sum, index_sum);
       end else begin
         tb_error($sformatf("unknown table %s", table_name));
       end

@@ -8,7 +8,7 @@ localparam integer DEFICIT_BOUND = (1 << 24) - 1;
 function automatic bit starve_test_known(input string name);
   starve_test_known = (name == "share_starve" || name == "share_stale_quantum" || name == "share_capped_dba4" ||
                        name == "share_fail_limits" || name == "share_heavy_weights" ||
-                       name == "share_full_credit");
+                       name == "share_full_credit" || name == "share_binding_max");
 endfunction
 
 // words of allocations 0 to 2 in every used map of port 0, by frame
@@ -678,6 +678,100 @@ task automatic test_share_full_credit;
 endtask
 `endif
 
+// Print how far the saturated allocations of port 0 stayed below their maxima over the window.
+// The figures are printed only, beside the share verdict.
+task automatic binding_headroom;
+  integer i;
+  integer below;
+  integer members;
+  integer worst_index;
+  longint cap;
+  longint headroom;
+  longint worst;
+  begin
+    if (u_model.share_window_done(0)) begin
+      below = 0;
+      members = 0;
+      headroom = 0;
+      worst = 0;
+      worst_index = -1;
+      for (i = 0; i < NALLOC; i = i + 1) begin
+        if (share_role[i] == ROLE_SATURATED) begin
+          members = members + 1;
+          cap = u_model.cfg_active[i][LR_CFG_MAX_LSB+:LR_WORD_W] * u_model.sw_maps[0];
+          if (u_model.sw_block_words[i] < cap) begin
+            below = below + 1;
+            headroom = headroom + cap - u_model.sw_block_words[i];
+            if (cap - u_model.sw_block_words[i] > worst) begin
+              worst = cap - u_model.sw_block_words[i];
+              worst_index = i;
+            end
+          end
+        end
+      end
+      $display("port 0: %0d of %0d saturated allocations below their maximum over the window, %0d words below the maxima in all (%0.3f%% of the class words), most %0d words (allocation %0d)",
+               below, members, headroom,
+               u_model.sw_class_words[0] > 0 ? 100.0 * headroom / u_model.sw_class_words[0] : 0.0, worst,
+               worst_index);
+      if (worst_index >= 0) rules_show(worst_index);
+    end
+  end
+endtask
+
+// Non-assured allocations at drawn indexes with weights of 1 to 255 and maxima of 1 to 120 words,
+// ONU 37k + 11 of the build's ONUs for the k-th drawn, of profile ONU mod 4, on the capacity of
+// +capacity at a DBA cycle of four frames: 100 on ONUs of their own, or 40 in the reduced build, two
+// or three to each of its 16 ONUs. The share harness draws the same table from the same seed.
+task automatic test_share_binding_max;
+  integer k;
+  integer index;
+  integer onu;
+  integer weight;
+  integer maximum;
+  integer count;
+  integer capacity;
+  integer weight_sum;
+  integer maximum_sum;
+  integer index_sum;
+  reg taken[0:NALLOC-1];
+  begin
+    count = (NALLOC > 64) ? 100 : 40;
+    capacity = 0;
+    void'($value$plusargs("capacity=%d", capacity));
+    if (capacity <= 0) begin
+      tb_error("share_binding_max needs +capacity=WORDS");
+    end else begin
+      share_ideal_selfcheck;
+      share_bring_up(1);
+      set_port(0, capacity, 4, 65535, 255);
+      rules_clear;
+
+      // draw the table
+      for (k = 0; k < NALLOC; k = k + 1) taken[k] = 1'b0;
+      weight_sum = 0;
+      maximum_sum = 0;
+      index_sum = 0;
+      for (k = 0; k < count; k = k + 1) begin
+        index = draw(NALLOC);
+        while (taken[index]) index = (index + 1) % NALLOC;
+        taken[index] = 1'b1;
+        onu = (37 * k + 11) % NONU;
+        weight = 1 + draw(255);
+        maximum = 1 + draw(120);
+        rules_entry(index, 2, onu, onu % 4, 0, weight, maximum);
+        weight_sum = weight_sum + weight;
+        maximum_sum = maximum_sum + maximum;
+        index_sum = index_sum + index;
+      end
+      $display("port 0: capacity %0d, DBA cycle 4 frames, %0d non-assured allocations, weights adding up to %0d, maxima to %0d words a frame, indexes to %0d",
+               capacity, count, weight_sum, maximum_sum, index_sum);
+
+      rules_run(4, capacity);
+      binding_headroom;
+    end
+  end
+endtask
+
 // run one test of this file
 task automatic run_starve_test(input string name);
   begin
@@ -685,6 +779,7 @@ task automatic run_starve_test(input string name);
     else if (name == "share_stale_quantum") test_share_stale_quantum;
     else if (name == "share_capped_dba4") test_share_capped_dba4;
     else if (name == "share_heavy_weights") test_share_heavy_weights;
+    else if (name == "share_binding_max") test_share_binding_max;
 `ifndef LR_TB_SMALL
     else if (name == "share_fail_limits") test_share_fail_limits;
     else if (name == "share_full_credit") test_share_full_credit;

@@ -210,6 +210,15 @@ beside it, and `make coverage` met every target.
   `top_share_capped_dba4_small` leaves 3.056%, and `top_share_stale_quantum_small` puts one
   allocation below 200 words outside its bound and leaves 6.461% unused. Their unused words have not
   been broken down by cause.
+- Share tests, drawn tables of non-assured allocations with maxima of 1 to 120 words at a DBA cycle
+  of four frames (`top_share_binding_max_*` and `model_share_binding_max_*`, figures of `make test
+  TESTS='*share_binding_max*'`, not yet of a CI run): block and model agree on every map, rounds
+  stay at one frame and every allocation is within its bound, but the unused rule fails in 7 of the
+  8 rows of each table. At 8,000, 10,000 and 13,000 words every allocation reaches its maximum,
+  and 5.463%, 22.860% and 42.723% of the class words stay unused because no maximum lets an
+  allocation take them. At 3,000 words (2.533%) and in the reduced build at 1,000, 1,750 and 2,500
+  words (3.637%, 2.332% and 1.287%) the words stay unused while 82, 36, 29 and 10 allocations are
+  below their maxima. The rows at 6,000 words pass with 0.663% unused.
 - Share tests on the model alone, poll words: the rounds charge a poll word of a sharing allocation
   to its deficit, while the verdict takes the poll word out of its words, so an allocation polled k
   times in the window lies k words below its ideal. 159 allocations of `model_share_cap_between` and
