@@ -69,8 +69,12 @@ The list names only what runs in this release.
   frames with a per-ONU want RAM and a scan of up to 256 ONUs, the cut ONU paid in the next frame,
   the shortfall spread, the every-frame set of capped and large allocations, an overhead reserve of
   the ONUs that a round can pay (those with a non-assured entry off the round words, the others off
-  the best-effort share), round words that, in rounds of two frames or more, take off only what a
-  frame's split cost where one maximum overhead is over 1% of the frame's class words, late rounds
+  the best-effort share) and one of the ONUs that every-frame entries open in every frame, taken
+  off once per frame of the round, round words that keep the every-frame overheads and, in rounds
+  of two frames or more, take off only what a frame's split cost where one maximum overhead is over
+  1% of the frame's class words, a longer round for a class with weight whose pool is below its
+  weight (best effort beside non-assured caps included) and a hold of the period where half of it
+  would leave such a class a zero quantum, late rounds
   after a bank change or a discarded map, and quiet windows taken in the first job of a round; the
   ONU enables of the frame start, per-job ONU flags and port state in RAM, and two-phase state
   (`lr_asg`).
@@ -116,7 +120,8 @@ The list names only what runs in this release.
   words within one word and their mean signed error within 0.1 word, fixed, poll and PLOAM words
   left out, best effort given an ideal of zero and held to 0.5% of the sharing words while a
   saturated non-assured allocation is below 99.5% of its cap, and under 1% of the class words
-  unused. On the model alone the reports of demand-limited queues must be served within 2P frames.
+  unused, the unused words being charged only up to the words that the saturated allocations could
+  still have taken below their caps over the window. On the model alone the reports of demand-limited queues must be served within 2P frames.
   At the top level `top_share_starve` checks that bound, and the other share tests check only that
   a demand-limited queue holds at most 16 frames of its arrivals when the window closes. The class words of a frame are the words that CAPACITY leaves after passes 1 and 2,
   that is CAPACITY less the fixed, assured, poll and PLOAM grants, their burst overheads and the
@@ -149,8 +154,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,983 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
 | Same, long run | none in 2,000 frames | on commit 281a8ea, whose RTL is final: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,570 s of simulation, 477 s of compile, beside `bash .ci/run` for its first minutes) | `make longrun` |
-| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the reserve of the ONUs a round can pay and the split words of the round words, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4` and `top_share_heavy_weights_small` pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_fail_limits` (14.389%) and `_dba4` (3.718%), `top_share_heavy_weights` (6.512%) and `top_share_full_credit` and `_dba4` (1.833%) leave over 1% of the class words unused, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
-| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | sharing in rounds with the reserve of the ONUs a round can pay and the split words of the round words: 18 of 37 share tables pass, among them the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 6 miss only by the mean signed error (0.12 to 0.41 words) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,020 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 9 others leave over 1% of their class words unused, among them the tables whose limits fail and the best-effort table paid its whole credit, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
+| Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, charged only up to the words that the saturated allocations could still have taken below their caps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the every-frame reserve and the period asks of this release, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_share_heavy_weights_small`, `top_share_fail_limits_dba4` (0.862% unused) and `top_share_binding_max` at 6,000, 8,000, 10,000 and 13,000 words pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_fail_limits` (1.088%), `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_heavy_weights` (6.512%), `top_share_full_credit` and `_dba4` (1.833%), `top_share_binding_max_3000` (2.533%) and the reduced-build `top_share_binding_max_small` rows (3.637%, 2.332% and 1.287%) leave over 1% of the class words unused while allocations are below their caps, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
+| Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 22 of 45 share tables pass, among them `unfit_dba4` (0.865% unused), the four binding-maxima tables at 6,000 words and more, the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 8 miss only by the mean signed error (0.12 to 0.41 words, `max_rate` newly at -0.155) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,012 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 11 others leave over 1% of their class words unused, among them `unfit` (1.098%), the remainder table (6.512%), the best-effort table paid its whole credit (1.833%) and the binding-maxima tables at 3,000 words and in the reduced build, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
 | Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
@@ -184,22 +189,29 @@ beside it, and `make coverage` met every target.
   `top_share_classes` -0.235 words, and in the unit tests of `lr_asg` `asg_stale_vl` gives +0.144
   and `asg_stale_small_vl` -0.253 words (worst 0.211% and 0.105% from 200 words). On the model alone
   (`make test TESTS='model_share_*'`) `model_share_asg_share_mixed`, `model_share_cap_between_dba3`,
-  `model_share_capped_limited`, `model_share_classes`, `model_share_mixed_dba4`,
-  `model_share_on_off` and `model_share_ranging` give 0.12 to 0.41 words. With 6 to 42 allocations
+  `model_share_capped_limited`, `model_share_classes`, `model_share_max_rate`,
+  `model_share_mixed_dba4`, `model_share_mixed_onu256`, `model_share_on_off` and
+  `model_share_ranging` give 0.12 to 0.41 words. With 6 to 42 allocations
   below 200 words in the top-level tables, each up to a word off, their mean can pass a tenth of a
   word while every one of them is within its bound. Whole-word grants also put a floor under the
   error: an allocation whose ideal over the window is 70.4 words cannot come closer than 70 words,
   0.57% off.
-- Share tests, best effort that cannot pay its own ONUs (Sharing in rounds, section "Limits"):
-  `top_share_fail_limits` and `top_share_fail_limits_dba4`, like `model_share_unfit` and
-  `model_share_unfit_dba4`, hold every allocation within its bound and bring every non-assured
-  allocation to its cap, but the words above the caps do not cover the overheads of the ONUs that
-  only best effort holds. Best effort receives no word, and 14.389% and 3.718% of the class words
-  stay unused (1% allowed).
+- Share tests, best effort beside non-assured caps (Sharing in rounds, section "Limits"): the
+  rounds now rise to two frames, where the words above the caps pay the overheads of the ONUs that
+  only best effort holds. `top_share_fail_limits_dba4` and `model_share_unfit_dba4` pass (0.862% and
+  0.865% unused). `top_share_fail_limits` and `model_share_unfit` bring every non-assured allocation
+  to its cap and hold every allocation within its bound (worst 0.341%), but leave 1.088% and 1.098%
+  of the class words unused (1% allowed), the split reserve of both frames, the words in front of a
+  cut ONU and the dropped remainder of the best-effort division. The same table at 4,800 words, and
+  at 4,933 words with a DBA cycle of one frame, climbs step by step to 32 frames and falls back, and
+  at 4,933 words and one frame 99 non-assured allocations end outside their bound (model alone, with
+  `+capacity`; no registered test runs it).
 - Share tests, dropped remainders: `top_share_heavy_weights` and `model_share_remainder` (400
   best-effort allocations of weight 255 at 430 words) give every allocation its equal share within a
   word, but the remainders of the quantum divisions leave 6.512% of the class words unused. The
-  reduced-build tables of 64 allocations at 80 words pass.
+  reduced-build tables of 64 allocations at 80 words pass. Spreading the remainder over the entries,
+  by quantum units or by whole words, was measured on copies of the model and put allocations of
+  other tables out of their bounds (Sharing in rounds, section "Limits"), so the rounds still drop it.
 - Share tests, rounds of one frame: `top_share_full_credit` and `top_share_full_credit_dba4`, like
   `model_share_full_credit` and `model_share_full_credit_dba1`, hold every allocation within its
   bound (worst 0.313% and 0.000% at the top level) but leave 1.833% of the class words unused, about
@@ -211,17 +223,16 @@ beside it, and `make coverage` met every target.
   allocation below 200 words outside its bound and leaves 6.461% unused. Their unused words have not
   been broken down by cause.
 - Share tests, drawn tables of non-assured allocations with maxima of 1 to 120 words at a DBA cycle
-  of four frames (`top_share_binding_max_*` and `model_share_binding_max_*`, figures of `make test
-  TESTS='*share_binding_max*'`, not yet of a CI run): block and model agree on every map, rounds
-  stay at one frame and every allocation is within its bound, but the unused rule fails in 7 of the
-  8 rows of each table. At 8,000, 10,000 and 13,000 words every allocation reaches its maximum,
-  and 5.463%, 22.860% and 42.723% of the class words stay unused because no maximum lets an
-  allocation take them. At 3,000 words (2.533%) and in the reduced build at 1,000, 1,750 and 2,500
-  words (3.637%, 2.332% and 1.287%) the words stay unused while 82, 36, 29 and 10 allocations are
-  below their maxima. The rows at 6,000 words pass with 0.663% unused.
+  of four frames, whose rounds run at one frame (`top_share_binding_max_*` and
+  `model_share_binding_max_*`): block and model agree on every map and every allocation is within
+  its bound. Where every allocation reaches its maximum (8,000, 10,000 and 13,000 words) no unused
+  word is charged and the rows pass, and the row at 6,000 words passes with 0.663% unused. At 3,000
+  words (2.533%) and in the reduced build at 1,000, 1,750 and 2,500 words (3.637%, 2.332% and
+  1.287%) the words stay unused while 82, 36, 29 and 10 allocations are below their maxima, mostly
+  the split reserve `H` that a round of one frame keeps in every frame (1% of 3,200 class words).
 - Share tests on the model alone, poll words: the rounds charge a poll word of a sharing allocation
   to its deficit, while the verdict takes the poll word out of its words, so an allocation polled k
-  times in the window lies k words below its ideal. 159 allocations of `model_share_cap_between` and
+  times in the window lies k words below its ideal. 166 allocations of `model_share_cap_between` and
   300 of `model_share_heavy_na` lie outside their bounds.
 - Share tests on the model alone, polls that take the descriptors: `model_share_heavy_poll8` leaves
   99.978% of its class words unused, 8 of its laps do not end and 4 allocations lie outside their
@@ -229,11 +240,12 @@ beside it, and `make coverage` met every target.
   allocation as any grant does, but a poll grant does not carry the whole words of credit that
   the allocation holds, which design review row 93 proposes and this release does not do.
 - Share tests on the model alone, reserve of ONUs that the lap does not pay in the round:
-  `model_share_mixed_onu256` leaves 1.405% and `model_share_heavy_na` 1.131% of their class words
-  unused. In `model_share_mixed_onu256` these are ONUs whose entries serve in every frame, whose
-  overheads the round words already leave out.
+  `model_share_heavy_na` leaves 1.131% of its class words unused. `model_share_mixed_onu256`, whose
+  every-frame ONUs the new every-frame reserve takes off only once per frame, now leaves 0.357%, but
+  misses the mean signed error below 200 words (0.278 words), and `model_share_max_rate` now misses
+  it at -0.155 words.
 - Share tests on the model alone, a period of 8 frames: `model_share_max_above` rises to 8 frames,
-  where most entries serve in every frame and take the descriptors of the lap, and 1,020 allocations
+  where most entries serve in every frame and take the descriptors of the lap, and 1,012 allocations
   lie outside their bounds.
 - Share tests on the model alone, changing traffic: `model_share_period_swing` puts 12 allocations
   outside their bounds and leaves 3.191% of its class words unused, `model_share_assured_on_off` 12
@@ -397,8 +409,10 @@ beside it, and `make coverage` met every target.
   share verdict cannot fail for a class whose allocations below 200 words are all saturated and
   uncapped, because the ideal splits exactly the words they were granted, so it would not catch a
   truncated quantum there. For the same reason the bound and best-effort rules cannot see a class
-  that receives no word while the other class is at its caps, and in `top_share_fail_limits` only
-  the unused rule reports the starved best-effort class. The backlog check of the top-level share
+  that receives no word while the other class is at its caps, so only the unused rule would report
+  such a starved class, as it did in `top_share_fail_limits` before this release's rules. The
+  unused rule in turn charges no word where every saturated allocation is at its cap, so a table
+  whose caps all bind is judged by the bound rules alone. The backlog check of the top-level share
   tests looks only at demand-limited allocations, so it checks nothing in `top_share_on_off`,
   whose on-off allocations are the ones that `model_share_on_off` serves later than 2P. `top_evq_sources` picks its flood frame by reading the job start and
   port inside `lr_top` and gives up after 10 frames. `top_apb_copy_write` writes 2 to 3 cycles
