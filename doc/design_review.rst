@@ -22,13 +22,18 @@ checks.
 
 The engine and the rounds mode of the reference model share by the rules
 of Sharing in rounds, among them the reserve of the ONUs that a round can
-pay and the split words of the round words. The rows about sharing (10, 30
-to 44, 50 to 53, 69 to 73, 79 to 82 and 88 to 93) say what those rules do
-with each fault. Each of these rows also names the engine tests that
-cover it. Every figure of a ``model_share_*`` test or of an engine share
-test in this document comes from the run of ``make test COVERAGE=1`` in
-one CI run of this release (``bash .ci/run``), and the statuses are those
-of the test tables. Block and model agree on every map in every top-level
+pay, the every-frame reserve, the split words of the round words and the
+period asks. The rows about sharing (10, 30 to 44, 50 to 53, 69 to 73, 79
+to 82 and 88 to 94) say what those rules do with each fault. Each of these
+rows also names the engine tests that cover it. Every figure of a
+``model_share_*`` test in this document comes from a run of ``make test
+TESTS='model_share_*'`` on the final reference model of this release. The
+figures of the engine share tests come from runs of ``make test`` on the
+final RTL, with ``TESTS='top_share_*,top_fair*'`` at top level and
+``TESTS='asg_*'`` for the unit tests of lr_asg. The test plan, section
+"Reference model", says which of these runs charge unused words only up to
+the headroom of the allocations below their caps. The statuses are those of
+the test tables. Block and model agree on every map in every top-level
 share test.
 
 .. list-table::
@@ -555,13 +560,13 @@ verdicts.
      - fails on the model, known issues. The engine tests pass,
        ``top_share_mixed_dba4`` at 0.050% and ``top_share_mixed_dba8`` at
        0.008%. Rounds: ``model_share_max_above`` rises to a period of 8
-       frames and puts 1,020 allocations outside their bounds (worst
-       60.815%), with 50.057% of the class words unused (Sharing in
-       rounds, section "Limits"). ``model_share_cap_between`` has 159
-       polled allocations outside (worst 3.646%), and
-       ``model_share_cap_between_dba3`` has none outside but misses the
-       mean signed error (-0.125 words). All three are known
-       issues
+       frames and puts 1,012 allocations outside their bounds (worst
+       64.109%), with 56.555% of the class words unused and 3 laps not
+       ended (Sharing in rounds, section "Limits").
+       ``model_share_cap_between`` has 166 polled allocations outside
+       (worst 3.688%), and ``model_share_cap_between_dba3`` has none
+       outside but misses the mean signed error (-0.125 words). All three
+       are known issues
    * - 31
      - When no due allocation of a class has a limit, the class weight
        is zero, the quantum becomes zero, every claim of the next job is
@@ -720,9 +725,10 @@ verdicts.
        the overhead of each burst that it opens. Every round takes the
        overheads of the ONUs that it can pay off its pool, those with a
        non-assured entry off ``R`` and the others off the best-effort
-       share (section "Pool and quanta"). That reserve also holds ONUs
-       that the lap pays only every few rounds and ONUs whose entries
-       serve in every frame (section "Limits").
+       share. The ONUs that an every-frame entry opens are reserved apart,
+       once for every frame of the round, off ``R`` (section "Pool and
+       quanta", row 94). The reserve also holds ONUs that the lap pays
+       only every few rounds (section "Limits").
      - the words left unused after the laps, which every
        ``model_share_*`` test and every top-level test with the share
        verdict print and bound below 1% of the class words.
@@ -731,20 +737,18 @@ verdicts.
        capacities are small
      - fails, known issues. Over 1% on the model:
        ``model_share_heavy_poll8`` (99.978%, row 93),
-       ``model_share_max_above`` (50.057%, row 51),
-       ``model_share_unfit`` (14.389%) and ``model_share_unfit_dba4``
-       (3.718%, row 88), ``model_share_remainder`` (6.512%, row 89),
+       ``model_share_max_above`` (56.555%, row 51),
+       ``model_share_unfit`` (1.098%, rows 88 and 94),
+       ``model_share_remainder`` (6.512%, row 89),
        ``model_share_period_swing`` (3.191%) and
        ``model_share_assured_on_off`` (1.599%, row 72),
        ``model_share_full_credit`` and ``model_share_full_credit_dba1``
-       (1.833%, row 90), ``model_share_mixed_onu256`` (1.405%) and
-       ``model_share_heavy_na`` (1.131%, row 71). Against the engine
-       ``top_share_on_off`` leaves 0.479% unused. Over 1% are
-       ``top_share_stale_quantum`` (2.727%) and
+       (1.833%, row 90) and ``model_share_heavy_na`` (1.131%, row 71).
+       Against the engine ``top_share_on_off`` leaves 0.479% unused. Over
+       1% are ``top_share_stale_quantum`` (2.727%) and
        ``top_share_stale_quantum_small`` (6.461%, row 81),
        ``top_share_capped_dba4_small`` (3.056%, row 82),
-       ``top_share_fail_limits`` (14.389%) and
-       ``top_share_fail_limits_dba4`` (3.718%, row 88),
+       ``top_share_fail_limits`` (1.088%, rows 88 and 94),
        ``top_share_heavy_weights`` (6.512%, row 89), and
        ``top_share_full_credit`` and ``top_share_full_credit_dba4``
        (1.833%, row 90)
@@ -757,14 +761,14 @@ verdicts.
        fault, because they have no phases to move.
      - engine: ``top_share_mixed``, ``top_share_max_rate``. Rounds:
        ``model_share_max_rate``, ``model_share_capped_limited``
-     - fails, known issues. ``top_share_max_rate`` passes (0.116%), and
+     - fails, known issues. ``top_share_max_rate`` passes (0.059%), and
        ``top_share_mixed`` holds every allocation within its bound but
        misses the mean signed error (-0.113 words against 0.1), with
        block and model in agreement on every map. Rounds:
-       ``model_share_max_rate`` passes (worst 0.190%), and
-       ``model_share_capped_limited`` (worst 0.201%) holds every allocation
-       within its bound but misses the mean signed error (-0.125 words),
-       known issue
+       ``model_share_max_rate`` (worst 0.166%) and
+       ``model_share_capped_limited`` (worst 0.134%) hold every allocation
+       within its bound but miss the mean signed error (-0.155 and 0.250
+       words), known issues
    * - 42
      - The truncated fraction of each credit is not carried, so light
        weights in a class with few words are never credited.
@@ -861,10 +865,10 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        within 2P frames)
      - fails, known issue. ``asg_every_vl`` passes. Rounds:
        ``model_share_capped_limited`` holds every allocation within its
-       bound (worst 0.201%, 0.309% of the class words unused) and
+       bound (worst 0.134%, 0.181% of the class words unused) and
        serves every demand-limited report within
        7 frames against 2P = 8, but misses the mean signed error
-       (-0.125 words)
+       (0.250 words)
    * - 51
      - With a 200-word maximum above every share, every saturated
        allocation has its room as its limit and is eligible every frame,
@@ -886,8 +890,8 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        not end in place of the phase slips
      - fails, known issue. ``asg_every_vl`` passes. Rounds:
        ``model_share_max_above`` rises to a period of 8 frames, where most
-       entries serve in every frame, leaves 2 laps unended and puts
-       1,020 allocations outside their bounds (worst 60.815%), known issue
+       entries serve in every frame, leaves 3 laps unended and puts
+       1,012 allocations outside their bounds (worst 64.109%), known issue
        (Sharing in rounds, section "Limits"). ``model_share_max_above_dba3``,
        ``model_share_max_above_dba4`` and ``model_share_max_above_dba5``
        pass, and every lap ends in all three
@@ -1235,8 +1239,8 @@ rule on the model and the engine tests that cover it.
        set). Rounds: ``model_share_cap_between``,
        ``model_share_cap_between_dba3``
      - fails, known issues. ``asg_every_vl`` passes. Rounds:
-       ``model_share_cap_between`` has 159 polled allocations outside
-       their bounds (worst 3.646%), and ``model_share_cap_between_dba3``
+       ``model_share_cap_between`` has 166 polled allocations outside
+       their bounds (worst 3.688%), and ``model_share_cap_between_dba3``
        has none outside but misses the mean signed error (-0.125 words)
    * - 71
      - Every-frame grants were left out of the round's words and charged
@@ -1254,9 +1258,9 @@ rule on the model and the engine tests that cover it.
        ``model_share_capped_limited``, which print and bound the words
        left unused
      - fails, known issues. ``asg_every_vl`` passes. Rounds:
-       ``model_share_capped_limited`` leaves 0.309% of the class words
+       ``model_share_capped_limited`` leaves 0.181% of the class words
        unused and holds every allocation within its bound, but misses
-       the mean signed error (-0.125 words). ``model_share_heavy_na``
+       the mean signed error (0.250 words). ``model_share_heavy_na``
        leaves 1.131% unused, over the bound of 1%, and 300 polled
        allocations lie outside their bounds (worst 3.099%)
    * - 72
@@ -1438,12 +1442,12 @@ its unit tests compared every record with the reference model.
        dropped on the promise that it returns in the next round's words,
        but the next round has the same words, so no frame grants a word.
      - high
-     - A class with weight and a quantum of 0 asks for a longer round
-       (Sharing in rounds, section "Period choice"), and the pool lends
-       the fractions of the deficits (row 89). A carry of the remainder
-       into the next pool was measured on a copy of the model with that
-       rule added, which the tree does not hold, and is not part of the
-       rules (Sharing in rounds, section "Limits").
+     - A class with weight whose pool is below its weight asks for a
+       longer round (Sharing in rounds, section "Period choice"), and the
+       pool lends the fractions of the deficits (row 89). A carry of the
+       remainder into the next pool was measured on a copy of the model
+       with that rule added, which the tree does not hold, and is not part
+       of the rules (Sharing in rounds, section "Limits").
      - ``asg_remainder_vl``, engine and model in agreement on every record
      - fails, known issue: the class receives 18 or 19 words for every
        allocation over 40 frames, but frames 1 to 3 grant none and every
@@ -1458,7 +1462,7 @@ reference model after the engine moved to rounds, and row 87 by a case of
 closely spaced cut-offs held against the interface specification. In rows 80
 to 82 and 88 to 90 block and model agreed on every map, so the rules of Sharing in
 rounds caused the fault, and the document, the model and the engine changed
-together. The share figures of the top-level tests come from the CI run
+together. The share figures of the top-level tests come from the runs
 that the introduction names.
 
 .. list-table::
@@ -1663,16 +1667,21 @@ that the introduction names.
        (section "Round words"), and every round reserves the overheads of
        the ONUs that it can pay. Those of the ONUs with a non-assured entry
        come off ``R``, and those of the ONUs that only best effort opens
-       come off the best-effort share (section "Pool and quanta").
+       come off the best-effort share (section "Pool and quanta"). A round
+       whose best effort cannot pay those overheads asks for a longer one
+       (row 94).
      - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``.
        Rounds: ``model_share_unfit``, ``model_share_unfit_dba4``
-     - fails, known issues, with block and model in agreement on every
-       map. Every allocation lies within its bound (worst 0.000%) and
-       every non-assured allocation reaches its cap, but best effort cannot
-       pay its own ONUs' overheads and receives no word, so 14.389% and
-       3.718% of the class words stay unused (1% allowed, Sharing in
-       rounds, section "Limits"). The model tables give the same figures
-       and are known issues too
+     - fails, known issue, with block and model in agreement on every map.
+       At a DBA cycle of four frames ``top_share_fail_limits_dba4`` and
+       ``model_share_unfit_dba4`` pass (worst 0.000%, 0.803 and 0.763
+       words below 200 words, 0.862% and 0.865% of the class words
+       unused). At one frame the rounds run at two frames, every
+       non-assured allocation reaches its cap and every allocation lies
+       within its bound (worst 0.341% in ``top_share_fail_limits`` and
+       0.360% in ``model_share_unfit``), but 1.088% and 1.098% of the
+       class words stay unused (1% allowed, Sharing in rounds, section
+       "Limits"). Both are known issues
    * - 89
      - 400 best-effort allocations of weight 255, four to an ONU, on a
        capacity of 430 words (reduced build 64 on 80 words). The weights
@@ -1680,13 +1689,13 @@ that the introduction names.
        quantum was 0 in every round and no allocation received a word
        (row 79 at the top level).
      - high
-     - A class with weight and a quantum of 0 asks for a longer round
-       (Sharing in rounds, section "Period choice"), and the pool takes
-       only the whole words of the deficits off (section "Pass 2 sharing
-       terms"), so the fractions that equal credits hold are lent to the
-       round. A round of two frames or more takes what its split cost off
-       its words instead of ``H`` when ``H`` is over 1% of a frame's class
-       words (section "Round words").
+     - A class with weight whose pool is below its weight asks for a
+       longer round (Sharing in rounds, section "Period choice", and row
+       94), and the pool takes only the whole words of the deficits off
+       (section "Pass 2 sharing terms"), so the fractions that equal
+       credits hold are lent to the round. A round of two frames or more
+       takes what its split cost off its words instead of ``H`` when ``H``
+       is over 1% of a frame's class words (section "Round words").
      - engine: ``top_share_heavy_weights``, ``top_share_heavy_weights_small``,
        ``asg_remainder_vl``. Rounds: ``model_share_remainder``,
        ``model_share_remainder_small``
@@ -1804,3 +1813,68 @@ the share verdict of the model and the top-level tests (test plan, section
      - open. ``model_share_heavy_poll8`` fails, known issue. It leaves
        99.978% of the class words unused, 8 laps do not end and 4
        allocations lie outside their bounds
+
+Every-frame reserve and period asks
+===================================
+
+Row 94 is the change of the rounds in this release. It answers the known
+issues that rows 40 and 88 gave under the previous rules, and Sharing in
+rounds, the rounds mode of the reference model and lr_asg changed together.
+Block and model agree on every map of every top-level share test on the
+new rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 8 28 16 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+     - Status
+   * - 94
+     - The fail-limits table of row 88 (10 fixed allocations, 100
+       saturated non-assured allocations whose maxima add up to 3,130 words
+       a frame and 100 saturated best-effort ones) stayed at rounds of one
+       frame. At 5,513 words and a DBA cycle of one frame, and at 4,933
+       words and four frames, the words above the non-assured caps did not
+       cover the overheads of the ONUs that only best effort holds, so best
+       effort received no word and 14.389% and 3.718% of the class words
+       stayed unused in ``make test``. The reserve also held ONUs whose
+       ``CAP`` or ``BIG`` entries serve in every frame, although the round
+       words already left their overheads out, so the pool took them off
+       twice and ``model_share_mixed_onu256`` left 1.405% of its class words
+       unused.
+     - high
+     - An ONU that an every-frame entry opens (a ``CAP`` entry without a
+       limit, or a ``BIG`` entry) leaves ``RS`` and ``RS(2)`` for the
+       every-frame reserve ``RE``, which comes off ``R`` once for every
+       frame of the round. The round words keep the every-frame overheads
+       and take off only those of the grants of limited ``CAP`` entries
+       (``OV3L``). A class with weight asks for a longer round when its
+       pool, with the whole words that the deficits carry (``DS``) added
+       back, is below its weight, and best effort beside non-assured
+       limits asks like any other class. A round keeps its period when half
+       of it would leave a class with weight a zero quantum (Sharing in
+       rounds, sections "Period choice", "Pass 2 sharing terms", "Pool and
+       quanta" and "Round words").
+     - engine: ``top_share_fail_limits``, ``top_share_fail_limits_dba4``,
+       ``asg_every_vl`` (a capped and a large non-assured allocation in
+       the every-frame set, records against the model) and the lr_asg
+       checker, which asserts that ``RS(2)`` and ``RE`` never fall below
+       zero in every ``asg_*`` test under Verilator. Rounds: ``model_share_unfit``,
+       ``model_share_unfit_dba4``, ``model_share_mixed_onu256``
+     - fails, known issues, with block and model in agreement on every
+       map. ``top_share_fail_limits_dba4`` and ``model_share_unfit_dba4``
+       now pass, with best effort paid. ``top_share_fail_limits`` still
+       misses with 1.088% of the class words unused (``model_share_unfit``
+       1.098%), and ``top_share_heavy_weights`` (6.512%, row 89) and
+       ``top_share_full_credit`` and ``top_share_full_credit_dba4`` (1.833%,
+       row 90) still miss on their unused words. On the model
+       ``model_share_mixed_onu256`` now leaves 0.357% unused and misses
+       only the mean signed error (0.278 words), and
+       ``model_share_max_rate`` now misses the mean signed error (-0.155
+       words, worst 0.166%). ``scripts/share_audit.py`` fails the unused
+       words of both fail-limits runs, the four-frame one on its share of
+       the sharing words alone (test plan, section "Share audit")

@@ -526,17 +526,28 @@ from the block's words. The tables of a few thousand words (``starve``,
 ``stale_quantum`` and ``cap_dba4``) only print the charge, because the split
 reserve alone takes about 1% of their class words.
 
-In a run of ``make test TESTS='model_share_*'`` HR was larger than U in
-every table, so UC equals the unused figure given below and no table changed
-its verdict. The same held in the top-level share tests that were run with
-the charge (``top_share_stale_quantum``, ``top_share_capped_dba4``, their
-reduced-build runs and the six tests of section "Share audit"). The other
-top-level share tests were not run with it. The figures are those
-of the ``make test COVERAGE=1`` step of the CI run (``bash .ci/run``) on a
-clean clone of commit 281a8ea, which match those of the run on commit
-03f2761 and of an earlier ``make test TESTS='model_share_*'`` run on this
-release. The ``binding_max`` rows came later, and their figures are those of
-``make test TESTS='model_share_binding_max*'``.
+The figures below come from a run of ``make test TESTS='model_share_*'``
+on commit 833b522, whose reference model is final for this release, except
+those of the ``binding_max`` rows, which are those of ``make test
+TESTS='model_share_binding_max*'``. In the run on commit 833b522 HR was
+larger than U in every table except ``model_share_binding_max_8000``,
+``model_share_binding_max_10000`` and ``model_share_binding_max_13000``,
+whose allocations all reach their maxima, so that HR is 0 and no unused word
+is charged. In the other
+tables UC equals the unused figure given below. On the final RTL,
+``top_share_fail_limits`` and ``top_share_fail_limits_dba4`` were run with
+the charge, and HR was larger than U in both (section "Share audit"). The
+other top-level share figures of this release, except those of the
+``binding_max`` rows, come from runs of ``make test`` on the final RTL with a
+testbench that did not yet charge up to the headroom. They print U, which
+the charge can only lower, so a test that passes there passes with the
+charge too. Whether the charge changes the verdict of a known issue that
+fails only on its unused words (``top_share_stale_quantum``,
+``top_share_stale_quantum_small``, ``top_share_capped_dba4_small``,
+``top_share_heavy_weights``, ``top_share_full_credit`` and
+``top_share_full_credit_dba4``) was not measured on the final RTL. Runs
+with the charge on the RTL before this release's change of the rounds
+found HR above U in each of them.
 
 .. list-table::
    :header-rows: 1
@@ -572,9 +583,9 @@ release. The ``binding_max`` rows came later, and their figures are those of
        unused
    * - ``model_share_max_rate``
      - ``top_share_max_rate``
-     - passes, worst 0.190% over 321 allocations of 200 words or more, 17
-       below with worst 0.719 words and a mean signed error of 0.0791 words,
-       0.396% unused
+     - known issue: worst 0.166% over 321 allocations of 200 words or more,
+       17 below with worst 0.867 words and a mean signed error of -0.1550
+       words, 0.235% unused
    * - ``model_share_classes``
      - ``top_share_classes``
      - known issue: worst 0.320% over 412 allocations of 200 words or more, 6
@@ -603,14 +614,14 @@ release. The ``binding_max`` rows came later, and their figures are those of
    * - ``model_share_capped_limited``
      - capped and demand-limited non-assured allocations (design review
        row 50)
-     - known issue: worst 0.201% over 231 allocations of 200 words or more, 8
-       below with worst 0.375 words and a mean signed error of -0.1252 words,
-       0.309% unused
+     - known issue: worst 0.134% over 231 allocations of 200 words or more, 8
+       below with worst 0.750 words and a mean signed error of 0.2501 words,
+       0.181% unused
    * - ``model_share_max_above``
      - a 200-word maximum above every share (row 51)
-     - known issue: worst 60.815% over 937 allocations of 200 words or more,
-       87 below with worst 66.603 words and a mean signed error of 31.8192
-       words, 50.057% unused, 2 laps not ended, 1020 allocations outside their
+     - known issue: worst 64.109% over 926 allocations of 200 words or more,
+       98 below with worst 111.664 words and a mean signed error of 50.5052
+       words, 56.555% unused, 3 laps not ended, 1012 allocations outside their
        bound
    * - ``model_share_max_above_dba3``
      - the same at a DBA cycle of 3 frames (row 51)
@@ -645,19 +656,19 @@ release. The ``binding_max`` rows came later, and their figures are those of
    * - ``model_share_mixed_onu``
      - capped, demand-limited and saturated allocations on each of 128
        ONUs
-     - passes, worst 0.287% over 756 allocations of 200 words or more, 12
-       below with worst 0.625 words and a mean signed error of 0.0628 words,
-       0.745% unused
+     - passes, worst 0.235% over 756 allocations of 200 words or more, 12
+       below with worst 0.156 words and a mean signed error of -0.0986 words,
+       0.328% unused
    * - ``model_share_mixed_onu256``
      - the same on each of 256 ONUs
-     - known issue: worst 0.108% over 750 allocations of 200 words or more, 18
-       below with worst 0.186 words and a mean signed error of -0.0965 words,
-       1.405% unused
+     - known issue: worst 0.223% over 751 allocations of 200 words or more, 17
+       below with worst 0.723 words and a mean signed error of 0.2776 words,
+       0.357% unused
    * - ``model_share_cap_between``
      - maxima between the share of a frame and the round credit (row 70)
-     - known issue: worst 3.646% over 985 allocations of 200 words or more, 39
-       below with worst 8.595 words and a mean signed error of -5.0421 words,
-       0.928% unused, 159 allocations outside their bound
+     - known issue: worst 3.688% over 985 allocations of 200 words or more, 39
+       below with worst 8.391 words and a mean signed error of -5.3274 words,
+       0.411% unused, 166 allocations outside their bound
    * - ``model_share_cap_between_dba3``
      - the same at a DBA cycle of 3 frames (row 70)
      - known issue: worst 0.180% over 1012 allocations of 200 words or more,
@@ -712,14 +723,19 @@ release. The ``binding_max`` rows came later, and their figures are those of
      - passes, worst 0.000% over 100 allocations of 200 words or more, 0 below
        with worst 0.000 words and a mean signed error of 0.0000 words, 0.534%
        unused
-   * - ``model_share_unfit``, ``model_share_unfit_dba4``
+   * - ``model_share_unfit``
      - 10 fixed, 100 saturated non-assured allocations whose
        maxima add up to 3,130 words and 100 saturated best-effort ones, at
-       5,513 words and a DBA cycle of one frame, or 4,933 words and four
-     - known issue: every allocation within its bound (worst 0.000% in
-       both), every non-assured allocation at its cap and best effort given
-       no word, because the frames cannot pay its ONUs' overheads, so 14.389%
-       and 3.718% of the class words unused
+       5,513 words and a DBA cycle of one frame (rows 88 and 94)
+     - known issue: the rounds run at two frames, every non-assured
+       allocation at its cap, worst 0.360% over 133 allocations of 200 words
+       or more, 67 below with worst 0.758 words and a mean signed error of
+       0.0035 words, but 1.098% unused
+   * - ``model_share_unfit_dba4``
+     - the same table at 4,933 words and a DBA cycle of four frames
+     - passes, rounds of eight frames, worst 0.000% over 100 allocations of
+       200 words or more, 100 below with worst 0.763 words and a mean signed
+       error of 0.0000 words, 0.865% unused
    * - ``model_share_full_credit``, ``model_share_full_credit_dba1``
      - 10 fixed, 100 saturated non-assured allocations that
        reach their maxima and 100 saturated best-effort ones, some of
@@ -777,7 +793,10 @@ Top-level tests
 Every top-level test compares every used map with the model descriptor
 by descriptor, checks it against the invariants of the framer model, and
 checks the timeline and the events of every configured port (section
-"Monitoring in every top-level test").
+"Monitoring in every top-level test"). Unless a row names its own run,
+the share figures below come from runs of ``make test
+TESTS='top_share_*,top_fair*'`` on the final RTL, and section "Reference
+model" says which of them charge unused words up to the headroom.
 
 .. list-table::
    :header-rows: 1
@@ -861,8 +880,8 @@ checks the timeline and the events of every configured port (section
    * - ``top_share_max_rate``
      - the same with about 30% of the saturated allocations held to a
        maximum rate
-     - passes: worst 0.116%, 17 below 200 words with worst 0.250 words and
-       a mean of 0.096 words, 0.847% unused
+     - passes: worst 0.059%, 17 below 200 words with worst 0.062 words and
+       a mean of 0.024 words, 0.747% unused
    * - ``top_share_classes``
      - non-assured and best-effort allocations mixed on ports 0 and 1
      - known issue, block and model in agreement: worst 0.274%, 6 below
@@ -910,18 +929,24 @@ checks the timeline and the events of every configured port (section
      - known issue: block and model equal on every map and every
        allocation within its bound (worst 0.000%), but 3.056% of the class
        words stay unused, against 1%
-   * - ``top_share_fail_limits``, ``top_share_fail_limits_dba4``
+   * - ``top_share_fail_limits``
      - a formula table of 10 fixed, 100 non-assured and 100 best-effort
        allocations whose non-assured maxima add up to 3,130 words a frame,
-       on a capacity of 5,513 words at a DBA cycle of one frame and 4,933
-       at four, every sharing allocation saturated, with the share verdict
-       over 64 DBA cycles after 48 frames of warm-up
-     - known issue: block and model equal on every map. Every allocation
-       is within its bound (worst 0.000% at both DBA cycles) and every
-       non-assured allocation reaches its cap, but the words above the caps
-       do not cover the overheads of the best-effort ONUs, so best effort
-       receives no word and 14.389% and 3.718% of the class words stay
-       unused
+       on a capacity of 5,513 words at a DBA cycle of one frame, every
+       sharing allocation saturated, with the share verdict over 64 DBA
+       cycles after 48 frames of warm-up
+     - known issue: block and model equal on every map. The rounds run at
+       two frames, every non-assured allocation reaches its cap and every
+       allocation is within its bound (worst 0.341%, 67 below 200 words with
+       worst 0.753 words and a mean of 0.028 words), but 1.088% of the class
+       words stay unused
+   * - ``top_share_fail_limits_dba4``
+     - the same table on a capacity of 4,933 words at a DBA cycle of four
+       frames
+     - passes: block and model equal on every map, rounds of eight frames,
+       every non-assured allocation at its cap, worst 0.000%, 100 below 200
+       words with worst 0.803 words and a mean of 0.000 words, 0.862% of the
+       class words unused
    * - ``top_share_heavy_weights``
      - 400 best-effort allocations of weight 255 on a capacity of 430
        words, four to an ONU, so that the weight sum passes 256 times the
@@ -1315,7 +1340,7 @@ Design review rows
 The table gives the tests of the first 22 rows of the design review, with
 what each test checks of its row. The later rows name their tests in the
 design review itself, and rows 10, 30 to 34, 36, 37, 40 to 42, 44, 49 to
-53, 68 to 73, 80 to 82 and 88 to 93 also give the ``model_share_*`` tests
+53, 68 to 73, 80 to 82 and 88 to 94 also give the ``model_share_*`` tests
 that measure the rules of Sharing in rounds on the model.
 
 .. list-table::
@@ -1590,7 +1615,7 @@ weights and the timing at 400 MHz.
      - ``make test``
      - with block and model in agreement on every map, the DBA-cycle 4
        and 8 tables (0.050% and 0.008%), ``top_share_on_off`` (0.341%) and
-       ``top_share_max_rate`` (0.116%) meet the target;
+       ``top_share_max_rate`` (0.059%) meet the target;
        ``top_share_mixed`` and ``top_share_classes`` miss only the mean
        signed error below 200 words (-0.113 and -0.235 words), known
        issues; in ``top_share_classes`` the best-effort class of port 1
@@ -1599,7 +1624,7 @@ weights and the timing at 400 MHz.
        reference model alone
      - the 45 ``model_share_*`` tests
      - ``make test``
-     - 19 pass and 26 fail as known issues under the verdict of the
+     - 22 pass and 23 fail as known issues under the verdict of the
        rounds, with the figures of the table in section "Reference
        model"
    * - Under 120,000 standard cells after synthesis, macros excluded, no
@@ -2186,7 +2211,11 @@ Audit figures
 The figures below come from one run of each test's image with its
 registered arguments and ``+share_dump=FILE`` added, judged with
 ``python3 scripts/share_audit.py FILE --first 49`` at a DBA cycle of one
-frame and ``python3 scripts/share_audit.py FILE`` at four frames. No
+frame and ``python3 scripts/share_audit.py FILE`` at four frames. The two
+fail-limits runs were made on the final RTL of this release. The other four
+were made on the RTL before this release's change of the rounds, and their
+audits were not repeated on the final RTL, where ``make test`` prints the
+same class words, words, worst errors and unused words for them. No
 non-assured allocation is below 99.5% of its cap in any window, so best
 effort is judged by the split everywhere and no run has best-effort words
 under the zero-ideal rule. Every run has 0 fallback maps, 0 PLOAM words and
@@ -2207,15 +2236,15 @@ unused rule.
    * - ``top_share_fail_limits``
      - 49 to 112
      - 0 of 200
-     - 0.000%, 0.000 words below 200
-     - 0
-     - 48,192 (14.389%)
+     - 0.341%, 0.753 words below 200
+     - 16,309
+     - 3,643 (1.088%)
    * - ``top_share_fail_limits_dba4``
      - 50 to 305
      - 0 of 200
-     - 0.000%, 0.000 words below 200
-     - 0
-     - 44,288 (3.718%)
+     - 0.000%, 0.803 words below 200
+     - 9,916
+     - 10,273 (0.862%)
    * - ``top_share_heavy_weights``
      - 49 to 112
      - 0 of 400
@@ -2242,21 +2271,28 @@ unused rule.
      - 26,630 (1.833%)
 
 In ``top_share_fail_limits`` and its four-frame run every non-assured
-allocation receives its cap, and best effort receives no word. The split of
-the words that a class received then gives best effort an ideal of zero
-too, so the bound and best-effort rules cannot see that the class is
-starved. Only the unused rule reports it. Every allocation of
-``top_share_heavy_weights`` receives 32 words and every allocation of the
-small run 64 words. Allocation 682 of ``top_share_full_credit`` receives
-its cap of 192 words, and 768 words in the four-frame run. The mean signed
-error below 200 words is -0.035 words in ``top_share_full_credit`` and 0 in
-the other runs.
+allocation receives its cap, and best effort shares the words above the
+caps. The split of the words that a class received would give a starved
+best-effort class an ideal of zero too, so the bound and best-effort rules
+cannot see such a class, and only the unused rule would report it. The
+four-frame run passes the verdict of the testbench, which bounds the charge
+by the class words alone, but fails the unused rule of the script, which
+also bounds it by the sharing words: its 10,273 unused words are 0.862% of
+the class words and 1.266% of the 811,196 sharing words. The one-frame run
+fails both, at 1.088% and 1.682% of 216,629 sharing words. Every allocation
+of ``top_share_heavy_weights`` receives 32 words and every allocation of
+the small run 64 words. Allocation 682 of ``top_share_full_credit``
+receives its cap of 192 words, and 768 words in the four-frame run. The
+mean signed error below 200 words is -0.035 words in
+``top_share_full_credit``, 0.028 words in ``top_share_fail_limits`` and 0
+in the other runs.
 
-A later run of the same six tests and audits, with the unused words charged
-up to the headroom, gave the unused words above and the headroom below. In
-every run the script and the testbench formed the same headroom, and it
-exceeds the unused words, so the charge is the unused words and no verdict
-changed.
+The runs with the unused words charged up to the headroom gave the unused
+words above and the headroom below. The fail-limits rows come from the runs
+on the final RTL above, and the other four from a run of the same tests and
+audits with the charge on the RTL before this release's change of the
+rounds. In every run the script and the testbench formed the same headroom,
+and it exceeds the unused words, so the charge is the unused words.
 
 .. list-table::
    :header-rows: 1
@@ -2266,11 +2302,11 @@ changed.
      - Unused words
      - Headroom
    * - ``top_share_fail_limits``
-     - 48,192
-     - 196,480
+     - 3,643
+     - 180,171
    * - ``top_share_fail_limits_dba4``
-     - 44,288
-     - 785,920
+     - 10,273
+     - 776,004
    * - ``top_share_heavy_weights``
      - 1,792
      - 995,315,200
@@ -2284,9 +2320,9 @@ changed.
      - 26,630
      - 636,475
 
-In ``top_share_fail_limits`` the headroom is the best-effort maxima over the
-window (64 times 3,070 words), because every non-assured allocation is at
-its cap and best effort receives no word.
+In the fail-limits runs every non-assured allocation is at its cap, so the
+headroom is the best-effort maxima over the window less the best-effort
+words: 64 times 3,070 words less 16,309, and 256 times 3,070 less 9,916.
 
 The ``top_share_binding_max*`` rows were audited the same way, with the
 default window (frames 50 to 305 from the flip frame). Their tables hold no
