@@ -774,9 +774,10 @@ found HR above U in each of them.
      - the same at 8,000, 10,000 and 13,000 words, maxima adding up to
        6,138, 6,289 and 6,021 words, so that the class receives exactly the
        maxima
-     - known issue: worst 0.000% over 100 allocations of 200 words or more,
-       P = 1 throughout, but 5.463%, 22.860% and 42.723% unused, the words
-       that no maximum lets the class take
+     - pass: worst 0.000% over 100 allocations of 200 words or more, P = 1
+       throughout, 5.463%, 22.860% and 42.723% unused, the words that no
+       maximum lets the class take, and none of them charged, because no
+       saturated allocation has headroom below its cap
    * - ``model_share_binding_max_small_1000``,
        ``model_share_binding_max_small_1750``,
        ``model_share_binding_max_small_2500``
@@ -990,10 +991,10 @@ model" says which of them charge unused words up to the headroom.
        ``top_share_binding_max_13000``
      - the same on 8,000, 10,000 and 13,000 words, maxima of 6,138, 6,289
        and 6,021 words in all, so that every maximum binds
-     - known issue: block and model equal on every map, P = 1, every
-       allocation at its maximum (worst 0.000%), but 5.463%, 22.860% and
-       42.723% of the class words stay unused, because the maxima leave
-       them to no allocation
+     - pass: block and model equal on every map, P = 1, every allocation at
+       its maximum (worst 0.000%), and 5.463%, 22.860% and 42.723% of the
+       class words unused, because the maxima leave them to no allocation,
+       none of them charged for want of headroom
    * - ``top_share_binding_max_small_1000``,
        ``top_share_binding_max_small_1750``,
        ``top_share_binding_max_small_2500``
@@ -2325,12 +2326,15 @@ headroom is the best-effort maxima over the window less the best-effort
 words: 64 times 3,070 words less 16,309, and 256 times 3,070 less 9,916.
 
 The ``top_share_binding_max*`` rows were audited the same way, with the
-default window (frames 50 to 305 from the flip frame). Their tables hold no
-best-effort allocation. In each run the script finds 0 fallback maps, the
-grant, overhead and unused words that the testbench prints to the last word,
-and no allocation outside its bound (worst 0.000%). The bound, best-effort
-and mean rules pass in all eight, and the unused rule fails in all but
-``top_share_binding_max_6000``.
+default window (frames 50 to 305 from the flip frame), on the RTL and
+testbench before the every-frame reserve and the headroom charge, which do
+not change their maps because their rounds stay at one frame with no
+every-frame entry. Their tables hold no best-effort allocation. In each run
+the script finds 0 fallback maps, the grant, overhead and unused words that
+the testbench prints to the last word, and no allocation outside its bound
+(worst 0.000%). The bound, best-effort and mean rules pass in all eight, and
+the unused rule of that audit, before the headroom charge, fails in all but
+``top_share_binding_max_6000``. The audit was not repeated with the charge.
 
 Not yet covered
 ===============
