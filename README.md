@@ -165,9 +165,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 669 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 159,158 with 276 macros, on commit f0be56a, whose RTL is final (known issue; 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
-| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 63,016 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,911 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,390 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 179,997 in all, from the hierarchical run on commit f0be56a (known issue: eight units over their budgets) | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | +6.0 ps flat (lr_csr, the write data of its job RAM) on commit f0be56a; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -190.2 ps, lr_tme -81.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
+| Standard cells after synthesis, macros excluded | 120,000 | 160,051 with 276 macros, on commit e51384f, whose RTL is final (known issue; 159,158 before the every-frame reserve, 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 64,538 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,968 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,347 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 181,533 in all, from the hierarchical run on commit e51384f (known issue: eight units over their budgets; lr_asg was 63,016 before the every-frame reserve) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -15.2 ps flat (lr_csr, the write data of its job RAM, whose RTL did not change; +6.0 ps on commit f0be56a) on commit e51384f; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -201.8 ps, lr_tme -100.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
 | Gate-level run of the reduced lr_top (100,568 standard cells and 59 macros, on commit 281a8ea, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,483 s for the whole script beside `bash .ci/run`; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on commit 2124fb0 (final RTL of these units): lr_arb 1,836 of 1,836 nets routed, 0 DRC, setup -54.3 and +57.0 ps, hold +48.0 and +20.3 ps; lr_qwn 11,628 of 11,628 nets routed, 2 DRC, setup +199.3 and +494.3 ps, hold +43.7 and +4.7 ps; lr_map stops in global routing with congestion; on commit 55ebd91 (final RTL of these units): lr_tme passes, lr_rpt fails detailed placement; lr_asg (one port, before this release's sharing changes) fails detailed placement; earlier RTL: lr_bpl clean, lr_tln hold -3.5 ps at the fast corner, lr_evq 86 DRC, lr_mon not finished; lr_csr and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
@@ -266,12 +266,13 @@ beside it, and `make coverage` met every target.
   commit 2124fb0 (the `asg_p1_port` flop through seven buffers and an inverter of its fanout tree
   to its own output against an output budget of 210 ps; `asg_p1_rd` -202.5 ps and `asg_job_round`
   -170.9 ps from the `asg_state_q` flop), where the earlier run gave -259.1 ps. `make synth` on
-  commit f0be56a, whose RTL is final, gives a flat worst setup slack of +6.0 ps (the write data of
-  the job RAM of lr_csr) and then times each unit of its hierarchical netlist alone with the same
-  budgets. There lr_rpt gives -559.8 ps (`used_ready[1]` through the issue arbiter of the report
-  pipeline, the ingest of port 3 and the write arbiter of the ingest RAM to the `st_ready` flop of
-  the ingest of port 2), lr_asg -190.2 ps (the `asg_p1_port` flop to its own output), lr_tme -81.7
-  ps (`rd_port_q` to `tme_used_ready`), lr_arb -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4
+  commit e51384f, whose RTL is final, gives a flat worst setup slack of -15.2 ps (the write data of
+  the job RAM of lr_csr, whose RTL did not change, at +6.0 ps on commit f0be56a) and then times
+  each unit of its hierarchical netlist alone with the same budgets. There lr_rpt gives -559.8 ps
+  (`used_ready[1]` through the issue arbiter of the report pipeline, the ingest of port 3 and the
+  write arbiter of the ingest RAM to the `st_ready` flop of the ingest of port 2), lr_asg -201.8 ps
+  (the `asg_state_q` flop to `asg_p1_rd`; -190.2 ps on commit f0be56a), lr_tme -100.7 ps
+  (`rd_port_q` to `tme_used_ready`), lr_arb -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4
   ps (`read_valid_q` of its store to `pslverr`), and the other units +114.3 ps or more. The RTL of
   lr_tme did not change since commit 55ebd91, whose run gave -98.9 ps for lr_tme in the
   hierarchical netlist, and commit 2124fb0 gave -173.9 ps and -37.0 ps flat at lr_tme, so the
@@ -305,18 +306,19 @@ beside it, and `make coverage` met every target.
   attempt at the layout with these constraints, and the misses above stay. A layout run of a unit
   of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run with no
   other large build beside it.
-- Cell count: `make synth` on commit f0be56a counts 159,158 standard cells against the 120,000
-  limit (179,149 in the previous release, 217,769 before it), with 276 macros. This release
+- Cell count: `make synth` on commit e51384f counts 160,051 standard cells against the 120,000
+  limit (179,149 in the previous release, 217,769 before it), with 276 macros. The every-frame
+  reserve and the period asks added 1,522 cells to lr_asg in the hierarchical count. This release
   replaced the phase balancer of `lr_asg` with the sharing in rounds, moved the port configuration
   of both banks into a RAM of `lr_csr` read once per job, and narrowed `lr_tln`, `lr_qwn` and
-  `lr_tme`. Per unit, hierarchy kept, the units over their budgets are lr_asg (63,016 against
+  `lr_tme`. Per unit, hierarchy kept, the units over their budgets are lr_asg (64,538 against
   32,000: the pass pipeline, the lap scan and the round arithmetic), lr_csr (33,185 against
   14,000: the ONU enables and the register read multiplexer over them, the flops of the fields
   that the shared pipelines and the replay read in both banks, the admission scan and the slice
-  wrappers), lr_rpt (22,911 against 12,000: the two-bank ingest RAM, the read-ahead heads, the
+  wrappers), lr_rpt (22,968 against 12,000: the two-bank ingest RAM, the read-ahead heads, the
   forwarding pipeline and the sweep visits that let one port run at the full rate), lr_qwn
   (11,249 against 8,000: the accepted window lists and the PLOAM event copies), lr_tme
-  (10,390 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier), lr_tln
+  (10,347 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier), lr_tln
   (5,243 against 3,000), lr_evq (3,563 against 3,000, with one register-file RAM per port, because
   a shared RAM with one write per cycle would need 14 records of staging per port) and lr_mon
   (8,132 against 8,000). This was the third attempt at the cell count, and the first at the
@@ -325,9 +327,10 @@ beside it, and `make coverage` met every target.
 - Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the RAM
   presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a 16-bit
   difference), and PSLVERR of a register write is formed from the row read in the setup cycle.
-  `make synth` on commit f0be56a times the flat netlist at the slow corner with `pslverr` at +225.9
-  ps, no lr_asg endpoint below +351.4 ps and the write data of the job RAM, the worst endpoint of
-  lr_csr and of the block, at +6.0 ps (+34.0 ps on commit 2124fb0, -18.6 ps on commit 55ebd91). The admission write and the post-commit row
+  `make synth` on commit e51384f times the flat netlist at the slow corner with `pslverr` at +170.9
+  ps, no lr_asg endpoint below +243.1 ps and the write data of the job RAM, the worst endpoint of
+  lr_csr and of the block, at -15.2 ps (+6.0 ps on commit f0be56a, +34.0 ps on commit 2124fb0,
+  -18.6 ps on commit 55ebd91), so this path moves with the synthesis of the rest of the block. The admission write and the post-commit row
   copy wait while APB register writes take the RAM in every other cycle (design review row 77), and
   no assertion checks that the job RAM is never read and written at one row in a cycle, which the
   job and copy order guarantee.
