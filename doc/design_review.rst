@@ -156,8 +156,8 @@ share test.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
      - cell count of ``make synth``
-     - fails, known issue (159,158 standard cells against 120,000 in
-       ``make synth`` on commit f0be56a)
+     - fails, known issue (160,051 standard cells against 120,000 in
+       ``make synth`` on commit e51384f)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut
@@ -1138,7 +1138,7 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        ``mon_lone``, the other ``mon_*`` tests, the ``top_mon_*`` tests
      - partly covered: the tests pass and the alarm-select mutant is
        proved equivalent, but the hierarchical run of ``make synth`` on
-       commit f0be56a counts lr_mon at 8,132 cells against its budget of
+       commit e51384f counts lr_mon at 8,132 cells against its budget of
        8,000
    * - 67
      - lr_csr counted 41,608 cells in the hierarchical run of ``make
@@ -1158,7 +1158,7 @@ lr_csr, and row 68 in the top-level tests of the merged units.
        stay in flops.
      - cell count of ``make synth``, the ``csr_*`` unit tests,
        ``top_commit_traffic``, ``top_admission``
-     - open: the hierarchical run of ``make synth`` on commit f0be56a
+     - open: the hierarchical run of ``make synth`` on commit e51384f
        counts lr_csr at 33,185 cells against its budget of 14,000
    * - 68
      - The report pipeline withdrew a sweep visit's request for its slice

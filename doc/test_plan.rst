@@ -1632,19 +1632,18 @@ weights and the timing at 400 MHz.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 159,158 standard cells and 276 macros on
-       commit f0be56a, whose RTL is final (157,513 at best in this
+     - missed, known issue. 160,051 standard cells and 276 macros on
+       commit e51384f, whose RTL is final (157,513 at best in this
        release). No per-allocation flop array was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing reports of the synthesized netlist and of the unit layouts
      - ``make synth``, ``make pnr``
      - missed, known issue. Before placement, ``make synth`` on commit
-       f0be56a, whose RTL is final, gives a flat worst setup slack of +6.0
+       e51384f, whose RTL is final, gives a flat worst setup slack of -15.2
        ps at the slow corner, and lr_rpt is the worst unit of its
-       hierarchical netlist at -559.8 ps. Of the units laid out, only
-       lr_tme passes on its final RTL. On its final RTL lr_arb misses setup
-       at the slow corner by 54.3 ps after layout. lr_csr and lr_top were not laid out
+       hierarchical netlist at -559.8 ps. The layouts of the final RTL are
+       listed in the README, section "Known issues"
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
