@@ -160,9 +160,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,467 of 4,470 (99.9%), branches 2,132 of 2,148 (99.3%), 43 of 43 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 752.1 s (323.6 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run`, with lint, elaboration, the proofs, the mutants, the gate-level run and `make longrun` beside it; 673.9 and 745.0 s for the other two full-size images of the three group sets, 256.5 s for the closure image, and 350.5 and 128.5 s for the two reduced-build images (known issue) | `make test COVERAGE=1` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 669 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,508 of 4,511 (99.9%), branches 2,150 of 2,166 (99.3%), 43 of 43 cover points hit | `make coverage` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 535.1 s (228.5 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run`, with lint, elaboration, the proofs, the mutants and the layout of lr_asg beside it; 484.1 and 517.1 s for the other two full-size images of the three group sets, 207.6 s for the closure image, and 276.6 and 98.6 s for the two reduced-build images; 752.1 s in an earlier run beside the gate-level run and `make longrun` (known issue) | `make test COVERAGE=1` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 649 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 160,051 with 276 macros, on commit e51384f, whose RTL is final (known issue; 159,158 before the every-frame reserve, 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
@@ -174,12 +174,11 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
 is over its limit and units of the hierarchical netlist have negative slack. The test figures of this release come from
-`bash .ci/run` on a clean clone of commit 281a8ea, the final tree but for documents, with an empty
-HOME and an empty compiler cache, beside the gate-level run of `scripts/gate_sim.sh` for its first
-half hour and `make longrun` after it. The run passed in 2,517 s. All 293 tests ran in 2,513 s for
-`make test COVERAGE=1` (260 passed, 0 failed, 33 known issues failed, 0 known issues passed), with
-`make formal` (910 s), `make mutants` (1,677 s), `make lint` (221 s) and `make elab` (182 s)
-beside it, and `make coverage` met every target.
+`bash .ci/run` on a clean clone of commit f3835e0, the final tree but for documents, with an empty
+HOME and an empty compiler cache, beside the layout run of lr_asg. The run passed in 2,044 s. All
+309 tests ran in 2,041 s for `make test COVERAGE=1` (269 passed, 0 failed, 40 known issues failed,
+0 known issues passed), with `make formal` (649 s), `make mutants` (1,254 s), `make lint` (213 s)
+and `make elab` (174 s) beside it, and `make coverage` met every target.
 
 ## Known issues
 
@@ -361,17 +360,18 @@ beside it, and `make coverage` met every target.
   `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test on
   the final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
   again, because its 2 frames take about 90 minutes.
-- Compile time: the slowest coverage image, the full-size share image, compiled in 752.1 s of its
-  1,200 s limit from an empty compiler cache in the landing-style run above, with the gate-level
-  run and `make longrun` beside it, so a loaded machine takes it to about two thirds of the limit.
+- Compile time: the slowest coverage image, the full-size share image, compiled in 535.1 s of its
+  1,200 s limit from an empty compiler cache in the landing-style run above, with the layout of
+  lr_asg beside it, and in 752.1 s in an earlier run beside the gate-level run and `make longrun`,
+  so a loaded machine takes it to about two thirds of the limit.
   The reduced-build top-level images now hold one test group each, and every Verilator image of
   the reduced build (`LR_TB_SMALL`) is compiled with a loop unroll limit of 16, because Verilator
   unrolled the loops over the 64 allocations of a port. The top-level image of both groups took
   1,074.3 s (601.4 CPU s) and the reduced-build `lr_asg` unit image 518.6 s (490.8 CPU s) in
   earlier runs.
-- CI time: `make test COVERAGE=1` took 2,513 s in `bash .ci/run` on the final tree from an empty
-  compiler cache, and the whole run passed in 2,517 s, over the half hour that CI aims at, with
-  the slowest compile at 752.1 s and two sign-off runs beside it.
+- CI time: `make test COVERAGE=1` took 2,041 s in `bash .ci/run` on the final tree from an empty
+  compiler cache, and the whole run passed in 2,044 s, over the half hour that CI aims at, with
+  the slowest compile at 535.1 s and the layout of lr_asg beside it.
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
