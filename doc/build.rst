@@ -572,11 +572,11 @@ only). The pin placer puts pins
 two tracks apart, and a unit with more ports than its die edge holds at
 that spacing stops in pin placement. ``LR_DENSE_PINS`` in ``syn/config.mk``
 names such units, which get pins one track apart (lr_qwn, whose 3,352 ports
-face 2,812 slots at two tracks). lr_evq, lr_tln and lr_mon also get a
-floorplan of their own there (lower core utilization and placement density,
-a wider macro halo for lr_tln and lr_mon), because their macros left too
-little room for routing or for legal placement at the defaults, and the
-file gives the reason beside each setting. Port delays are timed from the clock
+face 2,812 slots at two tracks). lr_evq, lr_tln, lr_mon, lr_map, lr_rpt
+and lr_asg also get a floorplan of their own there (lower core utilization
+and placement density, a wider macro halo for all but lr_evq), because
+their macros left too little room for routing or for legal placement at the
+defaults, and the file gives the reason beside each setting. Port delays are timed from the clock
 pin of one of the design's own flops. It stands for the flop at the other end of the port,
 which sits on the same clock tree, so once the clock is propagated the
 insertion delay is on both sides of a port path and no false hold is
