@@ -153,7 +153,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 |---|---|---|---|
 | Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,983 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | on commit 281a8ea, whose RTL is final: none in 2,000 to 2,061 frames per port, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks (1,570 s of simulation, 477 s of compile, beside `bash .ci/run` for its first minutes) | `make longrun` |
+| Same, long run | none in 2,000 frames | on commit 8248c12, whose RTL is final: no fallback map, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks, the same figures as on commit 281a8ea before this release's change of lr_asg (1,645.8 s of simulation and 181.8 s of compile, beside the layout of lr_asg) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, charged only up to the words that the saturated allocations could still have taken below their caps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the every-frame reserve and the period asks of this release, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_share_heavy_weights_small`, `top_share_fail_limits_dba4` (0.862% unused) and `top_share_binding_max` at 6,000, 8,000, 10,000 and 13,000 words pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_fail_limits` (1.088%), `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_heavy_weights` (6.512%), `top_share_full_credit` and `_dba4` (1.833%), `top_share_binding_max_3000` (2.533%) and the reduced-build `top_share_binding_max_small` rows (3.637%, 2.332% and 1.287%) leave over 1% of the class words unused while allocations are below their caps, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 22 of 45 share tables pass, among them `unfit_dba4` (0.865% unused), the four binding-maxima tables at 6,000 words and more, the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 8 miss only by the mean signed error (0.12 to 0.41 words, `max_rate` newly at -0.155) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,012 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 11 others leave over 1% of their class words unused, among them `unfit` (1.098%), the remainder table (6.512%), the best-effort table paid its whole credit (1.833%) and the binding-maxima tables at 3,000 words and in the reduced build, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
@@ -168,8 +168,8 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells after synthesis, macros excluded | 120,000 | 160,051 with 276 macros, on commit e51384f, whose RTL is final (known issue; 159,158 before the every-frame reserve, 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 64,538 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,968 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,347 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 181,533 in all, from the hierarchical run on commit e51384f (known issue: eight units over their budgets; lr_asg was 63,016 before the every-frame reserve) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -15.2 ps flat (lr_csr, the write data of its job RAM, whose RTL did not change; +6.0 ps on commit f0be56a) on commit e51384f; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -201.8 ps, lr_tme -100.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
-| Gate-level run of the reduced lr_top (100,568 standard cells and 59 macros, on commit 281a8ea, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,483 s for the whole script beside `bash .ci/run`; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on commit 2124fb0 (final RTL of these units): lr_arb 1,836 of 1,836 nets routed, 0 DRC, setup -54.3 and +57.0 ps, hold +48.0 and +20.3 ps; lr_qwn 11,628 of 11,628 nets routed, 2 DRC, setup +199.3 and +494.3 ps, hold +43.7 and +4.7 ps; lr_map stops in global routing with congestion; on commit 55ebd91 (final RTL of these units): lr_tme passes, lr_rpt fails detailed placement; lr_asg (one port, before this release's sharing changes) fails detailed placement; earlier RTL: lr_bpl clean, lr_tln hold -3.5 ps at the fast corner, lr_evq 86 DRC, lr_mon not finished; lr_csr and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
+| Gate-level run of the reduced lr_top (100,568 standard cells and 59 macros, on commit 281a8ea, before this release's change of lr_asg; not run on the final RTL, known issue) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,483 s for the whole script beside `bash .ci/run`; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | final RTL of every unit laid out in this release's run, one unit at a time: lr_mon, lr_tme, lr_evq and lr_bpl pass (setup +174.5, +1.4, +70.4 and +529.7 ps at the slow corner, hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner); lr_arb misses setup by 54.3 ps at the slow corner; lr_tln misses hold by 3.5 ps at the fast corner; lr_map routes every net with 0 DRC but its final report stops at the power-grid check (768 edge cells without VSS), so it has no sign-off timing; lr_asg (one port, 56,853 cells, final RTL) passes detailed placement and global routing (setup -123.6 ps, hold -0.4 ps there) but its detailed routing was killed by the machine's 23 GB memory limit at 24.4 GB; lr_qwn on commit 2124fb0 with the same RTL and settings: 2 DRC; lr_csr, lr_rpt and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
@@ -281,30 +281,30 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   into either. This was
   the second attempt at the unit budgets, and the misses above stay.
 - Layout with these constraints (`make pnr PNR_UNITS=<unit>`, one unit at a time, floorplan
-  settings per unit in `syn/config.mk`). Only lr_tme passes on its final RTL, and lr_asg, lr_csr,
-  lr_evq, lr_mon and lr_top were not laid out on theirs. On commit 2124fb0, whose RTL of these units is
-  the final one: lr_arb routes its 1,836 nets with 0 DRC but misses setup at the slow corner by
-  54.3 ps (+57.0 ps at the fast corner, hold +48.0 and +20.3 ps) on the path from the input
-  `cfg_req[7]` through the unit to the output `cfg_gnt[8]`. lr_qwn routes its 11,628 nets with
-  setup +199.3 and +494.3 ps and hold +43.7 and +4.7 ps, but leaves 2 metal-spacing violations on
-  M5 at the clock pin, which the pin placer put one track from its neighbours under the dense pin
-  spacing that lr_qwn needs for its pins. lr_map (10,303 cells, 20 macros, 274.5 um die)
-  stops in global routing with congestion (overflow 166 after 30 extra iterations, at 9.23% track
-  usage, most of the congested regions at the bottom edge near its pins). On commit 55ebd91, whose
-  RTL of these units is the final one: lr_tme passes `scripts/pnr_check.py` (every net routed,
-  0 DRC, no negative slack at either corner; its slack figures were not kept), and lr_rpt (20,282
-  cells, 24 macros) fails detailed placement (DPL-0036) at the default floorplan. lr_asg at one
-  port on commit 55ebd91, before the reserve of the ONUs a round can pay and the split words,
-  fails detailed placement (DPL-0036, 51,312 cells, 17 macros). On the RTL before this release's
-  last timing and sharing changes, lr_bpl is clean (11,813 of 11,813 nets routed, 0 DRC, setup
-  +529.7 and +664.0 ps, hold +63.2 and +3.3 ps at the slow and fast corners), lr_tln routes every
-  net (8,887) with 0 DRC but misses hold at the fast corner by 3.5 ps at the read address of a
-  FIFO macro, whose single Liberty view keeps its hold time at that corner, lr_evq leaves 86
-  violations in detailed routing at the read pins of its register-file macros, and the detailed
-  routing of lr_mon was killed by the machine's memory limit at 10.7 GB. This was the second
-  attempt at the layout with these constraints, and the misses above stay. A layout run of a unit
-  of about 10,000 cells takes 40 minutes to two hours and up to 11 GB, so it must run with no
-  other large build beside it.
+  settings per unit in `syn/config.mk`). This release's run laid out the final RTL of lr_arb,
+  lr_tln, lr_mon, lr_tme, lr_evq, lr_bpl and lr_map on commit 313860f, whose RTL of these units is
+  the final one, and lr_asg on commit 45005ff, whose RTL is final. No ECO or metal change was made,
+  so the tree holds no such scripts. lr_mon (14,511 nets), lr_tme (14,960), lr_evq (8,846) and
+  lr_bpl (11,813) pass `scripts/pnr_check.py`: every net routed, 0 DRC, setup +174.5, +1.4, +70.4
+  and +529.7 ps at the slow corner and hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner.
+  lr_arb routes its 1,836 nets with 0 DRC but misses setup at the slow corner by 54.3 ps (+57.0
+  ps at the fast corner, hold +48.0 and +20.3 ps) on the path from the input `cfg_req` through the
+  unit to the output `cfg_gnt`. lr_tln routes its 8,887 nets with 0 DRC but misses hold at the
+  fast corner by 3.5 ps at the read address of a FIFO macro, whose single Liberty view keeps its
+  hold time at that corner. lr_map, given the floorplan of lr_mon in this release (30% core
+  utilization, 0.50 placement density, 3 um macro halo) after it stopped in global routing with
+  congestion at the defaults, now routes its 15,879 nets with 0 DRC, but the final report of the
+  flow stops at its power-grid connectivity check: 768 edge cells of the rows at the left and
+  right core edges have no VSS connection (PSM-0069), so no sign-off timing was taken and the
+  cause was not looked into. lr_asg at one port (56,853 cells, 17 macros), given the same floorplan, now passes detailed placement, where it failed with DPL-0036 at the defaults, and global routing, with a worst setup slack of -123.6 ps and hold of -0.4 ps after the repair of global routing (the write data of the ONU flag RAM among the worst endpoints). Its detailed routing was killed twice by the kernel's out-of-memory killer, at 20.9 GB beside a Verilator compile and at 24.4 GB alone on six threads, 60% into its first iteration with about 6,200 violations, so it has no routed result and no sign-off. The machine has 23 GB. lr_qwn was not laid out again: on commit 2124fb0, with the
+  same RTL and settings, it routes its 11,628 nets with setup +199.3 and +494.3 ps and hold +43.7
+  and +4.7 ps but leaves 2 metal-spacing violations on M5 at the clock pin, which the pin placer
+  put one track from its neighbours under the dense pin spacing that lr_qwn needs. lr_csr (33,185
+  cells), lr_rpt (22,968 cells, whose floorplan of lr_mon in this release is untried) and lr_top
+  were not laid out on their final RTL, because the runs go one at a time and these would have
+  taken several more hours. The peak
+  memory of a run reached 17.9 GB (lr_tme), so a layout must run with no other large build beside
+  it.
 - Cell count: `make synth` on commit e51384f counts 160,051 standard cells against the 120,000
   limit (179,149 in the previous release, 217,769 before it), with 276 macros. The every-frame
   reserve and the period asks added 1,522 cells to lr_asg in the hierarchical count. This release
@@ -357,9 +357,10 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test on
-  the final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
-  again, because its 2 frames take about 90 minutes.
+  `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test, but
+  that RTL precedes this release's change of lr_asg, and the script was not run on the final RTL,
+  because the layout of lr_asg, which cannot share the machine's memory, took its time. The smoke
+  test from X ran on the previous release's RTL only, because its 2 frames take about 90 minutes.
 - Compile time: the slowest coverage image, the full-size share image, compiled in 535.1 s of its
   1,200 s limit from an empty compiler cache in the landing-style run above, with the layout of
   lr_asg beside it, and in 752.1 s in an earlier run beside the gate-level run and `make longrun`,
