@@ -416,7 +416,13 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   that receives no word while the other class is at its caps, so only the unused rule would report
   such a starved class, as it did in `top_share_fail_limits` before this release's rules. The
   unused rule in turn charges no word where every saturated allocation is at its cap, so a table
-  whose caps all bind is judged by the bound rules alone. The backlog check of the top-level share
+  whose caps all bind is judged by the bound rules alone. `scripts/share_audit.py` also holds the
+  charged words under 1% of the sharing words, which the testbench does not, so it fails
+  `top_share_fail_limits_dba4` (1.266% of the sharing words, 0.862% of the class words) where
+  `make test` passes it. The unused line of the testbenches prints "below 1%" as its target even
+  where the figure is above it, and the `lr_asg` unit testbench keeps an under-1% check of its own
+  without the headroom charge. No test reaches the PLOAM branch of the every-frame prediction of
+  `lr_asg` or a late round with an every-frame reserve. The backlog check of the top-level share
   tests looks only at demand-limited allocations, so it checks nothing in `top_share_on_off`,
   whose on-off allocations are the ones that `model_share_on_off` serves later than 2P. `top_evq_sources` picks its flood frame by reading the job start and
   port inside `lr_top` and gives up after 10 frames. `top_apb_copy_write` writes 2 to 3 cycles
