@@ -168,7 +168,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells after synthesis, macros excluded | 120,000 | 160,051 with 276 macros, on commit e51384f, whose RTL is final (known issue; 159,158 before the every-frame reserve, 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 64,538 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,968 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,347 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 181,533 in all, from the hierarchical run on commit e51384f (known issue: eight units over their budgets; lr_asg was 63,016 before the every-frame reserve) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -15.2 ps flat (lr_csr, the write data of its job RAM, whose RTL did not change; +6.0 ps on commit f0be56a) on commit e51384f; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -201.8 ps, lr_tme -100.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
-| Gate-level run of the reduced lr_top (100,568 standard cells and 59 macros, on commit 281a8ea, before this release's change of lr_asg; not run on the final RTL, known issue) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,483 s for the whole script beside `bash .ci/run`; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
+| Gate-level run of the reduced lr_top (102,022 standard cells and 59 macros, on commit 815fdc1, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 513 s for the whole script with nothing beside it; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | final RTL of every unit laid out in this release's run, one unit at a time: lr_mon, lr_tme, lr_evq and lr_bpl pass (setup +174.5, +1.4, +70.4 and +529.7 ps at the slow corner, hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner); lr_arb misses setup by 54.3 ps at the slow corner; lr_tln misses hold by 3.5 ps at the fast corner; lr_map routes every net with 0 DRC but its final report stops at the power-grid check (768 edge cells without VSS), so it has no sign-off timing; lr_asg (one port, 56,853 cells, final RTL) passes detailed placement and global routing (setup -123.6 ps, hold -0.4 ps there) but its detailed routing was killed by the machine's 23 GB memory limit at 24.4 GB; lr_qwn on commit 2124fb0 with the same RTL and settings: 2 DRC; lr_csr, lr_rpt and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
@@ -357,10 +357,9 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   edge. Without them a synthesized comparison of an unwritten entry gives X where every 0/1
   value gives the same answer, and the unknown spreads to the commit state; the build guide,
   section on the gate-level run, traces it. The 10 frames would take about five hours in Icarus.
-  `scripts/gate_sim.sh` on commit 281a8ea ran the reset check and the Verilator smoke test, but
-  that RTL precedes this release's change of lr_asg, and the script was not run on the final RTL,
-  because the layout of lr_asg, which cannot share the machine's memory, took its time. The smoke
-  test from X ran on the previous release's RTL only, because its 2 frames take about 90 minutes.
+  `scripts/gate_sim.sh` on commit 815fdc1 ran the reset check and the Verilator smoke test on the
+  final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
+  again, because its 2 frames take about 90 minutes.
 - Compile time: the slowest coverage image, the full-size share image, compiled in 535.1 s of its
   1,200 s limit from an empty compiler cache in the landing-style run above, with the layout of
   lr_asg beside it, and in 752.1 s in an earlier run beside the gate-level run and `make longrun`,
