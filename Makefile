@@ -3,6 +3,7 @@
 PYTHON ?= python3
 TESTS ?=
 UNIT ?=
+HIER ?=
 JOBS ?= $(shell nproc)
 COVERAGE ?=
 COVERAGE_BUILD ?= build/coverage
@@ -56,7 +57,7 @@ synth:
 
 unit-timing:
 	$(if $(UNIT),,$(error unit-timing needs UNIT=lr_<unit>))
-	bash scripts/unit_timing.sh $(UNIT)
+	LR_HIER=$(if $(filter 1,$(HIER)),1,0) bash scripts/unit_timing.sh $(UNIT)
 
 pnr:
 	bash scripts/pnr.sh

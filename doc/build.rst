@@ -44,7 +44,8 @@ only, in one folder per target. You run the CI set with ``bash .ci/run``.
      - no
    * - ``make unit-timing UNIT=<unit>``
      - synthesis of one unit alone, flattened, timed with its port budgets
-       (``scripts/unit_timing.sh``)
+       (``scripts/unit_timing.sh``); with ``HIER=1`` the unit keeps its
+       submodules apart, as in the per-unit timing of ``make synth``
      - no
    * - ``make pnr``
      - the OpenROAD flow of each unit of ``syn/pnr_units.tsv`` with the

@@ -23,6 +23,11 @@ rm -rf "$work"
 mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   LR_DESIGN="$unit")
+
+# keep the submodules apart as make synth does for its per-unit timing
+if [ "${LR_HIER:-0}" = 1 ]; then
+  flow+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0)
+fi
 echo "unit_timing: synthesizing $unit in $work, log in $work/flow.log"
 if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
   echo "unit_timing: synthesis of $unit failed"
@@ -31,7 +36,11 @@ if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
 fi
 stat=$work/reports/asap7/$unit/base/synth_stat.txt
 if [ -f "$stat" ]; then
-  python3 scripts/cell_count.py "$stat" --top "$unit"
+  if [ "${LR_HIER:-0}" = 1 ]; then
+    python3 scripts/cell_count.py "$stat" --top "$unit" --units
+  else
+    python3 scripts/cell_count.py "$stat" --top "$unit"
+  fi
 fi
 
 # time the netlist at the slow corner
