@@ -129,7 +129,8 @@ module lr_spram #(
       end else begin : g_rows
         localparam integer SEL_W = ADDR_W - MACRO_ADDR_W;
         wire [SEL_W-1:0] tile_sel;
-        reg  [SEL_W-1:0] read_sel_q;
+        reg  [TILES_D-1:0] read_row_q;
+        integer read_row;
         genvar row;
 
         // decode the row of macros
@@ -139,15 +140,21 @@ module lr_spram #(
           assign tile_ce[row] = ram_ce && (tile_sel == row);
         end
 
-        // remember the row of the last read
+        // remember the row of the last read, one flop per row
         always @(posedge clk) begin
           if (ram_ce && !ram_we) begin
-            read_sel_q <= tile_sel;
+            read_row_q <= tile_ce;
           end
         end
 
+        // Merge the rows with AND-OR gates on the one-hot row. An indexed
+        // part-select maps onto a tree of 2:1 multiplexers with twice the
+        // cells.
         always @(*) begin
-          ram_rdata = tile_rdata[read_sel_q*ROW_W+:WIDTH];
+          ram_rdata = {WIDTH{1'b0}};
+          for (read_row = 0; read_row < TILES_D; read_row = read_row + 1) begin
+            ram_rdata = ram_rdata | (tile_rdata[read_row*ROW_W+:WIDTH] & {WIDTH{read_row_q[read_row]}});
+          end
         end
       end
 

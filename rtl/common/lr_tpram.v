@@ -122,7 +122,8 @@ module lr_tpram #(
         localparam integer SEL_W = ADDR_W - MACRO_ADDR_W;
         wire [SEL_W-1:0] read_sel;
         wire [SEL_W-1:0] write_sel;
-        reg  [SEL_W-1:0] read_sel_q;
+        reg  [TILES_D-1:0] read_row_q;
+        integer read_row;
         genvar row;
 
         // decode the rows of macros
@@ -135,15 +136,21 @@ module lr_tpram #(
           assign tile_we[row] = ram_we && (write_sel == row);
         end
 
-        // remember the row of the last read
+        // remember the row of the last read, one flop per row
         always @(posedge clk) begin
           if (ram_re) begin
-            read_sel_q <= read_sel;
+            read_row_q <= tile_re;
           end
         end
 
+        // Merge the rows with AND-OR gates on the one-hot row. An indexed
+        // part-select maps onto a tree of 2:1 multiplexers with twice the
+        // cells.
         always @(*) begin
-          ram_rdata = tile_rdata[read_sel_q*ROW_W+:WIDTH];
+          ram_rdata = {WIDTH{1'b0}};
+          for (read_row = 0; read_row < TILES_D; read_row = read_row + 1) begin
+            ram_rdata = ram_rdata | (tile_rdata[read_row*ROW_W+:WIDTH] & {WIDTH{read_row_q[read_row]}});
+          end
         end
       end
 
