@@ -129,6 +129,7 @@ module lr_spram #(
       end else begin : g_rows
         localparam integer SEL_W = ADDR_W - MACRO_ADDR_W;
         wire [SEL_W-1:0] tile_sel;
+        wire [TILES_D-1:0] tile_row;
         reg  [TILES_D-1:0] read_row_q;
         integer read_row;
         genvar row;
@@ -137,13 +138,16 @@ module lr_spram #(
         assign tile_addr = ram_addr[MACRO_ADDR_W-1:0];
         assign tile_sel  = ram_addr[ADDR_W-1:MACRO_ADDR_W];
         for (row = 0; row < TILES_D; row = row + 1) begin : g_ce
-          assign tile_ce[row] = ram_ce && (tile_sel == row);
+          assign tile_row[row] = tile_sel == row;
+          assign tile_ce[row]  = ram_ce && tile_row[row];
         end
 
-        // remember the row of the last read, one flop per row
+        // Remember the row of the last read, one flop per row. The flops
+        // take the row from the address alone, so that a late enable
+        // reaches only their clock enable.
         always @(posedge clk) begin
           if (ram_ce && !ram_we) begin
-            read_row_q <= tile_ce;
+            read_row_q <= tile_row;
           end
         end
 

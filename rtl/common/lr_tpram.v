@@ -122,8 +122,9 @@ module lr_tpram #(
         localparam integer SEL_W = ADDR_W - MACRO_ADDR_W;
         wire [SEL_W-1:0] read_sel;
         wire [SEL_W-1:0] write_sel;
+        wire [TILES_D-1:0] read_row;
         reg  [TILES_D-1:0] read_row_q;
-        integer read_row;
+        integer merge_row;
         genvar row;
 
         // decode the rows of macros
@@ -132,14 +133,17 @@ module lr_tpram #(
         assign read_sel   = ram_raddr[ADDR_W-1:MACRO_ADDR_W];
         assign write_sel  = ram_waddr[ADDR_W-1:MACRO_ADDR_W];
         for (row = 0; row < TILES_D; row = row + 1) begin : g_en
-          assign tile_re[row] = ram_re && (read_sel == row);
+          assign read_row[row] = read_sel == row;
+          assign tile_re[row] = ram_re && read_row[row];
           assign tile_we[row] = ram_we && (write_sel == row);
         end
 
-        // remember the row of the last read, one flop per row
+        // Remember the row of the last read, one flop per row. The flops
+        // take the row from the address alone, so that a late enable
+        // reaches only their clock enable.
         always @(posedge clk) begin
           if (ram_re) begin
-            read_row_q <= tile_re;
+            read_row_q <= read_row;
           end
         end
 
@@ -148,8 +152,8 @@ module lr_tpram #(
         // cells.
         always @(*) begin
           ram_rdata = {WIDTH{1'b0}};
-          for (read_row = 0; read_row < TILES_D; read_row = read_row + 1) begin
-            ram_rdata = ram_rdata | (tile_rdata[read_row*ROW_W+:WIDTH] & {WIDTH{read_row_q[read_row]}});
+          for (merge_row = 0; merge_row < TILES_D; merge_row = merge_row + 1) begin
+            ram_rdata = ram_rdata | (tile_rdata[merge_row*ROW_W+:WIDTH] & {WIDTH{read_row_q[merge_row]}});
           end
         end
       end
