@@ -8,6 +8,9 @@ module lr_asg_kind (
     kind_e,
     kind_rec,
     kind_crp,
+    kind_rate_below,
+    kind_over,
+    kind_fits,
     kind_d0,
     kind_lr,
     kind_terms,
@@ -19,8 +22,6 @@ module lr_asg_kind (
 
   localparam integer WD = LR_WORD_W;
   localparam integer DEF_W = LR_AS_DEF_W;
-  localparam integer PROD_W = LR_AS_PROD_W;
-  localparam integer RM_W = LR_SC_RM_W;
   localparam integer WS_W = LR_AS_WSUM_W;
   localparam integer DS_W = LR_AS_DS_W;
   localparam integer CT_W = LR_AS_CT_W;
@@ -34,7 +35,10 @@ module lr_asg_kind (
   input wire kind_round_start;
   input wire [2:0] kind_e;
   input wire [LR_SC_W-1:0] kind_rec;
-  input wire [PROD_W-1:0] kind_crp;
+  input wire [WD+1:0] kind_crp;
+  input wire kind_rate_below;
+  input wire kind_over;
+  input wire kind_fits;
   input wire signed [DEF_W-1:0] kind_d0;
   input wire [WD-1:0] kind_lr;
   output wire [LR_AS_CLASS_W-1:0] kind_terms;
@@ -47,7 +51,6 @@ module lr_asg_kind (
   wire [WD-1:0] limit = kind_rec[LR_SC_L_LSB+:WD];
   wire [WD-1:0] dl2 = kind_rec[LR_SC_DL2_LSB+:WD];
   wire [WD-1:0] mx = kind_rec[LR_SC_MX_LSB+:WD];
-  wire [RM_W-1:0] rm = kind_rec[LR_SC_RM_LSB+:RM_W];
   wire [LR_POLL_W-1:0] poll = kind_rec[LR_SC_PI_LSB+:LR_POLL_W];
   wire [LR_AS_W-1:0] st = kind_rec[LR_SC_ST_LSB+:LR_AS_W];
 
@@ -56,15 +59,13 @@ module lr_asg_kind (
   wire signed [DEF_W-1:0] dz = (kind_round_start && lr_zero) ?
       {{(DEF_W - 8) {1'b0}}, kind_d0[7:0]} : kind_d0;
 
-  // compare the previous round's credit with demand, rate and room
+  // Compare the previous round's credit with demand, rate and room. The
+  // pipeline makes the tests that do not take DL2, and hands over CRP as its
+  // whole words and a fraction bit.
   wire [MXP_W-1:0] mx_period = {6'd0, mx} << kind_e;
-  wire demand_below = {{(PROD_W - WD - 8) {1'b0}}, dl2, 8'd0} < kind_crp;
-  wire demand_fits = {{(RM_W - WD) {1'b0}}, dl2} <= rm;
-  wire rate_below = {{(PROD_W - MXP_W - 8) {1'b0}}, mx_period, 8'd0} < kind_crp;
+  wire demand_below = {1'b0, dl2, 1'b0} < kind_crp;
   wire period_long = kind_e != 3'd0;
   wire drains = ({{(MXP_W - WD) {1'b0}}, dl2} < mx_period) && (dl2 != {WD{1'b1}});
-  wire over_room = kind_crp > {{(PROD_W - RM_W - 8) {1'b0}}, rm, 8'd0};
-  wire over_half = |kind_crp[PROD_W-1:23];
   wire held_half = !dz[DEF_W-1] && dz[DEF_W-2];
 
   // classify the entry, first matching rule wins
@@ -79,11 +80,11 @@ module lr_asg_kind (
   always @(*) begin
     if (lr_zero) rule = RULE_NONE;
     else if (held_half) rule = RULE_HELD;
-    else if (demand_below && demand_fits) rule = RULE_LIMITED;
-    else if (rate_below && period_long && drains) rule = RULE_CAP_LIMITED;
-    else if (rate_below && period_long) rule = RULE_CAP;
-    else if (rate_below) rule = RULE_LIMITED;
-    else if (over_room || over_half) rule = RULE_BIG;
+    else if (demand_below && kind_fits) rule = RULE_LIMITED;
+    else if (kind_rate_below && period_long && drains) rule = RULE_CAP_LIMITED;
+    else if (kind_rate_below && period_long) rule = RULE_CAP;
+    else if (kind_rate_below) rule = RULE_LIMITED;
+    else if (kind_over) rule = RULE_BIG;
     else rule = RULE_SHARE;
   end
 
@@ -139,6 +140,13 @@ module lr_asg_kind (
   wire [WD-1:0] mx_lr = (mx < kind_lr) ? mx : kind_lr;
   wire [WS_W-1:0] weight_ext = {{(WS_W - LR_WEIGHT_W) {1'b0}}, weight};
   wire by_weight = (rule == RULE_BIG) || (rule == RULE_SHARE);
+
+  // share one adder per sum among the classes and rules, as an entry adds to one of each
+  wire [WS_W-1:0] weight_sum = (by_weight ? (best ? w3_q : w2_q) : (best ? wm3_q : wm2_q)) +
+      weight_ext;
+  wire [LT_W-1:0] limit_sum = (best ? lt3_q : lt2_q) + {{(LT_W - WD) {1'b0}}, lr_round};
+  wire [CT_W-1:0] cap_term = (rule == RULE_CAP_LIMITED) ? {{(CT_W - WD) {1'b0}}, dl2} :
+      ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w2_q <= {WS_W{1'b0}};
@@ -160,14 +168,13 @@ module lr_asg_kind (
       wm3_q <= {WS_W{1'b0}};
     end else if (sums_on) begin
       ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz[DEF_W-1:8], 8'd0};
-      if (by_weight && best) w3_q <= w3_q + weight_ext;
-      if (by_weight && !best) w2_q <= w2_q + weight_ext;
-      if ((rule == RULE_LIMITED) && best) lt3_q <= lt3_q + {{(LT_W - WD) {1'b0}}, lr_round};
-      if ((rule == RULE_LIMITED) && !best) lt2_q <= lt2_q + {{(LT_W - WD) {1'b0}}, lr_round};
-      if ((rule == RULE_LIMITED) && best) wm3_q <= wm3_q + weight_ext;
-      if ((rule == RULE_LIMITED) && !best) wm2_q <= wm2_q + weight_ext;
-      if (rule == RULE_CAP_LIMITED) ct_q <= ct_q + {{(CT_W - WD) {1'b0}}, dl2};
-      if (rule == RULE_CAP) ct_q <= ct_q + ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
+      if (by_weight && best) w3_q <= weight_sum;
+      if (by_weight && !best) w2_q <= weight_sum;
+      if ((rule == RULE_LIMITED) && best) lt3_q <= limit_sum;
+      if ((rule == RULE_LIMITED) && !best) lt2_q <= limit_sum;
+      if ((rule == RULE_LIMITED) && best) wm3_q <= weight_sum;
+      if ((rule == RULE_LIMITED) && !best) wm2_q <= weight_sum;
+      if ((rule == RULE_CAP_LIMITED) || (rule == RULE_CAP)) ct_q <= ct_q + cap_term;
     end
   end
 

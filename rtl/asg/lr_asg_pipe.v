@@ -85,6 +85,19 @@ module lr_asg_pipe #(
   localparam signed [DEF_W-1:0] DEF_MAX = {1'b0, {(DEF_W - 1) {1'b1}}};
   localparam signed [DEF_W-1:0] DEF_MIN = {1'b1, {(DEF_W - 1) {1'b0}}};
   localparam integer ROUND_W = LR_RD_W;
+  localparam integer CRP_W = WD + 2;
+
+  // Clear the record fields that no later stage of any pass reads, so that
+  // their flops drop out. The write-back then holds zeros in them.
+  localparam [LR_SC_W-1:0] FIELD_BIT = {{(LR_SC_W - 1) {1'b0}}, 1'b1};
+  localparam [LR_SC_W-1:0] SPARE_MASK = ((FIELD_BIT << (LR_SC_KIND_LSB - LR_SC_PI_LSB - LR_POLL_W)) -
+      FIELD_BIT) << (LR_SC_PI_LSB + LR_POLL_W);
+  localparam [LR_SC_W-1:0] LC_MASK = ((FIELD_BIT << WD) - FIELD_BIT) << LR_SC_LC_LSB;
+  localparam [LR_SC_W-1:0] RM_MASK = ((FIELD_BIT << RM_W) - FIELD_BIT) << LR_SC_RM_LSB;
+  localparam [LR_SC_W-1:0] LIVE_S2 = ~((FIELD_BIT << LR_SC_PD) | (FIELD_BIT << LR_SC_PA));
+  localparam [LR_SC_W-1:0] LIVE_S4 = LIVE_S2 & ~(SPARE_MASK | (FIELD_BIT << LR_SC_LZ));
+  localparam [LR_SC_W-1:0] LIVE_S6 = LIVE_S4 & ~(FIELD_BIT << LR_SC_PLREQ);
+  localparam [LR_SC_W-1:0] LIVE_S7 = LIVE_S6 & ~(LC_MASK | RM_MASK);
 
   input wire clk;
   input wire rst_n;
@@ -184,44 +197,45 @@ module lr_asg_pipe #(
   reg signed [CNT_W-1:0] cd2_q;
   reg signed [CNT_W-1:0] cd3_q;
 
-  reg [7:1] sv_q;
-  reg [IW-1:0] s1_index_q, s2_index_q, s3_index_q, s4_index_q, s5_index_q, s6_index_q, s7_index_q;
-  reg [LR_SC_W-1:0] s1_rec_q, s2_rec_q, s3_rec_q, s4_rec_q, s5_rec_q, s6_rec_q, s7_rec_q;
+  // Stage 1 works on the scratch read data as it leaves the RAM, so its
+  // valid bit is sc_valid itself.
+  reg [7:2] sv_q;
+  reg [IW-1:0] s2_index_q, s3_index_q, s4_index_q, s5_index_q, s6_index_q, s7_index_q;
+  reg [LR_SC_W-1:0] s2_rec_q, s3_rec_q, s4_rec_q, s5_rec_q, s6_rec_q, s7_rec_q;
+  wire [LR_SC_W-1:0] s1_rec = sc_rdata;
 
   // advance the stage valid bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sv_q <= 7'd0;
+      sv_q <= 6'd0;
     end else if (pipe_flush) begin
-      sv_q <= 7'd0;
+      sv_q <= 6'd0;
     end else begin
-      sv_q <= {sv_q[6:1], sc_valid};
+      sv_q <= {sv_q[6:2], sc_valid};
     end
   end
 
-  // register the scratch read
+  // carry the record, dropping the fields that no later stage reads
   always @(posedge clk) begin
-    s1_index_q <= sc_index;
-    s1_rec_q   <= sc_rdata;
-    s2_index_q <= s1_index_q;
+    s2_index_q <= sc_index;
     s3_index_q <= s2_index_q;
     s4_index_q <= s3_index_q;
     s5_index_q <= s4_index_q;
     s6_index_q <= s5_index_q;
     s7_index_q <= s6_index_q;
-    s2_rec_q   <= s1_rec_q;
+    s2_rec_q   <= s1_rec & LIVE_S2;
     s3_rec_q   <= s2_rec_q;
-    s4_rec_q   <= s3_rec_q;
+    s4_rec_q   <= s3_rec_q & LIVE_S4;
     s5_rec_q   <= s4_rec_q;
   end
 
   // stage 1: poll want and product operands
-  wire s1_valid = s1_rec_q[LR_SC_VALID];
-  wire s1_best = s1_rec_q[LR_SC_CLASS_LSB+1] & s1_rec_q[LR_SC_CLASS_LSB];
-  wire [LR_WEIGHT_W-1:0] s1_wt = s1_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W];
-  wire s1_poll = s1_rec_q[LR_SC_PD] && (s1_rec_q[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) &&
-      (s1_rec_q[LR_SC_ANC_LSB+:WD] == {WD{1'b0}}) && (s1_rec_q[LR_SC_AW_LSB+:WD] == {WD{1'b0}}) &&
-      ((s1_rec_q[LR_SC_XR_LSB+:WD] != {WD{1'b0}}) || s1_rec_q[LR_SC_PA]);
+  wire s1_valid = s1_rec[LR_SC_VALID];
+  wire s1_best = s1_rec[LR_SC_CLASS_LSB+1] & s1_rec[LR_SC_CLASS_LSB];
+  wire [LR_WEIGHT_W-1:0] s1_wt = s1_rec[LR_SC_WT_LSB+:LR_WEIGHT_W];
+  wire s1_poll = s1_rec[LR_SC_PD] && (s1_rec[LR_SC_REG_LSB+:WD] == {WD{1'b0}}) &&
+      (s1_rec[LR_SC_ANC_LSB+:WD] == {WD{1'b0}}) && (s1_rec[LR_SC_AW_LSB+:WD] == {WD{1'b0}}) &&
+      ((s1_rec[LR_SC_XR_LSB+:WD] != {WD{1'b0}}) || s1_rec[LR_SC_PA]);
   reg [WD-1:0] s1_mul_a;
   reg [Q_W-1:0] s1_mul_b;
   always @(*) begin
@@ -231,25 +245,26 @@ module lr_asg_pipe #(
     end else if (pass3) begin
       s1_mul_b = s1_best ? rd_qb : rd_qn;
     end else begin
-      s1_mul_a = s1_rec_q[LR_SC_WN_LSB+:WD];
+      s1_mul_a = s1_rec[LR_SC_WN_LSB+:WD];
       s1_mul_b = {{(Q_W - K_W) {1'b0}}, rd_k};
     end
   end
 
-  // stage 2: partial products, WT x Q or WN x K
+  // Stage 2 forms the partial products of WT x Q or WN x K. The high byte of
+  // the first operand is zero but in pass 4, so its product takes K alone.
   reg [Q_W+7:0] s2_prod_lo_q;
-  reg [Q_W+7:0] s2_prod_hi_q;
+  reg [K_W+7:0] s2_prod_hi_q;
   reg s2_poll_q;
   always @(posedge clk) begin
     s2_prod_lo_q <= s1_mul_a[7:0] * s1_mul_b;
-    s2_prod_hi_q <= s1_mul_a[15:8] * s1_mul_b;
+    s2_prod_hi_q <= s1_mul_a[15:8] * rd_k;
     s2_poll_q <= s1_valid && s1_poll;
   end
 
   reg [MUL_W-1:0] s3_prod_q;
   reg s3_poll_q;
   always @(posedge clk) begin
-    s3_prod_q <= {8'd0, s2_prod_lo_q} + {s2_prod_hi_q, 8'd0};
+    s3_prod_q <= {8'd0, s2_prod_lo_q} + {{(Q_W - K_W) {1'b0}}, s2_prod_hi_q, 8'd0};
     s3_poll_q <= s2_poll_q;
   end
 
@@ -280,25 +295,44 @@ module lr_asg_pipe #(
     if (s3_kind == LR_KIND_BIG) s3_credit = s3_wq >> rd_e;
     if (s3_cap_lim) s3_credit = {{(PROD_W - WD - 8) {1'b0}}, s3_dl2, 8'd0};
   end
+  // Add the credit in the width of the deficit. A credit of 2^25 or more
+  // takes any deficit past its bound, so its upper bits only saturate.
   wire signed [DEF_W-1:0] s3_frac = {{(DEF_W - 8) {1'b0}}, s3_dz[7:0]};
   wire signed [DEF_W-1:0] s3_base = (s3_cap_lim && (s3_dz > s3_frac)) ? s3_frac : s3_dz;
-  wire signed [PROD_W+1:0] s3_sum = {{(PROD_W + 2 - DEF_W) {s3_base[DEF_W-1]}}, s3_base} +
-      $signed({2'b00, s3_credit});
+  wire s3_credit_big = |s3_credit[PROD_W-1:DEF_W];
+  wire signed [DEF_W+1:0] s3_sum = {{2{s3_base[DEF_W-1]}}, s3_base} +
+      $signed({2'b00, s3_credit[DEF_W-1:0]});
   wire s3_high = pass3 && s3_sharing &&
-      (s3_sum >= $signed({{(PROD_W + 2 - DEF_W) {1'b0}}, DEF_MAX}));
+      (s3_credit_big || (s3_sum >= $signed({2'b00, DEF_MAX})));
   wire signed [DEF_W-1:0] s3_d1 = !pass3 ? s3_dz : s3_high ? DEF_MAX : s3_sum[DEF_W-1:0];
   wire [WD-1:0] s3_w0 = s3_lim ? s3_rec_q[LR_SC_WN_LSB+:WD] : s3_prod_q[31:16];
+
+  // Test the credit of the previous round against rate and room here, and
+  // keep of CRP only what the tests on DL2 need: its whole words, saturated
+  // at 17 bits, and whether it has a fraction.
+  wire [WD-1:0] s3_mx = s3_rec_q[LR_SC_MX_LSB+:WD];
+  wire [RM_W-1:0] s3_rm = s3_rec_q[LR_SC_RM_LSB+:RM_W];
+  wire [WD+5:0] s3_mx_period = {6'd0, s3_mx} << rd_e;
+  wire s3_rate_below = {{(PROD_W - WD - 14) {1'b0}}, s3_mx_period, 8'd0} < s3_wq;
+  wire s3_over = (s3_wq > {{(PROD_W - RM_W - 8) {1'b0}}, s3_rm, 8'd0}) || (|s3_wq[PROD_W-1:23]);
+  wire [CRP_W-1:0] s3_crp = {
+    (|s3_wq[PROD_W-1:WD+9]) ? {(WD + 1) {1'b1}} : s3_wq[WD+8:8], |s3_wq[7:0]
+  };
 
   reg signed [DEF_W-1:0] s4_d1_q;
   reg [1:0] s4_kind_q;
   reg [WD-1:0] s4_w0_q;
-  reg [PROD_W-1:0] s4_prod_q;
+  reg [CRP_W-1:0] s4_crp_q;
+  reg s4_rate_below_q;
+  reg s4_over_q;
   reg s4_poll_q;
   always @(posedge clk) begin
     s4_d1_q <= s3_d1;
     s4_kind_q <= s3_kind;
     s4_w0_q <= s3_w0;
-    s4_prod_q <= s3_wq;
+    s4_crp_q <= s3_crp;
+    s4_rate_below_q <= s3_rate_below;
+    s4_over_q <= s3_over;
     s4_poll_q <= s3_poll_q;
   end
 
@@ -357,9 +391,6 @@ module lr_asg_pipe #(
       ((s4_st_kind == LR_KIND_CAP) && !s4_st[LR_AS_LIM]);
   wire [RM_W-1:0] s4_rm = s4_rec_q[LR_SC_RM_LSB+:RM_W];
   wire [WD+5:0] s4_mx_period = {6'd0, s4_mx} << rd_e;
-  wire s4_rate_below = {{(PROD_W - WD - 14) {1'b0}}, s4_mx_period, 8'd0} < s4_prod_q;
-  wire s4_over = (s4_prod_q > {{(PROD_W - RM_W - 8) {1'b0}}, s4_rm, 8'd0}) ||
-      (|s4_prod_q[PROD_W-1:23]);
   wire signed [DEF_W-1:0] s4_def = s4_st[LR_AS_DEF_LSB+:DEF_W];
   wire signed [DEF_W:0] s4_def_pl = {s4_def[DEF_W-1], s4_def} - $signed(
       {{(DEF_W + 1 - WD - 8) {1'b0}}, LR_PLOAM_WORDS[WD-1:0], 8'd0}
@@ -368,15 +399,15 @@ module lr_asg_pipe #(
   wire s4_held_pl = !s4_def_pl[DEF_W] && s4_def_pl[DEF_W-2];
   wire [WD-1:0] s4_dl_pl = (s4_dl > s4_aw) ? s4_dl - s4_aw : {WD{1'b0}};
   wire s4_every_base = pipe_round_start ? every_rule(
-      s4_dl, s4_held, s4_rm, s4_mx_period, s4_prod_q, s4_rate_below, s4_over, rd_e != 3'd0
+      s4_dl, s4_held, s4_rm, s4_mx_period, s4_crp_q, s4_rate_below_q, s4_over_q, rd_e != 3'd0
   ) : s4_every_kept;
   wire s4_every_pl = pipe_round_start ? every_rule(
-      s4_dl_pl, s4_held_pl, s4_rm, s4_mx_period, s4_prod_q, s4_rate_below, s4_over, rd_e != 3'd0
+      s4_dl_pl, s4_held_pl, s4_rm, s4_mx_period, s4_crp_q, s4_rate_below_q, s4_over_q, rd_e != 3'd0
   ) : s4_every_kept;
 
   reg signed [DEF_W-1:0] s5_d1_q;
   reg [1:0] s5_kind_q;
-  reg [PROD_W-1:0] s5_prod_q;
+  reg [CRP_W+1:0] s5_crp_q;
   reg [WD-1:0] s5_whole_q;
   reg [WD-1:0] s5_wn_q;
   reg s5_member_q;
@@ -405,7 +436,7 @@ module lr_asg_pipe #(
   always @(posedge clk) begin
     s5_d1_q <= s4_d1_q;
     s5_kind_q <= s4_kind_q;
-    s5_prod_q <= s4_prod_q;
+    s5_crp_q <= {s4_over_q, s4_rate_below_q, s4_crp_q};
     s5_whole_q <= s4_whole;
     s5_wn_q <= s4_wn;
     s5_member_q <= pass3 && s4_sharing && (s4_limit != {WD{1'b0}}) && !s4_kind_q[1];
@@ -601,7 +632,7 @@ module lr_asg_pipe #(
 
   reg signed [DEF_W-1:0] s6_d1_q;
   reg [1:0] s6_kind_q;
-  reg [PROD_W-1:0] s6_prod_q;
+  reg [CRP_W+1:0] s6_crp_q;
   reg [WD-1:0] s6_whole_q;
   reg [WD-1:0] s6_wn_q;
   reg s6_lapped_q;
@@ -610,10 +641,10 @@ module lr_asg_pipe #(
   reg [WD-1:0] s6_core_q;
   reg s6_ploam_q;
   always @(posedge clk) begin
-    s6_rec_q <= s5_rec_q;
+    s6_rec_q <= s5_rec_q & LIVE_S6;
     s6_d1_q <= s5_d1_q;
     s6_kind_q <= s5_kind_q;
-    s6_prod_q <= s5_prod_q;
+    s6_crp_q <= s5_crp_q;
     s6_whole_q <= s5_whole_q;
     s6_wn_q <= s5_wn_q;
     s6_lapped_q <= s5_lapped_q;
@@ -677,19 +708,21 @@ module lr_asg_pipe #(
   reg [WD+6:0] s7_er_rate_q;
   reg [WD-1:0] s7_whole_q;
   reg s7_er_on_q;
-  reg [PROD_W-1:0] s7_prod_q;
+  reg [CRP_W+1:0] s7_crp_q;
+  reg s7_fits_q;
   reg signed [DEF_W-1:0] s7_d0_q;
   reg [WD-1:0] s7_lr_q;
   reg [1:0] s7_kind_q;
   always @(posedge clk) begin
-    s7_rec_q <= s6_rec_q;
+    s7_rec_q <= s6_rec_q & LIVE_S7;
     s7_rec_q[LR_SC_REG_LSB+:WD] <= s6_reg + s6_grant_q;
     s7_d_q <= s6_d2;
     s7_er_gain_q <= s6_er_gain;
     s7_er_rate_q <= s6_er_rate;
     s7_whole_q <= s6_whole_q;
     s7_er_on_q <= pass3 && (s6_kind_q == LR_KIND_CAP) && s6_rec_q[LR_SC_LIM] && s6_sharing;
-    s7_prod_q <= s6_prod_q;
+    s7_crp_q <= s6_crp_q;
+    s7_fits_q <= {{(RM_W - WD) {1'b0}}, s6_dl2} <= s6_rm;
     s7_d0_q <= s6_d0;
     s7_lr_q <= s6_lr;
     s7_kind_q <= s6_kind_q;
@@ -723,7 +756,10 @@ module lr_asg_pipe #(
       .kind_round_start(pipe_round_start),
       .kind_e(rd_e),
       .kind_rec(s7_rec_q),
-      .kind_crp(s7_prod_q),
+      .kind_crp(s7_crp_q[CRP_W-1:0]),
+      .kind_rate_below(s7_crp_q[CRP_W]),
+      .kind_over(s7_crp_q[CRP_W+1]),
+      .kind_fits(s7_fits_q),
       .kind_d0(s7_d0_q),
       .kind_lr(s7_lr_q),
       .kind_terms(s7_class_terms),
@@ -962,7 +998,7 @@ module lr_asg_pipe #(
       .sum_out(pipe_sums[LR_SUM_LAP_LSB+:LR_SUM_LAP_W])
   );
 
-  assign pipe_idle = (sv_q == 7'd0);
+  assign pipe_idle = (sv_q == 6'd0);
   assign pipe_cl = cl_q;
   assign pipe_gl = gl_q;
   assign pipe_bl = bl_q;
@@ -982,7 +1018,7 @@ module lr_asg_pipe #(
     input held;
     input [RM_W-1:0] rm;
     input [WD+5:0] mx_period;
-    input [PROD_W-1:0] crp;
+    input [CRP_W-1:0] crp;
     input rate_below;
     input over;
     input period_long;
@@ -991,8 +1027,7 @@ module lr_asg_pipe #(
     reg drains;
     begin
       lr_zero = (dl2 == {WD{1'b0}}) || (rm == {RM_W{1'b0}});
-      limited = ({{(PROD_W - WD - 8) {1'b0}}, dl2, 8'd0} < crp) &&
-          ({{(RM_W - WD) {1'b0}}, dl2} <= rm);
+      limited = ({1'b0, dl2, 1'b0} < crp) && ({{(RM_W - WD) {1'b0}}, dl2} <= rm);
       drains = ({6'd0, dl2} < mx_period) && (dl2 != {WD{1'b1}});
       every_rule = !lr_zero && !held && !limited && (rate_below ? (period_long && !drains) : over);
     end

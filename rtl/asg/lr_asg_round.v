@@ -55,6 +55,7 @@ module lr_asg_round (
   localparam integer DEN_W = WS_W;
   localparam integer R_W = RA_W + 2;
   localparam integer POOL_W = 42;
+  localparam integer ALU_W = POOL_W + 2;
   localparam integer FLP_W = CL_W + 7;
   localparam integer SUP_W = FLP_W + 2;
   localparam integer NX_W = ND_W + 6;
@@ -118,19 +119,35 @@ module lr_asg_round (
   wire [ND_W-1:0] sum_nbl = round_sums[LR_SUM_NBL_LSB+:ND_W];
   wire signed [ER_W-1:0] sum_er = round_sums[LR_SUM_ER_LSB+:ER_W];
 
-  // steps of the round work
-  localparam [3:0] RS_IDLE = 4'd0;
-  localparam [3:0] RS_POOL = 4'd1;
-  localparam [3:0] RS_NUM = 4'd2;
-  localparam [3:0] RS_DIVN = 4'd3;
-  localparam [3:0] RS_DIVB = 4'd4;
-  localparam [3:0] RS_SUP = 4'd5;
-  localparam [3:0] RS_K = 4'd6;
-  localparam [3:0] RS_DIVK = 4'd7;
-  localparam [3:0] RS_PERIOD = 4'd8;
-  localparam [3:0] RS_RWORDS = 4'd9;
-  localparam [3:0] RS_NUM3 = 4'd10;
-  reg [3:0] rs_state_q;
+  // Steps of the round work. Each step from RS_RWORDS to RS_HOLD3 and from
+  // RS_SUP to RS_SHORT is one pass through the shared adder below.
+  localparam [4:0] RS_IDLE = 5'd0;
+  localparam [4:0] RS_MUL = 5'd1;
+  localparam [4:0] RS_RWORDS = 5'd2;
+  localparam [4:0] RS_BASE = 5'd3;
+  localparam [4:0] RS_BASE2 = 5'd4;
+  localparam [4:0] RS_POOL2 = 5'd5;
+  localparam [4:0] RS_LT3 = 5'd6;
+  localparam [4:0] RS_ASK = 5'd7;
+  localparam [4:0] RS_ASK2 = 5'd8;
+  localparam [4:0] RS_NUM = 5'd9;
+  localparam [4:0] RS_DIVN = 5'd10;
+  localparam [4:0] RS_POOL3 = 5'd11;
+  localparam [4:0] RS_N3BE = 5'd12;
+  localparam [4:0] RS_ASK3A = 5'd13;
+  localparam [4:0] RS_ASK3 = 5'd14;
+  localparam [4:0] RS_HOLD3A = 5'd15;
+  localparam [4:0] RS_HOLD3 = 5'd16;
+  localparam [4:0] RS_NUM3 = 5'd17;
+  localparam [4:0] RS_DIVB = 5'd18;
+  localparam [4:0] RS_SUP = 5'd19;
+  localparam [4:0] RS_SUP2 = 5'd20;
+  localparam [4:0] RS_FULL = 5'd21;
+  localparam [4:0] RS_SHORT = 5'd22;
+  localparam [4:0] RS_K = 5'd23;
+  localparam [4:0] RS_DIVK = 5'd24;
+  localparam [4:0] RS_PERIOD = 5'd25;
+  reg [4:0] rs_state_q;
 
   // Add the every-frame reserve RE to the terms that R takes off, registered
   // in every cycle like the product below. The reserves settle when pass 2
@@ -152,7 +169,16 @@ module lr_asg_round (
       $signed({{(CL_W + 1 - RE_H_W) {1'b0}}, hmax_every_q});
   wire [CL_W-1:0] fl_operand = round_spread_start ? ((cl_signed < 0) ? {CL_W{1'b0}} : round_cl) :
       (cl_less_h < 0) ? {CL_W{1'b0}} : cl_less_h[CL_W-1:0];
+
+  // Multiply by FL one bit per cycle, most significant bit first. The words
+  // left are latched at the start of the pool or the spread, and nothing
+  // changes them until the round work is done.
   reg [FLP_W-1:0] fl_product_q;
+  reg [CL_W-1:0] fl_operand_q;
+  reg [2:0] fl_step_q;
+  reg fl_spread_q;
+  wire [FLP_W-1:0] fl_addend = round_fl[fl_step_q] ? {{(FLP_W - CL_W) {1'b0}}, fl_operand_q} :
+      {FLP_W{1'b0}};
 
   // words its predecessor measured, or the estimate of a late round, less
   // the overheads of the ONUs with a non-assured entry and still no burst and
@@ -160,57 +186,104 @@ module lr_asg_round (
   wire [2:0] rise = round_ej - cur_e;
   wire [2:0] fall = cur_e - round_ej;
   wire [R_W-1:0] measured = (round_ej >= cur_e) ? {2'b00, cur_ra} << rise : {2'b00, cur_ra} >> fall;
-  wire signed [FLP_W+1:0] words_before = round_ontime ? $signed({{(FLP_W + 2 - R_W) {1'b0}}, measured}) :
-      $signed({2'b00, fl_product_q});
-  wire signed [FLP_W+1:0] words_left = words_before -
-      $signed({{(FLP_W + 2 - R_W) {1'b0}}, reserve_pool_q});
-  reg [R_W-1:0] r_words;
-  always @(*) begin
-    if (words_left < 0) begin
-      r_words = {R_W{1'b0}};
-    end else if (|words_left[FLP_W:R_W]) begin
-      r_words = {R_W{1'b1}};
-    end else begin
-      r_words = words_left[R_W-1:0];
-    end
-  end
+  wire [FLP_W-1:0] words_before = round_ontime ? {{(FLP_W - R_W) {1'b0}}, measured} : fl_product_q;
 
-  // Register the round's words before the pool, to keep the shift and the
-  // four-term sum out of one cycle.
+  // pool terms and results
   reg [R_W-1:0] r_words_q;
+  reg signed [ALU_W-1:0] acc_q;
   reg signed [POOL_W-1:0] base2_q;
-  reg signed [POOL_W-1:0] pool2_q;
-  wire signed [POOL_W-1:0] base2 = $signed({{(POOL_W - R_W - 8) {1'b0}}, r_words_q, 8'd0}) -
-      $signed({{(POOL_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
-      $signed({{(POOL_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0});
-  wire signed [POOL_W-1:0] pool2 = base2 -
-      $signed({{(POOL_W - WS_W - 8) {1'b0}}, sum_lt2, 8'd0});
-  wire fail2 = pool2_q < 0;
-  wire signed [POOL_W-1:0] num2_full = fail2 ? base2_q : pool2_q;
-  wire [Q_W-1:0] num2 = (num2_full < 0) ? {Q_W{1'b0}} :
-      (|num2_full[POOL_W-2:Q_W]) ? {Q_W{1'b1}} : num2_full[Q_W-1:0];
-
-  // Take the overheads of the ONUs that only best effort opens off what
-  // non-assured leaves. Both terms are registered with the pool, so that each
-  // best-effort subtract stays two terms wide.
-  wire [LR_AS_RSUM_W-1:0] rsum_be = round_rsum - round_rsum2;
+  reg signed [POOL_W-1:0] pool_q;
   reg [LR_AS_RSUM_W-1:0] rsum_be_q;
   reg [WS_W:0] lt3_be_q;
   reg [Q_W-1:0] n3_q;
-  wire signed [POOL_W-1:0] n3_be = $signed({{(POOL_W - Q_W) {1'b0}}, n3_q}) -
-      $signed({{(POOL_W - LR_AS_RSUM_W - 8) {1'b0}}, rsum_be_q, 8'd0});
-  wire signed [POOL_W-1:0] pool3 = $signed({{(POOL_W - Q_W) {1'b0}}, n3_q}) -
-      $signed({{(POOL_W - WS_W - 9) {1'b0}}, lt3_be_q, 8'd0});
-  wire fail3 = pool3 < 0;
-  wire [Q_W-1:0] num3 = !fail3 ? pool3[Q_W-1:0] : (n3_be < 0) ? {Q_W{1'b0}} : n3_be[Q_W-1:0];
-
-  // what the rest of the round can give the lap
+  reg [Q_W-1:0] n3_be_q;
+  reg ask2_low_q;
+  reg ask3_low_q;
+  reg hold3_low_q;
   reg signed [SUP_W-1:0] sup_q;
-  wire signed [SUP_W-1:0] sup = $signed({1'b0, fl_product_q}) +
-      $signed({{(SUP_W - ER_W) {sum_er[ER_W-1]}}, sum_er}) -
-      $signed({{(SUP_W - LR_AS_RSUM_W) {1'b0}}, sum_uo});
-  wire sup_full = sup_q >= $signed({{(SUP_W - WS_W) {1'b0}}, sum_uw});
-  wire sup_short = sup_q <= $signed({{(SUP_W - WS_W) {1'b0}}, sum_ul});
+  reg sup_full_q;
+  reg sup_short_q;
+
+  // Form one sum or difference per step on a shared adder. The terms are
+  // those of Sharing in rounds, and the adder is two bits wider than the
+  // pool, so no step overflows.
+  reg signed [ALU_W-1:0] alu_a;
+  reg signed [ALU_W-1:0] alu_b;
+  reg alu_sub;
+  always @(*) begin
+    alu_a = acc_q;
+    alu_b = {ALU_W{1'b0}};
+    alu_sub = 1'b1;
+    case (rs_state_q)
+      RS_RWORDS: begin
+        alu_a = {{(ALU_W - FLP_W) {1'b0}}, words_before};
+        alu_b = {{(ALU_W - R_W) {1'b0}}, reserve_pool_q};
+      end
+      RS_BASE: begin
+        alu_a = {{(ALU_W - R_W - 8) {1'b0}}, r_words_q, 8'd0};
+        alu_b = {{(ALU_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds};
+      end
+      RS_BASE2: alu_b = {{(ALU_W - CT_W - 8) {1'b0}}, sum_ct, 8'd0};
+      RS_POOL2: begin
+        alu_a = {{(ALU_W - POOL_W) {base2_q[POOL_W-1]}}, base2_q};
+        alu_b = {{(ALU_W - WS_W - 8) {1'b0}}, sum_lt2, 8'd0};
+      end
+      RS_LT3: begin
+        alu_a = {{(ALU_W - WS_W) {1'b0}}, sum_lt3};
+        alu_b = {{(ALU_W - LR_AS_RSUM_W) {1'b0}}, rsum_be_q};
+        alu_sub = 1'b0;
+      end
+      RS_ASK, RS_ASK3A: begin
+        alu_a = {{(ALU_W - POOL_W) {pool_q[POOL_W-1]}}, pool_q};
+        alu_b = {{(ALU_W - DS_W) {sum_ds[DS_W-1]}}, sum_ds};
+        alu_sub = 1'b0;
+      end
+      RS_ASK2: alu_b = {{(ALU_W - WSUM_W) {1'b0}}, sum_w2};
+      RS_POOL3: begin
+        alu_a = {{(ALU_W - Q_W) {1'b0}}, n3_q};
+        alu_b = {{(ALU_W - WS_W - 9) {1'b0}}, lt3_be_q, 8'd0};
+      end
+      RS_N3BE: begin
+        alu_a = {{(ALU_W - Q_W) {1'b0}}, n3_q};
+        alu_b = {{(ALU_W - LR_AS_RSUM_W - 8) {1'b0}}, rsum_be_q, 8'd0};
+      end
+      RS_ASK3: alu_b = {{(ALU_W - WSUM_W) {1'b0}}, sum_w3};
+      RS_HOLD3A: begin
+        alu_a = {{(ALU_W - POOL_W) {pool_q[POOL_W-1]}}, pool_q};
+        alu_b = {{(ALU_W - WS_W - 9) {1'b0}}, lt3_be_q, 8'd0};
+      end
+      RS_HOLD3: alu_b = {{(ALU_W - WSUM_W - 1) {1'b0}}, sum_w3, 1'b0};
+      RS_SUP: begin
+        alu_a = {{(ALU_W - FLP_W) {1'b0}}, fl_product_q};
+        alu_b = {{(ALU_W - ER_W) {sum_er[ER_W-1]}}, sum_er};
+        alu_sub = 1'b0;
+      end
+      RS_SUP2: alu_b = {{(ALU_W - LR_AS_RSUM_W) {1'b0}}, sum_uo};
+      RS_FULL: begin
+        alu_a = {{(ALU_W - SUP_W) {sup_q[SUP_W-1]}}, sup_q};
+        alu_b = {{(ALU_W - WS_W) {1'b0}}, sum_uw};
+      end
+      RS_SHORT: begin
+        alu_a = {{(ALU_W - WS_W) {1'b0}}, sum_ul};
+        alu_b = {{(ALU_W - SUP_W) {sup_q[SUP_W-1]}}, sup_q};
+      end
+      default: ;
+    endcase
+  end
+  wire signed [ALU_W-1:0] alu_out = alu_a + (alu_sub ? ~alu_b : alu_b) + {{(ALU_W - 1) {1'b0}}, alu_sub};
+  wire alu_neg = alu_out[ALU_W-1];
+
+  // round words, clamped to their field
+  wire [R_W-1:0] r_words = alu_neg ? {R_W{1'b0}} : (|alu_out[ALU_W-2:R_W]) ? {R_W{1'b1}} :
+      alu_out[R_W-1:0];
+
+  // a class fails its limits when its pool is negative
+  wire fail2 = pool_q < 0;
+  wire signed [POOL_W-1:0] num2_full = fail2 ? base2_q : pool_q;
+  wire [Q_W-1:0] num2 = (num2_full < 0) ? {Q_W{1'b0}} :
+      (|num2_full[POOL_W-2:Q_W]) ? {Q_W{1'b1}} : num2_full[Q_W-1:0];
+  wire fail3 = pool_q < 0;
+  wire [Q_W-1:0] num3 = !fail3 ? pool_q[Q_W-1:0] : n3_be_q;
   wire [WS_W-1:0] sup_free = sup_q[WS_W-1:0] - sum_ul;
 
   // one divider for the quanta and the shortfall fraction
@@ -261,7 +334,7 @@ module lr_asg_round (
         div_den = {{(DEN_W - WSUM_W) {1'b0}}, den3};
       end
       RS_K: begin
-        div_start = !sup_full && !sup_short && !round_start && (sum_uw != {WS_W{1'b0}});
+        div_start = !sup_full_q && !sup_short_q && !round_start && (sum_uw != {WS_W{1'b0}});
         div_num = {sup_free, 16'd0};
         div_den = sum_uw - sum_ul;
       end
@@ -290,25 +363,38 @@ module lr_asg_round (
       round_done <= 1'b0;
       case (rs_state_q)
         RS_IDLE: begin
-          if (round_pool_start) rs_state_q <= RS_RWORDS;
-          if (round_spread_start) rs_state_q <= RS_SUP;
+          if (round_pool_start || round_spread_start) rs_state_q <= RS_MUL;
           if (round_period_start) rs_state_q <= RS_PERIOD;
         end
-        RS_RWORDS: rs_state_q <= RS_POOL;
-        RS_POOL: rs_state_q <= RS_NUM;
+        RS_MUL: begin
+          if (fl_step_q == 3'd0) rs_state_q <= fl_spread_q ? RS_SUP : RS_RWORDS;
+        end
+        RS_RWORDS: rs_state_q <= RS_BASE;
+        RS_BASE: rs_state_q <= RS_BASE2;
+        RS_BASE2: rs_state_q <= RS_POOL2;
+        RS_POOL2: rs_state_q <= RS_LT3;
+        RS_LT3: rs_state_q <= RS_ASK;
+        RS_ASK: rs_state_q <= RS_ASK2;
+        RS_ASK2: rs_state_q <= RS_NUM;
         // A class without weight keeps its quantum while its limits fit, and
         // best effort only while no non-assured entry shares by weight.
         RS_NUM: begin
           round_f2 <= fail2;
           round_qn <= (fail2 || !w2_zero) ? {Q_W{1'b0}} : cur_qn;
-          rs_state_q <= den2_zero ? RS_NUM3 : RS_DIVN;
+          rs_state_q <= den2_zero ? RS_POOL3 : RS_DIVN;
         end
         RS_DIVN: begin
           if (div_done) begin
             round_qn <= div_quot[Q_W-1:0];
-            rs_state_q <= RS_NUM3;
+            rs_state_q <= RS_POOL3;
           end
         end
+        RS_POOL3: rs_state_q <= RS_N3BE;
+        RS_N3BE: rs_state_q <= RS_ASK3A;
+        RS_ASK3A: rs_state_q <= RS_ASK3;
+        RS_ASK3: rs_state_q <= RS_HOLD3A;
+        RS_HOLD3A: rs_state_q <= RS_HOLD3;
+        RS_HOLD3: rs_state_q <= RS_NUM3;
         RS_NUM3: begin
           round_f3 <= fail3;
           round_qb <= (fail3 || !w3_zero || !w2_zero) ? {Q_W{1'b0}} : cur_qb;
@@ -326,12 +412,15 @@ module lr_asg_round (
             round_done <= 1'b1;
           end
         end
-        RS_SUP: rs_state_q <= RS_K;
+        RS_SUP: rs_state_q <= RS_SUP2;
+        RS_SUP2: rs_state_q <= RS_FULL;
+        RS_FULL: rs_state_q <= RS_SHORT;
+        RS_SHORT: rs_state_q <= RS_K;
         RS_K: begin
           if (div_start) begin
             rs_state_q <= RS_DIVK;
           end else begin
-            round_k <= (sup_short && !round_start && (sum_uw != {WS_W{1'b0}}) && !sup_full) ?
+            round_k <= (sup_short_q && !round_start && (sum_uw != {WS_W{1'b0}}) && !sup_full_q) ?
                 {K_W{1'b0}} : {1'b1, {(K_W - 1) {1'b0}}};
             rs_state_q <= RS_IDLE;
             round_done <= 1'b1;
@@ -358,45 +447,57 @@ module lr_asg_round (
   end
 
   always @(posedge clk) begin
-    fl_product_q <= round_fl * fl_operand;
-    if (rs_state_q == RS_RWORDS) r_words_q <= r_words;
-    if (rs_state_q == RS_POOL) begin
-      base2_q <= base2;
-      pool2_q <= pool2;
-      rsum_be_q <= rsum_be;
-      lt3_be_q <= {1'b0, sum_lt3} + {{(WS_W + 1 - LR_AS_RSUM_W) {1'b0}}, rsum_be};
+    if (rs_state_q == RS_IDLE) begin
+      fl_product_q <= {FLP_W{1'b0}};
+      fl_operand_q <= fl_operand;
+      fl_step_q <= 3'd6;
+      fl_spread_q <= round_spread_start;
+    end
+    if (rs_state_q == RS_MUL) begin
+      fl_product_q <= {fl_product_q[FLP_W-2:0], 1'b0} + fl_addend;
+      fl_step_q <= fl_step_q - 1'b1;
     end
     if (rs_state_q == RS_NUM) n3_q <= fail2 ? {Q_W{1'b0}} : num2;
     if ((rs_state_q == RS_DIVN) && div_done && !fail2) n3_q <= {{(Q_W - DEN_W) {1'b0}}, div_rem};
-    if (rs_state_q == RS_SUP) sup_q <= sup;
+  end
+
+  // keep the result of each adder step
+  always @(posedge clk) begin
+    case (rs_state_q)
+      RS_RWORDS: begin
+        r_words_q <= r_words;
+        rsum_be_q <= round_rsum - round_rsum2;
+      end
+      RS_BASE, RS_ASK, RS_ASK3A, RS_HOLD3A, RS_SUP: acc_q <= alu_out;
+      RS_BASE2: base2_q <= alu_out[POOL_W-1:0];
+      RS_POOL2, RS_POOL3: pool_q <= alu_out[POOL_W-1:0];
+      RS_LT3: lt3_be_q <= alu_out[WS_W:0];
+      RS_ASK2: ask2_low_q <= alu_neg;
+      RS_N3BE: n3_be_q <= alu_neg ? {Q_W{1'b0}} : alu_out[Q_W-1:0];
+      RS_ASK3: ask3_low_q <= alu_neg;
+      RS_HOLD3: hold3_low_q <= alu_neg;
+      RS_SUP2: sup_q <= alu_out[SUP_W-1:0];
+      RS_FULL: sup_full_q <= !alu_neg;
+      RS_SHORT: sup_short_q <= !alu_neg;
+      default: ;
+    endcase
   end
 
   // A class with weight asks for a longer round when its pool with the whole
   // deficit words added back is below its weight, and keeps the period when
-  // half of it would leave the class a zero quantum. The tests are taken at
-  // RS_NUM3, where the QN division and N3 are final, and held to the period
-  // choice.
+  // half of it would leave the class a zero quantum. The adder steps test
+  // both margins of each class, and RS_NUM3, where the QN division and N3
+  // are final, takes the tests and holds them to the period choice.
   reg zero_ask_q;
   reg hold_ask_q;
-  wire signed [POOL_W:0] ask2_margin = $signed({pool2_q[POOL_W-1], pool2_q}) +
-      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
-      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w2});
-  wire signed [POOL_W:0] ask3_margin = $signed({pool3[POOL_W-1], pool3}) +
-      $signed({{(POOL_W + 1 - DS_W) {sum_ds[DS_W-1]}}, sum_ds}) -
-      $signed({{(POOL_W + 1 - WSUM_W) {1'b0}}, sum_w3});
-  wire signed [POOL_W:0] hold3_margin = $signed({pool3[POOL_W-1], pool3}) -
-      $signed({{(POOL_W - WS_W - 8) {1'b0}}, lt3_be_q, 8'd0}) -
-      $signed({{(POOL_W - WSUM_W) {1'b0}}, sum_w3, 1'b0});
   wire qn_small = round_qn[Q_W-1:1] == {(Q_W - 1) {1'b0}};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zero_ask_q <= 1'b0;
       hold_ask_q <= 1'b0;
     end else if (rs_state_q == RS_NUM3) begin
-      zero_ask_q <= (!w2_zero && ask2_margin[POOL_W]) ||
-          (w2_zero && !w3_zero && ask3_margin[POOL_W]);
-      hold_ask_q <= (!w2_zero && !round_f2 && qn_small) ||
-          (w2_zero && !w3_zero && hold3_margin[POOL_W]);
+      zero_ask_q <= (!w2_zero && ask2_low_q) || (w2_zero && !w3_zero && ask3_low_q);
+      hold_ask_q <= (!w2_zero && !round_f2 && qn_small) || (w2_zero && !w3_zero && hold3_low_q);
     end
   end
 
