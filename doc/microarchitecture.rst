@@ -254,7 +254,10 @@ entry reserves in ``RE`` depends on its kind, which lr_asg_kind decides two
 stages later. Only an entry that pass 2 leaves without a grant can reserve,
 and for such an entry ``DL2`` and ``D0`` do not depend on the guard, so the
 stage before the guard repeats the every-frame tests of the kind rules
-(``CAP`` without ``LM``, and ``BIG``) and registers the result. It does so
+(``CAP`` without ``LM``, and ``BIG``) and registers the result. The tests
+of ``CRP`` against rate and room do not take ``DL2``, so stage 3 makes them
+once for both, and the later stages carry ``CRP`` only as its whole words
+and a fraction bit. It does so
 twice, with and without the PLOAM words of the entry, and the guard selects
 by its PLOAM test. The bound checker compares every such prediction with the
 kind that lr_asg_kind decides. The flags are never cleared inside a job, so
@@ -297,8 +300,9 @@ the modules below, one per file under ``rtl/asg``.
      - lap scan and period walk over the want RAM from the lap cursor, and
        the split cost ``SP`` of the cut ONU
    * - lr_asg_round
-     - pool, quanta and shortfall fraction through the divider, period
-       choice (``XF``, ``XH``), round words (``RA``)
+     - pool and spread terms on one shared adder, quanta and shortfall
+       fraction through the divider, period choice (``XF``, ``XH``), round
+       words (``RA``)
    * - lr_asg_div
      - restoring divider, one quotient bit per cycle
 
@@ -351,12 +355,14 @@ is needed), the lap scan and pass 4. The scan streams the rows of the want
 RAM in lap order from the cursor, one per cycle, scales them by ``K`` with
 two 26 x 17 multiplies in two stages, and closes the scan and the walk
 budgets in one stage each. The period choice then tests one exponent per
-cycle for seven cycles before pass 4. Its two tests on the pool of a class
-with weight, the ask for a longer round and the hold of the present one, are
-registered in the cycle after the ``QN`` division, when ``N3`` is final,
-and the pool terms that take ``RE`` off ``R`` are registered before the pool
-starts, so neither adds a cycle to the job. The products ``WT x Q`` and ``WN x K`` share one
-two-stage multiply in the pass pipeline. The capacity and count guard
+cycle for seven cycles before pass 4. The pool and the spread first
+multiply the words left by ``FL`` in seven cycles and then take one cycle
+for each sum on a shared adder. The two tests on the pool of a class with
+weight, the ask for a longer round and the hold of the present one, are
+formed after the ``QN`` division, when ``N3`` is final. The products
+``WT x Q`` and ``WN x K`` share one two-stage multiply in the pass
+pipeline, whose first stage works on the scratch read data as it leaves the
+RAM. The capacity and count guard
 stays the only loop of a pass cycle. The share words left (``CW`` of the
 cut ONU in pass 4) close beside it through two adders, and the scan budgets
 at the depth of one adder.

@@ -1174,17 +1174,19 @@ records which rows the job has written, so the want RAM needs no clearing
 pass.
 
 Pass 2 forms ``CRP`` with a two-stage multiply, and pass 3 forms ``WT x Q``
-and its ``P``-th part, which is a shift. The ``ER`` term of a limited
-``CAP`` entry takes two 7 x 16 multiplies by ``FL`` in pass 3, and
-``P x MX`` in pass 2 is a shift. Pass 4 scales ``WN`` by ``K`` in the same
-two-stage multiply, and the scan scales the wants with two 26 x 17
-multiplies in two stages. The lap order ``LP`` is a reversal of the ONU
-address bits and costs no logic.
+and its ``P``-th part, which is a shift. Pass 4 scales ``WN`` by ``K`` in the
+same two-stage multiply. Its high partial product is idle in pass 3, so it
+forms the ``FL x MX`` of the ``ER`` term there, and ``FL x g`` takes one
+7 x 16 multiply. ``P x MX`` in pass 2 is a shift, and the scan scales the
+wants with two 26 x 17 multiplies in two stages. The lap order ``LP`` is a
+reversal of the ONU address bits and costs no logic.
 
-The quanta are at most two divisions of the iterative divider in a round's
-first job, and ``K`` is one more in a later job whose frame falls short
-(``UL`` < ``SUP`` < ``UW``). Every division forms 42 quotient bits, one per
-cycle. The scan reads one want word and one flag word per cycle and decides
+The round work multiplies the words left by ``FL`` one bit per cycle, for
+``R`` and for ``SUP``, and then forms each sum of the pool, of the two
+period tests and of ``SUP`` in one cycle on a shared adder. The quanta are
+at most two divisions of the iterative divider in a round's first job, and
+``K`` is one more in a later job whose frame falls short (``UL`` < ``SUP``
+< ``UW``). Every division forms 42 quotient bits, one per cycle. The scan reads one want word and one flag word per cycle and decides
 one ONU per cycle. It keeps the budgets of the payment and of the period
 walk side by side, so the two take one cycle per ONU from the cursor and
 seven more for the read and the scan pipeline. The capacity and count guard

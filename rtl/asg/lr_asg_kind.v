@@ -141,12 +141,6 @@ module lr_asg_kind (
   wire [WS_W-1:0] weight_ext = {{(WS_W - LR_WEIGHT_W) {1'b0}}, weight};
   wire by_weight = (rule == RULE_BIG) || (rule == RULE_SHARE);
 
-  // share one adder per sum among the classes and rules, as an entry adds to one of each
-  wire [WS_W-1:0] weight_sum = (by_weight ? (best ? w3_q : w2_q) : (best ? wm3_q : wm2_q)) +
-      weight_ext;
-  wire [LT_W-1:0] limit_sum = (best ? lt3_q : lt2_q) + {{(LT_W - WD) {1'b0}}, lr_round};
-  wire [CT_W-1:0] cap_term = (rule == RULE_CAP_LIMITED) ? {{(CT_W - WD) {1'b0}}, dl2} :
-      ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w2_q <= {WS_W{1'b0}};
@@ -168,13 +162,14 @@ module lr_asg_kind (
       wm3_q <= {WS_W{1'b0}};
     end else if (sums_on) begin
       ds_q <= ds_q + {{(DS_W - DEF_W) {dz[DEF_W-1]}}, dz[DEF_W-1:8], 8'd0};
-      if (by_weight && best) w3_q <= weight_sum;
-      if (by_weight && !best) w2_q <= weight_sum;
-      if ((rule == RULE_LIMITED) && best) lt3_q <= limit_sum;
-      if ((rule == RULE_LIMITED) && !best) lt2_q <= limit_sum;
-      if ((rule == RULE_LIMITED) && best) wm3_q <= weight_sum;
-      if ((rule == RULE_LIMITED) && !best) wm2_q <= weight_sum;
-      if ((rule == RULE_CAP_LIMITED) || (rule == RULE_CAP)) ct_q <= ct_q + cap_term;
+      if (by_weight && best) w3_q <= w3_q + weight_ext;
+      if (by_weight && !best) w2_q <= w2_q + weight_ext;
+      if ((rule == RULE_LIMITED) && best) lt3_q <= lt3_q + {{(LT_W - WD) {1'b0}}, lr_round};
+      if ((rule == RULE_LIMITED) && !best) lt2_q <= lt2_q + {{(LT_W - WD) {1'b0}}, lr_round};
+      if ((rule == RULE_LIMITED) && best) wm3_q <= wm3_q + weight_ext;
+      if ((rule == RULE_LIMITED) && !best) wm2_q <= wm2_q + weight_ext;
+      if (rule == RULE_CAP_LIMITED) ct_q <= ct_q + {{(CT_W - WD) {1'b0}}, dl2};
+      if (rule == RULE_CAP) ct_q <= ct_q + ({{(CT_W - WD) {1'b0}}, mx_lr} << kind_e);
     end
   end
 

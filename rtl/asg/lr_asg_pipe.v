@@ -158,9 +158,23 @@ module lr_asg_pipe #(
   output reg [IW-1:0] pipe_drop_index;
   output reg [1:0] pipe_drop_reason;
 
-  wire pass2 = pipe_pass == LR_PASS_2;
-  wire pass3 = pipe_pass == LR_PASS_3;
-  wire pass4 = pipe_pass == LR_PASS_4;
+  // Register the pass of the data in flight. The sequencer changes the pass
+  // only with the pipeline drained and issues its first read in the cycle
+  // of the change, so every stage sees the pass of its entry.
+  reg pass2;
+  reg pass3;
+  reg pass4;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass2 <= 1'b0;
+      pass3 <= 1'b0;
+      pass4 <= 1'b0;
+    end else begin
+      pass2 <= pipe_pass == LR_PASS_2;
+      pass3 <= pipe_pass == LR_PASS_3;
+      pass4 <= pipe_pass == LR_PASS_4;
+    end
+  end
 
   // round context of the job
   wire [2:0] rd_e = pipe_round[LR_RD_E_LSB+:3];
@@ -251,20 +265,26 @@ module lr_asg_pipe #(
   end
 
   // Stage 2 forms the partial products of WT x Q or WN x K. The high byte of
-  // the first operand is zero but in pass 4, so its product takes K alone.
+  // the first operand is zero but in pass 4, so its product takes K alone,
+  // and pass 3 uses it for the FL x MX of the ER sum instead.
+  wire [7:0] s1_hi_a = pass4 ? s1_mul_a[15:8] : {1'b0, rd_fl};
+  wire [K_W-1:0] s1_hi_b = pass4 ? rd_k : {{(K_W - WD) {1'b0}}, s1_rec[LR_SC_MX_LSB+:WD]};
   reg [Q_W+7:0] s2_prod_lo_q;
   reg [K_W+7:0] s2_prod_hi_q;
   reg s2_poll_q;
   always @(posedge clk) begin
-    s2_prod_lo_q <= s1_mul_a[7:0] * s1_mul_b;
-    s2_prod_hi_q <= s1_mul_a[15:8] * rd_k;
+    s2_prod_lo_q <= booth_product(s1_mul_a[7:0], s1_mul_b);
+    s2_prod_hi_q <= s1_hi_a * s1_hi_b;
     s2_poll_q <= s1_valid && s1_poll;
   end
 
   reg [MUL_W-1:0] s3_prod_q;
+  reg [WD+6:0] s3_er_rate_q;
   reg s3_poll_q;
   always @(posedge clk) begin
-    s3_prod_q <= {8'd0, s2_prod_lo_q} + {{(Q_W - K_W) {1'b0}}, s2_prod_hi_q, 8'd0};
+    s3_prod_q <= {8'd0, s2_prod_lo_q} +
+        (pass4 ? {{(Q_W - K_W) {1'b0}}, s2_prod_hi_q, 8'd0} : {MUL_W{1'b0}});
+    s3_er_rate_q <= s2_prod_hi_q[WD+6:0];
     s3_poll_q <= s2_poll_q;
   end
 
@@ -323,6 +343,7 @@ module lr_asg_pipe #(
   reg [1:0] s4_kind_q;
   reg [WD-1:0] s4_w0_q;
   reg [CRP_W-1:0] s4_crp_q;
+  reg [WD+6:0] s4_er_rate_q;
   reg s4_rate_below_q;
   reg s4_over_q;
   reg s4_poll_q;
@@ -331,6 +352,7 @@ module lr_asg_pipe #(
     s4_kind_q <= s3_kind;
     s4_w0_q <= s3_w0;
     s4_crp_q <= s3_crp;
+    s4_er_rate_q <= s3_er_rate_q;
     s4_rate_below_q <= s3_rate_below;
     s4_over_q <= s3_over;
     s4_poll_q <= s3_poll_q;
@@ -408,6 +430,7 @@ module lr_asg_pipe #(
   reg signed [DEF_W-1:0] s5_d1_q;
   reg [1:0] s5_kind_q;
   reg [CRP_W+1:0] s5_crp_q;
+  reg [WD+6:0] s5_er_rate_q;
   reg [WD-1:0] s5_whole_q;
   reg [WD-1:0] s5_wn_q;
   reg s5_member_q;
@@ -430,13 +453,13 @@ module lr_asg_pipe #(
   reg signed [YW-1:0] s5_pl_oh_q;
   reg signed [YW-1:0] s5_spent_want_q;
   reg signed [YW-1:0] s5_spent_want_oh_q;
-  reg signed [YW-1:0] s5_spent_pl_q;
-  reg signed [YW-1:0] s5_spent_pl_oh_q;
+  reg s5_pl_wrap_q;
   reg signed [YW-1:0] s5_aw_oh_q;
   always @(posedge clk) begin
     s5_d1_q <= s4_d1_q;
     s5_kind_q <= s4_kind_q;
     s5_crp_q <= {s4_over_q, s4_rate_below_q, s4_crp_q};
+    s5_er_rate_q <= s4_er_rate_q;
     s5_whole_q <= s4_whole;
     s5_wn_q <= s4_wn;
     s5_member_q <= pass3 && s4_sharing && (s4_limit != {WD{1'b0}}) && !s4_kind_q[1];
@@ -459,8 +482,7 @@ module lr_asg_pipe #(
     s5_pl_oh_q <= s4_pl_y + s4_oh_y;
     s5_spent_want_q <= s4_want_y - s4_aw_y;
     s5_spent_want_oh_q <= s4_want_y - s4_aw_y + s4_oh_y;
-    s5_spent_pl_q <= s4_pl_y - s4_aw_y;
-    s5_spent_pl_oh_q <= s4_pl_y - s4_aw_y + s4_oh_y;
+    s5_pl_wrap_q <= s4_want_pl < s4_aw;
     s5_aw_oh_q <= s4_aw_y + s4_oh_y;
   end
 
@@ -556,7 +578,11 @@ module lr_asg_pipe #(
   // form the poll room after each outcome
   wire signed [CL_W-1:0] s5_aw_ext = $signed({{(CL_W - WD) {1'b0}}, s5_aw});
   wire signed [YW-1:0] s5_spent_want = s5_burst_extra ? s5_spent_want_oh_q : s5_spent_want_q;
-  wire signed [YW-1:0] s5_spent_pl = s5_burst_extra ? s5_spent_pl_oh_q : s5_spent_pl_q;
+  // The PLOAM want is AW + 12 in 16 bits, so beyond AW it spends 12, or
+  // 12 - 2^16 where the sum wraps, and that plus the overhead with a burst.
+  wire [WD-1:0] s5_spent_pl_low = s5_burst_extra ? {{(WD - OH_W - 1) {1'b0}}, s5_pl_need_q} :
+      LR_PLOAM_WORDS[WD-1:0];
+  wire signed [YW-1:0] s5_spent_pl = {{(YW - WD) {s5_pl_wrap_q}}, s5_spent_pl_low};
   wire signed [YW-1:0] s5_short_back = (s5_need_burst && s5_flags[LR_AF_HOLD]) ? s5_aw_oh_q : $signed(
       {{(YW - WD) {1'b0}}, s5_aw}
   );
@@ -603,6 +629,7 @@ module lr_asg_pipe #(
   wire s5_cap_lim = (s5_kind_q == LR_KIND_CAP) && s5_lim;
   wire s5_mem_new = sv_q[5] && s5_member_q && !s5_flags[LR_AF_MEM];
   wire [WS_W-1:0] s5_wn_ext = {{(WS_W - WD) {1'b0}}, s5_wn_q};
+
   always @(*) begin
     want_wdata = want_data;
     want_wdata[LR_WR_PRF_LSB+:LR_PROF_W] = s5_rec_q[LR_SC_PROF_LSB+:LR_PROF_W];
@@ -633,6 +660,7 @@ module lr_asg_pipe #(
   reg signed [DEF_W-1:0] s6_d1_q;
   reg [1:0] s6_kind_q;
   reg [CRP_W+1:0] s6_crp_q;
+  reg [WD+6:0] s6_er_rate_q;
   reg [WD-1:0] s6_whole_q;
   reg [WD-1:0] s6_wn_q;
   reg s6_lapped_q;
@@ -645,6 +673,7 @@ module lr_asg_pipe #(
     s6_d1_q <= s5_d1_q;
     s6_kind_q <= s5_kind_q;
     s6_crp_q <= s5_crp_q;
+    s6_er_rate_q <= s5_er_rate_q;
     s6_whole_q <= s5_whole_q;
     s6_wn_q <= s5_wn_q;
     s6_lapped_q <= s5_lapped_q;
@@ -699,9 +728,7 @@ module lr_asg_pipe #(
   end
 
   // words that the later frames of the round gain over this one
-  wire [WD-1:0] s6_mx = s6_rec_q[LR_SC_MX_LSB+:WD];
   wire [WD+6:0] s6_er_gain = rd_fl * s6_grant_q;
-  wire [WD+6:0] s6_er_rate = rd_fl * s6_mx;
 
   reg [DEF_W-1:0] s7_d_q;
   reg [WD+6:0] s7_er_gain_q;
@@ -718,7 +745,7 @@ module lr_asg_pipe #(
     s7_rec_q[LR_SC_REG_LSB+:WD] <= s6_reg + s6_grant_q;
     s7_d_q <= s6_d2;
     s7_er_gain_q <= s6_er_gain;
-    s7_er_rate_q <= s6_er_rate;
+    s7_er_rate_q <= s6_er_rate_q;
     s7_whole_q <= s6_whole_q;
     s7_er_on_q <= pass3 && (s6_kind_q == LR_KIND_CAP) && s6_rec_q[LR_SC_LIM] && s6_sharing;
     s7_crp_q <= s6_crp_q;
@@ -841,8 +868,23 @@ module lr_asg_pipe #(
   end
 
   // take two descriptors and two bursts per window when pass 2 starts
-  wire p2_init = pipe_pass_init && (pipe_pass == LR_PASS_1);
-  wire p4_init = pipe_pass_init && (pipe_pass == LR_PASS_3);
+  // Apply a pass start one cycle after the sequencer gives it, still well
+  // ahead of the pass's first entry in stage 5. This keeps the late abort
+  // input, which the pass start depends on, off the counter paths.
+  reg pass_init;
+  reg p2_init;
+  reg p4_init;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_init <= 1'b0;
+      p2_init <= 1'b0;
+      p4_init <= 1'b0;
+    end else begin
+      pass_init <= pipe_pass_init;
+      p2_init <= pipe_pass_init && (pipe_pass == LR_PASS_1);
+      p4_init <= pipe_pass_init && (pipe_pass == LR_PASS_3);
+    end
+  end
   wire signed [CNT_W-1:0] win_cost = $signed({{(CNT_W - 3) {1'b0}}, pipe_win_count, 1'b0});
 
   always @(posedge clk or negedge rst_n) begin
@@ -927,7 +969,7 @@ module lr_asg_pipe #(
     if (!rst_n) begin
       cut_found_q <= 1'b0;
       cut_index_q <= {IW{1'b0}};
-    end else if (pipe_pass_init) begin
+    end else if (pass_init) begin
       cut_found_q <= 1'b0;
     end else if (s5_cut && pass2 && !cut_found_q) begin
       cut_found_q <= 1'b1;
@@ -1030,6 +1072,32 @@ module lr_asg_pipe #(
       limited = ({1'b0, dl2, 1'b0} < crp) && ({{(RM_W - WD) {1'b0}}, dl2} <= rm);
       drains = ({6'd0, dl2} < mx_period) && (dl2 != {WD{1'b1}});
       every_rule = !lr_zero && !held && !limited && (rate_below ? (period_long && !drains) : over);
+    end
+  endfunction
+
+  // product of a byte and a quantum by radix-4 Booth digits
+  function automatic [Q_W+7:0] booth_product;
+    input [7:0] multiplier;
+    input [Q_W-1:0] multiplicand;
+    reg [10:0] digits;
+    reg [Q_W+7:0] part;
+    reg [Q_W+7:0] total;
+    reg negative;
+    integer digit;
+    begin
+      digits = {2'b00, multiplier, 1'b0};
+      total = {(Q_W + 8) {1'b0}};
+      for (digit = 0; digit < 5; digit = digit + 1) begin
+        negative = digits[2*digit+2] && !(digits[2*digit+1] && digits[2*digit]);
+        case (digits[2*digit+:3])
+          3'b001, 3'b010, 3'b101, 3'b110: part = {8'd0, multiplicand};
+          3'b011, 3'b100: part = {7'd0, multiplicand, 1'b0};
+          default: part = {(Q_W + 8) {1'b0}};
+        endcase
+        total = total + ((negative ? ~part : part) << (2 * digit)) +
+            ({{(Q_W + 7) {1'b0}}, negative} << (2 * digit));
+      end
+      booth_product = total;
     end
   endfunction
 
