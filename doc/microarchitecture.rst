@@ -348,9 +348,9 @@ cycle, because pass 3 can add to one ONU in consecutive cycles.
 A map job runs pass 1, pass 2, the two quanta divisions (round start only),
 pass 3, the division of the shortfall fraction ``K`` (only when a spread
 is needed), the lap scan and pass 4. The scan streams the rows of the want
-RAM in lap order from the cursor, one per cycle, scales them by ``K`` with
-two 26 x 17 multiplies in two stages, and closes the scan and the walk
-budgets in one stage each. The period choice then tests one exponent per
+RAM in lap order from the cursor, one every other cycle, scales the two
+classes of a row by ``K`` in turn with one 26 x 17 multiply-add, and
+closes the scan and the walk budgets in one stage each. The period choice then tests one exponent per
 cycle for seven cycles before pass 4. Its two tests on the pool of a class
 with weight, the ask for a longer round and the hold of the present one, are
 registered in the cycle after the ``QN`` division, when ``N3`` is final,
@@ -1338,16 +1338,16 @@ README (section "Measured results").
    * - map written within 40,000 cycles of FS, all ports loaded,
        arbitrary phases
      - A map job takes about 4 x 1,024 cycles plus pipeline fill, up to
-       three divisions, the lap scan and the period choice, about 4,500
-       cycles. With every frame start in the same cycle, four map jobs,
-       four fallback builds, their waits for lr_bpl, the last plan and the
-       barrier backlog take about 30,000 cycles. The
+       three divisions, the lap scan of up to 512 cycles and the period
+       choice, about 4,750 cycles. With every frame start in the same
+       cycle, four map jobs, four fallback builds, their waits for lr_bpl,
+       the last plan and the barrier backlog take about 31,000 cycles. The
        shared report pipeline applies the grant updates of a port at one in
        two cycles alone and at one in four or faster with every port busy,
        so a replay of 512 grant updates is applied within 2,048 cycles and
        ends with the replay of lr_map, about 2,060 cycles after CO(n). When
        FS(n+1) follows CO(n) by the minimum 1,000 cycles, its job waits
-       about 1,060 cycles for the replay, so about 31,100 cycles in all.
+       about 1,060 cycles for the replay, so about 32,100 cycles in all.
        The records held behind FS(n), at most 1,280 per port, are applied
        within about 5,200 cycles of their release with every port busy,
        long before FS(n+1). A fallback build that parks updates holds the

@@ -659,7 +659,7 @@ frame, although the later frames make up for it. In a static table ``K`` is
 Lap scan
 --------
 
-The scan walks the ONUs from the cursor, one per cycle, and takes whole ONUs
+The scan walks the ONUs from the cursor and takes whole ONUs
 while the frame has room for them. With ``CL``, ``GL`` and ``BL`` after
 pass 3:
 
@@ -713,7 +713,7 @@ alone, and counts what a whole frame of lap words would need:
      k = k + 1
 
 The walk reads the same words as the scan and goes on past the cut ONU, so
-the scan and the walk take at most ``NONU - LD`` cycles together.
+the scan and the walk visit at most ``NONU - LD`` ONUs together.
 
 The new ``LD`` is ``LD + NT``, so the cursor stops at the cut ONU, whose rest
 is paid in the next frame. The new ``CUT`` is set when the scan cut an ONU
@@ -1177,17 +1177,18 @@ Pass 2 forms ``CRP`` with a two-stage multiply, and pass 3 forms ``WT x Q``
 and its ``P``-th part, which is a shift. The ``ER`` term of a limited
 ``CAP`` entry takes two 7 x 16 multiplies by ``FL`` in pass 3, and
 ``P x MX`` in pass 2 is a shift. Pass 4 scales ``WN`` by ``K`` in the same
-two-stage multiply, and the scan scales the wants with two 26 x 17
-multiplies in two stages. The lap order ``LP`` is a reversal of the ONU
+two-stage multiply, and the scan scales the wants of both classes in turn
+with one 26 x 17 multiply-add. The lap order ``LP`` is a reversal of the ONU
 address bits and costs no logic.
 
 The quanta are at most two divisions of the iterative divider in a round's
 first job, and ``K`` is one more in a later job whose frame falls short
 (``UL`` < ``SUP`` < ``UW``). Every division forms 42 quotient bits, one per
-cycle. The scan reads one want word and one flag word per cycle and decides
-one ONU per cycle. It keeps the budgets of the payment and of the period
-walk side by side, so the two take one cycle per ONU from the cursor and
-seven more for the read and the scan pipeline. The capacity and count guard
+cycle. The scan reads one want word and one flag word every other cycle and
+decides one ONU every other cycle, because one multiplier scales the two
+classes of an ONU in turn. It keeps the budgets of the payment and of the
+period walk side by side, so the two take two cycles per ONU from the
+cursor and seven more for the read and the scan pipeline. The capacity and count guard
 remains the only loop that closes in one cycle of a pass, and the scan's own
 budget update is of the same depth.
 

@@ -89,11 +89,12 @@ set port_valid_at {
 # - The init flags leave flops of four units and meet in one AND gate of
 #   lr_top, which the wire delay covers.
 # - Used-word handshake: lr_tme forms its used-word ready combinationally
-#   from the pass 1 read address of lr_asg, and lr_top gates it with the
-#   ready of lr_mon and gates the valid of lr_rpt with both readies. lr_rpt
-#   takes the ready into the issue of its updates and the pop of its ingest
-#   FIFO, so the ready splits what is left of the period after the pass 1
-#   address between lr_tme and lr_rpt.
+#   from the pass 1 read address of lr_asg, which leaves flops that drive
+#   nothing else, and lr_top gates it with the ready of lr_mon and gates
+#   the valid of lr_rpt with both readies. lr_rpt takes the ready into the
+#   issue of its updates and the pop of its ingest FIFO, so the ready splits
+#   what is left of the period after the pass 1 address between lr_tme and
+#   lr_rpt.
 # - Report slice grants: lr_rpt drives its slice request from a register,
 #   and lr_arb grants it combinationally with the pass of lr_asg, which
 #   leaves flops of lr_asg through its state decode. The grant then leaves

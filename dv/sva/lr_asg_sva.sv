@@ -20,6 +20,9 @@ module lr_asg_sva #(
     input logic                   asg_gr_valid,
     input logic                   win_valid,
     input logic                   win_wait,
+    input logic                   p1_read_match,
+    input logic                   round_check,
+    input logic                   round_match,
     input logic        [     2:0] pipe_pass,
     input logic                   x_read,
     input logic                   x_write,
@@ -137,6 +140,11 @@ module lr_asg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !asg_busy);
   assert property (@(posedge clk) disable iff (!rst_n) asg_job_done |-> job_open_q);
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> asg_pass inside {P1, P2, P3});
+
+  // The pass 1 read ports and the round flag leave flops of their own, which
+  // must follow the state, count and job registers in every cycle.
+  assert property (@(posedge clk) disable iff (!rst_n) p1_read_match);
+  assert property (@(posedge clk) disable iff (!rst_n) round_check |-> round_match);
 
   // Pass 2 reads only once the job's window count is known, and the wait for
   // it never outlasts the check, which ends within 143 cycles of the start.
@@ -257,6 +265,10 @@ bind lr_asg lr_asg_sva #(
     .asg_gr_valid(asg_gr_valid),
     .win_valid(qwn_job_win_valid),
     .win_wait(asg_state_q == ST_P1WIN),
+    .p1_read_match((asg_p1_rd == (asg_state_q == ST_P1)) && (asg_p1_port == job_port_q) &&
+                   (asg_p1_bank == job_bank_q) && (asg_p1_index[IW-1:0] == asg_count_q[IW-1:0])),
+    .round_check(asg_busy && (asg_state_q != ST_SETUP)),
+    .round_match(asg_job_round == job_rstart_q),
     .pipe_pass(pipe_pass),
     .x_read(x_read),
     .x_write(x_write),

@@ -267,24 +267,33 @@ module lr_asg #(
   wire [CNT_W-1:0] setup_gl = NGRANT[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
   wire [CNT_W-1:0] setup_bl = NBURST[CNT_W-1:0] - {{(CNT_W - 4) {1'b0}}, setup_obstacles};
 
-  // port state of the job, straight from the RAM in the setup cycle
-  wire [PS_W-1:0] job_st = job_init ? port_rdata : job_cur_q;
+  // Take the round fields straight from the RAM output. The values formed
+  // from them are registered in the setup cycle alone.
   wire [IW-1:0] cur_r2 = job_cur_q[LR_PS_R2_LSB+:IW];
-  wire [2:0] cur_e = job_st[LR_PS_E_LSB+:3];
-  wire [2:0] cur_xf = job_st[LR_PS_XF_LSB+:3];
-  wire [2:0] cur_xh = job_st[LR_PS_XH_LSB+:3];
-  wire cur_rv = job_st[LR_PS_RV];
-  wire cur_rb = job_st[LR_PS_RB];
-  wire [LR_FNUM_W-1:0] cur_rf = job_st[LR_PS_RF_LSB+:LR_FNUM_W];
-  wire [OW-1:0] cur_ls = job_st[LR_PS_LS_LSB+:OW];
-  wire [OW:0] cur_ld = job_st[LR_PS_LD_LSB+:OW+1];
+  wire [2:0] cur_e = port_rdata[LR_PS_E_LSB+:3];
+  wire [2:0] cur_xf = port_rdata[LR_PS_XF_LSB+:3];
+  wire [2:0] cur_xh = port_rdata[LR_PS_XH_LSB+:3];
+  wire cur_rv = port_rdata[LR_PS_RV];
+  wire cur_rb = port_rdata[LR_PS_RB];
+  wire [LR_FNUM_W-1:0] cur_rf = port_rdata[LR_PS_RF_LSB+:LR_FNUM_W];
+  wire [OW-1:0] cur_ls = port_rdata[LR_PS_LS_LSB+:OW];
+  wire [OW:0] cur_ld = port_rdata[LR_PS_LD_LSB+:OW+1];
   wire [Q_W-1:0] cur_qn = job_cur_q[LR_PS_QN_LSB+:Q_W];
   wire [Q_W-1:0] cur_qb = job_cur_q[LR_PS_QB_LSB+:Q_W];
 
+  // Form the frame distance without a carry through the whole frame number,
+  // because the round flag to lr_qwn is timed from the RAM output. The high
+  // bits are zero when the high frame bits differ by the borrow of the low.
+  wire [7:0] setup_low = {1'b0, job_frame_q[6:0]} - {1'b0, cur_rf[6:0]};
+  wire [8:0] frame_high = job_frame_q[LR_FNUM_W-1:7];
+  wire [8:0] frame_high_less = frame_high - 9'd1;
+  wire setup_near = setup_low[7] ? (cur_rf[LR_FNUM_W-1:7] == frame_high_less) :
+      (cur_rf[LR_FNUM_W-1:7] == frame_high);
+  wire [6:0] setup_distance = setup_low[6:0];
+
   // decide the round of the job
-  wire [LR_FNUM_W-1:0] setup_distance = job_frame_q - cur_rf;
   wire [6:0] cur_period = 7'd1 << cur_e;
-  wire running = cur_rv && (cur_rb == job_bank_q) && (setup_distance < {9'd0, cur_period});
+  wire running = cur_rv && (cur_rb == job_bank_q) && setup_near && (setup_distance < cur_period);
   wire [6:0] frame_low = job_frame_q[6:0];
   wire rise_aligned = (frame_low & ((7'd2 << cur_e) - 7'd1)) == 7'd0;
   wire fall_aligned = (frame_low & (cur_period - 7'd1)) == 7'd0;
@@ -295,17 +304,15 @@ module lr_asg #(
     if (!running && (cur_xf < cur_e) && (cur_xh < cur_e) && fall_aligned) setup_ej = cur_xh;
   end
   wire [6:0] setup_period = 7'd1 << setup_ej;
-  wire [6:0] setup_offset = running ? setup_distance[6:0] : frame_low & (setup_period - 7'd1);
+  wire [6:0] setup_offset = running ? setup_distance : frame_low & (setup_period - 7'd1);
   wire [LR_FNUM_W-1:0] setup_rf = running ? cur_rf : job_frame_q - {9'd0, setup_offset};
-  wire setup_ontime = !running && cur_rv && (cur_rb == job_bank_q) &&
-      (setup_distance == {9'd0, cur_period}) && ((frame_low & (setup_period - 7'd1)) == 7'd0);
+  wire setup_ontime = !running && cur_rv && (cur_rb == job_bank_q) && setup_near &&
+      (setup_distance == cur_period) && ((frame_low & (setup_period - 7'd1)) == 7'd0);
   wire [OW-1:0] setup_ls = running ? cur_ls : cur_ls + cur_ld[OW-1:0];
   wire [OW:0] setup_ld = running ? cur_ld : {(OW + 1) {1'b0}};
 
-  // tell lr_qwn whether the job starts a round, from the setup cycle on
+  // note the round start of the job
   reg job_rstart_q;
-  assign asg_job_round = !running;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_rstart_q <= 1'b0;
@@ -313,6 +320,24 @@ module lr_asg #(
       job_rstart_q <= !running;
     end
   end
+
+  // Tell lr_qwn whether the job starts a round, from the setup cycle on. The
+  // setup flag and the held value are flops of their own, so that the port
+  // sees the RAM output through the round decision and one multiplexer, and
+  // not the fanout tree of the state decode. The held value resets to the
+  // decision of an empty port state.
+  reg asg_setup_q;
+  reg asg_round_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asg_setup_q <= 1'b0;
+      asg_round_q <= 1'b1;
+    end else begin
+      asg_setup_q <= job_go;
+      if (job_init) asg_round_q <= !running;
+    end
+  end
+  assign asg_job_round = asg_setup_q ? !running : asg_round_q;
 
   reg job_ontime_q;
   reg [2:0] job_ej_q;
@@ -674,6 +699,42 @@ module lr_asg #(
   wire [IW-1:0] issue_index = (asg_state_q == ST_P2) ? cur_r2 + asg_count_q[IW-1:0] :
       asg_count_q[IW-1:0];
 
+  // count the indexes of a pass and of the initialization sweep
+  reg [IW:0] count_next;
+  always @(*) begin
+    count_next = asg_count_q;
+    if (issuing || (asg_state_q == ST_INIT)) count_next = asg_count_q + 1'b1;
+    if ((asg_state_q == ST_IDLE) || (issuing && last_issue && !abort_go)) begin
+      count_next = {(IW + 1) {1'b0}};
+    end
+  end
+
+  // Drive the pass 1 read ports from flops that feed nothing else, because
+  // the readers decode them early in the cycle. The port, bank and index
+  // copies are held inverted, so that their reset values differ from those
+  // of the job registers and synthesis does not merge the two.
+  wire p1_read_next = !abort_go && (((asg_state_q == ST_SETUP) && job_map) || fb_go ||
+      ((asg_state_q == ST_P1) && !last_issue));
+  reg p1_read_q;
+  reg [LR_PORT_W-1:0] p1_port_inv_q;
+  reg p1_bank_inv_q;
+  reg [IW-1:0] p1_index_inv_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_read_q <= 1'b0;
+      p1_port_inv_q <= {LR_PORT_W{1'b1}};
+      p1_bank_inv_q <= 1'b1;
+      p1_index_inv_q <= {IW{1'b1}};
+    end else begin
+      p1_read_q <= p1_read_next;
+      p1_index_inv_q <= ~count_next[IW-1:0];
+      if (job_go) begin
+        p1_port_inv_q <= ~job_port;
+        p1_bank_inv_q <= ~job_bank;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asg_state_q <= ST_INIT;
@@ -690,9 +751,7 @@ module lr_asg #(
       asg_plan_start_q <= 1'b0;
       asg_plan_end_q   <= 1'b0;
       asg_job_done_q   <= 1'b0;
-      if (issuing) begin
-        asg_count_q <= asg_count_q + 1'b1;
-      end
+      asg_count_q      <= count_next;
       if (asg_pass1_done) begin
         asg_p1_seen_q <= 1'b1;
       end
@@ -710,10 +769,8 @@ module lr_asg #(
               asg_state_q <= ST_IDLE;
               asg_init_q  <= 1'b1;
             end
-            asg_count_q <= asg_count_q + 1'b1;
           end
           ST_IDLE: begin
-            asg_count_q   <= {(IW + 1) {1'b0}};
             asg_p1_seen_q <= 1'b0;
             if (job_go) begin
               asg_state_q <= ST_SETUP;
@@ -734,13 +791,11 @@ module lr_asg #(
           ST_P1: begin
             if (last_issue) begin
               asg_state_q <= (job_map && !qwn_job_win_valid) ? ST_P1WIN : ST_P1END;
-              asg_count_q <= {(IW + 1) {1'b0}};
             end
           end
           ST_P2, ST_P3, ST_P4: begin
             if (last_issue) begin
               asg_state_q <= asg_state_q + 1'b1;
-              asg_count_q <= {(IW + 1) {1'b0}};
             end
           end
           ST_P1WIN: begin
@@ -989,10 +1044,10 @@ module lr_asg #(
   assign asg_pass = pass_shown;
   assign asg_pass1_done = p1_valid_q[3] && (p1_index3_q == LAST_INDEX);
   assign asg_job_done = asg_job_done_q;
-  assign asg_p1_rd = asg_state_q == ST_P1;
-  assign asg_p1_port = job_port_q;
-  assign asg_p1_bank = job_bank_q;
-  assign asg_p1_index = {{(LR_ALLOC_W - IW) {1'b0}}, asg_count_q[IW-1:0]};
+  assign asg_p1_rd = p1_read_q;
+  assign asg_p1_port = ~p1_port_inv_q;
+  assign asg_p1_bank = ~p1_bank_inv_q;
+  assign asg_p1_index = {{(LR_ALLOC_W - IW) {1'b0}}, ~p1_index_inv_q};
   assign asg_plan_start = asg_plan_start_q;
   assign asg_plan_port = job_port_q;
   assign asg_plan_kind = job_kind_q;

@@ -40,8 +40,7 @@ module lr_asg_lap #(
   localparam integer WS_W = LR_AS_WS_W;
   localparam integer ND_W = LR_AS_ND_W;
   localparam integer K_W = LR_AS_K_W;
-  localparam integer HALF_W = WS_W / 2;
-  localparam integer PART_W = HALF_W + K_W;
+  localparam integer FRAC_W = 16;
   localparam integer SCALE_W = WS_W + K_W;
   localparam [OW:0] ALL_ONUS = NONU[OW:0];
 
@@ -71,29 +70,36 @@ module lr_asg_lap #(
   output reg [ND_W-1:0] lap_nbw;
   output reg lap_full;
 
-  // walk the lap positions from the cursor
+  // Walk the lap positions from the cursor, one every other cycle, so that
+  // one multiplier scales the wants of both classes of an ONU.
   reg issue_q;
+  reg gap_q;
   reg [OW-1:0] pos_q;
   reg [OW:0] left_q;
-  reg [5:1] lv_q;
-  reg [OW-1:0] onu1_q, onu2_q, onu3_q, onu4_q, onu5_q;
+  reg [6:1] lv_q;
+  reg [OW-1:0] onu1_q, onu2_q, onu3_q, onu4_q, onu5_q, onu6_q;
   wire [OW-1:0] issue_onu = reverse(pos_q);
-  wire issue = issue_q && (left_q != {(OW + 1) {1'b0}});
+  wire issue = issue_q && !gap_q && (left_q != {(OW + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q <= 1'b0;
+      gap_q   <= 1'b0;
       pos_q   <= {OW{1'b0}};
       left_q  <= {(OW + 1) {1'b0}};
     end else if (lap_start) begin
       issue_q <= 1'b1;
+      gap_q   <= 1'b0;
       pos_q   <= lap_ls + lap_ld[OW-1:0];
       left_q  <= ALL_ONUS - lap_ld;
-    end else if (issue) begin
-      pos_q  <= pos_q + 1'b1;
-      left_q <= left_q - 1'b1;
     end else begin
-      issue_q <= 1'b0;
+      gap_q <= issue;
+      if (issue) begin
+        pos_q  <= pos_q + 1'b1;
+        left_q <= left_q - 1'b1;
+      end else if (left_q == {(OW + 1) {1'b0}}) begin
+        issue_q <= 1'b0;
+      end
     end
   end
 
@@ -106,11 +112,11 @@ module lr_asg_lap #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lv_q <= 5'd0;
+      lv_q <= 6'd0;
     end else if (lap_start) begin
-      lv_q <= 5'd0;
+      lv_q <= 6'd0;
     end else begin
-      lv_q <= {lv_q[4:1], issue};
+      lv_q <= {lv_q[5:1], issue};
     end
   end
 
@@ -125,6 +131,7 @@ module lr_asg_lap #(
     onu3_q <= onu2_q;
     onu4_q <= onu3_q;
     onu5_q <= onu4_q;
+    onu6_q <= onu5_q;
     ws2_q <= want_data[LR_WR_WS2_LSB+:WS_W];
     ws3_q <= want_data[LR_WR_WS3_LSB+:WS_W];
     wl2_q <= want_data[LR_WR_WL2_LSB+:WS_W];
@@ -135,19 +142,15 @@ module lr_asg_lap #(
     open_q <= flag_data[LR_AF_OPEN];
   end
 
-  // stage 2: scale the unlimited wants by K, first half
-  wire [WS_W-1:0] free2 = ws2_q - wl2_q;
-  wire [WS_W-1:0] free3 = ws3_q - wl3_q;
-  reg [PART_W-1:0] p2_lo_q, p2_hi_q, p3_lo_q, p3_hi_q;
+  // stage 2: wants above the limited part
+  reg [WS_W-1:0] free2_q, free3_q;
   reg [WS_W-1:0] wl2_2_q, wl3_2_q;
   reg [ND_W-1:0] nd2_2_q, nd_2_q;
   reg [LR_PROF_W-1:0] prf_2_q;
   reg open_2_q;
   always @(posedge clk) begin
-    p2_lo_q <= free2[HALF_W-1:0] * lap_k;
-    p2_hi_q <= free2[WS_W-1:HALF_W] * lap_k;
-    p3_lo_q <= free3[HALF_W-1:0] * lap_k;
-    p3_hi_q <= free3[WS_W-1:HALF_W] * lap_k;
+    free2_q <= ws2_q - wl2_q;
+    free3_q <= ws3_q - wl3_q;
     wl2_2_q <= wl2_q;
     wl3_2_q <= wl3_q;
     nd2_2_q <= nd2_q;
@@ -156,40 +159,62 @@ module lr_asg_lap #(
     open_2_q <= open_q;
   end
 
-  // stage 3: scaled wants of both classes
-  wire [SCALE_W-1:0] scaled2 = {{HALF_W{1'b0}}, p2_lo_q} + {p2_hi_q, {HALF_W{1'b0}}};
-  wire [SCALE_W-1:0] scaled3 = {{HALF_W{1'b0}}, p3_lo_q} + {p3_hi_q, {HALF_W{1'b0}}};
-  reg [WS_W-1:0] s2_q, s3_q;
+  // Scale the unlimited want by K and add the limited part, class 2 in stage
+  // 3 and class 3 in stage 4. The limited part enters above the fraction
+  // bits, so one multiply-add gives exactly the limited words plus the whole
+  // scaled words.
+  reg [WS_W-1:0] free3_3_q, wl3_3_q;
+  wire [WS_W-1:0] scale_free = lv_q[3] ? free2_q : free3_3_q;
+  wire [WS_W-1:0] scale_limited = lv_q[3] ? wl2_2_q : wl3_3_q;
+  wire [SCALE_W-1:0] scaled = scale_free * lap_k + {1'b0, scale_limited, {FRAC_W{1'b0}}};
+
+  // stage 3: class 2 scaled
+  reg [WS_W-1:0] scale_q;
   reg [ND_W-1:0] nd2_3_q, nd_3_q;
   reg [OH_W-1:0] ohc_3_q;
   reg nb_3_q;
   always @(posedge clk) begin
-    s2_q <= wl2_2_q + scaled2[WS_W+15:16];
-    s3_q <= wl3_2_q + scaled3[WS_W+15:16];
+    scale_q <= scaled[WS_W+FRAC_W-1:FRAC_W];
+    free3_3_q <= free3_q;
+    wl3_3_q <= wl3_2_q;
     nd2_3_q <= nd2_2_q;
     nd_3_q <= nd_2_q;
     ohc_3_q <= open_2_q ? {OH_W{1'b0}} : lap_overhead[prf_2_q*OH_W+:OH_W];
     nb_3_q <= !open_2_q;
   end
 
-  // stage 4: words and cost of the ONU
-  reg [WS_W:0] w_q;
-  reg [WS_W+1:0] cost_q;
-  reg [WS_W-1:0] s2_4_q;
+  // stage 4: class 3 scaled
+  reg [WS_W-1:0] s2_q;
   reg [ND_W-1:0] nd2_4_q, nd_4_q;
   reg [OH_W-1:0] ohc_4_q;
   reg nb_4_q;
   always @(posedge clk) begin
-    w_q <= {1'b0, s2_q} + {1'b0, s3_q};
-    cost_q <= {2'b00, s2_q} + {2'b00, s3_q} + {{(WS_W + 2 - OH_W) {1'b0}}, ohc_3_q};
-    s2_4_q <= s2_q;
+    s2_q <= scale_q;
     nd2_4_q <= nd2_3_q;
     nd_4_q <= nd_3_q;
     ohc_4_q <= ohc_3_q;
     nb_4_q <= nb_3_q;
   end
 
-  // stage 5: scan and walk budgets
+  // stage 5: words and cost of the ONU
+  wire [WS_W-1:0] s3 = scale_q;
+  reg [WS_W:0] w_q;
+  reg [WS_W+1:0] cost_q;
+  reg [WS_W-1:0] s2_5_q;
+  reg [ND_W-1:0] nd2_5_q, nd_5_q;
+  reg [OH_W-1:0] ohc_5_q;
+  reg nb_5_q;
+  always @(posedge clk) begin
+    w_q <= {1'b0, s2_q} + {1'b0, s3};
+    cost_q <= {2'b00, s2_q} + {2'b00, s3} + {{(WS_W + 2 - OH_W) {1'b0}}, ohc_4_q};
+    s2_5_q <= s2_q;
+    nd2_5_q <= nd2_4_q;
+    nd_5_q <= nd_4_q;
+    ohc_5_q <= ohc_4_q;
+    nb_5_q <= nb_4_q;
+  end
+
+  // stage 6: scan and walk budgets
   reg signed [CL_W-1:0] lw_q;
   reg signed [CNT_W-1:0] gw_q;
   reg signed [CNT_W-1:0] bw_q;
@@ -204,12 +229,12 @@ module lr_asg_lap #(
   reg [OH_W-1:0] cut_ohc_q;
   reg cut_nb_q;
   wire signed [CL_W+1:0] cost_ext = $signed({{(CL_W - WS_W) {1'b0}}, cost_q});
-  wire signed [CNT_W-1:0] nd_ext = $signed({{(CNT_W - ND_W) {1'b0}}, nd_4_q});
-  wire signed [CNT_W-1:0] nb_ext = $signed({{(CNT_W - 1) {1'b0}}, nb_4_q});
+  wire signed [CNT_W-1:0] nd_ext = $signed({{(CNT_W - ND_W) {1'b0}}, nd_5_q});
+  wire signed [CNT_W-1:0] nb_ext = $signed({{(CNT_W - 1) {1'b0}}, nb_5_q});
   wire want_any = w_q != {(WS_W + 1) {1'b0}};
   wire fits = (cost_ext <= $signed({{2{lw_q[CL_W-1]}}, lw_q})) && (nd_ext <= gw_q) && (nb_ext <= bw_q);
   wire walk_fits = cost_ext <= $signed({{2{mw_q[CL_W-1]}}, mw_q});
-  wire step = lv_q[5];
+  wire step = lv_q[6];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,14 +271,14 @@ module lr_asg_lap #(
       end else if (scan_on_q) begin
         scan_on_q <= 1'b0;
         cut_q <= 1'b1;
-        cuto_q <= onu5_q;
+        cuto_q <= onu6_q;
       end
       if (!lap_full && want_any && !walk_fits) begin
         lap_full <= 1'b1;
       end else if (!lap_full && want_any) begin
         mw_q <= mw_q - cost_ext[CL_W-1:0];
-        lap_ndw <= lap_ndw + nd_4_q;
-        lap_nbw <= lap_nbw + {{(ND_W - 1) {1'b0}}, nb_4_q};
+        lap_ndw <= lap_ndw + nd_5_q;
+        lap_nbw <= lap_nbw + {{(ND_W - 1) {1'b0}}, nb_5_q};
       end
     end
   end
@@ -269,10 +294,10 @@ module lr_asg_lap #(
 
   always @(posedge clk) begin
     if (step && scan_on_q && want_any && !fits) begin
-      cut_s2_q  <= s2_4_q;
-      cut_nd2_q <= nd2_4_q;
-      cut_ohc_q <= ohc_4_q;
-      cut_nb_q  <= nb_4_q;
+      cut_s2_q  <= s2_5_q;
+      cut_nd2_q <= nd2_5_q;
+      cut_ohc_q <= ohc_5_q;
+      cut_nb_q  <= nb_5_q;
     end
   end
 
@@ -328,7 +353,7 @@ module lr_asg_lap #(
       lap_done <= 1'b0;
       if (lap_start) begin
         draining_q <= 1'b1;
-      end else if (draining_q && !issue_q && (lv_q == 5'd0) && !cut_calc_q) begin
+      end else if (draining_q && !issue_q && (lv_q == 6'd0) && !cut_calc_q) begin
         draining_q <= 1'b0;
         lap_done   <= 1'b1;
       end
@@ -346,8 +371,7 @@ module lr_asg_lap #(
 
   // The fraction bits of a scaled want are dropped, and a want scaled by at
   // most one never passes the want's own width.
-  wire lap_unused = ^{scaled2[15:0], scaled3[15:0], scaled2[SCALE_W-1:WS_W+16],
-      scaled3[SCALE_W-1:WS_W+16]};
+  wire lap_unused = ^{scaled[FRAC_W-1:0], scaled[SCALE_W-1:WS_W+FRAC_W]};
 
   // ONU at a lap position, its address bits reversed
   function automatic [OW-1:0] reverse;

@@ -94,15 +94,15 @@ module lr_asg_onu #(
     end else begin
       if (flag_we) fl_written_q[fl_use_word] <= 1'b1;
       if (flag_re) fl_read_written_q <= fl_written_q[fl_read_word];
-      if (flag_we) fl_fwd_valid_q <= 1'b1;
+      fl_fwd_valid_q <= flag_we;
     end
   end
 
+  // Forward the write of the cycle before the use only. Every use follows its
+  // read by one cycle, and the RAM already returns any older write.
   always @(posedge clk) begin
-    if (flag_we) begin
-      fl_fwd_word_q <= fl_use_word;
-      fl_fwd_data_q <= fl_word_new;
-    end
+    fl_fwd_word_q <= fl_use_word;
+    fl_fwd_data_q <= fl_word_new;
   end
 
   // A want row counts only while the want flag of its ONU is set in this job.
@@ -127,22 +127,18 @@ module lr_asg_onu #(
       .ram_wdata(want_wdata)
   );
 
-  // forward the last want write to a read made in its cycle
+  // forward a want write to the read made in its cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wt_fwd_valid_q <= 1'b0;
-    end else if (onu_init) begin
-      wt_fwd_valid_q <= 1'b0;
-    end else if (want_we) begin
-      wt_fwd_valid_q <= 1'b1;
+    end else begin
+      wt_fwd_valid_q <= want_we && !onu_init;
     end
   end
 
   always @(posedge clk) begin
-    if (want_we) begin
-      wt_fwd_onu_q  <= want_use_onu;
-      wt_fwd_data_q <= want_wdata;
-    end
+    wt_fwd_onu_q  <= want_use_onu;
+    wt_fwd_data_q <= want_wdata;
   end
 
   // The ONU bits within a flag word are needed only where the word is used.

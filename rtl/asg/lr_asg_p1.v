@@ -95,7 +95,7 @@ module lr_asg_p1 #(
   reg [LR_CFG_W-1:0] q1_cfg_q;
   reg [LR_OCC_W-1:0] q1_rpt_q;
   reg [LR_OCC_W-1:0] q1_tme_q;
-  reg [LR_AST_W-1:0] q1_state_q;
+  reg [LR_AS_W-1:0] q1_st;
   reg q1_ploam_q;
 
   // capture the pass 1 reads
@@ -107,15 +107,15 @@ module lr_asg_p1 #(
     end
   end
 
+  // Load the stage data in every cycle, because every use of it is qualified
+  // by the valid flag of its stage. Keep the state copy the job starts from.
   always @(posedge clk) begin
-    if (p1_valid) begin
-      q1_index_q <= p1_index;
-      q1_cfg_q   <= p1_cfg;
-      q1_rpt_q   <= p1_rpt_demand;
-      q1_tme_q   <= p1_tme_demand;
-      q1_state_q <= p1_state;
-      q1_ploam_q <= p1_ploam;
-    end
+    q1_index_q <= p1_index;
+    q1_cfg_q   <= p1_cfg;
+    q1_rpt_q   <= p1_rpt_demand;
+    q1_tme_q   <= p1_tme_demand;
+    q1_st      <= p1_apply ? p1_state[LR_AST_W-1:LR_AS_W] : p1_state[LR_AS_W-1:0];
+    q1_ploam_q <= p1_ploam;
   end
 
   wire q1_cvalid = q1_cfg_q[LR_CFG_VALID];
@@ -129,7 +129,6 @@ module lr_asg_p1 #(
   wire [WD-1:0] q1_fixed_cfg = q1_cfg_q[LR_CFG_FIXED_LSB+:WD];
   wire [WD-1:0] q1_assured = q1_cfg_q[LR_CFG_ASSURED_LSB+:WD];
   wire [WD-1:0] q1_max = q1_cfg_q[LR_CFG_MAX_LSB+:WD];
-  wire [LR_AS_W-1:0] q1_st = p1_apply ? q1_state_q[LR_AST_W-1:LR_AS_W] : q1_state_q[LR_AS_W-1:0];
 
   // skip the allocations of disabled ONUs in a map job
   wire q1_off = (p1_kind == LR_JOB_MAP) && !p1_onu_en[q1_onu[OW-1:0]];
@@ -189,35 +188,33 @@ module lr_asg_p1 #(
   end
 
   always @(posedge clk) begin
-    if (q1_valid_q) begin
-      q2_index_q <= q1_index_q;
-      q2_rec_q <= {LR_SC_W{1'b0}};
-      q2_rec_q[LR_SC_VALID] <= q1_cvalid;
-      q2_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W] <= q1_class;
-      q2_rec_q[LR_SC_TM] <= q1_tm;
-      q2_rec_q[LR_SC_ONU_LSB+:LR_ONU_W] <= q1_onu;
-      q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W] <= q1_prof;
-      q2_rec_q[LR_SC_SPREAD_LSB+:LR_SPREAD_W] <= q1_spread;
-      q2_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] <= q1_wt;
-      q2_rec_q[LR_SC_REG_LSB+:WD] <= q1_reg;
-      q2_rec_q[LR_SC_ANC_LSB+:WD] <= q1_anc;
-      q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
-      q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
-      q2_rec_q[LR_SC_PLOAM] <= q1_cvalid && q1_ploam_q && !q1_off && (p1_kind == LR_JOB_MAP);
-      q2_rec_q[LR_SC_PLREQ] <= q1_ploam_q && (p1_kind == LR_JOB_MAP);
-      q2_dl_q <= q1_dl;
-      q2_mf_q <= q1_mf;
-      q2_assured_q <= q1_assured;
-      q2_mfa_q <= q1_mfa;
-      q2_mx_q <= q1_mx;
-      q2_poll_q <= q1_poll;
-      q2_acc0_q <= q1_acc0;
-      q2_fixed_q <= q1_has_fixed;
-      q2_spread_q <= q1_spread_on;
-      q2_cost_open_q <= q1_cost_open;
-      q2_cost_new_q <= q1_cost_new;
-      q2_slots_q <= q1_slots;
-    end
+    q2_index_q <= q1_index_q;
+    q2_rec_q <= {LR_SC_W{1'b0}};
+    q2_rec_q[LR_SC_VALID] <= q1_cvalid;
+    q2_rec_q[LR_SC_CLASS_LSB+:LR_CLASS_W] <= q1_class;
+    q2_rec_q[LR_SC_TM] <= q1_tm;
+    q2_rec_q[LR_SC_ONU_LSB+:LR_ONU_W] <= q1_onu;
+    q2_rec_q[LR_SC_PROF_LSB+:LR_PROF_W] <= q1_prof;
+    q2_rec_q[LR_SC_SPREAD_LSB+:LR_SPREAD_W] <= q1_spread;
+    q2_rec_q[LR_SC_WT_LSB+:LR_WEIGHT_W] <= q1_wt;
+    q2_rec_q[LR_SC_REG_LSB+:WD] <= q1_reg;
+    q2_rec_q[LR_SC_ANC_LSB+:WD] <= q1_anc;
+    q2_rec_q[LR_SC_ST_LSB+:LR_AS_W] <= q1_st;
+    q2_rec_q[LR_SC_PD] <= q1_cvalid && q1_pd;
+    q2_rec_q[LR_SC_PLOAM] <= q1_cvalid && q1_ploam_q && !q1_off && (p1_kind == LR_JOB_MAP);
+    q2_rec_q[LR_SC_PLREQ] <= q1_ploam_q && (p1_kind == LR_JOB_MAP);
+    q2_dl_q <= q1_dl;
+    q2_mf_q <= q1_mf;
+    q2_assured_q <= q1_assured;
+    q2_mfa_q <= q1_mfa;
+    q2_mx_q <= q1_mx;
+    q2_poll_q <= q1_poll;
+    q2_acc0_q <= q1_acc0;
+    q2_fixed_q <= q1_has_fixed;
+    q2_spread_q <= q1_spread_on;
+    q2_cost_open_q <= q1_cost_open;
+    q2_cost_new_q <= q1_cost_new;
+    q2_slots_q <= q1_slots;
   end
 
   // limit assured and excess words
@@ -258,17 +255,15 @@ module lr_asg_p1 #(
   end
 
   always @(posedge clk) begin
-    if (q2_valid_q) begin
-      p1_out_index <= q2_index_q;
-      p1_out_rec <= q2_rec_q;
-      p1_out_rec[LR_SC_DL_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_dl_q : {WD{1'b0}};
-      p1_out_rec[LR_SC_AW_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_aw : {WD{1'b0}};
-      p1_out_rec[LR_SC_XR_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_xr : {WD{1'b0}};
-      p1_out_rec[LR_SC_PA] <= (q2_assured_q != {WD{1'b0}}) && (q2_mf_q != {WD{1'b0}});
-      p1_out_rec[LR_SC_MX_LSB+:WD] <= q2_mx_q;
-      p1_out_rec[LR_SC_RM_LSB+:RM_W] <= q2_mx_room[RM_W-1:0];
-      p1_out_rec[LR_SC_PI_LSB+:LR_POLL_W] <= q2_poll_q;
-    end
+    p1_out_index <= q2_index_q;
+    p1_out_rec <= q2_rec_q;
+    p1_out_rec[LR_SC_DL_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_dl_q : {WD{1'b0}};
+    p1_out_rec[LR_SC_AW_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_aw : {WD{1'b0}};
+    p1_out_rec[LR_SC_XR_LSB+:WD] <= q2_rec_q[LR_SC_VALID] ? q2_xr : {WD{1'b0}};
+    p1_out_rec[LR_SC_PA] <= (q2_assured_q != {WD{1'b0}}) && (q2_mf_q != {WD{1'b0}});
+    p1_out_rec[LR_SC_MX_LSB+:WD] <= q2_mx_q;
+    p1_out_rec[LR_SC_RM_LSB+:RM_W] <= q2_mx_room[RM_W-1:0];
+    p1_out_rec[LR_SC_PI_LSB+:LR_POLL_W] <= q2_poll_q;
   end
 
   // hold the overhead and burst of ONUs with an assured want and no burst
