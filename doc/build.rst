@@ -532,8 +532,8 @@ in the next fits in the period when both runs meet their budgets. A
 connection without an entry in the table of the file splits the period
 evenly (valid at 1,232 ps). Several outputs are combinational from inputs
 (the job fields and slice grants of lr_arb, the slice requests of lr_csr,
-the busy flags of lr_map, the FS ready of lr_rpt and the replay and
-used-word readies of lr_tme), so the table gives the ports along each such
+the busy flags of lr_map, the FS ready of lr_rpt and the replay readies of
+lr_tme), so the table gives the ports along each such
 chain their own valid times, split in proportion to each unit's delay in the
 hierarchical synthesis, with the reason for every row. The report slice
 request of lr_rpt leaves a register, so the used-word ready and the report

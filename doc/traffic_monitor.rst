@@ -183,9 +183,9 @@ Pipelines and slice access
 --------------------------
 
 The four ports share one update pipeline, which takes one update per cycle
-in total. Each port keeps its slice, its replay number and a one-record
-buffer per input, and the older buffered record of a port is offered to the
-pipeline. The pipeline serves the ports with an offer in round-robin order,
+in total. Each port keeps its slice, its replay number, a one-record buffer
+for replay records and a two-record buffer for used-word records, and the
+oldest buffered record of a port is offered to the pipeline. The pipeline serves the ports with an offer in round-robin order,
 so a port that is alone gets every cycle in which its update can start.
 
 .. list-table::
@@ -217,9 +217,12 @@ update per cycle while each update is of the same entry as the one before
 it, and one every second cycle otherwise. With three or four ports loaded
 the pipeline starts an update in every cycle.
 
-Each input takes a record in a cycle in which its buffer is empty or its
-record starts in the pipeline. ``tme_rp_ready[p]`` and ``tme_used_ready[p]``
-depend on no valid.
+The replay input takes a record in a cycle in which its buffer is empty or
+its record starts in the pipeline. The used-word input has a skid register
+behind its buffer and takes a record whenever the skid register is empty.
+``tme_used_ready[p]`` is therefore formed from flops of the port and
+``init_done`` alone, and a lone port still takes one record per cycle.
+``tme_rp_ready[p]`` and ``tme_used_ready[p]`` depend on no valid.
 
 ``tme_busy[p]`` is high while any update of the port is buffered, in
 flight or parked. lr_rpt holds its FS barrier while it is high, so the job of FS(n)

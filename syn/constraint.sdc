@@ -63,7 +63,8 @@ set port_valid_at {
   * {csr_init_done rpt_init_done asg_init_done tme_init_done init_done} 300
 
   * {asg_p1_rd asg_p1_port asg_p1_bank asg_p1_index} 210
-  * {tme_used_ready used_ready rpt_used_valid} 1030
+  * {tme_used_ready} 550
+  * {used_ready rpt_used_valid} 1030
   * {mon_used_ready} 750
   * {rpt_req} 250
   * {asg_pass} 530
@@ -88,12 +89,12 @@ set port_valid_at {
 #   strobe registers). lr_asg takes frame_start straight from the block port.
 # - The init flags leave flops of four units and meet in one AND gate of
 #   lr_top, which the wire delay covers.
-# - Used-word handshake: lr_tme forms its used-word ready combinationally
-#   from the pass 1 read address of lr_asg, and lr_top gates it with the
-#   ready of lr_mon and gates the valid of lr_rpt with both readies. lr_rpt
-#   takes the ready into the issue of its updates and the pop of its ingest
-#   FIFO, so the ready splits what is left of the period after the pass 1
-#   address between lr_tme and lr_rpt.
+# - Used-word handshake: lr_tme forms its used-word ready from the skid
+#   flops of each port and init_done (valid at 300 ps), and lr_top gates it
+#   with the ready of lr_mon and gates the valid of lr_rpt with both readies.
+#   lr_rpt takes the ready into the issue of its updates and the pop of its
+#   ingest FIFO. Its used_ready input and its used-word valid are budgeted at
+#   1,030 ps, later than either ready (lr_mon 750 ps).
 # - Report slice grants: lr_rpt drives its slice request from a register,
 #   and lr_arb grants it combinationally with the pass of lr_asg, which
 #   leaves flops of lr_asg through its state decode. The grant then leaves

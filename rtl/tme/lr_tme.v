@@ -64,6 +64,8 @@ module lr_tme #(
   reg init_active_q;
   reg init_done_q;
   reg [ADDR_W-1:0] init_addr_q;
+  wire init_last = init_active_q && (init_addr_q == NALLOC[ADDR_W-1:0] - 1'b1);
+  wire init_run = !init_active_q;
 
   // per-port buffers and slices
   wire [NPORT*LR_TME_E_W-1:0] table_rdata;
@@ -168,14 +170,22 @@ module lr_tme #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active_q <= 1'b1;
-      init_done_q   <= 1'b0;
       init_addr_q   <= {ADDR_W{1'b0}};
     end else if (init_active_q) begin
       init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == NALLOC[ADDR_W-1:0] - 1'b1) begin
+      if (init_last) begin
         init_active_q <= 1'b0;
-        init_done_q   <= 1'b1;
       end
+    end
+  end
+
+  // The done flag drives only the output, while the units of lr_tme take the
+  // inverse of init_active_q. One shared flop would be too slow for the port.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_q || init_last;
     end
   end
 
@@ -192,7 +202,7 @@ module lr_tme #(
       ) u_port (
           .clk(clk),
           .rst_n(rst_n),
-          .run_en(init_done_q),
+          .run_en(init_run),
           .used_en(init_done),
           .init_wr(init_active_q),
           .init_addr(init_addr_q),
@@ -288,12 +298,11 @@ module lr_tme #(
     for (q = 0; q < NPORT; q = q + 1) begin
       port_p1_now[q] = p1_rd_q && (p1_port_q == q[LR_PORT_W-1:0]);
       port_p1_next[q] = asg_p1_rd && (asg_p1_port == q[LR_PORT_W-1:0]);
-      port_forward[q] = rd_q && (rd_port_q == q[LR_PORT_W-1:0]) &&
-          (rd_addr_q == op_addr[q*ADDR_W+:ADDR_W]);
-      port_ready[q] = init_done_q && op_valid[q] && !port_p1_now[q] && !port_p1_next[q] &&
+      port_forward[q] = rd_busy_q[q] && (rd_addr_q == op_addr[q*ADDR_W+:ADDR_W]);
+      port_ready[q] = init_run && op_valid[q] && !port_p1_now[q] && !port_p1_next[q] &&
           !(park_q && !(p1_rd_q && (p1_port_q == park_port_q))) &&
           !(park_q && (park_port_q == q[LR_PORT_W-1:0])) &&
-          (port_forward[q] || !(s1_q && (s1_port_q == q[LR_PORT_W-1:0])));
+          (port_forward[q] || !s1_busy_q[q]);
     end
   end
 

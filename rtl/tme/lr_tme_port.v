@@ -74,21 +74,28 @@ module lr_tme_port #(
   reg used_buf_q;
   reg [ADDR_W-1:0] used_addr_q;
   reg [LR_WORD_W-1:0] used_words_q;
+  reg used_skid_q;
+  reg [ADDR_W-1:0] used_skid_addr_q;
+  reg [LR_WORD_W-1:0] used_skid_words_q;
   reg rp_buf_q;
   reg [ADDR_W-1:0] rp_addr_q;
   reg [LR_WORD_W-1:0] rp_size_q;
   reg rp_last_q;
   reg [LR_TME_HIGH_W-1:0] rp_high_q;
-  reg rp_older_q;
+  reg [1:0] rp_after_q;
+  reg [1:0] used_count;
   reg [LR_TME_SEQ_W-1:0] seq_q;
 
   wire pick_grant;
   wire rp_xfer;
   wire rp_load;
   wire used_xfer;
+  wire used_issue;
+  wire used_to_skid;
+  wire used_refill;
 
   // issue the older buffered update
-  assign pick_grant = rp_buf_q && (!used_buf_q || rp_older_q);
+  assign pick_grant = rp_buf_q && (rp_after_q == 2'd0);
   assign op_valid = rp_buf_q || used_buf_q;
   assign op_grant = pick_grant;
   assign op_addr = pick_grant ? rp_addr_q : used_addr_q;
@@ -98,36 +105,45 @@ module lr_tme_port #(
   // A buffered last record has already advanced the replay number.
   assign op_seq = seq_q - {{(LR_TME_SEQ_W - 1) {1'b0}}, rp_last_q};
 
-  // take a record into a buffer that is empty or being issued
+  // Take a used-word record while the skid register is empty. The ready
+  // then leaves a flop, because the issue comes too late for it.
   assign rp_ready = run_en && (!rp_buf_q || (issue && pick_grant));
-  assign used_ready = run_en && used_en && (!used_buf_q || (issue && !pick_grant));
+  assign used_ready = run_en && used_en && !used_skid_q;
   assign rp_xfer = rp_valid && rp_ready;
   assign rp_load = rp_xfer && (rp_data[LR_ME_SIZE_LSB+:LR_WORD_W] != {LR_WORD_W{1'b0}});
   assign used_xfer = used_valid && used_ready;
+  assign used_issue = issue && !pick_grant;
+  assign used_to_skid = used_xfer && used_buf_q && !used_issue;
+  assign used_refill = used_issue && used_skid_q;
+
+  // count the used-word records left after this edge
+  always @(*) begin
+    used_count = {1'b0, used_buf_q} + {1'b0, used_skid_q} + {1'b0, used_xfer} -
+        {1'b0, used_issue};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_buf_q <= 1'b0;
+      used_skid_q <= 1'b0;
       rp_buf_q <= 1'b0;
-      rp_older_q <= 1'b0;
+      rp_after_q <= 2'd0;
       seq_q <= {LR_TME_SEQ_W{1'b0}};
     end else begin
-      if (used_xfer) begin
-        used_buf_q <= 1'b1;
-      end else if (issue && !pick_grant) begin
-        used_buf_q <= 1'b0;
-      end
+      used_buf_q  <= used_count != 2'd0;
+      used_skid_q <= used_count == 2'd2;
       if (rp_load) begin
         rp_buf_q <= 1'b1;
       end else if (issue && pick_grant) begin
         rp_buf_q <= 1'b0;
       end
 
-      // a record taken while the other buffer keeps one is the newer
+      // Count the used-word records ahead of the buffered replay record. A
+      // used-word record taken at the same edge counts as older.
       if (rp_load) begin
-        rp_older_q <= 1'b0;
-      end else if (used_xfer) begin
-        rp_older_q <= rp_buf_q && !(issue && pick_grant);
+        rp_after_q <= used_count;
+      end else if (used_issue && rp_buf_q) begin
+        rp_after_q <= rp_after_q - 1'b1;
       end
 
       if (rp_xfer && rp_data[LR_RP_LAST]) begin
@@ -137,9 +153,16 @@ module lr_tme_port #(
   end
 
   always @(posedge clk) begin
-    if (used_xfer) begin
+    if (used_refill) begin
+      used_addr_q  <= used_skid_addr_q;
+      used_words_q <= used_skid_words_q;
+    end else if (used_xfer && !used_to_skid) begin
       used_addr_q  <= used_data[ADDR_W-1:0];
       used_words_q <= used_data[LR_ALLOC_W+:LR_WORD_W];
+    end
+    if (used_to_skid) begin
+      used_skid_addr_q  <= used_data[ADDR_W-1:0];
+      used_skid_words_q <= used_data[LR_ALLOC_W+:LR_WORD_W];
     end
     if (rp_load) begin
       rp_addr_q <= rp_data[LR_ME_ALLOC_LSB+:ADDR_W];
