@@ -63,7 +63,7 @@ set port_valid_at {
   * {csr_init_done rpt_init_done asg_init_done tme_init_done init_done} 300
 
   * {asg_p1_rd asg_p1_port asg_p1_bank asg_p1_index} 210
-  * {tme_used_ready} 550
+  * {tme_used_ready} 600
   * {used_ready rpt_used_valid} 1030
   * {mon_used_ready} 750
   * {rpt_req} 250
