@@ -463,8 +463,8 @@ all four ports busy and no slice refused.
 The status stream of a port is accepted at the rates that the interface
 specification states, which the unit test rpt_rate measures (Reports,
 "Verification"). Two choices keep a lone port at those rates. In each
-ingest bank a write goes ahead of a read unless a read lost the bank in the
-previous cycle, so a port's own read-ahead never costs it an accepted
+ingest bank a write goes ahead of a read unless a port whose read lost the
+bank in the previous cycle reads again, so a port's own read-ahead never costs it an accepted
 record. The aging sweep counts a pass 1 read of the entry it visits next as
 the visit when it has nothing to change there, and every update empties the
 old history slots of its entry as the sweep would. Other visits use only

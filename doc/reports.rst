@@ -79,8 +79,8 @@ full frame of records fits behind an FS barrier that is held for the longest
 job backlog (about 30,000 cycles) with room to spare.
 
 Each bank makes one access per cycle. A write goes ahead of a read, unless a
-read lost that bank in the previous cycle, and the ports take turns within
-the writes and within the reads. A port writes its entries to the two banks
+port whose read lost that bank in the previous cycle reads again, and the
+ports take turns within the writes and within the reads. A port writes its entries to the two banks
 by turns, so a read that lost a bank to the write of its own port gets it
 in the next cycle, and a port that is the only one with records never waits
 to write. A port reads its next entry while its head is
@@ -137,7 +137,9 @@ FS barrier
   mark. ``rpt_fs_ready[p]`` is high from the mark on while the barrier is at
   the head, no report or grant update of the port is still in the RMW
   pipeline or waiting to be written again, ``tme_busy[p]`` is low, and no
-  release is pending for that barrier. Once a release has been counted and
+  release is pending for that barrier. The pipeline state reaches
+  ``rpt_fs_ready[p]`` through a register, so it rises one cycle after the
+  last such update has been written. Once a release has been counted and
   the barrier is at the head with its mark given, it is removed in the first
   cycle in which ``tme_busy[p]`` is low. lr_arb may release a
   barrier that has not reached the head yet (a dropped job), so releases are
@@ -314,7 +316,10 @@ One RMW pipeline serves reports, grant updates and sweep visits of every
 port and issues at most one update per cycle. In each cycle it takes one
 update from the ports that have one ready, in round-robin order, and a
 report or grant update goes ahead of a sweep visit of a port that owes
-fewer than 1,024 visits. Each update is one read and one write of the port's slice,
+fewer than 1,024 visits. A report takes part in the pick while its
+used-word output is full, because ``used_ready[p]`` arrives late in the
+cycle. When the picked report cannot go, no update is issued in that cycle
+and the turn still moves on, so the port cannot hold the pipeline. Each update is one read and one write of the port's slice,
 requested on ``rpt_req`` with the requester of the update
 (``LR_RPT_REQ_INGEST``, ``LR_RPT_REQ_GRANT`` or ``LR_RPT_REQ_SWEEP``) and
 made in the cycle of its grant.

@@ -14,6 +14,7 @@ rtl/rpt/lr_rpt.v
 rtl/rpt/lr_rpt_port.v
 rtl/rpt/lr_rpt_fifo.v
 rtl/rpt/lr_rpt_ingest.v
+rtl/rpt/lr_rpt_issue.v
 rtl/rpt/lr_rpt_rmw.v
 rtl/rpt/lr_rpt_update.v
 rtl/asg/lr_asg_div.v

@@ -113,7 +113,7 @@ module lr_rpt #(
   reg [NPORT-1:0] full_armed_q;
 
   wire [NPORT-1:0] op_want;
-  wire [NPORT-1:0] op_pending;
+  wire [NPORT-1:0] op_go;
   wire [NPORT*2-1:0] op_kind;
   wire [NPORT*ADDR_W-1:0] op_addr;
   wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
@@ -203,10 +203,10 @@ module lr_rpt #(
           .rp_ready(rpt_rp_ready[p]),
           .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
           .op_want(op_want[p]),
-          .op_pending(op_pending[p]),
           .op_kind(op_kind[p*2+:2]),
           .op_addr(op_addr[p*ADDR_W+:ADDR_W]),
           .op_payload(op_payload[p*LR_RPT_PL_W+:LR_RPT_PL_W]),
+          .op_go(op_go[p]),
           .op_issue(op_issue[p]),
           .op_busy(op_busy[p]),
           .used_tag(used_tag[p*LR_FTAG_W+:LR_FTAG_W]),
@@ -250,10 +250,10 @@ module lr_rpt #(
       .used_tag(used_tag),
       .used_tag_valid(used_tag_valid),
       .op_want(op_want),
-      .op_pending(op_pending),
       .op_kind(op_kind),
       .op_addr(op_addr),
       .op_payload(op_payload),
+      .op_go(op_go),
       .op_issue(op_issue),
       .op_busy(op_busy),
       .rmw_req(rpt_req),

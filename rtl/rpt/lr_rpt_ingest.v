@@ -109,8 +109,14 @@ module lr_rpt_ingest #(
   wire [PTR_W-1:0] rd_addr;
   wire [2:0] stage_count_next;
   wire [1:0] rec_count_next;
-  wire [CNT_W-1:0] ram_count_next;
-  wire [CNT_W:0] level_next;
+  reg [CNT_W-1:0] ram_count_next;
+  wire [CNT_W-1:0] ram_count_up;
+  wire [CNT_W-1:0] ram_count_down;
+  wire [CNT_W:0] level_stay;
+  wire rec_room;
+  wire level_room;
+  wire level_full;
+  wire level_low;
 
   assign st_xfer  = st_valid && st_ready_q;
   assign st_ready = st_ready_q;
@@ -256,7 +262,18 @@ module lr_rpt_ingest #(
 
   assign stage_count_next = stage_count_q + {2'b00, stage_push} - {2'b00, stage_pop};
   assign rec_count_next = rec_count_q + {1'b0, st_xfer} - {1'b0, rec_pop};
-  assign ram_count_next = ram_count_q + {{PTR_W{1'b0}}, wr_gnt} - {{PTR_W{1'b0}}, accept};
+
+  // count up and down ahead of the late write grant and head
+  assign ram_count_up = ram_count_q + 1'b1;
+  assign ram_count_down = ram_count_q - 1'b1;
+
+  always @(*) begin
+    case ({wr_gnt, accept})
+      2'b10:   ram_count_next = ram_count_up;
+      2'b01:   ram_count_next = ram_count_down;
+      default: ram_count_next = ram_count_q;
+    endcase
+  end
 
   assign head_valid = head_valid_q;
   assign head_data = head_q;
@@ -265,8 +282,23 @@ module lr_rpt_ingest #(
   // whose entry forms in the next cycle. A record is taken only while the
   // queue has room and the level stays within LEVEL_MAX. Barriers are never
   // refused, and the spare entries take them.
-  assign level_next = {1'b0, ram_count_next} + {{(CNT_W - 2) {1'b0}}, stage_count_next} +
-      {{CNT_W{1'b0}}, tail_valid_next} + {{CNT_W{1'b0}}, st_xfer};
+  //
+  // An entry moves from the staging to the region in the cycle of its write,
+  // so the write grant leaves the level unchanged and only the head taking
+  // an entry lowers it. The head and the write grant settle late in the
+  // cycle, after the issue of the RMW pipeline, so the compares are made
+  // for both outcomes and the late signals pick one at the end.
+  assign level_stay = {1'b0, ram_count_q} + {{(CNT_W - 2) {1'b0}}, stage_count_q} +
+      {{CNT_W{1'b0}}, form_valid} + {{CNT_W{1'b0}}, tail_valid_next} + {{CNT_W{1'b0}}, st_xfer};
+
+  assign rec_room = rec_pop ? (rec_count_q + {1'b0, st_xfer} <= 2'd2) :
+      (rec_count_q + {1'b0, st_xfer} <= 2'd1);
+  assign level_room = accept ? (level_stay <= LEVEL_MAX[CNT_W:0]) :
+      (level_stay < LEVEL_MAX[CNT_W:0]);
+  assign level_full = accept ? (level_stay > LEVEL_MAX[CNT_W:0]) :
+      (level_stay >= LEVEL_MAX[CNT_W:0]);
+  assign level_low = accept ? (level_stay <= LEVEL_REARM[CNT_W:0] + 1'b1) :
+      (level_stay <= LEVEL_REARM[CNT_W:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,10 +306,9 @@ module lr_rpt_ingest #(
       full_q <= 1'b0;
       rearm_q <= 1'b1;
     end else begin
-      st_ready_q <= rec_en && (rec_count_next <= 2'd1) &&
-          (level_next < LEVEL_MAX[CNT_W:0]);
-      full_q <= level_next >= LEVEL_MAX[CNT_W:0];
-      rearm_q <= level_next <= LEVEL_REARM[CNT_W:0];
+      st_ready_q <= rec_en && rec_room && level_room;
+      full_q <= level_full;
+      rearm_q <= level_low;
     end
   end
 

@@ -16,10 +16,10 @@ module lr_rpt_port #(
     rp_ready,
     rp_data,
     op_want,
-    op_pending,
     op_kind,
     op_addr,
     op_payload,
+    op_go,
     op_issue,
     op_busy,
     used_tag,
@@ -56,10 +56,10 @@ module lr_rpt_port #(
   input wire [LR_RP_W-1:0] rp_data;
 
   output wire op_want;
-  output wire op_pending;
   output wire [1:0] op_kind;
   output wire [ADDR_W-1:0] op_addr;
   output reg [LR_RPT_PL_W-1:0] op_payload;
+  output wire op_go;
   input wire op_issue;
   input wire op_busy;
   output wire [LR_FTAG_W-1:0] used_tag;
@@ -101,6 +101,7 @@ module lr_rpt_port #(
   wire rec_alloc;
   wire rec_update;
   wire rec_go;
+  wire used_free;
   wire report_want;
   wire grant_issue;
   wire report_issue;
@@ -139,11 +140,14 @@ module lr_rpt_port #(
   assign co_finish = co_step && skid_last_q;
 
   // An update issued to the RMW pipeline always completes, so a record with a
-  // report leaves the head when its update is issued.
+  // report leaves the head when its update is issued. used_ready settles late
+  // in the cycle, so it reaches the issue only through op_go, and op_want
+  // holds for a report whatever the used output holds.
   assign rec_alloc = head_rec[LR_ST_KIND] == LR_ST_KIND_ALLOC;
   assign rec_update = rec_alloc && head_rec[LR_ST_RPRES];
-  assign rec_go = step_rec && (rec_alloc ? (!used_valid || used_ready) : burst_ready);
-  assign report_want = rec_go && rec_update;
+  assign used_free = !used_valid || used_ready;
+  assign rec_go = step_rec && (rec_alloc ? used_free : burst_ready);
+  assign report_want = step_rec && rec_update;
   assign report_issue = op_issue && step_rec;
   assign rec_take = rec_go && !rec_update;
   assign rec_done = rec_take || report_issue;
@@ -208,9 +212,9 @@ module lr_rpt_port #(
   assign rec_lag = used_tag_valid_q ? used_tag_q - rec_tag : {LR_FTAG_W{1'b0}};
   assign rec_corrupt = head_rec[LR_ST_CORRUPT] || (rec_lag > 4'd3);
 
-  // ask the shared pipeline for an update, pending also while the used output is full
+  // ask the shared pipeline for an update
   assign op_want = grant_want || report_want;
-  assign op_pending = grant_want || (step_rec && rec_update);
+  assign op_go = step_co || used_free;
   assign op_kind = step_co ? LR_RPT_OP_GRANT : rec_corrupt ? LR_RPT_OP_CORRUPT : LR_RPT_OP_REPORT;
   assign op_addr = step_co ? skid_alloc_q : head_rec[LR_ST_ALLOC_LSB+:ADDR_W];
 

@@ -12,10 +12,10 @@ module lr_rpt_rmw #(
     used_tag,
     used_tag_valid,
     op_want,
-    op_pending,
     op_kind,
     op_addr,
     op_payload,
+    op_go,
     op_issue,
     op_busy,
     rmw_req,
@@ -46,12 +46,12 @@ module lr_rpt_rmw #(
   input wire [NPORT-1:0] used_tag_valid;
 
   input wire [NPORT-1:0] op_want;
-  input wire [NPORT-1:0] op_pending;
   input wire [NPORT*2-1:0] op_kind;
   input wire [NPORT*ADDR_W-1:0] op_addr;
   input wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
+  input wire [NPORT-1:0] op_go;
   output reg [NPORT-1:0] op_issue;
-  output reg [NPORT-1:0] op_busy;
+  output wire [NPORT-1:0] op_busy;
 
   output reg [NPORT*LR_RPT_NREQ-1:0] rmw_req;
   input wire [NPORT*LR_RPT_NREQ-1:0] rmw_gnt;
@@ -63,7 +63,6 @@ module lr_rpt_rmw #(
   output wire [NPORT*LR_RPT_E_W-1:0] table_rdata;
 
   // issue: one update per cycle, read from its port's slice
-  reg [NPORT-1:0] new_want;
   reg [NPORT-1:0] sweep_pick;
   reg [NPORT-1:0] sweep_urgent;
   reg [NPORT-1:0] sweep_hold;
@@ -75,14 +74,18 @@ module lr_rpt_rmw #(
   reg [NPORT-1:0] issued_last;
   reg [NPORT-1:0] slice_ok;
   reg [NPORT-1:0] new_first;
-  reg [NPORT-1:0] new_granted;
   reg [NPORT*2-1:0] new_kind;
   reg [NPORT*ADDR_W-1:0] new_addr;
   reg [NPORT-1:0] read_ok;
   reg [NPORT-1:0] stage_has;
   reg [NPORT-1:0] park_has;
+  reg [NPORT-1:0] busy_next;
+  reg [NPORT-1:0] busy_q;
   reg [NPORT-1:0] port_gnt;
   wire [NPORT-1:0] new_pick;
+  wire [NPORT-1:0] new_fire;
+  reg [NPORT-1:0] issue_sweep;
+  reg [NPORT-1:0] issue_update;
   reg new_room;
   reg park_issue;
   reg s0_issue;
@@ -198,19 +201,38 @@ module lr_rpt_rmw #(
       stage_has[q] = (s1_valid && (s1_port == q[1:0])) || (s2_valid && (s2_port == q[1:0])) ||
           (s3_valid && (s3_port == q[1:0]));
       park_has[q] = 1'b0;
-      op_busy[q] = (s1_valid && (s1_port == q[1:0]) && (s1_kind != LR_RPT_OP_SWEEP)) ||
-          (s2_valid && (s2_port == q[1:0]) && (s2_kind != LR_RPT_OP_SWEEP)) ||
-          (s3_valid && (s3_port == q[1:0]) && (s3_kind != LR_RPT_OP_SWEEP));
     end
     for (k = 0; k < LR_RPT_PARK_DEPTH; k = k + 1) begin
       for (q = 0; q < NPORT; q = q + 1) begin
         if ((k[PARK_W:0] < park_count_q) && (park_q[park_rd_q+k[PARK_W-1:0]][OP_W-1-:2] == q[1:0])) begin
           park_has[q] = 1'b1;
-          op_busy[q]  = 1'b1;
         end
       end
     end
   end
+
+  // A port is busy while a report or grant update of it is in the stages or
+  // in the park. The flag is registered, so that rpt_fs_ready leaves the unit
+  // early in the cycle. An update leaving the park or written at s3 keeps it
+  // set one cycle longer than needed.
+  always @(*) begin
+    for (q = 0; q < NPORT; q = q + 1) begin
+      busy_next[q] = (s0_issue && (s0_port == q[1:0]) && (s0_kind != LR_RPT_OP_SWEEP)) ||
+          (s1_valid && (s1_port == q[1:0]) && (s1_kind != LR_RPT_OP_SWEEP)) ||
+          (s2_valid && (s2_port == q[1:0]) && (s2_kind != LR_RPT_OP_SWEEP)) ||
+          (s3_valid && (s3_port == q[1:0]) && (s3_kind != LR_RPT_OP_SWEEP)) || park_has[q];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {NPORT{1'b0}};
+    end else begin
+      busy_q <= busy_next;
+    end
+  end
+
+  assign op_busy = busy_q;
 
   // pick the bit of one port
   function automatic port_bit;
@@ -244,7 +266,6 @@ module lr_rpt_rmw #(
           (!op_want[q] || (sweep_urgent[q] && !op_ask[q]));
       sweep_hold[q] = sweep_busy_q[q] &&
           (op_addr[q*ADDR_W+:ADDR_W] == sweep_addr_q[q*ADDR_W+:ADDR_W]);
-      new_want[q] = (op_want[q] && !sweep_hold[q]) || sweep_pick[q];
       new_first[q] = !sweep_pick[q] || sweep_urgent[q];
       new_kind[q*2+:2] = sweep_pick[q] ? LR_RPT_OP_SWEEP : op_kind[q*2+:2];
       new_addr[q*ADDR_W+:ADDR_W] = sweep_pick[q] ? sweep_addr_q[q*ADDR_W+:ADDR_W] :
@@ -303,7 +324,7 @@ module lr_rpt_rmw #(
         next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = park_line;
       end else if (rmw_en && !init_wr && sweep_urgent[q] && !sweep_busy_q[q] && !sweep_issue[q]) begin
         next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(LR_RPT_OP_SWEEP);
-      end else if (rmw_en && !init_wr && op_pending[q]) begin
+      end else if (rmw_en && !init_wr && op_want[q]) begin
         next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(op_kind[q*2+:2]);
       end else if (rmw_en && !init_wr && issued_last[q]) begin
         next_line[q*LR_RPT_NREQ+:LR_RPT_NREQ] = kind_line(s1_kind);
@@ -327,20 +348,26 @@ module lr_rpt_rmw #(
   // Take turns among the ports whose new read was granted. Reports and grant
   // updates go ahead of sweep visits that are not yet late.
   always @(*) begin
-    new_granted = read_ok & new_want & slice_ok;
-    if (|(new_granted & new_first)) begin
-      new_granted = new_granted & new_first;
+    for (q = 0; q < NPORT; q = q + 1) begin
+      issue_sweep[q]  = read_ok[q] && sweep_pick[q];
+      issue_update[q] = read_ok[q] && op_want[q] && !sweep_hold[q] && !sweep_pick[q];
     end
   end
 
-  lr_arb_rr #(
-      .NREQ(NPORT)
-  ) u_issue_rr (
+  lr_rpt_issue #(
+      .NPORT(NPORT)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .rr_block(park_issue && port_bit(slice_ok, park_port)),
-      .rr_req(new_granted),
-      .rr_gnt(new_pick)
+      .issue_slice_ok(slice_ok),
+      .issue_go(op_go),
+      .issue_sweep(issue_sweep),
+      .issue_update(issue_update),
+      .issue_first(new_first),
+      .issue_park(park_issue),
+      .issue_park_port(park_port),
+      .issue_pick(new_pick),
+      .issue_fire(new_fire)
   );
 
   always @(*) begin
@@ -354,16 +381,18 @@ module lr_rpt_rmw #(
     if (park_issue && port_bit(slice_ok, park_port)) begin
       s0_issue = 1'b1;
     end
+    if (|new_fire) begin
+      s0_issue = 1'b1;
+    end
     for (q = 0; q < NPORT; q = q + 1) begin
       if (new_pick[q]) begin
-        s0_issue = 1'b1;
         s0_port = q[1:0];
         s0_kind = new_kind[q*2+:2];
         s0_addr = new_addr[q*ADDR_W+:ADDR_W];
         s0_payload = op_payload[q*LR_RPT_PL_W+:LR_RPT_PL_W];
-        op_issue[q] = !sweep_pick[q];
         sweep_issue[q] = sweep_pick[q];
       end
+      op_issue[q] = new_fire[q] && !sweep_pick[q];
     end
   end
 
