@@ -100,6 +100,7 @@ module lr_rpt #(
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
+  localparam integer BRIEF_W = LR_RPT_E_SLOT_LSB + 3 * LR_RPT_NSLOT;
 
   reg init_active_q;
   reg init_done_q;
@@ -127,13 +128,14 @@ module lr_rpt #(
   reg p1_valid_s1;
   reg [LR_PORT_W-1:0] p1_port_s1;
   reg p1_valid_s2;
-  reg [LR_RPT_E_W-1:0] p1_entry_s2;
+  reg [BRIEF_W-1:0] p1_brief_s2;
+  wire [LR_RPT_E_W-1:0] p1_entry_s2;
   reg [LR_FNUM_W-1:0] p1_frame_s2;
   reg [LR_FNUM_W-1:0] p1_aging_s2;
   reg [LR_RPT_E_HOLD_W-1:0] p1_hold_s2;
   reg [LR_OCC_W-1:0] p1_demand_s3;
 
-  reg [LR_RPT_E_W-1:0] p1_entry_sel;
+  reg [BRIEF_W-1:0] p1_brief_sel;
   reg [LR_FNUM_W-1:0] p1_frame_sel;
   reg [LR_FNUM_W-1:0] p1_aging_sel;
   reg [LR_RPT_E_HOLD_W-1:0] p1_hold_sel;
@@ -265,6 +267,33 @@ module lr_rpt #(
       .table_rdata(table_rdata)
   );
 
+  // Shorten the history words of an entry to a filled flag, which is all
+  // that the demand and the sweep check of a pass 1 read need.
+  function automatic [BRIEF_W-1:0] entry_brief;
+    input [LR_RPT_E_W-1:0] entry;
+    integer k;
+    begin
+      entry_brief[LR_RPT_E_SLOT_LSB-1:0] = entry[LR_RPT_E_SLOT_LSB-1:0];
+      for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+        entry_brief[LR_RPT_E_SLOT_LSB+k*3+:2] =
+            entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W];
+        entry_brief[LR_RPT_E_SLOT_LSB+k*3+2] =
+            |entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
+      end
+    end
+  endfunction
+
+  // rebuild the entry with one word for a filled slot
+  generate
+    for (p = 0; p < LR_RPT_NSLOT; p = p + 1) begin : g_brief
+      assign p1_entry_s2[LR_RPT_E_SLOT_LSB+p*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = {
+        {(LR_WORD_W - 1) {1'b0}}, p1_brief_s2[LR_RPT_E_SLOT_LSB+p*3+:3]
+      };
+    end
+  endgenerate
+
+  assign p1_entry_s2[LR_RPT_E_SLOT_LSB-1:0] = p1_brief_s2[LR_RPT_E_SLOT_LSB-1:0];
+
   // pass 1 read: take the entry and the port limits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,13 +306,13 @@ module lr_rpt #(
   end
 
   always @(*) begin
-    p1_entry_sel = table_rdata[LR_RPT_E_W-1:0];
+    p1_brief_sel = entry_brief(table_rdata[LR_RPT_E_W-1:0]);
     p1_frame_sel = csr_frame_num[LR_FNUM_W-1:0];
     p1_aging_sel = csr_rpt_cfg[LR_RPTC_AGING_LSB+:LR_FNUM_W];
     p1_hold_sel  = csr_rpt_cfg[LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
     for (q = 0; q < NPORT; q = q + 1) begin
       if (p1_port_s1 == q[LR_PORT_W-1:0]) begin
-        p1_entry_sel = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
+        p1_brief_sel = entry_brief(table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W]);
         p1_frame_sel = csr_frame_num[q*LR_FNUM_W+:LR_FNUM_W];
         p1_aging_sel = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_AGING_LSB+:LR_FNUM_W];
         p1_hold_sel  = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
@@ -293,7 +322,7 @@ module lr_rpt #(
 
   always @(posedge clk) begin
     p1_port_s1  <= asg_p1_port;
-    p1_entry_s2 <= p1_entry_sel;
+    p1_brief_s2 <= p1_brief_sel;
     p1_frame_s2 <= p1_frame_sel;
     p1_aging_s2 <= p1_aging_sel;
     p1_hold_s2  <= p1_hold_sel;

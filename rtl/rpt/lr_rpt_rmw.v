@@ -421,31 +421,29 @@ module lr_rpt_rmw #(
     end
   end
 
+  // The stage fields load in every cycle, because every use of them is
+  // qualified by the valid flag of their stage.
   always @(posedge clk) begin
-    if (s0_issue) begin
-      s1_parked  <= !(|new_pick);
-      s1_port    <= s0_port;
-      s1_kind    <= s0_kind;
-      s1_addr    <= s0_addr;
-      s1_payload <= s0_payload;
-    end
-    if (s1_valid) begin
-      s2_parked  <= s1_parked;
-      s2_port    <= s1_port;
-      s2_kind    <= s1_kind;
-      s2_addr    <= s1_addr;
-      s2_payload <= s1_payload;
-      s2_entry   <= s1_entry;
-    end
-    if (s2_valid) begin
-      s3_parked  <= s2_parked;
-      s3_port    <= s2_port;
-      s3_kind    <= s2_kind;
-      s3_addr    <= s2_addr;
-      s3_payload <= s2_payload;
-      s3_result  <= s2_result;
-      s3_changes <= s2_changes;
-    end
+    s1_parked  <= !(|new_pick);
+    s1_port    <= s0_port;
+    s1_kind    <= s0_kind;
+    s1_addr    <= s0_addr;
+    s1_payload <= s0_payload;
+
+    s2_parked  <= s1_parked;
+    s2_port    <= s1_port;
+    s2_kind    <= s1_kind;
+    s2_addr    <= s1_addr;
+    s2_payload <= s1_payload;
+    s2_entry   <= s1_entry;
+
+    s3_parked  <= s2_parked;
+    s3_port    <= s2_port;
+    s3_kind    <= s2_kind;
+    s3_addr    <= s2_addr;
+    s3_payload <= s2_payload;
+    s3_result  <= s2_result;
+    s3_changes <= s2_changes;
   end
 
   // Two older updates of the port may still have to write the entry that an
