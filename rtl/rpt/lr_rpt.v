@@ -100,6 +100,7 @@ module lr_rpt #(
 
   localparam integer ADDR_W = $clog2(NALLOC);
   localparam integer USED_W = LR_ALLOC_W + LR_WORD_W;
+  localparam integer BRIEF_W = LR_RPT_E_SLOT_LSB + 3 * LR_RPT_NSLOT;
 
   reg init_active_q;
   reg init_done_q;
@@ -113,7 +114,7 @@ module lr_rpt #(
   reg [NPORT-1:0] full_armed_q;
 
   wire [NPORT-1:0] op_want;
-  wire [NPORT-1:0] op_pending;
+  wire [NPORT-1:0] op_go;
   wire [NPORT*2-1:0] op_kind;
   wire [NPORT*ADDR_W-1:0] op_addr;
   wire [NPORT*LR_RPT_PL_W-1:0] op_payload;
@@ -127,13 +128,14 @@ module lr_rpt #(
   reg p1_valid_s1;
   reg [LR_PORT_W-1:0] p1_port_s1;
   reg p1_valid_s2;
-  reg [LR_RPT_E_W-1:0] p1_entry_s2;
+  reg [BRIEF_W-1:0] p1_brief_s2;
+  wire [LR_RPT_E_W-1:0] p1_entry_s2;
   reg [LR_FNUM_W-1:0] p1_frame_s2;
   reg [LR_FNUM_W-1:0] p1_aging_s2;
   reg [LR_RPT_E_HOLD_W-1:0] p1_hold_s2;
   reg [LR_OCC_W-1:0] p1_demand_s3;
 
-  reg [LR_RPT_E_W-1:0] p1_entry_sel;
+  reg [BRIEF_W-1:0] p1_brief_sel;
   reg [LR_FNUM_W-1:0] p1_frame_sel;
   reg [LR_FNUM_W-1:0] p1_aging_sel;
   reg [LR_RPT_E_HOLD_W-1:0] p1_hold_sel;
@@ -203,10 +205,10 @@ module lr_rpt #(
           .rp_ready(rpt_rp_ready[p]),
           .rp_data(map_rp_data[p*LR_RP_W+:LR_RP_W]),
           .op_want(op_want[p]),
-          .op_pending(op_pending[p]),
           .op_kind(op_kind[p*2+:2]),
           .op_addr(op_addr[p*ADDR_W+:ADDR_W]),
           .op_payload(op_payload[p*LR_RPT_PL_W+:LR_RPT_PL_W]),
+          .op_go(op_go[p]),
           .op_issue(op_issue[p]),
           .op_busy(op_busy[p]),
           .used_tag(used_tag[p*LR_FTAG_W+:LR_FTAG_W]),
@@ -250,10 +252,10 @@ module lr_rpt #(
       .used_tag(used_tag),
       .used_tag_valid(used_tag_valid),
       .op_want(op_want),
-      .op_pending(op_pending),
       .op_kind(op_kind),
       .op_addr(op_addr),
       .op_payload(op_payload),
+      .op_go(op_go),
       .op_issue(op_issue),
       .op_busy(op_busy),
       .rmw_req(rpt_req),
@@ -264,6 +266,33 @@ module lr_rpt #(
       .p1_entry(p1_entry_s2),
       .table_rdata(table_rdata)
   );
+
+  // Shorten the history words of an entry to a filled flag, which is all
+  // that the demand and the sweep check of a pass 1 read need.
+  function automatic [BRIEF_W-1:0] entry_brief;
+    input [LR_RPT_E_W-1:0] entry;
+    integer k;
+    begin
+      entry_brief[LR_RPT_E_SLOT_LSB-1:0] = entry[LR_RPT_E_SLOT_LSB-1:0];
+      for (k = 0; k < LR_RPT_NSLOT; k = k + 1) begin
+        entry_brief[LR_RPT_E_SLOT_LSB+k*3+:2] =
+            entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_TAG_LSB+:LR_RPT_SLOT_TAG_W];
+        entry_brief[LR_RPT_E_SLOT_LSB+k*3+2] =
+            |entry[LR_RPT_E_SLOT_LSB+k*LR_RPT_SLOT_W+LR_RPT_SLOT_WORDS_LSB+:LR_WORD_W];
+      end
+    end
+  endfunction
+
+  // rebuild the entry with one word for a filled slot
+  generate
+    for (p = 0; p < LR_RPT_NSLOT; p = p + 1) begin : g_brief
+      assign p1_entry_s2[LR_RPT_E_SLOT_LSB+p*LR_RPT_SLOT_W+:LR_RPT_SLOT_W] = {
+        {(LR_WORD_W - 1) {1'b0}}, p1_brief_s2[LR_RPT_E_SLOT_LSB+p*3+:3]
+      };
+    end
+  endgenerate
+
+  assign p1_entry_s2[LR_RPT_E_SLOT_LSB-1:0] = p1_brief_s2[LR_RPT_E_SLOT_LSB-1:0];
 
   // pass 1 read: take the entry and the port limits
   always @(posedge clk or negedge rst_n) begin
@@ -277,13 +306,13 @@ module lr_rpt #(
   end
 
   always @(*) begin
-    p1_entry_sel = table_rdata[LR_RPT_E_W-1:0];
+    p1_brief_sel = entry_brief(table_rdata[LR_RPT_E_W-1:0]);
     p1_frame_sel = csr_frame_num[LR_FNUM_W-1:0];
     p1_aging_sel = csr_rpt_cfg[LR_RPTC_AGING_LSB+:LR_FNUM_W];
     p1_hold_sel  = csr_rpt_cfg[LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
     for (q = 0; q < NPORT; q = q + 1) begin
       if (p1_port_s1 == q[LR_PORT_W-1:0]) begin
-        p1_entry_sel = table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W];
+        p1_brief_sel = entry_brief(table_rdata[q*LR_RPT_E_W+:LR_RPT_E_W]);
         p1_frame_sel = csr_frame_num[q*LR_FNUM_W+:LR_FNUM_W];
         p1_aging_sel = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_AGING_LSB+:LR_FNUM_W];
         p1_hold_sel  = csr_rpt_cfg[q*LR_RPTC_W+LR_RPTC_HOLD_LSB+:LR_RPT_E_HOLD_W];
@@ -293,7 +322,7 @@ module lr_rpt #(
 
   always @(posedge clk) begin
     p1_port_s1  <= asg_p1_port;
-    p1_entry_s2 <= p1_entry_sel;
+    p1_brief_s2 <= p1_brief_sel;
     p1_frame_s2 <= p1_frame_sel;
     p1_aging_s2 <= p1_aging_sel;
     p1_hold_s2  <= p1_hold_sel;
