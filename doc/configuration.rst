@@ -457,7 +457,7 @@ The flip raises LR_EV_COMMIT_DONE on the port's event output in the cycle after 
 Post-commit copy
 ----------------
 
-After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values in the cycle that the table copy starts for the fields that the units read, and a few cycles later in the configuration RAM, which holds the register values and the cluster lengths and whose row is read and written while the APB leaves the RAM free. The commit stays pending, in phase COPY, until the last entry and the row have been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them, unless APB register writes keep the configuration RAM busy in every other cycle until then, which delays the row and the end of the phase.
+After the flip, lr_csr waits until no job of the port that latched the new shadow bank is still in pass 1 and no map of the port built from that bank is waiting to be emitted, being emitted, waiting for its replay or being replayed. It then copies every entry of the new active slice into the new shadow slice, one entry per slice grant. The shadowed registers of the new shadow copy are overwritten with the active values a few cycles after the table copy starts, in the configuration RAM, which holds the register values and the cluster lengths and whose row is read and written while the APB leaves the RAM free, and in the same cycle in the flops of the fields that the units read. The commit stays pending, in phase COPY, until the last entry and the row have been written. The copy takes one more slice grant than the slice has entries, and PENDING reads zero from the second cycle after the last of them, unless APB register writes keep the configuration RAM busy in every other cycle until then, which delays the row and the end of the phase.
 
 While the copy phase lasts, shadow-window reads of the port wait and shadow writes complete with PSLVERR. A shadow read granted between the flip and the start of the table copy returns the active value, which is the value the copy will write. Active-window reads of the port are served during the copy.
 

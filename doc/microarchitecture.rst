@@ -821,7 +821,8 @@ Slice arbitration
      - ``NPORT`` x 3
      - lr_csr
      - bit ``p*LR_CFG_NREQ + r``, requester r (APB, scan, copy) wants the
-       configuration slice of port p and holds the request until granted
+       configuration slice of port p and holds the request until granted,
+       driven from a register of lr_csr
    * - ``cfg_gnt``
      - ``NPORT`` x 3
      - lr_arb
@@ -1049,30 +1050,44 @@ The fields that a shared pipeline applies to the port it serves at the
 moment (AGING, HOLDOVER, ALARM, EVENT_EN, TM_PROBE), the replay fields
 (the profile lead and overhead, TM_HIGH) and DBA_CYCLE, which the frame
 counter of the port needs at every FS, are also kept in flops for both
-banks, 144 bits per port and bank, and are written together with the
-row. The flops feed only the units. The APB reads every shadowed register
-from the row, so that the read multiplexer does not reach the flops. The first group reaches the units as the
-active bank's value per port and switches in the cycle ``csr_bank``
-changes. The replay fields reach lr_tln and lr_tme for both banks, and
-each selects by the bank recorded with the replay record, because a
-replay can run past the flip. The room of each bank stays in flops too.
+banks, 144 bits per port and bank. Each row of flops is loaded from the
+write data of every write of its RAM row, whether an APB write, the sweep,
+the admission write or the post-commit copy. The flops feed only the
+units. The APB reads every shadowed register from the row, so that the
+read multiplexer does not reach the flops. The first group reaches the
+units as the active bank's value per port and switches in the cycle
+``csr_bank`` changes. The replay fields reach lr_tln and lr_tme for both
+banks, and each selects by the bank recorded with the replay record,
+because a replay can run past the flip. The room of each bank stays in
+flops too.
 
-An APB register write merges its byte lanes with the row read in the
-setup cycle and writes the row at the end of the access cycle, so a write
-still completes without wait states. The APB takes the first RAM in both
-cycles, and the admission write and the post-commit copy, which each read
-a row and write it in the next cycle, wait or start again when the APB
-takes the RAM between the two. A run of APB register writes in every
-other cycle would hold them off, which delays the fallback build or the
-end of the COPY phase but loses nothing. After reset a sweep writes the
-reset row into every row that no APB write has reached, and a row that no
-write has reached reads as the reset row, so that APB accesses in the
-first cycles need no wait. An APB register read takes one wait state.
-The setup cycle registers the address group, port and word and reads the
-row, the first access cycle selects the value from the registered
-selects, and ``pready`` is asserted in the second access cycle. The read
-multiplexer is split into groups (global, RAM row, commit state, ONU
-enables), each selected by registered address bits.
+Every access to the per-port registers reads the row in its setup cycle,
+whatever the rest of the address decode finds, so that the decode and the
+error checks of the setup cycle reach only the enables and the address of
+the RAM. An APB register write merges its byte lanes with the row read in
+the setup cycle and writes the row at the end of the access cycle, so a
+write still completes without wait states. The range check of CAPACITY,
+DBA_CYCLE and the profiles is made on the written field merged with the
+row as the RAM presents it, beside a check against the reset row, and the
+flag that tells whether the read reached the RAM picks one of the two. The
+APB takes the first RAM in both cycles, and the admission write and the
+post-commit copy, which each read a row and write it in the next cycle,
+wait or start again when the APB takes the RAM between the two. A run of
+APB register writes in every other cycle would hold them off, which delays
+the fallback build or the end of the COPY phase but loses nothing. After
+reset a sweep writes the reset row into every row that no APB write has
+reached, and a row that no write has reached reads as the reset row, so
+that APB accesses in the first cycles need no wait. An APB register read
+takes one wait state. The setup cycle registers the address group, port
+and word and reads the row, the first access cycle selects the value from
+the registered selects, and ``pready`` is asserted in the second access
+cycle. The read multiplexer is split into groups (global, RAM row, commit
+state, ONU enables), each selected by registered address bits. The ONU
+enable words of every port are also held in a small RAM of 32 words,
+written together with the enable flops and read in the setup cycle like
+the row, so that the read multiplexer does not reach the 1,024 enable
+flops. A word that no write has reached reads as zero, as the flops do
+after reset.
 
 An access to a unit register is forwarded on the unit register bus from
 flops that the setup cycle loads with the port, the address, the write

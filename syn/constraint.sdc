@@ -66,10 +66,9 @@ set port_valid_at {
   * {tme_used_ready used_ready rpt_used_valid} 1030
   * {mon_used_ready} 750
   * {rpt_req} 250
+  * {cfg_req} 300
   * {asg_pass} 530
-  * {rpt_gnt} 940
-  * {cfg_req} 1150
-  * {cfg_gnt} 1360
+  * {rpt_gnt cfg_gnt} 940
   * {map_rp_valid rpt_rp_ready tme_rp_ready tln_rp_ready mon_rp_ready map_rp_ready tln_rp_valid
      mon_rp_valid} 1300
 
@@ -94,13 +93,13 @@ set port_valid_at {
 #   takes the ready into the issue of its updates and the pop of its ingest
 #   FIFO, so the ready splits what is left of the period after the pass 1
 #   address between lr_tme and lr_rpt.
-# - Report slice grants: lr_rpt drives its slice request from a register,
-#   and lr_arb grants it combinationally with the pass of lr_asg, which
-#   leaves flops of lr_asg through its state decode. The grant then leaves
-#   lr_rpt most of the period for the issue of its updates.
-# - Configuration slice grants: lr_csr forms its requests combinationally and
-#   takes the grant back in the same cycle, with 150 ps for the grant of
-#   lr_arb.
+# - Slice grants: lr_rpt and lr_csr drive their slice requests from
+#   registers, and lr_arb grants them combinationally with the pass of
+#   lr_asg, which leaves flops of lr_asg through its state decode. The grant
+#   then leaves lr_rpt most of the period for the issue of its updates, and
+#   lr_csr for the address and enables of its slice RAMs. The request flops
+#   of lr_csr also feed its own grant logic, so their valid time allows for
+#   that fanout.
 # - Replay handshake: the replay readies of lr_tme are combinational from the
 #   same read address, and lr_top gates each valid and ready with the other
 #   consumers' readies. The readies (lr_tme 1,259 ps) and lr_map after

@@ -2171,6 +2171,7 @@ module lr_csr_tb;
   endtask
 
   task automatic test_random(input int ops);
+    reg [LR_JC_W-1:0] row;
     $display("random: %0d operations with frame starts on every port", ops);
     for (int p = 0; p < NPORT; p++) begin
       wr(reg_addr(p, 0), 38880);
@@ -2201,7 +2202,8 @@ module lr_csr_tb;
       compare_tables(p, 40);
       for (int w = 0; w < 12; w++) rd_check(reg_addr(p, w));
       check_unit_fields(p);
-      tb_check(csr_job_cfg[LR_JC_DBA_LSB+:4] == m_len[p], "active DBA cycle");
+      read_job_row(p, m_bank[p], row);
+      tb_check(row[LR_JC_DBA_LSB+:4] == m_len[p], "active DBA cycle");
     end
   endtask
 

@@ -108,6 +108,7 @@ module lr_arb #(
   reg arb_run_bank_q;
   reg arb_run_p1done_q;
   reg arb_run_aborted_q;
+  reg [NPORT-1:0] arb_run_hot_q;
 
   // per-port cool-down and release counters
   reg [NPORT*COOL_W-1:0] arb_cool_q;
@@ -138,9 +139,9 @@ module lr_arb #(
   // pass 1 of each port and the cool-down after it
   always @(*) begin
     for (p1_port = 0; p1_port < NPORT; p1_port = p1_port + 1) begin
-      arb_run_onehot[p1_port] = arb_running_q && (arb_run_port_q == p1_port[LR_PORT_W-1:0]);
+      arb_run_onehot[p1_port] = arb_run_hot_q[p1_port];
       arb_in_p1[p1_port] = arb_run_onehot[p1_port] && (asg_pass == LR_PASS_1);
-      arb_cool_ok[p1_port] = (arb_cool_q[p1_port*COOL_W+:COOL_W] == {COOL_W{1'b0}}) && !arb_in_p1[p1_port];
+      arb_cool_ok[p1_port] = (arb_cool_q[p1_port*COOL_W+:COOL_W] == {COOL_W{1'b0}});
     end
   end
 
@@ -272,8 +273,10 @@ module lr_arb #(
       arb_run_bank_q <= 1'b0;
       arb_run_p1done_q <= 1'b0;
       arb_run_aborted_q <= 1'b0;
+      arb_run_hot_q <= {NPORT{1'b0}};
     end else if (job_start) begin
       arb_running_q <= 1'b1;
+      arb_run_hot_q <= port_hot(arb_sel_port);
       arb_run_port_q <= arb_sel_port;
       arb_run_kind_q <= arb_sel_kind;
       arb_run_bank_q <= arb_sel_bank;
@@ -282,6 +285,7 @@ module lr_arb #(
     end else if (arb_running_q) begin
       if (asg_job_done) begin
         arb_running_q <= 1'b0;
+        arb_run_hot_q <= {NPORT{1'b0}};
       end
       if (asg_pass1_done) begin
         arb_run_p1done_q <= 1'b1;
@@ -358,5 +362,15 @@ module lr_arb #(
   end
 
   assign arb_bank_use = arb_bank_use_c;
+
+  function [NPORT-1:0] port_hot;
+    input [LR_PORT_W-1:0] hot_port;
+    integer i;
+    begin
+      for (i = 0; i < NPORT; i = i + 1) begin
+        port_hot[i] = (hot_port == i[LR_PORT_W-1:0]);
+      end
+    end
+  endfunction
 
 endmodule

@@ -157,7 +157,8 @@ module lr_csr #(
   input wire mon_ur_err;
 
   localparam integer IDX_W = $clog2(NALLOC);
-  localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
+  localparam integer ONU_A_W = LR_PORT_W + 3;
+  localparam integer ONU_ROWS = 1 << ONU_A_W;
   localparam integer ROW_A_W = LR_PORT_W + 1;
   localparam integer ROW_W = LR_CSR_ROW_W;
   localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
@@ -214,11 +215,12 @@ module lr_csr #(
   reg reg_err_q;
   reg [3:0] reg_strb_q;
   reg [LR_PORT_W-1:0] tbl_port_q;
+  reg [NPORT-1:0] tbl_hot_q;
   reg [IDX_W-1:0] tbl_index_q;
   reg [1:0] tbl_col_q;
   reg tbl_active_q;
   reg tbl_write_q;
-  reg apb_req_hold_q;
+  reg [NPORT-1:0] apb_req_q;
   reg [31:0] scratch_q;
   reg [LR_UR_NTGT-1:0] ur_target_q;
   reg [LR_UR_NTGT-1:0] ur_req_q;
@@ -229,11 +231,13 @@ module lr_csr #(
   // admission scan
   reg scan_port_valid_q;
   reg [LR_PORT_W-1:0] scan_port_q;
+  reg [NPORT-1:0] scan_hot_q;
   reg scan_fetch_q;
   reg scan_go_q;
   reg [4*8-1:0] scan_overhead_q;
   reg [LR_WORD_W-1:0] scan_capacity_q;
-  wire scan_req;
+  wire scan_req_next;
+  reg [NPORT-1:0] scan_req_q;
   wire scan_busy;
   wire [IDX_W-1:0] scan_index;
   wire scan_done;
@@ -249,7 +253,7 @@ module lr_csr #(
   wire fetch_done;
 
   // pass 1 read pipeline
-  reg [LR_PORT_W-1:0] p1_port_s1_q;
+  reg [NPORT-1:0] p1_hot_s1_q;
   reg [LR_CFG_W-1:0] p1_cfg_s2_q;
   reg [LR_CFG_W-1:0] p1_cfg_s3_q;
 
@@ -265,7 +269,7 @@ module lr_csr #(
   wire [NPORT*6-1:0] status_words;
   wire [NPORT*32-1:0] detail_words;
   wire [NPORT*23-1:0] frame_words;
-  wire [NPORT*ONU_PAD-1:0] onu_words;
+  wire [31:0] onu_word;
   wire [NPORT*LR_CFG_W-1:0] slice_rdata;
   wire [NPORT-1:0] p1_hit;
   wire [NPORT-1:0] apb_hit;
@@ -378,21 +382,31 @@ module lr_csr #(
   end
 
   // Read the configuration row in the setup cycle: the shadow row for a
-  // shadowed register, the active row for the cluster lengths.
+  // shadowed register, the active row for the cluster lengths. Every access
+  // to the port registers reads it, so that the error checks of the setup
+  // cycle stay off the RAM enables.
   wire setup_bank = bank_pad[reg_port];
   wire setup_view = ((reg_word >= W_CLUSTER01) || copy_phase_pad[reg_port]) ? setup_bank : !setup_bank;
   wire reg_access = apb_setup && !setup_err && port_hit && (unit_hit == {LR_UR_NTGT{1'b0}});
-  wire row_read = reg_access && (port_group == LR_CSR_RG_ROW);
+  wire row_read = apb_setup && port_hit;
   wire [ROW_A_W-1:0] row_read_addr = {reg_port, setup_view};
 
-  // table request, held until granted
+  // The table request leaves a flop and is held until granted. The flop
+  // takes the init and copy gate of the cycle before, so a change of the
+  // gate reaches the request one cycle late.
   wire tbl_gate = init_done && (tbl_active_q || !copy_phase_pad[tbl_port_q]);
-  wire apb_req = (apb_state_q == AS_WAIT) && (apb_req_hold_q || tbl_gate);
-  wire apb_gnt = apb_req && cfg_gnt[tbl_port_q*LR_CFG_NREQ+LR_CFG_REQ_APB];
+  wire setup_gate = init_done && (tbl_is_active || !copy_phase_pad[tbl_port]);
+  wire apb_req = |apb_req_q;
+  wire apb_gnt = |(apb_req_q & slice_gnt(cfg_gnt, LR_CFG_REQ_APB));
+  wire apb_wait_next = (apb_state_q == AS_WAIT) && !apb_gnt;
+  wire apb_req_next = apb_wait_next ? (apb_req || tbl_gate) :
+      (apb_setup && (unit_hit == {LR_UR_NTGT{1'b0}}) && !setup_err && tbl_access && setup_gate);
+  wire [LR_PORT_W-1:0] apb_port_next = apb_wait_next ? tbl_port_q : tbl_port;
   wire apb_bank = (tbl_active_q || copy_phase_pad[tbl_port_q]) ? bank_pad[tbl_port_q] :
       !bank_pad[tbl_port_q];
-  wire [31:0] apb_wdata = (tbl_col_q == 2'd2) ? {16'd0, pwdata[15:0]} : pwdata;
-  wire [LR_CFG_W-1:0] apb_entry = port_entry(slice_rdata, tbl_port_q);
+  wire [31:0] apb_wdata = init_active_q ? 32'd0 :
+      ((tbl_col_q == 2'd2) ? {16'd0, pwdata[15:0]} : pwdata);
+  wire [LR_CFG_W-1:0] apb_entry = port_entry(slice_rdata, tbl_hot_q);
 
   // answer of the unit being served
   wire ur_done = |(ur_target_q & unit_onehot(qwn_ur_done, evq_ur_done, mon_ur_done));
@@ -404,7 +418,6 @@ module lr_csr #(
   // select the register value and merge a write's byte lanes
   wire [31:0] reg_value;
   wire [31:0] merged;
-  wire value_bad;
 
   lr_csr_read #(
       .NPORT (NPORT),
@@ -425,10 +438,9 @@ module lr_csr #(
       .status_words(status_words),
       .detail_words(detail_words),
       .frame_words(frame_words),
-      .onu_words(onu_words),
+      .onu_word(onu_word),
       .reg_value(reg_value),
-      .merged(merged),
-      .value_bad(value_bad)
+      .merged(merged)
   );
 
   // run the APB access phase
@@ -449,11 +461,12 @@ module lr_csr #(
       reg_err_q <= 1'b0;
       reg_strb_q <= 4'd0;
       tbl_port_q <= {LR_PORT_W{1'b0}};
+      tbl_hot_q <= {NPORT{1'b0}};
       tbl_index_q <= {IDX_W{1'b0}};
       tbl_col_q <= 2'd0;
       tbl_active_q <= 1'b0;
       tbl_write_q <= 1'b0;
-      apb_req_hold_q <= 1'b0;
+      apb_req_q <= {NPORT{1'b0}};
       ur_target_q <= {LR_UR_NTGT{1'b0}};
       ur_req_q <= {LR_UR_NTGT{1'b0}};
       ur_issue_q <= 1'b0;
@@ -461,6 +474,7 @@ module lr_csr #(
       ur_addr_q <= {LR_UR_ADDR_W{1'b0}};
     end else begin
       ur_req_q <= {LR_UR_NTGT{1'b0}};
+      apb_req_q <= port_onehot(apb_port_next) & {NPORT{apb_req_next}};
       case (apb_state_q)
         AS_IDLE: begin
           if (apb_setup) begin
@@ -474,6 +488,7 @@ module lr_csr #(
             reg_write_q <= pwrite && reg_access;
             commit_write_q <= pwrite && !setup_err && port_hit && commit_set;
             tbl_port_q <= tbl_port;
+            tbl_hot_q <= port_onehot(tbl_port);
             tbl_index_q <= tbl_index[IDX_W-1:0];
             tbl_col_q <= tbl_col;
             tbl_active_q <= tbl_is_active;
@@ -503,7 +518,6 @@ module lr_csr #(
           prdata_q <= reg_err_q ? 32'd0 : reg_value;
         end
         AS_WAIT: begin
-          apb_req_hold_q <= apb_req && !apb_gnt;
           if (apb_gnt) begin
             if (tbl_write_q) begin
               apb_state_q <= AS_DONE;
@@ -547,9 +561,11 @@ module lr_csr #(
   // address bits 1:0 and PPROT are not used, nor index bits above a small table
   wire unused_inputs = &{1'b0, paddr[1:0], pprot, asg_p1_index};
 
-  wire value_err = (apb_state_q == AS_DONE) && reg_write_q && value_bad;
-  wire write_fire = (apb_state_q == AS_DONE) && reg_write_q && !value_bad;
-  wire shadow_fire = write_fire && (reg_word_q <= W_TM_HIGH);
+  wire write_slot = (apb_state_q == AS_DONE) && reg_write_q;
+  wire shadow_slot = write_slot && (reg_word_q <= W_TM_HIGH);
+  wire shadow_bad;
+  wire value_err = write_slot && shadow_bad;
+  wire write_fire = write_slot && !shadow_bad;
 
   assign pready = pready_q;
   assign pslverr = pslverr_q || value_err;
@@ -573,6 +589,45 @@ module lr_csr #(
     end
   end
 
+  // Keep a copy of the ONU enable words in a RAM for register reads. It is
+  // read in the setup cycle like the configuration row and written with the
+  // enable flops, and a word that no write has reached reads as zero.
+  wire onu_write = write_fire && (read_group_q == LR_CSR_RG_ONU);
+  wire [ONU_A_W-1:0] onu_read_row = {reg_port, reg_word[2:0]};
+  wire [ONU_A_W-1:0] onu_write_row = {reg_port_q, reg_word_q[2:0]};
+  wire [ONU_A_W-1:0] onu_row = onu_write ? onu_write_row : onu_read_row;
+  wire [31:0] onu_ram_rdata;
+  reg [ONU_ROWS-1:0] onu_valid_q;
+  reg onu_read_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      onu_valid_q <= {ONU_ROWS{1'b0}};
+      onu_read_valid_q <= 1'b0;
+    end else begin
+      if (onu_write) begin
+        onu_valid_q[onu_write_row] <= 1'b1;
+      end
+      if (row_read) begin
+        onu_read_valid_q <= onu_valid_q[onu_read_row];
+      end
+    end
+  end
+
+  lr_spram #(
+      .DEPTH(ONU_ROWS),
+      .WIDTH(32)
+  ) u_onu (
+      .clk(clk),
+      .ram_ce(onu_write || (row_read && onu_valid_q[onu_read_row])),
+      .ram_we(onu_write),
+      .ram_addr(onu_row),
+      .ram_wdata(merged & onu_word_mask(reg_word_q[2:0])),
+      .ram_rdata(onu_ram_rdata)
+  );
+
+  assign onu_word = onu_read_valid_q ? onu_ram_rdata : 32'd0;
+
   // pick the lowest queued port and fetch its shadow row before the scan
   integer q;
 
@@ -592,6 +647,7 @@ module lr_csr #(
     if (!rst_n) begin
       scan_port_valid_q <= 1'b0;
       scan_port_q <= {LR_PORT_W{1'b0}};
+      scan_hot_q <= {NPORT{1'b0}};
       scan_fetch_q <= 1'b0;
       scan_go_q <= 1'b0;
       scan_overhead_q <= 32'd0;
@@ -601,6 +657,7 @@ module lr_csr #(
       if (scan_take) begin
         scan_port_valid_q <= 1'b1;
         scan_port_q <= scan_next_port;
+        scan_hot_q <= port_onehot(scan_next_port);
         scan_fetch_q <= 1'b1;
       end else if (scan_done) begin
         scan_port_valid_q <= 1'b0;
@@ -617,7 +674,16 @@ module lr_csr #(
   end
 
   always @(*) begin
-    scan_rdata = port_entry(slice_rdata, scan_port_q);
+    scan_rdata = port_entry(slice_rdata, scan_hot_q);
+  end
+
+  // request the scanned slice from a flop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_req_q <= {NPORT{1'b0}};
+    end else begin
+      scan_req_q <= scan_hot_q & {NPORT{scan_req_next}};
+    end
   end
 
   function [7:0] profile_overhead;
@@ -639,8 +705,8 @@ module lr_csr #(
       .scan_start(scan_go_q),
       .scan_overhead(scan_overhead_q),
       .scan_capacity(scan_capacity_q),
-      .scan_req(scan_req),
-      .scan_gnt(cfg_gnt[scan_port_q*LR_CFG_NREQ+LR_CFG_REQ_SCAN]),
+      .scan_req_next(scan_req_next),
+      .scan_gnt(|(scan_req_q & slice_gnt(cfg_gnt, LR_CFG_REQ_SCAN))),
       .scan_index(scan_index),
       .scan_rdata(scan_rdata),
       .scan_busy(scan_busy),
@@ -663,10 +729,12 @@ module lr_csr #(
       .bank(csr_bank),
       .apb_rd(row_read),
       .apb_rd_row(row_read_addr),
-      .wr_fire(shadow_fire),
+      .wr_slot(shadow_slot),
       .wr_port(reg_port_q),
       .wr_word(reg_word_q),
-      .wr_value(merged[23:0]),
+      .wr_data(reg_wdata_q[23:0]),
+      .wr_strb(reg_strb_q[2:0]),
+      .wr_bad(shadow_bad),
       .row_rdata(row_rdata),
       .admit_req(admit_req),
       .admit_cluster(cluster_trim(scan_cluster)),
@@ -689,10 +757,10 @@ module lr_csr #(
   );
 
   // register pass 1 data twice after the RAM
-  wire [LR_CFG_W-1:0] p1_entry = port_entry(slice_rdata, p1_port_s1_q);
+  wire [LR_CFG_W-1:0] p1_entry = port_entry(slice_rdata, p1_hot_s1_q);
 
   always @(posedge clk) begin
-    p1_port_s1_q <= asg_p1_port;
+    p1_hot_s1_q <= port_onehot(asg_p1_port);
     p1_cfg_s2_q  <= p1_entry;
     p1_cfg_s3_q  <= p1_cfg_s2_q;
   end
@@ -775,21 +843,18 @@ module lr_csr #(
           .room(room)
       );
 
-      // gather the commit state and the ONU words that the registers show
+      // gather the commit state that the registers show
       assign status_words[p*6+:6] = {result, status_phase, pending[p]};
       assign detail_words[p*32+:32] = {total, 2'd0, fail_index, rule};
-      assign onu_words[p*ONU_PAD+:ONU_PAD] = {{(ONU_PAD - NONU) {1'b0}}, onu_en};
       assign frame_words[p*23+:23] = {dba_index, dba_tag, frame};
 
       // route the slice requests
       assign p1_hit[p] = asg_p1_rd && (asg_p1_port == p);
       assign apb_hit[p] = apb_gnt && (tbl_port_q == p);
-      assign scan_hit[p] = scan_req && scan_port_valid_q && (scan_port_q == p) &&
-          cfg_gnt[p*LR_CFG_NREQ+LR_CFG_REQ_SCAN];
+      assign scan_hit[p] = scan_req_q[p] && cfg_gnt[p*LR_CFG_NREQ+LR_CFG_REQ_SCAN];
       assign copy_hit[p] = copy_req[p] && cfg_gnt[p*LR_CFG_NREQ+LR_CFG_REQ_COPY];
-      assign cfg_req[p*LR_CFG_NREQ+LR_CFG_REQ_APB] = apb_req && (tbl_port_q == p);
-      assign cfg_req[p*LR_CFG_NREQ+LR_CFG_REQ_SCAN] = scan_req && scan_port_valid_q &&
-          (scan_port_q == p);
+      assign cfg_req[p*LR_CFG_NREQ+LR_CFG_REQ_APB] = apb_req_q[p];
+      assign cfg_req[p*LR_CFG_NREQ+LR_CFG_REQ_SCAN] = scan_req_q[p];
       assign cfg_req[p*LR_CFG_NREQ+LR_CFG_REQ_COPY] = copy_req[p];
 
       lr_csr_slice #(
@@ -831,18 +896,18 @@ module lr_csr #(
     end
   endgenerate
 
-  // Select the slice data of one port. The reserved bits are zero in every
-  // slice, and are tied here so that no stage behind the slices keeps them.
+  // Select the slice data of one port with AND-OR gates on a one-hot port,
+  // which takes half the cells of a multiplexer tree. The reserved bits are
+  // zero in every slice, and are tied here so that no stage behind the
+  // slices keeps them.
   function [LR_CFG_W-1:0] port_entry;
     input [NPORT*LR_CFG_W-1:0] entries;
-    input [LR_PORT_W-1:0] port;
+    input [NPORT-1:0] hot;
     integer i;
     begin
-      port_entry = entries[0+:LR_CFG_W];
-      for (i = 1; i < NPORT; i = i + 1) begin
-        if (port == i[LR_PORT_W-1:0]) begin
-          port_entry = entries[i*LR_CFG_W+:LR_CFG_W];
-        end
+      port_entry = {LR_CFG_W{1'b0}};
+      for (i = 0; i < NPORT; i = i + 1) begin
+        port_entry = port_entry | (entries[i*LR_CFG_W+:LR_CFG_W] & {LR_CFG_W{hot[i]}});
       end
       port_entry[LR_CFG_W-1:LR_CFG_RSVD_LSB] = {(LR_CFG_W - LR_CFG_RSVD_LSB) {1'b0}};
     end
@@ -856,6 +921,39 @@ module lr_csr #(
       for (eighth = 0; eighth < 8; eighth = eighth + 1) begin
         cluster_trim[eighth*LR_CSR_CLUSTER_W+:LR_CSR_CLUSTER_W] =
             cluster[eighth*LR_WORD_W+:LR_CSR_CLUSTER_W];
+      end
+    end
+  endfunction
+
+  function [NPORT-1:0] port_onehot;
+    input [LR_PORT_W-1:0] port;
+    integer i;
+    begin
+      for (i = 0; i < NPORT; i = i + 1) begin
+        port_onehot[i] = (port == i[LR_PORT_W-1:0]);
+      end
+    end
+  endfunction
+
+  // grants of one requester, one bit per slice
+  function [NPORT-1:0] slice_gnt;
+    input [NPORT*LR_CFG_NREQ-1:0] grants;
+    input integer requester;
+    integer i;
+    begin
+      for (i = 0; i < NPORT; i = i + 1) begin
+        slice_gnt[i] = grants[i*LR_CFG_NREQ+requester];
+      end
+    end
+  endfunction
+
+  // enables of the ONUs that the build has in one register word
+  function [31:0] onu_word_mask;
+    input [2:0] word;
+    integer i;
+    begin
+      for (i = 0; i < 32; i = i + 1) begin
+        onu_word_mask[i] = ({24'd0, word, i[4:0]} < NONU);
       end
     end
   endfunction

@@ -125,7 +125,7 @@ module lr_csr_port #(
   reg first_q;
   reg [2*LR_GCNT_W-1:0] room0_q;
   reg [2*LR_GCNT_W-1:0] room1_q;
-  reg [NONU-1:0] onu_en_q;
+  reg [NONU-1:0] onu_off_q;
   reg [1:0] result_q;
   reg [3:0] rule_q;
   reg [LR_ALLOC_W-1:0] fail_index_q;
@@ -270,16 +270,18 @@ module lr_csr_port #(
     end
   end
 
-  // write the ONU enables, one word at a time
+  // Hold the ONU enables inverted, set at reset. The library's flops with
+  // an asynchronous set or reset give only the inverted output, which then
+  // drives the enables without an inverter.
   integer onu;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      onu_en_q <= {NONU{1'b0}};
+      onu_off_q <= {NONU{1'b1}};
     end else begin
       for (onu = 0; onu < NONU; onu = onu + 1) begin
         if (port_write && (write_word == W_ONU_EN0 + onu[10:5])) begin
-          onu_en_q[onu] <= write_value[onu&31];
+          onu_off_q[onu] <= !write_value[onu&31];
         end
       end
     end
@@ -301,7 +303,7 @@ module lr_csr_port #(
   assign fail_index = fail_index_q;
   assign total = total_q;
   assign fbj_req = fbj_q;
-  assign onu_en = onu_en_q;
+  assign onu_en = ~onu_off_q;
   assign room = bank_q ? room1_q : room0_q;
   assign ev_valid = ev_valid_q;
 

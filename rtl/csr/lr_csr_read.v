@@ -18,17 +18,15 @@ module lr_csr_read #(
     status_words,
     detail_words,
     frame_words,
-    onu_words,
+    onu_word,
     reg_value,
-    merged,
-    value_bad
+    merged
 );
 
   `include "lr_defs.vh"
   `include "lr_regs.vh"
   `include "lr_csr_defs.vh"
 
-  localparam integer ONU_PAD = 32 * LR_P_ONU_EN_WORDS;
   localparam integer CLUSTERS_W = 8 * LR_CSR_CLUSTER_W;
   localparam [31:0] PARAMS_VALUE = (NPORT & 32'hF) | ((NALLOC & 32'hFFF) << 4) | ((NONU & 32'h1FF) << 16);
 
@@ -72,53 +70,38 @@ module lr_csr_read #(
   input wire [NPORT*6-1:0] status_words;
   input wire [NPORT*32-1:0] detail_words;
   input wire [NPORT*23-1:0] frame_words;
-  input wire [NPORT*ONU_PAD-1:0] onu_words;
+  input wire [31:0] onu_word;
 
   output reg [31:0] reg_value;
   output wire [31:0] merged;
-  output reg value_bad;
 
-  // bank of the addressed port
+  // select the addressed port with AND-OR gates
   reg bank_bit;
-  integer bp;
-
-  always @(*) begin
-    bank_bit = bank[0];
-    for (bp = 1; bp < NPORT; bp = bp + 1) begin
-      if (reg_port == bp[LR_PORT_W-1:0]) begin
-        bank_bit = bank[bp];
-      end
-    end
-  end
-
   reg [5:0] view_status;
   reg [31:0] view_detail;
   reg [22:0] view_frame;
-  reg [ONU_PAD-1:0] view_onu;
+  reg port_hot;
   integer vp;
 
-  // select the addressed port
   always @(*) begin
-    view_status = status_words[0+:6];
-    view_detail = detail_words[0+:32];
-    view_frame  = frame_words[0+:23];
-    view_onu    = onu_words[0+:ONU_PAD];
+    bank_bit = 1'b0;
+    view_status = 6'd0;
+    view_detail = 32'd0;
+    view_frame  = 23'd0;
     for (vp = 0; vp < NPORT; vp = vp + 1) begin
-      if (reg_port == vp[LR_PORT_W-1:0]) begin
-        view_status = status_words[vp*6+:6];
-        view_detail = detail_words[vp*32+:32];
-        view_frame  = frame_words[vp*23+:23];
-        view_onu    = onu_words[vp*ONU_PAD+:ONU_PAD];
-      end
+      port_hot = (reg_port == vp[LR_PORT_W-1:0]);
+      bank_bit = bank_bit | (bank[vp] & port_hot);
+      view_status = view_status | (status_words[vp*6+:6] & {6{port_hot}});
+      view_detail = view_detail | (detail_words[vp*32+:32] & {32{port_hot}});
+      view_frame  = view_frame | (frame_words[vp*23+:23] & {23{port_hot}});
     end
   end
+
   wire [31:0] cluster_value = cluster_pair(row_rdata[LR_CSR_ROW_CLUSTER_LSB+:CLUSTERS_W],
                                            reg_word[1:0] + 2'd3);
   reg [31:0] glob_value;
   reg [31:0] row_value;
   reg [31:0] state_value;
-  reg [31:0] onu_value;
-  integer ow;
 
   always @(*) begin
     glob_value = 32'd0;
@@ -161,17 +144,10 @@ module lr_csr_read #(
       default: state_value = 32'd0;
     endcase
 
-    onu_value = view_onu[0+:32];
-    for (ow = 1; ow < LR_P_ONU_EN_WORDS; ow = ow + 1) begin
-      if (reg_word[2:0] == ow[2:0]) begin
-        onu_value = view_onu[ow*32+:32];
-      end
-    end
-
     case (read_group)
       LR_CSR_RG_GLOBAL: reg_value = glob_value;
       LR_CSR_RG_ROW: reg_value = row_value;
-      LR_CSR_RG_ONU: reg_value = onu_value;
+      LR_CSR_RG_ONU: reg_value = onu_word;
       default: reg_value = state_value;
     endcase
   end
@@ -179,20 +155,6 @@ module lr_csr_read #(
   // merge the byte lanes of a register write
   wire [31:0] reg_mask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
   assign merged = (reg_value & ~reg_mask) | (reg_wdata & reg_mask);
-
-  // check the range of a shadowed write on the merged value
-  wire [9:0] profile_sum = {2'd0, merged[7:0]} + {2'd0, merged[15:8]} + {2'd0, merged[23:16]};
-
-  always @(*) begin
-    value_bad = 1'b0;
-    case (reg_word)
-      W_CAPACITY: value_bad = merged[15:0] > LR_CSR_MAX_CAPACITY;
-      W_DBA_CYCLE: value_bad = (merged[3:0] == 4'd0) || (merged[3:0] > LR_CSR_MAX_DBA);
-      W_PROFILE0, W_PROFILE1, W_PROFILE2, W_PROFILE3: value_bad = profile_sum > 10'd255;
-      default: value_bad = 1'b0;
-    endcase
-  end
-
 
   // two cluster lengths of a CLUSTER register
   function [31:0] cluster_pair;

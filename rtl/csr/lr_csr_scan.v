@@ -10,7 +10,7 @@ module lr_csr_scan #(
     scan_start,
     scan_overhead,
     scan_capacity,
-    scan_req,
+    scan_req_next,
     scan_gnt,
     scan_index,
     scan_rdata,
@@ -44,13 +44,14 @@ module lr_csr_scan #(
   input wire clk;
   input wire rst_n;
 
-  // start, with the overheads and capacity of the scanned port
+  // start, with the overheads and capacity of the scanned port, held
+  // until the result
   input wire scan_start;
   input wire [4*8-1:0] scan_overhead;
   input wire [LR_WORD_W-1:0] scan_capacity;
 
   // slice reads
-  output wire scan_req;
+  output wire scan_req_next;
   input wire scan_gnt;
   output wire [IDX_W-1:0] scan_index;
   input wire [LR_CFG_W-1:0] scan_rdata;
@@ -67,8 +68,9 @@ module lr_csr_scan #(
   output wire [LR_GCNT_W-1:0] scan_room_bursts;
 
   reg busy_q;
+  reg req_q;
+  wire scan_req;
   reg [CNT_W-1:0] issue_q;
-  reg [4*8-1:0] overhead_q;
   reg [7:0] max_overhead_q;
 
   // pipeline valids and indices
@@ -131,14 +133,16 @@ module lr_csr_scan #(
 
   integer e;
 
-  // issue one read per grant
+  // issue one read per grant, the request from a flop
   assign scan_busy  = busy_q || clear_q;
-  assign scan_req   = busy_q && (issue_q < COUNT_END);
+  assign scan_req   = req_q;
+  assign scan_req_next = scan_start || (req_q && !(scan_gnt && (issue_q[IDX_W-1:0] == IDX_END)));
   assign scan_index = issue_q[IDX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
+      req_q <= 1'b0;
       issue_q <= {CNT_W{1'b0}};
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
@@ -153,6 +157,7 @@ module lr_csr_scan #(
       f1_valid_q <= s3_valid_q && (s3_index_q == IDX_END);
       f2_valid_q <= f1_valid_q;
       f3_valid_q <= f2_valid_q;
+      req_q <= scan_req_next;
       if (scan_start) begin
         busy_q  <= 1'b1;
         issue_q <= {CNT_W{1'b0}};
@@ -175,16 +180,9 @@ module lr_csr_scan #(
     s3_index_q <= s2_index_q;
   end
 
-  // take the overheads at the start
-  always @(posedge clk) begin
-    if (scan_start) begin
-      overhead_q <= scan_overhead;
-    end
-  end
-
   // find the largest overhead
   always @(posedge clk) begin
-    max_overhead_q <= overhead_max(overhead_q);
+    max_overhead_q <= overhead_max(scan_overhead);
   end
 
   function [7:0] overhead_max;
@@ -207,7 +205,7 @@ module lr_csr_scan #(
   wire [LR_WORD_W-1:0] entry_fixed = s2_entry_q[LR_CFG_FIXED_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] entry_assured = s2_entry_q[LR_CFG_ASSURED_LSB+:LR_WORD_W];
   wire [LR_WORD_W-1:0] entry_max = s2_entry_q[LR_CFG_MAX_LSB+:LR_WORD_W];
-  wire [7:0] entry_overhead = overhead_q[entry_prof*8+:8];
+  wire [7:0] entry_overhead = scan_overhead[entry_prof*8+:8];
   wire onu_in_range = ({24'd0, entry_onu} < NONU);
   wire [ONU_IDX_W-1:0] onu_index = entry_onu[ONU_IDX_W-1:0];
 

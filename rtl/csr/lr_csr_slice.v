@@ -133,9 +133,9 @@ module lr_csr_slice #(
   end
 
   // Write data is the same for every RAM, because initialization, APB
-  // writes and copy writes never meet in one cycle.
-  wire [LR_CFG_W-1:0] write_data = copy_wr_q ? slice_rdata :
-      (init_active ? {LR_CFG_W{1'b0}} : {LR_CFG_COLS{apb_wdata}});
+  // writes and copy writes never meet in one cycle. The APB data is zero
+  // while the initialization runs.
+  wire [LR_CFG_W-1:0] write_data = copy_wr_q ? slice_rdata : {LR_CFG_COLS{apb_wdata}};
 
   wire unused_reserved = &{1'b0, write_data[LR_CFG_W-1:LR_CFG_RSVD_LSB]};
 

@@ -8,10 +8,12 @@ module lr_csr_store #(
     bank,
     apb_rd,
     apb_rd_row,
-    wr_fire,
+    wr_slot,
     wr_port,
     wr_word,
-    wr_value,
+    wr_data,
+    wr_strb,
+    wr_bad,
     row_rdata,
     admit_req,
     admit_cluster,
@@ -75,10 +77,12 @@ module lr_csr_store #(
   // APB row read in the setup cycle, shadowed write in the access cycle
   input wire apb_rd;
   input wire [ROW_A_W-1:0] apb_rd_row;
-  input wire wr_fire;
+  input wire wr_slot;
   input wire [LR_PORT_W-1:0] wr_port;
   input wire [5:0] wr_word;
-  input wire [23:0] wr_value;
+  input wire [23:0] wr_data;
+  input wire [2:0] wr_strb;
+  output wire wr_bad;
   output wire [ROW_W-1:0] row_rdata;
 
   // admission write, post-commit copy and scan fetch
@@ -116,62 +120,103 @@ module lr_csr_store #(
   reg [1:0] seq_state_q;
   reg [1:0] seq_job_q;
   reg [LR_PORT_W-1:0] seq_port_q;
-  reg [ROWS*FF_W-1:0] field_r;
+  reg [ROWS*FF_W-1:0] field_off_r;
 
   wire init_busy = init_row_q < ROWS[ROW_A_W:0];
   wire [ROW_W-1:0] ram_rdata;
 
-  // merge the shadowed write into the row read in the setup cycle
+  // place a shadowed write in its row field, byte lanes as the mask
   wire [ROW_A_W-1:0] wr_row = {wr_port, !bank_bit(bank, wr_port)};
-  wire wr_ram = wr_fire;
-  reg [ROW_W-1:0] wr_merged;
+  wire [23:0] lane_mask = {{8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
+  reg [ROW_W-1:0] apb_bits;
+  reg [ROW_W-1:0] apb_mask;
   integer pr;
 
   always @(*) begin
-    wr_merged = row_rdata;
+    apb_bits = {ROW_W{1'b0}};
+    apb_bits[LR_CSR_ROW_CAP_LSB+:16] = wr_data[15:0];
+    apb_bits[LR_CSR_ROW_DBA_LSB+:4] = wr_data[3:0];
+    apb_bits[LR_CSR_ROW_AGING_LSB+:16] = wr_data[15:0];
+    apb_bits[LR_CSR_ROW_HOLD_LSB+:8] = wr_data[7:0];
+    apb_bits[LR_CSR_ROW_ALARM_LSB+:8] = wr_data[7:0];
+    apb_bits[LR_CSR_ROW_EVEN_LSB+:16] = wr_data[15:0];
+    apb_bits[LR_CSR_ROW_TMPROBE_LSB+:20] = wr_data[19:0];
+    apb_bits[LR_CSR_ROW_TMHIGH_LSB+:8] = wr_data[7:0];
+    apb_mask = {ROW_W{1'b0}};
     case (wr_word)
-      W_CAPACITY: wr_merged[LR_CSR_ROW_CAP_LSB+:16] = wr_value[15:0];
-      W_DBA_CYCLE: wr_merged[LR_CSR_ROW_DBA_LSB+:4] = wr_value[3:0];
-      W_AGING: wr_merged[LR_CSR_ROW_AGING_LSB+:16] = wr_value[15:0];
-      W_HOLDOVER: wr_merged[LR_CSR_ROW_HOLD_LSB+:8] = wr_value[7:0];
-      W_ALARM: wr_merged[LR_CSR_ROW_ALARM_LSB+:8] = wr_value[7:0];
-      W_EVENT_EN: wr_merged[LR_CSR_ROW_EVEN_LSB+:16] = wr_value[15:0];
-      W_TM_PROBE: wr_merged[LR_CSR_ROW_TMPROBE_LSB+:20] = wr_value[19:0];
-      W_TM_HIGH: wr_merged[LR_CSR_ROW_TMHIGH_LSB+:8] = wr_value[7:0];
+      W_CAPACITY: apb_mask[LR_CSR_ROW_CAP_LSB+:16] = lane_mask[15:0];
+      W_DBA_CYCLE: apb_mask[LR_CSR_ROW_DBA_LSB+:4] = lane_mask[3:0];
+      W_AGING: apb_mask[LR_CSR_ROW_AGING_LSB+:16] = lane_mask[15:0];
+      W_HOLDOVER: apb_mask[LR_CSR_ROW_HOLD_LSB+:8] = lane_mask[7:0];
+      W_ALARM: apb_mask[LR_CSR_ROW_ALARM_LSB+:8] = lane_mask[7:0];
+      W_EVENT_EN: apb_mask[LR_CSR_ROW_EVEN_LSB+:16] = lane_mask[15:0];
+      W_TM_PROBE: apb_mask[LR_CSR_ROW_TMPROBE_LSB+:20] = lane_mask[19:0];
+      W_TM_HIGH: apb_mask[LR_CSR_ROW_TMHIGH_LSB+:8] = lane_mask[7:0];
       default: ;
     endcase
     for (pr = 0; pr < LR_NPROF; pr = pr + 1) begin
+      apb_bits[LR_CSR_ROW_PROF_LSB+pr*LR_PCFG_PROF_W+:LR_PCFG_PROF_W] = wr_data[LR_PCFG_PROF_W-1:0];
       if (wr_word == W_PROFILE0 + pr[5:0]) begin
-        wr_merged[LR_CSR_ROW_PROF_LSB+pr*LR_PCFG_PROF_W+:LR_PCFG_PROF_W] = wr_value;
+        apb_mask[LR_CSR_ROW_PROF_LSB+pr*LR_PCFG_PROF_W+:LR_PCFG_PROF_W] = lane_mask[LR_PCFG_PROF_W-1:0];
       end
     end
   end
 
+  // Check the range of a write on the field merged with the row. The row
+  // before the sweep is the reset row, whose check needs no RAM data, so the
+  // valid flag of the read picks between the two checks at the end.
+  reg [LR_PCFG_PROF_W-1:0] check_profile;
+  integer cp;
+
+  always @(*) begin
+    check_profile = ram_rdata[LR_CSR_ROW_PROF_LSB+:LR_PCFG_PROF_W];
+    for (cp = 1; cp < LR_NPROF; cp = cp + 1) begin
+      if (wr_word[1:0] == (W_PROFILE0[1:0] + cp[1:0])) begin
+        check_profile = ram_rdata[LR_CSR_ROW_PROF_LSB+cp*LR_PCFG_PROF_W+:LR_PCFG_PROF_W];
+      end
+    end
+  end
+
+  wire bad_read = value_check(wr_word, (ram_rdata[LR_CSR_ROW_CAP_LSB+:16] & ~lane_mask[15:0]) |
+      (wr_data[15:0] & lane_mask[15:0]), (ram_rdata[LR_CSR_ROW_DBA_LSB+:4] & ~lane_mask[3:0]) |
+      (wr_data[3:0] & lane_mask[3:0]), (check_profile & ~lane_mask[23:0]) | (wr_data[23:0] & lane_mask[23:0]));
+  wire bad_reset = value_check(wr_word, wr_data[15:0] & lane_mask[15:0],
+      (ROW_RESET[LR_CSR_ROW_DBA_LSB+:4] & ~lane_mask[3:0]) | (wr_data[3:0] & lane_mask[3:0]),
+      wr_data[23:0] & lane_mask[23:0]);
+  assign wr_bad = read_valid_q ? bad_read : bad_reset;
+
   // sequencer turn: the APB has the RAM in the setup and write cycles
-  wire apb_ram = apb_rd || wr_ram;
+  wire apb_ram = apb_rd || wr_slot;
   wire seq_free = !apb_ram && !init_busy;
   wire [ROW_A_W-1:0] seq_src_row = (seq_job_q == SJ_FETCH) ? fetch_row_q :
       {seq_port_q, (seq_job_q == SJ_COPY) ? bank_bit(bank, seq_port_q) : !bank_bit(bank, seq_port_q)};
   wire [ROW_A_W-1:0] seq_dst_row = {seq_port_q, !bank_bit(bank, seq_port_q)};
   wire seq_read = (seq_state_q == SQ_READ) && seq_free;
   wire seq_write = (seq_state_q == SQ_USE) && (seq_job_q != SJ_FETCH) && seq_free;
-  wire [ROW_W-1:0] seq_wdata = (seq_job_q == SJ_ADMIT) ? {
-    row_rdata[ROW_W-1:LR_CSR_ROW_AGING_LSB], admit_cluster, row_rdata[0+:LR_CSR_ROW_CLUSTER_LSB]
-  } : row_rdata;
+
+  // Form the write data from flops and the row alone, so that the APB
+  // decode of the setup cycle reaches only the enables and the address.
+  localparam [ROW_W-1:0] CLUSTER_MASK = {{(ROW_W - LR_CSR_ROW_AGING_LSB) {1'b0}}, {CLUSTERS_W{1'b1}},
+                                        {LR_CSR_ROW_CLUSTER_LSB{1'b0}}};
+  wire [ROW_W-1:0] admit_bits = {{(ROW_W - LR_CSR_ROW_AGING_LSB) {1'b0}}, admit_cluster,
+                                 {LR_CSR_ROW_CLUSTER_LSB{1'b0}}};
+  wire admit_job = (seq_job_q == SJ_ADMIT);
+  wire [ROW_W-1:0] new_bits = wr_slot ? apb_bits : (init_busy ? ROW_RESET : admit_bits);
+  wire [ROW_W-1:0] new_mask = wr_slot ? apb_mask :
+      (init_busy ? {ROW_W{1'b1}} : (CLUSTER_MASK & {ROW_W{admit_job}}));
+  wire [ROW_W-1:0] ram_wdata = (new_bits & new_mask) | (row_rdata & ~new_mask);
 
   // pick the RAM access of the cycle
   reg ram_ce;
   reg ram_we;
   reg [ROW_A_W-1:0] ram_addr;
-  reg [ROW_W-1:0] ram_wdata;
 
   always @(*) begin
     ram_ce = 1'b0;
     ram_we = 1'b0;
     ram_addr = apb_rd_row;
-    ram_wdata = wr_merged;
-    if (wr_ram) begin
-      ram_ce = 1'b1;
+    if (wr_slot) begin
+      ram_ce = !wr_bad;
       ram_we = 1'b1;
       ram_addr = wr_row;
     end else if (apb_rd) begin
@@ -180,7 +225,6 @@ module lr_csr_store #(
       ram_ce = !row_valid_q[init_row_q[ROW_A_W-1:0]];
       ram_we = 1'b1;
       ram_addr = init_row_q[ROW_A_W-1:0];
-      ram_wdata = ROW_RESET;
     end else if (seq_read) begin
       ram_ce = 1'b1;
       ram_addr = seq_src_row;
@@ -188,7 +232,6 @@ module lr_csr_store #(
       ram_ce = 1'b1;
       ram_we = 1'b1;
       ram_addr = seq_dst_row;
-      ram_wdata = seq_wdata;
     end
   end
 
@@ -342,72 +385,35 @@ module lr_csr_store #(
 
   // Keep the fields of the shared pipelines and the replay in flops for
   // both banks, because they switch at the flip and a replay can still read
-  // the old bank. A write and the copy load only the shadow bank.
-  wire [LR_RPC_PROF_W-1:0] wr_pair = profile_pair(wr_value);
-  reg [FF_W-1:0] wr_field_value;
-  reg [FF_W-1:0] wr_field_mask;
-  integer pm;
-
-  always @(*) begin
-    wr_field_value = {FF_W{1'b0}};
-    wr_field_value[LR_CSR_FF_AGING_LSB+:16] = wr_value[15:0];
-    wr_field_value[LR_CSR_FF_HOLD_LSB+:8] = wr_value[7:0];
-    wr_field_value[LR_CSR_FF_ALARM_LSB+:8] = wr_value[7:0];
-    wr_field_value[LR_CSR_FF_EVEN_LSB+:16] = wr_value[15:0];
-    wr_field_value[LR_CSR_FF_TMSIZE_LSB+:20] = wr_value[19:0];
-    wr_field_value[LR_CSR_FF_TMHIGH_LSB+:8] = wr_value[7:0];
-    wr_field_value[LR_CSR_FF_LEAD_LSB+:4*LR_RPC_PROF_W] = {4{wr_pair}};
-    wr_field_value[LR_CSR_FF_DBA_LSB+:4] = wr_value[3:0];
-    wr_field_mask = {FF_W{1'b0}};
-    case (wr_word)
-      W_AGING: wr_field_mask[LR_CSR_FF_AGING_LSB+:16] = {16{1'b1}};
-      W_HOLDOVER: wr_field_mask[LR_CSR_FF_HOLD_LSB+:8] = {8{1'b1}};
-      W_ALARM: wr_field_mask[LR_CSR_FF_ALARM_LSB+:8] = {8{1'b1}};
-      W_EVENT_EN: wr_field_mask[LR_CSR_FF_EVEN_LSB+:16] = {16{1'b1}};
-      W_TM_PROBE: wr_field_mask[LR_CSR_FF_TMSIZE_LSB+:20] = {20{1'b1}};
-      W_TM_HIGH: wr_field_mask[LR_CSR_FF_TMHIGH_LSB+:8] = {8{1'b1}};
-      W_DBA_CYCLE: wr_field_mask[LR_CSR_FF_DBA_LSB+:4] = {4{1'b1}};
-      default: ;
-    endcase
-    for (pm = 0; pm < LR_NPROF; pm = pm + 1) begin
-      if (wr_word == W_PROFILE0 + pm[5:0]) begin
-        wr_field_mask[LR_CSR_FF_LEAD_LSB+pm*LR_RPC_PROF_W+:LR_RPC_PROF_W] = {LR_RPC_PROF_W{1'b1}};
-      end
-    end
-  end
-
+  // the old bank. Each row of flops takes every write of its RAM row, so the
+  // copy after a flip reaches them with the row copy. The flops hold the
+  // fields inverted, because the library's flops with an asynchronous reset
+  // give only the inverted output, which then drives the fields directly.
+  wire ram_write = ram_ce && ram_we;
+  wire [FF_W-1:0] write_fields = row_fields(ram_wdata);
   genvar p;
   genvar b;
   generate
     for (p = 0; p < NPORT; p = p + 1) begin : g_port
       for (b = 0; b < 2; b = b + 1) begin : g_bank
         localparam integer ROW = p * 2 + b;
-        wire write_here = wr_fire && (wr_row == ROW[ROW_A_W-1:0]);
-        wire copy_here = copy_start[p] && (bank[p] != b);
-        integer fb;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            field_r[ROW*FF_W+:FF_W] <= FF_RESET;
-          end else begin
-            for (fb = 0; fb < FF_W; fb = fb + 1) begin
-              if (copy_here) begin
-                field_r[ROW*FF_W+fb] <= field_r[(p*2+1-b)*FF_W+fb];
-              end else if (write_here && wr_field_mask[fb]) begin
-                field_r[ROW*FF_W+fb] <= wr_field_value[fb];
-              end
-            end
+            field_off_r[ROW*FF_W+:FF_W] <= ~FF_RESET;
+          end else if (ram_write && (ram_addr == ROW[ROW_A_W-1:0])) begin
+            field_off_r[ROW*FF_W+:FF_W] <= ~write_fields;
           end
         end
 
-        assign csr_rp_cfg[ROW*LR_RPC_W+:LR_RPC_W] = {
-          field_r[ROW*FF_W+LR_CSR_FF_TMHIGH_LSB+:8],
-          field_r[ROW*FF_W+LR_CSR_FF_LEAD_LSB+:4*LR_RPC_PROF_W]
+        assign csr_rp_cfg[ROW*LR_RPC_W+:LR_RPC_W] = ~{
+          field_off_r[ROW*FF_W+LR_CSR_FF_TMHIGH_LSB+:8],
+          field_off_r[ROW*FF_W+LR_CSR_FF_LEAD_LSB+:4*LR_RPC_PROF_W]
         };
       end
 
       // drive the active bank's fields
-      wire [FF_W-1:0] active = bank[p] ? field_r[(p*2+1)*FF_W+:FF_W] : field_r[p*2*FF_W+:FF_W];
+      wire [FF_W-1:0] active = ~(bank[p] ? field_off_r[(p*2+1)*FF_W+:FF_W] : field_off_r[p*2*FF_W+:FF_W]);
       wire active_unused = ^active[LR_CSR_FF_TMHIGH_LSB+:LR_CSR_FF_DBA_LSB-LR_CSR_FF_TMHIGH_LSB];
       assign csr_rpt_cfg[p*LR_RPTC_W+:LR_RPTC_W] = {
         active[LR_CSR_FF_HOLD_LSB+:8], active[LR_CSR_FF_AGING_LSB+:16]
@@ -420,7 +426,6 @@ module lr_csr_store #(
       assign dba_length[p*LR_DBA_W+:LR_DBA_W] = active[LR_CSR_FF_DBA_LSB+:LR_DBA_W];
     end
   endgenerate
-
 
   function bank_bit;
     input [NPORT-1:0] banks;
@@ -444,6 +449,43 @@ module lr_csr_store #(
     begin
       lead = profile[LR_PROF_PRE_LSB+:8] + profile[LR_PROF_DELIM_LSB+:8];
       profile_pair = {lead + profile[LR_PROF_GUARD_LSB+:8], lead};
+    end
+  endfunction
+
+  // range rules of the checked words
+  function value_check;
+    input [5:0] word;
+    input [15:0] capacity;
+    input [3:0] dba;
+    input [LR_PCFG_PROF_W-1:0] profile;
+    reg [9:0] sum;
+    begin
+      sum = {2'd0, profile[7:0]} + {2'd0, profile[15:8]} + {2'd0, profile[23:16]};
+      case (word)
+        W_CAPACITY: value_check = capacity > LR_CSR_MAX_CAPACITY;
+        W_DBA_CYCLE: value_check = (dba == 4'd0) || (dba > LR_CSR_MAX_DBA);
+        W_PROFILE0, W_PROFILE0 + 6'd1, W_PROFILE0 + 6'd2, W_PROFILE0 + 6'd3: value_check = sum > 10'd255;
+        default: value_check = 1'b0;
+      endcase
+    end
+  endfunction
+
+  function [FF_W-1:0] row_fields;
+    input [ROW_W-1:0] row;
+    integer i;
+    begin
+      row_fields = {FF_W{1'b0}};
+      row_fields[LR_CSR_FF_AGING_LSB+:16] = row[LR_CSR_ROW_AGING_LSB+:16];
+      row_fields[LR_CSR_FF_HOLD_LSB+:8] = row[LR_CSR_ROW_HOLD_LSB+:8];
+      row_fields[LR_CSR_FF_ALARM_LSB+:8] = row[LR_CSR_ROW_ALARM_LSB+:8];
+      row_fields[LR_CSR_FF_EVEN_LSB+:16] = row[LR_CSR_ROW_EVEN_LSB+:16];
+      row_fields[LR_CSR_FF_TMSIZE_LSB+:20] = row[LR_CSR_ROW_TMPROBE_LSB+:20];
+      row_fields[LR_CSR_FF_TMHIGH_LSB+:8] = row[LR_CSR_ROW_TMHIGH_LSB+:8];
+      for (i = 0; i < LR_NPROF; i = i + 1) begin
+        row_fields[LR_CSR_FF_LEAD_LSB+i*LR_RPC_PROF_W+:LR_RPC_PROF_W] =
+            profile_pair(row[LR_CSR_ROW_PROF_LSB+i*LR_PCFG_PROF_W+:LR_PCFG_PROF_W]);
+      end
+      row_fields[LR_CSR_FF_DBA_LSB+:4] = row[LR_CSR_ROW_DBA_LSB+:4];
     end
   endfunction
 
