@@ -531,19 +531,8 @@ therefore add up to 2,535 ps, and a path from a flop in one unit to a flop
 in the next fits in the period when both runs meet their budgets. A
 connection without an entry in the table of the file splits the period
 evenly (valid at 1,232 ps). Several outputs are combinational from inputs
-<<<<<<< HEAD
-(the job fields and slice grants of lr_arb, the slice requests of lr_csr,
-the busy flags of lr_map, the FS ready of lr_rpt and the replay readies of
-lr_tme), so the table gives the ports along each such
-chain their own valid times, split in proportion to each unit's delay in the
-hierarchical synthesis, with the reason for every row. The report slice
-request of lr_rpt leaves a register, so the used-word ready and the report
-slice grant meet in lr_rpt and not in lr_arb. Unit ports that are wired to ports of lr_top take the
-block's delays. Every port also has a minimum input delay of 50 ps and a
-minimum output delay of -50 ps.
-=======
 (the job fields and slice grants of lr_arb, the busy flags of lr_map, the
-FS ready of lr_rpt and the replay and used-word readies of lr_tme), so the
+FS ready of lr_rpt and the replay readies of lr_tme), so the
 table gives the ports along each such chain their own valid times, split
 in proportion to each unit's delay in the hierarchical synthesis, with the
 reason for every row. The report slice request of lr_rpt leaves a
@@ -553,7 +542,6 @@ registers too, so a slice grant starts from flops of lr_csr and of lr_asg.
 Unit ports that are wired to ports of lr_top take the block's delays.
 Every port also has a minimum input delay of 50 ps and a minimum output
 delay of -50 ps.
->>>>>>> f4c4dd262058c55cfe688b9fa7c4b97aa36f1cac
 
 ``make synth`` runs the flow up to synthesis twice at the same time. The
 run in ``build/synth`` flattens the design as the flow does by default, and
