@@ -60,6 +60,14 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 3 3
 endif
 
+# Repair hold on lr_tln to 20 ps over zero. The register-file macros of its
+# FIFOs have one Liberty view, so their hold time at the fast corner is that of
+# the slow corner, and a repair to zero left a read address 3.5 ps short after
+# detailed routing.
+ifeq ($(LR_DESIGN),lr_tln)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # give the 23,048 cells of lr_mon room beside its RAMs, where the legalizer
 # found no site for some at the default density and halo
 ifeq ($(LR_DESIGN),lr_mon)
