@@ -86,12 +86,4 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 3 3
 endif
 
-# place pins one track apart on units with more ports than their die edge holds
-# lr_qwn takes the port configuration of both banks, 3,352 pins on a die edge
-# that holds 2,812 pins at the default of two tracks, so the pin placer fails.
-LR_DENSE_PINS = lr_qwn
-ifneq ($(filter $(LR_DESIGN),$(LR_DENSE_PINS)),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-
 export NUM_CORES ?= $(shell nproc)
