@@ -62,8 +62,8 @@ endif
 
 # Repair hold on lr_tln to 20 ps over zero. The register-file macros of its
 # FIFOs have one Liberty view, so their hold time at the fast corner is that of
-# the slow corner, and a repair to zero left a read address 3.5 ps short after
-# detailed routing.
+# the slow corner, and detailed routing takes a few picoseconds of the slack
+# that the repair after global routing leaves.
 ifeq ($(LR_DESIGN),lr_tln)
 export HOLD_SLACK_MARGIN = 20
 endif
@@ -84,6 +84,15 @@ ifneq ($(filter $(LR_DESIGN),lr_map lr_rpt lr_asg),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 3 3
+endif
+
+# Start the rows of lr_map, lr_rpt and lr_asg 3 um from a macro, where its
+# halo ends. The platform's 2 um leaves row pieces of 1 to 2 um between the
+# macros, and the power grid can drop the M2-M5 vias of such a piece where the
+# VSS stripe only touches the end of its rail, leaving its end caps without
+# ground (PSM-0069 in the final report).
+ifneq ($(filter $(LR_DESIGN),lr_map lr_rpt lr_asg),)
+export MACRO_ROWS_HALO_X = 3
 endif
 
 export NUM_CORES ?= $(shell nproc)
