@@ -572,14 +572,20 @@ a unit and the top-level parameters of its run, and every run uses the same
 ``DESIGN_NAME``. Units of more than 40,000 cells at the shipped sizes,
 counted by ``make synth`` with the hierarchy kept, run with one port (lr_asg
 only). The pin placer puts pins
-two tracks apart, and a unit with more ports than its die edge holds at
-that spacing stops in pin placement. ``LR_DENSE_PINS`` in ``syn/config.mk``
-names such units, which get pins one track apart (lr_qwn, whose 3,352 ports
-face 2,812 slots at two tracks). lr_evq, lr_tln, lr_mon, lr_map, lr_rpt
-and lr_asg also get a floorplan of their own there (lower core utilization
-and placement density, a wider macro halo for all but lr_evq), because
-their macros left too little room for routing or for legal placement at the
-defaults, and the file gives the reason beside each setting. Port delays are timed from the clock
+two tracks apart, the default of the flow, on every unit. lr_evq, lr_tln,
+lr_mon, lr_map, lr_rpt and lr_asg get a floorplan of their own in
+``syn/config.mk`` (lower core utilization and placement density, a wider
+macro halo for all but lr_evq), because their macros left too little room
+for routing or for legal placement at the defaults, and the file gives the
+reason beside each setting. lr_map, lr_rpt and lr_asg also start their rows
+3 um from a macro, where its halo ends. The platform's 2 um leaves row
+pieces of 1 to 2 um in the gaps between macros and at the core edge, which
+hold only end caps, and the power grid can drop the vias between such a
+piece and its one VSS stripe. The final report of the flow then stops at
+its power-grid check (PSM-0069). lr_tln repairs hold to 20 ps over zero
+(``HOLD_SLACK_MARGIN``), because the register-file macros of its FIFOs have
+one Liberty view for both corners and detailed routing takes a few
+picoseconds of the slack that the repair leaves. Port delays are timed from the clock
 pin of one of the design's own flops. It stands for the flop at the other end of the port,
 which sits on the same clock tree, so once the clock is propagated the
 insertion delay is on both sides of a port path and no false hold is
@@ -605,7 +611,9 @@ the table also fails it.
 Detailed routing takes most of the memory of a run, and far more in units
 whose die is mostly macros than the cell count suggests. lr_arb peaks at
 1.8 GB, but lr_tme (10,241 cells and 16 macros) had reached 7.9 GB in the
-first pass of detailed routing when the machine ran out of memory. Set
+first pass of detailed routing when the machine ran out of memory, and
+lr_map (10,283 cells and 20 macros) peaks at 14.9 GB on four threads
+(``make pnr PNR_UNITS=lr_map``). Set
 ``NUM_CORES`` to the cores a run may use, and run such units one at a time
 on a shared machine.
 
