@@ -102,7 +102,8 @@ set port_valid_at {
 #   of lr_csr also feed its own grant logic, so their valid time allows for
 #   that fanout.
 # - Replay handshake: the replay readies of lr_tme are combinational from the
-#   same read address, and lr_top gates each valid and ready with the other
+#   pass 1 read address of lr_asg, which leaves flops that drive nothing
+#   else, and lr_top gates each valid and ready with the other
 #   consumers' readies. The readies (lr_tme 1,259 ps) and lr_map after
 #   map_rp_ready (1,103 ps) share what is left of the period.
 # - Job fields: lr_arb forms the job start and fields combinationally from the
