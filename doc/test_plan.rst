@@ -1217,6 +1217,42 @@ model" says which of them charge unused words up to the headroom.
        reads COPY and just after the copy, each read back, then a commit
        of the last write with the maps of the following frames compared
      - passes
+   * - ``top_ports_apb_waits``
+     - four loaded ports with their jobs running while ports 1 and 2
+       commit again and again, and rounds of 60 APB accesses of every kind,
+       each judged by the wait states of its kind (section "Port timing
+       tests"), its PSLVERR and, where the test knows it, its read data.
+       The cases that end with PSLVERR are all taken: unmapped global and
+       port offsets, a port the build lacks, read-only registers, values
+       out of range, active-window and column 3 writes, shadow and COMMIT
+       writes while the commit is pending, and the unit offsets that their
+       units refuse
+     - passes
+   * - ``top_ports_status_accept``
+     - status records offered in every cycle for 1,500 cycles across frame
+       starts and cut-offs, first on four aligned loaded ports, each of
+       which must take at least one record in four cycles, then on port 0
+       alone, which must take one in every cycle. A flood of port 0 alone
+       from the middle of the frame must take every record for 2,000
+       cycles and then one in two cycles or faster
+     - passes
+   * - ``top_ports_reset_init``
+     - a power-up reset and two resets in mid-traffic, with every output
+       low and no transfer in every cycle of reset, every register read
+       against its reset value from the first cycle after reset with its
+       usual wait states, INIT_DONE within 1,100 cycles, ``status_ready``
+       low until then, a table read started in the first cycle that waits
+       for the sweep and reads zero, tables and counters read as zero, and
+       FRAME read back to back across frame starts
+     - passes
+   * - ``top_ports_irq``
+     - ``irq`` of port 0 checked in every cycle against rogue events
+       queued by the test: equal to the IRQ bit of every EVQ_STATUS read
+       in the cycle the unit takes the read, high while events are queued
+       with IRQ_EN set, low while IRQ_EN is clear, and low from the cycle
+       after the pop of the last event and after OVF_CLR, with an overflow
+       of 20 events read back
+     - passes
 
 Monitoring in every top-level test
 ----------------------------------
@@ -2089,6 +2125,93 @@ APB read of EVQ_DATA runs. The test checks all of these in the middle of
 the cycle, checks that no stream transfer is made in it, and checks that
 the read ends with PSLVERR and zero because reset emptied the event
 queue.
+
+Port timing tests
+=================
+
+The ``top_ports_*`` tests check the timing that the interface specification
+gives at the pins, and nothing inside the block. They run in the image of
+``top_core_win.f``. In each of them the stream inputs and strobes are
+inverted for a moment between two rising edges every few cycles, where the
+block never samples them, and the stream outputs and ``irq`` must not move
+(interface specification, section "Top-level ports").
+
+The wait states of ``top_ports_apb_waits`` are counted between the first
+access cycle and the cycle in which PREADY is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 18 30
+
+   * - Access
+     - Wait states
+     - PSLVERR
+   * - register read, or read of COMMIT
+     - exactly 1
+     - clear
+   * - register read that lr_csr refuses
+     - exactly 1
+     - set, read data zero
+   * - register write, and a COMMIT write while no commit is pending
+     - 0
+     - clear
+   * - register write that lr_csr refuses, shadow or COMMIT write while
+       the commit is pending
+     - 0
+     - set
+   * - quiet-window and event-queue registers, 0x7C and 0x8C included
+     - 2 to 3
+     - as the unit decides
+   * - counter window after initialization
+     - 2 to 7
+     - set for a write
+   * - table read of a port with no commit pending
+     - 1 to 1,098
+     - clear
+   * - shadow table write of a port with no commit pending
+     - 0 to 1,098
+     - clear
+   * - active-window write, column 3 write
+     - 0
+     - set
+   * - column 3 read
+     - 0
+     - clear, read data zero
+
+The lower bound of two for a unit access follows from the unit register bus:
+the request is made in the first access cycle at the earliest, the unit
+answers at least one cycle later, and PREADY rises in the cycle after the
+answer. Whether a commit was pending in an access is decided from
+COMMIT_STATUS reads before and after it, because a commit stays pending
+until it ends and only a COMMIT write starts one. Accesses for which these
+reads leave the question open are counted and not judged. Table accesses
+of the committing ports are left out, because the specification bounds no
+table access while a post-commit copy is pending, and so are column 3 reads
+of those ports, because the specification does not say whether a column 3
+read waits for the copy like the rest of the shadow window.
+
+The reference model learns whether a committing port flipped at a frame
+start from a STATUS read of the testbench, and a round can keep that read
+off the bus for a thousand cycles. Until the answer comes, the model would
+judge BANK, the active cluster registers and the event queue of the port
+against the old bank. The rounds therefore read none of these on the
+committing ports, and the event queues of those ports are read between
+rounds, at least 200 cycles from their frame starts and once the answer
+has come, instead of by the background reader. Rounds may run across frame
+starts, and the test prints how many did.
+
+``top_ports_status_accept`` holds each port to its rate only in windows of
+1,500 cycles, which cannot fill a queue of 2,040 entries that starts near
+empty, whatever the barriers hold. The pins do not show the fill level, so
+the test places the windows at least 2,500 cycles after the last flood of
+the port. The check of one record in two cycles covers the last 6,000
+cycles of a 12,000-cycle flood, after the queue has filled.
+
+In ``top_ports_irq`` the cycle in which lr_evq takes an access is the
+cycle two before PREADY, because lr_evq answers in the cycle after the
+request and PREADY follows the answer. ``irq`` is checked in every cycle
+between two accesses whose effect the test knows, so a change that is late
+by one cycle fails.
 
 Share audit
 ===========

@@ -86,6 +86,7 @@ module lr_top_tb;
   localparam integer GROUP_ROUNDS = 9;
   localparam integer GROUP_REDUCED = 10;
   localparam integer GROUP_STARVE = 11;
+  localparam integer GROUP_PORTS = 12;
   integer test_group = GROUP_NONE;
   string test_name;
   integer seed;
@@ -397,6 +398,7 @@ module lr_top_tb;
 `define LR_TB_GROUP_ROUNDS
 `define LR_TB_GROUP_REDUCED
 `define LR_TB_GROUP_STARVE
+`define LR_TB_GROUP_PORTS
 `endif
 
 `include "lr_top_tb_tasks.svh"
@@ -410,6 +412,7 @@ module lr_top_tb;
 `include "lr_top_tb_tests_rounds.svh"
 `include "lr_top_tb_tests_reduced.svh"
 `include "lr_top_tb_tests_starve.svh"
+`include "lr_top_tb_tests_ports.svh"
 
   // Give the reset synchronizer a falling edge after time 0, so that it starts asserted in both
   // simulators whatever the initial state. A change made within time 0 is not an edge in Verilator.
@@ -460,6 +463,7 @@ module lr_top_tb;
     else if (apb_test_known(test_name)) test_group = GROUP_APB;
     else if (rounds_test_known(test_name)) test_group = GROUP_ROUNDS;
     else if (reduced_test_known(test_name)) test_group = GROUP_REDUCED;
+    else if (ports_test_known(test_name)) test_group = GROUP_PORTS;
     else if (test_name.substr(0, 3) == "mon_" || test_name.substr(0, 3) == "evq_" ||
              test_name.substr(0, 3) == "tme_") test_group = GROUP_MON;
     else if (test_name == "fair_share" || test_name == "fair_share_random") test_group = GROUP_FAIR;
@@ -589,6 +593,16 @@ module lr_top_tb;
     wait (test_group == GROUP_APB);
 `ifdef LR_TB_GROUP_APB
     run_apb_test(test_name);
+`else
+    group_missing;
+`endif
+    finish_test;
+  end
+
+  initial begin : run_ports
+    wait (test_group == GROUP_PORTS);
+`ifdef LR_TB_GROUP_PORTS
+    run_ports_test(test_name);
 `else
     group_missing;
 `endif
