@@ -151,9 +151,9 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 11,983 cycles after frame start (`top_build_time`) | `make test` |
+| Map written after frame start, four ports loaded, drifting phases | 40,000 cycles | worst end-of-map offered 13,107 cycles after frame start (`top_build_time`) | `make test` |
 | Fallback maps with a full table, every port oversubscribed 2:1 | none in 2,000 frames | none in 40 frames per port (`top_no_fallback`) | `make test` |
-| Same, long run | none in 2,000 frames | on commit 8248c12, whose RTL is final: no fallback map, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks, the same figures as on commit 281a8ea before this release's change of lr_asg (1,645.8 s of simulation and 181.8 s of compile, beside the layout of lr_asg) | `make longrun` |
+| Same, long run | none in 2,000 frames | on commit 8248c12, before the timing and area changes of lr_asg, lr_csr, lr_arb, lr_rpt, lr_tme and the RAM wrappers, and not run again since: no fallback map, 2,001 to 2,063 maps compared with the model on each port, none mismatched, worst end-of-map 14,369 cycles after frame start, 5,811,490 checks, the same figures as on commit 281a8ea before this release's change of lr_asg (1,645.8 s of simulation and 181.8 s of compile, beside the layout of lr_asg) | `make longrun` |
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, charged only up to the words that the saturated allocations could still have taken below their caps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the every-frame reserve and the period asks of this release, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_share_heavy_weights_small`, `top_share_fail_limits_dba4` (0.862% unused) and `top_share_binding_max` at 6,000, 8,000, 10,000 and 13,000 words pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_fail_limits` (1.088%), `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_heavy_weights` (6.512%), `top_share_full_credit` and `_dba4` (1.833%), `top_share_binding_max_3000` (2.533%) and the reduced-build `top_share_binding_max_small` rows (3.637%, 2.332% and 1.287%) leave over 1% of the class words unused while allocations are below their caps, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 22 of 45 share tables pass, among them `unfit_dba4` (0.865% unused), the four binding-maxima tables at 6,000 words and more, the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 8 miss only by the mean signed error (0.12 to 0.41 words, `max_rate` newly at -0.155) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,012 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 11 others leave over 1% of their class words unused, among them `unfit` (1.098%), the remainder table (6.512%), the best-effort table paid its whole credit (1.833%) and the binding-maxima tables at 3,000 words and in the reduced build, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
@@ -165,15 +165,15 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 649 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
-| Standard cells after synthesis, macros excluded | 120,000 | 160,051 with 276 macros, on commit e51384f, whose RTL is final (known issue; 159,158 before the every-frame reserve, 157,513 at best in this release, 179,149 in the previous release) | `make synth` |
-| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 64,538 (32,000); lr_csr 33,185 (14,000); lr_rpt 22,968 (12,000); lr_qwn 11,249 (8,000); lr_map 10,918 (12,000); lr_tme 10,347 (6,000); lr_bpl 9,956 (12,000); lr_mon 8,132 (8,000); lr_tln 5,243 (3,000); lr_evq 3,563 (3,000); lr_arb 1,379 (2,000); 181,533 in all, from the hierarchical run on commit e51384f (known issue: eight units over their budgets; lr_asg was 63,016 before the every-frame reserve) | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | -15.2 ps flat (lr_csr, the write data of its job RAM, whose RTL did not change; +6.0 ps on commit f0be56a) on commit e51384f; each unit of the hierarchical netlist of that run alone: lr_rpt -559.8 ps, lr_asg -201.8 ps, lr_tme -100.7 ps, lr_arb -28.7 ps, lr_csr -23.4 ps, the others +114.3 ps or more; lr_asg synthesized alone on commit 2124fb0, before its last change, -343.6 ps; the other units synthesized alone in an earlier run of this release: lr_arb -83.1 ps, the others +20.1 ps or more (known issue) | `make synth`, `make unit-timing UNIT=<unit>` |
+| Standard cells after synthesis, macros excluded | 120,000 | 133,286 with 277 macros, on commit f38f6bf, whose RTL is final (known issue; 160,051 at the start of this release) | `make synth` |
+| Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 51,695 (32,000); lr_csr 24,088 (14,000); lr_rpt 18,592 (12,000); lr_qwn 11,140 (8,000); lr_map 10,219 (12,000); lr_bpl 10,131 (12,000); lr_tme 8,771 (6,000); lr_mon 7,914 (8,000); lr_tln 4,377 (3,000); lr_evq 3,563 (3,000); lr_arb 1,270 (2,000); 151,815 in all, from the hierarchical run on commit f38f6bf (known issue: seven units over their budgets) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | +179.1 ps flat on commit f38f6bf; each unit of the hierarchical netlist of that run alone with its port budgets: lr_rpt +9.7, lr_asg +19.8, lr_arb +28.8, lr_tme +48.9, lr_csr +50.8 ps, the others +125.1 ps or more | `make synth`, `make unit-timing UNIT=<unit> HIER=1` |
 | Gate-level run of the reduced lr_top (102,022 standard cells and 59 macros, on commit 815fdc1, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 513 s for the whole script with nothing beside it; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | final RTL of every unit laid out in this release's run, one unit at a time: lr_mon, lr_tme, lr_evq and lr_bpl pass (setup +174.5, +1.4, +70.4 and +529.7 ps at the slow corner, hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner); lr_arb misses setup by 54.3 ps at the slow corner; lr_tln misses hold by 3.5 ps at the fast corner; lr_map routes every net with 0 DRC but its final report stops at the power-grid check (768 edge cells without VSS), so it has no sign-off timing; lr_asg (one port, 56,853 cells, final RTL) passes detailed placement and global routing (setup -123.6 ps, hold -0.4 ps there) but its detailed routing was killed by the machine's 23 GB memory limit at 24.4 GB; lr_qwn on commit 2124fb0 with the same RTL and settings: 2 DRC; lr_csr, lr_rpt and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
-is over its limit and units of the hierarchical netlist have negative slack. The test figures of this release come from
+is over its limit, and every timing check of it passes. The test figures of this release come from
 `bash .ci/run` on a clean clone of commit f3835e0, the final tree but for documents, with an empty
 HOME and an empty compiler cache, beside the layout run of lr_asg. The run passed in 2,044 s. All
 309 tests ran in 2,041 s for `make test COVERAGE=1` (269 passed, 0 failed, 40 known issues failed,
@@ -255,31 +255,11 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   386 words or more, which the rounds do not promise, and does not apply their share verdict.
 - Timing with the constraints of the build guide (one budget per unit connection that adds up to
   the period, 85 ps setup and 60 ps hold uncertainty before clock tree synthesis, a BUFx2 drive and
-  a 2.04 fF load). The report slice request of lr_rpt now leaves a register, which breaks the chain
-  that was combinational through lr_tme, lr_top, lr_rpt and lr_arb, and the ports along it have new
-  valid times. Units synthesized alone by the flow's synth stage and timed with their budgets
-  (`make unit-timing UNIT=<unit>`, which runs `scripts/unit_timing.sh`), in an earlier run of this release, give lr_rpt +20.1, lr_tme +39.0,
-  lr_qwn +323.8, lr_csr +106.2, lr_evq +225.1 and lr_map +153.5 ps, but lr_arb -83.1 ps (`cfg_req`
-  of lr_csr to `cfg_gnt`, because the configuration slice requests of lr_csr are still
-  combinational). lr_asg, the one unit whose RTL changed after that run, gives -343.6 ps alone on
-  commit 2124fb0 (the `asg_p1_port` flop through seven buffers and an inverter of its fanout tree
-  to its own output against an output budget of 210 ps; `asg_p1_rd` -202.5 ps and `asg_job_round`
-  -170.9 ps from the `asg_state_q` flop), where the earlier run gave -259.1 ps. `make synth` on
-  commit e51384f, whose RTL is final, gives a flat worst setup slack of -15.2 ps (the write data of
-  the job RAM of lr_csr, whose RTL did not change, at +6.0 ps on commit f0be56a) and then times
-  each unit of its hierarchical netlist alone with the same budgets. There lr_rpt gives -559.8 ps
-  (`used_ready[1]` through the issue arbiter of the report pipeline, the ingest of port 3 and the
-  write arbiter of the ingest RAM to the `st_ready` flop of the ingest of port 2), lr_asg -201.8 ps
-  (the `asg_state_q` flop to `asg_p1_rd`; -190.2 ps on commit f0be56a), lr_tme -100.7 ps
-  (`rd_port_q` to `tme_used_ready`), lr_arb -28.7 ps (`cfg_req` to `cfg_gnt`) and lr_csr -23.4
-  ps (`read_valid_q` of its store to `pslverr`), and the other units +114.3 ps or more. The RTL of
-  lr_tme did not change since commit 55ebd91, whose run gave -98.9 ps for lr_tme in the
-  hierarchical netlist, and commit 2124fb0 gave -173.9 ps and -37.0 ps flat at lr_tme, so the
-  lr_tme figures move with the synthesis of the rest of the block, and the cause was not looked
-  into. The lr_rpt and lr_tme figures are 580 and 121 ps below those that `scripts/unit_timing.sh`
-  gave for the same units synthesized alone and flattened, and the cause of that gap was not looked
-  into either. This was
-  the second attempt at the unit budgets, and the misses above stay.
+  a 2.04 fF load) now holds in `make synth` for the flat netlist and for every unit of the
+  hierarchical netlist. The margins are small in five units (lr_rpt +9.7 ps at `rpt_init_done`,
+  lr_asg +19.8 ps at `asg_p1_rd`, lr_arb +28.8 ps, lr_tme +48.9 ps and lr_csr +50.8 ps), and the
+  per-unit figures of earlier runs moved by up to 80 ps with the synthesis of the rest of the
+  block, so a later change elsewhere can bring a unit below zero again.
 - Layout with these constraints (`make pnr PNR_UNITS=<unit>`, one unit at a time, floorplan
   settings per unit in `syn/config.mk`). This release's run laid out the final RTL of lr_arb,
   lr_tln, lr_mon, lr_tme, lr_evq, lr_bpl and lr_map on commit 313860f, whose RTL of these units is
@@ -305,34 +285,29 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   taken several more hours. The peak
   memory of a run reached 17.9 GB (lr_tme), so a layout must run with no other large build beside
   it.
-- Cell count: `make synth` on commit e51384f counts 160,051 standard cells against the 120,000
-  limit (179,149 in the previous release, 217,769 before it), with 276 macros. The every-frame
-  reserve and the period asks added 1,522 cells to lr_asg in the hierarchical count. This release
-  replaced the phase balancer of `lr_asg` with the sharing in rounds, moved the port configuration
-  of both banks into a RAM of `lr_csr` read once per job, and narrowed `lr_tln`, `lr_qwn` and
-  `lr_tme`. Per unit, hierarchy kept, the units over their budgets are lr_asg (64,538 against
-  32,000: the pass pipeline, the lap scan and the round arithmetic), lr_csr (33,185 against
-  14,000: the ONU enables and the register read multiplexer over them, the flops of the fields
-  that the shared pipelines and the replay read in both banks, the admission scan and the slice
-  wrappers), lr_rpt (22,968 against 12,000: the two-bank ingest RAM, the read-ahead heads, the
-  forwarding pipeline and the sweep visits that let one port run at the full rate), lr_qwn
-  (11,249 against 8,000: the accepted window lists and the PLOAM event copies), lr_tme
-  (10,347 against 6,000: the row multiplexers of its four RAM wrappers and the multiplier), lr_tln
-  (5,243 against 3,000), lr_evq (3,563 against 3,000, with one register-file RAM per port, because
-  a shared RAM with one write per cycle would need 14 records of staging per port) and lr_mon
-  (8,132 against 8,000). This was the third attempt at the cell count, and the first at the
-  budgets of `lr_asg`, `lr_csr` and the units beside them after the rounds; the best figure is
-  157,513.
+- Cell count: `make synth` on commit f38f6bf counts 133,286 standard cells against the 120,000
+  limit, with 277 macros, so `make synth` fails on its count alone. The RAM wrappers now merge the
+  rows of a deep RAM with AND-OR gates on a one-hot register of the row read last (about 13,000
+  cells less than the indexed multiplexer), and lr_asg, lr_csr and lr_rpt were cut by sharing
+  multipliers, dropping pipeline fields that later stages do not use and reading the ONU enable
+  words back from a small RAM. Per unit, hierarchy kept, the units over their budgets are lr_asg
+  (51,695 against 32,000: the pass pipeline with 2,800 flops, the lap scan and the round
+  arithmetic), lr_csr (24,088 against 14,000: the field flops of both banks in its store, the
+  admission scan and the ONU enable flops of the four ports), lr_rpt (18,592 against 12,000: the
+  read-ahead heads and two-record queues of the four ingests, the park and the bank write
+  multiplexers), lr_qwn (11,140 against 8,000), lr_tme (8,771 against 6,000), lr_tln (4,377
+  against 3,000) and lr_evq (3,563 against 3,000). Reaching the budgets needs changes of structure
+  in these units, not trimming. This was the fourth attempt at the cell count; 133,286 is the
+  best figure.
 - Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the RAM
   presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a 16-bit
-  difference), and PSLVERR of a register write is formed from the row read in the setup cycle.
-  `make synth` on commit e51384f times the flat netlist at the slow corner with `pslverr` at +170.9
-  ps, no lr_asg endpoint below +243.1 ps and the write data of the job RAM, the worst endpoint of
-  lr_csr and of the block, at -15.2 ps (+6.0 ps on commit f0be56a, +34.0 ps on commit 2124fb0,
-  -18.6 ps on commit 55ebd91), so this path moves with the synthesis of the rest of the block. The admission write and the post-commit row
-  copy wait while APB register writes take the RAM in every other cycle (design review row 77), and
-  no assertion checks that the job RAM is never read and written at one row in a cycle, which the
-  job and copy order guarantee.
+  difference), and PSLVERR of a register write is formed from the row read in the setup cycle,
+  with the range check run on that row and on the reset row side by side. `make synth` on commit
+  f38f6bf times the flat netlist at the slow corner with `pslverr` at +475.7 ps, no lr_asg endpoint
+  below +297.4 ps and no lr_csr endpoint below +260.7 ps. The admission write and the post-commit
+  row copy wait while APB register writes take the RAM in every other cycle (design review row
+  77), and no assertion checks that the job RAM is never read and written at one row in a cycle,
+  which the job and copy order guarantee.
 - A lone port's traffic-monitor updates of different entries run at one every second cycle, and
   its reports at one every second cycle, because each takes a read and a write of the port's
   single-port slice (interface specification, Performance).
