@@ -157,28 +157,30 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Share of saturated allocations over 64 DBA cycles, against the exact weighted max-min ideal, with the verdict of the rounds (fixed, poll and PLOAM words out; one word below 200 words of ideal, their mean signed error within 0.1 word; under 1% of the class words left unused after the laps, charged only up to the words that the saturated allocations could still have taken below their caps, the class words being CAPACITY less the anchor-cluster reserves and the fixed, assured, poll and PLOAM grants of passes 1 and 2 with their overheads, summed over the window's jobs) | within 0.5% | engine in rounds with the every-frame reserve and the period asks of this release, block and model equal on every map, and in every share window every allocation of 200 words or more within its bound (worst 0.365%): `top_fair_share`, `top_share_mixed_dba4`, `top_share_mixed_dba8`, `top_share_max_rate`, `top_share_on_off`, `top_share_starve`, `top_share_starve_small`, `top_share_capped_dba4`, `top_share_heavy_weights_small`, `top_share_fail_limits_dba4` (0.862% unused) and `top_share_binding_max` at 6,000, 8,000, 10,000 and 13,000 words pass; `top_fair_share_random`, `top_share_mixed` and `top_share_classes` miss the mean signed error below 200 words (0.140, -0.113, -0.235 words), and in `top_share_classes` best effort beside a non-assured allocation below its cap takes 0 of 2,391,446 sharing words; `top_share_fail_limits` (1.088%), `top_share_stale_quantum` (2.727%), `top_share_capped_dba4_small` (3.056%), `top_share_heavy_weights` (6.512%), `top_share_full_credit` and `_dba4` (1.833%), `top_share_binding_max_3000` (2.533%) and the reduced-build `top_share_binding_max_small` rows (3.637%, 2.332% and 1.287%) leave over 1% of the class words unused while allocations are below their caps, and `top_share_stale_quantum_small` puts its one allocation below 200 words 8.029 words off and leaves 6.461% unused; known issues | `make test` |
 | Same, sharing in rounds on the reference model alone, with the verdict of the rounds (fixed, poll and PLOAM words out, one word below 200 words of ideal, mean signed error of those within 0.1 word) | within 0.5% from 200 words, reports served within 2P frames, under 1% of the class words unused | 22 of 45 share tables pass, among them `unfit_dba4` (0.865% unused), the four binding-maxima tables at 6,000 words and more, the reduced-build table whose weights exceed 256 times the words of a one-frame round, and `starve` and `stale_quantum`, whose 1.069% and 2.514% unused are printed but not checked at their small capacities; 8 miss only by the mean signed error (0.12 to 0.41 words, `max_rate` newly at -0.155) and `on_off` by it (0.26 words) and 21 reports served later than 2P, `max_above` puts 1,012 allocations outside, `cap_between` and `heavy_na` miss by polled allocations, and 11 others leave over 1% of their class words unused, among them `unfit` (1.098%), the remainder table (6.512%), the best-effort table paid its whole credit (1.833%) and the binding-maxima tables at 3,000 words and in the reduced build, which hold every allocation within its bound; known issues | `make test TESTS='model_share_*'` |
 | Traffic-monitor estimate after a step from 125 to 2,000 words | 9 frames (Traffic monitoring) | 8 frames (`top_tme_step`) | `make test` |
-| Engine cycles per map job | about 4,500 (plan) | 4,498 in a job that starts a round (`asg_directed_vl`) | `make test` |
-| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.503 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,003 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
+| Engine cycles per map job | about 4,500 (plan) | 4,779 in a full-table job that starts a round, whose lap scan takes two cycles per ONU (`asg_directed_vl`) | `make test` |
+| Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.502 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,002 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,508 of 4,511 (99.9%), branches 2,150 of 2,166 (99.3%), 43 of 43 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 535.1 s (228.5 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run`, with lint, elaboration, the proofs, the mutants and the layout of lr_asg beside it; 484.1 and 517.1 s for the other two full-size images of the three group sets, 207.6 s for the closure image, and 276.6 and 98.6 s for the two reduced-build images; 752.1 s in an earlier run beside the gate-level run and `make longrun` (known issue) | `make test COVERAGE=1` |
-| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 649 s beside the test run in `bash .ci/run` (2,196 s before the split) | `make formal` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,771 of 4,773 (100.0%), branches 2,246 of 2,261 (99.3%), 43 of 43 cover points hit | `make coverage` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 990.9 s (337.2 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run` on commit f38f6bf, with `make synth`, the gate-level run and two layouts beside it at a load of up to 55; 896.9 and 943.3 s for the other two full-size images, 405.6 s for the closure image, and 498.1 and 174.5 s for the two reduced-build images; 535.1 s (228.5 CPU s) for the same image in an earlier run with one layout beside it (known issue) | `make test COVERAGE=1` |
+| Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 1,142 s beside the test run in `bash .ci/run` on a loaded machine (649 s in an earlier run) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
 | Standard cells after synthesis, macros excluded | 120,000 | 133,286 with 277 macros, on commit f38f6bf, whose RTL is final (known issue; 160,051 at the start of this release) | `make synth` |
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 51,695 (32,000); lr_csr 24,088 (14,000); lr_rpt 18,592 (12,000); lr_qwn 11,140 (8,000); lr_map 10,219 (12,000); lr_bpl 10,131 (12,000); lr_tme 8,771 (6,000); lr_mon 7,914 (8,000); lr_tln 4,377 (3,000); lr_evq 3,563 (3,000); lr_arb 1,270 (2,000); 151,815 in all, from the hierarchical run on commit f38f6bf (known issue: seven units over their budgets) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | +179.1 ps flat on commit f38f6bf; each unit of the hierarchical netlist of that run alone with its port budgets: lr_rpt +9.7, lr_asg +19.8, lr_arb +28.8, lr_tme +48.9, lr_csr +50.8 ps, the others +125.1 ps or more | `make synth`, `make unit-timing UNIT=<unit> HIER=1` |
-| Gate-level run of the reduced lr_top (102,022 standard cells and 59 macros, on commit 815fdc1, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 513 s for the whole script with nothing beside it; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
+| Gate-level run of the reduced lr_top (93,862 standard cells and 60 macros, on commit f38f6bf, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,024 s for the whole script beside the CI run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
 | Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | final RTL of every unit laid out in this release's run, one unit at a time: lr_mon, lr_tme, lr_evq and lr_bpl pass (setup +174.5, +1.4, +70.4 and +529.7 ps at the slow corner, hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner); lr_arb misses setup by 54.3 ps at the slow corner; lr_tln misses hold by 3.5 ps at the fast corner; lr_map routes every net with 0 DRC but its final report stops at the power-grid check (768 edge cells without VSS), so it has no sign-off timing; lr_asg (one port, 56,853 cells, final RTL) passes detailed placement and global routing (setup -123.6 ps, hold -0.4 ps there) but its detailed routing was killed by the machine's 23 GB memory limit at 24.4 GB; lr_qwn on commit 2124fb0 with the same RTL and settings: 2 DRC; lr_csr, lr_rpt and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
 is over its limit, and every timing check of it passes. The test figures of this release come from
-`bash .ci/run` on a clean clone of commit f3835e0, the final tree but for documents, with an empty
-HOME and an empty compiler cache, beside the layout run of lr_asg. The run passed in 2,044 s. All
-309 tests ran in 2,041 s for `make test COVERAGE=1` (269 passed, 0 failed, 40 known issues failed,
-0 known issues passed), with `make formal` (649 s), `make mutants` (1,254 s), `make lint` (213 s)
-and `make elab` (174 s) beside it, and `make coverage` met every target.
+`bash .ci/run` on a clean clone of commit f38f6bf, the final RTL, with an empty HOME and an empty
+compiler cache, beside `make synth`, the gate-level run and two layouts. The run passed in 3,523 s.
+All 309 tests ran in 3,517 s for `make test COVERAGE=1` (269 passed, 0 failed, 40 known issues
+failed, 0 known issues passed), with `make formal` (1,142 s), `make mutants` (2,313 s), `make lint`
+(399 s) and `make elab` (368 s) beside it, and `make coverage` met every target. The four
+`top_ports_*` tests came later with the layout settings and documents; they pass on the same RTL
+(`make test TESTS='top_ports_*'`), and `make lint` passes on the final tree.
 
 ## Known issues
 
@@ -335,18 +337,21 @@ and `make elab` (174 s) beside it, and `make coverage` met every target.
   `scripts/gate_sim.sh` on commit 815fdc1 ran the reset check and the Verilator smoke test on the
   final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
   again, because its 2 frames take about 90 minutes.
-- Compile time: the slowest coverage image, the full-size share image, compiled in 535.1 s of its
-  1,200 s limit from an empty compiler cache in the landing-style run above, with the layout of
-  lr_asg beside it, and in 752.1 s in an earlier run beside the gate-level run and `make longrun`,
-  so a loaded machine takes it to about two thirds of the limit.
+- Compile time: the slowest coverage image, the full-size share image, compiled in 990.9 s of its
+  1,200 s limit from an empty compiler cache in the landing-style run above, with `make synth`,
+  the gate-level run and two layouts beside it at a load of up to 55, and in 535.1 s in an earlier
+  run with one layout beside it. A machine loaded that heavily brings it near the limit, so a CI
+  run needs the machine to itself. The four `top_ports_*` tests added after that run enlarge the
+  image of `top_core_win.f`, which compiled in 943.3 s there.
   The reduced-build top-level images now hold one test group each, and every Verilator image of
   the reduced build (`LR_TB_SMALL`) is compiled with a loop unroll limit of 16, because Verilator
   unrolled the loops over the 64 allocations of a port. The top-level image of both groups took
   1,074.3 s (601.4 CPU s) and the reduced-build `lr_asg` unit image 518.6 s (490.8 CPU s) in
   earlier runs.
-- CI time: `make test COVERAGE=1` took 2,041 s in `bash .ci/run` on the final tree from an empty
-  compiler cache, and the whole run passed in 2,044 s, over the half hour that CI aims at, with
-  the slowest compile at 535.1 s and the layout of lr_asg beside it.
+- CI time: `make test COVERAGE=1` took 3,517 s in `bash .ci/run` on commit f38f6bf from an empty
+  compiler cache, and the whole run passed in 3,523 s, over the half hour that CI aims at, on a
+  machine loaded by `make synth`, the gate-level run and two layouts (2,044 s in an earlier run
+  with one layout beside it).
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
