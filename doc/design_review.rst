@@ -156,8 +156,8 @@ share test.
      - medium
      - The miss counts moved to SRAM and the budget was corrected.
      - cell count of ``make synth``
-     - fails, known issue (160,051 standard cells against 120,000 in
-       ``make synth`` on commit e51384f)
+     - fails, known issue (133,286 standard cells against 120,000 in
+       ``make synth`` on commit f38f6bf)
    * - 10
      - With unequal weights and a full table, the 512-grant limit cuts
        the sharing passes at irregular points, so the service after a cut

@@ -1668,23 +1668,24 @@ weights and the timing at 400 MHz.
        per-allocation state in flops
      - cell count of the flat ASAP7 synthesis
      - ``make synth``
-     - missed, known issue. 160,051 standard cells and 276 macros on
-       commit e51384f, whose RTL is final (157,513 at best in this
-       release). No per-allocation flop array was found
+     - missed, known issue. 133,286 standard cells and 277 macros on
+       commit f38f6bf, whose RTL is final. No per-allocation flop array
+       was found
    * - 400 MHz with no negative setup or hold slack at the slow and fast
        corners
      - timing reports of the synthesized netlist and of the unit layouts
      - ``make synth``, ``make pnr``
-     - missed, known issue. Before placement, ``make synth`` on commit
-       e51384f, whose RTL is final, gives a flat worst setup slack of -15.2
-       ps at the slow corner, and lr_rpt is the worst unit of its
-       hierarchical netlist at -559.8 ps. The layouts of the final RTL are
-       listed in the README, section "Known issues"
+     - met before placement, missed in layout (known issue). ``make
+       synth`` on commit f38f6bf, whose RTL is final, gives a flat worst
+       setup slack of +179.1 ps at the slow corner, and every unit of its
+       hierarchical netlist meets its port budgets (lr_rpt the closest at
+       +9.7 ps). Not every unit has a layout of its final RTL; the README,
+       section "Known issues", lists them
    * - 90% of lines and branches, and every cover point below hit
      - ``make test COVERAGE=1`` over every test
      - ``make coverage``
-     - met. In the CI run on commit 281a8ea lines are at 99.9% (4,467 of
-       4,470), branches at 99.3% (2,132 of 2,148), and all 43 cover points
+     - met. In the CI run on commit f38f6bf lines are at 100.0% (4,771 of
+       4,773), branches at 99.3% (2,246 of 2,261), and all 43 cover points
        are hit
 
 The 2,000-frame run takes 100 million cycles at the full size, far more
