@@ -301,6 +301,17 @@ failed, 0 known issues passed), with `make formal` (1,142 s), `make mutants` (2,
   against 3,000) and lr_evq (3,563 against 3,000). Reaching the budgets needs changes of structure
   in these units, not trimming. This was the fourth attempt at the cell count; 133,286 is the
   best figure.
+- ONU enable read-back: lr_csr keeps the ONU enable words of each port in flops, which the units
+  use, and writes every enable word also into a 32-entry RAM, from which register reads return
+  it, in place of a read multiplexer over the 1,024 enable flops. The Area section of the
+  architecture allows the enables in flops and the copies that the ordering contract needs, so
+  this read-back copy departs from it. A flop and its RAM word can disagree only if a write
+  reached one and not the other, which the write path does not allow and no assertion checks.
+- Report issue: the report pipeline of lr_rpt picks its next port without looking at the
+  used-word ready, which comes late in the cycle. A port whose used-word output is full can win
+  the pick, and that cycle then issues nothing and the turn moves on. The rate tests
+  (`rpt_rate`, `top_cl_status_lone`, `top_cl_status_all`) give the same figures as before, but
+  no test measures the cycles lost that way under a full used-word output.
 - Configuration RAM: lr_asg forms its setup limits in the setup cycle from the job row as the RAM
   presents it (largest of four overheads, count of anchor clusters, a 4 x 9 product and a 16-bit
   difference), and PSLVERR of a register write is formed from the row read in the setup cycle,
