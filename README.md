@@ -169,7 +169,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Standard cells per unit, hierarchy kept | budgets of the Area section | lr_asg 51,695 (32,000); lr_csr 24,088 (14,000); lr_rpt 18,592 (12,000); lr_qwn 11,140 (8,000); lr_map 10,219 (12,000); lr_bpl 10,131 (12,000); lr_tme 8,771 (6,000); lr_mon 7,914 (8,000); lr_tln 4,377 (3,000); lr_evq 3,563 (3,000); lr_arb 1,270 (2,000); 151,815 in all, from the hierarchical run on commit f38f6bf (known issue: seven units over their budgets) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, before placement, with the unit budgets, uncertainty, drive and load of the build guide | 0 ps or more | +179.1 ps flat on commit f38f6bf; each unit of the hierarchical netlist of that run alone with its port budgets: lr_rpt +9.7, lr_asg +19.8, lr_arb +28.8, lr_tme +48.9, lr_csr +50.8 ps, the others +125.1 ps or more | `make synth`, `make unit-timing UNIT=<unit> HIER=1` |
 | Gate-level run of the reduced lr_top (93,862 standard cells and 60 macros, on commit f38f6bf, whose RTL is final) | every control output known after reset from X; one top-level test passes | reset check from X in Icarus passes, 83 checks; smoke test passes on the netlist in Verilator, 10 frames, 11 maps compared on each port, none mismatched, 997 checks; 1,024 s for the whole script beside the CI run; from X in Icarus over 2 frames with seeded power-up values in two never-cleared planner tables, 413 checks, on the previous release's RTL only (known issue) | `make pnr PNR_UNITS=gate` (`scripts/gate_sim.sh`) |
-| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | final RTL of every unit laid out in this release's run, one unit at a time: lr_mon, lr_tme, lr_evq and lr_bpl pass (setup +174.5, +1.4, +70.4 and +529.7 ps at the slow corner, hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner); lr_arb misses setup by 54.3 ps at the slow corner; lr_tln misses hold by 3.5 ps at the fast corner; lr_map routes every net with 0 DRC but its final report stops at the power-grid check (768 edge cells without VSS), so it has no sign-off timing; lr_asg (one port, 56,853 cells, final RTL) passes detailed placement and global routing (setup -123.6 ps, hold -0.4 ps there) but its detailed routing was killed by the machine's 23 GB memory limit at 24.4 GB; lr_qwn on commit 2124fb0 with the same RTL and settings: 2 DRC; lr_csr, lr_rpt and lr_top not laid out (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
+| Layout at 400 MHz, slow and fast corners, unit by unit | every net routed, no DRC, no negative slack | on the final RTL of this release, one or two units at a time: lr_arb passes (1,754 nets, setup +83.1 ps at the slow corner, hold +22.6 ps at the fast corner, commit f38f6bf), lr_qwn passes at the default pin spacing (11,629 nets, setup +242.7 ps, hold +8.0 ps) and lr_map passes with its rows started where the macro halo ends (15,842 nets, setup +51.3 ps, hold +10.1 ps, every power shape connected), both on commit e941c3f, whose RTL of these units is final; lr_tme (final RTL, commit 283e4d5) has no verdict: after the repair of global routing its setup slack is -7.1 ps at the output tme_used_ready, and its detailed routing was stopped for memory beside the CI run; lr_tln passed with its hold margin on its RTL before the change of the RAM wrappers (setup +428.7 ps, hold +18.1 ps at the fast corner); its run on the final RTL had no verdict at the last update of this file; lr_mon, lr_evq and lr_bpl passed in the previous run on their RTL before the change of the RAM wrappers and were not run again; lr_csr, lr_rpt, lr_asg and lr_top were not laid out on their final RTL (known issue) | `make pnr` (`PNR_UNITS=<unit>`) |
 | Grant latency of the SRAM slice arbiters | a stated bound | 1,035 cycles at full size, proved at 2 ports and 8 allocations, with one owner per slice | `make formal` |
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
@@ -262,31 +262,30 @@ failed, 0 known issues passed), with `make formal` (1,142 s), `make mutants` (2,
   lr_asg +19.8 ps at `asg_p1_rd`, lr_arb +28.8 ps, lr_tme +48.9 ps and lr_csr +50.8 ps), and the
   per-unit figures of earlier runs moved by up to 80 ps with the synthesis of the rest of the
   block, so a later change elsewhere can bring a unit below zero again.
-- Layout with these constraints (`make pnr PNR_UNITS=<unit>`, one unit at a time, floorplan
-  settings per unit in `syn/config.mk`). This release's run laid out the final RTL of lr_arb,
-  lr_tln, lr_mon, lr_tme, lr_evq, lr_bpl and lr_map on commit 313860f, whose RTL of these units is
-  the final one, and lr_asg on commit 45005ff, whose RTL is final. No ECO or metal change was made,
-  so the tree holds no such scripts. lr_mon (14,511 nets), lr_tme (14,960), lr_evq (8,846) and
-  lr_bpl (11,813) pass `scripts/pnr_check.py`: every net routed, 0 DRC, setup +174.5, +1.4, +70.4
-  and +529.7 ps at the slow corner and hold +23.8, +29.6, +0.6 and +3.3 ps at the fast corner.
-  lr_arb routes its 1,836 nets with 0 DRC but misses setup at the slow corner by 54.3 ps (+57.0
-  ps at the fast corner, hold +48.0 and +20.3 ps) on the path from the input `cfg_req` through the
-  unit to the output `cfg_gnt`. lr_tln routes its 8,887 nets with 0 DRC but misses hold at the
-  fast corner by 3.5 ps at the read address of a FIFO macro, whose single Liberty view keeps its
-  hold time at that corner. lr_map, given the floorplan of lr_mon in this release (30% core
-  utilization, 0.50 placement density, 3 um macro halo) after it stopped in global routing with
-  congestion at the defaults, now routes its 15,879 nets with 0 DRC, but the final report of the
-  flow stops at its power-grid connectivity check: 768 edge cells of the rows at the left and
-  right core edges have no VSS connection (PSM-0069), so no sign-off timing was taken and the
-  cause was not looked into. lr_asg at one port (56,853 cells, 17 macros), given the same floorplan, now passes detailed placement, where it failed with DPL-0036 at the defaults, and global routing, with a worst setup slack of -123.6 ps and hold of -0.4 ps after the repair of global routing (the write data of the ONU flag RAM among the worst endpoints). Its detailed routing was killed twice by the kernel's out-of-memory killer, at 20.9 GB beside a Verilator compile and at 24.4 GB alone on six threads, 60% into its first iteration with about 6,200 violations, so it has no routed result and no sign-off. The machine has 23 GB. lr_qwn was not laid out again: on commit 2124fb0, with the
-  same RTL and settings, it routes its 11,628 nets with setup +199.3 and +494.3 ps and hold +43.7
-  and +4.7 ps but leaves 2 metal-spacing violations on M5 at the clock pin, which the pin placer
-  put one track from its neighbours under the dense pin spacing that lr_qwn needs. lr_csr (33,185
-  cells), lr_rpt (22,968 cells, whose floorplan of lr_mon in this release is untried) and lr_top
-  were not laid out on their final RTL, because the runs go one at a time and these would have
-  taken several more hours. The peak
-  memory of a run reached 17.9 GB (lr_tme), so a layout must run with no other large build beside
-  it.
+- Layout with these constraints (`make pnr PNR_UNITS=<unit>`, floorplan settings per unit in
+  `syn/config.mk`). `make pnr` still fails, because not every unit has a passing layout of its
+  final RTL. lr_arb, lr_qwn and lr_map pass on their final RTL (figures in the table above).
+  lr_arb passes now that the configuration slice requests leave flops of lr_csr. lr_qwn places its
+  pins at the default spacing of two tracks, which its 949 ports now fit. lr_map starts its rows
+  where the macro halo ends, so that no row piece of 1 to 2 um is left between a macro and the
+  core edge without a power via, which had left 768 edge cells without VSS (PSM-0069). lr_tln
+  repairs hold to 20 ps above zero, because the read address of its FIFO macros, whose one Liberty
+  view keeps its hold time at the fast corner, missed hold by 3.5 ps after a repair to zero. With
+  that margin it passed on its RTL before the change of the RAM wrappers (setup +428.7 ps, hold
+  +18.1 ps at the fast corner, 0 DRC), and its run on the final RTL had reached detailed routing
+  (setup +503.1 ps and hold +21.5 ps after global routing) without a verdict at the last update of
+  this file. lr_tme has no verdict on its final RTL: after the repair of global routing its setup
+  slack is -7.1 ps at the output `tme_used_ready` (two endpoints below zero), and its detailed
+  routing was stopped to keep memory for a CI run, so it may miss setup after routing. lr_mon,
+  lr_evq and lr_bpl passed in the previous run on their RTL before the change of the RAM wrappers,
+  which altered their netlists, and were not run again. lr_csr (24,088 cells), lr_rpt (18,592
+  cells) and lr_top were not laid out on their final RTL, because the layouts ran one or two at a
+  time beside the RTL work and took 20 to 80 minutes each. lr_asg at one port was not laid out on
+  its final RTL either. Its detailed routing was killed by the out-of-memory killer at 24.4 GB in
+  the previous release, and a lower thread count barely lowers the router's memory (about 6.0 GB
+  on two threads and on four for lr_tln at the same point), so it needs a machine with more than
+  23 GB unless lr_asg shrinks further. No ECO or metal change was made, so the tree holds no such
+  scripts. The peak memory of a run reached 15.6 GB (lr_map).
 - Cell count: `make synth` on commit f38f6bf counts 133,286 standard cells against the 120,000
   limit, with 277 macros, so `make synth` fails on its count alone. The RAM wrappers now merge the
   rows of a deep RAM with AND-OR gates on a one-hot register of the row read last (about 13,000
