@@ -161,7 +161,7 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 | Status stream of a lone busy port, of each of four busy ports, while its ingest FIFO has room | one record per cycle; one in four cycles (interface specification) | 1,499 records in 1,499 cycles (1.000) and 0.502 records per cycle between barriers in a report flood (`top_cl_status_lone`); 0.251 to 0.252 per port (`top_cl_status_all`); 1.000 and 0.250 in the unit test `rpt_rate`, with 0.500 reports per cycle applied by a lone port from a full FIFO; 168,002 reports in 336,014 cycles between barriers over 14 flooded frames (`rpt_sweep_flood`) | `make test` |
 | Emission, replay and timeline of a lone port | one descriptor or event per cycle | 512 descriptors and 512 replay records in 512 cycles (`map_full_rate_vl`), 1.000 timeline events per cycle (`mon_lone`) | `make test` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90%, every point hit | lines 4,771 of 4,773 (100.0%), branches 2,246 of 2,261 (99.3%), 43 of 43 cover points hit | `make coverage` |
-| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 990.9 s (337.2 CPU s, two make jobs) for the full-size share image (`top_share_fair.f`) in `bash .ci/run` on commit f38f6bf, with `make synth`, the gate-level run and two layouts beside it at a load of up to 55; 896.9 and 943.3 s for the other two full-size images, 405.6 s for the closure image, and 498.1 and 174.5 s for the two reduced-build images; 535.1 s (228.5 CPU s) for the same image in an earlier run with one layout beside it (known issue) | `make test COVERAGE=1` |
+| Compile of the slowest Verilator image of the suite with coverage, from an empty compiler cache and HOME | within the 1,200 s limit of a compile | 990.1 s (435.7 CPU s, two make jobs) for the full-size image of `top_core_win.f`, which now holds the four `top_ports_*` tests, in `bash .ci/run` on commit 3883311 beside the layout of lr_tln; 858.2 and 761.2 s for the other two full-size images; 990.9 s (337.2 CPU s) for the share image on commit f38f6bf beside `make synth`, the gate-level run and two layouts; 535.1 s (228.5 CPU s) for the same image in an earlier run with one layout beside it (known issue) | `make test COVERAGE=1` |
 | Proofs of ordering, loss and ownership | every proof passes | all 8 proofs of the CI set pass: 6 unbounded (`lr_arb`, `lr_evq`, `lr_tln`, `lr_qwn`, the `lr_rpt` ingest FIFO and the release of its FS barrier in the cycle it is owed), `lr_bpl` to depth 22 and `lr_map` to depth 20 in seven tasks side by side; the set took 1,142 s beside the test run in `bash .ci/run` on a loaded machine (649 s in an earlier run) | `make formal` |
 | Window proof of `lr_bpl` | its depth within an hour | depth 24 at 8 grants and 8 bursts in 43 minutes on a loaded machine | `make formal-long` |
 | Mutants | every drawn row killed or proved equivalent | 32 of 37 rows killed; M010 proved equivalent from reset by a miter with abc pdr, M028 and M033 by eqy with k-induction on every partition; M180 and M181 waived (known issue); 24 control and 13 data rows | `make mutants` |
@@ -174,13 +174,13 @@ runs of the top level use 2 ports, 64 allocations, 16 ONUs, 64 grants and 32 bur
 
 The synthesis figures come from the runs named in each row; `make synth` fails because the count
 is over its limit, and every timing check of it passes. The test figures of this release come from
-`bash .ci/run` on a clean clone of commit f38f6bf, the final RTL, with an empty HOME and an empty
-compiler cache, beside `make synth`, the gate-level run and two layouts. The run passed in 3,523 s.
-All 309 tests ran in 3,517 s for `make test COVERAGE=1` (269 passed, 0 failed, 40 known issues
-failed, 0 known issues passed), with `make formal` (1,142 s), `make mutants` (2,313 s), `make lint`
-(399 s) and `make elab` (368 s) beside it, and `make coverage` met every target. The four
-`top_ports_*` tests came later with the layout settings and documents; they pass on the same RTL
-(`make test TESTS='top_ports_*'`), and `make lint` passes on the final tree.
+`bash .ci/run` on a clean clone of commit 3883311, the final tree but for this paragraph and the
+layout text, with an empty HOME and an empty compiler cache, beside the layout of lr_tln. The run
+passed in 3,364 s. All 313 tests ran in 3,357 s for `make test COVERAGE=1` (273 passed, 0 failed,
+40 known issues failed, 0 known issues passed), with `make formal` (981 s), `make mutants`
+(2,259 s), `make lint` (113 s) and `make elab` (101 s) beside it, and `make coverage` met every
+target. An earlier run on commit f38f6bf, the same RTL without the four `top_ports_*` tests,
+passed in 3,523 s beside `make synth`, the gate-level run and two layouts.
 
 ## Known issues
 
@@ -347,21 +347,19 @@ failed, 0 known issues passed), with `make formal` (1,142 s), `make mutants` (2,
   `scripts/gate_sim.sh` on commit 815fdc1 ran the reset check and the Verilator smoke test on the
   final RTL, but the smoke test from X ran on the previous release's RTL only and was not run
   again, because its 2 frames take about 90 minutes.
-- Compile time: the slowest coverage image, the full-size share image, compiled in 990.9 s of its
-  1,200 s limit from an empty compiler cache in the landing-style run above, with `make synth`,
-  the gate-level run and two layouts beside it at a load of up to 55, and in 535.1 s in an earlier
-  run with one layout beside it. A machine loaded that heavily brings it near the limit, so a CI
-  run needs the machine to itself. The four `top_ports_*` tests added after that run enlarge the
-  image of `top_core_win.f`, which compiled in 943.3 s there.
+- Compile time: the slowest coverage image compiled in 990.1 s of its 1,200 s limit from an
+  empty compiler cache in the landing-style run above (the full-size image of `top_core_win.f`,
+  which the four `top_ports_*` tests enlarged, beside a layout), and in 535.1 s for the share
+  image in an earlier release's run with one layout beside it. A loaded machine brings a compile
+  near the limit, so a CI run needs the machine to itself.
   The reduced-build top-level images now hold one test group each, and every Verilator image of
   the reduced build (`LR_TB_SMALL`) is compiled with a loop unroll limit of 16, because Verilator
   unrolled the loops over the 64 allocations of a port. The top-level image of both groups took
   1,074.3 s (601.4 CPU s) and the reduced-build `lr_asg` unit image 518.6 s (490.8 CPU s) in
   earlier runs.
-- CI time: `make test COVERAGE=1` took 3,517 s in `bash .ci/run` on commit f38f6bf from an empty
-  compiler cache, and the whole run passed in 3,523 s, over the half hour that CI aims at, on a
-  machine loaded by `make synth`, the gate-level run and two layouts (2,044 s in an earlier run
-  with one layout beside it).
+- CI time: `make test COVERAGE=1` took 3,357 s in `bash .ci/run` on commit 3883311 from an empty
+  compiler cache, and the whole run passed in 3,364 s beside a layout, over the half hour that CI
+  aims at (2,044 s in an earlier release's run).
 - Mutants M180 and M181 (reset values of `lr_qwn_check` that no output shows) are waived: their
   reset-miter proofs gave no verdict within 25 and 29 minutes. The table has 24 control and 13
   data rows, not half and half, because rows are only ever added by draws.
