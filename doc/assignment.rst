@@ -799,7 +799,7 @@ a two-stage multiply, the divider produces one quotient bit per cycle, and the
 guard is the only loop of a pass that closes within one cycle. The sharing
 passes follow Sharing in rounds, section "Implementation".
 
-A map job that starts a round takes 4,523 cycles from job_start to
+A map job that starts a round takes 4,779 cycles from job_start to
 asg_job_done when lr_bpl is free, as printed by the unit test asg_directed_vl
 (``make test TESTS=asg_directed_vl``).
 

@@ -1617,7 +1617,7 @@ weights and the timing at 400 MHz.
        in one cycle
      - ``top_build_time``
      - ``make test``
-     - met. The worst end-of-map was offered 11,983 cycles after its
+     - met. The worst end-of-map was offered 13,107 cycles after its
        frame start
    * - No fallback map in 2,000 frames with a full table and every port
        oversubscribed 2:1
