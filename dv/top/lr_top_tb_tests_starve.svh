@@ -545,7 +545,8 @@ endtask
 
 `ifndef LR_TB_SMALL
 // Ten fixed, 100 non-assured and 100 best-effort allocations drawn by formula, ONU profile ONU mod
-// 4. At a DBA cycle of one frame the capacity is 5,513 words, at four frames (+dba=4) 4,933.
+// 4. At a DBA cycle of one frame the capacity is 5,513 words, at any other 4,933, unless +capacity
+// gives it.
 task automatic test_share_fail_limits;
   integer k;
   integer onu;
@@ -557,6 +558,7 @@ task automatic test_share_fail_limits;
     dba_cycle = 1;
     void'($value$plusargs("dba=%d", dba_cycle));
     capacity = (dba_cycle == 1) ? 5513 : 4933;
+    void'($value$plusargs("capacity=%d", capacity));
     rules_full_size("share_fail_limits", fits);
     if (fits) begin
       share_ideal_selfcheck;
