@@ -948,6 +948,46 @@ model" says which of them charge unused words up to the headroom.
        every non-assured allocation at its cap, worst 0.000%, 100 below 200
        words with worst 0.803 words and a mean of 0.000 words, 0.862% of the
        class words unused
+   * - ``top_share_fail_limits_4933``
+     - the same table on 4,933 words at a DBA cycle of one frame. In this
+       row and the four below, the window opens at the first DBA-cycle
+       boundary after the warm-up, whatever the phase and period of the
+       rounds (``+dba_window=1``), and the test prints the words of the
+       best-effort allocations of small maxima
+     - known issue, figures of ``make test
+       TESTS='top_share_fail_limits_[45]*'`` for this row and the four
+       below: block and model equal on every map. The period climbs
+       to 16 frames and best effort receives 915 words. Allocations 157, 170
+       and 191 (maxima of 2, 1 and 4 words a frame) receive 6, 3 and 13
+       words against ideals of 13.7, 7.3 and 16.1, 3 allocations lie
+       outside their bounds, and 2.630% of the class words stay unused
+   * - ``top_share_fail_limits_4822_dba4``
+     - the same table on 4,822 words at a DBA cycle of four frames
+     - known issue: block and model equal on every map. The period climbs
+       to 32 frames and best effort receives 570 words. Every allocation is
+       within its bound (below 200 words worst 0.871 words), but 1.091% of
+       the class words stay unused
+   * - ``top_share_fail_limits_5215``
+     - the same table on 5,215 words at a DBA cycle of one frame
+     - known issue: block and model equal on every map. The rounds run at
+       four frames, and allocations 131, 165 and 199 receive 67, 89 and 120
+       words against ideals of 83.4, 105.7 and 128.0, so 3 allocations lie
+       outside their bounds (0.892% unused)
+   * - ``top_share_fail_limits_5307_dba3``
+     - the same table on 5,307 words at a DBA cycle of three frames
+     - known issue: block and model equal on every map. The rounds run at
+       two frames, and allocations 157 and 170 receive 291 and 149 words
+       against ideals of 296.8 and 158.9 (1.939% and 9.868 words off). The
+       mean signed error below 200 words is -0.134 words, and 1.717% of the
+       class words stay unused
+   * - ``top_share_fail_limits_5135_dba3``
+     - the same table on 5,135 words at a DBA cycle of three frames, with a
+       warm-up one DBA cycle shorter (``+warm=44``), so that the window
+       opens on a DBA-cycle boundary that is not a round boundary
+     - known issue: block and model equal on every map. The rounds run at
+       four frames, and allocation 143 (weight 199) receives 329 words
+       against an ideal of 335.7 (2.001%). 1.046% of the class words stay
+       unused
    * - ``top_share_heavy_weights``
      - 400 best-effort allocations of weight 255 on a capacity of 430
        words, four to an ONU, so that the weight sum passes 256 times the

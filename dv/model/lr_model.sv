@@ -238,6 +238,10 @@ module lr_model #(
   longint sw_block_words[0:NPORT*NALLOC-1];
   longint sw_poll_words[0:NPORT*NALLOC-1];
 
+  // Open the share window at the first DBA-cycle boundary after the warm-up, whatever the phase
+  // and period of the rounds. The window then need not hold whole rounds.
+  reg sw_any_phase = 1'b0;
+
   // demand of every allocation in the job of the map used last, -1 for a fallback map
   integer used_demand[0:NPORT*NALLOC-1];
 
@@ -848,8 +852,9 @@ module lr_model #(
     begin
       f = frame_num[p];
       period = 1 << mr_ej;
-      if (sw_armed[p] && sw_first[p] < 0 && f >= sw_open_from[p] && mr_round_start && mr_ontime &&
-          dba_index[p] == 0 && f % period == 0 && mr_ej == period_before && mr_xf_new <= mr_ej) begin
+      if (sw_armed[p] && sw_first[p] < 0 && f >= sw_open_from[p] && dba_index[p] == 0 &&
+          (sw_any_phase || (mr_round_start && mr_ontime && f % period == 0 && mr_ej == period_before &&
+                            mr_xf_new <= mr_ej))) begin
         sw_first[p] = f;
         if (!quiet) $display("model: port %0d share window of %0d frames opens at frame %0d, period %0d", p,
                              sw_length[p], f, period);
@@ -866,7 +871,8 @@ module lr_model #(
           sw_unended[p] = sw_unended[p] + 1;
           if (!quiet) $display("model: port %0d frame %0d: the lap of the round before did not end", p, f);
         end
-        if (f == sw_first[p] + sw_length[p] - 1 && mr_ld[1] < NONU) begin
+        if (f == sw_first[p] + sw_length[p] - 1 && mr_ld[1] < NONU &&
+            (!sw_any_phase || ((f - mr_rf[1]) & 65535) == period - 1)) begin
           sw_unended[p] = sw_unended[p] + 1;
           if (!quiet) $display("model: port %0d frame %0d: the last lap of the window did not end", p, f);
         end

@@ -467,11 +467,17 @@ task automatic rules_run(input integer dba_cycle, input integer capacity);
   longint idle;
   longint granted;
   longint overhead;
+  integer any_phase;
   reg [LR_CFG_W-1:0] entry;
   begin
     enable_onus(0, NONU);
     traffic_epoch = traffic_epoch + 1;
     share_warm = 47;
+
+    // let +dba_window=1 open the window whatever the phase of the rounds
+    any_phase = 0;
+    void'($value$plusargs("dba_window=%d", any_phase));
+    u_model.sw_any_phase = any_phase != 0;
     flips_before = u_model.flips[0];
     fork
       share_run(1, dba_cycle, 1'b1, violations);
@@ -584,6 +590,16 @@ task automatic test_share_fail_limits;
       rules_show(79);
       rules_show(11);
       rules_show(12);
+
+      // best-effort allocations of small maxima
+      rules_show(128);
+      rules_show(131);
+      rules_show(143);
+      rules_show(157);
+      rules_show(165);
+      rules_show(170);
+      rules_show(191);
+      rules_show(199);
     end
   end
 endtask
