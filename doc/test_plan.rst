@@ -492,7 +492,7 @@ Reference model
        reduced build, one-frame rounds only
      - passes
 
-The 45 ``model_share_*`` tests run the share tables of the share harness
+The 48 ``model_share_*`` tests run the share tables of the share harness
 (reference model guide, section "Share harness") on the rounds mode of the
 model alone, with the share verdict of the Sharing in rounds document.
 Fixed, poll and PLOAM words are taken out of the words before the ideal.
@@ -528,8 +528,9 @@ reserve alone takes about 1% of their class words.
 
 The figures below come from a run of ``make test TESTS='model_share_*'``
 on commit 833b522, whose reference model is final for this release, except
-those of the ``binding_max`` rows, which are those of ``make test
-TESTS='model_share_binding_max*'``. In the run on commit 833b522 HR was
+those of the ``binding_max`` and ``random_class`` rows, which are those
+of ``make test TESTS='model_share_binding_max*'`` and ``make test
+TESTS='model_share_random_class*'``. In the run on commit 833b522 HR was
 larger than U in every table except ``model_share_binding_max_8000``,
 ``model_share_binding_max_10000`` and ``model_share_binding_max_13000``,
 whose allocations all reach their maxima, so that HR is 0 and no unused word
@@ -787,6 +788,25 @@ found HR above U in each of them.
      - known issue: worst 0.000% over 38, 39 and 40 allocations of 200
        words or more (2, 1 and 0 below, worst 0.000 words), P = 1
        throughout, but 3.637%, 2.332% and 1.287% unused
+   * - ``model_share_random_class_300``
+     - four fixed allocations and 300 saturated best-effort allocations,
+       each on a drawn ONU with profile ONU mod 4, weights of 1 to 255 and
+       maxima of 1,000 to 38,880 words that no share reaches, no poll, at
+       10,000 words and a DBA cycle of one frame. The seed gives the table
+       of ``top_share_random_class_300``
+     - known issue: worst 0.123% over 282 allocations of 200 words or more,
+       18 below with worst 0.498 words and a mean signed error of -0.0755
+       words, P = 1 throughout, but 1.409% unused
+   * - ``model_share_random_class_700``
+     - the same generator with 700 allocations at 6,000 words, the table of
+       ``top_share_random_class_700``
+     - known issue: worst 0.000% over 506 allocations of 200 words or more,
+       194 below with worst 0.000 words, P = 2 throughout, but 1.322% unused
+   * - ``model_share_random_class_small_40``
+     - the generator in the reduced build, 40 allocations at 2,000 words,
+       the table of ``top_share_random_class_small_40``
+     - known issue: worst 0.000% over 37 allocations of 200 words or more,
+       3 below with worst 0.000 words, P = 1 throughout, but 2.328% unused
 
 Top-level tests
 ---------------
@@ -1045,6 +1065,32 @@ model" says which of them charge unused words up to the headroom.
        allocation within its bound (worst 0.000%), but 3.637%, 2.332% and
        1.287% of the class words stay unused while 36, 29 and 10
        allocations stay below their maxima
+   * - ``top_share_random_class_300``
+     - four fixed allocations and 300 best-effort allocations with full
+       queues, each on a drawn ONU with profile ONU mod 4, weights of 1 to
+       255 and maxima of 1,000 to 38,880 words that no share reaches, no
+       poll, on a capacity of 10,000 words (``+count``, ``+capacity``) at a
+       DBA cycle of one frame, with the set-up of ``top_share_fail_limits``
+       and the window of ``top_share_fail_limits_4933``
+     - known issue, figures of ``make test
+       TESTS='top_share_random_class*'`` for this row and the two below:
+       block and model equal on every map, P = 1, every
+       allocation within its bound (worst 0.258%, 18 below 200 words with
+       worst 0.753 words and a mean of -0.081 words), but 1.408% of the
+       class words stay unused
+   * - ``top_share_random_class_700``
+     - the same generator with 700 best-effort allocations on 6,000 words,
+       whose lap needs more descriptors than one frame holds
+     - known issue: block and model equal on every map, P = 2, every
+       allocation within its bound (worst 0.000%, 194 below 200 words with
+       worst 0.000 words), but 1.322% of the class words stay unused
+   * - ``top_share_random_class_small_40``
+     - the generator in the reduced build, 40 best-effort allocations on
+       2,000 words, with the frame and cut-off of
+       ``top_share_heavy_weights_small``
+     - known issue: block and model equal on every map, P = 1, every
+       allocation within its bound (worst 0.000%), but 2.328% of the class
+       words stay unused
    * - ``top_rounds_p_change``
      - P rising, falling and rising again on four loaded ports with
        drifting phases, as three quarters of the ONUs leave and return,
@@ -1699,9 +1745,9 @@ weights and the timing at 400 MHz.
        takes no sharing word by the zero-ideal rule
    * - The same share targets under the rules of Sharing in rounds, on the
        reference model alone
-     - the 45 ``model_share_*`` tests
+     - the 48 ``model_share_*`` tests
      - ``make test``
-     - 22 pass and 23 fail as known issues under the verdict of the
+     - 22 pass and 26 fail as known issues under the verdict of the
        rounds, with the figures of the table in section "Reference
        model"
    * - Under 120,000 standard cells after synthesis, macros excluded, no

@@ -60,6 +60,7 @@ module lr_model_share_tb;
   integer onu_group;
   integer window_shift;
   integer capacity_option;
+  integer count_option;
   reg [31:0] rng;
 
   // tables of every port, drawn in the order of the top-level tests
@@ -732,6 +733,30 @@ module lr_model_share_tb;
         end
         $display("port 0: CAPACITY %0d words, DBA cycle %0d, %0d non-assured allocations, weights adding up to %0d, maxima to %0d words a frame, indexes to %0d",
                  capacity_option, dba, count, weight_sum, maximum_sum, index_sum);
+      // Four fixed allocations and +count saturated best-effort allocations of weights 1 to 255 and
+      // maxima of 1,000 to 38,880 words, each on a drawn ONU of profile ONU mod 4, the table of
+      // top_share_random_class with the same seed
+      end else if (table_name == "random_class") begin
+        direct_demand = 1;
+        if (capacity_option <= 0 || count_option <= 0 || count_option > NALLOC - 4)
+          tb_error($sformatf("table random_class needs +capacity and +count of 1 to %0d", NALLOC - 4));
+        set_port(0, capacity_option, dba, 65535, 255);
+        void'(draw(frame_cycles));
+        for (k = 0; k < 4; k = k + 1) begin
+          onu = draw(NONU);
+          write_entry(0, k, ctrl_word(0, 0, onu, onu % 4, 0, 0, 0), 1 + draw(30), 0, 100);
+        end
+        weight_sum = 0;
+        for (k = 0; k < count_option && k < NALLOC - 4; k = k + 1) begin
+          onu = draw(NONU);
+          weight = 1 + draw(255);
+          maximum = 1000 + draw(37881);
+          write_entry(0, 4 + k, ctrl_word(3, 0, onu, onu % 4, 0, weight, 0), 0, 0, maximum);
+          set_traffic(0, 4 + k, ROLE_SATURATED, MODE_SATURATED, SATURATED_RATE);
+          weight_sum = weight_sum + weight;
+        end
+        $display("port 0: CAPACITY %0d words, DBA cycle %0d, 4 fixed and %0d best-effort allocations, weights adding up to %0d",
+                 capacity_option, dba, k, weight_sum);
       end else begin
         tb_error($sformatf("unknown table %s", table_name));
       end
@@ -1348,6 +1373,8 @@ module lr_model_share_tb;
     void'($value$plusargs("capped=%d", capped_percent));
     capacity_option = 0;
     void'($value$plusargs("capacity=%d", capacity_option));
+    count_option = 0;
+    void'($value$plusargs("count=%d", count_option));
     void'($value$plusargs("share_rounds=%d", share_rounds));
     rng = 32'h6A09_E667 ^ seed;
     mode_name = (share_rounds != 0) ? "rounds" : "phase groups";

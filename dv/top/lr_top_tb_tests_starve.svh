@@ -8,7 +8,7 @@ localparam integer DEFICIT_BOUND = (1 << 24) - 1;
 function automatic bit starve_test_known(input string name);
   starve_test_known = (name == "share_starve" || name == "share_stale_quantum" || name == "share_capped_dba4" ||
                        name == "share_fail_limits" || name == "share_heavy_weights" ||
-                       name == "share_full_credit" || name == "share_binding_max");
+                       name == "share_full_credit" || name == "share_binding_max" || name == "share_random_class");
 endfunction
 
 // words of allocations 0 to 2 in every used map of port 0, by frame
@@ -790,6 +790,53 @@ task automatic test_share_binding_max;
   end
 endtask
 
+// Four fixed allocations and +count best-effort allocations of weights 1 to 255 and maxima of
+// 1,000 to 38,880 words, each on a drawn ONU of profile ONU mod 4, on the capacity of +capacity at a
+// DBA cycle of one frame. The share harness draws the same table from the same seed.
+task automatic test_share_random_class;
+  integer k;
+  integer onu;
+  integer rate;
+  integer weight;
+  integer maximum;
+  integer count;
+  integer capacity;
+  integer weight_sum;
+  begin
+    count = 0;
+    capacity = 0;
+    void'($value$plusargs("count=%d", count));
+    void'($value$plusargs("capacity=%d", capacity));
+    if (count <= 0 || count > NALLOC - 4 || capacity <= 0) begin
+      tb_error($sformatf("share_random_class needs +count=1 to %0d and +capacity=WORDS", NALLOC - 4));
+    end else begin
+      share_ideal_selfcheck;
+      share_bring_up(1);
+      set_port(0, capacity, 1, 65535, 255);
+      rules_clear;
+
+      // draw the table
+      for (k = 0; k < 4; k = k + 1) begin
+        onu = draw(NONU);
+        rate = 1 + draw(30);
+        rules_entry(k, 0, onu, onu % 4, rate, 0, 100);
+      end
+      weight_sum = 0;
+      for (k = 0; k < count; k = k + 1) begin
+        onu = draw(NONU);
+        weight = 1 + draw(255);
+        maximum = 1000 + draw(37881);
+        rules_entry(4 + k, 3, onu, onu % 4, 0, weight, maximum);
+        weight_sum = weight_sum + weight;
+      end
+      $display("port 0: capacity %0d, DBA cycle 1 frame, 4 fixed and %0d best-effort allocations, weights adding up to %0d",
+               capacity, count, weight_sum);
+
+      rules_run(1, capacity);
+    end
+  end
+endtask
+
 // run one test of this file
 task automatic run_starve_test(input string name);
   begin
@@ -798,6 +845,7 @@ task automatic run_starve_test(input string name);
     else if (name == "share_capped_dba4") test_share_capped_dba4;
     else if (name == "share_heavy_weights") test_share_heavy_weights;
     else if (name == "share_binding_max") test_share_binding_max;
+    else if (name == "share_random_class") test_share_random_class;
 `ifndef LR_TB_SMALL
     else if (name == "share_fail_limits") test_share_fail_limits;
     else if (name == "share_full_credit") test_share_full_credit;
